@@ -1,0 +1,378 @@
+Cordierite-D2D interface specification
+======================================
+
+Cordierite-D2D joins two dies over 16 data lanes and two repair lanes. Each die has one ``cd_top``, and the two are identical. Local AXI4, AXI4-Stream and raw flit traffic is cut into 16-byte slots, packed into 256-byte flits, protected by CRC-32 and a go-back-N replay, striped over the lanes and rebuilt on the far die. This document gives everything that can be seen at the ports and registers, and the wire formats between the two dies, so that the adapter can be verified without reading its RTL. The localparam files ``cd_flit_defs.vh``, ``cd_msg_defs.vh`` and ``cd_reg_defs.vh`` hold the same numbers under the names used here.
+
+Clocks, resets and power domains
+--------------------------------
+
+============  =======  ==============================================================
+Clock         Rate     Logic
+============  =======  ==============================================================
+``lclk``      480 MHz  every datapath unit, the AXI, stream and raw flit ports, PHY
+``aclk``      100 MHz  APB4, Q-Channel, sideband, registers, SLEEP and OFF control
+============  =======  ==============================================================
+
+``lrst_n`` and ``arst_n`` are active low and asynchronous, and each is released through a reset synchronizer. The link domain is held in reset while ``arst_n`` is low, because its configuration lives in the auxiliary domain. The two clocks are unrelated. All crossings sit in cd_sbd, cd_pwr and cd_reg.
+
+A reset of one domain alone behaves as follows.
+
+=====================  ======================================================================================
+Event on die A         Outcome
+=====================  ======================================================================================
+``lrst_n`` alone       A's link layer returns to its reset state and the link is DOWN on A. A's auxiliary
+                       domain keeps running, sees the link domain in reset and sends LINK_DOWN on the
+                       sideband. Die B treats LINK_DOWN as link loss (see below). Registers on A keep their
+                       values. After release both dies stay DOWN until TRAIN is written on either die.
+``arst_n``             Both domains of A reset, registers return to their reset values. A's sideband opens
+                       with a RESET frame, which B treats as link loss. Both dies stay DOWN until TRAIN is
+                       written again.
+Link loss on a die     Every outstanding AXI transaction at its cd_axs completes with SLVERR (reads with all
+                       remaining beats and RLAST); new AXI requests are accepted and answered with SLVERR
+                       until the link is ACTIVE again; cd_axm finishes an open write burst with zero-strobe
+                       beats and drops the responses of transactions it had issued; open stream packets are
+                       closed at m_axis (see Stream); sequence numbers, replay buffers and credits are
+                       reinitialised on both dies before the next training completes.
+=====================  ======================================================================================
+
+While a domain is in reset none of its ports accepts a transfer: every ``*ready`` of the link domain is low and every ``*valid`` it drives is low, and APB answers only when ``arst_n`` is high. The first cycle after the reset synchronizer releases is a normal cycle: an AXI request in that cycle is accepted and answered with SLVERR because the link is DOWN, a stream beat waits because ``s_axis_tready`` is low, and an APB access completes normally.
+
+Top-level ports
+---------------
+
+All ports are synchronous to ``lclk`` except APB, Q-Channel, ``irq``, ``link_pwr_en`` and the sideband, which belong to ``aclk``.
+
+=============================  ===  =====  ================================================================
+Port                           Dir  Width  Description
+=============================  ===  =====  ================================================================
+``lclk``, ``lrst_n``           in   1      link clock and reset
+``aclk``, ``arst_n``           in   1      auxiliary clock and reset, always on
+``cg_test_en``                 in   1      forces every clock gate open (scan)
+``s_axi_*``                    --   --     AXI4 subordinate, see AXI ports
+``m_axi_*``                    --   --     AXI4 manager, see AXI ports
+``s_axis_*``, ``m_axis_*``     --   --     AXI4-Stream in and out, see Stream ports
+``s_flit_data``                in   512    raw flit beat; four beats make one 256-byte flit
+``s_flit_valid/ready``         --   1      raw flit handshake
+``m_flit_data``                out  512    raw flit beat out
+``m_flit_last``                out  1      fourth beat of a raw flit
+``m_flit_valid/ready``         --   1      raw flit handshake
+``paddr``                      in   12     APB4 byte address
+``psel``, ``penable``          in   1      APB4 control
+``pwrite``                     in   1      APB4 direction
+``pwdata``, ``pstrb``          in   32, 4  APB4 write data and byte strobes
+``pprot``                      in   3      ignored
+``prdata``                     out  32     APB4 read data
+``pready``, ``pslverr``        out  1      APB4 response
+``qreqn``                      in   1      Q-Channel request, active low
+``qacceptn``, ``qdeny``        out  1      Q-Channel response
+``qactive``                    out  1      Q-Channel activity
+``irq``                        out  1      level interrupt, OR of CD_ERR_STS and CD_IRQ_EN
+``link_pwr_en``                out  1      power switch enable for the link domain, low in OFF
+``phy_tx_data``                out  576    lane ``l`` transmit word at bits ``32l+31:32l``
+``phy_rx_data``                in   576    lane ``l`` receive word
+``phy_pwr_req``                out  36     lane ``l`` power request at bits ``2l+1:2l`` (P0 to P3)
+``phy_pwr_ack``                in   36     lane ``l`` power state reached, same encoding
+``phy_pll_lock``               in   18     lane PLL locked
+``phy_rx_eidle``               in   18     lane receiver sees electrical idle
+``sb_tx_clk``, ``sb_tx_data``  out  1      sideband transmit clock and data
+``sb_rx_clk``, ``sb_rx_data``  in   1      sideband receive clock and data
+=============================  ===  =====  ================================================================
+
+AXI ports
+~~~~~~~~~
+
+Both AXI4 ports use the signal set of the AMBA AXI4 specification with 512-bit data, 48-bit address, 8-bit ID and 8-bit AWUSER, WUSER, BUSER, ARUSER and RUSER. AxLOCK is one bit. QoS, region, cache, prot, lock and user travel to the far port unchanged. The subordinate accepts 128 reads and 64 writes outstanding and holds ARREADY or AWREADY low beyond that. All burst types, lengths from 1 to 256 beats (16 for WRAP and FIXED), sizes up to 64 bytes and any strobes are carried. Write data may arrive before or after its AW, as AXI4 allows.
+
+Stream ports
+~~~~~~~~~~~~
+
+``s_axis`` and ``m_axis`` have TDATA (512), TKEEP (64), TLAST, TID (8), TDEST (8), TUSER (8), TVALID and TREADY. TSTRB is not carried. TKEEP may be sparse. TUSER is a per-beat value; the far port reproduces every beat's TDATA, TKEEP, TLAST, TID, TDEST and TUSER exactly, except for the closing beats of packets cut by link loss.
+
+PHY interface
+-------------
+
+Each of the 18 lanes carries one 32-bit word each way per ``lclk`` cycle. The PHY delivers word-aligned data, so skew between lanes is a whole number of words. Lane power requests and states use this encoding.
+
+======  ====  =====================================================
+State   Code  Lane
+======  ====  =====================================================
+P0      0     transmitting and receiving, PLL on
+P1      1     transmitter in electrical idle, receiver on, PLL on
+P2      2     PLL off, no data either way
+P3      3     off
+======  ====  =====================================================
+
+``phy_pwr_ack`` reports the state the lane has reached. After a change of request the adapter waits until ``phy_pwr_ack`` equals the request, and in P0 also for ``phy_pll_lock``. The transmit word is ignored by the PHY unless the lane is in P0. ``phy_rx_eidle`` is high while the far transmitter of that lane is not in P0. The PHY model's wake time is its P1-to-P0 time.
+
+Lane words
+----------
+
+Training words and SYNC are sent unscrambled. Everything else on an active lane is scrambled.
+
+=================  ============================================  ==========================================
+Word               Value                                         Use
+=================  ============================================  ==========================================
+ALIGN              ``{16'hA11C, 11'b0, physical lane[4:0]}``     alignment, on all 18 lanes
+LTEST header       ``{16'h7E57, 11'b0, physical lane[4:0]}``     starts the lane test on each lane
+LTEST data         keystream of the lane scrambler seeded with   lane test pattern after the header
+                   ``seed(physical lane)``, on zero data
+MARKER             ``{16'hDE5C, count[7:0], 3'b0, logical[4:0]}``  deskew and lane map, on mapped lanes
+SYNC               ``32'h3C5AA5C3``                              scrambler reseed and start of data
+=================  ============================================  ==========================================
+
+The scrambler of each logical lane is additive with a 23-bit LFSR for x^23 + x^18 + 1. For each word, bits 0 to 31 in turn: ``k = s[22] ^ s[17]``, the output bit is ``data[i] ^ k``, then ``s = {s[21:0], k}``. At SYNC the state is set to ``seed(n) = 23'h5A5A5A ^ n``, with ``n`` the logical lane number; the word after SYNC is the first one scrambled. Both data and idle words are scrambled, and the LFSR advances only on words that are transmitted on that lane. A lane in electrical idle neither sends nor advances.
+
+Flits
+-----
+
+A flit is 256 bytes. Its first eight bytes are the header, fifteen 16-byte slots follow, and each 128-byte half ends in a CRC-32. The 240 slot bytes fill the flit in order and skip the first CRC field, so slot 7 has four bytes before it and twelve after it.
+
+==============  ================================================================
+Wire bytes      Content
+==============  ================================================================
+0               type
+1               sequence number, data flits only (zero in control flits)
+2               cumulative ACK: the last sequence number accepted in order
+3 to 7          cumulative credits in rows for RD, WR, RSP, ST, RAW
+8 to 123        slots 0 to 6 and bytes 0 to 3 of slot 7
+124 to 127      CRC-32 of wire bytes 0 to 123, little-endian
+128 to 251      bytes 4 to 15 of slot 7, then slots 8 to 14
+252 to 255      CRC-32 of wire bytes 128 to 251, little-endian
+==============  ================================================================
+
+===========  ================================================================
+Type bits    Meaning
+===========  ================================================================
+1:0          kind: 1 data (sequenced, replayed), 2 control, 3 control with NAK
+2            reclaim request
+7:3          credit-starved flag of RD, WR, RSP, ST, RAW
+===========  ================================================================
+
+Kind 0 never occurs in a flit, so the type byte of a flit is never zero, while an idle beat is zero before scrambling. A NAK travels only in a control flit. Control flits are not sequenced and not replayed, and their slots are all zero. The CRC is the CRC-32 of IEEE 802.3 exactly as zlib's ``crc32()`` computes it over the bytes in wire order (reflected, initial value and final XOR ``0xFFFFFFFF``), stored least significant byte first. It is recomputed on every transmission, because a replayed flit carries the current ACK and credits.
+
+Beats and lanes
+~~~~~~~~~~~~~~~
+
+A flit is four 64-byte beats. Wire byte ``64b + k`` is byte ``k`` of beat ``b``, and beat byte ``k`` sits at bits ``8k+7:8k``. Word ``w`` of a beat is beat bytes ``4w`` to ``4w+3``. At width ``W`` (16, 8 or 4 lanes) a beat takes ``R = 16/W`` cycles and logical lane ``l`` carries beat words ``lR`` to ``lR+R-1`` in successive cycles. At x16 logical lane ``l`` carries word ``l``. Lanes above the width are in electrical idle.
+
+Between flits the transmitter sends idle beats, which are zero before scrambling. A flit may start on any beat, and flits are sent back to back with no idle beat while data waits. The receiver starts a flit at a beat whose type byte is non-zero and takes exactly four beats. After a CRC error it discards everything until it has seen four successive beats with a zero type byte (back-to-back flits cannot contain such a run), and then resumes framing. The transmitter sends at least six idle beats before every replay.
+
+Messages
+--------
+
+Every message begins with a header slot whose byte 0 is its opcode. Slot byte ``k`` sits at bits ``8k+7:8k``. An opcode of zero ends the flit: the remaining slots are zero and carry nothing. A message may continue into the next data flit, and messages never interleave. The slots of a message are, in order: the header, any side slots, then the data slots, four per 512-bit beat.
+
+======  ====  =====  =========================================================================
+Opcode  Code  Class  Slots
+======  ====  =====  =========================================================================
+AR      0x01  RD     1
+AW      0x02  WR     1 + side + 4 x beats (first segment of a write; carries the whole AW)
+WC      0x03  WR     1 + side + 4 x beats (write continuation segment)
+R       0x04  RSP    1 + 4 x total beats (up to four segments, at most 16 beats in all)
+B       0x05  none   1 (up to four write responses)
+ST      0x06  ST     1 + side + 4 x beats
+RAW     0x07  RAW    17 (header and sixteen data slots)
+LM      0x08  none   1 (link management)
+======  ====  =====  =========================================================================
+
+A segment is a run of 1 to 16 beats with the same side information. A write segment ends at WLAST, at 16 beats or when WUSER changes. A stream segment ends at TLAST, at 16 beats, when TID, TDEST or TUSER changes, or when it holds at least one beat and no further beat has arrived for ``CD_CRD_CFG.ST_FLUSH`` cycles. Side slots carry the write strobes or TKEEP of a segment whose strobes are not all ones: side slot ``j`` holds the 64-bit mask of beat ``2j`` in bits 63:0 and of beat ``2j+1`` in bits 127:64, so a segment of ``n`` beats has ``ceil(n/2)`` side slots. Side slots come before the data so that the consumer can issue each beat as it arrives.
+
+Header fields (bit ranges in the 128-bit header slot):
+
+===========  =========================================================================================
+Message      Fields
+===========  =========================================================================================
+AR           id 15:8, addr 63:16, len 71:64, size 74:72, burst 76:75, lock 77, cache 81:78,
+             prot 84:82, qos 88:85, region 92:89, user 100:93
+AW           as AR (awuser at 100:93), then beats-1 104:101, side 105, last 106 (segment ends the
+             burst), wuser 114:107
+WC           beats-1 11:8, side 12, last 13, wuser 21:14
+R            segments-1 9:8; segment ``i`` at ``10+24i``: id 7:0, resp 9:8, ruser 17:10,
+             beats-1 21:18, last 22 (the segment ends the burst)
+B            responses-1 9:8; response ``i`` at ``10+20i``: id 7:0, resp 9:8, buser 17:10
+ST           tid 15:8, tdest 23:16, tuser 31:24, beats-1 35:32, side 36, last 37 (TLAST on the
+             segment's last beat)
+RAW          none
+LM           subtype 15:8; credit release (1): rows released for RD..RAW in bytes 2 to 6;
+             width change (2): width 17:16, training epoch 31:24
+===========  =========================================================================================
+
+Unused header bits are zero. A read burst of ``n`` beats returns as R segments that together carry ``n`` beats; a segment ends at RLAST, at 16 beats or when RID, RRESP or RUSER changes, and one R message packs up to four segments of different reads that are ready together.
+
+Classes and credits
+-------------------
+
+=====  ============  ===========  =======================  ========================
+Class  Carries       Consumer     Dedicated rows (reset)   Largest message (slots)
+=====  ============  ===========  =======================  ========================
+RD     AR            cd_axm       1                        1
+WR     AW, WC        cd_axm       19                       73
+RSP    R             cd_axs       17                       65
+ST     ST            cd_stm       19                       73
+RAW    RAW           cd_stm       5                        17
+=====  ============  ===========  =======================  ========================
+
+B and LM messages have no class and use no credits, and both go ahead of every class. B is bounded by the 64 writes outstanding at cd_axs, so the receiver's 64-entry B queue can always take it. LM messages travel only in data flits, so each is acted on exactly once.
+
+The receive buffer holds 192 rows of 64 bytes (48 flits). Credits are counted in rows, and each header carries a cumulative row counter per class modulo 256, so a lost update is healed by the next one. Both counters start at zero when the link layer is initialised, and the receiver's first flit grants at least the dedicated allocation of every class. The sender charges exact slots: it keeps a cumulative slot count per class (modulo 1024) and starts a message only when the message's slots fit inside four times the granted rows. The receiver packs the slots of each class densely into rows, so slot ``k`` of a class lands in row ``floor(k/4)`` of that class's stream. A row is freed and granted again when its last slot has been read.
+
+The receiver keeps one row per class for a partly read head row and lends the rest of the buffer, beyond the dedicated allocations, to busy classes, up to ``CD_CRD_ALLOC1.POOL_CAP`` rows per class. A sender sets the starved flag of a class that waits for credits. Lent credits stay with the sender, through STANDBY too. When the pool is empty and a class is starved, the receiver sets the reclaim request, and the sender answers with a credit-release LM that returns the unused surplus of its idle classes; both sides then advance their counters by the released amount. An arrival beyond a class's grant, or a B beyond 64 outstanding, is a fatal protocol error: it is logged in CD_ERR_STS.PROTO and the link is taken down.
+
+A receiver sends a credit update at once when a class is owed a largest message's worth of rows. A receiver that gets a NAK or a starved flag answers with a control flit carrying its current ACK and credits, and a sender that is starved with an empty replay buffer repeats its starved flag in a control flit every ``CD_CRD_CFG.POLL`` cycles.
+
+Retry
+-----
+
+The transmitter numbers every data flit with an 8-bit sequence number starting at 0 after link initialisation, keeps it in the 32-flit replay buffer and frees it only when a cumulative ACK covers it. The initial ACK value is 255. The receiver accepts only the next sequence number. A duplicate is dropped and makes an ACK owed. A CRC error or a sequence gap sends one NAK carrying the cumulative ACK, and the receiver then discards data flits until the expected one arrives. On a NAK, or when the replay timer (``CD_RTX_CFG.TIMEOUT`` cycles without ACK progress while flits are outstanding) expires, the transmitter finishes the flit in progress, sends at least six idle beats and replays every unacknowledged flit in order; new flits follow the replay.
+
+ACKs ride in every flit header. With no data to send, the receiver sends a control flit when ACKs or credits are owed: after ``CD_RTX_CFG.COALESCE`` cycles, or at once for a NAK or when incoming flits stop, so the last flit of a burst is released quickly. Eight consecutive CRC errors at a receiver, or eight replay timeouts with no ACK progress at a transmitter (``CD_RTX_CFG.RETRAIN``), request a retrain. A retrain keeps sequence numbers, replay buffers and credits and is followed by a full replay, so nothing is lost or duplicated.
+
+When a NAK and a new flit meet, the NAK wins: the new flit waits until the replay has been sent. An ACK and a NAK in the same header are both applied, the ACK first.
+
+Training
+--------
+
+Training runs on both dies in step, coordinated by sideband messages, and is started by writing TRAIN on either die (the partner follows when its ``AUTO_TRAIN`` bit is set, which is its reset value).
+
+1. All 18 lanes are requested in P0 and the PLLs must lock.
+2. Each die sends TRAIN_REQ with its link-layer-reset flag, its width limit and SPARE_EN, and waits for its partner's. If either flag is set, both dies reinitialise sequence numbers, replay buffers and credits and treat the event as link loss.
+3. ALIGN words are sent on all 18 lanes. Each receiver finds on which of its lanes each far physical lane arrives, which also reveals lane reversal.
+4. The lane test sends the LTEST header and pattern on every lane. A receive lane passes when the header and the whole pattern arrive without error.
+5. The dies exchange LANE_RESULT with the good lanes in the transmitter's numbering. Each transmitter maps logical lanes onto its good lanes in increasing physical order. With ``SPARE_EN`` the two repair lanes are candidates, so up to two failed lanes keep x16; without it only physical lanes 0 to 15 are used. The width of each direction is the widest of x16, x8 and x4 that the good lanes allow and that neither die's ``CD_LINK_CFG.WIDTH`` forbids. With fewer than four good lanes training fails and restarts.
+6. MARKER words on the mapped lanes let the receiver learn the logical lane of each receive lane and deskew up to four words.
+7. SYNC on every active lane starts the scramblers and the flit stream, and the die reports ACTIVE.
+
+Training must reach ACTIVE within 20,000 ``lclk`` cycles of TRAIN with skew up to four words, reversal and a dead lane. A retrain starts at step 2 with the link-layer-reset flag clear and keeps link-layer state. A step that does not complete within its timeout restarts training.
+
+Width change
+~~~~~~~~~~~~
+
+Each transmitter sets the width of its own direction. To change width it wakes any lanes it needs and sends SYNC on them, sends a width LM in a data flit, then at least 16 idle beats, then continues at the new width. The receiver switches when it accepts the LM flit. The width of every transmitted flit follows from its place in sequence order, so a replay that starts at or before the LM flit goes out at the old width, re-sends the LM and switches again after it. Each width LM carries the training epoch, and a retrain cancels a pending change.
+
+Sideband
+--------
+
+Each direction has a clock wire and a data wire. The bit clock is ``aclk``/4: the clock wire is low for two ``aclk`` cycles and high for two, and toggles only during a frame. Data changes while the clock is low and is sampled at its rising edge. A frame is 64 bits, most significant first, followed by at least 32 bit times of quiet (clock and data low). The receiver oversamples both wires with ``aclk``, and a quiet clock for more than eight bit times aborts a partial frame.
+
+==========  ==============================================
+Frame bits  Field
+==========  ==============================================
+63:58       opcode
+57          sequence bit
+56          zero
+55:8        payload
+7:0         CRC-8, x^8 + x^2 + x + 1, initial value 0, over bits 63:8 most significant first
+==========  ==============================================
+
+Every frame except ACK is acknowledged by an ACK frame carrying the same sequence bit, and the sender keeps one frame outstanding and sends it again after a timeout. A receiver accepts a frame with a good CRC, delivers it if its sequence bit is the expected one, and ACKs it either way. After its own reset the sideband first sends a RESET frame, so both ends restart their sequence bits, and the partner treats RESET as link loss.
+
+===========  ====  ==========================================================================
+Message      Code  Payload
+===========  ====  ==========================================================================
+RESET        0x01  none
+ACK          0x02  none
+TRAIN_REQ    0x03  0 link-layer reset, 2:1 width limit, 3 SPARE_EN, 4 retrain, 15:8 epoch
+TRAIN_ALIGN  0x04  17:0 receive lanes that aligned
+LANE_RESULT  0x05  17:0 good lanes in the partner's transmit numbering, 18 reversed
+TRAIN_DONE   0x06  none
+LINK_DOWN    0x07  none
+PWR_REQ      0x08  1:0 target state (2 SLEEP, 3 OFF)
+PWR_ACCEPT   0x09  1:0 target state
+PWR_DENY     0x0A  1:0 target state
+PWR_ABORT    0x0B  none
+WAKE         0x0C  none
+REG_RD       0x0D  11:0 address
+REG_WR       0x0E  11:0 address, 47:16 data
+REG_RESP     0x0F  31:0 read data, 32 error
+===========  ====  ==========================================================================
+
+Power states
+------------
+
+=======  ======================================  ================================  ============================================
+State    Lanes                                   Clocks                            Entry and exit
+=======  ======================================  ================================  ============================================
+ACTIVE   P0                                      running
+STANDBY  transmit lanes P1, receive lanes on     transmit lane datapath gated      per direction, no handshake
+SLEEP    P2                                      link domain gated, state kept     Q-Channel, agreed over the sideband
+OFF      P3                                      link domain unpowered             as SLEEP, link layers reinitialise
+=======  ======================================  ================================  ============================================
+
+A transmitter enters STANDBY after ``CD_PWR_CFG.IDLE`` idle cycles with its replay buffer empty, nothing queued and no ACK or credit owed, when ``CD_PWR_CFG.STANDBY_EN`` is set. Its lanes go to P1. It wakes on any work to send: new data, a received NAK, a received duplicate, newly owed ACKs or credits. A received SYNC is not a wake cause, because two idle dies would otherwise wake each other without end. On waking it requests P0, waits for ``phy_pwr_ack``, sends SYNC on every active lane and then flits. The partner's receiver stays on throughout. A narrowed transmitter returns to x16 before it enters STANDBY.
+
+SLEEP and OFF are entered only through the Q-Channel, and ``CD_PWR_CFG.QSTATE`` selects which. On a request (QREQn falling) the initiator closes its own request ports (AXI AR and AW, stream and raw flit inputs), waits until it has no outstanding AXI transaction, no staged data, an empty replay buffer, an empty receive buffer and idle output ports, and then sends PWR_REQ. The partner accepts only under the same conditions, and its acceptance commits it: it closes its request ports and turns new work into a wake request until the initiator has entered the state or given up. After PWR_ACCEPT the initiator checks its own conditions again, enters the state and accepts the Q-Channel request. If the partner denies, or does not answer within ``CD_PWR_TMR.QACCEPT`` ``aclk`` cycles, or a replay is in progress, the initiator sends PWR_ABORT, reopens its ports and denies the request (QDENY). On exit (QREQn rising) the initiator sends WAKE, both dies relock their PLLs and retrain with the saved lane map (from OFF, a full training with reinitialised link layers). A WAKE received in SLEEP wakes the partner the same way. QACTIVE is raised for a remote wake and for local work while in SLEEP or OFF, and dropped after ``CD_PWR_TMR.QACTIVE_IDLE`` idle cycles to invite a request.
+
+Width policy
+~~~~~~~~~~~~
+
+With ``CD_LINK_CFG.WPOL_EN`` set, cd_pwr measures load over ``CD_WPOL_CFG.WINDOW`` cycles as the larger of the two directions seen locally, counting only cycles in which data is queued or in flight. Below ``CD_WPOL_THR.X8`` percent it narrows to x8 and below ``CD_WPOL_THR.X4`` percent to x4, each after a full window. A window with no traffic never narrows, a narrowed transmitter returns to x16 before STANDBY, and a backlog above ``CD_WPOL_THR.BACKLOG`` slots widens at once.
+
+Stream and raw flit rules
+-------------------------
+
+Stream packets of one TID arrive in order and whole. Beats of different TIDs may be interleaved at the input; at the output they appear in segment order, so interleaving across TIDs is free at segment granularity. On link loss the receiving cd_stm closes every packet that is open at its ``m_axis`` with one beat carrying TKEEP all zero and TLAST, with the packet's TID and TDEST, and logs CD_ERR_STS.CUT_PKT. The sending cd_stm discards the remaining beats of every packet open at the loss, accepting them with TREADY high until their TLAST, and only then forwards new packets of that TID. Raw flits arrive in order and whole; a raw flit cut by link loss is dropped whole.
+
+Ordering
+--------
+
+=======================================================  ====================================================================
+Requests that meet                                       Outcome
+=======================================================  ====================================================================
+Two reads, or two writes, with the same ID              far issue order and response order are the local acceptance order
+Transactions with different IDs                         order free
+A read and a write to the same address, both pending    order free; a read issued after the B of a write sees that write
+Two classes on one flit                                  free, by weighted round robin; order within a class is kept
+B and R responses                                        independent; neither waits for the other
+A NAK and a new flit                                     the replay goes first
+Stream and raw flits                                     independent classes, order free between them
+=======================================================  ====================================================================
+
+Registers
+---------
+
+All registers are 32 bits wide on APB4 at ``aclk``. Writes honour PSTRB. An access to an address not in the table completes with PSLVERR and reads zero. Counters are 32 bits, count from zero after ``arst_n`` and wrap; they are read-only.
+
+================  =====  ====  ============  =============================================================================
+Register          Addr   Type  Reset         Fields
+================  =====  ====  ============  =============================================================================
+CD_ID             0x000  RO    0xCD2D0100
+CD_LINK_CFG       0x004  RW    0x00000024    1:0 WIDTH limit (0 x16, 1 x8, 2 x4), 2 SPARE_EN, 3 WPOL_EN, 4 XMON_EN,
+                                             5 AUTO_TRAIN
+CD_LINK_CTRL      0x008  WO    0             0 TRAIN, 1 RETRAIN, 2 DISABLE (write 1; reads zero)
+CD_LINK_STS       0x00C  RO    0             0 ACTIVE, 3:1 LSTATE, 5:4 TX_WIDTH, 7:6 RX_WIDTH, 9:8 PSTATE,
+                                             10 REVERSED, 11 SB_UP
+CD_LANE_STS       0x010  RO    0             17:0 receive lanes that passed the lane test
+CD_RX_MAP0..2     0x014  RO    0             physical receive lane of logical lanes 0-5, 6-11, 12-15, 5 bits each
+CD_PWR_CFG        0x020  RW    0x00100006    1:0 QSTATE (2 SLEEP, 3 OFF), 2 STANDBY_EN, 31:16 IDLE (lclk cycles)
+CD_PWR_TMR        0x024  RW    0x40000400    15:0 QACCEPT (aclk cycles), 31:16 QACTIVE_IDLE (aclk cycles)
+CD_WPOL_CFG       0x028  RW    0x00000400    15:0 WINDOW (lclk cycles)
+CD_CRD_ALLOC0     0x02C  RW    0x13111301    dedicated rows: 7:0 RD, 15:8 WR, 23:16 RSP, 31:24 ST
+CD_CRD_ALLOC1     0x030  RW    0x00006005    7:0 RAW dedicated rows, 15:8 POOL_CAP
+CD_WRR            0x034  RW    0x00044444    weights, 4 bits each: RD, WR, RSP, ST, RAW
+CD_RTX_CFG        0x038  RW    0x08080100    15:0 TIMEOUT, 23:16 COALESCE, 31:24 RETRAIN (lclk cycles, count)
+CD_CRD_CFG        0x03C  RW    0x00200200    15:0 POLL, 23:16 ST_FLUSH (lclk cycles)
+CD_ERR_STS        0x040  W1C   0             0 CRC, 1 RETRAIN, 2 LINK_DOWN, 3 PROTO, 4 SB, 5 CUT_PKT, 6 SLVERR, 7 LANE
+CD_IRQ_EN         0x044  RW    0             same bits as CD_ERR_STS
+CD_ERR_LOG        0x048  RO    0             7:0 bit number of the first error logged since CD_ERR_STS was last clear
+CD_RMT_CTRL       0x04C  RW    0             11:0 remote address, 16 WRITE, 30 ERR (RO), 31 GO/BUSY
+CD_RMT_WDATA      0x050  RW    0             remote write data
+CD_RMT_RDATA      0x054  RO    0             remote read data
+CD_WPOL_THR       0x058  RW    0x00100C1E    6:0 X8 percent, 14:8 X4 percent, 23:16 BACKLOG (slots)
+CD_TX_MSG0..4     0x100  RO    0             messages sent per class, RD to RAW, at 0x100 + 4c
+CD_RX_MSG0..4     0x120  RO    0             messages received per class
+CD_TX_FLITS       0x140  RO    0             data flits sent, replays included
+CD_RX_FLITS       0x144  RO    0             data flits accepted
+CD_CRC_ERRS       0x148  RO    0             flits received with a CRC error
+CD_NAKS_TX        0x14C  RO    0             NAKs sent
+CD_NAKS_RX        0x150  RO    0             NAKs received
+CD_REPLAYS        0x154  RO    0             replays started
+CD_RETRAINS       0x158  RO    0             retrains
+CD_TIMEOUTS       0x15C  RO    0             replay timeouts
+CD_RES0..3        0x160  RO    0             aclk cycles in ACTIVE, STANDBY, SLEEP, OFF
+CD_LANE_ERR0..17  0x180  RO    0             errors per physical receive lane, at 0x180 + 4l
+CD_WAKE_LAST      0x200  RO    0             lclk cycles of the last STANDBY wake beyond the PHY wake time
+CD_WAKE_MAX       0x204  RO    0             largest such figure
+CD_WAKES          0x208  RO    0             STANDBY wakes
+================  =====  ====  ============  =============================================================================
+
+Configuration fields other than CD_LINK_CTRL are sampled by the link domain when written, and must be changed only while the link is DOWN, except WPOL, the power timers and IRQ enables. A remote access writes CD_RMT_CTRL with GO set. GO reads as BUSY until the partner's REG_RESP arrives, and a remote access to an address the partner rejects sets ERR.
