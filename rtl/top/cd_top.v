@@ -233,6 +233,7 @@ module cd_top (
 
   // Packer, unpacker and credits
   wire pck_crd_use_valid;
+  wire [CD_NUM_CLASSES-1:0] pck_crd_starved;
   wire [CD_CLASS_W-1:0] pck_crd_use_class;
   wire [CD_MSG_LEN_W-1:0] pck_crd_use_slots;
   wire [CD_NUM_CLASSES*CD_CRD_SLOT_W-1:0] crd_pck_avail;
@@ -258,6 +259,7 @@ module cd_top (
   wire [CD_NUM_CLASSES-1:0] crd_rtx_starved;
   wire crd_rtx_reclaim;
   wire crd_rtx_owed;
+  wire rtx_crd_hdr_sent;
   wire rtx_crd_hdr_valid;
   wire [CD_NUM_CLASSES*CD_CRD_W-1:0] rtx_crd_credits;
   wire [CD_NUM_CLASSES-1:0] rtx_crd_starved;
@@ -664,11 +666,13 @@ module cd_top (
       .pck_crd_use_valid(pck_crd_use_valid),
       .pck_crd_use_class(pck_crd_use_class),
       .pck_crd_use_slots(pck_crd_use_slots),
+      .pck_crd_starved  (pck_crd_starved),
       .pck_rtx_valid    (pck_rtx_valid),
       .pck_rtx_data     (pck_rtx_data),
       .pck_rtx_beat     (pck_rtx_beat),
       .rtx_pck_ready    (rtx_pck_ready),
       .trn_link_up      (trn_link_up),
+      .trn_link_init    (trn_link_init),
       .cfg_wrr          (cfg_wrr),
       .pck_pwr_idle     (pck_pwr_idle),
       .pck_reg_tx_msg   (pck_reg_tx_msg)
@@ -734,6 +738,7 @@ module cd_top (
       .pck_crd_use_valid(pck_crd_use_valid),
       .pck_crd_use_class(pck_crd_use_class),
       .pck_crd_use_slots(pck_crd_use_slots),
+      .pck_crd_starved  (pck_crd_starved),
       .crd_pck_avail    (crd_pck_avail),
       .crd_pck_lm_valid (crd_pck_lm_valid),
       .crd_pck_lm_data  (crd_pck_lm_data),
@@ -746,6 +751,7 @@ module cd_top (
       .crd_rtx_starved  (crd_rtx_starved),
       .crd_rtx_reclaim  (crd_rtx_reclaim),
       .crd_rtx_owed     (crd_rtx_owed),
+      .rtx_crd_hdr_sent (rtx_crd_hdr_sent),
       .rtx_crd_hdr_valid(rtx_crd_hdr_valid),
       .rtx_crd_credits  (rtx_crd_credits),
       .rtx_crd_starved  (rtx_crd_starved),

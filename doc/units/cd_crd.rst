@@ -1,0 +1,45 @@
+cd_crd credit counters
+======================
+
+cd_crd keeps the credit state of both directions of the link. As a sender it turns the cumulative row grants received in flit headers into the slots that cd_pck may still use per class. As a receiver it produces the cumulative row grant that goes into every transmitted header, re-grants rows freed by cd_upk, lends rows from a shared pool to starved classes and takes released rows back. Every counter is cleared by ``trn_link_init``.
+
+Sender side
+-----------
+
+For each class we keep the last received grant (8 bits, rows), the cumulative slots used (10 bits) and the available slots (10 bits). A header with a good CRC (``rtx_crd_hdr_valid``) updates the grant, and the difference from the old value, modulo 256, is added to the available count as four slots per row. A charge from cd_pck (``pck_crd_use_*``) is added to the used count and taken from the available count in the same cycle. The available count is a register, so ``crd_pck_avail`` is a flop output and always equals four times the grant minus the used slots, modulo 1024.
+
+``crd_rtx_starved`` passes on cd_pck's registered starved flags, so every header we send carries them.
+
+When a received header has the reclaim bit set, we look at every class that is neither starved nor charged in that cycle and return the rows of its available credit beyond its dedicated allocation (``cfg_crd_alloc``, used here as our estimate of the partner's allocation). The rows are charged to the used count at once and the credit-release LM is offered on ``crd_pck_lm_*``. Only one LM is outstanding, and none is sent when there is nothing to return.
+
+Receiver side
+-------------
+
+Per class we keep the cumulative grant (``crd_rtx_credits``, also ``crd_upk_limit``), the grant last sent, and the rows lent from the pool. ``trn_link_init`` sets the grant to the dedicated allocation and the pool to 192 rows minus one head row per class minus the dedicated allocations.
+
+======================  ======================================================================
+Event                   Action
+======================  ======================================================================
+``upk_crd_row_free``    grant + 1 for that class
+Starved flag received   a lending request is recorded for that class
+Lending request         the lowest class with a request and room under ``cfg_pool_cap`` gets
+                        min(pool, cap - lent) rows at once: grant, lent + n, pool - n
+Credit-release LM       for each class, t = min(released, lent) goes back to the pool and the
+                        rest, which came out of the dedicated allocation, is granted again
+======================  ======================================================================
+
+``crd_rtx_reclaim`` is set while the pool is empty and a lending request is waiting. It drops when a release refills the pool and the waiting class has been served.
+
+Owed updates and polling
+------------------------
+
+``crd_rtx_owed`` is high when a class is owed at least one largest message in rows (RD 1, WR 19, RSP 17, ST 19, RAW 5) since the last header we sent, when a received header carried a starved flag, or when a wait timer has reached ``cfg_crd_poll``. The wait timer runs while any row is owed or one of our own classes is starved, and restarts with every header we send. This gives the poll rule for a starved sender and also makes sure small owed amounts go out in the end. We poll whatever the state of the replay buffer, because cd_crd does not see it, and a header sent in a data flit restarts the timer anyway. A ``cfg_crd_poll`` of zero turns the timer off. ``crd_pwr_idle`` is high when nothing is owed, no answer or poll is due and no LM is waiting.
+
+To know which grant has gone out we need ``rtx_crd_hdr_sent``, a pulse from cd_rtx in the cycle it samples ``crd_rtx_credits`` for a transmitted header (data or control flit). The grant of that cycle is then recorded as sent and the starved answer and the timer are cleared.
+
+Limits
+------
+
+The dedicated allocation plus ``cfg_pool_cap`` must stay below 256 rows per class, so that a grant never runs more than 255 rows ahead and the sender's available count stays below 1,024 slots. Configuration is sampled at ``trn_link_init`` and must not change while the link is up.
+
+The checker ``cd_crd_chk.sv`` asserts the sender identity (available equals four times the grant minus used), that no charge exceeds the available credit, that lent rows stay under the cap, that pool rows plus lent rows stay constant after initialisation, and the LM handshake and format. It runs in the cd_pck unit testbench, where a second instance acts as the far receiver.

@@ -1,0 +1,59 @@
+cd_pck flit packer
+==================
+
+cd_pck takes whole messages from cd_axs (RD, WR), cd_axm (RSP, B), cd_stm (ST, RAW) and cd_crd (credit-release LM) and packs their slots densely into the fifteen slot positions of a data flit payload. It hands each payload to cd_rtx as four beats. The packer never waits to fill a flit while nothing more is ready, and it sends nothing when idle.
+
+Pipeline
+--------
+
+The packer has an input stage, a slot buffer and an output register.
+
+In the input stage we take one source beat per cycle. Between messages we run the weighted round robin over the classes whose source offers a header and whose whole message (``len``) fits in ``crd_pck_avail``, take the winner's header slot, and charge its ``len`` on ``pck_crd_use_*`` in the same cycle. A waiting LM and a waiting B slot are placed in front of that header in the same cycle, so they cost no input cycle and go ahead of every class. The remaining beats of the message then come from the same source, one per cycle, and the next header is taken in the cycle after the last beat. Because the header beat carries one slot and data beats four, a 65-slot message takes 17 input cycles, which is slightly faster than the 16 + 16/15 output cycles it needs.
+
+The slot buffer holds 24 slots in a circular array. Up to four slots are written per cycle at the write pointer, rotated by the pointer's low bits, and the input stage takes a beat only while at most 20 slots are buffered. A flit starts when 15 slots are buffered, or earlier when the input stage is at a message boundary and has nothing to take (no eligible class, no LM, no B). In the second case the flit carries exactly the buffered slots and the rest of the payload is zero, so the slot after the last message has opcode zero. A message that does not fit continues in the next flit.
+
+The output register holds one beat. Once beat 0 of a flit is presented, beats 1 to 3 follow on consecutive cycles whenever cd_rtx is ready, because the whole content of a flit is in the buffer before it starts. Beat ``b`` carries slots ``4b`` to ``4b+3`` and the fourth slot of beat 3 is always zero.
+
+=====================  ===================================================================
+Latency                Cycles
+=====================  ===================================================================
+Header handshake to    2, on an idle packer (buffer write, then output register)
+``pck_rtx_valid``
+Between flits          0 while 15 slots are buffered
+=====================  ===================================================================
+
+Rules we decided
+----------------
+
+* A weight counts messages. The class that won last keeps the grant while it offers an eligible header and has weight left, otherwise the next eligible class in the order RD, WR, RSP, ST, RAW wins and reloads its weight. A weight of zero counts as one, so that no class can be shut out. After reset the search starts at RD.
+* A class is eligible only at a message boundary and only when ``len <= crd_pck_avail``. cd_crd updates ``crd_pck_avail`` in the cycle after a charge, so the same class can start a one-slot message every cycle.
+* ``pck_rtx_valid`` never drops inside a flit. cd_rtx may rely on the four beats of a flit arriving on consecutive cycles when it holds ``rtx_pck_ready`` high.
+* ``pck_crd_starved`` is asserted for a class whose source offers a header that does not fit its credits, and it is registered.
+* ``pck_reg_tx_msg`` pulses once per class message, in the cycle after its header is taken.
+* ``pck_pwr_idle`` is high when no message is in progress, the buffer is empty and no flit is in progress or waiting at the output. It does not look at the sources, which report their own idle state.
+* While ``trn_link_up`` is low no source, B or LM beat is accepted and no new flit starts. A flit that has started is finished if cd_rtx takes it.
+* ``trn_link_init`` empties the packer: the buffer, the flit in progress, the output beat, the message in progress and the round robin state are cleared. Sources must drop a message they had started, because its remaining beats would otherwise be taken as a new header.
+
+Verification
+------------
+
+The unit testbench ``dv/unit/cd_pck/tb_cd_pck.sv`` runs cd_pck with cd_crd on the sending die and a second cd_crd as the far receiver's credit keeper. A far receiver model parses every flit from the header formats of the specification, checks each class's messages against the queue of messages its source was given (whole, once and in order), checks the B slots in order, checks that slot 15 is zero and that nothing follows an opcode of zero, and checks that every slot arrives within the cumulative grant that the sender had seen. Consumers free rows at random rates, and headers cross between the dies with a fixed delay of 16 cycles. The test runs a stream phase, random traffic with backpressure, a phase with slow consumers that forces lending and reclaim, a link initialisation in mid-traffic and a reset in mid-traffic, in both cases with sources offering beats in the first cycle afterwards.
+
+The command below was run with seeds 1 to 12, and each printed ``TEST PASSED``. Seed 1 gave these figures.
+
+=============================================================  ==========================
+Measurement                                                    Seed 1
+=============================================================  ==========================
+Stream of 200 ST messages of 65 slots, output idle cycles      0 in 3,090 busy cycles
+Stream slot efficiency (message slots per 15 flit slots)       99.8 percent
+Peak rows held by ST at the far receiver                       115 (19 dedicated)
+Random traffic, 70 percent ready at cd_rtx, slot efficiency    99.8 percent
+=============================================================  ==========================
+
+::
+
+  verilator --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
+    -Mdir build/pck/obj -F dv/unit/cd_pck/cd_pck_tb.f --top-module tb_cd_pck
+  build/pck/obj/Vtb_cd_pck +verilator+rand+reset+2 +SEED=1
+
+No synthesis or timing run has been made. The longest path we expect is from a source's ``len`` through the credit compare, the round robin and the header slot mux into the slot buffer.

@@ -1,0 +1,929 @@
+// Unit testbench of cd_pck with cd_crd and a far receiver model
+
+module tb_cd_pck;
+
+  localparam int NC = 5;
+  localparam int SLOT_W = 128;
+  localparam int BEAT_W = 512;
+  localparam int RX_ROWS = 192;
+  localparam int HDR_DELAY = 16;
+  localparam int READ_DELAY = 16;
+  localparam int WATCHDOG = 200000;
+  localparam int C_RD = 0, C_WR = 1, C_RSP = 2, C_ST = 3, C_RAW = 4, C_B = 5, C_LM = 6;
+
+  bit clk;
+  bit lrst_n;
+  bit link_up;
+  bit link_init;
+  int seed;
+  int errors;
+  longint cycle;
+
+  always #1 clk = ~clk;
+
+  // Configuration
+  logic [NC*4-1:0] cfg_wrr;
+  logic [NC*8-1:0] cfg_crd_alloc;
+  logic [7:0] cfg_pool_cap;
+  logic [15:0] cfg_crd_poll;
+
+  // Sources
+  logic [NC-1:0] src_valid;
+  logic [BEAT_W-1:0] src_data[NC];
+  logic [2:0] src_cnt[NC];
+  logic [NC-1:0] src_last;
+  logic [6:0] src_len[NC];
+  wire [NC-1:0] src_ready;
+  logic b_valid;
+  logic [SLOT_W-1:0] b_data;
+  wire b_ready;
+
+  // Packer, credits, retry side
+  wire lm_valid;
+  wire [SLOT_W-1:0] lm_data;
+  wire lm_ready;
+  wire [NC*10-1:0] avail;
+  wire use_valid;
+  wire [2:0] use_class;
+  wire [6:0] use_slots;
+  wire [NC-1:0] pck_starved;
+  wire rtx_valid;
+  wire [BEAT_W-1:0] rtx_data;
+  wire [1:0] rtx_beat;
+  logic rtx_ready;
+  wire pck_idle;
+  wire [NC-1:0] tx_msg;
+
+  wire [NC*8-1:0] near_credits;
+  wire [NC-1:0] near_starved;
+  wire near_reclaim;
+  wire near_owed;
+  logic near_hdr_sent;
+  logic near_hdr_valid;
+  logic [NC*8-1:0] near_hdr_credits;
+  logic [NC-1:0] near_hdr_starved;
+  logic near_hdr_reclaim;
+  wire near_idle;
+  wire [NC*8-1:0] near_limit;
+
+  // Far credit keeper
+  wire [NC*8-1:0] far_credits;
+  wire [NC-1:0] far_starved;
+  wire far_reclaim;
+  wire far_owed;
+  logic far_hdr_sent;
+  logic far_hdr_valid;
+  logic [NC*8-1:0] far_hdr_credits;
+  logic [NC-1:0] far_hdr_starved;
+  logic far_hdr_reclaim;
+  logic [NC-1:0] far_row_free;
+  logic far_lm_valid;
+  logic [SLOT_W-1:0] far_lm_data;
+  wire [NC*8-1:0] far_limit;
+  wire [NC*10-1:0] far_avail;
+  wire far_lm_out_valid;
+  wire [SLOT_W-1:0] far_lm_out_data;
+  wire far_idle;
+
+  cd_pck u_pck (
+      .lclk             (clk),
+      .lrst_n           (lrst_n),
+      .axs_pck_rd_valid (src_valid[C_RD]),
+      .axs_pck_rd_data  (src_data[C_RD]),
+      .axs_pck_rd_cnt   (src_cnt[C_RD]),
+      .axs_pck_rd_last  (src_last[C_RD]),
+      .axs_pck_rd_len   (src_len[C_RD]),
+      .pck_axs_rd_ready (src_ready[C_RD]),
+      .axs_pck_wr_valid (src_valid[C_WR]),
+      .axs_pck_wr_data  (src_data[C_WR]),
+      .axs_pck_wr_cnt   (src_cnt[C_WR]),
+      .axs_pck_wr_last  (src_last[C_WR]),
+      .axs_pck_wr_len   (src_len[C_WR]),
+      .pck_axs_wr_ready (src_ready[C_WR]),
+      .axm_pck_rsp_valid(src_valid[C_RSP]),
+      .axm_pck_rsp_data (src_data[C_RSP]),
+      .axm_pck_rsp_cnt  (src_cnt[C_RSP]),
+      .axm_pck_rsp_last (src_last[C_RSP]),
+      .axm_pck_rsp_len  (src_len[C_RSP]),
+      .pck_axm_rsp_ready(src_ready[C_RSP]),
+      .axm_pck_b_valid  (b_valid),
+      .axm_pck_b_data   (b_data),
+      .pck_axm_b_ready  (b_ready),
+      .stm_pck_st_valid (src_valid[C_ST]),
+      .stm_pck_st_data  (src_data[C_ST]),
+      .stm_pck_st_cnt   (src_cnt[C_ST]),
+      .stm_pck_st_last  (src_last[C_ST]),
+      .stm_pck_st_len   (src_len[C_ST]),
+      .pck_stm_st_ready (src_ready[C_ST]),
+      .stm_pck_raw_valid(src_valid[C_RAW]),
+      .stm_pck_raw_data (src_data[C_RAW]),
+      .stm_pck_raw_cnt  (src_cnt[C_RAW]),
+      .stm_pck_raw_last (src_last[C_RAW]),
+      .stm_pck_raw_len  (src_len[C_RAW]),
+      .pck_stm_raw_ready(src_ready[C_RAW]),
+      .crd_pck_lm_valid (lm_valid),
+      .crd_pck_lm_data  (lm_data),
+      .pck_crd_lm_ready (lm_ready),
+      .crd_pck_avail    (avail),
+      .pck_crd_use_valid(use_valid),
+      .pck_crd_use_class(use_class),
+      .pck_crd_use_slots(use_slots),
+      .pck_crd_starved  (pck_starved),
+      .pck_rtx_valid    (rtx_valid),
+      .pck_rtx_data     (rtx_data),
+      .pck_rtx_beat     (rtx_beat),
+      .rtx_pck_ready    (rtx_ready),
+      .trn_link_up      (link_up),
+      .trn_link_init    (link_init),
+      .cfg_wrr          (cfg_wrr),
+      .pck_pwr_idle     (pck_idle),
+      .pck_reg_tx_msg   (tx_msg)
+  );
+
+  cd_crd u_crd (
+      .lclk             (clk),
+      .lrst_n           (lrst_n),
+      .pck_crd_use_valid(use_valid),
+      .pck_crd_use_class(use_class),
+      .pck_crd_use_slots(use_slots),
+      .pck_crd_starved  (pck_starved),
+      .crd_pck_avail    (avail),
+      .crd_pck_lm_valid (lm_valid),
+      .crd_pck_lm_data  (lm_data),
+      .pck_crd_lm_ready (lm_ready),
+      .upk_crd_row_free ('0),
+      .upk_crd_lm_valid (1'b0),
+      .upk_crd_lm_data  ('0),
+      .crd_upk_limit    (near_limit),
+      .crd_rtx_credits  (near_credits),
+      .crd_rtx_starved  (near_starved),
+      .crd_rtx_reclaim  (near_reclaim),
+      .crd_rtx_owed     (near_owed),
+      .rtx_crd_hdr_sent (near_hdr_sent),
+      .rtx_crd_hdr_valid(near_hdr_valid),
+      .rtx_crd_credits  (near_hdr_credits),
+      .rtx_crd_starved  (near_hdr_starved),
+      .rtx_crd_reclaim  (near_hdr_reclaim),
+      .trn_link_init    (link_init),
+      .cfg_crd_alloc    (cfg_crd_alloc),
+      .cfg_pool_cap     (cfg_pool_cap),
+      .cfg_crd_poll     (cfg_crd_poll),
+      .crd_pwr_idle     (near_idle)
+  );
+
+  cd_crd u_far_crd (
+      .lclk             (clk),
+      .lrst_n           (lrst_n),
+      .pck_crd_use_valid(1'b0),
+      .pck_crd_use_class(3'd0),
+      .pck_crd_use_slots(7'd0),
+      .pck_crd_starved  ('0),
+      .crd_pck_avail    (far_avail),
+      .crd_pck_lm_valid (far_lm_out_valid),
+      .crd_pck_lm_data  (far_lm_out_data),
+      .pck_crd_lm_ready (1'b1),
+      .upk_crd_row_free (far_row_free),
+      .upk_crd_lm_valid (far_lm_valid),
+      .upk_crd_lm_data  (far_lm_data),
+      .crd_upk_limit    (far_limit),
+      .crd_rtx_credits  (far_credits),
+      .crd_rtx_starved  (far_starved),
+      .crd_rtx_reclaim  (far_reclaim),
+      .crd_rtx_owed     (far_owed),
+      .rtx_crd_hdr_sent (far_hdr_sent),
+      .rtx_crd_hdr_valid(far_hdr_valid),
+      .rtx_crd_credits  (far_hdr_credits),
+      .rtx_crd_starved  (far_hdr_starved),
+      .rtx_crd_reclaim  (far_hdr_reclaim),
+      .trn_link_init    (link_init),
+      .cfg_crd_alloc    (cfg_crd_alloc),
+      .cfg_pool_cap     (cfg_pool_cap),
+      .cfg_crd_poll     (cfg_crd_poll),
+      .crd_pwr_idle     (far_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Message model, written from the header formats of the specification
+
+  function automatic int msg_class(input logic [SLOT_W-1:0] hdr);
+    case (hdr[7:0])
+      8'h01: return C_RD;
+      8'h02, 8'h03: return C_WR;
+      8'h04: return C_RSP;
+      8'h05: return C_B;
+      8'h06: return C_ST;
+      8'h07: return C_RAW;
+      8'h08: return C_LM;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic int side_slots(input int beats, input bit side);
+    return side ? (beats + 1) / 2 : 0;
+  endfunction
+
+  function automatic int msg_len(input logic [SLOT_W-1:0] hdr);
+    int beats, total;
+    case (hdr[7:0])
+      8'h01, 8'h05, 8'h08: return 1;
+      8'h02: begin
+        beats = int'(hdr[104:101]) + 1;
+        return 1 + side_slots(beats, hdr[105]) + 4 * beats;
+      end
+      8'h03: begin
+        beats = int'(hdr[11:8]) + 1;
+        return 1 + side_slots(beats, hdr[12]) + 4 * beats;
+      end
+      8'h04: begin
+        total = 0;
+        for (int s = 0; s <= int'(hdr[9:8]); s++) total += int'(hdr[10+24*s+18+:4]) + 1;
+        return 1 + 4 * total;
+      end
+      8'h06: begin
+        beats = int'(hdr[35:32]) + 1;
+        return 1 + side_slots(beats, hdr[36]) + 4 * beats;
+      end
+      8'h07: return 17;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] rand_slot();
+    return {$urandom, $urandom, $urandom, $urandom};
+  endfunction
+
+  // Generated messages: slots and side-slot count, per class
+  logic [SLOT_W-1:0] gen_slots[$];
+  int gen_side;
+
+  int mode_max_beats;  // 16 for long messages
+  bit mode_full_len;  // every ST message is 65 slots
+
+  task automatic make_msg(input int cls);
+    logic [SLOT_W-1:0] hdr;
+    int beats, nseg, total, len, seg_beats[4];
+    bit side;
+    gen_slots.delete();
+    hdr = rand_slot();
+    beats = mode_full_len ? 16 : 1 + ($urandom % mode_max_beats);
+    side = mode_full_len ? 1'b0 : ($urandom % 4 == 0);
+    gen_side = 0;
+    case (cls)
+      C_RD: hdr[7:0] = 8'h01;
+      C_WR: begin
+        if (($urandom % 2) != 0) begin
+          hdr[7:0] = 8'h02;
+          hdr[104:101] = 4'(beats - 1);
+          hdr[105] = side;
+        end else begin
+          hdr[7:0]  = 8'h03;
+          hdr[11:8] = 4'(beats - 1);
+          hdr[12]   = side;
+        end
+        gen_side = side_slots(beats, side);
+      end
+      C_RSP: begin
+        nseg  = 1 + ($urandom % 4);
+        total = 0;
+        for (int s = 0; s < 4; s++) seg_beats[s] = 0;
+        for (int s = 0; s < nseg; s++) begin
+          seg_beats[s] = 1 + ($urandom % (16 / nseg));
+          total += seg_beats[s];
+        end
+        hdr[7:0] = 8'h04;
+        hdr[9:8] = 2'(nseg - 1);
+        for (int s = 0; s < 4; s++)
+        hdr[10+24*s+18+:4] = 4'(seg_beats[s] > 0 ? seg_beats[s] - 1 : 0);
+        for (int b = 10 + 24 * nseg; b < SLOT_W; b++) hdr[b] = 1'b0;
+      end
+      C_ST: begin
+        hdr[7:0] = 8'h06;
+        hdr[35:32] = 4'(beats - 1);
+        hdr[36] = side;
+        gen_side = side_slots(beats, side);
+      end
+      default: hdr[7:0] = 8'h07;
+    endcase
+    len = msg_len(hdr);
+    gen_slots.push_back(hdr);
+    for (int i = 1; i < len; i++) gen_slots.push_back(rand_slot());
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Source models
+
+  logic [SLOT_W-1:0] src_q[NC][$];  // slots of queued messages, back to back
+  int src_len_q[NC][$];
+  int src_side_q[NC][$];
+  logic [SLOT_W-1:0] exp_q[NC][$];  // expected slots at the far end
+  int exp_len_q[NC][$];
+  logic [SLOT_W-1:0] exp_b_q[$];
+  logic [SLOT_W-1:0] b_q[$];
+
+  int src_pos[NC];  // next slot of the message on the interface
+  int src_gap[NC];
+  int gap_max;
+  bit src_stop;
+
+  task automatic queue_msg(input int cls);
+    make_msg(cls);
+    foreach (gen_slots[i]) begin
+      src_q[cls].push_back(gen_slots[i]);
+      exp_q[cls].push_back(gen_slots[i]);
+    end
+    src_len_q[cls].push_back(gen_slots.size());
+    src_side_q[cls].push_back(gen_side);
+    exp_len_q[cls].push_back(gen_slots.size());
+  endtask
+
+  // Beat of a message that starts at slot pos of the queue head
+  task automatic drive_beat(input int cls, input int pos);
+    int len, side, cnt;
+    len  = src_len_q[cls][0];
+    side = src_side_q[cls][0];
+    if (pos == 0) cnt = 1;
+    else if (pos < 1 + side) cnt = (1 + side - pos) < 4 ? (1 + side - pos) : 4;
+    else cnt = (len - pos) < 4 ? (len - pos) : 4;
+    src_data[cls] <= '0;
+    for (int i = 0; i < cnt; i++) src_data[cls][i*SLOT_W+:SLOT_W] <= src_q[cls][pos+i];
+    src_cnt[cls]   <= 3'(cnt);
+    src_last[cls]  <= (pos + cnt == len);
+    src_len[cls]   <= 7'(len);
+    src_valid[cls] <= 1'b1;
+  endtask
+
+  task automatic reset_sources();
+    for (int c = 0; c < NC; c++) begin
+      src_q[c].delete();
+      src_len_q[c].delete();
+      src_side_q[c].delete();
+      exp_q[c].delete();
+      exp_len_q[c].delete();
+      src_pos[c] = 0;
+      src_gap[c] = 0;
+    end
+    b_q.delete();
+    exp_b_q.delete();
+    src_valid <= '0;
+    b_valid   <= 1'b0;
+  endtask
+
+  int sent_cnt;
+  always @(posedge clk) begin
+    for (int c = 0; c < NC; c++) begin
+      if (src_valid[c] && src_ready[c]) begin
+        // Drop the beat just taken
+        int len;
+        len = src_len_q[c][0];
+        src_pos[c] += int'(src_cnt[c]);
+        if (src_pos[c] == len) begin
+          repeat (len) void'(src_q[c].pop_front());
+          void'(src_len_q[c].pop_front());
+          void'(src_side_q[c].pop_front());
+          src_pos[c] = 0;
+          src_valid[c] <= 1'b0;
+          src_gap[c] = gap_max == 0 ? 0 : $urandom % (gap_max + 1);
+          if (src_gap[c] == 0 && src_len_q[c].size() != 0 && !src_stop) drive_beat(c, 0);
+        end else begin
+          drive_beat(c, src_pos[c]);
+        end
+      end else if (!src_valid[c]) begin
+        if (src_gap[c] > 0) src_gap[c]--;
+        else if (src_len_q[c].size() != 0 && !src_stop) drive_beat(c, 0);
+      end
+    end
+    if (b_valid && b_ready) begin
+      void'(b_q.pop_front());
+      b_valid <= 1'b0;
+    end else if (!b_valid && b_q.size() != 0 && !src_stop) begin
+      b_valid <= 1'b1;
+      b_data  <= b_q[0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Header exchange between the two dies, fixed delay, in order
+
+  typedef struct {
+    longint due;
+    logic [NC*8-1:0] credits;
+    logic [NC-1:0] starved;
+    logic reclaim;
+  } hdr_t;
+  hdr_t to_far_q[$];
+  hdr_t to_near_q[$];
+  int reverse_rate;  // percent of flit slots in which the far die sends a flit
+  int near_ctrl_gap;
+  int far_gap;
+  longint near_ctrl_flits;
+  longint far_hdrs;
+
+  // Cumulative grants seen at the near die, unwrapped
+  longint grant_seen[NC];
+  logic [7:0] grant_last[NC];
+
+  always @(posedge clk) begin
+    hdr_t h;
+    bit   data_hdr;
+    near_hdr_sent  <= 1'b0;
+    far_hdr_sent   <= 1'b0;
+    near_hdr_valid <= 1'b0;
+    far_hdr_valid  <= 1'b0;
+    if (lrst_n && link_up) begin
+      // Near die: a data flit header goes out with beat 0, a control flit when owed
+      data_hdr = rtx_valid && rtx_ready && rtx_beat == 2'd0;
+      if (near_ctrl_gap > 0) near_ctrl_gap--;
+      if (data_hdr || (near_owed && near_ctrl_gap == 0)) begin
+        h.due = cycle + HDR_DELAY;
+        h.credits = near_credits;
+        h.starved = near_starved;
+        h.reclaim = near_reclaim;
+        to_far_q.push_back(h);
+        near_hdr_sent <= 1'b1;
+        if (!data_hdr) begin
+          near_ctrl_flits++;
+        end
+        near_ctrl_gap = 4;
+      end
+
+      // Far die: reverse traffic or a control flit when owed
+      if (far_gap > 0) far_gap--;
+      if (far_gap == 0 && (far_owed || ($urandom % 100) < reverse_rate)) begin
+        h.due = cycle + HDR_DELAY;
+        h.credits = far_credits;
+        h.starved = far_starved;
+        h.reclaim = far_reclaim;
+        to_near_q.push_back(h);
+        far_hdr_sent <= 1'b1;
+        far_hdrs++;
+        far_gap = 4;
+      end
+
+      if (to_far_q.size() != 0 && to_far_q[0].due <= cycle) begin
+        h = to_far_q.pop_front();
+        far_hdr_valid   <= 1'b1;
+        far_hdr_credits <= h.credits;
+        far_hdr_starved <= h.starved;
+        far_hdr_reclaim <= h.reclaim;
+      end
+      if (to_near_q.size() != 0 && to_near_q[0].due <= cycle) begin
+        h = to_near_q.pop_front();
+        near_hdr_valid   <= 1'b1;
+        near_hdr_credits <= h.credits;
+        near_hdr_starved <= h.starved;
+        near_hdr_reclaim <= h.reclaim;
+        for (int c = 0; c < NC; c++) begin
+          grant_seen[c] += longint'(8'(h.credits[c*8+:8] - grant_last[c]));
+          grant_last[c] = h.credits[c*8+:8];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Far receiver: flit parser, scoreboard, credit checks, consumers
+
+  logic [SLOT_W-1:0] flit[16];
+  int beat_expect;
+  int cur_cls;  // class of the message being parsed, -1 between messages
+  int cur_left;
+  int cur_pos;
+  longint arrived[NC];  // slots arrived per class
+  longint released[NC];  // rows given back by credit release
+  longint freed[NC];  // rows freed by the consumers
+  longint readable[NC];  // slots the consumer may read
+  longint read_cnt[NC];
+  longint far_grant[NC];
+  logic [7:0] far_grant_last[NC];
+  longint arrive_q_time[NC][$];
+  longint arrive_q_slots[NC][$];
+  int read_rate[NC];  // percent of cycles in which a class consumer reads
+
+  longint flits, real_slots, msgs_rx[NC], b_rx, lm_rx, peak_held[NC];
+  logic [SLOT_W-1:0] lm_q[$];
+  longint flits_mark, slots_mark;
+
+  task automatic take_slot(input logic [SLOT_W-1:0] s, input bit is_hdr, input int cls);
+    if (cls == C_B) begin
+      if (exp_b_q.size() == 0) begin
+        $display("ERROR cycle %0d: unexpected B slot %h", cycle, s);
+        errors++;
+      end else begin
+        logic [SLOT_W-1:0] e;
+        e = exp_b_q.pop_front();
+        if (e !== s) begin
+          $display("ERROR cycle %0d: B slot %h expected %h", cycle, s, e);
+          errors++;
+        end
+      end
+      b_rx++;
+    end else if (cls == C_LM) begin
+      lm_rx++;
+      if (s[15:8] != 8'h01) begin
+        $display("ERROR cycle %0d: LM subtype %h", cycle, s[15:8]);
+        errors++;
+      end
+      for (int c = 0; c < NC; c++) released[c] += s[16+8*c+:8];
+      lm_q.push_back(s);
+    end else begin
+      logic [SLOT_W-1:0] e;
+      if (exp_q[cls].size() == 0) begin
+        $display("ERROR cycle %0d: class %0d slot with nothing expected", cycle, cls);
+        errors++;
+      end else begin
+        e = exp_q[cls].pop_front();
+        if (e !== s) begin
+          $display("ERROR cycle %0d: class %0d slot %h expected %h", cycle, cls, s, e);
+          errors++;
+        end
+      end
+      arrived[cls]++;
+      // Credit check: slots used, released rows included, within the grant seen
+      if (arrived[cls] + 4 * released[cls] > 4 * grant_seen[cls]) begin
+        $display("ERROR cycle %0d: class %0d used %0d slots, granted %0d rows", cycle, cls,
+                 arrived[cls] + 4 * released[cls], grant_seen[cls]);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic parse_flit();
+    bit ended;
+    ended = 0;
+    flits++;
+    if (flit[15] !== '0) begin
+      $display("ERROR cycle %0d: slot 15 not zero", cycle);
+      errors++;
+    end
+    if (flit[0] === '0 && cur_cls < 0) begin
+      $display("ERROR cycle %0d: empty flit", cycle);
+      errors++;
+    end
+    for (int p = 0; p < 15; p++) begin
+      if (ended) begin
+        if (flit[p] !== '0) begin
+          $display("ERROR cycle %0d: slot %0d after end of flit not zero", cycle, p);
+          errors++;
+        end
+      end else if (cur_left > 0) begin
+        take_slot(flit[p], 0, cur_cls);
+        real_slots++;
+        cur_left--;
+        if (cur_left == 0) cur_cls = -1;
+      end else if (flit[p][7:0] == 8'h00) begin
+        ended = 1;
+      end else begin
+        int cls, len;
+        cls = msg_class(flit[p]);
+        len = msg_len(flit[p]);
+        if (cls < 0 || len < 1) begin
+          $display("ERROR cycle %0d: bad opcode %h in slot %0d", cycle, flit[p][7:0], p);
+          if (errors < 2) begin
+            for (int q = 0; q < 15; q++) $display("  slot %0d %h", q, flit[q]);
+            for (int c = 0; c < NC; c++)
+            if (exp_q[c].size() != 0) $display("  class %0d head %h", c, exp_q[c][0]);
+          end
+          errors++;
+          ended = 1;
+        end else begin
+          if (cls < NC) begin
+            if (exp_len_q[cls].size() == 0 || exp_len_q[cls][0] != len) begin
+              $display("ERROR cycle %0d: class %0d message of %0d slots not expected", cycle, cls,
+                       len);
+              errors++;
+            end else begin
+              void'(exp_len_q[cls].pop_front());
+            end
+            msgs_rx[cls]++;
+          end
+          take_slot(flit[p], 1, cls);
+          real_slots++;
+          cur_cls  = cls;
+          cur_left = len - 1;
+          if (cur_left == 0) cur_cls = -1;
+        end
+      end
+    end
+  endtask
+
+  // Per-class arrival times so that the consumers read after the link delay
+  longint arrived_at_flit_start[NC];
+
+  always @(posedge clk) begin
+    far_lm_valid <= 1'b0;
+    far_row_free <= '0;
+    if (lrst_n) begin
+      if (lm_q.size() != 0) begin
+        far_lm_valid <= 1'b1;
+        far_lm_data  <= lm_q.pop_front();
+      end
+      if (rtx_valid && rtx_ready) begin
+        if (int'(rtx_beat) != beat_expect) begin
+          $display("ERROR cycle %0d: beat %0d expected %0d", cycle, rtx_beat, beat_expect);
+          errors++;
+        end
+        for (int i = 0; i < 4; i++) flit[int'(rtx_beat)*4+i] = rtx_data[i*SLOT_W+:SLOT_W];
+        beat_expect = (beat_expect + 1) % 4;
+        if (rtx_beat == 2'd3) begin
+          for (int c = 0; c < NC; c++) arrived_at_flit_start[c] = arrived[c];
+          parse_flit();
+          for (int c = 0; c < NC; c++) begin
+            if (arrived[c] != arrived_at_flit_start[c]) begin
+              arrive_q_time[c].push_back(cycle + READ_DELAY);
+              arrive_q_slots[c].push_back(arrived[c]);
+            end
+          end
+        end
+      end
+
+      // Consumers read up to four slots a cycle and free whole rows
+      for (int c = 0; c < NC; c++) begin
+        while (arrive_q_time[c].size() != 0 && arrive_q_time[c][0] <= cycle) begin
+          void'(arrive_q_time[c].pop_front());
+          readable[c] = arrive_q_slots[c].pop_front();
+        end
+        if (($urandom % 100) < read_rate[c]) begin
+          read_cnt[c] += (readable[c] - read_cnt[c]) < 4 ? (readable[c] - read_cnt[c]) : 4;
+        end
+        if (read_cnt[c] / 4 > freed[c]) begin
+          far_row_free[c] <= 1'b1;
+          freed[c]++;
+        end
+      end
+
+      // The far receiver never promises more rows than it has
+      begin
+        longint held;
+        held = 0;
+        for (int c = 0; c < NC; c++) begin
+          far_grant[c] += longint'(8'(far_credits[c*8+:8] - far_grant_last[c]));
+          far_grant_last[c] = far_credits[c*8+:8];
+          held += far_grant[c] - freed[c] - released[c];
+          if (link_up && far_grant[c] - freed[c] - released[c] > peak_held[c])
+            peak_held[c] = far_grant[c] - freed[c] - released[c];
+        end
+        if (link_up && held > RX_ROWS) begin
+          $display("ERROR cycle %0d: far receiver promised %0d rows of %0d", cycle, held, RX_ROWS);
+          if (errors < 3)
+            for (int c = 0; c < NC; c++)
+            $display(
+                "  class %0d grant %0d freed %0d released %0d arrived %0d read %0d",
+                c,
+                far_grant[c],
+                freed[c],
+                released[c],
+                arrived[c],
+                read_cnt[c]
+            );
+          errors++;
+        end
+      end
+    end
+  end
+
+  // No transfer accepted while the link is down or in reset
+  always @(posedge clk) begin
+    if ((!link_up || !lrst_n) && ((src_valid & src_ready) != 0 || (b_valid && b_ready))) begin
+      $display("ERROR cycle %0d: transfer accepted while the link is down", cycle);
+      errors++;
+    end
+  end
+
+  // Random retry-side backpressure
+  int ready_rate;
+  always @(posedge clk) rtx_ready <= link_up && (($urandom % 100) < ready_rate);
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Phases
+
+  task automatic clear_model();
+    to_far_q.delete();
+    to_near_q.delete();
+    lm_q.delete();
+    beat_expect = 0;
+    cur_cls = -1;
+    cur_left = 0;
+    for (int c = 0; c < NC; c++) begin
+      arrived[c] = 0;
+      released[c] = 0;
+      freed[c] = 0;
+      readable[c] = 0;
+      read_cnt[c] = 0;
+      // Called one cycle after the init pulse, when the far grant is the allocation
+      far_grant[c] = longint'(far_credits[c*8+:8]);
+      far_grant_last[c] = far_credits[c*8+:8];
+      grant_seen[c] = 0;
+      grant_last[c] = 0;
+      arrive_q_time[c].delete();
+      arrive_q_slots[c].delete();
+    end
+  endtask
+
+  // Link bring-up: init pulse while the link is down, then up
+  task automatic link_start();
+    link_up = 0;
+    @(posedge clk);
+    link_init <= 1;
+    @(posedge clk);
+    link_init <= 0;
+    @(posedge clk);
+    clear_model();
+    repeat (2) @(posedge clk);
+    link_up <= 1;
+  endtask
+
+  function automatic bit all_done();
+    for (int c = 0; c < NC; c++) if (exp_q[c].size() != 0) return 0;
+    return exp_b_q.size() == 0;
+  endfunction
+
+  task automatic wait_done(input string name, input int limit);
+    int n;
+    n = 0;
+    while (!all_done() && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    if (!all_done()) begin
+      $display("ERROR %s: watchdog after %0d cycles, messages still expected", name, n);
+      for (int c = 0; c < NC; c++) $display("  class %0d: %0d slots missing", c, exp_q[c].size());
+      errors++;
+    end
+  endtask
+
+  task automatic add_b(input int n);
+    for (int i = 0; i < n; i++) begin
+      logic [SLOT_W-1:0] s;
+      s = rand_slot();
+      s[7:0] = 8'h05;
+      b_q.push_back(s);
+      exp_b_q.push_back(s);
+    end
+  endtask
+
+  // Phase A: one class of 65-slot messages, everything else idle
+  task automatic phase_stream(input int nmsg);
+    longint start, first_beat, last_hdr, bubbles, window_cycles, flits0, slots0;
+    bit seen;
+    mode_full_len = 1;
+    gap_max = 0;
+    ready_rate = 100;
+    reverse_rate = 100;
+    for (int c = 0; c < NC; c++) read_rate[c] = 100;
+    for (int i = 0; i < nmsg; i++) queue_msg(C_ST);
+    start = cycle;
+    flits0 = flits;
+    slots0 = real_slots;
+    bubbles = 0;
+    window_cycles = 0;
+    seen = 0;
+    // Count idle output cycles while the source still has whole messages waiting,
+    // after the first lent credits had time to arrive
+    while (src_len_q[C_ST].size() > 2) begin
+      @(posedge clk);
+      if (cycle - start > 400) begin
+        window_cycles++;
+        if (!rtx_valid) bubbles++;
+      end
+    end
+    wait_done("stream", 20000);
+    $display("stream: %0d messages of 65 slots, %0d flits, slot efficiency %0.1f percent", nmsg,
+             flits - flits0, 100.0 * (real_slots - slots0) / (15.0 * (flits - flits0)));
+    $display("stream: %0d idle output cycles in a window of %0d busy cycles", bubbles,
+             window_cycles);
+    $display("stream: peak rows held by ST at the far receiver %0d (dedicated %0d)",
+             peak_held[C_ST], cfg_crd_alloc[C_ST*8+:8]);
+    if (bubbles != 0) begin
+      $display("ERROR stream: %0d bubbles between flits with the source busy", bubbles);
+      errors++;
+    end
+    if (window_cycles < 1000) begin
+      $display("ERROR stream: measuring window too short (%0d cycles)", window_cycles);
+      errors++;
+    end
+    mode_full_len = 0;
+  endtask
+
+  // Phase B: random traffic on all classes
+  task automatic phase_random(input string name, input int nmsg, input int rrate);
+    $display("%s: starts at cycle %0d", name, cycle);
+    mode_max_beats = 16;
+    gap_max = 6;
+    ready_rate = rrate;
+    reverse_rate = 20;
+    for (int c = 0; c < NC; c++) read_rate[c] = 20 + $urandom % 81;
+    for (int i = 0; i < nmsg; i++) begin
+      queue_msg($urandom % NC);
+      if ($urandom % 4 == 0) add_b(1);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_cd_pck: seed %0d", seed);
+    errors  = 0;
+    cfg_wrr = '0;
+    for (int c = 0; c < NC; c++) cfg_wrr[c*4+:4] = 4'(1 + $urandom % 4);
+    cfg_crd_alloc = {8'd5, 8'd19, 8'd17, 8'd19, 8'd1};
+    cfg_pool_cap = 8'd96;
+    cfg_crd_poll = 16'd64;
+    src_valid = '0;
+    b_valid = 0;
+    src_stop = 0;
+    rtx_ready = 0;
+    ready_rate = 100;
+    mode_max_beats = 16;
+    mode_full_len = 0;
+    gap_max = 0;
+    link_up = 0;
+    link_init = 0;
+    for (int c = 0; c < NC; c++) begin
+      src_data[c]  = '0;
+      src_cnt[c]   = '0;
+      src_len[c]   = '0;
+      src_last[c]  = 0;
+      read_rate[c] = 100;
+      peak_held[c] = 0;
+      msgs_rx[c]   = 0;
+    end
+    reset_sources();
+    clear_model();
+
+    lrst_n = 0;
+    repeat (5) @(posedge clk);
+    lrst_n <= 1;
+    link_start();
+
+    // Throughput with one busy class
+    phase_stream(200);
+
+    // Random traffic with backpressure
+    flits_mark = flits;
+    slots_mark = real_slots;
+    phase_random("random", 600, 70);
+    wait_done("random", 60000);
+    $display("random: %0d flits, slot efficiency %0.1f percent", flits - flits_mark,
+             100.0 * (real_slots - slots_mark) / (15.0 * (flits - flits_mark)));
+    $display("random: delivered RD %0d WR %0d RSP %0d ST %0d RAW %0d, B %0d, LM %0d", msgs_rx[C_RD],
+             msgs_rx[C_WR], msgs_rx[C_RSP], msgs_rx[C_ST], msgs_rx[C_RAW], b_rx, lm_rx);
+
+    // Slow consumers so that classes starve, lend and reclaim
+    for (int c = 0; c < NC; c++) read_rate[c] = 5 + $urandom % 20;
+    phase_random("starve", 400, 100);
+    for (int c = 0; c < NC; c++) read_rate[c] = 5 + $urandom % 20;
+    wait_done("starve", 100000);
+    $display("starve: LM %0d, peak rows held RD %0d WR %0d RSP %0d ST %0d RAW %0d", lm_rx,
+             peak_held[0], peak_held[1], peak_held[2], peak_held[3], peak_held[4]);
+
+    // Link loss in mid-traffic, then traffic again from the first cycle
+    phase_random("init", 300, 70);
+    repeat (300 + $urandom % 200) @(posedge clk);
+    src_stop = 1;
+    link_up <= 0;
+    @(posedge clk);
+    src_valid <= '0;
+    b_valid   <= 0;
+    @(posedge clk);
+    reset_sources();
+    link_start();
+    src_stop = 0;
+    phase_random("after init", 200, 70);
+    wait_done("after init", 60000);
+
+    // Reset of the near die in mid-traffic
+    phase_random("reset", 300, 70);
+    repeat (300 + $urandom % 200) @(posedge clk);
+    src_stop = 1;
+    lrst_n <= 0;
+    link_up <= 0;
+    src_valid <= '0;
+    b_valid <= 0;
+    repeat (3) @(posedge clk);
+    reset_sources();
+    lrst_n <= 1;
+    src_stop = 0;
+    phase_random("after reset", 200, 70);
+    link_start();
+    wait_done("after reset", 60000);
+
+    repeat (50) @(posedge clk);
+    if (!pck_idle) begin
+      $display("ERROR: packer not idle at the end");
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(2 * WATCHDOG * 4);
+    $display("ERROR: global watchdog");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,4 @@
++incdir+../include
+cd_pck_wrr.v
+cd_pck_flit.v
+cd_pck.v

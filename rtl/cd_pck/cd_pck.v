@@ -1,0 +1,327 @@
+// Flit packer. Between messages we start the weighted round robin winner among
+// the classes whose whole message fits in its credits, and put any waiting LM
+// and B slot in front of its header in the same cycle. The rest of the message
+// then streams in one beat a cycle from the same source, and cd_pck_flit packs
+// the slots densely into flits, so messages follow each other with no gap.
+
+module cd_pck (
+    lclk,
+    lrst_n,
+    axs_pck_rd_valid,
+    axs_pck_rd_data,
+    axs_pck_rd_cnt,
+    axs_pck_rd_last,
+    axs_pck_rd_len,
+    pck_axs_rd_ready,
+    axs_pck_wr_valid,
+    axs_pck_wr_data,
+    axs_pck_wr_cnt,
+    axs_pck_wr_last,
+    axs_pck_wr_len,
+    pck_axs_wr_ready,
+    axm_pck_rsp_valid,
+    axm_pck_rsp_data,
+    axm_pck_rsp_cnt,
+    axm_pck_rsp_last,
+    axm_pck_rsp_len,
+    pck_axm_rsp_ready,
+    axm_pck_b_valid,
+    axm_pck_b_data,
+    pck_axm_b_ready,
+    stm_pck_st_valid,
+    stm_pck_st_data,
+    stm_pck_st_cnt,
+    stm_pck_st_last,
+    stm_pck_st_len,
+    pck_stm_st_ready,
+    stm_pck_raw_valid,
+    stm_pck_raw_data,
+    stm_pck_raw_cnt,
+    stm_pck_raw_last,
+    stm_pck_raw_len,
+    pck_stm_raw_ready,
+    crd_pck_lm_valid,
+    crd_pck_lm_data,
+    pck_crd_lm_ready,
+    crd_pck_avail,
+    pck_crd_use_valid,
+    pck_crd_use_class,
+    pck_crd_use_slots,
+    pck_crd_starved,
+    pck_rtx_valid,
+    pck_rtx_data,
+    pck_rtx_beat,
+    rtx_pck_ready,
+    trn_link_up,
+    trn_link_init,
+    cfg_wrr,
+    pck_pwr_idle,
+    pck_reg_tx_msg
+);
+
+  `include "cd_flit_defs.vh"
+  `include "cd_msg_defs.vh"
+
+  localparam integer NC = CD_NUM_CLASSES;
+  localparam integer WR_CNT_W = 3;
+
+  input wire lclk;
+  input wire lrst_n;
+  input wire axs_pck_rd_valid;
+  input wire [CD_BEAT_W-1:0] axs_pck_rd_data;
+  input wire [CD_SLOT_CNT_W-1:0] axs_pck_rd_cnt;
+  input wire axs_pck_rd_last;
+  input wire [CD_MSG_LEN_W-1:0] axs_pck_rd_len;
+  output wire pck_axs_rd_ready;
+  input wire axs_pck_wr_valid;
+  input wire [CD_BEAT_W-1:0] axs_pck_wr_data;
+  input wire [CD_SLOT_CNT_W-1:0] axs_pck_wr_cnt;
+  input wire axs_pck_wr_last;
+  input wire [CD_MSG_LEN_W-1:0] axs_pck_wr_len;
+  output wire pck_axs_wr_ready;
+  input wire axm_pck_rsp_valid;
+  input wire [CD_BEAT_W-1:0] axm_pck_rsp_data;
+  input wire [CD_SLOT_CNT_W-1:0] axm_pck_rsp_cnt;
+  input wire axm_pck_rsp_last;
+  input wire [CD_MSG_LEN_W-1:0] axm_pck_rsp_len;
+  output wire pck_axm_rsp_ready;
+  input wire axm_pck_b_valid;
+  input wire [CD_SLOT_W-1:0] axm_pck_b_data;
+  output wire pck_axm_b_ready;
+  input wire stm_pck_st_valid;
+  input wire [CD_BEAT_W-1:0] stm_pck_st_data;
+  input wire [CD_SLOT_CNT_W-1:0] stm_pck_st_cnt;
+  input wire stm_pck_st_last;
+  input wire [CD_MSG_LEN_W-1:0] stm_pck_st_len;
+  output wire pck_stm_st_ready;
+  input wire stm_pck_raw_valid;
+  input wire [CD_BEAT_W-1:0] stm_pck_raw_data;
+  input wire [CD_SLOT_CNT_W-1:0] stm_pck_raw_cnt;
+  input wire stm_pck_raw_last;
+  input wire [CD_MSG_LEN_W-1:0] stm_pck_raw_len;
+  output wire pck_stm_raw_ready;
+  input wire crd_pck_lm_valid;
+  input wire [CD_SLOT_W-1:0] crd_pck_lm_data;
+  output wire pck_crd_lm_ready;
+  input wire [NC*CD_CRD_SLOT_W-1:0] crd_pck_avail;
+  output wire pck_crd_use_valid;
+  output wire [CD_CLASS_W-1:0] pck_crd_use_class;
+  output wire [CD_MSG_LEN_W-1:0] pck_crd_use_slots;
+  output reg [NC-1:0] pck_crd_starved;
+  output wire pck_rtx_valid;
+  output wire [CD_BEAT_W-1:0] pck_rtx_data;
+  output wire [CD_BEAT_IDX_W-1:0] pck_rtx_beat;
+  input wire rtx_pck_ready;
+  input wire trn_link_up;
+  input wire trn_link_init;
+  input wire [NC*4-1:0] cfg_wrr;
+  output reg pck_pwr_idle;
+  output reg [NC-1:0] pck_reg_tx_msg;
+
+  // Sources in class order
+  wire    [              NC-1:0] pck_src_valid;
+  wire    [              NC-1:0] pck_src_last;
+  wire    [    NC*CD_BEAT_W-1:0] pck_src_data;
+  wire    [NC*CD_SLOT_CNT_W-1:0] pck_src_cnt;
+  wire    [ NC*CD_MSG_LEN_W-1:0] pck_src_len;
+
+  // Message in progress
+  reg                            pck_cur_active_s1;
+  reg     [      CD_CLASS_W-1:0] pck_cur_class_s1;
+
+  reg     [              NC-1:0] pck_fits_s1;
+  reg     [              NC-1:0] pck_elig_s1;
+  reg     [              NC-1:0] pck_cur_onehot_s1;
+  reg     [              NC-1:0] pck_ready_s1;
+  reg     [       CD_SLOT_W-1:0] pck_hdr_slot_s1;
+  reg     [    CD_MSG_LEN_W-1:0] pck_hdr_len_s1;
+  reg                            pck_hdr_last_s1;
+  reg     [       CD_BEAT_W-1:0] pck_wr_slots_s1;
+  reg     [        WR_CNT_W-1:0] pck_wr_cnt_s1;
+  reg     [       CD_SLOT_W-1:0] pck_pre_slot0_s1;
+  reg     [       CD_SLOT_W-1:0] pck_pre_slot1_s1;
+  reg     [        WR_CNT_W-1:0] pck_pre_cnt_s1;
+  reg     [      CD_CLASS_W-1:0] pck_avail_class;
+  integer                        cls;
+
+  wire                           pck_flush;
+  wire                           pck_space_ok;
+  wire                           pck_in_ok_s1;
+  wire                           pck_bound_ok_s1;
+  wire                           pck_hdr_take_s1;
+  wire                           pck_cont_take_s1;
+  wire                           pck_lm_take_s1;
+  wire                           pck_b_take_s1;
+  wire                           pck_close_ok_s1;
+  wire    [              NC-1:0] pck_grant_s1;
+  wire    [      CD_CLASS_W-1:0] pck_grant_class_s1;
+  wire    [       CD_BEAT_W-1:0] pck_cont_data_s1;
+  wire    [   CD_SLOT_CNT_W-1:0] pck_cont_cnt_s1;
+  wire                           pck_cont_last_s1;
+  wire                           pck_flit_idle;
+
+  assign pck_src_valid = {
+    stm_pck_raw_valid, stm_pck_st_valid, axm_pck_rsp_valid, axs_pck_wr_valid, axs_pck_rd_valid
+  };
+  assign pck_src_last = {
+    stm_pck_raw_last, stm_pck_st_last, axm_pck_rsp_last, axs_pck_wr_last, axs_pck_rd_last
+  };
+  assign pck_src_data = {
+    stm_pck_raw_data, stm_pck_st_data, axm_pck_rsp_data, axs_pck_wr_data, axs_pck_rd_data
+  };
+  assign pck_src_cnt = {
+    stm_pck_raw_cnt, stm_pck_st_cnt, axm_pck_rsp_cnt, axs_pck_wr_cnt, axs_pck_rd_cnt
+  };
+  assign pck_src_len = {
+    stm_pck_raw_len, stm_pck_st_len, axm_pck_rsp_len, axs_pck_wr_len, axs_pck_rd_len
+  };
+
+  assign pck_flush = trn_link_init;
+
+  // Credit check and class selection
+  always @(*) begin
+    for (cls = 0; cls < NC; cls = cls + 1) begin
+      pck_fits_s1[cls] = ({{(CD_CRD_SLOT_W - CD_MSG_LEN_W) {1'b0}},
+                           pck_src_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W]}
+                          <= crd_pck_avail[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W]);
+      pck_avail_class = cls[CD_CLASS_W-1:0];
+      pck_cur_onehot_s1[cls] = pck_cur_active_s1 && (pck_cur_class_s1 == pck_avail_class);
+    end
+    pck_elig_s1 = pck_src_valid & pck_fits_s1 & {NC{!pck_cur_active_s1}};
+  end
+
+  assign pck_in_ok_s1 = trn_link_up && !pck_flush && pck_space_ok;
+  assign pck_bound_ok_s1 = pck_in_ok_s1 && !pck_cur_active_s1;
+  assign pck_hdr_take_s1 = pck_bound_ok_s1 && (pck_elig_s1 != {NC{1'b0}});
+  assign pck_lm_take_s1 = pck_bound_ok_s1 && crd_pck_lm_valid;
+  assign pck_b_take_s1 = pck_bound_ok_s1 && axm_pck_b_valid;
+
+  cd_pck_wrr u_wrr (
+      .lclk         (lclk),
+      .lrst_n       (lrst_n),
+      .pck_wrr_flush(pck_flush),
+      .cfg_wrr      (cfg_wrr),
+      .pck_wrr_req  (pck_elig_s1),
+      .pck_wrr_take (pck_hdr_take_s1),
+      .pck_wrr_grant(pck_grant_s1),
+      .pck_wrr_class(pck_grant_class_s1)
+  );
+
+  // Header slot of the winner
+  always @(*) begin
+    pck_hdr_slot_s1 = {CD_SLOT_W{1'b0}};
+    pck_hdr_len_s1  = {CD_MSG_LEN_W{1'b0}};
+    pck_hdr_last_s1 = 1'b0;
+    for (cls = 0; cls < NC; cls = cls + 1) begin
+      if (pck_grant_s1[cls]) begin
+        pck_hdr_slot_s1 = pck_src_data[cls*CD_BEAT_W+:CD_SLOT_W];
+        pck_hdr_len_s1  = pck_src_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W];
+        pck_hdr_last_s1 = pck_src_last[cls];
+      end
+    end
+  end
+
+  // Continuation beat of the message in progress
+  assign pck_cont_data_s1 = pck_src_data[pck_cur_class_s1*CD_BEAT_W+:CD_BEAT_W];
+  assign pck_cont_cnt_s1  = pck_src_cnt[pck_cur_class_s1*CD_SLOT_CNT_W+:CD_SLOT_CNT_W];
+  assign pck_cont_last_s1 = pck_src_last[pck_cur_class_s1];
+  assign pck_cont_take_s1 = pck_in_ok_s1 && pck_cur_active_s1 && pck_src_valid[pck_cur_class_s1];
+
+  // Slots appended this cycle: LM, B, header, or one continuation beat
+  always @(*) begin
+    pck_pre_slot0_s1 = pck_lm_take_s1 ? crd_pck_lm_data : axm_pck_b_data;
+    pck_pre_slot1_s1 = axm_pck_b_data;
+    pck_pre_cnt_s1   = {{(WR_CNT_W - 1) {1'b0}}, pck_lm_take_s1} +
+        {{(WR_CNT_W - 1) {1'b0}}, pck_b_take_s1};
+    if (pck_cur_active_s1) begin
+      pck_wr_slots_s1 = pck_cont_data_s1;
+      pck_wr_cnt_s1   = pck_cont_take_s1 ? pck_cont_cnt_s1 : {WR_CNT_W{1'b0}};
+    end else begin
+      pck_wr_slots_s1 = {CD_BEAT_W{1'b0}};
+      case (pck_pre_cnt_s1)
+        3'd0: begin
+          pck_wr_slots_s1[0+:CD_SLOT_W] = pck_hdr_slot_s1;
+        end
+        3'd1: begin
+          pck_wr_slots_s1[0+:CD_SLOT_W] = pck_pre_slot0_s1;
+          pck_wr_slots_s1[CD_SLOT_W+:CD_SLOT_W] = pck_hdr_slot_s1;
+        end
+        default: begin
+          pck_wr_slots_s1[0+:CD_SLOT_W] = pck_pre_slot0_s1;
+          pck_wr_slots_s1[CD_SLOT_W+:CD_SLOT_W] = pck_pre_slot1_s1;
+          pck_wr_slots_s1[2*CD_SLOT_W+:CD_SLOT_W] = pck_hdr_slot_s1;
+        end
+      endcase
+      pck_wr_cnt_s1 = pck_pre_cnt_s1 + {{(WR_CNT_W - 1) {1'b0}}, pck_hdr_take_s1};
+    end
+  end
+
+  // Source handshakes
+  always @(*) begin
+    pck_ready_s1 = (pck_grant_s1 & {NC{pck_hdr_take_s1}}) |
+        (pck_cur_onehot_s1 & {NC{pck_in_ok_s1}});
+  end
+
+  assign pck_axs_rd_ready = pck_ready_s1[CD_CLASS_RD];
+  assign pck_axs_wr_ready = pck_ready_s1[CD_CLASS_WR];
+  assign pck_axm_rsp_ready = pck_ready_s1[CD_CLASS_RSP];
+  assign pck_stm_st_ready = pck_ready_s1[CD_CLASS_ST];
+  assign pck_stm_raw_ready = pck_ready_s1[CD_CLASS_RAW];
+  assign pck_axm_b_ready = pck_bound_ok_s1;
+  assign pck_crd_lm_ready = pck_bound_ok_s1;
+
+  // Credit charge when a message is committed
+  assign pck_crd_use_valid = pck_hdr_take_s1;
+  assign pck_crd_use_class = pck_grant_class_s1;
+  assign pck_crd_use_slots = pck_hdr_len_s1;
+
+  // A flit may close early only at a message boundary with nothing to take
+  assign pck_close_ok_s1 = !pck_cur_active_s1 && (pck_elig_s1 == {NC{1'b0}}) &&
+      !crd_pck_lm_valid && !axm_pck_b_valid;
+
+  // Message in progress
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      pck_cur_active_s1 <= 1'b0;
+      pck_cur_class_s1  <= {CD_CLASS_W{1'b0}};
+    end else if (pck_flush) begin
+      pck_cur_active_s1 <= 1'b0;
+      pck_cur_class_s1  <= {CD_CLASS_W{1'b0}};
+    end else if (pck_hdr_take_s1 && !pck_hdr_last_s1) begin
+      pck_cur_active_s1 <= 1'b1;
+      pck_cur_class_s1  <= pck_grant_class_s1;
+    end else if (pck_cont_take_s1 && pck_cont_last_s1) begin
+      pck_cur_active_s1 <= 1'b0;
+    end
+  end
+
+  // Status
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      pck_crd_starved <= {NC{1'b0}};
+      pck_reg_tx_msg  <= {NC{1'b0}};
+      pck_pwr_idle    <= 1'b1;
+    end else begin
+      pck_crd_starved <= pck_src_valid & ~pck_fits_s1 & ~pck_cur_onehot_s1 & {NC{trn_link_up}};
+      pck_reg_tx_msg  <= pck_grant_s1 & {NC{pck_hdr_take_s1}};
+      pck_pwr_idle    <= pck_flit_idle && !pck_cur_active_s1 && (pck_wr_cnt_s1 == {WR_CNT_W{1'b0}});
+    end
+  end
+
+  cd_pck_flit u_flit (
+      .lclk           (lclk),
+      .lrst_n         (lrst_n),
+      .pck_flit_flush (pck_flush),
+      .trn_link_up    (trn_link_up),
+      .pck_wr_cnt_s1  (pck_wr_cnt_s1),
+      .pck_wr_slots_s1(pck_wr_slots_s1),
+      .pck_close_ok_s1(pck_close_ok_s1),
+      .pck_space_ok   (pck_space_ok),
+      .pck_rtx_valid  (pck_rtx_valid),
+      .pck_rtx_data   (pck_rtx_data),
+      .pck_rtx_beat   (pck_rtx_beat),
+      .rtx_pck_ready  (rtx_pck_ready),
+      .pck_flit_idle  (pck_flit_idle)
+  );
+
+endmodule

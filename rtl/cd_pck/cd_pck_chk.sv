@@ -1,0 +1,138 @@
+// Assertions for cd_pck
+
+module cd_pck_chk #(
+    parameter int NC = 5,
+    parameter int BUF_SLOTS = 24
+) (
+    input logic              lclk,
+    input logic              lrst_n,
+    input logic              trn_link_up,
+    input logic              trn_link_init,
+    input logic [    NC-1:0] src_valid,
+    input logic [    NC-1:0] src_ready,
+    input logic [NC*512-1:0] src_data,
+    input logic [  NC*3-1:0] src_cnt,
+    input logic [    NC-1:0] src_last,
+    input logic [  NC*7-1:0] src_len,
+    input logic              b_valid,
+    input logic              b_ready,
+    input logic              lm_valid,
+    input logic              lm_ready,
+    input logic [ NC*10-1:0] avail,
+    input logic              use_valid,
+    input logic [       2:0] use_class,
+    input logic [       6:0] use_slots,
+    input logic              rtx_valid,
+    input logic [     511:0] rtx_data,
+    input logic [       1:0] rtx_beat,
+    input logic              rtx_ready,
+    input logic              cur_active,
+    input logic [       2:0] wr_cnt,
+    input logic [       4:0] fill,
+    input logic [       4:0] rd_ptr,
+    input logic [       4:0] wr_ptr
+);
+
+  default clocking cb @(posedge lclk);
+  endclocking
+  default disable iff (!lrst_n || trn_link_init);
+
+  // Beats to cd_rtx
+  a_rtx_hold :
+  assert property (rtx_valid && !rtx_ready |=> rtx_valid && $stable(rtx_data) && $stable(rtx_beat));
+  a_rtx_next_beat :
+  assert property (rtx_valid && rtx_ready && rtx_beat != 2'd3 |=> rtx_valid && rtx_beat == $past(
+      rtx_beat
+  ) + 2'd1);
+  a_rtx_first_beat :
+  assert property (rtx_valid && rtx_ready && rtx_beat == 2'd3 |=> !rtx_valid || rtx_beat == 2'd0);
+  a_slot15_zero :
+  assert property (rtx_valid && rtx_beat == 2'd3 |-> rtx_data[511:384] == '0);
+  a_rtx_known :
+  assert property (rtx_valid |-> !$isunknown({rtx_data, rtx_beat}));
+
+  // Sources
+  a_one_ready :
+  assert property ($onehot0(src_ready));
+  a_link_down :
+  assert property (!trn_link_up |-> src_ready == '0 && !b_ready && !lm_ready);
+  a_b_lm_between :
+  assert property (b_ready || lm_ready |-> !cur_active);
+  a_use_fits :
+  assert property (use_valid |-> {3'b0, use_slots} <= avail[use_class*10+:10] && use_slots != '0);
+  a_use_is_hdr :
+  assert property (use_valid |-> src_valid[use_class] && src_ready[use_class]);
+  a_wr_cnt :
+  assert property (wr_cnt <= 3'd4);
+
+  for (genvar c = 0; c < NC; c++) begin : g_src
+    a_src_hold :
+    assert property (disable iff (!lrst_n || !trn_link_up)
+        src_valid[c] && !src_ready[c] |=> src_valid[c] && $stable(
+        src_data[c*512+:512]
+    ) && $stable(
+        src_cnt[c*3+:3]
+    ) && $stable(
+        src_last[c]
+    ) && $stable(
+        src_len[c*7+:7]
+    ));
+    a_src_cnt :
+    assert property (src_valid[c] |-> src_cnt[c*3+:3] inside {[3'd1 : 3'd4]});
+    c_src_start :
+    cover property (use_valid && use_class == c);
+  end
+
+  // Slot buffer
+  a_fill_range :
+  assert property (fill <= BUF_SLOTS);
+  a_ptr_range :
+  assert property (rd_ptr < BUF_SLOTS && wr_ptr < BUF_SLOTS);
+  a_fill_ptr :
+  assert property (((wr_ptr + BUF_SLOTS - rd_ptr) % BUF_SLOTS) == (fill % BUF_SLOTS));
+  a_no_overflow :
+  assert property (wr_cnt != '0 |-> fill + wr_cnt <= BUF_SLOTS);
+
+  // Cases worth seeing
+  c_partial_flit :
+  cover property (rtx_valid && rtx_beat != 2'd3 && rtx_data[384+:8] == 8'h00);
+  c_three_slots :
+  cover property (wr_cnt == 3'd3 && !cur_active);
+  c_back_to_back :
+  cover property (rtx_valid && rtx_ready && rtx_beat == 2'd3 ##1 rtx_valid);
+  c_cross_flit :
+  cover property (cur_active && rtx_valid && rtx_ready && rtx_beat == 2'd3);
+  c_backpressure :
+  cover property (rtx_valid && !rtx_ready);
+
+endmodule
+
+bind cd_pck cd_pck_chk u_cd_pck_chk (
+    .lclk         (lclk),
+    .lrst_n       (lrst_n),
+    .trn_link_up  (trn_link_up),
+    .trn_link_init(trn_link_init),
+    .src_valid    (pck_src_valid),
+    .src_ready    (pck_ready_s1),
+    .src_data     (pck_src_data),
+    .src_cnt      (pck_src_cnt),
+    .src_last     (pck_src_last),
+    .src_len      (pck_src_len),
+    .b_valid      (axm_pck_b_valid),
+    .b_ready      (pck_axm_b_ready),
+    .lm_valid     (crd_pck_lm_valid),
+    .lm_ready     (pck_crd_lm_ready),
+    .avail        (crd_pck_avail),
+    .use_valid    (pck_crd_use_valid),
+    .use_class    (pck_crd_use_class),
+    .use_slots    (pck_crd_use_slots),
+    .rtx_valid    (pck_rtx_valid),
+    .rtx_data     (pck_rtx_data),
+    .rtx_beat     (pck_rtx_beat),
+    .rtx_ready    (rtx_pck_ready),
+    .cur_active   (pck_cur_active_s1),
+    .wr_cnt       (pck_wr_cnt_s1),
+    .fill         (u_flit.pck_buf_fill_s2),
+    .rd_ptr       (u_flit.pck_buf_rd_ptr_s2),
+    .wr_ptr       (u_flit.pck_buf_wr_ptr_s2)
+);

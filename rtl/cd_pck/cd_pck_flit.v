@@ -1,0 +1,215 @@
+// Slot buffer and flit framer of the packer. Slots arrive up to four a cycle
+// and are written into a circular buffer at the write pointer, which rotates
+// them by the pointer's low bits. A flit starts when fifteen slots are buffered,
+// or earlier when the input side says nothing more is coming, and then leaves
+// as four registered beats on consecutive cycles while cd_rtx is ready.
+
+module cd_pck_flit (
+    lclk,
+    lrst_n,
+    pck_flit_flush,
+    trn_link_up,
+    pck_wr_cnt_s1,
+    pck_wr_slots_s1,
+    pck_close_ok_s1,
+    pck_space_ok,
+    pck_rtx_valid,
+    pck_rtx_data,
+    pck_rtx_beat,
+    rtx_pck_ready,
+    pck_flit_idle
+);
+
+  `include "cd_flit_defs.vh"
+
+  localparam integer BUF_SLOTS = 24;
+  localparam integer PTR_W = 5;
+  localparam integer FILL_W = 5;
+  localparam integer LEFT_W = 4;
+  localparam integer WR_CNT_W = 3;
+  localparam integer SPACE_MAX = BUF_SLOTS - CD_SLOTS_PER_BEAT;
+  localparam integer PTR_LAST = BUF_SLOTS - 1;
+  localparam integer BEAT_LAST_I = CD_FLIT_BEATS - 1;
+  localparam integer LAST_BEAT_SLOTS_I = CD_SLOTS_PER_BEAT - 1;
+  localparam [CD_BEAT_IDX_W-1:0] BEAT_LAST = BEAT_LAST_I[CD_BEAT_IDX_W-1:0];
+  localparam [LEFT_W-1:0] FLIT_FULL = CD_FLIT_SLOTS[LEFT_W-1:0];
+  localparam [LEFT_W-1:0] BEAT_SLOTS = CD_SLOTS_PER_BEAT[LEFT_W-1:0];
+  localparam [LEFT_W-1:0] LAST_BEAT_SLOTS = LAST_BEAT_SLOTS_I[LEFT_W-1:0];
+
+  input wire lclk;
+  input wire lrst_n;
+  input wire pck_flit_flush;
+  input wire trn_link_up;
+  input wire [WR_CNT_W-1:0] pck_wr_cnt_s1;
+  input wire [CD_BEAT_W-1:0] pck_wr_slots_s1;
+  input wire pck_close_ok_s1;
+  output reg pck_space_ok;
+  output reg pck_rtx_valid;
+  output reg [CD_BEAT_W-1:0] pck_rtx_data;
+  output reg [CD_BEAT_IDX_W-1:0] pck_rtx_beat;
+  input wire rtx_pck_ready;
+  output wire pck_flit_idle;
+
+  // Slot buffer
+  reg     [    CD_SLOT_W-1:0] pck_buf_s2         [0:BUF_SLOTS-1];
+  reg     [        PTR_W-1:0] pck_buf_wr_ptr_s2;
+  reg     [        PTR_W-1:0] pck_buf_rd_ptr_s2;
+  reg     [       FILL_W-1:0] pck_buf_fill_s2;
+
+  // Flit in progress
+  reg                         pck_flit_active_s3;
+  reg     [CD_BEAT_IDX_W-1:0] pck_flit_beat_s3;
+  reg     [       LEFT_W-1:0] pck_flit_left_s3;
+
+  reg                         pck_out_load;
+  reg                         pck_start_full;
+  reg                         pck_start;
+  reg                         pck_emit;
+  reg     [CD_BEAT_IDX_W-1:0] pck_beat_idx;
+  reg     [       LEFT_W-1:0] pck_beat_left;
+  reg     [       LEFT_W-1:0] pck_beat_cap;
+  reg     [       LEFT_W-1:0] pck_beat_cnt;
+  reg     [    CD_BEAT_W-1:0] pck_beat_data;
+  reg     [        PTR_W-1:0] pck_rd_idx;
+  reg     [        PTR_W-1:0] pck_wr_off;
+  reg     [    BUF_SLOTS-1:0] pck_wr_en;
+  reg     [  BUF_SLOTS*2-1:0] pck_wr_sel;
+  reg     [       FILL_W-1:0] pck_fill_next;
+  reg     [        PTR_W-1:0] pck_rd_ptr_next;
+  reg     [        PTR_W-1:0] pck_wr_ptr_next;
+  integer                     slot;
+  integer                     pos;
+
+  // Pointer arithmetic modulo the buffer size
+  function [PTR_W-1:0] ptr_add;
+    input [PTR_W-1:0] base;
+    input [PTR_W-1:0] step;
+    reg [PTR_W:0] sum;
+    begin
+      sum = {1'b0, base} + {1'b0, step};
+      if (sum > PTR_LAST[PTR_W:0]) begin
+        sum = sum - BUF_SLOTS[PTR_W:0];
+      end
+      ptr_add = sum[PTR_W-1:0];
+    end
+  endfunction
+
+  // Next beat
+  always @(*) begin
+    pck_out_load = !pck_rtx_valid || rtx_pck_ready;
+    pck_start_full = (pck_buf_fill_s2 >= {1'b0, FLIT_FULL});
+    pck_start = !pck_flit_active_s3 && pck_out_load && trn_link_up && !pck_flit_flush &&
+        (pck_start_full || (pck_buf_fill_s2 != {FILL_W{1'b0}} && pck_close_ok_s1));
+    pck_emit = pck_out_load && !pck_flit_flush && (pck_flit_active_s3 || pck_start);
+    pck_beat_idx = pck_flit_active_s3 ? pck_flit_beat_s3 : {CD_BEAT_IDX_W{1'b0}};
+    if (pck_flit_active_s3) begin
+      pck_beat_left = pck_flit_left_s3;
+    end else if (pck_start_full) begin
+      pck_beat_left = FLIT_FULL;
+    end else begin
+      pck_beat_left = pck_buf_fill_s2[LEFT_W-1:0];
+    end
+    pck_beat_cap  = (pck_beat_idx == BEAT_LAST) ? LAST_BEAT_SLOTS : BEAT_SLOTS;
+    pck_beat_cnt  = (pck_beat_left < pck_beat_cap) ? pck_beat_left : pck_beat_cap;
+    pck_beat_data = {CD_BEAT_W{1'b0}};
+    for (slot = 0; slot < CD_SLOTS_PER_BEAT; slot = slot + 1) begin
+      pck_rd_idx = ptr_add(pck_buf_rd_ptr_s2, slot[PTR_W-1:0]);
+      if (slot < pck_beat_cnt) begin
+        pck_beat_data[slot*CD_SLOT_W+:CD_SLOT_W] = pck_buf_s2[pck_rd_idx];
+      end
+    end
+  end
+
+  // Buffer writes, rotated by the write pointer
+  always @(*) begin
+    for (pos = 0; pos < BUF_SLOTS; pos = pos + 1) begin
+      if (pos >= pck_buf_wr_ptr_s2) begin
+        pck_wr_off = pos[PTR_W-1:0] - pck_buf_wr_ptr_s2;
+      end else begin
+        pck_wr_off = pos[PTR_W-1:0] + BUF_SLOTS[PTR_W-1:0] - pck_buf_wr_ptr_s2;
+      end
+      pck_wr_en[pos]       = (pck_wr_off < {{(PTR_W - WR_CNT_W) {1'b0}}, pck_wr_cnt_s1});
+      pck_wr_sel[pos*2+:2] = pck_wr_off[1:0];
+    end
+  end
+
+  always @(posedge lclk) begin
+    for (pos = 0; pos < BUF_SLOTS; pos = pos + 1) begin
+      if (pck_wr_en[pos]) begin
+        pck_buf_s2[pos] <= pck_wr_slots_s1[pck_wr_sel[pos*2+:2]*CD_SLOT_W+:CD_SLOT_W];
+      end
+    end
+  end
+
+  // Pointers and fill
+  always @(*) begin
+    pck_wr_ptr_next = ptr_add(pck_buf_wr_ptr_s2, {{(PTR_W - WR_CNT_W) {1'b0}}, pck_wr_cnt_s1});
+    pck_rd_ptr_next = pck_buf_rd_ptr_s2;
+    pck_fill_next   = pck_buf_fill_s2 + {{(FILL_W - WR_CNT_W) {1'b0}}, pck_wr_cnt_s1};
+    if (pck_emit) begin
+      pck_rd_ptr_next = ptr_add(pck_buf_rd_ptr_s2, {{(PTR_W - LEFT_W) {1'b0}}, pck_beat_cnt});
+      pck_fill_next   = pck_fill_next - {{(FILL_W - LEFT_W) {1'b0}}, pck_beat_cnt};
+    end
+  end
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      pck_buf_wr_ptr_s2 <= {PTR_W{1'b0}};
+      pck_buf_rd_ptr_s2 <= {PTR_W{1'b0}};
+      pck_buf_fill_s2   <= {FILL_W{1'b0}};
+      pck_space_ok      <= 1'b1;
+    end else if (pck_flit_flush) begin
+      pck_buf_wr_ptr_s2 <= {PTR_W{1'b0}};
+      pck_buf_rd_ptr_s2 <= {PTR_W{1'b0}};
+      pck_buf_fill_s2   <= {FILL_W{1'b0}};
+      pck_space_ok      <= 1'b1;
+    end else begin
+      pck_buf_wr_ptr_s2 <= pck_wr_ptr_next;
+      pck_buf_rd_ptr_s2 <= pck_rd_ptr_next;
+      pck_buf_fill_s2   <= pck_fill_next;
+      pck_space_ok      <= (pck_fill_next <= SPACE_MAX[FILL_W-1:0]);
+    end
+  end
+
+  // Flit state
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      pck_flit_active_s3 <= 1'b0;
+      pck_flit_beat_s3   <= {CD_BEAT_IDX_W{1'b0}};
+      pck_flit_left_s3   <= {LEFT_W{1'b0}};
+    end else if (pck_flit_flush) begin
+      pck_flit_active_s3 <= 1'b0;
+      pck_flit_beat_s3   <= {CD_BEAT_IDX_W{1'b0}};
+      pck_flit_left_s3   <= {LEFT_W{1'b0}};
+    end else if (pck_emit) begin
+      pck_flit_active_s3 <= (pck_beat_idx != BEAT_LAST);
+      pck_flit_beat_s3   <= pck_beat_idx + 1'b1;
+      pck_flit_left_s3   <= pck_beat_left - pck_beat_cnt;
+    end
+  end
+
+  // Output beat
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      pck_rtx_valid <= 1'b0;
+      pck_rtx_beat  <= {CD_BEAT_IDX_W{1'b0}};
+    end else if (pck_flit_flush) begin
+      pck_rtx_valid <= 1'b0;
+      pck_rtx_beat  <= {CD_BEAT_IDX_W{1'b0}};
+    end else if (pck_emit) begin
+      pck_rtx_valid <= 1'b1;
+      pck_rtx_beat  <= pck_beat_idx;
+    end else if (rtx_pck_ready) begin
+      pck_rtx_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge lclk) begin
+    if (pck_emit) begin
+      pck_rtx_data <= pck_beat_data;
+    end
+  end
+
+  assign pck_flit_idle = (pck_buf_fill_s2 == {FILL_W{1'b0}}) && !pck_rtx_valid && !pck_flit_active_s3;
+
+endmodule
