@@ -1,0 +1,52 @@
+# Cordierite-D2D checks. Every output goes under build/.
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+PYTHON ?= python3
+BUILD ?= build
+
+# make test TEST=<name> SEED=<n> FER=1e-3 LOAD=5 FAIL_LANE=6
+TEST ?=
+SEED ?=
+FER ?=
+LOAD ?=
+FAIL_LANE ?=
+TIMEOUT ?= 600
+
+TEST_ARGS := --timeout $(TIMEOUT) --out $(BUILD)/test \
+  $(if $(TEST),--test $(TEST)) \
+  $(if $(SEED),--seed $(SEED)) \
+  $(if $(FER),--plusarg +FER=$(FER)) \
+  $(if $(LOAD),--plusarg +LOAD=$(LOAD)) \
+  $(if $(FAIL_LANE),--plusarg +FAIL_LANE=$(FAIL_LANE))
+
+COMMON_TOPS := cd_sync cd_rst_sync cd_clk_gate cd_fifo cd_async_fifo cd_ram_1r1w
+
+.PHONY: all lint elab test model mutants
+
+all: lint test elab
+
+lint:
+	LINT_DIR=$(BUILD)/lint scripts/lint.sh
+
+# Wrappers on their own, then the whole design
+elab:
+	@failed=0; \
+	for top in $(COMMON_TOPS); do \
+	  if scripts/elab.sh rtl/common/cd_common.f $$top $(BUILD)/elab; then \
+	    echo "PASS elab $$top"; else echo "FAIL elab $$top"; failed=1; fi; \
+	done; \
+	if [ ! -f rtl/top/cd_top.f ]; then \
+	  echo "FAIL elab cd_top (no file list rtl/top/cd_top.f)"; failed=1; \
+	elif scripts/elab.sh rtl/top/cd_top.f cd_top $(BUILD)/elab; then \
+	  echo "PASS elab cd_top"; else echo "FAIL elab cd_top (see $(BUILD)/elab/cd_top.log)"; failed=1; fi; \
+	exit $$failed
+
+test:
+	$(PYTHON) scripts/run_tests.py $(TEST_ARGS)
+
+model:
+	MODEL_DIR=$(BUILD)/model scripts/run_models.sh
+
+mutants:
+	$(PYTHON) scripts/mutants.py run

@@ -1,0 +1,68 @@
+// Simple dual-port RAM with one write and one registered read port. Read data
+// appears the cycle after rd_en and holds until the next rd_en, and a read of
+// the address being written returns the old word. With CD_SYNTH_MACROS
+// defined, arrays over 4,096 bits are tiled from ASAP7 fakeregfile macros,
+// and smaller ones stay in flops.
+
+module cd_ram_1r1w #(
+    parameter integer DEPTH  = 64,
+    parameter integer WIDTH  = 512,
+    parameter integer ADDR_W = 6
+) (
+    input  wire              clk,
+    input  wire              wr_en,
+    input  wire [ADDR_W-1:0] wr_addr,
+    input  wire [ WIDTH-1:0] wr_data,
+    input  wire              rd_en,
+    input  wire [ADDR_W-1:0] rd_addr,
+    output wire [ WIDTH-1:0] rd_data
+);
+
+`ifdef CD_SYNTH_MACROS
+  localparam integer MACRO_MIN_BITS = 4096;
+  localparam integer USE_MACRO = (DEPTH * WIDTH > MACRO_MIN_BITS) ? 1 : 0;
+`else
+  localparam integer USE_MACRO = 0;
+`endif
+
+  generate
+    if (USE_MACRO == 0) begin : g_flops
+
+      reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
+      reg [WIDTH-1:0] ram_rd_data;
+
+      always @(posedge clk) begin
+        if (wr_en) begin
+          ram_mem[wr_addr] <= wr_data;
+        end
+        if (rd_en) begin
+          ram_rd_data <= ram_mem[rd_addr];
+        end
+      end
+
+      assign rd_data = ram_rd_data;
+
+    end
+
+`ifdef CD_SYNTH_MACROS
+    if (USE_MACRO != 0) begin : g_macro
+
+      cd_ram_1r1w_tiles #(
+          .DEPTH (DEPTH),
+          .WIDTH (WIDTH),
+          .ADDR_W(ADDR_W)
+      ) u_tiles (
+          .clk    (clk),
+          .wr_en  (wr_en),
+          .wr_addr(wr_addr),
+          .wr_data(wr_data),
+          .rd_en  (rd_en),
+          .rd_addr(rd_addr),
+          .rd_data(rd_data)
+      );
+
+    end
+`endif
+  endgenerate
+
+endmodule

@@ -1,0 +1,186 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into dv/mutants/table.tsv, or run them on copies of rtl/."""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv/mutants/table.tsv"
+OUT = ROOT / "build/mutants"
+HEADER = (
+    "# Deliberate test bugs, one line each. make mutants applies every row to its own\n"
+    "# copy of rtl/ under build/mutants/<id>/, never to the product, and runs the named test.\n"
+    "id\tfile\tline\told\tnew\ttest\tstatus\n"
+)
+CONTROL = re.compile(r"\b(if|case)\b|state|valid|ready")
+
+
+# Fault operators, tried in this order from a rotating start
+def invert_condition(text):
+    return re.sub(r"\bif \((.*)\)", r"if (!(\1))", text, count=1)
+
+
+def swap_equality(text):
+    match = re.search(r"==|!=", text)
+    if not match:
+        return text
+    swapped = "!=" if match.group() == "==" else "=="
+    return text[:match.start()] + swapped + text[match.end():]
+
+
+def off_by_one(text):
+    return re.sub(r"(?<![\w'\[:])(\d+)(?![\w'\]:])", lambda m: str(int(m.group(1)) + 1), text, count=1)
+
+
+def swap_logic(text):
+    match = re.search(r"&&|\|\|", text)
+    if not match:
+        return text
+    swapped = "||" if match.group() == "&&" else "&&"
+    return text[:match.start()] + swapped + text[match.end():]
+
+
+def drop_term(text):
+    return re.sub(r"\s*(&&|\|\||&|\|)\s*[~!]?[\w.]+(\[[^\]]*\])?(?=\s*[);])", "", text, count=1)
+
+
+ASSIGNMENT = re.compile(r"(<=|\bassign\s+[\w\[\]:]+\s*=)\s*([^;]+);")
+
+
+def stuck_at(text, value, same):
+    match = ASSIGNMENT.search(text)
+    if not match or re.fullmatch(same, match.group(2).strip()):
+        return text
+    return text[:match.start()] + f"{match.group(1)} {value};" + text[match.end():]
+
+
+def stuck_at_zero(text):
+    return stuck_at(text, "0", r"(\d*'[bdh])?0+|\{.*\{1'b0\}\}")
+
+
+def stuck_at_one(text):
+    return stuck_at(text, "~0", r"1'b1|1|~0|\{.*\{1'b1\}\}")
+
+
+OPERATORS = [invert_condition, swap_equality, off_by_one, swap_logic, drop_term, stuck_at_zero,
+             stuck_at_one]
+
+
+def candidate_lines(path):
+    """Yield (line number, text, in control logic) for lines an operator can change."""
+    depth = 0
+    in_always = False
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        code = text.split("//", 1)[0]
+        if re.match(r"\s*always\b", code):
+            in_always, depth = True, 0
+        if in_always:
+            depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+        if code.strip() and any(op(code) != code for op in OPERATORS):
+            yield number, text, in_always and bool(CONTROL.search(code))
+        if in_always and depth <= 0 and not re.match(r"\s*always\b", code):
+            in_always = False
+
+
+def shuffle(items, count):
+    result = subprocess.run(["shuf", "-n", str(count)], input="\n".join(items) + "\n",
+                            capture_output=True, text=True, check=True)
+    return result.stdout.split("\n")[:count] if result.stdout else []
+
+
+def read_table():
+    if not TABLE.is_file():
+        return []
+    lines = [line for line in TABLE.read_text().splitlines() if line and not line.startswith("#")]
+    return [dict(zip(lines[0].split("\t"), line.split("\t"))) for line in lines[1:]]
+
+
+def draw(count):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    control, other = [], []
+    for path in sorted(ROOT.glob("rtl/cd_*/**/*.v")):
+        relative = path.relative_to(ROOT).as_posix()
+        for number, _, is_control in candidate_lines(path):
+            if (relative, str(number)) not in taken:
+                (control if is_control else other).append(f"{relative}:{number}")
+    picks = shuffle(control, count // 2) + shuffle(other, count - count // 2)
+    with TABLE.open("a") as table:
+        if not rows:
+            table.write(HEADER)
+        for index, pick in enumerate(picks, len(rows) + 1):
+            relative, number = pick.rsplit(":", 1)
+            old = (ROOT / relative).read_text().splitlines()[int(number) - 1]
+            for step in range(len(OPERATORS)):
+                new = OPERATORS[(index + step) % len(OPERATORS)](old)
+                if new != old:
+                    break
+            table.write(f"m{index:02d}\t{relative}\t{number}\t{old.strip()}\t{new.strip()}\t-\tnew\n")
+    print(f"added {len(picks)} rows to {TABLE}")
+
+
+def run_one(row):
+    """Apply one row to a copy and run its test. A kill is a failing test, nothing else."""
+    work = OUT / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    for folder in ("rtl", "dv", "scripts"):
+        shutil.copytree(ROOT / folder, work / folder)
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return "line-gone"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    if row["test"] in ("", "-"):
+        return "no-test"
+    env = dict(os.environ, CD_ROOT=str(work))
+    subprocess.run([sys.executable, str(work / "scripts/run_tests.py"), "--test", row["test"],
+                    "--out", str(work / "test")], env=env, check=False)
+    results = work / "test/results.tsv"
+    lines = results.read_text().splitlines() if results.is_file() else []
+    categories = {line.split("\t")[3] for line in lines}
+    for category in ("fail", "build", "crash", "timeout"):
+        if category in categories:
+            return "killed" if category == "fail" else category
+    return "survived" if categories == {"pass"} else "no-result"
+
+
+def run(ids):
+    rows = [row for row in read_table() if not ids or row["id"] in ids]
+    if not rows:
+        sys.exit("no mutants to run (dv/mutants/table.tsv is empty or missing)")
+    OUT.mkdir(parents=True, exist_ok=True)
+    summary = []
+    for row in rows:
+        outcome = run_one(row)
+        summary.append(f"{row['id']}\t{row['test']}\t{outcome}\n")
+        print(f"{row['id']} {row['file']}:{row['line']} {outcome}", flush=True)
+    (OUT / "results.tsv").write_text("".join(summary))
+    killed = sum(1 for line in summary if line.endswith("\tkilled\n"))
+    print(f"{killed} killed, {len(summary) - killed} not killed")
+    return 0 if killed == len(summary) else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw", help="add rows drawn with shuf")
+    draw_parser.add_argument("--count", type=int, default=30)
+    run_parser = sub.add_parser("run", help="run rows on copies of rtl/")
+    run_parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.count)
+        return 0
+    return run(args.ids)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

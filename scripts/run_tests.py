@@ -1,0 +1,158 @@
+#!/usr/bin/env python3
+"""Build and run the tests in dv/tests/list.txt and count the results."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+ROOT = Path(os.environ.get("CD_ROOT", ROOT)).resolve()
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wno-fatal", "-O2",
+    "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
+    "--timescale", "1ns/1ps",
+]
+RUN_FLAGS = ["+verilator+rand+reset+2"]
+BAD_LINE = re.compile(r"ERROR|TEST FAILED|^%Error|^%Fatal")
+PASS_LINE = re.compile(r"^TEST PASSED\b")
+
+
+def read_list(path):
+    tests = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split()
+        if len(fields) < 5 or fields[0] not in ("unit", "top") or fields[-1] not in ("pass", "known-fail"):
+            sys.exit(f"{path}:{number}: expected 'kind name seed plusargs expect'")
+        plusargs = [arg for arg in fields[3:-1] if arg != "-"]
+        tests.append({"kind": fields[0], "name": fields[1], "seed": int(fields[2]),
+                      "plusargs": plusargs, "expect": fields[-1]})
+    return tests
+
+
+def binary_for(test):
+    """Return (build name, file list, top module, +TEST value) for a test."""
+    if test["kind"] == "top":
+        return "top", ROOT / "dv/tb/tb.f", "tb_top", test["name"]
+    unit, _, case = test["name"].partition(".")
+    return f"unit_{unit}", ROOT / f"dv/unit/{unit}/{unit}_tb.f", f"tb_{unit}", case or unit
+
+
+def build(name, flist, top, out):
+    mdir = out / name
+    mdir.mkdir(parents=True, exist_ok=True)
+    log = mdir / "build.log"
+    if not flist.is_file():
+        log.write_text(f"missing file list {flist}\n")
+        return None
+    cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "-F", str(flist),
+           "--Mdir", str(mdir), "-o", top]
+    if name == "top":
+        cmd += ["-LDFLAGS", "-lz"]
+    with log.open("w") as handle:
+        handle.write(" ".join(cmd) + "\n")
+        handle.flush()
+        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    binary = mdir / top
+    return binary if result.returncode == 0 and binary.is_file() else None
+
+
+def run(test, binary, case, out, timeout, build_log):
+    tag = f"{test['name']}_s{test['seed']}"
+    log = out / f"{tag}.log"
+    if binary is None:
+        return ("build", f"no binary, see {build_log}"), log
+    cmd = [str(binary), f"+TEST={case}", f"+SEED={test['seed']}",
+           f"+verilator+seed+{test['seed']}", *RUN_FLAGS, *test["plusargs"]]
+    try:
+        with log.open("w") as handle:
+            handle.write(" ".join(cmd) + "\n")
+            handle.flush()
+            result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return ("timeout", f"time-out after {timeout} s"), log
+    lines = log.read_text(errors="replace").splitlines()[1:]
+    if result.returncode < 0:
+        return ("crash", f"killed by signal {-result.returncode}"), log
+    if result.returncode != 0:
+        return ("fail", f"exit code {result.returncode}"), log
+    if any(BAD_LINE.search(line) for line in lines):
+        return ("fail", "error in log"), log
+    if not any(PASS_LINE.match(line) for line in lines):
+        return ("fail", "no TEST PASSED line"), log
+    return None, log
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--list", default=str(ROOT / "dv/tests/list.txt"))
+    parser.add_argument("--test", default="")
+    parser.add_argument("--seed", default="")
+    parser.add_argument("--plusarg", action="append", default=[])
+    parser.add_argument("--out", default=str(ROOT / "build/test"))
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+
+    tests = read_list(Path(args.list))
+    if args.test:
+        chosen = [t for t in tests if t["name"] == args.test]
+        if not chosen:
+            kind = "unit" if "." in args.test else "top"
+            chosen = [{"kind": kind, "name": args.test, "seed": 1, "plusargs": [], "expect": "pass"}]
+        if args.seed:
+            chosen = [dict(chosen[0], seed=int(args.seed))]
+        tests = chosen
+    for test in tests:
+        test["plusargs"] = test["plusargs"] + args.plusarg
+
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    binaries = {}
+    for test in tests:
+        name, flist, top, _ = binary_for(test)
+        if name not in binaries:
+            print(f"build {name}", flush=True)
+            binaries[name] = build(name, flist, top, out / "sim")
+
+    counts = {"passed": 0, "failed": 0}
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = []
+        for test in tests:
+            name, _, _, case = binary_for(test)
+            build_log = out / "sim" / name / "build.log"
+            jobs.append((test, pool.submit(run, test, binaries[name], case, out, args.timeout,
+                                           build_log)))
+        for test, job in jobs:
+            reason, log = job.result()
+            label = f"{test['name']} seed {test['seed']}"
+            if reason is None:
+                status = "fixed" if test["expect"] == "known-fail" else "PASS"
+                counts["passed"] += 1
+            elif test["expect"] == "known-fail":
+                status = "known-fail"
+            else:
+                status = "FAIL"
+                counts["failed"] += 1
+            detail = f" ({reason[1]})" if reason and reason[0] == "build" else ""
+            detail = detail or (f" ({reason[1]}, {log})" if reason else "")
+            print(f"{status} {label}{detail}", flush=True)
+            category = reason[0] if reason else "pass"
+            results.append(f"{test['name']}\t{test['seed']}\t{status}\t{category}\n")
+
+    (out / "results.tsv").write_text("".join(results))
+
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 1 if counts["failed"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
