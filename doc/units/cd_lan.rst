@@ -1,0 +1,93 @@
+cd_lan lane unit
+================
+
+cd_lan sits between cd_rtx and the PHY. Its transmit half stripes wire beats over the mapped lanes, scrambles them and sends the training words that cd_trn asks for. Its receive half finds each far lane, tests it, maps receive lanes to logical lanes, removes the skew between them, descrambles and rebuilds the beats for cd_rtx. The transmit half runs on ``tclk`` (``lclk_tx``, gated in STANDBY) and the receive half on ``lclk``.
+
+The unit is split into ``cd_lan_tx`` (gearbox, scramblers, training words), ``cd_lan_rx`` (map, deskew, descrambler, receive gearbox), ``cd_lan_rx_lane`` (alignment and lane test of one physical receive lane, 18 instances) and ``cd_lan_ks`` (the 32-bit keystream step of the LFSR, pure logic), with ``cd_lan`` joining them.
+
+Lane modes
+----------
+
+cd_trn drives one mode for each half. The codes are ``CD_LMODE_*`` in ``cd_flit_defs.vh``.
+
+=====  ======  ==========================================================  ====================================================
+Code   Mode    Transmit                                                    Receive
+=====  ======  ==========================================================  ====================================================
+0      QUIET   zero words on every lane                                    clears alignment, lane test and deskew
+1      ALIGN   ALIGN word on all 18 lanes                                  locks each lane on a far lane number
+2      LTEST   LTEST blocks on all 18 lanes                                checks the blocks on every aligned lane
+3      MARKER  MARKER words on the mapped lanes, zero on the others        deskews, then waits for SYNC
+4      DATA    SYNC once on every mapped lane, then scrambled beats        waits for SYNC, then delivers beats
+=====  ======  ==========================================================  ====================================================
+
+Transmit path
+-------------
+
+The gearbox takes a beat from cd_rtx when its phase is zero (``lan_rtx_ready``), which happens every cycle at x16, every second cycle at x8 and every fourth at x4. A ready cycle with ``rtx_lan_valid`` low takes an idle beat of zeros. The beat is held in ``tx_beat_s1`` for ``R = 16/W`` cycles, and in phase ``k`` logical lane ``l`` sends beat word ``lR+k``. The output word is registered, so a beat taken at an edge starts on the wire one cycle later.
+
+Scrambling is done per physical lane. Each of the 18 transmit lanes keeps its own 23-bit LFSR, seeded with ``seed(n)`` of the logical lane ``n`` mapped onto it at SYNC. This gives exactly the keystream of the logical lane in the interface specification, and the same LFSR produces the lane test pattern, seeded with ``seed(p)`` of the physical lane after each LTEST header. The LFSR only advances on words it scrambles.
+
+On entry to DATA mode, and on every rise of ``pwr_rtx_tx_on``, the transmitter sends SYNC on the mapped lanes and takes the first beat in the same cycle, so the word after SYNC is word ``lR`` of that beat. While ``pwr_rtx_tx_on`` is low in DATA mode the lanes carry zero words, ``lan_rtx_ready`` stays low and the LFSRs hold. A flag on ``lclk`` remembers that the lanes were off, because ``tclk`` may stop in the same cycle in which ``pwr_rtx_tx_on`` falls, and it forces the SYNC when the clock returns. Note that a beat taken but not fully sent when ``pwr_rtx_tx_on`` falls is lost at x8 and x4, so the power controller must only drop it after idle beats.
+
+Lanes beyond the width, and the two repair lanes when they are not mapped, send zero words.
+
+Training words
+~~~~~~~~~~~~~~
+
+ALIGN, LTEST header, MARKER and SYNC follow the lane words table of the interface specification. An LTEST block is the header followed by 127 pattern words (``CD_LTEST_BLOCK`` words in all), and blocks repeat for as long as the mode is LTEST, each one reseeding the pattern. The MARKER count steps once per word and is the same on every lane in a cycle.
+
+Receive path
+------------
+
+=====  ===========================================================================
+Stage  Work
+=====  ===========================================================================
+R1     PHY words and ``phy_rx_eidle`` registered, alignment and lane test per lane
+R2     logical lane words picked through ``trn_lan_rx_map``, MARKER decode
+R3     delay line tap per logical lane (0 to 4 words)
+R4     SYNC detect, descramble, receive gearbox into ``lan_rtx_data``
+=====  ===========================================================================
+
+``lan_rtx_valid`` rises in the cycle after the last word of a beat has passed R3, so a beat leaves cd_lan four ``lclk`` cycles after its last word reaches the PHY port at x16, plus the deskew delay of the lane.
+
+Alignment and lane test
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In ALIGN mode a receive lane locks after eight equal ALIGN words in a row and then reports the far physical lane number on ``lan_trn_align_id``. The lock holds until the mode returns to QUIET.
+
+In LTEST mode an aligned lane waits for the LTEST header that carries its locked far lane number, then checks every word against the pattern seeded with that number, and every 128th word against the header again. Any mismatch after the first header fails the lane. A lane passes (``lan_trn_ltest_ok``) once a whole block has matched and no mismatch has been seen. Words before the first header, such as the partner's last ALIGN words, are not checked.
+
+``lan_trn_ltest_done`` rises 264 words after the first header seen on any lane, which gives every lane within four words of skew one full block and most of a second. The results are frozen from then on, so a partner that moves on to MARKER words does not fail its lanes.
+
+Deskew
+~~~~~~
+
+In MARKER mode the receiver waits for a cycle in which every active logical lane shows a MARKER carrying its own logical number at R2, and takes the counts. Each lane's count minus that of logical lane 0 must lie within four words either way, and the lane with the smallest count, which arrives last, gets no delay. Every other lane is delayed by its count difference. After eight settling cycles the receiver checks that all active lanes show the same count at R3 for eight cycles and then raises ``lan_trn_deskew_ok``. A failed check starts over. For example, with logical lanes 0 to 3 showing counts 17, 19, 16 and 20, the delays are 1, 3, 0 and 4 words.
+
+The delay taps are kept until the mode returns to QUIET, ALIGN or LTEST.
+
+SYNC and descrambling
+~~~~~~~~~~~~~~~~~~~~~
+
+Once deskewed, in MARKER or DATA mode, the receiver reseeds all descramblers with ``seed(l)`` when every active lane shows SYNC at R3 in the same cycle, and raises ``lan_trn_sync_ok``. From the next word on every word is descrambled and written into its place in the beat, and ``lan_rtx_valid`` pulses for each complete beat in DATA mode only. Idle beats are delivered as zero beats.
+
+The receiver leaves sync, and waits for the next SYNC, when ``phy_rx_eidle`` is high on an active lane or when every active lane carries a plain zero or ALIGN word. Scrambled data never looks like that, so a partner that has dropped into electrical idle or started a retrain is not descrambled into garbage beats. A SYNC seen while in sync reseeds again, which is how a wake from STANDBY is picked up.
+
+Lane errors
+~~~~~~~~~~~
+
+``lan_reg_lane_err`` pulses on a physical receive lane for:
+
+* an ALIGN word with a different far lane number after the lane has locked (ALIGN mode);
+* a lane test mismatch after the first header and before ``lan_trn_ltest_done`` (LTEST mode);
+* a word that is neither a MARKER for its logical lane nor SYNC, after deskew and before SYNC (MARKER mode).
+
+Rules decided here
+------------------
+
+These points are not fixed by the interface specification and should move there.
+
+* An LTEST block is the header and 127 pattern words, repeated. A receive lane passes after one whole block with no mismatch.
+* A receive lane locks after eight equal ALIGN words.
+* The receiver drops sync on electrical idle or on an all-zero or all-ALIGN word on every active lane, and resyncs on any later SYNC.
+* ``pwr_rtx_tx_on`` only matters in DATA mode. Training words go out whatever its value. It must be high whenever the link is not in STANDBY, including the DATA-mode steps before ACTIVE, or SYNC is never sent.

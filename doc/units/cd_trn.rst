@@ -1,0 +1,77 @@
+cd_trn training unit
+====================
+
+cd_trn runs the link state machine and drives the lane modes and maps of cd_lan. A training is two sideband exchanges (TRAIN_REQ and LANE_RESULT) around three steps that run on the lanes alone (ALIGN, lane test, MARKER and SYNC). Every lane step moves on only once the local receiver has seen the partner in that step, so the dies stay in step however late the sideband delivers. With the test sideband at about 2,000 cycles per message and a 300-cycle PLL lock, training reaches ACTIVE about 8,800 ``lclk`` cycles after TRAIN.
+
+States
+------
+
+=========  =============  ============  ========================================================================
+State      Lane mode      LSTATE        Leaves when
+=========  =============  ============  ========================================================================
+DOWN       QUIET          DOWN          TRAIN is written, or a TRAIN_REQ arrives with AUTO_TRAIN set
+PLL        QUIET          WAIT_PLL      ``pwr_trn_lanes_up``; TRAIN_REQ is then queued
+REQ        QUIET          TRAIN         the partner's TRAIN_REQ has arrived
+ALIGN      ALIGN          TRAIN         64 cycles after the first receive lane locks
+LTEST      LTEST          TRAIN         ``lan_trn_ltest_done``; LANE_RESULT is then queued
+RESULT     LTEST          TRAIN         the partner's LANE_RESULT has arrived
+MAP        LTEST          TRAIN         18 cycles, one lane per cycle
+WIDTH      LTEST          TRAIN         one cycle; fewer than four usable lanes either way restarts training
+MARKER     MARKER         TRAIN         128 cycles after ``lan_trn_deskew_ok``
+SYNC       DATA           TRAIN         ``lan_trn_sync_ok``
+ACTIVE     DATA           ACTIVE        retrain, link loss or a newer TRAIN_REQ
+=========  =============  ============  ========================================================================
+
+LSTATE reads RETRAIN instead of WAIT_PLL or TRAIN during a retrain. ``trn_pwr_lane_en`` asks for all 18 lanes in every state but DOWN, and ``trn_link_up`` is high in ACTIVE only.
+
+Why the lane steps stay in step
+-------------------------------
+
+A die switches its transmitter from ALIGN to LTEST only after its own receiver has locked, that is after the partner has started ALIGN. The 64 cycles of extra ALIGN are far more than the partner's receiver needs to lock (eight words plus four of skew) once it is looking. The partner sends LANE_RESULT only after its lane test window closed, so by the time a die has the partner's LANE_RESULT it can stop sending LTEST.
+
+The same holds for MARKER. A die deskews only on the partner's MARKER words, so the partner is already in MARKER mode, and the 128 further MARKER cycles let the partner's receiver deskew too (it needs about 30) before SYNC arrives. Both receivers look for SYNC from the moment they are deskewed, so the SYNC of the die that finishes first is never missed. A die reports ACTIVE when it has sent SYNC and its receiver has seen the partner's, and at that point the partner's receive path is already in DATA mode.
+
+Lane maps and width
+-------------------
+
+The maps are built in MAP from three inputs: the partner's LANE_RESULT (good lanes in our transmit numbering), our own result (good receive lanes and the far lane each one carries) and the negotiated limits.
+
+* The transmit map takes our good transmit lanes in increasing physical order. Lanes 16 and 17 are candidates only when both dies set SPARE_EN.
+* The partner's transmit map is built the same way from our own result, and the receive map sends each of its logical lanes to the receive lane that carries that far lane.
+* Each width is the widest of x16, x8 and x4 that the lane count allows, narrowed to the larger of both dies' WIDTH limits.
+
+Both dies compute both directions from the same data, so they agree without another message. For example, with far lane 6 dead, reversal and SPARE_EN on both dies, the partner maps logical lanes 0 to 15 onto its physical lanes 0 to 5 and 7 to 16, and our receive map gives logical lane 0 receive lane 17 and logical lane 15 receive lane 1. Logical lanes beyond the width read 31 in ``trn_lan_tx_map``, ``trn_lan_rx_map`` and ``trn_reg_rx_map``.
+
+``trn_reg_good`` holds our receive lanes that passed, and ``trn_reg_reversed`` is set when the lowest aligned receive lane carries a higher far lane number than the highest one.
+
+Sideband messages
+-----------------
+
+=============  ==================================================================================
+Message        Use
+=============  ==================================================================================
+TRAIN_REQ      sent on leaving PLL: link-layer-reset flag, WIDTH limit, SPARE_EN, retrain, epoch
+LANE_RESULT    sent on leaving LTEST: good receive lanes in the partner's numbering, reversal
+LINK_DOWN      sent when DISABLE is written while the link is not DOWN
+=============  ==================================================================================
+
+TRAIN_ALIGN and TRAIN_DONE are not used. Received LINK_DOWN and RESET both count as link loss. A LANE_RESULT is accepted only in LTEST and RESULT, because the partner cannot have finished its lane test before that. Messages go out through a four-entry queue.
+
+Epochs
+~~~~~~
+
+Every training has an 8-bit epoch. A die that starts training by itself (TRAIN, RETRAIN, a time-out or a failed width) uses its last epoch plus one, and a die that answers a request adopts the epoch of the request. In REQ any TRAIN_REQ is taken, and the higher of the two epochs (modulo 256) becomes the epoch of the training. After REQ a TRAIN_REQ restarts training only if its epoch is newer than ours, and otherwise it is an answer to a request we have already matched and is ignored. Without this rule two dies that restart at slightly different times could keep restarting each other, because every restart sends a new request.
+
+Link-layer reset and link loss
+------------------------------
+
+The link-layer-reset flag is set by reset, by link loss (LINK_DOWN or RESET from the sideband, DISABLE) and by a failed training (time-out or too few lanes), and it is cleared when a training reaches ACTIVE. When either TRAIN_REQ of a training carries the flag, ``trn_link_init`` pulses for one cycle on entry to ALIGN, several thousand cycles before the link comes up. A retrain (``rtx_trn_retrain``, RETRAIN, or a newer TRAIN_REQ while ACTIVE) starts at PLL with the flag as it stands, which is clear after a good training, drops ``trn_link_up`` and pulses ``trn_reg_retrain``. Link loss goes to DOWN, and the next training starts on TRAIN or on the partner's TRAIN_REQ.
+
+Every step from PLL to SYNC must finish within 32,767 cycles (``TIMEOUT_W`` of 15 bits). A time-out restarts training as a link loss.
+
+``cfg_train``, ``cfg_retrain``, ``cfg_disable`` and ``rtx_trn_retrain`` act on their rising edge, so either a pulse or a level works.
+
+Not implemented
+---------------
+
+The width change by LM in a data flit is not implemented, because cd_trn has no port to cd_pck or cd_upk. The transmit and receive widths are set by training only.

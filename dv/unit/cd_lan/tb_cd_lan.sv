@@ -1,0 +1,537 @@
+// Two dies of cd_lan and cd_trn trained against each other through lane
+// models and a slow sideband, then carrying random beats both ways
+
+module tb_cd_lan;
+
+  localparam int TRAIN_LIMIT = 20000;
+  localparam int WATCHDOG = 400000;
+  localparam logic [2:0] M_DATA = 3'd4;
+
+  logic lclk = 1'b0;
+  always #1 lclk = ~lclk;
+
+  string test_name = "x16";
+  int unsigned seed = 1;
+  int errors = 0;
+  longint cycle = 0;
+
+  // Per-die controls
+  logic rst_a_n = 1'b1;
+  logic rst_b_n = 1'b1;
+  logic [1:0] width_a = 2'd0;
+  logic [1:0] width_b = 2'd0;
+  logic spare_a = 1'b1;
+  logic spare_b = 1'b1;
+  logic train_a = 1'b0;
+  logic train_b = 1'b0;
+  logic retrain_a = 1'b0;
+  logic disable_a = 1'b0;
+  logic tx_on_a = 1'b1;
+  logic tx_on_b = 1'b1;
+  logic clk_en_a = 1'b1;
+  logic clk_en_b = 1'b1;
+  bit go_a = 1'b0;
+  bit go_b = 1'b0;
+
+  // Lane model settings
+  int skew_ab[18];
+  int skew_ba[18];
+  logic rev_ab = 1'b0;
+  logic rev_ba = 1'b0;
+  int dead_ab = -1;
+  int dead_ba = -1;
+
+  // Die ports
+  logic [575:0] tx_a, tx_b, rx_a, rx_b;
+  logic [17:0] eidle_a, eidle_b;
+  logic val_a = 1'b0, val_b = 1'b0;
+  logic [511:0] dat_a = '0, dat_b = '0;
+  logic rdy_a, rdy_b, rv_a, rv_b;
+  logic [511:0] rd_a, rd_b;
+  logic sbv_a, sbv_b, sbr_a, sbr_b, tsv_a, tsv_b, tsr_a, tsr_b;
+  logic [53:0] sbm_a, sbm_b, tsm_a, tsm_b;
+  logic up_a, up_b, init_a, init_b;
+  logic [2:0] mode_a, mode_b, lstate_a, lstate_b;
+  logic [79:0] txmap_a, txmap_b, rxmap_a, rxmap_b;
+  logic [1:0] txw_a, txw_b, rxw_a, rxw_b;
+  logic [17:0] good_a, good_b, lerr_a, lerr_b;
+  logic rev_seen_a, rev_seen_b, rtev_a, rtev_b;
+
+  tb_cd_lan_die u_die_a (
+      .lclk(lclk),
+      .lrst_n(rst_a_n),
+      .tx_clk_en(clk_en_a),
+      .tx_on(tx_on_a),
+      .phy_tx_data(tx_a),
+      .phy_rx_data(rx_a),
+      .phy_rx_eidle(eidle_a),
+      .rtx_lan_valid(val_a),
+      .rtx_lan_data(dat_a),
+      .lan_rtx_ready(rdy_a),
+      .lan_rtx_valid(rv_a),
+      .lan_rtx_data(rd_a),
+      .sbd_trn_valid(sbv_a),
+      .sbd_trn_msg(sbm_a),
+      .trn_sbd_ready(sbr_a),
+      .trn_sbd_valid(tsv_a),
+      .trn_sbd_msg(tsm_a),
+      .sbd_trn_ready(tsr_a),
+      .cfg_width(width_a),
+      .cfg_spare_en(spare_a),
+      .cfg_auto_train(1'b1),
+      .cfg_train(train_a),
+      .cfg_retrain(retrain_a),
+      .cfg_disable(disable_a),
+      .trn_link_up(up_a),
+      .trn_link_init(init_a),
+      .tx_mode(mode_a),
+      .tx_map(txmap_a),
+      .rx_map(rxmap_a),
+      .tx_width(txw_a),
+      .rx_width(rxw_a),
+      .lstate(lstate_a),
+      .good(good_a),
+      .reversed(rev_seen_a),
+      .retrain_evt(rtev_a),
+      .lane_err(lerr_a)
+  );
+
+  tb_cd_lan_die u_die_b (
+      .lclk(lclk),
+      .lrst_n(rst_b_n),
+      .tx_clk_en(clk_en_b),
+      .tx_on(tx_on_b),
+      .phy_tx_data(tx_b),
+      .phy_rx_data(rx_b),
+      .phy_rx_eidle(eidle_b),
+      .rtx_lan_valid(val_b),
+      .rtx_lan_data(dat_b),
+      .lan_rtx_ready(rdy_b),
+      .lan_rtx_valid(rv_b),
+      .lan_rtx_data(rd_b),
+      .sbd_trn_valid(sbv_b),
+      .sbd_trn_msg(sbm_b),
+      .trn_sbd_ready(sbr_b),
+      .trn_sbd_valid(tsv_b),
+      .trn_sbd_msg(tsm_b),
+      .sbd_trn_ready(tsr_b),
+      .cfg_width(width_b),
+      .cfg_spare_en(spare_b),
+      .cfg_auto_train(1'b1),
+      .cfg_train(train_b),
+      .cfg_retrain(1'b0),
+      .cfg_disable(1'b0),
+      .trn_link_up(up_b),
+      .trn_link_init(init_b),
+      .tx_mode(mode_b),
+      .tx_map(txmap_b),
+      .rx_map(rxmap_b),
+      .tx_width(txw_b),
+      .rx_width(rxw_b),
+      .lstate(lstate_b),
+      .good(good_b),
+      .reversed(rev_seen_b),
+      .retrain_evt(rtev_b),
+      .lane_err(lerr_b)
+  );
+
+  tb_cd_lan_wire u_wire_ab (
+      .lclk(lclk),
+      .tx_data(tx_a),
+      .skew(skew_ab),
+      .reverse(rev_ab),
+      .dead_lane(dead_ab),
+      .rx_data(rx_b),
+      .rx_eidle(eidle_b)
+  );
+
+  tb_cd_lan_wire u_wire_ba (
+      .lclk(lclk),
+      .tx_data(tx_b),
+      .skew(skew_ba),
+      .reverse(rev_ba),
+      .dead_lane(dead_ba),
+      .rx_data(rx_a),
+      .rx_eidle(eidle_a)
+  );
+
+  tb_cd_lan_sb u_sb_ab (
+      .lclk(lclk),
+      .rst_n(rst_a_n),
+      .in_valid(tsv_a),
+      .in_msg(tsm_a),
+      .in_ready(tsr_a),
+      .out_valid(sbv_b),
+      .out_msg(sbm_b),
+      .out_ready(sbr_b)
+  );
+
+  tb_cd_lan_sb u_sb_ba (
+      .lclk(lclk),
+      .rst_n(rst_b_n),
+      .in_valid(tsv_b),
+      .in_msg(tsm_b),
+      .in_ready(tsr_b),
+      .out_valid(sbv_a),
+      .out_msg(sbm_a),
+      .out_ready(sbr_a)
+  );
+
+  // Expected maps, computed from the lane model settings
+  int exp_map_ab[16];
+  int exp_map_ba[16];
+  int exp_lanes_ab = 16;
+  int exp_lanes_ba = 16;
+  int exp_code_ab;
+  int exp_code_ba;
+  int mon_checks_a, mon_errors_a, mon_checks_b, mon_errors_b;
+
+  tb_cd_lan_mon u_mon_a (
+      .lclk(lclk),
+      .rst_n(rst_a_n),
+      .phy_tx_data(tx_a),
+      .ready(rdy_a),
+      .valid(val_a),
+      .data(dat_a),
+      .tx_mode(mode_a),
+      .tx_on(tx_on_a),
+      .exp_map(exp_map_ab),
+      .exp_lanes(exp_lanes_ab),
+      .checks(mon_checks_a),
+      .errors(mon_errors_a)
+  );
+
+  tb_cd_lan_mon u_mon_b (
+      .lclk(lclk),
+      .rst_n(rst_b_n),
+      .phy_tx_data(tx_b),
+      .ready(rdy_b),
+      .valid(val_b),
+      .data(dat_b),
+      .tx_mode(mode_b),
+      .tx_on(tx_on_b),
+      .exp_map(exp_map_ba),
+      .exp_lanes(exp_lanes_ba),
+      .checks(mon_checks_b),
+      .errors(mon_errors_b)
+  );
+
+  function automatic void plan_map(input int dead, input bit spare, input int limit,
+                                   output int map[16], output int lanes, output int code);
+    int count;
+    int fit;
+    count = 0;
+    for (int l = 0; l < 16; l++) map[l] = 31;
+    for (int p = 0; p < 18; p++) begin
+      if (p != dead && (p < 16 || spare) && count < 16) begin
+        map[count] = p;
+        count++;
+      end
+    end
+    fit   = (count >= 16) ? 0 : (count >= 8) ? 1 : 2;
+    code  = (limit > fit) ? limit : fit;
+    lanes = 16 >> code;
+    for (int l = lanes; l < 16; l++) map[l] = 31;
+  endfunction
+
+  // Traffic sources
+  logic [511:0] exp_ab[$];
+  logic [511:0] exp_ba[$];
+  int sent_ab = 0, sent_ba = 0, got_ab = 0, got_ba = 0, idle_ab = 0, idle_ba = 0;
+
+  function automatic logic [511:0] random_beat();
+    logic [511:0] b;
+    for (int i = 0; i < 16; i++) b[32*i+:32] = $urandom;
+    b[7:0] = 8'($urandom_range(255, 1));
+    return b;
+  endfunction
+
+  always @(posedge lclk) begin
+    cycle <= cycle + 1;
+    if (val_a && rdy_a) begin
+      exp_ab.push_back(dat_a);
+      sent_ab++;
+    end
+    // Like cd_rtx, a source offers beats only while its link is up
+    if (!val_a || rdy_a || !up_a) begin
+      val_a <= go_a && up_a && ($urandom_range(3) != 0);
+      dat_a <= random_beat();
+    end
+    if (val_b && rdy_b) begin
+      exp_ba.push_back(dat_b);
+      sent_ba++;
+    end
+    if (!val_b || rdy_b || !up_b) begin
+      val_b <= go_b && up_b && ($urandom_range(3) != 0);
+      dat_b <= random_beat();
+    end
+  end
+
+  // Receive scoreboards: non-zero beats arrive in order and unchanged
+  always @(posedge lclk) begin
+    if (rv_b && rst_b_n) begin
+      if (rd_b == '0) idle_ab++;
+      else if (exp_ab.size() == 0) begin
+        errors++;
+        $display("ERROR unexpected beat at die B %0t: %0h", $time, rd_b[63:0]);
+      end else if (rd_b != exp_ab[0]) begin
+        errors++;
+        $display("ERROR beat A->B mismatch at %0t: got %0h expected %0h", $time, rd_b[63:0],
+                 exp_ab[0][63:0]);
+        void'(exp_ab.pop_front());
+      end else begin
+        void'(exp_ab.pop_front());
+        got_ab++;
+      end
+    end
+    if (rv_a && rst_a_n) begin
+      if (rd_a == '0) idle_ba++;
+      else if (exp_ba.size() == 0) begin
+        errors++;
+        $display("ERROR unexpected beat at die A %0t: %0h", $time, rd_a[63:0]);
+      end else if (rd_a != exp_ba[0]) begin
+        errors++;
+        $display("ERROR beat B->A mismatch at %0t: got %0h expected %0h", $time, rd_a[63:0],
+                 exp_ba[0][63:0]);
+        void'(exp_ba.pop_front());
+      end else begin
+        void'(exp_ba.pop_front());
+        got_ba++;
+      end
+    end
+  end
+
+  // A new session starts when the sending die comes up; beats of the old one
+  // that were still on the lanes at a link loss may be lost
+  always @(posedge up_a) exp_ab.delete();
+  always @(posedge up_b) exp_ba.delete();
+
+  // Link-init pulses
+  int init_cnt_a = 0, init_cnt_b = 0;
+  always @(posedge lclk) begin
+    if (init_a && rst_a_n) init_cnt_a++;
+    if (init_b && rst_b_n) init_cnt_b++;
+  end
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge lclk);
+  endtask
+
+  task automatic pulse(ref logic sig);
+    @(posedge lclk);
+    sig <= 1'b1;
+    @(posedge lclk);
+    sig <= 1'b0;
+  endtask
+
+  // Wait for both links and check the maps
+  task automatic wait_trained(string what);
+    longint start;
+    start = cycle;
+    while (!(up_a && up_b) && cycle - start < 3 * TRAIN_LIMIT) @(posedge lclk);
+    if (!(up_a && up_b)) begin
+      errors++;
+      $display("ERROR %s: link not up after %0d cycles (lstate %0d %0d)", what, cycle - start,
+               lstate_a, lstate_b);
+      return;
+    end
+    $display("%s: link up after %0d cycles", what, cycle - start);
+    if (cycle - start > TRAIN_LIMIT) begin
+      errors++;
+      $display("ERROR %s: training took %0d cycles, limit %0d", what, cycle - start, TRAIN_LIMIT);
+    end
+    check_maps(what);
+  endtask
+
+  task automatic check_dir(string what, logic [79:0] txmap, logic [1:0] txw, logic [79:0] rxmap,
+                           logic [1:0] rxw, logic [17:0] good, logic rev_seen, int map[16],
+                           int code, int dead, logic rev);
+    for (int l = 0; l < 16; l++) begin
+      int want_rx;
+      want_rx = (map[l] == 31) ? 31 : rev ? 17 - map[l] : map[l];
+      if (txmap[5*l+:5] != 5'(map[l]) || rxmap[5*l+:5] != 5'(want_rx)) begin
+        errors++;
+        $display("ERROR %s: logical lane %0d tx %0d rx %0d, expected tx %0d rx %0d", what, l,
+                 txmap[5*l+:5], rxmap[5*l+:5], map[l], want_rx);
+      end
+    end
+    if (txw != 2'(code) || rxw != 2'(code)) begin
+      errors++;
+      $display("ERROR %s: width tx %0d rx %0d expected %0d", what, txw, rxw, code);
+    end
+    for (int q = 0; q < 18; q++) begin
+      int p;
+      p = rev ? 17 - q : q;
+      if (good[q] != (p != dead)) begin
+        errors++;
+        $display("ERROR %s: receive lane %0d good %0b", what, q, good[q]);
+      end
+    end
+    if (rev_seen != rev) begin
+      errors++;
+      $display("ERROR %s: reversal seen %0b expected %0b", what, rev_seen, rev);
+    end
+  endtask
+
+  task automatic check_maps(string what);
+    check_dir({what, " A->B"}, txmap_a, txw_a, rxmap_b, rxw_b, good_b, rev_seen_b, exp_map_ab,
+              exp_code_ab, dead_ab, rev_ab);
+    check_dir({what, " B->A"}, txmap_b, txw_b, rxmap_a, rxw_a, good_a, rev_seen_a, exp_map_ba,
+              exp_code_ba, dead_ba, rev_ba);
+  endtask
+
+  task automatic traffic(int n);
+    go_a = 1'b1;
+    go_b = 1'b1;
+    wait_cycles(n);
+  endtask
+
+  task automatic drain(string what);
+    go_a = 1'b0;
+    go_b = 1'b0;
+    wait_cycles(200);
+    if (exp_ab.size() != 0 || exp_ba.size() != 0) begin
+      errors++;
+      $display("ERROR %s: %0d A->B and %0d B->A beats never arrived", what, exp_ab.size(),
+               exp_ba.size());
+    end
+  endtask
+
+  initial begin
+    int limit;
+    void'($value$plusargs("TEST=%s", test_name));
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
+    for (int p = 0; p < 18; p++) begin
+      skew_ab[p] = $urandom_range(4);
+      skew_ba[p] = $urandom_range(4);
+    end
+    // Always include the full four words of skew somewhere
+    skew_ab[$urandom_range(17)] = 0;
+    skew_ab[$urandom_range(17)] = 4;
+    skew_ba[$urandom_range(17)] = 0;
+    skew_ba[$urandom_range(17)] = 4;
+    rev_ab = 1'($urandom_range(1));
+    rev_ba = 1'($urandom_range(1));
+
+    case (test_name)
+      "x16": ;
+      "dead": begin
+        dead_ab = $urandom_range(17);
+        dead_ba = $urandom_range(17);
+      end
+      "nospare": begin
+        spare_b = 1'b0;
+        dead_ab = $urandom_range(15);
+      end
+      "x8": begin
+        width_b = 2'd1;
+        dead_ba = $urandom_range(17);
+      end
+      "x4": begin
+        width_a = 2'd2;
+        dead_ab = $urandom_range(17);
+      end
+      "retrain", "reset", "standby": dead_ab = $urandom_range(17);
+      default: begin
+        $display("ERROR unknown test %s", test_name);
+        $display("TEST FAILED");
+        $finish;
+      end
+    endcase
+
+    limit = (width_a > width_b) ? width_a : width_b;
+    plan_map(dead_ab, spare_a & spare_b, limit, exp_map_ab, exp_lanes_ab, exp_code_ab);
+    plan_map(dead_ba, spare_a & spare_b, limit, exp_map_ba, exp_lanes_ba, exp_code_ba);
+    $display("test %s seed %0d: reverse %0b/%0b dead %0d/%0d width x%0d/x%0d", test_name, seed,
+             rev_ab, rev_ba, dead_ab, dead_ba, exp_lanes_ab, exp_lanes_ba);
+
+    #1;
+    rst_a_n = 1'b0;
+    rst_b_n = 1'b0;
+    wait_cycles(5);
+    rst_a_n = 1'b1;
+    rst_b_n = 1'b1;
+    wait_cycles(20);
+    pulse(train_a);
+    wait_trained("training");
+    if (init_cnt_a != 1 || init_cnt_b != 1) begin
+      errors++;
+      $display("ERROR link init pulses %0d %0d after the first training", init_cnt_a, init_cnt_b);
+    end
+    traffic(3000);
+
+    case (test_name)
+      "retrain": begin
+        pulse(retrain_a);
+        wait_cycles(10);
+        if (up_a) begin
+          errors++;
+          $display("ERROR link still up after RETRAIN");
+        end
+        wait_trained("retrain");
+        if (init_cnt_a != 1 || init_cnt_b != 1) begin
+          errors++;
+          $display("ERROR retrain pulsed link init (%0d %0d)", init_cnt_a, init_cnt_b);
+        end
+        traffic(3000);
+      end
+      "reset": begin
+        @(posedge lclk);
+        rst_b_n = 1'b0;
+        u_sb_ba.link_down(500);
+        wait_cycles(10);
+        rst_b_n = 1'b1;
+        wait_cycles(1000);
+        if (up_a) begin
+          errors++;
+          $display("ERROR die A still up after the partner's reset");
+        end
+        pulse(train_b);
+        wait_trained("reset");
+        if (init_cnt_a != 2 || init_cnt_b != 2) begin
+          errors++;
+          $display("ERROR link init pulses %0d %0d after the reset", init_cnt_a, init_cnt_b);
+        end
+        traffic(3000);
+      end
+      "standby": begin
+        repeat (4) begin
+          go_a = 1'b0;
+          while (val_a) @(posedge lclk);
+          wait_cycles(20);
+          tx_on_a <= 1'b0;
+          @(posedge lclk);
+          clk_en_a <= 1'b0;
+          wait_cycles($urandom_range(300, 50));
+          clk_en_a <= 1'b1;
+          tx_on_a  <= 1'b1;
+          traffic(2000);
+        end
+      end
+      default: ;
+    endcase
+
+    drain("end");
+    $display("A->B %0d beats sent, %0d received, %0d idle; B->A %0d sent, %0d received, %0d idle",
+             sent_ab, got_ab, idle_ab, sent_ba, got_ba, idle_ba);
+    $display("lane monitor checks %0d %0d, errors %0d %0d", mon_checks_a, mon_checks_b,
+             mon_errors_a, mon_errors_b);
+    errors += mon_errors_a + mon_errors_b;
+    if (got_ab < 300 || got_ba < 300 || mon_checks_a == 0 || mon_checks_b == 0) begin
+      errors++;
+      $display("ERROR too little traffic checked");
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  initial begin
+    wait_cycles(WATCHDOG);
+    $display("ERROR watchdog after %0d cycles", WATCHDOG);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,105 @@
+// Lane layer between cd_rtx and the PHY. The transmit half on the gated
+// transmit clock stripes beats over the mapped lanes, scrambles them and
+// sends the training words; the receive half on lclk aligns, tests, maps,
+// deskews and descrambles the lanes and rebuilds the beats. A wake from
+// electrical idle is remembered on lclk, because the transmit clock may stop
+// in the same cycle in which pwr_rtx_tx_on falls.
+
+module cd_lan #(
+    parameter integer LANES      = 18,
+    parameter integer DATA_LANES = 16,
+    parameter integer IDX_W      = 5,
+    parameter integer WORD_W     = 32,
+    parameter integer BEAT_W     = 512
+) (
+    input  wire                        lclk,
+    input  wire                        tclk,
+    input  wire                        lrst_n,
+    output wire [    LANES*WORD_W-1:0] phy_tx_data,
+    input  wire [    LANES*WORD_W-1:0] phy_rx_data,
+    input  wire [           LANES-1:0] phy_rx_eidle,
+    input  wire                        rtx_lan_valid,
+    input  wire [          BEAT_W-1:0] rtx_lan_data,
+    output wire                        lan_rtx_ready,
+    output wire                        lan_rtx_valid,
+    output wire [          BEAT_W-1:0] lan_rtx_data,
+    input  wire                        pwr_rtx_tx_on,
+    input  wire [                 2:0] trn_lan_tx_mode,
+    input  wire [                 2:0] trn_lan_rx_mode,
+    input  wire [DATA_LANES*IDX_W-1:0] trn_lan_tx_map,
+    input  wire [DATA_LANES*IDX_W-1:0] trn_lan_rx_map,
+    input  wire [                 1:0] trn_lan_tx_width,
+    input  wire [                 1:0] trn_lan_rx_width,
+    output wire [           LANES-1:0] lan_trn_align_ok,
+    output wire [     LANES*IDX_W-1:0] lan_trn_align_id,
+    output wire [           LANES-1:0] lan_trn_ltest_ok,
+    output wire                        lan_trn_ltest_done,
+    output wire                        lan_trn_deskew_ok,
+    output wire                        lan_trn_sync_ok,
+    output wire [           LANES-1:0] lan_reg_lane_err
+);
+
+  // Wake tracking on lclk
+  reg  lan_tx_off_seen;
+  wire lan_tx_sync_sent;
+  wire lan_tx_wake;
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      lan_tx_off_seen <= 1'b1;
+    end else if (!pwr_rtx_tx_on) begin
+      lan_tx_off_seen <= 1'b1;
+    end else if (lan_tx_sync_sent) begin
+      lan_tx_off_seen <= 1'b0;
+    end
+  end
+
+  assign lan_tx_wake = lan_tx_off_seen & ~lan_tx_sync_sent;
+
+  cd_lan_tx #(
+      .LANES     (LANES),
+      .DATA_LANES(DATA_LANES),
+      .IDX_W     (IDX_W),
+      .WORD_W    (WORD_W),
+      .BEAT_W    (BEAT_W)
+  ) u_tx (
+      .tclk         (tclk),
+      .lrst_n       (lrst_n),
+      .tx_on        (pwr_rtx_tx_on),
+      .tx_wake      (lan_tx_wake),
+      .tx_sync_sent (lan_tx_sync_sent),
+      .rtx_lan_valid(rtx_lan_valid),
+      .rtx_lan_data (rtx_lan_data),
+      .lan_rtx_ready(lan_rtx_ready),
+      .tx_mode      (trn_lan_tx_mode),
+      .tx_map       (trn_lan_tx_map),
+      .tx_width     (trn_lan_tx_width),
+      .phy_tx_data  (phy_tx_data)
+  );
+
+  cd_lan_rx #(
+      .LANES     (LANES),
+      .DATA_LANES(DATA_LANES),
+      .IDX_W     (IDX_W),
+      .WORD_W    (WORD_W),
+      .BEAT_W    (BEAT_W)
+  ) u_rx (
+      .lclk         (lclk),
+      .lrst_n       (lrst_n),
+      .phy_rx_data  (phy_rx_data),
+      .phy_rx_eidle (phy_rx_eidle),
+      .lan_rtx_valid(lan_rtx_valid),
+      .lan_rtx_data (lan_rtx_data),
+      .rx_mode      (trn_lan_rx_mode),
+      .rx_map       (trn_lan_rx_map),
+      .rx_width     (trn_lan_rx_width),
+      .align_ok     (lan_trn_align_ok),
+      .align_id     (lan_trn_align_id),
+      .ltest_ok     (lan_trn_ltest_ok),
+      .ltest_done   (lan_trn_ltest_done),
+      .deskew_ok    (lan_trn_deskew_ok),
+      .sync_ok      (lan_trn_sync_ok),
+      .lane_err     (lan_reg_lane_err)
+  );
+
+endmodule

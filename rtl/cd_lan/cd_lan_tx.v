@@ -1,0 +1,245 @@
+// Transmit half of the lanes, clocked by the gated transmit clock. A beat is
+// taken when the width gearbox is at phase 0 and goes out lane-major over
+// 16/W cycles, each physical lane scrambling the words of the logical lane
+// mapped onto it. The same per-lane LFSR also makes the lane test pattern,
+// seeded from the physical lane number after each LTEST header.
+
+module cd_lan_tx #(
+    parameter integer LANES      = 18,
+    parameter integer DATA_LANES = 16,
+    parameter integer IDX_W      = 5,
+    parameter integer WORD_W     = 32,
+    parameter integer BEAT_W     = 512
+) (
+    input  wire                        tclk,
+    input  wire                        lrst_n,
+    input  wire                        tx_on,
+    input  wire                        tx_wake,
+    output wire                        tx_sync_sent,
+    input  wire                        rtx_lan_valid,
+    input  wire [          BEAT_W-1:0] rtx_lan_data,
+    output wire                        lan_rtx_ready,
+    input  wire [                 2:0] tx_mode,
+    input  wire [DATA_LANES*IDX_W-1:0] tx_map,
+    input  wire [                 1:0] tx_width,
+    output wire [    LANES*WORD_W-1:0] phy_tx_data
+);
+
+  // The shared definitions are only partly used here
+  // verilator lint_off UNUSEDPARAM
+  `include "cd_flit_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer PHASE_W = 2;
+  localparam integer LOGICAL_W = 4;
+  localparam integer LTEST_POS_W = 7;
+  localparam integer MARKER_CNT_W = 8;
+  localparam integer LTEST_LAST_I = CD_LTEST_BLOCK - 1;
+  localparam [LTEST_POS_W-1:0] LTEST_LAST = LTEST_LAST_I[LTEST_POS_W-1:0];
+  localparam [IDX_W-1:0] X8_LANES = 5'd8;
+  localparam [IDX_W-1:0] X4_LANES = 5'd4;
+  localparam [IDX_W-1:0] X16_LANES = 5'd16;
+
+  // Mode decode
+  wire                       tx_align_mode = (tx_mode == CD_LMODE_ALIGN);
+  wire                       tx_ltest_mode = (tx_mode == CD_LMODE_LTEST);
+  wire                       tx_marker_mode = (tx_mode == CD_LMODE_MARKER);
+  wire                       tx_data_mode = (tx_mode == CD_LMODE_DATA);
+
+  // Gearbox state
+  reg  [        PHASE_W-1:0] tx_phase;
+  reg                        tx_sync_pend;
+  reg                        tx_sync_sent_q;
+  reg  [         BEAT_W-1:0] tx_beat_s1;
+  reg  [        PHASE_W-1:0] tx_sel_s1;
+  reg                        tx_live_s1;
+
+  // Training word state
+  reg  [    LTEST_POS_W-1:0] tx_ltest_pos;
+  reg  [   MARKER_CNT_W-1:0] tx_marker_cnt;
+
+  // Lane assignment from the map
+  reg  [          LANES-1:0] tx_lane_used;
+  reg  [LANES*LOGICAL_W-1:0] tx_lane_logical;
+  reg  [          LANES-1:0] tx_lane_used_next;
+  reg  [LANES*LOGICAL_W-1:0] tx_lane_logical_next;
+  reg  [          IDX_W-1:0] tx_active_lanes;
+
+  wire                       tx_run;
+  wire                       tx_sync_now;
+  wire [        PHASE_W-1:0] tx_phase_cur;
+  wire [        PHASE_W-1:0] tx_phase_last;
+  wire                       tx_take;
+
+  // Beat handshake
+  assign tx_run = tx_data_mode & tx_on;
+  assign tx_sync_now = tx_run & (tx_sync_pend | tx_wake);
+  assign tx_phase_cur = tx_sync_now ? {PHASE_W{1'b0}} : tx_phase;
+  assign tx_phase_last = {tx_width == CD_WIDTH_X4, tx_width != CD_WIDTH_X16};
+  assign tx_take = tx_run & (tx_phase_cur == {PHASE_W{1'b0}});
+  assign lan_rtx_ready = tx_take;
+  assign tx_sync_sent = tx_sync_sent_q;
+
+  always @(posedge tclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      tx_phase       <= {PHASE_W{1'b0}};
+      tx_sync_pend   <= 1'b1;
+      tx_sync_sent_q <= 1'b0;
+      tx_sel_s1      <= {PHASE_W{1'b0}};
+      tx_live_s1     <= 1'b0;
+    end else begin
+      tx_sync_sent_q <= tx_sync_now;
+      if (!tx_run) begin
+        tx_phase     <= {PHASE_W{1'b0}};
+        tx_sync_pend <= 1'b1;
+        tx_live_s1   <= 1'b0;
+      end else begin
+        tx_phase     <= (tx_phase_cur == tx_phase_last) ? {PHASE_W{1'b0}} : tx_phase_cur + 1'b1;
+        tx_sync_pend <= 1'b0;
+        tx_sel_s1    <= tx_phase_cur;
+        tx_live_s1   <= 1'b1;
+      end
+    end
+  end
+
+  // Beat holding register; an idle beat is zero before scrambling
+  always @(posedge tclk) begin
+    if (tx_take) begin
+      tx_beat_s1 <= rtx_lan_valid ? rtx_lan_data : {BEAT_W{1'b0}};
+    end
+  end
+
+  // Lane test position and marker count
+  always @(posedge tclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      tx_ltest_pos  <= {LTEST_POS_W{1'b0}};
+      tx_marker_cnt <= {MARKER_CNT_W{1'b0}};
+    end else begin
+      if (tx_ltest_mode) begin
+        tx_ltest_pos <= (tx_ltest_pos == LTEST_LAST) ? {LTEST_POS_W{1'b0}} : tx_ltest_pos + 1'b1;
+      end else begin
+        tx_ltest_pos <= {LTEST_POS_W{1'b0}};
+      end
+      if (tx_marker_mode) begin
+        tx_marker_cnt <= tx_marker_cnt + 1'b1;
+      end
+    end
+  end
+
+  // Physical lane of each logical lane, inverted once per cycle from the map
+  always @(*) begin
+    case (tx_width)
+      CD_WIDTH_X8: tx_active_lanes = X8_LANES;
+      CD_WIDTH_X4: tx_active_lanes = X4_LANES;
+      default:     tx_active_lanes = X16_LANES;
+    endcase
+  end
+
+  integer p;
+  integer l;
+  always @(*) begin
+    tx_lane_used_next    = {LANES{1'b0}};
+    tx_lane_logical_next = {(LANES * LOGICAL_W) {1'b0}};
+    for (p = 0; p < LANES; p = p + 1) begin
+      for (l = 0; l < DATA_LANES; l = l + 1) begin
+        if ((l < tx_active_lanes) && (tx_map[l*IDX_W+:IDX_W] == p[IDX_W-1:0])) begin
+          tx_lane_used_next[p] = 1'b1;
+          tx_lane_logical_next[p*LOGICAL_W+:LOGICAL_W] = l[LOGICAL_W-1:0];
+        end
+      end
+    end
+  end
+
+  always @(posedge tclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      tx_lane_used    <= {LANES{1'b0}};
+      tx_lane_logical <= {(LANES * LOGICAL_W) {1'b0}};
+    end else begin
+      tx_lane_used    <= tx_lane_used_next;
+      tx_lane_logical <= tx_lane_logical_next;
+    end
+  end
+
+  // Per physical lane: word select, scrambler and output word
+  genvar g;
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_lane
+      wire [LOGICAL_W-1:0] lane_logical = tx_lane_logical[g*LOGICAL_W+:LOGICAL_W];
+      wire lane_used = tx_lane_used[g];
+      reg [LOGICAL_W-1:0] lane_word_idx;
+      wire [WORD_W-1:0] lane_data_word;
+      reg [CD_SCR_W-1:0] lane_scr_state;
+      wire [WORD_W-1:0] lane_keystream;
+      wire [CD_SCR_W-1:0] lane_scr_next;
+      reg [WORD_W-1:0] lane_word;
+      reg [WORD_W-1:0] lane_phy_word;
+      wire [IDX_W-1:0] lane_phys_id = g;
+      wire [  CD_SCR_W-1:0] lane_phys_seed = CD_SCR_SEED_BASE ^ {{(CD_SCR_W - IDX_W) {1'b0}}, lane_phys_id};
+      wire [  CD_SCR_W-1:0] lane_logical_seed = CD_SCR_SEED_BASE ^ {{(CD_SCR_W - LOGICAL_W) {1'b0}}, lane_logical};
+
+      // Beat word carried by this lane in this phase
+      always @(*) begin
+        case (tx_width)
+          CD_WIDTH_X8: lane_word_idx = {lane_logical[2:0], tx_sel_s1[0]};
+          CD_WIDTH_X4: lane_word_idx = {lane_logical[1:0], tx_sel_s1};
+          default:     lane_word_idx = lane_logical;
+        endcase
+      end
+
+      assign lane_data_word = tx_beat_s1[lane_word_idx*WORD_W+:WORD_W];
+
+      cd_lan_ks #(
+          .STATE_W(CD_SCR_W),
+          .WORD_W (WORD_W)
+      ) u_ks (
+          .state     (lane_scr_state),
+          .keystream (lane_keystream),
+          .state_next(lane_scr_next)
+      );
+
+      // Scrambler state
+      always @(posedge tclk or negedge lrst_n) begin
+        if (!lrst_n) begin
+          lane_scr_state <= CD_SCR_SEED_BASE;
+        end else if (tx_ltest_mode) begin
+          lane_scr_state <= (tx_ltest_pos == {LTEST_POS_W{1'b0}}) ? lane_phys_seed : lane_scr_next;
+        end else if (tx_sync_now && lane_used) begin
+          lane_scr_state <= lane_logical_seed;
+        end else if (tx_run && tx_live_s1 && lane_used) begin
+          lane_scr_state <= lane_scr_next;
+        end
+      end
+
+      // Word on the wire
+      always @(*) begin
+        lane_word = {WORD_W{1'b0}};
+        if (tx_align_mode) begin
+          lane_word = {CD_ALIGN_TAG, 11'b0, lane_phys_id};
+        end else if (tx_ltest_mode) begin
+          if (tx_ltest_pos == {LTEST_POS_W{1'b0}}) begin
+            lane_word = {CD_LTEST_TAG, 11'b0, lane_phys_id};
+          end else begin
+            lane_word = lane_keystream;
+          end
+        end else if (tx_marker_mode && lane_used) begin
+          lane_word = {CD_MARKER_TAG, tx_marker_cnt, 3'b0, 1'b0, lane_logical};
+        end else if (tx_sync_now && lane_used) begin
+          lane_word = CD_SYNC_WORD;
+        end else if (tx_run && tx_live_s1 && lane_used) begin
+          lane_word = lane_data_word ^ lane_keystream;
+        end
+      end
+
+      always @(posedge tclk or negedge lrst_n) begin
+        if (!lrst_n) begin
+          lane_phy_word <= {WORD_W{1'b0}};
+        end else begin
+          lane_phy_word <= lane_word;
+        end
+      end
+
+      assign phy_tx_data[g*WORD_W+:WORD_W] = lane_phy_word;
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,2 @@
++incdir+../include
+cd_trn.v

@@ -1,0 +1,98 @@
+// Assertions and cover points for cd_trn
+
+module cd_trn_chk (
+    input logic        lclk,
+    input logic        lrst_n,
+    input logic [ 2:0] trn_lan_tx_mode,
+    input logic [79:0] trn_lan_tx_map,
+    input logic [ 1:0] trn_lan_tx_width,
+    input logic        trn_sbd_valid,
+    input logic [53:0] trn_sbd_msg,
+    input logic        sbd_trn_ready,
+    input logic [17:0] trn_pwr_lane_en,
+    input logic        trn_link_up,
+    input logic        trn_link_init,
+    input logic [ 2:0] trn_reg_lstate,
+    input logic        trn_reg_retrain,
+    input logic        q_push,
+    input logic        q_room
+);
+
+  localparam logic [2:0] M_DATA = 3'd4;
+
+  // Sideband handshake and the outgoing queue
+  a_sbd_hold :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+    trn_sbd_valid && !sbd_trn_ready |=> trn_sbd_valid && $stable(
+      trn_sbd_msg
+  ));
+
+  a_queue_room :
+  assert property (@(posedge lclk) disable iff (!lrst_n) q_push |-> q_room);
+
+  // Link state
+  a_up_data :
+  assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_up |-> trn_lan_tx_mode == M_DATA);
+
+  a_up_lstate :
+  assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_up == (trn_reg_lstate == 3'd3));
+
+  a_lstate_code :
+  assert property (@(posedge lclk) disable iff (!lrst_n) trn_reg_lstate <= 3'd4);
+
+  a_init_down :
+  assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_init |-> !trn_link_up);
+
+  a_init_pulse :
+  assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_init |=> !trn_link_init);
+
+  a_lanes_all :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+    trn_pwr_lane_en == 18'h0 || trn_pwr_lane_en == 18'h3FFFF);
+
+  a_up_lanes :
+  assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_up |-> trn_pwr_lane_en == 18'h3FFFF);
+
+  // The transmit map uses distinct lanes in increasing order
+  generate
+    for (genvar l = 1; l < 16; l++) begin : g_map
+      a_map_order :
+      assert property (@(posedge lclk) disable iff (!lrst_n)
+        trn_link_up && (l < (16 >> trn_lan_tx_width)) |->
+          trn_lan_tx_map[5*l+:5] > trn_lan_tx_map[5*(l-1)+:5] && trn_lan_tx_map[5*l+:5] < 5'd18);
+    end
+  endgenerate
+
+  // Cover points
+  c_up :
+  cover property (@(posedge lclk) $rose(trn_link_up));
+  c_init :
+  cover property (@(posedge lclk) trn_link_init);
+  c_retrain :
+  cover property (@(posedge lclk) trn_reg_retrain);
+  c_x8 :
+  cover property (@(posedge lclk) trn_link_up && trn_lan_tx_width == 2'd1);
+  c_x4 :
+  cover property (@(posedge lclk) trn_link_up && trn_lan_tx_width == 2'd2);
+  c_spare :
+  cover property (@(posedge lclk) trn_link_up && trn_lan_tx_map[75+:5] >= 5'd16);
+
+endmodule
+
+bind cd_trn cd_trn_chk u_chk (
+    .lclk            (lclk),
+    .lrst_n          (lrst_n),
+    .trn_lan_tx_mode (trn_lan_tx_mode),
+    .trn_lan_tx_map  (trn_lan_tx_map),
+    .trn_lan_tx_width(trn_lan_tx_width),
+    .trn_sbd_valid   (trn_sbd_valid),
+    .trn_sbd_msg     (trn_sbd_msg),
+    .sbd_trn_ready   (sbd_trn_ready),
+    .trn_pwr_lane_en (trn_pwr_lane_en),
+    .trn_link_up     (trn_link_up),
+    .trn_link_init   (trn_link_init),
+    .trn_reg_lstate  (trn_reg_lstate),
+    .trn_reg_retrain (trn_reg_retrain),
+    .q_push          (q_push),
+    .q_room          (q_room)
+);
