@@ -778,6 +778,7 @@ module cd_top (
       .crd_rtx_starved   (crd_rtx_starved),
       .crd_rtx_reclaim   (crd_rtx_reclaim),
       .crd_rtx_owed      (crd_rtx_owed),
+      .rtx_crd_hdr_sent  (rtx_crd_hdr_sent),
       .rtx_crd_hdr_valid (rtx_crd_hdr_valid),
       .rtx_crd_credits   (rtx_crd_credits),
       .rtx_crd_starved   (rtx_crd_starved),

@@ -1,0 +1,147 @@
+cd_rtx retry unit
+=================
+
+cd_rtx sits between the packer and the lanes. On the transmit side it numbers every data flit from cd_pck, keeps its payload in a 32-flit replay SRAM until a cumulative ACK from the partner covers it, builds the wire flit with the current header and both CRC fields, and replays from the oldest unacknowledged flit after a NAK or a replay timeout. On the receive side it frames flits from the lane beats, checks both CRC fields, accepts only the next sequence number and streams accepted payloads to cd_upk. The receiver tells the transmitter which ACKs and NAKs it owes, and the transmitter carries them in the next header or, when no data flit goes out, in a control flit.
+
+The unit is split into ``cd_rtx_tx`` (sequencer, replay buffer, transmit pipeline), ``cd_rtx_rx`` (framer, CRC check, staging buffer, delivery) and ``cd_rtx_crc`` (the two-stage CRC engine, used once on each side), with ``cd_rtx`` joining them.
+
+Transmit path
+-------------
+
+A sequencer picks one flit at a time at a flit boundary, then issues its four beats in four consecutive pipeline slots. The choice at a boundary, highest first:
+
+1. a NAK control flit (kind 3), when the local receiver owes one;
+2. the next replay flit, once at least six idle beats have gone out since the last flit beat, for the first flit of a replay;
+3. a new data flit from cd_pck, when the replay buffer has a free entry;
+4. an ACK-only control flit (kind 2), when one is due (see below);
+5. an idle beat.
+
+The pipeline advances only in cycles in which ``lan_rtx_ready`` is high, so every pipeline slot is one wire beat, and an empty slot reaching cd_lan becomes exactly one idle beat. This is what lets the sequencer count the idle gap before a replay, and it keeps the four beats of a flit together on the wire at every width. ``lan_rtx_ready`` is used only as this enable, and it reaches ``rtx_pck_ready`` and ``rtx_crd_hdr_sent`` combinationally through it.
+
+=========  ==================================================================================
+Stage      Work
+=========  ==================================================================================
+S0         flit choice, ``rtx_pck_ready``, replay SRAM write of a new beat, SRAM read for a replay
+S1         payload from cd_pck or from the SRAM, header insert, wire beat mapping, CRC stage 1
+S2         CRC stage 2, CRC field insert on beats 1 and 3
+S3         output register, ``rtx_lan_valid`` and ``rtx_lan_data``
+=========  ==================================================================================
+
+A beat taken from cd_pck at one clock edge leaves for cd_lan three ``lan_rtx_ready`` cycles later, which is three ``lclk`` cycles at x16. Flits go out back to back with no idle beat while cd_pck keeps a payload waiting.
+
+Each wire beat is built from the current payload beat and the one before it, because the payload skips the first CRC field. The header (type, sequence number, ACK, credits) is taken in S1 from the live ``crd_rtx_*`` inputs and the local receiver, so a replayed flit carries the current ACK and credits, and its CRC is computed afresh.
+
+Replay buffer
+~~~~~~~~~~~~~
+
+The replay buffer is one ``cd_ram_1r1w`` of 128 rows of 512 bits. A data flit with sequence number ``s`` occupies rows ``4*s[4:0]`` to ``4*s[4:0]+3``, one per cd_pck beat, so the sequence number is the buffer index and no free list is needed. Only payload beats are stored, because header and CRC are rebuilt on every transmission.
+
+The transmitter keeps the next sequence number and the last acknowledged one (``CD_SEQ_INIT`` and ``CD_ACK_INIT`` after link initialisation). A received ACK frees entries only if it lies within the open window, that is between the last ACK and the newest flit sent, and stale or out-of-window values are ignored. A new flit is taken only while fewer than 32 flits are open.
+
+CRC
+~~~
+
+Both CRC fields cover 124 bytes: a whole beat (beat 0 or 2) and the first 60 bytes of the next one. CRC-32 is linear, so we split each field into a fixed XOR network over the first beat, another over the second, and a constant (the CRC of 124 zero bytes). Stage 1 registers eight partial parities per CRC bit, and stage 2 folds them with the first beat's sum. The two masks are a constant table in ``cd_rtx_crc_table.vh``, written by ``cd_rtx_crc_table.py`` from Python's ``zlib.crc32``. Run ``python3 cd_rtx_crc_table.py > cd_rtx_crc_table.vh`` in ``rtl/cd_rtx`` to regenerate it.
+
+Receive path
+------------
+
+The framer has three states. In HUNT a beat with a non-zero type byte starts a flit, and the next three beats complete it. After a CRC error the framer goes to DISCARD and drops every beat until four beats in a row have a zero type byte, then hunts again. The bad verdict comes two beats after the flit ends, so a flit that the framer started in those two beats is dropped with it. A run of four zero-type beats can only end on an idle beat, because beat 0 of a flit is never zero, so the framer always resumes at a flit boundary.
+
+Each taken beat enters the CRC engine, and payload beat ``b`` is written to a four-row staging ``cd_ram_1r1w`` once wire beat ``b+1`` has arrived (the last one a cycle after the flit). The flit is judged in the cycle after its second CRC field is computed. Row 0 is read in that same cycle, ahead of the verdict, so an accepted payload reaches cd_upk as four beats on consecutive cycles starting the next cycle. The staging buffer needs only four rows, because a row is always read before the next flit can overwrite it.
+
+======================  ==========================================================
+Beat 0 arrives          cycle 0
+Beat 3 arrives          cycle 3
+CRC stage 2, verdict    cycle 4, also the read of row 0
+``rtx_upk`` beats 0-3   cycles 5 to 8
+======================  ==========================================================
+
+A flit with a good CRC gives a ``rtx_crd_hdr_valid`` pulse with its credits, starved flags and reclaim bit, and its ACK (and NAK) goes to the transmitter. A good data flit is then sorted by ``d = seq - expected`` modulo 256:
+
+==========  ====================  ================================================
+``d``       Meaning               Action
+==========  ====================  ================================================
+0           next in order         accepted, forwarded, ACK advances
+128 to 255  duplicate             dropped, ACK owed
+1 to 127    gap                   dropped, NAK owed unless one is already out
+==========  ====================  ================================================
+
+A CRC error also makes a NAK owed unless one is already out. The receiver sends one NAK per error run and rearms when the expected flit is accepted or the link retrains. A lost NAK is covered by the partner's replay timer.
+
+ACKs, NAKs and control flits
+----------------------------
+
+Every transmitted header carries the current cumulative ACK. The ACK is owed when it differs from the value last sent, or when a duplicate arrived since the last header. A control flit goes out only when no data flit does, and only when something is owed:
+
+* a NAK, at once, with the highest priority;
+* a received NAK, at once, answered with the current ACK and credits;
+* a credit update, at once, while ``crd_rtx_owed`` is high;
+* an owed ACK, after it has been owed for ``cfg_ack_coalesce`` cycles (zero means at once), or at once when the first idle beat follows a received flit, so the last flit of a burst is acknowledged quickly.
+
+Any header that leaves, data or control, settles everything owed up to that point. ``rtx_crd_hdr_sent`` pulses in the cycle in which S1 samples ``crd_rtx_credits``, ``crd_rtx_starved`` and ``crd_rtx_reclaim`` for a header that moves on towards the lanes, and cd_crd drops ``crd_rtx_owed`` after it. A received starved flag is answered by cd_crd through ``crd_rtx_owed``. A header sampled in the cycle before the link goes down is lost with the flushed pipeline, and the next header or cd_crd's poll timer repairs the missed update.
+
+Replay, timeout and retrain
+---------------------------
+
+A replay is started by a received NAK (after its ACK has been applied), by the replay timer, or by the link going down. The transmitter finishes the flit in progress, waits for six idle beats and then resends every open flit in order from the oldest. New data waits until the replay is done. A NAK or timeout during a replay starts it again from the oldest open flit, with a new idle gap. An ACK that arrives during a replay moves the replay forward past the flits it covers, without a gap, since the receiver is still in step.
+
+The replay timer counts ``lclk`` cycles while flits are open and the link is up, and is cleared by ACK progress, by a received NAK and by its own expiry. After ``cfg_replay_timeout`` cycles it starts a replay. ``cfg_retrain_thresh`` consecutive timeouts without ACK progress, or that many consecutive flits with a CRC error at the receiver, give a one-cycle ``rtx_trn_retrain`` pulse. Zero in either field turns the timer or the retrain request off.
+
+While ``trn_link_up`` is low the pipeline is flushed, a flit that was cut is not finished on the wire, a pending NAK is dropped and the receiver hunts from the next flit. A new data flit that cd_pck had started is still taken whole into the replay buffer. Sequence numbers, the replay buffer and ACK state are kept, and when the link comes back the transmitter replays every open flit after six idle beats. ``trn_link_init`` instead returns every sequence number, pointer, owed flag and counter to its initial value, drops a flit in progress including one from cd_pck, and stops any delivery to cd_upk.
+
+Power and events
+----------------
+
+A flit starts only while ``pwr_rtx_tx_on`` and ``trn_link_up`` are high. ``rtx_pwr_tx_busy`` is high while there is anything to send: a payload offered by cd_pck, a flit in the pipeline, a replay, or an owed NAK, ACK, answer or credit update. ``rtx_pwr_idle`` is high when the unit is not busy and the replay buffer is empty.
+
+``rtx_reg_evt`` carries one-cycle pulses.
+
+===  ===================  ======================================================
+Bit  Event                When
+===  ===================  ======================================================
+0    data flit sent       beat 0 of a data flit taken by cd_lan, replays included
+1    data flit accepted   in-order data flit judged good
+2    CRC error            flit judged bad
+3    NAK sent             beat 0 of a NAK control flit taken by cd_lan
+4    NAK received         NAK control flit judged good
+5    replay started       first flit of a replay chosen
+6    replay timeout       replay timer expired
+===  ===================  ======================================================
+
+Rules at the unit boundary
+--------------------------
+
+These points are not fixed by the interface specification, and the unit relies on them.
+
+* Once cd_pck has handed over beat 0 of a payload it keeps ``pck_rtx_valid`` high until beat 3 has been taken, and it offers beats in order 0 to 3. ``rtx_pck_ready`` does not depend on ``pck_rtx_valid``. A pause inside a payload is flagged by the checker, and the unit survives it by sending the flit as idle beats and replaying it.
+* After ``trn_link_init`` cd_pck starts again at beat 0.
+* ``lan_rtx_valid`` is high for every received beat, idle beats included, and may be low between beats at x8 and x4.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/cd_rtx``) has three cases.
+
+``crc`` drives ``cd_rtx_crc`` alone with random flits (random, all zero, all one, single bit and half-zero patterns), random stalls, bubbles and resets, and compares every CRC field with zlib's ``crc32`` through DPI-C.
+
+``loop_clean`` joins two ``cd_rtx`` through a channel model with a fixed delay of 12 beats, the ``lan_rtx_ready`` rhythm of x16, x8 or x4 chosen at random at every link initialisation, a power model that enters STANDBY after 30 idle cycles and wakes in eight, and a source that changes its load between full, half, light and none. It checks that every payload arrives exactly once and in order, that every wire flit carries CRC fields equal to zlib's and the right payload for its sequence number, that control flits carry no sequence number or slots, that every reported header was sent, that a replay buffer entry is never freed before the far side has delivered it, and that a clean channel causes no NAK, CRC error or replay. It also measures the use of the wire with a full source at x16 and the latency through the unit. Link initialisation and a reset of both units happen in mid-traffic.
+
+``loop_fer`` runs both sides at x16 with full sources and corrupts every flit with a probability of ``+FER_PPM`` per million (1,000 by default). It measures goodput as the payload beats delivered over the beats offered by cd_lan and fails below 90 percent of the error-free figure of ``loop_clean``.
+
+``loop_errors`` adds corruption and loss: data flits are corrupted (3 percent) or dropped (2 percent), control flits corrupted (5 percent), NAKs corrupted (30 percent) or dropped (10 percent), half of the data flits with sequence number 0 after a wrap are corrupted, idle beats are sometimes turned into false flit starts, and half way through a storm corrupts every flit for 4,000 cycles so that the retrain path is taken. Retrains requested by the unit are carried out by dropping ``trn_link_up`` on both sides and changing the width. The run fails if any of these cases was never injected. It also checks that a replay is always preceded by at least six idle beats.
+
+In ``loop_clean`` the credit model raises ``crd_rtx_owed`` at random and drops it after ``rtx_crd_hdr_sent``, and an update owed for 400 cycles with the link up is an error.
+
+Results with ``+SEED=1`` (seeds 1 to 20 of ``loop_clean`` and ``loop_errors`` and seeds 1 to 5 of ``crc`` and ``loop_fer`` pass):
+
+===========================================  ======================================
+Measurement                                  Result
+===========================================  ======================================
+CRC fields checked against zlib (``crc``)    8,001
+x16 wire use with a full source              99.8 percent on both sides
+cd_pck beat to cd_lan at x16                 3 cycles
+Wire beat 0 to cd_upk beat 0                 5 cycles
+Goodput at a flit error rate of 1e-3         98.1 and 98.4 percent (sides A and B)
+Replays in ``loop_errors``                   166 and 173, with 6 retrain requests
+===========================================  ======================================

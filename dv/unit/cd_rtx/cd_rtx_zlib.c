@@ -1,0 +1,28 @@
+// zlib reference CRC for the cd_rtx testbenches
+
+#include <stdint.h>
+#include <zlib.h>
+
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// Byte i of the message is bits 8i+7:8i of data.
+unsigned int cd_zlib_crc32(const svBitVecVal *data, unsigned int len) {
+  unsigned char bytes[256];
+  unsigned int i;
+
+  if (len > sizeof(bytes)) {
+    len = sizeof(bytes);
+  }
+  for (i = 0; i < len; i++) {
+    bytes[i] = (unsigned char)(data[i / 4] >> (8 * (i % 4)));
+  }
+  return (unsigned int)crc32(0L, bytes, len);
+}
+
+#ifdef __cplusplus
+}
+#endif

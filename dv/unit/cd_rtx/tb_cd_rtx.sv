@@ -1,0 +1,809 @@
+// cd_rtx unit testbench: two units back to back through a lane channel model
+// (+TEST=loop_clean, +TEST=loop_errors), and the CRC engine alone (+TEST=crc)
+
+module tb_cd_rtx;
+
+  import "DPI-C" function int unsigned cd_zlib_crc32(
+    input bit [2047:0] data,
+    input int unsigned len
+  );
+
+  localparam int SIDES = 2;
+  localparam int DELAY = 12;
+  localparam int WATCHDOG = 600000;
+  localparam int DRAIN_LIMIT = 20000;
+  localparam int GAP_BEATS = 6;
+
+  // Channel fates
+  localparam int FATE_OK = 0;
+  localparam int FATE_CORRUPT = 1;
+  localparam int FATE_DROP = 2;
+
+  typedef bit [1919:0] payload_t;
+  typedef bit [2047:0] flit_t;
+
+  string test_name;
+  int unsigned seed;
+  bit loop_on;
+  bit errors_on;
+  bit fer_on;
+  int fer_ppm;
+  int flit_target;
+
+  logic lclk = 1'b0;
+  logic lrst_n = 1'b0;
+  always #1 lclk = ~lclk;
+
+  // DUT connections, index 0 is side A and 1 is side B
+  logic pck_valid[SIDES];
+  logic [511:0] pck_data[SIDES];
+  logic [1:0] pck_beat[SIDES];
+  wire pck_ready[SIDES];
+  wire upk_valid[SIDES];
+  wire [511:0] upk_data[SIDES];
+  wire [1:0] upk_beat[SIDES];
+  logic [39:0] crd_credits[SIDES];
+  logic [4:0] crd_starved[SIDES];
+  logic crd_reclaim[SIDES];
+  logic crd_owed[SIDES];
+  wire hdr_sent[SIDES];
+  int owed_age[SIDES];
+  wire hdr_valid[SIDES];
+  wire [39:0] hdr_credits[SIDES];
+  wire [4:0] hdr_starved[SIDES];
+  wire hdr_reclaim[SIDES];
+  wire tx_valid[SIDES];
+  wire [511:0] tx_data[SIDES];
+  logic tx_ready[SIDES];
+  logic rx_valid[SIDES];
+  logic [511:0] rx_data[SIDES];
+  logic link_up = 1'b0;
+  logic link_init = 1'b0;
+  wire retrain[SIDES];
+  logic tx_on[SIDES];
+  wire tx_busy[SIDES];
+  wire pwr_idle[SIDES];
+  wire [6:0] evt[SIDES];
+  logic [15:0] cfg_timeout = 16'd300;
+  logic [7:0] cfg_coalesce = 8'd8;
+  logic [7:0] cfg_thresh = 8'd8;
+
+  cd_rtx u_a (
+      .lclk              (lclk),
+      .lrst_n            (lrst_n),
+      .pck_rtx_valid     (pck_valid[0]),
+      .pck_rtx_data      (pck_data[0]),
+      .pck_rtx_beat      (pck_beat[0]),
+      .rtx_pck_ready     (pck_ready[0]),
+      .rtx_upk_valid     (upk_valid[0]),
+      .rtx_upk_data      (upk_data[0]),
+      .rtx_upk_beat      (upk_beat[0]),
+      .crd_rtx_credits   (crd_credits[0]),
+      .crd_rtx_starved   (crd_starved[0]),
+      .crd_rtx_reclaim   (crd_reclaim[0]),
+      .crd_rtx_owed      (crd_owed[0]),
+      .rtx_crd_hdr_sent  (hdr_sent[0]),
+      .rtx_crd_hdr_valid (hdr_valid[0]),
+      .rtx_crd_credits   (hdr_credits[0]),
+      .rtx_crd_starved   (hdr_starved[0]),
+      .rtx_crd_reclaim   (hdr_reclaim[0]),
+      .rtx_lan_valid     (tx_valid[0]),
+      .rtx_lan_data      (tx_data[0]),
+      .lan_rtx_ready     (tx_ready[0]),
+      .lan_rtx_valid     (rx_valid[0]),
+      .lan_rtx_data      (rx_data[0]),
+      .trn_link_up       (link_up),
+      .trn_link_init     (link_init),
+      .rtx_trn_retrain   (retrain[0]),
+      .pwr_rtx_tx_on     (tx_on[0]),
+      .rtx_pwr_tx_busy   (tx_busy[0]),
+      .rtx_pwr_idle      (pwr_idle[0]),
+      .cfg_replay_timeout(cfg_timeout),
+      .cfg_ack_coalesce  (cfg_coalesce),
+      .cfg_retrain_thresh(cfg_thresh),
+      .rtx_reg_evt       (evt[0])
+  );
+
+  cd_rtx u_b (
+      .lclk              (lclk),
+      .lrst_n            (lrst_n),
+      .pck_rtx_valid     (pck_valid[1]),
+      .pck_rtx_data      (pck_data[1]),
+      .pck_rtx_beat      (pck_beat[1]),
+      .rtx_pck_ready     (pck_ready[1]),
+      .rtx_upk_valid     (upk_valid[1]),
+      .rtx_upk_data      (upk_data[1]),
+      .rtx_upk_beat      (upk_beat[1]),
+      .crd_rtx_credits   (crd_credits[1]),
+      .crd_rtx_starved   (crd_starved[1]),
+      .crd_rtx_reclaim   (crd_reclaim[1]),
+      .crd_rtx_owed      (crd_owed[1]),
+      .rtx_crd_hdr_sent  (hdr_sent[1]),
+      .rtx_crd_hdr_valid (hdr_valid[1]),
+      .rtx_crd_credits   (hdr_credits[1]),
+      .rtx_crd_starved   (hdr_starved[1]),
+      .rtx_crd_reclaim   (hdr_reclaim[1]),
+      .rtx_lan_valid     (tx_valid[1]),
+      .rtx_lan_data      (tx_data[1]),
+      .lan_rtx_ready     (tx_ready[1]),
+      .lan_rtx_valid     (rx_valid[1]),
+      .lan_rtx_data      (rx_data[1]),
+      .trn_link_up       (link_up),
+      .trn_link_init     (link_init),
+      .rtx_trn_retrain   (retrain[1]),
+      .pwr_rtx_tx_on     (tx_on[1]),
+      .rtx_pwr_tx_busy   (tx_busy[1]),
+      .rtx_pwr_idle      (pwr_idle[1]),
+      .cfg_replay_timeout(cfg_timeout),
+      .cfg_ack_coalesce  (cfg_coalesce),
+      .cfg_retrain_thresh(cfg_thresh),
+      .rtx_reg_evt       (evt[1])
+  );
+
+  tb_cd_rtx_crc u_crc_case ();
+
+  // Scoreboard state, per direction d (data sent by side d)
+  int errors;
+  int cycles;
+  payload_t expected_q[SIDES][$];
+  payload_t sent_store[SIDES][int];
+  int started[SIDES];
+  int taken[SIDES];
+  int delivered[SIDES];
+  int delivered_total[SIDES];
+  bit [63:0] header_q[SIDES][$];
+
+  // Source state, per side
+  bit src_busy[SIDES];
+  int src_beat[SIDES];
+  payload_t src_flit[SIDES];
+  int src_rate[SIDES];
+  int src_phase_left[SIDES];
+  int src_count[SIDES];
+
+  // Sink state, per side (data of direction 1-s)
+  int sink_beat[SIDES];
+  payload_t sink_flit[SIDES];
+
+  // Channel state, per direction
+  int width[SIDES];
+  int ready_phase[SIDES];
+  bit dline_valid[SIDES][DELAY];
+  bit [511:0] dline_data[SIDES][DELAY];
+  int frame_beat[SIDES];
+  int fate[SIDES];
+  int fate_beat[SIDES];
+  int fate_bit[SIDES];
+  flit_t mon_flit[SIDES];
+  int idle_run[SIDES];
+  int mon_kind[SIDES];
+  int last_data_seq[SIDES];
+  bit seen_data[SIDES];
+
+  // Power and link models
+  int idle_count[SIDES];
+  int wake_count[SIDES];
+  int link_down_left;
+  int init_left;
+  bit init_cleared;
+  bit storm;
+  int storm_start;
+
+  // Measurements and coverage
+  int evt_count[SIDES][7];
+  int full_ready[SIDES];
+  int full_data[SIDES];
+  int full_delivered[SIDES];
+  int cov_corrupt_data;
+  int cov_drop_data;
+  int cov_corrupt_ctrl;
+  int cov_corrupt_nak;
+  int cov_drop_nak;
+  int cov_wrap;
+  int cov_idle_hit;
+  int cov_retrain_req;
+  int cov_link_init;
+  int cov_standby;
+  int cov_gap_checked;
+  int cov_crd_checked;
+  int take_cycle[SIDES][int];
+  int wire_cycle[SIDES][int];
+  int tx_lat_min[SIDES];
+  int rx_lat_min[SIDES];
+
+  // Payload of 15 slots with a zero slot 15, as four beats
+  function automatic payload_t random_payload();
+    payload_t p;
+    int pattern;
+    pattern = $urandom_range(0, 9);
+    for (int i = 0; i < 60; i++) p[32*i+:32] = $urandom;
+    if (pattern == 0) p = '0;
+    if (pattern == 1) p = '1;
+    if (pattern == 2) p[1919:960] = '0;
+    return p;
+  endfunction
+
+  function automatic bit [511:0] payload_beat(payload_t p, int b);
+    bit [2047:0] wide;
+    wide = '0;
+    wide[1919:0] = p;
+    return wide[512*b+:512];
+  endfunction
+
+  // Flit bytes from the specification: 0..7 header, 8..123 payload bytes
+  // 0..115, 124..127 CRC, 128..251 payload bytes 116..239, 252..255 CRC
+  function automatic payload_t wire_payload(flit_t f);
+    payload_t p;
+    for (int k = 0; k < 240; k++) begin
+      int w;
+      w = (k < 116) ? k + 8 : k + 12;
+      p[8*k+:8] = f[8*w+:8];
+    end
+    return p;
+  endfunction
+
+  function automatic bit [31:0] zlib_half(flit_t f, int first_byte);
+    bit [2047:0] msg;
+    msg = '0;
+    for (int k = 0; k < 124; k++) msg[8*k+:8] = f[8*(first_byte+k)+:8];
+    return cd_zlib_crc32(msg, 124);
+  endfunction
+
+  function automatic int ready_period(int w);
+    return (w == 0) ? 1 : (w == 1) ? 2 : 4;
+  endfunction
+
+  task automatic fail(string msg);
+    $display("ERROR %s (cycle %0d)", msg, cycles);
+    errors++;
+  endtask
+
+  // Forget every flit on both sides, as link initialisation does
+  task automatic clear_model();
+    for (int s = 0; s < SIDES; s++) begin
+      expected_q[s].delete();
+      sent_store[s].delete();
+      take_cycle[s].delete();
+      wire_cycle[s].delete();
+      header_q[s].delete();
+      started[s] = 0;
+      taken[s] = 0;
+      delivered[s] = 0;
+      src_busy[s] = 1'b0;
+      src_beat[s] = 0;
+      pck_valid[s] <= 1'b0;
+      sink_beat[s]  = 0;
+      frame_beat[s] = 0;
+      idle_run[s]   = 0;
+      seen_data[s]  = 1'b0;
+      for (int i = 0; i < DELAY; i++) dline_valid[s][i] = 1'b0;
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "loop_clean";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    loop_on = (test_name == "loop_clean") || (test_name == "loop_errors") ||
+        (test_name == "loop_fer");
+    errors_on = (test_name == "loop_errors");
+    fer_on = (test_name == "loop_fer");
+    if (!$value$plusargs("FER_PPM=%d", fer_ppm)) fer_ppm = 1000;
+    flit_target = errors_on ? 2500 : fer_on ? 8000 : 3000;
+    if (!loop_on && test_name != "crc") begin
+      $display("ERROR unknown test %s", test_name);
+      $display("TEST FAILED");
+      $finish;
+    end
+    for (int s = 0; s < SIDES; s++) begin
+      pck_valid[s] = 1'b0;
+      pck_data[s] = '0;
+      pck_beat[s] = '0;
+      crd_credits[s] = '0;
+      crd_starved[s] = '0;
+      crd_reclaim[s] = 1'b0;
+      crd_owed[s] = 1'b0;
+      tx_on[s] = 1'b1;
+      tx_ready[s] = 1'b0;
+      rx_valid[s] = 1'b0;
+      rx_data[s] = '0;
+      // Side A starts at x16 so that every run measures the x16 figures
+      width[s] = (fer_on || s == 0) ? 0 : $urandom_range(0, 2);
+      src_rate[s] = 100;
+      src_phase_left[s] = 1000;
+      last_data_seq[s] = 0;
+      tx_lat_min[s] = 1000;
+      rx_lat_min[s] = 1000;
+    end
+    storm_start = -1;
+    clear_model();
+    if (loop_on) begin
+      $display("INFO %s seed %0d widths A x%0d B x%0d", test_name, seed, 16 >> width[0],
+               16 >> width[1]);
+      repeat (4) @(posedge lclk);
+      lrst_n <= 1'b1;
+      repeat (4) @(posedge lclk);
+      link_up <= 1'b1;
+    end
+  end
+
+  // Source: cd_pck model, holds valid from beat 0 to beat 3
+  always @(posedge lclk) begin
+    if (loop_on && lrst_n && !link_init) begin
+      // Replay buffer frees a flit only after the far side delivered it
+      if (started[0] - int'(u_a.u_tx.tx_outstanding) > delivered[0]) begin
+        fail("side A freed a flit the far side has not accepted");
+      end
+      if (started[1] - int'(u_b.u_tx.tx_outstanding) > delivered[1]) begin
+        fail("side B freed a flit the far side has not accepted");
+      end
+
+      for (int s = 0; s < SIDES; s++) begin
+        if (pck_valid[s] && pck_ready[s]) begin
+          if (int'(pck_beat[s]) != src_beat[s]) fail($sformatf("side %0d source beat order", s));
+          if (src_beat[s] == 0) begin
+            take_cycle[s][started[s]] = cycles;
+            sent_store[s][started[s]] = src_flit[s];
+            started[s]++;
+          end
+          if (src_beat[s] == 3) begin
+            expected_q[s].push_back(src_flit[s]);
+            taken[s]++;
+            src_busy[s] = 1'b0;
+            src_beat[s] = 0;
+          end else begin
+            src_beat[s]++;
+          end
+        end
+
+        src_phase_left[s]--;
+        if (src_phase_left[s] <= 0 && !fer_on) begin
+          int pick;
+          pick = $urandom_range(0, 9);
+          src_rate[s] = (pick < 4) ? 100 : (pick < 6) ? 50 : (pick < 8) ? 5 : 0;
+          src_phase_left[s] = $urandom_range(500, 3000);
+        end
+
+        if (!src_busy[s] && src_count[s] < flit_target && link_up && $urandom_range(
+                0, 99
+            ) < src_rate[s]) begin
+          src_flit[s] = random_payload();
+          src_busy[s] = 1'b1;
+          src_beat[s] = 0;
+          src_count[s]++;
+        end
+        pck_valid[s] <= src_busy[s];
+        pck_beat[s]  <= src_beat[s][1:0];
+        pck_data[s]  <= payload_beat(src_flit[s], src_beat[s]);
+      end
+    end
+  end
+
+  // Sink: cd_upk model, four beats on consecutive cycles, in order
+  always @(posedge lclk) begin
+    if (loop_on && lrst_n && !link_init) begin
+      for (int s = 0; s < SIDES; s++) begin
+        int d;
+        d = 1 - s;
+        if (sink_beat[s] != 0 && !upk_valid[s]) begin
+          fail($sformatf("side %0d delivery gap at beat %0d", s, sink_beat[s]));
+          sink_beat[s] = 0;
+        end
+        if (upk_valid[s] && sink_beat[s] == 0 && width[d] == 0 && wire_cycle[d].exists(
+                delivered[d]
+            )) begin
+          if (cycles - wire_cycle[d][delivered[d]] - DELAY - 1 < rx_lat_min[d]) begin
+            rx_lat_min[d] = cycles - wire_cycle[d][delivered[d]] - DELAY - 1;
+          end
+        end
+        if (upk_valid[s]) begin
+          if (upk_beat[s] != sink_beat[s][1:0]) begin
+            fail($sformatf("side %0d delivery beat %0d, expected %0d", s, upk_beat[s], sink_beat[s]
+                 ));
+          end
+          if (sink_beat[s] == 3) begin
+            if (upk_data[s][511:384] != '0) fail($sformatf("side %0d slot 15 not zero", s));
+            sink_flit[s][1919:1536] = upk_data[s][383:0];
+            if (expected_q[d].size() == 0) begin
+              fail($sformatf("side %0d delivered a flit nobody sent", s));
+            end else begin
+              if (sink_flit[s] != expected_q[d][0]) begin
+                fail($sformatf(
+                     "side %0d flit %0d payload differs from the one sent", s, delivered[d]));
+              end
+              void'(expected_q[d].pop_front());
+            end
+            delivered[d]++;
+            delivered_total[d]++;
+            if (width[d] == 0 && src_rate[d] == 100 && src_count[d] < flit_target && !storm) begin
+              full_delivered[d]++;
+            end
+            sink_beat[s] = 0;
+          end else begin
+            sink_flit[s][512*sink_beat[s]+:512] = upk_data[s];
+            sink_beat[s]++;
+          end
+        end
+      end
+    end
+  end
+
+  // Credit fields: random walk, and an owed level that drops after the next
+  // header, as cd_crd drives it; an update owed too long is an error
+  always @(posedge lclk) begin
+    for (int s = 0; s < SIDES; s++) begin
+      if ($urandom_range(0, 63) == 0) begin
+        int c;
+        c = $urandom_range(0, 4);
+        crd_credits[s][8*c+:8] <= crd_credits[s][8*c+:8] + 8'($urandom_range(1, 20));
+      end
+      if ($urandom_range(0, 255) == 0) crd_starved[s] <= 5'($urandom);
+      if ($urandom_range(0, 511) == 0) crd_reclaim[s] <= !crd_reclaim[s];
+      if (hdr_sent[s]) crd_owed[s] <= 1'b0;
+      else if ($urandom_range(0, 199) == 0) crd_owed[s] <= 1'b1;
+
+      if (crd_owed[s] && link_up && tx_on[s] && lrst_n && !link_init) owed_age[s]++;
+      else owed_age[s] = 0;
+      if (loop_on && owed_age[s] > 400) begin
+        fail($sformatf("side %0d credit update owed for 400 cycles", s));
+        owed_age[s] = 0;
+      end
+    end
+  end
+
+  // Receiver check of every good header against the flits the channel
+  // passed unharmed, in order; flits the receiver skipped while resyncing
+  // are passed over
+  always @(posedge lclk) begin
+    if (loop_on && lrst_n && !link_init) begin
+      for (int s = 0; s < SIDES; s++) begin
+        int d;
+        bit found;
+        d = 1 - s;
+        if (hdr_valid[s]) begin
+          found = 1'b0;
+          while (header_q[d].size() > 0 && !found) begin
+            bit [63:0] h;
+            h = header_q[d].pop_front();
+            if (h[63:24] == hdr_credits[s] && h[7:3] == hdr_starved[s] &&
+                h[2] == hdr_reclaim[s]) begin
+              found = 1'b1;
+            end
+          end
+          if (!found) fail($sformatf("side %0d reported a header that was not sent", s));
+          cov_crd_checked++;
+        end
+      end
+    end
+  end
+
+  // Channel: lane rhythm, monitor, corruption and delay, per direction
+  always @(posedge lclk) begin
+    if (loop_on) begin
+      for (int d = 0; d < SIDES; d++) begin
+        int r;
+        bit beat_valid;
+        bit [511:0] beat;
+        r = 1 - d;
+
+        // Beat taken by the lanes in this cycle
+        beat_valid = tx_ready[d];
+        beat = tx_valid[d] ? tx_data[d] : '0;
+        if (!link_up) frame_beat[d] = 0;
+
+        if (beat_valid && link_up && lrst_n) begin
+          // Throughput while the source never pauses
+          if (width[d] == 0 && src_rate[d] == 100 && src_count[d] < flit_target && !storm) begin
+            full_ready[d]++;
+            if (tx_valid[d] && (frame_beat[d] == 0 ? beat[1:0] == 2'd1 : mon_kind[d] == 1)) begin
+              full_data[d]++;
+            end
+          end
+
+          if (tx_valid[d]) begin
+            if (frame_beat[d] == 0) begin
+              int kind;
+              int corrupt_pct;
+              int drop_pct;
+              kind = int'(beat[1:0]);
+              mon_kind[d] = kind;
+              if (kind == 0) fail($sformatf("direction %0d flit with type kind 0", d));
+              corrupt_pct = (kind == 1) ? 3 : (kind == 2) ? 5 : 30;
+              drop_pct = (kind == 1) ? 2 : (kind == 2) ? 2 : 10;
+              fate[d] = FATE_OK;
+              if (fer_on && $urandom_range(0, 999999) < fer_ppm) fate[d] = FATE_CORRUPT;
+              if (errors_on) begin
+                int roll;
+                roll = $urandom_range(0, 999);
+                if (storm || roll < corrupt_pct * 10) fate[d] = FATE_CORRUPT;
+                else if (roll < (corrupt_pct + drop_pct) * 10) fate[d] = FATE_DROP;
+                if (kind == 1 && beat[15:8] == 8'd0 && started[d] > 256 && $urandom_range(
+                        0, 1
+                    ) == 0) begin
+                  fate[d] = FATE_CORRUPT;
+                  cov_wrap++;
+                end
+                if (fate[d] == FATE_CORRUPT) begin
+                  if (kind == 1) cov_corrupt_data++;
+                  if (kind == 2) cov_corrupt_ctrl++;
+                  if (kind == 3) cov_corrupt_nak++;
+                end
+                if (fate[d] == FATE_DROP) begin
+                  if (kind == 1) cov_drop_data++;
+                  if (kind == 3) cov_drop_nak++;
+                end
+              end
+              fate_beat[d] = $urandom_range(0, 3);
+              fate_bit[d]  = $urandom_range(0, 511);
+
+              // Latency at x16 from cd_pck to the lanes, first sending only
+              if (kind == 1) begin
+                int g;
+                g = started[d] - 1 - ((started[d] - 1 - int'(beat[15:8])) & 255);
+                if (width[d] == 0 && take_cycle[d].exists(g) && !wire_cycle[d].exists(g)) begin
+                  if (cycles - take_cycle[d][g] < tx_lat_min[d]) begin
+                    tx_lat_min[d] = cycles - take_cycle[d][g];
+                  end
+                end
+                wire_cycle[d][g] = cycles;
+              end
+
+              // Six idle beats before every replay
+              if (kind == 1) begin
+                // A replay goes back to or before the last data flit; an ACK
+                // can also move an ongoing replay forward, which needs no gap
+                if (seen_data[d] && 8'(last_data_seq[d] - int'(beat[15:8])) < 8'd128) begin
+                  cov_gap_checked++;
+                  if (idle_run[d] < GAP_BEATS) begin
+                    fail($sformatf("direction %0d replay after %0d idle beats", d, idle_run[d]));
+                  end
+                end
+              end
+            end
+            mon_flit[d][512*frame_beat[d]+:512] = beat;
+            idle_run[d] = 0;
+
+            // Whole flit on the wire
+            if (frame_beat[d] == 3) begin
+              flit_t f;
+              int kind;
+              int seq;
+              f = mon_flit[d];
+              kind = int'(f[1:0]);
+              seq = int'(f[15:8]);
+              if (f[1023:992] != zlib_half(f, 0) || f[2047:2016] != zlib_half(f, 128)) begin
+                fail($sformatf("direction %0d CRC field differs from zlib", d));
+              end
+              if (kind == 1) begin
+                int g;
+                g = started[d] - 1 - ((started[d] - 1 - seq) & 255);
+                if (g < 0 || !sent_store[d].exists(g)) begin
+                  fail($sformatf("direction %0d data flit seq %0d never taken", d, seq));
+                end else if (wire_payload(f) != sent_store[d][g]) begin
+                  fail($sformatf("direction %0d flit seq %0d payload differs", d, seq));
+                end
+                last_data_seq[d] = seq;
+                seen_data[d] = 1'b1;
+              end else begin
+                if (seq != 0 || wire_payload(f) != '0) begin
+                  fail($sformatf("direction %0d control flit with seq or slots", d));
+                end
+              end
+              if (fate[d] == FATE_OK) header_q[d].push_back(f[63:0]);
+            end
+            frame_beat[d] = (frame_beat[d] + 1) % 4;
+          end else begin
+            if (frame_beat[d] != 0) begin
+              fail($sformatf("direction %0d idle beat inside a flit", d));
+              frame_beat[d] = 0;
+            end
+            if (idle_run[d] < 1000) idle_run[d]++;
+          end
+
+          // Corruption on the way
+          if (tx_valid[d] && fate[d] == FATE_DROP) beat = '0;
+          if (tx_valid[d] && fate[d] == FATE_CORRUPT &&
+              ((frame_beat[d] + 3) % 4) == fate_beat[d]) begin
+            beat[fate_bit[d]] = !beat[fate_bit[d]];
+          end
+          if (!tx_valid[d] && errors_on && $urandom_range(0, 1999) == 0) begin
+            beat[$urandom_range(0, 7)] = 1'b1;
+            cov_idle_hit++;
+          end
+        end
+
+        // Delay line to the far receiver
+        rx_valid[r] <= dline_valid[d][DELAY-1] && link_up;
+        rx_data[r]  <= dline_data[d][DELAY-1];
+        for (int i = DELAY - 1; i > 0; i--) begin
+          dline_valid[d][i] = dline_valid[d][i-1];
+          dline_data[d][i]  = dline_data[d][i-1];
+        end
+        dline_valid[d][0] = beat_valid && link_up;
+        dline_data[d][0]  = beat;
+        if (!link_up) begin
+          for (int i = 0; i < DELAY; i++) dline_valid[d][i] = 1'b0;
+        end
+
+        // Lane rhythm for the next cycle
+        ready_phase[d] = (ready_phase[d] + 1) % ready_period(width[d]);
+        tx_ready[d] <= link_up && tx_on[d] && (ready_phase[d] == 0);
+
+      end
+    end
+  end
+
+  // Power model: STANDBY after 30 idle cycles, eight-cycle wake
+  always @(posedge lclk) begin
+    if (loop_on) begin
+      for (int s = 0; s < SIDES; s++) begin
+        if (tx_on[s]) begin
+          idle_count[s] = pwr_idle[s] ? idle_count[s] + 1 : 0;
+          if (idle_count[s] >= 30) begin
+            tx_on[s] <= 1'b0;
+            idle_count[s] = 0;
+            cov_standby++;
+          end
+        end else begin
+          if (tx_busy[s] || wake_count[s] > 0) wake_count[s]++;
+          if (wake_count[s] >= 8) begin
+            tx_on[s] <= 1'b1;
+            wake_count[s] = 0;
+          end
+        end
+      end
+    end
+  end
+
+  // Link model: retrains on request, random link initialisation and resets
+  always @(posedge lclk) begin
+    if (loop_on && lrst_n) begin
+      // One storm of errors half way through, long enough for a retrain
+      if (errors_on && storm_start < 0 && src_count[0] >= flit_target / 2 &&
+          src_count[1] >= flit_target / 2) begin
+        storm_start = cycles;
+      end
+      storm = (storm_start >= 0) && (cycles < storm_start + 4000);
+      if (init_left > 0) begin
+        // Handshakes of the cycle that raised link_init still count, so the
+        // model forgets its flits one cycle later
+        if (link_init && !init_cleared) begin
+          clear_model();
+          init_cleared = 1'b1;
+        end
+        init_left--;
+        if (init_left == 0) begin
+          link_init <= 1'b0;
+          link_up   <= 1'b1;
+          init_cleared = 1'b0;
+        end
+      end else if (link_down_left > 0) begin
+        link_down_left--;
+        if (link_down_left == 0) link_up <= 1'b1;
+      end else if (link_up) begin
+        if (retrain[0] || retrain[1]) begin
+          cov_retrain_req++;
+          link_up <= 1'b0;
+          link_down_left = $urandom_range(30, 120);
+          for (int d = 0; d < SIDES; d++) width[d] = $urandom_range(0, 2);
+        end else if (errors_on && $urandom_range(0, 19999) == 0) begin
+          link_up <= 1'b0;
+          link_down_left = $urandom_range(30, 120);
+        end else if (!fer_on && $urandom_range(0, 39999) == 0 && cycles < 150000) begin
+          cov_link_init++;
+          link_up   <= 1'b0;
+          link_init <= 1'b1;
+          init_left = $urandom_range(3, 30);
+          for (int d = 0; d < SIDES; d++) width[d] = $urandom_range(0, 2);
+        end
+      end
+    end
+  end
+
+  // Power-on reset in mid-traffic, once
+  initial begin
+    if (test_name == "loop_clean" || test_name == "loop_errors") begin
+      wait (src_count[0] >= flit_target / 3 && src_count[1] >= flit_target / 3);
+      repeat ($urandom_range(0, 2000)) @(posedge lclk);
+      lrst_n  <= 1'b0;
+      link_up <= 1'b0;
+      @(posedge lclk);
+      clear_model();
+      repeat (3) @(posedge lclk);
+      lrst_n <= 1'b1;
+      repeat (5) @(posedge lclk);
+      link_up <= 1'b1;
+      cov_link_init++;
+    end
+  end
+
+  // Events, watchdog and the end of the run
+  always @(posedge lclk) begin
+    if (loop_on) begin
+      cycles <= cycles + 1;
+      for (int s = 0; s < SIDES; s++) begin
+        for (int b = 0; b < 7; b++) if (lrst_n && evt[s][b]) evt_count[s][b]++;
+      end
+      if (cycles > WATCHDOG) begin
+        fail($sformatf(
+             "watchdog, delivered A %0d B %0d of %0d",
+             delivered_total[0],
+             delivered_total[1],
+             flit_target
+             ));
+        finish_loop();
+      end
+      if (src_count[0] >= flit_target && src_count[1] >= flit_target && !src_busy[0] &&
+          !src_busy[1] && expected_q[0].size() == 0 && expected_q[1].size() == 0 &&
+          pwr_idle[0] && pwr_idle[1] && link_up && !storm) begin
+        finish_loop();
+      end
+    end
+  end
+
+  task automatic finish_loop();
+    real util[SIDES];
+    real goodput[SIDES];
+    for (int s = 0; s < SIDES; s++) begin
+      util[s] = (full_ready[s] > 0) ? 100.0 * full_data[s] / full_ready[s] : 0.0;
+      goodput[s] = (full_ready[s] > 0) ? 400.0 * full_delivered[s] / full_ready[s] : 0.0;
+      $display("INFO side %s: delivered %0d, data sent %0d, accepted %0d, CRC errors %0d",
+               (s != 0) ? "B" : "A", delivered_total[s], evt_count[s][0], evt_count[s][1],
+               evt_count[s][2]);
+      $display("INFO side %s: NAKs sent %0d received %0d, replays %0d, timeouts %0d",
+               (s != 0) ? "B" : "A", evt_count[s][3], evt_count[s][4], evt_count[s][5],
+               evt_count[s][6]);
+      $display("INFO side %s: x16 wire use with a full source %0.1f%% over %0d beats",
+               (s != 0) ? "B" : "A", util[s], full_ready[s]);
+      $display("INFO side %s: x16 latency, cd_pck to lanes %0d, lanes to cd_upk %0d cycles",
+               (s != 0) ? "B" : "A", tx_lat_min[s], rx_lat_min[s]);
+    end
+    $display("INFO corrupted data %0d ctrl %0d NAK %0d wrap %0d idle %0d, dropped data %0d NAK %0d",
+             cov_corrupt_data, cov_corrupt_ctrl, cov_corrupt_nak, cov_wrap, cov_idle_hit,
+             cov_drop_data, cov_drop_nak);
+    $display("INFO retrain requests %0d, link inits %0d, standby entries %0d, replay gaps %0d",
+             cov_retrain_req, cov_link_init, cov_standby, cov_gap_checked);
+    $display("INFO headers checked %0d, cycles %0d", cov_crd_checked, cycles);
+
+    if (delivered_total[0] < flit_target / 2 || delivered_total[1] < flit_target / 2) begin
+      fail("too few flits delivered");
+    end
+    if (cov_crd_checked == 0 || (cov_link_init == 0 && !fer_on)) begin
+      fail("a checked case never happened");
+    end
+    if (!errors_on && full_ready[0] == 0 && full_ready[1] == 0) fail("no x16 phase measured");
+    if (fer_on) begin
+      // Goodput against the error-free figure of loop_clean, about 99.7 percent
+      for (int s = 0; s < SIDES; s++) begin
+        $display("INFO side %s: goodput at %0d flit errors per million %0.1f%%, wire use %0.1f%%",
+                 (s != 0) ? "B" : "A", fer_ppm, goodput[s], util[s]);
+        if (goodput[s] < 0.9 * 99.7) fail("goodput below 90% of the error-free figure");
+      end
+    end else if (errors_on) begin
+      if (cov_corrupt_data == 0 || cov_drop_data == 0 || cov_corrupt_ctrl == 0 ||
+          cov_corrupt_nak == 0 || cov_drop_nak == 0 || cov_wrap == 0 || cov_idle_hit == 0 ||
+          cov_retrain_req == 0 || cov_gap_checked == 0) begin
+        fail("an error case was never injected");
+      end
+      if (evt_count[0][6] + evt_count[1][6] == 0) fail("no replay timeout seen");
+    end else begin
+      for (int s = 0; s < SIDES; s++) begin
+        if (evt_count[s][2] != 0 || evt_count[s][3] != 0 || evt_count[s][5] != 0 ||
+            evt_count[s][6] != 0) begin
+          fail($sformatf("side %0d retried on a clean channel", s));
+        end
+        if (full_ready[s] > 1000 && util[s] < 95.0) fail("back-to-back flits below 95%");
+
+        // Latency budget: three cycles to transmit, five for the rest of the
+        // flit and the receive CRC
+        if ((tx_lat_min[s] > 3 || rx_lat_min[s] > 5) && full_ready[s] > 0) begin
+          fail("latency over budget");
+        end
+      end
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  endtask
+
+endmodule

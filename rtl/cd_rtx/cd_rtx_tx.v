@@ -1,0 +1,494 @@
+// Retry transmitter. A flit sequencer picks one flit at a time (NAK, replay,
+// new data from cd_pck or an ACK-only control flit) and issues its four
+// payload beats into a rigid three-stage pipeline that advances only when
+// cd_lan takes a beat, so every pipeline slot is exactly one wire beat. New
+// payloads are written to the replay SRAM as they pass, and stage 1 builds the
+// wire beat with the current header while stages 1 and 2 compute the CRC.
+
+module cd_rtx_tx (
+    input  wire         lclk,
+    input  wire         lrst_n,
+    input  wire         pck_rtx_valid,
+    input  wire [511:0] pck_rtx_data,
+    input  wire [  1:0] pck_rtx_beat,
+    output wire         rtx_pck_ready,
+    input  wire [ 39:0] crd_rtx_credits,
+    input  wire [  4:0] crd_rtx_starved,
+    input  wire         crd_rtx_reclaim,
+    input  wire         crd_rtx_owed,
+    output wire         rtx_crd_hdr_sent,
+    output wire         rtx_lan_valid,
+    output wire [511:0] rtx_lan_data,
+    input  wire         lan_rtx_ready,
+    input  wire         trn_link_up,
+    input  wire         trn_link_init,
+    input  wire         pwr_rtx_tx_on,
+    input  wire [ 15:0] cfg_replay_timeout,
+    input  wire [  7:0] cfg_ack_coalesce,
+    input  wire [  7:0] cfg_retrain_thresh,
+    input  wire [  7:0] rx_cum_ack,
+    input  wire         rx_hdr_valid,
+    input  wire [  7:0] rx_hdr_ack,
+    input  wire         rx_hdr_nak,
+    input  wire         rx_dup,
+    input  wire         rx_nak_req,
+    input  wire         rx_burst_end,
+    input  wire         rx_flit_start,
+    output wire         tx_busy,
+    output wire         tx_idle,
+    output reg          tx_retrain,
+    output reg          tx_evt_sent,
+    output reg          tx_evt_nak_sent,
+    output reg          tx_evt_replay,
+    output reg          tx_evt_timeout
+);
+
+  `include "cd_flit_defs.vh"
+
+  // Flit sources
+  localparam [1:0] SRC_NEW = 2'd0;
+  localparam [1:0] SRC_REPLAY = 2'd1;
+  localparam [1:0] SRC_CTRL = 2'd2;
+
+  localparam [7:0] REPLAY_WINDOW = CD_REPLAY_FLITS[7:0];
+  localparam [2:0] GAP_BEATS = CD_REPLAY_GAP_BEATS[2:0];
+  localparam integer LAST_BEAT_IDX = CD_FLIT_BEATS - 1;
+  localparam [1:0] LAST_BEAT = LAST_BEAT_IDX[1:0];
+  localparam integer HDR_W = 64;
+  localparam integer CRC_W = 32;
+
+  // Sequence state
+  reg  [            7:0] tx_next_seq;
+  reg  [            7:0] tx_acked;
+  wire [            7:0] tx_first_open;
+  wire [            7:0] tx_outstanding;
+  wire                   tx_room;
+  wire [            7:0] tx_ack_gain;
+  wire                   tx_ack_progress;
+  wire [            7:0] tx_acked_next;
+
+  // Sequencer
+  reg                    tx_in_flit;
+  reg  [            1:0] tx_beat;
+  reg  [            1:0] tx_src;
+  reg  [            1:0] tx_kind;
+  reg  [            7:0] tx_seq;
+  reg                    tx_squash;
+  reg                    tx_replay_active;
+  reg  [            7:0] tx_replay_ptr;
+  reg                    tx_replay_gap;
+  reg  [            2:0] tx_gap_count;
+  wire [            7:0] tx_replay_dist;
+  wire [            7:0] tx_replay_seq;
+  wire                   tx_replay_done;
+  wire                   tx_replay_go;
+  wire                   tx_replay_trigger;
+  wire                   tx_advance;
+  wire                   tx_can_start;
+  wire                   tx_start_nak;
+  wire                   tx_start_replay;
+  wire                   tx_start_new;
+  wire                   tx_start_ctrl;
+  wire                   tx_start;
+  wire                   tx_new_open;
+  wire                   tx_pck_take;
+  wire                   tx_pck_hole;
+  wire                   tx_issue;
+  wire                   tx_issue_live;
+  wire [            1:0] tx_issue_src;
+  wire [            1:0] tx_issue_kind;
+  wire [            7:0] tx_issue_seq;
+  wire [            1:0] tx_issue_beat;
+  wire                   tx_flush;
+
+  // Owed flags and timers
+  reg  [            7:0] tx_ack_sent;
+  reg                    tx_dup_owed;
+  reg                    tx_nak_owed;
+  reg                    tx_answer_owed;
+  reg                    tx_burst_end;
+  reg  [            7:0] tx_coalesce_count;
+  reg  [           15:0] tx_timer;
+  reg  [            7:0] tx_timeout_streak;
+  wire                   tx_ack_owed;
+  wire                   tx_owed;
+  wire                   tx_ctrl_due;
+  wire                   tx_hdr_sent;
+  wire                   tx_timeout;
+  wire                   tx_timeout_retrain;
+
+  // Pipeline stage 1: wire beat and CRC stage 1
+  reg                    tx_valid_s1;
+  reg  [            1:0] tx_beat_s1;
+  reg  [            1:0] tx_kind_s1;
+  reg  [            7:0] tx_seq_s1;
+  reg                    tx_from_ram_s1;
+  reg  [  CD_BEAT_W-1:0] tx_pay_s1;
+  reg  [CD_BEAT_W-1:416] tx_prev_s1;
+  wire [  CD_BEAT_W-1:0] tx_cur_s1;
+  wire [      HDR_W-1:0] tx_hdr_s1;
+  wire [            7:0] tx_type_s1;
+  reg  [  CD_BEAT_W-1:0] tx_wire_s1;
+
+  // Pipeline stage 2: CRC stage 2
+  reg                    tx_valid_s2;
+  reg  [            1:0] tx_beat_s2;
+  reg  [            1:0] tx_kind_s2;
+  reg  [  CD_BEAT_W-1:0] tx_wire_s2;
+  wire                   tx_crc_valid_s2;
+  wire [      CRC_W-1:0] tx_crc_s2;
+
+  // Output stage
+  reg                    tx_valid_s3;
+  reg                    tx_first_s3;
+  reg  [            1:0] tx_kind_s3;
+  reg  [  CD_BEAT_W-1:0] tx_wire_s3;
+
+  // Replay buffer
+  wire                   tx_ram_wr_en;
+  wire [            6:0] tx_ram_wr_addr;
+  wire                   tx_ram_rd_en;
+  wire [            6:0] tx_ram_rd_addr;
+  wire [  CD_BEAT_W-1:0] tx_ram_rd_data;
+
+  // Window and ACK
+  assign tx_first_open = tx_acked + 8'd1;
+  assign tx_outstanding = tx_next_seq - tx_first_open;
+  assign tx_room = tx_outstanding < REPLAY_WINDOW;
+  assign tx_ack_gain = rx_hdr_ack - tx_acked;
+  assign tx_ack_progress = rx_hdr_valid && (tx_ack_gain != 8'd0) && (tx_ack_gain <= tx_outstanding);
+  assign tx_acked_next = tx_ack_progress ? rx_hdr_ack : tx_acked;
+
+  // Replay pointer, never behind the oldest unacknowledged flit
+  assign tx_replay_dist = tx_replay_ptr - tx_first_open;
+  assign tx_replay_seq = (tx_replay_dist > tx_outstanding) ? tx_first_open : tx_replay_ptr;
+  assign tx_replay_done = (tx_replay_seq == tx_next_seq);
+  assign tx_replay_go = tx_replay_active && !tx_replay_done;
+
+  // Flit choice at a flit boundary
+  assign tx_advance = lan_rtx_ready;
+  assign tx_flush = !trn_link_up || trn_link_init;
+  assign tx_can_start = tx_advance && !tx_in_flit && trn_link_up && !trn_link_init && pwr_rtx_tx_on;
+  assign tx_start_nak = tx_can_start && tx_nak_owed;
+  assign tx_start_replay = tx_can_start && !tx_nak_owed && tx_replay_go &&
+      (!tx_replay_gap || (tx_gap_count >= GAP_BEATS));
+  assign tx_new_open = tx_can_start && !tx_nak_owed && !tx_replay_go && tx_room;
+  assign tx_start_new = tx_new_open && pck_rtx_valid;
+  assign tx_start_ctrl = tx_can_start && !tx_nak_owed && !tx_replay_go && !tx_start_new &&
+      tx_ctrl_due;
+  assign tx_start = tx_start_nak || tx_start_replay || tx_start_new || tx_start_ctrl;
+
+  // cd_pck handshake, independent of pck_rtx_valid
+  assign rtx_pck_ready = tx_new_open || (tx_advance && tx_in_flit && (tx_src == SRC_NEW));
+  assign tx_pck_take = rtx_pck_ready && pck_rtx_valid;
+  assign tx_pck_hole = tx_advance && tx_in_flit && (tx_src == SRC_NEW) && !pck_rtx_valid;
+
+  // Beat issued into stage 1
+  assign tx_issue_src = tx_start_nak || tx_start_ctrl ? SRC_CTRL :
+      tx_start_replay ? SRC_REPLAY : tx_start_new ? SRC_NEW : tx_src;
+  assign tx_issue_kind = tx_start_nak ? CD_KIND_NAK : tx_start_ctrl ? CD_KIND_CTRL :
+      (tx_start_replay || tx_start_new) ? CD_KIND_DATA : tx_kind;
+  assign tx_issue_seq = tx_start_replay ? tx_replay_seq : tx_start_new ? tx_next_seq :
+      tx_start_ctrl || tx_start_nak ? 8'd0 : tx_seq;
+  assign tx_issue_beat = tx_start ? 2'd0 : tx_beat;
+  assign tx_issue = tx_start || (tx_advance && tx_in_flit && !tx_pck_hole);
+  assign tx_issue_live = tx_issue && !(tx_in_flit && tx_squash) && !tx_flush;
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      tx_in_flit <= 1'b0;
+      tx_beat    <= 2'd0;
+      tx_src     <= SRC_NEW;
+      tx_kind    <= CD_KIND_IDLE;
+      tx_seq     <= 8'd0;
+      tx_squash  <= 1'b0;
+    end else begin
+      if (tx_start) begin
+        tx_in_flit <= 1'b1;
+        tx_beat    <= 2'd1;
+        tx_src     <= tx_issue_src;
+        tx_kind    <= tx_issue_kind;
+        tx_seq     <= tx_issue_seq;
+        tx_squash  <= 1'b0;
+      end else if (tx_issue) begin
+        tx_beat <= tx_beat + 2'd1;
+        if (tx_beat == LAST_BEAT) begin
+          tx_in_flit <= 1'b0;
+        end
+      end
+
+      // A flit cut by link loss or a source hole goes out as idle beats. New
+      // payloads are still taken whole, because cd_pck cannot stop, except on
+      // link initialisation, after which cd_pck starts again at beat 0.
+      if (tx_in_flit && (tx_flush || tx_pck_hole)) begin
+        tx_squash <= 1'b1;
+        if ((tx_src != SRC_NEW) || trn_link_init) begin
+          tx_in_flit <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Sequence numbers and replay
+  assign tx_replay_trigger = (rx_hdr_valid && rx_hdr_nak) || tx_timeout || !trn_link_up ||
+      tx_pck_hole;
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      tx_next_seq      <= CD_SEQ_INIT;
+      tx_acked         <= CD_ACK_INIT;
+      tx_replay_active <= 1'b0;
+      tx_replay_ptr    <= CD_SEQ_INIT;
+      tx_replay_gap    <= 1'b0;
+      tx_gap_count     <= 3'd0;
+    end else if (trn_link_init) begin
+      tx_next_seq      <= CD_SEQ_INIT;
+      tx_acked         <= CD_ACK_INIT;
+      tx_replay_active <= 1'b0;
+      tx_replay_ptr    <= CD_SEQ_INIT;
+      tx_replay_gap    <= 1'b0;
+      tx_gap_count     <= 3'd0;
+    end else begin
+      tx_acked <= tx_acked_next;
+      if (tx_start_new) begin
+        tx_next_seq <= tx_next_seq + 8'd1;
+      end
+
+      // Go back to the oldest open flit, the ACK applied first
+      if (tx_replay_trigger) begin
+        tx_replay_active <= 1'b1;
+        tx_replay_ptr    <= tx_acked_next + 8'd1;
+        tx_replay_gap    <= 1'b1;
+      end else if (tx_start_replay) begin
+        tx_replay_ptr <= tx_replay_seq + 8'd1;
+        tx_replay_gap <= 1'b0;
+      end else if (tx_replay_active && tx_replay_done) begin
+        tx_replay_active <= 1'b0;
+        tx_replay_gap    <= 1'b0;
+      end
+
+      // Idle beats since the last flit beat on the wire
+      if (!trn_link_up) begin
+        tx_gap_count <= 3'd0;
+      end else if (tx_advance) begin
+        if (tx_issue_live) begin
+          tx_gap_count <= 3'd0;
+        end else if (tx_gap_count != 3'd7) begin
+          tx_gap_count <= tx_gap_count + 3'd1;
+        end
+      end
+    end
+  end
+
+  // Owed ACKs, credits and NAKs
+  assign tx_hdr_sent = tx_advance && !tx_flush && tx_valid_s1 && (tx_beat_s1 == 2'd0);
+  assign tx_ack_owed = (rx_cum_ack != tx_ack_sent) || tx_dup_owed;
+  assign tx_owed = tx_ack_owed || crd_rtx_owed || tx_answer_owed;
+  assign tx_ctrl_due = tx_owed && (crd_rtx_owed || tx_answer_owed || tx_burst_end ||
+      (tx_coalesce_count >= cfg_ack_coalesce));
+  assign rtx_crd_hdr_sent = tx_hdr_sent;
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      tx_ack_sent       <= CD_ACK_INIT;
+      tx_dup_owed       <= 1'b0;
+      tx_nak_owed       <= 1'b0;
+      tx_answer_owed    <= 1'b0;
+      tx_burst_end      <= 1'b0;
+      tx_coalesce_count <= 8'd0;
+    end else if (trn_link_init) begin
+      tx_ack_sent       <= CD_ACK_INIT;
+      tx_dup_owed       <= 1'b0;
+      tx_nak_owed       <= 1'b0;
+      tx_answer_owed    <= 1'b0;
+      tx_burst_end      <= 1'b0;
+      tx_coalesce_count <= 8'd0;
+    end else begin
+      if (tx_hdr_sent) begin
+        tx_ack_sent <= rx_cum_ack;
+      end
+
+      if (rx_dup) begin
+        tx_dup_owed <= 1'b1;
+      end else if (tx_hdr_sent) begin
+        tx_dup_owed <= 1'b0;
+      end
+
+      if (rx_hdr_valid && rx_hdr_nak) begin
+        tx_answer_owed <= 1'b1;
+      end else if (tx_hdr_sent) begin
+        tx_answer_owed <= 1'b0;
+      end
+
+      // A retrain drops a NAK not yet sent, and the full replay follows
+      if (!trn_link_up) begin
+        tx_nak_owed <= 1'b0;
+      end else if (rx_nak_req) begin
+        tx_nak_owed <= 1'b1;
+      end else if (tx_hdr_sent && (tx_kind_s1 == CD_KIND_NAK)) begin
+        tx_nak_owed <= 1'b0;
+      end
+
+      if (rx_flit_start || tx_hdr_sent) begin
+        tx_burst_end <= 1'b0;
+      end else if (rx_burst_end) begin
+        tx_burst_end <= 1'b1;
+      end
+
+      if (tx_hdr_sent || !tx_owed) begin
+        tx_coalesce_count <= 8'd0;
+      end else if (tx_coalesce_count != 8'hFF) begin
+        tx_coalesce_count <= tx_coalesce_count + 8'd1;
+      end
+    end
+  end
+
+  // Replay timer and retrain request
+  assign tx_timeout = trn_link_up && (tx_outstanding != 8'd0) && !tx_ack_progress &&
+      (cfg_replay_timeout != 16'd0) && (tx_timer >= cfg_replay_timeout - 16'd1);
+  assign tx_timeout_retrain = tx_timeout && (cfg_retrain_thresh != 8'd0) &&
+      (tx_timeout_streak >= cfg_retrain_thresh - 8'd1);
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      tx_timer          <= 16'd0;
+      tx_timeout_streak <= 8'd0;
+      tx_retrain        <= 1'b0;
+    end else if (trn_link_init) begin
+      tx_timer          <= 16'd0;
+      tx_timeout_streak <= 8'd0;
+      tx_retrain        <= 1'b0;
+    end else begin
+      tx_retrain <= tx_timeout_retrain;
+      if (!trn_link_up || (tx_outstanding == 8'd0) || tx_ack_progress || tx_timeout ||
+          (rx_hdr_valid && rx_hdr_nak)) begin
+        tx_timer <= 16'd0;
+      end else begin
+        tx_timer <= tx_timer + 16'd1;
+      end
+      if (tx_ack_progress || tx_timeout_retrain) begin
+        tx_timeout_streak <= 8'd0;
+      end else if (tx_timeout) begin
+        tx_timeout_streak <= tx_timeout_streak + 8'd1;
+      end
+    end
+  end
+
+  // Replay buffer, four rows per flit
+  assign tx_ram_wr_en   = tx_pck_take;
+  assign tx_ram_wr_addr = {tx_start_new ? tx_next_seq[4:0] : tx_seq[4:0], pck_rtx_beat};
+  assign tx_ram_rd_en   = tx_issue && (tx_issue_src == SRC_REPLAY);
+  assign tx_ram_rd_addr = {tx_issue_seq[4:0], tx_issue_beat};
+
+  cd_ram_1r1w #(
+      .DEPTH (CD_REPLAY_ROWS),
+      .WIDTH (CD_BEAT_W),
+      .ADDR_W(CD_REPLAY_ADDR_W)
+  ) u_replay_ram (
+      .clk    (lclk),
+      .wr_en  (tx_ram_wr_en),
+      .wr_addr(tx_ram_wr_addr),
+      .wr_data(pck_rtx_data),
+      .rd_en  (tx_ram_rd_en),
+      .rd_addr(tx_ram_rd_addr),
+      .rd_data(tx_ram_rd_data)
+  );
+
+  // Stage 1 registers
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      tx_valid_s1 <= 1'b0;
+    end else if (tx_flush) begin
+      tx_valid_s1 <= 1'b0;
+    end else if (tx_advance) begin
+      tx_valid_s1 <= tx_issue_live;
+    end
+  end
+
+  always @(posedge lclk) begin
+    if (tx_advance) begin
+      tx_beat_s1     <= tx_issue_beat;
+      tx_kind_s1     <= tx_issue_kind;
+      tx_seq_s1      <= tx_issue_seq;
+      tx_from_ram_s1 <= (tx_issue_src == SRC_REPLAY);
+      tx_pay_s1      <= (tx_issue_src == SRC_NEW) ? pck_rtx_data : {CD_BEAT_W{1'b0}};
+      if (tx_valid_s1) begin
+        tx_prev_s1 <= tx_cur_s1[CD_BEAT_W-1:416];
+      end
+    end
+  end
+
+  // Wire beat: header, payload shifted around the first CRC, CRC fields zero
+  assign tx_cur_s1  = tx_from_ram_s1 ? tx_ram_rd_data : tx_pay_s1;
+  assign tx_type_s1 = {crd_rtx_starved, crd_rtx_reclaim, tx_kind_s1};
+  assign tx_hdr_s1  = {crd_rtx_credits, rx_cum_ack, tx_seq_s1, tx_type_s1};
+
+  always @(*) begin
+    case (tx_beat_s1)
+      2'd0: tx_wire_s1 = {tx_cur_s1[447:0], tx_hdr_s1};
+      2'd1: tx_wire_s1 = {{CRC_W{1'b0}}, tx_cur_s1[415:0], tx_prev_s1[511:448]};
+      2'd2: tx_wire_s1 = {tx_cur_s1[415:0], tx_prev_s1[511:416]};
+      default: tx_wire_s1 = {{CRC_W{1'b0}}, tx_cur_s1[383:0], tx_prev_s1[511:416]};
+    endcase
+  end
+
+  cd_rtx_crc u_crc (
+      .clk          (lclk),
+      .rst_n        (lrst_n),
+      .crc_en       (tx_advance),
+      .crc_in_valid (tx_valid_s1),
+      .crc_in_second(tx_beat_s1[0]),
+      .crc_in_data  (tx_wire_s1),
+      .crc_out_valid(tx_crc_valid_s2),
+      .crc_out_value(tx_crc_s2)
+  );
+
+  // Stage 2 and output registers
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      tx_valid_s2 <= 1'b0;
+      tx_valid_s3 <= 1'b0;
+    end else if (tx_flush) begin
+      tx_valid_s2 <= 1'b0;
+      tx_valid_s3 <= 1'b0;
+    end else if (tx_advance) begin
+      tx_valid_s2 <= tx_valid_s1;
+      tx_valid_s3 <= tx_valid_s2;
+    end
+  end
+
+  always @(posedge lclk) begin
+    if (tx_advance) begin
+      tx_beat_s2  <= tx_beat_s1;
+      tx_kind_s2  <= tx_kind_s1;
+      tx_wire_s2  <= tx_wire_s1;
+      tx_first_s3 <= (tx_beat_s2 == 2'd0);
+      tx_kind_s3  <= tx_kind_s2;
+      tx_wire_s3  <= tx_crc_valid_s2 ? {tx_crc_s2, tx_wire_s2[479:0]} : tx_wire_s2;
+    end
+  end
+
+  assign rtx_lan_valid = tx_valid_s3;
+  assign rtx_lan_data  = tx_wire_s3;
+
+  // Events
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      tx_evt_sent     <= 1'b0;
+      tx_evt_nak_sent <= 1'b0;
+      tx_evt_replay   <= 1'b0;
+      tx_evt_timeout  <= 1'b0;
+    end else begin
+      tx_evt_sent <= lan_rtx_ready && tx_valid_s3 && tx_first_s3 && (tx_kind_s3 == CD_KIND_DATA);
+      tx_evt_nak_sent <= lan_rtx_ready && tx_valid_s3 && tx_first_s3 && (tx_kind_s3 == CD_KIND_NAK);
+      tx_evt_replay <= tx_start_replay && tx_replay_gap;
+      tx_evt_timeout <= tx_timeout;
+    end
+  end
+
+  // Power hints
+  assign tx_busy = pck_rtx_valid || tx_in_flit || tx_valid_s1 || tx_valid_s2 || tx_valid_s3 ||
+      tx_replay_go || tx_nak_owed || tx_owed;
+  assign tx_idle = !tx_busy && (tx_outstanding == 8'd0) && !tx_replay_active;
+
+endmodule
