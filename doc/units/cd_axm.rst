@@ -1,0 +1,56 @@
+cd_axm: AXI4 manager
+====================
+
+cd_axm sits on the far die and replays the requests of cd_axs on ``m_axi``. It issues one AR for every AR message, an AW as soon as an AW message header arrives and one W beat for every data beat. R data is staged and packed into R messages, and B responses are packed up to four per B slot.
+
+The unit has four parts: AR issue (``cd_axm_rd``), AW and W issue (``cd_axm_wr``), R staging and the R message builder (``cd_axm_rstage``), B packing (``cd_axm_b``), and the exclusive monitor (``cd_axm_xmon``).
+
+Requests
+--------
+
+Each request goes through a two-entry queue to its channel, so a stalled manager port never holds a message half-read. All AR and AW fields are copied from the header, including lock, cache, prot, QoS, region and user. W strobes come from the side slots of the segment, or are all ones when the header's side bit is clear. WLAST is set on the last beat of the segment whose last bit is set, and WUSER comes from the segment header.
+
+Read responses
+--------------
+
+R beats are written into the 64 x 512 read staging RAM and cut into segments at RLAST, at 16 beats, or when RID, RRESP or RUSER changes. Closed segments wait in an eight-entry queue whose first four entries are visible. The builder takes as many of the first four as fit in 16 beats, writes one R header for them and reads their data in one run, because segments sit in the RAM in arrival order. RREADY is low while the staging RAM or the segment queue is full, so a response is never dropped.
+
+=================  ==========  ===============================================
+Queue or RAM       Size        Contents
+=================  ==========  ===============================================
+read staging       64 x 512    R data beats, in arrival order
+segment queue      8           start, beats, RID, RRESP, RUSER, last
+B accumulator      4           BID, BRESP, BUSER
+=================  ==========  ===============================================
+
+Write responses
+---------------
+
+B responses collect in a four-entry accumulator. Whenever the B slot register is free, the accumulator moves into it as one slot, so a lone response goes out at once and up to four travel together when the packer is busy. BREADY is low while the accumulator is full.
+
+Exclusive monitor
+-----------------
+
+With ``cfg_xmon_en`` low, AxLOCK and the responses pass through unchanged. With it high, the unit answers exclusive accesses itself, for far fabrics that have no monitor of their own.
+
+An exclusive read waits until no other read is outstanding, is issued as a normal read, and records a reservation. Later reads wait until its RLAST, so every R beat in between belongs to it, and OKAY is returned as EXOKAY. An exclusive write waits until no other write is outstanding. It passes when a live reservation of its ID covers its whole range. A passing write is issued as a normal write, later writes wait for its B, and OKAY is returned as EXOKAY. A failing write is never issued, its data is dropped, and a local B with OKAY and BUSER zero is queued.
+
+A reservation holds the ID, the 4 KiB page and the range of 64-byte lines of the read. The table has eight entries, one per ID, and the oldest entry is replaced when a new ID needs one. Every write that is issued clears the reservations whose lines it overlaps, its own included.
+
+Link loss
+---------
+
+On link loss the unit enters flush, which is also its reset state. In flush every message from cd_upk is taken and dropped, the staging and the B accumulator are cleared, and a partly sent R message is abandoned. A write burst whose AW has been issued is finished with zero-strobe W beats and WLAST on its last beat. R and B responses of everything already issued are taken and dropped. Flush ends when the link is up and no read or write is outstanding, so a response of the old link session can never reach the new one.
+
+Rules decided here
+------------------
+
+* The reservation granule is the 64-byte line, and a reservation never spans two pages.
+* Exclusive accesses are serialised as described above, which costs throughput only while exclusives are in use.
+* A failed exclusive write returns OKAY with BUSER zero.
+* RREADY and BREADY are low while ``lrst_n`` is low.
+
+Verification
+------------
+
+The unit is tested in the loopback testbench ``dv/unit/cd_axs`` behind cd_axs, with a memory model on ``m_axi`` that interleaves R beats of different IDs and stalls every channel at random. The memory model checks that every AR and AW field arrives unchanged, that WLAST falls on the last beat of every burst and that no exclusive reaches it while the monitor is on. A directed sequence covers exclusive pass, fail after a pass, fail after another write and fail for another ID. The bound checker ``cd_axm_chk.sv`` asserts the handshake rules, the message framing and the counter ranges.

@@ -1,0 +1,58 @@
+cd_axs: AXI4 subordinate
+========================
+
+cd_axs takes AXI4 reads and writes on ``s_axi`` and turns them into AR, AW and WC messages for cd_pck. It returns R and B in per-ID order from the RSP messages and B responses that cd_upk delivers. While the link is down it answers every request itself with SLVERR.
+
+The unit is split into a read half (``cd_axs_rd``), a write half (``cd_axs_wr``) with its write staging (``cd_axs_wstage``), and one tag allocator with per-ID lists (``cd_axs_idlist``) used by both halves.
+
+Read path
+---------
+
+An AR is accepted when a read tag is free, which gives 128 reads outstanding. The tag records ID and length, and the request is appended to the list of its ID. The AR header is written into a two-entry queue in the cycle of acceptance and offered on ``axs_pck_rd`` in the next cycle, so the AR-to-message latency is one cycle. The message carries the original ARID, and the far side keeps per-ID order.
+
+R messages are unpacked beat by beat. The header beat loads up to four segment descriptors, and each data beat goes to a two-entry R queue with the RID, RRESP and RUSER of its segment. RLAST is set on the last beat of a segment whose last bit is set. Every beat pushed into the R queue is replayed one cycle later against the read table: the head tag of its ID counts the beat, and at RLAST the head is popped and the tag freed. No table is ever searched, because the head of an ID list is always the oldest read of that ID.
+
+Write path
+----------
+
+An AW is accepted when a write tag is free (64 writes outstanding) and the 16-entry AW queue has room. W beats are accepted independently, so write data may run ahead of its AW. Each W beat is written into the 64 x 512 staging RAM and added to the open segment, which closes at WLAST, at 16 beats, or when WUSER changes. The strobes of the open segment are gathered in a 512-bit row and written into a side RAM of eight segment slots with two rows each, so the side slots of a closed segment are ready as two RAM rows.
+
+The builder takes a closed segment, and for the first segment of a burst also the head of the AW queue, and emits the header, the side beats (only when some strobe is not all ones) and the data beats into a four-entry message queue. All three come out of one read stage, so a message is offered without a gap once it starts. A burst that is not closed by its first segment continues as WC messages.
+
+B responses from cd_upk go to a two-entry B queue and pop the head of their ID list one cycle later. B never waits for R.
+
+=================  ==============  ====================================================
+RAM or table       Size            Contents
+=================  ==============  ====================================================
+write staging      64 x 512        W data beats, in arrival order
+side RAM           16 x 512        strobes, eight segment slots of two rows
+read table         128 entries     ID, ARLEN, beats returned
+write table        64 entries      ID, AW sequence number
+per-ID lists       256 IDs         head and tail tag, next pointer per tag
+=================  ==============  ====================================================
+
+Link loss
+---------
+
+The unit enters error mode when ``trn_link_up`` is low, and error mode is its reset state. In error mode nothing is offered to cd_pck, everything from cd_upk is taken and dropped, the staging is cleared and a partly sent message is abandoned (``valid`` drops before ``last``). New ARs and AWs are still accepted and take tags, and write data is taken and dropped.
+
+Two small engines complete the outstanding transactions. For reads, the lowest busy tag names an ID, and the oldest read of that ID gets its remaining beats with SLVERR and RLAST on the last. For writes, a write is complete once its WLAST has been accepted. AWs and WLASTs are counted at the ports, and each AW stores the AW count at its acceptance, so a write whose WLAST count has passed its own number gets one B with SLVERR. B for an ID always pops the oldest write of that ID, which is also complete, because write data arrives in AW order.
+
+Error mode ends only when the link is up, no tag is busy, and as many WLASTs as AWs have been accepted with no burst half-way. While the link is up but error mode lasts, ARREADY stays low, and AWREADY and WREADY are high only for the AWs and the write data that are needed to balance the two counts. Those late AWs get SLVERR as well, because their data was dropped.
+
+Rules decided here
+------------------
+
+These points are visible at the ports and are not fixed by the interface specification.
+
+* A request accepted in error mode gets SLVERR even if the link comes up before it completes. The window lasts until every transaction open at the loss has completed.
+* Under ``pwr_port_block`` the unit still accepts write beats of an AW that it has accepted and the rest of a burst that has started, so a blocked port can drain.
+* Write data may run ahead of its AW by at most 128 bursts, beyond which WREADY is low.
+* ``axs_reg_slverr`` pulses once for each B and once for each read burst (at its RLAST) that the unit completes with SLVERR.
+* On link loss a source abandons a partly sent message, so cd_pck must drop a partial message of its own when the link goes down.
+* Every ready on ``s_axi`` is low while ``lrst_n`` is low.
+
+Verification
+------------
+
+The unit is tested in the loopback testbench ``dv/unit/cd_axs`` against cd_axm, with a store-and-forward link model between them and a memory model on ``m_axi``. The test uses every burst type, lengths up to 256 beats, every size, unaligned INCR bursts, sparse strobes, WUSER changes inside bursts, write data ahead of its AW and random stalls on every ready. Read data is checked against a reference memory in the testbench that is updated from the write responses. Link losses are injected under traffic and every response is checked against the rule above. Two phases hold RREADY low while writes complete and BREADY low while reads complete, which also fills the read and the write table. A reset in mid-traffic is followed by an AR and an AW in the first cycle a manager may drive them. The bound checker ``cd_axs_chk.sv`` asserts the handshake rules, the one-cycle AR latency, the closed ports in reset and while blocked, and that the internal queues never overflow.

@@ -1,0 +1,55 @@
+cd_stm: stream and raw flit adapter
+===================================
+
+cd_stm carries AXI4-Stream packets and raw flits over the link. The transmit half (``cd_stm_tx``) cuts ``s_axis`` into ST messages, the receive half (``cd_stm_rx``) rebuilds them on ``m_axis``, and ``cd_stm_raw`` moves raw flits in both directions without segmentation.
+
+Stream transmit
+---------------
+
+Beats are written into the 64 x 512 stream staging RAM and added to the open segment. A segment closes at TLAST, at 16 beats, when TID, TDEST or TUSER changes, or after ``cfg_st_flush`` cycles with no new beat. With ``cfg_st_flush`` at zero a segment closes after one quiet cycle. TKEEP of the open segment is gathered into side rows exactly as cd_axs gathers write strobes, so a segment with sparse TKEEP costs only its side beats.
+
+The builder emits the ST header, the side beats when some TKEEP is not all ones, and the data beats, one per cycle. A 16-beat segment therefore leaves as 17 interface beats, which limits the source to 16 beats in 17 cycles. The flit packing in cd_pck is slower than that, so the source is never the limit on the link.
+
+Stream receive
+--------------
+
+The header gives TID, TDEST, TUSER, the beat count and the last bit, the side beats fill a 16 x 64 TKEEP buffer, and each data beat goes to a two-entry output queue with TLAST on the last beat of a segment whose last bit is set. A 256-bit vector records which TIDs have a packet open at ``m_axis``, and a 256-entry table keeps the TDEST of each.
+
+Raw flits
+---------
+
+A raw flit is staged whole in an eight-beat queue before it is offered as a RAW message (header slot and four data beats). On the receive side the four data beats go to an eight-beat queue, and a flit is released on ``m_flit`` only when all four beats are there. ``m_flit_last`` marks the fourth beat.
+
+=================  ==========  ===============================================
+Queue or RAM       Size        Contents
+=================  ==========  ===============================================
+stream staging     64 x 512    stream beats, in arrival order
+side RAM           16 x 512    TKEEP, eight segment slots of two rows
+open packets       256 bits    packet open at ``m_axis`` per TID
+TDEST table        256 x 8     TDEST of the open packet per TID
+raw queues         8 x 512     two flits each way
+=================  ==========  ===============================================
+
+Link loss
+---------
+
+The unit enters flush when the link goes down, which is also its reset state. Staged segments and raw flits are dropped and a partly sent message is abandoned.
+
+On the transmit side, every TID with a packet open at ``s_axis`` is marked. The rest of such a packet is taken with TREADY high and dropped up to its TLAST, even after the link is up again, and only then does that TID send new packets. Other beats wait with TREADY low while the link is down. A raw flit cut at ``s_flit`` is treated the same way: its remaining beats are taken and dropped.
+
+On the receive side, every packet open at ``m_axis`` is closed with one beat that has TKEEP zero, TDATA zero, TUSER zero and TLAST, with the packet's TID and TDEST. ``stm_reg_cut`` pulses once for each such beat. A partial raw flit is padded to four beats and marked bad, and the output skips it, so a flit is never delivered in part.
+
+Flush ends when the link is up, every cut packet has been closed and no raw flit is half-received at either side.
+
+Rules decided here
+------------------
+
+* ``cfg_st_flush`` at zero closes a segment after one quiet cycle.
+* The closing beat of a cut packet has TDATA and TUSER zero.
+* ``stm_reg_cut`` pulses once per closed packet.
+* TREADY and ``s_flit_ready`` are low while ``lrst_n`` is low and while ``pwr_port_block`` is high, except for the tail of a packet or flit cut by link loss.
+
+Verification
+------------
+
+The unit is looped back to itself in ``dv/unit/cd_axs`` through the same link model as the AXI units. Up to four packets are open at once on random TIDs, beats of different TIDs are interleaved, a third of the packets have sparse TKEEP, TUSER changes every seven beats, and the sink stalls at random. Every beat is checked per TID against what was sent, and after a link loss a packet may only be cut with a closing beat or lost whole. Raw flits are checked beat for beat. With the link model and the sink never stalling, 40 packets of 4 KiB leave ``m_axis`` at 0.929 beats per cycle (``+SEED=1``), against the 16/17 limit of the segment header. The bound checker ``cd_stm_chk.sv`` asserts the handshake rules, the message framing, the closed inputs and the queue bounds.

@@ -1,0 +1,13 @@
+-F ../../../rtl/cd_axs/cd_axs.f
+-F ../../../rtl/cd_axm/cd_axm.f
+-F ../../../rtl/cd_stm/cd_stm.f
+../../../rtl/common/cd_fifo.v
+../../../rtl/common/cd_ram_1r1w.v
+../../../rtl/cd_axs/cd_axs_chk.sv
+../../../rtl/cd_axm/cd_axm_chk.sv
+../../../rtl/cd_stm/cd_stm_chk.sv
+tb_axi_pkg.sv
+tb_link_chan.sv
+tb_axi_mem.sv
+tb_stream.sv
+tb_cd_axs.sv

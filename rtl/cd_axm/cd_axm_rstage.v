@@ -1,0 +1,324 @@
+// Read data staging and R message builder. R beats go into the staging RAM
+// and are cut into segments at RLAST, 16 beats or a change of RID, RRESP or
+// RUSER. Segments sit in arrival order, so the builder takes up to four
+// queued segments of at most 16 beats in all and reads their data in one run.
+
+module cd_axm_rstage (
+    input  wire         lclk,
+    input  wire         lrst_n,
+    input  wire         stg_flush,
+    input  wire         stg_excl,
+    input  wire [  7:0] m_axi_rid,
+    input  wire [511:0] m_axi_rdata,
+    input  wire [  1:0] m_axi_rresp,
+    input  wire         m_axi_rlast,
+    input  wire [  7:0] m_axi_ruser,
+    input  wire         m_axi_rvalid,
+    output wire         m_axi_rready,
+    output wire         axm_pck_rsp_valid,
+    output wire [511:0] axm_pck_rsp_data,
+    output wire [  2:0] axm_pck_rsp_cnt,
+    output wire         axm_pck_rsp_last,
+    output wire [  6:0] axm_pck_rsp_len,
+    input  wire         pck_axm_rsp_ready,
+    output wire         stg_busy
+);
+
+  `include "cd_msg_defs.vh"
+
+  localparam integer DESC_W = 29;
+  localparam integer QUEUE = 8;
+  localparam integer MSG_W = 512 + 3 + 1 + 7;
+  localparam integer MSGQ_DEPTH = 4;
+  localparam [3:0] MSGQ_LIMIT = 4'd4;
+  localparam [6:0] STAGE_BEATS = 7'd64;
+  localparam [4:0] MSG_BEATS_MAX = 5'd16;
+  localparam [1:0] RESP_OKAY = 2'b00;
+  localparam [1:0] RESP_EXOKAY = 2'b01;
+
+  // Ingest
+  reg  [       5:0] stg_wr_ptr;
+  reg  [       6:0] stg_count;
+  reg               seg_open;
+  reg  [       5:0] seg_start;
+  reg  [       3:0] seg_beat;
+  reg  [       7:0] seg_id;
+  reg  [       1:0] seg_resp;
+  reg  [       7:0] seg_user;
+  reg               seg_pend;
+  reg  [DESC_W-1:0] seg_pend_desc;
+  wire [       1:0] r_resp;
+  wire              r_take;
+  wire              seg_change;
+  wire              seg_new;
+  wire [       3:0] seg_beat_now;
+  wire [       5:0] seg_start_now;
+  wire              seg_ends;
+  wire [DESC_W-1:0] seg_old_desc;
+  wire [DESC_W-1:0] seg_cur_desc;
+
+  // Segment queue with a look at its first four entries
+  reg  [DESC_W-1:0] q_desc          [0:QUEUE-1];
+  reg  [       2:0] q_wr_ptr;
+  reg  [       2:0] q_rd_ptr;
+  reg  [       3:0] q_count;
+  wire              q_push;
+  wire [DESC_W-1:0] q_push_desc;
+  wire [DESC_W-1:0] q_head          [      0:3];
+  wire [       4:0] q_beats         [      0:3];
+  wire [       5:0] q_sum2;
+  wire [       6:0] q_sum3;
+  wire [       6:0] q_sum4;
+  wire              q_take2;
+  wire              q_take3;
+  wire              q_take4;
+  wire [       2:0] q_take;
+  wire [       4:0] q_total;
+  reg  [     127:0] bld_hdr;
+
+  // Builder and emission
+  reg               bld_busy;
+  reg  [       5:0] bld_addr;
+  reg  [       4:0] bld_left;
+  wire              bld_credit;
+  wire              bld_start_msg;
+  wire              bld_data_issue;
+  reg               emt_valid_s1;
+  reg               emt_hdr_s1;
+  reg  [     127:0] emt_hdr_data_s1;
+  reg               emt_last_s1;
+  reg  [       6:0] emt_len_s1;
+  wire [     511:0] ram_rd_data;
+  wire              msgq_in_unused;
+  wire              msgq_out_valid;
+  wire [ MSG_W-1:0] msgq_out_data;
+  wire [       2:0] msgq_count;
+
+  genvar look_index;
+  integer seg_index;
+
+  // EXOKAY for the beats of the exclusive read
+  assign r_resp = (stg_excl && m_axi_rresp == RESP_OKAY) ? RESP_EXOKAY : m_axi_rresp;
+
+  assign m_axi_rready = stg_flush | (~seg_pend & (q_count != QUEUE[3:0]) &
+      (stg_count != STAGE_BEATS));
+  assign r_take = m_axi_rvalid & m_axi_rready & ~stg_flush;
+
+  assign seg_change = seg_open & ((seg_id != m_axi_rid) | (seg_resp != r_resp) |
+      (seg_user != m_axi_ruser));
+  assign seg_new = ~seg_open | seg_change;
+  assign seg_beat_now = seg_new ? 4'd0 : seg_beat;
+  assign seg_start_now = seg_new ? stg_wr_ptr : seg_start;
+  assign seg_ends = m_axi_rlast | (seg_beat_now == 4'd15);
+
+  assign seg_old_desc = {1'b0, seg_user, seg_resp, seg_id, seg_beat - 4'd1, seg_start};
+  assign seg_cur_desc = {m_axi_rlast, m_axi_ruser, r_resp, m_axi_rid, seg_beat_now, seg_start_now};
+
+  assign q_push = (r_take & (seg_change | seg_ends)) |
+      (seg_pend & ~stg_flush & (q_count != QUEUE[3:0]));
+  assign q_push_desc = (r_take & seg_change) ? seg_old_desc :
+      (r_take ? seg_cur_desc : seg_pend_desc);
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      stg_wr_ptr    <= 6'd0;
+      seg_open      <= 1'b0;
+      seg_start     <= 6'd0;
+      seg_beat      <= 4'd0;
+      seg_id        <= 8'd0;
+      seg_resp      <= 2'd0;
+      seg_user      <= 8'd0;
+      seg_pend      <= 1'b0;
+      seg_pend_desc <= {DESC_W{1'b0}};
+    end else if (stg_flush) begin
+      stg_wr_ptr <= 6'd0;
+      seg_open   <= 1'b0;
+      seg_beat   <= 4'd0;
+      seg_pend   <= 1'b0;
+    end else if (r_take) begin
+      stg_wr_ptr <= stg_wr_ptr + 6'd1;
+      if (seg_new) begin
+        seg_start <= stg_wr_ptr;
+        seg_id    <= m_axi_rid;
+        seg_resp  <= r_resp;
+        seg_user  <= m_axi_ruser;
+      end
+      if (seg_ends) begin
+        seg_open <= 1'b0;
+        seg_beat <= 4'd0;
+        if (seg_change) begin
+          seg_pend      <= 1'b1;
+          seg_pend_desc <= seg_cur_desc;
+        end
+      end else begin
+        seg_open <= 1'b1;
+        seg_beat <= seg_beat_now + 4'd1;
+      end
+    end else if (seg_pend && q_count != QUEUE[3:0]) begin
+      seg_pend <= 1'b0;
+    end
+  end
+
+  // Segment queue
+  generate
+    for (look_index = 0; look_index < 4; look_index = look_index + 1) begin : g_look
+      localparam [2:0] LOOK_OFFSET = look_index;
+      wire [2:0] look_ptr;
+      assign look_ptr = q_rd_ptr + LOOK_OFFSET;
+      assign q_head[look_index] = q_desc[look_ptr];
+      assign q_beats[look_index] = {1'b0, q_head[look_index][9:6]} + 5'd1;
+    end
+  endgenerate
+
+  assign q_sum2 = {1'b0, q_beats[0]} + {1'b0, q_beats[1]};
+  assign q_sum3 = {1'b0, q_sum2} + {2'b0, q_beats[2]};
+  assign q_sum4 = q_sum3 + {2'b0, q_beats[3]};
+  assign q_take2 = (q_count >= 4'd2) & (q_sum2 <= {1'b0, MSG_BEATS_MAX});
+  assign q_take3 = q_take2 & (q_count >= 4'd3) & (q_sum3 <= {2'b0, MSG_BEATS_MAX});
+  assign q_take4 = q_take3 & (q_count >= 4'd4) & (q_sum4 <= {2'b0, MSG_BEATS_MAX});
+  assign q_take = q_take4 ? 3'd4 : (q_take3 ? 3'd3 : (q_take2 ? 3'd2 : 3'd1));
+  assign q_total = q_take4 ? q_sum4[4:0] : (q_take3 ? q_sum3[4:0] :
+      (q_take2 ? q_sum2[4:0] : q_beats[0]));
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      q_wr_ptr <= 3'd0;
+      q_rd_ptr <= 3'd0;
+      q_count  <= 4'd0;
+    end else if (stg_flush) begin
+      q_wr_ptr <= 3'd0;
+      q_rd_ptr <= 3'd0;
+      q_count  <= 4'd0;
+    end else begin
+      if (q_push) begin
+        q_wr_ptr <= q_wr_ptr + 3'd1;
+      end
+      if (bld_start_msg) begin
+        q_rd_ptr <= q_rd_ptr + q_take;
+      end
+      q_count <= q_count + {3'd0, q_push} - (bld_start_msg ? {1'b0, q_take} : 4'd0);
+    end
+  end
+
+  always @(posedge lclk) begin
+    if (q_push) begin
+      q_desc[q_wr_ptr] <= q_push_desc;
+    end
+  end
+
+  // R header
+  always @(*) begin
+    bld_hdr = 128'd0;
+    bld_hdr[7:0] = CD_OP_R;
+    bld_hdr[CD_R_NSEG_LSB+:2] = q_take[1:0] - 2'd1;
+    for (seg_index = 0; seg_index < 4; seg_index = seg_index + 1) begin
+      if (seg_index < q_take) begin
+        bld_hdr[CD_R_SEG_LSB+CD_R_SEG_W*seg_index+CD_RSEG_ID_LSB+:8] = q_head[seg_index][17:10];
+        bld_hdr[CD_R_SEG_LSB+CD_R_SEG_W*seg_index+CD_RSEG_RESP_LSB+:2] = q_head[seg_index][19:18];
+        bld_hdr[CD_R_SEG_LSB+CD_R_SEG_W*seg_index+CD_RSEG_USER_LSB+:8] = q_head[seg_index][27:20];
+        bld_hdr[CD_R_SEG_LSB+CD_R_SEG_W*seg_index+CD_RSEG_BEATS_LSB+:4] = q_head[seg_index][9:6];
+        bld_hdr[CD_R_SEG_LSB+CD_R_SEG_W*seg_index+CD_RSEG_LAST_BIT] = q_head[seg_index][28];
+      end
+    end
+  end
+
+  // Builder
+  assign bld_credit = ({1'b0, msgq_count} + {3'd0, emt_valid_s1}) < MSGQ_LIMIT;
+  assign bld_start_msg = ~bld_busy & (q_count != 4'd0) & bld_credit & ~stg_flush;
+  assign bld_data_issue = bld_busy & bld_credit & ~stg_flush;
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      bld_busy <= 1'b0;
+      bld_addr <= 6'd0;
+      bld_left <= 5'd0;
+    end else if (stg_flush) begin
+      bld_busy <= 1'b0;
+    end else if (bld_start_msg) begin
+      bld_busy <= 1'b1;
+      bld_addr <= q_head[0][5:0];
+      bld_left <= q_total - 5'd1;
+    end else if (bld_data_issue) begin
+      bld_addr <= bld_addr + 6'd1;
+      bld_left <= bld_left - 5'd1;
+      if (bld_left == 5'd0) begin
+        bld_busy <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      stg_count <= 7'd0;
+    end else if (stg_flush) begin
+      stg_count <= 7'd0;
+    end else if (r_take && !bld_data_issue) begin
+      stg_count <= stg_count + 7'd1;
+    end else if (!r_take && bld_data_issue) begin
+      stg_count <= stg_count - 7'd1;
+    end
+  end
+
+  cd_ram_1r1w #(
+      .DEPTH (64),
+      .WIDTH (512),
+      .ADDR_W(6)
+  ) u_data_ram (
+      .clk    (lclk),
+      .wr_en  (r_take),
+      .wr_addr(stg_wr_ptr),
+      .wr_data(m_axi_rdata),
+      .rd_en  (bld_data_issue),
+      .rd_addr(bld_addr),
+      .rd_data(ram_rd_data)
+  );
+
+  // Emission stage
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      emt_valid_s1    <= 1'b0;
+      emt_hdr_s1      <= 1'b0;
+      emt_hdr_data_s1 <= 128'd0;
+      emt_last_s1     <= 1'b0;
+      emt_len_s1      <= 7'd0;
+    end else begin
+      emt_valid_s1 <= (bld_start_msg | bld_data_issue) & ~stg_flush;
+      emt_hdr_s1   <= bld_start_msg;
+      emt_last_s1  <= bld_data_issue & (bld_left == 5'd0);
+      if (bld_start_msg) begin
+        emt_hdr_data_s1 <= bld_hdr;
+        emt_len_s1      <= {q_total, 2'b00} + 7'd1;
+      end
+    end
+  end
+
+  cd_fifo #(
+      .WIDTH(MSG_W),
+      .DEPTH(MSGQ_DEPTH)
+  ) u_msgq (
+      .clk(lclk),
+      .rst_n(lrst_n),
+      .in_valid(emt_valid_s1),
+      .in_ready(msgq_in_unused),
+      .in_data({
+        emt_len_s1,
+        emt_last_s1,
+        emt_hdr_s1 ? 3'd1 : 3'd4,
+        emt_hdr_s1 ? {384'd0, emt_hdr_data_s1} : ram_rd_data
+      }),
+      .out_valid(msgq_out_valid),
+      .out_ready(pck_axm_rsp_ready | stg_flush),
+      .out_data(msgq_out_data),
+      .count(msgq_count)
+  );
+
+  assign axm_pck_rsp_valid = msgq_out_valid & ~stg_flush;
+  assign axm_pck_rsp_data = msgq_out_data[511:0];
+  assign axm_pck_rsp_cnt = msgq_out_data[514:512];
+  assign axm_pck_rsp_last = msgq_out_data[515];
+  assign axm_pck_rsp_len = msgq_out_data[522:516];
+
+  assign stg_busy = seg_open | seg_pend | (q_count != 4'd0) | bld_busy | emt_valid_s1 |
+      msgq_out_valid | (stg_count != 7'd0);
+
+endmodule

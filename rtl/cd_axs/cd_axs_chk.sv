@@ -1,0 +1,164 @@
+// Assertions for cd_axs, bound into every instance
+
+module cd_axs_chk (
+    input logic         lclk,
+    input logic         lrst_n,
+    input logic         axs_err_mode,
+    input logic         pwr_port_block,
+    input logic         trn_link_up,
+    input logic         s_axi_arvalid,
+    input logic         s_axi_arready,
+    input logic         s_axi_awvalid,
+    input logic         s_axi_awready,
+    input logic         s_axi_wvalid,
+    input logic         s_axi_wready,
+    input logic         s_axi_wlast,
+    input logic [  7:0] s_axi_rid,
+    input logic [511:0] s_axi_rdata,
+    input logic [  1:0] s_axi_rresp,
+    input logic         s_axi_rlast,
+    input logic [  7:0] s_axi_ruser,
+    input logic         s_axi_rvalid,
+    input logic         s_axi_rready,
+    input logic [  7:0] s_axi_bid,
+    input logic [  1:0] s_axi_bresp,
+    input logic [  7:0] s_axi_buser,
+    input logic         s_axi_bvalid,
+    input logic         s_axi_bready,
+    input logic         axs_pck_rd_valid,
+    input logic [511:0] axs_pck_rd_data,
+    input logic         pck_axs_rd_ready,
+    input logic         axs_pck_wr_valid,
+    input logic [511:0] axs_pck_wr_data,
+    input logic [  2:0] axs_pck_wr_cnt,
+    input logic         axs_pck_wr_last,
+    input logic [  6:0] axs_pck_wr_len,
+    input logic         pck_axs_wr_ready,
+    input logic         upk_axs_rsp_valid,
+    input logic         upk_axs_rsp_first,
+    input logic         axs_upk_rsp_ready,
+    input logic         axs_pwr_idle,
+    input logic         axs_reg_slverr
+);
+
+  logic wr_in_msg;
+  int   wr_slots;
+
+  always_ff @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      wr_in_msg <= 1'b0;
+      wr_slots  <= 0;
+    end else if (axs_err_mode) begin
+      wr_in_msg <= 1'b0;
+      wr_slots  <= 0;
+    end else if (axs_pck_wr_valid && pck_axs_wr_ready) begin
+      wr_in_msg <= ~axs_pck_wr_last;
+      wr_slots  <= axs_pck_wr_last ? 0 : wr_slots + int'(axs_pck_wr_cnt);
+    end
+  end
+
+  // Ports are closed in reset and while blocked
+  always @(posedge lclk) begin
+    if (!lrst_n) begin
+      assert (!s_axi_arready && !s_axi_awready && !s_axi_wready)
+      else $error("cd_axs: a request port is ready in reset");
+    end
+  end
+
+  a_block_ar :
+  assert property (@(posedge lclk) disable iff (!lrst_n) pwr_port_block |-> !s_axi_arready);
+  a_block_aw :
+  assert property (@(posedge lclk) disable iff (!lrst_n) pwr_port_block |-> !s_axi_awready);
+
+  // AXI response channels hold until taken
+  a_r_hold :
+  assert property (@(posedge lclk) disable iff (!lrst_n) s_axi_rvalid && !s_axi_rready |=>
+      s_axi_rvalid && $stable(
+      {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast, s_axi_ruser}
+  ));
+  a_b_hold :
+  assert property (@(posedge lclk) disable iff (!lrst_n) s_axi_bvalid && !s_axi_bready |=>
+      s_axi_bvalid && $stable(
+      {s_axi_bid, s_axi_bresp, s_axi_buser}
+  ));
+
+  // Message sources hold their beat and never stall inside a message,
+  // except that a link loss abandons the message
+  a_rd_hold :
+  assert property (@(posedge lclk) disable iff (!lrst_n || axs_err_mode)
+      axs_pck_rd_valid && !pck_axs_rd_ready |=> axs_err_mode ||
+      (axs_pck_rd_valid && $stable(
+      axs_pck_rd_data
+  )));
+  a_wr_hold :
+  assert property (@(posedge lclk) disable iff (!lrst_n || axs_err_mode)
+      axs_pck_wr_valid && !pck_axs_wr_ready |=> axs_err_mode ||
+      (axs_pck_wr_valid && $stable(
+      {axs_pck_wr_data, axs_pck_wr_cnt, axs_pck_wr_last}
+  )));
+  a_wr_no_gap :
+  assert property (@(posedge lclk) disable iff (!lrst_n || axs_err_mode)
+      wr_in_msg |-> axs_pck_wr_valid);
+  a_wr_len :
+  assert property (@(posedge lclk) disable iff (!lrst_n || axs_err_mode)
+      axs_pck_wr_valid && axs_pck_wr_last |-> wr_slots + int'(axs_pck_wr_cnt) ==
+      int'(axs_pck_wr_len));
+  a_wr_first_cnt :
+  assert property (@(posedge lclk) disable iff (!lrst_n || axs_err_mode)
+      axs_pck_wr_valid && !wr_in_msg |-> axs_pck_wr_cnt == 3'd1);
+
+  // An accepted AR is offered as a message in the next cycle
+  a_ar_latency :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      s_axi_arvalid && s_axi_arready && !axs_err_mode && trn_link_up |=>
+      axs_pck_rd_valid || axs_err_mode);
+
+  // Nothing goes to the link in error mode, and error mode is set by link loss
+  a_err_quiet :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      axs_err_mode |-> !axs_pck_rd_valid && !axs_pck_wr_valid);
+  a_err_entry :
+  assert property (@(posedge lclk) disable iff (!lrst_n) !trn_link_up |=> axs_err_mode);
+  a_rsp_first :
+  assert property (@(posedge lclk) disable iff (!lrst_n || axs_err_mode)
+      upk_axs_rsp_valid && axs_upk_rsp_ready |->
+      upk_axs_rsp_first == !cd_axs.u_rd.rsp_in_msg);
+  a_slverr_mode :
+  assert property (@(posedge lclk) disable iff (!lrst_n) axs_reg_slverr |-> axs_err_mode);
+
+  // Internal queues never overflow
+  a_free_room :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      cd_axs.u_rd.u_list.idl_pop |-> cd_axs.u_rd.u_list.idl_free_unused);
+  a_msgq_room :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      cd_axs.u_wr.u_stage.emt_valid_s1 |-> cd_axs.u_wr.u_stage.msgq_in_ready);
+  a_stage_count :
+  assert property (@(posedge lclk) disable iff (!lrst_n) cd_axs.u_wr.u_stage.stg_count <= 7'd64);
+  a_rd_pop_valid :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      cd_axs.u_rd.rd_pop |-> cd_axs.u_rd.rd_look_valid);
+  a_wr_pop_valid :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      cd_axs.u_wr.wr_pop |-> cd_axs.u_wr.wr_look_valid);
+
+  // Cases worth seeing
+  c_ar_link_down :
+  cover property (@(posedge lclk) s_axi_arvalid && s_axi_arready && axs_err_mode);
+  c_rd_table_full :
+  cover property (@(posedge lclk) s_axi_arvalid && !cd_axs.u_rd.rd_alloc_ok);
+  c_wr_table_full :
+  cover property (@(posedge lclk) s_axi_awvalid && !cd_axs.u_wr.wr_alloc_ok);
+  c_w_before_aw :
+  cover property (@(posedge lclk) cd_axs.u_wr.wr_need_aw && cd_axs.u_wr.w_stage);
+  c_side_slots :
+  cover property (@(posedge lclk) cd_axs.u_wr.u_stage.bld_start_msg &&
+      cd_axs.u_wr.u_stage.dsc_side);
+  c_slverr :
+  cover property (@(posedge lclk) axs_reg_slverr);
+  c_idle :
+  cover property (@(posedge lclk) axs_pwr_idle && trn_link_up);
+
+endmodule
+
+bind cd_axs cd_axs_chk u_chk (.*);

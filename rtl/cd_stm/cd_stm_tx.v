@@ -1,0 +1,436 @@
+// Stream segmentation. Beats are written into the staging RAM and cut into
+// segments at TLAST, 16 beats, a change of TID, TDEST or TUSER, or after
+// ST_FLUSH quiet cycles. TKEEP of each open segment is gathered into its own
+// pair of side rows, so a staged segment goes out as header, side slots and
+// data back to back. After a link loss the rest of every packet that was open
+// at the input is taken and dropped, so the far side never sees its tail.
+
+module cd_stm_tx (
+    input  wire         lclk,
+    input  wire         lrst_n,
+    input  wire         stm_flush,
+    input  wire         stm_block,
+    input  wire [  7:0] cfg_st_flush,
+    input  wire [511:0] s_axis_tdata,
+    input  wire [ 63:0] s_axis_tkeep,
+    input  wire         s_axis_tlast,
+    input  wire [  7:0] s_axis_tid,
+    input  wire [  7:0] s_axis_tdest,
+    input  wire [  7:0] s_axis_tuser,
+    input  wire         s_axis_tvalid,
+    output wire         s_axis_tready,
+    output wire         stm_pck_st_valid,
+    output wire [511:0] stm_pck_st_data,
+    output wire [  2:0] stm_pck_st_cnt,
+    output wire         stm_pck_st_last,
+    output wire [  6:0] stm_pck_st_len,
+    input  wire         pck_stm_st_ready,
+    output wire         tx_busy
+);
+
+  `include "cd_msg_defs.vh"
+
+  localparam integer DESC_W = 39;
+  localparam integer MSG_W = 512 + 3 + 1 + 7;
+  localparam integer MSGQ_DEPTH = 4;
+  localparam [3:0] MSGQ_LIMIT = 4'd4;
+  localparam [6:0] STAGE_BEATS = 7'd64;
+
+  localparam [1:0] BLD_IDLE = 2'd0;
+  localparam [1:0] BLD_SIDE = 2'd1;
+  localparam [1:0] BLD_DATA = 2'd2;
+
+  localparam [1:0] KIND_HDR = 2'd0;
+  localparam [1:0] KIND_SIDE = 2'd1;
+  localparam [1:0] KIND_DATA = 2'd2;
+
+  // Packet state per TID
+  reg     [     255:0] tx_open;
+  reg     [     255:0] tx_discard;
+  wire                 tx_drop_beat;
+  wire                 tx_take;
+  wire                 tx_push;
+
+  // Ingest state
+  reg     [       5:0] stg_wr_ptr;
+  reg     [       6:0] stg_count;
+  reg                  seg_open;
+  reg     [       5:0] seg_start;
+  reg     [       3:0] seg_beat;
+  reg                  seg_allones;
+  reg     [      23:0] seg_key;
+  reg     [       2:0] seg_slot;
+  reg     [       2:0] seg_slot_next;
+  reg     [     511:0] seg_side_acc;
+  reg                  seg_pend;
+  reg     [DESC_W-1:0] seg_pend_desc;
+  reg     [       7:0] seg_idle;
+  wire    [      23:0] seg_key_in;
+  wire                 seg_change;
+  wire                 seg_new;
+  wire    [       3:0] seg_beat_now;
+  wire    [       5:0] seg_start_now;
+  wire    [       2:0] seg_slot_now;
+  wire                 seg_allones_now;
+  wire                 seg_ends;
+  wire                 seg_timeout;
+  reg     [     511:0] seg_side_row;
+  wire    [DESC_W-1:0] seg_old_desc;
+  wire    [DESC_W-1:0] seg_cur_desc;
+  integer              lane_index;
+
+  // Descriptor queue
+  wire                 desc_in_valid;
+  wire    [DESC_W-1:0] desc_in_data;
+  wire                 desc_in_ready;
+  wire                 desc_out_valid;
+  wire    [DESC_W-1:0] desc_out_data;
+  wire    [       2:0] desc_count_unused;
+
+  // Builder
+  reg     [       1:0] bld_state;
+  reg     [       5:0] bld_start;
+  reg     [       3:0] bld_beats;
+  reg     [       2:0] bld_slot;
+  reg     [       3:0] bld_beat;
+  reg                  bld_side_beat;
+  wire    [       5:0] dsc_start;
+  wire    [       3:0] dsc_beats;
+  wire                 dsc_side;
+  wire                 dsc_last;
+  wire    [      23:0] dsc_key;
+  wire    [       2:0] dsc_slot;
+  wire    [       3:0] dsc_nside;
+  wire    [       6:0] dsc_len;
+  wire    [       3:0] bld_nside;
+  wire                 bld_credit;
+  wire                 bld_start_msg;
+  wire                 bld_side_issue;
+  wire                 bld_data_issue;
+  reg     [     127:0] bld_hdr;
+
+  // Emission
+  reg                  emt_valid_s1;
+  reg     [       1:0] emt_kind_s1;
+  reg     [     127:0] emt_hdr_s1;
+  reg     [       2:0] emt_cnt_s1;
+  reg                  emt_last_s1;
+  reg     [       6:0] emt_len_s1;
+  wire    [     511:0] emt_data_s1;
+  wire    [     511:0] ram_rd_data;
+  wire    [     511:0] side_rd_data;
+  wire                 msgq_in_unused;
+  wire                 msgq_out_valid;
+  wire    [ MSG_W-1:0] msgq_out_data;
+  wire    [       2:0] msgq_count;
+
+  // Input handshake; the tail of a packet cut by link loss is taken and dropped
+  assign tx_drop_beat = tx_discard[s_axis_tid];
+  assign s_axis_tready = lrst_n & (tx_drop_beat | (~stm_flush & ~stm_block & ~seg_pend &
+      desc_in_ready & (stg_count != STAGE_BEATS)));
+  assign tx_take = s_axis_tvalid & s_axis_tready;
+  assign tx_push = tx_take & ~tx_drop_beat;
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      tx_open    <= 256'd0;
+      tx_discard <= 256'd0;
+    end else if (stm_flush) begin
+      tx_open    <= 256'd0;
+      tx_discard <= tx_discard | tx_open;
+      if (tx_take && s_axis_tlast) begin
+        tx_discard[s_axis_tid] <= 1'b0;
+      end
+    end else if (tx_take) begin
+      if (tx_drop_beat) begin
+        if (s_axis_tlast) begin
+          tx_discard[s_axis_tid] <= 1'b0;
+        end
+      end else begin
+        tx_open[s_axis_tid] <= ~s_axis_tlast;
+      end
+    end
+  end
+
+  // Segment tracking
+  assign seg_key_in = {s_axis_tuser, s_axis_tdest, s_axis_tid};
+  assign seg_change = seg_open & (seg_key != seg_key_in);
+  assign seg_new = ~seg_open | seg_change;
+  assign seg_beat_now = seg_new ? 4'd0 : seg_beat;
+  assign seg_start_now = seg_new ? stg_wr_ptr : seg_start;
+  assign seg_slot_now = seg_new ? seg_slot_next : seg_slot;
+  assign seg_allones_now = (seg_new | seg_allones) & (&s_axis_tkeep);
+  assign seg_ends = s_axis_tlast | (seg_beat_now == 4'd15);
+  assign seg_timeout = seg_open & ~tx_push & (seg_idle == cfg_st_flush);
+
+  assign seg_old_desc = {seg_slot, seg_key, 1'b0, ~seg_allones, seg_beat - 4'd1, seg_start};
+  assign seg_cur_desc = {
+    seg_slot_now, seg_key_in, s_axis_tlast, ~seg_allones_now, seg_beat_now, seg_start_now
+  };
+
+  always @(*) begin
+    for (lane_index = 0; lane_index < 8; lane_index = lane_index + 1) begin
+      if (lane_index[2:0] == seg_beat_now[2:0]) begin
+        seg_side_row[64*lane_index+:64] = s_axis_tkeep;
+      end else if (seg_beat_now[2:0] == 3'd0) begin
+        seg_side_row[64*lane_index+:64] = 64'd0;
+      end else begin
+        seg_side_row[64*lane_index+:64] = seg_side_acc[64*lane_index+:64];
+      end
+    end
+  end
+
+  assign desc_in_valid = (tx_push & (seg_change | seg_ends)) |
+      (~stm_flush & (seg_pend | seg_timeout));
+  assign desc_in_data = (tx_push & seg_change) ? seg_old_desc :
+      (tx_push ? seg_cur_desc : (seg_pend ? seg_pend_desc : seg_old_desc));
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      stg_wr_ptr    <= 6'd0;
+      seg_open      <= 1'b0;
+      seg_start     <= 6'd0;
+      seg_beat      <= 4'd0;
+      seg_allones   <= 1'b1;
+      seg_key       <= 24'd0;
+      seg_slot      <= 3'd0;
+      seg_slot_next <= 3'd0;
+      seg_side_acc  <= 512'd0;
+      seg_pend      <= 1'b0;
+      seg_pend_desc <= {DESC_W{1'b0}};
+      seg_idle      <= 8'd0;
+    end else if (stm_flush) begin
+      stg_wr_ptr    <= 6'd0;
+      seg_open      <= 1'b0;
+      seg_beat      <= 4'd0;
+      seg_slot_next <= 3'd0;
+      seg_pend      <= 1'b0;
+      seg_idle      <= 8'd0;
+    end else if (tx_push) begin
+      stg_wr_ptr   <= stg_wr_ptr + 6'd1;
+      seg_side_acc <= seg_side_row;
+      seg_idle     <= 8'd0;
+      if (seg_new) begin
+        seg_slot_next <= seg_slot_next + 3'd1;
+        seg_slot      <= seg_slot_next;
+        seg_start     <= stg_wr_ptr;
+        seg_key       <= seg_key_in;
+      end
+      seg_allones <= seg_allones_now;
+      if (seg_ends) begin
+        seg_open <= 1'b0;
+        seg_beat <= 4'd0;
+        if (seg_change) begin
+          seg_pend      <= 1'b1;
+          seg_pend_desc <= seg_cur_desc;
+        end
+      end else begin
+        seg_open <= 1'b1;
+        seg_beat <= seg_beat_now + 4'd1;
+      end
+    end else if (seg_pend) begin
+      if (desc_in_ready) begin
+        seg_pend <= 1'b0;
+      end
+    end else if (seg_open) begin
+      if (seg_timeout) begin
+        if (desc_in_ready) begin
+          seg_open <= 1'b0;
+          seg_beat <= 4'd0;
+          seg_idle <= 8'd0;
+        end
+      end else begin
+        seg_idle <= seg_idle + 8'd1;
+      end
+    end
+  end
+
+  // Staging RAMs
+  cd_ram_1r1w #(
+      .DEPTH (64),
+      .WIDTH (512),
+      .ADDR_W(6)
+  ) u_data_ram (
+      .clk    (lclk),
+      .wr_en  (tx_push),
+      .wr_addr(stg_wr_ptr),
+      .wr_data(s_axis_tdata),
+      .rd_en  (bld_data_issue),
+      .rd_addr(bld_start + {2'd0, bld_beat}),
+      .rd_data(ram_rd_data)
+  );
+
+  cd_ram_1r1w #(
+      .DEPTH (16),
+      .WIDTH (512),
+      .ADDR_W(4)
+  ) u_side_ram (
+      .clk    (lclk),
+      .wr_en  (tx_push),
+      .wr_addr({seg_slot_now, seg_beat_now[3]}),
+      .wr_data(seg_side_row),
+      .rd_en  (bld_side_issue),
+      .rd_addr({bld_slot, bld_side_beat}),
+      .rd_data(side_rd_data)
+  );
+
+  cd_fifo #(
+      .WIDTH(DESC_W),
+      .DEPTH(6)
+  ) u_desc (
+      .clk      (lclk),
+      .rst_n    (lrst_n),
+      .in_valid (desc_in_valid),
+      .in_ready (desc_in_ready),
+      .in_data  (desc_in_data),
+      .out_valid(desc_out_valid),
+      .out_ready(bld_start_msg | stm_flush),
+      .out_data (desc_out_data),
+      .count    (desc_count_unused)
+  );
+
+  // Builder
+  assign dsc_start = desc_out_data[5:0];
+  assign dsc_beats = desc_out_data[9:6];
+  assign dsc_side = desc_out_data[10];
+  assign dsc_last = desc_out_data[11];
+  assign dsc_key = desc_out_data[35:12];
+  assign dsc_slot = desc_out_data[38:36];
+  assign dsc_nside = dsc_side ? ({1'b0, dsc_beats[3:1]} + 4'd1) : 4'd0;
+  assign dsc_len = 7'd1 + {3'd0, dsc_nside} + {1'b0, dsc_beats, 2'b00} + 7'd4;
+  assign bld_nside = {1'b0, bld_beats[3:1]} + 4'd1;
+
+  assign bld_credit = ({1'b0, msgq_count} + {3'd0, emt_valid_s1}) < MSGQ_LIMIT;
+  assign bld_start_msg = (bld_state == BLD_IDLE) & desc_out_valid & bld_credit & ~stm_flush;
+  assign bld_side_issue = (bld_state == BLD_SIDE) & bld_credit & ~stm_flush;
+  assign bld_data_issue = (bld_state == BLD_DATA) & bld_credit & ~stm_flush;
+
+  always @(*) begin
+    bld_hdr = 128'd0;
+    bld_hdr[7:0] = CD_OP_ST;
+    bld_hdr[CD_ST_TID_LSB+:8] = dsc_key[7:0];
+    bld_hdr[CD_ST_TDEST_LSB+:8] = dsc_key[15:8];
+    bld_hdr[CD_ST_TUSER_LSB+:8] = dsc_key[23:16];
+    bld_hdr[CD_ST_BEATS_LSB+:4] = dsc_beats;
+    bld_hdr[CD_ST_SIDE_BIT] = dsc_side;
+    bld_hdr[CD_ST_LAST_BIT] = dsc_last;
+  end
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      bld_state     <= BLD_IDLE;
+      bld_start     <= 6'd0;
+      bld_beats     <= 4'd0;
+      bld_slot      <= 3'd0;
+      bld_beat      <= 4'd0;
+      bld_side_beat <= 1'b0;
+    end else if (stm_flush) begin
+      bld_state <= BLD_IDLE;
+    end else begin
+      case (bld_state)
+        BLD_IDLE: begin
+          if (bld_start_msg) begin
+            bld_start     <= dsc_start;
+            bld_beats     <= dsc_beats;
+            bld_slot      <= dsc_slot;
+            bld_beat      <= 4'd0;
+            bld_side_beat <= 1'b0;
+            bld_state     <= dsc_side ? BLD_SIDE : BLD_DATA;
+          end
+        end
+        BLD_SIDE: begin
+          if (bld_side_issue) begin
+            bld_side_beat <= 1'b1;
+            if (bld_side_beat == bld_beats[3]) begin
+              bld_state <= BLD_DATA;
+            end
+          end
+        end
+        BLD_DATA: begin
+          if (bld_data_issue) begin
+            bld_beat <= bld_beat + 4'd1;
+            if (bld_beat == bld_beats) begin
+              bld_state <= BLD_IDLE;
+            end
+          end
+        end
+        default: begin
+          bld_state <= BLD_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      stg_count <= 7'd0;
+    end else if (stm_flush) begin
+      stg_count <= 7'd0;
+    end else if (tx_push && !bld_data_issue) begin
+      stg_count <= stg_count + 7'd1;
+    end else if (!tx_push && bld_data_issue) begin
+      stg_count <= stg_count - 7'd1;
+    end
+  end
+
+  // Emission stage
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      emt_valid_s1 <= 1'b0;
+      emt_kind_s1  <= KIND_HDR;
+      emt_hdr_s1   <= 128'd0;
+      emt_cnt_s1   <= 3'd0;
+      emt_last_s1  <= 1'b0;
+      emt_len_s1   <= 7'd0;
+    end else begin
+      emt_valid_s1 <= (bld_start_msg | bld_side_issue | bld_data_issue) & ~stm_flush;
+      if (bld_start_msg) begin
+        emt_kind_s1 <= KIND_HDR;
+        emt_hdr_s1  <= bld_hdr;
+        emt_cnt_s1  <= 3'd1;
+        emt_last_s1 <= 1'b0;
+        emt_len_s1  <= dsc_len;
+      end else if (bld_side_issue) begin
+        emt_kind_s1 <= KIND_SIDE;
+        if (bld_side_beat) begin
+          emt_cnt_s1 <= bld_nside[2:0] - 3'd4;
+        end else begin
+          emt_cnt_s1 <= (bld_nside > 4'd4) ? 3'd4 : bld_nside[2:0];
+        end
+        emt_last_s1 <= 1'b0;
+      end else if (bld_data_issue) begin
+        emt_kind_s1 <= KIND_DATA;
+        emt_cnt_s1  <= 3'd4;
+        emt_last_s1 <= (bld_beat == bld_beats);
+      end
+    end
+  end
+
+  assign emt_data_s1 = (emt_kind_s1 == KIND_HDR) ? {384'd0, emt_hdr_s1} :
+      ((emt_kind_s1 == KIND_SIDE) ? side_rd_data : ram_rd_data);
+
+  cd_fifo #(
+      .WIDTH(MSG_W),
+      .DEPTH(MSGQ_DEPTH)
+  ) u_msgq (
+      .clk      (lclk),
+      .rst_n    (lrst_n),
+      .in_valid (emt_valid_s1),
+      .in_ready (msgq_in_unused),
+      .in_data  ({emt_len_s1, emt_last_s1, emt_cnt_s1, emt_data_s1}),
+      .out_valid(msgq_out_valid),
+      .out_ready(pck_stm_st_ready | stm_flush),
+      .out_data (msgq_out_data),
+      .count    (msgq_count)
+  );
+
+  assign stm_pck_st_valid = msgq_out_valid & ~stm_flush;
+  assign stm_pck_st_data = msgq_out_data[511:0];
+  assign stm_pck_st_cnt = msgq_out_data[514:512];
+  assign stm_pck_st_last = msgq_out_data[515];
+  assign stm_pck_st_len = msgq_out_data[522:516];
+
+  assign tx_busy = seg_open | seg_pend | desc_out_valid | (bld_state != BLD_IDLE) |
+      emt_valid_s1 | msgq_out_valid | (stg_count != 7'd0);
+
+endmodule
