@@ -1,0 +1,91 @@
+cd_reg: registers
+=================
+
+cd_reg is the APB4 register block of the adapter. The registers themselves, the error status and the residency counters live on ``aclk``. Everything the link domain needs is copied to it, and everything it reports is copied back, through toggle handshakes, so no multi-bit value is ever sampled while it changes. The event counters live on ``lclk`` next to the pulses they count and are read through a request and acknowledge crossing. The block also runs remote register access over the sideband, in both directions.
+
+The unit has three parts: the aclk register file and APB port (``cd_reg``), the link-domain half (``cd_reg_link``) and the crossing used four times (``cd_reg_xfer``).
+
+APB port
+--------
+
+Every register answers in the first access cycle (PREADY high with PENABLE), except the counters kept on ``lclk`` (CD_TX_MSG0 to CD_TIMEOUTS, CD_LANE_ERR0..17 and CD_WAKE_*), which take about five ``aclk`` wait states for the crossing. PREADY is low while ``arst_n`` is low, and an access in the first cycle after reset completes normally.
+
+Rules the map leaves open were decided as follows.
+
+===========================================  ===========================================================
+Access                                       Result
+===========================================  ===========================================================
+address not in the map, or not word aligned  PSLVERR, read data zero, nothing written
+write to a read-only register or counter     ignored, no PSLVERR
+read of CD_LINK_CTRL                         zero
+write to CD_LINK_CTRL with PSTRB[0] set      TRAIN and RETRAIN pulse when their bit is 1, and DISABLE
+                                             takes the value of bit 2, so writing TRAIN also clears it
+write to CD_RMT_CTRL or CD_RMT_WDATA         ignored while BUSY
+bits outside the fields of a register        read zero, writes ignored
+===========================================  ===========================================================
+
+Configuration crossing
+----------------------
+
+The link-domain fields (CD_LINK_CFG, CD_CRD_ALLOC0/1, CD_WRR, CD_RTX_CFG, CD_CRD_CFG, CD_PWR_CFG.IDLE, CD_WPOL_CFG, CD_WPOL_THR, DISABLE and toggles for TRAIN and RETRAIN) form one 197-bit bundle. Any write to one of these registers marks the bundle dirty, and when no transfer is in flight the whole bundle is captured in a holding register and a request toggle flips. The link side sees the toggle through ``cd_sync``, copies the holding register and answers with its own toggle. A transfer takes about two ``aclk`` and three ``lclk`` cycles, and writes that arrive meanwhile go in the next one. Because TRAIN and RETRAIN travel in the same bundle, a TRAIN pulse always finds the configuration written before it. ``cfg_train`` and ``cfg_retrain`` are single ``lclk`` pulses made from the toggles.
+
+The auxiliary fields (``cfg_qstate``, ``cfg_standby_en``, ``cfg_qaccept_to``, ``cfg_qactive_idle``) come straight from the registers on ``aclk``.
+
+Status and errors
+-----------------
+
+The link side captures the link status (state, widths, good lanes, receive map, reversal) together with the error pulses gathered since the last capture, and sends them back continuously, one transfer every four or five ``aclk`` cycles. Error pulses between two captures are ORed, so none is lost. While ``lnk_in_reset`` is high the status reads zero and errors from the link domain are ignored. CD_LINK_STS.PSTATE and SB_UP come from ``aclk`` and are always live.
+
+=============  =========================================================================
+CD_ERR_STS     Set by
+=============  =========================================================================
+CRC            ``rtx_reg_evt[2]``
+RETRAIN        ``trn_reg_retrain``
+LINK_DOWN      the link state leaving ACTIVE for anything but RETRAIN or SLEEP, or the
+               link domain going into reset while the last status was ACTIVE
+PROTO          ``upk_reg_proto_err``
+SB             ``sbd_reg_err``
+CUT_PKT        ``stm_reg_cut``
+SLVERR         ``axs_reg_slverr``
+LANE           any bit of ``lan_reg_lane_err``
+=============  =========================================================================
+
+A new error wins over a W1C clear of the same bit in the same cycle. CD_ERR_LOG is written when errors arrive while CD_ERR_STS is clear, and holds the lowest bit number among the errors that arrive together. ``irq`` is registered, one cycle after CD_ERR_STS and CD_IRQ_EN.
+
+Counters
+--------
+
+The link side keeps 36 event counters and the three wake figures. The link domain reset ``lrst_n`` is not used here: the link half is reset from ``arst_n`` through its own ``cd_rst_sync``, so the counters keep their values through a reset of the link domain alone, as the registers do. A counter read needs ``lclk`` running.
+
+========================  ==========================================================
+Counter                   Counts
+========================  ==========================================================
+CD_TX_MSG0..4             ``pck_reg_tx_msg[c]``
+CD_RX_MSG0..4             ``upk_reg_rx_msg[c]``
+CD_TX_FLITS               ``rtx_reg_evt[0]``
+CD_RX_FLITS               ``rtx_reg_evt[1]``
+CD_CRC_ERRS               ``rtx_reg_evt[2]``
+CD_NAKS_TX                ``rtx_reg_evt[3]``
+CD_NAKS_RX                ``rtx_reg_evt[4]``
+CD_REPLAYS                ``rtx_reg_evt[5]``
+CD_RETRAINS               ``trn_reg_retrain``
+CD_TIMEOUTS               ``rtx_reg_evt[6]``
+CD_LANE_ERR0..17          ``lan_reg_lane_err[l]``
+CD_WAKES                  ``pwr_reg_wake_valid``
+CD_WAKE_LAST, _MAX        ``pwr_reg_wake_lat`` at the pulse, and the largest so far
+CD_RES0..3                ``aclk`` cycles with ``pwr_reg_pstate`` equal to 0 to 3
+========================  ==========================================================
+
+Every event input is a one-cycle pulse on ``lclk``, and ``pwr_reg_wake_*`` belong to ``lclk`` as well. A read sends the counter index across, the link side registers the counter and sends the value back. One read is in flight at a time, shared by APB and remote accesses.
+
+Remote access
+-------------
+
+Writing CD_RMT_CTRL with GO set sends REG_RD, or REG_WR with CD_RMT_WDATA when WRITE is set, to cd_sbd. GO reads as BUSY until the partner's REG_RESP arrives, which fills CD_RMT_RDATA and ERR. A REG_RESP that arrives while not BUSY is dropped.
+
+A REG_RD or REG_WR from the partner waits in a one-entry slot and is executed through the same decode as APB, in a cycle without an APB access phase, with all four strobes. It is answered with REG_RESP, carrying the read data (zero for a write) and the error bit for an address outside the map. A further request is not taken from cd_sbd until the slot is free, and cd_sbd then holds the frame unacknowledged, so the partner retries it. Answers to the partner go ahead of our own request.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/cd_reg``) builds the register table from the interface specification and checks: every reset value, PSLVERR and zero data on 21 unmapped or unaligned addresses, 60 random writes with random strobes against a model, the configuration outputs on ``lclk`` and ``aclk`` against that model, TRAIN, RETRAIN and DISABLE, every counter after 1,000 to 3,000 cycles of random event pulses counted by the testbench, W1C with and without the byte strobe, CD_ERR_LOG and ``irq``, the status registers, remote access both ways, and a reset of each domain alone with an access in the first cycle after it. The residency counters are checked against a window, because the read itself takes cycles.

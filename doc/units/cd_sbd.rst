@@ -1,0 +1,67 @@
+cd_sbd: sideband
+================
+
+cd_sbd carries short messages between the two dies on a pair of slow wires in each direction, a clock and a data wire, clocked from ``aclk``. Its clients are cd_trn (training and link-down notices), cd_pwr (power negotiation and wake) and cd_reg (remote register access). Each message is 54 bits, a 6-bit opcode and a 48-bit payload, and travels as one 64-bit frame with a sequence bit and a CRC-8. A frame is acknowledged by the partner and sent again until it is, so every message is delivered exactly once and in order while both ends stay out of reset.
+
+The unit has four parts: the serializer (``cd_sbd_tx``), the receiver (``cd_sbd_rx``), the CRC-8 network (``cd_sbd_crc``, used once for sending and once for checking) and the link logic in ``cd_sbd`` itself, which holds the outstanding frame, the sequence bits, the ACK to send, the routing and the crossings.
+
+Wires and frames
+----------------
+
+The serializer sends a frame most significant bit first. Every bit takes four ``aclk`` cycles, two with the clock wire low and two with it high, and the data wire changes only in the cycle in which the clock falls. Both wires come straight from flops. After a frame, and after reset, both wires stay low for 128 ``aclk`` cycles (32 bit times) before the next frame starts, so a frame plus its quiet time occupies the wire for 384 cycles.
+
+The receiver passes both wires through one two-flop ``cd_sync`` and shifts in the data bit at every rising edge of the synchronised clock. The 64th bit completes a frame. If the clock stays low for more than 32 cycles inside a frame, the partial frame is dropped. This happens after a wire error that swallows a clock pulse and when the partner is reset in mid-frame, and the frame is then recovered by the sender's retry.
+
+A frame is checked by recomputing the CRC over bits 63:8. A frame with a bad CRC is dropped without an answer.
+
+Sequencing and retry
+--------------------
+
+One frame is outstanding at a time. It is sent, and sent again 1,536 ``aclk`` cycles after each transmission until the matching ACK arrives. The timeout covers the partner finishing a frame already in progress, its quiet time and the ACK frame itself, about 1,000 cycles in the worst case.
+
+ACK frames are not acknowledged and go ahead of the outstanding frame. An ACK carries the sequence bit of the frame it answers and, in payload bits 5:0, that frame's opcode. The sender takes an ACK only when both match its outstanding frame, so an ACK left over from before a reset can never complete a RESET frame.
+
+The receiver keeps the sequence bit it expects next.
+
+==========================================  ==========================================================
+Frame received with a good CRC              Action
+==========================================  ==========================================================
+ACK matching the outstanding frame          frame done, own sequence bit flips (not for RESET)
+RESET                                       ACK it, expected bit and own sequence bit return to 0,
+                                            an outstanding frame is sent again, cd_trn gets LINK_DOWN
+other opcode, sideband not up               ignored, no ACK
+expected sequence bit, client queue free    delivered, ACK, expected bit flips
+expected sequence bit, client queue full    ignored, no ACK, so the partner retries
+other sequence bit (a repeat)               ACK only
+==========================================  ==========================================================
+
+A message whose opcode belongs to no client (zero, or anything above REG_RESP) is acknowledged and dropped.
+
+Reset and link-down notices
+---------------------------
+
+After ``arst_n`` the outstanding frame is RESET with sequence bit 0, and no client message is taken until its ACK arrives. ``sbd_up`` then rises and stays high until the next ``arst_n``. The partner takes RESET as a restart of both its sequence bits. Its own outstanding frame is sent again under the new numbering, so a message that was in flight when we were reset is delivered once more to the fresh receiver rather than lost. Until our RESET is acknowledged we ignore every frame but RESET and ACK, because a frame numbered before the partner saw our RESET could otherwise be taken as a repeat.
+
+When ``lnk_in_reset`` rises (the link domain of this die went into reset, for example through ``lrst_n``), a LINK_DOWN frame is queued ahead of every client message. A received RESET or LINK_DOWN reaches cd_trn as the message ``{CD_SB_LINK_DOWN, 48'h0}``, so cd_trn sees link loss in the same way for both.
+
+Clients and crossings
+---------------------
+
+=============  =========================  ======================================================
+Client         Opcodes delivered to it    Path
+=============  =========================  ======================================================
+cd_trn         TRAIN_REQ to LINK_DOWN     ``cd_async_fifo`` of four entries each way, on lclk
+cd_pwr         PWR_REQ to WAKE            two-entry ``cd_fifo`` towards the client, on aclk
+cd_reg         REG_RD to REG_RESP         two-entry ``cd_fifo`` towards the client, on aclk
+=============  =========================  ======================================================
+
+Client messages are taken for sending in this order: a pending LINK_DOWN, then cd_trn, cd_pwr and cd_reg. The sideband is slow (about one message per 800 ``aclk`` cycles in each direction once ACKs are counted), so the order only matters under load.
+
+The aclk side of both cd_trn FIFOs is held in reset while ``lnk_in_reset`` is high, and the lclk side is reset by ``lrst_n``. While the link domain is in reset, messages from cd_trn are therefore ignored, and frames for cd_trn are acknowledged and dropped. A LINK_DOWN notice that finds the FIFO full waits in a flag, and a frame for cd_trn is not taken until the notice is delivered.
+
+``sbd_reg_err`` pulses for one cycle on a CRC error, a dropped partial frame and every retry.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/cd_sbd``) connects two cd_sbd back to back with random traffic from all three clients in both directions and random backpressure at every sink. Wire errors flip one data bit or swallow one clock pulse, about once every 3,000 ``aclk`` cycles on each wire. Four resets, of either die and either of both domains or the link domain alone, fall in the middle of traffic. Every message carries a stream number and a serial, and the testbench checks that each stream is delivered in order with no repeat or gap. Within 30,000 cycles of a reset a gap or one repeat of the last message is allowed, because a reset loses what the reset die held. It also checks that every partner reset produces a LINK_DOWN at cd_trn, that ``sbd_up`` rises after every auxiliary reset and that all messages arrive by the end.

@@ -1,0 +1,854 @@
+// APB register map, crossings, counters and remote access of cd_reg
+
+module tb_cd_reg;
+
+  localparam int MSG_W = 54;
+  localparam int LANES = 18;
+  localparam logic [5:0] OP_REG_RD = 6'h0D;
+  localparam logic [5:0] OP_REG_WR = 6'h0E;
+  localparam logic [5:0] OP_REG_RESP = 6'h0F;
+  localparam int APB_TIMEOUT = 200;
+
+  // Register table, typed in from the interface specification
+  typedef enum int {
+    RO,
+    RW,
+    WO,
+    W1C,
+    CNT
+  } kind_e;
+  typedef struct {
+    logic [11:0] addr;
+    kind_e kind;
+    logic [31:0] reset;
+    logic [31:0] mask;
+    string name;
+  } reg_t;
+  reg_t table_regs[$];
+
+  // Clocks and resets
+  logic aclk = 1'b0;
+  logic lclk = 1'b0;
+  logic arst_in_n = 1'b1;
+  logic lrst_in_n = 1'b1;
+  logic arst_n;
+  logic lrst_n;
+  logic lnk_in_reset;
+
+  // APB
+  logic [11:0] paddr = '0;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  // Sideband client port
+  logic sbd_reg_valid = 1'b0;
+  logic [MSG_W-1:0] sbd_reg_msg = '0;
+  logic reg_sbd_ready;
+  logic reg_sbd_valid;
+  logic [MSG_W-1:0] reg_sbd_msg;
+  logic sbd_reg_ready = 1'b0;
+
+  // Configuration outputs
+  logic [1:0] cfg_width;
+  logic cfg_spare_en, cfg_wpol_en, cfg_xmon_en, cfg_auto_train;
+  logic cfg_train, cfg_retrain, cfg_disable;
+  logic [39:0] cfg_crd_alloc;
+  logic [ 7:0] cfg_pool_cap;
+  logic [19:0] cfg_wrr;
+  logic [15:0] cfg_replay_timeout;
+  logic [7:0] cfg_ack_coalesce, cfg_retrain_thresh;
+  logic [15:0] cfg_crd_poll;
+  logic [ 7:0] cfg_st_flush;
+  logic [15:0] cfg_idle_timer, cfg_wpol_window;
+  logic [31:0] cfg_wpol_thr;
+  logic [1:0] cfg_qstate;
+  logic cfg_standby_en;
+  logic [15:0] cfg_qaccept_to, cfg_qactive_idle;
+
+  // Status and events
+  logic [2:0] trn_reg_lstate = '0;
+  logic [1:0] trn_reg_tx_width = '0;
+  logic [1:0] trn_reg_rx_width = '0;
+  logic [LANES-1:0] trn_reg_good = '0;
+  logic [79:0] trn_reg_rx_map = '0;
+  logic trn_reg_reversed = 1'b0;
+  logic trn_reg_retrain = 1'b0;
+  logic [4:0] pck_reg_tx_msg = '0;
+  logic [4:0] upk_reg_rx_msg = '0;
+  logic upk_reg_proto_err = 1'b0;
+  logic [6:0] rtx_reg_evt = '0;
+  logic [LANES-1:0] lan_reg_lane_err = '0;
+  logic axs_reg_slverr = 1'b0;
+  logic stm_reg_cut = 1'b0;
+  logic [1:0] pwr_reg_pstate = 2'd0;
+  logic pwr_reg_wake_valid = 1'b0;
+  logic [15:0] pwr_reg_wake_lat = '0;
+  logic sbd_up = 1'b0;
+  logic sbd_reg_err = 1'b0;
+
+  // Test state
+  int seed = 1;
+  int errors = 0;
+  int checks = 0;
+  logic [31:0] model[logic [11:0]];
+  int unsigned cnt_model[logic [11:0]];
+  int unsigned res_model[4];
+  int train_pulses = 0;
+  int retrain_pulses = 0;
+  bit pulses_on = 1'b0;
+  logic [7:0] err_seen = '0;
+
+  always #5000 aclk = ~aclk;
+  always #1042 lclk = ~lclk;
+
+  // Reset synchronizers as in cd_top, starting high so that the first reset
+  // has a falling edge to act on
+  logic [1:0] arst_pipe = 2'b11;
+  logic [1:0] lrst_pipe = 2'b11;
+  logic lrst_raw_n;
+
+  assign lrst_raw_n = lrst_in_n & arst_in_n;
+
+  always @(posedge aclk or negedge arst_in_n) begin
+    if (!arst_in_n) arst_pipe <= 2'b00;
+    else arst_pipe <= {arst_pipe[0], 1'b1};
+  end
+  assign arst_n = arst_pipe[1];
+
+  always @(posedge lclk or negedge lrst_raw_n) begin
+    if (!lrst_raw_n) lrst_pipe <= 2'b00;
+    else lrst_pipe <= {lrst_pipe[0], 1'b1};
+  end
+  assign lrst_n = lrst_pipe[1];
+
+  logic [1:0] lnk_pipe = 2'b00;
+  always @(posedge aclk or negedge arst_n) begin
+    if (!arst_n) lnk_pipe <= 2'b11;
+    else lnk_pipe <= {lnk_pipe[0], ~lrst_n};
+  end
+  assign lnk_in_reset = lnk_pipe[1];
+
+  cd_reg u_dut (
+      .aclk(aclk),
+      .arst_n(arst_n),
+      .lclk(lclk),
+      .lrst_n(lrst_n),
+      .lnk_in_reset(lnk_in_reset),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(3'b000),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq),
+      .sbd_reg_valid(sbd_reg_valid),
+      .sbd_reg_msg(sbd_reg_msg),
+      .reg_sbd_ready(reg_sbd_ready),
+      .reg_sbd_valid(reg_sbd_valid),
+      .reg_sbd_msg(reg_sbd_msg),
+      .sbd_reg_ready(sbd_reg_ready),
+      .cfg_width(cfg_width),
+      .cfg_spare_en(cfg_spare_en),
+      .cfg_wpol_en(cfg_wpol_en),
+      .cfg_xmon_en(cfg_xmon_en),
+      .cfg_auto_train(cfg_auto_train),
+      .cfg_train(cfg_train),
+      .cfg_retrain(cfg_retrain),
+      .cfg_disable(cfg_disable),
+      .cfg_crd_alloc(cfg_crd_alloc),
+      .cfg_pool_cap(cfg_pool_cap),
+      .cfg_wrr(cfg_wrr),
+      .cfg_replay_timeout(cfg_replay_timeout),
+      .cfg_ack_coalesce(cfg_ack_coalesce),
+      .cfg_retrain_thresh(cfg_retrain_thresh),
+      .cfg_crd_poll(cfg_crd_poll),
+      .cfg_st_flush(cfg_st_flush),
+      .cfg_idle_timer(cfg_idle_timer),
+      .cfg_wpol_window(cfg_wpol_window),
+      .cfg_wpol_thr(cfg_wpol_thr),
+      .cfg_qstate(cfg_qstate),
+      .cfg_standby_en(cfg_standby_en),
+      .cfg_qaccept_to(cfg_qaccept_to),
+      .cfg_qactive_idle(cfg_qactive_idle),
+      .trn_reg_lstate(trn_reg_lstate),
+      .trn_reg_tx_width(trn_reg_tx_width),
+      .trn_reg_rx_width(trn_reg_rx_width),
+      .trn_reg_good(trn_reg_good),
+      .trn_reg_rx_map(trn_reg_rx_map),
+      .trn_reg_reversed(trn_reg_reversed),
+      .trn_reg_retrain(trn_reg_retrain),
+      .pck_reg_tx_msg(pck_reg_tx_msg),
+      .upk_reg_rx_msg(upk_reg_rx_msg),
+      .upk_reg_proto_err(upk_reg_proto_err),
+      .rtx_reg_evt(rtx_reg_evt),
+      .lan_reg_lane_err(lan_reg_lane_err),
+      .axs_reg_slverr(axs_reg_slverr),
+      .stm_reg_cut(stm_reg_cut),
+      .pwr_reg_pstate(pwr_reg_pstate),
+      .pwr_reg_wake_valid(pwr_reg_wake_valid),
+      .pwr_reg_wake_lat(pwr_reg_wake_lat),
+      .sbd_up(sbd_up),
+      .sbd_reg_err(sbd_reg_err)
+  );
+
+  // Register table
+  function automatic void add(string name, logic [11:0] addr, kind_e kind, logic [31:0] reset,
+                              logic [31:0] mask);
+    reg_t entry;
+    entry.name  = name;
+    entry.addr  = addr;
+    entry.kind  = kind;
+    entry.reset = reset;
+    entry.mask  = mask;
+    table_regs.push_back(entry);
+  endfunction
+
+  function automatic void build_table();
+    add("CD_ID", 12'h000, RO, 32'hCD2D0100, 32'h0);
+    add("CD_LINK_CFG", 12'h004, RW, 32'h00000024, 32'h0000003F);
+    add("CD_LINK_CTRL", 12'h008, WO, 32'h0, 32'h0);
+    add("CD_LINK_STS", 12'h00C, RO, 32'h0, 32'h0);
+    add("CD_LANE_STS", 12'h010, RO, 32'h0, 32'h0);
+    add("CD_RX_MAP0", 12'h014, RO, 32'h0, 32'h0);
+    add("CD_RX_MAP1", 12'h018, RO, 32'h0, 32'h0);
+    add("CD_RX_MAP2", 12'h01C, RO, 32'h0, 32'h0);
+    add("CD_PWR_CFG", 12'h020, RW, 32'h00100006, 32'hFFFF0007);
+    add("CD_PWR_TMR", 12'h024, RW, 32'h40000400, 32'hFFFFFFFF);
+    add("CD_WPOL_CFG", 12'h028, RW, 32'h00000400, 32'h0000FFFF);
+    add("CD_CRD_ALLOC0", 12'h02C, RW, 32'h13111301, 32'hFFFFFFFF);
+    add("CD_CRD_ALLOC1", 12'h030, RW, 32'h00006005, 32'h0000FFFF);
+    add("CD_WRR", 12'h034, RW, 32'h00044444, 32'h000FFFFF);
+    add("CD_RTX_CFG", 12'h038, RW, 32'h08080100, 32'hFFFFFFFF);
+    add("CD_CRD_CFG", 12'h03C, RW, 32'h00200200, 32'h00FFFFFF);
+    add("CD_ERR_STS", 12'h040, W1C, 32'h0, 32'h000000FF);
+    add("CD_IRQ_EN", 12'h044, RW, 32'h0, 32'h000000FF);
+    add("CD_ERR_LOG", 12'h048, RO, 32'h0, 32'h0);
+    add("CD_RMT_CTRL", 12'h04C, RW, 32'h0, 32'h00010FFF);
+    add("CD_RMT_WDATA", 12'h050, RW, 32'h0, 32'hFFFFFFFF);
+    add("CD_RMT_RDATA", 12'h054, RO, 32'h0, 32'h0);
+    add("CD_WPOL_THR", 12'h058, RW, 32'h00100C1E, 32'h00FF7F7F);
+    for (int c = 0; c < 5; c++) add($sformatf("CD_TX_MSG%0d", c), 12'h100 + 4 * c, CNT, 0, 0);
+    for (int c = 0; c < 5; c++) add($sformatf("CD_RX_MSG%0d", c), 12'h120 + 4 * c, CNT, 0, 0);
+    add("CD_TX_FLITS", 12'h140, CNT, 0, 0);
+    add("CD_RX_FLITS", 12'h144, CNT, 0, 0);
+    add("CD_CRC_ERRS", 12'h148, CNT, 0, 0);
+    add("CD_NAKS_TX", 12'h14C, CNT, 0, 0);
+    add("CD_NAKS_RX", 12'h150, CNT, 0, 0);
+    add("CD_REPLAYS", 12'h154, CNT, 0, 0);
+    add("CD_RETRAINS", 12'h158, CNT, 0, 0);
+    add("CD_TIMEOUTS", 12'h15C, CNT, 0, 0);
+    for (int s = 0; s < 4; s++) add($sformatf("CD_RES%0d", s), 12'h160 + 4 * s, CNT, 0, 0);
+    for (int l = 0; l < LANES; l++) add($sformatf("CD_LANE_ERR%0d", l), 12'h180 + 4 * l, CNT, 0, 0);
+    add("CD_WAKE_LAST", 12'h200, CNT, 0, 0);
+    add("CD_WAKE_MAX", 12'h204, CNT, 0, 0);
+    add("CD_WAKES", 12'h208, CNT, 0, 0);
+  endfunction
+
+  function automatic bit mapped(logic [11:0] addr);
+    foreach (table_regs[i]) if (table_regs[i].addr == addr) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void model_reset();
+    model.delete();
+    cnt_model.delete();
+    foreach (table_regs[i]) begin
+      if (table_regs[i].kind == CNT) cnt_model[table_regs[i].addr] = 0;
+      else model[table_regs[i].addr] = table_regs[i].reset;
+    end
+    for (int s = 0; s < 4; s++) res_model[s] = 0;
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  // APB bus-functional model: drive and sample at the falling edge
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic slverr);
+    int waited = 0;
+    @(negedge aclk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = write ? strb : 4'h0;
+    @(negedge aclk);
+    penable = 1'b1;
+    forever begin
+      #100;
+      if (pready) break;
+      if (waited++ > APB_TIMEOUT) begin
+        $display("ERROR APB %s 0x%03h timed out", write ? "write" : "read", addr);
+        errors++;
+        break;
+      end
+      @(negedge aclk);
+    end
+    rdata  = prdata;
+    slverr = pslverr;
+    @(posedge aclk);
+    #100;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    logic slverr;
+    apb(1'b1, addr, data, strb, rdata, slverr);
+    if (slverr !== !mapped(addr)) begin
+      $display("ERROR write 0x%03h: PSLVERR %0b", addr, slverr);
+      errors++;
+    end
+    checks++;
+  endtask
+
+  task automatic apb_read(logic [11:0] addr, output logic [31:0] data);
+    logic slverr;
+    apb(1'b0, addr, 32'h0, 4'h0, data, slverr);
+    if (slverr !== !mapped(addr)) begin
+      $display("ERROR read 0x%03h: PSLVERR %0b", addr, slverr);
+      errors++;
+    end
+    checks++;
+  endtask
+
+  task automatic expect_read(logic [11:0] addr, logic [31:0] expected, string what);
+    logic [31:0] data;
+    apb_read(addr, data);
+    if (data !== expected) begin
+      $display("ERROR %s: 0x%03h read 0x%08h, expected 0x%08h", what, addr, data, expected);
+      errors++;
+    end
+  endtask
+
+  // Model of a write through the map
+  task automatic model_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] bytes = strobe_mask(strb);
+    foreach (table_regs[i]) begin
+      if (table_regs[i].addr == addr) begin
+        if (table_regs[i].kind == RW) begin
+          model[addr] = (model[addr] & ~(table_regs[i].mask & bytes)) |
+              (data & table_regs[i].mask & bytes);
+        end else if (table_regs[i].kind == W1C) begin
+          model[addr] = model[addr] & ~(data & bytes);
+        end
+      end
+    end
+  endtask
+
+  // Event pulses in the link domain, counted by the testbench
+  always @(posedge lclk) begin
+    if (pulses_on && lrst_n) begin
+      logic [4:0] tx;
+      logic [4:0] rx;
+      logic [6:0] evt;
+      logic [LANES-1:0] lane;
+      logic retrain;
+      logic wake;
+      logic [15:0] lat;
+      tx = 5'($urandom) & 5'($urandom);
+      rx = 5'($urandom) & 5'($urandom);
+      evt = 7'($urandom) & 7'($urandom);
+      lane = LANES'($urandom) & LANES'($urandom) & LANES'($urandom) & LANES'($urandom);
+      retrain = ($urandom_range(15) == 0);
+      wake = ($urandom_range(31) == 0);
+      lat = 16'($urandom_range(40));
+      if (evt[2]) err_seen[0] = 1'b1;
+      if (retrain) err_seen[1] = 1'b1;
+      if (|lane) err_seen[7] = 1'b1;
+      pck_reg_tx_msg <= tx;
+      upk_reg_rx_msg <= rx;
+      rtx_reg_evt <= evt;
+      lan_reg_lane_err <= lane;
+      trn_reg_retrain <= retrain;
+      pwr_reg_wake_valid <= wake;
+      pwr_reg_wake_lat <= lat;
+      for (int c = 0; c < 5; c++) begin
+        if (tx[c]) cnt_model[12'h100+4*c]++;
+        if (rx[c]) cnt_model[12'h120+4*c]++;
+      end
+      for (int e = 0; e < 7; e++) begin
+        // Counter order: TX_FLITS, RX_FLITS, CRC, NAKS_TX, NAKS_RX, REPLAYS, TIMEOUTS
+        if (evt[e]) cnt_model[e==6?12'h15C : 12'h140+4*e]++;
+      end
+      if (retrain) cnt_model[12'h158]++;
+      for (int l = 0; l < LANES; l++) if (lane[l]) cnt_model[12'h180+4*l]++;
+      if (wake) begin
+        cnt_model[12'h200] = lat;
+        if (lat > cnt_model[12'h204]) cnt_model[12'h204] = lat;
+        cnt_model[12'h208]++;
+      end
+    end else begin
+      pck_reg_tx_msg <= '0;
+      upk_reg_rx_msg <= '0;
+      rtx_reg_evt <= '0;
+      lan_reg_lane_err <= '0;
+      trn_reg_retrain <= 1'b0;
+      pwr_reg_wake_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge lclk) begin
+    if (cfg_train) train_pulses++;
+    if (cfg_retrain) retrain_pulses++;
+  end
+
+  // Residency: aclk cycles per power state since the auxiliary reset
+  always @(posedge aclk) begin
+    if (!arst_n) begin
+      for (int s = 0; s < 4; s++) res_model[s] = 0;
+    end else begin
+      res_model[pwr_reg_pstate]++;
+    end
+  end
+
+  // Checks of the configuration seen in the link domain
+  task automatic check_link_cfg(string when);
+    logic [31:0] m_link = model[12'h004];
+    logic [31:0] m_pwr = model[12'h020];
+    logic [31:0] m_tmr = model[12'h024];
+    repeat (20) @(posedge aclk);
+    @(posedge lclk);
+    #10;
+    checks++;
+    if (cfg_width !== m_link[1:0] || cfg_spare_en !== m_link[2] || cfg_wpol_en !== m_link[3] ||
+        cfg_xmon_en !== m_link[4] || cfg_auto_train !== m_link[5] ||
+        cfg_crd_alloc !== {model[12'h030][7:0], model[12'h02C]} ||
+        cfg_pool_cap !== model[12'h030][15:8] || cfg_wrr !== model[12'h034][19:0] ||
+        cfg_replay_timeout !== model[12'h038][15:0] ||
+        cfg_ack_coalesce !== model[12'h038][23:16] ||
+        cfg_retrain_thresh !== model[12'h038][31:24] ||
+        cfg_crd_poll !== model[12'h03C][15:0] || cfg_st_flush !== model[12'h03C][23:16] ||
+        cfg_idle_timer !== m_pwr[31:16] || cfg_wpol_window !== model[12'h028][15:0] ||
+        cfg_wpol_thr !== model[12'h058] || cfg_qstate !== m_pwr[1:0] ||
+        cfg_standby_en !== m_pwr[2] || cfg_qaccept_to !== m_tmr[15:0] ||
+        cfg_qactive_idle !== m_tmr[31:16]) begin
+      $display("ERROR %s: configuration outputs differ from the registers", when);
+      $display("  width %0d spare %0b alloc %h pool %h wrr %h rtx %h/%h/%h poll %h flush %h",
+               cfg_width, cfg_spare_en, cfg_crd_alloc, cfg_pool_cap, cfg_wrr, cfg_replay_timeout,
+               cfg_ack_coalesce, cfg_retrain_thresh, cfg_crd_poll, cfg_st_flush);
+      errors++;
+    end
+  endtask
+
+  // Read every register and compare with the model
+  task automatic check_all(string when);
+    foreach (table_regs[i]) begin
+      logic [11:0] addr = table_regs[i].addr;
+      logic [31:0] data;
+      if (table_regs[i].kind == CNT) begin
+        if (addr >= 12'h160 && addr <= 12'h16C) begin
+          int unsigned count_before = res_model[(addr-12'h160)/4];
+          apb_read(addr, data);
+          if (data < count_before || data > res_model[(addr-12'h160)/4]) begin
+            $display("ERROR %s: %s read %0d, expected %0d to %0d", when, table_regs[i].name, data,
+                     count_before, res_model[(addr-12'h160)/4]);
+            errors++;
+          end
+        end else begin
+          expect_read(addr, cnt_model[addr], {when, " ", table_regs[i].name});
+        end
+      end else if ((addr == 12'h040 || addr == 12'h048) && err_seen != 0) begin
+        apb_read(addr, data);
+        if (addr == 12'h040 && data !== {24'd0, err_seen}) begin
+          $display("ERROR %s: error status 0x%02h, expected 0x%02h", when, data, err_seen);
+          errors++;
+        end
+        if (addr == 12'h048 && (data > 7 || !err_seen[data[2:0]])) begin
+          $display("ERROR %s: error log %0d is not among 0x%02h", when, data, err_seen);
+          errors++;
+        end
+      end else if (addr == 12'h00C) begin
+        expect_read(addr, {20'd0, sbd_up, 11'd0}, {when, " CD_LINK_STS"});
+      end else begin
+        expect_read(addr, model[addr], {when, " ", table_regs[i].name});
+      end
+    end
+  endtask
+
+  // Unmapped addresses complete with PSLVERR and read zero
+  task automatic check_holes();
+    logic [11:0] holes[$] = '{
+        12'h05C,
+        12'h060,
+        12'h0FC,
+        12'h114,
+        12'h11C,
+        12'h134,
+        12'h170,
+        12'h17C,
+        12'h1C8,
+        12'h20C,
+        12'h300,
+        12'hFFC,
+        12'h001,
+        12'h006,
+        12'h102
+    };
+    for (int i = 0; i < 6; i++) holes.push_back({$urandom_range(12'hFFF, 12'h210)} & 12'hFFF);
+    foreach (holes[i]) begin
+      logic [31:0] data;
+      logic slverr;
+      apb(1'b0, holes[i], 32'h0, 4'h0, data, slverr);
+      if (!slverr || data !== 32'h0) begin
+        $display("ERROR hole 0x%03h: read 0x%08h PSLVERR %0b", holes[i], data, slverr);
+        errors++;
+      end
+      apb(1'b1, holes[i], $urandom, 4'hF, data, slverr);
+      if (!slverr) begin
+        $display("ERROR hole 0x%03h: write without PSLVERR", holes[i]);
+        errors++;
+      end
+      checks += 2;
+    end
+  endtask
+
+  // Random writes with strobes to the read-write registers
+  task automatic random_writes(int count);
+    reg_t rw[$];
+    foreach (table_regs[i])
+      if (table_regs[i].kind == RW && table_regs[i].addr != 12'h04C) rw.push_back(table_regs[i]);
+    for (int n = 0; n < count; n++) begin
+      reg_t target = rw[$urandom_range(rw.size()-1)];
+      logic [31:0] data = $urandom;
+      logic [3:0] strb = 4'($urandom);
+      apb_write(target.addr, data, strb);
+      model_write(target.addr, data, strb);
+      if ($urandom_range(3) == 0) expect_read(target.addr, model[target.addr], "readback");
+    end
+  endtask
+
+  // Error status, log and interrupt
+  task automatic check_errors();
+    logic [31:0] data;
+    apb_write(12'h044, 32'hFF);
+    model_write(12'h044, 32'hFF, 4'hF);
+    // Proto error from the link domain first, then a sideband error
+    @(posedge lclk);
+    upk_reg_proto_err <= 1'b1;
+    @(posedge lclk);
+    upk_reg_proto_err <= 1'b0;
+    repeat (10) @(posedge aclk);
+    @(posedge aclk);
+    sbd_reg_err <= 1'b1;
+    @(posedge aclk);
+    sbd_reg_err <= 1'b0;
+    repeat (4) @(posedge aclk);
+    expect_read(12'h040, 32'h18, "error status");
+    expect_read(12'h048, 32'd3, "first error");
+    if (!irq) begin
+      $display("ERROR irq low with errors enabled");
+      errors++;
+    end
+    // W1C with a strobe that misses the byte clears nothing
+    apb_write(12'h040, 32'h18, 4'h2);
+    expect_read(12'h040, 32'h18, "W1C with strobe off");
+    apb_write(12'h040, 32'h08, 4'h1);
+    expect_read(12'h040, 32'h10, "W1C of PROTO");
+    apb_write(12'h040, 32'hFF, 4'h1);
+    expect_read(12'h040, 32'h00, "W1C of all");
+    repeat (3) @(posedge aclk);
+    if (irq) begin
+      $display("ERROR irq high with no errors");
+      errors++;
+    end
+    // Slave error and cut packet together; the log takes the lower bit
+    @(posedge lclk);
+    axs_reg_slverr <= 1'b1;
+    stm_reg_cut <= 1'b1;
+    @(posedge lclk);
+    axs_reg_slverr <= 1'b0;
+    stm_reg_cut <= 1'b0;
+    repeat (10) @(posedge aclk);
+    expect_read(12'h040, 32'h60, "slverr and cut");
+    expect_read(12'h048, 32'd5, "log of slverr and cut");
+    apb_write(12'h044, 32'h00);
+    model_write(12'h044, 32'h00, 4'hF);
+    repeat (3) @(posedge aclk);
+    if (irq) begin
+      $display("ERROR irq high with interrupts disabled");
+      errors++;
+    end
+    apb_write(12'h040, 32'hFF);
+  endtask
+
+  // Link status through the crossing, zero while the link domain is in reset
+  task automatic check_status();
+    logic [31:0] data;
+    @(posedge lclk);
+    trn_reg_lstate <= 3'd3;
+    trn_reg_tx_width <= 2'd1;
+    trn_reg_rx_width <= 2'd2;
+    trn_reg_good <= 18'h2ABCD;
+    trn_reg_reversed <= 1'b1;
+    for (int l = 0; l < 16; l++) trn_reg_rx_map[5*l+:5] <= 5'(17 - l);
+    pwr_reg_pstate <= 2'd0;
+    sbd_up <= 1'b1;
+    repeat (12) @(posedge aclk);
+    expect_read(12'h00C, {20'd0, 1'b1, 1'b1, 2'd0, 2'd2, 2'd1, 3'd3, 1'b1}, "link status");
+    expect_read(12'h010, 32'h2ABCD, "lane status");
+    begin
+      logic [79:0] map;
+      for (int l = 0; l < 16; l++) map[5*l+:5] = 5'(17 - l);
+      expect_read(12'h014, {2'd0, map[29:0]}, "rx map 0");
+      expect_read(12'h018, {2'd0, map[59:30]}, "rx map 1");
+      expect_read(12'h01C, {12'd0, map[79:60]}, "rx map 2");
+    end
+  endtask
+
+  // Remote accesses: our CD_RMT_CTRL out, the partner's requests in
+  task automatic sbd_send(logic [MSG_W-1:0] msg);
+    int waited = 0;
+    @(negedge aclk);
+    sbd_reg_valid = 1'b1;
+    sbd_reg_msg   = msg;
+    @(posedge aclk);
+    while (!reg_sbd_ready && waited++ < 100) @(posedge aclk);
+    #100;
+    sbd_reg_valid = 1'b0;
+  endtask
+
+  task automatic sbd_receive(output logic [MSG_W-1:0] msg);
+    int waited = 0;
+    forever begin
+      @(negedge aclk);
+      sbd_reg_ready = ($urandom_range(2) != 0);
+      @(posedge aclk);
+      if (reg_sbd_valid && sbd_reg_ready) begin
+        msg = reg_sbd_msg;
+        break;
+      end
+      if (waited++ > 400) begin
+        $display("ERROR no message from cd_reg");
+        errors++;
+        msg = '0;
+        break;
+      end
+    end
+    #100;
+    sbd_reg_ready = 1'b0;
+  endtask
+
+  task automatic check_remote();
+    logic [MSG_W-1:0] msg;
+    logic [31:0] data;
+    // Remote read answered with data
+    apb_write(12'h04C, 32'h8000_0123);
+    expect_read(12'h04C, 32'h8000_0123, "remote busy");
+    sbd_receive(msg);
+    if (msg !== {OP_REG_RD, 36'd0, 12'h123}) begin
+      $display("ERROR remote read message %h", msg);
+      errors++;
+    end
+    sbd_send({OP_REG_RESP, 15'd0, 1'b0, 32'hA5A5_1234});
+    repeat (2) @(posedge aclk);
+    expect_read(12'h04C, 32'h0000_0123, "remote done");
+    expect_read(12'h054, 32'hA5A5_1234, "remote read data");
+    // Remote write answered with an error
+    apb_write(12'h050, 32'hDEAD_BEEF);
+    apb_write(12'h04C, 32'h8001_0FF0);
+    sbd_receive(msg);
+    if (msg !== {OP_REG_WR, 32'hDEAD_BEEF, 4'd0, 12'hFF0}) begin
+      $display("ERROR remote write message %h", msg);
+      errors++;
+    end
+    sbd_send({OP_REG_RESP, 15'd0, 1'b1, 32'h0});
+    repeat (2) @(posedge aclk);
+    expect_read(12'h04C, 32'h4001_0FF0, "remote error");
+    model[12'h04C] = 32'h4001_0FF0;
+    model[12'h050] = 32'hDEAD_BEEF;
+    model[12'h054] = 32'h0;
+    // Partner reads our ID, writes our IRQ_EN, reads a counter and a hole
+    sbd_send({OP_REG_RD, 36'd0, 12'h000});
+    sbd_receive(msg);
+    if (msg !== {OP_REG_RESP, 15'd0, 1'b0, 32'hCD2D0100}) begin
+      $display("ERROR answer to a remote read of CD_ID: %h", msg);
+      errors++;
+    end
+    sbd_send({OP_REG_WR, 32'h0000_00A5, 4'd0, 12'h044});
+    sbd_receive(msg);
+    if (msg !== {OP_REG_RESP, 15'd0, 1'b0, 32'h0}) begin
+      $display("ERROR answer to a remote write: %h", msg);
+      errors++;
+    end
+    model[12'h044] = 32'hA5;
+    expect_read(12'h044, 32'hA5, "IRQ_EN written remotely");
+    sbd_send({OP_REG_RD, 36'd0, 12'h208});
+    sbd_receive(msg);
+    if (msg !== {OP_REG_RESP, 15'd0, 1'b0, cnt_model[12'h208]}) begin
+      $display("ERROR answer to a remote counter read: %h, expected %0d", msg, cnt_model[12'h208]);
+      errors++;
+    end
+    sbd_send({OP_REG_RD, 36'd0, 12'h5A0});
+    sbd_receive(msg);
+    if (msg !== {OP_REG_RESP, 15'd0, 1'b1, 32'h0}) begin
+      $display("ERROR answer to a remote read of a hole: %h", msg);
+      errors++;
+    end
+    apb_write(12'h044, 32'h0);
+    model[12'h044] = 32'h0;
+  endtask
+
+  // Watchdog
+  initial begin
+    repeat (400000) @(posedge aclk);
+    $display("ERROR watchdog expired");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    string test_name = "regs";
+    logic [31:0] data;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($value$plusargs("TEST=%s", test_name));
+    void'($urandom(seed));
+    $display("tb_cd_reg: test %s seed %0d", test_name, seed);
+    build_table();
+    model_reset();
+
+    // Assertions wait for the first reset, because flops start from random
+    // values and a reset that is already low at time zero has no edge
+    $assertoff;
+    #500;
+    arst_in_n = 1'b0;
+    lrst_in_n = 1'b0;
+    repeat (4) @(posedge aclk);
+    #1300;
+    arst_in_n = 1'b1;
+    lrst_in_n = 1'b1;
+    $asserton;
+    wait (lnk_in_reset == 1'b0);
+    train_pulses   = 0;
+    retrain_pulses = 0;
+
+    // Reset values, holes, writes with strobes
+    check_all("reset value");
+    check_holes();
+    random_writes(60);
+    check_link_cfg("after random writes");
+
+    // TRAIN and RETRAIN pulses, DISABLE level
+    apb_write(12'h008, 32'h1);
+    apb_write(12'h008, 32'h2);
+    apb_write(12'h008, 32'h4);
+    repeat (20) @(posedge aclk);
+    if (train_pulses != 1 || retrain_pulses != 1 || !cfg_disable) begin
+      $display("ERROR link control: train %0d retrain %0d disable %0b", train_pulses,
+               retrain_pulses, cfg_disable);
+      errors++;
+    end
+    apb_write(12'h008, 32'h1);
+    repeat (20) @(posedge aclk);
+    if (train_pulses != 2 || cfg_disable) begin
+      $display("ERROR TRAIN after DISABLE: train %0d disable %0b", train_pulses, cfg_disable);
+      errors++;
+    end
+    expect_read(12'h008, 32'h0, "link control reads zero");
+
+    // Counters
+    pulses_on = 1'b1;
+    repeat ($urandom_range(3000, 1000)) @(posedge lclk);
+    pulses_on = 1'b0;
+    repeat (10) @(posedge aclk);
+    check_all("counters");
+    apb_write(12'h040, 32'hFF);
+    err_seen = '0;
+    expect_read(12'h040, 32'h0, "error status cleared");
+
+    check_errors();
+    check_status();
+
+    // Link-domain reset alone: status reads zero, registers and counters stay
+    @(negedge aclk);
+    lrst_in_n = 1'b0;
+    trn_reg_lstate <= 3'd0;
+    trn_reg_good <= '0;
+    trn_reg_reversed <= 1'b0;
+    trn_reg_tx_width <= 2'd0;
+    trn_reg_rx_width <= 2'd0;
+    trn_reg_rx_map <= '0;
+    @(posedge lnk_in_reset);
+    expect_read(12'h00C, {20'd0, 1'b1, 11'd0}, "link status in link reset");
+    expect_read(12'h010, 32'h0, "lane status in link reset");
+    expect_read(12'h040, 32'h04, "LINK_DOWN after link reset");
+    expect_read(12'h048, 32'd2, "log of LINK_DOWN");
+    model[12'h048] = 32'd2;
+    apb_write(12'h040, 32'hFF);
+    repeat (5) @(posedge aclk);
+    sbd_up <= 1'b0;
+    lrst_in_n = 1'b1;
+    @(negedge lnk_in_reset);
+    // First cycle after the link domain leaves reset
+    begin
+      int count_before;
+      count_before = train_pulses;
+      apb_write(12'h008, 32'h1);
+      repeat (20) @(posedge aclk);
+      if (train_pulses != count_before + 1) begin
+        $display("ERROR TRAIN right after a link reset gave %0d pulses",
+                 train_pulses - count_before);
+        errors++;
+      end
+    end
+    check_all("after link reset");
+    check_link_cfg("after link reset");
+
+    check_remote();
+    check_all("after remote access");
+
+    // Auxiliary reset: everything returns to its reset value, with an APB
+    // access already in its access phase in the first cycle after release
+    @(negedge aclk);
+    arst_in_n = 1'b0;
+    repeat (3) @(posedge aclk);
+    @(negedge aclk);
+    psel   = 1'b1;
+    pwrite = 1'b0;
+    paddr  = 12'h004;
+    @(negedge aclk);
+    penable = 1'b1;
+    #100;
+    if (pready) begin
+      $display("ERROR PREADY during reset");
+      errors++;
+    end
+    arst_in_n = 1'b1;
+    @(posedge arst_n);
+    #100;
+    if (!pready || prdata !== 32'h24 || pslverr) begin
+      $display("ERROR first access after reset: pready %0b prdata %h", pready, prdata);
+      errors++;
+    end
+    @(posedge aclk);
+    #100;
+    psel = 1'b0;
+    penable = 1'b0;
+    model_reset();
+    train_pulses   = 0;
+    retrain_pulses = 0;
+    wait (lnk_in_reset == 1'b0);
+    check_all("after auxiliary reset");
+    check_link_cfg("after auxiliary reset");
+
+    $display("checks %0d, errors %0d", checks, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,420 @@
+// Two cd_sbd back to back with random client traffic, wire errors and resets
+
+module tb_cd_sbd;
+
+  localparam int MSG_W = 54;
+  localparam int STREAMS = 6;
+  localparam int CLIENTS = 3;
+  localparam int RELAX_CYCLES = 30000;
+  localparam int UP_LIMIT = 20000;
+  localparam logic [5:0] OP_LINK_DOWN = 6'h07;
+
+  // Clocks and resets, side 0 is A and side 1 is B
+  logic aclk = 1'b0;
+  logic [1:0] lclk = 2'b00;
+  logic [1:0] arst_in_n = 2'b11;
+  logic [1:0] lrst_in_n = 2'b11;
+  logic [1:0] arst_n;
+  logic [1:0] lrst_n;
+  logic [1:0] lnk_in_reset;
+
+  // Sideband wires, each direction through an error injector
+  logic [1:0] tx_clk;
+  logic [1:0] tx_data;
+  logic [1:0] rx_clk;
+  logic [1:0] rx_data;
+
+  // Client ports per side
+  logic [1:0] trn_out_valid, trn_out_ready, trn_in_valid, trn_in_ready;
+  logic [1:0] pwr_out_valid, pwr_out_ready, pwr_in_valid, pwr_in_ready;
+  logic [1:0] reg_out_valid, reg_out_ready, reg_in_valid, reg_in_ready;
+  logic [MSG_W-1:0] trn_out_msg[2], trn_in_msg[2];
+  logic [MSG_W-1:0] pwr_out_msg[2], pwr_in_msg[2];
+  logic [MSG_W-1:0] reg_out_msg[2], reg_in_msg[2];
+  logic [1:0] sbd_up;
+  logic [1:0] sbd_err;
+
+  // Test state
+  int seed = 1;
+  int messages = 120;
+  int errors = 0;
+  int cycle = 0;
+  bit traffic_on = 1'b0;
+  bit wire_errors_on = 1'b0;
+  int err_rate = 3000;
+  int src_pct = 30;
+  int sink_pml = 700;
+  int sent_last[STREAMS];
+  int sent_at_reset[STREAMS];
+  int rx_last[STREAMS];
+  int rx_count[STREAMS];
+  int relax_until[STREAMS];
+  int ld_expect[2];
+  int ld_relax_until[2];
+  int ld_seen[2];
+  int wire_err_count[2];
+  int err_pulses[2];
+  int resets_done = 0;
+
+  // Source state per side and client
+  int src_serial[2][CLIENTS];
+
+  // Clocks in ps: aclk 100 MHz, two unrelated link clocks near 480 MHz
+  always #5000 aclk = ~aclk;
+  always #1042 lclk[0] = ~lclk[0];
+  always #1055 lclk[1] = ~lclk[1];
+
+  always @(posedge aclk) cycle <= cycle + 1;
+
+  for (genvar side = 0; side < 2; side++) begin : g_side
+    logic lrst_raw_n;
+
+    // Reset synchronizers as in cd_top, starting high so that the first
+    // reset has a falling edge to act on
+    logic [1:0] arst_pipe = 2'b11;
+    logic [1:0] lrst_pipe = 2'b11;
+
+    assign lrst_raw_n = lrst_in_n[side] & arst_in_n[side];
+
+    always @(posedge aclk or negedge arst_in_n[side]) begin
+      if (!arst_in_n[side]) arst_pipe <= 2'b00;
+      else arst_pipe <= {arst_pipe[0], 1'b1};
+    end
+    assign arst_n[side] = arst_pipe[1];
+
+    always @(posedge lclk[side] or negedge lrst_raw_n) begin
+      if (!lrst_raw_n) lrst_pipe <= 2'b00;
+      else lrst_pipe <= {lrst_pipe[0], 1'b1};
+    end
+    assign lrst_n[side] = lrst_pipe[1];
+
+    logic [1:0] lnk_pipe = 2'b00;
+    always @(posedge aclk or negedge arst_n[side]) begin
+      if (!arst_n[side]) lnk_pipe <= 2'b11;
+      else lnk_pipe <= {lnk_pipe[0], ~lrst_n[side]};
+    end
+    assign lnk_in_reset[side] = lnk_pipe[1];
+
+    cd_sbd u_sbd (
+        .aclk         (aclk),
+        .arst_n       (arst_n[side]),
+        .lclk         (lclk[side]),
+        .lrst_n       (lrst_n[side]),
+        .lnk_in_reset (lnk_in_reset[side]),
+        .sb_tx_clk    (tx_clk[side]),
+        .sb_tx_data   (tx_data[side]),
+        .sb_rx_clk    (rx_clk[side]),
+        .sb_rx_data   (rx_data[side]),
+        .sbd_trn_valid(trn_out_valid[side]),
+        .sbd_trn_msg  (trn_out_msg[side]),
+        .trn_sbd_ready(trn_out_ready[side]),
+        .trn_sbd_valid(trn_in_valid[side]),
+        .trn_sbd_msg  (trn_in_msg[side]),
+        .sbd_trn_ready(trn_in_ready[side]),
+        .sbd_pwr_valid(pwr_out_valid[side]),
+        .sbd_pwr_msg  (pwr_out_msg[side]),
+        .pwr_sbd_ready(pwr_out_ready[side]),
+        .pwr_sbd_valid(pwr_in_valid[side]),
+        .pwr_sbd_msg  (pwr_in_msg[side]),
+        .sbd_pwr_ready(pwr_in_ready[side]),
+        .sbd_reg_valid(reg_out_valid[side]),
+        .sbd_reg_msg  (reg_out_msg[side]),
+        .reg_sbd_ready(reg_out_ready[side]),
+        .reg_sbd_valid(reg_in_valid[side]),
+        .reg_sbd_msg  (reg_in_msg[side]),
+        .sbd_reg_ready(reg_in_ready[side]),
+        .sbd_up       (sbd_up[side]),
+        .sbd_reg_err  (sbd_err[side])
+    );
+
+    // Wire errors: a flipped data bit or a lost clock pulse, four aclk
+    // cycles long so that exactly one sample point is hit
+    int hold_left = 0;
+    bit kind_clock = 1'b0;
+    always @(posedge aclk) begin
+      if (hold_left > 0) begin
+        hold_left <= hold_left - 1;
+      end else if (wire_errors_on && ($urandom_range(err_rate - 1) == 0)) begin
+        hold_left <= 4;
+        kind_clock <= ($urandom_range(3) == 0);
+        wire_err_count[side] <= wire_err_count[side] + 1;
+      end
+    end
+    assign rx_clk[1-side]  = tx_clk[side] & ~((hold_left > 0) & kind_clock);
+    assign rx_data[1-side] = tx_data[side] ^ ((hold_left > 0) & ~kind_clock);
+
+    always @(posedge aclk) if (sbd_err[side]) err_pulses[side] <= err_pulses[side] + 1;
+
+    // Sources: messages carry the stream number and a serial in the payload
+    function automatic logic [MSG_W-1:0] make_msg(int client, int serial, int stream);
+      logic [5:0] op;
+      case (client)
+        0: op = 6'($urandom_range(6, 3));
+        1: op = 6'($urandom_range(12, 8));
+        default: op = 6'($urandom_range(15, 13));
+      endcase
+      return {op, 8'(stream), 8'($urandom), 32'(serial)};
+    endfunction
+
+    always @(posedge lclk[side] or negedge lrst_n[side]) begin
+      if (!lrst_n[side]) begin
+        trn_in_valid[side] <= 1'b0;
+      end else if (trn_in_valid[side] && trn_in_ready[side]) begin
+        sent_last[side*CLIENTS] <= src_serial[side][0];
+        src_serial[side][0] <= src_serial[side][0] + 1;
+        trn_in_valid[side] <= 1'b0;
+      end else if (!trn_in_valid[side] && traffic_on && src_serial[side][0] <= messages &&
+                   $urandom_range(
+              99
+          ) < src_pct / 4) begin
+        trn_in_valid[side] <= 1'b1;
+        trn_in_msg[side]   <= make_msg(0, src_serial[side][0], side * CLIENTS);
+      end
+    end
+
+    always @(posedge aclk or negedge arst_n[side]) begin
+      if (!arst_n[side]) begin
+        pwr_in_valid[side] <= 1'b0;
+        reg_in_valid[side] <= 1'b0;
+      end else begin
+        if (pwr_in_valid[side] && pwr_in_ready[side]) begin
+          sent_last[side*CLIENTS+1] <= src_serial[side][1];
+          src_serial[side][1] <= src_serial[side][1] + 1;
+          pwr_in_valid[side] <= 1'b0;
+        end else if (!pwr_in_valid[side] && traffic_on && src_serial[side][1] <= messages &&
+                     $urandom_range(
+                99
+            ) < src_pct) begin
+          pwr_in_valid[side] <= 1'b1;
+          pwr_in_msg[side]   <= make_msg(1, src_serial[side][1], side * CLIENTS + 1);
+        end
+        if (reg_in_valid[side] && reg_in_ready[side]) begin
+          sent_last[side*CLIENTS+2] <= src_serial[side][2];
+          src_serial[side][2] <= src_serial[side][2] + 1;
+          reg_in_valid[side] <= 1'b0;
+        end else if (!reg_in_valid[side] && traffic_on && src_serial[side][2] <= messages &&
+                     $urandom_range(
+                99
+            ) < src_pct) begin
+          reg_in_valid[side] <= 1'b1;
+          reg_in_msg[side]   <= make_msg(2, src_serial[side][2], side * CLIENTS + 2);
+        end
+      end
+    end
+
+    // Sinks with random backpressure
+    always @(posedge lclk[side]) begin
+      trn_out_ready[side] <= lrst_n[side] && ($urandom_range(999) < sink_pml);
+    end
+    always @(posedge aclk) begin
+      pwr_out_ready[side] <= arst_n[side] && ($urandom_range(999) < sink_pml);
+      reg_out_ready[side] <= arst_n[side] && ($urandom_range(999) < sink_pml);
+    end
+
+    always @(posedge lclk[side]) begin
+      if (trn_out_valid[side] && trn_out_ready[side]) begin
+        if (trn_out_msg[side][MSG_W-1-:6] == OP_LINK_DOWN) begin
+          ld_seen[side] <= ld_seen[side] + 1;
+          if (ld_expect[side] > 0) begin
+            ld_expect[side] <= 0;
+          end else if (cycle > ld_relax_until[side]) begin
+            $display("ERROR side %0d: LINK_DOWN delivered without a partner reset at cycle %0d",
+                     side, cycle);
+            errors++;
+          end
+        end else begin
+          check_delivery(0, side, trn_out_msg[side]);
+        end
+      end
+    end
+
+    always @(posedge aclk) begin
+      if (pwr_out_valid[side] && pwr_out_ready[side]) check_delivery(1, side, pwr_out_msg[side]);
+      if (reg_out_valid[side] && reg_out_ready[side]) check_delivery(2, side, reg_out_msg[side]);
+    end
+
+    // No transfer is taken while a side is in reset
+    always @(posedge aclk) begin
+      if (cycle > 2 && !arst_n[side] && ((pwr_in_valid[side] && pwr_in_ready[side]) ||
+                            (reg_in_valid[side] && reg_in_ready[side]) ||
+                            pwr_out_valid[side] || reg_out_valid[side])) begin
+        $display("ERROR side %0d: transfer during reset at cycle %0d", side, cycle);
+        errors++;
+      end
+    end
+  end
+
+  // Deliveries on side `side` come from stream (1 - side) * 3 + client
+  task automatic check_delivery(int client, int side, logic [MSG_W-1:0] msg);
+    int stream = (1 - side) * CLIENTS + client;
+    int serial = int'(msg[31:0]);
+    int tag = int'(msg[47:40]);
+    logic [5:0] op = msg[MSG_W-1-:6];
+    bit op_ok;
+    case (client)
+      0: op_ok = (op >= 6'h03) && (op <= 6'h06);
+      1: op_ok = (op >= 6'h08) && (op <= 6'h0C);
+      default: op_ok = (op >= 6'h0D) && (op <= 6'h0F);
+    endcase
+    if (!op_ok || tag != stream) begin
+      $display("ERROR side %0d client %0d: message %h routed to the wrong client", side, client,
+               msg);
+      errors++;
+    end else if (serial == rx_last[stream] + 1) begin
+      rx_last[stream] = serial;
+      rx_count[stream]++;
+    end else if (cycle <= relax_until[stream] && serial >= rx_last[stream]) begin
+      // A reset may lose messages in flight or repeat the one outstanding
+      rx_last[stream] = serial;
+      rx_count[stream]++;
+    end else begin
+      $display("ERROR stream %0d: serial %0d after %0d at cycle %0d", stream, serial,
+               rx_last[stream], cycle);
+      errors++;
+    end
+  endtask
+
+  // Reset one side: both domains, or the link domain alone
+  task automatic reset_side(int side, bit link_only);
+    int hold = $urandom_range(60, 4);
+    $display("[%0d] reset of side %0d %s", cycle, side, link_only ? "link domain" : "both domains");
+    // A link-domain reset only touches the cd_trn streams
+    for (int client = 0; client < CLIENTS; client++) begin
+      if (!link_only || client == 0) begin
+        relax_until[side*CLIENTS+client] = cycle + hold + RELAX_CYCLES;
+        relax_until[(1-side)*CLIENTS+client] = cycle + hold + RELAX_CYCLES;
+        sent_at_reset[side*CLIENTS+client] = sent_last[side*CLIENTS+client];
+        sent_at_reset[(1-side)*CLIENTS+client] = sent_last[(1-side)*CLIENTS+client];
+      end
+    end
+    ld_expect[1-side] = 1;
+    ld_relax_until[1-side] = cycle + hold + RELAX_CYCLES;
+    if (link_only) lrst_in_n[side] = 1'b0;
+    else arst_in_n[side] = 1'b0;
+    repeat (hold) @(posedge aclk);
+    #1300;
+    lrst_in_n[side] = 1'b1;
+    arst_in_n[side] = 1'b1;
+    resets_done++;
+    if (!link_only) begin
+      int waited = 0;
+      while (!sbd_up[side] && waited < UP_LIMIT) begin
+        @(posedge aclk);
+        waited++;
+      end
+      if (!sbd_up[side]) begin
+        $display("ERROR side %0d: sbd_up did not rise after reset", side);
+        errors++;
+      end
+    end
+  endtask
+
+  // Watchdog
+  initial begin
+    int limit_cycles = 4_000_000;
+    @(posedge aclk);
+    while (cycle < limit_cycles) @(posedge aclk);
+    $display("ERROR watchdog expired at cycle %0d", cycle);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    string test_name = "random";
+    int drain;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($value$plusargs("TEST=%s", test_name));
+    void'($value$plusargs("MESSAGES=%d", messages));
+    void'($value$plusargs("SINK_PML=%d", sink_pml));
+    void'($urandom(seed));
+    for (int s = 0; s < STREAMS; s++) begin
+      sent_last[s] = 0;
+      sent_at_reset[s] = 0;
+      rx_last[s] = 0;
+      rx_count[s] = 0;
+      relax_until[s] = 0;
+    end
+    for (int side = 0; side < 2; side++) begin
+      ld_expect[side] = 0;
+      ld_relax_until[side] = UP_LIMIT;
+      ld_seen[side] = 0;
+      wire_err_count[side] = 0;
+      err_pulses[side] = 0;
+      for (int client = 0; client < CLIENTS; client++) src_serial[side][client] = 1;
+    end
+    $display("tb_cd_sbd: test %s seed %0d messages %0d", test_name, seed, messages);
+
+    // Assertions wait for the first reset, because flops start from random
+    // values and a reset that is already low at time zero has no edge
+    $assertoff;
+    // Bring-up: both links must come up on their own
+    #500;
+    arst_in_n = 2'b00;
+    lrst_in_n = 2'b00;
+    repeat (3) @(posedge aclk);
+    #1300;
+    arst_in_n = 2'b11;
+    lrst_in_n = 2'b11;
+    $asserton;
+    while (sbd_up != 2'b11 && cycle < UP_LIMIT) @(posedge aclk);
+    if (sbd_up != 2'b11) begin
+      $display("ERROR sbd_up did not rise after the first reset");
+      errors++;
+    end
+
+    // Traffic with wire errors and resets
+    traffic_on = 1'b1;
+    wire_errors_on = (test_name != "clean");
+    if (test_name == "random") begin
+      for (int round = 0; round < 4; round++) begin
+        repeat ($urandom_range(60000, 25000)) @(posedge aclk);
+        reset_side($urandom_range(1), $urandom_range(1));
+      end
+    end
+
+    // Drain: sources finish, no more resets
+    drain = 0;
+    while (drain < 3_000_000) begin
+      bit all_sent;
+      all_sent = 1'b1;
+      for (int s = 0; s < STREAMS; s++) begin
+        if (src_serial[s/CLIENTS][s%CLIENTS] <= messages ||
+            (rx_last[s] != sent_last[s] && sent_last[s] != sent_at_reset[s]))
+          all_sent = 1'b0;
+      end
+      if (all_sent) break;
+      @(posedge aclk);
+      drain++;
+    end
+    wire_errors_on = 1'b0;
+    repeat (2000) @(posedge aclk);
+
+    for (int s = 0; s < STREAMS; s++) begin
+      $display("stream %0d: sent %0d, last accepted %0d, delivered %0d, last delivered %0d", s,
+               src_serial[s/CLIENTS][s%CLIENTS] - 1, sent_last[s], rx_count[s], rx_last[s]);
+      // Messages taken before the last reset may have died with it
+      if (sent_last[s] != messages ||
+          (rx_last[s] != sent_last[s] && sent_last[s] != sent_at_reset[s])) begin
+        $display("ERROR stream %0d: last delivered %0d, expected %0d", s, rx_last[s], messages);
+        errors++;
+      end
+    end
+    for (int side = 0; side < 2; side++) begin
+      $display("side %0d: wire errors %0d, error pulses %0d, LINK_DOWN seen %0d", side,
+               wire_err_count[side], err_pulses[side], ld_seen[side]);
+      if (ld_expect[side] != 0) begin
+        $display("ERROR side %0d: partner reset but no LINK_DOWN delivered", side);
+        errors++;
+      end
+    end
+    if (sbd_up != 2'b11) begin
+      $display("ERROR sbd_up low at the end");
+      errors++;
+    end
+    $display("resets %0d, cycles %0d", resets_done, cycle);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,5 @@
++incdir+../include
+cd_pwr_lane.v
+cd_pwr_qch.v
+cd_pwr_stby.v
+cd_pwr.v

@@ -1,0 +1,93 @@
+// Assertions for cd_reg
+
+module cd_reg_chk #(
+    parameter int MSG_W = 54
+) (
+    input logic             aclk,
+    input logic             arst_n,
+    input logic             psel,
+    input logic             penable,
+    input logic [     11:0] paddr,
+    input logic             pwrite,
+    input logic [     31:0] pwdata,
+    input logic [     31:0] prdata,
+    input logic             pready,
+    input logic             pslverr,
+    input logic             reg_sbd_valid,
+    input logic [MSG_W-1:0] reg_sbd_msg,
+    input logic             sbd_reg_ready,
+    input logic             sbd_reg_valid,
+    input logic [MSG_W-1:0] sbd_reg_msg,
+    input logic             reg_sbd_ready,
+    input logic             reg_in_take,
+    input logic             reg_in_is_req,
+    input logic             reg_rmt_in_valid,
+    input logic             reg_cnt_issue_apb,
+    input logic             reg_cnt_issue_rmt,
+    input logic             reg_cnt_busy,
+    input logic             reg_cnt_have,
+    input logic             reg_cnt_rsp_valid,
+    input logic             reg_go,
+    input logic             reg_rmt_exec,
+    input logic             reg_rsp_valid
+);
+
+  // APB response only in the access phase, and quiet otherwise
+  a_ready_in_access :
+  assert property (@(posedge aclk) disable iff (!arst_n) pready |-> psel && penable);
+  a_slverr_with_ready :
+  assert property (@(posedge aclk) disable iff (!arst_n) pslverr |-> pready);
+  a_rdata_zero :
+  assert property (@(posedge aclk) disable iff (!arst_n) !pready |-> prdata == 32'd0);
+  a_error_reads_zero :
+  assert property (@(posedge aclk) disable iff (!arst_n) pslverr |-> prdata == 32'd0);
+
+  // Requester side of APB, checked as an assumption on the environment
+  a_apb_hold :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ));
+
+  // Sideband handshakes
+  a_out_hold :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   reg_sbd_valid && !sbd_reg_ready |=> reg_sbd_valid && $stable(
+      reg_sbd_msg
+  ));
+  a_in_hold :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   sbd_reg_valid && !reg_sbd_ready |=> sbd_reg_valid && $stable(
+      sbd_reg_msg
+  ));
+  a_one_remote_request :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   reg_in_take && reg_in_is_req |-> !reg_rmt_in_valid);
+
+  // Counter read engine serves one read at a time
+  a_issue_one :
+  assert property (@(posedge aclk) disable iff (!arst_n) !(reg_cnt_issue_apb && reg_cnt_issue_rmt));
+  a_issue_idle :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   reg_cnt_issue_apb || reg_cnt_issue_rmt |-> !reg_cnt_busy && !reg_cnt_have);
+  a_response_expected :
+  assert property (@(posedge aclk) disable iff (!arst_n) reg_cnt_rsp_valid |-> reg_cnt_busy);
+  a_response_slot :
+  assert property (@(posedge aclk) disable iff (!arst_n) reg_rmt_exec |-> !reg_rsp_valid);
+
+  c_apb_counter :
+  cover property (@(posedge aclk) disable iff (!arst_n) reg_cnt_issue_apb);
+  c_rmt_counter :
+  cover property (@(posedge aclk) disable iff (!arst_n) reg_cnt_issue_rmt);
+  c_go :
+  cover property (@(posedge aclk) disable iff (!arst_n) reg_go);
+  c_wait_state :
+  cover property (@(posedge aclk) disable iff (!arst_n) psel && penable && !pready);
+
+endmodule
+
+bind cd_reg cd_reg_chk #(.MSG_W(MSG_W)) u_chk (.*);

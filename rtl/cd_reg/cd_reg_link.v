@@ -1,0 +1,190 @@
+// Link-domain half of the register block on the free-running lclk. It turns
+// the TRAIN and RETRAIN toggles into pulses, collects link status and error
+// pulses for the status crossing, and keeps the event counters, which it
+// returns one at a time on request. It is reset only with the auxiliary
+// domain, so the counters survive a reset of the link domain alone.
+
+module cd_reg_link #(
+    parameter integer LANES   = 18,
+    parameter integer MAP_W   = 80,
+    parameter integer CLASSES = 5,
+    parameter integer STS_W   = 114
+) (
+    input  wire               lclk,
+    input  wire               rst_n,
+    input  wire               link_train_tog,
+    input  wire               link_retrain_tog,
+    output wire               cfg_train,
+    output wire               cfg_retrain,
+    input  wire [        2:0] trn_reg_lstate,
+    input  wire [        1:0] trn_reg_tx_width,
+    input  wire [        1:0] trn_reg_rx_width,
+    input  wire [  LANES-1:0] trn_reg_good,
+    input  wire [  MAP_W-1:0] trn_reg_rx_map,
+    input  wire               trn_reg_reversed,
+    input  wire               trn_reg_retrain,
+    input  wire [CLASSES-1:0] pck_reg_tx_msg,
+    input  wire [CLASSES-1:0] upk_reg_rx_msg,
+    input  wire               upk_reg_proto_err,
+    input  wire [        6:0] rtx_reg_evt,
+    input  wire [  LANES-1:0] lan_reg_lane_err,
+    input  wire               axs_reg_slverr,
+    input  wire               stm_reg_cut,
+    input  wire               pwr_reg_wake_valid,
+    input  wire [       15:0] pwr_reg_wake_lat,
+    output wire               sts_send,
+    output wire [  STS_W-1:0] sts_data,
+    input  wire               sts_busy,
+    input  wire               cnt_req_valid,
+    input  wire [        5:0] cnt_req_index,
+    output wire               cnt_rsp_send,
+    output wire [       31:0] cnt_rsp_data,
+    input  wire               cnt_rsp_busy
+);
+
+  `include "cd_reg_defs.vh"
+
+  localparam integer EVENTS = 2 * CLASSES + 8 + LANES;
+  localparam integer ENTRIES = EVENTS + 3;
+  localparam integer WAKE_LAST_INDEX = EVENTS;
+  localparam integer WAKE_MAX_INDEX = EVENTS + 1;
+  localparam integer WAKES_INDEX = EVENTS + 2;
+  localparam integer EVT_TX_FLITS = 0;
+  localparam integer EVT_RX_FLITS = 1;
+  localparam integer EVT_CRC = 2;
+  localparam integer EVT_NAK_TX = 3;
+  localparam integer EVT_NAK_RX = 4;
+  localparam integer EVT_REPLAY = 5;
+  localparam integer EVT_TIMEOUT = 6;
+
+  reg                    link_train_prev;
+  reg                    link_retrain_prev;
+  reg                    link_train_q;
+  reg                    link_retrain_q;
+  reg     [         2:0] link_lstate_prev;
+  wire                   link_down_evt;
+  wire    [CD_ERR_W-1:0] link_err_now;
+  reg     [CD_ERR_W-1:0] link_err_acc;
+  wire    [  EVENTS-1:0] link_events;
+  reg     [        31:0] link_cnt          [0:ENTRIES-1];
+  reg                    link_rsp_send_q;
+  reg     [        31:0] link_rsp_data_q;
+  wire    [        31:0] link_wake_lat;
+  integer                entry;
+
+  // Control pulses
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_train_prev   <= 1'b0;
+      link_retrain_prev <= 1'b0;
+      link_train_q      <= 1'b0;
+      link_retrain_q    <= 1'b0;
+    end else begin
+      link_train_prev   <= link_train_tog;
+      link_retrain_prev <= link_retrain_tog;
+      link_train_q      <= link_train_tog ^ link_train_prev;
+      link_retrain_q    <= link_retrain_tog ^ link_retrain_prev;
+    end
+  end
+
+  assign cfg_train = link_train_q;
+  assign cfg_retrain = link_retrain_q;
+
+  // Error pulses, held until the status crossing takes them
+  assign link_down_evt = (link_lstate_prev == CD_LST_ACTIVE) &
+      (trn_reg_lstate != CD_LST_ACTIVE) & (trn_reg_lstate != CD_LST_RETRAIN) &
+      (trn_reg_lstate != CD_LST_SLEEP);
+
+  assign link_err_now[CD_ERR_CRC_BIT] = rtx_reg_evt[EVT_CRC];
+  assign link_err_now[CD_ERR_RETRAIN_BIT] = trn_reg_retrain;
+  assign link_err_now[CD_ERR_LINK_DOWN_BIT] = link_down_evt;
+  assign link_err_now[CD_ERR_PROTO_BIT] = upk_reg_proto_err;
+  assign link_err_now[CD_ERR_SB_BIT] = 1'b0;
+  assign link_err_now[CD_ERR_CUT_PKT_BIT] = stm_reg_cut;
+  assign link_err_now[CD_ERR_SLVERR_BIT] = axs_reg_slverr;
+  assign link_err_now[CD_ERR_LANE_BIT] = |lan_reg_lane_err;
+
+  assign sts_send = 1'b1;
+  assign sts_data = {
+    link_err_acc | link_err_now,
+    trn_reg_reversed,
+    trn_reg_rx_map,
+    trn_reg_good,
+    trn_reg_rx_width,
+    trn_reg_tx_width,
+    trn_reg_lstate
+  };
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_lstate_prev <= CD_LST_DOWN;
+      link_err_acc     <= {CD_ERR_W{1'b0}};
+    end else begin
+      link_lstate_prev <= trn_reg_lstate;
+      if (!sts_busy) begin
+        link_err_acc <= {CD_ERR_W{1'b0}};
+      end else begin
+        link_err_acc <= link_err_acc | link_err_now;
+      end
+    end
+  end
+
+  // Event counters, in register address order
+  assign link_events = {
+    lan_reg_lane_err,
+    rtx_reg_evt[EVT_TIMEOUT],
+    trn_reg_retrain,
+    rtx_reg_evt[EVT_REPLAY],
+    rtx_reg_evt[EVT_NAK_RX],
+    rtx_reg_evt[EVT_NAK_TX],
+    rtx_reg_evt[EVT_CRC],
+    rtx_reg_evt[EVT_RX_FLITS],
+    rtx_reg_evt[EVT_TX_FLITS],
+    upk_reg_rx_msg,
+    pck_reg_tx_msg
+  };
+
+  assign link_wake_lat = {16'd0, pwr_reg_wake_lat};
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        link_cnt[entry] <= 32'd0;
+      end
+    end else begin
+      for (entry = 0; entry < EVENTS; entry = entry + 1) begin
+        if (link_events[entry]) begin
+          link_cnt[entry] <= link_cnt[entry] + 32'd1;
+        end
+      end
+      if (pwr_reg_wake_valid) begin
+        link_cnt[WAKE_LAST_INDEX] <= link_wake_lat;
+        if (link_wake_lat > link_cnt[WAKE_MAX_INDEX]) begin
+          link_cnt[WAKE_MAX_INDEX] <= link_wake_lat;
+        end
+        link_cnt[WAKES_INDEX] <= link_cnt[WAKES_INDEX] + 32'd1;
+      end
+    end
+  end
+
+  // Counter read
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_rsp_send_q <= 1'b0;
+      link_rsp_data_q <= 32'd0;
+    end else begin
+      if (cnt_req_valid) begin
+        link_rsp_send_q <= 1'b1;
+      end else if (!cnt_rsp_busy) begin
+        link_rsp_send_q <= 1'b0;
+      end
+      if (cnt_req_valid) begin
+        link_rsp_data_q <= (cnt_req_index < ENTRIES[5:0]) ? link_cnt[cnt_req_index] : 32'd0;
+      end
+    end
+  end
+
+  assign cnt_rsp_send = link_rsp_send_q;
+  assign cnt_rsp_data = link_rsp_data_q;
+
+endmodule

@@ -1,0 +1,385 @@
+// Sideband link on aclk. Client messages are sent one at a time as checked
+// frames, each held until the partner acknowledges its sequence bit and sent
+// again after a timeout. A RESET frame opens the link after our own reset, and
+// a LINK_DOWN frame follows every reset of our link domain. Received frames
+// are routed to cd_trn (across an asynchronous FIFO), cd_pwr or cd_reg by
+// opcode, and are acknowledged only once their client queue has room.
+
+module cd_sbd #(
+    parameter integer MSG_W = 54
+) (
+    input  wire             aclk,
+    input  wire             arst_n,
+    input  wire             lclk,
+    input  wire             lrst_n,
+    input  wire             lnk_in_reset,
+    output wire             sb_tx_clk,
+    output wire             sb_tx_data,
+    input  wire             sb_rx_clk,
+    input  wire             sb_rx_data,
+    output wire             sbd_trn_valid,
+    output wire [MSG_W-1:0] sbd_trn_msg,
+    input  wire             trn_sbd_ready,
+    input  wire             trn_sbd_valid,
+    input  wire [MSG_W-1:0] trn_sbd_msg,
+    output wire             sbd_trn_ready,
+    output wire             sbd_pwr_valid,
+    output wire [MSG_W-1:0] sbd_pwr_msg,
+    input  wire             pwr_sbd_ready,
+    input  wire             pwr_sbd_valid,
+    input  wire [MSG_W-1:0] pwr_sbd_msg,
+    output wire             sbd_pwr_ready,
+    output wire             sbd_reg_valid,
+    output wire [MSG_W-1:0] sbd_reg_msg,
+    input  wire             reg_sbd_ready,
+    input  wire             reg_sbd_valid,
+    input  wire [MSG_W-1:0] reg_sbd_msg,
+    output wire             sbd_reg_ready,
+    output wire             sbd_up,
+    output wire             sbd_reg_err
+);
+
+  `include "cd_msg_defs.vh"
+
+  localparam integer OP_W = 6;
+  localparam integer RETRY_CYCLES = 1536;
+  localparam integer RETRY_W = 11;
+  localparam integer CLIENT_DEPTH = 2;
+  localparam integer CLIENT_CNT_W = 2;
+  localparam integer TRN_FIFO_ADDR_W = 2;
+
+  // Link-domain crossing
+  wire                    sbd_lnk_rst_n;
+  wire                    sbd_trn_in_valid;
+  wire [       MSG_W-1:0] sbd_trn_in_msg;
+  wire                    sbd_trn_in_take;
+  wire                    sbd_trn_out_push;
+  wire [       MSG_W-1:0] sbd_trn_out_msg;
+  wire                    sbd_trn_out_room;
+
+  // Client delivery queues
+  wire                    sbd_pwr_push;
+  wire                    sbd_pwr_room;
+  wire                    sbd_reg_push;
+  wire                    sbd_reg_room;
+  // verilator lint_off UNUSEDSIGNAL
+  // The queues' occupancy is only watched by the checker.
+  wire [CLIENT_CNT_W-1:0] sbd_pwr_count;
+  wire [CLIENT_CNT_W-1:0] sbd_reg_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Serializer and receiver
+  wire                    sbd_tx_valid;
+  wire                    sbd_tx_ready;
+  wire [            63:0] sbd_tx_frame;
+  wire [            55:0] sbd_tx_body;
+  wire [             7:0] sbd_tx_crc;
+  wire                    sbd_tx_fire;
+  wire                    sbd_rx_valid;
+  wire [            63:0] sbd_rx_frame;
+  wire                    sbd_rx_abort;
+  wire [             7:0] sbd_rx_crc;
+
+  // Received frame fields
+  wire [        OP_W-1:0] sbd_rx_op;
+  wire                    sbd_rx_seq;
+  wire [ CD_SB_PAY_W-1:0] sbd_rx_pay;
+  wire                    sbd_rx_good;
+  wire                    sbd_rx_crc_err;
+  wire                    sbd_rx_is_ack;
+  wire                    sbd_rx_is_reset;
+  wire                    sbd_rx_is_data;
+  wire                    sbd_rx_to_trn;
+  wire                    sbd_rx_to_pwr;
+  wire                    sbd_rx_to_reg;
+  wire                    sbd_rx_room;
+  wire                    sbd_rx_new;
+  wire                    sbd_rx_dup;
+  wire                    sbd_rx_ack_match;
+
+  // Link state
+  reg                     sbd_up_q;
+  reg                     sbd_tx_seq;
+  reg                     sbd_rx_exp;
+  reg                     sbd_out_valid;
+  reg                     sbd_out_send;
+  reg  [        OP_W-1:0] sbd_out_op;
+  reg  [ CD_SB_PAY_W-1:0] sbd_out_pay;
+  reg  [     RETRY_W-1:0] sbd_retry_timer;
+  wire                    sbd_retry_due;
+  reg                     sbd_ack_pending;
+  reg                     sbd_ack_seq;
+  reg  [        OP_W-1:0] sbd_ack_op;
+  reg                     sbd_lnk_reset_prev;
+  reg                     sbd_link_down_pending;
+  reg                     sbd_trn_down_pending;
+  reg                     sbd_err_q;
+  wire                    sbd_send_ack;
+  wire                    sbd_send_data;
+  wire                    sbd_load;
+  wire                    sbd_load_link_down;
+  wire                    sbd_load_trn;
+  wire                    sbd_load_pwr;
+  wire                    sbd_load_reg;
+  wire [       MSG_W-1:0] sbd_load_msg;
+
+  assign sbd_up        = sbd_up_q;
+  assign sbd_reg_err   = sbd_err_q;
+
+  // Link-domain crossing, held in reset with the link domain. lnk_in_reset
+  // comes from a flop that is itself reset by arst_n, so the AND cannot glitch.
+  assign sbd_lnk_rst_n = arst_n & ~lnk_in_reset;
+
+  cd_async_fifo #(
+      .WIDTH (MSG_W),
+      .ADDR_W(TRN_FIFO_ADDR_W)
+  ) u_trn_in_fifo (
+      .wclk     (lclk),
+      .wrst_n   (lrst_n),
+      .in_valid (trn_sbd_valid),
+      .in_ready (sbd_trn_ready),
+      .in_data  (trn_sbd_msg),
+      .rclk     (aclk),
+      .rrst_n   (sbd_lnk_rst_n),
+      .out_valid(sbd_trn_in_valid),
+      .out_ready(sbd_trn_in_take),
+      .out_data (sbd_trn_in_msg)
+  );
+
+  cd_async_fifo #(
+      .WIDTH (MSG_W),
+      .ADDR_W(TRN_FIFO_ADDR_W)
+  ) u_trn_out_fifo (
+      .wclk     (aclk),
+      .wrst_n   (sbd_lnk_rst_n),
+      .in_valid (sbd_trn_out_push),
+      .in_ready (sbd_trn_out_room),
+      .in_data  (sbd_trn_out_msg),
+      .rclk     (lclk),
+      .rrst_n   (lrst_n),
+      .out_valid(sbd_trn_valid),
+      .out_ready(trn_sbd_ready),
+      .out_data (sbd_trn_msg)
+  );
+
+  // Delivery queues for the aclk clients
+  cd_fifo #(
+      .WIDTH(MSG_W),
+      .DEPTH(CLIENT_DEPTH)
+  ) u_pwr_fifo (
+      .clk      (aclk),
+      .rst_n    (arst_n),
+      .in_valid (sbd_pwr_push),
+      .in_ready (sbd_pwr_room),
+      .in_data  ({sbd_rx_op, sbd_rx_pay}),
+      .out_valid(sbd_pwr_valid),
+      .out_ready(pwr_sbd_ready),
+      .out_data (sbd_pwr_msg),
+      .count    (sbd_pwr_count)
+  );
+
+  cd_fifo #(
+      .WIDTH(MSG_W),
+      .DEPTH(CLIENT_DEPTH)
+  ) u_reg_fifo (
+      .clk      (aclk),
+      .rst_n    (arst_n),
+      .in_valid (sbd_reg_push),
+      .in_ready (sbd_reg_room),
+      .in_data  ({sbd_rx_op, sbd_rx_pay}),
+      .out_valid(sbd_reg_valid),
+      .out_ready(reg_sbd_ready),
+      .out_data (sbd_reg_msg),
+      .count    (sbd_reg_count)
+  );
+
+  // Wires
+  cd_sbd_tx u_tx (
+      .aclk      (aclk),
+      .arst_n    (arst_n),
+      .tx_valid  (sbd_tx_valid),
+      .tx_ready  (sbd_tx_ready),
+      .tx_frame  (sbd_tx_frame),
+      .sb_tx_clk (sb_tx_clk),
+      .sb_tx_data(sb_tx_data)
+  );
+
+  cd_sbd_rx u_rx (
+      .aclk      (aclk),
+      .arst_n    (arst_n),
+      .sb_rx_clk (sb_rx_clk),
+      .sb_rx_data(sb_rx_data),
+      .rx_valid  (sbd_rx_valid),
+      .rx_frame  (sbd_rx_frame),
+      .rx_abort  (sbd_rx_abort)
+  );
+
+  cd_sbd_crc u_tx_crc (
+      .crc_data (sbd_tx_body),
+      .crc_value(sbd_tx_crc)
+  );
+
+  cd_sbd_crc u_rx_crc (
+      .crc_data (sbd_rx_frame[63:8]),
+      .crc_value(sbd_rx_crc)
+  );
+
+  // Frame to send: a pending ACK goes ahead of the outstanding frame
+  assign sbd_send_ack = sbd_ack_pending;
+  assign sbd_send_data = ~sbd_ack_pending & sbd_out_valid & sbd_out_send;
+  assign sbd_tx_valid = sbd_send_ack | sbd_send_data;
+  assign sbd_tx_fire = sbd_tx_valid & sbd_tx_ready;
+  assign sbd_tx_body   = sbd_send_ack ?
+      {CD_SB_ACK, sbd_ack_seq, 1'b0, {(CD_SB_PAY_W - OP_W) {1'b0}}, sbd_ack_op} :
+      {sbd_out_op, sbd_tx_seq, 1'b0, sbd_out_pay};
+  assign sbd_tx_frame = {sbd_tx_body, sbd_tx_crc};
+
+  // Received frame decode
+  assign sbd_rx_op = sbd_rx_frame[CD_SB_OP_LSB+:OP_W];
+  assign sbd_rx_seq = sbd_rx_frame[CD_SB_SEQ_BIT];
+  assign sbd_rx_pay = sbd_rx_frame[CD_SB_PAY_LSB+:CD_SB_PAY_W];
+  assign sbd_rx_good = sbd_rx_valid & (sbd_rx_crc == sbd_rx_frame[7:0]);
+  assign sbd_rx_crc_err = sbd_rx_valid & (sbd_rx_crc != sbd_rx_frame[7:0]);
+  assign sbd_rx_is_ack = sbd_rx_good & (sbd_rx_op == CD_SB_ACK);
+  assign sbd_rx_is_reset = sbd_rx_good & (sbd_rx_op == CD_SB_RESET);
+  assign sbd_rx_is_data = sbd_rx_good & sbd_up_q & ~sbd_rx_is_ack & ~sbd_rx_is_reset;
+
+  // Routing by opcode
+  assign sbd_rx_to_trn = (sbd_rx_op >= CD_SB_TRAIN_REQ) & (sbd_rx_op <= CD_SB_LINK_DOWN);
+  assign sbd_rx_to_pwr = (sbd_rx_op >= CD_SB_PWR_REQ) & (sbd_rx_op <= CD_SB_WAKE);
+  assign sbd_rx_to_reg = (sbd_rx_op >= CD_SB_REG_RD) & (sbd_rx_op <= CD_SB_REG_RESP);
+
+  // Messages for a link domain in reset are acknowledged and dropped
+  assign sbd_rx_room = sbd_rx_to_trn ? (lnk_in_reset | (sbd_trn_out_room & ~sbd_trn_down_pending)) :
+                       sbd_rx_to_pwr ? sbd_pwr_room :
+                       sbd_rx_to_reg ? sbd_reg_room : 1'b1;
+  assign sbd_rx_new = sbd_rx_is_data & (sbd_rx_seq == sbd_rx_exp) & sbd_rx_room;
+  assign sbd_rx_dup = sbd_rx_is_data & (sbd_rx_seq != sbd_rx_exp);
+  assign sbd_rx_ack_match = sbd_rx_is_ack & sbd_out_valid & (sbd_rx_seq == sbd_tx_seq) &
+      (sbd_rx_pay[OP_W-1:0] == sbd_out_op);
+
+  assign sbd_pwr_push = sbd_rx_new & sbd_rx_to_pwr;
+  assign sbd_reg_push = sbd_rx_new & sbd_rx_to_reg;
+  assign sbd_trn_out_push = ~lnk_in_reset & (sbd_trn_down_pending | (sbd_rx_new & sbd_rx_to_trn));
+  assign sbd_trn_out_msg = sbd_trn_down_pending ? {CD_SB_LINK_DOWN, {CD_SB_PAY_W{1'b0}}} :
+      {sbd_rx_op, sbd_rx_pay};
+
+  // Next outstanding frame: LINK_DOWN, then cd_trn, cd_pwr and cd_reg
+  assign sbd_load = ~sbd_out_valid & sbd_up_q;
+  assign sbd_load_link_down = sbd_load & sbd_link_down_pending;
+  assign sbd_load_trn = sbd_load & ~sbd_link_down_pending & sbd_trn_in_valid;
+  assign sbd_load_pwr = sbd_load & ~sbd_link_down_pending & ~sbd_trn_in_valid & pwr_sbd_valid;
+  assign sbd_load_reg = sbd_load & ~sbd_link_down_pending & ~sbd_trn_in_valid & ~pwr_sbd_valid &
+      reg_sbd_valid;
+  assign sbd_load_msg = sbd_load_link_down ? {CD_SB_LINK_DOWN, {CD_SB_PAY_W{1'b0}}} :
+                        sbd_load_trn ? sbd_trn_in_msg :
+                        sbd_load_pwr ? pwr_sbd_msg : reg_sbd_msg;
+
+  assign sbd_trn_in_take = sbd_load_trn;
+  assign sbd_pwr_ready = sbd_load_pwr;
+  assign sbd_reg_ready = sbd_load_reg;
+
+  assign sbd_retry_due = sbd_out_valid & ~sbd_out_send &
+      (sbd_retry_timer == RETRY_CYCLES[RETRY_W-1:0]);
+
+  // Outstanding frame, sequence bits and retry
+  always @(posedge aclk or negedge arst_n) begin
+    if (!arst_n) begin
+      sbd_up_q        <= 1'b0;
+      sbd_tx_seq      <= 1'b0;
+      sbd_rx_exp      <= 1'b0;
+      sbd_out_valid   <= 1'b1;
+      sbd_out_send    <= 1'b1;
+      sbd_out_op      <= CD_SB_RESET;
+      sbd_out_pay     <= {CD_SB_PAY_W{1'b0}};
+      sbd_retry_timer <= {RETRY_W{1'b0}};
+    end else begin
+      if (sbd_load_link_down | sbd_load_trn | sbd_load_pwr | sbd_load_reg) begin
+        sbd_out_valid <= 1'b1;
+        sbd_out_send  <= 1'b1;
+        sbd_out_op    <= sbd_load_msg[MSG_W-1-:OP_W];
+        sbd_out_pay   <= sbd_load_msg[CD_SB_PAY_W-1:0];
+      end
+
+      if (sbd_tx_fire & sbd_send_data) begin
+        sbd_out_send    <= 1'b0;
+        sbd_retry_timer <= {RETRY_W{1'b0}};
+      end else if (sbd_retry_due) begin
+        sbd_out_send <= 1'b1;
+      end else if (sbd_out_valid & ~sbd_out_send) begin
+        sbd_retry_timer <= sbd_retry_timer + 1'b1;
+      end
+
+      if (sbd_rx_ack_match) begin
+        sbd_out_valid <= 1'b0;
+        if (sbd_out_op == CD_SB_RESET) begin
+          sbd_up_q <= 1'b1;
+        end else begin
+          sbd_tx_seq <= ~sbd_tx_seq;
+        end
+      end
+
+      if (sbd_rx_new) begin
+        sbd_rx_exp <= ~sbd_rx_exp;
+      end
+
+      // The partner restarted, so both sequence bits restart and an
+      // outstanding frame goes again under the new numbering.
+      if (sbd_rx_is_reset) begin
+        sbd_rx_exp <= 1'b0;
+        if (sbd_up_q) begin
+          sbd_tx_seq <= 1'b0;
+          if (sbd_out_valid) begin
+            sbd_out_send <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ACK owed to the partner
+  always @(posedge aclk or negedge arst_n) begin
+    if (!arst_n) begin
+      sbd_ack_pending <= 1'b0;
+      sbd_ack_seq     <= 1'b0;
+      sbd_ack_op      <= {OP_W{1'b0}};
+    end else begin
+      if (sbd_tx_fire & sbd_send_ack) begin
+        sbd_ack_pending <= 1'b0;
+      end
+      if (sbd_rx_is_reset | sbd_rx_new | sbd_rx_dup) begin
+        sbd_ack_pending <= 1'b1;
+        sbd_ack_seq     <= sbd_rx_seq;
+        sbd_ack_op      <= sbd_rx_op;
+      end
+    end
+  end
+
+  // Link-down notices
+  always @(posedge aclk or negedge arst_n) begin
+    if (!arst_n) begin
+      sbd_lnk_reset_prev    <= 1'b1;
+      sbd_link_down_pending <= 1'b0;
+      sbd_trn_down_pending  <= 1'b0;
+      sbd_err_q             <= 1'b0;
+    end else begin
+      sbd_lnk_reset_prev <= lnk_in_reset;
+      sbd_err_q          <= sbd_rx_crc_err | sbd_rx_abort | sbd_retry_due;
+
+      if (lnk_in_reset & ~sbd_lnk_reset_prev) begin
+        sbd_link_down_pending <= 1'b1;
+      end else if (sbd_load_link_down) begin
+        sbd_link_down_pending <= 1'b0;
+      end
+
+      if (lnk_in_reset) begin
+        sbd_trn_down_pending <= 1'b0;
+      end else if (sbd_rx_is_reset) begin
+        sbd_trn_down_pending <= 1'b1;
+      end else if (sbd_trn_out_room) begin
+        sbd_trn_down_pending <= 1'b0;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,140 @@
+// Assertions for cd_sbd
+
+module cd_sbd_chk #(
+    parameter int MSG_W = 54
+) (
+    input logic             aclk,
+    input logic             arst_n,
+    input logic             lclk,
+    input logic             lrst_n,
+    input logic             lnk_in_reset,
+    input logic             sb_tx_clk,
+    input logic             sb_tx_data,
+    input logic             sbd_trn_valid,
+    input logic [MSG_W-1:0] sbd_trn_msg,
+    input logic             trn_sbd_ready,
+    input logic             trn_sbd_valid,
+    input logic [MSG_W-1:0] trn_sbd_msg,
+    input logic             sbd_trn_ready,
+    input logic             sbd_pwr_valid,
+    input logic [MSG_W-1:0] sbd_pwr_msg,
+    input logic             pwr_sbd_ready,
+    input logic             pwr_sbd_valid,
+    input logic [MSG_W-1:0] pwr_sbd_msg,
+    input logic             sbd_pwr_ready,
+    input logic             sbd_reg_valid,
+    input logic [MSG_W-1:0] sbd_reg_msg,
+    input logic             reg_sbd_ready,
+    input logic             reg_sbd_valid,
+    input logic [MSG_W-1:0] reg_sbd_msg,
+    input logic             sbd_reg_ready,
+    input logic             sbd_up,
+    input logic             sbd_pwr_push,
+    input logic             sbd_pwr_room,
+    input logic             sbd_reg_push,
+    input logic             sbd_reg_room,
+    input logic [      1:0] sbd_pwr_count,
+    input logic [      1:0] sbd_reg_count,
+    input logic             sbd_trn_out_push,
+    input logic             sbd_trn_out_room,
+    input logic             sbd_load_link_down,
+    input logic             sbd_load_trn,
+    input logic             sbd_load_pwr,
+    input logic             sbd_load_reg,
+    input logic             sbd_out_valid,
+    input logic             sbd_retry_due,
+    input logic             sbd_rx_dup,
+    input logic             sbd_rx_is_reset,
+    input logic             sbd_rx_crc_err,
+    input logic             sbd_tx_fire,
+    input logic             sbd_send_ack
+);
+
+  // Handshakes towards the clients: valid held and data stable until taken
+  a_pwr_out_hold :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   sbd_pwr_valid && !pwr_sbd_ready |=> sbd_pwr_valid && $stable(
+      sbd_pwr_msg
+  ));
+  a_reg_out_hold :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   sbd_reg_valid && !reg_sbd_ready |=> sbd_reg_valid && $stable(
+      sbd_reg_msg
+  ));
+  a_trn_out_hold :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+                   sbd_trn_valid && !trn_sbd_ready |=> sbd_trn_valid && $stable(
+      sbd_trn_msg
+  ));
+
+  // Handshakes from the clients
+  a_pwr_in_hold :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   pwr_sbd_valid && !sbd_pwr_ready |=> pwr_sbd_valid && $stable(
+      pwr_sbd_msg
+  ));
+  a_reg_in_hold :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   reg_sbd_valid && !sbd_reg_ready |=> reg_sbd_valid && $stable(
+      reg_sbd_msg
+  ));
+  a_trn_in_hold :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+                   trn_sbd_valid && !sbd_trn_ready |=> trn_sbd_valid && $stable(
+      trn_sbd_msg
+  ));
+
+  // Delivery queues never overflow
+  a_pwr_push_room :
+  assert property (@(posedge aclk) disable iff (!arst_n) sbd_pwr_push |-> sbd_pwr_room);
+  a_reg_push_room :
+  assert property (@(posedge aclk) disable iff (!arst_n) sbd_reg_push |-> sbd_reg_room);
+  a_pwr_count :
+  assert property (@(posedge aclk) disable iff (!arst_n) sbd_pwr_count <= 2);
+  a_reg_count :
+  assert property (@(posedge aclk) disable iff (!arst_n) sbd_reg_count <= 2);
+  a_trn_push_room :
+  assert property (@(posedge aclk) disable iff (!arst_n || lnk_in_reset)
+                   sbd_trn_out_push |-> sbd_trn_out_room);
+
+  // One frame outstanding, taken only once the link is up
+  a_load_onehot :
+  assert property (@(posedge aclk) disable iff (!arst_n) $onehot0(
+      {sbd_load_link_down, sbd_load_trn, sbd_load_pwr, sbd_load_reg}
+  ));
+  a_load_when_free :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   (sbd_load_link_down || sbd_load_trn || sbd_load_pwr || sbd_load_reg) |->
+                   sbd_up && !sbd_out_valid);
+  a_up_stays :
+  assert property (@(posedge aclk) disable iff (!arst_n) sbd_up |=> sbd_up);
+  a_no_link_msgs_in_reset :
+  assert property (@(posedge aclk) disable iff (!arst_n) lnk_in_reset |-> !sbd_load_trn);
+
+  // The clock wire is quiet outside frames and data only changes while it is low
+  a_data_quiet :
+  assert property (@(posedge aclk) disable iff (!arst_n) sb_tx_clk && $past(
+      sb_tx_clk
+  ) |-> $stable(
+      sb_tx_data
+  ));
+
+  // Interesting cases
+  c_retry :
+  cover property (@(posedge aclk) disable iff (!arst_n) sbd_retry_due);
+  c_dup :
+  cover property (@(posedge aclk) disable iff (!arst_n) sbd_rx_dup);
+  c_partner_reset_while_up :
+  cover property (@(posedge aclk) disable iff (!arst_n) sbd_rx_is_reset && sbd_up);
+  c_crc_err :
+  cover property (@(posedge aclk) disable iff (!arst_n) sbd_rx_crc_err);
+  c_link_down_sent :
+  cover property (@(posedge aclk) disable iff (!arst_n) sbd_load_link_down);
+  c_ack_sent :
+  cover property (@(posedge aclk) disable iff (!arst_n) sbd_tx_fire && sbd_send_ack);
+  c_pwr_full :
+  cover property (@(posedge aclk) disable iff (!arst_n) !sbd_pwr_room && pwr_sbd_ready == 1'b0);
+
+endmodule
+
+bind cd_sbd cd_sbd_chk #(.MSG_W(MSG_W)) u_chk (.*);
