@@ -81,7 +81,7 @@ module cd_pck_flit (
   integer                     pos;
 
   // Pointer arithmetic modulo the buffer size
-  function [PTR_W-1:0] ptr_add;
+  function automatic [PTR_W-1:0] ptr_add;
     input [PTR_W-1:0] base;
     input [PTR_W-1:0] step;
     reg [PTR_W:0] sum;

@@ -33,6 +33,8 @@ module cd_trn #(
     input  wire                        sbd_trn_ready,
     output wire [           LANES-1:0] trn_pwr_lane_en,
     input  wire                        pwr_trn_lanes_up,
+    input  wire                        pwr_trn_sleep,
+    input  wire                        pwr_trn_wake,
     output wire                        trn_link_up,
     output wire                        trn_link_init,
     input  wire                        rtx_trn_retrain,
@@ -94,12 +96,14 @@ module cd_trn #(
   localparam [STATE_W-1:0] ST_MARKER = 4'd8;
   localparam [STATE_W-1:0] ST_SYNC = 4'd9;
   localparam [STATE_W-1:0] ST_ACTIVE = 4'd10;
+  localparam [STATE_W-1:0] ST_SLEEP = 4'd11;
 
   reg [STATE_W-1:0] trn_state;
   reg [TIMEOUT_W-1:0] trn_timer;
   reg [WAIT_W-1:0] trn_wait;
   reg trn_llr;
   reg trn_retraining;
+  reg trn_resume;
   reg [EPOCH_W-1:0] trn_epoch;
   reg trn_init_pulse;
   reg trn_retrain_pulse;
@@ -109,7 +113,8 @@ module cd_trn #(
   reg trn_retrain_q;
   reg trn_disable_q;
   reg trn_rtx_retrain_q;
-  wire trn_train_evt = cfg_train & ~trn_train_q;
+  reg trn_wake_q;
+  wire trn_train_evt = (cfg_train & ~trn_train_q) | (pwr_trn_wake & ~trn_wake_q);
   wire trn_disable_evt = cfg_disable & ~trn_disable_q;
   wire trn_retrain_evt = (cfg_retrain & ~trn_retrain_q) | (rtx_trn_retrain & ~trn_rtx_retrain_q);
 
@@ -119,11 +124,13 @@ module cd_trn #(
       trn_retrain_q     <= 1'b0;
       trn_disable_q     <= 1'b0;
       trn_rtx_retrain_q <= 1'b0;
+      trn_wake_q        <= 1'b0;
     end else begin
       trn_train_q       <= cfg_train;
       trn_retrain_q     <= cfg_retrain;
       trn_disable_q     <= cfg_disable;
       trn_rtx_retrain_q <= rtx_trn_retrain;
+      trn_wake_q        <= pwr_trn_wake;
     end
   end
 
@@ -241,7 +248,7 @@ module cd_trn #(
   end
 
   // Width from the number of usable lanes and both dies' limits
-  function [1:0] width_code;
+  function automatic [1:0] width_code;
     input [CNT_W-1:0] lanes;
     input [1:0] limit;
     reg [1:0] fit;
@@ -257,7 +264,7 @@ module cd_trn #(
     end
   endfunction
 
-  function [1:0] clamp_width;
+  function automatic [1:0] clamp_width;
     input [1:0] width;
     begin
       clamp_width = (width > CD_WIDTH_X4) ? CD_WIDTH_X4 : width;
@@ -320,7 +327,7 @@ module cd_trn #(
   end
 
   // Link state machine
-  wire trn_training = (trn_state != ST_DOWN) & (trn_state != ST_ACTIVE);
+  wire trn_training = (trn_state != ST_DOWN) & (trn_state != ST_ACTIVE) & (trn_state != ST_SLEEP);
   wire trn_timeout = trn_training & (trn_timer == {TIMEOUT_W{1'b1}});
   wire trn_map_fail = (map_tx_cnt < X4_LANES) | (map_far_cnt < X4_LANES);
 
@@ -331,6 +338,7 @@ module cd_trn #(
       trn_wait          <= {WAIT_W{1'b0}};
       trn_llr           <= 1'b1;
       trn_retraining    <= 1'b0;
+      trn_resume        <= 1'b0;
       trn_epoch         <= {EPOCH_W{1'b0}};
       trn_init_pulse    <= 1'b0;
       trn_retrain_pulse <= 1'b0;
@@ -366,6 +374,12 @@ module cd_trn #(
       q_push            <= 1'b0;
       trn_timer         <= trn_training ? trn_timer + 1'b1 : {TIMEOUT_W{1'b0}};
 
+      // A wake from SLEEP reuses the lane maps, and any other start does not
+      if ((trn_state != ST_SLEEP) && (trn_state != ST_PLL) && (trn_state != ST_ALIGN) &&
+          (trn_state != ST_MARKER) && (trn_state != ST_SYNC)) begin
+        trn_resume <= 1'b0;
+      end
+
       // Lane results count only while we wait for them
       if (rx_result && ((trn_state == ST_LTEST) || (trn_state == ST_RESULT))) begin
         prt_res_have <= 1'b1;
@@ -381,6 +395,7 @@ module cd_trn #(
         trn_state      <= ST_DOWN;
         trn_llr        <= 1'b1;
         trn_retraining <= 1'b0;
+        trn_resume     <= 1'b0;
         prt_req_have   <= 1'b0;
         prt_res_have   <= 1'b0;
       end else if (rx_req && ((trn_state == ST_DOWN) || (trn_state == ST_PLL) ||
@@ -392,6 +407,7 @@ module cd_trn #(
         prt_width    <= clamp_width(rx_pay[REQ_WIDTH_LSB+:2]);
         prt_spare    <= rx_pay[REQ_SPARE_BIT];
         prt_epoch    <= rx_epoch;
+        trn_resume   <= 1'b0;
         if (trn_state == ST_DOWN) begin
           if (cfg_auto_train) begin
             trn_epoch <= rx_epoch;
@@ -404,12 +420,14 @@ module cd_trn #(
           end
           trn_epoch    <= rx_epoch;
           prt_res_have <= 1'b0;
+          trn_resume   <= 1'b0;
           trn_state    <= ST_PLL;
         end
       end else if (trn_timeout) begin
         // A step that does not finish restarts training as a link loss
         trn_llr        <= 1'b1;
         trn_retraining <= 1'b0;
+        trn_resume     <= 1'b0;
         trn_epoch      <= trn_epoch + 1'b1;
         prt_res_have   <= 1'b0;
         trn_state      <= ST_PLL;
@@ -424,7 +442,10 @@ module cd_trn #(
           end
 
           ST_PLL: begin
-            if (pwr_trn_lanes_up) begin
+            if (pwr_trn_lanes_up && trn_resume) begin
+              trn_wait  <= {WAIT_W{1'b0}};
+              trn_state <= ST_ALIGN;
+            end else if (pwr_trn_lanes_up) begin
               own_llr   <= trn_llr;
               own_width <= clamp_width(cfg_width);
               own_spare <= cfg_spare_en;
@@ -450,7 +471,8 @@ module cd_trn #(
             if (lan_trn_align_ok != {LANES{1'b0}}) begin
               trn_wait <= trn_wait + 1'b1;
               if (trn_wait == ALIGN_SETTLE) begin
-                trn_state <= ST_LTEST;
+                trn_wait  <= {WAIT_W{1'b0}};
+                trn_state <= trn_resume ? ST_MARKER : ST_LTEST;
               end
             end
           end
@@ -524,16 +546,29 @@ module cd_trn #(
             if (lan_trn_sync_ok) begin
               trn_llr        <= 1'b0;
               trn_retraining <= 1'b0;
+              trn_resume     <= 1'b0;
               trn_state      <= ST_ACTIVE;
             end
           end
 
           ST_ACTIVE: begin
-            if (trn_retrain_evt) begin
+            if (pwr_trn_sleep) begin
+              trn_state <= ST_SLEEP;
+            end else if (trn_retrain_evt) begin
               trn_retraining    <= 1'b1;
               trn_retrain_pulse <= 1'b1;
               trn_epoch         <= trn_epoch + 1'b1;
               trn_state         <= ST_PLL;
+            end
+          end
+
+          // Leaving SLEEP relocks the lanes and repeats ALIGN and MARKER on the
+          // saved maps, without TRAIN_REQ, so link-layer state is kept
+          ST_SLEEP: begin
+            if (!pwr_trn_sleep) begin
+              trn_retraining <= 1'b1;
+              trn_resume     <= 1'b1;
+              trn_state      <= ST_PLL;
             end
           end
 
@@ -561,6 +596,7 @@ module cd_trn #(
     case (trn_state)
       ST_DOWN:   trn_lstate = CD_LST_DOWN;
       ST_ACTIVE: trn_lstate = CD_LST_ACTIVE;
+      ST_SLEEP:  trn_lstate = CD_LST_SLEEP;
       ST_PLL:    trn_lstate = trn_retraining ? CD_LST_RETRAIN : CD_LST_WAIT_PLL;
       default:   trn_lstate = trn_retraining ? CD_LST_RETRAIN : CD_LST_TRAIN;
     endcase

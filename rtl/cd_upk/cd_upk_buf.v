@@ -254,6 +254,7 @@ module cd_upk_buf (
 
   always @(*) begin
     skip = 0;
+    j = 0;
     buf_in_cnt = {CLASSES * 3{1'b0}};
     buf_in_data = {CLASSES * ROW_W{1'b0}};
     for (c = 0; c < CLASSES; c = c + 1) begin
