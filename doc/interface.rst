@@ -81,7 +81,11 @@ Port                           Dir  Width  Description
 AXI ports
 ~~~~~~~~~
 
-Both AXI4 ports use the signal set of the AMBA AXI4 specification with 512-bit data, 48-bit address, 8-bit ID and 8-bit AWUSER, WUSER, BUSER, ARUSER and RUSER. AxLOCK is one bit. QoS, region, cache, prot, lock and user travel to the far port unchanged. The subordinate accepts 128 reads and 64 writes outstanding and holds ARREADY or AWREADY low beyond that. All burst types, lengths from 1 to 256 beats (16 for WRAP and FIXED), sizes up to 64 bytes and any strobes are carried. Write data may arrive before or after its AW, as AXI4 allows.
+Both AXI4 ports use the signal set of the AMBA AXI4 specification with 512-bit data, 48-bit address, 8-bit ID and 8-bit AWUSER, WUSER, BUSER, ARUSER and RUSER. AxLOCK is one bit. QoS, region, cache, prot, lock and user travel to the far port unchanged. The subordinate accepts 128 reads and 64 writes outstanding and holds ARREADY or AWREADY low beyond that. All burst types, lengths from 1 to 256 beats (16 for WRAP and FIXED), sizes up to 64 bytes and any strobes are carried. Write data may arrive before or after its AW, as AXI4 allows. Write data may run at most 128 bursts ahead of its AW, and WREADY is low beyond that.
+
+After a link loss cd_axs stays in error mode, answering new requests with SLVERR, until every transaction that was open at the loss has completed and accepted AWs and WLASTs balance again; ARREADY is low while the link is up but error mode lasts. While the ports are closed for a power handshake, cd_axs still takes the W beats of a burst whose AW it has accepted. ``CD_ERR_STS.SLVERR`` is set once for every B and every read burst that link loss completes with SLVERR.
+
+With ``CD_LINK_CFG.XMON_EN`` set, cd_axm answers exclusive accesses itself. An exclusive read is issued as a normal read, returns EXOKAY and records a reservation for its ID over the 64-byte lines it touches (eight reservations, one per ID, the oldest replaced). An exclusive write whose ID holds a reservation covering it, untouched by any other write since, is issued and returns EXOKAY; otherwise it is not issued and returns OKAY with BUSER zero. Every issued write clears the reservations it overlaps. With XMON_EN clear, AxLOCK and the responses pass through unchanged.
 
 Stream ports
 ~~~~~~~~~~~~
@@ -109,16 +113,15 @@ Lane words
 
 Training words and SYNC are sent unscrambled. Everything else on an active lane is scrambled.
 
-=================  ============================================  ==========================================
-Word               Value                                         Use
-=================  ============================================  ==========================================
-ALIGN              ``{16'hA11C, 11'b0, physical lane[4:0]}``     alignment, on all 18 lanes
-LTEST header       ``{16'h7E57, 11'b0, physical lane[4:0]}``     starts the lane test on each lane
-LTEST data         keystream of the lane scrambler seeded with   lane test pattern after the header
-                   ``seed(physical lane)``, on zero data
-MARKER             ``{16'hDE5C, count[7:0], 3'b0, logical[4:0]}``  deskew and lane map, on mapped lanes
-SYNC               ``32'h3C5AA5C3``                              scrambler reseed and start of data
-=================  ============================================  ==========================================
+============  ==============================================================  ====================================
+Word          Value                                                           Use
+============  ==============================================================  ====================================
+ALIGN         ``{16'hA11C, 11'b0, physical lane[4:0]}``                       alignment, on all 18 lanes
+LTEST header  ``{16'h7E57, 11'b0, physical lane[4:0]}``                       starts the lane test on each lane
+LTEST data    keystream of the scrambler seeded with ``seed(physical lane)``  lane test pattern after the header
+MARKER        ``{16'hDE5C, count[7:0], 3'b0, logical[4:0]}``                  deskew and lane map, on mapped lanes
+SYNC          ``32'h3C5AA5C3``                                                scrambler reseed and start of data
+============  ==============================================================  ====================================
 
 The scrambler of each logical lane is additive with a 23-bit LFSR for x^23 + x^18 + 1. For each word, bits 0 to 31 in turn: ``k = s[22] ^ s[17]``, the output bit is ``data[i] ^ k``, then ``s = {s[21:0], k}``. At SYNC the state is set to ``seed(n) = 23'h5A5A5A ^ n``, with ``n`` the logical lane number; the word after SYNC is the first one scrambled. Both data and idle words are scrambled, and the LFSR advances only on words that are transmitted on that lane. A lane in electrical idle neither sends nor advances.
 
@@ -156,6 +159,8 @@ Beats and lanes
 A flit is four 64-byte beats. Wire byte ``64b + k`` is byte ``k`` of beat ``b``, and beat byte ``k`` sits at bits ``8k+7:8k``. Word ``w`` of a beat is beat bytes ``4w`` to ``4w+3``. At width ``W`` (16, 8 or 4 lanes) a beat takes ``R = 16/W`` cycles and logical lane ``l`` carries beat words ``lR`` to ``lR+R-1`` in successive cycles. At x16 logical lane ``l`` carries word ``l``. Lanes above the width are in electrical idle.
 
 Between flits the transmitter sends idle beats, which are zero before scrambling. A flit may start on any beat, and flits are sent back to back with no idle beat while data waits. The receiver starts a flit at a beat whose type byte is non-zero and takes exactly four beats. After a CRC error it discards everything until it has seen four successive beats with a zero type byte (back-to-back flits cannot contain such a run), and then resumes framing. The transmitter sends at least six idle beats before every replay.
+
+A good data flit whose sequence number ``s`` differs from the expected one ``e`` is a duplicate when ``(s - e) mod 256`` is 128 to 255 and a gap when it is 1 to 127. An unknown opcode, or an R header with more than 16 beats in all, is a protocol error, and the rest of that flit is discarded. After an arrival beyond its grant, a class drops every later arrival until the link layer is initialised.
 
 Messages
 --------
@@ -229,6 +234,8 @@ ACKs ride in every flit header. With no data to send, the receiver sends a contr
 
 When a NAK and a new flit meet, the NAK wins: the new flit waits until the replay has been sent. An ACK and a NAK in the same header are both applied, the ACK first.
 
+A receiver sends one NAK for each run of errors and arms the next only when the expected flit has been accepted or the link has retrained. A control flit goes out at once for a NAK, for an answer to a received NAK or starved flag, or when a credit update is due, and otherwise after the coalescing time or at the first idle beat after a received flit. A duplicate makes an ACK owed on the coalescing timer. An ACK that arrives during a replay removes the flits it covers from the replay. A ``TIMEOUT`` of zero turns the replay timer off and a ``RETRAIN`` of zero turns the retrain request off. While the link is not ACTIVE no flit is sent; after a retrain the transmitter sends six idle beats and replays every unacknowledged flit.
+
 Training
 --------
 
@@ -243,6 +250,8 @@ Training runs on both dies in step, coordinated by sideband messages, and is sta
 7. SYNC on every active lane starts the scramblers and the flit stream, and the die reports ACTIVE.
 
 Training must reach ACTIVE within 20,000 ``lclk`` cycles of TRAIN with skew up to four words, reversal and a dead lane. A retrain starts at step 2 with the link-layer-reset flag clear and keeps link-layer state. A step that does not complete within its timeout restarts training.
+
+A receive lane locks after eight equal ALIGN words. A lane-test block is the LTEST header and 127 pattern words, repeated, and a lane passes after one whole block without error; the lane test ends 264 words after the first header seen on any lane. The repair lanes are used only when both dies set SPARE_EN. A die that starts training itself sends its last epoch plus one in TRAIN_REQ, and a die that answers adopts the request's epoch; while waiting for its partner's request a die takes any TRAIN_REQ and the higher epoch wins, and later only a newer epoch restarts training, so two dies never restart each other for ever. LANE_RESULT is taken only after the die's own lane test has begun. CD_LINK_STS.REVERSED is set when the lowest aligned receive lane carries a higher far lane number than the highest one, and a logical lane without a receive lane reads 31 in CD_RX_MAP. A receiver leaves data mode on ``phy_rx_eidle`` or when every active lane carries zero or ALIGN words, and resynchronises on the next SYNC. Lane errors are counted for an ALIGN word with a different lane number after lock, a lane-test mismatch, and a word other than MARKER after deskew and before SYNC. DISABLE sends LINK_DOWN to the partner.
 
 Width change
 ~~~~~~~~~~~~
@@ -264,17 +273,17 @@ Frame bits  Field
 7:0         CRC-8, x^8 + x^2 + x + 1, initial value 0, over bits 63:8 most significant first
 ==========  ==============================================
 
-Every frame except ACK is acknowledged by an ACK frame carrying the same sequence bit, and the sender keeps one frame outstanding and sends it again after a timeout. A receiver accepts a frame with a good CRC, delivers it if its sequence bit is the expected one, and ACKs it either way. After its own reset the sideband first sends a RESET frame, so both ends restart their sequence bits, and the partner treats RESET as link loss.
+Every frame except ACK is acknowledged by an ACK frame carrying the same sequence bit, and the sender keeps one frame outstanding and sends it again after a timeout. A receiver accepts a frame with a good CRC, delivers it if its sequence bit is the expected one, and ACKs it either way. After its own reset the sideband first sends a RESET frame, so both ends restart their sequence bits, and the partner treats RESET as link loss. RESET uses sequence bit 0 outside the data sequence, and the first data frame after it also uses 0. Until its own RESET is acknowledged a die ignores every frame except RESET and ACK, and a die that receives RESET restarts both its sequence bits and sends any outstanding frame again. The retry timeout is 1,536 ``aclk`` cycles. Frames for training that arrive while the link domain is in reset are acknowledged and dropped. When several frames wait, LINK_DOWN goes first, then training, power and register messages in that order.
 
 ===========  ====  ==========================================================================
 Message      Code  Payload
 ===========  ====  ==========================================================================
 RESET        0x01  none
-ACK          0x02  none
+ACK          0x02  5:0 opcode of the acknowledged frame
 TRAIN_REQ    0x03  0 link-layer reset, 2:1 width limit, 3 SPARE_EN, 4 retrain, 15:8 epoch
-TRAIN_ALIGN  0x04  17:0 receive lanes that aligned
+TRAIN_ALIGN  0x04  reserved, not sent
 LANE_RESULT  0x05  17:0 good lanes in the partner's transmit numbering, 18 reversed
-TRAIN_DONE   0x06  none
+TRAIN_DONE   0x06  reserved, not sent
 LINK_DOWN    0x07  none
 PWR_REQ      0x08  1:0 target state (2 SLEEP, 3 OFF)
 PWR_ACCEPT   0x09  1:0 target state
@@ -310,22 +319,22 @@ With ``CD_LINK_CFG.WPOL_EN`` set, cd_pwr measures load over ``CD_WPOL_CFG.WINDOW
 Stream and raw flit rules
 -------------------------
 
-Stream packets of one TID arrive in order and whole. Beats of different TIDs may be interleaved at the input; at the output they appear in segment order, so interleaving across TIDs is free at segment granularity. On link loss the receiving cd_stm closes every packet that is open at its ``m_axis`` with one beat carrying TKEEP all zero and TLAST, with the packet's TID and TDEST, and logs CD_ERR_STS.CUT_PKT. The sending cd_stm discards the remaining beats of every packet open at the loss, accepting them with TREADY high until their TLAST, and only then forwards new packets of that TID. Raw flits arrive in order and whole; a raw flit cut by link loss is dropped whole.
+Stream packets of one TID arrive in order and whole. Beats of different TIDs may be interleaved at the input; at the output they appear in segment order, so interleaving across TIDs is free at segment granularity. On link loss the receiving cd_stm closes every packet that is open at its ``m_axis`` with one beat carrying TKEEP all zero and TLAST, with the packet's TID and TDEST, and logs CD_ERR_STS.CUT_PKT. The sending cd_stm discards the remaining beats of every packet open at the loss, accepting them with TREADY high until their TLAST, and only then forwards new packets of that TID. Raw flits arrive in order and whole; a raw flit cut by link loss is dropped whole. The beat that closes a cut stream packet has TDATA and TUSER zero. The remaining beats of a raw flit cut at ``s_flit`` are taken and dropped, and ``m_flit`` releases a flit only when all four beats have arrived. With ``ST_FLUSH`` zero a stream segment closes after one quiet cycle.
 
 Ordering
 --------
 
-=======================================================  ====================================================================
-Requests that meet                                       Outcome
-=======================================================  ====================================================================
-Two reads, or two writes, with the same ID              far issue order and response order are the local acceptance order
-Transactions with different IDs                         order free
-A read and a write to the same address, both pending    order free; a read issued after the B of a write sees that write
-Two classes on one flit                                  free, by weighted round robin; order within a class is kept
-B and R responses                                        independent; neither waits for the other
-A NAK and a new flit                                     the replay goes first
-Stream and raw flits                                     independent classes, order free between them
-=======================================================  ====================================================================
+====================================================  =================================================================
+Requests that meet                                    Outcome
+====================================================  =================================================================
+Two reads, or two writes, with the same ID            far issue order and response order are the local acceptance order
+Transactions with different IDs                       order free
+A read and a write to the same address, both pending  order free; a read issued after the B of a write sees that write
+Two classes on one flit                               free, by weighted round robin; order within a class is kept
+B and R responses                                     independent; neither waits for the other
+A NAK and a new flit                                  the replay goes first
+Stream and raw flits                                  independent classes, order free between them
+====================================================  =================================================================
 
 Registers
 ---------
@@ -375,4 +384,6 @@ CD_WAKE_MAX       0x204  RO    0             largest such figure
 CD_WAKES          0x208  RO    0             STANDBY wakes
 ================  =====  ====  ============  =============================================================================
 
-Configuration fields other than CD_LINK_CTRL are sampled by the link domain when written, and must be changed only while the link is DOWN, except WPOL, the power timers and IRQ enables. A remote access writes CD_RMT_CTRL with GO set. GO reads as BUSY until the partner's REG_RESP arrives, and a remote access to an address the partner rejects sets ERR.
+Configuration fields other than CD_LINK_CTRL are sampled by the link domain when written, and must be changed only while the link is DOWN, except WPOL, the power timers and IRQ enables. A remote access writes CD_RMT_CTRL with GO set. GO reads as BUSY until the partner's REG_RESP arrives, and a remote access to an address the partner rejects sets ERR. Writes to CD_RMT_CTRL and CD_RMT_WDATA are ignored while BUSY, and a remote write returns zero data.
+
+An unmapped or unaligned address completes with PSLVERR, and a write to a read-only register is ignored without error. Every write to CD_LINK_CTRL with PSTRB[0] set loads DISABLE from bit 2, so writing TRAIN also clears DISABLE. CD_ERR_STS.LINK_DOWN is set when the link leaves ACTIVE other than for a retrain or SLEEP, or when the link domain enters reset from ACTIVE, and CD_ERR_LOG takes the lowest bit among errors that arrive together. Counters keep their values through a reset of the link domain alone, and a counter read takes about five extra ``aclk`` cycles because it crosses into the link domain.
