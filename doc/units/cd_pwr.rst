@@ -1,16 +1,16 @@
 cd_pwr: power controller
 ========================
 
-cd_pwr owns the clock enables of the link domain, the power request of every lane and the Q-Channel. This version has two power states, ACTIVE and transmit STANDBY. SLEEP, OFF and the width policy are not built yet, so the Q-Channel denies every request.
+cd_pwr owns the clock enables of the link domain, the power request of every lane, the Q-Channel and the SLEEP and OFF handshake with the partner. It runs transmit STANDBY on its own and enters SLEEP or OFF only through the Q-Channel, agreed with the partner over the sideband. The width policy is not built.
 
-The unit has three parts besides its top level: the lane power requests (``cd_pwr_lane``) and transmit STANDBY (``cd_pwr_stby``), both on the free-running ``lclk``, and the Q-Channel responder (``cd_pwr_qch``) on ``aclk``.
+The unit has four parts besides its top level. On the free-running ``lclk`` sit the lane power requests (``cd_pwr_lane``), transmit STANDBY (``cd_pwr_stby``) and the link-domain half of SLEEP and OFF (``cd_pwr_slp``). The Q-Channel and the partner handshake (``cd_pwr_qch``) run on ``aclk``. Every signal between the two clocks passes through a ``cd_sync`` in ``cd_pwr`` itself.
 
 Lanes
 -----
 
-Every lane in ``trn_pwr_lane_en`` is asked for P0 and every other lane for P1, except that all lanes go to P1 while the transmitter is in STANDBY. ``pwr_trn_lanes_up`` is high when every enabled lane acknowledges P0 with its PLL locked, and at least one lane is enabled. Requests and the lanes-up report are registered, so ``pwr_trn_lanes_up`` follows the PHY two ``lclk`` cycles later. After ``lrst_n`` every lane is requested in P1.
+Every lane in ``trn_pwr_lane_en`` is asked for P0 and every other lane for P1, except that all lanes go to P1 while the transmitter is in STANDBY and to P2 (SLEEP) or P3 (OFF) while the link sleeps. ``pwr_trn_lanes_up`` is high when every enabled lane acknowledges P0 with its PLL locked, at least one lane is enabled and the link is not asleep. Requests and the lanes-up report are registered, so ``pwr_trn_lanes_up`` follows the PHY two ``lclk`` cycles later. After ``lrst_n`` every lane is requested in P1.
 
-Lanes above the current width are not put in P1 by cd_pwr, because it does not see the width. cd_trn decides which lanes are enabled.
+In OFF the link domain is held in reset, cd_pwr's own ``lclk`` logic with it, so the P3 request is then driven from an ``aclk`` flop through a mux in front of ``phy_pwr_req``. The mux switches only while both inputs ask for P3, and on release from P3 to the reset value P1, so a single bit changes. The PHY must therefore take ``phy_pwr_req`` as a level that can change outside ``lclk`` in OFF.
 
 Transmit STANDBY
 ----------------
@@ -28,39 +28,86 @@ OFF        clock gated, all lanes P1              any wake cause: to WAKE
 WAKE       clock on, enabled lanes P0             every enabled lane in P0 with its PLL locked: to ON
 =========  =====================================  ===================================================
 
-The die counts as idle in a cycle when ``trn_link_up`` and ``cfg_standby_en`` are high, every unit reports idle (``axs_pwr_idle`` to ``rtx_pwr_idle``) and ``rtx_pwr_tx_busy`` is low. Anything else is a wake cause, which covers new data, NAKs, duplicates, owed ACKs and credits (all reported through ``rtx_pwr_tx_busy``), a link that leaves ACTIVE and STANDBY_EN being cleared. The idle time is ``cfg_idle_timer`` cycles (CD_PWR_CFG.IDLE), with a floor of 8, because at x4 the last beat taken by cd_lan needs four cycles to leave. DRAIN keeps the clock and lanes on for a few more cycles for the same reason.
+The die counts as idle in a cycle when ``trn_link_up`` and ``cfg_standby_en`` are high, every unit reports idle (``axs_pwr_idle`` to ``rtx_pwr_idle``) and ``rtx_pwr_tx_busy`` is low. Anything else is a wake cause, which covers new data, NAKs, duplicates, owed ACKs and credits (all reported through ``rtx_pwr_tx_busy``), a link that leaves ACTIVE and STANDBY_EN being cleared. The idle time is ``cfg_idle_timer`` cycles (CD_PWR_CFG.IDLE), with a floor of 8, because at x4 the last beat taken by cd_lan needs four cycles to leave. DRAIN keeps the clock and lanes on for a few more cycles for the same reason. While SLEEP or OFF is being entered or left the machine is held in ON.
 
 ``pwr_rtx_tx_on`` is high out of reset and in every state but STANDBY, including training, because cd_lan sends SYNC only while it is high. Its rise at the end of a wake makes cd_lan send SYNC on every active lane before the next flit.
 
-Each wake reports on ``pwr_reg_wake_valid`` and ``pwr_reg_wake_lat`` (both ``lclk``) the cycles from the first cycle of the wake cause to the rise of ``pwr_rtx_tx_on``, less the cycles in which the PHY had been asked for P0 and had not yet acknowledged every enabled lane. With the PHY answering in a fixed time, the figure is 3 cycles: one to see the cause, one to register the lane requests and one to turn the transmitter on. The SYNC word and the first flit come after it.
+Each wake reports on ``pwr_reg_wake_valid`` and ``pwr_reg_wake_lat`` (both ``lclk``) the cycles from the first cycle of the wake cause to the rise of ``pwr_rtx_tx_on``, less the cycles in which the PHY had been asked for P0 and had not yet acknowledged every enabled lane. With the PHY answering in a fixed time the figure is 3 cycles: one to see the cause, one to register the lane requests and one to turn the transmitter on. The SYNC word and the first flit come after it. A wake from DRAIN, with the lanes still on, is not reported.
 
-``pwr_reg_pstate`` reads STANDBY on ``aclk`` (through a ``cd_sync``) in every state but ON, and ACTIVE otherwise.
-
-Q-Channel
----------
-
-QREQn passes through a two-flop ``cd_sync`` (reset value high). Every request is denied: QDENY rises two to three ``aclk`` cycles after QREQn falls, with QACCEPTn held high, and falls again after QREQn rises. QACTIVE stays low. The adapter leaves reset in the Q_RUN state, so QREQn must be high when ``arst_n`` is released, as the Q-Channel protocol requires.
-
-A PWR_REQ from the partner is answered with PWR_DENY for the same target state, so the partner's own Q-Channel request is denied at once rather than after its ``CD_PWR_TMR.QACCEPT`` timeout. Other power messages from the partner are taken and ignored.
-
-Other outputs
+SLEEP and OFF
 -------------
 
-=====================  ==========================================
-Output                 Value
-=====================  ==========================================
-``pwr_core_clk_en``    high, including during reset
-``pwr_port_block``     low
-``pwr_lnk_hold``       low
-``link_pwr_en``        high
-=====================  ==========================================
+The handshake runs on ``aclk`` in ``cd_pwr_qch``. The die whose SoC lowers QREQn is the initiator and the other die is the partner.
+
+1. The initiator raises ``pwr_port_block``, waits eight ``aclk`` cycles for the closure to reach the ports and the quiet report to settle, and then waits until the link domain is quiet.
+2. It sends PWR_REQ with the target state from CD_PWR_CFG.QSTATE (3 gives OFF, any other value SLEEP).
+3. The partner closes its own ports, waits the same eight cycles and answers PWR_ACCEPT if it is quiet and PWR_DENY otherwise. After PWR_ACCEPT it is committed: its ports stay closed and new work at them is remembered as a wake request.
+4. The initiator checks again that it is quiet, sends PWR_ACCEPT back to the partner and enters the state. The partner enters the state when that PWR_ACCEPT arrives.
+5. The initiator pulls QACCEPTn low once its own link domain is asleep.
+
+The link domain is quiet when every ``*_pwr_idle`` input is high, ``rtx_pwr_tx_busy`` is low and ``trn_link_up`` is high, all for at least 16 ``lclk`` cycles in a row. The 16-cycle filter makes a short burst of activity last long enough to be seen through the two-flop synchronizer on the slower ``aclk``.
+
+The second PWR_ACCEPT, from the initiator to the partner, is our own addition to the message flow. Without it a partner that entered the state at once could go to sleep while the initiator, on its recheck, gives up, and the link would then need a full retrain. With it the partner's link stays up until the initiator has committed.
+
+The initiator denies the request (QDENY high until QREQn rises, ports reopened) in these cases:
+
+========================================================  ===========================================
+Case                                                      Message sent
+========================================================  ===========================================
+not quiet within CD_PWR_TMR.QACCEPT ``aclk`` cycles        none
+no answer within CD_PWR_TMR.QACCEPT cycles of PWR_REQ       PWR_ABORT
+PWR_DENY received                                          PWR_ABORT
+PWR_ACCEPT received but no longer quiet (a replay, say)    PWR_ABORT
+========================================================  ===========================================
+
+A committed partner reopens its ports on PWR_ABORT or when its link goes down. A PWR_REQ that arrives while a die is itself asking, committed or asleep is answered with PWR_DENY, so two dies that ask at the same time both deny. A Q-Channel request on a die that is serving the partner's request, or is asleep because of it, is denied at once.
+
+Entry in the link domain (``cd_pwr_slp``, ``lclk``) takes these steps: ``pwr_rtx_tx_on`` falls, eight cycles later ``pwr_trn_sleep`` rises and cd_trn parks in SLEEP (lane modes QUIET, LSTATE SLEEP), four cycles later every lane is asked for P2 or P3, and once every lane acknowledges ``pwr_core_clk_en`` falls. The partner's receiver sees electrical idle on our lanes as it does in STANDBY. For OFF, ``cd_pwr_qch`` then switches the lane requests to its own P3 flop, raises ``pwr_lnk_hold`` and lowers ``link_pwr_en`` in the next cycle.
+
+Exit starts when QREQn rises at the initiator, which sends WAKE, or when WAKE arrives at the partner. From SLEEP the core clock, the lanes and ``pwr_trn_sleep`` are released together, and cd_trn relocks the lanes and repeats ALIGN, MARKER and SYNC on its saved maps, keeping link-layer state. From OFF ``link_pwr_en`` rises, the link domain gets 16 ``aclk`` cycles of power before ``pwr_lnk_hold`` falls, and once the link domain is out of reset ``pwr_trn_wake`` rises and cd_trn starts a full training from DOWN with the link-layer-reset flag set. The initiator raises QACCEPTn when its link domain is awake again, before the link has retrained. Both dies keep their ports closed until ``trn_link_up`` returns, so nothing is accepted that a reinitialised link layer would answer with SLVERR.
+
+The initiator leaves only on QREQn rising, because the SoC may have stopped our clocks in Q_STOPPED. A WAKE from the partner, or new work at our own ports while asleep (``port_pwr_valid``), raises QACTIVE so that the SoC can let us out. The partner wakes on the initiator's WAKE. New work at the partner's ports, including work that arrived while it was committed, makes it send WAKE to the initiator once it is asleep, and it then sleeps on until the initiator's own WAKE comes back. Both dies therefore start their retraining within one sideband message of each other, and crossing WAKE messages are harmless because a die that is awake ignores WAKE.
+
+Outside SLEEP and OFF, QACTIVE is high while the link domain is not quiet or a port has work, and falls after CD_PWR_TMR.QACTIVE_IDLE ``aclk`` cycles without either. It is high out of reset.
+
+``pwr_reg_pstate`` (``aclk``) reads OFF or SLEEP from the cycle the link domain is asleep until it starts to wake, STANDBY while ``cd_pwr_stby`` is outside ON (through a ``cd_sync``) and ACTIVE otherwise.
+
+Ports added for SLEEP and OFF
+-----------------------------
+
+======================  ===  ===========================================================================
+Port                    Dir  Use
+======================  ===  ===========================================================================
+``port_pwr_valid``      in   OR of AWVALID, WVALID, ARVALID at ``s_axi``, TVALID at ``s_axis`` and
+                             ``s_flit_valid``; synchronized to ``aclk``
+``pwr_trn_sleep``       out  ``lclk``, parks cd_trn in SLEEP from ACTIVE, released to retrain on saved maps
+``pwr_trn_wake``        out  ``lclk`` level, its rising edge starts a training in DOWN after OFF
+======================  ===  ===========================================================================
 
 Not built
 ---------
 
-SLEEP and OFF (the Q-Channel handshake, PWR_REQ and PWR_ACCEPT, QACTIVE, the core clock gate, ``pwr_lnk_hold``, ``link_pwr_en`` and ``pwr_port_block``) and the width policy are not built. ``cfg_qstate``, ``cfg_qaccept_to``, ``cfg_qactive_idle``, ``cfg_wpol_en``, ``cfg_wpol_window`` and ``cfg_wpol_thr`` are connected and not read.
+The width policy is not built. ``cfg_wpol_en``, ``cfg_wpol_window`` and ``cfg_wpol_thr`` are connected and not read.
 
 Verification
 ------------
 
-No unit testbench for cd_pwr is in the repository. Its bound checker (``cd_pwr_chk``) asserts that the transmitter runs only with its clock and lanes on, goes off only after an idle cycle, comes back only with every enabled lane in P0, that lane requests stay at P0 or P1, the deny-only Q-Channel and the sideband handshake. A scratch testbench with a PHY model that takes 20 cycles from P1 to P0 saw 26 wakes, each reported as 3 cycles, with no assertion firing.
+The unit testbench (``dv/unit/cd_pwr``) connects two cd_pwr back to back through a sideband model that carries one message at a time each way with a random delay of 100 to 300 ``aclk`` cycles. Each die has the reset and clock-gate structure of ``cd_top``, a PHY model (P1 to P0 in a configurable wake time plus up to two cycles of lane skew, 120 and 240 cycles to relock from P2 and P3, PLL lock lost in P2 and P3), a link-state model in place of cd_trn and a traffic model in which each request is staged, sent while the transmitter is on, received by the partner and held until the partner's ACK has been sent. The testbench checks that no die's link domain sleeps with work in flight either way, that every request completes, the Q-Channel sequence from the SoC side, STANDBY entry against the idle time, lane requests in STANDBY, the reported wake latency against its own count and against the 16-cycle target, and the reported power state against the state of the link domain.
+
+=============  ===================================================================================
+Case           What it does
+=============  ===================================================================================
+standby        bursts of traffic with random idle times and PHY wake times, STANDBY_EN cleared
+               for a while, a link-domain reset of one die under traffic
+sleep, off     four round trips each, initiated by either die, with traffic before each
+deny           partner with a stalled output port denies; own stalled port times out with no
+               PWR_REQ sent; both dies ask at once; then a clean round trip
+timeout        sideband slower than CD_PWR_TMR.QACCEPT, so the initiator aborts and the committed
+               partner must reopen; then a clean round trip
+work           traffic on both dies around random SLEEP and OFF requests
+wake_remote    work arriving at the partner while asleep wakes the link through QACTIVE
+wake_both      QREQn rising at the initiator within two ``aclk`` cycles of work at the partner
+random         all of the above at random, with a link-domain reset of one die
+=============  ===================================================================================
+
+The bound checker (``cd_pwr_chk``) asserts the Q-Channel rules (never accept and deny together, accept only with the link domain asleep), that an unpowered link domain is held in reset with P3 requested, the order of the link-domain entry steps, the STANDBY rules above and the sideband handshake, and covers accept, deny, OFF, QACTIVE while asleep and each message sent. The cd_trn changes for SLEEP are exercised here only through the link-state model; no test yet runs cd_pwr with the real cd_trn and cd_lan.

@@ -1,9 +1,8 @@
-// Power controller. This version has ACTIVE and transmit STANDBY: enabled
-// lanes are asked for P0 and the others for P1, and cd_pwr_stby turns the
-// transmitter, its lanes and its clock off while everything is idle. SLEEP
-// and OFF are not built, so the Q-Channel denies every request, and a PWR_REQ
-// from the partner is answered with PWR_DENY so that its own request is denied
-// at once instead of after a timeout.
+// Power controller. cd_pwr_stby turns the transmitter, its lanes and its clock
+// off while everything is idle (STANDBY), on the free-running lclk. SLEEP and
+// OFF are negotiated with the partner by cd_pwr_qch on aclk and carried out in
+// the link domain by cd_pwr_slp. Every crossing between the two halves is a
+// cd_sync in this file.
 
 module cd_pwr #(
     parameter integer LANES = 18,
@@ -14,6 +13,7 @@ module cd_pwr #(
     input  wire               lclk,
     input  wire               lrst_n,
     input  wire               lnk_in_reset,
+    input  wire               port_pwr_valid,
     input  wire               qreqn,
     output wire               qacceptn,
     output wire               qdeny,
@@ -27,6 +27,8 @@ module cd_pwr #(
     output wire               link_pwr_en,
     input  wire [  LANES-1:0] trn_pwr_lane_en,
     output wire               pwr_trn_lanes_up,
+    output wire               pwr_trn_sleep,
+    output wire               pwr_trn_wake,
     input  wire               trn_link_up,
     output wire               pwr_rtx_tx_on,
     input  wire               rtx_pwr_tx_busy,
@@ -57,46 +59,67 @@ module cd_pwr #(
     output wire [       15:0] pwr_reg_wake_lat
 );
 
-  `include "cd_msg_defs.vh"
+  `include "cd_flit_defs.vh"
   `include "cd_reg_defs.vh"
 
-  localparam integer OP_W = 6;
-  localparam integer PAY_W = MSG_W - OP_W;
-  localparam integer TARGET_W = 2;
+  localparam integer QUIET_W = 5;
+  localparam [QUIET_W-1:0] QUIET_CYCLES = 5'd16;
 
   // verilator lint_off UNUSEDSIGNAL
-  // SLEEP, OFF and the width policy are not built yet, so their configuration
-  // is not read.
-  wire [129:0] pwr_cfg_unused;
+  // The width policy is not built, so its configuration is not read.
+  wire [48:0] pwr_cfg_unused;
   // verilator lint_on UNUSEDSIGNAL
 
   wire [6:0] pwr_idle_inputs;
   wire [LANES-1:0] pwr_lane_on;
+  wire [2*LANES-1:0] pwr_lane_req;
   wire pwr_lanes_off;
+  wire pwr_lanes_settled;
   wire pwr_stby_tx_on;
   wire pwr_stby_clk_en;
   wire pwr_stby_active;
   wire pwr_stby_active_a;
-  reg pwr_clk_en_q;
-  reg pwr_deny_valid;
-  reg [TARGET_W-1:0] pwr_deny_target;
-  reg pwr_link_en_q;
-  wire pwr_rx_take;
-  wire pwr_rx_req;
+  wire pwr_slp_busy;
+  wire pwr_slp_tx_off;
+  wire pwr_slp_deep;
+  wire pwr_slp_asleep;
+  wire pwr_slp_asleep_a;
+  wire pwr_slp_req_l;
+  wire pwr_slp_off_l;
+  wire pwr_block_l;
+  wire pwr_quiet_a;
+  wire pwr_link_up_a;
+  wire pwr_work_a;
+  wire pwr_qch_block;
+  wire pwr_qch_slp_req;
+  wire pwr_qch_off;
+  wire pwr_qch_override;
+  wire pwr_qch_hold;
+  wire pwr_qch_pwr_en;
+  wire pwr_qch_trn_wake;
+  wire pwr_qch_deep;
+  reg [QUIET_W-1:0] pwr_quiet_count;
+  reg pwr_quiet_l;
 
   assign pwr_idle_inputs = {
     axs_pwr_idle, axm_pwr_idle, stm_pwr_idle, pck_pwr_idle, upk_pwr_idle, crd_pwr_idle, rtx_pwr_idle
   };
-  assign pwr_cfg_unused = {
-    cfg_wpol_en,
-    cfg_wpol_window,
-    cfg_wpol_thr,
-    cfg_qstate,
-    cfg_qaccept_to,
-    cfg_qactive_idle,
-    lnk_in_reset,
-    sbd_pwr_msg[PAY_W-1:TARGET_W]
-  };
+  assign pwr_cfg_unused = {cfg_wpol_en, cfg_wpol_window, cfg_wpol_thr};
+
+  // Link domain quiet for the SLEEP and OFF handshake
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      pwr_quiet_count <= {QUIET_W{1'b0}};
+      pwr_quiet_l     <= 1'b0;
+    end else begin
+      if (!(&pwr_idle_inputs) || rtx_pwr_tx_busy || !trn_link_up) begin
+        pwr_quiet_count <= {QUIET_W{1'b0}};
+      end else if (pwr_quiet_count != QUIET_CYCLES) begin
+        pwr_quiet_count <= pwr_quiet_count + 1'b1;
+      end
+      pwr_quiet_l <= (pwr_quiet_count == QUIET_CYCLES);
+    end
+  end
 
   // Transmit STANDBY
   cd_pwr_stby #(
@@ -105,6 +128,7 @@ module cd_pwr #(
   ) u_stby (
       .lclk           (lclk),
       .lrst_n         (lrst_n),
+      .stby_hold      (pwr_slp_req_l | pwr_slp_busy),
       .trn_link_up    (trn_link_up),
       .cfg_standby_en (cfg_standby_en),
       .cfg_idle_timer (cfg_idle_timer),
@@ -121,88 +145,119 @@ module cd_pwr #(
       .stby_wake_lat  (pwr_reg_wake_lat)
   );
 
-  assign pwr_lane_on = trn_pwr_lane_en & {LANES{~pwr_lanes_off}};
+  // SLEEP and OFF in the link domain
+  cd_pwr_slp u_slp (
+      .lclk         (lclk),
+      .lrst_n       (lrst_n),
+      .slp_req      (pwr_slp_req_l),
+      .lanes_settled(pwr_lanes_settled),
+      .slp_busy     (pwr_slp_busy),
+      .slp_tx_off   (pwr_slp_tx_off),
+      .slp_trn_sleep(pwr_trn_sleep),
+      .slp_deep     (pwr_slp_deep),
+      .slp_clk_en   (pwr_core_clk_en),
+      .slp_asleep   (pwr_slp_asleep)
+  );
+
+  assign pwr_lane_on   = trn_pwr_lane_en & {LANES{~pwr_lanes_off}};
+  assign pwr_tx_clk_en = pwr_stby_clk_en;
+  assign pwr_rtx_tx_on = pwr_stby_tx_on & ~pwr_slp_tx_off;
 
   // Lanes
   cd_pwr_lane #(
       .LANES(LANES)
   ) u_lane (
-      .lclk        (lclk),
-      .lrst_n      (lrst_n),
-      .lane_on     (pwr_lane_on),
-      .phy_pwr_req (phy_pwr_req),
-      .phy_pwr_ack (phy_pwr_ack),
-      .phy_pll_lock(phy_pll_lock),
-      .lanes_up    (pwr_trn_lanes_up)
+      .lclk          (lclk),
+      .lrst_n        (lrst_n),
+      .lane_on       (pwr_lane_on),
+      .lane_deep     (pwr_slp_deep),
+      .lane_deep_code(pwr_slp_off_l ? CD_PHY_P3 : CD_PHY_P2),
+      .phy_pwr_req   (pwr_lane_req),
+      .phy_pwr_ack   (phy_pwr_ack),
+      .phy_pll_lock  (phy_pll_lock),
+      .lanes_up      (pwr_trn_lanes_up),
+      .lanes_settled (pwr_lanes_settled)
   );
 
-  // Clock enables and transmitter on, link domain
-  always @(posedge lclk or negedge lrst_n) begin
-    if (!lrst_n) begin
-      pwr_clk_en_q <= 1'b1;
-    end else begin
-      pwr_clk_en_q <= 1'b1;
-    end
-  end
+  // In OFF the link domain, and the lane requests with it, are held in reset,
+  // so P3 comes from an aclk flop. The request is already P3 when the mux
+  // switches, and it goes back to P1 on release, so one bit changes.
+  assign phy_pwr_req = pwr_qch_override ? {LANES{CD_PHY_P3}} : pwr_lane_req;
 
-  assign pwr_core_clk_en = pwr_clk_en_q;
-  assign pwr_tx_clk_en   = pwr_stby_clk_en;
-  assign pwr_rtx_tx_on   = pwr_stby_tx_on;
-  assign pwr_port_block  = 1'b0;
-
-  // Link domain power, auxiliary domain
-  always @(posedge aclk or negedge arst_n) begin
-    if (!arst_n) begin
-      pwr_link_en_q <= 1'b1;
-    end else begin
-      pwr_link_en_q <= 1'b1;
-    end
-  end
-
-  assign link_pwr_en  = pwr_link_en_q;
-  assign pwr_lnk_hold = 1'b0;
-
-  // Q-Channel
-  cd_pwr_qch u_qch (
-      .aclk    (aclk),
-      .arst_n  (arst_n),
-      .qreqn   (qreqn),
-      .qacceptn(qacceptn),
-      .qdeny   (qdeny),
-      .qactive (qactive)
+  // Q-Channel and partner handshake
+  cd_pwr_qch #(
+      .MSG_W(MSG_W)
+  ) u_qch (
+      .aclk            (aclk),
+      .arst_n          (arst_n),
+      .qreqn           (qreqn),
+      .qacceptn        (qacceptn),
+      .qdeny           (qdeny),
+      .qactive         (qactive),
+      .qch_quiet       (pwr_quiet_a),
+      .qch_link_up     (pwr_link_up_a),
+      .qch_asleep      (pwr_slp_asleep_a),
+      .qch_work        (pwr_work_a),
+      .lnk_in_reset    (lnk_in_reset),
+      .cfg_qstate      (cfg_qstate),
+      .cfg_qaccept_to  (cfg_qaccept_to),
+      .cfg_qactive_idle(cfg_qactive_idle),
+      .rx_valid        (sbd_pwr_valid),
+      .rx_msg          (sbd_pwr_msg),
+      .rx_ready        (pwr_sbd_ready),
+      .tx_valid        (pwr_sbd_valid),
+      .tx_msg          (pwr_sbd_msg),
+      .tx_ready        (sbd_pwr_ready),
+      .qch_block       (pwr_qch_block),
+      .qch_slp_req     (pwr_qch_slp_req),
+      .qch_off         (pwr_qch_off),
+      .qch_override    (pwr_qch_override),
+      .qch_hold        (pwr_qch_hold),
+      .qch_pwr_en      (pwr_qch_pwr_en),
+      .qch_trn_wake    (pwr_qch_trn_wake),
+      .qch_deep        (pwr_qch_deep)
   );
 
-  // Partner power requests are denied
-  assign pwr_sbd_ready = ~pwr_deny_valid;
-  assign pwr_rx_take   = sbd_pwr_valid & ~pwr_deny_valid;
-  assign pwr_rx_req    = pwr_rx_take & (sbd_pwr_msg[MSG_W-1-:OP_W] == CD_SB_PWR_REQ);
+  assign pwr_lnk_hold = pwr_qch_hold;
+  assign link_pwr_en  = pwr_qch_pwr_en;
 
-  always @(posedge aclk or negedge arst_n) begin
-    if (!arst_n) begin
-      pwr_deny_valid  <= 1'b0;
-      pwr_deny_target <= {TARGET_W{1'b0}};
-    end else if (pwr_rx_req) begin
-      pwr_deny_valid  <= 1'b1;
-      pwr_deny_target <= sbd_pwr_msg[TARGET_W-1:0];
-    end else if (sbd_pwr_ready) begin
-      pwr_deny_valid <= 1'b0;
-    end
-  end
-
-  assign pwr_sbd_valid = pwr_deny_valid;
-  assign pwr_sbd_msg   = {CD_SB_PWR_DENY, {(PAY_W - TARGET_W) {1'b0}}, pwr_deny_target};
-
-  // Reported state on aclk
+  // Crossings into lclk. The OFF flag is set well before the request rises.
   cd_sync #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b0)
-  ) u_stby_sync (
+      .WIDTH      (4),
+      .RESET_VALUE(4'b0000)
+  ) u_to_lclk (
+      .clk  (lclk),
+      .rst_n(lrst_n),
+      .d    ({pwr_qch_slp_req, pwr_qch_off, pwr_qch_block, pwr_qch_trn_wake}),
+      .q    ({pwr_slp_req_l, pwr_slp_off_l, pwr_block_l, pwr_trn_wake})
+  );
+
+  assign pwr_port_block = pwr_block_l;
+
+  // Crossings into aclk. The link-domain reports are ignored while that
+  // domain is in reset.
+  wire pwr_stby_active_s;
+  wire pwr_quiet_s;
+  wire pwr_link_up_s;
+  wire pwr_slp_asleep_s;
+
+  cd_sync #(
+      .WIDTH      (5),
+      .RESET_VALUE(5'b00000)
+  ) u_to_aclk (
       .clk  (aclk),
       .rst_n(arst_n),
-      .d    (pwr_stby_active),
-      .q    (pwr_stby_active_a)
+      .d    ({pwr_stby_active, pwr_quiet_l, trn_link_up, pwr_slp_asleep, port_pwr_valid}),
+      .q    ({pwr_stby_active_s, pwr_quiet_s, pwr_link_up_s, pwr_slp_asleep_s, pwr_work_a})
   );
 
-  assign pwr_reg_pstate = pwr_stby_active_a ? CD_PST_STANDBY : CD_PST_ACTIVE;
+  assign pwr_stby_active_a = pwr_stby_active_s & ~lnk_in_reset;
+  assign pwr_quiet_a = pwr_quiet_s & ~lnk_in_reset;
+  assign pwr_link_up_a = pwr_link_up_s & ~lnk_in_reset;
+  assign pwr_slp_asleep_a = pwr_slp_asleep_s & ~lnk_in_reset;
+
+  // Reported state on aclk
+  assign pwr_reg_pstate = pwr_qch_deep ? (pwr_qch_off ? CD_PST_OFF : CD_PST_SLEEP) :
+      (pwr_stby_active_a ? CD_PST_STANDBY : CD_PST_ACTIVE);
 
 endmodule

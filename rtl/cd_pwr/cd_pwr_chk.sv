@@ -26,23 +26,62 @@ module cd_pwr_chk #(
     input logic               pwr_trn_lanes_up,
     input logic               pwr_sbd_valid,
     input logic [  MSG_W-1:0] pwr_sbd_msg,
-    input logic               sbd_pwr_ready
+    input logic               sbd_pwr_ready,
+    input logic               pwr_core_clk_en,
+    input logic               pwr_lnk_hold,
+    input logic               link_pwr_en,
+    input logic               pwr_trn_sleep,
+    input logic               pwr_slp_tx_off,
+    input logic               pwr_slp_deep,
+    input logic               pwr_qch_override,
+    input logic               pwr_qch_deep,
+    input logic [2*LANES-1:0] pwr_lane_req
 );
 
-  // Q-Channel: every request is denied, and QDENY only follows QREQn
-  a_never_accept :
-  assert property (@(posedge aclk) disable iff (!arst_n) qacceptn);
-  a_no_activity :
-  assert property (@(posedge aclk) disable iff (!arst_n) !qactive);
+  localparam logic [5:0] OP_REQ = 6'h08;
+  localparam logic [5:0] OP_ACCEPT = 6'h09;
+  localparam logic [5:0] OP_WAKE = 6'h0C;
+
+  // Q-Channel: never accept and deny together, deny only follows QREQn, and
+  // accept only with the link domain asleep
+  a_accept_or_deny :
+  assert property (@(posedge aclk) disable iff (!arst_n) !(!qacceptn && qdeny));
   a_deny_needs_request :
   assert property (@(posedge aclk) disable iff (!arst_n) $rose(qdeny) |-> $past(!qreqn, 2));
   a_deny_ends :
   assert property (@(posedge aclk) disable iff (!arst_n) $fell(qdeny) |-> $past(qreqn, 2));
+  a_accept_needs_request :
+  assert property (@(posedge aclk) disable iff (!arst_n) $fell(qacceptn) |-> $past(!qreqn, 2));
+  a_accept_asleep :
+  assert property (@(posedge aclk) disable iff (!arst_n) $fell(qacceptn) |-> !pwr_core_clk_en);
+  a_accept_ends :
+  assert property (@(posedge aclk) disable iff (!arst_n) $rose(qacceptn) |-> $past(qreqn, 2));
 
-  // Lane requests stay at P0 or P1 in this version
+  // OFF: the link domain is held in reset while unpowered, with P3 held from
+  // aclk
+  a_off_held :
+  assert property (@(posedge aclk) disable iff (!arst_n) !link_pwr_en |-> pwr_lnk_hold);
+  a_off_p3 :
+  assert property (@(posedge aclk) disable iff (!arst_n) pwr_lnk_hold |-> pwr_qch_override &&
+                   phy_pwr_req == {LANES{2'd3}});
+  a_deep_state :
+  assert property (@(posedge aclk) disable iff (!arst_n) pwr_lnk_hold |-> pwr_qch_deep);
+
+  // SLEEP in the link domain: transmitter off before cd_trn parks, cd_trn
+  // parked before the lanes go deep and the clock stops
+  a_park_tx_off :
+  assert property (@(posedge lclk) disable iff (!lrst_n) pwr_trn_sleep |-> !pwr_rtx_tx_on);
+  a_deep_parked :
+  assert property (@(posedge lclk) disable iff (!lrst_n) pwr_slp_deep |-> pwr_trn_sleep);
+  a_gate_parked :
+  assert property (@(posedge lclk) disable iff (!lrst_n) !pwr_core_clk_en |-> pwr_slp_deep);
+
+  // Lane requests stay at P0 or P1 unless the link sleeps
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     a_req_p0_p1 :
-    assert property (@(posedge lclk) disable iff (!lrst_n) phy_pwr_req[2*lane+1] == 1'b0);
+    assert property (@(posedge lclk) disable iff (!lrst_n) $past(
+        !pwr_slp_deep
+    ) && !pwr_slp_deep |-> pwr_lane_req[2*lane+1] == 1'b0);
   end
   a_up_needs_lanes :
   assert property (@(posedge lclk) disable iff (!lrst_n) pwr_trn_lanes_up |-> $past(
@@ -58,7 +97,7 @@ module cd_pwr_chk #(
   a_off_when_idle :
   assert property (@(posedge lclk) disable iff (!lrst_n) $fell(
       pwr_rtx_tx_on
-  ) |-> $past(
+  ) && !pwr_slp_tx_off |-> $past(
       !rtx_pwr_tx_busy && trn_link_up && cfg_standby_en
   ));
   for (genvar lane = 0; lane < LANES; lane++) begin : g_wake
@@ -70,7 +109,7 @@ module cd_pwr_chk #(
     ));
   end
 
-  // Sideband answers held until taken
+  // Sideband messages held until taken, and a WAKE only around a sleep
   a_sbd_hold :
   assert property (@(posedge aclk) disable iff (!arst_n)
                    pwr_sbd_valid && !sbd_pwr_ready |=> pwr_sbd_valid && $stable(
@@ -79,6 +118,21 @@ module cd_pwr_chk #(
 
   c_deny :
   cover property (@(posedge aclk) disable iff (!arst_n) $rose(qdeny));
+  c_accept :
+  cover property (@(posedge aclk) disable iff (!arst_n) $fell(qacceptn));
+  c_off :
+  cover property (@(posedge aclk) disable iff (!arst_n) $fell(link_pwr_en));
+  c_qactive :
+  cover property (@(posedge aclk) disable iff (!arst_n) $rose(qactive) && !qacceptn);
+  c_send_req :
+  cover property (@(posedge aclk) disable iff (!arst_n)
+                  pwr_sbd_valid && sbd_pwr_ready && pwr_sbd_msg[MSG_W-1-:6] == OP_REQ);
+  c_send_go :
+  cover property (@(posedge aclk) disable iff (!arst_n)
+                  pwr_sbd_valid && sbd_pwr_ready && pwr_sbd_msg[MSG_W-1-:6] == OP_ACCEPT);
+  c_send_wake :
+  cover property (@(posedge aclk) disable iff (!arst_n)
+                  pwr_sbd_valid && sbd_pwr_ready && pwr_sbd_msg[MSG_W-1-:6] == OP_WAKE);
   c_lanes_up :
   cover property (@(posedge lclk) disable iff (!lrst_n) $rose(pwr_trn_lanes_up));
 

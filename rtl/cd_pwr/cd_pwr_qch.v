@@ -1,18 +1,97 @@
-// Q-Channel responder on aclk. Until SLEEP and OFF exist, every request is
-// denied: QDENY rises while QREQn is low and falls once QREQn is high again,
-// with QACCEPTn held high throughout.
+// Q-Channel and the SLEEP and OFF handshake with the partner, on aclk. A
+// request closes our ports, waits until the link domain is quiet and asks the
+// partner with PWR_REQ. A partner that accepts has closed its own ports and
+// waits for our PWR_ACCEPT before it sleeps, and PWR_ABORT releases it. Both
+// dies then run the same entry sequence and leave it on QREQn rising at the
+// initiator or on WAKE at the partner.
 
-module cd_pwr_qch (
-    input  wire aclk,
-    input  wire arst_n,
-    input  wire qreqn,
-    output wire qacceptn,
-    output wire qdeny,
-    output wire qactive
+module cd_pwr_qch #(
+    parameter integer MSG_W = 54
+) (
+    input  wire             aclk,
+    input  wire             arst_n,
+    input  wire             qreqn,
+    output wire             qacceptn,
+    output wire             qdeny,
+    output wire             qactive,
+    input  wire             qch_quiet,
+    input  wire             qch_link_up,
+    input  wire             qch_asleep,
+    input  wire             qch_work,
+    input  wire             lnk_in_reset,
+    input  wire [      1:0] cfg_qstate,
+    input  wire [     15:0] cfg_qaccept_to,
+    input  wire [     15:0] cfg_qactive_idle,
+    input  wire             rx_valid,
+    input  wire [MSG_W-1:0] rx_msg,
+    output wire             rx_ready,
+    output wire             tx_valid,
+    output wire [MSG_W-1:0] tx_msg,
+    input  wire             tx_ready,
+    output wire             qch_block,
+    output wire             qch_slp_req,
+    output wire             qch_off,
+    output wire             qch_override,
+    output wire             qch_hold,
+    output wire             qch_pwr_en,
+    output wire             qch_trn_wake,
+    output wire             qch_deep
 );
 
+  `include "cd_msg_defs.vh"
+  `include "cd_flit_defs.vh"
+
+  localparam integer OP_W = 6;
+  localparam integer PAY_W = MSG_W - OP_W;
+  localparam integer TX_DEPTH = 4;
+  localparam integer TX_CNT_W = 3;
+
+  localparam [3:0] ST_RUN = 4'd0;
+  localparam [3:0] ST_CLOSE = 4'd1;
+  localparam [3:0] ST_ASK = 4'd2;
+  localparam [3:0] ST_CHECK = 4'd3;
+  localparam [3:0] ST_COMMIT = 4'd4;
+  localparam [3:0] ST_ENTER = 4'd5;
+  localparam [3:0] ST_OFF_DOWN = 4'd6;
+  localparam [3:0] ST_ASLEEP = 4'd7;
+  localparam [3:0] ST_POWER_UP = 4'd8;
+  localparam [3:0] ST_RELEASE = 4'd9;
+  localparam [3:0] ST_EXIT = 4'd10;
+  localparam [3:0] ST_RESUME = 4'd11;
+
+  // Port closure takes two lclk-side flops and the quiet report a further
+  // sixteen lclk cycles and two aclk flops, so we look at it after eight
+  // aclk cycles. The link domain gets sixteen aclk cycles of power before
+  // its reset is released.
+  localparam [4:0] SETTLE_CYCLES = 5'd8;
+  localparam [4:0] POWER_UP_CYCLES = 5'd16;
+  localparam [4:0] SYNC_CYCLES = 5'd4;
+  localparam [15:0] COUNT_MAX = 16'hFFFF;
+
+  // Received messages
+  wire [OP_W-1:0] rx_op = rx_msg[MSG_W-1-:OP_W];
+  wire [1:0] rx_target = rx_msg[1:0];
+  wire tx_room;
+  wire rx_take = rx_valid & tx_room;
+  wire rx_req = rx_take & (rx_op == CD_SB_PWR_REQ);
+  wire rx_accept = rx_take & (rx_op == CD_SB_PWR_ACCEPT);
+  wire rx_deny = rx_take & (rx_op == CD_SB_PWR_DENY);
+  wire rx_abort = rx_take & (rx_op == CD_SB_PWR_ABORT);
+  wire rx_wake = rx_take & (rx_op == CD_SB_WAKE);
+  wire rx_target_ok = (rx_target == CD_PHY_P2) | (rx_target == CD_PHY_P3);
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Power messages carry nothing beyond the target state.
+  wire [PAY_W-3:0] rx_pay_unused = rx_msg[PAY_W-1:2];
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Messages we start ourselves wait for a cycle with no received message,
+  // so at most one message is queued per cycle
+  wire own_send_ok = ~rx_valid & tx_room;
+
+  assign rx_ready = tx_room;
+
   wire qch_req_n_s;
-  reg  qch_deny_q;
 
   cd_sync #(
       .WIDTH      (1),
@@ -24,16 +103,316 @@ module cd_pwr_qch (
       .q    (qch_req_n_s)
   );
 
+  wire qch_req = ~qch_req_n_s;
+
+  reg [3:0] qch_state;
+  reg qch_initiator;
+  reg qch_off_q;
+  reg [15:0] qch_timer;
+  reg [4:0] qch_settle;
+  reg qch_deny_q;
+  reg qch_accept_n_q;
+  reg qch_active_q;
+  reg [15:0] qch_idle_count;
+  reg qch_wake_seen;
+  reg qch_wake_rx;
+  reg qch_wake_sent;
+  reg qch_block_q;
+  reg qch_slp_req_q;
+  reg qch_override_q;
+  reg qch_hold_q;
+  reg qch_pwr_en_q;
+  reg qch_trn_wake_q;
+  reg tx_push;
+  reg [OP_W-1:0] tx_op;
+  wire [1:0] qch_target = qch_off_q ? CD_PHY_P3 : CD_PHY_P2;
+  wire [MSG_W-1:0] tx_msg_in = {tx_op, {(PAY_W - 2) {1'b0}}, qch_target};
+  wire qch_timed_out = (qch_timer >= cfg_qaccept_to);
+  wire qch_settled = (qch_settle >= SETTLE_CYCLES);
+  wire                 qch_asleep_group = (qch_state == ST_ENTER) | (qch_state == ST_OFF_DOWN) |
+      (qch_state == ST_ASLEEP) | (qch_state == ST_POWER_UP) | (qch_state == ST_RELEASE) |
+      (qch_state == ST_EXIT);
+  wire qch_exit_now = qch_initiator ? ~qch_req : qch_wake_rx;
+  wire [TX_CNT_W-1:0] tx_count;
+
+  // Outgoing messages
+  // verilator lint_off UNUSEDSIGNAL
+  // Occupancy is watched by the checker only.
+  wire tx_unused = |tx_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  cd_fifo #(
+      .WIDTH(MSG_W),
+      .DEPTH(TX_DEPTH)
+  ) u_tx_q (
+      .clk      (aclk),
+      .rst_n    (arst_n),
+      .in_valid (tx_push),
+      .in_ready (tx_room),
+      .in_data  (tx_msg_in),
+      .out_valid(tx_valid),
+      .out_ready(tx_ready),
+      .out_data (tx_msg),
+      .count    (tx_count)
+  );
+
+  // Handshake state
   always @(posedge aclk or negedge arst_n) begin
     if (!arst_n) begin
-      qch_deny_q <= 1'b0;
+      qch_state      <= ST_RUN;
+      qch_initiator  <= 1'b0;
+      qch_off_q      <= 1'b0;
+      qch_timer      <= 16'd0;
+      qch_settle     <= 5'd0;
+      qch_deny_q     <= 1'b0;
+      qch_accept_n_q <= 1'b1;
+      qch_wake_seen  <= 1'b0;
+      qch_wake_rx    <= 1'b0;
+      qch_wake_sent  <= 1'b0;
+      qch_block_q    <= 1'b0;
+      qch_slp_req_q  <= 1'b0;
+      qch_override_q <= 1'b0;
+      qch_hold_q     <= 1'b0;
+      qch_pwr_en_q   <= 1'b1;
+      qch_trn_wake_q <= 1'b0;
+      tx_push        <= 1'b0;
+      tx_op          <= {OP_W{1'b0}};
     end else begin
-      qch_deny_q <= ~qch_req_n_s;
+      tx_push <= 1'b0;
+      if (qch_timer != COUNT_MAX) begin
+        qch_timer <= qch_timer + 16'd1;
+      end
+      if (qch_settle != 5'h1F) begin
+        qch_settle <= qch_settle + 5'd1;
+      end
+
+      // A local request while we serve the partner is denied
+      if (!qch_req) begin
+        qch_deny_q <= 1'b0;
+      end else if ((qch_state != ST_RUN) && !qch_initiator) begin
+        qch_deny_q <= 1'b1;
+      end
+
+      // New work or a WAKE while we sleep
+      if (qch_asleep_group && (qch_work || rx_wake)) begin
+        qch_wake_seen <= 1'b1;
+      end
+      if (qch_asleep_group && rx_wake) begin
+        qch_wake_rx <= 1'b1;
+      end
+
+      case (qch_state)
+        ST_RUN: begin
+          if (rx_req) begin
+            if (rx_target_ok) begin
+              qch_initiator <= 1'b0;
+              qch_off_q     <= (rx_target == CD_PHY_P3);
+              qch_block_q   <= 1'b1;
+              qch_settle    <= 5'd0;
+              qch_state     <= ST_CHECK;
+            end else begin
+              tx_push <= 1'b1;
+              tx_op   <= CD_SB_PWR_DENY;
+            end
+          end else if (qch_req && !qch_deny_q && own_send_ok) begin
+            qch_initiator <= 1'b1;
+            qch_off_q     <= (cfg_qstate == CD_PHY_P3);
+            qch_block_q   <= 1'b1;
+            qch_settle    <= 5'd0;
+            qch_timer     <= 16'd0;
+            qch_state     <= ST_CLOSE;
+          end
+        end
+
+        // Initiator: ports closed, waiting for the link domain to go quiet
+        ST_CLOSE: begin
+          if (rx_req) begin
+            tx_push <= 1'b1;
+            tx_op   <= CD_SB_PWR_DENY;
+          end else if (qch_timed_out) begin
+            qch_block_q <= 1'b0;
+            qch_deny_q  <= 1'b1;
+            qch_state   <= ST_RUN;
+          end else if (qch_settled && qch_quiet && own_send_ok) begin
+            tx_push   <= 1'b1;
+            tx_op     <= CD_SB_PWR_REQ;
+            qch_timer <= 16'd0;
+            qch_state <= ST_ASK;
+          end
+        end
+
+        // Initiator: PWR_REQ sent. Our PWR_ACCEPT tells the partner to go.
+        ST_ASK: begin
+          if (rx_accept && qch_quiet) begin
+            tx_push   <= 1'b1;
+            tx_op     <= CD_SB_PWR_ACCEPT;
+            qch_state <= ST_ENTER;
+          end else if (rx_accept || rx_deny || (qch_timed_out && own_send_ok)) begin
+            tx_push     <= 1'b1;
+            tx_op       <= CD_SB_PWR_ABORT;
+            qch_block_q <= 1'b0;
+            qch_deny_q  <= 1'b1;
+            qch_state   <= ST_RUN;
+          end else if (rx_req) begin
+            tx_push <= 1'b1;
+            tx_op   <= CD_SB_PWR_DENY;
+          end
+        end
+
+        // Partner: ports closed, answer once the quiet report has settled
+        ST_CHECK: begin
+          if (rx_abort) begin
+            qch_block_q <= 1'b0;
+            qch_state   <= ST_RUN;
+          end else if (qch_settled && own_send_ok) begin
+            tx_push <= 1'b1;
+            if (qch_quiet) begin
+              tx_op     <= CD_SB_PWR_ACCEPT;
+              qch_state <= ST_COMMIT;
+            end else begin
+              tx_op       <= CD_SB_PWR_DENY;
+              qch_block_q <= 1'b0;
+              qch_state   <= ST_RUN;
+            end
+          end
+        end
+
+        // Partner: committed, ports stay closed until go or abort
+        ST_COMMIT: begin
+          if (rx_accept) begin
+            qch_state <= ST_ENTER;
+          end else if (rx_abort || !qch_link_up) begin
+            qch_block_q   <= 1'b0;
+            qch_wake_seen <= 1'b0;
+            qch_state     <= ST_RUN;
+          end else if (rx_req) begin
+            tx_push <= 1'b1;
+            tx_op   <= CD_SB_PWR_DENY;
+          end
+          if (qch_work) begin
+            qch_wake_seen <= 1'b1;
+          end
+        end
+
+        ST_ENTER: begin
+          qch_slp_req_q <= 1'b1;
+          if (rx_req) begin
+            tx_push <= 1'b1;
+            tx_op   <= CD_SB_PWR_DENY;
+          end else if (qch_slp_req_q && qch_asleep) begin
+            qch_accept_n_q <= ~qch_initiator;
+            if (qch_off_q) begin
+              qch_override_q <= 1'b1;
+              qch_state      <= ST_OFF_DOWN;
+            end else begin
+              qch_state <= ST_ASLEEP;
+            end
+          end
+        end
+
+        // Lanes are held in P3 from aclk before the link domain loses power
+        ST_OFF_DOWN: begin
+          qch_hold_q   <= 1'b1;
+          qch_pwr_en_q <= 1'b0;
+          qch_state    <= ST_ASLEEP;
+        end
+
+        ST_ASLEEP: begin
+          qch_settle <= 5'd0;
+          if (rx_req) begin
+            tx_push <= 1'b1;
+            tx_op   <= CD_SB_PWR_DENY;
+          end else if (qch_exit_now && own_send_ok) begin
+            tx_push       <= qch_initiator;
+            tx_op         <= CD_SB_WAKE;
+            qch_slp_req_q <= 1'b0;
+            if (qch_off_q) begin
+              qch_pwr_en_q <= 1'b1;
+              qch_state    <= ST_POWER_UP;
+            end else begin
+              qch_state <= ST_EXIT;
+            end
+          end else if (!qch_initiator && qch_wake_seen && !qch_wake_sent && own_send_ok) begin
+            // The partner asks the initiator to wake, and sleeps until the
+            // initiator's own WAKE arrives
+            tx_push       <= 1'b1;
+            tx_op         <= CD_SB_WAKE;
+            qch_wake_sent <= 1'b1;
+          end
+        end
+
+        ST_POWER_UP: begin
+          if (qch_settle == POWER_UP_CYCLES) begin
+            qch_hold_q <= 1'b0;
+            qch_settle <= 5'd0;
+            qch_state  <= ST_RELEASE;
+          end
+        end
+
+        ST_RELEASE: begin
+          if ((qch_settle >= SYNC_CYCLES) && !lnk_in_reset) begin
+            qch_override_q <= 1'b0;
+            qch_trn_wake_q <= 1'b1;
+            qch_settle     <= 5'd0;
+            qch_state      <= ST_EXIT;
+          end
+        end
+
+        ST_EXIT: begin
+          if ((qch_settle >= SYNC_CYCLES) && !qch_asleep) begin
+            qch_accept_n_q <= 1'b1;
+            qch_state      <= ST_RESUME;
+          end
+        end
+
+        // Ports reopen once the link is up again
+        default: begin
+          if (rx_req) begin
+            tx_push <= 1'b1;
+            tx_op   <= CD_SB_PWR_DENY;
+          end else if (qch_link_up) begin
+            qch_block_q    <= 1'b0;
+            qch_trn_wake_q <= 1'b0;
+            qch_wake_seen  <= 1'b0;
+            qch_wake_rx    <= 1'b0;
+            qch_wake_sent  <= 1'b0;
+            qch_state      <= ST_RUN;
+          end
+        end
+      endcase
     end
   end
 
-  assign qacceptn = 1'b1;
-  assign qdeny    = qch_deny_q;
-  assign qactive  = 1'b0;
+  // QACTIVE: wake causes while asleep, otherwise activity within the idle time
+  always @(posedge aclk or negedge arst_n) begin
+    if (!arst_n) begin
+      qch_idle_count <= 16'd0;
+      qch_active_q   <= 1'b1;
+    end else begin
+      if (!qch_quiet || qch_work) begin
+        qch_idle_count <= 16'd0;
+      end else if (qch_idle_count != COUNT_MAX) begin
+        qch_idle_count <= qch_idle_count + 16'd1;
+      end
+      if (qch_asleep_group) begin
+        qch_active_q <= qch_wake_seen;
+      end else begin
+        qch_active_q <= (qch_idle_count < cfg_qactive_idle);
+      end
+    end
+  end
+
+  assign qacceptn = qch_accept_n_q;
+  assign qdeny = qch_deny_q;
+  assign qactive = qch_active_q;
+  assign qch_block = qch_block_q;
+  assign qch_slp_req = qch_slp_req_q;
+  assign qch_off = qch_off_q;
+  assign qch_override = qch_override_q;
+  assign qch_hold = qch_hold_q;
+  assign qch_pwr_en = qch_pwr_en_q;
+  assign qch_trn_wake = qch_trn_wake_q;
+  assign qch_deep     = (qch_state == ST_OFF_DOWN) | (qch_state == ST_ASLEEP) |
+      (qch_state == ST_POWER_UP);
 
 endmodule

@@ -4,7 +4,7 @@
 // link state or clearing STANDBY_EN wakes it: the lanes go back to P0, and once
 // every enabled lane acknowledges with its PLL locked the transmitter is turned
 // on again, which makes cd_lan send SYNC. Each wake reports the cycles it took
-// beyond the PHY's own P1-to-P0 time.
+// beyond the PHY's own P1-to-P0 time. SLEEP and OFF hold the machine in ON.
 
 module cd_pwr_stby #(
     parameter integer LANES  = 18,
@@ -12,6 +12,7 @@ module cd_pwr_stby #(
 ) (
     input  wire               lclk,
     input  wire               lrst_n,
+    input  wire               stby_hold,
     input  wire               trn_link_up,
     input  wire               cfg_standby_en,
     input  wire [       15:0] cfg_idle_timer,
@@ -80,6 +81,13 @@ module cd_pwr_stby #(
   // State
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
+      stby_state       <= ST_ON;
+      stby_idle_count  <= 16'd0;
+      stby_drain_count <= 3'd0;
+      stby_tx_on_q     <= 1'b1;
+      stby_clk_en_q    <= 1'b1;
+      stby_lanes_off_q <= 1'b0;
+    end else if (stby_hold) begin
       stby_state       <= ST_ON;
       stby_idle_count  <= 16'd0;
       stby_drain_count <= 3'd0;

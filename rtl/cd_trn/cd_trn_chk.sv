@@ -38,7 +38,7 @@ module cd_trn_chk (
   assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_up == (trn_reg_lstate == 3'd3));
 
   a_lstate_code :
-  assert property (@(posedge lclk) disable iff (!lrst_n) trn_reg_lstate <= 3'd4);
+  assert property (@(posedge lclk) disable iff (!lrst_n) trn_reg_lstate <= 3'd5);
 
   a_init_down :
   assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_init |-> !trn_link_up);

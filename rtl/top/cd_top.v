@@ -317,6 +317,9 @@ module cd_top (
   wire [CD_LANES-1:0] trn_pwr_lane_en;
   wire pwr_trn_lanes_up;
   wire pwr_rtx_tx_on;
+  wire pwr_trn_sleep;
+  wire pwr_trn_wake;
+  wire port_pwr_valid;
   wire rtx_pwr_tx_busy;
   wire pwr_port_block;
   wire axs_pwr_idle;
@@ -853,6 +856,8 @@ module cd_top (
       .sbd_trn_ready     (sbd_trn_ready),
       .trn_pwr_lane_en   (trn_pwr_lane_en),
       .pwr_trn_lanes_up  (pwr_trn_lanes_up),
+      .pwr_trn_sleep     (pwr_trn_sleep),
+      .pwr_trn_wake      (pwr_trn_wake),
       .trn_link_up       (trn_link_up),
       .trn_link_init     (trn_link_init),
       .rtx_trn_retrain   (rtx_trn_retrain),
@@ -905,12 +910,16 @@ module cd_top (
   );
 
   // Power controller
+  assign port_pwr_valid = s_axi_awvalid | s_axi_wvalid | s_axi_arvalid | s_axis_tvalid |
+      s_flit_valid;
+
   cd_pwr u_pwr (
       .aclk              (aclk),
       .arst_n            (arst_sync_n),
       .lclk              (lclk),
       .lrst_n            (lrst_sync_n),
       .lnk_in_reset      (lnk_in_reset_a),
+      .port_pwr_valid    (port_pwr_valid),
       .qreqn             (qreqn),
       .qacceptn          (qacceptn),
       .qdeny             (qdeny),
@@ -924,6 +933,8 @@ module cd_top (
       .link_pwr_en       (link_pwr_en),
       .trn_pwr_lane_en   (trn_pwr_lane_en),
       .pwr_trn_lanes_up  (pwr_trn_lanes_up),
+      .pwr_trn_sleep     (pwr_trn_sleep),
+      .pwr_trn_wake      (pwr_trn_wake),
       .trn_link_up       (trn_link_up),
       .pwr_rtx_tx_on     (pwr_rtx_tx_on),
       .rtx_pwr_tx_busy   (rtx_pwr_tx_busy),

@@ -16,8 +16,8 @@ module tb_cd_lan;
   longint cycle = 0;
 
   // Per-die controls
-  logic rst_a_n = 1'b1;
-  logic rst_b_n = 1'b1;
+  logic rst_a_n = 1'b0;
+  logic rst_b_n = 1'b0;
   logic [1:0] width_a = 2'd0;
   logic [1:0] width_b = 2'd0;
   logic spare_a = 1'b1;

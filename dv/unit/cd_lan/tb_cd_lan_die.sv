@@ -129,6 +129,8 @@ module tb_cd_lan_die #(
       .sbd_trn_ready     (sbd_trn_ready),
       .trn_pwr_lane_en   (lane_en),
       .pwr_trn_lanes_up  (lanes_up),
+      .pwr_trn_sleep     (1'b0),
+      .pwr_trn_wake      (1'b0),
       .trn_link_up       (trn_link_up),
       .trn_link_init     (trn_link_init),
       .rtx_trn_retrain   (1'b0),

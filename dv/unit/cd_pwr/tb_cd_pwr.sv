@@ -1,0 +1,813 @@
+// Two cd_pwr back to back through a sideband model, each with a PHY model,
+// a link-state model and traffic, driven through their Q-Channels
+
+module tb_cd_pwr;
+
+  localparam int LANES = 18;
+  localparam int MSG_W = 54;
+  localparam logic [5:0] OP_REQ = 6'h08;
+  localparam logic [5:0] OP_ACCEPT = 6'h09;
+  localparam logic [5:0] OP_DENY = 6'h0A;
+  localparam logic [5:0] OP_ABORT = 6'h0B;
+  localparam logic [5:0] OP_WAKE = 6'h0C;
+  localparam logic [1:0] T_ACTIVE = 2'd2;
+  localparam int WATCHDOG_ACLK = 400000;
+  localparam int UP_LIMIT_LCLK = 60000;
+  localparam int ASLEEP_LIMIT_ACLK = 4000;
+
+  // Clocks and resets
+  logic lclk = 1'b0;
+  logic aclk = 1'b0;
+  logic tb_rst_n = 1'b1;
+  logic [1:0] lrst_in_n = 2'b11;
+  logic [1:0] arst_in_n = 2'b11;
+
+  // Every reset falls once before the first clock edge, so that the
+  // asynchronous resets fire from any initial state. The auxiliary reset
+  // comes first because it clears the OFF hold that feeds the link reset.
+  initial begin
+    #0.3;
+    tb_rst_n  = 1'b0;
+    arst_in_n = 2'b00;
+    #0.3;
+    arst_in_n = 2'b11;
+    #0.3;
+    lrst_in_n = 2'b00;
+    arst_in_n = 2'b00;
+  end
+
+  always #1.042 lclk = ~lclk;
+  always #5 aclk = ~aclk;
+
+  // Per-die stimulus and configuration
+  logic [1:0] qreqn = 2'b11;
+  logic [1:0] qacceptn;
+  logic [1:0] qdeny;
+  logic [1:0] qactive;
+  logic [1:0] cfg_qstate[2];
+  logic [1:0] cfg_standby_en = 2'b11;
+  logic [15:0] cfg_idle_timer[2];
+  logic [15:0] cfg_qaccept_to[2];
+  logic [15:0] cfg_qactive_idle[2];
+  int phy_wake = 20;
+  logic [1:0] work_in = 2'b00;
+  logic [1:0] work_kick = 2'b00;
+  logic [1:0] sink_stall = 2'b00;
+  logic [1:0] train_go = 2'b00;
+  int work_pml[2];
+  logic [1:0] trn_state[2];
+  logic [1:0] lanes_up;
+  logic [1:0] fresh;
+  logic [1:0] ext_reset;
+  int sent[2];
+  int acks[2];
+  int die_errors[2];
+  int mon_errors[2];
+
+  // Sideband client ports, die to model and model to die
+  logic [1:0] pwr_sbd_valid;
+  logic [MSG_W-1:0] pwr_sbd_msg[2];
+  logic [1:0] sbd_pwr_ready;
+  logic [1:0] sbd_pwr_valid;
+  logic [MSG_W-1:0] sbd_pwr_msg[2];
+  logic [1:0] pwr_sbd_ready;
+
+  tb_cd_pwr_die #(
+      .LANES(LANES),
+      .MSG_W(MSG_W),
+      .NAME ("A")
+  ) u_die_a (
+      .lclk            (lclk),
+      .aclk            (aclk),
+      .tb_rst_n        (tb_rst_n),
+      .lrst_in_n       (lrst_in_n[0]),
+      .arst_in_n       (arst_in_n[0]),
+      .qreqn           (qreqn[0]),
+      .qacceptn        (qacceptn[0]),
+      .qdeny           (qdeny[0]),
+      .qactive         (qactive[0]),
+      .pwr_sbd_valid   (pwr_sbd_valid[0]),
+      .pwr_sbd_msg     (pwr_sbd_msg[0]),
+      .sbd_pwr_ready   (sbd_pwr_ready[0]),
+      .sbd_pwr_valid   (sbd_pwr_valid[0]),
+      .sbd_pwr_msg     (sbd_pwr_msg[0]),
+      .pwr_sbd_ready   (pwr_sbd_ready[0]),
+      .cfg_qstate      (cfg_qstate[0]),
+      .cfg_standby_en  (cfg_standby_en[0]),
+      .cfg_idle_timer  (cfg_idle_timer[0]),
+      .cfg_qaccept_to  (cfg_qaccept_to[0]),
+      .cfg_qactive_idle(cfg_qactive_idle[0]),
+      .phy_wake        (phy_wake),
+      .work_in         (work_in[0]),
+      .sink_stall      (sink_stall[0]),
+      .train_go        (train_go[0]),
+      .far_trn_state   (trn_state[1]),
+      .far_lanes_up    (lanes_up[1]),
+      .far_fresh       (fresh[1]),
+      .far_reset       (ext_reset[1]),
+      .far_sent        (sent[1]),
+      .far_acks        (acks[1]),
+      .trn_state       (trn_state[0]),
+      .lanes_up        (lanes_up[0]),
+      .fresh           (fresh[0]),
+      .ext_reset       (ext_reset[0]),
+      .sent            (sent[0]),
+      .acks            (acks[0]),
+      .errors          (die_errors[0])
+  );
+
+  tb_cd_pwr_die #(
+      .LANES(LANES),
+      .MSG_W(MSG_W),
+      .NAME ("B")
+  ) u_die_b (
+      .lclk            (lclk),
+      .aclk            (aclk),
+      .tb_rst_n        (tb_rst_n),
+      .lrst_in_n       (lrst_in_n[1]),
+      .arst_in_n       (arst_in_n[1]),
+      .qreqn           (qreqn[1]),
+      .qacceptn        (qacceptn[1]),
+      .qdeny           (qdeny[1]),
+      .qactive         (qactive[1]),
+      .pwr_sbd_valid   (pwr_sbd_valid[1]),
+      .pwr_sbd_msg     (pwr_sbd_msg[1]),
+      .sbd_pwr_ready   (sbd_pwr_ready[1]),
+      .sbd_pwr_valid   (sbd_pwr_valid[1]),
+      .sbd_pwr_msg     (sbd_pwr_msg[1]),
+      .pwr_sbd_ready   (pwr_sbd_ready[1]),
+      .cfg_qstate      (cfg_qstate[1]),
+      .cfg_standby_en  (cfg_standby_en[1]),
+      .cfg_idle_timer  (cfg_idle_timer[1]),
+      .cfg_qaccept_to  (cfg_qaccept_to[1]),
+      .cfg_qactive_idle(cfg_qactive_idle[1]),
+      .phy_wake        (phy_wake),
+      .work_in         (work_in[1]),
+      .sink_stall      (sink_stall[1]),
+      .train_go        (train_go[1]),
+      .far_trn_state   (trn_state[0]),
+      .far_lanes_up    (lanes_up[0]),
+      .far_fresh       (fresh[0]),
+      .far_reset       (ext_reset[0]),
+      .far_sent        (sent[0]),
+      .far_acks        (acks[0]),
+      .trn_state       (trn_state[1]),
+      .lanes_up        (lanes_up[1]),
+      .fresh           (fresh[1]),
+      .ext_reset       (ext_reset[1]),
+      .sent            (sent[1]),
+      .acks            (acks[1]),
+      .errors          (die_errors[1])
+  );
+
+  // STANDBY and residency monitors. The sleep sequencer's transmitter-off
+  // flag is read only to tell a SLEEP entry from a STANDBY entry.
+  `define TB_MON(die, idx, name) \
+  tb_cd_pwr_mon #( \
+      .LANES(LANES), \
+      .NAME (name) \
+  ) u_mon_``die ( \
+      .lclk           (lclk), \
+      .aclk           (aclk), \
+      .lrst_n         (u_die_``die.lrst_n), \
+      .arst_n         (u_die_``die.arst_n), \
+      .sleep_tx_off   (u_die_``die.u_pwr.pwr_slp_tx_off | u_die_``die.pwr_trn_sleep), \
+      .pwr_core_clk_en(u_die_``die.pwr_core_clk_en), \
+      .link_pwr_en    (u_die_``die.link_pwr_en), \
+      .pwr_rtx_tx_on  (u_die_``die.pwr_rtx_tx_on), \
+      .pwr_tx_clk_en  (u_die_``die.pwr_tx_clk_en), \
+      .may_sleep      (u_die_``die.axs_pwr_idle && u_die_``die.upk_pwr_idle && \
+                       u_die_``die.rtx_pwr_idle && !u_die_``die.rtx_pwr_tx_busy && \
+                       u_die_``die.trn_link_up && cfg_standby_en[idx]), \
+      .cfg_idle_timer (cfg_idle_timer[idx]), \
+      .phy_pwr_req    (u_die_``die.phy_pwr_req), \
+      .phy_pwr_ack    (u_die_``die.phy_pwr_ack), \
+      .phy_pll_lock   (u_die_``die.phy_pll_lock), \
+      .lane_en        (u_die_``die.trn_pwr_lane_en), \
+      .wake_valid     (u_die_``die.pwr_reg_wake_valid), \
+      .wake_lat       (u_die_``die.pwr_reg_wake_lat), \
+      .pstate         (u_die_``die.pwr_reg_pstate), \
+      .errors         (mon_errors[idx]) \
+  );
+
+  `TB_MON(a, 0, "A")
+  `TB_MON(b, 1, "B")
+
+  // Sideband model: one message in flight each way, delivered after a
+  // random number of aclk cycles
+  int sb_min = 300;
+  int sb_max = 700;
+  logic [1:0] sb_busy = 2'b00;
+  logic [1:0] sb_out = 2'b00;
+  int sb_timer[2];
+  logic [MSG_W-1:0] sb_msg[2];
+  int ops_sent[2][16];
+
+  assign sbd_pwr_ready  = ~sb_busy;
+  assign sbd_pwr_valid  = {sb_out[0], sb_out[1]};
+  assign sbd_pwr_msg[1] = sb_msg[0];
+  assign sbd_pwr_msg[0] = sb_msg[1];
+
+  always @(posedge aclk) begin
+    for (int d = 0; d < 2; d++) begin
+      if (!sb_busy[d] && pwr_sbd_valid[d]) begin
+        sb_busy[d]  <= 1'b1;
+        sb_msg[d]   <= pwr_sbd_msg[d];
+        sb_timer[d] <= sb_min + int'($urandom_range(0, sb_max - sb_min));
+        ops_sent[d][pwr_sbd_msg[d][MSG_W-3-:4]]++;
+        if (verbose)
+          $display(
+              "%0t sideband %s sends op %0h target %0d",
+              $time,
+              d ? "B" : "A",
+              pwr_sbd_msg[d][MSG_W-1-:6],
+              pwr_sbd_msg[d][1:0]
+          );
+      end else if (sb_busy[d] && !sb_out[d]) begin
+        if (sb_timer[d] == 0) sb_out[d] <= 1'b1;
+        else sb_timer[d] <= sb_timer[d] - 1;
+      end else if (sb_out[d] && pwr_sbd_ready[d?0 : 1]) begin
+        sb_out[d]  <= 1'b0;
+        sb_busy[d] <= 1'b0;
+      end
+    end
+  end
+
+  // Random traffic
+  always @(posedge lclk) begin
+    for (int d = 0; d < 2; d++) begin
+      work_in[d] <= work_kick[d] ||
+          (work_pml[d] > 0) && (int'($urandom_range(0, 999)) < work_pml[d]);
+    end
+  end
+
+  // Q-Channel protocol, from the SoC side
+  typedef enum int {
+    Q_RUN,
+    Q_REQUEST,
+    Q_STOPPED,
+    Q_EXIT,
+    Q_DENIED
+  } q_phase_t;
+  q_phase_t q_phase[2];
+  int errors = 0;
+  int cycle = 0;
+  bit verbose = 0;
+
+  always @(posedge aclk) begin
+    cycle++;
+    if (cycle > WATCHDOG_ACLK) begin
+      $display("ERROR watchdog: %0d aclk cycles", cycle);
+      final_report();
+    end
+    for (int d = 0; d < 2; d++) begin
+      if (tb_rst_n && arst_in_n[d]) begin
+        if (!qacceptn[d] && qdeny[d]) begin
+          $display("ERROR die %0d QACCEPTn and QDENY both asserted", d);
+          errors++;
+        end
+        case (q_phase[d])
+          Q_RUN: begin
+            if (!qacceptn[d] || qdeny[d]) begin
+              $display("ERROR die %0d Q-Channel response without a request", d);
+              errors++;
+            end
+          end
+          Q_STOPPED: begin
+            if (qacceptn[d] || qdeny[d]) begin
+              $display("ERROR die %0d left Q_STOPPED before QREQn rose", d);
+              errors++;
+            end
+          end
+          Q_EXIT: begin
+            if (qdeny[d]) begin
+              $display("ERROR die %0d QDENY during exit", d);
+              errors++;
+            end
+          end
+          Q_DENIED: begin
+            if (!qacceptn[d]) begin
+              $display("ERROR die %0d accepted after denying", d);
+              errors++;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  task automatic wait_aclk(int n);
+    repeat (n) @(posedge aclk);
+  endtask
+
+  task automatic wait_lclk(int n);
+    repeat (n) @(posedge lclk);
+  endtask
+
+  // Lower QREQn and wait for the answer. expected: 1 accept, 0 deny, -1 either.
+  task automatic q_enter(int d, int expected, output bit accepted);
+    int waited = 0;
+    @(negedge aclk);
+    qreqn[d]   = 1'b0;
+    q_phase[d] = Q_REQUEST;
+    while (qacceptn[d] && !qdeny[d]) begin
+      @(negedge aclk);
+      waited++;
+      if (waited > 20000) begin
+        $display("ERROR die %0d no Q-Channel answer", d);
+        errors++;
+        break;
+      end
+    end
+    accepted   = !qacceptn[d];
+    q_phase[d] = accepted ? Q_STOPPED : Q_DENIED;
+    if (verbose)
+      $display(
+          "%0t die %0d request %s after %0d aclk",
+          $time,
+          d,
+          accepted ? "accepted" : "denied",
+          waited
+      );
+    if (expected >= 0 && accepted != expected[0]) begin
+      $display("ERROR die %0d request %s, expected %s", d, accepted ? "accepted" : "denied",
+               expected ? "accept" : "deny");
+      errors++;
+    end
+    if (!accepted) begin
+      // QDENY holds until QREQn rises
+      @(negedge aclk);
+      qreqn[d] = 1'b1;
+      while (qdeny[d]) @(negedge aclk);
+      q_phase[d] = Q_RUN;
+    end
+  endtask
+
+  task automatic q_leave(int d);
+    int waited = 0;
+    @(negedge aclk);
+    qreqn[d]   = 1'b1;
+    q_phase[d] = Q_EXIT;
+    while (!qacceptn[d]) begin
+      @(negedge aclk);
+      waited++;
+      if (waited > 20000) begin
+        $display("ERROR die %0d QACCEPTn never rose", d);
+        errors++;
+        break;
+      end
+    end
+    q_phase[d] = Q_RUN;
+  endtask
+
+  // One request at die d
+  task automatic kick_work(int d);
+    @(negedge lclk);
+    work_kick[d] = 1'b1;
+    @(negedge lclk);
+    work_kick[d] = 1'b0;
+  endtask
+
+  function automatic bit link_up();
+    return trn_state[0] == T_ACTIVE && trn_state[1] == T_ACTIVE;
+  endfunction
+
+  task automatic wait_link_up(string why);
+    int waited = 0;
+    while (!link_up()) begin
+      @(posedge lclk);
+      waited++;
+      if (waited > UP_LIMIT_LCLK) begin
+        $display("ERROR link not up %s", why);
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  task automatic bring_up();
+    train_go = 2'b11;
+    wait_link_up("after bring-up");
+    train_go = 2'b00;
+  endtask
+
+  // Wait until every request so far has completed on both dies
+  task automatic wait_drained(int limit);
+    int waited = 0;
+    while (u_die_a.generated != u_die_a.done + u_die_a.lost ||
+           u_die_b.generated != u_die_b.done + u_die_b.lost ||
+           u_die_a.ack_owed || u_die_b.ack_owed || u_die_a.rx_count != 0 ||
+           u_die_b.rx_count != 0) begin
+      @(posedge lclk);
+      waited++;
+      if (waited > limit) begin
+        $display("ERROR traffic not drained: A %0d/%0d B %0d/%0d", u_die_a.done, u_die_a.generated,
+                 u_die_b.done, u_die_b.generated);
+        $display("  handshake states %0d/%0d, ports closed %0d/%0d, jobs %0d/%0d",
+                 u_die_a.u_pwr.u_qch.qch_state, u_die_b.u_pwr.u_qch.qch_state,
+                 u_die_a.pwr_port_block, u_die_b.pwr_port_block, u_die_a.job_stage,
+                 u_die_b.job_stage);
+        $display("  job counts %0d/%0d, clock enables %0d/%0d, link %0d/%0d", u_die_a.job_count,
+                 u_die_b.job_count, u_die_a.pwr_core_clk_en, u_die_b.pwr_core_clk_en, trn_state[0],
+                 trn_state[1]);
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  // Both dies asleep: clock gated, lanes in P2 (P3 and unpowered for OFF)
+  task automatic check_asleep(int d, bit off);
+    int waited = 0;
+    logic [1:0] code = off ? 2'd3 : 2'd2;
+    bit ok = 1'b0;
+    while (!ok && waited < ASLEEP_LIMIT_ACLK) begin
+      @(posedge aclk);
+      waited++;
+      ok = 1'b1;
+      for (int l = 0; l < LANES; l++) begin
+        if (d == 0 && u_die_a.phy_pwr_ack[2*l+:2] != code) ok = 1'b0;
+        if (d == 1 && u_die_b.phy_pwr_ack[2*l+:2] != code) ok = 1'b0;
+      end
+      if (d == 0 && (u_die_a.pwr_core_clk_en && !off)) ok = 1'b0;
+      if (d == 1 && (u_die_b.pwr_core_clk_en && !off)) ok = 1'b0;
+      if (off && (d == 0 ? u_die_a.link_pwr_en : u_die_b.link_pwr_en)) ok = 1'b0;
+      if (off && !(d == 0 ? u_die_a.lnk_in_reset : u_die_b.lnk_in_reset)) ok = 1'b0;
+    end
+    if (!ok) begin
+      $display("ERROR die %0d not in %s", d, off ? "OFF" : "SLEEP");
+      errors++;
+    end
+  endtask
+
+  // Hold the sleep for a while and check that nothing wakes
+  task automatic hold_asleep(bit off, int cycles);
+    repeat (cycles) begin
+      @(posedge aclk);
+      if (u_die_a.pwr_core_clk_en && !off || u_die_b.pwr_core_clk_en && !off ||
+          off && (u_die_a.link_pwr_en || u_die_b.link_pwr_en)) begin
+        $display("ERROR woke without a cause");
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  // One SLEEP or OFF round trip started by die d, with its checks
+  task automatic sleep_round(int d, bit off, int hold);
+    bit accepted;
+    int resumes_before[2];
+    int reinits_before[2];
+    resumes_before[0] = u_die_a.resumes;
+    resumes_before[1] = u_die_b.resumes;
+    reinits_before[0] = u_die_a.reinits;
+    reinits_before[1] = u_die_b.reinits;
+    cfg_qstate[d] = off ? 2'd3 : 2'd2;
+    q_enter(d, 1, accepted);
+    if (!accepted) return;
+    check_asleep(0, off);
+    check_asleep(1, off);
+    wait_aclk(6);
+    if (u_die_a.pwr_reg_pstate != (off ? 2'd3 : 2'd2) ||
+        u_die_b.pwr_reg_pstate != (off ? 2'd3 : 2'd2)) begin
+      $display("ERROR power state %0d/%0d in %s", u_die_a.pwr_reg_pstate, u_die_b.pwr_reg_pstate,
+               off ? "OFF" : "SLEEP");
+      errors++;
+    end
+    hold_asleep(off, hold);
+    q_leave(d);
+    wait_link_up("after wake");
+    for (int i = 0; i < 2; i++) begin
+      int resumed = (i == 0 ? u_die_a.resumes : u_die_b.resumes) - resumes_before[i];
+      int reinit = (i == 0 ? u_die_a.reinits : u_die_b.reinits) - reinits_before[i];
+      if (off ? (reinit != 1 || resumed != 0) : (resumed != 1 || reinit != 0)) begin
+        $display("ERROR die %0d woke with %0d resumes and %0d reinitialisations from %s", i,
+                 resumed, reinit, off ? "OFF" : "SLEEP");
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic ports_reopen(string why);
+    int waited = 0;
+    while (u_die_a.pwr_port_block || u_die_b.pwr_port_block) begin
+      @(posedge aclk);
+      waited++;
+      if (waited > ASLEEP_LIMIT_ACLK) begin
+        $display("ERROR ports still closed %s", why);
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  // SoC policy: a die stopped by its own request leaves on QACTIVE
+  bit [1:0] auto_exit = 2'b00;
+  always @(posedge aclk) begin
+    for (int d = 0; d < 2; d++) begin
+      if (auto_exit[d] && q_phase[d] == Q_STOPPED && qactive[d]) begin
+        fork
+          automatic int dd = d;
+          q_leave(dd);
+        join_none
+      end
+    end
+  end
+
+  // Tests
+  string test_name = "standby";
+  int seed = 1;
+
+  task automatic test_standby();
+    int timers[4] = '{4, 8, 20, 40};
+    for (int round = 0; round < 12; round++) begin
+      // The idle time changes only while STANDBY is disabled
+      logic [1:0] enabled = cfg_standby_en;
+      @(negedge lclk);
+      cfg_standby_en = 2'b00;
+      wait_lclk(2);
+      @(negedge lclk);
+      cfg_idle_timer[0] = 16'(timers[$urandom_range(0, 3)]);
+      cfg_idle_timer[1] = 16'(timers[$urandom_range(0, 3)]);
+      wait_lclk(2);
+      @(negedge lclk);
+      cfg_standby_en = enabled;
+      phy_wake = int'($urandom_range(8, 40));
+      work_pml[0] = int'($urandom_range(20, 80));
+      work_pml[1] = int'($urandom_range(0, 40));
+      wait_lclk(int'($urandom_range(200, 600)));
+      work_pml = '{0, 0};
+      wait_lclk(int'($urandom_range(300, 1500)));
+      if (round == 5) cfg_standby_en = 2'b01;
+      if (round == 7) cfg_standby_en = 2'b11;
+      if (round == 9) begin
+        // Link-domain reset of die B in mid-traffic, then train again
+        work_pml = '{50, 50};
+        wait_lclk(100);
+        @(negedge lclk);
+        lrst_in_n[1] = 1'b0;
+        wait_lclk(20);
+        @(negedge lclk);
+        lrst_in_n[1] = 1'b1;
+        wait_lclk(50);
+        bring_up();
+      end
+    end
+  endtask
+
+  task automatic test_sleep(bit off);
+    for (int round = 0; round < 4; round++) begin
+      work_pml = '{40, 40};
+      wait_lclk(3000);
+      work_pml = '{0, 0};
+      wait_drained(20000);
+      sleep_round(round % 2, off, int'($urandom_range(100, 2000)));
+    end
+  endtask
+
+  task automatic test_deny();
+    bit accepted;
+    int req_before;
+
+    // Partner's output port stalled: it must refuse
+    wait_drained(20000);
+    sink_stall[1] = 1'b1;
+    q_enter(0, 0, accepted);
+    ports_reopen("after a partner denial");
+    if (ops_sent[1][OP_DENY[3:0]] == 0) begin
+      $display("ERROR partner never sent PWR_DENY");
+      errors++;
+    end
+    sink_stall[1] = 1'b0;
+
+    // Own output port stalled: time out without asking
+    req_before = ops_sent[0][OP_REQ[3:0]];
+    cfg_qaccept_to[0] = 16'd300;
+    sink_stall[0] = 1'b1;
+    q_enter(0, 0, accepted);
+    ports_reopen("after a local time-out");
+    if (ops_sent[0][OP_REQ[3:0]] != req_before) begin
+      $display("ERROR PWR_REQ sent while not quiet");
+      errors++;
+    end
+    sink_stall[0] = 1'b0;
+    cfg_qaccept_to[0] = 16'd1024;
+
+    // Both ask at once: neither may end up half asleep
+    wait_aclk(200);
+    fork
+      q_enter(0, -1, accepted);
+      q_enter(1, -1, accepted);
+    join
+    if (q_phase[0] == Q_STOPPED) q_leave(0);
+    if (q_phase[1] == Q_STOPPED) q_leave(1);
+    wait_link_up("after crossing requests");
+    ports_reopen("after crossing requests");
+
+    // And then a clean round trip
+    sleep_round(0, 1'b0, 500);
+  endtask
+
+  task automatic test_timeout();
+    bit accepted;
+    int abort_before = ops_sent[0][OP_ABORT[3:0]];
+    sb_min = 600;
+    sb_max = 700;
+    cfg_qaccept_to[0] = 16'd400;
+    q_enter(0, 0, accepted);
+    wait_aclk(3000);
+    if (ops_sent[0][OP_ABORT[3:0]] == abort_before) begin
+      $display("ERROR no PWR_ABORT after a time-out");
+      errors++;
+    end
+    ports_reopen("after a time-out");
+    if (!u_die_b.pwr_core_clk_en || !link_up()) begin
+      $display("ERROR partner left asleep after an abort");
+      errors++;
+    end
+    sb_min = 100;
+    sb_max = 300;
+    cfg_qaccept_to[0] = 16'd1024;
+    work_pml = '{30, 30};
+    wait_lclk(2000);
+    work_pml = '{0, 0};
+    wait_drained(20000);
+    sleep_round(0, 1'b0, 500);
+  endtask
+
+  // Work keeps arriving on both dies around random requests (DR-7)
+  task automatic test_work();
+    bit accepted;
+    auto_exit = 2'b11;
+    for (int round = 0; round < 8; round++) begin
+      int d = round % 2;
+      work_pml = '{int'($urandom_range(0, 10)), int'($urandom_range(0, 10))};
+      wait_lclk(int'($urandom_range(500, 3000)));
+      cfg_qstate[d] = (round % 3 == 2) ? 2'd3 : 2'd2;
+      q_enter(d, -1, accepted);
+      if (accepted) begin
+        wait_aclk(int'($urandom_range(50, 1500)));
+        if (q_phase[d] == Q_STOPPED) q_leave(d);
+        while (q_phase[d] != Q_RUN) @(posedge aclk);
+      end
+      wait_link_up("after a request under traffic");
+    end
+    work_pml  = '{0, 0};
+    auto_exit = 2'b00;
+  endtask
+
+  // The partner's new work wakes the link through the initiator's QACTIVE
+  task automatic test_wake_remote();
+    bit accepted;
+    auto_exit = 2'b11;
+    for (int round = 0; round < 4; round++) begin
+      int d = round % 2;
+      wait_drained(20000);
+      cfg_qstate[d] = (round == 3) ? 2'd3 : 2'd2;
+      q_enter(d, 1, accepted);
+      check_asleep(1 - d, round == 3);
+      wait_aclk(int'($urandom_range(100, 800)));
+      kick_work(1 - d);
+      wait_link_up("after a remote wake");
+      if (q_phase[d] != Q_RUN) begin
+        $display("ERROR initiator not back in Q_RUN after a remote wake");
+        errors++;
+      end
+    end
+    auto_exit = 2'b00;
+  endtask
+
+  // QREQn rises at the initiator while new work reaches the partner, within
+  // a few aclk cycles of each other, so both WAKE messages cross
+  task automatic test_wake_both();
+    bit accepted;
+    for (int round = 0; round < 6; round++) begin
+      int d = round % 2;
+      int skew = int'($urandom_range(0, 4)) - 2;
+      wait_drained(20000);
+      cfg_qstate[d] = (round == 4) ? 2'd3 : 2'd2;
+      q_enter(d, 1, accepted);
+      check_asleep(1 - d, round == 4);
+      wait_aclk(int'($urandom_range(100, 800)));
+      fork
+        begin
+          if (skew > 0) wait_aclk(skew);
+          q_leave(d);
+        end
+        begin
+          if (skew < 0) wait_aclk(-skew);
+          kick_work(1 - d);
+        end
+      join
+      wait_link_up("after both woke");
+    end
+  endtask
+
+  task automatic test_random();
+    bit accepted;
+    auto_exit = 2'b11;
+    for (int round = 0; round < 10; round++) begin
+      int d = int'($urandom_range(0, 1));
+      work_pml = '{int'($urandom_range(0, 10)), int'($urandom_range(0, 10))};
+      sink_stall = ($urandom_range(0, 5) == 0) ? 2'b10 : 2'b00;
+      cfg_qstate[d] = ($urandom_range(0, 2) == 0) ? 2'd3 : 2'd2;
+      wait_lclk(int'($urandom_range(500, 4000)));
+      q_enter(d, -1, accepted);
+      if (accepted) begin
+        wait_aclk(int'($urandom_range(50, 1500)));
+        if (q_phase[d] == Q_STOPPED) q_leave(d);
+        while (q_phase[d] != Q_RUN) @(posedge aclk);
+      end
+      sink_stall = 2'b00;
+      wait_link_up("in the random test");
+      if (round == 6) begin
+        @(negedge lclk);
+        lrst_in_n[0] = 1'b0;
+        wait_lclk(30);
+        @(negedge lclk);
+        lrst_in_n[0] = 1'b1;
+        wait_lclk(50);
+        bring_up();
+      end
+    end
+    work_pml  = '{0, 0};
+    auto_exit = 2'b00;
+  endtask
+
+  task automatic final_report();
+    int total;
+    total = errors + die_errors[0] + die_errors[1] + mon_errors[0] + mon_errors[1];
+    $display("die A: %0d requests, %0d done, %0d lost; STANDBY %0d of %0d lclk; %0d wakes, max %0d",
+             u_die_a.generated, u_die_a.done, u_die_a.lost, u_mon_a.standby_cycles,
+             u_mon_a.standby_cycles + u_mon_a.active_cycles, u_mon_a.wakes, u_mon_a.wake_max);
+    $display("die B: %0d requests, %0d done, %0d lost; STANDBY %0d of %0d lclk; %0d wakes, max %0d",
+             u_die_b.generated, u_die_b.done, u_die_b.lost, u_mon_b.standby_cycles,
+             u_mon_b.standby_cycles + u_mon_b.active_cycles, u_mon_b.wakes, u_mon_b.wake_max);
+    $display("sleeps A %0d B %0d, resumes A %0d B %0d", u_die_a.sleeps, u_die_b.sleeps,
+             u_die_a.resumes, u_die_b.resumes);
+    if (total == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", total);
+    $finish;
+  endtask
+
+  initial begin
+    bit known = 1'b1;
+    void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("TEST=%s", test_name));
+    void'($value$plusargs("WAKE=%d", phy_wake));
+    verbose = $test$plusargs("VERBOSE");
+    void'($urandom(seed));
+    for (int d = 0; d < 2; d++) begin
+      cfg_qstate[d] = 2'd2;
+      cfg_idle_timer[d] = 16'd16;
+      cfg_qaccept_to[d] = 16'd1024;
+      cfg_qactive_idle[d] = 16'd200;
+      work_pml[d] = 0;
+      q_phase[d] = Q_RUN;
+    end
+    sb_min = 100;
+    sb_max = 300;
+
+    // Reset
+    wait_lclk(5);
+    @(negedge lclk);
+    tb_rst_n  = 1'b1;
+    arst_in_n = 2'b11;
+    wait_aclk(3);
+    @(negedge lclk);
+    lrst_in_n = 2'b11;
+    wait_aclk(5);
+    bring_up();
+
+    case (test_name)
+      "standby":     test_standby();
+      "sleep":       test_sleep(1'b0);
+      "off":         test_sleep(1'b1);
+      "deny":        test_deny();
+      "timeout":     test_timeout();
+      "work":        test_work();
+      "wake_remote": test_wake_remote();
+      "wake_both":   test_wake_both();
+      "random":      test_random();
+      default: begin
+        $display("ERROR unknown test %s", test_name);
+        known = 1'b0;
+        errors++;
+      end
+    endcase
+
+    // Drain: every request must complete
+    if (known) begin
+      work_pml = '{0, 0};
+      if (q_phase[0] == Q_STOPPED) q_leave(0);
+      if (q_phase[1] == Q_STOPPED) q_leave(1);
+      wait_link_up("at the end");
+      wait_drained(200000);
+      ports_reopen("at the end");
+    end
+    final_report();
+  end
+
+endmodule
