@@ -392,7 +392,14 @@ module cd_trn #(
           q_push <= 1'b1;
           q_msg  <= {CD_SB_LINK_DOWN, {PAY_W{1'b0}}};
         end
-        trn_state      <= ST_DOWN;
+        // A loss reported while we still wait for the partner's request is the
+        // partner's sideband restarting (both dies do so after power-up), so
+        // we send our request again rather than drop a TRAIN that is pending.
+        if (!trn_disable_evt && ((trn_state == ST_PLL) || (trn_state == ST_REQ))) begin
+          trn_state <= ST_PLL;
+        end else begin
+          trn_state <= ST_DOWN;
+        end
         trn_llr        <= 1'b1;
         trn_retraining <= 1'b0;
         trn_resume     <= 1'b0;
