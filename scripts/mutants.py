@@ -2,6 +2,7 @@
 """Draw one-line RTL mutants into dv/mutants/table.tsv, or run them on copies of rtl/."""
 
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
@@ -17,6 +18,13 @@ HEADER = (
     "# copy of rtl/ under build/mutants/<id>/, never to the product, and runs the named test.\n"
     "id\tfile\tline\told\tnew\ttest\tstatus\n"
 )
+# The unit test that must catch a mutant of each unit
+UNIT_TEST = {
+    "cd_axs": "cd_axs.loopback", "cd_axm": "cd_axs.loopback", "cd_stm": "cd_axs.loopback",
+    "cd_pck": "cd_pck.all", "cd_crd": "cd_pck.all", "cd_upk": "cd_upk.random",
+    "cd_rtx": "cd_rtx.loop_errors", "cd_lan": "cd_lan.dead", "cd_trn": "cd_lan.dead",
+    "cd_sbd": "cd_sbd.random", "cd_pwr": "cd_pwr.random", "cd_reg": "cd_reg.regs",
+}
 CONTROL = re.compile(r"\b(if|case)\b|state|valid|ready")
 
 
@@ -110,6 +118,7 @@ def draw(count):
             if (relative, str(number)) not in taken:
                 (control if is_control else other).append(f"{relative}:{number}")
     picks = shuffle(control, count // 2) + shuffle(other, count - count // 2)
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
     with TABLE.open("a") as table:
         if not rows:
             table.write(HEADER)
@@ -120,7 +129,9 @@ def draw(count):
                 new = OPERATORS[(index + step) % len(OPERATORS)](old)
                 if new != old:
                     break
-            table.write(f"m{index:02d}\t{relative}\t{number}\t{old.strip()}\t{new.strip()}\t-\tnew\n")
+            unit = relative.split("/")[1]
+            table.write(f"m{index:02d}\t{relative}\t{number}\t{old.strip()}\t{new.strip()}\t"
+                        f"{UNIT_TEST.get(unit, '-')}\tnew\n")
     print(f"added {len(picks)} rows to {TABLE}")
 
 
@@ -134,7 +145,11 @@ def run_one(row):
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return "line-gone"
+        # The line may have moved since the draw; it is gone unless its text is unique
+        matches = [i + 1 for i, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line-gone"
+        number = matches[0]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
@@ -142,7 +157,8 @@ def run_one(row):
         return "no-test"
     env = dict(os.environ, CD_ROOT=str(work))
     subprocess.run([sys.executable, str(work / "scripts/run_tests.py"), "--test", row["test"],
-                    "--out", str(work / "test")], env=env, check=False)
+                    "--out", str(work / "test"), "--jobs", "2"], env=env, check=False,
+                   stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
     results = work / "test/results.tsv"
     lines = results.read_text().splitlines() if results.is_file() else []
     categories = {line.split("\t")[3] for line in lines}
@@ -158,10 +174,12 @@ def run(ids):
         sys.exit("no mutants to run (dv/mutants/table.tsv is empty or missing)")
     OUT.mkdir(parents=True, exist_ok=True)
     summary = []
-    for row in rows:
-        outcome = run_one(row)
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        outcomes = list(pool.map(run_one, rows))
+    for row, outcome in zip(rows, outcomes):
         summary.append(f"{row['id']}\t{row['test']}\t{outcome}\n")
-        print(f"{row['id']} {row['file']}:{row['line']} {outcome}", flush=True)
+        print(f"{row['id']} {row['file']}:{row['line']} {row['test']} {outcome}", flush=True)
     (OUT / "results.tsv").write_text("".join(summary))
     killed = sum(1 for line in summary if line.endswith("\tkilled\n"))
     print(f"{killed} killed, {len(summary) - killed} not killed")

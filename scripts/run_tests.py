@@ -98,7 +98,7 @@ def main():
     parser.add_argument("--plusarg", action="append", default=[])
     parser.add_argument("--out", default=str(ROOT / "build/test"))
     parser.add_argument("--timeout", type=int, default=600)
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
 
     tests = read_list(Path(args.list))
@@ -115,12 +115,17 @@ def main():
 
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    binaries = {}
+    # Build every binary once, several at a time
+    needed = {}
     for test in tests:
         name, flist, top, _ = binary_for(test)
-        if name not in binaries:
+        needed.setdefault(name, (flist, top))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        futures = {name: pool.submit(build, name, flist, top, out / "sim")
+                   for name, (flist, top) in needed.items()}
+        for name in futures:
             print(f"build {name}", flush=True)
-            binaries[name] = build(name, flist, top, out / "sim")
+        binaries = {name: future.result() for name, future in futures.items()}
 
     counts = {"passed": 0, "failed": 0}
     results = []
