@@ -67,7 +67,7 @@ A flit with a good CRC gives a ``rtx_crd_hdr_valid`` pulse with its credits, sta
 1 to 127    gap                   dropped, NAK owed unless one is already out
 ==========  ====================  ================================================
 
-A CRC error also makes a NAK owed unless one is already out. The receiver sends one NAK per error run and rearms when the expected flit is accepted or the link retrains. A lost NAK is covered by the partner's replay timer.
+A CRC error also makes a NAK owed unless one is already out. The receiver sends one NAK per error run and rearms when the expected flit is accepted, when the link retrains, or when a run of four idle beats completes. A lost NAK is covered by the partner's replay timer, and the idle-run rearm keeps a replay that arrives garbled (at a stale width) from going unanswered.
 
 ACKs, NAKs and control flits
 ----------------------------

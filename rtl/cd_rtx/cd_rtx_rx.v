@@ -53,6 +53,7 @@ module cd_rtx_rx (
   reg                   rx_after_flit;
   wire                  rx_type_zero;
   wire [           2:0] rx_zero_run_next;
+  wire                  rx_idle_run_done;
   wire                  rx_abort;
   wire [           1:0] rx_state_eff;
   wire                  rx_start;
@@ -104,6 +105,8 @@ module cd_rtx_rx (
 
   // Framing
   assign rx_type_zero = (lan_rtx_data[7:0] == 8'd0);
+  assign rx_idle_run_done = lan_rtx_valid && (rx_zero_run != RESYNC_BEATS) &&
+      (rx_zero_run_next == RESYNC_BEATS);
   assign rx_zero_run_next = !rx_type_zero ? 3'd0 :
       (rx_zero_run == RESYNC_BEATS) ? rx_zero_run : rx_zero_run + 3'd1;
 
@@ -295,8 +298,10 @@ module cd_rtx_rx (
         rx_ack      <= rx_expected;
       end
 
-      // One NAK per error run, rearmed by the expected flit or a retrain
-      if (!trn_link_up || rx_accept_s2) begin
+      // One NAK per error run, rearmed by the expected flit, a retrain or a
+      // completed idle run. Without the idle-run rearm a lost NAK leaves every
+      // later replay garbled at a stale width with nothing to restart it.
+      if (!trn_link_up || rx_accept_s2 || rx_idle_run_done) begin
         rx_nak_sent <= 1'b0;
       end else if (rx_judge_s2 && !rx_good_s2 || rx_gap_s2) begin
         rx_nak_sent <= 1'b1;

@@ -1,0 +1,125 @@
+Retry protocol models
+=====================
+
+The retry protocol is checked in two Murphi models under ``dv/murphi``, explored exhaustively by rumur. ``cd_retry.m`` is the link protocol between two ends over a lossy channel, one rule per protocol event. ``cd_rtx_pipe.m`` is the cd_rtx transmit pipeline, one rule firing per ``lclk`` cycle. ``make model`` runs ``dv/murphi/run.sh``, which builds every model (rumur, then ``cc -O2 -mcx16 -lpthread``), runs each configuration with two threads and a five-minute limit, and fails on a missing tool, a build error, a violated property, a deadlock or a run that does not finish.
+
+Link protocol model
+-------------------
+
+Each end has a transmitter and a receiver, and each direction has a channel that holds up to two flits in order. A flit in the channel can be delivered, delivered with a CRC error, or lost. The receiver sees a flit sent at the wrong width as a CRC error.
+
+A flit carries its kind (data, control, or control with NAK), the cumulative ACK, the cumulative credit count, the starved flag, the width it was sent at and whether an idle run precedes it. A data flit also carries its sequence number and, for the width LM, a flag. Message data is abstracted to the flit's place in the sender's stream. Only the checks read it, and the receiver works from the sequence number alone, so a wrong acceptance after a wrap is caught.
+
+The model follows the specification's rules:
+
+* Sequence numbers count modulo 8 from 6, so every run wraps. The window is 2 and the replay buffer is freed only by a cumulative ACK.
+* The receiver accepts only the expected sequence number. A duplicate is dropped and makes an ACK owed. A CRC error or a gap sends a NAK carrying the cumulative ACK, unless one was sent since the last idle run (rule M-1 below), and a CRC error also drops framing until an idle run. An empty channel can stand for an idle run, and every replay and the flit after a width LM carry one.
+* A NAK or a replay timeout rewinds the transmitter to the oldest open flit. The timer is longer than the round trip, so it expires only when the transmitter's own channel is empty.
+* There is one credit class. The receiver holds one message, its consumer frees it at any time, and credits count modulo 4 from 3, so the counter wraps. The starved flag rides in every header, a NAK or a starved flag makes a header owed, and a starved sender with an empty replay buffer sends a control flit at any time (the poll period).
+* A NAK goes first. A control flit without a NAK goes only when no data flit is ready, and any flit settles an owed ACK, credit update or answer, because each header carries all three. The width LM goes ahead of messages.
+* A transmitter enters STANDBY only with an empty replay buffer, nothing queued and nothing owed, and wakes on work to send, which covers a received NAK, a duplicate and newly owed ACKs or credits. SYNC is not modelled and is no wake cause.
+* Each transmitter may narrow once. It sends the LM at the old width and later flits at the new width, and a replay takes the width from the flit's place in sequence order. The receiver switches when it accepts the LM.
+
+The invariants are that the receiver accepts exactly the flit the sender placed next in its stream (exactly once and in order), that no replay entry is freed before the receiver has accepted it, that the receiver is never ahead of the sender, that the window holds, that no transmitter is in STANDBY with flits in its replay buffer, and that the sender's use never exceeds the credits granted. A receiver that gets a message beyond its grant fails an assertion. The liveness property is that from every reachable state a state can be reached in which every message has been sent and acknowledged both ways. A state with no enabled rule other than that final state is a deadlock.
+
+A run with credits and width change and late message arrivals together did not finish in five minutes, so the model runs in three configurations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 14 12
+
+   * - Configuration
+     - Contents
+     - States
+     - Time (s)
+   * - ``retry_credit``
+     - credits on, two messages each way, both queued at reset, no width change
+     - 2,025,195
+     - 79
+   * - ``retry_standby``
+     - credits on, one message each way that arrives at any time, also in STANDBY
+     - 728,016
+     - 25
+   * - ``retry_width``
+     - both directions narrow once at any time, one message each way, credits never run out
+     - 4,269,445
+     - 151
+
+The times are wall-clock times of one ``run.sh`` run with two threads on a shared eight-core machine, including the liveness pass. The same run also checks ``retry_width`` with the NAK rule of M-1 below as first written, which must fail liveness (4,041,838 states, 130 s). The whole run takes about ten minutes.
+
+What this model leaves out:
+
+* A retrain as its own event. Its effect on the link layer (every flit in flight lost, then a full replay and fresh framing) is already reachable through losses, timeouts and idle runs. The eight-error and eight-timeout counters are not modelled, so the liveness property asks for progress without any retrain. Retrain resetting the width and the training epoch of the width LM are not modelled.
+* Credits together with width change, more than one class, the reclaim request and the credit-release LM.
+* Lane wake, SYNC, the coalescing timers (the model sends an owed header at any time) and the framing of beats within a flit, which the pipeline model covers.
+
+Transmit pipeline model
+-----------------------
+
+This model follows ``cd_rtx_tx`` register by register. The flit sequencer picks a NAK, a replay flit, a new flit from cd_pck or a control flit at a flit boundary, in that order, and issues its beats into stage 1, then stage 2 and the output stage, all advancing only when ``lan_rtx_ready`` is high. It contains the sequence state (next sequence number and last ACK), the replay pointer with its clamp to the oldest open flit, the idle-beat counter in front of a replay, the owed NAK, the source hole from cd_pck with its squash and replay, and the replay buffer as a read-before-write RAM addressed by sequence number and beat. Each cycle takes its inputs freely: ``lan_rtx_ready``, ``pck_rtx_valid``, a received header with an ACK, a NAK with its ACK, or a replay timeout, a NAK or control flit owed by the local receiver, and a CRC error on the wire. ACKs are limited to what the far receiver has accepted, so an ACK and a NAK can arrive in the same cycle as a new flit is written.
+
+A far receiver model takes the wire beats, builds flits and accepts the expected sequence number. The checks are:
+
+* a replay buffer row is never overwritten while it holds an open flit;
+* every data flit issued follows the previous one or goes back to the oldest open flit, skipping only acknowledged flits, and a replay starts at the oldest open flit;
+* on the wire, every beat of a flit comes from the same flit and is in place, and every step back in the sequence is preceded by the idle run;
+* the far receiver accepts under each sequence number exactly the flit that was numbered with it;
+* the checker's flit identities, counted modulo 16, agree with the sequence numbers, which shows that no sequence number is reused inside the window;
+* no deadlock, and a bounded drain: once the link turns calm (cd_lan always ready, cd_pck only finishing its flit, no errors, every accepted flit acknowledged at once, a timeout only when no flit or replay is under way) every open flit is delivered and acknowledged and the pipeline is empty within 40 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 14 12
+
+   * - Configuration
+     - Sizes
+     - States
+     - Time (s)
+   * - ``rtx_pipe``
+     - sequence modulo 8, window and replay buffer 4 flits, 2 beats per flit, idle run of 2 beats, stalls and source holes on
+     - 1,293,769
+     - 166
+
+The RTL has four beats per flit and a six-beat idle run. The model uses two beats and a two-beat run, because neither length changes the order of events. The drain bound of 40 cycles holds at these sizes only and was not minimised. Link loss, link initialisation, STANDBY, the header fields other than the sequence number, the CRC values and the receive side of cd_rtx are left out.
+
+Checks of the checks
+--------------------
+
+To show that the properties can fail, a few faults were put into copies of the models by hand and run once. In ``rtx_pipe``, a window test of ``<=`` instead of ``<`` gives "replay entry overwritten before its ACK", a replay pointer without its clamp gives "data flit out of order", and a replay that does not wait for the idle run gives "replay without its idle run", each within two seconds. In ``retry_credit``, removing the starved sender's poll gives a deadlock in which both senders wait for a credit update that was lost, which is the design review's DR-3 case. The window fault went unnoticed at first, because the rule that holds ``pck_rtx_valid`` low when it cannot matter repeated the design's window test. That rule now leaves free every input that the design could use.
+
+Findings and rules decided
+--------------------------
+
+Each rule in this table belongs in the Retry section of the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 48 30 16
+
+   * - ID
+     - Counterexample or question
+     - Rule
+     - Test
+   * - M-1
+     - ``retry_width`` with the NAK rearmed only by the expected flit, as first written, fails liveness. In the 40-step trace end A narrows, B accepts the LM, and the flits carrying B's ACK of it are lost. A times out and replays from the LM at the old width, B sees a CRC error and sends its one NAK, which does not arrive either. From then on every replay reaches B garbled, B has spent its NAK and owes no ACK, and A times out for ever. Only a retrain ends it. A 28-step trace shows the same with both directions narrowing at once, where every flit both ways is garbled.
+     - An idle run also rearms the NAK, so a receiver sends at most one NAK per idle run. In cd_rtx the resync run of four idle beats clears the NAK-sent flag, and since every replay starts with six idle beats, every replay can draw one NAK.
+     - ``width_lm_ack_lost``, ``width_cross_ack_lost``, ``nak_spent_replay_garbled``
+   * - M-2
+     - Where does the idle run go when a NAK control flit leaves between a replay trigger and the replay? This was decided while writing the link model, not found by a run.
+     - The idle run goes directly in front of the first replayed flit, and a flit sent in between restarts the count. ``cd_rtx_tx`` already restarts its idle-beat counter on every flit beat, and ``rtx_pipe`` checks the idle run in front of every step back on the wire.
+     - ``nak_in_replay_gap``
+   * - M-3
+     - With the NAK rule of M-1, control flits sent at the width of the next flit in sequence order (the old width during a replay) pass. Sending them at the newest width was tried as well and also passes, so it is not needed.
+     - A control flit goes at the current wire width.
+     - covered by M-1 tests
+   * - M-4
+     - ``rtx_pipe`` first flagged an ACK that arrives while the first replayed flit is in the pipeline. The replay pointer is clamped to the oldest open flit, so the next data flit skips the acknowledged ones and follows the previous one with a forward step. This is correct, and the check now allows a forward step over acknowledged flits only.
+     - An ACK during a replay moves the replay past the flits it covers without a new idle run.
+     - ``replay_cut_by_ack``
+
+The directed tests named here are described in ``dv/tests/cases/model_cases.txt``.
+
+Running the models
+------------------
+
+``bash dv/murphi/run.sh [output folder]`` runs every configuration and prints one line per configuration and a closing ``N passed, N failed`` line. The output folder defaults to ``build/model``, where each configuration leaves its generated C, its verifier and its log. The constants at the top of each model set its sizes, and ``run.sh`` overrides them by name for each configuration. ``MODEL_TIMEOUT`` (300 s) and ``MODEL_THREADS`` (2) can be set in the environment.
