@@ -1,9 +1,9 @@
 cd_pwr: power controller
 ========================
 
-cd_pwr owns the clock enables of the link domain, the power request of every lane, the Q-Channel and the SLEEP and OFF handshake with the partner. It runs transmit STANDBY on its own and enters SLEEP or OFF only through the Q-Channel, agreed with the partner over the sideband. The width policy is not built.
+cd_pwr owns the clock enables of the link domain, the power request of every lane, the Q-Channel and the SLEEP and OFF handshake with the partner. It runs transmit STANDBY on its own, picks the transmit width it would like (the width policy) and enters SLEEP or OFF only through the Q-Channel, agreed with the partner over the sideband.
 
-The unit has four parts besides its top level. On the free-running ``lclk`` sit the lane power requests (``cd_pwr_lane``), transmit STANDBY (``cd_pwr_stby``) and the link-domain half of SLEEP and OFF (``cd_pwr_slp``). The Q-Channel and the partner handshake (``cd_pwr_qch``) run on ``aclk``. Every signal between the two clocks passes through a ``cd_sync`` in ``cd_pwr`` itself.
+The unit has four parts besides its top level. On the free-running ``lclk`` sit the lane power requests (``cd_pwr_lane``), transmit STANDBY (``cd_pwr_stby``), the width policy (``cd_pwr_wpol``) and the link-domain half of SLEEP and OFF (``cd_pwr_slp``). The Q-Channel and the partner handshake (``cd_pwr_qch``) run on ``aclk``. Every signal between the two clocks passes through a ``cd_sync`` in ``cd_pwr`` itself.
 
 Lanes
 -----
@@ -84,10 +84,38 @@ Port                    Dir  Use
 ``pwr_trn_wake``        out  ``lclk`` level, its rising edge starts a training in DOWN after OFF
 ======================  ===  ===========================================================================
 
-Not built
----------
+Width policy
+------------
 
-The width policy is not built. ``cfg_wpol_en``, ``cfg_wpol_window`` and ``cfg_wpol_thr`` are connected and not read.
+``cd_pwr_wpol`` drives ``pwr_trn_width``, the transmit width it would like cd_trn to use. With ``cfg_wpol_en`` clear, or while the link is not up, it asks for x16 and keeps no state. A width change itself (wake lanes, width LM, switch) belongs to cd_trn and cd_rtx.
+
+Load is measured over windows of ``CD_WPOL_CFG.WINDOW`` busy cycles. A cycle is busy when any unit reports work (an ``*_pwr_idle`` input low) or ``rtx_pwr_tx_busy`` is high, so idle time does not dilute the load and an idle link never completes a window. Each data flit sent (``rtx_pwr_flit_sent``, replays included) and each data flit accepted (``rtx_pwr_flit_acc``) counts four beats, and the load of a direction is its beats in percent of the busy cycles, that is in percent of x16. The larger of the two directions is used, because each direction carries the other's ACKs and credits.
+
+No multiplier or divider is used. Every flit adds 400 to the sum of its direction and every busy cycle adds the X8 and X4 percentages to two threshold sums, so at the end of a window ``beats * 100 < window * percent`` becomes a plain compare of two sums. The compare runs in two register stages after the window ends, and the width changes in the third cycle.
+
+==========  ========================================  ========================================
+Width now   Narrower when the load is                 Wider when the load is
+==========  ========================================  ========================================
+x16         below X4: x4; below X8: x8                (already widest)
+x8          below X4: x4                              at least 1.5 x X8: x16
+x4          (already narrowest)                       at least 1.5 x X8: x16; 1.5 x X4: x8
+==========  ========================================  ========================================
+
+The factor of 1.5 is our hysteresis. With the reset thresholds (30 and 12 percent) a link narrowed to x8 widens again at 45 percent of x16, which is 90 percent of what x8 carries, so a steady load near a threshold does not toggle the width every window. A window in which no data flit was counted either way keeps the width, even if it was busy with control flits.
+
+Two causes ask for x16 at once and restart the window: a backlog above ``CD_WPOL_THR.BACKLOG`` slots on ``pck_pwr_backlog``, and ``stby_due`` from ``cd_pwr_stby``. The latter is how a narrowed transmitter returns to x16 before STANDBY. While ``trn_pwr_narrow`` is high, STANDBY waits at the end of its idle time instead of entering DRAIN, raises ``stby_due``, and enters only after cd_trn reports the full width and a further idle time has passed. Every wake from STANDBY therefore runs at x16.
+
+Ports added for the width policy:
+
+======================  ===  ===========================================================================
+Port                    Dir  Use
+======================  ===  ===========================================================================
+``rtx_pwr_flit_sent``   in   data flit sent, ``rtx_reg_evt[0]``
+``rtx_pwr_flit_acc``    in   data flit accepted in order, ``rtx_reg_evt[1]``
+``pck_pwr_backlog``     in   slots waiting at cd_pck's inputs (9 bits)
+``trn_pwr_narrow``      in   transmit narrower than trained, or a width change under way
+``pwr_trn_width``       out  width the policy asks for (``CD_WIDTH_*``)
+======================  ===  ===========================================================================
 
 Verification
 ------------
@@ -108,6 +136,10 @@ work           traffic on both dies around random SLEEP and OFF requests
 wake_remote    work arriving at the partner while asleep wakes the link through QACTIVE
 wake_both      QREQn rising at the initiator within two ``aclk`` cycles of work at the partner
 random         all of the above at random, with a link-domain reset of one die
+wpol           a separate cd_pwr with a load model, a width model in place of cd_trn and a
+               reference model of the policy in percent (see below)
 =============  ===================================================================================
 
-The bound checker (``cd_pwr_chk``) asserts the Q-Channel rules (never accept and deny together, accept only with the link domain asleep), that an unpowered link domain is held in reset with P3 requested, the order of the link-domain entry steps, the STANDBY rules above and the sideband handshake, and covers accept, deny, OFF, QACTIVE while asleep and each message sent. The cd_trn changes for SLEEP are exercised here only through the link-state model; no test yet runs cd_pwr with the real cd_trn and cd_lan.
+The ``wpol`` case (``tb_cd_pwr_wpol.sv``) drives flit events at fixed rates and checks, in order: no change while WPOL_EN is clear, x8 at 20 percent, x4 at 8 percent carried by the receive side, no change at 15 percent while at x4 (hysteresis), x16 at 66 percent, no narrowing in busy windows without data or in idle time, x16 on backlog, and a narrowed idle transmitter that returns to x16 before it enters STANDBY. Thirty rounds with random windows, thresholds and loads follow. In every cycle the policy output must equal the reference model within the evaluation latency. Seeds 1 to 6 pass.
+
+The bound checker (``cd_pwr_chk``) asserts that the policy asks for x16 while disabled and after ``stby_due``, and the Q-Channel rules (never accept and deny together, accept only with the link domain asleep), that an unpowered link domain is held in reset with P3 requested, the order of the link-domain entry steps, the STANDBY rules above and the sideband handshake, and covers accept, deny, OFF, QACTIVE while asleep and each message sent. The cd_trn changes for SLEEP are exercised here only through the link-state model; no test yet runs cd_pwr with the real cd_trn and cd_lan.

@@ -90,6 +90,25 @@ The replay timer counts ``lclk`` cycles while flits are open and the link is up,
 
 While ``trn_link_up`` is low the pipeline is flushed, a flit that was cut is not finished on the wire, a pending NAK is dropped and the receiver hunts from the next flit. A new data flit that cd_pck had started is still taken whole into the replay buffer. Sequence numbers, the replay buffer and ACK state are kept, and when the link comes back the transmitter replays every open flit after six idle beats. ``trn_link_init`` instead returns every sequence number, pointer, owed flag and counter to its initial value, drops a flit in progress including one from cd_pck, and stops any delivery to cd_upk.
 
+Width change
+------------
+
+The transmitter gives every data flit a width from its place in sequence order, as the interface specification asks. cd_pck marks the payload that carries a width LM (``pck_rtx_wlm`` with beat 0), and when that flit is numbered we record its sequence number, keep the width used so far as the old width and take the new one from ``trn_rtx_width``. Flits up to and including the LM go out at the old width and later ones at the new width. A replay that starts at or before the LM therefore goes back to the old width, re-sends the LM and switches again after it. Once a cumulative ACK covers the LM, ``rtx_trn_wlm_done`` pulses and only the new width is left.
+
+The width on the wire (``rtx_lan_width``) is a tag that travels with every pipeline slot, so cd_lan sees it change exactly at a beat boundary. When the next flit in sequence order needs another width, the sequencer holds it back, lets 16 idle beats go out at the current width and then switches the tag on an idle slot. After a switch no flit of any kind starts for six idle beats, so the far receiver has resynchronised on the new lanes and is hunting when the next flit arrives. Control flits go out at the current wire width (rule M-3 of the retry models).
+
+========================================  ==========================================================
+Case                                      Behaviour
+========================================  ==========================================================
+``pck_rtx_wlm`` while a change is open    ignored, because cd_trn starts one change at a time
+``trn_rtx_width`` equal to the current    the LM changes nothing (a stale LM left in cd_pck after a
+                                          retrain)
+link down or ``trn_link_init``            the change is dropped and both widths follow
+                                          ``trn_rtx_width``
+========================================  ==========================================================
+
+``rtx_pwr_tx_busy`` stays high while a switch is due or the six fresh beats are running, so STANDBY does not cut a switch.
+
 Power and events
 ----------------
 
@@ -130,6 +149,8 @@ The unit testbench (``dv/unit/cd_rtx``) has three cases.
 ``loop_fer`` runs both sides at x16 with full sources and corrupts every flit with a probability of ``+FER_PPM`` per million (1,000 by default). It measures goodput as the payload beats delivered over the beats offered by cd_lan and fails below 90 percent of the error-free figure of ``loop_clean``.
 
 ``loop_errors`` adds corruption and loss: data flits are corrupted (3 percent) or dropped (2 percent), control flits corrupted (5 percent), NAKs corrupted (30 percent) or dropped (10 percent), half of the data flits with sequence number 0 after a wrap are corrupted, idle beats are sometimes turned into false flit starts, and half way through a storm corrupts every flit for 4,000 cycles so that the retrain path is taken. Retrains requested by the unit are carried out by dropping ``trn_link_up`` on both sides and changing the width. The run fails if any of these cases was never injected. It also checks that a replay is always preceded by at least six idle beats.
+
+``loop_width`` runs both sides with a cd_trn model that asks for a random new width every 300 to 3,000 cycles and marks the next source flit as the LM, and with a channel that follows ``rtx_lan_width`` for its lane rhythm. The far receiver of each direction switches three cycles after it delivers the LM flit of the current training. Until then beats tagged with another width reach it as random garbage, and after its own switch it receives nothing until the first beat at its new width (the SYNC). The LM flit is corrupted (30 percent) or dropped (20 percent), control flits of the other direction are corrupted or dropped (15 percent each) while a change is open, and other flits are corrupted at one percent. On top of the delivery checks it checks that every data flit on the wire carries the width that its sequence number calls for, and it fails unless at least four changes completed and an LM flit was hit. A reset of both units in mid-traffic and link initialisations with new trained widths are included. Seeds 1 to 8 pass with about 60 changes each, and a copy of the design that always replays at the new width fails the width check at once.
 
 In ``loop_clean`` the credit model raises ``crd_rtx_owed`` at random and drops it after ``rtx_crd_hdr_sent``, and an update owed for 400 cycles with the link up is an error.
 

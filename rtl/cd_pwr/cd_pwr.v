@@ -40,6 +40,11 @@ module cd_pwr #(
     input  wire               upk_pwr_idle,
     input  wire               crd_pwr_idle,
     input  wire               rtx_pwr_idle,
+    input  wire               rtx_pwr_flit_sent,
+    input  wire               rtx_pwr_flit_acc,
+    input  wire [        8:0] pck_pwr_backlog,
+    input  wire               trn_pwr_narrow,
+    output wire [        1:0] pwr_trn_width,
     input  wire               sbd_pwr_valid,
     input  wire [  MSG_W-1:0] sbd_pwr_msg,
     output wire               pwr_sbd_ready,
@@ -64,11 +69,6 @@ module cd_pwr #(
 
   localparam integer QUIET_W = 5;
   localparam [QUIET_W-1:0] QUIET_CYCLES = 5'd16;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // The width policy is not built, so its configuration is not read.
-  wire [48:0] pwr_cfg_unused;
-  // verilator lint_on UNUSEDSIGNAL
 
   wire [6:0] pwr_idle_inputs;
   wire [LANES-1:0] pwr_lane_on;
@@ -98,13 +98,13 @@ module cd_pwr #(
   wire pwr_qch_pwr_en;
   wire pwr_qch_trn_wake;
   wire pwr_qch_deep;
+  wire pwr_stby_due;
   reg [QUIET_W-1:0] pwr_quiet_count;
   reg pwr_quiet_l;
 
   assign pwr_idle_inputs = {
     axs_pwr_idle, axm_pwr_idle, stm_pwr_idle, pck_pwr_idle, upk_pwr_idle, crd_pwr_idle, rtx_pwr_idle
   };
-  assign pwr_cfg_unused = {cfg_wpol_en, cfg_wpol_window, cfg_wpol_thr};
 
   // Link domain quiet for the SLEEP and OFF handshake
   always @(posedge lclk or negedge lrst_n) begin
@@ -134,6 +134,7 @@ module cd_pwr #(
       .cfg_idle_timer (cfg_idle_timer),
       .unit_idle      (pwr_idle_inputs),
       .rtx_pwr_tx_busy(rtx_pwr_tx_busy),
+      .stby_narrow    (trn_pwr_narrow),
       .lane_en        (trn_pwr_lane_en),
       .phy_pwr_ack    (phy_pwr_ack),
       .phy_pll_lock   (phy_pll_lock),
@@ -141,8 +142,25 @@ module cd_pwr #(
       .stby_clk_en    (pwr_stby_clk_en),
       .stby_lanes_off (pwr_lanes_off),
       .stby_active    (pwr_stby_active),
+      .stby_due       (pwr_stby_due),
       .stby_wake_valid(pwr_reg_wake_valid),
       .stby_wake_lat  (pwr_reg_wake_lat)
+  );
+
+  // Width policy
+  cd_pwr_wpol u_wpol (
+      .lclk         (lclk),
+      .lrst_n       (lrst_n),
+      .wpol_en      (cfg_wpol_en),
+      .wpol_link_up (trn_link_up),
+      .wpol_window  (cfg_wpol_window),
+      .wpol_thr     (cfg_wpol_thr),
+      .wpol_busy    (~(&pwr_idle_inputs) | rtx_pwr_tx_busy),
+      .wpol_tx_flit (rtx_pwr_flit_sent),
+      .wpol_rx_flit (rtx_pwr_flit_acc),
+      .wpol_backlog (pck_pwr_backlog),
+      .wpol_stby_due(pwr_stby_due),
+      .wpol_width   (pwr_trn_width)
   );
 
   // SLEEP and OFF in the link domain

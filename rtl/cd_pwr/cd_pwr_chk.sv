@@ -35,7 +35,10 @@ module cd_pwr_chk #(
     input logic               pwr_slp_deep,
     input logic               pwr_qch_override,
     input logic               pwr_qch_deep,
-    input logic [2*LANES-1:0] pwr_lane_req
+    input logic [2*LANES-1:0] pwr_lane_req,
+    input logic               cfg_wpol_en,
+    input logic               pwr_stby_due,
+    input logic [        1:0] pwr_trn_width
 );
 
   localparam logic [5:0] OP_REQ = 6'h08;
@@ -135,6 +138,20 @@ module cd_pwr_chk #(
                   pwr_sbd_valid && sbd_pwr_ready && pwr_sbd_msg[MSG_W-1-:6] == OP_WAKE);
   c_lanes_up :
   cover property (@(posedge lclk) disable iff (!lrst_n) $rose(pwr_trn_lanes_up));
+
+  // Width policy: x16 while off and ahead of STANDBY, and never x2
+  a_wpol_off :
+  assert property (@(posedge lclk) disable iff (!lrst_n) !cfg_wpol_en |=> pwr_trn_width == 2'd0);
+  a_wpol_stby :
+  assert property (@(posedge lclk) disable iff (!lrst_n) pwr_stby_due |=> pwr_trn_width == 2'd0);
+  a_wpol_legal :
+  assert property (@(posedge lclk) disable iff (!lrst_n) pwr_trn_width != 2'd3);
+  c_wpol_x8 :
+  cover property (@(posedge lclk) disable iff (!lrst_n) pwr_trn_width == 2'd1);
+  c_wpol_x4 :
+  cover property (@(posedge lclk) disable iff (!lrst_n) pwr_trn_width == 2'd2);
+  c_wpol_stby :
+  cover property (@(posedge lclk) disable iff (!lrst_n) pwr_stby_due);
 
 endmodule
 

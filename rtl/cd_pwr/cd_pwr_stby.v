@@ -5,6 +5,8 @@
 // every enabled lane acknowledges with its PLL locked the transmitter is turned
 // on again, which makes cd_lan send SYNC. Each wake reports the cycles it took
 // beyond the PHY's own P1-to-P0 time. SLEEP and OFF hold the machine in ON.
+// A transmitter narrowed by the width policy waits at the end of its idle time
+// (stby_due) until it runs at full width again, so every wake is at x16.
 
 module cd_pwr_stby #(
     parameter integer LANES  = 18,
@@ -18,6 +20,7 @@ module cd_pwr_stby #(
     input  wire [       15:0] cfg_idle_timer,
     input  wire [ IDLE_N-1:0] unit_idle,
     input  wire               rtx_pwr_tx_busy,
+    input  wire               stby_narrow,
     input  wire [  LANES-1:0] lane_en,
     input  wire [2*LANES-1:0] phy_pwr_ack,
     input  wire [  LANES-1:0] phy_pll_lock,
@@ -25,6 +28,7 @@ module cd_pwr_stby #(
     output wire               stby_clk_en,
     output wire               stby_lanes_off,
     output wire               stby_active,
+    output wire               stby_due,
     output wire               stby_wake_valid,
     output wire [       15:0] stby_wake_lat
 );
@@ -99,6 +103,8 @@ module cd_pwr_stby #(
         ST_ON: begin
           if (!stby_may_sleep) begin
             stby_idle_count <= 16'd0;
+          end else if (stby_idle_done && stby_narrow) begin
+            stby_idle_count <= stby_idle_count;
           end else if (stby_idle_done) begin
             stby_idle_count <= 16'd0;
             stby_tx_on_q    <= 1'b0;
@@ -176,6 +182,7 @@ module cd_pwr_stby #(
   assign stby_clk_en     = stby_clk_en_q;
   assign stby_lanes_off  = stby_lanes_off_q;
   assign stby_active     = (stby_state != ST_ON);
+  assign stby_due        = (stby_state == ST_ON) & stby_may_sleep & stby_idle_done & stby_narrow;
   assign stby_wake_valid = stby_wake_valid_q;
   assign stby_wake_lat   = stby_wake_lat_q;
 

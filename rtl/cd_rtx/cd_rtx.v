@@ -10,6 +10,7 @@ module cd_rtx (
     input  wire         pck_rtx_valid,
     input  wire [511:0] pck_rtx_data,
     input  wire [  1:0] pck_rtx_beat,
+    input  wire         pck_rtx_wlm,
     output wire         rtx_pck_ready,
     output wire         rtx_upk_valid,
     output wire [511:0] rtx_upk_data,
@@ -25,6 +26,7 @@ module cd_rtx (
     output wire         rtx_crd_reclaim,
     output wire         rtx_lan_valid,
     output wire [511:0] rtx_lan_data,
+    output wire [  1:0] rtx_lan_width,
     input  wire         lan_rtx_ready,
     input  wire         lan_rtx_valid,
     input  wire [511:0] lan_rtx_data,
@@ -32,6 +34,8 @@ module cd_rtx (
     input  wire         trn_link_init,
     output reg          rtx_trn_retrain,
     input  wire         pwr_rtx_tx_on,
+    input  wire [  1:0] trn_rtx_width,
+    output wire         rtx_trn_wlm_done,
     output wire         rtx_pwr_tx_busy,
     output wire         rtx_pwr_idle,
     input  wire [ 15:0] cfg_replay_timeout,
@@ -70,6 +74,7 @@ module cd_rtx (
       .pck_rtx_valid     (pck_rtx_valid),
       .pck_rtx_data      (pck_rtx_data),
       .pck_rtx_beat      (pck_rtx_beat),
+      .pck_rtx_wlm       (pck_rtx_wlm),
       .rtx_pck_ready     (rtx_pck_ready),
       .crd_rtx_credits   (crd_rtx_credits),
       .crd_rtx_starved   (crd_rtx_starved),
@@ -78,10 +83,12 @@ module cd_rtx (
       .rtx_crd_hdr_sent  (rtx_crd_hdr_sent),
       .rtx_lan_valid     (rtx_lan_valid),
       .rtx_lan_data      (rtx_lan_data),
+      .rtx_lan_width     (rtx_lan_width),
       .lan_rtx_ready     (lan_rtx_ready),
       .trn_link_up       (trn_link_up),
       .trn_link_init     (trn_link_init),
       .pwr_rtx_tx_on     (pwr_rtx_tx_on),
+      .trn_rtx_width     (trn_rtx_width),
       .cfg_replay_timeout(cfg_replay_timeout),
       .cfg_ack_coalesce  (cfg_ack_coalesce),
       .cfg_retrain_thresh(cfg_retrain_thresh),
@@ -99,7 +106,8 @@ module cd_rtx (
       .tx_evt_sent       (tx_evt_sent),
       .tx_evt_nak_sent   (tx_evt_nak_sent),
       .tx_evt_replay     (tx_evt_replay),
-      .tx_evt_timeout    (tx_evt_timeout)
+      .tx_evt_timeout    (tx_evt_timeout),
+      .tx_wlm_done       (rtx_trn_wlm_done)
   );
 
   cd_rtx_rx u_rx (

@@ -29,7 +29,13 @@ module cd_rtx_chk (
     input logic [  7:0] tx_next_seq,
     input logic         rx_hdr_valid,
     input logic [  7:0] rx_hdr_ack,
-    input logic         rx_dup
+    input logic         rx_dup,
+    input logic [  1:0] rtx_lan_width,
+    input logic         tx_switch,
+    input logic         tx_lm_pend,
+    input logic [  1:0] tx_replay_width,
+    input logic [  1:0] tx_nf_width,
+    input logic         rtx_trn_wlm_done
 );
 
   localparam logic [1:0] SRC_NEW = 2'd0;
@@ -131,36 +137,54 @@ module cd_rtx_chk (
   c_pck_stall :
   cover property (pck_rtx_valid && !rtx_pck_ready && tx_in_flit);
 
+  // Width change: the lane width moves only on an idle beat, never to x2
+  a_width_on_idle :
+  assert property (trn_link_up && $past(trn_link_up) && $changed(rtx_lan_width) |-> !rtx_lan_valid);
+  a_width_legal :
+  assert property (rtx_lan_width != 2'd3);
+  c_width_switch :
+  cover property (tx_switch);
+  c_width_replay_old :
+  cover property (tx_start_replay && tx_lm_pend && tx_replay_width != tx_nf_width);
+  c_width_done :
+  cover property (rtx_trn_wlm_done);
+
 endmodule
 
 bind cd_rtx cd_rtx_chk u_chk (
-    .lclk           (lclk),
-    .lrst_n         (lrst_n),
-    .pck_rtx_valid  (pck_rtx_valid),
-    .pck_rtx_data   (pck_rtx_data),
-    .pck_rtx_beat   (pck_rtx_beat),
-    .rtx_pck_ready  (rtx_pck_ready),
-    .rtx_upk_valid  (rtx_upk_valid),
-    .rtx_upk_beat   (rtx_upk_beat),
-    .rtx_lan_valid  (rtx_lan_valid),
-    .rtx_lan_data   (rtx_lan_data),
-    .lan_rtx_ready  (lan_rtx_ready),
-    .trn_link_up    (trn_link_up),
-    .trn_link_init  (trn_link_init),
-    .rtx_trn_retrain(rtx_trn_retrain),
-    .rtx_pwr_idle   (rtx_pwr_idle),
-    .rtx_reg_evt    (rtx_reg_evt),
-    .tx_acked       (u_tx.tx_acked),
-    .tx_outstanding (u_tx.tx_outstanding),
-    .tx_in_flit     (u_tx.tx_in_flit),
-    .tx_beat        (u_tx.tx_beat),
-    .tx_src         (u_tx.tx_src),
-    .tx_pck_hole    (u_tx.tx_pck_hole),
-    .tx_start_replay(u_tx.tx_start_replay),
-    .tx_replay_seq  (u_tx.tx_replay_seq),
-    .tx_ram_wr_en   (u_tx.tx_ram_wr_en),
-    .tx_next_seq    (u_tx.tx_next_seq),
-    .rx_hdr_valid   (rx_hdr_valid),
-    .rx_hdr_ack     (rx_hdr_ack),
-    .rx_dup         (rx_dup)
+    .lclk            (lclk),
+    .lrst_n          (lrst_n),
+    .pck_rtx_valid   (pck_rtx_valid),
+    .pck_rtx_data    (pck_rtx_data),
+    .pck_rtx_beat    (pck_rtx_beat),
+    .rtx_pck_ready   (rtx_pck_ready),
+    .rtx_upk_valid   (rtx_upk_valid),
+    .rtx_upk_beat    (rtx_upk_beat),
+    .rtx_lan_valid   (rtx_lan_valid),
+    .rtx_lan_data    (rtx_lan_data),
+    .lan_rtx_ready   (lan_rtx_ready),
+    .trn_link_up     (trn_link_up),
+    .trn_link_init   (trn_link_init),
+    .rtx_trn_retrain (rtx_trn_retrain),
+    .rtx_pwr_idle    (rtx_pwr_idle),
+    .rtx_reg_evt     (rtx_reg_evt),
+    .tx_acked        (u_tx.tx_acked),
+    .tx_outstanding  (u_tx.tx_outstanding),
+    .tx_in_flit      (u_tx.tx_in_flit),
+    .tx_beat         (u_tx.tx_beat),
+    .tx_src          (u_tx.tx_src),
+    .tx_pck_hole     (u_tx.tx_pck_hole),
+    .tx_start_replay (u_tx.tx_start_replay),
+    .tx_replay_seq   (u_tx.tx_replay_seq),
+    .tx_ram_wr_en    (u_tx.tx_ram_wr_en),
+    .tx_next_seq     (u_tx.tx_next_seq),
+    .rx_hdr_valid    (rx_hdr_valid),
+    .rx_hdr_ack      (rx_hdr_ack),
+    .rx_dup          (rx_dup),
+    .rtx_lan_width   (rtx_lan_width),
+    .tx_switch       (u_tx.tx_switch),
+    .tx_lm_pend      (u_tx.tx_lm_pend),
+    .tx_replay_width (u_tx.tx_replay_width),
+    .tx_nf_width     (u_tx.tx_nf_width),
+    .rtx_trn_wlm_done(rtx_trn_wlm_done)
 );

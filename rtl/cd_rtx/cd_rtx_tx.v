@@ -11,6 +11,7 @@ module cd_rtx_tx (
     input  wire         pck_rtx_valid,
     input  wire [511:0] pck_rtx_data,
     input  wire [  1:0] pck_rtx_beat,
+    input  wire         pck_rtx_wlm,
     output wire         rtx_pck_ready,
     input  wire [ 39:0] crd_rtx_credits,
     input  wire [  4:0] crd_rtx_starved,
@@ -19,10 +20,12 @@ module cd_rtx_tx (
     output wire         rtx_crd_hdr_sent,
     output wire         rtx_lan_valid,
     output wire [511:0] rtx_lan_data,
+    output wire [  1:0] rtx_lan_width,
     input  wire         lan_rtx_ready,
     input  wire         trn_link_up,
     input  wire         trn_link_init,
     input  wire         pwr_rtx_tx_on,
+    input  wire [  1:0] trn_rtx_width,
     input  wire [ 15:0] cfg_replay_timeout,
     input  wire [  7:0] cfg_ack_coalesce,
     input  wire [  7:0] cfg_retrain_thresh,
@@ -40,7 +43,8 @@ module cd_rtx_tx (
     output reg          tx_evt_sent,
     output reg          tx_evt_nak_sent,
     output reg          tx_evt_replay,
-    output reg          tx_evt_timeout
+    output reg          tx_evt_timeout,
+    output reg          tx_wlm_done
 );
 
   `include "cd_flit_defs.vh"
@@ -56,6 +60,8 @@ module cd_rtx_tx (
   localparam [1:0] LAST_BEAT = LAST_BEAT_IDX[1:0];
   localparam integer HDR_W = 64;
   localparam integer CRC_W = 32;
+  localparam [4:0] WIDTH_GAP_BEATS = 5'd16;
+  localparam [4:0] FRESH_GAP_BEATS = 5'd6;
 
   // Sequence state
   reg  [            7:0] tx_next_seq;
@@ -100,6 +106,26 @@ module cd_rtx_tx (
   wire [            7:0] tx_issue_seq;
   wire [            1:0] tx_issue_beat;
   wire                   tx_flush;
+
+  // Width of each flit in sequence order
+  reg  [            1:0] tx_nf_width;
+  reg  [            1:0] tx_wire_width;
+  reg                    tx_lm_pend;
+  reg  [            7:0] tx_lm_seq;
+  reg  [            1:0] tx_lm_old;
+  reg                    tx_fresh;
+  reg  [            4:0] tx_wgap_count;
+  wire [            7:0] tx_lm_dist;
+  wire [            7:0] tx_replay_seq_dist;
+  wire [            1:0] tx_replay_width;
+  wire [            1:0] tx_target_width;
+  wire                   tx_width_ok;
+  wire                   tx_switch;
+  wire                   tx_lm_take;
+  wire                   tx_lm_acked;
+  reg  [            1:0] tx_width_s1;
+  reg  [            1:0] tx_width_s2;
+  reg  [            1:0] tx_width_s3;
 
   // Owed flags and timers
   reg  [            7:0] tx_ack_sent;
@@ -168,11 +194,12 @@ module cd_rtx_tx (
   // Flit choice at a flit boundary
   assign tx_advance = lan_rtx_ready;
   assign tx_flush = !trn_link_up || trn_link_init;
-  assign tx_can_start = tx_advance && !tx_in_flit && trn_link_up && !trn_link_init && pwr_rtx_tx_on;
+  assign tx_can_start = tx_advance && !tx_in_flit && trn_link_up && !trn_link_init &&
+      pwr_rtx_tx_on && !tx_fresh;
   assign tx_start_nak = tx_can_start && tx_nak_owed;
-  assign tx_start_replay = tx_can_start && !tx_nak_owed && tx_replay_go &&
+  assign tx_start_replay = tx_can_start && !tx_nak_owed && tx_replay_go && tx_width_ok &&
       (!tx_replay_gap || (tx_gap_count >= GAP_BEATS));
-  assign tx_new_open = tx_can_start && !tx_nak_owed && !tx_replay_go && tx_room;
+  assign tx_new_open = tx_can_start && !tx_nak_owed && !tx_replay_go && tx_room && tx_width_ok;
   assign tx_start_new = tx_new_open && pck_rtx_valid;
   assign tx_start_ctrl = tx_can_start && !tx_nak_owed && !tx_replay_go && !tx_start_new &&
       tx_ctrl_due;
@@ -224,6 +251,68 @@ module cd_rtx_tx (
         tx_squash <= 1'b1;
         if ((tx_src != SRC_NEW) || trn_link_init) begin
           tx_in_flit <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Flit width from its place in sequence order: up to and including the
+  // width LM at the old width, later flits at the new one. The wire switches
+  // only after WIDTH_GAP_BEATS idle beats, and no flit follows a switch for
+  // FRESH_GAP_BEATS, so the far receiver has resynchronised and hunts again.
+  assign tx_lm_dist = tx_lm_seq - tx_first_open;
+  assign tx_replay_seq_dist = tx_replay_seq - tx_first_open;
+  assign tx_replay_width = (tx_lm_pend && (tx_replay_seq_dist <= tx_lm_dist)) ? tx_lm_old :
+      tx_nf_width;
+  assign tx_target_width = tx_replay_go ? tx_replay_width : tx_nf_width;
+  assign tx_width_ok = (tx_target_width == tx_wire_width);
+  assign tx_switch = tx_advance && !tx_in_flit && !tx_start && trn_link_up && !trn_link_init &&
+      !tx_width_ok && (tx_wgap_count >= WIDTH_GAP_BEATS);
+  assign tx_lm_take = tx_start_new && pck_rtx_wlm && !tx_lm_pend && (trn_rtx_width != tx_nf_width);
+  assign tx_lm_acked = tx_lm_pend &&
+      ((tx_lm_seq - (tx_acked_next + 8'd1)) >= (tx_next_seq - (tx_acked_next + 8'd1)));
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      tx_nf_width   <= CD_WIDTH_X16;
+      tx_wire_width <= CD_WIDTH_X16;
+      tx_lm_pend    <= 1'b0;
+      tx_lm_seq     <= 8'd0;
+      tx_lm_old     <= CD_WIDTH_X16;
+      tx_fresh      <= 1'b0;
+      tx_wgap_count <= 5'd0;
+      tx_wlm_done   <= 1'b0;
+    end else if (tx_flush) begin
+      tx_nf_width   <= trn_rtx_width;
+      tx_wire_width <= trn_rtx_width;
+      tx_lm_pend    <= 1'b0;
+      tx_fresh      <= 1'b0;
+      tx_wgap_count <= 5'd0;
+      tx_wlm_done   <= 1'b0;
+    end else begin
+      tx_wlm_done <= tx_lm_acked;
+      if (tx_lm_take) begin
+        tx_lm_pend  <= 1'b1;
+        tx_lm_seq   <= tx_next_seq;
+        tx_lm_old   <= tx_nf_width;
+        tx_nf_width <= trn_rtx_width;
+      end else if (tx_lm_acked) begin
+        tx_lm_pend <= 1'b0;
+      end
+
+      // Idle beats for the width switch
+      if (tx_switch) begin
+        tx_wire_width <= tx_target_width;
+        tx_fresh      <= 1'b1;
+        tx_wgap_count <= 5'd0;
+      end else if (tx_advance) begin
+        if (tx_issue_live) begin
+          tx_wgap_count <= 5'd0;
+        end else if (tx_wgap_count != 5'd31) begin
+          tx_wgap_count <= tx_wgap_count + 5'd1;
+        end
+        if (tx_fresh && (tx_wgap_count >= FRESH_GAP_BEATS)) begin
+          tx_fresh <= 1'b0;
         end
       end
     end
@@ -443,6 +532,25 @@ module cd_rtx_tx (
       .crc_out_value(tx_crc_s2)
   );
 
+  // Width tag of every pipeline slot
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      tx_width_s1 <= CD_WIDTH_X16;
+      tx_width_s2 <= CD_WIDTH_X16;
+      tx_width_s3 <= CD_WIDTH_X16;
+    end else if (tx_flush) begin
+      tx_width_s1 <= trn_rtx_width;
+      tx_width_s2 <= trn_rtx_width;
+      tx_width_s3 <= trn_rtx_width;
+    end else if (tx_advance) begin
+      tx_width_s1 <= tx_wire_width;
+      tx_width_s2 <= tx_width_s1;
+      tx_width_s3 <= tx_width_s2;
+    end
+  end
+
+  assign rtx_lan_width = tx_width_s3;
+
   // Stage 2 and output registers
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
@@ -488,7 +596,7 @@ module cd_rtx_tx (
 
   // Power hints
   assign tx_busy = pck_rtx_valid || tx_in_flit || tx_valid_s1 || tx_valid_s2 || tx_valid_s3 ||
-      tx_replay_go || tx_nak_owed || tx_owed;
+      tx_replay_go || tx_nak_owed || tx_owed || !tx_width_ok || tx_fresh;
   assign tx_idle = !tx_busy && (tx_outstanding == 8'd0) && !tx_replay_active;
 
 endmodule

@@ -10,4 +10,5 @@
 ../../../rtl/cd_pwr/cd_pwr_chk.sv
 tb_cd_pwr_mon.sv
 tb_cd_pwr_die.sv
+tb_cd_pwr_wpol.sv
 tb_cd_pwr.sv

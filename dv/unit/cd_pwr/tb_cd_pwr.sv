@@ -516,6 +516,12 @@ module tb_cd_pwr;
     end
   end
 
+  // Width policy bench, started by the wpol case only
+  tb_cd_pwr_wpol u_wpol (
+      .lclk(lclk),
+      .aclk(aclk)
+  );
+
   // Tests
   string test_name = "standby";
   int seed = 1;
@@ -791,6 +797,10 @@ module tb_cd_pwr;
       "wake_remote": test_wake_remote();
       "wake_both":   test_wake_both();
       "random":      test_random();
+      "wpol": begin
+        u_wpol.run();
+        errors += u_wpol.errors;
+      end
       default: begin
         $display("ERROR unknown test %s", test_name);
         known = 1'b0;

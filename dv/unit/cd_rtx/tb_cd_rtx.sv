@@ -68,12 +68,19 @@ module tb_cd_rtx;
   logic [7:0] cfg_coalesce = 8'd8;
   logic [7:0] cfg_thresh = 8'd8;
 
+  // Width change: cd_trn and cd_pck side of the width LM, and the lane width
+  logic pck_wlm[SIDES];
+  logic [1:0] trn_width[SIDES];
+  wire [1:0] lan_width[SIDES];
+  wire wlm_done[SIDES];
+
   cd_rtx u_a (
       .lclk              (lclk),
       .lrst_n            (lrst_n),
       .pck_rtx_valid     (pck_valid[0]),
       .pck_rtx_data      (pck_data[0]),
       .pck_rtx_beat      (pck_beat[0]),
+      .pck_rtx_wlm       (pck_wlm[0]),
       .rtx_pck_ready     (pck_ready[0]),
       .rtx_upk_valid     (upk_valid[0]),
       .rtx_upk_data      (upk_data[0]),
@@ -89,6 +96,7 @@ module tb_cd_rtx;
       .rtx_crd_reclaim   (hdr_reclaim[0]),
       .rtx_lan_valid     (tx_valid[0]),
       .rtx_lan_data      (tx_data[0]),
+      .rtx_lan_width     (lan_width[0]),
       .lan_rtx_ready     (tx_ready[0]),
       .lan_rtx_valid     (rx_valid[0]),
       .lan_rtx_data      (rx_data[0]),
@@ -96,6 +104,8 @@ module tb_cd_rtx;
       .trn_link_init     (link_init),
       .rtx_trn_retrain   (retrain[0]),
       .pwr_rtx_tx_on     (tx_on[0]),
+      .trn_rtx_width     (trn_width[0]),
+      .rtx_trn_wlm_done  (wlm_done[0]),
       .rtx_pwr_tx_busy   (tx_busy[0]),
       .rtx_pwr_idle      (pwr_idle[0]),
       .cfg_replay_timeout(cfg_timeout),
@@ -110,6 +120,7 @@ module tb_cd_rtx;
       .pck_rtx_valid     (pck_valid[1]),
       .pck_rtx_data      (pck_data[1]),
       .pck_rtx_beat      (pck_beat[1]),
+      .pck_rtx_wlm       (pck_wlm[1]),
       .rtx_pck_ready     (pck_ready[1]),
       .rtx_upk_valid     (upk_valid[1]),
       .rtx_upk_data      (upk_data[1]),
@@ -125,6 +136,7 @@ module tb_cd_rtx;
       .rtx_crd_reclaim   (hdr_reclaim[1]),
       .rtx_lan_valid     (tx_valid[1]),
       .rtx_lan_data      (tx_data[1]),
+      .rtx_lan_width     (lan_width[1]),
       .lan_rtx_ready     (tx_ready[1]),
       .lan_rtx_valid     (rx_valid[1]),
       .lan_rtx_data      (rx_data[1]),
@@ -132,6 +144,8 @@ module tb_cd_rtx;
       .trn_link_init     (link_init),
       .rtx_trn_retrain   (retrain[1]),
       .pwr_rtx_tx_on     (tx_on[1]),
+      .trn_rtx_width     (trn_width[1]),
+      .rtx_trn_wlm_done  (wlm_done[1]),
       .rtx_pwr_tx_busy   (tx_busy[1]),
       .rtx_pwr_idle      (pwr_idle[1]),
       .cfg_replay_timeout(cfg_timeout),
@@ -155,6 +169,7 @@ module tb_cd_rtx;
 
   // Source state, per side
   bit src_busy[SIDES];
+  bit src_lm[SIDES];
   int src_beat[SIDES];
   payload_t src_flit[SIDES];
   int src_rate[SIDES];
@@ -179,6 +194,29 @@ module tb_cd_rtx;
   int mon_kind[SIDES];
   int last_data_seq[SIDES];
   bit seen_data[SIDES];
+
+  // Width change model, per direction: the flit that carries the width LM,
+  // the width each flit must go out at, the lane and far receiver widths
+  bit width_on;
+  int epoch;
+  bit chg_pend[SIDES];
+  int chg_wait[SIDES];
+  bit lm_next[SIDES];
+  int lm_index[SIDES];
+  int lm_epoch[SIDES];
+  int lm_width[SIDES];
+  int nf_width[SIDES];
+  int flit_width[SIDES][int];
+  int chan_width[SIDES];
+  int rx_width[SIDES];
+  bit rx_lost[SIDES];
+  int rx_switch_left[SIDES];
+  int dline_width[SIDES][DELAY];
+  int cov_width_done;
+  int cov_width_rx;
+  int cov_lm_hit;
+  int cov_garbage;
+  int cov_width_checked;
 
   // Power and link models
   int idle_count[SIDES];
@@ -285,11 +323,12 @@ module tb_cd_rtx;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     loop_on = (test_name == "loop_clean") || (test_name == "loop_errors") ||
-        (test_name == "loop_fer");
+        (test_name == "loop_fer") || (test_name == "loop_width");
+    width_on = (test_name == "loop_width");
     errors_on = (test_name == "loop_errors");
     fer_on = (test_name == "loop_fer");
     if (!$value$plusargs("FER_PPM=%d", fer_ppm)) fer_ppm = 1000;
-    flit_target = errors_on ? 2500 : fer_on ? 8000 : 3000;
+    flit_target = errors_on ? 2500 : fer_on ? 8000 : width_on ? 4000 : 3000;
     if (!loop_on && test_name != "crc") begin
       $display("ERROR unknown test %s", test_name);
       $display("TEST FAILED");
@@ -309,6 +348,17 @@ module tb_cd_rtx;
       rx_data[s] = '0;
       // Side A starts at x16 so that every run measures the x16 figures
       width[s] = (fer_on || s == 0) ? 0 : $urandom_range(0, 2);
+      pck_wlm[s] = 1'b0;
+      trn_width[s] = 2'(width[s]);
+      nf_width[s] = width[s];
+      chan_width[s] = width[s];
+      rx_width[s] = width[s];
+      rx_lost[s] = 1'b0;
+      rx_switch_left[s] = 0;
+      chg_pend[s] = 1'b0;
+      chg_wait[s] = 2000;
+      lm_next[s] = 1'b0;
+      lm_index[s] = -1;
       src_rate[s] = 100;
       src_phase_left[s] = 1000;
       last_data_seq[s] = 0;
@@ -344,6 +394,13 @@ module tb_cd_rtx;
           if (src_beat[s] == 0) begin
             take_cycle[s][started[s]] = cycles;
             sent_store[s][started[s]] = src_flit[s];
+            flit_width[s][started[s]] = nf_width[s];
+            if (src_lm[s]) begin
+              lm_index[s] = started[s];
+              lm_epoch[s] = epoch;
+              lm_width[s] = int'(trn_width[s]);
+              nf_width[s] = int'(trn_width[s]);
+            end
             started[s]++;
           end
           if (src_beat[s] == 3) begin
@@ -368,11 +425,14 @@ module tb_cd_rtx;
                 0, 99
             ) < src_rate[s]) begin
           src_flit[s] = random_payload();
+          src_lm[s]   = lm_next[s];
+          lm_next[s]  = 1'b0;
           src_busy[s] = 1'b1;
           src_beat[s] = 0;
           src_count[s]++;
         end
         pck_valid[s] <= src_busy[s];
+        pck_wlm[s]   <= src_busy[s] && src_lm[s] && src_beat[s] == 0;
         pck_beat[s]  <= src_beat[s][1:0];
         pck_data[s]  <= payload_beat(src_flit[s], src_beat[s]);
       end
@@ -412,6 +472,9 @@ module tb_cd_rtx;
                      "side %0d flit %0d payload differs from the one sent", s, delivered[d]));
               end
               void'(expected_q[d].pop_front());
+            end
+            if (width_on && delivered[d] == lm_index[d] && lm_epoch[d] == epoch) begin
+              rx_switch_left[d] = 3;
             end
             delivered[d]++;
             delivered_total[d]++;
@@ -486,9 +549,14 @@ module tb_cd_rtx;
         bit [511:0] beat;
         r = 1 - d;
 
-        // Beat taken by the lanes in this cycle
+        // Beat taken by the lanes in this cycle; a new width tag switches the
+        // lane rhythm at that beat
         beat_valid = tx_ready[d];
         beat = tx_valid[d] ? tx_data[d] : '0;
+        if (width_on && beat_valid && int'(lan_width[d]) != chan_width[d]) begin
+          chan_width[d]  = int'(lan_width[d]);
+          ready_phase[d] = 0;
+        end
         if (!link_up) frame_beat[d] = 0;
 
         if (beat_valid && link_up && lrst_n) begin
@@ -531,6 +599,34 @@ module tb_cd_rtx;
                 if (fate[d] == FATE_DROP) begin
                   if (kind == 1) cov_drop_data++;
                   if (kind == 3) cov_drop_nak++;
+                end
+              end
+              if (width_on) begin
+                int roll;
+                int g;
+                roll = $urandom_range(0, 999);
+                g = started[d] - 1 - ((started[d] - 1 - int'(beat[15:8])) & 255);
+                if (kind == 1 && g == lm_index[d]) begin
+                  if (roll < 300) fate[d] = FATE_CORRUPT;
+                  else if (roll < 500) fate[d] = FATE_DROP;
+                  if (fate[d] != FATE_OK) cov_lm_hit++;
+                end else if (kind != 1 && chg_pend[1-d]) begin
+                  if (roll < 150) fate[d] = FATE_CORRUPT;
+                  else if (roll < 300) fate[d] = FATE_DROP;
+                end else if (roll < 10) begin
+                  fate[d] = FATE_CORRUPT;
+                end
+                if (kind == 1 && flit_width[d].exists(g)) begin
+                  cov_width_checked++;
+                  if (flit_width[d][g] != int'(lan_width[d])) begin
+                    fail($sformatf(
+                         "direction %0d flit %0d at width %0d, expected %0d",
+                         d,
+                         g,
+                         lan_width[d],
+                         flit_width[d][g]
+                         ));
+                  end
                 end
               end
               fate_beat[d] = $urandom_range(0, 3);
@@ -612,23 +708,91 @@ module tb_cd_rtx;
           end
         end
 
-        // Delay line to the far receiver
-        rx_valid[r] <= dline_valid[d][DELAY-1] && link_up;
-        rx_data[r]  <= dline_data[d][DELAY-1];
+        // Delay line to the far receiver. At the wrong width the receiver sees
+        // garbage; after its own switch it sees nothing until the first beat
+        // at its new width, which stands for the SYNC on the lanes.
+        if (width_on && dline_valid[d][DELAY-1] && link_up) begin
+          int tag;
+          tag = dline_width[d][DELAY-1];
+          if (rx_lost[d] && tag == rx_width[d]) rx_lost[d] = 1'b0;
+          if (rx_lost[d]) begin
+            rx_valid[r] <= 1'b0;
+          end else if (tag != rx_width[d]) begin
+            rx_valid[r] <= 1'b1;
+            rx_data[r]  <= {16{$urandom}};
+            cov_garbage++;
+          end else begin
+            rx_valid[r] <= 1'b1;
+            rx_data[r]  <= dline_data[d][DELAY-1];
+          end
+        end else begin
+          rx_valid[r] <= dline_valid[d][DELAY-1] && link_up;
+          rx_data[r]  <= dline_data[d][DELAY-1];
+        end
+        if (width_on && rx_switch_left[d] > 0) begin
+          rx_switch_left[d]--;
+          if (rx_switch_left[d] == 0 && rx_width[d] != lm_width[d]) begin
+            rx_width[d] = lm_width[d];
+            rx_lost[d]  = 1'b1;
+            cov_width_rx++;
+          end
+        end
         for (int i = DELAY - 1; i > 0; i--) begin
           dline_valid[d][i] = dline_valid[d][i-1];
           dline_data[d][i]  = dline_data[d][i-1];
+          dline_width[d][i] = dline_width[d][i-1];
         end
         dline_valid[d][0] = beat_valid && link_up;
         dline_data[d][0]  = beat;
+        dline_width[d][0] = int'(lan_width[d]);
         if (!link_up) begin
           for (int i = 0; i < DELAY; i++) dline_valid[d][i] = 1'b0;
         end
 
         // Lane rhythm for the next cycle
-        ready_phase[d] = (ready_phase[d] + 1) % ready_period(width[d]);
+        ready_phase[d] = (ready_phase[d] + 1) % ready_period(width_on ? chan_width[d] : width[d]);
         tx_ready[d] <= link_up && tx_on[d] && (ready_phase[d] == 0);
 
+      end
+    end
+  end
+
+  // Training sets both widths of a direction and cancels a pending change
+  task automatic retrain_widths();
+    epoch++;
+    for (int d = 0; d < SIDES; d++) begin
+      trn_width[d] <= 2'(width[d]);
+      nf_width[d] = width[d];
+      chan_width[d] = width[d];
+      rx_width[d] = width[d];
+      rx_lost[d] = 1'b0;
+      rx_switch_left[d] = 0;
+      chg_pend[d] = 1'b0;
+      lm_next[d] = 1'b0;
+      foreach (flit_width[d][g]) flit_width[d][g] = width[d];
+    end
+  endtask
+
+  // cd_trn model: asks for a new width from time to time, one change at a time
+  always @(posedge lclk) begin
+    if (width_on && lrst_n && !link_init) begin
+      for (int s = 0; s < SIDES; s++) begin
+        if (wlm_done[s]) begin
+          if (!chg_pend[s]) fail($sformatf("side %0d width change done without a request", s));
+          chg_pend[s] = 1'b0;
+          chg_wait[s] = $urandom_range(300, 3000);
+          cov_width_done++;
+        end else if (!chg_pend[s] && link_up) begin
+          if (chg_wait[s] > 0) begin
+            chg_wait[s]--;
+          end else begin
+            int w;
+            w = (int'(trn_width[s]) + $urandom_range(1, 2)) % 3;
+            trn_width[s] <= 2'(w);
+            chg_pend[s] = 1'b1;
+            lm_next[s]  = 1'b1;
+          end
+        end
       end
     end
   end
@@ -686,6 +850,7 @@ module tb_cd_rtx;
           link_up <= 1'b0;
           link_down_left = $urandom_range(30, 120);
           for (int d = 0; d < SIDES; d++) width[d] = $urandom_range(0, 2);
+          retrain_widths();
         end else if (errors_on && $urandom_range(0, 19999) == 0) begin
           link_up <= 1'b0;
           link_down_left = $urandom_range(30, 120);
@@ -695,6 +860,7 @@ module tb_cd_rtx;
           link_init <= 1'b1;
           init_left = $urandom_range(3, 30);
           for (int d = 0; d < SIDES; d++) width[d] = $urandom_range(0, 2);
+          retrain_widths();
         end
       end
     end
@@ -702,13 +868,14 @@ module tb_cd_rtx;
 
   // Power-on reset in mid-traffic, once
   initial begin
-    if (test_name == "loop_clean" || test_name == "loop_errors") begin
+    if (test_name == "loop_clean" || test_name == "loop_errors" || test_name == "loop_width") begin
       wait (src_count[0] >= flit_target / 3 && src_count[1] >= flit_target / 3);
       repeat ($urandom_range(0, 2000)) @(posedge lclk);
       lrst_n  <= 1'b0;
       link_up <= 1'b0;
       @(posedge lclk);
       clear_model();
+      if (width_on) retrain_widths();
       repeat (3) @(posedge lclk);
       lrst_n <= 1'b1;
       repeat (5) @(posedge lclk);
@@ -771,8 +938,18 @@ module tb_cd_rtx;
     if (cov_crd_checked == 0 || (cov_link_init == 0 && !fer_on)) begin
       fail("a checked case never happened");
     end
-    if (!errors_on && full_ready[0] == 0 && full_ready[1] == 0) fail("no x16 phase measured");
-    if (fer_on) begin
+    if (!errors_on && !width_on && full_ready[0] == 0 && full_ready[1] == 0) begin
+      fail("no x16 phase measured");
+    end
+    if (width_on) begin
+      $display("INFO width changes done %0d, receiver switches %0d, LM flits hit %0d",
+               cov_width_done, cov_width_rx, cov_lm_hit);
+      $display("INFO garbage beats %0d, flit widths checked %0d, retrains %0d", cov_garbage,
+               cov_width_checked, cov_retrain_req);
+      if (cov_width_done < 4 || cov_lm_hit == 0 || cov_width_checked == 0) begin
+        fail("a width case never happened");
+      end
+    end else if (fer_on) begin
       // Goodput against the error-free figure of loop_clean, about 99.7 percent
       for (int s = 0; s < SIDES; s++) begin
         $display("INFO side %s: goodput at %0d flit errors per million %0.1f%%, wire use %0.1f%%",
