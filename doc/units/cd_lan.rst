@@ -31,6 +31,13 @@ On entry to DATA mode, and on every rise of ``pwr_rtx_tx_on``, the transmitter s
 
 Lanes beyond the width, and the two repair lanes when they are not mapped, send zero words.
 
+Width change
+~~~~~~~~~~~~
+
+In DATA mode the gearbox width comes from ``rtx_lan_width``, the width tag that cd_rtx sends with every beat, and outside DATA mode (training, STANDBY) from ``trn_lan_tx_width``. When a beat at phase 0 carries a tag that differs from the gearbox width, we do not take it in that cycle. The last word of the previous beat still goes out, and in the next cycle the gearbox switches, sends SYNC on every lane of the new width, reseeds their scramblers and takes the waiting beat. cd_rtx switches the tag only on an idle slot after 16 idle beats, so nothing but idle time is lost. Lanes that leave the width send zero words from the SYNC on, and cd_trn moves them to P1 later.
+
+The receiver keeps its own copy of ``trn_lan_rx_width``. When cd_trn changes it, the receiver drops sync in that cycle, discards the partial beat and waits for SYNC on all lanes of the new width. cd_trn changes it on the accepted LM flit, about four cycles after its last beat leaves cd_lan, while the partner's SYNC follows at least 16 idle beats after the LM. The deskew taps of all 16 logical lanes stay valid from training, so a widening needs no new MARKER phase.
+
 Training words
 ~~~~~~~~~~~~~~
 

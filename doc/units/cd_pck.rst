@@ -34,6 +34,15 @@ Rules we decided
 * While ``trn_link_up`` is low no source, B or LM beat is accepted and no new flit starts. A flit that has started is finished if cd_rtx takes it.
 * ``trn_link_init`` empties the packer: the buffer, the flit in progress, the output beat, the message in progress and the round robin state are cleared. Sources must drop a message they had started, because its remaining beats would otherwise be taken as a new header.
 
+Width LM and backlog
+--------------------
+
+cd_trn offers a width LM slot on ``trn_pck_wlm_valid`` and ``trn_pck_wlm_data``. At the next message boundary the packer stops taking headers, credit LMs and B slots, closes the flit it has, and waits until the buffer and the output are empty. It then writes the LM alone (``pck_trn_wlm_ready``), so the LM is slot 0 of the next flit, and raises ``pck_rtx_wlm`` with beat 0 of that flit. cd_rtx needs the flag to know which sequence number ends the old width. The rule costs one short flit per width change, which is rare, and it keeps a marker bit out of the slot buffer. Like the other LMs, the width LM uses no credit. A link initialisation drops the flag together with the buffer.
+
+``pck_pwr_backlog`` (9 bits, registered) is the sum of ``len`` over every source that offers a header, plus the slots in the buffer. It feeds the width policy, which widens at once above ``CD_WPOL_THR.BACKLOG``.
+
+The checker asserts that the LM is taken only into an empty packer, that ``pck_rtx_wlm`` comes only with beat 0 whose slot 0 is a width LM, and that the offered slot stays stable while the link is up. The unit testbench ties the width LM input off, so these paths are not yet simulated at unit level.
+
 Verification
 ------------
 

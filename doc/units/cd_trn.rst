@@ -71,7 +71,44 @@ Every step from PLL to SYNC must finish within 32,767 cycles (``TIMEOUT_W`` of 1
 
 ``cfg_train``, ``cfg_retrain``, ``cfg_disable`` and ``rtx_trn_retrain`` act on their rising edge, so either a pulse or a level works.
 
-Not implemented
----------------
+Width change
+------------
 
-The width change by LM in a data flit is not implemented, because cd_trn has no port to cd_pck or cd_upk. The transmit and receive widths are set by training only.
+``cd_trn_wch`` changes the width of each direction while the link is ACTIVE. Training sets both widths, and on every exit from ACTIVE (retrain, link loss, SLEEP) they return to the trained ones and any change under way is dropped.
+
+The transmit side follows ``pwr_trn_width``, clamped so that it is never wider than the trained width. One change runs at a time.
+
+=====  ============================================================================================
+State  Work
+=====  ============================================================================================
+IDLE   waits until the clamped request differs from the current transmit width
+WAKE   for a widening only: asks for every lane on ``trn_pwr_lane_en``, lets eight cycles pass and
+       waits for ``pwr_trn_lanes_up``
+SEND   offers the width LM slot on ``trn_pck_wlm_*`` (subtype 2, new width, current epoch). When
+       cd_pck takes it, ``trn_lan_tx_width`` (and so ``trn_rtx_width``) moves to the new width
+ACK    waits for ``rtx_trn_wlm_done``, then drops the lanes above a narrower width to P1
+=====  ============================================================================================
+
+cd_rtx decides on which beat the wire actually switches, so ``trn_lan_tx_width`` is the width of the newest flit, not the width on the wire. ``trn_pwr_narrow`` is high while the transmit width is narrower than trained or a change is under way. With a narrower width, ``trn_pwr_lane_en`` holds only the physical lanes that carry logical lanes below the width, and all 18 otherwise, as before.
+
+The receive side takes every width LM delivered by cd_upk whose epoch equals the current training epoch and whose width is not wider than the trained receive width, and moves ``trn_lan_rx_width`` in the next cycle. An LM from before a retrain carries an older epoch and is ignored, because both dies agree on the epoch of a training.
+
+The width registers (``trn_reg_tx_width``, ``trn_reg_rx_width``) report the current widths.
+
+Ports added for the width change:
+
+=======================  ===  ======================================================================
+Port                     Dir  Use
+=======================  ===  ======================================================================
+``pwr_trn_width``        in   width the policy asks for
+``trn_pwr_narrow``       out  transmit narrower than trained, or a change under way
+``trn_pck_wlm_valid``    out  width LM slot waiting for cd_pck
+``trn_pck_wlm_data``     out  the LM header slot (128 bits)
+``pck_trn_wlm_ready``    in   cd_pck took the slot
+``upk_trn_wlm_valid``    in   a width LM arrived in an accepted flit
+``upk_trn_wlm_width``    in   its width field
+``upk_trn_wlm_epoch``    in   its epoch field
+``rtx_trn_wlm_done``     in   a cumulative ACK covers our LM flit
+=======================  ===  ======================================================================
+
+No unit test drives a width change through cd_trn yet. The existing cd_lan two-die cases run with ``pwr_trn_width`` at x16, where nothing changes.

@@ -81,6 +81,11 @@ No free row when a full row is written         cannot happen while the grants st
 
 ``trn_link_init`` clears the parser, staging rows, write queue, lists, free list, readers and B queue in one cycle. Beats that arrive in that cycle are ignored.
 
+Width LM
+--------
+
+A width LM (subtype 2) is passed to cd_trn on ``upk_trn_wlm_valid`` with its width (bits 17:16) and epoch (bits 31:24) on ``upk_trn_wlm_width`` and ``upk_trn_wlm_epoch``, one cycle after the beat that carries it. It never enters the rows and uses no credit. The sender puts at most one width LM in a flit, and if a beat held two the later one would win. cd_trn checks the epoch, so cd_upk passes every width LM on. The unit testbench does not send width LMs yet.
+
 Verification
 ------------
 

@@ -19,7 +19,9 @@ module cd_lan_chk (
     input logic [17:0] lan_reg_lane_err,
     input logic        tx_sync_now,
     input logic [47:0] ds_delay,
-    input logic [ 1:0] rx_phase
+    input logic [ 1:0] rx_phase,
+    input logic [ 1:0] tx_width_q,
+    input logic [ 1:0] rx_width_q
 );
 
   localparam logic [2:0] M_QUIET = 3'd0;
@@ -35,7 +37,7 @@ module cd_lan_chk (
 
   a_ready_spacing :
   assert property (@(posedge tclk) disable iff (!lrst_n)
-    lan_rtx_ready && !tx_sync_now && (trn_lan_tx_width != 2'd0) |=> !lan_rtx_ready || tx_sync_now);
+    lan_rtx_ready && !tx_sync_now && (tx_width_q != 2'd0) |=> !lan_rtx_ready || tx_sync_now);
 
   a_sync_takes_beat :
   assert property (@(posedge tclk) disable iff (!lrst_n) tx_sync_now |-> lan_rtx_ready);
@@ -82,7 +84,7 @@ module cd_lan_chk (
 
   a_rx_phase_width :
   assert property (@(posedge lclk) disable iff (!lrst_n)
-    (trn_lan_rx_width == 2'd0 |-> rx_phase == 2'd0) and (trn_lan_rx_width == 2'd1 |-> rx_phase <= 2'd1));
+    (rx_width_q == 2'd0 |-> rx_phase == 2'd0) and (rx_width_q == 2'd1 |-> rx_phase <= 2'd1));
 
   // Cover points
   c_ready_x16 :
@@ -99,6 +101,10 @@ module cd_lan_chk (
   cover property (@(posedge lclk) lan_trn_deskew_ok && ds_delay[2:0] == 3'd4);
   c_lane_err :
   cover property (@(posedge lclk) lan_reg_lane_err != 18'b0);
+  c_tx_width_switch :
+  cover property (@(posedge tclk) tx_sync_now && $past(tx_width_q) != tx_width_q);
+  c_rx_width_switch :
+  cover property (@(posedge lclk) lan_trn_sync_ok && $past(rx_width_q, 2) != rx_width_q);
   c_sync_lost :
   cover property (@(posedge lclk) $fell(lan_trn_sync_ok) && trn_lan_rx_mode == M_DATA);
 
@@ -123,5 +129,7 @@ bind cd_lan cd_lan_chk u_chk (
     .lan_reg_lane_err  (lan_reg_lane_err),
     .tx_sync_now       (u_tx.tx_sync_now),
     .ds_delay          (u_rx.ds_delay),
-    .rx_phase          (u_rx.rx_phase)
+    .rx_phase          (u_rx.rx_phase),
+    .tx_width_q        (u_tx.tx_width_q),
+    .rx_width_q        (u_rx.rx_width_q)
 );

@@ -363,6 +363,8 @@ module cd_lan_rx #(
   // scrambled data never does, so a partner that has left for training is not
   // descrambled into garbage beats.
   reg                            rx_synced;
+  reg  [                    1:0] rx_width_q;
+  wire                           rx_width_change;
   reg  [            PHASE_W-1:0] rx_phase;
   reg  [DATA_LANES*CD_SCR_W-1:0] rx_scr_state;
   wire [  DATA_LANES*WORD_W-1:0] rx_keystream;
@@ -377,7 +379,19 @@ module cd_lan_rx #(
   assign rx_sync_seen = deskew_ok & ((rx_sync_r3 | ~rx_active) == {DATA_LANES{1'b1}});
   assign rx_eidle_seen = ((rx_eidle_r3 & rx_active) != {DATA_LANES{1'b0}}) |
       ((rx_plain_r3 | ~rx_active) == {DATA_LANES{1'b1}});
-  assign rx_phase_last = {rx_width == CD_WIDTH_X4, rx_width != CD_WIDTH_X16};
+  assign rx_phase_last = {rx_width_q == CD_WIDTH_X4, rx_width_q != CD_WIDTH_X16};
+
+  // A new receive width drops sync, and the partner's SYNC on the new lanes
+  // picks it up again
+  assign rx_width_change = (rx_width != rx_width_q);
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      rx_width_q <= CD_WIDTH_X16;
+    end else begin
+      rx_width_q <= rx_width;
+    end
+  end
 
   generate
     for (g = 0; g < DATA_LANES; g = g + 1) begin : g_descr
@@ -400,7 +414,7 @@ module cd_lan_rx #(
       rx_beat_valid <= 1'b0;
     end else begin
       rx_beat_valid <= 1'b0;
-      if (!deskew_ok) begin
+      if (!deskew_ok || rx_width_change) begin
         rx_synced <= 1'b0;
         rx_phase  <= {PHASE_W{1'b0}};
       end else if (rx_sync_seen) begin
@@ -425,7 +439,7 @@ module cd_lan_rx #(
   always @(posedge lclk) begin
     if (rx_synced && !rx_sync_seen && !rx_eidle_seen) begin
       for (w = 0; w < DATA_LANES; w = w + 1) begin
-        case (rx_width)
+        case (rx_width_q)
           CD_WIDTH_X8: begin
             if (rx_phase[0] == w[0]) begin
               rx_beat[w*WORD_W+:WORD_W] <= rx_word_r3[(w/2)*WORD_W+:WORD_W] ^

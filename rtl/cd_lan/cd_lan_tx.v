@@ -2,7 +2,10 @@
 // taken when the width gearbox is at phase 0 and goes out lane-major over
 // 16/W cycles, each physical lane scrambling the words of the logical lane
 // mapped onto it. The same per-lane LFSR also makes the lane test pattern,
-// seeded from the physical lane number after each LTEST header.
+// seeded from the physical lane number after each LTEST header. In DATA
+// mode the gearbox follows the width tag from cd_rtx, and a change of tag
+// holds the take for one cycle and then sends SYNC on the lanes of the new
+// width.
 
 module cd_lan_tx #(
     parameter integer LANES      = 18,
@@ -18,6 +21,7 @@ module cd_lan_tx #(
     output wire                        tx_sync_sent,
     input  wire                        rtx_lan_valid,
     input  wire [          BEAT_W-1:0] rtx_lan_data,
+    input  wire [                 1:0] rtx_lan_width,
     output wire                        lan_rtx_ready,
     input  wire [                 2:0] tx_mode,
     input  wire [DATA_LANES*IDX_W-1:0] tx_map,
@@ -53,6 +57,8 @@ module cd_lan_tx #(
   reg  [         BEAT_W-1:0] tx_beat_s1;
   reg  [        PHASE_W-1:0] tx_sel_s1;
   reg                        tx_live_s1;
+  reg  [                1:0] tx_width_q;
+  reg  [                1:0] tx_width_next;
 
   // Training word state
   reg  [    LTEST_POS_W-1:0] tx_ltest_pos;
@@ -70,13 +76,19 @@ module cd_lan_tx #(
   wire [        PHASE_W-1:0] tx_phase_cur;
   wire [        PHASE_W-1:0] tx_phase_last;
   wire                       tx_take;
+  wire                       tx_switch;
 
   // Beat handshake
   assign tx_run = tx_data_mode & tx_on;
   assign tx_sync_now = tx_run & (tx_sync_pend | tx_wake);
   assign tx_phase_cur = tx_sync_now ? {PHASE_W{1'b0}} : tx_phase;
-  assign tx_phase_last = {tx_width == CD_WIDTH_X4, tx_width != CD_WIDTH_X16};
-  assign tx_take = tx_run & (tx_phase_cur == {PHASE_W{1'b0}});
+  assign tx_phase_last = {tx_width_q == CD_WIDTH_X4, tx_width_q != CD_WIDTH_X16};
+
+  // Width switch at a beat boundary. The take is held back for a cycle so
+  // that the beat with the new tag follows the SYNC on the new lanes.
+  assign tx_switch = tx_run & ~tx_sync_now & (tx_phase == {PHASE_W{1'b0}}) &
+      (rtx_lan_width != tx_width_q);
+  assign tx_take = tx_run & ~tx_switch & (tx_phase_cur == {PHASE_W{1'b0}});
   assign lan_rtx_ready = tx_take;
   assign tx_sync_sent = tx_sync_sent_q;
 
@@ -91,6 +103,9 @@ module cd_lan_tx #(
       tx_sync_sent_q <= tx_sync_now;
       if (!tx_run) begin
         tx_phase     <= {PHASE_W{1'b0}};
+        tx_sync_pend <= 1'b1;
+        tx_live_s1   <= 1'b0;
+      end else if (tx_switch) begin
         tx_sync_pend <= 1'b1;
         tx_live_s1   <= 1'b0;
       end else begin
@@ -126,9 +141,27 @@ module cd_lan_tx #(
     end
   end
 
+  // Gearbox width: training width outside DATA, the tag from cd_rtx in it
+  always @(*) begin
+    tx_width_next = tx_width_q;
+    if (!tx_run) begin
+      tx_width_next = tx_width;
+    end else if (tx_switch) begin
+      tx_width_next = rtx_lan_width;
+    end
+  end
+
+  always @(posedge tclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      tx_width_q <= CD_WIDTH_X16;
+    end else begin
+      tx_width_q <= tx_width_next;
+    end
+  end
+
   // Physical lane of each logical lane, inverted once per cycle from the map
   always @(*) begin
-    case (tx_width)
+    case (tx_width_next)
       CD_WIDTH_X8: tx_active_lanes = X8_LANES;
       CD_WIDTH_X4: tx_active_lanes = X4_LANES;
       default:     tx_active_lanes = X16_LANES;
@@ -179,7 +212,7 @@ module cd_lan_tx #(
 
       // Beat word carried by this lane in this phase
       always @(*) begin
-        case (tx_width)
+        case (tx_width_q)
           CD_WIDTH_X8: lane_word_idx = {lane_logical[2:0], tx_sel_s1[0]};
           CD_WIDTH_X4: lane_word_idx = {lane_logical[1:0], tx_sel_s1};
           default:     lane_word_idx = lane_logical;

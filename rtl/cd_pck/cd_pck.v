@@ -3,6 +3,8 @@
 // and B slot in front of its header in the same cycle. The rest of the message
 // then streams in one beat a cycle from the same source, and cd_pck_flit packs
 // the slots densely into flits, so messages follow each other with no gap.
+// A width LM from cd_trn holds back every other slot until the packer is
+// empty and then opens a flit of its own, which is flagged to cd_rtx.
 
 module cd_pck (
     lclk,
@@ -43,6 +45,9 @@ module cd_pck (
     crd_pck_lm_valid,
     crd_pck_lm_data,
     pck_crd_lm_ready,
+    trn_pck_wlm_valid,
+    trn_pck_wlm_data,
+    pck_trn_wlm_ready,
     crd_pck_avail,
     pck_crd_use_valid,
     pck_crd_use_class,
@@ -51,11 +56,13 @@ module cd_pck (
     pck_rtx_valid,
     pck_rtx_data,
     pck_rtx_beat,
+    pck_rtx_wlm,
     rtx_pck_ready,
     trn_link_up,
     trn_link_init,
     cfg_wrr,
     pck_pwr_idle,
+    pck_pwr_backlog,
     pck_reg_tx_msg
 );
 
@@ -64,6 +71,8 @@ module cd_pck (
 
   localparam integer NC = CD_NUM_CLASSES;
   localparam integer WR_CNT_W = 3;
+  localparam integer FILL_W = 5;
+  localparam integer BACKLOG_W = 9;
 
   input wire lclk;
   input wire lrst_n;
@@ -103,6 +112,9 @@ module cd_pck (
   input wire crd_pck_lm_valid;
   input wire [CD_SLOT_W-1:0] crd_pck_lm_data;
   output wire pck_crd_lm_ready;
+  input wire trn_pck_wlm_valid;
+  input wire [CD_SLOT_W-1:0] trn_pck_wlm_data;
+  output wire pck_trn_wlm_ready;
   input wire [NC*CD_CRD_SLOT_W-1:0] crd_pck_avail;
   output wire pck_crd_use_valid;
   output wire [CD_CLASS_W-1:0] pck_crd_use_class;
@@ -111,11 +123,13 @@ module cd_pck (
   output wire pck_rtx_valid;
   output wire [CD_BEAT_W-1:0] pck_rtx_data;
   output wire [CD_BEAT_IDX_W-1:0] pck_rtx_beat;
+  output wire pck_rtx_wlm;
   input wire rtx_pck_ready;
   input wire trn_link_up;
   input wire trn_link_init;
   input wire [NC*4-1:0] cfg_wrr;
   output reg pck_pwr_idle;
+  output reg [BACKLOG_W-1:0] pck_pwr_backlog;
   output reg [NC-1:0] pck_reg_tx_msg;
 
   // Sources in class order
@@ -159,6 +173,11 @@ module cd_pck (
   wire    [   CD_SLOT_CNT_W-1:0] pck_cont_cnt_s1;
   wire                           pck_cont_last_s1;
   wire                           pck_flit_idle;
+  wire    [          FILL_W-1:0] pck_buf_fill;
+  wire                           pck_wlm_hold_s1;
+  wire                           pck_wlm_take_s1;
+  reg                            pck_wlm_mark;
+  reg     [       BACKLOG_W-1:0] pck_backlog_next;
 
   assign pck_src_valid = {
     stm_pck_raw_valid, stm_pck_st_valid, axm_pck_rsp_valid, axs_pck_wr_valid, axs_pck_rd_valid
@@ -191,10 +210,15 @@ module cd_pck (
   end
 
   assign pck_in_ok_s1 = trn_link_up && !pck_flush && pck_space_ok;
-  assign pck_bound_ok_s1 = pck_in_ok_s1 && !pck_cur_active_s1;
+  // A waiting width LM stops every other take at the next message boundary,
+  // and it is written only into an empty packer, so it is slot 0 of the next flit
+  assign pck_wlm_hold_s1 = trn_pck_wlm_valid && !pck_cur_active_s1;
+  assign pck_wlm_take_s1 = pck_in_ok_s1 && pck_wlm_hold_s1 && pck_flit_idle && !pck_wlm_mark;
+  assign pck_bound_ok_s1 = pck_in_ok_s1 && !pck_cur_active_s1 && !pck_wlm_hold_s1;
   assign pck_hdr_take_s1 = pck_bound_ok_s1 && (pck_elig_s1 != {NC{1'b0}});
   assign pck_lm_take_s1 = pck_bound_ok_s1 && crd_pck_lm_valid;
   assign pck_b_take_s1 = pck_bound_ok_s1 && axm_pck_b_valid;
+  assign pck_trn_wlm_ready = pck_wlm_take_s1;
 
   cd_pck_wrr u_wrr (
       .lclk         (lclk),
@@ -236,6 +260,10 @@ module cd_pck (
     if (pck_cur_active_s1) begin
       pck_wr_slots_s1 = pck_cont_data_s1;
       pck_wr_cnt_s1   = pck_cont_take_s1 ? pck_cont_cnt_s1 : {WR_CNT_W{1'b0}};
+    end else if (pck_wlm_hold_s1) begin
+      pck_wr_slots_s1 = {CD_BEAT_W{1'b0}};
+      pck_wr_slots_s1[0+:CD_SLOT_W] = trn_pck_wlm_data;
+      pck_wr_cnt_s1 = {{(WR_CNT_W - 1) {1'b0}}, pck_wlm_take_s1};
     end else begin
       pck_wr_slots_s1 = {CD_BEAT_W{1'b0}};
       case (pck_pre_cnt_s1)
@@ -276,8 +304,35 @@ module cd_pck (
   assign pck_crd_use_slots = pck_hdr_len_s1;
 
   // A flit may close early only at a message boundary with nothing to take
-  assign pck_close_ok_s1 = !pck_cur_active_s1 && (pck_elig_s1 == {NC{1'b0}}) &&
-      !crd_pck_lm_valid && !axm_pck_b_valid;
+  assign pck_close_ok_s1 = !pck_cur_active_s1 && (((pck_elig_s1 == {NC{1'b0}}) &&
+      !crd_pck_lm_valid && !axm_pck_b_valid) || pck_wlm_hold_s1);
+
+  // Width LM flag, raised with beat 0 of the flit that opens with the LM
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      pck_wlm_mark <= 1'b0;
+    end else if (pck_flush) begin
+      pck_wlm_mark <= 1'b0;
+    end else if (pck_wlm_take_s1) begin
+      pck_wlm_mark <= 1'b1;
+    end else if (pck_rtx_valid && rtx_pck_ready && (pck_rtx_beat == {CD_BEAT_IDX_W{1'b0}})) begin
+      pck_wlm_mark <= 1'b0;
+    end
+  end
+
+  assign pck_rtx_wlm = pck_wlm_mark && pck_rtx_valid && (pck_rtx_beat == {CD_BEAT_IDX_W{1'b0}});
+
+  // Backlog for the width policy: whole messages offered at the inputs plus
+  // the slots already buffered
+  always @(*) begin
+    pck_backlog_next = {{(BACKLOG_W - FILL_W) {1'b0}}, pck_buf_fill};
+    for (cls = 0; cls < NC; cls = cls + 1) begin
+      if (pck_src_valid[cls] && !pck_cur_onehot_s1[cls]) begin
+        pck_backlog_next = pck_backlog_next +
+            {{(BACKLOG_W - CD_MSG_LEN_W) {1'b0}}, pck_src_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W]};
+      end
+    end
+  end
 
   // Message in progress
   always @(posedge lclk or negedge lrst_n) begin
@@ -301,7 +356,9 @@ module cd_pck (
       pck_crd_starved <= {NC{1'b0}};
       pck_reg_tx_msg  <= {NC{1'b0}};
       pck_pwr_idle    <= 1'b1;
+      pck_pwr_backlog <= {BACKLOG_W{1'b0}};
     end else begin
+      pck_pwr_backlog <= pck_backlog_next;
       pck_crd_starved <= pck_src_valid & ~pck_fits_s1 & ~pck_cur_onehot_s1 & {NC{trn_link_up}};
       pck_reg_tx_msg  <= pck_grant_s1 & {NC{pck_hdr_take_s1}};
       pck_pwr_idle    <= pck_flit_idle && !pck_cur_active_s1 && (pck_wr_cnt_s1 == {WR_CNT_W{1'b0}});
@@ -321,7 +378,8 @@ module cd_pck (
       .pck_rtx_data   (pck_rtx_data),
       .pck_rtx_beat   (pck_rtx_beat),
       .rtx_pck_ready  (rtx_pck_ready),
-      .pck_flit_idle  (pck_flit_idle)
+      .pck_flit_idle  (pck_flit_idle),
+      .pck_buf_fill   (pck_buf_fill)
   );
 
 endmodule

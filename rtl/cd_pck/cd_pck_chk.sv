@@ -30,7 +30,11 @@ module cd_pck_chk #(
     input logic [       2:0] wr_cnt,
     input logic [       4:0] fill,
     input logic [       4:0] rd_ptr,
-    input logic [       4:0] wr_ptr
+    input logic [       4:0] wr_ptr,
+    input logic              wlm_valid,
+    input logic              wlm_ready,
+    input logic [     127:0] wlm_data,
+    input logic              rtx_wlm
 );
 
   default clocking cb @(posedge lclk);
@@ -105,6 +109,21 @@ module cd_pck_chk #(
   c_backpressure :
   cover property (rtx_valid && !rtx_ready);
 
+  // Width LM: taken only into an empty packer, flagged on beat 0 of its own
+  // flit, where it sits in slot 0
+  a_wlm_empty :
+  assert property (wlm_ready |-> fill == 0 && !rtx_valid && !cur_active);
+  a_wlm_beat0 :
+  assert property (rtx_wlm |-> rtx_valid && rtx_beat == 2'd0 && rtx_data[7:0] == 8'h08 &&
+                   rtx_data[15:8] == 8'h02);
+  a_wlm_stable :
+  assert property (disable iff (!lrst_n || !trn_link_up || trn_link_init)
+    wlm_valid && !wlm_ready |=> wlm_valid && $stable(
+      wlm_data
+  ));
+  c_wlm_sent :
+  cover property (rtx_wlm && rtx_ready);
+
 endmodule
 
 bind cd_pck cd_pck_chk u_cd_pck_chk (
@@ -134,5 +153,9 @@ bind cd_pck cd_pck_chk u_cd_pck_chk (
     .wr_cnt       (pck_wr_cnt_s1),
     .fill         (u_flit.pck_buf_fill_s2),
     .rd_ptr       (u_flit.pck_buf_rd_ptr_s2),
-    .wr_ptr       (u_flit.pck_buf_wr_ptr_s2)
+    .wr_ptr       (u_flit.pck_buf_wr_ptr_s2),
+    .wlm_valid    (trn_pck_wlm_valid),
+    .wlm_ready    (pck_trn_wlm_ready),
+    .wlm_data     (trn_pck_wlm_data),
+    .rtx_wlm      (pck_rtx_wlm)
 );

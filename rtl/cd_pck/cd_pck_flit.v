@@ -17,7 +17,8 @@ module cd_pck_flit (
     pck_rtx_data,
     pck_rtx_beat,
     rtx_pck_ready,
-    pck_flit_idle
+    pck_flit_idle,
+    pck_buf_fill
 );
 
   `include "cd_flit_defs.vh"
@@ -49,6 +50,7 @@ module cd_pck_flit (
   output reg [CD_BEAT_IDX_W-1:0] pck_rtx_beat;
   input wire rtx_pck_ready;
   output wire pck_flit_idle;
+  output wire [FILL_W-1:0] pck_buf_fill;
 
   // Slot buffer
   reg     [    CD_SLOT_W-1:0] pck_buf_s2         [0:BUF_SLOTS-1];
@@ -210,6 +212,7 @@ module cd_pck_flit (
     end
   end
 
+  assign pck_buf_fill = pck_buf_fill_s2;
   assign pck_flit_idle = (pck_buf_fill_s2 == {FILL_W{1'b0}}) && !pck_rtx_valid && !pck_flit_active_s3;
 
 endmodule

@@ -1,2 +1,3 @@
 +incdir+../include
 cd_trn.v
+cd_trn_wch.v

@@ -38,6 +38,15 @@ module cd_trn #(
     output wire                        trn_link_up,
     output wire                        trn_link_init,
     input  wire                        rtx_trn_retrain,
+    input  wire [                 1:0] pwr_trn_width,
+    output wire                        trn_pwr_narrow,
+    output wire                        trn_pck_wlm_valid,
+    output wire [               127:0] trn_pck_wlm_data,
+    input  wire                        pck_trn_wlm_ready,
+    input  wire                        upk_trn_wlm_valid,
+    input  wire [                 1:0] upk_trn_wlm_width,
+    input  wire [                 7:0] upk_trn_wlm_epoch,
+    input  wire                        rtx_trn_wlm_done,
     input  wire [                 1:0] cfg_width,
     input  wire                        cfg_spare_en,
     input  wire                        cfg_auto_train,
@@ -609,21 +618,57 @@ module cd_trn #(
     endcase
   end
 
-  assign trn_lan_tx_mode  = trn_mode;
-  assign trn_lan_rx_mode  = trn_mode;
-  assign trn_lan_tx_map   = map_tx_trim;
-  assign trn_lan_rx_map   = map_rx_trim;
-  assign trn_lan_tx_width = map_tx_width;
-  assign trn_lan_rx_width = map_rx_width;
-  assign trn_pwr_lane_en  = (trn_state == ST_DOWN) ? {LANES{1'b0}} : {LANES{1'b1}};
-  assign trn_link_up      = (trn_state == ST_ACTIVE);
-  assign trn_link_init    = trn_init_pulse;
-  assign trn_reg_lstate   = trn_lstate;
-  assign trn_reg_tx_width = map_tx_width;
-  assign trn_reg_rx_width = map_rx_width;
-  assign trn_reg_good     = own_good;
-  assign trn_reg_rx_map   = map_rx_trim;
+  assign trn_lan_tx_mode = trn_mode;
+  assign trn_lan_rx_mode = trn_mode;
+  assign trn_lan_tx_map  = map_tx_trim;
+  assign trn_lan_rx_map  = map_rx_trim;
+
+  // Run-time width change
+  wire             trn_wch_active = (trn_state == ST_ACTIVE);
+  wire [      1:0] trn_wch_tx_width;
+  wire [      1:0] trn_wch_rx_width;
+  wire [LANES-1:0] trn_wch_lane_mask;
+
+  cd_trn_wch #(
+      .LANES     (LANES),
+      .DATA_LANES(DATA_LANES),
+      .IDX_W     (IDX_W),
+      .EPOCH_W   (EPOCH_W)
+  ) u_wch (
+      .lclk             (lclk),
+      .lrst_n           (lrst_n),
+      .wch_active       (trn_wch_active),
+      .wch_epoch        (trn_epoch),
+      .wch_tx_trained   (map_tx_width),
+      .wch_rx_trained   (map_rx_width),
+      .wch_tx_map       (map_tx_trim),
+      .pwr_trn_width    (pwr_trn_width),
+      .pwr_trn_lanes_up (pwr_trn_lanes_up),
+      .trn_pwr_narrow   (trn_pwr_narrow),
+      .trn_pck_wlm_valid(trn_pck_wlm_valid),
+      .trn_pck_wlm_data (trn_pck_wlm_data),
+      .pck_trn_wlm_ready(pck_trn_wlm_ready),
+      .upk_trn_wlm_valid(upk_trn_wlm_valid),
+      .upk_trn_wlm_width(upk_trn_wlm_width),
+      .upk_trn_wlm_epoch(upk_trn_wlm_epoch),
+      .rtx_trn_wlm_done (rtx_trn_wlm_done),
+      .wch_tx_width     (trn_wch_tx_width),
+      .wch_rx_width     (trn_wch_rx_width),
+      .wch_lane_mask    (trn_wch_lane_mask)
+  );
+
+  assign trn_lan_tx_width = trn_wch_active ? trn_wch_tx_width : map_tx_width;
+  assign trn_lan_rx_width = trn_wch_active ? trn_wch_rx_width : map_rx_width;
+  assign trn_pwr_lane_en  = (trn_state == ST_DOWN) ? {LANES{1'b0}} :
+      trn_wch_active ? trn_wch_lane_mask : {LANES{1'b1}};
+  assign trn_link_up = (trn_state == ST_ACTIVE);
+  assign trn_link_init = trn_init_pulse;
+  assign trn_reg_lstate = trn_lstate;
+  assign trn_reg_tx_width = trn_lan_tx_width;
+  assign trn_reg_rx_width = trn_lan_rx_width;
+  assign trn_reg_good = own_good;
+  assign trn_reg_rx_map = map_rx_trim;
   assign trn_reg_reversed = own_reversed;
-  assign trn_reg_retrain  = trn_retrain_pulse;
+  assign trn_reg_retrain = trn_retrain_pulse;
 
 endmodule

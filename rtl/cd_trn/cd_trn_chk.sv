@@ -15,7 +15,13 @@ module cd_trn_chk (
     input logic [ 2:0] trn_reg_lstate,
     input logic        trn_reg_retrain,
     input logic        q_push,
-    input logic        q_room
+    input logic        q_room,
+    input logic [ 1:0] trn_lan_rx_width,
+    input logic [ 1:0] map_tx_width,
+    input logic        trn_pwr_narrow,
+    input logic        trn_pck_wlm_valid,
+    input logic        pck_trn_wlm_ready,
+    input logic        rtx_trn_wlm_done
 );
 
   localparam logic [2:0] M_DATA = 3'd4;
@@ -77,22 +83,52 @@ module cd_trn_chk (
   c_spare :
   cover property (@(posedge lclk) trn_link_up && trn_lan_tx_map[75+:5] >= 5'd16);
 
+  // Width change: the LM is asked for only on a live link, the transmit
+  // width is never wider than trained, and a narrowed link reports it
+  a_wlm_link_up :
+  assert property (@(posedge lclk) disable iff (!lrst_n) trn_pck_wlm_valid |-> trn_link_up);
+  a_tx_width_trained :
+  assert property (@(posedge lclk) disable iff (!lrst_n) trn_lan_tx_width >= map_tx_width);
+  a_narrow_flag :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+    trn_link_up && trn_lan_tx_width != map_tx_width |-> trn_pwr_narrow);
+  a_lanes_after_done :
+  assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_up && $past(
+      trn_link_up
+  ) && (($past(
+      trn_pwr_lane_en
+  ) & ~trn_pwr_lane_en) != 18'b0) |-> $past(
+      rtx_trn_wlm_done
+  ));
+  c_wlm_taken :
+  cover property (@(posedge lclk) trn_pck_wlm_valid && pck_trn_wlm_ready);
+  c_wlm_done :
+  cover property (@(posedge lclk) trn_link_up && rtx_trn_wlm_done && trn_pwr_narrow);
+  c_rx_narrow :
+  cover property (@(posedge lclk) trn_link_up && $changed(trn_lan_rx_width));
+
 endmodule
 
 bind cd_trn cd_trn_chk u_chk (
-    .lclk            (lclk),
-    .lrst_n          (lrst_n),
-    .trn_lan_tx_mode (trn_lan_tx_mode),
-    .trn_lan_tx_map  (trn_lan_tx_map),
-    .trn_lan_tx_width(trn_lan_tx_width),
-    .trn_sbd_valid   (trn_sbd_valid),
-    .trn_sbd_msg     (trn_sbd_msg),
-    .sbd_trn_ready   (sbd_trn_ready),
-    .trn_pwr_lane_en (trn_pwr_lane_en),
-    .trn_link_up     (trn_link_up),
-    .trn_link_init   (trn_link_init),
-    .trn_reg_lstate  (trn_reg_lstate),
-    .trn_reg_retrain (trn_reg_retrain),
-    .q_push          (q_push),
-    .q_room          (q_room)
+    .lclk             (lclk),
+    .lrst_n           (lrst_n),
+    .trn_lan_tx_mode  (trn_lan_tx_mode),
+    .trn_lan_tx_map   (trn_lan_tx_map),
+    .trn_lan_tx_width (trn_lan_tx_width),
+    .trn_sbd_valid    (trn_sbd_valid),
+    .trn_sbd_msg      (trn_sbd_msg),
+    .sbd_trn_ready    (sbd_trn_ready),
+    .trn_pwr_lane_en  (trn_pwr_lane_en),
+    .trn_link_up      (trn_link_up),
+    .trn_link_init    (trn_link_init),
+    .trn_reg_lstate   (trn_reg_lstate),
+    .trn_reg_retrain  (trn_reg_retrain),
+    .q_push           (q_push),
+    .q_room           (q_room),
+    .trn_lan_rx_width (trn_lan_rx_width),
+    .map_tx_width     (map_tx_width),
+    .trn_pwr_narrow   (trn_pwr_narrow),
+    .trn_pck_wlm_valid(trn_pck_wlm_valid),
+    .pck_trn_wlm_ready(pck_trn_wlm_ready),
+    .rtx_trn_wlm_done (rtx_trn_wlm_done)
 );

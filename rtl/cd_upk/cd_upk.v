@@ -49,6 +49,9 @@ module cd_upk (
     output wire         upk_crd_lm_valid,
     output wire [127:0] upk_crd_lm_data,
     input  wire [ 39:0] crd_upk_limit,
+    output wire         upk_trn_wlm_valid,
+    output wire [  1:0] upk_trn_wlm_width,
+    output wire [  7:0] upk_trn_wlm_epoch,
     input  wire         trn_link_up,
     input  wire         trn_link_init,
     output wire         upk_pwr_idle,
@@ -96,6 +99,9 @@ module cd_upk (
       .prs_b_valid  (upk_b_valid),
       .prs_lm_valid (upk_crd_lm_valid),
       .prs_lm_data  (upk_crd_lm_data),
+      .prs_wlm_valid(upk_trn_wlm_valid),
+      .prs_wlm_width(upk_trn_wlm_width),
+      .prs_wlm_epoch(upk_trn_wlm_epoch),
       .prs_err      (upk_prs_err),
       .prs_idle     (upk_prs_idle)
   );

@@ -24,6 +24,9 @@ module cd_upk_prs (
     output wire [   3:0] prs_b_valid,
     output reg           prs_lm_valid,
     output reg  [ 127:0] prs_lm_data,
+    output reg           prs_wlm_valid,
+    output reg  [   1:0] prs_wlm_width,
+    output reg  [   7:0] prs_wlm_epoch,
     output reg           prs_err,
     output wire          prs_idle
 );
@@ -318,6 +321,39 @@ module cd_upk_prs (
           lm_sum[c*CD_CRD_W+:CD_CRD_W] = lm_sum[c*CD_CRD_W+:CD_CRD_W]
               + prs_in_data[i*CD_SLOT_W+CD_LM_REL_LSB+c*CD_CRD_W+:CD_CRD_W];
         end
+      end
+    end
+  end
+
+  // Width LM; the sender puts at most one in a flit, the last one of a beat wins
+  reg       wlm_any;
+  reg [1:0] wlm_width;
+  reg [7:0] wlm_epoch;
+
+  always @(*) begin
+    wlm_any   = 1'b0;
+    wlm_width = 2'd0;
+    wlm_epoch = 8'd0;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (prs_kind[3*i+:3] == UPK_KIND_LM &&
+          prs_in_data[i*CD_SLOT_W+CD_LM_SUB_LSB+:8] == CD_LM_WIDTH) begin
+        wlm_any   = 1'b1;
+        wlm_width = prs_in_data[i*CD_SLOT_W+CD_LM_WIDTH_LSB+:2];
+        wlm_epoch = prs_in_data[i*CD_SLOT_W+CD_LM_EPOCH_LSB+:8];
+      end
+    end
+  end
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      prs_wlm_valid <= 1'b0;
+      prs_wlm_width <= 2'd0;
+      prs_wlm_epoch <= 8'd0;
+    end else begin
+      prs_wlm_valid <= wlm_any && !prs_init;
+      if (wlm_any) begin
+        prs_wlm_width <= wlm_width;
+        prs_wlm_epoch <= wlm_epoch;
       end
     end
   end

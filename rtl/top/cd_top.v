@@ -254,6 +254,20 @@ module cd_top (
   wire [CD_BEAT_W-1:0] rtx_upk_data;
   wire [CD_BEAT_IDX_W-1:0] rtx_upk_beat;
 
+  // Width change
+  wire trn_pck_wlm_valid;
+  wire [CD_SLOT_W-1:0] trn_pck_wlm_data;
+  wire pck_trn_wlm_ready;
+  wire pck_rtx_wlm;
+  wire [8:0] pck_pwr_backlog;
+  wire upk_trn_wlm_valid;
+  wire [1:0] upk_trn_wlm_width;
+  wire [7:0] upk_trn_wlm_epoch;
+  wire [1:0] rtx_lan_width;
+  wire rtx_trn_wlm_done;
+  wire [1:0] pwr_trn_width;
+  wire trn_pwr_narrow;
+
   // Credit fields in flit headers
   wire [CD_NUM_CLASSES*CD_CRD_W-1:0] crd_rtx_credits;
   wire [CD_NUM_CLASSES-1:0] crd_rtx_starved;
@@ -665,6 +679,9 @@ module cd_top (
       .crd_pck_lm_valid (crd_pck_lm_valid),
       .crd_pck_lm_data  (crd_pck_lm_data),
       .pck_crd_lm_ready (pck_crd_lm_ready),
+      .trn_pck_wlm_valid(trn_pck_wlm_valid),
+      .trn_pck_wlm_data (trn_pck_wlm_data),
+      .pck_trn_wlm_ready(pck_trn_wlm_ready),
       .crd_pck_avail    (crd_pck_avail),
       .pck_crd_use_valid(pck_crd_use_valid),
       .pck_crd_use_class(pck_crd_use_class),
@@ -673,11 +690,13 @@ module cd_top (
       .pck_rtx_valid    (pck_rtx_valid),
       .pck_rtx_data     (pck_rtx_data),
       .pck_rtx_beat     (pck_rtx_beat),
+      .pck_rtx_wlm      (pck_rtx_wlm),
       .rtx_pck_ready    (rtx_pck_ready),
       .trn_link_up      (trn_link_up),
       .trn_link_init    (trn_link_init),
       .cfg_wrr          (cfg_wrr),
       .pck_pwr_idle     (pck_pwr_idle),
+      .pck_pwr_backlog  (pck_pwr_backlog),
       .pck_reg_tx_msg   (pck_reg_tx_msg)
   );
 
@@ -727,6 +746,9 @@ module cd_top (
       .upk_crd_lm_valid (upk_crd_lm_valid),
       .upk_crd_lm_data  (upk_crd_lm_data),
       .crd_upk_limit    (crd_upk_limit),
+      .upk_trn_wlm_valid(upk_trn_wlm_valid),
+      .upk_trn_wlm_width(upk_trn_wlm_width),
+      .upk_trn_wlm_epoch(upk_trn_wlm_epoch),
       .trn_link_up      (trn_link_up),
       .trn_link_init    (trn_link_init),
       .upk_pwr_idle     (upk_pwr_idle),
@@ -797,10 +819,10 @@ module cd_top (
       .pwr_rtx_tx_on     (pwr_rtx_tx_on),
       .rtx_pwr_tx_busy   (rtx_pwr_tx_busy),
       .rtx_pwr_idle      (rtx_pwr_idle),
-      .pck_rtx_wlm       (1'b0),
-      .rtx_lan_width     (),
+      .pck_rtx_wlm       (pck_rtx_wlm),
+      .rtx_lan_width     (rtx_lan_width),
       .trn_rtx_width     (trn_lan_tx_width),
-      .rtx_trn_wlm_done  (),
+      .rtx_trn_wlm_done  (rtx_trn_wlm_done),
       .cfg_replay_timeout(cfg_replay_timeout),
       .cfg_ack_coalesce  (cfg_ack_coalesce),
       .cfg_retrain_thresh(cfg_retrain_thresh),
@@ -817,6 +839,7 @@ module cd_top (
       .phy_rx_eidle      (phy_rx_eidle),
       .rtx_lan_valid     (rtx_lan_valid),
       .rtx_lan_data      (rtx_lan_data),
+      .rtx_lan_width     (rtx_lan_width),
       .lan_rtx_ready     (lan_rtx_ready),
       .lan_rtx_valid     (lan_rtx_valid),
       .lan_rtx_data      (lan_rtx_data),
@@ -865,6 +888,15 @@ module cd_top (
       .trn_link_up       (trn_link_up),
       .trn_link_init     (trn_link_init),
       .rtx_trn_retrain   (rtx_trn_retrain),
+      .pwr_trn_width     (pwr_trn_width),
+      .trn_pwr_narrow    (trn_pwr_narrow),
+      .trn_pck_wlm_valid (trn_pck_wlm_valid),
+      .trn_pck_wlm_data  (trn_pck_wlm_data),
+      .pck_trn_wlm_ready (pck_trn_wlm_ready),
+      .upk_trn_wlm_valid (upk_trn_wlm_valid),
+      .upk_trn_wlm_width (upk_trn_wlm_width),
+      .upk_trn_wlm_epoch (upk_trn_wlm_epoch),
+      .rtx_trn_wlm_done  (rtx_trn_wlm_done),
       .cfg_width         (cfg_width),
       .cfg_spare_en      (cfg_spare_en),
       .cfg_auto_train    (cfg_auto_train),
@@ -944,9 +976,9 @@ module cd_top (
       .rtx_pwr_tx_busy   (rtx_pwr_tx_busy),
       .rtx_pwr_flit_sent (rtx_reg_evt[0]),
       .rtx_pwr_flit_acc  (rtx_reg_evt[1]),
-      .pck_pwr_backlog   (9'd0),
-      .trn_pwr_narrow    (1'b0),
-      .pwr_trn_width     (),
+      .pck_pwr_backlog   (pck_pwr_backlog),
+      .trn_pwr_narrow    (trn_pwr_narrow),
+      .pwr_trn_width     (pwr_trn_width),
       .pwr_port_block    (pwr_port_block),
       .axs_pwr_idle      (axs_pwr_idle),
       .axm_pwr_idle      (axm_pwr_idle),

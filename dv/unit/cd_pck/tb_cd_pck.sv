@@ -124,6 +124,9 @@ module tb_cd_pck;
       .crd_pck_lm_valid (lm_valid),
       .crd_pck_lm_data  (lm_data),
       .pck_crd_lm_ready (lm_ready),
+      .trn_pck_wlm_valid(1'b0),
+      .trn_pck_wlm_data ('0),
+      .pck_trn_wlm_ready(),
       .crd_pck_avail    (avail),
       .pck_crd_use_valid(use_valid),
       .pck_crd_use_class(use_class),
@@ -132,11 +135,13 @@ module tb_cd_pck;
       .pck_rtx_valid    (rtx_valid),
       .pck_rtx_data     (rtx_data),
       .pck_rtx_beat     (rtx_beat),
+      .pck_rtx_wlm      (),
       .rtx_pck_ready    (rtx_ready),
       .trn_link_up      (link_up),
       .trn_link_init    (link_init),
       .cfg_wrr          (cfg_wrr),
       .pck_pwr_idle     (pck_idle),
+      .pck_pwr_backlog  (),
       .pck_reg_tx_msg   (tx_msg)
   );
 
