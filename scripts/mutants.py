@@ -145,11 +145,13 @@ def run_one(row):
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        # The line may have moved since the draw; it is gone unless its text is unique
-        matches = [i + 1 for i, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(matches) != 1:
+        # The line may have moved since the draw: take the nearest line with the same
+        # text, and count the row as gone when there is none or two are equally near
+        matches = sorted((abs(i + 1 - number), i + 1) for i, line in enumerate(lines)
+                         if line.strip() == row["old"])
+        if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
             return "line-gone"
-        number = matches[0]
+        number = matches[0][1]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))

@@ -54,7 +54,14 @@ def build(name, flist, top, out):
     cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "-F", str(flist),
            "--Mdir", str(mdir), "-o", top]
     if name == "top":
-        cmd += ["-LDFLAGS", "-lz"]
+        # The testbench's own code is one large coroutine that gcc takes tens of
+        # minutes to optimise, so it alone is compiled at -O0 (without the
+        # precompiled header, whose flags must match); the design keeps -O1.
+        (mdir / "tb_opt.mk").write_text(
+            "OPT_FAST = -O1\nOPT_GLOBAL = -O1\n"
+            f"V{top}_{top}__%.o: OPT_FAST = -O0\n"
+            f"V{top}_{top}__%.o: VK_PCH_I_FAST =\n")
+        cmd += ["-LDFLAGS", "-lz", "-MAKEFLAGS", "-f tb_opt.mk"]
     with log.open("w") as handle:
         handle.write(" ".join(cmd) + "\n")
         handle.flush()
