@@ -532,6 +532,32 @@ module tb_cd_reg;
     end
   endtask
 
+  // Each configuration register written alone must reach the link domain
+  // without help from a later write to another register
+  task automatic single_writes();
+    logic [11:0] crossed[$] = '{
+        12'h004,
+        12'h020,
+        12'h028,
+        12'h02C,
+        12'h030,
+        12'h034,
+        12'h038,
+        12'h03C,
+        12'h058
+    };
+    crossed.shuffle();
+    foreach (crossed[i]) begin
+      logic [31:0] mask;
+      logic [31:0] data;
+      foreach (table_regs[j]) if (table_regs[j].addr == crossed[i]) mask = table_regs[j].mask;
+      do data = $urandom; while (((data ^ model[crossed[i]]) & mask) == 0);
+      apb_write(crossed[i], data);
+      model_write(crossed[i], data, 4'hF);
+      check_link_cfg($sformatf("after a write to 0x%03h alone", crossed[i]));
+    end
+  endtask
+
   // Error status, log and interrupt
   task automatic check_errors();
     logic [31:0] data;
@@ -741,6 +767,7 @@ module tb_cd_reg;
     check_holes();
     random_writes(60);
     check_link_cfg("after random writes");
+    single_writes();
 
     // TRAIN and RETRAIN pulses, DISABLE level
     apb_write(12'h008, 32'h1);

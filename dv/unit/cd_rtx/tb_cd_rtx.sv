@@ -249,6 +249,12 @@ module tb_cd_rtx;
   int tx_lat_min[SIDES];
   int rx_lat_min[SIDES];
 
+  // NAK flits the channel passed unharmed, per direction, and NAKs reported
+  // received, per side
+  int nak_passed[SIDES];
+  int nak_reported[SIDES];
+  bit hdr_valid_past[SIDES];
+
   // Payload of 15 slots with a zero slot 15, as four beats
   function automatic payload_t random_payload();
     payload_t p;
@@ -540,6 +546,28 @@ module tb_cd_rtx;
     end
   end
 
+  // NAK received event: one cycle after a good header, and never more of them
+  // than NAK flits that crossed the channel unharmed
+  always @(posedge lclk) begin
+    if (loop_on) begin
+      for (int s = 0; s < SIDES; s++) begin
+        if (lrst_n && evt[s][4]) begin
+          nak_reported[s]++;
+          if (!hdr_valid_past[s]) fail($sformatf("side %0d NAK received without a good header", s));
+          if (nak_reported[s] > nak_passed[1-s]) begin
+            fail($sformatf(
+                 "side %0d reported %0d NAKs received, only %0d got through",
+                 s,
+                 nak_reported[s],
+                 nak_passed[1-s]
+                 ));
+          end
+        end
+        hdr_valid_past[s] = lrst_n && hdr_valid[s];
+      end
+    end
+  end
+
   // Channel: lane rhythm, monitor, corruption and delay, per direction
   always @(posedge lclk) begin
     if (loop_on) begin
@@ -686,6 +714,7 @@ module tb_cd_rtx;
                 end
               end
               if (fate[d] == FATE_OK) header_q[d].push_back(f[63:0]);
+              if (fate[d] == FATE_OK && kind == 3) nak_passed[d]++;
             end
             frame_beat[d] = (frame_beat[d] + 1) % 4;
           end else begin
@@ -965,8 +994,8 @@ module tb_cd_rtx;
       if (evt_count[0][6] + evt_count[1][6] == 0) fail("no replay timeout seen");
     end else begin
       for (int s = 0; s < SIDES; s++) begin
-        if (evt_count[s][2] != 0 || evt_count[s][3] != 0 || evt_count[s][5] != 0 ||
-            evt_count[s][6] != 0) begin
+        if (evt_count[s][2] != 0 || evt_count[s][3] != 0 || evt_count[s][4] != 0 ||
+            evt_count[s][5] != 0 || evt_count[s][6] != 0) begin
           fail($sformatf("side %0d retried on a clean channel", s));
         end
         if (full_ready[s] > 1000 && util[s] < 95.0) fail("back-to-back flits below 95%");

@@ -1,0 +1,529 @@
+// AXI4 reference model for one direction: requests at one die's s_axi, issue at the far m_axi
+
+module tb_axi_ref (
+    input logic lclk,
+
+    // Local subordinate port
+    input tb_pkg::axi_req_t       loc_aw,
+    input logic                   loc_aw_valid,
+    input logic                   loc_aw_ready,
+    input tb_pkg::axi_w_t         loc_w,
+    input logic                   loc_w_valid,
+    input logic                   loc_w_ready,
+    input logic             [7:0] loc_b_id,
+    input logic             [1:0] loc_b_resp,
+    input logic             [7:0] loc_b_user,
+    input logic                   loc_b_valid,
+    input logic                   loc_b_ready,
+    input tb_pkg::axi_req_t       loc_ar,
+    input logic                   loc_ar_valid,
+    input logic                   loc_ar_ready,
+    input tb_pkg::axi_r_t         loc_r,
+    input logic                   loc_r_valid,
+    input logic                   loc_r_ready,
+
+    // Far manager port
+    input tb_pkg::axi_req_t       far_aw,
+    input logic                   far_aw_valid,
+    input logic                   far_aw_ready,
+    input tb_pkg::axi_w_t         far_w,
+    input logic                   far_w_valid,
+    input logic                   far_w_ready,
+    input logic             [7:0] far_b_id,
+    input logic             [1:0] far_b_resp,
+    input logic             [7:0] far_b_user,
+    input logic                   far_b_valid,
+    input logic                   far_b_ready,
+    input tb_pkg::axi_req_t       far_ar,
+    input logic                   far_ar_valid,
+    input logic                   far_ar_ready,
+    input tb_pkg::axi_r_t         far_r,
+    input logic                   far_r_valid,
+    input logic                   far_r_ready
+);
+
+  import tb_pkg::*;
+
+  string name = "axi";
+
+  // Link loss allowed: SLVERR completes any outstanding transaction
+  bit allow_loss = 0;
+
+  // Statistics
+  int unsigned writes_checked = 0;
+  int unsigned reads_checked = 0;
+  int unsigned reads_data_checked = 0;
+  int unsigned slverr_writes = 0;
+  int unsigned slverr_reads = 0;
+  longint unsigned write_bytes = 0;
+  longint unsigned read_bytes = 0;
+  longint ar_latency_min = -1;
+  longint ar_latency_max = -1;
+  longint ar_latency_sum = 0;
+  int unsigned ar_latency_count = 0;
+
+  longint unsigned cycle = 0;
+
+  // Writes, numbered in local AW order
+  axi_req_t write_request[int];
+  axi_w_t write_beat[longint];
+  bit write_cancelled[int];
+  logic [9:0] far_b_value[int];
+  int local_aws = 0;
+  int local_bursts = 0;
+  int local_beat = 0;
+  int far_aw_expect[256][$];
+  int local_b_expect[256][$];
+  int far_b_expect[256][$];
+  int far_w_order[$];
+  int far_beat = 0;
+
+  // Reads, numbered in local AR order
+  axi_req_t read_request[int];
+  axi_r_t far_read_beat[longint];
+  int far_read_count[int];
+  int local_read_count[int];
+  bit read_cancelled[int];
+  bit read_unsettled[int];
+  longint read_snapshot[int];
+  longint unsigned read_issue_cycle[int];
+  int local_reads = 0;
+  int far_ar_expect[256][$];
+  int local_r_expect[256][$];
+  int far_r_expect[256][$];
+  longint unsigned far_ar_since = 0;
+  bit far_ar_waiting = 0;
+
+  // Reference memory and per-line write tracking
+  logic [7:0] ref_memory[logic [47:0]];
+  int line_pending[longint];
+  int line_writes[longint];
+  bit line_unknown[longint];
+
+  function automatic logic [7:0] ref_byte(logic [47:0] address);
+    return ref_memory.exists(address) ? ref_memory[address] : mem_init_byte(address);
+  endfunction
+
+  function automatic longint line_of(axi_req_t request, int n);
+    logic [47:0] address = beat_addr(request, n);
+    return longint'(address[47:6]);
+  endfunction
+
+  function automatic string describe(axi_req_t r);
+    return $sformatf(
+        "id %0d addr %h len %0d size %0d burst %0d lock %0d cache %h prot %h qos %h region %h user %h",
+        r.id,
+        r.addr,
+        r.len,
+        r.size,
+        r.burst,
+        r.lock,
+        r.cache,
+        r.prot,
+        r.qos,
+        r.region,
+        r.user
+    );
+  endfunction
+
+  // Lines a burst touches, each once
+  function automatic void burst_lines(axi_req_t request, ref longint lines[$]);
+    longint line;
+    lines.delete();
+    for (int n = 0; n <= request.len; n++) begin
+      line = line_of(request, n);
+      if (lines.size() == 0 || lines[lines.size()-1] != line) lines.push_back(line);
+    end
+  endfunction
+
+  function automatic longint write_count_of(axi_req_t request, output bit unsettled);
+    longint lines[$];
+    longint total = 0;
+    unsettled = 0;
+    burst_lines(request, lines);
+    foreach (lines[i]) begin
+      if (line_writes.exists(lines[i])) total += line_writes[lines[i]];
+      if (line_pending.exists(lines[i]) && line_pending[lines[i]] > 0) unsettled = 1;
+      if (line_unknown.exists(lines[i])) unsettled = 1;
+    end
+    return total;
+  endfunction
+
+  // Local AW: expect it once at the far port
+  function automatic void local_aw_event();
+    longint lines[$];
+    int k = local_aws++;
+    write_request[k]   = loc_aw;
+    write_cancelled[k] = 0;
+    far_aw_expect[loc_aw.id].push_back(k);
+    local_b_expect[loc_aw.id].push_back(k);
+    burst_lines(loc_aw, lines);
+    foreach (lines[i]) begin
+      if (!line_pending.exists(lines[i])) line_pending[lines[i]] = 0;
+      if (!line_writes.exists(lines[i])) line_writes[lines[i]] = 0;
+      if (line_pending[lines[i]] > 0) line_unknown[lines[i]] = 1;
+      line_pending[lines[i]]++;
+      line_writes[lines[i]]++;
+    end
+  endfunction
+
+  function automatic void local_w_event();
+    write_beat[longint'(local_bursts)*256+local_beat] = loc_w;
+    if (loc_w.last) begin
+      local_bursts++;
+      local_beat = 0;
+    end else local_beat++;
+  endfunction
+
+  // Pop the oldest expected entry of an ID, skipping cancelled ones that never crossed
+  function automatic int take_expected(input axi_req_t seen, input bit is_write);
+    while ((is_write ? far_aw_expect[seen.id].size() : far_ar_expect[seen.id].size()) > 0) begin
+      int index = is_write ? far_aw_expect[seen.id].pop_front() : far_ar_expect[seen.id].pop_front();
+      axi_req_t expected = is_write ? write_request[index] : read_request[index];
+      bit cancelled = is_write ? write_cancelled[index] : read_cancelled[index];
+      if (expected == seen) return index;
+      if (!cancelled) begin
+        tb_error($sformatf(
+                 "%s far %s mismatch: expected %s, seen %s",
+                 name,
+                 is_write ? "AW" : "AR",
+                 describe(
+                     expected
+                 ),
+                 describe(
+                     seen
+                 )
+                 ));
+        return index;
+      end
+    end
+    tb_error($sformatf("%s unexpected far %s %s", name, is_write ? "AW" : "AR", describe(seen)));
+    return -1;
+  endfunction
+
+  function automatic void far_aw_event();
+    int k = take_expected(far_aw, 1);
+    far_w_order.push_back(k);
+    if (k >= 0) far_b_expect[far_aw.id].push_back(k);
+  endfunction
+
+  function automatic void far_w_event();
+    int k;
+    axi_w_t expected;
+    if (far_w_order.size() == 0) begin
+      tb_error($sformatf("%s far W beat before any AW", name));
+      return;
+    end
+    k = far_w_order[0];
+    if (k >= 0) begin
+      longint key = longint'(k) * 256 + far_beat;
+      bit filler = allow_loss && far_w.strb == '0;
+      if (!write_beat.exists(key)) begin
+        if (!filler)
+          tb_error($sformatf("%s far W beat %0d of write %0d was never sent", name, far_beat, k));
+      end else begin
+        expected = write_beat[key];
+        if (!filler && (expected.strb != far_w.strb || expected.user != far_w.user ||
+                        expected.last != far_w.last))
+          tb_error($sformatf(
+                   "%s far W beat %0d of write %0d (%s): strb %h user %h last %0d, expected %h %h %0d",
+                   name,
+                   far_beat,
+                   k,
+                   describe(
+                       write_request[k]
+                   ),
+                   far_w.strb,
+                   far_w.user,
+                   far_w.last,
+                   expected.strb,
+                   expected.user,
+                   expected.last
+                   ));
+        for (int b = 0; b < 64; b++) begin
+          if (!filler && expected.strb[b] && expected.data[8*b+:8] != far_w.data[8*b+:8]) begin
+            tb_error($sformatf(
+                     "%s far W beat %0d of write %0d: byte %0d is %h, expected %h",
+                     name,
+                     far_beat,
+                     k,
+                     b,
+                     far_w.data[8*b+:8],
+                     expected.data[8*b+:8]
+                     ));
+            break;
+          end
+        end
+      end
+      if (far_w.last != (far_beat == write_request[k].len))
+        tb_error($sformatf(
+                 "%s far WLAST on beat %0d of write %0d with len %0d",
+                 name,
+                 far_beat,
+                 k,
+                 write_request[k].len
+                 ));
+    end
+    if (far_w.last) begin
+      void'(far_w_order.pop_front());
+      far_beat = 0;
+    end else far_beat++;
+  endfunction
+
+  function automatic void far_b_event();
+    int k;
+    if (far_b_expect[far_b_id].size() == 0) begin
+      tb_error($sformatf("%s far B for id %0d with no write issued", name, far_b_id));
+      return;
+    end
+    k = far_b_expect[far_b_id].pop_front();
+    far_b_value[k] = {far_b_resp, far_b_user};
+  endfunction
+
+  function automatic void local_b_event();
+    int k;
+    axi_req_t request;
+    longint lines[$];
+    if (local_b_expect[loc_b_id].size() == 0) begin
+      tb_error($sformatf("%s B for id %0d with no write outstanding", name, loc_b_id));
+      return;
+    end
+    k = local_b_expect[loc_b_id].pop_front();
+    request = write_request[k];
+    burst_lines(request, lines);
+    foreach (lines[i]) line_pending[lines[i]]--;
+
+    // Under link loss the far response, if any, is dropped and SLVERR comes instead
+    if (loc_b_resp == RESP_SLVERR && allow_loss) begin
+      write_cancelled[k] = 1;
+      slverr_writes++;
+      foreach (lines[i]) line_unknown[lines[i]] = 1;
+      return;
+    end
+    if (!far_b_value.exists(k)) begin
+      tb_error($sformatf(
+               "%s B (resp %0d) for write %0d before the far side answered: %s",
+               name,
+               loc_b_resp,
+               k,
+               describe(
+                   request
+               )
+               ));
+      return;
+    end
+    if ({loc_b_resp, loc_b_user} != far_b_value[k])
+      tb_error($sformatf(
+               "%s B of write %0d: resp %0d user %h, far side gave resp %0d user %h",
+               name,
+               k,
+               loc_b_resp,
+               loc_b_user,
+               far_b_value[k][9:8],
+               far_b_value[k][7:0]
+               ));
+
+    // Completed writes update the reference memory
+    for (int n = 0; n <= request.len; n++) begin
+      logic [47:0] address = beat_addr(request, n);
+      logic [47:0] base = {address[47:6], 6'b0};
+      axi_w_t beat = write_beat[longint'(k)*256+n];
+      for (int b = 0; b < 64; b++) if (beat.strb[b]) ref_memory[base+48'(b)] = beat.data[8*b+:8];
+      write_bytes += $countones(beat.strb);
+    end
+    writes_checked++;
+    write_beat.delete(longint'(k) * 256);
+  endfunction
+
+  function automatic void local_ar_event();
+    bit unsettled;
+    int j = local_reads++;
+    read_request[j] = loc_ar;
+    read_cancelled[j] = 0;
+    far_read_count[j] = 0;
+    local_read_count[j] = 0;
+    read_snapshot[j] = write_count_of(loc_ar, unsettled);
+    read_unsettled[j] = unsettled;
+    read_issue_cycle[j] = cycle;
+    far_ar_expect[loc_ar.id].push_back(j);
+    local_r_expect[loc_ar.id].push_back(j);
+  endfunction
+
+  function automatic void far_ar_event();
+    int j = take_expected(far_ar, 0);
+    if (j < 0) return;
+    far_r_expect[far_ar.id].push_back(j);
+    if (!read_cancelled[j]) begin
+      longint latency = longint'(far_ar_since) - longint'(read_issue_cycle[j]);
+      if (ar_latency_min < 0 || latency < ar_latency_min) ar_latency_min = latency;
+      if (latency > ar_latency_max) ar_latency_max = latency;
+      ar_latency_sum += latency;
+      ar_latency_count++;
+    end
+  endfunction
+
+  function automatic void far_r_event();
+    int j;
+    if (far_r_expect[far_r.id].size() == 0) begin
+      tb_error($sformatf("%s far R for id %0d with no read issued", name, far_r.id));
+      return;
+    end
+    j = far_r_expect[far_r.id][0];
+    far_read_beat[longint'(j)*256+far_read_count[j]] = far_r;
+    if (far_r.last != (far_read_count[j] == read_request[j].len))
+      tb_error($sformatf(
+               "%s far RLAST on beat %0d of read %0d with len %0d",
+               name,
+               far_read_count[j],
+               j,
+               read_request[j].len
+               ));
+    far_read_count[j]++;
+    if (far_r.last) void'(far_r_expect[far_r.id].pop_front());
+  endfunction
+
+  function automatic void check_read_data(int j);
+    axi_req_t request = read_request[j];
+    bit unsettled;
+    longint now = write_count_of(request, unsettled);
+    if (read_unsettled[j] || unsettled || now != read_snapshot[j]) return;
+    for (int n = 0; n <= request.len; n++) begin
+      logic [47:0] address = beat_addr(request, n);
+      logic [47:0] base = {address[47:6], 6'b0};
+      logic [63:0] lanes = beat_lanes(request, n);
+      axi_r_t beat = far_read_beat[longint'(j)*256+n];
+      for (int b = 0; b < 64; b++) begin
+        if (lanes[b] && beat.data[8*b+:8] != ref_byte(base + 48'(b))) begin
+          tb_error($sformatf(
+                   "%s read %0d beat %0d byte %0d is %h, reference memory holds %h (%s)",
+                   name,
+                   j,
+                   n,
+                   b,
+                   beat.data[8*b+:8],
+                   ref_byte(
+                       base + 48'(b)
+                   ),
+                   describe(
+                       request
+                   )
+                   ));
+          return;
+        end
+      end
+    end
+    reads_data_checked++;
+  endfunction
+
+  function automatic void local_r_event();
+    int j;
+    int n;
+    longint key;
+    if (local_r_expect[loc_r.id].size() == 0) begin
+      tb_error($sformatf("%s R for id %0d with no read outstanding", name, loc_r.id));
+      return;
+    end
+    j   = local_r_expect[loc_r.id][0];
+    n   = local_read_count[j]++;
+    key = longint'(j) * 256 + n;
+    if (loc_r.resp == RESP_SLVERR && allow_loss) begin
+      read_cancelled[j] = 1;
+    end else if (!far_read_beat.exists(key)) begin
+      tb_error($sformatf(
+               "%s R beat %0d of read %0d before the far side sent it: %s",
+               name,
+               n,
+               j,
+               describe(
+                   read_request[j]
+               )
+               ));
+    end else begin
+      axi_r_t expected = far_read_beat[key];
+      if (loc_r.data != expected.data || loc_r.resp != expected.resp || loc_r.user != expected.user)
+        tb_error($sformatf(
+                 "%s R beat %0d of read %0d: resp %0d user %h, far side gave resp %0d user %h%s",
+                 name,
+                 n,
+                 j,
+                 loc_r.resp,
+                 loc_r.user,
+                 expected.resp,
+                 expected.user,
+                 loc_r.data != expected.data ? ", data differs" : ""
+                 ));
+      read_bytes += 64'd1 << read_request[j].size;
+    end
+    if (loc_r.last != (n == read_request[j].len))
+      tb_error($sformatf(
+               "%s RLAST %0d on beat %0d of read %0d with len %0d",
+               name,
+               loc_r.last,
+               n,
+               j,
+               read_request[j].len
+               ));
+    if (loc_r.last || n == read_request[j].len) begin
+      void'(local_r_expect[loc_r.id].pop_front());
+      if (read_cancelled[j]) slverr_reads++;
+      else begin
+        check_read_data(j);
+        reads_checked++;
+      end
+      for (int b = 0; b <= read_request[j].len; b++) far_read_beat.delete(longint'(j) * 256 + b);
+    end
+  endfunction
+
+  // Everything sent has been answered, and nothing is left to arrive at the far side
+  function automatic bit drained(bit report);
+    bit ok = 1;
+    for (int id = 0; id < 256; id++) begin
+      if (local_b_expect[id].size() > 0 || local_r_expect[id].size() > 0) begin
+        ok = 0;
+        if (report)
+          tb_error($sformatf(
+                   "%s id %0d still has %0d writes and %0d reads unanswered",
+                   name,
+                   id,
+                   local_b_expect[id].size(),
+                   local_r_expect[id].size()
+                   ));
+      end
+      foreach (far_aw_expect[id][i]) begin
+        if (!write_cancelled[far_aw_expect[id][i]]) begin
+          ok = 0;
+          if (report)
+            tb_error($sformatf("%s write %0d never reached the far port", name, far_aw_expect[id][i]
+                     ));
+        end
+      end
+      foreach (far_ar_expect[id][i]) begin
+        if (!read_cancelled[far_ar_expect[id][i]]) begin
+          ok = 0;
+          if (report)
+            tb_error($sformatf("%s read %0d never reached the far port", name, far_ar_expect[id][i]
+                     ));
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  always @(posedge lclk) begin
+    cycle <= cycle + 1;
+    if (far_ar_valid === 1'b1 && !far_ar_waiting) far_ar_since = cycle;
+    far_ar_waiting <= far_ar_valid === 1'b1 && far_ar_ready !== 1'b1;
+
+    if (loc_aw_valid === 1'b1 && loc_aw_ready === 1'b1) local_aw_event();
+    if (loc_w_valid === 1'b1 && loc_w_ready === 1'b1) local_w_event();
+    if (loc_ar_valid === 1'b1 && loc_ar_ready === 1'b1) local_ar_event();
+    if (far_aw_valid === 1'b1 && far_aw_ready === 1'b1) far_aw_event();
+    if (far_w_valid === 1'b1 && far_w_ready === 1'b1) far_w_event();
+    if (far_ar_valid === 1'b1 && far_ar_ready === 1'b1) far_ar_event();
+    if (far_b_valid === 1'b1 && far_b_ready === 1'b1) far_b_event();
+    if (far_r_valid === 1'b1 && far_r_ready === 1'b1) far_r_event();
+    if (loc_b_valid === 1'b1 && loc_b_ready === 1'b1) local_b_event();
+    if (loc_r_valid === 1'b1 && loc_r_ready === 1'b1) local_r_event();
+  end
+
+endmodule

@@ -1,0 +1,53 @@
+// Raw flit source, four 512-bit beats per flit
+
+module tb_flit_src (
+    input  logic         lclk,
+    output logic [511:0] data,
+    output logic         valid,
+    input  logic         ready
+);
+
+  import tb_pkg::*;
+
+  bit enable = 1;
+  int valid_gap_pct = 0;
+
+  int unsigned flits_queued = 0;
+  int unsigned beats_sent = 0;
+
+  logic [511:0] beat_queue[$];
+
+  task automatic flit_send(input int count);
+    for (int f = 0; f < count; f++) begin
+      for (int b = 0; b < 4; b++) beat_queue.push_back(random_beat());
+      flits_queued++;
+    end
+  endtask
+
+  function automatic bit idle();
+    return beat_queue.size() == 0 && !valid;
+  endfunction
+
+  initial begin
+    valid = 1'b0;
+    data  = '0;
+  end
+
+  initial begin
+    forever begin
+      bit done;
+      @(posedge lclk);
+      done = valid && ready === 1'b1;
+      if (done) beats_sent++;
+      #0.2;
+      if (done) void'(beat_queue.pop_front());
+      if (!valid || done) begin
+        if (enable && beat_queue.size() > 0 && !chance(valid_gap_pct)) begin
+          data  = beat_queue[0];
+          valid = 1'b1;
+        end else valid = 1'b0;
+      end
+    end
+  end
+
+endmodule

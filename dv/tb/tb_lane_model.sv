@@ -1,0 +1,102 @@
+// One direction of the 18-lane channel: delay, skew, reversal, bit errors, dead lane
+
+module tb_lane_model (
+    input  logic         lclk,
+    input  logic [575:0] tx_data,
+    input  logic [ 35:0] tx_ack,
+    input  logic [ 35:0] rx_ack,
+    output logic [575:0] rx_data,
+    output logic [ 17:0] rx_eidle
+);
+
+  localparam int LANES = 18;
+  localparam int DEPTH = 128;
+
+  // Settings, written by tb_top before reset ends
+  int delay = 14;
+  int skew[LANES];
+  bit reversed = 0;
+  int fail_lane = -1;
+  longint fail_cycle = 0;
+  bit fail_garbage = 0;
+
+  // Counters for the tests
+  longint unsigned cycle = 0;
+  int unsigned words_flipped = 0;
+
+  logic [31:0] line_word[LANES][DEPTH];
+  bit line_active[LANES][DEPTH];
+  logic [31:0] flips[longint unsigned];
+
+  // The monitor sees the transmit lanes before any damage and chooses the flits to corrupt
+  tb_lane_mon mon (
+      .lclk(lclk),
+      .tx_data(tx_data),
+      .tx_ack(tx_ack)
+  );
+
+  initial begin
+    for (int l = 0; l < LANES; l++) begin
+      skew[l] = 0;
+      for (int d = 0; d < DEPTH; d++) begin
+        line_word[l][d]   = '0;
+        line_active[l][d] = 0;
+      end
+    end
+    rx_data  = '0;
+    rx_eidle = '1;
+  end
+
+  // Flip bits of the word that physical lane p sends in cycle `when`; stamps come from `cycle`
+  function automatic void inject(longint unsigned when, int lane, int bit_index);
+    longint unsigned key = when * LANES + lane;
+    if (!flips.exists(key)) flips[key] = '0;
+    flips[key][bit_index] = ~flips[key][bit_index];
+    words_flipped++;
+  endfunction
+
+  always @(posedge lclk) begin
+    int slot;
+    while (mon.flip_queue.size() > 0) begin
+      inject(mon.flip_queue[0].when, mon.flip_queue[0].lane, mon.flip_queue[0].bit_index);
+      void'(mon.flip_queue.pop_front());
+    end
+
+    slot = int'(cycle % DEPTH);
+    for (int p = 0; p < LANES; p++) begin
+      bit active;
+      active = tx_ack[2*p+:2] == 2'd0;
+      line_word[p][slot]   <= active ? tx_data[32*p+:32] : 32'h0;
+      line_active[p][slot] <= active;
+    end
+
+    for (int p = 0; p < LANES; p++) begin
+      longint stamp;
+      int read_slot;
+      int receiver;
+      logic [31:0] word;
+      bit active;
+      stamp = longint'(cycle) - delay - skew[p];
+      receiver = reversed ? LANES - 1 - p : p;
+      if (stamp < 0) begin
+        word   = '0;
+        active = 0;
+      end else begin
+        read_slot = int'(stamp % DEPTH);
+        word = line_word[p][read_slot];
+        active = line_active[p][read_slot];
+        if (flips.exists(longint'(stamp) * LANES + p)) begin
+          word = word ^ flips[longint'(stamp)*LANES+p];
+          flips.delete(longint'(stamp) * LANES + p);
+        end
+        if (p == fail_lane && stamp >= fail_cycle) word = fail_garbage ? $urandom : 32'h0;
+      end
+      if (rx_ack[2*receiver+:2] >= 2'd2) word = '0;
+      rx_data[32*receiver+:32] <= word;
+      rx_eidle[receiver] <= !active;
+    end
+
+    cycle <= cycle + 1;
+  end
+
+endmodule

@@ -1,0 +1,474 @@
+// Transmit lane monitor: lane map, descrambling, flit framing, CRC and header checks
+
+module tb_lane_mon (
+    input logic         lclk,
+    input logic [575:0] tx_data,
+    input logic [ 35:0] tx_ack
+);
+
+  import tb_pkg::*;
+
+  localparam int LANES = 18;
+  localparam logic [31:0] SYNC_WORD = 32'h3C5A_A5C3;
+  localparam logic [15:0] ALIGN_TAG = 16'hA11C;
+  localparam logic [15:0] MARKER_TAG = 16'hDE5C;
+  localparam logic [22:0] SEED_BASE = 23'h5A5A5A;
+
+  string name = "mon";
+  bit trace = 0;
+
+  int dump_cycles = 0;
+  int dump_left = 0;
+
+  // Lane test pattern against this monitor's scrambler model
+  bit lane_ltest[LANES];
+  logic [22:0] ltest_state[LANES];
+  int ltest_words[LANES];
+  int unsigned ltest_blocks_good = 0;
+
+  initial begin
+    trace = $test$plusargs("LANE_TRACE");
+    void'($value$plusargs("LANE_DUMP=%d", dump_cycles));
+  end
+
+  // Flit error injection, handed to the lane model that owns this monitor
+  real fer = 0.0;
+  typedef struct {
+    longint unsigned when;
+    int lane;
+    int bit_index;
+  } flip_t;
+  flip_t flip_queue[$];
+
+  // Directed damage: corrupt the next flit of this kind once
+  int corrupt_kind = 0;
+  int unsigned directed_corruptions = 0;
+  bit replay_wrapped = 0;
+
+  // Set by a test before a reset or OFF, so the next training restarts sequence tracking
+  bit reinit_pending = 0;
+
+  // Lane state
+  bit lane_data[LANES];
+  bit lane_mapped[LANES];
+  bit lane_aligning[LANES];
+  int lane_logical[LANES];
+  logic [22:0] lane_scrambler[LANES];
+  int logical_to_physical[16];
+  int width = 16;
+
+  // Framing
+  bit in_flit = 0;
+  int flit_cycle = 0;
+  logic [2047:0] flit;
+  longint unsigned flit_start = 0;
+
+  // Sequence tracking
+  logic [7:0] next_seq = 8'd0;
+  logic [7:0] last_data_seq = 8'hFF;
+  logic [1919:0] sent_payload[256];
+  bit sent_valid[256];
+  int message_left = 0;
+  bit width_change_pending = 0;
+  logic [7:0] width_change_seq;
+  int width_old = 16;
+  int width_new = 16;
+
+  // Counters and header history
+  int unsigned flits = 0;
+  int unsigned data_flits = 0;
+  int unsigned control_flits = 0;
+  int unsigned naks = 0;
+  int unsigned replays = 0;
+  int unsigned replayed_flits = 0;
+  int unsigned flits_corrupted = 0;
+  int unsigned syncs = 0;
+  int unsigned aligns = 0;
+  int unsigned width_changes = 0;
+  int unsigned messages[8];
+  longint unsigned slots_sent[5];
+  longint unsigned message_cycle[5];
+  logic [7:0] credit[5];
+  longint unsigned credit_cycle[5];
+  logic [7:0] last_ack = 8'hFF;
+  longint unsigned last_flit_cycle = 0;
+  longint unsigned busy_cycles = 0;
+  longint unsigned cycle = 0;
+
+  initial begin
+    for (int p = 0; p < LANES; p++) begin
+      lane_data[p] = 0;
+      lane_mapped[p] = 0;
+      lane_aligning[p] = 0;
+      lane_ltest[p] = 0;
+      ltest_words[p] = 0;
+      lane_logical[p] = 0;
+      lane_scrambler[p] = '0;
+    end
+    for (int l = 0; l < 16; l++) logical_to_physical[l] = l;
+    for (int s = 0; s < 256; s++) sent_valid[s] = 0;
+    for (int c = 0; c < 8; c++) messages[c] = 0;
+    for (int c = 0; c < 5; c++) begin
+      slots_sent[c] = 0;
+      message_cycle[c] = 0;
+      credit[c] = 0;
+      credit_cycle[c] = 0;
+    end
+  end
+
+  function automatic logic [7:0] flit_byte(int k);
+    return flit[8*k+:8];
+  endfunction
+
+  // Payload byte q sits at wire byte q+8, or q+12 past the first CRC
+  function automatic logic [1919:0] payload_of();
+    logic [1919:0] payload;
+    for (int q = 0; q < 240; q++) payload[8*q+:8] = flit_byte(q < 116 ? q + 8 : q + 12);
+    return payload;
+  endfunction
+
+  // Slots of a message from its header, -1 for an unknown opcode
+  function automatic int message_slots(logic [127:0] header, output int class_index);
+    int beats;
+    int side;
+    class_index = -1;
+    case (header[7:0])
+      8'h01: begin
+        class_index = 0;
+        return 1;
+      end
+      8'h02: begin
+        class_index = 1;
+        beats = int'(header[104:101]) + 1;
+        side = header[105] ? (beats + 1) / 2 : 0;
+        return 1 + side + 4 * beats;
+      end
+      8'h03: begin
+        class_index = 1;
+        beats = int'(header[11:8]) + 1;
+        side = header[12] ? (beats + 1) / 2 : 0;
+        return 1 + side + 4 * beats;
+      end
+      8'h04: begin
+        class_index = 2;
+        beats = 0;
+        for (int s = 0; s <= int'(header[9:8]); s++) beats += int'(header[10+24*s+18+:4]) + 1;
+        return 1 + 4 * beats;
+      end
+      8'h05:   return 1;
+      8'h06: begin
+        class_index = 3;
+        beats = int'(header[35:32]) + 1;
+        side = header[36] ? (beats + 1) / 2 : 0;
+        return 1 + side + 4 * beats;
+      end
+      8'h07: begin
+        class_index = 4;
+        return 17;
+      end
+      8'h08:   return 1;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic void parse_messages(logic [1919:0] payload, logic [7:0] seq);
+    for (int s = 0; s < 15; s++) begin
+      logic [127:0] slot = payload[128*s+:128];
+      int slots;
+      int class_index;
+      if (message_left > 0) begin
+        message_left--;
+        continue;
+      end
+      if (slot[7:0] == 8'h00) begin
+        for (int t = s; t < 15; t++) begin
+          if (payload[128*t+:128] != '0) begin
+            tb_error($sformatf("%s flit %0d slot %0d is not zero after the end opcode", name, seq, t
+                     ));
+            break;
+          end
+        end
+        break;
+      end
+      slots = message_slots(slot, class_index);
+      if (slots < 0) begin
+        tb_error($sformatf("%s flit %0d slot %0d has unknown opcode %h", name, seq, s, slot[7:0]));
+        message_left = 0;
+        break;
+      end
+      messages[slot[7:0]%8]++;
+      if (class_index >= 0) begin
+        slots_sent[class_index] += slots;
+        message_cycle[class_index] = flit_start;
+      end
+      if (slot[7:0] == 8'h08 && slot[15:8] == 8'h02) begin
+        width_change_pending = 1;
+        width_change_seq = seq;
+        width_old = width;
+        width_new = slot[17:16] == 2'd0 ? 16 : slot[17:16] == 2'd1 ? 8 : 4;
+      end
+      message_left = slots - 1;
+    end
+  endfunction
+
+  function automatic void data_flit_done();
+    logic [7:0] seq = flit_byte(1);
+    logic [1919:0] payload = payload_of();
+    data_flits++;
+    if (seq == next_seq) begin
+      sent_payload[seq] = payload;
+      sent_valid[seq] = 1;
+      sent_valid[8'(seq+8'd64)] = 0;
+      parse_messages(payload, seq);
+      next_seq = seq + 8'd1;
+    end else if (8'(next_seq - seq) <= 8'd32) begin
+      if (seq != 8'(last_data_seq + 8'd1)) replays++;
+      else if (seq == 8'd0) replay_wrapped = 1;
+      replayed_flits++;
+      if (!sent_valid[seq] || sent_payload[seq] != payload)
+        tb_error($sformatf("%s replayed flit %0d differs from the first transmission", name, seq));
+    end else begin
+      tb_error($sformatf("%s data flit sequence %0d, expected %0d or a replay", name, seq, next_seq
+               ));
+      next_seq = seq + 8'd1;
+    end
+    last_data_seq = seq;
+
+    // Flits after a width LM go at the new width, a replay from before it at the old one
+    if (width_change_pending) begin
+      if (8'(next_seq - width_change_seq) > 8'd64) width_change_pending = 0;
+      else if (8'(width_change_seq - seq) <= 8'd32 && seq != width_change_seq) width = width_old;
+      else begin
+        if (width != width_new) width_changes++;
+        width = width_new;
+      end
+    end
+  endfunction
+
+  function automatic void flit_done();
+    logic [ 7:0] kind = {6'b0, flit[1:0]};
+    logic [31:0] crc_low = tb_crc32(flit, 0, 124);
+    logic [31:0] crc_high = tb_crc32(flit, 128, 124);
+    flits++;
+    last_flit_cycle = cycle;
+    if (trace && flits <= 8)
+      tb_note($sformatf(
+              "%s flit type %h seq %0d ack %0d", name, flit_byte(0), flit_byte(1), flit_byte(2)));
+    if (flit[8*124+:32] != crc_low || flit[8*252+:32] != crc_high) begin
+      tb_error($sformatf(
+               "%s flit type %h seq %0d: CRC %h %h, zlib gives %h %h",
+               name,
+               flit_byte(
+                   0
+               ),
+               flit_byte(
+                   1
+               ),
+               flit[8*124+:32],
+               flit[8*252+:32],
+               crc_low,
+               crc_high
+               ));
+      return;
+    end
+    if (kind == 0) begin
+      tb_error($sformatf("%s flit with kind zero, type byte %h", name, flit_byte(0)));
+      return;
+    end
+
+    // Header fields apply to every good flit
+    last_ack = flit_byte(2);
+    for (int c = 0; c < 5; c++) begin
+      if (credit[c] != flit_byte(3 + c)) begin
+        credit[c] = flit_byte(3 + c);
+        credit_cycle[c] = flit_start;
+      end
+    end
+
+    if (kind == 1) data_flit_done();
+    else begin
+      control_flits++;
+      if (kind == 3) naks++;
+      if (flit_byte(1) != 8'h00 || payload_of() != '0)
+        tb_error($sformatf("%s control flit with sequence %0d or non-zero slots", name, flit_byte(1)
+                 ));
+    end
+  endfunction
+
+  function automatic void restart_tracking();
+    next_seq = 8'd0;
+    last_data_seq = 8'hFF;
+    message_left = 0;
+    width_change_pending = 0;
+    for (int s = 0; s < 256; s++) sent_valid[s] = 0;
+    reinit_pending = 0;
+  endfunction
+
+  always @(posedge lclk) begin
+    logic [31:0] word[16];
+    bit word_valid[16];
+    int synced;
+    bit lane_zero_synced;
+    int repeat_count;
+
+    for (int l = 0; l < 16; l++) word_valid[l] = 0;
+    synced = 0;
+    lane_zero_synced = 0;
+
+    // Lane words
+    for (int p = 0; p < LANES; p++) begin
+      logic [31:0] raw;
+      raw = tx_data[32*p+:32];
+
+      // LTEST words follow the scrambler keystream seeded with the physical lane
+      if (lane_ltest[p]) begin
+        logic [31:0] expected_word;
+        logic [22:0] state;
+        state = ltest_state[p];
+        expected_word = scramble_word(32'h0, state);
+        ltest_state[p] = state;
+        if (raw == expected_word) ltest_words[p]++;
+        else begin
+          if (trace)
+            tb_note($sformatf(
+                    "%s lane %0d LTEST pattern ends after %0d words at %h, model %h",
+                    name,
+                    p,
+                    ltest_words[p],
+                    raw,
+                    expected_word
+                    ));
+          if (ltest_words[p] >= 16) ltest_blocks_good++;
+          lane_ltest[p] = 0;
+        end
+      end
+      if (raw == {16'h7E57, 11'b0, 5'(p)} && tx_ack[2*p+:2] == 2'd0) begin
+        lane_ltest[p]  = 1;
+        ltest_words[p] = 0;
+        ltest_state[p] = SEED_BASE ^ 23'(p);
+      end
+
+      // A transmitter entering STANDBY sends unscrambled zero words until its
+      // lanes reach P1, and leaves data mode with them (Lane words, Power states)
+      if (tx_ack[2*p+:2] != 2'd0 || (lane_data[p] && raw == 32'h0)) begin
+        lane_data[p] = 0;
+      end else if (raw == {ALIGN_TAG, 11'b0, 5'(p)}) begin
+        if (lane_data[p] || lane_mapped[p] || !lane_aligning[p]) begin
+          aligns++;
+          if (trace && p == 0) tb_note($sformatf("%s ALIGN on lane 0", name));
+        end
+        lane_aligning[p] = 1;
+        lane_data[p] = 0;
+        lane_mapped[p] = 0;
+        if (reinit_pending) restart_tracking();
+      end else if (!lane_data[p]) begin
+        if (raw[31:16] == MARKER_TAG && raw[4:0] < 5'd16) begin
+          if (trace && !lane_mapped[p])
+            tb_note($sformatf("%s MARKER on lane %0d for logical %0d", name, p, raw[4:0]));
+          lane_logical[p] = int'(raw[4:0]);
+          lane_mapped[p] = 1;
+          logical_to_physical[raw[4:0]] = p;
+        end else if (raw == SYNC_WORD && lane_mapped[p]) begin
+          lane_data[p] = 1;
+          lane_aligning[p] = 0;
+          lane_scrambler[p] = SEED_BASE ^ 23'(lane_logical[p]);
+          synced++;
+          if (lane_logical[p] == 0) lane_zero_synced = 1;
+          syncs++;
+        end
+      end else begin
+        logic [22:0] state;
+        state = lane_scrambler[p];
+        word[lane_logical[p]] = scramble_word(raw, state);
+        word_valid[lane_logical[p]] = 1;
+        lane_scrambler[p] = state;
+      end
+    end
+
+    // A SYNC on logical lane 0 starts data at the width of the lanes synced with it
+    if (synced > 0 && trace) tb_note($sformatf("%s SYNC on %0d lanes", name, synced));
+    if (lane_zero_synced) dump_left = dump_cycles;
+    if (dump_left > 0) begin
+      dump_left--;
+      tb_note($sformatf(
+              "%s raw %h %h %h %h clear %h %h %h %h",
+              name,
+              tx_data[31:0],
+              tx_data[63:32],
+              tx_data[95:64],
+              tx_data[127:96],
+              word[0],
+              word[1],
+              word[2],
+              word[3]
+              ));
+    end
+    if (lane_zero_synced) begin
+      width   = synced >= 16 ? 16 : synced >= 8 ? 8 : 4;
+      in_flit = 0;
+    end
+
+    // Beats and flits at the current width
+    repeat_count = 16 / width;
+    if (word_valid[0]) begin
+      bit all_valid;
+      all_valid = 1;
+      for (int l = 0; l < width; l++) all_valid &= word_valid[l];
+      if (!all_valid) begin
+        if (in_flit) tb_error($sformatf("%s a lane left data mode inside a flit", name));
+        in_flit = 0;
+      end else begin
+        if (!in_flit) begin
+          if (word[0][7:0] != 8'h00) begin
+            in_flit = 1;
+            flit_cycle = 0;
+            flit = '0;
+            flit_start = cycle;
+            if ((fer > 0.0 && real'($urandom) / 4294967296.0 < fer) ||
+                (corrupt_kind != 0 && int'(word[0][1:0]) == corrupt_kind)) begin
+              flip_t flip;
+              int lane;
+              flip.when = cycle + longint'($urandom % (4 * repeat_count));
+              lane = $urandom % width;
+              flip.lane = logical_to_physical[lane];
+              flip.bit_index = $urandom % 32;
+              flip_queue.push_back(flip);
+              flits_corrupted++;
+              if (corrupt_kind != 0 && int'(word[0][1:0]) == corrupt_kind) begin
+                corrupt_kind = 0;
+                directed_corruptions++;
+              end
+            end
+          end else begin
+            for (int l = 1; l < width; l++) begin
+              if (word[l] != 32'h0) begin
+                tb_error($sformatf("%s idle beat with word %h on logical lane %0d", name, word[l], l
+                         ));
+                break;
+              end
+            end
+          end
+        end
+        if (in_flit) begin
+          int beat;
+          int phase;
+          beat  = flit_cycle / repeat_count;
+          phase = flit_cycle % repeat_count;
+          busy_cycles++;
+          for (int l = 0; l < width; l++) flit[8*(64*beat+4*(l*repeat_count+phase))+:32] = word[l];
+          flit_cycle++;
+          if (flit_cycle == 4 * repeat_count) begin
+            in_flit = 0;
+            flit_done();
+          end
+        end
+      end
+    end else if (in_flit) begin
+      tb_error($sformatf("%s logical lane 0 left data mode inside a flit", name));
+      in_flit = 0;
+    end
+
+    cycle <= cycle + 1;
+  end
+
+endmodule

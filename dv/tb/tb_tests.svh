@@ -1,0 +1,1340 @@
+// Top-level tests, included in tb_top; each test is a task selected by +TEST
+
+localparam logic [31:0] WIDTH_X16 = 32'd0;
+localparam logic [31:0] WIDTH_X8 = 32'd1;
+localparam logic [31:0] WIDTH_X4 = 32'd2;
+localparam logic [31:0] SPARE_EN = 32'h4;
+localparam logic [31:0] WPOL_EN = 32'h8;
+localparam logic [31:0] AUTO_TRAIN = 32'h20;
+localparam logic [31:0] TRAIN = 32'h1;
+localparam logic [31:0] RETRAIN = 32'h2;
+localparam logic [31:0] ACTIVE = 32'h1;
+localparam logic [1:0] SLEEP = 2'd2;
+localparam logic [1:0] OFF = 2'd3;
+localparam int TRAIN_CYCLES = 20000;
+localparam int DRAIN_CYCLES = 60000;
+
+// Memory windows: each direction's traffic stays in its own region
+localparam logic [47:0] REGION_BASIC = 48'h0000_1000_0000;
+localparam logic [47:0] REGION_RANDOM = 48'h0000_2000_0000;
+localparam logic [47:0] REGION_STREAM = 48'h0000_3000_0000;
+
+// Resets and bring-up
+task automatic wait_lclk(input int cycles);
+  repeat (cycles) @(posedge lclk);
+endtask
+
+task automatic reset_both();
+  lrst_n_a = 1'b0;
+  arst_n_a = 1'b0;
+  lrst_n_b = 1'b0;
+  arst_n_b = 1'b0;
+  wait_lclk(100);
+  arst_n_a = 1'b1;
+  arst_n_b = 1'b1;
+  wait_lclk(20);
+  lrst_n_a = 1'b1;
+  lrst_n_b = 1'b1;
+  wait_lclk(100);
+endtask
+
+// Configure both dies, train from die A and wait for ACTIVE on both
+task automatic bring_up(input logic [31:0] config_bits, output bit ok);
+  bit ok_a;
+  bit ok_b;
+  // Diagnostic only: wait for the sideband before TRAIN
+  if ($test$plusargs("WAIT_SB")) die_a.apb.apb_poll(CD_LINK_STS, 32'h800, TRAIN_CYCLES, ok_a);
+  die_a.apb.apb_write(CD_LINK_CFG, config_bits);
+  die_b.apb.apb_write(CD_LINK_CFG, config_bits | AUTO_TRAIN);
+  die_a.apb.apb_write(CD_LINK_CTRL, TRAIN);
+  die_a.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES, ok_a);
+  die_b.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES, ok_b);
+  ok = ok_a && ok_b;
+  if (ok) tb_note("link ACTIVE on both dies");
+endtask
+
+// CD_LINK_STS fields after training
+task automatic check_link_status(input string die, input logic [31:0] status, input int width_code,
+                                 input bit reversed);
+  if (status[CD_STS_ACTIVE_BIT] !== 1'b1)
+    tb_error($sformatf("die %s CD_LINK_STS %h: not ACTIVE", die, status));
+  if (status[3:1] !== CD_LST_ACTIVE)
+    tb_error($sformatf(
+             "die %s CD_LINK_STS %h: LSTATE %0d, expected ACTIVE", die, status, status[3:1]));
+  if (status[5:4] !== 2'(width_code) || status[7:6] !== 2'(width_code))
+    tb_error($sformatf(
+             "die %s CD_LINK_STS %h: widths %0d/%0d, expected %0d",
+             die,
+             status,
+             status[5:4],
+             status[7:6],
+             width_code
+             ));
+  if (status[9:8] !== CD_PST_ACTIVE && status[9:8] !== CD_PST_STANDBY)
+    tb_error($sformatf(
+             "die %s CD_LINK_STS %h: power state %0d after training", die, status, status[9:8]));
+  if (status[10] !== reversed)
+    tb_error($sformatf(
+             "die %s CD_LINK_STS %h: REVERSED %0d, expected %0d", die, status, status[10], reversed
+             ));
+  if (status[11] !== 1'b1)
+    tb_error($sformatf("die %s CD_LINK_STS %h: sideband not up", die, status));
+endtask
+
+// Receive lane map of die `rx` given the transmitter's good lanes and the channel's reversal
+task automatic check_rx_map(input string die, input bit use_b, input logic [17:0] tx_good,
+                            input bit reversed, input bit spare, input int width);
+  logic [31:0] map_word[3];
+  int tx_lane[$];
+  for (int p = 0; p < 18; p++) if (tx_good[p] && (spare || p < 16)) tx_lane.push_back(p);
+  for (int r = 0; r < 3; r++) begin
+    if (use_b) die_b.apb.apb_read(CD_RX_MAP0 + 12'(4 * r), map_word[r]);
+    else die_a.apb.apb_read(CD_RX_MAP0 + 12'(4 * r), map_word[r]);
+  end
+  for (int l = 0; l < width && l < tx_lane.size(); l++) begin
+    int expected = reversed ? 17 - tx_lane[l] : tx_lane[l];
+    int seen = int'(map_word[l/6][5*(l%6)+:5]);
+    if (seen != expected)
+      tb_error($sformatf(
+               "die %s CD_RX_MAP logical lane %0d on receive lane %0d, expected %0d",
+               die,
+               l,
+               seen,
+               expected
+               ));
+  end
+endtask
+
+// Random AXI burst inside a window, legal for AXI4
+task automatic random_burst(input logic [47:0] base, input int span, input int max_len,
+                            output logic [47:0] address, output int len, output int size,
+                            output logic [1:0] burst);
+  int pick = $urandom % 100;
+  int bytes;
+  size  = ($urandom % 3 == 0) ? $urandom % 7 : 6;
+  bytes = 1 << size;
+  if (pick < 15) begin
+    burst = BURST_WRAP;
+    len = (2 << ($urandom % 4)) - 1;
+    address = base + 48'((($urandom % span) / (bytes * (len + 1))) * (bytes * (len + 1)));
+    address = address + 48'(($urandom % (len + 1)) * bytes);
+  end else if (pick < 25) begin
+    burst = BURST_FIXED;
+    len = $urandom % 16;
+    address = base + 48'((($urandom % span) / bytes) * bytes);
+  end else begin
+    int page_left;
+    burst   = BURST_INCR;
+    address = base + 48'($urandom % span);
+    if ($urandom % 2) address = (address / bytes) * bytes;
+    page_left = (4096 - int'(address % 4096) + bytes - 1) / bytes;
+    len = $urandom % (max_len + 1);
+    if (len > page_left - 1) len = page_left - 1;
+    if (len > 255) len = 255;
+  end
+endtask
+
+task automatic random_axi(input bit from_a, input int count, input logic [47:0] base,
+                          input int span, input int read_pct, input int max_len);
+  for (int n = 0; n < count; n++) begin
+    logic [47:0] address;
+    int len;
+    int size;
+    logic [1:0] burst;
+    logic [7:0] id = 8'($urandom % 16);
+    random_burst(base, span, max_len, address, len, size, burst);
+    if (chance(read_pct)) begin
+      if (from_a) die_a.axi.axi_read(id, address, len, size, burst);
+      else die_b.axi.axi_read(id, address, len, size, burst);
+    end else begin
+      if (from_a) die_a.axi.axi_write(id, address, len, size, burst);
+      else die_b.axi.axi_write(id, address, len, size, burst);
+    end
+  end
+endtask
+
+function automatic bit everything_drained(bit report);
+  bit ok = 1;
+  ok &= axi_ab.drained(report);
+  ok &= axi_ba.drained(report);
+  ok &= stream_ab.drained(report);
+  ok &= stream_ba.drained(report);
+  ok &= flit_ab.drained(report);
+  ok &= flit_ba.drained(report);
+  return ok;
+endfunction
+
+function automatic bit sources_idle();
+  return die_a.axi.idle() && die_b.axi.idle() && die_a.stream_src.idle() && die_b.stream_src.idle() &&
+         die_a.flit_src.idle() && die_b.flit_src.idle();
+endfunction
+
+// Wait until every source has finished and every model has seen its traffic delivered
+task automatic drain(input int max_cycles, output bit ok);
+  int waited = 0;
+  while (!(sources_idle() && everything_drained(
+      0
+  )) && waited < max_cycles) begin
+    wait_lclk(16);
+    waited += 16;
+  end
+  ok = sources_idle() && everything_drained(0);
+  if (!ok) begin
+    tb_error($sformatf("traffic not drained within %0d cycles", max_cycles));
+    void'(everything_drained(1));
+  end
+endtask
+
+function automatic real percent(real part, real whole);
+  return whole > 0.0 ? 100.0 * part / whole : 0.0;
+endfunction
+
+// Payload at the sink against 64 bytes per cycle over its first to last beat
+function automatic real stream_payload_pct(bit at_b);
+  real bytes = at_b ? real'(die_b.stream_sink.bytes) : real'(die_a.stream_sink.bytes);
+  real cycles = at_b ? real'(die_b.stream_sink.last_cycle - die_b.stream_sink.first_cycle + 1)
+                     : real'(die_a.stream_sink.last_cycle - die_a.stream_sink.first_cycle + 1);
+  return percent(bytes, cycles * 64.0);
+endfunction
+
+task automatic print_counters();
+  $display("STAT A->B lanes: flits %0d data %0d control %0d naks %0d replays %0d corrupted %0d",
+           lane_ab.mon.flits, lane_ab.mon.data_flits, lane_ab.mon.control_flits, lane_ab.mon.naks,
+           lane_ab.mon.replays, lane_ab.mon.flits_corrupted);
+  $display("STAT B->A lanes: flits %0d data %0d control %0d naks %0d replays %0d corrupted %0d",
+           lane_ba.mon.flits, lane_ba.mon.data_flits, lane_ba.mon.control_flits, lane_ba.mon.naks,
+           lane_ba.mon.replays, lane_ba.mon.flits_corrupted);
+  $display("STAT axi A->B: writes %0d reads %0d (data checked %0d) slverr %0d/%0d",
+           axi_ab.writes_checked, axi_ab.reads_checked, axi_ab.reads_data_checked,
+           axi_ab.slverr_writes, axi_ab.slverr_reads);
+  $display("STAT axi B->A: writes %0d reads %0d (data checked %0d) slverr %0d/%0d",
+           axi_ba.writes_checked, axi_ba.reads_checked, axi_ba.reads_data_checked,
+           axi_ba.slverr_writes, axi_ba.slverr_reads);
+  $display("STAT stream beats %0d/%0d, raw flits %0d/%0d", stream_ab.beats_checked,
+           stream_ba.beats_checked, flit_ab.flits_checked, flit_ba.flits_checked);
+endtask
+
+task automatic finish_test();
+  bit ok;
+  if (error_count == 0) drain(DRAIN_CYCLES, ok);
+  print_counters();
+  test_done = 1;
+  if (error_count == 0) $display("TEST PASSED %s", test_name);
+  else $display("TEST FAILED %s with %0d errors", test_name, error_count);
+  $finish;
+endtask
+
+// Bring-up tests
+task automatic test_bringup(input int width_code, input bit damaged);
+  bit ok;
+  logic [31:0] status;
+  logic [31:0] id_value;
+  logic [31:0] lanes;
+  logic [17:0] good = '1;
+  int dead = -1;
+  int width = width_code == 0 ? 16 : width_code == 1 ? 8 : 4;
+  if (damaged) begin
+    dead = $urandom % 16;
+    for (int p = 0; p < 18; p++) begin
+      lane_ab.skew[p] = $urandom % 5;
+      lane_ba.skew[p] = $urandom % 5;
+    end
+    lane_ab.reversed = 1;
+    lane_ba.reversed = 1;
+    lane_ab.fail_lane = dead;
+    lane_ab.fail_cycle = 0;
+    lane_ab.fail_garbage = 1;
+    good[dead] = 1'b0;
+    tb_note($sformatf("reversed lanes, skew up to 4 words, A transmit lane %0d dead", dead));
+  end
+  reset_both();
+  die_a.apb.apb_read(CD_ID, id_value);
+  if (id_value !== CD_ID_VALUE) tb_error($sformatf("CD_ID reads %h", id_value));
+  bring_up(32'(width_code) | SPARE_EN, ok);
+  if (!ok) return;
+  wait_lclk(200);
+
+  die_a.apb.apb_read(CD_LINK_STS, status);
+  check_link_status("A", status, width_code, damaged);
+  die_b.apb.apb_read(CD_LINK_STS, status);
+  check_link_status("B", status, width_code, damaged);
+  die_b.apb.apb_read(CD_LANE_STS, lanes);
+  for (int p = 0; p < 18; p++) begin
+    int receive = damaged ? 17 - p : p;
+    if (lanes[receive] !== good[p])
+      tb_error($sformatf(
+               "die B CD_LANE_STS %h: receive lane %0d passed %0d, expected %0d",
+               lanes,
+               receive,
+               lanes[receive],
+               good[p]
+               ));
+  end
+  check_rx_map("B", 1, good, damaged, 1, width);
+  check_rx_map("A", 0, '1, damaged, 1, width);
+  if (lane_ab.mon.width != width || lane_ba.mon.width != width)
+    tb_error($sformatf(
+             "lane monitors saw SYNC at widths %0d and %0d, expected %0d",
+             lane_ab.mon.width,
+             lane_ba.mon.width,
+             width
+             ));
+
+  // A little traffic at the trained width
+  random_axi(1, 8, REGION_BASIC, 1 << 16, 50, 15);
+  random_axi(0, 8, REGION_BASIC, 1 << 16, 50, 15);
+  die_a.stream_src.stream_send(8'd1, 8'd2, 8'd3, 300);
+  die_b.stream_src.stream_send(8'd4, 8'd5, 8'd6, 300);
+endtask
+
+// AXI basics: directed bursts each way, then read back what was written
+task automatic axi_basic_direction(input bit from_a);
+  logic [47:0] base = REGION_BASIC + (from_a ? 48'h0 : 48'h10_0000);
+  bit ok;
+  // Single beats, full and narrow
+  for (int size = 0; size <= 6; size++) begin
+    logic [47:0] address = base + 48'(size * 128 + (size < 6 ? 3 << size : 0));
+    if (from_a) die_a.axi.axi_write(8'(size), address, 0, size, BURST_INCR);
+    else die_b.axi.axi_write(8'(size), address, 0, size, BURST_INCR);
+  end
+  // Bursts of every type and a long one, same ID so they stay in order
+  if (from_a) begin
+    die_a.axi.axi_write(8'd9, base + 48'h1000, 3, 6, BURST_INCR);
+    die_a.axi.axi_write(8'd9, base + 48'h2040, 7, 6, BURST_WRAP);
+    die_a.axi.axi_write(8'd9, base + 48'h3000, 15, 6, BURST_FIXED);
+    die_a.axi.axi_write(8'd9, base + 48'h4000, 63, 6, BURST_INCR);
+    die_a.axi.axi_write(8'd200, base + 48'h5004, 20, 2, BURST_INCR);
+  end else begin
+    die_b.axi.axi_write(8'd9, base + 48'h1000, 3, 6, BURST_INCR);
+    die_b.axi.axi_write(8'd9, base + 48'h2040, 7, 6, BURST_WRAP);
+    die_b.axi.axi_write(8'd9, base + 48'h3000, 15, 6, BURST_FIXED);
+    die_b.axi.axi_write(8'd9, base + 48'h4000, 63, 6, BURST_INCR);
+    die_b.axi.axi_write(8'd200, base + 48'h5004, 20, 2, BURST_INCR);
+  end
+endtask
+
+task automatic axi_basic_readback(input bit from_a);
+  logic [47:0] base = REGION_BASIC + (from_a ? 48'h0 : 48'h10_0000);
+  for (int size = 0; size <= 6; size++) begin
+    logic [47:0] address = base + 48'(size * 128 + (size < 6 ? 3 << size : 0));
+    if (from_a) die_a.axi.axi_read(8'(size + 16), address, 0, size, BURST_INCR);
+    else die_b.axi.axi_read(8'(size + 16), address, 0, size, BURST_INCR);
+  end
+  if (from_a) begin
+    die_a.axi.axi_read(8'd9, base + 48'h1000, 3, 6, BURST_INCR);
+    die_a.axi.axi_read(8'd9, base + 48'h2040, 7, 6, BURST_WRAP);
+    die_a.axi.axi_read(8'd9, base + 48'h3000, 15, 6, BURST_FIXED);
+    die_a.axi.axi_read(8'd9, base + 48'h4000, 63, 6, BURST_INCR);
+    die_a.axi.axi_read(8'd201, base + 48'h5004, 20, 2, BURST_INCR);
+    die_a.axi.axi_read(8'd77, base + 48'h8_0000, 255, 6, BURST_INCR);
+  end else begin
+    die_b.axi.axi_read(8'd9, base + 48'h1000, 3, 6, BURST_INCR);
+    die_b.axi.axi_read(8'd9, base + 48'h2040, 7, 6, BURST_WRAP);
+    die_b.axi.axi_read(8'd9, base + 48'h3000, 15, 6, BURST_FIXED);
+    die_b.axi.axi_read(8'd9, base + 48'h4000, 63, 6, BURST_INCR);
+    die_b.axi.axi_read(8'd201, base + 48'h5004, 20, 2, BURST_INCR);
+    die_b.axi.axi_read(8'd77, base + 48'h8_0000, 255, 6, BURST_INCR);
+  end
+endtask
+
+task automatic test_axi_basic();
+  bit ok;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  die_a.axi.partial_strobe_pct = 30;
+  die_b.axi.partial_strobe_pct = 30;
+  axi_basic_direction(1);
+  axi_basic_direction(0);
+  drain(DRAIN_CYCLES, ok);
+  if (!ok) return;
+  axi_basic_readback(1);
+  axi_basic_readback(0);
+  drain(DRAIN_CYCLES, ok);
+  if (!ok) return;
+  if (axi_ab.reads_data_checked < 10 || axi_ba.reads_data_checked < 10)
+    tb_error($sformatf(
+             "only %0d and %0d reads were checked against the reference memory",
+             axi_ab.reads_data_checked,
+             axi_ba.reads_data_checked
+             ));
+endtask
+
+// Throughput and latency
+task automatic test_pair_stream();
+  bit  ok;
+  int  packets = 64;
+  real pct_ab;
+  real pct_ba;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  for (int n = 0; n < packets; n++) begin
+    die_a.stream_src.stream_send(8'(n % 4), 8'(n % 3), 8'h5A, 4096);
+    die_b.stream_src.stream_send(8'(n % 4), 8'(n % 3), 8'hA5, 4096);
+  end
+  drain(DRAIN_CYCLES, ok);
+  if (!ok) return;
+  pct_ab = stream_payload_pct(1);
+  pct_ba = stream_payload_pct(0);
+  $display("RESULT pair_stream_x16 payload_pct=%0.1f target=90 direction=A->B", pct_ab);
+  $display("RESULT pair_stream_x16 payload_pct=%0.1f target=90 direction=B->A", pct_ba);
+  if (pct_ab < 90.0 || pct_ba < 90.0) tb_error("stream payload below 90 percent of line rate");
+endtask
+
+task automatic test_wr_throughput();
+  bit ok;
+  int writes = 192;
+  longint unsigned first;
+  longint unsigned last;
+  longint unsigned beats;
+  real pct;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN | WPOL_EN, ok);
+  if (!ok) return;
+  for (int n = 0; n < writes; n++)
+    die_a.axi.axi_write(8'(n % 8), REGION_STREAM + 48'(n * 1024), 15, 6, BURST_INCR);
+  first = 0;
+  beats = 0;
+  fork
+    begin
+      while (beats < longint'(writes) * 16) begin
+        @(posedge lclk);
+        if (die_b.m_axi_wvalid === 1'b1 && die_b.m_axi_wready === 1'b1) begin
+          if (beats == 0) first = lclk_cycle;
+          beats++;
+          last = lclk_cycle;
+        end
+      end
+    end
+    begin
+      wait_lclk(DRAIN_CYCLES);
+    end
+  join_any
+  disable fork;
+  drain(DRAIN_CYCLES, ok);
+  if (!ok) return;
+  pct = percent(real'(beats) * 64.0, real'(last - first + 1) * 64.0);
+  $display("RESULT wr_throughput payload_pct=%0.1f target=88", pct);
+  if (pct < 88.0) tb_error("1 KiB write payload below 88 percent of line rate");
+endtask
+
+task automatic test_ar_latency();
+  bit ok;
+  logic [31:0] power;
+  longint worst;
+  reset_both();
+  // STANDBY off, so the link stays ACTIVE while idle
+  die_a.apb.apb_read(CD_PWR_CFG, power);
+  power[2] = 1'b0;
+  die_a.apb.apb_write(CD_PWR_CFG, power);
+  die_b.apb.apb_write(CD_PWR_CFG, power);
+  bring_up(WIDTH_X16 | SPARE_EN | WPOL_EN, ok);
+  if (!ok) return;
+  wait_lclk(3000);
+  for (int n = 0; n < 16; n++) begin
+    die_a.axi.axi_read(8'(n), REGION_BASIC + 48'(n * 64), 0, 6, BURST_INCR);
+    die_a.axi.wait_idle(5000, ok);
+    if (!ok) begin
+      tb_error("read did not complete on an idle link");
+      return;
+    end
+    wait_lclk(200 + $urandom % 50);
+  end
+  worst = axi_ab.ar_latency_max - lane_delay;
+  $display("RESULT ar_latency cycles_beyond_phy=%0d min=%0d mean=%0.1f target=24 phy_delay=%0d",
+           worst, axi_ab.ar_latency_min - lane_delay,
+           real'(axi_ab.ar_latency_sum) / real'(axi_ab.ar_latency_count) - lane_delay, lane_delay);
+  if (worst > 24) tb_error("AR latency beyond the PHY delay exceeds 24 cycles");
+endtask
+
+task automatic test_rd_throughput();
+  bit ok;
+  int reads = 2048;
+  longint unsigned first = 0;
+  longint unsigned last = 0;
+  longint unsigned beats = 0;
+  real pct;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  die_b.mem.read_latency = 130;
+  for (int n = 0; n < reads; n++)
+    die_a.axi.axi_read(8'(n % 16), REGION_STREAM + 48'(n * 64), 0, 6, BURST_INCR);
+  fork
+    begin
+      while (beats < longint'(reads)) begin
+        @(posedge lclk);
+        if (die_a.s_axi_rvalid === 1'b1 && die_a.s_axi_rready === 1'b1) begin
+          if (beats == 0) first = lclk_cycle;
+          beats++;
+          last = lclk_cycle;
+        end
+      end
+    end
+    begin
+      wait_lclk(DRAIN_CYCLES);
+    end
+  join_any
+  disable fork;
+  drain(DRAIN_CYCLES, ok);
+  if (!ok) return;
+  pct = percent(real'(beats), real'(last - first + 1));
+  $display("RESULT rd_throughput read_pct=%0.1f gbyte_per_s=%0.2f round_trip_cycles=130", pct,
+           real'(beats) * 64.0 / (real'(last - first + 1) * 2.0833));
+endtask
+
+// Credit loop on an idle link, then the rows held by the stream class under load
+task automatic test_credit_loop();
+  bit ok;
+  logic [31:0] power;
+  longint loop_max = 0;
+  longint loop_sum = 0;
+  int samples = 0;
+  int peak_rows = 0;
+  int granted_rows;
+  reset_both();
+  die_a.apb.apb_read(CD_PWR_CFG, power);
+  power[2] = 1'b0;
+  die_a.apb.apb_write(CD_PWR_CFG, power);
+  die_b.apb.apb_write(CD_PWR_CFG, power);
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  wait_lclk(500);
+  for (int n = 0; n < 8; n++) begin
+    logic [7:0] credit_before = lane_ba.mon.credit[3];
+    longint unsigned sent;
+    int waited = 0;
+    die_a.stream_src.stream_send(8'd3, 8'd1, 8'd0, 1024);
+    while (lane_ab.mon.message_cycle[3] <= lane_ab.mon.credit_cycle[3] && waited < 4000) begin
+      wait_lclk(1);
+      waited++;
+    end
+    sent = lane_ab.mon.message_cycle[3];
+    while (lane_ba.mon.credit[3] == credit_before && waited < 4000) begin
+      wait_lclk(1);
+      waited++;
+    end
+    if (waited >= 4000) begin
+      tb_error("no stream credit returned within 4000 cycles");
+      return;
+    end
+    loop_sum += longint'(lane_ba.mon.credit_cycle[3] - sent);
+    if (longint'(lane_ba.mon.credit_cycle[3] - sent) > loop_max)
+      loop_max = longint'(lane_ba.mon.credit_cycle[3] - sent);
+    samples++;
+    wait_lclk(400);
+  end
+
+  // Rows granted to the stream class beyond those its far consumer has freed
+  for (int n = 0; n < 32; n++) die_a.stream_src.stream_send(8'd3, 8'd1, 8'd0, 4096);
+  granted_rows = 0;
+  fork
+    begin
+      int base_credit = int'(lane_ba.mon.credit[3]);
+      longint unsigned base_beats = die_b.stream_sink.beats;
+      int granted = 0;
+      logic [7:0] last_credit = lane_ba.mon.credit[3];
+      forever begin
+        int freed;
+        int held;
+        @(posedge lclk);
+        granted += int'(8'(lane_ba.mon.credit[3] - last_credit));
+        last_credit = lane_ba.mon.credit[3];
+        // 1 KiB segments of 16 beats are 65 slots each
+        freed = int'((die_b.stream_sink.beats - base_beats) / 16) * 65 / 4;
+        held = granted - freed;
+        if (held > peak_rows) peak_rows = held;
+      end
+    end
+    begin
+      drain(DRAIN_CYCLES, ok);
+    end
+  join_any
+  disable fork;
+  $display(
+      "RESULT credit_loop loop_cycles_mean=%0.1f loop_cycles_max=%0d peak_rows_held=%0d class=ST",
+      real'(loop_sum) / real'(samples), loop_max, peak_rows);
+endtask
+
+// Random traffic of every kind both ways, with backpressure on every ready
+task automatic test_random_mixed();
+  bit ok;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  die_a.axi.valid_gap_pct = 20;
+  die_b.axi.valid_gap_pct = 20;
+  die_a.axi.bready_pct = 70;
+  die_b.axi.bready_pct = 70;
+  die_a.axi.rready_pct = 70;
+  die_b.axi.rready_pct = 70;
+  die_a.axi.partial_strobe_pct = 25;
+  die_b.axi.partial_strobe_pct = 25;
+  die_a.mem.awready_pct = 70;
+  die_b.mem.awready_pct = 70;
+  die_a.mem.wready_pct = 70;
+  die_b.mem.wready_pct = 70;
+  die_a.mem.arready_pct = 70;
+  die_b.mem.arready_pct = 70;
+  die_a.mem.r_gap_pct = 20;
+  die_b.mem.r_gap_pct = 20;
+  die_a.mem.b_gap_pct = 20;
+  die_b.mem.b_gap_pct = 20;
+  die_a.mem.ruser_per_beat = 1;
+  die_a.mem.read_latency = 30;
+  die_b.mem.read_latency = 60;
+  die_a.stream_src.valid_gap_pct = 20;
+  die_b.stream_src.valid_gap_pct = 20;
+  die_a.stream_src.sparse_pct = 20;
+  die_b.stream_src.sparse_pct = 20;
+  die_a.stream_sink.tready_pct = 70;
+  die_b.stream_sink.tready_pct = 70;
+  die_a.flit_src.valid_gap_pct = 30;
+  die_b.flit_src.valid_gap_pct = 30;
+  die_a.flit_sink.ready_pct = 70;
+  die_b.flit_sink.ready_pct = 70;
+  for (int round = 0; round < 4; round++) begin
+    random_axi(1, 40, REGION_RANDOM, 1 << 20, 40, 64);
+    random_axi(0, 40, REGION_RANDOM + 48'h100_0000, 1 << 20, 40, 64);
+    die_a.stream_src.stream_send_mixed(3, 3, 2000);
+    die_b.stream_src.stream_send_mixed(3, 3, 2000);
+    die_a.flit_src.flit_send(6);
+    die_b.flit_src.flit_send(6);
+    wait_lclk(2000);
+  end
+endtask
+
+// RREADY low at A while 64 writes complete, or BREADY low while reads complete
+task automatic test_ready_block(input bit block_r);
+  bit ok;
+  int waited = 0;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  if (block_r) begin
+    die_a.axi.hold_rready = 1;
+    for (int n = 0; n < 64; n++)
+    die_a.axi.axi_read(8'(n % 4), REGION_RANDOM + 48'(n * 1024), 15, 6, BURST_INCR);
+    wait_lclk(500);
+    for (int n = 0; n < 64; n++)
+    die_a.axi.axi_write(8'(n % 4), REGION_BASIC + 48'(n * 256), 3, 6, BURST_INCR);
+    while (die_a.axi.writes_done < 64 && waited < 40000) begin
+      wait_lclk(10);
+      waited += 10;
+    end
+    if (die_a.axi.writes_done < 64)
+      tb_error($sformatf(
+               "only %0d of 64 B responses arrived with RREADY held low", die_a.axi.writes_done));
+    die_a.axi.hold_rready = 0;
+  end else begin
+    die_a.axi.hold_bready = 1;
+    for (int n = 0; n < 64; n++)
+    die_a.axi.axi_write(8'(n % 4), REGION_BASIC + 48'(n * 1024), 15, 6, BURST_INCR);
+    wait_lclk(500);
+    for (int n = 0; n < 64; n++)
+    die_a.axi.axi_read(8'(n % 4), REGION_RANDOM + 48'(n * 256), 3, 6, BURST_INCR);
+    while (die_a.axi.reads_done < 64 && waited < 40000) begin
+      wait_lclk(10);
+      waited += 10;
+    end
+    if (die_a.axi.reads_done < 64)
+      tb_error($sformatf("only %0d of 64 reads completed with BREADY held low", die_a.axi.reads_done
+               ));
+    die_a.axi.hold_bready = 0;
+  end
+endtask
+
+// Payload delivered at one die's m_axis from its next beat until `beats` more have arrived
+task automatic measure_stream(input bit at_b, input int beats, input int max_cycles,
+                              output real pct);
+  longint unsigned first = 0;
+  longint unsigned last = 0;
+  longint unsigned bytes = 0;
+  int seen = 0;
+  int waited = 0;
+  while (seen < beats && waited < max_cycles) begin
+    @(posedge lclk);
+    waited++;
+    if (at_b ? (die_b.m_axis_tvalid === 1'b1 && die_b.m_axis_tready === 1'b1)
+             : (die_a.m_axis_tvalid === 1'b1 && die_a.m_axis_tready === 1'b1)) begin
+      if (seen == 0) first = lclk_cycle;
+      seen++;
+      bytes += at_b ? $countones(die_b.m_axis_tkeep) : $countones(die_a.m_axis_tkeep);
+      last = lclk_cycle;
+    end
+  end
+  if (seen < beats)
+    tb_error($sformatf(
+             "only %0d of %0d stream beats arrived at die %s", seen, beats, at_b ? "B" : "A"));
+  pct = seen > 1 ? percent(real'(bytes), real'(last - first + 1) * 64.0) : 0.0;
+endtask
+
+task automatic stream_both_ways(input int packets, output real pct_ab, output real pct_ba);
+  for (int n = 0; n < packets; n++) begin
+    die_a.stream_src.stream_send(8'(n % 4), 8'(n % 3), 8'h11, 4096);
+    die_b.stream_src.stream_send(8'(n % 4), 8'(n % 3), 8'h22, 4096);
+  end
+  fork
+    measure_stream(1, packets * 64, 40 * packets * 64 + 20000, pct_ab);
+    measure_stream(0, packets * 64, 40 * packets * 64 + 20000, pct_ba);
+  join
+endtask
+
+// Flit errors on both directions against the same traffic without them
+task automatic test_retry_fer();
+  bit  ok;
+  int  packets = 48;
+  real clean_ab;
+  real clean_ba;
+  real noisy_ab;
+  real noisy_ba;
+  real goodput;
+  void'($value$plusargs("PACKETS=%d", packets));
+  watchdog_cycles = 200000 + longint'(packets) * 64 * 8;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  stream_both_ways(packets, clean_ab, clean_ba);
+  lane_ab.mon.fer = fer;
+  lane_ba.mon.fer = fer;
+  stream_both_ways(packets, noisy_ab, noisy_ba);
+  drain(DRAIN_CYCLES, ok);
+  lane_ab.mon.fer = 0.0;
+  lane_ba.mon.fer = 0.0;
+  goodput = percent(noisy_ab + noisy_ba, clean_ab + clean_ba);
+  $display(
+      "RESULT retry_fer goodput_pct=%0.1f target=90 fer=%g clean_pct=%0.1f/%0.1f noisy_pct=%0.1f/%0.1f",
+      goodput, fer, clean_ab, clean_ba, noisy_ab, noisy_ba);
+  $display("RESULT retry_fer replays=%0d/%0d corrupted_flits=%0d/%0d naks=%0d/%0d",
+           lane_ab.mon.replays, lane_ba.mon.replays, lane_ab.mon.flits_corrupted,
+           lane_ba.mon.flits_corrupted, lane_ab.mon.naks, lane_ba.mon.naks);
+  if (goodput < 90.0)
+    tb_error("goodput under flit errors below 90 percent of the error-free figure");
+endtask
+
+// Physical transmit lane FAIL_LANE of die A dies under traffic; the link must keep x16 on a spare
+task automatic test_lane_repair();
+  bit ok;
+  logic [31:0] status;
+  logic [31:0] lanes;
+  logic [31:0] retrains;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  for (int n = 0; n < 24; n++) begin
+    die_a.stream_src.stream_send(8'(n % 4), 8'd1, 8'd0, 4096);
+    die_b.stream_src.stream_send(8'(n % 4), 8'd1, 8'd0, 4096);
+  end
+  random_axi(1, 40, REGION_RANDOM, 1 << 20, 40, 31);
+  random_axi(0, 40, REGION_RANDOM + 48'h100_0000, 1 << 20, 40, 31);
+  wait_lclk(1500);
+  lane_ab.fail_lane = fail_lane;
+  lane_ab.fail_cycle = longint'(lane_ab.cycle) + 1;
+  lane_ab.fail_garbage = 1;
+  tb_note($sformatf("A transmit lane %0d fails", fail_lane));
+  drain(DRAIN_CYCLES * 2, ok);
+  if (!ok) return;
+  die_b.apb.apb_read(CD_LINK_STS, status);
+  check_link_status("B", status, 0, 0);
+  die_a.apb.apb_read(CD_RETRAINS, retrains);
+  die_b.apb.apb_read(CD_LANE_STS, lanes);
+  if (lanes[fail_lane] !== 1'b0)
+    tb_error($sformatf("die B CD_LANE_STS %h still shows the dead lane %0d", lanes, fail_lane));
+  $display("RESULT lane_repair fail_lane=%0d rx_width=%0d retrains_a=%0d lane_sts_b=%h", fail_lane,
+           status[7:6] == 0 ? 16 : status[7:6] == 1 ? 8 : 4, retrains, lanes);
+endtask
+
+// Transmitter power state of a die from its lane 0 acknowledge
+function automatic int tx_power_state(bit die_is_b);
+  int physical = die_is_b ? lane_ba.mon.logical_to_physical[0] : lane_ab.mon.logical_to_physical[0];
+  return die_is_b ? int'(b_pwr_ack[2*physical+:2]) : int'(a_pwr_ack[2*physical+:2]);
+endfunction
+
+// One 4 KiB burst from a die; returns the latency of its first beat at the far sink
+task automatic timed_burst(input bit from_b, output longint latency, output int state_at_send);
+  int index = from_b ? stream_ba.latency_log.size() : stream_ab.latency_log.size();
+  int waited = 0;
+  state_at_send = tx_power_state(from_b);
+  if (from_b) die_b.stream_src.stream_send(8'd7, 8'd0, 8'd0, 4096);
+  else die_a.stream_src.stream_send(8'd7, 8'd0, 8'd0, 4096);
+  while ((from_b ? stream_ba.latency_log.size() : stream_ab.latency_log.size()) <= index &&
+         waited < 20000) begin
+    wait_lclk(1);
+    waited++;
+  end
+  if (waited >= 20000) begin
+    tb_error("burst never arrived");
+    latency = -1;
+    return;
+  end
+  latency = longint'(from_b ? stream_ba.latency_log[index] : stream_ab.latency_log[index]);
+endtask
+
+// Bursty traffic at LOAD percent: residency per power state and the latency each wake adds
+task automatic test_pm_residency();
+  bit ok;
+  logic [31:0] power;
+  longint baseline = -1;
+  longint latency;
+  longint worst_added = -1000;
+  int state;
+  int bursts = 24;
+  int period;
+  int wakes = 0;
+  longint unsigned residency[2][4];
+  longint unsigned total = 0;
+  real deep_pct[2];
+  logic [31:0] register_res[4];
+  bit counting = 1;
+  void'($value$plusargs("BURSTS=%d", bursts));
+  period = 64 * 100 / (load_pct > 0 ? load_pct : 1);
+  watchdog_cycles = 100000 + longint'(bursts) * period * 2;
+  reset_both();
+
+  // Baseline on an awake link: idle timer at its largest
+  die_a.apb.apb_read(CD_PWR_CFG, power);
+  power[31:16] = 16'hFFFF;
+  die_a.apb.apb_write(CD_PWR_CFG, power);
+  die_b.apb.apb_write(CD_PWR_CFG, power);
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  for (int n = 0; n < 4; n++) begin
+    wait_lclk(500);
+    timed_burst(0, latency, state);
+    if (baseline < 0 || latency < baseline) baseline = latency;
+  end
+  tb_note($sformatf("first-beat latency on an awake link: %0d cycles", baseline));
+
+  // Idle timer back to its reset value; it is a power timer, so it may change while ACTIVE
+  power[31:16] = 16'h0010;
+  die_a.apb.apb_write(CD_PWR_CFG, power);
+  die_b.apb.apb_write(CD_PWR_CFG, power);
+  wait_lclk(500);
+  for (int d = 0; d < 2; d++) for (int s = 0; s < 4; s++) residency[d][s] = 0;
+  fork
+    begin
+      while (counting) begin
+        @(posedge lclk);
+        residency[0][tx_power_state(0)]++;
+        residency[1][tx_power_state(1)]++;
+        total++;
+      end
+    end
+  join_none
+  for (int n = 0; n < bursts; n++) begin
+    wait_lclk(period / 2 + $urandom % period);
+    fork
+      begin
+        longint a_latency;
+        int a_state;
+        timed_burst(0, a_latency, a_state);
+        if (a_state == 1) begin
+          longint added = a_latency - baseline - wake_cycles;
+          wakes++;
+          $display("RESULT pm_residency wake %0d added_cycles=%0d latency=%0d", wakes, added,
+                   a_latency);
+          if (added > worst_added) worst_added = added;
+        end
+      end
+      begin
+        wait_lclk($urandom % (period / 2));
+        if ($urandom % 2) die_b.stream_src.stream_send(8'd9, 8'd0, 8'd0, 4096);
+      end
+    join
+  end
+  wait_lclk(period);
+  counting = 0;
+  for (int d = 0; d < 2; d++)
+    deep_pct[d] = percent(real'(residency[d][1] + residency[d][2] + residency[d][3]), real'(total));
+  for (int s = 0; s < 4; s++) die_a.apb.apb_read(CD_RES0 + 12'(4 * s), register_res[s]);
+  $display("RESULT pm_residency load=%0d standby_or_deeper_pct=%0.1f/%0.1f target=80", load_pct,
+           deep_pct[0], deep_pct[1]);
+  $display("RESULT pm_residency cycles_a active=%0d standby=%0d sleep=%0d off=%0d",
+           residency[0][0], residency[0][1], residency[0][2], residency[0][3]);
+  $display("RESULT pm_residency cycles_b active=%0d standby=%0d sleep=%0d off=%0d",
+           residency[1][0], residency[1][1], residency[1][2], residency[1][3]);
+  $display("RESULT pm_residency wake_added_max=%0d target=16 wakes=%0d phy_wake=%0d baseline=%0d",
+           worst_added, wakes, wake_cycles, baseline);
+  $display("RESULT pm_residency cd_res_a=%0d/%0d/%0d/%0d", register_res[0], register_res[1],
+           register_res[2], register_res[3]);
+  if (deep_pct[0] < 80.0 || deep_pct[1] < 80.0) tb_error("STANDBY residency below 80 percent");
+  if (wakes == 0) tb_error("no burst started from STANDBY");
+  if (worst_added > 16) tb_error("a wake added more than 16 cycles beyond the PHY wake time");
+endtask
+
+task automatic set_loss(input bit allowed);
+  axi_ab.allow_loss = allowed;
+  axi_ba.allow_loss = allowed;
+  stream_ab.allow_loss = allowed;
+  stream_ba.allow_loss = allowed;
+  flit_ab.allow_loss = allowed;
+  flit_ba.allow_loss = allowed;
+  if (!allowed) begin
+    stream_ab.forgive_before = stream_ab.cycle;
+    stream_ba.forgive_before = stream_ba.cycle;
+    flit_ab.forgive_before   = flit_ab.cycle;
+    flit_ba.forgive_before   = flit_ba.cycle;
+  end
+endtask
+
+task automatic start_mixed_traffic(input int axi_count, input int packets, input int flits);
+  random_axi(1, axi_count, REGION_RANDOM, 1 << 20, 40, 31);
+  random_axi(0, axi_count, REGION_RANDOM + 48'h100_0000, 1 << 20, 40, 31);
+  for (int n = 0; n < packets; n++) begin
+    die_a.stream_src.stream_send(8'(n % 3), 8'd4, 8'd0, 64 + $urandom % 4000);
+    die_b.stream_src.stream_send(8'(n % 3), 8'd5, 8'd0, 64 + $urandom % 4000);
+  end
+  die_a.flit_src.flit_send(flits);
+  die_b.flit_src.flit_send(flits);
+endtask
+
+// Reset one domain of die A alone in mid-traffic
+task automatic test_reset_a(input bit aux_domain);
+  bit ok;
+  logic [31:0] value;
+  int unsigned errors_before;
+  int unsigned done_before;
+  int waited;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  start_mixed_traffic(60, 6, 8);
+  wait_lclk(1200);
+
+  set_loss(1);
+  lane_ab.mon.reinit_pending = 1;
+  lane_ba.mon.reinit_pending = 1;
+  #0.7;
+  if (aux_domain) arst_n_a = 1'b0;
+  else lrst_n_a = 1'b0;
+  tb_note($sformatf("die A %s reset asserted", aux_domain ? "auxiliary" : "link"));
+  wait_lclk(64);
+
+  // A read waits at the port through the reset and must be taken in its first cycle
+  errors_before = die_a.axi.r_errors;
+  done_before   = die_a.axi.reads_done;
+  die_a.axi.axi_read(8'd99, REGION_BASIC, 0, 6, BURST_INCR);
+  die_a.axi.enable = 1;
+  if (aux_domain) begin
+    fork
+      begin
+        @(posedge aclk_a);
+        #0.3;
+        arst_n_a = 1'b1;
+      end
+      begin
+        // APB access in the first aclk cycle after release
+        @(posedge aclk_a);
+        @(posedge aclk_a);
+        die_a.apb.apb_read(CD_ID, value);
+        if (value !== CD_ID_VALUE)
+          tb_error($sformatf("CD_ID reads %h right after the auxiliary reset", value));
+        die_a.apb.apb_read(CD_LINK_CFG, value);
+        if (value !== CD_LINK_CFG_RST)
+          tb_error(
+              $sformatf(
+              "CD_LINK_CFG reads %h after the auxiliary reset, expected %h", value, CD_LINK_CFG_RST
+              ));
+      end
+    join
+  end else begin
+    #0.3;
+    lrst_n_a = 1'b1;
+  end
+  waited = 0;
+  while (die_a.axi.reads_done == done_before && waited < 2000) begin
+    wait_lclk(1);
+    waited++;
+  end
+  if (die_a.axi.reads_done == done_before)
+    tb_error("read queued across the reset was never answered");
+  else if (die_a.axi.r_errors == errors_before)
+    tb_error("read accepted while the link was DOWN was not answered with SLVERR");
+
+  // Partner sees the link go down
+  waited = 0;
+  do begin
+    die_b.apb.apb_read(CD_LINK_STS, value);
+    waited++;
+  end while (value[0] && waited < 200);
+  if (value[0]) tb_error("die B still ACTIVE after die A's reset");
+
+  // Everything outstanding completes, then train again and run new traffic
+  die_a.axi.wait_idle(20000, ok);
+  if (!ok) tb_error("die A AXI transactions not completed after the reset");
+  die_b.axi.wait_idle(20000, ok);
+  if (!ok) tb_error("die B AXI transactions not completed after the reset");
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  waited = 0;
+  while (!sources_idle() && waited < 40000) begin
+    wait_lclk(16);
+    waited += 16;
+  end
+  wait_lclk(3000);
+  set_loss(0);
+  tb_note($sformatf(
+          "loss window over: %0d/%0d stream beats and %0d/%0d raw flits lost",
+          stream_ab.beats_lost,
+          stream_ba.beats_lost,
+          flit_ab.flits_dropped,
+          flit_ba.flits_dropped
+          ));
+  start_mixed_traffic(40, 4, 4);
+endtask
+
+// A stream source that stops mid-packet: what it sent must still arrive
+task automatic test_stream_pause();
+  bit ok;
+  logic [31:0] flush;
+  int waited = 0;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  die_a.apb.apb_read(CD_CRD_CFG, flush);
+  die_a.stream_src.pause_after_beat = 5;
+  die_a.stream_src.pause_cycles = 4000;
+  die_a.stream_src.stream_send(8'd2, 8'd3, 8'd4, 4096);
+  while (die_a.stream_src.beats_sent < 5) wait_lclk(1);
+  while (stream_ab.beats_checked < 5 && waited < 1000) begin
+    wait_lclk(1);
+    waited++;
+  end
+  $display("RESULT stream_pause beats_before_pause=5 arrived=%0d after_cycles=%0d st_flush=%0d",
+           stream_ab.beats_checked, waited, flush[23:16]);
+  if (stream_ab.beats_checked < 5)
+    tb_error("beats sent before the pause did not arrive while the source waited");
+endtask
+
+// One-way traffic: the return direction carries only ACK control flits
+task automatic test_ack_only();
+  bit ok;
+  logic [31:0] timeouts;
+  logic [31:0] replays;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  for (int n = 0; n < 16; n++) die_a.stream_src.stream_send(8'd1, 8'd1, 8'd0, 4096);
+  drain(DRAIN_CYCLES, ok);
+  wait_lclk(1000);
+  die_a.apb.apb_read(CD_TIMEOUTS, timeouts);
+  die_a.apb.apb_read(CD_REPLAYS, replays);
+  $display("RESULT ack_only control_flits_b=%0d data_flits_b=%0d timeouts_a=%0d replays_a=%0d",
+           lane_ba.mon.control_flits, lane_ba.mon.data_flits, timeouts, replays);
+  if (lane_ba.mon.control_flits == 0) tb_error("no control flit carried the ACKs back");
+  if (timeouts != 0 || replays != 0 || lane_ab.mon.replays != 0)
+    tb_error("ACK-only return traffic caused replays or timeouts");
+endtask
+
+// The last credit update of a burst is corrupted; the next burst must still get its credits
+task automatic test_credit_update_lost();
+  bit ok;
+  int waited = 0;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  for (int n = 0; n < 6; n++) die_a.stream_src.stream_send(8'd1, 8'd1, 8'd0, 4096);
+  while (stream_ab.beats_checked < 6 * 64 && waited < 20000) begin
+    wait_lclk(1);
+    waited++;
+  end
+  lane_ba.mon.corrupt_kind = 2;
+  waited = 0;
+  while (lane_ba.mon.corrupt_kind != 0 && waited < 5000) begin
+    wait_lclk(1);
+    waited++;
+  end
+  if (lane_ba.mon.corrupt_kind != 0) begin
+    lane_ba.mon.corrupt_kind = 0;
+    tb_error("no control flit with credits followed the burst");
+  end
+  wait_lclk(2000);
+  for (int n = 0; n < 6; n++) die_a.stream_src.stream_send(8'd1, 8'd1, 8'd0, 4096);
+endtask
+
+// Flit errors heavy enough that replays run across the sequence wrap
+task automatic test_seq_wrap_replay();
+  bit  ok;
+  real pct_ab;
+  real pct_ba;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  lane_ab.mon.fer = 2.0e-2;
+  lane_ba.mon.fer = 2.0e-2;
+  for (
+      int round = 0;
+      round < 6 && !(lane_ab.mon.replay_wrapped && lane_ba.mon.replay_wrapped);
+      round++
+  )
+    stream_both_ways(24, pct_ab, pct_ba);
+  lane_ab.mon.fer = 0.0;
+  lane_ba.mon.fer = 0.0;
+  $display("RESULT seq_wrap_replay replays=%0d/%0d wrapped=%0d/%0d", lane_ab.mon.replays,
+           lane_ba.mon.replays, lane_ab.mon.replay_wrapped, lane_ba.mon.replay_wrapped);
+  if (!lane_ab.mon.replay_wrapped && !lane_ba.mon.replay_wrapped)
+    tb_error("no replay crossed the sequence wrap");
+endtask
+
+// A NAK arriving while the transmitter asks for STANDBY
+task automatic test_nak_standby();
+  bit ok;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  for (int burst = 0; burst < 8; burst++) begin
+    die_a.stream_src.stream_send(8'd1, 8'd1, 8'd0, 1024 + 64 * burst);
+    while (!die_a.stream_src.idle()) wait_lclk(1);
+    // The last data flit of the burst is damaged, so its NAK crosses the idle timer
+    lane_ab.mon.corrupt_kind = 1;
+    wait_lclk(400);
+    lane_ab.mon.corrupt_kind = 0;
+  end
+  $display("RESULT nak_standby naks=%0d replays=%0d", lane_ba.mon.naks, lane_ab.mon.replays);
+  if (lane_ab.mon.replays == 0) tb_error("no replay happened");
+endtask
+
+// Width narrows under light steady load, and a lane fails while it changes
+task automatic test_width_fail();
+  bit ok;
+  int waited = 0;
+  reset_both();
+  die_a.apb.apb_write(CD_WPOL_CFG, 32'd256);
+  die_b.apb.apb_write(CD_WPOL_CFG, 32'd256);
+  bring_up(WIDTH_X16 | SPARE_EN | WPOL_EN, ok);
+  if (!ok) return;
+  fork
+    begin
+      for (int n = 0; n < 200; n++) begin
+        die_a.stream_src.stream_send(8'd1, 8'd1, 8'd0, 64);
+        wait_lclk(40);
+      end
+    end
+    begin
+      while (lane_ab.mon.width == 16 && waited < 20000) begin
+        wait_lclk(1);
+        waited++;
+      end
+      if (lane_ab.mon.width != 16) begin
+        lane_ab.fail_lane = lane_ab.mon.logical_to_physical[2];
+        lane_ab.fail_cycle = longint'(lane_ab.cycle) + 2;
+        lane_ab.fail_garbage = 1;
+        tb_note($sformatf("lane %0d fails at width %0d", lane_ab.fail_lane, lane_ab.mon.width));
+      end
+    end
+  join
+  if (lane_ab.mon.width_changes == 0) tb_error("the width never changed under light load");
+endtask
+
+// Two dies in STANDBY get traffic in the same cycle
+task automatic test_wake_same_cycle();
+  bit ok;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  for (int round = 0; round < 6; round++) begin
+    wait_lclk(600);
+    if (tx_power_state(0) != 1 || tx_power_state(1) != 1)
+      tb_error($sformatf(
+               "dies not both in STANDBY after 600 idle cycles (%0d, %0d)",
+               tx_power_state(
+                   0
+               ),
+               tx_power_state(
+                   1
+               )
+               ));
+    die_a.stream_src.stream_send(8'd1, 8'd1, 8'd0, 256);
+    die_b.stream_src.stream_send(8'd1, 8'd1, 8'd0, 256);
+    die_a.axi.axi_read(8'd1, REGION_BASIC, 0, 6, BURST_INCR);
+    die_b.axi.axi_read(8'd1, REGION_BASIC, 0, 6, BURST_INCR);
+  end
+endtask
+
+// Q-Channel SLEEP request at die A while a replay is running
+task automatic test_qchan_replay();
+  bit ok;
+  bit accepted;
+  int waited = 0;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  lane_ab.mon.fer = 5.0e-2;
+  for (int n = 0; n < 6; n++) die_a.stream_src.stream_send(8'd1, 8'd1, 8'd0, 4096);
+  while (lane_ab.mon.replays == 0 && waited < 20000) begin
+    wait_lclk(1);
+    waited++;
+  end
+  lane_ab.mon.fer = 0.0;
+  if (lane_ab.mon.replays == 0) begin
+    tb_error("no replay to race with");
+    return;
+  end
+  die_a.qchan_request(SLEEP, 20000, accepted);
+  $display("RESULT qchan_replay accepted=%0d", accepted);
+  die_a.qch.withdraw(20000);
+  die_a.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES, ok);
+  for (int n = 0; n < 2; n++) die_a.stream_src.stream_send(8'd1, 8'd1, 8'd0, 4096);
+endtask
+
+// AXI traffic at die B in every cycle around die A's SLEEP or OFF handshake
+task automatic test_qchan_traffic(input logic [1:0] state);
+  bit ok;
+  bit accepted;
+  int rounds = 0;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  for (int attempt = 0; attempt < 4; attempt++) begin
+    // B keeps a write or read on its port every cycle while A asks
+    for (int n = 0; n < 200; n++) begin
+      if (n % 2) die_b.axi.axi_write(8'(n % 4), REGION_RANDOM + 48'(n * 64), 0, 6, BURST_INCR);
+      else die_b.axi.axi_read(8'(n % 4), REGION_RANDOM + 48'(n * 64), 0, 6, BURST_INCR);
+    end
+    wait_lclk(100 + $urandom % 400);
+    if (state == OFF) begin
+      lane_ab.mon.reinit_pending = 1;
+      lane_ba.mon.reinit_pending = 1;
+    end
+    die_a.qchan_request(state, 20000, accepted);
+    if (accepted) rounds++;
+    wait_lclk(500);
+    die_a.qch.withdraw(20000);
+    die_a.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES * 2, ok);
+    if (!ok) return;
+    lane_ab.mon.reinit_pending = 0;
+    lane_ba.mon.reinit_pending = 0;
+    die_b.axi.wait_idle(40000, ok);
+    if (!ok) tb_error("die B transactions did not complete around the power handshake");
+  end
+  $display("RESULT qchan_traffic state=%0d accepted=%0d of 4", state, rounds);
+endtask
+
+// Read the directed cases of the retry model when they exist
+task automatic test_model_cases();
+  int file = $fopen("dv/tests/cases/model_cases.txt", "r");
+  if (file == 0) begin
+    tb_error("dv/tests/cases/model_cases.txt is missing, so the model-checking cases cannot run");
+    return;
+  end
+  $fclose(file);
+  tb_error("model_cases.txt exists but its format is not read by this testbench yet");
+endtask
+
+// Both directions narrow in the same windows, with flit errors hitting LMs and ACKs
+task automatic test_width_cross();
+  bit ok;
+  reset_both();
+  die_a.apb.apb_write(CD_WPOL_CFG, 32'd256);
+  die_b.apb.apb_write(CD_WPOL_CFG, 32'd256);
+  bring_up(WIDTH_X16 | SPARE_EN | WPOL_EN, ok);
+  if (!ok) return;
+  lane_ab.mon.fer = 1.0e-2;
+  lane_ba.mon.fer = 1.0e-2;
+  for (int n = 0; n < 300; n++) begin
+    die_a.stream_src.stream_send(8'd1, 8'd1, 8'd0, 64 + 64 * (n % 3));
+    die_b.stream_src.stream_send(8'd2, 8'd1, 8'd0, 64 + 64 * (n % 2));
+    if (n % 50 == 25) begin
+      // A backlog widens at once
+      for (int k = 0; k < 4; k++) die_a.stream_src.stream_send(8'd3, 8'd1, 8'd0, 4096);
+    end
+    wait_lclk(60);
+  end
+  drain(DRAIN_CYCLES, ok);
+  lane_ab.mon.fer = 0.0;
+  lane_ba.mon.fer = 0.0;
+  $display("RESULT width_cross width_changes=%0d/%0d replays=%0d/%0d", lane_ab.mon.width_changes,
+           lane_ba.mon.width_changes, lane_ab.mon.replays, lane_ba.mon.replays);
+  if (lane_ab.mon.width_changes == 0 || lane_ba.mon.width_changes == 0)
+    tb_error("the width did not change in both directions");
+endtask
+
+// Sparse, mostly zero payloads with flit errors must not cascade into a retrain
+task automatic test_retry_sparse();
+  bit ok;
+  logic [31:0] retrains_a;
+  logic [31:0] retrains_b;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  die_a.stream_src.zero_data_pct = 90;
+  die_b.stream_src.zero_data_pct = 90;
+  die_a.stream_src.sparse_pct = 50;
+  die_b.stream_src.sparse_pct = 50;
+  lane_ab.mon.fer = 1.0e-2;
+  lane_ba.mon.fer = 1.0e-2;
+  for (int n = 0; n < 24; n++) begin
+    die_a.stream_src.stream_send(8'(n % 2), 8'd1, 8'd0, 4096);
+    die_b.stream_src.stream_send(8'(n % 2), 8'd1, 8'd0, 4096);
+  end
+  drain(DRAIN_CYCLES, ok);
+  lane_ab.mon.fer = 0.0;
+  lane_ba.mon.fer = 0.0;
+  die_a.apb.apb_read(CD_RETRAINS, retrains_a);
+  die_b.apb.apb_read(CD_RETRAINS, retrains_b);
+  $display("RESULT retry_sparse replays=%0d/%0d retrains=%0d/%0d", lane_ab.mon.replays,
+           lane_ba.mon.replays, retrains_a, retrains_b);
+  if (retrains_a != 0 || retrains_b != 0)
+    tb_error("single flit errors on sparse data caused a retrain");
+endtask
+
+// OFF requested at A while a packet sits behind B's stalled m_axis: it must be denied
+task automatic test_qchan_stalled_sink();
+  bit ok;
+  bit accepted;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  die_b.stream_sink.hold = 1;
+  die_a.stream_src.stream_send(8'd1, 8'd1, 8'd0, 4096);
+  while (!die_a.stream_src.idle()) wait_lclk(1);
+  wait_lclk(300);
+  lane_ab.mon.reinit_pending = 1;
+  lane_ba.mon.reinit_pending = 1;
+  die_a.qchan_request(OFF, 20000, accepted);
+  $display("RESULT qchan_stalled_sink accepted=%0d", accepted);
+  if (accepted) tb_error("OFF accepted while a packet waited at the partner's stalled stream port");
+  die_a.qch.withdraw(20000);
+  lane_ab.mon.reinit_pending = 0;
+  lane_ba.mon.reinit_pending = 0;
+  die_b.stream_sink.hold = 0;
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "bringup_x16": test_bringup(0, 0);
+    "bringup_x8": test_bringup(1, 0);
+    "bringup_x4": test_bringup(2, 0);
+    "bringup_rev_skew_dead": test_bringup(0, 1);
+    "axi_basic": test_axi_basic();
+    "pair_stream_x16": test_pair_stream();
+    "wr_throughput": test_wr_throughput();
+    "ar_latency": test_ar_latency();
+    "rd_throughput": test_rd_throughput();
+    "credit_loop": test_credit_loop();
+    "random_mixed": test_random_mixed();
+    "rready_block": test_ready_block(1);
+    "bready_block": test_ready_block(0);
+    "retry_fer": test_retry_fer();
+    "lane_repair": test_lane_repair();
+    "pm_residency": test_pm_residency();
+    "reset_link_a": test_reset_a(0);
+    "reset_aux_a": test_reset_a(1);
+    "stream_pause": test_stream_pause();
+    "ack_only": test_ack_only();
+    "credit_update_lost": test_credit_update_lost();
+    "seq_wrap_replay": test_seq_wrap_replay();
+    "nak_standby": test_nak_standby();
+    "width_fail": test_width_fail();
+    "wake_same_cycle": test_wake_same_cycle();
+    "qchan_replay": test_qchan_replay();
+    "qchan_traffic": test_qchan_traffic(SLEEP);
+    "qchan_traffic_off": test_qchan_traffic(OFF);
+    "model_cases": test_model_cases();
+    "width_cross": test_width_cross();
+    "retry_sparse": test_retry_sparse();
+    "qchan_stalled_sink": test_qchan_stalled_sink();
+    default: tb_error($sformatf("unknown test %s", name));
+  endcase
+endtask
