@@ -8,4 +8,5 @@ tb_cd_lan_die.sv
 tb_cd_lan_wire.sv
 tb_cd_lan_sb.sv
 tb_cd_lan_mon.sv
+tb_cd_lan_dsk.sv
 tb_cd_lan.sv

@@ -56,6 +56,8 @@ module tb_cd_lan;
   logic [1:0] txw_a, txw_b, rxw_a, rxw_b;
   logic [17:0] good_a, good_b, lerr_a, lerr_b;
   logic rev_seen_a, rev_seen_b, rtev_a, rtev_b;
+  logic [2:0] rxmode_a, rxmode_b;
+  logic dsk_a, dsk_b;
 
   tb_cd_lan_die u_die_a (
       .lclk(lclk),
@@ -85,6 +87,7 @@ module tb_cd_lan;
       .trn_link_up(up_a),
       .trn_link_init(init_a),
       .tx_mode(mode_a),
+      .rx_mode(rxmode_a),
       .tx_map(txmap_a),
       .rx_map(rxmap_a),
       .tx_width(txw_a),
@@ -93,7 +96,8 @@ module tb_cd_lan;
       .good(good_a),
       .reversed(rev_seen_a),
       .retrain_evt(rtev_a),
-      .lane_err(lerr_a)
+      .lane_err(lerr_a),
+      .deskew_ok(dsk_a)
   );
 
   tb_cd_lan_die u_die_b (
@@ -124,6 +128,7 @@ module tb_cd_lan;
       .trn_link_up(up_b),
       .trn_link_init(init_b),
       .tx_mode(mode_b),
+      .rx_mode(rxmode_b),
       .tx_map(txmap_b),
       .rx_map(rxmap_b),
       .tx_width(txw_b),
@@ -132,7 +137,8 @@ module tb_cd_lan;
       .good(good_b),
       .reversed(rev_seen_b),
       .retrain_evt(rtev_b),
-      .lane_err(lerr_b)
+      .lane_err(lerr_b),
+      .deskew_ok(dsk_b)
   );
 
   tb_cd_lan_wire u_wire_ab (
@@ -214,6 +220,33 @@ module tb_cd_lan;
       .exp_lanes(exp_lanes_ba),
       .checks(mon_checks_b),
       .errors(mon_errors_b)
+  );
+
+  // Deskew timing of each receiver
+  int dsk_checks_a, dsk_errors_a, dsk_checks_b, dsk_errors_b;
+
+  tb_cd_lan_dsk u_dsk_a (
+      .lclk(lclk),
+      .rst_n(rst_a_n),
+      .rx_mode(rxmode_a),
+      .rx_map(rxmap_a),
+      .rx_width(rxw_a),
+      .phy_rx_data(rx_a),
+      .deskew_ok(dsk_a),
+      .checks(dsk_checks_a),
+      .errors(dsk_errors_a)
+  );
+
+  tb_cd_lan_dsk u_dsk_b (
+      .lclk(lclk),
+      .rst_n(rst_b_n),
+      .rx_mode(rxmode_b),
+      .rx_map(rxmap_b),
+      .rx_width(rxw_b),
+      .phy_rx_data(rx_b),
+      .deskew_ok(dsk_b),
+      .checks(dsk_checks_b),
+      .errors(dsk_errors_b)
   );
 
   function automatic void plan_map(input int dead, input bit spare, input int limit,
@@ -517,8 +550,11 @@ module tb_cd_lan;
              sent_ab, got_ab, idle_ab, sent_ba, got_ba, idle_ba);
     $display("lane monitor checks %0d %0d, errors %0d %0d", mon_checks_a, mon_checks_b,
              mon_errors_a, mon_errors_b);
-    errors += mon_errors_a + mon_errors_b;
-    if (got_ab < 300 || got_ba < 300 || mon_checks_a == 0 || mon_checks_b == 0) begin
+    $display("deskew checks %0d %0d, errors %0d %0d", dsk_checks_a, dsk_checks_b, dsk_errors_a,
+             dsk_errors_b);
+    errors += mon_errors_a + mon_errors_b + dsk_errors_a + dsk_errors_b;
+    if (got_ab < 300 || got_ba < 300 || mon_checks_a == 0 || mon_checks_b == 0 ||
+        dsk_checks_a == 0 || dsk_checks_b == 0) begin
       errors++;
       $display("ERROR too little traffic checked");
     end

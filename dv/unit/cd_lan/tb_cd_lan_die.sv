@@ -30,6 +30,7 @@ module tb_cd_lan_die #(
     output logic         trn_link_up,
     output logic         trn_link_init,
     output logic [  2:0] tx_mode,
+    output logic [  2:0] rx_mode,
     output logic [ 79:0] tx_map,
     output logic [ 79:0] rx_map,
     output logic [  1:0] tx_width,
@@ -38,16 +39,15 @@ module tb_cd_lan_die #(
     output logic [ 17:0] good,
     output logic         reversed,
     output logic         retrain_evt,
-    output logic [ 17:0] lane_err
+    output logic [ 17:0] lane_err,
+    output logic         deskew_ok
 );
 
   logic tclk;
-  logic [2:0] rx_mode;
   logic [17:0] align_ok;
   logic [89:0] align_id;
   logic [17:0] ltest_ok;
   logic ltest_done;
-  logic deskew_ok;
   logic sync_ok;
   logic [17:0] lane_en;
   logic lanes_up;

@@ -23,6 +23,7 @@ module tb_cd_lan_mon (
 
   logic [511:0] beat_q[$];
   logic [2:0] mode_d;
+  logic [2:0] mode_dd;
   logic tx_on_d;
   bit armed;
   int phase;
@@ -64,6 +65,7 @@ module tb_cd_lan_mon (
       armed = 1'b0;
       beat_q.delete();
       mode_d  <= '0;
+      mode_dd <= '0;
       tx_on_d <= 1'b0;
     end else begin
       int ratio;
@@ -100,6 +102,19 @@ module tb_cd_lan_mon (
           checks++;
           if (lane_word(exp_map[l]) [31:16] != 16'hDE5C || lane_word(exp_map[l]) [7:0] != 8'(l))
             fail("MARKER", exp_map[l], lane_word(exp_map[l]), {16'hDE5C, 8'h00, 8'(l)});
+        end
+        // cd_trn sets the map, the width and MARKER in the same cycle, and the
+        // transmitter registers its lane assignment, so the first MARKER word
+        // still follows the previous map. Unmapped lanes are checked from the
+        // second word on.
+        for (int p = 0; p < 18; p++) begin
+          bit used;
+          used = 1'b0;
+          for (int l = 0; l < exp_lanes; l++) if (exp_map[l] == p) used = 1'b1;
+          if (!used && mode_dd == M_MARKER) begin
+            checks++;
+            if (lane_word(p) != 32'h0) fail("unmapped MARKER lane", p, lane_word(p), 32'h0);
+          end
         end
       end
 
@@ -146,6 +161,7 @@ module tb_cd_lan_mon (
 
       if (ready) beat_q.push_back(valid ? data : '0);
       mode_d  <= tx_mode;
+      mode_dd <= mode_d;
       tx_on_d <= tx_on;
     end
   end
