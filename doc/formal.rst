@@ -1,0 +1,142 @@
+Formal proofs
+=============
+
+We prove with SymbiYosys the properties that simulation misses most easily: FIFO order and occupancy, credit conservation in cd_crd and the freeing of replay entries in cd_rtx. Each proof has a harness in ``dv/formal`` that instantiates one RTL module, drives its inputs only as the interface allows, keeps a small reference model beside it and states properties about the module's ports. The RTL is read unchanged with Yosys ``read_slang``, and the bound checkers are not part of the proofs.
+
+``make formal`` runs every task of every ``.sby`` file in ``dv/formal`` and then simulates the same harnesses in Verilator. A task passes only when SymbiYosys reports PASS. FAIL, UNKNOWN (an induction that did not close), ERROR, a missing tool and a run past five minutes are all failures, and the run ends with a line ``N passed, N failed``. Results and counterexample traces land in ``build/formal/<file>_<task>``, for example ``build/formal/cd_crd_tx/engine_0/trace.vcd``.
+
+Writing the properties
+----------------------
+
+Every property is one Boolean expression. The macros in ``cd_fv_defs.svh`` turn it into an immediate assertion for the proof, which is checked on the current cycle and keeps k-induction short, and into a concurrent ``assert property`` with ``disable iff`` for simulation. The two FIFO harnesses write their properties directly as clocked one-expression assertions, which both tools accept.
+
+Inputs that the interface constrains are shaped in the harness rather than assumed. For example the cd_crd harness drops a charge that exceeds ``crd_pck_avail``, and the cd_rtx harness contains a small cd_pck that offers beats 0 to 3 in order and holds each one until it is taken. The only assumptions are that every proof starts in reset, that the cd_crd class tasks take the helpers proved by ``rx_base`` as given, and, in one cd_rtx task, the x16 beat rhythm (see below). Configuration inputs are loaded while reset is asserted and held afterwards, as the unit descriptions require.
+
+Data order is checked by tracking. A free input ``pick`` chooses a transfer at the moment it is accepted, the harness records its data and position, and the property compares the output when that position comes out. Because the solver may pick any transfer, a proof covers every one of them.
+
+Induction helpers
+~~~~~~~~~~~~~~~~~
+
+Properties about ports alone are seldom inductive. The cd_crd and cd_rtx harnesses therefore add helper assertions, named ``h_*``, that tie the reference model to registers inside the unit, for instance that ``u_dut.tx_acked`` equals the harness's own cumulative ACK. They only restate what the unit descriptions say those registers hold, and they are proved together with the port properties, so a helper that fails is a real finding. Helpers exist only under ``FORMAL`` and do not run in simulation.
+
+cd_fifo
+-------
+
+The harness tracks its own occupancy and two transactions, the second pushed after the first. A second instance of the FIFO sees the same inputs, except that in one free cycle its ``out_ready`` differs. We prove at ``DEPTH`` 1, 3 and 4 with ``WIDTH`` 4.
+
+========================================  ===================================================
+Property                                  Meaning
+========================================  ===================================================
+``a_count``                               ``count`` equals the reference occupancy
+``a_no_overflow``                         ``in_ready`` is low when the reference FIFO is full
+``a_no_underflow``                        ``out_valid`` is low when the reference FIFO is
+                                          empty
+``a_full_ready``, ``a_empty_valid``       no stall while there is room or data
+``a_first_data``, ``a_second_data``       each tracked transaction leaves with the data it
+                                          entered with, at the position the reference
+                                          predicts
+``a_second_after_first``                  the second one never leaves before the first
+``a_tracked_held``                        a tracked transaction stays inside the occupied
+                                          part
+``a_ready_independent``                   ``in_ready`` is equal in both instances in the
+                                          cycle in which only ``out_ready`` differs
+========================================  ===================================================
+
+cd_async_fifo
+-------------
+
+The proof runs with ``multiclock on``, so ``wclk`` and ``rclk`` toggle freely against each other. Both sides start in reset, and later resets of either side are free. Because a reset of either side empties the FIFO at once, the harness clears its push and pop counts whenever either reset is low. Counts run modulo four times the depth, and one tracked push is compared when its pop count comes round.
+
+=====================  ============================================================
+Property               Meaning
+=====================  ============================================================
+``a_fill_range``       pushes minus pops never exceed the depth
+``a_no_overflow``      no push is accepted while the FIFO holds ``DEPTH`` entries
+``a_no_underflow``     no pop is accepted from an empty FIFO
+``a_tracked_data``     the tracked entry leaves with its data, in push order
+=====================  ============================================================
+
+``ADDR_W`` 1 (two entries) is proved. ``ADDR_W`` 2 did not finish within five minutes with ``abc pdr``, so it is checked by ``abc bmc3`` to a depth of 28 solver steps. In this mode a step is one instant of either clock, so the bound covers at most 14 rising edges of each clock.
+
+cd_crd
+------
+
+On the sender side the harness keeps, per class, the slots it expects to be available: four per granted row, less every charge and every released row. A release LM is charged in the cycle before it appears on ``crd_pck_lm_*``, so the harness subtracts it when the LM first shows. Headers are shaped so that the partner never grants more than 1,020 slots beyond use, which is the limit in the unit description (cd_crd credit counters, Limits).
+
+On the receiver side the harness counts, per class, the outstanding grant (cumulative grant less rows freed and rows released) and the rows occupied. Rows arrive only against unused grant, a row is freed only after it arrived, and a release returns only unused grant. Configuration is free within the documented limits: the dedicated rows fit in 187, and dedicated rows plus ``cfg_pool_cap`` stay below 256 per class.
+
+==========================  ===========================================================
+Property                    Meaning
+==========================  ===========================================================
+``a_avail_model``           ``crd_pck_avail`` equals four times the granted rows less the
+                            slots used and released
+``a_avail_not_negative``    the sender never uses more slots than four per granted row
+``a_grant_covers_buffer``   the outstanding grant is never below the occupied rows
+``a_grant_forward``         each step of ``crd_rtx_credits`` is forward and at most the
+                            allocation plus the pool cap
+``a_grant_cap``             the outstanding grant stays within the allocation plus the cap
+``a_grant_fits_buffer``     the outstanding grants of all classes together are at most 187
+                            rows, the 192-row buffer less one head row per class
+==========================  ===========================================================
+
+The tasks split the work. ``tx`` proves the sender properties. ``rx_base`` proves the configuration, loan cap and link-down helpers, and ``rx_class0`` to ``rx_class4`` take those as assumptions and prove each class's receiver properties. ``a_grant_fits_buffer`` adds the five classes together, and neither k-induction nor PDR closed within several minutes on that sum, so ``rx_sum`` checks it by bounded model checking to depth 6 at the reset allocation (RD 1, WR 19, RSP 17, ST 19, RAW 5, cap 96). Depth 6 covers reset, link initialisation and four cycles of lending and release. The pool conservation it rests on is asserted in the cd_crd bound checker, and the Verilator run below reaches 187 outstanding rows.
+
+cd_rtx
+------
+
+We prove at the ports of ``cd_rtx_tx``. At the ports of ``cd_rtx`` a received ACK exists only inside a flit with two correct CRC fields on the lane beats, which leaves the solver no practical way to produce one. ``cd_rtx_tx`` takes the ACK from the receiver as ``rx_hdr_valid`` and ``rx_hdr_ack``, and the harness leaves these free, so any ACK value can arrive in any cycle. The other inputs are free too, apart from the cd_pck rules in the unit description (cd_rtx retry unit, Rules at the unit boundary).
+
+The harness numbers payloads as cd_pck hands them over and keeps its own last accepted ACK, which moves only for an ACK inside the open window. It watches the wire: a cycle with ``lan_rtx_ready`` high is one beat slot, an empty slot ends any flit, and the sequence number and kind come from beat 0. It tracks one byte of one payload beat and retires it once acknowledged, because its sequence number returns 256 flits later.
+
+======================  ================================================================
+Property                Meaning
+======================  ================================================================
+``a_window``            at most 32 flits are open
+``a_replay_payload``    every transmission of an open flit, first or replay, carries the
+                        payload it was taken with, so no replay entry is reused before
+                        a cumulative ACK covers it
+``a_seq_open``          every data flit leaves with a sequence number that was open when
+                        it entered the pipeline three slots earlier
+======================  ================================================================
+
+Together ``a_replay_payload`` and ``a_seq_open`` show that the flit sent with sequence number ``s`` carries the ``s``-th payload from cd_pck, so the open entries hold consecutive sequence numbers.
+
+``x16`` proves these by k-induction at depth 8 under the assumption that ``lan_rtx_ready`` is high in every cycle while the link is up, as at x16. With the x8 and x4 rhythms a beat can wait in the pipeline for several cycles, and the induction would need helpers for every pipeline stage. ``any_rhythm`` therefore checks the same properties with ``lan_rtx_ready`` free by ``abc bmc3`` to depth 16, which covers about four flits. The window limit and replay after a full window are reached only in the unbounded task and in simulation. That a replay resends every open flit (nothing lost) is not proved here. It is checked by the cd_rtx unit testbench and the Murphi model of the retry protocol.
+
+Simulation of the harnesses
+---------------------------
+
+``cd_fv_tb.sv`` instantiates every harness (cd_fifo at depths 1, 3 and 4, cd_async_fifo at ``ADDR_W`` 1 and 2, cd_crd and cd_rtx_tx) and drives the free inputs at random, with resets of the link domain and of either FIFO side now and then, ``lan_rtx_ready`` switching between the x16, x8 and x4 rhythms, and ACKs that come often or seldom. All port properties run there as concurrent assertions. The run fails if a tracked transaction never left a FIFO, no credit release happened, no tracked replay beat was sent, or the replay window never reached 32 flits.
+
+Results
+-------
+
+Measured with ``make formal`` (two tasks at a time, Yosys 0.69, Verilator 5.052) on the shared build machine, 3 minutes 21 seconds in all. Times changed by up to 60 percent between runs with the load from other jobs.
+
+===============================  ======================  ========================  =========
+Task                             Engine                  Result                    Time (s)
+===============================  ======================  ========================  =========
+cd_fifo d1, d3, d4               abc pdr                 proved                    1, 2, 4
+cd_fifo cover                    smtbmc yices            all covers reached        1
+cd_async_fifo a1                 abc pdr                 proved                    58
+cd_async_fifo a2                 abc bmc3                bounded, depth 28         70
+cd_async_fifo cover              smtbmc yices            all covers reached        3
+cd_crd tx                        smtbmc yices, k = 1     proved                    3
+cd_crd rx_base                   smtbmc yices, k = 1     proved                    5
+cd_crd rx_class0 to rx_class4    smtbmc yices, k = 1     proved                    12 to 15
+cd_crd rx_sum                    smtbmc yices            bounded, depth 6          5
+cd_crd cover                     smtbmc yices            all covers reached        2
+cd_rtx_tx x16                    smtbmc yices, k = 8     proved (x16 rhythm)       42
+cd_rtx_tx any_rhythm             abc bmc3                bounded, depth 16         49
+cd_rtx_tx cover                  smtbmc yices            all covers reached        49
+Harnesses in Verilator           200,000 cycles, seed 1  passed                    about 25
+===============================  ======================  ========================  =========
+
+The Verilator time includes the build. The run itself takes about 2 seconds.
+
+Faults injected by hand into copies of the RTL were caught as follows, which shows that the properties are not vacuous: a FIFO full flag that never sets, ``in_ready`` that follows ``out_ready`` and a wrong read pointer wrap (cd_fifo d3), an ACK accepted one beyond the window (``h_acked``), a window of 33 flits (``a_window``, induction), a replay buffer write to the wrong row (``h_ram``) and a replay read of the wrong beat (``a_replay_payload``, in the proof and in Verilator).
+
+Not covered
+-----------
+
+The cd_upk B queue and row accounting have no proof yet. The credit sum and cd_async_fifo at four entries are bounded as stated above, and cd_rtx is proved without bound only at the x16 rhythm.

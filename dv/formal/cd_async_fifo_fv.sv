@@ -1,0 +1,119 @@
+// Formal harness for cd_async_fifo
+
+module cd_async_fifo_fv #(
+    parameter int WIDTH  = 2,
+    parameter int ADDR_W = 1
+) (
+    input logic             wclk,
+    input logic             wrst_n,
+    input logic             in_valid,
+    input logic [WIDTH-1:0] in_data,
+    input logic             rclk,
+    input logic             rrst_n,
+    input logic             out_ready,
+    input logic             pick
+);
+
+  localparam int DEPTH = 1 << ADDR_W;
+  localparam int IDX_W = ADDR_W + 2;
+
+  logic             in_ready;
+  logic             out_valid;
+  logic [WIDTH-1:0] out_data;
+  logic             push;
+  logic             pop;
+  logic [IDX_W-1:0] push_count;
+  logic [IDX_W-1:0] pop_count;
+  logic [IDX_W-1:0] fill;
+  logic             both_rst_n;
+
+  // Tracked push
+  logic             tracked;
+  logic [IDX_W-1:0] tracked_idx;
+  logic [WIDTH-1:0] tracked_data;
+  logic             tracked_out;
+  logic             tracked_done;
+
+  cd_async_fifo #(
+      .WIDTH (WIDTH),
+      .ADDR_W(ADDR_W)
+  ) u_dut (
+      .wclk     (wclk),
+      .wrst_n   (wrst_n),
+      .in_valid (in_valid),
+      .in_ready (in_ready),
+      .in_data  (in_data),
+      .rclk     (rclk),
+      .rrst_n   (rrst_n),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_data)
+  );
+
+  assign push = in_valid && in_ready;
+  assign pop = out_valid && out_ready;
+  assign fill = push_count - pop_count;
+
+  // A reset of either side empties the FIFO at once
+  assign both_rst_n = wrst_n && rrst_n;
+
+  // Counts per side, modulo eight times the depth
+  always_ff @(posedge wclk or negedge both_rst_n) begin
+    if (!both_rst_n) push_count <= '0;
+    else if (push) push_count <= push_count + 1'b1;
+  end
+
+  always_ff @(posedge rclk or negedge both_rst_n) begin
+    if (!both_rst_n) pop_count <= '0;
+    else if (pop) pop_count <= pop_count + 1'b1;
+  end
+
+  always_ff @(posedge wclk or negedge both_rst_n) begin
+    if (!both_rst_n) begin
+      tracked     <= 1'b0;
+      tracked_idx <= '0;
+    end else if (push && pick && !tracked) begin
+      tracked     <= 1'b1;
+      tracked_idx <= push_count;
+    end
+  end
+
+  always_ff @(posedge wclk) begin
+    if (push && pick && !tracked) tracked_data <= in_data;
+  end
+
+  assign tracked_out = pop && tracked && !tracked_done && pop_count == tracked_idx;
+
+  always_ff @(posedge rclk or negedge both_rst_n) begin
+    if (!both_rst_n) tracked_done <= 1'b0;
+    else if (tracked_out) tracked_done <= 1'b1;
+  end
+
+`ifdef FORMAL
+  // Both sides start in reset. Later resets are free.
+  logic fv_started = 1'b0;
+  always_ff @(posedge wclk) fv_started <= 1'b1;
+  always_comb if (!fv_started) assume (!wrst_n && !rrst_n);
+`endif
+
+  // Occupancy
+  a_fill_range :
+  assert property (@(posedge wclk) disable iff (!both_rst_n) fill <= IDX_W'(DEPTH));
+  a_no_overflow :
+  assert property (@(posedge wclk) disable iff (!both_rst_n) !(push && fill == IDX_W'(DEPTH)));
+  a_no_underflow :
+  assert property (@(posedge rclk) disable iff (!both_rst_n) !(pop && fill == '0));
+
+  // Data order
+  a_tracked_data :
+  assert property (@(posedge rclk) disable iff (!both_rst_n)
+      !(tracked_out && out_data != tracked_data));
+
+  // Reachability
+  c_full :
+  cover property (@(posedge wclk) disable iff (!both_rst_n) !in_ready && fill == IDX_W'(DEPTH));
+  c_tracked_out :
+  cover property (@(posedge rclk) disable iff (!both_rst_n)
+      tracked_out && tracked_idx == IDX_W'(DEPTH));
+
+endmodule
