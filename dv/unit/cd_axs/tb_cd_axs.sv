@@ -6,6 +6,7 @@ module tb_cd_axs;
 
   localparam int NUM_IDS = 12;
   localparam int WATCHDOG = 400000;
+  localparam int AW_QUEUE = 16;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -519,6 +520,7 @@ module tb_cd_axs;
   logic         eager = 1'b0;
   logic         hold_r = 1'b0;
   logic         hold_b = 1'b0;
+  logic         hold_w = 1'b0;
   int           rd_page_max = PAGES - 1;
   logic [  7:0] page_wr_id              [PAGES];
   int           wr_page_min = 0;
@@ -725,7 +727,7 @@ module tb_cd_axs;
           w_beat++;
         end
       end
-      if ((!s_wvalid || s_wready) && w_todo.size() > 0 && $urandom_range(99) < 70) begin
+      if ((!s_wvalid || s_wready) && !hold_w && w_todo.size() > 0 && $urandom_range(99) < 70) begin
         int h;
         h = w_todo[0];
         s_wvalid <= 1'b1;
@@ -986,6 +988,28 @@ module tb_cd_axs;
     end
   endtask
 
+  // AWs with their data held back fill the AW queue, which takes 16 headers
+  // (the write tags would allow 64)
+  task automatic aw_queue_fill();
+    int offered;
+    int taken;
+    offered = AW_QUEUE + 4;
+    hold_w  = 1'b1;
+    eager   = 1'b1;
+    for (int i = 0; i < offered; i++) make_txn(1'b1, 1'b0, 0, -1, '0, '0);
+    offered = aw_todo.size();
+    repeat (200) @(posedge clk);
+    taken = offered - aw_todo.size();
+    $display("AW queue: %0d of %0d AWs taken with write data held back", taken, offered);
+    if (taken != AW_QUEUE) begin
+      $display("ERROR AW queue took %0d AWs without data, expected %0d", taken, AW_QUEUE);
+      errors++;
+    end
+    eager  = 1'b0;
+    hold_w = 1'b0;
+    wait_quiet(100000);
+  endtask
+
   task automatic one_txn(logic write, logic lock, int excl, int page, logic [47:0] addr,
                          logic [7:0] id);
     make_txn(write, lock, excl, page, addr, id);
@@ -1047,6 +1071,8 @@ module tb_cd_axs;
     end
     $display("cycle %0d: phase one done, reads %0d writes %0d, SLVERR %0d, packets %0d, flits %0d",
              cycle, done_rd, done_wr, slverr_seen, u_st.pkts_out, u_st.flits_out);
+
+    aw_queue_fill();
 
     // The same with link losses
     u_st.run(300, 40, 30, 150);

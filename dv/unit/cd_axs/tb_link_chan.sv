@@ -50,14 +50,21 @@ module tb_link_chan #(
     messages = 0;
   end
 
-  // Source side: random stalls, and the source must hold valid inside a message
+  // Source side: random stalls, and the source must hold valid inside a message.
+  // Ready goes high only while valid is offered, as cd_pck grants only a class
+  // with a message waiting, so a source cannot lean on idle ready cycles to
+  // empty its queues (on a flush it must drop them itself).
+  logic ready_roll;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      src_ready <= 1'b0;
+      ready_roll <= 1'b0;
     end else begin
-      src_ready <= ($urandom_range(99) >= stall_pct);
+      ready_roll <= ($urandom_range(99) >= stall_pct);
     end
   end
+
+  assign src_ready = ready_roll & src_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
