@@ -354,6 +354,8 @@ module tb_die (
       .rready(s_axi_rready)
   );
 
+  // The memory ignores requests while the link domain is in reset, which
+  // also covers the cycles before the power-on reset reaches the flops
   tb_axi_mem mem (
       .lclk(lclk),
       .awid(m_axi_awid),
@@ -367,13 +369,13 @@ module tb_die (
       .awqos(m_axi_awqos),
       .awregion(m_axi_awregion),
       .awuser(m_axi_awuser),
-      .awvalid(m_axi_awvalid),
+      .awvalid(m_axi_awvalid && lrst_n === 1'b1),
       .awready(m_axi_awready),
       .wdata(m_axi_wdata),
       .wstrb(m_axi_wstrb),
       .wlast(m_axi_wlast),
       .wuser(m_axi_wuser),
-      .wvalid(m_axi_wvalid),
+      .wvalid(m_axi_wvalid && lrst_n === 1'b1),
       .wready(m_axi_wready),
       .bid(m_axi_bid),
       .bresp(m_axi_bresp),
@@ -391,7 +393,7 @@ module tb_die (
       .arqos(m_axi_arqos),
       .arregion(m_axi_arregion),
       .aruser(m_axi_aruser),
-      .arvalid(m_axi_arvalid),
+      .arvalid(m_axi_arvalid && lrst_n === 1'b1),
       .arready(m_axi_arready),
       .rid(m_axi_rid),
       .rdata(m_axi_rdata),
