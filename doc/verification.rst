@@ -78,123 +78,123 @@ Targets come from the requirements. A test that measures a target prints a ``RES
    * - bringup_x16
      - Training from die A at x16, CD_ID, CD_LINK_STS (ACTIVE, LSTATE, widths, SB_UP), CD_LANE_STS, CD_RX_MAP against the lanes and SYNC on 16 lanes, then a little AXI and stream traffic
      - ACTIVE within 20,000 cycles
-     - failing
+     - passes (``make test``)
    * - bringup_x8, bringup_x4
      - The same with the width limit at x8 and x4
      - as above
-     - failing
+     - passes (``make test``)
    * - bringup_rev_skew_dead
      - Reversal both ways, skew up to 4 words per lane and one dead transmit lane of die A from reset, with SPARE_EN: x16, REVERSED, lane status and map around the dead lane
      - stays x16
-     - failing
+     - fails: traffic not drained within 60,000 cycles
    * - axi_basic
      - Single beats of every size, INCR, WRAP, FIXED and 64-beat bursts with partial strobes both ways, then reads of the same bytes and a 256-beat read
      - all checked
-     - failing
+     - passes (``make test``)
    * - pair_stream_x16
      - 64 packets of 4 KiB each way, payload at the sink against 64 bytes per cycle
      - ``payload_pct`` at least 90
-     - failing
+     - fails: A to B 23.7 percent, B to A 91.0 percent
    * - wr_throughput
      - 192 writes of 1 KiB from die A with the width policy on, W payload at die B
      - ``payload_pct`` at least 88
-     - failing
+     - passes (``make test``)
    * - ar_latency
      - Single reads on an idle ACTIVE x16 link (STANDBY off, width policy on), AR handshake at A to ARVALID at B less the lane delay
      - at most 24 cycles
-     - failing
+     - fails: 45 cycles worst (min 21, mean 38.1) with the width policy on
    * - rd_throughput
      - 2,048 reads of 64 bytes with a 130-cycle memory at die B, read data at A
      - ``read_pct`` printed
-     - failing
+     - passes (``make test``)
    * - credit_loop
      - A stream message out to its credit return on an idle link, and the rows granted to the stream class beyond those its consumer freed under load
      - printed
-     - failing
+     - passes (``make test``)
    * - random_mixed
      - AXI of every burst type and size, interleaved streams with sparse TKEEP and raw flits both ways, backpressure on every ready and gaps on every valid
      - all checked
-     - failing
+     - fails: far W beats shifted by one beat (data corruption)
    * - rready_block
      - RREADY held low at A while 64 writes complete
      - all 64 B arrive
-     - failing
+     - passes (``make test``)
    * - bready_block
      - BREADY held low at A while 64 reads complete
      - all 64 reads complete
-     - failing
+     - passes (``make test``)
    * - retry_fer
      - 48 packets each way without errors, then the same with ``+FER`` on both directions
      - goodput at least 90 percent of the error-free figure
-     - failing
+     - fails: traffic not drained after errors
    * - lane_repair
      - Die A transmit lane ``+FAIL_LANE`` dies under traffic, the link retrains onto a spare and every transaction completes
      - x16, nothing lost
-     - failing
+     - fails: far W beats with zero data after the lane dies
    * - pm_residency
      - 4 KiB bursts at ``+LOAD`` percent, transmit power state per cycle from the lane acknowledges, and each wake's first-beat latency against an awake baseline and the PHY wake time
      - 80 percent in STANDBY or deeper, 16 cycles per wake
-     - failing
+     - fails: 72.6 and 66.1 percent in STANDBY or deeper
    * - reset_link_a
      - ``lrst_n`` of die A alone in mid-traffic: quiet ports in reset, a read taken in the first cycle after reset and answered SLVERR, die B goes DOWN, outstanding transactions complete, retraining and traffic after it
      - all complete
-     - failing
+     - fails: AXI transactions not completed after the reset
    * - reset_aux_a
      - The same with ``arst_n``, plus an APB read in the first ``aclk`` cycle after release and registers back at their reset values
      - all complete
-     - failing
+     - fails: AXI transactions not completed after the reset
    * - stream_pause
      - The source stops after five beats of a packet, and the five beats must arrive while it waits
      - arrive within the flush time
-     - failing
+     - passes (``make test``)
    * - ack_only
      - One-way stream, so the return direction carries ACK-only control flits
      - no replay or timeout
-     - failing
+     - passes (``make test``)
    * - credit_update_lost
      - The first control flit after a burst is corrupted, and the next burst must still be delivered
      - completes
-     - failing
+     - passes (``make test``)
    * - seq_wrap_replay
      - FER of 2e-2 until a replay runs across the sequence wrap
      - a wrapped replay
-     - failing
+     - passes (``make test``)
    * - nak_standby
      - The last data flit of each burst is corrupted, so its NAK meets the idle timer
      - replays, completes
-     - failing
+     - passes (``make test``)
    * - width_fail
      - Width policy with a 256-cycle window under light load, and a lane fails once the width has changed
      - completes
-     - failing
+     - fails: CRC errors on the wire after a width change
    * - width_cross
      - Both directions narrow and widen under light load with FER 1e-2, so LM flits and their ACKs are hit
      - width changes both ways, completes
-     - failing
+     - fails: CRC errors on the wire after a width change
    * - retry_sparse
      - Mostly zero, sparse stream data with FER 1e-2
      - no retrain
-     - failing
+     - passes (``make test``)
    * - wake_same_cycle
      - Both dies in STANDBY get traffic in the same cycle
      - completes
-     - failing
+     - fails: the dies do not reach STANDBY within 600 idle cycles
    * - qchan_replay
      - Q-Channel SLEEP request at die A during a replay
      - accept or deny, completes
-     - failing
+     - passes (``make test``)
    * - qchan_traffic, qchan_traffic_off
      - AXI requests at die B in every cycle around die A's SLEEP (or OFF) handshake, four times
      - nothing lost
-     - failing
+     - passes (``make test``)
    * - qchan_stalled_sink
      - OFF requested at A while a packet waits behind die B's stalled m_axis
      - denied
-     - failing
+     - passes (``make test``)
    * - model_cases
      - Directed cases from the retry model, read from ``dv/tests/cases``
      - cases pass
-     - failing
+     - fails: the testbench does not read the case file yet
 
 Cover points
 ~~~~~~~~~~~~
@@ -221,7 +221,7 @@ reset of each domain alone in mid-traffic     reset_link_a, reset_aux_a
 Current results
 ---------------
 
-Every top-level test fails at present. ``bringup_x16``, ``bringup_x8``, ``bringup_x4`` and ``bringup_rev_skew_dead`` were run on seeds 1 and 2, and ``axi_basic`` on seed 1. With two builds of the testbench, TRAIN written right after reset left die A DOWN. With the latest build the link reaches ACTIVE, but both dies then send flits whose CRC fields differ from zlib and whose headers are random, so no traffic gets through. The monitor's scrambler model was checked against the design's LTEST pattern, which matched on every lane. The other tests were compiled but not run past bring-up, so their checks and targets have not yet met working RTL. The cases are kept in ``dv/tests/cases/failures.txt``.
+All 34 top-level tests were run with ``make test`` (the list in ``dv/tests/list.txt``, one seed each). Nineteen pass and fifteen fail; the status column above gives the first error or the missed figure of each, and the README lists them as known issues. Two early failures turned out to be the design and one the testbench. TRAIN written before the sideband came up was dropped when the partner's RESET frame arrived (fixed in cd_trn). The lane monitor read the unscrambled zero words that a transmitter sends while its lanes go into STANDBY as data; the specification now says a receiver leaves data mode on them, and the monitor follows it. The reference models and the far memory model also ignore the cycles before the power-on reset reaches the flops, when the ports hold random values. The cases are kept in ``dv/tests/cases/failures.txt``.
 
 Plusargs
 --------
