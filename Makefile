@@ -50,3 +50,24 @@ model:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run
+
+.PHONY: formal
+
+formal:
+	dv/formal/run.sh $(BUILD)/formal
+
+# make synth [UNIT=cd_pck], make pnr [UNIT=cd_crd]
+UNIT ?=
+LAYOUT_UNITS := cd_axs cd_axm cd_stm cd_pck cd_upk cd_crd cd_rtx cd_lan cd_trn cd_sbd cd_pwr cd_reg
+
+.PHONY: synth pnr
+
+synth:
+	syn/flow.sh synth $(or $(UNIT),cd_top) $(BUILD)/synth
+
+pnr:
+	@failed=0; \
+	for unit in $(or $(UNIT),$(LAYOUT_UNITS)); do \
+	  syn/flow.sh pnr $$unit $(BUILD)/pnr || failed=1; \
+	done; \
+	exit $$failed
