@@ -40,7 +40,7 @@ make synth UNIT=cd_pck    # ASAP7 synthesis and timing of one unit (cd_top witho
 make pnr UNIT=cd_pwr      # layout of one unit
 ```
 
-`.ci/run` installs what is missing and runs `make lint`, `make test` and `make elab`. Test binaries go to `build/`.
+`.ci/run` installs what is missing and runs `make lint`, `make mutants`, `make formal`, `make test` and `make elab`; all outputs go to `build/`.
 
 ## Layout
 
@@ -93,7 +93,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`. Th
 - `model_cases`: the five directed cases from the Murphi model (`dv/tests/cases/model_cases.txt`) are not yet read by the testbench.
 - Read throughput with 64-byte reads is 56.3 % of line rate, and the credit loop is about 449 cycles against the 64 planned.
 - cd_upk, cd_pck and cd_lan miss 480 MHz at the slow corner after synthesis (doc/synthesis.rst gives the paths). Synthesis of the whole `cd_top` was not completed, only cd_pwr (in an earlier version) was placed and routed, and the gate-level check from X was not run.
-- The coverage target is not built, and `make formal`, `make model` and `make mutants` are not run by `.ci/run`. The proofs of the four equivalent mutants were run by hand and their scripts are not in the repository.
+- The coverage target is not built, and `make model` (about ten minutes) is not run by `.ci/run`. The proofs of the four equivalent mutants were run by hand and their scripts are not in the repository.
 - At x8 and x4 the first MARKER word after training still uses the previous lane assignment, so a lane above the width carries one MARKER word; the far receiver ignores it, but the unit note says those lanes carry zero.
 - The Q-Channel tests pass by their own checks, but only one request in four was accepted in `qchan_traffic` and `qchan_traffic_off` and none in `qchan_replay`.
 - The Murphi model of the link is run in three smaller configurations because the full one exceeds five minutes; `doc/retry_model.rst` says what each leaves out.
