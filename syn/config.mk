@@ -1,0 +1,45 @@
+# OpenROAD-flow-scripts configuration for cd_top and its units on ASAP7.
+# syn/flow.sh sets CD_SYN_* from the block's file lists.
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(CD_SYN_TOP)
+export VERILOG_FILES = $(CD_SYN_FILES)
+export VERILOG_INCLUDE_DIRS = $(CD_SYN_INCDIRS)
+export VERILOG_DEFINES = $(foreach define,$(CD_SYN_DEFINES),-D $(define))
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+# The build machines are shared, so layout runs on two threads unless told
+# otherwise.
+export NUM_CORES ?= 2
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ABC_CLOCK_PERIOD_IN_PS = 2083
+
+# cd_top keeps its units as modules, so ABC maps one unit at a time. Flat,
+# ABC took 28 minutes on cd_upk alone.
+export SYNTH_HIERARCHICAL = $(if $(filter cd_top,$(CD_SYN_TOP)),1,0)
+
+# Adders take the default Yosys mapping
+export ADDER_MAP_FILE =
+
+# RAM macros
+# cd_ram_1r1w tiles every array over 4,096 bits from these.
+CD_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(CD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(CD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2

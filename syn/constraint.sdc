@@ -1,0 +1,68 @@
+# Cordierite-D2D constraints for cd_top and each unit on its own (ASAP7, ps)
+
+set lclk_period 2083
+set aclk_period 10000
+
+# Logic outside the block takes 30 percent of each period. The earliest input
+# change is a neighbour's clock-to-output time, and outputs must hold for a
+# receiving flop's hold time.
+set io_max_share 0.3
+set input_min_delay 50
+set output_min_delay -20
+
+# Clocks
+# The transmit clock of cd_lan is lclk behind a clock gate, so at unit level
+# it gets its own clock of the same period, synchronous to lclk.
+set link_clocks {}
+foreach port {lclk tclk} {
+  if {[llength [get_ports -quiet $port]] > 0} {
+    create_clock -name $port -period $lclk_period [get_ports $port]
+    lappend link_clocks $port
+  }
+}
+set aux_clocks {}
+if {[llength [get_ports -quiet aclk]] > 0} {
+  create_clock -name aclk -period $aclk_period [get_ports aclk]
+  lappend aux_clocks aclk
+}
+
+# The two domains are unrelated and meet only in cd_sync and cd_async_fifo.
+if {[llength $link_clocks] > 0 && [llength $aux_clocks] > 0} {
+  set_clock_groups -asynchronous -group $link_clocks -group $aux_clocks
+}
+
+# Port delays
+# Every port gets delays against both domains. Paths into the other domain
+# fall under the clock groups above, so each port is timed against the clock
+# of the logic it meets, and no per-port domain table is needed.
+set data_inputs [all_inputs -no_clocks]
+set data_outputs [all_outputs]
+set io_clocks {}
+if {[llength [get_ports -quiet lclk]] > 0} {
+  lappend io_clocks [list lclk $lclk_period]
+}
+if {[llength $aux_clocks] > 0} {
+  lappend io_clocks [list aclk $aclk_period]
+}
+
+set add_delay {}
+foreach entry $io_clocks {
+  lassign $entry clock period
+  set max_delay [expr {round($period * $io_max_share)}]
+  set_input_delay -max $max_delay -clock $clock {*}$add_delay $data_inputs
+  set_input_delay -min $input_min_delay -clock $clock {*}$add_delay $data_inputs
+  set_output_delay -max $max_delay -clock $clock {*}$add_delay $data_outputs
+  set_output_delay -min $output_min_delay -clock $clock {*}$add_delay $data_outputs
+  set add_delay -add_delay
+}
+
+# Port drive and load
+# Resets arrive from a buffered reset tree, so their ports get no driving cell.
+set driven_inputs {}
+foreach port $data_inputs {
+  if {![string match *rst_n [get_name $port]]} {
+    lappend driven_inputs $port
+  }
+}
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $driven_inputs
+set_load 4.0 $data_outputs
