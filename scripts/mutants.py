@@ -174,7 +174,7 @@ def run(ids):
     rows = [row for row in read_table() if not ids or row["id"] in ids]
     if not rows:
         sys.exit("no mutants to run (dv/mutants/table.tsv is empty or missing)")
-    # Rows proved equivalent or waived (at most two) carry the reason in their status
+    # Rows proved equivalent, or waived (two at most), carry the reason in their status
     settled = [row for row in rows if row["status"].startswith(("equivalent", "waived"))]
     for row in settled:
         print(f"{row['id']} {row['file']}:{row['line']} {row['status']}", flush=True)
