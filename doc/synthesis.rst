@@ -82,51 +82,59 @@ No clock uncertainty is applied, so the slack in the tables has to cover clock j
 Synthesis results
 -----------------
 
-Each unit was run with ``make synth UNIT=<unit>`` on its own and ``cd_top`` with ``make synth``. Area is the standard cells plus the macros, from the liberty files. The worst slack is setup at WC with ideal clocks, under the port delays above.
+Each unit was run with ``make synth UNIT=<unit>`` on its own and ``cd_top`` with ``make synth``, which takes about an hour. Area is the standard cells plus the macros, from the liberty files. The worst slack is setup at WC with ideal clocks, under the port delays above.
 
 ========  =======  ==========  =======================  ===========  ============================================================
 Unit      Cells    Area (um2)  Macros                   Slack (ps)   Critical path (stages of cells)
 ========  =======  ==========  =======================  ===========  ============================================================
-cd_axs    125,168  19,516      12 32x46, 8 64x64        430          ``trn_link_up`` to ``u_wr.u_stage.seg_side_acc`` (14)
+cd_axs    125,168  19,516      12 32x46, 8 64x64        477          ``trn_link_up`` to ``u_wr.u_stage.seg_side_acc`` (14)
 cd_axm    31,265   6,186       8 64x64                  223          ``upk_axm_wr_data`` to ``u_wr.u_awq.fifo_full`` (24)
 cd_stm    89,224   15,106      12 32x46, 8 64x64        201          ``s_axis_tid`` to ``s_axis_tready`` (16)
-cd_pck    42,311   4,869       none                     -124         ``axs_pck_wr_len`` through the credit fit, the round robin
+cd_pck    44,050   5,049       none                     -75          ``axs_pck_rd_len`` through the credit fit, the round robin
                                                                      and the winner's length to ``pck_crd_use_slots`` (19)
-cd_upk    211,221  31,322      24 64x64                 -610         ``rtx_upk_data`` through the slot walk, class placement and
-                                                                     write queue rank to ``u_prs.wq_data_q`` (44)
+cd_upk    210,405  31,314      24 64x64                 -608         ``rtx_upk_data`` through the slot walk and the B slot select
+                                                                     to the B queue RAM ``u_bq.g_bank[1].u_ram`` (45)
 cd_crd    4,882    607         none                     243          ``cfg_pool_cap`` to ``crd_rtx_reclaim`` (26)
 cd_rtx    41,774   8,646       8 128x64                 229          ``u_tx.tx_acked`` to ``u_tx.tx_seq_s1`` (26)
-cd_lan    67,720   8,500       none                     -31          ``u_rx.ds_skew`` through a minimum over 16 lanes in series
-                                                                     to ``u_rx.ds_skew_min`` (41)
-cd_trn    7,026    808         none                     819          ``lan_trn_align_ok`` to ``trn_reg_reversed`` (12)
+cd_lan    68,183   8,545       none                     -10          ``u_rx.ds_skew`` through a minimum over 16 lanes in series
+                                                                     to ``u_rx.ds_skew_min`` (43)
+cd_trn    7,770    887         none                     846          ``sbd_trn_msg`` to ``map_tx`` (14)
 cd_sbd    5,271    786         none                     601          ``pwr_sbd_valid`` to ``sbd_pwr_ready`` (5)
 cd_pwr    3,913    544         none                     666          ``stm_pwr_idle`` to ``u_wpol.wpol_x4_sum`` (12)
-cd_reg    13,602   2,078       none                     219          ``psel`` to ``prdata`` (12)
+cd_reg    13,602   2,078       none                     222          ``psel`` to ``prdata`` (12)
+cd_top    661,254  101,502     24 32x46, 48 64x64,      -525         ``u_upk.u_prs.prs_stg_fill`` through the row allocation of
+                               8 128x64                              ``u_upk.u_buf`` to ``u_upk.u_buf.buf_next_q`` (48)
 ========  =======  ==========  =======================  ===========  ============================================================
 
-The synthesis of the whole ``cd_top`` (``make synth``) was started but had not finished when this table was written, so it has no row. Three units miss 480 MHz and must be fixed in their RTL:
+Three units miss 480 MHz and must be fixed in their RTL:
 
-* cd_upk decodes the four slots of a payload beat, walks them in order, places each class's slots in its staging row and ranks the full rows into the write queue, all in the cycle in which cd_rtx presents the beat. The logic alone takes about 2,050 ps, and 9,518 endpoints fail under the port delays (the write queue, the B queue RAM and the staging rows).
+* cd_upk decodes the four slots of a payload beat and walks them in order, then writes B slots into the B queue, places each class's slots in its staging row and ranks the full rows into the write queue, all in the cycle in which cd_rtx presents the beat. The logic alone takes about 2,050 ps, and 9,582 endpoints fail under the port delays (the B queue RAM, the write queue and the staging rows).
 * cd_pck charges the credits of the winning message in the cycle it wins. The length of each source is compared with ``crd_pck_avail``, the round robin picks a winner and the winner's length leaves on ``pck_crd_use_slots`` without a register, and the source ``*_ready`` outputs follow the same path.
 * cd_lan finds the smallest lane skew with a chain of 16 compare and select steps in one cycle.
 
+In ``cd_top`` 7,035 endpoints fail. Because the units stay separate modules, no logic is restructured across their ports, and a few paths that pass in a flat unit fail here:
+
+* ``u_upk.u_prs.prs_stg_fill`` through the row allocation and free list of ``u_upk.u_buf`` to ``buf_next_q``, the receive buffer address and ``buf_head_q`` (-525 ps, about 1,770 endpoints).
+* The read data of the cd_rtx receive staging RAM (``u_rtx.u_rx.u_stage_ram``) through the cd_upk slot walk into the B queue (-352 ps, about 5,260 endpoints). This is the cd_upk unit path with cd_rtx's register in front of it.
+* The cd_lan skew minimum (-84 ps).
+* The clock gating checks of ``u_cg_core`` and ``u_cg_tx`` (-32 ps). The flow does not map ``cd_clk_gate`` to the library ICG, because the platform lists ``ICG*`` as don't-use, so the gate stays a latch and an AND gate. OpenSTA starts the latch output at the latest time the latch allows (its full borrow), and it then reaches the AND gate 32 ps after the rising edge.
 
 Layout
 ------
 
-cd_pwr, the smallest unit, was placed and routed with ``make pnr UNIT=cd_pwr`` before its width policy (``cd_pwr_wpol``) was added, when it had 1,900 cells. It has not been repeated since, and no other block has been placed and routed. ``cd_top`` is far above 40,000 cells, so its layout is to be run unit by unit.
+cd_pwr, the smallest unit (3,913 cells), was placed and routed with ``make pnr UNIT=cd_pwr``. No other block has been placed and routed. ``cd_top`` is far above 40,000 cells, so its layout is to be run unit by unit.
 
 ===========================  =============================
 Check                        cd_pwr
 ===========================  =============================
 unrouted nets                0
 router DRC violations        0
-setup slack, WC              1,317.7 ps
-hold slack, WC               7.3 ps
-setup slack, BC              1,380.5 ps
-hold slack, BC               25.6 ps
-cell area                    288 um2 at 46 percent utilization
-run time                     12 minutes on two threads
+setup slack, WC              1,135.5 ps
+hold slack, WC               8.4 ps
+setup slack, BC              1,306.3 ps
+hold slack, BC               24.4 ps
+cell area                    614 um2 at 45 percent utilization
+run time                     18 minutes on two threads
 ===========================  =============================
 
 The slack after routing comes from OpenSTA with propagated clocks and the parasitics that OpenRCX extracted from the routed design (``6_final.spef``). No sign-off DRC deck or LVS is run. The checks are the router's own and KLayout's check that every LEF cell has a layout.

@@ -75,7 +75,7 @@ make pnr UNIT=cd_pwr      # layout of one unit
 | Murphi models | | 5 runs pass, up to 4.3 million states | `make model` |
 | formal proofs | | 20 passed, 0 failed | `make formal` |
 | planted faults | | 25 killed, 4 proved equivalent, 1 waived | `make mutants` |
-| worst setup slack at 480 MHz, WC | 0 ps | cd_upk -610, cd_pck -124, cd_lan -31, other units positive | `make synth UNIT=<unit>` |
+| worst setup slack at 480 MHz, WC | 0 ps | cd_top -525; units cd_upk -608, cd_pck -75, cd_lan -10, the others positive | `make synth`, `make synth UNIT=<unit>` |
 
 ## Known issues
 
@@ -92,7 +92,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`. Th
 - `wake_same_cycle`: the dies do not reach STANDBY within the test's 600 idle cycles.
 - `model_cases`: the five directed cases from the Murphi model (`dv/tests/cases/model_cases.txt`) are not yet read by the testbench.
 - Read throughput with 64-byte reads is 56.3 % of line rate, and the credit loop is about 449 cycles against the 64 planned.
-- cd_upk, cd_pck and cd_lan miss 480 MHz at the slow corner after synthesis (doc/synthesis.rst gives the paths). Synthesis of the whole `cd_top` was not completed, only cd_pwr (in an earlier version) was placed and routed, and the gate-level check from X was not run.
+- `cd_top` misses 480 MHz by 525 ps at the slow corner after synthesis, through cd_upk, cd_pck and cd_lan and the clock-gate enable (doc/synthesis.rst gives the paths). Only cd_pwr was placed and routed, and the gate-level check from X was not run.
 - The coverage target is not built, and `make model` (about ten minutes) is not run by `.ci/run`. The proofs of the four equivalent mutants were run by hand and their scripts are not in the repository.
 - At x8 and x4 the first MARKER word after training still uses the previous lane assignment, so a lane above the width carries one MARKER word; the far receiver ignores it, but the unit note says those lanes carry zero.
 - The Q-Channel tests pass by their own checks, but only one request in four was accepted in `qchan_traffic` and `qchan_traffic_off` and none in `qchan_replay`.
