@@ -147,6 +147,7 @@ module cd_top (
 
 `include "cd_flit_defs.vh"
 `include "cd_msg_defs.vh"
+`include "cd_reg_defs.vh"
 
   // Clocks and resets
   wire lclk_core;
@@ -303,6 +304,7 @@ module cd_top (
   // Link state
   wire trn_link_up;
   wire trn_link_init;
+  wire trn_link_kept;
   wire rtx_trn_retrain;
 
   // Sideband clients
@@ -430,6 +432,10 @@ module cd_top (
       .clk_out(lclk_tx)
   );
 
+  // A retrain keeps link-layer state, so the AXI and stream ports must not
+  // treat it as link loss. A link-layer reset during it still drops them.
+  assign trn_link_kept = trn_link_up | ((trn_reg_lstate == CD_LST_RETRAIN) & ~trn_link_init);
+
   // AXI4 subordinate
   cd_axs u_axs (
       .lclk             (lclk_core),
@@ -501,7 +507,7 @@ module cd_top (
       .upk_axs_b_resp   (upk_axs_b_resp),
       .upk_axs_b_user   (upk_axs_b_user),
       .axs_upk_b_ready  (axs_upk_b_ready),
-      .trn_link_up      (trn_link_up),
+      .trn_link_up      (trn_link_kept),
       .pwr_port_block   (pwr_port_block),
       .axs_pwr_idle     (axs_pwr_idle),
       .axs_reg_slverr   (axs_reg_slverr)
@@ -576,7 +582,7 @@ module cd_top (
       .axm_pck_b_valid  (axm_pck_b_valid),
       .axm_pck_b_data   (axm_pck_b_data),
       .pck_axm_b_ready  (pck_axm_b_ready),
-      .trn_link_up      (trn_link_up),
+      .trn_link_up      (trn_link_kept),
       .cfg_xmon_en      (cfg_xmon_en),
       .axm_pwr_idle     (axm_pwr_idle)
   );
@@ -632,7 +638,7 @@ module cd_top (
       .upk_stm_raw_first(upk_stm_raw_first),
       .upk_stm_raw_last (upk_stm_raw_last),
       .stm_upk_raw_ready(stm_upk_raw_ready),
-      .trn_link_up      (trn_link_up),
+      .trn_link_up      (trn_link_kept),
       .pwr_port_block   (pwr_port_block),
       .cfg_st_flush     (cfg_st_flush),
       .stm_pwr_idle     (stm_pwr_idle),
