@@ -25,6 +25,7 @@ UNIT_TEST = {
     "cd_rtx": "cd_rtx.loop_errors", "cd_lan": "cd_lan.dead", "cd_trn": "cd_lan.dead",
     "cd_sbd": "cd_sbd.random", "cd_pwr": "cd_pwr.random", "cd_reg": "cd_reg.regs",
 }
+PROOF_TIMEOUT = 300
 CONTROL = re.compile(r"\b(if|case)\b|state|valid|ready")
 
 
@@ -135,9 +136,8 @@ def draw(count):
     print(f"added {len(picks)} rows to {TABLE}")
 
 
-def run_one(row):
-    """Apply one row to a copy and run its test. A kill is a failing test, nothing else."""
-    work = OUT / row["id"]
+def apply_row(row, work):
+    """Copy the tree to work and apply one row. Returns None, or why it could not be applied."""
     shutil.rmtree(work, ignore_errors=True)
     for folder in ("rtl", "dv", "scripts"):
         shutil.copytree(ROOT / folder, work / folder)
@@ -155,6 +155,15 @@ def run_one(row):
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+    return None
+
+
+def run_one(row):
+    """Apply one row to a copy and run its test. A kill is a failing test, nothing else."""
+    work = OUT / row["id"]
+    problem = apply_row(row, work)
+    if problem:
+        return problem
     if row["test"] in ("", "-"):
         return "no-test"
     env = dict(os.environ, CD_ROOT=str(work))
@@ -170,27 +179,60 @@ def run_one(row):
     return "survived" if categories == {"pass"} else "no-result"
 
 
+def prove_one(row):
+    """Run the committed proof of a row marked equivalent, dv/mutants/proofs/<id>.ys,
+    with {gold} standing for the product tree and {gate} for the mutated copy."""
+    work = OUT / row["id"]
+    problem = apply_row(row, work)
+    if problem:
+        return problem
+    proof = ROOT / f"dv/mutants/proofs/{row['id']}.ys"
+    if not proof.is_file():
+        return "no-proof"
+    script = proof.read_text().replace("{gold}", str(ROOT)).replace("{gate}", str(work))
+    (work / "proof.ys").write_text(script)
+    try:
+        result = subprocess.run(["yosys", "-q", "-l", str(work / "proof.log"), str(work / "proof.ys")],
+                                stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                                timeout=PROOF_TIMEOUT, check=False)
+    except FileNotFoundError:
+        return "no-yosys"
+    except subprocess.TimeoutExpired:
+        return "proof-timeout"
+    return "proved" if result.returncode == 0 else "not-proved"
+
+
 def run(ids):
     rows = [row for row in read_table() if not ids or row["id"] in ids]
     if not rows:
         sys.exit("no mutants to run (dv/mutants/table.tsv is empty or missing)")
-    # Rows proved equivalent, or waived (two at most), carry the reason in their status
-    settled = [row for row in rows if row["status"].startswith(("equivalent", "waived"))]
-    for row in settled:
+    # Waived rows (two at most) carry their reason in the status and are not run.
+    # Rows marked equivalent are proved again on every run, so a stale proof fails.
+    waived = [row for row in rows if row["status"].startswith("waived")]
+    if len(waived) > 2:
+        print(f"{len(waived)} rows waived, at most 2 are allowed")
+        return 1
+    for row in waived:
         print(f"{row['id']} {row['file']}:{row['line']} {row['status']}", flush=True)
-    rows = [row for row in rows if row not in settled]
+    rows = [row for row in rows if row not in waived]
     OUT.mkdir(parents=True, exist_ok=True)
     summary = []
     workers = max(1, (os.cpu_count() or 2) // 2)
+
+    def settle(row):
+        return prove_one(row) if row["status"].startswith("equivalent") else run_one(row)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        outcomes = list(pool.map(run_one, rows))
+        outcomes = list(pool.map(settle, rows))
     for row, outcome in zip(rows, outcomes):
         summary.append(f"{row['id']}\t{row['test']}\t{outcome}\n")
         print(f"{row['id']} {row['file']}:{row['line']} {row['test']} {outcome}", flush=True)
     (OUT / "results.tsv").write_text("".join(summary))
     killed = sum(1 for line in summary if line.endswith("\tkilled\n"))
-    print(f"{killed} killed, {len(summary) - killed} not killed")
-    return 0 if killed == len(summary) else 1
+    proved = sum(1 for line in summary if line.endswith("\tproved\n"))
+    print(f"{killed} killed, {proved} proved equivalent, {len(waived)} waived, "
+          f"{len(summary) - killed - proved} neither")
+    return 0 if killed + proved == len(summary) else 1
 
 
 def main():

@@ -93,7 +93,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`. Th
 - `model_cases`: the five directed cases from the Murphi model (`dv/tests/cases/model_cases.txt`) are not yet read by the testbench.
 - Read throughput with 64-byte reads is 56.3 % of line rate, and the credit loop is about 449 cycles against the 64 planned.
 - `cd_top` misses 480 MHz by 525 ps at the slow corner after synthesis, through cd_upk, cd_pck and cd_lan and the clock-gate enable (doc/synthesis.rst gives the paths). Only cd_pwr was placed and routed, and the gate-level check from X was not run.
-- The coverage target is not built, and `make model` (about ten minutes) is not run by `.ci/run`. The proofs of the four equivalent mutants were run by hand and their scripts are not in the repository.
+- The coverage target is not built, and `make model` (about ten minutes) is not run by `.ci/run`.
 - At x8 and x4 the first MARKER word after training still uses the previous lane assignment, so a lane above the width carries one MARKER word; the far receiver ignores it, but the unit note says those lanes carry zero.
 - The Q-Channel tests pass by their own checks, but only one request in four was accepted in `qchan_traffic` and `qchan_traffic_off` and none in `qchan_replay`.
 - The Murphi model of the link is run in three smaller configurations because the full one exceeds five minutes; `doc/retry_model.rst` says what each leaves out.
