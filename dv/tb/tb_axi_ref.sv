@@ -77,6 +77,7 @@ module tb_axi_ref (
   int far_b_expect[256][$];
   int far_w_order[$];
   int far_beat = 0;
+  axi_w_t far_w_early[$];
 
   // Reads, numbered in local AR order
   axi_req_t read_request[int];
@@ -205,26 +206,34 @@ module tb_axi_ref (
     int k = take_expected(far_aw, 1);
     far_w_order.push_back(k);
     if (k >= 0) far_b_expect[far_aw.id].push_back(k);
+    far_w_drain();
   endfunction
 
+  // AXI4 lets a W beat complete before its AW, so beats wait here for their AW
   function automatic void far_w_event();
+    far_w_early.push_back(far_w);
+    far_w_drain();
+  endfunction
+
+  function automatic void far_w_drain();
+    while (far_w_early.size() > 0 && far_w_order.size() > 0)
+      far_w_check(far_w_early.pop_front());
+  endfunction
+
+  function automatic void far_w_check(input axi_w_t beat);
     int k;
     axi_w_t expected;
-    if (far_w_order.size() == 0) begin
-      tb_error($sformatf("%s far W beat before any AW", name));
-      return;
-    end
     k = far_w_order[0];
     if (k >= 0) begin
       longint key = longint'(k) * 256 + far_beat;
-      bit filler = allow_loss && far_w.strb == '0;
+      bit filler = allow_loss && beat.strb == '0;
       if (!write_beat.exists(key)) begin
         if (!filler)
           tb_error($sformatf("%s far W beat %0d of write %0d was never sent", name, far_beat, k));
       end else begin
         expected = write_beat[key];
-        if (!filler && (expected.strb != far_w.strb || expected.user != far_w.user ||
-                        expected.last != far_w.last))
+        if (!filler && (expected.strb != beat.strb || expected.user != beat.user ||
+                        expected.last != beat.last))
           tb_error($sformatf(
                    "%s far W beat %0d of write %0d (%s): strb %h user %h last %0d, expected %h %h %0d",
                    name,
@@ -233,29 +242,29 @@ module tb_axi_ref (
                    describe(
                        write_request[k]
                    ),
-                   far_w.strb,
-                   far_w.user,
-                   far_w.last,
+                   beat.strb,
+                   beat.user,
+                   beat.last,
                    expected.strb,
                    expected.user,
                    expected.last
                    ));
         for (int b = 0; b < 64; b++) begin
-          if (!filler && expected.strb[b] && expected.data[8*b+:8] != far_w.data[8*b+:8]) begin
+          if (!filler && expected.strb[b] && expected.data[8*b+:8] != beat.data[8*b+:8]) begin
             tb_error($sformatf(
                      "%s far W beat %0d of write %0d: byte %0d is %h, expected %h",
                      name,
                      far_beat,
                      k,
                      b,
-                     far_w.data[8*b+:8],
+                     beat.data[8*b+:8],
                      expected.data[8*b+:8]
                      ));
             break;
           end
         end
       end
-      if (far_w.last != (far_beat == write_request[k].len))
+      if (beat.last != (far_beat == write_request[k].len))
         tb_error($sformatf(
                  "%s far WLAST on beat %0d of write %0d with len %0d",
                  name,
@@ -264,7 +273,7 @@ module tb_axi_ref (
                  write_request[k].len
                  ));
     end
-    if (far_w.last) begin
+    if (beat.last) begin
       void'(far_w_order.pop_front());
       far_beat = 0;
     end else far_beat++;
@@ -477,6 +486,10 @@ module tb_axi_ref (
   // Everything sent has been answered, and nothing is left to arrive at the far side
   function automatic bit drained(bit report);
     bit ok = 1;
+    if (far_w_early.size() > 0) begin
+      ok = 0;
+      if (report) tb_error($sformatf("%s %0d far W beats with no AW", name, far_w_early.size()));
+    end
     for (int id = 0; id < 256; id++) begin
       if (local_b_expect[id].size() > 0 || local_r_expect[id].size() > 0) begin
         ok = 0;
