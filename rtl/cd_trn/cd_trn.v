@@ -37,6 +37,7 @@ module cd_trn #(
     input  wire                        pwr_trn_wake,
     output wire                        trn_link_up,
     output wire                        trn_link_init,
+    output wire                        trn_link_lost,
     input  wire                        rtx_trn_retrain,
     input  wire [                 1:0] pwr_trn_width,
     output wire                        trn_pwr_narrow,
@@ -663,6 +664,7 @@ module cd_trn #(
       trn_wch_active ? trn_wch_lane_mask : {LANES{1'b1}};
   assign trn_link_up = (trn_state == ST_ACTIVE);
   assign trn_link_init = trn_init_pulse;
+  assign trn_link_lost = trn_llr | trn_init_pulse;
   assign trn_reg_lstate = trn_lstate;
   assign trn_reg_tx_width = trn_lan_tx_width;
   assign trn_reg_rx_width = trn_lan_rx_width;
