@@ -72,6 +72,7 @@ module cd_axm (
     output wire [127:0] axm_pck_b_data,
     input wire pck_axm_b_ready,
     input wire trn_link_up,
+    input wire trn_link_lost,
     input wire cfg_xmon_en,
     output wire axm_pwr_idle
 );
@@ -99,13 +100,14 @@ module cd_axm (
   wire [CD_AX_LOCK_BIT-1:CD_AX_ID_LSB] rd_hdr;
   wire [CD_AX_LOCK_BIT-1:CD_AX_ID_LSB] wr_hdr;
 
-  // Flush after link loss, until everything issued has come back
+  // Flush after link loss, until everything issued has come back. A retrain
+  // is not a loss, so it only pauses the messages.
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       axm_flush <= 1'b1;
-    end else if (!trn_link_up) begin
+    end else if (trn_link_lost) begin
       axm_flush <= 1'b1;
-    end else if (!rd_busy && !wr_busy && !rstage_busy && !b_busy) begin
+    end else if (trn_link_up && !rd_busy && !wr_busy && !rstage_busy && !b_busy) begin
       axm_flush <= 1'b0;
     end
   end

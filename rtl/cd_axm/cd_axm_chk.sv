@@ -6,6 +6,7 @@ module cd_axm_chk (
     input logic         axm_flush,
     input logic         cfg_xmon_en,
     input logic         trn_link_up,
+    input logic         trn_link_lost,
     input logic [  7:0] m_axi_awid,
     input logic [ 47:0] m_axi_awaddr,
     input logic [  7:0] m_axi_awlen,
@@ -122,7 +123,7 @@ module cd_axm_chk (
   assert property (@(posedge lclk) disable iff (!lrst_n)
       axm_flush |-> !axm_pck_rsp_valid && !axm_pck_b_valid);
   a_flush_entry :
-  assert property (@(posedge lclk) disable iff (!lrst_n) !trn_link_up |=> axm_flush);
+  assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_lost |=> axm_flush);
 
   // Staging and counters stay in range
   a_stage_count :

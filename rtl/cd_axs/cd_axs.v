@@ -74,6 +74,7 @@ module cd_axs (
     input wire [7:0] upk_axs_b_user,
     output wire axs_upk_b_ready,
     input wire trn_link_up,
+    input wire trn_link_lost,
     input wire pwr_port_block,
     output wire axs_pwr_idle,
     output wire axs_reg_slverr
@@ -89,13 +90,14 @@ module cd_axs (
   wire axs_wr_slverr;
   wire axs_block;
 
-  // Error mode
+  // Error mode. A retrain keeps link-layer state and the messages in flight,
+  // so only a loss of the link layer starts it.
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       axs_err_mode <= 1'b1;
-    end else if (!trn_link_up) begin
+    end else if (trn_link_lost) begin
       axs_err_mode <= 1'b1;
-    end else if (!axs_rd_busy && !axs_wr_busy && axs_wr_settled) begin
+    end else if (trn_link_up && !axs_rd_busy && !axs_wr_busy && axs_wr_settled) begin
       axs_err_mode <= 1'b0;
     end
   end

@@ -6,6 +6,7 @@ module cd_axs_chk (
     input logic         axs_err_mode,
     input logic         pwr_port_block,
     input logic         trn_link_up,
+    input logic         trn_link_lost,
     input logic         s_axi_arvalid,
     input logic         s_axi_arready,
     input logic         s_axi_awvalid,
@@ -118,7 +119,7 @@ module cd_axs_chk (
   assert property (@(posedge lclk) disable iff (!lrst_n)
       axs_err_mode |-> !axs_pck_rd_valid && !axs_pck_wr_valid);
   a_err_entry :
-  assert property (@(posedge lclk) disable iff (!lrst_n) !trn_link_up |=> axs_err_mode);
+  assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_lost |=> axs_err_mode);
   a_rsp_first :
   assert property (@(posedge lclk) disable iff (!lrst_n || axs_err_mode)
       upk_axs_rsp_valid && axs_upk_rsp_ready |->

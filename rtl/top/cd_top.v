@@ -303,6 +303,7 @@ module cd_top (
   // Link state
   wire trn_link_up;
   wire trn_link_init;
+  wire trn_link_lost;
   wire rtx_trn_retrain;
 
   // Sideband clients
@@ -502,6 +503,7 @@ module cd_top (
       .upk_axs_b_user   (upk_axs_b_user),
       .axs_upk_b_ready  (axs_upk_b_ready),
       .trn_link_up      (trn_link_up),
+      .trn_link_lost    (trn_link_lost),
       .pwr_port_block   (pwr_port_block),
       .axs_pwr_idle     (axs_pwr_idle),
       .axs_reg_slverr   (axs_reg_slverr)
@@ -577,6 +579,7 @@ module cd_top (
       .axm_pck_b_data   (axm_pck_b_data),
       .pck_axm_b_ready  (pck_axm_b_ready),
       .trn_link_up      (trn_link_up),
+      .trn_link_lost    (trn_link_lost),
       .cfg_xmon_en      (cfg_xmon_en),
       .axm_pwr_idle     (axm_pwr_idle)
   );
@@ -887,6 +890,7 @@ module cd_top (
       .pwr_trn_wake      (pwr_trn_wake),
       .trn_link_up       (trn_link_up),
       .trn_link_init     (trn_link_init),
+      .trn_link_lost     (trn_link_lost),
       .rtx_trn_retrain   (rtx_trn_retrain),
       .pwr_trn_width     (pwr_trn_width),
       .trn_pwr_narrow    (trn_pwr_narrow),

@@ -224,6 +224,7 @@ module tb_cd_axs;
       .upk_axs_b_user   (upk_b_user),
       .axs_upk_b_ready  (upk_b_ready),
       .trn_link_up      (link_up),
+      .trn_link_lost    (!link_up),
       .pwr_port_block   (port_block),
       .axs_pwr_idle     (axs_idle),
       .axs_reg_slverr   (axs_slverr)
@@ -298,6 +299,7 @@ module tb_cd_axs;
       .axm_pck_b_data   (axm_b_data),
       .pck_axm_b_ready  (axm_b_ready),
       .trn_link_up      (link_up),
+      .trn_link_lost    (!link_up),
       .cfg_xmon_en      (xmon_en),
       .axm_pwr_idle     (axm_idle)
   );
