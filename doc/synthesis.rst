@@ -35,7 +35,8 @@ Setting                     Value                         Reason
 ``SYNTH_ARGS``              ``-noabc``                    mapping is left to the flow's own ABC run with the liberty
 ``ABC_CLOCK_PERIOD_IN_PS``  2083                          ABC maps for the link clock
 ``SYNTH_HIERARCHICAL``      1 for ``cd_top`` only         ABC maps one unit at a time (28 minutes for cd_upk when flat)
-``VERILOG_DEFINES``         ``CD_SYNTH_MACROS``           from ``cd_common_macros.f``, tiles RAMs over 4,096 bits
+``VERILOG_DEFINES``         ``CD_SYNTH_MACROS``           from ``cd_common_macros.f``, tiles RAMs over 4,096 bits and
+                                                          places the library clock gate
 ``ADDITIONAL_LEFS/LIBS``    three ``fakeregfile`` macros  the tiles of ``cd_ram_1r1w``
 ``CORNER``, ``CORNERS``     WC, then WC and BC            setup at the slow corner, hold at the fast corner too
 ``ADDER_MAP_FILE``          empty                         adders take the default Yosys mapping
@@ -117,7 +118,14 @@ In ``cd_top`` 7,035 endpoints fail. Because the units stay separate modules, no 
 * ``u_upk.u_prs.prs_stg_fill`` through the row allocation and free list of ``u_upk.u_buf`` to ``buf_next_q``, the receive buffer address and ``buf_head_q`` (-525 ps, about 1,770 endpoints).
 * The read data of the cd_rtx receive staging RAM (``u_rtx.u_rx.u_stage_ram``) through the cd_upk slot walk into the B queue (-352 ps, about 5,260 endpoints). This is the cd_upk unit path with cd_rtx's register in front of it.
 * The cd_lan skew minimum (-84 ps).
-* The clock gating checks of ``u_cg_core`` and ``u_cg_tx`` (-32 ps). The flow does not map ``cd_clk_gate`` to the library ICG, because the platform lists ``ICG*`` as don't-use, so the gate stays a latch and an AND gate. OpenSTA starts the latch output at the latest time the latch allows (its full borrow), and it then reaches the AND gate 32 ps after the rising edge.
+* The clock gating checks of ``u_cg_core`` and ``u_cg_tx`` (-32 ps). In this run ``cd_clk_gate`` was still a latch and an AND gate, which OpenSTA times as a latch that borrows its whole low phase, so the enable reached the AND gate 32 ps after the rising edge. The gate is now the library ICG (see Clock gates below), and ``cd_top`` has not been synthesized again since.
+
+Clock gates
+-----------
+
+Under ``CD_SYNTH_MACROS`` ``cd_clk_gate`` is an explicit instance of ``ICGx1_ASAP7_75t_R``, with ``test_en`` on the cell's SE pin. The behavioural latch and AND gate remain for simulation. We place the cell by hand because the platform puts ``ICG*`` on its don't-use list, which only keeps the mapper from choosing it. Left to the mapper, the latch and AND gate are timed as a transparent latch that may borrow the whole low phase, and the gating check at the AND gate then fails. The ICG's enable is checked like a flop's data input instead, against the next rising edge less the cell's setup time.
+
+A small synthesis run of one ``cd_clk_gate`` between two flops on ``lclk`` maps the gate to ``ICGx1_ASAP7_75t_R``. OpenSTA then gives a setup check at the ICG's ENA pin with 1,919.6 ps of slack (60.1 ps library setup) and no gating check on the AND gate.
 
 Layout
 ------
