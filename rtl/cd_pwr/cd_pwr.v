@@ -149,18 +149,19 @@ module cd_pwr #(
 
   // Width policy
   cd_pwr_wpol u_wpol (
-      .lclk         (lclk),
-      .lrst_n       (lrst_n),
-      .wpol_en      (cfg_wpol_en),
-      .wpol_link_up (trn_link_up),
-      .wpol_window  (cfg_wpol_window),
-      .wpol_thr     (cfg_wpol_thr),
-      .wpol_busy    (~(&pwr_idle_inputs) | rtx_pwr_tx_busy),
-      .wpol_tx_flit (rtx_pwr_flit_sent),
-      .wpol_rx_flit (rtx_pwr_flit_acc),
-      .wpol_backlog (pck_pwr_backlog),
-      .wpol_stby_due(pwr_stby_due),
-      .wpol_width   (pwr_trn_width)
+      .lclk           (lclk),
+      .lrst_n         (lrst_n),
+      .wpol_en        (cfg_wpol_en),
+      .wpol_link_up   (trn_link_up),
+      .wpol_window    (cfg_wpol_window),
+      .wpol_thr       (cfg_wpol_thr),
+      .wpol_busy      (~(&pwr_idle_inputs) | rtx_pwr_tx_busy),
+      .wpol_idle_timer(cfg_idle_timer),
+      .wpol_tx_flit   (rtx_pwr_flit_sent),
+      .wpol_rx_flit   (rtx_pwr_flit_acc),
+      .wpol_backlog   (pck_pwr_backlog),
+      .wpol_stby_due  (pwr_stby_due),
+      .wpol_width     (pwr_trn_width)
   );
 
   // SLEEP and OFF in the link domain

@@ -3,8 +3,9 @@
 // counting four beats, and narrow the transmit direction after a full window
 // that stays below a threshold. Percentages are compared without a multiplier:
 // every flit adds 400 to a load sum and every busy cycle adds the threshold
-// percentage to a threshold sum. Backlog and an idle transmitter about to
-// enter STANDBY ask for x16 at once.
+// percentage to a threshold sum. Backlog, an idle transmitter about to enter
+// STANDBY and an idle time of CD_PWR_CFG.IDLE cycles ask for x16 at once and
+// restart the window, so only sustained traffic ever narrows the link.
 
 module cd_pwr_wpol (
     input  wire        lclk,
@@ -14,6 +15,7 @@ module cd_pwr_wpol (
     input  wire [15:0] wpol_window,
     input  wire [31:0] wpol_thr,
     input  wire        wpol_busy,
+    input  wire [15:0] wpol_idle_timer,
     input  wire        wpol_tx_flit,
     input  wire        wpol_rx_flit,
     input  wire [ 8:0] wpol_backlog,
@@ -29,6 +31,7 @@ module cd_pwr_wpol (
   localparam integer SUM_W = 25;
   localparam integer PCT_W = 7;
   localparam [SUM_W-1:0] FLIT_LOAD = 25'd400;
+  localparam [15:0] MIN_IDLE = 16'd8;
 
   // Threshold fields
   wire [PCT_W-1:0] wpol_x8_pct = wpol_thr[6:0];
@@ -46,6 +49,7 @@ module cd_pwr_wpol (
   reg [SUM_W-1:0] wpol_x8_sum;
   reg [SUM_W-1:0] wpol_x4_sum;
   reg [1:0] wpol_width_q;
+  reg [15:0] wpol_idle_count;
 
   // Window end, then two evaluation stages
   reg wpol_end_s1;
@@ -65,11 +69,24 @@ module cd_pwr_wpol (
   wire wpol_window_end = wpol_busy && (wpol_window != 16'd0) &&
       (wpol_busy_count == wpol_window - 16'd1);
   wire wpol_backlog_high = ({1'b0, wpol_backlog} > {2'b00, wpol_backlog_thr});
-  wire wpol_widen_now = wpol_backlog_high | wpol_stby_due;
+  wire [15:0] wpol_idle_limit = (wpol_idle_timer < MIN_IDLE) ? MIN_IDLE : wpol_idle_timer;
+  wire wpol_idle_done = (wpol_idle_count >= wpol_idle_limit);
+  wire wpol_widen_now = wpol_backlog_high | wpol_stby_due | wpol_idle_done;
   wire [SUM_W-1:0] wpol_tx_add = wpol_tx_flit ? FLIT_LOAD : {SUM_W{1'b0}};
   wire [SUM_W-1:0] wpol_rx_add = wpol_rx_flit ? FLIT_LOAD : {SUM_W{1'b0}};
   wire [SUM_W-1:0] wpol_x8_add = wpol_busy ? {{(SUM_W - PCT_W) {1'b0}}, wpol_x8_pct} : {SUM_W{1'b0}};
   wire [SUM_W-1:0] wpol_x4_add = wpol_busy ? {{(SUM_W - PCT_W) {1'b0}}, wpol_x4_pct} : {SUM_W{1'b0}};
+
+  // Idle time, counted whether or not STANDBY is enabled
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      wpol_idle_count <= 16'd0;
+    end else if (!wpol_run || wpol_busy) begin
+      wpol_idle_count <= 16'd0;
+    end else if (!wpol_idle_done) begin
+      wpol_idle_count <= wpol_idle_count + 16'd1;
+    end
+  end
 
   // Window sums
   always @(posedge lclk or negedge lrst_n) begin

@@ -11,6 +11,7 @@ module tb_cd_pwr_wpol (
   localparam int EVAL_LATENCY = 3;
   localparam int SLACK = 2;
   localparam int CHANGE_CYCLES = 60;
+  localparam int IDLE_LIMIT = 40;
   localparam logic [1:0] X16 = 2'd0;
   localparam logic [1:0] X8 = 2'd1;
   localparam logic [1:0] X4 = 2'd2;
@@ -97,7 +98,7 @@ module tb_cd_pwr_wpol (
       .pwr_sbd_msg       (),
       .sbd_pwr_ready     (1'b1),
       .cfg_wpol_en       (wpol_en),
-      .cfg_idle_timer    (16'd40),
+      .cfg_idle_timer    (16'(IDLE_LIMIT)),
       .cfg_wpol_window   (window),
       .cfg_wpol_thr      ({8'd0, backlog_thr, 1'b0, x4_pct, 1'b0, x8_pct}),
       .cfg_qstate        (2'd2),
@@ -187,13 +188,20 @@ module tb_cd_pwr_wpol (
   logic stby_due_ref;
   assign stby_due_ref = u_pwr.u_stby.stby_due;
 
+  // An idle time of IDLE cycles returns to x16 and restarts the window
+  int ref_idle = 0;
+
   always @(posedge lclk) begin
     logic busy;
+    logic idle_done;
     logic [1:0] next;
     longint tx_total;
     longint rx_total;
     longint busy_total;
     busy = queued | tx_busy | changing;
+    idle_done = (ref_idle >= IDLE_LIMIT);
+    if (!rst_n || !wpol_en || busy) ref_idle <= 0;
+    else if (!idle_done) ref_idle <= ref_idle + 1;
     if (ref_settle > 0) ref_settle <= ref_settle - 1;
     if (!rst_n || !wpol_en) begin
       ref_busy <= 0;
@@ -201,7 +209,7 @@ module tb_cd_pwr_wpol (
       ref_rx   <= 0;
       if (ref_width != X16) ref_settle <= SLACK;
       ref_width <= X16;
-    end else if (backlog > {1'b0, backlog_thr} || stby_due_ref) begin
+    end else if (backlog > {1'b0, backlog_thr} || stby_due_ref || idle_done) begin
       ref_busy <= 0;
       ref_tx   <= 0;
       ref_rx   <= 0;
@@ -346,6 +354,25 @@ module tb_cd_pwr_wpol (
     @(negedge lclk);
     backlog = 9'd0;
     cycles(10);
+
+    // Short bursts between idle times never complete a window
+    for (int n = 0; n < 20; n++) begin
+      steady(30, 30, 60);
+      @(negedge lclk);
+      queued = 1'b0;
+      cycles(IDLE_LIMIT + 30);
+    end
+    expect_width(X16, "short bursts between idle times");
+
+    // With STANDBY off a narrowed transmitter still returns to x16 when idle
+    steady(20, 0, 3 * int'(window));
+    expect_width(X8, "narrowed, STANDBY off");
+    wait (!changing && applied == X8);
+    @(negedge lclk);
+    queued = 1'b0;
+    cycles(IDLE_LIMIT + 10);
+    expect_width(X16, "idle time, STANDBY off");
+    cycles(CHANGE_CYCLES + 10);
 
     // STANDBY while narrowed: the idle transmitter first returns to x16
     steady(20, 0, 3 * int'(window));
