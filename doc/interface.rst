@@ -314,7 +314,7 @@ SLEEP and OFF are entered only through the Q-Channel, and ``CD_PWR_CFG.QSTATE`` 
 Width policy
 ~~~~~~~~~~~~
 
-With ``CD_LINK_CFG.WPOL_EN`` set, cd_pwr measures load over ``CD_WPOL_CFG.WINDOW`` cycles as the larger of the two directions seen locally, counting only cycles in which data is queued or in flight. Below ``CD_WPOL_THR.X8`` percent it narrows to x8 and below ``CD_WPOL_THR.X4`` percent to x4, each after a full window. A window with no traffic never narrows, a narrowed transmitter returns to x16 before STANDBY, and a backlog above ``CD_WPOL_THR.BACKLOG`` slots widens at once.
+With ``CD_LINK_CFG.WPOL_EN`` set, cd_pwr measures load over ``CD_WPOL_CFG.WINDOW`` cycles as the larger of the two directions seen locally, counting only cycles in which data is queued or in flight. Below ``CD_WPOL_THR.X8`` percent it narrows to x8 and below ``CD_WPOL_THR.X4`` percent to x4, each after a full window. A window with no traffic never narrows, a narrowed transmitter returns to x16 before STANDBY, and a backlog above ``CD_WPOL_THR.BACKLOG`` slots widens at once. An idle time of ``CD_PWR_CFG.IDLE`` cycles (at least 8), counted whether or not STANDBY is enabled, also returns the transmitter to x16 and restarts the window, so short bursts between idle times never narrow the link.
 
 Stream and raw flit rules
 -------------------------
