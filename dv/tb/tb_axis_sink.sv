@@ -30,7 +30,8 @@ module tb_axis_sink (
     forever begin
       @(posedge lclk);
       cycle++;
-      if (tvalid === 1'b1 && tready) begin
+      // Skip the power-on window, in which a die whose reset net starts low offers random valids
+      if (tvalid === 1'b1 && tready && cycle >= 4) begin
         if (beats == 0) first_cycle = cycle;
         beats++;
         bytes += $countones(tkeep);
