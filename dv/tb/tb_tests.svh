@@ -503,10 +503,11 @@ task automatic test_credit_loop();
   wait_lclk(500);
   for (int n = 0; n < 8; n++) begin
     logic [7:0] credit_before = lane_ba.mon.credit[3];
+    longint unsigned message_before = lane_ab.mon.message_cycle[3];
     longint unsigned sent;
     int waited = 0;
     die_a.stream_src.stream_send(8'd3, 8'd1, 8'd0, 1024);
-    while (lane_ab.mon.message_cycle[3] <= lane_ab.mon.credit_cycle[3] && waited < 4000) begin
+    while (lane_ab.mon.message_cycle[3] == message_before && waited < 4000) begin
       wait_lclk(1);
       waited++;
     end
