@@ -133,6 +133,7 @@ module cd_crd_fv (
       .cfg_crd_alloc    (cfg_crd_alloc),
       .cfg_pool_cap     (cfg_pool_cap),
       .cfg_crd_poll     (cfg_crd_poll),
+      .cfg_ack_coalesce (8'd8),
       .crd_pwr_idle     (crd_pwr_idle)
   );
 

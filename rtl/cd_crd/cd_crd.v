@@ -32,6 +32,7 @@ module cd_crd (
     cfg_crd_alloc,
     cfg_pool_cap,
     cfg_crd_poll,
+    cfg_ack_coalesce,
     crd_pwr_idle
 );
 
@@ -41,6 +42,7 @@ module cd_crd (
   localparam integer NC = CD_NUM_CLASSES;
   localparam integer ROW_SUM_W = 11;
   localparam integer POLL_W = 16;
+  localparam integer COALESCE_W = 8;
 
   // Rows of one largest message per class, RD to RAW
   localparam integer LARGEST_RD = 1;
@@ -86,6 +88,7 @@ module cd_crd (
   input wire [NC*CD_CRD_W-1:0] cfg_crd_alloc;
   input wire [CD_CRD_W-1:0] cfg_pool_cap;
   input wire [POLL_W-1:0] cfg_crd_poll;
+  input wire [COALESCE_W-1:0] cfg_ack_coalesce;
   output reg crd_pwr_idle;
 
   // Sender side, per class
@@ -103,6 +106,8 @@ module cd_crd (
   reg                            crd_rx_answer;
   reg     [          POLL_W-1:0] crd_wait_cnt;
   reg                            crd_wait_due;
+  reg     [      COALESCE_W-1:0] crd_coal_cnt;
+  reg                            crd_coal_due;
 
   reg     [     NC*CD_CRD_W-1:0] crd_tx_grant_next;
   reg     [NC*CD_CRD_SLOT_W-1:0] crd_tx_used_next;
@@ -308,18 +313,22 @@ module cd_crd (
     end
   end
 
-  // Updates owed, starved answers and the poll timer
+  // Updates owed, starved answers, coalescing and the poll timer
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       crd_rx_answer <= 1'b0;
       crd_wait_cnt  <= {POLL_W{1'b0}};
       crd_wait_due  <= 1'b0;
+      crd_coal_cnt  <= {COALESCE_W{1'b0}};
+      crd_coal_due  <= 1'b0;
       crd_rtx_owed  <= 1'b0;
       crd_pwr_idle  <= 1'b1;
     end else if (trn_link_init) begin
       crd_rx_answer <= 1'b0;
       crd_wait_cnt  <= {POLL_W{1'b0}};
       crd_wait_due  <= 1'b0;
+      crd_coal_cnt  <= {COALESCE_W{1'b0}};
+      crd_coal_due  <= 1'b0;
       crd_rtx_owed  <= 1'b0;
       crd_pwr_idle  <= 1'b1;
     end else begin
@@ -340,8 +349,18 @@ module cd_crd (
         crd_wait_cnt <= crd_wait_cnt + 1'b1;
       end
 
-      crd_rtx_owed <= !rtx_crd_hdr_sent &&
-          ((crd_owed_big != {NC{1'b0}}) || crd_rx_answer || crd_wait_due);
+      // Small updates wait a few cycles for company, unless a header takes them first
+      if (rtx_crd_hdr_sent || crd_owed_any == {NC{1'b0}}) begin
+        crd_coal_cnt <= {COALESCE_W{1'b0}};
+        crd_coal_due <= 1'b0;
+      end else if (crd_coal_cnt >= cfg_ack_coalesce) begin
+        crd_coal_due <= 1'b1;
+      end else begin
+        crd_coal_cnt <= crd_coal_cnt + 1'b1;
+      end
+
+      crd_rtx_owed <= !rtx_crd_hdr_sent && ((crd_owed_big != {NC{1'b0}}) || crd_rx_answer ||
+          crd_wait_due || crd_coal_due);
       crd_pwr_idle <= (crd_owed_any == {NC{1'b0}}) && !crd_rx_answer && !crd_wait_due &&
           !crd_pck_lm_valid && !crd_reclaim_req;
     end

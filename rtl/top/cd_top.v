@@ -785,6 +785,7 @@ module cd_top (
       .cfg_crd_alloc    (cfg_crd_alloc),
       .cfg_pool_cap     (cfg_pool_cap),
       .cfg_crd_poll     (cfg_crd_poll),
+      .cfg_ack_coalesce (cfg_ack_coalesce),
       .crd_pwr_idle     (crd_pwr_idle)
   );
 

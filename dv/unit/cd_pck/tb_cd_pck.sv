@@ -26,6 +26,7 @@ module tb_cd_pck;
   logic [NC*8-1:0] cfg_crd_alloc;
   logic [7:0] cfg_pool_cap;
   logic [15:0] cfg_crd_poll;
+  logic [7:0] cfg_ack_coalesce;
 
   // Sources
   logic [NC-1:0] src_valid;
@@ -173,6 +174,7 @@ module tb_cd_pck;
       .cfg_crd_alloc    (cfg_crd_alloc),
       .cfg_pool_cap     (cfg_pool_cap),
       .cfg_crd_poll     (cfg_crd_poll),
+      .cfg_ack_coalesce (cfg_ack_coalesce),
       .crd_pwr_idle     (near_idle)
   );
 
@@ -204,6 +206,7 @@ module tb_cd_pck;
       .cfg_crd_alloc    (cfg_crd_alloc),
       .cfg_pool_cap     (cfg_pool_cap),
       .cfg_crd_poll     (cfg_crd_poll),
+      .cfg_ack_coalesce (cfg_ack_coalesce),
       .crd_pwr_idle     (far_idle)
   );
 
@@ -423,6 +426,10 @@ module tb_cd_pck;
   longint near_ctrl_flits;
   longint far_hdrs;
 
+  // Rows the far die has granted but not yet put in a header
+  logic [NC*8-1:0] far_adv;
+  int far_owed_cycles;
+
   // Cumulative grants seen at the near die, unwrapped
   longint grant_seen[NC];
   logic [7:0] grant_last[NC];
@@ -438,12 +445,16 @@ module tb_cd_pck;
       // Near die: a data flit header goes out with beat 0, a control flit when owed
       data_hdr = rtx_valid && rtx_ready && rtx_beat == 2'd0;
       if (near_ctrl_gap > 0) near_ctrl_gap--;
-      if (data_hdr || (near_owed && near_ctrl_gap == 0)) begin
+      // The header takes the credits of the cycle in which cd_crd sees hdr_sent,
+      // as cd_rtx does
+      if (near_hdr_sent) begin
         h.due = cycle + HDR_DELAY;
         h.credits = near_credits;
         h.starved = near_starved;
         h.reclaim = near_reclaim;
         to_far_q.push_back(h);
+      end
+      if (data_hdr || (near_owed && near_ctrl_gap == 0)) begin
         near_hdr_sent <= 1'b1;
         if (!data_hdr) begin
           near_ctrl_flits++;
@@ -453,15 +464,27 @@ module tb_cd_pck;
 
       // Far die: reverse traffic or a control flit when owed
       if (far_gap > 0) far_gap--;
-      if (far_gap == 0 && (far_owed || ($urandom % 100) < reverse_rate)) begin
+      if (far_hdr_sent) begin
         h.due = cycle + HDR_DELAY;
         h.credits = far_credits;
         h.starved = far_starved;
         h.reclaim = far_reclaim;
         to_near_q.push_back(h);
+        far_adv = far_credits;
+      end
+      if (far_gap == 0 && (far_owed || ($urandom % 100) < reverse_rate)) begin
         far_hdr_sent <= 1'b1;
         far_hdrs++;
         far_gap = 4;
+      end
+
+      // An owed update must leave within the coalescing time, plus the model's flit gap
+      if (far_credits != far_adv) far_owed_cycles++;
+      else far_owed_cycles = 0;
+      if (far_owed_cycles > int'(cfg_ack_coalesce) + 8) begin
+        $display("ERROR cycle %0d: far credit update owed for %0d cycles", cycle, far_owed_cycles);
+        errors++;
+        far_owed_cycles = 0;
       end
 
       if (to_far_q.size() != 0 && to_far_q[0].due <= cycle) begin
@@ -710,6 +733,8 @@ module tb_cd_pck;
     beat_expect = 0;
     cur_cls = -1;
     cur_left = 0;
+    far_adv = '0;
+    far_owed_cycles = 0;
     for (int c = 0; c < NC; c++) begin
       arrived[c] = 0;
       released[c] = 0;
@@ -835,6 +860,7 @@ module tb_cd_pck;
     cfg_crd_alloc = {8'd5, 8'd19, 8'd17, 8'd19, 8'd1};
     cfg_pool_cap = 8'd96;
     cfg_crd_poll = 16'd64;
+    cfg_ack_coalesce = 8'd8;
     src_valid = '0;
     b_valid = 0;
     src_stop = 0;
