@@ -2,6 +2,7 @@
 +incdir+../../rtl/include
 +incdir+.
 tb_crc.c
+tb_regs.c
 tb_pkg.sv
 tb_phy_pwr.sv
 tb_lane_mon.sv

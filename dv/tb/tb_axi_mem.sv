@@ -130,6 +130,18 @@ module tb_axi_mem (
     end
   endfunction
 
+  // The memory shares the link domain's reset and forgets every transaction
+  function automatic void reset();
+    write_queue.delete();
+    beat_queue.delete();
+    b_queue.delete();
+    read_queue.delete();
+    write_beat = 0;
+    read_beat = 0;
+    bvalid = 1'b0;
+    rvalid = 1'b0;
+  endfunction
+
   initial begin
     awready = 1'b0;
     wready = 1'b0;

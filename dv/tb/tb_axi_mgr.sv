@@ -123,6 +123,18 @@ module tb_axi_mgr (
     return writes_done == writes_queued && reads_done == reads_queued;
   endfunction
 
+  // The manager shares the link domain's reset: queued and outstanding work is dropped
+  function automatic void reset();
+    aw_queue.delete();
+    w_queue.delete();
+    ar_queue.delete();
+    writes_done = writes_queued;
+    reads_done = reads_queued;
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    arvalid = 1'b0;
+  endfunction
+
   task automatic wait_idle(input longint max_cycles, output bit ok);
     longint unsigned start = cycle;
     while (!idle() && cycle - start < max_cycles) @(posedge lclk);

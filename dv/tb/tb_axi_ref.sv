@@ -428,6 +428,14 @@ module tb_axi_ref (
     key = longint'(j) * 256 + n;
     if (loc_r.resp == RESP_SLVERR && allow_loss) begin
       read_cancelled[j] = 1;
+    end else if (read_cancelled[j]) begin
+      tb_error($sformatf(
+               "%s R beat %0d of read %0d has resp %0d after an earlier beat took SLVERR",
+               name,
+               n,
+               j,
+               loc_r.resp
+               ));
     end else if (!far_read_beat.exists(key)) begin
       tb_error($sformatf(
                "%s R beat %0d of read %0d before the far side sent it: %s",
@@ -474,6 +482,37 @@ module tb_axi_ref (
     end
   endfunction
 
+  // Reset of the local die: its manager and cd_axs forget every open transaction
+  function automatic void local_reset();
+    longint lines[$];
+    for (int id = 0; id < 256; id++) begin
+      foreach (local_b_expect[id][i]) begin
+        int k = local_b_expect[id][i];
+        write_cancelled[k] = 1;
+        burst_lines(write_request[k], lines);
+        foreach (lines[n]) begin
+          line_pending[lines[n]]--;
+          line_unknown[lines[n]] = 1;
+        end
+      end
+      foreach (local_r_expect[id][i]) read_cancelled[local_r_expect[id][i]] = 1;
+      local_b_expect[id].delete();
+      local_r_expect[id].delete();
+    end
+    local_bursts = local_aws;
+    local_beat = 0;
+  endfunction
+
+  // Reset of the far die: its cd_axm and memory drop what they had issued
+  function automatic void far_reset();
+    for (int id = 0; id < 256; id++) begin
+      far_b_expect[id].delete();
+      far_r_expect[id].delete();
+    end
+    far_w_order.delete();
+    far_beat = 0;
+  endfunction
+
   // Everything sent has been answered, and nothing is left to arrive at the far side
   function automatic bit drained(bit report);
     bit ok = 1;
@@ -488,6 +527,11 @@ module tb_axi_ref (
                    local_b_expect[id].size(),
                    local_r_expect[id].size()
                    ));
+        if (report)
+          foreach (local_r_expect[id][i])
+            $display("NOTE  %s read %0d (%s) has %0d far and %0d local beats", name,
+                     local_r_expect[id][i], describe(read_request[local_r_expect[id][i]]),
+                     far_read_count[local_r_expect[id][i]], local_read_count[local_r_expect[id][i]]);
       end
       foreach (far_aw_expect[id][i]) begin
         if (!write_cancelled[far_aw_expect[id][i]]) begin

@@ -24,6 +24,8 @@ module tb_axis_ref (
   longint unsigned latency_first = 0;
 
   axis_beat_t expected[256][$];
+  bit dst_open[256];
+  logic [7:0] dst_dest[256];
   longint unsigned sent_cycle[256][$];
   longint unsigned cycle = 0;
   longint unsigned last_latency = 0;
@@ -39,6 +41,18 @@ module tb_axis_ref (
     if (allow_loss && dst.keep == '0 && dst.last) begin
       // Packet closed by link loss: the rest of it up to TLAST is not delivered
       packets_cut++;
+      if (!dst_open[dst.id])
+        tb_error($sformatf("%s closing beat for tid %0d with no packet open", name, dst.id));
+      else if (dst.dest != dst_dest[dst.id] || dst.data != '0 || dst.user != '0)
+        tb_error($sformatf(
+                 "%s closing beat %s: expected tdest %0d with TDATA and TUSER zero",
+                 name,
+                 describe(
+                     dst
+                 ),
+                 dst_dest[dst.id]
+                 ));
+      dst_open[dst.id] = 0;
       while (expected[dst.id].size() > 0) begin
         want = expected[dst.id].pop_front();
         void'(sent_cycle[dst.id].pop_front());
@@ -78,6 +92,13 @@ module tb_axis_ref (
                ));
     end
     beats_checked++;
+    dst_open[dst.id] = !dst.last;
+    dst_dest[dst.id] = dst.dest;
+  endfunction
+
+  // Reset of the receiving die abandons its open packets without a closing beat
+  function automatic void dst_reset();
+    for (int id = 0; id < 256; id++) dst_open[id] = 0;
   endfunction
 
   function automatic bit drained(bit report);
@@ -97,6 +118,8 @@ module tb_axis_ref (
     end
     return ok;
   endfunction
+
+  initial for (int id = 0; id < 256; id++) dst_open[id] = 0;
 
   always @(posedge lclk) begin
     cycle <= cycle + 1;

@@ -91,6 +91,12 @@ module tb_axis_src (
     end
   endtask
 
+  function automatic void reset();
+    beat_queue.delete();
+    beats_queued = beats_sent;
+    tvalid = 1'b0;
+  endfunction
+
   function automatic bit idle();
     return beat_queue.size() == 0 && !tvalid;
   endfunction

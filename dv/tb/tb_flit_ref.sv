@@ -52,6 +52,18 @@ module tb_flit_ref (
     end else dst_beat++;
   endfunction
 
+  // Reset of the receiving die: the rest of a flit it was releasing never arrives
+  function automatic void dst_reset();
+    if (dst_beat != 0) begin
+      for (int b = dst_beat; b < 4 && expected.size() > 0; b++) begin
+        void'(expected.pop_front());
+        void'(sent_cycle.pop_front());
+      end
+      dst_beat = 0;
+      flits_dropped++;
+    end
+  endfunction
+
   function automatic bit drained(bit report);
     while (expected.size() > 0 && sent_cycle[0] < forgive_before) begin
       void'(expected.pop_front());

@@ -24,6 +24,11 @@ module tb_flit_src (
     end
   endtask
 
+  function automatic void reset();
+    beat_queue.delete();
+    valid = 1'b0;
+  endfunction
+
   function automatic bit idle();
     return beat_queue.size() == 0 && !valid;
   endfunction

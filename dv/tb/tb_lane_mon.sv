@@ -45,8 +45,15 @@ module tb_lane_mon (
   int unsigned directed_corruptions = 0;
   bit replay_wrapped = 0;
 
+  // Raise the cumulative credits of one class in the next flit header and fix its CRC
+  int credit_boost = 0;
+  int credit_boost_class = 3;
+
   // Set by a test before a reset or OFF, so the next training restarts sequence tracking
   bit reinit_pending = 0;
+
+  // Set by a test while a reset of the transmitting die may cut a flit
+  bit allow_cut = 0;
 
   // Lane state
   bit lane_data[LANES];
@@ -85,6 +92,8 @@ module tb_lane_mon (
   int unsigned syncs = 0;
   int unsigned aligns = 0;
   int unsigned width_changes = 0;
+  int unsigned trainings = 0;
+  int unsigned corrupted_kind[4] = '{0, 0, 0, 0};
   int unsigned messages[8];
   longint unsigned slots_sent[5];
   longint unsigned message_cycle[5];
@@ -295,6 +304,39 @@ module tb_lane_mon (
     end
   endfunction
 
+  // The scrambler is additive and the CRC affine, so the damage is a fixed XOR on two words
+  function automatic void boost_credits(logic [31:0] word0, logic [31:0] word1);
+    logic [2047:0] delta = '0;
+    logic [2047:0] zero = '0;
+    int byte_index = 3 + credit_boost_class;
+    logic [7:0] old_value = byte_index < 4 ? word0[8*byte_index+:8] : word1[8*(byte_index-4)+:8];
+    logic [7:0] change = old_value ^ 8'(old_value + 8'(credit_boost));
+    logic [31:0] crc_change;
+    delta[8*byte_index+:8] = change;
+    crc_change = tb_crc32(delta, 0, 124) ^ tb_crc32(zero, 0, 124);
+    for (int b = 0; b < 8; b++) begin
+      if (change[b]) begin
+        flip_t flip;
+        flip.when = cycle;
+        flip.lane = logical_to_physical[byte_index/4];
+        flip.bit_index = 8 * (byte_index % 4) + b;
+        flip_queue.push_back(flip);
+      end
+    end
+    for (int b = 0; b < 32; b++) begin
+      if (crc_change[b]) begin
+        flip_t flip;
+        flip.when = cycle + 1;
+        flip.lane = logical_to_physical[15];
+        flip.bit_index = b;
+        flip_queue.push_back(flip);
+      end
+    end
+    tb_note($sformatf("%s credits of class %0d raised from %0d to %0d", name, credit_boost_class,
+                      old_value, 8'(old_value + 8'(credit_boost))));
+    credit_boost = 0;
+  endfunction
+
   function automatic void restart_tracking();
     next_seq = 8'd0;
     last_data_seq = 8'hFF;
@@ -357,6 +399,7 @@ module tb_lane_mon (
           aligns++;
           if (trace && p == 0) tb_note($sformatf("%s ALIGN on lane 0", name));
         end
+        if (p == 0 && !lane_aligning[p]) trainings++;
         lane_aligning[p] = 1;
         lane_data[p] = 0;
         lane_mapped[p] = 0;
@@ -415,7 +458,8 @@ module tb_lane_mon (
       all_valid = 1;
       for (int l = 0; l < width; l++) all_valid &= word_valid[l];
       if (!all_valid) begin
-        if (in_flit) tb_error($sformatf("%s a lane left data mode inside a flit", name));
+        if (in_flit && !allow_cut)
+          tb_error($sformatf("%s a lane left data mode inside a flit", name));
         in_flit = 0;
       end else begin
         if (!in_flit) begin
@@ -424,6 +468,7 @@ module tb_lane_mon (
             flit_cycle = 0;
             flit = '0;
             flit_start = cycle;
+            if (credit_boost != 0 && repeat_count == 1) boost_credits(word[0], word[1]);
             if ((fer > 0.0 && real'($urandom) / 4294967296.0 < fer) ||
                 (corrupt_kind != 0 && int'(word[0][1:0]) == corrupt_kind)) begin
               flip_t flip;
@@ -434,6 +479,7 @@ module tb_lane_mon (
               flip.bit_index = $urandom % 32;
               flip_queue.push_back(flip);
               flits_corrupted++;
+              corrupted_kind[word[0][1:0]]++;
               if (corrupt_kind != 0 && int'(word[0][1:0]) == corrupt_kind) begin
                 corrupt_kind = 0;
                 directed_corruptions++;
@@ -464,7 +510,7 @@ module tb_lane_mon (
         end
       end
     end else if (in_flit) begin
-      tb_error($sformatf("%s logical lane 0 left data mode inside a flit", name));
+      if (!allow_cut) tb_error($sformatf("%s logical lane 0 left data mode inside a flit", name));
       in_flit = 0;
     end
 

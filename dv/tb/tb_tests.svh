@@ -771,6 +771,46 @@ task automatic timed_burst(input bit from_b, output longint latency, output int 
   latency = longint'(from_b ? stream_ba.latency_log[index] : stream_ab.latency_log[index]);
 endtask
 
+// One single-beat packet with TLAST from A; latency of its beat at B's m_axis
+task automatic timed_beat(output longint latency);
+  int index = stream_ab.latency_log.size();
+  int waited = 0;
+  die_a.stream_src.stream_send(8'd8, 8'd0, 8'd0, 64);
+  while (stream_ab.latency_log.size() <= index && waited < 20000) begin
+    wait_lclk(1);
+    waited++;
+  end
+  if (waited >= 20000) begin
+    tb_error("single-beat packet never arrived");
+    latency = -1;
+    return;
+  end
+  latency = longint'(stream_ab.latency_log[index]);
+endtask
+
+// One AR from A; cycles from its acceptance at s_axi to its issue at B's m_axi
+task automatic timed_read(output longint latency);
+  longint unsigned accepted = 0;
+  int waited = 0;
+  bit done;
+  die_a.axi.axi_read(8'd6, REGION_BASIC, 0, 6, BURST_INCR);
+  while (waited < 20000) begin
+    @(posedge lclk);
+    waited++;
+    if (accepted == 0 && die_a.s_axi_arvalid === 1'b1 && die_a.s_axi_arready === 1'b1)
+      accepted = lclk_cycle;
+    if (accepted != 0 && die_b.m_axi_arvalid === 1'b1) break;
+  end
+  if (waited >= 20000) begin
+    tb_error("single AR never reached the far port");
+    latency = -1;
+    return;
+  end
+  latency = longint'(lclk_cycle - accepted);
+  die_a.axi.wait_idle(5000, done);
+  if (!done) tb_error("single read not answered");
+endtask
+
 // Bursty traffic at LOAD percent: residency per power state and the latency each wake adds
 task automatic test_pm_residency();
   bit ok;
@@ -778,6 +818,10 @@ task automatic test_pm_residency();
   longint baseline = -1;
   longint latency;
   longint worst_added = -1000;
+  longint beat_baseline = -1;
+  longint ar_baseline = -1;
+  longint exposed_worst = -1000;
+  int exposed_wakes = 0;
   int state;
   int bursts = 24;
   int period;
@@ -805,6 +849,16 @@ task automatic test_pm_residency();
     if (baseline < 0 || latency < baseline) baseline = latency;
   end
   tb_note($sformatf("first-beat latency on an awake link: %0d cycles", baseline));
+  for (int n = 0; n < 4; n++) begin
+    wait_lclk(500);
+    timed_beat(latency);
+    if (beat_baseline < 0 || latency < beat_baseline) beat_baseline = latency;
+    wait_lclk(500);
+    timed_read(latency);
+    if (ar_baseline < 0 || latency < ar_baseline) ar_baseline = latency;
+  end
+  tb_note($sformatf("single beat %0d and AR %0d cycles on an awake link", beat_baseline, ar_baseline
+          ));
 
   // Idle timer back to its reset value; it is a power timer, so it may change while ACTIVE
   power[31:16] = 16'h0010;
@@ -845,6 +899,32 @@ task automatic test_pm_residency();
   end
   wait_lclk(period);
   counting = 0;
+
+  // Exposed wake: one beat or one AR into an idle transmitter in STANDBY
+  for (int n = 0; n < 8; n++) begin
+    int waited = 0;
+    longint added;
+    while (tx_power_state(0) != 1 && waited < 4000) begin
+      wait_lclk(1);
+      waited++;
+    end
+    if (tx_power_state(0) != 1) begin
+      tb_error("die A transmitter did not return to STANDBY");
+      break;
+    end
+    wait_lclk(20 + $urandom % 100);
+    if (n % 2 == 0) begin
+      timed_beat(latency);
+      added = latency - beat_baseline - wake_cycles;
+    end else begin
+      timed_read(latency);
+      added = latency - ar_baseline - wake_cycles;
+    end
+    exposed_wakes++;
+    if (added > exposed_worst) exposed_worst = added;
+    $display("RESULT pm_residency exposed_wake %0d kind=%s added_cycles=%0d latency=%0d",
+             exposed_wakes, n % 2 ? "ar" : "beat", added, latency);
+  end
   for (int d = 0; d < 2; d++)
     deep_pct[d] = percent(real'(residency[d][1] + residency[d][2] + residency[d][3]), real'(total));
   for (int s = 0; s < 4; s++) die_a.apb.apb_read(CD_RES0 + 12'(4 * s), register_res[s]);
@@ -858,9 +938,16 @@ task automatic test_pm_residency();
            worst_added, wakes, wake_cycles, baseline);
   $display("RESULT pm_residency cd_res_a=%0d/%0d/%0d/%0d", register_res[0], register_res[1],
            register_res[2], register_res[3]);
-  if (deep_pct[0] < 80.0 || deep_pct[1] < 80.0) tb_error("STANDBY residency below 80 percent");
-  if (wakes == 0) tb_error("no burst started from STANDBY");
-  if (worst_added > 16) tb_error("a wake added more than 16 cycles beyond the PHY wake time");
+  $display("RESULT pm_residency exposed_wake_max=%0d target=16 wakes=%0d baseline_beat=%0d baseline_ar=%0d",
+           exposed_worst, exposed_wakes, beat_baseline, ar_baseline);
+  // The targets are stated at 5 percent load; other loads only print their figures
+  if (load_pct == 5) begin
+    if (deep_pct[0] < 80.0 || deep_pct[1] < 80.0) tb_error("STANDBY residency below 80 percent");
+    if (wakes == 0) tb_error("no burst started from STANDBY");
+    if (worst_added > 16) tb_error("a wake added more than 16 cycles beyond the PHY wake time");
+    if (exposed_worst > 16)
+      tb_error("an exposed wake added more than 16 cycles beyond the PHY wake time");
+  end
 endtask
 
 task automatic set_loss(input bit allowed);
@@ -887,101 +974,6 @@ task automatic start_mixed_traffic(input int axi_count, input int packets, input
   end
   die_a.flit_src.flit_send(flits);
   die_b.flit_src.flit_send(flits);
-endtask
-
-// Reset one domain of die A alone in mid-traffic
-task automatic test_reset_a(input bit aux_domain);
-  bit ok;
-  logic [31:0] value;
-  int unsigned errors_before;
-  int unsigned done_before;
-  int waited;
-  reset_both();
-  bring_up(WIDTH_X16 | SPARE_EN, ok);
-  if (!ok) return;
-  start_mixed_traffic(60, 6, 8);
-  wait_lclk(1200);
-
-  set_loss(1);
-  lane_ab.mon.reinit_pending = 1;
-  lane_ba.mon.reinit_pending = 1;
-  #0.7;
-  if (aux_domain) arst_n_a = 1'b0;
-  else lrst_n_a = 1'b0;
-  tb_note($sformatf("die A %s reset asserted", aux_domain ? "auxiliary" : "link"));
-  wait_lclk(64);
-
-  // A read waits at the port through the reset and must be taken in its first cycle
-  errors_before = die_a.axi.r_errors;
-  done_before   = die_a.axi.reads_done;
-  die_a.axi.axi_read(8'd99, REGION_BASIC, 0, 6, BURST_INCR);
-  die_a.axi.enable = 1;
-  if (aux_domain) begin
-    fork
-      begin
-        @(posedge aclk_a);
-        #0.3;
-        arst_n_a = 1'b1;
-      end
-      begin
-        // APB access in the first aclk cycle after release
-        @(posedge aclk_a);
-        @(posedge aclk_a);
-        die_a.apb.apb_read(CD_ID, value);
-        if (value !== CD_ID_VALUE)
-          tb_error($sformatf("CD_ID reads %h right after the auxiliary reset", value));
-        die_a.apb.apb_read(CD_LINK_CFG, value);
-        if (value !== CD_LINK_CFG_RST)
-          tb_error(
-              $sformatf(
-              "CD_LINK_CFG reads %h after the auxiliary reset, expected %h", value, CD_LINK_CFG_RST
-              ));
-      end
-    join
-  end else begin
-    #0.3;
-    lrst_n_a = 1'b1;
-  end
-  waited = 0;
-  while (die_a.axi.reads_done == done_before && waited < 2000) begin
-    wait_lclk(1);
-    waited++;
-  end
-  if (die_a.axi.reads_done == done_before)
-    tb_error("read queued across the reset was never answered");
-  else if (die_a.axi.r_errors == errors_before)
-    tb_error("read accepted while the link was DOWN was not answered with SLVERR");
-
-  // Partner sees the link go down
-  waited = 0;
-  do begin
-    die_b.apb.apb_read(CD_LINK_STS, value);
-    waited++;
-  end while (value[0] && waited < 200);
-  if (value[0]) tb_error("die B still ACTIVE after die A's reset");
-
-  // Everything outstanding completes, then train again and run new traffic
-  die_a.axi.wait_idle(20000, ok);
-  if (!ok) tb_error("die A AXI transactions not completed after the reset");
-  die_b.axi.wait_idle(20000, ok);
-  if (!ok) tb_error("die B AXI transactions not completed after the reset");
-  bring_up(WIDTH_X16 | SPARE_EN, ok);
-  if (!ok) return;
-  waited = 0;
-  while (!sources_idle() && waited < 40000) begin
-    wait_lclk(16);
-    waited += 16;
-  end
-  wait_lclk(3000);
-  set_loss(0);
-  tb_note($sformatf(
-          "loss window over: %0d/%0d stream beats and %0d/%0d raw flits lost",
-          stream_ab.beats_lost,
-          stream_ba.beats_lost,
-          flit_ab.flits_dropped,
-          flit_ba.flits_dropped
-          ));
-  start_mixed_traffic(40, 4, 4);
 endtask
 
 // A stream source that stops mid-packet: what it sent must still arrive
@@ -1319,8 +1311,8 @@ task automatic run_test(input string name);
     "retry_fer": test_retry_fer();
     "lane_repair": test_lane_repair();
     "pm_residency": test_pm_residency();
-    "reset_link_a": test_reset_a(0);
-    "reset_aux_a": test_reset_a(1);
+    "reset_link_a": test_reset_one(0, 0, RESET_IN_ACTIVE);
+    "reset_aux_a": test_reset_one(0, 1, RESET_IN_ACTIVE);
     "stream_pause": test_stream_pause();
     "ack_only": test_ack_only();
     "credit_update_lost": test_credit_update_lost();
@@ -1335,6 +1327,11 @@ task automatic run_test(input string name);
     "width_cross": test_width_cross();
     "retry_sparse": test_retry_sparse();
     "qchan_stalled_sink": test_qchan_stalled_sink();
-    default: tb_error($sformatf("unknown test %s", name));
+    default: begin
+      bit found;
+      run_power_test(name, found);
+      if (!found) run_regs_test(name, found);
+      if (!found) tb_error($sformatf("unknown test %s", name));
+    end
   endcase
 endtask

@@ -294,6 +294,15 @@ module tb_top;
                   });
   end
 
+  // APB answers only with arst_n high
+  always @(posedge aclk_a)
+    if (arst_n_a === 1'b0 && die_a.psel === 1'b1 && die_a.pready === 1'b1)
+      tb_error("die A PREADY while arst_n is low");
+
+  always @(posedge aclk_b)
+    if (arst_n_b === 1'b0 && die_b.psel === 1'b1 && die_b.pready === 1'b1)
+      tb_error("die B PREADY while arst_n is low");
+
   // Test settings from plusargs
   string test_name = "bringup_x16";
   int seed = 1;
@@ -306,6 +315,8 @@ module tb_top;
   bit test_done = 0;
 
   `include "tb_tests.svh"
+  `include "tb_tests_power.svh"
+  `include "tb_tests_regs.svh"
 
   initial begin
     void'($value$plusargs("TEST=%s", test_name));

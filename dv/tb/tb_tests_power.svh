@@ -1,0 +1,728 @@
+// Power-state, Q-Channel, reset and wake tests, included in tb_top after tb_tests.svh
+
+localparam int RESET_IN_ACTIVE = 0;
+localparam int RESET_IN_TRAINING = 1;
+localparam int RESET_IN_SLEEP = 2;
+localparam int WAKE_BOUND = 64;
+localparam int FIRST_ACCESS_BOUND = 8;
+
+// Lane 0 of a die's transmitter, physical numbering
+function automatic int tx_lane_zero(bit on_b);
+  return on_b ? lane_ba.mon.logical_to_physical[0] : lane_ab.mon.logical_to_physical[0];
+endfunction
+
+function automatic logic [1:0] tx_power_request(bit on_b);
+  int physical = tx_lane_zero(on_b);
+  return on_b ? b_pwr_req[2*physical+:2] : a_pwr_req[2*physical+:2];
+endfunction
+
+task automatic read_reg(input bit on_b, input logic [11:0] address, output logic [31:0] value);
+  if (on_b) die_b.apb.apb_read(address, value);
+  else die_a.apb.apb_read(address, value);
+endtask
+
+task automatic write_reg(input bit on_b, input logic [11:0] address, input logic [31:0] value);
+  if (on_b) die_b.apb.apb_write(address, value);
+  else die_a.apb.apb_write(address, value);
+endtask
+
+// Assert one reset of a die. The bus-functional models of that die share its
+// link domain, so they and the reference models forget what the die held.
+task automatic assert_reset(input bit on_b, input bit aux_domain);
+  if (on_b) begin
+    if (aux_domain) arst_n_b = 1'b0;
+    else lrst_n_b = 1'b0;
+    die_b.axi.reset();
+    die_b.mem.reset();
+    die_b.stream_src.reset();
+    die_b.flit_src.reset();
+    axi_ba.local_reset();
+    axi_ab.far_reset();
+    stream_ab.dst_reset();
+    flit_ab.dst_reset();
+  end else begin
+    if (aux_domain) arst_n_a = 1'b0;
+    else lrst_n_a = 1'b0;
+    die_a.axi.reset();
+    die_a.mem.reset();
+    die_a.stream_src.reset();
+    die_a.flit_src.reset();
+    axi_ab.local_reset();
+    axi_ba.far_reset();
+    stream_ba.dst_reset();
+    flit_ba.dst_reset();
+  end
+endtask
+
+task automatic release_reset(input bit on_b, input bit aux_domain);
+  if (on_b) begin
+    if (aux_domain) arst_n_b = 1'b1;
+    else lrst_n_b = 1'b1;
+  end else begin
+    if (aux_domain) arst_n_a = 1'b1;
+    else lrst_n_a = 1'b1;
+  end
+endtask
+
+function automatic bit read_accepted(bit on_b);
+  return on_b ? (die_b.s_axi_arvalid === 1'b1 && die_b.s_axi_arready === 1'b1)
+              : (die_a.s_axi_arvalid === 1'b1 && die_a.s_axi_arready === 1'b1);
+endfunction
+
+function automatic bit stream_ready(bit on_b);
+  return on_b ? die_b.s_axis_tready === 1'b1 : die_a.s_axis_tready === 1'b1;
+endfunction
+
+// CD_ERR_STS bits a die must show after the partner's reset
+task automatic check_error_bits(input bit on_b, input logic [31:0] required);
+  logic [31:0] status;
+  read_reg(on_b, CD_ERR_STS, status);
+  if ((status & required) != required)
+    tb_error($sformatf(
+             "die %s CD_ERR_STS %h lacks bits %h", on_b ? "B" : "A", status, required & ~status));
+endtask
+
+// Reset one domain of one die alone: in mid-traffic, during training or in SLEEP
+task automatic test_reset_one(input bit on_b, input bit aux_domain, input int phase);
+  bit ok;
+  bit accepted;
+  bit watching;
+  bit stream_taken;
+  logic [31:0] value;
+  string die = on_b ? "B" : "A";
+  int unsigned reads_before;
+  int unsigned errors_before;
+  int unsigned beats_before;
+  int accept_delay;
+  int waited;
+  longint unsigned released;
+  bit partner_b = !on_b;
+
+  reset_both();
+  if (phase == RESET_IN_TRAINING) begin
+    set_loss(1);
+    die_a.apb.apb_write(CD_LINK_CFG, WIDTH_X16 | SPARE_EN);
+    die_b.apb.apb_write(CD_LINK_CFG, WIDTH_X16 | SPARE_EN | AUTO_TRAIN);
+    die_a.apb.apb_write(CD_LINK_CTRL, TRAIN);
+
+    // Work offered while the link trains is answered with SLVERR or waits
+    start_mixed_traffic(8, 2, 2);
+    wait_lclk(3000 + $urandom % 6000);
+    read_reg(0, CD_LINK_STS, value);
+    tb_note($sformatf("die A CD_LINK_STS %h when the reset falls", value));
+  end else begin
+    bring_up(WIDTH_X16 | SPARE_EN, ok);
+    if (!ok) return;
+    start_mixed_traffic(60, 6, 8);
+    wait_lclk(1200);
+    if (phase == RESET_IN_SLEEP) begin
+      drain(DRAIN_CYCLES, ok);
+      if (!ok) return;
+      wait_lclk(500);
+      die_a.qchan_request(SLEEP, 20000, accepted);
+      if (!accepted) begin
+        tb_error("SLEEP request on a quiet link was denied");
+        return;
+      end
+      read_reg(0, CD_LINK_STS, value);
+      if (value[9:8] !== CD_PST_SLEEP)
+        tb_error($sformatf("die A CD_LINK_STS %h: not in SLEEP after the accept", value));
+      start_mixed_traffic(4, 1, 1);
+      wait_lclk(300);
+    end
+    set_loss(1);
+  end
+
+  lane_ab.mon.reinit_pending = 1;
+  lane_ba.mon.reinit_pending = 1;
+  if (on_b) lane_ba.mon.allow_cut = 1;
+  else lane_ab.mon.allow_cut = 1;
+  #0.7;
+  assert_reset(on_b, aux_domain);
+  tb_note($sformatf("die %s %s reset asserted", die, aux_domain ? "auxiliary" : "link"));
+  wait_lclk(64);
+
+  // A read and a one-beat packet wait at the ports as the reset ends
+  reads_before = on_b ? die_b.axi.reads_done : die_a.axi.reads_done;
+  errors_before = on_b ? die_b.axi.r_errors : die_a.axi.r_errors;
+  beats_before = on_b ? die_b.stream_src.beats_sent : die_a.stream_src.beats_sent;
+  if (on_b) begin
+    die_b.axi.axi_read(8'd99, REGION_BASIC, 0, 6, BURST_INCR);
+    die_b.stream_src.stream_send(8'd6, 8'd6, 8'd6, 64);
+  end else begin
+    die_a.axi.axi_read(8'd99, REGION_BASIC, 0, 6, BURST_INCR);
+    die_a.stream_src.stream_send(8'd6, 8'd6, 8'd6, 64);
+  end
+  wait_lclk(8);
+
+  accept_delay = -1;
+  released = 0;
+  watching = 1;
+  stream_taken = 0;
+  fork
+    begin
+      if (on_b) @(posedge aclk_b);
+      else @(posedge aclk_a);
+      #0.3;
+      release_reset(on_b, aux_domain);
+      released = lclk_cycle;
+    end
+    begin
+      // APB in the first aclk cycle after release
+      if (on_b) repeat (2) @(posedge aclk_b);
+      else repeat (2) @(posedge aclk_a);
+      read_reg(on_b, CD_ID, value);
+      if (value !== CD_ID_VALUE)
+        tb_error($sformatf("die %s CD_ID reads %h right after the reset", die, value));
+      read_reg(on_b, CD_LINK_CFG, value);
+      if (aux_domain && value !== CD_LINK_CFG_RST)
+        tb_error($sformatf(
+                 "die %s CD_LINK_CFG reads %h after the auxiliary reset, expected %h",
+                 die,
+                 value,
+                 CD_LINK_CFG_RST
+                 ));
+      if (!aux_domain && value !== (WIDTH_X16 | SPARE_EN | (on_b ? AUTO_TRAIN : 32'h0)))
+        tb_error($sformatf("die %s CD_LINK_CFG lost its value %h in a link reset", die, value));
+    end
+    begin
+      // The read is taken in the first cycles and answered with SLVERR
+      wait (released != 0);
+      while (accept_delay < 0 && lclk_cycle < released + 2000) begin
+        @(posedge lclk);
+        if (read_accepted(on_b)) accept_delay = int'(lclk_cycle - released);
+      end
+    end
+  join
+
+  // Stream input stays closed on the reset die until the link is ACTIVE again
+  fork
+    while (watching) begin
+      @(posedge lclk);
+      if (stream_ready(on_b)) stream_taken = 1;
+    end
+  join_none
+
+  $display("RESULT reset die=%s domain=%s phase=%0d first_ar_accept_cycles=%0d", die,
+           aux_domain ? "aux" : "link", phase, accept_delay);
+  if (accept_delay < 0) tb_error("read waiting across the reset was never accepted");
+  else if (accept_delay > FIRST_ACCESS_BOUND)
+    tb_error($sformatf("read waiting across the reset was accepted %0d cycles after release",
+                       accept_delay));
+  waited = 0;
+  while ((on_b ? die_b.axi.reads_done : die_a.axi.reads_done) == reads_before && waited < 2000) begin
+    wait_lclk(1);
+    waited++;
+  end
+  if ((on_b ? die_b.axi.reads_done : die_a.axi.reads_done) == reads_before)
+    tb_error("read accepted after the reset was never answered");
+  else if ((on_b ? die_b.axi.r_errors : die_a.axi.r_errors) == errors_before)
+    tb_error("read accepted while the link was DOWN was not answered with SLVERR");
+
+  // Partner goes DOWN on the LINK_DOWN frame and completes what it had outstanding. TRAIN is
+  // written only after that, because a TRAIN that meets the frame in flight is overtaken by it.
+  waited = 0;
+  do begin
+    read_reg(partner_b, CD_LINK_STS, value);
+    waited++;
+  end while (value[3:1] != CD_LST_DOWN && waited < 1000);
+  if (value[3:1] != CD_LST_DOWN)
+    tb_error($sformatf("partner of die %s not DOWN after the reset (CD_LINK_STS %h)", die, value));
+  if (partner_b) die_b.axi.wait_idle(20000, ok);
+  else die_a.axi.wait_idle(20000, ok);
+  if (!ok) begin
+    read_reg(partner_b, CD_LINK_STS, value);
+    tb_error($sformatf("partner AXI transactions not completed after the link loss (CD_LINK_STS %h)",
+                       value));
+  end
+
+  if (phase == RESET_IN_ACTIVE) begin
+    logic [31:0] status;
+    logic [31:0] required = 32'h0;
+    // A partner that left ACTIVE for a retrain before the LINK_DOWN frame came need not log it
+    read_reg(partner_b, CD_ERR_STS, status);
+    if (!status[CD_ERR_RETRAIN_BIT]) required |= 32'h1 << CD_ERR_LINK_DOWN_BIT;
+    if ((partner_b ? stream_ab.packets_cut : stream_ba.packets_cut) > 0)
+      required |= 32'h1 << CD_ERR_CUT_PKT_BIT;
+    if ((partner_b ? axi_ba.slverr_writes + axi_ba.slverr_reads
+                   : axi_ab.slverr_writes + axi_ab.slverr_reads) > 0)
+      required |= 32'h1 << CD_ERR_SLVERR_BIT;
+    check_error_bits(partner_b, required);
+    if (!aux_domain) check_error_bits(on_b, 32'h1 << CD_ERR_LINK_DOWN_BIT);
+  end
+  $display("RESULT reset cut_packets=%0d/%0d slverr_a=%0d/%0d slverr_b=%0d/%0d",
+           stream_ab.packets_cut, stream_ba.packets_cut, axi_ab.slverr_writes,
+           axi_ab.slverr_reads, axi_ba.slverr_writes, axi_ba.slverr_reads);
+
+  if (phase == RESET_IN_SLEEP) die_a.qch.withdraw(20000);
+  watching = 0;
+  if (stream_taken || (on_b ? die_b.stream_src.beats_sent : die_a.stream_src.beats_sent) !=
+      beats_before)
+    tb_error($sformatf("die %s s_axis_tready rose while its link was DOWN", die));
+
+  // Train again, let the loss window close, then new traffic must all arrive
+  lane_ab.mon.allow_cut = 0;
+  lane_ba.mon.allow_cut = 0;
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  waited = 0;
+  while (!sources_idle() && waited < 40000) begin
+    wait_lclk(16);
+    waited += 16;
+  end
+  wait_lclk(3000);
+  set_loss(0);
+  tb_note($sformatf(
+          "loss window over: %0d/%0d stream beats and %0d/%0d raw flits lost",
+          stream_ab.beats_lost,
+          stream_ba.beats_lost,
+          flit_ab.flits_dropped,
+          flit_ba.flits_dropped
+          ));
+  start_mixed_traffic(40, 4, 4);
+endtask
+
+// Transmitter fully in STANDBY: P1 requested and reached
+function automatic bit in_standby(bit on_b);
+  return tx_power_state(on_b) == 1 && tx_power_request(on_b) == 2'd1;
+endfunction
+
+task automatic wait_standby(input bit on_b, input int max_cycles, output bit ok);
+  int waited = 0;
+  while (!in_standby(on_b) && waited < max_cycles) begin
+    wait_lclk(1);
+    waited++;
+  end
+  ok = in_standby(on_b);
+endtask
+
+// Cycles until a die's transmitter requests P0, or -1
+task automatic cycles_to_wake(input bit on_b, input int max_cycles, output int cycles);
+  cycles = -1;
+  for (int n = 0; n < max_cycles; n++) begin
+    if (tx_power_request(on_b) == 2'd0) begin
+      cycles = n;
+      return;
+    end
+    wait_lclk(1);
+  end
+endtask
+
+// Received events at die A while its transmitter is in STANDBY, from the B->A lane monitor
+localparam int CAUSE_DATA = 0;
+localparam int CAUSE_DUPLICATE = 1;
+localparam int CAUSE_NAK = 2;
+int wake_checked[3] = '{0, 0, 0};
+int wake_worst[3] = '{-1, -1, -1};
+bit wake_watch = 0;
+
+task automatic watch_received_wakes();
+  int unsigned data_seen = lane_ba.mon.data_flits;
+  int unsigned replayed_seen = lane_ba.mon.replayed_flits;
+  int unsigned naks_seen = lane_ba.mon.naks;
+  longint unsigned arrival[$];
+  int cause[$];
+  while (wake_watch) begin
+    @(posedge lclk);
+    // The monitor completes a flit on its last beat, which reaches A's pins one delay later
+    if (lane_ba.mon.data_flits != data_seen) begin
+      arrival.push_back(lclk_cycle + longint'(lane_delay));
+      cause.push_back(lane_ba.mon.replayed_flits != replayed_seen ? CAUSE_DUPLICATE : CAUSE_DATA);
+    end
+    if (lane_ba.mon.naks != naks_seen) begin
+      arrival.push_back(lclk_cycle + longint'(lane_delay));
+      cause.push_back(CAUSE_NAK);
+    end
+    data_seen = lane_ba.mon.data_flits;
+    replayed_seen = lane_ba.mon.replayed_flits;
+    naks_seen = lane_ba.mon.naks;
+    while (arrival.size() > 0 && arrival[0] <= lclk_cycle) begin
+      int kind = cause.pop_front();
+      void'(arrival.pop_front());
+      if (kind != CAUSE_DATA && !in_standby(0))
+        tb_note($sformatf("received %s at die A with its transmitter at P%0d, requesting P%0d",
+                          kind == CAUSE_NAK ? "NAK" : "duplicate", tx_power_state(0),
+                          tx_power_request(0)));
+      if (in_standby(0))
+        fork
+          begin
+            int cycles;
+            cycles_to_wake(0, WAKE_BOUND + 1, cycles);
+            wake_checked[kind]++;
+            if (cycles > wake_worst[kind]) wake_worst[kind] = cycles;
+            if (cycles < 0)
+              tb_error($sformatf(
+                       "die A transmitter stayed in STANDBY after a received %s",
+                       kind == CAUSE_NAK ? "NAK" : kind == CAUSE_DUPLICATE ? "duplicate" : "data flit"
+                       ));
+          end
+        join_none
+    end
+  end
+endtask
+
+// Each wake cause at the top level, and no wake for a received SYNC alone
+task automatic test_wake_causes();
+  bit ok;
+  int cycles;
+  int local_worst = -1;
+  int credit_worst = -1;
+  logic [31:0] power;
+  int rounds = 8;
+  void'($value$plusargs("ROUNDS=%d", rounds));
+  reset_both();
+
+  // B's replay timer is short, so its replays reach A after A has gone back to STANDBY
+  die_b.apb.apb_read(CD_RTX_CFG, power);
+  power[15:0] = 16'd56;
+  die_b.apb.apb_write(CD_RTX_CFG, power);
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  die_a.apb.apb_read(CD_PWR_CFG, power);
+  power[31:16] = 16'd1;
+  die_a.apb.apb_write(CD_PWR_CFG, power);
+  wake_watch = 1;
+  fork
+    watch_received_wakes();
+  join_none
+
+  for (int round = 0; round < rounds; round++) begin
+    // Local work
+    wait_standby(0, 4000, ok);
+    if (!ok) begin
+      tb_error("die A never reached STANDBY");
+      break;
+    end
+    die_a.stream_src.stream_send(8'd1, 8'd1, 8'd0, 64);
+    cycles_to_wake(0, WAKE_BOUND + 1, cycles);
+    if (cycles < 0) tb_error("die A stayed in STANDBY with a packet to send");
+    if (cycles > local_worst) local_worst = cycles;
+
+    // Data from B makes an ACK owed; the ACK flit is damaged on some rounds so B answers with a NAK
+    wait_standby(0, 4000, ok);
+    wait_standby(1, 4000, ok);
+    if (round % 2) lane_ab.mon.corrupt_kind = 2;
+    die_b.stream_src.stream_send(8'd2, 8'd1, 8'd0, 64 + 64 * (round % 3));
+    wait_lclk(600);
+    lane_ab.mon.corrupt_kind = 0;
+  end
+
+  // Credits owed by B once its sink drains, with A idle: A must not wake for B's SYNC
+  die_b.stream_sink.hold = 1;
+  die_a.stream_src.stream_send(8'd3, 8'd1, 8'd0, 1024);
+  while (!die_a.stream_src.idle()) wait_lclk(1);
+  wait_standby(0, 4000, ok);
+  wait_standby(1, 4000, ok);
+  if (!ok) tb_error("die B never reached STANDBY with its sink held");
+  begin
+    int unsigned syncs_before = lane_ba.mon.syncs;
+    int unsigned data_before = lane_ba.mon.data_flits;
+    die_b.stream_sink.hold = 0;
+    cycles_to_wake(1, 2000, credit_worst);
+    if (credit_worst < 0) tb_error("die B stayed in STANDBY with credits owed");
+    for (int n = 0; n < 2000; n++) begin
+      wait_lclk(1);
+      if (tx_power_request(0) == 2'd0) begin
+        tb_error($sformatf(
+                 "die A woke %0d cycles after die B with only SYNC and control flits received", n));
+        break;
+      end
+    end
+    if (lane_ba.mon.syncs == syncs_before)
+      tb_error("die B woke without sending SYNC, so the SYNC case was not exercised");
+    if (lane_ba.mon.data_flits != data_before)
+      tb_error("die B sent data flits in the SYNC case");
+  end
+
+  wake_watch = 0;
+  wait_lclk(WAKE_BOUND + 8);
+  $display("RESULT wake_causes local_work=%0d owed_credits=%0d received_data=%0d/%0d duplicate=%0d/%0d nak=%0d/%0d bound=%0d",
+           local_worst, credit_worst, wake_worst[CAUSE_DATA], wake_checked[CAUSE_DATA],
+           wake_worst[CAUSE_DUPLICATE], wake_checked[CAUSE_DUPLICATE], wake_worst[CAUSE_NAK],
+           wake_checked[CAUSE_NAK], WAKE_BOUND);
+  if (local_worst > WAKE_BOUND || credit_worst > WAKE_BOUND)
+    tb_error("a wake request came later than the bound");
+  for (int kind = 0; kind < 3; kind++)
+    if (wake_checked[kind] == 0)
+      tb_error($sformatf("wake cause %0d never met die A in STANDBY", kind));
+endtask
+
+// Per-state cycles and entries of both transmitters, from lane 0's acknowledge
+longint unsigned state_cycles[2][4];
+int unsigned state_entries[2][4];
+bit state_count = 0;
+
+task automatic count_states();
+  int previous[2] = '{-1, -1};
+  for (int d = 0; d < 2; d++)
+    for (int s = 0; s < 4; s++) begin
+      state_cycles[d][s]  = 0;
+      state_entries[d][s] = 0;
+    end
+  while (state_count) begin
+    @(posedge lclk);
+    for (int d = 0; d < 2; d++) begin
+      int state = tx_power_state(d);
+      state_cycles[d][state]++;
+      if (state != previous[d]) state_entries[d][state]++;
+      previous[d] = state;
+    end
+  end
+endtask
+
+task automatic print_states(input string test);
+  for (int d = 0; d < 2; d++)
+    $display("RESULT %s die=%s cycles active=%0d standby=%0d sleep=%0d off=%0d entries=%0d/%0d/%0d/%0d",
+             test, d ? "B" : "A", state_cycles[d][0], state_cycles[d][1], state_cycles[d][2],
+             state_cycles[d][3], state_entries[d][0], state_entries[d][1], state_entries[d][2],
+             state_entries[d][3]);
+endtask
+
+// Every lane of both dies requests the state, and OFF drops the power switch
+task automatic check_low_power(input logic [1:0] state, input string when);
+  for (int l = 0; l < 18; l++) begin
+    if (a_pwr_req[2*l+:2] !== state || b_pwr_req[2*l+:2] !== state) begin
+      tb_error($sformatf("%s: lane %0d requests P%0d/P%0d, expected P%0d", when, l,
+                         a_pwr_req[2*l+:2], b_pwr_req[2*l+:2], state));
+      break;
+    end
+  end
+  if (state == OFF && (die_a.link_pwr_en !== 1'b0 || die_b.link_pwr_en !== 1'b0))
+    tb_error($sformatf("%s: link_pwr_en %b/%b in OFF", when, die_a.link_pwr_en, die_b.link_pwr_en));
+  if (state == SLEEP && (die_a.link_pwr_en !== 1'b1 || die_b.link_pwr_en !== 1'b1))
+    tb_error($sformatf("%s: link_pwr_en %b/%b in SLEEP", when, die_a.link_pwr_en, die_b.link_pwr_en));
+endtask
+
+// No flit, SYNC or port transfer while both dies are in SLEEP or OFF
+task automatic check_quiet_link(input int cycles, input string when);
+  int unsigned flits = lane_ab.mon.flits + lane_ba.mon.flits;
+  int unsigned syncs = lane_ab.mon.syncs + lane_ba.mon.syncs;
+  for (int n = 0; n < cycles; n++) begin
+    @(posedge lclk);
+    if (a_tx_data !== '0 || b_tx_data !== '0) begin
+      tb_error($sformatf("%s: transmit lanes not quiet", when));
+      break;
+    end
+  end
+  if (lane_ab.mon.flits + lane_ba.mon.flits != flits || lane_ab.mon.syncs + lane_ba.mon.syncs != syncs)
+    tb_error($sformatf("%s: flits or SYNC sent", when));
+endtask
+
+task automatic qchan(input bit on_b, input logic [1:0] state, output bit accepted);
+  if (on_b) die_b.qchan_request(state, 20000, accepted);
+  else die_a.qchan_request(state, 20000, accepted);
+endtask
+
+task automatic qchan_withdraw(input bit on_b);
+  if (on_b) die_b.qch.withdraw(20000);
+  else die_a.qch.withdraw(20000);
+endtask
+
+function automatic int unsigned qchan_denies();
+  return die_a.qch.denies + die_b.qch.denies;
+endfunction
+
+// SLEEP or OFF entered and left from each die on a quiet link, traffic checked after each exit
+task automatic test_qchan_cycle(input logic [1:0] state);
+  bit ok;
+  bit accepted;
+  logic [31:0] value;
+  string test = state == OFF ? "qchan_off_both" : "qchan_sleep_both";
+  int rounds = 4;
+  int accepts = 0;
+  void'($value$plusargs("ROUNDS=%d", rounds));
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  state_count = 1;
+  fork
+    count_states();
+  join_none
+  for (int round = 0; round < rounds; round++) begin
+    bit initiator_b = round % 2;
+    string who = initiator_b ? "B" : "A";
+    start_mixed_traffic(20, 2, 2);
+    drain(DRAIN_CYCLES, ok);
+    if (!ok) return;
+    wait_lclk(200 + $urandom % 400);
+    if (state == OFF) begin
+      lane_ab.mon.reinit_pending = 1;
+      lane_ba.mon.reinit_pending = 1;
+    end
+    qchan(initiator_b, state, accepted);
+    if (!accepted) begin
+      tb_error($sformatf("%s request from die %s denied on a quiet link", state == OFF ? "OFF" :
+                         "SLEEP", who));
+      qchan_withdraw(initiator_b);
+      continue;
+    end
+    accepts++;
+
+    // The initiator is in the state at its accept; the partner follows
+    for (int d = 0; d < 2; d++) begin
+      longint unsigned start = lclk_cycle;
+      do read_reg(d, CD_LINK_STS, value);
+      while ((value[9:8] !== state || value[0]) && lclk_cycle - start < 5000);
+      if (d == initiator_b && lclk_cycle - start > 100)
+        tb_error($sformatf("die %s not in power state %0d at its own accept", who, state));
+      $display("RESULT %s round=%0d die=%s in_state_after=%0d", test, round, d ? "B" : "A",
+               lclk_cycle - start);
+      if (value[9:8] !== state || value[0])
+        tb_error($sformatf("die %s CD_LINK_STS %h in round %0d, expected power state %0d",
+                           d ? "B" : "A", value, round, state));
+    end
+    check_low_power(state, $sformatf("round %0d", round));
+    check_quiet_link(2000, $sformatf("round %0d", round));
+    qchan_withdraw(initiator_b);
+    die_a.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES * 2, ok);
+    die_b.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES * 2, ok);
+    if (!ok) return;
+    if (state == OFF && (lane_ab.mon.reinit_pending || lane_ba.mon.reinit_pending))
+      tb_error("no fresh training seen on the lanes after OFF");
+    lane_ab.mon.reinit_pending = 0;
+    lane_ba.mon.reinit_pending = 0;
+  end
+  start_mixed_traffic(20, 2, 2);
+  drain(DRAIN_CYCLES, ok);
+  state_count = 0;
+  print_states(test);
+  $display("RESULT %s accepts=%0d denies=%0d of %0d", test, accepts, qchan_denies(), rounds);
+endtask
+
+// Work at the partner while A sleeps raises A's QACTIVE; local work raises it too
+task automatic test_qchan_remote_wake();
+  bit ok;
+  bit accepted;
+  int waited;
+  int unsigned reads_before;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  for (int round = 0; round < 4; round++) begin
+    bit remote = round % 2 == 0;
+    wait_lclk(500);
+    die_a.qchan_request(SLEEP, 20000, accepted);
+    if (!accepted) begin
+      tb_error("SLEEP request denied on a quiet link");
+      die_a.qch.withdraw(20000);
+      continue;
+    end
+    wait_lclk(200);
+    if (die_a.qactive !== 1'b0) tb_error("die A QACTIVE high in SLEEP with no work");
+
+    // A read waits at a closed port and turns into a wake request
+    if (remote) begin
+      reads_before = die_b.axi.reads_done;
+      die_b.axi.axi_read(8'd5, REGION_BASIC + 48'(round * 64), 0, 6, BURST_INCR);
+    end else begin
+      reads_before = die_a.axi.reads_done;
+      die_a.axi.axi_read(8'd5, REGION_BASIC + 48'(round * 64), 0, 6, BURST_INCR);
+    end
+    waited = 0;
+    while (die_a.qactive !== 1'b1 && waited < 20000) begin
+      wait_lclk(1);
+      waited++;
+    end
+    $display("RESULT qchan_remote_wake round=%0d %s qactive_after=%0d", round,
+             remote ? "remote" : "local", waited);
+    if (die_a.qactive !== 1'b1) tb_error("die A QACTIVE did not rise for work while in SLEEP");
+    die_a.qch.withdraw(20000);
+    die_a.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES * 2, ok);
+    if (!ok) return;
+    if (remote) die_b.axi.wait_idle(20000, ok);
+    else die_a.axi.wait_idle(20000, ok);
+    if (!ok) tb_error("the waking read did not complete");
+    else if ((remote ? die_b.axi.r_errors : die_a.axi.r_errors) != 0)
+      tb_error("the waking read was answered with an error");
+  end
+endtask
+
+// A request while the partner has work: a packet stuck at B's m_axis is denied, a slow far
+// read is waited for and then accepted
+task automatic test_qchan_partner_busy();
+  bit ok;
+  bit accepted;
+  int unsigned denies_before;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+
+  die_b.stream_sink.hold = 1;
+  die_a.stream_src.stream_send(8'd1, 8'd1, 8'd0, 2048);
+  while (!die_a.stream_src.idle()) wait_lclk(1);
+  wait_lclk(300);
+  die_a.qchan_request(SLEEP, 20000, accepted);
+  $display("RESULT qchan_partner_busy stalled_sink accepted=%0d", accepted);
+  if (accepted) tb_error("SLEEP accepted while a packet waited at the partner's stalled m_axis");
+  die_a.qch.withdraw(20000);
+  die_b.stream_sink.hold = 0;
+  drain(DRAIN_CYCLES, ok);
+  if (!ok) return;
+
+  die_b.mem.read_latency = 2000;
+  die_a.axi.axi_read(8'd3, REGION_BASIC, 3, 6, BURST_INCR);
+  wait_lclk(200);
+  denies_before = qchan_denies();
+  die_a.qchan_request(SLEEP, 40000, accepted);
+  $display("RESULT qchan_partner_busy slow_read accepted=%0d read_done=%0d", accepted,
+           die_a.axi.idle());
+  if (!accepted) tb_error("SLEEP denied although the outstanding read finished");
+  if (!die_a.axi.idle()) tb_error("SLEEP accepted with a read outstanding");
+  die_a.qch.withdraw(20000);
+  die_a.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES * 2, ok);
+  die_b.mem.read_latency = 4;
+  start_mixed_traffic(10, 2, 2);
+endtask
+
+// A request during a replay: the initiator waits for its replay buffer to empty and the quiet
+// partner accepts
+task automatic test_qchan_replay_accept();
+  bit ok;
+  bit accepted;
+  int waited = 0;
+  int accepts = 0;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  for (int round = 0; round < 3; round++) begin
+    int unsigned replays_before = lane_ab.mon.replays;
+    lane_ab.mon.fer = 5.0e-2;
+    for (int n = 0; n < 4; n++) die_a.stream_src.stream_send(8'd1, 8'd1, 8'd0, 4096);
+    waited = 0;
+    while (lane_ab.mon.replays == replays_before && waited < 20000) begin
+      wait_lclk(1);
+      waited++;
+    end
+    lane_ab.mon.fer = 0.0;
+    if (lane_ab.mon.replays == replays_before) begin
+      tb_error("no replay to race with");
+      return;
+    end
+    die_a.qchan_request(SLEEP, 40000, accepted);
+    if (accepted) accepts++;
+    else tb_error($sformatf("SLEEP request during a replay denied in round %0d", round));
+    die_a.qch.withdraw(20000);
+    die_a.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES * 2, ok);
+    if (!ok) return;
+    drain(DRAIN_CYCLES, ok);
+    if (!ok) return;
+  end
+  $display("RESULT qchan_replay_accept accepts=%0d of 3", accepts);
+endtask
+
+task automatic run_power_test(input string name, output bit found);
+  found = 1;
+  case (name)
+    "reset_link_b": test_reset_one(1, 0, RESET_IN_ACTIVE);
+    "reset_aux_b": test_reset_one(1, 1, RESET_IN_ACTIVE);
+    "reset_train": test_reset_one(1, 0, RESET_IN_TRAINING);
+    "reset_sleep": test_reset_one(0, 0, RESET_IN_SLEEP);
+    "wake_causes": test_wake_causes();
+    "qchan_sleep_both": test_qchan_cycle(SLEEP);
+    "qchan_off_both": test_qchan_cycle(OFF);
+    "qchan_remote_wake": test_qchan_remote_wake();
+    "qchan_partner_busy": test_qchan_partner_busy();
+    "qchan_replay_accept": test_qchan_replay_accept();
+    default: found = 0;
+  endcase
+endtask
