@@ -71,12 +71,12 @@ module cd_upk (
   wire [CLASSES*ROW_W-1:0] upk_stg_data;
   wire [CLASSES*UPK_FILL_W-1:0] upk_stg_fill;
   wire [CLASSES-1:0] upk_pend_zero;
-  wire [CLASSES*ROW_W-1:0] upk_wq_oldest;
   wire upk_wq_valid;
   wire [2:0] upk_wq_class;
   wire [ROW_W-1:0] upk_wq_data;
   wire upk_wq_pop;
   wire [CD_SLOTS_PER_BEAT-1:0] upk_b_valid;
+  wire [CD_SLOTS_PER_BEAT*UPK_BQ_SLOT_W-1:0] upk_b_data;
   wire upk_prs_err;
   wire upk_prs_idle;
 
@@ -91,12 +91,12 @@ module cd_upk (
       .prs_stg_data (upk_stg_data),
       .prs_stg_fill (upk_stg_fill),
       .prs_pend_zero(upk_pend_zero),
-      .prs_wq_oldest(upk_wq_oldest),
       .prs_wq_valid (upk_wq_valid),
       .prs_wq_class (upk_wq_class),
       .prs_wq_data  (upk_wq_data),
       .prs_wq_pop   (upk_wq_pop),
       .prs_b_valid  (upk_b_valid),
+      .prs_b_data   (upk_b_data),
       .prs_lm_valid (upk_crd_lm_valid),
       .prs_lm_data  (upk_crd_lm_data),
       .prs_wlm_valid(upk_trn_wlm_valid),
@@ -108,8 +108,10 @@ module cd_upk (
 
   // Receive SRAM and class lists
   wire [CLASSES*OCC_W-1:0] upk_rdr_occ;
-  wire [CLASSES-1:0] upk_rdr_room;
+  wire [CLASSES*3-1:0] upk_rdr_need;
+  wire [CLASSES-1:0] upk_rdr_free;
   wire [CLASSES*3-1:0] upk_in_cnt;
+  wire [CLASSES*UPK_FILL_W-1:0] upk_in_skip;
   wire [CLASSES*ROW_W-1:0] upk_in_data;
   wire upk_buf_err;
   wire upk_buf_idle;
@@ -125,10 +127,11 @@ module cd_upk (
       .buf_stg_data (upk_stg_data),
       .buf_stg_fill (upk_stg_fill),
       .buf_pend_zero(upk_pend_zero),
-      .buf_wq_oldest(upk_wq_oldest),
       .buf_rdr_occ  (upk_rdr_occ),
-      .buf_rdr_room (upk_rdr_room),
+      .buf_rdr_need (upk_rdr_need),
+      .buf_rdr_free (upk_rdr_free),
       .buf_in_cnt   (upk_in_cnt),
+      .buf_in_skip  (upk_in_skip),
       .buf_in_data  (upk_in_data),
       .buf_row_free (upk_crd_row_free),
       .buf_err      (upk_buf_err),
@@ -147,14 +150,18 @@ module cd_upk (
   genvar gc;
   generate
     for (gc = 0; gc < CLASSES; gc = gc + 1) begin : g_rdr
-      cd_upk_rdr u_rdr (
+      cd_upk_rdr #(
+          .SINGLE((gc == CD_CLASS_RD) ? 1 : 0)
+      ) u_rdr (
           .lclk         (lclk),
           .lrst_n       (lrst_n),
           .rdr_init     (trn_link_init),
           .rdr_in_cnt   (upk_in_cnt[gc*3+:3]),
+          .rdr_in_skip  (upk_in_skip[gc*UPK_FILL_W+:UPK_FILL_W]),
           .rdr_in_data  (upk_in_data[gc*ROW_W+:ROW_W]),
           .rdr_occ      (upk_rdr_occ[gc*OCC_W+:OCC_W]),
-          .rdr_room     (upk_rdr_room[gc]),
+          .rdr_need     (upk_rdr_need[gc*3+:3]),
+          .rdr_free     (upk_rdr_free[gc]),
           .rdr_busy     (upk_rdr_busy[gc]),
           .rdr_out_valid(upk_out_valid[gc]),
           .rdr_out_data (upk_out_data[gc*ROW_W+:ROW_W]),
@@ -210,7 +217,7 @@ module cd_upk (
       .lrst_n      (lrst_n),
       .bq_init     (trn_link_init),
       .bq_in_valid (upk_b_valid),
-      .bq_in_data  (rtx_upk_data),
+      .bq_in_data  (upk_b_data),
       .bq_out_valid(upk_axs_b_valid),
       .bq_out_id   (upk_axs_b_id),
       .bq_out_resp (upk_axs_b_resp),

@@ -1,8 +1,8 @@
 // Receive buffer of 192 rows with a linked list of rows per class. A full
 // row from the write queue gets a free row and is appended to its class's
 // list, and one row a cycle is read for the readers in round robin and freed
-// at once. A reader whose class has no row in the SRAM or write queue takes
-// the new slots of its staging row directly instead.
+// at once. A reader whose class has no row in the SRAM takes the new slots of
+// its staging row, or of the write queue head, directly instead.
 
 module cd_upk_buf (
     input  wire          lclk,
@@ -15,10 +15,11 @@ module cd_upk_buf (
     input  wire [2559:0] buf_stg_data,
     input  wire [   9:0] buf_stg_fill,
     input  wire [   4:0] buf_pend_zero,
-    input  wire [2559:0] buf_wq_oldest,
     input  wire [  19:0] buf_rdr_occ,
-    input  wire [   4:0] buf_rdr_room,
+    input  wire [  14:0] buf_rdr_need,
+    input  wire [   4:0] buf_rdr_free,
     output reg  [  14:0] buf_in_cnt,
+    output reg  [   9:0] buf_in_skip,
     output reg  [2559:0] buf_in_data,
     output reg  [   4:0] buf_row_free,
     output reg           buf_err,
@@ -45,7 +46,6 @@ module cd_upk_buf (
   localparam [4:0] RDR_SLOTS = UPK_RDR_SLOTS[4:0];
 
   integer                      c;
-  integer                      j;
 
   // Row links, shared by the class lists and the free list
   reg     [        ADDR_W-1:0] buf_next_q                                             [0:ROWS-1];
@@ -86,9 +86,23 @@ module cd_upk_buf (
   integer               step;
   integer               cand;
 
+  // A row read now lands next cycle, so the reader must keep room for four
+  // slots. For a class with rows in the SRAM only a landing read brings it
+  // slots, so its take this cycle follows from registered state and ready.
+  reg     [  OCC_W-1:0] rdr_view;
+  reg     [        2:0] rdr_take;
+  reg     [CLASSES-1:0] rdr_room;
+
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
-      rd_req[c] = (buf_cnt_q[c*CNT_W+:CNT_W] != {CNT_W{1'b0}}) && buf_rdr_room[c];
+      rdr_view = buf_rdr_occ[c*OCC_W+:OCC_W];
+      if (buf_rd_busy_q && buf_rd_cls_q == c[2:0]) begin
+        rdr_view = rdr_view + {1'b0, ROW_DONE - buf_rd_skip_q};
+      end
+      rdr_take = (buf_rdr_free[c] && rdr_view >= {1'b0, buf_rdr_need[c*3+:3]}) ?
+          buf_rdr_need[c*3+:3] : 3'd0;
+      rdr_room[c] = (rdr_view - {1'b0, rdr_take} <= {1'b0, ROW_DONE});
+      rd_req[c] = (buf_cnt_q[c*CNT_W+:CNT_W] != {CNT_W{1'b0}}) && rdr_room[c];
     end
     rd_grant = {CLASSES{1'b0}};
     rd_cls   = 3'd0;
@@ -171,7 +185,9 @@ module cd_upk_buf (
   end
 
   // Slots a reader can take without the SRAM: from its staging row, or from
-  // its oldest row in the write queue when that row heads the class
+  // the write queue head when that row heads the class. The head row is
+  // written to the SRAM in the same cycle, and the offset makes its later
+  // read skip the slots taken here.
   reg [OFFS_W-1:0] stg_avail;
   reg [OFFS_W-1:0] wq_avail;
   reg [CLASSES-1:0] stg_take;
@@ -187,7 +203,8 @@ module cd_upk_buf (
       stg_take[c] = head_here && buf_pend_zero[c] &&
           ({1'b0, buf_stg_fill[c*FILL_W+:FILL_W]} > buf_offset_q[c*OFFS_W+:OFFS_W]) &&
           ({1'b0, buf_rdr_occ[c*OCC_W+:OCC_W]} + {2'd0, stg_avail} <= RDR_SLOTS);
-      wq_take[c] = head_here && !buf_pend_zero[c] && (buf_offset_q[c*OFFS_W+:OFFS_W] != ROW_DONE) &&
+      wq_take[c] = head_here && buf_wq_valid && buf_wq_class == c[2:0] &&
+          (buf_offset_q[c*OFFS_W+:OFFS_W] != ROW_DONE) &&
           ({1'b0, buf_rdr_occ[c*OCC_W+:OCC_W]} + {2'd0, wq_avail} <= RDR_SLOTS);
     end
   end
@@ -249,41 +266,26 @@ module cd_upk_buf (
     end
   end
 
-  // Slots handed to each reader, shifted past the ones already taken
-  integer skip;
-
+  // Rows handed to each reader, with the first slot to take
   always @(*) begin
-    skip = 0;
-    j = 0;
-    buf_in_cnt = {CLASSES * 3{1'b0}};
-    buf_in_data = {CLASSES * ROW_W{1'b0}};
+    buf_in_cnt  = {CLASSES * 3{1'b0}};
+    buf_in_skip = {CLASSES * FILL_W{1'b0}};
     for (c = 0; c < CLASSES; c = c + 1) begin
       if (buf_rd_busy_q && buf_rd_cls_q == c[2:0]) begin
         buf_in_cnt[c*3+:3] = ROW_DONE - buf_rd_skip_q;
-        skip = {29'd0, buf_rd_skip_q};
-        for (j = 0; j < SLOTS; j = j + 1) begin
-          if (j + skip < SLOTS) begin
-            buf_in_data[(c*ROW_W+j*CD_SLOT_W)+:CD_SLOT_W] = rd_data[(j+skip)*CD_SLOT_W+:CD_SLOT_W];
-          end
-        end
+        buf_in_skip[c*FILL_W+:FILL_W] = buf_rd_skip_q[FILL_W-1:0];
+        buf_in_data[c*ROW_W+:ROW_W] = rd_data;
       end else if (wq_take[c]) begin
         buf_in_cnt[c*3+:3] = ROW_DONE - buf_offset_q[c*OFFS_W+:OFFS_W];
-        skip = {29'd0, buf_offset_q[c*OFFS_W+:OFFS_W]};
-        for (j = 0; j < SLOTS; j = j + 1) begin
-          if (j + skip < SLOTS) begin
-            buf_in_data[(c*ROW_W+j*CD_SLOT_W)+:CD_SLOT_W] =
-                buf_wq_oldest[(c*ROW_W+(j+skip)*CD_SLOT_W)+:CD_SLOT_W];
-          end
+        buf_in_skip[c*FILL_W+:FILL_W] = buf_offset_q[c*OFFS_W+:FILL_W];
+        buf_in_data[c*ROW_W+:ROW_W] = buf_wq_data;
+      end else begin
+        if (stg_take[c]) begin
+          buf_in_cnt[c*3+:3] = {1'b0, buf_stg_fill[c*FILL_W+:FILL_W]} -
+              buf_offset_q[c*OFFS_W+:OFFS_W];
         end
-      end else if (stg_take[c]) begin
-        buf_in_cnt[c*3+:3] = {1'b0, buf_stg_fill[c*FILL_W+:FILL_W]} - buf_offset_q[c*OFFS_W+:OFFS_W];
-        skip = {29'd0, buf_offset_q[c*OFFS_W+:OFFS_W]};
-        for (j = 0; j < SLOTS; j = j + 1) begin
-          if (j + skip < SLOTS) begin
-            buf_in_data[(c*ROW_W+j*CD_SLOT_W)+:CD_SLOT_W] =
-                buf_stg_data[(c*ROW_W+(j+skip)*CD_SLOT_W)+:CD_SLOT_W];
-          end
-        end
+        buf_in_skip[c*FILL_W+:FILL_W] = buf_offset_q[c*OFFS_W+:FILL_W];
+        buf_in_data[c*ROW_W+:ROW_W]   = buf_stg_data[c*ROW_W+:ROW_W];
       end
     end
   end

@@ -1,9 +1,8 @@
-// Flit payload parser with per-class staging rows. Each beat's four slots are
-// walked in order to find headers and the message each slot belongs to, then
-// the slots of every class are packed at the end of that class's staging row.
-// A full row goes into a small write queue for the receive SRAM, and the
-// remainder starts the next staging row. B slots and credit-release LMs leave
-// here for the B queue and cd_crd.
+// Flit payload parser with per-class staging rows. The beat from cd_rtx is
+// registered with a header decode of each of its four slots, and in the next
+// cycle the slots are walked to find the message each belongs to and placed
+// at the end of their class's staging row. A full row goes into a small write
+// queue for the receive SRAM, and B slots and credit-release LMs leave here.
 
 module cd_upk_prs (
     input  wire          lclk,
@@ -16,12 +15,12 @@ module cd_upk_prs (
     output wire [2559:0] prs_stg_data,
     output wire [   9:0] prs_stg_fill,
     output wire [   4:0] prs_pend_zero,
-    output reg  [2559:0] prs_wq_oldest,
     output wire          prs_wq_valid,
     output wire [   2:0] prs_wq_class,
     output wire [ 511:0] prs_wq_data,
     input  wire          prs_wq_pop,
-    output wire [   3:0] prs_b_valid,
+    output reg  [   3:0] prs_b_valid,
+    output reg  [ 327:0] prs_b_data,
     output reg           prs_lm_valid,
     output reg  [ 127:0] prs_lm_data,
     output reg           prs_wlm_valid,
@@ -39,16 +38,19 @@ module cd_upk_prs (
   localparam integer CLASSES = CD_NUM_CLASSES;
   localparam integer ROW_W = CD_BEAT_W;
   localparam integer PEND_W = UPK_WQ_PTR_W + 1;
+  localparam integer LEN_W = CD_MSG_LEN_W;
+  localparam integer B_W = UPK_BQ_SLOT_W;
 
   integer i;
+  integer j;
   integer p;
   integer c;
   integer e;
 
   // Header decode of every slot position
-  wire    [SLOTS-1:0] hdr_known;
-  wire    [  3*SLOTS-1:0] hdr_kind;
-  wire    [  7*SLOTS-1:0] hdr_len;
+  wire [SLOTS-1:0] hdr_known;
+  wire [3*SLOTS-1:0] hdr_kind;
+  wire [LEN_W*SLOTS-1:0] hdr_len;
 
   genvar gs;
   generate
@@ -63,44 +65,123 @@ module cd_upk_prs (
           .hdr_kind (hdr_kind[gs*3+:3]),
           .hdr_side (side_unused),
           .hdr_beats(beats_unused),
-          .hdr_len  (hdr_len[gs*7+:7]),
+          .hdr_len  (hdr_len[gs*LEN_W+:LEN_W]),
           .hdr_nrsp (nrsp_unused)
       );
     end
   endgenerate
 
-  // Parse state carried between beats and flits
-  reg [CD_MSG_LEN_W-1:0] prs_rem_q;
-  reg [             2:0] prs_cls_q;
-  reg                    prs_end_q;
+  // Input register with the decode
+  reg                   in_valid_q;
+  reg [            1:0] in_beat_q;
+  reg [      ROW_W-1:0] in_data_q;
+  reg [      SLOTS-1:0] in_known_q;
+  reg [      SLOTS-1:0] in_zero_q;
+  reg [    3*SLOTS-1:0] in_kind_q;
+  reg [LEN_W*SLOTS-1:0] in_len_q;
 
-  reg [CD_MSG_LEN_W-1:0] rem_v;
-  reg [             2:0] cls_v;
-  reg                    end_v;
-  reg                    bad_v;
-  reg [     3*SLOTS-1:0] prs_kind;
+  reg [      SLOTS-1:0] in_zero;
 
-  // Walk the slots
   always @(*) begin
-    rem_v    = prs_rem_q;
-    cls_v    = prs_cls_q;
-    end_v    = (prs_in_beat == 2'd0) ? 1'b0 : prs_end_q;
-    bad_v    = 1'b0;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      in_zero[i] = (prs_in_data[i*CD_SLOT_W+:8] == CD_OP_NONE);
+    end
+  end
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      in_valid_q <= 1'b0;
+      in_beat_q  <= 2'd0;
+    end else begin
+      in_valid_q <= prs_in_valid && !prs_init;
+      if (prs_in_valid) begin
+        in_beat_q <= prs_in_beat;
+      end
+    end
+  end
+
+  always @(posedge lclk) begin
+    if (prs_in_valid) begin
+      in_data_q  <= prs_in_data;
+      in_known_q <= hdr_known;
+      in_zero_q  <= in_zero;
+      in_kind_q  <= hdr_kind;
+      in_len_q   <= hdr_len;
+    end
+  end
+
+  wire               beat_valid = in_valid_q && !prs_init;
+
+  // Parse state carried between beats and flits
+  reg  [  LEN_W-1:0] prs_rem_q;
+  reg  [        2:0] prs_cls_q;
+  reg                prs_end_q;
+
+  // Walk the slots. A slot is a header when the previous message ends just
+  // before it, so the header positions follow from the carried count and the
+  // lengths decoded in the input register, without a count per slot.
+  wire [        2:0] usable = (in_beat_q == 2'd3) ? 3'd3 : 3'd4;
+  wire               end_in = (in_beat_q == 2'd0) ? 1'b0 : prs_end_q;
+  wire               rem_big = (prs_rem_q >= {{(LEN_W - 3) {1'b0}}, usable});
+
+  reg  [  SLOTS-1:0] active;
+  reg  [  SLOTS-1:0] is_hdr;
+  reg  [  SLOTS-1:0] is_stop;
+  reg  [  SLOTS-1:0] stopped;
+  reg  [        2:0] owner;
+  reg  [3*SLOTS-1:0] prs_kind;
+  reg  [  LEN_W-1:0] rem_v;
+  reg  [        2:0] cls_v;
+  reg                end_v;
+  reg                bad_v;
+
+  always @(*) begin
+    stopped = {SLOTS{1'b0}};
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      active[i] = beat_valid && !end_in && (i < usable);
+      is_hdr[i] = !rem_big && (prs_rem_q[2:0] == i[2:0]);
+      for (j = 0; j < i; j = j + 1) begin
+        if (is_hdr[j] && !is_stop[j] && in_len_q[j*LEN_W+:LEN_W] == i[LEN_W-1:0] - j[LEN_W-1:0]) begin
+          is_hdr[i] = 1'b1;
+        end
+        if (is_hdr[j] && is_stop[j]) begin
+          stopped[i] = 1'b1;
+        end
+      end
+      active[i]  = active[i] && !stopped[i];
+      is_hdr[i]  = is_hdr[i] && active[i];
+      is_stop[i] = in_zero_q[i] || !in_known_q[i];
+    end
+
+    // Kind of every slot: its own header's, or that of the latest header
+    owner = prs_cls_q;
+    bad_v = 1'b0;
     prs_kind = {SLOTS{UPK_KIND_NONE}};
     for (i = 0; i < SLOTS; i = i + 1) begin
-      if (prs_in_valid && !end_v && !(prs_in_beat == 2'd3 && i == SLOTS - 1)) begin
-        if (rem_v != {CD_MSG_LEN_W{1'b0}}) begin
-          prs_kind[3*i+:3] = cls_v;
-          rem_v = rem_v - 1'b1;
-        end else if (prs_in_data[i*CD_SLOT_W+:8] == CD_OP_NONE) begin
+      if (is_hdr[i] && !is_stop[i]) begin
+        owner = in_kind_q[3*i+:3];
+      end
+      if (active[i] && !(is_hdr[i] && is_stop[i])) begin
+        prs_kind[3*i+:3] = owner;
+      end
+      if (is_hdr[i] && !in_zero_q[i] && !in_known_q[i]) begin
+        bad_v = 1'b1;
+      end
+    end
+
+    // Count carried to the next beat
+    rem_v = prs_rem_q;
+    cls_v = prs_cls_q;
+    end_v = end_in;
+    if (beat_valid && !end_in) begin
+      rem_v = prs_rem_q - {{(LEN_W - 3) {1'b0}}, usable};
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (is_hdr[i] && is_stop[i]) begin
+          rem_v = {LEN_W{1'b0}};
           end_v = 1'b1;
-        end else if (!hdr_known[i]) begin
-          end_v = 1'b1;
-          bad_v = 1'b1;
-        end else begin
-          prs_kind[3*i+:3] = hdr_kind[3*i+:3];
-          rem_v = hdr_len[7*i+:7] - 1'b1;
-          cls_v = hdr_kind[3*i+:3];
+        end else if (is_hdr[i]) begin
+          rem_v = in_len_q[i*LEN_W+:LEN_W] - {{(LEN_W - 3) {1'b0}}, usable} + i[LEN_W-1:0];
+          cls_v = in_kind_q[3*i+:3];
         end
       end
     end
@@ -108,21 +189,19 @@ module cd_upk_prs (
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      prs_rem_q <= {CD_MSG_LEN_W{1'b0}};
+      prs_rem_q <= {LEN_W{1'b0}};
       prs_cls_q <= UPK_KIND_NONE;
       prs_end_q <= 1'b0;
     end else if (prs_init) begin
-      prs_rem_q <= {CD_MSG_LEN_W{1'b0}};
+      prs_rem_q <= {LEN_W{1'b0}};
       prs_cls_q <= UPK_KIND_NONE;
       prs_end_q <= 1'b0;
-    end else if (prs_in_valid) begin
+    end else if (beat_valid) begin
       prs_rem_q <= rem_v;
       prs_cls_q <= cls_v;
       prs_end_q <= end_v;
     end
   end
-
-  assign prs_idle = (prs_rem_q == {CD_MSG_LEN_W{1'b0}});
 
   // Staging rows
   reg  [     CLASSES*ROW_W-1:0] prs_stg_q;
@@ -132,6 +211,7 @@ module cd_upk_prs (
 
   wire [     CLASSES*ROW_W-1:0] row_full;
   wire [     CLASSES*ROW_W-1:0] row_next;
+  wire [     CLASSES*SLOTS-1:0] row_hit;
   wire [CLASSES*UPK_FILL_W-1:0] fill_next;
   wire [           CLASSES-1:0] row_push;
   wire [           CLASSES-1:0] row_start;
@@ -141,34 +221,39 @@ module cd_upk_prs (
   genvar gc;
   generate
     for (gc = 0; gc < CLASSES; gc = gc + 1) begin : g_cls
-      reg  [            SLOTS-1:0] mask;
-      reg  [                  2:0] count;
-      reg  [          3*SLOTS-1:0] pos;
-      reg  [2*SLOTS*CD_SLOT_W-1:0] merged;
-      wire [       UPK_FILL_W-1:0] fill = prs_fill_q[gc*UPK_FILL_W+:UPK_FILL_W];
-      wire [                  2:0] total = {1'b0, fill} + count;
-      wire [         CD_CRD_W-1:0] started = prs_started_q[gc*CD_CRD_W+:CD_CRD_W];
-      wire [         CD_CRD_W-1:0] limit = prs_limit[gc*CD_CRD_W+:CD_CRD_W];
+      reg  [     SLOTS-1:0] mask;
+      reg  [           2:0] count;
+      reg  [   2*SLOTS-1:0] lane;
+      reg  [     SLOTS-1:0] hit;
+      reg  [     ROW_W-1:0] placed;
+      reg  [     ROW_W-1:0] full;
+      wire [UPK_FILL_W-1:0] fill = prs_fill_q[gc*UPK_FILL_W+:UPK_FILL_W];
+      wire [           2:0] total = {1'b0, fill} + count;
+      wire [  CD_CRD_W-1:0] started = prs_started_q[gc*CD_CRD_W+:CD_CRD_W];
+      wire [  CD_CRD_W-1:0] limit = prs_limit[gc*CD_CRD_W+:CD_CRD_W];
 
-      // Place this class's slots after the staged ones
+      // The k-th slot of this class goes to lane (fill + k) mod 4, into the
+      // staging row or, past lane 3, the row after it
       always @(*) begin
         count = 3'd0;
-        pos   = {3 * SLOTS{1'b0}};
         for (i = 0; i < SLOTS; i = i + 1) begin
           mask[i] = (prs_kind[3*i+:3] == gc);
-          pos[3*i+:3] = {1'b0, fill} + count;
+          lane[2*i+:2] = fill + count[1:0];
           if (mask[i]) begin
             count = count + 3'd1;
           end
         end
-        merged = {2 * SLOTS * CD_SLOT_W{1'b0}};
-        merged[ROW_W-1:0] = prs_stg_q[gc*ROW_W+:ROW_W];
-        for (p = 0; p < 2 * SLOTS; p = p + 1) begin
+        hit = {SLOTS{1'b0}};
+        placed = {ROW_W{1'b0}};
+        for (p = 0; p < SLOTS; p = p + 1) begin
           for (i = 0; i < SLOTS; i = i + 1) begin
-            if (mask[i] && pos[3*i+:3] == p[2:0]) begin
-              merged[p*CD_SLOT_W+:CD_SLOT_W] = prs_in_data[i*CD_SLOT_W+:CD_SLOT_W];
+            if (mask[i] && lane[2*i+:2] == p[1:0]) begin
+              hit[p] = 1'b1;
+              placed[p*CD_SLOT_W+:CD_SLOT_W] = in_data_q[i*CD_SLOT_W+:CD_SLOT_W];
             end
           end
+          full[p*CD_SLOT_W+:CD_SLOT_W] = (p < fill) ? prs_stg_q[(gc*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W] :
+              placed[p*CD_SLOT_W+:CD_SLOT_W];
         end
       end
 
@@ -178,16 +263,20 @@ module cd_upk_prs (
       // Arrivals beyond the grant kill the class until the next link init
       assign row_drop[gc] = row_take[gc] && (prs_dead_q[gc] || (row_start[gc] && started == limit));
       assign row_push[gc] = !row_drop[gc] && total[2];
-      assign row_full[gc*ROW_W+:ROW_W] = merged[ROW_W-1:0];
-      assign row_next[gc*ROW_W+:ROW_W] = total[2] ? merged[2*ROW_W-1:ROW_W] : merged[ROW_W-1:0];
+      assign row_full[gc*ROW_W+:ROW_W] = full;
+      assign row_next[gc*ROW_W+:ROW_W] = placed;
+      assign row_hit[gc*SLOTS+:SLOTS] = hit;
       assign fill_next[gc*UPK_FILL_W+:UPK_FILL_W] = total[1:0];
     end
   endgenerate
 
+  // Lanes left unwritten keep old slots, which no reader takes
   always @(posedge lclk) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
-      if (row_take[c] && !row_drop[c]) begin
-        prs_stg_q[c*ROW_W+:ROW_W] <= row_next[c*ROW_W+:ROW_W];
+      for (p = 0; p < SLOTS; p = p + 1) begin
+        if (!row_drop[c] && row_hit[c*SLOTS+p]) begin
+          prs_stg_q[(c*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W] <= row_next[(c*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W];
+        end
       end
     end
   end
@@ -280,30 +369,24 @@ module cd_upk_prs (
     end
   endgenerate
 
-  // Oldest queued row of each class, for a reader whose head row is still here
-  reg [UPK_WQ_PTR_W-1:0] age_ptr;
-  reg [CLASSES-1:0] age_found;
-
-  always @(*) begin
-    prs_wq_oldest = {CLASSES * ROW_W{1'b0}};
-    age_found = {CLASSES{1'b0}};
-    for (e = 0; e < UPK_WQ_DEPTH; e = e + 1) begin
-      age_ptr = wq_rd_ptr_q[UPK_WQ_PTR_W-1:0] + e[UPK_WQ_PTR_W-1:0];
-      for (c = 0; c < CLASSES; c = c + 1) begin
-        if (!age_found[c] && wq_cls_q[age_ptr] == c[2:0]) begin
-          age_found[c] = 1'b1;
-          prs_wq_oldest[c*ROW_W+:ROW_W] = wq_data_q[age_ptr];
-        end
+  // B slots go to the B queue a cycle later
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      prs_b_valid <= {SLOTS{1'b0}};
+    end else begin
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        prs_b_valid[i] <= (prs_kind[3*i+:3] == UPK_KIND_B) && !prs_init;
       end
     end
   end
 
-  // B slots go straight to the B queue
-  generate
-    for (gs = 0; gs < SLOTS; gs = gs + 1) begin : g_b
-      assign prs_b_valid[gs] = (prs_kind[3*gs+:3] == UPK_KIND_B);
+  always @(posedge lclk) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (prs_kind[3*i+:3] == UPK_KIND_B) begin
+        prs_b_data[i*B_W+:B_W] <= in_data_q[i*CD_SLOT_W+CD_B_NRSP_LSB+:B_W];
+      end
     end
-  endgenerate
+  end
 
   // Credit releases of one beat are summed into one LM
   reg [CLASSES*CD_CRD_W-1:0] lm_sum;
@@ -312,14 +395,13 @@ module cd_upk_prs (
   always @(*) begin
     lm_sum = {CLASSES * CD_CRD_W{1'b0}};
     lm_any = 1'b0;
-    c = 0;
     for (i = 0; i < SLOTS; i = i + 1) begin
       if (prs_kind[3*i+:3] == UPK_KIND_LM &&
-          prs_in_data[i*CD_SLOT_W+CD_LM_SUB_LSB+:8] == CD_LM_CRD_RELEASE) begin
+          in_data_q[i*CD_SLOT_W+CD_LM_SUB_LSB+:8] == CD_LM_CRD_RELEASE) begin
         lm_any = 1'b1;
         for (c = 0; c < CLASSES; c = c + 1) begin
           lm_sum[c*CD_CRD_W+:CD_CRD_W] = lm_sum[c*CD_CRD_W+:CD_CRD_W]
-              + prs_in_data[i*CD_SLOT_W+CD_LM_REL_LSB+c*CD_CRD_W+:CD_CRD_W];
+              + in_data_q[i*CD_SLOT_W+CD_LM_REL_LSB+c*CD_CRD_W+:CD_CRD_W];
         end
       end
     end
@@ -336,10 +418,10 @@ module cd_upk_prs (
     wlm_epoch = 8'd0;
     for (i = 0; i < SLOTS; i = i + 1) begin
       if (prs_kind[3*i+:3] == UPK_KIND_LM &&
-          prs_in_data[i*CD_SLOT_W+CD_LM_SUB_LSB+:8] == CD_LM_WIDTH) begin
+          in_data_q[i*CD_SLOT_W+CD_LM_SUB_LSB+:8] == CD_LM_WIDTH) begin
         wlm_any   = 1'b1;
-        wlm_width = prs_in_data[i*CD_SLOT_W+CD_LM_WIDTH_LSB+:2];
-        wlm_epoch = prs_in_data[i*CD_SLOT_W+CD_LM_EPOCH_LSB+:8];
+        wlm_width = in_data_q[i*CD_SLOT_W+CD_LM_WIDTH_LSB+:2];
+        wlm_epoch = in_data_q[i*CD_SLOT_W+CD_LM_EPOCH_LSB+:8];
       end
     end
   end
@@ -374,5 +456,7 @@ module cd_upk_prs (
       prs_err <= (bad_v || (|row_drop)) && !prs_init;
     end
   end
+
+  assign prs_idle = (prs_rem_q == {LEN_W{1'b0}}) && !in_valid_q && (prs_b_valid == {SLOTS{1'b0}});
 
 endmodule

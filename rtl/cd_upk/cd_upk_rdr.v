@@ -1,20 +1,24 @@
-// Message reader of one class. Slots come in from the receive SRAM or the
-// staging row and queue behind up to eight buffered slots. Each output beat
-// takes the slots it needs from the front of that queue: the header alone,
-// then side slots up to four a beat, then one 512-bit data beat of four slots,
-// so row positions are realigned to message positions here.
+// Message reader of one class. Slots come in as a row with a start lane and
+// count, from the receive SRAM or the staging row, and are written into a
+// ring of eight slots at the write pointer. Each output beat takes the slots
+// it needs from the ring, new slots included: the header alone, then side
+// slots up to four a beat, then one 512-bit data beat of four slots.
 
-module cd_upk_rdr (
+module cd_upk_rdr #(
+    parameter integer SINGLE = 0
+) (
     input  wire         lclk,
     input  wire         lrst_n,
     input  wire         rdr_init,
     input  wire [  2:0] rdr_in_cnt,
+    input  wire [  1:0] rdr_in_skip,
     input  wire [511:0] rdr_in_data,
     output wire [  3:0] rdr_occ,
-    output wire         rdr_room,
+    output wire [  2:0] rdr_need,
+    output wire         rdr_free,
     output wire         rdr_busy,
     output reg          rdr_out_valid,
-    output reg  [511:0] rdr_out_data,
+    output wire [511:0] rdr_out_data,
     output reg  [  2:0] rdr_out_cnt,
     output reg          rdr_out_first,
     output reg          rdr_out_last,
@@ -26,44 +30,72 @@ module cd_upk_rdr (
   `include "cd_upk_defs.vh"
 
   localparam integer SLOTS = CD_SLOTS_PER_BEAT;
-  localparam integer VIEW = UPK_RDR_SLOTS + SLOTS;
+  localparam integer RING = UPK_RDR_SLOTS;
+  localparam integer PTR_W = 3;
   localparam integer OCC_W = UPK_RDR_OCC_W;
+
+  // A class of one-slot messages needs output lane 0 only
+  localparam integer OUT_LANES = (SINGLE != 0) ? 1 : SLOTS;
 
   // Message phases
   localparam [1:0] PH_HDR = 2'd0;
   localparam [1:0] PH_SIDE = 2'd1;
   localparam [1:0] PH_DATA = 2'd2;
 
-  integer                               k;
-  integer                               j;
+  integer                      k;
+  integer                      e;
 
-  reg     [UPK_RDR_SLOTS*CD_SLOT_W-1:0] rdr_buf_q;
-  reg     [                  OCC_W-1:0] rdr_occ_q;
-  reg     [                        1:0] rdr_phase_q;
-  reg     [                        3:0] rdr_side_q;
-  reg     [                        4:0] rdr_beats_q;
+  reg     [RING*CD_SLOT_W-1:0] rdr_ring_q;
+  reg     [         PTR_W-1:0] rdr_rd_ptr_q;
+  reg     [         OCC_W-1:0] rdr_occ_q;
+  reg     [               1:0] rdr_phase_q;
+  reg     [               3:0] rdr_side_q;
+  reg     [               4:0] rdr_beats_q;
 
-  // Buffered slots followed by the incoming ones
-  reg     [         VIEW*CD_SLOT_W-1:0] view;
-  wire    [                  OCC_W-1:0] view_cnt = rdr_occ_q + {1'b0, rdr_in_cnt};
+  wire    [         PTR_W-1:0] wr_ptr = rdr_rd_ptr_q + rdr_occ_q[PTR_W-1:0];
+  wire    [         OCC_W-1:0] view_cnt = rdr_occ_q + {1'b0, rdr_in_cnt};
 
-  wire    [                       31:0] occ_ext = {{(32 - OCC_W) {1'b0}}, rdr_occ_q};
+  // New slots, rotated so that lane l holds the slot for ring entries l and l + 4
+  wire    [               1:0] rot = rdr_in_skip - wr_ptr[1:0];
+  reg     [     CD_BEAT_W-1:0] in_rot;
+  reg     [          RING-1:0] in_en;
+  reg     [         PTR_W-1:0] in_pos;
+  reg     [               1:0] in_lane;
+  reg     [RING*CD_SLOT_W-1:0] merged;
 
   always @(*) begin
-    view = {VIEW * CD_SLOT_W{1'b0}};
-    for (k = 0; k < VIEW; k = k + 1) begin
-      if (k < UPK_RDR_SLOTS && k < rdr_occ_q) begin
-        view[k*CD_SLOT_W+:CD_SLOT_W] = rdr_buf_q[k*CD_SLOT_W+:CD_SLOT_W];
-      end
-      for (j = 0; j < SLOTS; j = j + 1) begin
-        if (k == occ_ext + j) begin
-          view[k*CD_SLOT_W+:CD_SLOT_W] = rdr_in_data[j*CD_SLOT_W+:CD_SLOT_W];
-        end
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      in_lane = k[1:0] + rot;
+      in_rot[k*CD_SLOT_W+:CD_SLOT_W] = rdr_in_data[in_lane*CD_SLOT_W+:CD_SLOT_W];
+    end
+    for (e = 0; e < RING; e = e + 1) begin
+      in_pos = e[PTR_W-1:0] - wr_ptr;
+      in_en[e] = ({1'b0, in_pos} < {1'b0, rdr_in_cnt});
+      merged[e*CD_SLOT_W+:CD_SLOT_W] = in_en[e] ? in_rot[(e%SLOTS)*CD_SLOT_W+:CD_SLOT_W] :
+          rdr_ring_q[e*CD_SLOT_W+:CD_SLOT_W];
+    end
+  end
+
+  always @(posedge lclk) begin
+    for (e = 0; e < RING; e = e + 1) begin
+      if (in_en[e]) begin
+        rdr_ring_q[e*CD_SLOT_W+:CD_SLOT_W] <= merged[e*CD_SLOT_W+:CD_SLOT_W];
       end
     end
   end
 
-  // Header at the front of the view
+  // Front of the ring
+  reg [OUT_LANES*CD_SLOT_W-1:0] front;
+  reg [              PTR_W-1:0] front_ptr;
+
+  always @(*) begin
+    for (k = 0; k < OUT_LANES; k = k + 1) begin
+      front_ptr = rdr_rd_ptr_q + k[PTR_W-1:0];
+      front[k*CD_SLOT_W+:CD_SLOT_W] = merged[front_ptr*CD_SLOT_W+:CD_SLOT_W];
+    end
+  end
+
+  // Header at the front
   wire       hdr_known_unused;
   wire [2:0] hdr_kind_unused;
   wire [3:0] hdr_side;
@@ -72,7 +104,7 @@ module cd_upk_rdr (
   wire [2:0] hdr_nrsp_unused;
 
   cd_upk_hdr u_hdr (
-      .hdr_slot (view[CD_SLOT_W-1:0]),
+      .hdr_slot (front[CD_SLOT_W-1:0]),
       .hdr_known(hdr_known_unused),
       .hdr_kind (hdr_kind_unused),
       .hdr_side (hdr_side),
@@ -137,23 +169,30 @@ module cd_upk_rdr (
     endcase
   end
 
-  // Output beat
-  reg [CD_BEAT_W-1:0] beat_data;
+  // Output beat, with the lanes past the count cleared
+  reg [OUT_LANES*CD_SLOT_W-1:0] rdr_out_q;
+  reg [OUT_LANES*CD_SLOT_W-1:0] beat_data;
 
   always @(*) begin
-    beat_data = {CD_BEAT_W{1'b0}};
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      if (k < need) begin
-        beat_data[k*CD_SLOT_W+:CD_SLOT_W] = view[k*CD_SLOT_W+:CD_SLOT_W];
-      end
+    for (k = 0; k < OUT_LANES; k = k + 1) begin
+      beat_data[k*CD_SLOT_W+:CD_SLOT_W] = (k < need) ? front[k*CD_SLOT_W+:CD_SLOT_W] :
+          {CD_SLOT_W{1'b0}};
     end
   end
 
   always @(posedge lclk) begin
     if (load) begin
-      rdr_out_data <= beat_data;
+      rdr_out_q <= beat_data;
     end
   end
+
+  generate
+    if (OUT_LANES < SLOTS) begin : g_narrow
+      assign rdr_out_data = {{(CD_BEAT_W - OUT_LANES * CD_SLOT_W) {1'b0}}, rdr_out_q};
+    end else begin : g_full
+      assign rdr_out_data = rdr_out_q;
+    end
+  endgenerate
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
@@ -176,38 +215,23 @@ module cd_upk_rdr (
     end
   end
 
-  // Slot buffer and phase
-  reg [UPK_RDR_SLOTS*CD_SLOT_W-1:0] buf_next;
-  wire [31:0] take_ext = {29'd0, take};
-
-  always @(*) begin
-    buf_next = {UPK_RDR_SLOTS * CD_SLOT_W{1'b0}};
-    for (k = 0; k < UPK_RDR_SLOTS; k = k + 1) begin
-      for (j = 0; j <= SLOTS; j = j + 1) begin
-        if (j == take_ext) begin
-          buf_next[k*CD_SLOT_W+:CD_SLOT_W] = view[(k+j)*CD_SLOT_W+:CD_SLOT_W];
-        end
-      end
-    end
-  end
-
-  always @(posedge lclk) begin
-    rdr_buf_q <= buf_next;
-  end
-
+  // Ring pointers and phase
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      rdr_occ_q   <= {OCC_W{1'b0}};
-      rdr_phase_q <= PH_HDR;
-      rdr_side_q  <= 4'd0;
-      rdr_beats_q <= 5'd0;
+      rdr_rd_ptr_q <= {PTR_W{1'b0}};
+      rdr_occ_q    <= {OCC_W{1'b0}};
+      rdr_phase_q  <= PH_HDR;
+      rdr_side_q   <= 4'd0;
+      rdr_beats_q  <= 5'd0;
     end else if (rdr_init) begin
-      rdr_occ_q   <= {OCC_W{1'b0}};
-      rdr_phase_q <= PH_HDR;
-      rdr_side_q  <= 4'd0;
-      rdr_beats_q <= 5'd0;
+      rdr_rd_ptr_q <= {PTR_W{1'b0}};
+      rdr_occ_q    <= {OCC_W{1'b0}};
+      rdr_phase_q  <= PH_HDR;
+      rdr_side_q   <= 4'd0;
+      rdr_beats_q  <= 5'd0;
     end else begin
-      rdr_occ_q <= occ_next;
+      rdr_rd_ptr_q <= rdr_rd_ptr_q + take;
+      rdr_occ_q    <= occ_next;
       if (load) begin
         rdr_phase_q <= phase_next;
         rdr_side_q  <= side_next;
@@ -216,9 +240,9 @@ module cd_upk_rdr (
     end
   end
 
-  // A row read now lands next cycle, so leave room for four slots
   assign rdr_occ  = rdr_occ_q;
-  assign rdr_room = (occ_next <= SLOTS[OCC_W-1:0]);
+  assign rdr_need = need;
+  assign rdr_free = !rdr_out_valid || rdr_out_ready;
   assign rdr_busy = rdr_out_valid || (rdr_occ_q != {OCC_W{1'b0}}) || (rdr_phase_q != PH_HDR);
 
 endmodule
