@@ -62,6 +62,16 @@ module cd_upk_chk (
     a_occ_bound :
     assert property (upk_rdr_occ[c*4+:4] <= 4'd8);
 
+    // New slots must fit in the ring, and come from one source
+    a_ring_fit :
+    assert property ({1'b0, upk_rdr_occ[c*4+:4]} + {2'b00, u_buf.buf_in_cnt[c*3+:3]} <= 5'd8);
+    a_one_source :
+    assert property (!(u_buf.wq_take[c] && u_buf.stg_take[c]) &&
+                     !((u_buf.wq_take[c] || u_buf.stg_take[c]) &&
+                       u_buf.buf_rd_busy_q && u_buf.buf_rd_cls_q == c));
+    a_rd_single :
+    assert property (c != 0 || !upk_out_valid[c] || upk_out_cnt[c*3+:3] == 3'd1);
+
     c_stall :
     cover property (upk_out_valid[c] && !upk_out_ready[c]);
     c_deliver :
@@ -106,9 +116,11 @@ module cd_upk_chk (
   c_idle :
   cover property (upk_pwr_idle);
 
-  // The B queue holds at most 64 responses
+  // The B queue holds at most 64 responses, and so at most 64 entries
   a_bq_bound :
   assert property (u_bq.bq_rsp_cnt_q <= 7'd64);
+  a_bq_entries :
+  assert property (u_bq.bq_unread_q <= u_bq.bq_rsp_cnt_q);
   c_bq_full :
   cover property (u_bq.bq_rsp_cnt_q == 7'd64);
 
