@@ -304,6 +304,7 @@ module cd_top (
   // Link state
   wire trn_link_up;
   wire trn_link_init;
+  wire trn_link_lost;
   wire trn_link_kept;
   wire rtx_trn_retrain;
 
@@ -432,8 +433,8 @@ module cd_top (
       .clk_out(lclk_tx)
   );
 
-  // A retrain keeps link-layer state, so the AXI and stream ports must not
-  // treat it as link loss. A link-layer reset during it still drops them.
+  // A retrain keeps link-layer state, so the stream ports must not treat it
+  // as link loss. A link-layer reset during it still drops them.
   assign trn_link_kept = trn_link_up | ((trn_reg_lstate == CD_LST_RETRAIN) & ~trn_link_init);
 
   // AXI4 subordinate
@@ -507,7 +508,8 @@ module cd_top (
       .upk_axs_b_resp   (upk_axs_b_resp),
       .upk_axs_b_user   (upk_axs_b_user),
       .axs_upk_b_ready  (axs_upk_b_ready),
-      .trn_link_up      (trn_link_kept),
+      .trn_link_up      (trn_link_up),
+      .trn_link_lost    (trn_link_lost),
       .pwr_port_block   (pwr_port_block),
       .axs_pwr_idle     (axs_pwr_idle),
       .axs_reg_slverr   (axs_reg_slverr)
@@ -582,7 +584,8 @@ module cd_top (
       .axm_pck_b_valid  (axm_pck_b_valid),
       .axm_pck_b_data   (axm_pck_b_data),
       .pck_axm_b_ready  (pck_axm_b_ready),
-      .trn_link_up      (trn_link_kept),
+      .trn_link_up      (trn_link_up),
+      .trn_link_lost    (trn_link_lost),
       .cfg_xmon_en      (cfg_xmon_en),
       .axm_pwr_idle     (axm_pwr_idle)
   );
@@ -791,6 +794,7 @@ module cd_top (
       .cfg_crd_alloc    (cfg_crd_alloc),
       .cfg_pool_cap     (cfg_pool_cap),
       .cfg_crd_poll     (cfg_crd_poll),
+      .cfg_ack_coalesce (cfg_ack_coalesce),
       .crd_pwr_idle     (crd_pwr_idle)
   );
 
@@ -893,6 +897,7 @@ module cd_top (
       .pwr_trn_wake      (pwr_trn_wake),
       .trn_link_up       (trn_link_up),
       .trn_link_init     (trn_link_init),
+      .trn_link_lost     (trn_link_lost),
       .rtx_trn_retrain   (rtx_trn_retrain),
       .pwr_trn_width     (pwr_trn_width),
       .trn_pwr_narrow    (trn_pwr_narrow),
