@@ -41,11 +41,13 @@ The handshake runs on ``aclk`` in ``cd_pwr_qch``. The die whose SoC lowers QREQn
 
 1. The initiator raises ``pwr_port_block``, waits eight ``aclk`` cycles for the closure to reach the ports and the quiet report to settle, and then waits until the link domain is quiet.
 2. It sends PWR_REQ with the target state from CD_PWR_CFG.QSTATE (3 gives OFF, any other value SLEEP).
-3. The partner closes its own ports, waits the same eight cycles and answers PWR_ACCEPT if it is quiet and PWR_DENY otherwise. After PWR_ACCEPT it is committed: its ports stay closed and new work at them is remembered as a wake request.
+3. The partner closes its own ports, waits the same eight cycles and answers PWR_ACCEPT as soon as it is quiet. If it is not quiet within a quarter of its own CD_PWR_TMR.QACCEPT it answers PWR_DENY and reopens its ports. After PWR_ACCEPT it is committed: its ports stay closed and new work at them is remembered as a wake request.
 4. The initiator checks again that it is quiet, sends PWR_ACCEPT back to the partner and enters the state. The partner enters the state when that PWR_ACCEPT arrives.
-5. The initiator pulls QACCEPTn low once its own link domain is asleep.
+5. The initiator pulls QACCEPTn low once its own link domain is asleep and the sideband has delivered its PWR_ACCEPT (``sbd_pwr_busy`` low). Without the second condition the SoC could raise QREQn at once, and the initiator's link would wake and retrain on its own while the partner, whose PWR_ACCEPT was still on the wire, went to sleep under new traffic.
 
 The link domain is quiet when every ``*_pwr_idle`` input is high, ``rtx_pwr_tx_busy`` is low and ``trn_link_up`` is high, all for at least 16 ``lclk`` cycles in a row. The 16-cycle filter makes a short burst of activity last long enough to be seen through the two-flop synchronizer on the slower ``aclk``.
+
+The sideband sets the pace of the handshake. A frame and its quiet time take 384 ``aclk`` cycles, and the partner must send the ACK of PWR_REQ before its answer, so PWR_ACCEPT arrives about 900 cycles after PWR_REQ starts, against a QACCEPT of 1,024 at reset. For that reason the initiator starts its answer timer when cd_sbd takes PWR_REQ, not when the request is queued behind another frame. The partner's quarter of QACCEPT for becoming quiet mostly overlaps the ACK frame, so its answer still arrives in time.
 
 The second PWR_ACCEPT, from the initiator to the partner, is our own addition to the message flow. Without it a partner that entered the state at once could go to sleep while the initiator, on its recheck, gives up, and the link would then need a full retrain. With it the partner's link stays up until the initiator has committed.
 
@@ -55,7 +57,7 @@ The initiator denies the request (QDENY high until QREQn rises, ports reopened) 
 Case                                                      Message sent
 ========================================================  ===========================================
 not quiet within CD_PWR_TMR.QACCEPT ``aclk`` cycles        none
-no answer within CD_PWR_TMR.QACCEPT cycles of PWR_REQ       PWR_ABORT
+no answer within CD_PWR_TMR.QACCEPT after PWR_REQ leaves   PWR_ABORT
 PWR_DENY received                                          PWR_ABORT
 PWR_ACCEPT received but no longer quiet (a replay, say)    PWR_ABORT
 ========================================================  ===========================================
@@ -67,6 +69,8 @@ Entry in the link domain (``cd_pwr_slp``, ``lclk``) takes these steps: ``pwr_rtx
 Exit starts when QREQn rises at the initiator, which sends WAKE, or when WAKE arrives at the partner. From SLEEP the core clock, the lanes and ``pwr_trn_sleep`` are released together, and cd_trn relocks the lanes and repeats ALIGN, MARKER and SYNC on its saved maps, keeping link-layer state. From OFF ``link_pwr_en`` rises, the link domain gets 16 ``aclk`` cycles of power before ``pwr_lnk_hold`` falls, and once the link domain is out of reset ``pwr_trn_wake`` rises and cd_trn starts a full training from DOWN with the link-layer-reset flag set. The initiator raises QACCEPTn when its link domain is awake again, before the link has retrained. Both dies keep their ports closed until ``trn_link_up`` returns, so nothing is accepted that a reinitialised link layer would answer with SLVERR.
 
 The initiator leaves only on QREQn rising, because the SoC may have stopped our clocks in Q_STOPPED. A WAKE from the partner, or new work at our own ports while asleep (``port_pwr_valid``), raises QACTIVE so that the SoC can let us out. The partner wakes on the initiator's WAKE. New work at the partner's ports, including work that arrived while it was committed, makes it send WAKE to the initiator once it is asleep, and it then sleeps on until the initiator's own WAKE comes back. Both dies therefore start their retraining within one sideband message of each other, and crossing WAKE messages are harmless because a die that is awake ignores WAKE.
+
+Link loss during a handshake or in SLEEP is seen as a reset of our own link domain, or as the partner's LINK_DOWN or RESET frame, which cd_sbd reports on ``sbd_pwr_lost``. A sleeping partner then wakes as it would on WAKE, and a sleeping initiator raises QACTIVE and waits for QREQn. Once awake, either die reopens its ports at once instead of waiting for ``trn_link_up``, and after OFF it does not start a training, because after link loss the link stays DOWN until TRAIN is written and new requests must be answered with SLVERR. In OFF both link domains are held in reset on purpose and LINK_DOWN is then expected, so there only RESET counts as loss.
 
 Outside SLEEP and OFF, QACTIVE is high while the link domain is not quiet or a port has work, and falls after CD_PWR_TMR.QACTIVE_IDLE ``aclk`` cycles without either. It is high out of reset.
 
@@ -82,6 +86,8 @@ Port                    Dir  Use
                              ``s_flit_valid``; synchronized to ``aclk``
 ``pwr_trn_sleep``       out  ``lclk``, parks cd_trn in SLEEP from ACTIVE, released to retrain on saved maps
 ``pwr_trn_wake``        out  ``lclk`` level, its rising edge starts a training in DOWN after OFF
+``sbd_pwr_busy``        in   ``aclk``, a frame taken from cd_pwr waits for the partner's ACK
+``sbd_pwr_lost``        in   ``aclk`` pulses, bit 1 a RESET frame received, bit 0 a LINK_DOWN frame
 ======================  ===  ===========================================================================
 
 Width policy
@@ -103,7 +109,7 @@ x4          (already narrowest)                       at least 1.5 x X8: x16; 1.
 
 The factor of 1.5 is our hysteresis. With the reset thresholds (30 and 12 percent) a link narrowed to x8 widens again at 45 percent of x16, which is 90 percent of what x8 carries, so a steady load near a threshold does not toggle the width every window. A window in which no data flit was counted either way keeps the width, even if it was busy with control flits.
 
-Two causes ask for x16 at once and restart the window: a backlog above ``CD_WPOL_THR.BACKLOG`` slots on ``pck_pwr_backlog``, and ``stby_due`` from ``cd_pwr_stby``. The latter is how a narrowed transmitter returns to x16 before STANDBY. While ``trn_pwr_narrow`` is high, STANDBY waits at the end of its idle time instead of entering DRAIN, raises ``stby_due``, and enters only after cd_trn reports the full width and a further idle time has passed. Every wake from STANDBY therefore runs at x16.
+Three causes ask for x16 at once and restart the window: a backlog above ``CD_WPOL_THR.BACKLOG`` slots on ``pck_pwr_backlog``, ``stby_due`` from ``cd_pwr_stby``, and an idle time. The idle time is the same ``CD_PWR_CFG.IDLE`` cycles (at least 8) that STANDBY waits for, but ``cd_pwr_wpol`` counts it itself, whether or not STANDBY is enabled. A window therefore only completes within a run of traffic without such a gap, so sparse requests on a quiet link never narrow it. For example, 16 reads 200 cycles apart each keep the die busy for well under one window. Without the rule their busy cycles would add up to a window with a load of a few percent, the link would go to x4, and the next AR would wait behind x4 flits and a width change. ``stby_due`` is how a narrowed transmitter returns to x16 before STANDBY. While ``trn_pwr_narrow`` is high, STANDBY waits at the end of its idle time instead of entering DRAIN, raises ``stby_due``, and enters only after cd_trn reports the full width and a further idle time has passed. Every wake from STANDBY therefore runs at x16.
 
 Ports added for the width policy:
 
@@ -140,6 +146,6 @@ wpol           a separate cd_pwr with a load model, a width model in place of cd
                reference model of the policy in percent (see below)
 =============  ===================================================================================
 
-The ``wpol`` case (``tb_cd_pwr_wpol.sv``) drives flit events at fixed rates and checks, in order: no change while WPOL_EN is clear, x8 at 20 percent, x4 at 8 percent carried by the receive side, no change at 15 percent while at x4 (hysteresis), x16 at 66 percent, no narrowing in busy windows without data or in idle time, x16 on backlog, and a narrowed idle transmitter that returns to x16 before it enters STANDBY. Thirty rounds with random windows, thresholds and loads follow. In every cycle the policy output must equal the reference model within the evaluation latency. Seeds 1 to 6 pass.
+The ``wpol`` case (``tb_cd_pwr_wpol.sv``) drives flit events at fixed rates and checks, in order: no change while WPOL_EN is clear, x8 at 20 percent, x4 at 8 percent carried by the receive side, no change at 15 percent while at x4 (hysteresis), x16 at 66 percent, no narrowing in busy windows without data or in idle time, x16 on backlog, no narrowing by short bursts between idle times, a return to x16 after an idle time with STANDBY off, and a narrowed idle transmitter that returns to x16 before it enters STANDBY. Thirty rounds with random windows, thresholds and loads follow. In every cycle the policy output must equal the reference model within the evaluation latency. Seeds 1 and 2 pass.
 
 The bound checker (``cd_pwr_chk``) asserts that the policy asks for x16 while disabled and after ``stby_due``, and the Q-Channel rules (never accept and deny together, accept only with the link domain asleep), that an unpowered link domain is held in reset with P3 requested, the order of the link-domain entry steps, the STANDBY rules above and the sideband handshake, and covers accept, deny, OFF, QACTIVE while asleep and each message sent. The cd_trn changes for SLEEP are exercised here only through the link-state model; no test yet runs cd_pwr with the real cd_trn and cd_lan.

@@ -59,6 +59,8 @@ Client messages are taken for sending in this order: a pending LINK_DOWN, then c
 
 The aclk side of both cd_trn FIFOs is held in reset while ``lnk_in_reset`` is high, and the lclk side is reset by ``lrst_n``. While the link domain is in reset, messages from cd_trn are therefore ignored, and frames for cd_trn are acknowledged and dropped. A LINK_DOWN notice that finds the FIFO full waits in a flag, and a frame for cd_trn is not taken until the notice is delivered.
 
+``sbd_pwr_busy`` is high while the outstanding frame came from cd_pwr and its ACK has not yet arrived. cd_pwr uses it to learn that the partner has received its PWR_ACCEPT. ``sbd_pwr_lost`` pulses for one cycle when a RESET frame (bit 1) or a new LINK_DOWN frame (bit 0) arrives, so that cd_pwr can leave SLEEP on link loss while the link domain, and with it cd_trn, has no clock.
+
 ``sbd_reg_err`` pulses for one cycle on a CRC error, a dropped partial frame and every retry.
 
 Verification

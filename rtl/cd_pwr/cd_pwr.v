@@ -51,6 +51,8 @@ module cd_pwr #(
     output wire               pwr_sbd_valid,
     output wire [  MSG_W-1:0] pwr_sbd_msg,
     input  wire               sbd_pwr_ready,
+    input  wire               sbd_pwr_busy,
+    input  wire [        1:0] sbd_pwr_lost,
     input  wire               cfg_wpol_en,
     input  wire [       15:0] cfg_idle_timer,
     input  wire [       15:0] cfg_wpol_window,
@@ -227,6 +229,8 @@ module cd_pwr #(
       .tx_valid        (pwr_sbd_valid),
       .tx_msg          (pwr_sbd_msg),
       .tx_ready        (sbd_pwr_ready),
+      .tx_pending      (sbd_pwr_busy),
+      .rx_lost         (sbd_pwr_lost),
       .qch_block       (pwr_qch_block),
       .qch_slp_req     (pwr_qch_slp_req),
       .qch_off         (pwr_qch_off),
@@ -277,6 +281,6 @@ module cd_pwr #(
 
   // Reported state on aclk
   assign pwr_reg_pstate = pwr_qch_deep ? (pwr_qch_off ? CD_PST_OFF : CD_PST_SLEEP) :
-      (pwr_stby_active_a ? CD_PST_STANDBY : CD_PST_ACTIVE);
+      pwr_slp_asleep_a ? CD_PST_SLEEP : (pwr_stby_active_a ? CD_PST_STANDBY : CD_PST_ACTIVE);
 
 endmodule

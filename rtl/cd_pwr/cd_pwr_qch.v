@@ -28,6 +28,8 @@ module cd_pwr_qch #(
     output wire             tx_valid,
     output wire [MSG_W-1:0] tx_msg,
     input  wire             tx_ready,
+    input  wire             tx_pending,
+    input  wire [      1:0] rx_lost,
     output wire             qch_block,
     output wire             qch_slp_req,
     output wire             qch_off,
@@ -117,6 +119,7 @@ module cd_pwr_qch #(
   reg qch_wake_seen;
   reg qch_wake_rx;
   reg qch_wake_sent;
+  reg qch_lost;
   reg qch_block_q;
   reg qch_slp_req_q;
   reg qch_override_q;
@@ -128,11 +131,19 @@ module cd_pwr_qch #(
   wire [1:0] qch_target = qch_off_q ? CD_PHY_P3 : CD_PHY_P2;
   wire [MSG_W-1:0] tx_msg_in = {tx_op, {(PAY_W - 2) {1'b0}}, qch_target};
   wire qch_timed_out = (qch_timer >= cfg_qaccept_to);
+  wire qch_answer_due = (qch_timer >= {2'b00, cfg_qaccept_to[15:2]});
+  wire tx_req_taken = tx_valid & tx_ready & (tx_msg[MSG_W-1-:OP_W] == CD_SB_PWR_REQ);
   wire qch_settled = (qch_settle >= SETTLE_CYCLES);
   wire                 qch_asleep_group = (qch_state == ST_ENTER) | (qch_state == ST_OFF_DOWN) |
       (qch_state == ST_ASLEEP) | (qch_state == ST_POWER_UP) | (qch_state == ST_RELEASE) |
       (qch_state == ST_EXIT);
   wire qch_exit_now = qch_initiator ? ~qch_req : qch_wake_rx;
+  wire qch_tx_delivered = ~tx_push & ~tx_valid & ~tx_pending;
+
+  // Link loss: the partner's RESET (rx_lost[1]), its LINK_DOWN (rx_lost[0]) or
+  // a reset of our own link domain. In OFF both link domains are held in
+  // reset on purpose and LINK_DOWN follows, so only RESET counts there.
+  wire qch_loss = rx_lost[1] | ((rx_lost[0] | lnk_in_reset) & ~qch_off_q);
   wire [TX_CNT_W-1:0] tx_count;
 
   // Outgoing messages
@@ -169,6 +180,7 @@ module cd_pwr_qch #(
       qch_wake_seen  <= 1'b0;
       qch_wake_rx    <= 1'b0;
       qch_wake_sent  <= 1'b0;
+      qch_lost       <= 1'b0;
       qch_block_q    <= 1'b0;
       qch_slp_req_q  <= 1'b0;
       qch_override_q <= 1'b0;
@@ -193,12 +205,18 @@ module cd_pwr_qch #(
         qch_deny_q <= 1'b1;
       end
 
-      // New work or a WAKE while we sleep
-      if (qch_asleep_group && (qch_work || rx_wake)) begin
+      // New work or a WAKE while we sleep. Link loss wakes a partner too, so
+      // that its link domain can go DOWN and answer new requests with SLVERR.
+      if (qch_asleep_group && (qch_work || rx_wake || qch_loss)) begin
         qch_wake_seen <= 1'b1;
       end
-      if (qch_asleep_group && rx_wake) begin
+      if (qch_asleep_group && (rx_wake || qch_loss)) begin
         qch_wake_rx <= 1'b1;
+      end
+      if (qch_state == ST_RUN) begin
+        qch_lost <= 1'b0;
+      end else if (qch_loss) begin
+        qch_lost <= 1'b1;
       end
 
       case (qch_state)
@@ -209,6 +227,7 @@ module cd_pwr_qch #(
               qch_off_q     <= (rx_target == CD_PHY_P3);
               qch_block_q   <= 1'b1;
               qch_settle    <= 5'd0;
+              qch_timer     <= 16'd0;
               qch_state     <= ST_CHECK;
             end else begin
               tx_push <= 1'b1;
@@ -259,12 +278,14 @@ module cd_pwr_qch #(
           end
         end
 
-        // Partner: ports closed, answer once the quiet report has settled
+        // Partner: ports closed, accept once quiet. We deny after a quarter
+        // of our own QACCEPT, which the ACK of PWR_REQ on the sideband mostly
+        // hides, so the answer still reaches an initiator with the same setting.
         ST_CHECK: begin
           if (rx_abort) begin
             qch_block_q <= 1'b0;
             qch_state   <= ST_RUN;
-          end else if (qch_settled && own_send_ok) begin
+          end else if (qch_settled && own_send_ok && (qch_quiet || qch_answer_due)) begin
             tx_push <= 1'b1;
             if (qch_quiet) begin
               tx_op     <= CD_SB_PWR_ACCEPT;
@@ -294,12 +315,15 @@ module cd_pwr_qch #(
           end
         end
 
+        // The initiator accepts only once the partner has acknowledged our
+        // PWR_ACCEPT. Otherwise a quick exit could wake our link while the
+        // partner, still waiting for that frame, goes to sleep under traffic.
         ST_ENTER: begin
           qch_slp_req_q <= 1'b1;
           if (rx_req) begin
             tx_push <= 1'b1;
             tx_op   <= CD_SB_PWR_DENY;
-          end else if (qch_slp_req_q && qch_asleep) begin
+          end else if (qch_slp_req_q && qch_asleep && (!qch_initiator || qch_tx_delivered)) begin
             qch_accept_n_q <= ~qch_initiator;
             if (qch_off_q) begin
               qch_override_q <= 1'b1;
@@ -349,10 +373,11 @@ module cd_pwr_qch #(
           end
         end
 
+        // After link loss the link stays DOWN until TRAIN is written
         ST_RELEASE: begin
           if ((qch_settle >= SYNC_CYCLES) && !lnk_in_reset) begin
             qch_override_q <= 1'b0;
-            qch_trn_wake_q <= 1'b1;
+            qch_trn_wake_q <= ~qch_lost;
             qch_settle     <= 5'd0;
             qch_state      <= ST_EXIT;
           end
@@ -365,21 +390,28 @@ module cd_pwr_qch #(
           end
         end
 
-        // Ports reopen once the link is up again
+        // Ports reopen once the link is up again, or at once after link
+        // loss so that new requests are answered with SLVERR
         default: begin
           if (rx_req) begin
             tx_push <= 1'b1;
             tx_op   <= CD_SB_PWR_DENY;
-          end else if (qch_link_up) begin
+          end else if (qch_link_up || qch_lost) begin
             qch_block_q    <= 1'b0;
             qch_trn_wake_q <= 1'b0;
             qch_wake_seen  <= 1'b0;
             qch_wake_rx    <= 1'b0;
             qch_wake_sent  <= 1'b0;
+            qch_lost       <= 1'b0;
             qch_state      <= ST_RUN;
           end
         end
       endcase
+
+      // The answer time runs from the cycle PWR_REQ leaves for the sideband
+      if ((qch_state == ST_ASK) && tx_req_taken) begin
+        qch_timer <= 16'd0;
+      end
     end
   end
 
@@ -412,7 +444,6 @@ module cd_pwr_qch #(
   assign qch_hold = qch_hold_q;
   assign qch_pwr_en = qch_pwr_en_q;
   assign qch_trn_wake = qch_trn_wake_q;
-  assign qch_deep     = (qch_state == ST_OFF_DOWN) | (qch_state == ST_ASLEEP) |
-      (qch_state == ST_POWER_UP);
+  assign qch_deep = (qch_state == ST_ASLEEP) | (qch_state == ST_POWER_UP);
 
 endmodule

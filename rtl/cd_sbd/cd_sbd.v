@@ -35,6 +35,8 @@ module cd_sbd #(
     input  wire             reg_sbd_valid,
     input  wire [MSG_W-1:0] reg_sbd_msg,
     output wire             sbd_reg_ready,
+    output wire             sbd_pwr_busy,
+    output wire [      1:0] sbd_pwr_lost,
     output wire             sbd_up,
     output wire             sbd_reg_err
 );
@@ -103,6 +105,7 @@ module cd_sbd #(
   reg                     sbd_rx_exp;
   reg                     sbd_out_valid;
   reg                     sbd_out_send;
+  reg                     sbd_out_pwr;
   reg  [        OP_W-1:0] sbd_out_op;
   reg  [ CD_SB_PAY_W-1:0] sbd_out_pay;
   reg  [     RETRY_W-1:0] sbd_retry_timer;
@@ -114,6 +117,7 @@ module cd_sbd #(
   reg                     sbd_link_down_pending;
   reg                     sbd_trn_down_pending;
   reg                     sbd_err_q;
+  reg  [             1:0] sbd_lost_q;
   wire                    sbd_send_ack;
   wire                    sbd_send_data;
   wire                    sbd_load;
@@ -124,6 +128,8 @@ module cd_sbd #(
   wire [       MSG_W-1:0] sbd_load_msg;
 
   assign sbd_up        = sbd_up_q;
+  assign sbd_pwr_busy  = sbd_out_valid & sbd_out_pwr;
+  assign sbd_pwr_lost  = sbd_lost_q;
   assign sbd_reg_err   = sbd_err_q;
 
   // Link-domain crossing, held in reset with the link domain. lnk_in_reset
@@ -290,6 +296,7 @@ module cd_sbd #(
       sbd_rx_exp      <= 1'b0;
       sbd_out_valid   <= 1'b1;
       sbd_out_send    <= 1'b1;
+      sbd_out_pwr     <= 1'b0;
       sbd_out_op      <= CD_SB_RESET;
       sbd_out_pay     <= {CD_SB_PAY_W{1'b0}};
       sbd_retry_timer <= {RETRY_W{1'b0}};
@@ -297,6 +304,7 @@ module cd_sbd #(
       if (sbd_load_link_down | sbd_load_trn | sbd_load_pwr | sbd_load_reg) begin
         sbd_out_valid <= 1'b1;
         sbd_out_send  <= 1'b1;
+        sbd_out_pwr   <= sbd_load_pwr;
         sbd_out_op    <= sbd_load_msg[MSG_W-1-:OP_W];
         sbd_out_pay   <= sbd_load_msg[CD_SB_PAY_W-1:0];
       end
@@ -362,9 +370,11 @@ module cd_sbd #(
       sbd_link_down_pending <= 1'b0;
       sbd_trn_down_pending  <= 1'b0;
       sbd_err_q             <= 1'b0;
+      sbd_lost_q            <= 2'b00;
     end else begin
       sbd_lnk_reset_prev <= lnk_in_reset;
       sbd_err_q          <= sbd_rx_crc_err | sbd_rx_abort | sbd_retry_due;
+      sbd_lost_q         <= {sbd_rx_is_reset, sbd_rx_new & (sbd_rx_op == CD_SB_LINK_DOWN)};
 
       if (lnk_in_reset & ~sbd_lnk_reset_prev) begin
         sbd_link_down_pending <= 1'b1;

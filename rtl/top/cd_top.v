@@ -318,6 +318,8 @@ module cd_top (
   wire pwr_sbd_valid;
   wire [CD_SB_MSG_W-1:0] pwr_sbd_msg;
   wire sbd_pwr_ready;
+  wire sbd_pwr_busy;
+  wire [1:0] sbd_pwr_lost;
   wire sbd_reg_valid;
   wire [CD_SB_MSG_W-1:0] sbd_reg_msg;
   wire reg_sbd_ready;
@@ -941,6 +943,8 @@ module cd_top (
       .reg_sbd_valid (reg_sbd_valid),
       .reg_sbd_msg   (reg_sbd_msg),
       .sbd_reg_ready (sbd_reg_ready),
+      .sbd_pwr_busy  (sbd_pwr_busy),
+      .sbd_pwr_lost  (sbd_pwr_lost),
       .sbd_up        (sbd_up),
       .sbd_reg_err   (sbd_reg_err)
   );
@@ -993,6 +997,8 @@ module cd_top (
       .pwr_sbd_valid     (pwr_sbd_valid),
       .pwr_sbd_msg       (pwr_sbd_msg),
       .sbd_pwr_ready     (sbd_pwr_ready),
+      .sbd_pwr_busy      (sbd_pwr_busy),
+      .sbd_pwr_lost      (sbd_pwr_lost),
       .cfg_wpol_en       (cfg_wpol_en),
       .cfg_idle_timer    (cfg_idle_timer),
       .cfg_wpol_window   (cfg_wpol_window),

@@ -71,6 +71,7 @@ module tb_cd_pwr;
   logic [1:0] sbd_pwr_valid;
   logic [MSG_W-1:0] sbd_pwr_msg[2];
   logic [1:0] pwr_sbd_ready;
+  logic [1:0] sb_busy = 2'b00;
 
   tb_cd_pwr_die #(
       .LANES(LANES),
@@ -89,6 +90,7 @@ module tb_cd_pwr;
       .pwr_sbd_valid   (pwr_sbd_valid[0]),
       .pwr_sbd_msg     (pwr_sbd_msg[0]),
       .sbd_pwr_ready   (sbd_pwr_ready[0]),
+      .sbd_pwr_busy    (sb_busy[0]),
       .sbd_pwr_valid   (sbd_pwr_valid[0]),
       .sbd_pwr_msg     (sbd_pwr_msg[0]),
       .pwr_sbd_ready   (pwr_sbd_ready[0]),
@@ -133,6 +135,7 @@ module tb_cd_pwr;
       .pwr_sbd_valid   (pwr_sbd_valid[1]),
       .pwr_sbd_msg     (pwr_sbd_msg[1]),
       .sbd_pwr_ready   (sbd_pwr_ready[1]),
+      .sbd_pwr_busy    (sb_busy[1]),
       .sbd_pwr_valid   (sbd_pwr_valid[1]),
       .sbd_pwr_msg     (sbd_pwr_msg[1]),
       .pwr_sbd_ready   (pwr_sbd_ready[1]),
@@ -197,7 +200,6 @@ module tb_cd_pwr;
   // random number of aclk cycles
   int sb_min = 300;
   int sb_max = 700;
-  logic [1:0] sb_busy = 2'b00;
   logic [1:0] sb_out = 2'b00;
   int sb_timer[2];
   logic [MSG_W-1:0] sb_msg[2];

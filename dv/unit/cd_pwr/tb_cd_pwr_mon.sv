@@ -196,7 +196,8 @@ module tb_cd_pwr_mon #(
       last_state = seen_state;
       last_known = seen_known;
       if (seen_run >= PSTATE_SETTLE && (lrst_n || !link_pwr_en) && pstate != seen_state) begin
-        $display("ERROR %s reported power state %0d, link domain in %0d", NAME, pstate, seen_state);
+        $display("ERROR %0t %s reported power state %0d, link domain in %0d", $time, NAME, pstate,
+                 seen_state);
         errors++;
         seen_run = 0;
       end

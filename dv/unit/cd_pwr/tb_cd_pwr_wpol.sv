@@ -97,6 +97,8 @@ module tb_cd_pwr_wpol (
       .pwr_sbd_valid     (),
       .pwr_sbd_msg       (),
       .sbd_pwr_ready     (1'b1),
+      .sbd_pwr_busy      (1'b0),
+      .sbd_pwr_lost      (2'b00),
       .cfg_wpol_en       (wpol_en),
       .cfg_idle_timer    (16'(IDLE_LIMIT)),
       .cfg_wpol_window   (window),

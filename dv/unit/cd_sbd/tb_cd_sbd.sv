@@ -123,6 +123,8 @@ module tb_cd_sbd;
         .reg_sbd_valid(reg_in_valid[side]),
         .reg_sbd_msg  (reg_in_msg[side]),
         .sbd_reg_ready(reg_in_ready[side]),
+        .sbd_pwr_busy (),
+        .sbd_pwr_lost (),
         .sbd_up       (sbd_up[side]),
         .sbd_reg_err  (sbd_err[side])
     );
