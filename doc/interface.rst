@@ -307,7 +307,7 @@ SLEEP    P2                                      link domain gated, state kept  
 OFF      P3                                      link domain unpowered             as SLEEP, link layers reinitialise
 =======  ======================================  ================================  ============================================
 
-A transmitter enters STANDBY after ``CD_PWR_CFG.IDLE`` idle cycles with its replay buffer empty, nothing queued, no ACK owed and no credit update due, when ``CD_PWR_CFG.STANDBY_EN`` is set. Its lanes go to P1, and until the PHY reports P1 it sends unscrambled zero words on them; a receiver leaves data mode when every active lane carries zero words or ``phy_rx_eidle`` rises. It wakes on any work to send: new data, a received NAK, a received duplicate, newly owed ACKs, a credit update that falls due or a starved flag to answer. Rows owed to a class below one largest message are no reason to stay awake or to wake. They stay owed through STANDBY and go out in the next header, and a sender that runs short of them sets its starved flag. A received SYNC is not a wake cause, because two idle dies would otherwise wake each other without end. On waking it requests P0, waits for ``phy_pwr_ack``, sends SYNC on every active lane and then flits. The partner's receiver stays on throughout. A narrowed transmitter returns to x16 before it enters STANDBY.
+A transmitter enters STANDBY after ``CD_PWR_CFG.IDLE`` idle cycles with its replay buffer empty, nothing queued and no ACK or credit owed, when ``CD_PWR_CFG.STANDBY_EN`` is set. Its lanes go to P1, and until the PHY reports P1 it sends unscrambled zero words on them; a receiver leaves data mode when every active lane carries zero words or ``phy_rx_eidle`` rises. It wakes on any work to send: new data, a received NAK, a received duplicate, newly owed ACKs or credits. A received SYNC is not a wake cause, because two idle dies would otherwise wake each other without end. On waking it requests P0, waits for ``phy_pwr_ack``, sends SYNC on every active lane and then flits. The partner's receiver stays on throughout. A narrowed transmitter returns to x16 before it enters STANDBY.
 
 SLEEP and OFF are entered only through the Q-Channel, and ``CD_PWR_CFG.QSTATE`` selects which. On a request (QREQn falling) the initiator closes its own request ports (AXI AR and AW, stream and raw flit inputs), waits until it has no outstanding AXI transaction, no staged data, an empty replay buffer, an empty receive buffer and idle output ports, and then sends PWR_REQ. The partner accepts only under the same conditions, which it waits for during a quarter of its own ``CD_PWR_TMR.QACCEPT`` before it denies, and its acceptance commits it: it closes its request ports and turns new work into a wake request until the initiator has entered the state or given up. After PWR_ACCEPT the initiator checks its own conditions again, enters the state and accepts the Q-Channel request. If the partner denies, or does not answer within ``CD_PWR_TMR.QACCEPT`` ``aclk`` cycles of the start of PWR_REQ on the sideband, or a replay is in progress, the initiator sends PWR_ABORT, reopens its ports and denies the request (QDENY). On exit (QREQn rising) the initiator sends WAKE, both dies relock their PLLs and retrain with the saved lane map (from OFF, a full training with reinitialised link layers). A WAKE received in SLEEP wakes the partner the same way. QACTIVE is raised for a remote wake and for local work while in SLEEP or OFF, and dropped after ``CD_PWR_TMR.QACTIVE_IDLE`` idle cycles to invite a request.
 
