@@ -147,6 +147,7 @@ module cd_top (
 
 `include "cd_flit_defs.vh"
 `include "cd_msg_defs.vh"
+`include "cd_reg_defs.vh"
 
   // Clocks and resets
   wire lclk_core;
@@ -379,6 +380,7 @@ module cd_top (
 
   // Status and events
   wire [2:0] trn_reg_lstate;
+  wire trn_stm_link_up;
   wire [1:0] trn_reg_tx_width;
   wire [1:0] trn_reg_rx_width;
   wire [CD_LANES-1:0] trn_reg_good;
@@ -586,6 +588,10 @@ module cd_top (
       .axm_pwr_idle     (axm_pwr_idle)
   );
 
+  // cd_stm closes open stream packets while its trn_link_up is low. A retrain
+  // or SLEEP keeps link-layer state and replays, so only DOWN counts as loss.
+  assign trn_stm_link_up = (trn_reg_lstate != CD_LST_DOWN);
+
   // Stream and raw flit adapter
   cd_stm u_stm (
       .lclk             (lclk_core),
@@ -637,7 +643,7 @@ module cd_top (
       .upk_stm_raw_first(upk_stm_raw_first),
       .upk_stm_raw_last (upk_stm_raw_last),
       .stm_upk_raw_ready(stm_upk_raw_ready),
-      .trn_link_up      (trn_link_up),
+      .trn_link_up      (trn_stm_link_up),
       .pwr_port_block   (pwr_port_block),
       .cfg_st_flush     (cfg_st_flush),
       .stm_pwr_idle     (stm_pwr_idle),
