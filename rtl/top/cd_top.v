@@ -305,7 +305,6 @@ module cd_top (
   wire trn_link_up;
   wire trn_link_init;
   wire trn_link_lost;
-  wire trn_link_kept;
   wire rtx_trn_retrain;
 
   // Sideband clients
@@ -321,6 +320,8 @@ module cd_top (
   wire pwr_sbd_valid;
   wire [CD_SB_MSG_W-1:0] pwr_sbd_msg;
   wire sbd_pwr_ready;
+  wire sbd_pwr_busy;
+  wire [1:0] sbd_pwr_lost;
   wire sbd_reg_valid;
   wire [CD_SB_MSG_W-1:0] sbd_reg_msg;
   wire reg_sbd_ready;
@@ -379,6 +380,7 @@ module cd_top (
 
   // Status and events
   wire [2:0] trn_reg_lstate;
+  wire trn_stm_link_up;
   wire [1:0] trn_reg_tx_width;
   wire [1:0] trn_reg_rx_width;
   wire [CD_LANES-1:0] trn_reg_good;
@@ -432,10 +434,6 @@ module cd_top (
       .test_en(cg_test_en),
       .clk_out(lclk_tx)
   );
-
-  // A retrain keeps link-layer state, so the stream ports must not treat it
-  // as link loss. A link-layer reset during it still drops them.
-  assign trn_link_kept = trn_link_up | ((trn_reg_lstate == CD_LST_RETRAIN) & ~trn_link_init);
 
   // AXI4 subordinate
   cd_axs u_axs (
@@ -590,6 +588,10 @@ module cd_top (
       .axm_pwr_idle     (axm_pwr_idle)
   );
 
+  // cd_stm closes open stream packets while its trn_link_up is low. A retrain
+  // or SLEEP keeps link-layer state and replays, so only a link loss counts.
+  assign trn_stm_link_up = ~trn_link_lost;
+
   // Stream and raw flit adapter
   cd_stm u_stm (
       .lclk             (lclk_core),
@@ -641,7 +643,7 @@ module cd_top (
       .upk_stm_raw_first(upk_stm_raw_first),
       .upk_stm_raw_last (upk_stm_raw_last),
       .stm_upk_raw_ready(stm_upk_raw_ready),
-      .trn_link_up      (trn_link_kept),
+      .trn_link_up      (trn_stm_link_up),
       .pwr_port_block   (pwr_port_block),
       .cfg_st_flush     (cfg_st_flush),
       .stm_pwr_idle     (stm_pwr_idle),
@@ -952,6 +954,8 @@ module cd_top (
       .reg_sbd_valid (reg_sbd_valid),
       .reg_sbd_msg   (reg_sbd_msg),
       .sbd_reg_ready (sbd_reg_ready),
+      .sbd_pwr_busy  (sbd_pwr_busy),
+      .sbd_pwr_lost  (sbd_pwr_lost),
       .sbd_up        (sbd_up),
       .sbd_reg_err   (sbd_reg_err)
   );
@@ -1004,6 +1008,8 @@ module cd_top (
       .pwr_sbd_valid     (pwr_sbd_valid),
       .pwr_sbd_msg       (pwr_sbd_msg),
       .sbd_pwr_ready     (sbd_pwr_ready),
+      .sbd_pwr_busy      (sbd_pwr_busy),
+      .sbd_pwr_lost      (sbd_pwr_lost),
       .cfg_wpol_en       (cfg_wpol_en),
       .cfg_idle_timer    (cfg_idle_timer),
       .cfg_wpol_window   (cfg_wpol_window),
