@@ -147,7 +147,6 @@ module cd_top (
 
 `include "cd_flit_defs.vh"
 `include "cd_msg_defs.vh"
-`include "cd_reg_defs.vh"
 
   // Clocks and resets
   wire lclk_core;
