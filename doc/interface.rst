@@ -35,7 +35,7 @@ Link loss on a die     Every outstanding AXI transaction at its cd_axs completes
                        reinitialised on both dies before the next training completes.
 =====================  ======================================================================================
 
-While a domain is in reset none of its ports accepts a transfer: every ``*ready`` of the link domain is low and every ``*valid`` it drives is low, and APB answers only when ``arst_n`` is high. The first cycle after the reset synchronizer releases is a normal cycle: an AXI request in that cycle is accepted and answered with SLVERR because the link is DOWN, a stream beat waits because ``s_axis_tready`` is low, and an APB access completes normally.
+While a domain is in reset none of its ports accepts a transfer: every ``*ready`` of the link domain is low and every ``*valid`` it drives is low, and APB answers only when ``arst_n`` is high. The first cycle after the reset synchronizer releases is a normal cycle: an AXI request in that cycle is accepted and answered with SLVERR because the link is DOWN, a stream beat waits because ``s_axis_tready`` is low, and an APB access completes normally. A transfer that die A's link-domain ports had accepted before a reset of that domain is lost with the domain's state and gets no response, so the AXI, stream and raw flit agents on those ports must be reset with it. Die B completes its own transactions as link loss describes.
 
 Top-level ports
 ---------------
