@@ -13,7 +13,7 @@ Each request goes through a two-entry queue to its channel, so a stalled manager
 Read responses
 --------------
 
-R beats are written into the 64 x 512 read staging RAM and cut into segments at RLAST, at 16 beats, or when RID, RRESP or RUSER changes. Closed segments wait in an eight-entry queue whose first four entries are visible. The builder takes as many of the first four as fit in 16 beats, writes one R header for them and reads their data in one run, because segments sit in the RAM in arrival order. RREADY is low while the staging RAM or the segment queue is full, so a response is never dropped.
+R beats are written into the 64 x 512 read staging RAM and cut into segments at RLAST, at 16 beats, or when RID, RRESP or RUSER changes. Closed segments wait in an eight-entry queue whose first four entries are visible. The builder takes as many of the first four as fit in 16 beats, writes one R header for them and reads their data in one run, because segments sit in the RAM in arrival order. When the message queue is nearly empty it starts with whatever is queued, to keep latency low. While the queue still holds two or more beats, it waits until four segments, 16 beats or a segment that does not fit are ready, because one 64-byte segment under its own header costs five slots, against 17 slots for four. RREADY is low while the staging RAM or the segment queue is full, so a response is never dropped.
 
 =================  ==========  ===============================================
 Queue or RAM       Size        Contents
@@ -40,7 +40,7 @@ A reservation holds the ID, the 4 KiB page and the range of 64-byte lines of the
 Link loss
 ---------
 
-On link loss the unit enters flush, which is also its reset state. In flush every message from cd_upk is taken and dropped, the staging and the B accumulator are cleared, and a partly sent R message is abandoned. A write burst whose AW has been issued is finished with zero-strobe W beats and WLAST on its last beat. R and B responses of everything already issued are taken and dropped. Flush ends when the link is up and no read or write is outstanding, so a response of the old link session can never reach the new one.
+On link loss (``trn_link_lost``) the unit enters flush, which is also its reset state. A retrain is not a loss and only pauses the messages. In flush every message from cd_upk is taken and dropped, the staging and the B accumulator are cleared, and a partly sent R message is abandoned. A write burst whose AW has been issued is finished with zero-strobe W beats and WLAST on its last beat. R and B responses of everything already issued are taken and dropped. Flush ends when the link is up and no read or write is outstanding, so a response of the old link session can never reach the new one.
 
 Rules decided here
 ------------------

@@ -34,7 +34,7 @@ per-ID lists       256 IDs         head and tail tag, next pointer per tag
 Link loss
 ---------
 
-The unit enters error mode when ``trn_link_up`` is low, and error mode is its reset state. In error mode nothing is offered to cd_pck, everything from cd_upk is taken and dropped, the staging is cleared and a partly sent message is abandoned (``valid`` drops before ``last``). New ARs and AWs are still accepted and take tags, and write data is taken and dropped.
+The unit enters error mode when ``trn_link_lost`` is high, which cd_trn raises from reset or a link loss until ACTIVE and for the link-layer reset of a training the partner started. Error mode is also the reset state. A retrain or SLEEP keeps link-layer state and the messages in flight, so it only pauses the unit: cd_pck takes nothing until the link is up again. In error mode nothing is offered to cd_pck, everything from cd_upk is taken and dropped, the staging is cleared and a partly sent message is abandoned (``valid`` drops before ``last``). New ARs and AWs are still accepted and take tags, and write data is taken and dropped.
 
 Two small engines complete the outstanding transactions. For reads, the lowest busy tag names an ID, and the oldest read of that ID gets its remaining beats with SLVERR and RLAST on the last. For writes, a write is complete once its WLAST has been accepted. AWs and WLASTs are counted at the ports, and each AW stores the AW count at its acceptance, so a write whose WLAST count has passed its own number gets one B with SLVERR. B for an ID always pops the oldest write of that ID, which is also complete, because write data arrives in AW order.
 

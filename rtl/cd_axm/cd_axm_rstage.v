@@ -31,6 +31,7 @@ module cd_axm_rstage (
   localparam integer MSG_W = 512 + 3 + 1 + 7;
   localparam integer MSGQ_DEPTH = 4;
   localparam [3:0] MSGQ_LIMIT = 4'd4;
+  localparam [3:0] MSGQ_LOW = 4'd2;
   localparam [6:0] STAGE_BEATS = 7'd64;
   localparam [4:0] MSG_BEATS_MAX = 5'd16;
   localparam [1:0] RESP_OKAY = 2'b00;
@@ -81,6 +82,8 @@ module cd_axm_rstage (
   reg  [       5:0] bld_addr;
   reg  [       4:0] bld_left;
   wire              bld_credit;
+  wire              bld_low;
+  wire              bld_full;
   wire              bld_start_msg;
   wire              bld_data_issue;
   reg               emt_valid_s1;
@@ -224,7 +227,14 @@ module cd_axm_rstage (
 
   // Builder
   assign bld_credit = ({1'b0, msgq_count} + {3'd0, emt_valid_s1}) < MSGQ_LIMIT;
-  assign bld_start_msg = ~bld_busy & (q_count != 4'd0) & bld_credit & ~stg_flush;
+  assign bld_low = ({1'b0, msgq_count} + {3'd0, emt_valid_s1}) < MSGQ_LOW;
+  assign bld_full = q_take4 | (q_count > {1'b0, q_take}) | (q_total == MSG_BEATS_MAX);
+
+  // While the message queue still holds work for the packer, we wait until
+  // the header can cover four segments or 16 beats, because a lone 64-byte
+  // segment costs five slots against 17 for four.
+  assign bld_start_msg = ~bld_busy & (q_count != 4'd0) & bld_credit & (bld_low | bld_full) &
+      ~stg_flush;
   assign bld_data_issue = bld_busy & bld_credit & ~stg_flush;
 
   always @(posedge lclk or negedge lrst_n) begin
