@@ -8,9 +8,11 @@ Sender side
 
 For each class we keep the last received grant (8 bits, rows), the cumulative slots used (10 bits) and the available slots (10 bits). A header with a good CRC (``rtx_crd_hdr_valid``) updates the grant, and the difference from the old value, modulo 256, is added to the available count as four slots per row. A charge from cd_pck (``pck_crd_use_*``) is added to the used count and taken from the available count in the same cycle. The available count is a register, so ``crd_pck_avail`` is a flop output and always equals four times the grant minus the used slots, modulo 1024.
 
+cd_pck decides in each cycle which classes may start a message in the next one, so we also give it ``crd_pck_avail_next``, the available count of the next cycle before this cycle's charge (new grant added, released rows taken off). cd_pck subtracts its own charge where it needs to.
+
 ``crd_rtx_starved`` passes on cd_pck's registered starved flags, so every header we send carries them.
 
-When a received header has the reclaim bit set, we look at every class that is neither starved nor charged in that cycle and return the rows of its available credit beyond its dedicated allocation (``cfg_crd_alloc``, used here as our estimate of the partner's allocation). The rows are charged to the used count at once and the credit-release LM is offered on ``crd_pck_lm_*``. Only one LM is outstanding, and none is sent when there is nothing to return.
+When a received header has the reclaim bit set, we look at every class that is not starved and whose source offers nothing to cd_pck (``pck_crd_busy`` low), and return the rows of its available credit beyond its dedicated allocation (``cfg_crd_alloc``, used here as our estimate of the partner's allocation). The rows are charged to the used count at once and the credit-release LM is offered on ``crd_pck_lm_*``. Only one LM is outstanding, and none is sent when there is nothing to return.
 
 Receiver side
 -------------
@@ -33,7 +35,7 @@ Credit-release LM       for each class, t = min(released, lent) goes back to the
 Owed updates and polling
 ------------------------
 
-``crd_rtx_owed`` is high when a class is owed at least one largest message in rows (RD 1, WR 19, RSP 17, ST 19, RAW 5) since the last header we sent, when a received header carried a starved flag, or when a wait timer has reached ``cfg_crd_poll``. The wait timer runs while any row is owed or one of our own classes is starved, and restarts with every header we send. This gives the poll rule for a starved sender and also makes sure small owed amounts go out in the end. We poll whatever the state of the replay buffer, because cd_crd does not see it, and a header sent in a data flit restarts the timer anyway. A ``cfg_crd_poll`` of zero turns the timer off. ``crd_pwr_idle`` is high when nothing is owed, no answer or poll is due and no LM is waiting.
+Every header we send carries the current grant, so owed rows normally leave with the next data flit. ``crd_rtx_owed`` asks cd_rtx for a control flit at the next flit boundary. It is raised when rows have been owed for ``cfg_ack_coalesce`` cycles (``CD_RTX_CFG.COALESCE``, 8 by default) with no header sent, and at once when a class is owed at least one largest message in rows (RD 1, WR 19, RSP 17, ST 19, RAW 5), when a received header carried a starved flag, or when a wait timer has reached ``cfg_crd_poll``. Every header restarts the coalescing count, so a run of freed rows on an otherwise idle return link costs one control flit per coalescing window rather than one per row. For example, a consumer that frees a row every cycle on an idle return link gets a control flit roughly every dozen cycles, each carrying the rows freed since the last one. The wait timer runs while any row is owed or one of our own classes is starved, and restarts with every header we send. This gives the poll rule for a starved sender. We poll whatever the state of the replay buffer, because cd_crd does not see it, and a header sent in a data flit restarts the timer anyway. A ``cfg_crd_poll`` of zero turns the timer off. ``crd_pwr_idle`` is high when nothing is owed, no answer or poll is due and no LM is waiting. Owed rows keep our transmitter out of STANDBY, and the coalescing count bounds that to a few cycles after the last row is freed.
 
 To know which grant has gone out we need ``rtx_crd_hdr_sent``, a pulse from cd_rtx in the cycle it samples ``crd_rtx_credits`` for a transmitted header (data or control flit). The grant of that cycle is then recorded as sent and the starved answer and the timer are cleared.
 

@@ -1,6 +1,6 @@
 // Credit counters for both directions. As a sender we track the cumulative
 // rows granted by the partner and the slots we used, and keep the difference
-// in a register so that cd_pck compares against a flop. As a receiver we
+// in a register, whose next value cd_pck checks a cycle ahead. As a receiver we
 // advertise a cumulative row grant per class, re-grant every freed row, lend
 // pool rows to classes the partner reports starved, and take released rows back.
 
@@ -11,7 +11,9 @@ module cd_crd (
     pck_crd_use_class,
     pck_crd_use_slots,
     pck_crd_starved,
+    pck_crd_busy,
     crd_pck_avail,
+    crd_pck_avail_next,
     crd_pck_lm_valid,
     crd_pck_lm_data,
     pck_crd_lm_ready,
@@ -67,7 +69,9 @@ module cd_crd (
   input wire [CD_CLASS_W-1:0] pck_crd_use_class;
   input wire [CD_MSG_LEN_W-1:0] pck_crd_use_slots;
   input wire [NC-1:0] pck_crd_starved;
+  input wire [NC-1:0] pck_crd_busy;
   output wire [NC*CD_CRD_SLOT_W-1:0] crd_pck_avail;
+  output reg [NC*CD_CRD_SLOT_W-1:0] crd_pck_avail_next;
   output reg crd_pck_lm_valid;
   output reg [CD_SLOT_W-1:0] crd_pck_lm_data;
   input wire pck_crd_lm_ready;
@@ -167,9 +171,10 @@ module cd_crd (
       tx_avail_rows = tx_avail[CD_CRD_SLOT_W-1:2];
       tx_alloc = cfg_crd_alloc[cls*CD_CRD_W+:CD_CRD_W];
 
-      // Only a class that neither waits nor sends this cycle gives rows back
-      if (crd_reclaim_req && !crd_pck_lm_valid && !pck_crd_starved[cls] &&
-          tx_use == {CD_CRD_SLOT_W{1'b0}} && tx_avail_rows > tx_alloc) begin
+      // Only a class whose source offers nothing gives rows back, so cd_pck can
+      // compare a waiting message against next cycle's credits without this charge
+      if (crd_reclaim_req && !crd_pck_lm_valid && !pck_crd_starved[cls] && !pck_crd_busy[cls] &&
+          tx_avail_rows > tx_alloc) begin
         crd_release[cls*CD_CRD_W+:CD_CRD_W] = tx_avail_rows - tx_alloc;
         crd_release_any = 1'b1;
       end
@@ -178,8 +183,10 @@ module cd_crd (
       crd_tx_used_next[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W] =
           crd_tx_used[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W] + tx_use +
           {crd_release[cls*CD_CRD_W+:CD_CRD_W], 2'b00};
-      crd_tx_avail_next[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W] = tx_avail + {tx_delta, 2'b00} - tx_use -
+      crd_pck_avail_next[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W] = tx_avail + {tx_delta, 2'b00} -
           {crd_release[cls*CD_CRD_W+:CD_CRD_W], 2'b00};
+      crd_tx_avail_next[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W] =
+          crd_pck_avail_next[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W] - tx_use;
     end
   end
 

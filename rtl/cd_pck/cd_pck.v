@@ -49,10 +49,12 @@ module cd_pck (
     trn_pck_wlm_data,
     pck_trn_wlm_ready,
     crd_pck_avail,
+    crd_pck_avail_next,
     pck_crd_use_valid,
     pck_crd_use_class,
     pck_crd_use_slots,
     pck_crd_starved,
+    pck_crd_busy,
     pck_rtx_valid,
     pck_rtx_data,
     pck_rtx_beat,
@@ -73,6 +75,20 @@ module cd_pck (
   localparam integer WR_CNT_W = 3;
   localparam integer FILL_W = 5;
   localparam integer BACKLOG_W = 9;
+
+  // Largest message of each class in slots, RD to RAW
+  localparam integer LARGEST_RD = 1;
+  localparam integer LARGEST_WR = 73;
+  localparam integer LARGEST_RSP = 65;
+  localparam integer LARGEST_ST = 73;
+  localparam integer LARGEST_RAW = CD_RAW_SLOTS;
+  localparam [NC*CD_CRD_SLOT_W-1:0] LARGEST_SLOTS = {
+    LARGEST_RAW[CD_CRD_SLOT_W-1:0],
+    LARGEST_ST[CD_CRD_SLOT_W-1:0],
+    LARGEST_RSP[CD_CRD_SLOT_W-1:0],
+    LARGEST_WR[CD_CRD_SLOT_W-1:0],
+    LARGEST_RD[CD_CRD_SLOT_W-1:0]
+  };
 
   input wire lclk;
   input wire lrst_n;
@@ -116,10 +132,12 @@ module cd_pck (
   input wire [CD_SLOT_W-1:0] trn_pck_wlm_data;
   output wire pck_trn_wlm_ready;
   input wire [NC*CD_CRD_SLOT_W-1:0] crd_pck_avail;
+  input wire [NC*CD_CRD_SLOT_W-1:0] crd_pck_avail_next;
   output wire pck_crd_use_valid;
   output wire [CD_CLASS_W-1:0] pck_crd_use_class;
   output wire [CD_MSG_LEN_W-1:0] pck_crd_use_slots;
   output reg [NC-1:0] pck_crd_starved;
+  output wire [NC-1:0] pck_crd_busy;
   output wire pck_rtx_valid;
   output wire [CD_BEAT_W-1:0] pck_rtx_data;
   output wire [CD_BEAT_IDX_W-1:0] pck_rtx_beat;
@@ -144,6 +162,14 @@ module cd_pck (
   reg     [      CD_CLASS_W-1:0] pck_cur_class_s1;
 
   reg     [              NC-1:0] pck_fits_s1;
+  reg     [              NC-1:0] pck_fits_now_s1;
+  reg     [              NC-1:0] pck_room_q;
+  reg     [              NC-1:0] pck_len_fit_q;
+  reg     [              NC-1:0] pck_room_next;
+  reg     [              NC-1:0] pck_len_fit_next;
+  reg     [   CD_CRD_SLOT_W-1:0] pck_len_ext;
+  reg     [   CD_CRD_SLOT_W-1:0] pck_avail_next_cls;
+  reg     [   CD_CRD_SLOT_W-1:0] pck_largest_cls;
   reg     [              NC-1:0] pck_elig_s1;
   reg     [              NC-1:0] pck_cur_onehot_s1;
   reg     [              NC-1:0] pck_ready_s1;
@@ -197,17 +223,56 @@ module cd_pck (
 
   assign pck_flush = trn_link_init;
 
-  // Credit check and class selection
+  // Credit check and class selection. The fit of each class was worked out
+  // in the cycle before, so no compare sits in front of the round robin.
   always @(*) begin
     for (cls = 0; cls < NC; cls = cls + 1) begin
-      pck_fits_s1[cls] = ({{(CD_CRD_SLOT_W - CD_MSG_LEN_W) {1'b0}},
-                           pck_src_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W]}
-                          <= crd_pck_avail[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W]);
+      pck_fits_now_s1[cls] = ({{(CD_CRD_SLOT_W - CD_MSG_LEN_W) {1'b0}},
+                               pck_src_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W]}
+                              <= crd_pck_avail[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W]);
       pck_avail_class = cls[CD_CLASS_W-1:0];
       pck_cur_onehot_s1[cls] = pck_cur_active_s1 && (pck_cur_class_s1 == pck_avail_class);
     end
+    pck_fits_s1 = pck_room_q | pck_len_fit_q;
     pck_elig_s1 = pck_src_valid & pck_fits_s1 & {NC{!pck_cur_active_s1}};
   end
+
+  // Fit for the next cycle, against cd_crd's next credits before this
+  // cycle's charge. A class has room when any message of its own fits, which
+  // covers a header that shows up next cycle. A header that waits keeps its
+  // own fit, because cd_crd releases no rows of a class whose source is busy.
+  always @(*) begin
+    for (cls = 0; cls < NC; cls = cls + 1) begin
+      pck_len_ext = {
+        {(CD_CRD_SLOT_W - CD_MSG_LEN_W) {1'b0}}, pck_src_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W]
+      };
+      pck_avail_next_cls = crd_pck_avail_next[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W];
+      pck_largest_cls = LARGEST_SLOTS[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W];
+      if (pck_hdr_take_s1 && pck_grant_s1[cls]) begin
+        pck_room_next[cls] = ({1'b0, pck_avail_next_cls} >=
+                              {1'b0, pck_largest_cls} + {1'b0, pck_len_ext});
+      end else begin
+        pck_room_next[cls] = (pck_avail_next_cls >= pck_largest_cls);
+      end
+      pck_len_fit_next[cls] = trn_link_up && pck_src_valid[cls] && !pck_ready_s1[cls] &&
+          (pck_len_ext <= pck_avail_next_cls);
+    end
+  end
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      pck_room_q    <= {NC{1'b0}};
+      pck_len_fit_q <= {NC{1'b0}};
+    end else if (pck_flush) begin
+      pck_room_q    <= {NC{1'b0}};
+      pck_len_fit_q <= {NC{1'b0}};
+    end else begin
+      pck_room_q    <= pck_room_next;
+      pck_len_fit_q <= pck_len_fit_next;
+    end
+  end
+
+  assign pck_crd_busy = pck_src_valid;
 
   assign pck_in_ok_s1 = trn_link_up && !pck_flush && pck_space_ok;
   // A waiting width LM stops every other take at the next message boundary,
@@ -359,7 +424,7 @@ module cd_pck (
       pck_pwr_backlog <= {BACKLOG_W{1'b0}};
     end else begin
       pck_pwr_backlog <= pck_backlog_next;
-      pck_crd_starved <= pck_src_valid & ~pck_fits_s1 & ~pck_cur_onehot_s1 & {NC{trn_link_up}};
+      pck_crd_starved <= pck_src_valid & ~pck_fits_now_s1 & ~pck_cur_onehot_s1 & {NC{trn_link_up}};
       pck_reg_tx_msg  <= pck_grant_s1 & {NC{pck_hdr_take_s1}};
       pck_pwr_idle    <= pck_flit_idle && !pck_cur_active_s1 && (pck_wr_cnt_s1 == {WR_CNT_W{1'b0}});
     end

@@ -14,6 +14,7 @@ module cd_pck_chk #(
     input logic [  NC*3-1:0] src_cnt,
     input logic [    NC-1:0] src_last,
     input logic [  NC*7-1:0] src_len,
+    input logic [ NC*10-1:0] largest,
     input logic              b_valid,
     input logic              b_ready,
     input logic              lm_valid,
@@ -83,6 +84,8 @@ module cd_pck_chk #(
     ));
     a_src_cnt :
     assert property (src_valid[c] |-> src_cnt[c*3+:3] inside {[3'd1 : 3'd4]});
+    a_src_len_max :
+    assert property (src_valid[c] |-> {3'b0, src_len[c*7+:7]} <= largest[c*10+:10]);
     c_src_start :
     cover property (use_valid && use_class == c);
   end
@@ -137,6 +140,7 @@ bind cd_pck cd_pck_chk u_cd_pck_chk (
     .src_cnt      (pck_src_cnt),
     .src_last     (pck_src_last),
     .src_len      (pck_src_len),
+    .largest      (LARGEST_SLOTS),
     .b_valid      (axm_pck_b_valid),
     .b_ready      (pck_axm_b_ready),
     .lm_valid     (crd_pck_lm_valid),

@@ -234,9 +234,11 @@ module cd_top (
   // Packer, unpacker and credits
   wire pck_crd_use_valid;
   wire [CD_NUM_CLASSES-1:0] pck_crd_starved;
+  wire [CD_NUM_CLASSES-1:0] pck_crd_busy;
   wire [CD_CLASS_W-1:0] pck_crd_use_class;
   wire [CD_MSG_LEN_W-1:0] pck_crd_use_slots;
   wire [CD_NUM_CLASSES*CD_CRD_SLOT_W-1:0] crd_pck_avail;
+  wire [CD_NUM_CLASSES*CD_CRD_SLOT_W-1:0] crd_pck_avail_next;
   wire crd_pck_lm_valid;
   wire [CD_SLOT_W-1:0] crd_pck_lm_data;
   wire pck_crd_lm_ready;
@@ -683,10 +685,12 @@ module cd_top (
       .trn_pck_wlm_data (trn_pck_wlm_data),
       .pck_trn_wlm_ready(pck_trn_wlm_ready),
       .crd_pck_avail    (crd_pck_avail),
+      .crd_pck_avail_next(crd_pck_avail_next),
       .pck_crd_use_valid(pck_crd_use_valid),
       .pck_crd_use_class(pck_crd_use_class),
       .pck_crd_use_slots(pck_crd_use_slots),
       .pck_crd_starved  (pck_crd_starved),
+      .pck_crd_busy     (pck_crd_busy),
       .pck_rtx_valid    (pck_rtx_valid),
       .pck_rtx_data     (pck_rtx_data),
       .pck_rtx_beat     (pck_rtx_beat),
@@ -764,7 +768,9 @@ module cd_top (
       .pck_crd_use_class(pck_crd_use_class),
       .pck_crd_use_slots(pck_crd_use_slots),
       .pck_crd_starved  (pck_crd_starved),
+      .pck_crd_busy     (pck_crd_busy),
       .crd_pck_avail    (crd_pck_avail),
+      .crd_pck_avail_next(crd_pck_avail_next),
       .crd_pck_lm_valid (crd_pck_lm_valid),
       .crd_pck_lm_data  (crd_pck_lm_data),
       .pck_crd_lm_ready (pck_crd_lm_ready),

@@ -44,6 +44,8 @@ module tb_cd_pck;
   wire [SLOT_W-1:0] lm_data;
   wire lm_ready;
   wire [NC*10-1:0] avail;
+  wire [NC*10-1:0] avail_next;
+  wire [NC-1:0] pck_busy;
   wire use_valid;
   wire [2:0] use_class;
   wire [6:0] use_slots;
@@ -129,10 +131,12 @@ module tb_cd_pck;
       .trn_pck_wlm_data ('0),
       .pck_trn_wlm_ready(),
       .crd_pck_avail    (avail),
+      .crd_pck_avail_next(avail_next),
       .pck_crd_use_valid(use_valid),
       .pck_crd_use_class(use_class),
       .pck_crd_use_slots(use_slots),
       .pck_crd_starved  (pck_starved),
+      .pck_crd_busy     (pck_busy),
       .pck_rtx_valid    (rtx_valid),
       .pck_rtx_data     (rtx_data),
       .pck_rtx_beat     (rtx_beat),
@@ -153,7 +157,9 @@ module tb_cd_pck;
       .pck_crd_use_class(use_class),
       .pck_crd_use_slots(use_slots),
       .pck_crd_starved  (pck_starved),
+      .pck_crd_busy     (pck_busy),
       .crd_pck_avail    (avail),
+      .crd_pck_avail_next(avail_next),
       .crd_pck_lm_valid (lm_valid),
       .crd_pck_lm_data  (lm_data),
       .pck_crd_lm_ready (lm_ready),
@@ -185,7 +191,9 @@ module tb_cd_pck;
       .pck_crd_use_class(3'd0),
       .pck_crd_use_slots(7'd0),
       .pck_crd_starved  ('0),
+      .pck_crd_busy     ('0),
       .crd_pck_avail    (far_avail),
+      .crd_pck_avail_next(),
       .crd_pck_lm_valid (far_lm_out_valid),
       .crd_pck_lm_data  (far_lm_out_data),
       .pck_crd_lm_ready (1'b1),
