@@ -19,13 +19,15 @@ The fit of each class is worked out a cycle ahead and registered, so the round r
 
 A class is eligible when either flag is set. Both are exact, never optimistic, so ``len <= crd_pck_avail`` holds for every charge. A new header of a class that has no room but fits waits one cycle for its length fit, which only happens when the class is short of credit anyway.
 
-The output register holds one beat. Once beat 0 of a flit is presented, beats 1 to 3 follow on consecutive cycles whenever cd_rtx is ready, because the whole content of a flit is in the buffer before it starts. Beat ``b`` carries slots ``4b`` to ``4b+3`` and the fourth slot of beat 3 is always zero.
+The output register holds one beat. Once beat 0 of a flit is presented, beats 1 to 3 follow on consecutive cycles whenever cd_rtx is ready, because the whole content of a flit is in the buffer before it starts.
+
+When the packer is idle (empty buffer, no flit in progress, output free) and the slots taken in a cycle end a message with no other class eligible, those slots go straight into the output register as beat 0 of a flit of their own. They are also written to the buffer and read back at once, so the pointers stay as they are for a normal flit. This saves a cycle for a lone AR or B on an idle link. A burst that starts on an idle packer therefore opens with a short flit, and the slots that follow fill the next one. Beat ``b`` carries slots ``4b`` to ``4b+3`` and the fourth slot of beat 3 is always zero.
 
 =====================  ===================================================================
 Latency                Cycles
 =====================  ===================================================================
-Header handshake to    2, on an idle packer (buffer write, then output register)
-``pck_rtx_valid``
+Header handshake to    1, on an idle packer (bypass into the output register), otherwise 2
+``pck_rtx_valid``       (buffer write, then output register)
 Between flits          0 while 15 slots are buffered
 =====================  ===================================================================
 

@@ -193,6 +193,7 @@ module cd_pck (
   wire                           pck_lm_take_s1;
   wire                           pck_b_take_s1;
   wire                           pck_close_ok_s1;
+  wire                           pck_bypass_ok_s1;
   wire    [              NC-1:0] pck_grant_s1;
   wire    [      CD_CLASS_W-1:0] pck_grant_class_s1;
   wire    [       CD_BEAT_W-1:0] pck_cont_data_s1;
@@ -372,6 +373,14 @@ module cd_pck (
   assign pck_close_ok_s1 = !pck_cur_active_s1 && (((pck_elig_s1 == {NC{1'b0}}) &&
       !crd_pck_lm_valid && !axm_pck_b_valid) || pck_wlm_hold_s1);
 
+  // The slots of this cycle may leave as a flit of their own when they end a
+  // message and no other class waits to join them. With at most one class
+  // eligible the winner is known without the round robin, which keeps this
+  // off the grant's fanout.
+  assign pck_bypass_ok_s1 = !pck_cur_active_s1 && !pck_wlm_hold_s1 &&
+      ((pck_elig_s1 & (pck_elig_s1 - 1'b1)) == {NC{1'b0}}) &&
+      ((pck_elig_s1 & ~pck_src_last) == {NC{1'b0}});
+
   // Width LM flag, raised with beat 0 of the flit that opens with the LM
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
@@ -431,20 +440,21 @@ module cd_pck (
   end
 
   cd_pck_flit u_flit (
-      .lclk           (lclk),
-      .lrst_n         (lrst_n),
-      .pck_flit_flush (pck_flush),
-      .trn_link_up    (trn_link_up),
-      .pck_wr_cnt_s1  (pck_wr_cnt_s1),
-      .pck_wr_slots_s1(pck_wr_slots_s1),
-      .pck_close_ok_s1(pck_close_ok_s1),
-      .pck_space_ok   (pck_space_ok),
-      .pck_rtx_valid  (pck_rtx_valid),
-      .pck_rtx_data   (pck_rtx_data),
-      .pck_rtx_beat   (pck_rtx_beat),
-      .rtx_pck_ready  (rtx_pck_ready),
-      .pck_flit_idle  (pck_flit_idle),
-      .pck_buf_fill   (pck_buf_fill)
+      .lclk            (lclk),
+      .lrst_n          (lrst_n),
+      .pck_flit_flush  (pck_flush),
+      .trn_link_up     (trn_link_up),
+      .pck_wr_cnt_s1   (pck_wr_cnt_s1),
+      .pck_wr_slots_s1 (pck_wr_slots_s1),
+      .pck_close_ok_s1 (pck_close_ok_s1),
+      .pck_bypass_ok_s1(pck_bypass_ok_s1),
+      .pck_space_ok    (pck_space_ok),
+      .pck_rtx_valid   (pck_rtx_valid),
+      .pck_rtx_data    (pck_rtx_data),
+      .pck_rtx_beat    (pck_rtx_beat),
+      .rtx_pck_ready   (rtx_pck_ready),
+      .pck_flit_idle   (pck_flit_idle),
+      .pck_buf_fill    (pck_buf_fill)
   );
 
 endmodule

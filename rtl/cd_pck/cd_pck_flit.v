@@ -12,6 +12,7 @@ module cd_pck_flit (
     pck_wr_cnt_s1,
     pck_wr_slots_s1,
     pck_close_ok_s1,
+    pck_bypass_ok_s1,
     pck_space_ok,
     pck_rtx_valid,
     pck_rtx_data,
@@ -44,6 +45,7 @@ module cd_pck_flit (
   input wire [WR_CNT_W-1:0] pck_wr_cnt_s1;
   input wire [CD_BEAT_W-1:0] pck_wr_slots_s1;
   input wire pck_close_ok_s1;
+  input wire pck_bypass_ok_s1;
   output reg pck_space_ok;
   output reg pck_rtx_valid;
   output reg [CD_BEAT_W-1:0] pck_rtx_data;
@@ -66,6 +68,7 @@ module cd_pck_flit (
   reg                         pck_out_load;
   reg                         pck_start_full;
   reg                         pck_start;
+  reg                         pck_bypass;
   reg                         pck_emit;
   reg     [CD_BEAT_IDX_W-1:0] pck_beat_idx;
   reg     [       LEFT_W-1:0] pck_beat_left;
@@ -100,14 +103,22 @@ module cd_pck_flit (
   always @(*) begin
     pck_out_load = !pck_rtx_valid || rtx_pck_ready;
     pck_start_full = (pck_buf_fill_s2 >= {1'b0, FLIT_FULL});
+
+    // Slots written into an idle packer that close their flit at once go
+    // straight to the output register, which saves a cycle on a lone AR
+    pck_bypass = !pck_flit_active_s3 && pck_out_load && trn_link_up && !pck_flit_flush &&
+        (pck_buf_fill_s2 == {FILL_W{1'b0}}) && (pck_wr_cnt_s1 != {WR_CNT_W{1'b0}}) &&
+        pck_bypass_ok_s1;
     pck_start = !pck_flit_active_s3 && pck_out_load && trn_link_up && !pck_flit_flush &&
-        (pck_start_full || (pck_buf_fill_s2 != {FILL_W{1'b0}} && pck_close_ok_s1));
+        (pck_start_full || (pck_buf_fill_s2 != {FILL_W{1'b0}} && pck_close_ok_s1) || pck_bypass);
     pck_emit = pck_out_load && !pck_flit_flush && (pck_flit_active_s3 || pck_start);
     pck_beat_idx = pck_flit_active_s3 ? pck_flit_beat_s3 : {CD_BEAT_IDX_W{1'b0}};
     if (pck_flit_active_s3) begin
       pck_beat_left = pck_flit_left_s3;
     end else if (pck_start_full) begin
       pck_beat_left = FLIT_FULL;
+    end else if (pck_bypass) begin
+      pck_beat_left = {{(LEFT_W - WR_CNT_W) {1'b0}}, pck_wr_cnt_s1};
     end else begin
       pck_beat_left = pck_buf_fill_s2[LEFT_W-1:0];
     end
@@ -117,7 +128,8 @@ module cd_pck_flit (
     for (slot = 0; slot < CD_SLOTS_PER_BEAT; slot = slot + 1) begin
       pck_rd_idx = ptr_add(pck_buf_rd_ptr_s2, slot[PTR_W-1:0]);
       if (slot < pck_beat_cnt) begin
-        pck_beat_data[slot*CD_SLOT_W+:CD_SLOT_W] = pck_buf_s2[pck_rd_idx];
+        pck_beat_data[slot*CD_SLOT_W+:CD_SLOT_W] = pck_bypass ?
+            pck_wr_slots_s1[slot*CD_SLOT_W+:CD_SLOT_W] : pck_buf_s2[pck_rd_idx];
       end
     end
   end
