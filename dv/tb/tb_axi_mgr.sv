@@ -123,6 +123,18 @@ module tb_axi_mgr (
     return writes_done == writes_queued && reads_done == reads_queued;
   endfunction
 
+  // The manager shares the link domain's reset: queued and outstanding work is dropped
+  function automatic void reset();
+    aw_queue.delete();
+    w_queue.delete();
+    ar_queue.delete();
+    writes_done = writes_queued;
+    reads_done = reads_queued;
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    arvalid = 1'b0;
+  endfunction
+
   task automatic wait_idle(input longint max_cycles, output bit ok);
     longint unsigned start = cycle;
     while (!idle() && cycle - start < max_cycles) @(posedge lclk);
@@ -152,12 +164,14 @@ module tb_axi_mgr (
       w_done  = wvalid && wready === 1'b1;
       ar_done = arvalid && arready === 1'b1;
       if (ar_done) last_ar_cycle = cycle;
-      if (bvalid === 1'b1 && bready) begin
+      // Power-on reset reaches the ports through a synchronizer, so as in the
+      // top-level reset check, responses count from the fourth cycle
+      if (cycle >= 4 && bvalid === 1'b1 && bready) begin
         writes_done++;
         last_b_cycle = cycle;
         if (bresp != RESP_OKAY) b_errors++;
       end
-      if (rvalid === 1'b1 && rready) begin
+      if (cycle >= 4 && rvalid === 1'b1 && rready) begin
         r_beats++;
         last_r_cycle = cycle;
         if (rresp != RESP_OKAY) r_errors++;
