@@ -105,6 +105,7 @@ module cd_crd (
   reg     [     NC*CD_CRD_W-1:0] crd_rx_grant;
   reg     [     NC*CD_CRD_W-1:0] crd_rx_adv;
   reg     [     NC*CD_CRD_W-1:0] crd_rx_lent;
+  reg     [     NC*CD_CRD_W-1:0] crd_rx_skip;
   reg     [              NC-1:0] crd_rx_lend_req;
   reg     [        CD_CRD_W-1:0] crd_rx_pool;
   reg                            crd_rx_answer;
@@ -120,6 +121,7 @@ module cd_crd (
   reg                            crd_release_any;
   reg     [     NC*CD_CRD_W-1:0] crd_rx_grant_next;
   reg     [     NC*CD_CRD_W-1:0] crd_rx_lent_next;
+  reg     [     NC*CD_CRD_W-1:0] crd_rx_skip_next;
   reg     [        CD_CRD_W-1:0] crd_rx_pool_next;
   reg     [              NC-1:0] crd_lend_ok;
   reg     [              NC-1:0] crd_lend_pick;
@@ -151,7 +153,7 @@ module cd_crd (
 
   assign crd_pck_avail   = crd_tx_avail;
   assign crd_rtx_credits = crd_rx_grant;
-  assign crd_upk_limit   = crd_rx_grant;
+  assign crd_upk_limit   = crd_rx_grant - crd_rx_skip;
   assign crd_rtx_starved = pck_crd_starved;
   assign crd_lm_take     = crd_pck_lm_valid && pck_crd_lm_ready;
   assign crd_starved_any = (pck_crd_starved != {NC{1'b0}});
@@ -279,6 +281,10 @@ module cd_crd (
           {{(CD_CRD_W - 1) {1'b0}}, upk_crd_row_free[cls]} + rx_lend + (rx_release - rx_taken);
       crd_rx_lent_next[cls*CD_CRD_W+:CD_CRD_W] = rx_lent + rx_lend - rx_taken;
 
+      // The sender counts released rows as used, but they never arrive, so
+      // the parser's limit moves back by the same amount.
+      crd_rx_skip_next[cls*CD_CRD_W+:CD_CRD_W] = crd_rx_skip[cls*CD_CRD_W+:CD_CRD_W] + rx_release;
+
       crd_lend_req_next[cls] = crd_rx_lend_req[cls] && !crd_lend_pick[cls] &&
           (crd_rx_lent_next[cls*CD_CRD_W+:CD_CRD_W] < cfg_pool_cap);
       if (rtx_crd_hdr_valid && rtx_crd_starved[cls]) begin
@@ -297,6 +303,7 @@ module cd_crd (
       crd_rx_grant    <= {NC * CD_CRD_W{1'b0}};
       crd_rx_adv      <= {NC * CD_CRD_W{1'b0}};
       crd_rx_lent     <= {NC * CD_CRD_W{1'b0}};
+      crd_rx_skip     <= {NC * CD_CRD_W{1'b0}};
       crd_rx_lend_req <= {NC{1'b0}};
       crd_rx_pool     <= {CD_CRD_W{1'b0}};
       crd_rtx_reclaim <= 1'b0;
@@ -304,12 +311,14 @@ module cd_crd (
       crd_rx_grant    <= cfg_crd_alloc;
       crd_rx_adv      <= {NC * CD_CRD_W{1'b0}};
       crd_rx_lent     <= {NC * CD_CRD_W{1'b0}};
+      crd_rx_skip     <= {NC * CD_CRD_W{1'b0}};
       crd_rx_lend_req <= {NC{1'b0}};
       crd_rx_pool     <= crd_pool_init;
       crd_rtx_reclaim <= 1'b0;
     end else begin
       crd_rx_grant <= crd_rx_grant_next;
       crd_rx_lent <= crd_rx_lent_next;
+      crd_rx_skip <= crd_rx_skip_next;
       crd_rx_lend_req <= crd_lend_req_next;
       crd_rx_pool <= crd_rx_pool_next;
       crd_rtx_reclaim <= (crd_rx_pool_next == {CD_CRD_W{1'b0}}) &&
