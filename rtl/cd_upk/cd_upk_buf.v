@@ -266,27 +266,29 @@ module cd_upk_buf (
     end
   end
 
-  // Rows handed to each reader, with the first slot to take
+  // Rows handed to each reader, with the first slot to take. The three
+  // sources are exclusive, so the data select is a one-hot AND-OR.
+  reg land;
+
   always @(*) begin
     buf_in_cnt  = {CLASSES * 3{1'b0}};
     buf_in_skip = {CLASSES * FILL_W{1'b0}};
     for (c = 0; c < CLASSES; c = c + 1) begin
-      if (buf_rd_busy_q && buf_rd_cls_q == c[2:0]) begin
+      land = buf_rd_busy_q && buf_rd_cls_q == c[2:0];
+      if (land) begin
         buf_in_cnt[c*3+:3] = ROW_DONE - buf_rd_skip_q;
         buf_in_skip[c*FILL_W+:FILL_W] = buf_rd_skip_q[FILL_W-1:0];
-        buf_in_data[c*ROW_W+:ROW_W] = rd_data;
       end else if (wq_take[c]) begin
         buf_in_cnt[c*3+:3] = ROW_DONE - buf_offset_q[c*OFFS_W+:OFFS_W];
         buf_in_skip[c*FILL_W+:FILL_W] = buf_offset_q[c*OFFS_W+:FILL_W];
-        buf_in_data[c*ROW_W+:ROW_W] = buf_wq_data;
-      end else begin
-        if (stg_take[c]) begin
-          buf_in_cnt[c*3+:3] = {1'b0, buf_stg_fill[c*FILL_W+:FILL_W]} -
-              buf_offset_q[c*OFFS_W+:OFFS_W];
-        end
+      end else if (stg_take[c]) begin
+        buf_in_cnt[c*3+:3] = {1'b0, buf_stg_fill[c*FILL_W+:FILL_W]} -
+            buf_offset_q[c*OFFS_W+:OFFS_W];
         buf_in_skip[c*FILL_W+:FILL_W] = buf_offset_q[c*OFFS_W+:FILL_W];
-        buf_in_data[c*ROW_W+:ROW_W]   = buf_stg_data[c*ROW_W+:ROW_W];
       end
+      buf_in_data[c*ROW_W+:ROW_W] = ({ROW_W{land}} & rd_data) |
+          ({ROW_W{wq_take[c]}} & buf_wq_data) |
+          ({ROW_W{stg_take[c]}} & buf_stg_data[c*ROW_W+:ROW_W]);
     end
   end
 

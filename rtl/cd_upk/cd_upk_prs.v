@@ -100,17 +100,18 @@ module cd_upk_prs (
     end
   end
 
+  // Data needs no enable, because stage 2 looks at it only behind a valid beat
   always @(posedge lclk) begin
-    if (prs_in_valid) begin
-      in_data_q  <= prs_in_data;
-      in_known_q <= hdr_known;
-      in_zero_q  <= in_zero;
-      in_kind_q  <= hdr_kind;
-      in_len_q   <= hdr_len;
-    end
+    in_data_q  <= prs_in_data;
+    in_known_q <= hdr_known;
+    in_zero_q  <= in_zero;
+    in_kind_q  <= hdr_kind;
+    in_len_q   <= hdr_len;
   end
 
-  wire               beat_valid = in_valid_q && !prs_init;
+  // A beat in stage 2 during a link init is cleared with the state it would
+  // update, so the init input need not gate it here
+  wire               beat_valid = in_valid_q;
 
   // Parse state carried between beats and flits
   reg  [  LEN_W-1:0] prs_rem_q;
@@ -211,7 +212,6 @@ module cd_upk_prs (
 
   wire [     CLASSES*ROW_W-1:0] row_full;
   wire [     CLASSES*ROW_W-1:0] row_next;
-  wire [     CLASSES*SLOTS-1:0] row_hit;
   wire [CLASSES*UPK_FILL_W-1:0] fill_next;
   wire [           CLASSES-1:0] row_push;
   wire [           CLASSES-1:0] row_start;
@@ -244,16 +244,34 @@ module cd_upk_prs (
           end
         end
         hit = {SLOTS{1'b0}};
-        placed = {ROW_W{1'b0}};
         for (p = 0; p < SLOTS; p = p + 1) begin
           for (i = 0; i < SLOTS; i = i + 1) begin
             if (mask[i] && lane[2*i+:2] == p[1:0]) begin
               hit[p] = 1'b1;
-              placed[p*CD_SLOT_W+:CD_SLOT_W] = in_data_q[i*CD_SLOT_W+:CD_SLOT_W];
             end
           end
-          full[p*CD_SLOT_W+:CD_SLOT_W] = (p < fill) ? prs_stg_q[(gc*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W] :
-              placed[p*CD_SLOT_W+:CD_SLOT_W];
+        end
+      end
+
+      // The full row and the next staging row as one-hot AND-OR terms of the
+      // staged slot and the four new ones, which a dropped beat leaves alone
+      reg lt_fill;
+      reg put;
+
+      always @(*) begin
+        for (p = 0; p < SLOTS; p = p + 1) begin
+          lt_fill = (p < fill);
+          full[p*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{lt_fill}} &
+              prs_stg_q[(gc*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W];
+          placed[p*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{!hit[p] || row_drop[gc]}} &
+              prs_stg_q[(gc*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W];
+          for (i = 0; i < SLOTS; i = i + 1) begin
+            put = mask[i] && lane[2*i+:2] == p[1:0];
+            full[p*CD_SLOT_W+:CD_SLOT_W] = full[p*CD_SLOT_W+:CD_SLOT_W] |
+                ({CD_SLOT_W{put && !lt_fill}} & in_data_q[i*CD_SLOT_W+:CD_SLOT_W]);
+            placed[p*CD_SLOT_W+:CD_SLOT_W] = placed[p*CD_SLOT_W+:CD_SLOT_W] |
+                ({CD_SLOT_W{put && !row_drop[gc]}} & in_data_q[i*CD_SLOT_W+:CD_SLOT_W]);
+          end
         end
       end
 
@@ -265,20 +283,13 @@ module cd_upk_prs (
       assign row_push[gc] = !row_drop[gc] && total[2];
       assign row_full[gc*ROW_W+:ROW_W] = full;
       assign row_next[gc*ROW_W+:ROW_W] = placed;
-      assign row_hit[gc*SLOTS+:SLOTS] = hit;
       assign fill_next[gc*UPK_FILL_W+:UPK_FILL_W] = total[1:0];
     end
   endgenerate
 
   // Lanes left unwritten keep old slots, which no reader takes
   always @(posedge lclk) begin
-    for (c = 0; c < CLASSES; c = c + 1) begin
-      for (p = 0; p < SLOTS; p = p + 1) begin
-        if (!row_drop[c] && row_hit[c*SLOTS+p]) begin
-          prs_stg_q[(c*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W] <= row_next[(c*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W];
-        end
-      end
-    end
+    prs_stg_q <= row_next;
   end
 
   always @(posedge lclk or negedge lrst_n) begin
@@ -326,20 +337,54 @@ module cd_upk_prs (
     end
   end
 
-  always @(posedge lclk) begin
+  // Entries as one-hot AND-OR terms of the pushed rows and their own value
+  reg [UPK_WQ_DEPTH*ROW_W-1:0] wq_next;
+  reg [    UPK_WQ_DEPTH*3-1:0] wq_cls_next;
+  reg                          wq_keep;
+  reg                          wq_put;
+  reg                          wq_at_head;
+  reg [             ROW_W-1:0] wq_head;
+  reg [                   2:0] wq_head_cls;
+
+  always @(*) begin
     for (e = 0; e < UPK_WQ_DEPTH; e = e + 1) begin
+      wq_keep = 1'b1;
       for (c = 0; c < CLASSES; c = c + 1) begin
         if (row_push[c] && wq_rank[c][UPK_WQ_PTR_W-1:0] == e[UPK_WQ_PTR_W-1:0]) begin
-          wq_data_q[e] <= row_full[c*ROW_W+:ROW_W];
-          wq_cls_q[e]  <= c[2:0];
+          wq_keep = 1'b0;
         end
+      end
+      wq_next[e*ROW_W+:ROW_W] = {ROW_W{wq_keep}} & wq_data_q[e];
+      wq_cls_next[e*3+:3] = {3{wq_keep}} & wq_cls_q[e];
+      for (c = 0; c < CLASSES; c = c + 1) begin
+        wq_put = row_push[c] && wq_rank[c][UPK_WQ_PTR_W-1:0] == e[UPK_WQ_PTR_W-1:0];
+        wq_next[e*ROW_W+:ROW_W] = wq_next[e*ROW_W+:ROW_W] |
+            ({ROW_W{wq_put}} & row_full[c*ROW_W+:ROW_W]);
+        wq_cls_next[e*3+:3] = wq_cls_next[e*3+:3] | ({3{wq_put}} & c[2:0]);
       end
     end
   end
 
+  always @(posedge lclk) begin
+    for (e = 0; e < UPK_WQ_DEPTH; e = e + 1) begin
+      wq_data_q[e] <= wq_next[e*ROW_W+:ROW_W];
+      wq_cls_q[e]  <= wq_cls_next[e*3+:3];
+    end
+  end
+
+  always @(*) begin
+    wq_head = {ROW_W{1'b0}};
+    wq_head_cls = 3'd0;
+    for (e = 0; e < UPK_WQ_DEPTH; e = e + 1) begin
+      wq_at_head = (wq_rd_ptr_q[UPK_WQ_PTR_W-1:0] == e[UPK_WQ_PTR_W-1:0]);
+      wq_head = wq_head | ({ROW_W{wq_at_head}} & wq_data_q[e]);
+      wq_head_cls = wq_head_cls | ({3{wq_at_head}} & wq_cls_q[e]);
+    end
+  end
+
   assign prs_wq_valid = (wq_wr_ptr_q != wq_rd_ptr_q);
-  assign prs_wq_data  = wq_data_q[wq_rd_ptr_q[UPK_WQ_PTR_W-1:0]];
-  assign prs_wq_class = wq_cls_q[wq_rd_ptr_q[UPK_WQ_PTR_W-1:0]];
+  assign prs_wq_data  = wq_head;
+  assign prs_wq_class = wq_head_cls;
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
@@ -382,9 +427,7 @@ module cd_upk_prs (
 
   always @(posedge lclk) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
-      if (prs_kind[3*i+:3] == UPK_KIND_B) begin
-        prs_b_data[i*B_W+:B_W] <= in_data_q[i*CD_SLOT_W+CD_B_NRSP_LSB+:B_W];
-      end
+      prs_b_data[i*B_W+:B_W] <= in_data_q[i*CD_SLOT_W+CD_B_NRSP_LSB+:B_W];
     end
   end
 

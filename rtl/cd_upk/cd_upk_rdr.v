@@ -55,43 +55,55 @@ module cd_upk_rdr #(
   wire    [         PTR_W-1:0] wr_ptr = rdr_rd_ptr_q + rdr_occ_q[PTR_W-1:0];
   wire    [         OCC_W-1:0] view_cnt = rdr_occ_q + {1'b0, rdr_in_cnt};
 
-  // New slots, rotated so that lane l holds the slot for ring entries l and l + 4
+  // Ring entry e takes a new slot from lane (e + skip - write pointer) mod 4.
+  // The selects are one-hot AND-OR terms, which map to fewer cells than
+  // binary muxes in this library.
   wire    [               1:0] rot = rdr_in_skip - wr_ptr[1:0];
-  reg     [     CD_BEAT_W-1:0] in_rot;
   reg     [          RING-1:0] in_en;
   reg     [         PTR_W-1:0] in_pos;
-  reg     [               1:0] in_lane;
-  reg     [RING*CD_SLOT_W-1:0] merged;
+  reg     [    RING*SLOTS-1:0] ring_lane;
+  reg     [RING*CD_SLOT_W-1:0] ring_next;
 
   always @(*) begin
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      in_lane = k[1:0] + rot;
-      in_rot[k*CD_SLOT_W+:CD_SLOT_W] = rdr_in_data[in_lane*CD_SLOT_W+:CD_SLOT_W];
-    end
     for (e = 0; e < RING; e = e + 1) begin
       in_pos = e[PTR_W-1:0] - wr_ptr;
       in_en[e] = ({1'b0, in_pos} < {1'b0, rdr_in_cnt});
-      merged[e*CD_SLOT_W+:CD_SLOT_W] = in_en[e] ? in_rot[(e%SLOTS)*CD_SLOT_W+:CD_SLOT_W] :
+      ring_next[e*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{!in_en[e]}} &
           rdr_ring_q[e*CD_SLOT_W+:CD_SLOT_W];
-    end
-  end
-
-  always @(posedge lclk) begin
-    for (e = 0; e < RING; e = e + 1) begin
-      if (in_en[e]) begin
-        rdr_ring_q[e*CD_SLOT_W+:CD_SLOT_W] <= merged[e*CD_SLOT_W+:CD_SLOT_W];
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        ring_lane[e*SLOTS+k] = in_en[e] && (e[1:0] + rot == k[1:0]);
+        ring_next[e*CD_SLOT_W+:CD_SLOT_W] = ring_next[e*CD_SLOT_W+:CD_SLOT_W] |
+            ({CD_SLOT_W{ring_lane[e*SLOTS+k]}} & rdr_in_data[k*CD_SLOT_W+:CD_SLOT_W]);
       end
     end
   end
 
-  // Front of the ring
-  reg [OUT_LANES*CD_SLOT_W-1:0] front;
-  reg [              PTR_W-1:0] front_ptr;
+  always @(posedge lclk) begin
+    rdr_ring_q <= ring_next;
+  end
+
+  // Slot at view position k: an old ring entry, or a new slot on its way in
+  reg [PTR_W-1:0] view_pos;
+  reg [OUT_LANES*RING-1:0] view_ring;
+  reg [OUT_LANES*SLOTS-1:0] view_lane;
+  reg [CD_SLOT_W-1:0] front;
 
   always @(*) begin
     for (k = 0; k < OUT_LANES; k = k + 1) begin
-      front_ptr = rdr_rd_ptr_q + k[PTR_W-1:0];
-      front[k*CD_SLOT_W+:CD_SLOT_W] = merged[front_ptr*CD_SLOT_W+:CD_SLOT_W];
+      view_pos = rdr_rd_ptr_q + k[PTR_W-1:0];
+      for (e = 0; e < RING; e = e + 1) begin
+        view_ring[k*RING+e] = (view_pos == e[PTR_W-1:0]) && !in_en[e];
+      end
+      for (e = 0; e < SLOTS; e = e + 1) begin
+        view_lane[k*SLOTS+e] = (|(in_en & (8'd1 << view_pos))) && (view_pos[1:0] + rot == e[1:0]);
+      end
+    end
+    front = {CD_SLOT_W{1'b0}};
+    for (e = 0; e < RING; e = e + 1) begin
+      front = front | ({CD_SLOT_W{view_ring[e]}} & rdr_ring_q[e*CD_SLOT_W+:CD_SLOT_W]);
+    end
+    for (e = 0; e < SLOTS; e = e + 1) begin
+      front = front | ({CD_SLOT_W{view_lane[e]}} & rdr_in_data[e*CD_SLOT_W+:CD_SLOT_W]);
     end
   end
 
@@ -104,7 +116,7 @@ module cd_upk_rdr #(
   wire [2:0] hdr_nrsp_unused;
 
   cd_upk_hdr u_hdr (
-      .hdr_slot (front[CD_SLOT_W-1:0]),
+      .hdr_slot (front),
       .hdr_known(hdr_known_unused),
       .hdr_kind (hdr_kind_unused),
       .hdr_side (hdr_side),
@@ -169,21 +181,29 @@ module cd_upk_rdr #(
     endcase
   end
 
-  // Output beat, with the lanes past the count cleared
+  // Output beat, with the lanes past the count cleared, built from the same
+  // terms as the view and the register's own value when it holds
   reg [OUT_LANES*CD_SLOT_W-1:0] rdr_out_q;
-  reg [OUT_LANES*CD_SLOT_W-1:0] beat_data;
+  reg [OUT_LANES*CD_SLOT_W-1:0] beat_next;
+  reg                           lane_on;
 
   always @(*) begin
     for (k = 0; k < OUT_LANES; k = k + 1) begin
-      beat_data[k*CD_SLOT_W+:CD_SLOT_W] = (k < need) ? front[k*CD_SLOT_W+:CD_SLOT_W] :
-          {CD_SLOT_W{1'b0}};
+      lane_on = load && (k < need);
+      beat_next[k*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{!load}} & rdr_out_q[k*CD_SLOT_W+:CD_SLOT_W];
+      for (e = 0; e < RING; e = e + 1) begin
+        beat_next[k*CD_SLOT_W+:CD_SLOT_W] = beat_next[k*CD_SLOT_W+:CD_SLOT_W] |
+            ({CD_SLOT_W{lane_on && view_ring[k*RING+e]}} & rdr_ring_q[e*CD_SLOT_W+:CD_SLOT_W]);
+      end
+      for (e = 0; e < SLOTS; e = e + 1) begin
+        beat_next[k*CD_SLOT_W+:CD_SLOT_W] = beat_next[k*CD_SLOT_W+:CD_SLOT_W] |
+            ({CD_SLOT_W{lane_on && view_lane[k*SLOTS+e]}} & rdr_in_data[e*CD_SLOT_W+:CD_SLOT_W]);
+      end
     end
   end
 
   always @(posedge lclk) begin
-    if (load) begin
-      rdr_out_q <= beat_data;
-    end
+    rdr_out_q <= beat_next;
   end
 
   generate
