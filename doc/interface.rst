@@ -251,7 +251,7 @@ Training runs on both dies in step, coordinated by sideband messages, and is sta
 
 Training must reach ACTIVE within 20,000 ``lclk`` cycles of TRAIN with skew up to four words, reversal and a dead lane. A retrain starts at step 2 with the link-layer-reset flag clear and keeps link-layer state. A step that does not complete within its timeout restarts training.
 
-A receive lane locks after eight equal ALIGN words. A lane-test block is the LTEST header and 127 pattern words, repeated, and a lane passes after one whole block without error; the lane test ends 264 words after the first header seen on any lane. The repair lanes are used only when both dies set SPARE_EN. A die that starts training itself sends its last epoch plus one in TRAIN_REQ, and a die that answers adopts the request's epoch; while waiting for its partner's request a die takes any TRAIN_REQ and the higher epoch wins, and later only a newer epoch restarts training, so two dies never restart each other for ever. LANE_RESULT is taken only after the die's own lane test has begun. CD_LINK_STS.REVERSED is set when the lowest aligned receive lane carries a higher far lane number than the highest one, and a logical lane without a receive lane reads 31 in CD_RX_MAP. A receiver leaves data mode on ``phy_rx_eidle`` or when every active lane carries zero or ALIGN words, and resynchronises on the next SYNC. Lane errors are counted for an ALIGN word with a different lane number after lock, a lane-test mismatch, and a word other than MARKER after deskew and before SYNC. DISABLE sends LINK_DOWN to the partner.
+A receive lane locks after eight equal ALIGN words. A lane-test block is the LTEST header and 127 pattern words, repeated, and a lane passes after one whole block without error; the lane test ends 264 words after the first header seen on any lane. The repair lanes are used only when both dies set SPARE_EN. A die that starts training itself sends its last epoch plus one in TRAIN_REQ, and a die that answers adopts the request's epoch; while waiting for its partner's request a die takes any TRAIN_REQ and the higher epoch wins, and later only a newer epoch restarts training, so two dies never restart each other for ever. LANE_RESULT is taken only after the die's own lane test has begun. CD_LINK_STS.REVERSED is set when the lowest aligned receive lane carries a higher far lane number than the highest one, and a logical lane without a receive lane reads 31 in CD_RX_MAP, so CD_RX_MAP0 to CD_RX_MAP2 reset to 0x3FFFFFFF, 0x3FFFFFFF and 0x000FFFFF. A receiver leaves data mode on ``phy_rx_eidle`` or when every active lane carries zero or ALIGN words, and resynchronises on the next SYNC. Lane errors are counted for an ALIGN word with a different lane number after lock, a lane-test mismatch, and a word other than MARKER after deskew and before SYNC. DISABLE sends LINK_DOWN to the partner.
 
 Width change
 ~~~~~~~~~~~~
@@ -351,7 +351,7 @@ CD_LINK_CTRL      0x008  WO    0             0 TRAIN, 1 RETRAIN, 2 DISABLE (writ
 CD_LINK_STS       0x00C  RO    0             0 ACTIVE, 3:1 LSTATE, 5:4 TX_WIDTH, 7:6 RX_WIDTH, 9:8 PSTATE,
                                              10 REVERSED, 11 SB_UP
 CD_LANE_STS       0x010  RO    0             17:0 receive lanes that passed the lane test
-CD_RX_MAP0..2     0x014  RO    0             physical receive lane of logical lanes 0-5, 6-11, 12-15, 5 bits each
+CD_RX_MAP0..2     0x014  RO    see text      physical receive lane of logical lanes 0-5, 6-11, 12-15, 5 bits each
 CD_PWR_CFG        0x020  RW    0x00100006    1:0 QSTATE (2 SLEEP, 3 OFF), 2 STANDBY_EN, 31:16 IDLE (lclk cycles)
 CD_PWR_TMR        0x024  RW    0x40000400    15:0 QACCEPT (aclk cycles), 31:16 QACTIVE_IDLE (aclk cycles)
 CD_WPOL_CFG       0x028  RW    0x00000400    15:0 WINDOW (lclk cycles)
