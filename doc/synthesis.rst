@@ -127,6 +127,29 @@ Under ``CD_SYNTH_MACROS`` ``cd_clk_gate`` is an explicit instance of ``ICGx1_ASA
 
 A small synthesis run of one ``cd_clk_gate`` between two flops on ``lclk`` maps the gate to ``ICGx1_ASAP7_75t_R``. OpenSTA then gives a setup check at the ICG's ENA pin with 1,919.6 ps of slack (60.1 ps library setup) and no gating check on the AND gate.
 
+Where the cells of cd_axs go
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+cd_axs synthesizes to about 125,000 cells, twice what one unit layout can take on our machines. Its two staging RAMs are already macros, so nearly all of the count is flops and the select logic in front of them. To see which sub-block holds them we ran Yosys on cd_axs with its hierarchy kept (``read_slang --keep-hierarchy``, then ``proc``, ``memory``, ``techmap``). The counts are generic gates before ABC and the liberty, so the totals differ from the flow's, but the shares hold. The two ``cd_ram_1r1w`` instances are left out, because the flow places them as macros. ASAP7 has no flop with an enable, so each enabled flop bit also costs a select cell after mapping.
+
+================================  ===========  ======  =======  ===========================================
+Sub-block                         Yosys cells  Flops   2:1 mux  Contents
+================================  ===========  ======  =======  ===========================================
+read ID lists (``u_rd.u_list``)   21,918       4,872   13,412   head and tail of 256 IDs, next of 128 tags,
+                                                                two read ports on head and on tail
+write ID lists (``u_wr.u_list``)  18,101       3,783   11,240   the same for 64 tags
+read half (``u_rd``)              9,908        3,200   5,757    read table of 128 entries, R unpack, drain
+write half (``u_wr``)             7,216        1,126   934      write table, 64 AW-number compares, drain
+write staging logic               5,482        726     4,348    strobe row, 512-bit emission select
+message queue (``u_msgq``)        3,730        2,101   1,588    four 523-bit entries
+AW queue (``u_awq``)              3,283        1,631   1,544    16 AW headers
+free tag FIFOs                    3,351        1,325   1,350    128 and 64 tags
+R queue and the small queues      2,471        1,468   877      R, AR, descriptor and B queues
+total without the RAMs            75,460       20,232  41,050
+================================  ===========  ======  =======  ===========================================
+
+The two ID lists hold more than half of the logic. Each keeps its 256-entry head and tail tables in flops and reads them through 256-to-1 selects on two ports, one for the push and one for the pop or lookup. These tables belong behind ``cd_ram_1r1w``, which needs the list update reworked around one registered read port per table (for example a second copy of each table for the second port). The read table, the free tag FIFOs and the AW and message queues are the next flop tables that fit the wrapper. The staging RAMs and their 512-bit selects stay as they are until the shared staging module replaces ``cd_axs_wstage``. None of this restructuring has been done yet, so the cell count above is unchanged.
+
 Layout
 ------
 
