@@ -82,28 +82,13 @@ module cd_upk_rdr #(
     rdr_ring_q <= ring_next;
   end
 
-  // Slot at view position k: an old ring entry, or a new slot on its way in
-  reg [PTR_W-1:0] view_pos;
-  reg [OUT_LANES*RING-1:0] view_ring;
-  reg [OUT_LANES*SLOTS-1:0] view_lane;
+  // Slot at the front, old or on its way in
   reg [CD_SLOT_W-1:0] front;
 
   always @(*) begin
-    for (k = 0; k < OUT_LANES; k = k + 1) begin
-      view_pos = rdr_rd_ptr_q + k[PTR_W-1:0];
-      for (e = 0; e < RING; e = e + 1) begin
-        view_ring[k*RING+e] = (view_pos == e[PTR_W-1:0]) && !in_en[e];
-      end
-      for (e = 0; e < SLOTS; e = e + 1) begin
-        view_lane[k*SLOTS+e] = (|(in_en & (8'd1 << view_pos))) && (view_pos[1:0] + rot == e[1:0]);
-      end
-    end
     front = {CD_SLOT_W{1'b0}};
     for (e = 0; e < RING; e = e + 1) begin
-      front = front | ({CD_SLOT_W{view_ring[e]}} & rdr_ring_q[e*CD_SLOT_W+:CD_SLOT_W]);
-    end
-    for (e = 0; e < SLOTS; e = e + 1) begin
-      front = front | ({CD_SLOT_W{view_lane[e]}} & rdr_in_data[e*CD_SLOT_W+:CD_SLOT_W]);
+      front = front | ({CD_SLOT_W{rdr_rd_ptr_q == e[PTR_W-1:0]}} & ring_next[e*CD_SLOT_W+:CD_SLOT_W]);
     end
   end
 
@@ -181,23 +166,21 @@ module cd_upk_rdr #(
     endcase
   end
 
-  // Output beat, with the lanes past the count cleared, built from the same
-  // terms as the view and the register's own value when it holds
+  // Output beat, with the lanes past the count cleared, taken from the next
+  // ring value, or the register's own value when it holds
   reg [OUT_LANES*CD_SLOT_W-1:0] rdr_out_q;
   reg [OUT_LANES*CD_SLOT_W-1:0] beat_next;
   reg                           lane_on;
+  reg [              PTR_W-1:0] beat_pos;
 
   always @(*) begin
     for (k = 0; k < OUT_LANES; k = k + 1) begin
       lane_on = load && (k < need);
+      beat_pos = rdr_rd_ptr_q + k[PTR_W-1:0];
       beat_next[k*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{!load}} & rdr_out_q[k*CD_SLOT_W+:CD_SLOT_W];
       for (e = 0; e < RING; e = e + 1) begin
         beat_next[k*CD_SLOT_W+:CD_SLOT_W] = beat_next[k*CD_SLOT_W+:CD_SLOT_W] |
-            ({CD_SLOT_W{lane_on && view_ring[k*RING+e]}} & rdr_ring_q[e*CD_SLOT_W+:CD_SLOT_W]);
-      end
-      for (e = 0; e < SLOTS; e = e + 1) begin
-        beat_next[k*CD_SLOT_W+:CD_SLOT_W] = beat_next[k*CD_SLOT_W+:CD_SLOT_W] |
-            ({CD_SLOT_W{lane_on && view_lane[k*SLOTS+e]}} & rdr_in_data[e*CD_SLOT_W+:CD_SLOT_W]);
+            ({CD_SLOT_W{lane_on && beat_pos == e[PTR_W-1:0]}} & ring_next[e*CD_SLOT_W+:CD_SLOT_W]);
       end
     end
   end
