@@ -438,6 +438,7 @@ module cd_upk_prs (
   always @(*) begin
     lm_sum = {CLASSES * CD_CRD_W{1'b0}};
     lm_any = 1'b0;
+    c = 0;
     for (i = 0; i < SLOTS; i = i + 1) begin
       if (prs_kind[3*i+:3] == UPK_KIND_LM &&
           in_data_q[i*CD_SLOT_W+CD_LM_SUB_LSB+:8] == CD_LM_CRD_RELEASE) begin
