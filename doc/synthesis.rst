@@ -93,8 +93,8 @@ cd_axm    31,265   6,186       8 64x64                  223          ``upk_axm_w
 cd_stm    89,224   15,106      12 32x46, 8 64x64        201          ``s_axis_tid`` to ``s_axis_tready`` (16)
 cd_pck    44,050   5,049       none                     -75          ``axs_pck_rd_len`` through the credit fit, the round robin
                                                                      and the winner's length to ``pck_crd_use_slots`` (19)
-cd_upk    210,405  31,314      24 64x64                 -608         ``rtx_upk_data`` through the slot walk and the B slot select
-                                                                     to the B queue RAM ``u_bq.g_bank[1].u_ram`` (45)
+cd_upk    142,206  24,307      30 64x64                 56.6         ``trn_link_init`` through the stage 2 write-queue ranking
+                                                                     to ``u_prs.wq_data_q`` (28)
 cd_crd    4,882    607         none                     243          ``cfg_pool_cap`` to ``crd_rtx_reclaim`` (26)
 cd_rtx    41,774   8,646       8 128x64                 229          ``u_tx.tx_acked`` to ``u_tx.tx_seq_s1`` (26)
 cd_lan    68,183   8,545       none                     -10          ``u_rx.ds_skew`` through a minimum over 16 lanes in series
@@ -107,9 +107,8 @@ cd_top    661,254  101,502     24 32x46, 48 64x64,      -525         ``u_upk.u_p
                                8 128x64                              ``u_upk.u_buf`` to ``u_upk.u_buf.buf_next_q`` (48)
 ========  =======  ==========  =======================  ===========  ============================================================
 
-Three units miss 480 MHz and must be fixed in their RTL:
+Two units miss 480 MHz and must be fixed in their RTL:
 
-* cd_upk decodes the four slots of a payload beat and walks them in order, then writes B slots into the B queue, places each class's slots in its staging row and ranks the full rows into the write queue, all in the cycle in which cd_rtx presents the beat. The logic alone takes about 2,050 ps, and 9,582 endpoints fail under the port delays (the B queue RAM, the write queue and the staging rows).
 * cd_pck charges the credits of the winning message in the cycle it wins. The length of each source is compared with ``crd_pck_avail``, the round robin picks a winner and the winner's length leaves on ``pck_crd_use_slots`` without a register, and the source ``*_ready`` outputs follow the same path.
 * cd_lan finds the smallest lane skew with a chain of 16 compare and select steps in one cycle.
 
@@ -126,6 +125,29 @@ Clock gates
 Under ``CD_SYNTH_MACROS`` ``cd_clk_gate`` is an explicit instance of ``ICGx1_ASAP7_75t_R``, with ``test_en`` on the cell's SE pin. The behavioural latch and AND gate remain for simulation. We place the cell by hand because the platform puts ``ICG*`` on its don't-use list, which only keeps the mapper from choosing it. Left to the mapper, the latch and AND gate are timed as a transparent latch that may borrow the whole low phase, and the gating check at the AND gate then fails. The ICG's enable is checked like a flop's data input instead, against the next rising edge less the cell's setup time.
 
 A small synthesis run of one ``cd_clk_gate`` between two flops on ``lclk`` maps the gate to ``ICGx1_ASAP7_75t_R``. OpenSTA then gives a setup check at the ICG's ENA pin with 1,919.6 ps of slack (60.1 ps library setup) and no gating check on the AND gate.
+
+Pipeline and size of cd_upk
+---------------------------
+
+cd_upk first missed by 608 ps and came to 210,405 cells. It now registers each beat from cd_rtx together with a header decode of its four slots, and the next cycle does the slot walk, the staging-row placement, the write-queue ranking and the B slot flags. The B queue write follows one cycle later. The walk no longer counts down slot by slot, because with the lengths decoded in the first stage a header position only depends on the carried count and the lengths before it. The read arbitration of the receive buffer no longer waits on the staging logic either, because a reader's room is computed from its occupancy, the row landing for it and the consumer's ready. In ``cd_top`` the register in front of the walk takes the read data of the cd_rtx staging RAM out of the walk's path, and the room check takes ``prs_stg_fill`` out of the path to ``buf_next_q``, but ``cd_top`` has not been synthesized again since. The AR path through cd_upk grew from two cycles to three.
+
+We counted the cells of each sub-block with a quick Yosys run: ``read_slang`` and ``synth -flatten`` on the sub-block, then ``dfflibmap`` and ``abc`` onto the ASAP7 slow-corner libraries, mapped for area. These counts come out below the flow's, which maps for delay, but they show where the cells go. ASAP7 has no cheap 2:1 mux, so every bit of a binary select costs about two cells. Most of the savings came from writing the wide selects as one-hot AND-OR terms, which map to AO222 and AO22 cells, with a register's own value as one more term in place of an enable.
+
+===================  ============  ============  =========  =========  =============================================================
+Sub-block            Cells before  Flops before  Cells now  Flops now  Largest consumers now
+===================  ============  ============  =========  =========  =============================================================
+cd_upk_prs           not counted   4,761         27,999     5,656      staging rows (2,560 flops) and write queue (2,048 flops), each
+                                                                       bit a select of five or six terms, and the beat register
+cd_upk_buf           32,756        1,721         19,381     1,721      link table (1,536 flops) with six 192-way lookups, and the
+                                                                       three-way row select in front of each reader
+cd_upk_rdr (each)    9,220         1,557         7,440      1,560      ring of eight slots (1,024 flops) and output beat (512 flops),
+                                                                       in each of the WR, RSP, ST and RAW readers
+cd_upk_rdr (RD)      9,220         1,557         5,398      1,176      the same ring, one output lane
+cd_upk_bq            23,207        5,064         1,200      32         four banks of 16 x 82 flops before, now one 64 x 330 RAM
+                                                                       (six ``fakeregfile_64x64`` tiles)
+===================  ============  ============  =========  =========  =============================================================
+
+With ``make synth UNIT=cd_upk`` the first pipelined version, before the one-hot selects and with ``trn_link_init`` still gating stage 2, came to 142,206 cells with a worst slack of 56.6 ps and no failing endpoint (the table above shows that run). A run of the current RTL was started but had not finished when these notes were written, so its figures are not given here. That is still above the 60,000 cells that one layout run can take on these machines. Every sub-block is below it, so the unit fits if its sub-blocks are laid out on their own, but the flow only lays out a block with its own ``rtl/<unit>/<unit>.f``. The next step for the whole unit is one link-table lookup after the read grant in place of one per class, which puts the lookup behind the arbitration and needs its own timing check. The staging rows, the write queue, the reader rings and the output beats are flops the architecture needs (about 12,000 of them), so a unit of 60,000 cells needs an architecture with fewer of them, for example rings shared between classes.
 
 Layout
 ------
