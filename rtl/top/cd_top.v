@@ -147,7 +147,6 @@ module cd_top (
 
 `include "cd_flit_defs.vh"
 `include "cd_msg_defs.vh"
-`include "cd_reg_defs.vh"
 
   // Clocks and resets
   wire lclk_core;
@@ -305,7 +304,6 @@ module cd_top (
   wire trn_link_up;
   wire trn_link_init;
   wire trn_link_lost;
-  wire trn_link_kept;
   wire rtx_trn_retrain;
 
   // Sideband clients
@@ -432,10 +430,6 @@ module cd_top (
       .test_en(cg_test_en),
       .clk_out(lclk_tx)
   );
-
-  // A retrain keeps link-layer state, so the stream ports must not treat it
-  // as link loss. A link-layer reset during it still drops them.
-  assign trn_link_kept = trn_link_up | ((trn_reg_lstate == CD_LST_RETRAIN) & ~trn_link_init);
 
   // AXI4 subordinate
   cd_axs u_axs (
@@ -641,7 +635,7 @@ module cd_top (
       .upk_stm_raw_first(upk_stm_raw_first),
       .upk_stm_raw_last (upk_stm_raw_last),
       .stm_upk_raw_ready(stm_upk_raw_ready),
-      .trn_link_up      (trn_link_kept),
+      .trn_link_up      (~trn_link_lost),
       .pwr_port_block   (pwr_port_block),
       .cfg_st_flush     (cfg_st_flush),
       .stm_pwr_idle     (stm_pwr_idle),
