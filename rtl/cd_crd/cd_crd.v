@@ -1,6 +1,6 @@
 // Credit counters for both directions. As a sender we track the cumulative
 // rows granted by the partner and the slots we used, and keep the difference
-// in a register so that cd_pck compares against a flop. As a receiver we
+// in a register, whose next value cd_pck checks a cycle ahead. As a receiver we
 // advertise a cumulative row grant per class, re-grant every freed row, lend
 // pool rows to classes the partner reports starved, and take released rows back.
 
@@ -11,7 +11,9 @@ module cd_crd (
     pck_crd_use_class,
     pck_crd_use_slots,
     pck_crd_starved,
+    pck_crd_busy,
     crd_pck_avail,
+    crd_pck_avail_next,
     crd_pck_lm_valid,
     crd_pck_lm_data,
     pck_crd_lm_ready,
@@ -67,7 +69,9 @@ module cd_crd (
   input wire [CD_CLASS_W-1:0] pck_crd_use_class;
   input wire [CD_MSG_LEN_W-1:0] pck_crd_use_slots;
   input wire [NC-1:0] pck_crd_starved;
+  input wire [NC-1:0] pck_crd_busy;
   output wire [NC*CD_CRD_SLOT_W-1:0] crd_pck_avail;
+  output reg [NC*CD_CRD_SLOT_W-1:0] crd_pck_avail_next;
   output reg crd_pck_lm_valid;
   output reg [CD_SLOT_W-1:0] crd_pck_lm_data;
   input wire pck_crd_lm_ready;
@@ -101,6 +105,7 @@ module cd_crd (
   reg     [     NC*CD_CRD_W-1:0] crd_rx_grant;
   reg     [     NC*CD_CRD_W-1:0] crd_rx_adv;
   reg     [     NC*CD_CRD_W-1:0] crd_rx_lent;
+  reg     [     NC*CD_CRD_W-1:0] crd_rx_skip;
   reg     [              NC-1:0] crd_rx_lend_req;
   reg     [        CD_CRD_W-1:0] crd_rx_pool;
   reg                            crd_rx_answer;
@@ -116,6 +121,7 @@ module cd_crd (
   reg                            crd_release_any;
   reg     [     NC*CD_CRD_W-1:0] crd_rx_grant_next;
   reg     [     NC*CD_CRD_W-1:0] crd_rx_lent_next;
+  reg     [     NC*CD_CRD_W-1:0] crd_rx_skip_next;
   reg     [        CD_CRD_W-1:0] crd_rx_pool_next;
   reg     [              NC-1:0] crd_lend_ok;
   reg     [              NC-1:0] crd_lend_pick;
@@ -147,7 +153,7 @@ module cd_crd (
 
   assign crd_pck_avail   = crd_tx_avail;
   assign crd_rtx_credits = crd_rx_grant;
-  assign crd_upk_limit   = crd_rx_grant;
+  assign crd_upk_limit   = crd_rx_grant - crd_rx_skip;
   assign crd_rtx_starved = pck_crd_starved;
   assign crd_lm_take     = crd_pck_lm_valid && pck_crd_lm_ready;
   assign crd_starved_any = (pck_crd_starved != {NC{1'b0}});
@@ -167,9 +173,10 @@ module cd_crd (
       tx_avail_rows = tx_avail[CD_CRD_SLOT_W-1:2];
       tx_alloc = cfg_crd_alloc[cls*CD_CRD_W+:CD_CRD_W];
 
-      // Only a class that neither waits nor sends this cycle gives rows back
-      if (crd_reclaim_req && !crd_pck_lm_valid && !pck_crd_starved[cls] &&
-          tx_use == {CD_CRD_SLOT_W{1'b0}} && tx_avail_rows > tx_alloc) begin
+      // Only a class whose source offers nothing gives rows back, so cd_pck can
+      // compare a waiting message against next cycle's credits without this charge
+      if (crd_reclaim_req && !crd_pck_lm_valid && !pck_crd_starved[cls] && !pck_crd_busy[cls] &&
+          tx_avail_rows > tx_alloc) begin
         crd_release[cls*CD_CRD_W+:CD_CRD_W] = tx_avail_rows - tx_alloc;
         crd_release_any = 1'b1;
       end
@@ -178,8 +185,10 @@ module cd_crd (
       crd_tx_used_next[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W] =
           crd_tx_used[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W] + tx_use +
           {crd_release[cls*CD_CRD_W+:CD_CRD_W], 2'b00};
-      crd_tx_avail_next[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W] = tx_avail + {tx_delta, 2'b00} - tx_use -
+      crd_pck_avail_next[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W] = tx_avail + {tx_delta, 2'b00} -
           {crd_release[cls*CD_CRD_W+:CD_CRD_W], 2'b00};
+      crd_tx_avail_next[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W] =
+          crd_pck_avail_next[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W] - tx_use;
     end
   end
 
@@ -272,6 +281,10 @@ module cd_crd (
           {{(CD_CRD_W - 1) {1'b0}}, upk_crd_row_free[cls]} + rx_lend + (rx_release - rx_taken);
       crd_rx_lent_next[cls*CD_CRD_W+:CD_CRD_W] = rx_lent + rx_lend - rx_taken;
 
+      // The sender counts released rows as used, but they never arrive, so
+      // the parser's limit moves back by the same amount.
+      crd_rx_skip_next[cls*CD_CRD_W+:CD_CRD_W] = crd_rx_skip[cls*CD_CRD_W+:CD_CRD_W] + rx_release;
+
       crd_lend_req_next[cls] = crd_rx_lend_req[cls] && !crd_lend_pick[cls] &&
           (crd_rx_lent_next[cls*CD_CRD_W+:CD_CRD_W] < cfg_pool_cap);
       if (rtx_crd_hdr_valid && rtx_crd_starved[cls]) begin
@@ -290,6 +303,7 @@ module cd_crd (
       crd_rx_grant    <= {NC * CD_CRD_W{1'b0}};
       crd_rx_adv      <= {NC * CD_CRD_W{1'b0}};
       crd_rx_lent     <= {NC * CD_CRD_W{1'b0}};
+      crd_rx_skip     <= {NC * CD_CRD_W{1'b0}};
       crd_rx_lend_req <= {NC{1'b0}};
       crd_rx_pool     <= {CD_CRD_W{1'b0}};
       crd_rtx_reclaim <= 1'b0;
@@ -297,12 +311,14 @@ module cd_crd (
       crd_rx_grant    <= cfg_crd_alloc;
       crd_rx_adv      <= {NC * CD_CRD_W{1'b0}};
       crd_rx_lent     <= {NC * CD_CRD_W{1'b0}};
+      crd_rx_skip     <= {NC * CD_CRD_W{1'b0}};
       crd_rx_lend_req <= {NC{1'b0}};
       crd_rx_pool     <= crd_pool_init;
       crd_rtx_reclaim <= 1'b0;
     end else begin
       crd_rx_grant <= crd_rx_grant_next;
       crd_rx_lent <= crd_rx_lent_next;
+      crd_rx_skip <= crd_rx_skip_next;
       crd_rx_lend_req <= crd_lend_req_next;
       crd_rx_pool <= crd_rx_pool_next;
       crd_rtx_reclaim <= (crd_rx_pool_next == {CD_CRD_W{1'b0}}) &&

@@ -234,9 +234,11 @@ module cd_top (
   // Packer, unpacker and credits
   wire pck_crd_use_valid;
   wire [CD_NUM_CLASSES-1:0] pck_crd_starved;
+  wire [CD_NUM_CLASSES-1:0] pck_crd_busy;
   wire [CD_CLASS_W-1:0] pck_crd_use_class;
   wire [CD_MSG_LEN_W-1:0] pck_crd_use_slots;
   wire [CD_NUM_CLASSES*CD_CRD_SLOT_W-1:0] crd_pck_avail;
+  wire [CD_NUM_CLASSES*CD_CRD_SLOT_W-1:0] crd_pck_avail_next;
   wire crd_pck_lm_valid;
   wire [CD_SLOT_W-1:0] crd_pck_lm_data;
   wire pck_crd_lm_ready;
@@ -319,6 +321,8 @@ module cd_top (
   wire pwr_sbd_valid;
   wire [CD_SB_MSG_W-1:0] pwr_sbd_msg;
   wire sbd_pwr_ready;
+  wire sbd_pwr_busy;
+  wire [1:0] sbd_pwr_lost;
   wire sbd_reg_valid;
   wire [CD_SB_MSG_W-1:0] sbd_reg_msg;
   wire reg_sbd_ready;
@@ -377,6 +381,7 @@ module cd_top (
 
   // Status and events
   wire [2:0] trn_reg_lstate;
+  wire trn_stm_link_up;
   wire [1:0] trn_reg_tx_width;
   wire [1:0] trn_reg_rx_width;
   wire [CD_LANES-1:0] trn_reg_good;
@@ -584,6 +589,10 @@ module cd_top (
       .axm_pwr_idle     (axm_pwr_idle)
   );
 
+  // cd_stm closes open stream packets while its trn_link_up is low. A retrain
+  // or SLEEP keeps link-layer state and replays, so only a link loss counts.
+  assign trn_stm_link_up = ~trn_link_lost;
+
   // Stream and raw flit adapter
   cd_stm u_stm (
       .lclk             (lclk_core),
@@ -635,7 +644,7 @@ module cd_top (
       .upk_stm_raw_first(upk_stm_raw_first),
       .upk_stm_raw_last (upk_stm_raw_last),
       .stm_upk_raw_ready(stm_upk_raw_ready),
-      .trn_link_up      (~trn_link_lost),
+      .trn_link_up      (trn_stm_link_up),
       .pwr_port_block   (pwr_port_block),
       .cfg_st_flush     (cfg_st_flush),
       .stm_pwr_idle     (stm_pwr_idle),
@@ -686,10 +695,12 @@ module cd_top (
       .trn_pck_wlm_data (trn_pck_wlm_data),
       .pck_trn_wlm_ready(pck_trn_wlm_ready),
       .crd_pck_avail    (crd_pck_avail),
+      .crd_pck_avail_next(crd_pck_avail_next),
       .pck_crd_use_valid(pck_crd_use_valid),
       .pck_crd_use_class(pck_crd_use_class),
       .pck_crd_use_slots(pck_crd_use_slots),
       .pck_crd_starved  (pck_crd_starved),
+      .pck_crd_busy     (pck_crd_busy),
       .pck_rtx_valid    (pck_rtx_valid),
       .pck_rtx_data     (pck_rtx_data),
       .pck_rtx_beat     (pck_rtx_beat),
@@ -767,7 +778,9 @@ module cd_top (
       .pck_crd_use_class(pck_crd_use_class),
       .pck_crd_use_slots(pck_crd_use_slots),
       .pck_crd_starved  (pck_crd_starved),
+      .pck_crd_busy     (pck_crd_busy),
       .crd_pck_avail    (crd_pck_avail),
+      .crd_pck_avail_next(crd_pck_avail_next),
       .crd_pck_lm_valid (crd_pck_lm_valid),
       .crd_pck_lm_data  (crd_pck_lm_data),
       .pck_crd_lm_ready (pck_crd_lm_ready),
@@ -946,6 +959,8 @@ module cd_top (
       .reg_sbd_valid (reg_sbd_valid),
       .reg_sbd_msg   (reg_sbd_msg),
       .sbd_reg_ready (sbd_reg_ready),
+      .sbd_pwr_busy  (sbd_pwr_busy),
+      .sbd_pwr_lost  (sbd_pwr_lost),
       .sbd_up        (sbd_up),
       .sbd_reg_err   (sbd_reg_err)
   );
@@ -998,6 +1013,8 @@ module cd_top (
       .pwr_sbd_valid     (pwr_sbd_valid),
       .pwr_sbd_msg       (pwr_sbd_msg),
       .sbd_pwr_ready     (sbd_pwr_ready),
+      .sbd_pwr_busy      (sbd_pwr_busy),
+      .sbd_pwr_lost      (sbd_pwr_lost),
       .cfg_wpol_en       (cfg_wpol_en),
       .cfg_idle_timer    (cfg_idle_timer),
       .cfg_wpol_window   (cfg_wpol_window),
