@@ -76,10 +76,10 @@ Every transmitted header carries the current cumulative ACK. The ACK is owed whe
 
 * a NAK, at once, with the highest priority;
 * a received NAK, at once, answered with the current ACK and credits;
-* a credit update, at once, while ``crd_rtx_owed`` is high;
+* a credit update, at once, while ``crd_rtx_owed`` is high (cd_crd raises it after the same coalescing time for a few freed rows, and at once for a larger update);
 * an owed ACK, after it has been owed for ``cfg_ack_coalesce`` cycles (zero means at once), or at once when the first idle beat follows a received flit, so the last flit of a burst is acknowledged quickly.
 
-Any header that leaves, data or control, settles everything owed up to that point. ``rtx_crd_hdr_sent`` pulses in the cycle in which S1 samples ``crd_rtx_credits``, ``crd_rtx_starved`` and ``crd_rtx_reclaim`` for a header that moves on towards the lanes, and cd_crd drops ``crd_rtx_owed`` after it. A received starved flag is answered by cd_crd through ``crd_rtx_owed``. A header sampled in the cycle before the link goes down is lost with the flushed pipeline, and the next header or cd_crd's poll timer repairs the missed update.
+Any header that leaves, data or control, settles everything owed up to that point. ``rtx_crd_hdr_sent`` pulses in the cycle in which S1 samples ``crd_rtx_credits``, ``crd_rtx_starved`` and ``crd_rtx_reclaim`` for a header that moves on towards the lanes, and cd_crd drops ``crd_rtx_owed`` after it. A received starved flag is answered by cd_crd through ``crd_rtx_owed``. A header sampled in the cycle before the link goes down is lost with the flushed pipeline, and the next header or cd_crd's poll timer repairs the missed update. Because both coalescing counts restart on every header, an ACK and a few credit rows owed together leave in one control flit.
 
 Replay, timeout and retrain
 ---------------------------
