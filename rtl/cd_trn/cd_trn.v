@@ -405,7 +405,7 @@ module cd_trn #(
         // A loss reported while we still wait for the partner's request is the
         // partner's sideband restarting (both dies do so after power-up), so
         // we send our request again rather than drop a TRAIN that is pending.
-        if (!trn_disable_evt && ((trn_state == ST_PLL) || (trn_state == ST_REQ))) begin
+        if (!trn_disable_evt && !trn_resume && ((trn_state == ST_PLL) || (trn_state == ST_REQ))) begin
           trn_state <= ST_PLL;
         end else begin
           trn_state <= ST_DOWN;
