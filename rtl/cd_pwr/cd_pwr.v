@@ -73,6 +73,7 @@ module cd_pwr #(
   localparam [QUIET_W-1:0] QUIET_CYCLES = 5'd16;
 
   wire [6:0] pwr_idle_inputs;
+  wire [4:0] pwr_tx_idle_inputs;
   wire [LANES-1:0] pwr_lane_on;
   wire [2*LANES-1:0] pwr_lane_req;
   wire pwr_lanes_off;
@@ -108,6 +109,13 @@ module cd_pwr #(
     axs_pwr_idle, axm_pwr_idle, stm_pwr_idle, pck_pwr_idle, upk_pwr_idle, crd_pwr_idle, rtx_pwr_idle
   };
 
+  // STANDBY looks at the transmit side only. Data waiting at our own output
+  // ports (cd_upk and the receive half of cd_stm) sends nothing, and the
+  // credits it frees later are a wake cause of their own.
+  assign pwr_tx_idle_inputs = {
+    axs_pwr_idle, axm_pwr_idle, pck_pwr_idle, crd_pwr_idle, rtx_pwr_idle
+  };
+
   // Link domain quiet for the SLEEP and OFF handshake
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
@@ -126,7 +134,7 @@ module cd_pwr #(
   // Transmit STANDBY
   cd_pwr_stby #(
       .LANES (LANES),
-      .IDLE_N(7)
+      .IDLE_N(5)
   ) u_stby (
       .lclk           (lclk),
       .lrst_n         (lrst_n),
@@ -134,7 +142,7 @@ module cd_pwr #(
       .trn_link_up    (trn_link_up),
       .cfg_standby_en (cfg_standby_en),
       .cfg_idle_timer (cfg_idle_timer),
-      .unit_idle      (pwr_idle_inputs),
+      .unit_idle      (pwr_tx_idle_inputs),
       .rtx_pwr_tx_busy(rtx_pwr_tx_busy),
       .stby_narrow    (trn_pwr_narrow),
       .lane_en        (trn_pwr_lane_en),
