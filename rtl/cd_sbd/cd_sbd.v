@@ -13,6 +13,7 @@ module cd_sbd #(
     input  wire             lclk,
     input  wire             lrst_n,
     input  wire             lnk_in_reset,
+    input  wire             pwr_lnk_hold,
     output wire             sb_tx_clk,
     output wire             sb_tx_data,
     input  wire             sb_rx_clk,
@@ -376,7 +377,9 @@ module cd_sbd #(
       sbd_err_q          <= sbd_rx_crc_err | sbd_rx_abort | sbd_retry_due;
       sbd_lost_q         <= {sbd_rx_is_reset, sbd_rx_new & (sbd_rx_op == CD_SB_LINK_DOWN)};
 
-      if (lnk_in_reset & ~sbd_lnk_reset_prev) begin
+      // OFF holds the link domain in reset on purpose, and a LINK_DOWN then
+      // would reach the partner's next training as a stale link loss
+      if (lnk_in_reset & ~sbd_lnk_reset_prev & ~pwr_lnk_hold) begin
         sbd_link_down_pending <= 1'b1;
       end else if (sbd_load_link_down) begin
         sbd_link_down_pending <= 1'b0;

@@ -932,6 +932,7 @@ module cd_top (
       .lclk          (lclk_core),
       .lrst_n        (lrst_sync_n),
       .lnk_in_reset  (lnk_in_reset_a),
+      .pwr_lnk_hold  (pwr_lnk_hold),
       .sb_tx_clk     (sb_tx_clk),
       .sb_tx_data    (sb_tx_data),
       .sb_rx_clk     (sb_rx_clk),

@@ -101,6 +101,7 @@ module tb_cd_sbd;
         .lclk         (lclk[side]),
         .lrst_n       (lrst_n[side]),
         .lnk_in_reset (lnk_in_reset[side]),
+        .pwr_lnk_hold (1'b0),
         .sb_tx_clk    (tx_clk[side]),
         .sb_tx_data   (tx_data[side]),
         .sb_rx_clk    (rx_clk[side]),
