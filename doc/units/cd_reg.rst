@@ -34,7 +34,7 @@ The auxiliary fields (``cfg_qstate``, ``cfg_standby_en``, ``cfg_qaccept_to``, ``
 Status and errors
 -----------------
 
-The link side captures the link status (state, widths, good lanes, receive map, reversal) together with the error pulses gathered since the last capture, and sends them back continuously, one transfer every four or five ``aclk`` cycles. Error pulses between two captures are ORed, so none is lost. While ``lnk_in_reset`` is high the status reads zero and errors from the link domain are ignored. CD_LINK_STS.PSTATE and SB_UP come from ``aclk`` and are always live. CD_RX_MAP0 to 2 read zero while LSTATE is DOWN, because a link that is down has no lane map, so they show their reset value until the first training and again after link loss.
+The link side captures the link status (state, widths, good lanes, receive map, reversal) together with the error pulses gathered since the last capture, and sends them back continuously, one transfer every four or five ``aclk`` cycles. Error pulses between two captures are ORed, so none is lost. While ``lnk_in_reset`` is high the status reads zero and errors from the link domain are ignored. CD_LINK_STS.PSTATE and SB_UP come from ``aclk`` and are always live.
 
 =============  =========================================================================
 CD_ERR_STS     Set by

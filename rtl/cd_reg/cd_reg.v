@@ -182,7 +182,6 @@ module cd_reg #(
   wire [1:0] reg_sts_rx_width;
   wire [LANES-1:0] reg_sts_good;
   wire [MAP_W-1:0] reg_sts_map;
-  wire [MAP_W-1:0] reg_rx_map;
   wire reg_sts_reversed;
   wire [CD_ERR_W-1:0] reg_sts_err;
   wire reg_sts_active;
@@ -396,9 +395,6 @@ module cd_reg #(
       {CD_ERR_W{1'b0}};
   assign reg_sts_active = (reg_sts_lstate == CD_LST_ACTIVE);
 
-  // A link that is DOWN has no lane map, so CD_RX_MAP reads its reset value
-  assign reg_rx_map = (reg_sts_lstate == CD_LST_DOWN) ? {MAP_W{1'b0}} : reg_sts_map;
-
   // Address decode
   assign reg_apb_access = psel & penable;
   assign reg_acc_addr = reg_apb_access ? paddr : reg_rmt_in_addr;
@@ -425,9 +421,9 @@ module cd_reg #(
         reg_sts_active
       };
       CD_LANE_STS: reg_acc_rdata = {{(32 - LANES) {1'b0}}, reg_sts_good};
-      CD_RX_MAP0: reg_acc_rdata = {2'd0, reg_rx_map[29:0]};
-      CD_RX_MAP1: reg_acc_rdata = {2'd0, reg_rx_map[59:30]};
-      CD_RX_MAP2: reg_acc_rdata = {12'd0, reg_rx_map[79:60]};
+      CD_RX_MAP0: reg_acc_rdata = {2'd0, reg_sts_map[29:0]};
+      CD_RX_MAP1: reg_acc_rdata = {2'd0, reg_sts_map[59:30]};
+      CD_RX_MAP2: reg_acc_rdata = {12'd0, reg_sts_map[79:60]};
       CD_PWR_CFG: reg_acc_rdata = reg_pwr_cfg;
       CD_PWR_TMR: reg_acc_rdata = reg_pwr_tmr;
       CD_WPOL_CFG: reg_acc_rdata = reg_wpol_cfg;
