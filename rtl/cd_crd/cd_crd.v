@@ -100,6 +100,7 @@ module cd_crd (
   reg     [NC*CD_CRD_SLOT_W-1:0] crd_tx_used;
   reg     [NC*CD_CRD_SLOT_W-1:0] crd_tx_avail;
   reg                            crd_reclaim_req;
+  reg     [     NC*CD_CRD_W-1:0] crd_tx_alloc;
 
   // Receiver side, per class
   reg     [     NC*CD_CRD_W-1:0] crd_rx_grant;
@@ -138,6 +139,7 @@ module cd_crd (
   reg     [   CD_CRD_SLOT_W-1:0] tx_avail;
   reg     [        CD_CRD_W-1:0] tx_avail_rows;
   reg     [        CD_CRD_W-1:0] tx_alloc;
+  reg                            tx_release;
   reg     [        CD_CRD_W-1:0] rx_lent;
   reg     [        CD_CRD_W-1:0] rx_room;
   reg     [        CD_CRD_W-1:0] rx_release;
@@ -171,12 +173,13 @@ module cd_crd (
           {{(CD_CRD_SLOT_W - CD_MSG_LEN_W) {1'b0}}, pck_crd_use_slots} : {CD_CRD_SLOT_W{1'b0}};
       tx_avail = crd_tx_avail[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W];
       tx_avail_rows = tx_avail[CD_CRD_SLOT_W-1:2];
-      tx_alloc = cfg_crd_alloc[cls*CD_CRD_W+:CD_CRD_W];
+      tx_alloc = crd_tx_alloc[cls*CD_CRD_W+:CD_CRD_W];
 
       // Only a class whose source offers nothing gives rows back, so cd_pck can
       // compare a waiting message against next cycle's credits without this charge
-      if (crd_reclaim_req && !crd_pck_lm_valid && !pck_crd_starved[cls] && !pck_crd_busy[cls] &&
-          tx_avail_rows > tx_alloc) begin
+      tx_release = crd_reclaim_req && !crd_pck_lm_valid && !pck_crd_starved[cls] &&
+          !pck_crd_busy[cls] && (tx_avail_rows > tx_alloc);
+      if (tx_release) begin
         crd_release[cls*CD_CRD_W+:CD_CRD_W] = tx_avail_rows - tx_alloc;
         crd_release_any = 1'b1;
       end
@@ -185,8 +188,15 @@ module cd_crd (
       crd_tx_used_next[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W] =
           crd_tx_used[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W] + tx_use +
           {crd_release[cls*CD_CRD_W+:CD_CRD_W], 2'b00};
-      crd_pck_avail_next[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W] = tx_avail + {tx_delta, 2'b00} -
-          {crd_release[cls*CD_CRD_W+:CD_CRD_W], 2'b00};
+
+      // A class that releases keeps exactly its allocation plus its part row,
+      // which saves the subtract of the release on the way to cd_pck
+      if (tx_release) begin
+        crd_pck_avail_next[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W] = {tx_alloc, tx_avail[1:0]} +
+            {tx_delta, 2'b00};
+      end else begin
+        crd_pck_avail_next[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W] = tx_avail + {tx_delta, 2'b00};
+      end
       crd_tx_avail_next[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W] =
           crd_pck_avail_next[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W] - tx_use;
     end
@@ -219,6 +229,17 @@ module cd_crd (
       end else if (crd_lm_take) begin
         crd_pck_lm_valid <= 1'b0;
       end
+    end
+  end
+
+  // The release compare uses a registered copy of the allocation, because it
+  // sits on the path to cd_pck. The configuration does not change while the
+  // link is up.
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      crd_tx_alloc <= {NC * CD_CRD_W{1'b0}};
+    end else begin
+      crd_tx_alloc <= cfg_crd_alloc;
     end
   end
 
