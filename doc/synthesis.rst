@@ -91,11 +91,11 @@ Unit      Cells    Area (um2)  Macros                   Slack (ps)   Critical pa
 cd_axs    125,168  19,516      12 32x46, 8 64x64        477          ``trn_link_up`` to ``u_wr.u_stage.seg_side_acc`` (14)
 cd_axm    31,265   6,186       8 64x64                  223          ``upk_axm_wr_data`` to ``u_wr.u_awq.fifo_full`` (24)
 cd_stm    89,224   15,106      12 32x46, 8 64x64        201          ``s_axis_tid`` to ``s_axis_tready`` (16)
-cd_pck    44,050   5,049       none                     -75          ``axs_pck_rd_len`` through the credit fit, the round robin
-                                                                     and the winner's length to ``pck_crd_use_slots`` (19)
+cd_pck    42,778   4,911       none                     58           ``axs_pck_wr_valid`` through the round robin to
+                                                                     ``pck_crd_use_slots`` (18)
 cd_upk    210,405  31,314      24 64x64                 -608         ``rtx_upk_data`` through the slot walk and the B slot select
                                                                      to the B queue RAM ``u_bq.g_bank[1].u_ram`` (45)
-cd_crd    4,882    607         none                     243          ``cfg_pool_cap`` to ``crd_rtx_reclaim`` (26)
+cd_crd    5,178    664         none                     122          ``cfg_pool_cap`` to ``crd_rtx_reclaim`` (27)
 cd_rtx    41,774   8,646       8 128x64                 229          ``u_tx.tx_acked`` to ``u_tx.tx_seq_s1`` (26)
 cd_lan    68,183   8,545       none                     -10          ``u_rx.ds_skew`` through a minimum over 16 lanes in series
                                                                      to ``u_rx.ds_skew_min`` (43)
@@ -107,10 +107,9 @@ cd_top    661,254  101,502     24 32x46, 48 64x64,      -525         ``u_upk.u_p
                                8 128x64                              ``u_upk.u_buf`` to ``u_upk.u_buf.buf_next_q`` (48)
 ========  =======  ==========  =======================  ===========  ============================================================
 
-Three units miss 480 MHz and must be fixed in their RTL:
+The units below miss 480 MHz and must be fixed in their RTL:
 
 * cd_upk decodes the four slots of a payload beat and walks them in order, then writes B slots into the B queue, places each class's slots in its staging row and ranks the full rows into the write queue, all in the cycle in which cd_rtx presents the beat. The logic alone takes about 2,050 ps, and 9,582 endpoints fail under the port delays (the B queue RAM, the write queue and the staging rows).
-* cd_pck charges the credits of the winning message in the cycle it wins. The length of each source is compared with ``crd_pck_avail``, the round robin picks a winner and the winner's length leaves on ``pck_crd_use_slots`` without a register, and the source ``*_ready`` outputs follow the same path.
 * cd_lan finds the smallest lane skew with a chain of 16 compare and select steps in one cycle.
 
 In ``cd_top`` 7,035 endpoints fail. Because the units stay separate modules, no logic is restructured across their ports, and a few paths that pass in a flat unit fail here:
