@@ -52,6 +52,11 @@ module tb_lane_mon (
   // Set by a test before a reset or OFF, so the next training restarts sequence tracking
   bit reinit_pending = 0;
 
+  // Copy the last data flit into the next four idle beats, so the far receiver sees a duplicate
+  bit inject_duplicate = 0;
+  longint unsigned duplicate_cycle = 0;
+  logic [2047:0] last_data_flit = '0;
+
   // Set by a test while a reset of the transmitting die may cut a flit
   bit allow_cut = 0;
 
@@ -224,6 +229,7 @@ module tb_lane_mon (
     logic [7:0] seq = flit_byte(1);
     logic [1919:0] payload = payload_of();
     data_flits++;
+    last_data_flit = flit;
     if (seq == next_seq) begin
       sent_payload[seq] = payload;
       sent_valid[seq] = 1;
@@ -486,6 +492,22 @@ module tb_lane_mon (
               end
             end
           end else begin
+            if (inject_duplicate && repeat_count == 1) begin
+              // Idle beats are zero before scrambling, so XOR-ing the flit into them sends it
+              for (int b = 0; b < 4; b++)
+                for (int l = 0; l < 16; l++)
+                  for (int k = 0; k < 32; k++)
+                    if (last_data_flit[8*(64*b+4*l)+k]) begin
+                      flip_t flip;
+                      flip.when = cycle + longint'(b);
+                      flip.lane = logical_to_physical[l];
+                      flip.bit_index = k;
+                      flip_queue.push_back(flip);
+                    end
+              inject_duplicate = 0;
+              duplicate_cycle = cycle;
+              tb_note($sformatf("%s data flit %0d sent again in idle beats", name, last_data_flit[15:8]));
+            end
             for (int l = 1; l < width; l++) begin
               if (word[l] != 32'h0) begin
                 tb_error($sformatf("%s idle beat with word %h on logical lane %0d", name, word[l], l

@@ -434,6 +434,37 @@ task automatic test_wake_causes();
       tb_error("die B sent data flits in the SYNC case");
   end
 
+  // A duplicate sent while A sleeps: B stays awake and idle, and the lane model repeats its last
+  // data flit in B's idle beats, which no replay timer could time as exactly
+  die_b.apb.apb_read(CD_PWR_CFG, power);
+  power[31:16] = 16'hFFFF;
+  die_b.apb.apb_write(CD_PWR_CFG, power);
+  for (int round = 0; round < 2; round++) begin
+    int unsigned control_before;
+    die_b.stream_src.stream_send(8'd4, 8'd1, 8'd0, 64);
+    wait_lclk(400);
+    wait_standby(0, 4000, ok);
+    if (!ok || in_standby(1)) begin
+      tb_error("die A not in STANDBY, or die B not awake, before the repeated flit");
+      break;
+    end
+    control_before = lane_ab.mon.control_flits;
+    lane_ba.mon.inject_duplicate = 1;
+    wait (!lane_ba.mon.inject_duplicate);
+    wait_lclk(lane_delay + 4);
+    if (in_standby(0)) begin
+      cycles_to_wake(0, WAKE_BOUND + 1, cycles);
+      wake_checked[CAUSE_DUPLICATE]++;
+      if (cycles > wake_worst[CAUSE_DUPLICATE]) wake_worst[CAUSE_DUPLICATE] = cycles;
+      if (cycles < 0) tb_error("die A transmitter stayed in STANDBY after a received duplicate");
+    end
+    wait_lclk(400);
+    if (lane_ab.mon.control_flits == control_before)
+      tb_error("die A sent no control flit after the repeated data flit");
+  end
+  power[31:16] = 16'h0010;
+  die_b.apb.apb_write(CD_PWR_CFG, power);
+
   wake_watch = 0;
   wait_lclk(WAKE_BOUND + 8);
   $display("RESULT wake_causes local_work=%0d owed_credits=%0d received_data=%0d/%0d duplicate=%0d/%0d nak=%0d/%0d bound=%0d",

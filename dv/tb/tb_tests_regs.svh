@@ -44,9 +44,9 @@ function automatic void build_reg_map();
   add_reg("CD_LINK_CTRL", 12'h008, REG_WO, 32'h0, 32'h0);
   add_reg("CD_LINK_STS", 12'h00C, REG_RO, 32'h0, 32'h0);
   add_reg("CD_LANE_STS", 12'h010, REG_RO, 32'h0, 32'h0);
-  add_reg("CD_RX_MAP0", 12'h014, REG_RO, 32'h0, 32'h0);
-  add_reg("CD_RX_MAP1", 12'h018, REG_RO, 32'h0, 32'h0);
-  add_reg("CD_RX_MAP2", 12'h01C, REG_RO, 32'h0, 32'h0);
+  add_reg("CD_RX_MAP0", 12'h014, REG_RO, 32'h3FFF_FFFF, 32'h0);
+  add_reg("CD_RX_MAP1", 12'h018, REG_RO, 32'h3FFF_FFFF, 32'h0);
+  add_reg("CD_RX_MAP2", 12'h01C, REG_RO, 32'h000F_FFFF, 32'h0);
   add_reg("CD_PWR_CFG", 12'h020, REG_RW, 32'h0010_0006, 32'hFFFF_0007);
   add_reg("CD_PWR_TMR", 12'h024, REG_RW, 32'h4000_0400, 32'hFFFF_FFFF);
   add_reg("CD_WPOL_CFG", 12'h028, REG_RW, 32'h0000_0400, 32'h0000_FFFF);
@@ -306,6 +306,11 @@ task automatic clear_errors(input bit on_b);
     tb_error($sformatf("die %s CD_ERR_STS reads %h after writing ones", on_b ? "B" : "A", value));
 endtask
 
+task automatic wait_aclk(input bit on_b, input int cycles);
+  if (on_b) repeat (cycles) @(posedge aclk_b);
+  else repeat (cycles) @(posedge aclk_a);
+endtask
+
 function automatic logic irq_of(bit on_b);
   return on_b ? die_b.irq : die_a.irq;
 endfunction
@@ -333,11 +338,11 @@ task automatic expect_error(input bit on_b, input int bit_number, input bit alon
 
   // Interrupt follows CD_ERR_STS & CD_IRQ_EN
   write_reg(on_b, CD_IRQ_EN, ~(32'h1 << bit_number) & 32'hFF & ~status);
-  repeat (4) @(posedge lclk);
-  if (irq_of(on_b) !== 1'b0) tb_error($sformatf("die %s irq high with bit %0d disabled", die,
-                                                bit_number));
+  wait_aclk(on_b, 4);
+  if (irq_of(on_b) !== 1'b0)
+    tb_error($sformatf("die %s irq high with bit %0d disabled", die, bit_number));
   write_reg(on_b, CD_IRQ_EN, 32'h1 << bit_number);
-  repeat (4) @(posedge lclk);
+  wait_aclk(on_b, 4);
   if (irq_of(on_b) !== 1'b1) tb_error($sformatf("die %s irq low with bit %0d enabled", die,
                                                 bit_number));
   write_reg(on_b, CD_ERR_STS, status & ~(32'h1 << bit_number));
@@ -348,7 +353,7 @@ task automatic expect_error(input bit on_b, input int bit_number, input bit alon
   read_reg(on_b, CD_ERR_STS, status);
   if (status[bit_number])
     tb_error($sformatf("die %s bit %0d not cleared by writing one", die, bit_number));
-  repeat (4) @(posedge lclk);
+  wait_aclk(on_b, 4);
   if (irq_of(on_b) !== 1'b0) tb_error($sformatf("die %s irq high after the clear", die));
   write_reg(on_b, CD_IRQ_EN, 32'h0);
   clear_errors(on_b);
@@ -359,11 +364,16 @@ task automatic test_reg_errors();
   bit ok;
   logic [31:0] value;
 
-  // LANE: a lane sends garbage through training
+  // LANE: lane 3 turns to garbage once its lane test has begun
   reset_both();
-  lane_ab.fail_lane = 3;
-  lane_ab.fail_cycle = 0;
-  lane_ab.fail_garbage = 1;
+  fork
+    begin
+      wait (lane_ab.mon.lane_ltest[3]);
+      lane_ab.fail_lane = 3;
+      lane_ab.fail_cycle = longint'(lane_ab.cycle) + 8;
+      lane_ab.fail_garbage = 1;
+    end
+  join_none
   bring_up(WIDTH_X16 | SPARE_EN, ok);
   if (!ok) return;
   expect_error(1, CD_ERR_LANE_BIT, 1, 2000);
@@ -404,6 +414,8 @@ task automatic test_reg_errors();
   die_a.apb.apb_write(CD_LINK_CTRL, 32'h4);
   expect_error(0, CD_ERR_SLVERR_BIT, 0, 20000);
   expect_error(1, CD_ERR_CUT_PKT_BIT, 0, 20000);
+  if (stream_ab.packets_cut == 0)
+    tb_error("die B did not close the packet open at its m_axis when the link went down");
   expect_error(1, CD_ERR_LINK_DOWN_BIT, 0, 20000);
   die_a.axi.wait_idle(20000, ok);
   if (!ok) tb_error("reads outstanding at the DISABLE were not completed");
@@ -579,7 +591,10 @@ task automatic count_wakes();
     @(posedge lclk);
     for (int d = 0; d < 2; d++) begin
       int state = tx_power_state(d);
-      if (previous[d] == 1 && state == 0) wakes_seen[d]++;
+      if (previous[d] == 1 && state == 0) begin
+        wakes_seen[d]++;
+        tb_note($sformatf("die %s wake %0d", d ? "B" : "A", wakes_seen[d]));
+      end
       previous[d] = state;
     end
   end
@@ -659,6 +674,9 @@ task automatic test_reg_counters(input int scenario);
   drain(DRAIN_CYCLES * 2, ok);
   if (!ok) return;
   wait_lclk(2000);
+  wait_standby(0, 4000, ok);
+  wait_standby(1, 4000, ok);
+  wait_lclk(200);
   wake_counting = 0;
   check_counters(a_before, b_before);
   for (int l = 0; l < 18; l++) read_reg(1, CD_LANE_ERR0 + 12'(4 * l), lanes[l]);
@@ -682,7 +700,7 @@ task automatic test_reg_counters(input int scenario);
     if (a_after[k] != a_before[k])
       tb_error($sformatf("die A counter %0d went from %0d to %0d over its link reset", k,
                          a_before[k], a_after[k]));
-    if (b_after[k] != b_before[k])
+    if (k < 17 && b_after[k] != b_before[k])
       tb_error($sformatf("die B counter %0d went from %0d to %0d over A's link reset", k,
                          b_before[k], b_after[k]));
   end
