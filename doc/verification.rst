@@ -53,7 +53,9 @@ Reference models
 
 ``tb_axi_ref`` follows one direction, from the subordinate port of one die to the manager port of the other. Every AW and AR accepted locally must appear once at the far port, in local acceptance order per ID, with the same address, length, size, burst, ID, user, QoS, region, cache, prot and lock. Write beats must arrive with the same strobes and user, the same data on strobed bytes and WLAST on the right beat. Far write responses and read beats are recorded, and the local B and R must return them once, in order per ID, with the same response, user and data. Read data is also compared with a reference memory, which is updated when a write's B arrives. A read is compared only when none of its 64-byte lines had a write pending or completing while it was outstanding, because the specification leaves that order free.
 
-``tb_axis_ref`` expects every stream beat once, in order per TID, identical in TDATA, TKEEP, TLAST, TID, TDEST and TUSER. ``tb_flit_ref`` expects raw flits whole, once and in order, with ``m_flit_last`` on the fourth beat. In the reset tests the models accept link loss as the specification describes: SLVERR for outstanding AXI transactions, a TKEEP-zero TLAST beat closing a cut packet, whole packets and raw flits lost with the link. After the loss window every beat sent later must arrive again.
+``tb_axis_ref`` expects every stream beat once, in order per TID, identical in TDATA, TKEEP, TLAST, TID, TDEST and TUSER. ``tb_flit_ref`` expects raw flits whole, once and in order, with ``m_flit_last`` on the fourth beat. In the reset tests the models accept link loss as the specification describes: SLVERR for outstanding AXI transactions, with every remaining beat of a read SLVERR once one beat is, a TKEEP-zero TLAST beat with TDATA and TUSER zero and the packet's TDEST closing a packet that is open at ``m_axis``, and whole packets and raw flits lost with the link. After the loss window every beat sent later must arrive again.
+
+The bus-functional models of a die share its link domain's reset, as the blocks around the adapter would on a real die. When a test resets one domain of a die, that die's AXI manager, memory, stream source and raw flit source drop their queued and outstanding work, and the reference models forget the transactions that die held: writes and reads open at its ``s_axi`` are cancelled, the far side of the other direction forgets what its ``m_axi`` had issued, and a raw flit or packet half released at its outputs is written off. Work queued after the reset is checked as usual.
 
 Lane monitor
 ~~~~~~~~~~~~
@@ -132,17 +134,13 @@ Targets come from the requirements. A test that measures a target prints a ``RES
      - x16, nothing lost
      - fails: far W beats with zero data after the lane dies
    * - pm_residency
-     - 4 KiB bursts at ``+LOAD`` percent, transmit power state per cycle from the lane acknowledges, and each wake's first-beat latency against an awake baseline and the PHY wake time
-     - 80 percent in STANDBY or deeper, 16 cycles per wake
-     - fails: 72.6 and 66.1 percent in STANDBY or deeper
-   * - reset_link_a
-     - ``lrst_n`` of die A alone in mid-traffic: quiet ports in reset, a read taken in the first cycle after reset and answered SLVERR, die B goes DOWN, outstanding transactions complete, retraining and traffic after it
+     - 4 KiB bursts at ``+LOAD`` percent, transmit power state per cycle from the lane acknowledges, each wake's first-beat latency against an awake baseline and the PHY wake time, then the exposed wake (see below)
+     - 80 percent in STANDBY or deeper, 16 cycles per wake, at 5 percent load only
+     - fails at 5 percent: 70.7 and 69.3 percent in STANDBY or deeper; passes at 1 and 20 percent, which print their figures without a target
+   * - reset_link_a, reset_aux_a
+     - See the reset tests below
      - all complete
-     - fails: AXI transactions not completed after the reset
-   * - reset_aux_a
-     - The same with ``arst_n``, plus an APB read in the first ``aclk`` cycle after release and registers back at their reset values
-     - all complete
-     - fails: AXI transactions not completed after the reset
+     - fails: read data stops after one 16-beat R segment once the link has retrained
    * - stream_pause
      - The source stops after five beats of a packet, and the five beats must arrive while it waits
      - arrive within the flush time
@@ -218,10 +216,106 @@ Q-Channel accept and deny, SLEEP and OFF      qchan_traffic, qchan_traffic_off, 
 reset of each domain alone in mid-traffic     reset_link_a, reset_aux_a
 ===========================================  ============================================================
 
+Power, reset and register tests
+-------------------------------
+
+These tests cover the resets of one domain, the power states, the Q-Channel, the wake causes, the registers and the counters. They live in ``tb_tests_power.svh`` and ``tb_tests_regs.svh``.
+
+Resets
+~~~~~~
+
+Every reset test runs AXI, stream and raw flit traffic both ways, then asserts one reset of one die. While a domain is in reset ``tb_top`` checks every cycle that each ready and valid the link domain drives is low, and that PREADY stays low while ``arst_n`` is low. A read and a one-beat packet wait at the ports as the reset ends. The read must be accepted within 8 cycles of the release and answered with SLVERR, the stream beat must wait because ``s_axis_tready`` stays low until the link is ACTIVE again, and an APB read in the first ``aclk`` cycle after the release must complete. The partner must go DOWN and complete everything it had outstanding, and after a reset in ACTIVE it must show LINK_DOWN (unless it left ACTIVE for a retrain first, which the specification exempts), CUT_PKT when the model saw a cut packet and SLVERR when it completed transactions with SLVERR. TRAIN is written only once the partner is DOWN, because a TRAIN that meets the partner's LINK_DOWN frame in flight is overtaken by it. After retraining the loss window closes and new traffic must all arrive.
+
+Exposed wake
+~~~~~~~~~~~~
+
+The first-beat figure of a 4 KiB burst in ``pm_residency`` can come out below its awake baseline, because the PHY wake overlaps the staging of the first 16-beat segment. The exposed wake removes that overlap. After the bursty phase the test waits until die A's transmitter is in STANDBY and sends either a single-beat packet with TLAST or a single AR. The figure is its latency to B's ``m_axis`` (or ARVALID at B's ``m_axi``) less the same on an awake link and less the PHY wake time. For example, at seed 2 a beat takes 72 cycles from STANDBY against 41 awake, so it adds 72 - 41 - 32 = -1 cycles, and an AR adds 2. Both figures are printed per wake, and the exposed one is checked against the 16-cycle target at 5 percent load.
+
+Wake causes
+~~~~~~~~~~~
+
+``wake_causes`` checks that a transmitter in STANDBY wakes for every cause in the specification and not for a received SYNC. Die A's idle time is one cycle, so it is back in STANDBY between events, and a watcher takes every data flit, duplicate and NAK that the B->A lane monitor sees, adds the lane delay, and requires A to request P0 within 64 cycles when the event meets A in STANDBY. The NAK is made by damaging A's ACK flit. A duplicate that meets A asleep cannot be timed with the replay timer, so die B is kept awake and the lane model sends B's last data flit again in four of B's idle beats (the scrambler is additive and idle beats are zero, so XOR-ing the flit into them sends it unchanged). For credits, B's sink holds a 1 KiB packet while both dies go to STANDBY, and releasing it makes B owe credits: B must wake, and A, which then receives only SYNC and control flits, must stay in STANDBY for 2,000 cycles.
+
+Q-Channel
+~~~~~~~~~
+
+The Q-Channel tests count accepts and denies. A request on a quiet link must be accepted, and a deny is an error unless the specification allows it (partner not idle, no answer within QACCEPT, a replay after PWR_REQ). Once accepted, both dies must report the power state, every lane of both dies must request P2 (SLEEP) or P3 (OFF), and ``link_pwr_en`` must be high in SLEEP and low in OFF. The testbench cannot see the clock gates, so it checks instead that no word, SYNC or flit leaves either die for 2,000 cycles. Cycles and entries per transmitter power state are printed. After every exit the link must be ACTIVE again and the next traffic must arrive whole; after OFF the lane monitors must see a fresh training with sequence numbers from zero.
+
+Registers
+~~~~~~~~~
+
+The register tests hold their own copy of the map in the specification (address, type, reset value, writable bits). ``tb_regs.c`` includes ``sw/cd_regs.h`` and is compiled into the testbench over DPI-C, so ``reg_header`` compares every address, reset value and field mask of the header with that map, and a mismatch fails the test. The counters are compared with the lane monitors: messages per class from the opcodes of first transmissions, data flits sent (replays included) and accepted (first transmissions), CRC errors from the flits the monitor damaged, NAKs sent and received (less damaged NAK flits), replays, retrains from the trainings seen on the lanes, and wakes from the lane acknowledges. CD_TIMEOUTS is printed but not predicted. PROTO is caused by the lane monitor, which raises one class's credit counter in one header and rewrites that half's CRC (the CRC is affine, so the change is the CRC of the difference), so the partner sends beyond the real grant.
+
+===================  ==========================================================================  ==================================
+Test                 What it checks                                                              Expected outcome
+===================  ==========================================================================  ==================================
+reset_link_a         ``lrst_n`` of die A alone in mid-traffic, as described above                all complete, nothing lost after
+reset_aux_a          ``arst_n`` of die A alone, registers of A back at their reset values        as above
+reset_link_b         ``lrst_n`` of die B alone                                                   as above
+reset_aux_b          ``arst_n`` of die B alone                                                   as above
+reset_train          ``lrst_n`` of die B while the link trains, with AXI answered SLVERR         trains again, traffic arrives
+reset_sleep          ``lrst_n`` of die A while both dies are in SLEEP, work queued at B          B goes DOWN, answers SLVERR
+pm_residency         exposed wake of a single beat and a single AR, per wake                     at most 16 cycles at 5 percent
+wake_causes          local work, received data, duplicate, NAK, owed credits; SYNC alone         wakes within 64 cycles; no wake
+qchan_sleep_both     SLEEP from die A and from die B in turn, four rounds, quiet link            accepted, P2, nothing lost
+qchan_off_both       OFF from each die, full retrain with link-layer reset                       accepted, P3, retrains
+qchan_remote_wake    work at B and at A while A sleeps raises A's QACTIVE                        QACTIVE, read completes OKAY
+qchan_partner_busy   packet held at B's m_axis; then A's own read outstanding at the request     denied; then accepted
+qchan_replay_accept  SLEEP request at A while A replays                                          accepted after the replay
+reg_header           sw/cd_regs.h and cd_reg_defs.vh against the map                             every value equal
+reg_access           reset values, RW fields under PSTRB, RO writes ignored, unmapped and        as specified
+                     unaligned PSLVERR, first access after ``arst_n``
+reg_errors           every CD_ERR_STS bit caused at the top level, CD_ERR_LOG, irq with and      as specified
+                     without CD_IRQ_EN, write-one clear
+reg_remote           remote reads and writes both ways, rejected addresses (ERR), writes while   as specified
+                     BUSY ignored, access during training and around a SLEEP handshake
+reg_counters         counters against the monitors after mixed traffic with damaged flits, and   equal, kept
+                     kept through a reset of die A's link domain
+reg_counters_mixed   the same after random_mixed                                                 equal, kept
+reg_counters_fer     the same after retry_fer                                                    equal, kept
+reg_counters_lane    the same after lane_repair, with the dead lane's CD_LANE_ERR above zero     equal, kept
+===================  ==========================================================================  ==================================
+
 Current results
 ---------------
 
 All 34 top-level tests were run with ``make test`` (the list in ``dv/tests/list.txt``, one seed each). Nineteen pass and fifteen fail; the status column above gives the first error or the missed figure of each, and the README lists them as known issues. Two early failures turned out to be the design and one the testbench. TRAIN written before the sideband came up was dropped when the partner's RESET frame arrived (fixed in cd_trn). The lane monitor read the unscrambled zero words that a transmitter sends while its lanes go into STANDBY as data; the specification now says a receiver leaves data mode on them, and the monitor follows it. The reference models and the far memory model also ignore the cycles before the power-on reset reaches the flops, when the ports hold random values. The cases are kept in ``dv/tests/cases/failures.txt``.
+
+The power, reset and register tests were run one seed each from the same testbench. Their status and the first failure of each:
+
+===================  ===========  =====================================================================
+Test                 Status       First failure
+===================  ===========  =====================================================================
+reset_link_a, _b     known-fail   after the retrain, read data stops after one 16-beat R segment, and
+reset_aux_a, _b                   the partner does not close the packet open at its ``m_axis``
+reset_train          passes
+reset_sleep          known-fail   the partner stays in SLEEP after LINK_DOWN and never answers its
+                                  queued requests
+pm_residency         known-fail   residency at 5 percent load (see above); exposed wake 2 cycles
+                                  worst (-1 for a beat, 2 for an AR), within the 16-cycle target
+wake_causes          known-fail   die B does not enter STANDBY while its ``m_axis`` is held, so the
+                                  owed-credit wake and the SYNC case are not reached; the other
+                                  causes wake A within 5 to 9 cycles
+qchan_sleep_both     passes       4 accepts in 4; the partner reaches SLEEP about 3,080 cycles after
+                                  the initiator's accept
+qchan_off_both       known-fail   no ACTIVE again after an exit from OFF on both dies
+qchan_remote_wake    known-fail   3 requests in 4 denied on a quiet link after the QACCEPT time, no
+                                  QACTIVE for remote work, and a read at the committed partner answered
+                                  twice
+qchan_partner_busy   known-fail   denied instead of waiting for the initiator's own outstanding read
+qchan_replay_accept  known-fail   denied, then a closing beat at B's ``m_axis`` without link loss
+reg_header           passes
+reg_access           passes       66 registers, 195 unmapped addresses
+reg_errors           known-fail   CUT_PKT never set, and PROTO leaves the link ACTIVE and cannot be
+                                  cleared; the other six bits, the log and irq behave as specified
+reg_remote           passes
+reg_counters         known-fail   every counter matched the monitors except die B's CD_WAKES (4
+                                  against 5), where the testbench had also counted the P1 to P0 step
+                                  of training; it now counts from the first SYNC, and this version
+                                  has not been run yet
+reg_counters_mixed,  known-fail   the scenarios themselves fail (random_mixed, retry_fer, lane_repair)
+_fer, _lane
+===================  ===========  =====================================================================
 
 Plusargs
 --------
@@ -238,6 +332,7 @@ Plusarg            Meaning
 ``+WAKE``          PHY P1-to-P0 wake time in cycles (32)
 ``+PACKETS``       packets per phase in retry_fer (48)
 ``+BURSTS``        bursts in pm_residency (24)
+``+ROUNDS``        rounds in wake_causes (8) and the Q-Channel tests (4)
 ``+WATCHDOG``      cycle budget
 ``+WAIT_SB``       diagnostic only: wait for SB_UP before writing TRAIN
 ``+LANE_DUMP``     print raw and descrambled words of lanes 0 to 3 for this many cycles
