@@ -133,6 +133,24 @@ task automatic test_reset_one(input bit on_b, input bit aux_domain, input int ph
     set_loss(1);
   end
 
+  // A packet from the reset die is open at the partner's m_axis when the reset falls
+  if (phase == RESET_IN_ACTIVE) begin
+    int waited = 0;
+    int unsigned beats_start = partner_b ? stream_ab.beats_checked : stream_ba.beats_checked;
+    if (partner_b) begin
+      die_b.stream_sink.tready_pct = 25;
+      die_a.stream_src.stream_send(8'd9, 8'd9, 8'd0, 4096);
+    end else begin
+      die_a.stream_sink.tready_pct = 25;
+      die_b.stream_src.stream_send(8'd9, 8'd9, 8'd0, 4096);
+    end
+    while ((partner_b ? stream_ab.beats_checked : stream_ba.beats_checked) < beats_start + 4 &&
+           waited < 20000) begin
+      wait_lclk(1);
+      waited++;
+    end
+  end
+
   lane_ab.mon.reinit_pending = 1;
   lane_ba.mon.reinit_pending = 1;
   if (on_b) lane_ba.mon.allow_cut = 1;
@@ -236,6 +254,10 @@ task automatic test_reset_one(input bit on_b, input bit aux_domain, input int ph
                        value));
   end
 
+  die_a.stream_sink.tready_pct = 100;
+  die_b.stream_sink.tready_pct = 100;
+  if (phase == RESET_IN_ACTIVE && (partner_b ? stream_ab.packets_cut : stream_ba.packets_cut) == 0)
+    tb_error("the packet open at the partner's m_axis was not closed with a TKEEP-zero TLAST beat");
   if (phase == RESET_IN_ACTIVE) begin
     logic [31:0] status;
     logic [31:0] required = 32'h0;

@@ -587,6 +587,8 @@ bit wake_counting = 0;
 
 task automatic count_wakes();
   int previous[2] = '{0, 0};
+  // Power-up passes through P1 during training, so count from the first SYNC on
+  wait (lane_ab.mon.syncs > 0 && lane_ba.mon.syncs > 0);
   while (wake_counting) begin
     @(posedge lclk);
     for (int d = 0; d < 2; d++) begin
