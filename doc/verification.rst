@@ -286,8 +286,10 @@ The power, reset and register tests were run one seed each from the same testben
 ===================  ===========  =====================================================================
 Test                 Status       First failure
 ===================  ===========  =====================================================================
-reset_link_a, _b     known-fail   after the retrain, read data stops after one 16-beat R segment, and
-reset_aux_a, _b                   the partner does not close the packet open at its ``m_axis``
+reset_link_b,        known-fail   after the retrain, read data stops after one 16-beat R segment, and
+reset_aux_b                       the partner does not close the packet open at its ``m_axis`` (run
+                                  before the cd_crd credit-release and cd_stm flush fixes, with which
+                                  reset_link_a and reset_aux_a were reported to pass)
 reset_train          passes
 reset_sleep          known-fail   the partner stays in SLEEP after LINK_DOWN and never answers its
                                   queued requests
