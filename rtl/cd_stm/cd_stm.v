@@ -53,7 +53,7 @@ module cd_stm (
     input wire upk_stm_raw_first,
     input wire upk_stm_raw_last,
     output wire stm_upk_raw_ready,
-    input wire trn_link_up,
+    input wire trn_link_lost,
     input wire pwr_port_block,
     input wire [7:0] cfg_st_flush,
     output wire stm_pwr_idle,
@@ -72,7 +72,7 @@ module cd_stm (
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       stm_flush <= 1'b1;
-    end else if (!trn_link_up) begin
+    end else if (trn_link_lost) begin
       stm_flush <= 1'b1;
     end else if (!tx_busy && rx_clean && raw_clean) begin
       stm_flush <= 1'b0;

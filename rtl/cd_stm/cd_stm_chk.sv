@@ -4,7 +4,7 @@ module cd_stm_chk (
     input logic         lclk,
     input logic         lrst_n,
     input logic         stm_flush,
-    input logic         trn_link_up,
+    input logic         trn_link_lost,
     input logic         pwr_port_block,
     input logic         s_axis_tvalid,
     input logic         s_axis_tready,
@@ -112,7 +112,7 @@ module cd_stm_chk (
   a_cut_beat :
   assert property (@(posedge lclk) disable iff (!lrst_n) stm_reg_cut |-> stm_flush);
   a_flush_entry :
-  assert property (@(posedge lclk) disable iff (!lrst_n) !trn_link_up |=> stm_flush);
+  assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_lost |=> stm_flush);
 
   // Internal queues never overflow
   a_msgq_room :
@@ -141,7 +141,7 @@ module cd_stm_chk (
   c_raw_pad :
   cover property (@(posedge lclk) cd_stm.u_raw.rrx_pad);
   c_idle :
-  cover property (@(posedge lclk) stm_pwr_idle && trn_link_up);
+  cover property (@(posedge lclk) stm_pwr_idle && !trn_link_lost);
 
 endmodule
 

@@ -103,7 +103,7 @@ module tb_stream (
       .upk_stm_raw_first(uraw_first),
       .upk_stm_raw_last (uraw_last),
       .stm_upk_raw_ready(uraw_ready),
-      .trn_link_up      (link_up),
+      .trn_link_lost    (!link_up),
       .pwr_port_block   (port_block),
       .cfg_st_flush     (st_flush),
       .stm_pwr_idle     (stm_idle),
