@@ -152,12 +152,14 @@ module tb_axi_mgr (
       w_done  = wvalid && wready === 1'b1;
       ar_done = arvalid && arready === 1'b1;
       if (ar_done) last_ar_cycle = cycle;
-      if (bvalid === 1'b1 && bready) begin
+      // Power-on reset reaches the ports through a synchronizer, so as in the
+      // top-level reset check, responses count from the fourth cycle
+      if (cycle >= 4 && bvalid === 1'b1 && bready) begin
         writes_done++;
         last_b_cycle = cycle;
         if (bresp != RESP_OKAY) b_errors++;
       end
-      if (rvalid === 1'b1 && rready) begin
+      if (cycle >= 4 && rvalid === 1'b1 && rready) begin
         r_beats++;
         last_r_cycle = cycle;
         if (rresp != RESP_OKAY) r_errors++;
