@@ -67,6 +67,8 @@ Link-layer reset and link loss
 
 The link-layer-reset flag is set by reset, by link loss (LINK_DOWN or RESET from the sideband, DISABLE) and by a failed training (time-out or too few lanes), and it is cleared when a training reaches ACTIVE. When either TRAIN_REQ of a training carries the flag, ``trn_link_init`` pulses for one cycle on entry to ALIGN, several thousand cycles before the link comes up. A retrain (``rtx_trn_retrain``, RETRAIN, or a newer TRAIN_REQ while ACTIVE) starts at PLL with the flag as it stands, which is clear after a good training, drops ``trn_link_up`` and pulses ``trn_reg_retrain``. Link loss goes to DOWN, and the next training starts on TRAIN or on the partner's TRAIN_REQ.
 
+The AXI and stream units (cd_axs, cd_axm, cd_stm) take ``trn_link_live`` rather than ``trn_link_up``. It stays high through a retrain and through SLEEP, because both keep link-layer state and end in a full replay, and it drops only on link loss, on a failed training or when either TRAIN_REQ carries the link-layer-reset flag. It rises again when a training reaches ACTIVE. Without it a retrain after a lane failure would complete every open AXI transaction with SLVERR and cut open stream packets, although nothing was lost.
+
 Every step from PLL to SYNC must finish within 32,767 cycles (``TIMEOUT_W`` of 15 bits). A time-out restarts training as a link loss.
 
 ``cfg_train``, ``cfg_retrain``, ``cfg_disable`` and ``rtx_trn_retrain`` act on their rising edge, so either a pulse or a level works.

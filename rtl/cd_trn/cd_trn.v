@@ -36,6 +36,7 @@ module cd_trn #(
     input  wire                        pwr_trn_sleep,
     input  wire                        pwr_trn_wake,
     output wire                        trn_link_up,
+    output wire                        trn_link_live,
     output wire                        trn_link_init,
     input  wire                        rtx_trn_retrain,
     input  wire [                 1:0] pwr_trn_width,
@@ -662,6 +663,24 @@ module cd_trn #(
   assign trn_pwr_lane_en  = (trn_state == ST_DOWN) ? {LANES{1'b0}} :
       trn_wch_active ? trn_wch_lane_mask : {LANES{1'b1}};
   assign trn_link_up = (trn_state == ST_ACTIVE);
+
+  // Link loss as the AXI and stream ports see it. A retrain or a wake from
+  // SLEEP keeps link-layer state, so the ports stay live through it and only
+  // a loss, a failed training or the partner's link-layer reset drops them.
+  reg  trn_lost;
+  wire trn_lose = (trn_state == ST_DOWN) | trn_llr | trn_init_pulse;
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      trn_lost <= 1'b1;
+    end else if (trn_lose) begin
+      trn_lost <= 1'b1;
+    end else if (trn_state == ST_ACTIVE) begin
+      trn_lost <= 1'b0;
+    end
+  end
+
+  assign trn_link_live = trn_link_up | (~trn_lost & ~trn_lose);
   assign trn_link_init = trn_init_pulse;
   assign trn_reg_lstate = trn_lstate;
   assign trn_reg_tx_width = trn_lan_tx_width;

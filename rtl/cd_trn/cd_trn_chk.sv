@@ -11,6 +11,7 @@ module cd_trn_chk (
     input logic        sbd_trn_ready,
     input logic [17:0] trn_pwr_lane_en,
     input logic        trn_link_up,
+    input logic        trn_link_live,
     input logic        trn_link_init,
     input logic [ 2:0] trn_reg_lstate,
     input logic        trn_reg_retrain,
@@ -37,6 +38,12 @@ module cd_trn_chk (
   assert property (@(posedge lclk) disable iff (!lrst_n) q_push |-> q_room);
 
   // Link state
+  a_up_live :
+  assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_up |-> trn_link_live);
+
+  a_init_not_live :
+  assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_init |-> !trn_link_live);
+
   a_up_data :
   assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_up |-> trn_lan_tx_mode == M_DATA);
 
@@ -120,6 +127,7 @@ bind cd_trn cd_trn_chk u_chk (
     .sbd_trn_ready    (sbd_trn_ready),
     .trn_pwr_lane_en  (trn_pwr_lane_en),
     .trn_link_up      (trn_link_up),
+    .trn_link_live    (trn_link_live),
     .trn_link_init    (trn_link_init),
     .trn_reg_lstate   (trn_reg_lstate),
     .trn_reg_retrain  (trn_reg_retrain),

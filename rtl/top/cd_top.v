@@ -302,6 +302,7 @@ module cd_top (
 
   // Link state
   wire trn_link_up;
+  wire trn_link_live;
   wire trn_link_init;
   wire rtx_trn_retrain;
 
@@ -501,7 +502,7 @@ module cd_top (
       .upk_axs_b_resp   (upk_axs_b_resp),
       .upk_axs_b_user   (upk_axs_b_user),
       .axs_upk_b_ready  (axs_upk_b_ready),
-      .trn_link_up      (trn_link_up),
+      .trn_link_up      (trn_link_live),
       .pwr_port_block   (pwr_port_block),
       .axs_pwr_idle     (axs_pwr_idle),
       .axs_reg_slverr   (axs_reg_slverr)
@@ -576,7 +577,7 @@ module cd_top (
       .axm_pck_b_valid  (axm_pck_b_valid),
       .axm_pck_b_data   (axm_pck_b_data),
       .pck_axm_b_ready  (pck_axm_b_ready),
-      .trn_link_up      (trn_link_up),
+      .trn_link_up      (trn_link_live),
       .cfg_xmon_en      (cfg_xmon_en),
       .axm_pwr_idle     (axm_pwr_idle)
   );
@@ -632,7 +633,7 @@ module cd_top (
       .upk_stm_raw_first(upk_stm_raw_first),
       .upk_stm_raw_last (upk_stm_raw_last),
       .stm_upk_raw_ready(stm_upk_raw_ready),
-      .trn_link_up      (trn_link_up),
+      .trn_link_up      (trn_link_live),
       .pwr_port_block   (pwr_port_block),
       .cfg_st_flush     (cfg_st_flush),
       .stm_pwr_idle     (stm_pwr_idle),
@@ -886,6 +887,7 @@ module cd_top (
       .pwr_trn_sleep     (pwr_trn_sleep),
       .pwr_trn_wake      (pwr_trn_wake),
       .trn_link_up       (trn_link_up),
+      .trn_link_live     (trn_link_live),
       .trn_link_init     (trn_link_init),
       .rtx_trn_retrain   (rtx_trn_retrain),
       .pwr_trn_width     (pwr_trn_width),
