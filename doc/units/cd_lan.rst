@@ -29,19 +29,21 @@ Scrambling is done per physical lane. Each of the 18 transmit lanes keeps its ow
 
 On entry to DATA mode, and on every rise of ``pwr_rtx_tx_on``, the transmitter sends SYNC on the mapped lanes and takes the first beat in the same cycle, so the word after SYNC is word ``lR`` of that beat. While ``pwr_rtx_tx_on`` is low in DATA mode the lanes carry zero words, ``lan_rtx_ready`` stays low and the LFSRs hold. A flag on ``lclk`` remembers that the lanes were off, because ``tclk`` may stop in the same cycle in which ``pwr_rtx_tx_on`` falls, and it forces the SYNC when the clock returns. Note that a beat taken but not fully sent when ``pwr_rtx_tx_on`` falls is lost at x8 and x4, so the power controller must only drop it after idle beats.
 
-Lanes beyond the width, and the two repair lanes when they are not mapped, send zero words.
+Lanes beyond the run width, and the two repair lanes when they are not mapped, send zero words.
 
 Width change
 ~~~~~~~~~~~~
 
-In DATA mode the gearbox width comes from ``rtx_lan_width``, the width tag that cd_rtx sends with every beat, and outside DATA mode (training, STANDBY) from ``trn_lan_tx_width``. When a beat at phase 0 carries a tag that differs from the gearbox width, we do not take it in that cycle. The last word of the previous beat still goes out, and in the next cycle the gearbox switches, sends SYNC on every lane of the new width, reseeds their scramblers and takes the waiting beat. cd_rtx switches the tag only on an idle slot after 16 idle beats, so nothing but idle time is lost. Lanes that leave the width send zero words from the SYNC on, and cd_trn moves them to P1 later.
+Two widths matter on the transmit side. The beat width is the number of logical lanes that carry beat words, and in DATA mode it is the width tag that cd_rtx sends with every beat (``rtx_lan_width``). The gearbox takes each beat at the width of its own tag, so it changes at a beat boundary without losing a cycle. cd_rtx changes the tag only after 16 idle beats. The run width (``trn_lan_tx_run_width``) is the number of logical lanes that cd_trn keeps powered. A lane below the run width but above the beat width sends scrambled idle words, so its scrambler keeps running. Outside DATA mode both widths are ``trn_lan_tx_width``, and through STANDBY the beat width is held so that the wake SYNC goes on the lanes of the first beat after the wake.
 
-The receiver keeps its own copy of ``trn_lan_rx_width``. When cd_trn changes it, the receiver drops sync in that cycle, discards the partial beat and waits for SYNC on all lanes of the new width. cd_trn changes it on the accepted LM flit, about four cycles after its last beat leaves cd_lan, while the partner's SYNC follows at least 16 idle beats after the LM. The deskew taps of all 16 logical lanes stay valid from training, so a widening needs no new MARKER phase.
+A lane that starts running in DATA mode sends SYNC on its own, reseeds its scrambler and then sends scrambled idle words. The other lanes carry on untouched. For example, a widening from x4 to x16 raises the run width to x16 once the lanes are up, so logical lanes 4 to 15 send SYNC in the next cycle, then the width LM and its 16 idle beats go out on lanes 0 to 3, and the first beat tagged x16 uses all 16 lanes. A narrowing from x16 to x4 changes the beat width first, and lanes 4 to 15 send scrambled idle words until the LM is acknowledged and cd_trn lowers the run width, from when they send zero words until the PHY reaches P1.
+
+The receiver keeps its own copy of ``trn_lan_rx_width``, which cd_trn changes on the accepted LM flit, about four cycles after its last beat leaves cd_lan. The receiver stays in sync through the change and hunts for the next flit. Only idle beats arrive around a width change, so the first descrambled word of logical lane 0 with a non-zero type byte is word 0 of a beat, and it sets the phase of the gearbox. A receive lane above the width waits for a SYNC after it showed electrical idle or a plain zero word, and on that SYNC its descrambler is reseeded on its own. The deskew taps of all 16 logical lanes stay valid from training, so a widening needs no new MARKER phase.
 
 Training words
 ~~~~~~~~~~~~~~
 
-ALIGN, LTEST header, MARKER and SYNC follow the lane words table of the interface specification. An LTEST block is the header followed by 127 pattern words (``CD_LTEST_BLOCK`` words in all), and blocks repeat for as long as the mode is LTEST, each one reseeding the pattern. The MARKER count steps once per word and is the same on every lane in a cycle.
+ALIGN, LTEST header, MARKER and SYNC follow the lane words table of the interface specification. MARKER words start one cycle after the mode changes to MARKER, because the lane assignment is registered from the map and would otherwise still hold the previous map for that cycle. An LTEST block is the header followed by 127 pattern words (``CD_LTEST_BLOCK`` words in all), and blocks repeat for as long as the mode is LTEST, each one reseeding the pattern. The MARKER count steps once per word and is the same on every lane in a cycle.
 
 Receive path
 ------------

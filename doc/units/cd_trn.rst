@@ -91,7 +91,7 @@ SEND   offers the width LM slot on ``trn_pck_wlm_*`` (subtype 2, new width, curr
 ACK    waits for ``rtx_trn_wlm_done``, then drops the lanes above a narrower width to P1
 =====  ============================================================================================
 
-cd_rtx decides on which beat the wire actually switches, so ``trn_lan_tx_width`` is the width of the newest flit, not the width on the wire. ``trn_pwr_narrow`` is high while the transmit width is narrower than trained or a change is under way. With a narrower width, ``trn_pwr_lane_en`` holds only the physical lanes that carry logical lanes below the width, and all 18 otherwise, as before.
+cd_rtx decides on which beat the wire actually switches, so ``trn_lan_tx_width`` is the width of the newest flit, not the width on the wire. ``trn_lan_tx_run_width`` tells cd_lan which lanes to keep running. It rises to the new width when a widening leaves WAKE, so the woken lanes send SYNC before the LM, and it falls to a narrower width in ACK, together with the lane power request. ``trn_pwr_narrow`` is high while the transmit width is narrower than trained or a change is under way. With a narrower width, ``trn_pwr_lane_en`` holds only the physical lanes that carry logical lanes below the width, and all 18 otherwise, as before.
 
 The receive side takes every width LM delivered by cd_upk whose epoch equals the current training epoch and whose width is not wider than the trained receive width, and moves ``trn_lan_rx_width`` in the next cycle. An LM from before a retrain carries an older epoch and is ignored, because both dies agree on the epoch of a training.
 
@@ -99,18 +99,19 @@ The width registers (``trn_reg_tx_width``, ``trn_reg_rx_width``) report the curr
 
 Ports added for the width change:
 
-=======================  ===  ======================================================================
-Port                     Dir  Use
-=======================  ===  ======================================================================
-``pwr_trn_width``        in   width the policy asks for
-``trn_pwr_narrow``       out  transmit narrower than trained, or a change under way
-``trn_pck_wlm_valid``    out  width LM slot waiting for cd_pck
-``trn_pck_wlm_data``     out  the LM header slot (128 bits)
-``pck_trn_wlm_ready``    in   cd_pck took the slot
-``upk_trn_wlm_valid``    in   a width LM arrived in an accepted flit
-``upk_trn_wlm_width``    in   its width field
-``upk_trn_wlm_epoch``    in   its epoch field
-``rtx_trn_wlm_done``     in   a cumulative ACK covers our LM flit
-=======================  ===  ======================================================================
+========================  ===  ======================================================================
+Port                      Dir  Use
+========================  ===  ======================================================================
+``pwr_trn_width``         in   width the policy asks for
+``trn_pwr_narrow``        out  transmit narrower than trained, or a change under way
+``trn_lan_tx_run_width``  out  width of the lanes cd_lan keeps running
+``trn_pck_wlm_valid``     out  width LM slot waiting for cd_pck
+``trn_pck_wlm_data``      out  the LM header slot (128 bits)
+``pck_trn_wlm_ready``     in   cd_pck took the slot
+``upk_trn_wlm_valid``     in   a width LM arrived in an accepted flit
+``upk_trn_wlm_width``     in   its width field
+``upk_trn_wlm_epoch``     in   its epoch field
+``rtx_trn_wlm_done``      in   a cumulative ACK covers our LM flit
+========================  ===  ======================================================================
 
 No unit test drives a width change through cd_trn yet. The existing cd_lan two-die cases run with ``pwr_trn_width`` at x16, where nothing changes.

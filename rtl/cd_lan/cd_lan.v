@@ -30,6 +30,7 @@ module cd_lan #(
     input  wire [DATA_LANES*IDX_W-1:0] trn_lan_tx_map,
     input  wire [DATA_LANES*IDX_W-1:0] trn_lan_rx_map,
     input  wire [                 1:0] trn_lan_tx_width,
+    input  wire [                 1:0] trn_lan_tx_run_width,
     input  wire [                 1:0] trn_lan_rx_width,
     output wire [           LANES-1:0] lan_trn_align_ok,
     output wire [     LANES*IDX_W-1:0] lan_trn_align_id,
@@ -76,6 +77,7 @@ module cd_lan #(
       .tx_mode      (trn_lan_tx_mode),
       .tx_map       (trn_lan_tx_map),
       .tx_width     (trn_lan_tx_width),
+      .tx_run_width (trn_lan_tx_run_width),
       .phy_tx_data  (phy_tx_data)
   );
 

@@ -10,6 +10,7 @@ module cd_lan_chk (
     input logic [ 2:0] trn_lan_tx_mode,
     input logic [ 2:0] trn_lan_rx_mode,
     input logic [ 1:0] trn_lan_tx_width,
+    input logic [79:0] trn_lan_tx_map,
     input logic [ 1:0] trn_lan_rx_width,
     input logic [17:0] lan_trn_align_ok,
     input logic [17:0] lan_trn_ltest_ok,
@@ -30,14 +31,24 @@ module cd_lan_chk (
   localparam logic [2:0] M_DATA = 3'd4;
 
   // Transmit gearbox: a beat is taken only in DATA mode with the lanes on,
-  // and at x8 or x4 never in two cycles running
+  // and after a beat at x8 or x4 never in the next cycle
   a_ready_mode :
   assert property (@(posedge tclk) disable iff (!lrst_n)
     lan_rtx_ready |-> (trn_lan_tx_mode == M_DATA) && pwr_rtx_tx_on);
 
   a_ready_spacing :
   assert property (@(posedge tclk) disable iff (!lrst_n)
-    lan_rtx_ready && !tx_sync_now && (tx_width_q != 2'd0) |=> !lan_rtx_ready || tx_sync_now);
+    lan_rtx_ready |=> (tx_width_q == 2'd0) || !lan_rtx_ready || tx_sync_now);
+
+  // The transmit word select relies on the map taking lanes in increasing
+  // order, so logical lane l is on physical lane l or above
+  generate
+    for (genvar l = 0; l < 16; l++) begin : g_map
+      a_tx_map_order :
+      assert property (@(posedge tclk) disable iff (!lrst_n)
+        (trn_lan_tx_map[5*l+:5] != 5'd31) |-> (trn_lan_tx_map[5*l+:5] >= 5'(l)));
+    end
+  endgenerate
 
   a_sync_takes_beat :
   assert property (@(posedge tclk) disable iff (!lrst_n) tx_sync_now |-> lan_rtx_ready);
@@ -102,7 +113,9 @@ module cd_lan_chk (
   c_lane_err :
   cover property (@(posedge lclk) lan_reg_lane_err != 18'b0);
   c_tx_width_switch :
-  cover property (@(posedge tclk) tx_sync_now && $past(tx_width_q) != tx_width_q);
+  cover property (@(posedge tclk) pwr_rtx_tx_on && trn_lan_tx_mode == M_DATA && $past(
+      tx_width_q
+  ) != tx_width_q);
   c_rx_width_switch :
   cover property (@(posedge lclk) lan_trn_sync_ok && $past(rx_width_q, 2) != rx_width_q);
   c_sync_lost :
@@ -120,6 +133,7 @@ bind cd_lan cd_lan_chk u_chk (
     .trn_lan_tx_mode   (trn_lan_tx_mode),
     .trn_lan_rx_mode   (trn_lan_rx_mode),
     .trn_lan_tx_width  (trn_lan_tx_width),
+    .trn_lan_tx_map    (trn_lan_tx_map),
     .trn_lan_rx_width  (trn_lan_rx_width),
     .lan_trn_align_ok  (lan_trn_align_ok),
     .lan_trn_ltest_ok  (lan_trn_ltest_ok),

@@ -2,7 +2,9 @@
 // lane test checks, then the map picks the receive lane of every logical
 // lane. A delay line per logical lane removes up to four words of skew,
 // learned from the MARKER counts, and after a SYNC on every active lane the
-// words are descrambled and packed back into beats by the width gearbox.
+// words are descrambled and packed back into beats by the width gearbox. A
+// lane beyond the width that wakes is synced on its own SYNC, so a wider
+// width can start on the next beat without a common SYNC.
 
 module cd_lan_rx #(
     parameter integer LANES      = 18,
@@ -221,14 +223,24 @@ module cd_lan_rx #(
     end
   end
 
-  // The latest lane has the smallest count and gets no delay
+  // The latest lane has the smallest count and gets no delay. The minimum is
+  // a tree of pairs, four levels deep, because a chain over 16 lanes does
+  // not fit in one cycle.
+  reg     [SKEW_W-1:0] ds_min_node[0:DATA_LANES-1];
+  integer              step;
+
   always @(*) begin
-    ds_skew_min_next = SKEW_SPAN;
     for (l = 0; l < DATA_LANES; l = l + 1) begin
-      if (rx_active[l] && (ds_skew[l*SKEW_W+:SKEW_W] < ds_skew_min_next)) begin
-        ds_skew_min_next = ds_skew[l*SKEW_W+:SKEW_W];
+      ds_min_node[l] = rx_active[l] ? ds_skew[l*SKEW_W+:SKEW_W] : SKEW_SPAN;
+    end
+    for (step = 1; step < DATA_LANES; step = step * 2) begin
+      for (l = 0; l < DATA_LANES; l = l + 2 * step) begin
+        if (ds_min_node[l+step] < ds_min_node[l]) begin
+          ds_min_node[l] = ds_min_node[l+step];
+        end
       end
     end
+    ds_skew_min_next = ds_min_node[0];
   end
 
   always @(*) begin
@@ -365,6 +377,11 @@ module cd_lan_rx #(
   reg                            rx_synced;
   reg  [                    1:0] rx_width_q;
   wire                           rx_width_change;
+  reg                            rx_hunt;
+  wire                           rx_hunt_hit;
+  reg  [         DATA_LANES-1:0] rx_lane_wait;
+  wire [         DATA_LANES-1:0] rx_lane_join;
+  wire [            PHASE_W-1:0] rx_phase_cur;
   reg  [            PHASE_W-1:0] rx_phase;
   reg  [DATA_LANES*CD_SCR_W-1:0] rx_scr_state;
   wire [  DATA_LANES*WORD_W-1:0] rx_keystream;
@@ -381,9 +398,30 @@ module cd_lan_rx #(
       ((rx_plain_r3 | ~rx_active) == {DATA_LANES{1'b1}});
   assign rx_phase_last = {rx_width_q == CD_WIDTH_X4, rx_width_q != CD_WIDTH_X16};
 
-  // A new receive width drops sync, and the partner's SYNC on the new lanes
-  // picks it up again
+  // A new receive width keeps sync and hunts for the next flit. Only idle
+  // beats arrive around a width change, so the first word of logical lane 0
+  // with a non-zero type byte is word 0 of a beat and sets the phase.
   assign rx_width_change = (rx_width != rx_width_q);
+  assign rx_hunt_hit = rx_hunt & ((rx_word_r3[0+:8] ^ rx_keystream[0+:8]) != 8'd0);
+  assign rx_phase_cur = rx_hunt_hit ? {PHASE_W{1'b0}} : rx_phase;
+
+  // A lane beyond the width waits for its SYNC after it was idle or sent a
+  // plain zero word
+  assign rx_lane_join = rx_lane_wait & ~rx_active & rx_sync_r3;
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      rx_lane_wait <= {DATA_LANES{1'b1}};
+    end else begin
+      for (l = 0; l < DATA_LANES; l = l + 1) begin
+        if (rx_active[l] || rx_lane_join[l]) begin
+          rx_lane_wait[l] <= 1'b0;
+        end else if (rx_eidle_r3[l] || (rx_word_r3[l*WORD_W+:WORD_W] == {WORD_W{1'b0}})) begin
+          rx_lane_wait[l] <= 1'b1;
+        end
+      end
+    end
+  end
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
@@ -409,27 +447,45 @@ module cd_lan_rx #(
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       rx_synced     <= 1'b0;
+      rx_hunt       <= 1'b0;
       rx_phase      <= {PHASE_W{1'b0}};
       rx_scr_state  <= {(DATA_LANES * CD_SCR_W) {1'b0}};
       rx_beat_valid <= 1'b0;
     end else begin
       rx_beat_valid <= 1'b0;
-      if (!deskew_ok || rx_width_change) begin
+      if (!deskew_ok) begin
         rx_synced <= 1'b0;
+        rx_hunt   <= 1'b0;
         rx_phase  <= {PHASE_W{1'b0}};
       end else if (rx_sync_seen) begin
         rx_synced <= 1'b1;
+        rx_hunt   <= 1'b0;
         rx_phase  <= {PHASE_W{1'b0}};
         for (l = 0; l < DATA_LANES; l = l + 1) begin
           rx_scr_state[l*CD_SCR_W+:CD_SCR_W] <= CD_SCR_SEED_BASE ^ l[CD_SCR_W-1:0];
         end
       end else if (rx_synced && rx_eidle_seen) begin
         rx_synced <= 1'b0;
+        rx_hunt   <= 1'b0;
         rx_phase  <= {PHASE_W{1'b0}};
       end else if (rx_synced) begin
-        rx_scr_state  <= rx_scr_next;
-        rx_phase      <= (rx_phase == rx_phase_last) ? {PHASE_W{1'b0}} : rx_phase + 1'b1;
-        rx_beat_valid <= rx_data_mode & (rx_phase == rx_phase_last);
+        for (l = 0; l < DATA_LANES; l = l + 1) begin
+          if (rx_lane_join[l]) begin
+            rx_scr_state[l*CD_SCR_W+:CD_SCR_W] <= CD_SCR_SEED_BASE ^ l[CD_SCR_W-1:0];
+          end else begin
+            rx_scr_state[l*CD_SCR_W+:CD_SCR_W] <= rx_scr_next[l*CD_SCR_W+:CD_SCR_W];
+          end
+        end
+        if (rx_width_change) begin
+          rx_hunt  <= 1'b1;
+          rx_phase <= {PHASE_W{1'b0}};
+        end else begin
+          if (rx_hunt_hit) begin
+            rx_hunt <= 1'b0;
+          end
+          rx_phase      <= (rx_phase_cur == rx_phase_last) ? {PHASE_W{1'b0}} : rx_phase_cur + 1'b1;
+          rx_beat_valid <= rx_data_mode & (rx_phase_cur == rx_phase_last);
+        end
       end
     end
   end
@@ -437,17 +493,17 @@ module cd_lan_rx #(
   // Lane-major packing: beat word w comes from logical lane w/R at phase w%R
   integer w;
   always @(posedge lclk) begin
-    if (rx_synced && !rx_sync_seen && !rx_eidle_seen) begin
+    if (rx_synced && !rx_sync_seen && !rx_eidle_seen && !rx_width_change) begin
       for (w = 0; w < DATA_LANES; w = w + 1) begin
         case (rx_width_q)
           CD_WIDTH_X8: begin
-            if (rx_phase[0] == w[0]) begin
+            if (rx_phase_cur[0] == w[0]) begin
               rx_beat[w*WORD_W+:WORD_W] <= rx_word_r3[(w/2)*WORD_W+:WORD_W] ^
                   rx_keystream[(w/2)*WORD_W+:WORD_W];
             end
           end
           CD_WIDTH_X4: begin
-            if (rx_phase == w[1:0]) begin
+            if (rx_phase_cur == w[1:0]) begin
               rx_beat[w*WORD_W+:WORD_W] <= rx_word_r3[(w/4)*WORD_W+:WORD_W] ^
                   rx_keystream[(w/4)*WORD_W+:WORD_W];
             end

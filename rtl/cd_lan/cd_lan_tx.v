@@ -3,9 +3,9 @@
 // 16/W cycles, each physical lane scrambling the words of the logical lane
 // mapped onto it. The same per-lane LFSR also makes the lane test pattern,
 // seeded from the physical lane number after each LTEST header. In DATA
-// mode the gearbox follows the width tag from cd_rtx, and a change of tag
-// holds the take for one cycle and then sends SYNC on the lanes of the new
-// width.
+// mode every beat is sent at the width of its tag from cd_rtx, while the
+// lanes that cd_trn keeps running carry scrambled idle words beyond that
+// width and get their own SYNC when they join.
 
 module cd_lan_tx #(
     parameter integer LANES      = 18,
@@ -26,6 +26,7 @@ module cd_lan_tx #(
     input  wire [                 2:0] tx_mode,
     input  wire [DATA_LANES*IDX_W-1:0] tx_map,
     input  wire [                 1:0] tx_width,
+    input  wire [                 1:0] tx_run_width,
     output wire [    LANES*WORD_W-1:0] phy_tx_data
 );
 
@@ -51,6 +52,7 @@ module cd_lan_tx #(
   wire                       tx_data_mode = (tx_mode == CD_LMODE_DATA);
 
   // Gearbox state
+  reg                        tx_marker_q;
   reg  [        PHASE_W-1:0] tx_phase;
   reg                        tx_sync_pend;
   reg                        tx_sync_sent_q;
@@ -66,31 +68,43 @@ module cd_lan_tx #(
 
   // Lane assignment from the map
   reg  [          LANES-1:0] tx_lane_used;
+  reg  [          LANES-1:0] tx_lane_used_q;
+  reg  [          LANES-1:0] tx_lane_beat;
   reg  [LANES*LOGICAL_W-1:0] tx_lane_logical;
   reg  [          LANES-1:0] tx_lane_used_next;
+  reg  [          LANES-1:0] tx_lane_beat_next;
   reg  [LANES*LOGICAL_W-1:0] tx_lane_logical_next;
-  reg  [          IDX_W-1:0] tx_active_lanes;
+  reg  [          IDX_W-1:0] tx_beat_lanes;
+  reg  [          IDX_W-1:0] tx_run_lanes;
+  reg  [          IDX_W-1:0] tx_used_lanes;
 
   wire                       tx_run;
   wire                       tx_sync_now;
   wire [        PHASE_W-1:0] tx_phase_cur;
   wire [        PHASE_W-1:0] tx_phase_last;
   wire                       tx_take;
-  wire                       tx_switch;
+  wire                       tx_marker_live;
 
   // Beat handshake
   assign tx_run = tx_data_mode & tx_on;
   assign tx_sync_now = tx_run & (tx_sync_pend | tx_wake);
   assign tx_phase_cur = tx_sync_now ? {PHASE_W{1'b0}} : tx_phase;
-  assign tx_phase_last = {tx_width_q == CD_WIDTH_X4, tx_width_q != CD_WIDTH_X16};
-
-  // Width switch at a beat boundary. The take is held back for a cycle so
-  // that the beat with the new tag follows the SYNC on the new lanes.
-  assign tx_switch = tx_run & ~tx_sync_now & (tx_phase == {PHASE_W{1'b0}}) &
-      (rtx_lan_width != tx_width_q);
-  assign tx_take = tx_run & ~tx_switch & (tx_phase_cur == {PHASE_W{1'b0}});
+  assign tx_phase_last = {tx_width_next == CD_WIDTH_X4, tx_width_next != CD_WIDTH_X16};
+  assign tx_take = tx_run & (tx_phase_cur == {PHASE_W{1'b0}});
   assign lan_rtx_ready = tx_take;
   assign tx_sync_sent = tx_sync_sent_q;
+
+  // The lane assignment is registered from the map, so MARKER words start one
+  // cycle into MARKER mode, when the new map has reached it
+  assign tx_marker_live = tx_marker_mode & tx_marker_q;
+
+  always @(posedge tclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      tx_marker_q <= 1'b0;
+    end else begin
+      tx_marker_q <= tx_marker_mode;
+    end
+  end
 
   always @(posedge tclk or negedge lrst_n) begin
     if (!lrst_n) begin
@@ -103,9 +117,6 @@ module cd_lan_tx #(
       tx_sync_sent_q <= tx_sync_now;
       if (!tx_run) begin
         tx_phase     <= {PHASE_W{1'b0}};
-        tx_sync_pend <= 1'b1;
-        tx_live_s1   <= 1'b0;
-      end else if (tx_switch) begin
         tx_sync_pend <= 1'b1;
         tx_live_s1   <= 1'b0;
       end else begin
@@ -141,12 +152,16 @@ module cd_lan_tx #(
     end
   end
 
-  // Gearbox width: training width outside DATA, the tag from cd_rtx in it
+  // Gearbox width: training width outside DATA, in it the tag of each beat
+  // taken. cd_rtx changes the tag only after idle beats. Through STANDBY the
+  // width is held, because cd_trn may already show a newer width than the
+  // tag of the first beat after the wake, and the wake SYNC must go on the
+  // lanes of that beat.
   always @(*) begin
     tx_width_next = tx_width_q;
-    if (!tx_run) begin
+    if (!tx_data_mode) begin
       tx_width_next = tx_width;
-    end else if (tx_switch) begin
+    end else if (tx_take) begin
       tx_width_next = rtx_lan_width;
     end
   end
@@ -159,24 +174,37 @@ module cd_lan_tx #(
     end
   end
 
-  // Physical lane of each logical lane, inverted once per cycle from the map
+  // Lanes that carry beat words, and lanes kept running, which is the wider
+  // of the gearbox width and the width cd_trn keeps powered
+  function automatic [IDX_W-1:0] width_lanes;
+    input [1:0] width;
+    begin
+      case (width)
+        CD_WIDTH_X8: width_lanes = X8_LANES;
+        CD_WIDTH_X4: width_lanes = X4_LANES;
+        default:     width_lanes = X16_LANES;
+      endcase
+    end
+  endfunction
+
   always @(*) begin
-    case (tx_width_next)
-      CD_WIDTH_X8: tx_active_lanes = X8_LANES;
-      CD_WIDTH_X4: tx_active_lanes = X4_LANES;
-      default:     tx_active_lanes = X16_LANES;
-    endcase
+    tx_beat_lanes = width_lanes(tx_width_next);
+    tx_run_lanes  = tx_data_mode ? width_lanes(tx_run_width) : tx_beat_lanes;
+    tx_used_lanes = (tx_run_lanes > tx_beat_lanes) ? tx_run_lanes : tx_beat_lanes;
   end
 
+  // Physical lane of each logical lane, inverted once per cycle from the map
   integer p;
   integer l;
   always @(*) begin
     tx_lane_used_next    = {LANES{1'b0}};
+    tx_lane_beat_next    = {LANES{1'b0}};
     tx_lane_logical_next = {(LANES * LOGICAL_W) {1'b0}};
     for (p = 0; p < LANES; p = p + 1) begin
       for (l = 0; l < DATA_LANES; l = l + 1) begin
-        if ((l < tx_active_lanes) && (tx_map[l*IDX_W+:IDX_W] == p[IDX_W-1:0])) begin
+        if ((l < tx_used_lanes) && (tx_map[l*IDX_W+:IDX_W] == p[IDX_W-1:0])) begin
           tx_lane_used_next[p] = 1'b1;
+          tx_lane_beat_next[p] = (l < tx_beat_lanes);
           tx_lane_logical_next[p*LOGICAL_W+:LOGICAL_W] = l[LOGICAL_W-1:0];
         end
       end
@@ -186,10 +214,29 @@ module cd_lan_tx #(
   always @(posedge tclk or negedge lrst_n) begin
     if (!lrst_n) begin
       tx_lane_used    <= {LANES{1'b0}};
+      tx_lane_used_q  <= {LANES{1'b0}};
+      tx_lane_beat    <= {LANES{1'b0}};
       tx_lane_logical <= {(LANES * LOGICAL_W) {1'b0}};
     end else begin
       tx_lane_used    <= tx_lane_used_next;
+      tx_lane_used_q  <= tx_lane_used;
+      tx_lane_beat    <= tx_lane_beat_next;
       tx_lane_logical <= tx_lane_logical_next;
+    end
+  end
+
+  // Beat word of each logical lane in the current phase
+  reg [DATA_LANES*WORD_W-1:0] tx_logical_word;
+  reg [        LOGICAL_W-1:0] tx_word_idx;
+
+  always @(*) begin
+    for (l = 0; l < DATA_LANES; l = l + 1) begin
+      case (tx_width_q)
+        CD_WIDTH_X8: tx_word_idx = {l[2:0], tx_sel_s1[0]};
+        CD_WIDTH_X4: tx_word_idx = {l[1:0], tx_sel_s1};
+        default:     tx_word_idx = l[LOGICAL_W-1:0];
+      endcase
+      tx_logical_word[l*WORD_W+:WORD_W] = tx_beat_s1[tx_word_idx*WORD_W+:WORD_W];
     end
   end
 
@@ -199,7 +246,9 @@ module cd_lan_tx #(
     for (g = 0; g < LANES; g = g + 1) begin : g_lane
       wire [LOGICAL_W-1:0] lane_logical = tx_lane_logical[g*LOGICAL_W+:LOGICAL_W];
       wire lane_used = tx_lane_used[g];
-      reg [LOGICAL_W-1:0] lane_word_idx;
+      wire lane_beat = tx_lane_beat[g];
+      wire lane_sync = tx_sync_now | (tx_run & ~tx_lane_used_q[g]);
+      reg [WORD_W-1:0] lane_beat_word;
       wire [WORD_W-1:0] lane_data_word;
       reg [CD_SCR_W-1:0] lane_scr_state;
       wire [WORD_W-1:0] lane_keystream;
@@ -210,16 +259,19 @@ module cd_lan_tx #(
       wire [  CD_SCR_W-1:0] lane_phys_seed = CD_SCR_SEED_BASE ^ {{(CD_SCR_W - IDX_W) {1'b0}}, lane_phys_id};
       wire [  CD_SCR_W-1:0] lane_logical_seed = CD_SCR_SEED_BASE ^ {{(CD_SCR_W - LOGICAL_W) {1'b0}}, lane_logical};
 
-      // Beat word carried by this lane in this phase
+      // The map takes good lanes in increasing order, so logical lane k never
+      // sits below physical lane k and this lane picks from lanes 0 to g only
+      integer k;
       always @(*) begin
-        case (tx_width_q)
-          CD_WIDTH_X8: lane_word_idx = {lane_logical[2:0], tx_sel_s1[0]};
-          CD_WIDTH_X4: lane_word_idx = {lane_logical[1:0], tx_sel_s1};
-          default:     lane_word_idx = lane_logical;
-        endcase
+        lane_beat_word = {WORD_W{1'b0}};
+        for (k = 0; (k < DATA_LANES) && (k <= g); k = k + 1) begin
+          lane_beat_word = lane_beat_word |
+              ({WORD_W{lane_logical == k[LOGICAL_W-1:0]}} & tx_logical_word[k*WORD_W+:WORD_W]);
+        end
       end
 
-      assign lane_data_word = tx_beat_s1[lane_word_idx*WORD_W+:WORD_W];
+      // A running lane beyond the beat width sends scrambled idle words
+      assign lane_data_word = lane_beat ? lane_beat_word : {WORD_W{1'b0}};
 
       cd_lan_ks #(
           .STATE_W(CD_SCR_W),
@@ -236,7 +288,7 @@ module cd_lan_tx #(
           lane_scr_state <= CD_SCR_SEED_BASE;
         end else if (tx_ltest_mode) begin
           lane_scr_state <= (tx_ltest_pos == {LTEST_POS_W{1'b0}}) ? lane_phys_seed : lane_scr_next;
-        end else if (tx_sync_now && lane_used) begin
+        end else if (lane_sync && lane_used) begin
           lane_scr_state <= lane_logical_seed;
         end else if (tx_run && tx_live_s1 && lane_used) begin
           lane_scr_state <= lane_scr_next;
@@ -254,9 +306,9 @@ module cd_lan_tx #(
           end else begin
             lane_word = lane_keystream;
           end
-        end else if (tx_marker_mode && lane_used) begin
+        end else if (tx_marker_live && lane_used) begin
           lane_word = {CD_MARKER_TAG, tx_marker_cnt, 3'b0, 1'b0, lane_logical};
-        end else if (tx_sync_now && lane_used) begin
+        end else if (lane_sync && lane_used) begin
           lane_word = CD_SYNC_WORD;
         end else if (tx_run && tx_live_s1 && lane_used) begin
           lane_word = lane_data_word ^ lane_keystream;

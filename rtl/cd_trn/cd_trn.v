@@ -18,6 +18,7 @@ module cd_trn #(
     output wire [DATA_LANES*IDX_W-1:0] trn_lan_tx_map,
     output wire [DATA_LANES*IDX_W-1:0] trn_lan_rx_map,
     output wire [                 1:0] trn_lan_tx_width,
+    output wire [                 1:0] trn_lan_tx_run_width,
     output wire [                 1:0] trn_lan_rx_width,
     input  wire [           LANES-1:0] lan_trn_align_ok,
     input  wire [     LANES*IDX_W-1:0] lan_trn_align_id,
@@ -627,6 +628,7 @@ module cd_trn #(
   // Run-time width change
   wire             trn_wch_active = (trn_state == ST_ACTIVE);
   wire [      1:0] trn_wch_tx_width;
+  wire [      1:0] trn_wch_run_width;
   wire [      1:0] trn_wch_rx_width;
   wire [LANES-1:0] trn_wch_lane_mask;
 
@@ -654,12 +656,14 @@ module cd_trn #(
       .upk_trn_wlm_epoch(upk_trn_wlm_epoch),
       .rtx_trn_wlm_done (rtx_trn_wlm_done),
       .wch_tx_width     (trn_wch_tx_width),
+      .wch_run_width    (trn_wch_run_width),
       .wch_rx_width     (trn_wch_rx_width),
       .wch_lane_mask    (trn_wch_lane_mask)
   );
 
   assign trn_lan_tx_width = trn_wch_active ? trn_wch_tx_width : map_tx_width;
   assign trn_lan_rx_width = trn_wch_active ? trn_wch_rx_width : map_rx_width;
+  assign trn_lan_tx_run_width = trn_wch_active ? trn_wch_run_width : map_tx_width;
   assign trn_pwr_lane_en  = (trn_state == ST_DOWN) ? {LANES{1'b0}} :
       trn_wch_active ? trn_wch_lane_mask : {LANES{1'b1}};
   assign trn_link_up = (trn_state == ST_ACTIVE);

@@ -28,6 +28,7 @@ module cd_trn_wch #(
     input  wire [         EPOCH_W-1:0] upk_trn_wlm_epoch,
     input  wire                        rtx_trn_wlm_done,
     output wire [                 1:0] wch_tx_width,
+    output wire [                 1:0] wch_run_width,
     output wire [                 1:0] wch_rx_width,
     output wire [           LANES-1:0] wch_lane_mask
 );
@@ -51,6 +52,7 @@ module cd_trn_wch #(
 
   reg  [STATE_W-1:0] wch_state;
   reg  [        1:0] wch_tx_q;
+  reg  [        1:0] wch_run_q;
   reg  [        1:0] wch_rx_q;
   reg  [        1:0] wch_target;
   reg  [ WAKE_W-1:0] wch_wake_cnt;
@@ -98,12 +100,14 @@ module cd_trn_wch #(
     if (!lrst_n) begin
       wch_state       <= WCH_IDLE;
       wch_tx_q        <= CD_WIDTH_X16;
+      wch_run_q       <= CD_WIDTH_X16;
       wch_target      <= CD_WIDTH_X16;
       wch_wake_cnt    <= {WAKE_W{1'b0}};
       wch_lane_mask_q <= {LANES{1'b1}};
     end else if (!wch_active) begin
       wch_state       <= WCH_IDLE;
       wch_tx_q        <= wch_tx_trained;
+      wch_run_q       <= wch_tx_trained;
       wch_target      <= wch_tx_trained;
       wch_wake_cnt    <= {WAKE_W{1'b0}};
       wch_lane_mask_q <= {LANES{1'b1}};
@@ -128,6 +132,7 @@ module cd_trn_wch #(
           if (wch_wake_cnt != WAKE_SETTLE) begin
             wch_wake_cnt <= wch_wake_cnt + 1'b1;
           end else if (pwr_trn_lanes_up) begin
+            wch_run_q <= wch_target;
             wch_state <= WCH_SEND;
           end
         end
@@ -141,6 +146,7 @@ module cd_trn_wch #(
 
         default: begin
           if (rtx_trn_wlm_done) begin
+            wch_run_q <= wch_tx_q;
             if (wch_tx_q != wch_tx_trained) begin
               wch_lane_mask_q <= wch_narrow_mask;
             end else begin
@@ -180,6 +186,7 @@ module cd_trn_wch #(
 
   assign trn_pwr_narrow = (wch_tx_q != wch_tx_trained) | (wch_state != WCH_IDLE);
   assign wch_tx_width = wch_tx_q;
+  assign wch_run_width = wch_run_q;
   assign wch_rx_width = wch_rx_q;
   assign wch_lane_mask = wch_lane_mask_q;
 

@@ -292,6 +292,7 @@ module cd_top (
   wire [CD_DATA_LANES*CD_LANE_IDX_W-1:0] trn_lan_tx_map;
   wire [CD_DATA_LANES*CD_LANE_IDX_W-1:0] trn_lan_rx_map;
   wire [1:0] trn_lan_tx_width;
+  wire [1:0] trn_lan_tx_run_width;
   wire [1:0] trn_lan_rx_width;
   wire [CD_LANES-1:0] lan_trn_align_ok;
   wire [CD_LANES*CD_LANE_IDX_W-1:0] lan_trn_align_id;
@@ -850,6 +851,7 @@ module cd_top (
       .trn_lan_tx_map    (trn_lan_tx_map),
       .trn_lan_rx_map    (trn_lan_rx_map),
       .trn_lan_tx_width  (trn_lan_tx_width),
+      .trn_lan_tx_run_width(trn_lan_tx_run_width),
       .trn_lan_rx_width  (trn_lan_rx_width),
       .lan_trn_align_ok  (lan_trn_align_ok),
       .lan_trn_align_id  (lan_trn_align_id),
@@ -869,6 +871,7 @@ module cd_top (
       .trn_lan_tx_map    (trn_lan_tx_map),
       .trn_lan_rx_map    (trn_lan_rx_map),
       .trn_lan_tx_width  (trn_lan_tx_width),
+      .trn_lan_tx_run_width(trn_lan_tx_run_width),
       .trn_lan_rx_width  (trn_lan_rx_width),
       .lan_trn_align_ok  (lan_trn_align_ok),
       .lan_trn_align_id  (lan_trn_align_id),

@@ -52,6 +52,7 @@ module tb_cd_lan_die #(
   logic [17:0] lane_en;
   logic lanes_up;
   logic [1:0] reg_tx_width;
+  logic [1:0] tx_run_width;
   logic [1:0] reg_rx_width;
   logic [79:0] reg_rx_map;
   int pll_count;
@@ -97,6 +98,7 @@ module tb_cd_lan_die #(
       .trn_lan_tx_map    (tx_map),
       .trn_lan_rx_map    (rx_map),
       .trn_lan_tx_width  (tx_width),
+      .trn_lan_tx_run_width(tx_run_width),
       .trn_lan_rx_width  (rx_width),
       .lan_trn_align_ok  (align_ok),
       .lan_trn_align_id  (align_id),
@@ -115,6 +117,7 @@ module tb_cd_lan_die #(
       .trn_lan_tx_map    (tx_map),
       .trn_lan_rx_map    (rx_map),
       .trn_lan_tx_width  (tx_width),
+      .trn_lan_tx_run_width(tx_run_width),
       .trn_lan_rx_width  (rx_width),
       .lan_trn_align_ok  (align_ok),
       .lan_trn_align_id  (align_id),

@@ -97,21 +97,25 @@ module tb_cd_lan_mon (
       end else begin
         for (int p = 0; p < 18; p++) ltest_pos[p] = 0;
       end
-      if (mode_d == M_MARKER) begin
+      // MARKER words start one cycle into MARKER mode, once the new map has
+      // reached the registered lane assignment, and the first word is zero on
+      // every lane
+      if (mode_d == M_MARKER && mode_dd != M_MARKER) begin
+        for (int p = 0; p < 18; p++) begin
+          checks++;
+          if (lane_word(p) != 32'h0) fail("first MARKER cycle", p, lane_word(p), 32'h0);
+        end
+      end else if (mode_d == M_MARKER) begin
         for (int l = 0; l < exp_lanes; l++) begin
           checks++;
           if (lane_word(exp_map[l]) [31:16] != 16'hDE5C || lane_word(exp_map[l]) [7:0] != 8'(l))
             fail("MARKER", exp_map[l], lane_word(exp_map[l]), {16'hDE5C, 8'h00, 8'(l)});
         end
-        // cd_trn sets the map, the width and MARKER in the same cycle, and the
-        // transmitter registers its lane assignment, so the first MARKER word
-        // still follows the previous map. Unmapped lanes are checked from the
-        // second word on.
         for (int p = 0; p < 18; p++) begin
           bit used;
           used = 1'b0;
           for (int l = 0; l < exp_lanes; l++) if (exp_map[l] == p) used = 1'b1;
-          if (!used && mode_dd == M_MARKER) begin
+          if (!used) begin
             checks++;
             if (lane_word(p) != 32'h0) fail("unmapped MARKER lane", p, lane_word(p), 32'h0);
           end
