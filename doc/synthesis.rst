@@ -96,8 +96,7 @@ cd_upk    210,405  31,314      24 64x64                 -608         ``rtx_upk_d
                                                                      to the B queue RAM ``u_bq.g_bank[1].u_ram`` (45)
 cd_crd    4,882    607         none                     243          ``cfg_pool_cap`` to ``crd_rtx_reclaim`` (26)
 cd_rtx    41,774   8,646       8 128x64                 229          ``u_tx.tx_acked`` to ``u_tx.tx_seq_s1`` (26)
-cd_lan    68,183   8,545       none                     -10          ``u_rx.ds_skew`` through a minimum over 16 lanes in series
-                                                                     to ``u_rx.ds_skew_min`` (43)
+cd_lan    58,941   7,826       none                     430          ``trn_lan_tx_mode`` to ``lan_rtx_ready`` (9)
 cd_trn    7,770    887         none                     846          ``sbd_trn_msg`` to ``map_tx`` (14)
 cd_sbd    5,271    786         none                     601          ``pwr_sbd_valid`` to ``sbd_pwr_ready`` (5)
 cd_pwr    3,913    544         none                     666          ``stm_pwr_idle`` to ``u_wpol.wpol_x4_sum`` (12)
@@ -106,18 +105,42 @@ cd_top    661,254  101,502     24 32x46, 48 64x64,      -525         ``u_upk.u_p
                                8 128x64                              ``u_upk.u_buf`` to ``u_upk.u_buf.buf_next_q`` (48)
 ========  =======  ==========  =======================  ===========  ============================================================
 
-Three units miss 480 MHz and must be fixed in their RTL:
+Two units miss 480 MHz and must be fixed in their RTL:
 
 * cd_upk decodes the four slots of a payload beat and walks them in order, then writes B slots into the B queue, places each class's slots in its staging row and ranks the full rows into the write queue, all in the cycle in which cd_rtx presents the beat. The logic alone takes about 2,050 ps, and 9,582 endpoints fail under the port delays (the B queue RAM, the write queue and the staging rows).
 * cd_pck charges the credits of the winning message in the cycle it wins. The length of each source is compared with ``crd_pck_avail``, the round robin picks a winner and the winner's length leaves on ``pck_crd_use_slots`` without a register, and the source ``*_ready`` outputs follow the same path.
-* cd_lan finds the smallest lane skew with a chain of 16 compare and select steps in one cycle.
 
 In ``cd_top`` 7,035 endpoints fail. Because the units stay separate modules, no logic is restructured across their ports, and a few paths that pass in a flat unit fail here:
 
 * ``u_upk.u_prs.prs_stg_fill`` through the row allocation and free list of ``u_upk.u_buf`` to ``buf_next_q``, the receive buffer address and ``buf_head_q`` (-525 ps, about 1,770 endpoints).
 * The read data of the cd_rtx receive staging RAM (``u_rtx.u_rx.u_stage_ram``) through the cd_upk slot walk into the B queue (-352 ps, about 5,260 endpoints). This is the cd_upk unit path with cd_rtx's register in front of it.
-* The cd_lan skew minimum (-84 ps).
+* The cd_lan skew minimum (-84 ps). cd_lan now finds it with a tree of pairs (below), and ``cd_top`` has not been synthesized again since.
 * The clock gating checks of ``u_cg_core`` and ``u_cg_tx`` (-32 ps). The flow does not map ``cd_clk_gate`` to the library ICG, because the platform lists ``ICG*`` as don't-use, so the gate stays a latch and an AND gate. OpenSTA starts the latch output at the latest time the latch allows (its full borrow), and it then reaches the AND gate 32 ps after the rising edge.
+
+Cells of cd_lan
+---------------
+
+A unit layout can take roughly 60,000 cells, so cd_lan has to stay near that. Its 58,941 cells are 7,506 flip-flops, 6,468 buffers that drive the wide select lines, and select, scrambler and compare logic. The flip-flops sit in these sub-blocks (counts from the RTL).
+
+==============================================  ==========  ==========================================================
+Sub-block                                       Flip-flops  Select logic per bit
+==============================================  ==========  ==========================================================
+transmit beat register (no reset)               512
+transmit words to the PHY                       576
+transmit scramblers, lane assignment, control   565         word of each logical lane for the phase (up to 4 inputs),
+                                                            then lane ``g`` picks among logical lanes 0 to ``g``
+receive input registers                         594
+lane alignment and lane test, 18 lanes          928         32-bit keystream and compare per lane
+logical lanes after the map                     544         18 receive lanes for each of 16 logical lanes
+deskew control                                  252         minimum as a tree of four levels
+delay lines (no reset)                          2,112       5 inputs (delay 0 to 4 words)
+deskewed words                                  528
+descramblers and receive gearbox control        391
+receive beat register (no reset)                512         3 inputs (x16, x8, x4)
+lane error flags                                18
+==============================================  ==========  ==========================================================
+
+Two changes brought the unit from 68,183 to 58,941 cells and from -10 ps to +430 ps. The smallest skew is now found by a tree of pairs instead of a chain of 16 compare and select steps, which was the critical path. The transmit word select used to be a 16-input select per physical lane. The map always places logical lane ``k`` on physical lane ``k`` or above, because it takes good lanes in increasing order, so physical lane ``g`` now only picks among logical lanes 0 to ``g`` (168 inputs for 18 lanes instead of 288), and the gearbox step that picks the word of each logical lane for the current phase is shared by all physical lanes. The checker asserts the map order. The receive map select cannot be narrowed the same way, because the receive lanes can arrive in any order, and it is now the largest single select (9,216 inputs over the 512 bits).
 
 Layout
 ------
