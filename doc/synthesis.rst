@@ -97,8 +97,7 @@ cd_upk    142,206  24,307      30 64x64                 56.6         ``trn_link_
                                                                      to ``u_prs.wq_data_q`` (28)
 cd_crd    5,178    664         none                     122          ``cfg_pool_cap`` to ``crd_rtx_reclaim`` (27)
 cd_rtx    41,774   8,646       8 128x64                 229          ``u_tx.tx_acked`` to ``u_tx.tx_seq_s1`` (26)
-cd_lan    68,183   8,545       none                     -10          ``u_rx.ds_skew`` through a minimum over 16 lanes in series
-                                                                     to ``u_rx.ds_skew_min`` (43)
+cd_lan    58,941   7,826       none                     430          ``trn_lan_tx_mode`` to ``lan_rtx_ready`` (9)
 cd_trn    7,770    887         none                     846          ``sbd_trn_msg`` to ``map_tx`` (14)
 cd_sbd    5,271    786         none                     601          ``pwr_sbd_valid`` to ``sbd_pwr_ready`` (5)
 cd_pwr    3,913    544         none                     666          ``stm_pwr_idle`` to ``u_wpol.wpol_x4_sum`` (12)
@@ -107,15 +106,13 @@ cd_top    661,254  101,502     24 32x46, 48 64x64,      -525         ``u_upk.u_p
                                8 128x64                              ``u_upk.u_buf`` to ``u_upk.u_buf.buf_next_q`` (48)
 ========  =======  ==========  =======================  ===========  ============================================================
 
-One unit misses 480 MHz and must be fixed in its RTL:
-
-* cd_lan finds the smallest lane skew with a chain of 16 compare and select steps in one cycle.
+Every unit now meets 480 MHz on its own (the table above). The paths below were found in the last ``cd_top`` run, before the cd_upk, cd_pck, cd_lan and clock-gate changes.
 
 In ``cd_top`` 7,035 endpoints fail. Because the units stay separate modules, no logic is restructured across their ports, and a few paths that pass in a flat unit fail here:
 
 * ``u_upk.u_prs.prs_stg_fill`` through the row allocation and free list of ``u_upk.u_buf`` to ``buf_next_q``, the receive buffer address and ``buf_head_q`` (-525 ps, about 1,770 endpoints).
 * The read data of the cd_rtx receive staging RAM (``u_rtx.u_rx.u_stage_ram``) through the cd_upk slot walk into the B queue (-352 ps, about 5,260 endpoints). This is the cd_upk unit path with cd_rtx's register in front of it.
-* The cd_lan skew minimum (-84 ps).
+* The cd_lan skew minimum (-84 ps). cd_lan now finds it with a tree of pairs (see Cells of cd_lan).
 * The clock gating checks of ``u_cg_core`` and ``u_cg_tx`` (-32 ps). In this run ``cd_clk_gate`` was still a latch and an AND gate, which OpenSTA times as a latch that borrows its whole low phase, so the enable reached the AND gate 32 ps after the rising edge. The gate is now the library ICG (see Clock gates below), and ``cd_top`` has not been synthesized again since.
 
 Clock gates
@@ -130,7 +127,7 @@ Where the cells of cd_axs go
 
 cd_axs synthesizes to about 125,000 cells, twice what one unit layout can take on our machines. Its two staging RAMs are already macros, so nearly all of the count is flops and the select logic in front of them. To see which sub-block holds them we ran Yosys on cd_axs with its hierarchy kept (``read_slang --keep-hierarchy``, then ``proc``, ``memory``, ``techmap``). The counts are generic gates before ABC and the liberty, so the totals differ from the flow's, but the shares hold. The two ``cd_ram_1r1w`` instances are left out, because the flow places them as macros. ASAP7 has no flop with an enable, so each enabled flop bit also costs a select cell after mapping.
 
-================================  ===========  ======  =======  ====================================
+================================  ===========  ======  =======  =============================
 Sub-block                         Yosys cells  Flops   2:1 mux  Contents
 ================================  ===========  ======  =======  ===========================================
 read ID lists (``u_rd.u_list``)   21,918       4,872   13,412   head and tail of 256 IDs, next of 128 tags,
@@ -170,6 +167,31 @@ cd_upk_bq            23,207        5,064         1,200      32         four bank
 ===================  ============  ============  =========  =========  =============================================================
 
 With ``make synth UNIT=cd_upk`` the first pipelined version, before the one-hot selects and with ``trn_link_init`` still gating stage 2, came to 142,206 cells with a worst slack of 56.6 ps and no failing endpoint (the table above shows that run). A run of the current RTL was started but had not finished when these notes were written, so its figures are not given here. That is still above the 60,000 cells that one layout run can take on these machines. Every sub-block is below it, so the unit fits if its sub-blocks are laid out on their own, but the flow only lays out a block with its own ``rtl/<unit>/<unit>.f``. The next step for the whole unit is one link-table lookup after the read grant in place of one per class, which puts the lookup behind the arbitration and needs its own timing check. The staging rows, the write queue, the reader rings and the output beats are flops the architecture needs (about 12,000 of them), so a unit of 60,000 cells needs an architecture with fewer of them, for example rings shared between classes.
+=======
+Cells of cd_lan
+---------------
+
+A unit layout can take roughly 60,000 cells, so cd_lan has to stay near that. Its 58,941 cells are 7,506 flip-flops, 6,468 buffers that drive the wide select lines, and select, scrambler and compare logic. The flip-flops sit in these sub-blocks (counts from the RTL).
+
+==============================================  ==========  ==========================================================
+Sub-block                                       Flip-flops  Select logic per bit
+==============================================  ==========  ==========================================================
+transmit beat register (no reset)               512
+transmit words to the PHY                       576
+transmit scramblers, lane assignment, control   565         word of each logical lane for the phase (up to 4 inputs),
+                                                            then lane ``g`` picks among logical lanes 0 to ``g``
+receive input registers                         594
+lane alignment and lane test, 18 lanes          928         32-bit keystream and compare per lane
+logical lanes after the map                     544         18 receive lanes for each of 16 logical lanes
+deskew control                                  252         minimum as a tree of four levels
+delay lines (no reset)                          2,112       5 inputs (delay 0 to 4 words)
+deskewed words                                  528
+descramblers and receive gearbox control        391
+receive beat register (no reset)                512         3 inputs (x16, x8, x4)
+lane error flags                                18
+==============================================  ==========  ==========================================================
+
+Two changes brought the unit from 68,183 to 58,941 cells and from -10 ps to +430 ps. The smallest skew is now found by a tree of pairs instead of a chain of 16 compare and select steps, which was the critical path. The transmit word select used to be a 16-input select per physical lane. The map always places logical lane ``k`` on physical lane ``k`` or above, because it takes good lanes in increasing order, so physical lane ``g`` now only picks among logical lanes 0 to ``g`` (168 inputs for 18 lanes instead of 288), and the gearbox step that picks the word of each logical lane for the current phase is shared by all physical lanes. The checker asserts the map order. The receive map select cannot be narrowed the same way, because the receive lanes can arrive in any order, and it is now the largest single select (9,216 inputs over the 512 bits).
 
 Layout
 ------
