@@ -93,8 +93,8 @@ cd_axm    31,265   6,186       8 64x64                  223          ``upk_axm_w
 cd_stm    89,224   15,106      12 32x46, 8 64x64        201          ``s_axis_tid`` to ``s_axis_tready`` (16)
 cd_pck    44,050   5,049       none                     -75          ``axs_pck_rd_len`` through the credit fit, the round robin
                                                                      and the winner's length to ``pck_crd_use_slots`` (19)
-cd_upk    142,206  24,307      30 64x64                 56.6         ``trn_link_init`` through the stage 2 write-queue ranking
-                                                                     to ``u_prs.wq_data_q`` (28)
+cd_upk    121,062  23,125      30 64x64                 88.2         ``axm_upk_rd_ready`` through the reader room check and the read
+                                                                     arbitration to the link table ``u_buf.buf_next_q`` (21)
 cd_crd    4,882    607         none                     243          ``cfg_pool_cap`` to ``crd_rtx_reclaim`` (26)
 cd_rtx    41,774   8,646       8 128x64                 229          ``u_tx.tx_acked`` to ``u_tx.tx_seq_s1`` (26)
 cd_lan    68,183   8,545       none                     -10          ``u_rx.ds_skew`` through a minimum over 16 lanes in series
@@ -147,7 +147,7 @@ cd_upk_bq            23,207        5,064         1,200      32         four bank
                                                                        (six ``fakeregfile_64x64`` tiles)
 ===================  ============  ============  =========  =========  =============================================================
 
-With ``make synth UNIT=cd_upk`` the first pipelined version, before the one-hot selects and with ``trn_link_init`` still gating stage 2, came to 142,206 cells with a worst slack of 56.6 ps and no failing endpoint (the table above shows that run). A run of the current RTL was started but had not finished when these notes were written, so its figures are not given here. That is still above the 60,000 cells that one layout run can take on these machines. Every sub-block is below it, so the unit fits if its sub-blocks are laid out on their own, but the flow only lays out a block with its own ``rtl/<unit>/<unit>.f``. The next step for the whole unit is one link-table lookup after the read grant in place of one per class, which puts the lookup behind the arbitration and needs its own timing check. The staging rows, the write queue, the reader rings and the output beats are flops the architecture needs (about 12,000 of them), so a unit of 60,000 cells needs an architecture with fewer of them, for example rings shared between classes.
+With ``make synth UNIT=cd_upk`` the unit now comes to 121,062 cells with a worst slack of 88.2 ps and no failing endpoint (see the table above). The first pipelined version, before the one-hot selects, came to 142,206 cells with 56.6 ps. That is still above the 60,000 cells that one layout run can take on these machines. Every sub-block is below it, so the unit fits if its sub-blocks are laid out on their own, but the flow only lays out a block with its own ``rtl/<unit>/<unit>.f``. The next step for the whole unit is one link-table lookup after the read grant in place of one per class, which puts the lookup behind the arbitration and needs its own timing check. The staging rows, the write queue, the reader rings and the output beats are flops the architecture needs (about 12,000 of them), so a unit of 60,000 cells needs an architecture with fewer of them, for example rings shared between classes.
 
 Layout
 ------
