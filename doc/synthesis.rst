@@ -93,8 +93,8 @@ cd_axm    31,265   6,186       8 64x64                  223          ``upk_axm_w
 cd_stm    89,224   15,106      12 32x46, 8 64x64        201          ``s_axis_tid`` to ``s_axis_tready`` (16)
 cd_pck    42,778   4,911       none                     58           ``axs_pck_wr_valid`` through the round robin to
                                                                      ``pck_crd_use_slots`` (18)
-cd_upk    142,206  24,307      30 64x64                 56.6         ``trn_link_init`` through the stage 2 write-queue ranking
-                                                                     to ``u_prs.wq_data_q`` (28)
+cd_upk    121,062  23,125      30 64x64                 88.2         ``axm_upk_rd_ready`` through the reader room check and the read
+                                                                     arbitration to the link table ``u_buf.buf_next_q`` (21)
 cd_crd    5,178    664         none                     122          ``cfg_pool_cap`` to ``crd_rtx_reclaim`` (27)
 cd_rtx    41,774   8,646       8 128x64                 229          ``u_tx.tx_acked`` to ``u_tx.tx_seq_s1`` (26)
 cd_lan    58,941   7,826       none                     430          ``trn_lan_tx_mode`` to ``lan_rtx_ready`` (9)
@@ -144,7 +144,6 @@ total without the RAMs            75,460       20,232  41,050
 ================================  ===========  ======  =======  ===========================================
 
 The two ID lists hold more than half of the logic. Each keeps its 256-entry head and tail tables in flops and reads them through 256-to-1 selects on two ports, one for the push and one for the pop or lookup. These tables belong behind ``cd_ram_1r1w``, which needs the list update reworked around one registered read port per table (for example a second copy of each table for the second port). The read table, the free tag FIFOs and the AW and message queues are the next flop tables that fit the wrapper. The staging RAMs and their 512-bit selects stay as they are until the shared staging module replaces ``cd_axs_wstage``. None of this restructuring has been done yet, so the cell count above is unchanged.
-=======
 Pipeline and size of cd_upk
 ---------------------------
 
@@ -166,8 +165,8 @@ cd_upk_bq            23,207        5,064         1,200      32         four bank
                                                                        (six ``fakeregfile_64x64`` tiles)
 ===================  ============  ============  =========  =========  =============================================================
 
-With ``make synth UNIT=cd_upk`` the first pipelined version, before the one-hot selects and with ``trn_link_init`` still gating stage 2, came to 142,206 cells with a worst slack of 56.6 ps and no failing endpoint (the table above shows that run). A run of the current RTL was started but had not finished when these notes were written, so its figures are not given here. That is still above the 60,000 cells that one layout run can take on these machines. Every sub-block is below it, so the unit fits if its sub-blocks are laid out on their own, but the flow only lays out a block with its own ``rtl/<unit>/<unit>.f``. The next step for the whole unit is one link-table lookup after the read grant in place of one per class, which puts the lookup behind the arbitration and needs its own timing check. The staging rows, the write queue, the reader rings and the output beats are flops the architecture needs (about 12,000 of them), so a unit of 60,000 cells needs an architecture with fewer of them, for example rings shared between classes.
-=======
+With ``make synth UNIT=cd_upk`` the unit now comes to 121,062 cells with a worst slack of 88.2 ps and no failing endpoint (see the table above). The first pipelined version, before the one-hot selects, came to 142,206 cells with 56.6 ps. That is still above the 60,000 cells that one layout run can take on these machines. Every sub-block is below it, so the unit fits if its sub-blocks are laid out on their own, but the flow only lays out a block with its own ``rtl/<unit>/<unit>.f``. The next step for the whole unit is one link-table lookup after the read grant in place of one per class, which puts the lookup behind the arbitration and needs its own timing check. The staging rows, the write queue, the reader rings and the output beats are flops the architecture needs (about 12,000 of them), so a unit of 60,000 cells needs an architecture with fewer of them, for example rings shared between classes.
+
 Cells of cd_lan
 ---------------
 
