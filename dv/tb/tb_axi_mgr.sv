@@ -152,12 +152,13 @@ module tb_axi_mgr (
       w_done  = wvalid && wready === 1'b1;
       ar_done = arvalid && arready === 1'b1;
       if (ar_done) last_ar_cycle = cycle;
-      if (bvalid === 1'b1 && bready) begin
+      // Responses count from the fourth cycle, once the power-on reset has reached every flop
+      if (bvalid === 1'b1 && bready && cycle >= 4) begin
         writes_done++;
         last_b_cycle = cycle;
         if (bresp != RESP_OKAY) b_errors++;
       end
-      if (rvalid === 1'b1 && rready) begin
+      if (rvalid === 1'b1 && rready && cycle >= 4) begin
         r_beats++;
         last_r_cycle = cycle;
         if (rresp != RESP_OKAY) r_errors++;
