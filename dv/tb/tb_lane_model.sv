@@ -19,6 +19,7 @@ module tb_lane_model (
   int fail_lane = -1;
   longint fail_cycle = 0;
   bit fail_garbage = 0;
+  longint dead_from[LANES];
 
   // Counters for the tests
   longint unsigned cycle = 0;
@@ -38,6 +39,7 @@ module tb_lane_model (
   initial begin
     for (int l = 0; l < LANES; l++) begin
       skew[l] = 0;
+      dead_from[l] = -1;
       for (int d = 0; d < DEPTH; d++) begin
         line_word[l][d]   = '0;
         line_active[l][d] = 0;
@@ -48,17 +50,17 @@ module tb_lane_model (
   end
 
   // Flip bits of the word that physical lane p sends in cycle `when`; stamps come from `cycle`
-  function automatic void inject(longint unsigned when, int lane, int bit_index);
+  function automatic void inject(longint unsigned when, int lane, logic [31:0] mask);
     longint unsigned key = when * LANES + lane;
     if (!flips.exists(key)) flips[key] = '0;
-    flips[key][bit_index] = ~flips[key][bit_index];
+    flips[key] ^= mask;
     words_flipped++;
   endfunction
 
   always @(posedge lclk) begin
     int slot;
     while (mon.flip_queue.size() > 0) begin
-      inject(mon.flip_queue[0].when, mon.flip_queue[0].lane, mon.flip_queue[0].bit_index);
+      inject(mon.flip_queue[0].when, mon.flip_queue[0].lane, mon.flip_queue[0].mask);
       void'(mon.flip_queue.pop_front());
     end
 
@@ -90,6 +92,7 @@ module tb_lane_model (
           flips.delete(longint'(stamp) * LANES + p);
         end
         if (p == fail_lane && stamp >= fail_cycle) word = fail_garbage ? $urandom : 32'h0;
+        if (dead_from[p] >= 0 && stamp >= dead_from[p]) word = $urandom;
       end
       if (rx_ack[2*receiver+:2] >= 2'd2) word = '0;
       rx_data[32*receiver+:32] <= word;

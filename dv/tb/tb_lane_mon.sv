@@ -36,13 +36,51 @@ module tb_lane_mon (
   typedef struct {
     longint unsigned when;
     int lane;
-    int bit_index;
+    logic [31:0] mask;
   } flip_t;
   flip_t flip_queue[$];
 
   // Directed damage: corrupt the next flit of this kind once
   int corrupt_kind = 0;
   int unsigned directed_corruptions = 0;
+
+  // More directed damage. A burst corrupts every flit until the far receiver has framed that
+  // many, and a dropped flit is turned into idle beats by XORing each word with its clear value.
+  int corrupt_burst = 0;
+  int corrupt_seq = -1;
+  bit corrupt_replay_head = 0;
+  int drop_kinds = 0;
+  int drop_flits = 0;
+  int drop_ack_from = -1;
+  int corrupt_lm = 0;
+  bit corrupt_after_nak = 0;
+  bit corrupt_next_data = 0;
+  int unsigned flits_dropped = 0;
+  int unsigned naks_dropped = 0;
+
+  // The far receiver as the rules predict it: a damaged flit is framed unless the receiver is
+  // still discarding after an earlier one. Ambiguous counts cover the receiver's CRC latency.
+  bit rx_discarding = 0;
+  bit release_unsure = 0;
+  int zero_cycles = 0;
+  bit beat_zero = 0;
+  int unsigned rx_crc_errors = 0;
+  int unsigned rx_crc_ambiguous = 0;
+  int unsigned naks_delivered = 0;
+  int unsigned naks_ambiguous = 0;
+
+  // Idle beats in front of each replay
+  int idle_cycles = 0;
+  int unsigned short_replay_gaps = 0;
+  int min_replay_gap = 1000;
+  int unsigned replays_cut = 0;
+  int unsigned nak_then_replay = 0;
+  int last_kind = 0;
+  bit last_was_replay = 0;
+  logic [7:0] last_nak_ack = 8'hFF;
+  longint unsigned last_nak_cycle = 0;
+  int unsigned lm_flits = 0;
+  logic [7:0] last_lm_seq = 8'h00;
   bit replay_wrapped = 0;
 
   // Set by a test before a reset or OFF, so the next training restarts sequence tracking
@@ -56,6 +94,11 @@ module tb_lane_mon (
   logic [22:0] lane_scrambler[LANES];
   int logical_to_physical[16];
   int width = 16;
+  int link_width = 16;
+  int seq_width[256];
+  int lm_width[256];
+  bit flit_dropped = 0;
+  bit flit_corrupted = 0;
 
   // Framing
   bit in_flit = 0;
@@ -106,7 +149,11 @@ module tb_lane_mon (
       lane_scrambler[p] = '0;
     end
     for (int l = 0; l < 16; l++) logical_to_physical[l] = l;
-    for (int s = 0; s < 256; s++) sent_valid[s] = 0;
+    for (int s = 0; s < 256; s++) begin
+      sent_valid[s] = 0;
+      seq_width[s] = 16;
+      lm_width[s] = 0;
+    end
     for (int c = 0; c < 8; c++) messages[c] = 0;
     for (int c = 0; c < 5; c++) begin
       slots_sent[c] = 0;
@@ -206,6 +253,21 @@ module tb_lane_mon (
         width_change_seq = seq;
         width_old = width;
         width_new = slot[17:16] == 2'd0 ? 16 : slot[17:16] == 2'd1 ? 8 : 4;
+        lm_width[seq] = width_new;
+        lm_flits++;
+        last_lm_seq = seq;
+        dump_left = dump_cycles;
+        if (corrupt_lm > 0) begin
+          flip_t flip;
+          flip.when = flit_start + longint'(4 * (16 / width) - 1);
+          flip.lane = logical_to_physical[1];
+          flip.mask = 32'h0001_0000;
+          flip_queue.push_back(flip);
+          flits_corrupted++;
+          directed_corruptions++;
+          corrupt_lm--;
+        end
+        if (trace) tb_note($sformatf("%s width LM in flit %0d: x%0d to x%0d", name, seq, width, width_new));
       end
       message_left = slots - 1;
     end
@@ -216,15 +278,20 @@ module tb_lane_mon (
     logic [1919:0] payload = payload_of();
     data_flits++;
     if (seq == next_seq) begin
+      if (last_was_replay && last_data_seq != 8'(next_seq - 8'd1)) replays_cut++;
+      last_was_replay = 0;
       sent_payload[seq] = payload;
       sent_valid[seq] = 1;
       sent_valid[8'(seq+8'd64)] = 0;
+      seq_width[seq] = width;
+      lm_width[seq] = 0;
       parse_messages(payload, seq);
       next_seq = seq + 8'd1;
     end else if (8'(next_seq - seq) <= 8'd32) begin
       if (seq != 8'(last_data_seq + 8'd1)) replays++;
       else if (seq == 8'd0) replay_wrapped = 1;
       replayed_flits++;
+      last_was_replay = 1;
       if (!sent_valid[seq] || sent_payload[seq] != payload)
         tb_error($sformatf("%s replayed flit %0d differs from the first transmission", name, seq));
     end else begin
@@ -234,14 +301,104 @@ module tb_lane_mon (
     end
     last_data_seq = seq;
 
-    // Flits after a width LM go at the new width, a replay from before it at the old one
-    if (width_change_pending) begin
-      if (8'(next_seq - width_change_seq) > 8'd64) width_change_pending = 0;
-      else if (8'(width_change_seq - seq) <= 8'd32 && seq != width_change_seq) width = width_old;
-      else begin
-        if (width != width_new) width_changes++;
-        width = width_new;
+    // A width LM sets the width of the flits after it in sequence order
+    if (lm_width[seq] != 0) begin
+      if (seq == 8'(next_seq - 8'd1) && lm_width[seq] != link_width) width_changes++;
+      link_width = lm_width[seq];
+    end else link_width = seq_width[seq];
+    if (8'(next_seq - width_change_seq) > 8'd64) width_change_pending = 0;
+  endfunction
+
+  // Four zero beats end the discard; a run under eight leaves it open to the CRC latency
+  function automatic void release_zero_run(int repeat_count);
+    if (rx_discarding && zero_cycles >= 4 * repeat_count) begin
+      rx_discarding  = 0;
+      release_unsure = 1;
+    end
+    if (zero_cycles >= 8 * repeat_count) release_unsure = 0;
+  endfunction
+
+  // Width of a flit from its first word: a replayed data flit keeps the width it first went at
+  function automatic int width_of_flit(logic [31:0] first_word);
+    logic [7:0] seq = first_word[15:8];
+    if (first_word[1:0] == 2'd1 && seq != next_seq && 8'(next_seq - seq) <= 8'd32)
+      return seq_width[seq];
+    return link_width;
+  endfunction
+
+  // Damage chosen at the first word of a flit, which holds its type, sequence number and ACK
+  function automatic void choose_damage(logic [31:0] first_word);
+    int kind = int'(first_word[1:0]);
+    logic [7:0] seq = first_word[15:8];
+    logic [7:0] ack = first_word[23:16];
+    bit replay_head;
+    bit framed = !rx_discarding;
+    replay_head = kind == 1 && seq != next_seq && 8'(next_seq - seq) <= 8'd32 &&
+        seq != 8'(last_data_seq + 8'd1);
+    flit_dropped = 0;
+    flit_corrupted = 0;
+    if (kind == 1 && replay_head) begin
+      if (last_kind == 3) nak_then_replay++;
+      if (idle_cycles < 6 * (16 / width)) short_replay_gaps++;
+      if (idle_cycles / (16 / width) < min_replay_gap) min_replay_gap = idle_cycles / (16 / width);
+    end
+
+    if (drop_flits != 0 && drop_kinds[kind] &&
+        (drop_ack_from < 0 || 8'(ack - 8'(drop_ack_from)) < 8'd128)) begin
+      flit_dropped = 1;
+      flits_dropped++;
+      if (kind == 3) naks_dropped++;
+      if (drop_flits > 0) drop_flits--;
+      return;
+    end
+
+    if (fer > 0.0 && real'($urandom) / 4294967296.0 < fer) flit_corrupted = 1;
+    if (corrupt_kind != 0 && kind == corrupt_kind) begin
+      flit_corrupted = 1;
+      corrupt_kind = 0;
+      directed_corruptions++;
+    end
+    if (corrupt_burst > 0) begin
+      flit_corrupted = 1;
+      if (framed) corrupt_burst--;
+      directed_corruptions++;
+    end
+    if (corrupt_seq >= 0 && kind == 1 && seq == 8'(corrupt_seq)) begin
+      flit_corrupted = 1;
+      corrupt_seq = -1;
+      directed_corruptions++;
+    end
+    if (corrupt_next_data && kind == 1) begin
+      flit_corrupted = 1;
+      corrupt_next_data = 0;
+      directed_corruptions++;
+    end
+    if (corrupt_replay_head && replay_head) begin
+      flit_corrupted = 1;
+      corrupt_replay_head = 0;
+      directed_corruptions++;
+    end
+
+    if (flit_corrupted) begin
+      flip_t flip;
+      int repeat_count = 16 / width;
+      int offset = $urandom % (4 * repeat_count);
+      int lane = $urandom % width;
+      // Keep the type byte of every beat, so that the far receiver frames the damaged flit
+      if (lane == 0 && offset % repeat_count == 0) lane = 1 + $urandom % (width - 1);
+      flip.when = cycle + longint'(offset);
+      flip.lane = logical_to_physical[lane];
+      flip.mask = 32'h1 << ($urandom % 32);
+      flip_queue.push_back(flip);
+      flits_corrupted++;
+      if (framed) begin
+        rx_crc_errors++;
+        if (release_unsure) rx_crc_ambiguous++;
+        rx_discarding = 1;
       end
+    end else if (kind == 3 && framed) begin
+      naks_delivered++;
+      if (release_unsure) naks_ambiguous++;
     end
   endfunction
 
@@ -285,10 +442,19 @@ module tb_lane_mon (
       end
     end
 
+    last_kind = int'(kind);
     if (kind == 1) data_flit_done();
     else begin
       control_flits++;
-      if (kind == 3) naks++;
+      if (kind == 3) begin
+        naks++;
+        last_nak_ack = flit_byte(2);
+        last_nak_cycle = flit_start;
+        if (corrupt_after_nak) begin
+          corrupt_after_nak = 0;
+          corrupt_next_data = 1;
+        end
+      end
       if (flit_byte(1) != 8'h00 || payload_of() != '0)
         tb_error($sformatf("%s control flit with sequence %0d or non-zero slots", name, flit_byte(1)
                  ));
@@ -403,12 +569,19 @@ module tb_lane_mon (
               word[3]
               ));
     end
+    // A retrain or wake starts every flit, replays included, at the trained width
     if (lane_zero_synced) begin
-      width   = synced >= 16 ? 16 : synced >= 8 ? 8 : 4;
+      width = synced >= 16 ? 16 : synced >= 8 ? 8 : 4;
+      link_width = width;
+      for (int s = 0; s < 256; s++) seq_width[s] = width;
       in_flit = 0;
+      rx_discarding = 0;
+      release_unsure = 0;
+      idle_cycles = 0;
     end
 
-    // Beats and flits at the current width
+    // Beats and flits, each flit at the width its sequence number gives
+    if (word_valid[0] && !in_flit) width = word[0][7:0] != 8'h00 ? width_of_flit(word[0]) : link_width;
     repeat_count = 16 / width;
     if (word_valid[0]) begin
       bit all_valid;
@@ -416,6 +589,14 @@ module tb_lane_mon (
       for (int l = 0; l < width; l++) all_valid &= word_valid[l];
       if (!all_valid) begin
         if (in_flit) tb_error($sformatf("%s a lane left data mode inside a flit", name));
+        else if (word[0][7:0] != 8'h00)
+          tb_error($sformatf(
+                   "%s flit type %h seq %0d due at x%0d, but not all its lanes are in data mode",
+                   name,
+                   word[0][7:0],
+                   word[0][15:8],
+                   width
+                   ));
         in_flit = 0;
       end else begin
         if (!in_flit) begin
@@ -424,22 +605,12 @@ module tb_lane_mon (
             flit_cycle = 0;
             flit = '0;
             flit_start = cycle;
-            if ((fer > 0.0 && real'($urandom) / 4294967296.0 < fer) ||
-                (corrupt_kind != 0 && int'(word[0][1:0]) == corrupt_kind)) begin
-              flip_t flip;
-              int lane;
-              flip.when = cycle + longint'($urandom % (4 * repeat_count));
-              lane = $urandom % width;
-              flip.lane = logical_to_physical[lane];
-              flip.bit_index = $urandom % 32;
-              flip_queue.push_back(flip);
-              flits_corrupted++;
-              if (corrupt_kind != 0 && int'(word[0][1:0]) == corrupt_kind) begin
-                corrupt_kind = 0;
-                directed_corruptions++;
-              end
-            end
+            choose_damage(word[0]);
+            idle_cycles = 0;
           end else begin
+            idle_cycles++;
+            zero_cycles++;
+            release_zero_run(repeat_count);
             for (int l = 1; l < width; l++) begin
               if (word[l] != 32'h0) begin
                 tb_error($sformatf("%s idle beat with word %h on logical lane %0d", name, word[l], l
@@ -456,6 +627,23 @@ module tb_lane_mon (
           phase = flit_cycle % repeat_count;
           busy_cycles++;
           for (int l = 0; l < width; l++) flit[8*(64*beat+4*(l*repeat_count+phase))+:32] = word[l];
+          if (flit_dropped) begin
+            for (int l = 0; l < width; l++) begin
+              flip_t flip;
+              flip.when = cycle;
+              flip.lane = logical_to_physical[l];
+              flip.mask = word[l];
+              flip_queue.push_back(flip);
+            end
+          end
+
+          // Zero type bytes seen by the far receiver, counted from the end of a damaged flit
+          if (phase == 0) beat_zero = flit_dropped || word[0][7:0] == 8'h00;
+          if (flit_corrupted) zero_cycles = 0;
+          else if (beat_zero) zero_cycles++;
+          else zero_cycles = 0;
+          release_zero_run(repeat_count);
+
           flit_cycle++;
           if (flit_cycle == 4 * repeat_count) begin
             in_flit = 0;
