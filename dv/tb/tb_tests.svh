@@ -181,6 +181,16 @@ task automatic drain(input int max_cycles, output bit ok);
   ok = sources_idle() && everything_drained(0);
   if (!ok) begin
     tb_error($sformatf("traffic not drained within %0d cycles", max_cycles));
+    if (!sources_idle())
+      tb_error($sformatf(
+               "sources still busy: axi %0d/%0d stream %0d/%0d raw %0d/%0d",
+               die_a.axi.idle(),
+               die_b.axi.idle(),
+               die_a.stream_src.idle(),
+               die_b.stream_src.idle(),
+               die_a.flit_src.idle(),
+               die_b.flit_src.idle()
+               ));
     void'(everything_drained(1));
   end
 endtask
@@ -390,7 +400,7 @@ task automatic test_wr_throughput();
   longint unsigned beats;
   real pct;
   reset_both();
-  bring_up(WIDTH_X16 | SPARE_EN | WPOL_EN, ok);
+  bring_up(link_config(), ok);
   if (!ok) return;
   for (int n = 0; n < writes; n++)
     die_a.axi.axi_write(8'(n % 8), REGION_STREAM + 48'(n * 1024), 15, 6, BURST_INCR);
@@ -415,73 +425,87 @@ task automatic test_wr_throughput();
   drain(DRAIN_CYCLES, ok);
   if (!ok) return;
   pct = percent(real'(beats) * 64.0, real'(last - first + 1) * 64.0);
-  $display("RESULT wr_throughput payload_pct=%0.1f target=88", pct);
+  $display("RESULT wr_throughput payload_pct=%0.1f target=88 wpol=%0d", pct, $test$plusargs("WPOL"));
   if (pct < 88.0) tb_error("1 KiB write payload below 88 percent of line rate");
 endtask
 
+// Single reads after idle gaps, some longer than the width policy's window
 task automatic test_ar_latency();
   bit ok;
   logic [31:0] power;
+  logic [31:0] window;
+  int gaps[6] = '{40, 200, 600, 1100, 2500, 4000};
   longint worst;
   reset_both();
-  // STANDBY off, so the link stays ACTIVE while idle
+
+  // STANDBY off, so the link stays ACTIVE while idle; the width policy keeps its defaults
   die_a.apb.apb_read(CD_PWR_CFG, power);
   power[2] = 1'b0;
   die_a.apb.apb_write(CD_PWR_CFG, power);
   die_b.apb.apb_write(CD_PWR_CFG, power);
-  bring_up(WIDTH_X16 | SPARE_EN | WPOL_EN, ok);
+  die_a.apb.apb_read(CD_WPOL_CFG, window);
+  bring_up(link_config(), ok);
   if (!ok) return;
   wait_lclk(3000);
-  for (int n = 0; n < 16; n++) begin
-    die_a.axi.axi_read(8'(n), REGION_BASIC + 48'(n * 64), 0, 6, BURST_INCR);
-    die_a.axi.wait_idle(5000, ok);
-    if (!ok) begin
-      tb_error("read did not complete on an idle link");
-      return;
+  foreach (gaps[g]) begin
+    for (int n = 0; n < 3; n++) begin
+      die_a.axi.axi_read(8'(n), REGION_BASIC + 48'(n * 64), 0, 6, BURST_INCR);
+      die_a.axi.wait_idle(5000, ok);
+      if (!ok) begin
+        tb_error("read did not complete on an idle link");
+        return;
+      end
+      wait_lclk(gaps[g]);
     end
-    wait_lclk(200 + $urandom % 50);
   end
   worst = axi_ab.ar_latency_max - lane_delay;
-  $display("RESULT ar_latency cycles_beyond_phy=%0d min=%0d mean=%0.1f target=24 phy_delay=%0d",
-           worst, axi_ab.ar_latency_min - lane_delay,
-           real'(axi_ab.ar_latency_sum) / real'(axi_ab.ar_latency_count) - lane_delay, lane_delay);
+  $display("RESULT ar_latency wpol=%0d min=%0d mean=%0.1f max=%0d target=24 phy_delay=%0d window=%0d gaps=40..4000 reads=%0d",
+           $test$plusargs("WPOL"), axi_ab.ar_latency_min - lane_delay,
+           real'(axi_ab.ar_latency_sum) / real'(axi_ab.ar_latency_count) - lane_delay, worst,
+           lane_delay, window[15:0], axi_ab.ar_latency_count);
   if (worst > 24) tb_error("AR latency beyond the PHY delay exceeds 24 cycles");
 endtask
 
 task automatic test_rd_throughput();
   bit ok;
-  int reads = 2048;
-  longint unsigned first = 0;
-  longint unsigned last = 0;
-  longint unsigned beats = 0;
+  logic [31:0] power;
+  longint round_trip;
+  int latency;
   real pct;
+  real short_pct;
   reset_both();
+  die_a.apb.apb_read(CD_PWR_CFG, power);
+  power[2] = 1'b0;
+  die_a.apb.apb_write(CD_PWR_CFG, power);
+  die_b.apb.apb_write(CD_PWR_CFG, power);
   bring_up(WIDTH_X16 | SPARE_EN, ok);
   if (!ok) return;
-  die_b.mem.read_latency = 130;
-  for (int n = 0; n < reads; n++)
-    die_a.axi.axi_read(8'(n % 16), REGION_STREAM + 48'(n * 64), 0, 6, BURST_INCR);
-  fork
-    begin
-      while (beats < longint'(reads)) begin
-        @(posedge lclk);
-        if (die_a.s_axi_rvalid === 1'b1 && die_a.s_axi_rready === 1'b1) begin
-          if (beats == 0) first = lclk_cycle;
-          beats++;
-          last = lclk_cycle;
-        end
-      end
-    end
-    begin
-      wait_lclk(DRAIN_CYCLES);
-    end
-  join_any
-  disable fork;
+
+  // Far memory latency for an idle round trip of 130 cycles at s_axi
+  latency = 1;
+  for (int attempt = 0; attempt < 3; attempt++) begin
+    die_b.mem.read_latency = latency;
+    wait_lclk(500);
+    idle_read_round_trip(round_trip);
+    die_a.axi.wait_idle(5000, ok);
+    if (round_trip == 130) break;
+    latency += 130 - int'(round_trip);
+    if (latency < 1) latency = 1;
+  end
+  $display("RESULT rd_throughput idle_round_trip=%0d far_latency=%0d", round_trip, latency);
+  if (round_trip != 130) tb_error("could not set the idle read round trip to 130 cycles");
+
+  measure_reads(2048, pct);
   drain(DRAIN_CYCLES, ok);
   if (!ok) return;
-  pct = percent(real'(beats), real'(last - first + 1));
-  $display("RESULT rd_throughput read_pct=%0.1f gbyte_per_s=%0.2f round_trip_cycles=130", pct,
-           real'(beats) * 64.0 / (real'(last - first + 1) * 2.0833));
+  die_b.mem.read_latency = 4;
+  measure_reads(1024, short_pct);
+  drain(DRAIN_CYCLES, ok);
+  if (!ok) return;
+  $display("RESULT rd_throughput read_pct=%0.1f target=85 gbyte_per_s=%0.2f round_trip_cycles=%0d outstanding=128",
+           pct, pct * 64.0 * 0.48 / 100.0, round_trip);
+  $display("RESULT rd_throughput read_pct=%0.1f far_latency=4", short_pct);
+  if (pct < 85.0) tb_error("64-byte read bandwidth below 85 percent of line rate");
 endtask
 
 // Credit loop on an idle link, then the rows held by the stream class under load
@@ -501,29 +525,29 @@ task automatic test_credit_loop();
   bring_up(WIDTH_X16 | SPARE_EN, ok);
   if (!ok) return;
   wait_lclk(500);
+
+  // From the last beat of a 4 KiB packet at B's m_axis, which frees its last row (260 slots are
+  // exactly 65 rows), to the end of the last flit with a new ST credit arriving at A's lanes
   for (int n = 0; n < 8; n++) begin
-    logic [7:0] credit_before = lane_ba.mon.credit[3];
-    longint unsigned sent;
+    int unsigned packets = die_b.stream_sink.packets;
+    longint freed;
+    longint arrival;
     int waited = 0;
-    die_a.stream_src.stream_send(8'd3, 8'd1, 8'd0, 1024);
-    while (lane_ab.mon.message_cycle[3] <= lane_ab.mon.credit_cycle[3] && waited < 4000) begin
+    die_a.stream_src.stream_send(8'd3, 8'd1, 8'd0, 4096);
+    while (die_b.stream_sink.packets == packets && waited < 8000) begin
       wait_lclk(1);
       waited++;
     end
-    sent = lane_ab.mon.message_cycle[3];
-    while (lane_ba.mon.credit[3] == credit_before && waited < 4000) begin
-      wait_lclk(1);
-      waited++;
-    end
-    if (waited >= 4000) begin
-      tb_error("no stream credit returned within 4000 cycles");
+    if (die_b.stream_sink.packets == packets) begin
+      tb_error("a 4 KiB packet did not arrive within 8000 cycles");
       return;
     end
-    loop_sum += longint'(lane_ba.mon.credit_cycle[3] - sent);
-    if (longint'(lane_ba.mon.credit_cycle[3] - sent) > loop_max)
-      loop_max = longint'(lane_ba.mon.credit_cycle[3] - sent);
+    freed = longint'(lane_ba.mon.cycle) - 1;
+    wait_lclk(600);
+    arrival = longint'(lane_ba.mon.credit_cycle[3]) + lane_delay + 4;
+    loop_sum += arrival - freed;
+    if (arrival - freed > loop_max) loop_max = arrival - freed;
     samples++;
-    wait_lclk(400);
   end
 
   // Rows granted to the stream class beyond those its far consumer has freed
@@ -553,15 +577,16 @@ task automatic test_credit_loop();
   join_any
   disable fork;
   $display(
-      "RESULT credit_loop loop_cycles_mean=%0.1f loop_cycles_max=%0d peak_rows_held=%0d class=ST",
+      "RESULT credit_loop loop_cycles_mean=%0.1f loop_cycles_max=%0d target=64 peak_rows_held=%0d class=ST",
       real'(loop_sum) / real'(samples), loop_max, peak_rows);
+  if (loop_max > 64) tb_error("credit loop on an idle x16 link longer than 64 cycles");
 endtask
 
 // Random traffic of every kind both ways, with backpressure on every ready
 task automatic test_random_mixed();
   bit ok;
   reset_both();
-  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  bring_up(link_config(), ok);
   if (!ok) return;
   die_a.axi.valid_gap_pct = 20;
   die_b.axi.valid_gap_pct = 20;
@@ -693,7 +718,7 @@ task automatic test_retry_fer();
   void'($value$plusargs("PACKETS=%d", packets));
   watchdog_cycles = 200000 + longint'(packets) * 64 * 8;
   reset_both();
-  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  bring_up(link_config(), ok);
   if (!ok) return;
   stream_both_ways(packets, clean_ab, clean_ba);
   lane_ab.mon.fer = fer;
@@ -709,7 +734,11 @@ task automatic test_retry_fer();
   $display("RESULT retry_fer replays=%0d/%0d corrupted_flits=%0d/%0d naks=%0d/%0d",
            lane_ab.mon.replays, lane_ba.mon.replays, lane_ab.mon.flits_corrupted,
            lane_ba.mon.flits_corrupted, lane_ab.mon.naks, lane_ba.mon.naks);
-  if (goodput < 90.0)
+  wait_lclk(500);
+  verify_retry_counters();
+
+  // The goodput target is set at a flit error rate of 1e-3
+  if (fer <= 1.0e-3 && goodput < 90.0)
     tb_error("goodput under flit errors below 90 percent of the error-free figure");
 endtask
 
@@ -1095,10 +1124,12 @@ task automatic test_nak_standby();
   if (lane_ab.mon.replays == 0) tb_error("no replay happened");
 endtask
 
-// Width narrows under light steady load, and a lane fails while it changes
+// A lane fails between A's width LM and the switch to the new width
 task automatic test_width_fail();
   bit ok;
-  int waited = 0;
+  int physical;
+  logic [31:0] retrains;
+  logic [31:0] lanes;
   reset_both();
   die_a.apb.apb_write(CD_WPOL_CFG, 32'd256);
   die_b.apb.apb_write(CD_WPOL_CFG, 32'd256);
@@ -1112,19 +1143,28 @@ task automatic test_width_fail();
       end
     end
     begin
-      while (lane_ab.mon.width == 16 && waited < 20000) begin
+      int waited = 0;
+      while (lane_ab.mon.lm_flits == 0 && waited < 20000) begin
         wait_lclk(1);
         waited++;
       end
-      if (lane_ab.mon.width != 16) begin
-        lane_ab.fail_lane = lane_ab.mon.logical_to_physical[2];
-        lane_ab.fail_cycle = longint'(lane_ab.cycle) + 2;
-        lane_ab.fail_garbage = 1;
-        tb_note($sformatf("lane %0d fails at width %0d", lane_ab.fail_lane, lane_ab.mon.width));
+      if (lane_ab.mon.lm_flits != 0) begin
+        physical = lane_ab.mon.logical_to_physical[2];
+        lane_ab.dead_from[physical] = longint'(lane_ab.cycle) + 1;
+        tb_note($sformatf("lane %0d fails right after the width LM", physical));
       end
     end
   join
-  if (lane_ab.mon.width_changes == 0) tb_error("the width never changed under light load");
+  drain(DRAIN_CYCLES, ok);
+  die_a.apb.apb_read(CD_RETRAINS, retrains);
+  die_b.apb.apb_read(CD_LANE_STS, lanes);
+  $display("RESULT width_fail lm_flits=%0d retrains_a=%0d lane_sts_b=%h", lane_ab.mon.lm_flits,
+           retrains, lanes);
+  if (lane_ab.mon.lm_flits == 0) tb_error("the width never changed under light load");
+  else begin
+    if (retrains == 0) tb_error("no retrain after a lane failed during the width change");
+    if (lanes[physical] !== 1'b0) tb_error("die B CD_LANE_STS still shows the failed lane");
+  end
 endtask
 
 // Two dies in STANDBY get traffic in the same cycle
@@ -1209,17 +1249,6 @@ task automatic test_qchan_traffic(input logic [1:0] state);
     if (!ok) tb_error("die B transactions did not complete around the power handshake");
   end
   $display("RESULT qchan_traffic state=%0d accepted=%0d of 4", state, rounds);
-endtask
-
-// Read the directed cases of the retry model when they exist
-task automatic test_model_cases();
-  int file = $fopen("dv/tests/cases/model_cases.txt", "r");
-  if (file == 0) begin
-    tb_error("dv/tests/cases/model_cases.txt is missing, so the model-checking cases cannot run");
-    return;
-  end
-  $fclose(file);
-  tb_error("model_cases.txt exists but its format is not read by this testbench yet");
 endtask
 
 // Both directions narrow in the same windows, with flit errors hitting LMs and ACKs
@@ -1331,7 +1360,13 @@ task automatic run_test(input string name);
     "qchan_replay": test_qchan_replay();
     "qchan_traffic": test_qchan_traffic(SLEEP);
     "qchan_traffic_off": test_qchan_traffic(OFF);
-    "model_cases": test_model_cases();
+    "model_cases": test_model_cases_file();
+    "retry_burst": test_retry_burst();
+    "retry_ack_loss": test_retry_ack_loss();
+    "lane_repair_multi": test_lane_repair_multi();
+    "width_policy": test_width_policy();
+    "width_both": test_width_both();
+    "width_replay_lm": test_width_replay_lm();
     "width_cross": test_width_cross();
     "retry_sparse": test_retry_sparse();
     "qchan_stalled_sink": test_qchan_stalled_sink();

@@ -306,6 +306,7 @@ module tb_top;
   bit test_done = 0;
 
   `include "tb_tests.svh"
+  `include "tb_tests_link.svh"
 
   initial begin
     void'($value$plusargs("TEST=%s", test_name));

@@ -1,0 +1,650 @@
+// Link tests: retry counters, directed damage, model cases, lane repair, width change, figures
+
+localparam logic [31:0] WPOL_NEVER = 32'h0010_0000;
+localparam logic [31:0] WPOL_X8_ONLY = 32'h0010_0064;
+
+// Counter pair of one direction
+typedef struct {
+  logic [31:0] tx_flits;
+  logic [31:0] rx_flits;
+  logic [31:0] crc_errors;
+  logic [31:0] naks_tx;
+  logic [31:0] naks_rx;
+  logic [31:0] replays;
+  logic [31:0] retrains;
+  logic [31:0] timeouts;
+} link_counters_t;
+
+task automatic read_link_counters(input bit die_is_b, output link_counters_t counters);
+  if (die_is_b) begin
+    die_b.apb.apb_read(CD_TX_FLITS, counters.tx_flits);
+    die_b.apb.apb_read(CD_RX_FLITS, counters.rx_flits);
+    die_b.apb.apb_read(CD_CRC_ERRS, counters.crc_errors);
+    die_b.apb.apb_read(CD_NAKS_TX, counters.naks_tx);
+    die_b.apb.apb_read(CD_NAKS_RX, counters.naks_rx);
+    die_b.apb.apb_read(CD_REPLAYS, counters.replays);
+    die_b.apb.apb_read(CD_RETRAINS, counters.retrains);
+    die_b.apb.apb_read(CD_TIMEOUTS, counters.timeouts);
+  end else begin
+    die_a.apb.apb_read(CD_TX_FLITS, counters.tx_flits);
+    die_a.apb.apb_read(CD_RX_FLITS, counters.rx_flits);
+    die_a.apb.apb_read(CD_CRC_ERRS, counters.crc_errors);
+    die_a.apb.apb_read(CD_NAKS_TX, counters.naks_tx);
+    die_a.apb.apb_read(CD_NAKS_RX, counters.naks_rx);
+    die_a.apb.apb_read(CD_REPLAYS, counters.replays);
+    die_a.apb.apb_read(CD_RETRAINS, counters.retrains);
+    die_a.apb.apb_read(CD_TIMEOUTS, counters.timeouts);
+  end
+endtask
+
+function automatic void check_range(string what, longint seen, longint low, longint high);
+  if (seen < low || seen > high)
+    tb_error($sformatf("%s reads %0d, expected %0d to %0d", what, seen, low, high));
+endfunction
+
+// Retry counters of both dies against what the lane models did, once all traffic has drained.
+// The flit counts are exact; CRC errors and NAKs received allow for the receiver's CRC latency
+// after a discard ends, and a replay is bounded by the events that can start one.
+task automatic check_retry_counters(output link_counters_t a, output link_counters_t b);
+  read_link_counters(0, a);
+  read_link_counters(1, b);
+  $display("RESULT counters A: tx_flits %0d rx_flits %0d crc %0d naks_tx %0d naks_rx %0d replays %0d retrains %0d timeouts %0d",
+           a.tx_flits, a.rx_flits, a.crc_errors, a.naks_tx, a.naks_rx, a.replays, a.retrains,
+           a.timeouts);
+  $display("RESULT counters B: tx_flits %0d rx_flits %0d crc %0d naks_tx %0d naks_rx %0d replays %0d retrains %0d timeouts %0d",
+           b.tx_flits, b.rx_flits, b.crc_errors, b.naks_tx, b.naks_rx, b.replays, b.retrains,
+           b.timeouts);
+  $display("RESULT injected A->B: corrupted %0d framed %0d (%0d unsure) dropped %0d; B->A: corrupted %0d framed %0d (%0d unsure) dropped %0d",
+           lane_ab.mon.flits_corrupted, lane_ab.mon.rx_crc_errors, lane_ab.mon.rx_crc_ambiguous,
+           lane_ab.mon.flits_dropped, lane_ba.mon.flits_corrupted, lane_ba.mon.rx_crc_errors,
+           lane_ba.mon.rx_crc_ambiguous, lane_ba.mon.flits_dropped);
+
+  check_range("A CD_TX_FLITS", a.tx_flits, lane_ab.mon.data_flits, lane_ab.mon.data_flits);
+  check_range("B CD_TX_FLITS", b.tx_flits, lane_ba.mon.data_flits, lane_ba.mon.data_flits);
+  check_range("B CD_RX_FLITS", b.rx_flits, lane_ab.mon.data_flits - lane_ab.mon.replayed_flits,
+              lane_ab.mon.data_flits - lane_ab.mon.replayed_flits);
+  check_range("A CD_RX_FLITS", a.rx_flits, lane_ba.mon.data_flits - lane_ba.mon.replayed_flits,
+              lane_ba.mon.data_flits - lane_ba.mon.replayed_flits);
+  check_range("B CD_CRC_ERRS", b.crc_errors, lane_ab.mon.rx_crc_errors - lane_ab.mon.rx_crc_ambiguous,
+              lane_ab.mon.rx_crc_errors);
+  check_range("A CD_CRC_ERRS", a.crc_errors, lane_ba.mon.rx_crc_errors - lane_ba.mon.rx_crc_ambiguous,
+              lane_ba.mon.rx_crc_errors);
+  check_range("A CD_NAKS_TX", a.naks_tx, lane_ab.mon.naks, lane_ab.mon.naks);
+  check_range("B CD_NAKS_TX", b.naks_tx, lane_ba.mon.naks, lane_ba.mon.naks);
+  check_range("A CD_NAKS_RX", a.naks_rx, lane_ba.mon.naks_delivered - lane_ba.mon.naks_ambiguous,
+              lane_ba.mon.naks_delivered);
+  check_range("B CD_NAKS_RX", b.naks_rx, lane_ab.mon.naks_delivered - lane_ab.mon.naks_ambiguous,
+              lane_ab.mon.naks_delivered);
+  check_range("A CD_REPLAYS", a.replays, lane_ab.mon.replayed_flits > 0 ? 1 : 0,
+              a.naks_rx + a.timeouts + a.retrains);
+  check_range("B CD_REPLAYS", b.replays, lane_ba.mon.replayed_flits > 0 ? 1 : 0,
+              b.naks_rx + b.timeouts + b.retrains);
+  if (lane_ab.mon.short_replay_gaps != 0 || lane_ba.mon.short_replay_gaps != 0)
+    tb_error($sformatf(
+             "replays with fewer than six idle beats in front: %0d A->B, %0d B->A",
+             lane_ab.mon.short_replay_gaps,
+             lane_ba.mon.short_replay_gaps
+             ));
+endtask
+
+task automatic verify_retry_counters();
+  link_counters_t a;
+  link_counters_t b;
+  check_retry_counters(a, b);
+endtask
+
+task automatic drain_and_check_counters(output link_counters_t a, output link_counters_t b);
+  bit ok;
+  drain(DRAIN_CYCLES, ok);
+  wait_lclk(500);
+  check_retry_counters(a, b);
+endtask
+
+// Traffic both ways that keeps data flits going for a while
+task automatic start_link_traffic(input int packets);
+  for (int n = 0; n < packets; n++) begin
+    die_a.stream_src.stream_send(8'(n % 4), 8'd1, 8'd0, 1024 + 64 * ($urandom % 48));
+    die_b.stream_src.stream_send(8'(n % 4), 8'd2, 8'd0, 1024 + 64 * ($urandom % 48));
+  end
+  random_axi(1, 24, REGION_RANDOM, 1 << 20, 40, 15);
+  random_axi(0, 24, REGION_RANDOM + 48'h100_0000, 1 << 20, 40, 15);
+endtask
+
+task automatic wait_for(input string what, ref int unsigned counter, input int unsigned target,
+                        input int max_cycles, output bit ok);
+  int waited = 0;
+  while (counter < target && waited < max_cycles) begin
+    wait_lclk(1);
+    waited++;
+  end
+  ok = counter >= target;
+  if (!ok) tb_error($sformatf("%s did not happen within %0d cycles", what, max_cycles));
+endtask
+
+function automatic logic [31:0] link_config();
+  return WIDTH_X16 | SPARE_EN | ($test$plusargs("WPOL") ? WPOL_EN : 32'h0);
+endfunction
+
+// Eight flits in a row fail CRC at B: B requests a retrain, and the replay after it loses nothing
+task automatic test_retry_burst();
+  bit ok;
+  link_counters_t a;
+  link_counters_t b;
+  logic [31:0] errors;
+  reset_both();
+  bring_up(link_config(), ok);
+  if (!ok) return;
+  start_link_traffic(32);
+  wait_lclk(300);
+  lane_ab.mon.corrupt_burst = 8;
+  tb_note("eight consecutive A->B flits are damaged");
+  wait_for("the damaged burst", lane_ab.mon.rx_crc_errors, 8, 20000, ok);
+  drain_and_check_counters(a, b);
+  die_b.apb.apb_read(CD_ERR_STS, errors);
+  $display("RESULT retry_burst retrains=%0d/%0d crc_b=%0d replays_a=%0d err_sts_b=%h", a.retrains,
+           b.retrains, b.crc_errors, a.replays, errors);
+  if (b.retrains != 1 || a.retrains > 1)
+    tb_error($sformatf("CD_RETRAINS reads %0d at A and %0d at B, expected one retrain requested by B",
+                       a.retrains, b.retrains));
+  if (b.crc_errors != 8) tb_error($sformatf("B CD_CRC_ERRS reads %0d, expected 8", b.crc_errors));
+  if (!errors[CD_ERR_RETRAIN_BIT]) tb_error("B CD_ERR_STS.RETRAIN not set after the retrain");
+endtask
+
+// Lost ACKs: B's flits vanish, first briefly (one timeout), then until eight timeouts retrain
+task automatic test_retry_ack_loss();
+  bit ok;
+  link_counters_t a;
+  link_counters_t b;
+  link_counters_t earlier;
+  int unsigned aligns;
+  int waited;
+  reset_both();
+  bring_up(link_config(), ok);
+  if (!ok) return;
+
+  // One timeout, no retrain
+  for (int n = 0; n < 8; n++) die_a.stream_src.stream_send(8'd1, 8'd1, 8'd0, 4096);
+  wait_lclk(300);
+  lane_ba.mon.drop_kinds = 'hE;
+  lane_ba.mon.drop_flits = -1;
+  wait_lclk(450);
+  lane_ba.mon.drop_flits = 0;
+  drain_and_check_counters(a, b);
+  $display("RESULT retry_ack_loss short timeouts_a=%0d retrains=%0d/%0d dropped=%0d", a.timeouts,
+           a.retrains, b.retrains, lane_ba.mon.flits_dropped);
+  if (a.timeouts == 0) tb_error("no replay timeout while B's ACKs were lost");
+  if (a.retrains != 0 || b.retrains != 0) tb_error("a short ACK loss caused a retrain");
+  earlier = a;
+
+  // Eight timeouts without ACK progress
+  for (int n = 0; n < 24; n++) die_a.stream_src.stream_send(8'd2, 8'd1, 8'd0, 4096);
+  wait_lclk(300);
+  aligns = lane_ab.mon.aligns;
+  lane_ba.mon.drop_flits = -1;
+  waited = 0;
+  while (lane_ab.mon.aligns == aligns && waited < 20000) begin
+    wait_lclk(1);
+    waited++;
+  end
+  lane_ba.mon.drop_flits = 0;
+  if (lane_ab.mon.aligns == aligns) tb_error("no retrain within 20000 cycles of lost ACKs");
+  drain_and_check_counters(a, b);
+  $display("RESULT retry_ack_loss long timeouts_a=%0d retrains=%0d/%0d dropped=%0d",
+           a.timeouts - earlier.timeouts, a.retrains, b.retrains, lane_ba.mon.flits_dropped);
+  if (a.timeouts - earlier.timeouts != 8)
+    tb_error($sformatf("%0d replay timeouts before the retrain, expected 8",
+                       a.timeouts - earlier.timeouts));
+  if (a.retrains != 1 || b.retrains > 1)
+    tb_error($sformatf("CD_RETRAINS reads %0d at A and %0d at B, expected one retrain requested by A",
+                       a.retrains, b.retrains));
+endtask
+
+// Directed cases from the retry model, one per line of the case file
+function automatic void clear_case_counts();
+  lane_ab.mon.short_replay_gaps = 0;
+  lane_ba.mon.short_replay_gaps = 0;
+  lane_ab.mon.min_replay_gap = 1000;
+  lane_ba.mon.min_replay_gap = 1000;
+  lane_ab.mon.replays_cut = 0;
+  lane_ab.mon.nak_then_replay = 0;
+  lane_ab.mon.naks_dropped = 0;
+  lane_ba.mon.naks_dropped = 0;
+  lane_ab.mon.lm_flits = 0;
+  lane_ba.mon.lm_flits = 0;
+endfunction
+
+task automatic prepare_case();
+  lane_ab.mon.reinit_pending = 1;
+  lane_ba.mon.reinit_pending = 1;
+  lane_ab.mon.drop_flits = 0;
+  lane_ba.mon.drop_flits = 0;
+  lane_ab.mon.drop_ack_from = -1;
+  lane_ba.mon.drop_ack_from = -1;
+  lane_ab.mon.corrupt_replay_head = 0;
+  lane_ab.mon.corrupt_next_data = 0;
+  lane_ba.mon.corrupt_after_nak = 0;
+endtask
+
+task automatic bring_up_case(input logic [31:0] wpol_a, input logic [31:0] wpol_b,
+                             input bit wpol, output bit ok);
+  prepare_case();
+  reset_both();
+  die_a.apb.apb_write(CD_WPOL_CFG, 32'd256);
+  die_b.apb.apb_write(CD_WPOL_CFG, 32'd256);
+  die_a.apb.apb_write(CD_WPOL_THR, wpol_a);
+  die_b.apb.apb_write(CD_WPOL_THR, wpol_b);
+  bring_up(WIDTH_X16 | SPARE_EN | (wpol ? WPOL_EN : 32'h0), ok);
+  clear_case_counts();
+endtask
+
+// Light traffic that keeps both policies measuring, without a backlog
+task automatic light_traffic(input bit from_a, input bit from_b, input int packets,
+                             input int gap);
+  fork
+    begin
+      for (int n = 0; n < packets; n++) begin
+        if (from_a) die_a.stream_src.stream_send(8'd5, 8'd1, 8'd0, 64 + 64 * (n % 2));
+        if (from_b) die_b.stream_src.stream_send(8'd6, 8'd1, 8'd0, 64 + 64 * (n % 2));
+        wait_lclk(gap);
+      end
+    end
+  join_none
+endtask
+
+task automatic expect_no_retrain(input string name);
+  logic [31:0] retrains_a;
+  logic [31:0] retrains_b;
+  die_a.apb.apb_read(CD_RETRAINS, retrains_a);
+  die_b.apb.apb_read(CD_RETRAINS, retrains_b);
+  if (retrains_a != 0 || retrains_b != 0)
+    tb_error($sformatf("%s: CD_RETRAINS reads %0d and %0d, expected none", name, retrains_a,
+                       retrains_b));
+endtask
+
+task automatic case_width_lm_ack_lost();
+  bit ok;
+  int unsigned replays;
+  logic [31:0] status;
+  bring_up_case(WPOL_X8_ONLY, WPOL_NEVER, 1, ok);
+  if (!ok) return;
+  light_traffic(1, 0, 200, 40);
+  wait_for("a width LM from A", lane_ab.mon.lm_flits, 1, 20000, ok);
+  if (!ok) return;
+  wait_lclk(lane_delay + 24);
+  replays = lane_ab.mon.replays;
+  lane_ba.mon.drop_kinds = 'hE;
+  lane_ba.mon.drop_flits = -1;
+  wait_for("two timeout replays at A", lane_ab.mon.replays, replays + 2, 20000, ok);
+  lane_ba.mon.drop_flits = 0;
+  drain(DRAIN_CYCLES, ok);
+  die_a.apb.apb_read(CD_LINK_STS, status);
+  $display("RESULT model_cases width_lm_ack_lost lm_seq=%0d last_nak_ack=%0d tx_width_code=%0d dropped=%0d",
+           lane_ab.mon.last_lm_seq, lane_ba.mon.last_nak_ack, status[5:4],
+           lane_ba.mon.flits_dropped);
+  expect_no_retrain("width_lm_ack_lost");
+  if (status[5:4] != 2'd1 || lane_ab.mon.link_width != 8)
+    tb_error($sformatf("A transmits at code %0d (monitor x%0d) after the case, expected x8",
+                       status[5:4], lane_ab.mon.link_width));
+  if (8'(lane_ba.mon.last_nak_ack - lane_ab.mon.last_lm_seq) >= 8'd128)
+    tb_error("B's last NAK does not cover the width LM");
+endtask
+
+task automatic case_width_cross_ack_lost();
+  bit ok;
+  int unsigned replays_ab;
+  int unsigned replays_ba;
+  bring_up_case(WPOL_X8_ONLY, WPOL_X8_ONLY, 1, ok);
+  if (!ok) return;
+  light_traffic(1, 1, 200, 40);
+  wait_for("a width LM from A", lane_ab.mon.lm_flits, 1, 20000, ok);
+  if (!ok) return;
+  wait_for("a width LM from B", lane_ba.mon.lm_flits, 1, 20000, ok);
+  if (!ok) return;
+  wait_lclk(lane_delay + 24);
+  replays_ab = lane_ab.mon.replays;
+  replays_ba = lane_ba.mon.replays;
+  lane_ab.mon.drop_ack_from = int'(lane_ba.mon.last_lm_seq);
+  lane_ba.mon.drop_ack_from = int'(lane_ab.mon.last_lm_seq);
+  lane_ab.mon.drop_kinds = 'hE;
+  lane_ba.mon.drop_kinds = 'hE;
+  lane_ab.mon.drop_flits = -1;
+  lane_ba.mon.drop_flits = -1;
+  wait_for("a timeout replay at A", lane_ab.mon.replays, replays_ab + 1, 20000, ok);
+  wait_for("a timeout replay at B", lane_ba.mon.replays, replays_ba + 1, 20000, ok);
+  lane_ab.mon.drop_flits = 0;
+  lane_ba.mon.drop_flits = 0;
+  lane_ab.mon.drop_ack_from = -1;
+  lane_ba.mon.drop_ack_from = -1;
+  drain(DRAIN_CYCLES, ok);
+  $display("RESULT model_cases width_cross_ack_lost lm_seq=%0d/%0d widths=%0d/%0d dropped=%0d/%0d",
+           lane_ab.mon.last_lm_seq, lane_ba.mon.last_lm_seq, lane_ab.mon.link_width,
+           lane_ba.mon.link_width, lane_ab.mon.flits_dropped, lane_ba.mon.flits_dropped);
+  expect_no_retrain("width_cross_ack_lost");
+endtask
+
+task automatic case_nak_spent_replay_garbled();
+  bit ok;
+  logic [31:0] naks_b;
+  logic [31:0] replays_a;
+  bring_up_case(WPOL_NEVER, WPOL_NEVER, 0, ok);
+  if (!ok) return;
+  wait_lclk(500);
+  lane_ab.mon.corrupt_next_data = 1;
+  lane_ba.mon.drop_kinds = 'h8;
+  lane_ba.mon.drop_flits = 1;
+  lane_ab.mon.corrupt_replay_head = 1;
+  die_a.axi.axi_read(8'd3, REGION_BASIC, 0, 6, BURST_INCR);
+  drain(DRAIN_CYCLES, ok);
+  wait_lclk(500);
+  die_b.apb.apb_read(CD_NAKS_TX, naks_b);
+  die_a.apb.apb_read(CD_REPLAYS, replays_a);
+  $display("RESULT model_cases nak_spent_replay_garbled naks_b=%0d replays_a=%0d naks_dropped=%0d",
+           naks_b, replays_a, lane_ba.mon.naks_dropped);
+  if (lane_ba.mon.naks_dropped != 1 || lane_ab.mon.corrupt_replay_head)
+    tb_error("the case did not run as written: the NAK was not dropped or no replay was damaged");
+  if (naks_b != 2 || replays_a != 2)
+    tb_error($sformatf("NAKs sent by B %0d and replays at A %0d, expected 2 and 2", naks_b,
+                       replays_a));
+  expect_no_retrain("nak_spent_replay_garbled");
+endtask
+
+task automatic case_replay_cut_by_ack();
+  bit ok;
+  bring_up_case(WPOL_NEVER, WPOL_NEVER, 0, ok);
+  if (!ok) return;
+  for (int round = 0; round < 12 && lane_ab.mon.replays_cut == 0; round++) begin
+    // B's data makes A send an ACK control flit, which is damaged just before A's two writes
+    die_b.stream_src.stream_send(8'd1, 8'd1, 8'd0, 64);
+    lane_ab.mon.corrupt_kind = 2;
+    wait_lclk(30 + 2 * round);
+    die_a.axi.axi_write(8'd1, REGION_BASIC + 48'(round * 128), 0, 6, BURST_INCR);
+    wait_lclk(2);
+    die_a.axi.axi_write(8'd1, REGION_BASIC + 48'(round * 128 + 64), 0, 6, BURST_INCR);
+    wait_lclk(600);
+    lane_ab.mon.corrupt_kind = 0;
+  end
+  drain(DRAIN_CYCLES, ok);
+  $display("RESULT model_cases replay_cut_by_ack replays=%0d cut=%0d min_gap_beats=%0d",
+           lane_ab.mon.replays, lane_ab.mon.replays_cut, lane_ab.mon.min_replay_gap);
+  if (lane_ab.mon.replays_cut == 0)
+    tb_error("no replay was cut short by an ACK, so the case was not reached");
+  if (lane_ab.mon.short_replay_gaps != 0)
+    tb_error("a replay started after fewer than six idle beats");
+  expect_no_retrain("replay_cut_by_ack");
+endtask
+
+task automatic case_nak_in_replay_gap();
+  bit ok;
+  bring_up_case(WPOL_NEVER, WPOL_NEVER, 0, ok);
+  if (!ok) return;
+  for (int n = 0; n < 8; n++) begin
+    die_a.stream_src.stream_send(8'd1, 8'd1, 8'd0, 4096);
+    die_b.stream_src.stream_send(8'd1, 8'd1, 8'd0, 4096);
+  end
+  for (int round = 0; round < 6 && lane_ab.mon.nak_then_replay == 0; round++) begin
+    wait_lclk(400);
+    lane_ba.mon.corrupt_after_nak = 1;
+    lane_ab.mon.corrupt_next_data = 1;
+  end
+  drain(DRAIN_CYCLES, ok);
+  $display("RESULT model_cases nak_in_replay_gap nak_then_replay=%0d min_gap_beats=%0d",
+           lane_ab.mon.nak_then_replay, lane_ab.mon.min_replay_gap);
+  if (lane_ab.mon.nak_then_replay == 0)
+    tb_error("A never sent a NAK inside its gap before a replay, so the case was not reached");
+  if (lane_ab.mon.short_replay_gaps != 0)
+    tb_error("a replay started after fewer than six idle beats behind the NAK");
+  expect_no_retrain("nak_in_replay_gap");
+endtask
+
+task automatic run_model_case(input string name);
+  int errors_before = int'(error_count);
+  tb_note($sformatf("model case %s", name));
+  case (name)
+    "width_lm_ack_lost": case_width_lm_ack_lost();
+    "width_cross_ack_lost": case_width_cross_ack_lost();
+    "nak_spent_replay_garbled": case_nak_spent_replay_garbled();
+    "replay_cut_by_ack": case_replay_cut_by_ack();
+    "nak_in_replay_gap": case_nak_in_replay_gap();
+    default: tb_error($sformatf("model case %s has no scenario in the testbench", name));
+  endcase
+  $display("RESULT model_cases %s %s", name, int'(error_count) == errors_before ? "pass" : "fail");
+endtask
+
+// Every case named in the file runs, or only the one given by +CASE
+task automatic test_model_cases_file();
+  string only = "";
+  string line;
+  int file;
+  int cases = 0;
+  void'($value$plusargs("CASE=%s", only));
+  file = $fopen("dv/tests/cases/model_cases.txt", "r");
+  if (file == 0) begin
+    tb_error("dv/tests/cases/model_cases.txt cannot be read");
+    return;
+  end
+  watchdog_cycles = 2000000;
+  while ($fgets(line, file) > 0) begin
+    int colon = -1;
+    string name;
+    if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == ":") begin
+        colon = i;
+        break;
+      end
+    end
+    if (colon <= 0) begin
+      tb_error($sformatf("model case line without a name: %s", line));
+      continue;
+    end
+    name = line.substr(0, colon - 1);
+    if (only != "" && name != only) continue;
+    cases++;
+    set_loss(0);
+    run_model_case(name);
+  end
+  $fclose(file);
+  if (cases == 0) tb_error($sformatf("no model case ran (CASE=%s)", only));
+endtask
+
+// Three lanes of A die one after another: two spares keep x16, the third failure gives x8
+task automatic test_lane_repair_multi();
+  bit ok;
+  int dead[3];
+  int width_code[3] = '{0, 0, 1};
+  logic [31:0] status_a;
+  logic [31:0] status_b;
+  logic [31:0] lanes;
+  logic [31:0] retrains;
+  dead[0] = fail_lane;
+  dead[1] = (fail_lane + 5) % 16;
+  dead[2] = (fail_lane + 11) % 16;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  for (int step = 0; step < 3; step++) begin
+    start_link_traffic(24);
+    wait_lclk(300);
+    lane_ab.dead_from[dead[step]] = longint'(lane_ab.cycle) + 1;
+    tb_note($sformatf("A transmit lane %0d fails", dead[step]));
+    drain(DRAIN_CYCLES * 2, ok);
+    if (!ok) return;
+    die_a.apb.apb_read(CD_LINK_STS, status_a);
+    die_b.apb.apb_read(CD_LINK_STS, status_b);
+    die_b.apb.apb_read(CD_LANE_STS, lanes);
+    die_a.apb.apb_read(CD_RETRAINS, retrains);
+    $display("RESULT lane_repair_multi failures=%0d tx_width_a=%0d rx_width_b=%0d lane_sts_b=%h retrains_a=%0d",
+             step + 1, status_a[5:4], status_b[7:6], lanes, retrains);
+    if (status_a[5:4] != 2'(width_code[step]) || status_b[7:6] != 2'(width_code[step]))
+      tb_error($sformatf("after %0d failures A->B runs at codes %0d/%0d, expected %0d", step + 1,
+                         status_a[5:4], status_b[7:6], width_code[step]));
+    if (status_a[7:6] != 2'd0 || status_b[5:4] != 2'd0)
+      tb_error("B->A left x16 although its lanes are sound");
+    for (int d = 0; d <= step; d++)
+      if (lanes[dead[d]] !== 1'b0)
+        tb_error($sformatf("die B CD_LANE_STS %h still shows dead lane %0d", lanes, dead[d]));
+  end
+endtask
+
+// Widths of both directions from the registers, printed while a test runs
+task automatic width_sample(input string label, output int tx_a, output int tx_b);
+  logic [31:0] status_a;
+  logic [31:0] status_b;
+  die_a.apb.apb_read(CD_LINK_STS, status_a);
+  die_b.apb.apb_read(CD_LINK_STS, status_b);
+  tx_a = 16 >> status_a[5:4];
+  tx_b = 16 >> status_b[5:4];
+  $display("RESULT width @%0d %s A->B x%0d (rx x%0d) B->A x%0d (rx x%0d)", lclk_cycle, label, tx_a,
+           16 >> status_b[7:6], tx_b, 16 >> status_a[7:6]);
+endtask
+
+// Light and heavy phases: the policy narrows to x8 and x4 only after whole windows and widens
+// at once on a backlog
+task automatic test_width_policy();
+  bit ok;
+  int window = 512;
+  int tx_a;
+  int tx_b;
+  bit saw8 = 0;
+  bit saw4 = 0;
+  longint unsigned phase_start;
+  longint unsigned narrow_first = 0;
+  int widen_cycles = -1;
+  reset_both();
+  die_a.apb.apb_write(CD_WPOL_CFG, 32'(window));
+  die_b.apb.apb_write(CD_WPOL_CFG, 32'(window));
+  bring_up(WIDTH_X16 | SPARE_EN | WPOL_EN, ok);
+  if (!ok) return;
+  for (int round = 0; round < 2; round++) begin
+    // Heavy
+    for (int n = 0; n < 8; n++) die_a.stream_src.stream_send(8'd1, 8'd1, 8'd0, 4096);
+    phase_start = lclk_cycle;
+    widen_cycles = -1;
+    while (!die_a.stream_src.idle()) begin
+      if (widen_cycles < 0 && lane_ab.mon.link_width == 16)
+        widen_cycles = int'(lclk_cycle - phase_start);
+      wait_lclk(1);
+    end
+    width_sample("heavy", tx_a, tx_b);
+    $display("RESULT width_policy round %0d back to x16 after %0d cycles of backlog", round,
+             widen_cycles);
+    if (round > 0 && (widen_cycles < 0 || widen_cycles >= window))
+      tb_error("the width did not return to x16 before a window passed under backlog");
+
+    // Medium, then light
+    for (int phase = 0; phase < 2; phase++) begin
+      int gap = phase == 0 ? 400 : 1500;
+      phase_start = lclk_cycle;
+      narrow_first = 0;
+      for (int n = 0; n < 12; n++) begin
+        die_a.stream_src.stream_send(8'd2, 8'd1, 8'd0, 1024);
+        wait_lclk(gap / 2);
+        width_sample(phase == 0 ? "medium" : "light", tx_a, tx_b);
+        if (tx_a == 8) saw8 = 1;
+        if (tx_a == 4) saw4 = 1;
+        if (tx_a < 16 && narrow_first == 0) narrow_first = lclk_cycle;
+        wait_lclk(gap / 2);
+      end
+      if (narrow_first != 0 && narrow_first - phase_start < longint'(window) && phase == 0 &&
+          round == 0)
+        tb_error("the width narrowed before a whole window of light load");
+    end
+  end
+  $display("RESULT width_policy saw_x8=%0d saw_x4=%0d width_changes=%0d/%0d", saw8, saw4,
+           lane_ab.mon.width_changes, lane_ba.mon.width_changes);
+  if (!saw8 || !saw4) tb_error("the width policy did not narrow to both x8 and x4");
+endtask
+
+// Each direction narrows on its own, then both at once, under traffic
+task automatic test_width_both();
+  bit ok;
+  int tx_a;
+  int tx_b;
+  bring_up_case(WPOL_NEVER, WPOL_X8_ONLY, 1, ok);
+  if (!ok) return;
+  light_traffic(1, 1, 60, 40);
+  wait_lclk(3000);
+  width_sample("B alone", tx_a, tx_b);
+  if (tx_a != 16 || tx_b != 8) tb_error("only B->A should have narrowed");
+  die_a.apb.apb_write(CD_WPOL_THR, WPOL_X8_ONLY);
+  die_b.apb.apb_write(CD_WPOL_THR, WPOL_NEVER);
+  for (int n = 0; n < 6; n++) begin
+    die_a.stream_src.stream_send(8'd3, 8'd1, 8'd0, 4096);
+    die_b.stream_src.stream_send(8'd3, 8'd1, 8'd0, 4096);
+  end
+  light_traffic(1, 1, 60, 40);
+  wait_lclk(4000);
+  width_sample("A alone", tx_a, tx_b);
+  if (tx_a != 8 || tx_b != 16) tb_error("only A->B should have narrowed");
+  die_b.apb.apb_write(CD_WPOL_THR, WPOL_X8_ONLY);
+  for (int n = 0; n < 6; n++) begin
+    die_a.stream_src.stream_send(8'd4, 8'd1, 8'd0, 4096);
+    die_b.stream_src.stream_send(8'd4, 8'd1, 8'd0, 4096);
+  end
+  light_traffic(1, 1, 60, 40);
+  wait_lclk(4000);
+  width_sample("both", tx_a, tx_b);
+  if (tx_a != 8 || tx_b != 8) tb_error("both directions should have narrowed");
+  $display("RESULT width_both width_changes=%0d/%0d", lane_ab.mon.width_changes,
+           lane_ba.mon.width_changes);
+endtask
+
+// The width LM fails CRC, so the replay from it goes at the old width and switches again
+task automatic test_width_replay_lm();
+  bit ok;
+  int unsigned replays;
+  bring_up_case(WPOL_X8_ONLY, WPOL_NEVER, 1, ok);
+  if (!ok) return;
+  lane_ab.mon.corrupt_lm = 1;
+  light_traffic(1, 1, 100, 40);
+  wait_for("a width LM from A", lane_ab.mon.lm_flits, 2, 20000, ok);
+  drain(DRAIN_CYCLES, ok);
+  $display("RESULT width_replay_lm lm_flits=%0d replays=%0d width=x%0d", lane_ab.mon.lm_flits,
+           lane_ab.mon.replays, lane_ab.mon.link_width);
+  if (lane_ab.mon.replayed_flits == 0) tb_error("the damaged width LM was not replayed");
+  if (lane_ab.mon.link_width != 8) tb_error("A did not end at x8 after the replayed LM");
+  expect_no_retrain("width_replay_lm");
+endtask
+
+// Idle round trip from AR handshake to first R beat at die A
+task automatic idle_read_round_trip(output longint cycles);
+  longint unsigned start;
+  int waited = 0;
+  die_a.axi.axi_read(8'd7, REGION_BASIC, 0, 6, BURST_INCR);
+  while (!(die_a.s_axi_arvalid === 1'b1 && die_a.s_axi_arready === 1'b1) && waited < 5000) begin
+    @(posedge lclk);
+    waited++;
+  end
+  start = lclk_cycle;
+  while (!(die_a.s_axi_rvalid === 1'b1 && die_a.s_axi_rready === 1'b1) && waited < 5000) begin
+    @(posedge lclk);
+    waited++;
+  end
+  cycles = longint'(lclk_cycle - start);
+endtask
+
+// Sustained 64-byte reads, 128 outstanding, against 64 bytes per cycle
+task automatic measure_reads(input int reads, output real pct);
+  longint unsigned first = 0;
+  longint unsigned last = 0;
+  longint unsigned beats = 0;
+  for (int n = 0; n < reads; n++)
+    die_a.axi.axi_read(8'(n % 16), REGION_STREAM + 48'(n * 64), 0, 6, BURST_INCR);
+  fork
+    begin
+      while (beats < longint'(reads)) begin
+        @(posedge lclk);
+        if (die_a.s_axi_rvalid === 1'b1 && die_a.s_axi_rready === 1'b1) begin
+          if (beats == 0) first = lclk_cycle;
+          beats++;
+          last = lclk_cycle;
+        end
+      end
+    end
+    begin
+      wait_lclk(DRAIN_CYCLES);
+    end
+  join_any
+  disable fork;
+  pct = percent(real'(beats), real'(last - first + 1));
+endtask
