@@ -80,6 +80,7 @@ module tb_lane_mon (
   logic [7:0] last_nak_ack = 8'hFF;
   longint unsigned last_nak_cycle = 0;
   int unsigned lm_flits = 0;
+  int unsigned lm_replayed = 0;
   logic [7:0] last_lm_seq = 8'h00;
   bit replay_wrapped = 0;
 
@@ -95,6 +96,7 @@ module tb_lane_mon (
   int logical_to_physical[16];
   int width = 16;
   int link_width = 16;
+  int wire_width = 16;
   int seq_width[256];
   int lm_width[256];
   bit flit_dropped = 0;
@@ -292,6 +294,7 @@ module tb_lane_mon (
       else if (seq == 8'd0) replay_wrapped = 1;
       replayed_flits++;
       last_was_replay = 1;
+      if (lm_width[seq] != 0) lm_replayed++;
       if (!sent_valid[seq] || sent_payload[seq] != payload)
         tb_error($sformatf("%s replayed flit %0d differs from the first transmission", name, seq));
     end else begin
@@ -302,6 +305,7 @@ module tb_lane_mon (
     last_data_seq = seq;
 
     // A width LM sets the width of the flits after it in sequence order
+    wire_width = width;
     if (lm_width[seq] != 0) begin
       if (seq == 8'(next_seq - 8'd1) && lm_width[seq] != link_width) width_changes++;
       link_width = lm_width[seq];
@@ -318,11 +322,12 @@ module tb_lane_mon (
     if (zero_cycles >= 8 * repeat_count) release_unsure = 0;
   endfunction
 
-  // Width of a flit from its first word: a replayed data flit keeps the width it first went at
+  // Width of a flit from its first word: a replayed data flit keeps the width it first went at,
+  // a new one takes the width after the last LM, and a control flit the width on the wire
   function automatic int width_of_flit(logic [31:0] first_word);
     logic [7:0] seq = first_word[15:8];
-    if (first_word[1:0] == 2'd1 && seq != next_seq && 8'(next_seq - seq) <= 8'd32)
-      return seq_width[seq];
+    if (first_word[1:0] != 2'd1) return wire_width;
+    if (seq != next_seq && 8'(next_seq - seq) <= 8'd32) return seq_width[seq];
     return link_width;
   endfunction
 
@@ -475,11 +480,31 @@ module tb_lane_mon (
     bit word_valid[16];
     int synced;
     bit lane_zero_synced;
+    bit reseed;
+    bit reseed_blocked;
+    int reseed_lanes;
     int repeat_count;
 
     for (int l = 0; l < 16; l++) word_valid[l] = 0;
     synced = 0;
     lane_zero_synced = 0;
+
+    // SYNC on the lanes of a new width while they are in data mode, the others falling to zero,
+    // reseeds them (a width switch); a scrambled word matching it on every lane is not expected
+    reseed = 0;
+    reseed_blocked = 0;
+    reseed_lanes = 0;
+    for (int p = 0; p < LANES; p++) begin
+      if (lane_mapped[p] && tx_ack[2*p+:2] == 2'd0 && tx_data[32*p+:32] == SYNC_WORD) reseed_lanes++;
+      if (lane_data[p] && tx_ack[2*p+:2] == 2'd0) begin
+        if (tx_data[32*p+:32] == SYNC_WORD) begin
+          if (lane_logical[p] == 0) reseed = 1;
+        end else if (tx_data[32*p+:32] != 32'h0) reseed_blocked = 1;
+      end
+    end
+    reseed &= !reseed_blocked;
+    if (reseed) wire_width = reseed_lanes >= 16 ? 16 : reseed_lanes >= 8 ? 8 : 4;
+    if (reseed && trace) tb_note($sformatf("%s SYNC in data mode reseeds the lanes", name));
 
     // Lane words
     for (int p = 0; p < LANES; p++) begin
@@ -542,6 +567,9 @@ module tb_lane_mon (
           if (lane_logical[p] == 0) lane_zero_synced = 1;
           syncs++;
         end
+      end else if (reseed && raw == SYNC_WORD) begin
+        lane_scrambler[p] = SEED_BASE ^ 23'(lane_logical[p]);
+        syncs++;
       end else begin
         logic [22:0] state;
         state = lane_scrambler[p];
@@ -573,6 +601,7 @@ module tb_lane_mon (
     if (lane_zero_synced) begin
       width = synced >= 16 ? 16 : synced >= 8 ? 8 : 4;
       link_width = width;
+      wire_width = width;
       for (int s = 0; s < 256; s++) seq_width[s] = width;
       in_flit = 0;
       rx_discarding = 0;
@@ -581,7 +610,7 @@ module tb_lane_mon (
     end
 
     // Beats and flits, each flit at the width its sequence number gives
-    if (word_valid[0] && !in_flit) width = word[0][7:0] != 8'h00 ? width_of_flit(word[0]) : link_width;
+    if (word_valid[0] && !in_flit) width = word[0][7:0] != 8'h00 ? width_of_flit(word[0]) : wire_width;
     repeat_count = 16 / width;
     if (word_valid[0]) begin
       bit all_valid;

@@ -1131,6 +1131,7 @@ task automatic test_width_fail();
   logic [31:0] retrains;
   logic [31:0] lanes;
   reset_both();
+  standby_off();
   die_a.apb.apb_write(CD_WPOL_CFG, 32'd256);
   die_b.apb.apb_write(CD_WPOL_CFG, 32'd256);
   bring_up(WIDTH_X16 | SPARE_EN | WPOL_EN, ok);

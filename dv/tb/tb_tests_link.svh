@@ -211,6 +211,8 @@ function automatic void clear_case_counts();
   lane_ba.mon.naks_dropped = 0;
   lane_ab.mon.lm_flits = 0;
   lane_ba.mon.lm_flits = 0;
+  lane_ab.mon.lm_replayed = 0;
+  lane_ba.mon.lm_replayed = 0;
 endfunction
 
 task automatic prepare_case();
@@ -225,10 +227,20 @@ task automatic prepare_case();
   lane_ba.mon.corrupt_after_nak = 0;
 endtask
 
+// STANDBY is off, because a narrowed transmitter returns to x16 before it enters STANDBY
+task automatic standby_off();
+  logic [31:0] power;
+  die_a.apb.apb_read(CD_PWR_CFG, power);
+  power[2] = 1'b0;
+  die_a.apb.apb_write(CD_PWR_CFG, power);
+  die_b.apb.apb_write(CD_PWR_CFG, power);
+endtask
+
 task automatic bring_up_case(input logic [31:0] wpol_a, input logic [31:0] wpol_b,
                              input bit wpol, output bit ok);
   prepare_case();
   reset_both();
+  standby_off();
   die_a.apb.apb_write(CD_WPOL_CFG, 32'd256);
   die_b.apb.apb_write(CD_WPOL_CFG, 32'd256);
   die_a.apb.apb_write(CD_WPOL_THR, wpol_a);
@@ -265,6 +277,7 @@ task automatic case_width_lm_ack_lost();
   bit ok;
   int unsigned replays;
   logic [31:0] status;
+  logic [31:0] crc_b;
   bring_up_case(WPOL_X8_ONLY, WPOL_NEVER, 1, ok);
   if (!ok) return;
   light_traffic(1, 0, 200, 40);
@@ -276,10 +289,12 @@ task automatic case_width_lm_ack_lost();
   lane_ba.mon.drop_flits = -1;
   wait_for("two timeout replays at A", lane_ab.mon.replays, replays + 2, 20000, ok);
   lane_ba.mon.drop_flits = 0;
-  drain(DRAIN_CYCLES, ok);
+  wait_lclk(1000);
   die_a.apb.apb_read(CD_LINK_STS, status);
-  $display("RESULT model_cases width_lm_ack_lost lm_seq=%0d last_nak_ack=%0d tx_width_code=%0d dropped=%0d",
-           lane_ab.mon.last_lm_seq, lane_ba.mon.last_nak_ack, status[5:4],
+  drain(DRAIN_CYCLES, ok);
+  die_b.apb.apb_read(CD_CRC_ERRS, crc_b);
+  $display("RESULT model_cases width_lm_ack_lost lm_seq=%0d last_nak_ack=%0d naks_b=%0d crc_b=%0d tx_width_code=%0d dropped=%0d",
+           lane_ab.mon.last_lm_seq, lane_ba.mon.last_nak_ack, lane_ba.mon.naks, crc_b, status[5:4],
            lane_ba.mon.flits_dropped);
   expect_no_retrain("width_lm_ack_lost");
   if (status[5:4] != 2'd1 || lane_ab.mon.link_width != 8)
@@ -511,6 +526,7 @@ task automatic test_width_policy();
   longint unsigned narrow_first = 0;
   int widen_cycles = -1;
   reset_both();
+  standby_off();
   die_a.apb.apb_write(CD_WPOL_CFG, 32'(window));
   die_b.apb.apb_write(CD_WPOL_CFG, 32'(window));
   bring_up(WIDTH_X16 | SPARE_EN | WPOL_EN, ok);
@@ -592,17 +608,18 @@ endtask
 // The width LM fails CRC, so the replay from it goes at the old width and switches again
 task automatic test_width_replay_lm();
   bit ok;
-  int unsigned replays;
+  int width;
   bring_up_case(WPOL_X8_ONLY, WPOL_NEVER, 1, ok);
   if (!ok) return;
   lane_ab.mon.corrupt_lm = 1;
-  light_traffic(1, 1, 100, 40);
-  wait_for("a width LM from A", lane_ab.mon.lm_flits, 2, 20000, ok);
+  light_traffic(1, 1, 150, 40);
+  wait_for("a replay of A's width LM", lane_ab.mon.lm_replayed, 1, 20000, ok);
+  wait_lclk(1000);
+  width = lane_ab.mon.link_width;
   drain(DRAIN_CYCLES, ok);
-  $display("RESULT width_replay_lm lm_flits=%0d replays=%0d width=x%0d", lane_ab.mon.lm_flits,
-           lane_ab.mon.replays, lane_ab.mon.link_width);
-  if (lane_ab.mon.replayed_flits == 0) tb_error("the damaged width LM was not replayed");
-  if (lane_ab.mon.link_width != 8) tb_error("A did not end at x8 after the replayed LM");
+  $display("RESULT width_replay_lm lm_flits=%0d lm_replayed=%0d replays=%0d width_after=x%0d",
+           lane_ab.mon.lm_flits, lane_ab.mon.lm_replayed, lane_ab.mon.replays, width);
+  if (width != 8) tb_error("A was not at x8 after the replayed LM");
   expect_no_retrain("width_replay_lm");
 endtask
 
