@@ -276,15 +276,20 @@ endtask
 task automatic case_width_lm_ack_lost();
   bit ok;
   int unsigned replays;
+  int unsigned naks;
+  logic [7:0] lm_seq;
   logic [31:0] status;
   logic [31:0] crc_b;
   bring_up_case(WPOL_X8_ONLY, WPOL_NEVER, 1, ok);
   if (!ok) return;
   light_traffic(1, 0, 200, 40);
+
+  // B's flits vanish from the moment the LM leaves A, so its ACK of the LM never arrives
   wait_for("a width LM from A", lane_ab.mon.lm_flits, 1, 20000, ok);
   if (!ok) return;
-  wait_lclk(lane_delay + 24);
+  lm_seq = lane_ab.mon.last_lm_seq;
   replays = lane_ab.mon.replays;
+  naks = lane_ba.mon.naks;
   lane_ba.mon.drop_kinds = 'hE;
   lane_ba.mon.drop_flits = -1;
   wait_for("two timeout replays at A", lane_ab.mon.replays, replays + 2, 20000, ok);
@@ -294,13 +299,14 @@ task automatic case_width_lm_ack_lost();
   drain(DRAIN_CYCLES, ok);
   die_b.apb.apb_read(CD_CRC_ERRS, crc_b);
   $display("RESULT model_cases width_lm_ack_lost lm_seq=%0d last_nak_ack=%0d naks_b=%0d crc_b=%0d tx_width_code=%0d dropped=%0d",
-           lane_ab.mon.last_lm_seq, lane_ba.mon.last_nak_ack, lane_ba.mon.naks, crc_b, status[5:4],
+           lm_seq, lane_ba.mon.last_nak_ack, lane_ba.mon.naks - naks, crc_b, status[5:4],
            lane_ba.mon.flits_dropped);
   expect_no_retrain("width_lm_ack_lost");
   if (status[5:4] != 2'd1 || lane_ab.mon.link_width != 8)
     tb_error($sformatf("A transmits at code %0d (monitor x%0d) after the case, expected x8",
                        status[5:4], lane_ab.mon.link_width));
-  if (8'(lane_ba.mon.last_nak_ack - lane_ab.mon.last_lm_seq) >= 8'd128)
+  if (lane_ba.mon.naks == naks) tb_error("B sent no NAK after the width LM");
+  else if (8'(lane_ba.mon.last_nak_ack - lm_seq) >= 8'd128)
     tb_error("B's last NAK does not cover the width LM");
 endtask
 
@@ -363,18 +369,17 @@ task automatic case_nak_spent_replay_garbled();
   expect_no_retrain("nak_spent_replay_garbled");
 endtask
 
+// A's ACK control flit is damaged a few beats before A's two data flits, so B's NAK acks neither
+// and B's ACK of both follows close behind it. The offset is swept until the replay is cut.
 task automatic case_replay_cut_by_ack();
   bit ok;
   bring_up_case(WPOL_NEVER, WPOL_NEVER, 0, ok);
   if (!ok) return;
-  for (int round = 0; round < 12 && lane_ab.mon.replays_cut == 0; round++) begin
-    // B's data makes A send an ACK control flit, which is damaged just before A's two writes
-    die_b.stream_src.stream_send(8'd1, 8'd1, 8'd0, 64);
+  for (int offset = 0; offset < 80 && lane_ab.mon.replays_cut == 0; offset += 2) begin
     lane_ab.mon.corrupt_kind = 2;
-    wait_lclk(30 + 2 * round);
-    die_a.axi.axi_write(8'd1, REGION_BASIC + 48'(round * 128), 0, 6, BURST_INCR);
-    wait_lclk(2);
-    die_a.axi.axi_write(8'd1, REGION_BASIC + 48'(round * 128 + 64), 0, 6, BURST_INCR);
+    die_b.stream_src.stream_send(8'd1, 8'd1, 8'd0, 64);
+    wait_lclk(offset);
+    die_a.axi.axi_write(8'd1, REGION_BASIC + 48'(offset * 256), 3, 6, BURST_INCR);
     wait_lclk(600);
     lane_ab.mon.corrupt_kind = 0;
   end
