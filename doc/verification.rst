@@ -58,14 +58,14 @@ Reference models
 Lane monitor
 ~~~~~~~~~~~~
 
-The monitor learns the logical lane of each physical lane from MARKER words, reseeds its own model of the lane scrambler at every SYNC, descrambles, and rebuilds beats and flits at the width given by the lanes synced with logical lane 0 and by width LMs. For every flit it checks both CRC fields against zlib ``crc32()`` over DPI-C (``tb_crc.c``), that the kind in the type byte is not zero, that control flits carry sequence zero and empty slots, that idle beats are zero, that new data flits are numbered without gaps, that every replayed flit carries the same payload as its first transmission, and that every message has a known opcode with zero slots after the end opcode. It counts flits, data flits, control flits, NAKs, replays and messages per class, and keeps the last credit counter of each class with the cycle it changed. Because the transmitter must always be right, a CRC mismatch here is an error.
+The monitor learns the logical lane of each physical lane from MARKER words, reseeds its own model of the lane scrambler at every SYNC, descrambles, and rebuilds beats and flits. After training or a wake the width is that of the lanes synced with logical lane 0. After that each flit is decoded at the width the width change rule gives it: a new data flit at the width set by the last width LM, a replayed data flit at the width of its first transmission, and a control flit at the width on the wire, which changes with the SYNC that restarts the lanes of a new width. For every flit it checks both CRC fields against zlib ``crc32()`` over DPI-C (``tb_crc.c``), that the kind in the type byte is not zero, that control flits carry sequence zero and empty slots, that idle beats are zero, that new data flits are numbered without gaps, that every replayed flit carries the same payload as its first transmission, and that every message has a known opcode with zero slots after the end opcode. It counts flits, data flits, control flits, NAKs, replays and messages per class, and keeps the last credit counter of each class with the cycle it changed. Because the transmitter must always be right, a CRC mismatch here is an error.
 
-Flit errors are chosen by the monitor, which sees the flit boundaries: at each flit start it corrupts, with probability FER, one random bit of one random word of an active lane of that flit, and the lane model applies the flip after the monitor. It can also corrupt the next flit of a given kind once, for the directed cases.
+Flit errors are chosen by the monitor, which sees the flit boundaries. At each flit start it corrupts, with probability FER, one random bit of one random word of an active lane of that flit, and the lane model applies the flip after the monitor. The type byte of each beat is never hit, so the far receiver frames every damaged flit it is not already discarding. The lane delay leaves time to decide on a whole flit before any of it reaches the far die, so the monitor can also drop a flit, by XORing every word with its clear value, which leaves scrambled idle beats on the wire. The directed controls are listed under Link tests.
 
 Tests
 -----
 
-Targets come from the requirements. A test that measures a target prints a ``RESULT`` line and fails when the target is missed.
+Targets come from the requirements. A test that measures a target prints a ``RESULT`` line and fails when the target is missed. The tests on retry, lane repair, width change, throughput, latency and credits are described under Link tests.
 
 .. list-table::
    :header-rows: 1
@@ -95,22 +95,6 @@ Targets come from the requirements. A test that measures a target prints a ``RES
      - 64 packets of 4 KiB each way, payload at the sink against 64 bytes per cycle
      - ``payload_pct`` at least 90
      - fails: A to B 23.7 percent, B to A 91.0 percent
-   * - wr_throughput
-     - 192 writes of 1 KiB from die A with the width policy on, W payload at die B
-     - ``payload_pct`` at least 88
-     - passes (``make test``)
-   * - ar_latency
-     - Single reads on an idle ACTIVE x16 link (STANDBY off, width policy on), AR handshake at A to ARVALID at B less the lane delay
-     - at most 24 cycles
-     - fails: 45 cycles worst (min 21, mean 38.1) with the width policy on
-   * - rd_throughput
-     - 2,048 reads of 64 bytes with a 130-cycle memory at die B, read data at A
-     - ``read_pct`` printed
-     - passes (``make test``)
-   * - credit_loop
-     - A stream message out to its credit return on an idle link, and the rows granted to the stream class beyond those its consumer freed under load
-     - printed
-     - passes (``make test``)
    * - random_mixed
      - AXI of every burst type and size, interleaved streams with sparse TKEEP and raw flits both ways, backpressure on every ready and gaps on every valid
      - all checked
@@ -123,14 +107,6 @@ Targets come from the requirements. A test that measures a target prints a ``RES
      - BREADY held low at A while 64 reads complete
      - all 64 reads complete
      - passes (``make test``)
-   * - retry_fer
-     - 48 packets each way without errors, then the same with ``+FER`` on both directions
-     - goodput at least 90 percent of the error-free figure
-     - fails: traffic not drained after errors
-   * - lane_repair
-     - Die A transmit lane ``+FAIL_LANE`` dies under traffic, the link retrains onto a spare and every transaction completes
-     - x16, nothing lost
-     - fails: far W beats with zero data after the lane dies
    * - pm_residency
      - 4 KiB bursts at ``+LOAD`` percent, transmit power state per cycle from the lane acknowledges, and each wake's first-beat latency against an awake baseline and the PHY wake time
      - 80 percent in STANDBY or deeper, 16 cycles per wake
@@ -163,10 +139,6 @@ Targets come from the requirements. A test that measures a target prints a ``RES
      - The last data flit of each burst is corrupted, so its NAK meets the idle timer
      - replays, completes
      - passes (``make test``)
-   * - width_fail
-     - Width policy with a 256-cycle window under light load, and a lane fails once the width has changed
-     - completes
-     - fails: CRC errors on the wire after a width change
    * - width_cross
      - Both directions narrow and widen under light load with FER 1e-2, so LM flits and their ACKs are hit
      - width changes both ways, completes
@@ -191,10 +163,6 @@ Targets come from the requirements. A test that measures a target prints a ``RES
      - OFF requested at A while a packet waits behind die B's stalled m_axis
      - denied
      - passes (``make test``)
-   * - model_cases
-     - Directed cases from the retry model, read from ``dv/tests/cases``
-     - cases pass
-     - fails: the testbench does not read the case file yet
 
 Cover points
 ~~~~~~~~~~~~
@@ -217,6 +185,130 @@ STANDBY entry and wake from both dies         pm_residency, wake_same_cycle
 Q-Channel accept and deny, SLEEP and OFF      qchan_traffic, qchan_traffic_off, qchan_replay
 reset of each domain alone in mid-traffic     reset_link_a, reset_aux_a
 ===========================================  ============================================================
+
+Link tests
+----------
+
+The link tests live in ``tb_tests_link.svh`` together with the retry, lane repair, width change and figure tests of ``tb_tests.svh``. They damage the channel on purpose through the lane monitor, read the counters of both dies after the drain and compare them with what the monitor did, and measure the throughput, latency and credit figures of the requirements.
+
+Directed damage
+~~~~~~~~~~~~~~~
+
+A test sets these fields of ``lane_ab.mon`` or ``lane_ba.mon``. Each takes effect at the next flit start.
+
+=========================  ==========================================================================
+Field                      Effect
+=========================  ==========================================================================
+``fer``                    corrupt each flit with this probability
+``corrupt_kind``           corrupt the next flit of this kind once
+``corrupt_burst``          corrupt every flit until the far receiver has framed this many of them
+``corrupt_seq``            corrupt the next transmission of the data flit with this sequence number
+``corrupt_replay_head``    corrupt the first flit of the next replay
+``corrupt_next_data``      corrupt the next data flit
+``corrupt_after_nak``      corrupt the first data flit after the next NAK
+``corrupt_lm``             corrupt the next flits that carry a width LM (decided at the end of the flit)
+``drop_kinds``             bit ``k`` selects flits of kind ``k`` for dropping
+``drop_flits``             number of selected flits to drop, -1 until cleared
+``drop_ack_from``          drop only flits whose ACK covers this sequence number
+=========================  ==========================================================================
+
+Counters against the monitor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After a CRC error the far receiver discards everything until it has seen four beats with a zero type byte. The monitor follows the same rule, so it knows which damaged flits the far die frames and which NAKs reach the far die outside a discard run. A discard that ends after four to seven zero beats is marked unsure, because the receiver may start counting only once its CRC check is done. ``check_retry_counters`` compares both dies after the drain:
+
+================  =============================================================================
+Counter           Expected
+================  =============================================================================
+CD_TX_FLITS       data flits the monitor saw leave that die, exactly
+CD_RX_FLITS       new (not replayed) data flits of the partner, exactly
+CD_CRC_ERRS       damaged partner flits that the die frames, less those after an unsure discard
+CD_NAKS_TX        NAK flits the monitor saw leave that die, exactly
+CD_NAKS_RX        partner NAK flits that arrive undamaged and framed, with the same allowance
+CD_REPLAYS        at least one if any flit was replayed, at most NAKs received plus timeouts
+                  plus retrains
+================  =============================================================================
+
+It also checks that every replay follows at least six idle beats. The specification does not say whether the partner of a retrain counts it in CD_RETRAINS, so the tests require one retrain at the die that asked for it and at most one at its partner.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - Test (seed, plusargs)
+     - What it checks
+     - Expected outcome and result
+   * - retry_fer (4, FER=1e-3)
+     - 48 packets of 4 KiB each way clean, then again with flit errors both ways, and the counters against the monitor
+     - nothing lost, goodput at least 90 percent; passes with 96.3 percent
+   * - retry_fer (5, FER=1e-2) and (6, FER=1e-2 +WPOL)
+     - The same at ten times the error rate, the second with the width policy on. The goodput target is set at 1e-3, so it is only printed
+     - nothing lost, counters match; both pass (goodput 76.5 and 80.3 percent)
+   * - retry_burst (1)
+     - Eight flits from A in a row fail CRC at B under traffic both ways, so B asks for a retrain, and the full replay follows
+     - one retrain, B's CD_CRC_ERRS reads 8, CD_ERR_STS.RETRAIN set, nothing lost; fails because the retrain is handled as link loss (SLVERR, cut packets)
+   * - retry_ack_loss (1)
+     - A streams to B. All of B's flits are dropped for 450 cycles, then until A's link leaves ACTIVE
+     - first phase at least one timeout and no retrain; second phase exactly eight timeouts, one retrain, nothing lost; fails after the retrain with corrupted stream data
+   * - model_cases (1, every case; 2 to 6, one case each with +CASE)
+     - The five cases of ``dv/tests/cases/model_cases.txt``, read from the file and run in turn, each with its own reset and training
+     - the outcome written in the file; every case passes except replay_cut_by_ack (below), so the run of all five fails
+   * - lane_repair (9, 10, 11 with FAIL_LANE 6, 0, 15)
+     - Die A transmit lane dies under traffic, and the link retrains onto a spare
+     - x16, nothing lost; fail because the retrain is handled as link loss
+   * - lane_repair_multi (1, FAIL_LANE=3)
+     - Three lanes of A die one after another under traffic: the first two use the spares, the third drops A to B to x8 while B to A stays x16
+     - widths x16, x16, x8, dead lanes cleared in B's CD_LANE_STS, nothing lost; fails as lane_repair
+   * - width_replay_lm (1)
+     - A narrows to x8 under light load and its width LM flit is damaged, so the replay from the LM goes out at x16 and switches again
+     - LM replayed, x8 afterwards, no retrain, nothing lost; passes
+   * - width_both (1)
+     - Only B narrows, then only A, then both at once, by thresholds per die, under traffic both ways
+     - the directions change independently; passes
+   * - width_policy (1)
+     - Heavy, medium (about 4 percent) and light (about 1 percent) phases twice, with a 512-cycle window, printing both widths from CD_LINK_STS over time
+     - x8 and x4 reached, no narrowing inside the first window, back at x16 within a window of backlog; fails because A to B never narrows
+   * - width_fail (1)
+     - A lane of A dies one cycle after A's width LM leaves
+     - a retrain, the dead lane out of B's CD_LANE_STS, nothing lost; fails with wrong CRCs from A and corrupted data after the retrain
+   * - ar_latency (1, and 2 with +WPOL)
+     - Three single 64-byte reads after each idle gap of 40, 200, 600, 1,100, 2,500 and 4,000 cycles (the window is 1,024) on an ACTIVE x16 link, AR handshake at A to ARVALID at B less the lane delay
+     - at most 24 cycles; policy off passes (21 at every gap), policy on fails (min 21, mean 36, max 45)
+   * - rd_throughput (1)
+     - The far memory latency is set so that an idle read takes 130 cycles from AR handshake to first R beat at A, then 2,048 reads of 64 bytes with 128 outstanding, and 1,024 with a 4-cycle memory for comparison
+     - at least 85 percent of 64 bytes per cycle; fails with 71.4 percent (74.7 percent with the short latency)
+   * - credit_loop (1)
+     - 4 KiB packets one at a time on an idle x16 link (STANDBY off, 14-cycle lane delay, sink always ready). A 4 KiB packet is 260 slots, exactly 65 rows, so its last beat at B's m_axis frees its last row. The loop is taken from that beat to the end of the last flit with a new ST credit arriving at A's lanes. The peak rows held by the stream class under load are printed
+     - at most 64 cycles; fails with 532 cycles (the credit waits for the poll period)
+   * - wr_throughput (1, and 2 with +WPOL)
+     - 192 writes of 1 KiB from A, W payload at B
+     - at least 88 percent; both pass with 90.1 percent
+   * - random_mixed (4, +WPOL)
+     - random_mixed with the width policy on
+     - all checked; fails like the other seeds (far W beat before its AW)
+   * - pair_stream_x16 (11)
+     - unchanged, at least 90 percent both ways
+     - fails (A to B 23.7 percent)
+
+The replay_cut_by_ack case needs B's ACK of two flits to reach A while the first replayed flit is in A's CRC stages. The test damages A's ACK control flit just before a two-flit write from A and sweeps the offset between them, but no offset has produced a replay that an ACK cuts short, so the case fails as not reached. The test does not yet check that no covered flit is replayed after the ACK arrives, because the transmitter's reaction time to an incoming ACK is not given by the specification.
+
+width_cross (FER 1e-2 with the width policy on both dies) still fails: after many changes the monitor finds data flits from B with zero CRC words, which looks like a flit sent at another width than the rule gives, but it has not been traced to the design or the monitor yet.
+
+The plusargs ``+WPOL`` (set CD_LINK_CFG.WPOL_EN in tests that train with the default configuration) and ``+CASE`` (run one model case) belong to these tests. Every row was run once with the seeds and plusargs of ``dv/tests/list.txt``, and the results above are from those runs. The figures of the requirements come out as follows.
+
+======================================  ========  ==============================
+Figure                                  Target    Measured
+======================================  ========  ==============================
+x16 stream payload, both ways           90 %      A to B 23.7 %, B to A 91.0 %
+1 KiB write payload                     88 %      90.1 % (policy off and on)
+AR latency beyond the lane delay        24        21 (policy off), 45 (policy on)
+goodput at FER 1e-3                     90 %      96.3 %
+64-byte reads, 130-cycle round trip     85 %      71.4 %
+credit loop, idle x16                   64        532 cycles
+======================================  ========  ==============================
 
 Current results
 ---------------
