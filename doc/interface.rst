@@ -35,7 +35,7 @@ Link loss on a die     Every outstanding AXI transaction at its cd_axs completes
                        reinitialised on both dies before the next training completes.
 =====================  ======================================================================================
 
-While a domain is in reset none of its ports accepts a transfer: every ``*ready`` of the link domain is low and every ``*valid`` it drives is low, and APB answers only when ``arst_n`` is high. The first cycle after the reset synchronizer releases is a normal cycle: an AXI request in that cycle is accepted and answered with SLVERR because the link is DOWN, a stream beat waits because ``s_axis_tready`` is low, and an APB access completes normally.
+While a domain is in reset none of its ports accepts a transfer: every ``*ready`` of the link domain is low and every ``*valid`` it drives is low, and APB answers only when ``arst_n`` is high. The first cycle after the reset synchronizer releases is a normal cycle: an AXI request in that cycle is accepted and answered with SLVERR because the link is DOWN, a stream beat waits because ``s_axis_tready`` is low, and an APB access completes normally. A transfer that die A's link-domain ports had accepted before a reset of that domain is lost with the domain's state and gets no response, so the AXI, stream and raw flit agents on those ports must be reset with it. Die B completes its own transactions as link loss describes.
 
 Top-level ports
 ---------------
@@ -251,7 +251,7 @@ Training runs on both dies in step, coordinated by sideband messages, and is sta
 
 Training must reach ACTIVE within 20,000 ``lclk`` cycles of TRAIN with skew up to four words, reversal and a dead lane. A retrain starts at step 2 with the link-layer-reset flag clear and keeps link-layer state. A step that does not complete within its timeout restarts training.
 
-A receive lane locks after eight equal ALIGN words. A lane-test block is the LTEST header and 127 pattern words, repeated, and a lane passes after one whole block without error; the lane test ends 264 words after the first header seen on any lane. The repair lanes are used only when both dies set SPARE_EN. A die that starts training itself sends its last epoch plus one in TRAIN_REQ, and a die that answers adopts the request's epoch; while waiting for its partner's request a die takes any TRAIN_REQ and the higher epoch wins, and later only a newer epoch restarts training, so two dies never restart each other for ever. LANE_RESULT is taken only after the die's own lane test has begun. CD_LINK_STS.REVERSED is set when the lowest aligned receive lane carries a higher far lane number than the highest one, and a logical lane without a receive lane reads 31 in CD_RX_MAP. A receiver leaves data mode on ``phy_rx_eidle`` or when every active lane carries zero or ALIGN words, and resynchronises on the next SYNC. Lane errors are counted for an ALIGN word with a different lane number after lock, a lane-test mismatch, and a word other than MARKER after deskew and before SYNC. DISABLE sends LINK_DOWN to the partner.
+A receive lane locks after eight equal ALIGN words. A lane-test block is the LTEST header and 127 pattern words, repeated, and a lane passes after one whole block without error; the lane test ends 264 words after the first header seen on any lane. The repair lanes are used only when both dies set SPARE_EN. A die that starts training itself sends its last epoch plus one in TRAIN_REQ, and a die that answers adopts the request's epoch; while waiting for its partner's request a die takes any TRAIN_REQ and the higher epoch wins, and later only a newer epoch restarts training, so two dies never restart each other for ever. LANE_RESULT is taken only after the die's own lane test has begun. CD_LINK_STS.REVERSED is set when the lowest aligned receive lane carries a higher far lane number than the highest one, and a logical lane without a receive lane reads 31 in CD_RX_MAP, so CD_RX_MAP0 to CD_RX_MAP2 reset to 0x3FFFFFFF, 0x3FFFFFFF and 0x000FFFFF. A receiver leaves data mode on ``phy_rx_eidle`` or when every active lane carries zero or ALIGN words, and resynchronises on the next SYNC. Lane errors are counted for an ALIGN word with a different lane number after lock, a lane-test mismatch, and a word other than MARKER after deskew and before SYNC. DISABLE sends LINK_DOWN to the partner.
 
 Width change
 ~~~~~~~~~~~~
@@ -311,12 +311,12 @@ OFF      P3                                      link domain unpowered          
 
 A transmitter enters STANDBY after ``CD_PWR_CFG.IDLE`` idle cycles with its replay buffer empty, nothing queued and no ACK or credit owed, when ``CD_PWR_CFG.STANDBY_EN`` is set. Its lanes go to P1, and until the PHY reports P1 it sends unscrambled zero words on them; a receiver leaves data mode when every active lane carries zero words or ``phy_rx_eidle`` rises. It wakes on any work to send: new data, a received NAK, a received duplicate, newly owed ACKs or credits. A received SYNC is not a wake cause, because two idle dies would otherwise wake each other without end. On waking it requests P0, waits for ``phy_pwr_ack``, sends SYNC on every active lane and then flits. The partner's receiver stays on throughout. A narrowed transmitter returns to x16 before it enters STANDBY.
 
-SLEEP and OFF are entered only through the Q-Channel, and ``CD_PWR_CFG.QSTATE`` selects which. On a request (QREQn falling) the initiator closes its own request ports (AXI AR and AW, stream and raw flit inputs), waits until it has no outstanding AXI transaction, no staged data, an empty replay buffer, an empty receive buffer and idle output ports, and then sends PWR_REQ. The partner accepts only under the same conditions, and its acceptance commits it: it closes its request ports and turns new work into a wake request until the initiator has entered the state or given up. After PWR_ACCEPT the initiator checks its own conditions again, enters the state and accepts the Q-Channel request. If the partner denies, or does not answer within ``CD_PWR_TMR.QACCEPT`` ``aclk`` cycles, or a replay is in progress, the initiator sends PWR_ABORT, reopens its ports and denies the request (QDENY). On exit (QREQn rising) the initiator sends WAKE, both dies relock their PLLs and retrain with the saved lane map (from OFF, a full training with reinitialised link layers). A WAKE received in SLEEP wakes the partner the same way. QACTIVE is raised for a remote wake and for local work while in SLEEP or OFF, and dropped after ``CD_PWR_TMR.QACTIVE_IDLE`` idle cycles to invite a request.
+SLEEP and OFF are entered only through the Q-Channel, and ``CD_PWR_CFG.QSTATE`` selects which. On a request (QREQn falling) the initiator closes its own request ports (AXI AR and AW, stream and raw flit inputs), waits until it has no outstanding AXI transaction, no staged data, an empty replay buffer, an empty receive buffer and idle output ports, and then sends PWR_REQ. The partner accepts only under the same conditions, which it waits for during a quarter of its own ``CD_PWR_TMR.QACCEPT`` before it denies, and its acceptance commits it: it closes its request ports and turns new work into a wake request until the initiator has entered the state or given up. After PWR_ACCEPT the initiator checks its own conditions again, enters the state and accepts the Q-Channel request. If the partner denies, or does not answer within ``CD_PWR_TMR.QACCEPT`` ``aclk`` cycles of the start of PWR_REQ on the sideband, or a replay is in progress, the initiator sends PWR_ABORT, reopens its ports and denies the request (QDENY). On exit (QREQn rising) the initiator sends WAKE, both dies relock their PLLs and retrain with the saved lane map (from OFF, a full training with reinitialised link layers). A WAKE received in SLEEP wakes the partner the same way. QACTIVE is raised for a remote wake and for local work while in SLEEP or OFF, and dropped after ``CD_PWR_TMR.QACTIVE_IDLE`` idle cycles to invite a request.
 
 Width policy
 ~~~~~~~~~~~~
 
-With ``CD_LINK_CFG.WPOL_EN`` set, cd_pwr measures load over ``CD_WPOL_CFG.WINDOW`` cycles as the larger of the two directions seen locally, counting only cycles in which data is queued or in flight. Below ``CD_WPOL_THR.X8`` percent it narrows to x8 and below ``CD_WPOL_THR.X4`` percent to x4, each after a full window. A window with no traffic never narrows, a narrowed transmitter returns to x16 before STANDBY, and a backlog above ``CD_WPOL_THR.BACKLOG`` slots widens at once.
+With ``CD_LINK_CFG.WPOL_EN`` set, cd_pwr measures load over ``CD_WPOL_CFG.WINDOW`` cycles as the larger of the two directions seen locally, counting only cycles in which data is queued or in flight. Below ``CD_WPOL_THR.X8`` percent it narrows to x8 and below ``CD_WPOL_THR.X4`` percent to x4, each after a full window. A window with no traffic never narrows, a narrowed transmitter returns to x16 before STANDBY, and a backlog above ``CD_WPOL_THR.BACKLOG`` slots widens at once. An idle time of ``CD_PWR_CFG.IDLE`` cycles (at least 8), counted whether or not STANDBY is enabled, also returns the transmitter to x16 and restarts the window, so short bursts between idle times never narrow the link.
 
 Stream and raw flit rules
 -------------------------
@@ -353,7 +353,7 @@ CD_LINK_CTRL      0x008  WO    0             0 TRAIN, 1 RETRAIN, 2 DISABLE (writ
 CD_LINK_STS       0x00C  RO    0             0 ACTIVE, 3:1 LSTATE, 5:4 TX_WIDTH, 7:6 RX_WIDTH, 9:8 PSTATE,
                                              10 REVERSED, 11 SB_UP
 CD_LANE_STS       0x010  RO    0             17:0 receive lanes that passed the lane test
-CD_RX_MAP0..2     0x014  RO    0             physical receive lane of logical lanes 0-5, 6-11, 12-15, 5 bits each
+CD_RX_MAP0..2     0x014  RO    see text      physical receive lane of logical lanes 0-5, 6-11, 12-15, 5 bits each
 CD_PWR_CFG        0x020  RW    0x00100006    1:0 QSTATE (2 SLEEP, 3 OFF), 2 STANDBY_EN, 31:16 IDLE (lclk cycles)
 CD_PWR_TMR        0x024  RW    0x40000400    15:0 QACCEPT (aclk cycles), 31:16 QACTIVE_IDLE (aclk cycles)
 CD_WPOL_CFG       0x028  RW    0x00000400    15:0 WINDOW (lclk cycles)

@@ -112,7 +112,9 @@ module cd_crd_fv (
       .pck_crd_use_class(use_class),
       .pck_crd_use_slots(use_slots),
       .pck_crd_starved  (pck_crd_starved),
+      .pck_crd_busy     (use_valid ? 5'(1 << use_class) : 5'b0),
       .crd_pck_avail    (crd_pck_avail),
+      .crd_pck_avail_next(),
       .crd_pck_lm_valid (crd_pck_lm_valid),
       .crd_pck_lm_data  (crd_pck_lm_data),
       .pck_crd_lm_ready (pck_crd_lm_ready),
@@ -133,6 +135,7 @@ module cd_crd_fv (
       .cfg_crd_alloc    (cfg_crd_alloc),
       .cfg_pool_cap     (cfg_pool_cap),
       .cfg_crd_poll     (cfg_crd_poll),
+      .cfg_ack_coalesce (8'd8),
       .crd_pwr_idle     (crd_pwr_idle)
   );
 

@@ -51,6 +51,8 @@ module cd_pwr #(
     output wire               pwr_sbd_valid,
     output wire [  MSG_W-1:0] pwr_sbd_msg,
     input  wire               sbd_pwr_ready,
+    input  wire               sbd_pwr_busy,
+    input  wire [        1:0] sbd_pwr_lost,
     input  wire               cfg_wpol_en,
     input  wire [       15:0] cfg_idle_timer,
     input  wire [       15:0] cfg_wpol_window,
@@ -149,18 +151,19 @@ module cd_pwr #(
 
   // Width policy
   cd_pwr_wpol u_wpol (
-      .lclk         (lclk),
-      .lrst_n       (lrst_n),
-      .wpol_en      (cfg_wpol_en),
-      .wpol_link_up (trn_link_up),
-      .wpol_window  (cfg_wpol_window),
-      .wpol_thr     (cfg_wpol_thr),
-      .wpol_busy    (~(&pwr_idle_inputs) | rtx_pwr_tx_busy),
-      .wpol_tx_flit (rtx_pwr_flit_sent),
-      .wpol_rx_flit (rtx_pwr_flit_acc),
-      .wpol_backlog (pck_pwr_backlog),
-      .wpol_stby_due(pwr_stby_due),
-      .wpol_width   (pwr_trn_width)
+      .lclk           (lclk),
+      .lrst_n         (lrst_n),
+      .wpol_en        (cfg_wpol_en),
+      .wpol_link_up   (trn_link_up),
+      .wpol_window    (cfg_wpol_window),
+      .wpol_thr       (cfg_wpol_thr),
+      .wpol_busy      (~(&pwr_idle_inputs) | rtx_pwr_tx_busy),
+      .wpol_idle_timer(cfg_idle_timer),
+      .wpol_tx_flit   (rtx_pwr_flit_sent),
+      .wpol_rx_flit   (rtx_pwr_flit_acc),
+      .wpol_backlog   (pck_pwr_backlog),
+      .wpol_stby_due  (pwr_stby_due),
+      .wpol_width     (pwr_trn_width)
   );
 
   // SLEEP and OFF in the link domain
@@ -226,6 +229,8 @@ module cd_pwr #(
       .tx_valid        (pwr_sbd_valid),
       .tx_msg          (pwr_sbd_msg),
       .tx_ready        (sbd_pwr_ready),
+      .tx_pending      (sbd_pwr_busy),
+      .rx_lost         (sbd_pwr_lost),
       .qch_block       (pwr_qch_block),
       .qch_slp_req     (pwr_qch_slp_req),
       .qch_off         (pwr_qch_off),
@@ -276,6 +281,6 @@ module cd_pwr #(
 
   // Reported state on aclk
   assign pwr_reg_pstate = pwr_qch_deep ? (pwr_qch_off ? CD_PST_OFF : CD_PST_SLEEP) :
-      (pwr_stby_active_a ? CD_PST_STANDBY : CD_PST_ACTIVE);
+      pwr_slp_asleep_a ? CD_PST_SLEEP : (pwr_stby_active_a ? CD_PST_STANDBY : CD_PST_ACTIVE);
 
 endmodule
