@@ -693,14 +693,13 @@ module tb_lane_mon (
               // Idle beats are zero before scrambling, so XOR-ing the flit into them sends it
               for (int b = 0; b < 4; b++)
                 for (int l = 0; l < 16; l++)
-                  for (int k = 0; k < 32; k++)
-                    if (last_data_flit[8*(64*b+4*l)+k]) begin
-                      flip_t flip;
-                      flip.when = cycle + longint'(b);
-                      flip.lane = logical_to_physical[l];
-                      flip.bit_index = k;
-                      flip_queue.push_back(flip);
-                    end
+                  if (last_data_flit[8*(64*b+4*l)+:32] != 32'h0) begin
+                    flip_t flip;
+                    flip.when = cycle + longint'(b);
+                    flip.lane = logical_to_physical[l];
+                    flip.mask = last_data_flit[8*(64*b+4*l)+:32];
+                    flip_queue.push_back(flip);
+                  end
               inject_duplicate = 0;
               duplicate_cycle = cycle;
               tb_note($sformatf("%s data flit %0d sent again in idle beats", name, last_data_flit[15:8]));
