@@ -72,7 +72,7 @@ def build(name, flist, top, out):
 
 def run(test, binary, case, out, timeout, build_log):
     # Rows may share a test and a seed and differ in plusargs, so those go in the name
-    extra = "".join("_" + re.sub(r"[^A-Za-z0-9.=-]", "", arg.lstrip("+")) for arg in test["plusargs"])
+    extra = "".join("_" + re.sub(r"[^A-Za-z0-9_.=-]", "", arg.lstrip("+")) for arg in test["plusargs"])
     tag = f"{test['name']}_s{test['seed']}{extra}"
     log = out / f"{tag}.log"
     if binary is None:
