@@ -371,7 +371,7 @@ credit loop, idle x16                   64        532 cycles
 Current results
 ---------------
 
-Every row of ``dv/tests/list.txt`` (128 rows, 77 of them top-level) was run with ``make test``. 106 pass and 22 are known-fail; the README lists each known failure with its reason, and where a status column above disagrees with that list, the list and the README are the later record. Several failures seen earlier were the testbench. The AXI manager, the stream sink and the reference models counted handshakes in the first cycles, when the ports still hold random values because the flops have not yet seen a clock in reset, so they now start counting in the fourth cycle, as the top-level reset check does (this was the old retry_fer and bringup_rev_skew_dead hang and the 23.7 percent stream figure). The AXI reference model rejected a far W beat that completes before its AW, which AXI4 allows, and then misnumbered the beats of that burst (the old random_mixed write data shift). The credit_loop test measured from the previous round's message. Earlier cases: TRAIN written before the sideband came up was dropped when the partner's RESET frame arrived (fixed in cd_trn), and the lane monitor read the unscrambled zero words that a transmitter sends while its lanes go into STANDBY as data; the specification now says a receiver leaves data mode on them. The cases are kept in ``dv/tests/cases/failures.txt``.
+Every row of ``dv/tests/list.txt`` (128 rows, 76 of them top-level) was run with ``make test``. 106 pass and 22 are known-fail; the README lists each known failure with its reason, and where a status column above disagrees with that list, the list and the README are the later record. Several failures seen earlier were the testbench. The AXI manager, the stream sink and the reference models counted handshakes in the first cycles, when the ports still hold random values because the flops have not yet seen a clock in reset, so they now start counting in the fourth cycle, as the top-level reset check does (this was the old retry_fer and bringup_rev_skew_dead hang and the 23.7 percent stream figure). The AXI reference model rejected a far W beat that completes before its AW, which AXI4 allows, and then misnumbered the beats of that burst (the old random_mixed write data shift). The credit_loop test measured from the previous round's message. Earlier cases: TRAIN written before the sideband came up was dropped when the partner's RESET frame arrived (fixed in cd_trn), and the lane monitor read the unscrambled zero words that a transmitter sends while its lanes go into STANDBY as data; the specification now says a receiver leaves data mode on them. The cases are kept in ``dv/tests/cases/failures.txt``.
 
 The power, reset and register tests were run one seed each from the same testbench. Their status and the first failure of each:
 
