@@ -57,7 +57,7 @@ make pnr UNIT=cd_pwr      # layout of one unit
 | `dv/tb` | two-die testbench, bus-functional models, lane models, reference models, lane monitor |
 | `dv/unit` | unit testbenches |
 | `dv/murphi`, `dv/formal` | Murphi models and SymbiYosys proofs |
-| `dv/mutants` | planted-fault table |
+| `dv/mutants` | planted-fault table and the Yosys proofs of its equivalent rows |
 | `dv/tests` | test list and test inputs |
 | `doc` | specification, microarchitecture, unit notes, design review, verification, retry model, formal, synthesis |
 | `syn` | ASAP7 flow configuration and constraints |
