@@ -589,7 +589,6 @@ module cd_top (
       .axm_pwr_idle     (axm_pwr_idle)
   );
 
-
   // Stream and raw flit adapter
   cd_stm u_stm (
       .lclk             (lclk_core),
