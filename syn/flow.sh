@@ -104,7 +104,7 @@ echo "placing and routing $top"
 }
 "${orfs[@]}" run RUN_SCRIPT="$syn_dir/signoff.tcl" RUN_LOG_NAME_STEM=signoff \
   >"$out/$top.signoff.log" 2>&1 || true
-grep -E "^(unrouted|router|WC|BC|PASS|FAIL)" "$out/$top.signoff.log" || true
+grep -E "^(routed|unrouted|router|WC|BC|PASS|FAIL)" "$out/$top.signoff.log" || true
 grep -q "^PASS pnr $top" "$out/$top.signoff.log" || {
   grep -q "^FAIL pnr" "$out/$top.signoff.log" || echo "FAIL pnr $top: no result, see $out/$top.signoff.log"
   exit 1

@@ -8,6 +8,7 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 set failures {}
 
 # Routing
+set routed 0
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
   if {[$net getSigType] in {POWER GROUND}} {
@@ -18,8 +19,11 @@ foreach net [[ord::get_db_block] getNets] {
   }
   if {[$net getWire] == "NULL"} {
     incr unrouted
+  } else {
+    incr routed
   }
 }
+puts "routed nets $routed"
 puts "unrouted nets $unrouted"
 if {$unrouted > 0} {
   lappend failures "$unrouted unrouted nets"
