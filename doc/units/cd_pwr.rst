@@ -95,9 +95,9 @@ Width policy
 
 ``cd_pwr_wpol`` drives ``pwr_trn_width``, the transmit width it would like cd_trn to use. With ``cfg_wpol_en`` clear, or while the link is not up, it asks for x16 and keeps no state. A width change itself (wake lanes, width LM, switch) belongs to cd_trn and cd_rtx.
 
-Load is measured over windows of ``CD_WPOL_CFG.WINDOW`` busy cycles. A cycle is busy when any unit reports work (an ``*_pwr_idle`` input low) or ``rtx_pwr_tx_busy`` is high, so idle time does not dilute the load and an idle link never completes a window. Each data flit sent (``rtx_pwr_flit_sent``, replays included) and each data flit accepted (``rtx_pwr_flit_acc``) counts four beats, and the load of a direction is its beats in percent of the busy cycles, that is in percent of x16. The larger of the two directions is used, because each direction carries the other's ACKs and credits.
+Load is measured over windows of ``CD_WPOL_CFG.WINDOW`` ``lclk`` cycles. Each data flit sent (``rtx_pwr_flit_sent``, replays included) and each data flit accepted (``rtx_pwr_flit_acc``) counts four beats, and the load of a direction is its beats in percent of the window, that is in percent of x16. The larger of the two directions is used, because each direction carries the other's ACKs and credits. A cycle is busy when any unit reports work (an ``*_pwr_idle`` input low) or ``rtx_pwr_tx_busy`` is high, and busy cycles only matter for the idle time below.
 
-No multiplier or divider is used. Every flit adds 400 to the sum of its direction and every busy cycle adds the X8 and X4 percentages to two threshold sums, so at the end of a window ``beats * 100 < window * percent`` becomes a plain compare of two sums. The compare runs in two register stages after the window ends, and the width changes in the third cycle.
+No multiplier or divider is used. Every flit adds 400 to the sum of its direction and every cycle adds the X8 and X4 percentages to two threshold sums, so at the end of a window ``beats * 100 < window * percent`` becomes a plain compare of two sums. The compare runs in two register stages after the window ends, and the width changes in the third cycle.
 
 ==========  ========================================  ========================================
 Width now   Narrower when the load is                 Wider when the load is
@@ -109,7 +109,11 @@ x4          (already narrowest)                       at least 1.5 x X8: x16; 1.
 
 The factor of 1.5 is our hysteresis. With the reset thresholds (30 and 12 percent) a link narrowed to x8 widens again at 45 percent of x16, which is 90 percent of what x8 carries, so a steady load near a threshold does not toggle the width every window. A window in which no data flit was counted either way keeps the width, even if it was busy with control flits.
 
-Three causes ask for x16 at once and restart the window: a backlog above ``CD_WPOL_THR.BACKLOG`` slots on ``pck_pwr_backlog``, ``stby_due`` from ``cd_pwr_stby``, and an idle time. The idle time is the same ``CD_PWR_CFG.IDLE`` cycles (at least 8) that STANDBY waits for, but ``cd_pwr_wpol`` counts it itself, whether or not STANDBY is enabled. A window therefore only completes within a run of traffic without such a gap, so sparse requests on a quiet link never narrow it. For example, 16 reads 200 cycles apart each keep the die busy for well under one window. Without the rule their busy cycles would add up to a window with a load of a few percent, the link would go to x4, and the next AR would wait behind x4 flits and a width change. ``stby_due`` is how a narrowed transmitter returns to x16 before STANDBY. While ``trn_pwr_narrow`` is high, STANDBY waits at the end of its idle time instead of entering DRAIN, raises ``stby_due``, and enters only after cd_trn reports the full width and a further idle time has passed. Every wake from STANDBY therefore runs at x16.
+Three causes ask for x16 at once and restart the window: a backlog above ``CD_WPOL_THR.BACKLOG`` slots on ``pck_pwr_backlog``, ``stby_due`` from ``cd_pwr_stby``, and an idle time. The idle time is the same ``CD_PWR_CFG.IDLE`` cycles (at least 8) that STANDBY waits for, but ``cd_pwr_wpol`` counts it itself, whether or not STANDBY is enabled. A window therefore only completes within a run of traffic without such a gap. For example, 16 reads 200 cycles apart at the reset idle time of 16 cycles never complete a window. If they did, their load of a few percent would take the link to x4, and the next AR would wait behind x4 flits and a width change. Light traffic with short gaps does narrow: with an idle time of 64 cycles, one-beat stream packets every 48 cycles fill every window of 512 cycles at about 8 percent and take the link to x4.
+
+We first counted only busy cycles in the window, so that idle time would not dilute the load. Together with the idle-time rule that made bursty light load look heavy (a 1 KiB packet keeps the die busy for about 80 cycles, which reads as 20 percent), so it never reached x4. The idle-time rule alone keeps an idle link at x16, so the window now counts every cycle.
+
+``stby_due`` is how a narrowed transmitter returns to x16 before STANDBY. While ``trn_pwr_narrow`` is high, STANDBY waits at the end of its idle time instead of entering DRAIN, raises ``stby_due``, and enters only after cd_trn reports the full width and a further idle time has passed. Every wake from STANDBY therefore runs at x16.
 
 Ports added for the width policy:
 
@@ -146,6 +150,6 @@ wpol           a separate cd_pwr with a load model, a width model in place of cd
                reference model of the policy in percent (see below)
 =============  ===================================================================================
 
-The ``wpol`` case (``tb_cd_pwr_wpol.sv``) drives flit events at fixed rates and checks, in order: no change while WPOL_EN is clear, x8 at 20 percent, x4 at 8 percent carried by the receive side, no change at 15 percent while at x4 (hysteresis), x16 at 66 percent, no narrowing in busy windows without data or in idle time, x16 on backlog, no narrowing by short bursts between idle times, a return to x16 after an idle time with STANDBY off, and a narrowed idle transmitter that returns to x16 before it enters STANDBY. Thirty rounds with random windows, thresholds and loads follow. In every cycle the policy output must equal the reference model within the evaluation latency. Seeds 1 and 2 pass.
+The ``wpol`` case (``tb_cd_pwr_wpol.sv``) drives flit events at fixed rates and checks, in order: no change while WPOL_EN is clear, x8 at 20 percent, x4 at 8 percent carried by the receive side, no change at 15 percent while at x4 (hysteresis), x16 at 66 percent, no narrowing in busy windows without data or in idle time, x16 on backlog, no narrowing by short bursts between idle times, x4 for light bursts whose gaps are shorter than the idle time, a return to x16 after an idle time with STANDBY off, and a narrowed idle transmitter that returns to x16 before it enters STANDBY. Thirty rounds with random windows, thresholds and loads follow. In every cycle the policy output must equal the reference model within the evaluation latency. Seeds 1 and 2 pass.
 
 The bound checker (``cd_pwr_chk``) asserts that the policy asks for x16 while disabled and after ``stby_due``, and the Q-Channel rules (never accept and deny together, accept only with the link domain asleep), that an unpowered link domain is held in reset with P3 requested, the order of the link-domain entry steps, the STANDBY rules above and the sideband handshake, and covers accept, deny, OFF, QACTIVE while asleep and each message sent. The cd_trn changes for SLEEP are exercised here only through the link-state model; no test yet runs cd_pwr with the real cd_trn and cd_lan.

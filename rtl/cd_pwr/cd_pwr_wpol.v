@@ -1,11 +1,11 @@
-// Width policy. We measure load over windows of busy cycles (data queued or in
-// flight) as the larger of the transmit and receive directions, each data flit
-// counting four beats, and narrow the transmit direction after a full window
-// that stays below a threshold. Percentages are compared without a multiplier:
-// every flit adds 400 to a load sum and every busy cycle adds the threshold
-// percentage to a threshold sum. Backlog, an idle transmitter about to enter
-// STANDBY and an idle time of CD_PWR_CFG.IDLE cycles ask for x16 at once and
-// restart the window, so only sustained traffic ever narrows the link.
+// Width policy. We measure load over windows of lclk cycles as the larger of
+// the transmit and receive directions, each data flit counting four beats, and
+// narrow the transmit direction after a full window that stays below a
+// threshold. Percentages are compared without a multiplier: every flit adds
+// 400 to a load sum and every cycle adds the threshold percentage to a
+// threshold sum. Backlog, an idle transmitter about to enter STANDBY and an
+// idle time of CD_PWR_CFG.IDLE cycles ask for x16 at once and restart the
+// window, so a link only narrows under traffic that never pauses that long.
 
 module cd_pwr_wpol (
     input  wire        lclk,
@@ -43,7 +43,7 @@ module cd_pwr_wpol (
   wire [9:0] wpol_thr_unused = {wpol_thr[31:24], wpol_thr[15], wpol_thr[7]};
   // verilator lint_on UNUSEDSIGNAL
 
-  reg [15:0] wpol_busy_count;
+  reg [15:0] wpol_cycle_count;
   reg [SUM_W-1:0] wpol_tx_sum;
   reg [SUM_W-1:0] wpol_rx_sum;
   reg [SUM_W-1:0] wpol_x8_sum;
@@ -66,16 +66,15 @@ module cd_pwr_wpol (
   reg [1:0] wpol_next_width;
 
   wire wpol_run = wpol_en & wpol_link_up;
-  wire wpol_window_end = wpol_busy && (wpol_window != 16'd0) &&
-      (wpol_busy_count == wpol_window - 16'd1);
+  wire wpol_window_end = (wpol_window != 16'd0) && (wpol_cycle_count == wpol_window - 16'd1);
   wire wpol_backlog_high = ({1'b0, wpol_backlog} > {2'b00, wpol_backlog_thr});
   wire [15:0] wpol_idle_limit = (wpol_idle_timer < MIN_IDLE) ? MIN_IDLE : wpol_idle_timer;
   wire wpol_idle_done = (wpol_idle_count >= wpol_idle_limit);
   wire wpol_widen_now = wpol_backlog_high | wpol_stby_due | wpol_idle_done;
   wire [SUM_W-1:0] wpol_tx_add = wpol_tx_flit ? FLIT_LOAD : {SUM_W{1'b0}};
   wire [SUM_W-1:0] wpol_rx_add = wpol_rx_flit ? FLIT_LOAD : {SUM_W{1'b0}};
-  wire [SUM_W-1:0] wpol_x8_add = wpol_busy ? {{(SUM_W - PCT_W) {1'b0}}, wpol_x8_pct} : {SUM_W{1'b0}};
-  wire [SUM_W-1:0] wpol_x4_add = wpol_busy ? {{(SUM_W - PCT_W) {1'b0}}, wpol_x4_pct} : {SUM_W{1'b0}};
+  wire [SUM_W-1:0] wpol_x8_add = {{(SUM_W - PCT_W) {1'b0}}, wpol_x8_pct};
+  wire [SUM_W-1:0] wpol_x4_add = {{(SUM_W - PCT_W) {1'b0}}, wpol_x4_pct};
 
   // Idle time, counted whether or not STANDBY is enabled
   always @(posedge lclk or negedge lrst_n) begin
@@ -91,28 +90,26 @@ module cd_pwr_wpol (
   // Window sums
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      wpol_busy_count <= 16'd0;
-      wpol_tx_sum     <= {SUM_W{1'b0}};
-      wpol_rx_sum     <= {SUM_W{1'b0}};
-      wpol_x8_sum     <= {SUM_W{1'b0}};
-      wpol_x4_sum     <= {SUM_W{1'b0}};
-      wpol_end_s1     <= 1'b0;
-      wpol_tx_s1      <= {SUM_W{1'b0}};
-      wpol_rx_s1      <= {SUM_W{1'b0}};
-      wpol_x8_s1      <= {SUM_W{1'b0}};
-      wpol_x4_s1      <= {SUM_W{1'b0}};
+      wpol_cycle_count <= 16'd0;
+      wpol_tx_sum      <= {SUM_W{1'b0}};
+      wpol_rx_sum      <= {SUM_W{1'b0}};
+      wpol_x8_sum      <= {SUM_W{1'b0}};
+      wpol_x4_sum      <= {SUM_W{1'b0}};
+      wpol_end_s1      <= 1'b0;
+      wpol_tx_s1       <= {SUM_W{1'b0}};
+      wpol_rx_s1       <= {SUM_W{1'b0}};
+      wpol_x8_s1       <= {SUM_W{1'b0}};
+      wpol_x4_s1       <= {SUM_W{1'b0}};
     end else begin
       wpol_end_s1 <= 1'b0;
       if (!wpol_run || wpol_widen_now || wpol_window_end) begin
-        wpol_busy_count <= 16'd0;
-        wpol_tx_sum     <= {SUM_W{1'b0}};
-        wpol_rx_sum     <= {SUM_W{1'b0}};
-        wpol_x8_sum     <= {SUM_W{1'b0}};
-        wpol_x4_sum     <= {SUM_W{1'b0}};
+        wpol_cycle_count <= 16'd0;
+        wpol_tx_sum      <= {SUM_W{1'b0}};
+        wpol_rx_sum      <= {SUM_W{1'b0}};
+        wpol_x8_sum      <= {SUM_W{1'b0}};
+        wpol_x4_sum      <= {SUM_W{1'b0}};
       end else begin
-        if (wpol_busy) begin
-          wpol_busy_count <= wpol_busy_count + 16'd1;
-        end
+        wpol_cycle_count <= wpol_cycle_count + 16'd1;
         wpol_tx_sum <= wpol_tx_sum + wpol_tx_add;
         wpol_rx_sum <= wpol_rx_sum + wpol_rx_add;
         wpol_x8_sum <= wpol_x8_sum + wpol_x8_add;

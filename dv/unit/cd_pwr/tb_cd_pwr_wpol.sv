@@ -153,18 +153,18 @@ module tb_cd_pwr_wpol (
     end
   end
 
-  // Reference model: windows of busy cycles, load in percent of x16
-  int ref_busy = 0;
+  // Reference model: windows of lclk cycles, load in percent of x16
+  int ref_cycles = 0;
   int ref_tx = 0;
   int ref_rx = 0;
   logic [1:0] ref_width = X16;
   int ref_settle = 0;
 
-  // Percentages as integers: load * busy against percent * busy
-  function automatic logic [1:0] decide(logic [1:0] cur, longint flits, longint busy);
+  // Percentages as integers: load * cycles against percent * cycles
+  function automatic logic [1:0] decide(logic [1:0] cur, longint flits, longint span);
     longint load = 400 * flits;
-    longint lim8 = longint'(x8_pct) * busy;
-    longint lim4 = longint'(x4_pct) * busy;
+    longint lim8 = longint'(x8_pct) * span;
+    longint lim4 = longint'(x4_pct) * span;
     longint up8 = lim8 + lim8 / 2;
     longint up4 = lim4 + lim4 / 2;
     if (flits == 0) return cur;
@@ -199,43 +199,43 @@ module tb_cd_pwr_wpol (
     logic [1:0] next;
     longint tx_total;
     longint rx_total;
-    longint busy_total;
+    longint span;
     busy = queued | tx_busy | changing;
     idle_done = (ref_idle >= IDLE_LIMIT);
     if (!rst_n || !wpol_en || busy) ref_idle <= 0;
     else if (!idle_done) ref_idle <= ref_idle + 1;
     if (ref_settle > 0) ref_settle <= ref_settle - 1;
     if (!rst_n || !wpol_en) begin
-      ref_busy <= 0;
-      ref_tx   <= 0;
-      ref_rx   <= 0;
+      ref_cycles <= 0;
+      ref_tx <= 0;
+      ref_rx <= 0;
       if (ref_width != X16) ref_settle <= SLACK;
       ref_width <= X16;
     end else if (backlog > {1'b0, backlog_thr} || stby_due_ref || idle_done) begin
-      ref_busy <= 0;
-      ref_tx   <= 0;
-      ref_rx   <= 0;
+      ref_cycles <= 0;
+      ref_tx <= 0;
+      ref_rx <= 0;
       if (ref_width != X16) ref_settle <= SLACK;
       ref_width <= X16;
     end else begin
-      tx_total   = ref_tx + int'(tx_flit);
-      rx_total   = ref_rx + int'(rx_flit);
-      busy_total = ref_busy + int'(busy);
-      if (busy && busy_total == longint'(window)) begin
-        next = decide(ref_width, (tx_total > rx_total) ? tx_total : rx_total, busy_total);
+      tx_total = ref_tx + int'(tx_flit);
+      rx_total = ref_rx + int'(rx_flit);
+      span     = ref_cycles + 1;
+      if (span == longint'(window)) begin
+        next = decide(ref_width, (tx_total > rx_total) ? tx_total : rx_total, span);
         windows++;
         if (next != ref_width) begin
           ref_settle <= EVAL_LATENCY + SLACK;
           if (next > ref_width) narrowed++;
         end
         ref_width <= next;
-        ref_busy <= 0;
+        ref_cycles <= 0;
         ref_tx <= 0;
         ref_rx <= 0;
       end else begin
-        ref_busy <= int'(busy_total);
-        ref_tx   <= int'(tx_total);
-        ref_rx   <= int'(rx_total);
+        ref_cycles <= int'(span);
+        ref_tx <= int'(tx_total);
+        ref_rx <= int'(rx_total);
       end
     end
   end
@@ -365,6 +365,18 @@ module tb_cd_pwr_wpol (
       cycles(IDLE_LIMIT + 30);
     end
     expect_width(X16, "short bursts between idle times");
+
+    // Gaps shorter than the idle time count towards the window
+    for (int n = 0; n < 3 * int'(window) / 70 + 1; n++) begin
+      steady(40, 0, 40);
+      @(negedge lclk);
+      queued = 1'b0;
+      cycles(IDLE_LIMIT - 10);
+    end
+    expect_width(X4, "light bursts with short gaps");
+    cycles(IDLE_LIMIT + 10);
+    expect_width(X16, "idle time after light bursts");
+    cycles(CHANGE_CYCLES + 10);
 
     // With STANDBY off a narrowed transmitter still returns to x16 when idle
     steady(20, 0, 3 * int'(window));
