@@ -357,7 +357,7 @@ CD_LINK_STS       0x00C  RO    0             0 ACTIVE, 3:1 LSTATE, 5:4 TX_WIDTH,
 CD_LANE_STS       0x010  RO    0             17:0 receive lanes that passed the lane test
 CD_RX_MAP0..2     0x014  RO    see text      physical receive lane of logical lanes 0-5, 6-11, 12-15, 5 bits each
 CD_PWR_CFG        0x020  RW    0x00100006    1:0 QSTATE (2 SLEEP, 3 OFF), 2 STANDBY_EN, 31:16 IDLE (lclk cycles)
-CD_PWR_TMR        0x024  RW    0x40000400    15:0 QACCEPT (aclk cycles), 31:16 QACTIVE_IDLE (aclk cycles)
+CD_PWR_TMR        0x024  RW    0x40001000    15:0 QACCEPT (aclk cycles), 31:16 QACTIVE_IDLE (aclk cycles)
 CD_WPOL_CFG       0x028  RW    0x00000400    15:0 WINDOW (lclk cycles)
 CD_CRD_ALLOC0     0x02C  RW    0x13111301    dedicated rows: 7:0 RD, 15:8 WR, 23:16 RSP, 31:24 ST
 CD_CRD_ALLOC1     0x030  RW    0x00006005    7:0 RAW dedicated rows, 15:8 POOL_CAP

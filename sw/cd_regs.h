@@ -120,7 +120,7 @@
 #define CD_PWR_CFG_IDLE_MASK        0xFFFF0000u
 
 /* CD_PWR_TMR */
-#define CD_PWR_TMR_RST              0x40000400u
+#define CD_PWR_TMR_RST              0x40001000u
 #define CD_PWR_TMR_QACCEPT_SHIFT    0u
 #define CD_PWR_TMR_QACCEPT_MASK     0x0000FFFFu
 #define CD_PWR_TMR_QACTIVE_IDLE_SHIFT 16u

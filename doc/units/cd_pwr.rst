@@ -47,7 +47,7 @@ The handshake runs on ``aclk`` in ``cd_pwr_qch``. The die whose SoC lowers QREQn
 
 The link domain is quiet when every ``*_pwr_idle`` input is high, ``rtx_pwr_tx_busy`` is low and ``trn_link_up`` is high, all for at least 16 ``lclk`` cycles in a row. The 16-cycle filter makes a short burst of activity last long enough to be seen through the two-flop synchronizer on the slower ``aclk``.
 
-The sideband sets the pace of the handshake. A frame and its quiet time take 384 ``aclk`` cycles, and the partner must send the ACK of PWR_REQ before its answer, so PWR_ACCEPT arrives about 900 cycles after PWR_REQ starts, against a QACCEPT of 1,024 at reset. For that reason the initiator starts its answer timer when cd_sbd takes PWR_REQ, not when the request is queued behind another frame. The partner's quarter of QACCEPT for becoming quiet mostly overlaps the ACK frame, so its answer still arrives in time.
+The sideband sets the pace of the handshake. A frame and its quiet time take 384 ``aclk`` cycles, and the partner must send the ACK of PWR_REQ before its answer, so PWR_ACCEPT arrives about 900 cycles after PWR_REQ starts. A partner that is not quiet denies after a quarter of QACCEPT, so its PWR_DENY arrives about 1,550 cycles after PWR_REQ starts at the reset QACCEPT of 4,096. A frame that fails its CRC is sent again 1,536 cycles after it first started, which moves either answer out by that much (about 2,450 and 3,100 cycles). QACCEPT resets to 4,096 so that one retried frame still leaves about 1,000 cycles of margin. At the earlier 1,024 the margin was about 100 cycles, and one retry turned the request into a deny. The initiator starts its answer timer when cd_sbd takes PWR_REQ, not when the request is queued behind another frame.
 
 The second PWR_ACCEPT, from the initiator to the partner, is our own addition to the message flow. Without it a partner that entered the state at once could go to sleep while the initiator, on its recheck, gives up, and the link would then need a full retrain. With it the partner's link stays up until the initiator has committed.
 

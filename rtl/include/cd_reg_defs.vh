@@ -89,7 +89,7 @@ localparam integer CD_ERR_W = 8;
 // Reset values
 localparam [31:0] CD_LINK_CFG_RST = 32'h0000_0024;
 localparam [31:0] CD_PWR_CFG_RST = 32'h0010_0006;
-localparam [31:0] CD_PWR_TMR_RST = 32'h4000_0400;
+localparam [31:0] CD_PWR_TMR_RST = 32'h4000_1000;
 localparam [31:0] CD_WPOL_CFG_RST = 32'h0000_0400;
 localparam [31:0] CD_WPOL_THR_RST = 32'h0010_0C1E;
 localparam [31:0] CD_CRD_ALLOC0_RST = 32'h1311_1301;

@@ -224,7 +224,7 @@ module tb_cd_reg;
     add("CD_RX_MAP1", 12'h018, RO, 32'h0, 32'h0);
     add("CD_RX_MAP2", 12'h01C, RO, 32'h0, 32'h0);
     add("CD_PWR_CFG", 12'h020, RW, 32'h00100006, 32'hFFFF0007);
-    add("CD_PWR_TMR", 12'h024, RW, 32'h40000400, 32'hFFFFFFFF);
+    add("CD_PWR_TMR", 12'h024, RW, 32'h40001000, 32'hFFFFFFFF);
     add("CD_WPOL_CFG", 12'h028, RW, 32'h00000400, 32'h0000FFFF);
     add("CD_CRD_ALLOC0", 12'h02C, RW, 32'h13111301, 32'hFFFFFFFF);
     add("CD_CRD_ALLOC1", 12'h030, RW, 32'h00006005, 32'h0000FFFF);
