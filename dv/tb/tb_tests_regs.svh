@@ -48,7 +48,7 @@ function automatic void build_reg_map();
   add_reg("CD_RX_MAP1", 12'h018, REG_RO, 32'h3FFF_FFFF, 32'h0);
   add_reg("CD_RX_MAP2", 12'h01C, REG_RO, 32'h000F_FFFF, 32'h0);
   add_reg("CD_PWR_CFG", 12'h020, REG_RW, 32'h0010_0006, 32'hFFFF_0007);
-  add_reg("CD_PWR_TMR", 12'h024, REG_RW, 32'h4000_0400, 32'hFFFF_FFFF);
+  add_reg("CD_PWR_TMR", 12'h024, REG_RW, 32'h4000_1000, 32'hFFFF_FFFF);
   add_reg("CD_WPOL_CFG", 12'h028, REG_RW, 32'h0000_0400, 32'h0000_FFFF);
   add_reg("CD_CRD_ALLOC0", 12'h02C, REG_RW, 32'h1311_1301, 32'hFFFF_FFFF);
   add_reg("CD_CRD_ALLOC1", 12'h030, REG_RW, 32'h0000_6005, 32'h0000_FFFF);
