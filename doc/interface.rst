@@ -258,7 +258,7 @@ Width change
 
 Each transmitter sets the width of its own direction. To change width it wakes any lanes it needs and sends SYNC on them, sends a width LM in a data flit, then at least 16 idle beats, then continues at the new width. The receiver switches when it accepts the LM flit. The width of every transmitted flit follows from its place in sequence order, so a replay that starts at or before the LM flit goes out at the old width, re-sends the LM and switches again after it. Each width LM carries the training epoch, and a retrain cancels a pending change.
 
-The transmitter switches in front of the first data flit that needs the other width. At the switch it sends SYNC on every lane of the new width, so their scramblers restart from ``seed(n)``, and a lane that leaves the width carries zero words from then on. A control flit has no place in sequence order and goes at the width on the wire. A control flit sent after the LM and before the switch therefore goes at the old width, and a receiver that has already switched does not see it, but the next header carries the same ACK and credits.
+The transmitter switches in front of the first data flit that needs the other width. At the switch it sends SYNC on every lane of the new width, so their scramblers restart from ``seed(n)``, and a lane that leaves the width carries zero words from then on. A control flit has no place in sequence order and goes at the width on the wire. Between a width LM flit and the switch that follows it the transmitter sends only idle beats, and an owed control flit or NAK waits until the switch, because the receiver changes its lane gearbox inside that idle run.
 
 Sideband
 --------

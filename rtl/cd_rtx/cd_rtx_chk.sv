@@ -32,6 +32,9 @@ module cd_rtx_chk (
     input logic         rx_dup,
     input logic [  1:0] rtx_lan_width,
     input logic         tx_switch,
+    input logic         tx_start,
+    input logic         tx_width_ok,
+    input logic [  4:0] tx_wgap_count,
     input logic         tx_lm_pend,
     input logic [  1:0] tx_replay_width,
     input logic [  1:0] tx_nf_width,
@@ -142,6 +145,12 @@ module cd_rtx_chk (
   assert property (trn_link_up && $past(trn_link_up) && $changed(rtx_lan_width) |-> !rtx_lan_valid);
   a_width_legal :
   assert property (rtx_lan_width != 2'd3);
+
+  // Only idle beats between a width LM flit and the switch, NAKs included
+  a_idle_until_switch :
+  assert property (tx_start |-> tx_width_ok);
+  a_switch_gap :
+  assert property (tx_switch |-> tx_wgap_count >= 5'd16);
   c_width_switch :
   cover property (tx_switch);
   c_width_replay_old :
@@ -183,6 +192,9 @@ bind cd_rtx cd_rtx_chk u_chk (
     .rx_dup          (rx_dup),
     .rtx_lan_width   (rtx_lan_width),
     .tx_switch       (u_tx.tx_switch),
+    .tx_start        (u_tx.tx_start),
+    .tx_width_ok     (u_tx.tx_width_ok),
+    .tx_wgap_count   (u_tx.tx_wgap_count),
     .tx_lm_pend      (u_tx.tx_lm_pend),
     .tx_replay_width (u_tx.tx_replay_width),
     .tx_nf_width     (u_tx.tx_nf_width),

@@ -196,13 +196,13 @@ module cd_rtx_tx (
   assign tx_flush = !trn_link_up || trn_link_init;
   assign tx_can_start = tx_advance && !tx_in_flit && trn_link_up && !trn_link_init &&
       pwr_rtx_tx_on && !tx_fresh;
-  assign tx_start_nak = tx_can_start && tx_nak_owed;
+  assign tx_start_nak = tx_can_start && tx_nak_owed && tx_width_ok;
   assign tx_start_replay = tx_can_start && !tx_nak_owed && tx_replay_go && tx_width_ok &&
       (!tx_replay_gap || (tx_gap_count >= GAP_BEATS));
   assign tx_new_open = tx_can_start && !tx_nak_owed && !tx_replay_go && tx_room && tx_width_ok;
   assign tx_start_new = tx_new_open && pck_rtx_valid;
   assign tx_start_ctrl = tx_can_start && !tx_nak_owed && !tx_replay_go && !tx_start_new &&
-      tx_ctrl_due;
+      tx_ctrl_due && tx_width_ok;
   assign tx_start = tx_start_nak || tx_start_replay || tx_start_new || tx_start_ctrl;
 
   // cd_pck handshake, independent of pck_rtx_valid
@@ -260,6 +260,8 @@ module cd_rtx_tx (
   // width LM at the old width, later flits at the new one. The wire switches
   // only after WIDTH_GAP_BEATS idle beats, and no flit follows a switch for
   // FRESH_GAP_BEATS, so the far receiver has resynchronised and hunts again.
+  // Control and NAK flits wait for the switch too, because cd_lan expects
+  // nothing but idle beats between the LM flit and the switch.
   assign tx_lm_dist = tx_lm_seq - tx_first_open;
   assign tx_replay_seq_dist = tx_replay_seq - tx_first_open;
   assign tx_replay_width = (tx_lm_pend && (tx_replay_seq_dist <= tx_lm_dist)) ? tx_lm_old :
