@@ -62,7 +62,7 @@ A far receiver model takes the wire beats, builds flits and accepts the expected
 
 * a replay buffer row is never overwritten while it holds an open flit;
 * every data flit issued follows the previous one or goes back to the oldest open flit, skipping only acknowledged flits, and a replay starts at the oldest open flit;
-* on the wire, every beat of a flit comes from the same flit and is in place, and every step back in the sequence is preceded by the idle run;
+* on the wire, every beat of a flit comes from the same flit and is in place, and every data flit that neither follows the previous one nor goes out for the first time is preceded by the idle run, so a replay that an ACK makes skip forward needs one too;
 * the far receiver accepts under each sequence number exactly the flit that was numbered with it;
 * the checker's flit identities, counted modulo 16, agree with the sequence numbers, which shows that no sequence number is reused inside the window;
 * no deadlock, and a bounded drain: once the link turns calm (cd_lan always ready, cd_pck only finishing its flit, no errors, every accepted flit acknowledged at once, a timeout only when no flit or replay is under way) every open flit is delivered and acknowledged and the pipeline is empty within 40 cycles.
@@ -77,15 +77,15 @@ A far receiver model takes the wire beats, builds flits and accepts the expected
      - Time (s)
    * - ``rtx_pipe``
      - sequence modulo 8, window and replay buffer 4 flits, 2 beats per flit, idle run of 2 beats, stalls and source holes on
-     - 1,293,769
-     - 166
+     - 1,264,342
+     - 188
 
 The RTL has four beats per flit and a six-beat idle run. The model uses two beats and a two-beat run, because neither length changes the order of events. The drain bound of 40 cycles holds at these sizes only and was not minimised. Link loss, link initialisation, STANDBY, the header fields other than the sequence number, the CRC values and the receive side of cd_rtx are left out.
 
 Checks of the checks
 --------------------
 
-To show that the properties can fail, a few faults were put into copies of the models by hand and run once. In ``rtx_pipe``, a window test of ``<=`` instead of ``<`` gives "replay entry overwritten before its ACK", a replay pointer without its clamp gives "data flit out of order", and a replay that does not wait for the idle run gives "replay without its idle run", each within two seconds. In ``retry_credit``, removing the starved sender's poll gives a deadlock in which both senders wait for a credit update that was lost, which is the design review's DR-3 case. The window fault went unnoticed at first, because the rule that holds ``pck_rtx_valid`` low when it cannot matter repeated the design's window test. That rule now leaves free every input that the design could use.
+To show that the properties can fail, a few faults were put into copies of the models by hand and run once. In ``rtx_pipe``, a window test of ``<=`` instead of ``<`` gives "replay entry overwritten before its ACK", a replay pointer without its clamp gives "data flit out of order", and a replay that does not wait for the idle run gives "replay without its idle run", each within two seconds. The same message comes after 16 cycles when an ACK makes a replay skip forward without a new idle run, as cd_rtx first did. In ``retry_credit``, removing the starved sender's poll gives a deadlock in which both senders wait for a credit update that was lost, which is the design review's DR-3 case. The window fault went unnoticed at first, because the rule that holds ``pck_rtx_valid`` low when it cannot matter repeated the design's window test. That rule now leaves free every input that the design could use.
 
 Findings and rules decided
 --------------------------
@@ -113,9 +113,9 @@ Each rule in this table belongs in the Retry section of the interface specificat
      - A control flit goes at the current wire width.
      - covered by M-1 tests
    * - M-4
-     - ``rtx_pipe`` first flagged an ACK that arrives while the first replayed flit is in the pipeline. The replay pointer is clamped to the oldest open flit, so the next data flit skips the acknowledged ones and follows the previous one with a forward step. This is correct, and the check now allows a forward step over acknowledged flits only.
-     - An ACK during a replay moves the replay past the flits it covers without a new idle run.
-     - ``replay_cut_by_ack``
+     - ``rtx_pipe`` first flagged an ACK that arrives while the first replayed flit is in the pipeline. The replay pointer is clamped to the oldest open flit, so the next data flit skips the acknowledged ones. We first let the skip go without an idle run. The top-level lane monitor then counted it as a replay without its idle run (``retry_fer`` seed 4 at a flit error rate of 1e-2), because the far side cannot tell a skip from a replay start, and the pipeline check now asks for the idle run too.
+     - An ACK during a replay moves the replay past the flits it covers. When flits are left to replay, the next one follows a new idle run, and when none are left new flits follow at once.
+     - ``replay_cut_by_ack``, ``retry_fer``
 
 The directed tests named here are described in ``dv/tests/cases/model_cases.txt``.
 

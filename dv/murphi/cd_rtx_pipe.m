@@ -75,6 +75,7 @@ var
   far_bad: boolean;
   far_idle: 0..GAP;
   wire_next: Id;
+  wire_new: Id;
   issue_next: Seq;
   calm: boolean;
   calm_cycles: 0..DRAIN_BOUND;
@@ -204,8 +205,13 @@ begin
     if s.kind = DATA then
       far_flit_id := s.data.id;
       assert s.data.beat = 0 "payload beat out of place";
-      if s.data.id != wire_next & id_dist(wire_next, s.data.id) <= WINDOW then
+      -- Any data flit that neither follows the last one nor is new starts a
+      -- replay, a skip over acknowledged flits included
+      if s.data.id != wire_next & s.data.id != wire_new then
         assert far_idle >= GAP "replay without its idle run";
+      endif;
+      if s.data.id = wire_new then
+        wire_new := id_add(wire_new, 1);
       endif;
       wire_next := id_add(s.data.id, 1);
     else
@@ -274,6 +280,7 @@ begin
   far_bad := false;
   far_idle := GAP;
   wire_next := 0;
+  wire_new := 0;
   issue_next := 0;
   calm := false;
   calm_cycles := 0;
@@ -309,6 +316,7 @@ ruleset ready: boolean; pck_valid: boolean; choice: 0..2*WINDOW+2;
     replay_seq: Seq;
     replay_done: boolean;
     replay_go: boolean;
+    replay_cut: boolean;
     can_start: boolean;
     start_nak: boolean;
     start_replay: boolean;
@@ -350,11 +358,13 @@ ruleset ready: boolean; pck_valid: boolean; choice: 0..2*WINDOW+2;
     endif;
     replay_done := replay_seq = next_seq;
     replay_go := replay_active & !replay_done;
+    replay_cut := replay_go & seq_dist(replay_ptr, first_open) > open_count;
 
     -- Flit choice at a flit boundary
     can_start := ready & !in_flit;
     start_nak := can_start & nak_owed;
-    start_replay := can_start & !nak_owed & replay_go & (!replay_gap | gap_count >= GAP);
+    start_replay := can_start & !nak_owed & replay_go &
+                    (!(replay_gap | replay_cut) | gap_count >= GAP);
     new_open := can_start & !nak_owed & !replay_go & room;
     start_new := new_open & pck_valid;
     start_ctrl := can_start & !nak_owed & !replay_go & !start_new & local = LOCAL_CTRL;
@@ -407,7 +417,7 @@ ruleset ready: boolean; pck_valid: boolean; choice: 0..2*WINDOW+2;
       assert issue_seq = issue_next | issue_seq = first_open "data flit out of order";
       issue_next := seq_add(issue_seq, 1);
     endif;
-    if start_replay & replay_gap then
+    if start_replay & (replay_gap | replay_cut) then
       assert replay_seq = first_open "replay does not start at the oldest open flit";
     endif;
 
@@ -487,6 +497,9 @@ ruleset ready: boolean; pck_valid: boolean; choice: 0..2*WINDOW+2;
     elsif start_replay then
       replay_ptr := seq_add(replay_seq, 1);
       replay_gap := false;
+    elsif replay_cut then
+      replay_ptr := first_open;
+      replay_gap := true;
     elsif replay_active & replay_done then
       replay_active := false;
       replay_gap := false;
