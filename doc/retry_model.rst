@@ -13,8 +13,8 @@ A flit carries its kind (data, control, or control with NAK), the cumulative ACK
 The model follows the specification's rules:
 
 * Sequence numbers count modulo 8 from 6, so every run wraps. The window is 2 and the replay buffer is freed only by a cumulative ACK.
-* The receiver accepts only the expected sequence number. A duplicate is dropped and makes an ACK owed. A CRC error or a gap sends a NAK carrying the cumulative ACK, unless one was sent since the last idle run (rule M-1 below), and a CRC error also drops framing until an idle run. An empty channel can stand for an idle run, and every replay and the flit after a width LM carry one.
-* A NAK or a replay timeout rewinds the transmitter to the oldest open flit. The timer is longer than the round trip, so it expires only when the transmitter's own channel is empty.
+* The receiver accepts only the expected sequence number. A duplicate is dropped and makes an ACK owed. A CRC error or a gap sends a NAK carrying the cumulative ACK, unless one was sent since the last idle run (rule M-1 below), and a CRC error also drops framing until an idle run. While framing is lost the receiver still applies the ACK and NAK of a good control flit at its width (rule M-5) and drops everything else. An empty channel can stand for an idle run, and every replay and the flit after a width LM carry one.
+* A NAK or a replay timeout rewinds the transmitter to the oldest open flit. The timer is longer than the round trip, so it expires only when the transmitter's own channel is empty. With ``TIMER_AFTER_LOSS`` set it may also expire only after a flit was lost or a control flit garbled somewhere on the link, so a link that garbles nothing but data flits must recover through NAKs alone.
 * There is one credit class. The receiver holds one message, its consumer frees it at any time, and credits count modulo 4 from 3, so the counter wraps. The starved flag rides in every header, a NAK or a starved flag makes a header owed, and a starved sender with an empty replay buffer sends a control flit at any time (the poll period).
 * A NAK goes first. A control flit without a NAK goes only when no data flit is ready, and any flit settles an owed ACK, credit update or answer, because each header carries all three. The width LM goes ahead of messages.
 * A transmitter enters STANDBY only with an empty replay buffer, nothing queued and nothing owed, and wakes on work to send, which covers a received NAK, a duplicate and newly owed ACKs or credits. SYNC is not modelled and is no wake cause.
@@ -22,7 +22,7 @@ The model follows the specification's rules:
 
 The invariants are that the receiver accepts exactly the flit the sender placed next in its stream (exactly once and in order), that no replay entry is freed before the receiver has accepted it, that the receiver is never ahead of the sender, that the window holds, that no transmitter is in STANDBY with flits in its replay buffer, and that the sender's use never exceeds the credits granted. A receiver that gets a message beyond its grant fails an assertion. The liveness property is that from every reachable state a state can be reached in which every message has been sent and acknowledged both ways. A state with no enabled rule other than that final state is a deadlock.
 
-A run with credits and width change and late message arrivals together did not finish in five minutes, so the model runs in three configurations.
+A run with credits and width change and late message arrivals together did not finish in five minutes, so the model runs in four configurations.
 
 .. list-table::
    :header-rows: 1
@@ -34,18 +34,22 @@ A run with credits and width change and late message arrivals together did not f
      - Time (s)
    * - ``retry_credit``
      - credits on, two messages each way, both queued at reset, no width change
-     - 2,025,195
-     - 79
+     - 2,672,430
+     - 83
    * - ``retry_standby``
      - credits on, one message each way that arrives at any time, also in STANDBY
-     - 728,016
-     - 25
+     - 1,019,362
+     - 30
    * - ``retry_width``
      - both directions narrow once at any time, one message each way, credits never run out
-     - 4,269,445
-     - 151
+     - 5,575,123
+     - 165
+   * - ``retry_nak_cross``
+     - as ``retry_credit``, with the replay timer only after a lost flit or garbled control flit
+     - 2,678,857
+     - 108
 
-The times are wall-clock times of one ``run.sh`` run with two threads on a shared eight-core machine, including the liveness pass. The same run also checks ``retry_width`` with the NAK rule of M-1 below as first written, which must fail liveness (4,041,838 states, 130 s). The whole run takes about ten minutes.
+The times are wall-clock times of one ``make model`` run with two threads on a shared eight-core machine, including the liveness pass. The same run also checks two rules as first written, each of which must fail: ``retry_width`` with the NAK rule of M-1 fails liveness (4,397,591 states, 167 s), and ``retry_nak_cross`` with control flits dropped while discarding deadlocks (M-5, 8,859 states, under a second). All seven runs passed, and the whole run took 768 s.
 
 What this model leaves out:
 
@@ -116,6 +120,10 @@ Each rule in this table belongs in the Retry section of the interface specificat
      - ``rtx_pipe`` first flagged an ACK that arrives while the first replayed flit is in the pipeline. The replay pointer is clamped to the oldest open flit, so the next data flit skips the acknowledged ones. We first let the skip go without an idle run. The top-level lane monitor then counted it as a replay without its idle run (``retry_fer`` seed 4 at a flit error rate of 1e-2), because the far side cannot tell a skip from a replay start, and the pipeline check now asks for the idle run too.
      - An ACK during a replay moves the replay past the flits it covers. When flits are left to replay, the next one follows a new idle run, and when none are left new flits follow at once.
      - ``replay_cut_by_ack``, ``retry_fer``
+   * - M-5
+     - ``retry_nak_cross`` with control flits dropped while framing is lost deadlocks in 10 steps. Each end sends one data flit, both are garbled, each end sends a NAK, and each NAK reaches a receiver that is discarding after its own error. After the idle runs nothing is owed and nothing is open to NAK, so only the replay timer could restart either side.
+     - A receiver that is discarding still applies the ACK, credits and NAK of a control flit with good CRC fields. Data flits stay dropped.
+     - ``cd_rtx.loop_errors``; a top-level test of crossing NAKs is not yet written
 
 The directed tests named here are described in ``dv/tests/cases/model_cases.txt``.
 

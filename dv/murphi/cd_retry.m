@@ -14,6 +14,8 @@ const
   WIDTH_CHANGE: false;  -- each transmitter may narrow once
   NAK_PER_IDLE_RUN: true;   -- an idle run re-arms the NAK
   CTRL_AT_NEW_WIDTH: false; -- control flits skip a replay's old width
+  DISCARD_HEADERS: true;    -- a discarding receiver still takes good control headers
+  TIMER_AFTER_LOSS: false;  -- replay timer only once a flit was lost or a header garbled
   WIDE: 0;
   NARROW: 1;
 
@@ -74,6 +76,7 @@ var
   tx: array [Side] of Tx;
   rx: array [Side] of Rx;
   chan: array [Side] of Channel;
+  lossy: boolean;
 
 -- Helpers
 
@@ -247,6 +250,16 @@ begin
   endif;
 end;
 
+-- ACK and NAK of a good control flit that arrives while framing is lost
+procedure receive_discarded(e: Side; f: Flit);
+begin
+  take_ack(e, f.ack);
+  if f.kind = NAK then
+    rewind(e);
+    rx[e].header_owed := true;
+  endif;
+end;
+
 procedure receive_good(e: Side; f: Flit);
 var
   distance: 0..SEQ_MOD-1;
@@ -322,6 +335,7 @@ begin
     undefine chan[e];
     chan[e].count := 0;
   endfor;
+  lossy := false;
 end;
 
 ruleset e: Side do
@@ -413,7 +427,8 @@ ruleset e: Side do
   -- The timer is longer than the round trip, so it runs out only once the
   -- flits it covers have left the channel
   rule "replay timeout"
-    !tx[e].standby & sent(e) > tx[e].acked & chan[e].count = 0
+    !tx[e].standby & sent(e) > tx[e].acked & chan[e].count = 0 &
+    (!TIMER_AFTER_LOSS | lossy)
   ==>
   begin
     rewind(e);
@@ -454,6 +469,8 @@ ruleset e: Side do
       else
         receive_good(r, f);
       endif;
+    elsif DISCARD_HEADERS & f.kind != DATA & f.width = rx[r].width then
+      receive_discarded(r, f);
     endif;
   end;
 
@@ -473,6 +490,9 @@ ruleset e: Side do
     if !rx[r].sync_lost then
       crc_error(r);
     endif;
+    if TIMER_AFTER_LOSS & f.kind != DATA then
+      lossy := true;
+    endif;
   end;
 
   rule "flit lost"
@@ -480,6 +500,9 @@ ruleset e: Side do
   ==>
   begin
     pop(e);
+    if TIMER_AFTER_LOSS then
+      lossy := true;
+    endif;
   end;
 
   -- An empty channel can mean idle beats on the wire

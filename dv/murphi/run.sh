@@ -19,14 +19,18 @@ mkdir -p "$out"
 # Name, model, constant overrides, expected outcome (pass, or the text a
 # failing run must print). The retry model runs in three configurations,
 # because credits, late arrivals and width change together do not finish
-# in five minutes. The last retry run keeps the NAK rule the model was
-# first written with and must still find its livelock.
+# in five minutes. The runs with one NAK per error run and with headers
+# dropped while discarding keep rules the model was first written with and
+# must still find their livelock and deadlock.
 width="WIDTH_CHANGE=true CREDITS=false MSGS=1 MSGS_AT_RESET=1"
+credit="WIDTH_CHANGE=false CREDITS=true MSGS=2 MSGS_AT_RESET=2"
 runs=(
-  "retry_credit|cd_retry.m|WIDTH_CHANGE=false CREDITS=true MSGS=2 MSGS_AT_RESET=2|pass"
+  "retry_credit|cd_retry.m|$credit|pass"
   "retry_standby|cd_retry.m|WIDTH_CHANGE=false CREDITS=true MSGS=1 MSGS_AT_RESET=0|pass"
   "retry_width|cd_retry.m|$width|pass"
   "retry_width_one_nak|cd_retry.m|$width NAK_PER_IDLE_RUN=false|delivered and acknowledged\" violated"
+  "retry_nak_cross|cd_retry.m|$credit TIMER_AFTER_LOSS=true|pass"
+  "retry_nak_cross_dropped|cd_retry.m|$credit TIMER_AFTER_LOSS=true DISCARD_HEADERS=false|deadlock"
   "rtx_pipe|cd_rtx_pipe.m||pass"
 )
 
