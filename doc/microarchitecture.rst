@@ -25,7 +25,7 @@ Signal        Width  Meaning
 ``first``     1      consumers only: the header beat
 ============  =====  ==================================================================
 
-The first beat of a message carries only its header slot (``cnt`` 1). The side slots follow in beats of up to four, and then the data, one 512-bit AXI or stream beat per interface beat (``cnt`` 4). A source offers a message only when it is staged whole and then never drops ``valid`` until its last beat, so cd_pck can take one beat per cycle once it has started a message. The B source is a single slot (``axm_pck_b_data``, 128 bits) and the B sink is one response per handshake.
+The first beat of a message carries only its header slot (``cnt`` 1). The side slots follow in beats of up to four, and then the data, one 512-bit AXI or stream beat per interface beat (``cnt`` 4). The one exception is cd_upk's RSP port to cd_axs, which delivers the R header on a 128-bit ``hdr`` output beside the first data beat, with ``first`` set on that beat. A message of four 64-byte reads then takes four beats on the port rather than five. A source offers a message only when it is staged whole and then never drops ``valid`` until its last beat, so cd_pck can take one beat per cycle once it has started a message. The B source is a single slot (``axm_pck_b_data``, 128 bits) and the B sink is one response per handshake.
 
 Flit payload interfaces
 -----------------------

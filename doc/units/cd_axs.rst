@@ -10,7 +10,7 @@ Read path
 
 An AR is accepted when a read tag is free, which gives 128 reads outstanding. The tag records ID and length, and the request is appended to the list of its ID. The AR header is written into a two-entry queue in the cycle of acceptance and offered on ``axs_pck_rd`` in the next cycle, so the AR-to-message latency is one cycle. The message carries the original ARID, and the far side keeps per-ID order.
 
-R messages are unpacked beat by beat. The header beat loads up to four segment descriptors, and each data beat goes to a two-entry R queue with the RID, RRESP and RUSER of its segment. RLAST is set on the last beat of a segment whose last bit is set. Every beat pushed into the R queue is replayed one cycle later against the read table: the head tag of its ID counts the beat, and at RLAST the head is popped and the tag freed. No table is ever searched, because the head of an ID list is always the oldest read of that ID.
+R messages are unpacked beat by beat. cd_upk hands over the R header slot on ``upk_axs_rsp_hdr`` beside the first data beat (``upk_axs_rsp_first``), so a message of four beats takes four cycles on the port. The first beat takes its segment descriptor straight from the header, and the up to four descriptors are held for the beats that follow. Each data beat goes to a two-entry R queue with the RID, RRESP and RUSER of its segment. RLAST is set on the last beat of a segment whose last bit is set. Every beat pushed into the R queue is replayed one cycle later against the read table: the head tag of its ID counts the beat, and at RLAST the head is popped and the tag freed. No table is ever searched, because the head of an ID list is always the oldest read of that ID.
 
 Write path
 ----------

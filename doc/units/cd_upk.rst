@@ -51,7 +51,7 @@ The head row of a class does not always come from the SRAM. When the class has n
 Readers
 -------
 
-Each reader keeps up to eight slots in a ring. A row comes in with its first lane and slot count, and its lanes are rotated by the first lane minus the write pointer, so that lane ``l`` of the rotated row belongs in ring entries ``l`` and ``l + 4``. Each output beat takes what it needs from the front of the ring, new slots included: the header alone (``cnt`` 1, ``first``), then side slots up to four a beat, then data beats of exactly four slots, with ``last`` on the final beat. This realigns slots from row positions to message positions. The output is a register loaded when it is empty or taken, so a ready consumer gets one beat per cycle once the rows are buffered, a 65-slot ST message included. The RD reader only ever sends one-slot AR messages, so it keeps output lane 0 alone and drives the other lanes to zero.
+Each reader keeps up to eight slots in a ring. A row comes in with its first lane and slot count, and its lanes are rotated by the first lane minus the write pointer, so that lane ``l`` of the rotated row belongs in ring entries ``l`` and ``l + 4``. Each output beat takes what it needs from the front of the ring, new slots included: the header alone (``cnt`` 1, ``first``), then side slots up to four a beat, then data beats of exactly four slots, with ``last`` on the final beat. This realigns slots from row positions to message positions. The output is a register loaded when it is empty or taken, so a ready consumer gets one beat per cycle once the rows are buffered, a 65-slot ST message included. The RD reader only ever sends one-slot AR messages, so it keeps output lane 0 alone and drives the other lanes to zero. The RSP reader sends the R header on ``upk_axs_rsp_hdr`` beside the first data beat instead of on a beat of its own. It waits until five slots are in reach and then hands out the header and four data slots in one beat (``cnt`` 4, ``first``), so an R message of four beats takes four cycles.
 
 =======================  ===========================================================
 Path                     Latency on an idle link

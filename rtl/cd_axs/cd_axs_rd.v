@@ -38,6 +38,7 @@ module cd_axs_rd (
     input  wire         upk_axs_rsp_valid,
     input  wire [511:0] upk_axs_rsp_data,
     input  wire [  2:0] upk_axs_rsp_cnt,
+    input  wire [127:0] upk_axs_rsp_hdr,
     input  wire         upk_axs_rsp_first,
     input  wire         upk_axs_rsp_last,
     output wire         axs_upk_rsp_ready,
@@ -94,13 +95,15 @@ module cd_axs_rd (
   reg     [           1:0] rsp_seg_left;
   reg     [           3:0] rsp_beat;
   reg     [     SEG_W-1:0] rsp_seg          [           0:3];
+  wire    [     SEG_W-1:0] rsp_src_seg      [           0:3];
+  wire    [           1:0] rsp_cur_left;
+  wire    [           3:0] rsp_cur_beat;
   wire    [           7:0] rsp_cur_id;
   wire    [           1:0] rsp_cur_resp;
   wire    [           7:0] rsp_cur_user;
   wire    [           3:0] rsp_cur_beats;
   wire                     rsp_cur_last;
   wire                     rsp_seg_end;
-  wire                     rsp_hdr_take;
   wire                     rsp_data_take;
   wire                     rsp_fwd;
 
@@ -195,17 +198,26 @@ module cd_axs_rd (
     end
   end
 
-  // R message unpack
-  assign rsp_cur_id    = rsp_seg[0][CD_RSEG_ID_LSB+:8];
-  assign rsp_cur_resp  = rsp_seg[0][CD_RSEG_RESP_LSB+:2];
-  assign rsp_cur_user  = rsp_seg[0][CD_RSEG_USER_LSB+:8];
-  assign rsp_cur_beats = rsp_seg[0][CD_RSEG_BEATS_LSB+:4];
-  assign rsp_cur_last  = rsp_seg[0][CD_RSEG_LAST_BIT];
-  assign rsp_seg_end   = (rsp_beat == rsp_cur_beats);
+  // R message unpack. The header comes beside the first data beat, so that
+  // beat takes its segment from the header and the rest from the held copy.
+  generate
+    for (seg_index = 0; seg_index < 4; seg_index = seg_index + 1) begin : g_src
+      assign rsp_src_seg[seg_index] = upk_axs_rsp_first ?
+          upk_axs_rsp_hdr[CD_R_SEG_LSB+SEG_W*seg_index+:SEG_W] : rsp_seg[seg_index];
+    end
+  endgenerate
 
-  assign rsp_hdr_take  = upk_axs_rsp_valid & upk_axs_rsp_first & ~rsp_in_msg & ~axs_err_mode;
-  assign rsp_data_take = upk_axs_rsp_valid & rsp_in_msg & rq_in_ready & ~axs_err_mode;
-  assign axs_upk_rsp_ready = axs_err_mode | ~rsp_in_msg | rq_in_ready;
+  assign rsp_cur_left  = upk_axs_rsp_first ? upk_axs_rsp_hdr[CD_R_NSEG_LSB+:2] : rsp_seg_left;
+  assign rsp_cur_beat  = upk_axs_rsp_first ? 4'd0 : rsp_beat;
+  assign rsp_cur_id    = rsp_src_seg[0][CD_RSEG_ID_LSB+:8];
+  assign rsp_cur_resp  = rsp_src_seg[0][CD_RSEG_RESP_LSB+:2];
+  assign rsp_cur_user  = rsp_src_seg[0][CD_RSEG_USER_LSB+:8];
+  assign rsp_cur_beats = rsp_src_seg[0][CD_RSEG_BEATS_LSB+:4];
+  assign rsp_cur_last  = rsp_src_seg[0][CD_RSEG_LAST_BIT];
+  assign rsp_seg_end   = (rsp_cur_beat == rsp_cur_beats);
+
+  assign rsp_data_take = upk_axs_rsp_valid & rq_in_ready & ~axs_err_mode;
+  assign axs_upk_rsp_ready = axs_err_mode | rq_in_ready;
   assign rsp_fwd = rsp_data_take;
 
   always @(posedge lclk or negedge lrst_n) begin
@@ -217,19 +229,15 @@ module cd_axs_rd (
       rsp_in_msg   <= 1'b0;
       rsp_seg_left <= 2'd0;
       rsp_beat     <= 4'd0;
-    end else if (rsp_hdr_take) begin
-      rsp_in_msg   <= 1'b1;
-      rsp_seg_left <= upk_axs_rsp_data[CD_R_NSEG_LSB+:2];
-      rsp_beat     <= 4'd0;
     end else if (rsp_data_take) begin
       if (rsp_seg_end) begin
-        rsp_beat <= 4'd0;
-        rsp_seg_left <= rsp_seg_left - 2'd1;
-        if (rsp_seg_left == 2'd0) begin
-          rsp_in_msg <= 1'b0;
-        end
+        rsp_beat     <= 4'd0;
+        rsp_seg_left <= rsp_cur_left - 2'd1;
+        rsp_in_msg   <= (rsp_cur_left != 2'd0);
       end else begin
-        rsp_beat <= rsp_beat + 4'd1;
+        rsp_beat     <= rsp_cur_beat + 4'd1;
+        rsp_seg_left <= rsp_cur_left;
+        rsp_in_msg   <= 1'b1;
       end
     end
   end
@@ -238,11 +246,11 @@ module cd_axs_rd (
   generate
     for (seg_index = 0; seg_index < 4; seg_index = seg_index + 1) begin : g_seg
       always @(posedge lclk) begin
-        if (rsp_hdr_take) begin
-          rsp_seg[seg_index] <= upk_axs_rsp_data[CD_R_SEG_LSB+SEG_W*seg_index+:SEG_W];
-        end else if (rsp_data_take && rsp_seg_end) begin
-          if (seg_index < 3) begin
-            rsp_seg[seg_index] <= rsp_seg[(seg_index+1)%4];
+        if (rsp_data_take) begin
+          if (rsp_seg_end && seg_index < 3) begin
+            rsp_seg[seg_index] <= rsp_src_seg[(seg_index+1)%4];
+          end else begin
+            rsp_seg[seg_index] <= rsp_src_seg[seg_index];
           end
         end
       end
@@ -337,7 +345,13 @@ module cd_axs_rd (
   end
 
   assign axs_rd_slverr = drn_push & (drn_left == 8'd0);
-  assign rd_unused = ^{upk_axs_rsp_cnt, upk_axs_rsp_last, rd_look_valid};
+  assign rd_unused = ^{
+    upk_axs_rsp_cnt,
+    upk_axs_rsp_last,
+    upk_axs_rsp_hdr[CD_R_NSEG_LSB-1:0],
+    upk_axs_rsp_hdr[127:CD_R_SEG_LSB+4*SEG_W],
+    rd_look_valid
+  };
   assign axs_rd_busy = rd_any | arq_out_valid | rq_out_valid | rsp_in_msg | trk_valid_s1;
 
 endmodule

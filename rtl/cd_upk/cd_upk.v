@@ -25,6 +25,7 @@ module cd_upk (
     output wire         upk_axs_rsp_valid,
     output wire [511:0] upk_axs_rsp_data,
     output wire [  2:0] upk_axs_rsp_cnt,
+    output wire [127:0] upk_axs_rsp_hdr,
     output wire         upk_axs_rsp_first,
     output wire         upk_axs_rsp_last,
     input  wire         axs_upk_rsp_ready,
@@ -142,6 +143,7 @@ module cd_upk (
   wire [CLASSES-1:0] upk_out_valid;
   wire [CLASSES*ROW_W-1:0] upk_out_data;
   wire [CLASSES*3-1:0] upk_out_cnt;
+  wire [CLASSES*CD_SLOT_W-1:0] upk_out_hdr;
   wire [CLASSES-1:0] upk_out_first;
   wire [CLASSES-1:0] upk_out_last;
   wire [CLASSES-1:0] upk_out_ready;
@@ -151,7 +153,8 @@ module cd_upk (
   generate
     for (gc = 0; gc < CLASSES; gc = gc + 1) begin : g_rdr
       cd_upk_rdr #(
-          .SINGLE((gc == CD_CLASS_RD) ? 1 : 0)
+          .SINGLE    ((gc == CD_CLASS_RD) ? 1 : 0),
+          .HDR_BESIDE((gc == CD_CLASS_RSP) ? 1 : 0)
       ) u_rdr (
           .lclk         (lclk),
           .lrst_n       (lrst_n),
@@ -166,6 +169,7 @@ module cd_upk (
           .rdr_out_valid(upk_out_valid[gc]),
           .rdr_out_data (upk_out_data[gc*ROW_W+:ROW_W]),
           .rdr_out_cnt  (upk_out_cnt[gc*3+:3]),
+          .rdr_out_hdr  (upk_out_hdr[gc*CD_SLOT_W+:CD_SLOT_W]),
           .rdr_out_first(upk_out_first[gc]),
           .rdr_out_last (upk_out_last[gc]),
           .rdr_out_ready(upk_out_ready[gc])
@@ -189,6 +193,11 @@ module cd_upk (
   assign upk_axs_rsp_valid = upk_out_valid[CD_CLASS_RSP];
   assign upk_axs_rsp_data = upk_out_data[CD_CLASS_RSP*ROW_W+:ROW_W];
   assign upk_axs_rsp_cnt = upk_out_cnt[CD_CLASS_RSP*3+:3];
+  assign upk_axs_rsp_hdr = upk_out_hdr[CD_CLASS_RSP*CD_SLOT_W+:CD_SLOT_W];
+  wire upk_hdr_unused = ^{
+    upk_out_hdr[CLASSES*CD_SLOT_W-1:CD_CLASS_RSP*CD_SLOT_W+CD_SLOT_W],
+    upk_out_hdr[CD_CLASS_RSP*CD_SLOT_W-1:0]
+  };
   assign upk_axs_rsp_first = upk_out_first[CD_CLASS_RSP];
   assign upk_axs_rsp_last = upk_out_last[CD_CLASS_RSP];
 

@@ -2,10 +2,13 @@
 // count, from the receive SRAM or the staging row, and are written into a
 // ring of eight slots at the write pointer. Each output beat takes the slots
 // it needs from the ring, new slots included: the header alone, then side
-// slots up to four a beat, then one 512-bit data beat of four slots.
+// slots up to four a beat, then one 512-bit data beat of four slots. With
+// HDR_BESIDE the header leaves on its own output together with the first data
+// beat, so a message of n data beats takes n beats on the port.
 
 module cd_upk_rdr #(
-    parameter integer SINGLE = 0
+    parameter integer SINGLE     = 0,
+    parameter integer HDR_BESIDE = 0
 ) (
     input  wire         lclk,
     input  wire         lrst_n,
@@ -20,6 +23,7 @@ module cd_upk_rdr #(
     output reg          rdr_out_valid,
     output wire [511:0] rdr_out_data,
     output reg  [  2:0] rdr_out_cnt,
+    output wire [127:0] rdr_out_hdr,
     output reg          rdr_out_first,
     output reg          rdr_out_last,
     input  wire         rdr_out_ready
@@ -110,14 +114,19 @@ module cd_upk_rdr #(
       .hdr_nrsp (hdr_nrsp_unused)
   );
 
-  // Slots the next beat needs
-  reg [2:0] need;
+  // Slots the next beat needs. A header beside its first data beat needs
+  // five, which the class only carries for messages without side slots.
+  localparam [2:0] HDR_NEED = (HDR_BESIDE != 0) ? 3'd5 : 3'd1;
+  localparam [4:0] HDR_BEAT = (HDR_BESIDE != 0) ? 5'd1 : 5'd0;
+
+  wire       hdr_beside = (HDR_BESIDE != 0) && (rdr_phase_q == PH_HDR);
+  reg  [2:0] need;
 
   always @(*) begin
     case (rdr_phase_q)
       PH_SIDE: need = (rdr_side_q > 4'd4) ? 3'd4 : rdr_side_q[2:0];
       PH_DATA: need = 3'd4;
-      default: need = 3'd1;
+      default: need = HDR_NEED;
     endcase
   end
 
@@ -154,10 +163,10 @@ module cd_upk_rdr #(
       end
       default: begin
         side_next  = hdr_side;
-        beats_next = hdr_beats;
+        beats_next = hdr_beats - HDR_BEAT;
         if (hdr_side != 4'd0) begin
           phase_next = PH_SIDE;
-        end else if (hdr_beats != 5'd0) begin
+        end else if (beats_next != 5'd0) begin
           phase_next = PH_DATA;
         end else begin
           last_next = 1'b1;
@@ -176,7 +185,7 @@ module cd_upk_rdr #(
   always @(*) begin
     for (k = 0; k < OUT_LANES; k = k + 1) begin
       lane_on = load && (k < need);
-      beat_pos = rdr_rd_ptr_q + k[PTR_W-1:0];
+      beat_pos = rdr_rd_ptr_q + k[PTR_W-1:0] + {{(PTR_W - 1) {1'b0}}, hdr_beside};
       beat_next[k*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{!load}} & rdr_out_q[k*CD_SLOT_W+:CD_SLOT_W];
       for (e = 0; e < RING; e = e + 1) begin
         beat_next[k*CD_SLOT_W+:CD_SLOT_W] = beat_next[k*CD_SLOT_W+:CD_SLOT_W] |
@@ -188,6 +197,23 @@ module cd_upk_rdr #(
   always @(posedge lclk) begin
     rdr_out_q <= beat_next;
   end
+
+  // Header beside the first data beat
+  generate
+    if (HDR_BESIDE != 0) begin : g_hdr
+      reg [CD_SLOT_W-1:0] rdr_hdr_q;
+
+      always @(posedge lclk) begin
+        if (load && hdr_beside) begin
+          rdr_hdr_q <= front;
+        end
+      end
+
+      assign rdr_out_hdr = rdr_hdr_q;
+    end else begin : g_no_hdr
+      assign rdr_out_hdr = {CD_SLOT_W{1'b0}};
+    end
+  endgenerate
 
   generate
     if (OUT_LANES < SLOTS) begin : g_narrow
@@ -210,7 +236,7 @@ module cd_upk_rdr #(
       rdr_out_last  <= 1'b0;
     end else if (load) begin
       rdr_out_valid <= 1'b1;
-      rdr_out_cnt   <= need;
+      rdr_out_cnt   <= hdr_beside ? 3'd4 : need;
       rdr_out_first <= (rdr_phase_q == PH_HDR);
       rdr_out_last  <= last_next;
     end else if (rdr_out_ready) begin

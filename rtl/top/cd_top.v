@@ -210,6 +210,7 @@ module cd_top (
   wire upk_axs_rsp_valid;
   wire [CD_BEAT_W-1:0] upk_axs_rsp_data;
   wire [CD_SLOT_CNT_W-1:0] upk_axs_rsp_cnt;
+  wire [CD_SLOT_W-1:0] upk_axs_rsp_hdr;
   wire upk_axs_rsp_first;
   wire upk_axs_rsp_last;
   wire axs_upk_rsp_ready;
@@ -499,6 +500,7 @@ module cd_top (
       .upk_axs_rsp_valid(upk_axs_rsp_valid),
       .upk_axs_rsp_data (upk_axs_rsp_data),
       .upk_axs_rsp_cnt  (upk_axs_rsp_cnt),
+      .upk_axs_rsp_hdr  (upk_axs_rsp_hdr),
       .upk_axs_rsp_first(upk_axs_rsp_first),
       .upk_axs_rsp_last (upk_axs_rsp_last),
       .axs_upk_rsp_ready(axs_upk_rsp_ready),
@@ -732,6 +734,7 @@ module cd_top (
       .upk_axs_rsp_valid(upk_axs_rsp_valid),
       .upk_axs_rsp_data (upk_axs_rsp_data),
       .upk_axs_rsp_cnt  (upk_axs_rsp_cnt),
+      .upk_axs_rsp_hdr  (upk_axs_rsp_hdr),
       .upk_axs_rsp_first(upk_axs_rsp_first),
       .upk_axs_rsp_last (upk_axs_rsp_last),
       .axs_upk_rsp_ready(axs_upk_rsp_ready),

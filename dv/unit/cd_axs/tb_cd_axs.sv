@@ -141,6 +141,7 @@ module tb_cd_axs;
   logic upk_rsp_valid, upk_rsp_first, upk_rsp_last, upk_rsp_ready;
   logic [511:0] upk_rsp_data;
   logic [  2:0] upk_rsp_cnt;
+  logic [127:0] upk_rsp_hdr;
   logic upk_b_valid, upk_b_ready;
   logic [7:0] upk_b_id;
   logic [1:0] upk_b_resp;
@@ -215,6 +216,7 @@ module tb_cd_axs;
       .upk_axs_rsp_valid(upk_rsp_valid),
       .upk_axs_rsp_data (upk_rsp_data),
       .upk_axs_rsp_cnt  (upk_rsp_cnt),
+      .upk_axs_rsp_hdr  (upk_rsp_hdr),
       .upk_axs_rsp_first(upk_rsp_first),
       .upk_axs_rsp_last (upk_rsp_last),
       .axs_upk_rsp_ready(upk_rsp_ready),
@@ -325,6 +327,7 @@ module tb_cd_axs;
       .dst_data(upk_rd_data),
       .dst_cnt(upk_rd_cnt),
       .dst_first(upk_rd_first),
+      .dst_hdr(),
       .dst_last(upk_rd_last),
       .dst_ready(upk_rd_ready),
       .errors(link_errors[0]),
@@ -350,6 +353,7 @@ module tb_cd_axs;
       .dst_data(upk_wr_data),
       .dst_cnt(upk_wr_cnt),
       .dst_first(upk_wr_first),
+      .dst_hdr(),
       .dst_last(upk_wr_last),
       .dst_ready(upk_wr_ready),
       .errors(link_errors[1]),
@@ -358,7 +362,8 @@ module tb_cd_axs;
 
   tb_link_chan #(
       .NAME("RSP"),
-      .MAX_DELAY(30)
+      .MAX_DELAY(30),
+      .HDR_BESIDE(1'b1)
   ) u_ln_rsp (
       .stall_pct(25),
       .gap_pct(20),
@@ -375,6 +380,7 @@ module tb_cd_axs;
       .dst_data(upk_rsp_data),
       .dst_cnt(upk_rsp_cnt),
       .dst_first(upk_rsp_first),
+      .dst_hdr(upk_rsp_hdr),
       .dst_last(upk_rsp_last),
       .dst_ready(upk_rsp_ready),
       .errors(link_errors[2]),

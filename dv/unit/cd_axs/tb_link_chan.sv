@@ -1,8 +1,10 @@
-// One message class of the testbench link: store and forward with delay
+// One message class of the testbench link: store and forward with delay. With
+// HDR_BESIDE the header beat goes out on dst_hdr beside the first data beat.
 
 module tb_link_chan #(
     parameter string NAME = "chan",
-    parameter int MAX_DELAY = 40
+    parameter int MAX_DELAY = 40,
+    parameter bit HDR_BESIDE = 1'b0
 ) (
     input  int           stall_pct,
     input  int           gap_pct,
@@ -19,6 +21,7 @@ module tb_link_chan #(
     output logic [511:0] dst_data,
     output logic [  2:0] dst_cnt,
     output logic         dst_first,
+    output logic [127:0] dst_hdr,
     output logic         dst_last,
     input  logic         dst_ready,
     output int           errors,
@@ -127,20 +130,22 @@ module tb_link_chan #(
   end
 
   // Consumer side: whole messages, gaps between beats allowed
+  localparam int FIRST_BEAT = HDR_BESIDE ? 1 : 0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flight.delete();
-      tx_index <= 0;
+      tx_index <= FIRST_BEAT;
       show     <= 1'b0;
     end else if (!link_up) begin
       flight.delete();
-      tx_index <= 0;
+      tx_index <= FIRST_BEAT;
       show     <= 1'b0;
     end else begin
       if (dst_valid && dst_ready) begin
         if (tx_index + 1 == flight[0].beats.size()) begin
           void'(flight.pop_front());
-          tx_index <= 0;
+          tx_index <= FIRST_BEAT;
         end else begin
           tx_index <= tx_index + 1;
         end
@@ -158,13 +163,15 @@ module tb_link_chan #(
     dst_data  = '0;
     dst_cnt   = '0;
     dst_first = 1'b0;
+    dst_hdr   = '0;
     dst_last  = 1'b0;
     if (link_up && show && flight.size() > 0 && flight[0].due <= cycle) begin
       dst_valid = 1'b1;
       dst_data  = flight[0].beats[tx_index].data;
       dst_cnt   = flight[0].beats[tx_index].cnt;
       dst_last  = flight[0].beats[tx_index].last;
-      dst_first = (tx_index == 0);
+      dst_first = (tx_index == FIRST_BEAT);
+      if (HDR_BESIDE && dst_first) dst_hdr = flight[0].beats[0].data[127:0];
     end
   end
 
