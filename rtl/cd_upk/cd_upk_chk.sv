@@ -27,6 +27,7 @@ module cd_upk_chk (
 );
 
   localparam int CLASSES = 5;
+  localparam int CLASS_RSP = 2;
 
   default clocking cb @(posedge lclk);
   endclocking
@@ -58,7 +59,7 @@ module cd_upk_chk (
     assert property (upk_out_valid[c] |-> upk_out_cnt[c*3+:3] >= 3'd1 &&
                      upk_out_cnt[c*3+:3] <= 3'd4);
     a_first_alone :
-    assert property (upk_out_valid[c] && upk_out_first[c] |-> upk_out_cnt[c*3+:3] == 3'd1);
+    assert property (upk_out_valid[c] && upk_out_first[c] |-> upk_out_cnt[c*3+:3] == (c == CLASS_RSP ? 3'd4 : 3'd1));
     a_occ_bound :
     assert property (upk_rdr_occ[c*4+:4] <= 4'd8);
 

@@ -32,11 +32,14 @@ module tb_cd_upk;
     int    beat_start[$];
     int    beat_cnt[$];
 
+    // An R header leaves beside its first data beat
     function void plan(int side, int data_beats);
       int pos;
       int n;
-      beat_start.push_back(0);
-      beat_cnt.push_back(1);
+      if (cls != CLS_RSP) begin
+        beat_start.push_back(0);
+        beat_cnt.push_back(1);
+      end
       pos = 1;
       while (side > 0) begin
         n = (side > 4) ? 4 : side;
@@ -64,6 +67,7 @@ module tb_cd_upk;
   logic [  4:0] out_valid;
   logic [511:0] out_data             [CLASSES];
   logic [  2:0] out_cnt              [CLASSES];
+  logic [127:0] rsp_hdr;
   logic [  4:0] out_first;
   logic [  4:0] out_last;
   logic [  4:0] out_ready = '0;
@@ -104,6 +108,7 @@ module tb_cd_upk;
       .upk_axs_rsp_valid(out_valid[CLS_RSP]),
       .upk_axs_rsp_data (out_data[CLS_RSP]),
       .upk_axs_rsp_cnt  (out_cnt[CLS_RSP]),
+      .upk_axs_rsp_hdr  (rsp_hdr),
       .upk_axs_rsp_first(out_first[CLS_RSP]),
       .upk_axs_rsp_last (out_last[CLS_RSP]),
       .axs_upk_rsp_ready(out_ready[CLS_RSP]),
@@ -467,6 +472,8 @@ module tb_cd_upk;
     if (out_cnt[c] != 3'(cnt))
       fail($sformatf("class %0d beat %0d cnt %0d expected %0d", c, k, out_cnt[c], cnt));
     if (out_first[c] != (k == 0)) fail($sformatf("class %0d beat %0d first flag wrong", c, k));
+    if (c == CLS_RSP && k == 0 && rsp_hdr != m.slots[0])
+      fail($sformatf("R header got %h expected %h", rsp_hdr, m.slots[0]));
     if (out_last[c] != (k == m.beat_cnt.size() - 1))
       fail($sformatf("class %0d beat %0d last flag wrong", c, k));
     for (int s = 0; s < 4; s++) begin
