@@ -321,7 +321,7 @@ With ``CD_LINK_CFG.WPOL_EN`` set, cd_pwr measures load over ``CD_WPOL_CFG.WINDOW
 Stream and raw flit rules
 -------------------------
 
-Stream packets of one TID arrive in order and whole. Beats of different TIDs may be interleaved at the input; at the output they appear in segment order, so interleaving across TIDs is free at segment granularity. On link loss the receiving cd_stm closes every packet that is open at its ``m_axis`` with one beat carrying TKEEP all zero and TLAST, with the packet's TID and TDEST, and logs CD_ERR_STS.CUT_PKT. The sending cd_stm discards the remaining beats of every packet open at the loss, accepting them with TREADY high until their TLAST, and only then forwards new packets of that TID. Raw flits arrive in order and whole; a raw flit cut by link loss is dropped whole. The beat that closes a cut stream packet has TDATA and TUSER zero. The remaining beats of a raw flit cut at ``s_flit`` are taken and dropped, and ``m_flit`` releases a flit only when all four beats have arrived. With ``ST_FLUSH`` zero a stream segment closes after one quiet cycle.
+Stream packets of one TID arrive in order and whole. Beats of different TIDs may be interleaved at the input; at the output they appear in segment order, so interleaving across TIDs is free at segment granularity. On link loss the receiving cd_stm closes every packet that is open at its ``m_axis`` with one beat carrying TKEEP all zero and TLAST, with the packet's TID and TDEST, and logs CD_ERR_STS.CUT_PKT. The sending cd_stm discards the remaining beats of every packet open at the loss, accepting them with TREADY high until their TLAST, and only then forwards new packets of that TID. A packet whose sending die resets its own link domain ends with the last beat that die accepted before the reset. The partner closes it like any cut packet if it is open at its ``m_axis``, and otherwise none of it is delivered. The resetting die closes nothing at its own ``m_axis``. Raw flits arrive in order and whole; a raw flit cut by link loss is dropped whole. The beat that closes a cut stream packet has TDATA and TUSER zero. The remaining beats of a raw flit cut at ``s_flit`` are taken and dropped, and ``m_flit`` releases a flit only when all four beats have arrived. With ``ST_FLUSH`` zero a stream segment closes after one quiet cycle.
 
 Ordering
 --------
