@@ -440,4 +440,4 @@ Plusarg            Meaning
 Planted faults
 --------------
 
-``make mutants`` applies each row of ``dv/mutants/table.tsv`` (deliberate test bugs, one line each) to its own copy of ``rtl/`` and runs the test the row names. A row counts only when that test fails. A row marked equivalent is proved again on every run by its Yosys script in ``dv/mutants/proofs``, in which ``{gold}`` stands for the product and ``{gate}`` for the mutated copy, so a change to the product that breaks the argument fails the target. m16 is proved on the RAM wrapper at 8 bits instead of 512, because every bit column of the wrapper is written and read under the same enable and address. m21 is proved on the AW queue alone. A waived row carries its reason in the table and is not run.
+``make mutants`` applies each row of ``dv/mutants/table.tsv`` (deliberate test bugs, one line each) to its own copy of ``rtl/`` and runs the test the row names. A row counts only when that test fails. A row marked equivalent is proved again on every run by its Yosys script in ``dv/mutants/proofs``, in which ``{gold}`` stands for the product and ``{gate}`` for the mutated copy, so a change to the product that breaks the argument fails the target. m21 is proved on the AW queue alone. A waived row carries its reason in the table and is not run.

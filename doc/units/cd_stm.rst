@@ -6,7 +6,7 @@ cd_stm carries AXI4-Stream packets and raw flits over the link. The transmit hal
 Stream transmit
 ---------------
 
-Beats are written into the 64 x 512 stream staging RAM and added to the open segment. A segment closes at TLAST, at 16 beats, when TID, TDEST or TUSER changes, or after ``cfg_st_flush`` cycles with no new beat. With ``cfg_st_flush`` at zero a segment closes after one quiet cycle. TKEEP of the open segment is gathered into side rows exactly as cd_axs gathers write strobes, so a segment with sparse TKEEP costs only its side beats.
+Beats go into the shared segment stager (``cd_seg_stage``), the same module that stages W data in cd_axs and R data in cd_axm. It writes each beat into its 64 x 512 staging RAM and adds it to the open segment, keyed on TID, TDEST and TUSER. A segment closes at TLAST, at 16 beats, when the key changes, or after ``cfg_st_flush`` cycles with no new beat. With ``cfg_st_flush`` at zero a segment closes after one quiet cycle. TKEEP of the open segment is gathered into side rows, so a segment with sparse TKEEP costs only its side beats.
 
 The builder emits the ST header, the side beats when some TKEEP is not all ones, and the data beats, one per cycle. A 16-beat segment therefore leaves as 17 interface beats, which limits the source to 16 beats in 17 cycles. The flit packing in cd_pck is slower than that, so the source is never the limit on the link.
 

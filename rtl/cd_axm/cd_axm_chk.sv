@@ -127,7 +127,7 @@ module cd_axm_chk (
 
   // Staging and counters stay in range
   a_stage_count :
-  assert property (@(posedge lclk) disable iff (!lrst_n) cd_axm.u_rstage.stg_count <= 7'd64);
+  assert property (@(posedge lclk) disable iff (!lrst_n) cd_axm.u_rstage.u_seg.stg_count <= 7'd64);
   a_queue_count :
   assert property (@(posedge lclk) disable iff (!lrst_n) cd_axm.u_rstage.q_count <= 4'd8);
   a_msgq_room :

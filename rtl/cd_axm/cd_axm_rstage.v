@@ -1,7 +1,7 @@
-// Read data staging and R message builder. R beats go into the staging RAM
-// and are cut into segments at RLAST, 16 beats or a change of RID, RRESP or
-// RUSER. Segments sit in arrival order, so the builder takes up to four
-// queued segments of at most 16 beats in all and reads their data in one run.
+// Read data staging and R message builder. R beats go into the shared segment
+// stager, keyed on RID, RRESP and RUSER, which cuts them at RLAST or 16 beats.
+// Segments sit in arrival order, so the builder takes up to four queued
+// segments of at most 16 beats in all and reads their data in one run.
 
 module cd_axm_rstage (
     input  wire         lclk,
@@ -26,76 +26,66 @@ module cd_axm_rstage (
 
   `include "cd_msg_defs.vh"
 
-  localparam integer DESC_W = 29;
+  localparam integer KEY_W = 18;
+  localparam integer DESC_W = KEY_W + 15;
+  localparam integer QDESC_W = KEY_W + 12;
   localparam integer QUEUE = 8;
   localparam integer MSG_W = 512 + 3 + 1 + 7;
   localparam integer MSGQ_DEPTH = 4;
   localparam [3:0] MSGQ_LIMIT = 4'd4;
   localparam [3:0] MSGQ_LOW = 4'd2;
-  localparam [6:0] STAGE_BEATS = 7'd64;
   localparam [4:0] MSG_BEATS_MAX = 5'd16;
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_EXOKAY = 2'b01;
 
   // Ingest
-  reg  [       5:0] stg_wr_ptr;
-  reg  [       6:0] stg_count;
-  reg               seg_open;
-  reg  [       5:0] seg_start;
-  reg  [       3:0] seg_beat;
-  reg  [       7:0] seg_id;
-  reg  [       1:0] seg_resp;
-  reg  [       7:0] seg_user;
-  reg               seg_pend;
-  reg  [DESC_W-1:0] seg_pend_desc;
-  wire [       1:0] r_resp;
-  wire              r_take;
-  wire              seg_change;
-  wire              seg_new;
-  wire [       3:0] seg_beat_now;
-  wire [       5:0] seg_start_now;
-  wire              seg_ends;
-  wire [DESC_W-1:0] seg_old_desc;
-  wire [DESC_W-1:0] seg_cur_desc;
+  wire [        1:0] r_resp;
+  wire               r_take;
+  wire               stg_room;
+  wire               stg_desc_valid;
+  wire [ DESC_W-1:0] stg_desc_data;
+  wire               stg_desc_ready;
+  wire [      511:0] side_rd_unused;
+  wire               stg_seg_busy;
+  wire               desc_unused;
 
   // Segment queue with a look at its first four entries
-  reg  [DESC_W-1:0] q_desc          [0:QUEUE-1];
-  reg  [       2:0] q_wr_ptr;
-  reg  [       2:0] q_rd_ptr;
-  reg  [       3:0] q_count;
-  wire              q_push;
-  wire [DESC_W-1:0] q_push_desc;
-  wire [DESC_W-1:0] q_head          [      0:3];
-  wire [       4:0] q_beats         [      0:3];
-  wire [       5:0] q_sum2;
-  wire [       6:0] q_sum3;
-  wire [       6:0] q_sum4;
-  wire              q_take2;
-  wire              q_take3;
-  wire              q_take4;
-  wire [       2:0] q_take;
-  wire [       4:0] q_total;
-  reg  [     127:0] bld_hdr;
+  reg  [QDESC_W-1:0] q_desc          [0:QUEUE-1];
+  reg  [        2:0] q_wr_ptr;
+  reg  [        2:0] q_rd_ptr;
+  reg  [        3:0] q_count;
+  wire               q_push;
+  wire [QDESC_W-1:0] q_head          [      0:3];
+  wire [        4:0] q_beats         [      0:3];
+  wire [        5:0] q_sum2;
+  wire [        6:0] q_sum3;
+  wire [        6:0] q_sum4;
+  wire               q_take2;
+  wire               q_take3;
+  wire               q_take4;
+  wire [        2:0] q_take;
+  wire [        4:0] q_total;
+  reg  [      127:0] bld_hdr;
 
   // Builder and emission
-  reg               bld_busy;
-  reg  [       5:0] bld_addr;
-  reg  [       4:0] bld_left;
-  wire              bld_credit;
-  wire              bld_low;
-  wire              bld_full;
-  wire              bld_start_msg;
-  wire              bld_data_issue;
-  reg               emt_valid_s1;
-  reg               emt_hdr_s1;
-  reg  [     127:0] emt_hdr_data_s1;
-  reg               emt_last_s1;
-  reg  [       6:0] emt_len_s1;
-  wire [     511:0] ram_rd_data;
-  wire              msgq_in_unused;
-  wire              msgq_out_valid;
-  wire [ MSG_W-1:0] msgq_out_data;
-  wire [       2:0] msgq_count;
+  reg                bld_busy;
+  reg  [        5:0] bld_addr;
+  reg  [        4:0] bld_left;
+  wire               bld_credit;
+  wire               bld_low;
+  wire               bld_full;
+  wire               bld_start_msg;
+  wire               bld_data_issue;
+  reg                emt_valid_s1;
+  reg                emt_hdr_s1;
+  reg  [      127:0] emt_hdr_data_s1;
+  reg                emt_last_s1;
+  reg  [        6:0] emt_len_s1;
+  wire [      511:0] ram_rd_data;
+  wire               msgq_in_unused;
+  wire               msgq_out_valid;
+  wire [  MSG_W-1:0] msgq_out_data;
+  wire [        2:0] msgq_count;
 
   genvar look_index;
   integer seg_index;
@@ -103,64 +93,41 @@ module cd_axm_rstage (
   // EXOKAY for the beats of the exclusive read
   assign r_resp = (stg_excl && m_axi_rresp == RESP_OKAY) ? RESP_EXOKAY : m_axi_rresp;
 
-  assign m_axi_rready = stg_flush | (~seg_pend & (q_count != QUEUE[3:0]) &
-      (stg_count != STAGE_BEATS));
+  assign m_axi_rready = stg_flush | stg_room;
   assign r_take = m_axi_rvalid & m_axi_rready & ~stg_flush;
 
-  assign seg_change = seg_open & ((seg_id != m_axi_rid) | (seg_resp != r_resp) |
-      (seg_user != m_axi_ruser));
-  assign seg_new = ~seg_open | seg_change;
-  assign seg_beat_now = seg_new ? 4'd0 : seg_beat;
-  assign seg_start_now = seg_new ? stg_wr_ptr : seg_start;
-  assign seg_ends = m_axi_rlast | (seg_beat_now == 4'd15);
+  // Staging RAM and segment cutting
+  cd_seg_stage #(
+      .KEY_W     (KEY_W),
+      .SIDE      (0),
+      .IDLE_CLOSE(0),
+      .DESC_W    (DESC_W)
+  ) u_seg (
+      .lclk            (lclk),
+      .lrst_n          (lrst_n),
+      .stg_flush       (stg_flush),
+      .stg_idle_limit  (8'd0),
+      .stg_room        (stg_room),
+      .stg_push        (r_take),
+      .stg_data        (m_axi_rdata),
+      .stg_mask        ({64{1'b1}}),
+      .stg_last        (m_axi_rlast),
+      .stg_key         ({m_axi_ruser, r_resp, m_axi_rid}),
+      .stg_desc_valid  (stg_desc_valid),
+      .stg_desc_data   (stg_desc_data),
+      .stg_desc_ready  (stg_desc_ready),
+      .stg_data_rd_en  (bld_data_issue),
+      .stg_data_rd_addr(bld_addr),
+      .stg_data_rd_data(ram_rd_data),
+      .stg_side_rd_en  (1'b0),
+      .stg_side_rd_addr(4'd0),
+      .stg_side_rd_data(side_rd_unused),
+      .stg_busy        (stg_seg_busy)
+  );
 
-  assign seg_old_desc = {1'b0, seg_user, seg_resp, seg_id, seg_beat - 4'd1, seg_start};
-  assign seg_cur_desc = {m_axi_rlast, m_axi_ruser, r_resp, m_axi_rid, seg_beat_now, seg_start_now};
-
-  assign q_push = (r_take & (seg_change | seg_ends)) |
-      (seg_pend & ~stg_flush & (q_count != QUEUE[3:0]));
-  assign q_push_desc = (r_take & seg_change) ? seg_old_desc :
-      (r_take ? seg_cur_desc : seg_pend_desc);
-
-  always @(posedge lclk or negedge lrst_n) begin
-    if (!lrst_n) begin
-      stg_wr_ptr    <= 6'd0;
-      seg_open      <= 1'b0;
-      seg_start     <= 6'd0;
-      seg_beat      <= 4'd0;
-      seg_id        <= 8'd0;
-      seg_resp      <= 2'd0;
-      seg_user      <= 8'd0;
-      seg_pend      <= 1'b0;
-      seg_pend_desc <= {DESC_W{1'b0}};
-    end else if (stg_flush) begin
-      stg_wr_ptr <= 6'd0;
-      seg_open   <= 1'b0;
-      seg_beat   <= 4'd0;
-      seg_pend   <= 1'b0;
-    end else if (r_take) begin
-      stg_wr_ptr <= stg_wr_ptr + 6'd1;
-      if (seg_new) begin
-        seg_start <= stg_wr_ptr;
-        seg_id    <= m_axi_rid;
-        seg_resp  <= r_resp;
-        seg_user  <= m_axi_ruser;
-      end
-      if (seg_ends) begin
-        seg_open <= 1'b0;
-        seg_beat <= 4'd0;
-        if (seg_change) begin
-          seg_pend      <= 1'b1;
-          seg_pend_desc <= seg_cur_desc;
-        end
-      end else begin
-        seg_open <= 1'b1;
-        seg_beat <= seg_beat_now + 4'd1;
-      end
-    end else if (seg_pend && q_count != QUEUE[3:0]) begin
-      seg_pend <= 1'b0;
-    end
-  end
+  assign stg_desc_ready = q_count != QUEUE[3:0];
+  assign q_push = stg_desc_valid & stg_desc_ready;
+  assign desc_unused = ^{stg_desc_data[DESC_W-1:QDESC_W], stg_desc_data[10], side_rd_unused};
 
   // Segment queue
   generate
@@ -205,7 +172,7 @@ module cd_axm_rstage (
 
   always @(posedge lclk) begin
     if (q_push) begin
-      q_desc[q_wr_ptr] <= q_push_desc;
+      q_desc[q_wr_ptr] <= stg_desc_data[QDESC_W-1:0];
     end
   end
 
@@ -216,11 +183,11 @@ module cd_axm_rstage (
     bld_hdr[CD_R_NSEG_LSB+:2] = q_take[1:0] - 2'd1;
     for (seg_index = 0; seg_index < 4; seg_index = seg_index + 1) begin
       if (seg_index < q_take) begin
-        bld_hdr[CD_R_SEG_LSB+CD_R_SEG_W*seg_index+CD_RSEG_ID_LSB+:8] = q_head[seg_index][17:10];
-        bld_hdr[CD_R_SEG_LSB+CD_R_SEG_W*seg_index+CD_RSEG_RESP_LSB+:2] = q_head[seg_index][19:18];
-        bld_hdr[CD_R_SEG_LSB+CD_R_SEG_W*seg_index+CD_RSEG_USER_LSB+:8] = q_head[seg_index][27:20];
+        bld_hdr[CD_R_SEG_LSB+CD_R_SEG_W*seg_index+CD_RSEG_ID_LSB+:8] = q_head[seg_index][19:12];
+        bld_hdr[CD_R_SEG_LSB+CD_R_SEG_W*seg_index+CD_RSEG_RESP_LSB+:2] = q_head[seg_index][21:20];
+        bld_hdr[CD_R_SEG_LSB+CD_R_SEG_W*seg_index+CD_RSEG_USER_LSB+:8] = q_head[seg_index][29:22];
         bld_hdr[CD_R_SEG_LSB+CD_R_SEG_W*seg_index+CD_RSEG_BEATS_LSB+:4] = q_head[seg_index][9:6];
-        bld_hdr[CD_R_SEG_LSB+CD_R_SEG_W*seg_index+CD_RSEG_LAST_BIT] = q_head[seg_index][28];
+        bld_hdr[CD_R_SEG_LSB+CD_R_SEG_W*seg_index+CD_RSEG_LAST_BIT] = q_head[seg_index][11];
       end
     end
   end
@@ -256,32 +223,6 @@ module cd_axm_rstage (
       end
     end
   end
-
-  always @(posedge lclk or negedge lrst_n) begin
-    if (!lrst_n) begin
-      stg_count <= 7'd0;
-    end else if (stg_flush) begin
-      stg_count <= 7'd0;
-    end else if (r_take && !bld_data_issue) begin
-      stg_count <= stg_count + 7'd1;
-    end else if (!r_take && bld_data_issue) begin
-      stg_count <= stg_count - 7'd1;
-    end
-  end
-
-  cd_ram_1r1w #(
-      .DEPTH (64),
-      .WIDTH (512),
-      .ADDR_W(6)
-  ) u_data_ram (
-      .clk    (lclk),
-      .wr_en  (r_take),
-      .wr_addr(stg_wr_ptr),
-      .wr_data(m_axi_rdata),
-      .rd_en  (bld_data_issue),
-      .rd_addr(bld_addr),
-      .rd_data(ram_rd_data)
-  );
 
   // Emission stage
   always @(posedge lclk or negedge lrst_n) begin
@@ -328,7 +269,6 @@ module cd_axm_rstage (
   assign axm_pck_rsp_last = msgq_out_data[515];
   assign axm_pck_rsp_len = msgq_out_data[522:516];
 
-  assign stg_busy = seg_open | seg_pend | (q_count != 4'd0) | bld_busy | emt_valid_s1 |
-      msgq_out_valid | (stg_count != 7'd0);
+  assign stg_busy = stg_seg_busy | (q_count != 4'd0) | bld_busy | emt_valid_s1 | msgq_out_valid;
 
 endmodule

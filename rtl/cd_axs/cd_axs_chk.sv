@@ -135,7 +135,7 @@ module cd_axs_chk (
   assert property (@(posedge lclk) disable iff (!lrst_n)
       cd_axs.u_wr.u_stage.emt_valid_s1 |-> cd_axs.u_wr.u_stage.msgq_in_ready);
   a_stage_count :
-  assert property (@(posedge lclk) disable iff (!lrst_n) cd_axs.u_wr.u_stage.stg_count <= 7'd64);
+  assert property (@(posedge lclk) disable iff (!lrst_n) cd_axs.u_wr.u_stage.u_seg.stg_count <= 7'd64);
   a_rd_pop_valid :
   assert property (@(posedge lclk) disable iff (!lrst_n)
       cd_axs.u_rd.rd_pop |-> cd_axs.u_rd.rd_look_valid);

@@ -1,8 +1,8 @@
-// Write data staging and AW/WC message builder. W beats are written into the
-// staging RAM and cut into segments at WLAST, 16 beats or a WUSER change.
-// Strobes of each open segment are gathered into its own pair of side rows,
-// so the builder can offer header, side slots and data back to back once a
-// segment (and, for the first segment of a burst, its AW) is complete.
+// Write data staging and AW/WC message builder. W beats go into the shared
+// segment stager, keyed on WUSER, which cuts them at WLAST or 16 beats and
+// gathers the strobes into side rows. Once a segment (and, for the first
+// segment of a burst, its AW) is complete, the builder offers header, side
+// slots and data back to back.
 
 module cd_axs_wstage (
     input  wire         lclk,
@@ -33,7 +33,6 @@ module cd_axs_wstage (
   localparam integer MSG_W = 512 + 3 + 1 + 7;
   localparam integer MSGQ_DEPTH = 4;
   localparam [3:0] MSGQ_LIMIT = 4'd4;
-  localparam [6:0] STAGE_BEATS = 7'd64;
 
   localparam [1:0] BLD_IDLE = 2'd0;
   localparam [1:0] BLD_SIDE = 2'd1;
@@ -43,189 +42,90 @@ module cd_axs_wstage (
   localparam [1:0] KIND_SIDE = 2'd1;
   localparam [1:0] KIND_DATA = 2'd2;
 
-  wire    [        2:0] desc_count_unused;
-  wire    [        4:0] awq_count_unused;
-  // Ingest state
-  reg     [        5:0] stg_wr_ptr;
-  reg     [        6:0] stg_count;
-  reg                   seg_open;
-  reg     [        5:0] seg_start;
-  reg     [        3:0] seg_beat;
-  reg                   seg_allones;
-  reg     [        7:0] seg_user;
-  reg     [        2:0] seg_slot;
-  reg     [        2:0] seg_slot_next;
-  reg     [      511:0] seg_side_acc;
-  reg                   seg_pend;
-  reg     [ DESC_W-1:0] seg_pend_desc;
+  wire [        2:0] desc_count_unused;
+  wire [        4:0] awq_count_unused;
 
-  wire                  seg_change;
-  wire                  seg_new;
-  wire    [        3:0] seg_beat_now;
-  wire    [        5:0] seg_start_now;
-  wire    [        2:0] seg_slot_now;
-  wire                  seg_allones_now;
-  wire                  seg_ends;
-  reg     [      511:0] seg_side_row;
-  wire    [ DESC_W-1:0] seg_old_desc;
-  wire    [ DESC_W-1:0] seg_cur_desc;
-  integer               lane_index;
+  // Staging
+  wire               stg_seg_busy;
 
   // Descriptor and AW queues
-  wire                  desc_in_valid;
-  wire    [ DESC_W-1:0] desc_in_data;
-  wire                  desc_in_ready;
-  wire                  desc_out_valid;
-  wire    [ DESC_W-1:0] desc_out_data;
-  wire                  desc_pop;
-  wire                  awq_out_valid;
-  wire    [AWHDR_W-1:0] awq_out_data;
-  wire                  awq_pop;
+  wire               desc_in_valid;
+  wire [ DESC_W-1:0] desc_in_data;
+  wire               desc_in_ready;
+  wire               desc_out_valid;
+  wire [ DESC_W-1:0] desc_out_data;
+  wire               desc_pop;
+  wire               awq_out_valid;
+  wire [AWHDR_W-1:0] awq_out_data;
+  wire               awq_pop;
 
   // Builder
-  reg     [        1:0] bld_state;
-  reg                   bld_in_burst;
-  reg     [        5:0] bld_start;
-  reg     [        3:0] bld_beats;
-  reg     [        2:0] bld_slot;
-  reg                   bld_last;
-  reg     [        3:0] bld_beat;
-  reg                   bld_side_beat;
-  wire    [        5:0] dsc_start;
-  wire    [        3:0] dsc_beats;
-  wire                  dsc_side;
-  wire                  dsc_last;
-  wire    [        7:0] dsc_user;
-  wire    [        2:0] dsc_slot;
-  wire    [        3:0] dsc_nside;
-  wire    [        6:0] dsc_len;
-  wire    [        3:0] bld_nside;
-  wire                  bld_credit;
-  wire                  bld_start_msg;
-  wire                  bld_side_issue;
-  wire                  bld_data_issue;
-  reg     [      127:0] bld_hdr;
+  reg  [        1:0] bld_state;
+  reg                bld_in_burst;
+  reg  [        5:0] bld_start;
+  reg  [        3:0] bld_beats;
+  reg  [        2:0] bld_slot;
+  reg                bld_last;
+  reg  [        3:0] bld_beat;
+  reg                bld_side_beat;
+  wire [        5:0] dsc_start;
+  wire [        3:0] dsc_beats;
+  wire               dsc_side;
+  wire               dsc_last;
+  wire [        7:0] dsc_user;
+  wire [        2:0] dsc_slot;
+  wire [        3:0] dsc_nside;
+  wire [        6:0] dsc_len;
+  wire [        3:0] bld_nside;
+  wire               bld_credit;
+  wire               bld_start_msg;
+  wire               bld_side_issue;
+  wire               bld_data_issue;
+  reg  [      127:0] bld_hdr;
 
   // Emission stage and message queue
-  reg                   emt_valid_s1;
-  reg     [        1:0] emt_kind_s1;
-  reg     [      127:0] emt_hdr_s1;
-  reg     [        2:0] emt_cnt_s1;
-  reg                   emt_last_s1;
-  reg     [        6:0] emt_len_s1;
-  wire    [      511:0] emt_data_s1;
-  wire    [      511:0] ram_rd_data;
-  wire    [      511:0] side_rd_data;
-  wire                  msgq_in_ready;
-  wire                  msgq_out_valid;
-  wire    [  MSG_W-1:0] msgq_out_data;
-  wire    [        2:0] msgq_count;
-  wire                  stg_unused;
+  reg                emt_valid_s1;
+  reg  [        1:0] emt_kind_s1;
+  reg  [      127:0] emt_hdr_s1;
+  reg  [        2:0] emt_cnt_s1;
+  reg                emt_last_s1;
+  reg  [        6:0] emt_len_s1;
+  wire [      511:0] emt_data_s1;
+  wire [      511:0] ram_rd_data;
+  wire [      511:0] side_rd_data;
+  wire               msgq_in_ready;
+  wire               msgq_out_valid;
+  wire [  MSG_W-1:0] msgq_out_data;
+  wire [        2:0] msgq_count;
+  wire               stg_unused;
 
-  // Segment tracking
-  assign seg_change = seg_open & (seg_user != stg_w_user);
-  assign seg_new = ~seg_open | seg_change;
-  assign seg_beat_now = seg_new ? 4'd0 : seg_beat;
-  assign seg_start_now = seg_new ? stg_wr_ptr : seg_start;
-  assign seg_slot_now = seg_new ? seg_slot_next : seg_slot;
-  assign seg_allones_now = (seg_new | seg_allones) & (&stg_w_strb);
-  assign seg_ends = stg_w_last | (seg_beat_now == 4'd15);
-
-  assign seg_old_desc = {seg_slot, seg_user, 1'b0, ~seg_allones, seg_beat - 4'd1, seg_start};
-  assign seg_cur_desc = {
-    seg_slot_now, stg_w_user, stg_w_last, ~seg_allones_now, seg_beat_now, seg_start_now
-  };
-
-  always @(*) begin
-    for (lane_index = 0; lane_index < 8; lane_index = lane_index + 1) begin
-      if (lane_index[2:0] == seg_beat_now[2:0]) begin
-        seg_side_row[64*lane_index+:64] = stg_w_strb;
-      end else if (seg_beat_now[2:0] == 3'd0) begin
-        seg_side_row[64*lane_index+:64] = 64'd0;
-      end else begin
-        seg_side_row[64*lane_index+:64] = seg_side_acc[64*lane_index+:64];
-      end
-    end
-  end
-
-  assign stg_w_room = ~seg_pend & desc_in_ready & (stg_count != STAGE_BEATS);
-
-  assign desc_in_valid = (stg_w_push & (seg_change | seg_ends)) | (seg_pend & ~stg_flush);
-  assign desc_in_data = (stg_w_push & seg_change) ? seg_old_desc :
-      (stg_w_push ? seg_cur_desc : seg_pend_desc);
-
-  always @(posedge lclk or negedge lrst_n) begin
-    if (!lrst_n) begin
-      stg_wr_ptr    <= 6'd0;
-      seg_open      <= 1'b0;
-      seg_start     <= 6'd0;
-      seg_beat      <= 4'd0;
-      seg_allones   <= 1'b1;
-      seg_user      <= 8'd0;
-      seg_slot      <= 3'd0;
-      seg_slot_next <= 3'd0;
-      seg_side_acc  <= 512'd0;
-      seg_pend      <= 1'b0;
-      seg_pend_desc <= {DESC_W{1'b0}};
-    end else if (stg_flush) begin
-      stg_wr_ptr    <= 6'd0;
-      seg_open      <= 1'b0;
-      seg_beat      <= 4'd0;
-      seg_slot_next <= 3'd0;
-      seg_pend      <= 1'b0;
-    end else if (stg_w_push) begin
-      stg_wr_ptr   <= stg_wr_ptr + 6'd1;
-      seg_side_acc <= seg_side_row;
-      if (seg_new) begin
-        seg_slot_next <= seg_slot_next + 3'd1;
-        seg_slot      <= seg_slot_next;
-        seg_start     <= stg_wr_ptr;
-        seg_user      <= stg_w_user;
-      end
-      seg_allones <= seg_allones_now;
-      if (seg_ends) begin
-        seg_open <= 1'b0;
-        seg_beat <= 4'd0;
-        if (seg_change) begin
-          seg_pend      <= 1'b1;
-          seg_pend_desc <= seg_cur_desc;
-        end
-      end else begin
-        seg_open <= 1'b1;
-        seg_beat <= seg_beat_now + 4'd1;
-      end
-    end else if (seg_pend && desc_in_ready) begin
-      seg_pend <= 1'b0;
-    end
-  end
-
-  // Staging RAMs
-  cd_ram_1r1w #(
-      .DEPTH (64),
-      .WIDTH (512),
-      .ADDR_W(6)
-  ) u_data_ram (
-      .clk    (lclk),
-      .wr_en  (stg_w_push),
-      .wr_addr(stg_wr_ptr),
-      .wr_data(stg_w_data),
-      .rd_en  (bld_data_issue),
-      .rd_addr(bld_start + {2'd0, bld_beat}),
-      .rd_data(ram_rd_data)
-  );
-
-  cd_ram_1r1w #(
-      .DEPTH (16),
-      .WIDTH (512),
-      .ADDR_W(4)
-  ) u_side_ram (
-      .clk    (lclk),
-      .wr_en  (stg_w_push),
-      .wr_addr({seg_slot_now, seg_beat_now[3]}),
-      .wr_data(seg_side_row),
-      .rd_en  (bld_side_issue),
-      .rd_addr({bld_slot, bld_side_beat}),
-      .rd_data(side_rd_data)
+  // Staging RAM and segment cutting
+  cd_seg_stage #(
+      .KEY_W     (8),
+      .SIDE      (1),
+      .IDLE_CLOSE(0),
+      .DESC_W    (DESC_W)
+  ) u_seg (
+      .lclk            (lclk),
+      .lrst_n          (lrst_n),
+      .stg_flush       (stg_flush),
+      .stg_idle_limit  (8'd0),
+      .stg_room        (stg_w_room),
+      .stg_push        (stg_w_push),
+      .stg_data        (stg_w_data),
+      .stg_mask        (stg_w_strb),
+      .stg_last        (stg_w_last),
+      .stg_key         (stg_w_user),
+      .stg_desc_valid  (desc_in_valid),
+      .stg_desc_data   (desc_in_data),
+      .stg_desc_ready  (desc_in_ready),
+      .stg_data_rd_en  (bld_data_issue),
+      .stg_data_rd_addr(bld_start + {2'd0, bld_beat}),
+      .stg_data_rd_data(ram_rd_data),
+      .stg_side_rd_en  (bld_side_issue),
+      .stg_side_rd_addr({bld_slot, bld_side_beat}),
+      .stg_side_rd_data(side_rd_data),
+      .stg_busy        (stg_seg_busy)
   );
 
   cd_fifo #(
@@ -344,19 +244,6 @@ module cd_axs_wstage (
     end
   end
 
-  // Staged beat count
-  always @(posedge lclk or negedge lrst_n) begin
-    if (!lrst_n) begin
-      stg_count <= 7'd0;
-    end else if (stg_flush) begin
-      stg_count <= 7'd0;
-    end else if (stg_w_push && !bld_data_issue) begin
-      stg_count <= stg_count + 7'd1;
-    end else if (!stg_w_push && bld_data_issue) begin
-      stg_count <= stg_count - 7'd1;
-    end
-  end
-
   // Emission stage
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
@@ -418,7 +305,7 @@ module cd_axs_wstage (
   assign axs_pck_wr_len = msgq_out_data[522:516];
 
   assign stg_unused = msgq_in_ready;
-  assign stg_busy = seg_open | seg_pend | desc_out_valid | awq_out_valid |
-      (bld_state != BLD_IDLE) | emt_valid_s1 | msgq_out_valid | (stg_count != 7'd0);
+  assign stg_busy = stg_seg_busy | desc_out_valid | awq_out_valid | (bld_state != BLD_IDLE) |
+      emt_valid_s1 | msgq_out_valid;
 
 endmodule

@@ -119,7 +119,7 @@ module cd_stm_chk (
   assert property (@(posedge lclk) disable iff (!lrst_n)
       cd_stm.u_tx.emt_valid_s1 |-> cd_stm.u_tx.msgq_in_unused);
   a_stage_count :
-  assert property (@(posedge lclk) disable iff (!lrst_n) cd_stm.u_tx.stg_count <= 7'd64);
+  assert property (@(posedge lclk) disable iff (!lrst_n) cd_stm.u_tx.u_seg.stg_count <= 7'd64);
   a_tx_fifo :
   assert property (@(posedge lclk) disable iff (!lrst_n)
       cd_stm.u_raw.rtx_push |-> cd_stm.u_raw.rtx_fifo_ready);
@@ -131,9 +131,9 @@ module cd_stm_chk (
   c_side :
   cover property (@(posedge lclk) cd_stm.u_tx.bld_start_msg && cd_stm.u_tx.dsc_side);
   c_timeout :
-  cover property (@(posedge lclk) cd_stm.u_tx.seg_timeout);
+  cover property (@(posedge lclk) cd_stm.u_tx.u_seg.seg_timeout);
   c_key_change :
-  cover property (@(posedge lclk) cd_stm.u_tx.tx_push && cd_stm.u_tx.seg_change);
+  cover property (@(posedge lclk) cd_stm.u_tx.tx_push && cd_stm.u_tx.u_seg.seg_change);
   c_discard :
   cover property (@(posedge lclk) s_axis_tvalid && cd_stm.u_tx.tx_drop_beat);
   c_cut :

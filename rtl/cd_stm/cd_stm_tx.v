@@ -1,9 +1,9 @@
-// Stream segmentation. Beats are written into the staging RAM and cut into
-// segments at TLAST, 16 beats, a change of TID, TDEST or TUSER, or after
-// ST_FLUSH quiet cycles. TKEEP of each open segment is gathered into its own
-// pair of side rows, so a staged segment goes out as header, side slots and
-// data back to back. After a link loss the rest of every packet that was open
-// at the input is taken and dropped, so the far side never sees its tail.
+// Stream segmentation. Beats go into the shared segment stager, keyed on TID,
+// TDEST and TUSER, which cuts them at TLAST, 16 beats or ST_FLUSH quiet
+// cycles and gathers TKEEP into side rows, so a staged segment goes out as
+// header, side slots and data back to back. After a link loss the rest of
+// every packet that was open at the input is taken and dropped, so the far
+// side never sees its tail.
 
 module cd_stm_tx (
     input  wire         lclk,
@@ -34,7 +34,6 @@ module cd_stm_tx (
   localparam integer MSG_W = 512 + 3 + 1 + 7;
   localparam integer MSGQ_DEPTH = 4;
   localparam [3:0] MSGQ_LIMIT = 4'd4;
-  localparam [6:0] STAGE_BEATS = 7'd64;
 
   localparam [1:0] BLD_IDLE = 2'd0;
   localparam [1:0] BLD_SIDE = 2'd1;
@@ -45,89 +44,64 @@ module cd_stm_tx (
   localparam [1:0] KIND_DATA = 2'd2;
 
   // Packet state per TID
-  reg     [     255:0] tx_open;
-  reg     [     255:0] tx_discard;
-  wire                 tx_drop_beat;
-  wire                 tx_take;
-  wire                 tx_push;
+  reg  [     255:0] tx_open;
+  reg  [     255:0] tx_discard;
+  wire              tx_drop_beat;
+  wire              tx_take;
+  wire              tx_push;
 
-  // Ingest state
-  reg     [       5:0] stg_wr_ptr;
-  reg     [       6:0] stg_count;
-  reg                  seg_open;
-  reg     [       5:0] seg_start;
-  reg     [       3:0] seg_beat;
-  reg                  seg_allones;
-  reg     [      23:0] seg_key;
-  reg     [       2:0] seg_slot;
-  reg     [       2:0] seg_slot_next;
-  reg     [     511:0] seg_side_acc;
-  reg                  seg_pend;
-  reg     [DESC_W-1:0] seg_pend_desc;
-  reg     [       7:0] seg_idle;
-  wire    [      23:0] seg_key_in;
-  wire                 seg_change;
-  wire                 seg_new;
-  wire    [       3:0] seg_beat_now;
-  wire    [       5:0] seg_start_now;
-  wire    [       2:0] seg_slot_now;
-  wire                 seg_allones_now;
-  wire                 seg_ends;
-  wire                 seg_timeout;
-  reg     [     511:0] seg_side_row;
-  wire    [DESC_W-1:0] seg_old_desc;
-  wire    [DESC_W-1:0] seg_cur_desc;
-  integer              lane_index;
+  // Staging
+  wire              stg_room;
+  wire              stg_seg_busy;
 
   // Descriptor queue
-  wire                 desc_in_valid;
-  wire    [DESC_W-1:0] desc_in_data;
-  wire                 desc_in_ready;
-  wire                 desc_out_valid;
-  wire    [DESC_W-1:0] desc_out_data;
-  wire    [       2:0] desc_count_unused;
+  wire              desc_in_valid;
+  wire [DESC_W-1:0] desc_in_data;
+  wire              desc_in_ready;
+  wire              desc_out_valid;
+  wire [DESC_W-1:0] desc_out_data;
+  wire [       2:0] desc_count_unused;
 
   // Builder
-  reg     [       1:0] bld_state;
-  reg     [       5:0] bld_start;
-  reg     [       3:0] bld_beats;
-  reg     [       2:0] bld_slot;
-  reg     [       3:0] bld_beat;
-  reg                  bld_side_beat;
-  wire    [       5:0] dsc_start;
-  wire    [       3:0] dsc_beats;
-  wire                 dsc_side;
-  wire                 dsc_last;
-  wire    [      23:0] dsc_key;
-  wire    [       2:0] dsc_slot;
-  wire    [       3:0] dsc_nside;
-  wire    [       6:0] dsc_len;
-  wire    [       3:0] bld_nside;
-  wire                 bld_credit;
-  wire                 bld_start_msg;
-  wire                 bld_side_issue;
-  wire                 bld_data_issue;
-  reg     [     127:0] bld_hdr;
+  reg  [       1:0] bld_state;
+  reg  [       5:0] bld_start;
+  reg  [       3:0] bld_beats;
+  reg  [       2:0] bld_slot;
+  reg  [       3:0] bld_beat;
+  reg               bld_side_beat;
+  wire [       5:0] dsc_start;
+  wire [       3:0] dsc_beats;
+  wire              dsc_side;
+  wire              dsc_last;
+  wire [      23:0] dsc_key;
+  wire [       2:0] dsc_slot;
+  wire [       3:0] dsc_nside;
+  wire [       6:0] dsc_len;
+  wire [       3:0] bld_nside;
+  wire              bld_credit;
+  wire              bld_start_msg;
+  wire              bld_side_issue;
+  wire              bld_data_issue;
+  reg  [     127:0] bld_hdr;
 
   // Emission
-  reg                  emt_valid_s1;
-  reg     [       1:0] emt_kind_s1;
-  reg     [     127:0] emt_hdr_s1;
-  reg     [       2:0] emt_cnt_s1;
-  reg                  emt_last_s1;
-  reg     [       6:0] emt_len_s1;
-  wire    [     511:0] emt_data_s1;
-  wire    [     511:0] ram_rd_data;
-  wire    [     511:0] side_rd_data;
-  wire                 msgq_in_unused;
-  wire                 msgq_out_valid;
-  wire    [ MSG_W-1:0] msgq_out_data;
-  wire    [       2:0] msgq_count;
+  reg               emt_valid_s1;
+  reg  [       1:0] emt_kind_s1;
+  reg  [     127:0] emt_hdr_s1;
+  reg  [       2:0] emt_cnt_s1;
+  reg               emt_last_s1;
+  reg  [       6:0] emt_len_s1;
+  wire [     511:0] emt_data_s1;
+  wire [     511:0] ram_rd_data;
+  wire [     511:0] side_rd_data;
+  wire              msgq_in_unused;
+  wire              msgq_out_valid;
+  wire [ MSG_W-1:0] msgq_out_data;
+  wire [       2:0] msgq_count;
 
   // Input handshake; the tail of a packet cut by link loss is taken and dropped
   assign tx_drop_beat = tx_discard[s_axis_tid];
-  assign s_axis_tready = lrst_n & (tx_drop_beat | (~stm_flush & ~stm_block & ~seg_pend &
-      desc_in_ready & (stg_count != STAGE_BEATS)));
+  assign s_axis_tready = lrst_n & (tx_drop_beat | (~stm_flush & ~stm_block & stg_room));
   assign tx_take = s_axis_tvalid & s_axis_tready;
   assign tx_push = tx_take & ~tx_drop_beat;
 
@@ -152,126 +126,33 @@ module cd_stm_tx (
     end
   end
 
-  // Segment tracking
-  assign seg_key_in = {s_axis_tuser, s_axis_tdest, s_axis_tid};
-  assign seg_change = seg_open & (seg_key != seg_key_in);
-  assign seg_new = ~seg_open | seg_change;
-  assign seg_beat_now = seg_new ? 4'd0 : seg_beat;
-  assign seg_start_now = seg_new ? stg_wr_ptr : seg_start;
-  assign seg_slot_now = seg_new ? seg_slot_next : seg_slot;
-  assign seg_allones_now = (seg_new | seg_allones) & (&s_axis_tkeep);
-  assign seg_ends = s_axis_tlast | (seg_beat_now == 4'd15);
-  assign seg_timeout = seg_open & ~tx_push & (seg_idle == cfg_st_flush);
-
-  assign seg_old_desc = {seg_slot, seg_key, 1'b0, ~seg_allones, seg_beat - 4'd1, seg_start};
-  assign seg_cur_desc = {
-    seg_slot_now, seg_key_in, s_axis_tlast, ~seg_allones_now, seg_beat_now, seg_start_now
-  };
-
-  always @(*) begin
-    for (lane_index = 0; lane_index < 8; lane_index = lane_index + 1) begin
-      if (lane_index[2:0] == seg_beat_now[2:0]) begin
-        seg_side_row[64*lane_index+:64] = s_axis_tkeep;
-      end else if (seg_beat_now[2:0] == 3'd0) begin
-        seg_side_row[64*lane_index+:64] = 64'd0;
-      end else begin
-        seg_side_row[64*lane_index+:64] = seg_side_acc[64*lane_index+:64];
-      end
-    end
-  end
-
-  assign desc_in_valid = (tx_push & (seg_change | seg_ends)) |
-      (~stm_flush & (seg_pend | seg_timeout));
-  assign desc_in_data = (tx_push & seg_change) ? seg_old_desc :
-      (tx_push ? seg_cur_desc : (seg_pend ? seg_pend_desc : seg_old_desc));
-
-  always @(posedge lclk or negedge lrst_n) begin
-    if (!lrst_n) begin
-      stg_wr_ptr    <= 6'd0;
-      seg_open      <= 1'b0;
-      seg_start     <= 6'd0;
-      seg_beat      <= 4'd0;
-      seg_allones   <= 1'b1;
-      seg_key       <= 24'd0;
-      seg_slot      <= 3'd0;
-      seg_slot_next <= 3'd0;
-      seg_side_acc  <= 512'd0;
-      seg_pend      <= 1'b0;
-      seg_pend_desc <= {DESC_W{1'b0}};
-      seg_idle      <= 8'd0;
-    end else if (stm_flush) begin
-      stg_wr_ptr    <= 6'd0;
-      seg_open      <= 1'b0;
-      seg_beat      <= 4'd0;
-      seg_slot_next <= 3'd0;
-      seg_pend      <= 1'b0;
-      seg_idle      <= 8'd0;
-    end else if (tx_push) begin
-      stg_wr_ptr   <= stg_wr_ptr + 6'd1;
-      seg_side_acc <= seg_side_row;
-      seg_idle     <= 8'd0;
-      if (seg_new) begin
-        seg_slot_next <= seg_slot_next + 3'd1;
-        seg_slot      <= seg_slot_next;
-        seg_start     <= stg_wr_ptr;
-        seg_key       <= seg_key_in;
-      end
-      seg_allones <= seg_allones_now;
-      if (seg_ends) begin
-        seg_open <= 1'b0;
-        seg_beat <= 4'd0;
-        if (seg_change) begin
-          seg_pend      <= 1'b1;
-          seg_pend_desc <= seg_cur_desc;
-        end
-      end else begin
-        seg_open <= 1'b1;
-        seg_beat <= seg_beat_now + 4'd1;
-      end
-    end else if (seg_pend) begin
-      if (desc_in_ready) begin
-        seg_pend <= 1'b0;
-      end
-    end else if (seg_open) begin
-      if (seg_timeout) begin
-        if (desc_in_ready) begin
-          seg_open <= 1'b0;
-          seg_beat <= 4'd0;
-          seg_idle <= 8'd0;
-        end
-      end else begin
-        seg_idle <= seg_idle + 8'd1;
-      end
-    end
-  end
-
-  // Staging RAMs
-  cd_ram_1r1w #(
-      .DEPTH (64),
-      .WIDTH (512),
-      .ADDR_W(6)
-  ) u_data_ram (
-      .clk    (lclk),
-      .wr_en  (tx_push),
-      .wr_addr(stg_wr_ptr),
-      .wr_data(s_axis_tdata),
-      .rd_en  (bld_data_issue),
-      .rd_addr(bld_start + {2'd0, bld_beat}),
-      .rd_data(ram_rd_data)
-  );
-
-  cd_ram_1r1w #(
-      .DEPTH (16),
-      .WIDTH (512),
-      .ADDR_W(4)
-  ) u_side_ram (
-      .clk    (lclk),
-      .wr_en  (tx_push),
-      .wr_addr({seg_slot_now, seg_beat_now[3]}),
-      .wr_data(seg_side_row),
-      .rd_en  (bld_side_issue),
-      .rd_addr({bld_slot, bld_side_beat}),
-      .rd_data(side_rd_data)
+  // Staging RAM and segment cutting
+  cd_seg_stage #(
+      .KEY_W     (24),
+      .SIDE      (1),
+      .IDLE_CLOSE(1),
+      .DESC_W    (DESC_W)
+  ) u_seg (
+      .lclk            (lclk),
+      .lrst_n          (lrst_n),
+      .stg_flush       (stm_flush),
+      .stg_idle_limit  (cfg_st_flush),
+      .stg_room        (stg_room),
+      .stg_push        (tx_push),
+      .stg_data        (s_axis_tdata),
+      .stg_mask        (s_axis_tkeep),
+      .stg_last        (s_axis_tlast),
+      .stg_key         ({s_axis_tuser, s_axis_tdest, s_axis_tid}),
+      .stg_desc_valid  (desc_in_valid),
+      .stg_desc_data   (desc_in_data),
+      .stg_desc_ready  (desc_in_ready),
+      .stg_data_rd_en  (bld_data_issue),
+      .stg_data_rd_addr(bld_start + {2'd0, bld_beat}),
+      .stg_data_rd_data(ram_rd_data),
+      .stg_side_rd_en  (bld_side_issue),
+      .stg_side_rd_addr({bld_slot, bld_side_beat}),
+      .stg_side_rd_data(side_rd_data),
+      .stg_busy        (stg_seg_busy)
   );
 
   cd_fifo #(
@@ -361,18 +242,6 @@ module cd_stm_tx (
     end
   end
 
-  always @(posedge lclk or negedge lrst_n) begin
-    if (!lrst_n) begin
-      stg_count <= 7'd0;
-    end else if (stm_flush) begin
-      stg_count <= 7'd0;
-    end else if (tx_push && !bld_data_issue) begin
-      stg_count <= stg_count + 7'd1;
-    end else if (!tx_push && bld_data_issue) begin
-      stg_count <= stg_count - 7'd1;
-    end
-  end
-
   // Emission stage
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
@@ -430,7 +299,7 @@ module cd_stm_tx (
   assign stm_pck_st_last = msgq_out_data[515];
   assign stm_pck_st_len = msgq_out_data[522:516];
 
-  assign tx_busy = seg_open | seg_pend | desc_out_valid | (bld_state != BLD_IDLE) |
-      emt_valid_s1 | msgq_out_valid | (stg_count != 7'd0);
+  assign tx_busy = stg_seg_busy | desc_out_valid | (bld_state != BLD_IDLE) | emt_valid_s1 |
+      msgq_out_valid;
 
 endmodule

@@ -5,3 +5,4 @@ cd_clk_gate.v
 cd_fifo.v
 cd_async_fifo.v
 cd_ram_1r1w.v
+cd_seg_stage.v
