@@ -18,7 +18,9 @@ The header gives TID, TDEST, TUSER, the beat count and the last bit, the side be
 Raw flits
 ---------
 
-A raw flit is staged whole in an eight-beat queue before it is offered as a RAW message (header slot and four data beats). On the receive side the four data beats go to an eight-beat queue, and a flit is released on ``m_flit`` only when all four beats are there. ``m_flit_last`` marks the fourth beat.
+A raw flit is staged whole before it is offered as a RAW message (header slot and four data beats). On the receive side the four data beats are queued, and a flit is released on ``m_flit`` only when all four beats are there. ``m_flit_last`` marks the fourth beat.
+
+Both raw queues are 16 x 512 RAMs behind the RAM wrapper. The RAM's own read register is the head of the queue, and a word is read as soon as the head is free or being taken, so a queue passes one beat per cycle once it is running. A beat written into an empty queue reaches the head two cycles later. The receive side holds at most two whole flits, because the status queue that marks each flit good or cut has two entries.
 
 =================  ==========  ===============================================
 Queue or RAM       Size        Contents
@@ -27,7 +29,7 @@ stream staging     64 x 512    stream beats, in arrival order
 side RAM           16 x 512    TKEEP, eight segment slots of two rows
 open packets       256 bits    packet open at ``m_axis`` per TID
 TDEST table        256 x 8     TDEST of the open packet per TID
-raw queues         8 x 512     two flits each way
+raw queues         16 x 512    raw flit beats, one RAM each way
 =================  ==========  ===============================================
 
 Link loss

@@ -1,4 +1,5 @@
 +incdir+../include
+cd_stm_rawq.v
 cd_stm_tx.v
 cd_stm_rx.v
 cd_stm_raw.v

@@ -126,6 +126,14 @@ module cd_stm_chk (
   a_rx_fifo :
   assert property (@(posedge lclk) disable iff (!lrst_n)
       cd_stm.u_raw.rrx_push |-> cd_stm.u_raw.rrx_fifo_ready);
+  a_tx_rawq_range :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      cd_stm.u_raw.u_tx_fifo.rawq_stored <= 5'd16);
+  a_rx_rawq_range :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      cd_stm.u_raw.u_rx_fifo.rawq_stored <= 5'd16);
+  a_raw_flit_whole :
+  assert property (@(posedge lclk) disable iff (!lrst_n) m_flit_valid |-> cd_stm.u_raw.rrx_fifo_valid);
 
   // Cases worth seeing
   c_side :

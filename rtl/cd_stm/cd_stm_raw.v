@@ -36,7 +36,7 @@ module cd_stm_raw (
 
   // Transmit staging
   reg  [  1:0] rtx_in_beat;
-  reg  [  1:0] rtx_flits;
+  reg  [  2:0] rtx_flits;
   reg          rtx_sending;
   reg  [  1:0] rtx_out_beat;
   wire         rtx_take;
@@ -45,7 +45,7 @@ module cd_stm_raw (
   wire         rtx_fifo_ready;
   wire         rtx_fifo_valid;
   wire [511:0] rtx_fifo_data;
-  wire [  3:0] rtx_fifo_count;
+  wire         rtx_fifo_busy;
   wire         rtx_flit_in;
   wire         rtx_start;
   wire         rtx_pop;
@@ -60,7 +60,7 @@ module cd_stm_raw (
   wire         rrx_fifo_ready;
   wire         rrx_fifo_valid;
   wire [511:0] rrx_fifo_data;
-  wire [  3:0] rrx_fifo_count;
+  wire         rrx_fifo_busy;
   wire         rrx_flit_done;
   wire         rrx_stat_ready;
   wire         rrx_stat_valid;
@@ -75,20 +75,20 @@ module cd_stm_raw (
   assign rtx_take = s_flit_valid & s_flit_ready;
   assign rtx_push = rtx_take & ~stm_flush;
   assign rtx_flit_in = rtx_push & (rtx_in_beat == 2'd3);
-  assign rtx_start = ~rtx_sending & (rtx_flits != 2'd0) & ~stm_flush;
-  assign rtx_pop = rtx_sending & pck_stm_raw_ready & ~stm_flush;
+  assign rtx_start = ~rtx_sending & (rtx_flits != 3'd0) & ~stm_flush;
+  assign rtx_pop = rtx_sending & rtx_fifo_valid & pck_stm_raw_ready & ~stm_flush;
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       rtx_in_beat  <= 2'd0;
-      rtx_flits    <= 2'd0;
+      rtx_flits    <= 3'd0;
       rtx_sending  <= 1'b0;
       rtx_out_beat <= 2'd0;
     end else if (stm_flush) begin
       if (rtx_take) begin
         rtx_in_beat <= rtx_in_beat + 2'd1;
       end
-      rtx_flits    <= 2'd0;
+      rtx_flits    <= 3'd0;
       rtx_sending  <= 1'b0;
       rtx_out_beat <= 2'd0;
     end else begin
@@ -104,23 +104,21 @@ module cd_stm_raw (
           rtx_sending <= 1'b0;
         end
       end
-      rtx_flits <= rtx_flits + {1'b0, rtx_flit_in} - {1'b0, rtx_start & pck_stm_raw_ready};
+      rtx_flits <= rtx_flits + {2'd0, rtx_flit_in} - {2'd0, rtx_start & pck_stm_raw_ready};
     end
   end
 
-  cd_fifo #(
-      .WIDTH(512),
-      .DEPTH(8)
-  ) u_tx_fifo (
-      .clk      (lclk),
-      .rst_n    (lrst_n),
-      .in_valid (rtx_push),
-      .in_ready (rtx_fifo_ready),
-      .in_data  (s_flit_data),
-      .out_valid(rtx_fifo_valid),
-      .out_ready(rtx_pop | (stm_flush & rtx_fifo_valid)),
-      .out_data (rtx_fifo_data),
-      .count    (rtx_fifo_count)
+  cd_stm_rawq u_tx_fifo (
+      .lclk          (lclk),
+      .lrst_n        (lrst_n),
+      .rawq_clear    (stm_flush),
+      .rawq_in_valid (rtx_push),
+      .rawq_in_ready (rtx_fifo_ready),
+      .rawq_in_data  (s_flit_data),
+      .rawq_out_valid(rtx_fifo_valid),
+      .rawq_out_ready(rtx_pop),
+      .rawq_out_data (rtx_fifo_data),
+      .rawq_busy     (rtx_fifo_busy)
   );
 
   assign stm_pck_raw_valid = (rtx_start | (rtx_sending & rtx_fifo_valid)) & ~stm_flush;
@@ -155,19 +153,17 @@ module cd_stm_raw (
     end
   end
 
-  cd_fifo #(
-      .WIDTH(512),
-      .DEPTH(8)
-  ) u_rx_fifo (
-      .clk      (lclk),
-      .rst_n    (lrst_n),
-      .in_valid (rrx_push),
-      .in_ready (rrx_fifo_ready),
-      .in_data  (rrx_pad ? 512'd0 : upk_stm_raw_data),
-      .out_valid(rrx_fifo_valid),
-      .out_ready(rrx_pop),
-      .out_data (rrx_fifo_data),
-      .count    (rrx_fifo_count)
+  cd_stm_rawq u_rx_fifo (
+      .lclk          (lclk),
+      .lrst_n        (lrst_n),
+      .rawq_clear    (1'b0),
+      .rawq_in_valid (rrx_push),
+      .rawq_in_ready (rrx_fifo_ready),
+      .rawq_in_data  (rrx_pad ? 512'd0 : upk_stm_raw_data),
+      .rawq_out_valid(rrx_fifo_valid),
+      .rawq_out_ready(rrx_pop),
+      .rawq_out_data (rrx_fifo_data),
+      .rawq_busy     (rrx_fifo_busy)
   );
 
   cd_fifo #(
@@ -185,7 +181,7 @@ module cd_stm_raw (
       .count    (rrx_stat_count_unused)
   );
 
-  assign rrx_pop = rrx_stat_valid & (rrx_stat_bad | m_flit_ready);
+  assign rrx_pop = rrx_stat_valid & rrx_fifo_valid & (rrx_stat_bad | m_flit_ready);
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
@@ -195,16 +191,13 @@ module cd_stm_raw (
     end
   end
 
-  assign m_flit_valid = rrx_stat_valid & ~rrx_stat_bad;
+  assign m_flit_valid = rrx_stat_valid & rrx_fifo_valid & ~rrx_stat_bad;
   assign m_flit_data = rrx_fifo_data;
   assign m_flit_last = (rrx_out_beat == 2'd3);
 
-  assign raw_busy = (rtx_in_beat != 2'd0) | (rtx_flits != 2'd0) | rtx_sending | rtx_fifo_valid |
-      (rrx_in_beat != 2'd0) | ~rrx_in_hdr | rrx_fifo_valid;
-  assign raw_clean = (rtx_in_beat == 2'd0) & ~rtx_fifo_valid & (rrx_in_beat == 2'd0);
-  assign raw_unused = ^{
-    rtx_fifo_count, rrx_fifo_count, rrx_fifo_valid, upk_stm_raw_cnt, upk_stm_raw_first,
-    upk_stm_raw_last
-  };
+  assign raw_busy = (rtx_in_beat != 2'd0) | (rtx_flits != 3'd0) | rtx_sending | rtx_fifo_busy |
+      (rrx_in_beat != 2'd0) | ~rrx_in_hdr | rrx_fifo_busy;
+  assign raw_clean = (rtx_in_beat == 2'd0) & ~rtx_fifo_busy & (rrx_in_beat == 2'd0);
+  assign raw_unused = ^{upk_stm_raw_cnt, upk_stm_raw_first, upk_stm_raw_last};
 
 endmodule
