@@ -13,7 +13,7 @@ The builder emits the ST header, the side beats when some TKEEP is not all ones,
 Stream receive
 --------------
 
-The header gives TID, TDEST, TUSER, the beat count and the last bit, the side beats fill a 16 x 64 TKEEP buffer, and each data beat goes to a two-entry output queue with TLAST on the last beat of a segment whose last bit is set. A 256-bit vector records which TIDs have a packet open at ``m_axis``, and a 256-entry table keeps the TDEST of each.
+The header gives TID, TDEST, TUSER, the beat count and the last bit, the side beats fill a 16 x 64 TKEEP buffer, and each data beat goes to a two-entry output queue with TLAST on the last beat of a segment whose last bit is set. A 256-bit vector records which TIDs have a packet open at ``m_axis``, and a 256 x 8 table behind the RAM wrapper keeps the TDEST of each.
 
 Raw flits
 ---------
@@ -39,7 +39,9 @@ The unit enters flush when the link goes down, which is also its reset state. St
 
 On the transmit side, every TID with a packet open at ``s_axis`` is marked. The rest of such a packet is taken with TREADY high and dropped up to its TLAST, even after the link is up again, and only then does that TID send new packets. Other beats wait with TREADY low while the link is down. A raw flit cut at ``s_flit`` is treated the same way: its remaining beats are taken and dropped.
 
-On the receive side, every packet open at ``m_axis`` is closed with one beat that has TKEEP zero, TDATA zero, TUSER zero and TLAST, with the packet's TID and TDEST. ``stm_reg_cut`` pulses once for each such beat. A partial raw flit is padded to four beats and marked bad, and the output skips it, so a flit is never delivered in part.
+On the receive side, every packet open at ``m_axis`` is closed with one beat that has TKEEP zero, TDATA zero, TUSER zero and TLAST, with the packet's TID and TDEST. ``stm_reg_cut`` pulses once for each such beat. The lowest open TID is found in two registered steps (the lowest TID in each group of 16, then the lowest group), and its TDEST is read from the table in the next cycle, so closing beats leave at most one every four cycles. A partial raw flit is padded to four beats and marked bad, and the output skips it, so a flit is never delivered in part.
+
+A reset of the unit's own link domain is not a link loss for this die. The unit returns to its reset state and closes nothing at its own ``m_axis``, because the agents on its ports are reset with it. The partner sees the loss and closes the packets that are open at its ``m_axis``. Beats of a packet that this die accepted before its reset are lost, so at the partner that packet ends with its closing beat if it was open there, or is missing altogether if none of its beats had arrived.
 
 Flush ends when the link is up, every cut packet has been closed and no raw flit is half-received at either side.
 
@@ -49,6 +51,7 @@ Rules decided here
 * ``cfg_st_flush`` at zero closes a segment after one quiet cycle.
 * The closing beat of a cut packet has TDATA and TUSER zero.
 * ``stm_reg_cut`` pulses once per closed packet.
+* A reset of the unit's own link domain closes nothing at its own ``m_axis``.
 * TREADY and ``s_flit_ready`` are low while ``lrst_n`` is low and while ``pwr_port_block`` is high, except for the tail of a packet or flit cut by link loss.
 
 Verification

@@ -135,6 +135,11 @@ module cd_stm_chk (
   a_raw_flit_whole :
   assert property (@(posedge lclk) disable iff (!lrst_n) m_flit_valid |-> cd_stm.u_raw.rrx_fifo_valid);
 
+  // The closing beat goes to a TID that is still open
+  a_cut_open :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      cd_stm.u_rx.cut_state == 2'd3 |-> cd_stm.u_rx.rx_open[cd_stm.u_rx.cut_tid]);
+
   // Cases worth seeing
   c_side :
   cover property (@(posedge lclk) cd_stm.u_tx.bld_start_msg && cd_stm.u_tx.dsc_side);

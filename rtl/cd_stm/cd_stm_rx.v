@@ -34,9 +34,12 @@ module cd_stm_rx (
   localparam [1:0] RST_SIDE = 2'd1;
   localparam [1:0] RST_DATA = 2'd2;
 
+  localparam integer GROUPS = 16;
+
   localparam [1:0] CUT_IDLE = 2'd0;
-  localparam [1:0] CUT_PICK = 2'd1;
-  localparam [1:0] CUT_PUSH = 2'd2;
+  localparam [1:0] CUT_GROUP = 2'd1;
+  localparam [1:0] CUT_PICK = 2'd2;
+  localparam [1:0] CUT_PUSH = 2'd3;
 
   // Message parse
   reg     [       1:0] rst_state;
@@ -46,7 +49,7 @@ module cd_stm_rx (
   reg                  rst_last;
   reg     [       3:0] rst_beat;
   reg                  rst_side_beat;
-  reg     [      63:0] rst_keep        [ 0:15];
+  reg     [      63:0] rst_keep        [0:15];
   wire    [     127:0] rst_hdr;
   wire                 rst_hdr_take;
   wire                 rst_side_take;
@@ -56,12 +59,17 @@ module cd_stm_rx (
 
   // Open packets per TID
   reg     [     255:0] rx_open;
-  reg     [       7:0] rx_dest_tab     [0:255];
+  wire    [       7:0] rx_dest;
   reg     [       1:0] cut_state;
   reg     [       7:0] cut_tid;
+  reg     [GROUPS-1:0] cut_any;
+  reg     [      63:0] cut_low;
+  reg     [GROUPS-1:0] cut_any_q;
+  reg     [      63:0] cut_low_q;
   reg     [       7:0] cut_pick;
   wire                 cut_push;
-  integer              tid_index;
+  integer              group_index;
+  integer              bit_index;
 
   // Output queue
   wire                 oq_in_valid;
@@ -150,19 +158,49 @@ module cd_stm_rx (
     end
   end
 
-  always @(posedge lclk) begin
-    if (rst_data_take) begin
-      rx_dest_tab[rst_key[7:0]] <= rst_key[15:8];
+  // TDEST of the open packet, read back when the packet is cut
+  cd_ram_1r1w #(
+      .DEPTH (256),
+      .WIDTH (8),
+      .ADDR_W(8)
+  ) u_dest_tab (
+      .clk    (lclk),
+      .wr_en  (rst_data_take),
+      .wr_addr(rst_key[7:0]),
+      .wr_data(rst_key[15:8]),
+      .rd_en  (cut_state == CUT_PICK),
+      .rd_addr(cut_pick),
+      .rd_data(rx_dest)
+  );
+
+  // Cut engine: one closing beat per open packet after a link loss. The
+  // lowest open TID is found in two registered steps, the lowest TID of each
+  // group of 16 and then the lowest group, to keep the 256-bit search short.
+  always @(*) begin
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+      cut_any[group_index] = |rx_open[16*group_index+:16];
+      cut_low[4*group_index+:4] = 4'd0;
+      for (bit_index = 15; bit_index >= 0; bit_index = bit_index - 1) begin
+        if (rx_open[16*group_index+bit_index]) begin
+          cut_low[4*group_index+:4] = bit_index[3:0];
+        end
+      end
     end
   end
 
-  // Cut engine: one closing beat per open packet after a link loss
   always @(*) begin
     cut_pick = 8'd0;
-    for (tid_index = 255; tid_index >= 0; tid_index = tid_index - 1) begin
-      if (rx_open[tid_index]) begin
-        cut_pick = tid_index[7:0];
+    for (group_index = GROUPS - 1; group_index >= 0; group_index = group_index - 1) begin
+      if (cut_any_q[group_index]) begin
+        cut_pick = {group_index[3:0], cut_low_q[4*group_index+:4]};
       end
+    end
+  end
+
+  always @(posedge lclk) begin
+    if (cut_state == CUT_GROUP) begin
+      cut_any_q <= cut_any;
+      cut_low_q <= cut_low;
     end
   end
 
@@ -176,8 +214,11 @@ module cd_stm_rx (
       case (cut_state)
         CUT_IDLE: begin
           if (stm_flush && (|rx_open)) begin
-            cut_state <= CUT_PICK;
+            cut_state <= CUT_GROUP;
           end
+        end
+        CUT_GROUP: begin
+          cut_state <= CUT_PICK;
         end
         CUT_PICK: begin
           cut_tid   <= cut_pick;
@@ -197,7 +238,7 @@ module cd_stm_rx (
 
   // Output queue
   assign oq_in_valid = rst_data_take | cut_push;
-  assign oq_in_data = cut_push ? {8'd0, rx_dest_tab[cut_tid], cut_tid, 1'b1, 64'd0, 512'd0} :
+  assign oq_in_data = cut_push ? {8'd0, rx_dest, cut_tid, 1'b1, 64'd0, 512'd0} :
       {rst_key, rst_tlast, rst_side ? rst_keep[rst_beat] : {64{1'b1}}, upk_stm_st_data};
 
   cd_fifo #(
