@@ -76,21 +76,21 @@ Case                                           Behaviour
 Several credit-release LMs in one beat         summed per class into one ``upk_crd_lm`` pulse (opcode LM, subtype 1,
                                                sums in bytes 2 to 6, all other bits zero)
 Width change LM                                parsed and ignored; acting on it belongs to later work
-Arrival beyond a class grant                   every slot of that class in the beat is dropped, the class drops all later
-                                               arrivals until ``trn_link_init``, ``upk_reg_proto_err`` pulses per
-                                               dropped beat
-B slot whose responses exceed 64 held          the slot and any later B slot of the beat are dropped,
-                                               ``upk_reg_proto_err`` pulses; a response taken in the same cycle is
-                                               not counted as gone
+Arrival beyond a class grant                   every slot of that class in the beat is dropped, and the class drops all
+                                               later arrivals until ``trn_link_init`` (fatal, see below)
+B slot whose responses exceed 64 held          the slot and any later B slot of the beat are dropped (fatal); a response
+                                               taken in the same cycle is not counted as gone
 Unknown opcode, or R with more than 16 beats   ``upk_reg_proto_err`` pulses and the rest of the flit is discarded
 No free row when a full row is written         cannot happen while the grants stay within 192 rows; if it does, the row
-                                               is dropped and ``upk_reg_proto_err`` pulses
+                                               is dropped (fatal)
 ``upk_pwr_idle``                               high when no slot is staged, queued, buffered in the SRAM or in a reader
                                                and not yet delivered, no message is half received and the B queue is
                                                empty; a staging row whose slots were all delivered counts as empty
 ``upk_reg_rx_msg``                             pulses one cycle after the last beat of a message is taken
 ``trn_link_up``                                not used; flits accepted by cd_rtx are delivered whatever the link state
 =============================================  ==========================================================================
+
+The first fatal error pulses ``upk_reg_proto_err`` and ``upk_trn_fatal_err`` once, and cd_trn then takes the link down as a DISABLE would, sending LINK_DOWN to the partner. After that we report nothing more, not even an unknown opcode, until ``trn_link_init``. Beats already accepted by cd_rtx keep arriving for a few cycles after the error and are dropped like the first, so logging each of them would keep CD_ERR_STS.PROTO from ever being cleared. An unknown opcode on its own is not fatal and pulses ``upk_reg_proto_err`` once per flit that carries it.
 
 ``trn_link_init`` clears the parser, staging rows, write queue, lists, free list, readers and B queue in one cycle. Beats that arrive in that cycle are ignored, and so are the beats still in the parser stages, because their slots would have been cleared with the rows.
 
@@ -102,4 +102,4 @@ A width LM (subtype 2) is passed to cd_trn on ``upk_trn_wlm_valid`` with its wid
 Verification
 ------------
 
-The unit testbench (``dv/unit/cd_upk``) drives flits built by its own packer model with every opcode, messages that continue into the next flit, flits ended early by a zero opcode and back-to-back flits. Consumers apply random backpressure, and grants follow the rows freed. Every message is checked beat by beat against the model in class order, B responses and summed credit LMs in order, and row frees against the full rows that arrived. The test also resets the link domain and pulses ``trn_link_init`` under traffic, measures the AR latency four times (so one AR completes a staging row) against the three cycles above and the ST 65-slot burst, and checks that an arrival beyond the grant and a B beyond 64 raise ``upk_reg_proto_err``. The bound checker ``cd_upk_chk`` asserts the handshake rules, the write queue and B queue bounds, row allocation, and that the slots handed to a reader fit in its ring and come from one source.
+The unit testbench (``dv/unit/cd_upk``) drives flits built by its own packer model with every opcode, messages that continue into the next flit, flits ended early by a zero opcode and back-to-back flits. Consumers apply random backpressure, and grants follow the rows freed. Every message is checked beat by beat against the model in class order, B responses and summed credit LMs in order, and row frees against the full rows that arrived. The test also resets the link domain and pulses ``trn_link_init`` under traffic, measures the AR latency four times (so one AR completes a staging row) against the three cycles above and the ST 65-slot burst, and checks that three RAW messages beyond the grant, and 68 B responses against a queue of 64, each raise ``upk_reg_proto_err`` and ``upk_trn_fatal_err`` exactly once. The bound checker ``cd_upk_chk`` asserts the handshake rules, the write queue and B queue bounds, row allocation, and that the slots handed to a reader fit in its ring and come from one source.

@@ -56,7 +56,8 @@ module cd_upk (
     input  wire         trn_link_init,
     output wire         upk_pwr_idle,
     output reg  [  4:0] upk_reg_rx_msg,
-    output reg          upk_reg_proto_err
+    output reg          upk_reg_proto_err,
+    output reg          upk_trn_fatal_err
 );
 
   `include "cd_flit_defs.vh"
@@ -78,6 +79,7 @@ module cd_upk (
   wire [CD_SLOTS_PER_BEAT-1:0] upk_b_valid;
   wire [CD_SLOTS_PER_BEAT*UPK_BQ_SLOT_W-1:0] upk_b_data;
   wire upk_prs_err;
+  wire upk_prs_over;
   wire upk_prs_idle;
 
   cd_upk_prs u_prs (
@@ -103,6 +105,7 @@ module cd_upk (
       .prs_wlm_width(upk_trn_wlm_width),
       .prs_wlm_epoch(upk_trn_wlm_epoch),
       .prs_err      (upk_prs_err),
+      .prs_over     (upk_prs_over),
       .prs_idle     (upk_prs_idle)
   );
 
@@ -227,14 +230,34 @@ module cd_upk (
       .bq_idle     (upk_bq_idle)
   );
 
-  // Events and status
+  // Events and status. An arrival beyond a grant, a B beyond the queue or a
+  // row with no room is fatal. We report the first one and ask cd_trn to take
+  // the link down, and stay quiet until the link layer is initialised, because
+  // beats already accepted keep arriving and would log it again.
+  wire upk_fatal = upk_prs_over || upk_buf_err || upk_bq_err;
+  reg  upk_fatal_q;
+
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      upk_reg_rx_msg    <= {CLASSES{1'b0}};
-      upk_reg_proto_err <= 1'b0;
+      upk_reg_rx_msg <= {CLASSES{1'b0}};
     end else begin
-      upk_reg_rx_msg    <= upk_out_valid & upk_out_ready & upk_out_last;
-      upk_reg_proto_err <= upk_prs_err || upk_buf_err || upk_bq_err;
+      upk_reg_rx_msg <= upk_out_valid & upk_out_ready & upk_out_last;
+    end
+  end
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      upk_reg_proto_err <= 1'b0;
+      upk_trn_fatal_err <= 1'b0;
+      upk_fatal_q       <= 1'b0;
+    end else if (trn_link_init) begin
+      upk_reg_proto_err <= 1'b0;
+      upk_trn_fatal_err <= 1'b0;
+      upk_fatal_q       <= 1'b0;
+    end else begin
+      upk_reg_proto_err <= !upk_fatal_q && (upk_prs_err || upk_fatal);
+      upk_trn_fatal_err <= !upk_fatal_q && upk_fatal;
+      upk_fatal_q       <= upk_fatal_q || upk_fatal;
     end
   end
 

@@ -27,6 +27,7 @@ module cd_upk_prs (
     output reg  [   1:0] prs_wlm_width,
     output reg  [   7:0] prs_wlm_epoch,
     output reg           prs_err,
+    output reg           prs_over,
     output wire          prs_idle
 );
 
@@ -489,6 +490,7 @@ module cd_upk_prs (
       prs_lm_valid <= 1'b0;
       prs_lm_data  <= {CD_SLOT_W{1'b0}};
       prs_err      <= 1'b0;
+      prs_over     <= 1'b0;
     end else begin
       prs_lm_valid <= lm_any && !prs_init;
       prs_lm_data <= {
@@ -497,7 +499,8 @@ module cd_upk_prs (
         CD_LM_CRD_RELEASE,
         CD_OP_LM
       };
-      prs_err <= (bad_v || (|row_drop)) && !prs_init;
+      prs_err <= bad_v && !prs_init;
+      prs_over <= (|(row_drop & ~prs_dead_q)) && !prs_init;
     end
   end
 

@@ -80,6 +80,7 @@ module tb_cd_upk;
   logic         pwr_idle;
   logic [  4:0] rx_msg;
   logic         proto_err;
+  logic         fatal_err;
 
   always #1 lclk = ~lclk;
 
@@ -135,7 +136,8 @@ module tb_cd_upk;
       .trn_link_init    (trn_link_init),
       .upk_pwr_idle     (pwr_idle),
       .upk_reg_rx_msg   (rx_msg),
-      .upk_reg_proto_err(proto_err)
+      .upk_reg_proto_err(proto_err),
+      .upk_trn_fatal_err(fatal_err)
   );
 
   // Model state
@@ -153,6 +155,7 @@ module tb_cd_upk;
   int            errors = 0;
   int            cycle = 0;
   int            proto_seen = 0;
+  int            fatal_seen = 0;
   int            limit_force = 0;
   logic   [39:0] limit_forced;
   slot_t         pend              [      $];
@@ -444,6 +447,7 @@ module tb_cd_upk;
         end
       end
       if (proto_err) proto_seen++;
+      if (fatal_err) fatal_seen++;
     end
   end
 
@@ -625,10 +629,20 @@ module tb_cd_upk;
     if (gaps != 0) fail("ST message not delivered at one beat per cycle");
   endtask
 
+  // A fatal error is logged once and asks for the link to go down once, however
+  // many beats follow it
+  task automatic check_fatal_once(string what, int proto_before, int fatal_before);
+    if (proto_seen - proto_before != 1 || fatal_seen - fatal_before != 1)
+      fail($sformatf("%s: %0d protocol errors and %0d take-down requests, expected one each",
+                     what, proto_seen - proto_before, fatal_seen - fatal_before));
+    else $display("%s raised upk_reg_proto_err and upk_trn_fatal_err once", what);
+  endtask
+
   // Arrivals beyond the grant and B beyond the queue
   task automatic error_cases();
     upk_msg m;
     int     proto_before;
+    int     fatal_before;
     slot_t  h;
     drain("before error cases");
 
@@ -638,16 +652,18 @@ module tb_cd_upk;
     limit_force = 1;
     ready_pct[CLS_RAW] = 0;
     proto_before = proto_seen;
-    m = build(OP_RAW);
-    foreach (m.slots[i]) pend.push_back(m.slots[i]);
+    fatal_before = fatal_seen;
+    repeat (3) begin
+      m = build(OP_RAW);
+      foreach (m.slots[i]) pend.push_back(m.slots[i]);
+    end
     pend_cls = -1;
     while (pend.size() != 0) begin
       void'(build_flit());
       send_flit(-1);
     end
     idle(5);
-    if (proto_seen == proto_before) fail("no protocol error for an arrival beyond the grant");
-    else $display("over-grant RAW arrival raised upk_reg_proto_err");
+    check_fatal_once("an arrival beyond the grant", proto_before, fatal_before);
     if (out_valid[CLS_RAW] && out_last[CLS_RAW]) fail("dropped RAW message was delivered whole");
     limit_force = 0;
     do_reset(1);
@@ -655,6 +671,7 @@ module tb_cd_upk;
     // 65 B responses with BREADY low
     b_ready_pct  = 0;
     proto_before = proto_seen;
+    fatal_before = fatal_seen;
     for (int r = 0; r < 17; r++) begin
       h = rnd_slot();
       h[7:0] = 8'(OP_B);
@@ -667,8 +684,7 @@ module tb_cd_upk;
       send_flit(-1);
     end
     idle(5);
-    if (proto_seen == proto_before) fail("no protocol error for a B beyond the queue");
-    else $display("B beyond 64 responses raised upk_reg_proto_err");
+    check_fatal_once("a B beyond the queue", proto_before, fatal_before);
     do_reset(1);
   endtask
 
