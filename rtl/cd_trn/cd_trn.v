@@ -40,6 +40,7 @@ module cd_trn #(
     output wire                        trn_link_init,
     output wire                        trn_link_lost,
     input  wire                        rtx_trn_retrain,
+    input  wire                        upk_trn_fatal_err,
     input  wire [                 1:0] pwr_trn_width,
     output wire                        trn_pwr_narrow,
     output wire                        trn_pck_wlm_valid,
@@ -127,6 +128,9 @@ module cd_trn #(
   reg trn_wake_q;
   wire trn_train_evt = (cfg_train & ~trn_train_q) | (pwr_trn_wake & ~trn_wake_q);
   wire trn_disable_evt = cfg_disable & ~trn_disable_q;
+
+  // A fatal protocol error at cd_upk takes the link down as DISABLE does
+  wire trn_down_evt = trn_disable_evt | upk_trn_fatal_err;
   wire trn_retrain_evt = (cfg_retrain & ~trn_retrain_q) | (rtx_trn_retrain & ~trn_rtx_retrain_q);
 
   always @(posedge lclk or negedge lrst_n) begin
@@ -397,16 +401,16 @@ module cd_trn #(
         prt_good     <= rx_pay[LANES-1:0];
       end
 
-      if (trn_disable_evt || rx_loss) begin
+      if (trn_down_evt || rx_loss) begin
         // Link loss
-        if (trn_disable_evt && (trn_state != ST_DOWN)) begin
+        if (trn_down_evt && (trn_state != ST_DOWN)) begin
           q_push <= 1'b1;
           q_msg  <= {CD_SB_LINK_DOWN, {PAY_W{1'b0}}};
         end
         // A loss reported while we still wait for the partner's request is the
         // partner's sideband restarting (both dies do so after power-up), so
         // we send our request again rather than drop a TRAIN that is pending.
-        if (!trn_disable_evt && !trn_resume && ((trn_state == ST_PLL) || (trn_state == ST_REQ))) begin
+        if (!trn_down_evt && !trn_resume && ((trn_state == ST_PLL) || (trn_state == ST_REQ))) begin
           trn_state <= ST_PLL;
         end else begin
           trn_state <= ST_DOWN;

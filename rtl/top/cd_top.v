@@ -391,6 +391,7 @@ module cd_top (
   wire [CD_NUM_CLASSES-1:0] pck_reg_tx_msg;
   wire [CD_NUM_CLASSES-1:0] upk_reg_rx_msg;
   wire upk_reg_proto_err;
+  wire upk_trn_fatal_err;
   wire [6:0] rtx_reg_evt;
   wire [CD_LANES-1:0] lan_reg_lane_err;
   wire axs_reg_slverr;
@@ -763,7 +764,8 @@ module cd_top (
       .trn_link_init    (trn_link_init),
       .upk_pwr_idle     (upk_pwr_idle),
       .upk_reg_rx_msg   (upk_reg_rx_msg),
-      .upk_reg_proto_err(upk_reg_proto_err)
+      .upk_reg_proto_err(upk_reg_proto_err),
+      .upk_trn_fatal_err(upk_trn_fatal_err)
   );
 
   // Credits
@@ -904,6 +906,7 @@ module cd_top (
       .trn_link_init     (trn_link_init),
       .trn_link_lost     (trn_link_lost),
       .rtx_trn_retrain   (rtx_trn_retrain),
+      .upk_trn_fatal_err (upk_trn_fatal_err),
       .pwr_trn_width     (pwr_trn_width),
       .trn_pwr_narrow    (trn_pwr_narrow),
       .trn_pck_wlm_valid (trn_pck_wlm_valid),

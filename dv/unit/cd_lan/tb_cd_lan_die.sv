@@ -138,6 +138,7 @@ module tb_cd_lan_die #(
       .trn_link_up       (trn_link_up),
       .trn_link_init     (trn_link_init),
       .rtx_trn_retrain   (1'b0),
+      .upk_trn_fatal_err (1'b0),
       .pwr_trn_width     (2'd0),
       .trn_pwr_narrow    (),
       .trn_pck_wlm_valid (),
