@@ -55,7 +55,7 @@ Reference models
 
 ``tb_axis_ref`` expects every stream beat once, in order per TID, identical in TDATA, TKEEP, TLAST, TID, TDEST and TUSER. ``tb_flit_ref`` expects raw flits whole, once and in order, with ``m_flit_last`` on the fourth beat. In the reset tests the models accept link loss as the specification describes: SLVERR for outstanding AXI transactions, with every remaining beat of a read SLVERR once one beat is, a TKEEP-zero TLAST beat with TDATA and TUSER zero and the packet's TDEST closing a packet that is open at ``m_axis``, and whole packets and raw flits lost with the link. After the loss window every beat sent later must arrive again.
 
-The bus-functional models of a die share its link domain's reset, as the blocks around the adapter would on a real die. When a test resets one domain of a die, that die's AXI manager, memory, stream source and raw flit source drop their queued and outstanding work, and the reference models forget the transactions that die held: writes and reads open at its ``s_axi`` are cancelled, the far side of the other direction forgets what its ``m_axi`` had issued, and a raw flit or packet half released at its outputs is written off. Work queued after the reset is checked as usual.
+The bus-functional models of a die share its link domain's reset, as the blocks around the adapter would on a real die. When a test resets one domain of a die, that die's AXI manager, memory, stream source and raw flit source drop their queued and outstanding work, and the reference models forget the transactions that die held: writes and reads open at its ``s_axi`` are cancelled, and the far side of the other direction forgets what its ``m_axi`` had issued. A packet that the reset die had begun at its ``s_axis`` ends, for the model, at its last accepted beat. The partner may deliver a prefix of it, and must then close it with one TKEEP-zero TLAST beat before any other beat of that TID. A raw flit begun at the reset die's ``s_flit`` is dropped whole. Packets open at the reset die's ``m_axis`` are abandoned without a closing beat, and the partner's cd_stm discards their remaining beats, including those its source has yet to offer. Within a loss window a whole packet may go missing, and the next packet of its TID is then matched from its first beat. Work queued after the reset is checked as usual.
 
 Lane monitor
 ~~~~~~~~~~~~

@@ -24,6 +24,7 @@ module tb_flit_ref (
   longint unsigned forgive_before = 0;
   longint unsigned cycle = 0;
   int dst_beat = 0;
+  int src_beat = 0;
 
   // A flit cut by link loss is dropped whole, so realign on the flit that does arrive
   function automatic void dst_event();
@@ -32,7 +33,8 @@ module tb_flit_ref (
       return;
     end
     if ((allow_loss || forgive_before > 0) && dst_beat == 0) begin
-      while (expected.size() >= 4 && expected[0] != dst_data && sent_cycle[0] < forgive_before) begin
+      while (expected.size() >= 4 && expected[0] != dst_data &&
+             (allow_loss || sent_cycle[0] < forgive_before)) begin
         for (int b = 0; b < 4; b++) begin
           void'(expected.pop_front());
           void'(sent_cycle.pop_front());
@@ -50,6 +52,16 @@ module tb_flit_ref (
       dst_beat = 0;
       flits_checked++;
     end else dst_beat++;
+  endfunction
+
+  // Reset of the sending die: a flit it had begun is never sent whole, so it is dropped
+  function automatic void src_reset();
+    for (int b = 0; b < src_beat && expected.size() > 0; b++) begin
+      void'(expected.pop_back());
+      void'(sent_cycle.pop_back());
+    end
+    if (src_beat != 0) flits_dropped++;
+    src_beat = 0;
   endfunction
 
   // Reset of the receiving die: the rest of a flit it was releasing never arrives
@@ -79,6 +91,7 @@ module tb_flit_ref (
     if (src_valid === 1'b1 && src_ready === 1'b1) begin
       expected.push_back(src_data);
       sent_cycle.push_back(cycle);
+      src_beat = (src_beat + 1) % 4;
     end
     if (dst_valid === 1'b1 && dst_ready === 1'b1) dst_event();
   end

@@ -38,6 +38,8 @@ task automatic assert_reset(input bit on_b, input bit aux_domain);
     die_b.flit_src.reset();
     axi_ba.local_reset();
     axi_ab.far_reset();
+    stream_ba.src_reset();
+    flit_ba.src_reset();
     stream_ab.dst_reset();
     flit_ab.dst_reset();
   end else begin
@@ -49,6 +51,8 @@ task automatic assert_reset(input bit on_b, input bit aux_domain);
     die_a.flit_src.reset();
     axi_ab.local_reset();
     axi_ba.far_reset();
+    stream_ab.src_reset();
+    flit_ab.src_reset();
     stream_ba.dst_reset();
     flit_ba.dst_reset();
   end
