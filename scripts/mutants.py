@@ -123,7 +123,10 @@ def draw(count):
     with TABLE.open("a") as table:
         if not rows:
             table.write(HEADER)
-        for index, pick in enumerate(picks, len(rows) + 1):
+        # Rows leave the table when their line is gone, so new ids follow the
+        # highest one in the table rather than the row count.
+        first = max((int(row["id"][1:]) for row in rows), default=0) + 1
+        for index, pick in enumerate(picks, first):
             relative, number = pick.rsplit(":", 1)
             old = (ROOT / relative).read_text().splitlines()[int(number) - 1]
             for step in range(len(OPERATORS)):
