@@ -30,7 +30,7 @@ Credit-release LM       for each class, t = min(released, lent) goes back to the
                         rest, which came out of the dedicated allocation, is granted again
 ======================  ======================================================================
 
-The sender counts released rows as used, but they never arrive, so its later slots land that many rows further on in the row numbering of cd_upk's parser. We therefore keep the rows released per class since initialisation and give cd_upk the grant less that count as its limit (``crd_upk_limit``). For example, with a grant of 60 rows and 5 rows released, the parser accepts arrivals up to 55 rows started.
+The sender counts released rows as used, but they never arrive, so its later slots land that many rows further on in the row numbering of cd_upk's parser. We therefore keep the rows released per class since initialisation and give cd_upk the grant less that count as its limit (``crd_upk_limit``). For example, with a grant of 60 rows and 5 rows released, the parser accepts arrivals up to 55 rows started. The subtraction is done per class. Done on the whole 40-bit vector, a class whose released count had wrapped past its grant (both are modulo 256) would borrow one row from the class above it, and that class's parser would then drop an arrival the sender was entitled to.
 
 ``crd_rtx_reclaim`` is set while the pool is empty and a lending request is waiting. It drops when a release refills the pool and the waiting class has been served.
 

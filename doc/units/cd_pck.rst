@@ -55,7 +55,7 @@ The checker asserts that the LM is taken only into an empty packer, that ``pck_r
 Verification
 ------------
 
-The unit testbench ``dv/unit/cd_pck/tb_cd_pck.sv`` runs cd_pck with cd_crd on the sending die and a second cd_crd as the far receiver's credit keeper. A far receiver model parses every flit from the header formats of the specification, checks each class's messages against the queue of messages its source was given (whole, once and in order), checks the B slots in order, checks that slot 15 is zero and that nothing follows an opcode of zero, and checks that every slot arrives within the cumulative grant that the sender had seen. It also checks that rows owed by the far cd_crd go out in a header within ``cfg_ack_coalesce`` cycles plus the model's flit gap. Consumers free rows at random rates, and headers cross between the dies with a fixed delay of 16 cycles. The test runs a stream phase, random traffic with backpressure, a phase with slow consumers that forces lending and reclaim, a link initialisation in mid-traffic and a reset in mid-traffic, in both cases with sources offering beats in the first cycle afterwards.
+The unit testbench ``dv/unit/cd_pck/tb_cd_pck.sv`` runs cd_pck with cd_crd on the sending die and a second cd_crd as the far receiver's credit keeper. A far receiver model parses every flit from the header formats of the specification, checks each class's messages against the queue of messages its source was given (whole, once and in order), checks the B slots in order, checks that slot 15 is zero and that nothing follows an opcode of zero, and checks that every slot arrives within the cumulative grant that the sender had seen. It also counts the rows each class starts at the far side, as cd_upk's parser does, and reports a slot that starts a row when that count has reached the far cd_crd's ``crd_upk_limit``, which cd_upk would drop as an arrival beyond the grant. It also checks that rows owed by the far cd_crd go out in a header within ``cfg_ack_coalesce`` cycles plus the model's flit gap. Consumers free rows at random rates, and headers cross between the dies with a fixed delay of 16 cycles. The test runs a stream phase, random traffic with backpressure, a phase with slow consumers that forces lending and reclaim, a link initialisation in mid-traffic and a reset in mid-traffic, in both cases with sources offering beats in the first cycle afterwards.
 
 The command below was run with seeds 1 to 12, and each printed ``TEST PASSED``. Seed 1 gave these figures.
 

@@ -155,10 +155,19 @@ module cd_crd (
 
   assign crd_pck_avail   = crd_tx_avail;
   assign crd_rtx_credits = crd_rx_grant;
-  assign crd_upk_limit   = crd_rx_grant - crd_rx_skip;
   assign crd_rtx_starved = pck_crd_starved;
   assign crd_lm_take     = crd_pck_lm_valid && pck_crd_lm_ready;
   assign crd_starved_any = (pck_crd_starved != {NC{1'b0}});
+
+  // Parser limit, one subtraction per class so that no borrow crosses into
+  // the class above
+  genvar gl;
+  generate
+    for (gl = 0; gl < NC; gl = gl + 1) begin : g_limit
+      assign crd_upk_limit[gl*CD_CRD_W+:CD_CRD_W] = crd_rx_grant[gl*CD_CRD_W+:CD_CRD_W] -
+          crd_rx_skip[gl*CD_CRD_W+:CD_CRD_W];
+    end
+  endgenerate
 
   // Sender counters and surplus release
   always @(*) begin

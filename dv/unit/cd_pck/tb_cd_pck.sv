@@ -573,6 +573,13 @@ module tb_cd_pck;
           errors++;
         end
       end
+      // The far parser drops a slot that starts a row once its row count has
+      // reached cd_crd's limit, as cd_upk does
+      if (arrived[cls] % 4 == 0 && 8'(arrived[cls] / 4) == far_limit[cls*8+:8]) begin
+        $display("ERROR cycle %0d: class %0d starts row %0d at the far limit %0d", cycle, cls,
+                 arrived[cls] / 4, far_limit[cls*8+:8]);
+        errors++;
+      end
       arrived[cls]++;
       // Credit check: slots used, released rows included, within the grant seen
       if (arrived[cls] + 4 * released[cls] > 4 * grant_seen[cls]) begin
