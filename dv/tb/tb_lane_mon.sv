@@ -26,8 +26,11 @@ module tb_lane_mon (
   int ltest_words[LANES];
   int unsigned ltest_blocks_good = 0;
 
+  bit flit_trace = 0;
+
   initial begin
     trace = $test$plusargs("LANE_TRACE");
+    flit_trace = $test$plusargs("FLIT_TRACE");
     void'($value$plusargs("LANE_DUMP=%d", dump_cycles));
   end
 
@@ -55,6 +58,8 @@ module tb_lane_mon (
   int corrupt_lm = 0;
   bit corrupt_after_nak = 0;
   bit corrupt_next_data = 0;
+  int nak_ahead = -1;
+  int unsigned naks_ahead = 0;
   int unsigned flits_dropped = 0;
   int unsigned naks_dropped = 0;
 
@@ -67,7 +72,7 @@ module tb_lane_mon (
   int unsigned rx_crc_errors = 0;
   int unsigned rx_crc_ambiguous = 0;
   int unsigned naks_delivered = 0;
-  int unsigned naks_ambiguous = 0;
+  int unsigned naks_into_discard = 0;
 
   // Idle beats in front of each replay
   int idle_cycles = 0;
@@ -98,6 +103,13 @@ module tb_lane_mon (
 
   // Set by a test while a reset of the transmitting die may cut a flit
   bit allow_cut = 0;
+
+  // A flit cut by the lanes leaving data mode is judged later: a retrain may cut one, because
+  // the full replay after it restores every data flit, so it is an error only if no ALIGN follows
+  bit cut_pending = 0;
+  longint unsigned cut_cycle = 0;
+  string cut_reason;
+  int unsigned flits_cut = 0;
 
   // Lane state
   bit lane_data[LANES];
@@ -130,6 +142,8 @@ module tb_lane_mon (
   logic [7:0] width_change_seq;
   int width_old = 16;
   int width_new = 16;
+  bit switch_due = 0;
+  logic [7:0] switch_lm_seq;
 
   // Counters and header history
   int unsigned flits = 0;
@@ -305,7 +319,8 @@ module tb_lane_mon (
       parse_messages(payload, seq);
       next_seq = seq + 8'd1;
     end else if (8'(next_seq - seq) <= 8'd32) begin
-      if (seq != 8'(last_data_seq + 8'd1)) replays++;
+      if (replay_skip(seq)) replays_cut++;
+      else if (seq != 8'(last_data_seq + 8'd1)) replays++;
       else if (seq == 8'd0) replay_wrapped = 1;
       replayed_flits++;
       last_was_replay = 1;
@@ -321,11 +336,22 @@ module tb_lane_mon (
 
     // A width LM sets the width of the flits after it in sequence order
     wire_width = width;
+    if (lm_width[seq] != 0 && lm_width[seq] != width) begin
+      switch_due = 1;
+      switch_lm_seq = seq;
+    end
     if (lm_width[seq] != 0) begin
       if (seq == 8'(next_seq - 8'd1) && lm_width[seq] != link_width) width_changes++;
       link_width = lm_width[seq];
     end else link_width = seq_width[seq];
     if (8'(next_seq - width_change_seq) > 8'd64) width_change_pending = 0;
+  endfunction
+
+  // An ACK that arrives during a replay removes the flits it covers, so the replay may jump
+  // forward with no idle beats; only a jump back starts a new replay
+  function automatic bit replay_skip(logic [7:0] seq);
+    return last_was_replay && seq != 8'(last_data_seq + 8'd1) &&
+        8'(seq - last_data_seq) < 8'd32 && 8'(next_seq - seq) <= 8'd32;
   endfunction
 
   // Four zero beats end the discard; a run under eight leaves it open to the CRC latency
@@ -354,13 +380,41 @@ module tb_lane_mon (
     bit replay_head;
     bit framed = !rx_discarding;
     replay_head = kind == 1 && seq != next_seq && 8'(next_seq - seq) <= 8'd32 &&
-        seq != 8'(last_data_seq + 8'd1);
+        seq != 8'(last_data_seq + 8'd1) && !replay_skip(seq);
     flit_dropped = 0;
     flit_corrupted = 0;
+
+    // Only idle beats between a width LM and its switch, unless a replay goes back to the LM
+    if (switch_due) begin
+      if (kind == 1 && seq != next_seq && 8'(switch_lm_seq - seq) < 8'd32) switch_due = 0;
+      else begin
+        tb_error($sformatf("%s flit type %h seq %0d between the width LM in flit %0d and the switch",
+                           name, first_word[7:0], seq, switch_lm_seq));
+        switch_due = 0;
+      end
+    end
+
     if (kind == 1 && replay_head) begin
       if (last_kind == 3) nak_then_replay++;
       if (idle_cycles < 6 * (16 / width)) short_replay_gaps++;
       if (idle_cycles / (16 / width) < min_replay_gap) min_replay_gap = idle_cycles / (16 / width);
+    end
+
+    // An idle beat turned into a flit header ahead of a new data flit: the far receiver frames
+    // a flit that fails CRC and NAKs with an ACK below it, then takes the data flit after four
+    // zero beats. The flip lands 8 + nak_ahead cycles back, within the lane delay.
+    if (nak_ahead >= 0 && kind == 1 && seq == next_seq && width == 16 &&
+        idle_cycles >= 8 + nak_ahead && framed) begin
+      flip_t flip;
+      flip.when = cycle - longint'(8 + nak_ahead);
+      flip.lane = logical_to_physical[0];
+      flip.mask = 32'h0000_0002;
+      flip_queue.push_back(flip);
+      naks_ahead++;
+      rx_crc_errors++;
+      if (release_unsure) rx_crc_ambiguous++;
+      directed_corruptions++;
+      nak_ahead = -1;
     end
 
     if (drop_flits != 0 && drop_kinds[kind] &&
@@ -417,9 +471,10 @@ module tb_lane_mon (
         if (release_unsure) rx_crc_ambiguous++;
         rx_discarding = 1;
       end
-    end else if (kind == 3 && framed) begin
+    end else if (kind == 3) begin
+      // A discarding receiver still applies a good control flit, so every intact NAK arrives
       naks_delivered++;
-      if (release_unsure) naks_ambiguous++;
+      if (!framed) naks_into_discard++;
     end
   endfunction
 
@@ -429,7 +484,7 @@ module tb_lane_mon (
     logic [31:0] crc_high = tb_crc32(flit, 128, 124);
     flits++;
     last_flit_cycle = cycle;
-    if (trace && flits <= 8)
+    if (trace && flits <= 8 || flit_trace)
       tb_note($sformatf(
               "%s flit type %h seq %0d ack %0d", name, flit_byte(0), flit_byte(1), flit_byte(2)));
     if (flit[8*124+:32] != crc_low || flit[8*252+:32] != crc_high) begin
@@ -515,6 +570,23 @@ module tb_lane_mon (
     credit_boost = 0;
   endfunction
 
+  // A retrain cancels a pending change, so a replayed width LM no longer switches and every
+  // flit after the retrain goes at the trained width
+  function automatic void cancel_width_change();
+    for (int s = 0; s < 256; s++) lm_width[s] = 0;
+    width_change_pending = 0;
+    switch_due = 0;
+  endfunction
+
+  function automatic void flit_cut(string reason);
+    if (allow_cut) return;
+    if (!cut_pending) begin
+      cut_pending = 1;
+      cut_cycle = cycle;
+      cut_reason = reason;
+    end
+  endfunction
+
   function automatic void restart_tracking();
     next_seq = 8'd0;
     last_data_seq = 8'hFF;
@@ -551,9 +623,24 @@ module tb_lane_mon (
         end else if (tx_data[32*p+:32] != 32'h0) reseed_blocked = 1;
       end
     end
+    if (reseed && reseed_blocked) begin
+      string words;
+      words = "";
+      for (int p = 0; p < LANES; p++)
+        if (lane_data[p] && tx_ack[2*p+:2] == 2'd0)
+          words = {words, $sformatf(" %0d:%h", lane_logical[p], tx_data[32*p+:32])};
+      tb_error($sformatf(
+               "%s SYNC on logical lane 0 at a width switch, but not every lane carries SYNC or zero (logical:word%s)",
+               name, words));
+    end
     reseed &= !reseed_blocked;
-    if (reseed) wire_width = reseed_lanes >= 16 ? 16 : reseed_lanes >= 8 ? 8 : 4;
-    if (reseed && trace) tb_note($sformatf("%s SYNC in data mode reseeds the lanes", name));
+    if (reseed) begin
+      wire_width = reseed_lanes >= 16 ? 16 : reseed_lanes >= 8 ? 8 : 4;
+      switch_due = 0;
+    end
+    if (reseed && trace)
+      tb_note($sformatf("%s SYNC in data mode on %0d lanes, wire at x%0d", name, reseed_lanes,
+                        wire_width));
 
     // Lane words
     for (int p = 0; p < LANES; p++) begin
@@ -597,7 +684,14 @@ module tb_lane_mon (
           aligns++;
           if (trace && p == 0) tb_note($sformatf("%s ALIGN on lane 0", name));
         end
-        if (p == 0 && !lane_aligning[p]) trainings++;
+        if (p == 0 && !lane_aligning[p]) begin
+          trainings++;
+          cancel_width_change();
+        end
+        if (cut_pending) begin
+          cut_pending = 0;
+          flits_cut++;
+        end
         lane_aligning[p] = 1;
         lane_data[p] = 0;
         lane_mapped[p] = 0;
@@ -648,7 +742,13 @@ module tb_lane_mon (
               ));
     end
     // A retrain or wake starts every flit, replays included, at the trained width
+    if (lane_zero_synced && cut_pending) begin
+      tb_error($sformatf("%s %s at cycle %0d, and the lanes restarted without a retrain", name,
+                         cut_reason, cut_cycle));
+      cut_pending = 0;
+    end
     if (lane_zero_synced) begin
+      switch_due = 0;
       width = synced >= 16 ? 16 : synced >= 8 ? 8 : 4;
       link_width = width;
       wire_width = width;
@@ -667,12 +767,10 @@ module tb_lane_mon (
       all_valid = 1;
       for (int l = 0; l < width; l++) all_valid &= word_valid[l];
       if (!all_valid) begin
-        if (in_flit && !allow_cut)
-          tb_error($sformatf("%s a lane left data mode inside a flit", name));
-        else if (!in_flit && !allow_cut && word[0][7:0] != 8'h00)
-          tb_error($sformatf(
-                   "%s flit type %h seq %0d due at x%0d, but not all its lanes are in data mode",
-                   name,
+        if (in_flit) flit_cut($sformatf("a lane left data mode inside a flit at x%0d", width));
+        else if (word[0][7:0] != 8'h00)
+          flit_cut($sformatf(
+                   "flit type %h seq %0d due at x%0d, but not all its lanes are in data mode",
                    word[0][7:0],
                    word[0][15:8],
                    width
@@ -681,6 +779,11 @@ module tb_lane_mon (
       end else begin
         if (!in_flit) begin
           if (word[0][7:0] != 8'h00) begin
+            if (cut_pending) begin
+              tb_error($sformatf("%s %s at cycle %0d, and data resumed without a retrain", name,
+                                 cut_reason, cut_cycle));
+              cut_pending = 0;
+            end
             in_flit = 1;
             flit_cycle = 0;
             flit = '0;
@@ -748,7 +851,7 @@ module tb_lane_mon (
         end
       end
     end else if (in_flit) begin
-      if (!allow_cut) tb_error($sformatf("%s logical lane 0 left data mode inside a flit", name));
+      flit_cut($sformatf("logical lane 0 left data mode inside a flit at x%0d", width));
       in_flit = 0;
     end
 

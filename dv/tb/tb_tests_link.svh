@@ -43,8 +43,8 @@ function automatic void check_range(string what, longint seen, longint low, long
 endfunction
 
 // Retry counters of both dies against what the lane models did, once all traffic has drained.
-// The flit counts are exact; CRC errors and NAKs received allow for the receiver's CRC latency
-// after a discard ends, and a replay is bounded by the events that can start one.
+// The flit and NAK counts are exact; CRC errors allow for the receiver's CRC latency after a
+// discard ends, and a replay is bounded by the events that can start one.
 task automatic check_retry_counters(output link_counters_t a, output link_counters_t b);
   read_link_counters(0, a);
   read_link_counters(1, b);
@@ -71,10 +71,8 @@ task automatic check_retry_counters(output link_counters_t a, output link_counte
               lane_ba.mon.rx_crc_errors);
   check_range("A CD_NAKS_TX", a.naks_tx, lane_ab.mon.naks, lane_ab.mon.naks);
   check_range("B CD_NAKS_TX", b.naks_tx, lane_ba.mon.naks, lane_ba.mon.naks);
-  check_range("A CD_NAKS_RX", a.naks_rx, lane_ba.mon.naks_delivered - lane_ba.mon.naks_ambiguous,
-              lane_ba.mon.naks_delivered);
-  check_range("B CD_NAKS_RX", b.naks_rx, lane_ab.mon.naks_delivered - lane_ab.mon.naks_ambiguous,
-              lane_ab.mon.naks_delivered);
+  check_range("A CD_NAKS_RX", a.naks_rx, lane_ba.mon.naks_delivered, lane_ba.mon.naks_delivered);
+  check_range("B CD_NAKS_RX", b.naks_rx, lane_ab.mon.naks_delivered, lane_ab.mon.naks_delivered);
   check_range("A CD_REPLAYS", a.replays, lane_ab.mon.replayed_flits > 0 ? 1 : 0,
               a.naks_rx + a.timeouts + a.retrains);
   check_range("B CD_REPLAYS", b.replays, lane_ba.mon.replayed_flits > 0 ? 1 : 0,
