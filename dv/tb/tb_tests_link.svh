@@ -197,6 +197,38 @@ task automatic test_retry_ack_loss();
                        a.retrains, b.retrains));
 endtask
 
+// A data flit is damaged in each direction at once under traffic both ways, so each NAK reaches
+// a receiver that is discarding after its own error. Both must replay on the NAK, not the timer.
+task automatic test_nak_cross();
+  bit ok;
+  link_counters_t a;
+  link_counters_t b;
+  reset_both();
+  die_a.apb.apb_write(CD_RTX_CFG, 32'h0808_0FA0);
+  die_b.apb.apb_write(CD_RTX_CFG, 32'h0808_0FA0);
+  bring_up(link_config(), ok);
+  if (!ok) return;
+  start_link_traffic(32);
+  wait_lclk(400);
+  lane_ab.mon.corrupt_next_data = 1;
+  lane_ba.mon.corrupt_next_data = 1;
+  tb_note("one data flit is damaged in each direction");
+  drain_and_check_counters(a, b);
+  $display("RESULT nak_cross naks_rx=%0d/%0d replays=%0d/%0d timeouts=%0d/%0d into_discard=%0d/%0d",
+           a.naks_rx, b.naks_rx, a.replays, b.replays, a.timeouts, b.timeouts,
+           lane_ab.mon.naks_into_discard, lane_ba.mon.naks_into_discard);
+  if (lane_ab.mon.naks_into_discard == 0 || lane_ba.mon.naks_into_discard == 0)
+    tb_error("the NAKs did not both meet a discarding receiver, so the case was not reached");
+  if (a.naks_rx != 1 || b.naks_rx != 1)
+    tb_error($sformatf("CD_NAKS_RX reads %0d at A and %0d at B, expected 1 and 1", a.naks_rx,
+                       b.naks_rx));
+  if (a.replays == 0 || b.replays == 0) tb_error("a die did not replay after the crossing NAKs");
+  if (a.timeouts != 0 || b.timeouts != 0)
+    tb_error($sformatf("CD_TIMEOUTS reads %0d at A and %0d at B: recovery waited for the timer",
+                       a.timeouts, b.timeouts));
+  if (a.retrains != 0 || b.retrains != 0) tb_error("crossing NAKs caused a retrain");
+endtask
+
 // Directed cases from the retry model, one per line of the case file
 function automatic void clear_case_counts();
   lane_ab.mon.short_replay_gaps = 0;
@@ -204,6 +236,7 @@ function automatic void clear_case_counts();
   lane_ab.mon.min_replay_gap = 1000;
   lane_ba.mon.min_replay_gap = 1000;
   lane_ab.mon.replays_cut = 0;
+  lane_ab.mon.naks_ahead = 0;
   lane_ab.mon.nak_then_replay = 0;
   lane_ab.mon.naks_dropped = 0;
   lane_ba.mon.naks_dropped = 0;
@@ -222,14 +255,18 @@ task automatic prepare_case();
   lane_ba.mon.drop_ack_from = -1;
   lane_ab.mon.corrupt_replay_head = 0;
   lane_ab.mon.corrupt_next_data = 0;
+  lane_ab.mon.nak_ahead = -1;
   lane_ba.mon.corrupt_after_nak = 0;
 endtask
 
-// STANDBY is off, because a narrowed transmitter returns to x16 before it enters STANDBY
-task automatic standby_off();
+// STANDBY off and an idle time of 2,048 cycles, because a narrowed transmitter returns to x16
+// before STANDBY and after every idle time, which light traffic would otherwise reach between
+// packets
+task automatic keep_narrow_width();
   logic [31:0] power;
   die_a.apb.apb_read(CD_PWR_CFG, power);
   power[2] = 1'b0;
+  power[31:16] = 16'd2048;
   die_a.apb.apb_write(CD_PWR_CFG, power);
   die_b.apb.apb_write(CD_PWR_CFG, power);
 endtask
@@ -238,7 +275,7 @@ task automatic bring_up_case(input logic [31:0] wpol_a, input logic [31:0] wpol_
                              input bit wpol, output bit ok);
   prepare_case();
   reset_both();
-  standby_off();
+  keep_narrow_width();
   die_a.apb.apb_write(CD_WPOL_CFG, 32'd256);
   die_b.apb.apb_write(CD_WPOL_CFG, 32'd256);
   die_a.apb.apb_write(CD_WPOL_THR, wpol_a);
@@ -278,6 +315,9 @@ task automatic case_width_lm_ack_lost();
   logic [7:0] lm_seq;
   logic [31:0] status;
   logic [31:0] crc_b;
+  logic [31:0] timeouts_a;
+  int rx_width_b;
+  int monitor_width;
   bring_up_case(WPOL_X8_ONLY, WPOL_NEVER, 1, ok);
   if (!ok) return;
   light_traffic(1, 0, 200, 40);
@@ -290,19 +330,26 @@ task automatic case_width_lm_ack_lost();
   naks = lane_ba.mon.naks;
   lane_ba.mon.drop_kinds = 'hE;
   lane_ba.mon.drop_flits = -1;
+  wait_lclk(lane_delay + 40);
+  die_b.apb.apb_read(CD_LINK_STS, status);
+  rx_width_b = 16 >> status[7:6];
   wait_for("two timeout replays at A", lane_ab.mon.replays, replays + 2, 20000, ok);
   lane_ba.mon.drop_flits = 0;
   wait_lclk(1000);
   die_a.apb.apb_read(CD_LINK_STS, status);
+  monitor_width = lane_ab.mon.link_width;
+  die_a.apb.apb_read(CD_TIMEOUTS, timeouts_a);
   drain(DRAIN_CYCLES, ok);
   die_b.apb.apb_read(CD_CRC_ERRS, crc_b);
-  $display("RESULT model_cases width_lm_ack_lost lm_seq=%0d last_nak_ack=%0d naks_b=%0d crc_b=%0d tx_width_code=%0d dropped=%0d",
-           lm_seq, lane_ba.mon.last_nak_ack, lane_ba.mon.naks - naks, crc_b, status[5:4],
-           lane_ba.mon.flits_dropped);
+  $display("RESULT model_cases width_lm_ack_lost lm_seq=%0d rx_width_b=x%0d lm_replayed=%0d timeouts_a=%0d last_nak_ack=%0d naks_b=%0d crc_b=%0d tx_width_code=%0d dropped=%0d",
+           lm_seq, rx_width_b, lane_ab.mon.lm_replayed, timeouts_a, lane_ba.mon.last_nak_ack,
+           lane_ba.mon.naks - naks, crc_b, status[5:4], lane_ba.mon.flits_dropped);
+  if (rx_width_b != 8 || lane_ab.mon.lm_replayed < 2 || timeouts_a < 2)
+    tb_error("the case was not reached: B had not switched, or A did not replay the LM on two timeouts");
   expect_no_retrain("width_lm_ack_lost");
-  if (status[5:4] != 2'd1 || lane_ab.mon.link_width != 8)
+  if (status[5:4] != 2'd1 || monitor_width != 8)
     tb_error($sformatf("A transmits at code %0d (monitor x%0d) after the case, expected x8",
-                       status[5:4], lane_ab.mon.link_width));
+                       status[5:4], monitor_width));
   if (lane_ba.mon.naks == naks) tb_error("B sent no NAK after the width LM");
   else if (8'(lane_ba.mon.last_nak_ack - lm_seq) >= 8'd128)
     tb_error("B's last NAK does not cover the width LM");
@@ -312,6 +359,9 @@ task automatic case_width_cross_ack_lost();
   bit ok;
   int unsigned replays_ab;
   int unsigned replays_ba;
+  int tx_a;
+  int tx_b;
+  int widths[2];
   bring_up_case(WPOL_X8_ONLY, WPOL_X8_ONLY, 1, ok);
   if (!ok) return;
   light_traffic(1, 1, 200, 40);
@@ -334,10 +384,20 @@ task automatic case_width_cross_ack_lost();
   lane_ba.mon.drop_flits = 0;
   lane_ab.mon.drop_ack_from = -1;
   lane_ba.mon.drop_ack_from = -1;
+  wait_lclk(1000);
+  width_sample("after recovery", tx_a, tx_b);
+  widths[0] = lane_ab.mon.link_width;
+  widths[1] = lane_ba.mon.link_width;
   drain(DRAIN_CYCLES, ok);
-  $display("RESULT model_cases width_cross_ack_lost lm_seq=%0d/%0d widths=%0d/%0d dropped=%0d/%0d",
-           lane_ab.mon.last_lm_seq, lane_ba.mon.last_lm_seq, lane_ab.mon.link_width,
-           lane_ba.mon.link_width, lane_ab.mon.flits_dropped, lane_ba.mon.flits_dropped);
+  $display("RESULT model_cases width_cross_ack_lost lm_seq=%0d/%0d lm_replayed=%0d/%0d widths=%0d/%0d dropped=%0d/%0d",
+           lane_ab.mon.last_lm_seq, lane_ba.mon.last_lm_seq, lane_ab.mon.lm_replayed,
+           lane_ba.mon.lm_replayed, widths[0], widths[1], lane_ab.mon.flits_dropped,
+           lane_ba.mon.flits_dropped);
+  if (lane_ab.mon.lm_replayed == 0 || lane_ba.mon.lm_replayed == 0)
+    tb_error("the case was not reached: a width LM was not replayed after its ACK was lost");
+  if (tx_a != 8 || tx_b != 8 || widths[0] != 8 || widths[1] != 8)
+    tb_error($sformatf("widths x%0d/x%0d (monitors x%0d/x%0d) after the case, expected x8 both ways",
+                       tx_a, tx_b, widths[0], widths[1]));
   expect_no_retrain("width_cross_ack_lost");
 endtask
 
@@ -367,23 +427,44 @@ task automatic case_nak_spent_replay_garbled();
   expect_no_retrain("nak_spent_replay_garbled");
 endtask
 
-// A's ACK control flit is damaged a few beats before A's two data flits, so B's NAK acks neither
-// and B's ACK of both follows close behind it. The offset is swept until the replay is cut.
+// A two-flit write from A with an idle beat ahead of it damaged into a flit header, so B NAKs
+// with an ACK below both flits and ACKs both about twelve cycles later. The distance of the fake
+// header is swept until that ACK meets A's replay after its first flit; a second write follows.
 task automatic case_replay_cut_by_ack();
   bit ok;
+  int rounds = 0;
+  int unsigned two_flit_cuts;
   bring_up_case(WPOL_NEVER, WPOL_NEVER, 0, ok);
   if (!ok) return;
-  for (int offset = 0; offset < 80 && lane_ab.mon.replays_cut == 0; offset += 2) begin
-    lane_ab.mon.corrupt_kind = 2;
-    die_b.stream_src.stream_send(8'd1, 8'd1, 8'd0, 64);
-    wait_lclk(offset);
-    die_a.axi.axi_write(8'd1, REGION_BASIC + 48'(offset * 256), 3, 6, BURST_INCR);
-    wait_lclk(600);
-    lane_ab.mon.corrupt_kind = 0;
+  wait_lclk(500);
+  for (int ahead = 0; ahead <= 5 && lane_ab.mon.replays_cut == 0; ahead++) begin
+    for (int follow = 0; follow < 3 && lane_ab.mon.replays_cut == 0; follow++) begin
+      int unsigned made = lane_ab.mon.naks_ahead;
+      lane_ab.mon.nak_ahead = ahead;
+      die_a.axi.axi_write(8'd1, REGION_BASIC + 48'(rounds * 512), 3, 6, BURST_INCR);
+      wait_lclk(80 - 30 * follow);
+      die_a.axi.axi_write(8'd2, REGION_BASIC + 48'(rounds * 512 + 256), 0, 6, BURST_INCR);
+      wait_lclk(600);
+      lane_ab.mon.nak_ahead = -1;
+      rounds++;
+      if (lane_ab.mon.naks_ahead == made) tb_note("no idle run ahead of the write, round repeated");
+    end
+  end
+  two_flit_cuts = lane_ab.mon.replays_cut;
+
+  // Failing that, A streams nine flits, so B's ACKs keep arriving during the replay
+  for (int ahead = 0; ahead <= 5 && lane_ab.mon.replays_cut == 0; ahead++) begin
+    lane_ab.mon.nak_ahead = ahead;
+    die_a.stream_src.stream_send(8'd4, 8'd1, 8'd0, 2048);
+    wait_lclk(800);
+    lane_ab.mon.nak_ahead = -1;
+    rounds++;
   end
   drain(DRAIN_CYCLES, ok);
-  $display("RESULT model_cases replay_cut_by_ack replays=%0d cut=%0d min_gap_beats=%0d",
-           lane_ab.mon.replays, lane_ab.mon.replays_cut, lane_ab.mon.min_replay_gap);
+  $display("RESULT model_cases replay_cut_by_ack rounds=%0d naks_made=%0d replays=%0d cut=%0d two_flit_cut=%0d min_gap_beats=%0d",
+           rounds, lane_ab.mon.naks_ahead, lane_ab.mon.replays, lane_ab.mon.replays_cut,
+           two_flit_cuts, lane_ab.mon.min_replay_gap);
+  if (lane_ab.mon.naks_ahead == 0) tb_error("no NAK was made ahead of a write, so the case was not reached");
   if (lane_ab.mon.replays_cut == 0)
     tb_error("no replay was cut short by an ACK, so the case was not reached");
   if (lane_ab.mon.short_replay_gaps != 0)
@@ -516,62 +597,106 @@ task automatic width_sample(input string label, output int tx_a, output int tx_b
            16 >> status_b[7:6], tx_b, 16 >> status_a[7:6]);
 endtask
 
-// Light and heavy phases: the policy narrows to x8 and x4 only after whole windows and widens
-// at once on a backlog
+// Load of the busier direction in percent, as the width policy counts it: four beats per data flit
+function automatic real policy_load(int unsigned flits_ab, int unsigned flits_ba, longint cycles);
+  int unsigned flits = flits_ab > flits_ba ? flits_ab : flits_ba;
+  return percent(4.0 * real'(flits), real'(cycles));
+endfunction
+
+// One phase of 1 KiB packets from A at a fixed gap. A "reach" phase must end at the given width
+// and never go below it; a "hold" phase must keep it throughout.
+task automatic width_phase(input string label, input int gap, input int packets, input int target,
+                           input bit hold, input int window, output longint unsigned narrowed_at);
+  longint unsigned start = lclk_cycle;
+  int unsigned flits_ab = lane_ab.mon.data_flits;
+  int unsigned flits_ba = lane_ba.mon.data_flits;
+  int tx_a;
+  int tx_b;
+  int narrowest = 16;
+  int widest = 4;
+  bit reached = 0;
+  narrowed_at = 0;
+  fork
+    for (int n = 0; n < packets; n++) begin
+      die_a.stream_src.stream_send(8'd2, 8'd1, 8'd0, 1024);
+      wait_lclk(gap);
+    end
+    while (lclk_cycle - start < longint'(gap) * packets) begin
+      wait_lclk(100);
+      width_sample(label, tx_a, tx_b);
+      if (tx_a < narrowest) narrowest = tx_a;
+      if (tx_a > widest) widest = tx_a;
+      if (tx_a < 16 && narrowed_at == 0) narrowed_at = lclk_cycle;
+      if (!hold && reached && tx_a > target)
+        tb_error($sformatf("%s phase widened from x%0d to x%0d under a steady load", label, target,
+                           tx_a));
+      if (tx_a == target) reached = 1;
+    end
+  join
+  $display("RESULT width_policy phase %s gap=%0d load=%0.1f%% widths x%0d..x%0d end x%0d", label, gap,
+           policy_load(lane_ab.mon.data_flits - flits_ab, lane_ba.mon.data_flits - flits_ba,
+                       longint'(lclk_cycle - start)), narrowest, widest, tx_a);
+  if (narrowest < target)
+    tb_error($sformatf("%s phase went down to x%0d, below x%0d", label, narrowest, target));
+  if (hold && widest > target)
+    tb_error($sformatf("%s phase widened to x%0d although the load stays under the widening threshold",
+                       label, widest));
+  if (tx_a != target)
+    tb_error($sformatf("%s phase ends at x%0d, expected x%0d", label, tx_a, target));
+endtask
+
+// Steady light load narrows to x8 and then x4, widening needs one and a half times the threshold,
+// and a backlog widens at once. Gaps stay under CD_PWR_CFG.IDLE, which is raised for that, and
+// BACKLOG is raised above one 1 KiB segment, which the packer offers whole.
 task automatic test_width_policy();
   bit ok;
   int window = 512;
   int tx_a;
   int tx_b;
-  bit saw8 = 0;
-  bit saw4 = 0;
-  longint unsigned phase_start;
-  longint unsigned narrow_first = 0;
-  int widen_cycles = -1;
+  longint unsigned heavy_end;
+  longint unsigned narrowed_at;
   reset_both();
-  standby_off();
+  keep_narrow_width();
   die_a.apb.apb_write(CD_WPOL_CFG, 32'(window));
   die_b.apb.apb_write(CD_WPOL_CFG, 32'(window));
+  die_a.apb.apb_write(CD_WPOL_THR, 32'h0050_0C1E);
+  die_b.apb.apb_write(CD_WPOL_THR, 32'h0050_0C1E);
   bring_up(WIDTH_X16 | SPARE_EN | WPOL_EN, ok);
   if (!ok) return;
-  for (int round = 0; round < 2; round++) begin
-    // Heavy
+
+  // A backlog first, so that every round starts at x16 with a window that restarted under traffic
+  for (int round = 0; round <= 2; round++) begin
+    longint unsigned phase_start;
+    int widen_cycles = -1;
     for (int n = 0; n < 8; n++) die_a.stream_src.stream_send(8'd1, 8'd1, 8'd0, 4096);
     phase_start = lclk_cycle;
-    widen_cycles = -1;
     while (!die_a.stream_src.idle()) begin
       if (widen_cycles < 0 && lane_ab.mon.link_width == 16)
         widen_cycles = int'(lclk_cycle - phase_start);
       wait_lclk(1);
     end
+    heavy_end = lclk_cycle;
     width_sample("heavy", tx_a, tx_b);
     $display("RESULT width_policy round %0d back to x16 after %0d cycles of backlog", round,
              widen_cycles);
-    if (round > 0 && (widen_cycles < 0 || widen_cycles >= window))
-      tb_error("the width did not return to x16 before a window passed under backlog");
+    if (widen_cycles < 0 || widen_cycles >= window)
+      tb_error("the width did not return to x16 within a window of backlog");
+    if (round == 2) break;
 
-    // Medium, then light
-    for (int phase = 0; phase < 2; phase++) begin
-      int gap = phase == 0 ? 400 : 1500;
-      phase_start = lclk_cycle;
-      narrow_first = 0;
-      for (int n = 0; n < 12; n++) begin
-        die_a.stream_src.stream_send(8'd2, 8'd1, 8'd0, 1024);
-        wait_lclk(gap / 2);
-        width_sample(phase == 0 ? "medium" : "light", tx_a, tx_b);
-        if (tx_a == 8) saw8 = 1;
-        if (tx_a == 4) saw4 = 1;
-        if (tx_a < 16 && narrow_first == 0) narrow_first = lclk_cycle;
-        wait_lclk(gap / 2);
-      end
-      if (narrow_first != 0 && narrow_first - phase_start < longint'(window) && phase == 0 &&
-          round == 0)
-        tb_error("the width narrowed before a whole window of light load");
-    end
+    // Load between the thresholds, then above X8 but under one and a half times it
+    width_phase("medium", 100, 24, 8, 0, window, narrowed_at);
+    if (narrowed_at != 0 && narrowed_at < heavy_end + longint'(window) - 64)
+      tb_error($sformatf("narrowed %0d cycles after the backlog ended, before a whole window",
+                         narrowed_at - heavy_end));
+    width_phase("x8 hold", 60, 40, 8, 1, window, narrowed_at);
+
+    // Under X4, then above X4 but under one and a half times it, then almost idle
+    width_phase("light", 400, 6, 4, 0, window, narrowed_at);
+    width_phase("x4 hold", 150, 16, 4, 1, window, narrowed_at);
+    width_phase("very light", 1500, 2, 4, 1, window, narrowed_at);
   end
-  $display("RESULT width_policy saw_x8=%0d saw_x4=%0d width_changes=%0d/%0d", saw8, saw4,
-           lane_ab.mon.width_changes, lane_ba.mon.width_changes);
-  if (!saw8 || !saw4) tb_error("the width policy did not narrow to both x8 and x4");
+  $display("RESULT width_policy width_changes=%0d/%0d", lane_ab.mon.width_changes,
+           lane_ba.mon.width_changes);
 endtask
 
 // Each direction narrows on its own, then both at once, under traffic
