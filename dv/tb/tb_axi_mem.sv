@@ -1,7 +1,9 @@
-// Memory subordinate behind a die's AXI4 manager port
+// AXI4 memory subordinate for the manager port, shared by the top-level and cd_axs unit testbenches
 
 module tb_axi_mem (
-    input  logic         lclk,
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         xmon_en,
     input  logic [  7:0] awid,
     input  logic [ 47:0] awaddr,
     input  logic [  7:0] awlen,
@@ -45,137 +47,220 @@ module tb_axi_mem (
     output logic         rlast,
     output logic [  7:0] ruser,
     output logic         rvalid,
-    input  logic         rready
+    input  logic         rready,
+    output int           errors,
+    output int           reads_done,
+    output int           writes_done
 );
-
-  import tb_pkg::*;
 
   string name = "mem";
 
-  // Knobs: ready chances, gaps and latencies in lclk cycles
-  int awready_pct = 100;
-  int wready_pct = 100;
-  int arready_pct = 100;
-  int r_gap_pct = 0;
-  int b_gap_pct = 0;
-  int read_latency = 4;
-  int write_latency = 2;
+  // Handshake chances in percent and latencies in clk cycles. The defaults are those of the
+  // cd_axs unit testbench; the top-level testbench sets its own in tb_top.
+  int awready_pct = 70;
+  int wready_pct = 75;
+  int arready_pct = 70;
+  int b_gap_pct = 30;
+  int r_gap_pct = 20;
+  int write_latency = 0;
+  int write_latency_spread = 20;
+  int read_latency = 0;
+
+  // Reads among the oldest this many may send the next beat, one ID at a time in order
+  int read_interleave = 4;
+
+  // W beats may arrive ahead of their AW, as AXI4 allows
+  bit w_ahead = 0;
+
+  // RUSER drawn at random per beat instead of coded from ID and beat
   bit ruser_per_beat = 0;
 
+  // The unit testbench codes AxUSER, QoS, region, cache, prot and WUSER from ID and address, so
+  // the far side can check them here
+  bit coded_fields = 1;
+
+  // Address bits that select a line of the image; the unit testbench aliases 128 KiB
+  int alias_bits = 17;
+
   // Progress
-  int unsigned writes = 0;
-  int unsigned reads = 0;
   int unsigned r_beats = 0;
   longint unsigned last_activity = 0;
-
-  logic [7:0] memory[logic [47:0]];
+  longint unsigned cycle = 0;
 
   typedef struct {
-    axi_req_t request;
-    longint unsigned due;
-  } pending_t;
+    logic [7:0]  id;
+    logic [47:0] addr;
+    logic [7:0]  len;
+    logic [2:0]  size;
+    logic [1:0]  burst;
+    int          beat;
+    longint      due;
+  } burst_t;
+
+  typedef struct {
+    logic [511:0] data;
+    logic [63:0]  strb;
+    logic         last;
+    logic [7:0]   user;
+  } beat_t;
 
   typedef struct {
     logic [7:0] id;
-    longint unsigned due;
-  } b_pending_t;
+    longint     due;
+  } response_t;
 
-  axi_req_t write_queue[$];
-  axi_w_t beat_queue[$];
-  int write_beat = 0;
-  b_pending_t b_queue[$];
-  pending_t read_queue[$];
-  int read_beat = 0;
-  logic [7:0] read_user;
-  longint unsigned cycle = 0;
+  logic [511:0] image[logic [47:0]];
+  burst_t write_queue[$];
+  beat_t beat_queue[$];
+  response_t b_queue[$];
+  burst_t read_queue[$];
 
-  function automatic logic [7:0] read_byte(logic [47:0] address);
-    return memory.exists(address) ? memory[address] : mem_init_byte(address);
+  // Coded side fields of the unit testbench
+  function automatic logic [7:0] coded_user(logic [7:0] id, logic [47:0] address);
+    return id ^ address[13:6] ^ address[47:40];
   endfunction
 
-  function automatic logic [511:0] read_line(logic [47:0] address);
+  function automatic bit fields_match(logic [7:0] id, logic [47:0] address, logic [7:0] user,
+                                      logic [3:0] qos, logic [3:0] region, logic [3:0] cache,
+                                      logic [2:0] prot);
+    return user === coded_user(id, address) && qos === (id[3:0] ^ id[7:4]) &&
+        region === (address[15:12] ^ address[35:32]) && cache === (address[9:6] ^ address[27:24]) &&
+        prot === (address[8:6] ^ address[22:20]);
+  endfunction
+
+  // WUSER changes every five beats for odd IDs, RUSER every six beats when ID bit 1 is set
+  function automatic logic [7:0] coded_wuser(logic [7:0] id, int beat);
+    return id ^ (id[0] ? 8'(beat / 5) : 8'd0);
+  endfunction
+
+  function automatic logic [7:0] coded_ruser(logic [7:0] id, int beat);
+    return (id + 8'h33) ^ (id[1] ? 8'(beat / 6) : 8'd0);
+  endfunction
+
+  function automatic logic [7:0] coded_buser(logic [7:0] id);
+    return id ^ 8'hA5;
+  endfunction
+
+  // Power-on contents, so reads of unwritten bytes still check something
+  function automatic logic [47:0] line_key(logic [47:0] address);
+    logic [47:0] key = {address[47:6], 6'b0};
+    if (alias_bits > 0) key &= (48'd1 << alias_bits) - 48'd1;
+    return key;
+  endfunction
+
+  function automatic logic [511:0] init_line(logic [47:0] key);
     logic [511:0] line;
-    logic [ 47:0] base = {address[47:6], 6'b0};
-    for (int k = 0; k < 64; k++) line[8*k+:8] = read_byte(base + 48'(k));
+    logic [31:0] index = 32'(key >> 6);
+    for (int w = 0; w < 16; w++) line[32*w+:32] = 32'(index * 32'h9E37_79B9) ^ 32'(w * 32'h0101_0101);
     return line;
   endfunction
 
-  // Match queued W beats to AWs in order and write the memory
+  function automatic logic [511:0] read_line(logic [47:0] address);
+    logic [47:0] key = line_key(address);
+    return image.exists(key) ? image[key] : init_line(key);
+  endfunction
+
+  // Beat address of an AXI4 burst (AMBA AXI4 specification, burst addressing)
+  function automatic logic [47:0] beat_address(burst_t request, int beat);
+    longint unsigned bytes = 64'd1 << request.size;
+    longint unsigned start = request.addr;
+    longint unsigned aligned = (start / bytes) * bytes;
+    longint unsigned total = bytes * (request.len + 1);
+    longint unsigned low;
+    if (request.burst == 2'b00 || beat == 0) return request.addr;
+    if (request.burst == 2'b10) begin
+      low = (start / total) * total;
+      return 48'(low + ((aligned + beat * bytes - low) % total));
+    end
+    return 48'(aligned + beat * bytes);
+  endfunction
+
+  function automatic void fail(string text);
+    $display("ERROR @%0d %s: %s", cycle, name, text);
+    errors++;
+  endfunction
+
+  // Match W beats to AWs in order and write the image
   function automatic void retire_writes();
     while (write_queue.size() > 0 && beat_queue.size() > 0) begin
-      axi_req_t request = write_queue[0];
-      axi_w_t beat = beat_queue.pop_front();
-      logic [47:0] base = {beat_addr(request, write_beat) [47:6], 6'b0};
-      for (int k = 0; k < 64; k++) begin
-        if (beat.strb[k]) memory[base+48'(k)] = beat.data[8*k+:8];
-      end
-      if (beat.last != (write_beat == request.len))
-        tb_error($sformatf(
-                 "%s WLAST %0d on beat %0d of a %0d-beat burst, id %0d",
-                 name,
-                 beat.last,
-                 write_beat,
-                 request.len + 1,
-                 request.id
-                 ));
-      if (write_beat == request.len) begin
-        b_pending_t response;
-        response.id  = request.id;
-        response.due = cycle + longint'(write_latency);
+      beat_t beat = beat_queue.pop_front();
+      int k = write_queue[0].beat;
+      logic [47:0] key = line_key(beat_address(write_queue[0], k));
+      logic [511:0] line = read_line(key);
+      for (int b = 0; b < 64; b++) if (beat.strb[b]) line[8*b+:8] = beat.data[8*b+:8];
+      image[key] = line;
+      if (coded_fields && beat.strb != '0 && beat.user !== coded_wuser(write_queue[0].id, k))
+        fail($sformatf("WUSER %h on beat %0d of id %h", beat.user, k, write_queue[0].id));
+      if (beat.last !== (k == int'(write_queue[0].len)))
+        fail($sformatf("WLAST %0d on beat %0d of a %0d-beat burst, id %h", beat.last, k,
+                       write_queue[0].len + 1, write_queue[0].id));
+      if (k == int'(write_queue[0].len)) begin
+        response_t response;
+        response.id = write_queue[0].id;
+        response.due = cycle + write_latency + $urandom_range(write_latency_spread);
         b_queue.push_back(response);
         void'(write_queue.pop_front());
-        write_beat = 0;
-        writes++;
-      end else write_beat++;
+        writes_done++;
+      end else write_queue[0].beat = k + 1;
     end
   endfunction
 
-  // The memory shares the link domain's reset and forgets every transaction
+  // The memory shares the reset of the logic in front of it and forgets every transaction
   function automatic void reset();
     write_queue.delete();
     beat_queue.delete();
     b_queue.delete();
     read_queue.delete();
-    write_beat = 0;
-    read_beat = 0;
-    bvalid = 1'b0;
-    rvalid = 1'b0;
+    {awready, wready, arready, bvalid, rvalid} = '0;
+  endfunction
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
   endfunction
 
   initial begin
-    awready = 1'b0;
-    wready = 1'b0;
-    arready = 1'b0;
-    bvalid = 1'b0;
-    rvalid = 1'b0;
+    errors = 0;
+    reads_done = 0;
+    writes_done = 0;
+    {awready, wready, arready, bvalid, rvalid} = '0;
     {bid, bresp, buser} = '0;
     {rid, rdata, rresp, rlast, ruser} = '0;
-    read_user = '0;
   end
 
   initial begin
     forever begin
       bit b_done;
       bit r_done;
-      @(posedge lclk);
+      burst_t request;
+      int candidates;
+      int pick;
+      int k;
+      @(posedge clk);
       cycle++;
+      if (rst_n !== 1'b1) begin
+        reset();
+        continue;
+      end
+
+      // Requests and write data
       if (awvalid === 1'b1 && awready) begin
-        write_queue.push_back(
-            {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos, awregion, awuser
-            });
+        request = '{awid, awaddr, awlen, awsize, awburst, 0, 0};
+        if (coded_fields && !fields_match(awid, awaddr, awuser, awqos, awregion, awcache, awprot))
+          fail($sformatf("AW fields of id %h addr %h not carried", awid, awaddr));
+        if (xmon_en === 1'b1 && awlock) fail("exclusive write reached memory with the monitor on");
+        write_queue.push_back(request);
         last_activity = cycle;
       end
       if (wvalid === 1'b1 && wready) begin
-        beat_queue.push_back({wdata, wstrb, wlast, wuser});
+        beat_queue.push_back('{wdata, wstrb, wlast, wuser});
         last_activity = cycle;
       end
       if (arvalid === 1'b1 && arready) begin
-        pending_t read;
-        read.request = {
-          arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos, arregion, aruser
-        };
-        read.due = cycle + longint'(read_latency);
-        read_queue.push_back(read);
+        request = '{arid, araddr, arlen, arsize, arburst, 0, cycle + read_latency};
+        if (coded_fields && !fields_match(arid, araddr, aruser, arqos, arregion, arcache, arprot))
+          fail($sformatf("AR fields of id %h addr %h not carried", arid, araddr));
+        if (xmon_en === 1'b1 && arlock) fail("exclusive read reached memory with the monitor on");
+        read_queue.push_back(request);
         last_activity = cycle;
       end
       b_done = bvalid && bready === 1'b1;
@@ -184,41 +269,42 @@ module tb_axi_mem (
       #0.2;
 
       awready = chance(awready_pct);
-      wready  = chance(wready_pct);
       arready = chance(arready_pct);
+      wready  = chance(wready_pct) && (w_ahead || write_queue.size() > beat_queue.size());
 
       // Write responses in completion order
       if (b_done) void'(b_queue.pop_front());
       if (!bvalid || b_done) begin
         if (b_queue.size() > 0 && b_queue[0].due <= cycle && !chance(b_gap_pct)) begin
           bid = b_queue[0].id;
-          bresp = RESP_OKAY;
-          buser = 8'($urandom);
+          bresp = 2'b00;
+          buser = coded_buser(b_queue[0].id);
           bvalid = 1'b1;
         end else bvalid = 1'b0;
       end
 
-      // Read data, one burst after the other
-      if (r_done) begin
-        r_beats++;
-        if (read_beat == read_queue[0].request.len) begin
-          void'(read_queue.pop_front());
-          read_beat = 0;
-          reads++;
-        end else read_beat++;
-      end
+      // Read data; a read whose ID has an older read waiting yields to the oldest
+      if (r_done) r_beats++;
       if (!rvalid || r_done) begin
-        if (read_queue.size() > 0 && read_queue[0].due <= cycle && !chance(r_gap_pct)) begin
-          axi_req_t request;
-          request = read_queue[0].request;
-          if (read_beat == 0 || ruser_per_beat) read_user = 8'($urandom);
-          rid = request.id;
-          rdata = read_line(beat_addr(request, read_beat));
-          rresp = RESP_OKAY;
-          rlast = read_beat == request.len;
-          ruser = read_user;
-          rvalid = 1'b1;
-        end else rvalid = 1'b0;
+        candidates = read_queue.size() < read_interleave ? read_queue.size() : read_interleave;
+        rvalid = 1'b0;
+        if (candidates > 0 && !chance(r_gap_pct)) begin
+          pick = $urandom_range(candidates - 1);
+          for (int i = 0; i < pick; i++) if (read_queue[i].id == read_queue[pick].id) pick = 0;
+          if (read_queue[pick].due <= cycle) begin
+            k = read_queue[pick].beat;
+            rid = read_queue[pick].id;
+            rdata = read_line(beat_address(read_queue[pick], k));
+            rresp = 2'b00;
+            rlast = k == int'(read_queue[pick].len);
+            ruser = ruser_per_beat ? 8'($urandom) : coded_ruser(read_queue[pick].id, k);
+            rvalid = 1'b1;
+            if (rlast) begin
+              read_queue.delete(pick);
+              reads_done++;
+            end else read_queue[pick].beat = k + 1;
+          end
+        end
       end
     end
   end

@@ -357,7 +357,9 @@ module tb_die (
   // The memory ignores requests while the link domain is in reset, which
   // also covers the cycles before the power-on reset reaches the flops
   tb_axi_mem mem (
-      .lclk(lclk),
+      .clk(lclk),
+      .rst_n(lrst_n),
+      .xmon_en(1'b0),
       .awid(m_axi_awid),
       .awaddr(m_axi_awaddr),
       .awlen(m_axi_awlen),
@@ -401,7 +403,10 @@ module tb_die (
       .rlast(m_axi_rlast),
       .ruser(m_axi_ruser),
       .rvalid(m_axi_rvalid),
-      .rready(m_axi_rready)
+      .rready(m_axi_rready),
+      .errors(),
+      .reads_done(),
+      .writes_done()
   );
 
   tb_axis_src stream_src (

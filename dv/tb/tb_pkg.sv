@@ -96,11 +96,10 @@ package tb_pkg;
   endfunction
 
   // Power-on memory contents, so reads of unwritten bytes still check something
+  // (the pattern of tb_axi_mem with no address aliasing)
   function automatic logic [7:0] mem_init_byte(logic [47:0] address);
-    logic [31:0] h = address[31:0] ^ {16'h0, address[47:32]};
-    h = h * 32'h9E37_79B1;
-    h = h ^ (h >> 15);
-    return h[7:0] ^ h[23:16];
+    logic [31:0] word = 32'(address[37:6] * 32'h9E37_79B9) ^ 32'(address[5:2] * 32'h0101_0101);
+    return word[8*address[1:0]+:8];
   endfunction
 
   function automatic logic [511:0] random_beat();

@@ -224,9 +224,38 @@ task automatic print_counters();
            stream_ba.beats_checked, flit_ab.flits_checked, flit_ba.flits_checked);
 endtask
 
+// Memories answer at once, in order and without gaps unless a test asks for more
+function automatic void memory_defaults();
+  die_a.mem.awready_pct = 100;
+  die_a.mem.wready_pct = 100;
+  die_a.mem.arready_pct = 100;
+  die_a.mem.b_gap_pct = 0;
+  die_a.mem.r_gap_pct = 0;
+  die_a.mem.write_latency = 2;
+  die_a.mem.write_latency_spread = 0;
+  die_a.mem.read_latency = 4;
+  die_a.mem.read_interleave = 1;
+  die_a.mem.w_ahead = 1;
+  die_a.mem.coded_fields = 0;
+  die_a.mem.alias_bits = 0;
+  die_b.mem.awready_pct = 100;
+  die_b.mem.wready_pct = 100;
+  die_b.mem.arready_pct = 100;
+  die_b.mem.b_gap_pct = 0;
+  die_b.mem.r_gap_pct = 0;
+  die_b.mem.write_latency = 2;
+  die_b.mem.write_latency_spread = 0;
+  die_b.mem.read_latency = 4;
+  die_b.mem.read_interleave = 1;
+  die_b.mem.w_ahead = 1;
+  die_b.mem.coded_fields = 0;
+  die_b.mem.alias_bits = 0;
+endfunction
+
 task automatic finish_test();
   bit ok;
   if (error_count == 0) drain(DRAIN_CYCLES, ok);
+  error_count += die_a.mem.errors + die_b.mem.errors;
   print_counters();
   test_done = 1;
   if (error_count == 0) $display("TEST PASSED %s", test_name);

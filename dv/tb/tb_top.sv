@@ -341,6 +341,7 @@ module tb_top;
     die_b.qch.name = "B qch";
     die_b.mem.name = "B mem";
     die_a.mem.name = "A mem";
+    memory_defaults();
     lane_ab.mon.name = "A->B lanes";
     lane_ba.mon.name = "B->A lanes";
     axi_ab.name = "A->B axi";
