@@ -258,7 +258,7 @@ Width change
 
 Each transmitter sets the width of its own direction. To change width it wakes any lanes it needs and sends SYNC on them, sends a width LM in a data flit, then at least 16 idle beats, then continues at the new width. The receiver switches when it accepts the LM flit. The width of every transmitted flit follows from its place in sequence order, so a replay that starts at or before the LM flit goes out at the old width, re-sends the LM and switches again after it. Each width LM carries the training epoch, and a retrain cancels a pending change.
 
-The transmitter switches in front of the first data flit that needs the other width. At the switch it sends SYNC on every lane of the new width, so their scramblers restart from ``seed(n)``, and a lane that leaves the width carries zero words from then on. A control flit has no place in sequence order and goes at the width on the wire. A control flit sent after the LM and before the switch therefore goes at the old width, and a receiver that has already switched does not see it, but the next header carries the same ACK and credits.
+The transmitter switches in front of the first data flit that needs the other width. At the switch it sends SYNC on every lane of the new width, so their scramblers restart from ``seed(n)``, and a lane that leaves the width carries zero words from then on. A control flit has no place in sequence order and goes at the width on the wire. Between a width LM flit and the switch that follows it the transmitter sends only idle beats, and an owed control flit or NAK waits until the switch, because the receiver changes its lane gearbox inside that idle run.
 
 Sideband
 --------
@@ -316,12 +316,14 @@ SLEEP and OFF are entered only through the Q-Channel, and ``CD_PWR_CFG.QSTATE`` 
 Width policy
 ~~~~~~~~~~~~
 
-With ``CD_LINK_CFG.WPOL_EN`` set, cd_pwr measures load over ``CD_WPOL_CFG.WINDOW`` cycles as the larger of the two directions seen locally, counting only cycles in which data is queued or in flight. Below ``CD_WPOL_THR.X8`` percent it narrows to x8 and below ``CD_WPOL_THR.X4`` percent to x4, each after a full window. A window with no traffic never narrows, a narrowed transmitter returns to x16 before STANDBY, and a backlog above ``CD_WPOL_THR.BACKLOG`` slots widens at once. An idle time of ``CD_PWR_CFG.IDLE`` cycles (at least 8), counted whether or not STANDBY is enabled, also returns the transmitter to x16 and restarts the window, so short bursts between idle times never narrow the link.
+With ``CD_LINK_CFG.WPOL_EN`` set, cd_pwr measures load over windows of ``CD_WPOL_CFG.WINDOW`` ``lclk`` cycles. The load of a window is the number of data beats of the busier direction, as seen locally, in percent of the beats x16 carries in the window. Every data flit sent or accepted counts four beats, replays included. After a window below ``CD_WPOL_THR.X8`` percent the transmitter narrows to x8, and below ``CD_WPOL_THR.X4`` percent to x4. A narrowed transmitter widens after a window at 1.5 times a threshold or more: to x16 at 1.5 times X8, and from x4 to x8 at 1.5 times X4. A window without a data flit keeps the width. A backlog above ``CD_WPOL_THR.BACKLOG`` slots at cd_pck (every message offered plus the slots it has buffered) returns the transmitter to x16 at once, and a narrowed transmitter returns to x16 before it enters STANDBY.
+
+An idle time of ``CD_PWR_CFG.IDLE`` cycles (at least 8) with no data queued or in flight either way, counted whether or not STANDBY is enabled, also returns the transmitter to x16. Backlog and idle time both restart the window. An idle link is therefore always at x16, so an AR that arrives on it never waits behind a narrow flit, and only traffic whose gaps stay shorter than the idle time for a whole window narrows the link. For example, with STANDBY off, ``WINDOW`` 512 and ``IDLE`` 64, a one-beat stream packet every 24 cycles (one data flit, about 17 percent) narrows an x16 link to x8 after one window, and one every 48 cycles (about 8 percent) narrows it to x4. At the reset values a 1 KiB packet is a backlog of 65 slots by itself and keeps the link at x16, and single reads separated by more than 16 idle cycles never narrow it.
 
 Stream and raw flit rules
 -------------------------
 
-Stream packets of one TID arrive in order and whole. Beats of different TIDs may be interleaved at the input; at the output they appear in segment order, so interleaving across TIDs is free at segment granularity. On link loss the receiving cd_stm closes every packet that is open at its ``m_axis`` with one beat carrying TKEEP all zero and TLAST, with the packet's TID and TDEST, and logs CD_ERR_STS.CUT_PKT. The sending cd_stm discards the remaining beats of every packet open at the loss, accepting them with TREADY high until their TLAST, and only then forwards new packets of that TID. Raw flits arrive in order and whole; a raw flit cut by link loss is dropped whole. The beat that closes a cut stream packet has TDATA and TUSER zero. The remaining beats of a raw flit cut at ``s_flit`` are taken and dropped, and ``m_flit`` releases a flit only when all four beats have arrived. With ``ST_FLUSH`` zero a stream segment closes after one quiet cycle.
+Stream packets of one TID arrive in order and whole. Beats of different TIDs may be interleaved at the input; at the output they appear in segment order, so interleaving across TIDs is free at segment granularity. On link loss the receiving cd_stm closes every packet that is open at its ``m_axis`` with one beat carrying TKEEP all zero and TLAST, with the packet's TID and TDEST, and logs CD_ERR_STS.CUT_PKT. The sending cd_stm discards the remaining beats of every packet open at the loss, accepting them with TREADY high until their TLAST, and only then forwards new packets of that TID. A packet whose sending die resets its own link domain ends with the last beat that die accepted before the reset. The partner closes it like any cut packet if it is open at its ``m_axis``, and otherwise none of it is delivered. The resetting die closes nothing at its own ``m_axis``. Raw flits arrive in order and whole; a raw flit cut by link loss is dropped whole. The beat that closes a cut stream packet has TDATA and TUSER zero. The remaining beats of a raw flit cut at ``s_flit`` are taken and dropped, and ``m_flit`` releases a flit only when all four beats have arrived. With ``ST_FLUSH`` zero a stream segment closes after one quiet cycle.
 
 Ordering
 --------
@@ -355,7 +357,7 @@ CD_LINK_STS       0x00C  RO    0             0 ACTIVE, 3:1 LSTATE, 5:4 TX_WIDTH,
 CD_LANE_STS       0x010  RO    0             17:0 receive lanes that passed the lane test
 CD_RX_MAP0..2     0x014  RO    see text      physical receive lane of logical lanes 0-5, 6-11, 12-15, 5 bits each
 CD_PWR_CFG        0x020  RW    0x00100006    1:0 QSTATE (2 SLEEP, 3 OFF), 2 STANDBY_EN, 31:16 IDLE (lclk cycles)
-CD_PWR_TMR        0x024  RW    0x40000400    15:0 QACCEPT (aclk cycles), 31:16 QACTIVE_IDLE (aclk cycles)
+CD_PWR_TMR        0x024  RW    0x40001000    15:0 QACCEPT (aclk cycles), 31:16 QACTIVE_IDLE (aclk cycles)
 CD_WPOL_CFG       0x028  RW    0x00000400    15:0 WINDOW (lclk cycles)
 CD_CRD_ALLOC0     0x02C  RW    0x13111301    dedicated rows: 7:0 RD, 15:8 WR, 23:16 RSP, 31:24 ST
 CD_CRD_ALLOC1     0x030  RW    0x00006005    7:0 RAW dedicated rows, 15:8 POOL_CAP
