@@ -736,9 +736,10 @@ task automatic stream_both_ways(input int packets, output real pct_ab, output re
 endtask
 
 // Flit errors on both directions against the same traffic without them
+// 480 packets make about 8,300 flits each way, so 1e-3 damages about eight in each direction
 task automatic test_retry_fer();
   bit  ok;
-  int  packets = 48;
+  int  packets = 480;
   real clean_ab;
   real clean_ba;
   real noisy_ab;
@@ -765,6 +766,9 @@ task automatic test_retry_fer();
            lane_ba.mon.flits_corrupted, lane_ab.mon.naks, lane_ba.mon.naks);
   wait_lclk(500);
   verify_retry_counters();
+
+  if (fer > 0.0 && (lane_ab.mon.flits_corrupted == 0 || lane_ba.mon.flits_corrupted == 0))
+    tb_error("no flit was damaged in one direction, so the goodput figure measures nothing");
 
   // The goodput target is set at a flit error rate of 1e-3
   if (fer <= 1.0e-3 && goodput < 90.0)
