@@ -39,7 +39,9 @@ Component              Job
 ``tb_axi_mgr``         AXI4 manager on ``s_axi``. Requests are queued and issued on all five channels at
                        once, with random valid gaps and random or held BREADY and RREADY.
 ``tb_axi_mem``         Memory subordinate on ``m_axi`` with random ready, read latency (for example 130
-                       cycles, 270 ns, in ``rd_throughput``) and write response latency.
+                       cycles, 270 ns, in ``rd_throughput``), write response latency and optional read
+                       interleaving across IDs. The cd_axs unit testbench uses the same model with its
+                       own settings (see below).
 ``tb_axis_src/sink``   Stream source with TID, TDEST, TUSER, sparse TKEEP, beat-level interleaving of
                        several TIDs and a mid-packet pause, and a sink with random TREADY.
 ``tb_flit_src/sink``   Raw flit source and sink.
@@ -47,6 +49,11 @@ Component              Job
 ``tb_qch``             Q-Channel controller. ``qchan_request(state)`` on a die writes
                        ``CD_PWR_CFG.QSTATE``, drops QREQn and waits for QACCEPTn or QDENY.
 =====================  ==================================================================================
+
+AXI memory model
+~~~~~~~~~~~~~~~~
+
+The top-level testbench and the cd_axs unit testbench share one memory model, ``dv/tb/tb_axi_mem.sv``. Its defaults are the unit testbench's settings: ready 70 to 75 percent of cycles, write responses 0 to 20 cycles after WLAST with gaps, read beats of up to four bursts interleaved (one burst per ID at a time, in order), user, QoS, region, cache and prot fields checked against the unit stimulus, which codes them from ID and address, and an image that repeats every 128 KiB. ``memory_defaults`` in the top-level testbench sets ready every cycle, no gaps, write responses after 2 cycles, reads in order after 4 cycles, W beats ahead of their AW and no repeat, and tests change these as they need (``rd_throughput`` sets the read latency, ``random_mixed`` random ready and gaps). Unwritten memory reads as word ``w`` of 64-byte line ``L`` equal to ``L * 0x9E3779B9 ^ w * 0x01010101`` (32 bits), and the reference models of both testbenches start from the same contents.
 
 Reference models
 ~~~~~~~~~~~~~~~~
@@ -61,6 +68,8 @@ Lane monitor
 ~~~~~~~~~~~~
 
 The monitor learns the logical lane of each physical lane from MARKER words, reseeds its own model of the lane scrambler at every SYNC, descrambles, and rebuilds beats and flits. After training or a wake the width is that of the lanes synced with logical lane 0. After that each flit is decoded at the width the width change rule gives it: a new data flit at the width set by the last width LM, a replayed data flit at the width of its first transmission, and a control flit at the width on the wire, which changes with the SYNC that restarts the lanes of a new width. For every flit it checks both CRC fields against zlib ``crc32()`` over DPI-C (``tb_crc.c``), that the kind in the type byte is not zero, that control flits carry sequence zero and empty slots, that idle beats are zero, that new data flits are numbered without gaps, that every replayed flit carries the same payload as its first transmission, and that every message has a known opcode with zero slots after the end opcode. It counts flits, data flits, control flits, NAKs, replays and messages per class, and keeps the last credit counter of each class with the cycle it changed. Because the transmitter must always be right, a CRC mismatch here is an error.
+
+At a width switch the transmitter sends SYNC on every lane of the new width while the lanes that leave carry zero. The monitor treats SYNC on logical lane 0 in data mode as a switch and reports an error if another lane in data mode carries anything but SYNC or zero in that cycle. Between a width LM that changes the width and the switch only idle beats may follow, unless a replay goes back to the LM. A retrain cancels a pending change, so an LM replayed after training no longer switches the monitor. A flit that is cut because its lanes leave data mode is judged later: a retrain may cut a flit, because the full replay after it restores every data flit, so the cut is forgiven when ALIGN follows, and it is an error when flits resume, or the lanes restart with SYNC, without training in between.
 
 Flit errors are chosen by the monitor, which sees the flit boundaries. At each flit start it corrupts, with probability FER, one random bit of one random word of an active lane of that flit, and the lane model applies the flip after the monitor. The type byte of each beat is never hit, so the far receiver frames every damaged flit it is not already discarding. The lane delay leaves time to decide on a whole flit before any of it reaches the far die, so the monitor can also drop a flit, by XORing every word with its clear value, which leaves scrambled idle beats on the wire. The directed controls are listed under Link tests.
 
@@ -268,12 +277,14 @@ Field                      Effect
 ``drop_kinds``             bit ``k`` selects flits of kind ``k`` for dropping
 ``drop_flits``             number of selected flits to drop, -1 until cleared
 ``drop_ack_from``          drop only flits whose ACK covers this sequence number
+``nak_ahead``              turn the idle beat 8 + n beats ahead of the next new data flit into a
+                           flit header, so the far receiver NAKs just before that flit and accepts it
 =========================  ==========================================================================
 
 Counters against the monitor
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After a CRC error the far receiver discards everything until it has seen four beats with a zero type byte. The monitor follows the same rule, so it knows which damaged flits the far die frames and which NAKs reach the far die outside a discard run. A discard that ends after four to seven zero beats is marked unsure, because the receiver may start counting only once its CRC check is done. ``check_retry_counters`` compares both dies after the drain:
+After a CRC error the far receiver discards everything until it has seen four beats with a zero type byte. The monitor follows the same rule, so it knows which damaged flits the far die frames. A discard that ends after four to seven zero beats is marked unsure, because the receiver may start counting only once its CRC check is done. ``check_retry_counters`` compares both dies after the drain:
 
 ================  =============================================================================
 Counter           Expected
@@ -282,7 +293,8 @@ CD_TX_FLITS       data flits the monitor saw leave that die, exactly
 CD_RX_FLITS       new (not replayed) data flits of the partner, exactly
 CD_CRC_ERRS       damaged partner flits that the die frames, less those after an unsure discard
 CD_NAKS_TX        NAK flits the monitor saw leave that die, exactly
-CD_NAKS_RX        partner NAK flits that arrive undamaged and framed, with the same allowance
+CD_NAKS_RX        partner NAK flits that arrive undamaged, exactly (a discarding receiver still
+                  applies a good control flit)
 CD_REPLAYS        at least one if any flit was replayed, at most NAKs received plus timeouts
                   plus retrains
 ================  =============================================================================
@@ -300,8 +312,8 @@ Tests
      - What it checks
      - Expected outcome and result
    * - retry_fer (4, FER=1e-3)
-     - 48 packets of 4 KiB each way clean, then again with flit errors both ways, and the counters against the monitor
-     - nothing lost, goodput at least 90 percent; passes with 96.3 percent
+     - 480 packets of 4 KiB each way clean, then again with flit errors both ways (about eight damaged flits each way at 1e-3), and the counters against the monitor. A run in which no flit was damaged in a direction fails, because its goodput would measure nothing
+     - nothing lost, goodput at least 90 percent; passes with 97.8 percent (9 and 8 damaged flits)
    * - retry_fer (5, FER=1e-2) and (6, FER=1e-2 +WPOL)
      - The same at ten times the error rate, the second with the width policy on. The goodput target is set at 1e-3, so it is only printed
      - nothing lost, counters match; both pass (goodput 76.5 and 80.3 percent)
@@ -313,7 +325,7 @@ Tests
      - first phase at least one timeout and no retrain; second phase exactly eight timeouts, one retrain, nothing lost; fails after the retrain with corrupted stream data
    * - model_cases (1, every case; 2 to 6, one case each with +CASE)
      - The five cases of ``dv/tests/cases/model_cases.txt``, read from the file and run in turn, each with its own reset and training
-     - the outcome written in the file; every case passes except replay_cut_by_ack (below), so the run of all five fails
+     - the outcome written in the file, and each case must show that it was reached (for example that the LM was replayed on two timeouts, or that a replay was cut short); nak_spent_replay_garbled and nak_in_replay_gap pass, the width cases fail on the width switch (below) and replay_cut_by_ack is not reached
    * - lane_repair (9, 10, 11 with FAIL_LANE 6, 0, 15)
      - Die A transmit lane dies under traffic, and the link retrains onto a spare
      - x16, nothing lost; fail because the retrain is handled as link loss
@@ -322,50 +334,55 @@ Tests
      - widths x16, x16, x8, dead lanes cleared in B's CD_LANE_STS, nothing lost; fails as lane_repair
    * - width_replay_lm (1)
      - A narrows to x8 under light load and its width LM flit is damaged, so the replay from the LM goes out at x16 and switches again
-     - LM replayed, x8 afterwards, no retrain, nothing lost; passes
+     - LM replayed, x8 afterwards, no retrain, nothing lost; fails on the width switch (below)
    * - width_both (1)
      - Only B narrows, then only A, then both at once, by thresholds per die, under traffic both ways
-     - the directions change independently; passes
+     - the directions change independently; fails on the width switch (below)
    * - width_policy (1)
-     - Heavy, medium (about 4 percent) and light (about 1 percent) phases twice, with a 512-cycle window, printing both widths from CD_LINK_STS over time
-     - x8 and x4 reached, no narrowing inside the first window, back at x16 within a window of backlog; fails because A to B never narrows
+     - 1 KiB packets from A at fixed gaps, twice: every 100 cycles (about 20 percent), every 60 (about 32), every 400 (5), every 150 (13) and every 1,500 (1), then a backlog of 4 KiB packets. STANDBY is off, WINDOW is 512, IDLE is 2,048 so the gaps never reach it, and BACKLOG is 80 slots so that one 1 KiB segment (65 slots) is not a backlog by itself. Both widths are printed from CD_LINK_STS every 100 cycles, with the load of each phase counted from the lane monitor as the policy counts it
+     - x8 reached from x16 and kept at 20 percent, x8 kept at 32 percent (under 1.5 times X8), x4 reached at 5 percent and kept at 13 and 1 percent (under 1.5 times X4), no narrowing within a window of the last backlog, x16 within a window of a new backlog; every width check passes (measured loads 21.6, 32.1, 5.0, 12.8 and 1.3 percent, x16 206 cycles into the backlog), and the test fails only on the width switch (below)
    * - width_fail (1)
      - A lane of A dies one cycle after A's width LM leaves
-     - a retrain, the dead lane out of B's CD_LANE_STS, nothing lost; fails with wrong CRCs from A and corrupted data after the retrain
+     - a retrain, the dead lane out of B's CD_LANE_STS, nothing lost; fails on the width switch (below)
    * - ar_latency (1, and 2 with +WPOL)
      - Three single 64-byte reads after each idle gap of 40, 200, 600, 1,100, 2,500 and 4,000 cycles (the window is 1,024) on an ACTIVE x16 link, AR handshake at A to ARVALID at B less the lane delay
-     - at most 24 cycles; policy off passes (21 at every gap), policy on fails (min 21, mean 36, max 45)
+     - at most 24 cycles; both pass with 21 at every gap
    * - rd_throughput (1)
      - The far memory latency is set so that an idle read takes 130 cycles from AR handshake to first R beat at A, then 2,048 reads of 64 bytes with 128 outstanding, and 1,024 with a 4-cycle memory for comparison
-     - at least 85 percent of 64 bytes per cycle; fails with 71.4 percent (74.7 percent with the short latency)
+     - at least 85 percent of 64 bytes per cycle; fails with 71.5 percent (73.4 percent with the short latency)
    * - credit_loop (1)
      - 4 KiB packets one at a time on an idle x16 link (STANDBY off, 14-cycle lane delay, sink always ready). A 4 KiB packet is 260 slots, exactly 65 rows, so its last beat at B's m_axis frees its last row. The loop is taken from that beat to the end of the last flit with a new ST credit arriving at A's lanes. The peak rows held by the stream class under load are printed
-     - at most 64 cycles; fails with 532 cycles (the credit waits for the poll period)
+     - at most 64 cycles; passes with 27.9 cycles mean and 28 worst, 11 rows held at most
    * - wr_throughput (1, and 2 with +WPOL)
      - 192 writes of 1 KiB from A, W payload at B
      - at least 88 percent; both pass with 90.1 percent
-   * - random_mixed (4, +WPOL)
-     - random_mixed with the width policy on
-     - all checked; fails like the other seeds (far W beat before its AW)
+   * - random_mixed (1 to 8, and 4 to 8 with +WPOL)
+     - random_mixed, some seeds with the width policy on
+     - all checked; seeds 1, 2, 4 (with the policy), 6, 7 and 8 pass, seed 3 fails because the RAW class stops, and seed 5 with and without the policy fails when both dies take the link down near cycle 17,060 (SLVERR, cut packets)
    * - pair_stream_x16 (11)
      - unchanged, at least 90 percent both ways
-     - fails (A to B 23.7 percent)
+     - passes with 91.0 percent each way
+   * - nak_cross (1)
+     - Traffic both ways at x16 with a replay timeout of 4,000 cycles, and one data flit damaged in each direction at once, so each NAK reaches a receiver that is discarding after its own error
+     - both NAKs met a discarding receiver, CD_NAKS_RX 1 on each die, a replay on each, CD_TIMEOUTS 0, no retrain, nothing lost
 
-The replay_cut_by_ack case needs B's ACK of two flits to reach A while the first replayed flit is in A's CRC stages. The test damages A's ACK control flit just before a two-flit write from A and sweeps the offset between them, but no offset has produced a replay that an ACK cuts short, so the case fails as not reached. The test does not yet check that no covered flit is replayed after the ACK arrives, because the transmitter's reaction time to an incoming ACK is not given by the specification.
+The width tests run with ``CD_PWR_CFG.IDLE`` at 2,048 cycles, because an idle time returns a narrowed transmitter to x16. With the monitor's width switch rules they all fail on the design at the time of writing: the transmitter switches to a new width without SYNC on the lanes of the new width (for example width_replay_lm seed 1, flit 8 after the LM in flit 7), and the retry_fer rows at 1e-2 read fewer NAKs in CD_NAKS_RX than arrived, because a receiver that is discarding does not yet apply a good control flit. Both rows stay known-fail until the matching cd_lan and cd_rtx changes land. In width_lm_ack_lost the case itself is reached: B switches to x8, A replays the LM at x16 on two timeouts, and B's NAK carries an ACK covering the LM.
 
-width_cross (FER 1e-2 with the width policy on both dies) still fails: after many changes the monitor finds data flits from B with zero CRC words, which looks like a flit sent at another width than the rule gives, but it has not been traced to the design or the monitor yet.
+The replay_cut_by_ack case needs B's ACK of a flit to reach A before A replays that flit. The test turns an idle beat 8 to 13 beats ahead of A's next new flit into a flit header, so B NAKs with an ACK below A's flits and then accepts them, first with a two-flit write and then with a nine-flit stream. Every ACK of flit ``k`` reaches A's lanes 2 to 6 cycles after A started replaying flit ``k`` (seed 5 with ``+FLIT_TRACE``), because the replay follows the first transmission at the same pace one NAK path later, so no replay is ever cut short and the case fails as not reached. The test does not check when a covered flit may still go out, because the specification gives no reaction time for an incoming ACK.
+
+nak_cross fails on the same missing cd_rtx rule (CD_NAKS_RX 1 where 3 NAKs arrived), and in seed 1 only the NAK from B to A met a discarding receiver, so it needs traffic without idle runs in both directions before it shows the case both ways.
 
 The plusargs ``+WPOL`` (set CD_LINK_CFG.WPOL_EN in tests that train with the default configuration) and ``+CASE`` (run one model case) belong to these tests. Every row was run once with the seeds and plusargs of ``dv/tests/list.txt``, and the results above are from those runs. The figures of the requirements come out as follows.
 
 ======================================  ========  ==============================
 Figure                                  Target    Measured
 ======================================  ========  ==============================
-x16 stream payload, both ways           90 %      A to B 23.7 %, B to A 91.0 %
+x16 stream payload, both ways           90 %      91.0 % each way
 1 KiB write payload                     88 %      90.1 % (policy off and on)
-AR latency beyond the lane delay        24        21 (policy off), 45 (policy on)
-goodput at FER 1e-3                     90 %      96.3 %
-64-byte reads, 130-cycle round trip     85 %      71.4 %
-credit loop, idle x16                   64        532 cycles
+AR latency beyond the lane delay        24        21 (policy off and on)
+goodput at FER 1e-3                     90 %      97.8 %
+64-byte reads, 130-cycle round trip     85 %      71.5 %
+credit loop, idle x16                   64        28 cycles worst
 ======================================  ========  ==============================
 
 Current results
@@ -424,7 +441,7 @@ Plusarg            Meaning
 ``+FAIL_LANE``     transmit lane of die A that dies in lane_repair (6)
 ``+DELAY``         one-way lane delay in cycles (14)
 ``+WAKE``          PHY P1-to-P0 wake time in cycles (32)
-``+PACKETS``       packets per phase in retry_fer (48)
+``+PACKETS``       packets per phase in retry_fer (480)
 ``+BURSTS``        bursts in pm_residency (24)
 ``+ROUNDS``        rounds in wake_causes (8) and the Q-Channel tests (4)
 ``+WATCHDOG``      cycle budget
