@@ -316,7 +316,7 @@ Tests
      - nothing lost, goodput at least 90 percent; passes with 97.8 percent (9 and 8 damaged flits)
    * - retry_fer (5, FER=1e-2) and (6, FER=1e-2 +WPOL)
      - The same at ten times the error rate, the second with the width policy on. The goodput target is set at 1e-3, so it is only printed
-     - nothing lost, counters match; both pass (goodput 76.5 and 80.3 percent)
+     - nothing lost, counters match; both fail only on CD_NAKS_RX, which reads fewer NAKs than arrived while the receiver was discarding
    * - retry_burst (1)
      - Eight flits from A in a row fail CRC at B under traffic both ways, so B asks for a retrain, and the full replay follows
      - one retrain, B's CD_CRC_ERRS reads 8, CD_ERR_STS.RETRAIN set, nothing lost; fails because the retrain is handled as link loss (SLVERR, cut packets)
