@@ -28,7 +28,7 @@ OFF        clock gated, all lanes P1              any wake cause: to WAKE
 WAKE       clock on, enabled lanes P0             every enabled lane in P0 with its PLL locked: to ON
 =========  =====================================  ===================================================
 
-The transmitter counts as idle in a cycle when ``trn_link_up`` and ``cfg_standby_en`` are high, ``axs_pwr_idle``, ``axm_pwr_idle``, ``pck_pwr_idle``, ``crd_pwr_idle`` and ``rtx_pwr_idle`` are high and ``rtx_pwr_tx_busy`` is low. ``upk_pwr_idle`` and ``stm_pwr_idle`` are left out on purpose. Data held for our own output ports, for example behind a stalled ``m_axis`` sink, gives the transmitter nothing to send, and the rows it frees later make credits owed, which wake the transmitter through cd_crd. A stream segment that cd_stm is still gathering wakes it once the segment reaches cd_pck. The SLEEP and OFF handshake and the width policy still look at all seven units. Anything else is a wake cause, which covers new data, NAKs, duplicates, owed ACKs and credits (all reported through ``rtx_pwr_tx_busy``), a link that leaves ACTIVE and STANDBY_EN being cleared. The idle time is ``cfg_idle_timer`` cycles (CD_PWR_CFG.IDLE), with a floor of 8, because at x4 the last beat taken by cd_lan needs four cycles to leave. DRAIN keeps the clock and lanes on for a few more cycles for the same reason. While SLEEP or OFF is being entered or left the machine is held in ON.
+The transmitter counts as idle in a cycle when ``trn_link_up`` and ``cfg_standby_en`` are high, ``axs_pwr_idle``, ``axm_pwr_idle``, ``pck_pwr_idle``, ``crd_pwr_idle`` and ``rtx_pwr_idle`` are high, and ``rtx_pwr_tx_busy`` and ``port_pwr_valid`` are low. ``upk_pwr_idle`` and ``stm_pwr_idle`` are left out on purpose. Data held for our own output ports, for example behind a stalled ``m_axis`` sink, gives the transmitter nothing to send, and the rows it frees later make credits owed, which wake the transmitter through cd_crd. Because cd_stm reports both of its halves in one ``stm_pwr_idle``, we take ``port_pwr_valid`` (any valid at our own request ports) for its transmit half. A stream packet therefore starts the wake with its first beat at ``s_axis``, not some 16 cycles later when cd_stm hands the gathered segment to cd_pck. The SLEEP and OFF handshake and the width policy still look at all seven units. Anything else is a wake cause, which covers new data, NAKs, duplicates, owed ACKs and credits (all reported through ``rtx_pwr_tx_busy``), a link that leaves ACTIVE and STANDBY_EN being cleared. The idle time is ``cfg_idle_timer`` cycles (CD_PWR_CFG.IDLE), with a floor of 8, because at x4 the last beat taken by cd_lan needs four cycles to leave. DRAIN keeps the clock and lanes on for a few more cycles for the same reason. While SLEEP or OFF is being entered or left the machine is held in ON.
 
 ``pwr_rtx_tx_on`` is high out of reset and in every state but STANDBY, including training, because cd_lan sends SYNC only while it is high. Its rise at the end of a wake makes cd_lan send SYNC on every active lane before the next flit.
 

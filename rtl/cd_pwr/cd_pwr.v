@@ -73,7 +73,7 @@ module cd_pwr #(
   localparam [QUIET_W-1:0] QUIET_CYCLES = 5'd16;
 
   wire [6:0] pwr_idle_inputs;
-  wire [4:0] pwr_tx_idle_inputs;
+  wire [5:0] pwr_tx_idle_inputs;
   wire [LANES-1:0] pwr_lane_on;
   wire [2*LANES-1:0] pwr_lane_req;
   wire pwr_lanes_off;
@@ -111,9 +111,12 @@ module cd_pwr #(
 
   // STANDBY looks at the transmit side only. Data waiting at our own output
   // ports (cd_upk and the receive half of cd_stm) sends nothing, and the
-  // credits it frees later are a wake cause of their own.
+  // credits it frees later are a wake cause of their own. A valid at our own
+  // request ports stands in for the transmit half of cd_stm, which reports
+  // only together with its receive half, and it starts the wake a few cycles
+  // before the work reaches cd_pck.
   assign pwr_tx_idle_inputs = {
-    axs_pwr_idle, axm_pwr_idle, pck_pwr_idle, crd_pwr_idle, rtx_pwr_idle
+    ~port_pwr_valid, axs_pwr_idle, axm_pwr_idle, pck_pwr_idle, crd_pwr_idle, rtx_pwr_idle
   };
 
   // Link domain quiet for the SLEEP and OFF handshake
@@ -134,7 +137,7 @@ module cd_pwr #(
   // Transmit STANDBY
   cd_pwr_stby #(
       .LANES (LANES),
-      .IDLE_N(5)
+      .IDLE_N(6)
   ) u_stby (
       .lclk           (lclk),
       .lrst_n         (lrst_n),

@@ -179,7 +179,7 @@ module tb_cd_pwr;
       .link_pwr_en    (u_die_``die.link_pwr_en), \
       .pwr_rtx_tx_on  (u_die_``die.pwr_rtx_tx_on), \
       .pwr_tx_clk_en  (u_die_``die.pwr_tx_clk_en), \
-      .may_sleep      (u_die_``die.axs_pwr_idle && \
+      .may_sleep      (u_die_``die.axs_pwr_idle && !u_die_``die.port_pwr_valid && \
                        u_die_``die.rtx_pwr_idle && !u_die_``die.rtx_pwr_tx_busy && \
                        u_die_``die.trn_link_up && cfg_standby_en[idx]), \
       .cfg_idle_timer (cfg_idle_timer[idx]), \
