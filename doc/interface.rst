@@ -258,7 +258,7 @@ Width change
 
 Each transmitter sets the width of its own direction. To change width it wakes any lanes it needs and sends SYNC on them, sends a width LM in a data flit, then at least 16 idle beats, then continues at the new width. The receiver switches when it accepts the LM flit. The width of every transmitted flit follows from its place in sequence order, so a replay that starts at or before the LM flit goes out at the old width, re-sends the LM and switches again after it. Each width LM carries the training epoch, and a retrain cancels a pending change.
 
-The transmitter switches in front of the first data flit that needs the other width. At the switch it sends SYNC on every lane of the new width, so their scramblers restart from ``seed(n)``, and a lane that leaves the width carries zero words from then on. A control flit has no place in sequence order and goes at the width on the wire. A control flit sent after the LM and before the switch therefore goes at the old width, and a receiver that has already switched does not see it, but the next header carries the same ACK and credits.
+The transmitter switches in front of the first data flit that needs the other width. At the switch it sends SYNC on every lane of the new width, so their scramblers restart from ``seed(n)``, and a lane that leaves the width carries zero words from then on. A control flit has no place in sequence order and goes at the width on the wire. Between a width LM flit and the switch that follows it the transmitter sends only idle beats, and an owed control flit or NAK waits until the switch, because the receiver changes its lane gearbox inside that idle run.
 
 Sideband
 --------
@@ -323,7 +323,7 @@ An idle time of ``CD_PWR_CFG.IDLE`` cycles (at least 8) with no data queued or i
 Stream and raw flit rules
 -------------------------
 
-Stream packets of one TID arrive in order and whole. Beats of different TIDs may be interleaved at the input; at the output they appear in segment order, so interleaving across TIDs is free at segment granularity. On link loss the receiving cd_stm closes every packet that is open at its ``m_axis`` with one beat carrying TKEEP all zero and TLAST, with the packet's TID and TDEST, and logs CD_ERR_STS.CUT_PKT. The sending cd_stm discards the remaining beats of every packet open at the loss, accepting them with TREADY high until their TLAST, and only then forwards new packets of that TID. Raw flits arrive in order and whole; a raw flit cut by link loss is dropped whole. The beat that closes a cut stream packet has TDATA and TUSER zero. The remaining beats of a raw flit cut at ``s_flit`` are taken and dropped, and ``m_flit`` releases a flit only when all four beats have arrived. With ``ST_FLUSH`` zero a stream segment closes after one quiet cycle.
+Stream packets of one TID arrive in order and whole. Beats of different TIDs may be interleaved at the input; at the output they appear in segment order, so interleaving across TIDs is free at segment granularity. On link loss the receiving cd_stm closes every packet that is open at its ``m_axis`` with one beat carrying TKEEP all zero and TLAST, with the packet's TID and TDEST, and logs CD_ERR_STS.CUT_PKT. The sending cd_stm discards the remaining beats of every packet open at the loss, accepting them with TREADY high until their TLAST, and only then forwards new packets of that TID. A packet whose sending die resets its own link domain ends with the last beat that die accepted before the reset. The partner closes it like any cut packet if it is open at its ``m_axis``, and otherwise none of it is delivered. The resetting die closes nothing at its own ``m_axis``. Raw flits arrive in order and whole; a raw flit cut by link loss is dropped whole. The beat that closes a cut stream packet has TDATA and TUSER zero. The remaining beats of a raw flit cut at ``s_flit`` are taken and dropped, and ``m_flit`` releases a flit only when all four beats have arrived. With ``ST_FLUSH`` zero a stream segment closes after one quiet cycle.
 
 Ordering
 --------
