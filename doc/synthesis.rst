@@ -195,19 +195,30 @@ Two changes brought the unit from 68,183 to 58,941 cells and from -10 ps to +430
 Layout
 ------
 
-cd_pwr, the smallest unit (3,913 cells), was placed and routed with ``make pnr UNIT=cd_pwr``. No other block has been placed and routed. ``cd_top`` is far above 40,000 cells, so its layout is to be run unit by unit.
+The small units were placed and routed one at a time with ``make pnr UNIT=<unit>``, on two threads each. The table gives the checks of ``syn/signoff.tcl`` on the routed design. Routed nets count every signal net with at least two pins, and an unrouted net is one of those without wires.
 
-===========================  =============================
-Check                        cd_pwr
-===========================  =============================
-unrouted nets                0
-router DRC violations        0
-setup slack, WC              1,135.5 ps
-hold slack, WC               8.4 ps
-setup slack, BC              1,306.3 ps
-hold slack, BC               24.4 ps
-cell area                    614 um2 at 45 percent utilization
-run time                     18 minutes on two threads
-===========================  =============================
+========================  ============  ============  ============  ============  ============
+Check                     cd_pwr        cd_crd        cd_sbd        cd_reg        cd_trn
+========================  ============  ============  ============  ============  ============
+cells after synthesis     3,913         5,178         5,195         13,602        7,892
+routed nets               not counted   6,242         5,890         18,063        8,591
+unrouted nets             0             0             0             0             0
+router DRC violations     0             0             0             0             0
+setup slack, WC (ps)      1,135.5       1,172.4       1,338.5       1,182.4       1,094.7
+hold slack, WC (ps)       8.4           22.7          18.3          38.4          35.7
+setup slack, BC (ps)      1,306.3       1,330.1       1,411.4       1,464.0       1,292.7
+hold slack, BC (ps)       24.4          30.8          27.4          28.1          32.8
+cell area (um2)           614           736           843           2,404         953
+utilization               45 percent    45 percent    44 percent    46 percent    43 percent
+run time                  18 minutes    16 minutes    14 minutes    36 minutes    23 minutes
+========================  ============  ============  ============  ============  ============
 
-The slack after routing comes from OpenSTA with propagated clocks and the parasitics that OpenRCX extracted from the routed design (``6_final.spef``). No sign-off DRC deck or LVS is run. The checks are the router's own and KLayout's check that every LEF cell has a layout.
+The cd_pwr run came before the check counted routed nets. The cell counts come from the synthesis step of each layout run, so those of cd_sbd and cd_trn differ a little from the table above, which was taken from earlier RTL. The slack after routing comes from OpenSTA with propagated clocks and the parasitics that OpenRCX extracted from the routed design (``6_final.spef``). The cell area includes the buffers that placement and timing repair added, so it is larger than the synthesis area in the table above. No sign-off DRC deck or LVS is run. The checks are the router's own and KLayout's check that every LEF cell has a layout.
+
+Layout was not run on these blocks:
+
+* cd_rtx (41,774 cells), cd_pck (42,778), cd_axm (31,265) and cd_lan (58,941), because about 30,000 cells route in an hour on our machines and these longer runs were not started.
+* cd_axs, cd_upk and cd_stm, because at 89,000 to 125,000 cells they are above the roughly 60,000 cells that one layout run can take in 24 GB.
+* ``cd_top``, which is to be laid out unit by unit.
+
+Without these runs ``make pnr`` as a whole has not passed.
