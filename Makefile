@@ -71,3 +71,14 @@ pnr:
 	  syn/flow.sh pnr $$unit $(BUILD)/pnr || failed=1; \
 	done; \
 	exit $$failed
+
+# make gate UNIT="cd_pwr cd_sbd"
+.PHONY: gate
+
+gate:
+	@[ -n "$(UNIT)" ] || { echo "FAIL gate: name the units with UNIT"; exit 1; }
+	@failed=0; \
+	for unit in $(UNIT); do \
+	  $(PYTHON) scripts/gate.py $$unit --build $(BUILD) || failed=1; \
+	done; \
+	exit $$failed
