@@ -17,7 +17,8 @@ RESETS = ("lrst_n", "arst_n")
 # valid or ready that is checked, and a flop of a datapath register has no
 # reset, so X there is legal until the first transfer.
 DATA_PATTERNS = (
-    (r"_data$", "flit, sideband and message payload, qualified by its valid"),
+    (r"_data$", "flit and link message payload, qualified by its valid"),
+    (r"_msg$", "sideband message payload, qualified by its valid"),
     (r"^prdata$", "APB read data, qualified by pready"),
     (r"_(w|r)data$", "AXI data beats, qualified by their valid"),
     (r"_tdata$", "stream beats, qualified by tvalid"),
