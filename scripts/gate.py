@@ -77,7 +77,8 @@ def ports_of(netlist, unit):
         ports.append((direction, name, width))
     if not ports:
         fail(f"no ports parsed from {unit}")
-    return ports, sorted(set(MACROS.findall(text)))
+    defined = set(re.findall(r"^module\s+(\w+)", text, re.M))
+    return ports, sorted(set(MACROS.findall(text)) - defined)
 
 
 def excluded(name, width):
@@ -146,7 +147,7 @@ def main():
     ports, macros = ports_of(netlist, unit)
     models = []
     for macro in macros:
-        model = os.path.join(REPO, "dv", "gate", f"{macro}.v")
+        model = os.path.join(REPO, "rtl", "common", "models", f"{macro}.v")
         if not os.path.isfile(model):
             fail(f"no simulation model for macro {macro} ({model})")
         models.append(model)
