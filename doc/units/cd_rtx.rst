@@ -84,7 +84,7 @@ Any header that leaves, data or control, settles everything owed up to that poin
 Replay, timeout and retrain
 ---------------------------
 
-A replay is started by a received NAK (after its ACK has been applied), by the replay timer, or by the link going down. The transmitter finishes the flit in progress, waits for six idle beats and then resends every open flit in order from the oldest. New data waits until the replay is done. A NAK or timeout during a replay starts it again from the oldest open flit, with a new idle gap. An ACK that arrives during a replay moves the replay forward past the flits it covers, without a gap, since the receiver is still in step.
+A replay is started by a received NAK (after its ACK has been applied), by the replay timer, or by the link going down. The transmitter finishes the flit in progress, waits for six idle beats and then resends every open flit in order from the oldest. New data waits until the replay is done. A NAK or timeout during a replay starts it again from the oldest open flit, with a new idle gap. An ACK that arrives during a replay moves the replay forward past the flits it covers. If open flits are left, the next one waits for a new run of six idle beats, because the far side cannot tell such a skip from the start of a replay, and if none are left new flits follow at once. The skip is not counted as a replay started.
 
 The replay timer counts ``lclk`` cycles while flits are open and the link is up, and is cleared by ACK progress, by a received NAK and by its own expiry. After ``cfg_replay_timeout`` cycles it starts a replay. ``cfg_retrain_thresh`` consecutive timeouts without ACK progress, or that many consecutive flits with a CRC error at the receiver, give a one-cycle ``rtx_trn_retrain`` pulse. Zero in either field turns the timer or the retrain request off.
 

@@ -83,11 +83,13 @@ module cd_rtx_tx (
   reg                    tx_replay_active;
   reg  [            7:0] tx_replay_ptr;
   reg                    tx_replay_gap;
+  reg                    tx_replay_skip;
   reg  [            2:0] tx_gap_count;
   wire [            7:0] tx_replay_dist;
   wire [            7:0] tx_replay_seq;
   wire                   tx_replay_done;
   wire                   tx_replay_go;
+  wire                   tx_replay_cut;
   wire                   tx_replay_trigger;
   wire                   tx_advance;
   wire                   tx_can_start;
@@ -185,11 +187,15 @@ module cd_rtx_tx (
   assign tx_ack_progress = rx_hdr_valid && (tx_ack_gain != 8'd0) && (tx_ack_gain <= tx_outstanding);
   assign tx_acked_next = tx_ack_progress ? rx_hdr_ack : tx_acked;
 
-  // Replay pointer, never behind the oldest unacknowledged flit
+  // Replay pointer, never behind the oldest unacknowledged flit. An ACK that
+  // overtakes the replay makes it skip forward, and the skip gets its own idle
+  // run, because the far side takes any data flit that does not follow the
+  // previous one as the start of a replay.
   assign tx_replay_dist = tx_replay_ptr - tx_first_open;
   assign tx_replay_seq = (tx_replay_dist > tx_outstanding) ? tx_first_open : tx_replay_ptr;
   assign tx_replay_done = (tx_replay_seq == tx_next_seq);
   assign tx_replay_go = tx_replay_active && !tx_replay_done;
+  assign tx_replay_cut = tx_replay_go && (tx_replay_dist > tx_outstanding);
 
   // Flit choice at a flit boundary
   assign tx_advance = lan_rtx_ready;
@@ -198,7 +204,7 @@ module cd_rtx_tx (
       pwr_rtx_tx_on && !tx_fresh;
   assign tx_start_nak = tx_can_start && tx_nak_owed && tx_width_ok;
   assign tx_start_replay = tx_can_start && !tx_nak_owed && tx_replay_go && tx_width_ok &&
-      (!tx_replay_gap || (tx_gap_count >= GAP_BEATS));
+      (!(tx_replay_gap || tx_replay_cut) || (tx_gap_count >= GAP_BEATS));
   assign tx_new_open = tx_can_start && !tx_nak_owed && !tx_replay_go && tx_room && tx_width_ok;
   assign tx_start_new = tx_new_open && pck_rtx_valid;
   assign tx_start_ctrl = tx_can_start && !tx_nak_owed && !tx_replay_go && !tx_start_new &&
@@ -331,6 +337,7 @@ module cd_rtx_tx (
       tx_replay_active <= 1'b0;
       tx_replay_ptr    <= CD_SEQ_INIT;
       tx_replay_gap    <= 1'b0;
+      tx_replay_skip   <= 1'b0;
       tx_gap_count     <= 3'd0;
     end else if (trn_link_init) begin
       tx_next_seq      <= CD_SEQ_INIT;
@@ -338,6 +345,7 @@ module cd_rtx_tx (
       tx_replay_active <= 1'b0;
       tx_replay_ptr    <= CD_SEQ_INIT;
       tx_replay_gap    <= 1'b0;
+      tx_replay_skip   <= 1'b0;
       tx_gap_count     <= 3'd0;
     end else begin
       tx_acked <= tx_acked_next;
@@ -345,17 +353,25 @@ module cd_rtx_tx (
         tx_next_seq <= tx_next_seq + 8'd1;
       end
 
-      // Go back to the oldest open flit, the ACK applied first
+      // Go back to the oldest open flit, the ACK applied first. A skip is
+      // not a new replay, so it is kept out of the replay event.
       if (tx_replay_trigger) begin
         tx_replay_active <= 1'b1;
         tx_replay_ptr    <= tx_acked_next + 8'd1;
         tx_replay_gap    <= 1'b1;
+        tx_replay_skip   <= 1'b0;
       end else if (tx_start_replay) begin
-        tx_replay_ptr <= tx_replay_seq + 8'd1;
-        tx_replay_gap <= 1'b0;
+        tx_replay_ptr  <= tx_replay_seq + 8'd1;
+        tx_replay_gap  <= 1'b0;
+        tx_replay_skip <= 1'b0;
+      end else if (tx_replay_cut) begin
+        tx_replay_ptr  <= tx_first_open;
+        tx_replay_gap  <= 1'b1;
+        tx_replay_skip <= tx_replay_skip || !tx_replay_gap;
       end else if (tx_replay_active && tx_replay_done) begin
         tx_replay_active <= 1'b0;
         tx_replay_gap    <= 1'b0;
+        tx_replay_skip   <= 1'b0;
       end
 
       // Idle beats since the last flit beat on the wire
@@ -591,7 +607,7 @@ module cd_rtx_tx (
     end else begin
       tx_evt_sent <= lan_rtx_ready && tx_valid_s3 && tx_first_s3 && (tx_kind_s3 == CD_KIND_DATA);
       tx_evt_nak_sent <= lan_rtx_ready && tx_valid_s3 && tx_first_s3 && (tx_kind_s3 == CD_KIND_NAK);
-      tx_evt_replay <= tx_start_replay && tx_replay_gap;
+      tx_evt_replay <= tx_start_replay && tx_replay_gap && !tx_replay_skip;
       tx_evt_timeout <= tx_timeout;
     end
   end
