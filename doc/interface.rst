@@ -234,6 +234,8 @@ ACKs ride in every flit header. With no data to send, the receiver sends a contr
 
 When a NAK and a new flit meet, the NAK wins: the new flit waits until the replay has been sent. An ACK and a NAK in the same header are both applied, the ACK first.
 
+A receiver that is discarding after a CRC error still frames flits and checks their CRC fields. A flit it takes while discarding is used only if both CRC fields are good, it is a control flit and its wire byte 128 is zero. Its ACK, NAK, credits and flags are then applied as for any good flit, and it is counted in ``CD_NAKS_RX`` when it carries a NAK. Every other flit taken while discarding is dropped unused and counts as neither a received flit nor a CRC error. Without this rule, when both directions see an error within one round trip, each NAK reaches a receiver that is discarding after its own error, and both sides recover only through the replay timer. The test of byte 128 is needed because a window two beats out of step, made of the second half of one good flit and the first half of the next, passes both CRC checks. Its byte 128 is then the type byte of a flit, which is never zero, while in a control flit it is slot padding.
+
 A receiver sends one NAK for each run of errors and arms the next when the expected flit has been accepted, when the link has retrained, or when four successive idle beats have arrived, so it sends at most one NAK per idle run. The last case matters: the Murphi model of the retry protocol found that without it a lost NAK during a width change leaves every later replay garbled with nothing to restart it. A control flit goes out at once for a NAK, for an answer to a received NAK or starved flag, or when a credit update is due, and otherwise after the coalescing time or at the first idle beat after a received flit. A duplicate makes an ACK owed on the coalescing timer. An ACK that arrives during a replay removes the flits it covers from the replay. If flits are left to replay, the next one still gets at least six idle beats in front of it, because a data flit that neither follows the previous one nor is new starts a replay as far as the receiver can tell. If none are left, new flits follow at once. A ``TIMEOUT`` of zero turns the replay timer off and a ``RETRAIN`` of zero turns the retrain request off. While the link is not ACTIVE no flit is sent; after a retrain the transmitter sends six idle beats and replays every unacknowledged flit.
 
 Training

@@ -46,7 +46,11 @@ Both CRC fields cover 124 bytes: a whole beat (beat 0 or 2) and the first 60 byt
 Receive path
 ------------
 
-The framer has three states. In HUNT a beat with a non-zero type byte starts a flit, and the next three beats complete it. After a CRC error the framer goes to DISCARD and drops every beat until four beats in a row have a zero type byte, then hunts again. The bad verdict comes two beats after the flit ends, so a flit that the framer started in those two beats is dropped with it. A run of four zero-type beats can only end on an idle beat, because beat 0 of a flit is never zero, so the framer always resumes at a flit boundary.
+The framer has three states. In HUNT a beat with a non-zero type byte starts a flit, and the next three beats complete it. After a CRC error the framer goes to DISCARD until four beats in a row have a zero type byte, then hunts again. A run of four zero-type beats can only end on an idle beat, because beat 0 of a flit is never zero, so the framer always resumes at a flit boundary.
+
+While discarding we keep framing, and every flit taken then is a shadow flit. The bad verdict comes two beats after the flit ends, so a flit that the framer started in those two beats is finished as a shadow flit too. A shadow flit goes through the CRC stages like any other, but it is never delivered, never sorted by sequence number and never counted as a CRC error. Only a shadow control flit with both CRC fields good and a zero byte 128 is used, and its header goes to cd_crd and the transmitter like any good header. This is what lets two NAKs that cross each start their replay. Without it each NAK arrives while the receiver is discarding after its own error, and both sides wait for the replay timer.
+
+The byte 128 test guards against a shadow flit framed two beats late, which can happen after a flit start was missed. Such a window holds the second half of one flit and the first half of the next, so both CRC fields match. Its byte 128 is then the type byte of the second flit and never zero, while in a control flit it is slot padding. Windows one or three beats off fail the CRC. Data flits are not used while discarding, because their byte 128 is payload and cannot tell the two cases apart.
 
 Each taken beat enters the CRC engine, and payload beat ``b`` is written to a four-row staging ``cd_ram_1r1w`` once wire beat ``b+1`` has arrived (the last one a cycle after the flit). The flit is judged in the cycle after its second CRC field is computed. Row 0 is read in that same cycle, ahead of the verdict, so an accepted payload reaches cd_upk as four beats on consecutive cycles starting the next cycle. The staging buffer needs only four rows, because a row is always read before the next flit can overwrite it.
 
@@ -67,7 +71,7 @@ A flit with a good CRC gives a ``rtx_crd_hdr_valid`` pulse with its credits, sta
 1 to 127    gap                   dropped, NAK owed unless one is already out
 ==========  ====================  ================================================
 
-A CRC error also makes a NAK owed unless one is already out. The receiver sends one NAK per error run and rearms when the expected flit is accepted, when the link retrains, or when a run of four idle beats completes. A lost NAK is covered by the partner's replay timer, and the idle-run rearm keeps a replay that arrives garbled (at a stale width) from going unanswered.
+A CRC error also makes a NAK owed unless one is already out. A shadow flit never makes one owed. The receiver sends one NAK per error run and rearms when the expected flit is accepted, when the link retrains, or when a run of four idle beats completes. A lost NAK is covered by the partner's replay timer, and the idle-run rearm keeps a replay that arrives garbled (at a stale width) from going unanswered.
 
 ACKs, NAKs and control flits
 ----------------------------
@@ -148,7 +152,7 @@ The unit testbench (``dv/unit/cd_rtx``) has three cases.
 
 ``loop_fer`` runs both sides at x16 with full sources and corrupts every flit with a probability of ``+FER_PPM`` per million (1,000 by default). It measures goodput as the payload beats delivered over the beats offered by cd_lan and fails below 90 percent of the error-free figure of ``loop_clean``.
 
-``loop_errors`` adds corruption and loss: data flits are corrupted (3 percent) or dropped (2 percent), control flits corrupted (5 percent), NAKs corrupted (30 percent) or dropped (10 percent), half of the data flits with sequence number 0 after a wrap are corrupted, idle beats are sometimes turned into false flit starts, and half way through a storm corrupts every flit for 4,000 cycles so that the retrain path is taken. Retrains requested by the unit are carried out by dropping ``trn_link_up`` on both sides and changing the width. The run fails if any of these cases was never injected. It also checks that a replay is always preceded by at least six idle beats.
+``loop_errors`` adds corruption and loss: data flits are corrupted (3 percent) or dropped (2 percent), control flits corrupted (5 percent), NAKs corrupted (30 percent) or dropped (10 percent), half of the data flits with sequence number 0 after a wrap are corrupted, idle beats are sometimes turned into false flit starts, and half way through a storm corrupts every flit for 4,000 cycles so that the retrain path is taken. Retrains requested by the unit are carried out by dropping ``trn_link_up`` on both sides and changing the width. The run fails if any of these cases was never injected. It also checks that a replay is always preceded by at least six idle beats. A run at seed 2 takes about 90 NAKs from control flits that arrive while the receiver is discarding.
 
 ``loop_width`` runs both sides with a cd_trn model that asks for a random new width every 300 to 3,000 cycles and marks the next source flit as the LM, and with a channel that follows ``rtx_lan_width`` for its lane rhythm. The far receiver of each direction switches three cycles after it delivers the LM flit of the current training. Until then beats tagged with another width reach it as random garbage, and after its own switch it receives nothing until the first beat at its new width (the SYNC). The LM flit is corrupted (30 percent) or dropped (20 percent), control flits of the other direction are corrupted or dropped (15 percent each) while a change is open, and other flits are corrupted at one percent. On top of the delivery checks it checks that every data flit on the wire carries the width that its sequence number calls for, and it fails unless at least four changes completed and an LM flit was hit. A reset of both units in mid-traffic and link initialisations with new trained widths are included. Seeds 1 to 8 pass with about 60 changes each, and a copy of the design that always replays at the new width fails the width check at once.
 

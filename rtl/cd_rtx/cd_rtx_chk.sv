@@ -30,6 +30,8 @@ module cd_rtx_chk (
     input logic         rx_hdr_valid,
     input logic [  7:0] rx_hdr_ack,
     input logic         rx_dup,
+    input logic         rx_shadow_good_v,
+    input logic         rx_hdr_nak,
     input logic [  1:0] rtx_lan_width,
     input logic         tx_switch,
     input logic         tx_start,
@@ -137,6 +139,8 @@ module cd_rtx_chk (
   cover property (rtx_trn_retrain);
   c_duplicate :
   cover property (rx_dup);
+  c_nak_while_discarding :
+  cover property (rx_shadow_good_v && rx_hdr_nak);
   c_pck_stall :
   cover property (pck_rtx_valid && !rtx_pck_ready && tx_in_flit);
 
@@ -190,6 +194,8 @@ bind cd_rtx cd_rtx_chk u_chk (
     .rx_hdr_valid    (rx_hdr_valid),
     .rx_hdr_ack      (rx_hdr_ack),
     .rx_dup          (rx_dup),
+    .rx_shadow_good_v(u_rx.rx_shadow_good_v),
+    .rx_hdr_nak      (rx_hdr_nak),
     .rtx_lan_width   (rtx_lan_width),
     .tx_switch       (u_tx.tx_switch),
     .tx_start        (u_tx.tx_start),

@@ -4,6 +4,8 @@
 // are staged in a four-row buffer, and the flit is judged in the cycle after
 // its last CRC stage. Accepted data flits then stream to cd_upk on four
 // consecutive cycles, and every good header goes to cd_crd and the transmitter.
+// While discarding we keep framing and checking, so the ACK and NAK of a good
+// control flit still reach the transmitter when both directions NAK at once.
 
 module cd_rtx_rx (
     input  wire         lclk,
@@ -51,6 +53,7 @@ module cd_rtx_rx (
   reg  [           1:0] rx_beat;
   reg  [           2:0] rx_zero_run;
   reg                   rx_after_flit;
+  reg                   rx_shadow;
   wire                  rx_type_zero;
   wire [           2:0] rx_zero_run_next;
   wire                  rx_idle_run_done;
@@ -59,12 +62,14 @@ module cd_rtx_rx (
   wire                  rx_start;
   wire                  rx_take;
   wire [           1:0] rx_take_beat;
+  wire                  rx_take_shadow;
 
   // Staging and header
   reg  [CD_BEAT_W-1:64] rx_prev_beat;
   reg  [     HDR_W-1:0] rx_hdr;
   reg                   rx_pay3_pending;
   reg                   rx_half0_ok;
+  reg                   rx_beat2_zero;
   reg                   rx_wr_en;
   reg  [           1:0] rx_wr_row;
   reg  [ CD_BEAT_W-1:0] rx_wr_data;
@@ -75,11 +80,14 @@ module cd_rtx_rx (
   // CRC and verdict
   reg                   rx_valid_s1;
   reg  [           1:0] rx_beat_s1;
+  reg                   rx_shadow_s1;
   reg  [     CRC_W-1:0] rx_field_s1;
   wire                  rx_crc_valid_s2;
   wire [     CRC_W-1:0] rx_crc_s2;
   wire                  rx_half_ok_s2;
+  wire                  rx_window_s2;
   wire                  rx_judge_s2;
+  wire                  rx_shadow_good_s2;
   wire                  rx_good_s2;
   wire [           1:0] rx_kind_s2;
   wire [           7:0] rx_seq_diff_s2;
@@ -97,6 +105,7 @@ module cd_rtx_rx (
   // Verdict stage
   reg                   rx_good_v;
   reg                   rx_bad_v;
+  reg                   rx_shadow_good_v;
   reg  [     HDR_W-1:0] rx_hdr_v;
 
   // Delivery
@@ -111,13 +120,15 @@ module cd_rtx_rx (
       (rx_zero_run == RESYNC_BEATS) ? rx_zero_run : rx_zero_run + 3'd1;
 
   // A bad verdict arrives two beats after the flit, so a flit started since
-  // then is dropped with it and the framer hunts from the resync run.
+  // then is finished as a shadow flit and the framer hunts from the resync run.
+  // Shadow flits are framed as usual but only their header can be used.
   assign rx_abort = rx_bad_v;
-  assign rx_state_eff = rx_abort ? FRAME_DISCARD : rx_state;
-  assign rx_start = lan_rtx_valid && trn_link_up && (rx_state_eff == FRAME_HUNT) && !rx_type_zero;
+  assign rx_state_eff = (rx_abort && (rx_state == FRAME_HUNT)) ? FRAME_DISCARD : rx_state;
+  assign rx_start = lan_rtx_valid && trn_link_up && (rx_state_eff != FRAME_FLIT) && !rx_type_zero;
   assign rx_take = rx_start || (lan_rtx_valid && trn_link_up && (rx_state_eff == FRAME_FLIT));
   assign rx_take_beat = rx_start ? 2'd0 : rx_beat;
-  assign rx_flit_start = rx_start;
+  assign rx_take_shadow = rx_start ? (rx_state_eff == FRAME_DISCARD) : (rx_shadow || rx_abort);
+  assign rx_flit_start = rx_start && !rx_take_shadow;
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
@@ -126,18 +137,23 @@ module cd_rtx_rx (
       rx_zero_run   <= 3'd0;
       rx_after_flit <= 1'b0;
       rx_burst_end  <= 1'b0;
+      rx_shadow     <= 1'b0;
     end else if (!trn_link_up || trn_link_init) begin
       rx_state      <= FRAME_HUNT;
       rx_beat       <= 2'd0;
       rx_zero_run   <= 3'd0;
       rx_after_flit <= 1'b0;
       rx_burst_end  <= 1'b0;
+      rx_shadow     <= 1'b0;
     end else begin
       rx_burst_end <= lan_rtx_valid && rx_after_flit && rx_type_zero &&
           (rx_state_eff == FRAME_HUNT);
       if (lan_rtx_valid) begin
         rx_zero_run   <= rx_zero_run_next;
         rx_after_flit <= rx_take && (rx_take_beat == LAST_BEAT);
+        if (rx_take) begin
+          rx_shadow <= rx_take_shadow;
+        end
         case (rx_state_eff)
           FRAME_HUNT: begin
             if (rx_start) begin
@@ -148,19 +164,28 @@ module cd_rtx_rx (
           FRAME_FLIT: begin
             rx_beat <= rx_beat + 2'd1;
             if (rx_beat == LAST_BEAT) begin
-              rx_state <= FRAME_HUNT;
+              rx_state <= rx_take_shadow ? FRAME_DISCARD : FRAME_HUNT;
             end
           end
           default: begin
+            // A zero run cannot end inside a flit, whose first beat is
+            // never zero, so a shadow flit never overlaps the resync.
             if (rx_zero_run_next == RESYNC_BEATS) begin
               rx_state <= FRAME_HUNT;
+            end else if (rx_start) begin
+              rx_state <= FRAME_FLIT;
+              rx_beat  <= 2'd1;
             end else begin
               rx_state <= FRAME_DISCARD;
             end
           end
         endcase
       end else if (rx_abort) begin
-        rx_state <= FRAME_DISCARD;
+        if (rx_state == FRAME_FLIT) begin
+          rx_shadow <= 1'b1;
+        end else begin
+          rx_state <= FRAME_DISCARD;
+        end
       end
     end
   end
@@ -172,6 +197,9 @@ module cd_rtx_rx (
       rx_prev_beat <= lan_rtx_data[CD_BEAT_W-1:64];
       if (rx_take_beat == 2'd0) begin
         rx_hdr <= lan_rtx_data[HDR_W-1:0];
+      end
+      if (rx_take_beat == 2'd2) begin
+        rx_beat2_zero <= rx_type_zero;
       end
     end
   end
@@ -235,8 +263,9 @@ module cd_rtx_rx (
   end
 
   always @(posedge lclk) begin
-    rx_beat_s1  <= rx_take_beat;
-    rx_field_s1 <= lan_rtx_data[CD_BEAT_W-1-:CRC_W];
+    rx_beat_s1   <= rx_take_beat;
+    rx_shadow_s1 <= rx_take_shadow;
+    rx_field_s1  <= lan_rtx_data[CD_BEAT_W-1-:CRC_W];
   end
 
   assign rx_half_ok_s2 = rx_crc_valid_s2 && (rx_crc_s2 == rx_field_s1);
@@ -248,7 +277,8 @@ module cd_rtx_rx (
   end
 
   // Verdict on the last beat's second CRC stage
-  assign rx_judge_s2 = rx_valid_s1 && (rx_beat_s1 == LAST_BEAT) && trn_link_up && !trn_link_init;
+  assign rx_window_s2 = rx_valid_s1 && (rx_beat_s1 == LAST_BEAT) && trn_link_up && !trn_link_init;
+  assign rx_judge_s2 = rx_window_s2 && !rx_shadow_s1;
   assign rx_good_s2 = rx_judge_s2 && rx_half0_ok && rx_half_ok_s2;
   assign rx_kind_s2 = rx_hdr[CD_TYPE_KIND_LSB+:CD_TYPE_KIND_W];
   assign rx_seq_diff_s2 = rx_hdr[15:8] - rx_expected;
@@ -259,39 +289,48 @@ module cd_rtx_rx (
   assign rx_error_retrain = rx_judge_s2 && !rx_good_s2 && (cfg_retrain_thresh != 8'd0) &&
       (rx_error_streak >= cfg_retrain_thresh - 8'd1);
 
+  // A shadow flit may be misframed. Two beats off, both CRC fields can still
+  // match, but then beat 2 is the first beat of a real flit and its type byte
+  // is non-zero, while in a control flit that byte is slot padding and zero.
+  assign rx_shadow_good_s2 = rx_window_s2 && rx_shadow_s1 && rx_half0_ok && rx_half_ok_s2 &&
+      ((rx_kind_s2 == CD_KIND_CTRL) || (rx_kind_s2 == CD_KIND_NAK)) && rx_beat2_zero;
+
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      rx_expected     <= CD_SEQ_INIT;
-      rx_ack          <= CD_ACK_INIT;
-      rx_nak_sent     <= 1'b0;
-      rx_error_streak <= 8'd0;
-      rx_good_v       <= 1'b0;
-      rx_bad_v        <= 1'b0;
-      rx_dup          <= 1'b0;
-      rx_nak_req      <= 1'b0;
-      rx_retrain      <= 1'b0;
-      rx_evt_accept   <= 1'b0;
-      rx_evt_crc_err  <= 1'b0;
+      rx_expected      <= CD_SEQ_INIT;
+      rx_ack           <= CD_ACK_INIT;
+      rx_nak_sent      <= 1'b0;
+      rx_error_streak  <= 8'd0;
+      rx_good_v        <= 1'b0;
+      rx_bad_v         <= 1'b0;
+      rx_shadow_good_v <= 1'b0;
+      rx_dup           <= 1'b0;
+      rx_nak_req       <= 1'b0;
+      rx_retrain       <= 1'b0;
+      rx_evt_accept    <= 1'b0;
+      rx_evt_crc_err   <= 1'b0;
     end else if (trn_link_init) begin
-      rx_expected     <= CD_SEQ_INIT;
-      rx_ack          <= CD_ACK_INIT;
-      rx_nak_sent     <= 1'b0;
-      rx_error_streak <= 8'd0;
-      rx_good_v       <= 1'b0;
-      rx_bad_v        <= 1'b0;
-      rx_dup          <= 1'b0;
-      rx_nak_req      <= 1'b0;
-      rx_retrain      <= 1'b0;
-      rx_evt_accept   <= 1'b0;
-      rx_evt_crc_err  <= 1'b0;
+      rx_expected      <= CD_SEQ_INIT;
+      rx_ack           <= CD_ACK_INIT;
+      rx_nak_sent      <= 1'b0;
+      rx_error_streak  <= 8'd0;
+      rx_good_v        <= 1'b0;
+      rx_bad_v         <= 1'b0;
+      rx_shadow_good_v <= 1'b0;
+      rx_dup           <= 1'b0;
+      rx_nak_req       <= 1'b0;
+      rx_retrain       <= 1'b0;
+      rx_evt_accept    <= 1'b0;
+      rx_evt_crc_err   <= 1'b0;
     end else begin
-      rx_good_v      <= rx_good_s2;
-      rx_bad_v       <= rx_judge_s2 && !rx_good_s2;
-      rx_dup         <= rx_dup_s2;
-      rx_nak_req     <= (rx_judge_s2 && !rx_good_s2 || rx_gap_s2) && !rx_nak_sent;
-      rx_retrain     <= rx_error_retrain;
-      rx_evt_accept  <= rx_accept_s2;
-      rx_evt_crc_err <= rx_judge_s2 && !rx_good_s2;
+      rx_good_v        <= rx_good_s2;
+      rx_bad_v         <= rx_judge_s2 && !rx_good_s2;
+      rx_shadow_good_v <= rx_shadow_good_s2;
+      rx_dup           <= rx_dup_s2;
+      rx_nak_req       <= (rx_judge_s2 && !rx_good_s2 || rx_gap_s2) && !rx_nak_sent;
+      rx_retrain       <= rx_error_retrain;
+      rx_evt_accept    <= rx_accept_s2;
+      rx_evt_crc_err   <= rx_judge_s2 && !rx_good_s2;
 
       if (rx_accept_s2) begin
         rx_expected <= rx_expected + 8'd1;
@@ -316,7 +355,7 @@ module cd_rtx_rx (
   end
 
   always @(posedge lclk) begin
-    if (rx_good_s2) begin
+    if (rx_good_s2 || rx_shadow_good_s2) begin
       rx_hdr_v <= rx_hdr;
     end
   end
@@ -348,11 +387,11 @@ module cd_rtx_rx (
   assign rtx_upk_beat      = rx_out_beat;
 
   // Header to cd_crd and the transmitter
-  assign rtx_crd_hdr_valid = rx_good_v;
+  assign rtx_crd_hdr_valid = rx_good_v || rx_shadow_good_v;
   assign rtx_crd_credits   = rx_hdr_v[63:24];
   assign rtx_crd_starved   = rx_hdr_v[7:CD_TYPE_STARVED_LSB];
   assign rtx_crd_reclaim   = rx_hdr_v[CD_TYPE_RECLAIM_BIT];
-  assign rx_hdr_valid      = rx_good_v;
+  assign rx_hdr_valid      = rx_good_v || rx_shadow_good_v;
   assign rx_hdr_ack        = rx_hdr_v[23:16];
   assign rx_hdr_nak        = (rx_hdr_v[CD_TYPE_KIND_LSB+:CD_TYPE_KIND_W] == CD_KIND_NAK);
   assign rx_cum_ack        = rx_ack;
