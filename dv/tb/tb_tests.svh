@@ -224,9 +224,38 @@ task automatic print_counters();
            stream_ba.beats_checked, flit_ab.flits_checked, flit_ba.flits_checked);
 endtask
 
+// Memories answer at once, in order and without gaps unless a test asks for more
+function automatic void memory_defaults();
+  die_a.mem.awready_pct = 100;
+  die_a.mem.wready_pct = 100;
+  die_a.mem.arready_pct = 100;
+  die_a.mem.b_gap_pct = 0;
+  die_a.mem.r_gap_pct = 0;
+  die_a.mem.write_latency = 2;
+  die_a.mem.write_latency_spread = 0;
+  die_a.mem.read_latency = 4;
+  die_a.mem.read_interleave = 1;
+  die_a.mem.w_ahead = 1;
+  die_a.mem.coded_fields = 0;
+  die_a.mem.alias_bits = 0;
+  die_b.mem.awready_pct = 100;
+  die_b.mem.wready_pct = 100;
+  die_b.mem.arready_pct = 100;
+  die_b.mem.b_gap_pct = 0;
+  die_b.mem.r_gap_pct = 0;
+  die_b.mem.write_latency = 2;
+  die_b.mem.write_latency_spread = 0;
+  die_b.mem.read_latency = 4;
+  die_b.mem.read_interleave = 1;
+  die_b.mem.w_ahead = 1;
+  die_b.mem.coded_fields = 0;
+  die_b.mem.alias_bits = 0;
+endfunction
+
 task automatic finish_test();
   bit ok;
   if (error_count == 0) drain(DRAIN_CYCLES, ok);
+  error_count += die_a.mem.errors + die_b.mem.errors;
   print_counters();
   test_done = 1;
   if (error_count == 0) $display("TEST PASSED %s", test_name);
@@ -1123,7 +1152,7 @@ task automatic test_width_fail();
   logic [31:0] retrains;
   logic [31:0] lanes;
   reset_both();
-  standby_off();
+  keep_narrow_width();
   die_a.apb.apb_write(CD_WPOL_CFG, 32'd256);
   die_b.apb.apb_write(CD_WPOL_CFG, 32'd256);
   bring_up(WIDTH_X16 | SPARE_EN | WPOL_EN, ok);
@@ -1247,7 +1276,12 @@ endtask
 // Both directions narrow in the same windows, with flit errors hitting LMs and ACKs
 task automatic test_width_cross();
   bit ok;
+  logic [31:0] power;
   reset_both();
+  die_a.apb.apb_read(CD_PWR_CFG, power);
+  power[31:16] = 16'd2048;
+  die_a.apb.apb_write(CD_PWR_CFG, power);
+  die_b.apb.apb_write(CD_PWR_CFG, power);
   die_a.apb.apb_write(CD_WPOL_CFG, 32'd256);
   die_b.apb.apb_write(CD_WPOL_CFG, 32'd256);
   bring_up(WIDTH_X16 | SPARE_EN | WPOL_EN, ok);
@@ -1360,6 +1394,7 @@ task automatic run_test(input string name);
     "width_policy": test_width_policy();
     "width_both": test_width_both();
     "width_replay_lm": test_width_replay_lm();
+    "nak_cross": test_nak_cross();
     "width_cross": test_width_cross();
     "retry_sparse": test_retry_sparse();
     "qchan_stalled_sink": test_qchan_stalled_sink();
