@@ -193,6 +193,7 @@ module tb_cd_rtx;
   int idle_run[SIDES];
   int mon_kind[SIDES];
   int last_data_seq[SIDES];
+  int wire_new_seq[SIDES];
   bit seen_data[SIDES];
 
   // Width change model, per direction: the flit that carries the width LM,
@@ -243,6 +244,7 @@ module tb_cd_rtx;
   int cov_link_init;
   int cov_standby;
   int cov_gap_checked;
+  int cov_skip_checked;
   int cov_crd_checked;
   int take_cycle[SIDES][int];
   int wire_cycle[SIDES][int];
@@ -316,10 +318,11 @@ module tb_cd_rtx;
       src_busy[s] = 1'b0;
       src_beat[s] = 0;
       pck_valid[s] <= 1'b0;
-      sink_beat[s]  = 0;
+      sink_beat[s] = 0;
       frame_beat[s] = 0;
-      idle_run[s]   = 0;
-      seen_data[s]  = 1'b0;
+      idle_run[s] = 0;
+      seen_data[s] = 1'b0;
+      wire_new_seq[s] = 0;
       for (int i = 0; i < DELAY; i++) dline_valid[s][i] = 1'b0;
     end
   endtask
@@ -672,15 +675,15 @@ module tb_cd_rtx;
                 wire_cycle[d][g] = cycles;
               end
 
-              // Six idle beats before every replay
-              if (kind == 1) begin
-                // A replay goes back to or before the last data flit; an ACK
-                // can also move an ongoing replay forward, which needs no gap
-                if (seen_data[d] && 8'(last_data_seq[d] - int'(beat[15:8])) < 8'd128) begin
-                  cov_gap_checked++;
-                  if (idle_run[d] < GAP_BEATS) begin
-                    fail($sformatf("direction %0d replay after %0d idle beats", d, idle_run[d]));
-                  end
+              // Six idle beats before every replay. A data flit that neither
+              // follows the last one nor goes out for the first time starts a
+              // replay, also when an ACK has moved the replay forward.
+              if (kind == 1 && seen_data[d] && beat[15:8] != 8'(last_data_seq[d] + 1) &&
+                  beat[15:8] != 8'(wire_new_seq[d])) begin
+                cov_gap_checked++;
+                if (8'(int'(beat[15:8]) - last_data_seq[d]) < 8'd128) cov_skip_checked++;
+                if (idle_run[d] < GAP_BEATS) begin
+                  fail($sformatf("direction %0d replay after %0d idle beats", d, idle_run[d]));
                 end
               end
             end
@@ -708,6 +711,7 @@ module tb_cd_rtx;
                 end
                 last_data_seq[d] = seq;
                 seen_data[d] = 1'b1;
+                if (seq == (wire_new_seq[d] & 255)) wire_new_seq[d] = seq + 1;
               end else begin
                 if (seq != 0 || wire_payload(f) != '0) begin
                   fail($sformatf("direction %0d control flit with seq or slots", d));
@@ -957,8 +961,9 @@ module tb_cd_rtx;
     $display("INFO corrupted data %0d ctrl %0d NAK %0d wrap %0d idle %0d, dropped data %0d NAK %0d",
              cov_corrupt_data, cov_corrupt_ctrl, cov_corrupt_nak, cov_wrap, cov_idle_hit,
              cov_drop_data, cov_drop_nak);
-    $display("INFO retrain requests %0d, link inits %0d, standby entries %0d, replay gaps %0d",
-             cov_retrain_req, cov_link_init, cov_standby, cov_gap_checked);
+    $display(
+        "INFO retrain requests %0d, link inits %0d, standby entries %0d, replay gaps %0d (%0d skips)",
+        cov_retrain_req, cov_link_init, cov_standby, cov_gap_checked, cov_skip_checked);
     $display("INFO headers checked %0d, cycles %0d", cov_crd_checked, cycles);
 
     if (delivered_total[0] < flit_target / 2 || delivered_total[1] < flit_target / 2) begin
