@@ -89,6 +89,7 @@ Lane errors
 
 * an ALIGN word with a different far lane number after the lane has locked (ALIGN mode);
 * a lane test mismatch after the first header and before ``lan_trn_ltest_done`` (LTEST mode);
+* a lane that has not passed when ``lan_trn_ltest_done`` rises, once per lane test, so that a dead lane which never locks is counted too;
 * a word that is neither a MARKER for its logical lane nor SYNC, after deskew and before SYNC (MARKER mode).
 
 Rules decided here

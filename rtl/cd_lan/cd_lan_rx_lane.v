@@ -3,6 +3,8 @@
 // mode it waits for the LTEST header of that far lane, then compares every
 // word against the pattern seeded from that number, block after block, and
 // passes once a whole block has arrived with no error seen since the header.
+// A lane that has not passed when the lane test ends counts one lane error,
+// so a dead lane that never locks still shows in its counter.
 
 module cd_lan_rx_lane #(
     parameter integer IDX_W  = 5,
@@ -149,10 +151,24 @@ module cd_lan_rx_lane #(
     end
   end
 
+  // Lane test end
+  reg lane_frozen_q;
+  reg lane_missed;
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      lane_frozen_q <= 1'b0;
+      lane_missed   <= 1'b0;
+    end else begin
+      lane_frozen_q <= ltest_frozen;
+      lane_missed   <= ltest_frozen & ~lane_frozen_q & ~(lane_pass & ~lane_fail);
+    end
+  end
+
   assign align_ok   = lane_align_ok;
   assign align_id   = lane_align_id;
   assign ltest_ok   = lane_pass & ~lane_fail;
   assign ltest_seen = lane_seen;
-  assign lane_err   = lane_align_err | lane_test_err;
+  assign lane_err   = lane_align_err | lane_test_err | lane_missed;
 
 endmodule
