@@ -239,7 +239,7 @@ A receiver sends one NAK for each run of errors and arms the next when the expec
 Training
 --------
 
-Training runs on both dies in step, coordinated by sideband messages, and is started by writing TRAIN on either die (the partner follows when its ``AUTO_TRAIN`` bit is set, which is its reset value).
+Training runs on both dies in step, coordinated by sideband messages, and is started by writing TRAIN on either die (the partner follows when its ``AUTO_TRAIN`` bit is set, which is its reset value). TRAIN written while the link is ACTIVE starts a retrain, so a TRAIN that meets the partner's LINK_DOWN frame in flight still brings the link up.
 
 1. All 18 lanes are requested in P0 and the PLLs must lock.
 2. Each die sends TRAIN_REQ with its link-layer-reset flag, its width limit and SPARE_EN, and waits for its partner's. If either flag is set, both dies reinitialise sequence numbers, replay buffers and credits and treat the event as link loss.
@@ -377,7 +377,7 @@ CD_CRC_ERRS       0x148  RO    0             flits received with a CRC error
 CD_NAKS_TX        0x14C  RO    0             NAKs sent
 CD_NAKS_RX        0x150  RO    0             NAKs received
 CD_REPLAYS        0x154  RO    0             replays started
-CD_RETRAINS       0x158  RO    0             retrains
+CD_RETRAINS       0x158  RO    0             retrains of this die, requested by either die
 CD_TIMEOUTS       0x15C  RO    0             replay timeouts
 CD_RES0..3        0x160  RO    0             aclk cycles in ACTIVE, STANDBY, SLEEP, OFF
 CD_LANE_ERR0..17  0x180  RO    0             errors per physical receive lane, at 0x180 + 4l

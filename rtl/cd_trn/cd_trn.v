@@ -115,6 +115,7 @@ module cd_trn #(
   reg trn_llr;
   reg trn_retraining;
   reg trn_resume;
+  reg trn_keep;
   reg [EPOCH_W-1:0] trn_epoch;
   reg trn_init_pulse;
   reg trn_retrain_pulse;
@@ -125,7 +126,8 @@ module cd_trn #(
   reg trn_disable_q;
   reg trn_rtx_retrain_q;
   reg trn_wake_q;
-  wire trn_train_evt = (cfg_train & ~trn_train_q) | (pwr_trn_wake & ~trn_wake_q);
+  wire trn_train_write = cfg_train & ~trn_train_q;
+  wire trn_train_evt = trn_train_write | (pwr_trn_wake & ~trn_wake_q);
   wire trn_disable_evt = cfg_disable & ~trn_disable_q;
   wire trn_retrain_evt = (cfg_retrain & ~trn_retrain_q) | (rtx_trn_retrain & ~trn_rtx_retrain_q);
 
@@ -149,6 +151,7 @@ module cd_trn #(
   wire [OP_W-1:0] rx_op = sbd_trn_msg[MSG_W-1-:OP_W];
   wire [PAY_W-1:0] rx_pay = sbd_trn_msg[PAY_W-1:0];
   wire rx_req = sbd_trn_valid & (rx_op == CD_SB_TRAIN_REQ);
+  wire rx_req_retrain = rx_pay[REQ_RETRAIN_BIT];
   wire rx_result = sbd_trn_valid & (rx_op == CD_SB_LANE_RESULT);
   wire rx_loss = sbd_trn_valid & ((rx_op == CD_SB_LINK_DOWN) | (rx_op == CD_SB_RESET));
   wire [EPOCH_W-1:0] rx_epoch = rx_pay[REQ_EPOCH_LSB+:EPOCH_W];
@@ -350,6 +353,7 @@ module cd_trn #(
       trn_llr           <= 1'b1;
       trn_retraining    <= 1'b0;
       trn_resume        <= 1'b0;
+      trn_keep          <= 1'b0;
       trn_epoch         <= {EPOCH_W{1'b0}};
       trn_init_pulse    <= 1'b0;
       trn_retrain_pulse <= 1'b0;
@@ -403,23 +407,28 @@ module cd_trn #(
           q_push <= 1'b1;
           q_msg  <= {CD_SB_LINK_DOWN, {PAY_W{1'b0}}};
         end
-        // A loss reported while we still wait for the partner's request is the
-        // partner's sideband restarting (both dies do so after power-up), so
-        // we send our request again rather than drop a TRAIN that is pending.
-        if (!trn_disable_evt && !trn_resume && ((trn_state == ST_PLL) || (trn_state == ST_REQ))) begin
+        // A loss reported while a written TRAIN still waits for the partner's
+        // request is the partner's sideband restarting (both dies do so after
+        // power-up) or its LINK_DOWN overtaking the TRAIN, so we send our
+        // request again rather than drop the TRAIN. A retrain goes DOWN.
+        if (!trn_disable_evt && trn_keep && !trn_resume &&
+            ((trn_state == ST_PLL) || (trn_state == ST_REQ))) begin
           trn_state <= ST_PLL;
         end else begin
           trn_state <= ST_DOWN;
+          trn_keep  <= 1'b0;
         end
         trn_llr        <= 1'b1;
         trn_retraining <= 1'b0;
         trn_resume     <= 1'b0;
         prt_req_have   <= 1'b0;
         prt_res_have   <= 1'b0;
-      end else if (rx_req && ((trn_state == ST_DOWN) || (trn_state == ST_PLL) ||
-                              (trn_state == ST_REQ) || rx_req_newer)) begin
+      end else if (rx_req && !((trn_state == ST_DOWN) && rx_req_retrain) &&
+                   ((trn_state == ST_DOWN) || (trn_state == ST_PLL) ||
+                    (trn_state == ST_REQ) || rx_req_newer)) begin
         // Partner's request: record it, and restart our own training when it
-        // belongs to a newer attempt than the one we run
+        // belongs to a newer attempt than the one we run. In DOWN a retrain
+        // request is stale, because the partner has not yet had our LINK_DOWN.
         prt_req_have <= 1'b1;
         prt_llr      <= rx_pay[REQ_LLR_BIT];
         prt_width    <= clamp_width(rx_pay[REQ_WIDTH_LSB+:2]);
@@ -455,6 +464,7 @@ module cd_trn #(
             if (trn_train_evt) begin
               trn_epoch <= (prt_req_have && (prt_epoch > trn_epoch)) ? prt_epoch + 1'b1 :
                   trn_epoch + 1'b1;
+              trn_keep <= 1'b1;
               trn_state <= ST_PLL;
             end
           end
@@ -476,6 +486,7 @@ module cd_trn #(
           ST_REQ: begin
             if (prt_req_have) begin
               prt_req_have   <= 1'b0;
+              trn_keep       <= 1'b0;
               trn_init_pulse <= own_llr | prt_llr;
               neg_width      <= (own_width > prt_width) ? own_width : prt_width;
               neg_spare      <= own_spare & prt_spare;
@@ -569,10 +580,14 @@ module cd_trn #(
             end
           end
 
+          // TRAIN while ACTIVE retrains. The partner's LINK_DOWN may still be
+          // on the sideband, and it then finds us waiting for a request rather
+          // than ACTIVE, so the TRAIN is not lost in DOWN.
           ST_ACTIVE: begin
             if (pwr_trn_sleep) begin
               trn_state <= ST_SLEEP;
-            end else if (trn_retrain_evt) begin
+            end else if (trn_retrain_evt || trn_train_write) begin
+              trn_keep          <= trn_train_write;
               trn_retraining    <= 1'b1;
               trn_retrain_pulse <= 1'b1;
               trn_epoch         <= trn_epoch + 1'b1;
