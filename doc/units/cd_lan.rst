@@ -34,11 +34,15 @@ Lanes beyond the run width, and the two repair lanes when they are not mapped, s
 Width change
 ~~~~~~~~~~~~
 
-Two widths matter on the transmit side. The beat width is the number of logical lanes that carry beat words, and in DATA mode it is the width tag that cd_rtx sends with every beat (``rtx_lan_width``). The gearbox takes each beat at the width of its own tag, so it changes at a beat boundary without losing a cycle. cd_rtx changes the tag only after 16 idle beats. The run width (``trn_lan_tx_run_width``) is the number of logical lanes that cd_trn keeps powered. A lane below the run width but above the beat width sends scrambled idle words, so its scrambler keeps running. Outside DATA mode both widths are ``trn_lan_tx_width``, and through STANDBY the beat width is held so that the wake SYNC goes on the lanes of the first beat after the wake.
+Two widths matter on the transmit side. The beat width is the number of logical lanes that carry beat words, and in DATA mode it is the width tag that cd_rtx sends with every beat (``rtx_lan_width``). The gearbox takes each beat at the width of its own tag. cd_rtx changes the tag only after 16 idle beats. The run width (``trn_lan_tx_run_width``) is the number of logical lanes that cd_trn keeps powered. A lane below the run width but above the beat width sends scrambled idle words when it has just been woken for a widening, and zero words when a narrowing has left it behind. Outside DATA mode both widths are ``trn_lan_tx_width``, and through STANDBY the beat width is held so that the wake SYNC goes on the lanes of the first beat after the wake.
 
-A lane that starts running in DATA mode sends SYNC on its own, reseeds its scrambler and then sends scrambled idle words. The other lanes carry on untouched. For example, a widening from x4 to x16 raises the run width to x16 once the lanes are up, so logical lanes 4 to 15 send SYNC in the next cycle, then the width LM and its 16 idle beats go out on lanes 0 to 3, and the first beat tagged x16 uses all 16 lanes. A narrowing from x16 to x4 changes the beat width first, and lanes 4 to 15 send scrambled idle words until the LM is acknowledged and cd_trn lowers the run width, from when they send zero words until the PHY reaches P1.
+When the tag of the next beat differs from the beat width, the gearbox holds ``lan_rtx_ready`` low for one cycle and sends SYNC in the cycle after it on every lane of the new width, taking the beat in the SYNC cycle as it does on a wake. All scramblers of the new width restart from ``seed(n)`` there, and the lanes that left the width send zero words from then on. A lane that starts running in DATA mode sends SYNC once on its own and then scrambled idle words until the switch. We keep its scrambler running, rather than sending zero words, so that a receiver which has already taken the LM assembles clean idle beats from it until the SYNC.
 
-The receiver keeps its own copy of ``trn_lan_rx_width``, which cd_trn changes on the accepted LM flit, about four cycles after its last beat leaves cd_lan. The receiver stays in sync through the change and hunts for the next flit. Only idle beats arrive around a width change, so the first descrambled word of logical lane 0 with a non-zero type byte is word 0 of a beat, and it sets the phase of the gearbox. A receive lane above the width waits for a SYNC after it showed electrical idle or a plain zero word, and on that SYNC its descrambler is reseeded on its own. The deskew taps of all 16 logical lanes stay valid from training, so a widening needs no new MARKER phase.
+For example, a widening from x4 to x16 raises the run width to x16 once the lanes are up, so logical lanes 4 to 15 send SYNC in the next cycle and then scrambled idle words. The width LM and its 16 idle beats go out on lanes 0 to 3, the gearbox then loses one cycle, all 16 lanes send SYNC, and the first beat tagged x16 follows. A narrowing from x16 to x4 sends SYNC on lanes 0 to 3 at the switch, while lanes 4 to 15 send zero words until the LM is acknowledged and cd_trn lowers the run width, and the PHY then takes them to P1. A replay that goes back to the old width switches the same way, with SYNC on all lanes of the old width.
+
+The receiver keeps its own copy of ``trn_lan_rx_width``, which cd_trn changes on the accepted LM flit, about four cycles after its last beat leaves cd_lan. That is well inside the 16 idle beats in front of the switch, so the SYNC at the switch normally arrives at the new width and reseeds every active lane with the phase at zero. The receiver also stays in sync through the width change itself and hunts for the next flit. Only idle beats arrive around a width change, so the first descrambled word of logical lane 0 with a non-zero type byte is word 0 of a beat, and it sets the phase of the gearbox. A receive lane above the width waits for a SYNC after it showed electrical idle or a plain zero word, and on that SYNC its descrambler is reseeded on its own. The deskew taps of all 16 logical lanes stay valid from training, so a widening needs no new MARKER phase.
+
+A receiver that did not accept the LM sees SYNC on only some of its lanes and zero words on the rest at a narrowing, so it does not reseed and keeps discarding until the replay from the LM switches back with SYNC on all of its lanes. A receiver that did accept the LM but then gets a replay of it at the old width (its ACK was lost) sees SYNC on all of its active lanes, reseeds, and takes the wider flits as garbage. It reports one CRC error and a NAK that covers the LM, and it is back in step at the next switch.
 
 Training words
 ~~~~~~~~~~~~~~

@@ -3,9 +3,10 @@
 // 16/W cycles, each physical lane scrambling the words of the logical lane
 // mapped onto it. The same per-lane LFSR also makes the lane test pattern,
 // seeded from the physical lane number after each LTEST header. In DATA
-// mode every beat is sent at the width of its tag from cd_rtx, while the
-// lanes that cd_trn keeps running carry scrambled idle words beyond that
-// width and get their own SYNC when they join.
+// mode every beat is sent at the width of its tag from cd_rtx. A new tag
+// costs one cycle, in which the lanes of the new width send SYNC. A lane
+// that cd_trn wakes beyond the width gets its own SYNC and scrambled idle
+// words, and a lane that leaves the width sends zero words.
 
 module cd_lan_tx #(
     parameter integer LANES      = 18,
@@ -79,6 +80,7 @@ module cd_lan_tx #(
   reg  [          IDX_W-1:0] tx_used_lanes;
 
   wire                       tx_run;
+  wire                       tx_switch;
   wire                       tx_sync_now;
   wire [        PHASE_W-1:0] tx_phase_cur;
   wire [        PHASE_W-1:0] tx_phase_last;
@@ -90,7 +92,8 @@ module cd_lan_tx #(
   assign tx_sync_now = tx_run & (tx_sync_pend | tx_wake);
   assign tx_phase_cur = tx_sync_now ? {PHASE_W{1'b0}} : tx_phase;
   assign tx_phase_last = {tx_width_next == CD_WIDTH_X4, tx_width_next != CD_WIDTH_X16};
-  assign tx_take = tx_run & (tx_phase_cur == {PHASE_W{1'b0}});
+  assign tx_switch = tx_run & (tx_phase_cur == {PHASE_W{1'b0}}) & (rtx_lan_width != tx_width_q);
+  assign tx_take = tx_run & (tx_phase_cur == {PHASE_W{1'b0}}) & ~tx_switch;
   assign lan_rtx_ready = tx_take;
   assign tx_sync_sent = tx_sync_sent_q;
 
@@ -116,6 +119,10 @@ module cd_lan_tx #(
     end else begin
       tx_sync_sent_q <= tx_sync_now;
       if (!tx_run) begin
+        tx_phase     <= {PHASE_W{1'b0}};
+        tx_sync_pend <= 1'b1;
+        tx_live_s1   <= 1'b0;
+      end else if (tx_switch) begin
         tx_phase     <= {PHASE_W{1'b0}};
         tx_sync_pend <= 1'b1;
         tx_live_s1   <= 1'b0;
@@ -152,16 +159,17 @@ module cd_lan_tx #(
     end
   end
 
-  // Gearbox width: training width outside DATA, in it the tag of each beat
-  // taken. cd_rtx changes the tag only after idle beats. Through STANDBY the
-  // width is held, because cd_trn may already show a newer width than the
-  // tag of the first beat after the wake, and the wake SYNC must go on the
-  // lanes of that beat.
+  // Gearbox width: training width outside DATA, in it the tag of each beat,
+  // switched one cycle ahead of the beat so that the SYNC goes on the lanes
+  // of the new width. cd_rtx changes the tag only after idle beats. Through
+  // STANDBY the width is held, because cd_trn may already show a newer width
+  // than the tag of the first beat after the wake, and the wake SYNC must go
+  // on the lanes of that beat.
   always @(*) begin
     tx_width_next = tx_width_q;
     if (!tx_data_mode) begin
       tx_width_next = tx_width;
-    end else if (tx_take) begin
+    end else if (tx_take || tx_switch) begin
       tx_width_next = rtx_lan_width;
     end
   end
@@ -247,9 +255,10 @@ module cd_lan_tx #(
       wire [LOGICAL_W-1:0] lane_logical = tx_lane_logical[g*LOGICAL_W+:LOGICAL_W];
       wire lane_used = tx_lane_used[g];
       wire lane_beat = tx_lane_beat[g];
-      wire lane_sync = tx_sync_now | (tx_run & ~tx_lane_used_q[g]);
+      wire lane_sync = (tx_sync_now & lane_beat) | (tx_run & ~tx_lane_used_q[g]);
+      reg lane_left;
+      wire lane_live = tx_run & tx_live_s1 & lane_used & ~lane_left;
       reg [WORD_W-1:0] lane_beat_word;
-      wire [WORD_W-1:0] lane_data_word;
       reg [CD_SCR_W-1:0] lane_scr_state;
       wire [WORD_W-1:0] lane_keystream;
       wire [CD_SCR_W-1:0] lane_scr_next;
@@ -270,8 +279,16 @@ module cd_lan_tx #(
         end
       end
 
-      // A running lane beyond the beat width sends scrambled idle words
-      assign lane_data_word = lane_beat ? lane_beat_word : {WORD_W{1'b0}};
+      // Lane left behind by a narrowing switch
+      always @(posedge tclk or negedge lrst_n) begin
+        if (!lrst_n) begin
+          lane_left <= 1'b0;
+        end else if (!tx_run || !lane_used || lane_beat) begin
+          lane_left <= 1'b0;
+        end else if (tx_sync_now) begin
+          lane_left <= 1'b1;
+        end
+      end
 
       cd_lan_ks #(
           .STATE_W(CD_SCR_W),
@@ -290,7 +307,7 @@ module cd_lan_tx #(
           lane_scr_state <= (tx_ltest_pos == {LTEST_POS_W{1'b0}}) ? lane_phys_seed : lane_scr_next;
         end else if (lane_sync && lane_used) begin
           lane_scr_state <= lane_logical_seed;
-        end else if (tx_run && tx_live_s1 && lane_used) begin
+        end else if (lane_live) begin
           lane_scr_state <= lane_scr_next;
         end
       end
@@ -310,8 +327,8 @@ module cd_lan_tx #(
           lane_word = {CD_MARKER_TAG, tx_marker_cnt, 3'b0, 1'b0, lane_logical};
         end else if (lane_sync && lane_used) begin
           lane_word = CD_SYNC_WORD;
-        end else if (tx_run && tx_live_s1 && lane_used) begin
-          lane_word = lane_data_word ^ lane_keystream;
+        end else if (lane_live) begin
+          lane_word = (lane_beat ? lane_beat_word : {WORD_W{1'b0}}) ^ lane_keystream;
         end
       end
 

@@ -30,6 +30,12 @@ module tb_cd_lan;
   logic tx_on_b = 1'b1;
   logic clk_en_a = 1'b1;
   logic clk_en_b = 1'b1;
+  logic tag_force_a = 1'b0;
+  logic [1:0] tag_a = 2'd0;
+  logic run_force_a = 1'b0;
+  logic [1:0] run_a = 2'd0;
+  logic wlm_b = 1'b0;
+  logic [1:0] wlm_width_b = 2'd0;
   bit go_a = 1'b0;
   bit go_b = 1'b0;
 
@@ -64,6 +70,12 @@ module tb_cd_lan;
       .lrst_n(rst_a_n),
       .tx_clk_en(clk_en_a),
       .tx_on(tx_on_a),
+      .tag_force(tag_force_a),
+      .tag_width(tag_a),
+      .run_force(run_force_a),
+      .run_width(run_a),
+      .wlm_valid(1'b0),
+      .wlm_width(2'd0),
       .phy_tx_data(tx_a),
       .phy_rx_data(rx_a),
       .phy_rx_eidle(eidle_a),
@@ -105,6 +117,12 @@ module tb_cd_lan;
       .lrst_n(rst_b_n),
       .tx_clk_en(clk_en_b),
       .tx_on(tx_on_b),
+      .tag_force(1'b0),
+      .tag_width(2'd0),
+      .run_force(1'b0),
+      .run_width(2'd0),
+      .wlm_valid(wlm_b),
+      .wlm_width(wlm_width_b),
       .phy_tx_data(tx_b),
       .phy_rx_data(rx_b),
       .phy_rx_eidle(eidle_b),
@@ -466,6 +484,7 @@ module tb_cd_lan;
         dead_ab = $urandom_range(17);
       end
       "retrain", "reset", "standby": dead_ab = $urandom_range(17);
+      "width": dead_ba = $urandom_range(17);
       default: begin
         $display("ERROR unknown test %s", test_name);
         $display("TEST FAILED");
@@ -540,6 +559,36 @@ module tb_cd_lan;
           clk_en_a <= 1'b1;
           tx_on_a  <= 1'b1;
           traffic(2000);
+        end
+      end
+      // A->B steps through the widths the way cd_rtx and cd_trn do it:
+      // lanes woken first for a widening, idle beats, the receiver takes the
+      // LM, the beat tag changes, and a narrowing drops lanes after the ACK
+      "width": begin
+        int widths[7] = '{1, 2, 0, 2, 1, 0, 1};
+        int code = 0;
+        foreach (widths[i]) begin
+          go_a = 1'b0;
+          while (val_a) @(posedge lclk);
+          if (widths[i] < code) begin
+            run_a <= 2'(widths[i]);
+            wait_cycles(20);
+          end
+          wait_cycles(80);
+          wlm_width_b <= 2'(widths[i]);
+          pulse(wlm_b);
+          wait_cycles(6);
+          tag_a <= 2'(widths[i]);
+          tag_force_a <= 1'b1;
+          run_force_a <= 1'b1;
+          wait_cycles(40);
+          if (rxw_b != 2'(widths[i])) begin
+            errors++;
+            $display("ERROR die B receives at code %0d, expected %0d", rxw_b, widths[i]);
+          end
+          run_a <= 2'(widths[i]);
+          code = widths[i];
+          traffic(1500);
         end
       end
       default: ;

@@ -27,6 +27,8 @@ module tb_cd_lan_mon (
   logic tx_on_d;
   bit armed;
   int phase;
+  int lanes;
+  bit woken[16];
   logic [22:0] scr[16];
   logic [22:0] ltest_scr[18];
   int ltest_pos[18];
@@ -69,8 +71,10 @@ module tb_cd_lan_mon (
       tx_on_d <= 1'b0;
     end else begin
       int ratio;
+      int sync_lanes;
       bit sync_all;
-      ratio = 16 / exp_lanes;
+      if (mode_d != M_DATA) lanes = exp_lanes;
+      ratio = 16 / lanes;
 
       // Training words
       if (mode_d == M_ALIGN) begin
@@ -127,20 +131,27 @@ module tb_cd_lan_mon (
         armed = 1'b0;
         beat_q.delete();
       end else begin
-        sync_all = 1'b1;
-        for (int l = 0; l < exp_lanes; l++)
-        if (lane_word(exp_map[l]) != 32'h3C5AA5C3) sync_all = 1'b0;
+        // SYNC on logical lanes 0 to n-1 starts data at xn, which is how a
+        // width switch shows
+        sync_lanes = 0;
+        while (sync_lanes < exp_lanes && lane_word(exp_map[sync_lanes]) == 32'h3C5AA5C3)
+          sync_lanes++;
+        sync_all = sync_lanes == lanes || sync_lanes == 4 || sync_lanes == 8 || sync_lanes == 16;
         if (sync_all) begin
+          lanes = sync_lanes;
           armed = 1'b1;
           phase = 0;
-          for (int l = 0; l < 16; l++) scr[l] = 23'h5A5A5A ^ 23'(l);
+          for (int l = 0; l < 16; l++) begin
+            scr[l]   = 23'h5A5A5A ^ 23'(l);
+            woken[l] = 1'b0;
+          end
           while (beat_q.size() > 1) void'(beat_q.pop_front());
         end else if (armed) begin
           if (beat_q.size() == 0) begin
             errors++;
             $display("ERROR %m: lane words with no beat taken at %0t", $time);
           end else begin
-            for (int l = 0; l < exp_lanes; l++) begin
+            for (int l = 0; l < lanes; l++) begin
               logic [31:0] want;
               want   = beat_q[0][32*(l*ratio+phase)+:32] ^ keystream(scr[l]);
               scr[l] = advance(scr[l]);
@@ -148,11 +159,24 @@ module tb_cd_lan_mon (
               if (lane_word(exp_map[l]) != want)
                 fail("DATA", exp_map[l], lane_word(exp_map[l]), want);
             end
+            // Lanes beyond the width send zero words, or SYNC and then
+            // scrambled idle words once woken for a widening
             for (int p = 0; p < 18; p++) begin
-              bit used;
-              used = 1'b0;
-              for (int l = 0; l < exp_lanes; l++) if (exp_map[l] == p) used = 1'b1;
-              if (!used && lane_word(p) != 32'h0) fail("idle lane", p, lane_word(p), 32'h0);
+              int logical;
+              logical = -1;
+              for (int l = 0; l < exp_lanes; l++) if (exp_map[l] == p) logical = l;
+              if (logical >= 0 && logical < lanes) continue;
+              checks++;
+              if (logical >= 0 && lane_word(p) == 32'h3C5AA5C3) begin
+                woken[logical] = 1'b1;
+                scr[logical]   = 23'h5A5A5A ^ 23'(logical);
+              end else if (logical >= 0 && woken[logical]) begin
+                if (lane_word(p) != keystream(scr[logical]))
+                  fail("woken lane", p, lane_word(p), keystream(scr[logical]));
+                scr[logical] = advance(scr[logical]);
+              end else if (lane_word(p) != 32'h0) begin
+                fail("idle lane", p, lane_word(p), 32'h0);
+              end
             end
             phase++;
             if (phase == ratio) begin
