@@ -97,7 +97,7 @@ cd_upk    121,062  23,125      30 64x64                 88.2         ``axm_upk_r
                                                                      arbitration to the link table ``u_buf.buf_next_q`` (21)
 cd_crd    5,178    664         none                     122          ``cfg_pool_cap`` to ``crd_rtx_reclaim`` (27)
 cd_rtx    41,774   8,646       8 128x64                 229          ``u_tx.tx_acked`` to ``u_tx.tx_seq_s1`` (26)
-cd_lan    58,941   7,826       none                     430          ``trn_lan_tx_mode`` to ``lan_rtx_ready`` (9)
+cd_lan    58,919   7,796       none                     471          ``trn_lan_tx_mode`` to ``lan_rtx_ready`` (8)
 cd_trn    7,770    887         none                     846          ``sbd_trn_msg`` to ``map_tx`` (14)
 cd_sbd    5,271    786         none                     601          ``pwr_sbd_valid`` to ``sbd_pwr_ready`` (5)
 cd_pwr    3,913    544         none                     666          ``stm_pwr_idle`` to ``u_wpol.wpol_x4_sum`` (12)
