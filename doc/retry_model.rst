@@ -13,8 +13,8 @@ A flit carries its kind (data, control, or control with NAK), the cumulative ACK
 The model follows the specification's rules:
 
 * Sequence numbers count modulo 8 from 6, so every run wraps. The window is 2 and the replay buffer is freed only by a cumulative ACK.
-* The receiver accepts only the expected sequence number. A duplicate is dropped and makes an ACK owed. A CRC error or a gap sends a NAK carrying the cumulative ACK, unless one was sent since the last idle run (rule M-1 below), and a CRC error also drops framing until an idle run. An empty channel can stand for an idle run, and every replay and the flit after a width LM carry one.
-* A NAK or a replay timeout rewinds the transmitter to the oldest open flit. The timer is longer than the round trip, so it expires only when the transmitter's own channel is empty.
+* The receiver accepts only the expected sequence number. A duplicate is dropped and makes an ACK owed. A CRC error or a gap sends a NAK carrying the cumulative ACK, unless one was sent since the last idle run (rule M-1 below), and a CRC error also drops framing until an idle run. While framing is lost the receiver still applies the ACK and NAK of a good control flit at its width (rule M-5) and drops everything else. An empty channel can stand for an idle run, and every replay and the flit after a width LM carry one.
+* A NAK or a replay timeout rewinds the transmitter to the oldest open flit. The timer is longer than the round trip, so it expires only when the transmitter's own channel is empty. With ``TIMER_AFTER_LOSS`` set it may also expire only after a flit was lost or a control flit garbled somewhere on the link, so a link that garbles nothing but data flits must recover through NAKs alone.
 * There is one credit class. The receiver holds one message, its consumer frees it at any time, and credits count modulo 4 from 3, so the counter wraps. The starved flag rides in every header, a NAK or a starved flag makes a header owed, and a starved sender with an empty replay buffer sends a control flit at any time (the poll period).
 * A NAK goes first. A control flit without a NAK goes only when no data flit is ready, and any flit settles an owed ACK, credit update or answer, because each header carries all three. The width LM goes ahead of messages.
 * A transmitter enters STANDBY only with an empty replay buffer, nothing queued and nothing owed, and wakes on work to send, which covers a received NAK, a duplicate and newly owed ACKs or credits. SYNC is not modelled and is no wake cause.
@@ -22,7 +22,7 @@ The model follows the specification's rules:
 
 The invariants are that the receiver accepts exactly the flit the sender placed next in its stream (exactly once and in order), that no replay entry is freed before the receiver has accepted it, that the receiver is never ahead of the sender, that the window holds, that no transmitter is in STANDBY with flits in its replay buffer, and that the sender's use never exceeds the credits granted. A receiver that gets a message beyond its grant fails an assertion. The liveness property is that from every reachable state a state can be reached in which every message has been sent and acknowledged both ways. A state with no enabled rule other than that final state is a deadlock.
 
-A run with credits and width change and late message arrivals together did not finish in five minutes, so the model runs in three configurations.
+A run with credits and width change and late message arrivals together did not finish in five minutes, so the model runs in four configurations.
 
 .. list-table::
    :header-rows: 1
@@ -34,18 +34,22 @@ A run with credits and width change and late message arrivals together did not f
      - Time (s)
    * - ``retry_credit``
      - credits on, two messages each way, both queued at reset, no width change
-     - 2,025,195
-     - 79
+     - 2,672,430
+     - 83
    * - ``retry_standby``
      - credits on, one message each way that arrives at any time, also in STANDBY
-     - 728,016
-     - 25
+     - 1,019,362
+     - 30
    * - ``retry_width``
      - both directions narrow once at any time, one message each way, credits never run out
-     - 4,269,445
-     - 151
+     - 5,575,123
+     - 165
+   * - ``retry_nak_cross``
+     - as ``retry_credit``, with the replay timer only after a lost flit or garbled control flit
+     - 2,678,857
+     - 108
 
-The times are wall-clock times of one ``run.sh`` run with two threads on a shared eight-core machine, including the liveness pass. The same run also checks ``retry_width`` with the NAK rule of M-1 below as first written, which must fail liveness (4,041,838 states, 130 s). The whole run takes about ten minutes.
+The times are wall-clock times of one ``make model`` run with two threads on a shared eight-core machine, including the liveness pass. The same run also checks two rules as first written, each of which must fail: ``retry_width`` with the NAK rule of M-1 fails liveness (4,397,591 states, 167 s), and ``retry_nak_cross`` with control flits dropped while discarding deadlocks (M-5, 8,859 states, under a second). All seven runs passed, and the whole run took 768 s.
 
 What this model leaves out:
 
@@ -62,7 +66,7 @@ A far receiver model takes the wire beats, builds flits and accepts the expected
 
 * a replay buffer row is never overwritten while it holds an open flit;
 * every data flit issued follows the previous one or goes back to the oldest open flit, skipping only acknowledged flits, and a replay starts at the oldest open flit;
-* on the wire, every beat of a flit comes from the same flit and is in place, and every step back in the sequence is preceded by the idle run;
+* on the wire, every beat of a flit comes from the same flit and is in place, and every data flit that neither follows the previous one nor goes out for the first time is preceded by the idle run, so a replay that an ACK makes skip forward needs one too;
 * the far receiver accepts under each sequence number exactly the flit that was numbered with it;
 * the checker's flit identities, counted modulo 16, agree with the sequence numbers, which shows that no sequence number is reused inside the window;
 * no deadlock, and a bounded drain: once the link turns calm (cd_lan always ready, cd_pck only finishing its flit, no errors, every accepted flit acknowledged at once, a timeout only when no flit or replay is under way) every open flit is delivered and acknowledged and the pipeline is empty within 40 cycles.
@@ -77,15 +81,15 @@ A far receiver model takes the wire beats, builds flits and accepts the expected
      - Time (s)
    * - ``rtx_pipe``
      - sequence modulo 8, window and replay buffer 4 flits, 2 beats per flit, idle run of 2 beats, stalls and source holes on
-     - 1,293,769
-     - 166
+     - 1,264,342
+     - 188
 
 The RTL has four beats per flit and a six-beat idle run. The model uses two beats and a two-beat run, because neither length changes the order of events. The drain bound of 40 cycles holds at these sizes only and was not minimised. Link loss, link initialisation, STANDBY, the header fields other than the sequence number, the CRC values and the receive side of cd_rtx are left out.
 
 Checks of the checks
 --------------------
 
-To show that the properties can fail, a few faults were put into copies of the models by hand and run once. In ``rtx_pipe``, a window test of ``<=`` instead of ``<`` gives "replay entry overwritten before its ACK", a replay pointer without its clamp gives "data flit out of order", and a replay that does not wait for the idle run gives "replay without its idle run", each within two seconds. In ``retry_credit``, removing the starved sender's poll gives a deadlock in which both senders wait for a credit update that was lost, which is the design review's DR-3 case. The window fault went unnoticed at first, because the rule that holds ``pck_rtx_valid`` low when it cannot matter repeated the design's window test. That rule now leaves free every input that the design could use.
+To show that the properties can fail, a few faults were put into copies of the models by hand and run once. In ``rtx_pipe``, a window test of ``<=`` instead of ``<`` gives "replay entry overwritten before its ACK", a replay pointer without its clamp gives "data flit out of order", and a replay that does not wait for the idle run gives "replay without its idle run", each within two seconds. The same message comes after 16 cycles when an ACK makes a replay skip forward without a new idle run, as cd_rtx first did. In ``retry_credit``, removing the starved sender's poll gives a deadlock in which both senders wait for a credit update that was lost, which is the design review's DR-3 case. The window fault went unnoticed at first, because the rule that holds ``pck_rtx_valid`` low when it cannot matter repeated the design's window test. That rule now leaves free every input that the design could use.
 
 Findings and rules decided
 --------------------------
@@ -113,9 +117,13 @@ Each rule in this table belongs in the Retry section of the interface specificat
      - A control flit goes at the current wire width.
      - covered by M-1 tests
    * - M-4
-     - ``rtx_pipe`` first flagged an ACK that arrives while the first replayed flit is in the pipeline. The replay pointer is clamped to the oldest open flit, so the next data flit skips the acknowledged ones and follows the previous one with a forward step. This is correct, and the check now allows a forward step over acknowledged flits only.
-     - An ACK during a replay moves the replay past the flits it covers without a new idle run.
-     - ``replay_cut_by_ack``
+     - ``rtx_pipe`` first flagged an ACK that arrives while the first replayed flit is in the pipeline. The replay pointer is clamped to the oldest open flit, so the next data flit skips the acknowledged ones. We first let the skip go without an idle run. The top-level lane monitor then counted it as a replay without its idle run (``retry_fer`` seed 4 at a flit error rate of 1e-2), because the far side cannot tell a skip from a replay start, and the pipeline check now asks for the idle run too.
+     - An ACK during a replay moves the replay past the flits it covers. When flits are left to replay, the next one follows a new idle run, and when none are left new flits follow at once.
+     - ``replay_cut_by_ack``, ``retry_fer``
+   * - M-5
+     - ``retry_nak_cross`` with control flits dropped while framing is lost deadlocks in 10 steps. Each end sends one data flit, both are garbled, each end sends a NAK, and each NAK reaches a receiver that is discarding after its own error. After the idle runs nothing is owed and nothing is open to NAK, so only the replay timer could restart either side.
+     - A receiver that is discarding still applies the ACK, credits and NAK of a control flit with good CRC fields. Data flits stay dropped.
+     - ``cd_rtx.loop_errors``; a top-level test of crossing NAKs is not yet written
 
 The directed tests named here are described in ``dv/tests/cases/model_cases.txt``.
 

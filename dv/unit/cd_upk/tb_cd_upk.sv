@@ -32,11 +32,14 @@ module tb_cd_upk;
     int    beat_start[$];
     int    beat_cnt[$];
 
+    // An R header leaves beside its first data beat
     function void plan(int side, int data_beats);
       int pos;
       int n;
-      beat_start.push_back(0);
-      beat_cnt.push_back(1);
+      if (cls != CLS_RSP) begin
+        beat_start.push_back(0);
+        beat_cnt.push_back(1);
+      end
       pos = 1;
       while (side > 0) begin
         n = (side > 4) ? 4 : side;
@@ -64,6 +67,7 @@ module tb_cd_upk;
   logic [  4:0] out_valid;
   logic [511:0] out_data             [CLASSES];
   logic [  2:0] out_cnt              [CLASSES];
+  logic [127:0] rsp_hdr;
   logic [  4:0] out_first;
   logic [  4:0] out_last;
   logic [  4:0] out_ready = '0;
@@ -80,6 +84,7 @@ module tb_cd_upk;
   logic         pwr_idle;
   logic [  4:0] rx_msg;
   logic         proto_err;
+  logic         fatal_err;
 
   always #1 lclk = ~lclk;
 
@@ -104,6 +109,7 @@ module tb_cd_upk;
       .upk_axs_rsp_valid(out_valid[CLS_RSP]),
       .upk_axs_rsp_data (out_data[CLS_RSP]),
       .upk_axs_rsp_cnt  (out_cnt[CLS_RSP]),
+      .upk_axs_rsp_hdr  (rsp_hdr),
       .upk_axs_rsp_first(out_first[CLS_RSP]),
       .upk_axs_rsp_last (out_last[CLS_RSP]),
       .axs_upk_rsp_ready(out_ready[CLS_RSP]),
@@ -135,7 +141,8 @@ module tb_cd_upk;
       .trn_link_init    (trn_link_init),
       .upk_pwr_idle     (pwr_idle),
       .upk_reg_rx_msg   (rx_msg),
-      .upk_reg_proto_err(proto_err)
+      .upk_reg_proto_err(proto_err),
+      .upk_trn_fatal_err(fatal_err)
   );
 
   // Model state
@@ -153,6 +160,7 @@ module tb_cd_upk;
   int            errors = 0;
   int            cycle = 0;
   int            proto_seen = 0;
+  int            fatal_seen = 0;
   int            limit_force = 0;
   logic   [39:0] limit_forced;
   slot_t         pend              [      $];
@@ -444,6 +452,7 @@ module tb_cd_upk;
         end
       end
       if (proto_err) proto_seen++;
+      if (fatal_err) fatal_seen++;
     end
   end
 
@@ -467,6 +476,8 @@ module tb_cd_upk;
     if (out_cnt[c] != 3'(cnt))
       fail($sformatf("class %0d beat %0d cnt %0d expected %0d", c, k, out_cnt[c], cnt));
     if (out_first[c] != (k == 0)) fail($sformatf("class %0d beat %0d first flag wrong", c, k));
+    if (c == CLS_RSP && k == 0 && rsp_hdr != m.slots[0])
+      fail($sformatf("R header got %h expected %h", rsp_hdr, m.slots[0]));
     if (out_last[c] != (k == m.beat_cnt.size() - 1))
       fail($sformatf("class %0d beat %0d last flag wrong", c, k));
     for (int s = 0; s < 4; s++) begin
@@ -625,10 +636,20 @@ module tb_cd_upk;
     if (gaps != 0) fail("ST message not delivered at one beat per cycle");
   endtask
 
+  // A fatal error is logged once and asks for the link to go down once, however
+  // many beats follow it
+  task automatic check_fatal_once(string what, int proto_before, int fatal_before);
+    if (proto_seen - proto_before != 1 || fatal_seen - fatal_before != 1)
+      fail($sformatf("%s: %0d protocol errors and %0d take-down requests, expected one each",
+                     what, proto_seen - proto_before, fatal_seen - fatal_before));
+    else $display("%s raised upk_reg_proto_err and upk_trn_fatal_err once", what);
+  endtask
+
   // Arrivals beyond the grant and B beyond the queue
   task automatic error_cases();
     upk_msg m;
     int     proto_before;
+    int     fatal_before;
     slot_t  h;
     drain("before error cases");
 
@@ -638,16 +659,18 @@ module tb_cd_upk;
     limit_force = 1;
     ready_pct[CLS_RAW] = 0;
     proto_before = proto_seen;
-    m = build(OP_RAW);
-    foreach (m.slots[i]) pend.push_back(m.slots[i]);
+    fatal_before = fatal_seen;
+    repeat (3) begin
+      m = build(OP_RAW);
+      foreach (m.slots[i]) pend.push_back(m.slots[i]);
+    end
     pend_cls = -1;
     while (pend.size() != 0) begin
       void'(build_flit());
       send_flit(-1);
     end
     idle(5);
-    if (proto_seen == proto_before) fail("no protocol error for an arrival beyond the grant");
-    else $display("over-grant RAW arrival raised upk_reg_proto_err");
+    check_fatal_once("an arrival beyond the grant", proto_before, fatal_before);
     if (out_valid[CLS_RAW] && out_last[CLS_RAW]) fail("dropped RAW message was delivered whole");
     limit_force = 0;
     do_reset(1);
@@ -655,6 +678,7 @@ module tb_cd_upk;
     // 65 B responses with BREADY low
     b_ready_pct  = 0;
     proto_before = proto_seen;
+    fatal_before = fatal_seen;
     for (int r = 0; r < 17; r++) begin
       h = rnd_slot();
       h[7:0] = 8'(OP_B);
@@ -667,8 +691,7 @@ module tb_cd_upk;
       send_flit(-1);
     end
     idle(5);
-    if (proto_seen == proto_before) fail("no protocol error for a B beyond the queue");
-    else $display("B beyond 64 responses raised upk_reg_proto_err");
+    check_fatal_once("a B beyond the queue", proto_before, fatal_before);
     do_reset(1);
   endtask
 
