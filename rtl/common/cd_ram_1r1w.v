@@ -2,12 +2,13 @@
 // appears the cycle after rd_en and holds until the next rd_en, and a read of
 // the address being written returns the old word. With CD_SYNTH_MACROS
 // defined, arrays over 4,096 bits are tiled from ASAP7 fakeregfile macros,
-// and smaller ones stay in flops.
+// and smaller ones stay in flops unless MACRO is set.
 
 module cd_ram_1r1w #(
     parameter integer DEPTH  = 64,
     parameter integer WIDTH  = 512,
-    parameter integer ADDR_W = 6
+    parameter integer ADDR_W = 6,
+    parameter integer MACRO  = 0
 ) (
     input  wire              clk,
     input  wire              wr_en,
@@ -19,11 +20,13 @@ module cd_ram_1r1w #(
 );
 
 `ifdef CD_SYNTH_MACROS
-  localparam integer MACRO_MIN_BITS = 4096;
-  localparam integer USE_MACRO = (DEPTH * WIDTH > MACRO_MIN_BITS) ? 1 : 0;
+  localparam integer SYNTH_MACROS = 1;
 `else
-  localparam integer USE_MACRO = 0;
+  localparam integer SYNTH_MACROS = 0;
 `endif
+  localparam integer MACRO_MIN_BITS = 4096;
+  localparam integer USE_MACRO =
+      (SYNTH_MACROS != 0 && (MACRO != 0 || DEPTH * WIDTH > MACRO_MIN_BITS)) ? 1 : 0;
 
   generate
     if (USE_MACRO == 0) begin : g_flops
