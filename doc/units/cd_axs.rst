@@ -10,7 +10,7 @@ Read path
 
 An AR is accepted when a read tag is free, which gives 128 reads outstanding. The tag records ID and length, and the request is appended to the list of its ID. The AR header is written into a two-entry queue in the cycle of acceptance and offered on ``axs_pck_rd`` in the next cycle, so the AR-to-message latency is one cycle. The message carries the original ARID, and the far side keeps per-ID order.
 
-R messages are unpacked beat by beat. cd_upk hands over the R header slot on ``upk_axs_rsp_hdr`` beside the first data beat (``upk_axs_rsp_first``), so a message of four beats takes four cycles on the port. The first beat takes its segment descriptor straight from the header, and the up to four descriptors are held for the beats that follow. Each data beat goes to a two-entry R queue with the RID, RRESP and RUSER of its segment. RLAST is set on the last beat of a segment whose last bit is set. Every beat pushed into the R queue is replayed one cycle later against the read table: the head tag of its ID counts the beat, and at RLAST the head is popped and the tag freed. No table is ever searched, because the head of an ID list is always the oldest read of that ID.
+R messages are unpacked beat by beat. cd_upk hands over the R header slot on ``upk_axs_rsp_hdr`` beside the first data beat (``upk_axs_rsp_first``), so a message of four beats takes four cycles on the port. The first beat takes its segment descriptor straight from the header, and the up to four descriptors are held for the beats that follow. Each data beat goes to a two-entry R queue with the RID, RRESP and RUSER of its segment. RLAST is set on the last beat of a segment whose last bit is set. Every beat pushed into the R queue is replayed against the read table: one cycle later it looks up the head tag of its ID, and the cycle after that the beat is counted against that tag. At RLAST the head is popped and the tag freed. No table is ever searched, because the head of an ID list is always the oldest read of that ID.
 
 Write path
 ----------
@@ -21,14 +21,29 @@ The builder takes a closed segment, and for the first segment of a burst also th
 
 B responses from cd_upk go to a two-entry B queue and pop the head of their ID list one cycle later. B never waits for R.
 
+Tag lists
+---------
+
+``cd_axs_idlist`` hands out the lowest tag that is not busy and keeps the outstanding tags of each ID in a linked list. A freed tag can be handed out again from the cycle after its pop. The head and the tail of every ID sit in 256-word RAMs behind ``cd_ram_1r1w``, and the next pointer and a has-next bit per tag sit in flops. Because a RAM read is registered, every operation finishes in the cycle after its request:
+
+* A push writes its tag as the new tail and reads the old tail in the same cycle, and the RAM returns the word before the write. The next cycle links the old tail to the new tag, or makes the new tag the head when the list was empty.
+* A lookup reads the head of its ID, and the tag is ready the next cycle. A pop is a lookup that also moves the head to the next pointer, or empties the list when the tag has no next, and frees the tag.
+
+A push into an empty list and a pop of another ID can both set a head in the same cycle, so there are two head RAMs, one written by pushes and one by pops, with a flag per ID that says which of them holds the head. A read misses a head written in its own cycle, so the last write of each head RAM is kept in a register and forwarded when its ID matches. When the last tag of an ID is popped in the cycle in which a push of the same ID is linked, the push makes its tag the head of an empty list instead.
+
+A pop frees its tag one cycle after its request, so both drain engines wait until no pop is in flight (``idl_settled``) before they pick a tag. The ID and ARLEN of each read, and the ID of each write, sit in small RAMs that only the drain engines read, so the read drain takes two more cycles per burst to fetch them.
+
 =================  ==============  ====================================================
 RAM or table       Size            Contents
 =================  ==============  ====================================================
 write staging      64 x 512        W data beats, in arrival order
 side RAM           16 x 512        strobes, eight segment slots of two rows
-read table         128 entries     ID, ARLEN, beats returned
-write table        64 entries      ID, AW sequence number
-per-ID lists       256 IDs         head and tail tag, next pointer per tag
+read table         128 x 16 RAM    ID and ARLEN
+beats returned     128 x 8         in flops
+write table        64 x 8 RAM      ID
+AW numbers         64 x 9          in flops, compared in parallel by the drain
+per-ID lists       256 x 7 RAMs    tail, head set by a push, head set by a pop
+per-tag links      128 or 64       next pointer and has-next bit, in flops
 =================  ==============  ====================================================
 
 Link loss
@@ -55,4 +70,4 @@ These points are visible at the ports and are not fixed by the interface specifi
 Verification
 ------------
 
-The unit is tested in the loopback testbench ``dv/unit/cd_axs`` against cd_axm, with a store-and-forward link model between them and a memory model on ``m_axi``. The test uses every burst type, lengths up to 256 beats, every size, unaligned INCR bursts, sparse strobes, WUSER changes inside bursts, write data ahead of its AW and random stalls on every ready. Read data is checked against a reference memory in the testbench that is updated from the write responses. Link losses are injected under traffic and every response is checked against the rule above. Two phases hold RREADY low while writes complete and BREADY low while reads complete, which also fills the read and the write table. A reset in mid-traffic is followed by an AR and an AW in the first cycle a manager may drive them. The bound checker ``cd_axs_chk.sv`` asserts the handshake rules, the one-cycle AR latency, the closed ports in reset and while blocked, and that the internal queues never overflow.
+The unit is tested in the loopback testbench ``dv/unit/cd_axs`` against cd_axm, with a store-and-forward link model between them and a memory model on ``m_axi``. The test uses every burst type, lengths up to 256 beats, every size, unaligned INCR bursts, sparse strobes, WUSER changes inside bursts, write data ahead of its AW and random stalls on every ready. Read data is checked against a reference memory in the testbench that is updated from the write responses. Link losses are injected under traffic and every response is checked against the rule above. Two phases hold RREADY low while writes complete and BREADY low while reads complete, which also fills the read and the write table. The second phase keeps issuing traffic until the write table has filled at least once, because with few writes in the random mix the reads can finish first. The R link channel of the testbench delivers the R header beside the first data beat, as cd_upk does. A reset in mid-traffic is followed by an AR and an AW in the first cycle a manager may drive them. The bound checker ``cd_axs_chk.sv`` asserts the handshake rules, the one-cycle AR latency, the closed ports in reset and while blocked, that the internal queues never overflow, and that every pop takes a busy tag of its own ID from a list that holds it.

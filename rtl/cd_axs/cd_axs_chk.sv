@@ -128,20 +128,24 @@ module cd_axs_chk (
   assert property (@(posedge lclk) disable iff (!lrst_n) axs_reg_slverr |-> axs_err_mode);
 
   // Internal queues never overflow
-  a_free_room :
+  // A pop takes the busy head of a list that holds it
+  a_rd_pop_head :
   assert property (@(posedge lclk) disable iff (!lrst_n)
-      cd_axs.u_rd.u_list.idl_pop |-> cd_axs.u_rd.u_list.idl_free_unused);
+      cd_axs.u_rd.u_list.idl_pop_s1 |->
+      cd_axs.u_rd.u_list.idl_nonempty[cd_axs.u_rd.u_list.idl_look_id_s1] &&
+      cd_axs.u_rd.u_list.idl_busy[cd_axs.u_rd.u_list.idl_pop_tag] &&
+      cd_axs.u_rd.u_tab.g_flops.ram_mem[cd_axs.u_rd.u_list.idl_pop_tag][7:0] == cd_axs.u_rd.u_list.idl_look_id_s1);
+  a_wr_pop_head :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      cd_axs.u_wr.u_list.idl_pop_s1 |->
+      cd_axs.u_wr.u_list.idl_nonempty[cd_axs.u_wr.u_list.idl_look_id_s1] &&
+      cd_axs.u_wr.u_list.idl_busy[cd_axs.u_wr.u_list.idl_pop_tag] &&
+      cd_axs.u_wr.u_id_tab.g_flops.ram_mem[cd_axs.u_wr.u_list.idl_pop_tag] == cd_axs.u_wr.u_list.idl_look_id_s1);
   a_msgq_room :
   assert property (@(posedge lclk) disable iff (!lrst_n)
       cd_axs.u_wr.u_stage.emt_valid_s1 |-> cd_axs.u_wr.u_stage.msgq_in_ready);
   a_stage_count :
   assert property (@(posedge lclk) disable iff (!lrst_n) cd_axs.u_wr.u_stage.stg_count <= 7'd64);
-  a_rd_pop_valid :
-  assert property (@(posedge lclk) disable iff (!lrst_n)
-      cd_axs.u_rd.rd_pop |-> cd_axs.u_rd.rd_look_valid);
-  a_wr_pop_valid :
-  assert property (@(posedge lclk) disable iff (!lrst_n)
-      cd_axs.u_wr.wr_pop |-> cd_axs.u_wr.wr_look_valid);
 
   // Cases worth seeing
   c_ar_link_down :

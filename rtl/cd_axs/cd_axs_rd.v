@@ -1,8 +1,9 @@
 // Read half of the AXI subordinate. Every accepted AR takes a tag in the read
 // table and is offered as an AR message the next cycle. R messages are
-// unpacked beat by beat onto s_axi_r, and each pushed beat updates the oldest
-// tag of its ID one cycle later. In error mode the upk side is drained and
-// dropped, and a small engine completes every outstanding tag with SLVERR.
+// unpacked beat by beat onto s_axi_r, and each pushed beat looks up the oldest
+// tag of its ID one cycle later and counts against it the cycle after. In
+// error mode the upk side is drained and dropped, and a small engine completes
+// every outstanding tag with SLVERR.
 
 module cd_axs_rd (
     input  wire         lclk,
@@ -56,26 +57,31 @@ module cd_axs_rd (
 
   localparam [2:0] DRN_IDLE = 3'd0;
   localparam [2:0] DRN_PICK = 3'd1;
-  localparam [2:0] DRN_LOAD = 3'd2;
-  localparam [2:0] DRN_EMIT = 3'd3;
-  localparam [2:0] DRN_WAIT = 3'd4;
+  localparam [2:0] DRN_ID = 3'd2;
+  localparam [2:0] DRN_LOOK = 3'd3;
+  localparam [2:0] DRN_LOAD = 3'd4;
+  localparam [2:0] DRN_LEFT = 3'd5;
+  localparam [2:0] DRN_EMIT = 3'd6;
+  localparam [2:0] DRN_WAIT = 3'd7;
 
   wire    [           1:0] arq_count_unused;
   wire    [           1:0] rq_count_unused;
-  // Read table
-  reg     [           7:0] rd_len_tab       [0:CD_RD_TAGS-1];
+  // Read table: ARLEN and ID in a RAM, beats returned in flops
   reg     [           7:0] rd_sent_tab      [0:CD_RD_TAGS-1];
-  reg     [           7:0] rd_id_tab        [0:CD_RD_TAGS-1];
+  wire                     rd_tab_rd_en;
+  wire    [     TAG_W-1:0] rd_tab_rd_tag;
+  wire    [          15:0] rd_tab_rd_data;
 
   wire                     rd_alloc_ok;
   wire    [     TAG_W-1:0] rd_alloc_tag;
   wire                     rd_push;
   wire                     rd_pop;
+  wire                     rd_look;
   wire    [           7:0] rd_look_id;
   wire    [     TAG_W-1:0] rd_look_tag;
-  wire                     rd_look_valid;
   wire    [CD_RD_TAGS-1:0] rd_tag_busy;
   wire                     rd_any;
+  wire                     rd_settled;
 
   // AR message queue
   wire                     arq_in_ready;
@@ -111,12 +117,14 @@ module cd_axs_rd (
   reg                      trk_valid_s1;
   reg     [           7:0] trk_id_s1;
   reg                      trk_last_s1;
+  reg                      trk_count_s2;
 
   // Drain engine
   reg     [           2:0] drn_state;
   reg     [           7:0] drn_id;
   reg     [           7:0] drn_left;
   reg     [     TAG_W-1:0] drn_pick_tag;
+  reg     [     TAG_W-1:0] drn_tag;
   wire                     drn_push;
   integer                  pick_index;
   wire                     rd_unused;
@@ -164,6 +172,7 @@ module cd_axs_rd (
   assign axs_pck_rd_len = 7'd1;
 
   // Tag lists
+  assign rd_look = trk_valid_s1 | (drn_state == DRN_LOOK);
   assign rd_pop = trk_valid_s1 & trk_last_s1;
   assign rd_look_id = trk_valid_s1 ? trk_id_s1 : drn_id;
 
@@ -172,28 +181,45 @@ module cd_axs_rd (
       .TAG_W(TAG_W),
       .ID_W (8)
   ) u_list (
-      .clk           (lclk),
-      .rst_n         (lrst_n),
-      .idl_alloc_ok  (rd_alloc_ok),
-      .idl_alloc_tag (rd_alloc_tag),
-      .idl_push      (rd_push),
-      .idl_push_id   (s_axi_arid),
-      .idl_pop       (rd_pop),
-      .idl_pop_id    (trk_id_s1),
-      .idl_look_id   (rd_look_id),
-      .idl_look_tag  (rd_look_tag),
-      .idl_look_valid(rd_look_valid),
-      .idl_tag_busy  (rd_tag_busy),
-      .idl_any       (rd_any)
+      .clk          (lclk),
+      .rst_n        (lrst_n),
+      .idl_alloc_ok (rd_alloc_ok),
+      .idl_alloc_tag(rd_alloc_tag),
+      .idl_push     (rd_push),
+      .idl_push_id  (s_axi_arid),
+      .idl_look     (rd_look),
+      .idl_pop      (rd_pop),
+      .idl_look_id  (rd_look_id),
+      .idl_look_tag (rd_look_tag),
+      .idl_tag_busy (rd_tag_busy),
+      .idl_any      (rd_any),
+      .idl_settled  (rd_settled)
+  );
+
+  // The drain engine is the only reader of the table
+  assign rd_tab_rd_en  = (drn_state == DRN_PICK) | (drn_state == DRN_LOAD);
+  assign rd_tab_rd_tag = (drn_state == DRN_PICK) ? drn_pick_tag : rd_look_tag;
+
+  cd_ram_1r1w #(
+      .DEPTH (CD_RD_TAGS),
+      .WIDTH (16),
+      .ADDR_W(TAG_W),
+      .MACRO (1)
+  ) u_tab (
+      .clk    (lclk),
+      .wr_en  (rd_push),
+      .wr_addr(rd_alloc_tag),
+      .wr_data({s_axi_arlen, s_axi_arid}),
+      .rd_en  (rd_tab_rd_en),
+      .rd_addr(rd_tab_rd_tag),
+      .rd_data(rd_tab_rd_data)
   );
 
   always @(posedge lclk) begin
     if (rd_push) begin
-      rd_len_tab[rd_alloc_tag]  <= s_axi_arlen;
-      rd_id_tab[rd_alloc_tag]   <= s_axi_arid;
       rd_sent_tab[rd_alloc_tag] <= 8'd0;
     end
-    if (trk_valid_s1 && !trk_last_s1) begin
+    if (trk_count_s2) begin
       rd_sent_tab[rd_look_tag] <= rd_sent_tab[rd_look_tag] + 8'd1;
     end
   end
@@ -286,16 +312,18 @@ module cd_axs_rd (
   assign s_axi_rlast  = rq_out_data[522];
   assign s_axi_ruser  = rq_out_data[530:523];
 
-  // Tracking, one cycle behind the push
+  // Tracking, one cycle behind the push, and the beat count one more
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       trk_valid_s1 <= 1'b0;
       trk_id_s1    <= 8'd0;
       trk_last_s1  <= 1'b0;
+      trk_count_s2 <= 1'b0;
     end else begin
       trk_valid_s1 <= rq_in_valid & rq_in_ready;
       trk_id_s1    <= rq_in_data[519:512];
       trk_last_s1  <= rq_in_data[522];
+      trk_count_s2 <= trk_valid_s1 & ~trk_last_s1;
     end
   end
 
@@ -314,19 +342,30 @@ module cd_axs_rd (
       drn_state <= DRN_IDLE;
       drn_id    <= 8'd0;
       drn_left  <= 8'd0;
+      drn_tag   <= {TAG_W{1'b0}};
     end else begin
       case (drn_state)
         DRN_IDLE: begin
-          if (axs_err_mode && rd_any && !trk_valid_s1 && !rsp_fwd) begin
+          if (axs_err_mode && rd_any && rd_settled && !trk_valid_s1 && !rsp_fwd) begin
             drn_state <= DRN_PICK;
           end
         end
         DRN_PICK: begin
-          drn_id    <= rd_id_tab[drn_pick_tag];
+          drn_state <= DRN_ID;
+        end
+        DRN_ID: begin
+          drn_id    <= rd_tab_rd_data[7:0];
+          drn_state <= DRN_LOOK;
+        end
+        DRN_LOOK: begin
           drn_state <= DRN_LOAD;
         end
         DRN_LOAD: begin
-          drn_left  <= rd_len_tab[rd_look_tag] - rd_sent_tab[rd_look_tag];
+          drn_tag   <= rd_look_tag;
+          drn_state <= DRN_LEFT;
+        end
+        DRN_LEFT: begin
+          drn_left  <= rd_tab_rd_data[15:8] - rd_sent_tab[drn_tag];
           drn_state <= DRN_EMIT;
         end
         DRN_EMIT: begin
@@ -349,9 +388,9 @@ module cd_axs_rd (
     upk_axs_rsp_cnt,
     upk_axs_rsp_last,
     upk_axs_rsp_hdr[CD_R_NSEG_LSB-1:0],
-    upk_axs_rsp_hdr[127:CD_R_SEG_LSB+4*SEG_W],
-    rd_look_valid
+    upk_axs_rsp_hdr[127:CD_R_SEG_LSB+4*SEG_W]
   };
-  assign axs_rd_busy = rd_any | arq_out_valid | rq_out_valid | rsp_in_msg | trk_valid_s1;
+  assign axs_rd_busy = rd_any | arq_out_valid | rq_out_valid | rsp_in_msg | trk_valid_s1 |
+      trk_count_s2;
 
 endmodule

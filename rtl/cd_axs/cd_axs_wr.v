@@ -64,7 +64,7 @@ module cd_axs_wr (
 
   wire    [           1:0] bq_count_unused;
   // Write table and burst accounting
-  reg     [           7:0] wr_id_tab       [0:CD_WR_TAGS-1];
+  wire    [           7:0] wr_id_rd;
   reg     [     CNT_W-1:0] wr_seq_tab      [0:CD_WR_TAGS-1];
   reg     [     CNT_W-1:0] wr_aw_count;
   reg     [     CNT_W-1:0] wr_wlast_count;
@@ -84,7 +84,7 @@ module cd_axs_wr (
   wire                     wr_pop;
   wire    [           7:0] wr_pop_id;
   wire    [     TAG_W-1:0] wr_look_tag;
-  wire                     wr_look_valid;
+  wire                     wr_settled;
   wire    [CD_WR_TAGS-1:0] wr_tag_busy;
   wire                     wr_any;
 
@@ -200,27 +200,42 @@ module cd_axs_wr (
       .TAG_W(TAG_W),
       .ID_W (8)
   ) u_list (
-      .clk           (lclk),
-      .rst_n         (lrst_n),
-      .idl_alloc_ok  (wr_alloc_ok),
-      .idl_alloc_tag (wr_alloc_tag),
-      .idl_push      (wr_push),
-      .idl_push_id   (s_axi_awid),
-      .idl_pop       (wr_pop),
-      .idl_pop_id    (wr_pop_id),
-      .idl_look_id   (wr_pop_id),
-      .idl_look_tag  (wr_look_tag),
-      .idl_look_valid(wr_look_valid),
-      .idl_tag_busy  (wr_tag_busy),
-      .idl_any       (wr_any)
+      .clk          (lclk),
+      .rst_n        (lrst_n),
+      .idl_alloc_ok (wr_alloc_ok),
+      .idl_alloc_tag(wr_alloc_tag),
+      .idl_push     (wr_push),
+      .idl_push_id  (s_axi_awid),
+      .idl_look     (wr_pop),
+      .idl_pop      (wr_pop),
+      .idl_look_id  (wr_pop_id),
+      .idl_look_tag (wr_look_tag),
+      .idl_tag_busy (wr_tag_busy),
+      .idl_any      (wr_any),
+      .idl_settled  (wr_settled)
   );
 
   always @(posedge lclk) begin
     if (wr_push) begin
-      wr_id_tab[wr_alloc_tag]  <= s_axi_awid;
       wr_seq_tab[wr_alloc_tag] <= wr_aw_count;
     end
   end
+
+  // ID per tag, read by the drain engine at the tag it is about to pick
+  cd_ram_1r1w #(
+      .DEPTH (CD_WR_TAGS),
+      .WIDTH (8),
+      .ADDR_W(TAG_W),
+      .MACRO (1)
+  ) u_id_tab (
+      .clk    (lclk),
+      .wr_en  (wr_push),
+      .wr_addr(wr_alloc_tag),
+      .wr_data(s_axi_awid),
+      .rd_en  (drn_state == DRN_IDLE),
+      .rd_addr(drn_pick_tag),
+      .rd_data(wr_id_rd)
+  );
 
   // A write has all its data once the WLAST count has passed its AW number
   always @(*) begin
@@ -287,12 +302,12 @@ module cd_axs_wr (
     end else begin
       case (drn_state)
         DRN_IDLE: begin
-          if (axs_err_mode && drn_pick_any && !trk_valid_s1) begin
+          if (axs_err_mode && drn_pick_any && wr_settled && !trk_valid_s1) begin
             drn_state <= DRN_PICK;
           end
         end
         DRN_PICK: begin
-          drn_id    <= wr_id_tab[drn_pick_tag];
+          drn_id    <= wr_id_rd;
           drn_state <= DRN_EMIT;
         end
         DRN_EMIT: begin
@@ -310,6 +325,6 @@ module cd_axs_wr (
   assign axs_wr_slverr = drn_push;
   assign axs_wr_busy = wr_any | stg_busy | bq_out_valid | trk_valid_s1;
   assign axs_wr_settled = (wr_balance == {CNT_W{1'b0}}) & ~wr_w_mid;
-  assign wr_unused = ^{wr_look_tag, wr_look_valid};
+  assign wr_unused = ^wr_look_tag;
 
 endmodule

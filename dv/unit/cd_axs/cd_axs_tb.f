@@ -8,6 +8,7 @@
 ../../../rtl/cd_stm/cd_stm_chk.sv
 tb_axi_pkg.sv
 tb_link_chan.sv
+tb_idlist.sv
 tb_axi_mem.sv
 tb_stream.sv
 tb_cd_axs.sv

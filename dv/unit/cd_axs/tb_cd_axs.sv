@@ -1,4 +1,5 @@
-// Loopback of cd_axs against cd_axm, and of cd_stm against itself
+// Loopback of cd_axs against cd_axm, and of cd_stm against itself, and a
+// random test of the tag lists alone
 
 module tb_cd_axs;
 
@@ -889,6 +890,7 @@ module tb_cd_axs;
   // Full read and write tables, seen from the port
   int rd_full_cycles = 0;
   int wr_full_cycles = 0;
+  int wr_full_before;
   always @(posedge clk) begin
     if (rst_n && s_arvalid && !u_axs.u_rd.rd_alloc_ok) rd_full_cycles++;
     if (rst_n && s_awvalid && !u_axs.u_wr.wr_alloc_ok) wr_full_cycles++;
@@ -1025,16 +1027,39 @@ module tb_cd_axs;
   endtask
 
   // ------------------------------------------------------------------
+  // Tag lists alone
+  logic idlist_run = 1'b0;
+  logic idlist_done;
+  int   idlist_errors;
+
+  tb_idlist u_idlist (
+      .clk   (clk),
+      .run   (idlist_run),
+      .cycles(100000),
+      .done  (idlist_done),
+      .errors(idlist_errors)
+  );
+
+  // ------------------------------------------------------------------
   // Test sequence
   initial begin
     if ($value$plusargs(
             "TEST=%s", test_case
-        ) && test_case != "loopback" && test_case != "cd_axs") begin
+        ) && test_case != "loopback" && test_case != "cd_axs" && test_case != "idlist") begin
       $display("ERROR unknown test case %s", test_case);
       $display("TEST FAILED");
       $finish;
     end
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (test_case == "idlist") begin
+      void'($urandom(seed));
+      idlist_run = 1'b1;
+      wait (idlist_done);
+      if (idlist_errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d errors)", idlist_errors);
+      $finish;
+      wait (1'b0);
+    end
     if (!$value$plusargs("TXN=%d", num_txn)) num_txn = 1500;
     if (!$value$plusargs("LOSS=%d", num_loss)) num_loss = 3;
     void'($urandom(seed));
@@ -1106,6 +1131,10 @@ module tb_cd_axs;
     wait_quiet(100000);
     hold_b = 1'b1;
     random_traffic(300, 0);
+    wr_full_before = wr_full_cycles;
+    for (int extra = 0; extra < 40 && wr_full_cycles == wr_full_before; extra++) begin
+      random_traffic(10, 0);
+    end
     wait_writes(1'b0, 50000);
     hold_b = 1'b0;
     wait_quiet(100000);
