@@ -88,12 +88,13 @@ Each unit was run with ``make synth UNIT=<unit>`` on its own and ``cd_top`` with
 ========  =======  ==========  =======================  ===========  ============================================================
 Unit      Cells    Area (um2)  Macros                   Slack (ps)   Critical path (stages of cells)
 ========  =======  ==========  =======================  ===========  ============================================================
-cd_axs    125,168  19,516      12 32x46, 8 64x64        477          ``trn_link_up`` to ``u_wr.u_stage.seg_side_acc`` (14)
-cd_axm    31,265   6,186       8 64x64                  223          ``upk_axm_wr_data`` to ``u_wr.u_awq.fifo_full`` (24)
+cd_axs    67,371   15,858      12 32x46, 9 64x64,       497.6        ``trn_link_up`` to ``u_wr.u_stage.seg_pend_desc`` (14)
+                               13 128x64
+cd_axm    31,240   6,184       8 64x64                  81.1         ``upk_axm_wr_data`` to ``u_wr.wr_outstanding`` (27)
 cd_stm    89,224   15,106      12 32x46, 8 64x64        201          ``s_axis_tid`` to ``s_axis_tready`` (16)
 cd_pck    42,778   4,911       none                     58           ``axs_pck_wr_valid`` through the round robin to
                                                                      ``pck_crd_use_slots`` (18)
-cd_upk    121,062  23,125      30 64x64                 88.2         ``axm_upk_rd_ready`` through the reader room check and the read
+cd_upk    119,798  23,137      30 64x64                 92.0         ``stm_upk_st_ready`` through the reader room check and the read
                                                                      arbitration to the link table ``u_buf.buf_next_q`` (21)
 cd_crd    5,178    664         none                     122          ``cfg_pool_cap`` to ``crd_rtx_reclaim`` (27)
 cd_rtx    41,774   8,646       8 128x64                 229          ``u_tx.tx_acked`` to ``u_tx.tx_seq_s1`` (26)
@@ -125,7 +126,7 @@ A small synthesis run of one ``cd_clk_gate`` between two flops on ``lclk`` maps 
 Where the cells of cd_axs go
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-cd_axs synthesizes to about 125,000 cells, twice what one unit layout can take on our machines. Its two staging RAMs are already macros, so nearly all of the count is flops and the select logic in front of them. To see which sub-block holds them we ran Yosys on cd_axs with its hierarchy kept (``read_slang --keep-hierarchy``, then ``proc``, ``memory``, ``techmap``). The counts are generic gates before ABC and the liberty, so the totals differ from the flow's, but the shares hold. The two ``cd_ram_1r1w`` instances are left out, because the flow places them as macros. ASAP7 has no flop with an enable, so each enabled flop bit also costs a select cell after mapping.
+cd_axs first synthesized to about 125,000 cells, twice what one unit layout can take on our machines. Its two staging RAMs were already macros, so nearly all of the count was flops and the select logic in front of them. To see which sub-block held them we ran Yosys on cd_axs with its hierarchy kept (``read_slang --keep-hierarchy``, then ``proc``, ``memory``, ``techmap``). The counts are generic gates before ABC and the liberty, so the totals differ from the flow's, but the shares hold. The two ``cd_ram_1r1w`` instances are left out, because the flow places them as macros. ASAP7 has no flop with an enable, so each enabled flop bit also costs a select cell after mapping.
 
 ================================  ===========  ======  =======  =============================
 Sub-block                         Yosys cells  Flops   2:1 mux  Contents
@@ -143,7 +144,10 @@ R queue and the small queues      2,471        1,468   877      R, AR, descripto
 total without the RAMs            75,460       20,232  41,050
 ================================  ===========  ======  =======  ===========================================
 
-The two ID lists hold more than half of the logic. Each keeps its 256-entry head and tail tables in flops and reads them through 256-to-1 selects on two ports, one for the push and one for the pop or lookup. These tables belong behind ``cd_ram_1r1w``, which needs the list update reworked around one registered read port per table (for example a second copy of each table for the second port). The read table, the free tag FIFOs and the AW and message queues are the next flop tables that fit the wrapper. The staging RAMs and their 512-bit selects stay as they are until the shared staging module replaces ``cd_axs_wstage``. None of this restructuring has been done yet, so the cell count above is unchanged.
+The two ID lists held more than half of the logic, because each kept its 256-entry head and tail tables in flops and read them through 256-to-1 selects on two ports. They now sit behind ``cd_ram_1r1w``. Each list has a tail RAM and two head RAMs of 256 x 7, one written by pushes and one by pops, so that every table needs one write port and one registered read port (the unit description of cd_axs has the details). At 1,792 bits a table is below the size at which the wrapper picks macros by itself, so the lists set its ``MACRO`` parameter and each table becomes two ``fakeregfile_128x64``. The ID and ARLEN of the read table and the IDs of the write table moved into RAMs in the same way, and a priority encoder over the busy bits replaced the two free-tag FIFOs.
+
+``make synth UNIT=cd_axs`` now gives 67,371 cells and 497.6 ps of slack, with 14 more macros than before (12 for the lists, one each for the two tables). This run still had the free-tag FIFOs, about 1,300 flops by the Yosys count above, so the RTL as it stands should come out somewhat smaller. It has not been synthesized yet. The unit is still above the 60,000 cells of one layout. The largest flop tables left are the beats-returned count of the read table (128 x 8, counted up every R beat), the AW numbers of the write table with their 64 parallel compares, two 256-bit flag vectors per list, and the AW queue, message queue and strobe row in ``cd_axs_wstage``, which the shared staging module is to replace. The beats-returned count fits a RAM with a forwarded read-modify-write, and the free-standing halves ``cd_axs_rd`` and ``cd_axs_wr`` could also be laid out as blocks of their own. Neither has been done.
+
 Pipeline and size of cd_upk
 ---------------------------
 
