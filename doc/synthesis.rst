@@ -88,9 +88,10 @@ Each unit was run with ``make synth UNIT=<unit>`` on its own and ``cd_top`` with
 ========  =======  ==========  =======================  ===========  ============================================================
 Unit      Cells    Area (um2)  Macros                   Slack (ps)   Critical path (stages of cells)
 ========  =======  ==========  =======================  ===========  ============================================================
-cd_axs    125,168  19,516      12 32x46, 8 64x64        477          ``trn_link_up`` to ``u_wr.u_stage.seg_side_acc`` (14)
-cd_axm    31,265   6,186       8 64x64                  223          ``upk_axm_wr_data`` to ``u_wr.u_awq.fifo_full`` (24)
-cd_stm    89,224   15,106      12 32x46, 8 64x64        201          ``s_axis_tid`` to ``s_axis_tready`` (16)
+cd_axs    125,155  19,557      12 32x46, 8 64x64        444          ``trn_link_up`` to the strobe row
+                                                                     ``u_wr.u_stage.u_seg.g_side.seg_side_acc`` (17)
+cd_axm    31,231   6,184       8 64x64                  191          ``upk_axm_wr_data`` to ``u_wr.wr_outstanding`` (25)
+cd_stm    47,566   11,225      36 32x46, 8 64x64        331          ``s_axis_tid`` to ``s_axis_tready`` (12)
 cd_pck    42,778   4,911       none                     58           ``axs_pck_wr_valid`` through the round robin to
                                                                      ``pck_crd_use_slots`` (18)
 cd_upk    121,062  23,125      30 64x64                 88.2         ``axm_upk_rd_ready`` through the reader room check and the read
@@ -127,7 +128,7 @@ Where the cells of cd_axs go
 
 cd_axs synthesizes to about 125,000 cells, twice what one unit layout can take on our machines. Its two staging RAMs are already macros, so nearly all of the count is flops and the select logic in front of them. To see which sub-block holds them we ran Yosys on cd_axs with its hierarchy kept (``read_slang --keep-hierarchy``, then ``proc``, ``memory``, ``techmap``). The counts are generic gates before ABC and the liberty, so the totals differ from the flow's, but the shares hold. The two ``cd_ram_1r1w`` instances are left out, because the flow places them as macros. ASAP7 has no flop with an enable, so each enabled flop bit also costs a select cell after mapping.
 
-================================  ===========  ======  =======  =============================
+================================  ===========  ======  =======  ===========================================
 Sub-block                         Yosys cells  Flops   2:1 mux  Contents
 ================================  ===========  ======  =======  ===========================================
 read ID lists (``u_rd.u_list``)   21,918       4,872   13,412   head and tail of 256 IDs, next of 128 tags,
@@ -143,7 +144,35 @@ R queue and the small queues      2,471        1,468   877      R, AR, descripto
 total without the RAMs            75,460       20,232  41,050
 ================================  ===========  ======  =======  ===========================================
 
-The two ID lists hold more than half of the logic. Each keeps its 256-entry head and tail tables in flops and reads them through 256-to-1 selects on two ports, one for the push and one for the pop or lookup. These tables belong behind ``cd_ram_1r1w``, which needs the list update reworked around one registered read port per table (for example a second copy of each table for the second port). The read table, the free tag FIFOs and the AW and message queues are the next flop tables that fit the wrapper. The staging RAMs and their 512-bit selects stay as they are until the shared staging module replaces ``cd_axs_wstage``. None of this restructuring has been done yet, so the cell count above is unchanged.
+The two ID lists hold more than half of the logic. Each keeps its 256-entry head and tail tables in flops and reads them through 256-to-1 selects on two ports, one for the push and one for the pop or lookup. These tables belong behind ``cd_ram_1r1w``, which needs the list update reworked around one registered read port per table (for example a second copy of each table for the second port). The read table, the free tag FIFOs and the AW and message queues are the next flop tables that fit the wrapper. The write staging now sits in the shared ``cd_seg_stage`` (see Cells of cd_stm), which moved no cells, and none of the table restructuring above has been done yet, so the cell count is unchanged.
+
+Cells of cd_stm
+---------------
+
+cd_stm came to 89,224 cells with its stream staging and side RAMs already in macros, so the count was flops and selects. We counted its sub-blocks as for cd_axs (Yosys with the hierarchy kept, generic gates, the RAM macros left out). Half the flops were the two raw flit queues, 8 x 512 each in ``cd_fifo``, and every queue bit paid for an enable select and an eight-way read select.
+
+=====================================  ===========  ======  ===========  ======  ==========================================
+Sub-block                              Cells        Flops   Cells        Flops   Contents now
+                                       before       before  now          now
+=====================================  ===========  ======  ===========  ======  ==========================================
+raw flit queues (two)                  15,570       8,216   214          28      16 x 512 RAM each, RAM read register as
+                                                                                 the head
+raw flit control and status queue      1,208        20      1,217        21      flit counts, header select, good or cut
+TDEST table                            in receive           4,664        2,056   256 x 8 behind ``cd_ram_1r1w`` (flops)
+receive parse, open packets, cut       12,478       3,375   7,075        1,407   TKEEP buffer, 256 open bits, search in
+                                                                                 groups of 16
+receive output queue                   1,842        1,208   1,842        1,208   two beats of 601 bits
+segment staging (``cd_seg_stage``)     in transmit          3,246        615     side row, segment tracker
+transmit builder and packet state      13,561       1,192   9,188        577     open and discard bits per TID, emission
+                                                                                 select
+message and descriptor queues          4,323        2,346   4,323        2,346   four 523-bit message beats
+total without the RAMs                 48,982       16,357  31,769       8,258
+=====================================  ===========  ======  ===========  ======  ==========================================
+
+Three changes made the difference. The raw queues are RAMs now, tiled into ``fakeregfile_32x46`` macros by the wrapper, and since the RAM holds its read data until the next read, the read register itself is the queue head and no output flops are needed. The next packet to close after a link loss is found in two registered steps (lowest open TID in each group of 16, then the lowest group) instead of one 256-step priority chain. The TDEST table moved behind the RAM wrapper and is read in the cycle after the pick. At 2,048 bits the wrapper still builds that table in flops, so it is the largest block left, next to the message queue. The staging logic moved into ``cd_seg_stage`` and is shared with cd_axs and cd_axm, which changed no count.
+
+With ``make synth UNIT=cd_stm`` the unit now comes to 47,566 cells (from 89,224) with 36 ``fakeregfile_32x46`` and 8 ``fakeregfile_64x64`` macros, and a worst slack of 330.7 ps with no failing endpoint. That is below the roughly 60,000 cells of one layout run, but the layout itself was not run.
+
 Pipeline and size of cd_upk
 ---------------------------
 
