@@ -67,6 +67,8 @@ module cd_seg_stage #(
   assign seg_allones_now = (seg_new | seg_allones) & (&stg_mask);
   assign seg_ends = stg_last | (seg_beat_now == 4'd15);
 
+  // Descriptor from bit 0: start 5:0, beats-1 9:6, side 10, last 11, key from 12,
+  // side slot on top
   assign seg_old_desc = {seg_slot, seg_key, 1'b0, ~seg_allones, seg_beat - 4'd1, seg_start};
   assign seg_cur_desc = {
     seg_slot_now, stg_key, stg_last, ~seg_allones_now, seg_beat_now, seg_start_now
