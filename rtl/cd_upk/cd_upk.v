@@ -25,6 +25,7 @@ module cd_upk (
     output wire         upk_axs_rsp_valid,
     output wire [511:0] upk_axs_rsp_data,
     output wire [  2:0] upk_axs_rsp_cnt,
+    output wire [127:0] upk_axs_rsp_hdr,
     output wire         upk_axs_rsp_first,
     output wire         upk_axs_rsp_last,
     input  wire         axs_upk_rsp_ready,
@@ -56,7 +57,8 @@ module cd_upk (
     input  wire         trn_link_init,
     output wire         upk_pwr_idle,
     output reg  [  4:0] upk_reg_rx_msg,
-    output reg          upk_reg_proto_err
+    output reg          upk_reg_proto_err,
+    output reg          upk_trn_fatal_err
 );
 
   `include "cd_flit_defs.vh"
@@ -78,6 +80,7 @@ module cd_upk (
   wire [CD_SLOTS_PER_BEAT-1:0] upk_b_valid;
   wire [CD_SLOTS_PER_BEAT*UPK_BQ_SLOT_W-1:0] upk_b_data;
   wire upk_prs_err;
+  wire upk_prs_over;
   wire upk_prs_idle;
 
   cd_upk_prs u_prs (
@@ -103,6 +106,7 @@ module cd_upk (
       .prs_wlm_width(upk_trn_wlm_width),
       .prs_wlm_epoch(upk_trn_wlm_epoch),
       .prs_err      (upk_prs_err),
+      .prs_over     (upk_prs_over),
       .prs_idle     (upk_prs_idle)
   );
 
@@ -142,6 +146,7 @@ module cd_upk (
   wire [CLASSES-1:0] upk_out_valid;
   wire [CLASSES*ROW_W-1:0] upk_out_data;
   wire [CLASSES*3-1:0] upk_out_cnt;
+  wire [CLASSES*CD_SLOT_W-1:0] upk_out_hdr;
   wire [CLASSES-1:0] upk_out_first;
   wire [CLASSES-1:0] upk_out_last;
   wire [CLASSES-1:0] upk_out_ready;
@@ -151,7 +156,8 @@ module cd_upk (
   generate
     for (gc = 0; gc < CLASSES; gc = gc + 1) begin : g_rdr
       cd_upk_rdr #(
-          .SINGLE((gc == CD_CLASS_RD) ? 1 : 0)
+          .SINGLE    ((gc == CD_CLASS_RD) ? 1 : 0),
+          .HDR_BESIDE((gc == CD_CLASS_RSP) ? 1 : 0)
       ) u_rdr (
           .lclk         (lclk),
           .lrst_n       (lrst_n),
@@ -166,6 +172,7 @@ module cd_upk (
           .rdr_out_valid(upk_out_valid[gc]),
           .rdr_out_data (upk_out_data[gc*ROW_W+:ROW_W]),
           .rdr_out_cnt  (upk_out_cnt[gc*3+:3]),
+          .rdr_out_hdr  (upk_out_hdr[gc*CD_SLOT_W+:CD_SLOT_W]),
           .rdr_out_first(upk_out_first[gc]),
           .rdr_out_last (upk_out_last[gc]),
           .rdr_out_ready(upk_out_ready[gc])
@@ -189,6 +196,11 @@ module cd_upk (
   assign upk_axs_rsp_valid = upk_out_valid[CD_CLASS_RSP];
   assign upk_axs_rsp_data = upk_out_data[CD_CLASS_RSP*ROW_W+:ROW_W];
   assign upk_axs_rsp_cnt = upk_out_cnt[CD_CLASS_RSP*3+:3];
+  assign upk_axs_rsp_hdr = upk_out_hdr[CD_CLASS_RSP*CD_SLOT_W+:CD_SLOT_W];
+  wire upk_hdr_unused = ^{
+    upk_out_hdr[CLASSES*CD_SLOT_W-1:CD_CLASS_RSP*CD_SLOT_W+CD_SLOT_W],
+    upk_out_hdr[CD_CLASS_RSP*CD_SLOT_W-1:0]
+  };
   assign upk_axs_rsp_first = upk_out_first[CD_CLASS_RSP];
   assign upk_axs_rsp_last = upk_out_last[CD_CLASS_RSP];
 
@@ -227,14 +239,34 @@ module cd_upk (
       .bq_idle     (upk_bq_idle)
   );
 
-  // Events and status
+  // Events and status. An arrival beyond a grant, a B beyond the queue or a
+  // row with no room is fatal. We report the first one and ask cd_trn to take
+  // the link down, and stay quiet until the link layer is initialised, because
+  // beats already accepted keep arriving and would log it again.
+  wire upk_fatal = upk_prs_over || upk_buf_err || upk_bq_err;
+  reg  upk_fatal_q;
+
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      upk_reg_rx_msg    <= {CLASSES{1'b0}};
-      upk_reg_proto_err <= 1'b0;
+      upk_reg_rx_msg <= {CLASSES{1'b0}};
     end else begin
-      upk_reg_rx_msg    <= upk_out_valid & upk_out_ready & upk_out_last;
-      upk_reg_proto_err <= upk_prs_err || upk_buf_err || upk_bq_err;
+      upk_reg_rx_msg <= upk_out_valid & upk_out_ready & upk_out_last;
+    end
+  end
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      upk_reg_proto_err <= 1'b0;
+      upk_trn_fatal_err <= 1'b0;
+      upk_fatal_q       <= 1'b0;
+    end else if (trn_link_init) begin
+      upk_reg_proto_err <= 1'b0;
+      upk_trn_fatal_err <= 1'b0;
+      upk_fatal_q       <= 1'b0;
+    end else begin
+      upk_reg_proto_err <= !upk_fatal_q && (upk_prs_err || upk_fatal);
+      upk_trn_fatal_err <= !upk_fatal_q && upk_fatal;
+      upk_fatal_q       <= upk_fatal_q || upk_fatal;
     end
   end
 
