@@ -91,7 +91,7 @@ Unit      Cells    Area (um2)  Macros                   Slack (ps)   Critical pa
 cd_axs    67,371   15,858      12 32x46, 9 64x64,       497.6        ``trn_link_up`` to ``u_wr.u_stage.seg_pend_desc`` (14)
                                13 128x64
 cd_axm    31,240   6,184       8 64x64                  81.1         ``upk_axm_wr_data`` to ``u_wr.wr_outstanding`` (27)
-cd_stm    89,224   15,106      12 32x46, 8 64x64        201          ``s_axis_tid`` to ``s_axis_tready`` (16)
+cd_stm    47,566   11,225      36 32x46, 8 64x64        331          ``s_axis_tid`` to ``s_axis_tready`` (12)
 cd_pck    42,778   4,911       none                     58           ``axs_pck_wr_valid`` through the round robin to
                                                                      ``pck_crd_use_slots`` (18)
 cd_upk    119,798  23,137      30 64x64                 92.0         ``stm_upk_st_ready`` through the reader room check and the read
@@ -128,7 +128,7 @@ Where the cells of cd_axs go
 
 cd_axs first synthesized to about 125,000 cells, twice what one unit layout can take on our machines. Its two staging RAMs were already macros, so nearly all of the count was flops and the select logic in front of them. To see which sub-block held them we ran Yosys on cd_axs with its hierarchy kept (``read_slang --keep-hierarchy``, then ``proc``, ``memory``, ``techmap``). The counts are generic gates before ABC and the liberty, so the totals differ from the flow's, but the shares hold. The two ``cd_ram_1r1w`` instances are left out, because the flow places them as macros. ASAP7 has no flop with an enable, so each enabled flop bit also costs a select cell after mapping.
 
-================================  ===========  ======  =======  =============================
+================================  ===========  ======  =======  ===========================================
 Sub-block                         Yosys cells  Flops   2:1 mux  Contents
 ================================  ===========  ======  =======  ===========================================
 read ID lists (``u_rd.u_list``)   21,918       4,872   13,412   head and tail of 256 IDs, next of 128 tags,
@@ -147,6 +147,33 @@ total without the RAMs            75,460       20,232  41,050
 The two ID lists held more than half of the logic, because each kept its 256-entry head and tail tables in flops and read them through 256-to-1 selects on two ports. They now sit behind ``cd_ram_1r1w``. Each list has a tail RAM and two head RAMs of 256 x 7, one written by pushes and one by pops, so that every table needs one write port and one registered read port (the unit description of cd_axs has the details). At 1,792 bits a table is below the size at which the wrapper picks macros by itself, so the lists set its ``MACRO`` parameter and each table becomes two ``fakeregfile_128x64``. The ID and ARLEN of the read table and the IDs of the write table moved into RAMs in the same way, and a priority encoder over the busy bits replaced the two free-tag FIFOs.
 
 ``make synth UNIT=cd_axs`` now gives 67,371 cells and 497.6 ps of slack, with 14 more macros than before (12 for the lists, one each for the two tables). This run still had the free-tag FIFOs, about 1,300 flops by the Yosys count above, so the RTL as it stands should come out somewhat smaller. It has not been synthesized yet. The unit is still above the 60,000 cells of one layout. The largest flop tables left are the beats-returned count of the read table (128 x 8, counted up every R beat), the AW numbers of the write table with their 64 parallel compares, two 256-bit flag vectors per list, and the AW queue, message queue and strobe row in ``cd_axs_wstage``, which the shared staging module is to replace. The beats-returned count fits a RAM with a forwarded read-modify-write, and the free-standing halves ``cd_axs_rd`` and ``cd_axs_wr`` could also be laid out as blocks of their own. Neither has been done.
+
+Cells of cd_stm
+---------------
+
+cd_stm came to 89,224 cells with its stream staging and side RAMs already in macros, so the count was flops and selects. We counted its sub-blocks as for cd_axs (Yosys with the hierarchy kept, generic gates, the RAM macros left out). Half the flops were the two raw flit queues, 8 x 512 each in ``cd_fifo``, and every queue bit paid for an enable select and an eight-way read select.
+
+=====================================  ===========  ======  ===========  ======  ==========================================
+Sub-block                              Cells        Flops   Cells        Flops   Contents now
+                                       before       before  now          now
+=====================================  ===========  ======  ===========  ======  ==========================================
+raw flit queues (two)                  15,570       8,216   214          28      16 x 512 RAM each, RAM read register as
+                                                                                 the head
+raw flit control and status queue      1,208        20      1,217        21      flit counts, header select, good or cut
+TDEST table                            in receive           4,664        2,056   256 x 8 behind ``cd_ram_1r1w`` (flops)
+receive parse, open packets, cut       12,478       3,375   7,075        1,407   TKEEP buffer, 256 open bits, search in
+                                                                                 groups of 16
+receive output queue                   1,842        1,208   1,842        1,208   two beats of 601 bits
+segment staging (``cd_seg_stage``)     in transmit          3,246        615     side row, segment tracker
+transmit builder and packet state      13,561       1,192   9,188        577     open and discard bits per TID, emission
+                                                                                 select
+message and descriptor queues          4,323        2,346   4,323        2,346   four 523-bit message beats
+total without the RAMs                 48,982       16,357  31,769       8,258
+=====================================  ===========  ======  ===========  ======  ==========================================
+
+Three changes made the difference. The raw queues are RAMs now, tiled into ``fakeregfile_32x46`` macros by the wrapper, and since the RAM holds its read data until the next read, the read register itself is the queue head and no output flops are needed. The next packet to close after a link loss is found in two registered steps (lowest open TID in each group of 16, then the lowest group) instead of one 256-step priority chain. The TDEST table moved behind the RAM wrapper and is read in the cycle after the pick. At 2,048 bits the wrapper still builds that table in flops, so it is the largest block left, next to the message queue. The staging logic moved into ``cd_seg_stage`` and is shared with cd_axs and cd_axm, which changed no count.
+
+With ``make synth UNIT=cd_stm`` the unit now comes to 47,566 cells (from 89,224) with 36 ``fakeregfile_32x46`` and 8 ``fakeregfile_64x64`` macros, and a worst slack of 330.7 ps with no failing endpoint. That is below the roughly 60,000 cells of one layout run, but the layout itself was not run.
 
 Pipeline and size of cd_upk
 ---------------------------
