@@ -409,14 +409,29 @@ task automatic test_reg_errors();
   die_b.stream_sink.tready_pct = 20;
   set_loss(1);
   for (int n = 0; n < 4; n++) die_a.axi.axi_read(8'(n), REGION_BASIC + 48'(n * 64), 0, 6, BURST_INCR);
-  die_a.stream_src.stream_send(8'd2, 8'd2, 8'd0, 4096);
-  while (stream_ab.beats_checked < 4) wait_lclk(1);
+  begin
+    int unsigned beats_start = stream_ab.beats_checked;
+    die_a.stream_src.stream_send(8'd2, 8'd2, 8'd0, 4096);
+    while (stream_ab.beats_checked < beats_start + 4) wait_lclk(1);
+  end
+
+  // B's sink holds the packet open until B has seen the link go down
+  die_b.stream_sink.hold = 1;
   die_a.apb.apb_write(CD_LINK_CTRL, 32'h4);
+  begin
+    longint unsigned start = lclk_cycle;
+    do die_b.apb.apb_read(CD_LINK_STS, value);
+    while (value[3:1] != CD_LST_DOWN && lclk_cycle - start < 20000);
+  end
+  if (value[3:1] != CD_LST_DOWN) tb_error("die B not DOWN after A disabled the link");
+  die_b.apb.apb_read(CD_ERR_STS, value);
+  if (!value[CD_ERR_LINK_DOWN_BIT])
+    tb_error($sformatf("die B CD_ERR_STS %h lacks LINK_DOWN once the link is DOWN", value));
+  die_b.stream_sink.hold = 0;
   expect_error(0, CD_ERR_SLVERR_BIT, 0, 20000);
   expect_error(1, CD_ERR_CUT_PKT_BIT, 0, 20000);
   if (stream_ab.packets_cut == 0)
     tb_error("die B did not close the packet open at its m_axis when the link went down");
-  expect_error(1, CD_ERR_LINK_DOWN_BIT, 0, 20000);
   die_a.axi.wait_idle(20000, ok);
   if (!ok) tb_error("reads outstanding at the DISABLE were not completed");
   die_b.mem.read_latency = 4;
