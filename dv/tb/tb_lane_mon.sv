@@ -139,6 +139,11 @@ module tb_lane_mon (
   int unsigned replays = 0;
   int unsigned replayed_flits = 0;
   int unsigned flits_corrupted = 0;
+
+  // A lane the lane model kills from a cycle on damages every flit that uses it
+  int dead_lane = -1;
+  longint dead_from = 0;
+  int unsigned dead_lane_crc_errors = 0;
   int unsigned syncs = 0;
   int unsigned aligns = 0;
   int unsigned width_changes = 0;
@@ -397,6 +402,16 @@ module tb_lane_mon (
       flit_corrupted = 1;
       corrupt_replay_head = 0;
       directed_corruptions++;
+    end
+
+    if (!flit_corrupted && framed && dead_lane >= 0 && longint'(cycle) >= dead_from) begin
+      for (int l = 0; l < width; l++) begin
+        if (logical_to_physical[l] == dead_lane) begin
+          dead_lane_crc_errors++;
+          rx_discarding = 1;
+          break;
+        end
+      end
     end
 
     if (flit_corrupted) begin

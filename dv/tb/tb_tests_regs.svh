@@ -647,7 +647,16 @@ task automatic check_counters(output logic [31:0] a_values[COUNTER_REGS],
     end
     compare_counter(die, "CD_TX_FLITS", v[10], tx_flits);
     compare_counter(die, "CD_RX_FLITS", v[11], rx_new);
-    compare_counter(die, "CD_CRC_ERRS", v[12], crc_in);
+    if (d && lane_ab.mon.dead_lane_crc_errors > 0) begin
+      // The receiver stops counting once its retrain request takes effect, which the
+      // specification does not time, so a dead lane only bounds the count
+      int unsigned dead = lane_ab.mon.dead_lane_crc_errors;
+      $display("RESULT counters die=B CD_CRC_ERRS=%0d expected=%0d..%0d", v[12], crc_in + 1,
+               crc_in + dead);
+      if (v[12] <= crc_in || v[12] > crc_in + dead)
+        tb_error($sformatf("die B CD_CRC_ERRS reads %0d, the monitors allow %0d to %0d", v[12],
+                           crc_in + 1, crc_in + dead));
+    end else compare_counter(die, "CD_CRC_ERRS", v[12], crc_in);
     compare_counter(die, "CD_NAKS_TX", v[13], naks_sent);
     compare_counter(die, "CD_NAKS_RX", v[14], naks_in);
     compare_counter(die, "CD_REPLAYS", v[15], replays);
@@ -669,6 +678,14 @@ task automatic test_reg_counters(input int scenario);
   fork
     count_wakes();
   join_none
+  if (scenario == 3)
+    fork
+      begin
+        wait (lane_ab.fail_lane >= 0);
+        lane_ab.mon.dead_lane = lane_ab.fail_lane;
+        lane_ab.mon.dead_from = lane_ab.fail_cycle;
+      end
+    join_none
   case (scenario)
     1: test_random_mixed();
     2: test_retry_fer();
