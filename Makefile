@@ -12,8 +12,11 @@ FER ?=
 LOAD ?=
 FAIL_LANE ?=
 TIMEOUT ?= 600
+# Tests write line, branch and cover-point data for make coverage; COVERAGE=0 leaves it out
+COVERAGE ?= 1
 
 TEST_ARGS := --timeout $(TIMEOUT) --out $(BUILD)/test \
+  $(if $(filter 1,$(COVERAGE)),--coverage) \
   $(if $(TEST),--test $(TEST)) \
   $(if $(SEED),--seed $(SEED)) \
   $(if $(FER),--plusarg +FER=$(FER)) \
@@ -22,9 +25,9 @@ TEST_ARGS := --timeout $(TIMEOUT) --out $(BUILD)/test \
 
 COMMON_TOPS := cd_sync cd_rst_sync cd_clk_gate cd_fifo cd_async_fifo cd_ram_1r1w
 
-.PHONY: all lint elab test model mutants
+.PHONY: all lint elab test coverage model mutants
 
-all: lint test elab
+all: lint test coverage elab
 
 lint:
 	LINT_DIR=$(BUILD)/lint scripts/lint.sh
@@ -44,6 +47,10 @@ elab:
 
 test:
 	$(PYTHON) scripts/run_tests.py $(TEST_ARGS)
+
+# Merges the data of the last make test and checks it against the targets
+coverage:
+	$(PYTHON) scripts/coverage.py --data $(BUILD)/test/coverage --out $(BUILD)/coverage
 
 model:
 	MODEL_DIR=$(BUILD)/model scripts/run_models.sh

@@ -116,7 +116,7 @@ Targets come from the requirements. A test that measures a target prints a ``RES
    * - reset_link_a, reset_aux_a
      - See the reset tests below
      - all complete
-     - fails: read data stops after one 16-beat R segment once the link has retrained
+     - passes (``make test``)
    * - stream_pause
      - The source stops after five beats of a packet, and the five beats must arrive while it waits
      - arrive within the flush time
@@ -165,24 +165,57 @@ Targets come from the requirements. A test that measures a target prints a ``RES
 Cover points
 ~~~~~~~~~~~~
 
-===========================================  ============================================================
-Cover point                                   Where it is reached
-===========================================  ============================================================
-every AXI burst type, size 1 to 64 bytes      axi_basic, random_mixed
-256-beat read, 64-beat write                  axi_basic
-partial strobes and sparse TKEEP              axi_basic, random_mixed
-beat-level TID interleaving                   random_mixed
-128 reads outstanding                         rd_throughput
-RREADY or BREADY held with 64 outstanding     rready_block, bready_block
-NAK, replay, replay across the wrap           retry_fer, seq_wrap_replay, nak_standby
-control flit with only an ACK                 ack_only
-lost credit update                            credit_update_lost
-retrain onto a spare lane                     lane_repair, bringup_rev_skew_dead
-width change and lane failure during it       width_fail
-STANDBY entry and wake from both dies         pm_residency, wake_same_cycle
-Q-Channel accept and deny, SLEEP and OFF      qchan_traffic, qchan_traffic_off, qchan_replay
-reset of each domain alone in mid-traffic     reset_link_a, reset_aux_a
-===========================================  ============================================================
+Each cover point of the plan is a named ``cover property`` in ``tb_cover.svh``, and ``make coverage`` requires every one of them to be reached in the run of the whole list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Cover properties
+     - Where it is reached
+   * - every AXI burst type, size 1 to 64 bytes
+     - ``cover_burst_fixed``, ``cover_burst_incr``, ``cover_burst_wrap``, ``cover_size_1``, ``cover_size_2``, ``cover_size_4``, ``cover_size_8``, ``cover_size_16``, ``cover_size_32``, ``cover_size_64``
+     - axi_basic, random_mixed
+   * - 256-beat read, 64-beat write
+     - ``cover_read_256``, ``cover_write_64``
+     - axi_basic
+   * - partial strobes and sparse TKEEP
+     - ``cover_partial_strobe``, ``cover_sparse_tkeep``
+     - axi_basic, random_mixed
+   * - beat-level TID interleaving
+     - ``cover_tid_interleave``
+     - random_mixed
+   * - 128 reads outstanding
+     - ``cover_reads_128``
+     - rd_throughput
+   * - RREADY or BREADY held low while 64 responses of the other kind complete
+     - ``cover_b_rready_held``, ``cover_r_bready_held``
+     - rready_block, bready_block
+   * - NAK, replay, replay across the wrap
+     - ``cover_nak``, ``cover_replay``, ``cover_replay_wrap``
+     - retry_fer, seq_wrap_replay, nak_standby
+   * - control flit, which carries only the ACK and credits
+     - ``cover_control_flit``
+     - ack_only
+   * - lost credit update (a damaged control flit)
+     - ``cover_control_damaged``
+     - credit_update_lost
+   * - retrain onto a spare lane
+     - ``cover_spare_lane``
+     - lane_repair, bringup_rev_skew_dead
+   * - width change, and a lane failure within 64 cycles of a width LM
+     - ``cover_width_change``, ``cover_lane_fail_width``
+     - width_fail
+   * - STANDBY entry and wake on each die, both dies waking within 8 cycles
+     - ``cover_standby_a``, ``cover_standby_b``, ``cover_wake_a``, ``cover_wake_b``, ``cover_wake_both``
+     - pm_residency, wake_same_cycle
+   * - Q-Channel accept in SLEEP and in OFF, and deny
+     - ``cover_qaccept_sleep``, ``cover_qaccept_off``, ``cover_qdeny``
+     - qchan_traffic, qchan_traffic_off, qchan_replay
+   * - reset of each domain of each die alone, with traffic in the 2,000 cycles before
+     - ``cover_reset_link_a``, ``cover_reset_aux_a``, ``cover_reset_link_b``, ``cover_reset_aux_b``
+     - reset_link_a, reset_aux_a, reset_link_b, reset_aux_b
 
 Power, reset and register tests
 -------------------------------
@@ -214,7 +247,7 @@ Registers
 
 The register tests hold their own copy of the map in the specification (address, type, reset value, writable bits). ``tb_regs.c`` includes ``sw/cd_regs.h`` and is compiled into the testbench over DPI-C, so ``reg_header`` compares every address, reset value and field mask of the header with that map, and a mismatch fails the test. The counters are compared with the lane monitors: messages per class from the opcodes of first transmissions, data flits sent (replays included) and accepted (first transmissions), CRC errors from the flits the monitor damaged, NAKs sent and received (less damaged NAK flits), replays, retrains from the trainings seen on the lanes, and wakes from the lane acknowledges. CD_TIMEOUTS is printed but not predicted. PROTO is caused by the lane monitor, which raises one class's credit counter in one header and rewrites that half's CRC (the CRC is affine, so the change is the CRC of the difference), so the partner sends beyond the real grant.
 
-===================  ==========================================================================  ===========================
+===================  ==========================================================================  ==================================
 Test                 What it checks                                                              Expected outcome
 ===================  ==========================================================================  ==================================
 reset_link_a         ``lrst_n`` of die A alone in mid-traffic, as described above                all complete, nothing lost after
@@ -243,7 +276,7 @@ reg_counters_mixed   the same after random_mixed                                
 reg_counters_fer     the same after retry_fer                                                    equal, kept
 reg_counters_lane    the same after lane_repair, with the dead lane's CD_LANE_ERR above zero     equal, kept
 ===================  ==========================================================================  ==================================
-=======
+
 Link tests
 ----------
 
@@ -371,45 +404,74 @@ credit loop, idle x16                   64        532 cycles
 Current results
 ---------------
 
-Every row of ``dv/tests/list.txt`` (128 rows, 76 of them top-level) was run with ``make test``. 106 pass and 22 are known-fail; the README lists each known failure with its reason, and where a status column above disagrees with that list, the list and the README are the later record. Several failures seen earlier were the testbench. The AXI manager, the stream sink and the reference models counted handshakes in the first cycles, when the ports still hold random values because the flops have not yet seen a clock in reset, so they now start counting in the fourth cycle, as the top-level reset check does (this was the old retry_fer and bringup_rev_skew_dead hang and the 23.7 percent stream figure). The AXI reference model rejected a far W beat that completes before its AW, which AXI4 allows, and then misnumbered the beats of that burst (the old random_mixed write data shift). The credit_loop test measured from the previous round's message. Earlier cases: TRAIN written before the sideband came up was dropped when the partner's RESET frame arrived (fixed in cd_trn), and the lane monitor read the unscrambled zero words that a transmitter sends while its lanes go into STANDBY as data; the specification now says a receiver leaves data mode on them. The cases are kept in ``dv/tests/cases/failures.txt``.
+Every row of ``dv/tests/list.txt`` (128 rows, 76 of them top-level) was run with ``make test``. 108 pass and 20 are known-fail; the README lists each known failure with its reason, and where a status column above disagrees with that list, the list and the README are the later record. Several failures seen earlier were the testbench. The AXI manager, the stream sink and the reference models counted handshakes in the first cycles, when the ports still hold random values because the flops have not yet seen a clock in reset, so they now start counting in the fourth cycle, as the top-level reset check does (this was the old retry_fer and bringup_rev_skew_dead hang and the 23.7 percent stream figure). The AXI reference model rejected a far W beat that completes before its AW, which AXI4 allows, and then misnumbered the beats of that burst (the old random_mixed write data shift). The credit_loop test measured from the previous round's message. After a reset of one die's own domain, the stream model ran its resync through a packet that the reset die's source had cut and on into the next packet of that TID (the old reset_link_a and reset_aux_a failure), and reg_errors disabled the link before its packet was open at B's ``m_axis`` (the old missing CUT_PKT). Earlier cases: TRAIN written before the sideband came up was dropped when the partner's RESET frame arrived (fixed in cd_trn), and the lane monitor read the unscrambled zero words that a transmitter sends while its lanes go into STANDBY as data; the specification now says a receiver leaves data mode on them. The cases are kept in ``dv/tests/cases/failures.txt``.
 
-The power, reset and register tests were run one seed each from the same testbench. Their status and the first failure of each:
+The power, reset and register tests were run one seed each in the same run of the whole list. Their status and the first failure of each:
 
 ===================  ===========  =====================================================================
 Test                 Status       First failure
 ===================  ===========  =====================================================================
-reset_link_b,        known-fail   after the retrain, read data stops after one 16-beat R segment, and
-reset_aux_b                       the partner does not close the packet open at its ``m_axis`` (run
-                                  before the cd_crd credit-release and cd_stm flush fixes, with which
-                                  reset_link_a and reset_aux_a were reported to pass)
-reset_train          passes
-reset_sleep          known-fail   the partner stays in SLEEP after LINK_DOWN and never answers its
-                                  queued requests
-pm_residency         known-fail   residency at 5 percent load (see above); exposed wake 2 cycles
-                                  worst (-1 for a beat, 2 for an AR), within the 16-cycle target
+reset_link_a,        passes
+reset_aux_a
+reset_link_b         known-fail   die A's replay timer starts a retrain just as B's LINK_DOWN arrives,
+                                  A never goes DOWN, and B (AUTO_TRAIN set) follows A's TRAIN_REQ, so
+                                  the link is ACTIVE again with no TRAIN written
+reset_aux_b,         passes
+reset_train,
+reset_sleep
+pm_residency         passes       exposed wake -1 cycles for a beat, within the 16-cycle target
 wake_causes          known-fail   die B does not enter STANDBY while its ``m_axis`` is held, so the
-                                  owed-credit wake and the SYNC case are not reached; the other
-                                  causes wake A within 5 to 9 cycles
-qchan_sleep_both     passes       4 accepts in 4; the partner reaches SLEEP about 3,080 cycles after
-                                  the initiator's accept
-qchan_off_both       known-fail   no ACTIVE again after an exit from OFF on both dies
-qchan_remote_wake    known-fail   3 requests in 4 denied on a quiet link after the QACCEPT time, no
-                                  QACTIVE for remote work, and a read at the committed partner answered
-                                  twice
-qchan_partner_busy   known-fail   denied instead of waiting for the initiator's own outstanding read
-qchan_replay_accept  known-fail   denied, then a closing beat at B's ``m_axis`` without link loss
-reg_header           passes
-reg_access           passes       66 registers, 195 unmapped addresses
-reg_errors           known-fail   CUT_PKT never set, and PROTO leaves the link ACTIVE and cannot be
-                                  cleared; the other six bits, the log and irq behave as specified
+                                  owed-credit wake and the SYNC case are not reached
+qchan_sleep_both     known-fail   the RAW class stops after some traffic (see the known issues)
+qchan_off_both       known-fail   an OFF request from die B on a quiet link is denied
+qchan_remote_wake,   passes
+qchan_partner_busy,
+qchan_replay_accept
+reg_header,          passes       reg_access checks 66 registers and 195 unmapped addresses
+reg_access
+reg_errors           known-fail   PROTO keeps the link ACTIVE and cannot be cleared, because it is
+                                  raised again for every dropped beat. The other seven bits, the log
+                                  and irq behave as specified
 reg_remote           passes
-reg_counters         known-fail   every counter matched the monitors except die B's CD_WAKES (4
-                                  against 5), where the testbench had also counted the P1 to P0 step
-                                  of training; it now counts from the first SYNC, and this version
-                                  has not been run yet
-reg_counters_mixed,  known-fail   the scenarios themselves fail (random_mixed, retry_fer, lane_repair)
-_fer, _lane
+reg_counters,        passes
+_mixed, _fer
+reg_counters_lane    known-fail   B's CD_LANE_ERR6 stays zero after lane 6 dies and the retrain's lane
+                                  test drops it
 ===================  ===========  =====================================================================
+
+Coverage
+--------
+
+``make test`` builds the top-level and unit binaries with Verilator line and branch coverage (``--coverage-line``) and the testbench cover properties (``--coverage-user``), and every run writes its own data file to ``build/test/coverage``. The control file ``dv/coverage/coverage.vlt`` turns coverage off in the testbench files (``tb_*``) and in the assertion checkers (``*_chk.sv``), so the figures count RTL only. ``make coverage`` merges the data of the last ``make test`` with ``verilator_coverage`` and applies these rules:
+
+- Every unit (one directory of ``rtl/``) must reach 90 percent of its lines and 90 percent of its branches, counted over both dies and all unit testbenches.
+- A point is left out only by a line of ``dv/coverage/exclusions.tsv``, which gives its reason. An exclusion that matches no point fails.
+- A unit below target fails unless ``dv/coverage/known_misses.tsv`` lists it with its figure and reason, in the same way as a known-fail test.
+- Every cover property named in the cover point table must be reached, or be listed there as a known miss.
+
+No data, a missing tool or a unit without any point also fails the target. Verilator places a line point on every statement block and a branch point on each arm of an ``if`` (the implied ``else`` included) and of a ``case``. A source line is counted once, and is covered when either die or any unit testbench runs it. The only exclusion is ``cd_top.v``, which holds instances and continuous assignments and therefore has no point. ``make test COVERAGE=0`` builds without coverage, and ``make mutants`` never uses it.
+
+The figures below come from one run of every row of ``dv/tests/list.txt`` (known-fail rows included, as in CI) followed by ``make coverage``. Every unit meets the target, so the list of known misses is empty, and every cover point of the plan was reached.
+
+========  ===================  ===================
+Unit      Lines                Branches
+========  ===================  ===================
+cd_axm    281 of 285, 98.6 %   133 of 134, 99.3 %
+cd_axs    309 of 311, 99.4 %   155 of 156, 99.4 %
+cd_crd    171 of 171, 100 %    57 of 57, 100 %
+cd_lan    410 of 413, 99.3 %   177 of 180, 98.3 %
+cd_pck    227 of 228, 99.6 %   73 of 74, 98.6 %
+cd_pwr    405 of 427, 94.8 %   137 of 144, 95.1 %
+cd_reg    309 of 309, 100 %    123 of 125, 98.4 %
+cd_rtx    387 of 387, 100 %    151 of 151, 100 %
+cd_sbd    156 of 156, 100 %    65 of 65, 100 %
+cd_stm    276 of 282, 97.9 %   125 of 125, 100 %
+cd_trn    335 of 348, 96.3 %   128 of 135, 94.8 %
+cd_upk    529 of 530, 99.8 %   261 of 263, 99.2 %
+common    78 of 78, 100 %      73 of 73, 100 %
+========  ===================  ===================
+
+Coverage costs little time. The top-level build took 5.2 minutes with coverage against 8.8 minutes for an earlier build without it on a more loaded machine, a unit build (cd_upk) 21.6 s against 18.4 s, the top-level runs were 2 to 7 percent slower test for test, and ``make coverage`` itself takes about 2 s for the 128 data files.
 
 Plusargs
 --------

@@ -17,6 +17,8 @@ VERILATOR_FLAGS = [
     "--timescale", "1ns/1ps",
 ]
 RUN_FLAGS = ["+verilator+rand+reset+2"]
+# Line, branch and cover-point counts; the control file keeps the testbench and checkers out
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv/coverage/coverage.vlt")]
 BAD_LINE = re.compile(r"ERROR|TEST FAILED|^%Error|^%Fatal")
 PASS_LINE = re.compile(r"^TEST PASSED\b")
 
@@ -44,15 +46,15 @@ def binary_for(test):
     return f"unit_{unit}", ROOT / f"dv/unit/{unit}/{unit}_tb.f", f"tb_{unit}", case or unit
 
 
-def build(name, flist, top, out):
+def build(name, flist, top, out, coverage):
     mdir = out / name
     mdir.mkdir(parents=True, exist_ok=True)
     log = mdir / "build.log"
     if not flist.is_file():
         log.write_text(f"missing file list {flist}\n")
         return None
-    cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "-F", str(flist),
-           "--Mdir", str(mdir), "-o", top]
+    cmd = ["verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if coverage else []),
+           "--top-module", top, "-F", str(flist), "--Mdir", str(mdir), "-o", top]
     if name == "top":
         # The testbench's own code is one large coroutine that gcc takes tens of
         # minutes to optimise, so it alone is compiled at -O0 (without the
@@ -70,7 +72,7 @@ def build(name, flist, top, out):
     return binary if result.returncode == 0 and binary.is_file() else None
 
 
-def run(test, binary, case, out, timeout, build_log):
+def run(test, binary, case, out, timeout, build_log, coverage):
     # Rows may share a test and a seed and differ in plusargs, so those go in the name
     extra = "".join("_" + re.sub(r"[^A-Za-z0-9_.=-]", "", arg.lstrip("+")) for arg in test["plusargs"])
     tag = f"{test['name']}_s{test['seed']}{extra}"
@@ -79,6 +81,8 @@ def run(test, binary, case, out, timeout, build_log):
         return ("build", f"no binary, see {build_log}"), log
     cmd = [str(binary), f"+TEST={case}", f"+SEED={test['seed']}",
            f"+verilator+seed+{test['seed']}", *RUN_FLAGS, *test["plusargs"]]
+    if coverage:
+        cmd.append(f"+verilator+coverage+file+{out / 'coverage' / (tag + '.dat')}")
     try:
         with log.open("w") as handle:
             handle.write(" ".join(cmd) + "\n")
@@ -101,13 +105,16 @@ def run(test, binary, case, out, timeout, build_log):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--list", default=str(ROOT / "dv/tests/list.txt"))
+    default_list = str(ROOT / "dv/tests/list.txt")
+    parser.add_argument("--list", default=default_list)
     parser.add_argument("--test", default="")
     parser.add_argument("--seed", default="")
     parser.add_argument("--plusarg", action="append", default=[])
     parser.add_argument("--out", default=str(ROOT / "build/test"))
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and branch coverage, one data file per run")
     args = parser.parse_args()
 
     tests = read_list(Path(args.list))
@@ -124,13 +131,19 @@ def main():
 
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
+    if args.coverage:
+        # A run of the whole list starts the coverage data afresh
+        (out / "coverage").mkdir(exist_ok=True)
+        if not args.test and args.list == default_list:
+            for stale in (out / "coverage").glob("*.dat"):
+                stale.unlink()
     # Build every binary once, several at a time
     needed = {}
     for test in tests:
         name, flist, top, _ = binary_for(test)
         needed.setdefault(name, (flist, top))
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        futures = {name: pool.submit(build, name, flist, top, out / "sim")
+        futures = {name: pool.submit(build, name, flist, top, out / "sim", args.coverage)
                    for name, (flist, top) in needed.items()}
         for name in futures:
             print(f"build {name}", flush=True)
@@ -144,7 +157,7 @@ def main():
             name, _, _, case = binary_for(test)
             build_log = out / "sim" / name / "build.log"
             jobs.append((test, pool.submit(run, test, binaries[name], case, out, args.timeout,
-                                           build_log)))
+                                           build_log, args.coverage)))
         for test, job in jobs:
             reason, log = job.result()
             label = f"{test['name']} seed {test['seed']}"
