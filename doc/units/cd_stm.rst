@@ -6,19 +6,21 @@ cd_stm carries AXI4-Stream packets and raw flits over the link. The transmit hal
 Stream transmit
 ---------------
 
-Beats are written into the 64 x 512 stream staging RAM and added to the open segment. A segment closes at TLAST, at 16 beats, when TID, TDEST or TUSER changes, or after ``cfg_st_flush`` cycles with no new beat. With ``cfg_st_flush`` at zero a segment closes after one quiet cycle. TKEEP of the open segment is gathered into side rows exactly as cd_axs gathers write strobes, so a segment with sparse TKEEP costs only its side beats.
+Beats go into the shared segment stager (``cd_seg_stage``), the same module that stages W data in cd_axs and R data in cd_axm. It writes each beat into its 64 x 512 staging RAM and adds it to the open segment, keyed on TID, TDEST and TUSER. A segment closes at TLAST, at 16 beats, when the key changes, or after ``cfg_st_flush`` cycles with no new beat. With ``cfg_st_flush`` at zero a segment closes after one quiet cycle. TKEEP of the open segment is gathered into side rows, so a segment with sparse TKEEP costs only its side beats.
 
 The builder emits the ST header, the side beats when some TKEEP is not all ones, and the data beats, one per cycle. A 16-beat segment therefore leaves as 17 interface beats, which limits the source to 16 beats in 17 cycles. The flit packing in cd_pck is slower than that, so the source is never the limit on the link.
 
 Stream receive
 --------------
 
-The header gives TID, TDEST, TUSER, the beat count and the last bit, the side beats fill a 16 x 64 TKEEP buffer, and each data beat goes to a two-entry output queue with TLAST on the last beat of a segment whose last bit is set. A 256-bit vector records which TIDs have a packet open at ``m_axis``, and a 256-entry table keeps the TDEST of each.
+The header gives TID, TDEST, TUSER, the beat count and the last bit, the side beats fill a 16 x 64 TKEEP buffer, and each data beat goes to a two-entry output queue with TLAST on the last beat of a segment whose last bit is set. A 256-bit vector records which TIDs have a packet open at ``m_axis``, and a 256 x 8 table behind the RAM wrapper keeps the TDEST of each.
 
 Raw flits
 ---------
 
-A raw flit is staged whole in an eight-beat queue before it is offered as a RAW message (header slot and four data beats). On the receive side the four data beats go to an eight-beat queue, and a flit is released on ``m_flit`` only when all four beats are there. ``m_flit_last`` marks the fourth beat.
+A raw flit is staged whole before it is offered as a RAW message (header slot and four data beats). On the receive side the four data beats are queued, and a flit is released on ``m_flit`` only when all four beats are there. ``m_flit_last`` marks the fourth beat.
+
+Both raw queues are 16 x 512 RAMs behind the RAM wrapper. The RAM's own read register is the head of the queue, and a word is read as soon as the head is free or being taken, so a queue passes one beat per cycle once it is running. A beat written into an empty queue reaches the head two cycles later. The receive side holds at most two whole flits, because the status queue that marks each flit good or cut has two entries.
 
 =================  ==========  ===============================================
 Queue or RAM       Size        Contents
@@ -27,7 +29,7 @@ stream staging     64 x 512    stream beats, in arrival order
 side RAM           16 x 512    TKEEP, eight segment slots of two rows
 open packets       256 bits    packet open at ``m_axis`` per TID
 TDEST table        256 x 8     TDEST of the open packet per TID
-raw queues         8 x 512     two flits each way
+raw queues         16 x 512    raw flit beats, one RAM each way
 =================  ==========  ===============================================
 
 Link loss
@@ -37,7 +39,9 @@ The unit enters flush when the link goes down, which is also its reset state. St
 
 On the transmit side, every TID with a packet open at ``s_axis`` is marked. The rest of such a packet is taken with TREADY high and dropped up to its TLAST, even after the link is up again, and only then does that TID send new packets. Other beats wait with TREADY low while the link is down. A raw flit cut at ``s_flit`` is treated the same way: its remaining beats are taken and dropped.
 
-On the receive side, every packet open at ``m_axis`` is closed with one beat that has TKEEP zero, TDATA zero, TUSER zero and TLAST, with the packet's TID and TDEST. ``stm_reg_cut`` pulses once for each such beat. A partial raw flit is padded to four beats and marked bad, and the output skips it, so a flit is never delivered in part.
+On the receive side, every packet open at ``m_axis`` is closed with one beat that has TKEEP zero, TDATA zero, TUSER zero and TLAST, with the packet's TID and TDEST. ``stm_reg_cut`` pulses once for each such beat. The lowest open TID is found in two registered steps (the lowest TID in each group of 16, then the lowest group), and its TDEST is read from the table in the next cycle, so closing beats leave at most one every four cycles. A partial raw flit is padded to four beats and marked bad, and the output skips it, so a flit is never delivered in part.
+
+A reset of the unit's own link domain is not a link loss for this die. The unit returns to its reset state and closes nothing at its own ``m_axis``, because the agents on its ports are reset with it. The partner sees the loss and closes the packets that are open at its ``m_axis``. Beats of a packet that this die accepted before its reset are lost, so at the partner that packet ends with its closing beat if it was open there, or is missing altogether if none of its beats had arrived.
 
 Flush ends when the link is up, every cut packet has been closed and no raw flit is half-received at either side.
 
@@ -47,6 +51,7 @@ Rules decided here
 * ``cfg_st_flush`` at zero closes a segment after one quiet cycle.
 * The closing beat of a cut packet has TDATA and TUSER zero.
 * ``stm_reg_cut`` pulses once per closed packet.
+* A reset of the unit's own link domain closes nothing at its own ``m_axis``.
 * TREADY and ``s_flit_ready`` are low while ``lrst_n`` is low and while ``pwr_port_block`` is high, except for the tail of a packet or flit cut by link loss.
 
 Verification

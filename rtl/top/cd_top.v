@@ -210,6 +210,7 @@ module cd_top (
   wire upk_axs_rsp_valid;
   wire [CD_BEAT_W-1:0] upk_axs_rsp_data;
   wire [CD_SLOT_CNT_W-1:0] upk_axs_rsp_cnt;
+  wire [CD_SLOT_W-1:0] upk_axs_rsp_hdr;
   wire upk_axs_rsp_first;
   wire upk_axs_rsp_last;
   wire axs_upk_rsp_ready;
@@ -391,6 +392,7 @@ module cd_top (
   wire [CD_NUM_CLASSES-1:0] pck_reg_tx_msg;
   wire [CD_NUM_CLASSES-1:0] upk_reg_rx_msg;
   wire upk_reg_proto_err;
+  wire upk_trn_fatal_err;
   wire [6:0] rtx_reg_evt;
   wire [CD_LANES-1:0] lan_reg_lane_err;
   wire axs_reg_slverr;
@@ -499,6 +501,7 @@ module cd_top (
       .upk_axs_rsp_valid(upk_axs_rsp_valid),
       .upk_axs_rsp_data (upk_axs_rsp_data),
       .upk_axs_rsp_cnt  (upk_axs_rsp_cnt),
+      .upk_axs_rsp_hdr  (upk_axs_rsp_hdr),
       .upk_axs_rsp_first(upk_axs_rsp_first),
       .upk_axs_rsp_last (upk_axs_rsp_last),
       .axs_upk_rsp_ready(axs_upk_rsp_ready),
@@ -732,6 +735,7 @@ module cd_top (
       .upk_axs_rsp_valid(upk_axs_rsp_valid),
       .upk_axs_rsp_data (upk_axs_rsp_data),
       .upk_axs_rsp_cnt  (upk_axs_rsp_cnt),
+      .upk_axs_rsp_hdr  (upk_axs_rsp_hdr),
       .upk_axs_rsp_first(upk_axs_rsp_first),
       .upk_axs_rsp_last (upk_axs_rsp_last),
       .axs_upk_rsp_ready(axs_upk_rsp_ready),
@@ -763,7 +767,8 @@ module cd_top (
       .trn_link_init    (trn_link_init),
       .upk_pwr_idle     (upk_pwr_idle),
       .upk_reg_rx_msg   (upk_reg_rx_msg),
-      .upk_reg_proto_err(upk_reg_proto_err)
+      .upk_reg_proto_err(upk_reg_proto_err),
+      .upk_trn_fatal_err(upk_trn_fatal_err)
   );
 
   // Credits
@@ -904,6 +909,7 @@ module cd_top (
       .trn_link_init     (trn_link_init),
       .trn_link_lost     (trn_link_lost),
       .rtx_trn_retrain   (rtx_trn_retrain),
+      .upk_trn_fatal_err (upk_trn_fatal_err),
       .pwr_trn_width     (pwr_trn_width),
       .trn_pwr_narrow    (trn_pwr_narrow),
       .trn_pck_wlm_valid (trn_pck_wlm_valid),
