@@ -409,14 +409,29 @@ task automatic test_reg_errors();
   die_b.stream_sink.tready_pct = 20;
   set_loss(1);
   for (int n = 0; n < 4; n++) die_a.axi.axi_read(8'(n), REGION_BASIC + 48'(n * 64), 0, 6, BURST_INCR);
-  die_a.stream_src.stream_send(8'd2, 8'd2, 8'd0, 4096);
-  while (stream_ab.beats_checked < 4) wait_lclk(1);
+  begin
+    int unsigned beats_start = stream_ab.beats_checked;
+    die_a.stream_src.stream_send(8'd2, 8'd2, 8'd0, 4096);
+    while (stream_ab.beats_checked < beats_start + 4) wait_lclk(1);
+  end
+
+  // B's sink holds the packet open until B has seen the link go down
+  die_b.stream_sink.hold = 1;
   die_a.apb.apb_write(CD_LINK_CTRL, 32'h4);
+  begin
+    longint unsigned start = lclk_cycle;
+    do die_b.apb.apb_read(CD_LINK_STS, value);
+    while (value[3:1] != CD_LST_DOWN && lclk_cycle - start < 20000);
+  end
+  if (value[3:1] != CD_LST_DOWN) tb_error("die B not DOWN after A disabled the link");
+  die_b.apb.apb_read(CD_ERR_STS, value);
+  if (!value[CD_ERR_LINK_DOWN_BIT])
+    tb_error($sformatf("die B CD_ERR_STS %h lacks LINK_DOWN once the link is DOWN", value));
+  die_b.stream_sink.hold = 0;
   expect_error(0, CD_ERR_SLVERR_BIT, 0, 20000);
   expect_error(1, CD_ERR_CUT_PKT_BIT, 0, 20000);
   if (stream_ab.packets_cut == 0)
     tb_error("die B did not close the packet open at its m_axis when the link went down");
-  expect_error(1, CD_ERR_LINK_DOWN_BIT, 0, 20000);
   die_a.axi.wait_idle(20000, ok);
   if (!ok) tb_error("reads outstanding at the DISABLE were not completed");
   die_b.mem.read_latency = 4;
@@ -632,7 +647,16 @@ task automatic check_counters(output logic [31:0] a_values[COUNTER_REGS],
     end
     compare_counter(die, "CD_TX_FLITS", v[10], tx_flits);
     compare_counter(die, "CD_RX_FLITS", v[11], rx_new);
-    compare_counter(die, "CD_CRC_ERRS", v[12], crc_in);
+    if (d && lane_ab.mon.dead_lane_crc_errors > 0) begin
+      // The receiver stops counting once its retrain request takes effect, which the
+      // specification does not time, so a dead lane only bounds the count
+      int unsigned dead = lane_ab.mon.dead_lane_crc_errors;
+      $display("RESULT counters die=B CD_CRC_ERRS=%0d expected=%0d..%0d", v[12], crc_in + 1,
+               crc_in + dead);
+      if (v[12] <= crc_in || v[12] > crc_in + dead)
+        tb_error($sformatf("die B CD_CRC_ERRS reads %0d, the monitors allow %0d to %0d", v[12],
+                           crc_in + 1, crc_in + dead));
+    end else compare_counter(die, "CD_CRC_ERRS", v[12], crc_in);
     compare_counter(die, "CD_NAKS_TX", v[13], naks_sent);
     compare_counter(die, "CD_NAKS_RX", v[14], naks_in);
     compare_counter(die, "CD_REPLAYS", v[15], replays);
@@ -654,6 +678,14 @@ task automatic test_reg_counters(input int scenario);
   fork
     count_wakes();
   join_none
+  if (scenario == 3)
+    fork
+      begin
+        wait (lane_ab.fail_lane >= 0);
+        lane_ab.mon.dead_lane = lane_ab.fail_lane;
+        lane_ab.mon.dead_from = lane_ab.fail_cycle;
+      end
+    join_none
   case (scenario)
     1: test_random_mixed();
     2: test_retry_fer();
