@@ -192,6 +192,48 @@ lane error flags                                18
 
 Two changes brought the unit from 68,183 to 58,941 cells and from -10 ps to +430 ps. The smallest skew is now found by a tree of pairs instead of a chain of 16 compare and select steps, which was the critical path. The transmit word select used to be a 16-input select per physical lane. The map always places logical lane ``k`` on physical lane ``k`` or above, because it takes good lanes in increasing order, so physical lane ``g`` now only picks among logical lanes 0 to ``g`` (168 inputs for 18 lanes instead of 288), and the gearbox step that picks the word of each logical lane for the current phase is shared by all physical lanes. The checker asserts the map order. The receive map select cannot be narrowed the same way, because the receive lanes can arrive in any order, and it is now the largest single select (9,216 inputs over the 512 bits).
 
+Reset check of the netlists
+---------------------------
+
+A release needs the synthesized netlist, started from X in Icarus Verilog, to leave reset with every control output known. ``make gate UNIT=cd_pwr`` checks this for one unit, and ``UNIT`` can also name several units, which then run in turn. The target takes ``build/synth/results/asap7/<unit>/base/1_2_yosys.v`` when it is newer than every file under ``rtl`` and ``syn``, and otherwise runs the synthesis step of ``syn/flow.sh`` first, so it needs the same tools and memory as ``make synth UNIT=<unit>``.
+
+``scripts/gate.py`` reads the unit's ports from the netlist, writes the port nets and the instance into an include file for the testbench ``dv/gate/tb_gate.v`` and runs it with ``iverilog`` and ``vvp``. The netlist is simulated with the ASAP7 cell models of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``. We leave out ``dff.v`` there, because it redefines the flops without their UDP tables for Verilator. The RAM macros take the project's own models in ``rtl/common/models``, because the platform's files for them have other ports. Nothing initializes a flop, latch or macro word, so the simulation starts with all of them at X.
+
+The testbench runs ``lclk`` at 480 MHz and ``aclk`` at 100 MHz from time zero with both resets asserted. It releases ``arst_n`` after eight ``aclk`` cycles and ``lrst_n`` four ``aclk`` cycles later, because the link domain is held in reset while ``arst_n`` is low. Every other input is held at its idle level, which is 0, or 1 for an active-low input such as ``qreqn``. ``sb_rx_clk`` is sampled as data by cd_sbd and is held at 0 as well. Eight ``aclk`` cycles after ``lrst_n`` is released, well after the reset synchronizers, the outputs are sampled on four falling edges of ``aclk``. An output fails when any bit is X or Z in any sample.
+
+Every output is checked except the wide payload buses below, which are 8 bits or wider and match one of these name patterns. Their value only counts while a valid or ready that is checked says so, and the datapath registers behind them have no reset.
+
+========================  ==============================================================
+Pattern                   Reason
+========================  ==============================================================
+``_data`` at the end      flit and link message payload, qualified by its valid
+``_msg`` at the end       sideband message payload, qualified by its valid
+``prdata``                APB read data, qualified by ``pready``
+``_wdata``, ``_rdata``    AXI data beats, qualified by their valid
+``_tdata``                stream beats, qualified by ``tvalid``
+========================  ==============================================================
+
+The script prints every port with its role (clock, reset, tied level, checked or skipped with the reason), then every X it sees, and ends in ``PASS gate <unit>`` or ``FAIL gate <unit>``. A missing tool, cell model or macro model, a synthesis that stops, a netlist that is not there or has no ports, an input that looks like a clock the testbench does not drive, a compile error and a time-out all fail the target.
+
+Each small unit was synthesized with ``make synth UNIT=<unit>`` from the current RTL and then checked with ``make gate UNIT=<unit>``, which reused that netlist.
+
+=========  ============  ===============  ==============================================  ======
+Unit       Cells         Checked outputs  Skipped outputs                                 Result
+=========  ============  ===============  ==============================================  ======
+cd_pwr     4,040         19               ``pwr_sbd_msg``                                 pass
+cd_sbd     5,195         12               ``sbd_trn_msg``, ``sbd_pwr_msg``,               pass
+                                          ``sbd_reg_msg``
+cd_reg     13,602        28               ``prdata``, ``reg_sbd_msg``                     pass
+cd_crd     5,178         9                ``crd_pck_lm_data``                             pass
+cd_trn     7,803         22               ``trn_sbd_msg``, ``trn_pck_wlm_data``           pass
+=========  ============  ===============  ==============================================  ======
+
+To see that the check does catch X, we ran the cd_crd testbench once with both resets held high from time zero. Seven of its nine checked outputs were X, as expected for flops that never see a reset.
+
+The other units were not checked.
+
+The other half of the release check, one top-level test on the ``cd_top`` netlist, has not been run. It needs a ``cd_top`` netlist of the current RTL, which takes about an hour to synthesize, and a simulator for the top testbench and the cell models together. The top testbench runs on Verilator, which does not take the UDP tables of the cell models, and it has not been tried in Icarus.
+
 Layout
 ------
 
