@@ -199,7 +199,7 @@ A release needs the synthesized netlist, started from X in Icarus Verilog, to le
 
 ``scripts/gate.py`` reads the unit's ports from the netlist, writes the port nets and the instance into an include file for the testbench ``dv/gate/tb_gate.v`` and runs it with ``iverilog`` and ``vvp``. The netlist is simulated with the ASAP7 cell models of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``. We leave out ``dff.v`` there, because it redefines the flops without their UDP tables for Verilator. The RAM macros take the project's own models in ``rtl/common/models``, because the platform's files for them have other ports. Nothing initializes a flop, latch or macro word, so the simulation starts with all of them at X.
 
-The testbench runs ``lclk`` at 480 MHz and ``aclk`` at 100 MHz from time zero with both resets asserted. It releases ``arst_n`` after eight ``aclk`` cycles and ``lrst_n`` four ``aclk`` cycles later, because the link domain is held in reset while ``arst_n`` is low. Every other input is held at its idle level, which is 0, or 1 for an active-low input such as ``qreqn``. ``sb_rx_clk`` is sampled as data by cd_sbd and is held at 0 as well. Eight ``aclk`` cycles after ``lrst_n`` is released, well after the reset synchronizers, the outputs are sampled on four falling edges of ``aclk``. An output fails when any bit is X or Z in any sample.
+The testbench runs ``lclk`` at 480 MHz and ``aclk`` at 100 MHz from time zero with both resets asserted. It releases ``arst_n`` after eight ``aclk`` cycles and ``lrst_n`` four ``aclk`` cycles later, because the link domain is held in reset while ``arst_n`` is low. Every other input is held at its idle level, which is 0, or 1 for an active-low input such as ``qreqn``. ``sb_rx_clk`` is sampled as data by cd_sbd and is held at 0 as well. The ``tclk`` input of cd_lan is driven with ``lclk``, because in ``cd_top`` it is ``lclk_tx``, the gated ``lclk``. Eight ``aclk`` cycles after ``lrst_n`` is released, well after the reset synchronizers, the outputs are sampled on four falling edges of ``aclk``. An output fails when any bit is X or Z in any sample.
 
 Every output is checked except the wide payload buses below, which are 8 bits or wider and match one of these name patterns. Their value only counts while a valid or ready that is checked says so, and the datapath registers behind them have no reset.
 

@@ -12,6 +12,9 @@ REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 CLOCKS = ("lclk", "aclk")
 RESETS = ("lrst_n", "arst_n")
 
+# cd_lan's transmit clock is the gated lclk in cd_top
+DERIVED_CLOCKS = {"tclk": "lclk"}
+
 # Outputs left out of the check
 # Each pattern names wide data buses only. Their value is qualified by a
 # valid or ready that is checked, and a flop of a datapath register has no
@@ -100,6 +103,9 @@ def write_include(path, unit, ports):
         if direction == "input":
             if name in CLOCKS or name in RESETS:
                 continue
+            if name in DERIVED_CLOCKS:
+                lines.append(f"  wire {name} = {DERIVED_CLOCKS[name]};")
+                continue
             if "clk" in name and name != "sb_rx_clk":
                 fail(f"input {name} looks like a clock the testbench does not drive")
             level = "1'b1" if IDLE_HIGH.search(name) else "1'b0"
@@ -159,6 +165,8 @@ def main():
         if direction == "input":
             if name in CLOCKS:
                 role = "clock"
+            elif name in DERIVED_CLOCKS:
+                role = f"clock, {DERIVED_CLOCKS[name]}"
             elif name in RESETS:
                 role = "reset"
             else:
