@@ -28,6 +28,9 @@ DATA_PATTERNS = (
 )
 DATA_MIN_WIDTH = 8
 
+# The PHY takes lane words every cycle with no valid, so they are checked.
+ALWAYS_CHECKED = ("phy_tx_data",)
+
 # Inputs held at their idle level
 # Active-low requests idle high, so qreqn does not ask for OFF during reset.
 IDLE_HIGH = re.compile(r"(_n|reqn)$")
@@ -85,7 +88,7 @@ def ports_of(netlist, unit):
 
 
 def excluded(name, width):
-    if width < DATA_MIN_WIDTH:
+    if width < DATA_MIN_WIDTH or name in ALWAYS_CHECKED:
         return None
     for pattern, reason in DATA_PATTERNS:
         if re.search(pattern, name):
