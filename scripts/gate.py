@@ -193,7 +193,10 @@ def main():
         with open(compile_log) as log:
             print(log.read()[-3000:])
         fail(f"iverilog stopped, see {compile_log}")
-    run = subprocess.run(["vvp", "-n", image], capture_output=True, text=True, timeout=1800)
+    try:
+        run = subprocess.run(["vvp", "-n", image], capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        fail(f"{unit} simulation ran past 30 minutes")
     with open(os.path.join(work, "run.log"), "w") as log:
         log.write(run.stdout + run.stderr)
     print(run.stdout, end="")
