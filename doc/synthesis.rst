@@ -217,7 +217,7 @@ Pattern                   Reason
 
 The script prints every port with its role (clock, reset, tied level, checked or skipped with the reason), then every X it sees, and ends in ``PASS gate <unit>`` or ``FAIL gate <unit>``. A missing tool, cell model or macro model, a synthesis that stops, a netlist that is not there or has no ports, an input that looks like a clock the testbench does not drive, a compile error and a time-out all fail the target.
 
-Each of the five small units was synthesized with ``make synth UNIT=<unit>`` from the current RTL and then checked with ``make gate UNIT=<unit>``, which reused that netlist. cd_pck, cd_lan, cd_axm and cd_rtx were synthesized by ``make gate`` itself, and the macros of cd_axm and cd_rtx ran on the models of ``rtl/common/models``.
+Each of the five small units was synthesized with ``make synth UNIT=<unit>`` from the current RTL and then checked with ``make gate UNIT=<unit>``, which reused that netlist. cd_pck, cd_lan, cd_axm, cd_rtx and cd_stm were synthesized by ``make gate`` itself, and the macros of cd_axm, cd_rtx and cd_stm ran on the models of ``rtl/common/models``.
 
 =========  ============  ===============  ==============================================  ======
 Unit       Cells         Checked outputs  Skipped outputs                                 Result
@@ -233,13 +233,15 @@ cd_lan     58,941        10               ``lan_rtx_data``                      
 cd_axm     31,231        38               ``m_axi_wdata``, ``axm_pck_rsp_data``,          fail
                                           ``axm_pck_b_data``
 cd_rtx     41,155        15               ``rtx_upk_data``, ``rtx_lan_data``              fail
+cd_stm     47,566        22               ``m_axis_tdata``, ``m_flit_data``,              fail
+                                          ``stm_pck_st_data``, ``stm_pck_raw_data``
 =========  ============  ===============  ==============================================  ======
 
 To see that the check does catch X, we ran the cd_crd testbench once with both resets held high from time zero. Seven of its nine checked outputs were X, as expected for flops that never see a reset.
 
-Both failures are fields that stay X behind a valid that is known and low. In cd_axm these are every AW, AR and W field other than the data (``m_axi_awaddr``, ``m_axi_arid``, ``m_axi_wstrb``, ``m_axi_wlast`` and the rest) and ``axm_pck_rsp_cnt``, ``axm_pck_rsp_last`` and ``axm_pck_rsp_len``. In cd_rtx they are ``rtx_crd_credits``, ``rtx_crd_starved`` and ``rtx_crd_reclaim``, which ``rtx_crd_hdr_valid`` qualifies. AXI allows any value on these fields while the valid is low, but the release check only leaves out wide data buses, so either these registers get a reset or the check is given a rule for fields that a valid qualifies. That choice has not been made, and the two units stay as failing.
+The three failures are fields that stay X behind a valid that is known and low. In cd_axm these are every AW, AR and W field other than the data (``m_axi_awaddr``, ``m_axi_arid``, ``m_axi_wstrb``, ``m_axi_wlast`` and the rest) and ``axm_pck_rsp_cnt``, ``axm_pck_rsp_last`` and ``axm_pck_rsp_len``. In cd_rtx they are ``rtx_crd_credits``, ``rtx_crd_starved`` and ``rtx_crd_reclaim``, which ``rtx_crd_hdr_valid`` qualifies. In cd_stm they are ``m_axis_tid``, ``m_axis_tdest``, ``m_axis_tkeep``, ``m_axis_tlast`` and ``m_axis_tuser``, and ``stm_pck_st_cnt``, ``stm_pck_st_last`` and ``stm_pck_st_len``. AXI and AXI4-Stream allow any value on these fields while the valid is low, but the release check only leaves out wide data buses, so either these registers get a reset or the check is given a rule for fields that a valid qualifies. That choice has not been made, and the three units stay as failing.
 
-cd_axs, cd_upk, cd_stm and ``cd_top`` were not checked.
+cd_axs, cd_upk and ``cd_top`` were not checked, because their synthesis runs did not fit in the time we had.
 
 The other half of the release check, one top-level test on the ``cd_top`` netlist, has not been run. It needs a ``cd_top`` netlist of the current RTL, which takes about an hour to synthesize, and a simulator for the top testbench and the cell models together. The top testbench runs on Verilator, which does not take the UDP tables of the cell models, and it has not been tried in Icarus.
 
