@@ -241,7 +241,7 @@ To see that the check does catch X, we ran the cd_crd testbench once with both r
 
 The three failures are fields that stay X behind a valid that is known and low. In cd_axm these are every AW, AR and W field other than the data (``m_axi_awaddr``, ``m_axi_arid``, ``m_axi_wstrb``, ``m_axi_wlast`` and the rest) and ``axm_pck_rsp_cnt``, ``axm_pck_rsp_last`` and ``axm_pck_rsp_len``. In cd_rtx they are ``rtx_crd_credits``, ``rtx_crd_starved`` and ``rtx_crd_reclaim``, which ``rtx_crd_hdr_valid`` qualifies. In cd_stm they are ``m_axis_tid``, ``m_axis_tdest``, ``m_axis_tkeep``, ``m_axis_tlast`` and ``m_axis_tuser``, and ``stm_pck_st_cnt``, ``stm_pck_st_last`` and ``stm_pck_st_len``. AXI and AXI4-Stream allow any value on these fields while the valid is low, but the release check only leaves out wide data buses, so either these registers get a reset or the check is given a rule for fields that a valid qualifies. That choice has not been made, and the three units stay as failing.
 
-cd_axs, cd_upk and ``cd_top`` were not checked, because their synthesis runs did not fit in the time we had.
+cd_axs, cd_upk and ``cd_top`` were not checked. They are the largest blocks, and their synthesis runs were not started.
 
 The other half of the release check, one top-level test on the ``cd_top`` netlist, has not been run. It needs a ``cd_top`` netlist of the current RTL, which takes about an hour to synthesize, and a simulator for the top testbench and the cell models together. The top testbench runs on Verilator, which does not take the UDP tables of the cell models, and it has not been tried in Icarus.
 
