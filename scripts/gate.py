@@ -12,6 +12,9 @@ REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 CLOCKS = ("lclk", "aclk")
 RESETS = ("lrst_n", "arst_n")
 
+# cd_lan's transmit clock is the gated lclk in cd_top
+DERIVED_CLOCKS = {"tclk": "lclk"}
+
 # Outputs left out of the check
 # Each pattern names wide data buses only. Their value is qualified by a
 # valid or ready that is checked, and a flop of a datapath register has no
@@ -24,6 +27,9 @@ DATA_PATTERNS = (
     (r"_tdata$", "stream beats, qualified by tvalid"),
 )
 DATA_MIN_WIDTH = 8
+
+# The PHY takes lane words every cycle with no valid, so they are checked.
+ALWAYS_CHECKED = ("phy_tx_data",)
 
 # Inputs held at their idle level
 # Active-low requests idle high, so qreqn does not ask for OFF during reset.
@@ -82,7 +88,7 @@ def ports_of(netlist, unit):
 
 
 def excluded(name, width):
-    if width < DATA_MIN_WIDTH:
+    if width < DATA_MIN_WIDTH or name in ALWAYS_CHECKED:
         return None
     for pattern, reason in DATA_PATTERNS:
         if re.search(pattern, name):
@@ -99,6 +105,9 @@ def write_include(path, unit, ports):
         connections.append(f"      .{name}({name})")
         if direction == "input":
             if name in CLOCKS or name in RESETS:
+                continue
+            if name in DERIVED_CLOCKS:
+                lines.append(f"  wire {name} = {DERIVED_CLOCKS[name]};")
                 continue
             if "clk" in name and name != "sb_rx_clk":
                 fail(f"input {name} looks like a clock the testbench does not drive")
@@ -159,6 +168,8 @@ def main():
         if direction == "input":
             if name in CLOCKS:
                 role = "clock"
+            elif name in DERIVED_CLOCKS:
+                role = f"clock, {DERIVED_CLOCKS[name]}"
             elif name in RESETS:
                 role = "reset"
             else:
@@ -182,7 +193,10 @@ def main():
         with open(compile_log) as log:
             print(log.read()[-3000:])
         fail(f"iverilog stopped, see {compile_log}")
-    run = subprocess.run(["vvp", "-n", image], capture_output=True, text=True, timeout=1800)
+    try:
+        run = subprocess.run(["vvp", "-n", image], capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        fail(f"{unit} simulation ran past 30 minutes")
     with open(os.path.join(work, "run.log"), "w") as log:
         log.write(run.stdout + run.stderr)
     print(run.stdout, end="")
