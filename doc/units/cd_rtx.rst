@@ -152,7 +152,7 @@ The unit testbench (``dv/unit/cd_rtx``) has three cases.
 
 ``loop_fer`` runs both sides at x16 with full sources and corrupts every flit with a probability of ``+FER_PPM`` per million (1,000 by default). It measures goodput as the payload beats delivered over the beats offered by cd_lan and fails below 90 percent of the error-free figure of ``loop_clean``.
 
-``loop_errors`` adds corruption and loss: data flits are corrupted (3 percent) or dropped (2 percent), control flits corrupted (5 percent), NAKs corrupted (30 percent) or dropped (10 percent), half of the data flits with sequence number 0 after a wrap are corrupted, idle beats are sometimes turned into false flit starts, and half way through a storm corrupts every flit for 4,000 cycles so that the retrain path is taken. Retrains requested by the unit are carried out by dropping ``trn_link_up`` on both sides and changing the width. The run fails if any of these cases was never injected. It also checks that a replay is always preceded by at least six idle beats. A run at seed 2 takes about 90 NAKs from control flits that arrive while the receiver is discarding.
+``loop_errors`` adds corruption and loss: data flits are corrupted (3 percent) or dropped (2 percent), control flits corrupted (5 percent), NAKs corrupted (30 percent) or dropped (10 percent), half of the data flits with sequence number 0 after a wrap are corrupted, idle beats are sometimes turned into false flit starts, and half way through a storm corrupts every flit for 4,000 cycles so that the retrain path is taken. Retrains requested by the unit are carried out by dropping ``trn_link_up`` on both sides and changing the width. The run fails if any of these cases was never injected. It also checks that at least six idle beats go in front of every data flit that neither follows the previous one nor goes out for the first time, which covers a replay that an ACK moves forward. A run at seed 2 takes about 90 NAKs from control flits that arrive while the receiver is discarding.
 
 ``loop_width`` runs both sides with a cd_trn model that asks for a random new width every 300 to 3,000 cycles and marks the next source flit as the LM, and with a channel that follows ``rtx_lan_width`` for its lane rhythm. The far receiver of each direction switches three cycles after it delivers the LM flit of the current training. Until then beats tagged with another width reach it as random garbage, and after its own switch it receives nothing until the first beat at its new width (the SYNC). The LM flit is corrupted (30 percent) or dropped (20 percent), control flits of the other direction are corrupted or dropped (15 percent each) while a change is open, and other flits are corrupted at one percent. On top of the delivery checks it checks that every data flit on the wire carries the width that its sequence number calls for, and it fails unless at least four changes completed and an LM flit was hit. A reset of both units in mid-traffic and link initialisations with new trained widths are included. Seeds 1 to 8 pass with about 60 changes each, and a copy of the design that always replays at the new width fails the width check at once.
 
