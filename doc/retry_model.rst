@@ -123,7 +123,7 @@ Each rule in this table belongs in the Retry section of the interface specificat
    * - M-5
      - ``retry_nak_cross`` with control flits dropped while framing is lost deadlocks in 10 steps. Each end sends one data flit, both are garbled, each end sends a NAK, and each NAK reaches a receiver that is discarding after its own error. After the idle runs nothing is owed and nothing is open to NAK, so only the replay timer could restart either side.
      - A receiver that is discarding still applies the ACK, credits and NAK of a control flit with good CRC fields. Data flits stay dropped.
-     - ``cd_rtx.loop_errors``; a top-level test of crossing NAKs is not yet written
+     - ``cd_rtx.loop_errors``, and ``nak_cross``, whose stimulus does not yet reach the case
 
 The directed tests named here are described in ``dv/tests/cases/model_cases.txt``.
 
