@@ -3,7 +3,7 @@ cd_axm: AXI4 manager
 
 cd_axm sits on the far die and replays the requests of cd_axs on ``m_axi``. It issues one AR for every AR message, an AW as soon as an AW message header arrives and one W beat for every data beat. R data is staged and packed into R messages, and B responses are packed up to four per B slot.
 
-The unit has four parts: AR issue (``cd_axm_rd``), AW and W issue (``cd_axm_wr``), R staging and the R message builder (``cd_axm_rstage``), B packing (``cd_axm_b``), and the exclusive monitor (``cd_axm_xmon``).
+The unit has five parts: AR issue (``cd_axm_rd``), AW and W issue (``cd_axm_wr``), R staging and the R message builder (``cd_axm_rstage``, built on the shared segment staging ``cd_seg_stage``), B packing (``cd_axm_b``), and the exclusive monitor (``cd_axm_xmon``).
 
 Requests
 --------

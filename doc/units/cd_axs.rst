@@ -3,7 +3,7 @@ cd_axs: AXI4 subordinate
 
 cd_axs takes AXI4 reads and writes on ``s_axi`` and turns them into AR, AW and WC messages for cd_pck. It returns R and B in per-ID order from the RSP messages and B responses that cd_upk delivers. While the link is down it answers every request itself with SLVERR.
 
-The unit is split into a read half (``cd_axs_rd``), a write half (``cd_axs_wr``) with its write staging (``cd_axs_wstage``), and one tag allocator with per-ID lists (``cd_axs_idlist``) used by both halves.
+The unit is split into a read half (``cd_axs_rd``), a write half (``cd_axs_wr``) with its write staging (``cd_axs_wstage``, built on the shared segment staging ``cd_seg_stage``), and one tag allocator with per-ID lists (``cd_axs_idlist``) used by both halves.
 
 Read path
 ---------
