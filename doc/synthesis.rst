@@ -88,7 +88,7 @@ Each unit was run with ``make synth UNIT=<unit>`` on its own and ``cd_top`` with
 ========  =======  ==========  =======================  ===========  ============================================================
 Unit      Cells    Area (um2)  Macros                   Slack (ps)   Critical path (stages of cells)
 ========  =======  ==========  =======================  ===========  ============================================================
-cd_axs    67,371   15,858      12 32x46, 9 64x64,       497.6        ``trn_link_up`` to ``u_wr.u_stage.seg_pend_desc`` (14)
+cd_axs    60,058   14,870      12 32x46, 9 64x64,       449.8        ``trn_link_up`` to ``u_wr.u_stage.u_seg.seg_side_acc`` (14)
                                13 128x64
 cd_axm    31,240   6,184       8 64x64                  81.1         ``upk_axm_wr_data`` to ``u_wr.wr_outstanding`` (27)
 cd_stm    89,224   15,106      12 32x46, 8 64x64        201          ``s_axis_tid`` to ``s_axis_tready`` (16)
@@ -146,7 +146,7 @@ total without the RAMs            75,460       20,232  41,050
 
 The two ID lists held more than half of the logic, because each kept its 256-entry head and tail tables in flops and read them through 256-to-1 selects on two ports. They now sit behind ``cd_ram_1r1w``. Each list has a tail RAM and two head RAMs of 256 x 7, one written by pushes and one by pops, so that every table needs one write port and one registered read port (the unit description of cd_axs has the details). At 1,792 bits a table is below the size at which the wrapper picks macros by itself, so the lists set its ``MACRO`` parameter and each table becomes two ``fakeregfile_128x64``. The ID and ARLEN of the read table and the IDs of the write table moved into RAMs in the same way, and a priority encoder over the busy bits replaced the two free-tag FIFOs.
 
-``make synth UNIT=cd_axs`` now gives 67,371 cells and 497.6 ps of slack, with 14 more macros than before (12 for the lists, one each for the two tables). This run still had the free-tag FIFOs, about 1,300 flops by the Yosys count above, so the RTL as it stands should come out somewhat smaller. It has not been synthesized yet. The unit is still above the 60,000 cells of one layout. The largest flop tables left are the beats-returned count of the read table (128 x 8, counted up every R beat), the AW numbers of the write table with their 64 parallel compares, two 256-bit flag vectors per list, and the AW queue, message queue and strobe row in ``cd_axs_wstage``, which the shared staging module is to replace. The beats-returned count fits a RAM with a forwarded read-modify-write, and the free-standing halves ``cd_axs_rd`` and ``cd_axs_wr`` could also be laid out as blocks of their own. Neither has been done.
+``make synth UNIT=cd_axs`` now gives 60,058 cells and 449.8 ps of slack, with 14 more macros than before (12 for the lists, one each for the two tables). A run with the free-tag FIFOs still in place gave 67,371 cells. The unit is now at the 60,000 cells of one layout, with no margin. The largest flop tables left are the beats-returned count of the read table (128 x 8, counted up every R beat), the AW numbers of the write table with their 64 parallel compares, two 256-bit flag vectors per list, and the AW queue, message queue and strobe row in ``cd_axs_wstage``, which the shared staging module is to replace. The beats-returned count fits a RAM with a forwarded read-modify-write, and the free-standing halves ``cd_axs_rd`` and ``cd_axs_wr`` could also be laid out as blocks of their own. Neither has been done.
 
 Pipeline and size of cd_upk
 ---------------------------
