@@ -91,7 +91,7 @@ Unit      Cells    Area (um2)  Macros                   Slack (ps)   Critical pa
 cd_axs    125,155  19,557      12 32x46, 8 64x64        444          ``trn_link_up`` to the strobe row
                                                                      ``u_wr.u_stage.u_seg.g_side.seg_side_acc`` (17)
 cd_axm    31,231   6,184       8 64x64                  191          ``upk_axm_wr_data`` to ``u_wr.wr_outstanding`` (25)
-cd_stm    47,566   11,225      36 32x46, 8 64x64        331          ``s_axis_tid`` to ``s_axis_tready`` (12)
+cd_stm    49,631   11,595      36 32x46, 8 64x64        321          ``s_axis_tid`` to ``s_axis_tready`` (13)
 cd_pck    42,778   4,911       none                     58           ``axs_pck_wr_valid`` through the round robin to
                                                                      ``pck_crd_use_slots`` (18)
 cd_upk    121,062  23,125      30 64x64                 88.2         ``axm_upk_rd_ready`` through the reader room check and the read
@@ -172,6 +172,8 @@ total without the RAMs                 48,982       16,357  31,769       8,258
 Three changes made the difference. The raw queues are RAMs now, tiled into ``fakeregfile_32x46`` macros by the wrapper, and since the RAM holds its read data until the next read, the read register itself is the queue head and no output flops are needed. The next packet to close after a link loss is found in two registered steps (lowest open TID in each group of 16, then the lowest group) instead of one 256-step priority chain. The TDEST table moved behind the RAM wrapper and is read in the cycle after the pick. At 2,048 bits the wrapper still builds that table in flops, so it is the largest block left, next to the message queue. The staging logic moved into ``cd_seg_stage`` and is shared with cd_axs and cd_axm, which changed no count.
 
 With ``make synth UNIT=cd_stm`` the unit now comes to 47,566 cells (from 89,224) with 36 ``fakeregfile_32x46`` and 8 ``fakeregfile_64x64`` macros, and a worst slack of 330.7 ps with no failing endpoint. That is below the roughly 60,000 cells of one layout run, but the layout itself was not run.
+
+In ``cd_top`` cd_stm then missed by 430 ps at 857 endpoints, all in ``u_stm.u_tx``. The paths started at ``s_axis_tid``, went through the TID select of the discard bits and the push into ``u_seg``, and ended at the descriptor queue ``u_desc`` and the pending descriptor ``u_seg.seg_pend_desc``. The flat unit run had met because there the tool could restructure across cd_seg_stage. ``make synth UNIT=cd_stm SYNTH_HIERARCHICAL=1`` shows the same failure on the unit alone (-286 ps, 857 endpoints). The stream input is now registered in front of the segment decision, and the hierarchical unit run gives a worst slack of 92.8 ps with no failing endpoint, at 50,299 cells. Its worst path now starts at the registered TID and still ends at ``u_desc`` (21 stages). The push into ``u_seg`` is driven by one small gate with a fanout of 26, which alone takes 674 ps there, so that net is the place to look if the margin shrinks. The flat run in the table went from 47,566 to 49,631 cells for the roughly 600 flops of the input register. ``cd_top`` was not synthesized again.
 
 Pipeline and size of cd_upk
 ---------------------------

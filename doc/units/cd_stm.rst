@@ -6,7 +6,9 @@ cd_stm carries AXI4-Stream packets and raw flits over the link. The transmit hal
 Stream transmit
 ---------------
 
-Beats go into the shared segment stager (``cd_seg_stage``), the same module that stages W data in cd_axs and R data in cd_axm. It writes each beat into its 64 x 512 staging RAM and adds it to the open segment, keyed on TID, TDEST and TUSER. A segment closes at TLAST, at 16 beats, when the key changes, or after ``cfg_st_flush`` cycles with no new beat. With ``cfg_st_flush`` at zero a segment closes after one quiet cycle. TKEEP of the open segment is gathered into side rows, so a segment with sparse TKEEP costs only its side beats.
+Each beat taken at ``s_axis`` is first held in an input register, and the segment decision is made from the registered beat in the next cycle. TREADY is high while that register is empty or its beat is being passed on, so the port still takes one beat per cycle. The register adds one cycle from ``s_axis`` to the ST header. We need it because ``cd_top`` keeps cd_seg_stage as a separate module, and there the key compare against the open segment and the cut logic behind it missed 480 MHz when they started at the port, after its input delay. A beat already in the register is passed on while ``pwr_port_block`` is high, so the unit can still become idle.
+
+Beats then go into the shared segment stager (``cd_seg_stage``), the same module that stages W data in cd_axs and R data in cd_axm. It writes each beat into its 64 x 512 staging RAM and adds it to the open segment, keyed on TID, TDEST and TUSER. A segment closes at TLAST, at 16 beats, when the key changes, or after ``cfg_st_flush`` cycles with no new beat. With ``cfg_st_flush`` at zero a segment closes after one quiet cycle. TKEEP of the open segment is gathered into side rows, so a segment with sparse TKEEP costs only its side beats.
 
 The builder emits the ST header, the side beats when some TKEEP is not all ones, and the data beats, one per cycle. A 16-beat segment therefore leaves as 17 interface beats, which limits the source to 16 beats in 17 cycles. The flit packing in cd_pck is slower than that, so the source is never the limit on the link.
 

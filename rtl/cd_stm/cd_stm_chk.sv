@@ -76,13 +76,13 @@ module cd_stm_chk (
   // Inputs are closed while blocked, apart from the tail of a cut packet or flit
   a_block_axis :
   assert property (@(posedge lclk) disable iff (!lrst_n)
-      pwr_port_block && !cd_stm.u_tx.tx_drop_beat |-> !s_axis_tready);
+      pwr_port_block && !cd_stm.u_tx.tx_port_drop |-> !s_axis_tready);
   a_block_flit :
   assert property (@(posedge lclk) disable iff (!lrst_n)
       pwr_port_block && !cd_stm.u_raw.rtx_drop |-> !s_flit_ready);
   a_down_axis :
   assert property (@(posedge lclk) disable iff (!lrst_n)
-      stm_flush && !cd_stm.u_tx.tx_drop_beat |-> !s_axis_tready);
+      stm_flush && !cd_stm.u_tx.tx_port_drop |-> !s_axis_tready);
 
   // Message sources hold and never stall inside a message
   a_st_hold :
@@ -148,7 +148,7 @@ module cd_stm_chk (
   c_key_change :
   cover property (@(posedge lclk) cd_stm.u_tx.tx_push && cd_stm.u_tx.u_seg.seg_change);
   c_discard :
-  cover property (@(posedge lclk) s_axis_tvalid && cd_stm.u_tx.tx_drop_beat);
+  cover property (@(posedge lclk) s_axis_tvalid && cd_stm.u_tx.tx_port_drop);
   c_cut :
   cover property (@(posedge lclk) stm_reg_cut);
   c_raw_pad :

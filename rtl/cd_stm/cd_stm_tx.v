@@ -1,9 +1,9 @@
-// Stream segmentation. Beats go into the shared segment stager, keyed on TID,
-// TDEST and TUSER, which cuts them at TLAST, 16 beats or ST_FLUSH quiet
-// cycles and gathers TKEEP into side rows, so a staged segment goes out as
-// header, side slots and data back to back. After a link loss the rest of
-// every packet that was open at the input is taken and dropped, so the far
-// side never sees its tail.
+// Stream segmentation. Beats are registered at the port and then go into the
+// shared segment stager, keyed on TID, TDEST and TUSER, which cuts them at
+// TLAST, 16 beats or ST_FLUSH quiet cycles and gathers TKEEP into side rows,
+// so a staged segment goes out as header, side slots and data back to back.
+// After a link loss the rest of every packet that was open at the input is
+// taken and dropped, so the far side never sees its tail.
 
 module cd_stm_tx (
     input  wire         lclk,
@@ -42,6 +42,18 @@ module cd_stm_tx (
   localparam [1:0] KIND_HDR = 2'd0;
   localparam [1:0] KIND_SIDE = 2'd1;
   localparam [1:0] KIND_DATA = 2'd2;
+
+  // Input register
+  reg               tx_in_valid_s1;
+  reg  [     511:0] tx_in_tdata_s1;
+  reg  [      63:0] tx_in_tkeep_s1;
+  reg               tx_in_tlast_s1;
+  reg  [       7:0] tx_in_tid_s1;
+  reg  [       7:0] tx_in_tdest_s1;
+  reg  [       7:0] tx_in_tuser_s1;
+  wire              tx_in_free;
+  wire              tx_port_drop;
+  wire              tx_in_ready;
 
   // Packet state per TID
   reg  [     255:0] tx_open;
@@ -99,10 +111,45 @@ module cd_stm_tx (
   wire [ MSG_W-1:0] msgq_out_data;
   wire [       2:0] msgq_count;
 
-  // Input handshake; the tail of a packet cut by link loss is taken and dropped
-  assign tx_drop_beat = tx_discard[s_axis_tid];
-  assign s_axis_tready = lrst_n & (tx_drop_beat | (~stm_flush & ~stm_block & stg_room));
-  assign tx_take = s_axis_tvalid & s_axis_tready;
+  // Input register
+  // The port beat is registered before the segment decision because the TID
+  // compare and the cut logic behind it do not fit in the cycle after the
+  // input delay. Only the valid bit sees the port handshake, and the data
+  // loads whenever the register is free.
+  assign tx_in_free = ~tx_in_valid_s1 | tx_take;
+  assign tx_port_drop = tx_discard[s_axis_tid];
+  assign s_axis_tready = lrst_n & tx_in_free & (tx_port_drop | (~stm_flush & ~stm_block));
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      tx_in_valid_s1 <= 1'b0;
+      tx_in_tlast_s1 <= 1'b0;
+      tx_in_tid_s1   <= 8'd0;
+      tx_in_tdest_s1 <= 8'd0;
+      tx_in_tuser_s1 <= 8'd0;
+    end else if (tx_in_free) begin
+      tx_in_valid_s1 <= s_axis_tvalid & s_axis_tready;
+      tx_in_tlast_s1 <= s_axis_tlast;
+      tx_in_tid_s1   <= s_axis_tid;
+      tx_in_tdest_s1 <= s_axis_tdest;
+      tx_in_tuser_s1 <= s_axis_tuser;
+    end
+  end
+
+  always @(posedge lclk) begin
+    if (tx_in_free) begin
+      tx_in_tdata_s1 <= s_axis_tdata;
+      tx_in_tkeep_s1 <= s_axis_tkeep;
+    end
+  end
+
+  // Registered beat handshake
+  // A beat already taken from the port drains even while the port is blocked,
+  // so the power handshake can reach idle. The tail of a packet cut by link
+  // loss is taken and dropped.
+  assign tx_drop_beat = tx_discard[tx_in_tid_s1];
+  assign tx_in_ready = tx_drop_beat | (~stm_flush & stg_room);
+  assign tx_take = tx_in_valid_s1 & tx_in_ready;
   assign tx_push = tx_take & ~tx_drop_beat;
 
   always @(posedge lclk or negedge lrst_n) begin
@@ -112,16 +159,16 @@ module cd_stm_tx (
     end else if (stm_flush) begin
       tx_open    <= 256'd0;
       tx_discard <= tx_discard | tx_open;
-      if (tx_take && s_axis_tlast) begin
-        tx_discard[s_axis_tid] <= 1'b0;
+      if (tx_take && tx_in_tlast_s1) begin
+        tx_discard[tx_in_tid_s1] <= 1'b0;
       end
     end else if (tx_take) begin
       if (tx_drop_beat) begin
-        if (s_axis_tlast) begin
-          tx_discard[s_axis_tid] <= 1'b0;
+        if (tx_in_tlast_s1) begin
+          tx_discard[tx_in_tid_s1] <= 1'b0;
         end
       end else begin
-        tx_open[s_axis_tid] <= ~s_axis_tlast;
+        tx_open[tx_in_tid_s1] <= ~tx_in_tlast_s1;
       end
     end
   end
@@ -139,10 +186,10 @@ module cd_stm_tx (
       .stg_idle_limit  (cfg_st_flush),
       .stg_room        (stg_room),
       .stg_push        (tx_push),
-      .stg_data        (s_axis_tdata),
-      .stg_mask        (s_axis_tkeep),
-      .stg_last        (s_axis_tlast),
-      .stg_key         ({s_axis_tuser, s_axis_tdest, s_axis_tid}),
+      .stg_data        (tx_in_tdata_s1),
+      .stg_mask        (tx_in_tkeep_s1),
+      .stg_last        (tx_in_tlast_s1),
+      .stg_key         ({tx_in_tuser_s1, tx_in_tdest_s1, tx_in_tid_s1}),
       .stg_desc_valid  (desc_in_valid),
       .stg_desc_data   (desc_in_data),
       .stg_desc_ready  (desc_in_ready),
@@ -299,7 +346,7 @@ module cd_stm_tx (
   assign stm_pck_st_last = msgq_out_data[515];
   assign stm_pck_st_len = msgq_out_data[522:516];
 
-  assign tx_busy = stg_seg_busy | desc_out_valid | (bld_state != BLD_IDLE) | emt_valid_s1 |
+  assign tx_busy = tx_in_valid_s1 | stg_seg_busy | desc_out_valid | (bld_state != BLD_IDLE) | emt_valid_s1 |
       msgq_out_valid;
 
 endmodule
