@@ -453,6 +453,10 @@ task automatic test_reg_errors();
   set_loss(1);
   for (int n = 0; n < 24; n++) die_b.stream_src.stream_send(8'd3, 8'd1, 8'd0, 4096);
   wait_lclk(400);
+
+  // The protocol error takes the link down at once, so either transmitter may stop inside a flit
+  lane_ab.mon.allow_cut = 1;
+  lane_ba.mon.allow_cut = 1;
   lane_ab.mon.credit_boost_class = 3;
   lane_ab.mon.credit_boost = 100;
   expect_error(0, CD_ERR_PROTO_BIT, 0, 20000);
@@ -465,6 +469,8 @@ task automatic test_reg_errors();
   lane_ba.mon.reinit_pending = 1;
   bring_up(WIDTH_X16 | SPARE_EN, ok);
   if (!ok) return;
+  lane_ab.mon.allow_cut = 0;
+  lane_ba.mon.allow_cut = 0;
   wait_lclk(3000);
   set_loss(0);
   die_a.stream_src.stream_send(8'd4, 8'd1, 8'd0, 2048);
