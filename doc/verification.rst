@@ -404,7 +404,7 @@ credit loop, idle x16                   64        532 cycles
 Current results
 ---------------
 
-Every row of ``dv/tests/list.txt`` (128 rows, 76 of them top-level) was run with ``make test``. 108 pass and 20 are known-fail; the README lists each known failure with its reason, and where a status column above disagrees with that list, the list and the README are the later record. Several failures seen earlier were the testbench. The AXI manager, the stream sink and the reference models counted handshakes in the first cycles, when the ports still hold random values because the flops have not yet seen a clock in reset, so they now start counting in the fourth cycle, as the top-level reset check does (this was the old retry_fer and bringup_rev_skew_dead hang and the 23.7 percent stream figure). The AXI reference model rejected a far W beat that completes before its AW, which AXI4 allows, and then misnumbered the beats of that burst (the old random_mixed write data shift). The credit_loop test measured from the previous round's message. After a reset of one die's own domain, the stream model ran its resync through a packet that the reset die's source had cut and on into the next packet of that TID (the old reset_link_a and reset_aux_a failure), and reg_errors disabled the link before its packet was open at B's ``m_axis`` (the old missing CUT_PKT). Earlier cases: TRAIN written before the sideband came up was dropped when the partner's RESET frame arrived (fixed in cd_trn), and the lane monitor read the unscrambled zero words that a transmitter sends while its lanes go into STANDBY as data; the specification now says a receiver leaves data mode on them. The cases are kept in ``dv/tests/cases/failures.txt``.
+Every row of ``dv/tests/list.txt`` (128 rows, 76 of them top-level) was run with ``make test``. 111 pass, two of them known-fail rows (random_mixed seed 4 and model_cases seed 3), and 17 known-fail rows fail; the README lists each known failure with its reason, and where a status column above disagrees with that list, the list and the README are the later record. Several failures seen earlier were the testbench. The AXI manager, the stream sink and the reference models counted handshakes in the first cycles, when the ports still hold random values because the flops have not yet seen a clock in reset, so they now start counting in the fourth cycle, as the top-level reset check does (this was the old retry_fer and bringup_rev_skew_dead hang and the 23.7 percent stream figure). The AXI reference model rejected a far W beat that completes before its AW, which AXI4 allows, and then misnumbered the beats of that burst (the old random_mixed write data shift). The credit_loop test measured from the previous round's message. After a reset of one die's own domain, the stream model ran its resync through a packet that the reset die's source had cut and on into the next packet of that TID (the old reset_link_a and reset_aux_a failure), and reg_errors disabled the link before its packet was open at B's ``m_axis`` (the old missing CUT_PKT). Earlier cases: TRAIN written before the sideband came up was dropped when the partner's RESET frame arrived (fixed in cd_trn), and the lane monitor read the unscrambled zero words that a transmitter sends while its lanes go into STANDBY as data; the specification now says a receiver leaves data mode on them. The cases are kept in ``dv/tests/cases/failures.txt``.
 
 The power, reset and register tests were run one seed each in the same run of the whole list. Their status and the first failure of each:
 
@@ -423,15 +423,16 @@ pm_residency         passes       exposed wake -1 cycles for a beat, within the 
 wake_causes          known-fail   die B does not enter STANDBY while its ``m_axis`` is held, so the
                                   owed-credit wake and the SYNC case are not reached
 qchan_sleep_both     known-fail   the RAW class stops after some traffic (see the known issues)
-qchan_off_both       known-fail   an OFF request from die B on a quiet link is denied
-qchan_remote_wake,   passes
+qchan_off_both,      passes
+qchan_remote_wake,
 qchan_partner_busy,
 qchan_replay_accept
 reg_header,          passes       reg_access checks 66 registers and 195 unmapped addresses
 reg_access
-reg_errors           known-fail   PROTO keeps the link ACTIVE and cannot be cleared, because it is
-                                  raised again for every dropped beat. The other seven bits, the log
-                                  and irq behave as specified
+reg_errors           known-fail   PROTO is logged once and takes the link down, but the test reads
+                                  CD_ERR_STS before the LINK_DOWN that follows, so irq is high with
+                                  PROTO disabled. The other seven bits, the log and irq behave as
+                                  specified
 reg_remote           passes
 reg_counters,        passes
 _mixed, _fer
@@ -456,22 +457,22 @@ The figures below come from one run of every row of ``dv/tests/list.txt`` (known
 ========  ===================  ===================
 Unit      Lines                Branches
 ========  ===================  ===================
-cd_axm    281 of 285, 98.6 %   133 of 134, 99.3 %
-cd_axs    309 of 311, 99.4 %   155 of 156, 99.4 %
+cd_axm    234 of 238, 98.3 %   115 of 116, 99.1 %
+cd_axs    250 of 252, 99.2 %   136 of 137, 99.3 %
 cd_crd    171 of 171, 100 %    57 of 57, 100 %
 cd_lan    410 of 413, 99.3 %   177 of 180, 98.3 %
 cd_pck    227 of 228, 99.6 %   73 of 74, 98.6 %
-cd_pwr    405 of 427, 94.8 %   137 of 144, 95.1 %
+cd_pwr    403 of 424, 95.0 %   132 of 138, 95.7 %
 cd_reg    309 of 309, 100 %    123 of 125, 98.4 %
 cd_rtx    387 of 387, 100 %    151 of 151, 100 %
 cd_sbd    156 of 156, 100 %    65 of 65, 100 %
-cd_stm    276 of 282, 97.9 %   125 of 125, 100 %
-cd_trn    335 of 348, 96.3 %   128 of 135, 94.8 %
-cd_upk    529 of 530, 99.8 %   261 of 263, 99.2 %
-common    78 of 78, 100 %      73 of 73, 100 %
+cd_stm    231 of 237, 97.5 %   106 of 106, 100 %
+cd_trn    341 of 348, 98.0 %   130 of 135, 96.3 %
+cd_upk    545 of 546, 99.8 %   267 of 269, 99.3 %
+common    155 of 155, 100 %    156 of 156, 100 %
 ========  ===================  ===================
 
-Coverage costs little time. The top-level build took 5.2 minutes with coverage against 8.8 minutes for an earlier build without it on a more loaded machine, a unit build (cd_upk) 21.6 s against 18.4 s, the top-level runs were 2 to 7 percent slower test for test, and ``make coverage`` itself takes about 2 s for the 128 data files.
+Coverage costs little time. The top-level build took 5.2 minutes with coverage against 8.8 minutes for an earlier build without it on a more loaded machine, and a unit build (cd_upk) took 21.6 s against 18.4 s. Top-level runs were 2 to 7 percent slower test for test, and ``make coverage`` itself takes about 2 s for the 128 data files. The whole list with coverage, builds included, took 13.3 minutes with four jobs on a shared machine.
 
 Plusargs
 --------
