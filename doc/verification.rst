@@ -404,7 +404,7 @@ credit loop, idle x16                   64        532 cycles
 Current results
 ---------------
 
-Every row of ``dv/tests/list.txt`` (128 rows, 76 of them top-level) was run with ``make test``. 111 pass, two of them known-fail rows (random_mixed seed 4 and model_cases seed 3), and 17 known-fail rows fail; the README lists each known failure with its reason, and where a status column above disagrees with that list, the list and the README are the later record. Several failures seen earlier were the testbench. The AXI manager, the stream sink and the reference models counted handshakes in the first cycles, when the ports still hold random values because the flops have not yet seen a clock in reset, so they now start counting in the fourth cycle, as the top-level reset check does (this was the old retry_fer and bringup_rev_skew_dead hang and the 23.7 percent stream figure). The AXI reference model rejected a far W beat that completes before its AW, which AXI4 allows, and then misnumbered the beats of that burst (the old random_mixed write data shift). The credit_loop test measured from the previous round's message. After a reset of one die's own domain, the stream model ran its resync through a packet that the reset die's source had cut and on into the next packet of that TID (the old reset_link_a and reset_aux_a failure), and reg_errors disabled the link before its packet was open at B's ``m_axis`` (the old missing CUT_PKT). Earlier cases: TRAIN written before the sideband came up was dropped when the partner's RESET frame arrived (fixed in cd_trn), and the lane monitor read the unscrambled zero words that a transmitter sends while its lanes go into STANDBY as data; the specification now says a receiver leaves data mode on them. The cases are kept in ``dv/tests/cases/failures.txt``.
+Every row of ``dv/tests/list.txt`` (128 rows, 76 of them top-level) was run with ``make test``. 111 pass, two of them known-fail rows (random_mixed seed 4 and model_cases seed 3), and 17 known-fail rows fail (reg_errors, one of the 17, passed in a later run after a testbench fix); the README lists each known failure with its reason, and where a status column above disagrees with that list, the list and the README are the later record. Several failures seen earlier were the testbench. The AXI manager, the stream sink and the reference models counted handshakes in the first cycles, when the ports still hold random values because the flops have not yet seen a clock in reset, so they now start counting in the fourth cycle, as the top-level reset check does (this was the old retry_fer and bringup_rev_skew_dead hang and the 23.7 percent stream figure). The AXI reference model rejected a far W beat that completes before its AW, which AXI4 allows, and then misnumbered the beats of that burst (the old random_mixed write data shift). The credit_loop test measured from the previous round's message. After a reset of one die's own domain, the stream model ran its resync through a packet that the reset die's source had cut and on into the next packet of that TID (the old reset_link_a and reset_aux_a failure), and reg_errors disabled the link before its packet was open at B's ``m_axis`` (the old missing CUT_PKT). Earlier cases: TRAIN written before the sideband came up was dropped when the partner's RESET frame arrived (fixed in cd_trn), and the lane monitor read the unscrambled zero words that a transmitter sends while its lanes go into STANDBY as data; the specification now says a receiver leaves data mode on them. The cases are kept in ``dv/tests/cases/failures.txt``.
 
 The power, reset and register tests were run one seed each in the same run of the whole list. Their status and the first failure of each:
 
@@ -429,10 +429,7 @@ qchan_partner_busy,
 qchan_replay_accept
 reg_header,          passes       reg_access checks 66 registers and 195 unmapped addresses
 reg_access
-reg_errors           known-fail   PROTO is logged once and takes the link down, but the test reads
-                                  CD_ERR_STS before the LINK_DOWN that follows, so irq is high with
-                                  PROTO disabled. The other seven bits, the log and irq behave as
-                                  specified
+reg_errors           passes       every CD_ERR_STS bit, the log and irq behave as specified
 reg_remote           passes
 reg_counters,        passes
 _mixed, _fer

@@ -459,6 +459,13 @@ task automatic test_reg_errors();
   lane_ba.mon.allow_cut = 1;
   lane_ab.mon.credit_boost_class = 3;
   lane_ab.mon.credit_boost = 100;
+
+  // LINK_DOWN follows PROTO, so the irq checks start once the link is down
+  begin
+    longint unsigned start = lclk_cycle;
+    do die_a.apb.apb_read(CD_LINK_STS, value);
+    while (value[0] && lclk_cycle - start < 20000);
+  end
   expect_error(0, CD_ERR_PROTO_BIT, 0, 20000);
   die_a.apb.apb_read(CD_LINK_STS, value);
   if (value[0]) tb_error("link still ACTIVE after a protocol error");
