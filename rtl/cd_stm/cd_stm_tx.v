@@ -148,9 +148,11 @@ module cd_stm_tx (
   // so the power handshake can reach idle. The tail of a packet cut by link
   // loss is taken and dropped.
   assign tx_drop_beat = tx_discard[tx_in_tid_s1];
-  assign tx_in_ready = tx_drop_beat | (~stm_flush & stg_room);
+  // A beat still in the register when the link is lost is dropped with the
+  // rest of its packet, because the flush only ends once the register is empty.
+  assign tx_in_ready = tx_drop_beat | stm_flush | stg_room;
   assign tx_take = tx_in_valid_s1 & tx_in_ready;
-  assign tx_push = tx_take & ~tx_drop_beat;
+  assign tx_push = tx_take & ~tx_drop_beat & ~stm_flush;
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
@@ -159,8 +161,8 @@ module cd_stm_tx (
     end else if (stm_flush) begin
       tx_open    <= 256'd0;
       tx_discard <= tx_discard | tx_open;
-      if (tx_take && tx_in_tlast_s1) begin
-        tx_discard[tx_in_tid_s1] <= 1'b0;
+      if (tx_take) begin
+        tx_discard[tx_in_tid_s1] <= ~tx_in_tlast_s1;
       end
     end else if (tx_take) begin
       if (tx_drop_beat) begin
