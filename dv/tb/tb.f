@@ -1,6 +1,25 @@
 -F ../../rtl/top/cd_top.f
 +incdir+../../rtl/include
 +incdir+.
+../../rtl/common/cd_sync_chk.sv
+../../rtl/common/cd_rst_sync_chk.sv
+../../rtl/common/cd_clk_gate_chk.sv
+../../rtl/common/cd_fifo_chk.sv
+../../rtl/common/cd_async_fifo_chk.sv
+../../rtl/common/cd_ram_1r1w_chk.sv
+../../rtl/common/cd_seg_stage_chk.sv
+../../rtl/cd_axs/cd_axs_chk.sv
+../../rtl/cd_axm/cd_axm_chk.sv
+../../rtl/cd_stm/cd_stm_chk.sv
+../../rtl/cd_pck/cd_pck_chk.sv
+../../rtl/cd_upk/cd_upk_chk.sv
+../../rtl/cd_crd/cd_crd_chk.sv
+../../rtl/cd_rtx/cd_rtx_chk.sv
+../../rtl/cd_lan/cd_lan_chk.sv
+../../rtl/cd_trn/cd_trn_chk.sv
+../../rtl/cd_sbd/cd_sbd_chk.sv
+../../rtl/cd_pwr/cd_pwr_chk.sv
+../../rtl/cd_reg/cd_reg_chk.sv
 tb_crc.c
 tb_regs.c
 tb_pkg.sv

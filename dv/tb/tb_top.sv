@@ -249,6 +249,17 @@ module tb_top;
       tb_error($sformatf("die %s valid %b while its link domain is in reset", die, valids));
   endfunction
 
+  // The units' bound checkers start after a few edges of both clocks, for the
+  // same reason as the power-on check below: flops behind a reset synchronizer
+  // hold random values until their clock has ticked in reset.
+  initial begin
+    $assertoff(0, die_a.dut);
+    $assertoff(0, die_b.dut);
+    wait (lclk_cycle >= 24);
+    $asserton(0, die_a.dut);
+    $asserton(0, die_b.dut);
+  end
+
   // Power-on reset is checked from the fourth cycle: with random initial values, flops whose reset
   // net starts low see no edge and only reset at their first clock
   always @(posedge lclk) begin

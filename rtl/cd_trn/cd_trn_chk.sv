@@ -52,12 +52,13 @@ module cd_trn_chk (
   a_init_pulse :
   assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_init |=> !trn_link_init);
 
+  // A narrowed link powers only the lanes under its width
   a_lanes_all :
   assert property (@(posedge lclk) disable iff (!lrst_n)
-    trn_pwr_lane_en == 18'h0 || trn_pwr_lane_en == 18'h3FFFF);
+    !trn_pwr_narrow |-> trn_pwr_lane_en == 18'h0 || trn_pwr_lane_en == 18'h3FFFF);
 
   a_up_lanes :
-  assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_up |-> trn_pwr_lane_en == 18'h3FFFF);
+  assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_up && !trn_pwr_narrow |-> trn_pwr_lane_en == 18'h3FFFF);
 
   // The transmit map uses distinct lanes in increasing order
   generate
