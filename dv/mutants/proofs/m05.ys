@@ -9,11 +9,4 @@ hierarchy -top cd_pwr_stby
 proc; flatten; opt_clean; memory_map; opt -full; clean
 rename -top gate
 design -stash gate
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
-equiv_make gold gate equiv
-hierarchy -top equiv
-async2sync
-equiv_simple -seq 4
-equiv_induct -seq 4
-equiv_status -assert
+script {gold}/dv/mutants/proofs/equiv_tail.ys

@@ -11,11 +11,4 @@ hierarchy -top m21_queue
 proc; flatten; opt_clean; memory_map; opt -full; clean; splitnets
 rename -top gate
 design -stash gate
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
-equiv_make gold gate equiv
-hierarchy -top equiv
-async2sync
-equiv_simple -seq 2
-equiv_induct -seq 2
-equiv_status -assert
+script {gold}/dv/mutants/proofs/equiv_tail.ys
