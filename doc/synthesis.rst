@@ -83,7 +83,7 @@ No clock uncertainty is applied, so the slack in the tables has to cover clock j
 Synthesis results
 -----------------
 
-Each unit was run with ``make synth UNIT=<unit>`` on its own and ``cd_top`` with ``make synth``, which takes about an hour. Area is the standard cells plus the macros, from the liberty files. The worst slack is setup at WC with ideal clocks, under the port delays above.
+Each unit was run with ``make synth UNIT=<unit>`` on its own and ``cd_top`` with ``make synth``, which takes about 25 minutes on an otherwise quiet machine. Area is the standard cells plus the macros, from the liberty files. The worst slack is setup at WC with ideal clocks, under the port delays above.
 
 ========  =======  ==========  =======================  ===========  ============================================================
 Unit      Cells    Area (um2)  Macros                   Slack (ps)   Critical path (stages of cells)
@@ -103,18 +103,16 @@ cd_trn    7,770    887         none                     846          ``sbd_trn_m
 cd_sbd    5,271    786         none                     601          ``pwr_sbd_valid`` to ``sbd_pwr_ready`` (5)
 cd_pwr    3,913    544         none                     666          ``stm_pwr_idle`` to ``u_wpol.wpol_x4_sum`` (12)
 cd_reg    13,602   2,078       none                     222          ``psel`` to ``prdata`` (12)
-cd_top    661,254  101,502     24 32x46, 48 64x64,      -525         ``u_upk.u_prs.prs_stg_fill`` through the row allocation of
-                               8 128x64                              ``u_upk.u_buf`` to ``u_upk.u_buf.buf_next_q`` (48)
+cd_top    444,343  83,331      48 32x46, 55 64x64,      91.0         ``u_upk.u_prs.prs_stg_fill`` through the reader room check to
+                               21 128x64                             ``u_upk.g_rdr[2].u_rdr.rdr_phase_q``
 ========  =======  ==========  =======================  ===========  ============================================================
 
-Every unit now meets 480 MHz on its own (the table above). The paths below were found in the last ``cd_top`` run, before the cd_upk, cd_pck, cd_lan and clock-gate changes.
+Every unit meets 480 MHz on its own, and so does ``cd_top`` (the table above), with no failing endpoint on ``lclk`` or ``aclk`` and no gated-clock check left to fail. ``cd_top`` is synthesized with the hierarchy kept, so no logic is restructured across unit ports, and two paths that passed in a flat unit failed there before their fixes:
 
-In ``cd_top`` 7,035 endpoints fail. Because the units stay separate modules, no logic is restructured across their ports, and a few paths that pass in a flat unit fail here:
+* ``u_upk.u_prs.prs_stg_fill`` through the row allocation of ``u_upk.u_buf`` to ``buf_next_q`` (-525 ps in the first run). The register in front of the cd_upk slot walk and the room check that no longer waits on the staging fill fixed it.
+* ``s_axis_tid`` through the discard select of cd_stm_tx into ``cd_seg_stage`` and the descriptor FIFO (-430 ps, 857 endpoints, once the staging moved into the shared module). cd_stm_tx now registers the stream beat before the segment decision.
 
-* ``u_upk.u_prs.prs_stg_fill`` through the row allocation and free list of ``u_upk.u_buf`` to ``buf_next_q``, the receive buffer address and ``buf_head_q`` (-525 ps, about 1,770 endpoints).
-* The read data of the cd_rtx receive staging RAM (``u_rtx.u_rx.u_stage_ram``) through the cd_upk slot walk into the B queue (-352 ps, about 5,260 endpoints). This is the cd_upk unit path with cd_rtx's register in front of it.
-* The cd_lan skew minimum (-84 ps). cd_lan now finds it with a tree of pairs (see Cells of cd_lan).
-* The clock gating checks of ``u_cg_core`` and ``u_cg_tx`` (-32 ps). In this run ``cd_clk_gate`` was still a latch and an AND gate, which OpenSTA times as a latch that borrows its whole low phase, so the enable reached the AND gate 32 ps after the rising edge. The gate is now the library ICG (see Clock gates below), and ``cd_top`` has not been synthesized again since.
+The worst path left is the cd_upk staging fill to a reader's phase register, at 91.0 ps. The aclk domain has 3,472.5 ps of slack.
 
 Clock gates
 -----------
@@ -146,7 +144,7 @@ total without the RAMs            75,460       20,232  41,050
 
 The two ID lists held more than half of the logic, because each kept its 256-entry head and tail tables in flops and read them through 256-to-1 selects on two ports. They now sit behind ``cd_ram_1r1w``. Each list has a tail RAM and two head RAMs of 256 x 7, one written by pushes and one by pops, so that every table needs one write port and one registered read port (the unit description of cd_axs has the details). At 1,792 bits a table is below the size at which the wrapper picks macros by itself, so the lists set its ``MACRO`` parameter and each table becomes two ``fakeregfile_128x64``. The ID and ARLEN of the read table and the IDs of the write table moved into RAMs in the same way, and a priority encoder over the busy bits replaced the two free-tag FIFOs.
 
-``make synth UNIT=cd_axs`` now gives 60,058 cells and 449.8 ps of slack, with 14 more macros than before (12 for the lists, one each for the two tables). A run with the free-tag FIFOs still in place gave 67,371 cells. The unit is now at the 60,000 cells of one layout, with no margin. The largest flop tables left are the beats-returned count of the read table (128 x 8, counted up every R beat), the AW numbers of the write table with their 64 parallel compares, two 256-bit flag vectors per list, and the AW queue, message queue and strobe row in ``cd_axs_wstage``, which the shared staging module is to replace. The beats-returned count fits a RAM with a forwarded read-modify-write, and the free-standing halves ``cd_axs_rd`` and ``cd_axs_wr`` could also be laid out as blocks of their own. Neither has been done.
+``make synth UNIT=cd_axs`` now gives 60,058 cells and 449.8 ps of slack, with 14 more macros than before (12 for the lists, one each for the two tables). A run with the free-tag FIFOs still in place gave 67,371 cells. The unit is now at the 60,000 cells of one layout, with no margin. The largest flop tables left are the beats-returned count of the read table (128 x 8, counted up every R beat), the AW numbers of the write table with their 64 parallel compares, two 256-bit flag vectors per list, and the AW queue, message queue and strobe row in ``cd_axs_wstage``. The beats-returned count fits a RAM with a forwarded read-modify-write, and the free-standing halves ``cd_axs_rd`` and ``cd_axs_wr`` could also be laid out as blocks of their own. Neither has been done.
 
 Cells of cd_stm
 ---------------
@@ -180,7 +178,7 @@ In ``cd_top`` cd_stm then missed by 430 ps at 857 endpoints, all in ``u_stm.u_tx
 Pipeline and size of cd_upk
 ---------------------------
 
-cd_upk first missed by 608 ps and came to 210,405 cells. It now registers each beat from cd_rtx together with a header decode of its four slots, and the next cycle does the slot walk, the staging-row placement, the write-queue ranking and the B slot flags. The B queue write follows one cycle later. The walk no longer counts down slot by slot, because with the lengths decoded in the first stage a header position only depends on the carried count and the lengths before it. The read arbitration of the receive buffer no longer waits on the staging logic either, because a reader's room is computed from its occupancy, the row landing for it and the consumer's ready. In ``cd_top`` the register in front of the walk takes the read data of the cd_rtx staging RAM out of the walk's path, and the room check takes ``prs_stg_fill`` out of the path to ``buf_next_q``, but ``cd_top`` has not been synthesized again since. The AR path through cd_upk grew from two cycles to three.
+cd_upk first missed by 608 ps and came to 210,405 cells. It now registers each beat from cd_rtx together with a header decode of its four slots, and the next cycle does the slot walk, the staging-row placement, the write-queue ranking and the B slot flags. The B queue write follows one cycle later. The walk no longer counts down slot by slot, because with the lengths decoded in the first stage a header position only depends on the carried count and the lengths before it. The read arbitration of the receive buffer no longer waits on the staging logic either, because a reader's room is computed from its occupancy, the row landing for it and the consumer's ready. In ``cd_top`` the register in front of the walk takes the read data of the cd_rtx staging RAM out of the walk's path, and the room check takes ``prs_stg_fill`` out of the path to ``buf_next_q``. The AR path through cd_upk grew from two cycles to three.
 
 We counted the cells of each sub-block with a quick Yosys run: ``read_slang`` and ``synth -flatten`` on the sub-block, then ``dfflibmap`` and ``abc`` onto the ASAP7 slow-corner libraries, mapped for area. These counts come out below the flow's, which maps for delay, but they show where the cells go. ASAP7 has no cheap 2:1 mux, so every bit of a binary select costs about two cells. Most of the savings came from writing the wide selects as one-hot AND-OR terms, which map to AO222 and AO22 cells, with a register's own value as one more term in place of an enable.
 
@@ -276,7 +274,7 @@ The three failures are fields that stay X behind a valid that is known and low. 
 
 cd_axs, cd_upk and ``cd_top`` were not checked. They are the largest blocks, and their synthesis runs were not started.
 
-The other half of the release check, one top-level test on the ``cd_top`` netlist, has not been run. It needs a ``cd_top`` netlist of the current RTL, which takes about an hour to synthesize, and a simulator for the top testbench and the cell models together. The top testbench runs on Verilator, which does not take the UDP tables of the cell models, and it has not been tried in Icarus.
+The other half of the release check, one top-level test on the ``cd_top`` netlist, has not been run. It needs the ``cd_top`` netlist of ``make synth`` and a simulator for the top testbench and the cell models together. The top testbench runs on Verilator, which does not take the UDP tables of the cell models, and it has not been tried in Icarus.
 
 Layout
 ------

@@ -421,38 +421,11 @@ credit loop, idle x16                   64        28 cycles worst
 Current results
 ---------------
 
-Every row of ``dv/tests/list.txt`` (128 rows, 76 of them top-level) was run with ``make test``. 111 pass, two of them known-fail rows (random_mixed seed 4 and model_cases seed 3), and 17 known-fail rows fail (reg_errors, one of the 17, passed in a later run after a testbench fix); the README lists each known failure with its reason, and where a status column above disagrees with that list, the list and the README are the later record. Several failures seen earlier were the testbench. The AXI manager, the stream sink and the reference models counted handshakes in the first cycles, when the ports still hold random values because the flops have not yet seen a clock in reset, so they now start counting in the fourth cycle, as the top-level reset check does (this was the old retry_fer and bringup_rev_skew_dead hang and the 23.7 percent stream figure). The AXI reference model rejected a far W beat that completes before its AW, which AXI4 allows, and then misnumbered the beats of that burst (the old random_mixed write data shift). The credit_loop test measured from the previous round's message. After a reset of one die's own domain, the stream model ran its resync through a packet that the reset die's source had cut and on into the next packet of that TID (the old reset_link_a and reset_aux_a failure), and reg_errors disabled the link before its packet was open at B's ``m_axis`` (the old missing CUT_PKT). Earlier cases: TRAIN written before the sideband came up was dropped when the partner's RESET frame arrived (fixed in cd_trn), and the lane monitor read the unscrambled zero words that a transmitter sends while its lanes go into STANDBY as data; the specification now says a receiver leaves data mode on them. The cases are kept in ``dv/tests/cases/failures.txt``.
+Every row of ``dv/tests/list.txt`` (149 rows) was run with ``make test`` on the merged tree, with the units' bound checkers in the top-level testbench. 143 pass and the six known-fail rows fail: ``rd_throughput`` (71.8 percent against 85), ``model_cases`` seeds 1, 3 and 5 and ``nak_cross``, whose stimulus does not reach the case it was written for, and ``reg_counters_fer`` seed 4 (die B's CD_CRC_ERRS reads 14 where the lane monitor counts 15 damaged flits, of which it framed 14). The README gives each reason.
 
-The power, reset and register tests were run one seed each in the same run of the whole list. Their status and the first failure of each:
+Several failures seen earlier were the testbench. The AXI manager, the stream sink and the reference models counted handshakes in the first cycles, when the ports still hold random values because the flops have not yet seen a clock in reset, so they start counting in the fourth cycle, as the top-level reset check does. For the same reason the bound checkers are switched on after 24 link cycles. The AXI reference model rejected a far W beat that completes before its AW, which AXI4 allows. The credit_loop test measured from the previous round's message. After a reset of one die's own domain, the stream model ran its resync through a packet that the reset die's source had cut and on into the next packet of that TID. reg_errors disabled the link before its packet was open at B's ``m_axis``. The cases are kept in ``dv/tests/cases/failures.txt``.
 
-===================  ===========  =====================================================================
-Test                 Status       First failure
-===================  ===========  =====================================================================
-reset_link_a,        passes
-reset_aux_a
-reset_link_b         known-fail   die A's replay timer starts a retrain just as B's LINK_DOWN arrives,
-                                  A never goes DOWN, and B (AUTO_TRAIN set) follows A's TRAIN_REQ, so
-                                  the link is ACTIVE again with no TRAIN written
-reset_aux_b,         passes
-reset_train,
-reset_sleep
-pm_residency         passes       exposed wake -1 cycles for a beat, within the 16-cycle target
-wake_causes          known-fail   die B does not enter STANDBY while its ``m_axis`` is held, so the
-                                  owed-credit wake and the SYNC case are not reached
-qchan_sleep_both     known-fail   the RAW class stops after some traffic (see the known issues)
-qchan_off_both,      passes
-qchan_remote_wake,
-qchan_partner_busy,
-qchan_replay_accept
-reg_header,          passes       reg_access checks 66 registers and 195 unmapped addresses
-reg_access
-reg_errors           passes       every CD_ERR_STS bit, the log and irq behave as specified
-reg_remote           passes
-reg_counters,        passes
-_mixed, _fer
-reg_counters_lane    known-fail   B's CD_LANE_ERR6 stays zero after lane 6 dies and the retrain's lane
-                                  test drops it
-===================  ===========  =====================================================================
+Design faults found at the top level and fixed: a borrow between classes in cd_crd's parser limit took a row off the RAW class (random_mixed seeds 1, 3, 4 and 5), a retrain taken as link loss by cd_axs, cd_axm and cd_stm, a PROTO error raised for every dropped beat without taking the link down, cd_lan sending no SYNC at a width switch, a replay that an ACK made skip forward without its idle run, ACKs and NAKs ignored while a receiver discarded, a TRAIN or LINK_DOWN race in cd_trn (reset_link_b), the Q-Channel timeout shorter than an OFF round trip, and a stream flush that waited for a beat held in cd_stm_tx's new input register (cd_axs.loopback seed 1). Binding the checkers at the top level found one stale rule, cd_trn's lane power check, which did not know that a narrowed link powers only the lanes under its width.
 
 Coverage
 --------
@@ -466,22 +439,22 @@ Coverage
 
 No data, a missing tool or a unit without any point also fails the target. Verilator places a line point on every statement block and a branch point on each arm of an ``if`` (the implied ``else`` included) and of a ``case``. A source line is counted once, and is covered when either die or any unit testbench runs it. The only exclusion is ``cd_top.v``, which holds instances and continuous assignments and therefore has no point. ``make test COVERAGE=0`` builds without coverage, and ``make mutants`` never uses it.
 
-The figures below come from one run of every row of ``dv/tests/list.txt`` (known-fail rows included, as in CI) followed by ``make coverage``. Every unit meets the target, so the list of known misses is empty, and every cover point of the plan was reached.
+The figures below come from one run of every row of ``dv/tests/list.txt`` (known-fail rows included, as in CI) followed by ``make coverage``, 141 data files in all. Every unit meets the target, so the list of known misses is empty, and every cover point of the plan was reached.
 
 ========  ===================  ===================
 Unit      Lines                Branches
 ========  ===================  ===================
 cd_axm    234 of 238, 98.3 %   115 of 116, 99.1 %
-cd_axs    250 of 252, 99.2 %   136 of 137, 99.3 %
+cd_axs    291 of 293, 99.3 %   175 of 176, 99.4 %
 cd_crd    171 of 171, 100 %    57 of 57, 100 %
-cd_lan    410 of 413, 99.3 %   177 of 180, 98.3 %
+cd_lan    427 of 430, 99.3 %   179 of 182, 98.4 %
 cd_pck    227 of 228, 99.6 %   73 of 74, 98.6 %
 cd_pwr    403 of 424, 95.0 %   132 of 138, 95.7 %
 cd_reg    309 of 309, 100 %    123 of 125, 98.4 %
-cd_rtx    387 of 387, 100 %    151 of 151, 100 %
+cd_rtx    412 of 413, 99.8 %   161 of 162, 99.4 %
 cd_sbd    156 of 156, 100 %    65 of 65, 100 %
-cd_stm    231 of 237, 97.5 %   106 of 106, 100 %
-cd_trn    341 of 348, 98.0 %   130 of 135, 96.3 %
+cd_stm    248 of 254, 97.6 %   110 of 110, 100 %
+cd_trn    341 of 354, 96.3 %   128 of 135, 94.8 %
 cd_upk    545 of 546, 99.8 %   267 of 269, 99.3 %
 common    155 of 155, 100 %    156 of 156, 100 %
 ========  ===================  ===================
@@ -517,4 +490,4 @@ Plusarg            Meaning
 Planted faults
 --------------
 
-``make mutants`` applies each row of ``dv/mutants/table.tsv`` (deliberate test bugs, one line each) to its own copy of ``rtl/`` and runs the test the row names. A row counts only when that test fails. A row marked equivalent is proved again on every run by its Yosys script in ``dv/mutants/proofs``, in which ``{gold}`` stands for the product and ``{gate}`` for the mutated copy, so a change to the product that breaks the argument fails the target. m21 is proved on the AW queue alone. A waived row carries its reason in the table and is not run.
+``make mutants`` applies each row of ``dv/mutants/table.tsv`` (deliberate test bugs, one line each) to its own copy of ``rtl/`` and runs the test the row names. A row counts only when that test fails. A row marked equivalent is proved again on every run by its Yosys script in ``dv/mutants/proofs``, in which ``{gold}`` stands for the product and ``{gate}`` for the mutated copy, so a change to the product that breaks the argument fails the target. m21 is proved on the AW queue alone. A waived row carries its reason in the table and is not run. Rows m09, m16, m24 and m28 left the table when the shared staging module and the cd_stm queue rework removed their lines, and ``scripts/mutants.py draw`` added m31 to m34 to keep 30 rows. m31 writes zero for a state constant that is zero and is proved equivalent.

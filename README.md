@@ -13,17 +13,17 @@ Cordierite-D2D is a die-to-die adapter for a 16-lane chiplet link with two repai
 
 ## Features
 
-These work in the top-level tests named after them (two dies through lane models):
+These work in the top-level tests named after them (two dies through lane models, with every unit's bound checker active):
 
 - training over the sideband at x16, x8 and x4, with lane reversal, four words of skew and a dead lane (`bringup_x16`, `bringup_x8`, `bringup_x4`, `bringup_rev_skew_dead`), reaching ACTIVE in about 12,700 link cycles;
-- AXI4 reads and writes end to end (`axi_basic`, `random_mixed` seed 2), 1 KiB write bursts at line rate (`wr_throughput`), RREADY or BREADY held low without blocking the other response (`rready_block`, `bready_block`);
+- AXI4 reads and writes end to end with AXI4-Stream packets and raw flits in the same run (`axi_basic`, `random_mixed` seeds 1 to 8, with and without the width policy), 1 KiB write bursts at line rate (`wr_throughput`), RREADY or BREADY held low without blocking the other response (`rready_block`, `bready_block`);
 - 4 KiB stream packets both ways at 91 percent of line rate (`pair_stream_x16`), stream segments that close on an idle timeout (`stream_pause`);
-- CRC-32 on both flit halves checked against zlib on every transmitted flit, go-back-N replay with NAK, replay timer and sequence wrap (`retry_fer`, `seq_wrap_replay`, `retry_sparse`, `nak_standby`), a retrain after eight consecutive CRC errors or eight timeouts without progress, with nothing lost (`retry_burst`, `retry_ack_loss`), ACK-only control flits (`ack_only`), recovery from a lost credit update (`credit_update_lost`);
-- lane repair under traffic: a lane that dies is found by the retrain and replaced by a spare at x16 (`lane_repair` with lanes 6, 0 and 15);
-- run-time width change with a lane failing in the middle of it (`width_fail`);
-- transmit STANDBY per direction with the wake causes of the specification, and SLEEP and OFF through the Q-Channel with the partner's agreement over the sideband (`pm_residency`, `wake_same_cycle`, `qchan_traffic`, `qchan_traffic_off`, `qchan_replay`, `qchan_replay_accept`, `qchan_remote_wake`, `qchan_partner_busy`, `qchan_stalled_sink`);
-- a reset of one clock domain of one die in mid-traffic, during training and during SLEEP (`reset_aux_b`, `reset_train`, `reset_sleep`);
-- the register map, the header in `sw/` checked against it over DPI-C, remote register access and the counters (`reg_access`, `reg_header`, `reg_remote`, `reg_counters`, `reg_counters_mixed`, `reg_counters_fer`).
+- CRC-32 on both flit halves checked against zlib on every transmitted flit, go-back-N replay with NAK, replay timer and sequence wrap (`retry_fer` at 1e-3 and 1e-2, `seq_wrap_replay`, `retry_sparse`, `nak_standby`), a retrain after eight consecutive CRC errors or eight timeouts without progress, with nothing lost (`retry_burst`, `retry_ack_loss`), ACK-only control flits (`ack_only`), recovery from a lost credit update (`credit_update_lost`);
+- lane repair under traffic: a lane that dies is found by the retrain and replaced by a spare at x16 (`lane_repair` with lanes 6, 0 and 15), a second failure takes the second spare and a third falls back to x8 (`lane_repair_multi`);
+- run-time width change by drain and resume, both directions on their own and together, a replay that crosses the width LM, a lane failing in the middle of a change, and the width policy narrowing to x8 and x4 under light load (`width_cross`, `width_both`, `width_replay_lm`, `width_fail`, `width_policy`);
+- transmit STANDBY per direction with every wake cause of the specification, and SLEEP and OFF through the Q-Channel with the partner's agreement over the sideband, started from either die (`pm_residency`, `wake_causes`, `wake_same_cycle`, `qchan_traffic`, `qchan_traffic_off`, `qchan_sleep_both`, `qchan_off_both`, `qchan_replay`, `qchan_replay_accept`, `qchan_remote_wake`, `qchan_partner_busy`, `qchan_stalled_sink`);
+- a reset of either clock domain of either die in mid-traffic, during training and during SLEEP, with SLVERR for the transactions the link lost and cut stream packets closed at the partner (`reset_link_a`, `reset_aux_a`, `reset_link_b`, `reset_aux_b`, `reset_train`, `reset_sleep`);
+- the register map, the header in `sw/` checked against it over DPI-C, remote register access, the error status with a fatal protocol error taking the link down, and the counters (`reg_access`, `reg_header`, `reg_remote`, `reg_errors`, `reg_counters`, `reg_counters_mixed`, `reg_counters_lane`).
 
 Every unit also has a self-checking unit test, the retry protocol is model-checked in Murphi, and FIFOs, credits and replay-entry freeing have SymbiYosys proofs.
 
@@ -40,11 +40,13 @@ make test TEST=lane_repair SEED=9 FAIL_LANE=6
 make model       # Murphi models of the retry protocol (apt package rumur)
 make formal      # SymbiYosys proofs
 make mutants     # the 30 planted faults of dv/mutants/table.tsv, each on a copy
+make coverage    # line, branch and cover-point figures of the last make test
 make synth UNIT=cd_pck    # ASAP7 synthesis and timing of one unit (cd_top without UNIT)
 make pnr UNIT=cd_pwr      # layout of one unit
+make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control outputs known after reset
 ```
 
-`.ci/run` installs what is missing and runs `make lint`, `make mutants`, `make formal`, `make test` and `make elab`; all outputs go to `build/`.
+`.ci/run` installs what is missing and runs `make lint`, `make mutants`, `make formal`, `make test`, `make coverage` and `make elab`; all outputs go to `build/`.
 
 ## Layout
 
@@ -58,6 +60,8 @@ make pnr UNIT=cd_pwr      # layout of one unit
 | `dv/unit` | unit testbenches |
 | `dv/murphi`, `dv/formal` | Murphi models and SymbiYosys proofs |
 | `dv/mutants` | planted-fault table and the Yosys proofs of its equivalent rows |
+| `dv/coverage` | coverage exclusions and known misses, each with its reason |
+| `dv/gate` | testbench of the gate-level check from X |
 | `dv/tests` | test list and test inputs |
 | `doc` | specification, microarchitecture, unit notes, design review, verification, retry model, formal, synthesis |
 | `syn` | ASAP7 flow configuration and constraints |
@@ -71,40 +75,43 @@ make pnr UNIT=cd_pwr      # layout of one unit
 | x16 stream payload, 4 KiB packets both ways | 90 % | 91.0 % A to B, 91.0 % B to A | `make test TEST=pair_stream_x16 SEED=11` |
 | 1 KiB AXI4 write bursts | 88 % | 90.1 %, also 90.1 % with the width policy on | `make test TEST=wr_throughput SEED=1`, `SEED=2` |
 | AR accepted to AR issued beyond the PHY delay, idle gaps of 40 to 4,000 cycles | 24 cycles | 21 at every gap, also with the width policy on | `make test TEST=ar_latency SEED=1`, `SEED=2` |
-| 64-byte reads, 128 outstanding, idle round trip at s_axi of 130 cycles | 85 % | 71.5 % (73.4 % with a 4-cycle far memory) | `make test TEST=rd_throughput SEED=1` |
+| 64-byte reads, 128 outstanding, idle round trip at s_axi of 130 cycles | 85 % | 71.8 % (74.3 % with a 4-cycle far memory) | `make test TEST=rd_throughput SEED=1` |
 | credit loop on an idle reverse link at x16 | 64 cycles | 27.9 mean, 28 worst, peak 11 rows held (ST) | `make test TEST=credit_loop SEED=1` |
-| goodput at a flit error rate of 1e-3 | 90 % of error-free | 99.2 %, 1 replay each way | `make test TEST=retry_fer SEED=4 FER=1e-3` |
-| goodput at a flit error rate of 1e-2 | none | 78.7 %, 7 and 12 replays | `make test TEST=retry_fer SEED=5 FER=1e-2` |
-| cycles in STANDBY or deeper at 5 % load | 80 % | 86.6 % (A), 90.3 % (B) | `make test TEST=pm_residency SEED=2 LOAD=5` |
-| the same at 1 % and 20 % load | none | 97.3 and 98.0 %, 56.4 and 72.5 % | `make test TEST=pm_residency SEED=2 LOAD=1`, `LOAD=20` |
-| exposed STANDBY wake beyond the PHY wake time (single beat, single AR) | 16 cycles | 3 cycles at worst over 8 wakes | `make test TEST=pm_residency SEED=2 LOAD=5` |
+| goodput at a flit error rate of 1e-3 | 90 % of error-free | 97.5 %, 14 and 5 replays | `make test TEST=retry_fer SEED=4 FER=1e-3` |
+| goodput at a flit error rate of 1e-2 | none | 79.5 % (seed 4), 82.8 % (seed 5), no retrain | `make test TEST=retry_fer SEED=4 FER=1e-2` |
+| cycles in STANDBY or deeper at 5 % load | 80 % | 86.5 % (A), 90.2 % (B) | `make test TEST=pm_residency SEED=2 LOAD=5` |
+| the same at 1 % and 20 % load | none | 97.3 and 98.0 %, 55.0 and 71.0 % | `make test TEST=pm_residency SEED=2 LOAD=1`, `LOAD=20` |
+| exposed STANDBY wake beyond the PHY wake time (single beat, single AR) | 16 cycles | 2 cycles at worst over 8 wakes | `make test TEST=pm_residency SEED=2 LOAD=5` |
+| width policy | x8 and x4 under light load | x8 at 21.6 % load, x4 at 5.0 %, held at 32.1 % and 12.8 %, back to x16 205 cycles into a backlog | `make test TEST=width_policy SEED=1` |
 | training to ACTIVE | 20,000 cycles | about 12,700 cycles | `make test TEST=bringup_x16 SEED=1` |
-| top-level and unit tests | | 106 passed, 22 known-fail (listed below) | `make test` |
-| Murphi models | | 5 runs pass, up to 4.3 million states (not rerun, the protocol did not change) | `make model` |
+| top-level and unit tests | | 143 passed, 6 known-fail (listed below) | `make test` |
+| line and branch coverage per unit | 90 % | 94.8 % (cd_trn branches) at worst, every cover point of the test plan reached | `make coverage` |
+| Murphi models | | 7 runs pass, up to 5.6 million states | `make model` |
 | formal proofs | | 20 passed, 0 failed | `make formal` |
 | planted faults | | 25 killed, 4 proved equivalent by committed Yosys scripts, 1 waived | `make mutants` |
-| worst setup slack at 480 MHz, WC, per unit | 0 ps | every unit positive: cd_upk 88.2, cd_pck 57.6, cd_crd 122.4, cd_lan 429.6 (the other units unchanged, see doc/synthesis.rst) | `make synth UNIT=<unit>` |
-| cells per unit, for a layout of its own | about 60,000 | cd_upk 121,062, cd_axs 125,168, cd_stm 89,224 above it; cd_lan 58,941 and the others below | `make synth UNIT=<unit>` |
-| worst setup slack of cd_top | 0 ps | -525 ps in the last run, before the unit timing fixes | `make synth` |
+| worst setup slack of cd_top at 480 MHz, WC | 0 ps | 91.0 ps on `lclk`, 3,472.5 ps on `aclk`, no failing endpoint (444,343 cells) | `make synth` |
+| worst setup slack per unit | 0 ps | every unit positive, cd_pck lowest at 58 ps (doc/synthesis.rst) | `make synth UNIT=<unit>` |
+| cells per unit, for a layout of its own | about 60,000 | cd_upk 119,798 above it; cd_axs 60,058, cd_lan 58,919, cd_stm 49,631 and the others below | `make synth UNIT=<unit>` |
+| layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pwr, cd_crd, cd_sbd, cd_reg, cd_trn | `make pnr UNIT=<unit>` |
+| netlist from X, control outputs known after reset | | pass on cd_pwr, cd_sbd, cd_reg, cd_crd, cd_trn, cd_pck, cd_lan; fail on cd_axm, cd_rtx, cd_stm | `make gate UNIT=<unit>` |
 
 ## Known issues
 
-A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`. The first group is data loss or hangs, so this is not a release.
+A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
-- `random_mixed` seeds 1, 3 and 4 and `qchan_sleep_both`: the RAW class stops. Sender and receiver disagree by one slot on where a RAW row starts after some traffic, the receiver drops an arrival it takes to be beyond the grant, and raw flits are never delivered. AXI and stream traffic in the same runs is delivered and checked.
-- `reset_link_a`, `reset_aux_a`, `reset_link_b`: after a reset of one domain the far stream sink sees beats of a packet the reference model no longer expects. The reset tests' check of a closing beat at the partner's `m_axis` and cd_stm's flush on link loss arrived together and have not been reconciled.
-- `width_both`, `width_replay_lm`, `model_cases` (`width_lm_ack_lost`, `width_cross_ack_lost`), `width_cross`: the width-change rework of cd_lan and the lane monitor's rule for SYNC at a width switch were finished separately, and together the monitor sees a lane leave data mode inside a flit and zero CRC fields after a switch. Each side passed against the other's earlier version.
-- `retry_fer` seed 4 at 1e-2: a replay goes out with fewer than six idle beats in front of it, once each way.
-- `lane_repair_multi`: the second failure onto the second spare and the fall back to x8 after a third are not reached.
-- `reg_errors`: CUT_PKT is never set, and a PROTO error keeps the link ACTIVE and cannot be cleared, because cd_upk raises it for every dropped beat and nothing takes the link down. `reg_counters_lane` fails with it.
-- `wake_causes`: die B does not enter STANDBY while its `m_axis` is held, so the owed-credit and SYNC-alone cases are not reached. `qchan_off_both`: a request for OFF from die B on a quiet link is denied, so OFF entered from each die is not shown.
-- `width_policy`: under 4 % and 1 % load the policy does not narrow A to B, because an idle time of `CD_PWR_CFG.IDLE` cycles restarts the window and bursty light load never fills one.
-- `model_cases` `replay_cut_by_ack`: the testbench has not yet produced a replay that an ACK cuts short.
-- `rd_throughput`: 71.5 % against 85 %. cd_upk hands the R header to cd_axs as a beat of its own, so four 64-byte reads take five beats on that port, which caps reads at 80 %.
-- Unit size: cd_upk (121,062 cells), cd_axs (125,168) and cd_stm (89,224) are above the roughly 60,000 cells that one layout run can take on a 24 GB machine. doc/synthesis.rst gives where their cells go. The segment staging of cd_axs_wstage, cd_axm_rstage and cd_stm_tx still repeats the same logic, and the top-level and cd_axs unit testbenches still have their own AXI memory models.
-- `cd_top` has not been synthesized since the timing fixes of cd_upk, cd_pck, cd_lan and the clock gate, so its -525 ps figure is old. Only cd_pwr was placed and routed, and the gate-level check from X was not run.
-- NAKs that cross are lost: when both directions see an error within one round trip, each NAK reaches a receiver that is discarding after its own error, and both recover through the replay timer. cd_rtx can also start a control flit between a width LM and the switch, which no test has shown failing.
-- The Q-Channel handshake has about 100 `aclk` cycles of margin at the reset value of `CD_PWR_TMR.QACCEPT`, so one retried sideband frame makes it time out and deny.
-- A TRAIN written while the partner's LINK_DOWN frame is still in flight is overtaken by it and both dies stay DOWN. The tests wait for the partner to be DOWN first.
-- The coverage target is not built, and `make model` (about ten minutes) is not run by `.ci/run`.
-- The Murphi model of the link is run in three smaller configurations because the full one exceeds five minutes; `doc/retry_model.rst` says what each leaves out.
+- `rd_throughput`: 71.8 % against 85 %. cd_upk now hands cd_axs the R header beside the first data beat, but on the far side cd_pck takes each R header in a cycle of its own, so a 17-slot message enters at 3.4 slots a cycle against the link's 3.75, and the packer runs dry between flits, which cd_rtx fills with control flits (136 of 1,014 flits from B to A). cd_pck and cd_axm_rstage would have to pass the header beside the first beat too.
+- `reg_counters_fer` seed 4: die B's CD_CRC_ERRS reads 14 where the lane monitor counts 15 damaged flits, of which it framed 14. Whether a damaged flit that the receiver does not frame counts as a CRC error is not settled, and the test does not yet tell the two apart. It passed before `retry_fer` was lengthened to 480 packets.
+- `model_cases` seeds 1 (all five cases), 3 (`width_cross_ack_lost`, a retrain intervenes) and 5 (`replay_cut_by_ack`, each ACK arrives 2 to 6 cycles after the replay of that flit starts, so none is cut), and `nak_cross` (traffic pauses, so the receiver is not discarding when the crossing NAK arrives): the stimulus does not reach the case, and each test fails saying so. The rule for crossing NAKs is in the Murphi model, cd_rtx and its unit test.
+- Unit size: cd_upk has 119,798 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine. Its sub-blocks are each below that, and doc/synthesis.rst gives where the cells go. cd_axs, at 60,058, has no margin.
+- Layout was run for cd_pwr, cd_crd, cd_sbd, cd_reg and cd_trn only. The larger units were not laid out.
+- The gate-level check from X fails on cd_axm, cd_rtx and cd_stm, where narrow fields that a valid qualifies (AXI fields, credit fields, the stream sideband) have no reset and stay X while their valid is low. The check was not run on cd_axs, cd_upk or cd_top, and the top-level test on the `cd_top` netlist was not run.
+- Framing after a bit error: one flipped bit can turn a data flit's type byte to zero, and if the next beat also starts with zero the receiver frames the flit two beats late. Such a window passes both CRCs, so payload would be taken as a header. Only the discarding receiver checks byte 128 against this.
+- A receiver that missed a width LM discards every flit until the replay goes back to the old width, and a receiver whose ACK of the LM was lost takes one CRC error and a NAK when the LM is replayed at the old width.
+- With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE. Widening on a backlog takes about 205 cycles.
+- The Q-Channel answer timer starts when cd_sbd takes PWR_REQ rather than when the frame begins on the sideband, so a deny can come up to about 384 `aclk` cycles early.
+- A TRAIN written while the partner's LINK_DOWN frame is in flight now starts a retrain, but no test races the two.
+- The raw flit queues of cd_stm rely on the RAM keeping its read data until the next read, which holds for the wrapper's model and has not been checked against the macros' own.
+- No checker assertion covers the per-class parser limit of cd_crd; only the cd_pck unit test compares it with the far sender's rows.
+- Coverage counts Verilator's statement blocks and branch arms rather than every source line, and `cd_top.v` is excluded whole.
+- The equivalence proof of m21 fixes the queue's width in its script instead of reading it from the product.
+- `make model` (about 13 minutes) is not run by `.ci/run`. The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes; doc/retry_model.rst says what each leaves out.
