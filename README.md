@@ -111,6 +111,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - The Q-Channel answer timer starts when cd_sbd takes PWR_REQ rather than when the frame begins on the sideband, so a deny can come up to about 384 `aclk` cycles early.
 - A TRAIN written while the partner's LINK_DOWN frame is in flight now starts a retrain, but no test races the two.
 - The raw flit queues of cd_stm rely on the RAM keeping its read data until the next read, which holds for the wrapper's model and has not been checked against the macros' own.
+- The segment staging of cd_axs_wstage, cd_axm_rstage and cd_stm_tx is one shared module now, but the message builder and emission stage behind it are still written out in each of the three.
 - No checker assertion covers the per-class parser limit of cd_crd; only the cd_pck unit test compares it with the far sender's rows.
 - Coverage counts Verilator's statement blocks and branch arms rather than every source line, and `cd_top.v` is excluded whole.
 - The equivalence proof of m21 fixes the queue's width in its script instead of reading it from the product.
