@@ -421,7 +421,7 @@ credit loop, idle x16                   64        28 cycles worst
 Current results
 ---------------
 
-Every row of ``dv/tests/list.txt`` (149 rows) was run with ``make test`` on the merged tree, with the units' bound checkers in the top-level testbench. 143 pass and the six known-fail rows fail: ``rd_throughput`` (71.8 percent against 85), ``model_cases`` seeds 1, 3 and 5 and ``nak_cross``, whose stimulus does not reach the case it was written for, and ``reg_counters_fer`` seed 4 (die B's CD_CRC_ERRS reads 14 where the lane monitor counts 15 damaged flits, of which it framed 14). The README gives each reason.
+Every row of ``dv/tests/list.txt`` (141 rows) was run with ``make test`` on the merged tree, with the units' bound checkers in the top-level testbench. 135 pass and the six known-fail rows fail: ``rd_throughput`` (71.8 percent against 85), ``model_cases`` seeds 1, 3 and 5 and ``nak_cross``, whose stimulus does not reach the case it was written for, and ``reg_counters_fer`` seed 4 (die B's CD_CRC_ERRS reads 14 where the lane monitor counts 15 damaged flits, of which it framed 14). The README gives each reason.
 
 Several failures seen earlier were the testbench. The AXI manager, the stream sink and the reference models counted handshakes in the first cycles, when the ports still hold random values because the flops have not yet seen a clock in reset, so they start counting in the fourth cycle, as the top-level reset check does. For the same reason the bound checkers are switched on after 24 link cycles. The AXI reference model rejected a far W beat that completes before its AW, which AXI4 allows. The credit_loop test measured from the previous round's message. After a reset of one die's own domain, the stream model ran its resync through a packet that the reset die's source had cut and on into the next packet of that TID. reg_errors disabled the link before its packet was open at B's ``m_axis``. The cases are kept in ``dv/tests/cases/failures.txt``.
 

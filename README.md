@@ -84,7 +84,7 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 | exposed STANDBY wake beyond the PHY wake time (single beat, single AR) | 16 cycles | 2 cycles at worst over 8 wakes | `make test TEST=pm_residency SEED=2 LOAD=5` |
 | width policy | x8 and x4 under light load | x8 at 21.6 % load, x4 at 5.0 %, held at 32.1 % and 12.8 %, back to x16 205 cycles into a backlog | `make test TEST=width_policy SEED=1` |
 | training to ACTIVE | 20,000 cycles | about 12,700 cycles | `make test TEST=bringup_x16 SEED=1` |
-| top-level and unit tests | | 143 passed, 6 known-fail (listed below) | `make test` |
+| top-level and unit tests | | 135 passed, 6 known-fail (listed below) | `make test` |
 | line and branch coverage per unit | 90 % | 94.8 % (cd_trn branches) at worst, every cover point of the test plan reached | `make coverage` |
 | Murphi models | | 7 runs pass, up to 5.6 million states | `make model` |
 | formal proofs | | 20 passed, 0 failed | `make formal` |
