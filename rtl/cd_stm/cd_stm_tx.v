@@ -117,7 +117,12 @@ module cd_stm_tx (
   // input delay. Only the valid bit sees the port handshake, and the data
   // loads whenever the register is free.
   assign tx_in_free = ~tx_in_valid_s1 | tx_take;
-  assign tx_port_drop = tx_discard[s_axis_tid];
+
+  // While the register holds the closing beat of a cut packet, its TID's
+  // discard bit is about to clear, so the port takes no beat as a drop in that
+  // cycle. Otherwise the first beat of that TID's next packet would pass a
+  // blocked or flushing port.
+  assign tx_port_drop = tx_discard[s_axis_tid] & ~(tx_in_valid_s1 & tx_in_tlast_s1 & tx_drop_beat);
   assign s_axis_tready = lrst_n & tx_in_free & (tx_port_drop | (~stm_flush & ~stm_block));
 
   always @(posedge lclk or negedge lrst_n) begin
