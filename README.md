@@ -110,6 +110,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE. Widening on a backlog takes about 205 cycles.
 - The Q-Channel answer timer starts when cd_sbd takes PWR_REQ rather than when the frame begins on the sideband, so a deny can come up to about 384 `aclk` cycles early.
 - A TRAIN written while the partner's LINK_DOWN frame is in flight now starts a retrain, but no test races the two.
+- cd_stm_tx now holds a port beat for one cycle while a cut packet's closing beat sits in its input register, so that the next packet of that TID is not taken as a drop. No test produces that timing, and `make synth` of cd_top was run before this change, which adds one gate to the `s_axis_tready` path.
 - The raw flit queues of cd_stm rely on the RAM keeping its read data until the next read, which holds for the wrapper's model and has not been checked against the macros' own.
 - The segment staging of cd_axs_wstage, cd_axm_rstage and cd_stm_tx is one shared module now, but the message builder and emission stage behind it are still written out in each of the three.
 - No checker assertion covers the per-class parser limit of cd_crd; only the cd_pck unit test compares it with the far sender's rows.
