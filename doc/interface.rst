@@ -140,7 +140,7 @@ Wire bytes      Content
 8 to 123        slots 0 to 6 and bytes 0 to 3 of slot 7
 124 to 127      CRC-32 of wire bytes 0 to 123, little-endian
 128 to 251      bytes 4 to 15 of slot 7, then slots 8 to 14
-252 to 255      CRC-32 of wire bytes 128 to 251, little-endian
+252 to 255      CRC-32 of wire bytes 0 to 123 and 128 to 251, little-endian
 ==============  ================================================================
 
 ===========  ================================================================
@@ -151,7 +151,7 @@ Type bits    Meaning
 7:3          credit-starved flag of RD, WR, RSP, ST, RAW
 ===========  ================================================================
 
-Kind 0 never occurs in a flit, so the type byte of a flit is never zero, while an idle beat is zero before scrambling. A NAK travels only in a control flit. Control flits are not sequenced and not replayed, and their slots are all zero. The CRC is the CRC-32 of IEEE 802.3 exactly as zlib's ``crc32()`` computes it over the bytes in wire order (reflected, initial value and final XOR ``0xFFFFFFFF``), stored least significant byte first. It is recomputed on every transmission, because a replayed flit carries the current ACK and credits.
+Kind 0 never occurs in a flit, so the type byte of a flit is never zero, while an idle beat is zero before scrambling. A NAK travels only in a control flit. Control flits are not sequenced and not replayed, and their slots are all zero. The CRC is the CRC-32 of IEEE 802.3 exactly as zlib's ``crc32()`` computes it over the bytes in wire order (reflected, initial value and final XOR ``0xFFFFFFFF``), stored least significant byte first. The first field covers wire bytes 0 to 123. The second continues the first over wire bytes 128 to 251, so it is the CRC-32 of the 248 bytes 0 to 123 and 128 to 251 in that order, which zlib gives as ``crc32(crc1, bytes 128 to 251)`` where ``crc1`` is the value of the first field. For example, if wire bytes 0 to 123 and 128 to 251 were all zero, the first field would be ``0x15D70E0C`` and the second ``0xBA7BCDC4``. Because the second field depends on the first half, no window made of the halves of two different flits, or of the two halves of one flit in swapped places, passes both checks (except with the probability of a CRC-32 collision). It is recomputed on every transmission, because a replayed flit carries the current ACK and credits.
 
 Beats and lanes
 ~~~~~~~~~~~~~~~
@@ -159,6 +159,8 @@ Beats and lanes
 A flit is four 64-byte beats. Wire byte ``64b + k`` is byte ``k`` of beat ``b``, and beat byte ``k`` sits at bits ``8k+7:8k``. Word ``w`` of a beat is beat bytes ``4w`` to ``4w+3``. At width ``W`` (16, 8 or 4 lanes) a beat takes ``R = 16/W`` cycles and logical lane ``l`` carries beat words ``lR`` to ``lR+R-1`` in successive cycles. At x16 logical lane ``l`` carries word ``l``. Lanes above the width are in electrical idle.
 
 Between flits the transmitter sends idle beats, which are zero before scrambling. A flit may start on any beat, and flits are sent back to back with no idle beat while data waits. The receiver starts a flit at a beat whose type byte is non-zero and takes exactly four beats. After a CRC error it discards everything until it has seen four successive beats with a zero type byte (back-to-back flits cannot contain such a run), and then resumes framing. The transmitter sends at least six idle beats before every replay.
+
+Framing depends only on the beats. Outside a flit, a beat with a non-zero type byte starts a flit, whether or not the receiver is discarding, and the next three beats complete it. ``CD_CRC_ERRS`` counts every flit framed this way in which either CRC field fails, also while discarding. A damaged flit whose type byte reads zero is not framed at its first beat, so it is counted only if a later beat of it starts a window, which is then counted once.
 
 A good data flit whose sequence number ``s`` differs from the expected one ``e`` is a duplicate when ``(s - e) mod 256`` is 128 to 255 and a gap when it is 1 to 127. An unknown opcode, or an R header with more than 16 beats in all, is a protocol error, and the rest of that flit is discarded. After an arrival beyond its grant, a class drops every later arrival until the link layer is initialised.
 
@@ -234,7 +236,7 @@ ACKs ride in every flit header. With no data to send, the receiver sends a contr
 
 When a NAK and a new flit meet, the NAK wins: the new flit waits until the replay has been sent. An ACK and a NAK in the same header are both applied, the ACK first.
 
-A receiver that is discarding after a CRC error still frames flits and checks their CRC fields. A flit it takes while discarding is used only if both CRC fields are good, it is a control flit and its wire byte 128 is zero. Its ACK, NAK, credits and flags are then applied as for any good flit, and it is counted in ``CD_NAKS_RX`` when it carries a NAK. Every other flit taken while discarding is dropped unused and counts as neither a received flit nor a CRC error. Without this rule, when both directions see an error within one round trip, each NAK reaches a receiver that is discarding after its own error, and both sides recover only through the replay timer. The test of byte 128 is needed because a window two beats out of step, made of the second half of one good flit and the first half of the next, passes both CRC checks. Its byte 128 is then the type byte of a flit, which is never zero, while in a control flit it is slot padding.
+A receiver that is discarding after a CRC error still frames flits and checks their CRC fields. A flit it takes while discarding is used only if both CRC fields are good and it is a control flit. Its ACK, NAK, credits and flags are then applied as for any good flit, and it is counted in ``CD_NAKS_RX`` when it carries a NAK. Every other flit taken while discarding is dropped unused and does not count as a received flit. Without this rule, when both directions see an error within one round trip, each NAK reaches a receiver that is discarding after its own error, and both sides recover only through the replay timer. A window two beats out of step (the second half of one flit and the first half of the next) fails the second CRC check, because that field continues the first half's CRC, so the receiver needs no other test to reject it.
 
 A receiver sends one NAK for each run of errors and arms the next when the expected flit has been accepted, when the link has retrained, or when four successive idle beats have arrived, so it sends at most one NAK per idle run. The last case matters: the Murphi model of the retry protocol found that without it a lost NAK during a width change leaves every later replay garbled with nothing to restart it. A control flit goes out at once for a NAK, for an answer to a received NAK or starved flag, or when a credit update is due, and otherwise after the coalescing time or at the first idle beat after a received flit. A duplicate makes an ACK owed on the coalescing timer. An ACK that arrives during a replay removes the flits it covers from the replay. If flits are left to replay, the next one still gets at least six idle beats in front of it, because a data flit that neither follows the previous one nor is new starts a replay as far as the receiver can tell. If none are left, new flits follow at once. A ``TIMEOUT`` of zero turns the replay timer off and a ``RETRAIN`` of zero turns the retrain request off. While the link is not ACTIVE no flit is sent; after a retrain the transmitter sends six idle beats and replays every unacknowledged flit.
 
@@ -377,7 +379,7 @@ CD_TX_MSG0..4     0x100  RO    0             messages sent per class, RD to RAW,
 CD_RX_MSG0..4     0x120  RO    0             messages received per class
 CD_TX_FLITS       0x140  RO    0             data flits sent, replays included
 CD_RX_FLITS       0x144  RO    0             data flits accepted
-CD_CRC_ERRS       0x148  RO    0             flits received with a CRC error
+CD_CRC_ERRS       0x148  RO    0             framed flits with a CRC error, discarding or not
 CD_NAKS_TX        0x14C  RO    0             NAKs sent
 CD_NAKS_RX        0x150  RO    0             NAKs received
 CD_REPLAYS        0x154  RO    0             replays started

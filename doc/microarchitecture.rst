@@ -25,12 +25,12 @@ Signal        Width  Meaning
 ``first``     1      consumers only: the header beat
 ============  =====  ==================================================================
 
-The first beat of a message carries only its header slot (``cnt`` 1). The side slots follow in beats of up to four, and then the data, one 512-bit AXI or stream beat per interface beat (``cnt`` 4). The one exception is cd_upk's RSP port to cd_axs, which delivers the R header on a 128-bit ``hdr`` output beside the first data beat, with ``first`` set on that beat. A message of four 64-byte reads then takes four beats on the port rather than five. A source offers a message only when it is staged whole and then never drops ``valid`` until its last beat, so cd_pck can take one beat per cycle once it has started a message. The B source is a single slot (``axm_pck_b_data``, 128 bits) and the B sink is one response per handshake.
+A source packs the slots of a message densely: the header is slot 0 of the first beat, and the side slots and data slots follow it with no gap, so every beat but the last carries four slots. A message of four 64-byte reads (17 slots) is then beats of 4, 4, 4, 4 and 1 slots, and a 64-byte write with its header is 4 and 1. cd_pck takes the last beat of one message and the first beat of the next in the same cycle when they fit, so back-to-back messages enter at up to 3.75 slots a cycle, the rate of the link. The one exception is cd_upk's RSP port to cd_axs, which delivers the R header on a 128-bit ``hdr`` output beside the first data beat, with ``first`` set on that beat. A message of four 64-byte reads then takes four beats on the port rather than five. A source offers a message only when it is staged whole and then never drops ``valid`` until its last beat, so cd_pck can take one beat per cycle once it has started a message. The B source is a single slot (``axm_pck_b_data``, 128 bits) and the B sink is one response per handshake.
 
 Flit payload interfaces
 -----------------------
 
-``pck_rtx`` carries a data flit payload as four beats, ``beat`` 0 to 3, where beat ``b`` holds slots ``4b`` to ``4b+3`` and the fourth slot of beat 3 is zero. Every payload holds at least one message. ``rtx_upk`` carries the payload of every data flit accepted in order, as four beats on consecutive cycles with no backpressure. Control flits, duplicates and flits with a CRC error never reach cd_upk.
+``pck_rtx`` carries a data flit payload as four beats, ``beat`` 0 to 3, where beat ``b`` holds slots ``4b`` to ``4b+3`` and the fourth slot of beat 3 is zero. Every payload holds at least one message. ``rtx_upk`` carries the payload of every data flit accepted in order, as four beats on consecutive cycles with no backpressure. Control flits, duplicates and flits with a CRC error never reach cd_upk. ``pck_rtx_pending`` is high while cd_pck has started a message whose slots have not all gone to cd_rtx, so a data flit is on its way. cd_rtx does not start a control flit for owed ACKs or credits then, because the data flit carries them, but a NAK or an answer to a NAK still goes at once.
 
 ``rtx_lan`` carries wire beats (header, slots and CRC, not yet scrambled). ``lan_rtx_ready`` is high in cycles in which cd_lan takes a beat: every cycle at x16, every second at x8 and every fourth at x4. A cycle with ``lan_rtx_ready`` high and no valid beat becomes an idle beat. ``lan_rtx`` carries every received wire beat, idle beats included, after deskew, descrambling and the width gearbox; ``valid`` is low while the receive path is not in data mode.
 
