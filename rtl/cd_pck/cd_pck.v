@@ -59,6 +59,7 @@ module cd_pck (
     pck_rtx_data,
     pck_rtx_beat,
     pck_rtx_wlm,
+    pck_rtx_pending,
     rtx_pck_ready,
     trn_link_up,
     trn_link_init,
@@ -146,6 +147,7 @@ module cd_pck (
   input wire trn_link_up;
   input wire trn_link_init;
   input wire [NC*4-1:0] cfg_wrr;
+  output wire pck_rtx_pending;
   output reg pck_pwr_idle;
   output reg [BACKLOG_W-1:0] pck_pwr_backlog;
   output reg [NC-1:0] pck_reg_tx_msg;
@@ -160,6 +162,7 @@ module cd_pck (
   // Message in progress
   reg                            pck_cur_active_s1;
   reg     [      CD_CLASS_W-1:0] pck_cur_class_s1;
+
 
   reg     [              NC-1:0] pck_fits_s1;
   reg     [              NC-1:0] pck_fits_now_s1;
@@ -205,6 +208,9 @@ module cd_pck (
   wire                           pck_wlm_take_s1;
   reg                            pck_wlm_mark;
   reg     [       BACKLOG_W-1:0] pck_backlog_next;
+
+  // A started message will reach cd_rtx as a data flit
+  assign pck_rtx_pending = pck_cur_active_s1;
 
   assign pck_src_valid = {
     stm_pck_raw_valid, stm_pck_st_valid, axm_pck_rsp_valid, axs_pck_wr_valid, axs_pck_rd_valid

@@ -11,6 +11,7 @@ module cd_rtx (
     input  wire [511:0] pck_rtx_data,
     input  wire [  1:0] pck_rtx_beat,
     input  wire         pck_rtx_wlm,
+    input  wire         pck_rtx_pending,
     output wire         rtx_pck_ready,
     output wire         rtx_upk_valid,
     output wire [511:0] rtx_upk_data,

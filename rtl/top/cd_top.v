@@ -253,6 +253,7 @@ module cd_top (
   wire [CD_BEAT_W-1:0] pck_rtx_data;
   wire [CD_BEAT_IDX_W-1:0] pck_rtx_beat;
   wire rtx_pck_ready;
+  wire pck_rtx_pending;
   wire rtx_upk_valid;
   wire [CD_BEAT_W-1:0] rtx_upk_data;
   wire [CD_BEAT_IDX_W-1:0] rtx_upk_beat;
@@ -704,6 +705,7 @@ module cd_top (
       .pck_rtx_data     (pck_rtx_data),
       .pck_rtx_beat     (pck_rtx_beat),
       .pck_rtx_wlm      (pck_rtx_wlm),
+      .pck_rtx_pending  (pck_rtx_pending),
       .rtx_pck_ready    (rtx_pck_ready),
       .trn_link_up      (trn_link_up),
       .trn_link_init    (trn_link_init),
@@ -813,6 +815,7 @@ module cd_top (
       .pck_rtx_valid     (pck_rtx_valid),
       .pck_rtx_data      (pck_rtx_data),
       .pck_rtx_beat      (pck_rtx_beat),
+      .pck_rtx_pending   (pck_rtx_pending),
       .rtx_pck_ready     (rtx_pck_ready),
       .rtx_upk_valid     (rtx_upk_valid),
       .rtx_upk_data      (rtx_upk_data),
