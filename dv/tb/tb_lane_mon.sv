@@ -495,8 +495,8 @@ module tb_lane_mon (
 
   function automatic void flit_done();
     logic [ 7:0] kind = {6'b0, flit[1:0]};
-    logic [31:0] crc_low = tb_crc32(flit, 0, 124);
-    logic [31:0] crc_high = tb_crc32(flit, 128, 124);
+    logic [31:0] crc_low = tb_crc32(flit, 0, 124, 0);
+    logic [31:0] crc_high = tb_crc32(flit, 128, 124, crc_low);
     flits++;
     last_flit_cycle = cycle;
     if (trace && flits <= 8 || flit_trace)
@@ -552,7 +552,9 @@ module tb_lane_mon (
     end
   endfunction
 
-  // The scrambler is additive and the CRC affine, so the damage is a fixed XOR on two words
+  // The scrambler is additive and the CRC affine, so the damage is a fixed XOR on three words.
+  // The second field continues the first, so its change is the first one's carried over the
+  // second half.
   function automatic void boost_credits(logic [31:0] word0, logic [31:0] word1);
     logic [2047:0] delta = '0;
     logic [2047:0] zero = '0;
@@ -560,8 +562,10 @@ module tb_lane_mon (
     logic [7:0] old_value = byte_index < 4 ? word0[8*byte_index+:8] : word1[8*(byte_index-4)+:8];
     logic [7:0] change = old_value ^ 8'(old_value + 8'(credit_boost));
     logic [31:0] crc_change;
+    logic [31:0] crc_high_change;
     delta[8*byte_index+:8] = change;
-    crc_change = tb_crc32(delta, 0, 124) ^ tb_crc32(zero, 0, 124);
+    crc_change = tb_crc32(delta, 0, 124, 0) ^ tb_crc32(zero, 0, 124, 0);
+    crc_high_change = tb_crc32(zero, 128, 124, crc_change) ^ tb_crc32(zero, 128, 124, 0);
     for (int b = 0; b < 8; b++) begin
       if (change[b]) begin
         flip_t flip;
@@ -575,6 +579,13 @@ module tb_lane_mon (
       if (crc_change[b]) begin
         flip_t flip;
         flip.when = cycle + 1;
+        flip.lane = logical_to_physical[15];
+        flip.mask = 32'h1 << b;
+        flip_queue.push_back(flip);
+      end
+      if (crc_high_change[b]) begin
+        flip_t flip;
+        flip.when = cycle + 3;
         flip.lane = logical_to_physical[15];
         flip.mask = 32'h1 << b;
         flip_queue.push_back(flip);

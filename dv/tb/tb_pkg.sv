@@ -5,7 +5,8 @@ package tb_pkg;
   import "DPI-C" function int unsigned tb_crc32(
     input bit [2047:0] flit,
     input int offset,
-    input int length
+    input int length,
+    input int unsigned start
   );
 
   int unsigned error_count = 0;

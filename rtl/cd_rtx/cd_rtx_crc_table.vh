@@ -10,3 +10,7 @@ localparam [16383:0] CD_RTX_CRC_MASK_B =
 
 // CRC of 124 zero bytes
 localparam [31:0] CD_RTX_CRC_ZERO = 32'h15d70e0c;
+
+// First CRC carried over the 124 bytes of the second half
+localparam [1023:0] CD_RTX_CRC_CHAIN =
+    1024'h81137fc2419ac023a1de1fd350ef0fe92964f83695a103d94ad081eca47b3f34532ee0582997702c95d8c7d4cbff1c28e4ecf1d6f27678ebf93b3c75fc9d9e3aff5db0dfffaed86fffd76c37ffebb61b7ff5db0dbffaed865eee09012e647b4217323da18b991ed044dff0aa226ff8551137fc2a089bfe15044dff0a0226ff85;

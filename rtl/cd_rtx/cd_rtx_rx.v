@@ -249,6 +249,7 @@ module cd_rtx_rx (
       .crc_en       (1'b1),
       .crc_in_valid (rx_take),
       .crc_in_second(rx_take_beat[0]),
+      .crc_in_chain (rx_take_beat[1]),
       .crc_in_data  (lan_rtx_data),
       .crc_out_valid(rx_crc_valid_s2),
       .crc_out_value(rx_crc_s2)

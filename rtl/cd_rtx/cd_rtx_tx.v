@@ -545,6 +545,7 @@ module cd_rtx_tx (
       .crc_en       (tx_advance),
       .crc_in_valid (tx_valid_s1),
       .crc_in_second(tx_beat_s1[0]),
+      .crc_in_chain (tx_beat_s1[1]),
       .crc_in_data  (tx_wire_s1),
       .crc_out_valid(tx_crc_valid_s2),
       .crc_out_value(tx_crc_s2)

@@ -9,8 +9,9 @@
 extern "C" {
 #endif
 
-// Byte i of the message is bits 8i+7:8i of data.
-unsigned int cd_zlib_crc32(const svBitVecVal *data, unsigned int len) {
+// Byte i of the message is bits 8i+7:8i of data. start is the CRC of the
+// bytes before the message, zero for none.
+unsigned int cd_zlib_crc32(const svBitVecVal *data, unsigned int len, unsigned int start) {
   unsigned char bytes[256];
   unsigned int i;
 
@@ -20,7 +21,7 @@ unsigned int cd_zlib_crc32(const svBitVecVal *data, unsigned int len) {
   for (i = 0; i < len; i++) {
     bytes[i] = (unsigned char)(data[i / 4] >> (8 * (i % 4)));
   }
-  return (unsigned int)crc32(0L, bytes, len);
+  return (unsigned int)crc32((uLong)start, bytes, len);
 }
 
 #ifdef __cplusplus

@@ -5,7 +5,8 @@ module tb_cd_rtx;
 
   import "DPI-C" function int unsigned cd_zlib_crc32(
     input bit [2047:0] data,
-    input int unsigned len
+    input int unsigned len,
+    input int unsigned start
   );
 
   localparam int SIDES = 2;
@@ -288,11 +289,12 @@ module tb_cd_rtx;
     return p;
   endfunction
 
-  function automatic bit [31:0] zlib_half(flit_t f, int first_byte);
+  // The second field continues the CRC of the first half
+  function automatic bit [31:0] zlib_half(flit_t f, int first_byte, bit [31:0] start);
     bit [2047:0] msg;
     msg = '0;
     for (int k = 0; k < 124; k++) msg[8*k+:8] = f[8*(first_byte+k)+:8];
-    return cd_zlib_crc32(msg, 124);
+    return cd_zlib_crc32(msg, 124, start);
   endfunction
 
   function automatic int ready_period(int w);
@@ -695,10 +697,12 @@ module tb_cd_rtx;
               flit_t f;
               int kind;
               int seq;
+              bit [31:0] crc_first;
               f = mon_flit[d];
               kind = int'(f[1:0]);
               seq = int'(f[15:8]);
-              if (f[1023:992] != zlib_half(f, 0) || f[2047:2016] != zlib_half(f, 128)) begin
+              crc_first = zlib_half(f, 0, 0);
+              if (f[1023:992] != crc_first || f[2047:2016] != zlib_half(f, 128, crc_first)) begin
                 fail($sformatf("direction %0d CRC field differs from zlib", d));
               end
               if (kind == 1) begin

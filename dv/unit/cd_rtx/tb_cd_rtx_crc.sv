@@ -1,11 +1,13 @@
 // CRC case of tb_cd_rtx: cd_rtx_crc against zlib on random flits, with
-// stalls, bubbles and resets; idle unless +TEST=crc
+// stalls, bubbles and resets; idle unless +TEST=crc. The second field is
+// zlib's CRC of the second half started from the first field.
 
 module tb_cd_rtx_crc;
 
   import "DPI-C" function int unsigned cd_zlib_crc32(
     input bit [2047:0] data,
-    input int unsigned len
+    input int unsigned len,
+    input int unsigned start
   );
 
   localparam int FLITS = 4000;
@@ -16,6 +18,7 @@ module tb_cd_rtx_crc;
   logic crc_en = 1'b0;
   logic crc_in_valid = 1'b0;
   logic crc_in_second = 1'b0;
+  logic crc_in_chain = 1'b0;
   logic [511:0] crc_in_data = '0;
   wire crc_out_valid;
   wire [31:0] crc_out_value;
@@ -39,6 +42,7 @@ module tb_cd_rtx_crc;
       .crc_en       (crc_en),
       .crc_in_valid (crc_in_valid),
       .crc_in_second(crc_in_second),
+      .crc_in_chain (crc_in_chain),
       .crc_in_data  (crc_in_data),
       .crc_out_valid(crc_out_valid),
       .crc_out_value(crc_out_value)
@@ -48,6 +52,7 @@ module tb_cd_rtx_crc;
   task automatic new_flit();
     int pattern;
     bit [2047:0] half;
+    int unsigned first;
     pattern = $urandom_range(0, 9);
     for (int i = 0; i < 64; i++) flit[32*i+:32] = $urandom;
     case (pattern)
@@ -62,9 +67,10 @@ module tb_cd_rtx_crc;
     endcase
     half = '0;
     half[991:0] = flit[991:0];
-    expected_q.push_back(cd_zlib_crc32(half, 124));
+    first = cd_zlib_crc32(half, 124, 0);
+    expected_q.push_back(first);
     half[991:0] = flit[2015:1024];
-    expected_q.push_back(cd_zlib_crc32(half, 124));
+    expected_q.push_back(cd_zlib_crc32(half, 124, first));
     beat = 0;
   endtask
 
@@ -122,6 +128,7 @@ module tb_cd_rtx_crc;
       crc_en <= $urandom_range(0, 3) != 0;
       crc_in_valid <= $urandom_range(0, 4) != 0;
       crc_in_second <= beat[0];
+      crc_in_chain <= beat[1];
       crc_in_data <= flit[512*beat+:512];
 
       if (flits_done >= FLITS) begin
