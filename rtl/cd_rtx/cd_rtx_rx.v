@@ -69,7 +69,6 @@ module cd_rtx_rx (
   reg  [     HDR_W-1:0] rx_hdr;
   reg                   rx_pay3_pending;
   reg                   rx_half0_ok;
-  reg                   rx_beat2_zero;
   reg                   rx_wr_en;
   reg  [           1:0] rx_wr_row;
   reg  [ CD_BEAT_W-1:0] rx_wr_data;
@@ -198,9 +197,6 @@ module cd_rtx_rx (
       if (rx_take_beat == 2'd0) begin
         rx_hdr <= lan_rtx_data[HDR_W-1:0];
       end
-      if (rx_take_beat == 2'd2) begin
-        rx_beat2_zero <= rx_type_zero;
-      end
     end
   end
 
@@ -290,11 +286,10 @@ module cd_rtx_rx (
   assign rx_error_retrain = rx_judge_s2 && !rx_good_s2 && (cfg_retrain_thresh != 8'd0) &&
       (rx_error_streak >= cfg_retrain_thresh - 8'd1);
 
-  // A shadow flit may be misframed. Two beats off, both CRC fields can still
-  // match, but then beat 2 is the first beat of a real flit and its type byte
-  // is non-zero, while in a control flit that byte is slot padding and zero.
+  // A shadow flit counts only as a good control flit. A misframed window fails
+  // the second field, which continues the CRC of the first half.
   assign rx_shadow_good_s2 = rx_window_s2 && rx_shadow_s1 && rx_half0_ok && rx_half_ok_s2 &&
-      ((rx_kind_s2 == CD_KIND_CTRL) || (rx_kind_s2 == CD_KIND_NAK)) && rx_beat2_zero;
+      ((rx_kind_s2 == CD_KIND_CTRL) || (rx_kind_s2 == CD_KIND_NAK));
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
