@@ -87,6 +87,7 @@ module cd_rtx_rx (
   wire                  rx_window_s2;
   wire                  rx_judge_s2;
   wire                  rx_shadow_good_s2;
+  wire                  rx_crc_bad_s2;
   wire                  rx_good_s2;
   wire [           1:0] rx_kind_s2;
   wire [           7:0] rx_seq_diff_s2;
@@ -291,6 +292,9 @@ module cd_rtx_rx (
   assign rx_shadow_good_s2 = rx_window_s2 && rx_shadow_s1 && rx_half0_ok && rx_half_ok_s2 &&
       ((rx_kind_s2 == CD_KIND_CTRL) || (rx_kind_s2 == CD_KIND_NAK));
 
+  // Every framed flit counts towards CD_CRC_ERRS, shadow flits included
+  assign rx_crc_bad_s2 = rx_window_s2 && !(rx_half0_ok && rx_half_ok_s2);
+
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       rx_expected      <= CD_SEQ_INIT;
@@ -326,7 +330,7 @@ module cd_rtx_rx (
       rx_nak_req       <= (rx_judge_s2 && !rx_good_s2 || rx_gap_s2) && !rx_nak_sent;
       rx_retrain       <= rx_error_retrain;
       rx_evt_accept    <= rx_accept_s2;
-      rx_evt_crc_err   <= rx_judge_s2 && !rx_good_s2;
+      rx_evt_crc_err   <= rx_crc_bad_s2;
 
       if (rx_accept_s2) begin
         rx_expected <= rx_expected + 8'd1;
