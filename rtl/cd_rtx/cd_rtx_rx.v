@@ -354,8 +354,10 @@ module cd_rtx_rx (
     end
   end
 
-  always @(posedge lclk) begin
-    if (rx_good_s2 || rx_shadow_good_s2) begin
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      rx_hdr_v <= {HDR_W{1'b0}};
+    end else if (rx_good_s2 || rx_shadow_good_s2) begin
       rx_hdr_v <= rx_hdr;
     end
   end
