@@ -14,6 +14,8 @@ module tb_cd_rtx;
   localparam int WATCHDOG = 600000;
   localparam int DRAIN_LIMIT = 20000;
   localparam int GAP_BEATS = 6;
+  localparam int PENDING_HOLD = 32;
+  localparam int KIND_CTRL = 2;
 
   // Channel fates
   localparam int FATE_OK = 0;
@@ -71,6 +73,7 @@ module tb_cd_rtx;
 
   // Width change: cd_trn and cd_pck side of the width LM, and the lane width
   logic pck_wlm[SIDES];
+  logic pck_pending[SIDES];
   logic [1:0] trn_width[SIDES];
   wire [1:0] lan_width[SIDES];
   wire wlm_done[SIDES];
@@ -82,6 +85,7 @@ module tb_cd_rtx;
       .pck_rtx_data      (pck_data[0]),
       .pck_rtx_beat      (pck_beat[0]),
       .pck_rtx_wlm       (pck_wlm[0]),
+      .pck_rtx_pending   (pck_pending[0]),
       .rtx_pck_ready     (pck_ready[0]),
       .rtx_upk_valid     (upk_valid[0]),
       .rtx_upk_data      (upk_data[0]),
@@ -122,6 +126,7 @@ module tb_cd_rtx;
       .pck_rtx_data      (pck_data[1]),
       .pck_rtx_beat      (pck_beat[1]),
       .pck_rtx_wlm       (pck_wlm[1]),
+      .pck_rtx_pending   (pck_pending[1]),
       .rtx_pck_ready     (pck_ready[1]),
       .rtx_upk_valid     (upk_valid[1]),
       .rtx_upk_data      (upk_data[1]),
@@ -176,6 +181,19 @@ module tb_cd_rtx;
   int src_rate[SIDES];
   int src_phase_left[SIDES];
   int src_count[SIDES];
+  int src_lead[SIDES];
+
+  // Control flit choice, per side: a control flit for owed ACKs or credits
+  // must not start while a message is under way, unless an answer or a large
+  // credit update is owed or the hold has run out
+  bit [39:0] crd_in_hdr[SIDES];
+  bit crd_big_past[SIDES];
+  bit answer_owed[SIDES];
+  bit answer_past[SIDES];
+  int since_hdr[SIDES];
+  bit held_at_adv[SIDES];
+  int cov_ctrl_held;
+  int cov_ctrl_checked;
 
   // Sink state, per side (data of direction 1-s)
   int sink_beat[SIDES];
@@ -319,7 +337,11 @@ module tb_cd_rtx;
       delivered[s] = 0;
       src_busy[s] = 1'b0;
       src_beat[s] = 0;
-      pck_valid[s] <= 1'b0;
+      src_lead[s] = 0;
+      pck_valid[s]   <= 1'b0;
+      pck_pending[s] <= 1'b0;
+      crd_in_hdr[s] = '0;
+      held_at_adv[s] = 1'b0;
       sink_beat[s] = 0;
       frame_beat[s] = 0;
       idle_run[s] = 0;
@@ -441,11 +463,16 @@ module tb_cd_rtx;
           src_busy[s] = 1'b1;
           src_beat[s] = 0;
           src_count[s]++;
+          // Some messages take a while to fill their flit, as cd_pck's do
+          // when the packer runs ahead of a source
+          if (src_rate[s] < 100 && $urandom_range(0, 2) == 0) src_lead[s] = $urandom_range(1, 48);
         end
-        pck_valid[s] <= src_busy[s];
-        pck_wlm[s]   <= src_busy[s] && src_lm[s] && src_beat[s] == 0;
-        pck_beat[s]  <= src_beat[s][1:0];
-        pck_data[s]  <= payload_beat(src_flit[s], src_beat[s]);
+        if (src_lead[s] > 0) src_lead[s]--;
+        pck_valid[s] <= src_busy[s] && src_lead[s] == 0;
+        pck_pending[s] <= src_busy[s];
+        pck_wlm[s] <= src_busy[s] && src_lm[s] && src_beat[s] == 0;
+        pck_beat[s] <= src_beat[s][1:0];
+        pck_data[s] <= payload_beat(src_flit[s], src_beat[s]);
       end
     end
   end
@@ -547,6 +574,54 @@ module tb_cd_rtx;
           if (!found) fail($sformatf("side %0d reported a header that was not sent", s));
           cov_crd_checked++;
         end
+      end
+    end
+  end
+
+  // Control flit choice. The flit starts at the lane beat before its header is
+  // sampled. Answers and large credit updates are taken a cycle early or late
+  // to cover the unit's registers.
+  always @(posedge lclk) begin
+    if (loop_on && lrst_n && !link_init) begin
+      for (int s = 0; s < SIDES; s++) begin
+        bit crd_big;
+        bit answer;
+        bit held;
+        int outstanding;
+        crd_big = 1'b0;
+        for (int c = 0; c < 5; c++) begin
+          int largest;
+          largest = (c == 0) ? 1 : (c == 1) ? 19 : (c == 2) ? 17 : (c == 3) ? 19 : 5;
+          if (int'(8'(crd_credits[s][8*c+:8] - crd_in_hdr[s][8*c+:8])) >= largest) crd_big = 1'b1;
+        end
+        answer = answer_owed[s] || answer_past[s] || (hdr_valid[s] && hdr_starved[s] != '0) ||
+            evt[s][4];
+        outstanding = (s == 0) ? int'(u_a.u_tx.tx_outstanding) : int'(u_b.u_tx.tx_outstanding);
+        held = pck_pending[s] && outstanding < 32 && !crd_big && !crd_big_past[s] &&
+            !answer && since_hdr[s] < PENDING_HOLD - 2;
+
+        if (hdr_sent[s]) begin
+          bit [1:0] kind;
+          kind = (s == 0) ? u_a.u_tx.tx_kind_s1 : u_b.u_tx.tx_kind_s1;
+          if (kind == 2'(KIND_CTRL)) begin
+            cov_ctrl_checked++;
+            if (held_at_adv[s])
+              fail($sformatf("side %0d control flit while a message was under way", s));
+          end
+          crd_in_hdr[s] = crd_credits[s];
+          since_hdr[s]  = 0;
+        end else if (since_hdr[s] < 1000) begin
+          since_hdr[s]++;
+        end
+
+        if (held && !pck_valid[s] && ((s == 0) ? u_a.u_tx.tx_owed : u_b.u_tx.tx_owed)) begin
+          cov_ctrl_held++;
+        end
+        if (tx_ready[s]) held_at_adv[s] = held;
+        crd_big_past[s] = crd_big;
+        answer_past[s]  = answer_owed[s];
+        if ((hdr_valid[s] && hdr_starved[s] != '0) || evt[s][4]) answer_owed[s] = 1'b1;
+        else if (hdr_sent[s]) answer_owed[s] = 1'b0;
       end
     end
   end
@@ -969,12 +1044,17 @@ module tb_cd_rtx;
         "INFO retrain requests %0d, link inits %0d, standby entries %0d, replay gaps %0d (%0d skips)",
         cov_retrain_req, cov_link_init, cov_standby, cov_gap_checked, cov_skip_checked);
     $display("INFO headers checked %0d, cycles %0d", cov_crd_checked, cycles);
+    $display("INFO control flits checked %0d, cycles with one held behind a message %0d",
+             cov_ctrl_checked, cov_ctrl_held);
 
     if (delivered_total[0] < flit_target / 2 || delivered_total[1] < flit_target / 2) begin
       fail("too few flits delivered");
     end
     if (cov_crd_checked == 0 || (cov_link_init == 0 && !fer_on)) begin
       fail("a checked case never happened");
+    end
+    if (!fer_on && (cov_ctrl_checked == 0 || cov_ctrl_held == 0)) begin
+      fail("no control flit was held behind a message");
     end
     if (!errors_on && !width_on && full_ready[0] == 0 && full_ready[1] == 0) begin
       fail("no x16 phase measured");
