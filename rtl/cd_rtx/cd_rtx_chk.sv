@@ -40,7 +40,12 @@ module cd_rtx_chk (
     input logic         tx_lm_pend,
     input logic [  1:0] tx_replay_width,
     input logic [  1:0] tx_nf_width,
-    input logic         rtx_trn_wlm_done
+    input logic         rtx_trn_wlm_done,
+    input logic         tx_ctrl_hold,
+    input logic         tx_ctrl_now,
+    input logic         tx_owed,
+    input logic         rx_crc_bad_s2,
+    input logic         rx_shadow_s1
 );
 
   localparam logic [1:0] SRC_NEW = 2'd0;
@@ -143,6 +148,10 @@ module cd_rtx_chk (
   cover property (rx_shadow_good_v && rx_hdr_nak);
   c_pck_stall :
   cover property (pck_rtx_valid && !rtx_pck_ready && tx_in_flit);
+  c_ctrl_held :
+  cover property (tx_ctrl_hold && tx_owed && !tx_ctrl_now && !pck_rtx_valid);
+  c_crc_error_shadow :
+  cover property (rx_crc_bad_s2 && rx_shadow_s1);
 
   // Width change: the lane width moves only on an idle beat, never to x2
   a_width_on_idle :
@@ -204,5 +213,10 @@ bind cd_rtx cd_rtx_chk u_chk (
     .tx_lm_pend      (u_tx.tx_lm_pend),
     .tx_replay_width (u_tx.tx_replay_width),
     .tx_nf_width     (u_tx.tx_nf_width),
-    .rtx_trn_wlm_done(rtx_trn_wlm_done)
+    .rtx_trn_wlm_done(rtx_trn_wlm_done),
+    .tx_ctrl_hold    (u_tx.tx_ctrl_hold),
+    .tx_ctrl_now     (u_tx.tx_ctrl_now),
+    .tx_owed         (u_tx.tx_owed),
+    .rx_crc_bad_s2   (u_rx.rx_crc_bad_s2),
+    .rx_shadow_s1    (u_rx.rx_shadow_s1)
 );
