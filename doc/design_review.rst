@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases marked R2. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. A test named here that is not yet in the suite, or that does not yet pass, is listed in the README's known issues.
+The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases marked R2, and the case marked F was found later, during design work. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. A test named here that is not yet in the suite, or that does not yet pass, is listed in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -87,3 +87,8 @@ The plan was reviewed before design work by reviewers who had no part in it, wor
      - high
      - Type bits 1:0 give the flit kind (1 data, 2 control, 3 control with NAK), so zero is left for idle beats, and a NAK travels only in a control flit.
      - ``ack_only``; lane monitor check on every flit
+   * - F-1
+     - One bit error turns the type byte of a data flit to zero, and the flit's second beat also begins with a zero byte, so the receiver starts framing at the third beat. The window it takes holds the second half of that flit and the first half of the next one. Both halves carried CRC-32 from the same initial value, so the window passed both checks and its first eight bytes, which are payload, were read as a header.
+     - high
+     - The second CRC field continues the first: it is the CRC-32 of wire bytes 0 to 123 followed by 128 to 251. A window made of the halves of two flits then fails the second check. The byte 128 test of the discarding receiver, which guarded only control flits, was dropped.
+     - frame_slip (top level)

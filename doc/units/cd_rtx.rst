@@ -41,16 +41,20 @@ The transmitter keeps the next sequence number and the last acknowledged one (``
 CRC
 ~~~
 
-Both CRC fields cover 124 bytes: a whole beat (beat 0 or 2) and the first 60 bytes of the next one. CRC-32 is linear, so we split each field into a fixed XOR network over the first beat, another over the second, and a constant (the CRC of 124 zero bytes). Stage 1 registers eight partial parities per CRC bit, and stage 2 folds them with the first beat's sum. The two masks are a constant table in ``cd_rtx_crc_table.vh``, written by ``cd_rtx_crc_table.py`` from Python's ``zlib.crc32``. Run ``python3 cd_rtx_crc_table.py > cd_rtx_crc_table.vh`` in ``rtl/cd_rtx`` to regenerate it.
+Each CRC field covers 124 new bytes: a whole beat (beat 0 or 2) and the first 60 bytes of the next one. The first field starts from zero, and the second continues the first over the second half, so it equals zlib's ``crc32(crc1, bytes 128 to 251)``. CRC-32 is linear, so the first field is a fixed XOR network over beat 0, another over beat 1, and a constant (the CRC of 124 zero bytes). The second field is the same sum over beats 2 and 3 XOR a constant 32x32 matrix applied to the first field, which carries that value across 124 zero bytes.
+
+Stage 1 registers eight partial parities per CRC bit, and stage 2 folds them with the first beat's sum. When the first field leaves stage 2 we also register the matrix applied to it, and that value is folded into the sum of beat 2 when it is stored. The output of the second field therefore goes through the same gates as the first, and the matrix sits on a path of its own between two registers. Both halves share one pair of XOR networks and one matrix.
+
+The two beat masks and the matrix are a constant table in ``cd_rtx_crc_table.vh``, written by ``cd_rtx_crc_table.py`` from Python's ``zlib.crc32``. Run ``python3 cd_rtx_crc_table.py > cd_rtx_crc_table.vh`` in ``rtl/cd_rtx`` to regenerate it.
 
 Receive path
 ------------
 
 The framer has three states. In HUNT a beat with a non-zero type byte starts a flit, and the next three beats complete it. After a CRC error the framer goes to DISCARD until four beats in a row have a zero type byte, then hunts again. A run of four zero-type beats can only end on an idle beat, because beat 0 of a flit is never zero, so the framer always resumes at a flit boundary.
 
-While discarding we keep framing, and every flit taken then is a shadow flit. The bad verdict comes two beats after the flit ends, so a flit that the framer started in those two beats is finished as a shadow flit too. A shadow flit goes through the CRC stages like any other, but it is never delivered, never sorted by sequence number and never counted as a CRC error. Only a shadow control flit with both CRC fields good and a zero byte 128 is used, and its header goes to cd_crd and the transmitter like any good header. This is what lets two NAKs that cross each start their replay. Without it each NAK arrives while the receiver is discarding after its own error, and both sides wait for the replay timer.
+While discarding we keep framing, and every flit taken then is a shadow flit. The bad verdict comes two beats after the flit ends, so a flit that the framer started in those two beats is finished as a shadow flit too. A shadow flit goes through the CRC stages like any other and is counted as a CRC error when a field fails, but it is never delivered, never sorted by sequence number, and never adds to the error run or makes a NAK owed. Only a shadow control flit with both CRC fields good is used, and its header goes to cd_crd and the transmitter like any good header. This is what lets two NAKs that cross each start their replay. Without it each NAK arrives while the receiver is discarding after its own error, and both sides wait for the replay timer.
 
-The byte 128 test guards against a shadow flit framed two beats late, which can happen after a flit start was missed. Such a window holds the second half of one flit and the first half of the next, so both CRC fields match. Its byte 128 is then the type byte of the second flit and never zero, while in a control flit it is slot padding. Windows one or three beats off fail the CRC. Data flits are not used while discarding, because their byte 128 is payload and cannot tell the two cases apart.
+A flit start can be missed when a bit error turns a type byte to zero. If the next beat also has a zero type byte, the framer then starts two beats late, on a window that holds the second half of one flit and the first half of the next. Each half of such a window carries a CRC that matches it, but the second field was computed from the CRC of another first half, so the window fails the second check. Windows one or three beats off fail the first check as well. The receiver needs no other test, for a shadow flit or a normal one.
 
 Each taken beat enters the CRC engine, and payload beat ``b`` is written to a four-row staging ``cd_ram_1r1w`` once wire beat ``b+1`` has arrived (the last one a cycle after the flit). The flit is judged in the cycle after its second CRC field is computed. Row 0 is read in that same cycle, ahead of the verdict, so an accepted payload reaches cd_upk as four beats on consecutive cycles starting the next cycle. The staging buffer needs only four rows, because a row is always read before the next flit can overwrite it.
 
@@ -61,7 +65,7 @@ CRC stage 2, verdict    cycle 4, also the read of row 0
 ``rtx_upk`` beats 0-3   cycles 5 to 8
 ======================  ==========================================================
 
-A flit with a good CRC gives a ``rtx_crd_hdr_valid`` pulse with its credits, starved flags and reclaim bit, and its ACK (and NAK) goes to the transmitter. A good data flit is then sorted by ``d = seq - expected`` modulo 256:
+``rtx_crd_credits``, ``rtx_crd_starved`` and ``rtx_crd_reclaim`` come from a header register that is reset to zero, so they are known while ``rtx_crd_hdr_valid`` is low. A flit with a good CRC gives a ``rtx_crd_hdr_valid`` pulse with its credits, starved flags and reclaim bit, and its ACK (and NAK) goes to the transmitter. A good data flit is then sorted by ``d = seq - expected`` modulo 256:
 
 ==========  ====================  ================================================
 ``d``       Meaning               Action
@@ -79,11 +83,16 @@ ACKs, NAKs and control flits
 Every transmitted header carries the current cumulative ACK. The ACK is owed when it differs from the value last sent, or when a duplicate arrived since the last header. A control flit goes out only when no data flit does, and only when something is owed:
 
 * a NAK, at once, with the highest priority;
-* a received NAK, at once, answered with the current ACK and credits;
-* a credit update, at once, while ``crd_rtx_owed`` is high (cd_crd raises it after the same coalescing time for a few freed rows, and at once for a larger update);
+* a received NAK or starved flag, at once, answered with the current ACK and credits;
+* a credit update of at least a largest message's rows in some class, at once;
+* other credit updates, while ``crd_rtx_owed`` is high (cd_crd raises it after the coalescing time for a few freed rows, for a starved answer and for its poll timer);
 * an owed ACK, after it has been owed for ``cfg_ack_coalesce`` cycles (zero means at once), or at once when the first idle beat follows a received flit, so the last flit of a burst is acknowledged quickly.
 
-Any header that leaves, data or control, settles everything owed up to that point. ``rtx_crd_hdr_sent`` pulses in the cycle in which S1 samples ``crd_rtx_credits``, ``crd_rtx_starved`` and ``crd_rtx_reclaim`` for a header that moves on towards the lanes, and cd_crd drops ``crd_rtx_owed`` after it. A received starved flag is answered by cd_crd through ``crd_rtx_owed``. A header sampled in the cycle before the link goes down is lost with the flushed pipeline, and the next header or cd_crd's poll timer repairs the missed update. Because both coalescing counts restart on every header, an ACK and a few credit rows owed together leave in one control flit.
+The last two wait while ``pck_rtx_pending`` is high and the replay buffer has room, because cd_pck has a message under way and its data flit will carry the ACK and credits. Without the hold, cd_rtx filled every short gap between the packer's flits with a control flit, which pushed the next data flit back by four beats. The hold ends after 32 cycles of owing (the coalescing counter), so that a source that stalls inside a message cannot keep an ACK from the partner until its replay timer runs out. With the replay buffer full no data flit can start, so nothing is held.
+
+To tell a large credit update from a small one, the transmitter keeps the credit bytes of the last header it sent and compares the rows granted since then with the largest message of each class (1, 19, 17, 19 and 5 rows for RD to RAW), as cd_crd does for ``crd_rtx_owed``. The answer to a starved flag is tracked here as well, from the received header.
+
+Any header that leaves, data or control, settles everything owed up to that point. ``rtx_crd_hdr_sent`` pulses in the cycle in which S1 samples ``crd_rtx_credits``, ``crd_rtx_starved`` and ``crd_rtx_reclaim`` for a header that moves on towards the lanes, and cd_crd drops ``crd_rtx_owed`` after it. A header sampled in the cycle before the link goes down is lost with the flushed pipeline, and the next header or cd_crd's poll timer repairs the missed update. Because both coalescing counts restart on every header, an ACK and a few credit rows owed together leave in one control flit.
 
 Replay, timeout and retrain
 ---------------------------
@@ -125,7 +134,7 @@ Bit  Event                When
 ===  ===================  ======================================================
 0    data flit sent       beat 0 of a data flit taken by cd_lan, replays included
 1    data flit accepted   in-order data flit judged good
-2    CRC error            flit judged bad
+2    CRC error            framed flit with a failing CRC field, shadow flits included
 3    NAK sent             beat 0 of a NAK control flit taken by cd_lan
 4    NAK received         NAK control flit judged good
 5    replay started       first flit of a replay chosen
@@ -144,9 +153,9 @@ These points are not fixed by the interface specification, and the unit relies o
 Verification
 ------------
 
-The unit testbench (``dv/unit/cd_rtx``) has three cases.
+The unit testbench (``dv/unit/cd_rtx``) has five cases.
 
-``crc`` drives ``cd_rtx_crc`` alone with random flits (random, all zero, all one, single bit and half-zero patterns), random stalls, bubbles and resets, and compares every CRC field with zlib's ``crc32`` through DPI-C.
+``crc`` drives ``cd_rtx_crc`` alone with random flits (random, all zero, all one, single bit and half-zero patterns), random stalls, bubbles and resets, and compares every CRC field with zlib's ``crc32`` through DPI-C, the second one started from the first.
 
 ``loop_clean`` joins two ``cd_rtx`` through a channel model with a fixed delay of 12 beats, the ``lan_rtx_ready`` rhythm of x16, x8 or x4 chosen at random at every link initialisation, a power model that enters STANDBY after 30 idle cycles and wakes in eight, and a source that changes its load between full, half, light and none. It checks that every payload arrives exactly once and in order, that every wire flit carries CRC fields equal to zlib's and the right payload for its sequence number, that control flits carry no sequence number or slots, that every reported header was sent, that a replay buffer entry is never freed before the far side has delivered it, and that a clean channel causes no NAK, CRC error or replay. It also measures the use of the wire with a full source at x16 and the latency through the unit. Link initialisation and a reset of both units happen in mid-traffic.
 
@@ -158,15 +167,18 @@ The unit testbench (``dv/unit/cd_rtx``) has three cases.
 
 In ``loop_clean`` the credit model raises ``crd_rtx_owed`` at random and drops it after ``rtx_crd_hdr_sent``, and an update owed for 400 cycles with the link up is an error.
 
-Results with ``+SEED=1`` (seeds 1 to 20 of ``loop_clean`` and ``loop_errors`` and seeds 1 to 5 of ``crc`` and ``loop_fer`` pass):
+In every loop case but ``loop_fer`` the source model raises ``pck_rtx_pending`` for 1 to 48 cycles before some of its flits at half and light load, as cd_pck does while a message fills its flit. The testbench keeps its own account of answers owed and of the credit rows granted since the last header, and it fails when a control flit starts while a message is under way, the replay buffer has room, no answer or large credit update is owed, and fewer than 30 cycles have passed since the last header. It also fails unless a control flit was held back at least once. A copy of the design without the hold fails ``loop_clean`` seed 1 on its first control flit behind a message.
 
-===========================================  ======================================
-Measurement                                  Result
-===========================================  ======================================
-CRC fields checked against zlib (``crc``)    8,001
-x16 wire use with a full source              99.8 percent on both sides
-cd_pck beat to cd_lan at x16                 3 cycles
-Wire beat 0 to cd_upk beat 0                 5 cycles
-Goodput at a flit error rate of 1e-3         98.1 and 98.4 percent (sides A and B)
-Replays in ``loop_errors``                   166 and 173, with 6 retrain requests
-===========================================  ======================================
+Results of the seeds in the test list, from ``make test TEST=cd_rtx.<case> SEED=<seed> COVERAGE=0``:
+
+=================================================  ======================================
+Measurement                                        Result
+=================================================  ======================================
+CRC fields checked against zlib (``crc``, seed 1)  8,009
+x16 wire use with a full source (``loop_clean``)   99.6 and 99.8 percent (sides A and B)
+cd_pck beat to cd_lan at x16                       3 cycles
+Wire beat 0 to cd_upk beat 0                       5 cycles
+Control flits checked, cycles held (seed 1)        6,893 and 153
+Goodput at a flit error rate of 1e-3 (seed 4)      98.0 and 99.1 percent
+Replays in ``loop_errors`` (seed 2)                221 and 271, with 6 retrain requests
+=================================================  ======================================
