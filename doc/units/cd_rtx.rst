@@ -167,7 +167,7 @@ The unit testbench (``dv/unit/cd_rtx``) has five cases.
 
 In ``loop_clean`` the credit model raises ``crd_rtx_owed`` at random and drops it after ``rtx_crd_hdr_sent``, and an update owed for 400 cycles with the link up is an error.
 
-In every loop case but ``loop_fer`` the source model raises ``pck_rtx_pending`` for 1 to 48 cycles before some of its flits at half and light load, as cd_pck does while a message fills its flit. The testbench keeps its own account of answers owed and of the credit rows granted since the last header, and it fails when a control flit starts while a message is under way, the replay buffer has room, no answer or large credit update is owed, and fewer than 30 cycles have passed since the last header. It also fails unless a control flit was held back at least once. A copy of the design without the hold fails ``loop_clean`` seed 1 on its first control flit behind a message.
+In every loop case but ``loop_fer`` the source model raises ``pck_rtx_pending`` for 1 to 48 cycles before some of its flits at half and light load, as cd_pck does while a message fills its flit. The testbench keeps its own account of answers owed and of the credit rows granted since the last header, and it fails when a control flit starts while a message is under way, the replay buffer has room, no answer or large credit update is owed, and fewer than 30 cycles have passed since the last header. It also fails unless a control flit was held back at least once. A copy of the design without the hold fails ``loop_clean`` seed 1 with control flits started behind a message.
 
 Results of the seeds in the test list, from ``make test TEST=cd_rtx.<case> SEED=<seed> COVERAGE=0``:
 
