@@ -97,7 +97,7 @@ cd_pck    42,778   4,911       none                     58           ``axs_pck_w
 cd_upk    119,798  23,137      30 64x64                 92.0         ``stm_upk_st_ready`` through the reader room check and the read
                                                                      arbitration to the link table ``u_buf.buf_next_q`` (21)
 cd_crd    5,178    664         none                     122          ``cfg_pool_cap`` to ``crd_rtx_reclaim`` (27)
-cd_rtx    41,774   8,646       8 128x64                 229          ``u_tx.tx_acked`` to ``u_tx.tx_seq_s1`` (26)
+cd_rtx    42,364   8,806       8 128x64                 397.8        ``trn_link_init`` to ``u_tx.tx_seq_s1`` (14)
 cd_lan    58,919   7,796       none                     471          ``trn_lan_tx_mode`` to ``lan_rtx_ready`` (8)
 cd_trn    7,770    887         none                     846          ``sbd_trn_msg`` to ``map_tx`` (14)
 cd_sbd    5,271    786         none                     601          ``pwr_sbd_valid`` to ``sbd_pwr_ready`` (5)
@@ -263,7 +263,7 @@ cd_pck     42,778        19               ``pck_rtx_data``                      
 cd_lan     58,941        10               ``lan_rtx_data``                                pass
 cd_axm     31,231        38               ``m_axi_wdata``, ``axm_pck_rsp_data``,          fail
                                           ``axm_pck_b_data``
-cd_rtx     41,155        15               ``rtx_upk_data``, ``rtx_lan_data``              fail
+cd_rtx     42,364        15               ``rtx_upk_data``, ``rtx_lan_data``              pass
 cd_stm     47,566        22               ``m_axis_tdata``, ``m_flit_data``,              fail
                                           ``stm_pck_st_data``, ``stm_pck_raw_data``
 =========  ============  ===============  ==============================================  ======
