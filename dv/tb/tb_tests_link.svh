@@ -43,8 +43,8 @@ function automatic void check_range(string what, longint seen, longint low, long
 endfunction
 
 // Retry counters of both dies against what the lane models did, once all traffic has drained.
-// The flit and NAK counts are exact; CRC errors allow for the receiver's CRC latency after a
-// discard ends, and a replay is bounded by the events that can start one.
+// The flit, NAK and CRC error counts are exact, because the receiver frames and counts every
+// damaged flit, also while it discards. A replay is bounded by the events that can start one.
 task automatic check_retry_counters(output link_counters_t a, output link_counters_t b);
   read_link_counters(0, a);
   read_link_counters(1, b);
@@ -65,10 +65,10 @@ task automatic check_retry_counters(output link_counters_t a, output link_counte
               lane_ab.mon.data_flits - lane_ab.mon.replayed_flits);
   check_range("A CD_RX_FLITS", a.rx_flits, lane_ba.mon.data_flits - lane_ba.mon.replayed_flits,
               lane_ba.mon.data_flits - lane_ba.mon.replayed_flits);
-  check_range("B CD_CRC_ERRS", b.crc_errors, lane_ab.mon.rx_crc_errors - lane_ab.mon.rx_crc_ambiguous,
-              lane_ab.mon.rx_crc_errors);
-  check_range("A CD_CRC_ERRS", a.crc_errors, lane_ba.mon.rx_crc_errors - lane_ba.mon.rx_crc_ambiguous,
-              lane_ba.mon.rx_crc_errors);
+  check_range("B CD_CRC_ERRS", b.crc_errors, lane_ab.mon.flits_corrupted + lane_ab.mon.naks_ahead,
+              lane_ab.mon.flits_corrupted + lane_ab.mon.naks_ahead);
+  check_range("A CD_CRC_ERRS", a.crc_errors, lane_ba.mon.flits_corrupted + lane_ba.mon.naks_ahead,
+              lane_ba.mon.flits_corrupted + lane_ba.mon.naks_ahead);
   check_range("A CD_NAKS_TX", a.naks_tx, lane_ab.mon.naks, lane_ab.mon.naks);
   check_range("B CD_NAKS_TX", b.naks_tx, lane_ba.mon.naks, lane_ba.mon.naks);
   check_range("A CD_NAKS_RX", a.naks_rx, lane_ba.mon.naks_delivered, lane_ba.mon.naks_delivered);
@@ -144,7 +144,9 @@ task automatic test_retry_burst();
   if (b.retrains != 1 || a.retrains > 1)
     tb_error($sformatf("CD_RETRAINS reads %0d at A and %0d at B, expected one retrain requested by B",
                        a.retrains, b.retrains));
-  if (b.crc_errors != 8) tb_error($sformatf("B CD_CRC_ERRS reads %0d, expected 8", b.crc_errors));
+  if (b.crc_errors != lane_ab.mon.flits_corrupted)
+    tb_error($sformatf("B CD_CRC_ERRS reads %0d, expected %0d", b.crc_errors,
+                       lane_ab.mon.flits_corrupted));
   if (!errors[CD_ERR_RETRAIN_BIT]) tb_error("B CD_ERR_STS.RETRAIN not set after the retrain");
 endtask
 
