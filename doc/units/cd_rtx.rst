@@ -88,7 +88,7 @@ Every transmitted header carries the current cumulative ACK. The ACK is owed whe
 * other credit updates, while ``crd_rtx_owed`` is high (cd_crd raises it after the coalescing time for a few freed rows, for a starved answer and for its poll timer);
 * an owed ACK, after it has been owed for ``cfg_ack_coalesce`` cycles (zero means at once), or at once when the first idle beat follows a received flit, so the last flit of a burst is acknowledged quickly.
 
-The last two wait while ``pck_rtx_pending`` is high and the replay buffer has room, because cd_pck has a message under way and its data flit will carry the ACK and credits. Without the hold, cd_rtx filled every short gap between the packer's flits with a control flit, which pushed the next data flit back by four beats. The hold ends after 32 cycles of owing (the coalescing counter), so that a source that stalls inside a message cannot keep an ACK from the partner until its replay timer runs out. With the replay buffer full no data flit can start, so nothing is held.
+The last two wait while ``pck_rtx_pending`` is high and the replay buffer has room, because cd_pck has a message under way and its data flit will carry the ACK and credits. Without the hold, cd_rtx filled every short gap between the packer's flits with a control flit, which pushed the next data flit back by four beats. The hold ends after 32 cycles of owing (the coalescing counter), so that a source that stalls inside a message cannot keep an ACK from the partner until its replay timer runs out. With the replay buffer full no data flit can start, so nothing is held. The hold does less than it might for reads. A largest RD message is one row, so every AR that the far side consumes makes an RD credit update due at once, and that update still takes the next gap. In ``make test TEST=rd_throughput SEED=1`` die B sent 124 control flits among 1,002 flits to die A, against 136 among 1,014 before the hold.
 
 To tell a large credit update from a small one, the transmitter keeps the credit bytes of the last header it sent and compares the rows granted since then with the largest message of each class (1, 19, 17, 19 and 5 rows for RD to RAW), as cd_crd does for ``crd_rtx_owed``. The answer to a starved flag is tracked here as well, from the received header.
 
