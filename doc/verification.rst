@@ -324,7 +324,8 @@ Counter           Expected
 ================  =============================================================================
 CD_TX_FLITS       data flits the monitor saw leave that die, exactly
 CD_RX_FLITS       new (not replayed) data flits of the partner, exactly
-CD_CRC_ERRS       damaged partner flits that the die frames, less those after an unsure discard
+CD_CRC_ERRS       damaged partner flits and directed false flit starts, exactly (the die frames
+                  and counts each, also while it discards)
 CD_NAKS_TX        NAK flits the monitor saw leave that die, exactly
 CD_NAKS_RX        partner NAK flits that arrive undamaged, exactly (a discarding receiver still
                   applies a good control flit)
@@ -352,7 +353,7 @@ Tests
      - nothing lost, counters match; both fail only on CD_NAKS_RX, which reads fewer NAKs than arrived while the receiver was discarding
    * - retry_burst (1)
      - Eight flits from A in a row fail CRC at B under traffic both ways, so B asks for a retrain, and the full replay follows
-     - one retrain, B's CD_CRC_ERRS reads 8, CD_ERR_STS.RETRAIN set, nothing lost; fails because the retrain is handled as link loss (SLVERR, cut packets)
+     - one retrain, B's CD_CRC_ERRS equals the flits damaged in the burst, CD_ERR_STS.RETRAIN set, nothing lost; fails because the retrain is handled as link loss (SLVERR, cut packets)
    * - retry_ack_loss (1)
      - A streams to B. All of B's flits are dropped for 450 cycles, then until A's link leaves ACTIVE
      - first phase at least one timeout and no retrain; second phase exactly eight timeouts, one retrain, nothing lost; fails after the retrain with corrupted stream data
