@@ -69,7 +69,6 @@ module cd_rtx_rx (
   reg  [     HDR_W-1:0] rx_hdr;
   reg                   rx_pay3_pending;
   reg                   rx_half0_ok;
-  reg                   rx_beat2_zero;
   reg                   rx_wr_en;
   reg  [           1:0] rx_wr_row;
   reg  [ CD_BEAT_W-1:0] rx_wr_data;
@@ -88,6 +87,7 @@ module cd_rtx_rx (
   wire                  rx_window_s2;
   wire                  rx_judge_s2;
   wire                  rx_shadow_good_s2;
+  wire                  rx_crc_bad_s2;
   wire                  rx_good_s2;
   wire [           1:0] rx_kind_s2;
   wire [           7:0] rx_seq_diff_s2;
@@ -198,9 +198,6 @@ module cd_rtx_rx (
       if (rx_take_beat == 2'd0) begin
         rx_hdr <= lan_rtx_data[HDR_W-1:0];
       end
-      if (rx_take_beat == 2'd2) begin
-        rx_beat2_zero <= rx_type_zero;
-      end
     end
   end
 
@@ -249,6 +246,7 @@ module cd_rtx_rx (
       .crc_en       (1'b1),
       .crc_in_valid (rx_take),
       .crc_in_second(rx_take_beat[0]),
+      .crc_in_chain (rx_take_beat[1]),
       .crc_in_data  (lan_rtx_data),
       .crc_out_valid(rx_crc_valid_s2),
       .crc_out_value(rx_crc_s2)
@@ -289,11 +287,13 @@ module cd_rtx_rx (
   assign rx_error_retrain = rx_judge_s2 && !rx_good_s2 && (cfg_retrain_thresh != 8'd0) &&
       (rx_error_streak >= cfg_retrain_thresh - 8'd1);
 
-  // A shadow flit may be misframed. Two beats off, both CRC fields can still
-  // match, but then beat 2 is the first beat of a real flit and its type byte
-  // is non-zero, while in a control flit that byte is slot padding and zero.
+  // A shadow flit counts only as a good control flit. A misframed window fails
+  // the second field, which continues the CRC of the first half.
   assign rx_shadow_good_s2 = rx_window_s2 && rx_shadow_s1 && rx_half0_ok && rx_half_ok_s2 &&
-      ((rx_kind_s2 == CD_KIND_CTRL) || (rx_kind_s2 == CD_KIND_NAK)) && rx_beat2_zero;
+      ((rx_kind_s2 == CD_KIND_CTRL) || (rx_kind_s2 == CD_KIND_NAK));
+
+  // Every framed flit counts towards CD_CRC_ERRS, shadow flits included
+  assign rx_crc_bad_s2 = rx_window_s2 && !(rx_half0_ok && rx_half_ok_s2);
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
@@ -330,7 +330,7 @@ module cd_rtx_rx (
       rx_nak_req       <= (rx_judge_s2 && !rx_good_s2 || rx_gap_s2) && !rx_nak_sent;
       rx_retrain       <= rx_error_retrain;
       rx_evt_accept    <= rx_accept_s2;
-      rx_evt_crc_err   <= rx_judge_s2 && !rx_good_s2;
+      rx_evt_crc_err   <= rx_crc_bad_s2;
 
       if (rx_accept_s2) begin
         rx_expected <= rx_expected + 8'd1;
@@ -354,8 +354,10 @@ module cd_rtx_rx (
     end
   end
 
-  always @(posedge lclk) begin
-    if (rx_good_s2 || rx_shadow_good_s2) begin
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      rx_hdr_v <= {HDR_W{1'b0}};
+    end else if (rx_good_s2 || rx_shadow_good_s2) begin
       rx_hdr_v <= rx_hdr;
     end
   end
