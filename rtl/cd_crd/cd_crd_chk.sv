@@ -22,6 +22,7 @@ module cd_crd_chk #(
     input logic [      7:0] cfg_pool_cap,
     input logic             reclaim,
     input logic [   NC-1:0] row_free,
+    input logic [ NC*8-1:0] upk_limit,
     input logic             owed
 );
 
@@ -29,13 +30,28 @@ module cd_crd_chk #(
   endclocking
   default disable iff (!lrst_n || trn_link_init);
 
-  logic inited;
-  int   alloc_sum;
-  int   lent_sum;
+  logic            inited;
+  int              alloc_sum;
+  int              lent_sum;
+  logic [NC*8-1:0] alloc_at_init;
+  logic [NC*8-1:0] rows_freed;
 
   always_ff @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) inited <= 1'b0;
     else if (trn_link_init) inited <= 1'b1;
+  end
+
+  // Rows freed since the link layer was initialised, per class
+  always_ff @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      alloc_at_init <= '0;
+      rows_freed    <= '0;
+    end else if (trn_link_init) begin
+      alloc_at_init <= cfg_crd_alloc;
+      rows_freed    <= '0;
+    end else begin
+      for (int c = 0; c < NC; c++) rows_freed[c*8+:8] <= rows_freed[c*8+:8] + 8'(row_free[c]);
+    end
   end
 
   always_comb begin
@@ -57,6 +73,13 @@ module cd_crd_chk #(
     assert property (tx_avail[c*10+:10] <= 10'd1020);
     a_lent_cap :
     assert property (rx_lent[c*8+:8] <= cfg_pool_cap);
+
+    // The parser admits the dedicated rows, every row freed since then and
+    // the rows on loan, and nothing more. Released rows leave the limit
+    // together with the loan they came from.
+    a_upk_limit :
+    assert property (upk_limit[c*8+:8] ==
+                     8'(alloc_at_init[c*8+:8] + rows_freed[c*8+:8] + rx_lent[c*8+:8]));
     c_lend :
     cover property (rx_lent[c*8+:8] != '0);
   end
@@ -99,5 +122,6 @@ bind cd_crd cd_crd_chk u_cd_crd_chk (
     .cfg_pool_cap (cfg_pool_cap),
     .reclaim      (crd_rtx_reclaim),
     .row_free     (upk_crd_row_free),
+    .upk_limit    (crd_upk_limit),
     .owed         (crd_rtx_owed)
 );
