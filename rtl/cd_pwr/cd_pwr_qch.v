@@ -29,6 +29,7 @@ module cd_pwr_qch #(
     output wire [MSG_W-1:0] tx_msg,
     input  wire             tx_ready,
     input  wire             tx_pending,
+    input  wire             tx_req_start,
     input  wire [      1:0] rx_lost,
     output wire             qch_block,
     output wire             qch_slp_req,
@@ -109,6 +110,7 @@ module cd_pwr_qch #(
 
   reg [3:0] qch_state;
   reg qch_initiator;
+  reg qch_req_on_wire;
   reg qch_off_q;
   reg [15:0] qch_timer;
   reg [4:0] qch_settle;
@@ -132,7 +134,6 @@ module cd_pwr_qch #(
   wire [MSG_W-1:0] tx_msg_in = {tx_op, {(PAY_W - 2) {1'b0}}, qch_target};
   wire qch_timed_out = (qch_timer >= cfg_qaccept_to);
   wire qch_answer_due = (qch_timer >= {2'b00, cfg_qaccept_to[15:2]});
-  wire tx_req_taken = tx_valid & tx_ready & (tx_msg[MSG_W-1-:OP_W] == CD_SB_PWR_REQ);
   wire qch_settled = (qch_settle >= SETTLE_CYCLES);
   wire                 qch_asleep_group = (qch_state == ST_ENTER) | (qch_state == ST_OFF_DOWN) |
       (qch_state == ST_ASLEEP) | (qch_state == ST_POWER_UP) | (qch_state == ST_RELEASE) |
@@ -170,25 +171,26 @@ module cd_pwr_qch #(
   // Handshake state
   always @(posedge aclk or negedge arst_n) begin
     if (!arst_n) begin
-      qch_state      <= ST_RUN;
-      qch_initiator  <= 1'b0;
-      qch_off_q      <= 1'b0;
-      qch_timer      <= 16'd0;
-      qch_settle     <= 5'd0;
-      qch_deny_q     <= 1'b0;
-      qch_accept_n_q <= 1'b1;
-      qch_wake_seen  <= 1'b0;
-      qch_wake_rx    <= 1'b0;
-      qch_wake_sent  <= 1'b0;
-      qch_lost       <= 1'b0;
-      qch_block_q    <= 1'b0;
-      qch_slp_req_q  <= 1'b0;
-      qch_override_q <= 1'b0;
-      qch_hold_q     <= 1'b0;
-      qch_pwr_en_q   <= 1'b1;
-      qch_trn_wake_q <= 1'b0;
-      tx_push        <= 1'b0;
-      tx_op          <= {OP_W{1'b0}};
+      qch_state       <= ST_RUN;
+      qch_initiator   <= 1'b0;
+      qch_req_on_wire <= 1'b0;
+      qch_off_q       <= 1'b0;
+      qch_timer       <= 16'd0;
+      qch_settle      <= 5'd0;
+      qch_deny_q      <= 1'b0;
+      qch_accept_n_q  <= 1'b1;
+      qch_wake_seen   <= 1'b0;
+      qch_wake_rx     <= 1'b0;
+      qch_wake_sent   <= 1'b0;
+      qch_lost        <= 1'b0;
+      qch_block_q     <= 1'b0;
+      qch_slp_req_q   <= 1'b0;
+      qch_override_q  <= 1'b0;
+      qch_hold_q      <= 1'b0;
+      qch_pwr_en_q    <= 1'b1;
+      qch_trn_wake_q  <= 1'b0;
+      tx_push         <= 1'b0;
+      tx_op           <= {OP_W{1'b0}};
     end else begin
       tx_push <= 1'b0;
       if (qch_timer != COUNT_MAX) begin
@@ -253,10 +255,11 @@ module cd_pwr_qch #(
             qch_deny_q  <= 1'b1;
             qch_state   <= ST_RUN;
           end else if (qch_settled && qch_quiet && own_send_ok) begin
-            tx_push   <= 1'b1;
-            tx_op     <= CD_SB_PWR_REQ;
-            qch_timer <= 16'd0;
-            qch_state <= ST_ASK;
+            tx_push         <= 1'b1;
+            tx_op           <= CD_SB_PWR_REQ;
+            qch_timer       <= 16'd0;
+            qch_req_on_wire <= 1'b0;
+            qch_state       <= ST_ASK;
           end
         end
 
@@ -408,9 +411,14 @@ module cd_pwr_qch #(
         end
       endcase
 
-      // The answer time runs from the cycle PWR_REQ leaves for the sideband
-      if ((qch_state == ST_ASK) && tx_req_taken) begin
+      // The answer time runs from the start of PWR_REQ on the sideband wire.
+      // The frame may wait behind other frames and their ACKs for a long time
+      // after cd_sbd takes it, so the timer stays at zero until then.
+      if ((qch_state == ST_ASK) && !qch_req_on_wire) begin
         qch_timer <= 16'd0;
+        if (tx_req_start) begin
+          qch_req_on_wire <= 1'b1;
+        end
       end
     end
   end

@@ -37,6 +37,7 @@ module cd_sbd #(
     input  wire [MSG_W-1:0] reg_sbd_msg,
     output wire             sbd_reg_ready,
     output wire             sbd_pwr_busy,
+    output wire             sbd_pwr_req_start,
     output wire [      1:0] sbd_pwr_lost,
     output wire             sbd_up,
     output wire             sbd_reg_err
@@ -240,6 +241,10 @@ module cd_sbd #(
       {CD_SB_ACK, sbd_ack_seq, 1'b0, {(CD_SB_PAY_W - OP_W) {1'b0}}, sbd_ack_op} :
       {sbd_out_op, sbd_tx_seq, 1'b0, sbd_out_pay};
   assign sbd_tx_frame = {sbd_tx_body, sbd_tx_crc};
+
+  // cd_pwr times the partner's answer from the first bit of PWR_REQ on the
+  // wire, which follows this pulse by one cycle. Every transmission pulses.
+  assign sbd_pwr_req_start = sbd_tx_fire & sbd_send_data & (sbd_out_op == CD_SB_PWR_REQ);
 
   // Received frame decode
   assign sbd_rx_op = sbd_rx_frame[CD_SB_OP_LSB+:OP_W];

@@ -325,6 +325,7 @@ module cd_top (
   wire [CD_SB_MSG_W-1:0] pwr_sbd_msg;
   wire sbd_pwr_ready;
   wire sbd_pwr_busy;
+  wire sbd_pwr_req_start;
   wire [1:0] sbd_pwr_lost;
   wire sbd_reg_valid;
   wire [CD_SB_MSG_W-1:0] sbd_reg_msg;
@@ -968,6 +969,7 @@ module cd_top (
       .reg_sbd_msg   (reg_sbd_msg),
       .sbd_reg_ready (sbd_reg_ready),
       .sbd_pwr_busy  (sbd_pwr_busy),
+      .sbd_pwr_req_start(sbd_pwr_req_start),
       .sbd_pwr_lost  (sbd_pwr_lost),
       .sbd_up        (sbd_up),
       .sbd_reg_err   (sbd_reg_err)
@@ -1022,6 +1024,7 @@ module cd_top (
       .pwr_sbd_msg       (pwr_sbd_msg),
       .sbd_pwr_ready     (sbd_pwr_ready),
       .sbd_pwr_busy      (sbd_pwr_busy),
+      .sbd_pwr_req_start (sbd_pwr_req_start),
       .sbd_pwr_lost      (sbd_pwr_lost),
       .cfg_wpol_en       (cfg_wpol_en),
       .cfg_idle_timer    (cfg_idle_timer),

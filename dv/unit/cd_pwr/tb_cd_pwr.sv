@@ -72,50 +72,52 @@ module tb_cd_pwr;
   logic [MSG_W-1:0] sbd_pwr_msg[2];
   logic [1:0] pwr_sbd_ready;
   logic [1:0] sb_busy = 2'b00;
+  logic [1:0] sb_req_start = 2'b00;
 
   tb_cd_pwr_die #(
       .LANES(LANES),
       .MSG_W(MSG_W),
       .NAME ("A")
   ) u_die_a (
-      .lclk            (lclk),
-      .aclk            (aclk),
-      .tb_rst_n        (tb_rst_n),
-      .lrst_in_n       (lrst_in_n[0]),
-      .arst_in_n       (arst_in_n[0]),
-      .qreqn           (qreqn[0]),
-      .qacceptn        (qacceptn[0]),
-      .qdeny           (qdeny[0]),
-      .qactive         (qactive[0]),
-      .pwr_sbd_valid   (pwr_sbd_valid[0]),
-      .pwr_sbd_msg     (pwr_sbd_msg[0]),
-      .sbd_pwr_ready   (sbd_pwr_ready[0]),
-      .sbd_pwr_busy    (sb_busy[0]),
-      .sbd_pwr_valid   (sbd_pwr_valid[0]),
-      .sbd_pwr_msg     (sbd_pwr_msg[0]),
-      .pwr_sbd_ready   (pwr_sbd_ready[0]),
-      .cfg_qstate      (cfg_qstate[0]),
-      .cfg_standby_en  (cfg_standby_en[0]),
-      .cfg_idle_timer  (cfg_idle_timer[0]),
-      .cfg_qaccept_to  (cfg_qaccept_to[0]),
-      .cfg_qactive_idle(cfg_qactive_idle[0]),
-      .phy_wake        (phy_wake),
-      .work_in         (work_in[0]),
-      .sink_stall      (sink_stall[0]),
-      .train_go        (train_go[0]),
-      .far_trn_state   (trn_state[1]),
-      .far_lanes_up    (lanes_up[1]),
-      .far_fresh       (fresh[1]),
-      .far_reset       (ext_reset[1]),
-      .far_sent        (sent[1]),
-      .far_acks        (acks[1]),
-      .trn_state       (trn_state[0]),
-      .lanes_up        (lanes_up[0]),
-      .fresh           (fresh[0]),
-      .ext_reset       (ext_reset[0]),
-      .sent            (sent[0]),
-      .acks            (acks[0]),
-      .errors          (die_errors[0])
+      .lclk             (lclk),
+      .aclk             (aclk),
+      .tb_rst_n         (tb_rst_n),
+      .lrst_in_n        (lrst_in_n[0]),
+      .arst_in_n        (arst_in_n[0]),
+      .qreqn            (qreqn[0]),
+      .qacceptn         (qacceptn[0]),
+      .qdeny            (qdeny[0]),
+      .qactive          (qactive[0]),
+      .pwr_sbd_valid    (pwr_sbd_valid[0]),
+      .pwr_sbd_msg      (pwr_sbd_msg[0]),
+      .sbd_pwr_ready    (sbd_pwr_ready[0]),
+      .sbd_pwr_busy     (sb_busy[0]),
+      .sbd_pwr_req_start(sb_req_start[0]),
+      .sbd_pwr_valid    (sbd_pwr_valid[0]),
+      .sbd_pwr_msg      (sbd_pwr_msg[0]),
+      .pwr_sbd_ready    (pwr_sbd_ready[0]),
+      .cfg_qstate       (cfg_qstate[0]),
+      .cfg_standby_en   (cfg_standby_en[0]),
+      .cfg_idle_timer   (cfg_idle_timer[0]),
+      .cfg_qaccept_to   (cfg_qaccept_to[0]),
+      .cfg_qactive_idle (cfg_qactive_idle[0]),
+      .phy_wake         (phy_wake),
+      .work_in          (work_in[0]),
+      .sink_stall       (sink_stall[0]),
+      .train_go         (train_go[0]),
+      .far_trn_state    (trn_state[1]),
+      .far_lanes_up     (lanes_up[1]),
+      .far_fresh        (fresh[1]),
+      .far_reset        (ext_reset[1]),
+      .far_sent         (sent[1]),
+      .far_acks         (acks[1]),
+      .trn_state        (trn_state[0]),
+      .lanes_up         (lanes_up[0]),
+      .fresh            (fresh[0]),
+      .ext_reset        (ext_reset[0]),
+      .sent             (sent[0]),
+      .acks             (acks[0]),
+      .errors           (die_errors[0])
   );
 
   tb_cd_pwr_die #(
@@ -123,44 +125,45 @@ module tb_cd_pwr;
       .MSG_W(MSG_W),
       .NAME ("B")
   ) u_die_b (
-      .lclk            (lclk),
-      .aclk            (aclk),
-      .tb_rst_n        (tb_rst_n),
-      .lrst_in_n       (lrst_in_n[1]),
-      .arst_in_n       (arst_in_n[1]),
-      .qreqn           (qreqn[1]),
-      .qacceptn        (qacceptn[1]),
-      .qdeny           (qdeny[1]),
-      .qactive         (qactive[1]),
-      .pwr_sbd_valid   (pwr_sbd_valid[1]),
-      .pwr_sbd_msg     (pwr_sbd_msg[1]),
-      .sbd_pwr_ready   (sbd_pwr_ready[1]),
-      .sbd_pwr_busy    (sb_busy[1]),
-      .sbd_pwr_valid   (sbd_pwr_valid[1]),
-      .sbd_pwr_msg     (sbd_pwr_msg[1]),
-      .pwr_sbd_ready   (pwr_sbd_ready[1]),
-      .cfg_qstate      (cfg_qstate[1]),
-      .cfg_standby_en  (cfg_standby_en[1]),
-      .cfg_idle_timer  (cfg_idle_timer[1]),
-      .cfg_qaccept_to  (cfg_qaccept_to[1]),
-      .cfg_qactive_idle(cfg_qactive_idle[1]),
-      .phy_wake        (phy_wake),
-      .work_in         (work_in[1]),
-      .sink_stall      (sink_stall[1]),
-      .train_go        (train_go[1]),
-      .far_trn_state   (trn_state[0]),
-      .far_lanes_up    (lanes_up[0]),
-      .far_fresh       (fresh[0]),
-      .far_reset       (ext_reset[0]),
-      .far_sent        (sent[0]),
-      .far_acks        (acks[0]),
-      .trn_state       (trn_state[1]),
-      .lanes_up        (lanes_up[1]),
-      .fresh           (fresh[1]),
-      .ext_reset       (ext_reset[1]),
-      .sent            (sent[1]),
-      .acks            (acks[1]),
-      .errors          (die_errors[1])
+      .lclk             (lclk),
+      .aclk             (aclk),
+      .tb_rst_n         (tb_rst_n),
+      .lrst_in_n        (lrst_in_n[1]),
+      .arst_in_n        (arst_in_n[1]),
+      .qreqn            (qreqn[1]),
+      .qacceptn         (qacceptn[1]),
+      .qdeny            (qdeny[1]),
+      .qactive          (qactive[1]),
+      .pwr_sbd_valid    (pwr_sbd_valid[1]),
+      .pwr_sbd_msg      (pwr_sbd_msg[1]),
+      .sbd_pwr_ready    (sbd_pwr_ready[1]),
+      .sbd_pwr_busy     (sb_busy[1]),
+      .sbd_pwr_req_start(sb_req_start[1]),
+      .sbd_pwr_valid    (sbd_pwr_valid[1]),
+      .sbd_pwr_msg      (sbd_pwr_msg[1]),
+      .pwr_sbd_ready    (pwr_sbd_ready[1]),
+      .cfg_qstate       (cfg_qstate[1]),
+      .cfg_standby_en   (cfg_standby_en[1]),
+      .cfg_idle_timer   (cfg_idle_timer[1]),
+      .cfg_qaccept_to   (cfg_qaccept_to[1]),
+      .cfg_qactive_idle (cfg_qactive_idle[1]),
+      .phy_wake         (phy_wake),
+      .work_in          (work_in[1]),
+      .sink_stall       (sink_stall[1]),
+      .train_go         (train_go[1]),
+      .far_trn_state    (trn_state[0]),
+      .far_lanes_up     (lanes_up[0]),
+      .far_fresh        (fresh[0]),
+      .far_reset        (ext_reset[0]),
+      .far_sent         (sent[0]),
+      .far_acks         (acks[0]),
+      .trn_state        (trn_state[1]),
+      .lanes_up         (lanes_up[1]),
+      .fresh            (fresh[1]),
+      .ext_reset        (ext_reset[1]),
+      .sent             (sent[1]),
+      .acks             (acks[1]),
+      .errors           (die_errors[1])
   );
 
   // STANDBY and residency monitors. The sleep sequencer's transmitter-off
@@ -196,26 +199,38 @@ module tb_cd_pwr;
   `TB_MON(a, 0, "A")
   `TB_MON(b, 1, "B")
 
-  // Sideband model: one message in flight each way, delivered after a
-  // random number of aclk cycles
+  // Sideband model: one message in flight each way. A message may wait
+  // behind other clients' frames (sb_ahead cycles with ready low), then
+  // behind ACK frames and the quiet time once taken (sb_lead cycles), and
+  // is delivered a random number of aclk cycles after its first bit.
   int sb_min = 300;
   int sb_max = 700;
+  int sb_lead_min[2] = '{0, 0};
+  int sb_lead_max[2] = '{0, 0};
+  int sb_ahead[2] = '{0, 0};
   logic [1:0] sb_out = 2'b00;
+  logic [1:0] sb_on_wire = 2'b00;
   int sb_timer[2];
+  int sb_lead[2];
   logic [MSG_W-1:0] sb_msg[2];
   int ops_sent[2][16];
 
-  assign sbd_pwr_ready  = ~sb_busy;
+  assign sbd_pwr_ready  = ~sb_busy & {sb_ahead[1] == 0, sb_ahead[0] == 0};
   assign sbd_pwr_valid  = {sb_out[0], sb_out[1]};
   assign sbd_pwr_msg[1] = sb_msg[0];
   assign sbd_pwr_msg[0] = sb_msg[1];
 
   always @(posedge aclk) begin
     for (int d = 0; d < 2; d++) begin
-      if (!sb_busy[d] && pwr_sbd_valid[d]) begin
-        sb_busy[d]  <= 1'b1;
-        sb_msg[d]   <= pwr_sbd_msg[d];
-        sb_timer[d] <= sb_min + int'($urandom_range(0, sb_max - sb_min));
+      sb_req_start[d] <= 1'b0;
+      if (!sb_busy[d] && pwr_sbd_valid[d] && sb_ahead[d] > 0) begin
+        sb_ahead[d] <= sb_ahead[d] - 1;
+      end else if (!sb_busy[d] && pwr_sbd_valid[d]) begin
+        sb_busy[d]    <= 1'b1;
+        sb_on_wire[d] <= 1'b0;
+        sb_msg[d]     <= pwr_sbd_msg[d];
+        sb_lead[d]    <= sb_lead_min[d] + int'($urandom_range(0, sb_lead_max[d] - sb_lead_min[d]));
+        sb_timer[d]   <= sb_min + int'($urandom_range(0, sb_max - sb_min));
         ops_sent[d][pwr_sbd_msg[d][MSG_W-3-:4]]++;
         if (verbose)
           $display(
@@ -225,6 +240,13 @@ module tb_cd_pwr;
               pwr_sbd_msg[d][MSG_W-1-:6],
               pwr_sbd_msg[d][1:0]
           );
+      end else if (sb_busy[d] && !sb_on_wire[d]) begin
+        if (sb_lead[d] == 0) begin
+          sb_on_wire[d]   <= 1'b1;
+          sb_req_start[d] <= (sb_msg[d][MSG_W-1-:6] == OP_REQ);
+        end else begin
+          sb_lead[d] <= sb_lead[d] - 1;
+        end
       end else if (sb_busy[d] && !sb_out[d]) begin
         if (sb_timer[d] == 0) sb_out[d] <= 1'b1;
         else sb_timer[d] <= sb_timer[d] - 1;
@@ -518,6 +540,33 @@ module tb_cd_pwr;
     end
   end
 
+  // Answer time of die A's requests, counted in aclk edges from the first
+  // bit of PWR_REQ on the wire, which follows the start pulse by one cycle
+  localparam int DENY_SLACK = 3;
+  localparam int ANSWER_MARGIN = 4;
+  int a_edge = 0;
+  int wire_edge = -1;
+  int answer_edge = -1;
+  int deny_edge = -1;
+  int accept_edge = -1;
+  logic [5:0] answer_op;
+  logic prev_qdeny = 1'b0;
+  logic prev_qacceptn = 1'b1;
+
+  always @(posedge aclk) begin
+    a_edge++;
+    if (sb_req_start[0] && wire_edge < 0) wire_edge = a_edge + 1;
+    if (sbd_pwr_valid[0] && pwr_sbd_ready[0] && answer_edge < 0 &&
+        (sbd_pwr_msg[0][MSG_W-1-:6] == OP_ACCEPT || sbd_pwr_msg[0][MSG_W-1-:6] == OP_DENY)) begin
+      answer_edge = a_edge;
+      answer_op   = sbd_pwr_msg[0][MSG_W-1-:6];
+    end
+    if (qdeny[0] && !prev_qdeny && deny_edge < 0) deny_edge = a_edge;
+    if (!qacceptn[0] && prev_qacceptn && accept_edge < 0) accept_edge = a_edge;
+    prev_qdeny    = qdeny[0];
+    prev_qacceptn = qacceptn[0];
+  end
+
   // Width policy bench, started by the wpol case only
   tb_cd_pwr_wpol u_wpol (
       .lclk(lclk),
@@ -713,6 +762,86 @@ module tb_cd_pwr;
     end
   endtask
 
+  // PWR_REQ waits behind other sideband frames, then behind ACKs and the
+  // quiet time. The partner's answer arrives either well inside QACCEPT,
+  // counted from the first bit of PWR_REQ on the wire, or well after it.
+  task automatic test_qaccept_time();
+    bit accepted;
+    int qaccept = 700;
+    int checked_accept = 0;
+    int checked_deny = 0;
+    for (int round = 0; round < 8; round++) begin
+      bit late = round % 2 == 1;
+      int answer;
+      wait_drained(20000);
+      ports_reopen("before a timed request");
+      cfg_qaccept_to[0] = 16'(qaccept);
+      cfg_qstate[0] = 2'd2;
+      sb_lead_min[0] = 200;
+      sb_lead_max[0] = 384;
+      sb_min = late ? qaccept + 300 : 280;
+      sb_max = late ? qaccept + 400 : 300;
+      sb_ahead[0] = int'($urandom_range(300, 1500));
+      wire_edge = -1;
+      answer_edge = -1;
+      deny_edge = -1;
+      accept_edge = -1;
+      q_enter(0, -1, accepted);
+      wait_aclk(2);
+      if (wire_edge < 0) begin
+        $display("ERROR round %0d: answered before PWR_REQ went on the wire", round);
+        errors++;
+      end else begin
+        // Reference: the request is accepted if PWR_ACCEPT arrived inside
+        // the answer time, and denied QACCEPT cycles after the first bit
+        // if nothing arrived by then
+        answer = (answer_edge < 0) ? -1 : answer_edge - wire_edge;
+        if (answer >= 0 && answer <= qaccept - ANSWER_MARGIN && answer_op == OP_ACCEPT) begin
+          if (!accepted) begin
+            $display(
+                "ERROR round %0d: PWR_ACCEPT %0d cycles after PWR_REQ, QACCEPT %0d, denied %0d cycles after",
+                round, answer, qaccept, deny_edge - wire_edge);
+            errors++;
+          end
+          checked_accept++;
+        end else if (answer < 0 || answer >= qaccept + ANSWER_MARGIN) begin
+          if (accepted) begin
+            $display("ERROR round %0d: accepted with no answer inside QACCEPT", round);
+            errors++;
+          end else if (deny_edge - wire_edge < qaccept ||
+                       deny_edge - wire_edge > qaccept + DENY_SLACK) begin
+            $display(
+                "ERROR round %0d: QDENY %0d cycles after PWR_REQ went on the wire, QACCEPT %0d",
+                round, deny_edge - wire_edge, qaccept);
+            errors++;
+          end
+          checked_deny++;
+        end
+        if (verbose)
+          $display(
+              "round %0d: answer %0d, deny %0d, accept %0d cycles after the first bit",
+              round,
+              answer,
+              deny_edge - wire_edge,
+              accept_edge - wire_edge
+          );
+      end
+      if (accepted) q_leave(0);
+      sb_lead_min[0] = 0;
+      sb_lead_max[0] = 0;
+      sb_min = 100;
+      sb_max = 300;
+      wait_aclk(4000);
+      wait_link_up("after a timed request");
+    end
+    $display("timed requests: %0d accepts and %0d denies checked", checked_accept, checked_deny);
+    if (checked_accept < 2 || checked_deny < 2) begin
+      $display("ERROR timed requests did not reach both cases");
+      errors++;
+    end
+    cfg_qaccept_to[0] = 16'd1024;
+  endtask
+
   task automatic test_random();
     bit accepted;
     auto_exit = 2'b11;
@@ -790,15 +919,16 @@ module tb_cd_pwr;
     bring_up();
 
     case (test_name)
-      "standby":     test_standby();
-      "sleep":       test_sleep(1'b0);
-      "off":         test_sleep(1'b1);
-      "deny":        test_deny();
-      "timeout":     test_timeout();
-      "work":        test_work();
-      "wake_remote": test_wake_remote();
-      "wake_both":   test_wake_both();
-      "random":      test_random();
+      "standby":      test_standby();
+      "sleep":        test_sleep(1'b0);
+      "off":          test_sleep(1'b1);
+      "deny":         test_deny();
+      "timeout":      test_timeout();
+      "work":         test_work();
+      "wake_remote":  test_wake_remote();
+      "wake_both":    test_wake_both();
+      "random":       test_random();
+      "qaccept_time": test_qaccept_time();
       "wpol": begin
         u_wpol.run();
         errors += u_wpol.errors;

@@ -98,6 +98,7 @@ module tb_cd_pwr_wpol (
       .pwr_sbd_msg       (),
       .sbd_pwr_ready     (1'b1),
       .sbd_pwr_busy      (1'b0),
+      .sbd_pwr_req_start (1'b0),
       .sbd_pwr_lost      (2'b00),
       .cfg_wpol_en       (wpol_en),
       .cfg_idle_timer    (16'(IDLE_LIMIT)),
