@@ -405,6 +405,12 @@ module cd_trn #(
         prt_good     <= rx_pay[LANES-1:0];
       end
 
+      // A TRAIN written during training is kept until the partner's request
+      // answers it, so that a LINK_DOWN already on its way cannot drop it
+      if (trn_train_write) begin
+        trn_keep <= 1'b1;
+      end
+
       if (trn_down_evt || rx_loss) begin
         // Link loss
         if (trn_down_evt && (trn_state != ST_DOWN)) begin
@@ -414,9 +420,14 @@ module cd_trn #(
         // A loss reported while a written TRAIN still waits for the partner's
         // request is the partner's sideband restarting (both dies do so after
         // power-up) or its LINK_DOWN overtaking the TRAIN, so we send our
-        // request again rather than drop the TRAIN. A retrain goes DOWN.
-        if (!trn_down_evt && trn_keep && !trn_resume &&
-            ((trn_state == ST_PLL) || (trn_state == ST_REQ))) begin
+        // request again rather than drop the TRAIN. This includes a TRAIN
+        // written in the same cycle. A retrain goes DOWN.
+        if (!trn_down_evt && (trn_keep || trn_train_write) && !trn_resume &&
+            (trn_state != ST_SLEEP)) begin
+          if ((trn_state == ST_DOWN) || (trn_state == ST_ACTIVE)) begin
+            trn_epoch <= trn_epoch + 1'b1;
+          end
+          trn_keep  <= 1'b1;
           trn_state <= ST_PLL;
         end else begin
           trn_state <= ST_DOWN;
@@ -440,7 +451,7 @@ module cd_trn #(
         prt_epoch    <= rx_epoch;
         trn_resume   <= 1'b0;
         if (trn_state == ST_DOWN) begin
-          if (cfg_auto_train) begin
+          if (cfg_auto_train || trn_train_write) begin
             trn_epoch <= rx_epoch;
             trn_state <= ST_PLL;
           end
@@ -580,6 +591,7 @@ module cd_trn #(
               trn_llr        <= 1'b0;
               trn_retraining <= 1'b0;
               trn_resume     <= 1'b0;
+              trn_keep       <= 1'b0;
               trn_state      <= ST_ACTIVE;
             end
           end
