@@ -60,6 +60,21 @@ module cd_pwr_chk #(
   a_accept_ends :
   assert property (@(posedge aclk) disable iff (!arst_n) $rose(qacceptn) |-> $past(qreqn, 2));
 
+  // Q-Channel order as the proof states it: each change of QACCEPTn or
+  // QDENY answers the QREQn of the cycle before
+  a_qch_accept_fall :
+  assert property (@(posedge aclk) disable iff (!arst_n) $fell(qacceptn) |-> $past(!qreqn));
+  a_qch_accept_rise :
+  assert property (@(posedge aclk) disable iff (!arst_n) $rose(qacceptn) |-> $past(qreqn));
+  a_qch_deny_rise :
+  assert property (@(posedge aclk) disable iff (!arst_n) $rose(
+      qdeny
+  ) |-> $past(
+      !qreqn && qacceptn
+  ));
+  a_qch_deny_fall :
+  assert property (@(posedge aclk) disable iff (!arst_n) $fell(qdeny) |-> $past(qreqn));
+
   // OFF: the link domain is held in reset while unpowered, with P3 held from
   // aclk
   a_off_held :

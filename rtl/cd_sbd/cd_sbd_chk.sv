@@ -47,8 +47,95 @@ module cd_sbd_chk #(
     input logic             sbd_rx_is_reset,
     input logic             sbd_rx_crc_err,
     input logic             sbd_tx_fire,
-    input logic             sbd_send_ack
+    input logic             sbd_send_ack,
+    input logic [     63:0] sbd_tx_frame,
+    input logic             sbd_rx_is_ack,
+    input logic             sbd_rx_seq,
+    input logic [     47:0] sbd_rx_pay,
+    input logic [MSG_W-1:0] sbd_load_msg
 );
+
+  localparam logic [5:0] OP_RESET = 6'h01;
+
+  // Frame sequence reference: our RESET acknowledged, the outstanding frame,
+  // the bit it carries and the bit of the next new frame
+  logic        tx_data;
+  logic [ 5:0] tx_op;
+  logic        tx_seq;
+  logic [47:0] tx_pay;
+  logic        take;
+  logic        ack_match;
+  logic        up;
+  logic        outstanding;
+  logic [ 5:0] out_op;
+  logic [47:0] out_pay;
+  logic        out_seq;
+  logic        next_seq;
+  logic        sent;
+  logic        last_seq;
+  logic        reset_since;
+
+  assign tx_data = sbd_tx_fire && !sbd_send_ack;
+  assign tx_op = sbd_tx_frame[63:58];
+  assign tx_seq = sbd_tx_frame[57];
+  assign tx_pay = sbd_tx_frame[55:8];
+  assign take = sbd_load_link_down || sbd_load_trn || sbd_load_pwr || sbd_load_reg;
+  assign ack_match = sbd_rx_is_ack && up && outstanding && (sbd_rx_seq == out_seq) &&
+      (sbd_rx_pay[5:0] == out_op);
+
+  always_ff @(posedge aclk or negedge arst_n) begin
+    if (!arst_n) begin
+      up          <= 1'b0;
+      outstanding <= 1'b0;
+      out_op      <= '0;
+      out_pay     <= '0;
+      out_seq     <= 1'b0;
+      next_seq    <= 1'b0;
+      sent        <= 1'b0;
+      last_seq    <= 1'b0;
+      reset_since <= 1'b0;
+    end else begin
+      if (!up && sbd_rx_is_ack && !sbd_rx_seq && sbd_rx_pay[5:0] == OP_RESET) up <= 1'b1;
+      if (take) begin
+        outstanding <= 1'b1;
+        out_op      <= sbd_load_msg[MSG_W-1-:6];
+        out_pay     <= sbd_load_msg[47:0];
+        out_seq     <= next_seq;
+        sent        <= 1'b0;
+      end
+      if (ack_match) begin
+        outstanding <= 1'b0;
+        next_seq    <= ~out_seq;
+      end
+      if (up && tx_data) begin
+        sent        <= 1'b1;
+        last_seq    <= tx_seq;
+        reset_since <= 1'b0;
+      end
+      if (up && sbd_rx_is_reset) begin
+        out_seq     <= 1'b0;
+        next_seq    <= 1'b0;
+        reset_since <= 1'b1;
+      end
+    end
+  end
+
+  // Alternating bit, as proved in dv/formal/cd_sbd_fv.sv
+  a_seq_reset_first :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   tx_data && !up |-> tx_op == OP_RESET && !tx_seq);
+  a_seq_frame :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   tx_data && up |-> outstanding && tx_op == out_op && tx_pay == out_pay);
+  a_seq_bit :
+  assert property (@(posedge aclk) disable iff (!arst_n) tx_data && up |-> tx_seq == out_seq);
+  a_seq_retry :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   tx_data && up && sent |-> tx_seq == (reset_since ? 1'b0 : last_seq));
+  c_seq_retry :
+  cover property (@(posedge aclk) disable iff (!arst_n) tx_data && up && sent && !reset_since);
+  c_seq_restart :
+  cover property (@(posedge aclk) disable iff (!arst_n) tx_data && up && sent && reset_since);
 
   // Handshakes towards the clients: valid held and data stable until taken
   a_pwr_out_hold :

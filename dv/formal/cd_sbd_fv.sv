@@ -1,0 +1,205 @@
+// Formal harness for the sideband frame sequence of cd_sbd
+
+`include "cd_fv_defs.svh"
+
+module cd_sbd_fv (
+    input logic        aclk,
+    input logic        arst_n,
+    input logic        lnk_in_reset,
+    input logic        pwr_lnk_hold,
+    input logic        sb_rx_clk,
+    input logic        sb_rx_data,
+    input logic        trn_sbd_ready,
+    input logic        trn_sbd_valid,
+    input logic [53:0] trn_sbd_msg,
+    input logic        pwr_sbd_ready,
+    input logic        pwr_sbd_valid,
+    input logic [53:0] pwr_sbd_msg,
+    input logic        reg_sbd_ready,
+    input logic        reg_sbd_valid,
+    input logic [53:0] reg_sbd_msg
+);
+
+  `include "cd_msg_defs.vh"
+
+  localparam int MSG_W = CD_SB_MSG_W;
+
+  cd_sbd #(
+      .MSG_W(MSG_W)
+  ) u_dut (
+      .aclk             (aclk),
+      .arst_n           (arst_n),
+      .lclk             (aclk),
+      .lrst_n           (arst_n),
+      .lnk_in_reset     (lnk_in_reset),
+      .pwr_lnk_hold     (pwr_lnk_hold),
+      .sb_tx_clk        (),
+      .sb_tx_data       (),
+      .sb_rx_clk        (sb_rx_clk),
+      .sb_rx_data       (sb_rx_data),
+      .sbd_trn_valid    (),
+      .sbd_trn_msg      (),
+      .trn_sbd_ready    (trn_sbd_ready),
+      .trn_sbd_valid    (trn_sbd_valid),
+      .trn_sbd_msg      (trn_sbd_msg),
+      .sbd_trn_ready    (),
+      .sbd_pwr_valid    (),
+      .sbd_pwr_msg      (),
+      .pwr_sbd_ready    (pwr_sbd_ready),
+      .pwr_sbd_valid    (pwr_sbd_valid),
+      .pwr_sbd_msg      (pwr_sbd_msg),
+      .sbd_pwr_ready    (),
+      .sbd_reg_valid    (),
+      .sbd_reg_msg      (),
+      .reg_sbd_ready    (reg_sbd_ready),
+      .reg_sbd_valid    (reg_sbd_valid),
+      .reg_sbd_msg      (reg_sbd_msg),
+      .sbd_reg_ready    (),
+      .sbd_pwr_busy     (),
+      .sbd_pwr_req_start(),
+      .sbd_pwr_lost     (),
+      .sbd_up           (),
+      .sbd_reg_err      ()
+  );
+
+  // Frames handed to the serializer, and frames decoded by the receiver.
+  // The proof cuts both wire ends, so any frame can arrive in any cycle and
+  // the serializer takes a frame whenever it likes.
+  logic                   tx_fire;
+  logic [           63:0] tx_frame;
+  logic [            5:0] tx_op;
+  logic                   tx_seq;
+  logic [CD_SB_PAY_W-1:0] tx_pay;
+  logic                   tx_data;
+  logic                   tx_reset;
+  logic                   rx_ack;
+  logic                   rx_reset;
+  logic                   rx_seq;
+  logic [            5:0] rx_ack_op;
+
+  assign tx_fire   = u_dut.sbd_tx_fire;
+  assign tx_frame  = u_dut.sbd_tx_frame;
+  assign tx_op     = tx_frame[CD_SB_OP_LSB+:6];
+  assign tx_seq    = tx_frame[CD_SB_SEQ_BIT];
+  assign tx_pay    = tx_frame[CD_SB_PAY_LSB+:CD_SB_PAY_W];
+  assign tx_data   = tx_fire && !u_dut.sbd_send_ack;
+  assign tx_reset  = tx_data && (tx_op == CD_SB_RESET);
+  assign rx_ack    = u_dut.sbd_rx_is_ack;
+  assign rx_reset  = u_dut.sbd_rx_is_reset;
+  assign rx_seq    = u_dut.sbd_rx_seq;
+  assign rx_ack_op = u_dut.sbd_rx_pay[5:0];
+
+  // Frames taken from the clients (and the LINK_DOWN notice) for sending
+  logic             take;
+  logic [MSG_W-1:0] take_msg;
+
+  assign take = u_dut.sbd_load_link_down || u_dut.sbd_load_trn || u_dut.sbd_load_pwr ||
+      u_dut.sbd_load_reg;
+  assign take_msg = u_dut.sbd_load_msg;
+
+  // Reference: our RESET acknowledged, the outstanding frame, the bit it
+  // carries and the bit of the next new frame
+  logic                   up;
+  logic                   outstanding;
+  logic [            5:0] out_op;
+  logic [CD_SB_PAY_W-1:0] out_pay;
+  logic                   out_seq;
+  logic                   next_seq;
+  logic                   sent;
+  logic                   last_seq;
+  logic                   reset_since;
+  logic                   ack_match;
+
+  assign ack_match = rx_ack && up && outstanding && (rx_seq == out_seq) && (rx_ack_op == out_op);
+
+  always_ff @(posedge aclk or negedge arst_n) begin
+    if (!arst_n) begin
+      up          <= 1'b0;
+      outstanding <= 1'b0;
+      out_op      <= '0;
+      out_pay     <= '0;
+      out_seq     <= 1'b0;
+      next_seq    <= 1'b0;
+      sent        <= 1'b0;
+      last_seq    <= 1'b0;
+      reset_since <= 1'b0;
+    end else begin
+      if (!up && rx_ack && (rx_seq == 1'b0) && (rx_ack_op == CD_SB_RESET)) begin
+        up <= 1'b1;
+      end
+
+      // A new frame takes the next bit, and an acknowledged one flips it
+      if (take) begin
+        outstanding <= 1'b1;
+        out_op      <= take_msg[MSG_W-1-:6];
+        out_pay     <= take_msg[CD_SB_PAY_W-1:0];
+        out_seq     <= next_seq;
+        sent        <= 1'b0;
+      end
+      if (ack_match) begin
+        outstanding <= 1'b0;
+        next_seq    <= ~out_seq;
+      end
+
+      // Every transmission, first or retry
+      if (up && tx_data) begin
+        sent        <= 1'b1;
+        last_seq    <= tx_seq;
+        reset_since <= 1'b0;
+      end
+
+      // The partner restarted: both the outstanding frame and the next
+      // new one use 0
+      if (up && rx_reset) begin
+        out_seq     <= 1'b0;
+        next_seq    <= 1'b0;
+        reset_since <= 1'b1;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // Start in reset
+  logic fv_started = 1'b0;
+  always_ff @(posedge aclk) fv_started <= 1'b1;
+  always_comb if (!fv_started) assume (!arst_n);
+
+  // Clients never hand over the RESET opcode, which only cd_sbd sends
+  always_comb if (take) assume (take_msg[MSG_W-1-:6] != CD_SB_RESET);
+`endif
+
+  // RESET opens the link with sequence bit 0, and nothing else goes first
+  `CD_FV_ASSERT(a_reset_first, aclk, arst_n, !(tx_data && !up) || (tx_reset && !tx_seq))
+
+  // After it every data frame is the outstanding one, with the reference bit
+  `CD_FV_ASSERT(a_frame, aclk, arst_n,
+                !(tx_data && up) || (outstanding && tx_op == out_op && tx_pay == out_pay))
+  `CD_FV_ASSERT(a_seq, aclk, arst_n, !(tx_data && up) || tx_seq == out_seq)
+
+  // A retry repeats the bit of the transmission before it, unless the
+  // partner's RESET came in between, which restarts the bit at 0
+  `CD_FV_ASSERT(a_retry_repeats, aclk, arst_n,
+                !(tx_data && up && sent) || tx_seq == (reset_since ? 1'b0 : last_seq))
+
+`ifdef FORMAL
+  // Induction helpers: the reference state is the unit's own frame register
+  `CD_FV_ASSERT(h_up, aclk, arst_n, up == u_dut.sbd_up_q)
+  `CD_FV_ASSERT(h_before_up, aclk, arst_n,
+                up || (u_dut.sbd_out_valid && u_dut.sbd_out_op == CD_SB_RESET &&
+                       !u_dut.sbd_tx_seq && !outstanding && !next_seq))
+  `CD_FV_ASSERT(h_outstanding, aclk, arst_n, !up || outstanding == u_dut.sbd_out_valid)
+  `CD_FV_ASSERT(h_frame, aclk, arst_n,
+                !(up && outstanding) ||
+                (out_op == u_dut.sbd_out_op && out_op != CD_SB_RESET &&
+                 out_pay == u_dut.sbd_out_pay && out_seq == u_dut.sbd_tx_seq))
+  `CD_FV_ASSERT(h_next, aclk, arst_n, !(up && !outstanding) || next_seq == u_dut.sbd_tx_seq)
+  `CD_FV_ASSERT(h_last, aclk, arst_n,
+                !(up && outstanding && sent) || (reset_since ? !out_seq : last_seq == out_seq))
+`endif
+
+  // Reachability
+  `CD_FV_COVER(c_second_frame, aclk, arst_n, tx_data && up && !sent && tx_seq)
+  `CD_FV_COVER(c_retry, aclk, arst_n, tx_data && up && sent)
+  `CD_FV_COVER(c_restart, aclk, arst_n, tx_data && up && sent && reset_since && last_seq)
+
+endmodule
