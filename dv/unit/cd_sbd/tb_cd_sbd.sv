@@ -33,6 +33,9 @@ module tb_cd_sbd;
   logic [MSG_W-1:0] reg_out_msg[2], reg_in_msg[2];
   logic [1:0] sbd_up;
   logic [1:0] sbd_err;
+  logic [1:0] req_start;
+  int req_frames[2];
+  int req_pulses[2];
 
   // Test state
   int seed = 1;
@@ -125,7 +128,7 @@ module tb_cd_sbd;
         .reg_sbd_msg      (reg_in_msg[side]),
         .sbd_reg_ready    (reg_in_ready[side]),
         .sbd_pwr_busy     (),
-        .sbd_pwr_req_start(),
+        .sbd_pwr_req_start(req_start[side]),
         .sbd_pwr_lost     (),
         .sbd_up           (sbd_up[side]),
         .sbd_reg_err      (sbd_err[side])
@@ -148,6 +151,57 @@ module tb_cd_sbd;
     assign rx_data[1-side] = tx_data[side] ^ ((hold_left > 0) & ~kind_clock);
 
     always @(posedge aclk) if (sbd_err[side]) err_pulses[side] <= err_pulses[side] + 1;
+
+    // PWR_REQ start pulses against the frames decoded from the transmit
+    // wires: a pulse three aclk cycles before the first clock edge of every
+    // PWR_REQ frame, and at no other time
+    localparam logic [5:0] OP_PWR_REQ = 6'h08;
+    localparam int START_LEAD = 3;
+    logic prev_clk = 1'b0;
+    logic [63:0] wire_bits;
+    int wire_count = 0;
+    int pulse_cycle = -1;
+    int first_edge = -1;
+    always @(posedge aclk) begin
+      if (!arst_n[side]) begin
+        // A reset cuts the frame of a pending pulse
+        if (pulse_cycle >= 0) req_pulses[side]--;
+        wire_count  = 0;
+        pulse_cycle = -1;
+      end else begin
+        if (req_start[side]) begin
+          if (pulse_cycle >= 0) begin
+            $display("ERROR side %0d: second PWR_REQ start pulse before its frame at cycle %0d",
+                     side, cycle);
+            errors++;
+          end
+          pulse_cycle = cycle;
+          req_pulses[side]++;
+        end
+        if (tx_clk[side] && !prev_clk) begin
+          if (wire_count == 0) first_edge = cycle;
+          wire_bits = {wire_bits[62:0], tx_data[side]};
+          wire_count++;
+          if (wire_count == 64) begin
+            wire_count = 0;
+            if (wire_bits[63:58] == OP_PWR_REQ) begin
+              req_frames[side]++;
+              if (pulse_cycle < 0 || first_edge - pulse_cycle != START_LEAD) begin
+                $display("ERROR side %0d: PWR_REQ frame from cycle %0d, start pulse at %0d", side,
+                         first_edge, pulse_cycle);
+                errors++;
+              end
+            end else if (pulse_cycle >= 0) begin
+              $display("ERROR side %0d: start pulse at cycle %0d for a frame with opcode %h", side,
+                       pulse_cycle, wire_bits[63:58]);
+              errors++;
+            end
+            pulse_cycle = -1;
+          end
+        end
+      end
+      prev_clk = tx_clk[side];
+    end
 
     // Sources: messages carry the stream number and a serial in the payload
     function automatic logic [MSG_W-1:0] make_msg(int client, int serial, int stream);
@@ -342,6 +396,8 @@ module tb_cd_sbd;
       ld_expect[side] = 0;
       ld_relax_until[side] = UP_LIMIT;
       ld_seen[side] = 0;
+      req_frames[side] = 0;
+      req_pulses[side] = 0;
       wire_err_count[side] = 0;
       err_pulses[side] = 0;
       for (int client = 0; client < CLIENTS; client++) src_serial[side][client] = 1;
@@ -408,6 +464,12 @@ module tb_cd_sbd;
                wire_err_count[side], err_pulses[side], ld_seen[side]);
       if (ld_expect[side] != 0) begin
         $display("ERROR side %0d: partner reset but no LINK_DOWN delivered", side);
+        errors++;
+      end
+      $display("side %0d: %0d PWR_REQ frames on the wire, %0d start pulses", side,
+               req_frames[side], req_pulses[side]);
+      if (req_frames[side] == 0 || req_pulses[side] != req_frames[side]) begin
+        $display("ERROR side %0d: PWR_REQ frames and start pulses differ", side);
         errors++;
       end
     end
