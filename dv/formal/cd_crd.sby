@@ -6,6 +6,7 @@ rx_class1 induct rx_class rx_part
 rx_class2 induct rx_class rx_part
 rx_class3 induct rx_class rx_part
 rx_class4 induct rx_class rx_part
+rx_limit induct rx_part
 rx_sum
 cover
 
@@ -29,20 +30,23 @@ prep -top cd_crd_fv
 rx_base: select -set keep */h_config */*.h_lent_cap */*.h_unlinked */h_pool_unlinked
 rx_base: chformal -assert -remove t:$check @keep %d
 rx_class0: chformal -assert2assume */h_config */*.h_lent_cap */*.h_unlinked */h_pool_unlinked
-rx_class0: select -set keep */g_help?0?.h_outstanding */g_rx?0?.a_*
+rx_class0: select -set keep */g_help?0?.h_outstanding */g_rx?0?.a_* */g_rx?0?.a_upk_limit %d
 rx_class0: chformal -assert -remove t:$check @keep %d
 rx_class1: chformal -assert2assume */h_config */*.h_lent_cap */*.h_unlinked */h_pool_unlinked
-rx_class1: select -set keep */g_help?1?.h_outstanding */g_rx?1?.a_*
+rx_class1: select -set keep */g_help?1?.h_outstanding */g_rx?1?.a_* */g_rx?1?.a_upk_limit %d
 rx_class1: chformal -assert -remove t:$check @keep %d
 rx_class2: chformal -assert2assume */h_config */*.h_lent_cap */*.h_unlinked */h_pool_unlinked
-rx_class2: select -set keep */g_help?2?.h_outstanding */g_rx?2?.a_*
+rx_class2: select -set keep */g_help?2?.h_outstanding */g_rx?2?.a_* */g_rx?2?.a_upk_limit %d
 rx_class2: chformal -assert -remove t:$check @keep %d
 rx_class3: chformal -assert2assume */h_config */*.h_lent_cap */*.h_unlinked */h_pool_unlinked
-rx_class3: select -set keep */g_help?3?.h_outstanding */g_rx?3?.a_*
+rx_class3: select -set keep */g_help?3?.h_outstanding */g_rx?3?.a_* */g_rx?3?.a_upk_limit %d
 rx_class3: chformal -assert -remove t:$check @keep %d
 rx_class4: chformal -assert2assume */h_config */*.h_lent_cap */*.h_unlinked */h_pool_unlinked
-rx_class4: select -set keep */g_help?4?.h_outstanding */g_rx?4?.a_*
+rx_class4: select -set keep */g_help?4?.h_outstanding */g_rx?4?.a_* */g_rx?4?.a_upk_limit %d
 rx_class4: chformal -assert -remove t:$check @keep %d
+rx_limit: chformal -assert2assume */h_config */*.h_lent_cap */*.h_unlinked */h_pool_unlinked
+rx_limit: select -set keep */g_rx?*?.a_upk_limit
+rx_limit: chformal -assert -remove t:$check @keep %d
 rx_sum: select -set keep */a_grant_fits_buffer
 rx_sum: chformal -assert -remove t:$check @keep %d
 memory_map

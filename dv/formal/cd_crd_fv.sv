@@ -75,7 +75,7 @@ module cd_crd_fv (
   logic        [  7:0] rx_busy          [NC];
   logic        [  7:0] rx_unused        [NC];
   logic        [  7:0] rx_prev          [NC];
-  logic        [  7:0] rx_started       [NC];
+  logic        [  7:0] rx_skipped       [NC];
   logic                rx_prev_ok;
   logic                linked;
   logic        [  7:0] rx_release       [NC];
@@ -223,7 +223,7 @@ module cd_crd_fv (
         rx_base[c]    <= '0;
         rx_busy[c]    <= '0;
         rx_prev[c]    <= '0;
-        rx_started[c] <= '0;
+        rx_skipped[c] <= '0;
       end
     end else if (trn_link_init) begin
       linked     <= 1'b1;
@@ -232,7 +232,7 @@ module cd_crd_fv (
         rx_base[c]    <= '0;
         rx_busy[c]    <= '0;
         rx_prev[c]    <= crd_rtx_credits[c*8+:8];
-        rx_started[c] <= '0;
+        rx_skipped[c] <= '0;
       end
     end else begin
       rx_prev_ok <= 1'b1;
@@ -240,7 +240,7 @@ module cd_crd_fv (
         rx_base[c]    <= rx_base[c] + 8'(row_free[c]) + rx_release[c];
         rx_busy[c]    <= rx_busy[c] + 8'(arrive[c]) - 8'(row_free[c]);
         rx_prev[c]    <= crd_rtx_credits[c*8+:8];
-        rx_started[c] <= rx_started[c] + 8'(arrive[c]);
+        rx_skipped[c] <= rx_skipped[c] + rx_release[c];
       end
     end
   end
@@ -276,9 +276,10 @@ module cd_crd_fv (
     `CD_FV_ASSERT(a_grant_cap, lclk, lrst_n,
                   9'(rx_outstanding[c]) <= 9'(cfg_crd_alloc[c*8+:8]) + 9'(cfg_pool_cap))
 
-    // The parser's limit, counted in rows started, admits exactly the unused grant
+    // The parser's limit trails the grant by exactly the rows released, so
+    // counted in rows started it admits exactly the unused grant
     `CD_FV_ASSERT(a_upk_limit, lclk, lrst_n,
-                  8'(crd_upk_limit[c*8+:8] - rx_started[c]) == rx_unused[c])
+                  8'(crd_rtx_credits[c*8+:8] - crd_upk_limit[c*8+:8]) == rx_skipped[c])
   end
 
   // Receiver: all outstanding grants fit the buffer beside the head rows
