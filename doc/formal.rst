@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-We prove with SymbiYosys the properties that simulation misses most easily: FIFO order and occupancy, credit conservation in cd_crd and the freeing of replay entries in cd_rtx. Each proof has a harness in ``dv/formal`` that instantiates one RTL module, drives its inputs only as the interface allows, keeps a small reference model beside it and states properties about the module's ports. The RTL is read unchanged with Yosys ``read_slang``, and the bound checkers are not part of the proofs.
+We prove with SymbiYosys the properties that simulation misses most easily: FIFO order and occupancy, credit conservation in cd_crd, the freeing of replay entries in cd_rtx, the alternating bit of the sideband and the Q-Channel handshake. Each proof has a harness in ``dv/formal`` that instantiates one RTL module, drives its inputs only as the interface allows, keeps a small reference model beside it and states properties about the module's ports. The RTL is read unchanged with Yosys ``read_slang``, and the bound checkers are not part of the proofs.
 
 ``make formal`` runs every task of every ``.sby`` file in ``dv/formal`` and then simulates the same harnesses in Verilator. A task passes only when SymbiYosys reports PASS. FAIL, UNKNOWN (an induction that did not close), ERROR, a missing tool and a run past five minutes are all failures, and the run ends with a line ``N passed, N failed``. Results and counterexample traces land in ``build/formal/<file>_<task>``, for example ``build/formal/cd_crd_tx/engine_0/trace.vcd``.
 
@@ -77,9 +77,52 @@ Property                    Meaning
 ``a_grant_cap``             the outstanding grant stays within the allocation plus the cap
 ``a_grant_fits_buffer``     the outstanding grants of all classes together are at most 187
                             rows, the 192-row buffer less one head row per class
+``a_upk_limit``             ``crd_rtx_credits`` less ``crd_upk_limit`` equals the rows
+                            released since initialisation. The sender charges released
+                            rows as used and never sends them, so counted in rows
+                            started the parser admits exactly the unused grant
 ==========================  ===========================================================
 
-The tasks split the work. ``tx`` proves the sender properties. ``rx_base`` proves the configuration, loan cap and link-down helpers, and ``rx_class0`` to ``rx_class4`` take those as assumptions and prove each class's receiver properties. ``a_grant_fits_buffer`` adds the five classes together, and neither k-induction nor PDR closed within several minutes on that sum, so ``rx_sum`` checks it by bounded model checking to depth 6 at the reset allocation (RD 1, WR 19, RSP 17, ST 19, RAW 5, cap 96). Depth 6 covers reset, link initialisation and four cycles of lending and release. The pool conservation it rests on is asserted in the cd_crd bound checker, and the Verilator run below reaches 187 outstanding rows.
+The tasks split the work. ``tx`` proves the sender properties. ``rx_base`` proves the configuration, loan cap and link-down helpers, and ``rx_class0`` to ``rx_class4`` take those as assumptions and prove each class's receiver properties except ``a_upk_limit``. ``rx_limit`` takes the same assumptions and proves ``a_upk_limit`` for all five classes in a few seconds. Inside the class tasks the same property made each induction three times slower. Counting only the loaned rows of a release into the parser's offset, instead of all released rows, fails ``rx_limit``. ``a_grant_fits_buffer`` adds the five classes together, and neither k-induction nor PDR closed within several minutes on that sum, so ``rx_sum`` checks it by bounded model checking to depth 6 at the reset allocation (RD 1, WR 19, RSP 17, ST 19, RAW 5, cap 96). Depth 6 covers reset, link initialisation and four cycles of lending and release. The pool conservation it rests on is asserted in the cd_crd bound checker, and the Verilator run below reaches 187 outstanding rows.
+
+cd_sbd
+------
+
+We prove the sequence bit of the sideband frames. Serial frames take 256 ``aclk`` cycles each, far too deep for a proof, so the task cuts the wire ends with Yosys ``cutpoint``: the receiver's frame outputs, the serializer's ready and the outputs of the two ``cd_async_fifo`` towards cd_trn become free inputs. Any frame can then arrive in any cycle with any CRC, and the serializer takes frames whenever it likes, which covers every wire behaviour and more. ``lclk`` is tied to ``aclk``. The only assumption beyond reset is that no client hands over the RESET opcode, which only cd_sbd sends.
+
+The harness keeps the reference of the specification's rules: our RESET is acknowledged by an ACK with bit 0 and opcode RESET, a frame taken from a client gets the bit of the next new frame, an ACK with its bit and opcode completes it and flips the next bit, and the partner's RESET sets both the outstanding frame's bit and the next bit to 0.
+
+=====================  ===================================================================
+Property               Meaning
+=====================  ===================================================================
+``a_reset_first``      before our RESET is acknowledged only RESET goes out, with bit 0
+``a_frame``            after it every data frame is the outstanding frame, opcode and
+                       payload unchanged, so a retry repeats the frame
+``a_seq``              every data frame carries the reference bit, so new frames
+                       alternate and the first after either RESET uses 0
+``a_retry_repeats``    a transmission of a frame already sent repeats the bit of the one
+                       before, or uses 0 if the partner's RESET came in between
+=====================  ===================================================================
+
+Helpers ``h_*`` tie the reference to ``sbd_up_q``, ``sbd_out_*`` and ``sbd_tx_seq``, and k-induction closes at depth 2. With ``abc pdr`` and no helpers the proof did not finish in five minutes. With the bit flip on an ACK removed from cd_sbd, the helpers fail, and without the helpers ``a_seq`` fails by bounded model checking at step 5. The cover task reaches a second frame with bit 1, a retry and a retry after the partner's RESET.
+
+cd_pwr_qch
+----------
+
+The harness drives QREQn as a legal AMBA Q-Channel controller: it may fall only while QACCEPTn is high and QDENY low, and rise only while QACCEPTn is low or QDENY high. The other inputs (quiet and asleep reports, link state, sideband messages and their handshakes, the configuration) are free in every cycle. Each property compares a change of an output with QREQn in the cycle before, because a controller may move QREQn as soon as it sees the answer.
+
+=======================  ================================================================
+Property                 Meaning
+=======================  ================================================================
+``a_accept_xor_deny``    QACCEPTn low and QDENY high never together
+``a_accept_fall``        QACCEPTn falls only while QREQn is low
+``a_accept_rise``        QACCEPTn rises only once QREQn is high again
+``a_deny_rise``          QDENY rises only while QREQn is low and QACCEPTn high
+``a_deny_fall``          QDENY falls only once QREQn is high again
+``a_reset_run``          the first cycle after reset is Q_RUN (QACCEPTn high, QDENY low)
+=======================  ================================================================
+
+``abc pdr`` proves these without helpers. A fault that also raises our own QDENY when we deny the partner's request was found (``a_deny_fall``, step 15). The cover task reaches an accept, a deny and the exit from Q_STOPPED. ``cd_pwr_chk`` runs the four transition properties as concurrent assertions in the cd_pwr unit testbench and every top-level test, and ``cd_sbd_chk`` does the same for the cd_sbd properties.
 
 cd_rtx
 ------
@@ -106,30 +149,35 @@ Together ``a_replay_payload`` and ``a_seq_open`` show that the flit sent with se
 Simulation of the harnesses
 ---------------------------
 
-``cd_fv_tb.sv`` instantiates every harness (cd_fifo at depths 1, 3 and 4, cd_async_fifo at ``ADDR_W`` 1 and 2, cd_crd and cd_rtx_tx) and drives the free inputs at random, with resets of the link domain and of either FIFO side now and then, ``lan_rtx_ready`` switching between the x16, x8 and x4 rhythms, and ACKs that come often or seldom. All port properties run there as concurrent assertions. The run fails if a tracked transaction never left a FIFO, no credit release happened, no tracked replay beat was sent, or the replay window never reached 32 flits.
+``cd_fv_tb.sv`` instantiates the harnesses of cd_fifo (at depths 1, 3 and 4), cd_async_fifo (at ``ADDR_W`` 1 and 2), cd_crd and cd_rtx_tx and drives the free inputs at random, with resets of the link domain and of either FIFO side now and then, ``lan_rtx_ready`` switching between the x16, x8 and x4 rhythms, and ACKs that come often or seldom. All port properties run there as concurrent assertions. The cd_sbd harness needs its cut points to see frames at all, so it is left out, and so is the cd_pwr_qch harness. Their properties run instead as concurrent assertions in ``cd_sbd_chk`` and ``cd_pwr_chk``, in the unit testbenches and every top-level test. The run fails if a tracked transaction never left a FIFO, no credit release happened, no tracked replay beat was sent, or the replay window never reached 32 flits.
 
 Results
 -------
 
-Measured with ``make formal`` (two tasks at a time, Yosys 0.69, Verilator 5.052) on the shared build machine, 3 minutes 21 seconds in all. Times changed by up to 60 percent between runs with the load from other jobs.
+Measured with ``make formal`` (two tasks at a time, Yosys 0.69, Verilator 5.052) on the shared build machine under heavy load from other jobs, 6 minutes 23 seconds in all, with 25 passed and 0 failed. Times changed by a factor of up to ten between runs with that load. In an earlier run under the heaviest load ``cd_crd rx_base`` and ``rx_class0`` ran past the five-minute limit and failed, and they passed in about 40 seconds each when run again alone.
 
 ===============================  ======================  ========================  =========
 Task                             Engine                  Result                    Time (s)
 ===============================  ======================  ========================  =========
-cd_fifo d1, d3, d4               abc pdr                 proved                    1, 2, 4
-cd_fifo cover                    smtbmc yices            all covers reached        1
-cd_async_fifo a1                 abc pdr                 proved                    58
-cd_async_fifo a2                 abc bmc3                bounded, depth 28         70
-cd_async_fifo cover              smtbmc yices            all covers reached        3
-cd_crd tx                        smtbmc yices, k = 1     proved                    3
-cd_crd rx_base                   smtbmc yices, k = 1     proved                    5
-cd_crd rx_class0 to rx_class4    smtbmc yices, k = 1     proved                    12 to 15
-cd_crd rx_sum                    smtbmc yices            bounded, depth 6          5
-cd_crd cover                     smtbmc yices            all covers reached        2
-cd_rtx_tx x16                    smtbmc yices, k = 8     proved (x16 rhythm)       42
-cd_rtx_tx any_rhythm             abc bmc3                bounded, depth 16         49
-cd_rtx_tx cover                  smtbmc yices            all covers reached        49
-Harnesses in Verilator           200,000 cycles, seed 1  passed                    about 25
+cd_fifo d1, d3, d4               abc pdr                 proved                    2, 5, 8
+cd_fifo cover                    smtbmc yices            all covers reached        3
+cd_async_fifo a1                 abc pdr                 proved                    99
+cd_async_fifo a2                 abc bmc3                bounded, depth 28         100
+cd_async_fifo cover              smtbmc yices            all covers reached        6
+cd_crd tx                        smtbmc yices, k = 1     proved                    8
+cd_crd rx_base                   smtbmc yices, k = 1     proved                    13
+cd_crd rx_class0 to rx_class4    smtbmc yices, k = 1     proved                    29 to 35
+cd_crd rx_limit                  smtbmc yices, k = 1     proved                    4
+cd_crd rx_sum                    smtbmc yices            bounded, depth 6          15
+cd_crd cover                     smtbmc yices            all covers reached        5
+cd_rtx_tx x16                    smtbmc yices, k = 8     proved (x16 rhythm)       78
+cd_rtx_tx any_rhythm             abc bmc3                bounded, depth 16         88
+cd_rtx_tx cover                  smtbmc yices            all covers reached        83
+cd_sbd prove                     smtbmc yices, k = 2     proved (wire ends cut)    4
+cd_sbd cover                     smtbmc yices            all covers reached        5
+cd_pwr_qch prove                 abc pdr                 proved                    5
+cd_pwr_qch cover                 smtbmc yices            all covers reached        8
+Harnesses in Verilator           200,000 cycles, seed 1  passed                    89
 ===============================  ======================  ========================  =========
 
 The Verilator time includes the build. The run itself takes about 2 seconds.
@@ -139,4 +187,4 @@ Faults injected by hand into copies of the RTL were caught as follows, which sho
 Not covered
 -----------
 
-The cd_upk B queue and row accounting have no proof yet. The credit sum and cd_async_fifo at four entries are bounded as stated above, and cd_rtx is proved without bound only at the x16 rhythm.
+The cd_upk B queue and row accounting have no proof yet. The credit sum and cd_async_fifo at four entries are bounded as stated above, and cd_rtx is proved without bound only at the x16 rhythm. The cd_sbd proof leaves out the serializer, the receiver and the crossings to cd_trn, which only the cd_sbd unit testbench checks, and the Q-Channel proof covers ``cd_pwr_qch`` alone, without the link-domain half of cd_pwr that reports quiet and asleep.

@@ -96,12 +96,12 @@ cd_pck    42,778   4,911       none                     58           ``axs_pck_w
                                                                      ``pck_crd_use_slots`` (18)
 cd_upk    119,798  23,137      30 64x64                 92.0         ``stm_upk_st_ready`` through the reader room check and the read
                                                                      arbitration to the link table ``u_buf.buf_next_q`` (21)
-cd_crd    5,178    664         none                     122          ``cfg_pool_cap`` to ``crd_rtx_reclaim`` (27)
+cd_crd    5,557    704         none                     282          ``pck_crd_starved`` to ``crd_pck_avail_next`` (12)
 cd_rtx    41,774   8,646       8 128x64                 229          ``u_tx.tx_acked`` to ``u_tx.tx_seq_s1`` (26)
 cd_lan    58,919   7,796       none                     471          ``trn_lan_tx_mode`` to ``lan_rtx_ready`` (8)
-cd_trn    7,770    887         none                     846          ``sbd_trn_msg`` to ``map_tx`` (14)
-cd_sbd    5,271    786         none                     601          ``pwr_sbd_valid`` to ``sbd_pwr_ready`` (5)
-cd_pwr    3,913    544         none                     666          ``stm_pwr_idle`` to ``u_wpol.wpol_x4_sum`` (12)
+cd_trn    7,898    900         none                     890          ``sbd_trn_msg`` to ``map_far`` (12)
+cd_sbd    5,210    783         none                     643          ``pwr_sbd_valid`` to ``sbd_pwr_ready`` (4)
+cd_pwr    4,060    566         none                     641          ``cfg_wpol_thr`` to ``u_wpol.wpol_x8_s1`` (17)
 cd_reg    13,602   2,078       none                     222          ``psel`` to ``prdata`` (12)
 cd_top    444,343  83,331      48 32x46, 55 64x64,      91.0         ``u_upk.u_prs.prs_stg_fill`` through the reader room check to
                                21 128x64                             ``u_upk.g_rdr[2].u_rdr.rdr_phase_q``
@@ -253,12 +253,12 @@ Each of the five small units was synthesized with ``make synth UNIT=<unit>`` fro
 =========  ============  ===============  ==============================================  ======
 Unit       Cells         Checked outputs  Skipped outputs                                 Result
 =========  ============  ===============  ==============================================  ======
-cd_pwr     4,040         19               ``pwr_sbd_msg``                                 pass
-cd_sbd     5,195         12               ``sbd_trn_msg``, ``sbd_pwr_msg``,               pass
+cd_pwr     4,060         19               ``pwr_sbd_msg``                                 pass
+cd_sbd     5,210         13               ``sbd_trn_msg``, ``sbd_pwr_msg``,               pass
                                           ``sbd_reg_msg``
 cd_reg     13,602        28               ``prdata``, ``reg_sbd_msg``                     pass
-cd_crd     5,178         9                ``crd_pck_lm_data``                             pass
-cd_trn     7,803         22               ``trn_sbd_msg``, ``trn_pck_wlm_data``           pass
+cd_crd     5,557         9                ``crd_pck_lm_data``                             pass
+cd_trn     7,898         22               ``trn_sbd_msg``, ``trn_pck_wlm_data``           pass
 cd_pck     42,778        19               ``pck_rtx_data``                                pass
 cd_lan     58,941        10               ``lan_rtx_data``                                pass
 cd_axm     31,231        38               ``m_axi_wdata``, ``axm_pck_rsp_data``,          fail
@@ -297,7 +297,7 @@ utilization               45 percent    45 percent    44 percent    46 percent  
 run time                  18 minutes    16 minutes    14 minutes    36 minutes    23 minutes
 ========================  ============  ============  ============  ============  ============
 
-The cd_pwr run came before the check counted routed nets. The cell counts come from the synthesis step of each layout run, so those of cd_sbd and cd_trn differ a little from the table above, which was taken from earlier RTL. The slack after routing comes from OpenSTA with propagated clocks and the parasitics that OpenRCX extracted from the routed design (``6_final.spef``). The cell area includes the buffers that placement and timing repair added, so it is larger than the synthesis area in the table above. No sign-off DRC deck or LVS is run. The checks are the router's own and KLayout's check that every LEF cell has a layout.
+The cd_pwr run came before the check counted routed nets. The cell counts come from the synthesis step of each layout run, which used earlier RTL, so they differ a little from the synthesis table above. The layouts were not repeated after the answer timer of cd_pwr and cd_sbd and the TRAIN change of cd_trn. The slack after routing comes from OpenSTA with propagated clocks and the parasitics that OpenRCX extracted from the routed design (``6_final.spef``). The cell area includes the buffers that placement and timing repair added, so it is larger than the synthesis area in the table above. No sign-off DRC deck or LVS is run. The checks are the router's own and KLayout's check that every LEF cell has a layout.
 
 Layout was not run on these blocks:
 

@@ -46,4 +46,4 @@ Limits
 
 The dedicated allocation plus ``cfg_pool_cap`` must stay below 256 rows per class, so that a grant never runs more than 255 rows ahead and the sender's available count stays below 1,024 slots. Configuration is sampled at ``trn_link_init`` and must not change while the link is up.
 
-The checker ``cd_crd_chk.sv`` asserts the sender identity (available equals four times the grant minus used), that no charge exceeds the available credit, that lent rows stay under the cap, that pool rows plus lent rows stay constant after initialisation, and the LM handshake and format. It runs in the cd_pck unit testbench, where a second instance acts as the far receiver.
+The checker ``cd_crd_chk.sv`` asserts the sender identity (available equals four times the grant minus used), that no charge exceeds the available credit, that lent rows stay under the cap, that pool rows plus lent rows stay constant after initialisation, and the LM handshake and format. It also asserts the parser limit per class: ``crd_upk_limit`` always equals the dedicated allocation taken at ``trn_link_init``, plus every row freed since then, plus the rows on loan, modulo 256. So the parser admits exactly the rows the buffer has room for, and a release that returns lent rows moves the limit back with the loan. The checker runs in the cd_pck unit testbench, where a second instance acts as the far receiver, and in every top-level test.

@@ -47,7 +47,9 @@ The handshake runs on ``aclk`` in ``cd_pwr_qch``. The die whose SoC lowers QREQn
 
 The link domain is quiet when every ``*_pwr_idle`` input is high, ``rtx_pwr_tx_busy`` is low and ``trn_link_up`` is high, all for at least 16 ``lclk`` cycles in a row. The 16-cycle filter makes a short burst of activity last long enough to be seen through the two-flop synchronizer on the slower ``aclk``.
 
-The sideband sets the pace of the handshake. A frame and its quiet time take 384 ``aclk`` cycles, and the partner must send the ACK of PWR_REQ before its answer, so PWR_ACCEPT arrives about 900 cycles after PWR_REQ starts. A partner that is not quiet denies after a quarter of QACCEPT, so its PWR_DENY arrives about 1,550 cycles after PWR_REQ starts at the reset QACCEPT of 4,096. A frame that fails its CRC is sent again 1,536 cycles after it first started, which moves either answer out by that much (about 2,450 and 3,100 cycles). QACCEPT resets to 4,096 so that one retried frame still leaves about 1,000 cycles of margin. At the earlier 1,024 the margin was about 100 cycles, and one retry turned the request into a deny. The initiator starts its answer timer when cd_sbd takes PWR_REQ, not when the request is queued behind another frame.
+The sideband sets the pace of the handshake. A frame and its quiet time take 384 ``aclk`` cycles, and the partner must send the ACK of PWR_REQ before its answer, so PWR_ACCEPT arrives about 900 cycles after PWR_REQ starts. A partner that is not quiet denies after a quarter of QACCEPT, so its PWR_DENY arrives about 1,550 cycles after PWR_REQ starts at the reset QACCEPT of 4,096. A frame that fails its CRC is sent again 1,536 cycles after it first started, which moves either answer out by that much (about 2,450 and 3,100 cycles). QACCEPT resets to 4,096 so that one retried frame still leaves about 1,000 cycles of margin. At the earlier 1,024 the margin was about 100 cycles, and one retry turned the request into a deny.
+
+The initiator's answer time starts with the first bit of PWR_REQ on the sideband wire, as the specification defines it. cd_sbd pulses ``sbd_pwr_req_start`` in the cycle its serializer takes a PWR_REQ frame, and the first bit follows one cycle later. Until that pulse the timer is held at zero. This matters because the frame can wait a long time after cd_pwr hands it over. It waits in our queue while a training or register frame ahead of it is unacknowledged (with one retry, over 3,000 cycles), and once cd_sbd has taken it, behind an ACK we owe and the quiet time (up to 384 cycles). For example, with QACCEPT at 700, a PWR_REQ taken 300 cycles before its first bit and a PWR_ACCEPT that arrives 610 cycles after it, the request is accepted. A timer started when cd_sbd took the frame would have denied it 210 cycles early. QDENY rises QACCEPT + 1 cycles after the first bit when no answer has come. A retry of PWR_REQ does not restart the timer.
 
 The second PWR_ACCEPT, from the initiator to the partner, is our own addition to the message flow. Without it a partner that entered the state at once could go to sleep while the initiator, on its recheck, gives up, and the link would then need a full retrain. With it the partner's link stays up until the initiator has committed.
 
@@ -57,7 +59,7 @@ The initiator denies the request (QDENY high until QREQn rises, ports reopened) 
 Case                                                      Message sent
 ========================================================  ===========================================
 not quiet within CD_PWR_TMR.QACCEPT ``aclk`` cycles        none
-no answer within CD_PWR_TMR.QACCEPT after PWR_REQ leaves   PWR_ABORT
+no answer within CD_PWR_TMR.QACCEPT of PWR_REQ's first bit  PWR_ABORT
 PWR_DENY received                                          PWR_ABORT
 PWR_ACCEPT received but no longer quiet (a replay, say)    PWR_ABORT
 ========================================================  ===========================================
@@ -87,6 +89,7 @@ Port                    Dir  Use
 ``pwr_trn_sleep``       out  ``lclk``, parks cd_trn in SLEEP from ACTIVE, released to retrain on saved maps
 ``pwr_trn_wake``        out  ``lclk`` level, its rising edge starts a training in DOWN after OFF
 ``sbd_pwr_busy``        in   ``aclk``, a frame taken from cd_pwr waits for the partner's ACK
+``sbd_pwr_req_start``   in   ``aclk`` pulse, the serializer takes a PWR_REQ frame (first bit next cycle)
 ``sbd_pwr_lost``        in   ``aclk`` pulses, bit 1 a RESET frame received, bit 0 a LINK_DOWN frame
 ======================  ===  ===========================================================================
 
@@ -130,7 +133,7 @@ Port                    Dir  Use
 Verification
 ------------
 
-The unit testbench (``dv/unit/cd_pwr``) connects two cd_pwr back to back through a sideband model that carries one message at a time each way with a random delay of 100 to 300 ``aclk`` cycles. Each die has the reset and clock-gate structure of ``cd_top``, a PHY model (P1 to P0 in a configurable wake time plus up to two cycles of lane skew, 120 and 240 cycles to relock from P2 and P3, PLL lock lost in P2 and P3), a link-state model in place of cd_trn and a traffic model in which each request is staged, sent while the transmitter is on, received by the partner and held until the partner's ACK has been sent. The testbench checks that no die's link domain sleeps with work in flight either way, that every request completes, the Q-Channel sequence from the SoC side, STANDBY entry against the idle time, lane requests in STANDBY, the reported wake latency against its own count and against the 16-cycle target, and the reported power state against the state of the link domain.
+The unit testbench (``dv/unit/cd_pwr``) connects two cd_pwr back to back through a sideband model that carries one message at a time each way with a random delay of 100 to 300 ``aclk`` cycles after its first bit. The model can also hold a message back, first with its ready low as if other clients' frames were ahead of it, then after taking it as if an ACK and the quiet time were ahead, and it pulses ``sbd_pwr_req_start`` when a PWR_REQ goes on the wire. Each die has the reset and clock-gate structure of ``cd_top``, a PHY model (P1 to P0 in a configurable wake time plus up to two cycles of lane skew, 120 and 240 cycles to relock from P2 and P3, PLL lock lost in P2 and P3), a link-state model in place of cd_trn and a traffic model in which each request is staged, sent while the transmitter is on, received by the partner and held until the partner's ACK has been sent. The testbench checks that no die's link domain sleeps with work in flight either way, that every request completes, the Q-Channel sequence from the SoC side, STANDBY entry against the idle time, lane requests in STANDBY, the reported wake latency against its own count and against the 16-cycle target, and the reported power state against the state of the link domain.
 
 =============  ===================================================================================
 Case           What it does
@@ -146,10 +149,15 @@ work           traffic on both dies around random SLEEP and OFF requests
 wake_remote    work arriving at the partner while asleep wakes the link through QACTIVE
 wake_both      QREQn rising at the initiator within two ``aclk`` cycles of work at the partner
 random         all of the above at random, with a link-domain reset of one die
+qaccept_time   eight requests with QACCEPT at 700, each PWR_REQ held 300 to 1,500 cycles behind
+               other frames and 200 to 384 cycles behind an ACK and the quiet time. The answer
+               arrives about 600 cycles after the first bit (must be accepted) or after 1,000
+               cycles (QDENY must rise QACCEPT to QACCEPT + 3 cycles after the first bit). The
+               testbench predicts each outcome from the arrival time and requires both kinds
 wpol           a separate cd_pwr with a load model, a width model in place of cd_trn and a
                reference model of the policy in percent (see below)
 =============  ===================================================================================
 
 The ``wpol`` case (``tb_cd_pwr_wpol.sv``) drives flit events at fixed rates and checks, in order: no change while WPOL_EN is clear, x8 at 20 percent, x4 at 8 percent carried by the receive side, no change at 15 percent while at x4 (hysteresis), x16 at 66 percent, no narrowing in busy windows without data or in idle time, x16 on backlog, no narrowing by short bursts between idle times, x4 for light bursts whose gaps are shorter than the idle time, a return to x16 after an idle time with STANDBY off, and a narrowed idle transmitter that returns to x16 before it enters STANDBY. Thirty rounds with random windows, thresholds and loads follow. In every cycle the policy output must equal the reference model within the evaluation latency. Seeds 1 and 2 pass.
 
-The bound checker (``cd_pwr_chk``) asserts that the policy asks for x16 while disabled and after ``stby_due``, and the Q-Channel rules (never accept and deny together, accept only with the link domain asleep), that an unpowered link domain is held in reset with P3 requested, the order of the link-domain entry steps, the STANDBY rules above and the sideband handshake, and covers accept, deny, OFF, QACTIVE while asleep and each message sent. The cd_trn changes for SLEEP are exercised here only through the link-state model; no test yet runs cd_pwr with the real cd_trn and cd_lan.
+The bound checker (``cd_pwr_chk``) asserts that the policy asks for x16 while disabled and after ``stby_due``, and the Q-Channel rules (never accept and deny together, accept only with the link domain asleep, and the order of QREQn, QACCEPTn and QDENY that ``dv/formal/cd_pwr_qch.sby`` proves), that an unpowered link domain is held in reset with P3 requested, the order of the link-domain entry steps, the STANDBY rules above and the sideband handshake, and covers accept, deny, OFF, QACTIVE while asleep and each message sent. The cd_trn changes for SLEEP are exercised here only through the link-state model; no test yet runs cd_pwr with the real cd_trn and cd_lan.

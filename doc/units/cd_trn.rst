@@ -69,6 +69,16 @@ The link-layer-reset flag is set by reset, by link loss (LINK_DOWN or RESET from
 
 TRAIN is taken as a retrain in ACTIVE because of a race with the partner's reset. When the partner's link domain is reset, its LINK_DOWN frame can still be on the sideband when software writes TRAIN on our side. Were TRAIN ignored in ACTIVE, the frame would then take us to DOWN and neither die would train. As a retrain, TRAIN takes us to PLL and REQ first, and a LINK_DOWN or RESET that arrives while we wait for the partner's request only makes us send the request again.
 
+We keep a written TRAIN (``trn_keep``) until the partner's TRAIN_REQ answers it in REQ, or until the link is ACTIVE, and a LINK_DOWN or RESET that arrives meanwhile restarts training at PLL with the link-layer-reset flag instead of going to DOWN. The TRAIN_REQ sent then has the retrain flag clear, so a partner in DOWN takes it. This covers every order and offset of the race:
+
+* the LINK_DOWN arrives in DOWN before TRAIN is written, and TRAIN starts a normal training;
+* TRAIN is written in ACTIVE and the LINK_DOWN arrives in PLL or REQ, and we send the request again;
+* TRAIN and the LINK_DOWN arrive in the same cycle, and the loss goes to PLL with a new epoch, as TRAIN in DOWN would;
+* a retrain was already under way when TRAIN was written (a die whose partner stopped sending often retrains first), and the LINK_DOWN arrives in any training state, and we go to PLL;
+* the partner's TRAIN_REQ arrives in DOWN in the same cycle as TRAIN with AUTO_TRAIN clear, and we train.
+
+Our first TRAIN_REQ carries the retrain flag when TRAIN was written in ACTIVE, and a partner in DOWN ignores it as stale. A partner that has already left DOWN takes it, and the request we send after the LINK_DOWN is then no newer than the epoch it adopted and is ignored. A TRAIN written in the cycle in which the partner's request completes REQ counts as answered. These cases were worked through by hand. No unit testbench contains cd_trn, and the top-level test of the race is written separately.
+
 Every step from PLL to SYNC must finish within 32,767 cycles (``TIMEOUT_W`` of 15 bits). A time-out restarts training as a link loss.
 
 ``cfg_train``, ``cfg_retrain``, ``cfg_disable`` and ``rtx_trn_retrain`` act on their rising edge, so either a pulse or a level works. ``upk_trn_fatal_err`` is a one-cycle pulse and is handled as DISABLE, so LINK_DOWN goes to the partner and the die returns to DOWN.

@@ -25,7 +25,7 @@ These work in the top-level tests named after them (two dies through lane models
 - a reset of either clock domain of either die in mid-traffic, during training and during SLEEP, with SLVERR for the transactions the link lost and cut stream packets closed at the partner (`reset_link_a`, `reset_aux_a`, `reset_link_b`, `reset_aux_b`, `reset_train`, `reset_sleep`);
 - the register map, the header in `sw/` checked against it over DPI-C, remote register access, the error status with a fatal protocol error taking the link down, and the counters (`reg_access`, `reg_header`, `reg_remote`, `reg_errors`, `reg_counters`, `reg_counters_mixed`, `reg_counters_lane`).
 
-Every unit also has a self-checking unit test, the retry protocol is model-checked in Murphi, and FIFOs, credits and replay-entry freeing have SymbiYosys proofs.
+Every unit also has a self-checking unit test, the retry protocol is model-checked in Murphi, and FIFOs, credits, the parser limit, replay-entry freeing, the sideband's alternating bit and the Q-Channel handshake have SymbiYosys proofs.
 
 ## Running
 
@@ -84,10 +84,10 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 | exposed STANDBY wake beyond the PHY wake time (single beat, single AR) | 16 cycles | 2 cycles at worst over 8 wakes | `make test TEST=pm_residency SEED=2 LOAD=5` |
 | width policy | x8 and x4 under light load | x8 at 21.6 % load, x4 at 5.0 %, held at 32.1 % and 12.8 %, back to x16 205 cycles into a backlog | `make test TEST=width_policy SEED=1` |
 | training to ACTIVE | 20,000 cycles | about 12,700 cycles | `make test TEST=bringup_x16 SEED=1` |
-| top-level and unit tests | | 135 passed, 6 known-fail (listed below) | `make test` |
+| top-level and unit tests | | 135 passed, 6 known-fail (listed below), measured before the two `cd_pwr.qaccept_time` rows were added, which pass when run alone | `make test` |
 | line and branch coverage per unit | 90 % | 94.8 % (cd_trn branches) at worst, every cover point of the test plan reached | `make coverage` |
 | Murphi models | | 7 runs pass, up to 5.6 million states | `make model` |
-| formal proofs | | 20 passed, 0 failed | `make formal` |
+| formal proofs | | 25 passed, 0 failed | `make formal` |
 | planted faults | | 25 killed, 4 proved equivalent by committed Yosys scripts, 1 waived | `make mutants` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 91.0 ps on `lclk`, 3,472.5 ps on `aclk`, no failing endpoint (444,343 cells) | `make synth` |
 | worst setup slack per unit | 0 ps | every unit positive, cd_pck lowest at 58 ps (doc/synthesis.rst) | `make synth UNIT=<unit>` |
@@ -103,17 +103,15 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - `reg_counters_fer` seed 4: die B's CD_CRC_ERRS reads 14 where the lane monitor counts 15 damaged flits, of which it framed 14. Whether a damaged flit that the receiver does not frame counts as a CRC error is not settled, and the test does not yet tell the two apart. It passed before `retry_fer` was lengthened to 480 packets.
 - `model_cases` seeds 1 (all five cases), 3 (`width_cross_ack_lost`, a retrain intervenes) and 5 (`replay_cut_by_ack`, each ACK arrives 2 to 6 cycles after the replay of that flit starts, so none is cut), and `nak_cross` (traffic pauses, so the receiver is not discarding when the crossing NAK arrives): the stimulus does not reach the case, and each test fails saying so. The rule for crossing NAKs is in the Murphi model, cd_rtx and its unit test.
 - Unit size: cd_upk has 119,798 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine. Its sub-blocks are each below that, and doc/synthesis.rst gives where the cells go. cd_axs, at 60,058, has no margin.
-- Layout was run for cd_pwr, cd_crd, cd_sbd, cd_reg and cd_trn only. The larger units were not laid out.
+- Layout was run for cd_pwr, cd_crd, cd_sbd, cd_reg and cd_trn only, and before the answer timer change of cd_pwr and cd_sbd and the TRAIN change of cd_trn, which were synthesized and checked from X but not laid out again. The larger units were not laid out.
 - The gate-level check from X fails on cd_axm, cd_rtx and cd_stm, where narrow fields that a valid qualifies (AXI fields, credit fields, the stream sideband) have no reset and stay X while their valid is low. The check was not run on cd_axs, cd_upk or cd_top, and the top-level test on the `cd_top` netlist was not run.
 - Framing after a bit error: one flipped bit can turn a data flit's type byte to zero, and if the next beat also starts with zero the receiver frames the flit two beats late. Such a window passes both CRCs, so payload would be taken as a header. Only the discarding receiver checks byte 128 against this.
 - A receiver that missed a width LM discards every flit until the replay goes back to the old width, and a receiver whose ACK of the LM was lost takes one CRC error and a NAK when the LM is replayed at the old width.
 - With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE. Widening on a backlog takes about 205 cycles.
-- The Q-Channel answer timer starts when cd_sbd takes PWR_REQ rather than when the frame begins on the sideband, so a deny can come up to about 384 `aclk` cycles early.
-- A TRAIN written while the partner's LINK_DOWN frame is in flight now starts a retrain, but no test races the two.
+- A TRAIN written while the partner's LINK_DOWN frame is in flight is kept until the partner's request answers it, in every order and offset worked through in doc/units/cd_trn.rst, but no test races the two yet. No unit testbench contains cd_trn.
 - cd_stm_tx now holds a port beat for one cycle while a cut packet's closing beat sits in its input register, so that the next packet of that TID is not taken as a drop. No test produces that timing, and `make synth` of cd_top was run before this change, which adds one gate to the `s_axis_tready` path.
 - The raw flit queues of cd_stm rely on the RAM keeping its read data until the next read, which holds for the wrapper's model and has not been checked against the macros' own.
 - The segment staging of cd_axs_wstage, cd_axm_rstage and cd_stm_tx is one shared module now, but the message builder and emission stage behind it are still written out in each of the three.
-- No checker assertion covers the per-class parser limit of cd_crd; only the cd_pck unit test compares it with the far sender's rows.
 - Coverage counts Verilator's statement blocks and branch arms rather than every source line, and `cd_top.v` is excluded whole.
 - The equivalence proof of m21 fixes the queue's width in its script instead of reading it from the product.
 - `make model` (about 13 minutes) is not run by `.ci/run`. The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes; doc/retry_model.rst says what each leaves out.
