@@ -101,7 +101,7 @@ cd_rtx    41,774   8,646       8 128x64                 229          ``u_tx.tx_a
 cd_lan    58,919   7,796       none                     471          ``trn_lan_tx_mode`` to ``lan_rtx_ready`` (8)
 cd_trn    7,898    900         none                     890          ``sbd_trn_msg`` to ``map_far`` (12)
 cd_sbd    5,210    783         none                     643          ``pwr_sbd_valid`` to ``sbd_pwr_ready`` (4)
-cd_pwr    4,060    566         none                     641          ``cfg_wpol_thr`` to ``u_wpol.wpol_x8_s1`` (17)
+cd_pwr    4,132    572         none                     680          ``lnk_in_reset`` to ``pwr_reg_pstate`` (3)
 cd_reg    13,602   2,078       none                     222          ``psel`` to ``prdata`` (12)
 cd_top    444,343  83,331      48 32x46, 55 64x64,      91.0         ``u_upk.u_prs.prs_stg_fill`` through the reader room check to
                                21 128x64                             ``u_upk.g_rdr[2].u_rdr.rdr_phase_q``
@@ -253,7 +253,7 @@ Each of the five small units was synthesized with ``make synth UNIT=<unit>`` fro
 =========  ============  ===============  ==============================================  ======
 Unit       Cells         Checked outputs  Skipped outputs                                 Result
 =========  ============  ===============  ==============================================  ======
-cd_pwr     4,060         19               ``pwr_sbd_msg``                                 pass
+cd_pwr     4,132         19               ``pwr_sbd_msg``                                 pass
 cd_sbd     5,210         13               ``sbd_trn_msg``, ``sbd_pwr_msg``,               pass
                                           ``sbd_reg_msg``
 cd_reg     13,602        28               ``prdata``, ``reg_sbd_msg``                     pass

@@ -49,7 +49,7 @@ The link domain is quiet when every ``*_pwr_idle`` input is high, ``rtx_pwr_tx_b
 
 The sideband sets the pace of the handshake. A frame and its quiet time take 384 ``aclk`` cycles, and the partner must send the ACK of PWR_REQ before its answer, so PWR_ACCEPT arrives about 900 cycles after PWR_REQ starts. A partner that is not quiet denies after a quarter of QACCEPT, so its PWR_DENY arrives about 1,550 cycles after PWR_REQ starts at the reset QACCEPT of 4,096. A frame that fails its CRC is sent again 1,536 cycles after it first started, which moves either answer out by that much (about 2,450 and 3,100 cycles). QACCEPT resets to 4,096 so that one retried frame still leaves about 1,000 cycles of margin. At the earlier 1,024 the margin was about 100 cycles, and one retry turned the request into a deny.
 
-The initiator's answer time starts with the first bit of PWR_REQ on the sideband wire, as the specification defines it. cd_sbd pulses ``sbd_pwr_req_start`` in the cycle its serializer takes a PWR_REQ frame, and the first bit follows one cycle later. Until that pulse the timer is held at zero. This matters because the frame can wait a long time after cd_pwr hands it over. It waits in our queue while a training or register frame ahead of it is unacknowledged (with one retry, over 3,000 cycles), and once cd_sbd has taken it, behind an ACK we owe and the quiet time (up to 384 cycles). For example, with QACCEPT at 700, a PWR_REQ taken 300 cycles before its first bit and a PWR_ACCEPT that arrives 610 cycles after it, the request is accepted. A timer started when cd_sbd took the frame would have denied it 210 cycles early. QDENY rises QACCEPT + 1 cycles after the first bit when no answer has come. A retry of PWR_REQ does not restart the timer.
+The initiator's answer time starts with the first bit of PWR_REQ on the sideband wire, as the specification defines it. cd_sbd pulses ``sbd_pwr_req_start`` in the cycle its serializer takes a PWR_REQ frame, and the first bit follows one cycle later. Until that pulse the timer is held at zero. This matters because the frame can wait a long time after cd_pwr hands it over. It waits in our queue while a training or register frame ahead of it is unacknowledged (with one retry, over 3,000 cycles), and once cd_sbd has taken it, behind an ACK we owe and the quiet time (up to 384 cycles). For example, with QACCEPT at 700, a PWR_REQ taken 300 cycles before its first bit and a PWR_ACCEPT that arrives 610 cycles after it, the request is accepted. A timer started when cd_sbd took the frame would have denied it 210 cycles early. QDENY rises QACCEPT + 1 cycles after the first bit when no answer has come. A retry of PWR_REQ does not restart the timer. A pulse counts only once cd_sbd has taken our PWR_REQ from ``pwr_sbd_*``, because before that it can come from the retry of an earlier PWR_REQ that still waits for its ACK while our new one waits behind the PWR_ABORT of the earlier request.
 
 The second PWR_ACCEPT, from the initiator to the partner, is our own addition to the message flow. Without it a partner that entered the state at once could go to sleep while the initiator, on its recheck, gives up, and the link would then need a full retrain. With it the partner's link stays up until the initiator has committed.
 

@@ -110,6 +110,7 @@ module cd_pwr_qch #(
 
   reg [3:0] qch_state;
   reg qch_initiator;
+  reg qch_req_taken;
   reg qch_req_on_wire;
   reg qch_off_q;
   reg [15:0] qch_timer;
@@ -173,6 +174,7 @@ module cd_pwr_qch #(
     if (!arst_n) begin
       qch_state       <= ST_RUN;
       qch_initiator   <= 1'b0;
+      qch_req_taken   <= 1'b0;
       qch_req_on_wire <= 1'b0;
       qch_off_q       <= 1'b0;
       qch_timer       <= 16'd0;
@@ -258,6 +260,7 @@ module cd_pwr_qch #(
             tx_push         <= 1'b1;
             tx_op           <= CD_SB_PWR_REQ;
             qch_timer       <= 16'd0;
+            qch_req_taken   <= 1'b0;
             qch_req_on_wire <= 1'b0;
             qch_state       <= ST_ASK;
           end
@@ -413,10 +416,16 @@ module cd_pwr_qch #(
 
       // The answer time runs from the start of PWR_REQ on the sideband wire.
       // The frame may wait behind other frames and their ACKs for a long time
-      // after cd_sbd takes it, so the timer stays at zero until then.
+      // after cd_sbd takes it, so the timer stays at zero until then. A start
+      // counts only once cd_sbd has taken our PWR_REQ, because until then it
+      // can be the retry of an earlier one that still waits for its ACK.
+      if ((qch_state == ST_ASK) && tx_valid && tx_ready &&
+          (tx_msg[MSG_W-1-:OP_W] == CD_SB_PWR_REQ)) begin
+        qch_req_taken <= 1'b1;
+      end
       if ((qch_state == ST_ASK) && !qch_req_on_wire) begin
         qch_timer <= 16'd0;
-        if (tx_req_start) begin
+        if (tx_req_start && qch_req_taken) begin
           qch_req_on_wire <= 1'b1;
         end
       end
