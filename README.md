@@ -108,7 +108,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - Framing after a bit error: one flipped bit can turn a data flit's type byte to zero, and if the next beat also starts with zero the receiver frames the flit two beats late. Such a window passes both CRCs, so payload would be taken as a header. Only the discarding receiver checks byte 128 against this.
 - A receiver that missed a width LM discards every flit until the replay goes back to the old width, and a receiver whose ACK of the LM was lost takes one CRC error and a NAK when the LM is replayed at the old width.
 - With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE. Widening on a backlog takes about 205 cycles.
-- The Q-Channel answer time starts with the first bit of PWR_REQ on the sideband, so while PWR_REQ cannot get onto the sideband at all (for example while the partner's auxiliary domain is held in reset and the frame ahead of it is never acknowledged) the initiator keeps its ports closed and gives no answer. Before the change it denied QACCEPT cycles after the request.
+- The Q-Channel answer time starts with the first bit of PWR_REQ on the sideband, so while PWR_REQ cannot get onto the sideband at all (for example while the partner's auxiliary domain is held in reset and the frame ahead of it is never acknowledged) the initiator keeps its ports closed and gives no answer until the frame goes out. Link loss does not end the wait either.
 - A TRAIN written while the partner's LINK_DOWN frame is in flight is kept until the partner's request answers it, in every order and offset worked through in doc/units/cd_trn.rst, but no test races the two yet. No unit testbench contains cd_trn.
 - cd_stm_tx now holds a port beat for one cycle while a cut packet's closing beat sits in its input register, so that the next packet of that TID is not taken as a drop. No test produces that timing, and `make synth` of cd_top was run before this change, which adds one gate to the `s_axis_tready` path.
 - The raw flit queues of cd_stm rely on the RAM keeping its read data until the next read, which holds for the wrapper's model and has not been checked against the macros' own.
