@@ -154,33 +154,33 @@ Simulation of the harnesses
 Results
 -------
 
-Measured with ``make formal`` (two tasks at a time, Yosys 0.69, Verilator 5.052) on the shared build machine under heavy load from other jobs, 6 minutes 23 seconds in all, with 25 passed and 0 failed. Times changed by a factor of up to ten between runs with that load. In an earlier run under the heaviest load ``cd_crd rx_base`` and ``rx_class0`` ran past the five-minute limit and failed, and they passed in about 40 seconds each when run again alone.
+Measured with ``make formal`` (two tasks at a time, Yosys 0.69, Verilator 5.052) on the shared build machine with other jobs running, 3 minutes 40 seconds in all, with 25 passed and 0 failed. Times changed by a factor of up to ten between runs with the load from other jobs. In an earlier run under the heaviest load ``cd_crd rx_base`` and ``rx_class0`` ran past the five-minute limit and failed, and they passed in about 40 seconds each when run again alone.
 
 ===============================  ======================  ========================  =========
 Task                             Engine                  Result                    Time (s)
 ===============================  ======================  ========================  =========
-cd_fifo d1, d3, d4               abc pdr                 proved                    2, 5, 8
-cd_fifo cover                    smtbmc yices            all covers reached        3
-cd_async_fifo a1                 abc pdr                 proved                    99
-cd_async_fifo a2                 abc bmc3                bounded, depth 28         100
-cd_async_fifo cover              smtbmc yices            all covers reached        6
-cd_crd tx                        smtbmc yices, k = 1     proved                    8
-cd_crd rx_base                   smtbmc yices, k = 1     proved                    13
-cd_crd rx_class0 to rx_class4    smtbmc yices, k = 1     proved                    29 to 35
-cd_crd rx_limit                  smtbmc yices, k = 1     proved                    4
-cd_crd rx_sum                    smtbmc yices            bounded, depth 6          15
-cd_crd cover                     smtbmc yices            all covers reached        5
-cd_rtx_tx x16                    smtbmc yices, k = 8     proved (x16 rhythm)       78
-cd_rtx_tx any_rhythm             abc bmc3                bounded, depth 16         88
-cd_rtx_tx cover                  smtbmc yices            all covers reached        83
-cd_sbd prove                     smtbmc yices, k = 2     proved (wire ends cut)    4
-cd_sbd cover                     smtbmc yices            all covers reached        5
-cd_pwr_qch prove                 abc pdr                 proved                    5
-cd_pwr_qch cover                 smtbmc yices            all covers reached        8
+cd_fifo d1, d3, d4               abc pdr                 proved                    2, 3, 6
+cd_fifo cover                    smtbmc yices            all covers reached        1
+cd_async_fifo a1                 abc pdr                 proved                    39
+cd_async_fifo a2                 abc bmc3                bounded, depth 28         60
+cd_async_fifo cover              smtbmc yices            all covers reached        3
+cd_crd tx                        smtbmc yices, k = 1     proved                    3
+cd_crd rx_base                   smtbmc yices, k = 1     proved                    7
+cd_crd rx_class0 to rx_class4    smtbmc yices, k = 1     proved                    16 to 21
+cd_crd rx_limit                  smtbmc yices, k = 1     proved                    2
+cd_crd rx_sum                    smtbmc yices            bounded, depth 6          9
+cd_crd cover                     smtbmc yices            all covers reached        3
+cd_rtx_tx x16                    smtbmc yices, k = 8     proved (x16 rhythm)       40
+cd_rtx_tx any_rhythm             abc bmc3                bounded, depth 16         43
+cd_rtx_tx cover                  smtbmc yices            all covers reached        62
+cd_sbd prove                     smtbmc yices, k = 2     proved (wire ends cut)    1
+cd_sbd cover                     smtbmc yices            all covers reached        3
+cd_pwr_qch prove                 abc pdr                 proved                    4
+cd_pwr_qch cover                 smtbmc yices            all covers reached        7
 Harnesses in Verilator           200,000 cycles, seed 1  passed                    89
 ===============================  ======================  ========================  =========
 
-The Verilator time includes the build. The run itself takes about 2 seconds.
+The Verilator time is from a run that included the build. The run itself takes about 2 seconds.
 
 Faults injected by hand into copies of the RTL were caught as follows, which shows that the properties are not vacuous: a FIFO full flag that never sets, ``in_ready`` that follows ``out_ready`` and a wrong read pointer wrap (cd_fifo d3), an ACK accepted one beyond the window (``h_acked``), a window of 33 flits (``a_window``, induction), a replay buffer write to the wrong row (``h_ram``) and a replay read of the wrong beat (``a_replay_payload``, in the proof and in Verilator).
 
