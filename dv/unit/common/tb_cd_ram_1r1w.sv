@@ -25,7 +25,11 @@ module tb_cd_ram_1r1w #(
   logic [ WIDTH-1:0] model                 [DEPTH];
   logic [ WIDTH-1:0] expected;
   bit                expected_valid = 1'b0;
+  logic [ WIDTH-1:0] held;
+  bit                held_valid = 1'b0;
   int                reads = 0;
+  int                noisy = 0;
+  bit                scramble;
 
   if (TILED) begin : g_tiles
     cd_ram_1r1w_tiles #(
@@ -65,16 +69,24 @@ module tb_cd_ram_1r1w #(
     return word[WIDTH-1:0];
   endfunction
 
-  // Read data holds between reads, and a read beside a write to the same address sees old data
+  // Read data is checked in the cycle after each read, and a read beside a
+  // write to the same address sees old data
   always @(posedge clk) begin
     if (expected_valid && rd_data != expected) begin
       $display("ERROR: ram %0dx%0d read %h, expected %h", DEPTH, WIDTH, rd_data, expected);
       errors++;
     end
+    if (!expected_valid && held_valid && rd_data != held) begin
+      noisy++;
+    end
+    expected_valid <= rd_en;
     if (rd_en) begin
-      expected       <= model[rd_addr];
-      expected_valid <= 1'b1;
+      expected <= model[rd_addr];
       reads++;
+    end
+    if (expected_valid) begin
+      held       <= rd_data;
+      held_valid <= 1'b1;
     end
     if (wr_en) begin
       model[wr_addr] <= wr_data;
@@ -108,8 +120,15 @@ module tb_cd_ram_1r1w #(
     wr_en = 1'b0;
     rd_en = 1'b0;
     repeat (3) @(posedge clk);
-    $display("ram %0dx%0d %s: %0d reads, %0d errors", DEPTH, WIDTH, TILED ? "tiled" : "flops",
-             reads, errors);
+
+    // Under +RAM_SCRAMBLE the model must have changed the data between reads
+    scramble = $test$plusargs("RAM_SCRAMBLE");
+    if (scramble && noisy == 0) begin
+      $display("ERROR: ram %0dx%0d kept its read data under RAM_SCRAMBLE", DEPTH, WIDTH);
+      errors++;
+    end
+    $display("ram %0dx%0d %s: %0d reads, %0d scrambled cycles, %0d errors", DEPTH, WIDTH,
+             TILED ? "tiled" : "flops", reads, noisy, errors);
     done = 1'b1;
   end
 

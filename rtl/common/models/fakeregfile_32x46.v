@@ -21,11 +21,30 @@ module fakeregfile_32x46 (
     end
   end
 
-  // Read data holds while ren_in is low.
+  // The macro promises read data only for the cycle after a read. With
+  // +RAM_SCRAMBLE the model turns it into noise in every cycle without one.
+  reg          macro_scramble;
+  reg   [63:0] macro_noise;
+  wire         macro_noise_unused;
+
+  initial begin
+    macro_scramble = $test$plusargs("RAM_SCRAMBLE");
+  end
+
+  always @(posedge rclk) begin
+    if (macro_scramble) begin
+      macro_noise <= {$random, $random};
+    end
+  end
+
   always @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= macro_mem[raddr_in];
+    end else if (macro_scramble) begin
+      rdata_out <= macro_noise[45:0];
     end
   end
+
+  assign macro_noise_unused = ^macro_noise[63:46];
 
 endmodule

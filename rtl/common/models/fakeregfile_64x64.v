@@ -21,10 +21,26 @@ module fakeregfile_64x64 (
     end
   end
 
-  // Read data holds while ren_in is low.
+  // The macro promises read data only for the cycle after a read. With
+  // +RAM_SCRAMBLE the model turns it into noise in every cycle without one.
+  reg          macro_scramble;
+  reg   [63:0] macro_noise;
+
+  initial begin
+    macro_scramble = $test$plusargs("RAM_SCRAMBLE");
+  end
+
+  always @(posedge rclk) begin
+    if (macro_scramble) begin
+      macro_noise <= {$random, $random};
+    end
+  end
+
   always @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= macro_mem[raddr_in];
+    end else if (macro_scramble) begin
+      rdata_out <= macro_noise[63:0];
     end
   end
 
