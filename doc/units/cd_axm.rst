@@ -8,7 +8,7 @@ The unit has five parts: AR issue (``cd_axm_rd``), AW and W issue (``cd_axm_wr``
 Requests
 --------
 
-Each request goes through a two-entry queue to its channel, so a stalled manager port never holds a message half-read. All AR and AW fields are copied from the header, including lock, cache, prot, QoS, region and user. W strobes come from the side slots of the segment, or are all ones when the header's side bit is clear. WLAST is set on the last beat of the segment whose last bit is set, and WUSER comes from the segment header.
+Each request goes through a two-entry queue to its channel, so a stalled manager port never holds a message half-read. All AR and AW fields are copied from the header, including lock, cache, prot, QoS, region and user. The queue words have no reset, so every AR, AW and W field except WDATA is zero while its valid is low, which keeps these outputs known from reset on. W strobes come from the side slots of the segment, or are all ones when the header's side bit is clear. WLAST is set on the last beat of the segment whose last bit is set, and WUSER comes from the segment header.
 
 Read responses
 --------------

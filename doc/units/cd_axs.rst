@@ -66,6 +66,7 @@ These points are visible at the ports and are not fixed by the interface specifi
 * ``axs_reg_slverr`` pulses once for each B and once for each read burst (at its RLAST) that the unit completes with SLVERR.
 * On link loss a source abandons a partly sent message, so cd_pck must drop a partial message of its own when the link goes down.
 * Every ready on ``s_axi`` is low while ``lrst_n`` is low.
+* Every R and B field except RDATA is zero while its valid is low, and so are the count, last and length of ``axs_pck_wr``. The queues behind them have no reset on their words, and the zeroing makes these outputs known from reset on.
 
 Verification
 ------------

@@ -54,6 +54,7 @@ Rules decided here
 * The closing beat of a cut packet has TDATA and TUSER zero.
 * ``stm_reg_cut`` pulses once per closed packet.
 * A reset of the unit's own link domain closes nothing at its own ``m_axis``.
+* Every ``m_axis`` field except TDATA is zero while TVALID is low, because the output queue has no reset on its words.
 * TREADY and ``s_flit_ready`` are low while ``lrst_n`` is low and while ``pwr_port_block`` is high, except for the tail of a packet or flit cut by link loss.
 
 Verification

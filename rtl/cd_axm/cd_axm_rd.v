@@ -45,6 +45,7 @@ module cd_axm_rd (
   wire [AR_W-1:0] arq_in_data;
   wire            arq_out_valid;
   wire [AR_W-1:0] arq_out_data;
+  wire [AR_W-1:0] arq_out_fields;
   wire [     1:0] arq_count_unused;
   reg  [     8:0] rd_outstanding;
   reg             rd_excl_q;
@@ -86,18 +87,22 @@ module cd_axm_rd (
       .count    (arq_count_unused)
   );
 
+  // The queue has no reset on its words, so the fields are zero while ARVALID
+  // is low, to leave reset with known control outputs
+  assign arq_out_fields = arq_out_data & {AR_W{arq_out_valid}};
+
   assign m_axi_arvalid  = arq_out_valid;
-  assign m_axi_arid     = arq_out_data[7:0];
-  assign m_axi_araddr   = arq_out_data[55:8];
-  assign m_axi_arlen    = arq_out_data[63:56];
-  assign m_axi_arsize   = arq_out_data[66:64];
-  assign m_axi_arburst  = arq_out_data[68:67];
-  assign m_axi_arlock   = arq_out_data[69];
-  assign m_axi_arcache  = arq_out_data[73:70];
-  assign m_axi_arprot   = arq_out_data[76:74];
-  assign m_axi_arqos    = arq_out_data[80:77];
-  assign m_axi_arregion = arq_out_data[84:81];
-  assign m_axi_aruser   = arq_out_data[92:85];
+  assign m_axi_arid     = arq_out_fields[7:0];
+  assign m_axi_araddr   = arq_out_fields[55:8];
+  assign m_axi_arlen    = arq_out_fields[63:56];
+  assign m_axi_arsize   = arq_out_fields[66:64];
+  assign m_axi_arburst  = arq_out_fields[68:67];
+  assign m_axi_arlock   = arq_out_fields[69];
+  assign m_axi_arcache  = arq_out_fields[73:70];
+  assign m_axi_arprot   = arq_out_fields[76:74];
+  assign m_axi_arqos    = arq_out_fields[80:77];
+  assign m_axi_arregion = arq_out_fields[84:81];
+  assign m_axi_aruser   = arq_out_fields[92:85];
 
   // Outstanding reads and the exclusive read in flight
   always @(posedge lclk or negedge lrst_n) begin

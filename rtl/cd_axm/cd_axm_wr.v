@@ -92,11 +92,13 @@ module cd_axm_wr (
   wire               awq_in_ready;
   wire               awq_out_valid;
   wire    [AW_W-1:0] awq_out_data;
+  wire    [AW_W-1:0] awq_out_fields;
   wire    [     1:0] awq_count_unused;
   wire    [ W_W-1:0] wq_in_data;
   wire               wq_in_ready;
   wire               wq_out_valid;
   wire    [ W_W-1:0] wq_out_data;
+  wire    [    72:0] wq_out_fields;
   wire    [     1:0] wq_count_unused;
   wire    [    63:0] w_strb;
   wire               w_last;
@@ -216,18 +218,22 @@ module cd_axm_wr (
       .count    (awq_count_unused)
   );
 
+  // The queues have no reset on their words, so every field but the data is
+  // zero while the valid is low, to leave reset with known control outputs
+  assign awq_out_fields = awq_out_data & {AW_W{awq_out_valid}};
+
   assign m_axi_awvalid = awq_out_valid;
-  assign m_axi_awid = awq_out_data[7:0];
-  assign m_axi_awaddr = awq_out_data[55:8];
-  assign m_axi_awlen = awq_out_data[63:56];
-  assign m_axi_awsize = awq_out_data[66:64];
-  assign m_axi_awburst = awq_out_data[68:67];
-  assign m_axi_awlock = awq_out_data[69];
-  assign m_axi_awcache = awq_out_data[73:70];
-  assign m_axi_awprot = awq_out_data[76:74];
-  assign m_axi_awqos = awq_out_data[80:77];
-  assign m_axi_awregion = awq_out_data[84:81];
-  assign m_axi_awuser = awq_out_data[92:85];
+  assign m_axi_awid = awq_out_fields[7:0];
+  assign m_axi_awaddr = awq_out_fields[55:8];
+  assign m_axi_awlen = awq_out_fields[63:56];
+  assign m_axi_awsize = awq_out_fields[66:64];
+  assign m_axi_awburst = awq_out_fields[68:67];
+  assign m_axi_awlock = awq_out_fields[69];
+  assign m_axi_awcache = awq_out_fields[73:70];
+  assign m_axi_awprot = awq_out_fields[76:74];
+  assign m_axi_awqos = awq_out_fields[80:77];
+  assign m_axi_awregion = awq_out_fields[84:81];
+  assign m_axi_awuser = awq_out_fields[92:85];
 
   // W queue; on link loss the open burst is filled with zero-strobe beats
   assign wr_fill = axm_flush & wr_burst_open & wq_in_ready;
@@ -252,11 +258,13 @@ module cd_axm_wr (
       .count    (wq_count_unused)
   );
 
+  assign wq_out_fields = wq_out_data[584:512] & {73{wq_out_valid}};
+
   assign m_axi_wvalid = wq_out_valid;
   assign m_axi_wdata  = wq_out_data[511:0];
-  assign m_axi_wstrb  = wq_out_data[575:512];
-  assign m_axi_wlast  = wq_out_data[576];
-  assign m_axi_wuser  = wq_out_data[584:577];
+  assign m_axi_wstrb  = wq_out_fields[63:0];
+  assign m_axi_wlast  = wq_out_fields[64];
+  assign m_axi_wuser  = wq_out_fields[72:65];
 
   // Burst, outstanding and exclusive state
   always @(posedge lclk or negedge lrst_n) begin

@@ -95,6 +95,7 @@ module cd_axs_rd (
   wire    [   RBEAT_W-1:0] rq_in_data;
   wire                     rq_out_valid;
   wire    [   RBEAT_W-1:0] rq_out_data;
+  wire    [          18:0] rq_out_fields;
 
   // Message unpack
   reg                      rsp_in_msg;
@@ -305,12 +306,16 @@ module cd_axs_rd (
       .count    (rq_count_unused)
   );
 
+  // The queue has no reset on its words, so every field but the data is zero
+  // while RVALID is low, to leave reset with known control outputs
+  assign rq_out_fields = rq_out_data[530:512] & {19{rq_out_valid}};
+
   assign s_axi_rvalid = rq_out_valid;
   assign s_axi_rdata  = rq_out_data[511:0];
-  assign s_axi_rid    = rq_out_data[519:512];
-  assign s_axi_rresp  = rq_out_data[521:520];
-  assign s_axi_rlast  = rq_out_data[522];
-  assign s_axi_ruser  = rq_out_data[530:523];
+  assign s_axi_rid    = rq_out_fields[7:0];
+  assign s_axi_rresp  = rq_out_fields[9:8];
+  assign s_axi_rlast  = rq_out_fields[10];
+  assign s_axi_ruser  = rq_out_fields[18:11];
 
   // Tracking, one cycle behind the push, and the beat count one more
   always @(posedge lclk or negedge lrst_n) begin

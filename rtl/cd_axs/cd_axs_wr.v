@@ -94,6 +94,9 @@ module cd_axs_wr (
   wire                     stg_w_room;
   wire                     stg_aw_room;
   wire                     stg_busy;
+  wire    [           2:0] stg_cnt;
+  wire                     stg_last;
+  wire    [           6:0] stg_len;
   wire    [         100:0] wr_aw_hdr;
   wire                     w_open;
   wire                     aw_open;
@@ -104,6 +107,7 @@ module cd_axs_wr (
   wire    [   BBEAT_W-1:0] bq_in_data;
   wire                     bq_out_valid;
   wire    [   BBEAT_W-1:0] bq_out_data;
+  wire    [   BBEAT_W-1:0] bq_out_fields;
   wire                     b_fwd;
   reg                      trk_valid_s1;
   reg     [           7:0] trk_id_s1;
@@ -184,12 +188,18 @@ module cd_axs_wr (
       .stg_aw_hdr      (wr_aw_hdr),
       .axs_pck_wr_valid(axs_pck_wr_valid),
       .axs_pck_wr_data (axs_pck_wr_data),
-      .axs_pck_wr_cnt  (axs_pck_wr_cnt),
-      .axs_pck_wr_last (axs_pck_wr_last),
-      .axs_pck_wr_len  (axs_pck_wr_len),
+      .axs_pck_wr_cnt  (stg_cnt),
+      .axs_pck_wr_last (stg_last),
+      .axs_pck_wr_len  (stg_len),
       .pck_axs_wr_ready(pck_axs_wr_ready),
       .stg_busy        (stg_busy)
   );
+
+  // Message fields are zero while the valid is low, to leave reset with
+  // known control outputs
+  assign axs_pck_wr_cnt  = stg_cnt & {3{axs_pck_wr_valid}};
+  assign axs_pck_wr_last = stg_last & axs_pck_wr_valid;
+  assign axs_pck_wr_len  = stg_len & {7{axs_pck_wr_valid}};
 
   // Tag lists
   assign wr_pop = trk_valid_s1;
@@ -279,10 +289,14 @@ module cd_axs_wr (
       .count    (bq_count_unused)
   );
 
+  // The queue has no reset on its words, so the fields are zero while BVALID
+  // is low, to leave reset with known control outputs
+  assign bq_out_fields = bq_out_data & {BBEAT_W{bq_out_valid}};
+
   assign s_axi_bvalid = bq_out_valid;
-  assign s_axi_bid    = bq_out_data[7:0];
-  assign s_axi_bresp  = bq_out_data[9:8];
-  assign s_axi_buser  = bq_out_data[17:10];
+  assign s_axi_bid    = bq_out_fields[7:0];
+  assign s_axi_bresp  = bq_out_fields[9:8];
+  assign s_axi_buser  = bq_out_fields[17:10];
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin

@@ -77,6 +77,7 @@ module cd_stm_rx (
   wire    [BEAT_W-1:0] oq_in_data;
   wire                 oq_out_valid;
   wire    [BEAT_W-1:0] oq_out_data;
+  wire    [      88:0] oq_out_fields;
   wire    [       1:0] oq_count_unused;
   wire                 rx_unused;
 
@@ -256,13 +257,17 @@ module cd_stm_rx (
       .count    (oq_count_unused)
   );
 
+  // The queue has no reset on its words, so every field but the data is zero
+  // while TVALID is low, to leave reset with known control outputs
+  assign oq_out_fields = oq_out_data[600:512] & {89{oq_out_valid}};
+
   assign m_axis_tvalid = oq_out_valid;
   assign m_axis_tdata = oq_out_data[511:0];
-  assign m_axis_tkeep = oq_out_data[575:512];
-  assign m_axis_tlast = oq_out_data[576];
-  assign m_axis_tid = oq_out_data[584:577];
-  assign m_axis_tdest = oq_out_data[592:585];
-  assign m_axis_tuser = oq_out_data[600:593];
+  assign m_axis_tkeep = oq_out_fields[63:0];
+  assign m_axis_tlast = oq_out_fields[64];
+  assign m_axis_tid = oq_out_fields[72:65];
+  assign m_axis_tdest = oq_out_fields[80:73];
+  assign m_axis_tuser = oq_out_fields[88:81];
 
   assign rx_cut = cut_push;
   assign rx_busy = (rst_state != RST_HDR) | oq_out_valid | (cut_state != CUT_IDLE) |
