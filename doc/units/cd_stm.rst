@@ -22,7 +22,7 @@ Raw flits
 
 A raw flit is staged whole before it is offered as a RAW message (header slot and four data beats). On the receive side the four data beats are queued, and a flit is released on ``m_flit`` only when all four beats are there. ``m_flit_last`` marks the fourth beat.
 
-Both raw queues are 16 x 512 RAMs behind the RAM wrapper. The RAM's own read register is the head of the queue, and a word is read as soon as the head is free or being taken, so a queue passes one beat per cycle once it is running. A beat written into an empty queue reaches the head two cycles later. The receive side holds at most two whole flits, because the status queue that marks each flit good or cut has two entries.
+Both raw queues are 16 x 512 RAMs behind the RAM wrapper. The RAM's own read register is the head of the queue, and a word is read as soon as the head is free or being taken, so a queue passes one beat per cycle once it is running. A beat written into an empty queue reaches the head two cycles later. The RAM macros keep read data for one cycle only, so a head that waits is read again in every cycle. Its word therefore stays in the RAM until the head is taken, and a queue holds 16 beats including the head. The receive side holds at most two whole flits, because the status queue that marks each flit good or cut has two entries.
 
 =================  ==========  ===============================================
 Queue or RAM       Size        Contents
@@ -41,7 +41,7 @@ The unit enters flush when the link goes down, which is also its reset state. St
 
 On the transmit side, every TID with a packet open at ``s_axis`` is marked. The rest of such a packet is taken with TREADY high and dropped up to its TLAST, even after the link is up again, and only then does that TID send new packets. Other beats wait with TREADY low while the link is down. A raw flit cut at ``s_flit`` is treated the same way: its remaining beats are taken and dropped.
 
-On the receive side, every packet open at ``m_axis`` is closed with one beat that has TKEEP zero, TDATA zero, TUSER zero and TLAST, with the packet's TID and TDEST. ``stm_reg_cut`` pulses once for each such beat. The lowest open TID is found in two registered steps (the lowest TID in each group of 16, then the lowest group), and its TDEST is read from the table in the next cycle, so closing beats leave at most one every four cycles. A partial raw flit is padded to four beats and marked bad, and the output skips it, so a flit is never delivered in part.
+On the receive side, every packet open at ``m_axis`` is closed with one beat that has TKEEP zero, TDATA zero, TUSER zero and TLAST, with the packet's TID and TDEST. ``stm_reg_cut`` pulses once for each such beat. The lowest open TID is found in two registered steps (the lowest TID in each group of 16, then the lowest group), and its TDEST is read from the table in the next cycle, so closing beats leave at most one every four cycles. The table is read again in every cycle that the closing beat waits for the output queue. A partial raw flit is padded to four beats and marked bad, and the output skips it, so a flit is never delivered in part.
 
 A reset of the unit's own link domain is not a link loss for this die. The unit returns to its reset state and closes nothing at its own ``m_axis``, because the agents on its ports are reset with it. The partner sees the loss and closes the packets that are open at its ``m_axis``. Beats of a packet that this die accepted before its reset are lost, so at the partner that packet ends with its closing beat if it was open there, or is missing altogether if none of its beats had arrived.
 

@@ -128,10 +128,20 @@ module cd_stm_chk (
       cd_stm.u_raw.rrx_push |-> cd_stm.u_raw.rrx_fifo_ready);
   a_tx_rawq_range :
   assert property (@(posedge lclk) disable iff (!lrst_n)
-      cd_stm.u_raw.u_tx_fifo.rawq_stored <= 5'd16);
+      cd_stm.u_raw.u_tx_fifo.rawq_stored + cd_stm.u_raw.u_tx_fifo.rawq_head <= 16);
   a_rx_rawq_range :
   assert property (@(posedge lclk) disable iff (!lrst_n)
-      cd_stm.u_raw.u_rx_fifo.rawq_stored <= 5'd16);
+      cd_stm.u_raw.u_rx_fifo.rawq_stored + cd_stm.u_raw.u_rx_fifo.rawq_head <= 16);
+
+  // A waiting head is read again, so its word is never written meanwhile
+  a_tx_rawq_head_kept :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      cd_stm.u_raw.u_tx_fifo.rawq_hold && cd_stm.u_raw.u_tx_fifo.rawq_push |->
+      cd_stm.u_raw.u_tx_fifo.rawq_wr_ptr != cd_stm.u_raw.u_tx_fifo.rawq_head_ptr);
+  a_rx_rawq_head_kept :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      cd_stm.u_raw.u_rx_fifo.rawq_hold && cd_stm.u_raw.u_rx_fifo.rawq_push |->
+      cd_stm.u_raw.u_rx_fifo.rawq_wr_ptr != cd_stm.u_raw.u_rx_fifo.rawq_head_ptr);
   a_raw_flit_whole :
   assert property (@(posedge lclk) disable iff (!lrst_n) m_flit_valid |-> cd_stm.u_raw.rrx_fifo_valid);
 

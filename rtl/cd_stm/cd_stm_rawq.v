@@ -1,6 +1,8 @@
 // Raw flit beat queue in a 16 x 512 RAM. The RAM's read register is the head
 // of the queue: a word is read as soon as the head is free or being taken,
-// so a steady stream leaves one beat per cycle after one cycle of fill.
+// so a steady stream leaves one beat per cycle after one cycle of fill. The
+// macros keep read data for one cycle only, so a head that is not taken is
+// read again every cycle, and its word stays reserved until it leaves.
 
 module cd_stm_rawq (
     input  wire         lclk,
@@ -26,12 +28,16 @@ module cd_stm_rawq (
   wire              rawq_push;
   wire              rawq_pop;
   wire              rawq_read;
+  wire              rawq_hold;
+  wire [ADDR_W-1:0] rawq_head_ptr;
 
-  assign rawq_in_ready = rawq_stored != FULL;
+  assign rawq_in_ready = (rawq_stored + {{ADDR_W{1'b0}}, rawq_head}) != FULL;
   assign rawq_push = rawq_in_valid & rawq_in_ready;
   assign rawq_pop = rawq_head & rawq_out_ready;
   assign rawq_read = (rawq_stored != {(ADDR_W + 1) {1'b0}}) & (~rawq_head | rawq_out_ready) &
       ~rawq_clear;
+  assign rawq_hold = rawq_head & ~rawq_out_ready & ~rawq_clear;
+  assign rawq_head_ptr = rawq_rd_ptr - 1'b1;
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
@@ -65,8 +71,8 @@ module cd_stm_rawq (
       .wr_en  (rawq_push),
       .wr_addr(rawq_wr_ptr),
       .wr_data(rawq_in_data),
-      .rd_en  (rawq_read),
-      .rd_addr(rawq_rd_ptr),
+      .rd_en  (rawq_read | rawq_hold),
+      .rd_addr(rawq_hold ? rawq_head_ptr : rawq_rd_ptr),
       .rd_data(rawq_out_data)
   );
 

@@ -159,7 +159,8 @@ module cd_stm_rx (
     end
   end
 
-  // TDEST of the open packet, read back when the packet is cut
+  // TDEST of the open packet, read back when the packet is cut and again in
+  // every cycle its closing beat waits
   cd_ram_1r1w #(
       .DEPTH (256),
       .WIDTH (8),
@@ -169,8 +170,8 @@ module cd_stm_rx (
       .wr_en  (rst_data_take),
       .wr_addr(rst_key[7:0]),
       .wr_data(rst_key[15:8]),
-      .rd_en  (cut_state == CUT_PICK),
-      .rd_addr(cut_pick),
+      .rd_en  (cut_state == CUT_PICK || cut_state == CUT_PUSH),
+      .rd_addr(cut_state == CUT_PUSH ? cut_tid : cut_pick),
       .rd_data(rx_dest)
   );
 

@@ -101,6 +101,11 @@ module cd_upk_bq (
   wire head_done = slot_done && (bq_head_slot_q == head[ENTRY_W-1-:2]);
   wire rd_en = (bq_unread_q != {CNT_W{1'b0}}) && (!bq_head_valid_q || head_done);
 
+  // The RAM keeps read data for one cycle only, so a head still in use is read
+  // again. Its word is not overwritten before it is done, because every entry
+  // holds at least one of the counted responses.
+  wire head_hold = bq_head_valid_q && !head_done;
+
   cd_ram_1r1w #(
       .DEPTH (CD_B_QUEUE),
       .WIDTH (ENTRY_W),
@@ -110,8 +115,8 @@ module cd_upk_bq (
       .wr_en  (wr_en),
       .wr_addr(bq_wr_ptr_q),
       .wr_data(wr_entry),
-      .rd_en  (rd_en),
-      .rd_addr(bq_rd_ptr_q),
+      .rd_en  (rd_en || head_hold),
+      .rd_addr(head_hold ? bq_rd_ptr_q - 1'b1 : bq_rd_ptr_q),
       .rd_data(head)
   );
 
