@@ -10,7 +10,9 @@ Read path
 
 An AR is accepted when a read tag is free, which gives 128 reads outstanding. The tag records ID and length, and the request is appended to the list of its ID. The AR header is written into a two-entry queue in the cycle of acceptance and offered on ``axs_pck_rd`` in the next cycle, so the AR-to-message latency is one cycle. The message carries the original ARID, and the far side keeps per-ID order.
 
-R messages are unpacked beat by beat. cd_upk hands over the R header slot on ``upk_axs_rsp_hdr`` beside the first data beat (``upk_axs_rsp_first``), so a message of four beats takes four cycles on the port. The first beat takes its segment descriptor straight from the header, and the up to four descriptors are held for the beats that follow. Each data beat goes to a two-entry R queue with the RID, RRESP and RUSER of its segment. RLAST is set on the last beat of a segment whose last bit is set. Every beat pushed into the R queue is replayed against the read table: one cycle later it looks up the head tag of its ID, and the cycle after that the beat is counted against that tag. At RLAST the head is popped and the tag freed. No table is ever searched, because the head of an ID list is always the oldest read of that ID.
+R messages are unpacked beat by beat. cd_upk hands over the R header slot on ``upk_axs_rsp_hdr`` beside the first data beat (``upk_axs_rsp_first``), so a message of four beats takes four cycles on the port. The first beat takes its segment descriptor straight from the header, and the up to four descriptors are held for the beats that follow. Each data beat goes to a two-entry R queue with the RID, RRESP and RUSER of its segment. RLAST is set on the last beat of a segment whose last bit is set. Every beat pushed into the R queue is replayed against the read table: one cycle later it looks up the head tag of its ID, and the cycle after that the beat is counted against that tag. At RLAST the head is popped and the tag freed.
+
+The beats-returned count of each tag sits in a 128 x 8 RAM and is updated by a read-modify-write: the count is read in the cycle the head tag is known, and the incremented value is written back the cycle after. A read in the cycle of a write to the same tag returns the old word, so the last write is kept in a register and forwarded when the tags match (two beats of one burst in consecutive cycles always hit this case). A new tag is not written at its push, because the write port is taken by the counts. Instead a flag per tag is set at the push and cleared by the first count, and while it is set the RAM word reads as zero. No table is ever searched, because the head of an ID list is always the oldest read of that ID.
 
 Write path
 ----------
@@ -31,7 +33,9 @@ Tag lists
 
 A push into an empty list and a pop of another ID can both set a head in the same cycle, so there are two head RAMs, one written by pushes and one by pops, with a flag per ID that says which of them holds the head. A read misses a head written in its own cycle, so the last write of each head RAM is kept in a register and forwarded when its ID matches. When the last tag of an ID is popped in the cycle in which a push of the same ID is linked, the push makes its tag the head of an empty list instead.
 
-A pop frees its tag one cycle after its request, so both drain engines wait until no pop is in flight (``idl_settled``) before they pick a tag. The ID and ARLEN of each read, and the ID of each write, sit in small RAMs that only the drain engines read, so the read drain takes two more cycles per burst to fetch them.
+A pop frees its tag one cycle after its request, so both drain engines wait until no pop is in flight (``idl_settled``) before they pick a tag. The ID and ARLEN of each read, and the ID of each write, sit in small RAMs that only the drain engines read, so the read drain takes two more cycles per burst to fetch them. The read drain fetches the beats-returned count of the tag through the same forwarding as the count updates.
+
+Every RAM behind ``cd_ram_1r1w`` gives its read data for the cycle after the read only, so no reader here keeps using a read word in a later cycle.
 
 =================  ==============  ====================================================
 RAM or table       Size            Contents
@@ -39,7 +43,7 @@ RAM or table       Size            Contents
 write staging      64 x 512        W data beats, in arrival order
 side RAM           16 x 512        strobes, eight segment slots of two rows
 read table         128 x 16 RAM    ID and ARLEN
-beats returned     128 x 8         in flops
+beats returned     128 x 8 RAM     read-modify-write, last write forwarded
 write table        64 x 8 RAM      ID
 AW numbers         64 x 9          in flops, compared in parallel by the drain
 per-ID lists       256 x 7 RAMs    tail, head set by a push, head set by a pop

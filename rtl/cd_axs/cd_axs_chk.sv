@@ -141,6 +141,10 @@ module cd_axs_chk (
       cd_axs.u_wr.u_list.idl_nonempty[cd_axs.u_wr.u_list.idl_look_id_s1] &&
       cd_axs.u_wr.u_list.idl_busy[cd_axs.u_wr.u_list.idl_pop_tag] &&
       cd_axs.u_wr.u_id_tab.g_flops.ram_mem[cd_axs.u_wr.u_list.idl_pop_tag] == cd_axs.u_wr.u_list.idl_look_id_s1);
+  // The beat count and the read drain share the count RAM's read port
+  a_cnt_read_port :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      !(cd_axs.u_rd.trk_count_s2 && cd_axs.u_rd.drn_state == 3'd4));
   a_msgq_room :
   assert property (@(posedge lclk) disable iff (!lrst_n)
       cd_axs.u_wr.u_stage.emt_valid_s1 |-> cd_axs.u_wr.u_stage.msgq_in_ready);
@@ -152,6 +156,9 @@ module cd_axs_chk (
   cover property (@(posedge lclk) s_axi_arvalid && s_axi_arready && axs_err_mode);
   c_rd_table_full :
   cover property (@(posedge lclk) s_axi_arvalid && !cd_axs.u_rd.rd_alloc_ok);
+  c_cnt_forward :
+  cover property (@(posedge lclk) cd_axs.u_rd.cnt_valid_s3 && cd_axs.u_rd.cnt_fwd_valid &&
+      cd_axs.u_rd.cnt_fwd_tag == cd_axs.u_rd.cnt_tag_s3);
   c_wr_table_full :
   cover property (@(posedge lclk) s_axi_awvalid && !cd_axs.u_wr.wr_alloc_ok);
   c_w_before_aw :

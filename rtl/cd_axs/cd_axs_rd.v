@@ -66,8 +66,7 @@ module cd_axs_rd (
 
   wire    [           1:0] arq_count_unused;
   wire    [           1:0] rq_count_unused;
-  // Read table: ARLEN and ID in a RAM, beats returned in flops
-  reg     [           7:0] rd_sent_tab      [0:CD_RD_TAGS-1];
+  // Read table: ARLEN and ID in one RAM, beats returned in another
   wire                     rd_tab_rd_en;
   wire    [     TAG_W-1:0] rd_tab_rd_tag;
   wire    [          15:0] rd_tab_rd_data;
@@ -120,12 +119,24 @@ module cd_axs_rd (
   reg                      trk_last_s1;
   reg                      trk_count_s2;
 
+  // Beats returned per tag
+  reg     [CD_RD_TAGS-1:0] cnt_fresh;
+  reg                      cnt_valid_s3;
+  reg     [     TAG_W-1:0] cnt_tag_s3;
+  reg                      cnt_fresh_s3;
+  reg                      cnt_fwd_valid;
+  reg     [     TAG_W-1:0] cnt_fwd_tag;
+  reg     [           7:0] cnt_fwd_value;
+  wire                     cnt_rd_en;
+  wire    [           7:0] cnt_rd_data;
+  wire    [           7:0] cnt_now;
+  wire    [           7:0] cnt_next;
+
   // Drain engine
   reg     [           2:0] drn_state;
   reg     [           7:0] drn_id;
   reg     [           7:0] drn_left;
   reg     [     TAG_W-1:0] drn_pick_tag;
-  reg     [     TAG_W-1:0] drn_tag;
   wire                     drn_push;
   integer                  pick_index;
   wire                     rd_unused;
@@ -216,12 +227,58 @@ module cd_axs_rd (
       .rd_data(rd_tab_rd_data)
   );
 
-  always @(posedge lclk) begin
-    if (rd_push) begin
-      rd_sent_tab[rd_alloc_tag] <= 8'd0;
-    end
-    if (trk_count_s2) begin
-      rd_sent_tab[rd_look_tag] <= rd_sent_tab[rd_look_tag] + 8'd1;
+  // Beats returned, counted by a read-modify-write over two cycles. The count
+  // pipeline and the drain engine both read at rd_look_tag, never in the same
+  // cycle. A tag counts from zero after its push without a write, because its
+  // fresh flag masks the old word until the first count. A read beside the
+  // write of the same tag misses it, so the last write is forwarded.
+  assign cnt_rd_en = trk_count_s2 | (drn_state == DRN_LOAD);
+
+  cd_ram_1r1w #(
+      .DEPTH (CD_RD_TAGS),
+      .WIDTH (8),
+      .ADDR_W(TAG_W),
+      .MACRO (1)
+  ) u_cnt (
+      .clk    (lclk),
+      .wr_en  (cnt_valid_s3),
+      .wr_addr(cnt_tag_s3),
+      .wr_data(cnt_next),
+      .rd_en  (cnt_rd_en),
+      .rd_addr(rd_look_tag),
+      .rd_data(cnt_rd_data)
+  );
+
+  assign cnt_now = (cnt_fwd_valid && cnt_fwd_tag == cnt_tag_s3) ? cnt_fwd_value :
+      cnt_fresh_s3 ? 8'd0 : cnt_rd_data;
+  assign cnt_next = cnt_now + 8'd1;
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      cnt_fresh     <= {CD_RD_TAGS{1'b0}};
+      cnt_valid_s3  <= 1'b0;
+      cnt_tag_s3    <= {TAG_W{1'b0}};
+      cnt_fresh_s3  <= 1'b0;
+      cnt_fwd_valid <= 1'b0;
+      cnt_fwd_tag   <= {TAG_W{1'b0}};
+      cnt_fwd_value <= 8'd0;
+    end else begin
+      if (rd_push) begin
+        cnt_fresh[rd_alloc_tag] <= 1'b1;
+      end
+      if (cnt_valid_s3) begin
+        cnt_fresh[cnt_tag_s3] <= 1'b0;
+      end
+      cnt_valid_s3  <= trk_count_s2;
+      cnt_fwd_valid <= cnt_valid_s3;
+      cnt_fwd_value <= cnt_next;
+      if (cnt_rd_en) begin
+        cnt_tag_s3   <= rd_look_tag;
+        cnt_fresh_s3 <= cnt_fresh[rd_look_tag];
+      end
+      if (cnt_valid_s3) begin
+        cnt_fwd_tag <= cnt_tag_s3;
+      end
     end
   end
 
@@ -347,7 +404,6 @@ module cd_axs_rd (
       drn_state <= DRN_IDLE;
       drn_id    <= 8'd0;
       drn_left  <= 8'd0;
-      drn_tag   <= {TAG_W{1'b0}};
     end else begin
       case (drn_state)
         DRN_IDLE: begin
@@ -366,11 +422,10 @@ module cd_axs_rd (
           drn_state <= DRN_LOAD;
         end
         DRN_LOAD: begin
-          drn_tag   <= rd_look_tag;
           drn_state <= DRN_LEFT;
         end
         DRN_LEFT: begin
-          drn_left  <= rd_tab_rd_data[15:8] - rd_sent_tab[drn_tag];
+          drn_left  <= rd_tab_rd_data[15:8] - cnt_now;
           drn_state <= DRN_EMIT;
         end
         DRN_EMIT: begin
@@ -396,6 +451,6 @@ module cd_axs_rd (
     upk_axs_rsp_hdr[127:CD_R_SEG_LSB+4*SEG_W]
   };
   assign axs_rd_busy = rd_any | arq_out_valid | rq_out_valid | rsp_in_msg | trk_valid_s1 |
-      trk_count_s2;
+      trk_count_s2 | cnt_valid_s3;
 
 endmodule
