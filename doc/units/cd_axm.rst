@@ -35,7 +35,11 @@ With ``cfg_xmon_en`` low, AxLOCK and the responses pass through unchanged. With 
 
 An exclusive read waits until no other read is outstanding, is issued as a normal read, and records a reservation. Later reads wait until its RLAST, so every R beat in between belongs to it, and OKAY is returned as EXOKAY. An exclusive write waits until no other write is outstanding. It passes when a live reservation of its ID covers its whole range. A passing write is issued as a normal write, later writes wait for its B, and OKAY is returned as EXOKAY. A failing write is never issued, its data is dropped, and a local B with OKAY and BUSER zero is queued.
 
-A reservation holds the ID, the 4 KiB page and the range of 64-byte lines of the read. The table has eight entries, one per ID, and the oldest entry is replaced when a new ID needs one. Every write that is issued clears the reservations whose lines it overlaps, its own included.
+A reservation holds the ID, the 4 KiB page and the range of 64-byte lines that the read's bytes fall in. The first line is that of the start address and the last that of the last byte of the last beat, counted from the size-aligned start, so an unaligned INCR burst does not reach one line too far. A WRAP burst covers its whole wrap window.
+
+The table has eight entries, one per ID. A new exclusive read of an ID replaces that ID's own reservation, a new ID takes a free entry, and only when all eight entries are live is the oldest one replaced. Age is kept as an 8 x 8 matrix of older-than bits, and the entry just written becomes the youngest. Every write that is issued clears the reservations whose lines it overlaps, its own included. When a reservation and a write come in the same cycle, the reservation is made first and the write clears only the older entries.
+
+A retrain keeps the reservations, because no request or response is lost. Link loss puts the unit into flush, which clears every reservation, and so does a clear ``cfg_xmon_en``. An exclusive access still open at the loss is completed with SLVERR by cd_axs, and an exclusive write after the loss fails with OKAY unless a new exclusive read of its ID has made a reservation since.
 
 Link loss
 ---------
@@ -53,4 +57,4 @@ Rules decided here
 Verification
 ------------
 
-The unit is tested in the loopback testbench ``dv/unit/cd_axs`` behind cd_axs, with a memory model on ``m_axi`` that interleaves R beats of different IDs and stalls every channel at random. The memory model checks that every AR and AW field arrives unchanged, that WLAST falls on the last beat of every burst and that no exclusive reaches it while the monitor is on. A directed sequence covers exclusive pass, fail after a pass, fail after another write and fail for another ID. The bound checker ``cd_axm_chk.sv`` asserts the handshake rules, the message framing and the counter ranges.
+The unit is tested in the loopback testbench ``dv/unit/cd_axs`` behind cd_axs, with a memory model on ``m_axi`` that interleaves R beats of different IDs and stalls every channel at random. The memory model checks that every AR and AW field arrives unchanged, that WLAST falls on the last beat of every burst and that no exclusive reaches it while the monitor is on. A directed sequence covers exclusive pass, fail after a pass, fail after another write and fail for another ID. The case ``cd_axs.xmon`` drives ``cd_axm_xmon`` alone with random reservations, writes and clears on twelve IDs, and compares the pass decision in every cycle with a model that walks every beat of each burst to find its lines and keeps the reservations in age order. It fails unless a reservation was reused by its ID, the oldest was replaced, the table was cleared, and writes both passed and failed. The bound checker ``cd_axm_chk.sv`` asserts the handshake rules, the message framing and the counter ranges.

@@ -11,6 +11,7 @@
 tb_axi_pkg.sv
 tb_link_chan.sv
 tb_idlist.sv
+tb_xmon.sv
 ../../tb/tb_axi_mem.sv
 tb_stream.sv
 tb_cd_axs.sv

@@ -1041,11 +1041,26 @@ module tb_cd_axs;
   );
 
   // ------------------------------------------------------------------
+  // Exclusive monitor alone
+  logic xmon_run = 1'b0;
+  logic xmon_done;
+  int   xmon_errors;
+
+  tb_xmon u_xmon (
+      .clk   (clk),
+      .run   (xmon_run),
+      .cycles(60000),
+      .done  (xmon_done),
+      .errors(xmon_errors)
+  );
+
+  // ------------------------------------------------------------------
   // Test sequence
   initial begin
     if ($value$plusargs(
             "TEST=%s", test_case
-        ) && test_case != "loopback" && test_case != "cd_axs" && test_case != "idlist") begin
+        ) && test_case != "loopback" && test_case != "cd_axs" && test_case != "idlist" &&
+        test_case != "xmon") begin
       $display("ERROR unknown test case %s", test_case);
       $display("TEST FAILED");
       $finish;
@@ -1057,6 +1072,15 @@ module tb_cd_axs;
       wait (idlist_done);
       if (idlist_errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED (%0d errors)", idlist_errors);
+      $finish;
+      wait (1'b0);
+    end
+    if (test_case == "xmon") begin
+      void'($urandom(seed));
+      xmon_run = 1'b1;
+      wait (xmon_done);
+      if (xmon_errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d errors)", xmon_errors);
       $finish;
       wait (1'b0);
     end
