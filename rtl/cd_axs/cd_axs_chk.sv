@@ -141,6 +141,34 @@ module cd_axs_chk (
       cd_axs.u_wr.u_list.idl_nonempty[cd_axs.u_wr.u_list.idl_look_id_s1] &&
       cd_axs.u_wr.u_list.idl_busy[cd_axs.u_wr.u_list.idl_pop_tag] &&
       cd_axs.u_wr.u_id_tab.g_flops.ram_mem[cd_axs.u_wr.u_list.idl_pop_tag] == cd_axs.u_wr.u_list.idl_look_id_s1);
+  // The queue of writes waiting for WLAST never overflows, and a write has
+  // its data exactly when the WLAST count has passed the AW count at its push
+  logic [8:0] wr_aw_number[64];
+  logic [63:0] wr_data_ref;
+
+  always_ff @(posedge lclk) begin
+    if (cd_axs.u_wr.wr_push) wr_aw_number[cd_axs.u_wr.wr_alloc_tag] <= cd_axs.u_wr.wr_aw_count;
+  end
+
+  always_comb begin
+    for (int tag = 0; tag < 64; tag++) begin
+      logic [8:0] lead;
+      lead = cd_axs.u_wr.wr_wlast_count - wr_aw_number[tag];
+      wr_data_ref[tag] = (lead != 9'd0) && !lead[8];
+    end
+  end
+
+  a_pend_room :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      cd_axs.u_wr.pend_push |-> cd_axs.u_wr.pend_ready);
+  a_pend_pop :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      cd_axs.u_wr.pend_pop |-> cd_axs.u_wr.pend_valid);
+  a_wr_has_data :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      (cd_axs.u_wr.wr_tag_busy & cd_axs.u_wr.wr_has_data) ==
+      (cd_axs.u_wr.wr_tag_busy & wr_data_ref));
+
   // The beat count and the read drain share the count RAM's read port
   a_cnt_read_port :
   assert property (@(posedge lclk) disable iff (!lrst_n)

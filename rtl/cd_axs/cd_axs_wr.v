@@ -1,7 +1,8 @@
 // Write half of the AXI subordinate. Accepted AWs take a tag in the write
 // table and queue for the staging builder. Write bursts are counted at the
 // W port, so in error mode a write may complete with SLVERR as soon as its
-// WLAST has been accepted, whether its AW came first or not.
+// WLAST has been accepted, whether its AW came first or not. AWs still
+// waiting for their WLAST queue in AW order, and each WLAST marks the oldest.
 
 module cd_axs_wr (
     input  wire         lclk,
@@ -65,7 +66,6 @@ module cd_axs_wr (
   wire    [           1:0] bq_count_unused;
   // Write table and burst accounting
   wire    [           7:0] wr_id_rd;
-  reg     [     CNT_W-1:0] wr_seq_tab      [0:CD_WR_TAGS-1];
   reg     [     CNT_W-1:0] wr_aw_count;
   reg     [     CNT_W-1:0] wr_wlast_count;
   reg                      wr_w_mid;
@@ -73,9 +73,16 @@ module cd_axs_wr (
   wire                     wr_need_data;
   wire                     wr_need_aw;
   wire                     wr_ahead_full;
-  reg     [CD_WR_TAGS-1:0] wr_done;
-  reg     [     CNT_W-1:0] wr_lead;
-  integer                  tag_index;
+  wire    [CD_WR_TAGS-1:0] wr_done;
+  reg     [CD_WR_TAGS-1:0] wr_has_data;
+  wire                     wr_wlast_take;
+  wire                     wr_data_first;
+  wire                     pend_push;
+  wire                     pend_pop;
+  wire                     pend_ready;
+  wire                     pend_valid;
+  wire    [     TAG_W-1:0] pend_tag;
+  wire    [           6:0] pend_count_unused;
   integer                  pick_index;
 
   wire                     wr_alloc_ok;
@@ -225,9 +232,40 @@ module cd_axs_wr (
       .idl_settled  (wr_settled)
   );
 
-  always @(posedge lclk) begin
-    if (wr_push) begin
-      wr_seq_tab[wr_alloc_tag] <= wr_aw_count;
+  // Writes whose WLAST has not been accepted, oldest first. An AW whose
+  // WLAST came first, or comes in the same cycle with nothing older waiting,
+  // has its data at once. The queue never fills, because every entry holds a
+  // busy tag.
+  assign wr_wlast_take = w_take & s_axi_wlast;
+  assign wr_data_first = wr_need_aw | ((wr_balance == {CNT_W{1'b0}}) & wr_wlast_take);
+  assign pend_push = wr_push & ~wr_data_first;
+  assign pend_pop = wr_wlast_take & wr_need_data;
+
+  cd_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(CD_WR_TAGS)
+  ) u_pend (
+      .clk      (lclk),
+      .rst_n    (lrst_n),
+      .in_valid (pend_push),
+      .in_ready (pend_ready),
+      .in_data  (wr_alloc_tag),
+      .out_valid(pend_valid),
+      .out_ready(pend_pop),
+      .out_data (pend_tag),
+      .count    (pend_count_unused)
+  );
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      wr_has_data <= {CD_WR_TAGS{1'b0}};
+    end else begin
+      if (wr_push) begin
+        wr_has_data[wr_alloc_tag] <= wr_data_first;
+      end
+      if (pend_pop) begin
+        wr_has_data[pend_tag] <= 1'b1;
+      end
     end
   end
 
@@ -247,13 +285,7 @@ module cd_axs_wr (
       .rd_data(wr_id_rd)
   );
 
-  // A write has all its data once the WLAST count has passed its AW number
-  always @(*) begin
-    for (tag_index = 0; tag_index < CD_WR_TAGS; tag_index = tag_index + 1) begin
-      wr_lead = wr_wlast_count - wr_seq_tab[tag_index];
-      wr_done[tag_index] = wr_tag_busy[tag_index] & (wr_lead != {CNT_W{1'b0}}) & ~wr_lead[CNT_W-1];
-    end
-  end
+  assign wr_done = wr_tag_busy & wr_has_data;
 
   always @(*) begin
     drn_pick_tag = {TAG_W{1'b0}};
@@ -339,6 +371,6 @@ module cd_axs_wr (
   assign axs_wr_slverr = drn_push;
   assign axs_wr_busy = wr_any | stg_busy | bq_out_valid | trk_valid_s1;
   assign axs_wr_settled = (wr_balance == {CNT_W{1'b0}}) & ~wr_w_mid;
-  assign wr_unused = ^wr_look_tag;
+  assign wr_unused = ^{wr_look_tag, pend_ready, pend_valid, pend_count_unused};
 
 endmodule
