@@ -45,7 +45,7 @@ side RAM           16 x 512        strobes, eight segment slots of two rows
 read table         128 x 16 RAM    ID and ARLEN
 beats returned     128 x 8 RAM     read-modify-write, last write forwarded
 write table        64 x 8 RAM      ID
-AW numbers         64 x 9          in flops, compared in parallel by the drain
+waiting for WLAST  64 x 6          queue of tags in AW order, in flops
 per-ID lists       256 x 7 RAMs    tail, head set by a push, head set by a pop
 per-tag links      128 or 64       next pointer and has-next bit, in flops
 =================  ==============  ====================================================
@@ -55,7 +55,7 @@ Link loss
 
 The unit enters error mode when ``trn_link_lost`` is high, which cd_trn raises from reset or a link loss until ACTIVE and for the link-layer reset of a training the partner started. Error mode is also the reset state. A retrain or SLEEP keeps link-layer state and the messages in flight, so it only pauses the unit: cd_pck takes nothing until the link is up again. In error mode nothing is offered to cd_pck, everything from cd_upk is taken and dropped, the staging is cleared and a partly sent message is abandoned (``valid`` drops before ``last``). New ARs and AWs are still accepted and take tags, and write data is taken and dropped.
 
-Two small engines complete the outstanding transactions. For reads, the lowest busy tag names an ID, and the oldest read of that ID gets its remaining beats with SLVERR and RLAST on the last. For writes, a write is complete once its WLAST has been accepted. AWs and WLASTs are counted at the ports, and each AW stores the AW count at its acceptance, so a write whose WLAST count has passed its own number gets one B with SLVERR. B for an ID always pops the oldest write of that ID, which is also complete, because write data arrives in AW order.
+Two small engines complete the outstanding transactions. For reads, the lowest busy tag names an ID, and the oldest read of that ID gets its remaining beats with SLVERR and RLAST on the last. For writes, a write is complete once its WLAST has been accepted, and each complete write gets one B with SLVERR. AWs and WLASTs are counted at the ports. An AW whose WLAST has not yet been accepted puts its tag into a 64-entry queue, and each accepted WLAST marks the oldest tag in that queue complete. An AW that arrives after its WLAST (the WLAST count is ahead), or in the same cycle as it with no older write waiting, is complete at once. For example, with two AWs waiting and the WLAST count one behind, the next WLAST completes the older of the two. B for an ID always pops the oldest write of that ID, which is also complete, because write data arrives in AW order.
 
 Error mode ends only when the link is up, no tag is busy, and as many WLASTs as AWs have been accepted with no burst half-way. While the link is up but error mode lasts, ARREADY stays low, and AWREADY and WREADY are high only for the AWs and the write data that are needed to balance the two counts. Those late AWs get SLVERR as well, because their data was dropped.
 
