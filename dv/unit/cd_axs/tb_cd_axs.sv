@@ -1217,6 +1217,26 @@ module tb_cd_axs;
     one_txn(1'b0, 1'b1, 1, 7, 48'h0000_0000_7200, 8'h06);
     one_txn(1'b1, 1'b1, 2, 7, 48'h0000_0000_7200, 8'h07);
     one_txn(1'b1, 1'b1, 1, 7, 48'h0000_0000_7200, 8'h06);
+
+    // Nine IDs: the ninth replaces the oldest, and renewing a reservation
+    // replaces only the ID's own
+    for (int i = 0; i < 9; i++) one_txn(1'b0, 1'b1, 1, 7, 48'h7400 + 48'(64 * i), 8'(8'h20 + i));
+    one_txn(1'b1, 1'b1, 2, 7, 48'h0000_0000_7400, 8'h20);
+    one_txn(1'b0, 1'b1, 1, 7, 48'h0000_0000_7440, 8'h21);
+    one_txn(1'b0, 1'b1, 1, 7, 48'h0000_0000_7600, 8'h28);
+    one_txn(1'b1, 1'b1, 1, 7, 48'h0000_0000_7440, 8'h21);
+    one_txn(1'b1, 1'b1, 1, 7, 48'h0000_0000_7480, 8'h22);
+    one_txn(1'b1, 1'b1, 2, 7, 48'h0000_0000_7600, 8'h22);
+
+    // Link loss clears every reservation
+    one_txn(1'b0, 1'b1, 1, 7, 48'h0000_0000_7800, 8'h05);
+    link_up <= 1'b0;
+    repeat (100) @(posedge clk);
+    link_up <= 1'b1;
+    repeat (200) @(posedge clk);
+    one_txn(1'b1, 1'b1, 2, 7, 48'h0000_0000_7800, 8'h05);
+    one_txn(1'b0, 1'b1, 1, 7, 48'h0000_0000_7800, 8'h05);
+    one_txn(1'b1, 1'b1, 1, 7, 48'h0000_0000_7800, 8'h05);
     xmon_en <= 1'b0;
     one_txn(1'b0, 1'b1, 0, 7, 48'h0000_0000_7200, 8'h06);
     one_txn(1'b1, 1'b1, 0, 7, 48'h0000_0000_7200, 8'h06);
