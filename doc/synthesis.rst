@@ -88,8 +88,8 @@ Each unit was run with ``make synth UNIT=<unit>`` on its own and ``cd_top`` with
 ========  =======  ==========  =======================  ===========  ============================================================
 Unit      Cells    Area (um2)  Macros                   Slack (ps)   Critical path (stages of cells)
 ========  =======  ==========  =======================  ===========  ============================================================
-cd_axs    60,058   14,870      12 32x46, 9 64x64,       449.8        ``trn_link_up`` to ``u_wr.u_stage.u_seg.seg_side_acc`` (14)
-                               13 128x64
+cd_axs    53,745   14,264      12 32x46, 9 64x64,       479.8        ``s_axi_wuser`` to the descriptor queue
+                               14 128x64                             ``u_wr.u_stage.u_desc`` (13)
 cd_axm    31,240   6,184       8 64x64                  81.1         ``upk_axm_wr_data`` to ``u_wr.wr_outstanding`` (27)
 cd_stm    49,631   11,595      36 32x46, 8 64x64        321          ``s_axis_tid`` to ``s_axis_tready`` (13)
 cd_pck    42,778   4,911       none                     58           ``axs_pck_wr_valid`` through the round robin to
@@ -144,7 +144,20 @@ total without the RAMs            75,460       20,232  41,050
 
 The two ID lists held more than half of the logic, because each kept its 256-entry head and tail tables in flops and read them through 256-to-1 selects on two ports. They now sit behind ``cd_ram_1r1w``. Each list has a tail RAM and two head RAMs of 256 x 7, one written by pushes and one by pops, so that every table needs one write port and one registered read port (the unit description of cd_axs has the details). At 1,792 bits a table is below the size at which the wrapper picks macros by itself, so the lists set its ``MACRO`` parameter and each table becomes two ``fakeregfile_128x64``. The ID and ARLEN of the read table and the IDs of the write table moved into RAMs in the same way, and a priority encoder over the busy bits replaced the two free-tag FIFOs.
 
-``make synth UNIT=cd_axs`` now gives 60,058 cells and 449.8 ps of slack, with 14 more macros than before (12 for the lists, one each for the two tables). A run with the free-tag FIFOs still in place gave 67,371 cells. The unit is now at the 60,000 cells of one layout, with no margin. The largest flop tables left are the beats-returned count of the read table (128 x 8, counted up every R beat), the AW numbers of the write table with their 64 parallel compares, two 256-bit flag vectors per list, and the AW queue, message queue and strobe row in ``cd_axs_wstage``. The beats-returned count fits a RAM with a forwarded read-modify-write, and the free-standing halves ``cd_axs_rd`` and ``cd_axs_wr`` could also be laid out as blocks of their own. Neither has been done.
+``make synth UNIT=cd_axs`` then gave 60,058 cells and 449.8 ps of slack, with 14 more macros than before (12 for the lists, one each for the two tables). A run with the free-tag FIFOs still in place gave 67,371 cells. That left the unit at the 60,000 cells of one layout, with no margin, so two more flop tables went:
+
+* The beats-returned count of the read table (128 x 8, counted up every R beat and read through a 128-way select) is now a 128 x 8 RAM, one more ``fakeregfile_128x64``. Each beat reads the count of its tag in the cycle the head tag is known and writes the incremented value back in the next cycle. A read beside the write of the same tag returns the old word, so the last write is forwarded. The counts own the write port, so a new tag is not cleared at its push. A flag per tag, set at the push and cleared by the first count, makes the word read as zero instead.
+* The AW numbers of the write table (64 x 9 flops without reset, each compared with the WLAST count for the drain) are replaced by a 64 x 6 queue of the tags still waiting for their WLAST, in AW order, and a flag per tag that each WLAST sets on the oldest of them. The checker keeps the AW numbers and asserts that the flags follow the old rule.
+
+==================================  =======  ==========  ===========
+``make synth UNIT=cd_axs``          Cells    Area (um2)  Slack (ps)
+==================================  =======  ==========  ===========
+before                              60,058   14,870      449.8
+beats-returned count in a RAM       54,724   14,471      496.3
+and the WLAST queue                 53,745   14,264      479.8
+==================================  =======  ==========  ===========
+
+The last run also has the R and B fields zeroed while their valid is low (see the reset check below), which costs about 50 cells. The unit now has about 6,000 cells of margin. The largest flop tables left are two 256-bit flag vectors per list, the per-tag links of the lists, and the AW queue, message queue and strobe row in ``cd_axs_wstage``.
 
 Cells of cd_stm
 ---------------
@@ -169,7 +182,7 @@ message and descriptor queues          4,323        2,346   4,323        2,346  
 total without the RAMs                 48,982       16,357  31,769       8,258
 =====================================  ===========  ======  ===========  ======  ==========================================
 
-Three changes made the difference. The raw queues are RAMs now, tiled into ``fakeregfile_32x46`` macros by the wrapper, and since the RAM holds its read data until the next read, the read register itself is the queue head and no output flops are needed. The next packet to close after a link loss is found in two registered steps (lowest open TID in each group of 16, then the lowest group) instead of one 256-step priority chain. The TDEST table moved behind the RAM wrapper and is read in the cycle after the pick. At 2,048 bits the wrapper still builds that table in flops, so it is the largest block left, next to the message queue. The staging logic moved into ``cd_seg_stage`` and is shared with cd_axs and cd_axm, which changed no count.
+Three changes made the difference. The raw queues are RAMs now, tiled into ``fakeregfile_32x46`` macros by the wrapper, and the read register itself is the queue head, so no output flops are needed. The macros keep their read data for one cycle only, so a head that waits is read again in every cycle, which costs a select on the 4-bit read address and nothing on the data. The next packet to close after a link loss is found in two registered steps (lowest open TID in each group of 16, then the lowest group) instead of one 256-step priority chain. The TDEST table moved behind the RAM wrapper and is read in the cycle after the pick. At 2,048 bits the wrapper still builds that table in flops, so it is the largest block left, next to the message queue. The staging logic moved into ``cd_seg_stage`` and is shared with cd_axs and cd_axm, which changed no count.
 
 With ``make synth UNIT=cd_stm`` the unit now comes to 47,566 cells (from 89,224) with 36 ``fakeregfile_32x46`` and 8 ``fakeregfile_64x64`` macros, and a worst slack of 330.7 ps with no failing endpoint. That is below the roughly 60,000 cells of one layout run, but the layout itself was not run.
 
