@@ -90,8 +90,9 @@ Unit      Cells    Area (um2)  Macros                   Slack (ps)   Critical pa
 ========  =======  ==========  =======================  ===========  ============================================================
 cd_axs    53,745   14,264      12 32x46, 9 64x64,       479.8        ``s_axi_wuser`` to the descriptor queue
                                14 128x64                             ``u_wr.u_stage.u_desc`` (13)
-cd_axm    31,240   6,184       8 64x64                  81.1         ``upk_axm_wr_data`` to ``u_wr.wr_outstanding`` (27)
-cd_stm    49,631   11,595      36 32x46, 8 64x64        321          ``s_axis_tid`` to ``s_axis_tready`` (13)
+cd_axm    32,279   6,289       8 64x64                  193.8        ``upk_axm_wr_data`` through the exclusive check to
+                                                                     ``u_wr.wr_local_b_id`` (26)
+cd_stm    51,619   11,759      36 32x46, 8 64x64        274.9        ``s_axis_tid`` to ``s_axis_tready`` (15)
 cd_pck    42,778   4,911       none                     58           ``axs_pck_wr_valid`` through the round robin to
                                                                      ``pck_crd_use_slots`` (18)
 cd_upk    119,798  23,137      30 64x64                 92.0         ``stm_upk_st_ready`` through the reader room check and the read
@@ -245,7 +246,7 @@ A release needs the synthesized netlist, started from X in Icarus Verilog, to le
 
 The testbench runs ``lclk`` at 480 MHz and ``aclk`` at 100 MHz from time zero with both resets asserted. It releases ``arst_n`` after eight ``aclk`` cycles and ``lrst_n`` four ``aclk`` cycles later, because the link domain is held in reset while ``arst_n`` is low. Every other input is held at its idle level, which is 0, or 1 for an active-low input such as ``qreqn``. ``sb_rx_clk`` is sampled as data by cd_sbd and is held at 0 as well. The ``tclk`` input of cd_lan is driven with ``lclk``, because in ``cd_top`` it is ``lclk_tx``, the gated ``lclk``. Eight ``aclk`` cycles after ``lrst_n`` is released, well after the reset synchronizers, the outputs are sampled on four falling edges of ``aclk``. An output fails when any bit is X or Z in any sample.
 
-Every output is checked except the wide payload buses below, which are 8 bits or wider and match one of these name patterns. Their value only counts while a valid or ready that is checked says so, and the datapath registers behind them have no reset.
+Every output is checked except the wide payload buses below, which are 8 bits or wider and match one of these name patterns. Their value only counts while a valid or ready that is checked says so, and the datapath registers behind them have no reset. A narrow field behind a valid is checked like any other output, because it steers logic or leaves the block as control (AXI ID, address, length, size, burst, lock, strobe, last, and the stream TID, TDEST, TKEEP, TLAST and TUSER). Such a field must be known after reset, either from a reset on its register or because the design zeroes it while its valid is low. cd_axs, cd_axm and cd_stm do the latter at their output queues, whose words have no reset.
 
 ========================  ==============================================================
 Pattern                   Reason
@@ -261,7 +262,7 @@ Pattern                   Reason
 
 The script prints every port with its role (clock, reset, tied level, checked or skipped with the reason), then every X it sees, and ends in ``PASS gate <unit>`` or ``FAIL gate <unit>``. A missing tool, cell model or macro model, a synthesis that stops, a netlist that is not there or has no ports, an input that looks like a clock the testbench does not drive, a compile error and a time-out all fail the target.
 
-Each of the five small units was synthesized with ``make synth UNIT=<unit>`` from the current RTL and then checked with ``make gate UNIT=<unit>``, which reused that netlist. cd_pck, cd_lan, cd_axm, cd_rtx and cd_stm were synthesized by ``make gate`` itself, and the macros of cd_axm, cd_rtx and cd_stm ran on the models of ``rtl/common/models``.
+Each of the five small units was synthesized with ``make synth UNIT=<unit>`` from the current RTL and then checked with ``make gate UNIT=<unit>``, which reused that netlist. cd_pck, cd_lan, cd_axs, cd_axm, cd_rtx and cd_stm were synthesized by ``make gate`` itself, and the macros of cd_axs, cd_axm, cd_rtx and cd_stm ran on the models of ``rtl/common/models``. The rows of cd_axs, cd_axm and cd_stm are from the runs after their fields were zeroed, and cd_rtx is from the earlier run.
 
 =========  ============  ===============  ==============================================  ======
 Unit       Cells         Checked outputs  Skipped outputs                                 Result
@@ -274,18 +275,22 @@ cd_crd     5,178         9                ``crd_pck_lm_data``                   
 cd_trn     7,803         22               ``trn_sbd_msg``, ``trn_pck_wlm_data``           pass
 cd_pck     42,778        19               ``pck_rtx_data``                                pass
 cd_lan     58,941        10               ``lan_rtx_data``                                pass
-cd_axm     31,231        38               ``m_axi_wdata``, ``axm_pck_rsp_data``,          fail
+cd_axs     53,745        24               ``s_axi_rdata``, ``axs_pck_rd_data``,           pass
+                                          ``axs_pck_wr_data``
+cd_axm     32,279        38               ``m_axi_wdata``, ``axm_pck_rsp_data``,          fail
                                           ``axm_pck_b_data``
 cd_rtx     41,155        15               ``rtx_upk_data``, ``rtx_lan_data``              fail
-cd_stm     47,566        22               ``m_axis_tdata``, ``m_flit_data``,              fail
+cd_stm     51,619        22               ``m_axis_tdata``, ``m_flit_data``,              fail
                                           ``stm_pck_st_data``, ``stm_pck_raw_data``
 =========  ============  ===============  ==============================================  ======
 
 To see that the check does catch X, we ran the cd_crd testbench once with both resets held high from time zero. Seven of its nine checked outputs were X, as expected for flops that never see a reset.
 
-The three failures are fields that stay X behind a valid that is known and low. In cd_axm these are every AW, AR and W field other than the data (``m_axi_awaddr``, ``m_axi_arid``, ``m_axi_wstrb``, ``m_axi_wlast`` and the rest) and ``axm_pck_rsp_cnt``, ``axm_pck_rsp_last`` and ``axm_pck_rsp_len``. In cd_rtx they are ``rtx_crd_credits``, ``rtx_crd_starved`` and ``rtx_crd_reclaim``, which ``rtx_crd_hdr_valid`` qualifies. In cd_stm they are ``m_axis_tid``, ``m_axis_tdest``, ``m_axis_tkeep``, ``m_axis_tlast`` and ``m_axis_tuser``, and ``stm_pck_st_cnt``, ``stm_pck_st_last`` and ``stm_pck_st_len``. AXI and AXI4-Stream allow any value on these fields while the valid is low, but the release check only leaves out wide data buses, so either these registers get a reset or the check is given a rule for fields that a valid qualifies. That choice has not been made, and the three units stay as failing.
+The three failures are fields that stay X behind a valid that is known and low. In cd_axm only ``axm_pck_rsp_cnt``, ``axm_pck_rsp_last`` and ``axm_pck_rsp_len`` are left, which come from the R message builder in ``cd_axm_rstage``. In cd_stm only ``stm_pck_st_cnt``, ``stm_pck_st_last`` and ``stm_pck_st_len`` are left, from the ST message builder in ``cd_stm_tx``. Every AR, AW and W field of cd_axm and every ``m_axis`` field of cd_stm is now known after reset. In cd_rtx they are ``rtx_crd_credits``, ``rtx_crd_starved`` and ``rtx_crd_reclaim``, which ``rtx_crd_hdr_valid`` qualifies.
 
-cd_axs, cd_upk and ``cd_top`` were not checked. They are the largest blocks, and their synthesis runs were not started.
+The first cd_axs run failed on the R and B fields and on the count, last and length of ``axs_pck_wr``, the same kind of field. A later run, with the R and B fields zeroed but the AW numbers of the write table still in flops without reset, also had ``s_axi_bvalid``, ``axs_pwr_idle`` and ``axs_reg_slverr`` at X. The netlist had merged the busy bit of each tag with the compare of its unknown AW number in a way the cell models could not resolve, so the write drain's start condition was X. The flags that replaced the AW numbers have a reset, and the run in the table passes.
+
+cd_upk and ``cd_top`` were not checked. They are the largest blocks, and their synthesis runs were not started.
 
 The other half of the release check, one top-level test on the ``cd_top`` netlist, has not been run. It needs the ``cd_top`` netlist of ``make synth`` and a simulator for the top testbench and the cell models together. The top testbench runs on Verilator, which does not take the UDP tables of the cell models, and it has not been tried in Icarus.
 

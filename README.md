@@ -91,7 +91,7 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 | planted faults | | 25 killed, 4 proved equivalent by committed Yosys scripts, 1 waived | `make mutants` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 91.0 ps on `lclk`, 3,472.5 ps on `aclk`, no failing endpoint (444,343 cells) | `make synth` |
 | worst setup slack per unit | 0 ps | every unit positive, cd_pck lowest at 58 ps (doc/synthesis.rst) | `make synth UNIT=<unit>` |
-| cells per unit, for a layout of its own | about 60,000 | cd_upk 119,798 above it; cd_axs 60,058, cd_lan 58,919, cd_stm 49,631 and the others below | `make synth UNIT=<unit>` |
+| cells per unit, for a layout of its own | about 60,000 | cd_upk 119,798 above it; cd_lan 58,919, cd_axs 53,745, cd_stm 49,631 and the others below | `make synth UNIT=<unit>` |
 | layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pwr, cd_crd, cd_sbd, cd_reg, cd_trn | `make pnr UNIT=<unit>` |
 | netlist from X, control outputs known after reset | | pass on cd_pwr, cd_sbd, cd_reg, cd_crd, cd_trn, cd_pck, cd_lan; fail on cd_axm, cd_rtx, cd_stm | `make gate UNIT=<unit>` |
 
@@ -102,7 +102,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - `rd_throughput`: 71.8 % against 85 %. cd_upk now hands cd_axs the R header beside the first data beat, but on the far side cd_pck takes each R header in a cycle of its own, so a 17-slot message enters at 3.4 slots a cycle against the link's 3.75, and the packer runs dry between flits, which cd_rtx fills with control flits (136 of 1,014 flits from B to A). cd_pck and cd_axm_rstage would have to pass the header beside the first beat too.
 - `reg_counters_fer` seed 4: die B's CD_CRC_ERRS reads 14 where the lane monitor counts 15 damaged flits, of which it framed 14. Whether a damaged flit that the receiver does not frame counts as a CRC error is not settled, and the test does not yet tell the two apart. It passed before `retry_fer` was lengthened to 480 packets.
 - `model_cases` seeds 1 (all five cases), 3 (`width_cross_ack_lost`, a retrain intervenes) and 5 (`replay_cut_by_ack`, each ACK arrives 2 to 6 cycles after the replay of that flit starts, so none is cut), and `nak_cross` (traffic pauses, so the receiver is not discarding when the crossing NAK arrives): the stimulus does not reach the case, and each test fails saying so. The rule for crossing NAKs is in the Murphi model, cd_rtx and its unit test.
-- Unit size: cd_upk has 119,798 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine. Its sub-blocks are each below that, and doc/synthesis.rst gives where the cells go. cd_axs, at 60,058, has no margin.
+- Unit size: cd_upk has 119,798 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine. Its sub-blocks are each below that, and doc/synthesis.rst gives where the cells go.
 - Layout was run for cd_pwr, cd_crd, cd_sbd, cd_reg and cd_trn only. The larger units were not laid out.
 - The gate-level check from X fails on cd_axm, cd_rtx and cd_stm, where narrow fields that a valid qualifies (AXI fields, credit fields, the stream sideband) have no reset and stay X while their valid is low. The check was not run on cd_axs, cd_upk or cd_top, and the top-level test on the `cd_top` netlist was not run.
 - Framing after a bit error: one flipped bit can turn a data flit's type byte to zero, and if the next beat also starts with zero the receiver frames the flit two beats late. Such a window passes both CRCs, so payload would be taken as a header. Only the discarding receiver checks byte 128 against this.
@@ -111,7 +111,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - The Q-Channel answer timer starts when cd_sbd takes PWR_REQ rather than when the frame begins on the sideband, so a deny can come up to about 384 `aclk` cycles early.
 - A TRAIN written while the partner's LINK_DOWN frame is in flight now starts a retrain, but no test races the two.
 - cd_stm_tx now holds a port beat for one cycle while a cut packet's closing beat sits in its input register, so that the next packet of that TID is not taken as a drop. No test produces that timing, and `make synth` of cd_top was run before this change, which adds one gate to the `s_axis_tready` path.
-- The raw flit queues of cd_stm rely on the RAM keeping its read data until the next read, which holds for the wrapper's model and has not been checked against the macros' own.
+- `cd_ram_1r1w` gives read data for the cycle after the read only, as the ASAP7 register files do. `+RAM_SCRAMBLE` makes the behavioural model and the macro models load noise in every cycle without a read, and the list has unit and top-level rows with it. Only those rows run with it, so a new reader that keeps a read word longer is caught only by them.
 - The segment staging of cd_axs_wstage, cd_axm_rstage and cd_stm_tx is one shared module now, but the message builder and emission stage behind it are still written out in each of the three.
 - No checker assertion covers the per-class parser limit of cd_crd; only the cd_pck unit test compares it with the far sender's rows.
 - Coverage counts Verilator's statement blocks and branch arms rather than every source line, and `cd_top.v` is excluded whole.
