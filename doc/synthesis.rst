@@ -288,7 +288,7 @@ To see that the check does catch X, we ran the cd_crd testbench once with both r
 
 The three failures are fields that stay X behind a valid that is known and low. In cd_axm only ``axm_pck_rsp_cnt``, ``axm_pck_rsp_last`` and ``axm_pck_rsp_len`` are left, which come from the R message builder in ``cd_axm_rstage``. In cd_stm only ``stm_pck_st_cnt``, ``stm_pck_st_last`` and ``stm_pck_st_len`` are left, from the ST message builder in ``cd_stm_tx``. Every AR, AW and W field of cd_axm and every ``m_axis`` field of cd_stm is now known after reset. In cd_rtx they are ``rtx_crd_credits``, ``rtx_crd_starved`` and ``rtx_crd_reclaim``, which ``rtx_crd_hdr_valid`` qualifies.
 
-The first cd_axs run failed on the R and B fields and on the count, last and length of ``axs_pck_wr``, the same kind of field. A later run, with the R and B fields zeroed but the AW numbers of the write table still in flops without reset, also had ``s_axi_bvalid``, ``axs_pwr_idle`` and ``axs_reg_slverr`` at X. The netlist had merged the busy bit of each tag with the compare of its unknown AW number in a way the cell models could not resolve, so the write drain's start condition was X. The flags that replaced the AW numbers have a reset, and the run in the table passes.
+The first cd_axs run failed on the R and B fields and on the count, last and length of ``axs_pck_wr``, the same kind of field. A later run, with the R and B fields zeroed but the AW numbers of the write table still in flops without reset, also had ``s_axi_bvalid``, ``axs_pwr_idle`` and ``axs_reg_slverr`` at X. We did not trace that X to its cell. The AW numbers were the only state without reset in front of the write drain's start condition, where each was masked by the busy bit of its tag, and the cell models do not always resolve such a mask. The flags that replaced them have a reset, and the run in the table passes.
 
 cd_upk and ``cd_top`` were not checked. They are the largest blocks, and their synthesis runs were not started.
 
