@@ -34,7 +34,7 @@ module cd_ram_1r1w #(
       reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
       reg [WIDTH-1:0] ram_rd_data;
 
-`ifdef CD_SYNTH_MACROS
+`ifdef SYNTHESIS
       always @(posedge clk) begin
         if (wr_en) begin
           ram_mem[wr_addr] <= wr_data;

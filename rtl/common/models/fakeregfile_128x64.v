@@ -21,6 +21,13 @@ module fakeregfile_128x64 (
     end
   end
 
+`ifdef SYNTHESIS
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= macro_mem[raddr_in];
+    end
+  end
+`else
   // The macro promises read data only for the cycle after a read. With
   // +RAM_SCRAMBLE the model turns it into noise in every cycle without one.
   reg          macro_scramble;
@@ -43,5 +50,6 @@ module fakeregfile_128x64 (
       rdata_out <= macro_noise[63:0];
     end
   end
+`endif
 
 endmodule

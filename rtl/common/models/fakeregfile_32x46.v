@@ -21,6 +21,13 @@ module fakeregfile_32x46 (
     end
   end
 
+`ifdef SYNTHESIS
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= macro_mem[raddr_in];
+    end
+  end
+`else
   // The macro promises read data only for the cycle after a read. With
   // +RAM_SCRAMBLE the model turns it into noise in every cycle without one.
   reg          macro_scramble;
@@ -46,5 +53,6 @@ module fakeregfile_32x46 (
   end
 
   assign macro_noise_unused = ^macro_noise[63:46];
+`endif
 
 endmodule
