@@ -57,4 +57,4 @@ Rules decided here
 Verification
 ------------
 
-The unit is tested in the loopback testbench ``dv/unit/cd_axs`` behind cd_axs, with a memory model on ``m_axi`` that interleaves R beats of different IDs and stalls every channel at random. The memory model checks that every AR and AW field arrives unchanged, that WLAST falls on the last beat of every burst and that no exclusive reaches it while the monitor is on. A directed sequence covers exclusive pass, fail after a pass, fail after another write and fail for another ID. The case ``cd_axs.xmon`` drives ``cd_axm_xmon`` alone with random reservations, writes and clears on twelve IDs, and compares the pass decision in every cycle with a model that walks every beat of each burst to find its lines and keeps the reservations in age order. It fails unless a reservation was reused by its ID, the oldest was replaced, the table was cleared, and writes both passed and failed. The bound checker ``cd_axm_chk.sv`` asserts the handshake rules, the message framing and the counter ranges.
+The unit is tested in the loopback testbench ``dv/unit/cd_axs`` behind cd_axs, with a memory model on ``m_axi`` that interleaves R beats of different IDs and stalls every channel at random. The memory model checks that every AR and AW field arrives unchanged, that WLAST falls on the last beat of every burst and that no exclusive reaches it while the monitor is on. A directed sequence covers exclusive pass, fail after a pass, fail after another write and fail for another ID, then nine IDs with reservations (the first one's write fails), an ID that renews its reservation while eight are live (the others still pass), and a link loss between an exclusive read and its write (the write fails, and passes after a new read). The monitor with the earlier round-robin replacement fails both this sequence and the case below. The case ``cd_axs.xmon`` drives ``cd_axm_xmon`` alone with random reservations, writes and clears on twelve IDs, and compares the pass decision in every cycle with a model that walks every beat of each burst to find its lines and keeps the reservations in age order. It fails unless a reservation was reused by its ID, the oldest was replaced, the table was cleared, and writes both passed and failed. The bound checker ``cd_axm_chk.sv`` asserts the handshake rules, the message framing and the counter ranges.
