@@ -10,7 +10,9 @@ Read path
 
 An AR is accepted when a read tag is free, which gives 128 reads outstanding. The tag records ID and length, and the request is appended to the list of its ID. The AR header is written into a two-entry queue in the cycle of acceptance and offered on ``axs_pck_rd`` in the next cycle, so the AR-to-message latency is one cycle. The message carries the original ARID, and the far side keeps per-ID order.
 
-R messages are unpacked beat by beat. cd_upk hands over the R header slot on ``upk_axs_rsp_hdr`` beside the first data beat (``upk_axs_rsp_first``), so a message of four beats takes four cycles on the port. The first beat takes its segment descriptor straight from the header, and the up to four descriptors are held for the beats that follow. Each data beat goes to a two-entry R queue with the RID, RRESP and RUSER of its segment. RLAST is set on the last beat of a segment whose last bit is set. Every beat pushed into the R queue is replayed against the read table: one cycle later it looks up the head tag of its ID, and the cycle after that the beat is counted against that tag. At RLAST the head is popped and the tag freed. No table is ever searched, because the head of an ID list is always the oldest read of that ID.
+R messages are unpacked beat by beat. cd_upk hands over the R header slot on ``upk_axs_rsp_hdr`` beside the first data beat (``upk_axs_rsp_first``), so a message of four beats takes four cycles on the port. The first beat takes its segment descriptor straight from the header, and the up to four descriptors are held for the beats that follow. Each data beat goes to a two-entry R queue with the RID, RRESP and RUSER of its segment. RLAST is set on the last beat of a segment whose last bit is set. Every beat pushed into the R queue is replayed against the read table: one cycle later it looks up the head tag of its ID, and the cycle after that the beat is counted against that tag. At RLAST the head is popped and the tag freed.
+
+The beats-returned count of each tag sits in a 128 x 8 RAM and is updated by a read-modify-write: the count is read in the cycle the head tag is known, and the incremented value is written back the cycle after. A read in the cycle of a write to the same tag returns the old word, so the last write is kept in a register and forwarded when the tags match (two beats of one burst in consecutive cycles always hit this case). A new tag is not written at its push, because the write port is taken by the counts. Instead a flag per tag is set at the push and cleared by the first count, and while it is set the RAM word reads as zero. No table is ever searched, because the head of an ID list is always the oldest read of that ID.
 
 Write path
 ----------
@@ -31,7 +33,9 @@ Tag lists
 
 A push into an empty list and a pop of another ID can both set a head in the same cycle, so there are two head RAMs, one written by pushes and one by pops, with a flag per ID that says which of them holds the head. A read misses a head written in its own cycle, so the last write of each head RAM is kept in a register and forwarded when its ID matches. When the last tag of an ID is popped in the cycle in which a push of the same ID is linked, the push makes its tag the head of an empty list instead.
 
-A pop frees its tag one cycle after its request, so both drain engines wait until no pop is in flight (``idl_settled``) before they pick a tag. The ID and ARLEN of each read, and the ID of each write, sit in small RAMs that only the drain engines read, so the read drain takes two more cycles per burst to fetch them.
+A pop frees its tag one cycle after its request, so both drain engines wait until no pop is in flight (``idl_settled``) before they pick a tag. The ID and ARLEN of each read, and the ID of each write, sit in small RAMs that only the drain engines read, so the read drain takes two more cycles per burst to fetch them. The read drain fetches the beats-returned count of the tag through the same forwarding as the count updates.
+
+Every RAM behind ``cd_ram_1r1w`` gives its read data for the cycle after the read only, so no reader here keeps using a read word in a later cycle.
 
 =================  ==============  ====================================================
 RAM or table       Size            Contents
@@ -39,9 +43,9 @@ RAM or table       Size            Contents
 write staging      64 x 512        W data beats, in arrival order
 side RAM           16 x 512        strobes, eight segment slots of two rows
 read table         128 x 16 RAM    ID and ARLEN
-beats returned     128 x 8         in flops
+beats returned     128 x 8 RAM     read-modify-write, last write forwarded
 write table        64 x 8 RAM      ID
-AW numbers         64 x 9          in flops, compared in parallel by the drain
+waiting for WLAST  64 x 6          queue of tags in AW order, in flops
 per-ID lists       256 x 7 RAMs    tail, head set by a push, head set by a pop
 per-tag links      128 or 64       next pointer and has-next bit, in flops
 =================  ==============  ====================================================
@@ -51,7 +55,7 @@ Link loss
 
 The unit enters error mode when ``trn_link_lost`` is high, which cd_trn raises from reset or a link loss until ACTIVE and for the link-layer reset of a training the partner started. Error mode is also the reset state. A retrain or SLEEP keeps link-layer state and the messages in flight, so it only pauses the unit: cd_pck takes nothing until the link is up again. In error mode nothing is offered to cd_pck, everything from cd_upk is taken and dropped, the staging is cleared and a partly sent message is abandoned (``valid`` drops before ``last``). New ARs and AWs are still accepted and take tags, and write data is taken and dropped.
 
-Two small engines complete the outstanding transactions. For reads, the lowest busy tag names an ID, and the oldest read of that ID gets its remaining beats with SLVERR and RLAST on the last. For writes, a write is complete once its WLAST has been accepted. AWs and WLASTs are counted at the ports, and each AW stores the AW count at its acceptance, so a write whose WLAST count has passed its own number gets one B with SLVERR. B for an ID always pops the oldest write of that ID, which is also complete, because write data arrives in AW order.
+Two small engines complete the outstanding transactions. For reads, the lowest busy tag names an ID, and the oldest read of that ID gets its remaining beats with SLVERR and RLAST on the last. For writes, a write is complete once its WLAST has been accepted, and each complete write gets one B with SLVERR. AWs and WLASTs are counted at the ports. An AW whose WLAST has not yet been accepted puts its tag into a 64-entry queue, and each accepted WLAST marks the oldest tag in that queue complete. An AW that arrives after its WLAST (the WLAST count is ahead), or in the same cycle as it with no older write waiting, is complete at once. For example, with two AWs waiting and the WLAST count one behind, the next WLAST completes the older of the two. B for an ID always pops the oldest write of that ID, which is also complete, because write data arrives in AW order.
 
 Error mode ends only when the link is up, no tag is busy, and as many WLASTs as AWs have been accepted with no burst half-way. While the link is up but error mode lasts, ARREADY stays low, and AWREADY and WREADY are high only for the AWs and the write data that are needed to balance the two counts. Those late AWs get SLVERR as well, because their data was dropped.
 
@@ -66,8 +70,9 @@ These points are visible at the ports and are not fixed by the interface specifi
 * ``axs_reg_slverr`` pulses once for each B and once for each read burst (at its RLAST) that the unit completes with SLVERR.
 * On link loss a source abandons a partly sent message, so cd_pck must drop a partial message of its own when the link goes down.
 * Every ready on ``s_axi`` is low while ``lrst_n`` is low.
+* Every R and B field except RDATA is zero while its valid is low, and so are the count, last and length of ``axs_pck_wr``. The queues behind them have no reset on their words, and the zeroing makes these outputs known from reset on.
 
 Verification
 ------------
 
-The unit is tested in the loopback testbench ``dv/unit/cd_axs`` against cd_axm, with a store-and-forward link model between them and a memory model on ``m_axi``. The test uses every burst type, lengths up to 256 beats, every size, unaligned INCR bursts, sparse strobes, WUSER changes inside bursts, write data ahead of its AW and random stalls on every ready. Read data is checked against a reference memory in the testbench that is updated from the write responses. Link losses are injected under traffic and every response is checked against the rule above. Two phases hold RREADY low while writes complete and BREADY low while reads complete, which also fills the read and the write table. The second phase keeps issuing traffic until the write table has filled at least once, because with few writes in the random mix the reads can finish first. The R link channel of the testbench delivers the R header beside the first data beat, as cd_upk does. A reset in mid-traffic is followed by an AR and an AW in the first cycle a manager may drive them. The bound checker ``cd_axs_chk.sv`` asserts the handshake rules, the one-cycle AR latency, the closed ports in reset and while blocked, that the internal queues never overflow, and that every pop takes a busy tag of its own ID from a list that holds it.
+The unit is tested in the loopback testbench ``dv/unit/cd_axs`` against cd_axm, with a store-and-forward link model between them and a memory model on ``m_axi``. The test uses every burst type, lengths up to 256 beats, every size, unaligned INCR bursts, sparse strobes, WUSER changes inside bursts, write data ahead of its AW and random stalls on every ready. Read data is checked against a reference memory in the testbench that is updated from the write responses. Link losses are injected under traffic and every response is checked against the rule above. Two phases hold RREADY low while writes complete and BREADY low while reads complete, which also fills the read and the write table. The second phase keeps issuing traffic until the write table has filled at least once, because with few writes in the random mix the reads can finish first. The R link channel of the testbench delivers the R header beside the first data beat, as cd_upk does. A reset in mid-traffic is followed by an AR and an AW in the first cycle a manager may drive them. The rows with ``+RAM_SCRAMBLE`` run the same test with every RAM model loading noise into its read register in each cycle without a read. With the raw flit queues of cd_stm still relying on held read data, such a run stops at the checker's rule that ``stm_pck_raw_data`` holds while the packer is not ready. The bound checker ``cd_axs_chk.sv`` asserts the handshake rules, the one-cycle AR latency, the closed ports in reset and while blocked, that the internal queues never overflow, and that every pop takes a busy tag of its own ID from a list that holds it.

@@ -1041,11 +1041,26 @@ module tb_cd_axs;
   );
 
   // ------------------------------------------------------------------
+  // Exclusive monitor alone
+  logic xmon_run = 1'b0;
+  logic xmon_done;
+  int   xmon_errors;
+
+  tb_xmon u_xmon (
+      .clk   (clk),
+      .run   (xmon_run),
+      .cycles(60000),
+      .done  (xmon_done),
+      .errors(xmon_errors)
+  );
+
+  // ------------------------------------------------------------------
   // Test sequence
   initial begin
     if ($value$plusargs(
             "TEST=%s", test_case
-        ) && test_case != "loopback" && test_case != "cd_axs" && test_case != "idlist") begin
+        ) && test_case != "loopback" && test_case != "cd_axs" && test_case != "idlist" &&
+        test_case != "xmon") begin
       $display("ERROR unknown test case %s", test_case);
       $display("TEST FAILED");
       $finish;
@@ -1057,6 +1072,15 @@ module tb_cd_axs;
       wait (idlist_done);
       if (idlist_errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED (%0d errors)", idlist_errors);
+      $finish;
+      wait (1'b0);
+    end
+    if (test_case == "xmon") begin
+      void'($urandom(seed));
+      xmon_run = 1'b1;
+      wait (xmon_done);
+      if (xmon_errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d errors)", xmon_errors);
       $finish;
       wait (1'b0);
     end
@@ -1193,6 +1217,26 @@ module tb_cd_axs;
     one_txn(1'b0, 1'b1, 1, 7, 48'h0000_0000_7200, 8'h06);
     one_txn(1'b1, 1'b1, 2, 7, 48'h0000_0000_7200, 8'h07);
     one_txn(1'b1, 1'b1, 1, 7, 48'h0000_0000_7200, 8'h06);
+
+    // Nine IDs: the ninth replaces the oldest, and renewing a reservation
+    // replaces only the ID's own
+    for (int i = 0; i < 9; i++) one_txn(1'b0, 1'b1, 1, 7, 48'h7400 + 48'(64 * i), 8'(8'h20 + i));
+    one_txn(1'b1, 1'b1, 2, 7, 48'h0000_0000_7400, 8'h20);
+    one_txn(1'b0, 1'b1, 1, 7, 48'h0000_0000_7440, 8'h21);
+    one_txn(1'b0, 1'b1, 1, 7, 48'h0000_0000_7600, 8'h28);
+    one_txn(1'b1, 1'b1, 1, 7, 48'h0000_0000_7440, 8'h21);
+    one_txn(1'b1, 1'b1, 1, 7, 48'h0000_0000_7480, 8'h22);
+    one_txn(1'b1, 1'b1, 2, 7, 48'h0000_0000_7600, 8'h22);
+
+    // Link loss clears every reservation
+    one_txn(1'b0, 1'b1, 1, 7, 48'h0000_0000_7800, 8'h05);
+    link_up <= 1'b0;
+    repeat (100) @(posedge clk);
+    link_up <= 1'b1;
+    repeat (200) @(posedge clk);
+    one_txn(1'b1, 1'b1, 2, 7, 48'h0000_0000_7800, 8'h05);
+    one_txn(1'b0, 1'b1, 1, 7, 48'h0000_0000_7800, 8'h05);
+    one_txn(1'b1, 1'b1, 1, 7, 48'h0000_0000_7800, 8'h05);
     xmon_en <= 1'b0;
     one_txn(1'b0, 1'b1, 0, 7, 48'h0000_0000_7200, 8'h06);
     one_txn(1'b1, 1'b1, 0, 7, 48'h0000_0000_7200, 8'h06);
