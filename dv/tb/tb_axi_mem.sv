@@ -72,8 +72,16 @@ module tb_axi_mem (
   // W beats may arrive ahead of their AW, as AXI4 allows
   bit w_ahead = 0;
 
-  // RUSER drawn at random per beat instead of coded from ID and beat
+  // RUSER drawn at random per beat instead of coded from ID and beat, and BUSER per response
   bit ruser_per_beat = 0;
+  bit buser_random = 0;
+
+  // AXI4 exclusive monitor of the memory itself, one reservation per ID. With it off an
+  // exclusive read returns OKAY and an exclusive write is done as a normal one.
+  bit exclusive_monitor = 0;
+  int unsigned exclusive_reads = 0;
+  int unsigned exclusive_passed = 0;
+  int unsigned exclusive_failed = 0;
 
   // The unit testbench codes AxUSER, QoS, region, cache, prot and WUSER from ID and address, so
   // the far side can check them here
@@ -95,6 +103,8 @@ module tb_axi_mem (
     logic [1:0]  burst;
     int          beat;
     longint      due;
+    logic        lock;
+    logic        skip;
   } burst_t;
 
   typedef struct {
@@ -107,13 +117,20 @@ module tb_axi_mem (
   typedef struct {
     logic [7:0] id;
     longint     due;
+    logic [1:0] resp;
   } response_t;
+
+  typedef struct {
+    logic [47:0] low;
+    logic [47:0] high;
+  } reservation_t;
 
   logic [511:0] image[logic [47:0]];
   burst_t write_queue[$];
   beat_t beat_queue[$];
   response_t b_queue[$];
   burst_t read_queue[$];
+  reservation_t reservation[logic [7:0]];
 
   // Coded side fields of the unit testbench
   function automatic logic [7:0] coded_user(logic [7:0] id, logic [47:0] address);
@@ -175,6 +192,37 @@ module tb_axi_mem (
     return 48'(aligned + beat * bytes);
   endfunction
 
+  // Bytes a burst may touch, lowest to highest
+  function automatic reservation_t burst_range(burst_t request);
+    reservation_t range;
+    longint unsigned bytes = 64'd1 << request.size;
+    range.low  = beat_address(request, 0);
+    range.high = range.low;
+    for (int n = 0; n <= int'(request.len); n++) begin
+      logic [47:0] start = beat_address(request, n);
+      logic [47:0] last = 48'((longint'(start) / bytes) * bytes + bytes - 1);
+      if (start < range.low) range.low = start;
+      if (last > range.high) range.high = last;
+    end
+    return range;
+  endfunction
+
+  // A write that is done clears every reservation it overlaps, its own ID's too
+  function automatic void clear_reservations(reservation_t range);
+    logic [7:0] holders[$];
+    foreach (reservation[id])
+      if (range.low <= reservation[id].high && range.high >= reservation[id].low)
+        holders.push_back(id);
+    foreach (holders[i]) reservation.delete(holders[i]);
+  endfunction
+
+  // Decided at the first beat of an exclusive write, which is where it takes effect
+  function automatic bit exclusive_holds(burst_t request);
+    reservation_t range = burst_range(request);
+    if (!reservation.exists(request.id)) return 0;
+    return range.low >= reservation[request.id].low && range.high <= reservation[request.id].high;
+  endfunction
+
   function automatic void fail(string text);
     $display("ERROR @%0d %s: %s", cycle, name, text);
     errors++;
@@ -187,8 +235,16 @@ module tb_axi_mem (
       int k = write_queue[0].beat;
       logic [47:0] key = line_key(beat_address(write_queue[0], k));
       logic [511:0] line = read_line(key);
+      if (k == 0 && exclusive_monitor) begin
+        if (write_queue[0].lock) begin
+          write_queue[0].skip = !exclusive_holds(write_queue[0]);
+          if (write_queue[0].skip) exclusive_failed++;
+          else exclusive_passed++;
+        end
+        if (!write_queue[0].skip) clear_reservations(burst_range(write_queue[0]));
+      end
       for (int b = 0; b < 64; b++) if (beat.strb[b]) line[8*b+:8] = beat.data[8*b+:8];
-      image[key] = line;
+      if (!write_queue[0].skip) image[key] = line;
       if (coded_fields && beat.strb != '0 && beat.user !== coded_wuser(write_queue[0].id, k))
         fail($sformatf("WUSER %h on beat %0d of id %h", beat.user, k, write_queue[0].id));
       if (beat.last !== (k == int'(write_queue[0].len)))
@@ -198,6 +254,8 @@ module tb_axi_mem (
         response_t response;
         response.id = write_queue[0].id;
         response.due = cycle + write_latency + $urandom_range(write_latency_spread);
+        response.resp = exclusive_monitor && write_queue[0].lock && !write_queue[0].skip ? 2'b01 :
+            2'b00;
         b_queue.push_back(response);
         void'(write_queue.pop_front());
         writes_done++;
@@ -211,6 +269,7 @@ module tb_axi_mem (
     beat_queue.delete();
     b_queue.delete();
     read_queue.delete();
+    reservation.delete();
     {awready, wready, arready, bvalid, rvalid} = '0;
   endfunction
 
@@ -244,7 +303,7 @@ module tb_axi_mem (
 
       // Requests and write data
       if (awvalid === 1'b1 && awready) begin
-        request = '{awid, awaddr, awlen, awsize, awburst, 0, 0};
+        request = '{awid, awaddr, awlen, awsize, awburst, 0, 0, awlock, 0};
         if (coded_fields && !fields_match(awid, awaddr, awuser, awqos, awregion, awcache, awprot))
           fail($sformatf("AW fields of id %h addr %h not carried", awid, awaddr));
         if (xmon_en === 1'b1 && awlock) fail("exclusive write reached memory with the monitor on");
@@ -256,10 +315,14 @@ module tb_axi_mem (
         last_activity = cycle;
       end
       if (arvalid === 1'b1 && arready) begin
-        request = '{arid, araddr, arlen, arsize, arburst, 0, cycle + read_latency};
+        request = '{arid, araddr, arlen, arsize, arburst, 0, cycle + read_latency, arlock, 0};
         if (coded_fields && !fields_match(arid, araddr, aruser, arqos, arregion, arcache, arprot))
           fail($sformatf("AR fields of id %h addr %h not carried", arid, araddr));
         if (xmon_en === 1'b1 && arlock) fail("exclusive read reached memory with the monitor on");
+        if (exclusive_monitor && arlock) begin
+          reservation[arid] = burst_range(request);
+          exclusive_reads++;
+        end
         read_queue.push_back(request);
         last_activity = cycle;
       end
@@ -277,8 +340,8 @@ module tb_axi_mem (
       if (!bvalid || b_done) begin
         if (b_queue.size() > 0 && b_queue[0].due <= cycle && !chance(b_gap_pct)) begin
           bid = b_queue[0].id;
-          bresp = 2'b00;
-          buser = coded_buser(b_queue[0].id);
+          bresp = b_queue[0].resp;
+          buser = buser_random ? 8'($urandom) : coded_buser(b_queue[0].id);
           bvalid = 1'b1;
         end else bvalid = 1'b0;
       end
@@ -295,7 +358,7 @@ module tb_axi_mem (
             k = read_queue[pick].beat;
             rid = read_queue[pick].id;
             rdata = read_line(beat_address(read_queue[pick], k));
-            rresp = 2'b00;
+            rresp = exclusive_monitor && read_queue[pick].lock ? 2'b01 : 2'b00;
             rlast = k == int'(read_queue[pick].len);
             ruser = ruser_per_beat ? 8'($urandom) : coded_ruser(read_queue[pick].id, k);
             rvalid = 1'b1;

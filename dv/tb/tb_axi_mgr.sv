@@ -58,6 +58,7 @@ module tb_axi_mgr (
   bit hold_bready = 0;
   bit hold_rready = 0;
   int partial_strobe_pct = 0;
+  int wuser_change_pct = 0;
   bit lock_next = 0;
 
   // Progress
@@ -107,6 +108,7 @@ module tb_axi_mgr (
       beat.strb = lanes;
       if (chance(partial_strobe_pct)) beat.strb = lanes & {$urandom, $urandom};
       beat.last = n == len;
+      if (n > 0 && chance(wuser_change_pct)) user = 8'($urandom);
       beat.user = user;
       w_queue.push_back(beat);
     end

@@ -49,6 +49,12 @@ module tb_axi_ref (
   // Link loss allowed: SLVERR completes any outstanding transaction
   bit allow_loss = 0;
 
+  // Exclusives: xmon when the far cd_axm answers them (CD_LINK_CFG.XMON_EN), far_exclusive when
+  // the far memory has a monitor of its own and so leaves a failed exclusive write undone
+  bit xmon = 0;
+  bit far_exclusive = 0;
+  localparam int RESERVATIONS = 8;
+
   // Statistics
   int unsigned writes_checked = 0;
   int unsigned reads_checked = 0;
@@ -57,6 +63,23 @@ module tb_axi_ref (
   int unsigned slverr_reads = 0;
   longint unsigned write_bytes = 0;
   longint unsigned read_bytes = 0;
+  int unsigned exclusive_read_okay = 0;
+  int unsigned exclusive_write_okay = 0;
+  int unsigned exclusive_write_failed = 0;
+  int unsigned side_fields_checked = 0;
+  int unsigned w_user_checked = 0;
+  int unsigned b_user_checked = 0;
+  int unsigned r_user_checked = 0;
+
+  // Values seen at the far port and returned locally, so a test can show its side fields varied
+  bit [255:0] seen_axuser = '0;
+  bit [15:0] seen_qos = '0;
+  bit [15:0] seen_region = '0;
+  bit [15:0] seen_cache = '0;
+  bit [7:0] seen_prot = '0;
+  bit [255:0] seen_wuser = '0;
+  bit [255:0] seen_buser = '0;
+  bit [255:0] seen_ruser = '0;
   longint ar_latency_min = -1;
   longint ar_latency_max = -1;
   longint ar_latency_sum = 0;
@@ -68,6 +91,7 @@ module tb_axi_ref (
   axi_req_t write_request[int];
   axi_w_t write_beat[longint];
   bit write_cancelled[int];
+  bit write_issued[int];
   logic [9:0] far_b_value[int];
   int local_aws = 0;
   int local_bursts = 0;
@@ -101,6 +125,12 @@ module tb_axi_ref (
   int line_writes[longint];
   bit line_unknown[longint];
 
+  // Reservations of the far cd_axm, oldest first, and exclusive reads not yet issued there
+  typedef longint line_list_t[$];
+  logic [7:0] reserve_order[$];
+  line_list_t reserve_lines[int];
+  int exclusive_reads_open = 0;
+
   function automatic logic [7:0] ref_byte(logic [47:0] address);
     return ref_memory.exists(address) ? ref_memory[address] : mem_init_byte(address);
   endfunction
@@ -125,6 +155,30 @@ module tb_axi_ref (
         r.region,
         r.user
     );
+  endfunction
+
+  // Side fields that differ between two requests, by name
+  function automatic string field_diff(axi_req_t expected, axi_req_t seen);
+    string text = "";
+    if (expected.id != seen.id) text = {text, " id"};
+    if (expected.addr != seen.addr) text = {text, " addr"};
+    if (expected.len != seen.len) text = {text, " len"};
+    if (expected.size != seen.size) text = {text, " size"};
+    if (expected.burst != seen.burst) text = {text, " burst"};
+    if (expected.lock != seen.lock) text = {text, " lock"};
+    if (expected.cache != seen.cache) text = {text, " cache"};
+    if (expected.prot != seen.prot) text = {text, " prot"};
+    if (expected.qos != seen.qos) text = {text, " qos"};
+    if (expected.region != seen.region) text = {text, " region"};
+    if (expected.user != seen.user) text = {text, " user"};
+    return text;
+  endfunction
+
+  // The far port sees an exclusive as a normal access when cd_axm answers it
+  function automatic axi_req_t far_form(axi_req_t request);
+    axi_req_t far = request;
+    if (xmon) far.lock = 1'b0;
+    return far;
   endfunction
 
   // Lines a burst touches, each once
@@ -176,18 +230,31 @@ module tb_axi_ref (
     end else local_beat++;
   endfunction
 
-  // Pop the oldest expected entry of an ID, skipping cancelled ones that never crossed
+  // Pop the oldest expected entry of an ID, skipping cancelled ones that never crossed and
+  // exclusive writes that the far cd_axm may have failed without issuing them
   function automatic int take_expected(input axi_req_t seen, input bit is_write);
     while ((is_write ? far_aw_expect[seen.id].size() : far_ar_expect[seen.id].size()) > 0) begin
       int index = is_write ? far_aw_expect[seen.id].pop_front() : far_ar_expect[seen.id].pop_front();
-      axi_req_t expected = is_write ? write_request[index] : read_request[index];
+      axi_req_t expected = far_form(is_write ? write_request[index] : read_request[index]);
       bit cancelled = is_write ? write_cancelled[index] : read_cancelled[index];
-      if (expected == seen) return index;
-      if (!cancelled) begin
+      bit optional = is_write && xmon && write_request[index].lock;
+      if (expected == seen) begin
+        side_fields_checked++;
+        seen_axuser[seen.user] = 1'b1;
+        seen_qos[seen.qos] = 1'b1;
+        seen_region[seen.region] = 1'b1;
+        seen_cache[seen.cache] = 1'b1;
+        seen_prot[seen.prot] = 1'b1;
+        return index;
+      end
+      if (!cancelled && !optional) begin
         tb_error($sformatf(
-                 "%s far %s mismatch: expected %s, seen %s",
+                 "%s far %s mismatch in%s: expected %s, seen %s",
                  name,
                  is_write ? "AW" : "AR",
+                 field_diff(
+                     expected, seen
+                 ),
                  describe(
                      expected
                  ),
@@ -202,10 +269,107 @@ module tb_axi_ref (
     return -1;
   endfunction
 
+  // Reservation rules of the specification (AXI ports, CD_LINK_CFG.XMON_EN)
+  function automatic bit lines_overlap(line_list_t a, line_list_t b);
+    foreach (a[i]) foreach (b[j]) if (a[i] == b[j]) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit lines_cover(line_list_t outer, line_list_t inner);
+    foreach (inner[i]) begin
+      bit found = 0;
+      foreach (outer[j]) if (outer[j] == inner[i]) found = 1;
+      if (!found) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic void reserve(axi_req_t request);
+    longint lines[$];
+    burst_lines(request, lines);
+    foreach (reserve_order[i])
+      if (reserve_order[i] == request.id) begin
+        reserve_order.delete(i);
+        break;
+      end
+    if (reserve_order.size() >= RESERVATIONS) begin
+      reserve_lines.delete(int'(reserve_order[0]));
+      void'(reserve_order.pop_front());
+    end
+    reserve_order.push_back(request.id);
+    reserve_lines[int'(request.id)] = lines;
+  endfunction
+
+  function automatic bit reservation_holds(axi_req_t request);
+    longint lines[$];
+    burst_lines(request, lines);
+    if (!reserve_lines.exists(int'(request.id))) return 0;
+    return lines_cover(reserve_lines[int'(request.id)], lines);
+  endfunction
+
+  function automatic void clear_overlapping(axi_req_t request);
+    longint lines[$];
+    logic [7:0] kept[$];
+    burst_lines(request, lines);
+    foreach (reserve_order[i]) begin
+      if (lines_overlap(reserve_lines[int'(reserve_order[i])], lines))
+        reserve_lines.delete(int'(reserve_order[i]));
+      else kept.push_back(reserve_order[i]);
+    end
+    reserve_order = kept;
+  endfunction
+
+  // Link loss at the far die
+  function automatic void xmon_clear();
+    reserve_order.delete();
+    reserve_lines.delete();
+    exclusive_reads_open = 0;
+  endfunction
+
+  // Distinct values of each side field, as "name=count" pairs
+  function automatic string side_field_summary();
+    return $sformatf(
+        "awuser/aruser=%0d qos=%0d region=%0d cache=%0d prot=%0d wuser=%0d buser=%0d ruser=%0d",
+        $countones(seen_axuser),
+        $countones(seen_qos),
+        $countones(seen_region),
+        $countones(seen_cache),
+        $countones(seen_prot),
+        $countones(seen_wuser),
+        $countones(seen_buser),
+        $countones(seen_ruser)
+    );
+  endfunction
+
+  function automatic bit side_fields_varied();
+    return $countones(seen_axuser) > 1 && $countones(seen_qos) > 1 && $countones(seen_region) > 1 &&
+        $countones(seen_cache) > 1 && $countones(seen_prot) > 1 && $countones(seen_wuser) > 1 &&
+        $countones(seen_buser) > 1 && $countones(seen_ruser) > 1;
+  endfunction
+
+  function automatic bit exclusive_unsettled(axi_req_t request);
+    longint lines[$];
+    burst_lines(request, lines);
+    if (exclusive_reads_open > 0) return 1;
+    foreach (lines[i])
+      if (line_pending.exists(lines[i]) && line_pending[lines[i]] > 1) return 1;
+    return 0;
+  endfunction
+
   function automatic void far_aw_event();
     int k = take_expected(far_aw, 1);
     far_w_order.push_back(k);
-    if (k >= 0) far_b_expect[far_aw.id].push_back(k);
+    if (k >= 0) begin
+      far_b_expect[far_aw.id].push_back(k);
+      write_issued[k] = 1;
+      if (xmon) begin
+        if (write_request[k].lock && !reservation_holds(write_request[k]) &&
+            !exclusive_unsettled(write_request[k]))
+          tb_error($sformatf("%s exclusive write %0d issued without a reservation: %s", name, k,
+                             describe(write_request[k])));
+        clear_overlapping(write_request[k]);
+      end
+    end
     far_w_drain();
   endfunction
 
@@ -232,6 +396,10 @@ module tb_axi_ref (
           tb_error($sformatf("%s far W beat %0d of write %0d was never sent", name, far_beat, k));
       end else begin
         expected = write_beat[key];
+        if (!filler && expected.user == beat.user) begin
+          w_user_checked++;
+          seen_wuser[beat.user] = 1'b1;
+        end
         if (!filler && (expected.strb != beat.strb || expected.user != beat.user ||
                         expected.last != beat.last))
           tb_error($sformatf(
@@ -300,15 +468,32 @@ module tb_axi_ref (
     k = local_b_expect[loc_b_id].pop_front();
     request = write_request[k];
     burst_lines(request, lines);
-    foreach (lines[i]) line_pending[lines[i]]--;
 
     // Under link loss the far response, if any, is dropped and SLVERR comes instead
     if (loc_b_resp == RESP_SLVERR && allow_loss) begin
+      foreach (lines[i]) line_pending[lines[i]]--;
       write_cancelled[k] = 1;
       slverr_writes++;
       foreach (lines[i]) line_unknown[lines[i]] = 1;
       return;
     end
+
+    // A failed exclusive that cd_axm answered itself: OKAY, BUSER zero, never issued
+    if (xmon && request.lock && !write_issued.exists(k)) begin
+      if (loc_b_resp != RESP_OKAY || loc_b_user != 8'h00)
+        tb_error($sformatf("%s exclusive write %0d not issued, B resp %0d user %h, expected OKAY 00",
+                           name, k, loc_b_resp, loc_b_user));
+      if (reservation_holds(request) && !exclusive_unsettled(request))
+        tb_error($sformatf("%s exclusive write %0d failed with its reservation held: %s", name, k,
+                           describe(request)));
+      foreach (lines[i]) line_pending[lines[i]]--;
+      write_cancelled[k] = 1;
+      exclusive_write_failed++;
+      writes_checked++;
+      for (int n = 0; n <= request.len; n++) write_beat.delete(longint'(k) * 256 + n);
+      return;
+    end
+    foreach (lines[i]) line_pending[lines[i]]--;
     if (!far_b_value.exists(k)) begin
       tb_error($sformatf(
                "%s B (resp %0d) for write %0d before the far side answered: %s",
@@ -321,18 +506,29 @@ module tb_axi_ref (
                ));
       return;
     end
-    if ({loc_b_resp, loc_b_user} != far_b_value[k])
-      tb_error($sformatf(
-               "%s B of write %0d: resp %0d user %h, far side gave resp %0d user %h",
-               name,
-               k,
-               loc_b_resp,
-               loc_b_user,
-               far_b_value[k][9:8],
-               far_b_value[k][7:0]
-               ));
+    begin
+      logic [9:0] expected = far_b_value[k];
+      if (xmon && request.lock && expected[9:8] == RESP_OKAY) expected[9:8] = RESP_EXOKAY;
+      if (loc_b_resp != expected[9:8])
+        tb_error($sformatf("%s B of write %0d: resp %0d, expected %0d (far side gave %0d)", name, k,
+                           loc_b_resp, expected[9:8], far_b_value[k][9:8]));
+      if (loc_b_user != expected[7:0])
+        tb_error($sformatf("%s B of write %0d: BUSER %h, far side gave %h", name, k, loc_b_user,
+                           expected[7:0]));
+      else begin
+        b_user_checked++;
+        seen_buser[loc_b_user] = 1'b1;
+      end
+    end
+    if (request.lock && loc_b_resp == RESP_EXOKAY) exclusive_write_okay++;
+    if (request.lock && loc_b_resp == RESP_OKAY) exclusive_write_failed++;
 
-    // Completed writes update the reference memory
+    // Completed writes update the reference memory, except an exclusive the far memory failed
+    if (!xmon && far_exclusive && request.lock && loc_b_resp != RESP_EXOKAY) begin
+      writes_checked++;
+      write_beat.delete(longint'(k) * 256);
+      return;
+    end
     for (int n = 0; n <= request.len; n++) begin
       logic [47:0] address = beat_addr(request, n);
       logic [47:0] base = {address[47:6], 6'b0};
@@ -354,6 +550,7 @@ module tb_axi_ref (
     read_snapshot[j] = write_count_of(loc_ar, unsettled);
     read_unsettled[j] = unsettled;
     read_issue_cycle[j] = cycle;
+    if (xmon && loc_ar.lock) exclusive_reads_open++;
     far_ar_expect[loc_ar.id].push_back(j);
     local_r_expect[loc_ar.id].push_back(j);
   endfunction
@@ -362,6 +559,10 @@ module tb_axi_ref (
     int j = take_expected(far_ar, 0);
     if (j < 0) return;
     far_r_expect[far_ar.id].push_back(j);
+    if (xmon && read_request[j].lock) begin
+      reserve(read_request[j]);
+      if (exclusive_reads_open > 0) exclusive_reads_open--;
+    end
     if (!read_cancelled[j]) begin
       longint latency = longint'(far_ar_since) - longint'(read_issue_cycle[j]);
       if (ar_latency_min < 0 || latency < ar_latency_min) ar_latency_min = latency;
@@ -457,6 +658,12 @@ module tb_axi_ref (
                ));
     end else begin
       axi_r_t expected = far_read_beat[key];
+      if (xmon && read_request[j].lock && expected.resp == RESP_OKAY) expected.resp = RESP_EXOKAY;
+      if (read_request[j].lock && n == 0 && loc_r.resp == RESP_EXOKAY) exclusive_read_okay++;
+      if (loc_r.user == expected.user) begin
+        r_user_checked++;
+        seen_ruser[loc_r.user] = 1'b1;
+      end
       if (loc_r.data != expected.data || loc_r.resp != expected.resp || loc_r.user != expected.user)
         tb_error($sformatf(
                  "%s R beat %0d of read %0d: resp %0d user %h, far side gave resp %0d user %h%s",

@@ -355,11 +355,14 @@ module tb_die (
   );
 
   // The memory ignores requests while the link domain is in reset, which
-  // also covers the cycles before the power-on reset reaches the flops
+  // also covers the cycles before the power-on reset reaches the flops.
+  // mem_xmon tells it that this die's cd_axm answers exclusives.
+  logic mem_xmon = 1'b0;
+
   tb_axi_mem mem (
       .clk(lclk),
       .rst_n(lrst_n),
-      .xmon_en(1'b0),
+      .xmon_en(mem_xmon),
       .awid(m_axi_awid),
       .awaddr(m_axi_awaddr),
       .awlen(m_axi_awlen),
