@@ -15,7 +15,16 @@ module tb_qch (
   int unsigned accepts = 0;
   int unsigned denies = 0;
 
+  // Times of the last request and of the answers to it
+  realtime request_time = 0.0;
+  realtime accept_time = 0.0;
+  realtime deny_time = 0.0;
+
   initial qreqn = 1'b1;
+
+  always @(negedge qreqn) request_time = $realtime;
+  always @(negedge qacceptn) accept_time = $realtime;
+  always @(posedge qdeny) deny_time = $realtime;
 
   // Returns 1 when accepted, 0 when denied or timed out
   task automatic request(input int max_cycles, output bit accepted);

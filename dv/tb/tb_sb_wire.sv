@@ -25,6 +25,40 @@ module tb_sb_wire (
 
   initial trace = $test$plusargs("SB_TRACE");
 
+  // Frame log at the transmitter's own clock edges: opcode and time of the first rising edge of
+  // every frame, and the opcode of the frame in progress once its sixth bit is in
+  realtime last_rise = -1.0e9;
+  realtime frame_start = 0.0;
+  int log_bits = 0;
+  logic [63:0] log_frame = '0;
+  logic [5:0] opcode_now = '0;
+  int unsigned opcodes_seen = 0;
+  logic [5:0] log_opcode[$];
+  realtime log_start[$];
+
+  always @(posedge tx_clk) begin
+    if ($realtime - last_rise > 200.0) log_bits = 0;
+    last_rise = $realtime;
+    if (log_bits == 0) frame_start = $realtime;
+    log_frame = {log_frame[62:0], tx_data};
+    log_bits++;
+    if (log_bits == 6) begin
+      opcode_now = log_frame[5:0];
+      opcodes_seen++;
+    end
+    if (log_bits == 64) begin
+      log_opcode.push_back(log_frame[63:58]);
+      log_start.push_back(frame_start);
+      log_bits = 0;
+    end
+  end
+
+  // Start of the first frame with this opcode that began at or after a time, or -1
+  function automatic realtime first_frame(logic [5:0] opcode, realtime after);
+    foreach (log_opcode[i]) if (log_opcode[i] == opcode && log_start[i] >= after) return log_start[i];
+    return -1.0;
+  endfunction
+
   assign rx_clk  = tx_clk;
   assign rx_data = tx_data ^ (flip & tx_clk);
 
