@@ -399,6 +399,264 @@ task automatic test_axi_basic();
              ));
 endtask
 
+// Exclusive accesses
+localparam logic [31:0] XMON_EN = 32'h10;
+localparam logic [47:0] REGION_EXCL = 48'h0000_4000_0000;
+
+function automatic logic [47:0] exclusive_line(bit from_b, int line);
+  return REGION_EXCL + (from_b ? 48'h10_0000 : 48'h0) + 48'(line * 64);
+endfunction
+
+task automatic exclusive_access(input bit from_b, input bit write, input logic [7:0] id,
+                                input int line, input int len);
+  logic [47:0] address = exclusive_line(from_b, line);
+  if (from_b) begin
+    die_b.axi.lock_next = 1'b1;
+    if (write) die_b.axi.axi_write(id, address, len, 6, BURST_INCR);
+    else die_b.axi.axi_read(id, address, len, 6, BURST_INCR);
+    die_b.axi.lock_next = 1'b0;
+  end else begin
+    die_a.axi.lock_next = 1'b1;
+    if (write) die_a.axi.axi_write(id, address, len, 6, BURST_INCR);
+    else die_a.axi.axi_read(id, address, len, 6, BURST_INCR);
+    die_a.axi.lock_next = 1'b0;
+  end
+endtask
+
+task automatic plain_write(input bit from_b, input logic [7:0] id, input int line);
+  if (from_b) die_b.axi.axi_write(id, exclusive_line(1, line), 0, 6, BURST_INCR);
+  else die_a.axi.axi_write(id, exclusive_line(0, line), 0, 6, BURST_INCR);
+endtask
+
+task automatic axi_settle(input bit from_b, input string step);
+  bit ok;
+  if (from_b) die_b.axi.wait_idle(20000, ok);
+  else die_a.axi.wait_idle(20000, ok);
+  if (!ok) tb_error($sformatf("die %s: %s did not complete", from_b ? "B" : "A", step));
+endtask
+
+// One exclusive write, and the outcome the specification gives it
+task automatic exclusive_write_expect(input bit from_b, input logic [7:0] id, input int line,
+                                      input int len, input bit pass, input string step);
+  int unsigned okay_before = from_b ? axi_ba.exclusive_write_okay : axi_ab.exclusive_write_okay;
+  int unsigned failed_before = from_b ? axi_ba.exclusive_write_failed :
+      axi_ab.exclusive_write_failed;
+  int unsigned okay;
+  int unsigned failed;
+  exclusive_access(from_b, 1, id, line, len);
+  axi_settle(from_b, step);
+  okay = (from_b ? axi_ba.exclusive_write_okay : axi_ab.exclusive_write_okay) - okay_before;
+  failed = (from_b ? axi_ba.exclusive_write_failed : axi_ab.exclusive_write_failed) - failed_before;
+  if (okay != (pass ? 1 : 0) || failed != (pass ? 0 : 1))
+    tb_error($sformatf("die %s %s: exclusive write of id %0d %s, expected %s", from_b ? "B" : "A",
+                       step, id, okay ? "EXOKAY" : failed ? "failed" : "unanswered",
+                       pass ? "EXOKAY" : "failed"));
+endtask
+
+task automatic exclusive_read_settle(input bit from_b, input logic [7:0] id, input int line,
+                                     input int len);
+  exclusive_access(from_b, 0, id, line, len);
+  axi_settle(from_b, "exclusive read");
+endtask
+
+// Reads of every line the exclusive tests touched, checked against the reference memory
+task automatic exclusive_readback(input bit from_b, input int lines, input int least);
+  int unsigned checked = from_b ? axi_ba.reads_data_checked : axi_ab.reads_data_checked;
+  for (int line = 0; line < lines; line++) begin
+    if (from_b) die_b.axi.axi_read(8'd40, exclusive_line(1, line), 0, 6, BURST_INCR);
+    else die_a.axi.axi_read(8'd40, exclusive_line(0, line), 0, 6, BURST_INCR);
+  end
+  axi_settle(from_b, "read back");
+  checked = (from_b ? axi_ba.reads_data_checked : axi_ab.reads_data_checked) - checked;
+  if (checked < least)
+    tb_error($sformatf("die %s: %0d of %0d lines read back against the reference memory, %0d needed",
+                       from_b ? "B" : "A", checked, lines, least));
+endtask
+
+// Directed cases that hold whether the far cd_axm or the far memory answers
+task automatic exclusive_directed(input bit from_b);
+  // A pair succeeds, and the spent reservation fails the next write
+  exclusive_read_settle(from_b, 8'd1, 0, 0);
+  exclusive_write_expect(from_b, 8'd1, 0, 0, 1, "pair");
+  exclusive_write_expect(from_b, 8'd1, 0, 0, 0, "second write of a pair");
+
+  // Another ID's write in between
+  exclusive_read_settle(from_b, 8'd2, 1, 0);
+  plain_write(from_b, 8'd3, 1);
+  axi_settle(from_b, "write of another ID");
+  exclusive_write_expect(from_b, 8'd2, 1, 0, 0, "after another ID's write");
+
+  // No exclusive read at all
+  exclusive_write_expect(from_b, 8'd7, 2, 0, 0, "without a reservation");
+endtask
+
+task automatic random_exclusive_step(input bit from_b);
+  logic [7:0] id = 8'(1 + $urandom % 6);
+  int line = chance(75) ? 8 + id % 4 : 8 + $urandom % 4;
+  case ($urandom % 3)
+    0: exclusive_access(from_b, 0, id, line, 0);
+    1: begin
+      axi_settle(from_b, "reads ahead of an exclusive write");
+      exclusive_access(from_b, 1, id, line, 0);
+    end
+    default: plain_write(from_b, 8'(1 + $urandom % 6), 8 + $urandom % 4);
+  endcase
+  wait_lclk($urandom % 150);
+endtask
+
+// Exclusives pass through to a far memory with its own monitor (XMON_EN clear)
+task automatic test_axi_exclusive_pass();
+  bit ok;
+  reset_both();
+  die_a.mem.exclusive_monitor = 1;
+  die_b.mem.exclusive_monitor = 1;
+  axi_ab.far_exclusive = 1;
+  axi_ba.far_exclusive = 1;
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  for (int d = 0; d < 2; d++) exclusive_directed(d);
+
+  // Six IDs on four lines, with plain writes among them, so the memory decides. An exclusive
+  // write waits for every read of its die, because AXI4 issues it only after its read completes.
+  fork
+    for (int n = 0; n < 60; n++) random_exclusive_step(0);
+    for (int n = 0; n < 60; n++) random_exclusive_step(1);
+  join
+  drain(DRAIN_CYCLES, ok);
+  for (int d = 0; d < 2; d++) exclusive_readback(d, 12, 8);
+  $display("RESULT axi_exclusive_pass exokay_writes=%0d/%0d failed_writes=%0d/%0d exokay_reads=%0d/%0d",
+           axi_ab.exclusive_write_okay, axi_ba.exclusive_write_okay, axi_ab.exclusive_write_failed,
+           axi_ba.exclusive_write_failed, axi_ab.exclusive_read_okay, axi_ba.exclusive_read_okay);
+  $display("RESULT axi_exclusive_pass memory passed=%0d/%0d failed=%0d/%0d reads=%0d/%0d",
+           die_b.mem.exclusive_passed, die_a.mem.exclusive_passed, die_b.mem.exclusive_failed,
+           die_a.mem.exclusive_failed, die_b.mem.exclusive_reads, die_a.mem.exclusive_reads);
+  if (axi_ab.exclusive_write_okay < 2 || axi_ba.exclusive_write_okay < 2 ||
+      axi_ab.exclusive_write_failed < 4 || axi_ba.exclusive_write_failed < 4)
+    tb_error("too few exclusive writes passed or failed to show both outcomes");
+  if (axi_ab.exclusive_write_okay != die_b.mem.exclusive_passed ||
+      axi_ab.exclusive_write_failed != die_b.mem.exclusive_failed ||
+      axi_ba.exclusive_write_okay != die_a.mem.exclusive_passed ||
+      axi_ba.exclusive_write_failed != die_a.mem.exclusive_failed)
+    tb_error("exclusive outcomes at s_axi differ from those of the far memory");
+  if (axi_ab.exclusive_read_okay != die_b.mem.exclusive_reads ||
+      axi_ba.exclusive_read_okay != die_a.mem.exclusive_reads)
+    tb_error("EXOKAY reads at s_axi differ from the exclusive reads the far memory answered");
+endtask
+
+// Retrain with the link ACTIVE, started by TRAIN on die A
+task automatic retrain_now(output bit ok);
+  logic [31:0] retrains_before;
+  logic [31:0] retrains_after;
+  int unsigned aligns = lane_ab.mon.aligns;
+  int waited = 0;
+  die_a.apb.apb_read(CD_RETRAINS, retrains_before);
+  die_a.apb.apb_write(CD_LINK_CTRL, TRAIN);
+  while (lane_ab.mon.aligns == aligns && waited < 20000) begin
+    wait_lclk(1);
+    waited++;
+  end
+  die_a.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES, ok);
+  die_b.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES, ok);
+  die_a.apb.apb_read(CD_RETRAINS, retrains_after);
+  if (lane_ab.mon.aligns == aligns || retrains_after == retrains_before) begin
+    tb_error($sformatf("TRAIN in ACTIVE did not retrain (CD_RETRAINS %0d to %0d)", retrains_before, retrains_after));
+    ok = 0;
+  end
+endtask
+
+// Link loss from a link-domain reset of die A, then training again
+task automatic link_loss_a(output bit ok);
+  logic [31:0] value;
+  int waited = 0;
+  set_loss(1);
+  lane_ab.mon.reinit_pending = 1;
+  lane_ba.mon.reinit_pending = 1;
+  lane_ab.mon.allow_cut = 1;
+  #0.7;
+  assert_reset(0, 0);
+  wait_lclk(64);
+  @(posedge aclk_a);
+  #0.3;
+  release_reset(0, 0);
+  do begin
+    read_reg(1, CD_LINK_STS, value);
+    waited++;
+  end while (value[3:1] != CD_LST_DOWN && waited < 1000);
+  if (value[3:1] != CD_LST_DOWN) tb_error("die B not DOWN after die A's link reset");
+  die_b.axi.wait_idle(20000, ok);
+  if (!ok) tb_error("die B transactions not completed after the link loss");
+  axi_ab.xmon_clear();
+  axi_ba.xmon_clear();
+  lane_ab.mon.allow_cut = 0;
+  bring_up(WIDTH_X16 | SPARE_EN | XMON_EN, ok);
+  if (!ok) return;
+  wait_lclk(3000);
+  set_loss(0);
+endtask
+
+// cd_axm answers exclusives (XMON_EN set on both dies)
+task automatic test_axi_exclusive_xmon();
+  bit ok;
+  int unsigned slverr_before;
+  reset_both();
+  die_a.mem_xmon = 1'b1;
+  die_b.mem_xmon = 1'b1;
+  axi_ab.xmon = 1;
+  axi_ba.xmon = 1;
+  bring_up(WIDTH_X16 | SPARE_EN | XMON_EN, ok);
+  if (!ok) return;
+  for (int d = 0; d < 2; d++) begin
+    exclusive_directed(d);
+
+    // A reservation over two lines covers a write to either
+    exclusive_read_settle(d, 8'd6, 3, 1);
+    exclusive_write_expect(d, 8'd6, 4, 0, 1, "inside a two-line reservation");
+
+    // Eight IDs hold reservations, and a ninth replaces the oldest
+    for (int k = 0; k < 9; k++) exclusive_read_settle(d, 8'(10 + k), 10 + k, 0);
+    exclusive_write_expect(d, 8'd10, 10, 0, 0, "oldest of eight after a ninth ID");
+    exclusive_write_expect(d, 8'd11, 11, 0, 1, "second oldest after a ninth ID");
+    exclusive_write_expect(d, 8'd18, 18, 0, 1, "ninth ID");
+  end
+
+  // A retrain between read and write keeps the reservation
+  exclusive_read_settle(0, 8'd4, 5, 0);
+  exclusive_read_settle(1, 8'd4, 5, 0);
+  retrain_now(ok);
+  if (!ok) return;
+  exclusive_write_expect(0, 8'd4, 5, 0, 1, "across a retrain");
+  exclusive_write_expect(1, 8'd4, 5, 0, 1, "across a retrain");
+
+  // Link loss clears every reservation; B has an exclusive read outstanding at A's slow memory
+  exclusive_read_settle(0, 8'd5, 6, 0);
+  exclusive_read_settle(1, 8'd5, 6, 0);
+  die_a.mem.read_latency = 6000;
+  slverr_before = axi_ba.slverr_reads;
+  exclusive_access(1, 0, 8'd8, 7, 0);
+  wait_lclk(1000);
+  link_loss_a(ok);
+  if (!ok) return;
+  die_a.mem.read_latency = 4;
+  if (axi_ba.slverr_reads == slverr_before)
+    tb_error("the exclusive read outstanding at the link loss did not complete with SLVERR");
+  exclusive_write_expect(0, 8'd5, 6, 0, 0, "after a link loss");
+  exclusive_write_expect(1, 8'd5, 6, 0, 0, "after a link loss");
+  exclusive_write_expect(1, 8'd8, 7, 0, 0, "after a read cut by the link loss");
+  for (int d = 0; d < 2; d++) begin
+    exclusive_read_settle(d, 8'd5, 6, 0);
+    exclusive_write_expect(d, 8'd5, 6, 0, 1, "new pair after a link loss");
+    exclusive_readback(d, 20, 20);
+  end
+  $display("RESULT axi_exclusive_xmon exokay_writes=%0d/%0d failed_writes=%0d/%0d exokay_reads=%0d/%0d slverr_reads=%0d",
+           axi_ab.exclusive_write_okay, axi_ba.exclusive_write_okay, axi_ab.exclusive_write_failed,
+           axi_ba.exclusive_write_failed, axi_ab.exclusive_read_okay, axi_ba.exclusive_read_okay,
+           axi_ba.slverr_reads - slverr_before);
+  if (axi_ab.exclusive_write_okay == 0 || axi_ab.exclusive_write_failed == 0 ||
+      axi_ba.exclusive_write_okay == 0 || axi_ba.exclusive_write_failed == 0 ||
+      axi_ab.exclusive_read_okay == 0 || axi_ba.exclusive_read_okay == 0)
+    tb_error("an exclusive outcome was never seen in one direction");
+endtask
+
 // Throughput and latency
 task automatic test_pair_stream();
   bit  ok;
@@ -495,19 +753,27 @@ task automatic test_ar_latency();
   if (worst > 24) tb_error("AR latency beyond the PHY delay exceeds 24 cycles");
 endtask
 
+// The 85 percent target holds at x16 with the width policy off; +WPOL and +WIDTH=8 only print
 task automatic test_rd_throughput();
   bit ok;
   logic [31:0] power;
   longint round_trip;
   int latency;
+  int width = 16;
+  bit wpol = $test$plusargs("WPOL");
+  bit target_row;
+  int unsigned checked_before;
   real pct;
   real short_pct;
+  void'($value$plusargs("WIDTH=%d", width));
+  target_row = width == 16 && !wpol;
   reset_both();
   die_a.apb.apb_read(CD_PWR_CFG, power);
   power[2] = 1'b0;
   die_a.apb.apb_write(CD_PWR_CFG, power);
   die_b.apb.apb_write(CD_PWR_CFG, power);
-  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  bring_up((width == 8 ? WIDTH_X8 : width == 4 ? WIDTH_X4 : WIDTH_X16) | SPARE_EN |
+               (wpol ? WPOL_EN : 32'h0), ok);
   if (!ok) return;
 
   // Far memory latency for an idle round trip of 130 cycles at s_axi
@@ -522,8 +788,9 @@ task automatic test_rd_throughput();
     if (latency < 1) latency = 1;
   end
   $display("RESULT rd_throughput idle_round_trip=%0d far_latency=%0d", round_trip, latency);
-  if (round_trip != 130) tb_error("could not set the idle read round trip to 130 cycles");
+  if (round_trip != 130 && target_row) tb_error("could not set the idle read round trip to 130 cycles");
 
+  checked_before = axi_ab.reads_data_checked;
   measure_reads(2048, pct);
   drain(DRAIN_CYCLES, ok);
   if (!ok) return;
@@ -531,10 +798,20 @@ task automatic test_rd_throughput();
   measure_reads(1024, short_pct);
   drain(DRAIN_CYCLES, ok);
   if (!ok) return;
-  $display("RESULT rd_throughput read_pct=%0.1f target=85 gbyte_per_s=%0.2f round_trip_cycles=%0d outstanding=128",
-           pct, pct * 64.0 * 0.48 / 100.0, round_trip);
-  $display("RESULT rd_throughput read_pct=%0.1f far_latency=4", short_pct);
-  if (pct < 85.0) tb_error("64-byte read bandwidth below 85 percent of line rate");
+  if (axi_ab.reads_data_checked - checked_before != 3072)
+    tb_error($sformatf("%0d of 3072 reads checked against the reference memory",
+                       axi_ab.reads_data_checked - checked_before));
+  if (target_row) begin
+    $display("RESULT rd_throughput read_pct=%0.1f target=85 gbyte_per_s=%0.2f round_trip_cycles=%0d outstanding=128",
+             pct, pct * 64.0 * 0.48 / 100.0, round_trip);
+    $display("RESULT rd_throughput read_pct=%0.1f far_latency=4", short_pct);
+    if (pct < 85.0) tb_error("64-byte read bandwidth below 85 percent of line rate");
+  end else begin
+    $display("RESULT rd_throughput read_pct=%0.1f width=x%0d wpol=%0d target=none round_trip_cycles=%0d outstanding=128",
+             pct, width, wpol, round_trip);
+    $display("RESULT rd_throughput read_pct=%0.1f width=x%0d wpol=%0d far_latency=4", short_pct,
+             width, wpol);
+  end
 endtask
 
 // Credit loop on an idle link, then the rows held by the stream class under load
@@ -636,6 +913,11 @@ task automatic test_random_mixed();
   die_a.mem.b_gap_pct = 20;
   die_b.mem.b_gap_pct = 20;
   die_a.mem.ruser_per_beat = 1;
+  die_b.mem.ruser_per_beat = 1;
+  die_a.mem.buser_random = 1;
+  die_b.mem.buser_random = 1;
+  die_a.axi.wuser_change_pct = 10;
+  die_b.axi.wuser_change_pct = 10;
   die_a.mem.read_latency = 30;
   die_b.mem.read_latency = 60;
   die_a.stream_src.valid_gap_pct = 20;
@@ -657,6 +939,18 @@ task automatic test_random_mixed();
     die_b.flit_src.flit_send(6);
     wait_lclk(2000);
   end
+
+  // AxUSER, AxQOS, AxREGION, AxCACHE, AxPROT and AxLOCK at the far port, WUSER per beat, BUSER
+  // and RUSER back at s_axi, each against the reference; every field must have varied
+  drain(DRAIN_CYCLES, ok);
+  $display("RESULT random_mixed side_fields requests=%0d/%0d w_beats=%0d/%0d b=%0d/%0d r_beats=%0d/%0d",
+           axi_ab.side_fields_checked, axi_ba.side_fields_checked, axi_ab.w_user_checked,
+           axi_ba.w_user_checked, axi_ab.b_user_checked, axi_ba.b_user_checked,
+           axi_ab.r_user_checked, axi_ba.r_user_checked);
+  $display("RESULT random_mixed distinct A->B %s", axi_ab.side_field_summary());
+  $display("RESULT random_mixed distinct B->A %s", axi_ba.side_field_summary());
+  if (!axi_ab.side_fields_varied() || !axi_ba.side_fields_varied())
+    tb_error("a side field kept one value, so its check shows nothing");
 endtask
 
 // RREADY low at A while 64 writes complete, or BREADY low while reads complete
@@ -1402,6 +1696,8 @@ task automatic run_test(input string name);
     "width_cross": test_width_cross();
     "retry_sparse": test_retry_sparse();
     "qchan_stalled_sink": test_qchan_stalled_sink();
+    "axi_exclusive_pass": test_axi_exclusive_pass();
+    "axi_exclusive_xmon": test_axi_exclusive_xmon();
     default: begin
       bit found;
       run_power_test(name, found);

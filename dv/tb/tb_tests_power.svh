@@ -767,6 +767,220 @@ task automatic test_qchan_replay_accept();
   $display("RESULT qchan_replay_accept accepts=%0d of 3", accepts);
 endtask
 
+// Configure both dies to follow a partner's training, train from A and wait for ACTIVE
+task automatic bring_up_both_auto(output bit ok);
+  bit ok_b;
+  die_a.apb.apb_write(CD_LINK_CFG, WIDTH_X16 | SPARE_EN | AUTO_TRAIN);
+  die_b.apb.apb_write(CD_LINK_CFG, WIDTH_X16 | SPARE_EN | AUTO_TRAIN);
+  die_a.apb.apb_write(CD_LINK_CTRL, TRAIN);
+  die_a.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES, ok);
+  die_b.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES, ok_b);
+  ok &= ok_b;
+endtask
+
+// Sideband frame opcodes and timing (Sideband)
+localparam logic [5:0] SB_LINK_DOWN = 6'h07;
+localparam logic [5:0] SB_PWR_REQ = 6'h08;
+localparam logic [5:0] SB_PWR_DENY = 6'h0A;
+localparam real ACLK_NS = 10.0;
+localparam real FRAME_NS = 63 * 4 * ACLK_NS;
+
+// TRAIN written on one die while the partner's LINK_DOWN frame is on the sideband. The partner
+// takes a link-domain reset, and TRAIN lands at an offset from the end of the frame, in aclk
+// cycles: before it (the link is still ACTIVE, so a retrain starts) or after it.
+task automatic test_train_linkdown_race();
+  int offsets[12] = '{-200, -150, -100, -60, -24, -6, 0, 4, 12, 40, 120, 400};
+  int early = 0;
+  int late = 0;
+  int rounds_active = 0;
+  bit ok;
+  watchdog_cycles = 1500000;
+  reset_both();
+  bring_up_both_auto(ok);
+  if (!ok) return;
+
+  foreach (offsets[round]) begin
+    bit reset_b = round % 2;
+    bit train_b = !reset_b;
+    string who = reset_b ? "B" : "A";
+    int unsigned seen;
+    realtime frame_end;
+    realtime written;
+    real offset;
+    longint unsigned start;
+    bit active;
+
+    // Traffic both ways, in flight when the reset falls
+    start_mixed_traffic(24, 2, 2);
+    wait_lclk(1200 + $urandom % 400);
+
+    set_loss(1);
+    lane_ab.mon.reinit_pending = 1;
+    lane_ba.mon.reinit_pending = 1;
+    if (reset_b) lane_ba.mon.allow_cut = 1;
+    else lane_ab.mon.allow_cut = 1;
+    seen = reset_b ? sb_ba.opcodes_seen : sb_ab.opcodes_seen;
+    #0.7;
+    assert_reset(reset_b, 0);
+    wait_lclk(64);
+    if (reset_b) @(posedge aclk_b);
+    else @(posedge aclk_a);
+    #0.3;
+    release_reset(reset_b, 0);
+
+    // The LINK_DOWN frame is known by its opcode, six bits after it starts
+    start = lclk_cycle;
+    while (lclk_cycle - start < 20000) begin
+      wait_lclk(1);
+      if ((reset_b ? sb_ba.opcodes_seen : sb_ab.opcodes_seen) != seen) begin
+        seen = reset_b ? sb_ba.opcodes_seen : sb_ab.opcodes_seen;
+        if ((reset_b ? sb_ba.opcode_now : sb_ab.opcode_now) == SB_LINK_DOWN) break;
+      end
+    end
+    if ((reset_b ? sb_ba.opcode_now : sb_ab.opcode_now) != SB_LINK_DOWN) begin
+      tb_error($sformatf("round %0d: no LINK_DOWN frame from die %s after its link reset", round,
+                         who));
+      return;
+    end
+    frame_end = (reset_b ? sb_ba.frame_start : sb_ab.frame_start) + FRAME_NS;
+    while ($realtime < frame_end + offsets[round] * ACLK_NS) wait_lclk(1);
+    write_reg(train_b, CD_LINK_CTRL, TRAIN);
+    written = $realtime;
+    offset = (written - frame_end) / ACLK_NS;
+    if (offset < 0.0) early++;
+    else late++;
+
+    // Both dies ACTIVE again without another TRAIN
+    start = lclk_cycle;
+    die_a.apb.apb_poll(CD_LINK_STS, ACTIVE, 3 * TRAIN_CYCLES, active);
+    if (active) die_b.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES, active);
+    $display("RESULT train_linkdown_race round=%0d reset=%s train=%s offset_aclk=%0.1f active=%0d after_cycles=%0d",
+             round, who, train_b ? "B" : "A", offset, active, lclk_cycle - start);
+    if (!active) begin
+      tb_error($sformatf("round %0d: link not ACTIVE after TRAIN on die %s %0.1f aclk cycles from the end of die %s's LINK_DOWN frame",
+                         round, train_b ? "B" : "A", offset, who));
+      return;
+    end
+    rounds_active++;
+
+    // Whatever the partner had outstanding is answered, then the loss window closes
+    if (train_b) die_b.axi.wait_idle(20000, ok);
+    else die_a.axi.wait_idle(20000, ok);
+    if (!ok) tb_error($sformatf("round %0d: die %s transactions not completed", round,
+                                train_b ? "B" : "A"));
+    lane_ab.mon.allow_cut = 0;
+    lane_ba.mon.allow_cut = 0;
+    drain(DRAIN_CYCLES, ok);
+    if (!ok) return;
+    wait_lclk(3000);
+    set_loss(0);
+
+    // Traffic after must all arrive
+    start_mixed_traffic(24, 2, 2);
+    drain(DRAIN_CYCLES, ok);
+    if (!ok) return;
+  end
+  $display("RESULT train_linkdown_race rounds=%0d before_frame_end=%0d after=%0d active=%0d slverr_a=%0d/%0d slverr_b=%0d/%0d",
+           $size(offsets), early, late, rounds_active, axi_ab.slverr_writes, axi_ab.slverr_reads,
+           axi_ba.slverr_writes, axi_ba.slverr_reads);
+  if (early < 5 || late < 5)
+    tb_error($sformatf("TRAIN landed %0d times before and %0d after the frame's end, 5 each needed",
+                       early, late));
+endtask
+
+// Q-Channel request queued behind other sideband frames. B holds a packet at its m_axis and has
+// the largest QACCEPT, so it waits a quarter of that (16,383 cycles) before it would deny, and A
+// denies on its own answer timer, which runs from the start of PWR_REQ on the sideband.
+task automatic test_qchan_deny_queued();
+  localparam int QACCEPT_A = 2000;
+  int delays[7] = '{-1, 0, 40, 120, 200, 300, 450};
+  real worst = 1.0e9;
+  real most_queued = 0.0;
+  real baseline_queue = 0.0;
+  int denies = 0;
+  bit ok;
+  logic [31:0] timers;
+  watchdog_cycles = 1500000;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  die_a.apb.apb_read(CD_PWR_TMR, timers);
+  die_a.apb.apb_write(CD_PWR_TMR, {timers[31:16], 16'(QACCEPT_A)});
+  die_b.apb.apb_write(CD_PWR_TMR, {timers[31:16], 16'hFFFF});
+  die_a.apb.apb_read(CD_PWR_CFG, timers);
+  timers[1:0] = SLEEP;
+  die_a.apb.apb_write(CD_PWR_CFG, timers);
+
+  die_b.stream_sink.hold = 1;
+  die_a.stream_src.stream_send(8'd1, 8'd1, 8'd0, 1024);
+  while (!die_a.stream_src.idle()) wait_lclk(1);
+  wait_lclk(500);
+
+  // Round 0 has no other frame; the others start remote accesses both ways first
+  foreach (delays[round]) begin
+    bit accepted;
+    realtime request;
+    realtime frame;
+    realtime answer;
+    real queue;
+    real answered;
+    fork
+      begin
+        if (delays[round] >= 0)
+          for (int n = 0; n < 3; n++) begin
+            logic [31:0] value;
+            bit error;
+            remote_access(0, CD_ID, 0, 0, value, error);
+            if (error || value !== CD_ID_VALUE) tb_error("remote read of B's CD_ID failed");
+          end
+      end
+      begin
+        if (delays[round] >= 0)
+          for (int n = 0; n < 3; n++) begin
+            logic [31:0] value;
+            bit error;
+            remote_access(1, CD_ID, 0, 0, value, error);
+            if (error || value !== CD_ID_VALUE) tb_error("remote read of A's CD_ID failed");
+          end
+      end
+      begin
+        repeat (delays[round] > 0 ? delays[round] : 0) @(posedge aclk_a);
+        die_a.qch.request(4 * QACCEPT_A, accepted);
+      end
+    join
+    request = die_a.qch.request_time;
+    frame = sb_ab.first_frame(SB_PWR_REQ, request);
+    answer = accepted ? die_a.qch.accept_time : die_a.qch.deny_time;
+    if (accepted) tb_error($sformatf("round %0d: SLEEP accepted with a packet held at B", round));
+    else if (frame < 0.0) tb_error($sformatf("round %0d: no PWR_REQ frame seen from A", round));
+    else if (sb_ba.first_frame(SB_PWR_DENY, frame) >= 0.0 &&
+             sb_ba.first_frame(SB_PWR_DENY, frame) < answer)
+      tb_error($sformatf("round %0d: B sent PWR_DENY, so the answer timer was not measured",
+                         round));
+    else begin
+      queue = (frame - request) / ACLK_NS;
+      answered = (answer - frame) / ACLK_NS;
+      denies++;
+      if (round == 0) baseline_queue = queue;
+      if (queue > most_queued) most_queued = queue;
+      if (answered < worst) worst = answered;
+      $display("RESULT qchan_deny_queued round=%0d delay=%0d queued_aclk=%0.1f deny_after_frame_start_aclk=%0.1f qaccept=%0d",
+               round, delays[round], queue, answered, QACCEPT_A);
+      if (answered < real'(QACCEPT_A) - 2.0)
+        tb_error($sformatf("round %0d: deny %0.1f aclk cycles after PWR_REQ began on the sideband, %0.1f early against QACCEPT %0d (request queued %0.1f cycles)",
+                           round, answered, real'(QACCEPT_A) - answered, QACCEPT_A, queue));
+    end
+    die_a.qch.withdraw(20000);
+    die_a.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES, ok);
+    wait_lclk(2000);
+  end
+  $display("RESULT qchan_deny_queued denies=%0d earliest_deny_aclk=%0.1f qaccept=%0d most_queued_aclk=%0.1f unqueued_aclk=%0.1f",
+           denies, worst, QACCEPT_A, most_queued, baseline_queue);
+  if (most_queued < baseline_queue + 100.0)
+    tb_error("no request waited behind another sideband frame");
+  die_b.stream_sink.hold = 0;
+endtask
+
 task automatic run_power_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -780,6 +994,8 @@ task automatic run_power_test(input string name, output bit found);
     "qchan_remote_wake": test_qchan_remote_wake();
     "qchan_partner_busy": test_qchan_partner_busy();
     "qchan_replay_accept": test_qchan_replay_accept();
+    "train_linkdown_race": test_train_linkdown_race();
+    "qchan_deny_queued": test_qchan_deny_queued();
     default: found = 0;
   endcase
 endtask
