@@ -492,15 +492,16 @@ endtask
 
 task automatic random_exclusive_step(input bit from_b);
   logic [7:0] id = 8'(1 + $urandom % 6);
-  int line = chance(75) ? 8 + id % 4 : 8 + $urandom % 4;
-  case ($urandom % 3)
-    0: exclusive_access(from_b, 0, id, line, 0);
-    1: begin
-      axi_settle(from_b, "reads ahead of an exclusive write");
-      exclusive_access(from_b, 1, id, line, 0);
-    end
-    default: plain_write(from_b, 8'(1 + $urandom % 6), 8 + $urandom % 4);
-  endcase
+  int line = 8 + id % 4;
+  int pick = $urandom % 10;
+  if (pick < 4) begin
+    exclusive_access(from_b, 0, id, line, 0);
+  end else if (pick < 8) begin
+    axi_settle(from_b, "reads ahead of an exclusive write");
+    exclusive_access(from_b, 1, id, line, 0);
+  end else begin
+    plain_write(from_b, 8'(1 + $urandom % 6), 8 + $urandom % 4);
+  end
   wait_lclk($urandom % 150);
 endtask
 

@@ -810,7 +810,10 @@ task automatic test_train_linkdown_race();
     longint unsigned start;
     bit active;
 
-    // Traffic both ways, in flight when the reset falls
+    // Traffic both ways, in flight when the reset falls. The reset die's memory is slow, so the
+    // partner has reads outstanding at the loss.
+    if (reset_b) die_b.mem.read_latency = 3000;
+    else die_a.mem.read_latency = 3000;
     start_mixed_traffic(24, 2, 2);
     wait_lclk(1200 + $urandom % 400);
 
@@ -864,6 +867,8 @@ task automatic test_train_linkdown_race();
     rounds_active++;
 
     // Whatever the partner had outstanding is answered, then the loss window closes
+    die_a.mem.read_latency = 4;
+    die_b.mem.read_latency = 4;
     if (train_b) die_b.axi.wait_idle(20000, ok);
     else die_a.axi.wait_idle(20000, ok);
     if (!ok) tb_error($sformatf("round %0d: die %s transactions not completed", round,
@@ -886,6 +891,8 @@ task automatic test_train_linkdown_race();
   if (early < 5 || late < 5)
     tb_error($sformatf("TRAIN landed %0d times before and %0d after the frame's end, 5 each needed",
                        early, late));
+  if (axi_ab.slverr_reads == 0 || axi_ba.slverr_reads == 0)
+    tb_error("no read was outstanding at a link loss in one direction");
 endtask
 
 // Q-Channel request queued behind other sideband frames. B holds a packet at its m_axis and has
