@@ -55,10 +55,14 @@ AXI memory model
 
 The top-level testbench and the cd_axs unit testbench share one memory model, ``dv/tb/tb_axi_mem.sv``. Its defaults are the unit testbench's settings: ready 70 to 75 percent of cycles, write responses 0 to 20 cycles after WLAST with gaps, read beats of up to four bursts interleaved (one burst per ID at a time, in order), user, QoS, region, cache and prot fields checked against the unit stimulus, which codes them from ID and address, and an image that repeats every 128 KiB. ``memory_defaults`` in the top-level testbench sets ready every cycle, no gaps, write responses after 2 cycles, reads in order after 4 cycles, W beats ahead of their AW and no repeat, and tests change these as they need (``rd_throughput`` sets the read latency, ``random_mixed`` random ready and gaps). Unwritten memory reads as word ``w`` of 64-byte line ``L`` equal to ``L * 0x9E3779B9 ^ w * 0x01010101`` (32 bits), and the reference models of both testbenches start from the same contents.
 
+The memory can also keep AXI4 exclusive reservations of its own (``exclusive_monitor``), which ``axi_exclusive_pass`` turns on. An exclusive read records a reservation for its ID over the bytes the burst touches, replacing that ID's previous one, and returns EXOKAY. An exclusive write whose ID holds a reservation covering its bytes is done and returns EXOKAY, and any other exclusive write is dropped and returns OKAY. Every write that is done clears the reservations it overlaps, its own ID's included. With the monitor off, as in every other test, an exclusive read returns OKAY and an exclusive write is done like a normal one. The memory's ``xmon_en`` input tells it that the cd_axm in front of it answers exclusives, and an AxLOCK that reaches it then is an error. ``random_mixed`` draws BUSER per response and RUSER per beat at random, and the manager changes WUSER within a burst.
+
 Reference models
 ~~~~~~~~~~~~~~~~
 
-``tb_axi_ref`` follows one direction, from the subordinate port of one die to the manager port of the other. Every AW and AR accepted locally must appear once at the far port, in local acceptance order per ID, with the same address, length, size, burst, ID, user, QoS, region, cache, prot and lock. Write beats must arrive with the same strobes and user, the same data on strobed bytes and WLAST on the right beat. Far write responses and read beats are recorded, and the local B and R must return them once, in order per ID, with the same response, user and data. Read data is also compared with a reference memory, which is updated when a write's B arrives. A read is compared only when none of its 64-byte lines had a write pending or completing while it was outstanding, because the specification leaves that order free.
+``tb_axi_ref`` follows one direction, from the subordinate port of one die to the manager port of the other. Every AW and AR accepted locally must appear once at the far port, in local acceptance order per ID, with the same address, length, size, burst, ID, user, QoS, region, cache, prot and lock. Write beats must arrive with the same strobes and user, the same data on strobed bytes and WLAST on the right beat. Far write responses and read beats are recorded, and the local B and R must return them once, in order per ID, with the same response, user and data. Read data is also compared with a reference memory, which is updated when a write's B arrives. A read is compared only when none of its 64-byte lines had a write pending or completing while it was outstanding, because the specification leaves that order free. A far request that differs is reported with the names of the fields that differ, and the model counts the requests, W beats, B responses and R beats whose side fields it compared, with the distinct values seen in each field.
+
+With ``xmon`` set the model applies the rules of ``CD_LINK_CFG.XMON_EN`` (AXI ports in the specification) to the far cd_axm. An exclusive request must reach the far port with AxLOCK clear, and an exclusive read must return EXOKAY where the far port gave OKAY. The model keeps the reservations: eight, one per ID, the oldest replaced, taken when the exclusive read is issued at the far port and cleared by every write issued there. An exclusive write issued at the far port must hold a reservation and returns EXOKAY. One that is not issued must return OKAY with BUSER zero, must not hold a reservation, and leaves the reference memory alone. A retrain leaves the reservations, and the test clears them at a link loss. The outcome is not judged while another write or exclusive read to the same lines is in flight, because the order in which cd_axm sees them is free. With ``far_exclusive`` set and XMON_EN clear the responses pass through unchanged, and an exclusive write that comes back OKAY leaves the reference memory alone.
 
 ``tb_axis_ref`` expects every stream beat once, in order per TID, identical in TDATA, TKEEP, TLAST, TID, TDEST and TUSER. ``tb_flit_ref`` expects raw flits whole, once and in order, with ``m_flit_last`` on the fourth beat. In the reset tests the models accept link loss as the specification describes: SLVERR for outstanding AXI transactions, with every remaining beat of a read SLVERR once one beat is, a TKEEP-zero TLAST beat with TDATA and TUSER zero and the packet's TDEST closing a packet that is open at ``m_axis``, and whole packets and raw flits lost with the link. After the loss window every beat sent later must arrive again.
 
@@ -102,12 +106,20 @@ Targets come from the requirements. A test that measures a target prints a ``RES
      - Single beats of every size, INCR, WRAP, FIXED and 64-beat bursts with partial strobes both ways, then reads of the same bytes and a 256-beat read
      - all checked
      - passes (``make test``)
+   * - axi_exclusive_pass
+     - XMON_EN clear, and each far memory keeps reservations of its own. From each die: an exclusive pair, the second write of that pair, an exclusive write after another ID's write to the line, one without a read, then 60 random steps from each die at once (six IDs on four lines, plain writes among them), and every line read back against the reference memory
+     - responses and data unchanged, EXOKAY and failed counts at ``s_axi`` equal to the far memory's, at least two of each kind per direction
+     - passes: 11 EXOKAY and 16 failed writes from A, 6 and 20 from B
+   * - axi_exclusive_xmon
+     - XMON_EN set on both dies. From each die: a pair, the second write of a pair, a write after another ID's write, a write without a read, a write to one line of a two-line reservation, and nine IDs reading in turn, after which the first fails and the second and ninth pass. Then a pair across TRAIN written in ACTIVE, and a pair across a link-domain reset of die A while B has an exclusive read outstanding at A's slow memory
+     - EXOKAY, or OKAY with BUSER zero and nothing issued, as the XMON_EN rules give; the retrain keeps the reservation, the loss clears it and the outstanding read gets SLVERR; every line read back
+     - passes: 6 EXOKAY and 5 failed writes from A, 6 and 6 from B, one SLVERR read
    * - pair_stream_x16
      - 64 packets of 4 KiB each way, payload at the sink against 64 bytes per cycle
      - ``payload_pct`` at least 90
      - fails: A to B 23.7 percent, B to A 91.0 percent
    * - random_mixed
-     - AXI of every burst type and size, interleaved streams with sparse TKEEP and raw flits both ways, backpressure on every ready and gaps on every valid
+     - AXI of every burst type and size, interleaved streams with sparse TKEEP and raw flits both ways, backpressure on every ready and gaps on every valid. AxUSER, AxQOS, AxREGION, AxCACHE, AxPROT and AxLOCK at the far port, WUSER per beat (changing within bursts), and BUSER and RUSER (drawn at random by the far memory) back at ``s_axi`` are compared field by field, and each field must have taken more than one value
      - all checked
      - fails: far W beats shifted by one beat (data corruption)
    * - rready_block
@@ -234,7 +246,7 @@ These tests cover the resets of one domain, the power states, the Q-Channel, the
 Resets
 ~~~~~~
 
-Every reset test runs AXI, stream and raw flit traffic both ways, then asserts one reset of one die. While a domain is in reset ``tb_top`` checks every cycle that each ready and valid the link domain drives is low, and that PREADY stays low while ``arst_n`` is low. A read and a one-beat packet wait at the ports as the reset ends. The read must be accepted within 8 cycles of the release and answered with SLVERR, the stream beat must wait because ``s_axis_tready`` stays low until the link is ACTIVE again, and an APB read in the first ``aclk`` cycle after the release must complete. The partner must go DOWN and complete everything it had outstanding, and after a reset in ACTIVE it must show LINK_DOWN (unless it left ACTIVE for a retrain first, which the specification exempts), CUT_PKT when the model saw a cut packet and SLVERR when it completed transactions with SLVERR. TRAIN is written only once the partner is DOWN, because a TRAIN that meets the partner's LINK_DOWN frame in flight is overtaken by it. After retraining the loss window closes and new traffic must all arrive.
+Every reset test runs AXI, stream and raw flit traffic both ways, then asserts one reset of one die. While a domain is in reset ``tb_top`` checks every cycle that each ready and valid the link domain drives is low, and that PREADY stays low while ``arst_n`` is low. A read and a one-beat packet wait at the ports as the reset ends. The read must be accepted within 8 cycles of the release and answered with SLVERR, the stream beat must wait because ``s_axis_tready`` stays low until the link is ACTIVE again, and an APB read in the first ``aclk`` cycle after the release must complete. The partner must go DOWN and complete everything it had outstanding, and after a reset in ACTIVE it must show LINK_DOWN (unless it left ACTIVE for a retrain first, which the specification exempts), CUT_PKT when the model saw a cut packet and SLVERR when it completed transactions with SLVERR. These tests write TRAIN only once the partner is DOWN, and ``train_linkdown_race`` covers a TRAIN that meets the partner's LINK_DOWN frame. After retraining the loss window closes and new traffic must all arrive.
 
 Exposed wake
 ~~~~~~~~~~~~
@@ -250,6 +262,13 @@ Q-Channel
 ~~~~~~~~~
 
 The Q-Channel tests count accepts and denies. A request on a quiet link must be accepted, and a deny is an error unless the specification allows it (partner not idle, no answer within QACCEPT, a replay after PWR_REQ). Once accepted, both dies must report the power state, every lane of both dies must request P2 (SLEEP) or P3 (OFF), and ``link_pwr_en`` must be high in SLEEP and low in OFF. The testbench cannot see the clock gates, so it checks instead that no word, SYNC or flit leaves either die for 2,000 cycles. Cycles and entries per transmitter power state are printed. After every exit the link must be ACTIVE again and the next traffic must arrive whole; after OFF the lane monitors must see a fresh training with sequence numbers from zero.
+
+``qchan_deny_queued`` times the initiator's answer timer. Die A's QACCEPT is 2,000 cycles and die B's is 65,535, and B holds a packet at its ``m_axis``, so B would wait 16,383 cycles before a deny and A denies on its own timer. The sideband wire logs every frame at the transmitter's clock edges, and the deny must come no earlier than QACCEPT cycles after the first rising edge of PWR_REQ, less two cycles for the half bit in front of that edge. Every round but the first starts three remote register reads from each die just before the request, so PWR_REQ waits behind REG_RD, REG_RESP and ACK frames, and the test fails unless one round waited at least 100 cycles longer than the first. A PWR_DENY from B ahead of A's deny voids the round.
+
+Races
+~~~~~
+
+``train_linkdown_race`` resets the link domain of A and of B in turn under traffic, knows the LINK_DOWN frame by its opcode six bits in, and writes TRAIN on the partner at an offset from the frame's last rising clock edge: 200, 150, 100, 60, 24 and 6 ``aclk`` cycles before it, and 0, 4, 12, 40, 120 and 400 after it. The offset printed is taken when the APB write completes. Both dies keep AUTO_TRAIN, and both must be ACTIVE again within 60,000 cycles without another TRAIN. The reset die's memory answers reads after 3,000 cycles, so the partner has reads outstanding at the loss, and those must end with SLVERR in both directions over the run. Everything else sent before the reset, and all traffic after the loss window, must arrive.
 
 Registers
 ~~~~~~~~~
@@ -272,6 +291,11 @@ qchan_off_both       OFF from each die, full retrain with link-layer reset      
 qchan_remote_wake    work at B and at A while A sleeps raises A's QACTIVE                        QACTIVE, read completes OKAY
 qchan_partner_busy   packet held at B's m_axis; then A's own read outstanding at the request     denied; then accepted
 qchan_replay_accept  SLEEP request at A while A replays                                          accepted after the replay
+qchan_deny_queued    SLEEP request at A queued behind remote register frames both ways, with B   deny no earlier than QACCEPT after
+                     holding a packet and the larger QACCEPT, so A denies on its answer timer    PWR_REQ began on the sideband
+train_linkdown_race  ``lrst_n`` of A or B in turn, TRAIN written on the partner 6 times before   ACTIVE again, SLVERR for reads
+                     and 6 times after the end of the LINK_DOWN frame, traffic before and after  outstanding at the loss, all else
+                                                                                                 arrives
 reg_header           sw/cd_regs.h and cd_reg_defs.vh against the map                             every value equal
 reg_access           reset values, RW fields under PSTRB, RO writes ignored, unmapped and        as specified
                      unaligned PSLVERR, first access after ``arst_n``
@@ -383,6 +407,9 @@ Tests
    * - rd_throughput (1)
      - The far memory latency is set so that an idle read takes 130 cycles from AR handshake to first R beat at A, then 2,048 reads of 64 bytes with 128 outstanding, and 1,024 with a 4-cycle memory for comparison
      - at least 85 percent of 64 bytes per cycle; fails with 71.5 percent (73.4 percent with the short latency)
+   * - rd_throughput (2 with +WPOL, 1 with +WIDTH=8)
+     - The same with the width policy on, and with the link trained at x8 (``+WIDTH=8`` sets the width limit). Every read must match the reference memory
+     - no target; 71.8 percent with the policy (74.3 with the short latency), and 42.7 percent of 64 bytes per cycle at x8 (43.8), which is 85.4 percent of the x8 line rate
    * - credit_loop (1)
      - 4 KiB packets one at a time on an idle x16 link (STANDBY off, 14-cycle lane delay, sink always ready). A 4 KiB packet is 260 slots, exactly 65 rows, so its last beat at B's m_axis frees its last row. The loop is taken from that beat to the end of the last flit with a new ST credit arriving at A's lanes. The peak rows held by the stream class under load are printed
      - at most 64 cycles; passes with 27.9 cycles mean and 28 worst, 11 rows held at most
@@ -422,6 +449,8 @@ Current results
 ---------------
 
 Every row of ``dv/tests/list.txt`` (141 rows) was run with ``make test`` on the merged tree, with the units' bound checkers in the top-level testbench. 135 pass and the six known-fail rows fail: ``rd_throughput`` (71.8 percent against 85), ``model_cases`` seeds 1, 3 and 5 and ``nak_cross``, whose stimulus does not reach the case it was written for, and ``reg_counters_fer`` seed 4 (die B's CD_CRC_ERRS reads 14 where the lane monitor counts 15 damaged flits, of which it framed 14). The README gives each reason.
+
+The rows for exclusives, the TRAIN and LINK_DOWN race, the queued Q-Channel deny and the two new read figures were then run on their own with ``COVERAGE=0``, together with ``axi_basic``, ``random_mixed`` (seeds 1 to 8, and 4 to 8 with ``+WPOL``), ``rready_block``, ``bready_block``, ``reset_link_a``, ``reset_aux_a``, ``qchan_traffic``, ``qchan_partner_busy``, ``rd_throughput`` seed 1 and the unit test ``cd_axs.loopback`` seed 1. All pass except the two known-fail rows: ``rd_throughput`` seed 1 at 71.8 percent, and ``qchan_deny_queued``, in which die A denied 1,949 ``aclk`` cycles after PWR_REQ began against a QACCEPT of 2,000, with the request queued 737 cycles (round 2, ``lclk`` cycle 79,105). Unqueued, the deny came 1,998 cycles after the first rising edge of PWR_REQ. ``train_linkdown_race`` reached ACTIVE in all twelve rounds, 7,700 to 12,050 cycles after the TRAIN, with 62 and 55 reads ended by SLVERR. The whole list was not run again.
 
 Several failures seen earlier were the testbench. The AXI manager, the stream sink and the reference models counted handshakes in the first cycles, when the ports still hold random values because the flops have not yet seen a clock in reset, so they start counting in the fourth cycle, as the top-level reset check does. For the same reason the bound checkers are switched on after 24 link cycles. The AXI reference model rejected a far W beat that completes before its AW, which AXI4 allows. The credit_loop test measured from the previous round's message. After a reset of one die's own domain, the stream model ran its resync through a packet that the reset die's source had cut and on into the next packet of that TID. reg_errors disabled the link before its packet was open at B's ``m_axis``. The cases are kept in ``dv/tests/cases/failures.txt``.
 
@@ -478,6 +507,7 @@ Plusarg            Meaning
 ``+BURSTS``        bursts in pm_residency (24)
 ``+ROUNDS``        rounds in wake_causes (8) and the Q-Channel tests (4)
 ``+WATCHDOG``      cycle budget
+``+WIDTH``         width limit of rd_throughput (16, 8 or 4)
 ``+WAIT_SB``       diagnostic only: wait for SB_UP before writing TRAIN
 ``+LANE_DUMP``     print raw and descrambled words of lanes 0 to 3 for this many cycles
                    after each SYNC

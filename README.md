@@ -16,13 +16,13 @@ Cordierite-D2D is a die-to-die adapter for a 16-lane chiplet link with two repai
 These work in the top-level tests named after them (two dies through lane models, with every unit's bound checker active):
 
 - training over the sideband at x16, x8 and x4, with lane reversal, four words of skew and a dead lane (`bringup_x16`, `bringup_x8`, `bringup_x4`, `bringup_rev_skew_dead`), reaching ACTIVE in about 12,700 link cycles;
-- AXI4 reads and writes end to end with AXI4-Stream packets and raw flits in the same run (`axi_basic`, `random_mixed` seeds 1 to 8, with and without the width policy), 1 KiB write bursts at line rate (`wr_throughput`), RREADY or BREADY held low without blocking the other response (`rready_block`, `bready_block`);
+- AXI4 reads and writes end to end with AXI4-Stream packets and raw flits in the same run (`axi_basic`, `random_mixed` seeds 1 to 8, with and without the width policy, every side field compared), exclusive accesses passed through to the far memory or answered by cd_axm, across a retrain and a link loss (`axi_exclusive_pass`, `axi_exclusive_xmon`), 1 KiB write bursts at line rate (`wr_throughput`), RREADY or BREADY held low without blocking the other response (`rready_block`, `bready_block`);
 - 4 KiB stream packets both ways at 91 percent of line rate (`pair_stream_x16`), stream segments that close on an idle timeout (`stream_pause`);
 - CRC-32 on both flit halves checked against zlib on every transmitted flit, go-back-N replay with NAK, replay timer and sequence wrap (`retry_fer` at 1e-3 and 1e-2, `seq_wrap_replay`, `retry_sparse`, `nak_standby`), a retrain after eight consecutive CRC errors or eight timeouts without progress, with nothing lost (`retry_burst`, `retry_ack_loss`), ACK-only control flits (`ack_only`), recovery from a lost credit update (`credit_update_lost`);
 - lane repair under traffic: a lane that dies is found by the retrain and replaced by a spare at x16 (`lane_repair` with lanes 6, 0 and 15), a second failure takes the second spare and a third falls back to x8 (`lane_repair_multi`);
 - run-time width change by drain and resume, both directions on their own and together, a replay that crosses the width LM, a lane failing in the middle of a change, and the width policy narrowing to x8 and x4 under light load (`width_cross`, `width_both`, `width_replay_lm`, `width_fail`, `width_policy`);
 - transmit STANDBY per direction with every wake cause of the specification, and SLEEP and OFF through the Q-Channel with the partner's agreement over the sideband, started from either die (`pm_residency`, `wake_causes`, `wake_same_cycle`, `qchan_traffic`, `qchan_traffic_off`, `qchan_sleep_both`, `qchan_off_both`, `qchan_replay`, `qchan_replay_accept`, `qchan_remote_wake`, `qchan_partner_busy`, `qchan_stalled_sink`);
-- a reset of either clock domain of either die in mid-traffic, during training and during SLEEP, with SLVERR for the transactions the link lost and cut stream packets closed at the partner (`reset_link_a`, `reset_aux_a`, `reset_link_b`, `reset_aux_b`, `reset_train`, `reset_sleep`);
+- a reset of either clock domain of either die in mid-traffic, during training and during SLEEP, with SLVERR for the transactions the link lost and cut stream packets closed at the partner (`reset_link_a`, `reset_aux_a`, `reset_link_b`, `reset_aux_b`, `reset_train`, `reset_sleep`), and TRAIN written on the partner before and after the LINK_DOWN frame of such a reset arrives (`train_linkdown_race`);
 - the register map, the header in `sw/` checked against it over DPI-C, remote register access, the error status with a fatal protocol error taking the link down, and the counters (`reg_access`, `reg_header`, `reg_remote`, `reg_errors`, `reg_counters`, `reg_counters_mixed`, `reg_counters_lane`).
 
 Every unit also has a self-checking unit test, the retry protocol is model-checked in Murphi, and FIFOs, credits and replay-entry freeing have SymbiYosys proofs.
@@ -76,6 +76,7 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 | 1 KiB AXI4 write bursts | 88 % | 90.1 %, also 90.1 % with the width policy on | `make test TEST=wr_throughput SEED=1`, `SEED=2` |
 | AR accepted to AR issued beyond the PHY delay, idle gaps of 40 to 4,000 cycles | 24 cycles | 21 at every gap, also with the width policy on | `make test TEST=ar_latency SEED=1`, `SEED=2` |
 | 64-byte reads, 128 outstanding, idle round trip at s_axi of 130 cycles | 85 % | 71.8 % (74.3 % with a 4-cycle far memory) | `make test TEST=rd_throughput SEED=1` |
+| the same with the width policy on, and at x8 | none | 71.8 % (74.3 %), and at x8 42.7 % of 64 bytes per cycle (43.8 %) | `make test`, rows `rd_throughput` 2 `+WPOL` and 1 `+WIDTH=8` |
 | credit loop on an idle reverse link at x16 | 64 cycles | 27.9 mean, 28 worst, peak 11 rows held (ST) | `make test TEST=credit_loop SEED=1` |
 | goodput at a flit error rate of 1e-3 | 90 % of error-free | 97.5 %, 14 and 5 replays | `make test TEST=retry_fer SEED=4 FER=1e-3` |
 | goodput at a flit error rate of 1e-2 | none | 79.5 % (seed 4), 82.8 % (seed 5), no retrain | `make test TEST=retry_fer SEED=4 FER=1e-2` |
@@ -108,8 +109,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - Framing after a bit error: one flipped bit can turn a data flit's type byte to zero, and if the next beat also starts with zero the receiver frames the flit two beats late. Such a window passes both CRCs, so payload would be taken as a header. Only the discarding receiver checks byte 128 against this.
 - A receiver that missed a width LM discards every flit until the replay goes back to the old width, and a receiver whose ACK of the LM was lost takes one CRC error and a NAK when the LM is replayed at the old width.
 - With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE. Widening on a backlog takes about 205 cycles.
-- The Q-Channel answer timer starts when cd_sbd takes PWR_REQ rather than when the frame begins on the sideband, so a deny can come up to about 384 `aclk` cycles early.
-- A TRAIN written while the partner's LINK_DOWN frame is in flight now starts a retrain, but no test races the two.
+- `qchan_deny_queued`: the Q-Channel answer timer starts when cd_sbd takes PWR_REQ rather than when the frame begins on the sideband, so a deny can come up to about 384 `aclk` cycles early. With PWR_REQ queued 737 cycles behind remote register frames, die A denied 1,949 cycles after PWR_REQ began against a QACCEPT of 2,000 (seed 1, round 2, `lclk` cycle 79,105).
 - cd_stm_tx now holds a port beat for one cycle while a cut packet's closing beat sits in its input register, so that the next packet of that TID is not taken as a drop. No test produces that timing, and `make synth` of cd_top was run before this change, which adds one gate to the `s_axis_tready` path.
 - The raw flit queues of cd_stm rely on the RAM keeping its read data until the next read, which holds for the wrapper's model and has not been checked against the macros' own.
 - The segment staging of cd_axs_wstage, cd_axm_rstage and cd_stm_tx is one shared module now, but the message builder and emission stage behind it are still written out in each of the three.
