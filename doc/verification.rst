@@ -450,7 +450,7 @@ Current results
 
 Every row of ``dv/tests/list.txt`` (141 rows) was run with ``make test`` on the merged tree, with the units' bound checkers in the top-level testbench. 135 pass and the six known-fail rows fail: ``rd_throughput`` (71.8 percent against 85), ``model_cases`` seeds 1, 3 and 5 and ``nak_cross``, whose stimulus does not reach the case it was written for, and ``reg_counters_fer`` seed 4 (die B's CD_CRC_ERRS reads 14 where the lane monitor counts 15 damaged flits, of which it framed 14). The README gives each reason.
 
-The rows for exclusives, the TRAIN and LINK_DOWN race, the queued Q-Channel deny and the two new read figures were then run on their own with ``COVERAGE=0``, together with ``axi_basic``, ``random_mixed`` (seeds 1 to 8, and 4 to 8 with ``+WPOL``), ``rready_block``, ``bready_block``, ``reset_link_a``, ``reset_aux_a``, ``qchan_traffic``, ``qchan_partner_busy``, ``rd_throughput`` seed 1 and the unit test ``cd_axs.loopback`` seed 1. All pass except the two known-fail rows: ``rd_throughput`` seed 1 at 71.8 percent, and ``qchan_deny_queued``, in which die A denied 1,949 ``aclk`` cycles after PWR_REQ began against a QACCEPT of 2,000, with the request queued 737 cycles (round 2, ``lclk`` cycle 79,105). Unqueued, the deny came 1,998 cycles after the first rising edge of PWR_REQ. ``train_linkdown_race`` reached ACTIVE in all twelve rounds, 7,700 to 12,050 cycles after the TRAIN, with 62 and 55 reads ended by SLVERR. The whole list was not run again.
+The rows for exclusives, the TRAIN and LINK_DOWN race, the queued Q-Channel deny and the two new read figures were then run on their own with ``COVERAGE=0``, together with ``axi_basic``, ``random_mixed`` (seeds 1 to 8, and 4 to 8 with ``+WPOL``), ``rready_block``, ``bready_block``, ``reset_link_a``, ``reset_aux_a``, ``qchan_traffic``, ``qchan_partner_busy``, ``rd_throughput`` seed 1 and the unit test ``cd_axs.loopback`` seed 1. All pass except the two known-fail rows: ``rd_throughput`` seed 1 at 71.8 percent, and ``qchan_deny_queued``, in which die A denied 1,949 to 1,950 ``aclk`` cycles after PWR_REQ began against a QACCEPT of 2,000 in rounds 2 to 6, with the request queued 327 to 737 cycles (first in round 2 at ``lclk`` cycle 79,105). Unqueued, the deny came 1,998 cycles after the first rising edge of PWR_REQ. ``train_linkdown_race`` reached ACTIVE in all twelve rounds, 7,700 to 12,050 cycles after the TRAIN, with 62 and 55 reads ended by SLVERR. The whole list was not run again.
 
 Several failures seen earlier were the testbench. The AXI manager, the stream sink and the reference models counted handshakes in the first cycles, when the ports still hold random values because the flops have not yet seen a clock in reset, so they start counting in the fourth cycle, as the top-level reset check does. For the same reason the bound checkers are switched on after 24 link cycles. The AXI reference model rejected a far W beat that completes before its AW, which AXI4 allows. The credit_loop test measured from the previous round's message. After a reset of one die's own domain, the stream model ran its resync through a packet that the reset die's source had cut and on into the next packet of that TID. reg_errors disabled the link before its packet was open at B's ``m_axis``. The cases are kept in ``dv/tests/cases/failures.txt``.
 

@@ -109,7 +109,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - Framing after a bit error: one flipped bit can turn a data flit's type byte to zero, and if the next beat also starts with zero the receiver frames the flit two beats late. Such a window passes both CRCs, so payload would be taken as a header. Only the discarding receiver checks byte 128 against this.
 - A receiver that missed a width LM discards every flit until the replay goes back to the old width, and a receiver whose ACK of the LM was lost takes one CRC error and a NAK when the LM is replayed at the old width.
 - With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE. Widening on a backlog takes about 205 cycles.
-- `qchan_deny_queued`: the Q-Channel answer timer starts when cd_sbd takes PWR_REQ rather than when the frame begins on the sideband, so a deny can come up to about 384 `aclk` cycles early. With PWR_REQ queued 737 cycles behind remote register frames, die A denied 1,949 cycles after PWR_REQ began against a QACCEPT of 2,000 (seed 1, round 2, `lclk` cycle 79,105).
+- `qchan_deny_queued`: the Q-Channel answer timer starts when cd_sbd takes PWR_REQ rather than when the frame begins on the sideband, so a deny can come up to about 384 `aclk` cycles early. With PWR_REQ queued 327 to 737 cycles behind remote register frames, die A denied 1,949 to 1,950 cycles after PWR_REQ began against a QACCEPT of 2,000 (seed 1, first in round 2 at `lclk` cycle 79,105: 1,950 cycles after a 737-cycle queue).
 - cd_stm_tx now holds a port beat for one cycle while a cut packet's closing beat sits in its input register, so that the next packet of that TID is not taken as a drop. No test produces that timing, and `make synth` of cd_top was run before this change, which adds one gate to the `s_axis_tready` path.
 - The raw flit queues of cd_stm rely on the RAM keeping its read data until the next read, which holds for the wrapper's model and has not been checked against the macros' own.
 - The segment staging of cd_axs_wstage, cd_axm_rstage and cd_stm_tx is one shared module now, but the message builder and emission stage behind it are still written out in each of the three.
