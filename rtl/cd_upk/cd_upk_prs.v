@@ -205,8 +205,12 @@ module cd_upk_prs (
     end
   end
 
-  // Staging rows
-  reg  [     CLASSES*ROW_W-1:0] prs_stg_q;
+  // Staging rows. A row leaves as soon as its fourth slot arrives, so lane 3
+  // never holds a slot across a cycle and has no register.
+  localparam integer STG_W = (SLOTS - 1) * CD_SLOT_W;
+
+  reg  [     CLASSES*STG_W-1:0] prs_stg_q;
+  wire [     CLASSES*ROW_W-1:0] stg_rows;
   reg  [CLASSES*UPK_FILL_W-1:0] prs_fill_q;
   reg  [  CLASSES*CD_CRD_W-1:0] prs_started_q;
   reg  [           CLASSES-1:0] prs_dead_q;
@@ -263,9 +267,9 @@ module cd_upk_prs (
         for (p = 0; p < SLOTS; p = p + 1) begin
           lt_fill = (p < fill);
           full[p*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{lt_fill}} &
-              prs_stg_q[(gc*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W];
+              stg_rows[(gc*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W];
           placed[p*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{!hit[p] || row_drop[gc]}} &
-              prs_stg_q[(gc*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W];
+              stg_rows[(gc*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W];
           for (i = 0; i < SLOTS; i = i + 1) begin
             put = mask[i] && lane[2*i+:2] == p[1:0];
             full[p*CD_SLOT_W+:CD_SLOT_W] = full[p*CD_SLOT_W+:CD_SLOT_W] |
@@ -284,13 +288,16 @@ module cd_upk_prs (
       assign row_push[gc] = !row_drop[gc] && total[2];
       assign row_full[gc*ROW_W+:ROW_W] = full;
       assign row_next[gc*ROW_W+:ROW_W] = placed;
+      assign stg_rows[gc*ROW_W+:ROW_W] = {{CD_SLOT_W{1'b0}}, prs_stg_q[gc*STG_W+:STG_W]};
       assign fill_next[gc*UPK_FILL_W+:UPK_FILL_W] = total[1:0];
     end
   endgenerate
 
   // Lanes left unwritten keep old slots, which no reader takes
   always @(posedge lclk) begin
-    prs_stg_q <= row_next;
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      prs_stg_q[c*STG_W+:STG_W] <= row_next[c*ROW_W+:STG_W];
+    end
   end
 
   always @(posedge lclk or negedge lrst_n) begin
@@ -315,7 +322,7 @@ module cd_upk_prs (
     end
   end
 
-  assign prs_stg_data = prs_stg_q;
+  assign prs_stg_data = stg_rows;
   assign prs_stg_fill = prs_fill_q;
 
   // Write queue of full rows, up to four pushes a cycle in class order
