@@ -196,7 +196,10 @@ module cd_upk (
   assign upk_axs_rsp_valid = upk_out_valid[CD_CLASS_RSP];
   assign upk_axs_rsp_data = upk_out_data[CD_CLASS_RSP*ROW_W+:ROW_W];
   assign upk_axs_rsp_cnt = upk_out_cnt[CD_CLASS_RSP*3+:3];
-  assign upk_axs_rsp_hdr = upk_out_hdr[CD_CLASS_RSP*CD_SLOT_W+:CD_SLOT_W];
+  // The header register and the B queue RAM have no reset, so their fields
+  // are forced to zero while the valid is low to leave reset known
+  assign upk_axs_rsp_hdr = upk_out_hdr[CD_CLASS_RSP*CD_SLOT_W+:CD_SLOT_W] &
+      {CD_SLOT_W{upk_out_valid[CD_CLASS_RSP]}};
   wire upk_hdr_unused = ^{
     upk_out_hdr[CLASSES*CD_SLOT_W-1:CD_CLASS_RSP*CD_SLOT_W+CD_SLOT_W],
     upk_out_hdr[CD_CLASS_RSP*CD_SLOT_W-1:0]
@@ -223,6 +226,9 @@ module cd_upk (
   // B queue
   wire upk_bq_err;
   wire upk_bq_idle;
+  wire [7:0] upk_bq_id;
+  wire [1:0] upk_bq_resp;
+  wire [7:0] upk_bq_user;
 
   cd_upk_bq u_bq (
       .lclk        (lclk),
@@ -231,13 +237,17 @@ module cd_upk (
       .bq_in_valid (upk_b_valid),
       .bq_in_data  (upk_b_data),
       .bq_out_valid(upk_axs_b_valid),
-      .bq_out_id   (upk_axs_b_id),
-      .bq_out_resp (upk_axs_b_resp),
-      .bq_out_user (upk_axs_b_user),
+      .bq_out_id   (upk_bq_id),
+      .bq_out_resp (upk_bq_resp),
+      .bq_out_user (upk_bq_user),
       .bq_out_ready(axs_upk_b_ready),
       .bq_err      (upk_bq_err),
       .bq_idle     (upk_bq_idle)
   );
+
+  assign upk_axs_b_id   = upk_bq_id & {8{upk_axs_b_valid}};
+  assign upk_axs_b_resp = upk_bq_resp & {2{upk_axs_b_valid}};
+  assign upk_axs_b_user = upk_bq_user & {8{upk_axs_b_valid}};
 
   // Events and status. An arrival beyond a grant, a B beyond the queue or a
   // row with no room is fatal. We report the first one and ask cd_trn to take
