@@ -8,6 +8,7 @@
 ../../rtl/common/cd_async_fifo_chk.sv
 ../../rtl/common/cd_ram_1r1w_chk.sv
 ../../rtl/common/cd_seg_stage_chk.sv
+../../rtl/common/cd_msg_build_chk.sv
 ../../rtl/cd_axs/cd_axs_chk.sv
 ../../rtl/cd_axm/cd_axm_chk.sv
 ../../rtl/cd_stm/cd_stm_chk.sv

@@ -35,6 +35,10 @@ module cd_axm_chk (
     input logic         axm_pck_rsp_last,
     input logic [  6:0] axm_pck_rsp_len,
     input logic         pck_axm_rsp_ready,
+    input logic         axm_pck_rsp_next_valid,
+    input logic [  2:0] axm_pck_rsp_next_cnt,
+    input logic         axm_pck_rsp_next_last,
+    input logic         pck_axm_rsp_next_ready,
     input logic         axm_pck_b_valid,
     input logic [127:0] axm_pck_b_data,
     input logic         pck_axm_b_ready,
@@ -52,6 +56,9 @@ module cd_axm_chk (
     end else if (axm_flush) begin
       rsp_in_msg <= 1'b0;
       rsp_slots  <= 0;
+    end else if (axm_pck_rsp_next_valid && pck_axm_rsp_next_ready) begin
+      rsp_in_msg <= ~axm_pck_rsp_next_last;
+      rsp_slots  <= axm_pck_rsp_next_last ? 0 : int'(axm_pck_rsp_next_cnt);
     end else if (axm_pck_rsp_valid && pck_axm_rsp_ready) begin
       rsp_in_msg <= ~axm_pck_rsp_last;
       rsp_slots  <= axm_pck_rsp_last ? 0 : rsp_slots + int'(axm_pck_rsp_cnt);
@@ -132,7 +139,7 @@ module cd_axm_chk (
   assert property (@(posedge lclk) disable iff (!lrst_n) cd_axm.u_rstage.q_count <= 4'd8);
   a_msgq_room :
   assert property (@(posedge lclk) disable iff (!lrst_n)
-      cd_axm.u_rstage.emt_valid_s1 |-> cd_axm.u_rstage.msgq_in_unused);
+      cd_axm.u_rstage.u_build.q_count + {2'd0, cd_axm.u_rstage.u_build.q_pushes} <= 4'd8);
   a_rd_count :
   assert property (@(posedge lclk) disable iff (!lrst_n)
       !(cd_axm.u_rd.rd_outstanding == 9'd0 && m_axi_rvalid && m_axi_rready && m_axi_rlast));

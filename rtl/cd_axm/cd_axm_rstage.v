@@ -1,7 +1,8 @@
 // Read data staging and R message builder. R beats go into the shared segment
 // stager, keyed on RID, RRESP and RUSER, which cuts them at RLAST or 16 beats.
-// Segments sit in arrival order, so the builder takes up to four queued
-// segments of at most 16 beats in all and reads their data in one run.
+// Segments sit in arrival order, so one R message takes up to four queued
+// segments of at most 16 beats in all, and the shared builder reads their data
+// in one run.
 
 module cd_axm_rstage (
     input  wire         lclk,
@@ -21,6 +22,12 @@ module cd_axm_rstage (
     output wire         axm_pck_rsp_last,
     output wire [  6:0] axm_pck_rsp_len,
     input  wire         pck_axm_rsp_ready,
+    output wire         axm_pck_rsp_next_valid,
+    output wire [511:0] axm_pck_rsp_next_data,
+    output wire [  2:0] axm_pck_rsp_next_cnt,
+    output wire         axm_pck_rsp_next_last,
+    output wire [  6:0] axm_pck_rsp_next_len,
+    input  wire         pck_axm_rsp_next_ready,
     output wire         stg_busy
 );
 
@@ -30,10 +37,6 @@ module cd_axm_rstage (
   localparam integer DESC_W = KEY_W + 15;
   localparam integer QDESC_W = KEY_W + 12;
   localparam integer QUEUE = 8;
-  localparam integer MSG_W = 512 + 3 + 1 + 7;
-  localparam integer MSGQ_DEPTH = 4;
-  localparam [3:0] MSGQ_LIMIT = 4'd4;
-  localparam [3:0] MSGQ_LOW = 4'd2;
   localparam [4:0] MSG_BEATS_MAX = 5'd16;
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_EXOKAY = 2'b01;
@@ -50,13 +53,13 @@ module cd_axm_rstage (
   wire               desc_unused;
 
   // Segment queue with a look at its first four entries
-  reg  [QDESC_W-1:0] q_desc          [0:QUEUE-1];
+  reg  [QDESC_W-1:0] q_desc               [0:QUEUE-1];
   reg  [        2:0] q_wr_ptr;
   reg  [        2:0] q_rd_ptr;
   reg  [        3:0] q_count;
   wire               q_push;
-  wire [QDESC_W-1:0] q_head          [      0:3];
-  wire [        4:0] q_beats         [      0:3];
+  wire [QDESC_W-1:0] q_head               [      0:3];
+  wire [        4:0] q_beats              [      0:3];
   wire [        5:0] q_sum2;
   wire [        6:0] q_sum3;
   wire [        6:0] q_sum4;
@@ -67,25 +70,18 @@ module cd_axm_rstage (
   wire [        4:0] q_total;
   reg  [      127:0] bld_hdr;
 
-  // Builder and emission
-  reg                bld_busy;
-  reg  [        5:0] bld_addr;
-  reg  [        4:0] bld_left;
-  wire               bld_credit;
+  // Builder
   wire               bld_low;
   wire               bld_full;
+  wire               bld_msg_valid;
+  wire               bld_msg_ready;
   wire               bld_start_msg;
   wire               bld_data_issue;
-  reg                emt_valid_s1;
-  reg                emt_hdr_s1;
-  reg  [      127:0] emt_hdr_data_s1;
-  reg                emt_last_s1;
-  reg  [        6:0] emt_len_s1;
+  wire [        5:0] bld_addr;
   wire [      511:0] ram_rd_data;
-  wire               msgq_in_unused;
-  wire               msgq_out_valid;
-  wire [  MSG_W-1:0] msgq_out_data;
-  wire [        2:0] msgq_count;
+  wire               bld_side_rd_unused;
+  wire [        3:0] bld_side_addr_unused;
+  wire               bld_busy;
 
   genvar look_index;
   integer seg_index;
@@ -127,7 +123,13 @@ module cd_axm_rstage (
 
   assign stg_desc_ready = q_count != QUEUE[3:0];
   assign q_push = stg_desc_valid & stg_desc_ready;
-  assign desc_unused = ^{stg_desc_data[DESC_W-1:QDESC_W], stg_desc_data[10], side_rd_unused};
+  assign desc_unused = ^{
+    stg_desc_data[DESC_W-1:QDESC_W],
+    stg_desc_data[10],
+    side_rd_unused,
+    bld_side_rd_unused,
+    bld_side_addr_unused
+  };
 
   // Segment queue
   generate
@@ -193,82 +195,49 @@ module cd_axm_rstage (
   end
 
   // Builder
-  assign bld_credit = ({1'b0, msgq_count} + {3'd0, emt_valid_s1}) < MSGQ_LIMIT;
-  assign bld_low = ({1'b0, msgq_count} + {3'd0, emt_valid_s1}) < MSGQ_LOW;
   assign bld_full = q_take4 | (q_count > {1'b0, q_take}) | (q_total == MSG_BEATS_MAX);
 
-  // While the message queue still holds work for the packer, we wait until
-  // the header can cover four segments or 16 beats, because a lone 64-byte
+  // While the builder still holds work for the packer, we wait until the
+  // header can cover four segments or 16 beats, because a lone 64-byte
   // segment costs five slots against 17 for four.
-  assign bld_start_msg = ~bld_busy & (q_count != 4'd0) & bld_credit & (bld_low | bld_full) &
-      ~stg_flush;
-  assign bld_data_issue = bld_busy & bld_credit & ~stg_flush;
+  assign bld_msg_valid = (q_count != 4'd0) & (bld_low | bld_full);
+  assign bld_start_msg = bld_msg_valid & bld_msg_ready;
 
-  always @(posedge lclk or negedge lrst_n) begin
-    if (!lrst_n) begin
-      bld_busy <= 1'b0;
-      bld_addr <= 6'd0;
-      bld_left <= 5'd0;
-    end else if (stg_flush) begin
-      bld_busy <= 1'b0;
-    end else if (bld_start_msg) begin
-      bld_busy <= 1'b1;
-      bld_addr <= q_head[0][5:0];
-      bld_left <= q_total - 5'd1;
-    end else if (bld_data_issue) begin
-      bld_addr <= bld_addr + 6'd1;
-      bld_left <= bld_left - 5'd1;
-      if (bld_left == 5'd0) begin
-        bld_busy <= 1'b0;
-      end
-    end
-  end
-
-  // Emission stage
-  always @(posedge lclk or negedge lrst_n) begin
-    if (!lrst_n) begin
-      emt_valid_s1    <= 1'b0;
-      emt_hdr_s1      <= 1'b0;
-      emt_hdr_data_s1 <= 128'd0;
-      emt_last_s1     <= 1'b0;
-      emt_len_s1      <= 7'd0;
-    end else begin
-      emt_valid_s1 <= (bld_start_msg | bld_data_issue) & ~stg_flush;
-      emt_hdr_s1   <= bld_start_msg;
-      emt_last_s1  <= bld_data_issue & (bld_left == 5'd0);
-      if (bld_start_msg) begin
-        emt_hdr_data_s1 <= bld_hdr;
-        emt_len_s1      <= {q_total, 2'b00} + 7'd1;
-      end
-    end
-  end
-
-  cd_fifo #(
-      .WIDTH(MSG_W),
-      .DEPTH(MSGQ_DEPTH)
-  ) u_msgq (
-      .clk(lclk),
-      .rst_n(lrst_n),
-      .in_valid(emt_valid_s1),
-      .in_ready(msgq_in_unused),
-      .in_data({
-        emt_len_s1,
-        emt_last_s1,
-        emt_hdr_s1 ? 3'd1 : 3'd4,
-        emt_hdr_s1 ? {384'd0, emt_hdr_data_s1} : ram_rd_data
-      }),
-      .out_valid(msgq_out_valid),
-      .out_ready(pck_axm_rsp_ready | stg_flush),
-      .out_data(msgq_out_data),
-      .count(msgq_count)
+  cd_msg_build #(
+      .SIDE(0)
+  ) u_build (
+      .lclk         (lclk),
+      .lrst_n       (lrst_n),
+      .bld_flush    (stg_flush),
+      .msg_valid    (bld_msg_valid),
+      .msg_ready    (bld_msg_ready),
+      .msg_hdr      (bld_hdr),
+      .msg_side_cnt (4'd0),
+      .msg_side_slot(3'd0),
+      .msg_start    (q_head[0][5:0]),
+      .msg_beats    (q_total[3:0] - 4'd1),
+      .data_rd_en   (bld_data_issue),
+      .data_rd_addr (bld_addr),
+      .data_rd_data (ram_rd_data),
+      .side_rd_en   (bld_side_rd_unused),
+      .side_rd_addr (bld_side_addr_unused),
+      .side_rd_data (512'd0),
+      .out_valid    (axm_pck_rsp_valid),
+      .out_data     (axm_pck_rsp_data),
+      .out_cnt      (axm_pck_rsp_cnt),
+      .out_last     (axm_pck_rsp_last),
+      .out_len      (axm_pck_rsp_len),
+      .out_ready    (pck_axm_rsp_ready),
+      .next_valid   (axm_pck_rsp_next_valid),
+      .next_data    (axm_pck_rsp_next_data),
+      .next_cnt     (axm_pck_rsp_next_cnt),
+      .next_last    (axm_pck_rsp_next_last),
+      .next_len     (axm_pck_rsp_next_len),
+      .next_ready   (pck_axm_rsp_next_ready),
+      .bld_low      (bld_low),
+      .bld_busy     (bld_busy)
   );
 
-  assign axm_pck_rsp_valid = msgq_out_valid & ~stg_flush;
-  assign axm_pck_rsp_data = msgq_out_data[511:0];
-  assign axm_pck_rsp_cnt = msgq_out_data[514:512];
-  assign axm_pck_rsp_last = msgq_out_data[515];
-  assign axm_pck_rsp_len = msgq_out_data[522:516];
-
-  assign stg_busy = stg_seg_busy | (q_count != 4'd0) | bld_busy | emt_valid_s1 | msgq_out_valid;
+  assign stg_busy = stg_seg_busy | (q_count != 4'd0) | bld_busy;
 
 endmodule

@@ -35,6 +35,10 @@ module cd_axs_chk (
     input logic         axs_pck_wr_last,
     input logic [  6:0] axs_pck_wr_len,
     input logic         pck_axs_wr_ready,
+    input logic         axs_pck_wr_next_valid,
+    input logic [  2:0] axs_pck_wr_next_cnt,
+    input logic         axs_pck_wr_next_last,
+    input logic         pck_axs_wr_next_ready,
     input logic         upk_axs_rsp_valid,
     input logic         upk_axs_rsp_first,
     input logic         axs_upk_rsp_ready,
@@ -52,6 +56,9 @@ module cd_axs_chk (
     end else if (axs_err_mode) begin
       wr_in_msg <= 1'b0;
       wr_slots  <= 0;
+    end else if (axs_pck_wr_next_valid && pck_axs_wr_next_ready) begin
+      wr_in_msg <= ~axs_pck_wr_next_last;
+      wr_slots  <= axs_pck_wr_next_last ? 0 : int'(axs_pck_wr_next_cnt);
     end else if (axs_pck_wr_valid && pck_axs_wr_ready) begin
       wr_in_msg <= ~axs_pck_wr_last;
       wr_slots  <= axs_pck_wr_last ? 0 : wr_slots + int'(axs_pck_wr_cnt);
@@ -104,9 +111,9 @@ module cd_axs_chk (
   assert property (@(posedge lclk) disable iff (!lrst_n || axs_err_mode)
       axs_pck_wr_valid && axs_pck_wr_last |-> wr_slots + int'(axs_pck_wr_cnt) ==
       int'(axs_pck_wr_len));
-  a_wr_first_cnt :
+  a_wr_dense :
   assert property (@(posedge lclk) disable iff (!lrst_n || axs_err_mode)
-      axs_pck_wr_valid && !wr_in_msg |-> axs_pck_wr_cnt == 3'd1);
+      axs_pck_wr_valid && !axs_pck_wr_last |-> axs_pck_wr_cnt == 3'd4);
 
   // An accepted AR is offered as a message in the next cycle
   a_ar_latency :
@@ -143,7 +150,7 @@ module cd_axs_chk (
       cd_axs.u_wr.u_id_tab.g_flops.ram_mem[cd_axs.u_wr.u_list.idl_pop_tag] == cd_axs.u_wr.u_list.idl_look_id_s1);
   a_msgq_room :
   assert property (@(posedge lclk) disable iff (!lrst_n)
-      cd_axs.u_wr.u_stage.emt_valid_s1 |-> cd_axs.u_wr.u_stage.msgq_in_ready);
+      cd_axs.u_wr.u_stage.u_build.q_count + {2'd0, cd_axs.u_wr.u_stage.u_build.q_pushes} <= 4'd8);
   a_stage_count :
   assert property (@(posedge lclk) disable iff (!lrst_n) cd_axs.u_wr.u_stage.u_seg.stg_count <= 7'd64);
 
@@ -157,8 +164,7 @@ module cd_axs_chk (
   c_w_before_aw :
   cover property (@(posedge lclk) cd_axs.u_wr.wr_need_aw && cd_axs.u_wr.w_stage);
   c_side_slots :
-  cover property (@(posedge lclk) cd_axs.u_wr.u_stage.bld_start_msg &&
-      cd_axs.u_wr.u_stage.dsc_side);
+  cover property (@(posedge lclk) cd_axs.u_wr.u_stage.desc_pop && cd_axs.u_wr.u_stage.dsc_side);
   c_slverr :
   cover property (@(posedge lclk) axs_reg_slverr);
   c_idle :

@@ -39,6 +39,12 @@ module cd_axs_wr (
     output wire         axs_pck_wr_last,
     output wire [  6:0] axs_pck_wr_len,
     input  wire         pck_axs_wr_ready,
+    output wire         axs_pck_wr_next_valid,
+    output wire [511:0] axs_pck_wr_next_data,
+    output wire [  2:0] axs_pck_wr_next_cnt,
+    output wire         axs_pck_wr_next_last,
+    output wire [  6:0] axs_pck_wr_next_len,
+    input  wire         pck_axs_wr_next_ready,
     input  wire         upk_axs_b_valid,
     input  wire [  7:0] upk_axs_b_id,
     input  wire [  1:0] upk_axs_b_resp,
@@ -188,6 +194,12 @@ module cd_axs_wr (
       .axs_pck_wr_last (axs_pck_wr_last),
       .axs_pck_wr_len  (axs_pck_wr_len),
       .pck_axs_wr_ready(pck_axs_wr_ready),
+      .axs_pck_wr_next_valid(axs_pck_wr_next_valid),
+      .axs_pck_wr_next_data(axs_pck_wr_next_data),
+      .axs_pck_wr_next_cnt(axs_pck_wr_next_cnt),
+      .axs_pck_wr_next_last(axs_pck_wr_next_last),
+      .axs_pck_wr_next_len(axs_pck_wr_next_len),
+      .pck_axs_wr_next_ready(pck_axs_wr_next_ready),
       .stg_busy        (stg_busy)
   );
 

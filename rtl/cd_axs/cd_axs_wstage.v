@@ -1,8 +1,8 @@
 // Write data staging and AW/WC message builder. W beats go into the shared
 // segment stager, keyed on WUSER, which cuts them at WLAST or 16 beats and
 // gathers the strobes into side rows. Once a segment (and, for the first
-// segment of a burst, its AW) is complete, the builder offers header, side
-// slots and data back to back.
+// segment of a burst, its AW) is complete, the shared builder packs header,
+// side slots and data densely into beats for the packer.
 
 module cd_axs_wstage (
     input  wire         lclk,
@@ -23,6 +23,12 @@ module cd_axs_wstage (
     output wire         axs_pck_wr_last,
     output wire [  6:0] axs_pck_wr_len,
     input  wire         pck_axs_wr_ready,
+    output wire         axs_pck_wr_next_valid,
+    output wire [511:0] axs_pck_wr_next_data,
+    output wire [  2:0] axs_pck_wr_next_cnt,
+    output wire         axs_pck_wr_next_last,
+    output wire [  6:0] axs_pck_wr_next_len,
+    input  wire         pck_axs_wr_next_ready,
     output wire         stg_busy
 );
 
@@ -30,17 +36,6 @@ module cd_axs_wstage (
 
   localparam integer AWHDR_W = 101;
   localparam integer DESC_W = 23;
-  localparam integer MSG_W = 512 + 3 + 1 + 7;
-  localparam integer MSGQ_DEPTH = 4;
-  localparam [3:0] MSGQ_LIMIT = 4'd4;
-
-  localparam [1:0] BLD_IDLE = 2'd0;
-  localparam [1:0] BLD_SIDE = 2'd1;
-  localparam [1:0] BLD_DATA = 2'd2;
-
-  localparam [1:0] KIND_HDR = 2'd0;
-  localparam [1:0] KIND_SIDE = 2'd1;
-  localparam [1:0] KIND_DATA = 2'd2;
 
   wire [        2:0] desc_count_unused;
   wire [        4:0] awq_count_unused;
@@ -60,14 +55,7 @@ module cd_axs_wstage (
   wire               awq_pop;
 
   // Builder
-  reg  [        1:0] bld_state;
   reg                bld_in_burst;
-  reg  [        5:0] bld_start;
-  reg  [        3:0] bld_beats;
-  reg  [        2:0] bld_slot;
-  reg                bld_last;
-  reg  [        3:0] bld_beat;
-  reg                bld_side_beat;
   wire [        5:0] dsc_start;
   wire [        3:0] dsc_beats;
   wire               dsc_side;
@@ -75,29 +63,17 @@ module cd_axs_wstage (
   wire [        7:0] dsc_user;
   wire [        2:0] dsc_slot;
   wire [        3:0] dsc_nside;
-  wire [        6:0] dsc_len;
-  wire [        3:0] bld_nside;
-  wire               bld_credit;
-  wire               bld_start_msg;
-  wire               bld_side_issue;
+  wire               bld_msg_valid;
+  wire               bld_msg_ready;
   wire               bld_data_issue;
-  reg  [      127:0] bld_hdr;
-
-  // Emission stage and message queue
-  reg                emt_valid_s1;
-  reg  [        1:0] emt_kind_s1;
-  reg  [      127:0] emt_hdr_s1;
-  reg  [        2:0] emt_cnt_s1;
-  reg                emt_last_s1;
-  reg  [        6:0] emt_len_s1;
-  wire [      511:0] emt_data_s1;
+  wire [        5:0] bld_data_addr;
+  wire               bld_side_issue;
+  wire [        3:0] bld_side_addr;
   wire [      511:0] ram_rd_data;
   wire [      511:0] side_rd_data;
-  wire               msgq_in_ready;
-  wire               msgq_out_valid;
-  wire [  MSG_W-1:0] msgq_out_data;
-  wire [        2:0] msgq_count;
-  wire               stg_unused;
+  wire               bld_low_unused;
+  wire               bld_busy;
+  reg  [      127:0] bld_hdr;
 
   // Staging RAM and segment cutting
   cd_seg_stage #(
@@ -120,10 +96,10 @@ module cd_axs_wstage (
       .stg_desc_data   (desc_in_data),
       .stg_desc_ready  (desc_in_ready),
       .stg_data_rd_en  (bld_data_issue),
-      .stg_data_rd_addr(bld_start + {2'd0, bld_beat}),
+      .stg_data_rd_addr(bld_data_addr),
       .stg_data_rd_data(ram_rd_data),
       .stg_side_rd_en  (bld_side_issue),
-      .stg_side_rd_addr({bld_slot, bld_side_beat}),
+      .stg_side_rd_addr(bld_side_addr),
       .stg_side_rd_data(side_rd_data),
       .stg_busy        (stg_seg_busy)
   );
@@ -166,16 +142,10 @@ module cd_axs_wstage (
   assign dsc_user = desc_out_data[19:12];
   assign dsc_slot = desc_out_data[22:20];
   assign dsc_nside = dsc_side ? ({1'b0, dsc_beats[3:1]} + 4'd1) : 4'd0;
-  assign dsc_len = 7'd1 + {3'd0, dsc_nside} + {1'b0, dsc_beats, 2'b00} + 7'd4;
-  assign bld_nside = {1'b0, bld_beats[3:1]} + 4'd1;
 
-  assign bld_credit = ({1'b0, msgq_count} + {3'd0, emt_valid_s1}) < MSGQ_LIMIT;
-  assign bld_start_msg = (bld_state == BLD_IDLE) & desc_out_valid &
-      (bld_in_burst | awq_out_valid) & bld_credit & ~stg_flush;
-  assign bld_side_issue = (bld_state == BLD_SIDE) & bld_credit & ~stg_flush;
-  assign bld_data_issue = (bld_state == BLD_DATA) & bld_credit & ~stg_flush;
-  assign desc_pop = bld_start_msg;
-  assign awq_pop = bld_start_msg & ~bld_in_burst;
+  assign bld_msg_valid = desc_out_valid & (bld_in_burst | awq_out_valid);
+  assign desc_pop = bld_msg_valid & bld_msg_ready;
+  assign awq_pop = desc_pop & ~bld_in_burst;
 
   always @(*) begin
     bld_hdr = 128'd0;
@@ -194,118 +164,52 @@ module cd_axs_wstage (
     end
   end
 
+  // A segment that does not end its burst makes the next one a WC
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      bld_state     <= BLD_IDLE;
-      bld_in_burst  <= 1'b0;
-      bld_start     <= 6'd0;
-      bld_beats     <= 4'd0;
-      bld_slot      <= 3'd0;
-      bld_last      <= 1'b0;
-      bld_beat      <= 4'd0;
-      bld_side_beat <= 1'b0;
-    end else if (stg_flush) begin
-      bld_state    <= BLD_IDLE;
       bld_in_burst <= 1'b0;
-    end else begin
-      case (bld_state)
-        BLD_IDLE: begin
-          if (bld_start_msg) begin
-            bld_start     <= dsc_start;
-            bld_beats     <= dsc_beats;
-            bld_slot      <= dsc_slot;
-            bld_last      <= dsc_last;
-            bld_beat      <= 4'd0;
-            bld_side_beat <= 1'b0;
-            bld_state     <= dsc_side ? BLD_SIDE : BLD_DATA;
-          end
-        end
-        BLD_SIDE: begin
-          if (bld_side_issue) begin
-            bld_side_beat <= 1'b1;
-            if (bld_side_beat == bld_beats[3]) begin
-              bld_state <= BLD_DATA;
-            end
-          end
-        end
-        BLD_DATA: begin
-          if (bld_data_issue) begin
-            bld_beat <= bld_beat + 4'd1;
-            if (bld_beat == bld_beats) begin
-              bld_state    <= BLD_IDLE;
-              bld_in_burst <= ~bld_last;
-            end
-          end
-        end
-        default: begin
-          bld_state <= BLD_IDLE;
-        end
-      endcase
+    end else if (stg_flush) begin
+      bld_in_burst <= 1'b0;
+    end else if (desc_pop) begin
+      bld_in_burst <= ~dsc_last;
     end
   end
 
-  // Emission stage
-  always @(posedge lclk or negedge lrst_n) begin
-    if (!lrst_n) begin
-      emt_valid_s1 <= 1'b0;
-      emt_kind_s1  <= KIND_HDR;
-      emt_hdr_s1   <= 128'd0;
-      emt_cnt_s1   <= 3'd0;
-      emt_last_s1  <= 1'b0;
-      emt_len_s1   <= 7'd0;
-    end else begin
-      emt_valid_s1 <= bld_start_msg | bld_side_issue | bld_data_issue;
-      if (bld_start_msg) begin
-        emt_kind_s1 <= KIND_HDR;
-        emt_hdr_s1  <= bld_hdr;
-        emt_cnt_s1  <= 3'd1;
-        emt_last_s1 <= 1'b0;
-        emt_len_s1  <= dsc_len;
-      end else if (bld_side_issue) begin
-        emt_kind_s1 <= KIND_SIDE;
-        if (bld_side_beat) begin
-          emt_cnt_s1 <= bld_nside[2:0] - 3'd4;
-        end else begin
-          emt_cnt_s1 <= (bld_nside > 4'd4) ? 3'd4 : bld_nside[2:0];
-        end
-        emt_last_s1 <= 1'b0;
-      end else if (bld_data_issue) begin
-        emt_kind_s1 <= KIND_DATA;
-        emt_cnt_s1  <= 3'd4;
-        emt_last_s1 <= (bld_beat == bld_beats);
-      end
-      if (stg_flush) begin
-        emt_valid_s1 <= 1'b0;
-      end
-    end
-  end
-
-  assign emt_data_s1 = (emt_kind_s1 == KIND_HDR) ? {384'd0, emt_hdr_s1} :
-      ((emt_kind_s1 == KIND_SIDE) ? side_rd_data : ram_rd_data);
-
-  cd_fifo #(
-      .WIDTH(MSG_W),
-      .DEPTH(MSGQ_DEPTH)
-  ) u_msgq (
-      .clk      (lclk),
-      .rst_n    (lrst_n),
-      .in_valid (emt_valid_s1),
-      .in_ready (msgq_in_ready),
-      .in_data  ({emt_len_s1, emt_last_s1, emt_cnt_s1, emt_data_s1}),
-      .out_valid(msgq_out_valid),
-      .out_ready(pck_axs_wr_ready | stg_flush),
-      .out_data (msgq_out_data),
-      .count    (msgq_count)
+  cd_msg_build #(
+      .SIDE(1)
+  ) u_build (
+      .lclk         (lclk),
+      .lrst_n       (lrst_n),
+      .bld_flush    (stg_flush),
+      .msg_valid    (bld_msg_valid),
+      .msg_ready    (bld_msg_ready),
+      .msg_hdr      (bld_hdr),
+      .msg_side_cnt (dsc_nside),
+      .msg_side_slot(dsc_slot),
+      .msg_start    (dsc_start),
+      .msg_beats    (dsc_beats),
+      .data_rd_en   (bld_data_issue),
+      .data_rd_addr (bld_data_addr),
+      .data_rd_data (ram_rd_data),
+      .side_rd_en   (bld_side_issue),
+      .side_rd_addr (bld_side_addr),
+      .side_rd_data (side_rd_data),
+      .out_valid    (axs_pck_wr_valid),
+      .out_data     (axs_pck_wr_data),
+      .out_cnt      (axs_pck_wr_cnt),
+      .out_last     (axs_pck_wr_last),
+      .out_len      (axs_pck_wr_len),
+      .out_ready    (pck_axs_wr_ready),
+      .next_valid   (axs_pck_wr_next_valid),
+      .next_data    (axs_pck_wr_next_data),
+      .next_cnt     (axs_pck_wr_next_cnt),
+      .next_last    (axs_pck_wr_next_last),
+      .next_len     (axs_pck_wr_next_len),
+      .next_ready   (pck_axs_wr_next_ready),
+      .bld_low      (bld_low_unused),
+      .bld_busy     (bld_busy)
   );
 
-  assign axs_pck_wr_valid = msgq_out_valid & ~stg_flush;
-  assign axs_pck_wr_data = msgq_out_data[511:0];
-  assign axs_pck_wr_cnt = msgq_out_data[514:512];
-  assign axs_pck_wr_last = msgq_out_data[515];
-  assign axs_pck_wr_len = msgq_out_data[522:516];
-
-  assign stg_unused = msgq_in_ready;
-  assign stg_busy = stg_seg_busy | desc_out_valid | awq_out_valid | (bld_state != BLD_IDLE) |
-      emt_valid_s1 | msgq_out_valid;
+  assign stg_busy = stg_seg_busy | desc_out_valid | awq_out_valid | bld_busy;
 
 endmodule

@@ -1,10 +1,12 @@
 // Flit packer. Between messages we start the weighted round robin winner among
 // the classes whose whole message fits in its credits, and put any waiting LM
-// and B slot in front of its header in the same cycle. The rest of the message
-// then streams in one beat a cycle from the same source, and cd_pck_flit packs
-// the slots densely into flits, so messages follow each other with no gap.
-// A width LM from cd_trn holds back every other slot until the packer is
-// empty and then opens a flit of its own, which is flagged to cd_rtx.
+// and B slot in front of its first beat in the same cycle. The rest of the
+// message then streams in one beat a cycle from the same source. When the
+// class keeps the grant, the first beat of its next message is taken beside
+// the last beat of this one, so messages follow each other with no gap and
+// cd_pck_flit packs the slots densely into flits. A width LM from cd_trn holds
+// back every other slot until the packer is empty and then opens a flit of
+// its own, which is flagged to cd_rtx.
 
 module cd_pck (
     lclk,
@@ -21,12 +23,24 @@ module cd_pck (
     axs_pck_wr_last,
     axs_pck_wr_len,
     pck_axs_wr_ready,
+    axs_pck_wr_next_valid,
+    axs_pck_wr_next_data,
+    axs_pck_wr_next_cnt,
+    axs_pck_wr_next_last,
+    axs_pck_wr_next_len,
+    pck_axs_wr_next_ready,
     axm_pck_rsp_valid,
     axm_pck_rsp_data,
     axm_pck_rsp_cnt,
     axm_pck_rsp_last,
     axm_pck_rsp_len,
     pck_axm_rsp_ready,
+    axm_pck_rsp_next_valid,
+    axm_pck_rsp_next_data,
+    axm_pck_rsp_next_cnt,
+    axm_pck_rsp_next_last,
+    axm_pck_rsp_next_len,
+    pck_axm_rsp_next_ready,
     axm_pck_b_valid,
     axm_pck_b_data,
     pck_axm_b_ready,
@@ -36,6 +50,12 @@ module cd_pck (
     stm_pck_st_last,
     stm_pck_st_len,
     pck_stm_st_ready,
+    stm_pck_st_next_valid,
+    stm_pck_st_next_data,
+    stm_pck_st_next_cnt,
+    stm_pck_st_next_last,
+    stm_pck_st_next_len,
+    pck_stm_st_next_ready,
     stm_pck_raw_valid,
     stm_pck_raw_data,
     stm_pck_raw_cnt,
@@ -73,8 +93,8 @@ module cd_pck (
   `include "cd_msg_defs.vh"
 
   localparam integer NC = CD_NUM_CLASSES;
-  localparam integer WR_CNT_W = 3;
-  localparam integer FILL_W = 5;
+  localparam integer WR_CNT_W = 4;
+  localparam integer FILL_W = 6;
   localparam integer BACKLOG_W = 9;
 
   // Largest message of each class in slots, RD to RAW
@@ -105,12 +125,24 @@ module cd_pck (
   input wire axs_pck_wr_last;
   input wire [CD_MSG_LEN_W-1:0] axs_pck_wr_len;
   output wire pck_axs_wr_ready;
+  input wire axs_pck_wr_next_valid;
+  input wire [CD_BEAT_W-1:0] axs_pck_wr_next_data;
+  input wire [CD_SLOT_CNT_W-1:0] axs_pck_wr_next_cnt;
+  input wire axs_pck_wr_next_last;
+  input wire [CD_MSG_LEN_W-1:0] axs_pck_wr_next_len;
+  output wire pck_axs_wr_next_ready;
   input wire axm_pck_rsp_valid;
   input wire [CD_BEAT_W-1:0] axm_pck_rsp_data;
   input wire [CD_SLOT_CNT_W-1:0] axm_pck_rsp_cnt;
   input wire axm_pck_rsp_last;
   input wire [CD_MSG_LEN_W-1:0] axm_pck_rsp_len;
   output wire pck_axm_rsp_ready;
+  input wire axm_pck_rsp_next_valid;
+  input wire [CD_BEAT_W-1:0] axm_pck_rsp_next_data;
+  input wire [CD_SLOT_CNT_W-1:0] axm_pck_rsp_next_cnt;
+  input wire axm_pck_rsp_next_last;
+  input wire [CD_MSG_LEN_W-1:0] axm_pck_rsp_next_len;
+  output wire pck_axm_rsp_next_ready;
   input wire axm_pck_b_valid;
   input wire [CD_SLOT_W-1:0] axm_pck_b_data;
   output wire pck_axm_b_ready;
@@ -120,6 +152,12 @@ module cd_pck (
   input wire stm_pck_st_last;
   input wire [CD_MSG_LEN_W-1:0] stm_pck_st_len;
   output wire pck_stm_st_ready;
+  input wire stm_pck_st_next_valid;
+  input wire [CD_BEAT_W-1:0] stm_pck_st_next_data;
+  input wire [CD_SLOT_CNT_W-1:0] stm_pck_st_next_cnt;
+  input wire stm_pck_st_next_last;
+  input wire [CD_MSG_LEN_W-1:0] stm_pck_st_next_len;
+  output wire pck_stm_st_next_ready;
   input wire stm_pck_raw_valid;
   input wire [CD_BEAT_W-1:0] stm_pck_raw_data;
   input wire [CD_SLOT_CNT_W-1:0] stm_pck_raw_cnt;
@@ -159,10 +197,16 @@ module cd_pck (
   wire    [NC*CD_SLOT_CNT_W-1:0] pck_src_cnt;
   wire    [ NC*CD_MSG_LEN_W-1:0] pck_src_len;
 
+  // First beat of the next message behind a last beat, RD and RAW have none
+  wire    [              NC-1:0] pck_next_valid;
+  wire    [              NC-1:0] pck_next_last;
+  wire    [    NC*CD_BEAT_W-1:0] pck_next_data;
+  wire    [NC*CD_SLOT_CNT_W-1:0] pck_next_cnt;
+  wire    [ NC*CD_MSG_LEN_W-1:0] pck_next_len;
+
   // Message in progress
   reg                            pck_cur_active_s1;
   reg     [      CD_CLASS_W-1:0] pck_cur_class_s1;
-
 
   reg     [              NC-1:0] pck_fits_s1;
   reg     [              NC-1:0] pck_fits_now_s1;
@@ -171,19 +215,26 @@ module cd_pck (
   reg     [              NC-1:0] pck_room_next;
   reg     [              NC-1:0] pck_len_fit_next;
   reg     [   CD_CRD_SLOT_W-1:0] pck_len_ext;
+  reg     [   CD_CRD_SLOT_W-1:0] pck_use_ext;
   reg     [   CD_CRD_SLOT_W-1:0] pck_avail_next_cls;
   reg     [   CD_CRD_SLOT_W-1:0] pck_largest_cls;
   reg     [              NC-1:0] pck_elig_s1;
+  reg     [              NC-1:0] pck_other_s1;
   reg     [              NC-1:0] pck_cur_onehot_s1;
   reg     [              NC-1:0] pck_ready_s1;
-  reg     [       CD_SLOT_W-1:0] pck_hdr_slot_s1;
+  reg     [              NC-1:0] pck_next_ready_s1;
+  reg     [              NC-1:0] pck_charge_s1;
+  reg     [       CD_BEAT_W-1:0] pck_hdr_beat_s1;
+  reg     [   CD_SLOT_CNT_W-1:0] pck_hdr_cnt_s1;
   reg     [    CD_MSG_LEN_W-1:0] pck_hdr_len_s1;
   reg                            pck_hdr_last_s1;
-  reg     [       CD_BEAT_W-1:0] pck_wr_slots_s1;
+  reg     [     2*CD_BEAT_W-1:0] pck_wr_slots_s1;
   reg     [        WR_CNT_W-1:0] pck_wr_cnt_s1;
   reg     [       CD_SLOT_W-1:0] pck_pre_slot0_s1;
   reg     [       CD_SLOT_W-1:0] pck_pre_slot1_s1;
   reg     [        WR_CNT_W-1:0] pck_pre_cnt_s1;
+  reg     [     2*CD_SLOT_W-1:0] pck_pre_slots_s1;
+  reg     [       CD_BEAT_W-1:0] pck_cont_mask_s1;
   reg     [      CD_CLASS_W-1:0] pck_avail_class;
   integer                        cls;
 
@@ -193,6 +244,9 @@ module cd_pck (
   wire                           pck_bound_ok_s1;
   wire                           pck_hdr_take_s1;
   wire                           pck_cont_take_s1;
+  wire                           pck_merge_s1;
+  wire                           pck_keep_ok_s1;
+  wire                           pck_wrr_left_ok;
   wire                           pck_lm_take_s1;
   wire                           pck_b_take_s1;
   wire                           pck_close_ok_s1;
@@ -202,6 +256,10 @@ module cd_pck (
   wire    [       CD_BEAT_W-1:0] pck_cont_data_s1;
   wire    [   CD_SLOT_CNT_W-1:0] pck_cont_cnt_s1;
   wire                           pck_cont_last_s1;
+  wire    [       CD_BEAT_W-1:0] pck_join_data_s1;
+  wire    [   CD_SLOT_CNT_W-1:0] pck_join_cnt_s1;
+  wire                           pck_join_last_s1;
+  wire    [    CD_MSG_LEN_W-1:0] pck_join_len_s1;
   wire                           pck_flit_idle;
   wire    [          FILL_W-1:0] pck_buf_fill;
   wire                           pck_wlm_hold_s1;
@@ -228,6 +286,34 @@ module cd_pck (
     stm_pck_raw_len, stm_pck_st_len, axm_pck_rsp_len, axs_pck_wr_len, axs_pck_rd_len
   };
 
+  assign pck_next_valid = {
+    1'b0, stm_pck_st_next_valid, axm_pck_rsp_next_valid, axs_pck_wr_next_valid, 1'b0
+  };
+  assign pck_next_last = {
+    1'b0, stm_pck_st_next_last, axm_pck_rsp_next_last, axs_pck_wr_next_last, 1'b0
+  };
+  assign pck_next_data = {
+    {CD_BEAT_W{1'b0}},
+    stm_pck_st_next_data,
+    axm_pck_rsp_next_data,
+    axs_pck_wr_next_data,
+    {CD_BEAT_W{1'b0}}
+  };
+  assign pck_next_cnt = {
+    {CD_SLOT_CNT_W{1'b0}},
+    stm_pck_st_next_cnt,
+    axm_pck_rsp_next_cnt,
+    axs_pck_wr_next_cnt,
+    {CD_SLOT_CNT_W{1'b0}}
+  };
+  assign pck_next_len = {
+    {CD_MSG_LEN_W{1'b0}},
+    stm_pck_st_next_len,
+    axm_pck_rsp_next_len,
+    axs_pck_wr_next_len,
+    {CD_MSG_LEN_W{1'b0}}
+  };
+
   assign pck_flush = trn_link_init;
 
   // Credit check and class selection. The fit of each class was worked out
@@ -240,8 +326,9 @@ module cd_pck (
       pck_avail_class = cls[CD_CLASS_W-1:0];
       pck_cur_onehot_s1[cls] = pck_cur_active_s1 && (pck_cur_class_s1 == pck_avail_class);
     end
-    pck_fits_s1 = pck_room_q | pck_len_fit_q;
-    pck_elig_s1 = pck_src_valid & pck_fits_s1 & {NC{!pck_cur_active_s1}};
+    pck_fits_s1  = pck_room_q | pck_len_fit_q;
+    pck_elig_s1  = pck_src_valid & pck_fits_s1 & {NC{!pck_cur_active_s1}};
+    pck_other_s1 = pck_src_valid & pck_fits_s1 & ~pck_cur_onehot_s1;
   end
 
   // Fit for the next cycle, against cd_crd's next credits before this
@@ -249,15 +336,16 @@ module cd_pck (
   // covers a header that shows up next cycle. A header that waits keeps its
   // own fit, because cd_crd releases no rows of a class whose source is busy.
   always @(*) begin
+    pck_use_ext = {{(CD_CRD_SLOT_W - CD_MSG_LEN_W) {1'b0}}, pck_crd_use_slots};
     for (cls = 0; cls < NC; cls = cls + 1) begin
       pck_len_ext = {
         {(CD_CRD_SLOT_W - CD_MSG_LEN_W) {1'b0}}, pck_src_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W]
       };
       pck_avail_next_cls = crd_pck_avail_next[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W];
       pck_largest_cls = LARGEST_SLOTS[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W];
-      if (pck_hdr_take_s1 && pck_grant_s1[cls]) begin
+      if (pck_charge_s1[cls]) begin
         pck_room_next[cls] = ({1'b0, pck_avail_next_cls} >=
-                              {1'b0, pck_largest_cls} + {1'b0, pck_len_ext});
+                              {1'b0, pck_largest_cls} + {1'b0, pck_use_ext});
       end else begin
         pck_room_next[cls] = (pck_avail_next_cls >= pck_largest_cls);
       end
@@ -299,60 +387,87 @@ module cd_pck (
       .cfg_wrr      (cfg_wrr),
       .pck_wrr_req  (pck_elig_s1),
       .pck_wrr_take (pck_hdr_take_s1),
+      .pck_wrr_keep (pck_merge_s1),
       .pck_wrr_grant(pck_grant_s1),
-      .pck_wrr_class(pck_grant_class_s1)
+      .pck_wrr_class(pck_grant_class_s1),
+      .pck_wrr_left (pck_wrr_left_ok)
   );
 
-  // Header slot of the winner
+  // First beat of the winner
   always @(*) begin
-    pck_hdr_slot_s1 = {CD_SLOT_W{1'b0}};
+    pck_hdr_beat_s1 = {CD_BEAT_W{1'b0}};
+    pck_hdr_cnt_s1  = {CD_SLOT_CNT_W{1'b0}};
     pck_hdr_len_s1  = {CD_MSG_LEN_W{1'b0}};
     pck_hdr_last_s1 = 1'b0;
     for (cls = 0; cls < NC; cls = cls + 1) begin
       if (pck_grant_s1[cls]) begin
-        pck_hdr_slot_s1 = pck_src_data[cls*CD_BEAT_W+:CD_SLOT_W];
+        pck_hdr_beat_s1 = pck_src_data[cls*CD_BEAT_W+:CD_BEAT_W];
+        pck_hdr_cnt_s1  = pck_src_cnt[cls*CD_SLOT_CNT_W+:CD_SLOT_CNT_W];
         pck_hdr_len_s1  = pck_src_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W];
         pck_hdr_last_s1 = pck_src_last[cls];
       end
     end
   end
 
-  // Continuation beat of the message in progress
+  // Continuation beat of the message in progress, and the first beat of the
+  // same class's next message behind it
   assign pck_cont_data_s1 = pck_src_data[pck_cur_class_s1*CD_BEAT_W+:CD_BEAT_W];
-  assign pck_cont_cnt_s1  = pck_src_cnt[pck_cur_class_s1*CD_SLOT_CNT_W+:CD_SLOT_CNT_W];
+  assign pck_cont_cnt_s1 = pck_src_cnt[pck_cur_class_s1*CD_SLOT_CNT_W+:CD_SLOT_CNT_W];
   assign pck_cont_last_s1 = pck_src_last[pck_cur_class_s1];
   assign pck_cont_take_s1 = pck_in_ok_s1 && pck_cur_active_s1 && pck_src_valid[pck_cur_class_s1];
+  assign pck_join_data_s1 = pck_next_data[pck_cur_class_s1*CD_BEAT_W+:CD_BEAT_W];
+  assign pck_join_cnt_s1 = pck_next_cnt[pck_cur_class_s1*CD_SLOT_CNT_W+:CD_SLOT_CNT_W];
+  assign pck_join_last_s1 = pck_next_last[pck_cur_class_s1];
+  assign pck_join_len_s1 = pck_next_len[pck_cur_class_s1*CD_MSG_LEN_W+:CD_MSG_LEN_W];
 
-  // Slots appended this cycle: LM, B, header, or one continuation beat
+  // The next message joins the last beat when its class would win the round
+  // robin at the boundary anyway: it still has weight left, or no other class
+  // is eligible. Room (not the length fit) covers its length. A waiting LM,
+  // B slot or width LM takes the boundary cycle instead.
+  assign pck_keep_ok_s1 = pck_wrr_left_ok || (pck_other_s1 == {NC{1'b0}});
+  assign pck_merge_s1 = pck_cont_take_s1 && pck_cont_last_s1 &&
+      pck_next_valid[pck_cur_class_s1] && pck_room_q[pck_cur_class_s1] && pck_keep_ok_s1 &&
+      !crd_pck_lm_valid && !axm_pck_b_valid && !trn_pck_wlm_valid;
+
+  // Slots appended this cycle: LM, B and a first beat, or a continuation
+  // beat and the joining first beat
   always @(*) begin
     pck_pre_slot0_s1 = pck_lm_take_s1 ? crd_pck_lm_data : axm_pck_b_data;
     pck_pre_slot1_s1 = axm_pck_b_data;
     pck_pre_cnt_s1   = {{(WR_CNT_W - 1) {1'b0}}, pck_lm_take_s1} +
         {{(WR_CNT_W - 1) {1'b0}}, pck_b_take_s1};
+    pck_pre_slots_s1 = {pck_pre_slot1_s1, pck_pre_slot0_s1};
+    if (!pck_b_take_s1 || !pck_lm_take_s1) begin
+      pck_pre_slots_s1[CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{1'b0}};
+    end
+    if (!pck_b_take_s1 && !pck_lm_take_s1) begin
+      pck_pre_slots_s1[0+:CD_SLOT_W] = {CD_SLOT_W{1'b0}};
+    end
+    case (pck_cont_cnt_s1)
+      3'd1: pck_cont_mask_s1 = {{(3 * CD_SLOT_W) {1'b0}}, {CD_SLOT_W{1'b1}}};
+      3'd2: pck_cont_mask_s1 = {{(2 * CD_SLOT_W) {1'b0}}, {(2 * CD_SLOT_W) {1'b1}}};
+      3'd3: pck_cont_mask_s1 = {{CD_SLOT_W{1'b0}}, {(3 * CD_SLOT_W) {1'b1}}};
+      default: pck_cont_mask_s1 = {CD_BEAT_W{1'b1}};
+    endcase
+    pck_wr_slots_s1 = {(2 * CD_BEAT_W) {1'b0}};
     if (pck_cur_active_s1) begin
-      pck_wr_slots_s1 = pck_cont_data_s1;
-      pck_wr_cnt_s1   = pck_cont_take_s1 ? pck_cont_cnt_s1 : {WR_CNT_W{1'b0}};
+      pck_wr_slots_s1 = ({{CD_BEAT_W{1'b0}}, pck_join_data_s1} << {pck_cont_cnt_s1, 7'd0}) |
+          {{CD_BEAT_W{1'b0}}, pck_cont_data_s1 & pck_cont_mask_s1};
+      if (!pck_cont_take_s1) begin
+        pck_wr_cnt_s1 = {WR_CNT_W{1'b0}};
+      end else if (pck_merge_s1) begin
+        pck_wr_cnt_s1 = {1'b0, pck_cont_cnt_s1} + {1'b0, pck_join_cnt_s1};
+      end else begin
+        pck_wr_cnt_s1 = {1'b0, pck_cont_cnt_s1};
+      end
     end else if (pck_wlm_hold_s1) begin
-      pck_wr_slots_s1 = {CD_BEAT_W{1'b0}};
       pck_wr_slots_s1[0+:CD_SLOT_W] = trn_pck_wlm_data;
       pck_wr_cnt_s1 = {{(WR_CNT_W - 1) {1'b0}}, pck_wlm_take_s1};
     end else begin
-      pck_wr_slots_s1 = {CD_BEAT_W{1'b0}};
-      case (pck_pre_cnt_s1)
-        3'd0: begin
-          pck_wr_slots_s1[0+:CD_SLOT_W] = pck_hdr_slot_s1;
-        end
-        3'd1: begin
-          pck_wr_slots_s1[0+:CD_SLOT_W] = pck_pre_slot0_s1;
-          pck_wr_slots_s1[CD_SLOT_W+:CD_SLOT_W] = pck_hdr_slot_s1;
-        end
-        default: begin
-          pck_wr_slots_s1[0+:CD_SLOT_W] = pck_pre_slot0_s1;
-          pck_wr_slots_s1[CD_SLOT_W+:CD_SLOT_W] = pck_pre_slot1_s1;
-          pck_wr_slots_s1[2*CD_SLOT_W+:CD_SLOT_W] = pck_hdr_slot_s1;
-        end
-      endcase
-      pck_wr_cnt_s1 = pck_pre_cnt_s1 + {{(WR_CNT_W - 1) {1'b0}}, pck_hdr_take_s1};
+      pck_wr_slots_s1 = ({{CD_BEAT_W{1'b0}}, pck_hdr_beat_s1} << {pck_pre_cnt_s1[1:0], 7'd0}) |
+          {{(2 * CD_BEAT_W - 2 * CD_SLOT_W) {1'b0}}, pck_pre_slots_s1};
+      pck_wr_cnt_s1 = pck_pre_cnt_s1 +
+          (pck_hdr_take_s1 ? {1'b0, pck_hdr_cnt_s1} : {WR_CNT_W{1'b0}});
     end
   end
 
@@ -360,6 +475,8 @@ module cd_pck (
   always @(*) begin
     pck_ready_s1 = (pck_grant_s1 & {NC{pck_hdr_take_s1}}) |
         (pck_cur_onehot_s1 & {NC{pck_in_ok_s1}});
+    pck_next_ready_s1 = pck_cur_onehot_s1 & {NC{pck_merge_s1}};
+    pck_charge_s1 = pck_cur_active_s1 ? pck_next_ready_s1 : (pck_grant_s1 & {NC{pck_hdr_take_s1}});
   end
 
   assign pck_axs_rd_ready = pck_ready_s1[CD_CLASS_RD];
@@ -367,13 +484,16 @@ module cd_pck (
   assign pck_axm_rsp_ready = pck_ready_s1[CD_CLASS_RSP];
   assign pck_stm_st_ready = pck_ready_s1[CD_CLASS_ST];
   assign pck_stm_raw_ready = pck_ready_s1[CD_CLASS_RAW];
+  assign pck_axs_wr_next_ready = pck_next_ready_s1[CD_CLASS_WR];
+  assign pck_axm_rsp_next_ready = pck_next_ready_s1[CD_CLASS_RSP];
+  assign pck_stm_st_next_ready = pck_next_ready_s1[CD_CLASS_ST];
   assign pck_axm_b_ready = pck_bound_ok_s1;
   assign pck_crd_lm_ready = pck_bound_ok_s1;
 
   // Credit charge when a message is committed
-  assign pck_crd_use_valid = pck_hdr_take_s1;
-  assign pck_crd_use_class = pck_grant_class_s1;
-  assign pck_crd_use_slots = pck_hdr_len_s1;
+  assign pck_crd_use_valid = pck_hdr_take_s1 || pck_merge_s1;
+  assign pck_crd_use_class = pck_cur_active_s1 ? pck_cur_class_s1 : pck_grant_class_s1;
+  assign pck_crd_use_slots = pck_cur_active_s1 ? pck_join_len_s1 : pck_hdr_len_s1;
 
   // A flit may close early only at a message boundary with nothing to take
   assign pck_close_ok_s1 = !pck_cur_active_s1 && (((pck_elig_s1 == {NC{1'b0}}) &&
@@ -425,6 +545,8 @@ module cd_pck (
     end else if (pck_hdr_take_s1 && !pck_hdr_last_s1) begin
       pck_cur_active_s1 <= 1'b1;
       pck_cur_class_s1  <= pck_grant_class_s1;
+    end else if (pck_merge_s1) begin
+      pck_cur_active_s1 <= !pck_join_last_s1;
     end else if (pck_cont_take_s1 && pck_cont_last_s1) begin
       pck_cur_active_s1 <= 1'b0;
     end
@@ -440,7 +562,7 @@ module cd_pck (
     end else begin
       pck_pwr_backlog <= pck_backlog_next;
       pck_crd_starved <= pck_src_valid & ~pck_fits_now_s1 & ~pck_cur_onehot_s1 & {NC{trn_link_up}};
-      pck_reg_tx_msg  <= pck_grant_s1 & {NC{pck_hdr_take_s1}};
+      pck_reg_tx_msg  <= pck_charge_s1;
       pck_pwr_idle    <= pck_flit_idle && !pck_cur_active_s1 && (pck_wr_cnt_s1 == {WR_CNT_W{1'b0}});
     end
   end

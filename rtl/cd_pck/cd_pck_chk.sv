@@ -2,7 +2,7 @@
 
 module cd_pck_chk #(
     parameter int NC = 5,
-    parameter int BUF_SLOTS = 24
+    parameter int BUF_SLOTS = 32
 ) (
     input logic              lclk,
     input logic              lrst_n,
@@ -14,6 +14,10 @@ module cd_pck_chk #(
     input logic [  NC*3-1:0] src_cnt,
     input logic [    NC-1:0] src_last,
     input logic [  NC*7-1:0] src_len,
+    input logic [    NC-1:0] next_valid,
+    input logic [    NC-1:0] next_ready,
+    input logic [  NC*3-1:0] next_cnt,
+    input logic [  NC*7-1:0] next_len,
     input logic [ NC*10-1:0] largest,
     input logic              b_valid,
     input logic              b_ready,
@@ -28,8 +32,8 @@ module cd_pck_chk #(
     input logic [       1:0] rtx_beat,
     input logic              rtx_ready,
     input logic              cur_active,
-    input logic [       2:0] wr_cnt,
-    input logic [       4:0] fill,
+    input logic [       3:0] wr_cnt,
+    input logic [       5:0] fill,
     input logic [       4:0] rd_ptr,
     input logic [       4:0] wr_ptr,
     input logic              wlm_valid,
@@ -68,7 +72,21 @@ module cd_pck_chk #(
   a_use_is_hdr :
   assert property (use_valid |-> src_valid[use_class] && src_ready[use_class]);
   a_wr_cnt :
-  assert property (wr_cnt <= 3'd4);
+  assert property (wr_cnt <= 4'd8);
+
+  // A joining first beat comes only with the last beat of its own class and
+  // is charged in the same cycle
+  a_next_one :
+  assert property ($onehot0(next_ready));
+  a_next_join :
+  assert property (next_ready != '0 |-> (next_ready & src_valid & src_ready & src_last & next_valid)
+                   == next_ready && use_valid && next_ready[use_class]);
+  a_next_use :
+  assert property (next_ready != '0 |-> use_slots == next_len[use_class*7+:7]);
+  c_join :
+  cover property (next_ready != '0);
+  c_join_full :
+  cover property (next_ready != '0 && wr_cnt == 4'd8);
 
   for (genvar c = 0; c < NC; c++) begin : g_src
     a_src_hold :
@@ -88,6 +106,8 @@ module cd_pck_chk #(
     assert property (src_valid[c] |-> {3'b0, src_len[c*7+:7]} <= largest[c*10+:10]);
     c_src_start :
     cover property (use_valid && use_class == c);
+    a_next_cnt :
+    assert property (next_valid[c] |-> next_cnt[c*3+:3] inside {[3'd1 : 3'd4]});
   end
 
   // Slot buffer
@@ -104,7 +124,7 @@ module cd_pck_chk #(
   c_partial_flit :
   cover property (rtx_valid && rtx_beat != 2'd3 && rtx_data[384+:8] == 8'h00);
   c_three_slots :
-  cover property (wr_cnt == 3'd3 && !cur_active);
+  cover property (wr_cnt == 4'd3 && !cur_active);
   c_back_to_back :
   cover property (rtx_valid && rtx_ready && rtx_beat == 2'd3 ##1 rtx_valid);
   c_cross_flit :
@@ -140,6 +160,10 @@ bind cd_pck cd_pck_chk u_cd_pck_chk (
     .src_cnt      (pck_src_cnt),
     .src_last     (pck_src_last),
     .src_len      (pck_src_len),
+    .next_valid   (pck_next_valid),
+    .next_ready   (pck_next_ready_s1),
+    .next_cnt     (pck_next_cnt),
+    .next_len     (pck_next_len),
     .largest      (LARGEST_SLOTS),
     .b_valid      (axm_pck_b_valid),
     .b_ready      (pck_axm_b_ready),

@@ -1,4 +1,4 @@
-// Slot buffer and flit framer of the packer. Slots arrive up to four a cycle
+// Slot buffer and flit framer of the packer. Slots arrive up to eight a cycle
 // and are written into a circular buffer at the write pointer, which rotates
 // them by the pointer's low bits. A flit starts when fifteen slots are buffered,
 // or earlier when the input side says nothing more is coming, and then leaves
@@ -24,13 +24,13 @@ module cd_pck_flit (
 
   `include "cd_flit_defs.vh"
 
-  localparam integer BUF_SLOTS = 24;
+  localparam integer BUF_SLOTS = 32;
   localparam integer PTR_W = 5;
-  localparam integer FILL_W = 5;
+  localparam integer FILL_W = 6;
   localparam integer LEFT_W = 4;
-  localparam integer WR_CNT_W = 3;
-  localparam integer SPACE_MAX = BUF_SLOTS - CD_SLOTS_PER_BEAT;
-  localparam integer PTR_LAST = BUF_SLOTS - 1;
+  localparam integer WR_CNT_W = 4;
+  localparam integer WR_SLOTS = 2 * CD_SLOTS_PER_BEAT;
+  localparam integer SPACE_MAX = BUF_SLOTS - WR_SLOTS;
   localparam integer BEAT_LAST_I = CD_FLIT_BEATS - 1;
   localparam integer LAST_BEAT_SLOTS_I = CD_SLOTS_PER_BEAT - 1;
   localparam [CD_BEAT_IDX_W-1:0] BEAT_LAST = BEAT_LAST_I[CD_BEAT_IDX_W-1:0];
@@ -43,7 +43,7 @@ module cd_pck_flit (
   input wire pck_flit_flush;
   input wire trn_link_up;
   input wire [WR_CNT_W-1:0] pck_wr_cnt_s1;
-  input wire [CD_BEAT_W-1:0] pck_wr_slots_s1;
+  input wire [2*CD_BEAT_W-1:0] pck_wr_slots_s1;
   input wire pck_close_ok_s1;
   input wire pck_bypass_ok_s1;
   output reg pck_space_ok;
@@ -78,37 +78,32 @@ module cd_pck_flit (
   reg     [        PTR_W-1:0] pck_rd_idx;
   reg     [        PTR_W-1:0] pck_wr_off;
   reg     [    BUF_SLOTS-1:0] pck_wr_en;
-  reg     [  BUF_SLOTS*2-1:0] pck_wr_sel;
+  reg     [  BUF_SLOTS*3-1:0] pck_wr_sel;
   reg     [       FILL_W-1:0] pck_fill_next;
   reg     [        PTR_W-1:0] pck_rd_ptr_next;
   reg     [        PTR_W-1:0] pck_wr_ptr_next;
   integer                     slot;
   integer                     pos;
 
-  // Pointer arithmetic modulo the buffer size
+  // Pointer arithmetic modulo the buffer size, a power of two
   function automatic [PTR_W-1:0] ptr_add;
     input [PTR_W-1:0] base;
     input [PTR_W-1:0] step;
-    reg [PTR_W:0] sum;
     begin
-      sum = {1'b0, base} + {1'b0, step};
-      if (sum > PTR_LAST[PTR_W:0]) begin
-        sum = sum - BUF_SLOTS[PTR_W:0];
-      end
-      ptr_add = sum[PTR_W-1:0];
+      ptr_add = base + step;
     end
   endfunction
 
   // Next beat
   always @(*) begin
     pck_out_load = !pck_rtx_valid || rtx_pck_ready;
-    pck_start_full = (pck_buf_fill_s2 >= {1'b0, FLIT_FULL});
+    pck_start_full = (pck_buf_fill_s2 >= {{(FILL_W - LEFT_W) {1'b0}}, FLIT_FULL});
 
     // Slots written into an idle packer that close their flit at once go
     // straight to the output register, which saves a cycle on a lone AR
     pck_bypass = !pck_flit_active_s3 && pck_out_load && trn_link_up && !pck_flit_flush &&
         (pck_buf_fill_s2 == {FILL_W{1'b0}}) && (pck_wr_cnt_s1 != {WR_CNT_W{1'b0}}) &&
-        pck_bypass_ok_s1;
+        (pck_wr_cnt_s1 <= BEAT_SLOTS) && pck_bypass_ok_s1;
     pck_start = !pck_flit_active_s3 && pck_out_load && trn_link_up && !pck_flit_flush &&
         (pck_start_full || (pck_buf_fill_s2 != {FILL_W{1'b0}} && pck_close_ok_s1) || pck_bypass);
     pck_emit = pck_out_load && !pck_flit_flush && (pck_flit_active_s3 || pck_start);
@@ -118,7 +113,7 @@ module cd_pck_flit (
     end else if (pck_start_full) begin
       pck_beat_left = FLIT_FULL;
     end else if (pck_bypass) begin
-      pck_beat_left = {{(LEFT_W - WR_CNT_W) {1'b0}}, pck_wr_cnt_s1};
+      pck_beat_left = pck_wr_cnt_s1;
     end else begin
       pck_beat_left = pck_buf_fill_s2[LEFT_W-1:0];
     end
@@ -137,20 +132,16 @@ module cd_pck_flit (
   // Buffer writes, rotated by the write pointer
   always @(*) begin
     for (pos = 0; pos < BUF_SLOTS; pos = pos + 1) begin
-      if (pos >= pck_buf_wr_ptr_s2) begin
-        pck_wr_off = pos[PTR_W-1:0] - pck_buf_wr_ptr_s2;
-      end else begin
-        pck_wr_off = pos[PTR_W-1:0] + BUF_SLOTS[PTR_W-1:0] - pck_buf_wr_ptr_s2;
-      end
-      pck_wr_en[pos]       = (pck_wr_off < {{(PTR_W - WR_CNT_W) {1'b0}}, pck_wr_cnt_s1});
-      pck_wr_sel[pos*2+:2] = pck_wr_off[1:0];
+      pck_wr_off = pos[PTR_W-1:0] - pck_buf_wr_ptr_s2;
+      pck_wr_en[pos] = ({1'b0, pck_wr_off} < {{(PTR_W + 1 - WR_CNT_W) {1'b0}}, pck_wr_cnt_s1});
+      pck_wr_sel[pos*3+:3] = pck_wr_off[2:0];
     end
   end
 
   always @(posedge lclk) begin
     for (pos = 0; pos < BUF_SLOTS; pos = pos + 1) begin
       if (pck_wr_en[pos]) begin
-        pck_buf_s2[pos] <= pck_wr_slots_s1[pck_wr_sel[pos*2+:2]*CD_SLOT_W+:CD_SLOT_W];
+        pck_buf_s2[pos] <= pck_wr_slots_s1[pck_wr_sel[pos*3+:3]*CD_SLOT_W+:CD_SLOT_W];
       end
     end
   end

@@ -35,6 +35,12 @@ module cd_stm (
     output wire stm_pck_st_last,
     output wire [6:0] stm_pck_st_len,
     input wire pck_stm_st_ready,
+    output wire stm_pck_st_next_valid,
+    output wire [511:0] stm_pck_st_next_data,
+    output wire [2:0] stm_pck_st_next_cnt,
+    output wire stm_pck_st_next_last,
+    output wire [6:0] stm_pck_st_next_len,
+    input wire pck_stm_st_next_ready,
     output wire stm_pck_raw_valid,
     output wire [511:0] stm_pck_raw_data,
     output wire [2:0] stm_pck_raw_cnt,
@@ -102,6 +108,12 @@ module cd_stm (
       .stm_pck_st_last (stm_pck_st_last),
       .stm_pck_st_len  (stm_pck_st_len),
       .pck_stm_st_ready(pck_stm_st_ready),
+      .stm_pck_st_next_valid(stm_pck_st_next_valid),
+      .stm_pck_st_next_data(stm_pck_st_next_data),
+      .stm_pck_st_next_cnt(stm_pck_st_next_cnt),
+      .stm_pck_st_next_last(stm_pck_st_next_last),
+      .stm_pck_st_next_len(stm_pck_st_next_len),
+      .pck_stm_st_next_ready(pck_stm_st_next_ready),
       .tx_busy         (tx_busy)
   );
 

@@ -28,6 +28,10 @@ module cd_stm_chk (
     input logic         stm_pck_st_last,
     input logic [  6:0] stm_pck_st_len,
     input logic         pck_stm_st_ready,
+    input logic         stm_pck_st_next_valid,
+    input logic [  2:0] stm_pck_st_next_cnt,
+    input logic         stm_pck_st_next_last,
+    input logic         pck_stm_st_next_ready,
     input logic         stm_pck_raw_valid,
     input logic [511:0] stm_pck_raw_data,
     input logic [  2:0] stm_pck_raw_cnt,
@@ -51,7 +55,10 @@ module cd_stm_chk (
       raw_in_msg <= 1'b0;
       st_slots   <= 0;
     end else begin
-      if (stm_pck_st_valid && pck_stm_st_ready) begin
+      if (stm_pck_st_next_valid && pck_stm_st_next_ready) begin
+        st_in_msg <= ~stm_pck_st_next_last;
+        st_slots  <= stm_pck_st_next_last ? 0 : int'(stm_pck_st_next_cnt);
+      end else if (stm_pck_st_valid && pck_stm_st_ready) begin
         st_in_msg <= ~stm_pck_st_last;
         st_slots  <= stm_pck_st_last ? 0 : st_slots + int'(stm_pck_st_cnt);
       end
@@ -117,7 +124,7 @@ module cd_stm_chk (
   // Internal queues never overflow
   a_msgq_room :
   assert property (@(posedge lclk) disable iff (!lrst_n)
-      cd_stm.u_tx.emt_valid_s1 |-> cd_stm.u_tx.msgq_in_unused);
+      cd_stm.u_tx.u_build.q_count + {2'd0, cd_stm.u_tx.u_build.q_pushes} <= 4'd8);
   a_stage_count :
   assert property (@(posedge lclk) disable iff (!lrst_n) cd_stm.u_tx.u_seg.stg_count <= 7'd64);
   a_tx_fifo :

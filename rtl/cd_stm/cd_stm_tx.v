@@ -1,7 +1,8 @@
 // Stream segmentation. Beats are registered at the port and then go into the
 // shared segment stager, keyed on TID, TDEST and TUSER, which cuts them at
-// TLAST, 16 beats or ST_FLUSH quiet cycles and gathers TKEEP into side rows,
-// so a staged segment goes out as header, side slots and data back to back.
+// TLAST, 16 beats or ST_FLUSH quiet cycles and gathers TKEEP into side rows.
+// The shared builder packs a staged segment's header, side slots and data
+// densely into beats for the packer.
 // After a link loss the rest of every packet that was open at the input is
 // taken and dropped, so the far side never sees its tail.
 
@@ -25,23 +26,18 @@ module cd_stm_tx (
     output wire         stm_pck_st_last,
     output wire [  6:0] stm_pck_st_len,
     input  wire         pck_stm_st_ready,
+    output wire         stm_pck_st_next_valid,
+    output wire [511:0] stm_pck_st_next_data,
+    output wire [  2:0] stm_pck_st_next_cnt,
+    output wire         stm_pck_st_next_last,
+    output wire [  6:0] stm_pck_st_next_len,
+    input  wire         pck_stm_st_next_ready,
     output wire         tx_busy
 );
 
   `include "cd_msg_defs.vh"
 
   localparam integer DESC_W = 39;
-  localparam integer MSG_W = 512 + 3 + 1 + 7;
-  localparam integer MSGQ_DEPTH = 4;
-  localparam [3:0] MSGQ_LIMIT = 4'd4;
-
-  localparam [1:0] BLD_IDLE = 2'd0;
-  localparam [1:0] BLD_SIDE = 2'd1;
-  localparam [1:0] BLD_DATA = 2'd2;
-
-  localparam [1:0] KIND_HDR = 2'd0;
-  localparam [1:0] KIND_SIDE = 2'd1;
-  localparam [1:0] KIND_DATA = 2'd2;
 
   // Input register
   reg               tx_in_valid_s1;
@@ -75,12 +71,6 @@ module cd_stm_tx (
   wire [       2:0] desc_count_unused;
 
   // Builder
-  reg  [       1:0] bld_state;
-  reg  [       5:0] bld_start;
-  reg  [       3:0] bld_beats;
-  reg  [       2:0] bld_slot;
-  reg  [       3:0] bld_beat;
-  reg               bld_side_beat;
   wire [       5:0] dsc_start;
   wire [       3:0] dsc_beats;
   wire              dsc_side;
@@ -88,28 +78,17 @@ module cd_stm_tx (
   wire [      23:0] dsc_key;
   wire [       2:0] dsc_slot;
   wire [       3:0] dsc_nside;
-  wire [       6:0] dsc_len;
-  wire [       3:0] bld_nside;
-  wire              bld_credit;
+  wire              bld_msg_ready;
   wire              bld_start_msg;
-  wire              bld_side_issue;
   wire              bld_data_issue;
-  reg  [     127:0] bld_hdr;
-
-  // Emission
-  reg               emt_valid_s1;
-  reg  [       1:0] emt_kind_s1;
-  reg  [     127:0] emt_hdr_s1;
-  reg  [       2:0] emt_cnt_s1;
-  reg               emt_last_s1;
-  reg  [       6:0] emt_len_s1;
-  wire [     511:0] emt_data_s1;
+  wire [       5:0] bld_data_addr;
+  wire              bld_side_issue;
+  wire [       3:0] bld_side_addr;
   wire [     511:0] ram_rd_data;
   wire [     511:0] side_rd_data;
-  wire              msgq_in_unused;
-  wire              msgq_out_valid;
-  wire [ MSG_W-1:0] msgq_out_data;
-  wire [       2:0] msgq_count;
+  wire              bld_low_unused;
+  wire              bld_busy;
+  reg  [     127:0] bld_hdr;
 
   // Input register
   // The port beat is registered before the segment decision because the TID
@@ -201,10 +180,10 @@ module cd_stm_tx (
       .stg_desc_data   (desc_in_data),
       .stg_desc_ready  (desc_in_ready),
       .stg_data_rd_en  (bld_data_issue),
-      .stg_data_rd_addr(bld_start + {2'd0, bld_beat}),
+      .stg_data_rd_addr(bld_data_addr),
       .stg_data_rd_data(ram_rd_data),
       .stg_side_rd_en  (bld_side_issue),
-      .stg_side_rd_addr({bld_slot, bld_side_beat}),
+      .stg_side_rd_addr(bld_side_addr),
       .stg_side_rd_data(side_rd_data),
       .stg_busy        (stg_seg_busy)
   );
@@ -232,13 +211,7 @@ module cd_stm_tx (
   assign dsc_key = desc_out_data[35:12];
   assign dsc_slot = desc_out_data[38:36];
   assign dsc_nside = dsc_side ? ({1'b0, dsc_beats[3:1]} + 4'd1) : 4'd0;
-  assign dsc_len = 7'd1 + {3'd0, dsc_nside} + {1'b0, dsc_beats, 2'b00} + 7'd4;
-  assign bld_nside = {1'b0, bld_beats[3:1]} + 4'd1;
-
-  assign bld_credit = ({1'b0, msgq_count} + {3'd0, emt_valid_s1}) < MSGQ_LIMIT;
-  assign bld_start_msg = (bld_state == BLD_IDLE) & desc_out_valid & bld_credit & ~stm_flush;
-  assign bld_side_issue = (bld_state == BLD_SIDE) & bld_credit & ~stm_flush;
-  assign bld_data_issue = (bld_state == BLD_DATA) & bld_credit & ~stm_flush;
+  assign bld_start_msg = desc_out_valid & bld_msg_ready;
 
   always @(*) begin
     bld_hdr = 128'd0;
@@ -251,109 +224,41 @@ module cd_stm_tx (
     bld_hdr[CD_ST_LAST_BIT] = dsc_last;
   end
 
-  always @(posedge lclk or negedge lrst_n) begin
-    if (!lrst_n) begin
-      bld_state     <= BLD_IDLE;
-      bld_start     <= 6'd0;
-      bld_beats     <= 4'd0;
-      bld_slot      <= 3'd0;
-      bld_beat      <= 4'd0;
-      bld_side_beat <= 1'b0;
-    end else if (stm_flush) begin
-      bld_state <= BLD_IDLE;
-    end else begin
-      case (bld_state)
-        BLD_IDLE: begin
-          if (bld_start_msg) begin
-            bld_start     <= dsc_start;
-            bld_beats     <= dsc_beats;
-            bld_slot      <= dsc_slot;
-            bld_beat      <= 4'd0;
-            bld_side_beat <= 1'b0;
-            bld_state     <= dsc_side ? BLD_SIDE : BLD_DATA;
-          end
-        end
-        BLD_SIDE: begin
-          if (bld_side_issue) begin
-            bld_side_beat <= 1'b1;
-            if (bld_side_beat == bld_beats[3]) begin
-              bld_state <= BLD_DATA;
-            end
-          end
-        end
-        BLD_DATA: begin
-          if (bld_data_issue) begin
-            bld_beat <= bld_beat + 4'd1;
-            if (bld_beat == bld_beats) begin
-              bld_state <= BLD_IDLE;
-            end
-          end
-        end
-        default: begin
-          bld_state <= BLD_IDLE;
-        end
-      endcase
-    end
-  end
-
-  // Emission stage
-  always @(posedge lclk or negedge lrst_n) begin
-    if (!lrst_n) begin
-      emt_valid_s1 <= 1'b0;
-      emt_kind_s1  <= KIND_HDR;
-      emt_hdr_s1   <= 128'd0;
-      emt_cnt_s1   <= 3'd0;
-      emt_last_s1  <= 1'b0;
-      emt_len_s1   <= 7'd0;
-    end else begin
-      emt_valid_s1 <= (bld_start_msg | bld_side_issue | bld_data_issue) & ~stm_flush;
-      if (bld_start_msg) begin
-        emt_kind_s1 <= KIND_HDR;
-        emt_hdr_s1  <= bld_hdr;
-        emt_cnt_s1  <= 3'd1;
-        emt_last_s1 <= 1'b0;
-        emt_len_s1  <= dsc_len;
-      end else if (bld_side_issue) begin
-        emt_kind_s1 <= KIND_SIDE;
-        if (bld_side_beat) begin
-          emt_cnt_s1 <= bld_nside[2:0] - 3'd4;
-        end else begin
-          emt_cnt_s1 <= (bld_nside > 4'd4) ? 3'd4 : bld_nside[2:0];
-        end
-        emt_last_s1 <= 1'b0;
-      end else if (bld_data_issue) begin
-        emt_kind_s1 <= KIND_DATA;
-        emt_cnt_s1  <= 3'd4;
-        emt_last_s1 <= (bld_beat == bld_beats);
-      end
-    end
-  end
-
-  assign emt_data_s1 = (emt_kind_s1 == KIND_HDR) ? {384'd0, emt_hdr_s1} :
-      ((emt_kind_s1 == KIND_SIDE) ? side_rd_data : ram_rd_data);
-
-  cd_fifo #(
-      .WIDTH(MSG_W),
-      .DEPTH(MSGQ_DEPTH)
-  ) u_msgq (
-      .clk      (lclk),
-      .rst_n    (lrst_n),
-      .in_valid (emt_valid_s1),
-      .in_ready (msgq_in_unused),
-      .in_data  ({emt_len_s1, emt_last_s1, emt_cnt_s1, emt_data_s1}),
-      .out_valid(msgq_out_valid),
-      .out_ready(pck_stm_st_ready | stm_flush),
-      .out_data (msgq_out_data),
-      .count    (msgq_count)
+  cd_msg_build #(
+      .SIDE(1)
+  ) u_build (
+      .lclk         (lclk),
+      .lrst_n       (lrst_n),
+      .bld_flush    (stm_flush),
+      .msg_valid    (desc_out_valid),
+      .msg_ready    (bld_msg_ready),
+      .msg_hdr      (bld_hdr),
+      .msg_side_cnt (dsc_nside),
+      .msg_side_slot(dsc_slot),
+      .msg_start    (dsc_start),
+      .msg_beats    (dsc_beats),
+      .data_rd_en   (bld_data_issue),
+      .data_rd_addr (bld_data_addr),
+      .data_rd_data (ram_rd_data),
+      .side_rd_en   (bld_side_issue),
+      .side_rd_addr (bld_side_addr),
+      .side_rd_data (side_rd_data),
+      .out_valid    (stm_pck_st_valid),
+      .out_data     (stm_pck_st_data),
+      .out_cnt      (stm_pck_st_cnt),
+      .out_last     (stm_pck_st_last),
+      .out_len      (stm_pck_st_len),
+      .out_ready    (pck_stm_st_ready),
+      .next_valid   (stm_pck_st_next_valid),
+      .next_data    (stm_pck_st_next_data),
+      .next_cnt     (stm_pck_st_next_cnt),
+      .next_last    (stm_pck_st_next_last),
+      .next_len     (stm_pck_st_next_len),
+      .next_ready   (pck_stm_st_next_ready),
+      .bld_low      (bld_low_unused),
+      .bld_busy     (bld_busy)
   );
 
-  assign stm_pck_st_valid = msgq_out_valid & ~stm_flush;
-  assign stm_pck_st_data = msgq_out_data[511:0];
-  assign stm_pck_st_cnt = msgq_out_data[514:512];
-  assign stm_pck_st_last = msgq_out_data[515];
-  assign stm_pck_st_len = msgq_out_data[522:516];
-
-  assign tx_busy = tx_in_valid_s1 | stg_seg_busy | desc_out_valid | (bld_state != BLD_IDLE) | emt_valid_s1 |
-      msgq_out_valid;
+  assign tx_busy = tx_in_valid_s1 | stg_seg_busy | desc_out_valid | bld_busy;
 
 endmodule

@@ -6,3 +6,4 @@ cd_fifo.v
 cd_async_fifo.v
 cd_ram_1r1w.v
 cd_seg_stage.v
+cd_msg_build.v

@@ -172,12 +172,24 @@ module cd_top (
   wire axs_pck_wr_last;
   wire [CD_MSG_LEN_W-1:0] axs_pck_wr_len;
   wire pck_axs_wr_ready;
+  wire axs_pck_wr_next_valid;
+  wire [CD_BEAT_W-1:0] axs_pck_wr_next_data;
+  wire [CD_SLOT_CNT_W-1:0] axs_pck_wr_next_cnt;
+  wire axs_pck_wr_next_last;
+  wire [CD_MSG_LEN_W-1:0] axs_pck_wr_next_len;
+  wire pck_axs_wr_next_ready;
   wire axm_pck_rsp_valid;
   wire [CD_BEAT_W-1:0] axm_pck_rsp_data;
   wire [CD_SLOT_CNT_W-1:0] axm_pck_rsp_cnt;
   wire axm_pck_rsp_last;
   wire [CD_MSG_LEN_W-1:0] axm_pck_rsp_len;
   wire pck_axm_rsp_ready;
+  wire axm_pck_rsp_next_valid;
+  wire [CD_BEAT_W-1:0] axm_pck_rsp_next_data;
+  wire [CD_SLOT_CNT_W-1:0] axm_pck_rsp_next_cnt;
+  wire axm_pck_rsp_next_last;
+  wire [CD_MSG_LEN_W-1:0] axm_pck_rsp_next_len;
+  wire pck_axm_rsp_next_ready;
   wire axm_pck_b_valid;
   wire [CD_SLOT_W-1:0] axm_pck_b_data;
   wire pck_axm_b_ready;
@@ -187,6 +199,12 @@ module cd_top (
   wire stm_pck_st_last;
   wire [CD_MSG_LEN_W-1:0] stm_pck_st_len;
   wire pck_stm_st_ready;
+  wire stm_pck_st_next_valid;
+  wire [CD_BEAT_W-1:0] stm_pck_st_next_data;
+  wire [CD_SLOT_CNT_W-1:0] stm_pck_st_next_cnt;
+  wire stm_pck_st_next_last;
+  wire [CD_MSG_LEN_W-1:0] stm_pck_st_next_len;
+  wire pck_stm_st_next_ready;
   wire stm_pck_raw_valid;
   wire [CD_BEAT_W-1:0] stm_pck_raw_data;
   wire [CD_SLOT_CNT_W-1:0] stm_pck_raw_cnt;
@@ -499,6 +517,12 @@ module cd_top (
       .axs_pck_wr_last  (axs_pck_wr_last),
       .axs_pck_wr_len   (axs_pck_wr_len),
       .pck_axs_wr_ready (pck_axs_wr_ready),
+      .axs_pck_wr_next_valid(axs_pck_wr_next_valid),
+      .axs_pck_wr_next_data(axs_pck_wr_next_data),
+      .axs_pck_wr_next_cnt(axs_pck_wr_next_cnt),
+      .axs_pck_wr_next_last(axs_pck_wr_next_last),
+      .axs_pck_wr_next_len(axs_pck_wr_next_len),
+      .pck_axs_wr_next_ready(pck_axs_wr_next_ready),
       .upk_axs_rsp_valid(upk_axs_rsp_valid),
       .upk_axs_rsp_data (upk_axs_rsp_data),
       .upk_axs_rsp_cnt  (upk_axs_rsp_cnt),
@@ -584,6 +608,12 @@ module cd_top (
       .axm_pck_rsp_last (axm_pck_rsp_last),
       .axm_pck_rsp_len  (axm_pck_rsp_len),
       .pck_axm_rsp_ready(pck_axm_rsp_ready),
+      .axm_pck_rsp_next_valid(axm_pck_rsp_next_valid),
+      .axm_pck_rsp_next_data(axm_pck_rsp_next_data),
+      .axm_pck_rsp_next_cnt(axm_pck_rsp_next_cnt),
+      .axm_pck_rsp_next_last(axm_pck_rsp_next_last),
+      .axm_pck_rsp_next_len(axm_pck_rsp_next_len),
+      .pck_axm_rsp_next_ready(pck_axm_rsp_next_ready),
       .axm_pck_b_valid  (axm_pck_b_valid),
       .axm_pck_b_data   (axm_pck_b_data),
       .pck_axm_b_ready  (pck_axm_b_ready),
@@ -626,6 +656,12 @@ module cd_top (
       .stm_pck_st_last  (stm_pck_st_last),
       .stm_pck_st_len   (stm_pck_st_len),
       .pck_stm_st_ready (pck_stm_st_ready),
+      .stm_pck_st_next_valid(stm_pck_st_next_valid),
+      .stm_pck_st_next_data(stm_pck_st_next_data),
+      .stm_pck_st_next_cnt(stm_pck_st_next_cnt),
+      .stm_pck_st_next_last(stm_pck_st_next_last),
+      .stm_pck_st_next_len(stm_pck_st_next_len),
+      .pck_stm_st_next_ready(pck_stm_st_next_ready),
       .stm_pck_raw_valid(stm_pck_raw_valid),
       .stm_pck_raw_data (stm_pck_raw_data),
       .stm_pck_raw_cnt  (stm_pck_raw_cnt),
@@ -667,12 +703,24 @@ module cd_top (
       .axs_pck_wr_last  (axs_pck_wr_last),
       .axs_pck_wr_len   (axs_pck_wr_len),
       .pck_axs_wr_ready (pck_axs_wr_ready),
+      .axs_pck_wr_next_valid(axs_pck_wr_next_valid),
+      .axs_pck_wr_next_data(axs_pck_wr_next_data),
+      .axs_pck_wr_next_cnt(axs_pck_wr_next_cnt),
+      .axs_pck_wr_next_last(axs_pck_wr_next_last),
+      .axs_pck_wr_next_len(axs_pck_wr_next_len),
+      .pck_axs_wr_next_ready(pck_axs_wr_next_ready),
       .axm_pck_rsp_valid(axm_pck_rsp_valid),
       .axm_pck_rsp_data (axm_pck_rsp_data),
       .axm_pck_rsp_cnt  (axm_pck_rsp_cnt),
       .axm_pck_rsp_last (axm_pck_rsp_last),
       .axm_pck_rsp_len  (axm_pck_rsp_len),
       .pck_axm_rsp_ready(pck_axm_rsp_ready),
+      .axm_pck_rsp_next_valid(axm_pck_rsp_next_valid),
+      .axm_pck_rsp_next_data(axm_pck_rsp_next_data),
+      .axm_pck_rsp_next_cnt(axm_pck_rsp_next_cnt),
+      .axm_pck_rsp_next_last(axm_pck_rsp_next_last),
+      .axm_pck_rsp_next_len(axm_pck_rsp_next_len),
+      .pck_axm_rsp_next_ready(pck_axm_rsp_next_ready),
       .axm_pck_b_valid  (axm_pck_b_valid),
       .axm_pck_b_data   (axm_pck_b_data),
       .pck_axm_b_ready  (pck_axm_b_ready),
@@ -682,6 +730,12 @@ module cd_top (
       .stm_pck_st_last  (stm_pck_st_last),
       .stm_pck_st_len   (stm_pck_st_len),
       .pck_stm_st_ready (pck_stm_st_ready),
+      .stm_pck_st_next_valid(stm_pck_st_next_valid),
+      .stm_pck_st_next_data(stm_pck_st_next_data),
+      .stm_pck_st_next_cnt(stm_pck_st_next_cnt),
+      .stm_pck_st_next_last(stm_pck_st_next_last),
+      .stm_pck_st_next_len(stm_pck_st_next_len),
+      .pck_stm_st_next_ready(pck_stm_st_next_ready),
       .stm_pck_raw_valid(stm_pck_raw_valid),
       .stm_pck_raw_data (stm_pck_raw_data),
       .stm_pck_raw_cnt  (stm_pck_raw_cnt),

@@ -4,7 +4,9 @@
 ../../../rtl/common/cd_fifo.v
 ../../../rtl/common/cd_ram_1r1w.v
 ../../../rtl/common/cd_seg_stage.v
+../../../rtl/common/cd_msg_build.v
 ../../../rtl/common/cd_seg_stage_chk.sv
+../../../rtl/common/cd_msg_build_chk.sv
 ../../../rtl/cd_axs/cd_axs_chk.sv
 ../../../rtl/cd_axm/cd_axm_chk.sv
 ../../../rtl/cd_stm/cd_stm_chk.sv

@@ -1,4 +1,6 @@
-// One message class of the testbench link: store and forward with delay. With
+// One message class of the testbench link: store and forward with delay. The
+// source packs a message densely; the consumer gets the header beat alone,
+// then side slots and data in beats of four, as cd_upk delivers them. With
 // HDR_BESIDE the header beat goes out on dst_hdr beside the first data beat.
 
 module tb_link_chan #(
@@ -34,24 +36,76 @@ module tb_link_chan #(
     logic         last;
   } beat_t;
 
+  typedef beat_t beats_t[$];
+
   typedef struct {
     beat_t  beats[$];
     longint due;
   } msg_t;
 
-  beat_t        rx_beats [$];
-  int           rx_slots;
-  logic         rx_open;
-  logic   [6:0] rx_len;
-  msg_t         flight   [$];
-  int           tx_index;
-  longint       cycle;
-  logic         show;
+  logic   [127:0] rx_slots_q[$];
+  int             rx_slots;
+  logic           rx_open;
+  logic   [  6:0] rx_len;
+  msg_t           flight    [$];
+  int             tx_index;
+  longint         cycle;
+  logic           show;
 
   initial begin
     errors   = 0;
     messages = 0;
   end
+
+  // Side slots of a write or stream header
+  function automatic int side_slots(input logic [127:0] hdr);
+    int beats;
+    bit side;
+    case (hdr[7:0])
+      8'h02: begin
+        beats = int'(hdr[104:101]) + 1;
+        side  = hdr[105];
+      end
+      8'h03: begin
+        beats = int'(hdr[11:8]) + 1;
+        side  = hdr[12];
+      end
+      8'h06: begin
+        beats = int'(hdr[35:32]) + 1;
+        side  = hdr[36];
+      end
+      default: begin
+        beats = 0;
+        side  = 1'b0;
+      end
+    endcase
+    return side ? (beats + 1) / 2 : 0;
+  endfunction
+
+  // Header alone, then side slots, then data, in beats of up to four
+  function automatic beats_t consumer_beats(input logic [127:0] slots[$]);
+    beats_t out;
+    beat_t  b;
+    int pos, side_end, chunk;
+    b.data = '0;
+    b.data[127:0] = slots[0];
+    b.cnt = 3'd1;
+    b.last = (slots.size() == 1);
+    out.push_back(b);
+    side_end = 1 + side_slots(slots[0]);
+    pos = 1;
+    while (pos < slots.size()) begin
+      chunk = ((pos < side_end) ? side_end : slots.size()) - pos;
+      if (chunk > 4) chunk = 4;
+      b.data = '0;
+      for (int i = 0; i < chunk; i++) b.data[i*128+:128] = slots[pos+i];
+      b.cnt = 3'(chunk);
+      pos += chunk;
+      b.last = (pos == slots.size());
+      out.push_back(b);
+    end
+    return out;
+  endfunction
 
   // Source side: random stalls, and the source must hold valid inside a message.
   // Ready goes high only while valid is offered, as cd_pck grants only a class
@@ -73,14 +127,14 @@ module tb_link_chan #(
     if (!rst_n) begin
       rx_open <= 1'b0;
       rx_slots = 0;
-      rx_beats.delete();
+      rx_slots_q.delete();
       cycle <= 0;
     end else begin
       cycle <= cycle + 1;
       if (!link_up) begin
         rx_open <= 1'b0;
         rx_slots = 0;
-        rx_beats.delete();
+        rx_slots_q.delete();
       end else begin
         if (rx_open && !src_valid) begin
           $display("ERROR %s: valid dropped inside a message", NAME);
@@ -90,10 +144,6 @@ module tb_link_chan #(
           beat_t b;
           if (!rx_open) begin
             rx_len <= src_len;
-            if (src_cnt != 3'd1) begin
-              $display("ERROR %s: header beat cnt %0d", NAME, src_cnt);
-              errors++;
-            end
           end else if (src_len != rx_len) begin
             $display("ERROR %s: len changed inside a message", NAME);
             errors++;
@@ -102,10 +152,12 @@ module tb_link_chan #(
             $display("ERROR %s: bad cnt %0d", NAME, src_cnt);
             errors++;
           end
-          b.data = src_data;
-          b.cnt  = src_cnt;
-          b.last = src_last;
-          rx_beats.push_back(b);
+          // The raw flit source still sends its header in a beat of its own
+          if (!src_last && src_cnt != 3'd4 && !(!rx_open && src_data[7:0] == 8'h07)) begin
+            $display("ERROR %s: beat of %0d slots inside a message", NAME, src_cnt);
+            errors++;
+          end
+          for (int i = 0; i < int'(src_cnt); i++) rx_slots_q.push_back(src_data[i*128+:128]);
           rx_slots += src_cnt;
           rx_open <= ~src_last;
           if (src_last) begin
@@ -114,13 +166,13 @@ module tb_link_chan #(
               $display("ERROR %s: %0d slots against len %0d", NAME, rx_slots, src_len);
               errors++;
             end
-            m.beats = rx_beats;
-            m.due   = cycle + ((stall_pct == 0) ? 0 : $urandom_range(MAX_DELAY));
+            m.beats = consumer_beats(rx_slots_q);
+            rx_slots_q.delete();
+            m.due = cycle + ((stall_pct == 0) ? 0 : $urandom_range(MAX_DELAY));
             if (flight.size() > 0 && flight[$].due > m.due) begin
               m.due = flight[$].due;
             end
             flight.push_back(m);
-            rx_beats.delete();
             rx_slots = 0;
             messages++;
           end

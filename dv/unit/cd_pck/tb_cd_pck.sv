@@ -35,6 +35,16 @@ module tb_cd_pck;
   logic [NC-1:0] src_last;
   logic [6:0] src_len[NC];
   wire [NC-1:0] src_ready;
+  logic [NC-1:0] nxt_valid;
+  logic [BEAT_W-1:0] nxt_data[NC];
+  logic [2:0] nxt_cnt[NC];
+  logic [NC-1:0] nxt_last;
+  logic [6:0] nxt_len[NC];
+  wire [NC-1:0] nxt_ready;
+
+  // RD and RAW offer no next beat
+  assign nxt_ready[C_RD]  = 1'b0;
+  assign nxt_ready[C_RAW] = 1'b0;
   logic b_valid;
   logic [SLOT_W-1:0] b_data;
   wire b_ready;
@@ -103,12 +113,24 @@ module tb_cd_pck;
       .axs_pck_wr_last  (src_last[C_WR]),
       .axs_pck_wr_len   (src_len[C_WR]),
       .pck_axs_wr_ready (src_ready[C_WR]),
+      .axs_pck_wr_next_valid(nxt_valid[C_WR]),
+      .axs_pck_wr_next_data(nxt_data[C_WR]),
+      .axs_pck_wr_next_cnt(nxt_cnt[C_WR]),
+      .axs_pck_wr_next_last(nxt_last[C_WR]),
+      .axs_pck_wr_next_len(nxt_len[C_WR]),
+      .pck_axs_wr_next_ready(nxt_ready[C_WR]),
       .axm_pck_rsp_valid(src_valid[C_RSP]),
       .axm_pck_rsp_data (src_data[C_RSP]),
       .axm_pck_rsp_cnt  (src_cnt[C_RSP]),
       .axm_pck_rsp_last (src_last[C_RSP]),
       .axm_pck_rsp_len  (src_len[C_RSP]),
       .pck_axm_rsp_ready(src_ready[C_RSP]),
+      .axm_pck_rsp_next_valid(nxt_valid[C_RSP]),
+      .axm_pck_rsp_next_data(nxt_data[C_RSP]),
+      .axm_pck_rsp_next_cnt(nxt_cnt[C_RSP]),
+      .axm_pck_rsp_next_last(nxt_last[C_RSP]),
+      .axm_pck_rsp_next_len(nxt_len[C_RSP]),
+      .pck_axm_rsp_next_ready(nxt_ready[C_RSP]),
       .axm_pck_b_valid  (b_valid),
       .axm_pck_b_data   (b_data),
       .pck_axm_b_ready  (b_ready),
@@ -118,6 +140,12 @@ module tb_cd_pck;
       .stm_pck_st_last  (src_last[C_ST]),
       .stm_pck_st_len   (src_len[C_ST]),
       .pck_stm_st_ready (src_ready[C_ST]),
+      .stm_pck_st_next_valid(nxt_valid[C_ST]),
+      .stm_pck_st_next_data(nxt_data[C_ST]),
+      .stm_pck_st_next_cnt(nxt_cnt[C_ST]),
+      .stm_pck_st_next_last(nxt_last[C_ST]),
+      .stm_pck_st_next_len(nxt_len[C_ST]),
+      .pck_stm_st_next_ready(nxt_ready[C_ST]),
       .stm_pck_raw_valid(src_valid[C_RAW]),
       .stm_pck_raw_data (src_data[C_RAW]),
       .stm_pck_raw_cnt  (src_cnt[C_RAW]),
@@ -352,20 +380,42 @@ module tb_cd_pck;
     exp_len_q[cls].push_back(gen_slots.size());
   endtask
 
-  // Beat of a message that starts at slot pos of the queue head
+  // Beat of a message that starts at slot pos of the queue head. Slots are
+  // packed densely, and behind a last beat of WR, RSP or ST the first beat of
+  // the next queued message is offered beside it at join_pct percent.
+  int join_pct;
+  int joins;
+
   task automatic drive_beat(input int cls, input int pos);
-    int len, side, cnt;
-    len  = src_len_q[cls][0];
-    side = src_side_q[cls][0];
-    if (pos == 0) cnt = 1;
-    else if (pos < 1 + side) cnt = (1 + side - pos) < 4 ? (1 + side - pos) : 4;
-    else cnt = (len - pos) < 4 ? (len - pos) : 4;
+    int len, cnt, next_len, next_cnt;
+    len = src_len_q[cls][0];
+    cnt = (len - pos) < 4 ? (len - pos) : 4;
     src_data[cls] <= '0;
     for (int i = 0; i < cnt; i++) src_data[cls][i*SLOT_W+:SLOT_W] <= src_q[cls][pos+i];
     src_cnt[cls]   <= 3'(cnt);
     src_last[cls]  <= (pos + cnt == len);
     src_len[cls]   <= 7'(len);
     src_valid[cls] <= 1'b1;
+    nxt_valid[cls] <= 1'b0;
+    if (pos + cnt == len && (cls == C_WR || cls == C_RSP || cls == C_ST) &&
+        src_len_q[cls].size() > 1 && !src_stop && ($urandom % 100) < join_pct) begin
+      next_len = src_len_q[cls][1];
+      next_cnt = next_len < 4 ? next_len : 4;
+      nxt_data[cls] <= '0;
+      for (int i = 0; i < next_cnt; i++)
+      nxt_data[cls][i*SLOT_W+:SLOT_W] <= src_q[cls][len+i];
+      nxt_cnt[cls]   <= 3'(next_cnt);
+      nxt_last[cls]  <= (next_cnt == next_len);
+      nxt_len[cls]   <= 7'(next_len);
+      nxt_valid[cls] <= 1'b1;
+    end
+  endtask
+
+  task automatic pop_msg(input int cls);
+    repeat (src_len_q[cls][0]) void'(src_q[cls].pop_front());
+    void'(src_len_q[cls].pop_front());
+    void'(src_side_q[cls].pop_front());
+    src_pos[cls] = 0;
   endtask
 
   task automatic reset_sources();
@@ -381,27 +431,35 @@ module tb_cd_pck;
     b_q.delete();
     exp_b_q.delete();
     src_valid <= '0;
+    nxt_valid <= '0;
     b_valid   <= 1'b0;
   endtask
 
   int sent_cnt;
   always @(posedge clk) begin
     for (int c = 0; c < NC; c++) begin
+      if (nxt_ready[c] && !(nxt_valid[c] && src_valid[c] && src_ready[c] && src_last[c])) begin
+        $display("ERROR cycle %0d: class %0d next beat taken without its last beat", cycle, c);
+        errors++;
+      end
       if (src_valid[c] && src_ready[c]) begin
-        // Drop the beat just taken
-        int len;
-        len = src_len_q[c][0];
+        // Drop the beat just taken, and the joining first beat
         src_pos[c] += int'(src_cnt[c]);
-        if (src_pos[c] == len) begin
-          repeat (len) void'(src_q[c].pop_front());
-          void'(src_len_q[c].pop_front());
-          void'(src_side_q[c].pop_front());
-          src_pos[c] = 0;
+        if (src_pos[c] == src_len_q[c][0]) begin
+          pop_msg(c);
+          if (nxt_valid[c] && nxt_ready[c]) begin
+            joins++;
+            src_pos[c] = int'(nxt_cnt[c]);
+            if (src_pos[c] == src_len_q[c][0]) pop_msg(c);
+          end
+        end
+        if (src_pos[c] != 0) begin
+          drive_beat(c, src_pos[c]);
+        end else begin
           src_valid[c] <= 1'b0;
+          nxt_valid[c] <= 1'b0;
           src_gap[c] = gap_max == 0 ? 0 : $urandom % (gap_max + 1);
           if (src_gap[c] == 0 && src_len_q[c].size() != 0 && !src_stop) drive_beat(c, 0);
-        end else begin
-          drive_beat(c, src_pos[c]);
         end
       end else if (!src_valid[c]) begin
         if (src_gap[c] > 0) src_gap[c]--;
@@ -877,6 +935,9 @@ module tb_cd_pck;
     cfg_crd_poll = 16'd64;
     cfg_ack_coalesce = 8'd8;
     src_valid = '0;
+    nxt_valid = '0;
+    join_pct = 80;
+    joins = 0;
     b_valid = 0;
     src_stop = 0;
     rtx_ready = 0;
@@ -891,6 +952,10 @@ module tb_cd_pck;
       src_cnt[c]   = '0;
       src_len[c]   = '0;
       src_last[c]  = 0;
+      nxt_data[c]  = '0;
+      nxt_cnt[c]   = '0;
+      nxt_len[c]   = '0;
+      nxt_last[c]  = 0;
       read_rate[c] = 100;
       peak_held[c] = 0;
       msgs_rx[c]   = 0;
@@ -931,6 +996,7 @@ module tb_cd_pck;
     link_up <= 0;
     @(posedge clk);
     src_valid <= '0;
+    nxt_valid <= '0;
     b_valid   <= 0;
     @(posedge clk);
     reset_sources();
@@ -946,6 +1012,7 @@ module tb_cd_pck;
     lrst_n <= 0;
     link_up <= 0;
     src_valid <= '0;
+    nxt_valid <= '0;
     b_valid <= 0;
     repeat (3) @(posedge clk);
     reset_sources();
@@ -956,6 +1023,11 @@ module tb_cd_pck;
     wait_done("after reset", 60000);
 
     repeat (50) @(posedge clk);
+    $display("joined first beats: %0d", joins);
+    if (joins == 0) begin
+      $display("ERROR: no first beat joined a last beat");
+      errors++;
+    end
     if (!pck_idle) begin
       $display("ERROR: packer not idle at the end");
       errors++;
