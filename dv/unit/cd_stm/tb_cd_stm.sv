@@ -1,0 +1,342 @@
+// Unit testbench of cd_stm_tx: directed cut-packet timing at the stream port
+
+module tb_cd_stm;
+
+  localparam int SLOT_W = 128;
+  localparam int WATCHDOG = 20000;
+
+  bit clk;
+  bit lrst_n;
+  int seed;
+  int errors;
+  longint cycle;
+  string test_case;
+
+  always #1 clk = ~clk;
+
+  // Stream port
+  logic stm_flush;
+  logic stm_block;
+  logic [7:0] cfg_st_flush;
+  logic [511:0] s_tdata;
+  logic [63:0] s_tkeep;
+  logic s_tlast;
+  logic [7:0] s_tid;
+  logic [7:0] s_tdest;
+  logic [7:0] s_tuser;
+  logic s_tvalid;
+  wire s_tready;
+
+  // Packer side
+  wire st_valid;
+  wire [511:0] st_data;
+  wire [2:0] st_cnt;
+  wire st_last;
+  wire [6:0] st_len;
+  logic st_ready;
+  wire next_valid;
+  wire [511:0] next_data;
+  wire [2:0] next_cnt;
+  wire next_last;
+  wire [6:0] next_len;
+  logic next_ready;
+  wire tx_busy;
+
+  cd_stm_tx u_tx (
+      .lclk                 (clk),
+      .lrst_n               (lrst_n),
+      .stm_flush            (stm_flush),
+      .stm_block            (stm_block),
+      .cfg_st_flush         (cfg_st_flush),
+      .s_axis_tdata         (s_tdata),
+      .s_axis_tkeep         (s_tkeep),
+      .s_axis_tlast         (s_tlast),
+      .s_axis_tid           (s_tid),
+      .s_axis_tdest         (s_tdest),
+      .s_axis_tuser         (s_tuser),
+      .s_axis_tvalid        (s_tvalid),
+      .s_axis_tready        (s_tready),
+      .stm_pck_st_valid     (st_valid),
+      .stm_pck_st_data      (st_data),
+      .stm_pck_st_cnt       (st_cnt),
+      .stm_pck_st_last      (st_last),
+      .stm_pck_st_len       (st_len),
+      .pck_stm_st_ready     (st_ready),
+      .stm_pck_st_next_valid(next_valid),
+      .stm_pck_st_next_data (next_data),
+      .stm_pck_st_next_cnt  (next_cnt),
+      .stm_pck_st_next_last (next_last),
+      .stm_pck_st_next_len  (next_len),
+      .pck_stm_st_next_ready(next_ready),
+      .tx_busy              (tx_busy)
+  );
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Port model. A TID that was open when the link was lost discards its beats
+  // up to and including its closing beat. Any other beat is delivered, and no
+  // such beat may pass the port while it is flushing or blocked.
+
+  typedef struct {
+    logic [7:0]   tid;
+    logic [511:0] data[$];
+  } pkt_t;
+
+  bit model_open[256];
+  bit model_discard[256];
+  pkt_t model_cur[256];
+  pkt_t expect_q[$];
+  int dropped_beats;
+  int held_cycles;
+  bit flush_q;
+  bit port_took;
+
+  always @(posedge clk) begin
+    if (!lrst_n) begin
+      foreach (model_open[t]) begin
+        model_open[t] = 1'b0;
+        model_discard[t] = 1'b0;
+      end
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= stm_flush;
+      port_took = s_tvalid && s_tready;
+      if (stm_flush && !flush_q) begin
+        foreach (model_open[t]) begin
+          if (model_open[t]) begin
+            model_discard[t] = 1'b1;
+            model_open[t] = 1'b0;
+            model_cur[t].data.delete();
+          end
+        end
+      end
+
+      // The case under test: the closing beat of a cut packet sits in the
+      // input register while the next packet of its TID waits at the port
+      if (s_tvalid && (stm_flush || stm_block) && !model_discard[s_tid] &&
+          u_tx.tx_in_valid_s1 && u_tx.tx_in_tlast_s1 && u_tx.tx_drop_beat &&
+          u_tx.tx_in_tid_s1 == s_tid) begin
+        held_cycles++;
+      end
+
+      if (s_tvalid && s_tready) begin
+        if (model_discard[s_tid]) begin
+          dropped_beats++;
+          if (s_tlast) model_discard[s_tid] = 1'b0;
+        end else begin
+          if (stm_flush || stm_block) begin
+            $display("ERROR cycle %0d: TID %0d beat taken while the port is closed", cycle, s_tid);
+            errors++;
+          end
+          model_cur[s_tid].tid = s_tid;
+          model_cur[s_tid].data.push_back(s_tdata);
+          model_open[s_tid] = !s_tlast;
+          if (s_tlast) begin
+            expect_q.push_back(model_cur[s_tid]);
+            model_cur[s_tid].data.delete();
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Packer side: slots of every message from both lanes, parsed into packets
+
+  logic [SLOT_W-1:0] msg_slots[$];
+  pkt_t rx_cur[256];
+  int packets_ok;
+  int joins;
+
+  task automatic take_beat(input logic [511:0] data, input logic [2:0] cnt, input logic last);
+    logic [SLOT_W-1:0] hdr;
+    int beats;
+    bit side, pkt_last;
+    int nside;
+    for (int i = 0; i < int'(cnt); i++) msg_slots.push_back(data[i*SLOT_W+:SLOT_W]);
+    if (!last) return;
+    hdr = msg_slots[0];
+    beats = int'(hdr[35:32]) + 1;
+    side = hdr[36];
+    pkt_last = hdr[37];
+    nside = side ? (beats + 1) / 2 : 0;
+    if (hdr[7:0] != 8'h06 || msg_slots.size() != 1 + nside + 4 * beats) begin
+      $display("ERROR cycle %0d: bad ST message, opcode %0h, %0d slots for %0d beats", cycle,
+               hdr[7:0], msg_slots.size(), beats);
+      errors++;
+    end else begin
+      rx_cur[hdr[15:8]].tid = hdr[15:8];
+      for (int b = 0; b < beats; b++) begin
+        logic [511:0] beat;
+        for (int s = 0; s < 4; s++) beat[s*SLOT_W+:SLOT_W] = msg_slots[1+nside+4*b+s];
+        rx_cur[hdr[15:8]].data.push_back(beat);
+      end
+      if (pkt_last) begin
+        check_packet(rx_cur[hdr[15:8]]);
+        rx_cur[hdr[15:8]].data.delete();
+      end
+    end
+    msg_slots.delete();
+  endtask
+
+  task automatic check_packet(input pkt_t got);
+    pkt_t exp;
+    int   index;
+    index = -1;
+    foreach (expect_q[i]) begin
+      if (index < 0 && expect_q[i].tid == got.tid) index = i;
+    end
+    if (index < 0) begin
+      $display("ERROR cycle %0d: unexpected packet of TID %0d", cycle, got.tid);
+      errors++;
+      return;
+    end
+    exp = expect_q[index];
+    expect_q.delete(index);
+    if (exp.data.size() != got.data.size()) begin
+      $display("ERROR cycle %0d: TID %0d packet of %0d beats, expected %0d", cycle, got.tid,
+               got.data.size(), exp.data.size());
+      errors++;
+      return;
+    end
+    foreach (exp.data[b]) begin
+      if (exp.data[b] !== got.data[b]) begin
+        $display("ERROR cycle %0d: TID %0d packet beat %0d differs", cycle, got.tid, b);
+        errors++;
+        return;
+      end
+    end
+    packets_ok++;
+  endtask
+
+  always @(posedge clk) begin
+    if (stm_flush) msg_slots.delete();
+    if (lrst_n && !stm_flush) begin
+      if (st_valid && st_ready) begin
+        take_beat(st_data, st_cnt, st_last);
+        if (next_valid && next_ready) begin
+          joins++;
+          take_beat(next_data, next_cnt, next_last);
+        end
+      end
+    end
+    st_ready   <= ($urandom % 100) < 80;
+    next_ready <= ($urandom % 100) < 50;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus, driven at the falling edge. The port model samples the
+  // handshake at the rising edge and reports it in port_took.
+
+  task automatic send_beat(input logic [7:0] tid, input bit last);
+    s_tdata  = {16{$urandom}};
+    s_tkeep  = '1;
+    s_tlast  = last;
+    s_tid    = tid;
+    s_tdest  = 8'h21;
+    s_tuser  = 8'h00;
+    s_tvalid = 1'b1;
+    do @(negedge clk); while (!port_took);
+    s_tvalid = 1'b0;
+  endtask
+
+  task automatic send_packet(input logic [7:0] tid, input int beats);
+    for (int b = 0; b < beats; b++) send_beat(tid, b == beats - 1);
+  endtask
+
+  // A packet of TID tid is cut by a link loss once every packet before it
+  // has been delivered. Its closing beat is taken as a
+  // drop, and the first beat of the next packet of that TID follows it at
+  // once, while the port is still flushing.
+  task automatic cut_and_follow(input logic [7:0] tid, input int hold);
+    send_beat(tid, 1'b0);
+    send_beat(tid, 1'b0);
+    while (expect_q.size() != 0) @(negedge clk);
+    repeat (8) @(negedge clk);
+    stm_flush = 1'b1;
+    repeat (4) @(negedge clk);
+    send_beat(tid, 1'b1);
+    fork
+      begin
+        send_beat(tid, 1'b0);
+      end
+      begin
+        repeat (hold) @(negedge clk);
+        stm_flush = 1'b0;
+      end
+    join
+    send_beat(tid, 1'b1);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test_case)) test_case = "port_hold";
+    void'($urandom(seed));
+    $display("tb_cd_stm: case %s seed %0d", test_case, seed);
+    errors = 0;
+    packets_ok = 0;
+    joins = 0;
+    held_cycles = 0;
+    dropped_beats = 0;
+    stm_flush = 1'b0;
+    stm_block = 1'b0;
+    cfg_st_flush = 8'd255;
+    s_tvalid = 1'b0;
+    s_tdata = '0;
+    s_tkeep = '0;
+    s_tlast = 1'b0;
+    s_tid = '0;
+    s_tdest = '0;
+    s_tuser = '0;
+    lrst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    lrst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    case (test_case)
+      "port_hold": begin
+        send_packet(8'd3, 5);
+        cut_and_follow(8'd5, 6);
+        send_packet(8'd9, 17);
+        cut_and_follow(8'd200, 3);
+        for (int n = 0; n < 20; n++) send_packet(8'($urandom % 4), 1 + $urandom % 20);
+      end
+      default: begin
+        $display("ERROR: unknown case %s", test_case);
+        errors++;
+      end
+    endcase
+
+    repeat (200) @(posedge clk);
+    $display("packets delivered %0d, beats dropped %0d, held cycles %0d, joined beats %0d",
+             packets_ok, dropped_beats, held_cycles, joins);
+    if (expect_q.size() != 0) begin
+      $display("ERROR: %0d packets never delivered", expect_q.size());
+      errors++;
+    end
+    if (held_cycles == 0) begin
+      $display("ERROR: the next packet never waited behind a closing beat");
+      errors++;
+    end
+    if (dropped_beats != 2) begin
+      $display("ERROR: %0d beats dropped, expected the 2 closing beats", dropped_beats);
+      errors++;
+    end
+    if (tx_busy) begin
+      $display("ERROR: stream transmit not idle at the end");
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(2 * WATCHDOG * 4);
+    $display("ERROR: watchdog");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
