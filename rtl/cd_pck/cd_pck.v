@@ -172,9 +172,9 @@ module cd_pck (
   output wire pck_trn_wlm_ready;
   input wire [NC*CD_CRD_SLOT_W-1:0] crd_pck_avail;
   input wire [NC*CD_CRD_SLOT_W-1:0] crd_pck_avail_next;
-  output wire pck_crd_use_valid;
-  output wire [CD_CLASS_W-1:0] pck_crd_use_class;
-  output wire [CD_MSG_LEN_W-1:0] pck_crd_use_slots;
+  output reg pck_crd_use_valid;
+  output reg [CD_CLASS_W-1:0] pck_crd_use_class;
+  output reg [CD_MSG_LEN_W-1:0] pck_crd_use_slots;
   output reg [NC-1:0] pck_crd_starved;
   output wire [NC-1:0] pck_crd_busy;
   output wire pck_rtx_valid;
@@ -224,6 +224,10 @@ module cd_pck (
   reg     [              NC-1:0] pck_ready_s1;
   reg     [              NC-1:0] pck_next_ready_s1;
   reg     [              NC-1:0] pck_charge_s1;
+  reg     [              NC-1:0] pck_charge_q;
+  reg     [   CD_CRD_SLOT_W-1:0] pck_pend_ext;
+  reg     [   CD_CRD_SLOT_W-1:0] pck_pend_now_ext;
+  reg     [   CD_CRD_SLOT_W-1:0] pck_avail_cls;
   reg     [       CD_BEAT_W-1:0] pck_hdr_beat_s1;
   reg     [   CD_SLOT_CNT_W-1:0] pck_hdr_cnt_s1;
   reg     [    CD_MSG_LEN_W-1:0] pck_hdr_len_s1;
@@ -245,6 +249,9 @@ module cd_pck (
   wire                           pck_hdr_take_s1;
   wire                           pck_cont_take_s1;
   wire                           pck_merge_s1;
+  wire                           pck_use_valid_s1;
+  wire    [      CD_CLASS_W-1:0] pck_use_class_s1;
+  wire    [    CD_MSG_LEN_W-1:0] pck_use_slots_s1;
   wire                           pck_keep_ok_s1;
   wire                           pck_wrr_left_ok;
   wire                           pck_lm_take_s1;
@@ -320,9 +327,12 @@ module cd_pck (
   // in the cycle before, so no compare sits in front of the round robin.
   always @(*) begin
     for (cls = 0; cls < NC; cls = cls + 1) begin
-      pck_fits_now_s1[cls] = ({{(CD_CRD_SLOT_W - CD_MSG_LEN_W) {1'b0}},
-                               pck_src_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W]}
-                              <= crd_pck_avail[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W]);
+      pck_pend_now_ext = pck_charge_q[cls] ?
+          {{(CD_CRD_SLOT_W - CD_MSG_LEN_W) {1'b0}}, pck_crd_use_slots} : {CD_CRD_SLOT_W{1'b0}};
+      pck_avail_cls = crd_pck_avail[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W];
+      pck_fits_now_s1[cls] = ({1'b0, {(CD_CRD_SLOT_W - CD_MSG_LEN_W) {1'b0}},
+                               pck_src_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W]} +
+                              {1'b0, pck_pend_now_ext} <= {1'b0, pck_avail_cls});
       pck_avail_class = cls[CD_CLASS_W-1:0];
       pck_cur_onehot_s1[cls] = pck_cur_active_s1 && (pck_cur_class_s1 == pck_avail_class);
     end
@@ -331,26 +341,28 @@ module cd_pck (
     pck_other_s1 = pck_src_valid & pck_fits_s1 & ~pck_cur_onehot_s1;
   end
 
-  // Fit for the next cycle, against cd_crd's next credits before this
-  // cycle's charge. A class has room when any message of its own fits, which
-  // covers a header that shows up next cycle. A header that waits keeps its
-  // own fit, because cd_crd releases no rows of a class whose source is busy.
+  // Fit for the next cycle, against cd_crd's next credits before the charge
+  // it sees in this cycle, which is the one registered in the cycle before.
+  // That charge and this cycle's new one are both taken off. A class has room
+  // when any message of its own fits, which covers a header that shows up
+  // next cycle. A header that waits keeps its own fit, because cd_crd
+  // releases no rows of a class whose source is busy or whose charge is on
+  // its way.
   always @(*) begin
-    pck_use_ext = {{(CD_CRD_SLOT_W - CD_MSG_LEN_W) {1'b0}}, pck_crd_use_slots};
     for (cls = 0; cls < NC; cls = cls + 1) begin
+      pck_pend_ext = pck_charge_q[cls] ?
+          {{(CD_CRD_SLOT_W - CD_MSG_LEN_W) {1'b0}}, pck_crd_use_slots} : {CD_CRD_SLOT_W{1'b0}};
+      pck_use_ext = pck_charge_s1[cls] ?
+          {{(CD_CRD_SLOT_W - CD_MSG_LEN_W) {1'b0}}, pck_use_slots_s1} : {CD_CRD_SLOT_W{1'b0}};
       pck_len_ext = {
         {(CD_CRD_SLOT_W - CD_MSG_LEN_W) {1'b0}}, pck_src_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W]
       };
       pck_avail_next_cls = crd_pck_avail_next[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W];
       pck_largest_cls = LARGEST_SLOTS[cls*CD_CRD_SLOT_W+:CD_CRD_SLOT_W];
-      if (pck_charge_s1[cls]) begin
-        pck_room_next[cls] = ({1'b0, pck_avail_next_cls} >=
-                              {1'b0, pck_largest_cls} + {1'b0, pck_use_ext});
-      end else begin
-        pck_room_next[cls] = (pck_avail_next_cls >= pck_largest_cls);
-      end
+      pck_room_next[cls] = ({2'b0, pck_avail_next_cls} >=
+                            {2'b0, pck_largest_cls} + {2'b0, pck_pend_ext} + {2'b0, pck_use_ext});
       pck_len_fit_next[cls] = trn_link_up && pck_src_valid[cls] && !pck_ready_s1[cls] &&
-          (pck_len_ext <= pck_avail_next_cls);
+          ({1'b0, pck_len_ext} + {1'b0, pck_pend_ext} <= {1'b0, pck_avail_next_cls});
     end
   end
 
@@ -367,7 +379,7 @@ module cd_pck (
     end
   end
 
-  assign pck_crd_busy = pck_src_valid;
+  assign pck_crd_busy = pck_src_valid | pck_charge_q;
 
   assign pck_in_ok_s1 = trn_link_up && !pck_flush && pck_space_ok;
   // A waiting width LM stops every other take at the next message boundary,
@@ -490,10 +502,29 @@ module cd_pck (
   assign pck_axm_b_ready = pck_bound_ok_s1;
   assign pck_crd_lm_ready = pck_bound_ok_s1;
 
-  // Credit charge when a message is committed
-  assign pck_crd_use_valid = pck_hdr_take_s1 || pck_merge_s1;
-  assign pck_crd_use_class = pck_cur_active_s1 ? pck_cur_class_s1 : pck_grant_class_s1;
-  assign pck_crd_use_slots = pck_cur_active_s1 ? pck_join_len_s1 : pck_hdr_len_s1;
+  // Credit charge, registered in the cycle a message is committed. The
+  // charge leaves cd_pck a cycle later to keep the round robin off the output.
+  assign pck_use_valid_s1 = pck_hdr_take_s1 || pck_merge_s1;
+  assign pck_use_class_s1 = pck_cur_active_s1 ? pck_cur_class_s1 : pck_grant_class_s1;
+  assign pck_use_slots_s1 = pck_cur_active_s1 ? pck_join_len_s1 : pck_hdr_len_s1;
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      pck_crd_use_valid <= 1'b0;
+      pck_crd_use_class <= {CD_CLASS_W{1'b0}};
+      pck_crd_use_slots <= {CD_MSG_LEN_W{1'b0}};
+      pck_charge_q      <= {NC{1'b0}};
+    end else if (pck_flush) begin
+      pck_crd_use_valid <= 1'b0;
+      pck_crd_use_slots <= {CD_MSG_LEN_W{1'b0}};
+      pck_charge_q      <= {NC{1'b0}};
+    end else begin
+      pck_crd_use_valid <= pck_use_valid_s1;
+      pck_crd_use_class <= pck_use_class_s1;
+      pck_crd_use_slots <= pck_use_valid_s1 ? pck_use_slots_s1 : {CD_MSG_LEN_W{1'b0}};
+      pck_charge_q      <= pck_charge_s1;
+    end
+  end
 
   // A flit may close early only at a message boundary with nothing to take
   assign pck_close_ok_s1 = !pck_cur_active_s1 && (((pck_elig_s1 == {NC{1'b0}}) &&

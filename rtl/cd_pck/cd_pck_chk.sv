@@ -27,6 +27,9 @@ module cd_pck_chk #(
     input logic              use_valid,
     input logic [       2:0] use_class,
     input logic [       6:0] use_slots,
+    input logic              use_q_valid,
+    input logic [       2:0] use_q_class,
+    input logic [       6:0] use_q_slots,
     input logic              rtx_valid,
     input logic [     511:0] rtx_data,
     input logic [       1:0] rtx_beat,
@@ -68,7 +71,14 @@ module cd_pck_chk #(
   a_b_lm_between :
   assert property (b_ready || lm_ready |-> !cur_active);
   a_use_fits :
-  assert property (use_valid |-> {3'b0, use_slots} <= avail[use_class*10+:10] && use_slots != '0);
+  assert property (use_q_valid |-> {3'b0, use_q_slots} <= avail[use_q_class*10+:10] &&
+                   use_q_slots != '0);
+  a_use_next :
+  assert property (use_valid |=> use_q_valid && use_q_class == $past(
+      use_class
+  ) && use_q_slots == $past(
+      use_slots
+  ));
   a_use_is_hdr :
   assert property (use_valid |-> src_valid[use_class] && src_ready[use_class]);
   a_wr_cnt :
@@ -170,9 +180,12 @@ bind cd_pck cd_pck_chk u_cd_pck_chk (
     .lm_valid     (crd_pck_lm_valid),
     .lm_ready     (pck_crd_lm_ready),
     .avail        (crd_pck_avail),
-    .use_valid    (pck_crd_use_valid),
-    .use_class    (pck_crd_use_class),
-    .use_slots    (pck_crd_use_slots),
+    .use_valid    (pck_use_valid_s1),
+    .use_class    (pck_use_class_s1),
+    .use_slots    (pck_use_slots_s1),
+    .use_q_valid  (pck_crd_use_valid),
+    .use_q_class  (pck_crd_use_class),
+    .use_q_slots  (pck_crd_use_slots),
     .rtx_valid    (pck_rtx_valid),
     .rtx_data     (pck_rtx_data),
     .rtx_beat     (pck_rtx_beat),

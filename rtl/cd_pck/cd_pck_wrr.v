@@ -32,52 +32,75 @@ module cd_pck_wrr (
   output wire pck_wrr_left;
 
   localparam integer WEIGHT_W = 4;
-  localparam integer LAST_INDEX = CD_NUM_CLASSES - 1;
-  localparam [CD_CLASS_W-1:0] LAST_CLASS = LAST_INDEX[CD_CLASS_W-1:0];
+  localparam integer NC = CD_NUM_CLASSES;
+  localparam [NC-1:0] LAST_HOT = {1'b1, {(NC - 1) {1'b0}}};
 
-  reg     [CD_CLASS_W-1:0] wrr_owner;
-  reg     [  WEIGHT_W-1:0] wrr_left;
+  // Owner as a one-hot vector and the classes after it in class order, both
+  // registered, so the pick is two short priority chains off the requests
+  reg     [      NC-1:0] wrr_owner_hot;
+  reg     [      NC-1:0] wrr_after;
+  reg     [WEIGHT_W-1:0] wrr_left;
 
-  reg                      wrr_stay;
-  reg     [CD_CLASS_W-1:0] wrr_scan;
-  reg                      wrr_found;
-  reg     [  WEIGHT_W-1:0] wrr_weight;
-  wire    [  WEIGHT_W-1:0] wrr_owner_weight;
-  integer                  step;
+  wire                   wrr_stay;
+  wire    [      NC-1:0] wrr_later;
+  wire    [      NC-1:0] wrr_first_later;
+  wire    [      NC-1:0] wrr_first_any;
+  wire                   wrr_found;
+  reg     [WEIGHT_W-1:0] wrr_weight;
+  reg     [WEIGHT_W-1:0] wrr_owner_weight;
+  reg     [      NC-1:0] wrr_after_next;
+  integer                cls;
+  integer                low;
 
   // Pick the winner
+  assign pck_wrr_left = (wrr_left != {WEIGHT_W{1'b0}});
+  assign wrr_stay = ((pck_wrr_req & wrr_owner_hot) != {NC{1'b0}}) && pck_wrr_left;
+  assign wrr_later = pck_wrr_req & wrr_after;
+  assign wrr_first_later = wrr_later & ~(wrr_later - 1'b1);
+  assign wrr_first_any = pck_wrr_req & ~(pck_wrr_req - 1'b1);
+  assign wrr_found = (pck_wrr_req != {NC{1'b0}});
+
   always @(*) begin
-    wrr_stay      = pck_wrr_req[wrr_owner] && (wrr_left != {WEIGHT_W{1'b0}});
-    pck_wrr_class = wrr_owner;
-    wrr_found     = wrr_stay;
-    wrr_scan      = wrr_owner;
-    for (step = 1; step <= CD_NUM_CLASSES; step = step + 1) begin
-      wrr_scan = (wrr_scan == LAST_CLASS) ? {CD_CLASS_W{1'b0}} : wrr_scan + 1'b1;
-      if (!wrr_found && pck_wrr_req[wrr_scan]) begin
-        wrr_found     = 1'b1;
-        pck_wrr_class = wrr_scan;
+    if (wrr_stay) begin
+      pck_wrr_grant = wrr_owner_hot;
+    end else if (wrr_later != {NC{1'b0}}) begin
+      pck_wrr_grant = wrr_first_later;
+    end else begin
+      pck_wrr_grant = wrr_first_any;
+    end
+    pck_wrr_class = {CD_CLASS_W{1'b0}};
+    wrr_weight = {WEIGHT_W{1'b0}};
+    wrr_owner_weight = {WEIGHT_W{1'b0}};
+    for (cls = 0; cls < NC; cls = cls + 1) begin
+      if (pck_wrr_grant[cls]) begin
+        pck_wrr_class = cls[CD_CLASS_W-1:0];
+        wrr_weight = cfg_wrr[cls*WEIGHT_W+:WEIGHT_W];
+      end
+      if (wrr_owner_hot[cls]) begin
+        wrr_owner_weight = cfg_wrr[cls*WEIGHT_W+:WEIGHT_W];
       end
     end
-    pck_wrr_grant = {CD_NUM_CLASSES{1'b0}};
-    if (wrr_found) begin
-      pck_wrr_grant[pck_wrr_class] = 1'b1;
+    for (cls = 0; cls < NC; cls = cls + 1) begin
+      wrr_after_next[cls] = 1'b0;
+      for (low = 0; low < cls; low = low + 1) begin
+        wrr_after_next[cls] = wrr_after_next[cls] | pck_wrr_grant[low];
+      end
     end
-    wrr_weight = cfg_wrr[pck_wrr_class*WEIGHT_W+:WEIGHT_W];
   end
-
-  assign pck_wrr_left = (wrr_left != {WEIGHT_W{1'b0}});
-  assign wrr_owner_weight = cfg_wrr[wrr_owner*WEIGHT_W+:WEIGHT_W];
 
   // Owner and messages left
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      wrr_owner <= LAST_CLASS;
-      wrr_left  <= {WEIGHT_W{1'b0}};
+      wrr_owner_hot <= LAST_HOT;
+      wrr_after     <= {NC{1'b0}};
+      wrr_left      <= {WEIGHT_W{1'b0}};
     end else if (pck_wrr_flush) begin
-      wrr_owner <= LAST_CLASS;
-      wrr_left  <= {WEIGHT_W{1'b0}};
+      wrr_owner_hot <= LAST_HOT;
+      wrr_after     <= {NC{1'b0}};
+      wrr_left      <= {WEIGHT_W{1'b0}};
     end else if (pck_wrr_take && wrr_found) begin
-      wrr_owner <= pck_wrr_class;
+      wrr_owner_hot <= pck_wrr_grant;
+      wrr_after     <= wrr_after_next;
       if (wrr_stay) begin
         wrr_left <= wrr_left - 1'b1;
       end else if (wrr_weight == {WEIGHT_W{1'b0}}) begin
