@@ -25,7 +25,20 @@ Signal        Width  Meaning
 ``first``     1      consumers only: the header beat
 ============  =====  ==================================================================
 
-A source packs the slots of a message densely: the header is slot 0 of the first beat, and the side slots and data slots follow it with no gap, so every beat but the last carries four slots. A message of four 64-byte reads (17 slots) is then beats of 4, 4, 4, 4 and 1 slots, and a 64-byte write with its header is 4 and 1. cd_pck takes the last beat of one message and the first beat of the next in the same cycle when they fit, so back-to-back messages enter at up to 3.75 slots a cycle, the rate of the link. The one exception is cd_upk's RSP port to cd_axs, which delivers the R header on a 128-bit ``hdr`` output beside the first data beat, with ``first`` set on that beat. A message of four 64-byte reads then takes four beats on the port rather than five. A source offers a message only when it is staged whole and then never drops ``valid`` until its last beat, so cd_pck can take one beat per cycle once it has started a message. The B source is a single slot (``axm_pck_b_data``, 128 bits) and the B sink is one response per handshake.
+A source packs the slots of a message densely: the header is slot 0 of the first beat, and the side slots and data slots follow it with no gap, so every beat but the last carries four slots. A message of four 64-byte reads (17 slots) is then beats of 4, 4, 4, 4 and 1 slots, and a 64-byte write with its header is 4 and 1. The one exception is the raw flit source of cd_stm, which still sends its header in a beat of its own (1, 4, 4, 4 and 4 slots).
+
+One beat a cycle from one source would hold a stream of 17-slot messages to 3.4 slots a cycle against the link's 3.75, so the WR, RSP and ST sources also offer the first beat of their next message beside a last beat, on a second set of the same signals with the suffix ``next`` (``next_valid``, ``next_data``, ``next_cnt``, ``next_last``, ``next_len`` and ``next_ready``). ``next_valid`` is high only while ``valid`` and ``last`` are, and ``next_ready`` is asserted only together with ``ready``, so cd_pck takes either the last beat alone or the last beat and the next first beat in one cycle. cd_pck takes the pair when the class would win the round robin at that boundary anyway and its credits hold a largest message, so credit charge and the weighted round robin still act on whole messages. Back-to-back messages of one class then enter at up to 4.25 slots a cycle for 17-slot messages, and the packer, not the source, sets the rate. The RD source sends one-slot messages and has no ``next`` set.
+
+A source offers a message only when it is staged whole and then never drops ``valid`` until its last beat, so cd_pck can take one beat per cycle once it has started a message. cd_upk's RSP port to cd_axs delivers the R header on a 128-bit ``hdr`` output beside the first data beat, with ``first`` set on that beat, so a message of four 64-byte reads takes four beats on that port rather than five. The B source is a single slot (``axm_pck_b_data``, 128 bits) and the B sink is one response per handshake.
+
+Message builder
+---------------
+
+The WR source of cd_axs, the RSP source of cd_axm and the ST source of cd_stm share ``cd_msg_build``, which sits behind the segment staging ``cd_seg_stage``. The stager in front of it forms the header from its descriptor queue and gives the builder the header slot, the side slot count, the side row and the start and length of the data in the staging RAM. The builder reads one group a cycle from the staging RAMs (a side row of up to four slots or a data beat), so a message with ``g`` groups takes ``g`` cycles and the next message starts in the cycle after.
+
+The emission stage packs the groups densely. It holds up to three slots left over from the previous group, and the header counts as one held slot when the first group arrives. When held and new slots reach four, a beat of four slots goes into the beat queue and the rest stays held. The last group pushes a second beat for the rest, so one cycle can push two beats. A short side row may push nothing, which only happens in the first two groups of a message. For example, a 64-byte R segment under its header is pushed as 4 and then 1 slots in the cycle its data beat is read.
+
+The beat queue has eight entries, two write ports and two read ports. A group is read only while the queue has room for two beats behind the group in flight. A first beat is offered only once the beat behind it is queued or it is itself the last, because of the short side row, so ``valid`` never drops inside a message. The ``cnt``, ``last``, ``first`` and ``len`` fields of the queue are reset, so those outputs are known after reset with ``valid`` low, and only ``data`` may be unknown. The R stager also reads ``bld_low`` (at most one beat queued or in flight) to decide whether to wait for more segments.
 
 Flit payload interfaces
 -----------------------
@@ -37,7 +50,7 @@ Flit payload interfaces
 Credit interfaces
 -----------------
 
-``crd_rtx_credits`` (class ``c`` at bits ``8c+7:8c``), ``crd_rtx_starved`` and ``crd_rtx_reclaim`` go into the header of every transmitted flit. ``crd_rtx_owed`` is high while a credit update is due, and cd_rtx then sends a control flit if no data flit is going out. ``rtx_crd_hdr_valid`` pulses for every received flit with a good CRC, data or control, with that header's credits, starved flags and reclaim bit. ``crd_pck_avail`` gives the slots the sender may still use per class (10 bits each), and ``pck_crd_use_*`` charges a message's slots in the cycle cd_pck commits to it. ``upk_crd_row_free`` pulses once for each row of a class whose last slot has been read, ``crd_upk_limit`` is the cumulative row grant per class that cd_upk checks arrivals against, and ``upk_crd_lm_*`` passes a received credit-release LM to cd_crd. ``crd_pck_lm_*`` is a credit-release LM for cd_pck to send.
+``crd_rtx_credits`` (class ``c`` at bits ``8c+7:8c``), ``crd_rtx_starved`` and ``crd_rtx_reclaim`` go into the header of every transmitted flit. ``crd_rtx_owed`` is high while a credit update is due, and cd_rtx then sends a control flit if no data flit is going out. ``rtx_crd_hdr_valid`` pulses for every received flit with a good CRC, data or control, with that header's credits, starved flags and reclaim bit. ``crd_pck_avail`` gives the slots the sender may still use per class (10 bits each), and ``pck_crd_use_*`` charges a message's slots in the cycle after cd_pck commits to it, while ``pck_crd_busy`` keeps cd_crd from releasing rows of that class. ``upk_crd_row_free`` pulses once for each row of a class whose last slot has been read, ``crd_upk_limit`` is the cumulative row grant per class that cd_upk checks arrivals against, and ``upk_crd_lm_*`` passes a received credit-release LM to cd_crd. ``crd_pck_lm_*`` is a credit-release LM for cd_pck to send.
 
 Training interface
 ------------------

@@ -8,20 +8,22 @@ Pipeline
 
 The packer has an input stage, a slot buffer and an output register.
 
-In the input stage we take one source beat per cycle. Between messages we run the weighted round robin over the classes whose source offers a header and whose whole message (``len``) fits in its credits, take the winner's header slot, and charge its ``len`` on ``pck_crd_use_*`` in the same cycle. A waiting LM and a waiting B slot are placed in front of that header in the same cycle, so they cost no input cycle and go ahead of every class. The remaining beats of the message then come from the same source, one per cycle, and the next header is taken in the cycle after the last beat. Because the header beat carries one slot and data beats four, a 65-slot message takes 17 input cycles, which is slightly faster than the 16 + 16/15 output cycles it needs.
+In the input stage we take one source beat per cycle, plus the first beat of the next message at a message boundary. Between messages we run the weighted round robin over the classes whose source offers a first beat and whose whole message (``len``) fits in its credits, take the winner's first beat (up to four slots, header in slot 0), and register the charge of its ``len``, which cd_crd sees on ``pck_crd_use_*`` in the next cycle. The register keeps the round robin off the output ports. A waiting LM and a waiting B slot are placed in front of that beat in the same cycle, so they cost no input cycle and go ahead of every class. The remaining beats of the message then come from the same source, one per cycle.
 
-The slot buffer holds 24 slots in a circular array. Up to four slots are written per cycle at the write pointer, rotated by the pointer's low bits, and the input stage takes a beat only while at most 20 slots are buffered. A flit starts when 15 slots are buffered, or earlier when the input stage is at a message boundary and has nothing to take (no eligible class, no LM, no B). In the second case the flit carries exactly the buffered slots and the rest of the payload is zero, so the slot after the last message has opcode zero. A message that does not fit continues in the next flit.
+When the last beat of a WR, RSP or ST message is taken and the source offers the first beat of its next message beside it (the ``next`` signals), we take both in one cycle and charge the new message then. We do this only where the round robin would pick the same class at the boundary anyway, that is when the class has weight left or no other class is eligible, and only when its room flag is set, no LM, B slot or width LM waits and the buffer has room for eight slots. The round robin counts the joined message as a win of its owner. Otherwise the last beat goes alone and the next message starts in the following cycle as before. A stream of 17-slot R messages (beats of 4, 4, 4, 4 and 1) then enters at 17 slots in four cycles, faster than the 3.75 slots a cycle the link takes.
 
-The fit of each class is worked out a cycle ahead and registered, so the round robin starts from flops and no length compare sits between a source's ``valid`` and its ``ready``. In each cycle we compare against ``crd_pck_avail_next``, cd_crd's credit for the next cycle before this cycle's charge, and register two flags per class:
+The slot buffer holds 32 slots in a circular array. Up to eight slots are written per cycle at the write pointer, rotated by the pointer's low bits, and the input stage takes a beat only while at most 24 slots are buffered. A flit starts when 15 slots are buffered, or earlier when the input stage is at a message boundary and has nothing to take (no eligible class, no LM, no B). In the second case the flit carries exactly the buffered slots and the rest of the payload is zero, so the slot after the last message has opcode zero. A message that does not fit continues in the next flit.
 
-* room: the class could start its largest message (RD 1, WR 73, RSP 65, ST 73, RAW 17 slots). For the class charged in this cycle the charge is added to the largest message before the compare. Room covers a header that a source offers for the first time in the next cycle, whose length we cannot know yet.
-* length fit: the source offers a header that is not taken in this cycle and its ``len`` fits. The same header is offered next cycle, and cd_crd releases no rows of a class whose source offers anything (``pck_crd_busy``), so the credit cannot shrink under it.
+The fit of each class is worked out a cycle ahead and registered, so the round robin starts from flops and no length compare sits between a source's ``valid`` and its ``ready``. In each cycle we compare against ``crd_pck_avail_next``, cd_crd's credit for the next cycle before the charge it sees in this cycle, less that charge (committed in the cycle before) and the charge committed in this cycle, and register two flags per class:
+
+* room: the class could start its largest message (RD 1, WR 73, RSP 65, ST 73, RAW 17 slots). For the class charged in this cycle the charge is added to the largest message before the compare. Room covers a header that a source offers for the first time in the next cycle, whose length we cannot know yet, and it is the only flag a joining first beat is checked against.
+* length fit: the source offers a header that is not taken in this cycle and its ``len`` fits. The same header is offered next cycle, and cd_crd releases no rows of a class whose source offers anything or whose charge is still on its way (``pck_crd_busy``), so the credit cannot shrink under it.
 
 A class is eligible when either flag is set. Both are exact, never optimistic, so ``len <= crd_pck_avail`` holds for every charge. A new header of a class that has no room but fits waits one cycle for its length fit, which only happens when the class is short of credit anyway.
 
 The output register holds one beat. Once beat 0 of a flit is presented, beats 1 to 3 follow on consecutive cycles whenever cd_rtx is ready, because the whole content of a flit is in the buffer before it starts.
 
-When the packer is idle (empty buffer, no flit in progress, output free) and the slots taken in a cycle end a message with no other class eligible, those slots go straight into the output register as beat 0 of a flit of their own. They are also written to the buffer and read back at once, so the pointers stay as they are for a normal flit. This saves a cycle for a lone AR or B on an idle link. A burst that starts on an idle packer therefore opens with a short flit, and the slots that follow fill the next one. Beat ``b`` carries slots ``4b`` to ``4b+3`` and the fourth slot of beat 3 is always zero.
+When the packer is idle (empty buffer, no flit in progress, output free) and the slots taken in a cycle end a message with no other class eligible and number at most four, those slots go straight into the output register as beat 0 of a flit of their own. They are also written to the buffer and read back at once, so the pointers stay as they are for a normal flit. This saves a cycle for a lone AR or B on an idle link. A burst that starts on an idle packer therefore opens with a short flit, and the slots that follow fill the next one. Beat ``b`` carries slots ``4b`` to ``4b+3`` and the fourth slot of beat 3 is always zero.
 
 =====================  ===================================================================
 Latency                Cycles
@@ -36,9 +38,10 @@ Rules we decided
 
 * A weight counts messages. The class that won last keeps the grant while it offers an eligible header and has weight left, otherwise the next eligible class in the order RD, WR, RSP, ST, RAW wins and reloads its weight. A weight of zero counts as one, so that no class can be shut out. After reset the search starts at RD.
 * A class is eligible only at a message boundary and only when its room or length-fit flag is set. A class keeps its room after a charge as long as its credits minus the charge still hold a largest message, so the same class can start a one-slot message every cycle.
+* A joined first beat is taken only with the last beat of its own class (``next_ready`` implies ``ready``), and it is charged in that cycle.
 * ``pck_rtx_valid`` never drops inside a flit. cd_rtx may rely on the four beats of a flit arriving on consecutive cycles when it holds ``rtx_pck_ready`` high.
-* ``pck_crd_starved`` is asserted for a class whose source offers a header that does not fit ``crd_pck_avail``, and it is registered. It uses an exact compare of its own, so the one-cycle wait of a length fit never raises it.
-* ``pck_reg_tx_msg`` pulses once per class message, in the cycle after its header is taken.
+* ``pck_crd_starved`` is asserted for a class whose source offers a header that does not fit ``crd_pck_avail`` less a charge on its way, and it is registered. It uses an exact compare of its own, so the one-cycle wait of a length fit never raises it.
+* ``pck_reg_tx_msg`` pulses once per class message, in the cycle after its first beat is taken.
 * ``pck_pwr_idle`` is high when no message is in progress, the buffer is empty and no flit is in progress or waiting at the output. It does not look at the sources, which report their own idle state.
 * While ``trn_link_up`` is low no source, B or LM beat is accepted and no new flit starts. A flit that has started is finished if cd_rtx takes it.
 * ``trn_link_init`` empties the packer: the buffer, the flit in progress, the output beat, the message in progress and the round robin state are cleared. Sources must drop a message they had started, because its remaining beats would otherwise be taken as a new header.
@@ -55,23 +58,22 @@ The checker asserts that the LM is taken only into an empty packer, that ``pck_r
 Verification
 ------------
 
-The unit testbench ``dv/unit/cd_pck/tb_cd_pck.sv`` runs cd_pck with cd_crd on the sending die and a second cd_crd as the far receiver's credit keeper. A far receiver model parses every flit from the header formats of the specification, checks each class's messages against the queue of messages its source was given (whole, once and in order), checks the B slots in order, checks that slot 15 is zero and that nothing follows an opcode of zero, and checks that every slot arrives within the cumulative grant that the sender had seen. It also counts the rows each class starts at the far side, as cd_upk's parser does, and reports a slot that starts a row when that count has reached the far cd_crd's ``crd_upk_limit``, which cd_upk would drop as an arrival beyond the grant. It also checks that rows owed by the far cd_crd go out in a header within ``cfg_ack_coalesce`` cycles plus the model's flit gap. Consumers free rows at random rates, and headers cross between the dies with a fixed delay of 16 cycles. The test runs a stream phase, random traffic with backpressure, a phase with slow consumers that forces lending and reclaim, a link initialisation in mid-traffic and a reset in mid-traffic, in both cases with sources offering beats in the first cycle afterwards.
+The unit testbench ``dv/unit/cd_pck/tb_cd_pck.sv`` runs cd_pck with cd_crd on the sending die and a second cd_crd as the far receiver's credit keeper. A far receiver model parses every flit from the header formats of the specification, checks each class's messages against the queue of messages its source was given (whole, once and in order), checks the B slots in order, checks that slot 15 is zero and that nothing follows an opcode of zero, and checks that every slot arrives within the cumulative grant that the sender had seen. It also counts the rows each class starts at the far side, as cd_upk's parser does, and reports a slot that starts a row when that count has reached the far cd_crd's ``crd_upk_limit``, which cd_upk would drop as an arrival beyond the grant. It also checks that rows owed by the far cd_crd go out in a header within ``cfg_ack_coalesce`` cycles plus the model's flit gap. Consumers free rows at random rates, and headers cross between the dies with a fixed delay of 16 cycles. The source models pack every message densely, and behind a last beat of WR, RSP or ST they offer the first beat of the next queued message 80 percent of the time. The test counts the first beats that joined a last beat and fails if there were none. The test runs a stream phase, random traffic with backpressure, a phase with slow consumers that forces lending and reclaim, a link initialisation in mid-traffic and a reset in mid-traffic, in both cases with sources offering beats in the first cycle afterwards.
 
-The command below was run with seeds 1 to 12, and each printed ``TEST PASSED``. Seed 1 gave these figures.
+The test was run with seeds 1 to 12 (the binary of the command below with ``+SEED=n``), and each printed ``TEST PASSED``. Seed 1 gave these figures.
 
 =============================================================  ==========================
 Measurement                                                    Seed 1
 =============================================================  ==========================
-Stream of 200 ST messages of 65 slots, output idle cycles      0 in 3,090 busy cycles
-Stream slot efficiency (message slots per 15 flit slots)       99.8 percent
+Stream of 200 ST messages of 65 slots, output idle cycles      0 in 3,054 busy cycles
+Stream slot efficiency (message slots per 15 flit slots)       100.0 percent
 Peak rows held by ST at the far receiver                       115 (19 dedicated)
-Random traffic, 70 percent ready at cd_rtx, slot efficiency    99.8 percent
+Random traffic, 70 percent ready at cd_rtx, slot efficiency    99.1 percent
+First beats joined to a last beat, whole run                   346
 =============================================================  ==========================
 
 ::
 
-  verilator --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
-    -Mdir build/pck/obj -F dv/unit/cd_pck/cd_pck_tb.f --top-module tb_cd_pck
-  build/pck/obj/Vtb_cd_pck +verilator+rand+reset+2 +SEED=1
+  make test TEST=cd_pck.all SEED=1 COVERAGE=0
 
-``make synth UNIT=cd_pck`` gives 42,778 cells and a worst setup slack of 58 ps at 480 MHz at the slow corner. The worst path runs from a source's ``valid`` through the round robin to ``pck_crd_use_slots``, between the input and output port delays, with no length compare on it.
+``make synth UNIT=cd_pck`` gives 60,377 cells and a worst setup slack of 414.4 ps at 480 MHz at the slow corner. The worst path runs from a source's ``valid`` through the round robin and the charge of the winner to a room flag (25 cells). The charge register keeps the round robin off the output ports, where the path to ``pck_crd_use_slots`` had failed by 85 ps once the round robin also selected a 512-bit first beat.
