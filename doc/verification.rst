@@ -490,4 +490,4 @@ Plusarg            Meaning
 Planted faults
 --------------
 
-``make mutants`` applies each row of ``dv/mutants/table.tsv`` (deliberate test bugs, one line each) to its own copy of ``rtl/`` and runs the test the row names. A row counts only when that test fails. A row marked equivalent is proved again on every run by its Yosys script in ``dv/mutants/proofs``, in which ``{gold}`` stands for the product and ``{gate}`` for the mutated copy, so a change to the product that breaks the argument fails the target. m21 is proved on the AW queue alone. A waived row carries its reason in the table and is not run. Rows m09, m16, m24 and m28 left the table when the shared staging module and the cd_stm queue rework removed their lines, and ``scripts/mutants.py draw`` added m31 to m34 to keep 30 rows. m31 writes zero for a state constant that is zero and is proved equivalent.
+``make mutants`` applies each row of ``dv/mutants/table.tsv`` (deliberate test bugs, one line each) to its own copy of ``rtl/`` and runs the test the row names. A row counts only when that test fails. A row marked equivalent is proved again on every run by its Yosys script in ``dv/mutants/proofs``, in which ``{gold}`` stands for the product and ``{gate}`` for the mutated copy, so a change to the product that breaks the argument fails the target. m21 is proved on the AW queue alone. A waived row carries its reason in the table and is not run. Rows m09, m16, m24 and m28 left the table when the shared staging module and the cd_stm queue rework removed their lines, and ``scripts/mutants.py draw`` added m31 to m34 to keep 30 rows. m31 writes zero for a state constant that is zero and is proved equivalent. Rows m19, m27 and m30 left the table when the shared message builder replaced their lines in the three stagers, and ``scripts/mutants.py draw --count 3`` added m35 to m37. m37 survived ``cd_pck.all`` until that test required every class to borrow beyond its own rows in the phase with slow consumers.

@@ -988,6 +988,14 @@ module tb_cd_pck;
     wait_done("starve", 100000);
     $display("starve: LM %0d, peak rows held RD %0d WR %0d RSP %0d ST %0d RAW %0d", lm_rx,
              peak_held[0], peak_held[1], peak_held[2], peak_held[3], peak_held[4]);
+    // Slow consumers make every class borrow beyond its own rows
+    for (int c = 0; c < NC; c++) begin
+      if (peak_held[c] <= longint'(cfg_crd_alloc[c*8+:8])) begin
+        $display("ERROR: class %0d never held more than its %0d dedicated rows", c,
+                 cfg_crd_alloc[c*8+:8]);
+        errors++;
+      end
+    end
 
     // Link loss in mid-traffic, then traffic again from the first cycle
     phase_random("init", 300, 70);
