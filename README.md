@@ -53,7 +53,7 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 | Folder | Contents |
 |---|---|
 | `rtl/include` | localparam files for flits, messages and registers |
-| `rtl/common` | RAM, FIFO, synchronizer, reset synchronizer and clock-gate wrappers |
+| `rtl/common` | RAM, FIFO, synchronizer, reset synchronizer and clock-gate wrappers, and the segment staging and message builder shared by the sources |
 | `rtl/cd_*` | one folder per unit, each with its `.f` list and bound checker |
 | `rtl/top` | `cd_top` and the top-level file list |
 | `dv/tb` | two-die testbench, bus-functional models, lane models, reference models, lane monitor |
@@ -75,7 +75,7 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 | x16 stream payload, 4 KiB packets both ways | 90 % | 91.0 % A to B, 91.0 % B to A | `make test TEST=pair_stream_x16 SEED=11` |
 | 1 KiB AXI4 write bursts | 88 % | 90.1 %, also 90.1 % with the width policy on | `make test TEST=wr_throughput SEED=1`, `SEED=2` |
 | AR accepted to AR issued beyond the PHY delay, idle gaps of 40 to 4,000 cycles | 24 cycles | 21 at every gap, also with the width policy on | `make test TEST=ar_latency SEED=1`, `SEED=2` |
-| 64-byte reads, 128 outstanding, idle round trip at s_axi of 130 cycles | 85 % | 71.8 % (74.3 % with a 4-cycle far memory) | `make test TEST=rd_throughput SEED=1` |
+| 64-byte reads, 128 outstanding, idle round trip at s_axi of 130 cycles | 85 % | 78.0 % (86.5 % with a 4-cycle far memory) | `make test TEST=rd_throughput SEED=1` |
 | credit loop on an idle reverse link at x16 | 64 cycles | 27.9 mean, 28 worst, peak 11 rows held (ST) | `make test TEST=credit_loop SEED=1` |
 | goodput at a flit error rate of 1e-3 | 90 % of error-free | 97.5 %, 14 and 5 replays | `make test TEST=retry_fer SEED=4 FER=1e-3` |
 | goodput at a flit error rate of 1e-2 | none | 79.5 % (seed 4), 82.8 % (seed 5), no retrain | `make test TEST=retry_fer SEED=4 FER=1e-2` |
@@ -84,14 +84,14 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 | exposed STANDBY wake beyond the PHY wake time (single beat, single AR) | 16 cycles | 2 cycles at worst over 8 wakes | `make test TEST=pm_residency SEED=2 LOAD=5` |
 | width policy | x8 and x4 under light load | x8 at 21.6 % load, x4 at 5.0 %, held at 32.1 % and 12.8 %, back to x16 205 cycles into a backlog | `make test TEST=width_policy SEED=1` |
 | training to ACTIVE | 20,000 cycles | about 12,700 cycles | `make test TEST=bringup_x16 SEED=1` |
-| top-level and unit tests | | 135 passed, 6 known-fail (listed below) | `make test` |
+| top-level and unit tests | | 135 passed, 6 known-fail (listed below), from the run of 141 rows before the two `cd_stm.port_hold` rows | `make test` |
 | line and branch coverage per unit | 90 % | 94.8 % (cd_trn branches) at worst, every cover point of the test plan reached | `make coverage` |
 | Murphi models | | 7 runs pass, up to 5.6 million states | `make model` |
 | formal proofs | | 20 passed, 0 failed | `make formal` |
 | planted faults | | 25 killed, 4 proved equivalent by committed Yosys scripts, 1 waived | `make mutants` |
-| worst setup slack of cd_top at 480 MHz, WC | 0 ps | 91.0 ps on `lclk`, 3,472.5 ps on `aclk`, no failing endpoint (444,343 cells) | `make synth` |
-| worst setup slack per unit | 0 ps | every unit positive, cd_pck lowest at 58 ps (doc/synthesis.rst) | `make synth UNIT=<unit>` |
-| cells per unit, for a layout of its own | about 60,000 | cd_upk 119,798 above it; cd_axs 60,058, cd_lan 58,919, cd_stm 49,631 and the others below | `make synth UNIT=<unit>` |
+| worst setup slack of cd_top at 480 MHz, WC | 0 ps | 91.0 ps on `lclk`, 3,472.5 ps on `aclk`, no failing endpoint (444,343 cells), run before the shared builder and the next-message beat | `make synth` |
+| worst setup slack per unit | 0 ps | every unit positive, cd_axm lowest at 177.9 ps (doc/synthesis.rst) | `make synth UNIT=<unit>` |
+| cells per unit, for a layout of its own | about 60,000 | cd_upk 119,798, cd_axs 85,232, cd_stm 72,003 and cd_pck 60,377 above it; cd_lan 58,919, cd_axm 52,392 and the others below | `make synth UNIT=<unit>` |
 | layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pwr, cd_crd, cd_sbd, cd_reg, cd_trn | `make pnr UNIT=<unit>` |
 | netlist from X, control outputs known after reset | | pass on cd_pwr, cd_sbd, cd_reg, cd_crd, cd_trn, cd_pck, cd_lan; fail on cd_axm, cd_rtx, cd_stm | `make gate UNIT=<unit>` |
 
@@ -99,10 +99,12 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 
 A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
-- `rd_throughput`: 71.8 % against 85 %. cd_upk now hands cd_axs the R header beside the first data beat, but on the far side cd_pck takes each R header in a cycle of its own, so a 17-slot message enters at 3.4 slots a cycle against the link's 3.75, and the packer runs dry between flits, which cd_rtx fills with control flits (136 of 1,014 flits from B to A). cd_pck and cd_axm_rstage would have to pass the header beside the first beat too.
+- `rd_throughput`: 78.0 % against 85 %. Sources now pack messages densely and cd_pck takes the first beat of the next message beside a last beat, so the packer is no longer the limit, and with a 4-cycle far memory the same test reaches 86.5 %. At the 130-cycle round trip the lane monitor's flit trace shows the link from B to A busy in nearly every cycle, but flits that close before they are full, while no R message is staged, and about one control flit in 25 take about a tenth of it. The round trip under load grows to about 164 cycles, and 128 outstanding reads then cover only 78.0 %. Fuller flits from B, or ARs sent from A in a steadier stream so that R data comes back less bunched, would be the next steps. The test brings the link up at x16 with a fixed configuration, so `+WPOL` does not reach it (78.0 % with `SEED=2 +WPOL` as well) and there is no way yet to run it at x8.
+- The raw flit source of cd_stm still sends its header in a beat of its own (1, 4, 4, 4 and 4 slots), so a stream of raw flits enters cd_pck at 3.4 slots a cycle.
+- Unit size after the shared builder: its beat queue (eight 512-bit entries with two write and two read ports) adds about 20,000 cells to each of cd_axs (85,232), cd_stm (72,003) and cd_axm (52,392), and cd_pck grew to 60,377 cells with its 32-slot buffer written eight slots a cycle. All but cd_axm are now above the 60,000 that one layout run can take. A six-entry queue would save about a quarter of the queue and was not tried.
 - `reg_counters_fer` seed 4: die B's CD_CRC_ERRS reads 14 where the lane monitor counts 15 damaged flits, of which it framed 14. Whether a damaged flit that the receiver does not frame counts as a CRC error is not settled, and the test does not yet tell the two apart. It passed before `retry_fer` was lengthened to 480 packets.
 - `model_cases` seeds 1 (all five cases), 3 (`width_cross_ack_lost`, a retrain intervenes) and 5 (`replay_cut_by_ack`, each ACK arrives 2 to 6 cycles after the replay of that flit starts, so none is cut), and `nak_cross` (traffic pauses, so the receiver is not discarding when the crossing NAK arrives): the stimulus does not reach the case, and each test fails saying so. The rule for crossing NAKs is in the Murphi model, cd_rtx and its unit test.
-- Unit size: cd_upk has 119,798 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine. Its sub-blocks are each below that, and doc/synthesis.rst gives where the cells go. cd_axs, at 60,058, has no margin.
+- Unit size: cd_upk has 119,798 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine. Its sub-blocks are each below that, and doc/synthesis.rst gives where the cells go.
 - Layout was run for cd_pwr, cd_crd, cd_sbd, cd_reg and cd_trn only. The larger units were not laid out.
 - The gate-level check from X fails on cd_axm, cd_rtx and cd_stm, where narrow fields that a valid qualifies (AXI fields, credit fields, the stream sideband) have no reset and stay X while their valid is low. The check was not run on cd_axs, cd_upk or cd_top, and the top-level test on the `cd_top` netlist was not run.
 - Framing after a bit error: one flipped bit can turn a data flit's type byte to zero, and if the next beat also starts with zero the receiver frames the flit two beats late. Such a window passes both CRCs, so payload would be taken as a header. Only the discarding receiver checks byte 128 against this.
@@ -110,9 +112,8 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE. Widening on a backlog takes about 205 cycles.
 - The Q-Channel answer timer starts when cd_sbd takes PWR_REQ rather than when the frame begins on the sideband, so a deny can come up to about 384 `aclk` cycles early.
 - A TRAIN written while the partner's LINK_DOWN frame is in flight now starts a retrain, but no test races the two.
-- cd_stm_tx now holds a port beat for one cycle while a cut packet's closing beat sits in its input register, so that the next packet of that TID is not taken as a drop. No test produces that timing, and `make synth` of cd_top was run before this change, which adds one gate to the `s_axis_tready` path.
+- cd_stm_tx holds a port beat for one cycle while a cut packet's closing beat sits in its input register, so that the next packet of that TID is not taken as a drop (`cd_stm.port_hold`). `make synth` of cd_top was run before this change, which adds one gate to the `s_axis_tready` path.
 - The raw flit queues of cd_stm rely on the RAM keeping its read data until the next read, which holds for the wrapper's model and has not been checked against the macros' own.
-- The segment staging of cd_axs_wstage, cd_axm_rstage and cd_stm_tx is one shared module now, but the message builder and emission stage behind it are still written out in each of the three.
 - No checker assertion covers the per-class parser limit of cd_crd; only the cd_pck unit test compares it with the far sender's rows.
 - Coverage counts Verilator's statement blocks and branch arms rather than every source line, and `cd_top.v` is excluded whole.
 - The equivalence proof of m21 fixes the queue's width in its script instead of reading it from the product.
