@@ -72,12 +72,12 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| x16 stream payload, 4 KiB packets both ways | 90 % | 91.0 % A to B, 91.0 % B to A | `make test TEST=pair_stream_x16 SEED=11` |
+| x16 stream payload, 4 KiB packets both ways | 90 % | 91.1 % A to B, 91.1 % B to A | `make test TEST=pair_stream_x16 SEED=11` |
 | 1 KiB AXI4 write bursts | 88 % | 90.1 %, also 90.1 % with the width policy on | `make test TEST=wr_throughput SEED=1`, `SEED=2` |
 | AR accepted to AR issued beyond the PHY delay, idle gaps of 40 to 4,000 cycles | 24 cycles | 21 at every gap, also with the width policy on | `make test TEST=ar_latency SEED=1`, `SEED=2` |
 | 64-byte reads, 128 outstanding, idle round trip at s_axi of 130 cycles | 85 % | 78.0 % (86.5 % with a 4-cycle far memory) | `make test TEST=rd_throughput SEED=1` |
 | credit loop on an idle reverse link at x16 | 64 cycles | 27.9 mean, 28 worst, peak 11 rows held (ST) | `make test TEST=credit_loop SEED=1` |
-| goodput at a flit error rate of 1e-3 | 90 % of error-free | 97.5 %, 14 and 5 replays | `make test TEST=retry_fer SEED=4 FER=1e-3` |
+| goodput at a flit error rate of 1e-3 | 90 % of error-free | 97.8 %, 8 and 9 replays | `make test TEST=retry_fer SEED=4 FER=1e-3` |
 | goodput at a flit error rate of 1e-2 | none | 79.5 % (seed 4), 82.8 % (seed 5), no retrain | `make test TEST=retry_fer SEED=4 FER=1e-2` |
 | cycles in STANDBY or deeper at 5 % load | 80 % | 86.5 % (A), 90.2 % (B) | `make test TEST=pm_residency SEED=2 LOAD=5` |
 | the same at 1 % and 20 % load | none | 97.3 and 98.0 %, 55.0 and 71.0 % | `make test TEST=pm_residency SEED=2 LOAD=1`, `LOAD=20` |
