@@ -92,8 +92,8 @@ cd_axs    85,232   17,913      12 32x46, 9 64x64,       396.4        ``trn_link_
                                13 128x64
 cd_axm    52,392   8,945       8 64x64                  177.9        ``upk_axm_wr_data`` to ``u_wr.wr_outstanding`` (27)
 cd_stm    72,003   14,459      36 32x46, 8 64x64        293.6        ``s_axis_tid`` to ``s_axis_tready`` (13)
-cd_pck    60,377   7,033       none                     414.4        ``axm_pck_rsp_valid`` through the round robin and the
-                                                                     charge to ``pck_room_q`` (25)
+cd_pck    61,838   7,157       none                     188.1        ``axs_pck_wr_valid`` through the round robin to
+                                                                     ``pck_stm_st_ready`` (15)
 cd_upk    119,798  23,137      30 64x64                 92.0         ``stm_upk_st_ready`` through the reader room check and the read
                                                                      arbitration to the link table ``u_buf.buf_next_q`` (21)
 cd_crd    5,178    664         none                     122          ``cfg_pool_cap`` to ``crd_rtx_reclaim`` (27)
@@ -107,7 +107,7 @@ cd_top    444,343  83,331      48 32x46, 55 64x64,      91.0         ``u_upk.u_p
                                21 128x64                             ``u_upk.g_rdr[2].u_rdr.rdr_phase_q``
 ========  =======  ==========  =======================  ===========  ============================================================
 
-The rows of cd_pck, cd_axm, cd_stm and cd_axs were run again once the sources packed their beats densely through the shared builder and cd_pck took a next-message beat beside a last beat, and ``cd_top`` was not run again after that change. The builder's beat queue (eight entries of 512 bits with two write and two read ports) adds about 20,000 cells to each of cd_axm, cd_stm and cd_axs, and the 32-slot buffer of cd_pck, written eight slots a cycle, adds about 18,000.
+The rows of cd_pck, cd_axm, cd_stm and cd_axs were run again once the sources packed their beats densely through the shared builder and cd_pck took a next-message beat beside a last beat, and ``cd_top`` was not run again after that change. The builder's beat queue (eight entries of 512 bits with two write and two read ports) adds about 20,000 cells to each of cd_axm, cd_stm and cd_axs, and the 32-slot buffer of cd_pck, written eight slots a cycle, adds about 19,000.
 
 Every unit meets 480 MHz on its own, and so does ``cd_top`` (the table above), with no failing endpoint on ``lclk`` or ``aclk`` and no gated-clock check left to fail. ``cd_top`` is synthesized with the hierarchy kept, so no logic is restructured across unit ports, and two paths that passed in a flat unit failed there before their fixes:
 

@@ -12,7 +12,7 @@ In the input stage we take one source beat per cycle, plus the first beat of the
 
 When the last beat of a WR, RSP or ST message is taken and the source offers the first beat of its next message beside it (the ``next`` signals), we take both in one cycle and charge the new message then. We do this only where the round robin would pick the same class at the boundary anyway, that is when the class has weight left or no other class is eligible, and only when its room flag is set, no LM, B slot or width LM waits and the buffer has room for eight slots. The round robin counts the joined message as a win of its owner. Otherwise the last beat goes alone and the next message starts in the following cycle as before. A stream of 17-slot R messages (beats of 4, 4, 4, 4 and 1) then enters at 17 slots in four cycles, faster than the 3.75 slots a cycle the link takes.
 
-The slot buffer holds 32 slots in a circular array. Up to eight slots are written per cycle at the write pointer, rotated by the pointer's low bits, and the input stage takes a beat only while at most 24 slots are buffered. A flit starts when 15 slots are buffered, or earlier when the input stage is at a message boundary and has nothing to take (no eligible class, no LM, no B). In the second case the flit carries exactly the buffered slots and the rest of the payload is zero, so the slot after the last message has opcode zero. A message that does not fit continues in the next flit.
+The slot buffer holds 32 slots in a circular array. Up to eight slots are written per cycle at the write pointer, rotated by the pointer's low bits, and the input stage takes a beat only while at most 24 slots are buffered. A flit starts when 15 slots are buffered, or earlier when the input stage is at a message boundary and has nothing to take but ARs (no eligible class other than RD, no LM, no B). ARs do not hold a flit back, because a steady stream of them would otherwise wait for a gap or a full flit, and the R data of the far side would then come back in bunches. In the second case the flit carries exactly the buffered slots and the rest of the payload is zero, so the slot after the last message has opcode zero. A message that does not fit continues in the next flit.
 
 The fit of each class is worked out a cycle ahead and registered, so the round robin starts from flops and no length compare sits between a source's ``valid`` and its ``ready``. In each cycle we compare against ``crd_pck_avail_next``, cd_crd's credit for the next cycle before the charge it sees in this cycle, less that charge (committed in the cycle before) and the charge committed in this cycle, and register two flags per class:
 
@@ -42,6 +42,7 @@ Rules we decided
 * ``pck_rtx_valid`` never drops inside a flit. cd_rtx may rely on the four beats of a flit arriving on consecutive cycles when it holds ``rtx_pck_ready`` high.
 * ``pck_crd_starved`` is asserted for a class whose source offers a header that does not fit ``crd_pck_avail`` less a charge on its way, and it is registered. It uses an exact compare of its own, so the one-cycle wait of a length fit never raises it.
 * ``pck_reg_tx_msg`` pulses once per class message, in the cycle after its first beat is taken.
+* ``pck_rtx_pending`` is high while a message is in progress or any slot is buffered or on its way out, so cd_rtx holds back control flits for ACKs and credits that the next data flit will carry.
 * ``pck_pwr_idle`` is high when no message is in progress, the buffer is empty and no flit is in progress or waiting at the output. It does not look at the sources, which report their own idle state.
 * While ``trn_link_up`` is low no source, B or LM beat is accepted and no new flit starts. A flit that has started is finished if cd_rtx takes it.
 * ``trn_link_init`` empties the packer: the buffer, the flit in progress, the output beat, the message in progress and the round robin state are cleared. Sources must drop a message they had started, because its remaining beats would otherwise be taken as a new header.
@@ -76,4 +77,4 @@ First beats joined to a last beat, whole run                   346
 
   make test TEST=cd_pck.all SEED=1 COVERAGE=0
 
-``make synth UNIT=cd_pck`` gives 60,377 cells and a worst setup slack of 414.4 ps at 480 MHz at the slow corner. The worst path runs from a source's ``valid`` through the round robin and the charge of the winner to a room flag (25 cells). The charge register keeps the round robin off the output ports, where the path to ``pck_crd_use_slots`` had failed by 85 ps once the round robin also selected a 512-bit first beat.
+``make synth UNIT=cd_pck`` gives 61,838 cells and a worst setup slack of 188.1 ps at 480 MHz at the slow corner. The worst path runs from a source's ``valid`` through the round robin to another source's ``ready`` (15 cells), between the input and output port delays. The charge register keeps the round robin off ``pck_crd_use_slots``, where the path had failed by 85 ps once the round robin also selected a 512-bit first beat.

@@ -96,6 +96,7 @@ module cd_pck (
   localparam integer WR_CNT_W = 4;
   localparam integer FILL_W = 6;
   localparam integer BACKLOG_W = 9;
+  localparam [NC-1:0] RD_HOT = {{(NC - 1) {1'b0}}, 1'b1};
 
   // Largest message of each class in slots, RD to RAW
   localparam integer LARGEST_RD = 1;
@@ -274,8 +275,8 @@ module cd_pck (
   reg                            pck_wlm_mark;
   reg     [       BACKLOG_W-1:0] pck_backlog_next;
 
-  // A started message will reach cd_rtx as a data flit
-  assign pck_rtx_pending = pck_cur_active_s1;
+  // A started message or a buffered slot will reach cd_rtx as a data flit
+  assign pck_rtx_pending = pck_cur_active_s1 || !pck_flit_idle;
 
   assign pck_src_valid = {
     stm_pck_raw_valid, stm_pck_st_valid, axm_pck_rsp_valid, axs_pck_wr_valid, axs_pck_rd_valid
@@ -527,7 +528,9 @@ module cd_pck (
   end
 
   // A flit may close early only at a message boundary with nothing to take
-  assign pck_close_ok_s1 = !pck_cur_active_s1 && (((pck_elig_s1 == {NC{1'b0}}) &&
+  // but ARs. A steady stream of one-slot ARs would otherwise wait for a gap
+  // or a full flit, and the far side's R data would come back bunched.
+  assign pck_close_ok_s1 = !pck_cur_active_s1 && ((((pck_elig_s1 & ~RD_HOT) == {NC{1'b0}}) &&
       !crd_pck_lm_valid && !axm_pck_b_valid) || pck_wlm_hold_s1);
 
   // The slots of this cycle may leave as a flit of their own when they end a

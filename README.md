@@ -75,7 +75,7 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 | x16 stream payload, 4 KiB packets both ways | 90 % | 91.1 % A to B, 91.1 % B to A | `make test TEST=pair_stream_x16 SEED=11` |
 | 1 KiB AXI4 write bursts | 88 % | 90.1 %, also 90.1 % with the width policy on | `make test TEST=wr_throughput SEED=1`, `SEED=2` |
 | AR accepted to AR issued beyond the PHY delay, idle gaps of 40 to 4,000 cycles | 24 cycles | 21 at every gap, also with the width policy on | `make test TEST=ar_latency SEED=1`, `SEED=2` |
-| 64-byte reads, 128 outstanding, idle round trip at s_axi of 130 cycles | 85 % | 78.0 % (86.5 % with a 4-cycle far memory) | `make test TEST=rd_throughput SEED=1` |
+| 64-byte reads, 128 outstanding, idle round trip at s_axi of 130 cycles | 85 % | 83.3 % (87.7 % with a 4-cycle far memory) | `make test TEST=rd_throughput SEED=1` |
 | credit loop on an idle reverse link at x16 | 64 cycles | 27.9 mean, 28 worst, peak 11 rows held (ST) | `make test TEST=credit_loop SEED=1` |
 | goodput at a flit error rate of 1e-3 | 90 % of error-free | 97.8 %, 8 and 9 replays | `make test TEST=retry_fer SEED=4 FER=1e-3` |
 | goodput at a flit error rate of 1e-2 | none | 79.5 % (seed 4), 82.8 % (seed 5), no retrain | `make test TEST=retry_fer SEED=4 FER=1e-2` |
@@ -90,8 +90,8 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 | formal proofs | | 20 passed, 0 failed | `make formal` |
 | planted faults | | 25 killed, 4 proved equivalent by committed Yosys scripts, 1 waived | `make mutants` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 91.0 ps on `lclk`, 3,472.5 ps on `aclk`, no failing endpoint (444,343 cells), run before the shared builder and the next-message beat | `make synth` |
-| worst setup slack per unit | 0 ps | every unit positive, cd_axm lowest at 177.9 ps (doc/synthesis.rst) | `make synth UNIT=<unit>` |
-| cells per unit, for a layout of its own | about 60,000 | cd_upk 119,798, cd_axs 85,232, cd_stm 72,003 and cd_pck 60,377 above it; cd_lan 58,919, cd_axm 52,392 and the others below | `make synth UNIT=<unit>` |
+| worst setup slack per unit | 0 ps | every unit positive, cd_axm lowest at 177.9 ps, cd_pck 188.1 ps (doc/synthesis.rst) | `make synth UNIT=<unit>` |
+| cells per unit, for a layout of its own | about 60,000 | cd_upk 119,798, cd_axs 85,232, cd_stm 72,003 and cd_pck 61,838 above it; cd_lan 58,919, cd_axm 52,392 and the others below | `make synth UNIT=<unit>` |
 | layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pwr, cd_crd, cd_sbd, cd_reg, cd_trn | `make pnr UNIT=<unit>` |
 | netlist from X, control outputs known after reset | | pass on cd_pwr, cd_sbd, cd_reg, cd_crd, cd_trn, cd_pck, cd_lan; fail on cd_axm, cd_rtx, cd_stm | `make gate UNIT=<unit>` |
 
@@ -99,9 +99,9 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 
 A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
-- `rd_throughput`: 78.0 % against 85 %. Sources now pack messages densely and cd_pck takes the first beat of the next message beside a last beat, so the packer is no longer the limit, and with a 4-cycle far memory the same test reaches 86.5 %. At the 130-cycle round trip the lane monitor's flit trace shows the link from B to A busy in nearly every cycle, but flits that close before they are full, while no R message is staged, and about one control flit in 25 take about a tenth of it. The round trip under load grows to about 164 cycles, and 128 outstanding reads then cover only 78.0 %. Fuller flits from B, or ARs sent from A in a steadier stream so that R data comes back less bunched, would be the next steps. The test brings the link up at x16 with a fixed configuration, so `+WPOL` does not reach it (78.0 % with `SEED=2 +WPOL` as well) and there is no way yet to run it at x8.
+- `rd_throughput`: 83.3 % against 85 %. Sources now pack messages densely, cd_pck takes the first beat of the next message beside a last beat, and ARs no longer hold a flit back, so the packer is no longer the limit, and with a 4-cycle far memory the same test reaches 87.7 %, against 88.2 % for four reads under one header in full flits. At the 130-cycle round trip the link from B to A is busy in nearly every cycle, but some of its flits close before they are full, while no R message is staged, and about one in 25 is a control flit. The round trip under load grows to about 154 cycles, and 128 outstanding reads then cover only 83.3 %. Fuller flits from B would be the next step. The test brings the link up at x16 with a fixed configuration, so `+WPOL` does not reach it (83.3 % with `SEED=2 +WPOL` as well) and there is no way yet to run it at x8.
 - The raw flit source of cd_stm still sends its header in a beat of its own (1, 4, 4, 4 and 4 slots), so a stream of raw flits enters cd_pck at 3.4 slots a cycle.
-- Unit size after the shared builder: its beat queue (eight 512-bit entries with two write and two read ports) adds about 20,000 cells to each of cd_axs (85,232), cd_stm (72,003) and cd_axm (52,392), and cd_pck grew to 60,377 cells with its 32-slot buffer written eight slots a cycle. All but cd_axm are now above the 60,000 that one layout run can take. A six-entry queue would save about a quarter of the queue and was not tried.
+- Unit size after the shared builder: its beat queue (eight 512-bit entries with two write and two read ports) adds about 20,000 cells to each of cd_axs (85,232), cd_stm (72,003) and cd_axm (52,392), and cd_pck grew to 61,838 cells with its 32-slot buffer written eight slots a cycle. All but cd_axm are now above the 60,000 that one layout run can take. A six-entry queue would save about a quarter of the queue and was not tried.
 - `reg_counters_fer` seed 4: die B's CD_CRC_ERRS reads 14 where the lane monitor counts 15 damaged flits, of which it framed 14. Whether a damaged flit that the receiver does not frame counts as a CRC error is not settled, and the test does not yet tell the two apart. It passed before `retry_fer` was lengthened to 480 packets.
 - `model_cases` seeds 1 (all five cases), 3 (`width_cross_ack_lost`, a retrain intervenes) and 5 (`replay_cut_by_ack`, each ACK arrives 2 to 6 cycles after the replay of that flit starts, so none is cut), and `nak_cross` (traffic pauses, so the receiver is not discarding when the crossing NAK arrives): the stimulus does not reach the case, and each test fails saying so. The rule for crossing NAKs is in the Murphi model, cd_rtx and its unit test.
 - Unit size: cd_upk has 119,798 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine. Its sub-blocks are each below that, and doc/synthesis.rst gives where the cells go.
