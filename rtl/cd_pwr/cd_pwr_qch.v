@@ -414,20 +414,19 @@ module cd_pwr_qch #(
         end
       endcase
 
-      // The answer time runs from the start of PWR_REQ on the sideband wire.
-      // The frame may wait behind other frames and their ACKs for a long time
-      // after cd_sbd takes it, so the timer stays at zero until then. A start
-      // counts only once cd_sbd has taken our PWR_REQ, because until then it
-      // can be the retry of an earlier one that still waits for its ACK.
+      // The answer time runs from the start of PWR_REQ on the sideband wire,
+      // because the frame may wait behind other frames and their ACKs long
+      // after cd_sbd takes it. Until the start the timer counts the wait
+      // itself, so a PWR_REQ that never reaches the wire still ends in a deny.
+      // A start counts only once cd_sbd has taken our PWR_REQ, because until
+      // then it can be the retry of an earlier one that still waits for its ACK.
       if ((qch_state == ST_ASK) && tx_valid && tx_ready &&
           (tx_msg[MSG_W-1-:OP_W] == CD_SB_PWR_REQ)) begin
         qch_req_taken <= 1'b1;
       end
-      if ((qch_state == ST_ASK) && !qch_req_on_wire) begin
-        qch_timer <= 16'd0;
-        if (tx_req_start && qch_req_taken) begin
-          qch_req_on_wire <= 1'b1;
-        end
+      if ((qch_state == ST_ASK) && !qch_req_on_wire && tx_req_start && qch_req_taken) begin
+        qch_req_on_wire <= 1'b1;
+        qch_timer       <= 16'd0;
       end
     end
   end

@@ -53,7 +53,7 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 | Folder | Contents |
 |---|---|
 | `rtl/include` | localparam files for flits, messages and registers |
-| `rtl/common` | RAM, FIFO, synchronizer, reset synchronizer and clock-gate wrappers |
+| `rtl/common` | RAM, FIFO, synchronizer, reset synchronizer and clock-gate wrappers, and the segment staging and message builder shared by the sources |
 | `rtl/cd_*` | one folder per unit, each with its `.f` list and bound checker |
 | `rtl/top` | `cd_top` and the top-level file list |
 | `dv/tb` | two-die testbench, bus-functional models, lane models, reference models, lane monitor |
@@ -72,13 +72,13 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| x16 stream payload, 4 KiB packets both ways | 90 % | 91.0 % A to B, 91.0 % B to A | `make test TEST=pair_stream_x16 SEED=11` |
+| x16 stream payload, 4 KiB packets both ways | 90 % | 91.1 % A to B, 91.1 % B to A | `make test TEST=pair_stream_x16 SEED=11` |
 | 1 KiB AXI4 write bursts | 88 % | 90.1 %, also 90.1 % with the width policy on | `make test TEST=wr_throughput SEED=1`, `SEED=2` |
 | AR accepted to AR issued beyond the PHY delay, idle gaps of 40 to 4,000 cycles | 24 cycles | 21 at every gap, also with the width policy on | `make test TEST=ar_latency SEED=1`, `SEED=2` |
 | 64-byte reads, 128 outstanding, idle round trip at s_axi of 130 cycles | 85 % | 71.8 % (74.3 % with a 4-cycle far memory) | `make test TEST=rd_throughput SEED=1` |
 | the same with the width policy on, and at x8 | none | 71.8 % (74.3 %), and at x8 42.7 % of 64 bytes per cycle (43.8 %) | `make test`, rows `rd_throughput` 2 `+WPOL` and 1 `+WIDTH=8` |
 | credit loop on an idle reverse link at x16 | 64 cycles | 27.9 mean, 28 worst, peak 11 rows held (ST) | `make test TEST=credit_loop SEED=1` |
-| goodput at a flit error rate of 1e-3 | 90 % of error-free | 97.5 %, 14 and 5 replays | `make test TEST=retry_fer SEED=4 FER=1e-3` |
+| goodput at a flit error rate of 1e-3 | 90 % of error-free | 97.8 %, 8 and 9 replays | `make test TEST=retry_fer SEED=4 FER=1e-3` |
 | goodput at a flit error rate of 1e-2 | none | 79.5 % (seed 4), 82.8 % (seed 5), no retrain | `make test TEST=retry_fer SEED=4 FER=1e-2` |
 | cycles in STANDBY or deeper at 5 % load | 80 % | 86.5 % (A), 90.2 % (B) | `make test TEST=pm_residency SEED=2 LOAD=5` |
 | the same at 1 % and 20 % load | none | 97.3 and 98.0 %, 55.0 and 71.0 % | `make test TEST=pm_residency SEED=2 LOAD=1`, `LOAD=20` |
@@ -100,7 +100,9 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 
 A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
-- `rd_throughput`: 71.8 % against 85 %. cd_upk now hands cd_axs the R header beside the first data beat, but on the far side cd_pck takes each R header in a cycle of its own, so a 17-slot message enters at 3.4 slots a cycle against the link's 3.75, and the packer runs dry between flits, which cd_rtx fills with control flits (136 of 1,014 flits from B to A). cd_pck and cd_axm_rstage would have to pass the header beside the first beat too.
+- `rd_throughput`: 83.3 % against 85 %. Sources now pack messages densely, cd_pck takes the first beat of the next message beside a last beat, and ARs no longer hold a flit back, so the packer is no longer the limit, and with a 4-cycle far memory the same test reaches 87.7 %, against 88.2 % for four reads under one header in full flits. At the 130-cycle round trip the link from B to A is busy in nearly every cycle, but some of its flits close before they are full, while no R message is staged, and about one in 25 is a control flit. The round trip under load grows to about 154 cycles, and 128 outstanding reads then cover only 83.3 %. Fuller flits from B would be the next step. The test brings the link up at x16 with a fixed configuration, so `+WPOL` does not reach it (83.3 % with `SEED=2 +WPOL` as well) and there is no way yet to run it at x8.
+- The raw flit source of cd_stm still sends its header in a beat of its own (1, 4, 4, 4 and 4 slots), so a stream of raw flits enters cd_pck at 3.4 slots a cycle.
+- Unit size after the shared builder: its beat queue (eight 512-bit entries with two write and two read ports) adds about 20,000 cells to each of cd_axs (85,232), cd_stm (72,003) and cd_axm (52,392), and cd_pck grew to 61,838 cells with its 32-slot buffer written eight slots a cycle. All but cd_axm are now above the 60,000 that one layout run can take. A six-entry queue would save about a quarter of the queue and was not tried.
 - `reg_counters_fer` seed 4: die B's CD_CRC_ERRS reads 14 where the lane monitor counts 15 damaged flits, of which it framed 14. Whether a damaged flit that the receiver does not frame counts as a CRC error is not settled, and the test does not yet tell the two apart. It passed before `retry_fer` was lengthened to 480 packets.
 - `model_cases` seeds 1 (all five cases), 3 (`width_cross_ack_lost`, a retrain intervenes) and 5 (`replay_cut_by_ack`, each ACK arrives 2 to 6 cycles after the replay of that flit starts, so none is cut), and `nak_cross` (traffic pauses, so the receiver is not discarding when the crossing NAK arrives): the stimulus does not reach the case, and each test fails saying so. The rule for crossing NAKs is in the Murphi model, cd_rtx and its unit test.
 - Unit size: cd_upk has 119,798 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine. Its sub-blocks are each below that, and doc/synthesis.rst gives where the cells go.
