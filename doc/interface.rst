@@ -85,7 +85,7 @@ Both AXI4 ports use the signal set of the AMBA AXI4 specification with 512-bit d
 
 After a link loss cd_axs stays in error mode, answering new requests with SLVERR, until every transaction that was open at the loss has completed and accepted AWs and WLASTs balance again; ARREADY is low while the link is up but error mode lasts. While the ports are closed for a power handshake, cd_axs still takes the W beats of a burst whose AW it has accepted. ``CD_ERR_STS.SLVERR`` is set once for every B and every read burst that link loss completes with SLVERR.
 
-With ``CD_LINK_CFG.XMON_EN`` set, cd_axm answers exclusive accesses itself. An exclusive read is issued as a normal read, returns EXOKAY and records a reservation for its ID over the 64-byte lines it touches (eight reservations, one per ID, the oldest replaced). An exclusive write whose ID holds a reservation covering it, untouched by any other write since, is issued and returns EXOKAY; otherwise it is not issued and returns OKAY with BUSER zero. Every issued write clears the reservations it overlaps. A retrain keeps the reservations, because nothing is lost. Link loss clears them all: an exclusive access outstanding at the loss completes with SLVERR at ``s_axi`` like any other, and an exclusive write after the loss fails with OKAY unless a new exclusive read of its ID has made a reservation. With XMON_EN clear, AxLOCK and the responses pass through unchanged.
+With ``CD_LINK_CFG.XMON_EN`` set, cd_axm answers exclusive accesses itself. An exclusive read is issued as a normal read, returns EXOKAY and records a reservation for its ID over the 64-byte lines it touches (eight reservations, one per ID, the oldest replaced). An exclusive write whose ID holds a reservation covering it, untouched by any other write since, is issued and returns EXOKAY; otherwise it is not issued and returns OKAY with BUSER zero. Every issued write clears the reservations it overlaps. The XMON_EN that applies is that of the die whose ``m_axi`` issues the access. A reservation is recorded when the exclusive read is issued at ``m_axi`` and is then the youngest, and a new exclusive read of an ID replaces that ID's reservation. Read beats and the B of a passing exclusive write return EXOKAY where the far memory answered OKAY, and an error response passes unchanged. An exclusive read waits until no other read is outstanding at ``m_axi`` and holds later reads back until its RLAST. A retrain keeps the reservations, because nothing is lost. Link loss clears them all: an exclusive access outstanding at the loss completes with SLVERR at ``s_axi`` like any other, and an exclusive write after the loss fails with OKAY unless a new exclusive read of its ID has made a reservation. With XMON_EN clear, AxLOCK and the responses pass through unchanged.
 
 Stream ports
 ~~~~~~~~~~~~
