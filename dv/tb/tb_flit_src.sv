@@ -11,6 +11,7 @@ module tb_flit_src (
 
   bit enable = 1;
   int valid_gap_pct = 0;
+  int zero_byte_pct = 0;
 
   int unsigned flits_queued = 0;
   int unsigned beats_sent = 0;
@@ -19,7 +20,12 @@ module tb_flit_src (
 
   task automatic flit_send(input int count);
     for (int f = 0; f < count; f++) begin
-      for (int b = 0; b < 4; b++) beat_queue.push_back(random_beat());
+      for (int b = 0; b < 4; b++) begin
+        logic [511:0] beat = random_beat();
+        if (zero_byte_pct > 0)
+          for (int k = 0; k < 64; k++) if (chance(zero_byte_pct)) beat[8*k+:8] = 8'h00;
+        beat_queue.push_back(beat);
+      end
       flits_queued++;
     end
   endtask

@@ -93,11 +93,16 @@ module tb_lane_model (
         end
         if (p == fail_lane && stamp >= fail_cycle) word = fail_garbage ? $urandom : 32'h0;
         if (dead_from[p] >= 0 && stamp >= dead_from[p]) word = $urandom;
+        if (word != line_word[p][read_slot])
+          mon.rx_damage[longint'(stamp)*LANES+p] = word ^ line_word[p][read_slot];
       end
       if (rx_ack[2*receiver+:2] >= 2'd2) word = '0;
       rx_data[32*receiver+:32] <= word;
       rx_eidle[receiver] <= !active;
     end
+
+    // The far receiver's framing runs once every lane has delivered the cycle, skew included
+    if (longint'(cycle) >= delay + 6) mon.rx_frame(cycle - longint'(delay + 6));
 
     cycle <= cycle + 1;
   end

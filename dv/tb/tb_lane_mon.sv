@@ -62,15 +62,71 @@ module tb_lane_mon (
   int unsigned naks_ahead = 0;
   int unsigned flits_dropped = 0;
   int unsigned naks_dropped = 0;
+  int drop_seq = -1;
 
-  // The far receiver as the rules predict it: a damaged flit is framed unless the receiver is
-  // still discarding after an earlier one. Ambiguous counts cover the receiver's CRC latency.
+  // Framing damage. A slip zeroes the type byte of a data flit whose beat 1 also starts with a
+  // zero byte and that is followed back to back, so the far receiver frames two beats late. A
+  // false start turns an idle beat into a flit start, either in a gap of twelve idle beats or
+  // right before a back-to-back run of flits.
+  int slip_flits = 0;
+  int unsigned slips_made = 0;
+  longint slip_start = -1;
+  logic [7:0] slip_type;
+  int false_start_gap = 0;
+  int false_start_run = 0;
+  int unsigned false_starts_made = 0;
+  longint run_first = -1;
+
+  // Delay line on the clear words, started at the next flit of kind delay_kind. It ends at an
+  // idle run long enough to keep delay_idle_min idle beats on the wire, so a replay keeps its gap.
+  int delay_cycles = 0;
+  int delay_kind = 0;
+  int delay_idle_min = 6;
+  bit delay_on = 0;
+  int unsigned delays_made = 0;
+  logic [511:0] delay_line[$];
+
+  // Far receiver, framed from the beats as they arrive: the clear words seen here with the lane
+  // model's damage added. The lane model reports every word it changed and runs rx_frame once
+  // every lane has delivered a cycle.
+  localparam int HISTORY = 128;
+  typedef struct {
+    longint unsigned stamp;
+    bit restart;
+    bit reseed;
+    int sync_width;
+    bit valid[16];
+    logic [31:0] word[16];
+    int physical[16];
+    int tx_beat;
+  } history_t;
+  history_t history[HISTORY];
+  logic [31:0] rx_damage[longint unsigned];
+
+  bit rx_on = 0;
+  int rx_width = 16;
+  int rx_phase = 0;
+  logic [511:0] rx_beat;
+  bit rx_beat_unknown = 0;
+  int rx_beat_tx = -1;
+  bit rx_in_window = 0;
+  int rx_window_beats = 0;
+  logic [2047:0] rx_window;
+  bit rx_window_unknown = 0;
+  int rx_window_tx = -1;
   bit rx_discarding = 0;
-  bit release_unsure = 0;
-  int zero_cycles = 0;
-  bit beat_zero = 0;
+  int rx_zero_beats = 0;
+  int rx_error_run = 0;
+  logic [7:0] rx_expected = 8'd0;
+
+  int unsigned rx_windows = 0;
   int unsigned rx_crc_errors = 0;
-  int unsigned rx_crc_ambiguous = 0;
+  int unsigned rx_crc_after_request = 0;
+  int unsigned rx_retrain_requests = 0;
+  int unsigned rx_accepted = 0;
+  int unsigned rx_late_windows = 0;
+  int unsigned rx_false_windows = 0;
+  int unsigned rx_garbled_windows = 0;
   int unsigned naks_delivered = 0;
   int unsigned naks_into_discard = 0;
 
@@ -154,10 +210,6 @@ module tb_lane_mon (
   int unsigned replayed_flits = 0;
   int unsigned flits_corrupted = 0;
 
-  // A lane the lane model kills from a cycle on damages every flit that uses it
-  int dead_lane = -1;
-  longint dead_from = 0;
-  int unsigned dead_lane_crc_errors = 0;
   int unsigned syncs = 0;
   int unsigned aligns = 0;
   int unsigned width_changes = 0;
@@ -359,15 +411,6 @@ module tb_lane_mon (
         8'(seq - last_data_seq) < 8'd32 && 8'(next_seq - seq) <= 8'd32;
   endfunction
 
-  // Four zero beats end the discard; a run under eight leaves it open to the CRC latency
-  function automatic void release_zero_run(int repeat_count);
-    if (rx_discarding && zero_cycles >= 4 * repeat_count) begin
-      rx_discarding  = 0;
-      release_unsure = 1;
-    end
-    if (zero_cycles >= 8 * repeat_count) release_unsure = 0;
-  endfunction
-
   // Width of a flit from its first word: a replayed data flit keeps the width it first went at,
   // a new one takes the width after the last LM, and a control flit the width on the wire
   function automatic int width_of_flit(logic [31:0] first_word);
@@ -383,7 +426,6 @@ module tb_lane_mon (
     logic [7:0] seq = first_word[15:8];
     logic [7:0] ack = first_word[23:16];
     bit replay_head;
-    bit framed = !rx_discarding;
     replay_head = kind == 1 && seq != next_seq && 8'(next_seq - seq) <= 8'd32 &&
         seq != 8'(last_data_seq + 8'd1) && !replay_skip(seq);
     flit_dropped = 0;
@@ -409,25 +451,63 @@ module tb_lane_mon (
     // a flit that fails CRC and NAKs with an ACK below it, then takes the data flit after four
     // zero beats. The flip lands 8 + nak_ahead cycles back, within the lane delay.
     if (nak_ahead >= 0 && kind == 1 && seq == next_seq && width == 16 &&
-        idle_cycles >= 8 + nak_ahead && framed) begin
+        idle_cycles >= 8 + nak_ahead) begin
       flip_t flip;
       flip.when = cycle - longint'(8 + nak_ahead);
       flip.lane = logical_to_physical[0];
       flip.mask = 32'h0000_0002;
       flip_queue.push_back(flip);
       naks_ahead++;
-      rx_crc_errors++;
-      if (release_unsure) rx_crc_ambiguous++;
       directed_corruptions++;
       nak_ahead = -1;
     end
 
-    if (drop_flits != 0 && drop_kinds[kind] &&
-        (drop_ack_from < 0 || 8'(ack - 8'(drop_ack_from)) < 8'd128)) begin
+    // False start right before a run, placed once the second flit of the run begins
+    if (idle_cycles > 0) run_first = longint'(cycle);
+    else if (false_start_run > 0 && width == 16 && run_first >= 0 &&
+             longint'(cycle) == run_first + 4) begin
+      flip_t flip;
+      flip.when = longint'(run_first) - 1;
+      flip.lane = logical_to_physical[0];
+      flip.mask = 32'h0000_0002;
+      flip_queue.push_back(flip);
+      false_starts_made++;
+      false_start_run--;
+      directed_corruptions++;
+    end
+
+    // Slip chosen at the end of the previous flit, placed now that this one follows it
+    if (slip_start >= 0) begin
+      if (longint'(cycle) == slip_start + 4 && width == 16) begin
+        flip_t flip;
+        flip.when = longint'(slip_start);
+        flip.lane = logical_to_physical[0];
+        flip.mask = {24'h0, slip_type};
+        flip_queue.push_back(flip);
+        slips_made++;
+        slip_flits--;
+        directed_corruptions++;
+        tb_note($sformatf("%s type byte of the flit at cycle %0d zeroed", name, slip_start));
+      end
+      slip_start = -1;
+    end
+
+    if (delay_cycles > 0 && !delay_on && kind == delay_kind && width == 16) begin
+      delay_on = 1;
+      delays_made++;
+      for (int d = 0; d < delay_cycles; d++) delay_line.push_back('0);
+      tb_note($sformatf("%s flits delayed by %0d cycles from a flit of kind %0d", name,
+                        delay_cycles, kind));
+    end
+
+    if ((drop_flits != 0 && drop_kinds[kind] &&
+         (drop_ack_from < 0 || 8'(ack - 8'(drop_ack_from)) < 8'd128)) ||
+        (drop_seq >= 0 && kind == 1 && seq == 8'(drop_seq))) begin
+      if (drop_seq >= 0 && kind == 1 && seq == 8'(drop_seq)) drop_seq = -1;
+      else if (drop_flits > 0) drop_flits--;
       flit_dropped = 1;
       flits_dropped++;
       if (kind == 3) naks_dropped++;
-      if (drop_flits > 0) drop_flits--;
       return;
     end
 
@@ -439,7 +519,7 @@ module tb_lane_mon (
     end
     if (corrupt_burst > 0) begin
       flit_corrupted = 1;
-      if (framed) corrupt_burst--;
+      corrupt_burst--;
       directed_corruptions++;
     end
     if (corrupt_seq >= 0 && kind == 1 && seq == 8'(corrupt_seq)) begin
@@ -458,16 +538,6 @@ module tb_lane_mon (
       directed_corruptions++;
     end
 
-    if (!flit_corrupted && framed && dead_lane >= 0 && longint'(cycle) >= dead_from) begin
-      for (int l = 0; l < width; l++) begin
-        if (logical_to_physical[l] == dead_lane) begin
-          dead_lane_crc_errors++;
-          rx_discarding = 1;
-          break;
-        end
-      end
-    end
-
     if (flit_corrupted) begin
       flip_t flip;
       int repeat_count = 16 / width;
@@ -481,15 +551,6 @@ module tb_lane_mon (
       flip_queue.push_back(flip);
       flits_corrupted++;
       corrupted_kind[kind]++;
-      if (framed) begin
-        rx_crc_errors++;
-        if (release_unsure) rx_crc_ambiguous++;
-        rx_discarding = 1;
-      end
-    end else if (kind == 3) begin
-      // A discarding receiver still applies a good control flit, so every intact NAK arrives
-      naks_delivered++;
-      if (!framed) naks_into_discard++;
     end
   endfunction
 
@@ -613,12 +674,190 @@ module tb_lane_mon (
     end
   endfunction
 
+  // Slip candidate: a data flit sent whole, zero at wire byte 64 and not at wire byte 128
+  function automatic void choose_slip();
+    if (slip_flits <= 0 || width != 16 || flit[1:0] != 2'd1 || flit_corrupted || flit_dropped ||
+        delay_on)
+      return;
+    if (flit_byte(64) == 8'h00 && flit_byte(128) != 8'h00) begin
+      slip_start = longint'(flit_start);
+      slip_type  = flit_byte(0);
+    end
+  endfunction
+
+  // The delay line replaces each word on the wire by the one sent delay_cycles earlier
+  function automatic void run_delay_line(logic [31:0] word[16], bit word_valid[16], bit idle);
+    logic [511:0] now = '0;
+    logic [511:0] out;
+    bit whole = width == 16;
+    for (int l = 0; l < 16; l++) begin
+      whole &= word_valid[l];
+      now[32*l+:32] = word[l];
+    end
+    if (!whole) begin
+      bit pending = 0;
+      foreach (delay_line[d]) pending |= delay_line[d] != '0;
+      if (pending) tb_error($sformatf("%s delayed flits lost when the lanes left data mode", name));
+      delay_on = 0;
+      delay_line.delete();
+      return;
+    end
+    if (idle && idle_cycles >= delay_cycles + delay_idle_min) begin
+      delay_on = 0;
+      delay_line.delete();
+      delay_cycles = 0;
+      return;
+    end
+    delay_line.push_back(now);
+    out = delay_line.pop_front();
+    for (int l = 0; l < 16; l++) begin
+      if (out[32*l+:32] != now[32*l+:32]) begin
+        flip_t flip;
+        flip.when = cycle;
+        flip.lane = logical_to_physical[l];
+        flip.mask = out[32*l+:32] ^ now[32*l+:32];
+        flip_queue.push_back(flip);
+      end
+    end
+  endfunction
+
+  function automatic void record_history(bit restart, bit reseed, int sync_width,
+                                         logic [31:0] word[16], bit word_valid[16], int tx_beat);
+    history_t entry;
+    entry.stamp = cycle;
+    entry.restart = restart;
+    entry.reseed = reseed;
+    entry.sync_width = sync_width;
+    for (int l = 0; l < 16; l++) begin
+      entry.valid[l] = word_valid[l];
+      entry.word[l] = word_valid[l] ? word[l] : 32'h0;
+      entry.physical[l] = logical_to_physical[l];
+    end
+    entry.tx_beat = tx_beat;
+    history[cycle%HISTORY] = entry;
+  endfunction
+
+  function automatic bit window_crc_good(logic [2047:0] window);
+    logic [31:0] crc_low = tb_crc32(window, 0, 124, 0);
+    logic [31:0] crc_high = tb_crc32(window, 128, 124, crc_low);
+    return window[8*124+:32] == crc_low && window[8*252+:32] == crc_high;
+  endfunction
+
+  function automatic void rx_window_done();
+    logic [7:0] kind = {6'b0, rx_window[1:0]};
+    logic [7:0] seq = rx_window[15:8];
+    bit good = !rx_window_unknown && window_crc_good(rx_window);
+    rx_windows++;
+    if (rx_window_tx == 2) rx_late_windows++;
+    if (rx_window_tx < 0) rx_false_windows++;
+    if (rx_window_unknown) rx_garbled_windows++;
+    if (!good) begin
+      rx_crc_errors++;
+      rx_discarding = 1;
+      rx_zero_beats = 0;
+      rx_error_run++;
+      if (rx_error_run == 8) rx_retrain_requests++;
+      if (rx_error_run > 8) rx_crc_after_request++;
+      if (trace)
+        tb_note($sformatf("%s far receiver: CRC error in a window of type %h from tx beat %0d",
+                          name, rx_window[7:0], rx_window_tx));
+      return;
+    end
+    rx_error_run = 0;
+    if (kind == 3) begin
+      naks_delivered++;
+      if (rx_discarding) naks_into_discard++;
+    end
+    if (kind == 1 && !rx_discarding && seq == rx_expected) begin
+      rx_expected++;
+      rx_accepted++;
+      if (lm_width[seq] != 0) rx_width = lm_width[seq];
+    end
+  endfunction
+
+  function automatic void rx_beat_done();
+    bit zero_type = rx_beat[7:0] == 8'h00;
+    if (!rx_in_window && !zero_type) begin
+      rx_in_window = 1;
+      rx_window_beats = 0;
+      rx_window_unknown = 0;
+      rx_window_tx = rx_beat_tx;
+    end
+    if (zero_type) begin
+      rx_zero_beats++;
+      if (rx_zero_beats >= 4) rx_discarding = 0;
+    end else rx_zero_beats = 0;
+    if (rx_in_window) begin
+      rx_window[512*rx_window_beats+:512] = rx_beat;
+      rx_window_unknown |= rx_beat_unknown;
+      rx_window_beats++;
+      if (rx_window_beats == 4) begin
+        rx_in_window = 0;
+        rx_window_done();
+      end
+    end
+  endfunction
+
+  // One cycle at the far receiver. Lanes under the receiver's width that carry no data here
+  // give words we cannot know, and a window holding one counts as a CRC error.
+  function automatic void rx_frame(longint unsigned stamp);
+    history_t entry = history[stamp%HISTORY];
+    int repeat_count;
+    logic [31:0] damage[18];
+    if (entry.stamp != stamp) return;
+    for (int p = 0; p < LANES; p++) begin
+      longint unsigned key = stamp * LANES + p;
+      damage[p] = '0;
+      if (rx_damage.exists(key)) begin
+        damage[p] = rx_damage[key];
+        rx_damage.delete(key);
+      end
+    end
+    if (entry.restart) begin
+      rx_on = 1;
+      rx_width = entry.sync_width;
+      rx_phase = 0;
+      rx_in_window = 0;
+      rx_discarding = 0;
+      rx_zero_beats = 0;
+      rx_error_run = 0;
+      return;
+    end
+    if (!rx_on) return;
+    if (entry.reseed) begin
+      rx_phase = 0;
+      return;
+    end
+    if (!entry.valid[0]) begin
+      rx_on = 0;
+      rx_in_window = 0;
+      return;
+    end
+    repeat_count = 16 / rx_width;
+    if (rx_phase == 0) begin
+      rx_beat = '0;
+      rx_beat_unknown = 0;
+      rx_beat_tx = entry.tx_beat;
+    end
+    for (int l = 0; l < rx_width; l++) begin
+      int position = l * repeat_count + rx_phase;
+      rx_beat[32*position+:32] = entry.word[l] ^ damage[entry.physical[l]];
+      if (!entry.valid[l]) rx_beat_unknown = 1;
+    end
+    rx_phase++;
+    if (rx_phase == repeat_count) begin
+      rx_phase = 0;
+      rx_beat_done();
+    end
+  endfunction
+
   function automatic void restart_tracking();
     next_seq = 8'd0;
     last_data_seq = 8'hFF;
     message_left = 0;
     width_change_pending = 0;
     for (int s = 0; s < 256; s++) sent_valid[s] = 0;
+    rx_expected = 8'd0;
     reinit_pending = 0;
   endfunction
 
@@ -631,9 +870,11 @@ module tb_lane_mon (
     bit reseed_blocked;
     int reseed_lanes;
     int repeat_count;
+    int tx_beat;
 
     for (int l = 0; l < 16; l++) word_valid[l] = 0;
     synced = 0;
+    tx_beat = -1;
     lane_zero_synced = 0;
 
     // SYNC on the lanes of a new width while they are in data mode, the others falling to zero,
@@ -780,8 +1021,6 @@ module tb_lane_mon (
       wire_width = width;
       for (int s = 0; s < 256; s++) seq_width[s] = width;
       in_flit = 0;
-      rx_discarding = 0;
-      release_unsure = 0;
       idle_cycles = 0;
     end
 
@@ -834,8 +1073,16 @@ module tb_lane_mon (
               tb_note($sformatf("%s data flit %0d sent again in idle beats", name, last_data_flit[15:8]));
             end
             idle_cycles++;
-            zero_cycles++;
-            release_zero_run(repeat_count);
+            if (false_start_gap > 0 && repeat_count == 1 && idle_cycles == 12) begin
+              flip_t flip;
+              flip.when = cycle - 64'd8;
+              flip.lane = logical_to_physical[0];
+              flip.mask = 32'h0000_0001;
+              flip_queue.push_back(flip);
+              false_starts_made++;
+              false_start_gap--;
+              directed_corruptions++;
+            end
             for (int l = 1; l < width; l++) begin
               if (word[l] != 32'h0) begin
                 tb_error($sformatf("%s idle beat with word %h on logical lane %0d", name, word[l], l
@@ -862,17 +1109,12 @@ module tb_lane_mon (
             end
           end
 
-          // Zero type bytes seen by the far receiver, counted from the end of a damaged flit
-          if (phase == 0) beat_zero = flit_dropped || word[0][7:0] == 8'h00;
-          if (flit_corrupted) zero_cycles = 0;
-          else if (beat_zero) zero_cycles++;
-          else zero_cycles = 0;
-          release_zero_run(repeat_count);
-
+          tx_beat = beat;
           flit_cycle++;
           if (flit_cycle == 4 * repeat_count) begin
             in_flit = 0;
             flit_done();
+            choose_slip();
           end
         end
       end
@@ -880,6 +1122,10 @@ module tb_lane_mon (
       flit_cut($sformatf("logical lane 0 left data mode inside a flit at x%0d", width));
       in_flit = 0;
     end
+
+    if (delay_on) run_delay_line(word, word_valid, tx_beat < 0 && !in_flit);
+    record_history(lane_zero_synced, reseed, lane_zero_synced ? width : wire_width, word,
+                   word_valid, tx_beat);
 
     cycle <= cycle + 1;
   end

@@ -1399,6 +1399,8 @@ task automatic run_test(input string name);
     "width_both": test_width_both();
     "width_replay_lm": test_width_replay_lm();
     "nak_cross": test_nak_cross();
+    "frame_slip": test_frame_slip();
+    "frame_false_start": test_frame_false_start();
     "width_cross": test_width_cross();
     "retry_sparse": test_retry_sparse();
     "qchan_stalled_sink": test_qchan_stalled_sink();

@@ -42,6 +42,17 @@ function automatic void check_range(string what, longint seen, longint low, long
     tb_error($sformatf("%s reads %0d, expected %0d to %0d", what, seen, low, high));
 endfunction
 
+// CD_CRC_ERRS against the windows the monitor framed for that die's receiver. Errors after the
+// eighth in a row come after the receiver's own retrain request, and the specification does not
+// time when that request ends data mode, so only those may go uncounted.
+function automatic void check_crc_errors(string die, longint seen, bit from_b);
+  int unsigned framed = from_b ? lane_ba.mon.rx_crc_errors : lane_ab.mon.rx_crc_errors;
+  int unsigned late = from_b ? lane_ba.mon.rx_crc_after_request : lane_ab.mon.rx_crc_after_request;
+  $display("RESULT counters die=%s CD_CRC_ERRS=%0d expected=%0d (%0d after a retrain request)",
+           die, seen, framed, late);
+  check_range($sformatf("%s CD_CRC_ERRS", die), seen, framed - late, framed);
+endfunction
+
 // Retry counters of both dies against what the lane models did, once all traffic has drained.
 // The flit and NAK counts are exact; CRC errors allow for the receiver's CRC latency after a
 // discard ends, and a replay is bounded by the events that can start one.
@@ -54,10 +65,10 @@ task automatic check_retry_counters(output link_counters_t a, output link_counte
   $display("RESULT counters B: tx_flits %0d rx_flits %0d crc %0d naks_tx %0d naks_rx %0d replays %0d retrains %0d timeouts %0d",
            b.tx_flits, b.rx_flits, b.crc_errors, b.naks_tx, b.naks_rx, b.replays, b.retrains,
            b.timeouts);
-  $display("RESULT injected A->B: corrupted %0d framed %0d (%0d unsure) dropped %0d; B->A: corrupted %0d framed %0d (%0d unsure) dropped %0d",
-           lane_ab.mon.flits_corrupted, lane_ab.mon.rx_crc_errors, lane_ab.mon.rx_crc_ambiguous,
-           lane_ab.mon.flits_dropped, lane_ba.mon.flits_corrupted, lane_ba.mon.rx_crc_errors,
-           lane_ba.mon.rx_crc_ambiguous, lane_ba.mon.flits_dropped);
+  $display("RESULT injected A->B: corrupted %0d dropped %0d framed %0d failed %0d; B->A: corrupted %0d dropped %0d framed %0d failed %0d",
+           lane_ab.mon.flits_corrupted, lane_ab.mon.flits_dropped, lane_ab.mon.rx_windows,
+           lane_ab.mon.rx_crc_errors, lane_ba.mon.flits_corrupted, lane_ba.mon.flits_dropped,
+           lane_ba.mon.rx_windows, lane_ba.mon.rx_crc_errors);
 
   check_range("A CD_TX_FLITS", a.tx_flits, lane_ab.mon.data_flits, lane_ab.mon.data_flits);
   check_range("B CD_TX_FLITS", b.tx_flits, lane_ba.mon.data_flits, lane_ba.mon.data_flits);
@@ -65,10 +76,8 @@ task automatic check_retry_counters(output link_counters_t a, output link_counte
               lane_ab.mon.data_flits - lane_ab.mon.replayed_flits);
   check_range("A CD_RX_FLITS", a.rx_flits, lane_ba.mon.data_flits - lane_ba.mon.replayed_flits,
               lane_ba.mon.data_flits - lane_ba.mon.replayed_flits);
-  check_range("B CD_CRC_ERRS", b.crc_errors, lane_ab.mon.rx_crc_errors - lane_ab.mon.rx_crc_ambiguous,
-              lane_ab.mon.rx_crc_errors);
-  check_range("A CD_CRC_ERRS", a.crc_errors, lane_ba.mon.rx_crc_errors - lane_ba.mon.rx_crc_ambiguous,
-              lane_ba.mon.rx_crc_errors);
+  check_crc_errors("B", b.crc_errors, 0);
+  check_crc_errors("A", a.crc_errors, 1);
   check_range("A CD_NAKS_TX", a.naks_tx, lane_ab.mon.naks, lane_ab.mon.naks);
   check_range("B CD_NAKS_TX", b.naks_tx, lane_ba.mon.naks, lane_ba.mon.naks);
   check_range("A CD_NAKS_RX", a.naks_rx, lane_ba.mon.naks_delivered, lane_ba.mon.naks_delivered);
@@ -199,8 +208,12 @@ endtask
 
 // A data flit is damaged in each direction at once under traffic both ways, so each NAK reaches
 // a receiver that is discarding after its own error. Both must replay on the NAK, not the timer.
+// Raw flits keep both directions back to back, so no idle run ends a discard early, and the
+// damage is repeated until one round shows both NAKs arriving into a discard.
 task automatic test_nak_cross();
   bit ok;
+  bit reached = 0;
+  int rounds = 0;
   link_counters_t a;
   link_counters_t b;
   reset_both();
@@ -208,25 +221,125 @@ task automatic test_nak_cross();
   die_b.apb.apb_write(CD_RTX_CFG, 32'h0808_0FA0);
   bring_up(link_config(), ok);
   if (!ok) return;
-  start_link_traffic(32);
+  die_a.flit_src.flit_send(1200);
+  die_b.flit_src.flit_send(1200);
   wait_lclk(400);
-  lane_ab.mon.corrupt_next_data = 1;
-  lane_ba.mon.corrupt_next_data = 1;
-  tb_note("one data flit is damaged in each direction");
+  while (!reached && rounds < 8) begin
+    int unsigned into_ab = lane_ab.mon.naks_into_discard;
+    int unsigned into_ba = lane_ba.mon.naks_into_discard;
+    lane_ab.mon.corrupt_next_data = 1;
+    lane_ba.mon.corrupt_next_data = 1;
+    tb_note("one data flit is damaged in each direction");
+    wait_lclk(500);
+    reached = lane_ab.mon.naks_into_discard > into_ab && lane_ba.mon.naks_into_discard > into_ba;
+    rounds++;
+  end
   drain_and_check_counters(a, b);
-  $display("RESULT nak_cross naks_rx=%0d/%0d replays=%0d/%0d timeouts=%0d/%0d into_discard=%0d/%0d",
-           a.naks_rx, b.naks_rx, a.replays, b.replays, a.timeouts, b.timeouts,
+  $display("RESULT nak_cross rounds=%0d naks_rx=%0d/%0d replays=%0d/%0d timeouts=%0d/%0d into_discard=%0d/%0d",
+           rounds, a.naks_rx, b.naks_rx, a.replays, b.replays, a.timeouts, b.timeouts,
            lane_ab.mon.naks_into_discard, lane_ba.mon.naks_into_discard);
-  if (lane_ab.mon.naks_into_discard == 0 || lane_ba.mon.naks_into_discard == 0)
-    tb_error("the NAKs did not both meet a discarding receiver, so the case was not reached");
-  if (a.naks_rx != 1 || b.naks_rx != 1)
-    tb_error($sformatf("CD_NAKS_RX reads %0d at A and %0d at B, expected 1 and 1", a.naks_rx,
-                       b.naks_rx));
+  if (!reached)
+    tb_error("the NAKs of one round did not both meet a discarding receiver, so the case was not reached");
   if (a.replays == 0 || b.replays == 0) tb_error("a die did not replay after the crossing NAKs");
   if (a.timeouts != 0 || b.timeouts != 0)
     tb_error($sformatf("CD_TIMEOUTS reads %0d at A and %0d at B: recovery waited for the timer",
                        a.timeouts, b.timeouts));
   if (a.retrains != 0 || b.retrains != 0) tb_error("crossing NAKs caused a retrain");
+endtask
+
+// A data flit whose beat 1 starts with a zero byte loses its type byte, so the far receiver
+// frames the window two beats late, from the second half of that flit into the first half of
+// the next. Raw flits with half their bytes zero give such flits, and AXI and stream traffic
+// run beside them. The window must fail CRC and the replay must deliver everything once.
+task automatic test_frame_slip();
+  bit ok;
+  link_counters_t a;
+  link_counters_t b;
+  reset_both();
+  bring_up(link_config(), ok);
+  if (!ok) return;
+  die_a.flit_src.zero_byte_pct = 50;
+  die_b.flit_src.zero_byte_pct = 50;
+  for (int round = 0; round < 4; round++) begin
+    int unsigned made_ab = lane_ab.mon.slips_made;
+    int unsigned made_ba = lane_ba.mon.slips_made;
+    int waited = 0;
+    start_mixed_traffic(8, 2, 60);
+    wait_lclk(200);
+    lane_ab.mon.slip_flits = 1;
+    if (round % 2) lane_ba.mon.slip_flits = 1;
+    while ((lane_ab.mon.slip_flits > 0 || lane_ba.mon.slip_flits > 0) && waited < 20000) begin
+      if (die_a.flit_src.idle()) die_a.flit_src.flit_send(20);
+      if (die_b.flit_src.idle()) die_b.flit_src.flit_send(20);
+      wait_lclk(1);
+      waited++;
+    end
+    lane_ab.mon.slip_flits = 0;
+    lane_ba.mon.slip_flits = 0;
+    drain(DRAIN_CYCLES, ok);
+    if (!ok) return;
+    $display("RESULT frame_slip round %0d slips=%0d/%0d late_windows=%0d/%0d", round,
+             lane_ab.mon.slips_made - made_ab, lane_ba.mon.slips_made - made_ba,
+             lane_ab.mon.rx_late_windows, lane_ba.mon.rx_late_windows);
+  end
+  wait_lclk(500);
+  check_retry_counters(a, b);
+  $display("RESULT frame_slip slips=%0d/%0d late_windows=%0d/%0d crc=%0d/%0d naks_tx=%0d/%0d replays=%0d/%0d",
+           lane_ab.mon.slips_made, lane_ba.mon.slips_made, lane_ab.mon.rx_late_windows,
+           lane_ba.mon.rx_late_windows, b.crc_errors, a.crc_errors, b.naks_tx, a.naks_tx,
+           a.replays, b.replays);
+  if (lane_ab.mon.slips_made != 4 || lane_ba.mon.slips_made != 2)
+    tb_error("fewer type bytes were zeroed than planned, so the case was not reached");
+  if (lane_ab.mon.rx_late_windows < lane_ab.mon.slips_made ||
+      lane_ba.mon.rx_late_windows < lane_ba.mon.slips_made)
+    tb_error("a zeroed type byte did not make the far receiver frame two beats late");
+  expect_no_retrain("frame_slip");
+endtask
+
+// An idle beat's type byte is hit, once in a gap of twelve idle beats and once right before a
+// back-to-back run of flits, in each direction. The false window must fail CRC, and nothing may
+// be lost, duplicated or reordered.
+task automatic test_frame_false_start();
+  bit ok;
+  link_counters_t a;
+  link_counters_t b;
+  reset_both();
+  bring_up(link_config(), ok);
+  if (!ok) return;
+  for (int round = 0; round < 4; round++) begin
+    int waited = 0;
+    if (round % 2) begin
+      lane_ab.mon.false_start_run = 1;
+      lane_ba.mon.false_start_run = 1;
+    end else begin
+      lane_ab.mon.false_start_gap = 1;
+      lane_ba.mon.false_start_gap = 1;
+    end
+    start_mixed_traffic(8, 2, 8);
+    while ((lane_ab.mon.false_start_gap + lane_ab.mon.false_start_run +
+            lane_ba.mon.false_start_gap + lane_ba.mon.false_start_run) > 0 && waited < 20000) begin
+      wait_lclk(1);
+      waited++;
+    end
+    drain(DRAIN_CYCLES, ok);
+    if (!ok) return;
+    wait_lclk(300);
+  end
+  lane_ab.mon.false_start_gap = 0;
+  lane_ab.mon.false_start_run = 0;
+  lane_ba.mon.false_start_gap = 0;
+  lane_ba.mon.false_start_run = 0;
+  wait_lclk(500);
+  check_retry_counters(a, b);
+  $display("RESULT frame_false_start made=%0d/%0d false_windows=%0d/%0d crc=%0d/%0d",
+           lane_ab.mon.false_starts_made, lane_ba.mon.false_starts_made,
+           lane_ab.mon.rx_false_windows, lane_ba.mon.rx_false_windows, b.crc_errors, a.crc_errors);
+  if (lane_ab.mon.false_starts_made != 4 || lane_ba.mon.false_starts_made != 4)
+    tb_error("fewer idle beats were hit than planned, so the case was not reached");
+  if (lane_ab.mon.rx_false_windows < lane_ab.mon.false_starts_made ||
+      lane_ba.mon.rx_false_windows < lane_ba.mon.false_starts_made)
+    tb_error("a hit idle beat did not make the far receiver frame a window");
+  expect_no_retrain("frame_false_start");
 endtask
 
 // Directed cases from the retry model, one per line of the case file
@@ -257,6 +370,12 @@ task automatic prepare_case();
   lane_ab.mon.corrupt_next_data = 0;
   lane_ab.mon.nak_ahead = -1;
   lane_ba.mon.corrupt_after_nak = 0;
+  lane_ab.mon.delay_cycles = 0;
+  lane_ba.mon.delay_cycles = 0;
+  lane_ab.mon.delay_idle_min = 6;
+  lane_ba.mon.delay_idle_min = 6;
+  lane_ab.mon.drop_seq = -1;
+  lane_ba.mon.drop_seq = -1;
 endtask
 
 // STANDBY off and an idle time of 2,048 cycles, because a narrowed transmitter returns to x16
@@ -427,44 +546,42 @@ task automatic case_nak_spent_replay_garbled();
   expect_no_retrain("nak_spent_replay_garbled");
 endtask
 
-// A two-flit write from A with an idle beat ahead of it damaged into a flit header, so B NAKs
-// with an ACK below both flits and ACKs both about twelve cycles later. The distance of the fake
-// header is swept until that ACK meets A's replay after its first flit; a second write follows.
+// A raw flit from A (two data flits) with an idle beat ahead of it damaged into a flit header,
+// so B NAKs with an ACK below both flits and ACKs both about twelve cycles later. B's NAK is
+// held back on the lanes, which brings A's replay closer to that ACK. The distance of the fake
+// header and the hold are swept until the ACK meets A's replay after its first flit.
 task automatic case_replay_cut_by_ack();
   bit ok;
   int rounds = 0;
-  int unsigned two_flit_cuts;
+  int ahead_used = -1;
+  int hold_used = -1;
   bring_up_case(WPOL_NEVER, WPOL_NEVER, 0, ok);
   if (!ok) return;
+  lane_ba.mon.delay_idle_min = 2;
+  lane_ba.mon.delay_kind = 3;
   wait_lclk(500);
   for (int ahead = 0; ahead <= 5 && lane_ab.mon.replays_cut == 0; ahead++) begin
-    for (int follow = 0; follow < 3 && lane_ab.mon.replays_cut == 0; follow++) begin
+    for (int hold = 0; hold <= 12 && lane_ab.mon.replays_cut == 0; hold += 2) begin
       int unsigned made = lane_ab.mon.naks_ahead;
       lane_ab.mon.nak_ahead = ahead;
-      die_a.axi.axi_write(8'd1, REGION_BASIC + 48'(rounds * 512), 3, 6, BURST_INCR);
-      wait_lclk(80 - 30 * follow);
-      die_a.axi.axi_write(8'd2, REGION_BASIC + 48'(rounds * 512 + 256), 0, 6, BURST_INCR);
+      lane_ba.mon.delay_cycles = hold;
+      die_a.flit_src.flit_send(1);
       wait_lclk(600);
       lane_ab.mon.nak_ahead = -1;
+      if (!lane_ba.mon.delay_on) lane_ba.mon.delay_cycles = 0;
       rounds++;
-      if (lane_ab.mon.naks_ahead == made) tb_note("no idle run ahead of the write, round repeated");
+      if (lane_ab.mon.naks_ahead == made) tb_note("no idle run ahead of the raw flit");
+      if (lane_ab.mon.replays_cut != 0) begin
+        ahead_used = ahead;
+        hold_used  = hold;
+      end
     end
   end
-  two_flit_cuts = lane_ab.mon.replays_cut;
-
-  // Failing that, A streams nine flits, so B's ACKs keep arriving during the replay
-  for (int ahead = 0; ahead <= 5 && lane_ab.mon.replays_cut == 0; ahead++) begin
-    lane_ab.mon.nak_ahead = ahead;
-    die_a.stream_src.stream_send(8'd4, 8'd1, 8'd0, 2048);
-    wait_lclk(800);
-    lane_ab.mon.nak_ahead = -1;
-    rounds++;
-  end
   drain(DRAIN_CYCLES, ok);
-  $display("RESULT model_cases replay_cut_by_ack rounds=%0d naks_made=%0d replays=%0d cut=%0d two_flit_cut=%0d min_gap_beats=%0d",
-           rounds, lane_ab.mon.naks_ahead, lane_ab.mon.replays, lane_ab.mon.replays_cut,
-           two_flit_cuts, lane_ab.mon.min_replay_gap);
-  if (lane_ab.mon.naks_ahead == 0) tb_error("no NAK was made ahead of a write, so the case was not reached");
+  $display("RESULT model_cases replay_cut_by_ack rounds=%0d naks_made=%0d holds=%0d replays=%0d cut=%0d ahead=%0d hold=%0d min_gap_beats=%0d",
+           rounds, lane_ab.mon.naks_ahead, lane_ba.mon.delays_made, lane_ab.mon.replays,
+           lane_ab.mon.replays_cut, ahead_used, hold_used, lane_ab.mon.min_replay_gap);
+  if (lane_ab.mon.naks_ahead == 0) tb_error("no NAK was made ahead of a raw flit, so the case was not reached");
   if (lane_ab.mon.replays_cut == 0)
     tb_error("no replay was cut short by an ACK, so the case was not reached");
   if (lane_ab.mon.short_replay_gaps != 0)

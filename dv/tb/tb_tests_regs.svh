@@ -650,7 +650,6 @@ task automatic check_counters(output logic [31:0] a_values[COUNTER_REGS],
     int unsigned naks_sent = d ? lane_ba.mon.naks : lane_ab.mon.naks;
     int unsigned naks_in = d ? lane_ab.mon.naks - lane_ab.mon.corrupted_kind[3]
                              : lane_ba.mon.naks - lane_ba.mon.corrupted_kind[3];
-    int unsigned crc_in = d ? lane_ab.mon.flits_corrupted : lane_ba.mon.flits_corrupted;
     int unsigned replays = d ? lane_ba.mon.replays : lane_ab.mon.replays;
     int unsigned retrains = (d ? lane_ba.mon.trainings : lane_ab.mon.trainings) - 1;
     v = d ? b_values : a_values;
@@ -660,16 +659,7 @@ task automatic check_counters(output logic [31:0] a_values[COUNTER_REGS],
     end
     compare_counter(die, "CD_TX_FLITS", v[10], tx_flits);
     compare_counter(die, "CD_RX_FLITS", v[11], rx_new);
-    if (d && lane_ab.mon.dead_lane_crc_errors > 0) begin
-      // The receiver stops counting once its retrain request takes effect, which the
-      // specification does not time, so a dead lane only bounds the count
-      int unsigned dead = lane_ab.mon.dead_lane_crc_errors;
-      $display("RESULT counters die=B CD_CRC_ERRS=%0d expected=%0d..%0d", v[12], crc_in + 1,
-               crc_in + dead);
-      if (v[12] <= crc_in || v[12] > crc_in + dead)
-        tb_error($sformatf("die B CD_CRC_ERRS reads %0d, the monitors allow %0d to %0d", v[12],
-                           crc_in + 1, crc_in + dead));
-    end else compare_counter(die, "CD_CRC_ERRS", v[12], crc_in);
+    check_crc_errors(die, v[12], !d);
     compare_counter(die, "CD_NAKS_TX", v[13], naks_sent);
     compare_counter(die, "CD_NAKS_RX", v[14], naks_in);
     compare_counter(die, "CD_REPLAYS", v[15], replays);
@@ -691,14 +681,6 @@ task automatic test_reg_counters(input int scenario);
   fork
     count_wakes();
   join_none
-  if (scenario == 3)
-    fork
-      begin
-        wait (lane_ab.fail_lane >= 0);
-        lane_ab.mon.dead_lane = lane_ab.fail_lane;
-        lane_ab.mon.dead_from = lane_ab.fail_cycle;
-      end
-    join_none
   case (scenario)
     1: test_random_mixed();
     2: test_retry_fer();
