@@ -71,7 +71,9 @@ The monitor learns the logical lane of each physical lane from MARKER words, res
 
 At a width switch the transmitter sends SYNC on every lane of the new width while the lanes that leave carry zero. The monitor treats SYNC on logical lane 0 in data mode as a switch and reports an error if another lane in data mode carries anything but SYNC or zero in that cycle. Between a width LM that changes the width and the switch only idle beats may follow, unless a replay goes back to the LM. A retrain cancels a pending change, so an LM replayed after training no longer switches the monitor. A flit that is cut because its lanes leave data mode is judged later: a retrain may cut a flit, because the full replay after it restores every data flit, so the cut is forgiven when ALIGN follows, and it is an error when flits resume, or the lanes restart with SYNC, without training in between.
 
-Flit errors are chosen by the monitor, which sees the flit boundaries. At each flit start it corrupts, with probability FER, one random bit of one random word of an active lane of that flit, and the lane model applies the flip after the monitor. The type byte of each beat is never hit, so the far receiver frames every damaged flit it is not already discarding. The lane delay leaves time to decide on a whole flit before any of it reaches the far die, so the monitor can also drop a flit, by XORing every word with its clear value, which leaves scrambled idle beats on the wire. The directed controls are listed under Link tests.
+Flit errors are chosen by the monitor, which sees the flit boundaries. At each flit start it corrupts, with probability FER, one random bit of one random word of an active lane of that flit, and the lane model applies the flip after the monitor. The type byte of each beat is never hit, so the far receiver frames every damaged flit at its true start. The lane delay leaves time to decide on a whole flit before any of it reaches the far die, so the monitor can also drop a flit, by XORing every word with its clear value, which leaves scrambled idle beats on the wire. The directed controls are listed under Link tests.
+
+The monitor also frames the beats as the far receiver gets them. The lane model reports every word it changed (a flip, a dead lane or a failed lane), and once every lane has delivered a cycle, skew included, the monitor adds that damage to its own clear words and runs the receiver's rule at the receiver's width: outside a flit, a beat with a non-zero type byte starts a four-beat window, discarding or not. A window fails when either CRC field does not match zlib, the second taken over bytes 0 to 123 and 128 to 251. The model discards after a failed window until four beats with a zero type byte have followed, accepts the expected sequence number only when not discarding, and switches its width when it accepts a width LM. A lane under the receiver's width that carries no data at the transmitter (the receiver missed an LM, so the transmitter is narrower) gives a word the model cannot know, and a window holding one counts as a CRC error. A SYNC in data mode restarts the beat phase, and the window in progress is dropped when logical lane 0 leaves data mode for a retrain or STANDBY.
 
 Tests
 -----
@@ -301,7 +303,7 @@ Field                      Effect
 =========================  ==========================================================================
 ``fer``                    corrupt each flit with this probability
 ``corrupt_kind``           corrupt the next flit of this kind once
-``corrupt_burst``          corrupt every flit until the far receiver has framed this many of them
+``corrupt_burst``          corrupt this many flits in a row
 ``corrupt_seq``            corrupt the next transmission of the data flit with this sequence number
 ``corrupt_replay_head``    corrupt the first flit of the next replay
 ``corrupt_next_data``      corrupt the next data flit
@@ -310,29 +312,44 @@ Field                      Effect
 ``drop_kinds``             bit ``k`` selects flits of kind ``k`` for dropping
 ``drop_flits``             number of selected flits to drop, -1 until cleared
 ``drop_ack_from``          drop only flits whose ACK covers this sequence number
+``drop_seq``               drop the next transmission of the data flit with this sequence number
 ``nak_ahead``              turn the idle beat 8 + n beats ahead of the next new data flit into a
                            flit header, so the far receiver NAKs just before that flit and accepts it
+``slip_flits``             zero the type byte of this many data flits whose wire byte 64 is zero and
+                           byte 128 is not and that are followed back to back (x16 only), so the far
+                           receiver frames from the middle of the flit into the next one
+``false_start_gap``        turn the fourth beat of this many idle runs of at least twelve beats into
+                           a flit start (x16 only)
+``false_start_run``        turn the idle beat right before this many back-to-back runs of flits into
+                           a flit start (x16 only)
+``delay_cycles``,          from the next flit of kind ``delay_kind`` on, send every word that many
+``delay_kind``,            cycles late, and end at an idle run that leaves ``delay_idle_min`` idle
+``delay_idle_min``         beats on the wire (six by default, so a replay keeps its gap). The delay
+                           works on the clear words, so the scramblers stay in step
 =========================  ==========================================================================
+
+The raw flit source takes ``zero_byte_pct``, the chance that each byte of a raw flit is zero, so that a test can find flits with the zero bytes a slip needs.
 
 Counters against the monitor
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After a CRC error the far receiver discards everything until it has seen four beats with a zero type byte. The monitor follows the same rule, so it knows which damaged flits the far die frames. A discard that ends after four to seven zero beats is marked unsure, because the receiver may start counting only once its CRC check is done. ``check_retry_counters`` compares both dies after the drain:
+The counters are compared with the far receiver that the monitor frames from the damaged beats (see Lane monitor). ``check_retry_counters`` compares both dies after the drain, and the register counter tests use the same rule for CD_CRC_ERRS:
 
 ================  =============================================================================
 Counter           Expected
 ================  =============================================================================
 CD_TX_FLITS       data flits the monitor saw leave that die, exactly
 CD_RX_FLITS       new (not replayed) data flits of the partner, exactly
-CD_CRC_ERRS       damaged partner flits that the die frames, less those after an unsure discard
+CD_CRC_ERRS       windows the die frames in which a CRC field fails, exactly, except that
+                  errors after the eighth in a row may be missing (see below)
 CD_NAKS_TX        NAK flits the monitor saw leave that die, exactly
-CD_NAKS_RX        partner NAK flits that arrive undamaged, exactly (a discarding receiver still
-                  applies a good control flit)
+CD_NAKS_RX        windows with good CRC fields that carry a NAK, exactly (a discarding
+                  receiver still applies a good control flit)
 CD_REPLAYS        at least one if any flit was replayed, at most NAKs received plus timeouts
                   plus retrains
 ================  =============================================================================
 
-It also checks that every replay follows at least six idle beats. The specification does not say whether the partner of a retrain counts it in CD_RETRAINS, so the tests require one retrain at the die that asked for it and at most one at its partner.
+Eight CRC errors in a row make the receiver request a retrain, and the specification does not say when that request takes its receiver out of data mode, while the monitor frames until ALIGN or zero words arrive from the transmitter. Only then, as with a dead lane, may errors after the eighth be missing from the count. It also checks that every replay follows at least six idle beats. The specification does not say whether the partner of a retrain counts it in CD_RETRAINS, so the tests require one retrain at the die that asked for it and at most one at its partner.
 
 Tests
 ~~~~~
@@ -346,19 +363,19 @@ Tests
      - Expected outcome and result
    * - retry_fer (4, FER=1e-3)
      - 480 packets of 4 KiB each way clean, then again with flit errors both ways (about eight damaged flits each way at 1e-3), and the counters against the monitor. A run in which no flit was damaged in a direction fails, because its goodput would measure nothing
-     - nothing lost, goodput at least 90 percent; passes with 97.8 percent (9 and 8 damaged flits)
+     - nothing lost, goodput at least 90 percent, CD_CRC_ERRS exact; passes with 97.7 percent (7 and 10 damaged flits, each one failed window)
    * - retry_fer (5, FER=1e-2) and (6, FER=1e-2 +WPOL)
      - The same at ten times the error rate, the second with the width policy on. The goodput target is set at 1e-3, so it is only printed
-     - nothing lost, counters match; both fail only on CD_NAKS_RX, which reads fewer NAKs than arrived while the receiver was discarding
+     - nothing lost, counters match; seeds 1 to 6 pass with CD_CRC_ERRS exact (84 to 105 failed windows per die)
    * - retry_burst (1)
      - Eight flits from A in a row fail CRC at B under traffic both ways, so B asks for a retrain, and the full replay follows
-     - one retrain, B's CD_CRC_ERRS reads 8, CD_ERR_STS.RETRAIN set, nothing lost; fails because the retrain is handled as link loss (SLVERR, cut packets)
+     - one retrain, B's CD_CRC_ERRS reads 8, CD_ERR_STS.RETRAIN set, nothing lost; fails because no die requests a retrain, although B counts all eight errors
    * - retry_ack_loss (1)
      - A streams to B. All of B's flits are dropped for 450 cycles, then until A's link leaves ACTIVE
      - first phase at least one timeout and no retrain; second phase exactly eight timeouts, one retrain, nothing lost; fails after the retrain with corrupted stream data
    * - model_cases (1, every case; 2 to 6, one case each with +CASE)
      - The five cases of ``dv/tests/cases/model_cases.txt``, read from the file and run in turn, each with its own reset and training
-     - the outcome written in the file, and each case must show that it was reached (for example that the LM was replayed on two timeouts, or that a replay was cut short); nak_spent_replay_garbled and nak_in_replay_gap pass, the width cases fail on the width switch (below) and replay_cut_by_ack is not reached
+     - the outcome written in the file, and each case must show that it was reached (for example that the LM was replayed on two timeouts, or that a replay was cut short); width_lm_ack_lost, nak_spent_replay_garbled and nak_in_replay_gap pass, width_cross_ack_lost and replay_cut_by_ack are not reached (see the README's known issues)
    * - lane_repair (9, 10, 11 with FAIL_LANE 6, 0, 15)
      - Die A transmit lane dies under traffic, and the link retrains onto a spare
      - x16, nothing lost; fail because the retrain is handled as link loss
@@ -396,14 +413,20 @@ Tests
      - unchanged, at least 90 percent both ways
      - passes with 91.0 percent each way
    * - nak_cross (1)
-     - Traffic both ways at x16 with a replay timeout of 4,000 cycles, and one data flit damaged in each direction at once, so each NAK reaches a receiver that is discarding after its own error
-     - both NAKs met a discarding receiver, CD_NAKS_RX 1 on each die, a replay on each, CD_TIMEOUTS 0, no retrain, nothing lost
+     - Raw flits back to back both ways at x16 with a replay timeout of 4,000 cycles, and one data flit damaged in each direction at once, so each NAK reaches a receiver that is discarding after its own error. The damage is repeated, up to eight rounds, until one round shows both NAKs arriving into a discard
+     - both NAKs of one round met a discarding receiver, counters exact, a replay on each die, CD_TIMEOUTS 0, no retrain, nothing lost
+   * - frame_slip (1)
+     - Raw flits with half their bytes zero beside AXI and stream traffic. In four rounds A to B and two rounds B to A the type byte of a data flit is zeroed whose wire byte 64 is zero and byte 128 is not and which is followed back to back, so the far receiver frames the window two beats late, from the second half of that flit into the first half of the next
+     - every zeroed flit gave a window two beats late, the counters exact (each late window is a CRC error), no retrain, nothing lost, duplicated or reordered
+   * - frame_false_start (1)
+     - Mixed traffic in four bursts. In each direction an idle beat's type byte is hit twice in a gap of twelve idle beats and twice right before a back-to-back run of flits
+     - every hit gave a false window, the counters exact, no retrain, nothing lost, duplicated or reordered
 
 The width tests run with ``CD_PWR_CFG.IDLE`` at 2,048 cycles, because an idle time returns a narrowed transmitter to x16. With the monitor's width switch rules they all fail on the design at the time of writing: the transmitter switches to a new width without SYNC on the lanes of the new width (for example width_replay_lm seed 1, flit 8 after the LM in flit 7), and the retry_fer rows at 1e-2 read fewer NAKs in CD_NAKS_RX than arrived, because a receiver that is discarding does not yet apply a good control flit. Both rows stay known-fail until the matching cd_lan and cd_rtx changes land. In width_lm_ack_lost the case itself is reached: B switches to x8, A replays the LM at x16 on two timeouts, and B's NAK carries an ACK covering the LM.
 
-The replay_cut_by_ack case needs B's ACK of a flit to reach A before A replays that flit. The test turns an idle beat 8 to 13 beats ahead of A's next new flit into a flit header, so B NAKs with an ACK below A's flits and then accepts them, first with a two-flit write and then with a nine-flit stream. Every ACK of flit ``k`` reaches A's lanes 2 to 6 cycles after A started replaying flit ``k`` (seed 5 with ``+FLIT_TRACE``), because the replay follows the first transmission at the same pace one NAK path later, so no replay is ever cut short and the case fails as not reached. The test does not check when a covered flit may still go out, because the specification gives no reaction time for an incoming ACK.
+The replay_cut_by_ack case needs B's ACK of a flit to reach A before A replays that flit. The test turns an idle beat 8 to 13 beats ahead of a raw flit from A (two data flits) into a flit header, so B NAKs with an ACK below both flits and then accepts them. Without more, every ACK of flit ``k`` reaches A's lanes 2 to 6 cycles after A started replaying flit ``k``, because the replay follows the first transmission at the same pace one NAK path later. The test therefore also holds B's NAK back on the lanes by 0 to 12 cycles with the delay line, which leaves B's later flits in place, and sweeps both distances until a replay is cut short. The test does not check when a covered flit may still go out, because the specification gives no reaction time for an incoming ACK.
 
-nak_cross fails on the same missing cd_rtx rule (CD_NAKS_RX 1 where 3 NAKs arrived), and in seed 1 only the NAK from B to A met a discarding receiver, so it needs traffic without idle runs in both directions before it shows the case both ways.
+nak_cross first ran with AXI and stream traffic, whose idle runs of four beats ended a discard before the crossing NAK arrived. It now keeps raw flits going both ways, because back-to-back flits never hold four beats with a zero type byte.
 
 The plusargs ``+WPOL`` (set CD_LINK_CFG.WPOL_EN in tests that train with the default configuration) and ``+CASE`` (run one model case) belong to these tests. Every row was run once with the seeds and plusargs of ``dv/tests/list.txt``, and the results above are from those runs. The figures of the requirements come out as follows.
 

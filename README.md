@@ -18,7 +18,7 @@ These work in the top-level tests named after them (two dies through lane models
 - training over the sideband at x16, x8 and x4, with lane reversal, four words of skew and a dead lane (`bringup_x16`, `bringup_x8`, `bringup_x4`, `bringup_rev_skew_dead`), reaching ACTIVE in about 12,700 link cycles;
 - AXI4 reads and writes end to end with AXI4-Stream packets and raw flits in the same run (`axi_basic`, `random_mixed` seeds 1 to 8, with and without the width policy), 1 KiB write bursts at line rate (`wr_throughput`), RREADY or BREADY held low without blocking the other response (`rready_block`, `bready_block`);
 - 4 KiB stream packets both ways at 91 percent of line rate (`pair_stream_x16`), stream segments that close on an idle timeout (`stream_pause`);
-- CRC-32 on both flit halves checked against zlib on every transmitted flit, go-back-N replay with NAK, replay timer and sequence wrap (`retry_fer` at 1e-3 and 1e-2, `seq_wrap_replay`, `retry_sparse`, `nak_standby`), a retrain after eight consecutive CRC errors or eight timeouts without progress, with nothing lost (`retry_burst`, `retry_ack_loss`), ACK-only control flits (`ack_only`), recovery from a lost credit update (`credit_update_lost`);
+- CRC-32 on both flit halves checked against zlib on every transmitted flit, go-back-N replay with NAK, replay timer and sequence wrap (`retry_fer` at 1e-3 and 1e-2, `seq_wrap_replay`, `retry_sparse`, `nak_standby`), framing after a zeroed type byte or a false flit start, and crossing NAKs (`frame_slip`, `frame_false_start`, `nak_cross`), a retrain after eight timeouts without progress, with nothing lost (`retry_ack_loss`), ACK-only control flits (`ack_only`), recovery from a lost credit update (`credit_update_lost`);
 - lane repair under traffic: a lane that dies is found by the retrain and replaced by a spare at x16 (`lane_repair` with lanes 6, 0 and 15), a second failure takes the second spare and a third falls back to x8 (`lane_repair_multi`);
 - run-time width change by drain and resume, both directions on their own and together, a replay that crosses the width LM, a lane failing in the middle of a change, and the width policy narrowing to x8 and x4 under light load (`width_cross`, `width_both`, `width_replay_lm`, `width_fail`, `width_policy`);
 - transmit STANDBY per direction with every wake cause of the specification, and SLEEP and OFF through the Q-Channel with the partner's agreement over the sideband, started from either die (`pm_residency`, `wake_causes`, `wake_same_cycle`, `qchan_traffic`, `qchan_traffic_off`, `qchan_sleep_both`, `qchan_off_both`, `qchan_replay`, `qchan_replay_accept`, `qchan_remote_wake`, `qchan_partner_busy`, `qchan_stalled_sink`);
@@ -100,12 +100,11 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
 - `rd_throughput`: 71.8 % against 85 %. cd_upk now hands cd_axs the R header beside the first data beat, but on the far side cd_pck takes each R header in a cycle of its own, so a 17-slot message enters at 3.4 slots a cycle against the link's 3.75, and the packer runs dry between flits, which cd_rtx fills with control flits (136 of 1,014 flits from B to A). cd_pck and cd_axm_rstage would have to pass the header beside the first beat too.
-- `reg_counters_fer` seed 4: die B's CD_CRC_ERRS reads 14 where the lane monitor counts 15 damaged flits, of which it framed 14. Whether a damaged flit that the receiver does not frame counts as a CRC error is not settled, and the test does not yet tell the two apart. It passed before `retry_fer` was lengthened to 480 packets.
-- `model_cases` seeds 1 (all five cases), 3 (`width_cross_ack_lost`, a retrain intervenes) and 5 (`replay_cut_by_ack`, each ACK arrives 2 to 6 cycles after the replay of that flit starts, so none is cut), and `nak_cross` (traffic pauses, so the receiver is not discarding when the crossing NAK arrives): the stimulus does not reach the case, and each test fails saying so. The rule for crossing NAKs is in the Murphi model, cd_rtx and its unit test.
+- `retry_burst`: eight A to B flits in a row fail CRC, B's CD_CRC_ERRS reads 8, but neither die requests a retrain (CD_RETRAINS 0, CD_ERR_STS.RETRAIN clear), where the specification asks for one after eight consecutive CRC errors at a receiver. The receiver frames and counts every one of them, also while discarding, so it seems to count only the errors that start a discard towards the retrain. `frame_slip` shows the same with eleven failed windows in a row. The test passed while the lane monitor spread the eight errors over eight discards.
+- `model_cases` seeds 1, 3 (`width_cross_ack_lost`) and 5 (`replay_cut_by_ack`): the stimulus does not reach the case, and each test fails saying so. In `width_cross_ack_lost` the ACK of each width LM got through before the drops began, so no LM was replayed. In `replay_cut_by_ack` B's NAK is held back on the lanes by up to 12 cycles, but A's replay still starts at least 39 idle beats after its flits and no replay is cut short. Seed 1 runs every case in turn and also reports "die B PREADY while arst_n is low" at the start of each case after the first, because the next case's reset fell on the edge at which the APB manager had just seen PREADY, before it dropped PSEL.
 - Unit size: cd_upk has 119,798 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine. Its sub-blocks are each below that, and doc/synthesis.rst gives where the cells go. cd_axs, at 60,058, has no margin.
 - Layout was run for cd_pwr, cd_crd, cd_sbd, cd_reg and cd_trn only. The larger units were not laid out.
 - The gate-level check from X fails on cd_axm, cd_rtx and cd_stm, where narrow fields that a valid qualifies (AXI fields, credit fields, the stream sideband) have no reset and stay X while their valid is low. The check was not run on cd_axs, cd_upk or cd_top, and the top-level test on the `cd_top` netlist was not run.
-- Framing after a bit error: one flipped bit can turn a data flit's type byte to zero, and if the next beat also starts with zero the receiver frames the flit two beats late. Such a window passes both CRCs, so payload would be taken as a header. Only the discarding receiver checks byte 128 against this.
 - A receiver that missed a width LM discards every flit until the replay goes back to the old width, and a receiver whose ACK of the LM was lost takes one CRC error and a NAK when the LM is replayed at the old width.
 - With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE. Widening on a backlog takes about 205 cycles.
 - The Q-Channel answer timer starts when cd_sbd takes PWR_REQ rather than when the frame begins on the sideband, so a deny can come up to about 384 `aclk` cycles early.
