@@ -417,10 +417,10 @@ Tests
      - both NAKs of one round met a discarding receiver, counters exact, a replay on each die, CD_TIMEOUTS 0, no retrain, nothing lost
    * - frame_slip (1)
      - Raw flits with half their bytes zero beside AXI and stream traffic. In four rounds A to B and two rounds B to A the type byte of a data flit is zeroed whose wire byte 64 is zero and byte 128 is not and which is followed back to back, so the far receiver frames the window two beats late, from the second half of that flit into the first half of the next
-     - every zeroed flit gave a window two beats late, the counters exact (each late window is a CRC error), no retrain, nothing lost, duplicated or reordered
+     - every zeroed flit gave a window two beats late, the counters exact (each late window is a CRC error), no retrain unless eight windows failed in a row, nothing lost, duplicated or reordered. One run against the RTL from before the chained second CRC, with the monitor's CRC checks set back to the old format, failed: the late window passed both fields, and die B took payload as a header (the cd_crd checker's ``a_avail_range`` fired about 33 cycles after the first slip)
    * - frame_false_start (1)
      - Mixed traffic in four bursts. In each direction an idle beat's type byte is hit twice in a gap of twelve idle beats and twice right before a back-to-back run of flits
-     - every hit gave a false window, the counters exact, no retrain, nothing lost, duplicated or reordered
+     - every hit gave a false window, the counters exact, no retrain unless eight windows failed in a row, nothing lost, duplicated or reordered
 
 The width tests run with ``CD_PWR_CFG.IDLE`` at 2,048 cycles, because an idle time returns a narrowed transmitter to x16. With the monitor's width switch rules they all fail on the design at the time of writing: the transmitter switches to a new width without SYNC on the lanes of the new width (for example width_replay_lm seed 1, flit 8 after the LM in flit 7), and the retry_fer rows at 1e-2 read fewer NAKs in CD_NAKS_RX than arrived, because a receiver that is discarding does not yet apply a good control flit. Both rows stay known-fail until the matching cd_lan and cd_rtx changes land. In width_lm_ack_lost the case itself is reached: B switches to x8, A replays the LM at x16 on two timeouts, and B's NAK carries an ACK covering the LM.
 
