@@ -366,8 +366,10 @@ endfunction
 
 task automatic prepare_case();
   // The last APB access of the previous case drops PSEL at the edge that saw PREADY, so the
-  // reset waits for the next edge
+  // reset waits for later edges, and it falls between lclk edges, as a reset of one domain does
+  // in the register tests, so the reset check does not race the design's reset
   wait_lclk(8);
+  #0.7;
   lane_ab.mon.reinit_pending = 1;
   lane_ba.mon.reinit_pending = 1;
   lane_ab.mon.drop_flits = 0;

@@ -101,7 +101,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
 - `rd_throughput`: 71.8 % against 85 %. cd_upk now hands cd_axs the R header beside the first data beat, but on the far side cd_pck takes each R header in a cycle of its own, so a 17-slot message enters at 3.4 slots a cycle against the link's 3.75, and the packer runs dry between flits, which cd_rtx fills with control flits (136 of 1,014 flits from B to A). cd_pck and cd_axm_rstage would have to pass the header beside the first beat too.
 - `retry_burst`: eight A to B flits in a row fail CRC, B's CD_CRC_ERRS reads 8, but neither die requests a retrain (CD_RETRAINS 0, CD_ERR_STS.RETRAIN clear), where the specification asks for one after eight consecutive CRC errors at a receiver. The receiver frames and counts every one of them, also while discarding, so it seems to count only the errors that start a discard towards the retrain. `frame_slip` shows the same with eleven failed windows in a row. The test passed while the lane monitor spread the eight errors over eight discards.
-- `model_cases` seeds 1, 3 (`width_cross_ack_lost`) and 5 (`replay_cut_by_ack`): the stimulus does not reach the case, and each test fails saying so. In `width_cross_ack_lost` the ACK of each width LM got through before the drops began, so no LM was replayed. In `replay_cut_by_ack` B's NAK is held back on the lanes by up to 12 cycles, but A's replay still starts at least 39 idle beats after its flits and no replay is cut short. Seed 1 runs every case in turn and also reports "die B PREADY while arst_n is low" at the start of each case after the first, because the next case's reset fell on the edge at which the APB manager had just seen PREADY, before it dropped PSEL.
+- `model_cases` seeds 1 and 5 (`replay_cut_by_ack`): the stimulus does not reach the case, and the test fails saying so. B's NAK is held back on the lanes by up to 12 cycles, but A's replay still starts at least 39 idle beats after its flits and no replay is cut short. Seed 1 runs every case in turn, and its resets between cases first raced the APB manager's PSEL and then the reset check's lclk edge. They now fall 0.7 ns after an lclk edge, which was not run again.
 - Unit size: cd_upk has 119,798 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine. Its sub-blocks are each below that, and doc/synthesis.rst gives where the cells go. cd_axs, at 60,058, has no margin.
 - Layout was run for cd_pwr, cd_crd, cd_sbd, cd_reg and cd_trn only. The larger units were not laid out.
 - The gate-level check from X fails on cd_axm, cd_rtx and cd_stm, where narrow fields that a valid qualifies (AXI fields, credit fields, the stream sideband) have no reset and stay X while their valid is low. The check was not run on cd_axs, cd_upk or cd_top, and the top-level test on the `cd_top` netlist was not run.
