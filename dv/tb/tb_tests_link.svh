@@ -54,8 +54,8 @@ function automatic void check_crc_errors(string die, longint seen, bit from_b);
 endfunction
 
 // Retry counters of both dies against what the lane models did, once all traffic has drained.
-// The flit and NAK counts are exact; CRC errors allow for the receiver's CRC latency after a
-// discard ends, and a replay is bounded by the events that can start one.
+// The flit and NAK counts are exact, CRC errors as check_crc_errors says, and a replay is
+// bounded by the events that can start one.
 task automatic check_retry_counters(output link_counters_t a, output link_counters_t b);
   read_link_counters(0, a);
   read_link_counters(1, b);
@@ -153,7 +153,9 @@ task automatic test_retry_burst();
   if (b.retrains != 1 || a.retrains > 1)
     tb_error($sformatf("CD_RETRAINS reads %0d at A and %0d at B, expected one retrain requested by B",
                        a.retrains, b.retrains));
-  if (b.crc_errors != 8) tb_error($sformatf("B CD_CRC_ERRS reads %0d, expected 8", b.crc_errors));
+  if (b.crc_errors != lane_ab.mon.flits_corrupted)
+    tb_error($sformatf("B CD_CRC_ERRS reads %0d, expected %0d", b.crc_errors,
+                       lane_ab.mon.flits_corrupted));
   if (!errors[CD_ERR_RETRAIN_BIT]) tb_error("B CD_ERR_STS.RETRAIN not set after the retrain");
 endtask
 
