@@ -232,7 +232,7 @@ Retry
 
 The transmitter numbers every data flit with an 8-bit sequence number starting at 0 after link initialisation, keeps it in the 32-flit replay buffer and frees it only when a cumulative ACK covers it. The initial ACK value is 255. The receiver accepts only the next sequence number. A duplicate is dropped and makes an ACK owed. A CRC error or a sequence gap sends one NAK carrying the cumulative ACK, and the receiver then discards data flits until the expected one arrives. On a NAK, or when the replay timer (``CD_RTX_CFG.TIMEOUT`` cycles without ACK progress while flits are outstanding) expires, the transmitter finishes the flit in progress, sends at least six idle beats and replays every unacknowledged flit in order; new flits follow the replay.
 
-ACKs ride in every flit header. With no data to send, the receiver sends a control flit when ACKs or credits are owed: after ``CD_RTX_CFG.COALESCE`` cycles, or at once for a NAK or when incoming flits stop, so the last flit of a burst is released quickly. Eight consecutive CRC errors at a receiver, or eight replay timeouts with no ACK progress at a transmitter (``CD_RTX_CFG.RETRAIN``), request a retrain. A retrain keeps sequence numbers, replay buffers and credits and is followed by a full replay, so nothing is lost or duplicated.
+ACKs ride in every flit header. With no data to send, the receiver sends a control flit when ACKs or credits are owed: after ``CD_RTX_CFG.COALESCE`` cycles, or at once for a NAK or when incoming flits stop, so the last flit of a burst is released quickly. Eight framed flits in a row with a CRC error at a receiver (counted as ``CD_CRC_ERRS`` counts them, so also while it discards, and ended by any flit whose two CRC fields are good), or eight replay timeouts with no ACK progress at a transmitter (``CD_RTX_CFG.RETRAIN``), request a retrain. A retrain keeps sequence numbers, replay buffers and credits and is followed by a full replay, so nothing is lost or duplicated.
 
 When a NAK and a new flit meet, the NAK wins: the new flit waits until the replay has been sent. An ACK and a NAK in the same header are both applied, the ACK first.
 
@@ -315,7 +315,7 @@ OFF      P3                                      link domain unpowered          
 
 A transmitter enters STANDBY after ``CD_PWR_CFG.IDLE`` idle cycles with its replay buffer empty, nothing queued and no ACK or credit owed, when ``CD_PWR_CFG.STANDBY_EN`` is set. Its lanes go to P1, and until the PHY reports P1 it sends unscrambled zero words on them; a receiver leaves data mode when every active lane carries zero words or ``phy_rx_eidle`` rises. It wakes on any work to send: new data, a received NAK, a received duplicate, newly owed ACKs or credits. A received SYNC is not a wake cause, because two idle dies would otherwise wake each other without end. On waking it requests P0, waits for ``phy_pwr_ack``, sends SYNC on every active lane and then flits. The partner's receiver stays on throughout. A narrowed transmitter returns to x16 before it enters STANDBY.
 
-SLEEP and OFF are entered only through the Q-Channel, and ``CD_PWR_CFG.QSTATE`` selects which. On a request (QREQn falling) the initiator closes its own request ports (AXI AR and AW, stream and raw flit inputs), waits until it has no outstanding AXI transaction, no staged data, an empty replay buffer, an empty receive buffer and idle output ports, and then sends PWR_REQ. The partner accepts only under the same conditions, which it waits for during a quarter of its own ``CD_PWR_TMR.QACCEPT`` before it denies, and its acceptance commits it: it closes its request ports and turns new work into a wake request until the initiator has entered the state or given up. After PWR_ACCEPT the initiator checks its own conditions again, enters the state and accepts the Q-Channel request. If the partner denies, or does not answer within ``CD_PWR_TMR.QACCEPT`` ``aclk`` cycles of the start of PWR_REQ on the sideband, or PWR_REQ has not started on the sideband within ``CD_PWR_TMR.QACCEPT`` cycles of being queued, or a replay is in progress, the initiator sends PWR_ABORT, reopens its ports and denies the request (QDENY). On exit (QREQn rising) the initiator sends WAKE, both dies relock their PLLs and retrain with the saved lane map (from OFF, a full training with reinitialised link layers). A WAKE received in SLEEP wakes the partner the same way. QACTIVE is raised for a remote wake and for local work while in SLEEP or OFF, and dropped after ``CD_PWR_TMR.QACTIVE_IDLE`` idle cycles to invite a request.
+SLEEP and OFF are entered only through the Q-Channel, and ``CD_PWR_CFG.QSTATE`` selects which. On a request (QREQn falling) the initiator closes its own request ports (AXI AR and AW, stream and raw flit inputs), waits until it has no outstanding AXI transaction, no staged data, an empty replay buffer, an empty receive buffer and idle output ports, and then sends PWR_REQ. The partner accepts only under the same conditions, which it waits for during a quarter of its own ``CD_PWR_TMR.QACCEPT`` before it denies, and its acceptance commits it: it closes its request ports and turns new work into a wake request until the initiator has entered the state or given up. After PWR_ACCEPT the initiator checks its own conditions again, enters the state and accepts the Q-Channel request. If the partner denies, or does not answer within ``CD_PWR_TMR.QACCEPT`` ``aclk`` cycles of the start of PWR_REQ on the sideband, or PWR_REQ has not started on the sideband within four times ``CD_PWR_TMR.QACCEPT`` cycles of being queued, or a replay is in progress, the initiator sends PWR_ABORT, reopens its ports and denies the request (QDENY). On exit (QREQn rising) the initiator sends WAKE, both dies relock their PLLs and retrain with the saved lane map (from OFF, a full training with reinitialised link layers). A WAKE received in SLEEP wakes the partner the same way. QACTIVE is raised for a remote wake and for local work while in SLEEP or OFF, and dropped after ``CD_PWR_TMR.QACTIVE_IDLE`` idle cycles to invite a request.
 
 Width policy
 ~~~~~~~~~~~~

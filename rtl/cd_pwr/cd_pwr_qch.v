@@ -114,6 +114,7 @@ module cd_pwr_qch #(
   reg qch_req_on_wire;
   reg qch_off_q;
   reg [15:0] qch_timer;
+  reg [17:0] qch_wait;
   reg [4:0] qch_settle;
   reg qch_deny_q;
   reg qch_accept_n_q;
@@ -134,6 +135,9 @@ module cd_pwr_qch #(
   wire [1:0] qch_target = qch_off_q ? CD_PHY_P3 : CD_PHY_P2;
   wire [MSG_W-1:0] tx_msg_in = {tx_op, {(PAY_W - 2) {1'b0}}, qch_target};
   wire qch_timed_out = (qch_timer >= cfg_qaccept_to);
+  // A PWR_REQ that cannot reach the wire (the partner's sideband stuck in
+  // reset) must still end in a deny, so its wait is bounded too
+  wire qch_wait_out = ~qch_req_on_wire & (qch_wait >= {cfg_qaccept_to, 2'b00});
   wire qch_answer_due = (qch_timer >= {2'b00, cfg_qaccept_to[15:2]});
   wire qch_settled = (qch_settle >= SETTLE_CYCLES);
   wire                 qch_asleep_group = (qch_state == ST_ENTER) | (qch_state == ST_OFF_DOWN) |
@@ -178,6 +182,7 @@ module cd_pwr_qch #(
       qch_req_on_wire <= 1'b0;
       qch_off_q       <= 1'b0;
       qch_timer       <= 16'd0;
+      qch_wait        <= 18'd0;
       qch_settle      <= 5'd0;
       qch_deny_q      <= 1'b0;
       qch_accept_n_q  <= 1'b1;
@@ -272,7 +277,7 @@ module cd_pwr_qch #(
             tx_push   <= 1'b1;
             tx_op     <= CD_SB_PWR_ACCEPT;
             qch_state <= ST_ENTER;
-          end else if (rx_accept || rx_deny || (qch_timed_out && own_send_ok)) begin
+          end else if (rx_accept || rx_deny || ((qch_timed_out || qch_wait_out) && own_send_ok)) begin
             tx_push     <= 1'b1;
             tx_op       <= CD_SB_PWR_ABORT;
             qch_block_q <= 1'b0;
@@ -416,17 +421,23 @@ module cd_pwr_qch #(
 
       // The answer time runs from the start of PWR_REQ on the sideband wire,
       // because the frame may wait behind other frames and their ACKs long
-      // after cd_sbd takes it. Until the start the timer counts the wait
-      // itself, so a PWR_REQ that never reaches the wire still ends in a deny.
-      // A start counts only once cd_sbd has taken our PWR_REQ, because until
-      // then it can be the retry of an earlier one that still waits for its ACK.
+      // after cd_sbd takes it, so the timer stays at zero until then. A start
+      // counts only once cd_sbd has taken our PWR_REQ, because until then it
+      // can be the retry of an earlier one that still waits for its ACK.
       if ((qch_state == ST_ASK) && tx_valid && tx_ready &&
           (tx_msg[MSG_W-1-:OP_W] == CD_SB_PWR_REQ)) begin
         qch_req_taken <= 1'b1;
       end
-      if ((qch_state == ST_ASK) && !qch_req_on_wire && tx_req_start && qch_req_taken) begin
-        qch_req_on_wire <= 1'b1;
-        qch_timer       <= 16'd0;
+      if (qch_state != ST_ASK) begin
+        qch_wait <= 18'd0;
+      end else if (!qch_req_on_wire && (qch_wait != {18{1'b1}})) begin
+        qch_wait <= qch_wait + 18'd1;
+      end
+      if ((qch_state == ST_ASK) && !qch_req_on_wire) begin
+        qch_timer <= 16'd0;
+        if (tx_req_start && qch_req_taken) begin
+          qch_req_on_wire <= 1'b1;
+        end
       end
     end
   end
