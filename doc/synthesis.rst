@@ -73,6 +73,8 @@ output, minimum        -20      -20      outputs hold 20 ps for the receiving fl
 
 Every data port gets all of these delays against both clocks. The clocks are declared asynchronous, so a path from a port only counts against the clock of the logic it reaches, and no table of port domains is needed. A combinational path from an input to an output is timed against both clocks, which is pessimistic for the few such paths of the auxiliary domain. Data inputs are driven by a ``BUFx2_ASAP7_75t_R`` and outputs carry 4 fF. Reset inputs get no driving cell, because they come from a buffered reset tree.
 
+The port delays count from the clock at the clock pin of one of the block's own registers (``-reference_pin``), not from the clock port. The flops on the far side of a port hang on the same clock tree, so their launch follows the same insertion delay. Before clock tree synthesis the clocks are ideal and nothing changes. After it, a delay counted from the clock port would add the whole insertion delay to every hold check from an input: the first layout of cd_axm stopped in clock tree synthesis with 4,340 hold violations of up to 307 ps, most at the RAM macros' write data, which comes almost straight from the unit's inputs, after 7,013 hold buffers reached the resizer's limit. The insertion delay there was about 370 ps. With the reference pin the same run needed 71 hold buffers.
+
 The timing exceptions are these:
 
 * ``lclk`` and ``aclk`` are asynchronous clock groups, because every crossing goes through ``cd_sync``, ``cd_async_fifo`` or the handshakes built on them in cd_sbd, cd_pwr and cd_reg. The Gray-coded pointers of ``cd_async_fifo`` get no maximum delay, so the skew between their bits is not checked.

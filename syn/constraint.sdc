@@ -45,14 +45,23 @@ if {[llength $aux_clocks] > 0} {
   lappend io_clocks [list aclk $aclk_period]
 }
 
+# The flops on the other side of a port hang on the same clock tree as ours,
+# so port delays count from the clock at one of our own registers. Without
+# this a propagated clock adds the whole insertion delay (about 370 ps in a
+# unit of 30,000 cells) to every hold check from an input.
 set add_delay {}
 foreach entry $io_clocks {
   lassign $entry clock period
   set max_delay [expr {round($period * $io_max_share)}]
-  set_input_delay -max $max_delay -clock $clock {*}$add_delay $data_inputs
-  set_input_delay -min $input_min_delay -clock $clock {*}$add_delay $data_inputs
-  set_output_delay -max $max_delay -clock $clock {*}$add_delay $data_outputs
-  set_output_delay -min $output_min_delay -clock $clock {*}$add_delay $data_outputs
+  set reference {}
+  set clock_pins [all_registers -edge_triggered -clock_pins -clock $clock]
+  if {[llength $clock_pins] > 0} {
+    set reference [list -reference_pin [lindex $clock_pins 0]]
+  }
+  set_input_delay -max $max_delay -clock $clock {*}$reference {*}$add_delay $data_inputs
+  set_input_delay -min $input_min_delay -clock $clock {*}$reference {*}$add_delay $data_inputs
+  set_output_delay -max $max_delay -clock $clock {*}$reference {*}$add_delay $data_outputs
+  set_output_delay -min $output_min_delay -clock $clock {*}$reference {*}$add_delay $data_outputs
   set add_delay -add_delay
 }
 
