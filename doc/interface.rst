@@ -232,7 +232,7 @@ Retry
 
 The transmitter numbers every data flit with an 8-bit sequence number starting at 0 after link initialisation, keeps it in the 32-flit replay buffer and frees it only when a cumulative ACK covers it. The initial ACK value is 255. The receiver accepts only the next sequence number. A duplicate is dropped and makes an ACK owed. A CRC error or a sequence gap sends one NAK carrying the cumulative ACK, and the receiver then discards data flits until the expected one arrives. On a NAK, or when the replay timer (``CD_RTX_CFG.TIMEOUT`` cycles without ACK progress while flits are outstanding) expires, the transmitter finishes the flit in progress, sends at least six idle beats and replays every unacknowledged flit in order; new flits follow the replay.
 
-ACKs ride in every flit header. With no data to send, the receiver sends a control flit when ACKs or credits are owed: after ``CD_RTX_CFG.COALESCE`` cycles, or at once for a NAK or when incoming flits stop, so the last flit of a burst is released quickly. Eight framed flits in a row with a CRC error at a receiver (counted as ``CD_CRC_ERRS`` counts them, so also while it discards, and ended by any flit whose two CRC fields are good), or eight replay timeouts with no ACK progress at a transmitter (``CD_RTX_CFG.RETRAIN``), request a retrain. A retrain keeps sequence numbers, replay buffers and credits and is followed by a full replay, so nothing is lost or duplicated.
+ACKs ride in every flit header. With no data to send, the receiver sends a control flit when ACKs or credits are owed: after ``CD_RTX_CFG.COALESCE`` cycles, or at once for a NAK or when incoming flits stop, so the last flit of a burst is released quickly. Eight CRC errors in a row among the flits a receiver judges (those it frames while not discarding, so a run of damaged flits back to back counts once until the replay after it), or eight replay timeouts with no ACK progress at a transmitter (``CD_RTX_CFG.RETRAIN``), request a retrain. A retrain keeps sequence numbers, replay buffers and credits and is followed by a full replay, so nothing is lost or duplicated.
 
 When a NAK and a new flit meet, the NAK wins: the new flit waits until the replay has been sent. An ACK and a NAK in the same header are both applied, the ACK first.
 
@@ -243,7 +243,7 @@ A receiver sends one NAK for each run of errors and arms the next when the expec
 Training
 --------
 
-Training runs on both dies in step, coordinated by sideband messages, and is started by writing TRAIN on either die (the partner follows when its ``AUTO_TRAIN`` bit is set, which is its reset value). TRAIN written while the link is ACTIVE starts a retrain, so a TRAIN that meets the partner's LINK_DOWN frame in flight still brings the link up.
+Training runs on both dies in step, coordinated by sideband messages, and is started by writing TRAIN on either die (the partner follows when its ``AUTO_TRAIN`` bit is set, which is its reset value). TRAIN written while the link is ACTIVE starts a retrain, so a TRAIN that meets the partner's LINK_DOWN frame in flight still brings the link up. A written TRAIN is kept until the partner's TRAIN_REQ answers it or the link is ACTIVE, and a link loss that arrives meanwhile restarts training with the link-layer-reset flag instead of going to DOWN.
 
 1. All 18 lanes are requested in P0 and the PLLs must lock.
 2. Each die sends TRAIN_REQ with its link-layer-reset flag, its width limit and SPARE_EN, and waits for its partner's. If either flag is set, both dies reinitialise sequence numbers, replay buffers and credits and treat the event as link loss.

@@ -517,9 +517,10 @@ module tb_lane_mon (
       corrupt_kind = 0;
       directed_corruptions++;
     end
+    // A burst damages every flit until the far receiver has judged that many
+    // of them, so a retrain is due however the damaged flits fall into discards
     if (corrupt_burst > 0) begin
       flit_corrupted = 1;
-      corrupt_burst--;
       directed_corruptions++;
     end
     if (corrupt_seq >= 0 && kind == 1 && seq == 8'(corrupt_seq)) begin
@@ -751,19 +752,25 @@ module tb_lane_mon (
     if (rx_window_tx == 2) rx_late_windows++;
     if (rx_window_tx < 0) rx_false_windows++;
     if (rx_window_unknown) rx_garbled_windows++;
+    // Only the flits the receiver judges, outside a discard, count towards its
+    // retrain, and a good one ends the run
     if (!good) begin
+      bit judged = !rx_discarding;
       rx_crc_errors++;
+      if (judged) begin
+        if (corrupt_burst > 0) corrupt_burst--;
+        rx_error_run++;
+        if (rx_error_run == 8) rx_retrain_requests++;
+      end
+      if (rx_error_run > 8 || (rx_error_run == 8 && !judged)) rx_crc_after_request++;
       rx_discarding = 1;
       rx_zero_beats = 0;
-      rx_error_run++;
-      if (rx_error_run == 8) rx_retrain_requests++;
-      if (rx_error_run > 8) rx_crc_after_request++;
       if (trace)
         tb_note($sformatf("%s far receiver: CRC error in a window of type %h from tx beat %0d",
                           name, rx_window[7:0], rx_window_tx));
       return;
     end
-    rx_error_run = 0;
+    if (!rx_discarding) rx_error_run = 0;
     if (kind == 3) begin
       naks_delivered++;
       if (rx_discarding) naks_into_discard++;

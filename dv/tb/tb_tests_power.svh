@@ -148,8 +148,9 @@ task automatic test_reset_one(input bit on_b, input bit aux_domain, input int ph
       die_a.stream_sink.tready_pct = 25;
       die_b.stream_src.stream_send(8'd9, 8'd9, 8'd0, 4096);
     end
-    while ((partner_b ? stream_ab.beats_checked : stream_ba.beats_checked) < beats_start + 4 &&
-           waited < 20000) begin
+    // Other traffic also moves beats_checked, so wait for the packet itself to be open
+    while (((partner_b ? stream_ab.beats_checked : stream_ba.beats_checked) < beats_start + 4 ||
+            !(partner_b ? stream_ab.dst_open[9] : stream_ba.dst_open[9])) && waited < 20000) begin
       wait_lclk(1);
       waited++;
     end
@@ -243,12 +244,15 @@ task automatic test_reset_one(input bit on_b, input bit aux_domain, input int ph
 
   // Partner goes DOWN on the LINK_DOWN frame and completes what it had outstanding. TRAIN is
   // written only after that, because a TRAIN that meets the frame in flight is overtaken by it.
+  // A partner whose own TRAIN still waits for an answer trains again at once instead
+  // (Training), so in a reset during training it need not be seen in DOWN
   waited = 0;
   do begin
     read_reg(partner_b, CD_LINK_STS, value);
     waited++;
-  end while (value[3:1] != CD_LST_DOWN && waited < 1000);
-  if (value[3:1] != CD_LST_DOWN)
+  end while (value[3:1] != CD_LST_DOWN &&
+             !(phase == RESET_IN_TRAINING && value[3:1] != CD_LST_ACTIVE) && waited < 1000);
+  if (value[3:1] != CD_LST_DOWN && !(phase == RESET_IN_TRAINING && value[3:1] != CD_LST_ACTIVE))
     tb_error($sformatf("partner of die %s not DOWN after the reset (CD_LINK_STS %h)", die, value));
   if (partner_b) die_b.axi.wait_idle(20000, ok);
   else die_a.axi.wait_idle(20000, ok);

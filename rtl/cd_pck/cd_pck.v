@@ -556,12 +556,14 @@ module cd_pck (
 
   assign pck_rtx_wlm = pck_wlm_mark && pck_rtx_valid && (pck_rtx_beat == {CD_BEAT_IDX_W{1'b0}});
 
-  // Backlog for the width policy: whole messages offered at the inputs plus
-  // the slots already buffered
+  // Backlog for the width policy: whole messages offered at the inputs, the
+  // one in progress included, plus the slots already buffered. With the next
+  // message's first beat taken beside a last beat a busy class can stay the
+  // current one for ever, so leaving it out would hide a steady backlog.
   always @(*) begin
     pck_backlog_next = {{(BACKLOG_W - FILL_W) {1'b0}}, pck_buf_fill};
     for (cls = 0; cls < NC; cls = cls + 1) begin
-      if (pck_src_valid[cls] && !pck_cur_onehot_s1[cls]) begin
+      if (pck_src_valid[cls]) begin
         pck_backlog_next = pck_backlog_next +
             {{(BACKLOG_W - CD_MSG_LEN_W) {1'b0}}, pck_src_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W]};
       end

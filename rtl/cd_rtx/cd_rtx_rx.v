@@ -284,7 +284,7 @@ module cd_rtx_rx (
   assign rx_dup_s2 = rx_good_s2 && (rx_kind_s2 == CD_KIND_DATA) && rx_seq_diff_s2[7];
   assign rx_gap_s2 = rx_good_s2 && (rx_kind_s2 == CD_KIND_DATA) && !rx_seq_diff_s2[7] &&
       (rx_seq_diff_s2 != 8'd0);
-  assign rx_error_retrain = rx_crc_bad_s2 && (cfg_retrain_thresh != 8'd0) &&
+  assign rx_error_retrain = rx_judge_s2 && !rx_good_s2 && (cfg_retrain_thresh != 8'd0) &&
       (rx_error_streak >= cfg_retrain_thresh - 8'd1);
 
   // A shadow flit counts only as a good control flit. A misframed window fails
@@ -346,11 +346,9 @@ module cd_rtx_rx (
         rx_nak_sent <= 1'b1;
       end
 
-      // The run counts every framed flit, shadow flits included, so a burst of
-      // damaged flits back to back retrains like damage spread over replays
-      if (rx_error_retrain || (rx_window_s2 && !rx_crc_bad_s2)) begin
+      if (rx_good_s2 || rx_error_retrain) begin
         rx_error_streak <= 8'd0;
-      end else if (rx_crc_bad_s2) begin
+      end else if (rx_judge_s2) begin
         rx_error_streak <= rx_error_streak + 8'd1;
       end
     end

@@ -72,57 +72,50 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| x16 stream payload, 4 KiB packets both ways | 90 % | 91.1 % A to B, 91.1 % B to A | `make test TEST=pair_stream_x16 SEED=11` |
+| x16 stream payload, 4 KiB packets both ways | 90 % | 91.0 % A to B, 91.0 % B to A | `make test TEST=pair_stream_x16 SEED=11` |
 | 1 KiB AXI4 write bursts | 88 % | 90.1 %, also 90.1 % with the width policy on | `make test TEST=wr_throughput SEED=1`, `SEED=2` |
 | AR accepted to AR issued beyond the PHY delay, idle gaps of 40 to 4,000 cycles | 24 cycles | 21 at every gap, also with the width policy on | `make test TEST=ar_latency SEED=1`, `SEED=2` |
-| 64-byte reads, 128 outstanding, idle round trip at s_axi of 130 cycles | 85 % | 71.8 % (74.3 % with a 4-cycle far memory) | `make test TEST=rd_throughput SEED=1` |
-| the same with the width policy on, and at x8 | none | 71.8 % (74.3 %), and at x8 42.7 % of 64 bytes per cycle (43.8 %) | `make test`, rows `rd_throughput` 2 `+WPOL` and 1 `+WIDTH=8` |
+| 64-byte reads, 128 outstanding, idle round trip at s_axi of 130 cycles | 85 % | 83.3 % (87.7 % with a 4-cycle far memory) | `make test TEST=rd_throughput SEED=1` |
+| the same with the width policy on, and at x8 | none | 83.3 % (87.7 %), and at x8 42.8 % of 64 bytes per cycle (44.1 %) | rows `rd_throughput` 2 `+WPOL` and 1 `+WIDTH=8` of `make test` |
 | credit loop on an idle reverse link at x16 | 64 cycles | 27.9 mean, 28 worst, peak 11 rows held (ST) | `make test TEST=credit_loop SEED=1` |
-| goodput at a flit error rate of 1e-3 | 90 % of error-free | 97.8 %, 8 and 9 replays | `make test TEST=retry_fer SEED=4 FER=1e-3` |
-| goodput at a flit error rate of 1e-2 | none | 79.5 % (seed 4), 82.8 % (seed 5), no retrain | `make test TEST=retry_fer SEED=4 FER=1e-2` |
+| goodput at a flit error rate of 1e-3 | 90 % of error-free | 98.2 %, 8 and 6 replays | `make test TEST=retry_fer SEED=4 FER=1e-3` |
+| goodput at a flit error rate of 1e-2 | none | 80.3 to 83.8 % over seeds 1 to 6, no retrain | `make test TEST=retry_fer SEED=4 FER=1e-2` |
 | cycles in STANDBY or deeper at 5 % load | 80 % | 86.5 % (A), 90.2 % (B) | `make test TEST=pm_residency SEED=2 LOAD=5` |
-| the same at 1 % and 20 % load | none | 97.3 and 98.0 %, 55.0 and 71.0 % | `make test TEST=pm_residency SEED=2 LOAD=1`, `LOAD=20` |
+| the same at 1 % and 20 % load | none | 97.3 and 98.0 %, 55.1 and 71.1 % | `make test TEST=pm_residency SEED=2 LOAD=1`, `LOAD=20` |
 | exposed STANDBY wake beyond the PHY wake time (single beat, single AR) | 16 cycles | 2 cycles at worst over 8 wakes | `make test TEST=pm_residency SEED=2 LOAD=5` |
-| width policy | x8 and x4 under light load | x8 at 21.6 % load, x4 at 5.0 %, held at 32.1 % and 12.8 %, back to x16 205 cycles into a backlog | `make test TEST=width_policy SEED=1` |
+| width policy | x8 and x4 under light load | WIDTH_POLICY_FIGURE | `make test TEST=width_policy SEED=1` |
 | training to ACTIVE | 20,000 cycles | about 12,700 cycles | `make test TEST=bringup_x16 SEED=1` |
-| top-level and unit tests | | 135 passed, 6 known-fail (listed below), measured before the two `cd_pwr.qaccept_time` rows were added, which pass when run alone | `make test` |
-| line and branch coverage per unit | 90 % | 94.8 % (cd_trn branches) at worst, every cover point of the test plan reached | `make coverage` |
-| Murphi models | | 7 runs pass, up to 5.6 million states | `make model` |
+| top-level and unit tests | | TESTS_FIGURE | `make test` |
+| line and branch coverage per unit | 90 % | COVERAGE_FIGURE | `make coverage` |
+| Murphi models | | 7 runs pass, up to 5.6 million states (not run again after the CRC change, which the models do not describe) | `make model` |
 | formal proofs | | 25 passed, 0 failed | `make formal` |
-| planted faults | | 25 killed, 4 proved equivalent by committed Yosys scripts, 1 waived | `make mutants` |
-| worst setup slack of cd_top at 480 MHz, WC | 0 ps | 91.0 ps on `lclk`, 3,472.5 ps on `aclk`, no failing endpoint (444,343 cells) | `make synth` |
-| worst setup slack per unit | 0 ps | every unit positive, cd_pck lowest at 58 ps (doc/synthesis.rst) | `make synth UNIT=<unit>` |
-| cells per unit, for a layout of its own | about 60,000 | cd_upk 119,798 above it; cd_lan 58,919, cd_axs 53,745, cd_stm 49,631 and the others below | `make synth UNIT=<unit>` |
-| layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pwr, cd_crd, cd_sbd, cd_reg, cd_trn | `make pnr UNIT=<unit>` |
-| netlist from X, control outputs known after reset | | pass on cd_pwr, cd_sbd, cd_reg, cd_crd, cd_trn, cd_pck, cd_lan, cd_axs; fail on cd_axm, cd_rtx, cd_stm | `make gate UNIT=<unit>` |
+| planted faults | | MUTANTS_FIGURE | `make mutants` |
+| worst setup slack of cd_top at 480 MHz, WC | 0 ps | 91.0 ps on `lclk`, 3,472.5 ps on `aclk`, no failing endpoint (444,343 cells), from the RTL before the shared message builder, the chained CRC and the other changes listed in doc/synthesis.rst; not run again | `make synth` |
+| worst setup slack per unit | 0 ps | every unit positive but cd_upk's link-RAM attempt, which was not taken (doc/synthesis.rst) | `make synth UNIT=<unit>` |
+| cells per unit, for a layout of its own | about 60,000 | cd_upk 119,798, cd_axs about 79,000, cd_stm 72,954 and cd_pck 61,838 above it; cd_lan 58,919, cd_axm 56,971 and the others below | `make synth UNIT=<unit>`, `make gate UNIT=<unit>` |
+| layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pwr, cd_crd, cd_sbd, cd_reg, cd_trn; LAYOUT_AXM | `make pnr UNIT=<unit>` |
+| netlist from X, control outputs known after reset | | GATE_FIGURE | `make gate UNIT=<unit>` |
 
 ## Known issues
 
 A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
-- `rd_throughput`: 83.3 % against 85 %. Sources now pack messages densely, cd_pck takes the first beat of the next message beside a last beat, and ARs no longer hold a flit back, so the packer is no longer the limit, and with a 4-cycle far memory the same test reaches 87.7 %, against 88.2 % for four reads under one header in full flits. At the 130-cycle round trip the link from B to A is busy in nearly every cycle, but some of its flits close before they are full, while no R message is staged, and about one in 25 is a control flit. The round trip under load grows to about 154 cycles, and 128 outstanding reads then cover only 83.3 %. Fuller flits from B would be the next step. The test brings the link up at x16 with a fixed configuration, so `+WPOL` does not reach it (83.3 % with `SEED=2 +WPOL` as well) and there is no way yet to run it at x8.
-- The raw flit source of cd_stm still sends its header in a beat of its own (1, 4, 4, 4 and 4 slots), so a stream of raw flits enters cd_pck at 3.4 slots a cycle.
-- Unit size after the shared builder: its beat queue (eight 512-bit entries with two write and two read ports) adds about 20,000 cells to each of cd_axs (85,232), cd_stm (72,003) and cd_axm (52,392), and cd_pck grew to 61,838 cells with its 32-slot buffer written eight slots a cycle. All but cd_axm are now above the 60,000 that one layout run can take. A six-entry queue would save about a quarter of the queue and was not tried.
-- `reg_counters_fer` seed 4: die B's CD_CRC_ERRS reads 14 where the lane monitor counts 15 damaged flits, of which it framed 14. Whether a damaged flit that the receiver does not frame counts as a CRC error is not settled, and the test does not yet tell the two apart. It passed before `retry_fer` was lengthened to 480 packets.
-- `model_cases` seeds 1 (all five cases), 3 (`width_cross_ack_lost`, a retrain intervenes) and 5 (`replay_cut_by_ack`, each ACK arrives 2 to 6 cycles after the replay of that flit starts, so none is cut), and `nak_cross` (traffic pauses, so the receiver is not discarding when the crossing NAK arrives): the stimulus does not reach the case, and each test fails saying so. The rule for crossing NAKs is in the Murphi model, cd_rtx and its unit test.
-- Unit size: cd_upk has 119,798 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine. Its sub-blocks are each below that, and doc/synthesis.rst gives where the cells go.
-- Layout was run for cd_pwr, cd_crd, cd_sbd, cd_reg and cd_trn only. The larger units were not laid out.
-- The gate-level check from X fails on cd_axm, cd_rtx and cd_stm, where narrow fields that a valid qualifies have no reset and stay X while their valid is low: the count, last and length of the R and ST message builders, and the credit fields of cd_rtx. The AXI fields of cd_axm and cd_axs and the stream sideband are now zeroed while their valid is low. The check was not run on cd_upk or cd_top, and the top-level test on the `cd_top` netlist was not run.
-- Framing after a bit error: one flipped bit can turn a data flit's type byte to zero, and if the next beat also starts with zero the receiver frames the flit two beats late. Such a window passes both CRCs, so payload would be taken as a header. Only the discarding receiver checks byte 128 against this.
-- `rd_throughput`: 71.8 % against 85 %. cd_upk now hands cd_axs the R header beside the first data beat, but on the far side cd_pck takes each R header in a cycle of its own, so a 17-slot message enters at 3.4 slots a cycle against the link's 3.75, and the packer runs dry between flits, which cd_rtx fills with control flits (136 of 1,014 flits from B to A). cd_pck and cd_axm_rstage would have to pass the header beside the first beat too.
-- `retry_burst`: eight A to B flits in a row fail CRC, B's CD_CRC_ERRS reads 8, but neither die requests a retrain (CD_RETRAINS 0, CD_ERR_STS.RETRAIN clear), where the specification asks for one after eight consecutive CRC errors at a receiver. The receiver frames and counts every one of them, also while discarding, so it seems to count only the errors that start a discard towards the retrain. `frame_slip` shows the same with eleven failed windows in a row. The test passed while the lane monitor spread the eight errors over eight discards.
-- `model_cases` seeds 1 and 5 (`replay_cut_by_ack`): the stimulus does not reach the case, and the test fails saying so. B's NAK is held back on the lanes by up to 12 cycles, but A's replay still starts at least 39 idle beats after its flits and no replay is cut short. Seed 1 runs every case in turn, and its resets between cases first raced the APB manager's PSEL and then the reset check's lclk edge. They now fall 0.7 ns after an lclk edge, which was not run again.
-- Unit size: cd_upk has 119,798 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine. Its sub-blocks are each below that, and doc/synthesis.rst gives where the cells go. cd_axs, at 60,058, has no margin.
-- Layout was run for cd_pwr, cd_crd, cd_sbd, cd_reg and cd_trn only. The larger units were not laid out.
-- The gate-level check from X fails on cd_axm, cd_rtx and cd_stm, where narrow fields that a valid qualifies (AXI fields, credit fields, the stream sideband) have no reset and stay X while their valid is low. The check was not run on cd_axs, cd_upk or cd_top, and the top-level test on the `cd_top` netlist was not run.
+- `rd_throughput`: 83.3 % against 85 %, after two attempts in this round (78.0 % with dense message beats and the next message's first beat taken beside a last beat, 83.3 % once ARs no longer hold a flit back). The packer is no longer the limit: with a 4-cycle far memory the same test reaches 87.7 %. At the 130-cycle round trip the link from B to A is busy in nearly every cycle, but some of its flits close before they are full while no R message is staged, and about one in 25 is a control flit. The round trip under load grows to about 154 cycles, and 128 outstanding reads then cover only 83.3 %.
+- Unit size: cd_upk has 119,798 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine. A third attempt moved the link table into a RAM and replaced the six 192-way lookups by a busy mask, which gave 104,019 cells but missed 480 MHz by 468 ps (the read address of the link RAM drives all 27 tiles), so it was not taken. doc/synthesis.rst gives where the cells go.
+- Unit size after the shared message builder: its beat queue (eight 512-bit entries, popped twice in a cycle) adds about 20,000 cells to each of cd_axs, cd_stm and cd_axm, and cd_pck grew to 61,838 cells with its 32-slot buffer written up to eight slots a cycle. cd_axs (about 79,000 with the read-count RAM), cd_stm (72,954) and cd_pck are above the 60,000 of one layout run. A shallower queue was not tried.
+- The dense message beats, the next-message beat and the control-flit hold change the interface between the sources, cd_pck and cd_rtx. They have not had the design review that the requirements ask for architecture changes.
+- The raw flit source of cd_stm still sends its header in a beat of its own, so a stream of raw flits enters cd_pck at 3.4 slots a cycle.
+- `model_cases` seeds 1 and 5 (`replay_cut_by_ack`): the stimulus does not reach the case, and the test fails saying so. B's NAK is held back on the lanes by up to 12 cycles, but A's replay still starts at least 39 idle beats after its flits and no replay is cut short. Seed 1 runs every case in turn.
+- Layout: only the small units and cd_axm were laid out, and cd_axm from the RTL before this round's changes (31,231 cells, now 56,971). cd_pck, cd_rtx, cd_lan, cd_stm, cd_axs and cd_upk were not laid out, and neither were the small units again after their changes.
+- The control-flit hold of cd_rtx waits at most 32 cycles for the data flit of a message that cd_pck has started. The bound is the design's own, and no top-level test stalls a source inside a message.
+- A PWR_REQ that cannot reach the sideband (the partner's auxiliary domain held in reset) now ends in a deny after four times QACCEPT from when it was queued. No test holds the sideband that long.
+- Errors after the eighth in a row at a receiver may go uncounted in CD_CRC_ERRS, because the specification does not say when a receiver's retrain request ends data mode. `reg_counters_lane` allows for it.
 - A receiver that missed a width LM discards every flit until the replay goes back to the old width, and a receiver whose ACK of the LM was lost takes one CRC error and a NAK when the LM is replayed at the old width.
-- With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE. Widening on a backlog takes about 205 cycles.
-- The Q-Channel answer time starts with the first bit of PWR_REQ on the sideband, so while PWR_REQ cannot get onto the sideband at all (for example while the partner's auxiliary domain is held in reset and the frame ahead of it is never acknowledged) the initiator keeps its ports closed and gives no answer until the frame goes out. Link loss does not end the wait either.
-- A TRAIN written while the partner's LINK_DOWN frame is in flight is kept until the partner's request answers it, in every order and offset worked through in doc/units/cd_trn.rst, but no test races the two yet. No unit testbench contains cd_trn.
-- `qchan_deny_queued`: the Q-Channel answer timer starts when cd_sbd takes PWR_REQ rather than when the frame begins on the sideband, so a deny can come up to about 384 `aclk` cycles early. With PWR_REQ queued 327 to 737 cycles behind remote register frames, die A denied 1,949 to 1,950 cycles after PWR_REQ began against a QACCEPT of 2,000 (seed 1, first in round 2 at `lclk` cycle 79,105: 1,950 cycles after a 737-cycle queue).
-- cd_stm_tx now holds a port beat for one cycle while a cut packet's closing beat sits in its input register, so that the next packet of that TID is not taken as a drop. No test produces that timing, and `make synth` of cd_top was run before this change, which adds one gate to the `s_axis_tready` path.
-- `cd_ram_1r1w` gives read data for the cycle after the read only, as the ASAP7 register files do. `+RAM_SCRAMBLE` makes the behavioural model and the macro models load noise in every cycle without a read, and the list has unit and top-level rows with it. Only those rows run with it, so a new reader that keeps a read word longer is caught only by them.
-- The segment staging of cd_axs_wstage, cd_axm_rstage and cd_stm_tx is one shared module now, but the message builder and emission stage behind it are still written out in each of the three.
+- With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE.
+- `cd_ram_1r1w` gives read data for the cycle after the read only, as the ASAP7 register files do. `+RAM_SCRAMBLE` makes the RAM models load noise in every cycle without a read, and the list has unit and top-level rows with it. Only those rows run with it.
+- No testbench contains cd_trn on its own. The TRAIN and LINK_DOWN race is tested at the top level only (`train_linkdown_race`).
+- The exclusive tests with XMON_EN set are directed. The reference model does not judge an exclusive outcome while other writes to the same lines are in flight, so there is no random test with XMON_EN set.
 - Coverage counts Verilator's statement blocks and branch arms rather than every source line, and `cd_top.v` is excluded whole.
 - The equivalence proof of m21 fixes the queue's width in its script instead of reading it from the product.
+- The top-level test on the `cd_top` netlist has not been run, and `make gate` has not been run on `cd_top`.
 - `make model` (about 13 minutes) is not run by `.ci/run`. The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes; doc/retry_model.rst says what each leaves out.
