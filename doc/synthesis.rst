@@ -109,7 +109,20 @@ cd_top    444,343  83,331      48 32x46, 55 64x64,      91.0         ``u_upk.u_p
                                21 128x64                             ``u_upk.g_rdr[2].u_rdr.rdr_phase_q``
 ========  =======  ==========  =======================  ===========  ============================================================
 
-The rows of cd_pck, cd_axm, cd_stm and cd_axs were run again once the sources packed their beats densely through the shared builder and cd_pck took a next-message beat beside a last beat, and ``cd_top`` was not run again after that change. The builder's beat queue (eight entries of 512 bits with two write and two read ports) adds about 20,000 cells to each of cd_axm, cd_stm and cd_axs, and the 32-slot buffer of cd_pck, written eight slots a cycle, adds about 19,000.
+The merged tree of this round was synthesized once more by the synthesis step of ``make gate UNIT=<unit>``, which runs the same flow, and every unit met 480 MHz with no failing endpoint:
+
+========  =======  ==========  ===========
+Unit      Cells    Area (um2)  Slack (ps)
+========  =======  ==========  ===========
+cd_axs    78,078   17,245      532.4
+cd_axm    56,971   9,290       233.3
+cd_stm    72,954   14,537      279.3
+cd_pck    61,416   7,204       247.9
+cd_upk    118,404  22,884      74.9
+cd_rtx    42,407   8,796       384.3
+========  =======  ==========  ===========
+
+The table above keeps each unit's critical path from its own earlier run. The rows of cd_pck, cd_axm, cd_stm and cd_axs were run again once the sources packed their beats densely through the shared builder and cd_pck took a next-message beat beside a last beat, and ``cd_top`` was not run again after that change. The builder's beat queue (eight entries of 512 bits with two write and two read ports) adds about 20,000 cells to each of cd_axm, cd_stm and cd_axs, and the 32-slot buffer of cd_pck, written eight slots a cycle, adds about 19,000.
 
 Every unit meets 480 MHz on its own, and so does ``cd_top`` (the table above), with no failing endpoint on ``lclk`` or ``aclk`` and no gated-clock check left to fail. ``cd_top`` is synthesized with the hierarchy kept, so no logic is restructured across unit ports, and two paths that passed in a flat unit failed there before their fixes:
 
@@ -276,24 +289,26 @@ cd_sbd     5,210         13               ``sbd_trn_msg``, ``sbd_pwr_msg``,     
 cd_reg     13,602        28               ``prdata``, ``reg_sbd_msg``                     pass
 cd_crd     5,557         9                ``crd_pck_lm_data``                             pass
 cd_trn     7,898         22               ``trn_sbd_msg``, ``trn_pck_wlm_data``           pass
-cd_pck     42,778        19               ``pck_rtx_data``                                pass
+cd_pck     61,416        23               ``pck_rtx_data``                                pass
 cd_lan     58,941        10               ``lan_rtx_data``                                pass
-cd_axs     53,745        24               ``s_axi_rdata``, ``axs_pck_rd_data``,           pass
-                                          ``axs_pck_wr_data``
-cd_axm     32,279        38               ``m_axi_wdata``, ``axm_pck_rsp_data``,          fail
-                                          ``axm_pck_b_data``
-cd_rtx     42,364        15               ``rtx_upk_data``, ``rtx_lan_data``              pass
-cd_stm     51,619        22               ``m_axis_tdata``, ``m_flit_data``,              fail
+cd_axs     78,078        28               ``s_axi_rdata``, ``axs_pck_rd_data``,           pass
+                                          ``axs_pck_wr_data`` and its next-beat data
+cd_axm     56,971        42               ``m_axi_wdata``, ``axm_pck_rsp_data``,          pass
+                                          ``axm_pck_b_data`` and the next-beat data
+cd_rtx     42,407        15               ``rtx_upk_data``, ``rtx_lan_data``              pass
+cd_stm     72,954        26               ``m_axis_tdata``, ``m_flit_data``,              pass
                                           ``stm_pck_st_data``, ``stm_pck_raw_data``
+                                          and the next-beat data
+cd_upk     118,404       34               the message ``_data`` outputs                   pass
 =========  ============  ===============  ==============================================  ======
 
 To see that the check does catch X, we ran the cd_crd testbench once with both resets held high from time zero. Seven of its nine checked outputs were X, as expected for flops that never see a reset.
 
-The three failures are fields that stay X behind a valid that is known and low. In cd_axm only ``axm_pck_rsp_cnt``, ``axm_pck_rsp_last`` and ``axm_pck_rsp_len`` are left, which come from the R message builder in ``cd_axm_rstage``. In cd_stm only ``stm_pck_st_cnt``, ``stm_pck_st_last`` and ``stm_pck_st_len`` are left, from the ST message builder in ``cd_stm_tx``. Every AR, AW and W field of cd_axm and every ``m_axis`` field of cd_stm is now known after reset. In cd_rtx they are ``rtx_crd_credits``, ``rtx_crd_starved`` and ``rtx_crd_reclaim``, which ``rtx_crd_hdr_valid`` qualifies.
+Earlier runs of cd_axm, cd_stm and cd_rtx failed on narrow fields that stayed X behind a valid that was known and low: the AR, AW and W fields of cd_axm, the ``m_axis`` sideband of cd_stm, the count, last and length of the R and ST message builders, and the received credit fields of cd_rtx. Each of them is now reset or zeroed while its valid is low. The rows of cd_pck, cd_axs, cd_axm, cd_stm, cd_rtx and cd_upk were run on the merged tree of this round, and those of the five small units after their own last change (cd_pwr once more after its last one).
 
 The first cd_axs run failed on the R and B fields and on the count, last and length of ``axs_pck_wr``, the same kind of field. A later run, with the R and B fields zeroed but the AW numbers of the write table still in flops without reset, also had ``s_axi_bvalid``, ``axs_pwr_idle`` and ``axs_reg_slverr`` at X. We did not trace that X to its cell. The AW numbers were the only state without reset in front of the write drain's start condition, where each was masked by the busy bit of its tag, and the cell models do not always resolve such a mask. The flags that replaced them have a reset, and the run in the table passes.
 
-cd_upk and ``cd_top`` were not checked. They are the largest blocks, and their synthesis runs were not started.
+``cd_top`` was not checked.
 
 The other half of the release check, one top-level test on the ``cd_top`` netlist, has not been run. It needs the ``cd_top`` netlist of ``make synth`` and a simulator for the top testbench and the cell models together. The top testbench runs on Verilator, which does not take the UDP tables of the cell models, and it has not been tried in Icarus.
 

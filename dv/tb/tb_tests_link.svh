@@ -153,9 +153,12 @@ task automatic test_retry_burst();
   if (b.retrains != 1 || a.retrains > 1)
     tb_error($sformatf("CD_RETRAINS reads %0d at A and %0d at B, expected one retrain requested by B",
                        a.retrains, b.retrains));
-  if (b.crc_errors != lane_ab.mon.flits_corrupted)
-    tb_error($sformatf("B CD_CRC_ERRS reads %0d, expected %0d", b.crc_errors,
-                       lane_ab.mon.flits_corrupted));
+  // Damaged flits that arrive after B's retrain request may go uncounted
+  if (b.crc_errors > lane_ab.mon.rx_crc_errors ||
+      b.crc_errors < lane_ab.mon.rx_crc_errors - lane_ab.mon.rx_crc_after_request)
+    tb_error($sformatf("B CD_CRC_ERRS reads %0d, expected %0d (%0d after the retrain request)",
+                       b.crc_errors, lane_ab.mon.rx_crc_errors,
+                       lane_ab.mon.rx_crc_after_request));
   if (!errors[CD_ERR_RETRAIN_BIT]) tb_error("B CD_ERR_STS.RETRAIN not set after the retrain");
 endtask
 

@@ -274,6 +274,7 @@ module cd_pck (
   wire                           pck_wlm_take_s1;
   reg                            pck_wlm_mark;
   reg     [       BACKLOG_W-1:0] pck_backlog_next;
+  reg     [         BACKLOG_W:0] pck_backlog_sum;
 
   // A started message or a buffered slot will reach cd_rtx as a data flit
   assign pck_rtx_pending = pck_cur_active_s1 || !pck_flit_idle;
@@ -556,18 +557,24 @@ module cd_pck (
 
   assign pck_rtx_wlm = pck_wlm_mark && pck_rtx_valid && (pck_rtx_beat == {CD_BEAT_IDX_W{1'b0}});
 
-  // Backlog for the width policy: whole messages offered at the inputs, the
-  // one in progress included, plus the slots already buffered. With the next
-  // message's first beat taken beside a last beat a busy class can stay the
-  // current one for ever, so leaving it out would hide a steady backlog.
+  // Backlog for the width policy: whole messages offered at the inputs plus
+  // the slots already buffered. A busy class can stay the current one from
+  // message to message, because the next message's first beat is taken beside
+  // a last beat, so that next message counts as soon as it is offered.
   always @(*) begin
-    pck_backlog_next = {{(BACKLOG_W - FILL_W) {1'b0}}, pck_buf_fill};
+    pck_backlog_sum = {{(BACKLOG_W + 1 - FILL_W) {1'b0}}, pck_buf_fill};
     for (cls = 0; cls < NC; cls = cls + 1) begin
-      if (pck_src_valid[cls]) begin
-        pck_backlog_next = pck_backlog_next +
-            {{(BACKLOG_W - CD_MSG_LEN_W) {1'b0}}, pck_src_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W]};
+      if (pck_src_valid[cls] && !pck_cur_onehot_s1[cls]) begin
+        pck_backlog_sum = pck_backlog_sum +
+            {{(BACKLOG_W + 1 - CD_MSG_LEN_W) {1'b0}}, pck_src_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W]};
+      end
+      if (pck_next_valid[cls]) begin
+        pck_backlog_sum = pck_backlog_sum +
+            {{(BACKLOG_W + 1 - CD_MSG_LEN_W) {1'b0}}, pck_next_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W]};
       end
     end
+    pck_backlog_next = pck_backlog_sum[BACKLOG_W] ? {BACKLOG_W{1'b1}} :
+        pck_backlog_sum[BACKLOG_W-1:0];
   end
 
   // Message in progress

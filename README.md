@@ -89,17 +89,21 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 | line and branch coverage per unit | 90 % | COVERAGE_FIGURE | `make coverage` |
 | Murphi models | | 7 runs pass, up to 5.6 million states (not run again after the CRC change, which the models do not describe) | `make model` |
 | formal proofs | | 25 passed, 0 failed | `make formal` |
-| planted faults | | MUTANTS_FIGURE | `make mutants` |
+| planted faults | | 25 killed, 4 proved equivalent by committed Yosys scripts, 1 waived (30 rows) | `make mutants` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 91.0 ps on `lclk`, 3,472.5 ps on `aclk`, no failing endpoint (444,343 cells), from the RTL before the shared message builder, the chained CRC and the other changes listed in doc/synthesis.rst; not run again | `make synth` |
-| worst setup slack per unit | 0 ps | every unit positive but cd_upk's link-RAM attempt, which was not taken (doc/synthesis.rst) | `make synth UNIT=<unit>` |
-| cells per unit, for a layout of its own | about 60,000 | cd_upk 119,798, cd_axs about 79,000, cd_stm 72,954 and cd_pck 61,838 above it; cd_lan 58,919, cd_axm 56,971 and the others below | `make synth UNIT=<unit>`, `make gate UNIT=<unit>` |
+| worst setup slack per unit | 0 ps | every unit positive, cd_upk lowest at 74.9 ps (doc/synthesis.rst) | `make synth UNIT=<unit>` |
+| cells per unit, for a layout of its own | about 60,000 | cd_upk 118,404, cd_axs 78,078, cd_stm 72,954 and cd_pck 61,416 above it; cd_lan 58,919, cd_axm 56,971, cd_rtx 42,407 and the others below | `make synth UNIT=<unit>` (the synthesis step of `make gate UNIT=<unit>` for the figures of this round) |
 | layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pwr, cd_crd, cd_sbd, cd_reg, cd_trn; LAYOUT_AXM | `make pnr UNIT=<unit>` |
-| netlist from X, control outputs known after reset | | GATE_FIGURE | `make gate UNIT=<unit>` |
+| netlist from X, control outputs known after reset | | pass on all twelve units: cd_pck, cd_axs, cd_axm, cd_stm, cd_rtx, cd_upk and cd_pwr from the final RTL; cd_sbd, cd_crd, cd_trn and cd_reg after their last change; cd_lan unchanged since its pass | `make gate UNIT=<unit>` |
 
 ## Known issues
 
 A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
+- `reset_link_a` (also with `+RAM_SCRAMBLE`) and `reset_aux_a`: after die A's reset, die B's `m_axis` shows no TKEEP-zero TLAST beat for the 4 KiB packet that the test holds open there (`cut_packets=0/0`). Both passed before this round and on every branch that went into it alone (the stream, AXI and unit-size changes each with the earlier testbench, the new testbench with the earlier RTL), and `reset_link_b`, `reset_aux_b`, `reset_train` and `reset_sleep` pass on the merged tree. The cause has not been found, so a cut stream packet may be left open at the partner's port after a reset of die A.
+- `model_cases` seed 2 (`width_lm_ack_lost`): on the merged tree both dies retrain and B sends no NAK after the width LM, where the case expects recovery by NAK and replay alone. It passed with the new lane monitor on the earlier RTL and with the earlier testbench on the merged RTL. Not yet explained.
+- `width_policy`: with the next message's first beat taken beside a last beat, a busy class stays the current one in cd_pck, and the backlog that widens the link at once left its messages out, so the first merged run never returned to x16 within a window of backlog. The backlog now also counts a next message offered beside a last beat. The row stays known-fail because that change was not run before landing.
+- `retry_burst`: its damage now lasts until the far receiver has judged eight damaged flits, as the retrain rule counts them (Retry: damaged flits back to back that fall into one discard count once), and CD_CRC_ERRS is allowed to miss the flits after the retrain request. On the merged tree the retrain came as expected but the count check still compared with every damaged flit. The row stays known-fail because the corrected check was not run before landing.
 - `rd_throughput`: 83.3 % against 85 %, after two attempts in this round (78.0 % with dense message beats and the next message's first beat taken beside a last beat, 83.3 % once ARs no longer hold a flit back). The packer is no longer the limit: with a 4-cycle far memory the same test reaches 87.7 %. At the 130-cycle round trip the link from B to A is busy in nearly every cycle, but some of its flits close before they are full while no R message is staged, and about one in 25 is a control flit. The round trip under load grows to about 154 cycles, and 128 outstanding reads then cover only 83.3 %.
 - Unit size: cd_upk has 119,798 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine. A third attempt moved the link table into a RAM and replaced the six 192-way lookups by a busy mask, which gave 104,019 cells but missed 480 MHz by 468 ps (the read address of the link RAM drives all 27 tiles), so it was not taken. doc/synthesis.rst gives where the cells go.
 - Unit size after the shared message builder: its beat queue (eight 512-bit entries, popped twice in a cycle) adds about 20,000 cells to each of cd_axs, cd_stm and cd_axm, and cd_pck grew to 61,838 cells with its 32-slot buffer written up to eight slots a cycle. cd_axs (about 79,000 with the read-count RAM), cd_stm (72,954) and cd_pck are above the 60,000 of one layout run. A shallower queue was not tried.
