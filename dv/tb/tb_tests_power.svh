@@ -141,16 +141,22 @@ task automatic test_reset_one(input bit on_b, input bit aux_domain, input int ph
   if (phase == RESET_IN_ACTIVE) begin
     int waited = 0;
     int unsigned beats_start = partner_b ? stream_ab.beats_checked : stream_ba.beats_checked;
+    // The source sends slowly, so the packet is still open at both ends when the reset falls.
+    // At full rate the whole packet can reach the partner's receive buffer first, and the
+    // partner then delivers it whole.
     if (partner_b) begin
       die_b.stream_sink.tready_pct = 25;
+      die_a.stream_src.valid_gap_pct = 90;
       die_a.stream_src.stream_send(8'd9, 8'd9, 8'd0, 4096);
     end else begin
       die_a.stream_sink.tready_pct = 25;
+      die_b.stream_src.valid_gap_pct = 90;
       die_b.stream_src.stream_send(8'd9, 8'd9, 8'd0, 4096);
     end
     // Other traffic also moves beats_checked, so wait for the packet itself to be open
     while (((partner_b ? stream_ab.beats_checked : stream_ba.beats_checked) < beats_start + 4 ||
-            !(partner_b ? stream_ab.dst_open[9] : stream_ba.dst_open[9])) && waited < 20000) begin
+            !(partner_b ? stream_ab.dst_open[9] : stream_ba.dst_open[9]) ||
+            !(partner_b ? stream_ab.src_open[9] : stream_ba.src_open[9])) && waited < 20000) begin
       wait_lclk(1);
       waited++;
     end
@@ -163,6 +169,8 @@ task automatic test_reset_one(input bit on_b, input bit aux_domain, input int ph
   #0.7;
   assert_reset(on_b, aux_domain);
   tb_note($sformatf("die %s %s reset asserted", die, aux_domain ? "auxiliary" : "link"));
+  die_a.stream_src.valid_gap_pct = 0;
+  die_b.stream_src.valid_gap_pct = 0;
   wait_lclk(64);
 
   // A read and a one-beat packet wait at the ports as the reset ends

@@ -18,7 +18,7 @@ These work in the top-level tests named after them (two dies through lane models
 - training over the sideband at x16, x8 and x4, with lane reversal, four words of skew and a dead lane (`bringup_x16`, `bringup_x8`, `bringup_x4`, `bringup_rev_skew_dead`), reaching ACTIVE in about 12,700 link cycles;
 - AXI4 reads and writes end to end with AXI4-Stream packets and raw flits in the same run (`axi_basic`, `random_mixed` seeds 1 to 8, with and without the width policy, every side field compared), exclusive accesses passed through to the far memory or answered by cd_axm, across a retrain and a link loss (`axi_exclusive_pass`, `axi_exclusive_xmon`), 1 KiB write bursts at line rate (`wr_throughput`), RREADY or BREADY held low without blocking the other response (`rready_block`, `bready_block`);
 - 4 KiB stream packets both ways at 91 percent of line rate (`pair_stream_x16`), stream segments that close on an idle timeout (`stream_pause`);
-- CRC-32 on both flit halves checked against zlib on every transmitted flit, go-back-N replay with NAK, replay timer and sequence wrap (`retry_fer` at 1e-3 and 1e-2, `seq_wrap_replay`, `retry_sparse`, `nak_standby`), framing after a zeroed type byte or a false flit start, and crossing NAKs (`frame_slip`, `frame_false_start`, `nak_cross`), a retrain after eight timeouts without progress, with nothing lost (`retry_ack_loss`), ACK-only control flits (`ack_only`), recovery from a lost credit update (`credit_update_lost`);
+- CRC-32 on both flit halves checked against zlib on every transmitted flit, go-back-N replay with NAK, replay timer and sequence wrap (`retry_fer` at 1e-3 and 1e-2, `seq_wrap_replay`, `retry_sparse`, `nak_standby`), framing after a zeroed type byte or a false flit start, and crossing NAKs (`frame_slip`, `frame_false_start`, `nak_cross`), a retrain after eight judged CRC errors in a row or eight timeouts without progress, with nothing lost (`retry_burst`, `retry_ack_loss`), ACK-only control flits (`ack_only`), recovery from a lost credit update (`credit_update_lost`);
 - lane repair under traffic: a lane that dies is found by the retrain and replaced by a spare at x16 (`lane_repair` with lanes 6, 0 and 15), a second failure takes the second spare and a third falls back to x8 (`lane_repair_multi`);
 - run-time width change by drain and resume, both directions on their own and together, a replay that crosses the width LM, a lane failing in the middle of a change, and the width policy narrowing to x8 and x4 under light load (`width_cross`, `width_both`, `width_replay_lm`, `width_fail`, `width_policy`);
 - transmit STANDBY per direction with every wake cause of the specification, and SLEEP and OFF through the Q-Channel with the partner's agreement over the sideband, started from either die (`pm_residency`, `wake_causes`, `wake_same_cycle`, `qchan_traffic`, `qchan_traffic_off`, `qchan_sleep_both`, `qchan_off_both`, `qchan_replay`, `qchan_replay_accept`, `qchan_remote_wake`, `qchan_partner_busy`, `qchan_stalled_sink`);
@@ -83,7 +83,7 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 | cycles in STANDBY or deeper at 5 % load | 80 % | 86.5 % (A), 90.2 % (B) | `make test TEST=pm_residency SEED=2 LOAD=5` |
 | the same at 1 % and 20 % load | none | 97.3 and 98.0 %, 55.1 and 71.1 % | `make test TEST=pm_residency SEED=2 LOAD=1`, `LOAD=20` |
 | exposed STANDBY wake beyond the PHY wake time (single beat, single AR) | 16 cycles | 2 cycles at worst over 8 wakes | `make test TEST=pm_residency SEED=2 LOAD=5` |
-| width policy | x8 and x4 under light load | WIDTH_POLICY_FIGURE | `make test TEST=width_policy SEED=1` |
+| width policy | x8 and x4 under light load | x8 at 21.8 % load, x4 at 5.0 %, held at 32.1 % and 12.8 %, back to x16 207 cycles into a backlog | `make test TEST=width_policy SEED=1` |
 | training to ACTIVE | 20,000 cycles | about 12,700 cycles | `make test TEST=bringup_x16 SEED=1` |
 | top-level and unit tests | | TESTS_FIGURE | `make test` |
 | line and branch coverage per unit | 90 % | COVERAGE_FIGURE | `make coverage` |
@@ -93,23 +93,19 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 91.0 ps on `lclk`, 3,472.5 ps on `aclk`, no failing endpoint (444,343 cells), from the RTL before the shared message builder, the chained CRC and the other changes listed in doc/synthesis.rst; not run again | `make synth` |
 | worst setup slack per unit | 0 ps | every unit positive, cd_upk lowest at 74.9 ps (doc/synthesis.rst) | `make synth UNIT=<unit>` |
 | cells per unit, for a layout of its own | about 60,000 | cd_upk 118,404, cd_axs 78,078, cd_stm 72,954 and cd_pck 61,416 above it; cd_lan 58,919, cd_axm 56,971, cd_rtx 42,407 and the others below | `make synth UNIT=<unit>` (the synthesis step of `make gate UNIT=<unit>` for the figures of this round) |
-| layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pwr, cd_crd, cd_sbd, cd_reg, cd_trn; LAYOUT_AXM | `make pnr UNIT=<unit>` |
+| layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pwr, cd_crd, cd_sbd, cd_reg, cd_trn; cd_axm's second run (before this round's RTL) passed clock tree synthesis but had not finished routing when these results were written | `make pnr UNIT=<unit>` |
 | netlist from X, control outputs known after reset | | pass on all twelve units: cd_pck, cd_axs, cd_axm, cd_stm, cd_rtx, cd_upk and cd_pwr from the final RTL; cd_sbd, cd_crd, cd_trn and cd_reg after their last change; cd_lan unchanged since its pass | `make gate UNIT=<unit>` |
 
 ## Known issues
 
 A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
-- `reset_link_a` (also with `+RAM_SCRAMBLE`) and `reset_aux_a`: after die A's reset, die B's `m_axis` shows no TKEEP-zero TLAST beat for the 4 KiB packet that the test holds open there (`cut_packets=0/0`). Both passed before this round and on every branch that went into it alone (the stream, AXI and unit-size changes each with the earlier testbench, the new testbench with the earlier RTL), and `reset_link_b`, `reset_aux_b`, `reset_train` and `reset_sleep` pass on the merged tree. The cause has not been found, so a cut stream packet may be left open at the partner's port after a reset of die A.
-- `model_cases` seed 2 (`width_lm_ack_lost`): on the merged tree both dies retrain and B sends no NAK after the width LM, where the case expects recovery by NAK and replay alone. It passed with the new lane monitor on the earlier RTL and with the earlier testbench on the merged RTL. Not yet explained.
-- `width_policy`: with the next message's first beat taken beside a last beat, a busy class stays the current one in cd_pck, and the backlog that widens the link at once left its messages out, so the first merged run never returned to x16 within a window of backlog. The backlog now also counts a next message offered beside a last beat. The row stays known-fail because that change was not run before landing.
-- `retry_burst`: its damage now lasts until the far receiver has judged eight damaged flits, as the retrain rule counts them (Retry: damaged flits back to back that fall into one discard count once), and CD_CRC_ERRS is allowed to miss the flits after the retrain request. On the merged tree the retrain came as expected but the count check still compared with every damaged flit. The row stays known-fail because the corrected check was not run before landing.
 - `rd_throughput`: 83.3 % against 85 %, after two attempts in this round (78.0 % with dense message beats and the next message's first beat taken beside a last beat, 83.3 % once ARs no longer hold a flit back). The packer is no longer the limit: with a 4-cycle far memory the same test reaches 87.7 %. At the 130-cycle round trip the link from B to A is busy in nearly every cycle, but some of its flits close before they are full while no R message is staged, and about one in 25 is a control flit. The round trip under load grows to about 154 cycles, and 128 outstanding reads then cover only 83.3 %.
 - Unit size: cd_upk has 119,798 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine. A third attempt moved the link table into a RAM and replaced the six 192-way lookups by a busy mask, which gave 104,019 cells but missed 480 MHz by 468 ps (the read address of the link RAM drives all 27 tiles), so it was not taken. doc/synthesis.rst gives where the cells go.
 - Unit size after the shared message builder: its beat queue (eight 512-bit entries, popped twice in a cycle) adds about 20,000 cells to each of cd_axs, cd_stm and cd_axm, and cd_pck grew to 61,838 cells with its 32-slot buffer written up to eight slots a cycle. cd_axs (about 79,000 with the read-count RAM), cd_stm (72,954) and cd_pck are above the 60,000 of one layout run. A shallower queue was not tried.
 - The dense message beats, the next-message beat and the control-flit hold change the interface between the sources, cd_pck and cd_rtx. They have not had the design review that the requirements ask for architecture changes.
 - The raw flit source of cd_stm still sends its header in a beat of its own, so a stream of raw flits enters cd_pck at 3.4 slots a cycle.
-- `model_cases` seeds 1 and 5 (`replay_cut_by_ack`): the stimulus does not reach the case, and the test fails saying so. B's NAK is held back on the lanes by up to 12 cycles, but A's replay still starts at least 39 idle beats after its flits and no replay is cut short. Seed 1 runs every case in turn.
+- `model_cases` seeds 1 and 5 (`replay_cut_by_ack`), after two attempts: the stimulus does not reach the case, and the test fails saying so. B's NAK is held back on the lanes by up to 12 cycles, but A's replay still starts at least 39 idle beats after its flits and no replay is cut short. Seed 1 runs every case in turn.
 - Layout: only the small units and cd_axm were laid out, and cd_axm from the RTL before this round's changes (31,231 cells, now 56,971). cd_pck, cd_rtx, cd_lan, cd_stm, cd_axs and cd_upk were not laid out, and neither were the small units again after their changes.
 - The control-flit hold of cd_rtx waits at most 32 cycles for the data flit of a message that cd_pck has started. The bound is the design's own, and no top-level test stalls a source inside a message.
 - A PWR_REQ that cannot reach the sideband (the partner's auxiliary domain held in reset) now ends in a deny after four times QACCEPT from when it was queued. No test holds the sideband that long.
