@@ -471,7 +471,7 @@ credit loop, idle x16                   64        28 cycles worst
 Current results
 ---------------
 
-Every row of ``dv/tests/list.txt`` (141 rows) was run with ``make test`` on the merged tree, with the units' bound checkers in the top-level testbench. 135 pass and the six known-fail rows fail: ``rd_throughput`` (71.8 percent against 85), ``model_cases`` seeds 1, 3 and 5 and ``nak_cross``, whose stimulus does not reach the case it was written for, and ``reg_counters_fer`` seed 4 (die B's CD_CRC_ERRS reads 14 where the lane monitor counts 15 damaged flits, of which it framed 14). The README gives each reason.
+Every row of ``dv/tests/list.txt`` (163 rows) was run by ``.ci/run`` on the merged tree of this round, one commit before the last, with the units' bound checkers in the top-level testbench: 157 passed and six known-fail rows failed. Three of those (``reset_link_a`` with and without ``+RAM_SCRAMBLE``, and ``reset_aux_a``) no longer reached their case, because the 4 KiB packet the test holds open now crossed the link whole before the reset fell and the partner delivered it whole. The test now sends that packet slowly and waits until it is open at both ends. Those rows, and ``retry_burst``, ``width_policy`` and ``model_cases`` seed 2, which the same run reported fixed, were run again on the last commit and pass. The three rows left known-fail are ``rd_throughput`` seed 1 (83.3 percent against 85) and ``model_cases`` seeds 1 and 5 (``replay_cut_by_ack`` is not reached). The README gives each reason.
 
 The rows for exclusives, the TRAIN and LINK_DOWN race, the queued Q-Channel deny and the two new read figures were then run on their own with ``COVERAGE=0``, together with ``axi_basic``, ``random_mixed`` (seeds 1 to 8, and 4 to 8 with ``+WPOL``), ``rready_block``, ``bready_block``, ``reset_link_a``, ``reset_aux_a``, ``qchan_traffic``, ``qchan_partner_busy``, ``rd_throughput`` seed 1 and the unit test ``cd_axs.loopback`` seed 1. All pass except the two known-fail rows: ``rd_throughput`` seed 1 at 71.8 percent, and ``qchan_deny_queued``, in which die A denied 1,949 to 1,950 ``aclk`` cycles after PWR_REQ began against a QACCEPT of 2,000 in rounds 2 to 6, with the request queued 327 to 737 cycles (first in round 2 at ``lclk`` cycle 79,105). Unqueued, the deny came 1,998 cycles after the first rising edge of PWR_REQ. ``train_linkdown_race`` reached ACTIVE in all twelve rounds, 7,700 to 12,050 cycles after the TRAIN, with 62 and 55 reads ended by SLVERR. The whole list was not run again.
 

@@ -85,8 +85,8 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 | exposed STANDBY wake beyond the PHY wake time (single beat, single AR) | 16 cycles | 2 cycles at worst over 8 wakes | `make test TEST=pm_residency SEED=2 LOAD=5` |
 | width policy | x8 and x4 under light load | x8 at 21.8 % load, x4 at 5.0 %, held at 32.1 % and 12.8 %, back to x16 207 cycles into a backlog | `make test TEST=width_policy SEED=1` |
 | training to ACTIVE | 20,000 cycles | about 12,700 cycles | `make test TEST=bringup_x16 SEED=1` |
-| top-level and unit tests | | TESTS_FIGURE | `make test` |
-| line and branch coverage per unit | 90 % | COVERAGE_FIGURE | `make coverage` |
+| top-level and unit tests | | 163 rows: 157 passed and 6 known-fail in the `.ci/run` of the commit before the last; the last commit made `reset_link_a` (two rows) and `reset_aux_a` hold their cut packet open, and those rows and the three that CI reported fixed were run again on their own and pass, so 160 pass and 3 are known-fail (listed below) | `make test` |
+| line and branch coverage per unit | 90 % | 94.2 % (cd_trn branches) at worst, every cover point of the test plan reached, from the same `.ci/run` | `make coverage` |
 | Murphi models | | 7 runs pass, up to 5.6 million states (not run again after the CRC change, which the models do not describe) | `make model` |
 | formal proofs | | 25 passed, 0 failed | `make formal` |
 | planted faults | | 25 killed, 4 proved equivalent by committed Yosys scripts, 1 waived (30 rows) | `make mutants` |
