@@ -46,19 +46,8 @@ module cd_crd (
   localparam integer POLL_W = 16;
   localparam integer COALESCE_W = 8;
 
-  // Rows of one largest message per class, RD to RAW
-  localparam integer LARGEST_RD = 1;
-  localparam integer LARGEST_WR = (73 + 3) / 4;
-  localparam integer LARGEST_RSP = (65 + 3) / 4;
-  localparam integer LARGEST_ST = (73 + 3) / 4;
-  localparam integer LARGEST_RAW = (CD_RAW_SLOTS + 3) / 4;
-  localparam [NC*CD_CRD_W-1:0] LARGEST_ROWS = {
-    LARGEST_RAW[CD_CRD_W-1:0],
-    LARGEST_ST[CD_CRD_W-1:0],
-    LARGEST_RSP[CD_CRD_W-1:0],
-    LARGEST_WR[CD_CRD_W-1:0],
-    LARGEST_RD[CD_CRD_W-1:0]
-  };
+  // Largest message of each class, RD to RAW
+  localparam [NC*CD_CRD_W-1:0] LARGEST_ROWS = CD_LARGEST_ROWS;
 
   // One head row per class stays out of the pool
   localparam integer POOL_ROWS = CD_RX_ROWS - CD_NUM_CLASSES;

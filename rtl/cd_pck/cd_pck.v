@@ -98,19 +98,8 @@ module cd_pck (
   localparam integer BACKLOG_W = 9;
   localparam [NC-1:0] RD_HOT = {{(NC - 1) {1'b0}}, 1'b1};
 
-  // Largest message of each class in slots, RD to RAW
-  localparam integer LARGEST_RD = 1;
-  localparam integer LARGEST_WR = 73;
-  localparam integer LARGEST_RSP = 65;
-  localparam integer LARGEST_ST = 73;
-  localparam integer LARGEST_RAW = CD_RAW_SLOTS;
-  localparam [NC*CD_CRD_SLOT_W-1:0] LARGEST_SLOTS = {
-    LARGEST_RAW[CD_CRD_SLOT_W-1:0],
-    LARGEST_ST[CD_CRD_SLOT_W-1:0],
-    LARGEST_RSP[CD_CRD_SLOT_W-1:0],
-    LARGEST_WR[CD_CRD_SLOT_W-1:0],
-    LARGEST_RD[CD_CRD_SLOT_W-1:0]
-  };
+  // Largest message of each class, RD to RAW
+  localparam [NC*CD_CRD_SLOT_W-1:0] LARGEST_SLOTS = CD_LARGEST_SLOTS;
 
   input wire lclk;
   input wire lrst_n;

@@ -68,19 +68,8 @@ module cd_rtx_tx (
   localparam integer NC = CD_NUM_CLASSES;
   localparam [7:0] PENDING_HOLD = 8'd32;
 
-  // Rows of one largest message per class, RD to RAW, as cd_crd counts them
-  localparam integer LARGEST_RD = 1;
-  localparam integer LARGEST_WR = (73 + 3) / 4;
-  localparam integer LARGEST_RSP = (65 + 3) / 4;
-  localparam integer LARGEST_ST = (73 + 3) / 4;
-  localparam integer LARGEST_RAW = (CD_RAW_SLOTS + 3) / 4;
-  localparam [NC*CD_CRD_W-1:0] LARGEST_ROWS = {
-    LARGEST_RAW[CD_CRD_W-1:0],
-    LARGEST_ST[CD_CRD_W-1:0],
-    LARGEST_RSP[CD_CRD_W-1:0],
-    LARGEST_WR[CD_CRD_W-1:0],
-    LARGEST_RD[CD_CRD_W-1:0]
-  };
+  // Largest message of each class, RD to RAW
+  localparam [NC*CD_CRD_W-1:0] LARGEST_ROWS = CD_LARGEST_ROWS;
 
   // Sequence state
   reg  [            7:0] tx_next_seq;

@@ -100,6 +100,32 @@ localparam integer CD_LM_EPOCH_LSB = 24;
 // Credits, in 64-byte rows of four slots
 localparam integer CD_CRD_W = 8;
 localparam integer CD_CRD_SLOT_W = 10;
+
+// Largest message of each class, RD to RAW, in slots and in rows
+localparam integer CD_LARGEST_RD_SLOTS = 1;
+localparam integer CD_LARGEST_WR_SLOTS = 73;
+localparam integer CD_LARGEST_RSP_SLOTS = 65;
+localparam integer CD_LARGEST_ST_SLOTS = 73;
+localparam integer CD_LARGEST_RAW_SLOTS = CD_RAW_SLOTS;
+localparam [CD_NUM_CLASSES*CD_CRD_SLOT_W-1:0] CD_LARGEST_SLOTS = {
+  CD_LARGEST_RAW_SLOTS[CD_CRD_SLOT_W-1:0],
+  CD_LARGEST_ST_SLOTS[CD_CRD_SLOT_W-1:0],
+  CD_LARGEST_RSP_SLOTS[CD_CRD_SLOT_W-1:0],
+  CD_LARGEST_WR_SLOTS[CD_CRD_SLOT_W-1:0],
+  CD_LARGEST_RD_SLOTS[CD_CRD_SLOT_W-1:0]
+};
+localparam integer CD_LARGEST_RD_ROWS = (CD_LARGEST_RD_SLOTS + 3) / 4;
+localparam integer CD_LARGEST_WR_ROWS = (CD_LARGEST_WR_SLOTS + 3) / 4;
+localparam integer CD_LARGEST_RSP_ROWS = (CD_LARGEST_RSP_SLOTS + 3) / 4;
+localparam integer CD_LARGEST_ST_ROWS = (CD_LARGEST_ST_SLOTS + 3) / 4;
+localparam integer CD_LARGEST_RAW_ROWS = (CD_LARGEST_RAW_SLOTS + 3) / 4;
+localparam [CD_NUM_CLASSES*CD_CRD_W-1:0] CD_LARGEST_ROWS = {
+  CD_LARGEST_RAW_ROWS[CD_CRD_W-1:0],
+  CD_LARGEST_ST_ROWS[CD_CRD_W-1:0],
+  CD_LARGEST_RSP_ROWS[CD_CRD_W-1:0],
+  CD_LARGEST_WR_ROWS[CD_CRD_W-1:0],
+  CD_LARGEST_RD_ROWS[CD_CRD_W-1:0]
+};
 localparam integer CD_RX_ROWS = 192;
 localparam integer CD_RX_ROW_ADDR_W = 8;
 localparam [7:0] CD_ALLOC_RD = 8'd1;
