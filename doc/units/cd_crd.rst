@@ -12,7 +12,7 @@ cd_pck decides in each cycle which classes may start a message in the next one, 
 
 ``crd_rtx_starved`` passes on cd_pck's registered starved flags, so every header we send carries them.
 
-When a received header has the reclaim bit set, we look at every class that is not starved and whose source offers nothing to cd_pck (``pck_crd_busy`` low), and return the rows of its available credit beyond its dedicated allocation (``cfg_crd_alloc``, used here as our estimate of the partner's allocation). The rows are charged to the used count at once and the credit-release LM is offered on ``crd_pck_lm_*``. A class that releases is left with exactly its allocation plus its part row, and ``crd_pck_avail_next`` takes that value directly rather than subtracting the release. The compare uses a copy of ``cfg_crd_alloc`` registered in cd_crd, because it lies on the path to cd_pck. Only one LM is outstanding, and none is sent when there is nothing to return.
+When a received header has the reclaim bit set, we look at every class that is not starved and whose source holds nothing for cd_pck (``pck_crd_busy`` low, which covers the cycles between two messages of a stream), and return the rows of its available credit beyond its dedicated allocation (``cfg_crd_alloc``, used here as our estimate of the partner's allocation). The rows are charged to the used count at once and the credit-release LM is offered on ``crd_pck_lm_*``. A class that releases is left with exactly its allocation plus its part row, and ``crd_pck_avail_next`` takes that value directly rather than subtracting the release. The compare uses a copy of ``cfg_crd_alloc`` registered in cd_crd, because it lies on the path to cd_pck. Only one LM is outstanding, and none is sent when there is nothing to return.
 
 Receiver side
 -------------

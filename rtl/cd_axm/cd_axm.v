@@ -74,6 +74,7 @@ module cd_axm (
     output wire         axm_pck_rsp_next_last,
     output wire [  6:0] axm_pck_rsp_next_len,
     input  wire         pck_axm_rsp_next_ready,
+    output wire         axm_pck_rsp_busy,
     output wire axm_pck_b_valid,
     output wire [127:0] axm_pck_b_data,
     input wire pck_axm_b_ready,
@@ -264,6 +265,8 @@ module cd_axm (
       .xm_wr_pass  (xm_wr_pass),
       .xm_touch    (wr_touch)
   );
+
+  assign axm_pck_rsp_busy = rstage_busy;
 
   assign axm_pwr_idle = ~axm_flush & ~rd_busy & ~wr_busy & ~rstage_busy & ~b_busy;
 

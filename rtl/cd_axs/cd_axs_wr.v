@@ -46,6 +46,7 @@ module cd_axs_wr (
     output wire         axs_pck_wr_next_last,
     output wire [  6:0] axs_pck_wr_next_len,
     input  wire         pck_axs_wr_next_ready,
+    output wire         axs_pck_wr_busy,
     input  wire         upk_axs_b_valid,
     input  wire [  7:0] upk_axs_b_id,
     input  wire [  1:0] upk_axs_b_resp,
@@ -381,6 +382,8 @@ module cd_axs_wr (
   end
 
   assign axs_wr_slverr = drn_push;
+  assign axs_pck_wr_busy = stg_busy;
+
   assign axs_wr_busy = wr_any | stg_busy | bq_out_valid | trk_valid_s1;
   assign axs_wr_settled = (wr_balance == {CNT_W{1'b0}}) & ~wr_w_mid;
   assign wr_unused = ^{wr_look_tag, pend_ready, pend_valid, pend_count_unused};

@@ -62,6 +62,16 @@ module cd_pck (
     stm_pck_raw_last,
     stm_pck_raw_len,
     pck_stm_raw_ready,
+    stm_pck_raw_next_valid,
+    stm_pck_raw_next_data,
+    stm_pck_raw_next_cnt,
+    stm_pck_raw_next_last,
+    stm_pck_raw_next_len,
+    pck_stm_raw_next_ready,
+    axs_pck_wr_busy,
+    axm_pck_rsp_busy,
+    stm_pck_st_busy,
+    stm_pck_raw_busy,
     crd_pck_lm_valid,
     crd_pck_lm_data,
     pck_crd_lm_ready,
@@ -154,6 +164,16 @@ module cd_pck (
   input wire stm_pck_raw_last;
   input wire [CD_MSG_LEN_W-1:0] stm_pck_raw_len;
   output wire pck_stm_raw_ready;
+  input wire stm_pck_raw_next_valid;
+  input wire [CD_BEAT_W-1:0] stm_pck_raw_next_data;
+  input wire [CD_SLOT_CNT_W-1:0] stm_pck_raw_next_cnt;
+  input wire stm_pck_raw_next_last;
+  input wire [CD_MSG_LEN_W-1:0] stm_pck_raw_next_len;
+  output wire pck_stm_raw_next_ready;
+  input wire axs_pck_wr_busy;
+  input wire axm_pck_rsp_busy;
+  input wire stm_pck_st_busy;
+  input wire stm_pck_raw_busy;
   input wire crd_pck_lm_valid;
   input wire [CD_SLOT_W-1:0] crd_pck_lm_data;
   output wire pck_crd_lm_ready;
@@ -187,7 +207,10 @@ module cd_pck (
   wire    [NC*CD_SLOT_CNT_W-1:0] pck_src_cnt;
   wire    [ NC*CD_MSG_LEN_W-1:0] pck_src_len;
 
-  // First beat of the next message behind a last beat, RD and RAW have none
+  // Sources that hold part of a message, or a whole one, not yet offered
+  wire    [              NC-1:0] pck_src_busy;
+
+  // First beat of the next message behind a last beat, RD has none
   wire    [              NC-1:0] pck_next_valid;
   wire    [              NC-1:0] pck_next_last;
   wire    [    NC*CD_BEAT_W-1:0] pck_next_data;
@@ -284,28 +307,30 @@ module cd_pck (
     stm_pck_raw_len, stm_pck_st_len, axm_pck_rsp_len, axs_pck_wr_len, axs_pck_rd_len
   };
 
+  assign pck_src_busy = {stm_pck_raw_busy, stm_pck_st_busy, axm_pck_rsp_busy, axs_pck_wr_busy, 1'b0};
+
   assign pck_next_valid = {
-    1'b0, stm_pck_st_next_valid, axm_pck_rsp_next_valid, axs_pck_wr_next_valid, 1'b0
+    stm_pck_raw_next_valid, stm_pck_st_next_valid, axm_pck_rsp_next_valid, axs_pck_wr_next_valid, 1'b0
   };
   assign pck_next_last = {
-    1'b0, stm_pck_st_next_last, axm_pck_rsp_next_last, axs_pck_wr_next_last, 1'b0
+    stm_pck_raw_next_last, stm_pck_st_next_last, axm_pck_rsp_next_last, axs_pck_wr_next_last, 1'b0
   };
   assign pck_next_data = {
-    {CD_BEAT_W{1'b0}},
+    stm_pck_raw_next_data,
     stm_pck_st_next_data,
     axm_pck_rsp_next_data,
     axs_pck_wr_next_data,
     {CD_BEAT_W{1'b0}}
   };
   assign pck_next_cnt = {
-    {CD_SLOT_CNT_W{1'b0}},
+    stm_pck_raw_next_cnt,
     stm_pck_st_next_cnt,
     axm_pck_rsp_next_cnt,
     axs_pck_wr_next_cnt,
     {CD_SLOT_CNT_W{1'b0}}
   };
   assign pck_next_len = {
-    {CD_MSG_LEN_W{1'b0}},
+    stm_pck_raw_next_len,
     stm_pck_st_next_len,
     axm_pck_rsp_next_len,
     axs_pck_wr_next_len,
@@ -370,7 +395,9 @@ module cd_pck (
     end
   end
 
-  assign pck_crd_busy = pck_src_valid | pck_charge_q;
+  // A class between two messages of a stream still counts as busy, so cd_crd
+  // keeps its lent rows
+  assign pck_crd_busy = pck_src_valid | pck_src_busy | pck_charge_q;
 
   assign pck_in_ok_s1 = trn_link_up && !pck_flush && pck_space_ok;
   // A waiting width LM stops every other take at the next message boundary,
@@ -490,6 +517,7 @@ module cd_pck (
   assign pck_axs_wr_next_ready = pck_next_ready_s1[CD_CLASS_WR];
   assign pck_axm_rsp_next_ready = pck_next_ready_s1[CD_CLASS_RSP];
   assign pck_stm_st_next_ready = pck_next_ready_s1[CD_CLASS_ST];
+  assign pck_stm_raw_next_ready = pck_next_ready_s1[CD_CLASS_RAW];
   assign pck_axm_b_ready = pck_bound_ok_s1;
   assign pck_crd_lm_ready = pck_bound_ok_s1;
 

@@ -47,6 +47,14 @@ module cd_stm (
     output wire stm_pck_raw_last,
     output wire [6:0] stm_pck_raw_len,
     input wire pck_stm_raw_ready,
+    output wire stm_pck_raw_next_valid,
+    output wire [511:0] stm_pck_raw_next_data,
+    output wire [2:0] stm_pck_raw_next_cnt,
+    output wire stm_pck_raw_next_last,
+    output wire [6:0] stm_pck_raw_next_len,
+    input wire pck_stm_raw_next_ready,
+    output wire stm_pck_st_busy,
+    output wire stm_pck_raw_busy,
     input wire upk_stm_st_valid,
     input wire [511:0] upk_stm_st_data,
     input wire [2:0] upk_stm_st_cnt,
@@ -158,6 +166,13 @@ module cd_stm (
       .stm_pck_raw_last (stm_pck_raw_last),
       .stm_pck_raw_len  (stm_pck_raw_len),
       .pck_stm_raw_ready(pck_stm_raw_ready),
+      .stm_pck_raw_next_valid(stm_pck_raw_next_valid),
+      .stm_pck_raw_next_data(stm_pck_raw_next_data),
+      .stm_pck_raw_next_cnt(stm_pck_raw_next_cnt),
+      .stm_pck_raw_next_last(stm_pck_raw_next_last),
+      .stm_pck_raw_next_len(stm_pck_raw_next_len),
+      .pck_stm_raw_next_ready(pck_stm_raw_next_ready),
+      .stm_pck_raw_busy(stm_pck_raw_busy),
       .upk_stm_raw_valid(upk_stm_raw_valid),
       .upk_stm_raw_data (upk_stm_raw_data),
       .upk_stm_raw_cnt  (upk_stm_raw_cnt),
@@ -167,6 +182,8 @@ module cd_stm (
       .raw_busy         (raw_busy),
       .raw_clean        (raw_clean)
   );
+
+  assign stm_pck_st_busy = tx_busy;
 
   assign stm_pwr_idle = ~stm_flush & ~tx_busy & ~rx_busy & ~raw_busy;
   assign stm_reg_cut  = rx_cut;

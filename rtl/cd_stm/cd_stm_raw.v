@@ -22,6 +22,13 @@ module cd_stm_raw (
     output wire         stm_pck_raw_last,
     output wire [  6:0] stm_pck_raw_len,
     input  wire         pck_stm_raw_ready,
+    output wire         stm_pck_raw_next_valid,
+    output wire [511:0] stm_pck_raw_next_data,
+    output wire [  2:0] stm_pck_raw_next_cnt,
+    output wire         stm_pck_raw_next_last,
+    output wire [  6:0] stm_pck_raw_next_len,
+    input  wire         pck_stm_raw_next_ready,
+    output wire         stm_pck_raw_busy,
     input  wire         upk_stm_raw_valid,
     input  wire [511:0] upk_stm_raw_data,
     input  wire [  2:0] upk_stm_raw_cnt,
@@ -46,6 +53,7 @@ module cd_stm_raw (
   wire         rtx_fifo_valid;
   wire [511:0] rtx_fifo_data;
   wire         rtx_fifo_busy;
+  wire         raw_next_ready_unused;
   wire         rtx_flit_in;
   wire         rtx_start;
   wire         rtx_pop;
@@ -194,6 +202,16 @@ module cd_stm_raw (
   assign m_flit_valid = rrx_stat_valid & rrx_fifo_valid & ~rrx_stat_bad;
   assign m_flit_data = rrx_fifo_data;
   assign m_flit_last = (rrx_out_beat == 2'd3);
+
+  // Raw flits have no next-message beat yet
+  assign stm_pck_raw_next_valid = 1'b0;
+  assign stm_pck_raw_next_data = 512'd0;
+  assign stm_pck_raw_next_cnt = 3'd0;
+  assign stm_pck_raw_next_last = 1'b0;
+  assign stm_pck_raw_next_len = 7'd0;
+  assign raw_next_ready_unused = pck_stm_raw_next_ready;
+
+  assign stm_pck_raw_busy = (rtx_in_beat != 2'd0) | (rtx_flits != 3'd0) | rtx_sending | rtx_fifo_busy;
 
   assign raw_busy = (rtx_in_beat != 2'd0) | (rtx_flits != 3'd0) | rtx_sending | rtx_fifo_busy |
       (rrx_in_beat != 2'd0) | ~rrx_in_hdr | rrx_fifo_busy;

@@ -211,6 +211,16 @@ module cd_top (
   wire stm_pck_raw_last;
   wire [CD_MSG_LEN_W-1:0] stm_pck_raw_len;
   wire pck_stm_raw_ready;
+  wire stm_pck_raw_next_valid;
+  wire [511:0] stm_pck_raw_next_data;
+  wire [2:0] stm_pck_raw_next_cnt;
+  wire stm_pck_raw_next_last;
+  wire [6:0] stm_pck_raw_next_len;
+  wire pck_stm_raw_next_ready;
+  wire axs_pck_wr_busy;
+  wire axm_pck_rsp_busy;
+  wire stm_pck_st_busy;
+  wire stm_pck_raw_busy;
 
   // Message delivery from the unpacker
   wire upk_axm_rd_valid;
@@ -524,6 +534,7 @@ module cd_top (
       .axs_pck_wr_next_last(axs_pck_wr_next_last),
       .axs_pck_wr_next_len(axs_pck_wr_next_len),
       .pck_axs_wr_next_ready(pck_axs_wr_next_ready),
+      .axs_pck_wr_busy(axs_pck_wr_busy),
       .upk_axs_rsp_valid(upk_axs_rsp_valid),
       .upk_axs_rsp_data (upk_axs_rsp_data),
       .upk_axs_rsp_cnt  (upk_axs_rsp_cnt),
@@ -615,6 +626,7 @@ module cd_top (
       .axm_pck_rsp_next_last(axm_pck_rsp_next_last),
       .axm_pck_rsp_next_len(axm_pck_rsp_next_len),
       .pck_axm_rsp_next_ready(pck_axm_rsp_next_ready),
+      .axm_pck_rsp_busy(axm_pck_rsp_busy),
       .axm_pck_b_valid  (axm_pck_b_valid),
       .axm_pck_b_data   (axm_pck_b_data),
       .pck_axm_b_ready  (pck_axm_b_ready),
@@ -669,6 +681,14 @@ module cd_top (
       .stm_pck_raw_last (stm_pck_raw_last),
       .stm_pck_raw_len  (stm_pck_raw_len),
       .pck_stm_raw_ready(pck_stm_raw_ready),
+      .stm_pck_raw_next_valid(stm_pck_raw_next_valid),
+      .stm_pck_raw_next_data(stm_pck_raw_next_data),
+      .stm_pck_raw_next_cnt(stm_pck_raw_next_cnt),
+      .stm_pck_raw_next_last(stm_pck_raw_next_last),
+      .stm_pck_raw_next_len(stm_pck_raw_next_len),
+      .pck_stm_raw_next_ready(pck_stm_raw_next_ready),
+      .stm_pck_st_busy(stm_pck_st_busy),
+      .stm_pck_raw_busy(stm_pck_raw_busy),
       .upk_stm_st_valid (upk_stm_st_valid),
       .upk_stm_st_data  (upk_stm_st_data),
       .upk_stm_st_cnt   (upk_stm_st_cnt),
@@ -743,6 +763,16 @@ module cd_top (
       .stm_pck_raw_last (stm_pck_raw_last),
       .stm_pck_raw_len  (stm_pck_raw_len),
       .pck_stm_raw_ready(pck_stm_raw_ready),
+      .stm_pck_raw_next_valid(stm_pck_raw_next_valid),
+      .stm_pck_raw_next_data(stm_pck_raw_next_data),
+      .stm_pck_raw_next_cnt(stm_pck_raw_next_cnt),
+      .stm_pck_raw_next_last(stm_pck_raw_next_last),
+      .stm_pck_raw_next_len(stm_pck_raw_next_len),
+      .pck_stm_raw_next_ready(pck_stm_raw_next_ready),
+      .axs_pck_wr_busy(axs_pck_wr_busy),
+      .axm_pck_rsp_busy(axm_pck_rsp_busy),
+      .stm_pck_st_busy(stm_pck_st_busy),
+      .stm_pck_raw_busy(stm_pck_raw_busy),
       .crd_pck_lm_valid (crd_pck_lm_valid),
       .crd_pck_lm_data  (crd_pck_lm_data),
       .pck_crd_lm_ready (pck_crd_lm_ready),
