@@ -9,8 +9,12 @@ module tb_lane_model (
     output logic [ 17:0] rx_eidle
 );
 
+  import tb_pkg::*;
+
   localparam int LANES = 18;
   localparam int DEPTH = 128;
+  localparam int HISTORY = 128;
+  localparam int REPLAY_GAP = 6;
 
   // Settings, written by tb_top before reset ends
   int delay = 14;
@@ -28,6 +32,23 @@ module tb_lane_model (
   logic [31:0] line_word[LANES][DEPTH];
   bit line_active[LANES][DEPTH];
   logic [31:0] flips[longint unsigned];
+
+  // Hold of whole flits at x16, set by a test. While hold is set, flit beats are kept back and
+  // idle beats go out in their place. Once it is cleared, the kept beats go out back to back
+  // ahead of newer ones, and idle beats are left out until the queue is empty again.
+  typedef struct {
+    logic [511:0] words;
+    int beat;
+    bit data_start;
+  } held_beat_t;
+  bit hold = 0;
+  bit holding = 0;
+  held_beat_t held[$];
+  int idle_out = 0;
+  int unsigned holds_made = 0;
+  int unsigned beats_held = 0;
+  int unsigned most_held = 0;
+  logic [7:0] last_held_ack = 8'hFF;
 
   // The monitor sees the transmit lanes before any damage and chooses the flits to corrupt
   tb_lane_mon mon (
@@ -57,8 +78,68 @@ module tb_lane_model (
     words_flipped++;
   endfunction
 
+  // Runs one cycle behind the monitor, on the clear words it recorded for `stamp`, and turns
+  // each word on the wire into the one that goes out in its place by flipping the difference
+  function automatic void run_hold(longint unsigned stamp);
+    int index = int'(stamp % HISTORY);
+    logic [511:0] now = '0;
+    logic [511:0] out = '0;
+    bit whole = 1;
+    int beat;
+    if (!hold && !holding) return;
+    if (mon.history[index].stamp != stamp) begin
+      if (holding) tb_error($sformatf("%s hold: no monitor record of cycle %0d", mon.name, stamp));
+      return;
+    end
+    for (int l = 0; l < 16; l++) begin
+      whole &= mon.history[index].valid[l];
+      now[32*l+:32] = mon.history[index].word[l];
+    end
+    beat = mon.history[index].tx_beat;
+    if (!whole) begin
+      if (held.size() > 0)
+        tb_error($sformatf("%s %0d held beats lost when the lanes left data mode at x16", mon.name,
+                           held.size()));
+      held.delete();
+      holding = 0;
+      return;
+    end
+
+    // A hold starts between flits
+    if (!holding) begin
+      if (beat > 0) return;
+      holding  = 1;
+      idle_out = 0;
+      holds_made++;
+    end
+
+    if (beat >= 0) begin
+      held_beat_t entry;
+      entry.words = now;
+      entry.beat = beat;
+      entry.data_start = beat == 0 && now[1:0] == 2'd1;
+      held.push_back(entry);
+      if (hold) beats_held++;
+      if (beat == 0) last_held_ack = now[23:16];
+      if (held.size() > most_held) most_held = held.size();
+    end
+
+    // A data flit still gets its idle beats in front, in case it starts a replay
+    if (!hold && held.size() > 0 && !(held[0].data_start && idle_out < REPLAY_GAP)) begin
+      out = held[0].words;
+      void'(held.pop_front());
+      idle_out = 0;
+    end else idle_out++;
+    if (!hold && held.size() == 0) holding = 0;
+
+    for (int l = 0; l < 16; l++)
+      if (out[32*l+:32] != now[32*l+:32])
+        inject(stamp, mon.history[index].physical[l], out[32*l+:32] ^ now[32*l+:32]);
+  endfunction
+
   always @(posedge lclk) begin
     int slot;
+    if (cycle > 0) run_hold(cycle - 1);
     while (mon.flip_queue.size() > 0) begin
       inject(mon.flip_queue[0].when, mon.flip_queue[0].lane, mon.flip_queue[0].mask);
       void'(mon.flip_queue.pop_front());

@@ -391,6 +391,8 @@ task automatic prepare_case();
   lane_ba.mon.delay_idle_min = 6;
   lane_ab.mon.drop_seq = -1;
   lane_ba.mon.drop_seq = -1;
+  lane_ab.hold = 0;
+  lane_ba.hold = 0;
 endtask
 
 // STANDBY off and an idle time of 2,048 cycles, because a narrowed transmitter returns to x16
@@ -563,44 +565,94 @@ task automatic case_nak_spent_replay_garbled();
   expect_no_retrain("nak_spent_replay_garbled");
 endtask
 
-// A raw flit from A (two data flits) with an idle beat ahead of it damaged into a flit header,
-// so B NAKs with an ACK below both flits and ACKs both about twelve cycles later. B's NAK is
-// held back on the lanes, which brings A's replay closer to that ACK. The distance of the fake
-// header and the hold are swept until the ACK meets A's replay after its first flit.
+// B's flits to A are held on the lanes until A's replay timer has run out, then released back
+// to back, so that their ACKs reach A while the timeout replay is under way. The first round
+// releases as soon as the replay shows on the lanes. If A has too few flits open for that, later
+// rounds release earlier, from the replay time the first round measured, until a replay is cut.
+localparam int CUT_WARMUP_FLITS = 48;
+localparam int CUT_BURST_FLITS = 24;
+localparam int CUT_LEAD_STEP = 4;
+localparam int CUT_LEAD_MAX = 64;
+localparam int CUT_HOLD_MAX = 4000;
+
 task automatic case_replay_cut_by_ack();
   bit ok;
   int rounds = 0;
-  int ahead_used = -1;
-  int hold_used = -1;
+  int lead_used = -1;
+  int replay_after = -1;
+  int unsigned cuts = 0;
+  int unsigned cuts_idle = 0;
+  int unsigned naks_b;
+  logic [31:0] timeouts_a;
+  logic [31:0] naks_rx_a;
   bring_up_case(WPOL_NEVER, WPOL_NEVER, 0, ok);
   if (!ok) return;
-  lane_ba.mon.delay_idle_min = 2;
-  lane_ba.mon.delay_kind = 3;
-  wait_lclk(500);
-  for (int ahead = 0; ahead <= 5 && lane_ab.mon.replays_cut == 0; ahead++) begin
-    for (int hold = 0; hold <= 12 && lane_ab.mon.replays_cut == 0; hold += 2) begin
-      int unsigned made = lane_ab.mon.naks_ahead;
-      lane_ab.mon.nak_ahead = ahead;
-      lane_ba.mon.delay_cycles = hold;
-      die_a.flit_src.flit_send(1);
-      wait_lclk(600);
-      lane_ab.mon.nak_ahead = -1;
-      if (!lane_ba.mon.delay_on) lane_ba.mon.delay_cycles = 0;
-      rounds++;
-      if (lane_ab.mon.naks_ahead == made) tb_note("no idle run ahead of the raw flit");
-      if (lane_ab.mon.replays_cut != 0) begin
-        ahead_used = ahead;
-        hold_used  = hold;
-      end
-    end
-  end
+  naks_b = lane_ba.mon.naks;
+
+  // Raw flits first, so that A's RAW class holds lent credits for a long burst
+  die_a.flit_src.flit_send(CUT_WARMUP_FLITS);
   drain(DRAIN_CYCLES, ok);
-  $display("RESULT model_cases replay_cut_by_ack rounds=%0d naks_made=%0d holds=%0d replays=%0d cut=%0d ahead=%0d hold=%0d min_gap_beats=%0d",
-           rounds, lane_ab.mon.naks_ahead, lane_ba.mon.delays_made, lane_ab.mon.replays,
-           lane_ab.mon.replays_cut, ahead_used, hold_used, lane_ab.mon.min_replay_gap);
-  if (lane_ab.mon.naks_ahead == 0) tb_error("no NAK was made ahead of a raw flit, so the case was not reached");
-  if (lane_ab.mon.replays_cut == 0)
-    tb_error("no replay was cut short by an ACK, so the case was not reached");
+  if (!ok) return;
+  wait_lclk(300);
+
+  for (int lead = 0; lead <= CUT_LEAD_MAX && cuts == 0; lead += CUT_LEAD_STEP) begin
+    int unsigned flits_before = lane_ab.mon.data_flits;
+    int unsigned replayed_before = lane_ab.mon.replayed_flits;
+    int unsigned cut_before = lane_ab.mon.replays_cut;
+    longint unsigned first_done;
+    longint unsigned release_at;
+    int waited = 0;
+    bit replayed;
+    bit idle_cut;
+    lane_ba.hold = 1;
+    die_a.flit_src.flit_send(CUT_BURST_FLITS);
+    while (lane_ab.mon.data_flits == flits_before && waited < CUT_HOLD_MAX) begin
+      wait_lclk(1);
+      waited++;
+    end
+    first_done = lclk_cycle;
+    release_at = replay_after < 0 ? first_done + CUT_HOLD_MAX
+                                  : first_done + longint'(replay_after - lead);
+    while (lane_ab.mon.replayed_flits == replayed_before && lclk_cycle < release_at) wait_lclk(1);
+    replayed = lane_ab.mon.replayed_flits != replayed_before;
+    if (replay_after < 0 && replayed) replay_after = int'(lclk_cycle - first_done);
+    tb_note($sformatf("B's flits released, %0d beats held, last held ACK %0d, A sent up to flit %0d",
+                      lane_ba.held.size(), lane_ba.last_held_ack, 8'(lane_ab.mon.next_seq - 8'd1)));
+    lane_ba.hold = 0;
+    rounds++;
+    if (replay_after < 0) begin
+      tb_error($sformatf("A did not replay within %0d cycles while B's flits were held",
+                         CUT_HOLD_MAX));
+      break;
+    end
+    drain(DRAIN_CYCLES, ok);
+    if (!ok) return;
+    wait_lclk(300);
+
+    // A replay that stopped short and went idle is seen only here, a cut followed by new
+    // flits or by a later replayed flit is counted by the monitor
+    idle_cut = lane_ab.mon.last_was_replay &&
+        lane_ab.mon.last_data_seq != 8'(lane_ab.mon.next_seq - 8'd1);
+    if (lane_ab.mon.replays_cut != cut_before || idle_cut) begin
+      cuts++;
+      if (idle_cut) cuts_idle++;
+      lead_used = lead;
+    end
+    $display("RESULT model_cases replay_cut_by_ack round %0d lead=%0d replayed=%0d cut=%0d held_beats=%0d",
+             rounds, lead, replayed, lane_ab.mon.replays_cut != cut_before || idle_cut,
+             lane_ba.beats_held);
+  end
+
+  die_a.apb.apb_read(CD_TIMEOUTS, timeouts_a);
+  die_a.apb.apb_read(CD_NAKS_RX, naks_rx_a);
+  $display("RESULT model_cases replay_cut_by_ack rounds=%0d holds=%0d most_held=%0d replay_after=%0d lead=%0d cuts=%0d idle_cuts=%0d replays=%0d timeouts_a=%0d naks_rx_a=%0d min_gap_beats=%0d",
+           rounds, lane_ba.holds_made, lane_ba.most_held, replay_after, lead_used, cuts, cuts_idle,
+           lane_ab.mon.replays, timeouts_a, naks_rx_a, lane_ab.mon.min_replay_gap);
+  if (cuts == 0) tb_error("no replay was cut short by an ACK, so the case was not reached");
+  if (timeouts_a == 0) tb_error("A counted no replay timeout while B's flits were held");
+  if (lane_ba.mon.naks != naks_b || naks_rx_a != 0)
+    tb_error($sformatf("B sent %0d NAKs and A counted %0d, expected none without damage",
+                       lane_ba.mon.naks - naks_b, naks_rx_a));
   if (lane_ab.mon.short_replay_gaps != 0)
     tb_error("a replay started after fewer than six idle beats");
   expect_no_retrain("replay_cut_by_ack");
