@@ -451,7 +451,7 @@ Tests
 
 The width tests run with ``CD_PWR_CFG.IDLE`` at 2,048 cycles, because an idle time returns a narrowed transmitter to x16. With the monitor's width switch rules they all fail on the design at the time of writing: the transmitter switches to a new width without SYNC on the lanes of the new width (for example width_replay_lm seed 1, flit 8 after the LM in flit 7), and the retry_fer rows at 1e-2 read fewer NAKs in CD_NAKS_RX than arrived, because a receiver that is discarding does not yet apply a good control flit. Both rows stay known-fail until the matching cd_lan and cd_rtx changes land. In width_lm_ack_lost the case itself is reached: B switches to x8, A replays the LM at x16 on two timeouts, and B's NAK carries an ACK covering the LM.
 
-The replay_cut_by_ack case needs B's ACK of a flit to reach A before A replays that flit. The test turns an idle beat 8 to 13 beats ahead of a raw flit from A (two data flits) into a flit header, so B NAKs with an ACK below both flits and then accepts them. Without more, every ACK of flit ``k`` reaches A's lanes 2 to 6 cycles after A started replaying flit ``k``, because the replay follows the first transmission at the same pace one NAK path later. The test therefore also holds B's NAK back on the lanes by 0 to 12 cycles with the delay line, which leaves B's later flits in place, and sweeps both distances until a replay is cut short. The test does not check when a covered flit may still go out, because the specification gives no reaction time for an incoming ACK.
+The replay_cut_by_ack case needs an ACK to reach A while A is still replaying flits that the ACK covers. A NAK does not give that, because the replay after a NAK follows the first transmission at the same pace, one NAK path later, so every ACK arrives just after its flit went out again. The test therefore uses A's replay timer. While A sends a burst of 24 raw flits, the lane model holds every flit from B to A and sends idle beats in their place, so no ACK reaches A and its timer runs out after ``CD_RTX_CFG.TIMEOUT`` cycles (256 by default). As soon as the replay shows on the lanes, the held flits are released back to back, ahead of B's newer flits, so their ACKs arrive a few flits into the replay. A warm-up of 48 raw flits first leaves lent credits with A's RAW class, so that the burst keeps enough flits open. If a round shows no cut, the next one releases 4 cycles earlier, counted from the replay time of the first round, down to 64 cycles. A replay counts as cut when it stops before re-sending every open flit and goes on with a new flit, a later replayed flit or idle beats. The case also requires a timeout at A, no NAK from B, six idle beats in front of the replay and no retrain. It does not check when a covered flit may still go out, because the specification gives no reaction time for an incoming ACK.
 
 nak_cross first ran with AXI and stream traffic, whose idle runs of four beats ended a discard before the crossing NAK arrived. It now keeps raw flits going both ways, because back-to-back flits never hold four beats with a zero type byte.
 
