@@ -399,7 +399,7 @@ Tests
      - first phase at least one timeout and no retrain; second phase exactly eight timeouts, one retrain, nothing lost; fails after the retrain with corrupted stream data
    * - model_cases (1, every case; 2 to 6, one case each with +CASE)
      - The five cases of ``dv/tests/cases/model_cases.txt``, read from the file and run in turn, each with its own reset and training
-     - the outcome written in the file, and each case must show that it was reached (for example that the LM was replayed on two timeouts, or that a replay was cut short); seeds 2, 3, 4 and 6 pass, replay_cut_by_ack (seed 5) is not reached (see the README's known issues), and seed 1 fails on that case and on the resets between cases
+     - the outcome written in the file, and each case must show that it was reached (for example that the LM was replayed on two timeouts, or that a replay was cut short); seeds 1 to 6 pass. In replay_cut_by_ack the first round is cut short: A's timer replay starts 257 cycles after the first flit of the burst, behind 139 idle beats, and the 16 held control flits from B (64 beats) cut it, with one timeout at A, no NAK and no retrain
    * - lane_repair (9, 10, 11 with FAIL_LANE 6, 0, 15)
      - Die A transmit lane dies under traffic, and the link retrains onto a spare
      - x16, nothing lost; fail because the retrain is handled as link loss
