@@ -36,7 +36,13 @@ module cd_stm_chk (
     input logic [511:0] stm_pck_raw_data,
     input logic [  2:0] stm_pck_raw_cnt,
     input logic         stm_pck_raw_last,
+    input logic [  6:0] stm_pck_raw_len,
     input logic         pck_stm_raw_ready,
+    input logic         stm_pck_raw_next_valid,
+    input logic [  2:0] stm_pck_raw_next_cnt,
+    input logic         stm_pck_raw_next_last,
+    input logic         pck_stm_raw_next_ready,
+    input logic         stm_pck_raw_busy,
     input logic         stm_pwr_idle,
     input logic         stm_reg_cut
 );
@@ -44,16 +50,19 @@ module cd_stm_chk (
   logic st_in_msg;
   logic raw_in_msg;
   int   st_slots;
+  int   raw_slots;
 
   always_ff @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       st_in_msg  <= 1'b0;
       raw_in_msg <= 1'b0;
       st_slots   <= 0;
+      raw_slots  <= 0;
     end else if (stm_flush) begin
       st_in_msg  <= 1'b0;
       raw_in_msg <= 1'b0;
       st_slots   <= 0;
+      raw_slots  <= 0;
     end else begin
       if (stm_pck_st_next_valid && pck_stm_st_next_ready) begin
         st_in_msg <= ~stm_pck_st_next_last;
@@ -62,8 +71,12 @@ module cd_stm_chk (
         st_in_msg <= ~stm_pck_st_last;
         st_slots  <= stm_pck_st_last ? 0 : st_slots + int'(stm_pck_st_cnt);
       end
-      if (stm_pck_raw_valid && pck_stm_raw_ready) begin
+      if (stm_pck_raw_next_valid && pck_stm_raw_next_ready) begin
+        raw_in_msg <= ~stm_pck_raw_next_last;
+        raw_slots  <= stm_pck_raw_next_last ? 0 : int'(stm_pck_raw_next_cnt);
+      end else if (stm_pck_raw_valid && pck_stm_raw_ready) begin
         raw_in_msg <= ~stm_pck_raw_last;
+        raw_slots  <= stm_pck_raw_last ? 0 : raw_slots + int'(stm_pck_raw_cnt);
       end
     end
   end
@@ -114,6 +127,16 @@ module cd_stm_chk (
   a_raw_no_gap :
   assert property (@(posedge lclk) disable iff (!lrst_n || stm_flush) raw_in_msg |->
       stm_pck_raw_valid);
+  a_raw_len :
+  assert property (@(posedge lclk) disable iff (!lrst_n || stm_flush)
+      stm_pck_raw_valid && stm_pck_raw_last |-> raw_slots + int'(stm_pck_raw_cnt) ==
+      int'(stm_pck_raw_len) && stm_pck_raw_len == 7'd17);
+  a_raw_next_beside_last :
+  assert property (@(posedge lclk) disable iff (!lrst_n || stm_flush)
+      stm_pck_raw_next_valid |-> stm_pck_raw_valid && stm_pck_raw_last);
+  a_raw_busy :
+  assert property (@(posedge lclk) disable iff (!lrst_n || stm_flush)
+      stm_pck_raw_valid || raw_in_msg |-> stm_pck_raw_busy);
 
   // A closing beat carries no data and only follows a link loss
   a_cut_beat :
@@ -127,24 +150,20 @@ module cd_stm_chk (
       cd_stm.u_tx.u_build.q_count + {2'd0, cd_stm.u_tx.u_build.q_pushes} <= 4'd8);
   a_stage_count :
   assert property (@(posedge lclk) disable iff (!lrst_n) cd_stm.u_tx.u_seg.stg_count <= 7'd64);
-  a_tx_fifo :
+  a_tx_room :
   assert property (@(posedge lclk) disable iff (!lrst_n)
-      cd_stm.u_raw.rtx_push |-> cd_stm.u_raw.rtx_fifo_ready);
+      cd_stm.u_raw.rtx_claim |-> cd_stm.u_raw.rtx_held < 3'd4);
+  a_tx_held :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      cd_stm.u_raw.rtx_flits <= cd_stm.u_raw.rtx_held && cd_stm.u_raw.rtx_held <= 3'd4);
   a_rx_fifo :
   assert property (@(posedge lclk) disable iff (!lrst_n)
       cd_stm.u_raw.rrx_push |-> cd_stm.u_raw.rrx_fifo_ready);
-  a_tx_rawq_range :
-  assert property (@(posedge lclk) disable iff (!lrst_n)
-      cd_stm.u_raw.u_tx_fifo.rawq_stored + cd_stm.u_raw.u_tx_fifo.rawq_head <= 16);
   a_rx_rawq_range :
   assert property (@(posedge lclk) disable iff (!lrst_n)
       cd_stm.u_raw.u_rx_fifo.rawq_stored + cd_stm.u_raw.u_rx_fifo.rawq_head <= 16);
 
   // A waiting head is read again, so its word is never written meanwhile
-  a_tx_rawq_head_kept :
-  assert property (@(posedge lclk) disable iff (!lrst_n)
-      cd_stm.u_raw.u_tx_fifo.rawq_hold && cd_stm.u_raw.u_tx_fifo.rawq_push |->
-      cd_stm.u_raw.u_tx_fifo.rawq_wr_ptr != cd_stm.u_raw.u_tx_fifo.rawq_head_ptr);
   a_rx_rawq_head_kept :
   assert property (@(posedge lclk) disable iff (!lrst_n)
       cd_stm.u_raw.u_rx_fifo.rawq_hold && cd_stm.u_raw.u_rx_fifo.rawq_push |->
@@ -168,6 +187,8 @@ module cd_stm_chk (
   cover property (@(posedge lclk) s_axis_tvalid && cd_stm.u_tx.tx_port_drop);
   c_cut :
   cover property (@(posedge lclk) stm_reg_cut);
+  c_raw_next :
+  cover property (@(posedge lclk) stm_pck_raw_next_valid && pck_stm_raw_next_ready);
   c_raw_pad :
   cover property (@(posedge lclk) cd_stm.u_raw.rrx_pad);
   c_idle :

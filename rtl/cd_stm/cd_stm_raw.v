@@ -1,6 +1,8 @@
-// Raw flit path in both directions. A flit is offered as a RAW message only
-// once its four beats are staged, and leaves on m_flit only once all four
-// have arrived. A flit cut by link loss is dropped whole on either side: the
+// Raw flit path in both directions. A flit is written into the transmit RAM
+// beat by beat and offered to the shared message builder once all four beats
+// are there, and the builder packs its RAW header and 16 data slots densely
+// from that RAM. A flit leaves on m_flit only once all four beats have
+// arrived. A flit cut by link loss is dropped whole on either side: the
 // sender takes and drops the rest of it, and the receiver pads a partial
 // flit and marks it bad so that the output skips it.
 
@@ -41,22 +43,36 @@ module cd_stm_raw (
 
   `include "cd_msg_defs.vh"
 
+  localparam integer FLITS = 4;
+  localparam [2:0] FLITS_FULL = FLITS[2:0];
+  localparam [3:0] RAW_LAST_BEAT = 4'd3;
+
   // Transmit staging
   reg  [  1:0] rtx_in_beat;
+  reg  [  1:0] rtx_wr_flit;
+  reg  [  1:0] rtx_rd_flit;
   reg  [  2:0] rtx_flits;
-  reg          rtx_sending;
-  reg  [  1:0] rtx_out_beat;
+  reg  [  2:0] rtx_held;
+  wire         rtx_room;
   wire         rtx_take;
   wire         rtx_push;
   wire         rtx_drop;
-  wire         rtx_fifo_ready;
-  wire         rtx_fifo_valid;
-  wire [511:0] rtx_fifo_data;
-  wire         rtx_fifo_busy;
-  wire         raw_next_ready_unused;
   wire         rtx_flit_in;
-  wire         rtx_start;
-  wire         rtx_pop;
+  wire         rtx_claim;
+  wire         rtx_free;
+
+  // Builder
+  wire         bld_msg_valid;
+  wire         bld_msg_ready;
+  wire         bld_start_msg;
+  wire [  5:0] bld_msg_start;
+  wire         bld_data_rd_en;
+  wire [  5:0] bld_data_rd_addr;
+  wire [511:0] bld_data_rd_data;
+  wire         bld_side_rd_en_unused;
+  wire [  3:0] bld_side_rd_addr_unused;
+  wire         bld_low_unused;
+  wire         bld_busy;
 
   // Receive staging
   reg          rrx_in_hdr;
@@ -78,62 +94,102 @@ module cd_stm_raw (
   wire         raw_unused;
 
   // Transmit: a partial flit at a link loss is taken and dropped
+  // A flit claims its quarter of the RAM with its first beat and frees it
+  // once the builder has read its last beat. The RAM returns the old word on
+  // a read of the address being written, so the quarter can be written again
+  // from the next cycle on.
   assign rtx_drop = stm_flush & (rtx_in_beat != 2'd0);
-  assign s_flit_ready = lrst_n & (rtx_drop | (~stm_flush & ~stm_block & rtx_fifo_ready));
+  assign rtx_room = (rtx_in_beat != 2'd0) | (rtx_held != FLITS_FULL);
+  assign s_flit_ready = lrst_n & (rtx_drop | (~stm_flush & ~stm_block & rtx_room));
   assign rtx_take = s_flit_valid & s_flit_ready;
   assign rtx_push = rtx_take & ~stm_flush;
   assign rtx_flit_in = rtx_push & (rtx_in_beat == 2'd3);
-  assign rtx_start = ~rtx_sending & (rtx_flits != 3'd0) & ~stm_flush;
-  assign rtx_pop = rtx_sending & rtx_fifo_valid & pck_stm_raw_ready & ~stm_flush;
+  assign rtx_claim = rtx_push & (rtx_in_beat == 2'd0);
+  assign rtx_free = bld_data_rd_en & (bld_data_rd_addr[1:0] == 2'd3);
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      rtx_in_beat  <= 2'd0;
-      rtx_flits    <= 3'd0;
-      rtx_sending  <= 1'b0;
-      rtx_out_beat <= 2'd0;
+      rtx_in_beat <= 2'd0;
+      rtx_wr_flit <= 2'd0;
+      rtx_rd_flit <= 2'd0;
+      rtx_flits   <= 3'd0;
+      rtx_held    <= 3'd0;
     end else if (stm_flush) begin
       if (rtx_take) begin
         rtx_in_beat <= rtx_in_beat + 2'd1;
       end
-      rtx_flits    <= 3'd0;
-      rtx_sending  <= 1'b0;
-      rtx_out_beat <= 2'd0;
+      rtx_wr_flit <= 2'd0;
+      rtx_rd_flit <= 2'd0;
+      rtx_flits   <= 3'd0;
+      rtx_held    <= 3'd0;
     end else begin
       if (rtx_take) begin
         rtx_in_beat <= rtx_in_beat + 2'd1;
       end
-      if (rtx_start && pck_stm_raw_ready) begin
-        rtx_sending  <= 1'b1;
-        rtx_out_beat <= 2'd0;
-      end else if (rtx_pop) begin
-        rtx_out_beat <= rtx_out_beat + 2'd1;
-        if (rtx_out_beat == 2'd3) begin
-          rtx_sending <= 1'b0;
-        end
+      if (rtx_flit_in) begin
+        rtx_wr_flit <= rtx_wr_flit + 2'd1;
       end
-      rtx_flits <= rtx_flits + {2'd0, rtx_flit_in} - {2'd0, rtx_start & pck_stm_raw_ready};
+      if (bld_start_msg) begin
+        rtx_rd_flit <= rtx_rd_flit + 2'd1;
+      end
+      rtx_flits <= rtx_flits + {2'd0, rtx_flit_in} - {2'd0, bld_start_msg};
+      rtx_held  <= rtx_held + {2'd0, rtx_claim} - {2'd0, rtx_free};
     end
   end
 
-  cd_stm_rawq u_tx_fifo (
-      .lclk          (lclk),
-      .lrst_n        (lrst_n),
-      .rawq_clear    (stm_flush),
-      .rawq_in_valid (rtx_push),
-      .rawq_in_ready (rtx_fifo_ready),
-      .rawq_in_data  (s_flit_data),
-      .rawq_out_valid(rtx_fifo_valid),
-      .rawq_out_ready(rtx_pop),
-      .rawq_out_data (rtx_fifo_data),
-      .rawq_busy     (rtx_fifo_busy)
+  cd_ram_1r1w #(
+      .DEPTH (16),
+      .WIDTH (512),
+      .ADDR_W(4)
+  ) u_tx_ram (
+      .clk    (lclk),
+      .wr_en  (rtx_push),
+      .wr_addr({rtx_wr_flit, rtx_in_beat}),
+      .wr_data(s_flit_data),
+      .rd_en  (bld_data_rd_en),
+      .rd_addr(bld_data_rd_addr[3:0]),
+      .rd_data(bld_data_rd_data)
   );
 
-  assign stm_pck_raw_valid = (rtx_start | (rtx_sending & rtx_fifo_valid)) & ~stm_flush;
-  assign stm_pck_raw_data = rtx_sending ? rtx_fifo_data : {504'd0, CD_OP_RAW};
-  assign stm_pck_raw_cnt = rtx_sending ? 3'd4 : 3'd1;
-  assign stm_pck_raw_last = rtx_sending & (rtx_out_beat == 2'd3);
-  assign stm_pck_raw_len = CD_RAW_SLOTS[6:0];
+  // Builder: header slot, then four data beats from the flit's quarter
+  assign bld_msg_valid = (rtx_flits != 3'd0) & ~stm_flush;
+  assign bld_start_msg = bld_msg_valid & bld_msg_ready;
+  assign bld_msg_start = {2'd0, rtx_rd_flit, 2'd0};
+
+  cd_msg_build #(
+      .SIDE(0)
+  ) u_build (
+      .lclk         (lclk),
+      .lrst_n       (lrst_n),
+      .bld_flush    (stm_flush),
+      .msg_valid    (bld_msg_valid),
+      .msg_ready    (bld_msg_ready),
+      .msg_hdr      ({120'd0, CD_OP_RAW}),
+      .msg_side_cnt (4'd0),
+      .msg_side_slot(3'd0),
+      .msg_start    (bld_msg_start),
+      .msg_beats    (RAW_LAST_BEAT),
+      .data_rd_en   (bld_data_rd_en),
+      .data_rd_addr (bld_data_rd_addr),
+      .data_rd_data (bld_data_rd_data),
+      .side_rd_en   (bld_side_rd_en_unused),
+      .side_rd_addr (bld_side_rd_addr_unused),
+      .side_rd_data (512'd0),
+      .out_valid    (stm_pck_raw_valid),
+      .out_data     (stm_pck_raw_data),
+      .out_cnt      (stm_pck_raw_cnt),
+      .out_last     (stm_pck_raw_last),
+      .out_len      (stm_pck_raw_len),
+      .out_ready    (pck_stm_raw_ready),
+      .next_valid   (stm_pck_raw_next_valid),
+      .next_data    (stm_pck_raw_next_data),
+      .next_cnt     (stm_pck_raw_next_cnt),
+      .next_last    (stm_pck_raw_next_last),
+      .next_len     (stm_pck_raw_next_len),
+      .next_ready   (pck_stm_raw_next_ready),
+      .bld_low      (bld_low_unused),
+      .bld_busy     (bld_busy)
+  );
 
   // Receive: whole flits only; a flit cut by link loss is padded and dropped
   assign rrx_data_take = upk_stm_raw_valid & ~rrx_in_hdr & rrx_fifo_ready & rrx_stat_ready &
@@ -203,19 +259,12 @@ module cd_stm_raw (
   assign m_flit_data = rrx_fifo_data;
   assign m_flit_last = (rrx_out_beat == 2'd3);
 
-  // Raw flits have no next-message beat yet
-  assign stm_pck_raw_next_valid = 1'b0;
-  assign stm_pck_raw_next_data = 512'd0;
-  assign stm_pck_raw_next_cnt = 3'd0;
-  assign stm_pck_raw_next_last = 1'b0;
-  assign stm_pck_raw_next_len = 7'd0;
-  assign raw_next_ready_unused = pck_stm_raw_next_ready;
+  // Busy from the first beat taken until the builder has handed on the last
+  assign stm_pck_raw_busy = (rtx_in_beat != 2'd0) | (rtx_flits != 3'd0) | bld_busy;
 
-  assign stm_pck_raw_busy = (rtx_in_beat != 2'd0) | (rtx_flits != 3'd0) | rtx_sending | rtx_fifo_busy;
-
-  assign raw_busy = (rtx_in_beat != 2'd0) | (rtx_flits != 3'd0) | rtx_sending | rtx_fifo_busy |
-      (rrx_in_beat != 2'd0) | ~rrx_in_hdr | rrx_fifo_busy;
-  assign raw_clean = (rtx_in_beat == 2'd0) & ~rtx_fifo_busy & (rrx_in_beat == 2'd0);
-  assign raw_unused = ^{upk_stm_raw_cnt, upk_stm_raw_first, upk_stm_raw_last};
+  assign raw_busy = stm_pck_raw_busy | (rrx_in_beat != 2'd0) | ~rrx_in_hdr | rrx_fifo_busy;
+  assign raw_clean = (rtx_in_beat == 2'd0) & (rtx_held == 3'd0) & ~bld_busy &
+      (rrx_in_beat == 2'd0);
+  assign raw_unused = ^{upk_stm_raw_cnt, upk_stm_raw_first, upk_stm_raw_last, bld_data_rd_addr[5:4]};
 
 endmodule

@@ -41,6 +41,14 @@ module tb_stream (
   logic ust_valid, ust_first, ust_last, ust_ready, uraw_valid, uraw_first, uraw_last, uraw_ready;
   logic [511:0] ust_data, uraw_data;
   logic [2:0] ust_cnt, uraw_cnt;
+  logic raw_next_valid, raw_next_last, raw_next_ready, raw_busy;
+  logic [511:0] raw_next_data;
+  logic [2:0] raw_next_cnt;
+  logic [6:0] raw_next_len;
+  logic lraw_valid, lraw_last, lraw_ready;
+  logic [511:0] lraw_data;
+  logic [2:0] lraw_cnt;
+  logic [6:0] lraw_len;
   logic stm_idle, stm_cut;
   logic [7:0] st_flush = 8'd12;
   int stall_pct = 25;
@@ -97,14 +105,14 @@ module tb_stream (
       .stm_pck_raw_last (raw_last),
       .stm_pck_raw_len  (raw_len),
       .pck_stm_raw_ready(raw_ready),
-      .stm_pck_raw_next_valid(),
-      .stm_pck_raw_next_data(),
-      .stm_pck_raw_next_cnt(),
-      .stm_pck_raw_next_last(),
-      .stm_pck_raw_next_len(),
-      .pck_stm_raw_next_ready(1'b0),
+      .stm_pck_raw_next_valid(raw_next_valid),
+      .stm_pck_raw_next_data(raw_next_data),
+      .stm_pck_raw_next_cnt(raw_next_cnt),
+      .stm_pck_raw_next_last(raw_next_last),
+      .stm_pck_raw_next_len(raw_next_len),
+      .pck_stm_raw_next_ready(raw_next_ready),
       .stm_pck_st_busy(),
-      .stm_pck_raw_busy(),
+      .stm_pck_raw_busy(raw_busy),
       .upk_stm_st_valid (ust_valid),
       .upk_stm_st_data  (ust_data),
       .upk_stm_st_cnt   (ust_cnt),
@@ -159,12 +167,12 @@ module tb_stream (
       .clk(clk),
       .rst_n(rst_n),
       .link_up(link_up),
-      .src_valid(raw_valid),
-      .src_data(raw_data),
-      .src_cnt(raw_cnt),
-      .src_last(raw_last),
-      .src_len(raw_len),
-      .src_ready(raw_ready),
+      .src_valid(lraw_valid),
+      .src_data(lraw_data),
+      .src_cnt(lraw_cnt),
+      .src_last(lraw_last),
+      .src_len(lraw_len),
+      .src_ready(lraw_ready),
       .dst_valid(uraw_valid),
       .dst_data(uraw_data),
       .dst_cnt(uraw_cnt),
@@ -175,6 +183,108 @@ module tb_stream (
       .errors(ln_errors[1]),
       .messages(ln_msgs[1])
   );
+
+  // ------------------------------------------------------------------
+  // Raw packer port. Beats taken from cd_stm, with the next first beat beside
+  // a last beat when offered, wait here until their message is whole and then
+  // go to the link model one a cycle. Ready follows valid as in cd_pck.
+  typedef struct {
+    logic [511:0] data;
+    logic [2:0]   cnt;
+    logic         last;
+    logic [6:0]   len;
+  } rbeat_t;
+
+  rbeat_t raw_buf           [$];
+  int     raw_buf_msgs = 0;
+  int     raw_buf_limit = 12;
+  int     raw_stall_pct = 25;
+  int     raw_next_pct = 50;
+  logic   raw_roll;
+  logic   raw_next_roll;
+  longint raw_cycle = 0;
+  longint raw_slots_in = 0;
+  longint raw_first_cycle = -1;
+  longint raw_last_cycle = -1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raw_roll      <= 1'b0;
+      raw_next_roll <= 1'b0;
+    end else begin
+      raw_roll      <= ($urandom_range(99) >= raw_stall_pct);
+      raw_next_roll <= ($urandom_range(99) < raw_next_pct);
+    end
+  end
+
+  // The link model and cd_stm sample these at the same edge, so everything
+  // they see is registered
+  logic raw_room;
+
+  assign raw_ready = raw_valid & raw_roll & raw_room & link_up;
+  assign raw_next_ready = raw_ready & raw_next_valid & raw_next_roll;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raw_buf.delete();
+      raw_buf_msgs = 0;
+      raw_room   <= 1'b0;
+      lraw_valid <= 1'b0;
+      lraw_data  <= '0;
+      lraw_cnt   <= '0;
+      lraw_last  <= 1'b0;
+      lraw_len   <= '0;
+    end else begin
+      raw_cycle++;
+      if (!link_up) begin
+        raw_buf.delete();
+        raw_buf_msgs = 0;
+      end else begin
+        if (lraw_valid && lraw_ready) begin
+          if (raw_buf[0].last) raw_buf_msgs--;
+          void'(raw_buf.pop_front());
+        end
+        if (raw_next_valid && !(raw_valid && raw_last)) begin
+          $display("ERROR raw next beat offered without a last beat");
+          errors++;
+        end
+        if (raw_valid && !raw_busy) begin
+          $display("ERROR raw message offered with busy low");
+          errors++;
+        end
+        if (raw_valid && raw_ready) begin
+          rbeat_t b;
+          b.data = raw_data;
+          b.cnt  = raw_cnt;
+          b.last = raw_last;
+          b.len  = raw_len;
+          raw_buf.push_back(b);
+          if (raw_last) raw_buf_msgs++;
+          raw_slots_in += raw_cnt;
+          if (raw_first_cycle < 0) raw_first_cycle = raw_cycle;
+          raw_last_cycle = raw_cycle;
+        end
+        if (raw_next_valid && raw_next_ready) begin
+          rbeat_t b;
+          b.data = raw_next_data;
+          b.cnt  = raw_next_cnt;
+          b.last = raw_next_last;
+          b.len  = raw_next_len;
+          raw_buf.push_back(b);
+          if (raw_next_last) raw_buf_msgs++;
+          raw_slots_in += raw_next_cnt;
+        end
+      end
+      raw_room   <= (raw_buf.size() + 2 <= raw_buf_limit);
+      lraw_valid <= link_up && (raw_buf_msgs > 0);
+      if (raw_buf.size() > 0) begin
+        lraw_data <= raw_buf[0].data;
+        lraw_cnt  <= raw_buf[0].cnt;
+        lraw_last <= raw_buf[0].last;
+        lraw_len  <= raw_buf[0].len;
+      end
+    end
+  end
 
   // ------------------------------------------------------------------
   // Stream source: several packets open at once, beats interleaved across TIDs
@@ -371,6 +481,8 @@ module tb_stream (
   int     flits_out = 0;
   int     out_beat = 0;
   int     flits_skipped = 0;
+  int     flit_valid_pct = 80;
+  int     flit_ready_pct = 80;
 
   function automatic logic [511:0] f_data(int seq, int beat);
     logic [511:0] v;
@@ -400,14 +512,14 @@ module tb_stream (
         end
         s_fvalid <= 1'b0;
       end
-      if ((!s_fvalid || s_fready) && flits_todo > 0 && $urandom_range(99) < 80) begin
+      if ((!s_fvalid || s_fready) && flits_todo > 0 && $urandom_range(99) < flit_valid_pct) begin
         s_fvalid <= 1'b1;
         s_fdata  <= f_data(flit_seq, flit_beat);
       end
     end
   end
 
-  always @(posedge clk) m_fready <= ($urandom_range(99) < 80);
+  always @(posedge clk) m_fready <= ($urandom_range(99) < flit_ready_pct);
 
   always @(posedge clk) begin
     if (rst_n && m_fvalid && m_fready) begin
@@ -445,6 +557,33 @@ module tb_stream (
     pkt_max_beats = max_beats;
     sparse_pct    = sparse;
     flits_todo    = flits;
+  endtask
+
+  // Raw flits back to back with no stalls: slots taken at the packer port per
+  // cycle, from the first beat taken to the last
+  task automatic raw_rate(int flits, output real rate);
+    int keep_valid, keep_ready, keep_stall, keep_next, keep_limit;
+    keep_valid = flit_valid_pct;
+    keep_ready = flit_ready_pct;
+    keep_stall = raw_stall_pct;
+    keep_next = raw_next_pct;
+    keep_limit = raw_buf_limit;
+    flit_valid_pct = 100;
+    flit_ready_pct = 100;
+    raw_stall_pct = 0;
+    raw_next_pct = 100;
+    raw_buf_limit = 4 * 5 * flits + 2;
+    raw_slots_in = 0;
+    raw_first_cycle = -1;
+    raw_last_cycle = -1;
+    flits_todo = flits;
+    while (flits_todo > 0 || flit_beat != 0 || raw_busy) @(posedge clk);
+    rate = real'(raw_slots_in) / real'(raw_last_cycle - raw_first_cycle + 1);
+    flit_valid_pct = keep_valid;
+    flit_ready_pct = keep_ready;
+    raw_stall_pct = keep_stall;
+    raw_next_pct = keep_next;
+    raw_buf_limit = keep_limit;
   endtask
 
   // A reset of the unit loses everything in flight
