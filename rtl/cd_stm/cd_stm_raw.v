@@ -75,7 +75,8 @@ module cd_stm_raw (
   wire         bld_busy;
 
   // Receive staging
-  reg          rrx_in_hdr;
+  reg          rrx_hdr_seen;
+  wire         rrx_hdr;
   reg  [  1:0] rrx_in_beat;
   reg  [  1:0] rrx_out_beat;
   wire         rrx_data_take;
@@ -192,24 +193,28 @@ module cd_stm_raw (
   );
 
   // Receive: whole flits only; a flit cut by link loss is padded and dropped
-  assign rrx_data_take = upk_stm_raw_valid & ~rrx_in_hdr & rrx_fifo_ready & rrx_stat_ready &
+  // The RAW header carries nothing beyond its opcode. It is taken and dropped
+  // when cd_upk sends it as a beat of its own (first, one slot), and a first
+  // data beat of four slots is data, so the header may also come beside it.
+  // Pad beats are written with whatever the port holds, because a flit
+  // marked bad never reaches m_flit.
+  assign rrx_hdr = upk_stm_raw_valid & upk_stm_raw_first & (upk_stm_raw_cnt == 3'd1);
+  assign rrx_data_take = upk_stm_raw_valid & ~rrx_hdr & rrx_fifo_ready & rrx_stat_ready &
       ~stm_flush;
-  assign stm_upk_raw_ready = stm_flush | rrx_in_hdr | (rrx_fifo_ready & rrx_stat_ready);
+  assign stm_upk_raw_ready = stm_flush | rrx_hdr | (rrx_fifo_ready & rrx_stat_ready);
   assign rrx_pad = stm_flush & (rrx_in_beat != 2'd0) & rrx_fifo_ready & rrx_stat_ready;
   assign rrx_push = rrx_data_take | rrx_pad;
   assign rrx_flit_done = rrx_push & (rrx_in_beat == 2'd3);
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      rrx_in_hdr  <= 1'b1;
-      rrx_in_beat <= 2'd0;
+      rrx_hdr_seen <= 1'b0;
+      rrx_in_beat  <= 2'd0;
     end else begin
-      if (stm_flush) begin
-        rrx_in_hdr <= 1'b1;
-      end else if (upk_stm_raw_valid && rrx_in_hdr) begin
-        rrx_in_hdr <= 1'b0;
-      end else if (rrx_data_take && rrx_in_beat == 2'd3) begin
-        rrx_in_hdr <= 1'b1;
+      if (stm_flush || rrx_data_take) begin
+        rrx_hdr_seen <= 1'b0;
+      end else if (rrx_hdr) begin
+        rrx_hdr_seen <= 1'b1;
       end
       if (rrx_push) begin
         rrx_in_beat <= rrx_in_beat + 2'd1;
@@ -223,7 +228,7 @@ module cd_stm_raw (
       .rawq_clear    (1'b0),
       .rawq_in_valid (rrx_push),
       .rawq_in_ready (rrx_fifo_ready),
-      .rawq_in_data  (rrx_pad ? 512'd0 : upk_stm_raw_data),
+      .rawq_in_data  (upk_stm_raw_data),
       .rawq_out_valid(rrx_fifo_valid),
       .rawq_out_ready(rrx_pop),
       .rawq_out_data (rrx_fifo_data),
@@ -262,9 +267,9 @@ module cd_stm_raw (
   // Busy from the first beat taken until the builder has handed on the last
   assign stm_pck_raw_busy = (rtx_in_beat != 2'd0) | (rtx_flits != 3'd0) | bld_busy;
 
-  assign raw_busy = stm_pck_raw_busy | (rrx_in_beat != 2'd0) | ~rrx_in_hdr | rrx_fifo_busy;
+  assign raw_busy = stm_pck_raw_busy | (rrx_in_beat != 2'd0) | rrx_hdr_seen | rrx_fifo_busy;
   assign raw_clean = (rtx_in_beat == 2'd0) & (rtx_held == 3'd0) & ~bld_busy &
       (rrx_in_beat == 2'd0);
-  assign raw_unused = ^{upk_stm_raw_cnt, upk_stm_raw_first, upk_stm_raw_last, bld_data_rd_addr[5:4]};
+  assign raw_unused = ^{upk_stm_raw_last, bld_data_rd_addr[5:4]};
 
 endmodule
