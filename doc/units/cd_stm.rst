@@ -20,9 +20,13 @@ The header gives TID, TDEST, TUSER, the beat count and the last bit, the side be
 Raw flits
 ---------
 
-A raw flit is staged whole before it is offered as a RAW message (header slot and four data beats). On the receive side the four data beats are queued, and a flit is released on ``m_flit`` only when all four beats are there. ``m_flit_last`` marks the fourth beat.
+A raw flit goes out as a RAW message of 17 slots, the header slot and the 16 slots of its four data beats. Each beat taken at ``s_flit`` is written into the 16 x 512 transmit RAM, which is split into four quarters of one flit each. A flit claims the next quarter with its first beat, and once its fourth beat is written it is offered to the shared message builder (``cd_msg_build``, without side rows). The builder uses the transmit RAM as its data RAM. It reads the four data beats from the quarter, one a cycle, and packs header and data densely into beats of 4, 4, 4, 4 and 1 slots. The one-slot last beat goes to cd_pck together with the first beat of the next flit on ``stm_pck_raw_next_*``, so flits sent back to back take four cycles each. That is 4.25 slots a cycle, above the 3.75 of the link. A quarter is free again in the cycle the builder issues the read of its last beat, because a new beat can only be written there from the next cycle on.
 
-Both raw queues are 16 x 512 RAMs behind the RAM wrapper. The RAM's own read register is the head of the queue, and a word is read as soon as the head is free or being taken, so a queue passes one beat per cycle once it is running. A beat written into an empty queue reaches the head two cycles later. The RAM macros keep read data for one cycle only, so a head that waits is read again in every cycle. Its word therefore stays in the RAM until the head is taken, and a queue holds 16 beats including the head. The receive side holds at most two whole flits, because the status queue that marks each flit good or cut has two entries.
+``stm_pck_raw_busy`` is high from the first beat of a flit taken at ``s_flit`` until the builder has handed its last beat to cd_pck. It stays high between two messages while another flit is staged or in the builder, when ``stm_pck_raw_valid`` may be low for a few cycles.
+
+On the receive side the header is dropped. It holds nothing but the opcode, and the receiver recognizes it as a first beat of one slot. A first beat of four slots is taken as data, so the header may also arrive beside the first data beat. The four data beats are queued, and a flit is released on ``m_flit`` only when all four beats are there. ``m_flit_last`` marks the fourth beat.
+
+The receive queue is a 16 x 512 RAM behind the RAM wrapper. The RAM's own read register is the head of the queue, and a word is read as soon as the head is free or being taken, so the queue passes one beat per cycle once it is running. A beat written into an empty queue reaches the head two cycles later. The RAM macros keep read data for one cycle only, so a head that waits is read again in every cycle. Its word therefore stays in the RAM until the head is taken, and the queue holds 16 beats including the head. It holds at most two whole flits, because the status queue that marks each flit good or cut has two entries.
 
 =================  ==========  ===============================================
 Queue or RAM       Size        Contents
@@ -31,7 +35,8 @@ stream staging     64 x 512    stream beats, in arrival order
 side RAM           16 x 512    TKEEP, eight segment slots of two rows
 open packets       256 bits    packet open at ``m_axis`` per TID
 TDEST table        256 x 8     TDEST of the open packet per TID
-raw queues         16 x 512    raw flit beats, one RAM each way
+raw transmit RAM   16 x 512    four flits, also the builder's data RAM
+raw receive queue  16 x 512    raw flit beats
 =================  ==========  ===============================================
 
 Link loss
@@ -41,7 +46,7 @@ The unit enters flush when the link goes down, which is also its reset state. St
 
 On the transmit side, every TID with a packet open at ``s_axis`` is marked. The rest of such a packet is taken with TREADY high and dropped up to its TLAST, even after the link is up again, and only then does that TID send new packets. Other beats wait with TREADY low while the link is down. A raw flit cut at ``s_flit`` is treated the same way: its remaining beats are taken and dropped.
 
-On the receive side, every packet open at ``m_axis`` is closed with one beat that has TKEEP zero, TDATA zero, TUSER zero and TLAST, with the packet's TID and TDEST. ``stm_reg_cut`` pulses once for each such beat. The lowest open TID is found in two registered steps (the lowest TID in each group of 16, then the lowest group), and its TDEST is read from the table in the next cycle, so closing beats leave at most one every four cycles. The table is read again in every cycle that the closing beat waits for the output queue. A partial raw flit is padded to four beats and marked bad, and the output skips it, so a flit is never delivered in part.
+On the receive side, every packet open at ``m_axis`` is closed with one beat that has TKEEP zero, TDATA zero, TUSER zero and TLAST, with the packet's TID and TDEST. ``stm_reg_cut`` pulses once for each such beat. The lowest open TID is found in two registered steps (the lowest TID in each group of 16, then the lowest group), and its TDEST is read from the table in the next cycle, so closing beats leave at most one every four cycles. The table is read again in every cycle that the closing beat waits for the output queue. A partial raw flit is padded to four beats and marked bad, and the output skips it, so a flit is never delivered in part. The pad beats are written with whatever the input holds, since they never leave.
 
 A reset of the unit's own link domain is not a link loss for this die. The unit returns to its reset state and closes nothing at its own ``m_axis``, because the agents on its ports are reset with it. The partner sees the loss and closes the packets that are open at its ``m_axis``. Beats of a packet that this die accepted before its reset are lost, so at the partner that packet ends with its closing beat if it was open there, or is missing altogether if none of its beats had arrived.
 
@@ -60,4 +65,4 @@ Rules decided here
 Verification
 ------------
 
-The unit is looped back to itself in ``dv/unit/cd_axs`` through the same link model as the AXI units. Up to four packets are open at once on random TIDs, beats of different TIDs are interleaved, a third of the packets have sparse TKEEP, TUSER changes every seven beats, and the sink stalls at random. Every beat is checked per TID against what was sent, and after a link loss a packet may only be cut with a closing beat or lost whole. Raw flits are checked beat for beat. With the link model and the sink never stalling, 40 packets of 4 KiB leave ``m_axis`` at 0.929 beats per cycle (``+SEED=1``), against the 16/17 limit of the segment header. The bound checker ``cd_stm_chk.sv`` asserts the handshake rules, the message framing, the closed inputs and the queue bounds.
+The unit is looped back to itself in ``dv/unit/cd_axs`` through the same link model as the AXI units. Up to four packets are open at once on random TIDs, beats of different TIDs are interleaved, a third of the packets have sparse TKEEP, TUSER changes every seven beats, and the sink stalls at random. Every beat is checked per TID against what was sent, and after a link loss a packet may only be cut with a closing beat or lost whole. Raw flits are checked beat for beat. Their messages pass through a model of the packer port that takes the next flit's first beat beside a last beat at random and holds each message until it is whole, and it checks that ``stm_pck_raw_busy`` is high while a message is offered. With the link model and the sink never stalling, 40 packets of 4 KiB leave ``m_axis`` at 0.929 beats per cycle (``+SEED=1``), against the 16/17 limit of the segment header. The bound checker ``cd_stm_chk.sv`` asserts the handshake rules, the message framing, the closed inputs and the queue bounds.
