@@ -95,10 +95,9 @@ module cd_stm_raw (
   wire         raw_unused;
 
   // Transmit: a partial flit at a link loss is taken and dropped
-  // A flit claims its quarter of the RAM with its first beat and frees it
-  // once the builder has read its last beat. The RAM returns the old word on
-  // a read of the address being written, so the quarter can be written again
-  // from the next cycle on.
+  // A flit claims its quarter of the RAM with its first beat. The quarter is
+  // freed in the cycle the builder reads the last beat, because a new beat
+  // can only be written there from the next cycle on.
   assign rtx_drop = stm_flush & (rtx_in_beat != 2'd0);
   assign rtx_room = (rtx_in_beat != 2'd0) | (rtx_held != FLITS_FULL);
   assign s_flit_ready = lrst_n & (rtx_drop | (~stm_flush & ~stm_block & rtx_room));
