@@ -50,7 +50,6 @@ module cd_rtx_tx (
 );
 
   `include "cd_flit_defs.vh"
-  `include "cd_msg_defs.vh"
 
   // Flit sources
   localparam [1:0] SRC_NEW = 2'd0;
@@ -65,11 +64,7 @@ module cd_rtx_tx (
   localparam integer CRC_W = 32;
   localparam [4:0] WIDTH_GAP_BEATS = 5'd16;
   localparam [4:0] FRESH_GAP_BEATS = 5'd6;
-  localparam integer NC = CD_NUM_CLASSES;
   localparam [7:0] PENDING_HOLD = 8'd32;
-
-  // Largest message of each class, RD to RAW
-  localparam [NC*CD_CRD_W-1:0] LARGEST_ROWS = CD_LARGEST_ROWS;
 
   // Sequence state
   reg  [            7:0] tx_next_seq;
@@ -144,9 +139,6 @@ module cd_rtx_tx (
   reg                    tx_answer_owed;
   reg                    tx_burst_end;
   reg  [            7:0] tx_coalesce_count;
-  reg  [NC*CD_CRD_W-1:0] tx_crd_sent;
-  reg                    tx_crd_due;
-  reg  [         NC-1:0] tx_crd_big;
   reg  [           15:0] tx_timer;
   reg  [            7:0] tx_timeout_streak;
   wire                   tx_ack_owed;
@@ -404,12 +396,12 @@ module cd_rtx_tx (
   assign tx_hdr_sent = tx_advance && !tx_flush && tx_valid_s1 && (tx_beat_s1 == 2'd0);
   assign tx_ack_owed = (rx_cum_ack != tx_ack_sent) || tx_dup_owed;
   assign tx_owed = tx_ack_owed || crd_rtx_owed || tx_answer_owed;
-  // A control flit goes at once for an answer or a large credit update. Other
-  // owed ACKs and credits wait while cd_pck has a message under way, because its
-  // data flit carries them, but never longer than PENDING_HOLD cycles, so that a
+  // Only an answer starts a control flit at once. Owed ACKs and credits, large
+  // updates included, wait while a source has a message under way, because its
+  // data flit carries them. The wait ends after PENDING_HOLD cycles, so that a
   // source that stalls inside a message cannot hold an ACK until the far side
   // replays. With the replay buffer full no data flit can start, so none waits.
-  assign tx_ctrl_now = tx_answer_owed || tx_crd_due;
+  assign tx_ctrl_now = tx_answer_owed;
   assign tx_ctrl_hold = pck_rtx_pending && tx_room && (tx_coalesce_count < PENDING_HOLD);
   assign tx_ctrl_due = tx_owed && (tx_ctrl_now || (!tx_ctrl_hold && (crd_rtx_owed ||
       tx_burst_end || (tx_coalesce_count >= cfg_ack_coalesce))));
@@ -467,31 +459,6 @@ module cd_rtx_tx (
       end else if (tx_coalesce_count != 8'hFF) begin
         tx_coalesce_count <= tx_coalesce_count + 8'd1;
       end
-    end
-  end
-
-  // Credit rows granted since the last header, as cd_crd tracks them
-  always @(*) begin : crd_owed_rows
-    integer cls;
-    reg [CD_CRD_W-1:0] rows;
-    for (cls = 0; cls < NC; cls = cls + 1) begin
-      rows = crd_rtx_credits[cls*CD_CRD_W+:CD_CRD_W] - tx_crd_sent[cls*CD_CRD_W+:CD_CRD_W];
-      tx_crd_big[cls] = (rows >= LARGEST_ROWS[cls*CD_CRD_W+:CD_CRD_W]);
-    end
-  end
-
-  always @(posedge lclk or negedge lrst_n) begin
-    if (!lrst_n) begin
-      tx_crd_sent <= {NC * CD_CRD_W{1'b0}};
-      tx_crd_due  <= 1'b0;
-    end else if (trn_link_init) begin
-      tx_crd_sent <= {NC * CD_CRD_W{1'b0}};
-      tx_crd_due  <= 1'b0;
-    end else begin
-      if (tx_hdr_sent) begin
-        tx_crd_sent <= crd_rtx_credits;
-      end
-      tx_crd_due <= !tx_hdr_sent && (tx_crd_big != {NC{1'b0}});
     end
   end
 

@@ -183,17 +183,27 @@ module tb_cd_rtx;
   int src_count[SIDES];
   int src_lead[SIDES];
 
-  // Control flit choice, per side: a control flit for owed ACKs or credits
-  // must not start while a message is under way, unless an answer or a large
-  // credit update is owed or the hold has run out
+  // Control flit choice, per side: a control flit for owed ACKs or credits,
+  // large credit updates included, must not start while a message is under
+  // way, unless an answer is owed or the hold has run out
   bit [39:0] crd_in_hdr[SIDES];
-  bit crd_big_past[SIDES];
   bit answer_owed[SIDES];
   bit answer_past[SIDES];
   int since_hdr[SIDES];
   bit held_at_adv[SIDES];
   int cov_ctrl_held;
+  int cov_big_held;
   int cov_ctrl_checked;
+
+  // Rows granted since the last header reach a largest message in some class
+  function automatic bit crd_big(int s);
+    for (int c = 0; c < 5; c++) begin
+      int largest;
+      largest = (c == 0) ? 1 : (c == 1) ? 19 : (c == 2) ? 17 : (c == 3) ? 19 : 5;
+      if (int'(8'(crd_credits[s][8*c+:8] - crd_in_hdr[s][8*c+:8])) >= largest) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // Sink state, per side (data of direction 1-s)
   int sink_beat[SIDES];
@@ -529,8 +539,9 @@ module tb_cd_rtx;
     end
   end
 
-  // Credit fields: random walk, and an owed level that drops after the next
-  // header, as cd_crd drives it; an update owed too long is an error
+  // Credit fields: random walk, and an owed level that is raised at random and
+  // for a large update and drops after the next header, as cd_crd drives it;
+  // an update owed too long is an error
   always @(posedge lclk) begin
     for (int s = 0; s < SIDES; s++) begin
       if ($urandom_range(0, 63) == 0) begin
@@ -541,7 +552,7 @@ module tb_cd_rtx;
       if ($urandom_range(0, 255) == 0) crd_starved[s] <= 5'($urandom);
       if ($urandom_range(0, 511) == 0) crd_reclaim[s] <= !crd_reclaim[s];
       if (hdr_sent[s]) crd_owed[s] <= 1'b0;
-      else if ($urandom_range(0, 199) == 0) crd_owed[s] <= 1'b1;
+      else if (crd_big(s) || $urandom_range(0, 199) == 0) crd_owed[s] <= 1'b1;
 
       if (crd_owed[s] && link_up && tx_on[s] && lrst_n && !link_init) owed_age[s]++;
       else owed_age[s] = 0;
@@ -579,26 +590,18 @@ module tb_cd_rtx;
   end
 
   // Control flit choice. The flit starts at the lane beat before its header is
-  // sampled. Answers and large credit updates are taken a cycle early or late
-  // to cover the unit's registers.
+  // sampled. Answers are taken a cycle early or late to cover the unit's
+  // registers.
   always @(posedge lclk) begin
     if (loop_on && lrst_n && !link_init) begin
       for (int s = 0; s < SIDES; s++) begin
-        bit crd_big;
         bit answer;
         bit held;
         int outstanding;
-        crd_big = 1'b0;
-        for (int c = 0; c < 5; c++) begin
-          int largest;
-          largest = (c == 0) ? 1 : (c == 1) ? 19 : (c == 2) ? 17 : (c == 3) ? 19 : 5;
-          if (int'(8'(crd_credits[s][8*c+:8] - crd_in_hdr[s][8*c+:8])) >= largest) crd_big = 1'b1;
-        end
         answer = answer_owed[s] || answer_past[s] || (hdr_valid[s] && hdr_starved[s] != '0) ||
             evt[s][4];
         outstanding = (s == 0) ? int'(u_a.u_tx.tx_outstanding) : int'(u_b.u_tx.tx_outstanding);
-        held = pck_pending[s] && outstanding < 32 && !crd_big && !crd_big_past[s] &&
-            !answer && since_hdr[s] < PENDING_HOLD - 2;
+        held = pck_pending[s] && outstanding < 32 && !answer && since_hdr[s] < PENDING_HOLD - 2;
 
         if (hdr_sent[s]) begin
           bit [1:0] kind;
@@ -616,9 +619,9 @@ module tb_cd_rtx;
 
         if (held && !pck_valid[s] && ((s == 0) ? u_a.u_tx.tx_owed : u_b.u_tx.tx_owed)) begin
           cov_ctrl_held++;
+          if (crd_big(s)) cov_big_held++;
         end
         if (tx_ready[s]) held_at_adv[s] = held;
-        crd_big_past[s] = crd_big;
         answer_past[s]  = answer_owed[s];
         if ((hdr_valid[s] && hdr_starved[s] != '0) || evt[s][4]) answer_owed[s] = 1'b1;
         else if (hdr_sent[s]) answer_owed[s] = 1'b0;
@@ -1046,6 +1049,7 @@ module tb_cd_rtx;
     $display("INFO headers checked %0d, cycles %0d", cov_crd_checked, cycles);
     $display("INFO control flits checked %0d, cycles with one held behind a message %0d",
              cov_ctrl_checked, cov_ctrl_held);
+    $display("INFO cycles with a large credit update held behind a message %0d", cov_big_held);
 
     if (delivered_total[0] < flit_target / 2 || delivered_total[1] < flit_target / 2) begin
       fail("too few flits delivered");
@@ -1053,7 +1057,7 @@ module tb_cd_rtx;
     if (cov_crd_checked == 0 || (cov_link_init == 0 && !fer_on)) begin
       fail("a checked case never happened");
     end
-    if (!fer_on && (cov_ctrl_checked == 0 || cov_ctrl_held == 0)) begin
+    if (!fer_on && (cov_ctrl_checked == 0 || cov_ctrl_held == 0 || cov_big_held == 0)) begin
       fail("no control flit was held behind a message");
     end
     if (!errors_on && !width_on && full_ready[0] == 0 && full_ready[1] == 0) begin
