@@ -37,7 +37,7 @@ The sender counts released rows as used, but they never arrive, so its later slo
 Owed updates and polling
 ------------------------
 
-Every header we send carries the current grant, so owed rows normally leave with the next data flit. ``crd_rtx_owed`` asks cd_rtx for a control flit at the next flit boundary. It is raised when rows have been owed for ``cfg_ack_coalesce`` cycles (``CD_RTX_CFG.COALESCE``, 8 by default) with no header sent, and at once when a class is owed at least one largest message in rows (RD 1, WR 19, RSP 17, ST 19, RAW 5), when a received header carried a starved flag, or when a wait timer has reached ``cfg_crd_poll``. Every header restarts the coalescing count, so a run of freed rows on an otherwise idle return link costs one control flit per coalescing window rather than one per row. For example, a consumer that frees a row every cycle on an idle return link gets a control flit roughly every dozen cycles, each carrying the rows freed since the last one. The wait timer runs while any row is owed or one of our own classes is starved, and restarts with every header we send. This gives the poll rule for a starved sender. We poll whatever the state of the replay buffer, because cd_crd does not see it, and a header sent in a data flit restarts the timer anyway. A ``cfg_crd_poll`` of zero turns the timer off. ``crd_pwr_idle`` is high when nothing is owed, no answer or poll is due and no LM is waiting. Owed rows keep our transmitter out of STANDBY, and the coalescing count bounds that to a few cycles after the last row is freed.
+Every header we send carries the current grant, so owed rows normally leave with the next data flit. ``crd_rtx_owed`` asks cd_rtx for a control flit at the next flit boundary. It is raised when rows have been owed for ``cfg_ack_coalesce`` cycles (``CD_RTX_CFG.COALESCE``, 8 by default) with no header sent, and at once when a class is owed at least one largest message in rows (RD 1, WR 19, RSP 17, ST 19, RAW 5), when a received header carried a starved flag, or when a wait timer has reached ``cfg_crd_poll``. Every header restarts the coalescing count, so a run of freed rows on an otherwise idle return link costs one control flit per coalescing window rather than one per row. For example, a consumer that frees a row every cycle on an idle return link gets a control flit roughly every dozen cycles, each carrying the rows freed since the last one. The wait timer runs while any row is owed or one of our own classes is starved, and restarts with every header we send. This gives the poll rule for a starved sender. cd_rtx sends the control flit only when no data flit is coming. While a source has a message under way it waits for that message's data flit, for at most 32 cycles, large updates included. We poll whatever the state of the replay buffer, because cd_crd does not see it, and a header sent in a data flit restarts the timer anyway. A ``cfg_crd_poll`` of zero turns the timer off. ``crd_pwr_idle`` is high when nothing is owed, no answer or poll is due and no LM is waiting. Owed rows keep our transmitter out of STANDBY, and the coalescing count bounds that to a few cycles after the last row is freed.
 
 To know which grant has gone out we need ``rtx_crd_hdr_sent``, a pulse from cd_rtx in the cycle it samples ``crd_rtx_credits`` for a transmitted header (data or control flit). The grant of that cycle is then recorded as sent and the starved answer and the timer are cleared.
 

@@ -84,13 +84,12 @@ Every transmitted header carries the current cumulative ACK. The ACK is owed whe
 
 * a NAK, at once, with the highest priority;
 * a received NAK or starved flag, at once, answered with the current ACK and credits;
-* a credit update of at least a largest message's rows in some class, at once;
-* other credit updates, while ``crd_rtx_owed`` is high (cd_crd raises it after the coalescing time for a few freed rows, for a starved answer and for its poll timer);
+* a credit update, while ``crd_rtx_owed`` is high (cd_crd raises it at once when a class is owed at least a largest message in rows, and otherwise after the coalescing time for a few freed rows, for a starved answer and for its poll timer);
 * an owed ACK, after it has been owed for ``cfg_ack_coalesce`` cycles (zero means at once), or at once when the first idle beat follows a received flit, so the last flit of a burst is acknowledged quickly.
 
-The last two wait while ``pck_rtx_pending`` is high and the replay buffer has room, because cd_pck has a message under way and its data flit will carry the ACK and credits. Without the hold, cd_rtx filled every short gap between the packer's flits with a control flit, which pushed the next data flit back by four beats. The hold ends after 32 cycles of owing (the coalescing counter), so that a source that stalls inside a message cannot keep an ACK from the partner until its replay timer runs out. With the replay buffer full no data flit can start, so nothing is held. The hold does less than it might for reads. A largest RD message is one row, so every AR that the far side consumes makes an RD credit update due at once, and that update still takes the next gap. In ``make test TEST=rd_throughput SEED=1`` die B sent 124 control flits among 1,002 flits to die A, against 136 among 1,014 before the hold.
+The last two wait while ``pck_rtx_pending`` is high and the replay buffer has room, because a source has a message under way and its data flit will carry the ACK and credits. Without the hold, cd_rtx filled every short gap between the packer's flits with a control flit, which pushed the next data flit back by four beats. A large credit update waits too. A largest RD message is one row, so every AR that the far side consumes makes an RD update large, and when these went at once a control flit could start at every R message boundary. The hold ends after 32 cycles of owing (the coalescing counter), so that a source that stalls inside a message cannot keep an ACK or a grant from the partner until its replay timer runs out. With the replay buffer full no data flit can start, so nothing is held. Only the answers of the first two items start a control flit while a message is under way.
 
-To tell a large credit update from a small one, the transmitter keeps the credit bytes of the last header it sent and compares the rows granted since then with the largest message of each class (1, 19, 17, 19 and 5 rows for RD to RAW), as cd_crd does for ``crd_rtx_owed``. The answer to a starved flag is tracked here as well, from the received header.
+The transmitter does not tell a large credit update from a small one, because cd_crd makes that choice when it raises ``crd_rtx_owed``. The answer to a starved flag is tracked here, from the received header.
 
 Any header that leaves, data or control, settles everything owed up to that point. ``rtx_crd_hdr_sent`` pulses in the cycle in which S1 samples ``crd_rtx_credits``, ``crd_rtx_starved`` and ``crd_rtx_reclaim`` for a header that moves on towards the lanes, and cd_crd drops ``crd_rtx_owed`` after it. A header sampled in the cycle before the link goes down is lost with the flushed pipeline, and the next header or cd_crd's poll timer repairs the missed update. Because both coalescing counts restart on every header, an ACK and a few credit rows owed together leave in one control flit.
 
@@ -165,9 +164,9 @@ The unit testbench (``dv/unit/cd_rtx``) has five cases.
 
 ``loop_width`` runs both sides with a cd_trn model that asks for a random new width every 300 to 3,000 cycles and marks the next source flit as the LM, and with a channel that follows ``rtx_lan_width`` for its lane rhythm. The far receiver of each direction switches three cycles after it delivers the LM flit of the current training. Until then beats tagged with another width reach it as random garbage, and after its own switch it receives nothing until the first beat at its new width (the SYNC). The LM flit is corrupted (30 percent) or dropped (20 percent), control flits of the other direction are corrupted or dropped (15 percent each) while a change is open, and other flits are corrupted at one percent. On top of the delivery checks it checks that every data flit on the wire carries the width that its sequence number calls for, and it fails unless at least four changes completed and an LM flit was hit. A reset of both units in mid-traffic and link initialisations with new trained widths are included. Seeds 1 to 8 pass with about 60 changes each, and a copy of the design that always replays at the new width fails the width check at once.
 
-In ``loop_clean`` the credit model raises ``crd_rtx_owed`` at random and drops it after ``rtx_crd_hdr_sent``, and an update owed for 400 cycles with the link up is an error.
+In the loop cases the credit model keeps its own account of the rows granted since the last header. It raises ``crd_rtx_owed`` when a class is owed a largest message, as cd_crd does, and otherwise at random, and drops it after ``rtx_crd_hdr_sent``. An update owed for 400 cycles with the link up is an error.
 
-In every loop case but ``loop_fer`` the source model raises ``pck_rtx_pending`` for 1 to 48 cycles before some of its flits at half and light load, as cd_pck does while a message fills its flit. The testbench keeps its own account of answers owed and of the credit rows granted since the last header, and it fails when a control flit starts while a message is under way, the replay buffer has room, no answer or large credit update is owed, and fewer than 30 cycles have passed since the last header. It also fails unless a control flit was held back at least once. A copy of the design without the hold fails ``loop_clean`` seed 1 with control flits started behind a message.
+In every loop case but ``loop_fer`` the source model raises ``pck_rtx_pending`` for 1 to 48 cycles before some of its flits at half and light load, as cd_pck does while a message fills its flit. The testbench keeps its own account of answers owed, and it fails when a control flit starts while a message is under way, the replay buffer has room, no answer is owed, and fewer than 30 cycles have passed since the last header. It also fails unless a control flit, and one for a large credit update, was held back at least once. A copy of the design without the hold fails ``loop_clean`` seed 1 with control flits started behind a message, and so does a copy that sends a large update at once.
 
 Results of the seeds in the test list, from ``make test TEST=cd_rtx.<case> SEED=<seed> COVERAGE=0``:
 
@@ -178,7 +177,7 @@ CRC fields checked against zlib (``crc``, seed 1)  8,009
 x16 wire use with a full source (``loop_clean``)   99.6 and 99.8 percent (sides A and B)
 cd_pck beat to cd_lan at x16                       3 cycles
 Wire beat 0 to cd_upk beat 0                       5 cycles
-Control flits checked, cycles held (seed 1)        6,893 and 153
+Control flits checked, cycles held (seed 1)        9,095 and 198 (100 with a large update)
 Goodput at a flit error rate of 1e-3 (seed 4)      98.0 and 99.1 percent
 Replays in ``loop_errors`` (seed 2)                221 and 271, with 6 retrain requests
 =================================================  ======================================
