@@ -87,7 +87,7 @@ Every transmitted header carries the current cumulative ACK. The ACK is owed whe
 * a credit update, while ``crd_rtx_owed`` is high (cd_crd raises it at once when a class is owed at least a largest message in rows, and otherwise after the coalescing time for a few freed rows, for a starved answer and for its poll timer);
 * an owed ACK, after it has been owed for ``cfg_ack_coalesce`` cycles (zero means at once), or at once when the first idle beat follows a received flit, so the last flit of a burst is acknowledged quickly.
 
-The last two wait while ``pck_rtx_pending`` is high and the replay buffer has room, because a source has a message under way and its data flit will carry the ACK and credits. Without the hold, cd_rtx filled every short gap between the packer's flits with a control flit, which pushed the next data flit back by four beats. A large credit update waits too. A largest RD message is one row, so every AR that the far side consumes makes an RD update large, and when these went at once a control flit could start at every R message boundary. The hold ends after 32 cycles of owing (the coalescing counter), so that a source that stalls inside a message cannot keep an ACK or a grant from the partner until its replay timer runs out. With the replay buffer full no data flit can start, so nothing is held. Only the answers of the first two items start a control flit while a message is under way.
+The last two wait while ``pck_rtx_pending`` is high and the replay buffer has room, because a source has a message under way and its data flit will carry the ACK and credits. Without the hold, cd_rtx filled every short gap between the packer's flits with a control flit, which pushed the next data flit back by four beats. A large credit update waits too. A largest RD message is one row, so every AR that the far side consumes makes an RD update large, and when these went at once a control flit could start at every R message boundary. The hold ends after 32 cycles of owing (the coalescing counter), so that a source that stalls inside a message cannot keep an ACK or a grant from the partner until its replay timer runs out. With the replay buffer full no data flit can start, so nothing is held. Only the answers of the first two items start a control flit while a message is under way. In ``make test TEST=rd_throughput SEED=1`` die B sent 29 control flits among 909 flits to die A.
 
 The transmitter does not tell a large credit update from a small one, because cd_crd makes that choice when it raises ``crd_rtx_owed``. The answer to a starved flag is tracked here, from the received header.
 
