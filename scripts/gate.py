@@ -160,6 +160,8 @@ def main():
         if not os.path.isfile(model):
             fail(f"no simulation model for macro {macro} ({model})")
         models.append(model)
+    if macros:
+        models.append(os.path.join(REPO, "rtl", "common", "models", "cd_regfile_model.v"))
 
     # Port list
     print(f"{unit}: {netlist}")

@@ -1,5 +1,6 @@
 -F ../../../rtl/common/cd_common.f
 ../../../rtl/common/cd_ram_1r1w_tiles.v
+../../../rtl/common/models/cd_regfile_model.v
 ../../../rtl/common/models/fakeregfile_32x46.v
 ../../../rtl/common/models/fakeregfile_64x64.v
 ../../../rtl/common/models/fakeregfile_128x64.v
