@@ -25,6 +25,13 @@ UNIT_TEST = {
     "cd_rtx": "cd_rtx.loop_errors", "cd_lan": "cd_lan.dead", "cd_trn": "cd_lan.dead",
     "cd_sbd": "cd_sbd.random", "cd_pwr": "cd_pwr.random", "cd_reg": "cd_reg.regs",
 }
+# Files with a closer unit case than their unit's own
+FILE_TEST = {
+    "rtl/cd_rtx/cd_rtx_crc.v": "cd_rtx.crc",
+    "rtl/cd_axs/cd_axs_idlist.v": "cd_axs.idlist",
+    "rtl/cd_axm/cd_axm_xmon.v": "cd_axs.xmon",
+    "rtl/cd_trn/cd_trn_wch.v": "cd_lan.width",
+}
 PROOF_TIMEOUT = 300
 CONTROL = re.compile(r"\b(if|case)\b|state|valid|ready")
 
@@ -109,11 +116,14 @@ def read_table():
     return [dict(zip(lines[0].split("\t"), line.split("\t"))) for line in lines[1:]]
 
 
-def draw(count):
+def draw(count, patterns):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     control, other = [], []
-    for path in sorted(ROOT.glob("rtl/cd_*/**/*.v")):
+    paths = sorted({path for pattern in patterns for path in ROOT.glob(pattern)})
+    if not paths:
+        sys.exit(f"no RTL file matches {' '.join(patterns)}")
+    for path in paths:
         relative = path.relative_to(ROOT).as_posix()
         for number, _, is_control in candidate_lines(path):
             if (relative, str(number)) not in taken:
@@ -134,8 +144,9 @@ def draw(count):
                 if new != old:
                     break
             unit = relative.split("/")[1]
+            test = FILE_TEST.get(relative, UNIT_TEST.get(unit, "-"))
             table.write(f"m{index:02d}\t{relative}\t{number}\t{old.strip()}\t{new.strip()}\t"
-                        f"{UNIT_TEST.get(unit, '-')}\tnew\n")
+                        f"{test}\tnew\n")
     print(f"added {len(picks)} rows to {TABLE}")
 
 
@@ -243,11 +254,14 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw", help="add rows drawn with shuf")
     draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--files", action="append", default=[],
+                             help="glob of the RTL files to draw from, relative to the tree; "
+                                  "may repeat (default rtl/cd_*/**/*.v)")
     run_parser = sub.add_parser("run", help="run rows on copies of rtl/")
     run_parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count)
+        draw(args.count, args.files or ["rtl/cd_*/**/*.v"])
         return 0
     return run(args.ids)
 
