@@ -1,21 +1,24 @@
-// The AW queue of cd_axm_wr with its 93-bit payload, at either queue width
+// The AW queue of cd_axm_wr, WIDTH bits wide and DEPTH entries deep,
+// carrying a PAYLOAD-bit message
 module m21_queue #(
-    parameter integer WIDTH = 93
+    parameter integer PAYLOAD = 1,
+    parameter integer WIDTH   = 1,
+    parameter integer DEPTH   = 2
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        in_valid,
-    output wire        in_ready,
-    input  wire [92:0] in_data,
-    output wire        out_valid,
-    input  wire        out_ready,
-    output wire [92:0] out_data
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               in_valid,
+    output wire               in_ready,
+    input  wire [PAYLOAD-1:0] in_data,
+    output wire               out_valid,
+    input  wire               out_ready,
+    output wire [PAYLOAD-1:0] out_data
 );
   wire [WIDTH-1:0] queue_out;
 
   cd_fifo #(
       .WIDTH(WIDTH),
-      .DEPTH(2)
+      .DEPTH(DEPTH)
   ) u_awq (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -28,5 +31,5 @@ module m21_queue #(
       .count    ()
   );
 
-  assign out_data = queue_out[92:0];
+  assign out_data = queue_out[PAYLOAD-1:0];
 endmodule
