@@ -1032,6 +1032,43 @@ module tb_cd_axs;
     wait_quiet(100000);
   endtask
 
+  // Every write tag busy with its B held at the port, then a link loss. Each
+  // write has an ID of its own, so the drain engine must pick every tag
+  // itself, the highest one too.
+  task automatic loss_full();
+    int slverr_before;
+    int waited;
+    hold_b = 1'b1;
+    wr_full_before = wr_full_cycles;
+    for (int i = 0; i < 80; i++) begin
+      int p;
+      p = PAGES / 2 + i % (PAGES / 2);
+      make_txn(1'b1, 1'b0, 0, p, 48'(p * 4096 + (i / (PAGES / 2)) * 64), 8'(8'h80 + i));
+    end
+    waited = 0;
+    while (wr_full_cycles == wr_full_before && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (wr_full_cycles == wr_full_before) begin
+      $display("ERROR the write table never filled");
+      errors++;
+    end
+    repeat (20) @(posedge clk);
+    slverr_before = slverr_seen;
+    link_up <= 1'b0;
+    repeat (200) @(posedge clk);
+    hold_b = 1'b0;
+    repeat (100) @(posedge clk);
+    link_up <= 1'b1;
+    wait_quiet(100000);
+    $display("cycle %0d: full write table lost, %0d SLVERR", cycle, slverr_seen - slverr_before);
+    if (slverr_seen - slverr_before < 64 - 2) begin
+      $display("ERROR %0d SLVERR after losing a full write table", slverr_seen - slverr_before);
+      errors++;
+    end
+  endtask
+
   task automatic one_txn(logic write, logic lock, int excl, int page, logic [47:0] addr,
                          logic [7:0] id);
     make_txn(write, lock, excl, page, addr, id);
@@ -1072,7 +1109,7 @@ module tb_cd_axs;
     if ($value$plusargs(
             "TEST=%s", test_case
         ) && test_case != "loopback" && test_case != "cd_axs" && test_case != "idlist" &&
-        test_case != "xmon") begin
+        test_case != "xmon" && test_case != "loss_full") begin
       $display("ERROR unknown test case %s", test_case);
       $display("TEST FAILED");
       $finish;
@@ -1117,6 +1154,18 @@ module tb_cd_axs;
     wait_quiet(5000);
     link_up <= 1'b1;
     repeat (50) @(posedge clk);
+
+    if (test_case == "loss_full") begin
+      random_traffic(100, 0);
+      wait_quiet(100000);
+      loss_full();
+      errors += mem_errors;
+      foreach (link_errors[i]) errors += link_errors[i];
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d errors)", errors);
+      $finish;
+      wait (1'b0);
+    end
 
     // Random traffic with streams and raw flits alongside, and port blocking
     u_st.run(300, 40, 30, 150);
