@@ -429,6 +429,13 @@ module tb_cd_lan;
               exp_code_ab, dead_ab, rev_ab);
     check_dir({what, " B->A"}, txmap_b, txw_b, rxmap_a, rxw_a, good_a, rev_seen_a, exp_map_ba,
               exp_code_ba, dead_ba, rev_ba);
+    // Lanes above the width stay in electrical idle until a widening wakes
+    // them, so a freshly trained link runs exactly its own width
+    if (u_die_a.tx_run_width != 2'(exp_code_ab) || u_die_b.tx_run_width != 2'(exp_code_ba)) begin
+      errors++;
+      $display("ERROR %s: running widths %0d %0d, expected %0d %0d", what, u_die_a.tx_run_width,
+               u_die_b.tx_run_width, exp_code_ab, exp_code_ba);
+    end
   endtask
 
   task automatic traffic(int n);
