@@ -543,4 +543,10 @@ Plusarg            Meaning
 Planted faults
 --------------
 
-``make mutants`` applies each row of ``dv/mutants/table.tsv`` (deliberate test bugs, one line each) to its own copy of ``rtl/`` and runs the test the row names. A row counts only when that test fails. A row marked equivalent is proved again on every run by its Yosys script in ``dv/mutants/proofs``, in which ``{gold}`` stands for the product and ``{gate}`` for the mutated copy, so a change to the product that breaks the argument fails the target. m21 is proved on the AW queue alone. A waived row carries its reason in the table and is not run. Rows m09, m16, m24 and m28 left the table when the shared staging module and the cd_stm queue rework removed their lines, and ``scripts/mutants.py draw`` added m31 to m34 to keep 30 rows. m31 writes zero for a state constant that is zero and is proved equivalent. Rows m19, m27 and m30 left the table when the shared message builder replaced their lines in the three stagers, and ``scripts/mutants.py draw --count 3`` added m35 to m37. m37 survived ``cd_pck.all`` until that test required every class to borrow beyond its own rows in the phase with slow consumers.
+``make mutants`` applies each row of ``dv/mutants/table.tsv`` (deliberate test bugs, one line each) to its own copy of ``rtl/`` and runs the test the row names. A row counts only when that test fails. A row marked equivalent is proved again on every run by its Yosys script in ``dv/mutants/proofs``, in which ``{gold}`` stands for the product and ``{gate}`` for the mutated copy, so a change to the product that breaks the argument fails the target. m21 is proved on the AW queue alone, at the width and depth that each version of ``cd_axm_wr`` declares, which the Tcl half of its proof reads from the RTL. A waived row carries its reason in the table and is not run. Rows m09, m16, m24 and m28 left the table when the shared staging module and the cd_stm queue rework removed their lines, and ``scripts/mutants.py draw`` added m31 to m34 to keep 30 rows. m31 writes zero for a state constant that is zero and is proved equivalent. Rows m19, m27 and m30 left the table when the shared message builder replaced their lines in the three stagers, and ``scripts/mutants.py draw --count 3`` added m35 to m37. m37 survived ``cd_pck.all`` until that test required every class to borrow beyond its own rows in the phase with slow consumers.
+
+``scripts/mutants.py draw --files GLOB`` draws only in the files that match, still with shuf and the same operators, so a unit or one of its blocks with too few rows can be topped up. Rows m38 to m53 were drawn this way, one to three per file, so that cd_lan, cd_pwr, cd_sbd, cd_reg, cd_rtx, cd_axs, cd_axm and cd_trn each have at least four rows in their own logic. They cover the lane scrambler and transmit lane assignment of cd_lan, the Q-Channel of cd_pwr, retry and reset in cd_sbd, the link event counters of cd_reg, the CRC and receive side of cd_rtx, the read path and link-loss drain of cd_axs, the exclusive monitor and B path of cd_axm, and training and width change in cd_trn. The cd_trn rows run on the cd_lan testbench, which contains cd_trn. A row whose file has a closer unit case names it (``cd_rtx.crc``, ``cd_axs.idlist``, ``cd_axs.xmon``).
+
+Four of the new rows survived their first tests. m47 hides the highest write tag from the drain engine. The engine answers by ID and the tag list frees the oldest tag of that ID, so the fault shows only when that tag holds the last write of its ID. ``cd_axs.loss_full`` therefore fills the write table with writes of distinct IDs, holds their B responses and then drops the link. m53 starts the width-change block at x16 instead of the trained width. The cd_lan cases now check that a freshly trained link runs exactly its trained width, because lanes above the width stay in electrical idle, and ``cd_lan.x8`` catches it. m51 resets the partner's spare flag to 1. The flag is read only while a partner request is held, and its proof checks by temporal induction that both versions agree on every other signal and on the flag whenever a request is held. m45 adds a write of staging RAM row 3 in the first cycle after reset, which the next flit writes again before the row is read. It is the second waived row.
+
+cd_upk, cd_pck, cd_crd and cd_stm still have fewer than four rows.
