@@ -3,6 +3,10 @@
 # set only together with a new flag, so the reset value is never read. The
 # flag is left unmatched, every other signal must agree, and the flags must
 # agree while a request is held. Temporal induction from reset proves it.
+# The flags' combinational fan-out up to the next register differs while no
+# request is held, so it is not compared; no output lies in it. Out-of-range
+# selects and x constants read as zero on both sides, so the solver cannot
+# give the two versions different values for them.
 read_slang -F {gold}/rtl/cd_trn/cd_trn.f -F {gold}/rtl/common/cd_common.f --top cd_trn
 hierarchy -top cd_trn
 proc; flatten; opt_clean; memory_map; opt -full; clean
