@@ -32,7 +32,9 @@ FILE_TEST = {
     "rtl/cd_axm/cd_axm_xmon.v": "cd_axs.xmon",
     "rtl/cd_trn/cd_trn_wch.v": "cd_lan.width",
 }
-PROOF_TIMEOUT = 300
+# A whole-module proof takes about 90 s alone and over 300 s beside three unit
+# builds, so the budget leaves room for a loaded machine
+PROOF_TIMEOUT = 900
 CONTROL = re.compile(r"\b(if|case)\b|state|valid|ready")
 
 
