@@ -225,6 +225,24 @@ module tb_lane_mon (
   longint unsigned busy_cycles = 0;
   longint unsigned cycle = 0;
 
+  // Slots, R messages and credit releases of first transmissions
+  int unsigned new_data_flits = 0;
+  longint unsigned slots_used = 0;
+  int unsigned r_messages = 0;
+  int unsigned r_segments = 0;
+  int unsigned r_reads = 0;
+  int unsigned release_lms = 0;
+  longint unsigned rows_released[5];
+  longint unsigned release_cycle[$];
+  logic [39:0] release_rows[$];
+
+  // Flags in the header of every good flit
+  bit reclaim = 0;
+  logic [4:0] starved = '0;
+  int unsigned reclaim_flits = 0;
+  longint unsigned first_reclaim_cycle = 0;
+  int unsigned starved_flits[5];
+
   initial begin
     for (int p = 0; p < LANES; p++) begin
       lane_data[p] = 0;
@@ -247,6 +265,8 @@ module tb_lane_mon (
       message_cycle[c] = 0;
       credit[c] = 0;
       credit_cycle[c] = 0;
+      rows_released[c] = 0;
+      starved_flits[c] = 0;
     end
   end
 
@@ -306,6 +326,8 @@ module tb_lane_mon (
   endfunction
 
   function automatic void parse_messages(logic [1919:0] payload, logic [7:0] seq);
+    int used = 15;
+    new_data_flits++;
     for (int s = 0; s < 15; s++) begin
       logic [127:0] slot = payload[128*s+:128];
       int slots;
@@ -315,6 +337,7 @@ module tb_lane_mon (
         continue;
       end
       if (slot[7:0] == 8'h00) begin
+        used = s;
         for (int t = s; t < 15; t++) begin
           if (payload[128*t+:128] != '0) begin
             tb_error($sformatf("%s flit %0d slot %0d is not zero after the end opcode", name, seq, t
@@ -328,9 +351,25 @@ module tb_lane_mon (
       if (slots < 0) begin
         tb_error($sformatf("%s flit %0d slot %0d has unknown opcode %h", name, seq, s, slot[7:0]));
         message_left = 0;
+        used = s;
         break;
       end
       messages[slot[7:0]%8]++;
+      if (slot[7:0] == 8'h04) begin
+        r_messages++;
+        for (int g = 0; g <= int'(slot[9:8]); g++) begin
+          r_segments++;
+          if (slot[10+24*g+22]) r_reads++;
+        end
+      end
+      if (slot[7:0] == 8'h08 && slot[15:8] == 8'h01) begin
+        release_lms++;
+        for (int c = 0; c < 5; c++) rows_released[c] += longint'(slot[8*(2+c)+:8]);
+        release_cycle.push_back(flit_start);
+        release_rows.push_back(slot[55:16]);
+        if (trace)
+          tb_note($sformatf("%s credit release in flit %0d: rows %h", name, seq, slot[55:16]));
+      end
       if (class_index >= 0) begin
         slots_sent[class_index] += slots;
         message_cycle[class_index] = flit_start;
@@ -358,6 +397,7 @@ module tb_lane_mon (
       end
       message_left = slots - 1;
     end
+    slots_used += longint'(used);
   endfunction
 
   function automatic void data_flit_done();
@@ -588,6 +628,13 @@ module tb_lane_mon (
 
     // Header fields apply to every good flit
     last_ack = flit_byte(2);
+    reclaim = flit[2];
+    starved = flit[7:3];
+    if (flit[2]) begin
+      if (reclaim_flits == 0) first_reclaim_cycle = flit_start;
+      reclaim_flits++;
+    end
+    for (int c = 0; c < 5; c++) if (flit[3+c]) starved_flits[c]++;
     for (int c = 0; c < 5; c++) begin
       if (credit[c] != flit_byte(3 + c)) begin
         credit[c] = flit_byte(3 + c);

@@ -766,6 +766,9 @@ task automatic test_rd_throughput();
   int unsigned checked_before;
   real pct;
   real short_pct;
+  real rt_mean;
+  longint rt_max;
+  int rt_reads;
   void'($value$plusargs("WIDTH=%d", width));
   target_row = width == 16 && !wpol;
   reset_both();
@@ -792,9 +795,14 @@ task automatic test_rd_throughput();
   if (round_trip != 130 && target_row) tb_error("could not set the idle read round trip to 130 cycles");
 
   checked_before = axi_ab.reads_data_checked;
-  measure_reads(2048, pct);
+  read_lanes_mark(0);
+  fork
+    measure_reads(2048, pct);
+    loaded_round_trip(2048, rt_mean, rt_max, rt_reads);
+  join
   drain(DRAIN_CYCLES, ok);
   if (!ok) return;
+  read_lanes_mark(1);
   die_b.mem.read_latency = 4;
   measure_reads(1024, short_pct);
   drain(DRAIN_CYCLES, ok);
@@ -813,6 +821,7 @@ task automatic test_rd_throughput();
     $display("RESULT rd_throughput read_pct=%0.1f width=x%0d wpol=%0d far_latency=4", short_pct,
              width, wpol);
   end
+  print_read_lanes(rt_mean, rt_max, rt_reads);
 endtask
 
 // Credit loop on an idle link, then the rows held by the stream class under load
@@ -1701,6 +1710,8 @@ task automatic run_test(input string name);
     "qchan_stalled_sink": test_qchan_stalled_sink();
     "axi_exclusive_pass": test_axi_exclusive_pass();
     "axi_exclusive_xmon": test_axi_exclusive_xmon();
+    "raw_throughput": test_raw_throughput();
+    "reclaim_streaming": test_reclaim_streaming();
     default: begin
       bit found;
       run_power_test(name, found);

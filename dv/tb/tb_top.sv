@@ -326,6 +326,7 @@ module tb_top;
   bit test_done = 0;
 
   `include "tb_tests.svh"
+  `include "tb_tests_thru.svh"
   `include "tb_tests_link.svh"
   `include "tb_tests_power.svh"
   `include "tb_tests_regs.svh"

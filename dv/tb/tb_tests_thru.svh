@@ -1,0 +1,311 @@
+// Throughput figures from the ports and lanes, and the credit release under a stream
+
+localparam int RAW_FLITS = 1024;
+localparam int RAW_SKIP_BEATS = 512;
+localparam real RAW_TARGET_PCT = 85.0;
+localparam int RECLAIM_PACKETS = 64;
+localparam int RECLAIM_WRITES = 96;
+localparam int ST_CLASS = 3;
+localparam int ST_DEDICATED_ROWS = 19;
+// Largest WR and ST messages are 73 slots, and a weight of 4 lets WR send four in a row
+localparam int ST_GAP_BOUND = 164;
+
+// Reads of the B to A direction, decoded at B's lanes, and AR to first R beat at A's s_axi
+typedef struct {
+  int unsigned r_messages;
+  int unsigned r_reads;
+  int unsigned data_flits;
+  longint unsigned slots;
+  int unsigned control_flits;
+} read_lanes_t;
+
+read_lanes_t read_lanes[2];
+
+function automatic void read_lanes_mark(input int index);
+  read_lanes[index].r_messages = lane_ba.mon.r_messages;
+  read_lanes[index].r_reads = lane_ba.mon.r_reads;
+  read_lanes[index].data_flits = lane_ba.mon.new_data_flits;
+  read_lanes[index].slots = lane_ba.mon.slots_used;
+  read_lanes[index].control_flits = lane_ba.mon.control_flits;
+endfunction
+
+// Single-beat reads return in order per ID, so the AR cycles of each ID form a queue. The first
+// and last 128 reads are left out, because the link is filling or draining then.
+task automatic loaded_round_trip(input int reads, output real mean, output longint worst,
+                                 output int counted);
+  longint unsigned ar_cycle[256][$];
+  int ar_index[256][$];
+  int issued = 0;
+  int returned = 0;
+  int waited = 0;
+  longint sum = 0;
+  mean = 0.0;
+  worst = 0;
+  counted = 0;
+  while (returned < reads && waited < DRAIN_CYCLES) begin
+    @(posedge lclk);
+    waited++;
+    if (die_a.s_axi_arvalid === 1'b1 && die_a.s_axi_arready === 1'b1) begin
+      ar_cycle[die_a.s_axi_arid].push_back(lclk_cycle);
+      ar_index[die_a.s_axi_arid].push_back(issued);
+      issued++;
+    end
+    if (die_a.s_axi_rvalid === 1'b1 && die_a.s_axi_rready === 1'b1 && die_a.s_axi_rlast === 1'b1)
+    begin
+      if (ar_cycle[die_a.s_axi_rid].size() == 0) begin
+        tb_error($sformatf("R for ID %0d with no AR outstanding", die_a.s_axi_rid));
+        return;
+      end
+      begin
+        longint start = longint'(ar_cycle[die_a.s_axi_rid].pop_front());
+        int index = ar_index[die_a.s_axi_rid].pop_front();
+        longint latency = longint'(lclk_cycle) - start;
+        if (index >= 128 && index < reads - 128) begin
+          sum += latency;
+          counted++;
+          if (latency > worst) worst = latency;
+        end
+      end
+      returned++;
+    end
+  end
+  if (counted > 0) mean = real'(sum) / real'(counted);
+endtask
+
+task automatic print_read_lanes(input real rt_mean, input longint rt_max, input int rt_reads);
+  read_lanes_t start = read_lanes[0];
+  read_lanes_t finish = read_lanes[1];
+  real reads_per_message;
+  real slots_per_flit;
+  int unsigned messages = finish.r_messages - start.r_messages;
+  int unsigned flits = finish.data_flits - start.data_flits;
+  reads_per_message = messages > 0 ? real'(finish.r_reads - start.r_reads) / real'(messages) : 0.0;
+  slots_per_flit = flits > 0 ? real'(finish.slots - start.slots) / real'(flits) : 0.0;
+  $display("RESULT rd_throughput direction=B->A reads_per_r_message=%0.2f r_messages=%0d slots_per_data_flit=%0.2f data_flits=%0d control_flits=%0d",
+           reads_per_message, messages, slots_per_flit, flits,
+           finish.control_flits - start.control_flits);
+  $display("RESULT rd_throughput loaded_round_trip_mean=%0.1f loaded_round_trip_max=%0d reads=%0d",
+           rt_mean, rt_max, rt_reads);
+  if (messages == 0 || flits == 0) tb_error("no R message decoded on the B to A lanes");
+  if (finish.r_reads - start.r_reads < 2048)
+    tb_error($sformatf("%0d reads decoded on the B to A lanes, 2048 were returned",
+                       finish.r_reads - start.r_reads));
+  if (rt_reads == 0) tb_error("no loaded read round trip measured");
+endtask
+
+// Raw flits both ways at once
+task automatic raw_rate(input bit at_b, input int beats, output real pct);
+  longint unsigned first = 0;
+  longint unsigned last = 0;
+  int seen = 0;
+  int waited = 0;
+  while (seen < beats && waited < 40 * beats) begin
+    @(posedge lclk);
+    waited++;
+    if (at_b ? (die_b.m_flit_valid === 1'b1 && die_b.m_flit_ready === 1'b1)
+             : (die_a.m_flit_valid === 1'b1 && die_a.m_flit_ready === 1'b1)) begin
+      seen++;
+      if (seen == RAW_SKIP_BEATS) first = lclk_cycle;
+      if (seen == beats - RAW_SKIP_BEATS) last = lclk_cycle;
+    end
+  end
+  if (seen < beats)
+    tb_error($sformatf("only %0d of %0d raw flit beats arrived at die %s", seen, beats,
+                       at_b ? "B" : "A"));
+  pct = last > first ? percent(real'(beats - 2 * RAW_SKIP_BEATS), real'(last - first)) : 0.0;
+endtask
+
+task automatic test_raw_throughput();
+  bit ok;
+  logic [31:0] power;
+  int unsigned checked_ab = flit_ab.flits_checked;
+  int unsigned checked_ba = flit_ba.flits_checked;
+  int unsigned raw_ab = lane_ab.mon.messages[7];
+  int unsigned raw_ba = lane_ba.mon.messages[7];
+  real pct_ab;
+  real pct_ba;
+  reset_both();
+  die_a.apb.apb_read(CD_PWR_CFG, power);
+  power[2] = 1'b0;
+  die_a.apb.apb_write(CD_PWR_CFG, power);
+  die_b.apb.apb_write(CD_PWR_CFG, power);
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  die_a.flit_sink.ready_pct = 100;
+  die_b.flit_sink.ready_pct = 100;
+  wait_lclk(200);
+
+  die_a.flit_src.flit_send(RAW_FLITS);
+  die_b.flit_src.flit_send(RAW_FLITS);
+  fork
+    raw_rate(1, 4 * RAW_FLITS, pct_ab);
+    raw_rate(0, 4 * RAW_FLITS, pct_ba);
+  join
+  drain(DRAIN_CYCLES, ok);
+  if (!ok) return;
+
+  $display("RESULT raw_throughput payload_pct=%0.1f target=85 ceiling=88.2 direction=A->B flits=%0d raw_messages=%0d",
+           pct_ab, flit_ab.flits_checked - checked_ab, lane_ab.mon.messages[7] - raw_ab);
+  $display("RESULT raw_throughput payload_pct=%0.1f target=85 ceiling=88.2 direction=B->A flits=%0d raw_messages=%0d",
+           pct_ba, flit_ba.flits_checked - checked_ba, lane_ba.mon.messages[7] - raw_ba);
+  if (flit_ab.flits_checked - checked_ab != RAW_FLITS || flit_ba.flits_checked - checked_ba != RAW_FLITS)
+    tb_error($sformatf("raw flits checked %0d and %0d, %0d sent each way",
+                       flit_ab.flits_checked - checked_ab, flit_ba.flits_checked - checked_ba,
+                       RAW_FLITS));
+  if (lane_ab.mon.messages[7] - raw_ab != RAW_FLITS || lane_ba.mon.messages[7] - raw_ba != RAW_FLITS)
+    tb_error("RAW messages on the lanes differ from the flits sent");
+  if (pct_ab < RAW_TARGET_PCT) tb_error("raw flit payload A to B below 85 percent of line rate");
+  if (pct_ba < RAW_TARGET_PCT) tb_error("raw flit payload B to A below 85 percent of line rate");
+endtask
+
+// Die A streams 4 KiB packets to B while its 1 KiB writes find B's pool empty. B asks for a
+// reclaim, and A may give back only the surplus of idle classes, so no release may carry ST rows
+// while A's s_axis still offers beats.
+task automatic test_reclaim_streaming();
+  bit ok;
+  logic [31:0] power;
+  int slow_pct = 25;
+  int slow_cycles = 3000;
+  int wready_pct = 50;
+  int pool_cap = -1;
+  longint unsigned stream_first = 0;
+  longint unsigned stream_last = 0;
+  longint unsigned writes_start = 0;
+  int held_rows = 0;
+  int peak_held = 0;
+  int held_at_reclaim = -1;
+  longint gap_max = 0;
+  longint unsigned gap_at = 0;
+  int gaps = 0;
+  int st_releases = 0;
+  int unsigned beats_ab = stream_ab.beats_checked;
+  int unsigned writes_ab = axi_ab.writes_checked;
+  int unsigned lms_before;
+  int unsigned reclaims_before;
+  real phase_pct;
+
+  void'($value$plusargs("SLOW_PCT=%d", slow_pct));
+  void'($value$plusargs("SLOW_CYCLES=%d", slow_cycles));
+  void'($value$plusargs("WREADY=%d", wready_pct));
+  void'($value$plusargs("POOL_CAP=%d", pool_cap));
+  reset_both();
+  die_a.apb.apb_read(CD_PWR_CFG, power);
+  power[2] = 1'b0;
+  die_a.apb.apb_write(CD_PWR_CFG, power);
+  die_b.apb.apb_write(CD_PWR_CFG, power);
+  if (pool_cap >= 0) begin
+    logic [31:0] alloc;
+    die_b.apb.apb_read(CD_CRD_ALLOC1, alloc);
+    alloc[15:8] = 8'(pool_cap);
+    die_a.apb.apb_write(CD_CRD_ALLOC1, alloc);
+    die_b.apb.apb_write(CD_CRD_ALLOC1, alloc);
+  end
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  wait_lclk(200);
+  lms_before = lane_ab.mon.release_lms;
+  reclaims_before = lane_ba.mon.reclaim_flits;
+
+  // B's sink runs slow first, so ST borrows from the pool, then at full rate beside the writes
+  die_b.stream_sink.tready_pct = slow_pct;
+  for (int n = 0; n < RECLAIM_PACKETS; n++)
+    die_a.stream_src.stream_send(8'(n % 4), 8'(n % 3), 8'h3C, 4096);
+
+  fork
+    begin
+      longint unsigned last_message = lane_ab.mon.message_cycle[ST_CLASS];
+      int granted = int'(lane_ba.mon.credit[ST_CLASS]);
+      logic [7:0] last_credit = lane_ba.mon.credit[ST_CLASS];
+      longint unsigned base_beats = die_b.stream_sink.beats;
+      forever begin
+        int freed;
+        int released;
+        @(posedge lclk);
+        if (die_a.s_axis_tvalid === 1'b1 && die_a.s_axis_tready === 1'b1) begin
+          if (stream_first == 0) stream_first = lclk_cycle;
+          stream_last = lclk_cycle;
+        end
+
+        // Rows granted to ST and not yet freed by B's sink or released by A
+        granted += int'(8'(lane_ba.mon.credit[ST_CLASS] - last_credit));
+        last_credit = lane_ba.mon.credit[ST_CLASS];
+        freed = int'((die_b.stream_sink.beats - base_beats) / 16) * 65 / 4;
+        released = int'(lane_ab.mon.rows_released[ST_CLASS]);
+        held_rows = granted - freed - released;
+        if (held_rows > peak_held) peak_held = held_rows;
+        if (held_at_reclaim < 0 && lane_ba.mon.reclaim_flits > reclaims_before)
+          held_at_reclaim = held_rows;
+
+        // ST message starts on A's lanes once writes share the link
+        if (lane_ab.mon.message_cycle[ST_CLASS] != last_message) begin
+          longint gap = longint'(lane_ab.mon.message_cycle[ST_CLASS]) - longint'(last_message);
+          if (writes_start != 0 && last_message > writes_start && !die_a.stream_src.idle()) begin
+            gaps++;
+            if (gap > gap_max) begin
+              gap_max = gap;
+              gap_at = lane_ab.mon.message_cycle[ST_CLASS];
+            end
+          end
+          last_message = lane_ab.mon.message_cycle[ST_CLASS];
+        end
+      end
+    end
+    begin
+      wait_lclk(slow_cycles);
+      die_b.stream_sink.tready_pct = 100;
+      die_b.mem.wready_pct = wready_pct;
+      writes_start = lclk_cycle;
+      for (int n = 0; n < RECLAIM_WRITES; n++)
+        die_a.axi.axi_write(8'(n % 8), REGION_STREAM + 48'(n * 1024), 15, 6, BURST_INCR);
+      die_a.axi.wait_idle(DRAIN_CYCLES, ok);
+      die_b.mem.wready_pct = 100;
+      drain(DRAIN_CYCLES, ok);
+    end
+  join_any
+  disable fork;
+  if (!ok) return;
+
+  // Releases of ST rows while A's s_axis still offered stream beats
+  for (int n = 0; n < lane_ab.mon.release_cycle.size(); n++) begin
+    longint unsigned when = lane_ab.mon.release_cycle[n];
+    logic [39:0] rows = lane_ab.mon.release_rows[n];
+    $display("RESULT reclaim_streaming release cycle=%0d rows_rd=%0d rows_wr=%0d rows_rsp=%0d rows_st=%0d rows_raw=%0d",
+             when, rows[7:0], rows[15:8], rows[23:16], rows[31:24], rows[39:32]);
+    if (rows[31:24] != 8'd0 && when >= stream_first && when <= stream_last) begin
+      st_releases++;
+      tb_error($sformatf("credit release at cycle %0d returns %0d ST rows while ST streams (expected 0)",
+                         when, rows[31:24]));
+    end
+  end
+
+  phase_pct = percent(real'(die_a.stream_src.bytes_sent),
+                      real'(stream_last - stream_first + 1) * 64.0);
+  $display("RESULT reclaim_streaming release_lms=%0d st_releases=%0d reclaim_flits=%0d first_reclaim=%0d stream=%0d..%0d writes_from=%0d",
+           lane_ab.mon.release_lms - lms_before, st_releases,
+           lane_ba.mon.reclaim_flits - reclaims_before, lane_ba.mon.first_reclaim_cycle,
+           stream_first, stream_last, writes_start);
+  $display("RESULT reclaim_streaming st_rows_peak=%0d st_rows_at_reclaim=%0d dedicated=%0d wr_starved_flits=%0d st_starved_flits=%0d",
+           peak_held, held_at_reclaim, ST_DEDICATED_ROWS, lane_ab.mon.starved_flits[1],
+           lane_ab.mon.starved_flits[ST_CLASS]);
+  $display("RESULT reclaim_streaming st_gap_max=%0d at=%0d bound=%0d gaps=%0d stream_pct=%0.1f",
+           gap_max, gap_at, ST_GAP_BOUND, gaps, phase_pct);
+
+  // The case must be reached
+  if (lane_ba.mon.reclaim_flits == reclaims_before)
+    tb_error("case not reached: B never set the reclaim request");
+  else if (lane_ba.mon.first_reclaim_cycle > stream_last)
+    tb_error("case not reached: the reclaim request came after the stream");
+  if (held_at_reclaim <= ST_DEDICATED_ROWS)
+    tb_error($sformatf("case not reached: ST held %0d rows at the reclaim request, no lent rows",
+                       held_at_reclaim));
+  if (gaps == 0) tb_error("case not reached: no ST message beside the writes");
+  if (gap_max > ST_GAP_BOUND)
+    tb_error($sformatf("ST message gap of %0d cycles at cycle %0d, bound %0d", gap_max, gap_at,
+                       ST_GAP_BOUND));
+  if (stream_ab.beats_checked - beats_ab != RECLAIM_PACKETS * 64)
+    tb_error($sformatf("%0d of %0d stream beats checked", stream_ab.beats_checked - beats_ab,
+                       RECLAIM_PACKETS * 64));
+  if (axi_ab.writes_checked - writes_ab != RECLAIM_WRITES)
+    tb_error($sformatf("%0d of %0d writes checked", axi_ab.writes_checked - writes_ab,
+                       RECLAIM_WRITES));
+endtask
