@@ -232,6 +232,8 @@ module tb_lane_mon (
   int unsigned r_segments = 0;
   int unsigned r_reads = 0;
   int unsigned release_lms = 0;
+  int stream_message_beats[$];
+  int stream_message_slots[$];
   longint unsigned rows_released[5];
   longint unsigned release_cycle[$];
   logic [39:0] release_rows[$];
@@ -355,6 +357,10 @@ module tb_lane_mon (
         break;
       end
       messages[slot[7:0]%8]++;
+      if (slot[7:0] == 8'h06) begin
+        stream_message_beats.push_back(int'(slot[35:32]) + 1);
+        stream_message_slots.push_back(slots);
+      end
       if (slot[7:0] == 8'h04) begin
         r_messages++;
         for (int g = 0; g <= int'(slot[9:8]); g++) begin

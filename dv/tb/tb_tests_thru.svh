@@ -170,6 +170,7 @@ task automatic test_reclaim_streaming();
   int pool_cap = -1;
   longint unsigned stream_first = 0;
   longint unsigned stream_last = 0;
+  longint unsigned stream_end;
   longint unsigned writes_start = 0;
   int held_rows = 0;
   int peak_held = 0;
@@ -217,7 +218,12 @@ task automatic test_reclaim_streaming();
       int granted = int'(lane_ba.mon.credit[ST_CLASS]);
       logic [7:0] last_credit = lane_ba.mon.credit[ST_CLASS];
       longint unsigned base_beats = die_b.stream_sink.beats;
+      int next_message = lane_ab.mon.stream_message_beats.size();
+      longint done_beats = 0;
+      longint done_slots = 0;
       forever begin
+        longint delivered;
+        longint freed_slots;
         int freed;
         int released;
         @(posedge lclk);
@@ -229,7 +235,19 @@ task automatic test_reclaim_streaming();
         // Rows granted to ST and not yet freed by B's sink or released by A
         granted += int'(8'(lane_ba.mon.credit[ST_CLASS] - last_credit));
         last_credit = lane_ba.mon.credit[ST_CLASS];
-        freed = int'((die_b.stream_sink.beats - base_beats) / 16) * 65 / 4;
+        // A message's header and side slots are read with its first beat, then four per beat
+        delivered = longint'(die_b.stream_sink.beats - base_beats);
+        while (next_message < lane_ab.mon.stream_message_beats.size() &&
+               delivered >= done_beats + lane_ab.mon.stream_message_beats[next_message]) begin
+          done_beats += lane_ab.mon.stream_message_beats[next_message];
+          done_slots += lane_ab.mon.stream_message_slots[next_message];
+          next_message++;
+        end
+        freed_slots = done_slots;
+        if (next_message < lane_ab.mon.stream_message_beats.size() && delivered > done_beats)
+          freed_slots += lane_ab.mon.stream_message_slots[next_message] -
+              4 * (lane_ab.mon.stream_message_beats[next_message] - (delivered - done_beats));
+        freed = int'(freed_slots / 4);
         released = int'(lane_ab.mon.rows_released[ST_CLASS]);
         held_rows = granted - freed - released;
         if (held_rows > peak_held) peak_held = held_rows;
@@ -265,13 +283,16 @@ task automatic test_reclaim_streaming();
   disable fork;
   if (!ok) return;
 
-  // Releases of ST rows while A's s_axis still offered stream beats
+  // Releases of ST rows while A's s_axis still offered stream beats or its last ST message had
+  // not yet left
+  stream_end = stream_last;
+  if (lane_ab.mon.message_cycle[ST_CLASS] > stream_end) stream_end = lane_ab.mon.message_cycle[ST_CLASS];
   for (int n = 0; n < lane_ab.mon.release_cycle.size(); n++) begin
     longint unsigned when = lane_ab.mon.release_cycle[n];
     logic [39:0] rows = lane_ab.mon.release_rows[n];
     $display("RESULT reclaim_streaming release cycle=%0d rows_rd=%0d rows_wr=%0d rows_rsp=%0d rows_st=%0d rows_raw=%0d",
              when, rows[7:0], rows[15:8], rows[23:16], rows[31:24], rows[39:32]);
-    if (rows[31:24] != 8'd0 && when >= stream_first && when <= stream_last) begin
+    if (rows[31:24] != 8'd0 && when >= stream_first && when <= stream_end) begin
       st_releases++;
       tb_error($sformatf("credit release at cycle %0d returns %0d ST rows while ST streams (expected 0)",
                          when, rows[31:24]));
@@ -280,10 +301,10 @@ task automatic test_reclaim_streaming();
 
   phase_pct = percent(real'(die_a.stream_src.bytes_sent),
                       real'(stream_last - stream_first + 1) * 64.0);
-  $display("RESULT reclaim_streaming release_lms=%0d st_releases=%0d reclaim_flits=%0d first_reclaim=%0d stream=%0d..%0d writes_from=%0d",
+  $display("RESULT reclaim_streaming release_lms=%0d st_releases=%0d reclaim_flits=%0d first_reclaim=%0d stream=%0d..%0d last_st_message=%0d writes_from=%0d",
            lane_ab.mon.release_lms - lms_before, st_releases,
            lane_ba.mon.reclaim_flits - reclaims_before, lane_ba.mon.first_reclaim_cycle,
-           stream_first, stream_last, writes_start);
+           stream_first, stream_last, lane_ab.mon.message_cycle[ST_CLASS], writes_start);
   $display("RESULT reclaim_streaming st_rows_peak=%0d st_rows_at_reclaim=%0d dedicated=%0d wr_starved_flits=%0d st_starved_flits=%0d",
            peak_held, held_at_reclaim, ST_DEDICATED_ROWS, lane_ab.mon.starved_flits[1],
            lane_ab.mon.starved_flits[ST_CLASS]);
