@@ -71,7 +71,7 @@ The bus-functional models of a die share its link domain's reset, as the blocks 
 Lane monitor
 ~~~~~~~~~~~~
 
-The monitor learns the logical lane of each physical lane from MARKER words, reseeds its own model of the lane scrambler at every SYNC, descrambles, and rebuilds beats and flits. After training or a wake the width is that of the lanes synced with logical lane 0. After that each flit is decoded at the width the width change rule gives it: a new data flit at the width set by the last width LM, a replayed data flit at the width of its first transmission, and a control flit at the width on the wire, which changes with the SYNC that restarts the lanes of a new width. For every flit it checks both CRC fields against zlib ``crc32()`` over DPI-C (``tb_crc.c``), that the kind in the type byte is not zero, that control flits carry sequence zero and empty slots, that idle beats are zero, that new data flits are numbered without gaps, that every replayed flit carries the same payload as its first transmission, and that every message has a known opcode with zero slots after the end opcode. It counts flits, data flits, control flits, NAKs, replays and messages per class, and keeps the last credit counter of each class with the cycle it changed. Because the transmitter must always be right, a CRC mismatch here is an error.
+The monitor learns the logical lane of each physical lane from MARKER words, reseeds its own model of the lane scrambler at every SYNC, descrambles, and rebuilds beats and flits. After training or a wake the width is that of the lanes synced with logical lane 0. After that each flit is decoded at the width the width change rule gives it: a new data flit at the width set by the last width LM, a replayed data flit at the width of its first transmission, and a control flit at the width on the wire, which changes with the SYNC that restarts the lanes of a new width. For every flit it checks both CRC fields against zlib ``crc32()`` over DPI-C (``tb_crc.c``), that the kind in the type byte is not zero, that control flits carry sequence zero and empty slots, that idle beats are zero, that new data flits are numbered without gaps, that every replayed flit carries the same payload as its first transmission, and that every message has a known opcode with zero slots after the end opcode. It counts flits, data flits, control flits, NAKs, replays and messages per class, and keeps the last credit counter of each class with the cycle it changed. For the figure tests it also counts, over first transmissions, the slots in use before the end opcode of each data flit, the R messages and their segments (a segment with its last bit set is one whole read of up to 16 beats), and the beats and slots of every ST message in order. Every credit-release LM is kept with the start cycle of its flit and the rows it returns per class, and the reclaim request and starved flags are counted from the type byte of every good flit. Because the transmitter must always be right, a CRC mismatch here is an error.
 
 At a width switch the transmitter sends SYNC on every lane of the new width while the lanes that leave carry zero. The monitor treats SYNC on logical lane 0 in data mode as a switch and reports an error if another lane in data mode carries anything but SYNC or zero in that cycle. Between a width LM that changes the width and the switch only idle beats may follow, unless a replay goes back to the LM. A retrain cancels a pending change, so an LM replayed after training no longer switches the monitor. A flit that is cut because its lanes leave data mode is judged later: a retrain may cut a flit, because the full replay after it restores every data flit, so the cut is forgiven when ALIGN follows, and it is an error when flits resume, or the lanes restart with SYNC, without training in between.
 
@@ -422,11 +422,17 @@ Tests
      - Three single 64-byte reads after each idle gap of 40, 200, 600, 1,100, 2,500 and 4,000 cycles (the window is 1,024) on an ACTIVE x16 link, AR handshake at A to ARVALID at B less the lane delay
      - at most 24 cycles; both pass with 21 at every gap
    * - rd_throughput (1)
-     - The far memory latency is set so that an idle read takes 130 cycles from AR handshake to first R beat at A, then 2,048 reads of 64 bytes with 128 outstanding, and 1,024 with a 4-cycle memory for comparison
-     - at least 85 percent of 64 bytes per cycle; fails with 71.5 percent (73.4 percent with the short latency)
+     - The far memory latency is set so that an idle read takes 130 cycles from AR handshake to first R beat at A, then 2,048 reads of 64 bytes with 128 outstanding, and 1,024 with a 4-cycle memory for comparison. For the 2,048 reads the test also prints what the B to A lanes carried, decoded from the flit and message formats: reads per R message, slots in use per new data flit and control flits. It prints the loaded round trip too, from each AR handshake at A to the R beat of that read (matched by ID, in order), leaving out the first and last 128 reads while the link fills and drains. The decoded reads must add up to the 2,048 returned
+     - at least 85 percent of 64 bytes per cycle; fails with 83.3 percent (87.7 percent with the short latency). The lanes carried 3.97 reads per R message and 14.91 of 15 slots per data flit in 584 data flits, beside 28 control flits, and the round trip under load was 143.7 cycles on average and 220 at worst
    * - rd_throughput (2 with +WPOL, 1 with +WIDTH=8)
      - The same with the width policy on, and with the link trained at x8 (``+WIDTH=8`` sets the width limit). Every read must match the reference memory
-     - no target; 71.8 percent with the policy (74.3 with the short latency), and 42.7 percent of 64 bytes per cycle at x8 (43.8), which is 85.4 percent of the x8 line rate
+     - no target; 83.3 percent with the policy (87.7 with the short latency) and the same lane figures, and 42.8 percent of 64 bytes per cycle at x8 (44.1), with 3.98 reads per R message, 14.93 slots per data flit, 14 control flits and a loaded round trip of 288.7 cycles (359 at worst)
+   * - raw_throughput (1)
+     - 1,024 raw flits from each die at once at x16, both sinks always ready. The rate is taken at the far ``m_flit`` port between the 512th beat and the 512th beat before the end, so start-up and tail are left out. Every flit is checked by the raw flit reference model for content and order, the count of flits checked and of RAW messages decoded on the lanes must equal the flits sent, and the drain finds nothing missing
+     - at least 85 percent of 64 bytes per cycle each way, against a ceiling of 88.2 percent (256 payload bytes in a 17-slot message, 15 slots per 256-byte flit); fails with 80.0 percent each way
+   * - reclaim_streaming (1, and 2 with +WREADY=5)
+     - Die A streams 64 packets of 4 KiB to B at x16. B's sink first takes a beat in 25 percent of cycles for 3,000 cycles, so the ST class borrows from B's pool, then every cycle, while A starts 96 writes of 1 KiB and B's memory takes W beats in 50 percent of cycles (5 with ``+WREADY``). WR then waits for credits with the pool empty, so B sets the reclaim request. The test decodes every credit-release LM from A and fails on one that returns ST rows between the first stream beat at A's ``s_axis`` and the later of its last beat there and the last ST header on A's lanes, because ST is not idle then (Classes and credits). It also bounds the gap between ST headers on A's lanes while writes share the link (see below), and every beat and write must arrive as sent. The case must be reached: a reclaim request while A still streams, more than the 19 dedicated ST rows outstanding at that moment, and ST headers beside the writes
+     - no ST rows released while ST streams, gap at most 164 cycles, nothing lost
    * - credit_loop (1)
      - 4 KiB packets one at a time on an idle x16 link (STANDBY off, 14-cycle lane delay, sink always ready). A 4 KiB packet is 260 slots, exactly 65 rows, so its last beat at B's m_axis frees its last row. The loop is taken from that beat to the end of the last flit with a new ST credit arriving at A's lanes. The peak rows held by the stream class under load are printed
      - at most 64 cycles; passes with 27.9 cycles mean and 28 worst, 11 rows held at most
@@ -449,6 +455,8 @@ Tests
      - Mixed traffic in four bursts. In each direction an idle beat's type byte is hit twice in a gap of twelve idle beats and twice right before a back-to-back run of flits
      - every hit gave a false window, the counters exact, no retrain unless eight windows failed in a row, nothing lost, duplicated or reordered
 
+The ST rows outstanding in reclaim_streaming are the rows B granted to ST, taken from B's headers, less the rows A released and the rows B has freed. B frees a row when its last slot has been read, and we count the slots read at B's ``m_axis`` from the ST messages decoded on A's lanes: a message's header and side slots go with its first beat and four data slots with each beat. The gap bound follows from the reset weights. A weight counts messages, so with equal weights of 4 WR may send four largest messages (73 slots each) between two ST messages. With the ST message itself and a B and an LM slot that makes 367 slots, which fill 25 flits, or 100 cycles at x16. We add one credit loop of 64 cycles, the credits requirement, for an ST message that waits for rows of its own, which gives 164 cycles.
+
 The width tests run with ``CD_PWR_CFG.IDLE`` at 2,048 cycles, because an idle time returns a narrowed transmitter to x16. With the monitor's width switch rules they all fail on the design at the time of writing: the transmitter switches to a new width without SYNC on the lanes of the new width (for example width_replay_lm seed 1, flit 8 after the LM in flit 7), and the retry_fer rows at 1e-2 read fewer NAKs in CD_NAKS_RX than arrived, because a receiver that is discarding does not yet apply a good control flit. Both rows stay known-fail until the matching cd_lan and cd_rtx changes land. In width_lm_ack_lost the case itself is reached: B switches to x8, A replays the LM at x16 on two timeouts, and B's NAK carries an ACK covering the LM.
 
 The replay_cut_by_ack case needs B's ACK of a flit to reach A before A replays that flit. The test turns an idle beat 8 to 13 beats ahead of a raw flit from A (two data flits) into a flit header, so B NAKs with an ACK below both flits and then accepts them. Without more, every ACK of flit ``k`` reaches A's lanes 2 to 6 cycles after A started replaying flit ``k``, because the replay follows the first transmission at the same pace one NAK path later. The test therefore also holds B's NAK back on the lanes by 0 to 12 cycles with the delay line, which leaves B's later flits in place, and sweeps both distances until a replay is cut short. The test does not check when a covered flit may still go out, because the specification gives no reaction time for an incoming ACK.
@@ -464,7 +472,8 @@ x16 stream payload, both ways           90 %      91.0 % each way
 1 KiB write payload                     88 %      90.1 % (policy off and on)
 AR latency beyond the lane delay        24        21 (policy off and on)
 goodput at FER 1e-3                     90 %      97.8 %
-64-byte reads, 130-cycle round trip     85 %      71.5 %
+64-byte reads, 130-cycle round trip     85 %      83.3 %
+x16 raw flit payload, both ways         85 %      80.0 % each way
 credit loop, idle x16                   64        28 cycles worst
 ======================================  ========  ==============================
 
