@@ -168,6 +168,7 @@ task automatic test_reclaim_streaming();
   int slow_cycles = 3000;
   int wready_pct = 50;
   int pool_cap = -1;
+  int gap_pct = 0;
   longint unsigned stream_first = 0;
   longint unsigned stream_last = 0;
   longint unsigned stream_end;
@@ -189,6 +190,7 @@ task automatic test_reclaim_streaming();
   void'($value$plusargs("SLOW_CYCLES=%d", slow_cycles));
   void'($value$plusargs("WREADY=%d", wready_pct));
   void'($value$plusargs("POOL_CAP=%d", pool_cap));
+  void'($value$plusargs("GAP_PCT=%d", gap_pct));
   reset_both();
   die_a.apb.apb_read(CD_PWR_CFG, power);
   power[2] = 1'b0;
@@ -209,6 +211,7 @@ task automatic test_reclaim_streaming();
 
   // B's sink runs slow first, so ST borrows from the pool, then at full rate beside the writes
   die_b.stream_sink.tready_pct = slow_pct;
+  die_a.stream_src.valid_gap_pct = gap_pct;
   for (int n = 0; n < RECLAIM_PACKETS; n++)
     die_a.stream_src.stream_send(8'(n % 4), 8'(n % 3), 8'h3C, 4096);
 
@@ -278,6 +281,7 @@ task automatic test_reclaim_streaming();
       die_a.axi.wait_idle(DRAIN_CYCLES, ok);
       die_b.mem.wready_pct = 100;
       drain(DRAIN_CYCLES, ok);
+      die_a.stream_src.valid_gap_pct = 0;
     end
   join_any
   disable fork;
