@@ -540,6 +540,11 @@ Plusarg            Meaning
 ``+ROUNDS``        rounds in wake_causes (8) and the Q-Channel tests (4)
 ``+WATCHDOG``      cycle budget
 ``+WIDTH``         width limit of rd_throughput (16, 8 or 4)
+``+SLOW_PCT``      reclaim_streaming: percent of cycles B's sink is ready in the first phase (25)
+``+SLOW_CYCLES``   reclaim_streaming: length of that phase (3,000)
+``+WREADY``        reclaim_streaming: percent of cycles B's memory takes a W beat (50)
+``+POOL_CAP``      reclaim_streaming: CD_CRD_ALLOC1.POOL_CAP on both dies (reset value)
+``+GAP_PCT``       reclaim_streaming: chance that A's s_axis leaves a cycle out (0)
 ``+WAIT_SB``       diagnostic only: wait for SB_UP before writing TRAIN
 ``+LANE_DUMP``     print raw and descrambled words of lanes 0 to 3 for this many cycles
                    after each SYNC
