@@ -430,9 +430,9 @@ Tests
    * - raw_throughput (1)
      - 1,024 raw flits from each die at once at x16, both sinks always ready. The rate is taken at the far ``m_flit`` port between the 512th beat and the 512th beat before the end, so start-up and tail are left out. Every flit is checked by the raw flit reference model for content and order, the count of flits checked and of RAW messages decoded on the lanes must equal the flits sent, and the drain finds nothing missing
      - at least 85 percent of 64 bytes per cycle each way, against a ceiling of 88.2 percent (256 payload bytes in a 17-slot message, 15 slots per 256-byte flit); fails with 80.0 percent each way
-   * - reclaim_streaming (1, and 2 with +WREADY=5)
-     - Die A streams 64 packets of 4 KiB to B at x16. B's sink first takes a beat in 25 percent of cycles for 3,000 cycles, so the ST class borrows from B's pool, then every cycle, while A starts 96 writes of 1 KiB and B's memory takes W beats in 50 percent of cycles (5 with ``+WREADY``). WR then waits for credits with the pool empty, so B sets the reclaim request. The test decodes every credit-release LM from A and fails on one that returns ST rows between the first stream beat at A's ``s_axis`` and the later of its last beat there and the last ST header on A's lanes, because ST is not idle then (Classes and credits). It also bounds the gap between ST headers on A's lanes while writes share the link (see below), and every beat and write must arrive as sent. The case must be reached: a reclaim request while A still streams, more than the 19 dedicated ST rows outstanding at that moment, and ST headers beside the writes
-     - no ST rows released while ST streams, gap at most 164 cycles, nothing lost
+   * - reclaim_streaming (1; 2 with +WREADY=5; 7 with +WREADY=5 +GAP_PCT=20)
+     - Die A streams 64 packets of 4 KiB to B at x16. B's sink first takes a beat in 25 percent of cycles for 3,000 cycles, so the ST class borrows from B's pool, then every cycle, while A starts 96 writes of 1 KiB and B's memory takes W beats in 50 percent of cycles (5 with ``+WREADY``). In the third row A's ``s_axis`` leaves out a cycle in five at random, so the stream runs just under the rate the link gives it. WR then waits for credits with the pool empty, so B sets the reclaim request. The test decodes every credit-release LM from A and fails on one that returns ST rows between the first stream beat at A's ``s_axis`` and the later of its last beat there and the last ST header on A's lanes, because ST is not idle then (Classes and credits). It also bounds the gap between ST headers on A's lanes while writes share the link (see below), and every beat and write must arrive as sent. The case must be reached: a reclaim request while A still streams, more than the 19 dedicated ST rows outstanding at that moment, and ST headers beside the writes
+     - no ST rows released while ST streams, gap at most 164 cycles, nothing lost. Seeds 1 and 2 pass: B first asks for a reclaim at cycle 15,974 (15,991), with 113 (111) ST rows outstanding, A releases 4 (15) LMs, the first ST rows only after ST's last header, and the largest ST gap is 52 (40) cycles. Seed 7 fails: A releases ST rows in six LMs while the stream is running, the first at cycle 16,554 with 27 rows, the stream's beats at ``s_axis`` running from cycle 12,899 to 20,142. Its largest gap is 68 cycles and every beat and write still arrives
    * - credit_loop (1)
      - 4 KiB packets one at a time on an idle x16 link (STANDBY off, 14-cycle lane delay, sink always ready). A 4 KiB packet is 260 slots, exactly 65 rows, so its last beat at B's m_axis frees its last row. The loop is taken from that beat to the end of the last flit with a new ST credit arriving at A's lanes. The peak rows held by the stream class under load are printed
      - at most 64 cycles; passes with 27.9 cycles mean and 28 worst, 11 rows held at most
@@ -455,7 +455,7 @@ Tests
      - Mixed traffic in four bursts. In each direction an idle beat's type byte is hit twice in a gap of twelve idle beats and twice right before a back-to-back run of flits
      - every hit gave a false window, the counters exact, no retrain unless eight windows failed in a row, nothing lost, duplicated or reordered
 
-The ST rows outstanding in reclaim_streaming are the rows B granted to ST, taken from B's headers, less the rows A released and the rows B has freed. B frees a row when its last slot has been read, and we count the slots read at B's ``m_axis`` from the ST messages decoded on A's lanes: a message's header and side slots go with its first beat and four data slots with each beat. The gap bound follows from the reset weights. A weight counts messages, so with equal weights of 4 WR may send four largest messages (73 slots each) between two ST messages. With the ST message itself and a B and an LM slot that makes 367 slots, which fill 25 flits, or 100 cycles at x16. We add one credit loop of 64 cycles, the credits requirement, for an ST message that waits for rows of its own, which gives 164 cycles.
+The ST rows outstanding in reclaim_streaming are the rows B granted to ST, taken from B's headers, less the rows A released and the rows B has freed. B frees a row when its last slot has been read, and we count the slots read at B's ``m_axis`` from the ST messages decoded on A's lanes: a message's header and side slots go with its first beat and four data slots with each beat. Beats that B has read from its buffer but not yet offered at ``m_axis`` still count as held, so the peak (120 rows at seed 1) can stand a few rows above the dedicated rows plus ``POOL_CAP``. The gap bound follows from the reset weights. A weight counts messages, so with equal weights of 4 WR may send four largest messages (73 slots each) between two ST messages. With the ST message itself and a B and an LM slot that makes 367 slots, which fill 25 flits, or 100 cycles at x16. We add one credit loop of 64 cycles, the credits requirement, for an ST message that waits for rows of its own, which gives 164 cycles.
 
 The width tests run with ``CD_PWR_CFG.IDLE`` at 2,048 cycles, because an idle time returns a narrowed transmitter to x16. With the monitor's width switch rules they all fail on the design at the time of writing: the transmitter switches to a new width without SYNC on the lanes of the new width (for example width_replay_lm seed 1, flit 8 after the LM in flit 7), and the retry_fer rows at 1e-2 read fewer NAKs in CD_NAKS_RX than arrived, because a receiver that is discarding does not yet apply a good control flit. Both rows stay known-fail until the matching cd_lan and cd_rtx changes land. In width_lm_ack_lost the case itself is reached: B switches to x8, A replays the LM at x16 on two timeouts, and B's NAK carries an ACK covering the LM.
 
