@@ -432,7 +432,7 @@ Tests
      - at least 85 percent of 64 bytes per cycle each way, against a ceiling of 88.2 percent (256 payload bytes in a 17-slot message, 15 slots per 256-byte flit); fails with 80.0 percent each way
    * - reclaim_streaming (1; 2 with +WREADY=5; 7 with +WREADY=5 +GAP_PCT=20)
      - Die A streams 64 packets of 4 KiB to B at x16. B's sink first takes a beat in 25 percent of cycles for 3,000 cycles, so the ST class borrows from B's pool, then every cycle, while A starts 96 writes of 1 KiB and B's memory takes W beats in 50 percent of cycles (5 with ``+WREADY``). In the third row A's ``s_axis`` leaves out a cycle in five at random, so the stream runs just under the rate the link gives it. WR then waits for credits with the pool empty, so B sets the reclaim request. The test decodes every credit-release LM from A and fails on one that returns ST rows between the first stream beat at A's ``s_axis`` and the later of its last beat there and the last ST header on A's lanes, because ST is not idle then (Classes and credits). It also bounds the gap between ST headers on A's lanes while writes share the link (see below), and every beat and write must arrive as sent. The case must be reached: a reclaim request while A still streams, more than the 19 dedicated ST rows outstanding at that moment, and ST headers beside the writes
-     - no ST rows released while ST streams, gap at most 164 cycles, nothing lost. Seeds 1 and 2 pass: B first asks for a reclaim at cycle 15,974 (15,991), with 113 (111) ST rows outstanding, A releases 4 (15) LMs, the first ST rows only after ST's last header, and the largest ST gap is 52 (40) cycles. Seed 7 fails: A releases ST rows in six LMs while the stream is running, the first at cycle 16,554 with 27 rows, the stream's beats at ``s_axis`` running from cycle 12,899 to 20,142. Its largest gap is 68 cycles and every beat and write still arrives
+     - no ST rows released while ST streams, gap at most 164 cycles, nothing lost. Seeds 1 and 2 pass: B first asks for a reclaim at cycle 15,974 (15,991), with 113 (111) ST rows outstanding, A sends 4 LMs with WR rows only (15 LMs, whose ST rows all follow ST's last header), and the largest ST gap is 52 (40) cycles. Seed 7 fails: A releases ST rows in six LMs while the stream is running, the first at cycle 16,554 with 27 rows, the stream's beats at ``s_axis`` running from cycle 12,899 to 20,142. Its largest gap is 68 cycles and every beat and write still arrives
    * - credit_loop (1)
      - 4 KiB packets one at a time on an idle x16 link (STANDBY off, 14-cycle lane delay, sink always ready). A 4 KiB packet is 260 slots, exactly 65 rows, so its last beat at B's m_axis frees its last row. The loop is taken from that beat to the end of the last flit with a new ST credit arriving at A's lanes. The peak rows held by the stream class under load are printed
      - at most 64 cycles; passes with 27.9 cycles mean and 28 worst, 11 rows held at most
