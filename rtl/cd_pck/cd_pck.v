@@ -106,6 +106,7 @@ module cd_pck (
   localparam integer WR_CNT_W = 4;
   localparam integer FILL_W = 6;
   localparam integer BACKLOG_W = 9;
+  localparam integer PART_W = CD_MSG_LEN_W + 1;
   localparam [NC-1:0] RD_HOT = {{(NC - 1) {1'b0}}, 1'b1};
 
   // Largest message of each class, RD to RAW
@@ -238,10 +239,18 @@ module cd_pck (
   reg     [              NC-1:0] pck_next_ready_s1;
   reg     [              NC-1:0] pck_charge_s1;
   reg     [              NC-1:0] pck_charge_q;
+  reg     [              NC-1:0] pck_stream_q;
+  wire    [              NC-1:0] pck_under_way_s1;
+  wire                           pck_close_hold_s1;
   reg     [   CD_CRD_SLOT_W-1:0] pck_pend_ext;
   reg     [   CD_CRD_SLOT_W-1:0] pck_pend_now_ext;
   reg     [   CD_CRD_SLOT_W-1:0] pck_avail_cls;
-  reg     [       CD_BEAT_W-1:0] pck_hdr_beat_s1;
+  reg     [              NC-1:0] pck_beat_sel_s1;
+  reg     [       CD_BEAT_W-1:0] pck_beat_data_s1;
+  reg     [       CD_BEAT_W-1:0] pck_join_data_s1;
+  reg     [   CD_SLOT_CNT_W-1:0] pck_beat_cnt_s1;
+  reg     [       CD_BEAT_W-1:0] pck_beat_mask_s1;
+  reg     [                 1:0] pck_lead_s1;
   reg     [   CD_SLOT_CNT_W-1:0] pck_hdr_cnt_s1;
   reg     [    CD_MSG_LEN_W-1:0] pck_hdr_len_s1;
   reg                            pck_hdr_last_s1;
@@ -251,7 +260,6 @@ module cd_pck (
   reg     [       CD_SLOT_W-1:0] pck_pre_slot1_s1;
   reg     [        WR_CNT_W-1:0] pck_pre_cnt_s1;
   reg     [     2*CD_SLOT_W-1:0] pck_pre_slots_s1;
-  reg     [       CD_BEAT_W-1:0] pck_cont_mask_s1;
   reg     [      CD_CLASS_W-1:0] pck_avail_class;
   integer                        cls;
 
@@ -273,10 +281,8 @@ module cd_pck (
   wire                           pck_bypass_ok_s1;
   wire    [              NC-1:0] pck_grant_s1;
   wire    [      CD_CLASS_W-1:0] pck_grant_class_s1;
-  wire    [       CD_BEAT_W-1:0] pck_cont_data_s1;
   wire    [   CD_SLOT_CNT_W-1:0] pck_cont_cnt_s1;
   wire                           pck_cont_last_s1;
-  wire    [       CD_BEAT_W-1:0] pck_join_data_s1;
   wire    [   CD_SLOT_CNT_W-1:0] pck_join_cnt_s1;
   wire                           pck_join_last_s1;
   wire    [    CD_MSG_LEN_W-1:0] pck_join_len_s1;
@@ -286,10 +292,15 @@ module cd_pck (
   wire                           pck_wlm_take_s1;
   reg                            pck_wlm_mark;
   reg     [       BACKLOG_W-1:0] pck_backlog_next;
+  reg     [       NC*PART_W-1:0] pck_backlog_cls_next;
+  reg     [       NC*PART_W-1:0] pck_backlog_cls_q;
+  reg     [          FILL_W-1:0] pck_backlog_fill_q;
   reg     [         BACKLOG_W:0] pck_backlog_sum;
 
-  // A started message or a buffered slot will reach cd_rtx as a data flit
-  assign pck_rtx_pending = pck_cur_active_s1 || !pck_flit_idle;
+  // A started message, a buffered slot, a header that fits or a stream
+  // between two messages will reach cd_rtx as a data flit
+  assign pck_rtx_pending = pck_cur_active_s1 || !pck_flit_idle ||
+      ((pck_src_valid & pck_fits_s1) != {NC{1'b0}}) || (pck_under_way_s1 != {NC{1'b0}});
 
   assign pck_src_valid = {
     stm_pck_raw_valid, stm_pck_st_valid, axm_pck_rsp_valid, axs_pck_wr_valid, axs_pck_rd_valid
@@ -354,7 +365,7 @@ module cd_pck (
     end
     pck_fits_s1  = pck_room_q | pck_len_fit_q;
     pck_elig_s1  = pck_src_valid & pck_fits_s1 & {NC{!pck_cur_active_s1}};
-    pck_other_s1 = pck_src_valid & pck_fits_s1 & ~pck_cur_onehot_s1;
+    pck_other_s1 = pck_src_valid & ~pck_cur_onehot_s1;
   end
 
   // Fit for the next cycle, against cd_crd's next credits before the charge
@@ -425,13 +436,11 @@ module cd_pck (
 
   // First beat of the winner
   always @(*) begin
-    pck_hdr_beat_s1 = {CD_BEAT_W{1'b0}};
     pck_hdr_cnt_s1  = {CD_SLOT_CNT_W{1'b0}};
     pck_hdr_len_s1  = {CD_MSG_LEN_W{1'b0}};
     pck_hdr_last_s1 = 1'b0;
     for (cls = 0; cls < NC; cls = cls + 1) begin
       if (pck_grant_s1[cls]) begin
-        pck_hdr_beat_s1 = pck_src_data[cls*CD_BEAT_W+:CD_BEAT_W];
         pck_hdr_cnt_s1  = pck_src_cnt[cls*CD_SLOT_CNT_W+:CD_SLOT_CNT_W];
         pck_hdr_len_s1  = pck_src_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W];
         pck_hdr_last_s1 = pck_src_last[cls];
@@ -439,50 +448,72 @@ module cd_pck (
     end
   end
 
+  // Beat data of the class that is taken, the winner between messages and
+  // the current class inside one, and the first beat of the current class's
+  // next message. Both are one-hot selects, so one wide mux serves headers
+  // and continuations, and the join beat is zero between messages.
+  always @(*) begin
+    pck_beat_sel_s1 = pck_cur_onehot_s1 | (pck_grant_s1 & {NC{!pck_cur_active_s1}});
+    pck_beat_data_s1 = {CD_BEAT_W{1'b0}};
+    pck_join_data_s1 = {CD_BEAT_W{1'b0}};
+    for (cls = 0; cls < NC; cls = cls + 1) begin
+      pck_beat_data_s1 = pck_beat_data_s1 |
+          ({CD_BEAT_W{pck_beat_sel_s1[cls]}} & pck_src_data[cls*CD_BEAT_W+:CD_BEAT_W]);
+      pck_join_data_s1 = pck_join_data_s1 |
+          ({CD_BEAT_W{pck_cur_onehot_s1[cls]}} & pck_next_data[cls*CD_BEAT_W+:CD_BEAT_W]);
+    end
+  end
+
   // Continuation beat of the message in progress, and the first beat of the
   // same class's next message behind it
-  assign pck_cont_data_s1 = pck_src_data[pck_cur_class_s1*CD_BEAT_W+:CD_BEAT_W];
   assign pck_cont_cnt_s1 = pck_src_cnt[pck_cur_class_s1*CD_SLOT_CNT_W+:CD_SLOT_CNT_W];
   assign pck_cont_last_s1 = pck_src_last[pck_cur_class_s1];
   assign pck_cont_take_s1 = pck_in_ok_s1 && pck_cur_active_s1 && pck_src_valid[pck_cur_class_s1];
-  assign pck_join_data_s1 = pck_next_data[pck_cur_class_s1*CD_BEAT_W+:CD_BEAT_W];
   assign pck_join_cnt_s1 = pck_next_cnt[pck_cur_class_s1*CD_SLOT_CNT_W+:CD_SLOT_CNT_W];
   assign pck_join_last_s1 = pck_next_last[pck_cur_class_s1];
   assign pck_join_len_s1 = pck_next_len[pck_cur_class_s1*CD_MSG_LEN_W+:CD_MSG_LEN_W];
 
   // The next message joins the last beat when its class would win the round
-  // robin at the boundary anyway: it still has weight left, or no other class
-  // is eligible. Room (not the length fit) covers its length. A waiting LM,
-  // B slot or width LM takes the boundary cycle instead.
+  // robin at the boundary anyway: it still has weight left, or no other
+  // source offers a header. Room (not the length fit) covers its length. A
+  // waiting LM, B slot or width LM takes the boundary cycle instead.
+  // Once the weight is spent every other header counts, eligible or not. A
+  // header offered for the first time has no length fit yet, and letting the
+  // join through would reload the owner's weight ahead of it.
   assign pck_keep_ok_s1 = pck_wrr_left_ok || (pck_other_s1 == {NC{1'b0}});
   assign pck_merge_s1 = pck_cont_take_s1 && pck_cont_last_s1 &&
       pck_next_valid[pck_cur_class_s1] && pck_room_q[pck_cur_class_s1] && pck_keep_ok_s1 &&
       !crd_pck_lm_valid && !axm_pck_b_valid && !trn_pck_wlm_valid;
 
-  // Slots appended this cycle: LM, B and a first beat, or a continuation
-  // beat and the joining first beat
+  // Slots appended this cycle: LM, B and a first beat, a continuation beat
+  // and the joining first beat, or a width LM alone. The lead slots (LM, B or
+  // width LM) come only between messages, and the join beat only inside one.
   always @(*) begin
-    pck_pre_slot0_s1 = pck_lm_take_s1 ? crd_pck_lm_data : axm_pck_b_data;
+    pck_pre_slot0_s1 = pck_wlm_hold_s1 ? trn_pck_wlm_data :
+        pck_lm_take_s1 ? crd_pck_lm_data : axm_pck_b_data;
     pck_pre_slot1_s1 = axm_pck_b_data;
     pck_pre_cnt_s1   = {{(WR_CNT_W - 1) {1'b0}}, pck_lm_take_s1} +
         {{(WR_CNT_W - 1) {1'b0}}, pck_b_take_s1};
+    pck_lead_s1      = pck_pre_cnt_s1[1:0] | {1'b0, pck_wlm_hold_s1};
     pck_pre_slots_s1 = {pck_pre_slot1_s1, pck_pre_slot0_s1};
-    if (!pck_b_take_s1 || !pck_lm_take_s1) begin
+    if (pck_lead_s1 != 2'd2) begin
       pck_pre_slots_s1[CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{1'b0}};
     end
-    if (!pck_b_take_s1 && !pck_lm_take_s1) begin
+    if (pck_lead_s1 == 2'd0) begin
       pck_pre_slots_s1[0+:CD_SLOT_W] = {CD_SLOT_W{1'b0}};
     end
-    case (pck_cont_cnt_s1)
-      3'd1: pck_cont_mask_s1 = {{(3 * CD_SLOT_W) {1'b0}}, {CD_SLOT_W{1'b1}}};
-      3'd2: pck_cont_mask_s1 = {{(2 * CD_SLOT_W) {1'b0}}, {(2 * CD_SLOT_W) {1'b1}}};
-      3'd3: pck_cont_mask_s1 = {{CD_SLOT_W{1'b0}}, {(3 * CD_SLOT_W) {1'b1}}};
-      default: pck_cont_mask_s1 = {CD_BEAT_W{1'b1}};
+    pck_beat_cnt_s1 = pck_cur_active_s1 ? pck_cont_cnt_s1 : pck_hdr_cnt_s1;
+    case (pck_beat_cnt_s1)
+      3'd1: pck_beat_mask_s1 = {{(3 * CD_SLOT_W) {1'b0}}, {CD_SLOT_W{1'b1}}};
+      3'd2: pck_beat_mask_s1 = {{(2 * CD_SLOT_W) {1'b0}}, {(2 * CD_SLOT_W) {1'b1}}};
+      3'd3: pck_beat_mask_s1 = {{CD_SLOT_W{1'b0}}, {(3 * CD_SLOT_W) {1'b1}}};
+      default: pck_beat_mask_s1 = {CD_BEAT_W{1'b1}};
     endcase
-    pck_wr_slots_s1 = {(2 * CD_BEAT_W) {1'b0}};
+    pck_wr_slots_s1 = ({{CD_BEAT_W{1'b0}}, pck_beat_data_s1 & pck_beat_mask_s1} <<
+                       {pck_lead_s1, 7'd0}) |
+        ({{CD_BEAT_W{1'b0}}, pck_join_data_s1} << {pck_beat_cnt_s1, 7'd0}) |
+        {{(2 * CD_BEAT_W - 2 * CD_SLOT_W) {1'b0}}, pck_pre_slots_s1};
     if (pck_cur_active_s1) begin
-      pck_wr_slots_s1 = ({{CD_BEAT_W{1'b0}}, pck_join_data_s1} << {pck_cont_cnt_s1, 7'd0}) |
-          {{CD_BEAT_W{1'b0}}, pck_cont_data_s1 & pck_cont_mask_s1};
       if (!pck_cont_take_s1) begin
         pck_wr_cnt_s1 = {WR_CNT_W{1'b0}};
       end else if (pck_merge_s1) begin
@@ -491,11 +522,8 @@ module cd_pck (
         pck_wr_cnt_s1 = {1'b0, pck_cont_cnt_s1};
       end
     end else if (pck_wlm_hold_s1) begin
-      pck_wr_slots_s1[0+:CD_SLOT_W] = trn_pck_wlm_data;
       pck_wr_cnt_s1 = {{(WR_CNT_W - 1) {1'b0}}, pck_wlm_take_s1};
     end else begin
-      pck_wr_slots_s1 = ({{CD_BEAT_W{1'b0}}, pck_hdr_beat_s1} << {pck_pre_cnt_s1[1:0], 7'd0}) |
-          {{(2 * CD_BEAT_W - 2 * CD_SLOT_W) {1'b0}}, pck_pre_slots_s1};
       pck_wr_cnt_s1 = pck_pre_cnt_s1 +
           (pck_hdr_take_s1 ? {1'b0, pck_hdr_cnt_s1} : {WR_CNT_W{1'b0}});
     end
@@ -551,11 +579,29 @@ module cd_pck (
   assign pck_close_ok_s1 = !pck_cur_active_s1 && ((((pck_elig_s1 & ~RD_HOT) == {NC{1'b0}}) &&
       !crd_pck_lm_valid && !axm_pck_b_valid) || pck_wlm_hold_s1);
 
+  // Stream between two messages: a class that had a beat taken and whose
+  // source has stayed busy since. A class that is only staging its first
+  // message does not count, so a lone AR never waits behind it.
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      pck_stream_q <= {NC{1'b0}};
+    end else if (pck_flush) begin
+      pck_stream_q <= {NC{1'b0}};
+    end else begin
+      pck_stream_q <= (pck_stream_q | (pck_ready_s1 & pck_src_valid)) & pck_src_busy;
+    end
+  end
+
+  // While such a class has room, a short flit waits a few cycles for its next
+  // message (cd_pck_flit bounds the wait)
+  assign pck_under_way_s1 = pck_stream_q & pck_src_busy & pck_room_q & ~pck_src_valid;
+  assign pck_close_hold_s1 = !pck_wlm_hold_s1 && (pck_under_way_s1 != {NC{1'b0}});
+
   // The slots of this cycle may leave as a flit of their own when they end a
   // message and no other class waits to join them. With at most one class
   // eligible the winner is known without the round robin, which keeps this
   // off the grant's fanout.
-  assign pck_bypass_ok_s1 = !pck_cur_active_s1 && !pck_wlm_hold_s1 &&
+  assign pck_bypass_ok_s1 = !pck_cur_active_s1 && !pck_wlm_hold_s1 && !pck_close_hold_s1 &&
       ((pck_elig_s1 & (pck_elig_s1 - 1'b1)) == {NC{1'b0}}) &&
       ((pck_elig_s1 & ~pck_src_last) == {NC{1'b0}});
 
@@ -578,20 +624,34 @@ module cd_pck (
   // the slots already buffered. A busy class can stay the current one from
   // message to message, because the next message's first beat is taken beside
   // a last beat, so that next message counts as soon as it is offered.
+  // Each class's part and the fill are registered first and summed in the
+  // next cycle. Ten operands in one cycle behind the input ports missed
+  // 480 MHz.
   always @(*) begin
-    pck_backlog_sum = {{(BACKLOG_W + 1 - FILL_W) {1'b0}}, pck_buf_fill};
     for (cls = 0; cls < NC; cls = cls + 1) begin
-      if (pck_src_valid[cls] && !pck_cur_onehot_s1[cls]) begin
-        pck_backlog_sum = pck_backlog_sum +
-            {{(BACKLOG_W + 1 - CD_MSG_LEN_W) {1'b0}}, pck_src_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W]};
-      end
-      if (pck_next_valid[cls]) begin
-        pck_backlog_sum = pck_backlog_sum +
-            {{(BACKLOG_W + 1 - CD_MSG_LEN_W) {1'b0}}, pck_next_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W]};
-      end
+      pck_backlog_cls_next[cls*PART_W+:PART_W] =
+          ((pck_src_valid[cls] && !pck_cur_onehot_s1[cls]) ?
+           {1'b0, pck_src_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W]} : {PART_W{1'b0}}) +
+          (pck_next_valid[cls] ?
+           {1'b0, pck_next_len[cls*CD_MSG_LEN_W+:CD_MSG_LEN_W]} : {PART_W{1'b0}});
+    end
+    pck_backlog_sum = {{(BACKLOG_W + 1 - FILL_W) {1'b0}}, pck_backlog_fill_q};
+    for (cls = 0; cls < NC; cls = cls + 1) begin
+      pck_backlog_sum = pck_backlog_sum +
+          {{(BACKLOG_W + 1 - PART_W) {1'b0}}, pck_backlog_cls_q[cls*PART_W+:PART_W]};
     end
     pck_backlog_next = pck_backlog_sum[BACKLOG_W] ? {BACKLOG_W{1'b1}} :
         pck_backlog_sum[BACKLOG_W-1:0];
+  end
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      pck_backlog_cls_q  <= {(NC * PART_W) {1'b0}};
+      pck_backlog_fill_q <= {FILL_W{1'b0}};
+    end else begin
+      pck_backlog_cls_q  <= pck_backlog_cls_next;
+      pck_backlog_fill_q <= pck_buf_fill;
+    end
   end
 
   // Message in progress
@@ -635,6 +695,7 @@ module cd_pck (
       .pck_wr_cnt_s1   (pck_wr_cnt_s1),
       .pck_wr_slots_s1 (pck_wr_slots_s1),
       .pck_close_ok_s1 (pck_close_ok_s1),
+      .pck_close_hold_s1(pck_close_hold_s1),
       .pck_bypass_ok_s1(pck_bypass_ok_s1),
       .pck_space_ok    (pck_space_ok),
       .pck_rtx_valid   (pck_rtx_valid),

@@ -12,6 +12,7 @@ module cd_pck_flit (
     pck_wr_cnt_s1,
     pck_wr_slots_s1,
     pck_close_ok_s1,
+    pck_close_hold_s1,
     pck_bypass_ok_s1,
     pck_space_ok,
     pck_rtx_valid,
@@ -26,9 +27,15 @@ module cd_pck_flit (
 
   localparam integer BUF_SLOTS = 32;
   localparam integer PTR_W = 5;
+  localparam integer BANKS = 4;
+  localparam integer BANK_W = 2;
+  localparam integer ROWS = BUF_SLOTS / BANKS;
+  localparam integer ROW_W = PTR_W - BANK_W;
   localparam integer FILL_W = 6;
   localparam integer LEFT_W = 4;
   localparam integer WR_CNT_W = 4;
+  localparam integer HOLD_W = 2;
+  localparam [HOLD_W-1:0] HOLD_MAX = 2'd3;
   localparam integer WR_SLOTS = 2 * CD_SLOTS_PER_BEAT;
   localparam integer SPACE_MAX = BUF_SLOTS - WR_SLOTS;
   localparam integer BEAT_LAST_I = CD_FLIT_BEATS - 1;
@@ -45,6 +52,7 @@ module cd_pck_flit (
   input wire [WR_CNT_W-1:0] pck_wr_cnt_s1;
   input wire [2*CD_BEAT_W-1:0] pck_wr_slots_s1;
   input wire pck_close_ok_s1;
+  input wire pck_close_hold_s1;
   input wire pck_bypass_ok_s1;
   output reg pck_space_ok;
   output reg pck_rtx_valid;
@@ -64,10 +72,13 @@ module cd_pck_flit (
   reg                         pck_flit_active_s3;
   reg     [CD_BEAT_IDX_W-1:0] pck_flit_beat_s3;
   reg     [       LEFT_W-1:0] pck_flit_left_s3;
+  reg     [       HOLD_W-1:0] pck_hold_cnt_s3;
 
   reg                         pck_out_load;
   reg                         pck_start_full;
   reg                         pck_start;
+  reg                         pck_close;
+  reg                         pck_close_wait;
   reg                         pck_bypass;
   reg                         pck_emit;
   reg     [CD_BEAT_IDX_W-1:0] pck_beat_idx;
@@ -75,7 +86,10 @@ module cd_pck_flit (
   reg     [       LEFT_W-1:0] pck_beat_cap;
   reg     [       LEFT_W-1:0] pck_beat_cnt;
   reg     [    CD_BEAT_W-1:0] pck_beat_data;
-  reg     [        PTR_W-1:0] pck_rd_idx;
+  reg     [       BANK_W-1:0] pck_rd_bank;
+  reg     [        ROW_W-1:0] pck_bank_row;
+  reg     [    CD_SLOT_W-1:0] pck_bank_slot;
+  reg     [    CD_BEAT_W-1:0] pck_bank_data;
   reg     [        PTR_W-1:0] pck_wr_off;
   reg     [    BUF_SLOTS-1:0] pck_wr_en;
   reg     [  BUF_SLOTS*3-1:0] pck_wr_sel;
@@ -84,6 +98,8 @@ module cd_pck_flit (
   reg     [        PTR_W-1:0] pck_wr_ptr_next;
   integer                     slot;
   integer                     pos;
+  integer                     bank;
+  integer                     row;
 
   // Pointer arithmetic modulo the buffer size, a power of two
   function automatic [PTR_W-1:0] ptr_add;
@@ -93,6 +109,21 @@ module cd_pck_flit (
       ptr_add = base + step;
     end
   endfunction
+
+  // The four slots of a beat sit in four different banks (address modulo
+  // four), so each bank needs one 8-way read and a rotation puts them in order
+  always @(*) begin
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      pck_bank_row = pck_buf_rd_ptr_s2[PTR_W-1:BANK_W] +
+          {{(ROW_W - 1) {1'b0}}, (bank[BANK_W-1:0] < pck_buf_rd_ptr_s2[BANK_W-1:0])};
+      pck_bank_slot = {CD_SLOT_W{1'b0}};
+      for (row = 0; row < ROWS; row = row + 1) begin
+        pck_bank_slot = pck_bank_slot |
+            ({CD_SLOT_W{pck_bank_row == row[ROW_W-1:0]}} & pck_buf_s2[row*BANKS+bank]);
+      end
+      pck_bank_data[bank*CD_SLOT_W+:CD_SLOT_W] = pck_bank_slot;
+    end
+  end
 
   // Next beat
   always @(*) begin
@@ -104,8 +135,12 @@ module cd_pck_flit (
     pck_bypass = !pck_flit_active_s3 && pck_out_load && trn_link_up && !pck_flit_flush &&
         (pck_buf_fill_s2 == {FILL_W{1'b0}}) && (pck_wr_cnt_s1 != {WR_CNT_W{1'b0}}) &&
         (pck_wr_cnt_s1 <= BEAT_SLOTS) && pck_bypass_ok_s1;
+
+    // A short flit waits at most HOLD_MAX cycles for a stream's next message
+    pck_close = pck_buf_fill_s2 != {FILL_W{1'b0}} && pck_close_ok_s1;
+    pck_close_wait = pck_close && pck_close_hold_s1 && (pck_hold_cnt_s3 != HOLD_MAX);
     pck_start = !pck_flit_active_s3 && pck_out_load && trn_link_up && !pck_flit_flush &&
-        (pck_start_full || (pck_buf_fill_s2 != {FILL_W{1'b0}} && pck_close_ok_s1) || pck_bypass);
+        (pck_start_full || (pck_close && !pck_close_wait) || pck_bypass);
     pck_emit = pck_out_load && !pck_flit_flush && (pck_flit_active_s3 || pck_start);
     pck_beat_idx = pck_flit_active_s3 ? pck_flit_beat_s3 : {CD_BEAT_IDX_W{1'b0}};
     if (pck_flit_active_s3) begin
@@ -121,10 +156,11 @@ module cd_pck_flit (
     pck_beat_cnt  = (pck_beat_left < pck_beat_cap) ? pck_beat_left : pck_beat_cap;
     pck_beat_data = {CD_BEAT_W{1'b0}};
     for (slot = 0; slot < CD_SLOTS_PER_BEAT; slot = slot + 1) begin
-      pck_rd_idx = ptr_add(pck_buf_rd_ptr_s2, slot[PTR_W-1:0]);
+      pck_rd_bank = pck_buf_rd_ptr_s2[BANK_W-1:0] + slot[BANK_W-1:0];
       if (slot < pck_beat_cnt) begin
         pck_beat_data[slot*CD_SLOT_W+:CD_SLOT_W] = pck_bypass ?
-            pck_wr_slots_s1[slot*CD_SLOT_W+:CD_SLOT_W] : pck_buf_s2[pck_rd_idx];
+            pck_wr_slots_s1[slot*CD_SLOT_W+:CD_SLOT_W] :
+            pck_bank_data[pck_rd_bank*CD_SLOT_W+:CD_SLOT_W];
       end
     end
   end
@@ -173,6 +209,17 @@ module cd_pck_flit (
       pck_buf_rd_ptr_s2 <= pck_rd_ptr_next;
       pck_buf_fill_s2   <= pck_fill_next;
       pck_space_ok      <= (pck_fill_next <= SPACE_MAX[FILL_W-1:0]);
+    end
+  end
+
+  // Cycles a short flit has waited
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      pck_hold_cnt_s3 <= {HOLD_W{1'b0}};
+    end else if (pck_flit_flush || pck_start) begin
+      pck_hold_cnt_s3 <= {HOLD_W{1'b0}};
+    end else if (!pck_flit_active_s3 && pck_out_load && trn_link_up && pck_close_wait) begin
+      pck_hold_cnt_s3 <= pck_hold_cnt_s3 + 1'b1;
     end
   end
 
