@@ -42,7 +42,8 @@ module cd_pck_chk #(
     input logic              wlm_valid,
     input logic              wlm_ready,
     input logic [     127:0] wlm_data,
-    input logic              rtx_wlm
+    input logic              rtx_wlm,
+    input logic              close_held
 );
 
   default clocking cb @(posedge lclk);
@@ -142,6 +143,12 @@ module cd_pck_chk #(
   c_backpressure :
   cover property (rtx_valid && !rtx_ready);
 
+  // A short flit waits at most three cycles for a stream's next message
+  a_hold_bound :
+  assert property (close_held [* 3] |=> !close_held);
+  c_hold :
+  cover property (close_held ##1 !close_held && wr_cnt != '0);
+
   // Width LM: taken only into an empty packer, flagged on beat 0 of its own
   // flit, where it sits in slot 0
   a_wlm_empty :
@@ -198,5 +205,7 @@ bind cd_pck cd_pck_chk u_cd_pck_chk (
     .wlm_valid    (trn_pck_wlm_valid),
     .wlm_ready    (pck_trn_wlm_ready),
     .wlm_data     (trn_pck_wlm_data),
-    .rtx_wlm      (pck_rtx_wlm)
+    .rtx_wlm      (pck_rtx_wlm),
+    .close_held   (u_flit.pck_close_wait && !u_flit.pck_flit_active_s3 && u_flit.pck_out_load &&
+                   trn_link_up)
 );

@@ -42,9 +42,9 @@ module tb_cd_pck;
   logic [6:0] nxt_len[NC];
   wire [NC-1:0] nxt_ready;
 
-  // RD and RAW offer no next beat
-  assign nxt_ready[C_RD]  = 1'b0;
-  assign nxt_ready[C_RAW] = 1'b0;
+  // RD offers no next beat and has no busy
+  assign nxt_ready[C_RD] = 1'b0;
+  logic [NC-1:0] src_busy;
   logic b_valid;
   logic [SLOT_W-1:0] b_data;
   wire b_ready;
@@ -158,10 +158,10 @@ module tb_cd_pck;
       .stm_pck_raw_next_last(nxt_last[C_RAW]),
       .stm_pck_raw_next_len(nxt_len[C_RAW]),
       .pck_stm_raw_next_ready(nxt_ready[C_RAW]),
-      .axs_pck_wr_busy  (1'b0),
-      .axm_pck_rsp_busy (1'b0),
-      .stm_pck_st_busy  (1'b0),
-      .stm_pck_raw_busy (1'b0),
+      .axs_pck_wr_busy  (src_busy[C_WR]),
+      .axm_pck_rsp_busy (src_busy[C_RSP]),
+      .stm_pck_st_busy  (src_busy[C_ST]),
+      .stm_pck_raw_busy (src_busy[C_RAW]),
       .crd_pck_lm_valid (lm_valid),
       .crd_pck_lm_data  (lm_data),
       .pck_crd_lm_ready (lm_ready),
@@ -376,6 +376,7 @@ module tb_cd_pck;
 
   int src_pos[NC];  // next slot of the message on the interface
   int src_gap[NC];
+  bit src_idle[NC];  // the gap is idle time, not staging of the next message
   int gap_max;
   bit src_stop;
 
@@ -391,8 +392,8 @@ module tb_cd_pck;
   endtask
 
   // Beat of a message that starts at slot pos of the queue head. Slots are
-  // packed densely, and behind a last beat of WR, RSP or ST the first beat of
-  // the next queued message is offered beside it at join_pct percent.
+  // packed densely, and behind a last beat of WR, RSP, ST or RAW the first
+  // beat of the next queued message is offered beside it at join_pct percent.
   int join_pct;
   int joins;
 
@@ -407,7 +408,7 @@ module tb_cd_pck;
     src_len[cls]   <= 7'(len);
     src_valid[cls] <= 1'b1;
     nxt_valid[cls] <= 1'b0;
-    if (pos + cnt == len && (cls == C_WR || cls == C_RSP || cls == C_ST) &&
+    if (pos + cnt == len && cls != C_RD &&
         src_len_q[cls].size() > 1 && !src_stop && ($urandom % 100) < join_pct) begin
       next_len = src_len_q[cls][1];
       next_cnt = next_len < 4 ? next_len : 4;
@@ -437,11 +438,13 @@ module tb_cd_pck;
       exp_len_q[c].delete();
       src_pos[c] = 0;
       src_gap[c] = 0;
+      src_idle[c] = 0;
     end
     b_q.delete();
     exp_b_q.delete();
     src_valid <= '0;
     nxt_valid <= '0;
+    src_busy  <= '0;
     b_valid   <= 1'b0;
   endtask
 
@@ -469,12 +472,18 @@ module tb_cd_pck;
           src_valid[c] <= 1'b0;
           nxt_valid[c] <= 1'b0;
           src_gap[c] = gap_max == 0 ? 0 : $urandom % (gap_max + 1);
+          src_idle[c] = ($urandom % 3) == 0;
           if (src_gap[c] == 0 && src_len_q[c].size() != 0 && !src_stop) drive_beat(c, 0);
         end
       end else if (!src_valid[c]) begin
         if (src_gap[c] > 0) src_gap[c]--;
         else if (src_len_q[c].size() != 0 && !src_stop) drive_beat(c, 0);
       end
+      // Busy as a builder-fed source drives it: from the first staged beat
+      // until the last beat is taken, and through a staging gap between two
+      // messages, but not through idle time before a message arrives
+      src_busy[c] <= c != C_RD && src_len_q[c].size() != 0 && !src_stop &&
+          !(src_idle[c] && src_gap[c] > 0);
     end
     if (b_valid && b_ready) begin
       void'(b_q.pop_front());
@@ -933,14 +942,147 @@ module tb_cd_pck;
     end
   endtask
 
+  // Short flits that waited for a stream's next message
+  longint held_cycles;
+  always @(posedge clk) begin
+    if (lrst_n && link_up && u_pck.u_flit.pck_close_wait && !u_pck.u_flit.pck_flit_active_s3 &&
+        u_pck.u_flit.pck_out_load)
+      held_cycles++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Round robin at a join. WR (weight 2) streams messages of five or six
+  // slots, each first beat joined to the last beat of the one before, so WR
+  // spends its weight at every second boundary. ST offers its header for the
+  // first time in the cycle in which WR, with its weight spent, offers a last
+  // beat and a join. ST has two dedicated rows, so it has no room for its
+  // largest message, but its own message fits. WR has 100 rows, enough to
+  // keep its room through the credit loop. By the round robin ST is the
+  // next class to start a message, and WR starts none before it.
+
+  bit fair_arm;
+  bit fair_check;
+  bit fair_count;
+  int fair_hits;
+  int fair_wr_between;
+  int fair_worst;
+
+  always @(negedge clk) begin
+    if (fair_count && use_valid) begin
+      if (int'(use_class) == C_ST) begin
+        fair_count = 0;
+        if (fair_wr_between > fair_worst) fair_worst = fair_wr_between;
+        if (fair_wr_between != 0) begin
+          $display("ERROR cycle %0d: WR started %0d messages with its weight spent while ST waited",
+                   cycle, fair_wr_between);
+          errors++;
+        end
+      end else if (int'(use_class) == C_WR) begin
+        fair_wr_between++;
+      end
+    end
+    if (fair_check) begin
+      // The cycle after the arming one: is this the case we wanted?
+      fair_check = 0;
+      if (src_valid[C_ST] && nxt_valid[C_WR] && u_pck.pck_cont_take_s1 &&
+          u_pck.pck_cont_last_s1 && u_pck.pck_cur_class_s1 == 3'(C_WR) &&
+          u_pck.pck_room_q[C_WR] && u_pck.u_wrr.wrr_left == 4'd0 && !lm_valid && !b_valid &&
+          !u_pck.pck_fits_s1[C_ST] && u_pck.pck_len_fit_next[C_ST]) begin
+        fair_hits++;
+        fair_count = 1;
+        fair_wr_between = 0;
+      end
+    end
+    if (fair_arm && lrst_n && link_up && u_pck.pck_merge_s1 &&
+        u_pck.pck_cur_class_s1 == 3'(C_WR) && u_pck.u_wrr.wrr_left == 4'd1 &&
+        u_pck.pck_room_next[C_WR] && u_pck.u_flit.pck_fill_next <= 6'd24) begin
+      // ST's header goes on the interface at the next edge
+      queue_msg(C_ST);
+      fair_arm   = 0;
+      fair_check = 1;
+    end
+  end
+
+  // Keep WR's queue long, so that it joins at every boundary
+  task automatic feed_wr();
+    while (src_len_q[C_WR].size() < 8) queue_msg(C_WR);
+    @(posedge clk);
+  endtask
+
+  task automatic phase_join_fair(input int want, input int tries);
+    int n, attempt;
+    mode_max_beats = 1;
+    gap_max = 0;
+    join_pct = 100;
+    ready_rate = 100;
+    reverse_rate = 100;
+    for (int c = 0; c < NC; c++) read_rate[c] = 100;
+    for (attempt = 0; attempt < tries && fair_hits < want; attempt++) begin
+      // ST's rows come back from the far receiver first
+      n = 0;
+      while (avail[C_ST*10+:10] < 10'd8 && n < 2000) begin
+        feed_wr();
+        n++;
+      end
+      repeat (1 + $urandom % 8) feed_wr();
+      fair_arm = 1;
+      n = 0;
+      while (fair_arm && n < 2000) begin
+        feed_wr();
+        n++;
+      end
+      if (fair_arm) begin
+        $display("ERROR join_fair: WR never joined with one message of its weight left");
+        errors++;
+        fair_arm = 0;
+        break;
+      end
+      n = 0;
+      while ((fair_check || fair_count || exp_q[C_ST].size() != 0) && n < 2000) begin
+        feed_wr();
+        n++;
+      end
+      if (fair_count) begin
+        $display("ERROR join_fair: ST did not start within 2000 cycles");
+        errors++;
+        fair_count = 0;
+      end
+    end
+    wait_done("join_fair", 20000);
+    $display("join_fair: %0d of %0d attempts reached the case, at most %0d WR messages ahead of ST",
+             fair_hits, attempt, fair_worst);
+    if (fair_hits < want) begin
+      $display("ERROR join_fair: the case was reached %0d times, %0d wanted", fair_hits, want);
+      errors++;
+    end
+  endtask
+
+  string test_name;
+
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     void'($urandom(seed));
-    $display("tb_cd_pck: seed %0d", seed);
+    $display("tb_cd_pck: test %s seed %0d", test_name, seed);
+    if (test_name != "all" && test_name != "join_fair") begin
+      $display("TEST FAILED: no case %s", test_name);
+      $finish;
+    end
     errors  = 0;
+    held_cycles = 0;
+    fair_arm = 0;
+    fair_check = 0;
+    fair_count = 0;
+    fair_hits = 0;
+    fair_worst = 0;
     cfg_wrr = '0;
     for (int c = 0; c < NC; c++) cfg_wrr[c*4+:4] = 4'(1 + $urandom % 4);
     cfg_crd_alloc = {8'd5, 8'd19, 8'd17, 8'd19, 8'd1};
+    if (test_name == "join_fair") begin
+      cfg_wrr = {4'd1, 4'd1, 4'd1, 4'd2, 4'd1};
+      cfg_crd_alloc[C_ST*8+:8] = 8'd2;
+      cfg_crd_alloc[C_WR*8+:8] = 8'd100;
+    end
     cfg_pool_cap = 8'd96;
     cfg_crd_poll = 16'd64;
     cfg_ack_coalesce = 8'd8;
@@ -978,6 +1120,28 @@ module tb_cd_pck;
     lrst_n <= 1;
     link_start();
 
+    if (test_name == "join_fair") begin
+      phase_join_fair(8, 40);
+    end else begin
+      run_all();
+    end
+
+    repeat (50) @(posedge clk);
+    $display("joined first beats: %0d", joins);
+    if (joins == 0) begin
+      $display("ERROR: no first beat joined a last beat");
+      errors++;
+    end
+    if (!pck_idle) begin
+      $display("ERROR: packer not idle at the end");
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  task automatic run_all();
     // Throughput with one busy class
     phase_stream(200);
 
@@ -1040,20 +1204,12 @@ module tb_cd_pck;
     link_start();
     wait_done("after reset", 60000);
 
-    repeat (50) @(posedge clk);
-    $display("joined first beats: %0d", joins);
-    if (joins == 0) begin
-      $display("ERROR: no first beat joined a last beat");
+    $display("cycles a short flit waited for a stream: %0d", held_cycles);
+    if (held_cycles == 0) begin
+      $display("ERROR: no short flit waited for a busy stream");
       errors++;
     end
-    if (!pck_idle) begin
-      $display("ERROR: packer not idle at the end");
-      errors++;
-    end
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
-  end
+  endtask
 
   initial begin
     #(2 * WATCHDOG * 4);
