@@ -94,8 +94,7 @@ cd_axs    85,232   17,913      12 32x46, 9 64x64,       396.4        ``trn_link_
                                13 128x64
 cd_axm    52,392   8,945       8 64x64                  177.9        ``upk_axm_wr_data`` to ``u_wr.wr_outstanding`` (27)
 cd_stm    72,003   14,459      36 32x46, 8 64x64        293.6        ``s_axis_tid`` to ``s_axis_tready`` (13)
-cd_pck    61,838   7,157       none                     188.1        ``axs_pck_wr_valid`` through the round robin to
-                                                                     ``pck_stm_st_ready`` (15)
+cd_pck    39,012   5,156       none                     334.0        ``trn_link_init`` to ``pck_axs_rd_ready`` (10)
 cd_upk    119,798  23,137      30 64x64                 92.0         ``stm_upk_st_ready`` through the reader room check and the read
                                                                      arbitration to the link table ``u_buf.buf_next_q`` (21)
 cd_crd    5,557    704         none                     282          ``pck_crd_starved`` to ``crd_pck_avail_next`` (12)
@@ -117,12 +116,14 @@ Unit      Cells    Area (um2)  Slack (ps)
 cd_axs    78,078   17,245      532.4
 cd_axm    56,971   9,290       233.3
 cd_stm    72,954   14,537      279.3
-cd_pck    61,416   7,204       247.9
+cd_pck    39,012   5,156       334.0
 cd_upk    118,404  22,884      74.9
 cd_rtx    42,407   8,796       384.3
 ========  =======  ==========  ===========
 
-The table above keeps each unit's critical path from its own earlier run. The rows of cd_pck, cd_axm, cd_stm and cd_axs were run again once the sources packed their beats densely through the shared builder and cd_pck took a next-message beat beside a last beat, and ``cd_top`` was not run again after that change. The builder's beat queue (eight entries of 512 bits with two write and two read ports) adds about 20,000 cells to each of cd_axm, cd_stm and cd_axs, and the 32-slot buffer of cd_pck, written eight slots a cycle, adds about 19,000.
+The table above keeps each unit's critical path from its own earlier run. The rows of cd_pck, cd_axm, cd_stm and cd_axs were run again once the sources packed their beats densely through the shared builder and cd_pck took a next-message beat beside a last beat, and ``cd_top`` was not run again after that change. The builder's beat queue (eight entries of 512 bits with two write and two read ports) adds about 20,000 cells to each of cd_axm, cd_stm and cd_axs, and the 32-slot buffer of cd_pck, written eight slots a cycle, added about 19,000.
+
+cd_pck then had 62,948 cells (7,115 um2) once the sources gained their ``busy`` inputs and the raw source its next-message beat, and it missed 480 MHz by 22.3 ps on the sum of ten message lengths for ``pck_pwr_backlog``. It now has 39,012 cells (5,156 um2) and 334.0 ps of slack, both from ``make synth UNIT=cd_pck``. Most of the saving is on the read side of the slot buffer. Each of the four slots of a beat used to be a 32-way read of 128 bits, and now each slot comes from its own bank of eight rows (an 8-way read) followed by a 4-way rotation. The rest comes from one one-hot beat select shared by headers and continuation beats, which replaced a priority chain for the header and an indexed select for the continuation. The 4,096 buffer flops, their write enables and the 8-way write rotation are unchanged. The backlog sum now takes its operands from registers.
 
 Every unit meets 480 MHz on its own, and so does ``cd_top`` (the table above), with no failing endpoint on ``lclk`` or ``aclk`` and no gated-clock check left to fail. ``cd_top`` is synthesized with the hierarchy kept, so no logic is restructured across unit ports, and two paths that passed in a flat unit failed there before their fixes:
 
