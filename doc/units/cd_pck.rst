@@ -93,4 +93,4 @@ The case ``join_fair`` checks the round robin at a join. WR has a weight of two 
 
   make test TEST=cd_pck.join_fair SEED=1 COVERAGE=0
 
-``make synth UNIT=cd_pck`` gives 39,012 cells and a worst setup slack of 334.0 ps at 480 MHz at the slow corner. The worst path runs from ``trn_link_init`` to ``pck_axs_rd_ready`` (10 cells), between the input and output port delays. The charge register keeps the round robin off ``pck_crd_use_slots``, where the path had failed by 85 ps once the round robin also selected a 512-bit first beat. The 4,096 flops of the slot buffer with their write enables and write rotation are now the largest part of the unit.
+``make synth UNIT=cd_pck`` gives 39,012 cells and a worst setup slack of 334.0 ps at 480 MHz at the slow corner. The worst path runs from ``trn_link_init`` to ``pck_axs_rd_ready`` (10 cells), between the input and output port delays. The charge register keeps the round robin off ``pck_crd_use_slots``, where the path had failed by 85 ps once the round robin also selected a 512-bit first beat.
