@@ -312,6 +312,7 @@ module tb_cd_pck;
 
   int mode_max_beats;  // 16 for long messages
   bit mode_full_len;  // every ST message is 65 slots
+  bit mode_no_side;  // no side slots
 
   task automatic make_msg(input int cls);
     logic [SLOT_W-1:0] hdr;
@@ -320,7 +321,7 @@ module tb_cd_pck;
     gen_slots.delete();
     hdr = rand_slot();
     beats = mode_full_len ? 16 : 1 + ($urandom % mode_max_beats);
-    side = mode_full_len ? 1'b0 : ($urandom % 4 == 0);
+    side = (mode_full_len || mode_no_side) ? 1'b0 : ($urandom % 4 == 0);
     gen_side = 0;
     case (cls)
       C_RD: hdr[7:0] = 8'h01;
@@ -956,7 +957,7 @@ module tb_cd_pck;
   // spends its weight at every second boundary. ST offers its header for the
   // first time in the cycle in which WR, with its weight spent, offers a last
   // beat and a join. ST has two dedicated rows, so it has no room for its
-  // largest message, but its own message fits. WR has 100 rows, enough to
+  // largest message, but its own message of five slots fits. WR has 100 rows, enough to
   // keep its room through the credit loop. By the round robin ST is the
   // next class to start a message, and WR starts none before it.
 
@@ -997,7 +998,9 @@ module tb_cd_pck;
         u_pck.pck_cur_class_s1 == 3'(C_WR) && u_pck.u_wrr.wrr_left == 4'd1 &&
         u_pck.pck_room_next[C_WR] && u_pck.u_flit.pck_fill_next <= 6'd24) begin
       // ST's header goes on the interface at the next edge
+      mode_no_side = 1;
       queue_msg(C_ST);
+      mode_no_side = 0;
       fair_arm   = 0;
       fair_check = 1;
     end
@@ -1018,9 +1021,10 @@ module tb_cd_pck;
     reverse_rate = 100;
     for (int c = 0; c < NC; c++) read_rate[c] = 100;
     for (attempt = 0; attempt < tries && fair_hits < want; attempt++) begin
-      // ST's rows come back from the far receiver first
+      // ST's rows come back from the far receiver first. A part row stays
+      // held at the far side, so five slots are all that can be counted on.
       n = 0;
-      while (avail[C_ST*10+:10] < 10'd8 && n < 2000) begin
+      while (avail[C_ST*10+:10] < 10'd5 && n < 2000) begin
         feed_wr();
         n++;
       end
@@ -1096,6 +1100,7 @@ module tb_cd_pck;
     ready_rate = 100;
     mode_max_beats = 16;
     mode_full_len = 0;
+    mode_no_side = 0;
     gap_max = 0;
     link_up = 0;
     link_init = 0;
