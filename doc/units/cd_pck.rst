@@ -87,7 +87,7 @@ Cycles in which a short flit waited for a class under way      16
 
   make test TEST=cd_pck.all SEED=1 COVERAGE=0
 
-The case ``join_fair`` checks the round robin at a join. WR has a weight of two and streams messages of five or six slots, each joined to the last beat of the one before, so its weight is spent at every second boundary. ST has two dedicated rows, so it never has room for its largest message, but its own message fits. The testbench offers ST's header for the first time in a cycle in which WR's weight is spent and WR offers a last beat with a join, and then counts the messages WR starts before ST starts. By the round robin that count is zero. The case arms itself from cd_pck's round robin state and checks afterwards that the cycle was the one wanted, and it fails unless eight attempts reach it. With the packer as it was before the fix, WR started two messages ahead of ST in each attempt.
+The case ``join_fair`` checks the round robin at a join. WR has a weight of two and streams messages of five or six slots, each joined to the last beat of the one before, so its weight is spent at every second boundary. ST has two dedicated rows, so it never has room for its largest message, but its own message of five slots fits. The testbench offers ST's header for the first time in a cycle in which WR's weight is spent and WR offers a last beat with a join, and then counts the messages WR starts before ST starts. By the round robin that count is zero. The case arms itself from cd_pck's round robin state and checks afterwards that the cycle was the one wanted, and it fails unless eight attempts reach it. Seeds 1 to 12 pass. With the packer as it was before the fix, WR started two messages ahead of ST in each attempt (seeds 1 and 8).
 
 ::
 
