@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases marked R2, and the case marked F was found later, during design work. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. A test named here that is not yet in the suite, or that does not yet pass, is listed in the README's known issues.
+The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. A test named here that is not yet in the suite, or that does not yet pass, is listed in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -92,3 +92,18 @@ The plan was reviewed before design work by reviewers who had no part in it, wor
      - high
      - The second CRC field continues the first: it is the CRC-32 of wire bytes 0 to 123 followed by 128 to 251. A window made of the halves of two flits then fails the second check. The byte 128 test of the discarding receiver, which guarded only control flits, was dropped.
      - frame_slip (top level)
+   * - PI-1
+     - The R stager starts the next message only once the builder is low, and the builder holds a first beat until the beat behind it is queued. At each R message boundary cd_pck pops the last beat alone and then sees one or two cycles with nothing offered, so cd_pck_flit closes a short flit or a control flit starts in the gap. A one-row RD credit return counts as a large update and goes at once. Reads stay at 83.3 percent against 85.
+     - medium
+     - The R stager starts the next message with four beats of the current one left, and the builder offers a first beat without side slots a cycle earlier. cd_pck holds a short flit for at most three cycles while a class is between two messages of a stream. cd_rtx starts no control flit while cd_pck reports a message under way, except for an answer or with a full replay buffer, and large credit updates wait like small ones for at most 32 cycles.
+     - ``rd_throughput`` seed 1 (reads per R message, slots per flit, control flits and the loaded round trip); cd_rtx unit case ``loop_clean``
+   * - PI-2
+     - The owner's round-robin weight is spent, and it offers a last beat with its next first beat. Another class offers its header for the first time in the same cycle, but its fit flag comes from the cycle before, so the join goes ahead and the owner's weight reloads. The other class then waits a full weight of messages.
+     - low
+     - Once the owner's weight is spent, a join is refused while any other source offers a header, eligible or not.
+     - cd_pck unit case ``join_fair`` (fails on the RTL before the fix)
+   * - PI-3
+     - The partner asks for reclaim while ST streams below line rate. At an ST message boundary the source's valid drops for one to three cycles, ``pck_crd_busy`` goes low, and the release returns every lent ST row, so ST starves in mid-stream.
+     - low
+     - Each builder-fed source reports ``busy`` while it holds any part of a message not yet handed to cd_pck, and cd_pck counts such a class as busy toward cd_crd.
+     - ``reclaim_streaming`` seed 7 with ``+WREADY=5 +GAP_PCT=20`` (fails on the RTL before the fix), seeds 1 and 2
