@@ -2,11 +2,14 @@
 // from the staging RAMs one group a cycle (a side row or a data beat), and the
 // emission stage packs header, side slots and data densely into beats of four
 // slots, carrying up to three slots from one group into the next. The beats
-// wait in an eight-entry queue that the packer can pop twice in one cycle, so
-// the last beat of one message and the first beat of the next go together.
+// wait in an eight-entry queue whose data sits in two RAM banks by entry
+// parity, so the head and the entry behind it are read in the same cycle and
+// the packer can take the last beat of one message and the first beat of the
+// next together. A beat can be offered two cycles after it is written.
 
 module cd_msg_build #(
-    parameter integer SIDE = 1
+    parameter integer SIDE      = 1,
+    parameter integer LOW_BEATS = 1
 ) (
     input  wire         lclk,
     input  wire         lrst_n,
@@ -63,40 +66,52 @@ module cd_msg_build #(
 
   // Emission stage
   reg             emt_valid_s1;
-  reg             emt_first_s1;
   reg             emt_side_s1;
   reg     [  2:0] emt_cnt_s1;
   reg             emt_end_s1;
-  reg     [127:0] emt_hdr_s1;
   reg     [  6:0] emt_len_s1;
   reg     [383:0] emt_carry_s1;
   reg     [  1:0] emt_carry_cnt_s1;
-  reg             emt_carry_first_s1;
   wire    [511:0] emt_group;
-  wire    [383:0] emt_held;
-  wire    [  1:0] emt_held_cnt;
   wire    [  3:0] emt_total;
-  reg     [383:0] emt_held_mask;
   reg     [895:0] emt_pack;
   wire            emt_push0;
   wire            emt_push1;
   wire            emt_full_beat;
 
-  // Beat queue
-  reg     [511:0] q_data             [0:DEPTH-1];
+  // Beat queue, data in two RAM banks by entry parity
   reg     [  2:0] q_cnt              [0:DEPTH-1];
   reg             q_last             [0:DEPTH-1];
-  reg             q_first            [0:DEPTH-1];
+  reg             q_wait             [0:DEPTH-1];
   reg     [  6:0] q_len              [0:DEPTH-1];
-  reg     [  2:0] q_wr_ptr;
-  reg     [  2:0] q_rd_ptr;
-  reg     [  3:0] q_count;
+  reg     [  3:0] q_wr_ptr;
+  reg     [  3:0] q_wr_ptr_d;
+  reg     [  3:0] q_rd_ptr;
+  wire    [  3:0] q_count;
+  wire    [  3:0] q_avail;
   wire    [  2:0] q_wr_ptr1;
   wire    [  2:0] q_rd_ptr1;
+  wire    [  2:0] q_rd_next;
+  wire    [  1:0] q_even_rd_addr;
+  wire    [  2:0] q_head;
+  wire    [  2:0] q_head1;
   wire            q_pop0;
   wire            q_pop1;
   wire    [  1:0] q_pushes;
   wire    [  1:0] q_pops;
+  wire            q_even_low;
+  wire            q_odd_low;
+  wire            q_even_wr;
+  wire            q_odd_wr;
+  wire    [511:0] q_high_beat;
+  wire    [511:0] q_even_wr_data;
+  wire    [511:0] q_odd_wr_data;
+  wire    [  1:0] q_even_wr_addr;
+  wire    [  1:0] q_odd_wr_addr;
+  wire    [511:0] q_even_rd_data;
+  wire    [511:0] q_odd_rd_data;
+  wire            emt_wait_start;
+  reg             emt_wait_s1;
   integer         entry;
 
   // Issue, one group a cycle while the queue has room for two more beats
@@ -109,6 +124,7 @@ module cd_msg_build #(
   assign bld_side_issue = bld_start_msg ? bld_start_side : (bld_active & bld_side_tail & bld_issue);
   assign bld_data_first = bld_start_msg & ~bld_start_side;
   assign bld_data_issue = bld_data_first | (bld_active & ~bld_side_tail & bld_issue);
+  assign emt_wait_start = bld_start_side & ((msg_side_cnt == 4'd5) | (msg_side_cnt == 4'd6));
   assign msg_len = 7'd5 + {3'd0, msg_side_cnt} + {1'b0, msg_beats, 2'b00};
 
   assign data_rd_en = bld_data_issue;
@@ -176,41 +192,33 @@ module cd_msg_build #(
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       emt_valid_s1 <= 1'b0;
-      emt_first_s1 <= 1'b0;
       emt_side_s1  <= 1'b0;
       emt_cnt_s1   <= 3'd0;
       emt_end_s1   <= 1'b0;
-      emt_hdr_s1   <= 128'd0;
       emt_len_s1   <= 7'd0;
+      emt_wait_s1  <= 1'b0;
     end else begin
       emt_valid_s1 <= (bld_side_issue | bld_data_issue) & ~bld_flush;
-      emt_first_s1 <= bld_start_msg;
+      emt_wait_s1  <= bld_start_msg & emt_wait_start;
       emt_side_s1  <= bld_side_issue;
       emt_cnt_s1   <= bld_group_cnt;
       emt_end_s1   <= bld_group_last;
       if (bld_start_msg) begin
-        emt_hdr_s1 <= msg_hdr;
         emt_len_s1 <= msg_len;
       end
     end
   end
 
-  // Dense packing. The header counts as one held slot at the first group, so
-  // slot i of the packed run is held slot i below the held count and group
-  // slot i minus that count above it.
+  // Dense packing. The header is loaded as the one held slot when a message
+  // starts, which is when the previous message's last group empties the
+  // carry. Slot i of the packed run is held slot i below the held count and
+  // group slot i minus that count above it. Side rows and the carry are zero
+  // above their count, so no mask is needed.
   assign emt_group = emt_side_s1 ? side_rd_data : data_rd_data;
-  assign emt_held = emt_first_s1 ? {256'd0, emt_hdr_s1} : emt_carry_s1;
-  assign emt_held_cnt = emt_first_s1 ? 2'd1 : emt_carry_cnt_s1;
-  assign emt_total = {2'd0, emt_held_cnt} + {1'b0, emt_cnt_s1};
+  assign emt_total = {2'd0, emt_carry_cnt_s1} + {1'b0, emt_cnt_s1};
 
   always @(*) begin
-    case (emt_held_cnt)
-      2'd0: emt_held_mask = 384'd0;
-      2'd1: emt_held_mask = {256'd0, {128{1'b1}}};
-      2'd2: emt_held_mask = {128'd0, {256{1'b1}}};
-      default: emt_held_mask = {384{1'b1}};
-    endcase
-    emt_pack = ({384'd0, emt_group} << {emt_held_cnt, 7'd0}) | {512'd0, emt_held & emt_held_mask};
+    emt_pack = ({384'd0, emt_group} << {emt_carry_cnt_s1, 7'd0}) | {512'd0, emt_carry_s1};
   end
 
   assign emt_full_beat = (emt_total >= 4'd4);
@@ -219,110 +227,151 @@ module cd_msg_build #(
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      emt_carry_cnt_s1   <= 2'd0;
-      emt_carry_first_s1 <= 1'b0;
+      emt_carry_cnt_s1 <= 2'd0;
     end else if (bld_flush) begin
-      emt_carry_cnt_s1   <= 2'd0;
-      emt_carry_first_s1 <= 1'b0;
+      emt_carry_cnt_s1 <= 2'd0;
+    end else if (bld_start_msg) begin
+      emt_carry_cnt_s1 <= 2'd1;
     end else if (emt_valid_s1) begin
-      if (emt_end_s1) begin
-        emt_carry_cnt_s1   <= 2'd0;
-        emt_carry_first_s1 <= 1'b0;
-      end else if (emt_full_beat) begin
-        emt_carry_cnt_s1   <= emt_total[1:0];
-        emt_carry_first_s1 <= 1'b0;
-      end else begin
-        emt_carry_cnt_s1   <= emt_total[1:0];
-        emt_carry_first_s1 <= emt_first_s1 | emt_carry_first_s1;
-      end
+      emt_carry_cnt_s1 <= emt_end_s1 ? 2'd0 : emt_total[1:0];
     end
   end
 
   always @(posedge lclk) begin
-    if (emt_valid_s1) begin
+    if (bld_start_msg) begin
+      emt_carry_s1 <= {256'd0, msg_hdr};
+    end else if (emt_valid_s1) begin
       emt_carry_s1 <= emt_full_beat ? emt_pack[895:512] : emt_pack[383:0];
     end
   end
 
-  // Beat queue with two write and two read ports. The narrow fields are reset
-  // so that cnt, last and len are known while valid is low.
-  assign q_wr_ptr1 = q_wr_ptr + 3'd1;
-  assign q_rd_ptr1 = q_rd_ptr + 3'd1;
+  // Beat queue. Entry e keeps its data in bank e[0] at row e[2:1] and its
+  // narrow fields in flops, which are reset so that cnt, last and len are
+  // known while valid is low.
+  assign q_wr_ptr1 = q_wr_ptr[2:0] + 3'd1;
+  assign q_rd_ptr1 = q_rd_ptr[2:0] + 3'd1;
+  assign q_count = q_wr_ptr - q_rd_ptr;
+  assign q_head = q_rd_ptr[2:0];
+  assign q_head1 = q_rd_ptr1;
   assign q_pushes = {1'b0, emt_push0} + {1'b0, emt_push1};
   assign q_pop0 = out_valid & out_ready;
   assign q_pop1 = q_pop0 & next_valid & next_ready;
   assign q_pops = {1'b0, q_pop0} + {1'b0, q_pop1};
 
-  always @(posedge lclk) begin
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      if (emt_push0 && (q_wr_ptr == entry[2:0])) begin
-        q_data[entry] <= emt_pack[511:0];
-      end else if (emt_push1 && (q_wr_ptr1 == entry[2:0])) begin
-        q_data[entry] <= {128'd0, emt_pack[895:512]};
-      end
-    end
-  end
+  // Bank writes
+  assign q_high_beat = {128'd0, emt_pack[895:512]};
+  assign q_even_low = emt_push0 & ~q_wr_ptr[0];
+  assign q_odd_low = emt_push0 & q_wr_ptr[0];
+  assign q_even_wr = q_even_low | (emt_push1 & q_wr_ptr[0]);
+  assign q_odd_wr = q_odd_low | (emt_push1 & ~q_wr_ptr[0]);
+  assign q_even_wr_data = ({512{q_even_low}} & emt_pack[511:0]) |
+      ({512{~q_even_low}} & q_high_beat);
+  assign q_odd_wr_data = ({512{q_odd_low}} & emt_pack[511:0]) | ({512{~q_odd_low}} & q_high_beat);
+  assign q_even_wr_addr = q_wr_ptr[2:1] + {1'b0, q_wr_ptr[0]};
+  assign q_odd_wr_addr = q_wr_ptr[2:1];
+
+  // Bank reads. Both banks read every cycle, for the head and the entry
+  // behind it after this cycle's pops, so their data is on the bank outputs
+  // in the next cycle.
+  assign q_rd_next = q_rd_ptr[2:0] + {1'b0, q_pops};
+  assign q_even_rd_addr = q_rd_next[2:1] + {1'b0, q_rd_next[0]};
+
+  cd_ram_1r1w #(
+      .DEPTH (DEPTH / 2),
+      .WIDTH (512),
+      .ADDR_W(2),
+      .MACRO (1)
+  ) u_even (
+      .clk    (lclk),
+      .wr_en  (q_even_wr),
+      .wr_addr(q_even_wr_addr),
+      .wr_data(q_even_wr_data),
+      .rd_en  (1'b1),
+      .rd_addr(q_even_rd_addr),
+      .rd_data(q_even_rd_data)
+  );
+
+  cd_ram_1r1w #(
+      .DEPTH (DEPTH / 2),
+      .WIDTH (512),
+      .ADDR_W(2),
+      .MACRO (1)
+  ) u_odd (
+      .clk    (lclk),
+      .wr_en  (q_odd_wr),
+      .wr_addr(q_odd_wr_addr),
+      .wr_data(q_odd_wr_data),
+      .rd_en  (1'b1),
+      .rd_addr(q_rd_next[2:1]),
+      .rd_data(q_odd_rd_data)
+  );
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-        q_cnt[entry]   <= 3'd0;
-        q_last[entry]  <= 1'b0;
-        q_first[entry] <= 1'b0;
-        q_len[entry]   <= 7'd0;
+        q_cnt[entry]  <= 3'd0;
+        q_last[entry] <= 1'b0;
+        q_wait[entry] <= 1'b0;
+        q_len[entry]  <= 7'd0;
       end
     end else begin
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-        if (emt_push0 && (q_wr_ptr == entry[2:0])) begin
-          q_cnt[entry]   <= emt_full_beat ? 3'd4 : emt_total[2:0];
-          q_last[entry]  <= emt_end_s1 & ~emt_push1;
-          q_first[entry] <= emt_first_s1 | emt_carry_first_s1;
-          q_len[entry]   <= emt_len_s1;
+        if (emt_push0 && (q_wr_ptr[2:0] == entry[2:0])) begin
+          q_cnt[entry]  <= emt_full_beat ? 3'd4 : emt_total[2:0];
+          q_last[entry] <= emt_end_s1 & ~emt_push1;
+          q_wait[entry] <= emt_wait_s1;
+          q_len[entry]  <= emt_len_s1;
         end else if (emt_push1 && (q_wr_ptr1 == entry[2:0])) begin
-          q_cnt[entry]   <= emt_total[2:0] - 3'd4;
-          q_last[entry]  <= 1'b1;
-          q_first[entry] <= 1'b0;
-          q_len[entry]   <= emt_len_s1;
+          q_cnt[entry]  <= emt_total[2:0] - 3'd4;
+          q_last[entry] <= 1'b1;
+          q_wait[entry] <= 1'b0;
+          q_len[entry]  <= emt_len_s1;
         end
       end
     end
   end
 
+  // Entries written before the last cycle are readable, and those below the
+  // delayed write pointer have their data on the bank outputs now
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      q_wr_ptr <= 3'd0;
-      q_rd_ptr <= 3'd0;
-      q_count  <= 4'd0;
+      q_wr_ptr   <= 4'd0;
+      q_wr_ptr_d <= 4'd0;
+      q_rd_ptr   <= 4'd0;
     end else if (bld_flush) begin
-      q_wr_ptr <= 3'd0;
-      q_rd_ptr <= 3'd0;
-      q_count  <= 4'd0;
+      q_wr_ptr   <= 4'd0;
+      q_wr_ptr_d <= 4'd0;
+      q_rd_ptr   <= 4'd0;
     end else begin
-      q_wr_ptr <= q_wr_ptr + {1'b0, q_pushes};
-      q_rd_ptr <= q_rd_ptr + {1'b0, q_pops};
-      q_count  <= q_count + {2'd0, q_pushes} - {2'd0, q_pops};
+      q_wr_ptr   <= q_wr_ptr + {2'd0, q_pushes};
+      q_wr_ptr_d <= q_wr_ptr;
+      q_rd_ptr   <= q_rd_ptr + {2'd0, q_pops};
     end
   end
 
-  // A first beat is offered only once the beat behind it is queued, because
-  // a side row that completes no beat leaves one cycle without a push and the
-  // packer must never see valid drop inside a message
-  assign out_valid = ~bld_flush & (q_count != 4'd0) &
-      (~q_first[q_rd_ptr] | q_last[q_rd_ptr] | (q_count > 4'd1));
-  assign out_data = q_data[q_rd_ptr];
-  assign out_cnt = q_cnt[q_rd_ptr];
-  assign out_last = q_last[q_rd_ptr];
-  assign out_len = q_len[q_rd_ptr];
+  assign q_avail = q_wr_ptr_d - q_rd_ptr;
 
-  assign next_valid = out_valid & q_last[q_rd_ptr] & (q_count > 4'd1) &
-      (q_last[q_rd_ptr1] | (q_count > 4'd2));
-  assign next_data = q_data[q_rd_ptr1];
-  assign next_cnt = q_cnt[q_rd_ptr1];
-  assign next_last = q_last[q_rd_ptr1];
-  assign next_len = q_len[q_rd_ptr1];
+  // A first beat that a group without a push follows (five or six side
+  // slots) is offered only once the beat behind it is readable. Every other
+  // message pushes a beat in each cycle from its first push on, so valid
+  // never drops inside a message.
+  assign out_valid = ~bld_flush & (q_avail != 4'd0) &
+      (~q_wait[q_head] | q_last[q_head] | (q_avail > 4'd1));
+  assign out_data = ({512{~q_rd_ptr[0]}} & q_even_rd_data) | ({512{q_rd_ptr[0]}} & q_odd_rd_data);
+  assign out_cnt = q_cnt[q_head];
+  assign out_last = q_last[q_head];
+  assign out_len = q_len[q_head];
 
-  // Nothing queued beyond one beat, for a builder that waits to fill a header
-  assign bld_low = ({q_count[3:0]} + {3'd0, emt_valid_s1}) < 4'd2;
+  assign next_valid = out_valid & q_last[q_head] & (q_avail > 4'd1) &
+      (~q_wait[q_head1] | q_last[q_head1] | (q_avail > 4'd2));
+  assign next_data = ({512{q_rd_ptr[0]}} & q_even_rd_data) | ({512{~q_rd_ptr[0]}} & q_odd_rd_data);
+  assign next_cnt = q_cnt[q_head1];
+  assign next_last = q_last[q_head1];
+  assign next_len = q_len[q_head1];
+
+  // Few beats left ahead of a new message, for a stager that waits to fill
+  // a header
+  assign bld_low = ({q_count[3:0]} + {3'd0, emt_valid_s1}) <= LOW_BEATS[3:0];
 
   assign bld_busy = bld_active | emt_valid_s1 | (q_count != 4'd0) | (emt_carry_cnt_s1 != 2'd0);
 

@@ -16,6 +16,7 @@ module cd_msg_build_chk (
     input logic [  6:0] next_len,
     input logic         next_ready,
     input logic [  3:0] q_count,
+    input logic [  3:0] q_avail,
     input logic [  1:0] q_pushes,
     input logic         q_pop0,
     input logic         q_pop1,
@@ -32,6 +33,10 @@ module cd_msg_build_chk (
   assert property (q_count + {2'd0, q_pushes} <= 4'd8);
   a_pop_queued :
   assert property (q_pop1 |-> q_count >= 4'd2);
+  a_avail :
+  assert property (q_avail <= q_count);
+  a_pop_avail :
+  assert property (q_pop0 |-> q_avail >= (q_pop1 ? 4'd2 : 4'd1));
 
   // Beats: dense, held while waiting, and no gap inside a message
   a_dense :
@@ -80,6 +85,7 @@ bind cd_msg_build cd_msg_build_chk u_cd_msg_build_chk (
     .next_len    (next_len),
     .next_ready  (next_ready),
     .q_count     (q_count),
+    .q_avail     (q_avail),
     .q_pushes    (q_pushes),
     .q_pop0      (q_pop0),
     .q_pop1      (q_pop1),
