@@ -69,19 +69,26 @@ module cd_msg_build #(
   reg             emt_side_s1;
   reg     [  2:0] emt_cnt_s1;
   reg             emt_end_s1;
+  reg             emt_wait_s1;
   reg     [  6:0] emt_len_s1;
-  reg     [383:0] emt_carry_s1;
-  reg     [  1:0] emt_carry_cnt_s1;
-  wire    [511:0] emt_group;
+  reg     [  1:0] emt_pos_s1;
+  reg             emt_open_first_s1;
+  wire            emt_wait_start;
   wire    [  3:0] emt_total;
-  reg     [895:0] emt_pack;
+  wire            emt_write;
   wire            emt_push0;
   wire            emt_push1;
   wire            emt_full_beat;
+  reg     [511:0] emt_rot;
+  reg     [  3:0] emt_open_mask;
+  reg     [  3:0] emt_spill_mask;
+  integer         slot;
+  integer         group_slot;
 
-  // Beat queue, data in two RAM banks by entry parity
+  // Beat queue
   reg     [  2:0] q_cnt              [0:DEPTH-1];
   reg             q_last             [0:DEPTH-1];
+  reg             q_first            [0:DEPTH-1];
   reg             q_wait             [0:DEPTH-1];
   reg     [  6:0] q_len              [0:DEPTH-1];
   reg     [  3:0] q_wr_ptr;
@@ -92,27 +99,20 @@ module cd_msg_build #(
   wire    [  2:0] q_wr_ptr1;
   wire    [  2:0] q_rd_ptr1;
   wire    [  2:0] q_rd_next;
-  wire    [  1:0] q_even_rd_addr;
+  wire    [  2:0] q_rd_next1;
+  wire    [  2:0] q_hdr_addr;
   wire    [  2:0] q_head;
   wire    [  2:0] q_head1;
   wire            q_pop0;
   wire            q_pop1;
   wire    [  1:0] q_pushes;
   wire    [  1:0] q_pops;
-  wire            q_even_low;
-  wire            q_odd_low;
-  wire            q_even_wr;
-  wire            q_odd_wr;
-  wire    [511:0] q_high_beat;
-  wire    [511:0] q_even_wr_data;
-  wire    [511:0] q_odd_wr_data;
-  wire    [  1:0] q_even_wr_addr;
-  wire    [  1:0] q_odd_wr_addr;
-  wire    [511:0] q_even_rd_data;
-  wire    [511:0] q_odd_rd_data;
-  wire            emt_wait_start;
-  reg             emt_wait_s1;
+  wire    [127:0] q_out_hdr;
+  wire    [511:0] q_out_slots;
+  wire    [127:0] q_next_hdr;
+  wire    [511:128] q_next_slots;
   integer         entry;
+  genvar          copy_slot;
 
   // Issue, one group a cycle while the queue has room for two more beats
   // behind the group in flight
@@ -195,59 +195,73 @@ module cd_msg_build #(
       emt_side_s1  <= 1'b0;
       emt_cnt_s1   <= 3'd0;
       emt_end_s1   <= 1'b0;
-      emt_len_s1   <= 7'd0;
       emt_wait_s1  <= 1'b0;
+      emt_len_s1   <= 7'd0;
     end else begin
       emt_valid_s1 <= (bld_side_issue | bld_data_issue) & ~bld_flush;
-      emt_wait_s1  <= bld_start_msg & emt_wait_start;
       emt_side_s1  <= bld_side_issue;
       emt_cnt_s1   <= bld_group_cnt;
       emt_end_s1   <= bld_group_last;
+      emt_wait_s1  <= bld_start_msg & emt_wait_start;
       if (bld_start_msg) begin
         emt_len_s1 <= msg_len;
       end
     end
   end
 
-  // Dense packing. The header is loaded as the one held slot when a message
-  // starts, which is when the previous message's last group empties the
-  // carry. Slot i of the packed run is held slot i below the held count and
-  // group slot i minus that count above it. Side rows and the carry are zero
-  // above their count, so no mask is needed.
-  assign emt_group = emt_side_s1 ? side_rd_data : data_rd_data;
-  assign emt_total = {2'd0, emt_carry_cnt_s1} + {1'b0, emt_cnt_s1};
+  // Dense packing without a carry register. The slots of a message go to
+  // consecutive slot positions of consecutive entries, so a group is rotated
+  // by the slot position and each slot RAM takes its slot either into the
+  // open entry (at or above the position) or into the entry behind it (below
+  // it). The header is slot 0 of the first entry and has RAMs of its own,
+  // written when the message starts.
+  assign emt_total = {2'd0, emt_pos_s1} + {1'b0, emt_cnt_s1};
+  assign emt_write = emt_valid_s1 & ~bld_flush;
 
   always @(*) begin
-    emt_pack = ({384'd0, emt_group} << {emt_carry_cnt_s1, 7'd0}) | {512'd0, emt_carry_s1};
+    for (slot = 0; slot < 4; slot = slot + 1) begin
+      emt_rot[128*slot+:128] = {128{1'b0}};
+      for (group_slot = 0; group_slot < 4; group_slot = group_slot + 1) begin
+        if (slot[1:0] - emt_pos_s1 == group_slot[1:0]) begin
+          emt_rot[128*slot+:128] = emt_side_s1 ? side_rd_data[128*group_slot+:128] :
+              data_rd_data[128*group_slot+:128];
+        end
+      end
+      emt_open_mask[slot] = emt_write & (slot[3:0] >= {2'd0, emt_pos_s1}) &
+          (slot[3:0] < emt_total);
+      emt_spill_mask[slot] = emt_write & (slot[3:0] + 4'd4 < emt_total);
+    end
   end
 
   assign emt_full_beat = (emt_total >= 4'd4);
-  assign emt_push0 = emt_valid_s1 & ~bld_flush & (emt_full_beat | emt_end_s1);
+  assign emt_push0 = emt_write & (emt_full_beat | emt_end_s1);
   assign emt_push1 = emt_push0 & emt_end_s1 & (emt_total > 4'd4);
 
+  // The next message's header is the one slot before its first group, and
+  // the open entry holds it until the first push
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      emt_carry_cnt_s1 <= 2'd0;
+      emt_pos_s1        <= 2'd0;
+      emt_open_first_s1 <= 1'b0;
     end else if (bld_flush) begin
-      emt_carry_cnt_s1 <= 2'd0;
+      emt_pos_s1        <= 2'd0;
+      emt_open_first_s1 <= 1'b0;
     end else if (bld_start_msg) begin
-      emt_carry_cnt_s1 <= 2'd1;
+      emt_pos_s1        <= 2'd1;
+      emt_open_first_s1 <= 1'b1;
     end else if (emt_valid_s1) begin
-      emt_carry_cnt_s1 <= emt_end_s1 ? 2'd0 : emt_total[1:0];
+      emt_pos_s1 <= emt_end_s1 ? 2'd0 : emt_total[1:0];
+      if (emt_push0) begin
+        emt_open_first_s1 <= 1'b0;
+      end
     end
   end
 
-  always @(posedge lclk) begin
-    if (bld_start_msg) begin
-      emt_carry_s1 <= {256'd0, msg_hdr};
-    end else if (emt_valid_s1) begin
-      emt_carry_s1 <= emt_full_beat ? emt_pack[895:512] : emt_pack[383:0];
-    end
-  end
-
-  // Beat queue. Entry e keeps its data in bank e[0] at row e[2:1] and its
-  // narrow fields in flops, which are reset so that cnt, last and len are
-  // known while valid is low.
+  // Beat queue. The data is kept twice, once read for the head and once for
+  // the entry behind it, so out and next need no select between banks. The
+  // next copy only serves first beats and has no slot 0 RAM. The narrow
+  // fields are in flops and reset, so that cnt, last and len are known while
+  // valid is low.
   assign q_wr_ptr1 = q_wr_ptr[2:0] + 3'd1;
   assign q_rd_ptr1 = q_rd_ptr[2:0] + 3'd1;
   assign q_count = q_wr_ptr - q_rd_ptr;
@@ -258,81 +272,114 @@ module cd_msg_build #(
   assign q_pop1 = q_pop0 & next_valid & next_ready;
   assign q_pops = {1'b0, q_pop0} + {1'b0, q_pop1};
 
-  // Bank writes
-  assign q_high_beat = {128'd0, emt_pack[895:512]};
-  assign q_even_low = emt_push0 & ~q_wr_ptr[0];
-  assign q_odd_low = emt_push0 & q_wr_ptr[0];
-  assign q_even_wr = q_even_low | (emt_push1 & q_wr_ptr[0]);
-  assign q_odd_wr = q_odd_low | (emt_push1 & ~q_wr_ptr[0]);
-  assign q_even_wr_data = ({512{q_even_low}} & emt_pack[511:0]) |
-      ({512{~q_even_low}} & q_high_beat);
-  assign q_odd_wr_data = ({512{q_odd_low}} & emt_pack[511:0]) | ({512{~q_odd_low}} & q_high_beat);
-  assign q_even_wr_addr = q_wr_ptr[2:1] + {1'b0, q_wr_ptr[0]};
-  assign q_odd_wr_addr = q_wr_ptr[2:1];
-
-  // Bank reads. Both banks read every cycle, for the head and the entry
-  // behind it after this cycle's pops, so their data is on the bank outputs
-  // in the next cycle.
+  // Every RAM is read in every cycle, for the head and the entry behind it
+  // after this cycle's pops, so their data is on the outputs in the next
+  // cycle. A message that starts takes the entry after the beats pushed in
+  // this cycle.
   assign q_rd_next = q_rd_ptr[2:0] + {1'b0, q_pops};
-  assign q_even_rd_addr = q_rd_next[2:1] + {1'b0, q_rd_next[0]};
+  assign q_rd_next1 = q_rd_next + 3'd1;
+  assign q_hdr_addr = q_wr_ptr[2:0] + {1'b0, q_pushes};
 
   cd_ram_1r1w #(
-      .DEPTH (DEPTH / 2),
-      .WIDTH (512),
-      .ADDR_W(2),
+      .DEPTH (DEPTH),
+      .WIDTH (128),
+      .ADDR_W(3),
       .MACRO (1)
-  ) u_even (
+  ) u_out_hdr (
       .clk    (lclk),
-      .wr_en  (q_even_wr),
-      .wr_addr(q_even_wr_addr),
-      .wr_data(q_even_wr_data),
+      .wr_en  (bld_start_msg),
+      .wr_addr(q_hdr_addr),
+      .wr_data(msg_hdr),
       .rd_en  (1'b1),
-      .rd_addr(q_even_rd_addr),
-      .rd_data(q_even_rd_data)
+      .rd_addr(q_rd_next),
+      .rd_data(q_out_hdr)
   );
 
   cd_ram_1r1w #(
-      .DEPTH (DEPTH / 2),
-      .WIDTH (512),
-      .ADDR_W(2),
+      .DEPTH (DEPTH),
+      .WIDTH (128),
+      .ADDR_W(3),
       .MACRO (1)
-  ) u_odd (
+  ) u_next_hdr (
       .clk    (lclk),
-      .wr_en  (q_odd_wr),
-      .wr_addr(q_odd_wr_addr),
-      .wr_data(q_odd_wr_data),
+      .wr_en  (bld_start_msg),
+      .wr_addr(q_hdr_addr),
+      .wr_data(msg_hdr),
       .rd_en  (1'b1),
-      .rd_addr(q_rd_next[2:1]),
-      .rd_data(q_odd_rd_data)
+      .rd_addr(q_rd_next1),
+      .rd_data(q_next_hdr)
   );
+
+  generate
+    for (copy_slot = 0; copy_slot < 4; copy_slot = copy_slot + 1) begin : g_slot
+      wire [2:0] slot_wr_addr;
+
+      assign slot_wr_addr = emt_open_mask[copy_slot] ? q_wr_ptr[2:0] : q_wr_ptr1;
+
+      cd_ram_1r1w #(
+          .DEPTH (DEPTH),
+          .WIDTH (128),
+          .ADDR_W(3),
+          .MACRO (1)
+      ) u_out (
+          .clk    (lclk),
+          .wr_en  (emt_open_mask[copy_slot] | emt_spill_mask[copy_slot]),
+          .wr_addr(slot_wr_addr),
+          .wr_data(emt_rot[128*copy_slot+:128]),
+          .rd_en  (1'b1),
+          .rd_addr(q_rd_next),
+          .rd_data(q_out_slots[128*copy_slot+:128])
+      );
+
+      if (copy_slot != 0) begin : g_next
+        cd_ram_1r1w #(
+            .DEPTH (DEPTH),
+            .WIDTH (128),
+            .ADDR_W(3),
+            .MACRO (1)
+        ) u_next (
+            .clk    (lclk),
+            .wr_en  (emt_open_mask[copy_slot] | emt_spill_mask[copy_slot]),
+            .wr_addr(slot_wr_addr),
+            .wr_data(emt_rot[128*copy_slot+:128]),
+            .rd_en  (1'b1),
+            .rd_addr(q_rd_next1),
+            .rd_data(q_next_slots[128*copy_slot+:128])
+        );
+      end
+    end
+  endgenerate
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-        q_cnt[entry]  <= 3'd0;
-        q_last[entry] <= 1'b0;
-        q_wait[entry] <= 1'b0;
-        q_len[entry]  <= 7'd0;
+        q_cnt[entry]   <= 3'd0;
+        q_last[entry]  <= 1'b0;
+        q_first[entry] <= 1'b0;
+        q_wait[entry]  <= 1'b0;
+        q_len[entry]   <= 7'd0;
       end
     end else begin
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
         if (emt_push0 && (q_wr_ptr[2:0] == entry[2:0])) begin
-          q_cnt[entry]  <= emt_full_beat ? 3'd4 : emt_total[2:0];
-          q_last[entry] <= emt_end_s1 & ~emt_push1;
-          q_wait[entry] <= emt_wait_s1;
-          q_len[entry]  <= emt_len_s1;
+          q_cnt[entry]   <= emt_full_beat ? 3'd4 : emt_total[2:0];
+          q_last[entry]  <= emt_end_s1 & ~emt_push1;
+          q_first[entry] <= emt_open_first_s1;
+          q_wait[entry]  <= emt_wait_s1;
+          q_len[entry]   <= emt_len_s1;
         end else if (emt_push1 && (q_wr_ptr1 == entry[2:0])) begin
-          q_cnt[entry]  <= emt_total[2:0] - 3'd4;
-          q_last[entry] <= 1'b1;
-          q_wait[entry] <= 1'b0;
-          q_len[entry]  <= emt_len_s1;
+          q_cnt[entry]   <= emt_total[2:0] - 3'd4;
+          q_last[entry]  <= 1'b1;
+          q_first[entry] <= 1'b0;
+          q_wait[entry]  <= 1'b0;
+          q_len[entry]   <= emt_len_s1;
         end
       end
     end
   end
 
   // Entries written before the last cycle are readable, and those below the
-  // delayed write pointer have their data on the bank outputs now
+  // delayed write pointer have their data on the RAM outputs now
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       q_wr_ptr   <= 4'd0;
@@ -357,14 +404,14 @@ module cd_msg_build #(
   // never drops inside a message.
   assign out_valid = ~bld_flush & (q_avail != 4'd0) &
       (~q_wait[q_head] | q_last[q_head] | (q_avail > 4'd1));
-  assign out_data = ({512{~q_rd_ptr[0]}} & q_even_rd_data) | ({512{q_rd_ptr[0]}} & q_odd_rd_data);
+  assign out_data = {q_out_slots[511:128], q_first[q_head] ? q_out_hdr : q_out_slots[127:0]};
   assign out_cnt = q_cnt[q_head];
   assign out_last = q_last[q_head];
   assign out_len = q_len[q_head];
 
   assign next_valid = out_valid & q_last[q_head] & (q_avail > 4'd1) &
       (~q_wait[q_head1] | q_last[q_head1] | (q_avail > 4'd2));
-  assign next_data = ({512{q_rd_ptr[0]}} & q_even_rd_data) | ({512{~q_rd_ptr[0]}} & q_odd_rd_data);
+  assign next_data = {q_next_slots, q_next_hdr};
   assign next_cnt = q_cnt[q_head1];
   assign next_last = q_last[q_head1];
   assign next_len = q_len[q_head1];
@@ -373,6 +420,6 @@ module cd_msg_build #(
   // a header
   assign bld_low = ({q_count[3:0]} + {3'd0, emt_valid_s1}) <= LOW_BEATS[3:0];
 
-  assign bld_busy = bld_active | emt_valid_s1 | (q_count != 4'd0) | (emt_carry_cnt_s1 != 2'd0);
+  assign bld_busy = bld_active | emt_valid_s1 | (q_count != 4'd0);
 
 endmodule
