@@ -1,11 +1,11 @@
 // Message builder and emission stage behind cd_seg_stage. A message is read
 // from the staging RAMs one group a cycle (a side row or a data beat), and the
 // emission stage packs header, side slots and data densely into beats of four
-// slots, carrying up to three slots from one group into the next. The beats
-// wait in an eight-entry queue whose data sits in two RAM banks by entry
-// parity, so the head and the entry behind it are read in the same cycle and
-// the packer can take the last beat of one message and the first beat of the
-// next together. A beat can be offered two cycles after it is written.
+// slots. The beats wait in an eight-entry queue of small RAMs, one per slot,
+// kept twice so that the head and the entry behind it are read in the same
+// cycle and the packer can take the last beat of one message and the first
+// beat of the next together. A beat can be offered two cycles after it is
+// written.
 
 module cd_msg_build #(
     parameter integer SIDE      = 1,
@@ -69,11 +69,9 @@ module cd_msg_build #(
   reg             emt_side_s1;
   reg     [  2:0] emt_cnt_s1;
   reg             emt_end_s1;
-  reg             emt_wait_s1;
   reg     [  6:0] emt_len_s1;
   reg     [  1:0] emt_pos_s1;
   reg             emt_open_first_s1;
-  wire            emt_wait_start;
   wire    [  3:0] emt_total;
   wire            emt_write;
   wire            emt_push0;
@@ -89,7 +87,6 @@ module cd_msg_build #(
   reg     [  2:0] q_cnt              [0:DEPTH-1];
   reg             q_last             [0:DEPTH-1];
   reg             q_first            [0:DEPTH-1];
-  reg             q_wait             [0:DEPTH-1];
   reg     [  6:0] q_len              [0:DEPTH-1];
   reg     [  3:0] q_wr_ptr;
   reg     [  3:0] q_wr_ptr_d;
@@ -124,7 +121,6 @@ module cd_msg_build #(
   assign bld_side_issue = bld_start_msg ? bld_start_side : (bld_active & bld_side_tail & bld_issue);
   assign bld_data_first = bld_start_msg & ~bld_start_side;
   assign bld_data_issue = bld_data_first | (bld_active & ~bld_side_tail & bld_issue);
-  assign emt_wait_start = bld_start_side & ((msg_side_cnt == 4'd5) | (msg_side_cnt == 4'd6));
   assign msg_len = 7'd5 + {3'd0, msg_side_cnt} + {1'b0, msg_beats, 2'b00};
 
   assign data_rd_en = bld_data_issue;
@@ -195,14 +191,12 @@ module cd_msg_build #(
       emt_side_s1  <= 1'b0;
       emt_cnt_s1   <= 3'd0;
       emt_end_s1   <= 1'b0;
-      emt_wait_s1  <= 1'b0;
       emt_len_s1   <= 7'd0;
     end else begin
       emt_valid_s1 <= (bld_side_issue | bld_data_issue) & ~bld_flush;
       emt_side_s1  <= bld_side_issue;
       emt_cnt_s1   <= bld_group_cnt;
       emt_end_s1   <= bld_group_last;
-      emt_wait_s1  <= bld_start_msg & emt_wait_start;
       if (bld_start_msg) begin
         emt_len_s1 <= msg_len;
       end
@@ -356,7 +350,6 @@ module cd_msg_build #(
         q_cnt[entry]   <= 3'd0;
         q_last[entry]  <= 1'b0;
         q_first[entry] <= 1'b0;
-        q_wait[entry]  <= 1'b0;
         q_len[entry]   <= 7'd0;
       end
     end else begin
@@ -365,14 +358,12 @@ module cd_msg_build #(
           q_cnt[entry]   <= emt_full_beat ? 3'd4 : emt_total[2:0];
           q_last[entry]  <= emt_end_s1 & ~emt_push1;
           q_first[entry] <= emt_open_first_s1;
-          q_wait[entry]  <= emt_wait_s1;
           q_len[entry]   <= emt_len_s1;
         end else if (emt_push1 && (q_wr_ptr1 == entry[2:0])) begin
           q_cnt[entry]   <= emt_total[2:0] - 3'd4;
           q_last[entry]  <= 1'b1;
           q_first[entry] <= 1'b0;
-          q_wait[entry]  <= 1'b0;
-          q_len[entry]   <= emt_len_s1;
+            q_len[entry]   <= emt_len_s1;
         end
       end
     end
@@ -398,19 +389,20 @@ module cd_msg_build #(
 
   assign q_avail = q_wr_ptr_d - q_rd_ptr;
 
-  // A first beat that a group without a push follows (five or six side
-  // slots) is offered only once the beat behind it is readable. Every other
-  // message pushes a beat in each cycle from its first push on, so valid
-  // never drops inside a message.
+  // A first beat is offered only once the beat behind it is readable. A side
+  // tail that completes no beat (five or six side slots) or an issue stall
+  // leaves a cycle without a push, and the beats ahead of a new message can
+  // drain two a cycle at message boundaries, so valid would otherwise drop
+  // inside the message. One such cycle is covered by that one beat.
   assign out_valid = ~bld_flush & (q_avail != 4'd0) &
-      (~q_wait[q_head] | q_last[q_head] | (q_avail > 4'd1));
+      (~q_first[q_head] | q_last[q_head] | (q_avail > 4'd1));
   assign out_data = {q_out_slots[511:128], q_first[q_head] ? q_out_hdr : q_out_slots[127:0]};
   assign out_cnt = q_cnt[q_head];
   assign out_last = q_last[q_head];
   assign out_len = q_len[q_head];
 
   assign next_valid = out_valid & q_last[q_head] & (q_avail > 4'd1) &
-      (~q_wait[q_head1] | q_last[q_head1] | (q_avail > 4'd2));
+      (q_last[q_head1] | (q_avail > 4'd2));
   assign next_data = {q_next_slots, q_next_hdr};
   assign next_cnt = q_cnt[q_head1];
   assign next_last = q_last[q_head1];

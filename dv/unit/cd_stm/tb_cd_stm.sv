@@ -1,4 +1,5 @@
-// Unit testbench of cd_stm_tx: directed cut-packet timing at the stream port
+// Unit testbench of cd_stm_tx: directed cut-packet timing at the stream port,
+// and random packets through the segment stager and the message builder
 
 module tb_cd_stm;
 
@@ -81,6 +82,7 @@ module tb_cd_stm;
   typedef struct {
     logic [7:0]   tid;
     logic [511:0] data[$];
+    logic [63:0]  keep[$];
   } pkt_t;
 
   bit model_open[256];
@@ -108,6 +110,7 @@ module tb_cd_stm;
             model_discard[t] = 1'b1;
             model_open[t] = 1'b0;
             model_cur[t].data.delete();
+            model_cur[t].keep.delete();
           end
         end
       end
@@ -131,10 +134,12 @@ module tb_cd_stm;
           end
           model_cur[s_tid].tid = s_tid;
           model_cur[s_tid].data.push_back(s_tdata);
+          model_cur[s_tid].keep.push_back(s_tkeep);
           model_open[s_tid] = !s_tlast;
           if (s_tlast) begin
             expect_q.push_back(model_cur[s_tid]);
             model_cur[s_tid].data.delete();
+            model_cur[s_tid].keep.delete();
           end
         end
       end
@@ -171,10 +176,18 @@ module tb_cd_stm;
         logic [511:0] beat;
         for (int s = 0; s < 4; s++) beat[s*SLOT_W+:SLOT_W] = msg_slots[1+nside+4*b+s];
         rx_cur[hdr[15:8]].data.push_back(beat);
+        rx_cur[hdr[15:8]].keep.push_back(side ? msg_slots[1+b/2][64*(b%2)+:64] : '1);
+      end
+      for (int b = beats; b < 2 * nside; b++) begin
+        if (msg_slots[1+b/2][64*(b%2)+:64] != '0) begin
+          $display("ERROR cycle %0d: side slot lane %0d past the last beat is not zero", cycle, b);
+          errors++;
+        end
       end
       if (pkt_last) begin
         check_packet(rx_cur[hdr[15:8]]);
         rx_cur[hdr[15:8]].data.delete();
+        rx_cur[hdr[15:8]].keep.delete();
       end
     end
     msg_slots.delete();
@@ -201,7 +214,7 @@ module tb_cd_stm;
       return;
     end
     foreach (exp.data[b]) begin
-      if (exp.data[b] !== got.data[b]) begin
+      if (exp.data[b] !== got.data[b] || exp.keep[b] !== got.keep[b]) begin
         $display("ERROR cycle %0d: TID %0d packet beat %0d differs", cycle, got.tid, b);
         errors++;
         return;
@@ -210,19 +223,40 @@ module tb_cd_stm;
     packets_ok++;
   endtask
 
+  // A started message must not drop valid. Ready is high in ready_pct
+  // percent of cycles, and next_ready only beside ready, as from cd_pck.
+  bit rx_open;
+  int ready_pct = 80;
+  int next_pct = 50;
+  int boundary_gaps;
+  bit last_taken;
+
   always @(posedge clk) begin
-    if (stm_flush) msg_slots.delete();
+    if (stm_flush) begin
+      msg_slots.delete();
+      rx_open <= 1'b0;
+    end
+    last_taken <= 1'b0;
     if (lrst_n && !stm_flush) begin
+      if (rx_open && !st_valid) begin
+        $display("ERROR cycle %0d: valid dropped inside a message", cycle);
+        errors++;
+      end
+      if (last_taken && !st_valid && tx_busy) boundary_gaps++;
       if (st_valid && st_ready) begin
         take_beat(st_data, st_cnt, st_last);
+        rx_open <= !st_last;
+        last_taken <= st_last;
         if (next_valid && next_ready) begin
           joins++;
           take_beat(next_data, next_cnt, next_last);
+          rx_open <= !next_last;
+          last_taken <= next_last;
         end
       end
     end
-    st_ready   <= ($urandom % 100) < 80;
-    next_ready <= ($urandom % 100) < 50;
+    st_ready   <= ($urandom % 100) < ready_pct;
+    next_ready <= ($urandom % 100) < next_pct;
   end
 
   // ---------------------------------------------------------------------------
@@ -243,6 +277,39 @@ module tb_cd_stm;
 
   task automatic send_packet(input logic [7:0] tid, input int beats);
     for (int b = 0; b < beats; b++) send_beat(tid, b == beats - 1);
+  endtask
+
+  // Random packets on four TIDs, their beats interleaved, so segments close at
+  // TLAST, at 16 beats, on a key change and after the quiet time. TKEEP is
+  // all ones in half of the packets, so some segments carry side slots and
+  // some do not.
+  task automatic send_random(input int packets);
+    int left[4];
+    bit sparse[4];
+    int started;
+    started = 0;
+    foreach (left[t]) left[t] = 0;
+    while (started < packets || left[0] + left[1] + left[2] + left[3] != 0) begin
+      int t;
+      t = $urandom % 4;
+      if (left[t] == 0) begin
+        if (started == packets) continue;
+        left[t] = 1 + $urandom % 24;
+        sparse[t] = $urandom % 2;
+        started++;
+      end
+      s_tdata  = {16{$urandom}};
+      s_tkeep  = sparse[t] ? {$urandom, $urandom} : '1;
+      s_tlast  = (left[t] == 1);
+      s_tid    = 8'(16 + t);
+      s_tdest  = 8'(t);
+      s_tuser  = 8'h00;
+      s_tvalid = 1'b1;
+      do @(negedge clk); while (!port_took);
+      s_tvalid = 1'b0;
+      left[t]--;
+      if ($urandom % 8 == 0) repeat ($urandom % 12) @(negedge clk);
+    end
   endtask
 
   // A packet of TID tid is cut by a link loss once every packet before it
@@ -302,6 +369,18 @@ module tb_cd_stm;
         cut_and_follow(8'd200, 3);
         for (int n = 0; n < 20; n++) send_packet(8'($urandom % 4), 1 + $urandom % 20);
       end
+      "random": begin
+        cfg_st_flush = 8'd6;
+        ready_pct = 100;
+        next_pct = 100;
+        send_random(150);
+        ready_pct = 70;
+        next_pct = 60;
+        send_random(150);
+        ready_pct = 100;
+        next_pct = 0;
+        send_random(100);
+      end
       default: begin
         $display("ERROR: unknown case %s", test_case);
         errors++;
@@ -311,16 +390,22 @@ module tb_cd_stm;
     repeat (200) @(posedge clk);
     $display("packets delivered %0d, beats dropped %0d, held cycles %0d, joined beats %0d",
              packets_ok, dropped_beats, held_cycles, joins);
+    $display("cycles without a beat right after a last beat while busy: %0d", boundary_gaps);
     if (expect_q.size() != 0) begin
       $display("ERROR: %0d packets never delivered", expect_q.size());
       errors++;
     end
-    if (held_cycles == 0) begin
-      $display("ERROR: the next packet never waited behind a closing beat");
-      errors++;
-    end
-    if (dropped_beats != 2) begin
-      $display("ERROR: %0d beats dropped, expected the 2 closing beats", dropped_beats);
+    if (test_case == "port_hold") begin
+      if (held_cycles == 0) begin
+        $display("ERROR: the next packet never waited behind a closing beat");
+        errors++;
+      end
+      if (dropped_beats != 2) begin
+        $display("ERROR: %0d beats dropped, expected the 2 closing beats", dropped_beats);
+        errors++;
+      end
+    end else if (joins == 0) begin
+      $display("ERROR: no next beat was ever taken");
       errors++;
     end
     if (tx_busy) begin
