@@ -38,9 +38,13 @@ Message builder
 
 The WR source of cd_axs, the RSP source of cd_axm and the ST source of cd_stm share ``cd_msg_build``, which sits behind the segment staging ``cd_seg_stage``. The stager in front of it forms the header from its descriptor queue and gives the builder the header slot, the side slot count, the side row and the start and length of the data in the staging RAM. The builder reads one group a cycle from the staging RAMs (a side row of up to four slots or a data beat), so a message with ``g`` groups takes ``g`` cycles and the next message starts in the cycle after.
 
-The emission stage packs the groups densely. It holds up to three slots left over from the previous group, and the header counts as one held slot when the first group arrives. When held and new slots reach four, a beat of four slots goes into the beat queue and the rest stays held. The last group pushes a second beat for the rest, so one cycle can push two beats. A short side row may push nothing, which only happens in the first two groups of a message. For example, a 64-byte R segment under its header is pushed as 4 and then 1 slots in the cycle its data beat is read.
+The emission stage packs the slots of a message densely into a beat queue of eight entries. The queue data sits in small RAMs, one per slot (8 x 128 each), so the emission stage needs no register for slots left over from one group. It rotates each group by the current slot position and writes each slot RAM either into the open entry (slots at or above the position) or into the entry behind it (slots below it). The header is slot 0 of a message's first entry and has RAMs of its own, written in the cycle the message starts. An entry is pushed when its fourth slot is written or the message ends, so the last group can push two entries. For example, a 64-byte R segment under its header fills slots 1 to 3 of one entry and slot 0 of the next in the cycle its data beat is read, and both entries are pushed.
 
-The beat queue has eight entries, two write ports and two read ports. A group is read only while the queue has room for two beats behind the group in flight. A first beat is offered only once the beat behind it is queued or it is itself the last, because of the short side row, so ``valid`` never drops inside a message. The ``cnt``, ``last``, ``first`` and ``len`` fields of the queue are reset, so those outputs are known after reset with ``valid`` low, and only ``data`` may be unknown. The R stager also reads ``bld_low`` (at most one beat queued or in flight) to decide whether to wait for more segments.
+The slot RAMs and header RAMs are kept twice. One copy is read at the head and gives ``data``, and the other is read at the entry behind it and gives ``next_data``. The next copy only serves first beats, so it has no slot 0 RAM. Every RAM is read in every cycle at the addresses after this cycle's pops, so an entry written in cycle ``t`` can be offered from cycle ``t+2``. The ``cnt``, ``last``, ``first`` and ``len`` fields of each entry are reset flops, so those outputs are known after reset with ``valid`` low, and only ``data`` may be unknown.
+
+A group is read only while the queue has room for two entries behind the group in flight. A first beat is offered only once the beat behind it can be offered too, or when it is itself the last. A message can miss a push in one cycle, after a side tail that completes no entry (five or six side slots) or an issue stall, and the beats ahead of it can leave two a cycle at message boundaries, so without that rule ``valid`` could drop inside a message. ``next_valid`` follows the same rule for the next message's first beat.
+
+The R stager reads ``bld_low``, which is high while at most ``LOW_BEATS`` entries are queued or being written, to decide whether to wait for more segments. cd_axm sets ``LOW_BEATS`` to 5, the default is 1. A message started then has its first two entries readable in the cycle the last beat of the message ahead is offered, so cd_pck can take the pair and back-to-back R messages reach it with no empty cycle. The builder's ``bld_busy`` is high while any message is being read or any entry is queued, and each source adds its staging and descriptor queues to it for ``busy``.
 
 Flit payload interfaces
 -----------------------

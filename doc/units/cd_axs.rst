@@ -19,7 +19,7 @@ Write path
 
 An AW is accepted when a write tag is free (64 writes outstanding) and the 16-entry AW queue has room. W beats are accepted independently, so write data may run ahead of its AW. Each W beat is written into the 64 x 512 staging RAM and added to the open segment, which closes at WLAST, at 16 beats, or when WUSER changes. The strobes of the open segment are gathered in a 512-bit row and written into a side RAM of eight segment slots with two rows each, so the side slots of a closed segment are ready as two RAM rows.
 
-The stager takes a closed segment, and for the first segment of a burst also the head of the AW queue, forms the AW or WC header and hands it to the shared message builder (``cd_msg_build``, see the microarchitecture's Message builder section). The builder packs header, side slots (only when some strobe is not all ones) and data densely into beats and offers the first beat of the next message beside a last beat, so a 1 KiB burst without side slots leaves as 16 beats of four slots and one of one. A burst that is not closed by its first segment continues as WC messages.
+The stager takes a closed segment, and for the first segment of a burst also the head of the AW queue, forms the AW or WC header and hands it to the shared message builder (``cd_msg_build``, see the microarchitecture's Message builder section). The builder packs header, side slots (only when some strobe is not all ones) and data densely into beats and offers the first beat of the next message beside a last beat, so a 1 KiB burst without side slots leaves as 16 beats of four slots and one of one. The builder's beat queue is kept in slot RAMs, and a beat is offered two cycles after the builder writes it. A burst that is not closed by its first segment continues as WC messages.
 
 B responses from cd_upk go to a two-entry B queue and pop the head of their ID list one cycle later. B never waits for R.
 
