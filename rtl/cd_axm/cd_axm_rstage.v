@@ -197,9 +197,9 @@ module cd_axm_rstage (
   // Builder
   assign bld_full = q_take4 | (q_count > {1'b0, q_take}) | (q_total == MSG_BEATS_MAX);
 
-  // While the builder still holds more than five beats for the packer, we
+  // While the builder still holds more than four beats for the packer, we
   // wait until the header can cover four segments or 16 beats, because a lone
-  // 64-byte segment costs five slots against 17 for four. With five beats
+  // 64-byte segment costs five slots against 17 for four. With four beats
   // left the next message starts, which is just early enough for its first
   // beat to be offered beside the last beat of this one.
   assign bld_msg_valid = (q_count != 4'd0) & (bld_low | bld_full);
@@ -207,7 +207,7 @@ module cd_axm_rstage (
 
   cd_msg_build #(
       .SIDE     (0),
-      .LOW_BEATS(5)
+      .LOW_BEATS(4)
   ) u_build (
       .lclk         (lclk),
       .lrst_n       (lrst_n),

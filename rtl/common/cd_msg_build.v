@@ -70,6 +70,7 @@ module cd_msg_build #(
   reg     [  2:0] emt_cnt_s1;
   reg             emt_end_s1;
   reg     [  6:0] emt_len_s1;
+  reg             emt_dense_s1;
   reg     [  1:0] emt_pos_s1;
   reg             emt_open_first_s1;
   wire    [  3:0] emt_total;
@@ -87,6 +88,7 @@ module cd_msg_build #(
   reg     [  2:0] q_cnt              [0:DEPTH-1];
   reg             q_last             [0:DEPTH-1];
   reg             q_first            [0:DEPTH-1];
+  reg             q_dense            [0:DEPTH-1];
   reg     [  6:0] q_len              [0:DEPTH-1];
   reg     [  3:0] q_wr_ptr;
   reg     [  3:0] q_wr_ptr_d;
@@ -100,6 +102,9 @@ module cd_msg_build #(
   wire    [  2:0] q_hdr_addr;
   wire    [  2:0] q_head;
   wire    [  2:0] q_head1;
+  wire    [  2:0] q_head2;
+  wire            q_out_follow;
+  wire            q_next_follow;
   wire            q_pop0;
   wire            q_pop1;
   wire    [  1:0] q_pushes;
@@ -192,13 +197,15 @@ module cd_msg_build #(
       emt_cnt_s1   <= 3'd0;
       emt_end_s1   <= 1'b0;
       emt_len_s1   <= 7'd0;
+      emt_dense_s1 <= 1'b0;
     end else begin
       emt_valid_s1 <= (bld_side_issue | bld_data_issue) & ~bld_flush;
       emt_side_s1  <= bld_side_issue;
       emt_cnt_s1   <= bld_group_cnt;
       emt_end_s1   <= bld_group_last;
       if (bld_start_msg) begin
-        emt_len_s1 <= msg_len;
+        emt_len_s1   <= msg_len;
+        emt_dense_s1 <= ~bld_start_side;
       end
     end
   end
@@ -261,6 +268,7 @@ module cd_msg_build #(
   assign q_count = q_wr_ptr - q_rd_ptr;
   assign q_head = q_rd_ptr[2:0];
   assign q_head1 = q_rd_ptr1;
+  assign q_head2 = q_rd_ptr[2:0] + 3'd2;
   assign q_pushes = {1'b0, emt_push0} + {1'b0, emt_push1};
   assign q_pop0 = out_valid & out_ready;
   assign q_pop1 = q_pop0 & next_valid & next_ready;
@@ -350,6 +358,7 @@ module cd_msg_build #(
         q_cnt[entry]   <= 3'd0;
         q_last[entry]  <= 1'b0;
         q_first[entry] <= 1'b0;
+        q_dense[entry] <= 1'b0;
         q_len[entry]   <= 7'd0;
       end
     end else begin
@@ -358,11 +367,13 @@ module cd_msg_build #(
           q_cnt[entry]   <= emt_full_beat ? 3'd4 : emt_total[2:0];
           q_last[entry]  <= emt_end_s1 & ~emt_push1;
           q_first[entry] <= emt_open_first_s1;
+          q_dense[entry] <= emt_dense_s1;
           q_len[entry]   <= emt_len_s1;
         end else if (emt_push1 && (q_wr_ptr1 == entry[2:0])) begin
           q_cnt[entry]   <= emt_total[2:0] - 3'd4;
           q_last[entry]  <= 1'b1;
           q_first[entry] <= 1'b0;
+          q_dense[entry] <= 1'b0;
             q_len[entry]   <= emt_len_s1;
         end
       end
@@ -394,15 +405,24 @@ module cd_msg_build #(
   // leaves a cycle without a push, and the beats ahead of a new message can
   // drain two a cycle at message boundaries, so valid would otherwise drop
   // inside the message. One such cycle is covered by that one beat.
+  // A message without side slots may go a cycle earlier, once the beat
+  // behind is written and the one after it is written or in the emission
+  // stage. With at most one beat ahead of it the queue is then too short for
+  // an issue stall, and every later group pushes a beat.
+  assign q_out_follow = q_dense[q_head] & (q_count > 4'd1) &
+      (q_last[q_head1] | (q_count > 4'd2) | emt_valid_s1);
+  assign q_next_follow = q_dense[q_head1] & (q_count > 4'd2) &
+      (q_last[q_head2] | (q_count > 4'd3) | emt_valid_s1);
+
   assign out_valid = ~bld_flush & (q_avail != 4'd0) &
-      (~q_first[q_head] | q_last[q_head] | (q_avail > 4'd1));
+      (~q_first[q_head] | q_last[q_head] | (q_avail > 4'd1) | q_out_follow);
   assign out_data = {q_out_slots[511:128], q_first[q_head] ? q_out_hdr : q_out_slots[127:0]};
   assign out_cnt = q_cnt[q_head];
   assign out_last = q_last[q_head];
   assign out_len = q_len[q_head];
 
   assign next_valid = out_valid & q_last[q_head] & (q_avail > 4'd1) &
-      (q_last[q_head1] | (q_avail > 4'd2));
+      (q_last[q_head1] | (q_avail > 4'd2) | q_next_follow);
   assign next_data = {q_next_slots, q_next_hdr};
   assign next_cnt = q_cnt[q_head1];
   assign next_last = q_last[q_head1];
