@@ -90,10 +90,10 @@ Each unit was run with ``make synth UNIT=<unit>`` on its own and ``cd_top`` with
 ========  =======  ==========  =======================  ===========  ============================================================
 Unit      Cells    Area (um2)  Macros                   Slack (ps)   Critical path (stages of cells)
 ========  =======  ==========  =======================  ===========  ============================================================
-cd_axs    85,232   17,913      12 32x46, 9 64x64,       396.4        ``trn_link_up`` to ``u_wr.u_stage.u_seg.seg_side_acc`` (16)
-                               13 128x64
-cd_axm    52,392   8,945       8 64x64                  177.9        ``upk_axm_wr_data`` to ``u_wr.wr_outstanding`` (27)
-cd_stm    72,003   14,459      36 32x46, 8 64x64        293.6        ``s_axis_tid`` to ``s_axis_tready`` (13)
+cd_axs    45,161   15,220      39 32x46, 9 64x64,       213.8        ``pck_axs_wr_ready`` to the read address of the beat queue
+                               14 128x64                             RAMs in ``u_wr.u_stage.u_build`` (5)
+cd_axm    22,933   7,144       27 32x46, 8 64x64        137.4        ``upk_axm_wr_data`` to ``u_wr.wr_outstanding`` (28)
+cd_stm    44,764   12,885      63 32x46, 8 64x64        295.2        ``s_axis_tid`` to ``s_axis_tready`` (13)
 cd_pck    61,838   7,157       none                     188.1        ``axs_pck_wr_valid`` through the round robin to
                                                                      ``pck_stm_st_ready`` (15)
 cd_upk    119,798  23,137      30 64x64                 92.0         ``stm_upk_st_ready`` through the reader room check and the read
@@ -122,7 +122,7 @@ cd_upk    118,404  22,884      74.9
 cd_rtx    42,407   8,796       384.3
 ========  =======  ==========  ===========
 
-The table above keeps each unit's critical path from its own earlier run. The rows of cd_pck, cd_axm, cd_stm and cd_axs were run again once the sources packed their beats densely through the shared builder and cd_pck took a next-message beat beside a last beat, and ``cd_top`` was not run again after that change. The builder's beat queue (eight entries of 512 bits with two write and two read ports) adds about 20,000 cells to each of cd_axm, cd_stm and cd_axs, and the 32-slot buffer of cd_pck, written eight slots a cycle, adds about 19,000.
+The table above keeps each unit's critical path from its own earlier run. The rows of cd_pck, cd_axm, cd_stm and cd_axs were run again once the sources packed their beats densely through the shared builder and cd_pck took a next-message beat beside a last beat, and ``cd_top`` was not run again after that change. The 32-slot buffer of cd_pck, written eight slots a cycle, adds about 19,000 cells. The rows of cd_axs, cd_axm and cd_stm in the first table were run again once the message builder kept its beat queue in RAMs (see Cells of the message builder below).
 
 Every unit meets 480 MHz on its own, and so does ``cd_top`` (the table above), with no failing endpoint on ``lclk`` or ``aclk`` and no gated-clock check left to fail. ``cd_top`` is synthesized with the hierarchy kept, so no logic is restructured across unit ports, and two paths that passed in a flat unit failed there before their fixes:
 
@@ -137,6 +137,21 @@ Clock gates
 Under ``CD_SYNTH_MACROS`` ``cd_clk_gate`` is an explicit instance of ``ICGx1_ASAP7_75t_R``, with ``test_en`` on the cell's SE pin. The behavioural latch and AND gate remain for simulation. We place the cell by hand because the platform puts ``ICG*`` on its don't-use list, which only keeps the mapper from choosing it. Left to the mapper, the latch and AND gate are timed as a transparent latch that may borrow the whole low phase, and the gating check at the AND gate then fails. The ICG's enable is checked like a flop's data input instead, against the next rising edge less the cell's setup time.
 
 A small synthesis run of one ``cd_clk_gate`` between two flops on ``lclk`` maps the gate to ``ICGx1_ASAP7_75t_R``. OpenSTA then gives a setup check at the ICG's ENA pin with 1,919.6 ps of slack (60.1 ps library setup) and no gating check on the AND gate.
+
+Cells of the message builder
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The shared message builder (``cd_msg_build``) first kept its beat queue as eight 512-bit entries in flops, written twice and read twice a cycle, behind an emission stage with a 384-bit carry of left-over slots. Each bit of the queue paid for a three-way write select and two eight-way read selects, which came to about 20,000 cells in every unit with a builder. The queue now sits in 8 x 128 RAMs behind ``cd_ram_1r1w``, one per slot and one for the headers, kept twice so that the head and the entry behind it are read from different RAMs. A group is rotated by the slot position and each slot RAM writes it into the open entry or the one behind it, so the carry register and its select went too. The RAMs are below the wrapper's size for macros, so the builder sets ``MACRO``, and each becomes three ``fakeregfile_32x46`` tiles (27 a builder).
+
+==========  ===============  ==============  =========================================
+Unit        Cells before     Cells after     Slack after (ps)
+==========  ===============  ==============  =========================================
+cd_axs      78,078           45,161          213.8
+cd_axm      56,971           22,933          137.4
+cd_stm      72,954           44,764          295.2
+==========  ===============  ==============  =========================================
+
+The counts before are from the synthesis step of ``make gate`` on the tree with the flop queue, and the counts after from ``make synth UNIT=<unit>``. A quick Yosys and ABC run of the builder alone onto the ASAP7 libraries, which maps for delay like the flow but without its buffering, gives 3,197 cells with side rows and 2,005 without, against 9,787 for an earlier step with the data in two 512-bit RAM banks by entry parity and the carry register still in place. The worst path of cd_axs now runs from ``pck_axs_wr_ready`` through the pop count to the read address of the beat queue RAMs. It has only five cells, but the address drives 27 tiles with no buffering before placement.
 
 Where the cells of cd_axs go
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
