@@ -90,10 +90,10 @@ Each unit was run with ``make synth UNIT=<unit>`` on its own and ``cd_top`` with
 ========  =======  ==========  =======================  ===========  ============================================================
 Unit      Cells    Area (um2)  Macros                   Slack (ps)   Critical path (stages of cells)
 ========  =======  ==========  =======================  ===========  ============================================================
-cd_axs    45,161   15,220      39 32x46, 9 64x64,       213.8        ``pck_axs_wr_ready`` to the read address of the beat queue
+cd_axs    45,135   15,239      39 32x46, 9 64x64,       216.8        ``pck_axs_wr_ready`` to the read address of the beat queue
                                14 128x64                             RAMs in ``u_wr.u_stage.u_build`` (5)
-cd_axm    22,933   7,144       27 32x46, 8 64x64        137.4        ``upk_axm_wr_data`` to ``u_wr.wr_outstanding`` (28)
-cd_stm    44,764   12,885      63 32x46, 8 64x64        295.2        ``s_axis_tid`` to ``s_axis_tready`` (13)
+cd_axm    23,068   7,166       27 32x46, 8 64x64        161.0        ``upk_axm_wr_data`` to ``u_wr.wr_outstanding`` (25)
+cd_stm    44,419   12,889      63 32x46, 8 64x64        299.2        ``s_axis_tid`` to ``s_axis_tready`` (14)
 cd_pck    61,838   7,157       none                     188.1        ``axs_pck_wr_valid`` through the round robin to
                                                                      ``pck_stm_st_ready`` (15)
 cd_upk    119,798  23,137      30 64x64                 92.0         ``stm_upk_st_ready`` through the reader room check and the read
@@ -146,12 +146,12 @@ The shared message builder (``cd_msg_build``) first kept its beat queue as eight
 ==========  ===============  ==============  =========================================
 Unit        Cells before     Cells after     Slack after (ps)
 ==========  ===============  ==============  =========================================
-cd_axs      78,078           45,161          213.8
-cd_axm      56,971           22,933          137.4
-cd_stm      72,954           44,764          295.2
+cd_axs      78,078           45,135          216.8
+cd_axm      56,971           23,068          161.0
+cd_stm      72,954           44,419          299.2
 ==========  ===============  ==============  =========================================
 
-The counts before are from the synthesis step of ``make gate`` on the tree with the flop queue, and the counts after from ``make synth UNIT=<unit>``. A quick Yosys and ABC run of the builder alone onto the ASAP7 libraries, which maps for delay like the flow but without its buffering, gives 3,197 cells with side rows and 2,005 without, against 9,787 for an earlier step with the data in two 512-bit RAM banks by entry parity and the carry register still in place. The worst path of cd_axs now runs from ``pck_axs_wr_ready`` through the pop count to the read address of the beat queue RAMs. It has only five cells, but the address drives 27 tiles with no buffering before placement.
+The counts before are from the synthesis step of ``make gate`` on the tree with the flop queue, and the counts after from ``make synth UNIT=<unit>``. ``make gate`` passes on the three new netlists. A quick Yosys and ABC run of the builder alone onto the ASAP7 libraries, which maps for delay like the flow but without its buffering, gives 3,197 cells with side rows and 2,005 without, against 9,787 for an earlier step with the data in two 512-bit RAM banks by entry parity and the carry register still in place. The worst path of cd_axs now runs from ``pck_axs_wr_ready`` through the pop count to the read address of the beat queue RAMs. It has only five cells, but the address drives 27 tiles with no buffering before placement.
 
 Where the cells of cd_axs go
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
