@@ -151,7 +151,7 @@ cd_axm      56,971           23,068          161.0
 cd_stm      72,954           44,419          299.2
 ==========  ===============  ==============  =========================================
 
-The counts before are from the synthesis step of ``make gate`` on the tree with the flop queue, and the counts after from ``make synth UNIT=<unit>``. ``make gate`` passes on the three new netlists. A quick Yosys and ABC run of the builder alone onto the ASAP7 libraries, which maps for delay like the flow but without its buffering, gives 3,197 cells with side rows and 2,005 without, against 9,787 for an earlier step with the data in two 512-bit RAM banks by entry parity and the carry register still in place. The worst path of cd_axs now runs from ``pck_axs_wr_ready`` through the pop count to the read address of the beat queue RAMs. It has only five cells, but the address drives 27 tiles with no buffering before placement.
+The counts before are from the synthesis step of ``make gate`` on the tree with the flop queue, and the counts after from ``make synth UNIT=<unit>``. ``make gate`` passes on the three new netlists. A quick Yosys and ABC run of the builder alone onto the ASAP7 libraries, which maps for delay like the flow but without its buffering, gives 3,216 cells with side rows and 2,052 without, against 9,787 for an earlier step with the data in two 512-bit RAM banks by entry parity and the carry register still in place. The worst path of cd_axs now runs from ``pck_axs_wr_ready`` through the pop count to the read address of the beat queue RAMs. It has only five cells, but the address drives 27 tiles with no buffering before placement.
 
 Where the cells of cd_axs go
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
