@@ -42,9 +42,9 @@ The emission stage packs the slots of a message densely into a beat queue of eig
 
 The slot RAMs and header RAMs are kept twice. One copy is read at the head and gives ``data``, and the other is read at the entry behind it and gives ``next_data``. The next copy only serves first beats, so it has no slot 0 RAM. Every RAM is read in every cycle at the addresses after this cycle's pops, so an entry written in cycle ``t`` can be offered from cycle ``t+2``. The ``cnt``, ``last``, ``first`` and ``len`` fields of each entry are reset flops, so those outputs are known after reset with ``valid`` low, and only ``data`` may be unknown.
 
-A group is read only while the queue has room for two entries behind the group in flight. A first beat is offered only once the beat behind it can be offered too, or when it is itself the last. A message can miss a push in one cycle, after a side tail that completes no entry (five or six side slots) or an issue stall, and the beats ahead of it can leave two a cycle at message boundaries, so without that rule ``valid`` could drop inside a message. ``next_valid`` follows the same rule for the next message's first beat.
+A group is read only while the queue has room for two entries behind the group in flight. A first beat is offered only once the beat behind it can be offered too, or when it is itself the last. A message can miss a push in one cycle, after a side tail that completes no entry (five or six side slots) or an issue stall, and the beats ahead of it can leave two a cycle at message boundaries, so without that rule ``valid`` could drop inside a message. A message without side slots pushes an entry in every cycle of its emission, and with at most one beat ahead of its first beat the queue is too short for an issue stall. Its first beat therefore goes a cycle earlier, once the beat behind it is written and the one after that is written or in the emission stage. ``next_valid`` follows the same rules for the next message's first beat.
 
-The R stager reads ``bld_low``, which is high while at most ``LOW_BEATS`` entries are queued or being written, to decide whether to wait for more segments. cd_axm sets ``LOW_BEATS`` to 5, the default is 1. A message started then has its first two entries readable in the cycle the last beat of the message ahead is offered, so cd_pck can take the pair and back-to-back R messages reach it with no empty cycle. The builder's ``bld_busy`` is high while any message is being read or any entry is queued, and each source adds its staging and descriptor queues to it for ``busy``.
+The R stager reads ``bld_low``, which is high while at most ``LOW_BEATS`` entries are queued or being written, to decide whether to wait for more segments. cd_axm sets ``LOW_BEATS`` to 4, the default is 1. An R message started then can offer its first beat in the cycle the last beat of the message ahead is offered, so cd_pck can take the pair and back-to-back R messages reach it with no empty cycle. The builder's ``bld_busy`` is high while any message is being read or any entry is queued, and each source adds its staging and descriptor queues to it for ``busy``.
 
 Flit payload interfaces
 -----------------------

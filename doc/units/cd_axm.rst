@@ -13,7 +13,7 @@ Each request goes through a two-entry queue to its channel, so a stalled manager
 Read responses
 --------------
 
-R beats are written into the 64 x 512 read staging RAM and cut into segments at RLAST, at 16 beats, or when RID, RRESP or RUSER changes. Closed segments wait in an eight-entry queue whose first four entries are visible. The stager takes as many of the first four as fit in 16 beats, writes one R header for them, and the shared message builder (``cd_msg_build``) reads their data in one run, because segments sit in the RAM in arrival order. Four 64-byte segments leave as beats of 4, 4, 4, 4 and 1 slots, and the last of them goes to cd_pck beside the first beat of the next R message. When the builder has five or fewer beats left for cd_pck (``bld_low``), the stager starts with whatever is queued. That is early enough for the new message's first beat to go to cd_pck beside the last beat of the message ahead, so a run of R messages reaches cd_pck with no empty cycle. While more beats are left, it waits until four segments, 16 beats or a segment that does not fit are ready, because one 64-byte segment under its own header costs five slots, against 17 slots for four. RREADY is low while the staging RAM or the segment queue is full, so a response is never dropped.
+R beats are written into the 64 x 512 read staging RAM and cut into segments at RLAST, at 16 beats, or when RID, RRESP or RUSER changes. Closed segments wait in an eight-entry queue whose first four entries are visible. The stager takes as many of the first four as fit in 16 beats, writes one R header for them, and the shared message builder (``cd_msg_build``) reads their data in one run, because segments sit in the RAM in arrival order. Four 64-byte segments leave as beats of 4, 4, 4, 4 and 1 slots, and the last of them goes to cd_pck beside the first beat of the next R message. When the builder has four or fewer beats left for cd_pck (``bld_low``), the stager starts with whatever is queued. That is early enough for the new message's first beat to go to cd_pck beside the last beat of the message ahead, so a run of R messages reaches cd_pck with no empty cycle. While more beats are left, it waits until four segments, 16 beats or a segment that does not fit are ready, because one 64-byte segment under its own header costs five slots, against 17 slots for four. RREADY is low while the staging RAM or the segment queue is full, so a response is never dropped.
 
 =================  ==========  ===============================================
 Queue or RAM       Size        Contents
