@@ -10,7 +10,7 @@ Each beat taken at ``s_axis`` is first held in an input register, and the segmen
 
 Beats then go into the shared segment stager (``cd_seg_stage``), the same module that stages W data in cd_axs and R data in cd_axm. It writes each beat into its 64 x 512 staging RAM and adds it to the open segment, keyed on TID, TDEST and TUSER. A segment closes at TLAST, at 16 beats, when the key changes, or after ``cfg_st_flush`` cycles with no new beat. With ``cfg_st_flush`` at zero a segment closes after one quiet cycle. TKEEP of the open segment is gathered into side rows, so a segment with sparse TKEEP costs only its side beats.
 
-The shared message builder (``cd_msg_build``) packs the ST header, the side slots when some TKEEP is not all ones, and the data densely, reading one staging row a cycle. A 16-beat segment without side slots is 65 slots in 17 interface beats (16 of four slots and one of one) but takes only 16 cycles, because its one-slot last beat goes to cd_pck together with the first beat of the next segment. A segment's first beat is offered about four cycles after the builder starts it, once the beat behind it can be offered as well.
+The shared message builder (``cd_msg_build``) packs the ST header, the side slots when some TKEEP is not all ones, and the data densely, reading one staging row a cycle. A 16-beat segment without side slots is 65 slots in 17 interface beats (16 of four slots and one of one) but takes only 16 cycles, because its one-slot last beat goes to cd_pck together with the first beat of the next segment. A segment's first beat is offered three cycles after the builder starts it, or about four with side slots, where it waits until the beat behind it can be offered as well.
 
 Stream receive
 --------------
