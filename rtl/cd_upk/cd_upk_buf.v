@@ -120,8 +120,23 @@ module cd_upk_buf (
     end
   end
 
+  // Head rows. A class read last cycle moves its head on through the link of
+  // the row it read, so the table needs one lookup only, on a registered row.
+  reg  [       ADDR_W-1:0] buf_rd_row_q;
+  reg  [      CLASSES-1:0] buf_popped_q;
+  wire [       ADDR_W-1:0] link_next = buf_next_q[buf_rd_row_q];
+  reg  [CLASSES*ADDR_W-1:0] head_now;
+  reg  [       ADDR_W-1:0] rd_row;
+
+  always @(*) begin
+    rd_row = {ADDR_W{1'b0}};
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      head_now[c*ADDR_W+:ADDR_W] = buf_popped_q[c] ? link_next : buf_head_q[c*ADDR_W+:ADDR_W];
+      rd_row = rd_row | ({ADDR_W{rd_grant[c]}} & head_now[c*ADDR_W+:ADDR_W]);
+    end
+  end
+
   wire              rd_en = rd_found;
-  wire [ADDR_W-1:0] rd_row = buf_head_q[rd_cls*ADDR_W+:ADDR_W];
   wire [ ROW_W-1:0] rd_data;
 
   cd_ram_1r1w #(
@@ -212,6 +227,8 @@ module cd_upk_buf (
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       buf_head_q    <= {CLASSES * ADDR_W{1'b0}};
+      buf_popped_q  <= {CLASSES{1'b0}};
+      buf_rd_row_q  <= {ADDR_W{1'b0}};
       buf_tail_q    <= {CLASSES * ADDR_W{1'b0}};
       buf_cnt_q     <= {CLASSES * CNT_W{1'b0}};
       buf_offset_q  <= {CLASSES * OFFS_W{1'b0}};
@@ -223,6 +240,8 @@ module cd_upk_buf (
       buf_err       <= 1'b0;
     end else if (buf_init) begin
       buf_head_q    <= {CLASSES * ADDR_W{1'b0}};
+      buf_popped_q  <= {CLASSES{1'b0}};
+      buf_rd_row_q  <= {ADDR_W{1'b0}};
       buf_tail_q    <= {CLASSES * ADDR_W{1'b0}};
       buf_cnt_q     <= {CLASSES * CNT_W{1'b0}};
       buf_offset_q  <= {CLASSES * OFFS_W{1'b0}};
@@ -241,8 +260,10 @@ module cd_upk_buf (
             (buf_cnt_q[c*CNT_W+:CNT_W] == {CNT_W{1'b0}} ||
              (buf_cnt_q[c*CNT_W+:CNT_W] == {{(CNT_W - 1) {1'b0}}, 1'b1} && rd_grant[c]))) begin
           buf_head_q[c*ADDR_W+:ADDR_W] <= alloc_row;
-        end else if (rd_grant[c]) begin
-          buf_head_q[c*ADDR_W+:ADDR_W] <= buf_next_q[buf_head_q[c*ADDR_W+:ADDR_W]];
+          buf_popped_q[c] <= 1'b0;
+        end else begin
+          buf_head_q[c*ADDR_W+:ADDR_W] <= head_now[c*ADDR_W+:ADDR_W];
+          buf_popped_q[c] <= rd_grant[c];
         end
         buf_cnt_q[c*CNT_W+:CNT_W] <= buf_cnt_q[c*CNT_W+:CNT_W]
             + {{(CNT_W - 1) {1'b0}}, wr_en && buf_wq_class == c[2:0]}
@@ -256,6 +277,7 @@ module cd_upk_buf (
         end
       end
       buf_rd_busy_q <= rd_en;
+      buf_rd_row_q  <= rd_row;
       if (rd_en) begin
         buf_rd_cls_q  <= rd_cls;
         buf_rd_skip_q <= buf_offset_q[rd_cls*OFFS_W+:OFFS_W];

@@ -70,6 +70,10 @@ module cd_upk_chk (
     assert property (!(u_buf.wq_take[c] && u_buf.stg_take[c]) &&
                      !((u_buf.wq_take[c] || u_buf.stg_take[c]) &&
                        u_buf.buf_rd_busy_q && u_buf.buf_rd_cls_q == c));
+    // Slots arrive dense, so a row lands at the ring's write lane
+    a_lane_kept :
+    assert property (u_buf.buf_in_cnt[c*3+:3] == 3'd0 ||
+                     u_buf.buf_in_skip[c*2+:2] == g_rdr[c].u_rdr.wr_ptr[1:0]);
     a_rd_single :
     assert property (c != 0 || !upk_out_valid[c] || upk_out_cnt[c*3+:3] == 3'd1);
 
