@@ -44,6 +44,7 @@ module cd_upk_buf (
   localparam integer LAST_CLASS_I = CLASSES - 1;
   localparam [2:0] LAST_CLASS = LAST_CLASS_I[2:0];
   localparam [4:0] RDR_SLOTS = UPK_RDR_SLOTS[4:0];
+  localparam [4:0] RDR_SLOTS_ONE = UPK_RDR_SLOTS_ONE[4:0];
 
   integer                      c;
 
@@ -92,6 +93,13 @@ module cd_upk_buf (
   reg     [  OCC_W-1:0] rdr_view;
   reg     [        2:0] rdr_take;
   reg     [CLASSES-1:0] rdr_room;
+  reg     [        4:0] ring_size [0:CLASSES-1];
+
+  always @(*) begin
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      ring_size[c] = (c[2:0] == CD_CLASS_RD) ? RDR_SLOTS_ONE : RDR_SLOTS;
+    end
+  end
 
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
@@ -101,7 +109,7 @@ module cd_upk_buf (
       end
       rdr_take = (buf_rdr_free[c] && rdr_view >= {1'b0, buf_rdr_need[c*3+:3]}) ?
           buf_rdr_need[c*3+:3] : 3'd0;
-      rdr_room[c] = (rdr_view - {1'b0, rdr_take} <= {1'b0, ROW_DONE});
+      rdr_room[c] = ({1'b0, rdr_view - {1'b0, rdr_take}} + {2'd0, ROW_DONE} <= ring_size[c]);
       rd_req[c] = (buf_cnt_q[c*CNT_W+:CNT_W] != {CNT_W{1'b0}}) && rdr_room[c];
     end
     rd_grant = {CLASSES{1'b0}};
@@ -217,10 +225,10 @@ module cd_upk_buf (
           !(buf_rd_busy_q && buf_rd_cls_q == c[2:0]);
       stg_take[c] = head_here && buf_pend_zero[c] &&
           ({1'b0, buf_stg_fill[c*FILL_W+:FILL_W]} > buf_offset_q[c*OFFS_W+:OFFS_W]) &&
-          ({1'b0, buf_rdr_occ[c*OCC_W+:OCC_W]} + {2'd0, stg_avail} <= RDR_SLOTS);
+          ({1'b0, buf_rdr_occ[c*OCC_W+:OCC_W]} + {2'd0, stg_avail} <= ring_size[c]);
       wq_take[c] = head_here && buf_wq_valid && buf_wq_class == c[2:0] &&
           (buf_offset_q[c*OFFS_W+:OFFS_W] != ROW_DONE) &&
-          ({1'b0, buf_rdr_occ[c*OCC_W+:OCC_W]} + {2'd0, wq_avail} <= RDR_SLOTS);
+          ({1'b0, buf_rdr_occ[c*OCC_W+:OCC_W]} + {2'd0, wq_avail} <= ring_size[c]);
     end
   end
 

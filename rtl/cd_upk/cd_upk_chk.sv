@@ -29,6 +29,11 @@ module cd_upk_chk (
   localparam int CLASSES = 5;
   localparam int CLASS_RSP = 2;
 
+  // Ring of the RD reader is half the others
+  function automatic logic [4:0] ring_size(int c);
+    return (c == 0) ? 5'd4 : 5'd8;
+  endfunction
+
   default clocking cb @(posedge lclk);
   endclocking
   default disable iff (!lrst_n || trn_link_init);
@@ -61,11 +66,11 @@ module cd_upk_chk (
     a_first_alone :
     assert property (upk_out_valid[c] && upk_out_first[c] |-> upk_out_cnt[c*3+:3] == (c == CLASS_RSP ? 3'd4 : 3'd1));
     a_occ_bound :
-    assert property (upk_rdr_occ[c*4+:4] <= 4'd8);
+    assert property (upk_rdr_occ[c*4+:4] <= ring_size(c));
 
     // New slots must fit in the ring, and come from one source
     a_ring_fit :
-    assert property ({1'b0, upk_rdr_occ[c*4+:4]} + {2'b00, u_buf.buf_in_cnt[c*3+:3]} <= 5'd8);
+    assert property ({1'b0, upk_rdr_occ[c*4+:4]} + {2'b00, u_buf.buf_in_cnt[c*3+:3]} <= ring_size(c));
     a_one_source :
     assert property (!(u_buf.wq_take[c] && u_buf.stg_take[c]) &&
                      !((u_buf.wq_take[c] || u_buf.stg_take[c]) &&

@@ -258,25 +258,24 @@ module cd_upk_prs (
         end
       end
 
-      // The full row and the next staging row as one-hot AND-OR terms of the
-      // staged slot and the four new ones, which a dropped beat leaves alone
-      reg lt_fill;
-      reg put;
+      // The slot landing on each lane, as one-hot AND-OR terms of the four
+      // new ones. The full row keeps the staged lanes below the fill, and the
+      // next staging row takes every lane hit, unless the beat is dropped.
+      reg [ROW_W-1:0] lane_in;
+      reg             lt_fill;
 
       always @(*) begin
         for (p = 0; p < SLOTS; p = p + 1) begin
-          lt_fill = (p < fill);
-          full[p*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{lt_fill}} &
-              stg_rows[(gc*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W];
-          placed[p*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{!hit[p] || row_drop[gc]}} &
-              stg_rows[(gc*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W];
+          lane_in[p*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{1'b0}};
           for (i = 0; i < SLOTS; i = i + 1) begin
-            put = mask[i] && lane[2*i+:2] == p[1:0];
-            full[p*CD_SLOT_W+:CD_SLOT_W] = full[p*CD_SLOT_W+:CD_SLOT_W] |
-                ({CD_SLOT_W{put && !lt_fill}} & in_data_q[i*CD_SLOT_W+:CD_SLOT_W]);
-            placed[p*CD_SLOT_W+:CD_SLOT_W] = placed[p*CD_SLOT_W+:CD_SLOT_W] |
-                ({CD_SLOT_W{put && !row_drop[gc]}} & in_data_q[i*CD_SLOT_W+:CD_SLOT_W]);
+            lane_in[p*CD_SLOT_W+:CD_SLOT_W] = lane_in[p*CD_SLOT_W+:CD_SLOT_W] |
+                ({CD_SLOT_W{mask[i] && lane[2*i+:2] == p[1:0]}} & in_data_q[i*CD_SLOT_W+:CD_SLOT_W]);
           end
+          lt_fill = (p < fill);
+          full[p*CD_SLOT_W+:CD_SLOT_W] = lt_fill ?
+              stg_rows[(gc*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W] : lane_in[p*CD_SLOT_W+:CD_SLOT_W];
+          placed[p*CD_SLOT_W+:CD_SLOT_W] = (hit[p] && !row_drop[gc]) ?
+              lane_in[p*CD_SLOT_W+:CD_SLOT_W] : stg_rows[(gc*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W];
         end
       end
 

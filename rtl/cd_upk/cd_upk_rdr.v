@@ -1,6 +1,6 @@
 // Message reader of one class. Slots come in as a row with a start lane and
 // count, from the receive SRAM or the staging row, and are written into a
-// ring of eight slots that keeps the row lanes. The output beat is picked
+// ring of eight slots (four for one-slot messages) that keeps the row lanes. The output beat is picked
 // straight from the ring and the slots arriving in the same cycle, so it is
 // not registered: the header alone, then side slots up to four a beat, then
 // one 512-bit data beat of four slots. With HDR_BESIDE the header leaves on
@@ -35,8 +35,8 @@ module cd_upk_rdr #(
   `include "cd_upk_defs.vh"
 
   localparam integer SLOTS = CD_SLOTS_PER_BEAT;
-  localparam integer RING = UPK_RDR_SLOTS;
-  localparam integer PTR_W = 3;
+  localparam integer RING = (SINGLE != 0) ? UPK_RDR_SLOTS_ONE : UPK_RDR_SLOTS;
+  localparam integer PTR_W = (SINGLE != 0) ? 2 : 3;
   localparam integer OCC_W = UPK_RDR_OCC_W;
 
   // A class of one-slot messages needs output lane 0 only
@@ -69,7 +69,7 @@ module cd_upk_rdr #(
   always @(*) begin
     for (e = 0; e < RING; e = e + 1) begin
       in_pos = e[PTR_W-1:0] - wr_ptr;
-      in_en[e] = ({1'b0, in_pos} < {1'b0, rdr_in_cnt});
+      in_en[e] = ({{(OCC_W - PTR_W) {1'b0}}, in_pos} < {1'b0, rdr_in_cnt});
       ring_next[e*CD_SLOT_W+:CD_SLOT_W] =
           ({CD_SLOT_W{!in_en[e]}} & rdr_ring_q[e*CD_SLOT_W+:CD_SLOT_W]) |
           ({CD_SLOT_W{in_en[e]}} & rdr_in_data[(e%SLOTS)*CD_SLOT_W+:CD_SLOT_W]);
@@ -236,7 +236,7 @@ module cd_upk_rdr #(
       rdr_side_q   <= 4'd0;
       rdr_beats_q  <= 5'd0;
     end else begin
-      rdr_rd_ptr_q <= rdr_rd_ptr_q + take;
+      rdr_rd_ptr_q <= rdr_rd_ptr_q + take[PTR_W-1:0];
       rdr_occ_q    <= occ_next;
       if (load) begin
         rdr_phase_q <= phase_next;
