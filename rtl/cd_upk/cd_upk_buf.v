@@ -40,7 +40,6 @@ module cd_upk_buf (
   localparam [OFFS_W-1:0] ROW_DONE = SLOTS[OFFS_W-1:0];
   localparam integer OCC_W = UPK_RDR_OCC_W;
   localparam integer CNT_W = UPK_ROW_CNT_W;
-  localparam [ADDR_W-1:0] LAST_FRESH = ROWS[ADDR_W-1:0];
   localparam integer LAST_CLASS_I = CLASSES - 1;
   localparam [2:0] LAST_CLASS = LAST_CLASS_I[2:0];
   localparam [4:0] RDR_SLOTS = UPK_RDR_SLOTS[4:0];
@@ -57,24 +56,69 @@ module cd_upk_buf (
   reg     [ CLASSES*CNT_W-1:0] buf_cnt_q;
   reg     [CLASSES*OFFS_W-1:0] buf_offset_q;
 
-  // Free rows: never used since init, then the free list
-  reg     [        ADDR_W-1:0] buf_fresh_q;
-  reg     [        ADDR_W-1:0] buf_free_head_q;
-  reg     [        ADDR_W-1:0] buf_free_tail_q;
-  reg     [         CNT_W-1:0] buf_free_cnt_q;
+  // Free rows, one bit each
+  reg     [          ROWS-1:0] buf_free_q;
 
   // Read in flight
   reg                          buf_rd_busy_q;
   reg     [               2:0] buf_rd_cls_q;
   reg     [        OFFS_W-1:0] buf_rd_skip_q;
 
-  // Allocate a row for the write queue head
-  wire                         fresh_left = (buf_fresh_q != LAST_FRESH);
-  wire                         free_left = (buf_free_cnt_q != {CNT_W{1'b0}});
-  wire                         alloc_ok = fresh_left || free_left;
-  wire                         alloc_list = buf_wq_valid && !fresh_left && free_left;
-  wire    [        ADDR_W-1:0] alloc_row = fresh_left ? buf_fresh_q : buf_free_head_q;
-  wire                         wr_en = buf_wq_valid && alloc_ok;
+  // Allocate the lowest free row for the write queue head. The search is a
+  // tree of four-way priority picks, 48 groups, then 12, 3 and 1.
+  localparam integer G0 = ROWS / 4;
+  localparam integer G1 = G0 / 4;
+  localparam integer G2 = G1 / 4;
+
+  reg     [          G0-1:0] free_any0;
+  reg     [        2*G0-1:0] free_idx0;
+  reg     [          G1-1:0] free_any1;
+  reg     [        4*G1-1:0] free_idx1;
+  reg     [          G2-1:0] free_any2;
+  reg     [        6*G2-1:0] free_idx2;
+  reg                        alloc_ok;
+  reg     [      ADDR_W-1:0] alloc_row;
+  integer                    g;
+  integer                    q;
+
+  always @(*) begin
+    for (g = 0; g < G0; g = g + 1) begin
+      free_any0[g] = |buf_free_q[4*g+:4];
+      free_idx0[2*g+:2] = 2'd0;
+      for (q = 3; q >= 0; q = q - 1) begin
+        if (buf_free_q[4*g+q]) begin
+          free_idx0[2*g+:2] = q[1:0];
+        end
+      end
+    end
+    for (g = 0; g < G1; g = g + 1) begin
+      free_any1[g] = |free_any0[4*g+:4];
+      free_idx1[4*g+:4] = 4'd0;
+      for (q = 3; q >= 0; q = q - 1) begin
+        if (free_any0[4*g+q]) begin
+          free_idx1[4*g+:4] = {q[1:0], free_idx0[2*(4*g+q)+:2]};
+        end
+      end
+    end
+    for (g = 0; g < G2; g = g + 1) begin
+      free_any2[g] = |free_any1[4*g+:4];
+      free_idx2[6*g+:6] = 6'd0;
+      for (q = 3; q >= 0; q = q - 1) begin
+        if (free_any1[4*g+q]) begin
+          free_idx2[6*g+:6] = {q[1:0], free_idx1[4*(4*g+q)+:4]};
+        end
+      end
+    end
+    alloc_ok  = |free_any2;
+    alloc_row = {ADDR_W{1'b0}};
+    for (q = G2 - 1; q >= 0; q = q - 1) begin
+      if (free_any2[q]) begin
+        alloc_row = {q[1:0], free_idx2[6*q+:6]};
+      end
+    end
+  end
+
+  wire wr_en = buf_wq_valid && alloc_ok;
 
   assign buf_wq_pop = buf_wq_valid;
 
@@ -161,49 +205,30 @@ module cd_upk_buf (
       .rd_data(rd_data)
   );
 
-  // Free list update; a row read now is freed now
-  wire free_push = rd_en;
-  wire free_reuse_head = (buf_free_cnt_q == {CNT_W{1'b0}}) ||
-      (buf_free_cnt_q == {{(CNT_W - 1) {1'b0}}, 1'b1} && alloc_list);
-
+  // A row read now is freed now, and never is the row allocated now
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      buf_fresh_q     <= {ADDR_W{1'b0}};
-      buf_free_head_q <= {ADDR_W{1'b0}};
-      buf_free_tail_q <= {ADDR_W{1'b0}};
-      buf_free_cnt_q  <= {CNT_W{1'b0}};
+      buf_free_q <= {ROWS{1'b1}};
     end else if (buf_init) begin
-      buf_fresh_q     <= {ADDR_W{1'b0}};
-      buf_free_head_q <= {ADDR_W{1'b0}};
-      buf_free_tail_q <= {ADDR_W{1'b0}};
-      buf_free_cnt_q  <= {CNT_W{1'b0}};
+      buf_free_q <= {ROWS{1'b1}};
     end else begin
-      if (buf_wq_valid && fresh_left) begin
-        buf_fresh_q <= buf_fresh_q + 1'b1;
+      for (g = 0; g < ROWS; g = g + 1) begin
+        if (rd_en && rd_row == g[ADDR_W-1:0]) begin
+          buf_free_q[g] <= 1'b1;
+        end else if (wr_en && alloc_row == g[ADDR_W-1:0]) begin
+          buf_free_q[g] <= 1'b0;
+        end
       end
-      if (free_push && free_reuse_head) begin
-        buf_free_head_q <= rd_row;
-      end else if (alloc_list) begin
-        buf_free_head_q <= buf_next_q[buf_free_head_q];
-      end
-      if (free_push) begin
-        buf_free_tail_q <= rd_row;
-      end
-      buf_free_cnt_q <= buf_free_cnt_q + {{(CNT_W - 1) {1'b0}}, free_push}
-          - {{(CNT_W - 1) {1'b0}}, alloc_list};
     end
   end
 
-  // Links: append to the class tail and to the free tail, never the same row
+  // Links: append to the class tail
   wire [ADDR_W-1:0] wr_tail = buf_tail_q[buf_wq_class*ADDR_W+:ADDR_W];
   wire wr_link = wr_en && (buf_cnt_q[buf_wq_class*CNT_W+:CNT_W] != {CNT_W{1'b0}});
 
   always @(posedge lclk) begin
     if (wr_link) begin
       buf_next_q[wr_tail] <= alloc_row;
-    end
-    if (free_push && !free_reuse_head) begin
-      buf_next_q[buf_free_tail_q] <= rd_row;
     end
   end
 
