@@ -171,19 +171,32 @@ module cd_upk_rdr #(
     endcase
   end
 
-  // Output beat, with the lanes past the count cleared
-  reg [OUT_LANES*CD_SLOT_W-1:0] beat;
-  reg                           lane_on;
-  reg [              PTR_W-1:0] beat_pos;
+  // Output beat, with the lanes past the count cleared. Each row lane first
+  // picks its ring half, then the beat rotates the four lanes.
+  localparam integer HALVES = RING / SLOTS;
+
+  wire [              PTR_W-1:0] beat_base = rdr_rd_ptr_q + {{(PTR_W - 1) {1'b0}}, hdr_beside};
+  reg  [    SLOTS*CD_SLOT_W-1:0] beat_lane;
+  reg  [OUT_LANES*CD_SLOT_W-1:0] beat;
+  reg                            beat_half;
+  reg  [                    1:0] beat_at;
 
   always @(*) begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      beat_half = beat_base[PTR_W-1] ^ (k[1:0] < beat_base[1:0]);
+      beat_lane[k*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{1'b0}};
+      for (e = 0; e < HALVES; e = e + 1) begin
+        beat_lane[k*CD_SLOT_W+:CD_SLOT_W] = beat_lane[k*CD_SLOT_W+:CD_SLOT_W] |
+            ({CD_SLOT_W{HALVES == 1 || beat_half == e[0]}} &
+             ring_next[(e*SLOTS+k)*CD_SLOT_W+:CD_SLOT_W]);
+      end
+    end
     for (k = 0; k < OUT_LANES; k = k + 1) begin
-      lane_on = (k < need);
-      beat_pos = rdr_rd_ptr_q + k[PTR_W-1:0] + {{(PTR_W - 1) {1'b0}}, hdr_beside};
       beat[k*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{1'b0}};
-      for (e = 0; e < RING; e = e + 1) begin
+      for (e = 0; e < SLOTS; e = e + 1) begin
+        beat_at = beat_base[1:0] + k[1:0];
         beat[k*CD_SLOT_W+:CD_SLOT_W] = beat[k*CD_SLOT_W+:CD_SLOT_W] |
-            ({CD_SLOT_W{lane_on && beat_pos == e[PTR_W-1:0]}} & ring_next[e*CD_SLOT_W+:CD_SLOT_W]);
+            ({CD_SLOT_W{k < need && beat_at == e[1:0]}} & beat_lane[e*CD_SLOT_W+:CD_SLOT_W]);
       end
     end
   end
