@@ -44,6 +44,8 @@ module cd_upk_buf (
   localparam [2:0] LAST_CLASS = LAST_CLASS_I[2:0];
   localparam [4:0] RDR_SLOTS = UPK_RDR_SLOTS[4:0];
   localparam [4:0] RDR_SLOTS_ONE = UPK_RDR_SLOTS_ONE[4:0];
+  localparam [OCC_W-1:0] RDR_SPARE = UPK_RDR_SLOTS[OCC_W-1:0] - SLOTS[OCC_W-1:0];
+  localparam [OCC_W-1:0] RDR_SPARE_ONE = UPK_RDR_SLOTS_ONE[OCC_W-1:0] - SLOTS[OCC_W-1:0];
 
   integer                      c;
 
@@ -126,48 +128,59 @@ module cd_upk_buf (
   reg     [CLASSES-1:0] rd_req;
   reg     [CLASSES-1:0] rd_grant;
   reg     [        2:0] rd_cls;
-  reg     [        2:0] buf_rr_q;
   reg                   rd_found;
-  integer               step;
-  integer               cand;
+  reg     [CLASSES-1:0] buf_rr_mask_q;
 
   // A row read now lands next cycle, so the reader must keep room for four
   // slots. For a class with rows in the SRAM only a landing read brings it
   // slots, so its take this cycle follows from registered state and ready.
+  // The room is worked out both ways and the consumer's ready picks one, so
+  // that ready, which arrives late, only passes a select and the arbiter.
   reg     [  OCC_W-1:0] rdr_view;
-  reg     [        2:0] rdr_take;
-  reg     [CLASSES-1:0] rdr_room;
-  reg     [        4:0] ring_size [0:CLASSES-1];
+  reg     [  OCC_W-1:0] rdr_left;
+  reg     [  OCC_W-1:0] rdr_spare;
+  reg     [CLASSES-1:0] room_take;
+  reg     [CLASSES-1:0] room_hold;
+  reg     [CLASSES-1:0] rd_ask_hi;
+  reg     [CLASSES-1:0] rd_pick_hi;
+  reg     [CLASSES-1:0] rd_pick_all;
+  reg                   rd_any_hi;
 
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
-      ring_size[c] = (c[2:0] == CD_CLASS_RD) ? RDR_SLOTS_ONE : RDR_SLOTS;
-    end
-  end
-
-  always @(*) begin
-    for (c = 0; c < CLASSES; c = c + 1) begin
+      rdr_spare = (c[2:0] == CD_CLASS_RD) ? RDR_SPARE_ONE : RDR_SPARE;
       rdr_view = buf_rdr_occ[c*OCC_W+:OCC_W];
       if (buf_rd_busy_q && buf_rd_cls_q == c[2:0]) begin
         rdr_view = rdr_view + {1'b0, ROW_DONE - buf_rd_skip_q};
       end
-      rdr_take = (buf_rdr_free[c] && rdr_view >= {1'b0, buf_rdr_need[c*3+:3]}) ?
-          buf_rdr_need[c*3+:3] : 3'd0;
-      rdr_room[c] = ({1'b0, rdr_view - {1'b0, rdr_take}} + {2'd0, ROW_DONE} <= ring_size[c]);
-      rd_req[c] = (buf_cnt_q[c*CNT_W+:CNT_W] != {CNT_W{1'b0}}) && rdr_room[c];
+      rdr_left = (rdr_view >= {1'b0, buf_rdr_need[c*3+:3]}) ?
+          rdr_view - {1'b0, buf_rdr_need[c*3+:3]} : rdr_view;
+      room_take[c] = (buf_cnt_q[c*CNT_W+:CNT_W] != {CNT_W{1'b0}}) && (rdr_left <= rdr_spare);
+      room_hold[c] = (buf_cnt_q[c*CNT_W+:CNT_W] != {CNT_W{1'b0}}) && (rdr_view <= rdr_spare);
     end
-    rd_grant = {CLASSES{1'b0}};
-    rd_cls   = 3'd0;
-    rd_found = 1'b0;
-    for (step = 0; step < CLASSES; step = step + 1) begin
-      cand = {29'd0, buf_rr_q} + step;
-      if (cand >= CLASSES) begin
-        cand = cand - CLASSES;
+    rd_req = (buf_rdr_free & room_take) | (~buf_rdr_free & room_hold);
+
+    // Lowest request at or above the round-robin pointer, else the lowest
+    rd_ask_hi = rd_req & buf_rr_mask_q;
+    rd_any_hi = |rd_ask_hi;
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      rd_pick_hi[c] = rd_ask_hi[c];
+      rd_pick_all[c] = rd_req[c];
+      for (q = 0; q < c; q = q + 1) begin
+        if (rd_ask_hi[q]) begin
+          rd_pick_hi[c] = 1'b0;
+        end
+        if (rd_req[q]) begin
+          rd_pick_all[c] = 1'b0;
+        end
       end
-      if (!rd_found && rd_req[cand]) begin
-        rd_found = 1'b1;
-        rd_grant[cand] = 1'b1;
-        rd_cls = cand[2:0];
+    end
+    rd_grant = rd_any_hi ? rd_pick_hi : rd_pick_all;
+    rd_found = |rd_req;
+    rd_cls   = 3'd0;
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      if (rd_grant[c]) begin
+        rd_cls = c[2:0];
       end
     end
   end
@@ -205,7 +218,8 @@ module cd_upk_buf (
       .rd_data(rd_data)
   );
 
-  // A row read now is freed now, and never is the row allocated now
+  // A row read is free from the next cycle, so that the late read address
+  // does not reach the mask. It is never the row allocated in that cycle.
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       buf_free_q <= {ROWS{1'b1}};
@@ -213,7 +227,7 @@ module cd_upk_buf (
       buf_free_q <= {ROWS{1'b1}};
     end else begin
       for (g = 0; g < ROWS; g = g + 1) begin
-        if (rd_en && rd_row == g[ADDR_W-1:0]) begin
+        if (buf_rd_busy_q && buf_rd_row_q == g[ADDR_W-1:0]) begin
           buf_free_q[g] <= 1'b1;
         end else if (wr_en && alloc_row == g[ADDR_W-1:0]) begin
           buf_free_q[g] <= 1'b0;
@@ -250,10 +264,10 @@ module cd_upk_buf (
           !(buf_rd_busy_q && buf_rd_cls_q == c[2:0]);
       stg_take[c] = head_here && buf_pend_zero[c] &&
           ({1'b0, buf_stg_fill[c*FILL_W+:FILL_W]} > buf_offset_q[c*OFFS_W+:OFFS_W]) &&
-          ({1'b0, buf_rdr_occ[c*OCC_W+:OCC_W]} + {2'd0, stg_avail} <= ring_size[c]);
+          ({1'b0, buf_rdr_occ[c*OCC_W+:OCC_W]} + {2'd0, stg_avail} <= ((c[2:0] == CD_CLASS_RD) ? RDR_SLOTS_ONE : RDR_SLOTS));
       wq_take[c] = head_here && buf_wq_valid && buf_wq_class == c[2:0] &&
           (buf_offset_q[c*OFFS_W+:OFFS_W] != ROW_DONE) &&
-          ({1'b0, buf_rdr_occ[c*OCC_W+:OCC_W]} + {2'd0, wq_avail} <= ring_size[c]);
+          ({1'b0, buf_rdr_occ[c*OCC_W+:OCC_W]} + {2'd0, wq_avail} <= ((c[2:0] == CD_CLASS_RD) ? RDR_SLOTS_ONE : RDR_SLOTS));
     end
   end
 
@@ -268,7 +282,7 @@ module cd_upk_buf (
       buf_rd_busy_q <= 1'b0;
       buf_rd_cls_q  <= 3'd0;
       buf_rd_skip_q <= {OFFS_W{1'b0}};
-      buf_rr_q      <= 3'd0;
+      buf_rr_mask_q <= {CLASSES{1'b1}};
       buf_row_free  <= {CLASSES{1'b0}};
       buf_err       <= 1'b0;
     end else if (buf_init) begin
@@ -281,7 +295,7 @@ module cd_upk_buf (
       buf_rd_busy_q <= 1'b0;
       buf_rd_cls_q  <= 3'd0;
       buf_rd_skip_q <= {OFFS_W{1'b0}};
-      buf_rr_q      <= 3'd0;
+      buf_rr_mask_q <= {CLASSES{1'b1}};
       buf_row_free  <= {CLASSES{1'b0}};
       buf_err       <= 1'b0;
     end else begin
@@ -314,7 +328,7 @@ module cd_upk_buf (
       if (rd_en) begin
         buf_rd_cls_q  <= rd_cls;
         buf_rd_skip_q <= buf_offset_q[rd_cls*OFFS_W+:OFFS_W];
-        buf_rr_q      <= (rd_cls == LAST_CLASS) ? 3'd0 : rd_cls + 3'd1;
+        buf_rr_mask_q <= (rd_cls == LAST_CLASS) ? {CLASSES{1'b1}} : ~((rd_grant << 1) - 1'b1);
       end
       buf_row_free <= rd_grant;
       buf_err      <= buf_wq_valid && !alloc_ok;

@@ -79,6 +79,11 @@ module cd_upk_chk (
     a_lane_kept :
     assert property (u_buf.buf_in_cnt[c*3+:3] == 3'd0 ||
                      u_buf.buf_in_skip[c*2+:2] == g_rdr[c].u_rdr.wr_ptr[1:0]);
+    // The last flag of a header beat is decoded apart from the beat counts
+    a_hdr_last :
+    assert property (upk_out_valid[c] && g_rdr[c].u_rdr.rdr_phase_q == 2'd0 |->
+                     upk_out_last[c] == (g_rdr[c].u_rdr.hdr_side == 4'd0 &&
+                                         g_rdr[c].u_rdr.hdr_beats == (c == CLASS_RSP ? 5'd1 : 5'd0)));
     a_rd_single :
     assert property (c != 0 || !upk_out_valid[c] || upk_out_cnt[c*3+:3] == 3'd1);
 

@@ -59,6 +59,8 @@ module cd_upk_prs (
       wire [3:0] side_unused;
       wire [4:0] beats_unused;
       wire [2:0] nrsp_unused;
+      wire       end0_unused;
+      wire       end1_unused;
 
       cd_upk_hdr u_hdr (
           .hdr_slot (prs_in_data[gs*CD_SLOT_W+:CD_SLOT_W]),
@@ -67,7 +69,9 @@ module cd_upk_prs (
           .hdr_side (side_unused),
           .hdr_beats(beats_unused),
           .hdr_len  (hdr_len[gs*LEN_W+:LEN_W]),
-          .hdr_nrsp (nrsp_unused)
+          .hdr_nrsp (nrsp_unused),
+          .hdr_end0 (end0_unused),
+          .hdr_end1 (end1_unused)
       );
     end
   endgenerate
@@ -258,24 +262,25 @@ module cd_upk_prs (
         end
       end
 
-      // The slot landing on each lane, as one-hot AND-OR terms of the four
-      // new ones. The full row keeps the staged lanes below the fill, and the
-      // next staging row takes every lane hit, unless the beat is dropped.
-      reg [ROW_W-1:0] lane_in;
-      reg             lt_fill;
+      // The full row and the next staging row as one-hot AND-OR terms of the
+      // staged slot and the four new ones, which a dropped beat leaves alone
+      reg lt_fill;
+      reg put;
 
       always @(*) begin
         for (p = 0; p < SLOTS; p = p + 1) begin
-          lane_in[p*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{1'b0}};
-          for (i = 0; i < SLOTS; i = i + 1) begin
-            lane_in[p*CD_SLOT_W+:CD_SLOT_W] = lane_in[p*CD_SLOT_W+:CD_SLOT_W] |
-                ({CD_SLOT_W{mask[i] && lane[2*i+:2] == p[1:0]}} & in_data_q[i*CD_SLOT_W+:CD_SLOT_W]);
-          end
           lt_fill = (p < fill);
-          full[p*CD_SLOT_W+:CD_SLOT_W] = lt_fill ?
-              stg_rows[(gc*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W] : lane_in[p*CD_SLOT_W+:CD_SLOT_W];
-          placed[p*CD_SLOT_W+:CD_SLOT_W] = (hit[p] && !row_drop[gc]) ?
-              lane_in[p*CD_SLOT_W+:CD_SLOT_W] : stg_rows[(gc*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W];
+          full[p*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{lt_fill}} &
+              stg_rows[(gc*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W];
+          placed[p*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{!hit[p] || row_drop[gc]}} &
+              stg_rows[(gc*ROW_W+p*CD_SLOT_W)+:CD_SLOT_W];
+          for (i = 0; i < SLOTS; i = i + 1) begin
+            put = mask[i] && lane[2*i+:2] == p[1:0];
+            full[p*CD_SLOT_W+:CD_SLOT_W] = full[p*CD_SLOT_W+:CD_SLOT_W] |
+                ({CD_SLOT_W{put && !lt_fill}} & in_data_q[i*CD_SLOT_W+:CD_SLOT_W]);
+            placed[p*CD_SLOT_W+:CD_SLOT_W] = placed[p*CD_SLOT_W+:CD_SLOT_W] |
+                ({CD_SLOT_W{put && !row_drop[gc]}} & in_data_q[i*CD_SLOT_W+:CD_SLOT_W]);
+          end
         end
       end
 

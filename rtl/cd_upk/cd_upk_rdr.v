@@ -99,6 +99,8 @@ module cd_upk_rdr #(
   wire [4:0] hdr_beats;
   wire [6:0] hdr_len_unused;
   wire [2:0] hdr_nrsp_unused;
+  wire       hdr_end0;
+  wire       hdr_end1;
 
   cd_upk_hdr u_hdr (
       .hdr_slot (front),
@@ -107,7 +109,9 @@ module cd_upk_rdr #(
       .hdr_side (hdr_side),
       .hdr_beats(hdr_beats),
       .hdr_len  (hdr_len_unused),
-      .hdr_nrsp (hdr_nrsp_unused)
+      .hdr_nrsp (hdr_nrsp_unused),
+      .hdr_end0 (hdr_end0),
+      .hdr_end1 (hdr_end1)
   );
 
   // Slots the next beat needs. A header beside its first data beat needs
@@ -164,9 +168,8 @@ module cd_upk_rdr #(
           phase_next = PH_SIDE;
         end else if (beats_next != 5'd0) begin
           phase_next = PH_DATA;
-        end else begin
-          last_next = 1'b1;
         end
+        last_next = (HDR_BESIDE != 0) ? hdr_end1 : hdr_end0;
       end
     endcase
   end
