@@ -185,13 +185,22 @@ module cd_upk_buf (
     end
   end
 
-  // Head rows. A class read last cycle moves its head on through the link of
-  // the row it read, so the table needs one lookup only, on a registered row.
-  reg  [       ADDR_W-1:0] buf_rd_row_q;
+  // Head rows. A class read last cycle keeps the row it read in its head
+  // register and moves on through the link of that row, so the table needs
+  // one lookup only, at an address made of registers. The read address itself
+  // drives every tile and is not registered again.
   reg  [      CLASSES-1:0] buf_popped_q;
-  wire [       ADDR_W-1:0] link_next = buf_next_q[buf_rd_row_q];
+  reg  [       ADDR_W-1:0] last_row;
   reg  [CLASSES*ADDR_W-1:0] head_now;
   reg  [       ADDR_W-1:0] rd_row;
+  wire [       ADDR_W-1:0] link_next = buf_next_q[last_row];
+
+  always @(*) begin
+    last_row = {ADDR_W{1'b0}};
+    for (c = 0; c < CLASSES; c = c + 1) begin
+      last_row = last_row | ({ADDR_W{buf_popped_q[c]}} & buf_head_q[c*ADDR_W+:ADDR_W]);
+    end
+  end
 
   always @(*) begin
     rd_row = {ADDR_W{1'b0}};
@@ -227,7 +236,7 @@ module cd_upk_buf (
       buf_free_q <= {ROWS{1'b1}};
     end else begin
       for (g = 0; g < ROWS; g = g + 1) begin
-        if (buf_rd_busy_q && buf_rd_row_q == g[ADDR_W-1:0]) begin
+        if (buf_rd_busy_q && last_row == g[ADDR_W-1:0]) begin
           buf_free_q[g] <= 1'b1;
         end else if (wr_en && alloc_row == g[ADDR_W-1:0]) begin
           buf_free_q[g] <= 1'b0;
@@ -275,7 +284,6 @@ module cd_upk_buf (
     if (!lrst_n) begin
       buf_head_q    <= {CLASSES * ADDR_W{1'b0}};
       buf_popped_q  <= {CLASSES{1'b0}};
-      buf_rd_row_q  <= {ADDR_W{1'b0}};
       buf_tail_q    <= {CLASSES * ADDR_W{1'b0}};
       buf_cnt_q     <= {CLASSES * CNT_W{1'b0}};
       buf_offset_q  <= {CLASSES * OFFS_W{1'b0}};
@@ -288,7 +296,6 @@ module cd_upk_buf (
     end else if (buf_init) begin
       buf_head_q    <= {CLASSES * ADDR_W{1'b0}};
       buf_popped_q  <= {CLASSES{1'b0}};
-      buf_rd_row_q  <= {ADDR_W{1'b0}};
       buf_tail_q    <= {CLASSES * ADDR_W{1'b0}};
       buf_cnt_q     <= {CLASSES * CNT_W{1'b0}};
       buf_offset_q  <= {CLASSES * OFFS_W{1'b0}};
@@ -303,9 +310,8 @@ module cd_upk_buf (
         if (wr_en && buf_wq_class == c[2:0]) begin
           buf_tail_q[c*ADDR_W+:ADDR_W] <= alloc_row;
         end
-        if (wr_en && buf_wq_class == c[2:0] &&
-            (buf_cnt_q[c*CNT_W+:CNT_W] == {CNT_W{1'b0}} ||
-             (buf_cnt_q[c*CNT_W+:CNT_W] == {{(CNT_W - 1) {1'b0}}, 1'b1} && rd_grant[c]))) begin
+        // A row written behind the one read now is found through its link
+        if (wr_en && buf_wq_class == c[2:0] && buf_cnt_q[c*CNT_W+:CNT_W] == {CNT_W{1'b0}}) begin
           buf_head_q[c*ADDR_W+:ADDR_W] <= alloc_row;
           buf_popped_q[c] <= 1'b0;
         end else begin
@@ -324,7 +330,6 @@ module cd_upk_buf (
         end
       end
       buf_rd_busy_q <= rd_en;
-      buf_rd_row_q  <= rd_row;
       if (rd_en) begin
         buf_rd_cls_q  <= rd_cls;
         buf_rd_skip_q <= buf_offset_q[rd_cls*OFFS_W+:OFFS_W];
