@@ -40,13 +40,13 @@ The write queue holds up to four full rows and takes up to four in one cycle (on
 Rows, lists and credits
 -----------------------
 
-A row is allocated when it leaves the write queue. A mask of 192 bits marks the free rows, and the lowest free row is found by a tree of four-way priority picks (48 groups of four rows, then 12, 3 and 1). A read sets the bit of its row and an allocation clears the bit of the row it takes. The per-class row lists share one 192-entry link table in flops. Appending links the new row behind the class tail, and nothing walks a list.
+A row is allocated when it leaves the write queue. A mask of 192 bits marks the free rows, and the lowest free row is found by a tree of four-way priority picks (48 groups of four rows, then 12, 3 and 1). An allocation clears the bit of the row it takes, and a read sets the bit of its row one cycle later, so that the read address, which drives every SRAM tile, does not also drive the mask. The per-class row lists share one 192-entry link table in flops. Appending links the new row behind the class tail, and nothing walks a list.
 
-A class read in back-to-back cycles needs the next row of its list at once. We keep the row read in the last cycle in a register, and the class it belonged to takes its head from the link of that row, so the table is looked up once, at a registered address, and the lookup runs beside the arbitration instead of behind it. Every other class takes its head from its own register. For example, when RSP is read in cycles 10 and 11, the head used in cycle 11 is the link of the row read in cycle 10, and the head register of RSP catches up at the end of cycle 11.
+A class read in back-to-back cycles needs the next row of its list at once. A class that is read keeps the row it read in its head register and is flagged, and in the next cycle it takes its head from the link of that row, so the table is looked up once, at an address made of registers, and the lookup runs beside the arbitration instead of behind it. Every other class takes its head from its own register. For example, when RSP is read in cycles 10 and 11, the head used in cycle 11 is the link of the row read in cycle 10. When the row read is the last of its list and a new row of the class is written in the same cycle, the link of the row read is written too, so the same lookup finds the new row.
 
 The parser counts the rows started per class (modulo 256) and compares that count with ``crd_upk_limit`` whenever a slot starts a new row. A start when the count already equals the limit is an arrival beyond the grant.
 
-One row is read per cycle for the five readers, in round robin among the classes whose list is not empty and whose reader has room for four more slots. The room check sees only registered state and the consumer's ready: the reader's occupancy, plus the slots of a row landing this cycle for that class, minus the beat the reader hands out this cycle. A class with rows in the SRAM gets slots from nothing but a landing read, so no staging take enters the check, and the arbitration never waits on the staging logic. A row is freed, and ``upk_crd_row_free`` pulses for its class one cycle later, in the cycle it is read. Its slots then live in the reader until the consumer takes them.
+One row is read per cycle for the five readers, in round robin among the classes whose list is not empty and whose reader has room for four more slots. The room check sees only registered state and the consumer's ready: the reader's occupancy, plus the slots of a row landing this cycle for that class, minus the beat the reader hands out this cycle. The room is worked out both with and without that beat, and the ready only picks one, because it arrives late in the cycle. A class with rows in the SRAM gets slots from nothing but a landing read, so no staging take enters the check, and the arbitration never waits on the staging logic. A row is freed, and ``upk_crd_row_free`` pulses for its class one cycle later, in the cycle it is read. Its slots then live in the reader until the consumer takes them.
 
 The head row of a class does not always come from the SRAM. When the class has no row in the SRAM and none in the write queue, its reader takes new slots straight from the staging row. When the head of the write queue is the class's oldest row, the reader takes its slots in the cycle the row is written to the SRAM. A row of the class further back in the write queue waits until it reaches the head. A count of slots taken from the head row makes sure that the later SRAM read of the same row skips them. A staging row whose slots have all been delivered stays allocated until more slots of its class fill it, because the sender counts exactly those slots against its grant.
 
