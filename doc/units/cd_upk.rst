@@ -53,7 +53,7 @@ The head row of a class does not always come from the SRAM. When the class has n
 Readers
 -------
 
-Each reader keeps up to eight slots in a ring, and ring entry ``e`` holds row lane ``e mod 4``. A class's slots reach its reader densely and in order, so a row always comes in at the lane of the ring's write pointer and is written without rotation (the checker asserts this). Each output beat takes what it needs from the front of the ring, new slots included: the header alone (``cnt`` 1, ``first``), then side slots up to four a beat, then data beats of exactly four slots, with ``last`` on the final beat. Each row lane first picks its ring half and the beat then rotates the four lanes, which realigns slots from row positions to message positions. The beat is not registered. ``valid`` is high while the ring and the slots arriving in the cycle hold what the beat needs, and the slots leave when the consumer is ready, so a ready consumer gets one beat per cycle once the rows are buffered, a 65-slot ST message included. While the consumer stalls, the slots of the beat stay at the front of the ring and the beat does not change. The RD reader has a ring of four slots, because at one AR a cycle it takes a row every four cycles, and a row read when its ring is empty lands in time for the next AR. The RD reader only ever sends one-slot AR messages, so it keeps output lane 0 alone and drives the other lanes to zero. The RSP reader sends the R header on ``upk_axs_rsp_hdr`` beside the first data beat instead of on a beat of its own. It waits until five slots are in reach and then hands out the header and four data slots in one beat (``cnt`` 4, ``first``), so an R message of four beats takes four cycles. The header is copied into a register as the first beat leaves and is held there for the rest of the message.
+Each reader keeps up to eight slots in a ring, and ring entry ``e`` holds row lane ``e mod 4``. A class's slots reach its reader densely and in order, so a row always comes in at the lane of the ring's write pointer and is written without rotation (the checker asserts this). Each output beat takes what it needs from the front of the ring, new slots included: the header alone (``cnt`` 1, ``first``), then side slots up to four a beat, then data beats of exactly four slots, with ``last`` on the final beat. Each row lane first picks its ring half and the beat then rotates the four lanes, which realigns slots from row positions to message positions. The beat is not registered. ``valid`` is high while the ring and the slots arriving in the cycle hold what the beat needs, and the slots leave when the consumer is ready, so a ready consumer gets one beat per cycle once the rows are buffered, a 65-slot ST message included. While the consumer stalls, the slots of the beat stay at the front of the ring and the beat does not change. The RD reader has a ring of four slots, because at one AR a cycle it takes a row every four cycles, and a row read when its ring is empty lands in time for the next AR. The RD reader only ever sends one-slot AR messages, so it keeps output lane 0 alone and drives the other lanes to zero. The RSP reader sends the R header on ``upk_axs_rsp_hdr`` beside the first data beat instead of on a beat of its own. It waits until five slots are in reach and then hands out the header and four data slots in one beat (``cnt`` 4, ``first``), so an R message of four beats takes four cycles. The header is copied into a register as the first beat leaves and is held there for the rest of the message. The RAW reader works the same way, so a raw flit leaves in four beats of four slots. Its header carries nothing cd_stm needs beyond the opcode, so it is not passed on, and cd_stm takes the first beat as data.
 
 =======================  ===========================================================
 Path                     Latency on an idle link

@@ -157,7 +157,7 @@ module cd_upk (
     for (gc = 0; gc < CLASSES; gc = gc + 1) begin : g_rdr
       cd_upk_rdr #(
           .SINGLE    ((gc == CD_CLASS_RD) ? 1 : 0),
-          .HDR_BESIDE((gc == CD_CLASS_RSP) ? 1 : 0)
+          .HDR_BESIDE((gc == CD_CLASS_RSP || gc == CD_CLASS_RAW) ? 1 : 0)
       ) u_rdr (
           .lclk         (lclk),
           .lrst_n       (lrst_n),

@@ -28,6 +28,7 @@ module cd_upk_chk (
 
   localparam int CLASSES = 5;
   localparam int CLASS_RSP = 2;
+  localparam int CLASS_RAW = 4;
 
   // Ring of the RD reader is half the others
   function automatic logic [4:0] ring_size(int c);
@@ -64,7 +65,7 @@ module cd_upk_chk (
     assert property (upk_out_valid[c] |-> upk_out_cnt[c*3+:3] >= 3'd1 &&
                      upk_out_cnt[c*3+:3] <= 3'd4);
     a_first_alone :
-    assert property (upk_out_valid[c] && upk_out_first[c] |-> upk_out_cnt[c*3+:3] == (c == CLASS_RSP ? 3'd4 : 3'd1));
+    assert property (upk_out_valid[c] && upk_out_first[c] |-> upk_out_cnt[c*3+:3] == ((c == CLASS_RSP || c == CLASS_RAW) ? 3'd4 : 3'd1));
     a_occ_bound :
     assert property (upk_rdr_occ[c*4+:4] <= ring_size(c));
 
@@ -83,7 +84,7 @@ module cd_upk_chk (
     a_hdr_last :
     assert property (upk_out_valid[c] && g_rdr[c].u_rdr.rdr_phase_q == 2'd0 |->
                      upk_out_last[c] == (g_rdr[c].u_rdr.hdr_side == 4'd0 &&
-                                         g_rdr[c].u_rdr.hdr_beats == (c == CLASS_RSP ? 5'd1 : 5'd0)));
+                                         g_rdr[c].u_rdr.hdr_beats == ((c == CLASS_RSP || c == CLASS_RAW) ? 5'd1 : 5'd0)));
     a_rd_single :
     assert property (c != 0 || !upk_out_valid[c] || upk_out_cnt[c*3+:3] == 3'd1);
 

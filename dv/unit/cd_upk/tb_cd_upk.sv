@@ -32,11 +32,11 @@ module tb_cd_upk;
     int    beat_start[$];
     int    beat_cnt[$];
 
-    // An R header leaves beside its first data beat
+    // R and RAW headers leave beside their first data beat
     function void plan(int side, int data_beats);
       int pos;
       int n;
-      if (cls != CLS_RSP) begin
+      if (cls != CLS_RSP && cls != CLS_RAW) begin
         beat_start.push_back(0);
         beat_cnt.push_back(1);
       end
