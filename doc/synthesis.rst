@@ -96,8 +96,8 @@ cd_axm    52,392   8,945       8 64x64                  177.9        ``upk_axm_w
 cd_stm    72,003   14,459      36 32x46, 8 64x64        293.6        ``s_axis_tid`` to ``s_axis_tready`` (13)
 cd_pck    61,838   7,157       none                     188.1        ``axs_pck_wr_valid`` through the round robin to
                                                                      ``pck_stm_st_ready`` (15)
-cd_upk    92,479   19,340      30 64x64                 117.0        ``u_buf.buf_cnt_q`` through the staging take and the RSP
-                                                                     reader's beat select to ``upk_axs_rsp_data`` (26)
+cd_upk    119,798  23,137      30 64x64                 92.0         ``stm_upk_st_ready`` through the reader room check and the read
+                                                                     arbitration to the link table ``u_buf.buf_next_q`` (21)
 cd_crd    5,557    704         none                     282          ``pck_crd_starved`` to ``crd_pck_avail_next`` (12)
 cd_rtx    42,364   8,806       8 128x64                 397.8        ``trn_link_init`` to ``u_tx.tx_seq_s1`` (14)
 cd_lan    58,919   7,796       none                     471          ``trn_lan_tx_mode`` to ``lan_rtx_ready`` (8)
@@ -208,38 +208,25 @@ In ``cd_top`` cd_stm then missed by 430 ps at 857 endpoints, all in ``u_stm.u_tx
 Pipeline and size of cd_upk
 ---------------------------
 
-cd_upk first missed by 608 ps and came to 210,405 cells. It now registers each beat from cd_rtx together with a header decode of its four slots, and the next cycle does the slot walk, the staging-row placement, the write-queue ranking and the B slot flags. The B queue write follows one cycle later. The walk no longer counts down slot by slot, because with the lengths decoded in the first stage a header position only depends on the carried count and the lengths before it. The read arbitration of the receive buffer no longer waits on the staging logic either, because a reader's room is computed from its occupancy, the row landing for it and the consumer's ready. In ``cd_top`` the register in front of the walk takes the read data of the cd_rtx staging RAM out of the walk's path, and the room check takes ``prs_stg_fill`` out of the path to ``buf_next_q``. The AR path through cd_upk grew from two cycles to three at that point, and it is two cycles again now that the reader beat is not registered.
+cd_upk first missed by 608 ps and came to 210,405 cells. It now registers each beat from cd_rtx together with a header decode of its four slots, and the next cycle does the slot walk, the staging-row placement, the write-queue ranking and the B slot flags. The B queue write follows one cycle later. The walk no longer counts down slot by slot, because with the lengths decoded in the first stage a header position only depends on the carried count and the lengths before it. The read arbitration of the receive buffer no longer waits on the staging logic either, because a reader's room is computed from its occupancy, the row landing for it and the consumer's ready. In ``cd_top`` the register in front of the walk takes the read data of the cd_rtx staging RAM out of the walk's path, and the room check takes ``prs_stg_fill`` out of the path to ``buf_next_q``. The AR path through cd_upk grew from two cycles to three.
 
-This round cut the unit from 118,404 to 92,479 cells with ``make synth UNIT=cd_upk``, at a worst slack of 117.0 ps and no failing endpoint. That is still above the 60,000 cells that one layout run can take on these machines. These are the changes:
-
-* Readers keep the row lanes. A class's slots reach its reader densely and in order, so a row always lands at the lane of the ring's write pointer, and ring entry ``e`` takes only lane ``e mod 4``. The rotation moved to the output, where each lane picks its ring half and the beat then rotates the four lanes.
-* The reader beat is picked from the ring and the arriving slots without a register. This drops 512 flops per reader, and the AR path through cd_upk is two cycles again. The RSP reader keeps a copy of the R header for the beats after the first.
-* The RD reader has a ring of four slots, because at one AR a cycle it needs a row only every fourth cycle.
-* The link table has one lookup instead of six. A class read in one cycle keeps that row in its head register and takes its next head from the link of that row in the next cycle. The address of the lookup is made of registers, so the lookup runs beside the read arbitration.
-* Free rows are a mask of 192 bits searched by a tree of four-way priority picks, in place of a free list that needed a second write port and a lookup of its own. A read row is freed in the mask one cycle after the read.
-
-We counted the cells of each sub-block with a quick Yosys run: ``read_slang`` of the whole unit with its hierarchy kept (``CD_SYNTH_MACROS`` defined, the macros as black boxes), ``synth``, then ``dfflibmap`` and ``abc`` onto the ASAP7 slow-corner RVT libraries, mapped for area, and ``stat`` per module. These counts come out below the flow's, which maps for delay, but they show where the cells go. Before is the tree ahead of this round's changes, now is the RTL of the 92,479-cell run. The tile select of the receive SRAM (2,091 cells in both) is counted apart from cd_upk_buf.
+We counted the cells of each sub-block with a quick Yosys run: ``read_slang`` and ``synth -flatten`` on the sub-block, then ``dfflibmap`` and ``abc`` onto the ASAP7 slow-corner libraries, mapped for area. These counts come out below the flow's, which maps for delay, but they show where the cells go. ASAP7 has no cheap 2:1 mux, so every bit of a binary select costs about two cells. Most of the savings came from writing the wide selects as one-hot AND-OR terms, which map to AO222 and AO22 cells, with a register's own value as one more term in place of an enable.
 
 ===================  ============  ============  =========  =========  =============================================================
 Sub-block            Cells before  Flops before  Cells now  Flops now  Largest consumers now
 ===================  ============  ============  =========  =========  =============================================================
-cd_upk_prs           29,898        5,017         30,217     5,017      staging rows (1,920 flops) and write queue (2,048 flops), each
+cd_upk_prs           not counted   4,761         27,999     5,656      staging rows (2,560 flops) and write queue (2,048 flops), each
                                                                        bit a select of five or six terms, and the beat register
-cd_upk_buf           20,482        1,719         16,138     1,896      link table (1,536 flops) and the three-way row select in front
-                                                                       of each reader (2,560 bits)
-cd_upk_rdr (WR, ST,  10,493        1,560         7,411      1,042      ring of eight slots (1,024 flops) and the beat select of 512
-RAW, each)                                                             bits from ring halves and the four-lane rotation
-cd_upk_rdr (RSP)     11,071        1,688         8,733      1,170      the same, and the R header register and select
-cd_upk_rdr (RD)      7,960         1,176         2,806      529        ring of four slots, one output lane
-cd_upk_bq            1,267         32            1,267      32         one 64 x 330 RAM (six ``fakeregfile_64x64`` tiles)
-whole unit           106,124       14,322        85,416     11,780
+cd_upk_buf           32,756        1,721         19,381     1,721      link table (1,536 flops) with six 192-way lookups, and the
+                                                                       three-way row select in front of each reader
+cd_upk_rdr (each)    9,220         1,557         7,440      1,560      ring of eight slots (1,024 flops) and output beat (512 flops),
+                                                                       in each of the WR, RSP, ST and RAW readers
+cd_upk_rdr (RD)      9,220         1,557         5,398      1,176      the same ring, one output lane
+cd_upk_bq            23,207        5,064         1,200      32         four banks of 16 x 82 flops before, now one 64 x 330 RAM
+                                                                       (six ``fakeregfile_64x64`` tiles)
 ===================  ============  ============  =========  =========  =============================================================
 
-Two runs on the way missed 480 MHz. The first came to 97,605 cells and missed by 474.1 ps at 340 endpoints. The consumer's ready ran through the room check and the arbiter into the read address and on into the decode of the free-row mask. The room is now worked out with and without a take, the ready picks one, and the round-robin pointer is kept as a mask. The second run came to 91,722 cells and missed by 135.7 ps at a register that kept the read address. The address net drives all 24 SRAM tiles, and one gate with a fanout of 25 took 786 ps there. That register is gone, because the row read in a cycle is also the head register of its class in the next cycle. In the final run the read address of the tiles has 138.4 ps of slack.
-
-The reader outputs now leave the unit through logic. In the final run the message beats are known 1,341 ps after the clock edge (117.0 ps inside the port budget of 70 percent), ``last`` at 1,309 ps and ``valid`` at 848 ps. The consumers in cd_axs, cd_axm and cd_stm see their inputs later than from the registers before. ``cd_top`` has not been synthesized with this cd_upk.
-
-The rest does not come down without another architecture. The parser holds 3,968 flops in staging rows and the write queue, because rows of several classes can fill in one beat and the SRAM has one write port. Each reader needs a ring of eight slots to take a row a cycle while its consumer takes four slots a cycle, and its beat can start at any slot, so the beat is a select of six terms per bit. To reach 60,000 cells, the receive SRAM would need a write port per row of tiles, so that full rows go straight from the staging rows into the SRAM without a write queue, and the readers would need rings shared between classes. Both change the arbitration and the bounds that the checker asserts, and neither was tried.
+With ``make synth UNIT=cd_upk`` the unit now comes to 121,062 cells with a worst slack of 88.2 ps and no failing endpoint (see the table above). The first pipelined version, before the one-hot selects, came to 142,206 cells with 56.6 ps. That is still above the 60,000 cells that one layout run can take on these machines. Every sub-block is below it, so the unit fits if its sub-blocks are laid out on their own, but the flow only lays out a block with its own ``rtl/<unit>/<unit>.f``. The next step for the whole unit is one link-table lookup after the read grant in place of one per class, which puts the lookup behind the arbitration and needs its own timing check. The staging rows, the write queue, the reader rings and the output beats are flops the architecture needs (about 12,000 of them), so a unit of 60,000 cells needs an architecture with fewer of them, for example rings shared between classes.
 
 Cells of cd_lan
 ---------------
@@ -312,12 +299,12 @@ cd_rtx     42,407        15               ``rtx_upk_data``, ``rtx_lan_data``    
 cd_stm     72,954        26               ``m_axis_tdata``, ``m_flit_data``,              pass
                                           ``stm_pck_st_data``, ``stm_pck_raw_data``
                                           and the next-beat data
-cd_upk     92,479        34               the message ``_data`` outputs                   pass
+cd_upk     118,404       34               the message ``_data`` outputs                   pass
 =========  ============  ===============  ==============================================  ======
 
 To see that the check does catch X, we ran the cd_crd testbench once with both resets held high from time zero. Seven of its nine checked outputs were X, as expected for flops that never see a reset.
 
-Earlier runs of cd_axm, cd_stm and cd_rtx failed on narrow fields that stayed X behind a valid that was known and low: the AR, AW and W fields of cd_axm, the ``m_axis`` sideband of cd_stm, the count, last and length of the R and ST message builders, and the received credit fields of cd_rtx. Each of them is now reset or zeroed while its valid is low. The rows of cd_pck, cd_axs, cd_axm, cd_stm and cd_rtx were run on the merged tree of this round, and those of the five small units after their own last change (cd_pwr once more after its last one). The cd_upk row is from its new receive buffer and readers, with ``make gate`` reusing the netlist of ``make synth UNIT=cd_upk``.
+Earlier runs of cd_axm, cd_stm and cd_rtx failed on narrow fields that stayed X behind a valid that was known and low: the AR, AW and W fields of cd_axm, the ``m_axis`` sideband of cd_stm, the count, last and length of the R and ST message builders, and the received credit fields of cd_rtx. Each of them is now reset or zeroed while its valid is low. The rows of cd_pck, cd_axs, cd_axm, cd_stm, cd_rtx and cd_upk were run on the merged tree of this round, and those of the five small units after their own last change (cd_pwr once more after its last one).
 
 The first cd_axs run failed on the R and B fields and on the count, last and length of ``axs_pck_wr``, the same kind of field. A later run, with the R and B fields zeroed but the AW numbers of the write table still in flops without reset, also had ``s_axi_bvalid``, ``axs_pwr_idle`` and ``axs_reg_slverr`` at X. We did not trace that X to its cell. The AW numbers were the only state without reset in front of the write drain's start condition, where each was masked by the busy bit of its tag, and the cell models do not always resolve such a mask. The flags that replaced them have a reset, and the run in the table passes.
 

@@ -12,8 +12,8 @@ Module          Job
 cd_upk_prs      registers each beat with its slot decode, walks the slots, packs them into per-class
                 staging rows, write queue
 cd_upk_hdr      decodes a header slot into its kind, side slots, data beats and length
-cd_upk_buf      receive SRAM, per-class row lists, free-row mask, read arbitration
-cd_upk_rdr      one per class: ring of eight slots (four for RD) and message beat sequencing
+cd_upk_buf      receive SRAM, per-class row lists, free list, read arbitration
+cd_upk_rdr      one per class: ring of eight slots and message beat sequencing
 cd_upk_bq       64-response B queue in one RAM
 ==============  ====================================================================================
 
@@ -40,25 +40,23 @@ The write queue holds up to four full rows and takes up to four in one cycle (on
 Rows, lists and credits
 -----------------------
 
-A row is allocated when it leaves the write queue. A mask of 192 bits marks the free rows, and the lowest free row is found by a tree of four-way priority picks (48 groups of four rows, then 12, 3 and 1). An allocation clears the bit of the row it takes, and a read sets the bit of its row one cycle later, so that the read address, which drives every SRAM tile, does not also drive the mask. The per-class row lists share one 192-entry link table in flops. Appending links the new row behind the class tail, and nothing walks a list.
-
-A class read in back-to-back cycles needs the next row of its list at once. A class that is read keeps the row it read in its head register and is flagged, and in the next cycle it takes its head from the link of that row, so the table is looked up once, at an address made of registers, and the lookup runs beside the arbitration instead of behind it. Every other class takes its head from its own register. For example, when RSP is read in cycles 10 and 11, the head used in cycle 11 is the link of the row read in cycle 10. When the row read is the last of its list and a new row of the class is written in the same cycle, the link of the row read is written too, so the same lookup finds the new row.
+A row is allocated when it leaves the write queue. Rows never used since the last link initialisation are handed out from a counter, and freed rows from a free list. The free list and the per-class row lists share one 192-entry link table, kept in flops and read combinationally, because a class read in back-to-back cycles needs the next row of its list in the same cycle. Appending links the new row behind the class tail, and nothing walks a list.
 
 The parser counts the rows started per class (modulo 256) and compares that count with ``crd_upk_limit`` whenever a slot starts a new row. A start when the count already equals the limit is an arrival beyond the grant.
 
-One row is read per cycle for the five readers, in round robin among the classes whose list is not empty and whose reader has room for four more slots. The room check sees only registered state and the consumer's ready: the reader's occupancy, plus the slots of a row landing this cycle for that class, minus the beat the reader hands out this cycle. The room is worked out both with and without that beat, and the ready only picks one, because it arrives late in the cycle. A class with rows in the SRAM gets slots from nothing but a landing read, so no staging take enters the check, and the arbitration never waits on the staging logic. A row is freed, and ``upk_crd_row_free`` pulses for its class one cycle later, in the cycle it is read. Its slots then live in the reader until the consumer takes them.
+One row is read per cycle for the five readers, in round robin among the classes whose list is not empty and whose reader has room for four more slots. The room check sees only registered state and the consumer's ready: the reader's occupancy, plus the slots of a row landing this cycle for that class, minus the beat the reader hands out this cycle. A class with rows in the SRAM gets slots from nothing but a landing read, so no staging take enters the check, and the arbitration never waits on the staging logic. A row is freed, and ``upk_crd_row_free`` pulses for its class one cycle later, in the cycle it is read. Its slots then live in the reader until the consumer takes them.
 
 The head row of a class does not always come from the SRAM. When the class has no row in the SRAM and none in the write queue, its reader takes new slots straight from the staging row. When the head of the write queue is the class's oldest row, the reader takes its slots in the cycle the row is written to the SRAM. A row of the class further back in the write queue waits until it reaches the head. A count of slots taken from the head row makes sure that the later SRAM read of the same row skips them. A staging row whose slots have all been delivered stays allocated until more slots of its class fill it, because the sender counts exactly those slots against its grant.
 
 Readers
 -------
 
-Each reader keeps up to eight slots in a ring, and ring entry ``e`` holds row lane ``e mod 4``. A class's slots reach its reader densely and in order, so a row always comes in at the lane of the ring's write pointer and is written without rotation (the checker asserts this). Each output beat takes what it needs from the front of the ring, new slots included: the header alone (``cnt`` 1, ``first``), then side slots up to four a beat, then data beats of exactly four slots, with ``last`` on the final beat. Each row lane first picks its ring half and the beat then rotates the four lanes, which realigns slots from row positions to message positions. The beat is not registered. ``valid`` is high while the ring and the slots arriving in the cycle hold what the beat needs, and the slots leave when the consumer is ready, so a ready consumer gets one beat per cycle once the rows are buffered, a 65-slot ST message included. While the consumer stalls, the slots of the beat stay at the front of the ring and the beat does not change. The RD reader has a ring of four slots, because at one AR a cycle it takes a row every four cycles, and a row read when its ring is empty lands in time for the next AR. The RD reader only ever sends one-slot AR messages, so it keeps output lane 0 alone and drives the other lanes to zero. The RSP reader sends the R header on ``upk_axs_rsp_hdr`` beside the first data beat instead of on a beat of its own. It waits until five slots are in reach and then hands out the header and four data slots in one beat (``cnt`` 4, ``first``), so an R message of four beats takes four cycles. The header is copied into a register as the first beat leaves and is held there for the rest of the message.
+Each reader keeps up to eight slots in a ring. A row comes in with its first lane and slot count, and its lanes are rotated by the first lane minus the write pointer, so that lane ``l`` of the rotated row belongs in ring entries ``l`` and ``l + 4``. Each output beat takes what it needs from the front of the ring, new slots included: the header alone (``cnt`` 1, ``first``), then side slots up to four a beat, then data beats of exactly four slots, with ``last`` on the final beat. This realigns slots from row positions to message positions. The output is a register loaded when it is empty or taken, so a ready consumer gets one beat per cycle once the rows are buffered, a 65-slot ST message included. The RD reader only ever sends one-slot AR messages, so it keeps output lane 0 alone and drives the other lanes to zero. The RSP reader sends the R header on ``upk_axs_rsp_hdr`` beside the first data beat instead of on a beat of its own. It waits until five slots are in reach and then hands out the header and four data slots in one beat (``cnt`` 4, ``first``), so an R message of four beats takes four cycles.
 
 =======================  ===========================================================
 Path                     Latency on an idle link
 =======================  ===========================================================
-AR to ``upk_axm_rd_*``   valid two cycles after the beat that carries the AR
+AR to ``upk_axm_rd_*``   valid three cycles after the beat that carries the AR
 B to ``upk_axs_b_*``     valid four cycles after the beat
 credit-release LM        ``upk_crd_lm_valid`` two cycles after the beat
 width LM                 ``upk_trn_wlm_valid`` two cycles after the beat
@@ -94,7 +92,7 @@ No free row when a full row is written         cannot happen while the grants st
 
 The first fatal error pulses ``upk_reg_proto_err`` and ``upk_trn_fatal_err`` once, and cd_trn then takes the link down as a DISABLE would, sending LINK_DOWN to the partner. After that we report nothing more, not even an unknown opcode, until ``trn_link_init``. Beats already accepted by cd_rtx keep arriving for a few cycles after the error and are dropped like the first, so logging each of them would keep CD_ERR_STS.PROTO from ever being cleared. An unknown opcode on its own is not fatal and pulses ``upk_reg_proto_err`` once per flit that carries it.
 
-``trn_link_init`` clears the parser, staging rows, write queue, lists, free-row mask, readers and B queue in one cycle. Beats that arrive in that cycle are ignored, and so are the beats still in the parser stages, because their slots would have been cleared with the rows.
+``trn_link_init`` clears the parser, staging rows, write queue, lists, free list, readers and B queue in one cycle. Beats that arrive in that cycle are ignored, and so are the beats still in the parser stages, because their slots would have been cleared with the rows.
 
 Width LM
 --------
@@ -104,4 +102,4 @@ A width LM (subtype 2) is passed to cd_trn on ``upk_trn_wlm_valid`` with its wid
 Verification
 ------------
 
-The unit testbench (``dv/unit/cd_upk``) drives flits built by its own packer model with every opcode, messages that continue into the next flit, flits ended early by a zero opcode and back-to-back flits. Consumers apply random backpressure, and grants follow the rows freed. Every message is checked beat by beat against the model in class order, B responses and summed credit LMs in order, and row frees against the full rows that arrived. The test also resets the link domain and pulses ``trn_link_init`` under traffic, measures the AR latency four times (so one AR completes a staging row) against the two cycles above and the ST 65-slot burst, and checks that three RAW messages beyond the grant, and 68 B responses against a queue of 64, each raise ``upk_reg_proto_err`` and ``upk_trn_fatal_err`` exactly once. The bound checker ``cd_upk_chk`` asserts the handshake rules, the write queue and B queue bounds, row allocation, and that the slots handed to a reader fit in its ring, come from one source and start at the ring's write lane.
+The unit testbench (``dv/unit/cd_upk``) drives flits built by its own packer model with every opcode, messages that continue into the next flit, flits ended early by a zero opcode and back-to-back flits. Consumers apply random backpressure, and grants follow the rows freed. Every message is checked beat by beat against the model in class order, B responses and summed credit LMs in order, and row frees against the full rows that arrived. The test also resets the link domain and pulses ``trn_link_init`` under traffic, measures the AR latency four times (so one AR completes a staging row) against the three cycles above and the ST 65-slot burst, and checks that three RAW messages beyond the grant, and 68 B responses against a queue of 64, each raise ``upk_reg_proto_err`` and ``upk_trn_fatal_err`` exactly once. The bound checker ``cd_upk_chk`` asserts the handshake rules, the write queue and B queue bounds, row allocation, and that the slots handed to a reader fit in its ring and come from one source.

@@ -40,12 +40,10 @@ module cd_upk_buf (
   localparam [OFFS_W-1:0] ROW_DONE = SLOTS[OFFS_W-1:0];
   localparam integer OCC_W = UPK_RDR_OCC_W;
   localparam integer CNT_W = UPK_ROW_CNT_W;
+  localparam [ADDR_W-1:0] LAST_FRESH = ROWS[ADDR_W-1:0];
   localparam integer LAST_CLASS_I = CLASSES - 1;
   localparam [2:0] LAST_CLASS = LAST_CLASS_I[2:0];
   localparam [4:0] RDR_SLOTS = UPK_RDR_SLOTS[4:0];
-  localparam [4:0] RDR_SLOTS_ONE = UPK_RDR_SLOTS_ONE[4:0];
-  localparam [OCC_W-1:0] RDR_SPARE = UPK_RDR_SLOTS[OCC_W-1:0] - SLOTS[OCC_W-1:0];
-  localparam [OCC_W-1:0] RDR_SPARE_ONE = UPK_RDR_SLOTS_ONE[OCC_W-1:0] - SLOTS[OCC_W-1:0];
 
   integer                      c;
 
@@ -58,69 +56,24 @@ module cd_upk_buf (
   reg     [ CLASSES*CNT_W-1:0] buf_cnt_q;
   reg     [CLASSES*OFFS_W-1:0] buf_offset_q;
 
-  // Free rows, one bit each
-  reg     [          ROWS-1:0] buf_free_q;
+  // Free rows: never used since init, then the free list
+  reg     [        ADDR_W-1:0] buf_fresh_q;
+  reg     [        ADDR_W-1:0] buf_free_head_q;
+  reg     [        ADDR_W-1:0] buf_free_tail_q;
+  reg     [         CNT_W-1:0] buf_free_cnt_q;
 
   // Read in flight
   reg                          buf_rd_busy_q;
   reg     [               2:0] buf_rd_cls_q;
   reg     [        OFFS_W-1:0] buf_rd_skip_q;
 
-  // Allocate the lowest free row for the write queue head. The search is a
-  // tree of four-way priority picks, 48 groups, then 12, 3 and 1.
-  localparam integer G0 = ROWS / 4;
-  localparam integer G1 = G0 / 4;
-  localparam integer G2 = G1 / 4;
-
-  reg     [          G0-1:0] free_any0;
-  reg     [        2*G0-1:0] free_idx0;
-  reg     [          G1-1:0] free_any1;
-  reg     [        4*G1-1:0] free_idx1;
-  reg     [          G2-1:0] free_any2;
-  reg     [        6*G2-1:0] free_idx2;
-  reg                        alloc_ok;
-  reg     [      ADDR_W-1:0] alloc_row;
-  integer                    g;
-  integer                    q;
-
-  always @(*) begin
-    for (g = 0; g < G0; g = g + 1) begin
-      free_any0[g] = |buf_free_q[4*g+:4];
-      free_idx0[2*g+:2] = 2'd0;
-      for (q = 3; q >= 0; q = q - 1) begin
-        if (buf_free_q[4*g+q]) begin
-          free_idx0[2*g+:2] = q[1:0];
-        end
-      end
-    end
-    for (g = 0; g < G1; g = g + 1) begin
-      free_any1[g] = |free_any0[4*g+:4];
-      free_idx1[4*g+:4] = 4'd0;
-      for (q = 3; q >= 0; q = q - 1) begin
-        if (free_any0[4*g+q]) begin
-          free_idx1[4*g+:4] = {q[1:0], free_idx0[2*(4*g+q)+:2]};
-        end
-      end
-    end
-    for (g = 0; g < G2; g = g + 1) begin
-      free_any2[g] = |free_any1[4*g+:4];
-      free_idx2[6*g+:6] = 6'd0;
-      for (q = 3; q >= 0; q = q - 1) begin
-        if (free_any1[4*g+q]) begin
-          free_idx2[6*g+:6] = {q[1:0], free_idx1[4*(4*g+q)+:4]};
-        end
-      end
-    end
-    alloc_ok  = |free_any2;
-    alloc_row = {ADDR_W{1'b0}};
-    for (q = G2 - 1; q >= 0; q = q - 1) begin
-      if (free_any2[q]) begin
-        alloc_row = {q[1:0], free_idx2[6*q+:6]};
-      end
-    end
-  end
-
-  wire wr_en = buf_wq_valid && alloc_ok;
+  // Allocate a row for the write queue head
+  wire                         fresh_left = (buf_fresh_q != LAST_FRESH);
+  wire                         free_left = (buf_free_cnt_q != {CNT_W{1'b0}});
+  wire                         alloc_ok = fresh_left || free_left;
+  wire                         alloc_list = buf_wq_valid && !fresh_left && free_left;
+  wire    [        ADDR_W-1:0] alloc_row = fresh_left ? buf_fresh_q : buf_free_head_q;
+  wire                         wr_en = buf_wq_valid && alloc_ok;
 
   assign buf_wq_pop = buf_wq_valid;
 
@@ -128,89 +81,47 @@ module cd_upk_buf (
   reg     [CLASSES-1:0] rd_req;
   reg     [CLASSES-1:0] rd_grant;
   reg     [        2:0] rd_cls;
+  reg     [        2:0] buf_rr_q;
   reg                   rd_found;
-  reg     [CLASSES-1:0] buf_rr_mask_q;
+  integer               step;
+  integer               cand;
 
   // A row read now lands next cycle, so the reader must keep room for four
   // slots. For a class with rows in the SRAM only a landing read brings it
   // slots, so its take this cycle follows from registered state and ready.
-  // The room is worked out both ways and the consumer's ready picks one, so
-  // that ready, which arrives late, only passes a select and the arbiter.
   reg     [  OCC_W-1:0] rdr_view;
-  reg     [  OCC_W-1:0] rdr_left;
-  reg     [  OCC_W-1:0] rdr_spare;
-  reg     [CLASSES-1:0] room_take;
-  reg     [CLASSES-1:0] room_hold;
-  reg     [CLASSES-1:0] rd_ask_hi;
-  reg     [CLASSES-1:0] rd_pick_hi;
-  reg     [CLASSES-1:0] rd_pick_all;
-  reg                   rd_any_hi;
+  reg     [        2:0] rdr_take;
+  reg     [CLASSES-1:0] rdr_room;
 
   always @(*) begin
     for (c = 0; c < CLASSES; c = c + 1) begin
-      rdr_spare = (c[2:0] == CD_CLASS_RD) ? RDR_SPARE_ONE : RDR_SPARE;
       rdr_view = buf_rdr_occ[c*OCC_W+:OCC_W];
       if (buf_rd_busy_q && buf_rd_cls_q == c[2:0]) begin
         rdr_view = rdr_view + {1'b0, ROW_DONE - buf_rd_skip_q};
       end
-      rdr_left = (rdr_view >= {1'b0, buf_rdr_need[c*3+:3]}) ?
-          rdr_view - {1'b0, buf_rdr_need[c*3+:3]} : rdr_view;
-      room_take[c] = (buf_cnt_q[c*CNT_W+:CNT_W] != {CNT_W{1'b0}}) && (rdr_left <= rdr_spare);
-      room_hold[c] = (buf_cnt_q[c*CNT_W+:CNT_W] != {CNT_W{1'b0}}) && (rdr_view <= rdr_spare);
+      rdr_take = (buf_rdr_free[c] && rdr_view >= {1'b0, buf_rdr_need[c*3+:3]}) ?
+          buf_rdr_need[c*3+:3] : 3'd0;
+      rdr_room[c] = (rdr_view - {1'b0, rdr_take} <= {1'b0, ROW_DONE});
+      rd_req[c] = (buf_cnt_q[c*CNT_W+:CNT_W] != {CNT_W{1'b0}}) && rdr_room[c];
     end
-    rd_req = (buf_rdr_free & room_take) | (~buf_rdr_free & room_hold);
-
-    // Lowest request at or above the round-robin pointer, else the lowest
-    rd_ask_hi = rd_req & buf_rr_mask_q;
-    rd_any_hi = |rd_ask_hi;
-    for (c = 0; c < CLASSES; c = c + 1) begin
-      rd_pick_hi[c] = rd_ask_hi[c];
-      rd_pick_all[c] = rd_req[c];
-      for (q = 0; q < c; q = q + 1) begin
-        if (rd_ask_hi[q]) begin
-          rd_pick_hi[c] = 1'b0;
-        end
-        if (rd_req[q]) begin
-          rd_pick_all[c] = 1'b0;
-        end
-      end
-    end
-    rd_grant = rd_any_hi ? rd_pick_hi : rd_pick_all;
-    rd_found = |rd_req;
+    rd_grant = {CLASSES{1'b0}};
     rd_cls   = 3'd0;
-    for (c = 0; c < CLASSES; c = c + 1) begin
-      if (rd_grant[c]) begin
-        rd_cls = c[2:0];
+    rd_found = 1'b0;
+    for (step = 0; step < CLASSES; step = step + 1) begin
+      cand = {29'd0, buf_rr_q} + step;
+      if (cand >= CLASSES) begin
+        cand = cand - CLASSES;
       end
-    end
-  end
-
-  // Head rows. A class read last cycle keeps the row it read in its head
-  // register and moves on through the link of that row, so the table needs
-  // one lookup only, at an address made of registers. The read address itself
-  // drives every tile and is not registered again.
-  reg  [      CLASSES-1:0] buf_popped_q;
-  reg  [       ADDR_W-1:0] last_row;
-  reg  [CLASSES*ADDR_W-1:0] head_now;
-  reg  [       ADDR_W-1:0] rd_row;
-  wire [       ADDR_W-1:0] link_next = buf_next_q[last_row];
-
-  always @(*) begin
-    last_row = {ADDR_W{1'b0}};
-    for (c = 0; c < CLASSES; c = c + 1) begin
-      last_row = last_row | ({ADDR_W{buf_popped_q[c]}} & buf_head_q[c*ADDR_W+:ADDR_W]);
-    end
-  end
-
-  always @(*) begin
-    rd_row = {ADDR_W{1'b0}};
-    for (c = 0; c < CLASSES; c = c + 1) begin
-      head_now[c*ADDR_W+:ADDR_W] = buf_popped_q[c] ? link_next : buf_head_q[c*ADDR_W+:ADDR_W];
-      rd_row = rd_row | ({ADDR_W{rd_grant[c]}} & head_now[c*ADDR_W+:ADDR_W]);
+      if (!rd_found && rd_req[cand]) begin
+        rd_found = 1'b1;
+        rd_grant[cand] = 1'b1;
+        rd_cls = cand[2:0];
+      end
     end
   end
 
   wire              rd_en = rd_found;
+  wire [ADDR_W-1:0] rd_row = buf_head_q[rd_cls*ADDR_W+:ADDR_W];
   wire [ ROW_W-1:0] rd_data;
 
   cd_ram_1r1w #(
@@ -227,31 +138,49 @@ module cd_upk_buf (
       .rd_data(rd_data)
   );
 
-  // A row read is free from the next cycle, so that the late read address
-  // does not reach the mask. It is never the row allocated in that cycle.
+  // Free list update; a row read now is freed now
+  wire free_push = rd_en;
+  wire free_reuse_head = (buf_free_cnt_q == {CNT_W{1'b0}}) ||
+      (buf_free_cnt_q == {{(CNT_W - 1) {1'b0}}, 1'b1} && alloc_list);
+
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      buf_free_q <= {ROWS{1'b1}};
+      buf_fresh_q     <= {ADDR_W{1'b0}};
+      buf_free_head_q <= {ADDR_W{1'b0}};
+      buf_free_tail_q <= {ADDR_W{1'b0}};
+      buf_free_cnt_q  <= {CNT_W{1'b0}};
     end else if (buf_init) begin
-      buf_free_q <= {ROWS{1'b1}};
+      buf_fresh_q     <= {ADDR_W{1'b0}};
+      buf_free_head_q <= {ADDR_W{1'b0}};
+      buf_free_tail_q <= {ADDR_W{1'b0}};
+      buf_free_cnt_q  <= {CNT_W{1'b0}};
     end else begin
-      for (g = 0; g < ROWS; g = g + 1) begin
-        if (buf_rd_busy_q && last_row == g[ADDR_W-1:0]) begin
-          buf_free_q[g] <= 1'b1;
-        end else if (wr_en && alloc_row == g[ADDR_W-1:0]) begin
-          buf_free_q[g] <= 1'b0;
-        end
+      if (buf_wq_valid && fresh_left) begin
+        buf_fresh_q <= buf_fresh_q + 1'b1;
       end
+      if (free_push && free_reuse_head) begin
+        buf_free_head_q <= rd_row;
+      end else if (alloc_list) begin
+        buf_free_head_q <= buf_next_q[buf_free_head_q];
+      end
+      if (free_push) begin
+        buf_free_tail_q <= rd_row;
+      end
+      buf_free_cnt_q <= buf_free_cnt_q + {{(CNT_W - 1) {1'b0}}, free_push}
+          - {{(CNT_W - 1) {1'b0}}, alloc_list};
     end
   end
 
-  // Links: append to the class tail
+  // Links: append to the class tail and to the free tail, never the same row
   wire [ADDR_W-1:0] wr_tail = buf_tail_q[buf_wq_class*ADDR_W+:ADDR_W];
   wire wr_link = wr_en && (buf_cnt_q[buf_wq_class*CNT_W+:CNT_W] != {CNT_W{1'b0}});
 
   always @(posedge lclk) begin
     if (wr_link) begin
       buf_next_q[wr_tail] <= alloc_row;
+    end
+    if (free_push && !free_reuse_head) begin
+      buf_next_q[buf_free_tail_q] <= rd_row;
     end
   end
 
@@ -273,36 +202,34 @@ module cd_upk_buf (
           !(buf_rd_busy_q && buf_rd_cls_q == c[2:0]);
       stg_take[c] = head_here && buf_pend_zero[c] &&
           ({1'b0, buf_stg_fill[c*FILL_W+:FILL_W]} > buf_offset_q[c*OFFS_W+:OFFS_W]) &&
-          ({1'b0, buf_rdr_occ[c*OCC_W+:OCC_W]} + {2'd0, stg_avail} <= ((c[2:0] == CD_CLASS_RD) ? RDR_SLOTS_ONE : RDR_SLOTS));
+          ({1'b0, buf_rdr_occ[c*OCC_W+:OCC_W]} + {2'd0, stg_avail} <= RDR_SLOTS);
       wq_take[c] = head_here && buf_wq_valid && buf_wq_class == c[2:0] &&
           (buf_offset_q[c*OFFS_W+:OFFS_W] != ROW_DONE) &&
-          ({1'b0, buf_rdr_occ[c*OCC_W+:OCC_W]} + {2'd0, wq_avail} <= ((c[2:0] == CD_CLASS_RD) ? RDR_SLOTS_ONE : RDR_SLOTS));
+          ({1'b0, buf_rdr_occ[c*OCC_W+:OCC_W]} + {2'd0, wq_avail} <= RDR_SLOTS);
     end
   end
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       buf_head_q    <= {CLASSES * ADDR_W{1'b0}};
-      buf_popped_q  <= {CLASSES{1'b0}};
       buf_tail_q    <= {CLASSES * ADDR_W{1'b0}};
       buf_cnt_q     <= {CLASSES * CNT_W{1'b0}};
       buf_offset_q  <= {CLASSES * OFFS_W{1'b0}};
       buf_rd_busy_q <= 1'b0;
       buf_rd_cls_q  <= 3'd0;
       buf_rd_skip_q <= {OFFS_W{1'b0}};
-      buf_rr_mask_q <= {CLASSES{1'b1}};
+      buf_rr_q      <= 3'd0;
       buf_row_free  <= {CLASSES{1'b0}};
       buf_err       <= 1'b0;
     end else if (buf_init) begin
       buf_head_q    <= {CLASSES * ADDR_W{1'b0}};
-      buf_popped_q  <= {CLASSES{1'b0}};
       buf_tail_q    <= {CLASSES * ADDR_W{1'b0}};
       buf_cnt_q     <= {CLASSES * CNT_W{1'b0}};
       buf_offset_q  <= {CLASSES * OFFS_W{1'b0}};
       buf_rd_busy_q <= 1'b0;
       buf_rd_cls_q  <= 3'd0;
       buf_rd_skip_q <= {OFFS_W{1'b0}};
-      buf_rr_mask_q <= {CLASSES{1'b1}};
+      buf_rr_q      <= 3'd0;
       buf_row_free  <= {CLASSES{1'b0}};
       buf_err       <= 1'b0;
     end else begin
@@ -310,13 +237,12 @@ module cd_upk_buf (
         if (wr_en && buf_wq_class == c[2:0]) begin
           buf_tail_q[c*ADDR_W+:ADDR_W] <= alloc_row;
         end
-        // A row written behind the one read now is found through its link
-        if (wr_en && buf_wq_class == c[2:0] && buf_cnt_q[c*CNT_W+:CNT_W] == {CNT_W{1'b0}}) begin
+        if (wr_en && buf_wq_class == c[2:0] &&
+            (buf_cnt_q[c*CNT_W+:CNT_W] == {CNT_W{1'b0}} ||
+             (buf_cnt_q[c*CNT_W+:CNT_W] == {{(CNT_W - 1) {1'b0}}, 1'b1} && rd_grant[c]))) begin
           buf_head_q[c*ADDR_W+:ADDR_W] <= alloc_row;
-          buf_popped_q[c] <= 1'b0;
-        end else begin
-          buf_head_q[c*ADDR_W+:ADDR_W] <= head_now[c*ADDR_W+:ADDR_W];
-          buf_popped_q[c] <= rd_grant[c];
+        end else if (rd_grant[c]) begin
+          buf_head_q[c*ADDR_W+:ADDR_W] <= buf_next_q[buf_head_q[c*ADDR_W+:ADDR_W]];
         end
         buf_cnt_q[c*CNT_W+:CNT_W] <= buf_cnt_q[c*CNT_W+:CNT_W]
             + {{(CNT_W - 1) {1'b0}}, wr_en && buf_wq_class == c[2:0]}
@@ -333,7 +259,7 @@ module cd_upk_buf (
       if (rd_en) begin
         buf_rd_cls_q  <= rd_cls;
         buf_rd_skip_q <= buf_offset_q[rd_cls*OFFS_W+:OFFS_W];
-        buf_rr_mask_q <= (rd_cls == LAST_CLASS) ? {CLASSES{1'b1}} : ~((rd_grant << 1) - 1'b1);
+        buf_rr_q      <= (rd_cls == LAST_CLASS) ? 3'd0 : rd_cls + 3'd1;
       end
       buf_row_free <= rd_grant;
       buf_err      <= buf_wq_valid && !alloc_ok;

@@ -29,11 +29,6 @@ module cd_upk_chk (
   localparam int CLASSES = 5;
   localparam int CLASS_RSP = 2;
 
-  // Ring of the RD reader is half the others
-  function automatic logic [4:0] ring_size(int c);
-    return (c == 0) ? 5'd4 : 5'd8;
-  endfunction
-
   default clocking cb @(posedge lclk);
   endclocking
   default disable iff (!lrst_n || trn_link_init);
@@ -66,24 +61,15 @@ module cd_upk_chk (
     a_first_alone :
     assert property (upk_out_valid[c] && upk_out_first[c] |-> upk_out_cnt[c*3+:3] == (c == CLASS_RSP ? 3'd4 : 3'd1));
     a_occ_bound :
-    assert property (upk_rdr_occ[c*4+:4] <= ring_size(c));
+    assert property (upk_rdr_occ[c*4+:4] <= 4'd8);
 
     // New slots must fit in the ring, and come from one source
     a_ring_fit :
-    assert property ({1'b0, upk_rdr_occ[c*4+:4]} + {2'b00, u_buf.buf_in_cnt[c*3+:3]} <= ring_size(c));
+    assert property ({1'b0, upk_rdr_occ[c*4+:4]} + {2'b00, u_buf.buf_in_cnt[c*3+:3]} <= 5'd8);
     a_one_source :
     assert property (!(u_buf.wq_take[c] && u_buf.stg_take[c]) &&
                      !((u_buf.wq_take[c] || u_buf.stg_take[c]) &&
                        u_buf.buf_rd_busy_q && u_buf.buf_rd_cls_q == c));
-    // Slots arrive dense, so a row lands at the ring's write lane
-    a_lane_kept :
-    assert property (u_buf.buf_in_cnt[c*3+:3] == 3'd0 ||
-                     u_buf.buf_in_skip[c*2+:2] == g_rdr[c].u_rdr.wr_ptr[1:0]);
-    // The last flag of a header beat is decoded apart from the beat counts
-    a_hdr_last :
-    assert property (upk_out_valid[c] && g_rdr[c].u_rdr.rdr_phase_q == 2'd0 |->
-                     upk_out_last[c] == (g_rdr[c].u_rdr.hdr_side == 4'd0 &&
-                                         g_rdr[c].u_rdr.hdr_beats == (c == CLASS_RSP ? 5'd1 : 5'd0)));
     a_rd_single :
     assert property (c != 0 || !upk_out_valid[c] || upk_out_cnt[c*3+:3] == 3'd1);
 

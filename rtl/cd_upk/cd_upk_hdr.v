@@ -1,5 +1,4 @@
-// Message header decode: kind, side slots, data beats and length in slots,
-// and whether the message ends with the header or with its first data beat
+// Message header decode: kind, side slots, data beats and length in slots
 
 module cd_upk_hdr (
     input  wire [127:0] hdr_slot,
@@ -8,9 +7,7 @@ module cd_upk_hdr (
     output reg  [  3:0] hdr_side,
     output reg  [  4:0] hdr_beats,
     output wire [  6:0] hdr_len,
-    output wire [  2:0] hdr_nrsp,
-    output reg          hdr_end0,
-    output reg          hdr_end1
+    output wire [  2:0] hdr_nrsp
 );
 
   `include "cd_flit_defs.vh"
@@ -76,39 +73,6 @@ module cd_upk_hdr (
       end
       CD_OP_LM: hdr_kind = UPK_KIND_LM;
       default:  hdr_known = 1'b0;
-    endcase
-  end
-
-  // Both end flags straight from the fields, without the beat sums, because
-  // a reader's last flag leaves the unit unregistered
-  wire aw_one = !hdr_slot[CD_AW_SIDE_BIT] && hdr_slot[CD_AW_BEATS_LSB+:4] == 4'd0;
-  wire wc_one = !hdr_slot[CD_WC_SIDE_BIT] && hdr_slot[CD_WC_BEATS_LSB+:4] == 4'd0;
-  wire st_one = !hdr_slot[CD_ST_SIDE_BIT] && hdr_slot[CD_ST_BEATS_LSB+:4] == 4'd0;
-  wire r_one = hdr_slot[CD_R_NSEG_LSB+:2] == 2'd0 &&
-      hdr_slot[CD_R_SEG_LSB+CD_RSEG_BEATS_LSB+:4] == 4'd0;
-
-  always @(*) begin
-    hdr_end0 = 1'b1;
-    hdr_end1 = 1'b0;
-    case (hdr_op)
-      CD_OP_AW: begin
-        hdr_end0 = 1'b0;
-        hdr_end1 = aw_one;
-      end
-      CD_OP_WC: begin
-        hdr_end0 = 1'b0;
-        hdr_end1 = wc_one;
-      end
-      CD_OP_R: begin
-        hdr_end0 = 1'b0;
-        hdr_end1 = r_one;
-      end
-      CD_OP_ST: begin
-        hdr_end0 = 1'b0;
-        hdr_end1 = st_one;
-      end
-      CD_OP_RAW: hdr_end0 = 1'b0;
-      default: ;
     endcase
   end
 

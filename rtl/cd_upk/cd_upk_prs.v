@@ -59,8 +59,6 @@ module cd_upk_prs (
       wire [3:0] side_unused;
       wire [4:0] beats_unused;
       wire [2:0] nrsp_unused;
-      wire       end0_unused;
-      wire       end1_unused;
 
       cd_upk_hdr u_hdr (
           .hdr_slot (prs_in_data[gs*CD_SLOT_W+:CD_SLOT_W]),
@@ -69,9 +67,7 @@ module cd_upk_prs (
           .hdr_side (side_unused),
           .hdr_beats(beats_unused),
           .hdr_len  (hdr_len[gs*LEN_W+:LEN_W]),
-          .hdr_nrsp (nrsp_unused),
-          .hdr_end0 (end0_unused),
-          .hdr_end1 (end1_unused)
+          .hdr_nrsp (nrsp_unused)
       );
     end
   endgenerate

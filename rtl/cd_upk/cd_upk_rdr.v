@@ -1,11 +1,10 @@
 // Message reader of one class. Slots come in as a row with a start lane and
 // count, from the receive SRAM or the staging row, and are written into a
-// ring of eight slots (four for one-slot messages) that keeps the row lanes. The output beat is picked
-// straight from the ring and the slots arriving in the same cycle, so it is
-// not registered: the header alone, then side slots up to four a beat, then
-// one 512-bit data beat of four slots. With HDR_BESIDE the header leaves on
-// its own output together with the first data beat, so a message of n data
-// beats takes n beats on the port.
+// ring of eight slots at the write pointer. Each output beat takes the slots
+// it needs from the ring, new slots included: the header alone, then side
+// slots up to four a beat, then one 512-bit data beat of four slots. With
+// HDR_BESIDE the header leaves on its own output together with the first data
+// beat, so a message of n data beats takes n beats on the port.
 
 module cd_upk_rdr #(
     parameter integer SINGLE     = 0,
@@ -21,12 +20,12 @@ module cd_upk_rdr #(
     output wire [  2:0] rdr_need,
     output wire         rdr_free,
     output wire         rdr_busy,
-    output wire         rdr_out_valid,
+    output reg          rdr_out_valid,
     output wire [511:0] rdr_out_data,
-    output wire [  2:0] rdr_out_cnt,
+    output reg  [  2:0] rdr_out_cnt,
     output wire [127:0] rdr_out_hdr,
-    output wire         rdr_out_first,
-    output wire         rdr_out_last,
+    output reg          rdr_out_first,
+    output reg          rdr_out_last,
     input  wire         rdr_out_ready
 );
 
@@ -35,8 +34,8 @@ module cd_upk_rdr #(
   `include "cd_upk_defs.vh"
 
   localparam integer SLOTS = CD_SLOTS_PER_BEAT;
-  localparam integer RING = (SINGLE != 0) ? UPK_RDR_SLOTS_ONE : UPK_RDR_SLOTS;
-  localparam integer PTR_W = (SINGLE != 0) ? 2 : 3;
+  localparam integer RING = UPK_RDR_SLOTS;
+  localparam integer PTR_W = 3;
   localparam integer OCC_W = UPK_RDR_OCC_W;
 
   // A class of one-slot messages needs output lane 0 only
@@ -60,27 +59,32 @@ module cd_upk_rdr #(
   wire    [         PTR_W-1:0] wr_ptr = rdr_rd_ptr_q + rdr_occ_q[PTR_W-1:0];
   wire    [         OCC_W-1:0] view_cnt = rdr_occ_q + {1'b0, rdr_in_cnt};
 
-  // Ring entry e holds lane e mod 4. The class's slots are dense, so a new
-  // row always starts at the lane of the write pointer and needs no rotation.
+  // Ring entry e takes a new slot from lane (e + skip - write pointer) mod 4.
+  // The selects are one-hot AND-OR terms, which map to fewer cells than
+  // binary muxes in this library.
+  wire    [               1:0] rot = rdr_in_skip - wr_ptr[1:0];
   reg     [          RING-1:0] in_en;
   reg     [         PTR_W-1:0] in_pos;
+  reg     [    RING*SLOTS-1:0] ring_lane;
   reg     [RING*CD_SLOT_W-1:0] ring_next;
 
   always @(*) begin
     for (e = 0; e < RING; e = e + 1) begin
       in_pos = e[PTR_W-1:0] - wr_ptr;
-      in_en[e] = ({{(OCC_W - PTR_W) {1'b0}}, in_pos} < {1'b0, rdr_in_cnt});
-      ring_next[e*CD_SLOT_W+:CD_SLOT_W] =
-          ({CD_SLOT_W{!in_en[e]}} & rdr_ring_q[e*CD_SLOT_W+:CD_SLOT_W]) |
-          ({CD_SLOT_W{in_en[e]}} & rdr_in_data[(e%SLOTS)*CD_SLOT_W+:CD_SLOT_W]);
+      in_en[e] = ({1'b0, in_pos} < {1'b0, rdr_in_cnt});
+      ring_next[e*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{!in_en[e]}} &
+          rdr_ring_q[e*CD_SLOT_W+:CD_SLOT_W];
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        ring_lane[e*SLOTS+k] = in_en[e] && (e[1:0] + rot == k[1:0]);
+        ring_next[e*CD_SLOT_W+:CD_SLOT_W] = ring_next[e*CD_SLOT_W+:CD_SLOT_W] |
+            ({CD_SLOT_W{ring_lane[e*SLOTS+k]}} & rdr_in_data[k*CD_SLOT_W+:CD_SLOT_W]);
+      end
     end
   end
 
   always @(posedge lclk) begin
     rdr_ring_q <= ring_next;
   end
-
-  wire skip_unused = ^rdr_in_skip;
 
   // Slot at the front, old or on its way in
   reg [CD_SLOT_W-1:0] front;
@@ -99,8 +103,6 @@ module cd_upk_rdr #(
   wire [4:0] hdr_beats;
   wire [6:0] hdr_len_unused;
   wire [2:0] hdr_nrsp_unused;
-  wire       hdr_end0;
-  wire       hdr_end1;
 
   cd_upk_hdr u_hdr (
       .hdr_slot (front),
@@ -109,9 +111,7 @@ module cd_upk_rdr #(
       .hdr_side (hdr_side),
       .hdr_beats(hdr_beats),
       .hdr_len  (hdr_len_unused),
-      .hdr_nrsp (hdr_nrsp_unused),
-      .hdr_end0 (hdr_end0),
-      .hdr_end1 (hdr_end1)
+      .hdr_nrsp (hdr_nrsp_unused)
   );
 
   // Slots the next beat needs. A header beside its first data beat needs
@@ -130,8 +130,8 @@ module cd_upk_rdr #(
     endcase
   end
 
-  wire             show = ({1'b0, view_cnt} >= {2'b00, need});
-  wire             load = show && rdr_out_ready;
+  wire             can_load = ({1'b0, view_cnt} >= {2'b00, need});
+  wire             load = can_load && (!rdr_out_valid || rdr_out_ready);
   wire [      2:0] take = load ? need : 3'd0;
   wire [OCC_W-1:0] occ_next = view_cnt - {1'b0, take};
 
@@ -168,44 +168,37 @@ module cd_upk_rdr #(
           phase_next = PH_SIDE;
         end else if (beats_next != 5'd0) begin
           phase_next = PH_DATA;
+        end else begin
+          last_next = 1'b1;
         end
-        last_next = (HDR_BESIDE != 0) ? hdr_end1 : hdr_end0;
       end
     endcase
   end
 
-  // Output beat, with the lanes past the count cleared. Each row lane first
-  // picks its ring half, then the beat rotates the four lanes.
-  localparam integer HALVES = RING / SLOTS;
-
-  wire [              PTR_W-1:0] beat_base = rdr_rd_ptr_q + {{(PTR_W - 1) {1'b0}}, hdr_beside};
-  reg  [    SLOTS*CD_SLOT_W-1:0] beat_lane;
-  reg  [OUT_LANES*CD_SLOT_W-1:0] beat;
-  reg                            beat_half;
-  reg  [                    1:0] beat_at;
+  // Output beat, with the lanes past the count cleared, taken from the next
+  // ring value, or the register's own value when it holds
+  reg [OUT_LANES*CD_SLOT_W-1:0] rdr_out_q;
+  reg [OUT_LANES*CD_SLOT_W-1:0] beat_next;
+  reg                           lane_on;
+  reg [              PTR_W-1:0] beat_pos;
 
   always @(*) begin
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      beat_half = beat_base[PTR_W-1] ^ (k[1:0] < beat_base[1:0]);
-      beat_lane[k*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{1'b0}};
-      for (e = 0; e < HALVES; e = e + 1) begin
-        beat_lane[k*CD_SLOT_W+:CD_SLOT_W] = beat_lane[k*CD_SLOT_W+:CD_SLOT_W] |
-            ({CD_SLOT_W{HALVES == 1 || beat_half == e[0]}} &
-             ring_next[(e*SLOTS+k)*CD_SLOT_W+:CD_SLOT_W]);
-      end
-    end
     for (k = 0; k < OUT_LANES; k = k + 1) begin
-      beat[k*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{1'b0}};
-      for (e = 0; e < SLOTS; e = e + 1) begin
-        beat_at = beat_base[1:0] + k[1:0];
-        beat[k*CD_SLOT_W+:CD_SLOT_W] = beat[k*CD_SLOT_W+:CD_SLOT_W] |
-            ({CD_SLOT_W{k < need && beat_at == e[1:0]}} & beat_lane[e*CD_SLOT_W+:CD_SLOT_W]);
+      lane_on = load && (k < need);
+      beat_pos = rdr_rd_ptr_q + k[PTR_W-1:0] + {{(PTR_W - 1) {1'b0}}, hdr_beside};
+      beat_next[k*CD_SLOT_W+:CD_SLOT_W] = {CD_SLOT_W{!load}} & rdr_out_q[k*CD_SLOT_W+:CD_SLOT_W];
+      for (e = 0; e < RING; e = e + 1) begin
+        beat_next[k*CD_SLOT_W+:CD_SLOT_W] = beat_next[k*CD_SLOT_W+:CD_SLOT_W] |
+            ({CD_SLOT_W{lane_on && beat_pos == e[PTR_W-1:0]}} & ring_next[e*CD_SLOT_W+:CD_SLOT_W]);
       end
     end
   end
 
-  // Header beside the data beats: the front slot on the first beat, then a
-  // copy kept for the rest of the message
+  always @(posedge lclk) begin
+    rdr_out_q <= beat_next;
+  end
+
+  // Header beside the first data beat
   generate
     if (HDR_BESIDE != 0) begin : g_hdr
       reg [CD_SLOT_W-1:0] rdr_hdr_q;
@@ -216,7 +209,7 @@ module cd_upk_rdr #(
         end
       end
 
-      assign rdr_out_hdr = hdr_beside ? front : rdr_hdr_q;
+      assign rdr_out_hdr = rdr_hdr_q;
     end else begin : g_no_hdr
       assign rdr_out_hdr = {CD_SLOT_W{1'b0}};
     end
@@ -224,18 +217,32 @@ module cd_upk_rdr #(
 
   generate
     if (OUT_LANES < SLOTS) begin : g_narrow
-      assign rdr_out_data = {{(CD_BEAT_W - OUT_LANES * CD_SLOT_W) {1'b0}}, beat};
+      assign rdr_out_data = {{(CD_BEAT_W - OUT_LANES * CD_SLOT_W) {1'b0}}, rdr_out_q};
     end else begin : g_full
-      assign rdr_out_data = beat;
+      assign rdr_out_data = rdr_out_q;
     end
   endgenerate
 
-  // The ring and the phase have a reset, so these are known while the valid
-  // is low, apart from the last flag, which decodes the front slot
-  assign rdr_out_valid = show;
-  assign rdr_out_cnt   = hdr_beside ? 3'd4 : need;
-  assign rdr_out_first = (rdr_phase_q == PH_HDR);
-  assign rdr_out_last  = show && last_next;
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      rdr_out_valid <= 1'b0;
+      rdr_out_cnt   <= 3'd0;
+      rdr_out_first <= 1'b0;
+      rdr_out_last  <= 1'b0;
+    end else if (rdr_init) begin
+      rdr_out_valid <= 1'b0;
+      rdr_out_cnt   <= 3'd0;
+      rdr_out_first <= 1'b0;
+      rdr_out_last  <= 1'b0;
+    end else if (load) begin
+      rdr_out_valid <= 1'b1;
+      rdr_out_cnt   <= hdr_beside ? 3'd4 : need;
+      rdr_out_first <= (rdr_phase_q == PH_HDR);
+      rdr_out_last  <= last_next;
+    end else if (rdr_out_ready) begin
+      rdr_out_valid <= 1'b0;
+    end
+  end
 
   // Ring pointers and phase
   always @(posedge lclk or negedge lrst_n) begin
@@ -252,7 +259,7 @@ module cd_upk_rdr #(
       rdr_side_q   <= 4'd0;
       rdr_beats_q  <= 5'd0;
     end else begin
-      rdr_rd_ptr_q <= rdr_rd_ptr_q + take[PTR_W-1:0];
+      rdr_rd_ptr_q <= rdr_rd_ptr_q + take;
       rdr_occ_q    <= occ_next;
       if (load) begin
         rdr_phase_q <= phase_next;
@@ -264,7 +271,7 @@ module cd_upk_rdr #(
 
   assign rdr_occ  = rdr_occ_q;
   assign rdr_need = need;
-  assign rdr_free = rdr_out_ready;
-  assign rdr_busy = (rdr_occ_q != {OCC_W{1'b0}}) || (rdr_phase_q != PH_HDR);
+  assign rdr_free = !rdr_out_valid || rdr_out_ready;
+  assign rdr_busy = rdr_out_valid || (rdr_occ_q != {OCC_W{1'b0}}) || (rdr_phase_q != PH_HDR);
 
 endmodule

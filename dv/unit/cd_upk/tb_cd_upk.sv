@@ -599,7 +599,7 @@ module tb_cd_upk;
         end
         // The beat is sampled at the second edge and valid at edge t + 1
         $display("AR latency: upk_axm_rd_valid %0d cycles after the flit beat", t - 1);
-        if (t - 1 > 2) fail($sformatf("AR latency %0d cycles, expected at most 2", t - 1));
+        if (t - 1 > 3) fail($sformatf("AR latency %0d cycles, expected at most 3", t - 1));
       end
     join
   endtask

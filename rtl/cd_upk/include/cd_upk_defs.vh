@@ -15,10 +15,8 @@ localparam [4:0] UPK_RAW_BEATS = 5'd4;
 localparam integer UPK_WQ_DEPTH = 4;
 localparam integer UPK_WQ_PTR_W = 2;
 
-// Reader slot buffer. The RD class has one-slot messages, and half a ring
-// still takes a row every four cycles at one AR a cycle.
+// Reader slot buffer
 localparam integer UPK_RDR_SLOTS = 8;
-localparam integer UPK_RDR_SLOTS_ONE = 4;
 localparam integer UPK_RDR_OCC_W = 4;
 
 // B queue, four banks of sixteen slots
