@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-We prove with SymbiYosys the properties that simulation misses most easily: FIFO order and occupancy, credit conservation in cd_crd, the freeing of replay entries in cd_rtx, the alternating bit of the sideband and the Q-Channel handshake. Each proof has a harness in ``dv/formal`` that instantiates one RTL module, drives its inputs only as the interface allows, keeps a small reference model beside it and states properties about the module's ports. The RTL is read unchanged with Yosys ``read_slang``, and the bound checkers are not part of the proofs.
+We prove with SymbiYosys the properties that simulation misses most easily: FIFO order and occupancy, credit conservation in cd_crd, the freeing of replay entries in cd_rtx, the alternating bit of the sideband, the Q-Channel handshake and the write queue bound of the cd_upk parser. Each proof has a harness in ``dv/formal`` that instantiates one RTL module, drives its inputs only as the interface allows, keeps a small reference model beside it and states properties about the module's ports. The RTL is read unchanged with Yosys ``read_slang``, and the bound checkers are not part of the proofs.
 
 ``make formal`` runs every task of every ``.sby`` file in ``dv/formal`` and then simulates the same harnesses in Verilator. A task passes only when SymbiYosys reports PASS. FAIL, UNKNOWN (an induction that did not close), ERROR, a missing tool and a run past five minutes are all failures, and the run ends with a line ``N passed, N failed``. Results and counterexample traces land in ``build/formal/<file>_<task>``, for example ``build/formal/cd_crd_tx/engine_0/trace.vcd``.
 
@@ -124,6 +124,22 @@ Property                 Meaning
 
 ``abc pdr`` proves these without helpers. A fault that also raises our own QDENY when we deny the partner's request was found (``a_deny_fall``, step 15). The cover task reaches an accept, a deny and the exit from Q_STOPPED. ``cd_pwr_chk`` runs the four transition properties as concurrent assertions in the cd_pwr unit testbench and every top-level test, and ``cd_sbd_chk`` does the same for the cd_sbd properties.
 
+cd_upk parser write queue
+-------------------------
+
+The parser of cd_upk stages slots per class and queues whole rows for the receive buffer, which takes one row a cycle. The queue has four entries, and nothing but this bound keeps a beat from overwriting a queued row. The harness drives ``cd_upk_prs`` with beats in flit order (beat 0 to 3, one flit after another) and free data, so every header and every fill of the staging rows can occur.
+
+======================  ================================================================
+Property                Meaning
+======================  ================================================================
+``a_wq_bound``          the write queue never holds more than four rows
+``a_wq_weight``         four slots for every queued row plus the slots staged in every
+                        class stay within 19, because a beat brings four slots and the
+                        queue drains a row a cycle
+======================  ================================================================
+
+``a_wq_weight`` is the helper that makes the bound inductive, and smtbmc proves both by k-induction at depth 3. ``abc pdr`` did not finish in five minutes without the helper. With the bound set to two rows the proof fails at step 9, so the property is not vacuous.
+
 cd_rtx
 ------
 
@@ -154,7 +170,7 @@ Simulation of the harnesses
 Results
 -------
 
-Measured with ``make formal`` (two tasks at a time, Yosys 0.69, Verilator 5.052) on the shared build machine with other jobs running, 3 minutes 40 seconds in all, with 25 passed and 0 failed. Times changed by a factor of up to ten between runs with the load from other jobs. In an earlier run under the heaviest load ``cd_crd rx_base`` and ``rx_class0`` ran past the five-minute limit and failed, and they passed in about 40 seconds each when run again alone.
+Measured with ``make formal`` (two tasks at a time, Yosys 0.69, Verilator 5.052) on the shared build machine with other jobs running, with 26 passed and 0 failed. The table keeps the times of an earlier run, except for the cd_upk task. Times changed by a factor of up to ten between runs with the load from other jobs, and in the last run ``cd_async_fifo a2`` took 203 seconds and ``cd_crd tx`` 115. In an earlier run under the heaviest load ``cd_crd rx_base`` and ``rx_class0`` ran past the five-minute limit and failed, and they passed in about 40 seconds each when run again alone.
 
 ===============================  ======================  ========================  =========
 Task                             Engine                  Result                    Time (s)
@@ -177,6 +193,7 @@ cd_sbd prove                     smtbmc yices, k = 2     proved (wire ends cut) 
 cd_sbd cover                     smtbmc yices            all covers reached        3
 cd_pwr_qch prove                 abc pdr                 proved                    4
 cd_pwr_qch cover                 smtbmc yices            all covers reached        7
+cd_upk_prs prove                 smtbmc yices, k = 3     proved                    4
 Harnesses in Verilator           200,000 cycles, seed 1  passed                    89
 ===============================  ======================  ========================  =========
 
@@ -187,4 +204,4 @@ Faults injected by hand into copies of the RTL were caught as follows, which sho
 Not covered
 -----------
 
-The cd_upk B queue and row accounting have no proof yet. The credit sum and cd_async_fifo at four entries are bounded as stated above, and cd_rtx is proved without bound only at the x16 rhythm. The cd_sbd proof leaves out the serializer, the receiver and the crossings to cd_trn, which only the cd_sbd unit testbench checks, and the Q-Channel proof covers ``cd_pwr_qch`` alone, without the link-domain half of cd_pwr that reports quiet and asleep.
+The cd_upk B queue and row accounting have no proof yet, and the parser proof covers only its write queue. The credit sum and cd_async_fifo at four entries are bounded as stated above, and cd_rtx is proved without bound only at the x16 rhythm. The cd_sbd proof leaves out the serializer, the receiver and the crossings to cd_trn, which only the cd_sbd unit testbench checks, and the Q-Channel proof covers ``cd_pwr_qch`` alone, without the link-domain half of cd_pwr that reports quiet and asleep.
