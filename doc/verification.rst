@@ -423,13 +423,13 @@ Tests
      - at most 24 cycles; both pass with 21 at every gap
    * - rd_throughput (1)
      - The far memory latency is set so that an idle read takes 130 cycles from AR handshake to first R beat at A, then 2,048 reads of 64 bytes with 128 outstanding, and 1,024 with a 4-cycle memory for comparison. For the 2,048 reads the test also prints what the B to A lanes carried, decoded from the flit and message formats: reads per R message, slots in use per new data flit and control flits. It prints the loaded round trip too, from each AR handshake at A to the R beat of that read (matched by ID, in order), leaving out the first and last 128 reads while the link fills and drains. The decoded reads must add up to the 2,048 returned
-     - at least 85 percent of 64 bytes per cycle; fails with 83.3 percent (87.7 percent with the short latency). The lanes carried 3.97 reads per R message and 14.91 of 15 slots per data flit in 584 data flits, beside 28 control flits, and the round trip under load was 143.7 cycles on average and 220 at worst
+     - at least 85 percent of 64 bytes per cycle; fails with 83.4 percent (88.0 percent with the short latency). The lanes carried 3.83 reads per R message and 14.87 of 15 slots per data flit in 587 data flits, beside 25 control flits, and the round trip under load was 143.9 cycles on average and 215 at worst
    * - rd_throughput (2 with +WPOL, 1 with +WIDTH=8)
      - The same with the width policy on, and with the link trained at x8 (``+WIDTH=8`` sets the width limit). Every read must match the reference memory
-     - no target; 83.3 percent with the policy (87.7 with the short latency) and the same lane figures, and 42.8 percent of 64 bytes per cycle at x8 (44.1), with 3.98 reads per R message, 14.93 slots per data flit, 14 control flits and a loaded round trip of 288.7 cycles (359 at worst)
+     - no target; 83.4 percent with the policy (88.0 with the short latency) and the same lane figures, and 42.8 percent of 64 bytes per cycle at x8 (43.9), with 3.96 reads per R message, 14.91 slots per data flit, 14 control flits and a loaded round trip of 288.7 cycles (360 at worst)
    * - raw_throughput (1)
      - 1,024 raw flits from each die at once at x16, both sinks always ready. The rate is taken at the far ``m_flit`` port between the 512th beat and the 512th beat before the end, so start-up and tail are left out. Every flit is checked by the raw flit reference model for content and order, the count of flits checked and of RAW messages decoded on the lanes must equal the flits sent, and the drain finds nothing missing
-     - at least 85 percent of 64 bytes per cycle each way, against a ceiling of 88.2 percent (256 payload bytes in a 17-slot message, 15 slots per 256-byte flit); fails with 80.0 percent each way
+     - at least 85 percent of 64 bytes per cycle each way, against a ceiling of 88.2 percent (256 payload bytes in a 17-slot message, 15 slots per 256-byte flit); passes with 88.2 percent each way (80.0 before the raw source went through the message builder and cd_upk sent the RAW header beside the first data beat)
    * - reclaim_streaming (1; 2 with +WREADY=5; 7 with +WREADY=5 +GAP_PCT=20)
      - Die A streams 64 packets of 4 KiB to B at x16. B's sink first takes a beat in 25 percent of cycles for 3,000 cycles, so the ST class borrows from B's pool, then every cycle, while A starts 96 writes of 1 KiB and B's memory takes W beats in 50 percent of cycles (5 with ``+WREADY``). In the third row A's ``s_axis`` leaves out a cycle in five at random, so the stream runs just under the rate the link gives it. WR then waits for credits with the pool empty, so B sets the reclaim request. The test decodes every credit-release LM from A and fails on one that returns ST rows between the first stream beat at A's ``s_axis`` and the later of its last beat there and the last ST header on A's lanes, because ST is not idle then (Classes and credits). It also bounds the gap between ST headers on A's lanes while writes share the link (see below), and every beat and write must arrive as sent. The case must be reached: a reclaim request while A still streams, more than the 19 dedicated ST rows outstanding at that moment, and ST headers beside the writes
      - no ST rows released while ST streams, gap at most 164 cycles, nothing lost. Seeds 1 and 2 pass: B first asks for a reclaim at cycle 15,974 (15,991), with 113 (111) ST rows outstanding, A sends 4 LMs with WR rows only (15 LMs, whose ST rows all follow ST's last header), and the largest ST gap is 52 (40) cycles. Seed 7 fails: A releases ST rows in six LMs while the stream is running, the first at cycle 16,554 with 27 rows, the stream's beats at ``s_axis`` running from cycle 12,899 to 20,142. Its largest gap is 68 cycles and every beat and write still arrives
@@ -471,18 +471,16 @@ Figure                                  Target    Measured
 x16 stream payload, both ways           90 %      91.0 % each way
 1 KiB write payload                     88 %      90.1 % (policy off and on)
 AR latency beyond the lane delay        24        21 (policy off and on)
-goodput at FER 1e-3                     90 %      97.8 %
-64-byte reads, 130-cycle round trip     85 %      83.3 %
-x16 raw flit payload, both ways         85 %      80.0 % each way
+goodput at FER 1e-3                     90 %      98.2 %
+64-byte reads, 130-cycle round trip     85 %      83.4 %
+x16 raw flit payload, both ways         85 %      88.2 % each way
 credit loop, idle x16                   64        28 cycles worst
 ======================================  ========  ==============================
 
 Current results
 ---------------
 
-Every row of ``dv/tests/list.txt`` (163 rows) was run by ``.ci/run`` on the merged tree of this round, one commit before the last, with the units' bound checkers in the top-level testbench: 157 passed and six known-fail rows failed. Three of those (``reset_link_a`` with and without ``+RAM_SCRAMBLE``, and ``reset_aux_a``) no longer reached their case, because the 4 KiB packet the test holds open now crossed the link whole before the reset fell and the partner delivered it whole. The test now sends that packet slowly and waits until it is open at both ends. Those rows, and ``retry_burst``, ``width_policy`` and ``model_cases`` seed 2, which the same run reported fixed, were run again on the last commit and pass. The three rows left known-fail are ``rd_throughput`` seed 1 (83.3 percent against 85) and ``model_cases`` seeds 1 and 5 (``replay_cut_by_ack`` is not reached). The README gives each reason.
-
-The rows for exclusives, the TRAIN and LINK_DOWN race, the queued Q-Channel deny and the two new read figures were then run on their own with ``COVERAGE=0``, together with ``axi_basic``, ``random_mixed`` (seeds 1 to 8, and 4 to 8 with ``+WPOL``), ``rready_block``, ``bready_block``, ``reset_link_a``, ``reset_aux_a``, ``qchan_traffic``, ``qchan_partner_busy``, ``rd_throughput`` seed 1 and the unit test ``cd_axs.loopback`` seed 1. All pass except the two known-fail rows: ``rd_throughput`` seed 1 at 71.8 percent, and ``qchan_deny_queued``, in which die A denied 1,949 to 1,950 ``aclk`` cycles after PWR_REQ began against a QACCEPT of 2,000 in rounds 2 to 6, with the request queued 327 to 737 cycles (first in round 2 at ``lclk`` cycle 79,105). Unqueued, the deny came 1,998 cycles after the first rising edge of PWR_REQ. ``train_linkdown_race`` reached ACTIVE in all twelve rounds, 7,700 to 12,050 cycles after the TRAIN, with 62 and 55 reads ended by SLVERR. The whole list was not run again.
+Every row of ``dv/tests/list.txt`` (172 rows) was run with ``make test`` and coverage on the merged tree of this round, with the units' bound checkers in the top-level testbench: 170 passed and two known-fail rows failed, ``rd_throughput`` seed 1 (83.4 percent against 85) and ``width_cross`` seed 1 (a NAK control flit at x16 while B's lanes of x16 were not all in data mode, at cycle 26,759). Twelve unit rows (the common and cd_pck benches) first failed to build, because an interrupted earlier build had left a precompiled header of other flags in the same folder. They were run again with coverage after the folder was cleared and pass. ``width_cross`` seeds 2 to 8 were run once from the same binary and pass. ``make mutants``, ``make formal``, ``make lint``, ``make elab`` and ``make coverage`` were run on the same tree. The README gives each reason.
 
 Several failures seen earlier were the testbench. The AXI manager, the stream sink and the reference models counted handshakes in the first cycles, when the ports still hold random values because the flops have not yet seen a clock in reset, so they start counting in the fourth cycle, as the top-level reset check does. For the same reason the bound checkers are switched on after 24 link cycles. The AXI reference model rejected a far W beat that completes before its AW, which AXI4 allows. The credit_loop test measured from the previous round's message. After a reset of one die's own domain, the stream model ran its resync through a packet that the reset die's source had cut and on into the next packet of that TID. reg_errors disabled the link before its packet was open at B's ``m_axis``. The cases are kept in ``dv/tests/cases/failures.txt``.
 
@@ -500,24 +498,24 @@ Coverage
 
 No data, a missing tool or a unit without any point also fails the target. Verilator places a line point on every statement block and a branch point on each arm of an ``if`` (the implied ``else`` included) and of a ``case``. A source line is counted once, and is covered when either die or any unit testbench runs it. The only exclusion is ``cd_top.v``, which holds instances and continuous assignments and therefore has no point. ``make test COVERAGE=0`` builds without coverage, and ``make mutants`` never uses it.
 
-The figures below come from one run of every row of ``dv/tests/list.txt`` (known-fail rows included, as in CI) followed by ``make coverage``, 141 data files in all. Every unit meets the target, so the list of known misses is empty, and every cover point of the plan was reached.
+The figures below come from one run of every row of ``dv/tests/list.txt`` (known-fail rows included, as in CI) followed by ``make coverage``, 172 data files in all. Every unit meets the target, so the list of known misses is empty, and every cover point of the plan was reached.
 
 ========  ===================  ===================
 Unit      Lines                Branches
 ========  ===================  ===================
-cd_axm    234 of 238, 98.3 %   115 of 116, 99.1 %
-cd_axs    291 of 293, 99.3 %   175 of 176, 99.4 %
+cd_axm    233 of 235, 99.1 %   123 of 123, 100 %
+cd_axs    250 of 250, 100 %    161 of 161, 100 %
 cd_crd    171 of 171, 100 %    57 of 57, 100 %
 cd_lan    427 of 430, 99.3 %   179 of 182, 98.4 %
-cd_pck    227 of 228, 99.6 %   73 of 74, 98.6 %
-cd_pwr    403 of 424, 95.0 %   132 of 138, 95.7 %
+cd_pck    313 of 315, 99.4 %   112 of 114, 98.2 %
+cd_pwr    420 of 438, 95.9 %   138 of 144, 95.8 %
 cd_reg    309 of 309, 100 %    123 of 125, 98.4 %
-cd_rtx    412 of 413, 99.8 %   161 of 162, 99.4 %
+cd_rtx    417 of 418, 99.8 %   164 of 165, 99.4 %
 cd_sbd    156 of 156, 100 %    65 of 65, 100 %
-cd_stm    248 of 254, 97.6 %   110 of 110, 100 %
-cd_trn    341 of 354, 96.3 %   128 of 135, 94.8 %
-cd_upk    545 of 546, 99.8 %   267 of 269, 99.3 %
-common    155 of 155, 100 %    156 of 156, 100 %
+cd_stm    181 of 189, 95.8 %   77 of 78, 98.7 %
+cd_trn    346 of 360, 96.1 %   131 of 139, 94.2 %
+cd_upk    546 of 547, 99.8 %   268 of 270, 99.3 %
+common    287 of 287, 100 %    317 of 318, 99.7 %
 ========  ===================  ===================
 
 Coverage costs little time. The top-level build took 5.2 minutes with coverage against 8.8 minutes for an earlier build without it on a more loaded machine, and a unit build (cd_upk) took 21.6 s against 18.4 s. Top-level runs were 2 to 7 percent slower test for test, and ``make coverage`` itself takes about 2 s for the 128 data files. The whole list with coverage, builds included, took 13.3 minutes with four jobs on a shared machine.
