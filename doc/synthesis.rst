@@ -93,19 +93,20 @@ Unit      Cells    Area (um2)  Macros                   Slack (ps)   Critical pa
 cd_axs    45,135   15,239      39 32x46, 9 64x64,       216.8        ``pck_axs_wr_ready`` to the read address of the beat queue
                                14 128x64                             RAMs in ``u_wr.u_stage.u_build`` (5)
 cd_axm    23,068   7,166       27 32x46, 8 64x64        161.0        ``upk_axm_wr_data`` to ``u_wr.wr_outstanding`` (25)
-cd_stm    44,419   12,889      63 32x46, 8 64x64        299.2        ``s_axis_tid`` to ``s_axis_tready`` (14)
+cd_stm    44,642   15,127      63 32x46, 8 64x64,       282.4        ``s_axis_tid`` to ``s_axis_tready`` (14)
+                               raw builder RAMs
 cd_pck    39,012   5,156       none                     334.0        ``trn_link_init`` to ``pck_axs_rd_ready`` (10)
 cd_upk    119,798  23,137      30 64x64                 92.0         ``stm_upk_st_ready`` through the reader room check and the read
                                                                      arbitration to the link table ``u_buf.buf_next_q`` (21)
 cd_crd    5,557    704         none                     282          ``pck_crd_starved`` to ``crd_pck_avail_next`` (12)
-cd_rtx    42,364   8,806       8 128x64                 397.8        ``trn_link_init`` to ``u_tx.tx_seq_s1`` (14)
+cd_rtx    42,236   8,806       8 128x64                 210.1        ``trn_link_init`` to ``u_tx.tx_seq_s1`` (14)
 cd_lan    58,919   7,796       none                     471          ``trn_lan_tx_mode`` to ``lan_rtx_ready`` (8)
 cd_trn    7,898    900         none                     890          ``sbd_trn_msg`` to ``map_far`` (12)
 cd_sbd    5,210    783         none                     643          ``pwr_sbd_valid`` to ``sbd_pwr_ready`` (4)
 cd_pwr    4,132    572         none                     680          ``lnk_in_reset`` to ``pwr_reg_pstate`` (3)
 cd_reg    13,602   2,078       none                     222          ``psel`` to ``prdata`` (12)
-cd_top    444,343  83,331      48 32x46, 55 64x64,      91.0         ``u_upk.u_prs.prs_stg_fill`` through the reader room check to
-                               21 128x64                             ``u_upk.g_rdr[2].u_rdr.rdr_phase_q``
+cd_top    412,717  88,290      156 32x46, 55 64x64,     99.4         ``u_upk.u_prs.prs_stg_fill`` through the reader room check to
+                               22 128x64                             ``u_upk.g_rdr[2].u_rdr.rdr_out_last``
 ========  =======  ==========  =======================  ===========  ============================================================
 
 The merged tree of this round was synthesized once more by the synthesis step of ``make gate UNIT=<unit>``, which runs the same flow, and every unit met 480 MHz with no failing endpoint:
@@ -130,7 +131,7 @@ Every unit meets 480 MHz on its own, and so does ``cd_top`` (the table above), w
 * ``u_upk.u_prs.prs_stg_fill`` through the row allocation of ``u_upk.u_buf`` to ``buf_next_q`` (-525 ps in the first run). The register in front of the cd_upk slot walk and the room check that no longer waits on the staging fill fixed it.
 * ``s_axis_tid`` through the discard select of cd_stm_tx into ``cd_seg_stage`` and the descriptor FIFO (-430 ps, 857 endpoints, once the staging moved into the shared module). cd_stm_tx now registers the stream beat before the segment decision.
 
-The worst path left is the cd_upk staging fill to a reader's phase register, at 91.0 ps. The aclk domain has 3,472.5 ps of slack.
+``make synth`` of ``cd_top`` was run again on the merged tree of this round (the builder with its queue in RAMs, the raw flit builder, the smaller cd_pck and the control-flit rule of cd_rtx). It came to 412,717 cells, 31,626 fewer than before, with 99.4 ps of slack on ``lclk`` and 3,403.6 ps on ``aclk`` and no failing endpoint, in 44 minutes beside a top-level simulation build. The worst path is still the cd_upk staging fill to a reader's output register. By unit, counted from the hierarchical report: cd_upk 117,643, cd_lan 61,086, cd_axs 46,366, cd_stm 44,732, cd_rtx 42,523, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,832, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,045 and 975 cells at the top level. The builders' slot RAMs add 101 ``fakeregfile_32x46`` macros to the count of macros.
 
 Clock gates
 -----------
@@ -351,10 +352,12 @@ run time                  18 minutes    16 minutes    14 minutes    36 minutes  
 
 The cd_pwr run came before the check counted routed nets. The cell counts come from the synthesis step of each layout run, which used earlier RTL, so they differ a little from the synthesis table above. The layouts were not repeated after the answer timer of cd_pwr and cd_sbd and the TRAIN change of cd_trn. The slack after routing comes from OpenSTA with propagated clocks and the parasitics that OpenRCX extracted from the routed design (``6_final.spef``). The cell area includes the buffers that placement and timing repair added, so it is larger than the synthesis area in the table above. No sign-off DRC deck or LVS is run. The checks are the router's own and KLayout's check that every LEF cell has a layout.
 
-Layout was not run on these blocks:
+A layout of cd_rtx (before its last control-flit change) passed placement and clock tree synthesis and was stopped by the kernel for lack of memory after 36 minutes of detailed routing, at 12 GB, while two top-level testbench builds ran beside it. It says nothing about the unit itself, but a layout cannot share the machine with a top-level build.
 
-* cd_rtx (41,774 cells), cd_pck (42,778), cd_axm (31,265) and cd_lan (58,941), because about 30,000 cells route in an hour on our machines and these longer runs were not started.
-* cd_axs, cd_upk and cd_stm, because at 89,000 to 125,000 cells they are above the roughly 60,000 cells that one layout run can take in 24 GB.
+Layout was not run to completion on these blocks:
+
+* cd_rtx (42,236 cells), cd_pck (39,012), cd_lan (58,919), cd_axs (45,135) and cd_stm (44,642), which now fit one run each but were not run to the end.
+* cd_upk, because at 118,404 cells it is above the roughly 60,000 cells that one layout run can take in 24 GB.
 * ``cd_top``, which is to be laid out unit by unit.
 
 Without these runs ``make pnr`` as a whole has not passed.
