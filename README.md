@@ -92,10 +92,10 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 | Murphi models | | 7 runs pass, up to 5.6 million states (not run again after the CRC change, which the models do not describe) | `make model` |
 | formal proofs | | 26 passed, 0 failed | `make formal` |
 | planted faults | | 39 killed, 5 proved equivalent by committed Yosys scripts, 2 waived (46 rows) | `make mutants` |
-| worst setup slack of cd_top at 480 MHz, WC | 0 ps | @@TOPSYN@@ | `make synth` |
+| worst setup slack of cd_top at 480 MHz, WC | 0 ps | 99.4 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 412,717 cells (cd_upk 117,643, cd_lan 61,086, cd_axs 46,366, cd_stm 44,732, cd_rtx 42,523, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,832, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,045), on the merged tree of this round | `make synth` |
 | worst setup slack per unit | 0 ps | every unit positive, cd_upk lowest at 74.9 ps (doc/synthesis.rst) | `make synth UNIT=<unit>` |
 | cells per unit, for a layout of its own | about 60,000 | cd_upk 118,404 above it; cd_lan 58,919, cd_axs 45,135, cd_stm 44,642, cd_rtx 42,236, cd_pck 39,012, cd_axm 23,068 and the small units below | `make synth UNIT=<unit>` |
-| layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pwr, cd_crd, cd_sbd, cd_reg, cd_trn from earlier RTL; @@PNR@@ | `make pnr UNIT=<unit>` |
+| layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pwr, cd_crd, cd_sbd, cd_reg, cd_trn from earlier RTL; in this round a cd_rtx run was stopped by the kernel for lack of memory in detailed routing and a cd_axm run was started (doc/synthesis.rst) | `make pnr UNIT=<unit>` |
 | netlist from X, control outputs known after reset | | pass on all twelve units; of the units changed in this round, cd_axs, cd_axm, cd_stm, cd_pck, cd_rtx and cd_crd were run again on their final RTL | `make gate UNIT=<unit>` |
 
 ## Known issues
