@@ -354,6 +354,8 @@ The cd_pwr run came before the check counted routed nets. The cell counts come f
 
 A layout of cd_rtx (before its last control-flit change) passed placement and clock tree synthesis and was stopped by the kernel for lack of memory after 36 minutes of detailed routing, at 12 GB, while two top-level testbench builds ran beside it. It says nothing about the unit itself, but a layout cannot share the machine with a top-level build.
 
+A layout of cd_axm on the final RTL of this round (23,068 cells and 35 RAM macros, 27 of them the 8 x 128 slot RAMs of its message builder, with ``NUM_CORES=4``) placed and passed clock tree synthesis, then stopped in global routing after 18 minutes with congestion: a total overflow of 49, at most 4 in one tile in each direction, against an average use of 26.6 percent of the routing resources. The overflow is local, and the slot RAMs with their 128-bit ports are the likely cause. The run was not repeated with a lower placement density or a wider macro halo.
+
 Layout was not run to completion on these blocks:
 
 * cd_rtx (42,236 cells), cd_pck (39,012), cd_lan (58,919), cd_axs (45,135) and cd_stm (44,642), which now fit one run each but were not run to the end.

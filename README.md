@@ -94,8 +94,8 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 | planted faults | | 39 killed, 5 proved equivalent by committed Yosys scripts, 2 waived (46 rows) | `make mutants` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 99.4 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 412,717 cells (cd_upk 117,643, cd_lan 61,086, cd_axs 46,366, cd_stm 44,732, cd_rtx 42,523, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,832, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,045), on the merged tree of this round | `make synth` |
 | worst setup slack per unit | 0 ps | every unit positive, cd_upk lowest at 74.9 ps (doc/synthesis.rst) | `make synth UNIT=<unit>` |
-| cells per unit, for a layout of its own | about 60,000 | cd_upk 118,404 above it; cd_lan 58,919, cd_axs 45,135, cd_stm 44,642, cd_rtx 42,236, cd_pck 39,012, cd_axm 23,068 and the small units below | `make synth UNIT=<unit>` |
-| layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pwr, cd_crd, cd_sbd, cd_reg, cd_trn from earlier RTL; in this round a cd_rtx run was stopped by the kernel for lack of memory in detailed routing and a cd_axm run was started (doc/synthesis.rst) | `make pnr UNIT=<unit>` |
+| cells per unit, for a layout of its own | about 60,000 | cd_upk 121,916 above it (the synthesis step of `make gate UNIT=cd_upk` on the final RTL, 159.3 ps); cd_lan 58,919, cd_axs 45,135, cd_stm 44,642, cd_rtx 42,236, cd_pck 39,012, cd_axm 23,068 and the small units below | `make synth UNIT=<unit>` |
+| layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pwr, cd_crd, cd_sbd, cd_reg, cd_trn from earlier RTL; in this round a cd_rtx run was stopped by the kernel for lack of memory in detailed routing, and cd_axm stopped in global routing with congestion (total overflow 49, at most 4 in one tile) around its 35 RAM macros (doc/synthesis.rst) | `make pnr UNIT=<unit>` |
 | netlist from X, control outputs known after reset | | pass on all twelve units; of the units changed in this round, cd_axs, cd_axm, cd_stm, cd_pck, cd_rtx and cd_crd were run again on their final RTL | `make gate UNIT=<unit>` |
 
 ## Known issues
@@ -104,8 +104,8 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
 - `rd_throughput`: 83.4 % against 85 %, missed after two attempts in this round and two before it. The gap at R message boundaries is gone (the R stager starts the next message with four beats left), cd_pck holds a short flit while a class is between two messages, and cd_rtx starts no control flit while a message is under way except for an answer. The link from B to A is now the limit: 14.87 of 15 slots per data flit, 3.83 reads per R message, and 25 control flits among 612, which together leave 83.4 %. With a 4-cycle far memory the test reaches 88.0 %. The control flits left are answers (replies to a starved flag or a NAK) and updates held past the 32-cycle bound; they were not broken down further.
 - `width_cross` seed 1 fails on the merged tree of this round: at cycle 26,759 die B starts a control flit with a NAK (type 03) at x16 while not every lane of x16 is in data mode, and the lane monitor then sees data resume without a retrain. Seeds 2 to 8 of the same test, `width_both`, `width_replay_lm` and `width_fail` pass. The cause was not found. It is new in this round, which changed when cd_rtx starts control flits and when cd_pck closes a flit, so one of those changes is the likely trigger.
-- Unit size: cd_upk has 118,404 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine. A redesign in this round (one link lookup from registers, free rows as a mask, unregistered reader beats, a smaller RD ring) reached 92,479 cells at 117.0 ps of slack but lowered `rd_throughput` from 83.3 to 82.0 %, so it was not taken. The parser's staging rows and write queue (3,968 flops) and the eight-slot reader rings hold the unit above the limit; doc/synthesis.rst gives where the cells go.
-- Layout: a run of cd_rtx in this round was stopped by the kernel for lack of memory in detailed routing (12 GB at the time) while two top-level testbench builds ran beside it. cd_pck, cd_rtx, cd_lan, cd_stm, cd_axs and cd_upk have no layout, and the small units were not laid out again after their changes.
+- Unit size: cd_upk has 121,916 cells (118,404 before its RAW reader sent the header beside the first data beat), above the roughly 60,000 that one layout run can take on a 24 GB machine. A redesign in this round (one link lookup from registers, free rows as a mask, unregistered reader beats, a smaller RD ring) reached 92,479 cells at 117.0 ps of slack but lowered `rd_throughput` from 83.3 to 82.0 %, so it was not taken. The parser's staging rows and write queue (3,968 flops) and the eight-slot reader rings hold the unit above the limit; doc/synthesis.rst gives where the cells go.
+- Layout: a run of cd_rtx in this round was stopped by the kernel for lack of memory in detailed routing (12 GB at the time) while two top-level testbench builds ran beside it. A run of cd_axm on the final RTL (23,068 cells, 35 RAM macros, 27 of them the builder's slot RAMs) stopped in global routing with congestion, total overflow 49 at an average use of 26.6 percent, so the hot spots sit at the macros. It was not run again with a lower density or wider macro halo. cd_pck, cd_rtx, cd_lan, cd_stm, cd_axs and cd_upk have no layout, and the small units were not laid out again after their changes.
 - The packer interface change (one builder for every source, the next-message beat, the control-flit hold) had its design review after it landed; doc/design_review.rst gives the findings PI-1 to PI-3 with their tests.
 - The control-flit hold of cd_rtx waits at most 32 cycles for the data flit of a message under way, large credit updates and a starved sender's own poll included. The bound is the design's own, and no top-level test stalls a source inside a message or measures the cost to a loan.
 - cd_upk, cd_pck, cd_crd and cd_stm have fewer than four planted faults each, because their files were being rewritten when the table grew.
