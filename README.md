@@ -103,7 +103,7 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
 - `rd_throughput`: 83.4 % against 85 %, missed after two attempts in this round and two before it. The gap at R message boundaries is gone (the R stager starts the next message with four beats left), cd_pck holds a short flit while a class is between two messages, and cd_rtx starts no control flit while a message is under way except for an answer. The link from B to A is now the limit: 14.87 of 15 slots per data flit, 3.83 reads per R message, and 25 control flits among 612, which together leave 83.4 %. With a 4-cycle far memory the test reaches 88.0 %. The control flits left are answers (replies to a starved flag or a NAK) and updates held past the 32-cycle bound; they were not broken down further.
-- `width_cross` seed 1 fails on the merged tree of this round: at cycle 26,759 die B starts a control flit with a NAK (type 03) at x16 while not every lane of x16 is in data mode, and the lane monitor then sees data resume without a retrain. Seeds 2 to 8 of the same test, `width_both`, `width_replay_lm` and `width_fail` pass. The cause was not found. It is new in this round, which changed when cd_rtx starts control flits and when cd_pck closes a flit, so one of those changes is the likely trigger.
+- `width_cross` seed 1 fails on the merged tree of this round: at cycle 26,759 die B starts a control flit with a NAK (type 03) at x16 while not every lane of x16 is in data mode, and the lane monitor then sees data resume without a retrain. Seeds 2 to 8 of the same test, `width_both`, `width_replay_lm` and `width_fail` pass. The cause was not found. It is new in this round. The likely trigger is one of this round's changes: when cd_rtx starts control flits, when cd_pck closes a flit, or how cd_pck selects the slots written ahead of a message, the width LM among them. It was found by reasoning and the flit trace of the failing seed, not by a bisection.
 - Unit size: cd_upk has 121,916 cells (118,404 before its RAW reader sent the header beside the first data beat), above the roughly 60,000 that one layout run can take on a 24 GB machine. A redesign in this round (one link lookup from registers, free rows as a mask, unregistered reader beats, a smaller RD ring) reached 92,479 cells at 117.0 ps of slack but lowered `rd_throughput` from 83.3 to 82.0 %, so it was not taken. The parser's staging rows and write queue (3,968 flops) and the eight-slot reader rings hold the unit above the limit; doc/synthesis.rst gives where the cells go.
 - Layout: a run of cd_rtx in this round was stopped by the kernel for lack of memory in detailed routing (12 GB at the time) while two top-level testbench builds ran beside it. A run of cd_axm on the final RTL (23,068 cells, 35 RAM macros, 27 of them the builder's slot RAMs) stopped in global routing with congestion, total overflow 49 at an average use of 26.6 percent, so the hot spots sit at the macros. It was not run again with a lower density or wider macro halo. cd_pck, cd_rtx, cd_lan, cd_stm, cd_axs and cd_upk have no layout, and the small units were not laid out again after their changes.
 - The packer interface change (one builder for every source, the next-message beat, the control-flit hold) had its design review after it landed; doc/design_review.rst gives the findings PI-1 to PI-3 with their tests.
