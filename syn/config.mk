@@ -43,3 +43,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Pins at every track of the edge layers. cd_pck has 5,797 ports, more than the
+# 4,752 places that the default spacing of two tracks leaves around its die.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
