@@ -56,14 +56,17 @@ def build(name, flist, top, out, coverage):
     cmd = ["verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if coverage else []),
            "--top-module", top, "-F", str(flist), "--Mdir", str(mdir), "-o", top]
     if name == "top":
-        # The testbench's own code is one large coroutine that gcc takes tens of
-        # minutes to optimise, so it alone is compiled at -O0 (without the
-        # precompiled header, whose flags must match); the design keeps -O1.
+        # Each test runs in a fork of its own, so its code is a function of its
+        # own that output splitting can place in a file of its own. Without
+        # grouping the files stay apart, and the testbench's files alone are
+        # compiled at -O0 (without the precompiled header, whose flags must match),
+        # because gcc takes long to optimise coroutines; the design keeps -O1.
         (mdir / "tb_opt.mk").write_text(
             "OPT_FAST = -O1\nOPT_GLOBAL = -O1\n"
             f"V{top}_{top}__%.o: OPT_FAST = -O0\n"
             f"V{top}_{top}__%.o: VK_PCH_I_FAST =\n")
-        cmd += ["-LDFLAGS", "-lz", "-MAKEFLAGS", "-f tb_opt.mk"]
+        cmd += ["-LDFLAGS", "-lz", "-MAKEFLAGS", "-f tb_opt.mk", "--output-groups", "0",
+                "-j", str(max(2, len(os.sched_getaffinity(0))))]
     with log.open("w") as handle:
         handle.write(" ".join(cmd) + "\n")
         handle.flush()

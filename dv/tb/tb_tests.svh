@@ -1666,52 +1666,55 @@ task automatic test_qchan_stalled_sink();
 endtask
 
 task automatic run_test(input string name);
+  // A fork per test gives each test's code a C++ function of its own. Verilator
+  // inlines tasks, and without it every test lands in one coroutine of 2 million
+  // lines that takes gcc 12 GB to compile.
   case (name)
-    "bringup_x16": test_bringup(0, 0);
-    "bringup_x8": test_bringup(1, 0);
-    "bringup_x4": test_bringup(2, 0);
-    "bringup_rev_skew_dead": test_bringup(0, 1);
-    "axi_basic": test_axi_basic();
-    "pair_stream_x16": test_pair_stream();
-    "wr_throughput": test_wr_throughput();
-    "ar_latency": test_ar_latency();
-    "rd_throughput": test_rd_throughput();
-    "credit_loop": test_credit_loop();
-    "random_mixed": test_random_mixed();
-    "rready_block": test_ready_block(1);
-    "bready_block": test_ready_block(0);
-    "retry_fer": test_retry_fer();
-    "lane_repair": test_lane_repair();
-    "pm_residency": test_pm_residency();
-    "reset_link_a": test_reset_one(0, 0, RESET_IN_ACTIVE);
-    "reset_aux_a": test_reset_one(0, 1, RESET_IN_ACTIVE);
-    "stream_pause": test_stream_pause();
-    "ack_only": test_ack_only();
-    "credit_update_lost": test_credit_update_lost();
-    "seq_wrap_replay": test_seq_wrap_replay();
-    "nak_standby": test_nak_standby();
-    "width_fail": test_width_fail();
-    "wake_same_cycle": test_wake_same_cycle();
-    "qchan_replay": test_qchan_replay();
-    "qchan_traffic": test_qchan_traffic(SLEEP);
-    "qchan_traffic_off": test_qchan_traffic(OFF);
-    "model_cases": test_model_cases_file();
-    "retry_burst": test_retry_burst();
-    "retry_ack_loss": test_retry_ack_loss();
-    "lane_repair_multi": test_lane_repair_multi();
-    "width_policy": test_width_policy();
-    "width_both": test_width_both();
-    "width_replay_lm": test_width_replay_lm();
-    "nak_cross": test_nak_cross();
-    "frame_slip": test_frame_slip();
-    "frame_false_start": test_frame_false_start();
-    "width_cross": test_width_cross();
-    "retry_sparse": test_retry_sparse();
-    "qchan_stalled_sink": test_qchan_stalled_sink();
-    "axi_exclusive_pass": test_axi_exclusive_pass();
-    "axi_exclusive_xmon": test_axi_exclusive_xmon();
-    "raw_throughput": test_raw_throughput();
-    "reclaim_streaming": test_reclaim_streaming();
+    "bringup_x16": fork test_bringup(0, 0); join
+    "bringup_x8": fork test_bringup(1, 0); join
+    "bringup_x4": fork test_bringup(2, 0); join
+    "bringup_rev_skew_dead": fork test_bringup(0, 1); join
+    "axi_basic": fork test_axi_basic(); join
+    "pair_stream_x16": fork test_pair_stream(); join
+    "wr_throughput": fork test_wr_throughput(); join
+    "ar_latency": fork test_ar_latency(); join
+    "rd_throughput": fork test_rd_throughput(); join
+    "credit_loop": fork test_credit_loop(); join
+    "random_mixed": fork test_random_mixed(); join
+    "rready_block": fork test_ready_block(1); join
+    "bready_block": fork test_ready_block(0); join
+    "retry_fer": fork test_retry_fer(); join
+    "lane_repair": fork test_lane_repair(); join
+    "pm_residency": fork test_pm_residency(); join
+    "reset_link_a": fork test_reset_one(0, 0, RESET_IN_ACTIVE); join
+    "reset_aux_a": fork test_reset_one(0, 1, RESET_IN_ACTIVE); join
+    "stream_pause": fork test_stream_pause(); join
+    "ack_only": fork test_ack_only(); join
+    "credit_update_lost": fork test_credit_update_lost(); join
+    "seq_wrap_replay": fork test_seq_wrap_replay(); join
+    "nak_standby": fork test_nak_standby(); join
+    "width_fail": fork test_width_fail(); join
+    "wake_same_cycle": fork test_wake_same_cycle(); join
+    "qchan_replay": fork test_qchan_replay(); join
+    "qchan_traffic": fork test_qchan_traffic(SLEEP); join
+    "qchan_traffic_off": fork test_qchan_traffic(OFF); join
+    "model_cases": fork test_model_cases_file(); join
+    "retry_burst": fork test_retry_burst(); join
+    "retry_ack_loss": fork test_retry_ack_loss(); join
+    "lane_repair_multi": fork test_lane_repair_multi(); join
+    "width_policy": fork test_width_policy(); join
+    "width_both": fork test_width_both(); join
+    "width_replay_lm": fork test_width_replay_lm(); join
+    "nak_cross": fork test_nak_cross(); join
+    "frame_slip": fork test_frame_slip(); join
+    "frame_false_start": fork test_frame_false_start(); join
+    "width_cross": fork test_width_cross(); join
+    "retry_sparse": fork test_retry_sparse(); join
+    "qchan_stalled_sink": fork test_qchan_stalled_sink(); join
+    "axi_exclusive_pass": fork test_axi_exclusive_pass(); join
+    "axi_exclusive_xmon": fork test_axi_exclusive_xmon(); join
+    "raw_throughput": fork test_raw_throughput(); join
+    "reclaim_streaming": fork test_reclaim_streaming(); join
     default: begin
       bit found;
       run_power_test(name, found);

@@ -1003,18 +1003,18 @@ endtask
 task automatic run_power_test(input string name, output bit found);
   found = 1;
   case (name)
-    "reset_link_b": test_reset_one(1, 0, RESET_IN_ACTIVE);
-    "reset_aux_b": test_reset_one(1, 1, RESET_IN_ACTIVE);
-    "reset_train": test_reset_one(1, 0, RESET_IN_TRAINING);
-    "reset_sleep": test_reset_one(0, 0, RESET_IN_SLEEP);
-    "wake_causes": test_wake_causes();
-    "qchan_sleep_both": test_qchan_cycle(SLEEP);
-    "qchan_off_both": test_qchan_cycle(OFF);
-    "qchan_remote_wake": test_qchan_remote_wake();
-    "qchan_partner_busy": test_qchan_partner_busy();
-    "qchan_replay_accept": test_qchan_replay_accept();
-    "train_linkdown_race": test_train_linkdown_race();
-    "qchan_deny_queued": test_qchan_deny_queued();
+    "reset_link_b": fork test_reset_one(1, 0, RESET_IN_ACTIVE); join
+    "reset_aux_b": fork test_reset_one(1, 1, RESET_IN_ACTIVE); join
+    "reset_train": fork test_reset_one(1, 0, RESET_IN_TRAINING); join
+    "reset_sleep": fork test_reset_one(0, 0, RESET_IN_SLEEP); join
+    "wake_causes": fork test_wake_causes(); join
+    "qchan_sleep_both": fork test_qchan_cycle(SLEEP); join
+    "qchan_off_both": fork test_qchan_cycle(OFF); join
+    "qchan_remote_wake": fork test_qchan_remote_wake(); join
+    "qchan_partner_busy": fork test_qchan_partner_busy(); join
+    "qchan_replay_accept": fork test_qchan_replay_accept(); join
+    "train_linkdown_race": fork test_train_linkdown_race(); join
+    "qchan_deny_queued": fork test_qchan_deny_queued(); join
     default: found = 0;
   endcase
 endtask

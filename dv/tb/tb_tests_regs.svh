@@ -739,14 +739,14 @@ endtask
 task automatic run_regs_test(input string name, output bit found);
   found = 1;
   case (name)
-    "reg_header": test_reg_header();
-    "reg_access": test_reg_access();
-    "reg_errors": test_reg_errors();
-    "reg_remote": test_reg_remote();
-    "reg_counters": test_reg_counters(0);
-    "reg_counters_mixed": test_reg_counters(1);
-    "reg_counters_fer": test_reg_counters(2);
-    "reg_counters_lane": test_reg_counters(3);
+    "reg_header": fork test_reg_header(); join
+    "reg_access": fork test_reg_access(); join
+    "reg_errors": fork test_reg_errors(); join
+    "reg_remote": fork test_reg_remote(); join
+    "reg_counters": fork test_reg_counters(0); join
+    "reg_counters_mixed": fork test_reg_counters(1); join
+    "reg_counters_fer": fork test_reg_counters(2); join
+    "reg_counters_lane": fork test_reg_counters(3); join
     default: found = 0;
   endcase
 endtask
