@@ -352,7 +352,7 @@ All registers are 32 bits wide on APB4 at ``aclk``. Writes honour PSTRB. An acce
 ================  =====  ====  ============  =============================================================================
 Register          Addr   Type  Reset         Fields
 ================  =====  ====  ============  =============================================================================
-CD_ID             0x000  RO    0xCD2D0100
+CD_ID             0x000  RO    0xCD2D0100    31:16 product 0xCD2D, 15:8 major version 1, 7:0 minor version 0
 CD_LINK_CFG       0x004  RW    0x00000024    1:0 WIDTH limit (0 x16, 1 x8, 2 x4), 2 SPARE_EN, 3 WPOL_EN, 4 XMON_EN,
                                              5 AUTO_TRAIN
 CD_LINK_CTRL      0x008  WO    0             0 TRAIN, 1 RETRAIN, 2 DISABLE (write 1; reads zero)
