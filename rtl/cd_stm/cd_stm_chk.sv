@@ -43,6 +43,10 @@ module cd_stm_chk (
     input logic         stm_pck_raw_next_last,
     input logic         pck_stm_raw_next_ready,
     input logic         stm_pck_raw_busy,
+    input logic         upk_stm_raw_valid,
+    input logic [  2:0] upk_stm_raw_cnt,
+    input logic         upk_stm_raw_first,
+    input logic         upk_stm_raw_last,
     input logic         stm_pwr_idle,
     input logic         stm_reg_cut
 );
@@ -168,6 +172,16 @@ module cd_stm_chk (
   assert property (@(posedge lclk) disable iff (!lrst_n)
       cd_stm.u_raw.u_rx_fifo.rawq_hold && cd_stm.u_raw.u_rx_fifo.rawq_push |->
       cd_stm.u_raw.u_rx_fifo.rawq_wr_ptr != cd_stm.u_raw.u_rx_fifo.rawq_head_ptr);
+  // Every raw beat from cd_upk is four data slots, framed on the beat count
+  a_rx_raw_four :
+  assert property (@(posedge lclk) disable iff (!lrst_n || stm_flush)
+      upk_stm_raw_valid |-> upk_stm_raw_cnt == 3'd4);
+  a_rx_raw_first :
+  assert property (@(posedge lclk) disable iff (!lrst_n || stm_flush)
+      upk_stm_raw_valid |-> upk_stm_raw_first == (cd_stm.u_raw.rrx_in_beat == 2'd0));
+  a_rx_raw_last :
+  assert property (@(posedge lclk) disable iff (!lrst_n || stm_flush)
+      upk_stm_raw_valid |-> upk_stm_raw_last == (cd_stm.u_raw.rrx_in_beat == 2'd3));
   a_raw_flit_whole :
   assert property (@(posedge lclk) disable iff (!lrst_n) m_flit_valid |-> cd_stm.u_raw.rrx_fifo_valid);
 

@@ -75,8 +75,6 @@ module cd_stm_raw (
   wire         bld_busy;
 
   // Receive staging
-  reg          rrx_hdr_seen;
-  wire         rrx_hdr;
   reg  [  1:0] rrx_in_beat;
   reg  [  1:0] rrx_out_beat;
   wire         rrx_data_take;
@@ -192,32 +190,21 @@ module cd_stm_raw (
   );
 
   // Receive: whole flits only; a flit cut by link loss is padded and dropped
-  // The RAW header carries nothing beyond its opcode. It is taken and dropped
-  // when cd_upk sends it as a beat of its own (first, one slot), and a first
-  // data beat of four slots is data, so the header may also come beside it.
-  // Pad beats are written with whatever the port holds, because a flit
-  // marked bad never reaches m_flit.
-  assign rrx_hdr = upk_stm_raw_valid & upk_stm_raw_first & (upk_stm_raw_cnt == 3'd1);
-  assign rrx_data_take = upk_stm_raw_valid & ~rrx_hdr & rrx_fifo_ready & rrx_stat_ready &
-      ~stm_flush;
-  assign stm_upk_raw_ready = stm_flush | rrx_hdr | (rrx_fifo_ready & rrx_stat_ready);
+  // cd_upk keeps the RAW header, which holds nothing beyond its opcode, and
+  // sends the flit as four beats of four data slots. Pad beats are written
+  // with whatever the port holds, because a flit marked bad never reaches
+  // m_flit.
+  assign rrx_data_take = upk_stm_raw_valid & rrx_fifo_ready & rrx_stat_ready & ~stm_flush;
+  assign stm_upk_raw_ready = stm_flush | (rrx_fifo_ready & rrx_stat_ready);
   assign rrx_pad = stm_flush & (rrx_in_beat != 2'd0) & rrx_fifo_ready & rrx_stat_ready;
   assign rrx_push = rrx_data_take | rrx_pad;
   assign rrx_flit_done = rrx_push & (rrx_in_beat == 2'd3);
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      rrx_hdr_seen <= 1'b0;
-      rrx_in_beat  <= 2'd0;
-    end else begin
-      if (stm_flush || rrx_data_take) begin
-        rrx_hdr_seen <= 1'b0;
-      end else if (rrx_hdr) begin
-        rrx_hdr_seen <= 1'b1;
-      end
-      if (rrx_push) begin
-        rrx_in_beat <= rrx_in_beat + 2'd1;
-      end
+      rrx_in_beat <= 2'd0;
+    end else if (rrx_push) begin
+      rrx_in_beat <= rrx_in_beat + 2'd1;
     end
   end
 
@@ -266,9 +253,10 @@ module cd_stm_raw (
   // Busy from the first beat taken until the builder has handed on the last
   assign stm_pck_raw_busy = (rtx_in_beat != 2'd0) | (rtx_flits != 3'd0) | bld_busy;
 
-  assign raw_busy = stm_pck_raw_busy | (rrx_in_beat != 2'd0) | rrx_hdr_seen | rrx_fifo_busy;
+  assign raw_busy = stm_pck_raw_busy | (rrx_in_beat != 2'd0) | rrx_fifo_busy;
   assign raw_clean = (rtx_in_beat == 2'd0) & (rtx_held == 3'd0) & ~bld_busy &
       (rrx_in_beat == 2'd0);
-  assign raw_unused = ^{upk_stm_raw_last, bld_data_rd_addr[5:4]};
+  assign raw_unused = ^{upk_stm_raw_cnt, upk_stm_raw_first, upk_stm_raw_last,
+                        bld_data_rd_addr[5:4]};
 
 endmodule

@@ -160,7 +160,8 @@ module tb_stream (
 
   tb_link_chan #(
       .NAME("RAW"),
-      .MAX_DELAY(30)
+      .MAX_DELAY(30),
+      .HDR_BESIDE(1'b1)
   ) u_ln_raw (
       .stall_pct(stall_pct),
       .gap_pct(gap_pct),
@@ -217,6 +218,20 @@ module tb_stream (
     end
   end
 
+  // Beat taken at the packer port
+  task automatic raw_take(logic [511:0] data, logic [2:0] cnt, logic last, logic [6:0] len);
+    rbeat_t b;
+    b.data = data;
+    b.cnt  = cnt;
+    b.last = last;
+    b.len  = len;
+    raw_buf.push_back(b);
+    if (last) raw_buf_msgs++;
+    raw_slots_in += cnt;
+    if (raw_first_cycle < 0) raw_first_cycle = raw_cycle;
+    raw_last_cycle = raw_cycle;
+  endtask
+
   // The link model and cd_stm sample these at the same edge, so everything
   // they see is registered
   logic raw_room;
@@ -253,26 +268,10 @@ module tb_stream (
           errors++;
         end
         if (raw_valid && raw_ready) begin
-          rbeat_t b;
-          b.data = raw_data;
-          b.cnt  = raw_cnt;
-          b.last = raw_last;
-          b.len  = raw_len;
-          raw_buf.push_back(b);
-          if (raw_last) raw_buf_msgs++;
-          raw_slots_in += raw_cnt;
-          if (raw_first_cycle < 0) raw_first_cycle = raw_cycle;
-          raw_last_cycle = raw_cycle;
+          raw_take(raw_data, raw_cnt, raw_last, raw_len);
         end
         if (raw_next_valid && raw_next_ready) begin
-          rbeat_t b;
-          b.data = raw_next_data;
-          b.cnt  = raw_next_cnt;
-          b.last = raw_next_last;
-          b.len  = raw_next_len;
-          raw_buf.push_back(b);
-          if (raw_next_last) raw_buf_msgs++;
-          raw_slots_in += raw_next_cnt;
+          raw_take(raw_next_data, raw_next_cnt, raw_next_last, raw_next_len);
         end
       end
       raw_room   <= (raw_buf.size() + 2 <= raw_buf_limit);
