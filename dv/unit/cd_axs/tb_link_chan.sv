@@ -152,8 +152,7 @@ module tb_link_chan #(
             $display("ERROR %s: bad cnt %0d", NAME, src_cnt);
             errors++;
           end
-          // The raw flit source still sends its header in a beat of its own
-          if (!src_last && src_cnt != 3'd4 && !(!rx_open && src_data[7:0] == 8'h07)) begin
+          if (!src_last && src_cnt != 3'd4) begin
             $display("ERROR %s: beat of %0d slots inside a message", NAME, src_cnt);
             errors++;
           end
