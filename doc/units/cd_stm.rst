@@ -24,7 +24,7 @@ A raw flit goes out as a RAW message of 17 slots, the header slot and the 16 slo
 
 ``stm_pck_raw_busy`` is high from the first beat of a flit taken at ``s_flit`` until the builder has handed its last beat to cd_pck. It stays high between two messages while another flit is staged or in the builder, when ``stm_pck_raw_valid`` may be low for a few cycles.
 
-On the receive side the header is dropped. It holds nothing but the opcode, and the receiver recognizes it as a first beat of one slot. A first beat of four slots is taken as data, so the header may also arrive beside the first data beat. The four data beats are queued, and a flit is released on ``m_flit`` only when all four beats are there. ``m_flit_last`` marks the fourth beat.
+On the receive side cd_upk keeps the RAW header, which holds nothing but the opcode, and sends the flit as four beats of four data slots, all of which are taken as data. The checker asserts that every beat has four slots and that first and last fall on beats 0 and 3. The four data beats are queued, and a flit is released on ``m_flit`` only when all four beats are there. ``m_flit_last`` marks the fourth beat.
 
 The receive queue is a 16 x 512 RAM behind the RAM wrapper. The RAM's own read register is the head of the queue, and a word is read as soon as the head is free or being taken, so the queue passes one beat per cycle once it is running. A beat written into an empty queue reaches the head two cycles later. The RAM macros keep read data for one cycle only, so a head that waits is read again in every cycle. Its word therefore stays in the RAM until the head is taken, and the queue holds 16 beats including the head. It holds at most two whole flits, because the status queue that marks each flit good or cut has two entries.
 
