@@ -1,109 +1,129 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. A test named here that is not yet in the suite, or that does not yet pass, is listed in the README's known issues.
+The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in the last ``make test`` of the whole list on the current RTL and in ``make model``, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 40 8 30 16
+   :widths: 6 32 7 25 14 16
 
    * - ID
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Status
    * - DR-1
      - A 65-slot segment starts only when fully covered. With credits in one-byte slot units at most about 190 slots are in flight against a credit loop of about 240 slots at x16, so streams and 1 KiB writes top out near 74 to 80 percent, and a 32-flit receive buffer gives one class at most about 300 slots.
      - high
      - Credits are counted in 64-byte rows and charged in exact slots, each class has a dedicated allocation of one largest message, a shared pool is lent to busy classes, and the receive buffer is 48 flits.
      - ``pair_stream_x16``, ``wr_throughput``, ``credit_loop``
+     - Pass in ``make test TEST=pair_stream_x16``, ``make test TEST=wr_throughput`` and ``make test TEST=credit_loop``.
    * - DR-2
      - Both directions narrow in the same window. Each sends its width LM and then only idle beats until the LM is acknowledged, while each owes the other an ACK it cannot send, so the link stalls until timeouts force a retrain, and the next window repeats it.
      - high
      - The width of every flit follows from its place in sequence order (LM flit, a fixed idle run, then the new width), and a replay at or before the LM goes back to the old width. The two directions change independently.
      - Murphi model ``cd_retry.m`` (width change both ways); top-level ``width_cross``
+     - Known-fail: ``width_cross`` seed 1, die B starts a NAK control flit at x16 before every lane is back in data mode (``make test TEST=width_cross``). ``retry_width`` ran past its 300 s limit in ``make model`` with the machine loaded about threefold, so the model result is a fail. ``width_both`` and ``width_replay_lm`` pass.
    * - DR-3
      - A credit-only control flit is corrupted. The receiver NAKs, the partner has nothing to replay and goes back to STANDBY, and the starved sender with an empty replay buffer waits for ever.
      - high
      - A NAK or a starved flag is answered by a control flit with the current ACK and credits, and a starved sender with an empty replay buffer repeats its starved flag every poll period.
      - Murphi model ``cd_retry.m``; ``retry_fer``; ``credit_update_lost``
+     - Pass in ``make model`` (``retry_credit`` and ``retry_standby``), ``make test TEST=retry_fer`` (seven rows) and ``make test TEST=credit_update_lost``.
    * - DR-4
      - B responses queue behind R data in one class. A manager that holds RREADY low until its writes complete, with 64 writes outstanding, never sees the B that would release it.
      - high
      - B has no class and no credits and its own 64-entry queue in cd_upk, bounded by the 64 writes outstanding at cd_axs.
      - ``rready_block``, ``bready_block``
+     - Pass in ``make test TEST=rready_block`` and ``make test TEST=bready_block``.
    * - DR-5
      - The width policy narrows an idle link to x4, so AR latency grows to about 30 cycles against 24, and it narrows the lightly loaded return direction of a one-way write stream, stretching the credit loop to about 82 cycles.
      - high
      - Load is the larger of the two directions over cycles with data queued or in flight, a window with no traffic never narrows, and a narrowed transmitter returns to x16 before STANDBY.
      - ``ar_latency`` and ``wr_throughput`` with the width policy enabled
+     - Pass in ``make test TEST=ar_latency`` and ``make test TEST=wr_throughput``, whose seed 2 rows set ``+WPOL`` (21 cycles and 90.1 %). Note that ``SEED=2`` on the make line runs without ``+WPOL``.
    * - DR-6
      - One die's auxiliary reset also resets its link layer, but the partner retrains with its old sequence numbers, replay buffer and credits: livelock, credit overrun and AXI transactions that never complete.
      - high
      - Train requests carry a link-layer-reset flag, and if either die sets it both reinitialise and treat the event as link loss with SLVERR. The sideband opens with a RESET frame after its own reset.
      - ``reset_link_a``, ``reset_aux_a``
+     - Pass in ``make test TEST=reset_link_a`` (with and without ``+RAM_SCRAMBLE``) and ``make test TEST=reset_aux_a``.
    * - DR-7
      - The partner reports it is quiescent for OFF, then its SoC issues a write just before the initiator accepts. The flits arrive after the initiator's last check and are dropped, or are cleared from the partner's replay buffer when OFF reinitialises the link.
      - high
      - The partner's acceptance commits it: it closes its request ports and turns new work into a wake request until the initiator enters the state or gives up, and it accepts only with an empty replay buffer.
      - ``qchan_traffic``
+     - Pass in ``make test TEST=qchan_traffic``.
    * - DR-8
      - After a burst, surplus stream credits are released, so the next 4 KiB packet needs a credit return that wakes the partner's transmitter. Each wake then costs a second PHY wake time and STANDBY residency falls under 80 percent.
      - medium
      - Lent credits stay with the sender through STANDBY and are returned only on the receiver's reclaim request, and the last ACK of a burst goes out at once when incoming flits stop.
      - ``pm_residency``
+     - Pass in ``make test TEST=pm_residency`` (86.5 % and 90.2 % at 5 % load).
    * - DR-9
      - Each 64-byte read response is one header and four data slots, three to a flit, so reads top out at 75 percent of line rate.
      - medium
      - An R message packs up to four segments of different reads under one header, 17 slots for four 64-byte reads.
      - ``rd_throughput``
+     - Known-fail: ``rd_throughput`` seed 1, 83.4 % against 85 % with 3.83 reads per R message (``make test TEST=rd_throughput SEED=1``).
    * - R2-1
      - Die A is asked for OFF while idle and asks die B. While B's acceptance crosses the sideband (about 1,200 cycles), A's stream port takes a 4 KiB packet, which is acknowledged but waits in B's receive buffer behind a stalled m_axis. Both link domains then lose power with the packet.
      - high
      - The initiator closes its request ports before asking and reopens them on denial. Both dies also require empty receive buffers and idle output ports, and the initiator checks again after the partner accepts.
      - ``qchan_traffic``, ``qchan_stalled_sink``
+     - Pass in ``make test TEST=qchan_traffic`` and ``make test TEST=qchan_stalled_sink``.
    * - R2-2
      - After link loss the source still offers the rest of a cut stream packet, which the far die then delivers as a complete packet; with several TIDs open only one was closed.
      - medium
      - Open packets are tracked per TID at both ends. The receiver closes each with a TKEEP-zero TLAST beat and logs it, and the sender discards the rest of each through its TLAST.
      - ``reset_link_a`` (stream checks)
+     - Pass in ``make test TEST=reset_link_a``.
    * - R2-3
      - A stream source pauses mid-packet waiting for a reply. No segment boundary occurs, so the beats stay in staging and the two dies deadlock on a healthy link.
      - high
      - A stream segment also closes when it holds at least one beat and no further beat has arrived for ``ST_FLUSH`` cycles.
      - ``stream_pause``
+     - Pass in ``make test TEST=stream_pause``.
    * - R2-4
      - Sparse payloads with a zero byte at the start of a beat look like idle beats after a CRC error, so false flits follow each other and one error can reach eight consecutive errors and a retrain.
      - medium
      - After a CRC error the receiver resumes framing only after four successive zero-type beats, and the transmitter sends six idle beats before every replay.
      - ``retry_sparse``; cd_rtx unit test
+     - Pass in ``make test TEST=retry_sparse`` (no retrain). The row names no unit case. The cd_rtx bench checks the six idle beats before a replay in every loop case, and ``make test TEST=cd_rtx.loop_errors`` passes.
    * - R2-5
      - Waking on a received SYNC makes two idle dies wake each other without end when the idle timer is shorter than the round trip.
      - medium
      - SYNC is not a wake cause. Owed ACKs, credits and NAKs already wake a transmitter that has something to send.
      - ``pm_residency``; Murphi model ``cd_retry.m``
+     - Pass in ``make test TEST=pm_residency`` and in ``make model`` (``retry_standby``).
    * - R2-6
      - A plain ACK or credit control flit has type byte zero, which the receiver reads as an idle beat, so the ACK is lost and the sender replays until it retrains.
      - high
      - Type bits 1:0 give the flit kind (1 data, 2 control, 3 control with NAK), so zero is left for idle beats, and a NAK travels only in a control flit.
      - ``ack_only``; lane monitor check on every flit
+     - Pass in ``make test TEST=ack_only``. The lane monitor reported no flit of kind zero in any of the 101 top-level rows of ``make test``.
    * - F-1
      - One bit error turns the type byte of a data flit to zero, and the flit's second beat also begins with a zero byte, so the receiver starts framing at the third beat. The window it takes holds the second half of that flit and the first half of the next one. Both halves carried CRC-32 from the same initial value, so the window passed both checks and its first eight bytes, which are payload, were read as a header.
      - high
      - The second CRC field continues the first: it is the CRC-32 of wire bytes 0 to 123 followed by 128 to 251. A window made of the halves of two flits then fails the second check. The byte 128 test of the discarding receiver, which guarded only control flits, was dropped.
-     - frame_slip (top level)
+     - ``frame_slip``
+     - Pass in ``make test TEST=frame_slip``.
    * - PI-1
      - The R stager starts the next message only once the builder is low, and the builder holds a first beat until the beat behind it is queued. At each R message boundary cd_pck pops the last beat alone and then sees one or two cycles with nothing offered, so cd_pck_flit closes a short flit or a control flit starts in the gap. A one-row RD credit return counts as a large update and goes at once. Reads stay at 83.3 percent against 85.
      - medium
      - The R stager starts the next message with four beats of the current one left, and the builder offers a first beat without side slots a cycle earlier. cd_pck holds a short flit for at most three cycles while a class is between two messages of a stream. cd_rtx starts no control flit while cd_pck reports a message under way, except for an answer or with a full replay buffer, and large credit updates wait like small ones for at most 32 cycles.
      - ``rd_throughput`` seed 1 (reads per R message, slots per flit, control flits and the loaded round trip); cd_rtx unit case ``loop_clean``
+     - Known-fail: ``rd_throughput`` seed 1, 83.4 % against 85 % (``make test TEST=rd_throughput SEED=1``). ``make test TEST=cd_rtx.loop_clean`` passes (seeds 1 and 7).
    * - PI-2
      - The owner's round-robin weight is spent, and it offers a last beat with its next first beat. Another class offers its header for the first time in the same cycle, but its fit flag comes from the cycle before, so the join goes ahead and the owner's weight reloads. The other class then waits a full weight of messages.
      - low
      - Once the owner's weight is spent, a join is refused while any other source offers a header, eligible or not.
      - cd_pck unit case ``join_fair`` (fails on the RTL before the fix)
+     - Pass in ``make test TEST=cd_pck.join_fair``. The run on the RTL before the fix was not repeated.
    * - PI-3
      - The partner asks for reclaim while ST streams below line rate. At an ST message boundary the source's valid drops for one to three cycles, ``pck_crd_busy`` goes low, and the release returns every lent ST row, so ST starves in mid-stream.
      - low
      - Each builder-fed source reports ``busy`` while it holds any part of a message not yet handed to cd_pck, and cd_pck counts such a class as busy toward cd_crd.
      - ``reclaim_streaming`` seed 7 with ``+WREADY=5 +GAP_PCT=20`` (fails on the RTL before the fix), seeds 1 and 2
+     - Pass in ``make test TEST=reclaim_streaming`` (seeds 1, 2 and 7, no lent ST row released in mid-stream). ``SEED=7`` on the make line drops the row's plusargs. The run on the RTL before the fix was not repeated.
