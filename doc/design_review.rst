@@ -24,7 +24,7 @@ The plan was reviewed before design work by reviewers who had no part in it, wor
      - high
      - The width of every flit follows from its place in sequence order (LM flit, a fixed idle run, then the new width), and a replay at or before the LM goes back to the old width. The two directions change independently.
      - Murphi model ``cd_retry.m`` (width change both ways); top-level ``width_cross``
-     - Known-fail: ``width_cross`` seed 1, die B starts a NAK control flit at x16 before every lane is back in data mode (``make test TEST=width_cross``). ``retry_width`` ran past its 300 s limit in ``make model`` with the machine loaded about threefold, so the model result is a fail. ``width_both`` and ``width_replay_lm`` pass.
+     - Known-fail: ``width_cross`` seed 1, die B starts a NAK control flit at x16 before every lane is back in data mode (``make test TEST=width_cross``). In ``make model`` ``retry_width`` ran past its 300 s limit at a load average of about 22 on eight cores, which counts as a fail. Its verifier, run again without the limit, found no error in 368 s (5,575,123 states). ``width_both`` and ``width_replay_lm`` pass.
    * - DR-3
      - A credit-only control flit is corrupted. The receiver NAKs, the partner has nothing to replay and goes back to STANDBY, and the starved sender with an empty replay buffer waits for ever.
      - high
