@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in the last ``make test`` of the whole list on the current RTL and in ``make model``, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues.
+The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in the last ``make test`` of the whole list and in ``make model``, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues.
 
 .. list-table::
    :header-rows: 1
