@@ -25,13 +25,13 @@ Signal        Width  Meaning
 ``first``     1      consumers only: the header beat
 ============  =====  ==================================================================
 
-A source packs the slots of a message densely: the header is slot 0 of the first beat, and the side slots and data slots follow it with no gap, so every beat but the last carries four slots. A message of four 64-byte reads (17 slots) is then beats of 4, 4, 4, 4 and 1 slots, and a 64-byte write with its header is 4 and 1. The one exception is the raw flit source of cd_stm, which still sends its header in a beat of its own (1, 4, 4, 4 and 4 slots).
+A source packs the slots of a message densely: the header is slot 0 of the first beat, and the side slots and data slots follow it with no gap, so every beat but the last carries four slots. A message of four 64-byte reads (17 slots) is then beats of 4, 4, 4, 4 and 1 slots, and a 64-byte write with its header is 4 and 1. The raw flit source of cd_stm packs the same way (4, 4, 4, 4 and 1).
 
 One beat a cycle from one source would hold a stream of 17-slot messages to 3.4 slots a cycle against the link's 3.75, so the WR, RSP and ST sources also offer the first beat of their next message beside a last beat, on a second set of the same signals with the suffix ``next`` (``next_valid``, ``next_data``, ``next_cnt``, ``next_last``, ``next_len`` and ``next_ready``). ``next_valid`` is high only while ``valid`` and ``last`` are, and ``next_ready`` is asserted only together with ``ready``, so cd_pck takes either the last beat alone or the last beat and the next first beat in one cycle. cd_pck takes the pair when the class would win the round robin at that boundary anyway and its credits hold a largest message, so credit charge and the weighted round robin still act on whole messages. Back-to-back messages of one class then enter at up to 4.25 slots a cycle for 17-slot messages, and the packer, not the source, sets the rate. The RD source sends one-slot messages and has no ``next`` set. The raw flit source has the ``next`` set too (``stm_pck_raw_next_*``).
 
 Each source with a builder also drives ``busy`` (``axs_pck_wr_busy``, ``axm_pck_rsp_busy``, ``stm_pck_st_busy`` and ``stm_pck_raw_busy``), which is high while it holds any part of a message it has not yet handed to cd_pck: a staged beat, a closed segment waiting for the builder, or beats in the builder. A stream's ``valid`` drops for a few cycles between two messages, while ``busy`` stays high, so cd_pck counts the class as busy toward cd_crd (``pck_crd_busy``) and its lent rows are not released in mid-stream.
 
-A source offers a message only when it is staged whole and then never drops ``valid`` until its last beat, so cd_pck can take one beat per cycle once it has started a message. cd_upk's RSP port to cd_axs delivers the R header on a 128-bit ``hdr`` output beside the first data beat, with ``first`` set on that beat, so a message of four 64-byte reads takes four beats on that port rather than five. The B source is a single slot (``axm_pck_b_data``, 128 bits) and the B sink is one response per handshake.
+A source offers a message only when it is staged whole and then never drops ``valid`` until its last beat, so cd_pck can take one beat per cycle once it has started a message. cd_upk's RSP port to cd_axs delivers the R header on a 128-bit ``hdr`` output beside the first data beat, with ``first`` set on that beat, so a message of four 64-byte reads takes four beats on that port rather than five. The RAW port to cd_stm works the same way: cd_upk keeps the RAW header, which holds only the opcode, and sends the flit as four beats of four data slots. The B source is a single slot (``axm_pck_b_data``, 128 bits) and the B sink is one response per handshake.
 
 Message builder
 ---------------
