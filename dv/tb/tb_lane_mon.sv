@@ -245,6 +245,11 @@ module tb_lane_mon (
   longint unsigned first_reclaim_cycle = 0;
   int unsigned starved_flits[5];
 
+  // Read by the cover points: control flits whose credits moved, width changes by old and new
+  // width (index 0 for x16, 1 for x8, 2 for x4)
+  int unsigned control_credit_updates = 0;
+  int unsigned width_pairs[3][3];
+
   initial begin
     for (int p = 0; p < LANES; p++) begin
       lane_data[p] = 0;
@@ -262,6 +267,7 @@ module tb_lane_mon (
       lm_width[s] = 0;
     end
     for (int c = 0; c < 8; c++) messages[c] = 0;
+    for (int w = 0; w < 3; w++) for (int v = 0; v < 3; v++) width_pairs[w][v] = 0;
     for (int c = 0; c < 5; c++) begin
       slots_sent[c] = 0;
       message_cycle[c] = 0;
@@ -444,10 +450,17 @@ module tb_lane_mon (
       switch_lm_seq = seq;
     end
     if (lm_width[seq] != 0) begin
-      if (seq == 8'(next_seq - 8'd1) && lm_width[seq] != link_width) width_changes++;
+      if (seq == 8'(next_seq - 8'd1) && lm_width[seq] != link_width) begin
+        width_changes++;
+        width_pairs[width_index(link_width)][width_index(lm_width[seq])]++;
+      end
       link_width = lm_width[seq];
     end else link_width = seq_width[seq];
     if (8'(next_seq - width_change_seq) > 8'd64) width_change_pending = 0;
+  endfunction
+
+  function automatic int width_index(int lanes);
+    return lanes == 16 ? 0 : lanes == 8 ? 1 : 2;
   endfunction
 
   // An ACK that arrives during a replay removes the flits it covers, so the replay may jump
@@ -605,6 +618,7 @@ module tb_lane_mon (
     logic [ 7:0] kind = {6'b0, flit[1:0]};
     logic [31:0] crc_low = tb_crc32(flit, 0, 124, 0);
     logic [31:0] crc_high = tb_crc32(flit, 128, 124, crc_low);
+    bit credit_moved = 0;
     flits++;
     last_flit_cycle = cycle;
     if (trace && flits <= 8 || flit_trace)
@@ -645,8 +659,10 @@ module tb_lane_mon (
       if (credit[c] != flit_byte(3 + c)) begin
         credit[c] = flit_byte(3 + c);
         credit_cycle[c] = flit_start;
+        if (kind != 1) credit_moved = 1;
       end
     end
+    if (credit_moved) control_credit_updates++;
 
     last_kind = int'(kind);
     if (kind == 1) data_flit_done();

@@ -1715,6 +1715,8 @@ task automatic run_test(input string name);
     "axi_exclusive_xmon": fork test_axi_exclusive_xmon(); join
     "raw_throughput": fork test_raw_throughput(); join
     "reclaim_streaming": fork test_reclaim_streaming(); join
+    "reclaim_classes": fork test_reclaim_classes(); join
+    "width_pairs": fork test_width_pairs(); join
     default: begin
       bit found;
       run_power_test(name, found);

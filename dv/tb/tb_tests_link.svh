@@ -979,3 +979,67 @@ task automatic measure_reads(input int reads, output real pct);
   disable fork;
   pct = percent(real'(beats), real'(last - first + 1));
 endtask
+
+// One phase of 1 KiB packets from one die at a fixed gap, which must end at the width the
+// policy gives for its load. A gap of zero sends a backlog of eight 4 KiB packets instead.
+task automatic width_pair_phase(input bit from_b, input string label, input int gap,
+                                input int packets, input int target);
+  bit ok;
+  int tx_a;
+  int tx_b;
+  int tx;
+  if (gap == 0) begin
+    for (int n = 0; n < 8; n++)
+      if (from_b) die_b.stream_src.stream_send(8'd2, 8'd1, 8'd0, 4096);
+      else die_a.stream_src.stream_send(8'd2, 8'd1, 8'd0, 4096);
+    while (!(from_b ? die_b.stream_src.idle() : die_a.stream_src.idle())) wait_lclk(16);
+  end else begin
+    for (int n = 0; n < packets; n++) begin
+      if (from_b) die_b.stream_src.stream_send(8'd2, 8'd1, 8'd0, 1024);
+      else die_a.stream_src.stream_send(8'd2, 8'd1, 8'd0, 1024);
+      wait_lclk(gap);
+    end
+  end
+  width_sample(label, tx_a, tx_b);
+  tx = from_b ? tx_b : tx_a;
+  if (tx != target)
+    tb_error($sformatf("%s %s phase ends at x%0d, expected x%0d", from_b ? "B->A" : "A->B", label,
+                       tx, target));
+endtask
+
+// Every width pair in each direction, one direction at a time while the other keeps x16.
+// A 1 KiB packet is five data flits, so a gap of 400 cycles is a load of 5 percent (under X4),
+// and a gap of 90 is 22 percent (under X8 and above one and a half times X4).
+task automatic test_width_pairs();
+  bit ok;
+  reset_both();
+  keep_narrow_width();
+  die_a.apb.apb_write(CD_WPOL_CFG, 32'd512);
+  die_b.apb.apb_write(CD_WPOL_CFG, 32'd512);
+  die_a.apb.apb_write(CD_WPOL_THR, WPOL_NEVER);
+  die_b.apb.apb_write(CD_WPOL_THR, WPOL_NEVER);
+  bring_up(WIDTH_X16 | SPARE_EN | WPOL_EN, ok);
+  if (!ok) return;
+  for (int direction = 0; direction < 2; direction++) begin
+    automatic bit from_b = direction[0];
+    if (from_b) begin
+      die_a.apb.apb_write(CD_WPOL_THR, WPOL_NEVER);
+      die_b.apb.apb_write(CD_WPOL_THR, 32'h0050_0C1E);
+    end else die_a.apb.apb_write(CD_WPOL_THR, 32'h0050_0C1E);
+    width_pair_phase(from_b, "backlog", 0, 0, 16);
+    width_pair_phase(from_b, "light from x16", 400, 10, 4);
+    width_pair_phase(from_b, "medium from x4", 90, 44, 8);
+    width_pair_phase(from_b, "light from x8", 400, 10, 4);
+    width_pair_phase(from_b, "backlog from x4", 0, 0, 16);
+    width_pair_phase(from_b, "medium from x16", 90, 44, 8);
+    width_pair_phase(from_b, "backlog from x8", 0, 0, 16);
+    drain(DRAIN_CYCLES, ok);
+  end
+  $display("RESULT width_pairs width_changes=%0d/%0d", lane_ab.mon.width_changes,
+           lane_ba.mon.width_changes);
+  for (int w = 0; w < 3; w++)
+    for (int v = 0; v < 3; v++)
+      if (w != v)
+        $display("RESULT width_pairs x%0d to x%0d: A->B %0d B->A %0d", 16 >> w, 16 >> v,
+                 lane_ab.mon.width_pairs[w][v], lane_ba.mon.width_pairs[w][v]);
+endtask

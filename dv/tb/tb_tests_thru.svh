@@ -334,3 +334,129 @@ task automatic test_reclaim_streaming();
     tb_error($sformatf("%0d of %0d writes checked", axi_ab.writes_checked - writes_ab,
                        RECLAIM_WRITES));
 endtask
+
+// One class of one direction made busy while the pool is lent to an idle class: the sender must
+// flag it starved, the receiver ask for a reclaim and the sender release credits
+localparam int RECLAIM_SLOW_CYCLES = 4000;
+localparam string CLASS_NAMES[5] = '{"RD", "WR", "RSP", "ST", "RAW"};
+
+task automatic reclaim_phase(input bit from_b, input int class_index);
+  bit ok;
+  int unsigned starved_before = from_b ? lane_ba.mon.starved_flits[class_index]
+                                       : lane_ab.mon.starved_flits[class_index];
+  int unsigned reclaims_before = from_b ? lane_ab.mon.reclaim_flits : lane_ba.mon.reclaim_flits;
+  int unsigned releases_before = from_b ? lane_ba.mon.release_lms : lane_ab.mon.release_lms;
+  int unsigned starved;
+  int unsigned reclaims;
+  int unsigned releases;
+  string label = $sformatf("%s %s", CLASS_NAMES[class_index], from_b ? "B->A" : "A->B");
+  int arready_pct[2] = '{die_a.mem.arready_pct, die_b.mem.arready_pct};
+  int wready_pct[2] = '{die_a.mem.wready_pct, die_b.mem.wready_pct};
+
+  // Slow consumer at the receiver, then a backlog at the sender
+  case (class_index)
+    0: begin
+      if (from_b) die_a.mem.arready_pct = 2;
+      else die_b.mem.arready_pct = 2;
+      for (int n = 0; n < 128; n++)
+        if (from_b) die_b.axi.axi_read(8'(n % 8), REGION_RANDOM + 48'(n * 64), 0, 6, BURST_INCR);
+        else die_a.axi.axi_read(8'(n % 8), REGION_RANDOM + 48'(n * 64), 0, 6, BURST_INCR);
+    end
+    1: begin
+      if (from_b) die_a.mem.wready_pct = 5;
+      else die_b.mem.wready_pct = 5;
+      for (int n = 0; n < 48; n++)
+        if (from_b) die_b.axi.axi_write(8'(n % 8), REGION_STREAM + 48'(n * 1024), 15, 6, BURST_INCR);
+        else die_a.axi.axi_write(8'(n % 8), REGION_STREAM + 48'(n * 1024), 15, 6, BURST_INCR);
+    end
+    2: begin
+      // R travels against the reads, so the reads start at the receiver of this direction
+      if (from_b) die_a.axi.hold_rready = 1;
+      else die_b.axi.hold_rready = 1;
+      for (int n = 0; n < 48; n++)
+        if (from_b) die_a.axi.axi_read(8'(n % 8), REGION_RANDOM + 48'(n * 1024), 15, 6, BURST_INCR);
+        else die_b.axi.axi_read(8'(n % 8), REGION_RANDOM + 48'(n * 1024), 15, 6, BURST_INCR);
+    end
+    3: begin
+      if (from_b) die_a.stream_sink.tready_pct = 10;
+      else die_b.stream_sink.tready_pct = 10;
+      for (int n = 0; n < 16; n++)
+        if (from_b) die_b.stream_src.stream_send(8'(n % 4), 8'd1, 8'h5A, 4096);
+        else die_a.stream_src.stream_send(8'(n % 4), 8'd1, 8'h5A, 4096);
+    end
+    default: begin
+      if (from_b) die_a.flit_sink.ready_pct = 5;
+      else die_b.flit_sink.ready_pct = 5;
+      if (from_b) die_b.flit_src.flit_send(64);
+      else die_a.flit_src.flit_send(64);
+    end
+  endcase
+  wait_lclk(RECLAIM_SLOW_CYCLES);
+
+  // Full rate again, and everything must arrive
+  die_a.mem.arready_pct = arready_pct[0];
+  die_b.mem.arready_pct = arready_pct[1];
+  die_a.mem.wready_pct = wready_pct[0];
+  die_b.mem.wready_pct = wready_pct[1];
+  die_a.axi.hold_rready = 0;
+  die_b.axi.hold_rready = 0;
+  die_a.stream_sink.tready_pct = 100;
+  die_b.stream_sink.tready_pct = 100;
+  die_a.flit_sink.ready_pct = 100;
+  die_b.flit_sink.ready_pct = 100;
+  drain(DRAIN_CYCLES, ok);
+
+  starved = (from_b ? lane_ba.mon.starved_flits[class_index]
+                    : lane_ab.mon.starved_flits[class_index]) - starved_before;
+  reclaims = (from_b ? lane_ab.mon.reclaim_flits : lane_ba.mon.reclaim_flits) - reclaims_before;
+  releases = (from_b ? lane_ba.mon.release_lms : lane_ab.mon.release_lms) - releases_before;
+  $display("RESULT reclaim_classes %s starved_flits=%0d reclaim_flits=%0d release_lms=%0d", label,
+           starved, reclaims, releases);
+  if (starved == 0) tb_error($sformatf("case not reached: %s never flagged starved", label));
+  else if (reclaims == 0) tb_error($sformatf("case not reached: no reclaim request for %s", label));
+  else if (releases == 0) tb_error($sformatf("case not reached: no credit release for %s", label));
+endtask
+
+// A stream borrows the whole pool first, and each class after it reclaims what the one
+// before it left lent and idle. POOL_CAP is raised above the pool so that one class can
+// empty it.
+task automatic test_reclaim_classes();
+  bit ok;
+  logic [31:0] power;
+  logic [31:0] alloc;
+  reset_both();
+  die_a.apb.apb_read(CD_PWR_CFG, power);
+  power[2] = 1'b0;
+  die_a.apb.apb_write(CD_PWR_CFG, power);
+  die_b.apb.apb_write(CD_PWR_CFG, power);
+  die_a.apb.apb_read(CD_CRD_ALLOC1, alloc);
+  alloc[15:8] = 8'd255;
+  die_a.apb.apb_write(CD_CRD_ALLOC1, alloc);
+  die_b.apb.apb_write(CD_CRD_ALLOC1, alloc);
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  wait_lclk(200);
+
+  // A to B: ST lends, then WR, RD, RAW and ST again
+  for (int step = 0; step < 5; step++) begin
+    automatic int class_index = step == 0 ? 3 : step == 1 ? 1 : step == 2 ? 0 : step == 3 ? 4 : 3;
+    if (step == 0) begin
+      // The first stream only borrows: the pool is still free
+      die_b.stream_sink.tready_pct = 10;
+      for (int n = 0; n < 16; n++) die_a.stream_src.stream_send(8'(n % 4), 8'd1, 8'h5A, 4096);
+      wait_lclk(RECLAIM_SLOW_CYCLES);
+      die_b.stream_sink.tready_pct = 100;
+      drain(DRAIN_CYCLES, ok);
+      continue;
+    end
+    reclaim_phase(0, class_index);
+  end
+
+  // B to A: ST lends, then RSP
+  die_a.stream_sink.tready_pct = 10;
+  for (int n = 0; n < 16; n++) die_b.stream_src.stream_send(8'(n % 4), 8'd1, 8'h5A, 4096);
+  wait_lclk(RECLAIM_SLOW_CYCLES);
+  die_a.stream_sink.tready_pct = 100;
+  drain(DRAIN_CYCLES, ok);
+  reclaim_phase(1, 2);
+endtask
