@@ -433,7 +433,8 @@ endfunction
 
 // Power state of each die from its ports: ACTIVE while its transmitter is in data mode at P0,
 // STANDBY at P1, SLEEP and OFF while a Q-Channel request is accepted and every lane of the die
-// has reached P2, or P3 with the link domain unpowered. Training and DOWN are none of them.
+// has reached P2, or P3 with the link domain unpowered. Training and DOWN are none of them,
+// and P1 counts as STANDBY only after ACTIVE, because lanes may rest in P1 before training.
 localparam int POWER_NONE = -1;
 localparam int POWER_ACTIVE = 0;
 localparam int POWER_STANDBY = 1;
@@ -461,6 +462,9 @@ always @(posedge lclk) begin
     automatic int power = cover_die_power(d[0]);
     automatic logic [15:0] move = '0;
     if (!reset_n_of(d[0])) cover_power_known[d] = POWER_NONE;
+    else if (power == POWER_STANDBY && cover_power_known[d] != POWER_ACTIVE &&
+             cover_power_known[d] != POWER_STANDBY)
+      ;
     else if (power != POWER_NONE) begin
       if (cover_power_known[d] != POWER_NONE && power != cover_power_known[d])
         move[4*cover_power_known[d]+power] = 1'b1;
