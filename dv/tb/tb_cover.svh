@@ -462,10 +462,8 @@ always @(posedge lclk) begin
     automatic int power = cover_die_power(d[0]);
     automatic logic [15:0] move = '0;
     if (!reset_n_of(d[0])) cover_power_known[d] = POWER_NONE;
-    else if (power == POWER_STANDBY && cover_power_known[d] != POWER_ACTIVE &&
-             cover_power_known[d] != POWER_STANDBY)
-      ;
-    else if (power != POWER_NONE) begin
+    else if (power != POWER_NONE && (power != POWER_STANDBY ||
+             cover_power_known[d] == POWER_ACTIVE || cover_power_known[d] == POWER_STANDBY)) begin
       if (cover_power_known[d] != POWER_NONE && power != cover_power_known[d])
         move[4*cover_power_known[d]+power] = 1'b1;
       cover_power_known[d] = power;
