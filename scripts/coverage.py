@@ -188,9 +188,12 @@ def main():
 
     # Cover points of the test plan
     counts = read_cover_points(merged)
-    for label in plan_cover_points(problems):
+    labels = plan_cover_points(problems)
+    for label in labels:
         if label not in counts:
+            print(f"cover {label}: no count")
             fail(problems, f"cover point {label} is not in {COVER_FILE}")
+            report.append(f"{label}\tcover\t\t\t\tFAIL")
         elif counts[label] > 0:
             print(f"cover {label}: {counts[label]}")
             report.append(f"{label}\tcover\t{counts[label]}\t\t\tpass")
@@ -198,8 +201,15 @@ def main():
             print(f"cover {label}: 0, known miss")
             report.append(f"{label}\tcover\t0\t\t\tknown miss")
         else:
+            print(f"cover {label}: 0")
             fail(problems, f"cover point {label} never reached")
             report.append(f"{label}\tcover\t0\t\t\tFAIL")
+    for label in sorted(set(counts) - set(labels)):
+        print(f"cover {label}: {counts[label]}")
+        fail(problems, f"cover point {label} of {COVER_FILE} is not in the test plan")
+    for (unit, label) in sorted(known):
+        if unit == "cover" and label not in labels:
+            fail(problems, f"known miss {label} is not a cover point of the test plan")
 
     (out / "summary.tsv").write_text("\n".join(report) + "\n")
     print(f"coverage: {len(problems)} problems")
