@@ -335,12 +335,13 @@ task automatic test_reclaim_streaming();
                        RECLAIM_WRITES));
 endtask
 
-// One class of one direction made busy while the pool is lent to an idle class: the sender must
-// flag it starved, the receiver ask for a reclaim and the sender release credits
+// One class of one direction made busy behind a slow consumer. When the pool is lent to an idle
+// class, the sender must flag it starved, the receiver ask for a reclaim and the sender release
+// credits.
 localparam int RECLAIM_SLOW_CYCLES = 4000;
 localparam string CLASS_NAMES[5] = '{"RD", "WR", "RSP", "ST", "RAW"};
 
-task automatic reclaim_phase(input bit from_b, input int class_index);
+task automatic reclaim_phase(input bit from_b, input int class_index, input bit check);
   bit ok;
   int unsigned starved_before = from_b ? lane_ba.mon.starved_flits[class_index]
                                        : lane_ab.mon.starved_flits[class_index];
@@ -410,16 +411,17 @@ task automatic reclaim_phase(input bit from_b, input int class_index);
                     : lane_ab.mon.starved_flits[class_index]) - starved_before;
   reclaims = (from_b ? lane_ab.mon.reclaim_flits : lane_ba.mon.reclaim_flits) - reclaims_before;
   releases = (from_b ? lane_ba.mon.release_lms : lane_ab.mon.release_lms) - releases_before;
-  $display("RESULT reclaim_classes %s starved_flits=%0d reclaim_flits=%0d release_lms=%0d", label,
-           starved, reclaims, releases);
+  $display("RESULT reclaim_classes %s%s starved_flits=%0d reclaim_flits=%0d release_lms=%0d", label,
+           check ? "" : " (lends)", starved, reclaims, releases);
+  if (!check) return;
   if (starved == 0) tb_error($sformatf("case not reached: %s never flagged starved", label));
   else if (reclaims == 0) tb_error($sformatf("case not reached: no reclaim request for %s", label));
   else if (releases == 0) tb_error($sformatf("case not reached: no credit release for %s", label));
 endtask
 
-// A stream borrows the whole pool first, and each class after it reclaims what the one
-// before it left lent and idle. POOL_CAP is raised above the pool so that one class can
-// empty it.
+// Before each class, an idle class is left holding the whole pool: a stream behind a slow sink
+// for every class but ST, and raw flits for ST. POOL_CAP is raised above the pool so that one
+// class can empty it.
 task automatic test_reclaim_classes();
   bit ok;
   logic [31:0] power;
@@ -437,26 +439,11 @@ task automatic test_reclaim_classes();
   if (!ok) return;
   wait_lclk(200);
 
-  // A to B: ST lends, then WR, RD, RAW and ST again
+  // WR, RD, RAW and ST from A, then RSP from B
   for (int step = 0; step < 5; step++) begin
-    automatic int class_index = step == 0 ? 3 : step == 1 ? 1 : step == 2 ? 0 : step == 3 ? 4 : 3;
-    if (step == 0) begin
-      // The first stream only borrows: the pool is still free
-      die_b.stream_sink.tready_pct = 10;
-      for (int n = 0; n < 16; n++) die_a.stream_src.stream_send(8'(n % 4), 8'd1, 8'h5A, 4096);
-      wait_lclk(RECLAIM_SLOW_CYCLES);
-      die_b.stream_sink.tready_pct = 100;
-      drain(DRAIN_CYCLES, ok);
-      continue;
-    end
-    reclaim_phase(0, class_index);
+    automatic bit from_b = step == 4;
+    automatic int class_index = step == 0 ? 1 : step == 1 ? 0 : step == 2 ? 4 : step == 3 ? 3 : 2;
+    reclaim_phase(from_b, class_index == 3 ? 4 : 3, 0);
+    reclaim_phase(from_b, class_index, 1);
   end
-
-  // B to A: ST lends, then RSP
-  die_a.stream_sink.tready_pct = 10;
-  for (int n = 0; n < 16; n++) die_b.stream_src.stream_send(8'(n % 4), 8'd1, 8'h5A, 4096);
-  wait_lclk(RECLAIM_SLOW_CYCLES);
-  die_a.stream_sink.tready_pct = 100;
-  drain(DRAIN_CYCLES, ok);
-  reclaim_phase(1, 2);
 endtask
