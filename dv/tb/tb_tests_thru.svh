@@ -357,8 +357,9 @@ task automatic reclaim_phase(input bit from_b, input int class_index, input bit 
   // Slow consumer at the receiver, then a backlog at the sender
   case (class_index)
     0: begin
-      if (from_b) die_a.mem.arready_pct = 2;
-      else die_b.mem.arready_pct = 2;
+      // ARREADY held low, so that the AR queue of cd_axm fills and RD rows stay taken
+      if (from_b) die_a.mem.arready_pct = 0;
+      else die_b.mem.arready_pct = 0;
       for (int n = 0; n < 128; n++)
         if (from_b) die_b.axi.axi_read(8'(n % 8), REGION_RANDOM + 48'(n * 64), 0, 6, BURST_INCR);
         else die_a.axi.axi_read(8'(n % 8), REGION_RANDOM + 48'(n * 64), 0, 6, BURST_INCR);
