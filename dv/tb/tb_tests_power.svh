@@ -591,16 +591,23 @@ function automatic int unsigned qchan_denies();
   return die_a.qch.denies + die_b.qch.denies;
 endfunction
 
-// SLEEP or OFF entered and left from each die on a quiet link, traffic checked after each exit
-task automatic test_qchan_cycle(input logic [1:0] state);
+// SLEEP or OFF entered and left from each die on a quiet link, traffic checked after each exit.
+// With STANDBY off the transmitters are still at P0 when the request comes.
+task automatic test_qchan_cycle(input logic [1:0] state, input bit standby = 1);
   bit ok;
   bit accepted;
   logic [31:0] value;
-  string test = state == OFF ? "qchan_off_both" : "qchan_sleep_both";
+  string test = {state == OFF ? "qchan_off" : "qchan_sleep", standby ? "_both" : "_awake"};
   int rounds = 4;
   int accepts = 0;
   void'($value$plusargs("ROUNDS=%d", rounds));
   reset_both();
+  if (!standby) begin
+    read_reg(0, CD_PWR_CFG, value);
+    value[2] = 1'b0;
+    write_reg(0, CD_PWR_CFG, value);
+    write_reg(1, CD_PWR_CFG, value);
+  end
   bring_up(WIDTH_X16 | SPARE_EN, ok);
   if (!ok) return;
   state_count = 1;
@@ -1010,6 +1017,8 @@ task automatic run_power_test(input string name, output bit found);
     "wake_causes": fork test_wake_causes(); join
     "qchan_sleep_both": fork test_qchan_cycle(SLEEP); join
     "qchan_off_both": fork test_qchan_cycle(OFF); join
+    "qchan_sleep_awake": fork test_qchan_cycle(SLEEP, 0); join
+    "qchan_off_awake": fork test_qchan_cycle(OFF, 0); join
     "qchan_remote_wake": fork test_qchan_remote_wake(); join
     "qchan_partner_busy": fork test_qchan_partner_busy(); join
     "qchan_replay_accept": fork test_qchan_replay_accept(); join
