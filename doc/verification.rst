@@ -241,25 +241,25 @@ Each cover point of the plan is a named ``cover property`` in ``tb_cover.svh``, 
      - reset_link_a, reset_aux_a, reset_link_b, reset_aux_b
    * - every message opcode on the lanes in each direction (``_ab`` is A to B), with the LM split into credit release and width change
      - ``cover_msg_ar_ab``, ``cover_msg_ar_ba``, ``cover_msg_aw_ab``, ``cover_msg_aw_ba``, ``cover_msg_wc_ab``, ``cover_msg_wc_ba``, ``cover_msg_r_ab``, ``cover_msg_r_ba``, ``cover_msg_b_ab``, ``cover_msg_b_ba``, ``cover_msg_st_ab``, ``cover_msg_st_ba``, ``cover_msg_raw_ab``, ``cover_msg_raw_ba``, ``cover_msg_lm_release_ab``, ``cover_msg_lm_release_ba``, ``cover_msg_lm_width_ab``, ``cover_msg_lm_width_ba``
-     - random_mixed, raw_throughput, reclaim_classes, width_pairs
+     - random_mixed (WC), raw_throughput (RAW), reclaim_streaming, reclaim_classes (credit release), width_pairs (width LM), and many rows for the rest
    * - control flit with an ACK only, with a NAK, and one that moves a credit counter; a starved flag and a reclaim request in a header; each in each direction
      - ``cover_ctl_ack_ab``, ``cover_ctl_ack_ba``, ``cover_ctl_nak_ab``, ``cover_ctl_nak_ba``, ``cover_ctl_credit_ab``, ``cover_ctl_credit_ba``, ``cover_hdr_starved_ab``, ``cover_hdr_starved_ba``, ``cover_hdr_reclaim_ab``, ``cover_hdr_reclaim_ba``
-     - ack_only, retry_fer, reclaim_streaming, reclaim_classes
+     - ack_only, retry_fer, seq_wrap_replay (NAK), random_mixed, reclaim_classes (starved, reclaim)
    * - each class flagged starved when the receiver asks for a reclaim, then sending again after the sender's credit release
      - ``cover_reclaim_rd``, ``cover_reclaim_wr``, ``cover_reclaim_rsp``, ``cover_reclaim_st``, ``cover_reclaim_raw``
-     - reclaim_classes, reclaim_streaming
+     - reclaim_classes, random_mixed, qchan_sleep_both (RD in random_mixed and the Q-Channel rows)
    * - every bit of CD_ERR_STS read back set on either die
      - ``cover_err_crc``, ``cover_err_retrain``, ``cover_err_link_down``, ``cover_err_proto``, ``cover_err_sb``, ``cover_err_cut_pkt``, ``cover_err_slverr``, ``cover_err_lane``
      - reg_errors
    * - every power transition on each die, from its lane power acknowledgements, ``link_pwr_en`` and the Q-Channel (SLEEP and OFF count only while a Q-Channel request is accepted)
      - ``cover_pwr_active_standby_a``, ``cover_pwr_standby_active_a``, ``cover_pwr_active_sleep_a``, ``cover_pwr_standby_sleep_a``, ``cover_pwr_sleep_active_a``, ``cover_pwr_active_off_a``, ``cover_pwr_standby_off_a``, ``cover_pwr_off_active_a``, ``cover_pwr_active_standby_b``, ``cover_pwr_standby_active_b``, ``cover_pwr_active_sleep_b``, ``cover_pwr_standby_sleep_b``, ``cover_pwr_sleep_active_b``, ``cover_pwr_active_off_b``, ``cover_pwr_standby_off_b``, ``cover_pwr_off_active_b``
-     - wake_same_cycle, qchan_traffic, qchan_traffic_off, qchan_sleep_both, qchan_off_both
+     - most rows (STANDBY), qchan_sleep_both, qchan_off_both, qchan_traffic, qchan_traffic_off (from STANDBY), qchan_sleep_awake, qchan_off_awake (from ACTIVE)
    * - every width pair in each direction
      - ``cover_width_16_8_ab``, ``cover_width_16_4_ab``, ``cover_width_8_16_ab``, ``cover_width_8_4_ab``, ``cover_width_4_16_ab``, ``cover_width_4_8_ab``, ``cover_width_16_8_ba``, ``cover_width_16_4_ba``, ``cover_width_8_16_ba``, ``cover_width_8_4_ba``, ``cover_width_4_16_ba``, ``cover_width_4_8_ba``
-     - width_pairs, width_policy, width_both
+     - width_pairs (every pair), width_policy, width_both
    * - a replay that re-sends a width LM, and a NAK that reaches a receiver discarding after its own CRC error
      - ``cover_replay_lm``, ``cover_nak_discarding``
-     - width_replay_lm, nak_cross
+     - width_replay_lm, nak_cross, seq_wrap_replay
    * - each spare lane carrying a logical lane
      - ``cover_spare_16``, ``cover_spare_17``
      - lane_repair_multi
