@@ -597,7 +597,7 @@ task automatic test_qchan_cycle(input logic [1:0] state, input bit standby = 1);
   bit ok;
   bit accepted;
   logic [31:0] value;
-  string test = {state == OFF ? "qchan_off" : "qchan_sleep", standby ? "_both" : "_awake"};
+  string test = $sformatf("qchan_%s_%s", state == OFF ? "off" : "sleep", standby ? "both" : "awake");
   int rounds = 4;
   int accepts = 0;
   void'($value$plusargs("ROUNDS=%d", rounds));
