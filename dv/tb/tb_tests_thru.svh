@@ -334,3 +334,117 @@ task automatic test_reclaim_streaming();
     tb_error($sformatf("%0d of %0d writes checked", axi_ab.writes_checked - writes_ab,
                        RECLAIM_WRITES));
 endtask
+
+// One class of one direction made busy behind a slow consumer. When the pool is lent to an idle
+// class, the sender must flag it starved, the receiver ask for a reclaim and the sender release
+// credits.
+localparam int RECLAIM_SLOW_CYCLES = 4000;
+localparam string CLASS_NAMES[5] = '{"RD", "WR", "RSP", "ST", "RAW"};
+
+task automatic reclaim_phase(input bit from_b, input int class_index, input bit check);
+  bit ok;
+  int unsigned starved_before = from_b ? lane_ba.mon.starved_flits[class_index]
+                                       : lane_ab.mon.starved_flits[class_index];
+  int unsigned reclaims_before = from_b ? lane_ab.mon.reclaim_flits : lane_ba.mon.reclaim_flits;
+  int unsigned releases_before = from_b ? lane_ba.mon.release_lms : lane_ab.mon.release_lms;
+  int unsigned starved;
+  int unsigned reclaims;
+  int unsigned releases;
+  string label = $sformatf("%s %s", CLASS_NAMES[class_index], from_b ? "B->A" : "A->B");
+  int arready_pct[2] = '{die_a.mem.arready_pct, die_b.mem.arready_pct};
+  int wready_pct[2] = '{die_a.mem.wready_pct, die_b.mem.wready_pct};
+
+  // Slow consumer at the receiver, then a backlog at the sender
+  case (class_index)
+    0: begin
+      // ARREADY held low, so that the AR queue of cd_axm fills and RD rows stay taken
+      if (from_b) die_a.mem.arready_pct = 0;
+      else die_b.mem.arready_pct = 0;
+      for (int n = 0; n < 128; n++)
+        if (from_b) die_b.axi.axi_read(8'(n % 8), REGION_RANDOM + 48'(n * 64), 0, 6, BURST_INCR);
+        else die_a.axi.axi_read(8'(n % 8), REGION_RANDOM + 48'(n * 64), 0, 6, BURST_INCR);
+    end
+    1: begin
+      if (from_b) die_a.mem.wready_pct = 5;
+      else die_b.mem.wready_pct = 5;
+      for (int n = 0; n < 48; n++)
+        if (from_b) die_b.axi.axi_write(8'(n % 8), REGION_STREAM + 48'(n * 1024), 15, 6, BURST_INCR);
+        else die_a.axi.axi_write(8'(n % 8), REGION_STREAM + 48'(n * 1024), 15, 6, BURST_INCR);
+    end
+    2: begin
+      // R travels against the reads, so the reads start at the receiver of this direction
+      if (from_b) die_a.axi.hold_rready = 1;
+      else die_b.axi.hold_rready = 1;
+      for (int n = 0; n < 48; n++)
+        if (from_b) die_a.axi.axi_read(8'(n % 8), REGION_RANDOM + 48'(n * 1024), 15, 6, BURST_INCR);
+        else die_b.axi.axi_read(8'(n % 8), REGION_RANDOM + 48'(n * 1024), 15, 6, BURST_INCR);
+    end
+    3: begin
+      if (from_b) die_a.stream_sink.tready_pct = 10;
+      else die_b.stream_sink.tready_pct = 10;
+      for (int n = 0; n < 16; n++)
+        if (from_b) die_b.stream_src.stream_send(8'(n % 4), 8'd1, 8'h5A, 4096);
+        else die_a.stream_src.stream_send(8'(n % 4), 8'd1, 8'h5A, 4096);
+    end
+    default: begin
+      if (from_b) die_a.flit_sink.ready_pct = 5;
+      else die_b.flit_sink.ready_pct = 5;
+      if (from_b) die_b.flit_src.flit_send(64);
+      else die_a.flit_src.flit_send(64);
+    end
+  endcase
+  wait_lclk(RECLAIM_SLOW_CYCLES);
+
+  // Full rate again, and everything must arrive
+  die_a.mem.arready_pct = arready_pct[0];
+  die_b.mem.arready_pct = arready_pct[1];
+  die_a.mem.wready_pct = wready_pct[0];
+  die_b.mem.wready_pct = wready_pct[1];
+  die_a.axi.hold_rready = 0;
+  die_b.axi.hold_rready = 0;
+  die_a.stream_sink.tready_pct = 100;
+  die_b.stream_sink.tready_pct = 100;
+  die_a.flit_sink.ready_pct = 100;
+  die_b.flit_sink.ready_pct = 100;
+  drain(DRAIN_CYCLES, ok);
+
+  starved = (from_b ? lane_ba.mon.starved_flits[class_index]
+                    : lane_ab.mon.starved_flits[class_index]) - starved_before;
+  reclaims = (from_b ? lane_ab.mon.reclaim_flits : lane_ba.mon.reclaim_flits) - reclaims_before;
+  releases = (from_b ? lane_ba.mon.release_lms : lane_ab.mon.release_lms) - releases_before;
+  $display("RESULT reclaim_classes %s%s starved_flits=%0d reclaim_flits=%0d release_lms=%0d", label,
+           check ? "" : " (lends)", starved, reclaims, releases);
+  if (!check) return;
+  if (starved == 0) tb_error($sformatf("case not reached: %s never flagged starved", label));
+  else if (reclaims == 0) tb_error($sformatf("case not reached: no reclaim request for %s", label));
+  else if (releases == 0) tb_error($sformatf("case not reached: no credit release for %s", label));
+endtask
+
+// Before each class, an idle class is left holding the whole pool: a stream behind a slow sink
+// for every class but ST, and raw flits for ST. POOL_CAP is raised above the pool so that one
+// class can empty it.
+task automatic test_reclaim_classes();
+  bit ok;
+  logic [31:0] power;
+  logic [31:0] alloc;
+  reset_both();
+  die_a.apb.apb_read(CD_PWR_CFG, power);
+  power[2] = 1'b0;
+  die_a.apb.apb_write(CD_PWR_CFG, power);
+  die_b.apb.apb_write(CD_PWR_CFG, power);
+  die_a.apb.apb_read(CD_CRD_ALLOC1, alloc);
+  alloc[15:8] = 8'd255;
+  die_a.apb.apb_write(CD_CRD_ALLOC1, alloc);
+  die_b.apb.apb_write(CD_CRD_ALLOC1, alloc);
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  wait_lclk(200);
+
+  // WR, RD, RAW and ST from A, then RSP from B
+  for (int step = 0; step < 5; step++) begin
+    automatic bit from_b = step == 4;
+    automatic int class_index = step == 0 ? 1 : step == 1 ? 0 : step == 2 ? 4 : step == 3 ? 3 : 2;
+    reclaim_phase(from_b, class_index == 3 ? 4 : 3, 0);
+    reclaim_phase(from_b, class_index, 1);
+  end
+endtask
