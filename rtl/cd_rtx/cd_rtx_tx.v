@@ -120,6 +120,7 @@ module cd_rtx_tx (
   reg  [            1:0] tx_lm_old;
   reg                    tx_fresh;
   reg  [            4:0] tx_wgap_count;
+  reg                    tx_lm_settle;
   wire [            7:0] tx_lm_dist;
   wire [            7:0] tx_replay_seq_dist;
   wire [            1:0] tx_replay_width;
@@ -128,6 +129,7 @@ module cd_rtx_tx (
   wire                   tx_switch;
   wire                   tx_lm_take;
   wire                   tx_lm_acked;
+  wire                   tx_lm_settled;
   reg  [            1:0] tx_width_s1;
   reg  [            1:0] tx_width_s2;
   reg  [            1:0] tx_width_s3;
@@ -285,6 +287,14 @@ module cd_rtx_tx (
   assign tx_lm_acked = tx_lm_pend &&
       ((tx_lm_seq - (tx_acked_next + 8'd1)) >= (tx_next_seq - (tx_acked_next + 8'd1)));
 
+  // cd_trn powers down the lanes above a narrower width as soon as we report
+  // the change done. An ACK of the LM can arrive while the wire is still at
+  // the old width (before the switch, or in a replay that went back to the
+  // LM), so we report it only once the wire and every pipeline slot have
+  // switched and the fresh run after the switch is over.
+  assign tx_lm_settled = tx_lm_settle && (tx_wire_width == tx_nf_width) &&
+      (tx_width_s3 == tx_nf_width) && !tx_fresh;
+
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       tx_nf_width   <= CD_WIDTH_X16;
@@ -294,6 +304,7 @@ module cd_rtx_tx (
       tx_lm_old     <= CD_WIDTH_X16;
       tx_fresh      <= 1'b0;
       tx_wgap_count <= 5'd0;
+      tx_lm_settle  <= 1'b0;
       tx_wlm_done   <= 1'b0;
     end else if (tx_flush) begin
       tx_nf_width   <= trn_rtx_width;
@@ -301,9 +312,16 @@ module cd_rtx_tx (
       tx_lm_pend    <= 1'b0;
       tx_fresh      <= 1'b0;
       tx_wgap_count <= 5'd0;
+      tx_lm_settle  <= 1'b0;
       tx_wlm_done   <= 1'b0;
     end else begin
-      tx_wlm_done <= tx_lm_acked;
+      tx_wlm_done <= tx_lm_settled;
+      if (tx_lm_acked) begin
+        tx_lm_settle <= 1'b1;
+      end else if (tx_lm_settled) begin
+        tx_lm_settle <= 1'b0;
+      end
+
       if (tx_lm_take) begin
         tx_lm_pend  <= 1'b1;
         tx_lm_seq   <= tx_next_seq;

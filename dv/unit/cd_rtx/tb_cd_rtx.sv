@@ -1,5 +1,6 @@
 // cd_rtx unit testbench: two units back to back through a lane channel model
-// (+TEST=loop_clean, +TEST=loop_errors), and the CRC engine alone (+TEST=crc)
+// (+TEST=loop_clean, +TEST=loop_errors, +TEST=loop_width, ...), and the CRC engine alone
+// (+TEST=crc)
 
 module tb_cd_rtx;
 
@@ -247,6 +248,9 @@ module tb_cd_rtx;
   int cov_lm_hit;
   int cov_garbage;
   int cov_width_checked;
+  bit lanes_dropped[SIDES];
+  int lanes_width[SIDES];
+  int cov_drop_checked;
 
   // Power and link models
   int idle_count[SIDES];
@@ -366,8 +370,9 @@ module tb_cd_rtx;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     loop_on = (test_name == "loop_clean") || (test_name == "loop_errors") ||
-        (test_name == "loop_fer") || (test_name == "loop_width");
-    width_on = (test_name == "loop_width");
+        (test_name == "loop_fer") || (test_name == "loop_width") ||
+        (test_name == "loop_width_lanes");
+    width_on = (test_name == "loop_width") || (test_name == "loop_width_lanes");
     errors_on = (test_name == "loop_errors");
     fer_on = (test_name == "loop_fer");
     if (!$value$plusargs("FER_PPM=%d", fer_ppm)) fer_ppm = 1000;
@@ -399,6 +404,7 @@ module tb_cd_rtx;
       rx_lost[s] = 1'b0;
       rx_switch_left[s] = 0;
       chg_pend[s] = 1'b0;
+      lanes_dropped[s] = 1'b0;
       chg_wait[s] = 2000;
       lm_next[s] = 1'b0;
       lm_index[s] = -1;
@@ -668,6 +674,21 @@ module tb_cd_rtx;
           chan_width[d]  = int'(lan_width[d]);
           ready_phase[d] = 0;
         end
+
+        // cd_trn powers down the lanes above the new width once the change is
+        // done, so from then on no beat may need them (a larger code is narrower)
+        if (width_on && beat_valid && link_up && lrst_n && lanes_dropped[d]) begin
+          cov_drop_checked++;
+          if (int'(lan_width[d]) < lanes_width[d]) begin
+            fail($sformatf(
+                 "direction %0d beat at width %0d after the change to width %0d was done",
+                 d,
+                 lan_width[d],
+                 lanes_width[d]
+                 ));
+            lanes_dropped[d] = 1'b0;
+          end
+        end
         if (!link_up) frame_beat[d] = 0;
 
         if (beat_valid && link_up && lrst_n) begin
@@ -884,6 +905,7 @@ module tb_cd_rtx;
       rx_switch_left[d] = 0;
       chg_pend[d] = 1'b0;
       lm_next[d] = 1'b0;
+      lanes_dropped[d] = 1'b0;
       foreach (flit_width[d][g]) flit_width[d][g] = width[d];
     end
   endtask
@@ -895,8 +917,11 @@ module tb_cd_rtx;
         if (wlm_done[s]) begin
           if (!chg_pend[s]) fail($sformatf("side %0d width change done without a request", s));
           chg_pend[s] = 1'b0;
-          chg_wait[s] = $urandom_range(300, 3000);
+          chg_wait[s] = (test_name == "loop_width_lanes") ? $urandom_range(50, 400) :
+              $urandom_range(300, 3000);
           cov_width_done++;
+          lanes_dropped[s] = 1'b1;
+          lanes_width[s] = int'(trn_width[s]);
         end else if (!chg_pend[s] && link_up) begin
           if (chg_wait[s] > 0) begin
             chg_wait[s]--;
@@ -905,6 +930,7 @@ module tb_cd_rtx;
             w = (int'(trn_width[s]) + $urandom_range(1, 2)) % 3;
             trn_width[s] <= 2'(w);
             chg_pend[s] = 1'b1;
+            lanes_dropped[s] = 1'b0;
             lm_next[s]  = 1'b1;
           end
         end
@@ -983,7 +1009,8 @@ module tb_cd_rtx;
 
   // Power-on reset in mid-traffic, once
   initial begin
-    if (test_name == "loop_clean" || test_name == "loop_errors" || test_name == "loop_width") begin
+    if (test_name == "loop_clean" || test_name == "loop_errors" || test_name == "loop_width" ||
+        test_name == "loop_width_lanes") begin
       wait (src_count[0] >= flit_target / 3 && src_count[1] >= flit_target / 3);
       repeat ($urandom_range(0, 2000)) @(posedge lclk);
       lrst_n  <= 1'b0;
@@ -1068,7 +1095,9 @@ module tb_cd_rtx;
                cov_width_done, cov_width_rx, cov_lm_hit);
       $display("INFO garbage beats %0d, flit widths checked %0d, retrains %0d", cov_garbage,
                cov_width_checked, cov_retrain_req);
-      if (cov_width_done < 4 || cov_lm_hit == 0 || cov_width_checked == 0) begin
+      $display("INFO beats checked against the lanes of a done change %0d", cov_drop_checked);
+      if (cov_width_done < 4 || cov_lm_hit == 0 || cov_width_checked == 0 ||
+          cov_drop_checked == 0) begin
         fail("a width case never happened");
       end
     end else if (fer_on) begin
