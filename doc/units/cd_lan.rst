@@ -38,7 +38,7 @@ Two widths matter on the transmit side. The beat width is the number of logical 
 
 When the tag of the next beat differs from the beat width, the gearbox holds ``lan_rtx_ready`` low for one cycle and sends SYNC in the cycle after it on every lane of the new width, taking the beat in the SYNC cycle as it does on a wake. All scramblers of the new width restart from ``seed(n)`` there, and the lanes that left the width send zero words from then on. A lane that starts running in DATA mode sends SYNC once on its own and then scrambled idle words until the switch. We keep its scrambler running, rather than sending zero words, so that a receiver which has already taken the LM assembles clean idle beats from it until the SYNC.
 
-For example, a widening from x4 to x16 raises the run width to x16 once the lanes are up, so logical lanes 4 to 15 send SYNC in the next cycle and then scrambled idle words. The width LM and its 16 idle beats go out on lanes 0 to 3, the gearbox then loses one cycle, all 16 lanes send SYNC, and the first beat tagged x16 follows. A narrowing from x16 to x4 sends SYNC on lanes 0 to 3 at the switch, while lanes 4 to 15 send zero words until the LM is acknowledged and cd_trn lowers the run width, and the PHY then takes them to P1. A replay that goes back to the old width switches the same way, with SYNC on all lanes of the old width.
+For example, a widening from x4 to x16 raises the run width to x16 once the lanes are up, so logical lanes 4 to 15 send SYNC in the next cycle and then scrambled idle words. The width LM and its 16 idle beats go out on lanes 0 to 3, the gearbox then loses one cycle, all 16 lanes send SYNC, and the first beat tagged x16 follows. A narrowing from x16 to x4 sends SYNC on lanes 0 to 3 at the switch, while lanes 4 to 15 send zero words until the LM is acknowledged, the wire has switched and cd_trn lowers the run width, and the PHY then takes them to P1. A replay that goes back to the old width switches the same way, with SYNC on all lanes of the old width.
 
 The receiver keeps its own copy of ``trn_lan_rx_width``, which cd_trn changes on the accepted LM flit, about four cycles after its last beat leaves cd_lan. That is well inside the 16 idle beats in front of the switch, so the SYNC at the switch normally arrives at the new width and reseeds every active lane with the phase at zero. The receiver also stays in sync through the width change itself and hunts for the next flit. Only idle beats arrive around a width change, so the first descrambled word of logical lane 0 with a non-zero type byte is word 0 of a beat, and it sets the phase of the gearbox. A receive lane above the width waits for a SYNC after it showed electrical idle or a plain zero word, and on that SYNC its descrambler is reseeded on its own. The deskew taps of all 16 logical lanes stay valid from training, so a widening needs no new MARKER phase.
 

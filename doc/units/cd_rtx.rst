@@ -105,7 +105,7 @@ While ``trn_link_up`` is low the pipeline is flushed, a flit that was cut is not
 Width change
 ------------
 
-The transmitter gives every data flit a width from its place in sequence order, as the interface specification asks. cd_pck marks the payload that carries a width LM (``pck_rtx_wlm`` with beat 0), and when that flit is numbered we record its sequence number, keep the width used so far as the old width and take the new one from ``trn_rtx_width``. Flits up to and including the LM go out at the old width and later ones at the new width. A replay that starts at or before the LM therefore goes back to the old width, re-sends the LM and switches again after it. Once a cumulative ACK covers the LM, ``rtx_trn_wlm_done`` pulses and only the new width is left.
+The transmitter gives every data flit a width from its place in sequence order, as the interface specification asks. cd_pck marks the payload that carries a width LM (``pck_rtx_wlm`` with beat 0), and when that flit is numbered we record its sequence number, keep the width used so far as the old width and take the new one from ``trn_rtx_width``. Flits up to and including the LM go out at the old width and later ones at the new width. A replay that starts at or before the LM therefore goes back to the old width, re-sends the LM and switches again after it. Once a cumulative ACK covers the LM and the wire has switched to the new width, ``rtx_trn_wlm_done`` pulses and only the new width is left. The wire has switched when the last pipeline slot carries the new width and the six idle beats after the switch have gone out. cd_trn lowers the run width on that pulse and takes the lanes above a narrower width to P1, and an ACK of the LM can arrive before the switch, or while a replay that went back to the LM is sent at the old width. If we reported the change on the ACK alone, a control flit or a replayed flit at the old width could go out on lanes that are already leaving data mode. The unit case ``loop_width_lanes`` checks that no beat goes out wider than a change already reported done.
 
 The width on the wire (``rtx_lan_width``) is a tag that travels with every pipeline slot, so cd_lan sees it change exactly at a beat boundary. When the next flit in sequence order needs another width, the sequencer holds it back, lets 16 idle beats go out at the current width and then switches the tag on an idle slot. After a switch no flit of any kind starts for six idle beats, so the far receiver has resynchronised on the new lanes and is hunting when the next flit arrives. Control flits go out at the current wire width (rule M-3 of the retry models), but never while a switch is due. The far receiver changes its lane gearbox in the idle run after the LM flit and expects nothing else there, so an owed NAK or control flit waits up to 16 idle beats plus the six after the switch. The checker asserts that no flit starts while the next one needs another width (``a_idle_until_switch``).
 

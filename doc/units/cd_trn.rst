@@ -121,7 +121,7 @@ Port                      Dir  Use
 ``upk_trn_wlm_valid``     in   a width LM arrived in an accepted flit
 ``upk_trn_wlm_width``     in   its width field
 ``upk_trn_wlm_epoch``     in   its epoch field
-``rtx_trn_wlm_done``      in   a cumulative ACK covers our LM flit
+``rtx_trn_wlm_done``      in   a cumulative ACK covers our LM flit and the wire is at the new width
 ========================  ===  ======================================================================
 
 No unit test drives a width change through cd_trn yet. The existing cd_lan two-die cases run with ``pwr_trn_width`` at x16, where nothing changes.
