@@ -106,6 +106,8 @@ def candidate_lines(path):
 
 
 def shuffle(items, count):
+    if not items or count <= 0:
+        return []
     result = subprocess.run(["shuf", "-n", str(count)], input="\n".join(items) + "\n",
                             capture_output=True, text=True, check=True)
     return result.stdout.split("\n")[:count] if result.stdout else []
@@ -118,7 +120,18 @@ def read_table():
     return [dict(zip(lines[0].split("\t"), line.split("\t"))) for line in lines[1:]]
 
 
-def draw(count, patterns):
+def parse_spans(text):
+    """Line spans "A-B,C-D" as (first, last) pairs, or None for the whole file."""
+    if not text:
+        return None
+    spans = []
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        spans.append((int(first), int(last or first)))
+    return spans
+
+
+def draw(count, patterns, spans=None):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     control, other = [], []
@@ -128,6 +141,8 @@ def draw(count, patterns):
     for path in paths:
         relative = path.relative_to(ROOT).as_posix()
         for number, _, is_control in candidate_lines(path):
+            if spans and not any(first <= number <= last for first, last in spans):
+                continue
             if (relative, str(number)) not in taken:
                 (control if is_control else other).append(f"{relative}:{number}")
     picks = shuffle(control, count // 2) + shuffle(other, count - count // 2)
@@ -259,11 +274,14 @@ def main():
     draw_parser.add_argument("--files", action="append", default=[],
                              help="glob of the RTL files to draw from, relative to the tree; "
                                   "may repeat (default rtl/cd_*/**/*.v)")
+    draw_parser.add_argument("--lines", default="",
+                             help="line spans to draw from, such as 465-494 or 141-175,201-232, "
+                                  "to aim a draw at one sub-block of a file")
     run_parser = sub.add_parser("run", help="run rows on copies of rtl/")
     run_parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count, args.files or ["rtl/cd_*/**/*.v"])
+        draw(args.count, args.files or ["rtl/cd_*/**/*.v"], parse_spans(args.lines))
         return 0
     return run(args.ids)
 
