@@ -1109,7 +1109,7 @@ module tb_cd_axs;
     if ($value$plusargs(
             "TEST=%s", test_case
         ) && test_case != "loopback" && test_case != "cd_axs" && test_case != "idlist" &&
-        test_case != "xmon" && test_case != "loss_full") begin
+        test_case != "xmon" && test_case != "loss_full" && test_case != "stream") begin
       $display("ERROR unknown test case %s", test_case);
       $display("TEST FAILED");
       $finish;
@@ -1154,6 +1154,28 @@ module tb_cd_axs;
     wait_quiet(5000);
     link_up <= 1'b1;
     repeat (50) @(posedge clk);
+
+    // Streams and raw flits alone, short enough that a stuck path fails on the
+    // drain limit rather than on the wall clock
+    if (test_case == "stream") begin
+      int pkts0, flits0;
+      pkts0 = u_st.pkts_out;
+      flits0 = u_st.flits_out;
+      u_st.run(60, 16, 30, 40);
+      u_st.drain(20000);
+      repeat (50) @(posedge clk);
+      if (u_st.pkts_out - pkts0 != 60 || u_st.flits_out - flits0 != 40) begin
+        $display("ERROR stream: %0d packets and %0d flits out, 60 and 40 sent",
+                 u_st.pkts_out - pkts0, u_st.flits_out - flits0);
+        errors++;
+      end
+      errors += st_errors + u_st.ln_errors[0] + u_st.ln_errors[1];
+      foreach (link_errors[i]) errors += link_errors[i];
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d errors)", errors);
+      $finish;
+      wait (1'b0);
+    end
 
     if (test_case == "loss_full") begin
       random_traffic(100, 0);

@@ -1061,6 +1061,131 @@ module tb_cd_pck;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Round robin order. WR (weight 3) and ST (weight 2) keep long queues of
+  // short messages, each first beat offered beside the last beat before it,
+  // and both have rows to spare. By the round robin the two then take turns
+  // in runs of exactly their weights. The first two runs are not judged,
+  // because a header offered for the first time has no length fit yet.
+
+  bit order_on;
+  int order_class;
+  int order_len;
+  int order_runs;
+
+  always @(negedge clk) begin
+    if (order_on && use_valid) begin
+      if (int'(use_class) == order_class) begin
+        order_len++;
+      end else begin
+        if (order_class >= 0) begin
+          if (order_runs >= 2 && order_len != int'(cfg_wrr[order_class*4+:4])) begin
+            $display("ERROR cycle %0d: class %0d started %0d messages in a row, weight %0d",
+                     cycle, order_class, order_len, cfg_wrr[order_class*4+:4]);
+            errors++;
+          end
+          order_runs++;
+        end
+        order_class = int'(use_class);
+        order_len = 1;
+      end
+    end
+  end
+
+  task automatic phase_wrr_order(input int want);
+    int n;
+    mode_max_beats = 1;
+    mode_no_side = 1;
+    gap_max = 0;
+    join_pct = 100;
+    ready_rate = 100;
+    reverse_rate = 100;
+    for (int c = 0; c < NC; c++) read_rate[c] = 100;
+    order_class = -1;
+    order_len = 0;
+    order_runs = 0;
+    order_on = 1;
+    n = 0;
+    while (order_runs < want && n < 20000) begin
+      while (src_len_q[C_WR].size() < 8) queue_msg(C_WR);
+      while (src_len_q[C_ST].size() < 8) queue_msg(C_ST);
+      @(posedge clk);
+      n++;
+    end
+    order_on = 0;
+    mode_no_side = 0;
+    wait_done("wrr_order", 20000);
+    $display("wrr_order: %0d runs of WR and ST in %0d cycles", order_runs, n);
+    if (order_runs < want) begin
+      $display("ERROR wrr_order: %0d runs seen, %0d wanted", order_runs, want);
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // First credit update. Every dedicated allocation is below a largest
+  // message (RD 0, WR 18, RSP 16, ST 18, RAW 4 rows), so after a link
+  // initialisation no class is owed a largest message and nothing has been
+  // received. Both receivers then owe their first grant as a small update,
+  // which waits for the coalescing time.
+
+  bit first_on;
+  int first_age;
+  int first_owed_at;
+
+  always @(posedge clk) begin
+    if (first_on) begin
+      if (link_init) begin
+        first_age = 0;
+        first_owed_at = -1;
+      end else if (first_age >= 0) begin
+        first_age++;
+        if ((near_owed || far_owed) && first_owed_at < 0) begin
+          first_owed_at = first_age;
+          if (first_age <= int'(cfg_ack_coalesce)) begin
+            $display("ERROR cycle %0d: control flit owed %0d cycles after link initialisation,%s%0d",
+                     cycle, first_age, " coalescing time ", cfg_ack_coalesce);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // Between reset and the first link initialisation nothing has been granted,
+  // so the model owes nothing: no control flit is asked for and both credit
+  // keepers report idle
+  task automatic phase_crd_reset(input int n);
+    repeat (n) begin
+      @(negedge clk);
+      if (near_owed || far_owed || !near_idle || !far_idle) begin
+        $display("ERROR cycle %0d: before link initialisation owed %0b %0b, idle %0b %0b", cycle,
+                 near_owed, far_owed, near_idle, far_idle);
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  task automatic phase_crd_first(input int tries);
+    reverse_rate = 0;
+    for (int t = 0; t < tries; t++) begin
+      first_age = -1;
+      first_on = 1;
+      link_start();
+      repeat (100) @(posedge clk);
+      if (first_owed_at < 0) begin
+        $display("ERROR crd_first_update: no control flit owed within 100 cycles of %s",
+                 "link initialisation");
+        errors++;
+      end else begin
+        $display("crd_first_update: control flit owed %0d cycles after link initialisation",
+                 first_owed_at);
+      end
+      first_on = 0;
+    end
+  endtask
+
   string test_name;
 
   initial begin
@@ -1068,7 +1193,8 @@ module tb_cd_pck;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     void'($urandom(seed));
     $display("tb_cd_pck: test %s seed %0d", test_name, seed);
-    if (test_name != "all" && test_name != "join_fair") begin
+    if (test_name != "all" && test_name != "join_fair" && test_name != "wrr_order" &&
+        test_name != "crd_first_update") begin
       $display("TEST FAILED: no case %s", test_name);
       $finish;
     end
@@ -1079,6 +1205,8 @@ module tb_cd_pck;
     fair_count = 0;
     fair_hits = 0;
     fair_worst = 0;
+    order_on = 0;
+    first_on = 0;
     cfg_wrr = '0;
     for (int c = 0; c < NC; c++) cfg_wrr[c*4+:4] = 4'(1 + $urandom % 4);
     cfg_crd_alloc = {8'd5, 8'd19, 8'd17, 8'd19, 8'd1};
@@ -1086,6 +1214,13 @@ module tb_cd_pck;
       cfg_wrr = {4'd1, 4'd1, 4'd1, 4'd2, 4'd1};
       cfg_crd_alloc[C_ST*8+:8] = 8'd2;
       cfg_crd_alloc[C_WR*8+:8] = 8'd100;
+    end
+    if (test_name == "wrr_order") begin
+      cfg_wrr = {4'd1, 4'd2, 4'd1, 4'd3, 4'd1};
+      cfg_crd_alloc = {8'd5, 8'd60, 8'd17, 8'd60, 8'd1};
+    end
+    if (test_name == "crd_first_update") begin
+      cfg_crd_alloc = {8'd4, 8'd18, 8'd16, 8'd18, 8'd0};
     end
     cfg_pool_cap = 8'd96;
     cfg_crd_poll = 16'd64;
@@ -1123,17 +1258,22 @@ module tb_cd_pck;
     lrst_n = 0;
     repeat (5) @(posedge clk);
     lrst_n <= 1;
+    if (test_name == "crd_first_update") phase_crd_reset(50);
     link_start();
 
     if (test_name == "join_fair") begin
       phase_join_fair(8, 40);
+    end else if (test_name == "wrr_order") begin
+      phase_wrr_order(40);
+    end else if (test_name == "crd_first_update") begin
+      phase_crd_first(3);
     end else begin
       run_all();
     end
 
     repeat (50) @(posedge clk);
     $display("joined first beats: %0d", joins);
-    if (joins == 0) begin
+    if (joins == 0 && test_name != "crd_first_update") begin
       $display("ERROR: no first beat joined a last beat");
       errors++;
     end

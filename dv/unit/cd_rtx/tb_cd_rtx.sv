@@ -1,5 +1,5 @@
 // cd_rtx unit testbench: two units back to back through a lane channel model
-// (+TEST=loop_clean, +TEST=loop_errors), and the CRC engine alone (+TEST=crc)
+// (+TEST=loop_clean, +TEST=loop_errors, +TEST=loop_events), and the CRC engine alone (+TEST=crc)
 
 module tb_cd_rtx;
 
@@ -29,6 +29,7 @@ module tb_cd_rtx;
   int unsigned seed;
   bit loop_on;
   bit errors_on;
+  bit events_on;
   bit fer_on;
   int fer_ppm;
   int flit_target;
@@ -366,9 +367,10 @@ module tb_cd_rtx;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     loop_on = (test_name == "loop_clean") || (test_name == "loop_errors") ||
-        (test_name == "loop_fer") || (test_name == "loop_width");
+        (test_name == "loop_fer") || (test_name == "loop_width") || (test_name == "loop_events");
     width_on = (test_name == "loop_width");
-    errors_on = (test_name == "loop_errors");
+    events_on = (test_name == "loop_events");
+    errors_on = (test_name == "loop_errors") || events_on;
     fer_on = (test_name == "loop_fer");
     if (!$value$plusargs("FER_PPM=%d", fer_ppm)) fer_ppm = 1000;
     flit_target = errors_on ? 2500 : fer_on ? 8000 : width_on ? 4000 : 3000;
@@ -983,7 +985,8 @@ module tb_cd_rtx;
 
   // Power-on reset in mid-traffic, once
   initial begin
-    if (test_name == "loop_clean" || test_name == "loop_errors" || test_name == "loop_width") begin
+    if (test_name == "loop_clean" || test_name == "loop_errors" || test_name == "loop_width" ||
+        test_name == "loop_events") begin
       wait (src_count[0] >= flit_target / 3 && src_count[1] >= flit_target / 3);
       repeat ($urandom_range(0, 2000)) @(posedge lclk);
       lrst_n  <= 1'b0;
@@ -996,6 +999,42 @@ module tb_cd_rtx;
       repeat (5) @(posedge lclk);
       link_up <= 1'b1;
       cov_link_init++;
+    end
+  end
+
+  // NAK arming, for loop_events. An accepted flit arms the receiver, so its
+  // next CRC error must be answered by a NAK from its own transmitter, unless
+  // the link goes down first. A NAK may wait for a wake from STANDBY, hence
+  // the long limit.
+  localparam int NAK_LIMIT = 1000;
+  int nak_wait[SIDES] = '{-1, -1};
+  bit nak_armed[SIDES];
+  int cov_nak_checked = 0;
+
+  always @(posedge lclk) begin
+    if (events_on && loop_on) begin
+      for (int s = 0; s < SIDES; s++) begin
+        if (!lrst_n || !link_up) begin
+          nak_wait[s] = -1;
+          nak_armed[s] = 1'b0;
+        end else begin
+          if (nak_wait[s] >= 0 && evt[s][3]) begin
+            nak_wait[s] = -1;
+            cov_nak_checked++;
+          end else if (nak_wait[s] >= 0) begin
+            nak_wait[s]++;
+            if (nak_wait[s] > NAK_LIMIT) begin
+              fail($sformatf("side %0d sent no NAK for a CRC error after an accepted flit", s));
+              nak_wait[s] = -1;
+            end
+          end
+          if (evt[s][2] && nak_armed[s]) begin
+            nak_armed[s] = 1'b0;
+            if (nak_wait[s] < 0) nak_wait[s] = 0;
+          end
+          if (evt[s][1]) nak_armed[s] = 1'b1;
+        end
+      end
     end
   end
 
@@ -1085,6 +1124,11 @@ module tb_cd_rtx;
         fail("an error case was never injected");
       end
       if (evt_count[0][6] + evt_count[1][6] == 0) fail("no replay timeout seen");
+      if (events_on) begin
+        $display("INFO NAKs checked after an accepted flit %0d", cov_nak_checked);
+        if (evt_count[0][2] + evt_count[1][2] == 0) fail("corrupted flits but no CRC error event");
+        if (cov_nak_checked == 0) fail("no NAK after an accepted flit was checked");
+      end
     end else begin
       for (int s = 0; s < SIDES; s++) begin
         if (evt_count[s][2] != 0 || evt_count[s][3] != 0 || evt_count[s][4] != 0 ||
