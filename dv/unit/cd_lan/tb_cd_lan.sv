@@ -46,6 +46,7 @@ module tb_cd_lan;
   logic rev_ba = 1'b0;
   int dead_ab = -1;
   int dead_ba = -1;
+  logic lanes_off_ab = 1'b0;
 
   // Die ports
   logic [575:0] tx_a, tx_b, rx_a, rx_b;
@@ -165,6 +166,7 @@ module tb_cd_lan;
       .skew(skew_ab),
       .reverse(rev_ab),
       .dead_lane(dead_ab),
+      .tx_idle(lanes_off_ab),
       .rx_data(rx_b),
       .rx_eidle(eidle_b)
   );
@@ -175,6 +177,7 @@ module tb_cd_lan;
       .skew(skew_ba),
       .reverse(rev_ba),
       .dead_lane(dead_ba),
+      .tx_idle(1'b0),
       .rx_data(rx_a),
       .rx_eidle(eidle_a)
   );
@@ -490,7 +493,7 @@ module tb_cd_lan;
         width_a = 2'd2;
         dead_ab = $urandom_range(17);
       end
-      "retrain", "reset", "standby": dead_ab = $urandom_range(17);
+      "retrain", "reset", "standby", "standby_eidle": dead_ab = $urandom_range(17);
       "width": dead_ba = $urandom_range(17);
       default: begin
         $display("ERROR unknown test %s", test_name);
@@ -563,6 +566,24 @@ module tb_cd_lan;
           @(posedge lclk);
           clk_en_a <= 1'b0;
           wait_cycles($urandom_range(300, 50));
+          clk_en_a <= 1'b1;
+          tx_on_a  <= 1'b1;
+          traffic(2000);
+        end
+      end
+      // The lanes of A leave P0 as its transmitter stops, so die B sees
+      // electrical idle and noise in place of the zero words
+      "standby_eidle": begin
+        repeat (4) begin
+          go_a = 1'b0;
+          while (val_a) @(posedge lclk);
+          wait_cycles(20);
+          tx_on_a <= 1'b0;
+          lanes_off_ab <= 1'b1;
+          @(posedge lclk);
+          clk_en_a <= 1'b0;
+          wait_cycles($urandom_range(300, 50));
+          lanes_off_ab <= 1'b0;
           clk_en_a <= 1'b1;
           tx_on_a  <= 1'b1;
           traffic(2000);
