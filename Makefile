@@ -23,6 +23,15 @@ TEST_ARGS := --timeout $(TIMEOUT) --out $(BUILD)/test \
   $(if $(LOAD),--plusarg +LOAD=$(LOAD)) \
   $(if $(FAIL_LANE),--plusarg +FAIL_LANE=$(FAIL_LANE))
 
+# Verilator's C++ goes through ccache when it is there, so mutant rows of one unit
+# bench compile only the files their change touches. The precompiled headers are
+# rebuilt in every folder, hence the sloppiness.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 COMMON_TOPS := cd_sync cd_rst_sync cd_clk_gate cd_fifo cd_async_fifo cd_ram_1r1w
 
 .PHONY: all lint elab test coverage model mutants

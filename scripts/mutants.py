@@ -233,7 +233,8 @@ def run(ids):
     rows = [row for row in rows if row not in waived]
     OUT.mkdir(parents=True, exist_ok=True)
     summary = []
-    workers = max(1, (os.cpu_count() or 2) // 2)
+    # Two rows at least, so that one row's simulation overlaps the next one's build
+    workers = max(2, len(os.sched_getaffinity(0)) // 2)
 
     def settle(row):
         return prove_one(row) if row["status"].startswith("equivalent") else run_one(row)

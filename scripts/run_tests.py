@@ -115,7 +115,7 @@ def main():
     parser.add_argument("--plusarg", action="append", default=[])
     parser.add_argument("--out", default=str(ROOT / "build/test"))
     parser.add_argument("--timeout", type=int, default=600)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and branch coverage, one data file per run")
     args = parser.parse_args()

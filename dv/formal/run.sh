@@ -6,7 +6,7 @@ set -uo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 out=$(mkdir -p "${1:-$here/../../build/formal}" && cd "${1:-$here/../../build/formal}" && pwd)
 limit=${FORMAL_TIMEOUT:-300}
-jobs=${FORMAL_JOBS:-2}
+jobs=${FORMAL_JOBS:-$(nproc)}
 seed=${FORMAL_SEED:-1}
 cycles=${FORMAL_CYCLES:-200000}
 
