@@ -23,9 +23,9 @@ TEST_ARGS := --timeout $(TIMEOUT) --out $(BUILD)/test \
   $(if $(LOAD),--plusarg +LOAD=$(LOAD)) \
   $(if $(FAIL_LANE),--plusarg +FAIL_LANE=$(FAIL_LANE))
 
-# Verilator's C++ goes through ccache when it is there, so mutant rows of one unit
-# bench compile only the files their change touches. The precompiled headers are
-# rebuilt in every folder, hence the sloppiness.
+# Verilator's C++ goes through ccache when it is there, so mutant rows reuse the
+# runtime objects and every generated file their change leaves the same. The
+# precompiled headers are rebuilt in every folder, hence the sloppiness.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE := ccache
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
