@@ -7,13 +7,14 @@ import os
 import re
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 ROOT = Path(os.environ.get("CD_ROOT", ROOT)).resolve()
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-O2",
-    "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
+    "--x-assign", "unique", "--x-initial", "unique",
     "--timescale", "1ns/1ps",
 ]
 RUN_FLAGS = ["+verilator+rand+reset+2"]
@@ -55,7 +56,10 @@ def build(name, flist, top, out, coverage):
         return None
     cmd = ["verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if coverage else []),
            "--top-module", top, "-F", str(flist), "--Mdir", str(mdir), "-o", top]
-    if name == "top":
+    # One -j per build, so the top build can compile its many files on every core
+    if name != "top":
+        cmd += ["-j", "2"]
+    else:
         # Each test runs in a fork of its own, so its code is a function of its
         # own that output splitting can place in a file of its own. Without
         # grouping the files stay apart, and the testbench's files alone are
@@ -75,7 +79,17 @@ def build(name, flist, top, out, coverage):
     return binary if result.returncode == 0 and binary.is_file() else None
 
 
-def run(test, binary, case, out, timeout, build_log, coverage):
+def run(test, binary, case, out, timeout, build_log, coverage, stop=None):
+    """Run one row. With a stop event, a failed run sets it and later runs are skipped."""
+    if stop is not None and stop.is_set() and binary is not None:
+        return ("skipped", "not run, an earlier run failed"), None
+    reason, log = run_once(test, binary, case, out, timeout, build_log, coverage)
+    if stop is not None and reason and reason[0] == "fail":
+        stop.set()
+    return reason, log
+
+
+def run_once(test, binary, case, out, timeout, build_log, coverage):
     # Rows may share a test and a seed and differ in plusargs, so those go in the name
     extra = "".join("_" + re.sub(r"[^A-Za-z0-9_.=-]", "", arg.lstrip("+")) for arg in test["plusargs"])
     tag = f"{test['name']}_s{test['seed']}{extra}"
@@ -116,6 +130,8 @@ def main():
     parser.add_argument("--out", default=str(ROOT / "build/test"))
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--stop-on-fail", action="store_true",
+                        help="skip the runs not yet started once one has failed")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and branch coverage, one data file per run")
     args = parser.parse_args()
@@ -154,17 +170,20 @@ def main():
 
     counts = {"passed": 0, "failed": 0}
     results = []
+    stop = threading.Event() if args.stop_on_fail else None
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = []
         for test in tests:
             name, _, _, case = binary_for(test)
             build_log = out / "sim" / name / "build.log"
             jobs.append((test, pool.submit(run, test, binaries[name], case, out, args.timeout,
-                                           build_log, args.coverage)))
+                                           build_log, args.coverage, stop)))
         for test, job in jobs:
             reason, log = job.result()
             label = f"{test['name']} seed {test['seed']}"
-            if reason is None:
+            if reason and reason[0] == "skipped":
+                status = "SKIP"
+            elif reason is None:
                 status = "fixed" if test["expect"] == "known-fail" else "PASS"
                 counts["passed"] += 1
             elif test["expect"] == "known-fail":
