@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Run a top-level test on the synthesized cd_top netlist in Verilator."""
 import argparse
+import functools
 import gzip
 import os
 import re
@@ -165,6 +166,63 @@ def sequential_cells(work, libraries, library, used):
     return output
 
 
+def edge_of(cell, expression, nets):
+    """posedge or negedge of a pin for an ff attribute that is a pin or its inverse."""
+    match = re.fullmatch(r"\s*(!?)\s*(\w+)\s*", expression)
+    if not match or match.group(2) not in nets:
+        fail(f"{cell}: ff attribute '{expression}' not understood")
+    return ("negedge" if match.group(1) else "posedge") + f" ({nets[match.group(2)]})"
+
+
+@functools.lru_cache(maxsize=None)
+def ff_group(cell, body):
+    found = list(groups(body, "ff"))
+    if len(found) != 1:
+        fail(f"{cell}: expected one ff group")
+    variables, ff_body = found[0]
+    state, inverse = [variable.strip() for variable in variables.split(",")]
+    return state, inverse, dict(re.findall(r"(\w+)\s*:\s*\"?([^\";]*)\"?\s*;", ff_body))
+
+
+def flop_lines(cell, name, body, pins, nets, expression_of):
+    """An always block for a cell with one ff group, from its clock, next state, clear and preset."""
+    state, inverse, attribute = ff_group(cell, body)
+    if "clocked_on" not in attribute or "next_state" not in attribute:
+        fail(f"{cell}: ff group without clocked_on or next_state")
+    register = "\\" + name.lstrip("\\") + ".state "
+    events = [edge_of(cell, attribute["clocked_on"], nets)]
+    branches = []
+    clear = attribute.get("clear")
+    preset = attribute.get("preset")
+    if clear and preset:
+        both = {"L": "1'b0", "H": "1'b1"}.get(attribute.get("clear_preset_var1", ""))
+        if both is None:
+            fail(f"{cell}: clear_preset_var1 not understood")
+        branches.append((f"({expression_of(clear)}) & ({expression_of(preset)})", both))
+    if clear:
+        events.append(edge_of(cell, clear, nets))
+        branches.append((expression_of(clear), "1'b0"))
+    if preset:
+        events.append(edge_of(cell, preset, nets))
+        branches.append((expression_of(preset), "1'b1"))
+    lines = [f"  reg {register};\n", f"  always @({' or '.join(events)})\n"]
+    keyword = "if"
+    for condition, value in branches:
+        lines.append(f"    {keyword} ({condition}) {register} <= {value};\n")
+        keyword = "else if"
+    lines.append(f"    {'else ' if branches else ''}{register} <= {expression_of(attribute['next_state'])};\n")
+    for pin, (direction, function) in pins.items():
+        if direction == "output" and nets.get(pin):
+            if function is None:
+                fail(f"{cell} output {pin} has no function")
+            value = re.sub(r"\w+", lambda token: {state: f"({register})", inverse: f"(~{register})"}
+                           .get(token.group(0), token.group(0)), liberty_expression(function))
+            if re.search(r"[A-Za-z_]\w*", re.sub(r"\\\S+ ", "", value)):
+                fail(f"{cell} output {pin} function '{function}' not understood")
+            lines.append(f"  assign {nets[pin]} = {value};\n")
+    return lines
+
+
 INSTANCE = re.compile(r"^[ \t]*(\w+_ASAP7_75t_\w+)[ \t]+(\S+)[ \t]*\((.*?)\);[ \t]*\n", re.M | re.S)
 PIN = re.compile(r"\.(\w+)\(\s*([^()]*?)\s*\)")
 ATTRIBUTE = re.compile(r"^[ \t]*\(\*.*?\*\)[ \t]*\n", re.M)
@@ -176,14 +234,14 @@ def inline_cells(netlist, work, library):
     The flops stay instances of their cell. An assign per cell keeps Verilator
     to about one variable per net of the netlist.
     """
-    counts = {"assign": 0, "instance": 0}
+    counts = {"assign": 0, "flop": 0, "instance": 0}
 
     def replace(match):
         cell, name, connections = match.groups()
         if cell not in library:
             fail(f"cell {cell} ({name}) is in no liberty file")
-        pins, state, _ = library[cell]
-        if state is not None:
+        pins, state, body = library[cell]
+        if state not in (None, "ff"):
             counts["instance"] += 1
             return match.group(0)
         nets = {}
@@ -191,27 +249,36 @@ def inline_cells(netlist, work, library):
             nets[pin] = net + " " if net.startswith("\\") else net
         if PIN.sub("", connections).replace(",", "").strip():
             fail(f"connections of {name} not understood")
-        lines = []
-        for pin, (direction, function) in pins.items():
-            if direction != "output" or not nets.get(pin):
-                continue
-            if function is None or re.search(r"[^\w\s!*+()]", function):
-                fail(f"{cell} output {pin} has no function that can be read")
+
+        def expression_of(function):
+            if re.search(r"[^\w\s!*+()]", function):
+                fail(f"{cell}: function '{function}' not understood")
 
             def net_of(token):
                 if token.group(0) not in nets or not nets[token.group(0)]:
                     fail(f"input {token.group(0)} of {name} is not connected")
                 return f"({nets[token.group(0)]})"
 
-            expression = re.sub(r"[A-Za-z_]\w*", net_of, liberty_expression(function))
-            lines.append(f"  assign {nets[pin]} = {expression};\n")
+            return re.sub(r"[A-Za-z_]\w*", net_of, liberty_expression(function))
+
+        if state == "ff":
+            counts["flop"] += 1
+            return "".join(flop_lines(cell, name, body, pins, nets, expression_of))
+        lines = []
+        for pin, (direction, function) in pins.items():
+            if direction != "output" or not nets.get(pin):
+                continue
+            if function is None:
+                fail(f"{cell} output {pin} has no function")
+            lines.append(f"  assign {nets[pin]} = {expression_of(function)};\n")
         counts["assign"] += 1
         return "".join(lines)
 
     text = ATTRIBUTE.sub("", netlist.read_text())
     output = work / "cd_top_cells.v"
     output.write_text(INSTANCE.sub(replace, text))
-    print(f"netlist: {counts['assign']} cells written as assigns, {counts['instance']} kept as instances",
+    print(f"netlist: {counts['assign']} cells written as assigns, {counts['flop']} as always blocks, "
+          f"{counts['instance']} kept as instances",
           flush=True)
     return output
 
