@@ -98,3 +98,10 @@ gate:
 	  $(PYTHON) scripts/gate.py $$unit --build $(BUILD) || failed=1; \
 	done; \
 	exit $$failed
+
+# One top-level test on the cd_top netlist of make synth, cells written from the
+# ASAP7 liberty functions. make gate_top [TEST=bringup_x16] [SEED=1]
+.PHONY: gate_top
+
+gate_top:
+	$(PYTHON) scripts/gate_top.py --build $(BUILD) --test $(or $(TEST),bringup_x16):$(or $(SEED),1)
