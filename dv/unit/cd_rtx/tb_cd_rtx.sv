@@ -32,6 +32,9 @@ module tb_cd_rtx;
   bit errors_on;
   bit events_on;
   bit fer_on;
+  bit rearm_on;
+  bit ack_loss_on;
+  bit directed_on;
   int fer_ppm;
   int flit_target;
 
@@ -227,6 +230,48 @@ module tb_cd_rtx;
   int wire_new_seq[SIDES];
   bit seen_data[SIDES];
 
+  // Directed faults, per direction: the next data flit corrupted with a type
+  // byte left non-zero in its last beat, a false flit start on the second
+  // beat after the link comes up, every flit lost
+  bit corrupt_next[SIDES];
+  bit keep_type[SIDES];
+  bit false_next[SIDES];
+  int beats_up[SIDES];
+  bit lose_all[SIDES];
+  int lose_first[SIDES];
+  bit [7:0] ack_last[SIDES];
+  int ack_wire[SIDES];
+  int cov_false_start;
+  int cov_false_skip;
+  int cov_lose_checked;
+  int replay_after_max;
+  int replay_after_min = 1 << 30;
+
+  // NAK rearm episodes: the receiving side, the stage, and whether the link
+  // retrains right after the first error
+  localparam int REARM_IDLE = 0;
+  localparam int REARM_CORRUPT = 1;
+  localparam int REARM_ERROR = 2;
+  int rearm_side;
+  int rearm_stage;
+  int rearm_wait;
+  bit rearm_retrain;
+  int episode_gap = 1500;
+  int episodes;
+
+  // A lost side's replay timer counts from the last ACK progress that reached
+  // it, or from its first lost flit. The slack covers judging the header, the
+  // flit in progress, the idle run in front of the replay, the way to the
+  // lanes and a flit of margin.
+  localparam int REPLAY_SLACK = 4 + 4 + GAP_BEATS + 3 + 4;
+
+  function automatic int lose_from(int d);
+    int from;
+    from = ack_wire[1-d] + DELAY;
+    if (lose_first[d] > from) from = lose_first[d];
+    return from;
+  endfunction
+
   // Width change model, per direction: the flit that carries the width LM,
   // the width each flit must go out at, the lane and far receiver widths
   bit width_on;
@@ -362,6 +407,8 @@ module tb_cd_rtx;
       idle_run[s] = 0;
       seen_data[s] = 1'b0;
       wire_new_seq[s] = 0;
+      ack_last[s] = 8'd255;
+      ack_wire[s] = cycles;
       for (int i = 0; i < DELAY; i++) dline_valid[s][i] = 1'b0;
     end
   endtask
@@ -372,7 +419,11 @@ module tb_cd_rtx;
     void'($urandom(seed));
     loop_on = (test_name == "loop_clean") || (test_name == "loop_errors") ||
         (test_name == "loop_fer") || (test_name == "loop_width") ||
-        (test_name == "loop_width_lanes") || (test_name == "loop_events");
+        (test_name == "loop_width_lanes") || (test_name == "loop_events") ||
+        (test_name == "loop_nak_rearm") || (test_name == "loop_ack_loss");
+    rearm_on = (test_name == "loop_nak_rearm");
+    ack_loss_on = (test_name == "loop_ack_loss");
+    directed_on = rearm_on || ack_loss_on;
     width_on = (test_name == "loop_width") || (test_name == "loop_width_lanes");
     events_on = (test_name == "loop_events");
     errors_on = (test_name == "loop_errors") || events_on;
@@ -397,7 +448,7 @@ module tb_cd_rtx;
       rx_valid[s] = 1'b0;
       rx_data[s] = '0;
       // Side A starts at x16 so that every run measures the x16 figures
-      width[s] = (fer_on || s == 0) ? 0 : $urandom_range(0, 2);
+      width[s] = (fer_on || directed_on || s == 0) ? 0 : $urandom_range(0, 2);
       pck_wlm[s] = 1'b0;
       trn_width[s] = 2'(width[s]);
       nf_width[s] = width[s];
@@ -465,7 +516,7 @@ module tb_cd_rtx;
         end
 
         src_phase_left[s]--;
-        if (src_phase_left[s] <= 0 && !fer_on) begin
+        if (src_phase_left[s] <= 0 && !fer_on && !directed_on) begin
           int pick;
           pick = $urandom_range(0, 9);
           src_rate[s] = (pick < 4) ? 100 : (pick < 6) ? 50 : (pick < 8) ? 5 : 0;
@@ -692,6 +743,15 @@ module tb_cd_rtx;
           end
         end
         if (!link_up) frame_beat[d] = 0;
+        if (!link_up || !lrst_n) beats_up[d] = 0;
+
+        // A lost side must replay on its timer; a link event ends the episode
+        if (lose_all[d] && (!link_up || !lrst_n)) lose_all[d] = 1'b0;
+        if (lose_all[d] && cycles > lose_from(d) + int'(cfg_timeout) + REPLAY_SLACK) begin
+          fail($sformatf("side %0d sent no replay %0d cycles after its last ACK progress", d,
+                         int'(cfg_timeout) + REPLAY_SLACK));
+          lose_all[d] = 1'b0;
+        end
 
         if (beat_valid && link_up && lrst_n) begin
           // Throughput while the source never pauses
@@ -766,6 +826,40 @@ module tb_cd_rtx;
               fate_beat[d] = $urandom_range(0, 3);
               fate_bit[d]  = $urandom_range(0, 511);
 
+              // Directed faults
+              keep_type[d] = 1'b0;
+              if (corrupt_next[d] && kind == 1) begin
+                fate[d] = FATE_CORRUPT;
+                fate_beat[d] = 3;
+                fate_bit[d] = $urandom_range(8, 511);
+                keep_type[d] = 1'b1;
+                corrupt_next[d] = 1'b0;
+                rearm_stage = REARM_ERROR;
+                rearm_wait = 0;
+              end
+              if (lose_all[d]) begin
+                if (kind == 1 && seen_data[d] && beat[15:8] != 8'(last_data_seq[d] + 1) &&
+                    beat[15:8] != 8'(wire_new_seq[d])) begin
+                  int after;
+                  after = cycles - (ack_wire[1-d] + DELAY);
+                  if (after < int'(cfg_timeout)) begin
+                    fail($sformatf("side %0d replayed %0d cycles after its last ACK progress", d,
+                                   after));
+                  end
+                  if (beat[15:8] != 8'(ack_last[1-d] + 1)) begin
+                    fail($sformatf("side %0d replay starts at seq %0d, oldest open is %0d", d,
+                                   beat[15:8], 8'(ack_last[1-d] + 1)));
+                  end
+                  if (after > replay_after_max) replay_after_max = after;
+                  if (after < replay_after_min) replay_after_min = after;
+                  cov_lose_checked++;
+                  lose_all[d] = 1'b0;
+                end else begin
+                  fate[d] = FATE_DROP;
+                  if (kind == 1 && lose_first[d] < 0) lose_first[d] = cycles;
+                end
+              end
+
               // Latency at x16 from cd_pck to the lanes, first sending only
               if (kind == 1) begin
                 int g;
@@ -824,6 +918,10 @@ module tb_cd_rtx;
               end
               if (fate[d] == FATE_OK) header_q[d].push_back(f[63:0]);
               if (fate[d] == FATE_OK && kind == 3) nak_passed[d]++;
+              if (fate[d] == FATE_OK && f[23:16] != ack_last[d]) begin
+                ack_last[d] = f[23:16];
+                ack_wire[d] = cycles;
+              end
             end
             frame_beat[d] = (frame_beat[d] + 1) % 4;
           end else begin
@@ -838,8 +936,19 @@ module tb_cd_rtx;
           if (tx_valid[d] && fate[d] == FATE_DROP) beat = '0;
           if (tx_valid[d] && fate[d] == FATE_CORRUPT &&
               ((frame_beat[d] + 3) % 4) == fate_beat[d]) begin
-            beat[fate_bit[d]] = !beat[fate_bit[d]];
+            if (keep_type[d] && beat[7:0] == 8'd0) beat[0] = 1'b1;
+            else beat[fate_bit[d]] = !beat[fate_bit[d]];
           end
+          if (false_next[d] && beats_up[d] == 1) begin
+            if (!tx_valid[d]) begin
+              beat[1] = 1'b1;
+              cov_false_start++;
+            end else begin
+              cov_false_skip++;
+            end
+            false_next[d] = 1'b0;
+          end
+          beats_up[d]++;
           if (!tx_valid[d] && errors_on && $urandom_range(0, 1999) == 0) begin
             beat[$urandom_range(0, 7)] = 1'b1;
             cov_idle_hit++;
@@ -992,12 +1101,13 @@ module tb_cd_rtx;
           cov_retrain_req++;
           link_up <= 1'b0;
           link_down_left = $urandom_range(30, 120);
-          for (int d = 0; d < SIDES; d++) width[d] = $urandom_range(0, 2);
+          for (int d = 0; d < SIDES; d++) width[d] = directed_on ? 0 : $urandom_range(0, 2);
           retrain_widths();
         end else if (errors_on && $urandom_range(0, 19999) == 0) begin
           link_up <= 1'b0;
           link_down_left = $urandom_range(30, 120);
-        end else if (!fer_on && $urandom_range(0, 39999) == 0 && cycles < 150000) begin
+        end else if (!fer_on && !directed_on && $urandom_range(0, 39999) == 0 &&
+                     cycles < 150000) begin
           cov_link_init++;
           link_up   <= 1'b0;
           link_init <= 1'b1;
@@ -1064,6 +1174,97 @@ module tb_cd_rtx;
     end
   end
 
+  // Directed episodes, one at a time, while both sources still have flits
+  always @(posedge lclk) begin
+    if (directed_on && lrst_n && !link_init) begin
+      // The link drops in the cycle the first error is reported, before the
+      // receiver can see four idle beats. A CRC error is always followed by
+      // such a run before the next accepted flit, and that run rearms the NAK
+      // too, so the rearm by a retrain is the one these episodes can isolate.
+      if (rearm_stage == REARM_ERROR) begin
+        if (evt[rearm_side][2]) begin
+          if (rearm_retrain) begin
+            link_up <= 1'b0;
+            link_down_left = $urandom_range(30, 120);
+            false_next[1-rearm_side] = 1'b1;
+          end
+          rearm_stage = REARM_IDLE;
+        end else if (++rearm_wait > 100) begin
+          fail($sformatf("side %0d gave no CRC error for a corrupted flit", rearm_side));
+          rearm_stage = REARM_IDLE;
+        end
+      end
+
+      if (episode_gap > 0) begin
+        episode_gap--;
+      end else if (link_up && rearm_stage == REARM_IDLE && !lose_all[0] && !lose_all[1] &&
+                   !false_next[0] && !false_next[1] && src_count[0] < flit_target - 200 &&
+                   src_count[1] < flit_target - 200) begin
+        int s;
+        s = $urandom_range(0, 1);
+        episodes++;
+        episode_gap = $urandom_range(600, 1200);
+        if (rearm_on) begin
+          rearm_side = s;
+          rearm_retrain = (episodes % 2) == 0;
+          rearm_stage = REARM_CORRUPT;
+          corrupt_next[1-s] = 1'b1;
+        end else begin
+          lose_all[s] = 1'b1;
+          lose_first[s] = -1;
+        end
+      end
+    end
+  end
+
+  // NAK rearm rule, for loop_nak_rearm. An accepted flit or a retrain arms the
+  // receiver, and its next CRC error must be answered by a NAK at once. The
+  // bound is a flit in progress, the NAK flit's way to the lanes, a wake from
+  // STANDBY and a flit of margin.
+  localparam int NAK_BOUND = 4 + 3 + 8 + 4;
+  int rule_wait[SIDES] = '{-1, -1};
+  bit rule_armed[SIDES];
+  bit rule_by_retrain[SIDES];
+  bit rule_wait_retrain[SIDES];
+  int cov_rule_accept;
+  int cov_rule_retrain;
+  int nak_after_max;
+
+  always @(posedge lclk) begin
+    if (rearm_on) begin
+      for (int s = 0; s < SIDES; s++) begin
+        if (!lrst_n || !link_up) begin
+          rule_wait[s] = -1;
+          rule_armed[s] = 1'b1;
+          rule_by_retrain[s] = 1'b1;
+        end else begin
+          if (rule_wait[s] >= 0 && evt[s][3]) begin
+            if (rule_wait[s] > nak_after_max) nak_after_max = rule_wait[s];
+            if (rule_wait_retrain[s]) cov_rule_retrain++;
+            else cov_rule_accept++;
+            rule_wait[s] = -1;
+          end else if (rule_wait[s] >= 0 && ++rule_wait[s] > NAK_BOUND) begin
+            string cause;
+            if (rule_wait_retrain[s]) cause = "a retrain";
+            else cause = "an accepted flit";
+            fail($sformatf("side %0d sent no NAK within %0d cycles of a CRC error after %s", s,
+                           NAK_BOUND, cause));
+            rule_wait[s] = -1;
+          end
+          if (evt[s][2] && rule_armed[s]) begin
+            rule_armed[s] = 1'b0;
+            rule_wait[s] = 0;
+            rule_wait_retrain[s] = rule_by_retrain[s];
+          end
+          if (evt[s][1]) begin
+            rule_armed[s] = 1'b1;
+            rule_by_retrain[s] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // Events, watchdog and the end of the run
   always @(posedge lclk) begin
     if (loop_on) begin
@@ -1119,10 +1320,11 @@ module tb_cd_rtx;
     if (delivered_total[0] < flit_target / 2 || delivered_total[1] < flit_target / 2) begin
       fail("too few flits delivered");
     end
-    if (cov_crd_checked == 0 || (cov_link_init == 0 && !fer_on)) begin
+    if (cov_crd_checked == 0 || (cov_link_init == 0 && !fer_on && !directed_on)) begin
       fail("a checked case never happened");
     end
-    if (!fer_on && (cov_ctrl_checked == 0 || cov_ctrl_held == 0 || cov_big_held == 0)) begin
+    if (!fer_on && !directed_on &&
+        (cov_ctrl_checked == 0 || cov_ctrl_held == 0 || cov_big_held == 0)) begin
       fail("no control flit was held behind a message");
     end
     if (!errors_on && !width_on && full_ready[0] == 0 && full_ready[1] == 0) begin
@@ -1138,6 +1340,17 @@ module tb_cd_rtx;
           cov_drop_checked == 0) begin
         fail("a width case never happened");
       end
+    end else if (rearm_on) begin
+      $display("INFO NAK rearm episodes %0d, false starts %0d (%0d skipped)", episodes,
+               cov_false_start, cov_false_skip);
+      $display("INFO NAKs checked after an accepted flit %0d, after a retrain %0d, at most %0d %s",
+               cov_rule_accept, cov_rule_retrain, nak_after_max, "cycles");
+      if (cov_rule_accept == 0 || cov_rule_retrain == 0) fail("a NAK rearm case never happened");
+    end else if (ack_loss_on) begin
+      $display("INFO lost-flit episodes %0d, replays checked %0d, %0d to %0d %s", episodes,
+               cov_lose_checked, replay_after_min, replay_after_max,
+               "cycles after ACK progress");
+      if (cov_lose_checked < 3) fail("fewer than three replays on the timer were checked");
     end else if (fer_on) begin
       // Goodput against the error-free figure of loop_clean, about 99.7 percent
       for (int s = 0; s < SIDES; s++) begin
