@@ -152,7 +152,7 @@ These points are not fixed by the interface specification, and the unit relies o
 Verification
 ------------
 
-The unit testbench (``dv/unit/cd_rtx``) has five cases.
+The unit testbench (``dv/unit/cd_rtx``) has nine cases.
 
 ``crc`` drives ``cd_rtx_crc`` alone with random flits (random, all zero, all one, single bit and half-zero patterns), random stalls, bubbles and resets, and compares every CRC field with zlib's ``crc32`` through DPI-C, the second one started from the first.
 
@@ -163,6 +163,14 @@ The unit testbench (``dv/unit/cd_rtx``) has five cases.
 ``loop_errors`` adds corruption and loss: data flits are corrupted (3 percent) or dropped (2 percent), control flits corrupted (5 percent), NAKs corrupted (30 percent) or dropped (10 percent), half of the data flits with sequence number 0 after a wrap are corrupted, idle beats are sometimes turned into false flit starts, and half way through a storm corrupts every flit for 4,000 cycles so that the retrain path is taken. Retrains requested by the unit are carried out by dropping ``trn_link_up`` on both sides and changing the width. The run fails if any of these cases was never injected. It also checks that at least six idle beats go in front of every data flit that neither follows the previous one nor goes out for the first time, which covers a replay that an ACK moves forward. A run at seed 2 takes about 90 NAKs from control flits that arrive while the receiver is discarding.
 
 ``loop_width`` runs both sides with a cd_trn model that asks for a random new width every 300 to 3,000 cycles and marks the next source flit as the LM, and with a channel that follows ``rtx_lan_width`` for its lane rhythm. The far receiver of each direction switches three cycles after it delivers the LM flit of the current training. Until then beats tagged with another width reach it as random garbage, and after its own switch it receives nothing until the first beat at its new width (the SYNC). The LM flit is corrupted (30 percent) or dropped (20 percent), control flits of the other direction are corrupted or dropped (15 percent each) while a change is open, and other flits are corrupted at one percent. On top of the delivery checks it checks that every data flit on the wire carries the width that its sequence number calls for, and it fails unless at least four changes completed and an LM flit was hit. A reset of both units in mid-traffic and link initialisations with new trained widths are included. Seeds 1 to 8 pass with about 60 changes each, and a copy of the design that always replays at the new width fails the width check at once.
+
+``loop_width_lanes`` is ``loop_width`` with shorter waits between changes (50 to 400 cycles), and in both the bench fails if any beat goes out wider than a change that ``rtx_trn_wlm_done`` already reported. The old transmitter, which reported a change on the ACK of the LM alone, fails it in seeds 1 to 8.
+
+``loop_events`` is ``loop_errors`` with two more checks: a NAK must follow a CRC error the receiver has accepted, and the CRC error events are counted against the corruption the channel injected.
+
+``loop_nak_rearm`` runs both sides at x16 with full sources and damages one data flit at a time, so that no idle run forms behind it, and in every other episode drops the link in the cycle the CRC error is reported. A receiver armed by an accepted flit or by a retrain must answer its next CRC error with a NAK within 19 cycles (a flit in progress, the transmit latency, the power model's wake and a margin of four).
+
+``loop_ack_loss`` drops every flit of one side for a while as the partner keeps sending. The replay must start at the oldest unacknowledged flit, no sooner than TIMEOUT cycles after the last ACK progress and no later than TIMEOUT plus 21 cycles after the later of that progress and the first lost flit. The unit replayed 307 to 316 cycles after the last progress at TIMEOUT 300 in seeds 1 to 12.
 
 In the loop cases the credit model keeps its own account of the rows granted since the last header. It raises ``crd_rtx_owed`` when a class is owed a largest message, as cd_crd does, and otherwise at random, and drops it after ``rtx_crd_hdr_sent``. An update owed for 400 cycles with the link up is an error.
 
