@@ -166,7 +166,7 @@ The unit testbench (``dv/unit/cd_rtx``) has nine cases.
 
 ``loop_width_lanes`` is ``loop_width`` with shorter waits between changes (50 to 400 cycles), and in both the bench fails if any beat goes out wider than a change that ``rtx_trn_wlm_done`` already reported. The old transmitter, which reported a change on the ACK of the LM alone, fails it in seeds 1 to 8.
 
-``loop_events`` is ``loop_errors`` with two more checks: a NAK must follow a CRC error the receiver has accepted, and the CRC error events are counted against the corruption the channel injected.
+``loop_events`` is ``loop_errors`` with two more checks: a CRC error after an accepted flit must be answered with a NAK, and the CRC error events are counted against the corruption the channel injected.
 
 ``loop_nak_rearm`` runs both sides at x16 with full sources and damages one data flit at a time, so that no idle run forms behind it, and in every other episode drops the link in the cycle the CRC error is reported. A receiver armed by an accepted flit or by a retrain must answer its next CRC error with a NAK within 19 cycles (a flit in progress, the transmit latency, the power model's wake and a margin of four).
 
