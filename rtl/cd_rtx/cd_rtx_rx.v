@@ -55,6 +55,8 @@ module cd_rtx_rx (
   reg                   rx_after_flit;
   reg                   rx_shadow;
   wire                  rx_type_zero;
+  wire                  rx_run_restart;
+  wire [           2:0] rx_zero_run_base;
   wire [           2:0] rx_zero_run_next;
   wire                  rx_idle_run_done;
   wire                  rx_abort;
@@ -114,10 +116,18 @@ module cd_rtx_rx (
 
   // Framing
   assign rx_type_zero = (lan_rtx_data[7:0] == 8'd0);
-  assign rx_idle_run_done = lan_rtx_valid && (rx_zero_run != RESYNC_BEATS) &&
+
+  // The resync run after a CRC error counts only beats that follow the failed
+  // flit. Its own trailing beats can have a zero type byte (every beat of a
+  // control flit after the first does), and counting them would end the
+  // discard and rearm the NAK one idle beat after the flit, so a near
+  // back-to-back run of damaged flits would be judged more than once.
+  assign rx_run_restart = rx_crc_bad_s2;
+  assign rx_zero_run_base = rx_run_restart ? 3'd0 : rx_zero_run;
+  assign rx_idle_run_done = lan_rtx_valid && (rx_zero_run_base != RESYNC_BEATS) &&
       (rx_zero_run_next == RESYNC_BEATS);
   assign rx_zero_run_next = !rx_type_zero ? 3'd0 :
-      (rx_zero_run == RESYNC_BEATS) ? rx_zero_run : rx_zero_run + 3'd1;
+      (rx_zero_run_base == RESYNC_BEATS) ? rx_zero_run_base : rx_zero_run_base + 3'd1;
 
   // A bad verdict arrives two beats after the flit, so a flit started since
   // then is finished as a shadow flit and the framer hunts from the resync run.
@@ -186,6 +196,9 @@ module cd_rtx_rx (
         end else begin
           rx_state <= FRAME_DISCARD;
         end
+      end
+      if (!lan_rtx_valid && rx_run_restart) begin
+        rx_zero_run <= 3'd0;
       end
     end
   end
