@@ -1,7 +1,7 @@
 Cordierite-D2D interface specification
 ======================================
 
-Cordierite-D2D joins two dies over 16 data lanes and two repair lanes. Each die has one ``cd_top``, and the two are identical. Local AXI4, AXI4-Stream and raw flit traffic is cut into 16-byte slots, packed into 256-byte flits, protected by CRC-32 and a go-back-N replay, striped over the lanes and rebuilt on the far die. This document gives everything that can be seen at the ports and registers, and the wire formats between the two dies, so that the adapter can be verified without reading its RTL. The localparam files ``cd_flit_defs.vh``, ``cd_msg_defs.vh`` and ``cd_reg_defs.vh`` hold the same numbers under the names used here.
+Cordierite-D2D joins two dies over 16 data lanes and two repair lanes. Each die has one ``cd_top``, and the two are identical. Local AXI4, AXI4-Stream and raw flit traffic is cut into 16-byte slots, packed into 256-byte flits, protected by CRC-32 and a go-back-N replay, striped over the lanes and rebuilt on the far die. This document gives everything that can be seen at the ports and registers, and the wire formats between the two dies, so that the adapter can be verified without reading its RTL. The localparam files ``cd_flit_defs.vh``, ``cd_msg_defs.vh`` and ``cd_reg_defs.vh`` hold the same numbers under the names used here. It describes version 1.0 of the adapter, which ``CD_ID`` reports as major version 1 and minor version 0.
 
 Clocks, resets and power domains
 --------------------------------
