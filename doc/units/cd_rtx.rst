@@ -52,6 +52,8 @@ Receive path
 
 The framer has three states. In HUNT a beat with a non-zero type byte starts a flit, and the next three beats complete it. After a CRC error the framer goes to DISCARD until four beats in a row have a zero type byte, then hunts again. A run of four zero-type beats can only end on an idle beat, because beat 0 of a flit is never zero, so the framer always resumes at a flit boundary.
 
+The zero-type run restarts in the cycle of every failed window's verdict, shadow flits included, and counts only the beats that arrive from then on, which are the beats after the failed flit. The flit's own trailing beats must not count. Beats 1 to 3 of a control flit, and of a data flit with few slots in use, all have a zero type byte, so if they counted, a single idle beat after such a flit would end the discard and rearm the NAK. For example, take three damaged control flits sent with one idle beat between each. With the restart the receiver judges the first, finishes the other two as shadow flits and sends one NAK. Without it each flit would be judged and add one to the error run, although the retrain rule counts such a run once until the replay after it.
+
 While discarding we keep framing, and every flit taken then is a shadow flit. The bad verdict comes two beats after the flit ends, so a flit that the framer started in those two beats is finished as a shadow flit too. A shadow flit goes through the CRC stages like any other and is counted as a CRC error when a field fails, but it is never delivered, never sorted by sequence number, and never adds to the error run or makes a NAK owed. Only a shadow control flit with both CRC fields good is used, and its header goes to cd_crd and the transmitter like any good header. This is what lets two NAKs that cross each start their replay. Without it each NAK arrives while the receiver is discarding after its own error, and both sides wait for the replay timer.
 
 A flit start can be missed when a bit error turns a type byte to zero. If the next beat also has a zero type byte, the framer then starts two beats late, on a window that holds the second half of one flit and the first half of the next. Each half of such a window carries a CRC that matches it, but the second field was computed from the CRC of another first half, so the window fails the second check. Windows one or three beats off fail the first check as well. The receiver needs no other test, for a shadow flit or a normal one.
@@ -75,7 +77,7 @@ CRC stage 2, verdict    cycle 4, also the read of row 0
 1 to 127    gap                   dropped, NAK owed unless one is already out
 ==========  ====================  ================================================
 
-A CRC error also makes a NAK owed unless one is already out. A shadow flit never makes one owed. The receiver sends one NAK per error run and rearms when the expected flit is accepted, when the link retrains, or when a run of four idle beats completes. A lost NAK is covered by the partner's replay timer, and the idle-run rearm keeps a replay that arrives garbled (at a stale width) from going unanswered.
+A CRC error also makes a NAK owed unless one is already out. A shadow flit never makes one owed. The receiver sends one NAK per error run and rearms when the expected flit is accepted, while ``trn_link_up`` is low for a retrain, or when a run of four zero-type beats completes. That run is the one that ends a discard, so after a CRC error it also counts only the beats after the failed window's verdict. A lost NAK is covered by the partner's replay timer, and the idle-run rearm keeps a replay that arrives garbled (at a stale width) from going unanswered.
 
 ACKs, NAKs and control flits
 ----------------------------
@@ -98,7 +100,7 @@ Replay, timeout and retrain
 
 A replay is started by a received NAK (after its ACK has been applied), by the replay timer, or by the link going down. The transmitter finishes the flit in progress, waits for six idle beats and then resends every open flit in order from the oldest. New data waits until the replay is done. A NAK or timeout during a replay starts it again from the oldest open flit, with a new idle gap. An ACK that arrives during a replay moves the replay forward past the flits it covers. If open flits are left, the next one waits for a new run of six idle beats, because the far side cannot tell such a skip from the start of a replay, and if none are left new flits follow at once. The skip is not counted as a replay started.
 
-The replay timer counts ``lclk`` cycles while flits are open and the link is up, and is cleared by ACK progress, by a received NAK and by its own expiry. After ``cfg_replay_timeout`` cycles it starts a replay. ``cfg_retrain_thresh`` consecutive timeouts without ACK progress, or that many consecutive flits with a CRC error at the receiver, give a one-cycle ``rtx_trn_retrain`` pulse. Zero in either field turns the timer or the retrain request off.
+The replay timer counts ``lclk`` cycles while flits are open and the link is up, and is cleared by ACK progress, by a received NAK and by its own expiry. After ``cfg_replay_timeout`` cycles it starts a replay. ``cfg_retrain_thresh`` consecutive timeouts without ACK progress, or that many CRC errors in a row among the flits the receiver judges (shadow flits neither add to the run nor end it), give a one-cycle ``rtx_trn_retrain`` pulse. Zero in either field turns the timer or the retrain request off.
 
 While ``trn_link_up`` is low the pipeline is flushed, a flit that was cut is not finished on the wire, a pending NAK is dropped and the receiver hunts from the next flit. A new data flit that cd_pck had started is still taken whole into the replay buffer. Sequence numbers, the replay buffer and ACK state are kept, and when the link comes back the transmitter replays every open flit after six idle beats. ``trn_link_init`` instead returns every sequence number, pointer, owed flag and counter to its initial value, drops a flit in progress including one from cd_pck, and stops any delivery to cd_upk.
 
@@ -166,9 +168,9 @@ The unit testbench (``dv/unit/cd_rtx``) has nine cases.
 
 ``loop_width_lanes`` is ``loop_width`` with shorter waits between changes (50 to 400 cycles), and in both the bench fails if any beat goes out wider than a change that ``rtx_trn_wlm_done`` already reported. The old transmitter, which reported a change on the ACK of the LM alone, fails it in seeds 1 to 8.
 
-``loop_events`` is ``loop_errors`` with two more checks: a CRC error after an accepted flit must be answered with a NAK, and the CRC error events are counted against the corruption the channel injected.
+``loop_events`` is ``loop_errors`` with two more checks. A CRC error after an accepted flit must be answered with a NAK within 1,000 cycles unless the link goes down first, and the run fails if the channel corrupted flits but no CRC error event (``rtx_reg_evt`` bit 2) was seen.
 
-``loop_nak_rearm`` runs both sides at x16 with full sources and damages one data flit at a time, so that no idle run forms behind it, and in every other episode drops the link in the cycle the CRC error is reported. A receiver armed by an accepted flit or by a retrain must answer its next CRC error with a NAK within 19 cycles (a flit in progress, the transmit latency, the power model's wake and a margin of four).
+``loop_nak_rearm`` runs both sides at x16 with full sources on an otherwise clean channel and damages one data flit at a time in its last beat, whose type byte is made non-zero if it was zero. In every other episode the link drops in the cycle the CRC error is reported, and the second beat after the link comes back is turned into a false flit start. A receiver armed by an accepted flit or by a retrain must answer its next CRC error with a NAK within 19 cycles (a flit in progress, the transmit latency, the power model's wake and a margin of four).
 
 ``loop_ack_loss`` drops every flit of one side for a while as the partner keeps sending. The replay must start at the oldest unacknowledged flit, no sooner than TIMEOUT cycles after the last ACK progress and no later than TIMEOUT plus 21 cycles after the later of that progress and the first lost flit. The unit replayed 307 to 316 cycles after the last progress at TIMEOUT 300 in seeds 1 to 12.
 
