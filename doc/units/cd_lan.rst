@@ -105,3 +105,28 @@ These points are not fixed by the interface specification and should move there.
 * A receive lane locks after eight equal ALIGN words.
 * The receiver drops sync on electrical idle or on an all-zero or all-ALIGN word on every active lane, and resyncs on any later SYNC.
 * ``pwr_rtx_tx_on`` only matters in DATA mode. Training words go out whatever its value. It must be high whenever the link is not in STANDBY, including the DATA-mode steps before ACTIVE, or SYNC is never sent.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/cd_lan``) trains two dies against each other, each with its own cd_lan and cd_trn, through a lane model per direction and a sideband model that delivers a message about 2,000 cycles after taking it. Every run draws lane reversal per direction and a skew of 0 to 4 words per lane, with both 0 and 4 present. Die A writes TRAIN, and both links must come up within 20,000 cycles with one link initialisation each. We then compare the lane maps, widths, good lanes and reversal flag of each die with a plan worked out from the lane model, check that each transmitter runs exactly its trained width, and send random beats both ways. Every non-zero beat must arrive in order and unchanged. A transmit monitor rebuilds every lane word from the beats taken, with its own scrambler and the planned map, and checks the training words, and a deskew monitor checks ``lan_trn_deskew_ok`` against the MARKER words at the receiver's PHY port.
+
+=================  =========================================================================================
+Case               What it adds
+=================  =========================================================================================
+``x16``            no dead lane, so both directions run x16
+``dead``           one random dead lane in each direction with spares on, so both directions stay x16
+``nospare``        spares off on die B and one of lanes 0 to 15 dead from A to B, so A to B runs x8
+``x8``             die B's width limit of x8, which holds both directions, and a dead lane from B to A
+``x4``             die A's width limit of x4, and a dead lane from A to B
+``retrain``        RETRAIN on die A under traffic, after which the link must drop and train again without
+                   a link initialisation
+``reset``          a reset of die B's link domain with LINK_DOWN on the sideband, after which A must go down,
+                   and TRAIN from B must bring the link up with a second link initialisation on each die
+``standby``        A's transmitter stops four times for 50 to 300 cycles with its clock gated, and traffic
+                   must resume after the wake SYNC
+``standby_eidle``  the same, but A's lanes show electrical idle and noise while stopped, so B's receiver
+                   must leave sync on ``phy_rx_eidle`` rather than descramble the noise
+``width``          A to B steps through x8, x4, x16, x4, x8, x16 and x8 the way cd_rtx and cd_trn change
+                   width, and B must receive at each new width once its LM has been taken
+=================  =========================================================================================
