@@ -75,4 +75,19 @@ These points are visible at the ports and are not fixed by the interface specifi
 Verification
 ------------
 
-The unit is tested in the loopback testbench ``dv/unit/cd_axs`` against cd_axm, with a store-and-forward link model between them and a memory model on ``m_axi``. The test uses every burst type, lengths up to 256 beats, every size, unaligned INCR bursts, sparse strobes, WUSER changes inside bursts, write data ahead of its AW and random stalls on every ready. Read data is checked against a reference memory in the testbench that is updated from the write responses. Link losses are injected under traffic and every response is checked against the rule above. Two phases hold RREADY low while writes complete and BREADY low while reads complete, which also fills the read and the write table. The second phase keeps issuing traffic until the write table has filled at least once, because with few writes in the random mix the reads can finish first. The R link channel of the testbench delivers the R header beside the first data beat, as cd_upk does. A reset in mid-traffic is followed by an AR and an AW in the first cycle a manager may drive them. The rows with ``+RAM_SCRAMBLE`` run the same test with every RAM model loading noise into its read register in each cycle without a read. With the raw flit queues of cd_stm still relying on held read data, such a run stops at the checker's rule that ``stm_pck_raw_data`` holds while the packer is not ready. The bound checker ``cd_axs_chk.sv`` asserts the handshake rules, the one-cycle AR latency, the closed ports in reset and while blocked, that the internal queues never overflow, and that every pop takes a busy tag of its own ID from a list that holds it.
+The unit is tested in the loopback testbench ``dv/unit/cd_axs`` against cd_axm, with a store-and-forward link model between them and a memory model on ``m_axi``. cd_stm is looped back to itself through the same link model. The main case, ``loopback``, uses every burst type, lengths up to 256 beats, every size, unaligned INCR bursts, sparse strobes, WUSER changes inside bursts, write data ahead of its AW and random stalls on every ready. Read data is checked against a reference memory in the testbench that is updated from the write responses. Link losses are injected under traffic and every response is checked against the rule above. Two phases hold RREADY low while writes complete and BREADY low while reads complete, which also fills the read and the write table. The second phase keeps issuing traffic until the write table has filled at least once, because with few writes in the random mix the reads can finish first. The R link channel of the testbench delivers the R header beside the first data beat, as cd_upk does. A reset in mid-traffic is followed by an AR and an AW in the first cycle a manager may drive them. The rows with ``+RAM_SCRAMBLE`` run the same case with every RAM model loading noise into its read register in each cycle without a read. The bound checker ``cd_axs_chk.sv`` asserts the handshake rules, the one-cycle AR latency, the closed ports in reset and while blocked, that the internal queues never overflow, and that every pop takes a busy tag of its own ID from a list that holds it.
+
+The other cases are shorter.
+
+================  ========================================================================================
+Case              What it checks
+================  ========================================================================================
+``idlist``        ``cd_axs_idlist`` alone, with 16 tags and eight IDs, against a queue per ID under random
+                  pushes, lookups and pops, failing unless both head forwards and the last-tag race occur
+``xmon``          cd_axm's exclusive monitor alone against a reservation model that walks every beat
+``loss_full``     writes of distinct IDs fill the write table while their B responses are held, then the
+                  link drops, so the drain engine must pick every tag itself, the highest one included,
+                  and at least 62 SLVERR responses must follow
+``stream``        60 stream packets and 40 raw flits through cd_stm alone, which must all arrive within a
+                  drain limit of 20,000 cycles, so a stuck path fails on that limit and not on the wall clock
+================  ========================================================================================
