@@ -66,3 +66,5 @@ Verification
 ------------
 
 The unit is looped back to itself in ``dv/unit/cd_axs`` through the same link model as the AXI units. Up to four packets are open at once on random TIDs, beats of different TIDs are interleaved, a third of the packets have sparse TKEEP, TUSER changes every seven beats, and the sink stalls at random. Every beat is checked per TID against what was sent, and after a link loss a packet may only be cut with a closing beat or lost whole. Raw flits are checked beat for beat. Their messages pass through a model of the packer port that takes the next flit's first beat beside a last beat at random and holds each message until it is whole, and it checks that ``stm_pck_raw_busy`` is high while a message is offered. With the link model and the sink never stalling, 40 packets of 4 KiB leave ``m_axis`` at 0.929 beats per cycle (``+SEED=1``), against the 16/17 limit of the segment header. The bound checker ``cd_stm_chk.sv`` asserts the handshake rules, the message framing, the closed inputs and the queue bounds.
+
+The transmit half also has a unit testbench of its own, ``dv/unit/cd_stm``, which drives ``cd_stm_tx`` with the shared stager and builder and parses every ST message at a model of the packer port. That model fails when ``valid`` drops inside a message, and every packet the port took must come out whole. The case ``port_hold`` cuts a packet by a link loss and offers the next packet of the same TID right behind the cut packet's last beat while the port is still flushing. The case fails unless the next packet was seen waiting while that last beat sat in the input register. No other beat may pass the closed port, and exactly the last beats of the two cut packets are dropped. The case ``random`` sends 400 packets on four TIDs with their beats interleaved and half of them with sparse TKEEP, so segments close at TLAST, at 16 beats, on a key change and after the quiet time (``cfg_st_flush`` of 6). The packer model takes beats in 100, 70 and 100 percent of cycles in three phases and a next beat in 100, 60 and 0 percent, and the case fails unless a next beat was taken at least once.
