@@ -65,7 +65,7 @@ width LM                 ``upk_trn_wlm_valid`` two cycles after the beat
 B queue
 -------
 
-The B slots of a beat are flagged in parser stage 2 and registered, and in the next cycle the accepted ones are packed to the front of one entry of a 64-entry RAM, with their count. Every entry holds at least one response, so 64 entries always suffice. The head entry sits in the RAM's read register and is handed out one response per handshake, slot by slot, and the next entry is read in the cycle the last response of the head is taken. A count of responses held, not slots or entries, is checked against 64.
+The B slots of a beat are flagged in parser stage 2 and registered, and in the next cycle the accepted ones are packed to the front of one entry of a 64-entry RAM, with their count. Every entry holds at least one response, so 64 entries always suffice. The head entry sits in the RAM's read register and is handed out one response per handshake, slot by slot, and the next entry is read in the cycle the last response of the head is taken. The RAM keeps read data for one cycle only, so a head that is still in use is read again in every cycle. Its word cannot be overwritten meanwhile, because it holds at least one of the counted responses. A count of responses held, not slots or entries, is checked against 64.
 
 Rules decided here
 ------------------
@@ -75,7 +75,8 @@ Case                                           Behaviour
 =============================================  ==========================================================================
 Several credit-release LMs in one beat         summed per class into one ``upk_crd_lm`` pulse (opcode LM, subtype 1,
                                                sums in bytes 2 to 6, all other bits zero)
-Width change LM                                parsed and ignored; acting on it belongs to later work
+Width change LM                                passed to cd_trn with its width and epoch (see Width LM), never placed in
+                                               a row
 Arrival beyond a class grant                   every slot of that class in the beat is dropped, and the class drops all
                                                later arrivals until ``trn_link_init`` (fatal, see below)
 B slot whose responses exceed 64 held          the slot and any later B slot of the beat are dropped (fatal); a response
@@ -97,7 +98,7 @@ The first fatal error pulses ``upk_reg_proto_err`` and ``upk_trn_fatal_err`` onc
 Width LM
 --------
 
-A width LM (subtype 2) is passed to cd_trn on ``upk_trn_wlm_valid`` with its width (bits 17:16) and epoch (bits 31:24) on ``upk_trn_wlm_width`` and ``upk_trn_wlm_epoch``, two cycles after the beat that carries it. It never enters the rows and uses no credit. The sender puts at most one width LM in a flit, and if a beat held two the later one would win. cd_trn checks the epoch, so cd_upk passes every width LM on. The unit testbench does not send width LMs yet.
+A width LM (subtype 2) is passed to cd_trn on ``upk_trn_wlm_valid`` with its width (bits 17:16) and epoch (bits 31:24) on ``upk_trn_wlm_width`` and ``upk_trn_wlm_epoch``, two cycles after the beat that carries it. It never enters the rows and uses no credit. The sender puts at most one width LM in a flit, and if a beat held two the later one would win. cd_trn checks the epoch, so cd_upk passes every width LM on. The unit testbench sends width LMs among its LMs and requires that they change no credit-release sum, but it leaves ``upk_trn_wlm_*`` unconnected, so the width and epoch passed on are not checked at unit level.
 
 Verification
 ------------
