@@ -3,7 +3,12 @@ Cordierite-D2D verification
 
 The top-level testbench (``dv/tb``) connects two ``cd_top`` instances, die A and die B, through a lane model in each direction and a pair of sideband wires. Both dies share one 480 MHz ``lclk``, and each has its own 100 MHz ``aclk`` at a phase drawn from the seed. Every port of each die is driven by a bus-functional model, and one transaction-level reference model per direction and traffic kind predicts what must come out of the far die. The testbench and its tests were written from the interface specification and the top-level port list only, without reading the unit RTL.
 
-A test is a task in ``tb_tests.svh`` selected with ``+TEST=<name>``. It resets both dies, trains the link as software would, moves traffic with the bus-functional models and ends with a drain, in which every reference model must see everything that was sent delivered within 60,000 cycles. The test passes only when no ``ERROR`` line was printed, and it then prints ``TEST PASSED``. Every test has a cycle budget (``+WATCHDOG``, 400,000 cycles by default), and a test that runs past it fails.
+A test is a task selected with ``+TEST=<name>``. The tasks live in ``tb_tests.svh``, ``tb_tests_thru.svh``, ``tb_tests_link.svh``, ``tb_tests_power.svh`` and ``tb_tests_regs.svh``, which ``tb_top`` includes, and ``run_test`` starts the selected one in a fork of its own. We need the fork for the build. Verilator inlines tasks, so without it every test ended up in one very large coroutine, while with it each test is a C++ function of its own that ``run_tests.py`` can place in a file of its own (``--output-groups 0``). The testbench's files are then compiled at ``-O0`` and the design's at ``-O1``. A test resets both dies, trains the link as software would, moves traffic with the bus-functional models and ends with a drain, in which every reference model must see everything that was sent delivered within 60,000 cycles. The test passes only when no ``ERROR`` line was printed, and it then prints ``TEST PASSED``. Every test has a cycle budget (``+WATCHDOG``, 400,000 cycles by default), and a test that runs past it fails.
+
+Test list
+---------
+
+``dv/tests/list.txt`` holds one row per run: kind (``unit`` or ``top``), name, seed, plusargs and the expected outcome, ``pass`` or ``known-fail``. A unit row is named ``<unit>.<case>`` and runs the binary of ``dv/unit/<unit>`` with ``+TEST=<case>``. ``make test`` builds every binary once, several at a time, and then runs the rows in parallel, one per core. A row fails when its run exits with an error, prints an ``ERROR`` or ``TEST FAILED`` line, prints no ``TEST PASSED`` line, crashes or runs past its time limit (600 s, ``TIMEOUT``), or when its binary did not build. A failing known-fail row does not fail ``make test``, and one that passes is reported as fixed. ``scripts/run_tests.py --stop-on-fail`` skips the runs not yet started once a run has failed its checks and reports them as ``SKIP``. ``make mutants`` uses it (see Planted faults).
 
 Bring-up
 --------
@@ -82,7 +87,7 @@ The monitor also frames the beats as the far receiver gets them. The lane model 
 Tests
 -----
 
-Targets come from the requirements. A test that measures a target prints a ``RESULT`` line and fails when the target is missed. The tests on retry, lane repair, width change, throughput, latency and credits are described under Link tests.
+Targets come from the requirements. A test that measures a target prints a ``RESULT`` line and fails when the target is missed. The tests on retry, lane repair, width change, throughput, latency and credits are described under Link tests. The last column gives each row's expectation in ``dv/tests/list.txt``, and Current results gives what a run of the whole list gave.
 
 .. list-table::
    :header-rows: 1
@@ -90,100 +95,100 @@ Targets come from the requirements. A test that measures a target prints a ``RES
 
    * - Test
      - What it checks
-     - Target or result
-     - Status
+     - Target
+     - List
    * - bringup_x16
      - Training from die A at x16, CD_ID, CD_LINK_STS (ACTIVE, LSTATE, widths, SB_UP), CD_LANE_STS, CD_RX_MAP against the lanes and SYNC on 16 lanes, then a little AXI and stream traffic
      - ACTIVE within 20,000 cycles
-     - passes (``make test``)
+     - pass
    * - bringup_x8, bringup_x4
      - The same with the width limit at x8 and x4
      - as above
-     - passes (``make test``)
+     - pass
    * - bringup_rev_skew_dead
      - Reversal both ways, skew up to 4 words per lane and one dead transmit lane of die A from reset, with SPARE_EN: x16, REVERSED, lane status and map around the dead lane
      - stays x16
-     - fails: traffic not drained within 60,000 cycles
+     - pass
    * - axi_basic
      - Single beats of every size, INCR, WRAP, FIXED and 64-beat bursts with partial strobes both ways, then reads of the same bytes and a 256-beat read
      - all checked
-     - passes (``make test``)
+     - pass
    * - axi_exclusive_pass
      - XMON_EN clear, and each far memory keeps reservations of its own. From each die: an exclusive pair, the second write of that pair, an exclusive write after another ID's write to the line, one without a read, then 60 random steps from each die at once (six IDs on four lines, plain writes among them), and every line read back against the reference memory
      - responses and data unchanged, EXOKAY and failed counts at ``s_axi`` equal to the far memory's, at least two of each kind per direction
-     - passes: 11 EXOKAY and 16 failed writes from A, 6 and 20 from B
+     - pass
    * - axi_exclusive_xmon
      - XMON_EN set on both dies. From each die: a pair, the second write of a pair, a write after another ID's write, a write without a read, a write to one line of a two-line reservation, and nine IDs reading in turn, after which the first fails and the second and ninth pass. Then a pair across TRAIN written in ACTIVE, and a pair across a link-domain reset of die A while B has an exclusive read outstanding at A's slow memory
      - EXOKAY, or OKAY with BUSER zero and nothing issued, as the XMON_EN rules give; the retrain keeps the reservation, the loss clears it and the outstanding read gets SLVERR; every line read back
-     - passes: 6 EXOKAY and 5 failed writes from A, 6 and 6 from B, one SLVERR read
+     - pass
    * - pair_stream_x16
      - 64 packets of 4 KiB each way, payload at the sink against 64 bytes per cycle
      - ``payload_pct`` at least 90
-     - fails: A to B 23.7 percent, B to A 91.0 percent
+     - pass
    * - random_mixed
      - AXI of every burst type and size, interleaved streams with sparse TKEEP and raw flits both ways, backpressure on every ready and gaps on every valid. AxUSER, AxQOS, AxREGION, AxCACHE, AxPROT and AxLOCK at the far port, WUSER per beat (changing within bursts), and BUSER and RUSER (drawn at random by the far memory) back at ``s_axi`` are compared field by field, and each field must have taken more than one value
      - all checked
-     - fails: far W beats shifted by one beat (data corruption)
+     - pass
    * - rready_block
      - RREADY held low at A while 64 writes complete
      - all 64 B arrive
-     - passes (``make test``)
+     - pass
    * - bready_block
      - BREADY held low at A while 64 reads complete
      - all 64 reads complete
-     - passes (``make test``)
+     - pass
    * - pm_residency
      - 4 KiB bursts at ``+LOAD`` percent, transmit power state per cycle from the lane acknowledges, each wake's first-beat latency against an awake baseline and the PHY wake time, then the exposed wake (see below)
      - 80 percent in STANDBY or deeper, 16 cycles per wake, at 5 percent load only
-     - fails at 5 percent: 70.7 and 69.3 percent in STANDBY or deeper; passes at 1 and 20 percent, which print their figures without a target
+     - pass at 5, 1 and 20 percent, the last two printing their figures without a target
    * - reset_link_a, reset_aux_a
      - See the reset tests below
      - all complete
-     - passes (``make test``)
+     - pass
    * - stream_pause
      - The source stops after five beats of a packet, and the five beats must arrive while it waits
      - arrive within the flush time
-     - passes (``make test``)
+     - pass
    * - ack_only
      - One-way stream, so the return direction carries ACK-only control flits
      - no replay or timeout
-     - passes (``make test``)
+     - pass
    * - credit_update_lost
      - The first control flit after a burst is corrupted, and the next burst must still be delivered
      - completes
-     - passes (``make test``)
+     - pass
    * - seq_wrap_replay
      - FER of 2e-2 until a replay runs across the sequence wrap
      - a wrapped replay
-     - passes (``make test``)
+     - pass
    * - nak_standby
      - The last data flit of each burst is corrupted, so its NAK meets the idle timer
      - replays, completes
-     - passes (``make test``)
+     - pass
    * - width_cross
      - Both directions narrow and widen under light load with FER 1e-2, so LM flits and their ACKs are hit
      - width changes both ways, completes
-     - fails: CRC errors on the wire after a width change
+     - pass
    * - retry_sparse
      - Mostly zero, sparse stream data with FER 1e-2
      - no retrain
-     - passes (``make test``)
+     - pass
    * - wake_same_cycle
      - Both dies in STANDBY get traffic in the same cycle
      - completes
-     - fails: the dies do not reach STANDBY within 600 idle cycles
+     - pass
    * - qchan_replay
      - Q-Channel SLEEP request at die A during a replay
      - accept or deny, completes
-     - passes (``make test``)
+     - pass
    * - qchan_traffic, qchan_traffic_off
      - AXI requests at die B in every cycle around die A's SLEEP (or OFF) handshake, four times
      - nothing lost
-     - passes (``make test``)
+     - pass
    * - qchan_stalled_sink
      - OFF requested at A while a packet waits behind die B's stalled m_axis
      - denied
-     - passes (``make test``)
+     - pass
 
 Cover points
 ~~~~~~~~~~~~
