@@ -193,7 +193,9 @@ Targets come from the requirements. A test that measures a target prints a ``RES
 Cover points
 ~~~~~~~~~~~~
 
-Each cover point of the plan is a named ``cover property`` in ``tb_cover.svh``, and ``make coverage`` requires every one of them to be reached in the run of the whole list.
+Each cover point of the plan is a named ``cover property`` in ``tb_cover.svh``. Most of them watch the ports of both dies or the counters of the two lane monitors, which decode every flit on the wire. For example, ``cover_ctl_nak_ba`` is hit in a cycle in which the B to A monitor counts a new NAK flit, and ``cover_width_8_4_ab`` in one in which the A to B monitor sees a switch from x8 to x4. A reclaim point is hit when a class that was flagged starved as the receiver asked for a reclaim sends slots again after the sender's credit release. A power point follows each die through ACTIVE (transmitter at P0 in data mode), STANDBY (P1, counted only after ACTIVE), SLEEP (every lane at P2 with ``link_pwr_en`` high) and OFF (P3 with it low), where SLEEP and OFF count only while a Q-Channel request is accepted.
+
+``make coverage`` prints every point of the table below with its hit count and writes the same to ``build/coverage/summary.tsv``. It fails on a point with no hit unless ``dv/coverage/known_misses.tsv`` lists it (unit ``cover``, the label, 0 and a reason). It also fails when ``tb_cover.svh`` has a cover property that the table does not name, when the table names one that ``tb_cover.svh`` lacks, and when a known miss names no point of the table. The script reads the labels from this section, so every label written here must exist.
 
 .. list-table::
    :header-rows: 1
@@ -252,13 +254,13 @@ Each cover point of the plan is a named ``cover property`` in ``tb_cover.svh``, 
      - ack_only, retry_fer, seq_wrap_replay (NAK), random_mixed, reclaim_classes (starved, reclaim)
    * - each class flagged starved when the receiver asks for a reclaim, then sending again after the sender's credit release
      - ``cover_reclaim_rd``, ``cover_reclaim_wr``, ``cover_reclaim_rsp``, ``cover_reclaim_st``, ``cover_reclaim_raw``
-     - reclaim_classes, random_mixed, qchan_sleep_both (RD in random_mixed and the Q-Channel rows)
+     - reclaim_classes, random_mixed, qchan_sleep_both. RD is reached in random_mixed and the Q-Channel rows, because reclaim_classes does not see RD reclaimed (it is known-fail)
    * - every bit of CD_ERR_STS read back set on either die
      - ``cover_err_crc``, ``cover_err_retrain``, ``cover_err_link_down``, ``cover_err_proto``, ``cover_err_sb``, ``cover_err_cut_pkt``, ``cover_err_slverr``, ``cover_err_lane``
      - reg_errors
    * - every power transition on each die, from its lane power acknowledgements, ``link_pwr_en`` and the Q-Channel (SLEEP and OFF count only while a Q-Channel request is accepted)
      - ``cover_pwr_active_standby_a``, ``cover_pwr_standby_active_a``, ``cover_pwr_active_sleep_a``, ``cover_pwr_standby_sleep_a``, ``cover_pwr_sleep_active_a``, ``cover_pwr_active_off_a``, ``cover_pwr_standby_off_a``, ``cover_pwr_off_active_a``, ``cover_pwr_active_standby_b``, ``cover_pwr_standby_active_b``, ``cover_pwr_active_sleep_b``, ``cover_pwr_standby_sleep_b``, ``cover_pwr_sleep_active_b``, ``cover_pwr_active_off_b``, ``cover_pwr_standby_off_b``, ``cover_pwr_off_active_b``
-     - most rows (STANDBY), qchan_sleep_both, qchan_off_both, qchan_traffic, qchan_traffic_off (from STANDBY), qchan_sleep_awake, qchan_off_awake (from ACTIVE)
+     - most rows (STANDBY), qchan_sleep_both, qchan_off_both, qchan_traffic, qchan_traffic_off (from STANDBY), qchan_sleep_awake and qchan_off_awake (from ACTIVE, which keep STANDBY off, so the request meets transmitters at P0). The four entries from ACTIVE are listed as known misses until these two rows have run with coverage
    * - every width pair in each direction
      - ``cover_width_16_8_ab``, ``cover_width_16_4_ab``, ``cover_width_8_16_ab``, ``cover_width_8_4_ab``, ``cover_width_4_16_ab``, ``cover_width_4_8_ab``, ``cover_width_16_8_ba``, ``cover_width_16_4_ba``, ``cover_width_8_16_ba``, ``cover_width_8_4_ba``, ``cover_width_4_16_ba``, ``cover_width_4_8_ba``
      - width_pairs (every pair), width_policy, width_both
@@ -526,11 +528,11 @@ Coverage
 - Every unit (one directory of ``rtl/``) must reach 90 percent of its lines and 90 percent of its branches, counted over both dies and all unit testbenches.
 - A point is left out only by a line of ``dv/coverage/exclusions.tsv``, which gives its reason. An exclusion that matches no point fails.
 - A unit below target fails unless ``dv/coverage/known_misses.tsv`` lists it with its figure and reason, in the same way as a known-fail test.
-- Every cover property named in the cover point table must be reached, or be listed there as a known miss.
+- Every cover property named in the cover point table must be reached, or be listed in ``dv/coverage/known_misses.tsv`` as a known miss with its reason (see Cover points).
 
 No data, a missing tool or a unit without any point also fails the target. Verilator places a line point on every statement block and a branch point on each arm of an ``if`` (the implied ``else`` included) and of a ``case``. A source line is counted once, and is covered when either die or any unit testbench runs it. The only exclusion is ``cd_top.v``, which holds instances and continuous assignments and therefore has no point. ``make test COVERAGE=0`` builds without coverage, and ``make mutants`` never uses it.
 
-The figures below come from one run of every row of ``dv/tests/list.txt`` (known-fail rows included, as in CI) followed by ``make coverage``, 172 data files in all. Every unit meets the target, so the list of known misses is empty, and every cover point of the plan was reached.
+The figures below come from one run of every row of ``dv/tests/list.txt`` as it stood at the time (known-fail rows included, as in CI) followed by ``make coverage``, 172 data files in all. Every unit met the target, and every cover point then in the plan was reached. The cover points added since, and the known misses now listed, are given under Cover points.
 
 ========  ===================  ===================
 Unit      Lines                Branches
