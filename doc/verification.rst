@@ -324,6 +324,9 @@ pm_residency         exposed wake of a single beat and a single AR, per wake    
 wake_causes          local work, received data, duplicate, NAK, owed credits; SYNC alone         wakes within 64 cycles; no wake
 qchan_sleep_both     SLEEP from die A and from die B in turn, four rounds, quiet link            accepted, P2, nothing lost
 qchan_off_both       OFF from each die, full retrain with link-layer reset                       accepted, P3, retrains
+qchan_sleep_awake    qchan_sleep_both with ``CD_PWR_CFG.STANDBY_EN`` clear on both dies, so the  accepted, P2, nothing lost
+                     request meets transmitters at P0 and SLEEP is entered from ACTIVE
+qchan_off_awake      qchan_off_both with STANDBY_EN clear, so OFF is entered from ACTIVE         accepted, P3, retrains
 qchan_remote_wake    work at B and at A while A sleeps raises A's QACTIVE                        QACTIVE, read completes OKAY
 qchan_partner_busy   packet held at B's m_axis; then A's own read outstanding at the request     denied; then accepted
 qchan_replay_accept  SLEEP request at A while A replays                                          accepted after the replay
@@ -418,46 +421,49 @@ Tests
 
    * - Test (seed, plusargs)
      - What it checks
-     - Expected outcome and result
+     - Expected outcome
    * - retry_fer (4, FER=1e-3)
      - 480 packets of 4 KiB each way clean, then again with flit errors both ways (about eight damaged flits each way at 1e-3), and the counters against the monitor. A run in which no flit was damaged in a direction fails, because its goodput would measure nothing
-     - nothing lost, goodput at least 90 percent, CD_CRC_ERRS exact; passes with 97.7 percent (7 and 10 damaged flits, each one failed window)
-   * - retry_fer (5, FER=1e-2) and (6, FER=1e-2 +WPOL)
-     - The same at ten times the error rate, the second with the width policy on. The goodput target is set at 1e-3, so it is only printed
-     - nothing lost, counters match; seeds 1 to 6 pass with CD_CRC_ERRS exact (84 to 105 failed windows per die)
+     - nothing lost, goodput at least 90 percent, CD_CRC_ERRS exact
+   * - retry_fer (1 to 5, FER=1e-2; 6, FER=1e-2 +WPOL)
+     - The same at ten times the error rate, the last with the width policy on. The goodput target is set at 1e-3, so it is only printed
+     - nothing lost, counters match
    * - retry_burst (1)
-     - Eight flits from A in a row fail CRC at B under traffic both ways, so B asks for a retrain, and the full replay follows
-     - one retrain, B's CD_CRC_ERRS reads 8, CD_ERR_STS.RETRAIN set, nothing lost; fails because no die requests a retrain, although B counts all eight errors
+     - Every flit from A to B is damaged, under traffic both ways, until B's receiver has judged eight of them in a row, so B asks for a retrain, and the full replay follows
+     - one retrain at B and at most one at A, B's CD_CRC_ERRS equal to the windows the monitor failed less at most those after B's request, CD_ERR_STS.RETRAIN set at B, nothing lost
    * - retry_ack_loss (1)
      - A streams to B. All of B's flits are dropped for 450 cycles, then until A's link leaves ACTIVE
-     - first phase at least one timeout and no retrain; second phase exactly eight timeouts, one retrain, nothing lost; fails after the retrain with corrupted stream data
+     - first phase at least one timeout and no retrain; second phase exactly eight timeouts, one retrain, nothing lost
    * - model_cases (1, every case; 2 to 6, one case each with +CASE)
      - The five cases of ``dv/tests/cases/model_cases.txt``, read from the file and run in turn, each with its own reset and training
-     - the outcome written in the file, and each case must show that it was reached (for example that the LM was replayed on two timeouts, or that a replay was cut short); seeds 1 to 6 pass. In replay_cut_by_ack the first round is cut short: A's timer replay starts 257 cycles after the first flit of the burst, behind 139 idle beats, and the 16 held control flits from B (64 beats) cut it, with one timeout at A, no NAK and no retrain
+     - the outcome written in the file, and each case must show that it was reached (for example that the LM was replayed on two timeouts, or that a replay was cut short)
    * - lane_repair (9, 10, 11 with FAIL_LANE 6, 0, 15)
      - Die A transmit lane dies under traffic, and the link retrains onto a spare
-     - x16, nothing lost; fail because the retrain is handled as link loss
+     - x16, nothing lost
    * - lane_repair_multi (1, FAIL_LANE=3)
      - Three lanes of A die one after another under traffic: the first two use the spares, the third drops A to B to x8 while B to A stays x16
-     - widths x16, x16, x8, dead lanes cleared in B's CD_LANE_STS, nothing lost; fails as lane_repair
+     - widths x16, x16, x8, dead lanes cleared in B's CD_LANE_STS, nothing lost
    * - width_replay_lm (1)
      - A narrows to x8 under light load and its width LM flit is damaged, so the replay from the LM goes out at x16 and switches again
-     - LM replayed, x8 afterwards, no retrain, nothing lost; fails on the width switch (below)
+     - LM replayed, x8 afterwards, no retrain, nothing lost
    * - width_both (1)
      - Only B narrows, then only A, then both at once, by thresholds per die, under traffic both ways
-     - the directions change independently; fails on the width switch (below)
+     - the directions change independently
+   * - width_pairs (1)
+     - The width policy steps one direction at a time through every pair of widths while the other stays at x16 (its thresholds never narrow). STANDBY is off, WINDOW is 512 and IDLE 2,048, and X8, X4 and BACKLOG are 30, 12 and 80. Stream traffic from the stepping die runs seven phases: a backlog of 4 KiB packets (x16), 1 KiB packets every 400 cycles (about 5 percent, to x4), every 90 cycles (about 22 percent, to x8), every 400 (to x4), a backlog (to x16), every 90 (to x8) and a backlog (to x16). The monitor counts the switches per pair
+     - each phase ends at the width given, which covers x16 to x8 and x4, x8 to x16 and x4, and x4 to x16 and x8 in both directions, nothing lost
    * - width_policy (1)
      - 1 KiB packets from A at fixed gaps, twice: every 100 cycles (about 20 percent), every 60 (about 32), every 400 (5), every 150 (13) and every 1,500 (1), then a backlog of 4 KiB packets. STANDBY is off, WINDOW is 512, IDLE is 2,048 so the gaps never reach it, and BACKLOG is 80 slots so that one 1 KiB segment (65 slots) is not a backlog by itself. Both widths are printed from CD_LINK_STS every 100 cycles, with the load of each phase counted from the lane monitor as the policy counts it
-     - x8 reached from x16 and kept at 20 percent, x8 kept at 32 percent (under 1.5 times X8), x4 reached at 5 percent and kept at 13 and 1 percent (under 1.5 times X4), no narrowing within a window of the last backlog, x16 within a window of a new backlog; every width check passes (measured loads 21.6, 32.1, 5.0, 12.8 and 1.3 percent, x16 206 cycles into the backlog), and the test fails only on the width switch (below)
+     - x8 reached from x16 and kept at 20 percent, x8 kept at 32 percent (under 1.5 times X8), x4 reached at 5 percent and kept at 13 and 1 percent (under 1.5 times X4), no narrowing within a window of the last backlog, x16 within a window of a new backlog
    * - width_fail (1)
      - A lane of A dies one cycle after A's width LM leaves
-     - a retrain, the dead lane out of B's CD_LANE_STS, nothing lost; fails on the width switch (below)
+     - a retrain, the dead lane out of B's CD_LANE_STS, nothing lost
    * - ar_latency (1, and 2 with +WPOL)
      - Three single 64-byte reads after each idle gap of 40, 200, 600, 1,100, 2,500 and 4,000 cycles (the window is 1,024) on an ACTIVE x16 link, AR handshake at A to ARVALID at B less the lane delay
      - at most 24 cycles; both pass with 21 at every gap
    * - rd_throughput (1)
      - The far memory latency is set so that an idle read takes 130 cycles from AR handshake to first R beat at A, then 2,048 reads of 64 bytes with 128 outstanding, and 1,024 with a 4-cycle memory for comparison. For the 2,048 reads the test also prints what the B to A lanes carried, decoded from the flit and message formats: reads per R message, slots in use per new data flit and control flits. It prints the loaded round trip too, from each AR handshake at A to the R beat of that read (matched by ID, in order), leaving out the first and last 128 reads while the link fills and drains. The decoded reads must add up to the 2,048 returned
-     - at least 85 percent of 64 bytes per cycle; fails with 83.4 percent (88.0 percent with the short latency). The lanes carried 3.83 reads per R message and 14.87 of 15 slots per data flit in 587 data flits, beside 25 control flits, and the round trip under load was 143.9 cycles on average and 215 at worst
+     - at least 85 percent of 64 bytes per cycle; known-fail with 83.4 percent (88.0 percent with the short latency). The lanes carried 3.83 reads per R message and 14.87 of 15 slots per data flit in 587 data flits, beside 25 control flits, and the round trip under load was 143.9 cycles on average and 215 at worst
    * - rd_throughput (2 with +WPOL, 1 with +WIDTH=8)
      - The same with the width policy on, and with the link trained at x8 (``+WIDTH=8`` sets the width limit). Every read must match the reference memory
      - no target; 83.4 percent with the policy (88.0 with the short latency) and the same lane figures, and 42.8 percent of 64 bytes per cycle at x8 (43.9), with 3.96 reads per R message, 14.91 slots per data flit, 14 control flits and a loaded round trip of 288.7 cycles (360 at worst)
@@ -466,16 +472,19 @@ Tests
      - at least 85 percent of 64 bytes per cycle each way, against a ceiling of 88.2 percent (256 payload bytes in a 17-slot message, 15 slots per 256-byte flit); passes with 88.2 percent each way (80.0 before the raw source went through the message builder and cd_upk sent the RAW header beside the first data beat)
    * - reclaim_streaming (1; 2 with +WREADY=5; 7 with +WREADY=5 +GAP_PCT=20)
      - Die A streams 64 packets of 4 KiB to B at x16. B's sink first takes a beat in 25 percent of cycles for 3,000 cycles, so the ST class borrows from B's pool, then every cycle, while A starts 96 writes of 1 KiB and B's memory takes W beats in 50 percent of cycles (5 with ``+WREADY``). In the third row A's ``s_axis`` leaves out a cycle in five at random, so the stream runs just under the rate the link gives it. WR then waits for credits with the pool empty, so B sets the reclaim request. The test decodes every credit-release LM from A and fails on one that returns ST rows between the first stream beat at A's ``s_axis`` and the later of its last beat there and the last ST header on A's lanes, because ST is not idle then (Classes and credits). It also bounds the gap between ST headers on A's lanes while writes share the link (see below), and every beat and write must arrive as sent. The case must be reached: a reclaim request while A still streams, more than the 19 dedicated ST rows outstanding at that moment, and ST headers beside the writes
-     - no ST rows released while ST streams, gap at most 164 cycles, nothing lost. Seeds 1 and 2 pass: B first asks for a reclaim at cycle 15,974 (15,991), with 113 (111) ST rows outstanding, A sends 4 LMs with WR rows only (15 LMs, whose ST rows all follow ST's last header), and the largest ST gap is 52 (40) cycles. Seed 7 fails: A releases ST rows in six LMs while the stream is running, the first at cycle 16,554 with 27 rows, the stream's beats at ``s_axis`` running from cycle 12,899 to 20,142. Its largest gap is 68 cycles and every beat and write still arrives
+     - no ST rows released while ST streams, gap at most 164 cycles, nothing lost
+   * - reclaim_classes (1)
+     - Each class in turn is kept busy behind a slow consumer while an idle class holds the pool: WR, RD, RAW and ST from A, then RSP from B. Before each of them a stream behind a slow sink (raw flits before ST) leaves its class holding the whole pool, with POOL_CAP raised to 255 and STANDBY off. The slow consumers are a far memory that takes W beats in 5 percent of cycles (WR), ARREADY held low at the far memory (RD), RREADY held low at the die that issued the reads (RSP), a stream sink ready in 10 percent of cycles (ST) and a raw flit sink ready in 5 percent (RAW). After 4,000 cycles every consumer runs at full rate again and the drain follows
+     - in every checked phase the class flagged starved, a reclaim request from the receiver and a credit release from the sender, nothing lost. Known-fail, because the RD class is not seen reclaimed. With ARREADY only slowed the reads went into cd_axm's queue and the receiver never asked for a reclaim, so the RD phase now holds ARREADY low
    * - credit_loop (1)
      - 4 KiB packets one at a time on an idle x16 link (STANDBY off, 14-cycle lane delay, sink always ready). A 4 KiB packet is 260 slots, exactly 65 rows, so its last beat at B's m_axis frees its last row. The loop is taken from that beat to the end of the last flit with a new ST credit arriving at A's lanes. The peak rows held by the stream class under load are printed
      - at most 64 cycles; passes with 27.9 cycles mean and 28 worst, 11 rows held at most
    * - wr_throughput (1, and 2 with +WPOL)
      - 192 writes of 1 KiB from A, W payload at B
      - at least 88 percent; both pass with 90.1 percent
-   * - random_mixed (1 to 8, and 4 to 8 with +WPOL)
+   * - random_mixed (1 to 3 and 5 to 8; 4 to 8 with +WPOL)
      - random_mixed, some seeds with the width policy on
-     - all checked; seeds 1, 2, 4 (with the policy), 6, 7 and 8 pass, seed 3 fails because the RAW class stops, and seed 5 with and without the policy fails when both dies take the link down near cycle 17,060 (SLVERR, cut packets)
+     - all checked
    * - pair_stream_x16 (11)
      - unchanged, at least 90 percent both ways
      - passes with 91.0 percent each way
@@ -491,7 +500,7 @@ Tests
 
 The ST rows outstanding in reclaim_streaming are the rows B granted to ST, taken from B's headers, less the rows A released and the rows B has freed. B frees a row when its last slot has been read, and we count the slots read at B's ``m_axis`` from the ST messages decoded on A's lanes: a message's header and side slots go with its first beat and four data slots with each beat. Beats that B has read from its buffer but not yet offered at ``m_axis`` still count as held, so the peak (120 rows at seed 1) can stand a few rows above the dedicated rows plus ``POOL_CAP``. The gap bound follows from the reset weights. A weight counts messages, so with equal weights of 4 WR may send four largest messages (73 slots each) between two ST messages. With the ST message itself and a B and an LM slot that makes 367 slots, which fill 25 flits, or 100 cycles at x16. We add one credit loop of 64 cycles, the credits requirement, for an ST message that waits for rows of its own, which gives 164 cycles.
 
-The width tests run with ``CD_PWR_CFG.IDLE`` at 2,048 cycles, because an idle time returns a narrowed transmitter to x16. With the monitor's width switch rules they all fail on the design at the time of writing: the transmitter switches to a new width without SYNC on the lanes of the new width (for example width_replay_lm seed 1, flit 8 after the LM in flit 7), and the retry_fer rows at 1e-2 read fewer NAKs in CD_NAKS_RX than arrived, because a receiver that is discarding does not yet apply a good control flit. Both rows stay known-fail until the matching cd_lan and cd_rtx changes land. In width_lm_ack_lost the case itself is reached: B switches to x8, A replays the LM at x16 on two timeouts, and B's NAK carries an ACK covering the LM.
+The width tests run with ``CD_PWR_CFG.IDLE`` at 2,048 cycles, because an idle time returns a narrowed transmitter to x16. In width_lm_ack_lost the case is reached when B switches to x8, A replays the LM at x16 on two timeouts, and B's NAK carries an ACK covering the LM.
 
 The replay_cut_by_ack case needs an ACK to reach A while A is still replaying flits that the ACK covers. A NAK does not give that, because the replay after a NAK follows the first transmission at the same pace, one NAK path later, so every ACK arrives just after its flit went out again. The test therefore uses A's replay timer. While A sends a burst of 24 raw flits, the lane model holds every flit from B to A and sends idle beats in their place, so no ACK reaches A and its timer runs out after ``CD_RTX_CFG.TIMEOUT`` cycles (256 by default). As soon as the replay shows on the lanes, the held flits are released back to back, ahead of B's newer flits, so their ACKs arrive a few flits into the replay. A warm-up of 48 raw flits first leaves lent credits with A's RAW class, so that the burst keeps enough flits open. If a round shows no cut, the next one releases 4 cycles earlier, counted from the replay time of the first round, down to 64 cycles. A replay counts as cut when it stops before re-sending every open flit and goes on with a new flit, a later replayed flit or idle beats. The case also requires a timeout at A, no NAK from B, six idle beats in front of the replay and no retrain. It does not check when a covered flit may still go out, because the specification gives no reaction time for an incoming ACK.
 
