@@ -586,6 +586,8 @@ Plusarg            Meaning
 ``+WREADY``        reclaim_streaming: percent of cycles B's memory takes a W beat (50)
 ``+POOL_CAP``      reclaim_streaming: CD_CRD_ALLOC1.POOL_CAP on both dies (reset value)
 ``+GAP_PCT``       reclaim_streaming: chance that A's s_axis leaves a cycle out (0)
+``+RAM_SCRAMBLE``  RAM models load noise into their read register in every cycle without a
+                   read, so a reader that relies on held read data fails
 ``+WAIT_SB``       diagnostic only: wait for SB_UP before writing TRAIN
 ``+LANE_DUMP``     print raw and descrambled words of lanes 0 to 3 for this many cycles
                    after each SYNC
@@ -593,15 +595,41 @@ Plusarg            Meaning
 ``+LANE_TRACE``,   register values
 ``+PHY_TRACE``,
 ``+POLL_TRACE``
+``+FLIT_TRACE``    print every flit the lane monitors decode (``+LANE_TRACE`` prints the first eight)
 =================  ================================================================
 
 Planted faults
 --------------
 
-``make mutants`` applies each row of ``dv/mutants/table.tsv`` (deliberate test bugs, one line each) to its own copy of ``rtl/`` and runs the test the row names. A row counts only when that test fails. A row marked equivalent is proved again on every run by its Yosys script in ``dv/mutants/proofs``, in which ``{gold}`` stands for the product and ``{gate}`` for the mutated copy, so a change to the product that breaks the argument fails the target. m21 is proved on the AW queue alone, at the width and depth that each version of ``cd_axm_wr`` declares, which the Tcl half of its proof reads from the RTL. A waived row carries its reason in the table and is not run. Rows m09, m16, m24 and m28 left the table when the shared staging module and the cd_stm queue rework removed their lines, and ``scripts/mutants.py draw`` added m31 to m34 to keep 30 rows. m31 writes zero for a state constant that is zero and is proved equivalent. Rows m19, m27 and m30 left the table when the shared message builder replaced their lines in the three stagers, and ``scripts/mutants.py draw --count 3`` added m35 to m37. m37 survived ``cd_pck.all`` until that test required every class to borrow beyond its own rows in the phase with slow consumers.
+``make mutants`` runs ``scripts/mutants.py run``. Each row of ``dv/mutants/table.tsv`` is a deliberate one-line bug with the test that must catch it. The script copies ``rtl/``, ``dv/`` and ``scripts/`` to ``build/mutants/<id>``, applies the row to the copy and runs the test there through ``run_tests.py``. Rows run side by side, half as many as there are cores and at least two, so that one row's simulation overlaps the next row's build. The test name picks every row of that test in the list, and their seeds run one at a time with ``--stop-on-fail``, because one failing seed is a kill. A row therefore stops at its first failing seed and skips the rest. A row counts as killed only when its test fails its checks. A build failure, a crash or a time-out is reported as such and is not a kill, and the target fails unless every row that runs is killed or proved. ``make mutants`` prints each row's outcome and writes them to ``build/mutants/results.tsv``, and it leaves the status column of the table alone.
 
-``scripts/mutants.py draw --files GLOB`` draws only in the files that match, still with shuf and the same operators, so a unit or one of its blocks with too few rows can be topped up. Rows m38 to m53 were drawn this way, one to three per file, so that cd_lan, cd_pwr, cd_sbd, cd_reg, cd_rtx, cd_axs, cd_axm and cd_trn each have at least four rows in their own logic. They cover the lane scrambler and transmit lane assignment of cd_lan, the Q-Channel of cd_pwr, retry and reset in cd_sbd, the link event counters of cd_reg, the CRC and receive side of cd_rtx, the read path and link-loss drain of cd_axs, the exclusive monitor and B path of cd_axm, and training and width change in cd_trn. The cd_trn rows run on the cd_lan testbench, which contains cd_trn. A row whose file has a closer unit case names it (``cd_rtx.crc``, ``cd_axs.idlist``, ``cd_axs.xmon``).
+A row marked equivalent is proved again on every run by its Yosys script in ``dv/mutants/proofs``, in which ``{gold}`` stands for the product and ``{gate}`` for the mutated copy, so a change to the product that breaks the argument fails the target. m21 is proved on the AW queue alone, at the width and depth that each version of ``cd_axm_wr`` declares, which the Tcl half of its proof reads from the RTL. m51 resets the partner's spare flag to 1. The flag is read only while a partner request is held, so its proof checks by temporal induction that both versions agree on every other signal and on the flag whenever a request is held. A waived row carries its reason in the table and is not run, and at most two rows may be waived. m45, for example, adds a write of staging RAM row 3 in the first cycle after reset, which the next flit writes again before the row is read.
 
-Four of the new rows survived their first tests. m47 hides the highest write tag from the drain engine. The engine answers by ID and the tag list frees the oldest tag of that ID, so the fault shows only when that tag holds the last write of its ID. ``cd_axs.loss_full`` therefore fills the write table with writes of distinct IDs, holds their B responses and then drops the link. m53 starts the width-change block at x16 instead of the trained width. The cd_lan cases now check that a freshly trained link runs exactly its trained width, because lanes above the width stay in electrical idle, and ``cd_lan.x8`` catches it. m51 resets the partner's spare flag to 1. The flag is read only while a partner request is held, and its proof checks by temporal induction that both versions agree on every other signal and on the flag whenever a request is held. m45 adds a write of staging RAM row 3 in the first cycle after reset, which the next flit writes again before the row is read. It is the second waived row.
+The table holds 76 rows over every unit but ``common``, at least four per unit, with six rows marked equivalent (m04, m05, m21, m31, m51 and m77) and two waived (m25 and m45). A row whose line has moved is applied at the nearest line with the same text, and a row whose line is gone counts as neither killed nor proved, so it must leave the table.
 
-cd_upk, cd_pck, cd_crd and cd_stm still have fewer than four rows.
+``scripts/mutants.py draw`` adds rows with new ids after the highest in the table. It draws lines with ``shuf``, half of them from control logic (conditions, states, valids and readies inside ``always`` blocks), and changes each with the first operator that alters it, starting from one that rotates with the row: an inverted condition, ``==`` and ``!=`` swapped, a constant off by one, ``&&`` and ``||`` swapped, a term dropped, or an assignment stuck at zero or at all ones. ``--files GLOB`` limits the draw to the files that match and ``--lines`` to line spans such as ``465-494``, so a unit or one block of a file with too few rows can be topped up. A new row names the unit's own test, or a closer unit case for a few files (``cd_rtx.crc`` for the CRC engine, ``cd_axs.idlist``, ``cd_axs.xmon`` and ``cd_lan.width`` for the width-change block of cd_trn). The cd_trn rows run on the cd_lan testbench, which contains cd_trn.
+
+A row that survives its test points at a gap in the tests, and several unit cases were written for such rows.
+
+=====  ============================  ================================================================
+Row    Case                          Fault
+=====  ============================  ================================================================
+m47    ``cd_axs.loss_full``          the highest write tag hidden from the drain engine, which shows
+                                     only when that tag holds the last write of its ID
+m53    ``cd_lan.x8``                 a width-change block that starts at x16 instead of the trained
+                                     width, caught because a fresh link must run exactly its width
+m60    ``cd_axs.stream``             a stream receiver that takes the wrong state after an ST header,
+                                     which made ``cd_axs.loopback`` run into the wall-clock limit
+                                     instead of failing
+m69    ``cd_pck.crd_first_update``   the advertised credit count reset to all ones, so an update is
+                                     owed before the first link initialisation
+m73    ``cd_pck.wrr_order``          a joined message that uses up the rest of its class's weight
+m75    ``cd_lan.standby_eidle``      a receiver that ignores ``phy_rx_eidle``
+m78    ``cd_rtx.loop_nak_rearm``     a NAK rearmed only by an idle run, which ``loop_events`` cannot
+                                     see because every replay follows six idle beats
+m79    ``cd_rtx.loop_events``        a CRC error event that is never raised
+m80    ``cd_rtx.loop_ack_loss``      every received header taken as a NAK, which shows as a replay
+                                     before the timer has run out
+=====  ============================  ================================================================
+
+m72 is killed by ``cd_pck.join_fair``, which existed before it was drawn, and m77 is proved equivalent, because its narrower constant is widened to the same value by its context.
