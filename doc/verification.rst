@@ -595,7 +595,8 @@ Plusarg            Meaning
 ``+LANE_TRACE``,   register values
 ``+PHY_TRACE``,
 ``+POLL_TRACE``
-``+FLIT_TRACE``    print every flit the lane monitors decode (``+LANE_TRACE`` prints the first eight)
+``+FLIT_TRACE``    print every flit the lane monitors decode (``+LANE_TRACE`` prints the
+                   first eight)
 =================  ================================================================
 
 Planted faults
