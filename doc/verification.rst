@@ -82,7 +82,7 @@ At a width switch the transmitter sends SYNC on every lane of the new width whil
 
 Flit errors are chosen by the monitor, which sees the flit boundaries. At each flit start it corrupts, with probability FER, one random bit of one random word of an active lane of that flit, and the lane model applies the flip after the monitor. The type byte of each beat is never hit, so the far receiver frames every damaged flit at its true start. The lane delay leaves time to decide on a whole flit before any of it reaches the far die, so the monitor can also drop a flit, by XORing every word with its clear value, which leaves scrambled idle beats on the wire. The directed controls are listed under Link tests.
 
-The monitor also frames the beats as the far receiver gets them. The lane model reports every word it changed (a flip, a dead lane or a failed lane), and once every lane has delivered a cycle, skew included, the monitor adds that damage to its own clear words and runs the receiver's rule at the receiver's width: outside a flit, a beat with a non-zero type byte starts a four-beat window, discarding or not. A window fails when either CRC field does not match zlib, the second taken over bytes 0 to 123 and 128 to 251. The model discards after a failed window until four beats with a zero type byte have followed, accepts the expected sequence number only when not discarding, and switches its width when it accepts a width LM. A lane under the receiver's width that carries no data at the transmitter (the receiver missed an LM, so the transmitter is narrower) gives a word the model cannot know, and a window holding one counts as a CRC error. A SYNC in data mode restarts the beat phase, and the window in progress is dropped when logical lane 0 leaves data mode for a retrain or STANDBY.
+The monitor also frames the beats as the far receiver gets them. The lane model reports every word it changed (a flip, a dead lane or a failed lane), and once every lane has delivered a cycle, skew included, the monitor adds that damage to its own clear words and runs the receiver's rule at the receiver's width: outside a flit, a beat with a non-zero type byte starts a four-beat window, discarding or not. A window fails when either CRC field does not match zlib, the second taken over bytes 0 to 123 and 128 to 251. The model discards after a failed window until four beats with a zero type byte have followed, counting from the beat after that window as the receiver does, and only the windows it judges outside a discard count towards the eight errors in a row that request a retrain. It accepts the expected sequence number only when not discarding, and switches its width when it accepts a width LM. A lane under the receiver's width that carries no data at the transmitter (the receiver missed an LM, so the transmitter is narrower) gives a word the model cannot know, and a window holding one counts as a CRC error. A SYNC in data mode restarts the beat phase, and the window in progress is dropped when logical lane 0 leaves data mode for a retrain or STANDBY.
 
 Tests
 -----
@@ -364,7 +364,8 @@ Field                      Effect
 =========================  ==========================================================================
 ``fer``                    corrupt each flit with this probability
 ``corrupt_kind``           corrupt the next flit of this kind once
-``corrupt_burst``          corrupt this many flits in a row
+``corrupt_burst``          corrupt every flit until the far receiver, as the monitor models it, has
+                           judged this many of them
 ``corrupt_seq``            corrupt the next transmission of the data flit with this sequence number
 ``corrupt_replay_head``    corrupt the first flit of the next replay
 ``corrupt_next_data``      corrupt the next data flit
