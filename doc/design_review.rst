@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in the last ``make test`` of the whole list and in ``make model``, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues.
+The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. The cases marked RT come from a reading of the two latest cd_rtx changes (the width change reported done once the wire has switched, and the resync run restarted at a failed flit's verdict) against the specification, and an RT row without a fix gives the change we propose. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in the last ``make test`` of the whole list and in ``make model``, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues. An RT row names the single runs behind it instead, all with ``COVERAGE=0``.
 
 .. list-table::
    :header-rows: 1
@@ -127,3 +127,15 @@ The plan was reviewed before design work by reviewers who had no part in it, wor
      - Each builder-fed source reports ``busy`` while it holds any part of a message not yet handed to cd_pck, and cd_pck counts such a class as busy toward cd_crd.
      - ``reclaim_streaming`` seed 7 with ``+WREADY=5 +GAP_PCT=20`` (fails on the RTL before the fix), seeds 1 and 2
      - Pass in ``make test TEST=reclaim_streaming`` (seeds 1, 2 and 7, no lent ST row released in mid-stream). ``SEED=7`` on the make line drops the row's plusargs. The run on the RTL before the fix was not repeated.
+   * - RT-1
+     - The receiver rearms its NAK on a run of four beats with a zero type byte, and the run now restarts at a failed flit's verdict but not at a good flit's. Beats 1 to 3 of a control flit, and of a data flit with few slots, have a zero type byte, so one idle beat after such a flit completes the run. For example, flit 0 is accepted and flit 2 arrives with no slots and one idle beat behind it. The run completes in the cycle of the gap verdict, the rearm takes priority over the flag that the NAK sets, and flit 3 draws a second NAK. A control flit and one idle beat after a gap flit, or after a CRC error (where the control flit is a shadow flit), have the same effect on the next gap flit. Retry in the interface specification asks for one NAK per error run, rearmed after four successive idle beats, and each extra NAK restarts the partner's replay from its oldest open flit.
+     - medium
+     - Open. We propose to count the rearm run only over beats outside a framed window, and to leave the discard run of Beats and lanes as it is.
+     - cd_rtx unit case ``rx_nak_once`` (six directed beat sequences into ``cd_rtx_rx``, with the NAK count the specification allows for each)
+     - Fail in ``make test TEST=cd_rtx.rx_nak_once SEED=1 COVERAGE=0``. Three sequences give two NAKs where one is due: a sparse gap flit, a gap flit followed by a control flit, and a CRC error followed by a shadow control flit, each with one idle beat before the next gap flit. The sequence of a sparse damaged flit and two idle beats passes, and gives two NAKs on the ``cd_rtx_rx`` from before the resync change (built directly with Verilator). The case is not in the test list. A model of the arm flag bound into ``cd_rtx_rx`` outside the tree counted 68 extra NAKs among 1,307 in ``loop_errors`` seed 2 and none in ``loop_nak_rearm`` seed 1. ``loop_errors`` does not count NAKs per error run and passes.
+   * - RT-2
+     - None found in the change that reports a width change done only after the wire has switched. The cases worked through were an ACK of the LM before the switch, an ACK during a replay that went back to the LM at the old width or in the cycle of a switch back, a retrain or link initialisation between the ACK and the report, a stale LM from cd_pck after a retrain, and STANDBY while the report waits. Once the ACK is in, no flit goes back to the old width, and the report needs the wire, the last pipeline slot and the fresh run at the new width. A retrain drops the change in cd_rtx, and cd_trn leaves its wait for the report when the link leaves ACTIVE, so with TIMEOUT and RETRAIN non-zero a lost ACK ends in a retrain rather than a hang.
+     - none
+     - None needed.
+     - cd_rtx unit cases ``loop_width`` and ``loop_width_lanes``
+     - Pass in ``make test TEST=cd_rtx.loop_width`` (seeds 1 and 4) and ``make test TEST=cd_rtx.loop_width_lanes`` (seeds 1, 2, 3 and 5, with 270 to 312 changes done and 33,389 to 40,494 beats checked against the lanes of a change already reported done). ``loop_clean``, ``loop_errors``, ``loop_events``, ``loop_nak_rearm`` and ``loop_ack_loss`` at the seeds of the test list and ``crc`` seed 1 pass as well.
