@@ -1717,6 +1717,7 @@ task automatic run_test(input string name);
     "reclaim_streaming": fork test_reclaim_streaming(); join
     "reclaim_classes": fork test_reclaim_classes(); join
     "width_pairs": fork test_width_pairs(); join
+    "source_stall": fork test_source_stall(); join
     default: begin
       bit found;
       run_power_test(name, found);

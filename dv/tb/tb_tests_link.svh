@@ -1043,3 +1043,426 @@ task automatic test_width_pairs();
         $display("RESULT width_pairs x%0d to x%0d: A->B %0d B->A %0d", 16 >> w, 16 >> v,
                  lane_ab.mon.width_pairs[w][v], lane_ba.mon.width_pairs[w][v]);
 endtask
+
+// Source stalled inside a message on die A while die B's traffic needs A's ACKs, credit
+// updates and answers to its starved flags. A holds those control flits while the message is
+// under way, for at most 32 cycles of owing, and the test measures what that costs B.
+
+localparam int STALL_CYCLES = 1500;
+localparam int STALL_BEATS = 20;
+localparam int STALL_SETTLE = 64;
+localparam int STALL_PACKETS = 20;
+localparam int STALL_RAW_FLITS = 24;
+localparam int STALL_RAW_START = 900;
+localparam int RAW_CLASS = 4;
+// The longest time cd_rtx holds a due ACK or credit update behind a message under way
+localparam int CONTROL_HOLD = 32;
+// From the last beat of a flit at A's pins to the first beat of A's answer at its pins: the
+// receive path to the verdict (5), a flit in progress (4), the transmit pipeline and lane
+// register (4), and 3 for the owed flags between cd_rtx and cd_crd
+localparam int TURNAROUND = 16;
+// A larger jump of one header's grant is a loan from the pool, not freed rows
+localparam int LOAN_ROWS = 16;
+
+typedef struct {
+  logic [7:0] seq;
+  longint unsigned arrived;
+} owed_ack_t;
+
+typedef struct {
+  longint ack_max;
+  longint unsigned ack_at;
+  int unsigned acks;
+  longint credit_max;
+  longint unsigned credit_at;
+  int unsigned credits;
+  longint answer_max;
+  longint unsigned answer_at;
+  int unsigned answers;
+  longint gap_max;
+  longint unsigned gap_at;
+  int unsigned a_data_flits;
+  int unsigned a_control_flits;
+  int unsigned b_data_flits;
+  int unsigned b_starved_flits;
+} stall_stats_t;
+
+// Index 0 the W stall, 1 the stream stall, 2 the whole run
+stall_stats_t stall_stats[3];
+int stall_window = -1;
+longint unsigned stall_settled = 0;
+longint loan_delay = -1;
+longint unsigned loan_at = 0;
+int loan_rows = 0;
+int loan_class = -1;
+
+function automatic void stall_clear();
+  for (int w = 0; w < 3; w++) begin
+    stall_stats[w] = '{default: 0};
+    stall_stats[w].ack_max = -1;
+    stall_stats[w].credit_max = -1;
+    stall_stats[w].answer_max = -1;
+    stall_stats[w].gap_max = -1;
+  end
+endfunction
+
+// kind 0 ACK, 1 credit row, 2 starved answer, 3 time without ACK progress at B
+function automatic void stall_note(int kind, longint delay, longint unsigned at);
+  for (int w = 0; w < 3; w++) begin
+    if (w != 2 && w != stall_window) continue;
+    case (kind)
+      0: begin
+        stall_stats[w].acks++;
+        if (delay > stall_stats[w].ack_max) begin
+          stall_stats[w].ack_max = delay;
+          stall_stats[w].ack_at = at;
+        end
+      end
+      1: begin
+        stall_stats[w].credits++;
+        if (delay > stall_stats[w].credit_max) begin
+          stall_stats[w].credit_max = delay;
+          stall_stats[w].credit_at = at;
+        end
+      end
+      2: begin
+        stall_stats[w].answers++;
+        if (delay > stall_stats[w].answer_max) begin
+          stall_stats[w].answer_max = delay;
+          stall_stats[w].answer_at = at;
+        end
+      end
+      default: begin
+        if (delay > stall_stats[w].gap_max) begin
+          stall_stats[w].gap_max = delay;
+          stall_stats[w].gap_at = at;
+        end
+      end
+    endcase
+  end
+endfunction
+
+function automatic void stall_count_flit(bit from_a, bit data, bit starved, longint unsigned at);
+  for (int w = 0; w < 3; w++) begin
+    if (w != 2 && w != stall_window) continue;
+    if (from_a && (w == 2 || at >= stall_settled)) begin
+      if (data) stall_stats[w].a_data_flits++;
+      else stall_stats[w].a_control_flits++;
+    end
+    if (!from_a && data) stall_stats[w].b_data_flits++;
+    if (!from_a && starved) stall_stats[w].b_starved_flits++;
+  end
+endfunction
+
+// Runs from an idle link. Stamps are monitor cycles: a flit's first beat at the transmitting
+// pins, a sink beat at its handshake. B's flits reach A's pins lane_delay cycles later.
+task automatic watch_control_delays();
+  owed_ack_t acks_owed[$];
+  longint unsigned starved_arrivals[$];
+  longint unsigned rows_freed_at[$];
+  int unsigned seen_ab = lane_ab.mon.flits;
+  int unsigned seen_ba = lane_ba.mon.flits;
+  int unsigned new_ba = lane_ba.mon.new_data_flits;
+  logic [7:0] st_granted = lane_ab.mon.credit[ST_CLASS];
+  logic [7:0] raw_granted = lane_ab.mon.credit[RAW_CLASS];
+  int early_rows = 0;
+  int next_message = lane_ba.mon.stream_message_beats.size();
+  longint done_beats = 0;
+  longint done_slots = 0;
+  longint rows_counted;
+  longint unsigned base_beats = die_a.stream_sink.beats;
+  longint unsigned outstanding_since = 0;
+  longint unsigned first_starved = 0;
+  int first_starved_class = -1;
+  longint unsigned now;
+  longint unsigned arrived;
+  longint unsigned start;
+  longint delivered;
+  longint read_slots;
+  logic [7:0] ack;
+  int st_rows;
+  int raw_rows;
+  bit fresh;
+  bit progress;
+  for (int m = 0; m < next_message; m++) done_slots += lane_ba.mon.stream_message_slots[m];
+  rows_counted = done_slots / 4;
+  forever begin
+    @(negedge lclk);
+    now = lane_ab.mon.cycle - 1;
+
+    // B's flits at A's pins
+    if (lane_ba.mon.flits != seen_ba) begin
+      arrived = lane_ba.mon.flit_start + 3 + longint'(lane_delay);
+      fresh = lane_ba.mon.new_data_flits != new_ba;
+      seen_ba = lane_ba.mon.flits;
+      new_ba = lane_ba.mon.new_data_flits;
+      if (fresh) begin
+        if (acks_owed.size() == 0) outstanding_since = lane_ba.mon.flit_start;
+        acks_owed.push_back('{seq: lane_ba.mon.last_data_seq, arrived: arrived});
+      end
+      if (lane_ba.mon.starved != '0) begin
+        starved_arrivals.push_back(arrived);
+        if (first_starved == 0) begin
+          first_starved = arrived;
+          first_starved_class = lane_ba.mon.starved[RAW_CLASS] ? RAW_CLASS : ST_CLASS;
+        end
+      end
+      stall_count_flit(0, fresh, lane_ba.mon.starved != '0, lane_ba.mon.flit_start);
+    end
+
+    // ST rows freed at A's m_axis: a message's header and side slots go with its first beat
+    delivered = longint'(die_a.stream_sink.beats - base_beats);
+    while (next_message < lane_ba.mon.stream_message_beats.size() &&
+           delivered >= done_beats + lane_ba.mon.stream_message_beats[next_message]) begin
+      done_beats += lane_ba.mon.stream_message_beats[next_message];
+      done_slots += lane_ba.mon.stream_message_slots[next_message];
+      next_message++;
+    end
+    read_slots = done_slots;
+    if (next_message < lane_ba.mon.stream_message_beats.size() && delivered > done_beats)
+      read_slots += lane_ba.mon.stream_message_slots[next_message] -
+          4 * (lane_ba.mon.stream_message_beats[next_message] - (delivered - done_beats));
+    while (rows_counted < read_slots / 4) begin
+      rows_counted++;
+      if (early_rows > 0) early_rows--;
+      else rows_freed_at.push_back(now);
+    end
+
+    // A's flits at A's pins
+    if (lane_ab.mon.flits != seen_ab) begin
+      start = lane_ab.mon.flit_start;
+      ack = lane_ab.mon.last_ack;
+      st_rows = int'(8'(lane_ab.mon.credit[ST_CLASS] - st_granted));
+      raw_rows = int'(8'(lane_ab.mon.credit[RAW_CLASS] - raw_granted));
+      progress = 0;
+      seen_ab = lane_ab.mon.flits;
+      st_granted = lane_ab.mon.credit[ST_CLASS];
+      raw_granted = lane_ab.mon.credit[RAW_CLASS];
+      stall_count_flit(1, lane_ab.mon.last_kind == 1, 0, start);
+
+      while (acks_owed.size() > 0 && 8'(ack - acks_owed[0].seq) < 8'd128) begin
+        stall_note(0, longint'(start) - longint'(acks_owed[0].arrived), start);
+        void'(acks_owed.pop_front());
+        progress = 1;
+      end
+      // B's replay timer restarts on ACK progress, lane_delay after A sent it
+      if (progress) begin
+        stall_note(3, longint'(start) + lane_delay - longint'(outstanding_since), start);
+        outstanding_since = start + longint'(lane_delay);
+      end
+
+      while (starved_arrivals.size() > 0 && starved_arrivals[0] < start) begin
+        stall_note(2, longint'(start) - longint'(starved_arrivals[0]), start);
+        void'(starved_arrivals.pop_front());
+      end
+
+      // Rows granted before m_axis shows them freed cover the next ones seen there. More than
+      // LOAN_ROWS beyond the freed rows is a loan.
+      while (st_rows > 0 && rows_freed_at.size() > 0) begin
+        stall_note(1, longint'(start) - longint'(rows_freed_at[0]), start);
+        void'(rows_freed_at.pop_front());
+        st_rows--;
+      end
+      if (st_rows <= LOAN_ROWS) early_rows += st_rows;
+
+      // The first loan after B's first starved flag
+      if (first_starved != 0 && loan_class < 0 &&
+          (first_starved_class == RAW_CLASS ? raw_rows : st_rows) > LOAN_ROWS) begin
+        loan_delay = longint'(start) - longint'(first_starved);
+        loan_at = start;
+        loan_rows = first_starved_class == RAW_CLASS ? raw_rows : st_rows;
+        loan_class = first_starved_class;
+      end
+    end
+  end
+endtask
+
+// B streams to A at full rate through the stall. Late in the stall it also sends raw flits
+// into a slow m_flit, so that RAW runs out of credit and flags starved in every header.
+task automatic stall_reverse_stream();
+  for (int n = 0; n < STALL_PACKETS; n++)
+    die_b.stream_src.stream_send(8'(n % 4), 8'd9, 8'(n), 4096);
+endtask
+
+task automatic stall_reverse_raw();
+  die_a.flit_sink.ready_pct = 5;
+  die_b.flit_src.flit_send(STALL_RAW_FLITS);
+endtask
+
+task automatic stall_window_open(input int window);
+  stall_settled = lclk_cycle + STALL_SETTLE;
+  stall_window = window;
+endtask
+
+task automatic test_source_stall();
+  bit ok;
+  logic [31:0] power;
+  logic [31:0] credit_cfg;
+  logic [31:0] retry_cfg;
+  link_counters_t a;
+  link_counters_t b;
+  int unsigned writes_ab = axi_ab.writes_checked;
+  int unsigned beats_ab = stream_ab.beats_checked;
+  int unsigned beats_ba = stream_ba.beats_checked;
+  int unsigned raw_ba = flit_ba.flits_checked;
+  int unsigned trainings_ab;
+  int unsigned trainings_ba;
+  int w_beats = 0;
+  int waited = 0;
+  int stream_base;
+  longint bound_owed;
+  longint bound_loan = CONTROL_HOLD + TURNAROUND;
+  longint bound_answer = TURNAROUND;
+  longint bound_gap;
+  string names[3] = '{"w_stall", "stream_stall", "whole_run"};
+
+  // STANDBY off, so that a wake never adds to a delay. A's stream segments wait the longest
+  // ST_FLUSH for more beats, so the stream stall keeps its message under way.
+  stall_clear();
+  reset_both();
+  die_a.apb.apb_read(CD_PWR_CFG, power);
+  power[2] = 1'b0;
+  die_a.apb.apb_write(CD_PWR_CFG, power);
+  die_b.apb.apb_write(CD_PWR_CFG, power);
+  die_a.apb.apb_read(CD_CRD_CFG, credit_cfg);
+  credit_cfg[23:16] = 8'd255;
+  die_a.apb.apb_write(CD_CRD_CFG, credit_cfg);
+  die_a.apb.apb_read(CD_RTX_CFG, retry_cfg);
+  bound_gap = longint'(retry_cfg[15:0]);
+  // An ACK or a few freed rows are due after the coalescing time, then held
+  bound_owed = longint'(retry_cfg[23:16]) + CONTROL_HOLD + TURNAROUND;
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  wait_lclk(200);
+  trainings_ab = lane_ab.mon.trainings;
+  trainings_ba = lane_ba.mon.trainings;
+
+  fork
+    watch_control_delays();
+    begin
+      // W stall: a 64-beat write whose W beats stop after 20, inside its second segment. The
+      // manager keeps WVALID low while disabled, so the beat counted at a falling edge is the
+      // last one taken.
+      die_a.axi.axi_write(8'd5, REGION_STREAM + 48'h4_0000, 63, 6, BURST_INCR);
+      while (w_beats < STALL_BEATS && waited < 4000) begin
+        @(negedge lclk);
+        waited++;
+        if (die_a.s_axi_wvalid === 1'b1 && die_a.s_axi_wready === 1'b1) begin
+          w_beats++;
+          if (w_beats == STALL_BEATS) die_a.axi.enable = 0;
+        end
+      end
+      if (w_beats < STALL_BEATS) tb_error($sformatf("only %0d W beats taken before the stall", w_beats));
+      stall_window_open(0);
+      tb_note($sformatf("A's W beats stall after %0d for %0d cycles", w_beats, STALL_CYCLES));
+      stall_reverse_stream();
+      for (int c = 0; c < STALL_CYCLES; c++) begin
+        @(negedge lclk);
+        if (c == STALL_RAW_START) stall_reverse_raw();
+        if (die_a.s_axi_wvalid === 1'b1 && die_a.s_axi_wready === 1'b1) w_beats++;
+      end
+      stall_window = -1;
+      if (w_beats != STALL_BEATS)
+        tb_error($sformatf("%0d W beats taken during the stall, expected none", w_beats - STALL_BEATS));
+      die_a.flit_sink.ready_pct = 100;
+      die_a.axi.enable = 1;
+      drain(DRAIN_CYCLES, ok);
+      wait_lclk(200);
+
+      // Stream stall: a 4 KiB packet whose TVALID drops after 20 beats
+      stream_base = int'(die_a.stream_src.beats_sent);
+      die_a.stream_src.pause_after_beat = stream_base + STALL_BEATS;
+      die_a.stream_src.pause_cycles = STALL_CYCLES;
+      die_a.stream_src.stream_send(8'd6, 8'd7, 8'd8, 4096);
+      waited = 0;
+      while (int'(die_a.stream_src.beats_sent) < stream_base + STALL_BEATS && waited < 4000) begin
+        @(negedge lclk);
+        waited++;
+      end
+      stall_window_open(1);
+      tb_note($sformatf("A's TVALID drops after beat %0d for %0d cycles", STALL_BEATS, STALL_CYCLES));
+      stall_reverse_stream();
+      wait_lclk(STALL_RAW_START);
+      stall_reverse_raw();
+      wait_lclk(STALL_CYCLES - STALL_RAW_START - 8);
+      stall_window = -1;
+      if (int'(die_a.stream_src.beats_sent) != stream_base + STALL_BEATS)
+        tb_error($sformatf("A's stream sent %0d beats by the end of the stall, expected %0d",
+                           int'(die_a.stream_src.beats_sent) - stream_base, STALL_BEATS));
+      die_a.flit_sink.ready_pct = 100;
+      drain(DRAIN_CYCLES, ok);
+      wait_lclk(500);
+    end
+  join_any
+  disable fork;
+  die_a.stream_src.pause_after_beat = -1;
+
+  // Results
+  for (int w = 0; w < 3; w++)
+    $display("RESULT source_stall %s ack_max=%0d at=%0d acks=%0d credit_max=%0d at=%0d rows=%0d answer_max=%0d at=%0d answers=%0d b_no_ack_progress_max=%0d at=%0d a_data_flits=%0d a_control_flits=%0d b_data_flits=%0d b_starved_flits=%0d",
+             names[w], stall_stats[w].ack_max, stall_stats[w].ack_at, stall_stats[w].acks,
+             stall_stats[w].credit_max, stall_stats[w].credit_at, stall_stats[w].credits,
+             stall_stats[w].answer_max, stall_stats[w].answer_at, stall_stats[w].answers,
+             stall_stats[w].gap_max, stall_stats[w].gap_at, stall_stats[w].a_data_flits,
+             stall_stats[w].a_control_flits, stall_stats[w].b_data_flits,
+             stall_stats[w].b_starved_flits);
+  $display("RESULT source_stall loan class=%s rows=%0d delay=%0d at=%0d",
+           loan_class >= 0 ? CLASS_NAMES[loan_class] : "none", loan_rows, loan_delay, loan_at);
+  $display("RESULT source_stall bounds ack=%0d credit=%0d answer=%0d loan=%0d b_no_ack_progress=%0d",
+           bound_owed, bound_owed, bound_answer, bound_loan, bound_gap);
+
+  // Scoreboards and counters
+  check_retry_counters(a, b);
+  if (a.timeouts != 0 || b.timeouts != 0 || a.replays != 0 || b.replays != 0 ||
+      a.retrains != 0 || b.retrains != 0 || a.naks_tx != 0 || b.naks_tx != 0)
+    tb_error($sformatf("timeouts %0d/%0d, replays %0d/%0d, retrains %0d/%0d, NAKs %0d/%0d on A/B, expected none",
+                       a.timeouts, b.timeouts, a.replays, b.replays, a.retrains, b.retrains,
+                       a.naks_tx, b.naks_tx));
+  if (lane_ab.mon.replays != 0 || lane_ba.mon.replays != 0 ||
+      lane_ab.mon.trainings != trainings_ab || lane_ba.mon.trainings != trainings_ba)
+    tb_error("the lane monitors saw a replay or a training after bring-up");
+  if (axi_ab.writes_checked - writes_ab != 1)
+    tb_error($sformatf("%0d of 1 stalled write checked", axi_ab.writes_checked - writes_ab));
+  if (stream_ab.beats_checked - beats_ab != 64)
+    tb_error($sformatf("%0d of 64 stalled stream beats checked", stream_ab.beats_checked - beats_ab));
+  if (stream_ba.beats_checked - beats_ba != 2 * STALL_PACKETS * 64)
+    tb_error($sformatf("%0d of %0d stream beats from B checked", stream_ba.beats_checked - beats_ba,
+                       2 * STALL_PACKETS * 64));
+  if (flit_ba.flits_checked - raw_ba != 2 * STALL_RAW_FLITS)
+    tb_error($sformatf("%0d of %0d raw flits from B checked", flit_ba.flits_checked - raw_ba,
+                       2 * STALL_RAW_FLITS));
+
+  // The case must be reached in both stalls
+  for (int w = 0; w < 2; w++) begin
+    if (stall_stats[w].acks < 50 || stall_stats[w].credits < 50 ||
+        stall_stats[w].a_control_flits < 10)
+      tb_error($sformatf("case not reached in the %s: %0d ACKs, %0d credit rows, %0d control flits from A",
+                         names[w], stall_stats[w].acks, stall_stats[w].credits,
+                         stall_stats[w].a_control_flits));
+  end
+  if (stall_stats[0].a_data_flits != 0)
+    tb_error($sformatf("case not reached: A sent %0d data flits during the W stall",
+                       stall_stats[0].a_data_flits));
+  if (stall_stats[0].answers + stall_stats[1].answers == 0)
+    tb_error("case not reached: B never sent a starved flag during a stall");
+  if (loan_delay < 0) tb_error("case not reached: no loan followed B's first starved flag");
+
+  // Bounds
+  for (int w = 0; w < 3; w++) begin
+    if (stall_stats[w].ack_max > bound_owed)
+      tb_error($sformatf("%s: B's flit arrived at A's pins and was ACKed %0d cycles later at cycle %0d, bound %0d",
+                         names[w], stall_stats[w].ack_max, stall_stats[w].ack_at, bound_owed));
+    if (stall_stats[w].credit_max > bound_owed)
+      tb_error($sformatf("%s: an ST row freed at A's m_axis was granted %0d cycles later at cycle %0d, bound %0d",
+                         names[w], stall_stats[w].credit_max, stall_stats[w].credit_at, bound_owed));
+    if (stall_stats[w].answer_max > bound_answer)
+      tb_error($sformatf("%s: a starved flag from B was answered %0d cycles later at cycle %0d, bound %0d",
+                         names[w], stall_stats[w].answer_max, stall_stats[w].answer_at, bound_answer));
+    if (stall_stats[w].gap_max >= bound_gap)
+      tb_error($sformatf("%s: B went %0d cycles without ACK progress to cycle %0d, replay timer %0d",
+                         names[w], stall_stats[w].gap_max, stall_stats[w].gap_at, bound_gap));
+  end
+  if (loan_delay > bound_loan)
+    tb_error($sformatf("the loan after B's first starved flag left A %0d cycles later at cycle %0d, bound %0d",
+                       loan_delay, loan_at, bound_loan));
+endtask
