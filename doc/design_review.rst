@@ -130,9 +130,9 @@ The plan was reviewed before design work by reviewers who had no part in it, wor
    * - RT-1
      - The receiver rearms its NAK on a run of four beats with a zero type byte, and the run now restarts at a failed flit's verdict but not at a good flit's. Beats 1 to 3 of a control flit, and of a data flit with few slots, have a zero type byte, so one idle beat after such a flit completes the run. For example, flit 0 is accepted and flit 2 arrives with no slots and one idle beat behind it. The run completes in the cycle of the gap verdict, the rearm takes priority over the flag that the NAK sets, and flit 3 draws a second NAK. A control flit and one idle beat after a gap flit, or after a CRC error (where the control flit is a shadow flit), have the same effect on the next gap flit. Retry in the interface specification asks for one NAK per error run, rearmed after four successive idle beats, and each extra NAK restarts the partner's replay from its oldest open flit.
      - medium
-     - Open. We propose to count the rearm run only over beats outside a framed window, and to leave the discard run of Beats and lanes as it is.
+     - The NAK rearm counts idle beats only, outside every framed window, in a run of its own. The discard run of Beats and lanes is unchanged.
      - cd_rtx unit case ``rx_nak_once`` (six directed beat sequences into ``cd_rtx_rx``, with the NAK count the specification allows for each)
-     - Fail in ``make test TEST=cd_rtx.rx_nak_once SEED=1 COVERAGE=0``. Three sequences give two NAKs where one is due: a sparse gap flit, a gap flit followed by a control flit, and a CRC error followed by a shadow control flit, each with one idle beat before the next gap flit. The sequence of a sparse damaged flit and two idle beats passes, and gives two NAKs on the ``cd_rtx_rx`` from before the resync change (built directly with Verilator). The case is not in the test list. A model of the arm flag bound into ``cd_rtx_rx`` outside the tree counted 68 extra NAKs among 1,307 in ``loop_errors`` seed 2 and none in ``loop_nak_rearm`` seed 1. ``loop_errors`` does not count NAKs per error run and passes.
+     - Pass in ``make test TEST=cd_rtx.rx_nak_once`` (seeds 1 and 2, in the test list). Before the fix seed 1 failed with two NAKs where one is due in three of the six sequences. Every cd_rtx row of the test list passes with the fix. ``loop_events`` seed 2 then failed its own NAK check, because the bench expected a NAK for a CRC error that fell in the same error run as a gap whose NAK had already gone out; the extra NAKs had hidden this, and the bench now clears its arm when a NAK goes out.
    * - RT-2
      - None found in the change that reports a width change done only after the wire has switched. The cases worked through were an ACK of the LM before the switch, an ACK during a replay that went back to the LM at the old width or in the cycle of a switch back, a retrain or link initialisation between the ACK and the report, a stale LM from cd_pck after a retrain, and STANDBY while the report waits. Once the ACK is in, no flit goes back to the old width, and the report needs the wire, the last pipeline slot and the fresh run at the new width. A retrain drops the change in cd_rtx, and cd_trn leaves its wait for the report when the link leaves ACTIVE, so with TIMEOUT and RETRAIN non-zero a lost ACK ends in a retrain rather than a hang.
      - none

@@ -538,8 +538,8 @@ cd_stm     port_hold, random                                      cd_stm_tx with
 cd_lan     x16, dead, nospare, x8, x4, retrain, reset, standby,   two dies of cd_lan and cd_trn through lane models
            standby_eidle, width
 cd_rtx     crc, loop_clean, loop_errors, loop_fer, loop_events,   two cd_rtx through a channel model, and the CRC engine
-           loop_nak_rearm, loop_ack_loss, loop_width,             alone
-           loop_width_lanes
+           loop_nak_rearm, loop_ack_loss, loop_width,             alone, and the receiver alone
+           loop_width_lanes, rx_nak_once
 cd_axs     loopback, idlist, xmon, loss_full, stream              cd_axs against cd_axm with a memory model, and cd_stm
                                                                   looped back to itself
 cd_sbd     random, clean                                          two cd_sbd back to back, with wire errors and resets in
@@ -553,10 +553,11 @@ The newer cases each close a gap that a planted fault or a design change showed.
 
 - ``cd_pck.wrr_order`` gives WR a weight of 3 and ST a weight of 2, keeps long queues of short messages on both with every first beat joined to the last beat before it, and fails when a run of messages from one class differs from its weight (after the first two runs). It fails unless 40 runs are seen.
 - ``cd_pck.crd_first_update`` sets every dedicated allocation below a largest message. Both cd_crd instances must owe nothing between reset and the first link initialisation, and after each of three link initialisations the first update must be owed within 100 cycles but not within the coalescing time.
-- ``cd_rtx.loop_events`` is ``loop_errors`` with two more checks: a CRC error after an accepted flit must be answered by a NAK within 1,000 cycles unless the link goes down, and corrupted flits must raise the CRC error event.
+- ``cd_rtx.loop_events`` is ``loop_errors`` with two more checks: a CRC error after an accepted flit must be answered by a NAK within 1,000 cycles unless the link goes down or a NAK for a gap has gone out since, and corrupted flits must raise the CRC error event.
 - ``cd_rtx.loop_width_lanes`` is ``loop_width`` with 50 to 400 cycles between width changes. In both, a beat that goes out wider than a change already reported done is an error.
 - ``cd_rtx.loop_nak_rearm`` damages one data flit at a time at x16 on an otherwise clean channel, and in every other episode drops the link in the cycle the CRC error is reported and makes a false flit start after it. A receiver armed by an accepted flit or by a retrain must send a NAK within 19 cycles of its next CRC error.
 - ``cd_rtx.loop_ack_loss`` drops every flit of one side while the partner keeps sending. The lost side must replay from its oldest open flit, no sooner than TIMEOUT cycles after the last ACK progress that reached it and no later than TIMEOUT plus 21 cycles after the later of that progress and the first lost flit. At least three such replays must be checked.
+- ``cd_rtx.rx_nak_once`` drives ``cd_rtx_rx`` alone with six directed beat sequences of gap flits, CRC errors, control flits and idle beats, and fails when a sequence draws more NAKs than its error runs allow. Before the NAK rearm counted idle beats only, three sequences drew two NAKs.
 - ``cd_axs.stream`` runs 60 stream packets and 40 raw flits through cd_stm alone with a drain limit of 20,000 cycles, so a stuck path fails on that limit rather than on the wall clock.
 - ``cd_lan.standby_eidle`` stops A's transmitter four times while its lanes show electrical idle and noise, so B's receiver must leave sync on ``phy_rx_eidle``. Otherwise it descrambles the noise into beats that the scoreboard rejects.
 

@@ -77,7 +77,7 @@ CRC stage 2, verdict    cycle 4, also the read of row 0
 1 to 127    gap                   dropped, NAK owed unless one is already out
 ==========  ====================  ================================================
 
-A CRC error also makes a NAK owed unless one is already out. A shadow flit never makes one owed. The receiver sends one NAK per error run and rearms when the expected flit is accepted, while ``trn_link_up`` is low for a retrain, or when a run of four zero-type beats completes. That run is the one that ends a discard, so after a CRC error it also counts only the beats after the failed window's verdict. A lost NAK is covered by the partner's replay timer, and the idle-run rearm keeps a replay that arrives garbled (at a stale width) from going unanswered.
+A CRC error also makes a NAK owed unless one is already out. A shadow flit never makes one owed. The receiver sends one NAK per error run and rearms when the expected flit is accepted, while ``trn_link_up`` is low for a retrain, or when four idle beats in a row have arrived. Idle beats here are beats outside every framed window, so the trailing zero-type beats of a control flit or of a sparse data flit do not count, and a gap flit followed by a control flit and one idle beat does not rearm. This run is kept apart from the zero-type run that ends a discard. A lost NAK is covered by the partner's replay timer, and the idle-run rearm keeps a replay that arrives garbled (at a stale width) from going unanswered.
 
 ACKs, NAKs and control flits
 ----------------------------
@@ -154,7 +154,7 @@ These points are not fixed by the interface specification, and the unit relies o
 Verification
 ------------
 
-The unit testbench (``dv/unit/cd_rtx``) has nine cases.
+The unit testbench (``dv/unit/cd_rtx``) has ten cases.
 
 ``crc`` drives ``cd_rtx_crc`` alone with random flits (random, all zero, all one, single bit and half-zero patterns), random stalls, bubbles and resets, and compares every CRC field with zlib's ``crc32`` through DPI-C, the second one started from the first.
 
@@ -168,11 +168,13 @@ The unit testbench (``dv/unit/cd_rtx``) has nine cases.
 
 ``loop_width_lanes`` is ``loop_width`` with shorter waits between changes (50 to 400 cycles), and in both the bench fails if any beat goes out wider than a change that ``rtx_trn_wlm_done`` already reported. The old transmitter, which reported a change on the ACK of the LM alone, fails it in seeds 1 to 8.
 
-``loop_events`` is ``loop_errors`` with two more checks. A CRC error after an accepted flit must be answered with a NAK within 1,000 cycles unless the link goes down first, and the run fails if the channel corrupted flits but no CRC error event (``rtx_reg_evt`` bit 2) was seen.
+``loop_events`` is ``loop_errors`` with two more checks. A CRC error after an accepted flit must be answered with a NAK within 1,000 cycles unless the link goes down first or a NAK for a gap has gone out since the accept (one NAK per error run), and the run fails if the channel corrupted flits but no CRC error event (``rtx_reg_evt`` bit 2) was seen.
 
 ``loop_nak_rearm`` runs both sides at x16 with full sources on an otherwise clean channel and damages one data flit at a time in its last beat, whose type byte is made non-zero if it was zero. In every other episode the link drops in the cycle the CRC error is reported, and the second beat after the link comes back is turned into a false flit start. A receiver armed by an accepted flit or by a retrain must answer its next CRC error with a NAK within 19 cycles (a flit in progress, the transmit latency, the power model's wake and a margin of four).
 
 ``loop_ack_loss`` drops every flit of one side for a while as the partner keeps sending. The replay must start at the oldest unacknowledged flit, no sooner than TIMEOUT cycles after the last ACK progress and no later than TIMEOUT plus 21 cycles after the later of that progress and the first lost flit. The unit replayed 307 to 316 cycles after the last progress at TIMEOUT 300 in seeds 1 to 12.
+
+``rx_nak_once`` drives ``cd_rtx_rx`` alone with six directed beat sequences, each a few flits with gaps, CRC errors, control flits and idle beats between them, and counts the NAKs requested against the one per error run that the specification allows. Three of the sequences put a gap flit one idle beat behind a sparse flit or a control flit.
 
 In the loop cases the credit model keeps its own account of the rows granted since the last header. It raises ``crd_rtx_owed`` when a class is owed a largest message, as cd_crd does, and otherwise at random, and drops it after ``rtx_crd_hdr_sent``. An update owed for 400 cycles with the link up is an error.
 

@@ -58,6 +58,7 @@ module cd_rtx_rx (
   wire                  rx_run_restart;
   wire [           2:0] rx_zero_run_base;
   wire [           2:0] rx_zero_run_next;
+  reg  [           2:0] rx_idle_run;
   wire                  rx_idle_run_done;
   wire                  rx_abort;
   wire [           1:0] rx_state_eff;
@@ -120,12 +121,10 @@ module cd_rtx_rx (
   // The resync run after a CRC error counts only beats that follow the failed
   // flit. Its own trailing beats can have a zero type byte (every beat of a
   // control flit after the first does), and counting them would end the
-  // discard and rearm the NAK one idle beat after the flit, so a near
-  // back-to-back run of damaged flits would be judged more than once.
+  // discard one idle beat after the flit, so a near back-to-back run of
+  // damaged flits would be judged more than once.
   assign rx_run_restart = rx_crc_bad_s2;
   assign rx_zero_run_base = rx_run_restart ? 3'd0 : rx_zero_run;
-  assign rx_idle_run_done = lan_rtx_valid && (rx_zero_run_base != RESYNC_BEATS) &&
-      (rx_zero_run_next == RESYNC_BEATS);
   assign rx_zero_run_next = !rx_type_zero ? 3'd0 :
       (rx_zero_run_base == RESYNC_BEATS) ? rx_zero_run_base : rx_zero_run_base + 3'd1;
 
@@ -140,11 +139,18 @@ module cd_rtx_rx (
   assign rx_take_shadow = rx_start ? (rx_state_eff == FRAME_DISCARD) : (rx_shadow || rx_abort);
   assign rx_flit_start = rx_start && !rx_take_shadow;
 
+  // The NAK rearm counts idle beats only, outside every framed window. The
+  // trailing beats of a good control flit or of a sparse data flit have a zero
+  // type byte too, and counting them would rearm one idle beat after the flit,
+  // so the next gap flit of the same error run would draw a second NAK.
+  assign rx_idle_run_done = lan_rtx_valid && !rx_take && (rx_idle_run == RESYNC_BEATS - 3'd1);
+
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       rx_state      <= FRAME_HUNT;
       rx_beat       <= 2'd0;
       rx_zero_run   <= 3'd0;
+      rx_idle_run   <= 3'd0;
       rx_after_flit <= 1'b0;
       rx_burst_end  <= 1'b0;
       rx_shadow     <= 1'b0;
@@ -152,6 +158,7 @@ module cd_rtx_rx (
       rx_state      <= FRAME_HUNT;
       rx_beat       <= 2'd0;
       rx_zero_run   <= 3'd0;
+      rx_idle_run   <= 3'd0;
       rx_after_flit <= 1'b0;
       rx_burst_end  <= 1'b0;
       rx_shadow     <= 1'b0;
@@ -160,6 +167,11 @@ module cd_rtx_rx (
           (rx_state_eff == FRAME_HUNT);
       if (lan_rtx_valid) begin
         rx_zero_run   <= rx_zero_run_next;
+        if (rx_take) begin
+          rx_idle_run <= 3'd0;
+        end else if (rx_idle_run != RESYNC_BEATS) begin
+          rx_idle_run <= rx_idle_run + 3'd1;
+        end
         rx_after_flit <= rx_take && (rx_take_beat == LAST_BEAT);
         if (rx_take) begin
           rx_shadow <= rx_take_shadow;

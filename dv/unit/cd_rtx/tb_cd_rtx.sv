@@ -1141,7 +1141,7 @@ module tb_cd_rtx;
 
   // NAK arming, for loop_events. An accepted flit arms the receiver, so its
   // next CRC error must be answered by a NAK from its own transmitter, unless
-  // the link goes down first. A NAK may wait for a wake from STANDBY, hence
+  // the link goes down first or a NAK for a gap has gone out since. A NAK may wait for a wake from STANDBY, hence
   // the long limit.
   localparam int NAK_LIMIT = 1000;
   int nak_wait[SIDES] = '{-1, -1};
@@ -1165,6 +1165,9 @@ module tb_cd_rtx;
               nak_wait[s] = -1;
             end
           end
+          // A NAK sent since the accept answered a gap, and the CRC errors of
+          // the same error run need no NAK of their own
+          if (evt[s][3]) nak_armed[s] = 1'b0;
           if (evt[s][2] && nak_armed[s]) begin
             nak_armed[s] = 1'b0;
             if (nak_wait[s] < 0) nak_wait[s] = 0;
