@@ -260,7 +260,7 @@ Each cover point of the plan is a named ``cover property`` in ``tb_cover.svh``. 
      - reg_errors
    * - every power transition on each die, from its lane power acknowledgements, ``link_pwr_en`` and the Q-Channel (SLEEP and OFF count only while a Q-Channel request is accepted)
      - ``cover_pwr_active_standby_a``, ``cover_pwr_standby_active_a``, ``cover_pwr_active_sleep_a``, ``cover_pwr_standby_sleep_a``, ``cover_pwr_sleep_active_a``, ``cover_pwr_active_off_a``, ``cover_pwr_standby_off_a``, ``cover_pwr_off_active_a``, ``cover_pwr_active_standby_b``, ``cover_pwr_standby_active_b``, ``cover_pwr_active_sleep_b``, ``cover_pwr_standby_sleep_b``, ``cover_pwr_sleep_active_b``, ``cover_pwr_active_off_b``, ``cover_pwr_standby_off_b``, ``cover_pwr_off_active_b``
-     - most rows (STANDBY), qchan_sleep_both, qchan_off_both, qchan_traffic, qchan_traffic_off (from STANDBY), qchan_sleep_awake and qchan_off_awake (from ACTIVE, which keep STANDBY off, so the request meets transmitters at P0). The four entries from ACTIVE are listed as known misses until these two rows have run with coverage
+     - most rows (STANDBY), qchan_sleep_both, qchan_off_both, qchan_traffic, qchan_traffic_off (from STANDBY), qchan_sleep_awake and qchan_off_awake (from ACTIVE, which keep STANDBY off, so the request meets transmitters at P0).
    * - every width pair in each direction
      - ``cover_width_16_8_ab``, ``cover_width_16_4_ab``, ``cover_width_8_16_ab``, ``cover_width_8_4_ab``, ``cover_width_4_16_ab``, ``cover_width_4_8_ab``, ``cover_width_16_8_ba``, ``cover_width_16_4_ba``, ``cover_width_8_16_ba``, ``cover_width_8_4_ba``, ``cover_width_4_16_ba``, ``cover_width_4_8_ba``
      - width_pairs (every pair), width_policy, width_both
