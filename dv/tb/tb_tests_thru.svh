@@ -337,9 +337,27 @@ endtask
 
 // One class of one direction made busy behind a slow consumer. When the pool is lent to an idle
 // class, the sender must flag it starved, the receiver ask for a reclaim and the sender release
-// credits.
+// credits, and the class must then send again (the step of cover_reclaim_*).
 localparam int RECLAIM_SLOW_CYCLES = 4000;
 localparam string CLASS_NAMES[5] = '{"RD", "WR", "RSP", "ST", "RAW"};
+localparam int DEDICATED_ROWS[5] = '{1, 19, 17, 19, 5};
+
+// Rows a class of the sender may still use beyond its dedicated allocation, from the lanes. It
+// is exact only once the receiver has freed every row sent, so it is printed and not checked.
+function automatic int spare_rows(bit from_b, int class_index);
+  logic [7:0] grant = from_b ? lane_ab.mon.credit[class_index] : lane_ba.mon.credit[class_index];
+  longint unsigned used = from_b
+      ? lane_ba.mon.slots_sent[class_index] + 4 * lane_ba.mon.rows_released[class_index]
+      : lane_ab.mon.slots_sent[class_index] + 4 * lane_ab.mon.rows_released[class_index];
+  logic [9:0] avail = {grant, 2'b00} - 10'(used);
+  return int'(avail) / 4 - DEDICATED_ROWS[class_index];
+endfunction
+
+function automatic string spare_text(bit from_b);
+  string text = "";
+  for (int c = 0; c < 5; c++) text = {text, $sformatf(" %s=%0d", CLASS_NAMES[c], spare_rows(from_b, c))};
+  return text;
+endfunction
 
 task automatic reclaim_phase(input bit from_b, input int class_index, input bit check);
   bit ok;
@@ -347,82 +365,158 @@ task automatic reclaim_phase(input bit from_b, input int class_index, input bit 
                                        : lane_ab.mon.starved_flits[class_index];
   int unsigned reclaims_before = from_b ? lane_ab.mon.reclaim_flits : lane_ba.mon.reclaim_flits;
   int unsigned releases_before = from_b ? lane_ba.mon.release_lms : lane_ab.mon.release_lms;
+  longint unsigned slots_before = from_b ? lane_ba.mon.slots_sent[class_index]
+                                         : lane_ab.mon.slots_sent[class_index];
+  longint unsigned phase_start = lclk_cycle;
   int unsigned starved;
   int unsigned reclaims;
   int unsigned releases;
+  int unsigned served = 0;
+  int unsigned reclaims_starved = 0;
+  longint unsigned first_starved = 0;
+  longint unsigned first_reclaim = 0;
+  longint unsigned last_reclaim = 0;
+  longint unsigned slow_end = 0;
+  longint unsigned slow_slots = 0;
+  longint unsigned pool_empty = 0;
   string label = $sformatf("%s %s", CLASS_NAMES[class_index], from_b ? "B->A" : "A->B");
   int arready_pct[2] = '{die_a.mem.arready_pct, die_b.mem.arready_pct};
   int wready_pct[2] = '{die_a.mem.wready_pct, die_b.mem.wready_pct};
 
-  // Slow consumer at the receiver, then a backlog at the sender
-  case (class_index)
-    0: begin
-      // ARREADY held low, so that the AR queue of cd_axm fills and RD rows stay taken
-      if (from_b) die_a.mem.arready_pct = 0;
-      else die_b.mem.arready_pct = 0;
-      for (int n = 0; n < 128; n++)
-        if (from_b) die_b.axi.axi_read(8'(n % 8), REGION_RANDOM + 48'(n * 64), 0, 6, BURST_INCR);
-        else die_a.axi.axi_read(8'(n % 8), REGION_RANDOM + 48'(n * 64), 0, 6, BURST_INCR);
-    end
-    1: begin
-      if (from_b) die_a.mem.wready_pct = 5;
-      else die_b.mem.wready_pct = 5;
-      for (int n = 0; n < 48; n++)
-        if (from_b) die_b.axi.axi_write(8'(n % 8), REGION_STREAM + 48'(n * 1024), 15, 6, BURST_INCR);
-        else die_a.axi.axi_write(8'(n % 8), REGION_STREAM + 48'(n * 1024), 15, 6, BURST_INCR);
-    end
-    2: begin
-      // R travels against the reads, so the reads start at the receiver of this direction
-      if (from_b) die_a.axi.hold_rready = 1;
-      else die_b.axi.hold_rready = 1;
-      for (int n = 0; n < 48; n++)
-        if (from_b) die_a.axi.axi_read(8'(n % 8), REGION_RANDOM + 48'(n * 1024), 15, 6, BURST_INCR);
-        else die_b.axi.axi_read(8'(n % 8), REGION_RANDOM + 48'(n * 1024), 15, 6, BURST_INCR);
-    end
-    3: begin
-      if (from_b) die_a.stream_sink.tready_pct = 10;
-      else die_b.stream_sink.tready_pct = 10;
-      for (int n = 0; n < 16; n++)
-        if (from_b) die_b.stream_src.stream_send(8'(n % 4), 8'd1, 8'h5A, 4096);
-        else die_a.stream_src.stream_send(8'(n % 4), 8'd1, 8'h5A, 4096);
-    end
-    default: begin
-      if (from_b) die_a.flit_sink.ready_pct = 5;
-      else die_b.flit_sink.ready_pct = 5;
-      if (from_b) die_b.flit_src.flit_send(64);
-      else die_a.flit_src.flit_send(64);
-    end
-  endcase
-  wait_lclk(RECLAIM_SLOW_CYCLES);
+  $display("RESULT reclaim_classes %s%s start=%0d spare rows%s", label, check ? "" : " (lends)",
+           phase_start, spare_text(from_b));
 
-  // Full rate again, and everything must arrive
-  die_a.mem.arready_pct = arready_pct[0];
-  die_b.mem.arready_pct = arready_pct[1];
-  die_a.mem.wready_pct = wready_pct[0];
-  die_b.mem.wready_pct = wready_pct[1];
-  die_a.axi.hold_rready = 0;
-  die_b.axi.hold_rready = 0;
-  die_a.stream_sink.tready_pct = 100;
-  die_b.stream_sink.tready_pct = 100;
-  die_a.flit_sink.ready_pct = 100;
-  die_b.flit_sink.ready_pct = 100;
-  drain(DRAIN_CYCLES, ok);
+  fork
+    begin
+      int unsigned seen_starved = starved_before;
+      int unsigned seen_reclaims = reclaims_before;
+      forever begin
+        int unsigned starved_now;
+        int unsigned reclaims_now;
+        @(posedge lclk);
+        starved_now = from_b ? lane_ba.mon.starved_flits[class_index]
+                             : lane_ab.mon.starved_flits[class_index];
+        reclaims_now = from_b ? lane_ab.mon.reclaim_flits : lane_ba.mon.reclaim_flits;
+        if (starved_now != seen_starved && first_starved == 0) first_starved = lclk_cycle;
+        if (reclaims_now != seen_reclaims) begin
+          if (first_reclaim == 0) first_reclaim = lclk_cycle;
+          last_reclaim = lclk_cycle;
+          if (from_b ? lane_ba.mon.starved[class_index] : lane_ab.mon.starved[class_index])
+            reclaims_starved++;
+        end
+        if (from_b ? tb_top.cover_served_ba[class_index] : tb_top.cover_served_ab[class_index])
+          served++;
+        seen_starved = starved_now;
+        seen_reclaims = reclaims_now;
+      end
+    end
+    begin
+      // Slow consumer at the receiver, then a backlog at the sender
+      case (class_index)
+        0: begin
+          // A free part of the pool serves all 128 reads (32 rows) without a reclaim, so ST
+          // streams behind a slow sink until the pool is empty and then holds it while the reads
+          // wait. ARREADY is low, so the AR queue of cd_axm fills and RD rows stay taken.
+          int unsigned reclaims_seen = from_b ? lane_ab.mon.reclaim_flits : lane_ba.mon.reclaim_flits;
+          if (from_b) die_a.stream_sink.tready_pct = 10;
+          else die_b.stream_sink.tready_pct = 10;
+          for (int n = 0; n < 16; n++)
+            if (from_b) die_b.stream_src.stream_send(8'(n % 4), 8'd1, 8'h5A, 4096);
+            else die_a.stream_src.stream_send(8'(n % 4), 8'd1, 8'h5A, 4096);
+          for (int n = 0; n < RECLAIM_SLOW_CYCLES && reclaims_seen ==
+               (from_b ? lane_ab.mon.reclaim_flits : lane_ba.mon.reclaim_flits); n++)
+            @(posedge lclk);
+          pool_empty = lclk_cycle;
+          $display("RESULT reclaim_classes %s pool empty at %0d, spare rows%s", label, pool_empty,
+                   spare_text(from_b));
+          if (from_b) die_a.mem.arready_pct = 0;
+          else die_b.mem.arready_pct = 0;
+          for (int n = 0; n < 128; n++)
+            if (from_b) die_b.axi.axi_read(8'(n % 8), REGION_RANDOM + 48'(n * 64), 0, 6, BURST_INCR);
+            else die_a.axi.axi_read(8'(n % 8), REGION_RANDOM + 48'(n * 64), 0, 6, BURST_INCR);
+        end
+        1: begin
+          if (from_b) die_a.mem.wready_pct = 5;
+          else die_b.mem.wready_pct = 5;
+          for (int n = 0; n < 48; n++)
+            if (from_b) die_b.axi.axi_write(8'(n % 8), REGION_STREAM + 48'(n * 1024), 15, 6, BURST_INCR);
+            else die_a.axi.axi_write(8'(n % 8), REGION_STREAM + 48'(n * 1024), 15, 6, BURST_INCR);
+        end
+        2: begin
+          // R travels against the reads, so the reads start at the receiver of this direction
+          if (from_b) die_a.axi.hold_rready = 1;
+          else die_b.axi.hold_rready = 1;
+          for (int n = 0; n < 48; n++)
+            if (from_b) die_a.axi.axi_read(8'(n % 8), REGION_RANDOM + 48'(n * 1024), 15, 6, BURST_INCR);
+            else die_b.axi.axi_read(8'(n % 8), REGION_RANDOM + 48'(n * 1024), 15, 6, BURST_INCR);
+        end
+        3: begin
+          if (from_b) die_a.stream_sink.tready_pct = 10;
+          else die_b.stream_sink.tready_pct = 10;
+          for (int n = 0; n < 16; n++)
+            if (from_b) die_b.stream_src.stream_send(8'(n % 4), 8'd1, 8'h5A, 4096);
+            else die_a.stream_src.stream_send(8'(n % 4), 8'd1, 8'h5A, 4096);
+        end
+        default: begin
+          if (from_b) die_a.flit_sink.ready_pct = 5;
+          else die_b.flit_sink.ready_pct = 5;
+          if (from_b) die_b.flit_src.flit_send(64);
+          else die_a.flit_src.flit_send(64);
+        end
+      endcase
+      wait_lclk(RECLAIM_SLOW_CYCLES);
+      slow_end = lclk_cycle;
+      slow_slots = (from_b ? lane_ba.mon.slots_sent[class_index]
+                           : lane_ab.mon.slots_sent[class_index]) - slots_before;
+
+      // Full rate again, and everything must arrive
+      die_a.stream_sink.tready_pct = 100;
+      die_b.stream_sink.tready_pct = 100;
+      // ARREADY stays low until RD has sent after a release, so that only a loan can serve it
+      if (class_index == 0)
+        for (int n = 0; n < RECLAIM_SLOW_CYCLES && served == 0; n++) @(posedge lclk);
+      die_a.mem.arready_pct = arready_pct[0];
+      die_b.mem.arready_pct = arready_pct[1];
+      die_a.mem.wready_pct = wready_pct[0];
+      die_b.mem.wready_pct = wready_pct[1];
+      die_a.axi.hold_rready = 0;
+      die_b.axi.hold_rready = 0;
+      die_a.flit_sink.ready_pct = 100;
+      die_b.flit_sink.ready_pct = 100;
+      drain(DRAIN_CYCLES, ok);
+    end
+  join_any
+  disable fork;
 
   starved = (from_b ? lane_ba.mon.starved_flits[class_index]
                     : lane_ab.mon.starved_flits[class_index]) - starved_before;
   reclaims = (from_b ? lane_ab.mon.reclaim_flits : lane_ba.mon.reclaim_flits) - reclaims_before;
   releases = (from_b ? lane_ba.mon.release_lms : lane_ab.mon.release_lms) - releases_before;
-  $display("RESULT reclaim_classes %s%s starved_flits=%0d reclaim_flits=%0d release_lms=%0d", label,
-           check ? "" : " (lends)", starved, reclaims, releases);
+  $display("RESULT reclaim_classes %s%s starved_flits=%0d reclaim_flits=%0d reclaims_while_starved=%0d release_lms=%0d served=%0d",
+           label, check ? "" : " (lends)", starved, reclaims, reclaims_starved, releases, served);
+  $display("RESULT reclaim_classes %s first_starved=%0d reclaims=%0d..%0d slow_end=%0d slots_while_slow=%0d",
+           label, first_starved, first_reclaim, last_reclaim, slow_end, slow_slots);
+  for (int n = int'(releases_before); n < (from_b ? lane_ba.mon.release_cycle.size()
+                                                  : lane_ab.mon.release_cycle.size()); n++) begin
+    logic [39:0] rows = from_b ? lane_ba.mon.release_rows[n] : lane_ab.mon.release_rows[n];
+    $display("RESULT reclaim_classes %s release cycle=%0d rows_rd=%0d rows_wr=%0d rows_rsp=%0d rows_st=%0d rows_raw=%0d",
+             label, from_b ? lane_ba.mon.release_cycle[n] : lane_ab.mon.release_cycle[n],
+             rows[7:0], rows[15:8], rows[23:16], rows[31:24], rows[39:32]);
+  end
+  $display("RESULT reclaim_classes %s end=%0d spare rows%s", label, lclk_cycle, spare_text(from_b));
   if (!check) return;
   if (starved == 0) tb_error($sformatf("case not reached: %s never flagged starved", label));
-  else if (reclaims == 0) tb_error($sformatf("case not reached: no reclaim request for %s", label));
+  else if (reclaims_starved == 0)
+    tb_error($sformatf("case not reached: no reclaim request while %s was starved", label));
   else if (releases == 0) tb_error($sformatf("case not reached: no credit release for %s", label));
+  else if (served == 0)
+    tb_error($sformatf("%s sent nothing after the release that answered its reclaim", label));
 endtask
 
-// Before each class, an idle class is left holding the whole pool: a stream behind a slow sink
-// for every class but ST, and raw flits for ST. POOL_CAP is raised above the pool so that one
-// class can empty it.
+// Before each class, an idle class is left holding the pool: a stream behind a slow sink for
+// every class but ST, and raw flits for ST. RD needs so few rows that its phase keeps the stream
+// running until the pool is empty. POOL_CAP is raised above the 126 pool rows so that one class
+// can empty it, and 236 is the largest cap that keeps WR and ST below 256 rows.
 task automatic test_reclaim_classes();
   bit ok;
   logic [31:0] power;
@@ -433,7 +527,7 @@ task automatic test_reclaim_classes();
   die_a.apb.apb_write(CD_PWR_CFG, power);
   die_b.apb.apb_write(CD_PWR_CFG, power);
   die_a.apb.apb_read(CD_CRD_ALLOC1, alloc);
-  alloc[15:8] = 8'd255;
+  alloc[15:8] = 8'd236;
   die_a.apb.apb_write(CD_CRD_ALLOC1, alloc);
   die_b.apb.apb_write(CD_CRD_ALLOC1, alloc);
   bring_up(WIDTH_X16 | SPARE_EN, ok);
