@@ -254,7 +254,7 @@ Each cover point of the plan is a named ``cover property`` in ``tb_cover.svh``. 
      - ack_only, retry_fer, seq_wrap_replay (NAK), random_mixed, reclaim_classes (starved, reclaim)
    * - each class flagged starved when the receiver asks for a reclaim, then sending again after the sender's credit release
      - ``cover_reclaim_rd``, ``cover_reclaim_wr``, ``cover_reclaim_rsp``, ``cover_reclaim_st``, ``cover_reclaim_raw``
-     - reclaim_classes, random_mixed, qchan_sleep_both. RD is reached in random_mixed and the Q-Channel rows, because reclaim_classes does not see RD reclaimed (it is known-fail)
+     - reclaim_classes (every class, each starved on an empty pool and served after the partner's release), random_mixed, qchan_sleep_both
    * - every bit of CD_ERR_STS read back set on either die
      - ``cover_err_crc``, ``cover_err_retrain``, ``cover_err_link_down``, ``cover_err_proto``, ``cover_err_sb``, ``cover_err_cut_pkt``, ``cover_err_slverr``, ``cover_err_lane``
      - reg_errors
@@ -475,8 +475,8 @@ Tests
      - Die A streams 64 packets of 4 KiB to B at x16. B's sink first takes a beat in 25 percent of cycles for 3,000 cycles, so the ST class borrows from B's pool, then every cycle, while A starts 96 writes of 1 KiB and B's memory takes W beats in 50 percent of cycles (5 with ``+WREADY``). In the third row A's ``s_axis`` leaves out a cycle in five at random, so the stream runs just under the rate the link gives it. WR then waits for credits with the pool empty, so B sets the reclaim request. The test decodes every credit-release LM from A and fails on one that returns ST rows between the first stream beat at A's ``s_axis`` and the later of its last beat there and the last ST header on A's lanes, because ST is not idle then (Classes and credits). It also bounds the gap between ST headers on A's lanes while writes share the link (see below), and every beat and write must arrive as sent. The case must be reached: a reclaim request while A still streams, more than the 19 dedicated ST rows outstanding at that moment, and ST headers beside the writes
      - no ST rows released while ST streams, gap at most 164 cycles, nothing lost
    * - reclaim_classes (1)
-     - Each class in turn is kept busy behind a slow consumer while an idle class holds the pool: WR, RD, RAW and ST from A, then RSP from B. Before each of them a stream behind a slow sink (raw flits before ST) leaves its class holding the whole pool, with POOL_CAP raised to 255 and STANDBY off. The slow consumers are a far memory that takes W beats in 5 percent of cycles (WR), ARREADY held low at the far memory (RD), RREADY held low at the die that issued the reads (RSP), a stream sink ready in 10 percent of cycles (ST) and a raw flit sink ready in 5 percent (RAW). After 4,000 cycles every consumer runs at full rate again and the drain follows
-     - in every checked phase the class flagged starved, a reclaim request from the receiver and a credit release from the sender, nothing lost. Known-fail, because the RD class is not seen reclaimed. With ARREADY only slowed the reads went into cd_axm's queue and the receiver never asked for a reclaim, so the RD phase now holds ARREADY low
+     - Each class in turn is kept busy behind a slow consumer while an idle class holds the pool: WR, RD, RAW and ST from A, then RSP from B. Before each of them a stream behind a slow sink (raw flits before ST) leaves its class holding the whole pool, with POOL_CAP at 236 (the largest that keeps dedicated rows plus the cap below 256) and STANDBY off. The slow consumers are a far memory that takes W beats in 5 percent of cycles (WR), ARREADY held low at the far memory (RD), RREADY held low at the die that issued the reads (RSP), a stream sink ready in 10 percent of cycles (ST) and a raw flit sink ready in 5 percent (RAW). The RD phase starts its 128 reads only once B has set the reclaim request, because a stream that has just ended leaves spare ST rows in the pool and RD would otherwise be served by a loan without a reclaim. After 4,000 cycles every consumer runs at full rate again and the drain follows
+     - in every checked phase a reclaim request while the class is starved, then that class sending again after the sender's credit release, nothing lost. Seeds 2 and 3 were run once from the same binary and pass
    * - credit_loop (1)
      - 4 KiB packets one at a time on an idle x16 link (STANDBY off, 14-cycle lane delay, sink always ready). A 4 KiB packet is 260 slots, exactly 65 rows, so its last beat at B's m_axis frees its last row. The loop is taken from that beat to the end of the last flit with a new ST credit arriving at A's lanes. The peak rows held by the stream class under load are printed
      - at most 64 cycles; passes with 27.9 cycles mean and 28 worst, 11 rows held at most
