@@ -339,6 +339,9 @@ module tb_top;
     void'($value$plusargs("LOAD=%d", load_pct));
     void'($value$plusargs("FAIL_LANE=%d", fail_lane));
     void'($value$plusargs("DELAY=%d", lane_delay));
+    // The lane model keeps 128 cycles of history, so a longer delay with its
+    // skew would wrap silently
+    if (lane_delay < 0 || lane_delay > 120) $fatal(1, "DELAY=%0d is outside 0 to 120", lane_delay);
     void'($value$plusargs("WAKE=%d", wake_cycles));
     void'($urandom(seed));
 
