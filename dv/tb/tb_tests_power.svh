@@ -1007,6 +1007,319 @@ task automatic test_qchan_deny_queued();
   die_b.stream_sink.hold = 0;
 endtask
 
+// Q-Channel requests at A while B's auxiliary domain is held in reset. Nothing reaches B, so A
+// must deny QACCEPT cycles after PWR_REQ begins on the wire, or four times QACCEPT after the
+// request when an unacknowledged frame keeps PWR_REQ off the wire. The slack covers A's own
+// drain check and the crossings around it, which the specification leaves unnumbered.
+localparam int PARTNER_HOLD_SLACK = 64;
+localparam logic [31:0] ERR_SB = 32'h1 << CD_ERR_SB_BIT;
+localparam logic [31:0] ERR_LINK_DOWN = 32'h1 << CD_ERR_LINK_DOWN_BIT;
+
+// Frames sent by A, with their payload, logged at A's own sideband clock edges. A frame equal
+// to A's previous frame other than ACK is a resend, because new frames alternate the sequence bit.
+realtime partner_frame_start[$];
+logic [63:0] partner_frame[$];
+bit partner_frame_resent[$];
+bit partner_frame_watch = 0;
+bit partner_hold = 0;
+int partner_mapped[16];
+
+task automatic watch_partner_frames();
+  realtime last_rise = -1.0e9;
+  realtime start = 0.0;
+  logic [63:0] bits = '0;
+  logic [63:0] last_sent = '0;
+  int count = 0;
+  while (partner_frame_watch) begin
+    @(posedge a_sb_clk);
+    if ($realtime - last_rise > 200.0) count = 0;
+    last_rise = $realtime;
+    if (count == 0) start = $realtime;
+    bits = {bits[62:0], a_sb_data};
+    count++;
+    if (count == 64) begin
+      partner_frame_start.push_back(start);
+      partner_frame.push_back(bits);
+      partner_frame_resent.push_back(bits[63:58] != 6'h02 && bits == last_sent);
+      if (bits[63:58] != 6'h02) last_sent = bits;
+      count = 0;
+    end
+  end
+endtask
+
+// While B is in reset A never accepts and never starts into SLEEP or OFF
+task automatic watch_partner_hold();
+  bit reported = 0;
+  while (partner_hold) begin
+    @(posedge aclk_a);
+    if (!partner_hold || reported) continue;
+    if (die_a.qacceptn !== 1'b1) begin
+      tb_error("die A QACCEPTn asserted while its partner's auxiliary domain is in reset");
+      reported = 1;
+    end else if (die_a.link_pwr_en !== 1'b1) begin
+      tb_error("die A link_pwr_en low while its partner's auxiliary domain is in reset");
+      reported = 1;
+    end else begin
+      for (int l = 0; l < 16 && !reported; l++) begin
+        logic [1:0] lane_request = a_pwr_req[2*partner_mapped[l]+:2];
+        if ($isunknown(lane_request) || lane_request > 2'd1) begin
+          tb_error($sformatf("die A lane %0d requests P%0d while its partner is in reset",
+                             partner_mapped[l], lane_request));
+          reported = 1;
+        end
+      end
+    end
+  end
+endtask
+
+// One request at A; held is set when PWR_REQ for it never began on the wire before the deny
+task automatic partner_reset_request(input int round, input logic [1:0] state, input int qaccept,
+                                     output bit held, output bit answered);
+  logic [31:0] value;
+  bit accepted;
+  realtime request;
+  realtime deny;
+  realtime start = -1.0;
+  real started_after = -1.0;
+  real deny_after;
+  real earliest;
+  real latest;
+  string name = state == OFF ? "OFF" : "SLEEP";
+  held = 0;
+
+  read_reg(0, CD_PWR_CFG, value);
+  value[1:0] = state;
+  write_reg(0, CD_PWR_CFG, value);
+  die_a.qch.request(6 * qaccept, accepted);
+  answered = accepted || die_a.qdeny === 1'b1;
+  if (accepted) tb_error($sformatf("round %0d: %s accepted with the partner's auxiliary domain in reset",
+                                   round, name));
+  if (!answered) begin
+    tb_error($sformatf("round %0d: %s request unanswered after %0d aclk cycles, a deny was due by %0d (4 x QACCEPT %0d and the slack)",
+                       round, name, 6 * qaccept, 4 * qaccept + PARTNER_HOLD_SLACK, qaccept));
+    return;
+  end
+  request = die_a.qch.request_time;
+  deny = die_a.qch.deny_time;
+  die_a.qch.withdraw(20000);
+  if (accepted) return;
+
+  // A frame is logged at its last bit, so one begun just before the deny needs time to finish
+  repeat (300) @(posedge aclk_a);
+  foreach (partner_frame[i])
+    if (start < 0.0 && partner_frame[i][63:58] == SB_PWR_REQ && partner_frame[i][9:8] == state &&
+        !partner_frame_resent[i] && partner_frame_start[i] >= request && partner_frame_start[i] < deny)
+      start = partner_frame_start[i];
+  held = start < 0.0;
+  deny_after = (deny - request) / ACLK_NS;
+  if (held) begin
+    earliest = 4.0 * real'(qaccept) - 2.0;
+    latest = 4.0 * real'(qaccept) + real'(PARTNER_HOLD_SLACK);
+  end else begin
+    started_after = (start - request) / ACLK_NS;
+    earliest = started_after + real'(qaccept) - 2.0;
+    latest = started_after + real'(qaccept) + real'(PARTNER_HOLD_SLACK);
+  end
+  $display("RESULT qchan_partner_reset round=%0d state=%s qaccept=%0d pwr_req=%s started_aclk=%0.1f deny_aclk=%0.1f bound_aclk=%0.1f..%0.1f",
+           round, name, qaccept, held ? "held" : "sent", started_after, deny_after, earliest,
+           latest);
+  if (deny_after > latest)
+    tb_error($sformatf("round %0d: %s denied %0.1f aclk cycles after QREQn fell, bound %0.1f (QACCEPT %0d, PWR_REQ %s)",
+                       round, name, deny_after, latest, qaccept,
+                       held ? "never on the sideband" : $sformatf("began %0.1f cycles in", started_after)));
+  if (deny_after < earliest)
+    tb_error($sformatf("round %0d: %s denied %0.1f aclk cycles after QREQn fell, earlier than %0.1f (QACCEPT %0d, PWR_REQ %s)",
+                       round, name, deny_after, earliest, qaccept,
+                       held ? "never on the sideband" : $sformatf("began %0.1f cycles in", started_after)));
+
+  // The deny leaves A's link ACTIVE and out of SLEEP and OFF
+  read_reg(0, CD_LINK_STS, value);
+  tb_note($sformatf("round %0d: die A CD_LINK_STS %h after the %s deny", round, value, name));
+  if (value[CD_STS_ACTIVE_BIT] !== 1'b1 || value[3:1] !== CD_LST_ACTIVE ||
+      (value[9:8] !== CD_PST_ACTIVE && value[9:8] !== CD_PST_STANDBY))
+    tb_error($sformatf("round %0d: die A CD_LINK_STS %h after the %s deny, expected ACTIVE", round,
+                       value, name));
+endtask
+
+task automatic test_qchan_partner_reset();
+  int qaccepts[2] = '{1000, 2000};
+  logic [1:0] order[2][2] = '{'{SLEEP, OFF}, '{OFF, SLEEP}};
+  int held_requests = 0;
+  bit ok;
+  logic [31:0] value;
+  watchdog_cycles = 1000000;
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  partner_frame_watch = 1;
+  fork
+    watch_partner_frames();
+  join_none
+
+  for (int round = 0; round < 2; round++) begin
+    logic [31:0] timers;
+    logic [31:0] hold_status;
+    logic [31:0] a_sleep_before;
+    logic [31:0] a_off_before;
+    logic [31:0] residency;
+    realtime released;
+    longint unsigned start;
+    int unsigned axi_before[2];
+    int unsigned beats_before[2];
+    string sent;
+
+    // Traffic both ways, then a quiet link with every ACK home
+    start_mixed_traffic(20, 2, 2);
+    drain(DRAIN_CYCLES, ok);
+    if (!ok) return;
+    wait_lclk(2000);
+
+    read_reg(0, CD_PWR_TMR, timers);
+    write_reg(0, CD_PWR_TMR, {timers[31:16], 16'(qaccepts[round])});
+    write_reg(0, CD_ERR_STS, 32'hFFFF_FFFF);
+    read_reg(0, CD_RES0 + 12'd8, a_sleep_before);
+    read_reg(0, CD_RES0 + 12'd12, a_off_before);
+    for (int l = 0; l < 16; l++) partner_mapped[l] = lane_ab.mon.logical_to_physical[l];
+
+    // B's auxiliary domain is held in reset through both requests and one answer time more
+    lane_ab.mon.reinit_pending = 1;
+    lane_ba.mon.reinit_pending = 1;
+    lane_ab.mon.allow_cut = 1;
+    lane_ba.mon.allow_cut = 1;
+    #0.7;
+    assert_reset(1, 1);
+    tb_note($sformatf("round %0d: die B auxiliary reset asserted", round));
+    partner_hold = 1;
+    fork
+      watch_partner_hold();
+    join_none
+    repeat (200) @(posedge aclk_a);
+
+    for (int phase = 0; phase < 2; phase++) begin
+      bit held;
+      bit answered;
+      partner_reset_request(round, order[round][phase], qaccepts[round], held, answered);
+      if (!answered) begin
+        int waited = 0;
+        @(posedge aclk_b);
+        #0.3;
+        release_reset(1, 1);
+        partner_hold = 0;
+        while (die_a.qacceptn !== 1'b0 && die_a.qdeny !== 1'b1 && waited < 40000) begin
+          @(posedge aclk_a);
+          waited++;
+        end
+        $display("RESULT qchan_partner_reset round=%0d unanswered_request answer_after_release=%s aclk=%0d",
+                 round, die_a.qdeny === 1'b1 ? "deny" : die_a.qacceptn === 1'b0 ? "accept" : "none",
+                 waited);
+        die_a.qch.withdraw(20000);
+        return;
+      end
+      if (held) held_requests++;
+      repeat (100) @(posedge aclk_a);
+    end
+    read_reg(0, CD_ERR_STS, hold_status);
+    if ((hold_status & ~ERR_SB) != 0)
+      tb_error($sformatf("round %0d: die A CD_ERR_STS %h with its partner in reset", round,
+                         hold_status));
+    repeat (qaccepts[round]) @(posedge aclk_a);
+
+    // B's RESET frame is link loss at A, and both dies stay DOWN until TRAIN
+    @(posedge aclk_b);
+    #0.3;
+    release_reset(1, 1);
+    released = $realtime;
+    partner_hold = 0;
+    start = lclk_cycle;
+    do read_reg(0, CD_LINK_STS, value);
+    while (value[3:1] != CD_LST_DOWN && lclk_cycle - start < 20000);
+    $display("RESULT qchan_partner_reset round=%0d a_down_after_release_lclk=%0d hold_err_sts=%h",
+             round, lclk_cycle - start, hold_status);
+    if (value[3:1] != CD_LST_DOWN)
+      tb_error($sformatf("round %0d: die A CD_LINK_STS %h, not DOWN after die B's reset ended",
+                         round, value));
+    read_reg(0, CD_ERR_STS, value);
+    if (value[CD_ERR_LINK_DOWN_BIT] !== 1'b1 || (value & ~(ERR_LINK_DOWN | ERR_SB)) != 0)
+      tb_error($sformatf("round %0d: die A CD_ERR_STS %h after the partner's reset, expected LINK_DOWN alone (SB open)",
+                         round, value));
+    if (value[CD_ERR_SB_BIT] === 1'b0) begin
+      read_reg(0, CD_ERR_LOG, value);
+      if (value[7:0] !== 8'(CD_ERR_LINK_DOWN_BIT))
+        tb_error($sformatf("round %0d: die A CD_ERR_LOG %h, expected the LINK_DOWN bit", round,
+                           value));
+    end
+    read_reg(1, CD_ERR_STS, value);
+    if ((value & ~ERR_SB) != 0)
+      tb_error($sformatf("round %0d: die B CD_ERR_STS %h after its own reset", round, value));
+    wait_lclk(2000);
+    read_reg(0, CD_LINK_STS, value);
+    if (value[3:1] != CD_LST_DOWN)
+      tb_error($sformatf("round %0d: die A CD_LINK_STS %h before TRAIN, expected DOWN", round,
+                         value));
+    read_reg(1, CD_LINK_STS, value);
+    if (value[3:1] != CD_LST_DOWN)
+      tb_error($sformatf("round %0d: die B CD_LINK_STS %h before TRAIN, expected DOWN", round,
+                         value));
+
+    // Retrain, then traffic through the scoreboards
+    lane_ab.mon.allow_cut = 0;
+    lane_ba.mon.allow_cut = 0;
+    bring_up(WIDTH_X16 | SPARE_EN, ok);
+    if (!ok) return;
+    if (lane_ab.mon.reinit_pending || lane_ba.mon.reinit_pending)
+      tb_error($sformatf("round %0d: no fresh training seen on the lanes", round));
+    for (int d = 0; d < 2; d++) begin
+      read_reg(d, CD_LINK_STS, value);
+      if (value[9:8] !== CD_PST_ACTIVE && value[9:8] !== CD_PST_STANDBY)
+        tb_error($sformatf("round %0d: die %s CD_LINK_STS %h after training", round,
+                           d ? "B" : "A", value));
+    end
+    axi_before[0] = axi_ab.writes_checked + axi_ab.reads_checked;
+    axi_before[1] = axi_ba.writes_checked + axi_ba.reads_checked;
+    beats_before[0] = stream_ab.beats_checked;
+    beats_before[1] = stream_ba.beats_checked;
+    start_mixed_traffic(30, 3, 2);
+    drain(DRAIN_CYCLES, ok);
+    if (!ok) return;
+    $display("RESULT qchan_partner_reset round=%0d after_axi=%0d/%0d after_beats=%0d/%0d", round,
+             axi_ab.writes_checked + axi_ab.reads_checked - axi_before[0],
+             axi_ba.writes_checked + axi_ba.reads_checked - axi_before[1],
+             stream_ab.beats_checked - beats_before[0], stream_ba.beats_checked - beats_before[1]);
+    if (axi_ab.writes_checked + axi_ab.reads_checked == axi_before[0] ||
+        axi_ba.writes_checked + axi_ba.reads_checked == axi_before[1] ||
+        stream_ab.beats_checked == beats_before[0] || stream_ba.beats_checked == beats_before[1])
+      tb_error($sformatf("round %0d: traffic after the retrain was not checked both ways", round));
+
+    // Opcode, sequence bit and payload bits 1:0 of A's frames since the release, ACKs left out
+    sent = "";
+    foreach (partner_frame[i])
+      if (partner_frame_start[i] >= released && partner_frame[i][63:58] != 6'h02)
+        sent = {sent, $sformatf(" %02h/%0d/%0d%s", partner_frame[i][63:58], partner_frame[i][57],
+                                partner_frame[i][9:8], partner_frame_resent[i] ? "r" : "")};
+    $display("RESULT qchan_partner_reset round=%0d a_frames_after_release=%s", round, sent);
+
+    // Neither die spent a cycle in SLEEP or OFF
+    read_reg(0, CD_RES0 + 12'd8, residency);
+    if (residency != a_sleep_before)
+      tb_error($sformatf("round %0d: die A CD_RES2 went from %0d to %0d", round, a_sleep_before,
+                         residency));
+    read_reg(0, CD_RES0 + 12'd12, residency);
+    if (residency != a_off_before)
+      tb_error($sformatf("round %0d: die A CD_RES3 went from %0d to %0d", round, a_off_before,
+                         residency));
+    for (int s = 2; s < 4; s++) begin
+      read_reg(1, CD_RES0 + 12'(4 * s), residency);
+      if (residency != 0)
+        tb_error($sformatf("round %0d: die B CD_RES%0d reads %0d after its reset", round, s,
+                           residency));
+    end
+  end
+  partner_frame_watch = 0;
+  $display("RESULT qchan_partner_reset held_requests=%0d of 4", held_requests);
+  if (held_requests == 0)
+    tb_error("no PWR_REQ was kept off the sideband, so the four-times rule was not exercised");
+endtask
+
 task automatic run_power_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -1024,6 +1337,7 @@ task automatic run_power_test(input string name, output bit found);
     "qchan_replay_accept": fork test_qchan_replay_accept(); join
     "train_linkdown_race": fork test_train_linkdown_race(); join
     "qchan_deny_queued": fork test_qchan_deny_queued(); join
+    "qchan_partner_reset": fork test_qchan_partner_reset(); join
     default: found = 0;
   endcase
 endtask
