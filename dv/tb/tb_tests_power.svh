@@ -1143,7 +1143,7 @@ endtask
 
 task automatic test_qchan_partner_reset();
   int qaccepts[2] = '{1000, 2000};
-  logic [1:0] order[2][2] = '{'{SLEEP, OFF}, '{OFF, SLEEP}};
+  logic [1:0] order[2][3] = '{'{SLEEP, OFF, SLEEP}, '{OFF, SLEEP, OFF}};
   int held_requests = 0;
   bit ok;
   logic [31:0] value;
@@ -1167,8 +1167,10 @@ task automatic test_qchan_partner_reset();
     int unsigned axi_before[2];
     int unsigned beats_before[2];
     string sent;
+    bit unanswered;
 
     // Traffic both ways, then a quiet link with every ACK home
+    unanswered = 0;
     start_mixed_traffic(20, 2, 2);
     drain(DRAIN_CYCLES, ok);
     if (!ok) return;
@@ -1181,7 +1183,7 @@ task automatic test_qchan_partner_reset();
     read_reg(0, CD_RES0 + 12'd12, a_off_before);
     for (int l = 0; l < 16; l++) partner_mapped[l] = lane_ab.mon.logical_to_physical[l];
 
-    // B's auxiliary domain is held in reset through both requests and one answer time more
+    // B's auxiliary domain is held in reset through three requests and one answer time more
     lane_ab.mon.reinit_pending = 1;
     lane_ba.mon.reinit_pending = 1;
     lane_ab.mon.allow_cut = 1;
@@ -1195,26 +1197,11 @@ task automatic test_qchan_partner_reset();
     join_none
     repeat (200) @(posedge aclk_a);
 
-    for (int phase = 0; phase < 2; phase++) begin
+    for (int phase = 0; phase < 3 && !unanswered; phase++) begin
       bit held;
       bit answered;
       partner_reset_request(round, order[round][phase], qaccepts[round], held, answered);
-      if (!answered) begin
-        int waited = 0;
-        @(posedge aclk_b);
-        #0.3;
-        release_reset(1, 1);
-        partner_hold = 0;
-        while (die_a.qacceptn !== 1'b0 && die_a.qdeny !== 1'b1 && waited < 40000) begin
-          @(posedge aclk_a);
-          waited++;
-        end
-        $display("RESULT qchan_partner_reset round=%0d unanswered_request answer_after_release=%s aclk=%0d",
-                 round, die_a.qdeny === 1'b1 ? "deny" : die_a.qacceptn === 1'b0 ? "accept" : "none",
-                 waited);
-        die_a.qch.withdraw(20000);
-        return;
-      end
+      unanswered = !answered;
       if (held) held_requests++;
       repeat (100) @(posedge aclk_a);
     end
@@ -1222,7 +1209,7 @@ task automatic test_qchan_partner_reset();
     if ((hold_status & ~ERR_SB) != 0)
       tb_error($sformatf("round %0d: die A CD_ERR_STS %h with its partner in reset", round,
                          hold_status));
-    repeat (qaccepts[round]) @(posedge aclk_a);
+    if (!unanswered) repeat (qaccepts[round]) @(posedge aclk_a);
 
     // B's RESET frame is link loss at A, and both dies stay DOWN until TRAIN
     @(posedge aclk_b);
@@ -1230,6 +1217,22 @@ task automatic test_qchan_partner_reset();
     release_reset(1, 1);
     released = $realtime;
     partner_hold = 0;
+
+    // A request left hanging shows whether it ends once B is back; only a deny lets the round go on
+    if (unanswered) begin
+      int waited = 0;
+      string answer = "none";
+      while (die_a.qacceptn !== 1'b0 && die_a.qdeny !== 1'b1 && waited < 40000) begin
+        @(posedge aclk_a);
+        waited++;
+      end
+      if (die_a.qdeny === 1'b1) answer = "deny";
+      else if (die_a.qacceptn === 1'b0) answer = "accept";
+      $display("RESULT qchan_partner_reset round=%0d unanswered_request answer_after_release=%s aclk=%0d",
+               round, answer, waited);
+      die_a.qch.withdraw(20000);
+      if (answer != "deny") return;
+    end
     start = lclk_cycle;
     do read_reg(0, CD_LINK_STS, value);
     while (value[3:1] != CD_LST_DOWN && lclk_cycle - start < 20000);
@@ -1315,7 +1318,7 @@ task automatic test_qchan_partner_reset();
     end
   end
   partner_frame_watch = 0;
-  $display("RESULT qchan_partner_reset held_requests=%0d of 4", held_requests);
+  $display("RESULT qchan_partner_reset held_requests=%0d of 6", held_requests);
   if (held_requests == 0)
     tb_error("no PWR_REQ was kept off the sideband, so the four-times rule was not exercised");
 endtask
