@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. The cases marked RT come from a reading of the two latest cd_rtx changes (the width change reported done once the wire has switched, and the resync run restarted at a failed flit's verdict) against the specification, and an RT row without a fix gives the change we propose. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in the last ``make test`` of the whole list and in ``make model``, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues. An RT row names the single runs behind it instead, all with ``COVERAGE=0``.
+The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. The cases marked RT come from a reading of the two latest cd_rtx changes (the width change reported done once the wire has switched, and the resync run restarted at a failed flit's verdict) against the specification, and an RT row without a fix gives the change we propose. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in the last ``make test`` of the whole list and in ``make model``, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues. An RT row names the single runs behind it instead, all with ``COVERAGE=0``. The case marked QP was found by a top-level test written for a gap that the README listed, and its row names the runs behind it in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -139,3 +139,9 @@ The plan was reviewed before design work by reviewers who had no part in it, wor
      - None needed.
      - cd_rtx unit cases ``loop_width`` and ``loop_width_lanes``
      - Pass in ``make test TEST=cd_rtx.loop_width`` (seeds 1 and 4) and ``make test TEST=cd_rtx.loop_width_lanes`` (seeds 1, 2, 3 and 5, with 270 to 312 changes done and 33,389 to 40,494 beats checked against the lanes of a change already reported done). ``loop_clean``, ``loop_errors``, ``loop_events``, ``loop_nak_rearm`` and ``loop_ack_loss`` at the seeds of the test list and ``crc`` seed 1 pass as well.
+   * - QP-1
+     - The partner's auxiliary domain is held in reset, so nothing leaves the initiator's sideband queue of four frames. Each Q-Channel request adds a PWR_REQ and, on its deny, a PWR_ABORT. A later request found the queue full when its deny was due, and the deny waited for room to queue PWR_ABORT, so neither QACCEPTn nor QDENY came until the partner left reset. A request could also wait in RUN for room before closing its ports. Power states in the interface specification asks for a deny within four times QACCEPT of queuing PWR_REQ.
+     - medium
+     - The deny no longer waits for room. PWR_ABORT is owed and queued before the next PWR_REQ, a request closes its ports without room in the queue, and a quiet request whose PWR_REQ waits only for room counts as queued. PWR_DENY now carries the refused request's target and PWR_ABORT no payload.
+     - top-level ``qchan_partner_reset`` (seeds 1 and 2, three requests per hold of the partner's reset, SLEEP and OFF)
+     - Pass in ``make test TEST=qchan_partner_reset`` (seeds 1 and 2, every request denied 4,012 aclk cycles after QREQn at QACCEPT 1,000 and 8,012 at 2,000 when its PWR_REQ never reached the wire). Before the fix both seeds failed with one request per hold unanswered until the partner left reset. The 20 other Q-Channel, STANDBY and reset rows of the list and the cd_pwr unit rows pass with the fix, with coverage.

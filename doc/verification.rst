@@ -332,6 +332,8 @@ qchan_partner_busy   packet held at B's m_axis; then A's own read outstanding at
 qchan_replay_accept  SLEEP request at A while A replays                                          accepted after the replay
 qchan_deny_queued    SLEEP request at A queued behind remote register frames both ways, with B   deny no earlier than QACCEPT after
                      holding a packet and the larger QACCEPT, so A denies on its answer timer    PWR_REQ began on the sideband
+qchan_partner_reset  three SLEEP and OFF requests at A in each of two holds of B's ``arst_n``    each denied by its bound (Power
+                     (QACCEPT 1,000, then 2,000), then B released, retrain, traffic both ways    states), nothing lost after
 train_linkdown_race  ``lrst_n`` of A or B in turn, TRAIN written on the partner 6 times before   ACTIVE again, SLVERR for reads
                      and 6 times after the end of the LINK_DOWN frame, traffic before and after  outstanding at the loss, all else
                                                                                                  arrives
@@ -477,6 +479,9 @@ Tests
    * - reclaim_classes (1)
      - Each class in turn is kept busy behind a slow consumer while an idle class holds the pool: WR, RD, RAW and ST from A, then RSP from B. Before each of them a stream behind a slow sink (raw flits before ST) leaves its class holding the whole pool, with POOL_CAP at 236 (the largest that keeps dedicated rows plus the cap below 256) and STANDBY off. The slow consumers are a far memory that takes W beats in 5 percent of cycles (WR), ARREADY held low at the far memory (RD), RREADY held low at the die that issued the reads (RSP), a stream sink ready in 10 percent of cycles (ST) and a raw flit sink ready in 5 percent (RAW). The RD phase starts its 128 reads only once B has set the reclaim request, because a stream that has just ended leaves spare ST rows in the pool and RD would otherwise be served by a loan without a reclaim. After 4,000 cycles every consumer runs at full rate again and the drain follows
      - in every checked phase a reclaim request while the class is starved, then that class sending again after the sender's credit release, nothing lost. Seeds 2 and 3 were run once from the same binary and pass
+   * - source_stall (1, 2)
+     - A's W beats pause for 1,500 cycles after beat 20 of a 64-beat write, then A's stream packet pauses after beat 20, while B streams 4 KiB packets and raw flits to a slow raw sink at A, with STANDBY off. A owes ACKs and ST credits all along, and B's ST and RAW classes starve. Every transfer is checked by the reference models, and no timeout, replay, retrain or NAK may occur
+     - ACK at most 56 cycles after its flit reached A's pins, ST credit 56, answer to a starved flag 16, loan 48 after the first starved flag, B never without ACK progress for the replay timeout. Measured 44, 33, 13 and 13 cycles, 75 cycles without progress
    * - credit_loop (1)
      - 4 KiB packets one at a time on an idle x16 link (STANDBY off, 14-cycle lane delay, sink always ready). A 4 KiB packet is 260 slots, exactly 65 rows, so its last beat at B's m_axis frees its last row. The loop is taken from that beat to the end of the last flit with a new ST credit arriving at A's lanes. The peak rows held by the stream class under load are printed
      - at most 64 cycles; passes with 27.9 cycles mean and 28 worst, 11 rows held at most

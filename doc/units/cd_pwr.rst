@@ -55,14 +55,17 @@ The second PWR_ACCEPT, from the initiator to the partner, is our own addition to
 
 The initiator denies the request (QDENY high until QREQn rises, ports reopened) in these cases:
 
-========================================================  ===========================================
-Case                                                      Message sent
-========================================================  ===========================================
-not quiet within CD_PWR_TMR.QACCEPT ``aclk`` cycles        none
-no answer within CD_PWR_TMR.QACCEPT of PWR_REQ's first bit  PWR_ABORT
-PWR_DENY received                                          PWR_ABORT
-PWR_ACCEPT received but no longer quiet (a replay, say)    PWR_ABORT
-========================================================  ===========================================
+============================================================  ============
+Case                                                          Message sent
+============================================================  ============
+not quiet within CD_PWR_TMR.QACCEPT ``aclk`` cycles            none
+no answer within CD_PWR_TMR.QACCEPT of PWR_REQ's first bit     PWR_ABORT
+PWR_DENY received                                              PWR_ABORT
+PWR_ACCEPT received but no longer quiet (a replay, say)        PWR_ABORT
+PWR_REQ not started within four times QACCEPT of queuing       PWR_ABORT
+============================================================  ============
+
+While the partner's auxiliary domain is held in reset, nothing leaves our sideband queue, which holds four frames. Each request then adds a PWR_REQ and its PWR_ABORT, so the third request can find the queue full when its deny is due. The deny does not wait for room. The PWR_ABORT is owed instead, and it is queued before the next request may queue its PWR_REQ, so every PWR_REQ on the wire is still followed by its PWR_ABORT. A request does not need room in the queue to start closing its ports. Once it is quiet and only room holds its PWR_REQ back, the PWR_REQ counts as queued, so the deny comes four times QACCEPT later with no message if room never appears. PWR_DENY carries the target of the request it refuses, and PWR_ABORT and WAKE carry no payload.
 
 A committed partner reopens its ports on PWR_ABORT or when its link goes down. A PWR_REQ that arrives while a die is itself asking, committed or asleep is answered with PWR_DENY, so two dies that ask at the same time both deny. A Q-Channel request on a die that is serving the partner's request, or is asleep because of it, is denied at once.
 

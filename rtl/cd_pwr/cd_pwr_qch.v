@@ -112,6 +112,8 @@ module cd_pwr_qch #(
   reg qch_initiator;
   reg qch_req_taken;
   reg qch_req_on_wire;
+  reg qch_abort_owed;
+  reg [1:0] qch_deny_target;
   reg qch_off_q;
   reg [15:0] qch_timer;
   reg [17:0] qch_wait;
@@ -133,13 +135,17 @@ module cd_pwr_qch #(
   reg tx_push;
   reg [OP_W-1:0] tx_op;
   wire [1:0] qch_target = qch_off_q ? CD_PHY_P3 : CD_PHY_P2;
-  wire [MSG_W-1:0] tx_msg_in = {tx_op, {(PAY_W - 2) {1'b0}}, qch_target};
+  // PWR_DENY names the target it refuses, PWR_ABORT and WAKE carry nothing
+  wire [1:0] tx_target = (tx_op == CD_SB_PWR_DENY) ? qch_deny_target :
+      ((tx_op == CD_SB_PWR_REQ) || (tx_op == CD_SB_PWR_ACCEPT)) ? qch_target : 2'b00;
+  wire [MSG_W-1:0] tx_msg_in = {tx_op, {(PAY_W - 2) {1'b0}}, tx_target};
   wire qch_timed_out = (qch_timer >= cfg_qaccept_to);
   // A PWR_REQ that cannot reach the wire (the partner's sideband stuck in
   // reset) must still end in a deny, so its wait is bounded too
   wire qch_wait_out = ~qch_req_on_wire & (qch_wait >= {cfg_qaccept_to, 2'b00});
   wire qch_answer_due = (qch_timer >= {2'b00, cfg_qaccept_to[15:2]});
   wire qch_settled = (qch_settle >= SETTLE_CYCLES);
+  wire qch_ready = qch_settled & qch_quiet;
   wire                 qch_asleep_group = (qch_state == ST_ENTER) | (qch_state == ST_OFF_DOWN) |
       (qch_state == ST_ASLEEP) | (qch_state == ST_POWER_UP) | (qch_state == ST_RELEASE) |
       (qch_state == ST_EXIT);
@@ -180,6 +186,8 @@ module cd_pwr_qch #(
       qch_initiator   <= 1'b0;
       qch_req_taken   <= 1'b0;
       qch_req_on_wire <= 1'b0;
+      qch_abort_owed  <= 1'b0;
+      qch_deny_target <= 2'b00;
       qch_off_q       <= 1'b0;
       qch_timer       <= 16'd0;
       qch_wait        <= 18'd0;
@@ -200,6 +208,9 @@ module cd_pwr_qch #(
       tx_op           <= {OP_W{1'b0}};
     end else begin
       tx_push <= 1'b0;
+      if (rx_req) begin
+        qch_deny_target <= rx_target;
+      end
       if (qch_timer != COUNT_MAX) begin
         qch_timer <= qch_timer + 16'd1;
       end
@@ -242,13 +253,18 @@ module cd_pwr_qch #(
               tx_push <= 1'b1;
               tx_op   <= CD_SB_PWR_DENY;
             end
-          end else if (qch_req && !qch_deny_q && own_send_ok) begin
-            qch_initiator <= 1'b1;
-            qch_off_q     <= (cfg_qstate == CD_PHY_P3);
-            qch_block_q   <= 1'b1;
-            qch_settle    <= 5'd0;
-            qch_timer     <= 16'd0;
-            qch_state     <= ST_CLOSE;
+          end else if (qch_req && !qch_deny_q) begin
+            qch_initiator   <= 1'b1;
+            qch_off_q       <= (cfg_qstate == CD_PHY_P3);
+            qch_block_q     <= 1'b1;
+            qch_settle      <= 5'd0;
+            qch_timer       <= 16'd0;
+            qch_req_on_wire <= 1'b0;
+            qch_state       <= ST_CLOSE;
+          end else if (qch_abort_owed && own_send_ok) begin
+            tx_push        <= 1'b1;
+            tx_op          <= CD_SB_PWR_ABORT;
+            qch_abort_owed <= 1'b0;
           end
         end
 
@@ -257,10 +273,16 @@ module cd_pwr_qch #(
           if (rx_req) begin
             tx_push <= 1'b1;
             tx_op   <= CD_SB_PWR_DENY;
-          end else if (qch_timed_out) begin
+          end else if ((qch_timed_out && !qch_ready) || qch_wait_out) begin
             qch_block_q <= 1'b0;
             qch_deny_q  <= 1'b1;
             qch_state   <= ST_RUN;
+          end else if (qch_abort_owed) begin
+            if (own_send_ok) begin
+              tx_push        <= 1'b1;
+              tx_op          <= CD_SB_PWR_ABORT;
+              qch_abort_owed <= 1'b0;
+            end
           end else if (qch_settled && qch_quiet && own_send_ok) begin
             tx_push         <= 1'b1;
             tx_op           <= CD_SB_PWR_REQ;
@@ -277,9 +299,23 @@ module cd_pwr_qch #(
             tx_push   <= 1'b1;
             tx_op     <= CD_SB_PWR_ACCEPT;
             qch_state <= ST_ENTER;
-          end else if (rx_accept || rx_deny || ((qch_timed_out || qch_wait_out) && own_send_ok)) begin
+          end else if (rx_accept || rx_deny) begin
             tx_push     <= 1'b1;
             tx_op       <= CD_SB_PWR_ABORT;
+            qch_block_q <= 1'b0;
+            qch_deny_q  <= 1'b1;
+            qch_state   <= ST_RUN;
+          end else if ((qch_timed_out || qch_wait_out) && !rx_take) begin
+            // Earlier PWR_REQ and PWR_ABORT frames stuck behind a partner
+            // in reset can fill the queue, and a received message then waits
+            // for room too. The deny must not wait, so the abort is owed and
+            // queued before our next PWR_REQ.
+            if (tx_room) begin
+              tx_push <= 1'b1;
+              tx_op   <= CD_SB_PWR_ABORT;
+            end else begin
+              qch_abort_owed <= 1'b1;
+            end
             qch_block_q <= 1'b0;
             qch_deny_q  <= 1'b1;
             qch_state   <= ST_RUN;
@@ -428,7 +464,9 @@ module cd_pwr_qch #(
           (tx_msg[MSG_W-1-:OP_W] == CD_SB_PWR_REQ)) begin
         qch_req_taken <= 1'b1;
       end
-      if (qch_state != ST_ASK) begin
+      // The wait for the wire starts once we are quiet and only room in the
+      // queue holds PWR_REQ back, which counts as queued
+      if (!((qch_state == ST_ASK) || ((qch_state == ST_CLOSE) && qch_ready))) begin
         qch_wait <= 18'd0;
       end else if (!qch_req_on_wire && (qch_wait != {18{1'b1}})) begin
         qch_wait <= qch_wait + 18'd1;
