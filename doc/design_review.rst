@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. The cases marked RT come from a reading of the two latest cd_rtx changes (the width change reported done once the wire has switched, and the resync run restarted at a failed flit's verdict) against the specification, and an RT row without a fix gives the change we propose. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in the last ``make test`` of the whole list and in ``make model``, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues. An RT row names the single runs behind it instead, all with ``COVERAGE=0``. The case marked QP was found by a top-level test written for a gap that the README listed, and its row names the runs behind it in the same way.
+The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. The cases marked RT come from a reading of the two latest cd_rtx changes (the width change reported done once the wire has switched, and the resync run restarted at a failed flit's verdict) against the specification, and an RT row without a fix gives the change we propose. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in the last ``make test`` of the whole list (the two-core ``.ci/run`` that the README names) and in ``make model``, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues. An RT row names the single runs behind it instead, all with ``COVERAGE=0``. The case marked QP was found by a top-level test written for a gap that the README listed, and its row names the runs behind it in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +24,7 @@ The plan was reviewed before design work by reviewers who had no part in it, wor
      - high
      - The width of every flit follows from its place in sequence order (LM flit, a fixed idle run, then the new width), and a replay at or before the LM goes back to the old width. The two directions change independently.
      - Murphi model ``cd_retry.m`` (width change both ways); top-level ``width_cross``
-     - Known-fail: ``width_cross`` seed 1, die B starts a NAK control flit at x16 before every lane is back in data mode (``make test TEST=width_cross``). In ``make model`` ``retry_width`` ran past its 300 s limit at a load average of about 22 on eight cores, which counts as a fail. Its verifier, run again without the limit, found no error in 368 s (5,575,123 states). ``width_both`` and ``width_replay_lm`` pass.
+     - Pass in ``make test`` (``width_cross``, ``width_both`` and ``width_replay_lm`` in the last ``.ci/run`` of the whole list) and in ``make model`` (``retry_width``, 5,575,123 states in 237 s). The earlier ``width_cross`` seed 1 failure came from cd_rtx reporting a width change done on the ACK of the LM alone, and the cd_rtx unit case ``loop_width_lanes`` shows it.
    * - DR-3
      - A credit-only control flit is corrupted. The receiver NAKs, the partner has nothing to replay and goes back to STANDBY, and the starved sender with an empty replay buffer waits for ever.
      - high

@@ -569,7 +569,7 @@ The newer cases each close a gap that a planted fault or a design change showed.
 Current results
 ---------------
 
-Every row of ``dv/tests/list.txt`` (172 rows) was run with ``make test`` and coverage on the merged tree of this round, with the units' bound checkers in the top-level testbench: 170 passed and two known-fail rows failed, ``rd_throughput`` seed 1 (83.4 percent against 85) and ``width_cross`` seed 1 (a NAK control flit at x16 while B's lanes of x16 were not all in data mode, at cycle 26,759). Twelve unit rows (the common and cd_pck benches) first failed to build, because an interrupted earlier build had left a precompiled header of other flags in the same folder. They were run again with coverage after the folder was cleared and pass. ``width_cross`` seeds 2 to 8 were run once from the same binary and pass. ``make mutants``, ``make formal``, ``make lint``, ``make elab`` and ``make coverage`` were run on the same tree. The README gives each reason.
+The whole list (195 rows) was run by ``.ci/run`` on two cores, with coverage and with the units' bound checkers in the top-level testbench, on the tree that has the NAK rearm change and ``source_stall`` but not the later changes to ``reclaim_classes``, the Q-Channel queue or ``qchan_partner_reset``: 193 passed and two known-fail rows failed, ``rd_throughput`` seed 1 (83.4 percent against 85) and ``reclaim_classes`` seed 1 (its RD phase did not reach a reclaim). ``make mutants`` (68 killed, 6 proved equivalent, 2 waived), ``make formal`` (26 passed), ``make coverage`` (no problem), ``make lint`` and ``make elab`` passed in the same run. ``reclaim_classes`` seeds 1 to 3 were run again after its stimulus change and pass. The README gives each reason and the runs of the later rows.
 
 Several failures seen earlier were the testbench. The AXI manager, the stream sink and the reference models counted handshakes in the first cycles, when the ports still hold random values because the flops have not yet seen a clock in reset, so they start counting in the fourth cycle, as the top-level reset check does. For the same reason the bound checkers are switched on after 24 link cycles. The AXI reference model rejected a far W beat that completes before its AW, which AXI4 allows. The credit_loop test measured from the previous round's message. After a reset of one die's own domain, the stream model ran its resync through a packet that the reset die's source had cut and on into the next packet of that TID. reg_errors disabled the link before its packet was open at B's ``m_axis``. The cases are kept in ``dv/tests/cases/failures.txt``.
 
@@ -587,7 +587,7 @@ Coverage
 
 No data, a missing tool or a unit without any point also fails the target. Verilator places a line point on every statement block and a branch point on each arm of an ``if`` (the implied ``else`` included) and of a ``case``. A source line is counted once, and is covered when either die or any unit testbench runs it. The only exclusion is ``cd_top.v``, which holds instances and continuous assignments and therefore has no point. ``make test COVERAGE=0`` builds without coverage, and ``make mutants`` never uses it.
 
-The figures below come from one run of every row of ``dv/tests/list.txt`` as it stood at the time (known-fail rows included, as in CI) followed by ``make coverage``, 172 data files in all. Every unit met the target, and every cover point then in the plan was reached. The cover points added since, and the known misses now listed, are given under Cover points.
+The figures below come from the same ``.ci/run`` (known-fail rows included, as in CI), 195 data files in all. Every unit met the target, and all 113 cover points of the plan were reached, so no known miss is listed.
 
 ========  ===================  ===================
 Unit      Lines                Branches
@@ -599,15 +599,15 @@ cd_lan    427 of 430, 99.3 %   179 of 182, 98.4 %
 cd_pck    313 of 315, 99.4 %   112 of 114, 98.2 %
 cd_pwr    420 of 438, 95.9 %   138 of 144, 95.8 %
 cd_reg    309 of 309, 100 %    123 of 125, 98.4 %
-cd_rtx    417 of 418, 99.8 %   164 of 165, 99.4 %
+cd_rtx    432 of 433, 99.8 %   172 of 173, 99.4 %
 cd_sbd    156 of 156, 100 %    65 of 65, 100 %
-cd_stm    181 of 189, 95.8 %   77 of 78, 98.7 %
+cd_stm    174 of 183, 95.1 %   72 of 74, 97.3 %
 cd_trn    346 of 360, 96.1 %   131 of 139, 94.2 %
 cd_upk    546 of 547, 99.8 %   268 of 270, 99.3 %
 common    287 of 287, 100 %    317 of 318, 99.7 %
 ========  ===================  ===================
 
-Coverage costs little time. The top-level build took 5.2 minutes with coverage against 8.8 minutes for an earlier build without it on a more loaded machine, and a unit build (cd_upk) took 21.6 s against 18.4 s. Top-level runs were 2 to 7 percent slower test for test, and ``make coverage`` itself takes about 2 s for the 128 data files. The whole list with coverage, builds included, took 13.3 minutes with four jobs on a shared machine.
+``make coverage`` itself takes a few seconds for the 195 data files. The cost of coverage in the builds and runs was measured on an earlier form of the top-level testbench (2 to 7 percent per top-level run) and not again since each test runs in a fork of its own. In the two-core ``.ci/run`` above, ``make test`` with coverage took 53 minutes.
 
 Plusargs
 --------
