@@ -120,6 +120,6 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - The exclusive tests with XMON_EN set are directed. The reference model does not judge an exclusive outcome while other writes to the same lines are in flight, so there is no random test with XMON_EN set.
 - Coverage counts Verilator's statement blocks and branch arms rather than every source line, and `cd_top.v` is excluded whole.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
-- `make gate UNIT=cd_top` fails on the same tree as the cd_top synthesis: `phy_tx_data[547]` (lane 17, bit 3) is X after reset. The X comes from the unreset beat register `tx_beat_s1` of cd_lan_tx through logic that the netlist computes from a signal and its inverse, which gate-level simulation cannot resolve, so it is X pessimism rather than an X on the silicon. A reset on that register would remove it and has not been made. Each unit alone passes. The top-level test on the `cd_top` netlist (`make gate_top`) has not passed, because Verilator did not finish building the netlist within an hour (7 GB).
+- `make gate UNIT=cd_top` fails on the same tree as the cd_top synthesis: `phy_tx_data[547]` (lane 17, bit 3) is X after reset. Reading the netlist traced the X to the unreset beat register `tx_beat_s1` of cd_lan_tx, through logic that combines a signal with its own inverse, which gate-level simulation cannot resolve. That makes it X pessimism rather than an X on the silicon, but this was not proved. A reset on that register would remove it and has not been made. Each unit alone passes. The top-level test on the `cd_top` netlist (`make gate_top`) has not passed, because Verilator did not finish building the netlist within an hour (7 GB).
 - `make model` is not run by `.ci/run`. The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC.
 - `.ci/run` took 90.4 minutes on two cores of a machine that a layout and other builds shared, close to the 100 minutes allowed. `make test` is its largest step (53 minutes there, 40 on a quieter machine).
