@@ -47,3 +47,13 @@ export MACRO_PLACE_HALO = 2 2
 # Pins at every track of the edge layers. cd_pck has 5,797 ports, more than the
 # 4,752 places that the default spacing of two tracks leaves around its die.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# cd_axm at 40 percent and 0.60 overflowed global routing next to its slot
+# RAM tiles. Each tile has about 150 M4 pins on one 16.8 um edge, so it gets a
+# wider halo for those wires to turn onto M5, and a lower density spreads the
+# builder logic that meets them.
+ifeq ($(CD_SYN_TOP),cd_axm)
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY = 0.45
+export MACRO_PLACE_HALO = 6 6
+endif
