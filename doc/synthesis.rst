@@ -40,9 +40,12 @@ Setting                     Value                         Reason
 ``ADDITIONAL_LEFS/LIBS``    three ``fakeregfile`` macros  the tiles of ``cd_ram_1r1w``
 ``CORNER``, ``CORNERS``     WC, then WC and BC            setup at the slow corner, hold at the fast corner too
 ``ADDER_MAP_FILE``          empty                         adders take the default Yosys mapping
-``MACRO_PLACE_HALO``        2 2 (um)                      the macros are small register files
+``MACRO_PLACE_HALO``        2 2 (um), 6 6 for cd_axm      the macros are small register files, but each slot RAM tile
+                                                          of cd_axm has about 150 M4 pins on one 16.8 um edge, and
+                                                          their wires need room to turn onto M5
 ``GDS_ALLOW_EMPTY``         ``fake.*``                    the fake macros have no layout
-``CORE_UTILIZATION``        40 percent                    room for the wide 512-bit datapaths to route
+``CORE_UTILIZATION``        40 percent, 25 for cd_axm     room for the wide 512-bit datapaths to route
+``PLACE_DENSITY``           0.60, 0.45 for cd_axm         spreads the cd_axm builder logic around its slot RAMs
 ==========================  ============================  ==============================================================
 
 The flow refuses any memory over 4,096 bits. ``cd_ram_1r1w`` maps such arrays to ``fakeregfile_32x46``, ``fakeregfile_64x64`` or ``fakeregfile_128x64`` tiles when ``CD_SYNTH_MACROS`` is defined, so the macros' own simulation models are never synthesized (the flow treats every cell of ``ADDITIONAL_LIBS`` as a black box). For example, the 192 x 512 receive buffer of cd_upk becomes three rows of eight ``fakeregfile_64x64`` tiles.
