@@ -40,9 +40,12 @@ Setting                     Value                         Reason
 ``ADDITIONAL_LEFS/LIBS``    three ``fakeregfile`` macros  the tiles of ``cd_ram_1r1w``
 ``CORNER``, ``CORNERS``     WC, then WC and BC            setup at the slow corner, hold at the fast corner too
 ``ADDER_MAP_FILE``          empty                         adders take the default Yosys mapping
-``MACRO_PLACE_HALO``        2 2 (um)                      the macros are small register files
+``MACRO_PLACE_HALO``        2 2 (um), 6 6 for cd_axm      the macros are small register files, but each slot RAM tile
+                                                          of cd_axm has about 150 M4 pins on one 16.8 um edge, and
+                                                          their wires need room to turn onto M5
 ``GDS_ALLOW_EMPTY``         ``fake.*``                    the fake macros have no layout
-``CORE_UTILIZATION``        40 percent                    room for the wide 512-bit datapaths to route
+``CORE_UTILIZATION``        40 percent, 25 for cd_axm     room for the wide 512-bit datapaths to route
+``PLACE_DENSITY``           0.60, 0.45 for cd_axm         spreads the cd_axm builder logic around its slot RAMs
 ==========================  ============================  ==============================================================
 
 The flow refuses any memory over 4,096 bits. ``cd_ram_1r1w`` maps such arrays to ``fakeregfile_32x46``, ``fakeregfile_64x64`` or ``fakeregfile_128x64`` tiles when ``CD_SYNTH_MACROS`` is defined, so the macros' own simulation models are never synthesized (the flow treats every cell of ``ADDITIONAL_LIBS`` as a black box). For example, the 192 x 512 receive buffer of cd_upk becomes three rows of eight ``fakeregfile_64x64`` tiles.
@@ -105,8 +108,8 @@ cd_trn    7,898    900         none                     890          ``sbd_trn_m
 cd_sbd    5,210    783         none                     643          ``pwr_sbd_valid`` to ``sbd_pwr_ready`` (4)
 cd_pwr    4,132    572         none                     680          ``lnk_in_reset`` to ``pwr_reg_pstate`` (3)
 cd_reg    13,602   2,078       none                     222          ``psel`` to ``prdata`` (12)
-cd_top    412,717  88,290      156 32x46, 55 64x64,     99.4         ``u_upk.u_prs.prs_stg_fill`` through the reader room check to
-                               22 128x64                             ``u_upk.g_rdr[2].u_rdr.rdr_out_last``
+cd_top    412,675  88,302      156 32x46, 55 64x64,     88.5         ``s_axi_wvalid`` through the push into ``u_axs.u_wr.u_stage.u_seg``
+                               22 128x64                             to the descriptor FIFO ``u_stage.u_desc`` (11)
 ========  =======  ==========  =======================  ===========  ============================================================
 
 The merged tree of this round was synthesized once more by the synthesis step of ``make gate UNIT=<unit>``, which runs the same flow, and every unit met 480 MHz with no failing endpoint:
@@ -131,7 +134,9 @@ Every unit meets 480 MHz on its own, and so does ``cd_top`` (the table above), w
 * ``u_upk.u_prs.prs_stg_fill`` through the row allocation of ``u_upk.u_buf`` to ``buf_next_q`` (-525 ps in the first run). The register in front of the cd_upk slot walk and the room check that no longer waits on the staging fill fixed it.
 * ``s_axis_tid`` through the discard select of cd_stm_tx into ``cd_seg_stage`` and the descriptor FIFO (-430 ps, 857 endpoints, once the staging moved into the shared module). cd_stm_tx now registers the stream beat before the segment decision.
 
-``make synth`` of ``cd_top`` was run again on the merged tree of this round (the builder with its queue in RAMs, the raw flit builder, the smaller cd_pck and the control-flit rule of cd_rtx). It came to 412,717 cells, 31,626 fewer than before, with 99.4 ps of slack on ``lclk`` and 3,403.6 ps on ``aclk`` and no failing endpoint, in 44 minutes beside a top-level simulation build. The worst path is still the cd_upk staging fill to a reader's output register. By unit, counted from the hierarchical report: cd_upk 117,643, cd_lan 61,086, cd_axs 46,366, cd_stm 44,732, cd_rtx 42,523, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,832, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,045 and 975 cells at the top level. The builders' slot RAMs add 101 ``fakeregfile_32x46`` macros to the count of macros.
+``make synth`` of ``cd_top`` was run again on the merged tree of this round (the builder with its queue in RAMs, the raw flit builder, the smaller cd_pck and the control-flit rule of cd_rtx). It came to 412,717 cells, 31,626 fewer than before, with 99.4 ps of slack on ``lclk`` and 3,403.6 ps on ``aclk`` and no failing endpoint, in 44 minutes beside a top-level simulation build.
+
+The latest run of ``make synth`` on ``cd_top`` includes the later cd_rtx changes (a width change reported done once the wire has switched, and the resync run started after a failed flit) and cd_stm without its header-alone RAW receive path. It came to 412,675 cells with 88.5 ps of slack on ``lclk`` and 3,403.6 ps on ``aclk``, no failing endpoint on either clock and no gated-clock check, in 36 minutes on four cores of its own (1.9 GB peak). The worst path has moved to cd_axs. It runs from ``s_axi_wvalid`` through the push into ``u_axs.u_wr.u_stage.u_seg`` to the descriptor FIFO ``u_stage.u_desc`` in 11 cells, and one ``AND3x1`` that drives 21 pins takes 681 ps of it, the same kind of unbuffered push net as the one noted for cd_stm below. The staging fill of cd_upk no longer leads. By unit, counted from the hierarchical report: cd_upk 117,643, cd_lan 60,932, cd_axs 46,450, cd_stm 44,732, cd_rtx 42,537, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,873, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,045 and 948 cells at the top level. The macros are unchanged at 156 ``fakeregfile_32x46``, 55 ``fakeregfile_64x64`` and 22 ``fakeregfile_128x64``, 101 of the first being the builders' slot RAMs.
 
 Clock gates
 -----------
@@ -325,7 +330,9 @@ Earlier runs of cd_axm, cd_stm and cd_rtx failed on narrow fields that stayed X 
 
 The first cd_axs run failed on the R and B fields and on the count, last and length of ``axs_pck_wr``, the same kind of field. A later run, with the R and B fields zeroed but the AW numbers of the write table still in flops without reset, also had ``s_axi_bvalid``, ``axs_pwr_idle`` and ``axs_reg_slverr`` at X. We did not trace that X to its cell. The AW numbers were the only state without reset in front of the write drain's start condition, where each was masked by the busy bit of its tag, and the cell models do not always resolve such a mask. The flags that replaced them have a reset, and the run in the table passes.
 
-``cd_top`` was not checked.
+``make gate UNIT=cd_top`` reused the netlist of the latest ``make synth`` and fails. It checks 63 outputs, and only ``phy_tx_data[547]`` (bit 3 of physical lane 17) is X, in all four samples. The run takes about 3 minutes and 4.7 GB. The X comes from the transmit beat register ``tx_beat_s1`` of cd_lan_tx, which has no reset, and it is X pessimism of the cell models, not a real unknown. In the netlist the XOR of the beat word with the lane keystream is split into an ``AO21x1`` whose AND term takes one gated copy of the beat word and one inverted copy. While ``lane_live`` is low both copies reduce to the same beat bit X and its complement, and their product is 0 for any value of the beat, but Icarus gives X. The other lanes were mapped without that shape.
+
+The RTL was not changed. An asynchronous reset to zero on ``tx_beat_s1`` would make the check pass, at the cost of 512 flops with reset in place of plain ones.
 
 The other half of the release check, one top-level test on the ``cd_top`` netlist, has not been run. It needs the ``cd_top`` netlist of ``make synth`` and a simulator for the top testbench and the cell models together. The top testbench runs on Verilator, which does not take the UDP tables of the cell models, and it has not been tried in Icarus.
 
@@ -352,13 +359,38 @@ run time                  18 minutes    16 minutes    14 minutes    36 minutes  
 
 The cd_pwr run came before the check counted routed nets. The cell counts come from the synthesis step of each layout run, which used earlier RTL, so they differ a little from the synthesis table above. The layouts were not repeated after the answer timer of cd_pwr and cd_sbd and the TRAIN change of cd_trn. The slack after routing comes from OpenSTA with propagated clocks and the parasitics that OpenRCX extracted from the routed design (``6_final.spef``). The cell area includes the buffers that placement and timing repair added, so it is larger than the synthesis area in the table above. No sign-off DRC deck or LVS is run. The checks are the router's own and KLayout's check that every LEF cell has a layout.
 
+The larger units were laid out with ``make pnr UNIT=<unit>`` and ``NUM_CORES=4`` on four cores of their own, one run at a time. These runs used the same RTL as the last ``make synth`` of ``cd_top`` in Synthesis results. The cell count after layout leaves out the fill and tap cells.
+
+=============================  =============================
+Check                          cd_pck
+=============================  =============================
+cells after synthesis          39,012
+cells after layout             42,350
+die (um)                       115.5 x 115.5
+core area (um2)                12,866
+cell area (um2)                5,623
+utilization                    44 percent
+routed nets                    47,339
+unrouted nets                  0
+router DRC violations          0
+setup slack, WC (ps)           1,014.2
+hold slack, WC (ps)            33.8
+setup slack, BC (ps)           1,241.9
+hold slack, BC (ps)            33.2
+detailed routing               7 iterations, 1 h 49 min
+run time                       3 h 15 min
+peak memory                    14.6 GB
+=============================  =============================
+
+Placement first removed the 4,682 buffers of synthesis. Of the 7,327 buffers that timing repair added after that, 5,796 are the buffers that placement puts on every data port. Global routing had no overflow, with 52 percent of M2 and 50 percent of M3 in use. Detailed routing started with 13,890 violations after its first pass, most of them end-of-line keep-out and spacing on M2 and M3 among the standard cells. The next passes left 2,389, 1,691, 43, 5 and 5, and the seventh pass (iteration 6) left none. The router held 12 to 14 GB for all of its 1 h 49 min, so a run of this size must have the machine to itself apart from unit builds.
+
 A layout of cd_rtx (before its last control-flit change) passed placement and clock tree synthesis and was stopped by the kernel for lack of memory after 36 minutes of detailed routing, at 12 GB, while two top-level testbench builds ran beside it. It says nothing about the unit itself, but a layout cannot share the machine with a top-level build.
 
-A layout of cd_axm on the final RTL of this round (23,068 cells and 35 RAM macros, 27 of them the 8 x 128 slot RAMs of its message builder, with ``NUM_CORES=4``) placed and passed clock tree synthesis, then stopped in global routing after 18 minutes with congestion: a total overflow of 49, at most 4 in one tile in each direction, against an average use of 26.6 percent of the routing resources. The overflow is local, and the slot RAMs with their 128-bit ports are the likely cause. The run was not repeated with a lower placement density or a wider macro halo.
+A layout of cd_axm on the final RTL of this round (23,068 cells and 35 RAM macros, 27 of them the 8 x 128 slot RAMs of its message builder, with ``NUM_CORES=4``) placed and passed clock tree synthesis, then stopped in global routing after 18 minutes with congestion: a total overflow of 49, at most 4 in one tile in each direction, against an average use of 26.6 percent of the routing resources. The overflow is local, and the slot RAMs with their 128-bit ports are the likely cause. The flow now gives cd_axm 25 percent utilization, a placement density of 0.45 and a 6 um macro halo (see Flow settings), and its layout has not been run with them yet.
 
 Layout was not run to completion on these blocks:
 
-* cd_rtx (42,236 cells), cd_pck (39,012), cd_lan (58,919), cd_axs (45,135) and cd_stm (44,642), which now fit one run each but were not run to the end.
+* cd_rtx (42,236 cells), cd_lan (58,919), cd_axs (45,135) and cd_stm (44,642), which now fit one run each but were not run to the end.
 * cd_upk, because at 118,404 cells it is above the roughly 60,000 cells that one layout run can take in 24 GB.
 * ``cd_top``, which is to be laid out unit by unit.
 
