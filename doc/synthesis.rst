@@ -112,7 +112,7 @@ cd_top    412,675  88,302      156 32x46, 55 64x64,     88.5         ``s_axi_wva
                                22 128x64                             to the descriptor FIFO ``u_stage.u_desc`` (11)
 ========  =======  ==========  =======================  ===========  ============================================================
 
-The merged tree of this round was synthesized once more by the synthesis step of ``make gate UNIT=<unit>``, which runs the same flow, and every unit met 480 MHz with no failing endpoint:
+An earlier merged tree was synthesized once more by the synthesis step of ``make gate UNIT=<unit>``, which runs the same flow, and every unit met 480 MHz with no failing endpoint:
 
 ========  =======  ==========  ===========
 Unit      Cells    Area (um2)  Slack (ps)
@@ -134,7 +134,7 @@ Every unit meets 480 MHz on its own, and so does ``cd_top`` (the table above), w
 * ``u_upk.u_prs.prs_stg_fill`` through the row allocation of ``u_upk.u_buf`` to ``buf_next_q`` (-525 ps in the first run). The register in front of the cd_upk slot walk and the room check that no longer waits on the staging fill fixed it.
 * ``s_axis_tid`` through the discard select of cd_stm_tx into ``cd_seg_stage`` and the descriptor FIFO (-430 ps, 857 endpoints, once the staging moved into the shared module). cd_stm_tx now registers the stream beat before the segment decision.
 
-``make synth`` of ``cd_top`` was run again on the merged tree of this round (the builder with its queue in RAMs, the raw flit builder, the smaller cd_pck and the control-flit rule of cd_rtx). It came to 412,717 cells, 31,626 fewer than before, with 99.4 ps of slack on ``lclk`` and 3,403.6 ps on ``aclk`` and no failing endpoint, in 44 minutes beside a top-level simulation build.
+``make synth`` of ``cd_top`` was run on an earlier merged tree (the builder with its queue in RAMs, the raw flit builder, the smaller cd_pck and the control-flit rule of cd_rtx). It came to 412,717 cells, 31,626 fewer than before, with 99.4 ps of slack on ``lclk`` and 3,403.6 ps on ``aclk`` and no failing endpoint, in 44 minutes beside a top-level simulation build.
 
 The latest run of ``make synth`` on ``cd_top`` includes the later cd_rtx changes (a width change reported done once the wire has switched, and the resync run started after a failed flit) and cd_stm without its header-alone RAW receive path. It came to 412,675 cells with 88.5 ps of slack on ``lclk`` and 3,403.6 ps on ``aclk``, no failing endpoint on either clock and no gated-clock check, in 36 minutes on four cores of its own (1.9 GB peak). The worst path has moved to cd_axs. It runs from ``s_axi_wvalid`` through the push into ``u_axs.u_wr.u_stage.u_seg`` to the descriptor FIFO ``u_stage.u_desc`` in 11 cells, and one ``AND3x1`` that drives 21 pins takes 681 ps of it, the same kind of unbuffered push net as the one noted for cd_stm below. The staging fill of cd_upk no longer leads. By unit, counted from the hierarchical report: cd_upk 117,643, cd_lan 60,932, cd_axs 46,450, cd_stm 44,732, cd_rtx 42,537, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,873, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,045 and 948 cells at the top level. The macros are unchanged at 156 ``fakeregfile_32x46``, 55 ``fakeregfile_64x64`` and 22 ``fakeregfile_128x64``, 101 of the first being the builders' slot RAMs.
 
@@ -326,7 +326,7 @@ cd_upk     118,404       34               the message ``_data`` outputs         
 
 To see that the check does catch X, we ran the cd_crd testbench once with both resets held high from time zero. Seven of its nine checked outputs were X, as expected for flops that never see a reset.
 
-Earlier runs of cd_axm, cd_stm and cd_rtx failed on narrow fields that stayed X behind a valid that was known and low: the AR, AW and W fields of cd_axm, the ``m_axis`` sideband of cd_stm, the count, last and length of the R and ST message builders, and the received credit fields of cd_rtx. Each of them is now reset or zeroed while its valid is low. The rows of cd_pck, cd_axs, cd_axm, cd_stm, cd_rtx and cd_upk were run on the merged tree of this round, and those of the five small units after their own last change (cd_pwr once more after its last one).
+Earlier runs of cd_axm, cd_stm and cd_rtx failed on narrow fields that stayed X behind a valid that was known and low: the AR, AW and W fields of cd_axm, the ``m_axis`` sideband of cd_stm, the count, last and length of the R and ST message builders, and the received credit fields of cd_rtx. Each of them is now reset or zeroed while its valid is low. The rows of cd_pck, cd_axs, cd_axm, cd_stm and cd_upk were run on an earlier merged tree with the same RTL for these units, and those of the five small units after their own last change. cd_rtx and cd_pwr were run again on their final RTL (``make gate UNIT=cd_rtx`` and ``make gate UNIT=cd_pwr`` pass).
 
 The first cd_axs run failed on the R and B fields and on the count, last and length of ``axs_pck_wr``, the same kind of field. A later run, with the R and B fields zeroed but the AW numbers of the write table still in flops without reset, also had ``s_axi_bvalid``, ``axs_pwr_idle`` and ``axs_reg_slverr`` at X. We did not trace that X to its cell. The AW numbers were the only state without reset in front of the write drain's start condition, where each was masked by the busy bit of its tag, and the cell models do not always resolve such a mask. The flags that replaced them have a reset, and the run in the table passes.
 
@@ -386,7 +386,7 @@ Placement first removed the 4,682 buffers of synthesis. Of the 7,327 buffers tha
 
 A layout of cd_rtx (before its last control-flit change) passed placement and clock tree synthesis and was stopped by the kernel for lack of memory after 36 minutes of detailed routing, at 12 GB, while two top-level testbench builds ran beside it. It says nothing about the unit itself, but a layout cannot share the machine with a top-level build.
 
-A layout of cd_axm on the final RTL of this round (23,068 cells and 35 RAM macros, 27 of them the 8 x 128 slot RAMs of its message builder, with ``NUM_CORES=4``) placed and passed clock tree synthesis, then stopped in global routing after 18 minutes with congestion: a total overflow of 49, at most 4 in one tile in each direction, against an average use of 26.6 percent of the routing resources. The overflow is local, and the slot RAMs with their 128-bit ports are the likely cause. The flow now gives cd_axm 25 percent utilization, a placement density of 0.45 and a 6 um macro halo (see Flow settings), and its layout has not been run with them yet.
+A layout of cd_axm on earlier RTL (23,068 cells and 35 RAM macros, 27 of them the 8 x 128 slot RAMs of its message builder, with ``NUM_CORES=4``) placed and passed clock tree synthesis, then stopped in global routing after 18 minutes with congestion: a total overflow of 49, at most 4 in one tile in each direction, against an average use of 26.6 percent of the routing resources. The overflow is local, and the slot RAMs with their 128-bit ports are the likely cause. The flow now gives cd_axm 25 percent utilization, a placement density of 0.45 and a 6 um macro halo (see Flow settings), and its layout has not been run with them yet.
 
 Layout was not run to completion on these blocks:
 
