@@ -326,7 +326,7 @@ cd_upk     118,404       34               the message ``_data`` outputs         
 
 To see that the check does catch X, we ran the cd_crd testbench once with both resets held high from time zero. Seven of its nine checked outputs were X, as expected for flops that never see a reset.
 
-Earlier runs of cd_axm, cd_stm and cd_rtx failed on narrow fields that stayed X behind a valid that was known and low: the AR, AW and W fields of cd_axm, the ``m_axis`` sideband of cd_stm, the count, last and length of the R and ST message builders, and the received credit fields of cd_rtx. Each of them is now reset or zeroed while its valid is low. The rows of cd_pck, cd_axs, cd_axm, cd_stm and cd_upk were run on an earlier merged tree with the same RTL for these units, and those of the five small units after their own last change. cd_rtx and cd_pwr were run again on their final RTL (``make gate UNIT=cd_rtx`` and ``make gate UNIT=cd_pwr`` pass).
+Earlier runs of cd_axm, cd_stm and cd_rtx failed on narrow fields that stayed X behind a valid that was known and low: the AR, AW and W fields of cd_axm, the ``m_axis`` sideband of cd_stm, the count, last and length of the R and ST message builders, and the received credit fields of cd_rtx. Each of them is now reset or zeroed while its valid is low. Every unit passes on its final RTL. cd_rtx and cd_pwr were run again after their last change (``make gate UNIT=cd_rtx`` and ``make gate UNIT=cd_pwr``), cd_stm after its raw path change, and the other units have not changed since their runs.
 
 The first cd_axs run failed on the R and B fields and on the count, last and length of ``axs_pck_wr``, the same kind of field. A later run, with the R and B fields zeroed but the AW numbers of the write table still in flops without reset, also had ``s_axi_bvalid``, ``axs_pwr_idle`` and ``axs_reg_slverr`` at X. We did not trace that X to its cell. The AW numbers were the only state without reset in front of the write drain's start condition, where each was masked by the busy bit of its tag, and the cell models do not always resolve such a mask. The flags that replaced them have a reset, and the run in the table passes.
 
