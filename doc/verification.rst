@@ -569,7 +569,7 @@ The newer cases each close a gap that a planted fault or a design change showed.
 Current results
 ---------------
 
-The whole list (195 rows) was run by ``.ci/run`` on two cores, with coverage and with the units' bound checkers in the top-level testbench, on the tree that has the NAK rearm change and ``source_stall`` but not the later changes to ``reclaim_classes``, the Q-Channel queue or ``qchan_partner_reset``: 193 passed and two known-fail rows failed, ``rd_throughput`` seed 1 (83.4 percent against 85) and ``reclaim_classes`` seed 1 (its RD phase did not reach a reclaim). ``make mutants`` (68 killed, 6 proved equivalent, 2 waived), ``make formal`` (26 passed), ``make coverage`` (no problem), ``make lint`` and ``make elab`` passed in the same run. ``reclaim_classes`` seeds 1 to 3 were run again after its stimulus change and pass. The README gives each reason and the runs of the later rows.
+The whole list (195 rows) was run by ``.ci/run`` on two cores, with coverage and with the units' bound checkers in the top-level testbench, on the tree that has the NAK rearm change and ``source_stall`` but not the later changes to ``reclaim_classes``, the Q-Channel queue or ``qchan_partner_reset``: 193 passed and two known-fail rows failed, ``rd_throughput`` seed 1 (83.4 percent against 85) and ``reclaim_classes`` seed 1 (its RD phase did not reach a reclaim). ``make mutants`` (68 killed, 6 proved equivalent, 2 waived), ``make formal`` (26 passed), ``make coverage`` (no problem), ``make lint`` and ``make elab`` passed in the same run. ``reclaim_classes`` seeds 1 to 3 were run again after its stimulus change and pass. A last ``.ci/run`` on eight cores on the release RTL and tests passed the whole list (197 rows): 196 passed and ``rd_throughput`` seed 1 failed as known, with the same mutant, formal and coverage results (cd_pwr 442 of 463 lines, 95.5 percent, and 147 of 154 branches after the Q-Channel change). The README gives each reason.
 
 Several failures seen earlier were the testbench. The AXI manager, the stream sink and the reference models counted handshakes in the first cycles, when the ports still hold random values because the flops have not yet seen a clock in reset, so they start counting in the fourth cycle, as the top-level reset check does. For the same reason the bound checkers are switched on after 24 link cycles. The AXI reference model rejected a far W beat that completes before its AW, which AXI4 allows. The credit_loop test measured from the previous round's message. After a reset of one die's own domain, the stream model ran its resync through a packet that the reset die's source had cut and on into the next packet of that TID. reg_errors disabled the link before its packet was open at B's ``m_axis``. The cases are kept in ``dv/tests/cases/failures.txt``.
 

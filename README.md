@@ -70,7 +70,7 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 
 ## Measured results
 
-Unless a row says otherwise, the figures come from one `.ci/run` of the whole list on two cores, on the tree before the last changes (the NAK rearm fix included, the Q-Channel queue fix, the new `qchan_partner_reset` rows and the `reclaim_classes` stimulus not). The rows changed after it were run on their own, as the rows say.
+Unless a row says otherwise, the figures come from one `.ci/run` of the whole list on two cores, on the tree before the last changes (the NAK rearm fix included, the Q-Channel queue fix, the new `qchan_partner_reset` rows and the `reclaim_classes` stimulus not). A last `.ci/run` on eight cores on the release RTL and tests then passed in 36.0 minutes: `make test` 196 passed and `rd_throughput` seed 1 known-fail (197 rows), `make mutants` 68 killed, 6 proved equivalent and 2 waived, `make formal` 26 passed, `make coverage` no problem (94.2 % at worst, cd_trn branches, every cover point reached), `make lint` and `make elab` pass.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
