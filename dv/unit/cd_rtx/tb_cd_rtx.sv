@@ -1141,8 +1141,8 @@ module tb_cd_rtx;
 
   // NAK arming, for loop_events. An accepted flit arms the receiver, so its
   // next CRC error must be answered by a NAK from its own transmitter, unless
-  // the link goes down first or a NAK for a gap has gone out since. A NAK may wait for a wake from STANDBY, hence
-  // the long limit.
+  // the link goes down first or a NAK for a gap has gone out since. A NAK may
+  // wait for a wake from STANDBY, hence the long limit.
   localparam int NAK_LIMIT = 1000;
   int nak_wait[SIDES] = '{-1, -1};
   bit nak_armed[SIDES];
