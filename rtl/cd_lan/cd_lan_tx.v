@@ -135,9 +135,13 @@ module cd_lan_tx #(
     end
   end
 
-  // Beat holding register; an idle beat is zero before scrambling
-  always @(posedge tclk) begin
-    if (tx_take) begin
+  // Beat holding register; an idle beat is zero before scrambling. It has a
+  // reset because the lane selects mix each bit with its inverse, and netlist
+  // simulation would carry an unreset X onto unused lanes.
+  always @(posedge tclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      tx_beat_s1 <= {BEAT_W{1'b0}};
+    end else if (tx_take) begin
       tx_beat_s1 <= rtx_lan_valid ? rtx_lan_data : {BEAT_W{1'b0}};
     end
   end
