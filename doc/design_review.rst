@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. The cases marked RT come from a reading of the two latest cd_rtx changes (the width change reported done once the wire has switched, and the resync run restarted at a failed flit's verdict) against the specification, and an RT row without a fix gives the change we propose. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in the last ``make test`` of the whole list (the two-core ``.ci/run`` that the README names) and in ``make model``, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues. An RT row names the single runs behind it instead, all with ``COVERAGE=0``. The case marked QP was found by a top-level test written for a gap that the README listed, and its row names the runs behind it in the same way.
+The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. The cases marked RT come from a reading of the two latest cd_rtx changes (the width change reported done once the wire has switched, and the resync run restarted at a failed flit's verdict) against the specification, and an RT row without a fix gives the change we propose. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in ``make model`` and in the two-core ``.ci/run`` of the whole list (195 rows) that the README's measured results come from, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues. A later ``.ci/run`` on eight cores on the release RTL passed every row of the list again except the known-fail ``rd_throughput`` seed 1. An RT row names the single runs behind it instead, all with ``COVERAGE=0``. The case marked QP was found by a top-level test written for a gap that the README listed, and its row names the runs behind it in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +24,7 @@ The plan was reviewed before design work by reviewers who had no part in it, wor
      - high
      - The width of every flit follows from its place in sequence order (LM flit, a fixed idle run, then the new width), and a replay at or before the LM goes back to the old width. The two directions change independently.
      - Murphi model ``cd_retry.m`` (width change both ways); top-level ``width_cross``
-     - Pass in ``make test`` (``width_cross``, ``width_both`` and ``width_replay_lm`` in the last ``.ci/run`` of the whole list) and in ``make model`` (``retry_width``, 5,575,123 states in 237 s). The earlier ``width_cross`` seed 1 failure came from cd_rtx reporting a width change done on the ACK of the LM alone, and the cd_rtx unit case ``loop_width_lanes`` shows it.
+     - Pass in ``make test`` (``width_cross``, ``width_both`` and ``width_replay_lm`` in that ``.ci/run``) and in ``make model`` (``retry_width``, 5,575,123 states in 237 s). The earlier ``width_cross`` seed 1 failure came from cd_rtx reporting a width change done on the ACK of the LM alone, and the cd_rtx unit case ``loop_width_lanes`` shows it.
    * - DR-3
      - A credit-only control flit is corrupted. The receiver NAKs, the partner has nothing to replay and goes back to STANDBY, and the starved sender with an empty replay buffer waits for ever.
      - high
@@ -53,8 +53,8 @@ The plan was reviewed before design work by reviewers who had no part in it, wor
      - The partner reports it is quiescent for OFF, then its SoC issues a write just before the initiator accepts. The flits arrive after the initiator's last check and are dropped, or are cleared from the partner's replay buffer when OFF reinitialises the link.
      - high
      - The partner's acceptance commits it: it closes its request ports and turns new work into a wake request until the initiator enters the state or gives up, and it accepts only with an empty replay buffer.
-     - ``qchan_traffic``
-     - Pass in ``make test TEST=qchan_traffic``.
+     - ``qchan_traffic`` and ``qchan_traffic_off`` (AXI requests at the partner in every cycle around SLEEP and OFF requests, nothing lost); cd_pwr unit case ``work`` (work arriving at both dies around random requests)
+     - Pass in ``make test TEST=qchan_traffic``, ``make test TEST=qchan_traffic_off`` and ``make test TEST=cd_pwr.work``. The two top-level tests print how many of their four requests were accepted but do not require any, so a run in which every request is denied still passes.
    * - DR-8
      - After a burst, surplus stream credits are released, so the next 4 KiB packet needs a credit return that wakes the partner's transmitter. Each wake then costs a second PHY wake time and STANDBY residency falls under 80 percent.
      - medium
@@ -71,14 +71,14 @@ The plan was reviewed before design work by reviewers who had no part in it, wor
      - Die A is asked for OFF while idle and asks die B. While B's acceptance crosses the sideband (about 1,200 cycles), A's stream port takes a 4 KiB packet, which is acknowledged but waits in B's receive buffer behind a stalled m_axis. Both link domains then lose power with the packet.
      - high
      - The initiator closes its request ports before asking and reopens them on denial. Both dies also require empty receive buffers and idle output ports, and the initiator checks again after the partner accepts.
-     - ``qchan_traffic``, ``qchan_stalled_sink``
-     - Pass in ``make test TEST=qchan_traffic`` and ``make test TEST=qchan_stalled_sink``.
+     - ``qchan_traffic``, ``qchan_stalled_sink``; cd_pwr unit case ``work``
+     - Pass in ``make test TEST=qchan_traffic``, ``make test TEST=qchan_stalled_sink`` and ``make test TEST=cd_pwr.work``. No top-level test offers traffic at the initiator's own ports while its request is in flight. ``qchan_traffic`` loads only the partner, and ``qchan_stalled_sink`` sends its packet before the request, so the closing of the initiator's ports is exercised only by the unit case.
    * - R2-2
      - After link loss the source still offers the rest of a cut stream packet, which the far die then delivers as a complete packet; with several TIDs open only one was closed.
      - medium
      - Open packets are tracked per TID at both ends. The receiver closes each with a TKEEP-zero TLAST beat and logs it, and the sender discards the rest of each through its TLAST.
      - ``reset_link_a`` (stream checks)
-     - Pass in ``make test TEST=reset_link_a``.
+     - Pass in ``make test TEST=reset_link_a``. The test waits until one packet (TID 9) is open at both ends before the reset and does not require a second TID to be open, so the case of several open TIDs is reached only when the seed leaves one.
    * - R2-3
      - A stream source pauses mid-packet waiting for a reply. No segment boundary occurs, so the beats stay in staging and the two dies deadlock on a healthy link.
      - high
@@ -89,20 +89,20 @@ The plan was reviewed before design work by reviewers who had no part in it, wor
      - Sparse payloads with a zero byte at the start of a beat look like idle beats after a CRC error, so false flits follow each other and one error can reach eight consecutive errors and a retrain.
      - medium
      - After a CRC error the receiver resumes framing only after four successive zero-type beats, and the transmitter sends six idle beats before every replay.
-     - ``retry_sparse``; cd_rtx unit test
-     - Pass in ``make test TEST=retry_sparse`` (no retrain). The row names no unit case. The cd_rtx bench checks the six idle beats before a replay in every loop case, and ``make test TEST=cd_rtx.loop_errors`` passes.
+     - ``retry_sparse``; cd_rtx unit case ``loop_errors`` (the bench checks the six idle beats before every replay in each loop case)
+     - Pass in ``make test TEST=retry_sparse`` (no retrain) and ``make test TEST=cd_rtx.loop_errors``.
    * - R2-5
      - Waking on a received SYNC makes two idle dies wake each other without end when the idle timer is shorter than the round trip.
      - medium
      - SYNC is not a wake cause. Owed ACKs, credits and NAKs already wake a transmitter that has something to send.
-     - ``pm_residency``; Murphi model ``cd_retry.m``
-     - Pass in ``make test TEST=pm_residency`` and in ``make model`` (``retry_standby``).
+     - ``wake_causes`` (die A, with an idle time of one cycle, must stay in STANDBY for 2,000 cycles while it receives only SYNC and control flits); ``pm_residency``; Murphi model ``cd_retry.m``
+     - Pass in ``make test TEST=wake_causes``, ``make test TEST=pm_residency`` and in ``make model`` (``retry_standby``).
    * - R2-6
      - A plain ACK or credit control flit has type byte zero, which the receiver reads as an idle beat, so the ACK is lost and the sender replays until it retrains.
      - high
      - Type bits 1:0 give the flit kind (1 data, 2 control, 3 control with NAK), so zero is left for idle beats, and a NAK travels only in a control flit.
      - ``ack_only``; lane monitor check on every flit
-     - Pass in ``make test TEST=ack_only``. The lane monitor reported no flit of kind zero in any of the 101 top-level rows of ``make test``.
+     - Pass in ``make test TEST=ack_only``. The lane monitor fails a top-level row on any flit of kind zero, and 105 of the 107 top-level rows of that ``.ci/run`` passed (the other two are its known-fail rows).
    * - F-1
      - One bit error turns the type byte of a data flit to zero, and the flit's second beat also begins with a zero byte, so the receiver starts framing at the third beat. The window it takes holds the second half of that flit and the first half of the next one. Both halves carried CRC-32 from the same initial value, so the window passed both checks and its first eight bytes, which are payload, were read as a header.
      - high
