@@ -60,7 +60,7 @@ The plan was reviewed before design work by reviewers who had no part in it, wor
      - medium
      - Lent credits stay with the sender through STANDBY and are returned only on the receiver's reclaim request, and the last ACK of a burst goes out at once when incoming flits stop.
      - ``pm_residency``
-     - Pass in ``make test TEST=pm_residency`` (86.5 % and 90.2 % at 5 % load).
+     - Pass in ``make test TEST=pm_residency`` (86.8 % at die A and 90.6 % at die B at 5 % load).
    * - DR-9
      - Each 64-byte read response is one header and four data slots, three to a flit, so reads top out at 75 percent of line rate.
      - medium

@@ -514,17 +514,17 @@ nak_cross first ran with AXI and stream traffic, whose idle runs of four beats e
 
 The plusargs ``+WPOL`` (set CD_LINK_CFG.WPOL_EN in tests that train with the default configuration) and ``+CASE`` (run one model case) belong to these tests. Every row was run once with the seeds and plusargs of ``dv/tests/list.txt``, and the results above are from those runs. The figures of the requirements come out as follows.
 
-======================================  ========  ==============================
-Figure                                  Target    Measured
-======================================  ========  ==============================
-x16 stream payload, both ways           90 %      91.0 % each way
-1 KiB write payload                     88 %      90.1 % (policy off and on)
-AR latency beyond the lane delay        24        21 (policy off and on)
-goodput at FER 1e-3                     90 %      98.2 %
-64-byte reads, 130-cycle round trip     85 %      83.4 %
-x16 raw flit payload, both ways         85 %      88.2 % each way
-credit loop, idle x16                   64        28 cycles worst
-======================================  ========  ==============================
+======================================  ========  ==========================  ==============================================
+Figure                                  Target    Measured                    Make target
+======================================  ========  ==========================  ==============================================
+x16 stream payload, both ways           90 %      91.0 % each way             ``make test TEST=pair_stream_x16 SEED=11``
+1 KiB write payload                     88 %      90.1 % (policy off and on)  the ``wr_throughput`` rows of ``make test``
+AR latency beyond the lane delay        24        21 (policy off and on)      the ``ar_latency`` rows of ``make test``
+goodput at FER 1e-3                     90 %      98.5 %                      ``make test TEST=retry_fer SEED=4 FER=1e-3``
+64-byte reads, 130-cycle round trip     85 %      83.4 %                      ``make test TEST=rd_throughput SEED=1``
+x16 raw flit payload, both ways         85 %      88.2 % each way             ``make test TEST=raw_throughput SEED=1``
+credit loop, idle x16                   64        28 cycles worst             ``make test TEST=credit_loop SEED=1``
+======================================  ========  ==========================  ==============================================
 
 Unit testbenches
 ----------------
