@@ -106,7 +106,7 @@ Each rule in this table belongs in the Retry section of the interface specificat
      - Test
    * - M-1
      - ``retry_width`` with the NAK rearmed only by the expected flit, as first written, fails liveness. In the 40-step trace end A narrows, B accepts the LM, and the flits carrying B's ACK of it are lost. A times out and replays from the LM at the old width, B sees a CRC error and sends its one NAK, which does not arrive either. From then on every replay reaches B garbled, B has spent its NAK and owes no ACK, and A times out for ever. Only a retrain ends it. A 28-step trace shows the same with both directions narrowing at once, where every flit both ways is garbled.
-     - An idle run also rearms the NAK, so a receiver sends at most one NAK per idle run. In cd_rtx the resync run of four idle beats clears the NAK-sent flag, and since every replay starts with six idle beats, every replay can draw one NAK.
+     - An idle run also rearms the NAK, so a receiver sends at most one NAK per idle run. In cd_rtx a run of four idle beats outside every framed window clears the NAK-sent flag, and since every replay starts with six idle beats, every replay can draw one NAK.
      - ``width_lm_ack_lost``, ``width_cross_ack_lost``, ``nak_spent_replay_garbled``
    * - M-2
      - Where does the idle run go when a NAK control flit leaves between a replay trigger and the replay? This was decided while writing the link model, not found by a run.
@@ -123,7 +123,7 @@ Each rule in this table belongs in the Retry section of the interface specificat
    * - M-5
      - ``retry_nak_cross`` with control flits dropped while framing is lost deadlocks in 10 steps. Each end sends one data flit, both are garbled, each end sends a NAK, and each NAK reaches a receiver that is discarding after its own error. After the idle runs nothing is owed and nothing is open to NAK, so only the replay timer could restart either side.
      - A receiver that is discarding still applies the ACK, credits and NAK of a control flit with good CRC fields. Data flits stay dropped.
-     - ``cd_rtx.loop_errors``, and ``nak_cross``, whose stimulus does not yet reach the case
+     - ``cd_rtx.loop_errors``, ``nak_cross``
 
 The directed tests named here are described in ``dv/tests/cases/model_cases.txt``.
 

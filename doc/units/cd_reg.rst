@@ -88,4 +88,4 @@ A REG_RD or REG_WR from the partner waits in a one-entry slot and is executed th
 Verification
 ------------
 
-The unit testbench (``dv/unit/cd_reg``) builds the register table from the interface specification and checks: every reset value, PSLVERR and zero data on 21 unmapped or unaligned addresses, 60 random writes with random strobes against a model, the configuration outputs on ``lclk`` and ``aclk`` against that model, TRAIN, RETRAIN and DISABLE, every counter after 1,000 to 3,000 cycles of random event pulses counted by the testbench, W1C with and without the byte strobe, CD_ERR_LOG and ``irq``, the status registers, remote access both ways, and a reset of each domain alone with an access in the first cycle after it. The residency counters are checked against a window, because the read itself takes cycles.
+The unit testbench (``dv/unit/cd_reg``, case ``regs``) builds the register table from the interface specification and checks: every reset value, PSLVERR and zero data on 21 unmapped or unaligned addresses, 60 random writes with random strobes against a model, the configuration outputs on ``lclk`` and ``aclk`` against that model, TRAIN, RETRAIN and DISABLE, every counter after 1,000 to 3,000 cycles of random event pulses counted by the testbench, W1C with and without the byte strobe, CD_ERR_LOG and ``irq``, the status registers, remote access both ways, and a reset of each domain alone with an access in the first cycle after it. The residency counters are checked against a window, because the read itself takes cycles.

@@ -124,4 +124,4 @@ Port                      Dir  Use
 ``rtx_trn_wlm_done``      in   a cumulative ACK covers our LM flit and the wire is at the new width
 ========================  ===  ======================================================================
 
-No unit test drives a width change through cd_trn yet. The existing cd_lan two-die cases run with ``pwr_trn_width`` at x16, where nothing changes.
+The cd_lan case ``width`` drives the receive half through cd_trn. Die B's cd_trn takes each width LM on ``upk_trn_wlm_*`` with the current epoch and must move ``trn_lan_rx_width`` to the new width. The transmit half has no unit test. ``pwr_trn_width`` stays at x16 in every cd_lan case, and the bench forces die A's run width and beat tag itself, so the policy request, the LM slot and the wait for ``rtx_trn_wlm_done`` run only in the top-level width tests.
