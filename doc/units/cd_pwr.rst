@@ -161,6 +161,6 @@ wpol           a separate cd_pwr with a load model, a width model in place of cd
                reference model of the policy in percent (see below)
 =============  ===================================================================================
 
-The ``wpol`` case (``tb_cd_pwr_wpol.sv``) drives flit events at fixed rates and checks, in order: no change while WPOL_EN is clear, x8 at 20 percent, x4 at 8 percent carried by the receive side, no change at 15 percent while at x4 (hysteresis), x16 at 66 percent, no narrowing in busy windows without data or in idle time, x16 on backlog, no narrowing by short bursts between idle times, x4 for light bursts whose gaps are shorter than the idle time, a return to x16 after an idle time with STANDBY off, and a narrowed idle transmitter that returns to x16 before it enters STANDBY. Thirty rounds with random windows, thresholds and loads follow. In every cycle the policy output must equal the reference model within the evaluation latency. Seeds 1 and 2 pass.
+The ``wpol`` case (``tb_cd_pwr_wpol.sv``) drives flit events at fixed rates and checks, in order: no change while WPOL_EN is clear, x8 at 20 percent, x4 at 8 percent carried by the receive side, no change at 15 percent while at x4 (hysteresis), x16 at 66 percent, no narrowing in busy windows without data or in idle time, x16 on backlog, no narrowing by short bursts between idle times, x4 for light bursts whose gaps are shorter than the idle time, a return to x16 after an idle time with STANDBY off, and a narrowed idle transmitter that returns to x16 before it enters STANDBY. Thirty rounds with random windows, thresholds and loads follow. In every cycle the policy output must equal the reference model within the evaluation latency. Seeds 1 and 2 pass in ``make test TEST=cd_pwr.wpol``.
 
 The bound checker (``cd_pwr_chk``) asserts that the policy asks for x16 while disabled and after ``stby_due``, and the Q-Channel rules (never accept and deny together, accept only with the link domain asleep, and the order of QREQn, QACCEPTn and QDENY that ``dv/formal/cd_pwr_qch.sby`` proves), that an unpowered link domain is held in reset with P3 requested, the order of the link-domain entry steps, the STANDBY rules above and the sideband handshake, and covers accept, deny, OFF, QACTIVE while asleep and each message sent. The unit testbench exercises the cd_trn changes for SLEEP only through its link-state model. The top-level Q-Channel, wake and reset tests run cd_pwr with the real cd_trn and cd_lan.

@@ -154,7 +154,7 @@ These points are not fixed by the interface specification, and the unit relies o
 Verification
 ------------
 
-The unit testbench (``dv/unit/cd_rtx``) has ten cases.
+The unit testbench (``dv/unit/cd_rtx``) has ten cases. Every figure and seed result below comes from ``make test TEST=cd_rtx.<case> SEED=<seed> COVERAGE=0``.
 
 ``crc`` drives ``cd_rtx_crc`` alone with random flits (random, all zero, all one, single bit and half-zero patterns), random stalls, bubbles and resets, and compares every CRC field with zlib's ``crc32`` through DPI-C, the second one started from the first.
 
