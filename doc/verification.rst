@@ -148,8 +148,8 @@ Targets come from the requirements. A test that measures a target prints a ``RES
      - all complete
      - pass
    * - stream_pause
-     - The source stops after five beats of a packet, and the five beats must arrive while it waits
-     - arrive within the flush time
+     - The source stops for 4,000 cycles after five beats of a packet, and the five beats must arrive while it waits. The flush time (``CD_CRD_CFG.ST_FLUSH``) is printed but not compared
+     - arrive within 1,000 cycles of the fifth beat
      - pass
    * - ack_only
      - One-way stream, so the return direction carries ACK-only control flits
