@@ -10,6 +10,8 @@ Test list
 
 ``dv/tests/list.txt`` holds one row per run: kind (``unit`` or ``top``), name, seed, plusargs and the expected outcome, ``pass`` or ``known-fail``. A unit row is named ``<unit>.<case>`` and runs the binary of ``dv/unit/<unit>`` with ``+TEST=<case>``. ``make test`` builds every binary once, several at a time, and then runs the rows in parallel, one per core. A row fails when its run exits with an error, prints an ``ERROR`` or ``TEST FAILED`` line, prints no ``TEST PASSED`` line, crashes or runs past its time limit (600 s, ``TIMEOUT``), or when its binary did not build. A failing known-fail row does not fail ``make test``, and one that passes is reported as fixed. ``scripts/run_tests.py --stop-on-fail`` skips the runs not yet started once a run has failed its checks and reports them as ``SKIP``. ``make mutants`` uses it (see Planted faults).
 
+``make test TEST=<name>`` runs every row of that test. With ``SEED`` as well it runs only the first row of the test, with the seed replaced and that row's plusargs kept. ``FER``, ``LOAD`` and ``FAIL_LANE`` are added behind the row's plusargs, and the testbench takes the first value it finds, so they cannot override a plusarg the row already sets. For example, ``make test TEST=pm_residency SEED=2 LOAD=1`` still runs at 5 percent load, because the first ``pm_residency`` row sets ``+LOAD=5``, while ``make test TEST=wr_throughput SEED=2`` runs without ``+WPOL``. A test that is not in the list runs once, at seed 1 unless ``SEED`` is given, with only the plusargs of the make line.
+
 Bring-up
 --------
 
@@ -146,8 +148,8 @@ Targets come from the requirements. A test that measures a target prints a ``RES
      - all complete
      - pass
    * - stream_pause
-     - The source stops after five beats of a packet, and the five beats must arrive while it waits
-     - arrive within the flush time
+     - The source stops for 4,000 cycles after five beats of a packet, and the five beats must arrive while it waits. The flush time (``CD_CRD_CFG.ST_FLUSH``) is printed but not compared
+     - arrive within 1,000 cycles of the fifth beat
      - pass
    * - ack_only
      - One-way stream, so the return direction carries ACK-only control flits
@@ -514,17 +516,17 @@ nak_cross first ran with AXI and stream traffic, whose idle runs of four beats e
 
 The plusargs ``+WPOL`` (set CD_LINK_CFG.WPOL_EN in tests that train with the default configuration) and ``+CASE`` (run one model case) belong to these tests. Every row was run once with the seeds and plusargs of ``dv/tests/list.txt``, and the results above are from those runs. The figures of the requirements come out as follows.
 
-======================================  ========  ==============================
-Figure                                  Target    Measured
-======================================  ========  ==============================
-x16 stream payload, both ways           90 %      91.0 % each way
-1 KiB write payload                     88 %      90.1 % (policy off and on)
-AR latency beyond the lane delay        24        21 (policy off and on)
-goodput at FER 1e-3                     90 %      98.2 %
-64-byte reads, 130-cycle round trip     85 %      83.4 %
-x16 raw flit payload, both ways         85 %      88.2 % each way
-credit loop, idle x16                   64        28 cycles worst
-======================================  ========  ==============================
+======================================  ========  ==========================  ==============================================
+Figure                                  Target    Measured                    Make target
+======================================  ========  ==========================  ==============================================
+x16 stream payload, both ways           90 %      91.0 % each way             ``make test TEST=pair_stream_x16 SEED=11``
+1 KiB write payload                     88 %      90.1 % (policy off and on)  the ``wr_throughput`` rows of ``make test``
+AR latency beyond the lane delay        24        21 (policy off and on)      the ``ar_latency`` rows of ``make test``
+goodput at FER 1e-3                     90 %      98.5 %                      ``make test TEST=retry_fer SEED=4 FER=1e-3``
+64-byte reads, 130-cycle round trip     85 %      83.4 %                      ``make test TEST=rd_throughput SEED=1``
+x16 raw flit payload, both ways         85 %      88.2 % each way             ``make test TEST=raw_throughput SEED=1``
+credit loop, idle x16                   64        28 cycles worst             ``make test TEST=credit_loop SEED=1``
+======================================  ========  ==========================  ==============================================
 
 Unit testbenches
 ----------------
