@@ -15,9 +15,9 @@ Cordierite-D2D is a die-to-die adapter for a 16-lane chiplet link with two repai
 
 These work in the top-level tests named after them (two dies through lane models, with every unit's bound checker active):
 
-- training over the sideband at x16, x8 and x4, with lane reversal, four words of skew and a dead lane (`bringup_x16`, `bringup_x8`, `bringup_x4`, `bringup_rev_skew_dead`), reaching ACTIVE in about 12,700 link cycles;
+- training over the sideband at x16, x8 and x4, with lane reversal, four words of skew and a dead lane (`bringup_x16`, `bringup_x8`, `bringup_x4`, `bringup_rev_skew_dead`);
 - AXI4 reads and writes end to end with AXI4-Stream packets and raw flits in the same run (`axi_basic`, `random_mixed` seeds 1 to 8, with and without the width policy, every side field compared), exclusive accesses passed through to the far memory or answered by cd_axm, across a retrain and a link loss (`axi_exclusive_pass`, `axi_exclusive_xmon`), 1 KiB write bursts at line rate (`wr_throughput`), RREADY or BREADY held low without blocking the other response (`rready_block`, `bready_block`);
-- 4 KiB stream packets both ways at 91 percent of line rate (`pair_stream_x16`), stream segments that close on an idle timeout (`stream_pause`), 256-byte raw flits both ways at 88.2 percent (`raw_throughput`), lent stream credits kept through a reclaim for another class while the stream runs (`reclaim_streaming`), every class starved on an empty pool and served after a reclaim (`reclaim_classes`), and ACKs, credits and loans on time while a source stalls inside a message (`source_stall`);
+- 4 KiB stream packets both ways (`pair_stream_x16`), stream segments that close on an idle timeout (`stream_pause`), 256-byte raw flits both ways (`raw_throughput`), lent stream credits kept through a reclaim for another class while the stream runs (`reclaim_streaming`), every class starved on an empty pool and served after a reclaim (`reclaim_classes`), and ACKs, credits and loans on time while a source stalls inside a message (`source_stall`);
 - CRC-32 on both flit halves checked against zlib on every transmitted flit, go-back-N replay with NAK, replay timer and sequence wrap (`retry_fer` at 1e-3 and 1e-2, `seq_wrap_replay`, `retry_sparse`, `nak_standby`), framing after a zeroed type byte or a false flit start, and crossing NAKs (`frame_slip`, `frame_false_start`, `nak_cross`), a retrain after eight judged CRC errors in a row or eight timeouts without progress, with nothing lost (`retry_burst`, `retry_ack_loss`), ACK-only control flits (`ack_only`), recovery from a lost credit update (`credit_update_lost`);
 - lane repair under traffic: a lane that dies is found by the retrain and replaced by a spare at x16 (`lane_repair` with lanes 6, 0 and 15), a second failure takes the second spare and a third falls back to x8 (`lane_repair_multi`);
 - run-time width change by drain and resume, both directions on their own and together, a replay that crosses the width LM, a lane failing in the middle of a change, and the width policy narrowing to x8 and x4 under light load, and every pair of widths in each direction (`width_cross`, `width_both`, `width_replay_lm`, `width_fail`, `width_policy`, `width_pairs`);
@@ -85,9 +85,9 @@ Unless a row says otherwise, the figures come from one `.ci/run` of the whole li
 | ACK, credit and starved-flag answer delays while a source stalls inside a message | none | ACK 44 cycles, ST credit 33, answer 13, loan 13 cycles after the first starved flag, no timeout or replay (seeds 1 and 2) | the `source_stall` rows of `make test` |
 | goodput at a flit error rate of 1e-3 | 90 % of error-free | 98.5 %, 6 replays each way | `make test TEST=retry_fer SEED=4 FER=1e-3` |
 | goodput at a flit error rate of 1e-2 | none | 79.7 to 84.2 % over seeds 1 to 6, no retrain | the `retry_fer` rows with `+FER=1e-2` |
-| cycles in STANDBY or deeper at 5 % load | 80 % | 86.8 % (A), 90.6 % (B) | `make test TEST=pm_residency SEED=2 LOAD=5` |
-| the same at 1 % and 20 % load | none | 96.8 and 97.4 %, 55.1 and 69.9 % | `make test TEST=pm_residency SEED=2 LOAD=1`, `LOAD=20` |
-| exposed STANDBY wake beyond the PHY wake time (single beat, single AR) | 16 cycles | 2 cycles at worst over 8 wakes | `make test TEST=pm_residency SEED=2 LOAD=5` |
+| cycles in STANDBY or deeper at 5 % load | 80 % | 86.8 % (A), 90.6 % (B) | the `pm_residency` row of `make test` with `+LOAD=5` |
+| the same at 1 % and 20 % load | none | 96.8 and 97.4 %, 55.1 and 69.9 % | the `pm_residency` rows of `make test` with `+LOAD=1` and `+LOAD=20` |
+| exposed STANDBY wake beyond the PHY wake time (single beat, single AR) | 16 cycles | 2 cycles at worst over 8 wakes | the `pm_residency` row of `make test` with `+LOAD=5` |
 | width policy | x8 and x4 under light load | x8 at 21.8 % load, x4 at 5.0 %, held at 32.1 % and 12.8 %, back to x16 204 cycles into a backlog | `make test TEST=width_policy SEED=1` |
 | training to ACTIVE | 20,000 cycles | 12,699 cycles | `make test TEST=bringup_x16 SEED=1` |
 | top-level and unit tests | | 195 rows: 193 passed and 2 known-fail (`rd_throughput` seed 1, and `reclaim_classes` seed 1, whose stimulus was fixed afterwards). Since then, run on their own: `reclaim_classes` seeds 1 to 3 pass, and after the Q-Channel queue fix the new `qchan_partner_reset` seeds 1 and 2 and the 20 other Q-Channel, STANDBY and reset rows pass with coverage | `make test` |
