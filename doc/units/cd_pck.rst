@@ -68,7 +68,7 @@ The checker asserts that the LM is taken only into an empty packer, that ``pck_r
 Verification
 ------------
 
-The unit testbench ``dv/unit/cd_pck/tb_cd_pck.sv`` runs cd_pck with cd_crd on the sending die and a second cd_crd as the far receiver's credit keeper. It has four cases, ``all``, ``join_fair``, ``wrr_order`` and ``crd_first_update``. A far receiver model parses every flit from the header formats of the specification, checks each class's messages against the queue of messages its source was given (whole, once and in order), checks the B slots in order, checks that slot 15 is zero and that nothing follows an opcode of zero, and checks that every slot arrives within the cumulative grant that the sender had seen. It also counts the rows each class starts at the far side, as cd_upk's parser does, and reports a slot that starts a row when that count has reached the far cd_crd's ``crd_upk_limit``, which cd_upk would drop as an arrival beyond the grant. It also checks that rows owed by the far cd_crd go out in a header within ``cfg_ack_coalesce`` cycles plus the model's flit gap. Consumers free rows at random rates, and headers cross between the dies with a fixed delay of 16 cycles. The source models pack every message densely, and behind a last beat of WR, RSP, ST or RAW they offer the first beat of the next queued message 80 percent of the time. They drive ``busy`` as a builder-fed source does: high from the first staged beat until the last beat is taken and through the staging gap between two messages, and low in the idle gaps that a third of the pauses between messages are. The ``all`` case counts the first beats that joined a last beat and the cycles in which a short flit waited for a class under way, and fails if either is zero. The checker asserts that no flit waits more than three cycles. The case runs a stream phase, random traffic with backpressure, a phase with slow consumers that forces lending and reclaim, a link initialisation in mid-traffic and a reset in mid-traffic, in both cases with sources offering beats in the first cycle afterwards.
+The unit testbench ``dv/unit/cd_pck/tb_cd_pck.sv`` runs cd_pck with cd_crd on the sending die and a second cd_crd as the far receiver's credit keeper. It has five cases, ``all``, ``join_fair``, ``wrr_order``, ``crd_first_update`` and ``crd_poll``. A far receiver model parses every flit from the header formats of the specification, checks each class's messages against the queue of messages its source was given (whole, once and in order), checks the B slots in order, checks that slot 15 is zero and that nothing follows an opcode of zero, and checks that every slot arrives within the cumulative grant that the sender had seen. It also counts the rows each class starts at the far side, as cd_upk's parser does, and reports a slot that starts a row when that count has reached the far cd_crd's ``crd_upk_limit``, which cd_upk would drop as an arrival beyond the grant. It also checks that rows owed by the far cd_crd go out in a header within ``cfg_ack_coalesce`` cycles plus the model's flit gap. Consumers free rows at random rates, and headers cross between the dies with a fixed delay of 16 cycles. The source models pack every message densely, and behind a last beat of WR, RSP, ST or RAW they offer the first beat of the next queued message 80 percent of the time. They drive ``busy`` as a builder-fed source does: high from the first staged beat until the last beat is taken and through the staging gap between two messages, and low in the idle gaps that a third of the pauses between messages are. The ``all`` case counts the first beats that joined a last beat and the cycles in which a short flit waited for a class under way, and fails if either is zero. The checker asserts that no flit waits more than three cycles. The case runs a stream phase, random traffic with backpressure, a phase with slow consumers that forces lending and reclaim, a link initialisation in mid-traffic and a reset in mid-traffic, in both cases with sources offering beats in the first cycle afterwards.
 
 The ``all`` case was run with seeds 1 to 12 (the binary of the command below with ``+SEED=n``), and each printed ``TEST PASSED``. Seed 1 gave these figures.
 
@@ -96,5 +96,7 @@ The case ``join_fair`` checks the round robin at a join. WR has a weight of two 
 The case ``wrr_order`` checks the order of the weighted round robin. WR (weight 3) and ST (weight 2) keep long queues of short messages, each first beat joined to the last beat before it, with rows to spare for both, and every run of messages that one class starts in a row must be exactly its weight long. The first two runs are not judged, because a header offered for the first time has no length fit yet, and the case fails unless 40 runs are seen.
 
 The case ``crd_first_update`` checks the first credit update after a link initialisation. Every dedicated allocation is set below a largest message (RD 0, WR 18, RSP 16, ST 18 and RAW 4 rows), so the first grant of each receiver is a small update. Between reset and the first link initialisation both cd_crd instances must stay idle and owe nothing, and after each of three link initialisations an update must become owed within 100 cycles, but not before ``cfg_ack_coalesce`` cycles (8 in the bench) have passed.
+
+The case ``crd_poll`` checks the poll timer of a starved sender. ST has two dedicated rows and the far die sends nothing of its own, so once the first grants have crossed, neither cd_crd owes anything. The bench then offers one ST message of 65 slots, which starves, and only the near die's poll timer can carry the starved flag to the far die. A control flit must become owed within four cycles of ``cfg_crd_poll`` (64 in the bench) after the starved flag rises, and the message must arrive within 4,000 cycles on the rows the far die lends. This is done after each of three link initialisations. Seed 1 sees the flit owed 65 cycles after the flag in every round.
 
 ``make synth UNIT=cd_pck`` gives 39,012 cells and a worst setup slack of 334.0 ps at 480 MHz at the slow corner. The worst path runs from ``trn_link_init`` to ``pck_axs_rd_ready`` (10 cells), between the input and output port delays. The charge register keeps the round robin off ``pck_crd_use_slots``, where the path had failed by 85 ps once the round robin also selected a 512-bit first beat.

@@ -89,3 +89,5 @@ Verification
 ------------
 
 The unit testbench (``dv/unit/cd_reg``) builds the register table from the interface specification and checks: every reset value, PSLVERR and zero data on 21 unmapped or unaligned addresses, 60 random writes with random strobes against a model, the configuration outputs on ``lclk`` and ``aclk`` against that model, TRAIN, RETRAIN and DISABLE, every counter after 1,000 to 3,000 cycles of random event pulses counted by the testbench, W1C with and without the byte strobe, CD_ERR_LOG and ``irq``, the status registers, remote access both ways, and a reset of each domain alone with an access in the first cycle after it. The residency counters are checked against a window, because the read itself takes cycles.
+
+A second case, ``link_down``, keeps the link domain out of reset and moves the link state from ACTIVE to RETRAIN, SLEEP, DOWN, TRAIN and WAIT_PLL in turn. CD_ERR_STS must read 0x04 with CD_ERR_LOG 2 after the last three and zero after the first two, because only a retrain or SLEEP leaves ACTIVE without a link loss. In the ``regs`` case LINK_DOWN is only raised by a reset of the link domain, which sets the bit on the ``aclk`` side as well.

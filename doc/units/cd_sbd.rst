@@ -68,6 +68,6 @@ The aclk side of both cd_trn FIFOs is held in reset while ``lnk_in_reset`` is hi
 Verification
 ------------
 
-The unit testbench (``dv/unit/cd_sbd``) connects two cd_sbd back to back with random traffic from all three clients in both directions and random backpressure at every sink. Wire errors flip one data bit or swallow one clock pulse, about once every 3,000 ``aclk`` cycles on each wire. Four resets, of either die and either of both domains or the link domain alone, fall in the middle of traffic. Every message carries a stream number and a serial, and the testbench checks that each stream is delivered in order with no repeat or gap. Within 30,000 cycles of a reset a gap or one repeat of the last message is allowed, because a reset loses what the reset die held. It also checks that every partner reset produces a LINK_DOWN at cd_trn, that ``sbd_up`` rises after every auxiliary reset and that all messages arrive by the end. It decodes every frame on the transmit wires and requires ``sbd_pwr_req_start`` to pulse exactly three ``aclk`` cycles before the first clock edge of each PWR_REQ frame, retries included, and at no other time. Seed 1 sees 35 and 34 PWR_REQ frames on the two sides.
+The unit testbench (``dv/unit/cd_sbd``) connects two cd_sbd back to back with random traffic from all three clients in both directions and random backpressure at every sink. Wire errors flip one data bit or swallow one clock pulse, about once every 3,000 ``aclk`` cycles on each wire. Four resets, of either die and either of both domains or the link domain alone, fall in the middle of traffic. Every message carries a stream number and a serial, and the testbench checks that each stream is delivered in order with no repeat or gap. Within 30,000 cycles of a reset a gap or one repeat of the last message is allowed, because a reset loses what the reset die held. It also checks that every partner reset produces a LINK_DOWN at cd_trn, that ``sbd_up`` rises after every auxiliary reset and that all messages arrive by the end. It decodes every frame on the transmit wires and requires ``sbd_pwr_req_start`` to pulse exactly three ``aclk`` cycles before the first clock edge of each PWR_REQ frame, retries included, and at no other time. Seed 1 sees 35 and 34 PWR_REQ frames on the two sides. Every decoded frame is also divided by x^8 + x^2 + x + 1 and must leave no remainder. Both ends of the bench share ``cd_sbd_crc``, so without this check a wrong polynomial would pass.
 
 The bound checker ``cd_sbd_chk.sv`` keeps a reference of the frame sequence (our RESET acknowledged, the outstanding frame and its sequence bit, the bit of the next new frame) and asserts that RESET goes first with bit 0, that every later data frame is the outstanding one with the reference bit, and that a retry repeats the bit of the transmission before it unless the partner's RESET came in between. ``dv/formal/cd_sbd.sby`` proves the same properties (doc/formal.rst).

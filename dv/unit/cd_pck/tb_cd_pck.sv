@@ -1186,6 +1186,67 @@ module tb_cd_pck;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Poll of a starved sender. ST has two dedicated rows and the far die sends
+  // no traffic of its own, so once the near credits are settled nothing is
+  // owed either way. A 65-slot ST message then starves, and only the near
+  // poll timer can carry the starved flag across: a control flit must be owed
+  // about cfg_crd_poll cycles after the flag rises, and the far die's loan
+  // must then let the message through.
+
+  localparam int POLL_SLACK = 4;
+  bit poll_on;
+  longint poll_starved_at;
+  longint poll_owed_at;
+
+  always @(posedge clk) begin
+    if (poll_on) begin
+      if (poll_starved_at < 0 && pck_starved[C_ST]) poll_starved_at = cycle;
+      if (poll_starved_at >= 0 && poll_owed_at < 0 && near_owed) poll_owed_at = cycle;
+    end
+  end
+
+  task automatic phase_crd_poll(input int rounds);
+    longint delay;
+    mode_full_len = 1;
+    gap_max = 0;
+    ready_rate = 100;
+    reverse_rate = 0;
+    for (int c = 0; c < NC; c++) read_rate[c] = 100;
+    for (int r = 0; r < rounds; r++) begin
+      if (r > 0) link_start();
+      repeat (200) @(posedge clk);
+      if (near_owed || far_owed) begin
+        $display("ERROR cycle %0d: crd_poll: update owed before ST starves", cycle);
+        errors++;
+      end
+      poll_starved_at = -1;
+      poll_owed_at = -1;
+      poll_on = 1;
+      queue_msg(C_ST);
+      wait_done("crd_poll", 4000);
+      poll_on = 0;
+      delay = poll_owed_at - poll_starved_at;
+      if (poll_starved_at < 0) begin
+        $display("ERROR crd_poll: ST never starved with %0d dedicated rows",
+                 cfg_crd_alloc[C_ST*8+:8]);
+        errors++;
+      end else if (poll_owed_at < 0) begin
+        $display("ERROR crd_poll: no control flit owed for the starved ST class");
+        errors++;
+      end else if (delay < longint'(cfg_crd_poll) - POLL_SLACK ||
+                   delay > longint'(cfg_crd_poll) + POLL_SLACK) begin
+        $display("ERROR crd_poll: control flit owed %0d cycles after ST starved, poll time %0d",
+                 delay, cfg_crd_poll);
+        errors++;
+      end else begin
+        $display("crd_poll: control flit owed %0d cycles after ST starved, poll time %0d", delay,
+                 cfg_crd_poll);
+      end
+    end
+    mode_full_len = 0;
+  endtask
+
   string test_name;
 
   initial begin
@@ -1194,7 +1255,7 @@ module tb_cd_pck;
     void'($urandom(seed));
     $display("tb_cd_pck: test %s seed %0d", test_name, seed);
     if (test_name != "all" && test_name != "join_fair" && test_name != "wrr_order" &&
-        test_name != "crd_first_update") begin
+        test_name != "crd_first_update" && test_name != "crd_poll") begin
       $display("TEST FAILED: no case %s", test_name);
       $finish;
     end
@@ -1207,6 +1268,7 @@ module tb_cd_pck;
     fair_worst = 0;
     order_on = 0;
     first_on = 0;
+    poll_on = 0;
     cfg_wrr = '0;
     for (int c = 0; c < NC; c++) cfg_wrr[c*4+:4] = 4'(1 + $urandom % 4);
     cfg_crd_alloc = {8'd5, 8'd19, 8'd17, 8'd19, 8'd1};
@@ -1221,6 +1283,9 @@ module tb_cd_pck;
     end
     if (test_name == "crd_first_update") begin
       cfg_crd_alloc = {8'd4, 8'd18, 8'd16, 8'd18, 8'd0};
+    end
+    if (test_name == "crd_poll") begin
+      cfg_crd_alloc[C_ST*8+:8] = 8'd2;
     end
     cfg_pool_cap = 8'd96;
     cfg_crd_poll = 16'd64;
@@ -1267,13 +1332,15 @@ module tb_cd_pck;
       phase_wrr_order(40);
     end else if (test_name == "crd_first_update") begin
       phase_crd_first(3);
+    end else if (test_name == "crd_poll") begin
+      phase_crd_poll(3);
     end else begin
       run_all();
     end
 
     repeat (50) @(posedge clk);
     $display("joined first beats: %0d", joins);
-    if (joins == 0 && test_name != "crd_first_update") begin
+    if (joins == 0 && test_name != "crd_first_update" && test_name != "crd_poll") begin
       $display("ERROR: no first beat joined a last beat");
       errors++;
     end

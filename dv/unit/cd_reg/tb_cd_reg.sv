@@ -636,6 +636,25 @@ module tb_cd_reg;
     end
   endtask
 
+  // LINK_DOWN from the link state alone, with the link domain out of reset.
+  // Leaving ACTIVE for RETRAIN or SLEEP is no error, any other state is.
+  task automatic check_link_down();
+    logic [2:0] next_states[$] = '{3'd4, 3'd5, 3'd0, 3'd2, 3'd1};
+    foreach (next_states[i]) begin
+      bit is_error = !(next_states[i] inside {3'd4, 3'd5});
+      @(posedge lclk);
+      trn_reg_lstate <= 3'd3;
+      repeat (12) @(posedge aclk);
+      @(posedge lclk);
+      trn_reg_lstate <= next_states[i];
+      repeat (12) @(posedge aclk);
+      expect_read(12'h040, is_error ? 32'h04 : 32'h00,
+                  $sformatf("error status after ACTIVE to state %0d", next_states[i]));
+      if (is_error) expect_read(12'h048, 32'd2, "log of LINK_DOWN");
+      apb_write(12'h040, 32'hFF);
+    end
+  endtask
+
   // Remote accesses: our CD_RMT_CTRL out, the partner's requests in
   task automatic sbd_send(logic [MSG_W-1:0] msg);
     int waited = 0;
@@ -761,6 +780,14 @@ module tb_cd_reg;
     wait (lnk_in_reset == 1'b0);
     train_pulses   = 0;
     retrain_pulses = 0;
+
+    if (test_name == "link_down") begin
+      check_link_down();
+      $display("checks %0d, errors %0d", checks, errors);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
 
     // Reset values, holes, writes with strobes
     check_all("reset value");

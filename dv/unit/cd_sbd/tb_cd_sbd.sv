@@ -36,6 +36,7 @@ module tb_cd_sbd;
   logic [1:0] req_start;
   int req_frames[2];
   int req_pulses[2];
+  int crc_frames[2];
 
   // Test state
   int seed = 1;
@@ -184,6 +185,12 @@ module tb_cd_sbd;
           wire_count++;
           if (wire_count == 64) begin
             wire_count = 0;
+            crc_frames[side]++;
+            if (frame_remainder(wire_bits) != 8'h00) begin
+              $display("ERROR side %0d: frame %h from cycle %0d fails the CRC-8 check", side,
+                       wire_bits, first_edge);
+              errors++;
+            end
             if (wire_bits[63:58] == OP_PWR_REQ) begin
               req_frames[side]++;
               if (pulse_cycle < 0 || first_edge - pulse_cycle != START_LEAD) begin
@@ -302,6 +309,19 @@ module tb_cd_sbd;
     end
   end
 
+  // A frame with its CRC-8 appended divides by x^8 + x^2 + x + 1 without
+  // remainder, because the CRC starts from 0. Long division here rather than
+  // the shift register of cd_sbd_crc, so that a wrong polynomial shared by both
+  // ends cannot pass.
+  function automatic logic [7:0] frame_remainder(logic [63:0] frame);
+    logic [8:0] rest = '0;
+    for (int i = 63; i >= 0; i--) begin
+      rest = {rest[7:0], frame[i]};
+      if (rest[8]) rest ^= 9'h107;
+    end
+    return rest[7:0];
+  endfunction
+
   // Deliveries on side `side` come from stream (1 - side) * 3 + client
   task automatic check_delivery(int client, int side, logic [MSG_W-1:0] msg);
     int stream = (1 - side) * CLIENTS + client;
@@ -398,6 +418,7 @@ module tb_cd_sbd;
       ld_seen[side] = 0;
       req_frames[side] = 0;
       req_pulses[side] = 0;
+      crc_frames[side] = 0;
       wire_err_count[side] = 0;
       err_pulses[side] = 0;
       for (int client = 0; client < CLIENTS; client++) src_serial[side][client] = 1;
@@ -470,6 +491,12 @@ module tb_cd_sbd;
                req_frames[side], req_pulses[side]);
       if (req_frames[side] == 0 || req_pulses[side] != req_frames[side]) begin
         $display("ERROR side %0d: PWR_REQ frames and start pulses differ", side);
+        errors++;
+      end
+      $display("side %0d: %0d frames on the wire checked against the CRC-8", side,
+               crc_frames[side]);
+      if (crc_frames[side] == 0) begin
+        $display("ERROR side %0d: no frame decoded from the transmit wires", side);
         errors++;
       end
     end
