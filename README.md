@@ -39,7 +39,7 @@ make test TEST=pm_residency SEED=2 LOAD=5
 make test TEST=lane_repair SEED=9 FAIL_LANE=6
 make model       # Murphi models of the retry protocol (apt package rumur)
 make formal      # SymbiYosys proofs
-make mutants     # the 76 planted faults (deliberate test bugs) of dv/mutants/table.tsv, each on a copy
+make mutants     # the 88 planted faults (deliberate test bugs) of dv/mutants/table.tsv, each on a copy
 make coverage    # line, branch and cover-point figures of the last make test
 make synth UNIT=cd_pck    # ASAP7 synthesis and timing of one unit (cd_top without UNIT)
 make pnr UNIT=cd_pwr      # layout of one unit
