@@ -540,7 +540,7 @@ common     fifo, async_fifo, ram, sync                            the wrappers o
                                                                   cycle models, the RAM also with ``+RAM_SCRAMBLE``
 cd_upk     random                                                 cd_upk fed by a packer model, every message checked per
                                                                   class
-cd_pck     all, join_fair, wrr_order, crd_first_update            cd_pck with a cd_crd on each side and a far receiver model
+cd_pck     all, join_fair, wrr_order, crd_first_update, crd_poll  cd_pck with a cd_crd on each side and a far receiver model
 cd_stm     port_hold, random                                      cd_stm_tx with the shared stager and message builder
 cd_lan     x16, dead, nospare, x8, x4, retrain, reset, standby,   two dies of cd_lan and cd_trn through lane models
            standby_eidle, width
@@ -551,7 +551,7 @@ cd_axs     loopback, idlist, xmon, loss_full, stream              cd_axs against
                                                                   looped back to itself
 cd_sbd     random, clean                                          two cd_sbd back to back, with wire errors and resets in
                                                                   random
-cd_reg     regs                                                   the register map, crossings, counters and remote access
+cd_reg     regs, link_down                                        the register map, crossings, counters and remote access
 cd_pwr     standby, sleep, off, deny, timeout, work,              two cd_pwr through a sideband model, driven through their
            wake_remote, wake_both, random, wpol, qaccept_time     Q-Channels
 =========  =====================================================  ==========================================================
@@ -560,6 +560,8 @@ The newer cases each close a gap that a planted fault or a design change showed.
 
 - ``cd_pck.wrr_order`` gives WR a weight of 3 and ST a weight of 2, keeps long queues of short messages on both with every first beat joined to the last beat before it, and fails when a run of messages from one class differs from its weight (after the first two runs). It fails unless 40 runs are seen.
 - ``cd_pck.crd_first_update`` sets every dedicated allocation below a largest message. Both cd_crd instances must owe nothing between reset and the first link initialisation, and after each of three link initialisations the first update must be owed within 100 cycles but not within the coalescing time.
+- ``cd_pck.crd_poll`` starves the ST class (two dedicated rows) with a silent partner. A control flit must be owed within four cycles of the configured poll time (64 cycles), and the message must then go out on borrowed rows, after each of three link initialisations.
+- ``cd_reg.link_down`` moves the link state from ACTIVE to each other state with the link domain out of reset and checks the LINK_DOWN error bit and its log entry (doc/units/cd_reg.rst).
 - ``cd_rtx.loop_events`` is ``loop_errors`` with two more checks: a CRC error after an accepted flit must be answered by a NAK within 1,000 cycles unless the link goes down or a NAK for a gap has gone out since, and corrupted flits must raise the CRC error event.
 - ``cd_rtx.loop_width_lanes`` is ``loop_width`` with 50 to 400 cycles between width changes. In both, a beat that goes out wider than a change already reported done is an error.
 - ``cd_rtx.loop_nak_rearm`` damages one data flit at a time at x16 on an otherwise clean channel, and in every other episode drops the link in the cycle the CRC error is reported and makes a false flit start after it. A receiver armed by an accepted flit or by a retrain must send a NAK within 19 cycles of its next CRC error.
