@@ -151,6 +151,9 @@ module cd_pwr_qch #(
       (qch_state == ST_EXIT);
   wire qch_exit_now = qch_initiator ? ~qch_req : qch_wake_rx;
   wire qch_tx_delivered = ~tx_push & ~tx_valid & ~tx_pending;
+  // Our PWR_REQ needs own_send_ok too, so it can never overtake an owed
+  // PWR_ABORT in ST_CLOSE
+  wire qch_abort_go = qch_abort_owed & own_send_ok;
 
   // Link loss: the partner's RESET (rx_lost[1]), its LINK_DOWN (rx_lost[0]) or
   // a reset of our own link domain. In OFF both link domains are held in
@@ -261,7 +264,7 @@ module cd_pwr_qch #(
             qch_timer       <= 16'd0;
             qch_req_on_wire <= 1'b0;
             qch_state       <= ST_CLOSE;
-          end else if (qch_abort_owed && own_send_ok) begin
+          end else if (qch_abort_go) begin
             tx_push        <= 1'b1;
             tx_op          <= CD_SB_PWR_ABORT;
             qch_abort_owed <= 1'b0;
@@ -277,12 +280,10 @@ module cd_pwr_qch #(
             qch_block_q <= 1'b0;
             qch_deny_q  <= 1'b1;
             qch_state   <= ST_RUN;
-          end else if (qch_abort_owed) begin
-            if (own_send_ok) begin
-              tx_push        <= 1'b1;
-              tx_op          <= CD_SB_PWR_ABORT;
-              qch_abort_owed <= 1'b0;
-            end
+          end else if (qch_abort_go) begin
+            tx_push        <= 1'b1;
+            tx_op          <= CD_SB_PWR_ABORT;
+            qch_abort_owed <= 1'b0;
           end else if (qch_settled && qch_quiet && own_send_ok) begin
             tx_push         <= 1'b1;
             tx_op           <= CD_SB_PWR_REQ;
