@@ -189,6 +189,14 @@ Targets come from the requirements. A test that measures a target prints a ``RES
      - OFF requested at A while a packet waits behind die B's stalled m_axis
      - denied
      - pass
+   * - stream_corners
+     - Both ways at x16. Packets of 1 to 49 beats (every length around the 16-beat segment) with thirteen TKEEP patterns, TUSER new on every beat, from beat 16 or every 17 beats, and TID and TDEST at 0, 1, 127 or 128, 254 and 255. Then three beats of each of the 256 TIDs in turn, so that every TID is open at once, 512 one-beat packets back to back, a 64 KiB packet (the specification gives no limit) among 4 KiB packets while both sinks stop for 100 to 1,500 cycles at random, and sources with gaps. ``+ST_FLUSH=0`` runs it with the one-cycle flush, and ``+NULL_BEATS`` adds beats with TKEEP all zero inside a packet, with TLAST and as a packet of their own
+     - every beat reproduced exactly; ``m_axis`` and ``m_flit`` keep valid and payload until the handshake
+     - pass
+   * - stream_raw_link
+     - Width policy on with the reset thresholds, a 512-cycle window and STANDBY off. One-beat packets of 16 TIDs every 48 cycles narrow both directions, and raw flits with interleaved packets of six TIDs widen them again, twice, with a retrain in the middle of the second light phase. A raw source stops for 1,500 cycles after two beats of a flit. Then each class runs while the other's sinks are held on both dies, and both raw sinks stop at random while both raw sources send back to back
+     - two width changes or more each way; no ``m_flit`` beat before its flit is whole at ``s_flit``, and the flits before the pause out within 1,400 cycles; each class delivered while the other is stopped
+     - pass
 
 Cover points
 ~~~~~~~~~~~~

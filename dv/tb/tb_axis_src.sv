@@ -69,6 +69,12 @@ module tb_axis_src (
     beats_queued += beats.size();
   endtask
 
+  // One beat exactly as given
+  function automatic void beat_send(input axis_beat_t beat);
+    beat_queue.push_back(beat);
+    beats_queued++;
+  endfunction
+
   // Packets of several TIDs, beats mixed at random with per-TID order kept
   task automatic stream_send_mixed(input int streams, input int packets, input int max_bytes);
     axis_beat_t per_stream[int][$];

@@ -12,11 +12,14 @@ module tb_flit_src (
   bit enable = 1;
   int valid_gap_pct = 0;
   int zero_byte_pct = 0;
+  int pause_after_beat = -1;
+  int pause_cycles = 0;
 
   int unsigned flits_queued = 0;
   int unsigned beats_sent = 0;
 
   logic [511:0] beat_queue[$];
+  int pause_left = 0;
 
   task automatic flit_send(input int count);
     for (int f = 0; f < count; f++) begin
@@ -49,11 +52,17 @@ module tb_flit_src (
       bit done;
       @(posedge lclk);
       done = valid && ready === 1'b1;
-      if (done) beats_sent++;
+      if (done) begin
+        beats_sent++;
+        if (beats_sent == pause_after_beat) pause_left = pause_cycles;
+      end
       #0.2;
       if (done) void'(beat_queue.pop_front());
       if (!valid || done) begin
-        if (enable && beat_queue.size() > 0 && !chance(valid_gap_pct)) begin
+        if (pause_left > 0) begin
+          pause_left--;
+          valid = 1'b0;
+        end else if (enable && beat_queue.size() > 0 && !chance(valid_gap_pct)) begin
           data  = beat_queue[0];
           valid = 1'b1;
         end else valid = 1'b0;

@@ -1718,6 +1718,8 @@ task automatic run_test(input string name);
     "reclaim_classes": fork test_reclaim_classes(); join
     "width_pairs": fork test_width_pairs(); join
     "source_stall": fork test_source_stall(); join
+    "stream_corners": fork test_stream_corners(); join
+    "stream_raw_link": fork test_stream_raw_link(); join
     default: begin
       bit found;
       run_power_test(name, found);
