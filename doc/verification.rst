@@ -579,6 +579,8 @@ Current results
 
 The whole list (195 rows) was run by ``.ci/run`` on two cores, with coverage and with the units' bound checkers in the top-level testbench, on the tree that has the NAK rearm change and ``source_stall`` but not the later changes to ``reclaim_classes``, the Q-Channel queue or ``qchan_partner_reset``: 193 passed and two known-fail rows failed, ``rd_throughput`` seed 1 (83.4 percent against 85) and ``reclaim_classes`` seed 1 (its RD phase did not reach a reclaim). ``make mutants`` (68 killed, 6 proved equivalent, 2 waived), ``make formal`` (26 passed), ``make coverage`` (no problem), ``make lint`` and ``make elab`` passed in the same run. ``reclaim_classes`` seeds 1 to 3 were run again after its stimulus change and pass. A last ``.ci/run`` on eight cores on the release RTL and tests passed the whole list (197 rows): 196 passed and ``rd_throughput`` seed 1 failed as known, with the same mutant, formal and coverage results (cd_pwr 442 of 463 lines, 95.5 percent, and 147 of 154 branches after the Q-Channel change). The README gives each reason.
 
+The stream and raw flit rows added after that run (``stream_corners`` seeds 1 to 3 and ``stream_raw_link`` seeds 1 and 2) were run on their own, without coverage, and pass in 34 to 39 s each. The design reproduced the beats with TKEEP all zero exactly, as the specification requires, and both directions narrowed and widened at least twice in ``stream_raw_link``. ``pair_stream_x16`` seed 11 (91.0 percent both ways), ``raw_throughput`` seed 1 (88.2 percent both ways) and ``random_mixed`` seed 5 passed on the same build, with the extended stream and raw flit sources.
+
 Several failures seen earlier were the testbench. The AXI manager, the stream sink and the reference models counted handshakes in the first cycles, when the ports still hold random values because the flops have not yet seen a clock in reset, so they start counting in the fourth cycle, as the top-level reset check does. For the same reason the bound checkers are switched on after 24 link cycles. The AXI reference model rejected a far W beat that completes before its AW, which AXI4 allows. The credit_loop test measured from the previous round's message. After a reset of one die's own domain, the stream model ran its resync through a packet that the reset die's source had cut and on into the next packet of that TID. reg_errors disabled the link before its packet was open at B's ``m_axis``. The cases are kept in ``dv/tests/cases/failures.txt``.
 
 Design faults found at the top level and fixed: a borrow between classes in cd_crd's parser limit took a row off the RAW class (random_mixed seeds 1, 3, 4 and 5), a retrain taken as link loss by cd_axs, cd_axm and cd_stm, a PROTO error raised for every dropped beat without taking the link down, cd_lan sending no SYNC at a width switch, a replay that an ACK made skip forward without its idle run, ACKs and NAKs ignored while a receiver discarded, a TRAIN or LINK_DOWN race in cd_trn (reset_link_b), the Q-Channel timeout shorter than an OFF round trip, and a stream flush that waited for a beat held in cd_stm_tx's new input register (cd_axs.loopback seed 1). Binding the checkers at the top level found one stale rule, cd_trn's lane power check, which did not know that a narrowed link powers only the lanes under its width.
