@@ -191,6 +191,14 @@ Targets come from the requirements. A test that measures a target prints a ``RES
      - OFF requested at A while a packet waits behind die B's stalled m_axis
      - denied
      - pass
+   * - stream_corners
+     - Both ways at x16. Packets of 1 to 49 beats (every length around the 16-beat segment) with thirteen TKEEP patterns, TUSER new on every beat, from beat 16 or every 17 beats, and TID and TDEST at 0, 1, 127 or 128, 254 and 255. Then three beats of each of the 256 TIDs in turn, so that every TID is open at once, 512 one-beat packets back to back, a 64 KiB packet (the specification gives no limit) among 4 KiB packets while both sinks stop for 100 to 1,500 cycles at random, and sources with gaps. ``+ST_FLUSH=0`` runs it with the one-cycle flush, and ``+NULL_BEATS`` adds beats with TKEEP all zero inside a packet, with TLAST and as a packet of their own
+     - every beat reproduced exactly; ``m_axis`` and ``m_flit`` keep valid and payload until the handshake
+     - pass
+   * - stream_raw_link
+     - Width policy on with the reset thresholds, a 512-cycle window and STANDBY off. One-beat packets of 16 TIDs every 48 cycles narrow both directions, and raw flits with interleaved packets of six TIDs widen them again, twice, with a retrain in the middle of the second light phase. A raw source stops for 1,500 cycles after two beats of a flit. Then each class runs while the other's sinks are held on both dies, and both raw sinks stop at random while both raw sources send back to back
+     - two width changes or more each way; no ``m_flit`` beat before its flit is whole at ``s_flit``, and the flits before the pause out within 1,400 cycles; each class delivered while the other is stopped
+     - pass
 
 Cover points
 ~~~~~~~~~~~~
@@ -574,6 +582,8 @@ Current results
 ---------------
 
 The whole list (195 rows) was run by ``.ci/run`` on two cores, with coverage and with the units' bound checkers in the top-level testbench, on the tree that has the NAK rearm change and ``source_stall`` but not the later changes to ``reclaim_classes``, the Q-Channel queue or ``qchan_partner_reset``: 193 passed and two known-fail rows failed, ``rd_throughput`` seed 1 (83.4 percent against 85) and ``reclaim_classes`` seed 1 (its RD phase did not reach a reclaim). ``make mutants`` (68 killed, 6 proved equivalent, 2 waived), ``make formal`` (26 passed), ``make coverage`` (no problem), ``make lint`` and ``make elab`` passed in the same run. ``reclaim_classes`` seeds 1 to 3 were run again after its stimulus change and pass. A last ``.ci/run`` on eight cores on the release RTL and tests passed the whole list (197 rows): 196 passed and ``rd_throughput`` seed 1 failed as known, with the same mutant, formal and coverage results (cd_pwr 442 of 463 lines, 95.5 percent, and 147 of 154 branches after the Q-Channel change). The README gives each reason.
+
+The stream and raw flit rows added after that run (``stream_corners`` seeds 1 to 3 and ``stream_raw_link`` seeds 1 and 2) were run on their own, without coverage, and pass in 34 to 39 s each. The design reproduced the beats with TKEEP all zero exactly, as the specification requires, and both directions narrowed and widened at least twice in ``stream_raw_link``. ``pair_stream_x16`` seed 11 (91.0 percent both ways), ``raw_throughput`` seed 1 (88.2 percent both ways) and ``random_mixed`` seed 5 passed on the same build, with the extended stream and raw flit sources.
 
 Several failures seen earlier were the testbench. The AXI manager, the stream sink and the reference models counted handshakes in the first cycles, when the ports still hold random values because the flops have not yet seen a clock in reset, so they start counting in the fourth cycle, as the top-level reset check does. For the same reason the bound checkers are switched on after 24 link cycles. The AXI reference model rejected a far W beat that completes before its AW, which AXI4 allows. The credit_loop test measured from the previous round's message. After a reset of one die's own domain, the stream model ran its resync through a packet that the reset die's source had cut and on into the next packet of that TID. reg_errors disabled the link before its packet was open at B's ``m_axis``. The cases are kept in ``dv/tests/cases/failures.txt``.
 
