@@ -108,8 +108,8 @@ cd_trn    7,898    900         none                     890          ``sbd_trn_m
 cd_sbd    5,210    783         none                     643          ``pwr_sbd_valid`` to ``sbd_pwr_ready`` (4)
 cd_pwr    4,132    572         none                     680          ``lnk_in_reset`` to ``pwr_reg_pstate`` (3)
 cd_reg    13,602   2,078       none                     222          ``psel`` to ``prdata`` (12)
-cd_top    412,675  88,302      156 32x46, 55 64x64,     88.5         ``s_axi_wvalid`` through the push into ``u_axs.u_wr.u_stage.u_seg``
-                               22 128x64                             to the descriptor FIFO ``u_stage.u_desc`` (11)
+cd_top    413,794  88,422      156 32x46, 55 64x64,     82.0         ``u_trn.trn_state`` through the push into ``u_axs.u_wr.u_stage.u_seg``
+                               22 128x64                             to the descriptor FIFO ``u_stage.u_desc`` (21)
 ========  =======  ==========  =======================  ===========  ============================================================
 
 An earlier merged tree was synthesized once more by the synthesis step of ``make gate UNIT=<unit>``, which runs the same flow, and every unit met 480 MHz with no failing endpoint:
@@ -136,7 +136,9 @@ Every unit meets 480 MHz on its own, and so does ``cd_top`` (the table above), w
 
 ``make synth`` of ``cd_top`` was run on an earlier merged tree (the builder with its queue in RAMs, the raw flit builder, the smaller cd_pck and the control-flit rule of cd_rtx). It came to 412,717 cells, 31,626 fewer than before, with 99.4 ps of slack on ``lclk`` and 3,403.6 ps on ``aclk`` and no failing endpoint, in 44 minutes beside a top-level simulation build.
 
-The latest run of ``make synth`` on ``cd_top`` includes the later cd_rtx changes (a width change reported done once the wire has switched, and the resync run started after a failed flit) and cd_stm without its header-alone RAW receive path. It came to 412,675 cells with 88.5 ps of slack on ``lclk`` and 3,403.6 ps on ``aclk``, no failing endpoint on either clock and no gated-clock check, in 36 minutes on four cores of its own (1.9 GB peak). The worst path has moved to cd_axs. It runs from ``s_axi_wvalid`` through the push into ``u_axs.u_wr.u_stage.u_seg`` to the descriptor FIFO ``u_stage.u_desc`` in 11 cells, and one ``AND3x1`` that drives 21 pins takes 681 ps of it, the same kind of unbuffered push net as the one noted for cd_stm below. The staging fill of cd_upk no longer leads. By unit, counted from the hierarchical report: cd_upk 117,643, cd_lan 60,932, cd_axs 46,450, cd_stm 44,732, cd_rtx 42,537, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,873, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,045 and 948 cells at the top level. The macros are unchanged at 156 ``fakeregfile_32x46``, 55 ``fakeregfile_64x64`` and 22 ``fakeregfile_128x64``, 101 of the first being the builders' slot RAMs.
+A run of ``make synth`` on ``cd_top`` before the release fixes came to 412,675 cells with 88.5 ps of slack on ``lclk`` and 3,403.6 ps on ``aclk``, in 36 minutes on four cores of its own (1.9 GB peak).
+
+The latest run of ``make synth`` on ``cd_top`` includes every release change of the RTL: the NAK rearm of cd_rtx_rx, the Q-Channel queue rule of cd_pwr_qch and the reset on the transmit beat register of cd_lan_tx. The one later change, the owed PWR_ABORT of cd_pwr_qch written as one wire, was proved equivalent to the synthesized module with the Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` passes (637 of 637 equivalence cells proven), so the run stands for the release RTL. It came to 413,794 cells (88,422 um2) with 82.0 ps of slack on ``lclk`` and 3,403.6 ps on ``aclk``, no failing endpoint on either clock and no gated-clock check. It took 1 h 22 min on four cores that a layout and testbench builds shared, with a peak of 1.9 GB. The worst path still ends at the descriptor FIFO ``u_axs.u_wr.u_stage.u_desc``. It now starts at the link state register of cd_trn and runs through the write path's ready into the push of ``u_stage.u_seg`` in 21 cells, and the same ``AND3x1`` that drives 21 pins takes 688 ps of it. By unit, counted from the hierarchical report: cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106 and 948 cells at the top level. cd_lan grew by 1,180 cells with the reset on its 512 beat flops. The macros are unchanged at 156 ``fakeregfile_32x46``, 55 ``fakeregfile_64x64`` and 22 ``fakeregfile_128x64``, 101 of the first being the builders' slot RAMs.
 
 Clock gates
 -----------
@@ -312,7 +314,7 @@ cd_reg     13,602        28               ``prdata``, ``reg_sbd_msg``           
 cd_crd     5,557         9                ``crd_pck_lm_data``                             pass
 cd_trn     7,898         22               ``trn_sbd_msg``, ``trn_pck_wlm_data``           pass
 cd_pck     61,416        23               ``pck_rtx_data``                                pass
-cd_lan     58,941        10               ``lan_rtx_data``                                pass
+cd_lan     59,005        10               ``lan_rtx_data``                                pass
 cd_axs     78,078        28               ``s_axi_rdata``, ``axs_pck_rd_data``,           pass
                                           ``axs_pck_wr_data`` and its next-beat data
 cd_axm     56,971        42               ``m_axi_wdata``, ``axm_pck_rsp_data``,          pass
@@ -322,17 +324,17 @@ cd_stm     72,954        26               ``m_axis_tdata``, ``m_flit_data``,    
                                           ``stm_pck_st_data``, ``stm_pck_raw_data``
                                           and the next-beat data
 cd_upk     118,404       34               the message ``_data`` outputs                   pass
+cd_top     413,794       63               ``s_axi_rdata``, ``m_axi_wdata``,               pass
+                                          ``m_axis_tdata``, ``m_flit_data``, ``prdata``
 =========  ============  ===============  ==============================================  ======
 
 To see that the check does catch X, we ran the cd_crd testbench once with both resets held high from time zero. Seven of its nine checked outputs were X, as expected for flops that never see a reset.
 
-Earlier runs of cd_axm, cd_stm and cd_rtx failed on narrow fields that stayed X behind a valid that was known and low: the AR, AW and W fields of cd_axm, the ``m_axis`` sideband of cd_stm, the count, last and length of the R and ST message builders, and the received credit fields of cd_rtx. Each of them is now reset or zeroed while its valid is low. Every unit passes on its final RTL. cd_rtx and cd_pwr were run again after their last change (``make gate UNIT=cd_rtx`` and ``make gate UNIT=cd_pwr``), cd_stm after its raw path change, and the other units have not changed since their runs.
+Earlier runs of cd_axm, cd_stm and cd_rtx failed on narrow fields that stayed X behind a valid that was known and low: the AR, AW and W fields of cd_axm, the ``m_axis`` sideband of cd_stm, the count, last and length of the R and ST message builders, and the received credit fields of cd_rtx. Each of them is now reset or zeroed while its valid is low. Every unit passes on its final RTL. cd_rtx, cd_pwr and cd_lan were run again after their last change (``make gate UNIT=<unit>``), cd_stm after its raw path change, and the other units have not changed since their runs.
 
 The first cd_axs run failed on the R and B fields and on the count, last and length of ``axs_pck_wr``, the same kind of field. A later run, with the R and B fields zeroed but the AW numbers of the write table still in flops without reset, also had ``s_axi_bvalid``, ``axs_pwr_idle`` and ``axs_reg_slverr`` at X. We did not trace that X to its cell. The AW numbers were the only state without reset in front of the write drain's start condition, where each was masked by the busy bit of its tag, and the cell models do not always resolve such a mask. The flags that replaced them have a reset, and the run in the table passes.
 
-``make gate UNIT=cd_top`` reused the netlist of the latest ``make synth`` and fails. It checks 63 outputs, and only ``phy_tx_data[547]`` (bit 3 of physical lane 17) is X, in all four samples. The run takes about 3 minutes and 4.7 GB. The X comes from the transmit beat register ``tx_beat_s1`` of cd_lan_tx, which has no reset, and it is X pessimism of the cell models, not a real unknown. In the netlist the XOR of the beat word with the lane keystream is split into an ``AO21x1`` whose AND term takes one gated copy of the beat word and one inverted copy. While ``lane_live`` is low both copies reduce to the same beat bit X and its complement, and their product is 0 for any value of the beat, but Icarus gives X. The other lanes were mapped without that shape.
-
-The RTL was not changed. An asynchronous reset to zero on ``tx_beat_s1`` would make the check pass, at the cost of 512 flops with reset in place of plain ones.
+``make gate UNIT=cd_top`` reuses the netlist of ``make synth`` and passes on the latest run, with 63 outputs known after reset, in 5 minutes and 4.8 GB. On the run before, ``phy_tx_data[547]`` (bit 3 of physical lane 17) was X in all four samples. The X came from the transmit beat register ``tx_beat_s1`` of cd_lan_tx, which had no reset. In that netlist the XOR of the beat word with the lane keystream was split into an ``AO21x1`` whose AND term took one gated copy of the beat word and one inverted copy. While ``lane_live`` is low both copies reduce to the same beat bit and its complement, and their product is 0 for any value of the beat, but Icarus gives X. We read it as X pessimism of the cell models and did not prove it. The register now resets to zero, which costs 512 flops with reset in place of plain ones, and the check passes.
 
 The other half of the release check, one top-level test on the ``cd_top`` netlist, has not been run. It needs the ``cd_top`` netlist of ``make synth`` and a simulator for the top testbench and the cell models together. The top testbench runs on Verilator, which does not take the UDP tables of the cell models, and it has not been tried in Icarus.
 
