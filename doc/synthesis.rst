@@ -125,6 +125,17 @@ cd_upk    118,404  22,884      74.9
 cd_rtx    42,407   8,796       384.3
 ========  =======  ==========  ===========
 
+The units that changed for the release were synthesized again on their own, by ``make synth UNIT=<unit>`` or by the synthesis step of ``make gate UNIT=<unit>``. Each meets 480 MHz with no failing endpoint, and cd_upk stays above the size of one layout run.
+
+========  =======  ===========  ==============================================
+Unit      Cells    Slack (ps)   Change
+========  =======  ===========  ==============================================
+cd_upk    121,916  159.3        final receive path
+cd_rtx    42,376   411.5        NAK rearm counted outside framed windows
+cd_lan    59,005   468.5        reset on the transmit beat register
+cd_pwr    4,236    730.1        Q-Channel queue rule, owed abort as one wire
+========  =======  ===========  ==============================================
+
 The table above keeps each unit's critical path from its own earlier run. The rows of cd_pck, cd_axm, cd_stm and cd_axs were run again once the sources packed their beats densely through the shared builder and cd_pck took a next-message beat beside a last beat, and ``cd_top`` was not run again after that change. The rows of cd_axs, cd_axm and cd_stm in the first table were run again once the message builder kept its beat queue in RAMs (see Cells of the message builder below).
 
 cd_pck then had 62,948 cells (7,115 um2) once the sources gained their ``busy`` inputs and the raw source its next-message beat, and it missed 480 MHz by 22.3 ps on the sum of ten message lengths for ``pck_pwr_backlog``. It now has 39,012 cells (5,156 um2) and 334.0 ps of slack, both from ``make synth UNIT=cd_pck``. Most of the saving is on the read side of the slot buffer. Each of the four slots of a beat used to be a 32-way read of 128 bits, and now each slot comes from its own bank of eight rows (an 8-way read) followed by a 4-way rotation. The rest comes from one one-hot beat select shared by headers and continuation beats, which replaced a priority chain for the header and an indexed select for the continuation. The 4,096 buffer flops, their write enables and the 8-way write rotation are unchanged. The backlog sum now takes its operands from registers.

@@ -96,11 +96,11 @@ Unless a row says otherwise, the figures come from one `.ci/run` of the whole li
 | formal proofs | | 26 passed, 0 failed | `make formal` |
 | planted faults (deliberate test bugs) | | 68 killed, 6 proved equivalent by committed Yosys scripts, 2 waived (76 rows, at least four in every unit) | `make mutants` |
 | `.ci/run` on two cores (`taskset -c 0,1`) | 100 minutes | 68.9 minutes, and 90.4 minutes on the tree above while a layout and two testbench builds shared the machine | `.ci/run` |
-| worst setup slack of cd_top at 480 MHz, WC | 0 ps | 88.5 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 412,675 cells (cd_upk 117,643, cd_lan 60,932, cd_axs 46,450, cd_stm 44,732, cd_rtx 42,537, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,873, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,045, 948 at the top level), on the tree before the NAK rearm and Q-Channel queue changes, which were synthesized alone (cd_rtx 411.5 ps, cd_pwr 672.0 ps) | `make synth` |
-| worst setup slack per unit | 0 ps | every unit positive, cd_upk lowest at 74.9 ps; cd_rtx 411.5 ps on its final RTL (doc/synthesis.rst) | `make synth UNIT=<unit>` |
-| cells per unit, for a layout of its own | about 60,000 | cd_upk 121,916 above it (the synthesis step of `make gate UNIT=cd_upk`, 159.3 ps); cd_lan 58,919, cd_axs 45,135, cd_stm 42,943, cd_rtx 42,376, cd_pck 39,012, cd_axm 23,068 and the small units below | `make synth UNIT=<unit>` |
+| worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the release RTL | `make synth` |
+| worst setup slack per unit | 0 ps | every unit positive, cd_upk lowest at 74.9 ps on an earlier tree and 159.3 ps on the release RTL; cd_rtx 411.5, cd_lan 468.5 and cd_pwr 730.1 ps on the release RTL (doc/synthesis.rst, Synthesis results) | `make synth UNIT=<unit>`, or the synthesis step of `make gate UNIT=<unit>` |
+| cells per unit, for a layout of its own | about 60,000 | cd_upk 121,916 above it; cd_lan 59,005, cd_axs 45,135, cd_stm 44,642, cd_rtx 42,376, cd_pck 39,012, cd_axm 23,068 and the small units below (doc/synthesis.rst, Synthesis results) | `make synth UNIT=<unit>`, or the synthesis step of `make gate UNIT=<unit>` |
 | layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pck on this RTL: no DRC violation, setup slack 1,014.2 ps at WC, hold slack 33.2 ps at BC, 3 h 15 min and 14.6 GB on four cores; cd_pwr, cd_crd, cd_sbd, cd_reg and cd_trn from earlier RTL; cd_rtx, cd_lan, cd_axs, cd_stm and cd_axm not laid out to the end, cd_upk too large (doc/synthesis.rst) | `make pnr UNIT=<unit>` |
-| netlist from X, control outputs known after reset | | pass on all twelve units (cd_rtx and cd_pwr run again on their final RTL); `make gate UNIT=cd_top` fails (see known issues) | `make gate UNIT=<unit>` |
+| netlist from X, control outputs known after reset | | pass on all twelve units and on `cd_top` (63 outputs) | `make gate UNIT=<unit>`, `make gate UNIT=cd_top` |
 
 
 ## Known issues
@@ -120,6 +120,6 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - The exclusive tests with XMON_EN set are directed. The reference model does not judge an exclusive outcome while other writes to the same lines are in flight, so there is no random test with XMON_EN set.
 - Coverage counts Verilator's statement blocks and branch arms rather than every source line, and `cd_top.v` is excluded whole.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
-- `make gate UNIT=cd_top` fails on the same tree as the cd_top synthesis: `phy_tx_data[547]` (lane 17, bit 3) is X after reset. Reading the netlist traced the X to the unreset beat register `tx_beat_s1` of cd_lan_tx, through logic that combines a signal with its own inverse, which gate-level simulation cannot resolve. That makes it X pessimism rather than an X on the silicon, but this was not proved. A reset on that register would remove it and has not been made. Each unit alone passes. The top-level test on the `cd_top` netlist (`make gate_top`) has not passed, because Verilator did not finish building the netlist within an hour (7 GB).
+- The top-level test on the `cd_top` netlist (`make gate_top`) has not passed, because Verilator did not finish building the netlist within an hour (7 GB). `make gate UNIT=cd_top` checks only that the outputs leave reset known.
 - `make model` is not run by `.ci/run`. The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC.
 - `.ci/run` took 90.4 minutes on two cores of a machine that a layout and other builds shared, close to the 100 minutes allowed. `make test` is its largest step (53 minutes there, 40 on a quieter machine).
