@@ -189,6 +189,18 @@ Targets come from the requirements. A test that measures a target prints a ``RES
      - OFF requested at A while a packet waits behind die B's stalled m_axis
      - denied
      - pass
+   * - axi_corners
+     - Each way, 66 bursts on pages of their own with half the strobes sparse: narrow INCR from odd addresses, FIXED at unaligned addresses in every size, WRAP of every length and size starting inside the window, 256 beats in sizes 0 to 4, bursts whose last byte ends a 4 KiB page and one on the top page of the 48-bit space, all read back. Then a read queued in the cycle after the B of a write to the same bytes, and 80 random requests on 16 IDs while the far memories pick B and R among the oldest eight of different IDs and answer SLVERR or DECERR on 10 percent of read beats and 25 percent of writes
+     - every read back checked against the reference memory, error counts at ``s_axi`` equal to those the far memory sent, both kinds on both channels
+     - pass
+   * - axi_limits
+     - Die A's ``s_axi`` with one channel held at a time: 70 writes with BREADY low, 132 one-beat reads with RREADY low, 132 one-beat writes with AWVALID held back and 70 writes with WVALID held back. The AWs, W beats and ARs taken are counted at the port. The specification bounds the last two without promising that the bound is reached, so they are checked as bounds only
+     - 64 AWs and 128 ARs accepted, at most 128 W bursts ahead of their AW and at most 64 AWs ahead of their data, everything completes once released
+     - known-fail (66 AWs and 130 ARs, see README)
+   * - axi_stress
+     - Three rounds of 40 random requests each way with every channel at both ends throttled (ready 40 percent, valid gaps 30 percent), bursts of every type and size, page-end and 256-beat INCR, a quarter of them in an 8 KiB window where reads and writes to the same bytes meet, far errors on 4 percent of read beats and 15 percent of writes, and B and R out of order across IDs. Every written burst is read back afterwards
+     - all checked, at least half of the read-back bursts compared (the others touched lines that two writes met in flight)
+     - pass
 
 Cover points
 ~~~~~~~~~~~~

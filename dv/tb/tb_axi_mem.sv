@@ -69,6 +69,13 @@ module tb_axi_mem (
   // Reads among the oldest this many may send the next beat, one ID at a time in order
   int read_interleave = 4;
 
+  // Write responses may leave ahead of older ones of other IDs, picked among this many
+  int b_reorder = 1;
+
+  // Chance in percent of SLVERR or DECERR on a read beat and on a write response
+  int read_error_pct = 0;
+  int write_error_pct = 0;
+
   // W beats may arrive ahead of their AW, as AXI4 allows
   bit w_ahead = 0;
 
@@ -92,6 +99,12 @@ module tb_axi_mem (
 
   // Progress
   int unsigned r_beats = 0;
+  int unsigned read_slverr = 0;
+  int unsigned read_decerr = 0;
+  int unsigned write_slverr = 0;
+  int unsigned write_decerr = 0;
+  int unsigned b_overtaken = 0;
+  int unsigned r_overtaken = 0;
   longint unsigned last_activity = 0;
   longint unsigned cycle = 0;
 
@@ -131,6 +144,7 @@ module tb_axi_mem (
   response_t b_queue[$];
   burst_t read_queue[$];
   reservation_t reservation[logic [7:0]];
+  int b_shown = 0;
 
   // Coded side fields of the unit testbench
   function automatic logic [7:0] coded_user(logic [7:0] id, logic [47:0] address);
@@ -256,6 +270,7 @@ module tb_axi_mem (
         response.due = cycle + write_latency + $urandom_range(write_latency_spread);
         response.resp = exclusive_monitor && write_queue[0].lock && !write_queue[0].skip ? 2'b01 :
             2'b00;
+        if (write_error_pct > 0 && chance(write_error_pct)) response.resp = error_response();
         b_queue.push_back(response);
         void'(write_queue.pop_front());
         writes_done++;
@@ -277,6 +292,21 @@ module tb_axi_mem (
     return $urandom_range(99) < percent;
   endfunction
 
+  function automatic logic [1:0] error_response();
+    return $urandom_range(1) ? 2'b11 : 2'b10;
+  endfunction
+
+  // A due response whose ID has no older one waiting, among the oldest b_reorder
+  function automatic int pick_response();
+    int due[$];
+    for (int i = 0; i < b_queue.size() && i < b_reorder; i++) begin
+      bit older = 0;
+      for (int j = 0; j < i; j++) if (b_queue[j].id == b_queue[i].id) older = 1;
+      if (!older && b_queue[i].due <= cycle) due.push_back(i);
+    end
+    return due.size() == 0 ? 0 : due[$urandom_range(due.size() - 1)];
+  endfunction
+
   initial begin
     errors = 0;
     reads_done = 0;
@@ -290,6 +320,7 @@ module tb_axi_mem (
     forever begin
       bit b_done;
       bit r_done;
+      int b_slot;
       burst_t request;
       int candidates;
       int pick;
@@ -335,14 +366,19 @@ module tb_axi_mem (
       arready = chance(arready_pct);
       wready  = chance(wready_pct) && (w_ahead || write_queue.size() > beat_queue.size());
 
-      // Write responses in completion order
-      if (b_done) void'(b_queue.pop_front());
+      // Write responses in completion order unless b_reorder lets a younger one go first
+      if (b_done) b_queue.delete(b_shown);
       if (!bvalid || b_done) begin
-        if (b_queue.size() > 0 && b_queue[0].due <= cycle && !chance(b_gap_pct)) begin
-          bid = b_queue[0].id;
-          bresp = b_queue[0].resp;
-          buser = buser_random ? 8'($urandom) : coded_buser(b_queue[0].id);
+        b_slot = b_reorder > 1 ? pick_response() : 0;
+        if (b_queue.size() > 0 && b_queue[b_slot].due <= cycle && !chance(b_gap_pct)) begin
+          b_shown = b_slot;
+          bid = b_queue[b_slot].id;
+          bresp = b_queue[b_slot].resp;
+          buser = buser_random ? 8'($urandom) : coded_buser(b_queue[b_slot].id);
           bvalid = 1'b1;
+          if (b_slot > 0) b_overtaken++;
+          if (bresp == 2'b10) write_slverr++;
+          if (bresp == 2'b11) write_decerr++;
         end else bvalid = 1'b0;
       end
 
@@ -359,6 +395,10 @@ module tb_axi_mem (
             rid = read_queue[pick].id;
             rdata = read_line(beat_address(read_queue[pick], k));
             rresp = exclusive_monitor && read_queue[pick].lock ? 2'b01 : 2'b00;
+            if (read_error_pct > 0 && chance(read_error_pct)) rresp = error_response();
+            if (rresp == 2'b10) read_slverr++;
+            if (rresp == 2'b11) read_decerr++;
+            if (pick > 0) r_overtaken++;
             rlast = k == int'(read_queue[pick].len);
             ruser = ruser_per_beat ? 8'($urandom) : coded_ruser(read_queue[pick].id, k);
             rvalid = 1'b1;

@@ -57,6 +57,8 @@ module tb_axi_mgr (
   int rready_pct = 100;
   bit hold_bready = 0;
   bit hold_rready = 0;
+  bit hold_aw = 0;
+  bit hold_w = 0;
   int partial_strobe_pct = 0;
   int wuser_change_pct = 0;
   bit lock_next = 0;
@@ -183,7 +185,7 @@ module tb_axi_mgr (
 
       if (aw_done) void'(aw_queue.pop_front());
       if (!awvalid || aw_done) begin
-        if (enable && aw_queue.size() > 0 && !chance(valid_gap_pct)) begin
+        if (enable && !hold_aw && aw_queue.size() > 0 && !chance(valid_gap_pct)) begin
           {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos, awregion, awuser} =
               aw_queue[0];
           awvalid = 1'b1;
@@ -192,7 +194,7 @@ module tb_axi_mgr (
 
       if (w_done) void'(w_queue.pop_front());
       if (!wvalid || w_done) begin
-        if (enable && w_queue.size() > 0 && !chance(valid_gap_pct)) begin
+        if (enable && !hold_w && w_queue.size() > 0 && !chance(valid_gap_pct)) begin
           {wdata, wstrb, wlast, wuser} = w_queue[0];
           wvalid = 1'b1;
         end else wvalid = 1'b0;

@@ -181,13 +181,17 @@ module tb_axi_ref (
     return far;
   endfunction
 
-  // Lines a burst touches, each once
+  // Lines a burst touches, each once. A WRAP burst can come back to its first line, which must
+  // not count as a second write pending on that line.
   function automatic void burst_lines(axi_req_t request, ref longint lines[$]);
     longint line;
     lines.delete();
     for (int n = 0; n <= request.len; n++) begin
+      bit listed;
+      listed = 0;
       line = line_of(request, n);
-      if (lines.size() == 0 || lines[lines.size()-1] != line) lines.push_back(line);
+      foreach (lines[i]) if (lines[i] == line) listed = 1;
+      if (!listed) lines.push_back(line);
     end
   endfunction
 

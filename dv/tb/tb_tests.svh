@@ -1718,6 +1718,9 @@ task automatic run_test(input string name);
     "reclaim_classes": fork test_reclaim_classes(); join
     "width_pairs": fork test_width_pairs(); join
     "source_stall": fork test_source_stall(); join
+    "axi_corners": fork test_axi_corners(); join
+    "axi_stress": fork test_axi_stress(); join
+    "axi_limits": fork test_axi_limits(); join
     default: begin
       bit found;
       run_power_test(name, found);
