@@ -1720,6 +1720,9 @@ task automatic run_test(input string name);
     "source_stall": fork test_source_stall(); join
     "stream_corners": fork test_stream_corners(); join
     "stream_raw_link": fork test_stream_raw_link(); join
+    "axi_corners": fork test_axi_corners(); join
+    "axi_stress": fork test_axi_stress(); join
+    "axi_limits": fork test_axi_limits(); join
     default: begin
       bit found;
       run_power_test(name, found);
