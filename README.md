@@ -108,7 +108,7 @@ Unless a row says otherwise, the figures come from one `.ci/run` of the whole li
 A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
 - `rd_throughput`: 83.4 % against 85 %, missed after two attempts and two earlier ones. The gap at R message boundaries is gone (the R stager starts the next message with four beats left), cd_pck holds a short flit while a class is between two messages, and cd_rtx starts no control flit while a message is under way except for an answer. The link from B to A is now the limit: 14.87 of 15 slots per data flit, 3.83 reads per R message, and 25 control flits among 612, which together leave 83.4 %. With a 4-cycle far memory the test reaches 88.0 %. The control flits left are answers (replies to a starved flag or a NAK) and updates held past the 32-cycle bound. They were not broken down further.
-- `axi_limits`: with BREADY held low at die A's `s_axi`, 66 AWs are accepted, and with RREADY held low 130 ARs, two more than the 64 writes and 128 reads outstanding that the specification allows (AXI ports). The cd_axs notes free a read tag when its last beat enters the two-entry R queue, which would explain the two extra reads, and the writes behave the same way. No B or R is taken at the port meanwhile. Whether the specification or cd_axs should change has not been decided.
+- `axi_limits`: with BREADY held low at die A's `s_axi`, 66 AWs are accepted, and with RREADY held low 130 ARs, two more than the 64 writes and 128 reads outstanding that the specification allows (AXI ports). cd_axs frees a tag when the response enters its two-entry R or B queue (doc/units/cd_axs.rst), so up to two responses waiting at the port are not counted. The bound on B messages in flight that the 64-entry B queue of cd_upk relies on still holds, because a write tag is freed only after cd_upk has handed its B over. The fix is to count the queue entries against the free tags, which was not made. The test stays known-fail.
 - Unit size: cd_upk has 121,916 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine, so it has no layout. This is recorded as a miss after two attempts. A link table in RAM missed timing, and a redesign (one link lookup from registers, free rows as a mask, unregistered reader beats, a smaller RD ring) reached 92,479 cells at 117.0 ps of slack but lowered `rd_throughput` from 83.3 to 82.0 %, so it was not taken. A generic Yosys split puts 36 % of the unit in the parser, 50 % in the five readers and 11 % in the buffer. doc/synthesis.rst gives where the cells go. A layout of its sub-blocks one at a time would need the flow to take a sub-module as its top, which it does not.
 - Layout: only cd_pck has a layout on this RTL, and the small units have layouts of earlier RTL. A run of cd_rtx was stopped by the kernel for lack of memory in detailed routing while top-level builds ran beside it, and a run of cd_axm stopped in global routing with congestion (total overflow 49) around its 35 RAM macros. The flow configuration now gives cd_axm a lower utilization and density and a wider macro halo, which has not been run. cd_lan, cd_axs and cd_stm fit one run each and have not been run. A run of this size takes about three hours and 15 GB, so only one can run at a time.
 - The control-flit hold of cd_rtx waits at most 32 cycles for the data flit of a message under way. `source_stall` measures it with a write and a stream stalled inside their messages at x16: ACKs left 44 cycles after the flit they cover, against 56 allowed. A sender's own poll while it is itself starved, and the narrower widths, are not exercised.
