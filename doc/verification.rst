@@ -189,6 +189,18 @@ Targets come from the requirements. A test that measures a target prints a ``RES
      - OFF requested at A while a packet waits behind die B's stalled m_axis
      - denied
      - pass
+   * - event_sleep_lane
+     - STANDBY off, so the lanes carry idle beats at P0 when the request comes. A transmit lane of A dies while a SLEEP request from A or B is being answered, while both dies sleep, or while they wake, three times in an order set by the seed. A lane that dies during the handshake carries logical lane 0, so the far receiver frames its garbage at once. Mixed traffic runs before and after each round, and the retry counters are compared with the lane monitors at the end
+     - ACTIVE after each wake, the first two failures repaired onto the spares at x16 and the third at x8 from A to B, dead lanes out of B's CD_LANE_STS, LINK_DOWN never set, nothing lost
+     - pass
+   * - event_qchan_retrain
+     - Six SLEEP requests, from A and B in turn, with RETRAIN written on the initiator or the partner 0 to 670 ``aclk`` cycles after QREQn falls, as long as the request is still unanswered. STANDBY is on for odd seeds and off for even ones
+     - every request answered, both dies in SLEEP with quiet lanes after an accept and ACTIVE after a deny, ACTIVE after the exit, counters exact, LINK_DOWN never set, nothing lost
+     - pass
+   * - event_sleep_width
+     - STANDBY off, IDLE 2,048 and WINDOW 256. Light traffic narrows both directions (to x8 in two rounds, to x4 in two), then SLEEP is requested from A or B 0 to 1,900 cycles after the traffic stops, so the idle return to x16 falls before or during the handshake
+     - a SLEEP accepted while a direction is narrow, x16 in CD_LINK_STS and on the lanes after the wake and an idle time, no failed window and no retrain request on the undamaged link, counters exact, nothing lost
+     - pass
 
 Cover points
 ~~~~~~~~~~~~

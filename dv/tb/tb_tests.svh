@@ -1718,6 +1718,9 @@ task automatic run_test(input string name);
     "reclaim_classes": fork test_reclaim_classes(); join
     "width_pairs": fork test_width_pairs(); join
     "source_stall": fork test_source_stall(); join
+    "event_sleep_lane": fork test_event_sleep_lane(); join
+    "event_qchan_retrain": fork test_event_qchan_retrain(); join
+    "event_sleep_width": fork test_event_sleep_width(); join
     default: begin
       bit found;
       run_power_test(name, found);

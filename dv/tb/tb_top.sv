@@ -330,6 +330,7 @@ module tb_top;
   `include "tb_tests_link.svh"
   `include "tb_tests_power.svh"
   `include "tb_tests_regs.svh"
+  `include "tb_tests_events.svh"
   `include "tb_cover.svh"
 
   initial begin
