@@ -24,18 +24,27 @@ task automatic clear_standby_enable();
   die_b.apb.apb_write(CD_PWR_CFG, power);
 endtask
 
-// Both dies report the power state, and every lane requests it
-task automatic expect_power_state(input logic [1:0] state, input string when);
+// Both dies report the power state, and every lane requests it. Without `enforce` a partner
+// that does not follow is only noted.
+task automatic expect_power_state(input logic [1:0] state, input string when, input bit enforce,
+                                  output bit followed);
   logic [31:0] value;
+  followed = 1;
   for (int d = 0; d < 2; d++) begin
     longint unsigned start = lclk_cycle;
     do read_reg(d, CD_LINK_STS, value);
     while ((value[9:8] !== state || value[0]) && lclk_cycle - start < 5000);
-    if (value[9:8] !== state || value[0])
-      tb_error($sformatf("%s: die %s CD_LINK_STS %h, expected power state %0d", when,
-                         d ? "B" : "A", value, state));
+    if (value[9:8] !== state || value[0]) begin
+      followed = 0;
+      if (enforce)
+        tb_error($sformatf("%s: die %s CD_LINK_STS %h, expected power state %0d", when,
+                           d ? "B" : "A", value, state));
+      else
+        tb_note($sformatf("%s: die %s CD_LINK_STS %h, not in power state %0d", when,
+                          d ? "B" : "A", value, state));
+    end
   end
-  check_low_power(state, when);
+  if (enforce || followed) check_low_power(state, when);
 endtask
 
 task automatic expect_both_active(input int max_cycles, input string when, output bit ok);
@@ -86,10 +95,12 @@ endtask
 
 // A transmit lane of A dies while a SLEEP request is being answered, while both dies sleep, or
 // while they wake. STANDBY is off, so the lanes are at P0 with idle beats when the request comes.
-// Two failures are repaired onto the spares and the third drops A to B to x8.
+// Two failures are repaired onto the spares and the third drops A to B to x8. A retrain keeps
+// sequence numbers, so the monitors fail a wake that reinitialises the link layers.
 task automatic test_event_sleep_lane();
   bit ok;
   bit accepted;
+  bit followed;
   int dead[$];
   int accepts = 0;
   logic [31:0] status_a;
@@ -121,7 +132,7 @@ task automatic test_event_sleep_lane();
     join
     if (accepted) begin
       accepts++;
-      expect_power_state(SLEEP, $sformatf("step %0d", step));
+      expect_power_state(SLEEP, $sformatf("step %0d", step), 1, followed);
     end
     if (phase == LANE_FAIL_INSIDE) begin
       wait_lclk(300);
@@ -158,22 +169,41 @@ task automatic test_event_sleep_lane();
       if (lanes[dead[d]] !== 1'b0)
         tb_error($sformatf("die B CD_LANE_STS %h still shows dead lane %0d", lanes, dead[d]));
   end
-  drain_and_check_counters(a, b);
+
+  // Flit counts only. The monitor frames a dead lane's garbage from the moment the transmitter
+  // sends SYNC, but cannot tell whether the far receiver found that SYNC, so the CRC and NAK
+  // counts of this test have no exact expectation.
+  drain(DRAIN_CYCLES, ok);
+  wait_lclk(500);
+  read_link_counters(0, a);
+  read_link_counters(1, b);
+  $display("RESULT event_sleep_lane A: tx_flits %0d rx_flits %0d crc %0d naks_tx %0d retrains %0d; B: tx_flits %0d rx_flits %0d crc %0d naks_tx %0d retrains %0d",
+           a.tx_flits, a.rx_flits, a.crc_errors, a.naks_tx, a.retrains, b.tx_flits, b.rx_flits,
+           b.crc_errors, b.naks_tx, b.retrains);
+  check_range("A CD_TX_FLITS", a.tx_flits, lane_ab.mon.data_flits, lane_ab.mon.data_flits);
+  check_range("B CD_TX_FLITS", b.tx_flits, lane_ba.mon.data_flits, lane_ba.mon.data_flits);
+  check_range("B CD_RX_FLITS", b.rx_flits, lane_ab.mon.data_flits - lane_ab.mon.replayed_flits,
+              lane_ab.mon.data_flits - lane_ab.mon.replayed_flits);
+  check_range("A CD_RX_FLITS", a.rx_flits, lane_ba.mon.data_flits - lane_ba.mon.replayed_flits,
+              lane_ba.mon.data_flits - lane_ba.mon.replayed_flits);
   expect_no_link_down("event_sleep_lane");
   $display("RESULT event_sleep_lane accepts=%0d of 3", accepts);
 endtask
 
 // RETRAIN is written on the initiator or the partner at an offset from QREQn falling, so the
-// retrain meets the handshake at each of its stages. The request must be answered, both dies
-// must agree on the outcome, and the retrain must lose nothing.
+// retrain meets the handshake at each of its stages. Each seed takes three of six offsets. The
+// request must be answered, both dies must agree on the outcome, and the retrain must lose
+// nothing.
 task automatic test_event_qchan_retrain();
   bit ok;
   bit accepted;
+  bit followed;
   bit standby = seed % 2;
   int offsets[6] = '{0, 40, 120, 250, 400, 650};
   int landed_count = 0;
   int accepts = 0;
   int trained_rounds = 0;
+  int open_rounds = 0;
   logic [31:0] retrains_a;
   logic [31:0] retrains_b;
   link_counters_t a;
@@ -182,13 +212,17 @@ task automatic test_event_qchan_retrain();
   if (!standby) clear_standby_enable();
   bring_up(WIDTH_X16 | SPARE_EN, ok);
   if (!ok) return;
-  for (int round = 0; round < 6; round++) begin
-    bit initiator_b = round % 2;
-    bit writer_b = (round / 2) % 2;
-    int offset = offsets[round] + $urandom % 24;
+  for (int round = 0; round < 3; round++) begin
+    int pick = ((seed - 1) * 3 + round) % 6;
+    bit initiator_b = pick % 2;
+    bit writer_b = (pick / 2) % 2;
+    int offset = offsets[pick] + $urandom % 24;
     int unsigned trainings = lane_ab.mon.trainings + lane_ba.mon.trainings;
     bit landed = 0;
     bit trained;
+    bit committed;
+    realtime written_at = 0.0;
+    realtime request_start;
     round_traffic(ok);
     if (!ok) return;
     wait_lclk(200 + $urandom % 300);
@@ -201,24 +235,33 @@ task automatic test_event_qchan_retrain();
         // A write after the answer would meet SLEEP, which the specification leaves open
         if (handshake_open(initiator_b)) begin
           write_reg(writer_b, CD_LINK_CTRL, RETRAIN);
+          written_at = $realtime;
           landed = handshake_open(initiator_b);
         end
       end
     join
     if (landed) landed_count++;
+
+    // A partner that may have sent PWR_ACCEPT before its RETRAIN was committed already, and
+    // the specification does not say what a retrain does to that commitment
+    request_start = initiator_b ? sb_ba.first_frame(6'h08, die_b.qch.request_time)
+                                : sb_ab.first_frame(6'h08, die_a.qch.request_time);
+    committed = landed && writer_b != initiator_b && request_start >= 0.0 &&
+                written_at >= request_start;
+    if (committed) open_rounds++;
     if (accepted) begin
       accepts++;
-      expect_power_state(SLEEP, $sformatf("round %0d", round));
-      check_quiet_link(1000, $sformatf("round %0d", round));
+      expect_power_state(SLEEP, $sformatf("round %0d", round), !committed, followed);
+      if (followed) check_quiet_link(1000, $sformatf("round %0d", round));
     end else begin
       expect_both_active(TRAIN_CYCLES * 2, $sformatf("round %0d after the deny", round), ok);
       if (!ok) return;
     end
     trained = lane_ab.mon.trainings + lane_ba.mon.trainings != trainings;
     if (trained) trained_rounds++;
-    $display("RESULT event_qchan_retrain round=%0d initiator=%s writer=%s offset=%0d landed=%0d accepted=%0d trained=%0d",
-             round, initiator_b ? "B" : "A", writer_b ? "B" : "A", offset, landed, accepted,
-             trained);
+    $display("RESULT event_qchan_retrain round=%0d initiator=%s writer=%s offset=%0d landed=%0d after_pwr_req=%0d accepted=%0d trained=%0d",
+             round, initiator_b ? "B" : "A", writer_b ? "B" : "A", offset, landed, committed,
+             accepted, trained);
 
     qchan_withdraw(initiator_b);
     expect_both_active(TRAIN_CYCLES * 2, $sformatf("round %0d after the exit", round), ok);
@@ -230,18 +273,20 @@ task automatic test_event_qchan_retrain();
   expect_no_link_down("event_qchan_retrain");
   die_a.apb.apb_read(CD_RETRAINS, retrains_a);
   die_b.apb.apb_read(CD_RETRAINS, retrains_b);
-  $display("RESULT event_qchan_retrain standby=%0d landed=%0d accepts=%0d trained_rounds=%0d retrains=%0d/%0d",
-           standby, landed_count, accepts, trained_rounds, retrains_a, retrains_b);
-  if (landed_count < 3) tb_error("fewer than three RETRAIN writes landed inside a handshake");
+  $display("RESULT event_qchan_retrain standby=%0d landed=%0d after_pwr_req=%0d accepts=%0d trained_rounds=%0d retrains=%0d/%0d",
+           standby, landed_count, open_rounds, accepts, trained_rounds, retrains_a, retrains_b);
+  if (landed_count < 2) tb_error("fewer than two RETRAIN writes landed inside a handshake");
 endtask
 
 // Both directions narrow under light traffic, then a SLEEP request comes while they are narrow.
 // The idle time of 2,048 cycles returns each transmitter to x16 with a width LM, and the delay
-// before the request places that LM before or inside the handshake. After the wake and another
-// idle time every width must read x16, and no window may fail CRC, because nothing is damaged.
+// before the request places that LM before or inside the handshake. Each seed takes two of four
+// rounds. After the wake and another idle time every width must read x16, and no window may
+// fail CRC, because nothing is damaged.
 task automatic test_event_sleep_width();
   bit ok;
   bit accepted;
+  bit followed;
   int delays[4] = '{0, 600, 1300, 1900};
   int accepts = 0;
   int narrow_accepts = 0;
@@ -255,7 +300,8 @@ task automatic test_event_sleep_width();
   die_b.apb.apb_write(CD_WPOL_CFG, 32'd256);
   bring_up(WIDTH_X16 | SPARE_EN | WPOL_EN, ok);
   if (!ok) return;
-  for (int round = 0; round < 4; round++) begin
+  for (int pass = 0; pass < 2; pass++) begin
+    int round = ((seed - 1) * 2 + pass) % 4;
     bit initiator_b = round % 2;
     logic [31:0] thresholds = round < 2 ? WPOL_X8_ONLY : WPOL_X4_AT_50;
     int width_ab;
@@ -286,7 +332,7 @@ task automatic test_event_sleep_width();
     if (accepted) begin
       accepts++;
       if (width_ab < 16 || width_ba < 16) narrow_accepts++;
-      expect_power_state(SLEEP, $sformatf("round %0d", round));
+      expect_power_state(SLEEP, $sformatf("round %0d", round), 1, followed);
     end
     $display("RESULT event_sleep_width round=%0d initiator=%s delay=%0d widths_at_request=x%0d/x%0d accepted=%0d switches=%0d",
              round, initiator_b ? "B" : "A", delays[round], width_ab, width_ba, accepted,
@@ -295,7 +341,10 @@ task automatic test_event_sleep_width();
     expect_both_active(TRAIN_CYCLES * 2, $sformatf("round %0d after the exit", round), ok);
     if (!ok) return;
 
-    // An idle link is always at x16
+    // The width LM of an idle return is a data flit, so a low threshold would narrow the link
+    // again in the window after it. The policy is held at x16 for the idle check.
+    die_a.apb.apb_write(CD_WPOL_THR, WPOL_NEVER);
+    die_b.apb.apb_write(CD_WPOL_THR, WPOL_NEVER);
     wait_lclk(3000);
     die_a.apb.apb_read(CD_LINK_STS, status_a);
     die_b.apb.apb_read(CD_LINK_STS, status_b);

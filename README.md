@@ -108,6 +108,10 @@ Unless a row says otherwise, the figures come from one `.ci/run` of the whole li
 A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
 - `rd_throughput`: 83.4 % against 85 %, missed after two attempts and two earlier ones. The gap at R message boundaries is gone (the R stager starts the next message with four beats left), cd_pck holds a short flit while a class is between two messages, and cd_rtx starts no control flit while a message is under way except for an answer. The link from B to A is now the limit: 14.87 of 15 slots per data flit, 3.83 reads per R message, and 25 control flits among 612, which together leave 83.4 %. With a 4-cycle far memory the test reaches 88.0 %. The control flits left are answers (replies to a starved flag or a NAK) and updates held past the 32-cycle bound. They were not broken down further.
+- `event_sleep_lane` (known-fail at seeds 1 to 3): when a transmit lane of A dies during a SLEEP handshake, in SLEEP or while the link wakes, the wake does not bring the link back with its state. At seed 3 lane 0 dies at cycle 13,832 during A's handshake, the request is accepted, WAKE goes out at 24,259 and A sends SYNC on 16 lanes at 24,836, but B sends no SYNC. At 57,042 A sends TRAIN_REQ with the link-layer-reset flag set (payload 0x209), and both transmitters start again from sequence 0 (cycle 63,497), although no reset, LINK_DOWN frame or other link loss came first and CD_ERR_STS.LINK_DOWN stays clear. A retrain should keep sequence numbers, replay buffers and credits. Each of the three phases shows it at every seed. The link then trains onto a spare, and nothing is lost because the test drains before each request.
+- `event_sleep_width` (known-fail at seeds 1 and 2): a partner still sends data flits after its PWR_ACCEPT. At seed 1 die A asks for SLEEP while both directions run at x8, B's PWR_ACCEPT starts on the sideband at cycle 18,616, and at 19,971 B sends a width LM (x8 to x16) for its idle return. A enters SLEEP with that flit unacknowledged, and B replays it on its timer. The run ends with CD_TIMEOUTS at 12 on each die on a link that was never damaged. In the round where B asks, the partner A retrains on those timeouts and never follows B into SLEEP (CD_LINK_STS 0x808). A partner accepts only under the initiator's conditions, an empty replay buffer among them, and its acceptance should hold it there.
+- With WPOL_EN set, the width LM of an idle return is a data flit, so the window after the return counts load and narrows an idle link again (17,551 to 17,805 at `event_sleep_width` seed 1, with no traffic). The link then swings between x16 and the narrow width every IDLE plus WINDOW cycles, which the specification's "an idle link is therefore always at x16" does not allow for. `event_sleep_width` raises the thresholds before its idle check.
+- A RETRAIN written on the partner of a SLEEP handshake after PWR_REQ began can leave the initiator in SLEEP and the partner in training (CD_LINK_STS 0x808) until the initiator exits. The specification does not say what a retrain does to an acceptance already given, so `event_qchan_retrain` only notes it.
 - Unit size: cd_upk has 121,916 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine, so it has no layout. This is recorded as a miss after two attempts. A link table in RAM missed timing, and a redesign (one link lookup from registers, free rows as a mask, unregistered reader beats, a smaller RD ring) reached 92,479 cells at 117.0 ps of slack but lowered `rd_throughput` from 83.3 to 82.0 %, so it was not taken. A generic Yosys split puts 36 % of the unit in the parser, 50 % in the five readers and 11 % in the buffer. doc/synthesis.rst gives where the cells go. A layout of its sub-blocks one at a time would need the flow to take a sub-module as its top, which it does not.
 - Layout: only cd_pck has a layout on this RTL, and the small units have layouts of earlier RTL. A run of cd_rtx was stopped by the kernel for lack of memory in detailed routing while top-level builds ran beside it, and a run of cd_axm stopped in global routing with congestion (total overflow 49) around its 35 RAM macros. The flow configuration now gives cd_axm a lower utilization and density and a wider macro halo, which has not been run. cd_lan, cd_axs and cd_stm fit one run each and have not been run. A run of this size takes about three hours and 15 GB, so only one can run at a time.
 - The control-flit hold of cd_rtx waits at most 32 cycles for the data flit of a message under way. `source_stall` measures it with a write and a stream stalled inside their messages at x16: ACKs left 44 cycles after the flit they cover, against 56 allowed. A sender's own poll while it is itself starved, and the narrower widths, are not exercised.
