@@ -192,11 +192,11 @@ Targets come from the requirements. A test that measures a target prints a ``RES
    * - event_sleep_lane
      - STANDBY off, so the lanes carry idle beats at P0 when the request comes. A transmit lane of A dies while a SLEEP request from A or B is being answered, while both dies sleep, or while they wake, three times in an order set by the seed. A lane that dies during the handshake carries logical lane 0, so the far receiver frames its garbage at once. Mixed traffic runs before and after each round, and the retry counters are compared with the lane monitors at the end
      - ACTIVE after each wake with sequence numbers kept, the first two failures repaired onto the spares at x16 and the third at x8 from A to B, dead lanes out of B's CD_LANE_STS, CD_TX_FLITS and CD_RX_FLITS exact, LINK_DOWN never set, nothing lost. CRC and NAK counts are only printed, because the monitor cannot tell whether the far receiver found SYNC on a dead lane
-     - known-fail at seeds 1 to 3: after the wake both dies reinitialise their link layers (see README). The row's ``+WATCHDOG`` of 120,000 cycles ends the run in its second round
+     - known-fail at seeds 1 to 3: after the wake both dies reinitialise their link layers (see README). The fault costs about 50,000 cycles per round, so the rows' ``+WATCHDOG`` of 70,000 cycles ends each run after its first round. A passing run needs about 80,000 cycles, so the limit must be raised to 200,000 once the fault is fixed
    * - event_qchan_retrain
      - SLEEP requests with RETRAIN written on the initiator or the partner 0 to 670 ``aclk`` cycles after QREQn falls, as long as the request is still unanswered. Six rounds cover every pair of initiator and writer at six offsets, and each seed runs three of them (seed 1 the first three). STANDBY is on for odd seeds and off for even ones
      - every request answered, both dies in SLEEP with quiet lanes after an accept and ACTIVE after a deny, ACTIVE after the exit, counters exact, LINK_DOWN never set, nothing lost. A partner whose RETRAIN was written after PWR_REQ began may have accepted already, and the specification does not say what the retrain does to that, so a partner that then stays out of SLEEP is only noted
-     - pass, not yet run in this form. An earlier form with all six offsets at both seeds passed every check except that case, in which B entered SLEEP and A stayed in training (CD_LINK_STS 0x808) until B's exit
+     - pass at seeds 1 and 2 (71 and 75 s with five runs on four cores). An earlier form with all six offsets at both seeds passed every check except that case, in which B entered SLEEP and A stayed in training (CD_LINK_STS 0x808) until B's exit
    * - event_sleep_width
      - STANDBY off, IDLE 2,048 and WINDOW 256. Light traffic narrows both directions, then SLEEP is requested 0 to 1,900 cycles after the traffic stops, so the idle return to x16 falls before or during the handshake. Seed 1 narrows to x8 and asks from A after 0 cycles, then from B after 600. Seed 2 narrows to x4 and asks from A after 1,300, then from B after 1,900
      - a SLEEP accepted while a direction is narrow, x16 in CD_LINK_STS and on the lanes after the wake and an idle time (with the thresholds raised first, see README), no failed window and no retrain request on the undamaged link, counters exact, nothing lost
