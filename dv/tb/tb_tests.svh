@@ -1723,6 +1723,9 @@ task automatic run_test(input string name);
     "axi_corners": fork test_axi_corners(); join
     "axi_stress": fork test_axi_stress(); join
     "axi_limits": fork test_axi_limits(); join
+    "event_sleep_lane": fork test_event_sleep_lane(); join
+    "event_qchan_retrain": fork test_event_qchan_retrain(); join
+    "event_sleep_width": fork test_event_sleep_width(); join
     default: begin
       bit found;
       run_power_test(name, found);

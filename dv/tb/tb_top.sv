@@ -332,6 +332,7 @@ module tb_top;
   `include "tb_tests_regs.svh"
   `include "tb_tests_stream.svh"
   `include "tb_tests_axi.svh"
+  `include "tb_tests_events.svh"
   `include "tb_cover.svh"
 
   initial begin
