@@ -16,12 +16,12 @@ Cordierite-D2D is a die-to-die adapter for a 16-lane chiplet link with two repai
 These work in the top-level tests named after them (two dies through lane models, with every unit's bound checker active):
 
 - training over the sideband at x16, x8 and x4, with lane reversal, four words of skew and a dead lane (`bringup_x16`, `bringup_x8`, `bringup_x4`, `bringup_rev_skew_dead`);
-- AXI4 reads and writes end to end with AXI4-Stream packets and raw flits in the same run (`axi_basic`, `random_mixed` seeds 1 to 8, with and without the width policy, every side field compared), exclusive accesses passed through to the far memory or answered by cd_axm, across a retrain and a link loss (`axi_exclusive_pass`, `axi_exclusive_xmon`), 1 KiB write bursts at line rate (`wr_throughput`), RREADY or BREADY held low without blocking the other response (`rready_block`, `bready_block`);
-- 4 KiB stream packets both ways (`pair_stream_x16`), stream segments that close on an idle timeout (`stream_pause`), 256-byte raw flits both ways (`raw_throughput`), lent stream credits kept through a reclaim for another class while the stream runs (`reclaim_streaming`), every class starved on an empty pool and served after a reclaim (`reclaim_classes`), and ACKs, credits and loans on time while a source stalls inside a message (`source_stall`);
+- AXI4 reads and writes end to end with AXI4-Stream packets and raw flits in the same run (`axi_basic`, `random_mixed` seeds 1 to 8, with and without the width policy, every side field compared), exclusive accesses passed through to the far memory or answered by cd_axm, across a retrain and a link loss (`axi_exclusive_pass`, `axi_exclusive_xmon`), 1 KiB write bursts at line rate (`wr_throughput`), RREADY or BREADY held low without blocking the other response (`rready_block`, `bready_block`), narrow, FIXED, WRAP and 256-beat bursts, bursts that end a 4 KiB page, far SLVERR and DECERR and responses out of order across IDs, with every channel throttled at both ends (`axi_corners`, `axi_stress`);
+- 4 KiB stream packets both ways (`pair_stream_x16`), stream segments that close on an idle timeout (`stream_pause`), 256-byte raw flits both ways (`raw_throughput`), every TKEEP pattern, TID and TDEST at their limits and all 256 TIDs open at once (`stream_corners`), raw flits beside streams through width changes and a retrain (`stream_raw_link`), lent stream credits kept through a reclaim for another class while the stream runs (`reclaim_streaming`), every class starved on an empty pool and served after a reclaim (`reclaim_classes`), and ACKs, credits and loans on time while a source stalls inside a message (`source_stall`);
 - CRC-32 on both flit halves checked against zlib on every transmitted flit, go-back-N replay with NAK, replay timer and sequence wrap (`retry_fer` at 1e-3 and 1e-2, `seq_wrap_replay`, `retry_sparse`, `nak_standby`), framing after a zeroed type byte or a false flit start, and crossing NAKs (`frame_slip`, `frame_false_start`, `nak_cross`), a retrain after eight judged CRC errors in a row or eight timeouts without progress, with nothing lost (`retry_burst`, `retry_ack_loss`), ACK-only control flits (`ack_only`), recovery from a lost credit update (`credit_update_lost`);
 - lane repair under traffic: a lane that dies is found by the retrain and replaced by a spare at x16 (`lane_repair` with lanes 6, 0 and 15), a second failure takes the second spare and a third falls back to x8 (`lane_repair_multi`);
 - run-time width change by drain and resume, both directions on their own and together, a replay that crosses the width LM, a lane failing in the middle of a change, and the width policy narrowing to x8 and x4 under light load, and every pair of widths in each direction (`width_cross`, `width_both`, `width_replay_lm`, `width_fail`, `width_policy`, `width_pairs`);
-- transmit STANDBY per direction with every wake cause of the specification, and SLEEP and OFF through the Q-Channel with the partner's agreement over the sideband, started from either die (`pm_residency`, `wake_causes`, `wake_same_cycle`, `qchan_traffic`, `qchan_traffic_off`, `qchan_sleep_both`, `qchan_off_both`, `qchan_replay`, `qchan_replay_accept`, `qchan_remote_wake`, `qchan_partner_busy`, `qchan_stalled_sink`, `qchan_sleep_awake`, `qchan_off_awake`), and requests denied in time while the partner's auxiliary domain is held in reset (`qchan_partner_reset`);
+- transmit STANDBY per direction with every wake cause of the specification, and SLEEP and OFF through the Q-Channel with the partner's agreement over the sideband, started from either die (`pm_residency`, `wake_causes`, `wake_same_cycle`, `qchan_traffic`, `qchan_traffic_off`, `qchan_sleep_both`, `qchan_off_both`, `qchan_replay`, `qchan_replay_accept`, `qchan_remote_wake`, `qchan_partner_busy`, `qchan_stalled_sink`, `qchan_sleep_awake`, `qchan_off_awake`), requests denied in time while the partner's auxiliary domain is held in reset (`qchan_partner_reset`), and RETRAIN written on either die while a SLEEP request is unanswered (`event_qchan_retrain`);
 - a reset of either clock domain of either die in mid-traffic, during training and during SLEEP, with SLVERR for the transactions the link lost and cut stream packets closed at the partner (`reset_link_a`, `reset_aux_a`, `reset_link_b`, `reset_aux_b`, `reset_train`, `reset_sleep`), and TRAIN written on the partner before and after the LINK_DOWN frame of such a reset arrives (`train_linkdown_race`);
 - the register map, the header in `sw/` checked against it over DPI-C, remote register access, the error status with a fatal protocol error taking the link down, and the counters (`reg_access`, `reg_header`, `reg_remote`, `reg_errors`, `reg_counters`, `reg_counters_mixed`, `reg_counters_lane`).
 
