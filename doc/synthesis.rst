@@ -372,38 +372,39 @@ run time                  18 minutes    16 minutes    14 minutes    36 minutes  
 
 The cd_pwr run came before the check counted routed nets. The cell counts come from the synthesis step of each layout run, which used earlier RTL, so they differ a little from the synthesis table above. The layouts were not repeated after the answer timer of cd_pwr and cd_sbd and the TRAIN change of cd_trn. The slack after routing comes from OpenSTA with propagated clocks and the parasitics that OpenRCX extracted from the routed design (``6_final.spef``). The cell area includes the buffers that placement and timing repair added, so it is larger than the synthesis area in the table above. No sign-off DRC deck or LVS is run. The checks are the router's own and KLayout's check that every LEF cell has a layout.
 
-The larger units were laid out with ``make pnr UNIT=<unit>`` and ``NUM_CORES=4`` on four cores of their own, one run at a time. These runs used the same RTL as the last ``make synth`` of ``cd_top`` in Synthesis results. The cell count after layout leaves out the fill and tap cells.
+The larger units were laid out with ``make pnr UNIT=<unit>`` and ``NUM_CORES=4`` on four cores of their own, one run at a time. The RTL of both units is the release RTL. cd_axm ran with its own floorplan settings (see Flow settings). The cell count after layout leaves out the fill and tap cells.
 
-=============================  =============================
-Check                          cd_pck
-=============================  =============================
-cells after synthesis          39,012
-cells after layout             42,350
-die (um)                       115.5 x 115.5
-core area (um2)                12,866
-cell area (um2)                5,623
-utilization                    44 percent
-routed nets                    47,339
-unrouted nets                  0
-router DRC violations          0
-setup slack, WC (ps)           1,014.2
-hold slack, WC (ps)            33.8
-setup slack, BC (ps)           1,241.9
-hold slack, BC (ps)            33.2
-detailed routing               7 iterations, 1 h 49 min
-run time                       3 h 15 min
-peak memory                    14.6 GB
-=============================  =============================
+=============================  =============================  =============================
+Check                          cd_pck                         cd_axm
+=============================  =============================  =============================
+cells after synthesis          39,012                         23,068
+cells after layout             42,350                         28,473
+RAM macros                     none                           35
+die (um)                       115.5 x 115.5                  177.9 x 177.9
+core area (um2)                12,866                         30,914
+cell area (um2)                5,623                          8,476
+utilization                    44 percent                     27 percent
+routed nets                    47,339                         31,069
+unrouted nets                  0                              0
+router DRC violations          0                              0
+setup slack, WC (ps)           1,014.2                        788.6
+hold slack, WC (ps)            33.8                           148.4
+setup slack, BC (ps)           1,241.9                        1,114.6
+hold slack, BC (ps)            33.2                           109.1
+detailed routing               7 iterations, 1 h 49 min       47 passes, 1 h 46 min
+run time                       3 h 15 min                     2 h 21 min
+peak memory                    14.6 GB                        16.4 GB
+=============================  =============================  =============================
 
 Placement first removed the 4,682 buffers of synthesis. Of the 7,327 buffers that timing repair added after that, 5,796 are the buffers that placement puts on every data port. Global routing had no overflow, with 52 percent of M2 and 50 percent of M3 in use. Detailed routing started with 13,890 violations after its first pass, most of them end-of-line keep-out and spacing on M2 and M3 among the standard cells. The next passes left 2,389, 1,691, 43, 5 and 5, and the seventh pass (iteration 6) left none. The router held 12 to 14 GB for all of its 1 h 49 min, so a run of this size must have the machine to itself apart from unit builds.
 
 A layout of cd_rtx (before its last control-flit change) passed placement and clock tree synthesis and was stopped by the kernel for lack of memory after 36 minutes of detailed routing, at 12 GB, while two top-level testbench builds ran beside it. It says nothing about the unit itself, but a layout cannot share the machine with a top-level build.
 
-A layout of cd_axm on earlier RTL (23,068 cells and 35 RAM macros, 27 of them the 8 x 128 slot RAMs of its message builder, with ``NUM_CORES=4``) placed and passed clock tree synthesis, then stopped in global routing after 18 minutes with congestion: a total overflow of 49, at most 4 in one tile in each direction, against an average use of 26.6 percent of the routing resources. The overflow is local, and the slot RAMs with their 128-bit ports are the likely cause. The flow now gives cd_axm 25 percent utilization, a placement density of 0.45 and a 6 um macro halo (see Flow settings), and its layout has not been run with them yet.
+The first layout of cd_axm, at 40 percent utilization, a density of 0.60 and a 2 um halo, placed and passed clock tree synthesis, then stopped in global routing after 18 minutes with congestion: a total overflow of 49, at most 4 in one tile in each direction, against an average use of 26.6 percent of the routing resources. The overflow was local to the slot RAMs with their 128-bit ports. The second run, at 25 percent, 0.45 and a 6 um halo, routed globally with no overflow at 15.9 percent use. Clock tree synthesis added 82 hold buffers. Detailed routing left 6,559 violations after its first pass, then 645, 281 and 2, and one M5 spacing violation stayed through the later passes until the pass of iteration 60 (the router skips some iterations) cleared it, four short of the router's limit. The router held about 15 GB for most of its 1 h 46 min and peaked at 16.4 GB, beside the ``cd_top`` synthesis and testbench builds, which left under 2 GB free at times. A unit with a larger die than this one should not share the machine.
 
 Layout was not run to completion on these blocks:
 
-* cd_rtx (42,236 cells), cd_lan (58,919), cd_axs (45,135) and cd_stm (44,642), which now fit one run each but were not run to the end.
+* cd_rtx (42,376 cells), cd_lan (59,005), cd_axs (45,135) and cd_stm (44,642), which fit one run each but were not run to the end.
 * cd_upk, because at 118,404 cells it is above the roughly 60,000 cells that one layout run can take in 24 GB.
 * ``cd_top``, which is to be laid out unit by unit.
 
