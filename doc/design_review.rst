@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed independently before design work, with concrete cases worked through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. The cases marked RT come from a reading of the two latest cd_rtx changes (the width change reported done once the wire has switched, and the resync run restarted at a failed flit's verdict) against the specification, and an RT row without a fix gives the change we propose. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in ``make model`` and in the two-core ``.ci/run`` of the whole list (195 rows) that the README's measured results come from, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues. A later ``.ci/run`` on eight cores on the release RTL passed every row of the list again except the known-fail ``rd_throughput`` seed 1. An RT row names the single runs behind it instead, all with ``COVERAGE=0``. The case marked QP was found by a top-level test written for a gap that the README listed, and its row names the runs behind it in the same way.
+The plan was reviewed independently before design work, with concrete cases worked through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. The cases marked RT come from a reading of the two latest cd_rtx changes (the width change reported done once the wire has switched, and the resync run restarted at a failed flit's verdict) against the specification, and an RT row without a fix gives the change we propose. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in ``make model`` and in the two-core ``.ci/run`` of the whole list (195 rows) that the README's measured results come from, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues. A later ``.ci/run`` on eight cores on the release RTL passed every row of the list again except the known-fail ``rd_throughput`` seed 1. The last ``.ci/run``, on the release tree with 217 rows, passed every row except its seven known-fail rows, of which only ``rd_throughput`` seed 1 is named in this table. An RT row names the single runs behind it instead, all with ``COVERAGE=0``. The case marked QP was found by a top-level test written for a gap that the README listed, and its row names the runs behind it in the same way.
 
 .. list-table::
    :header-rows: 1

@@ -605,9 +605,9 @@ The newer cases each close a gap that a planted fault or a design change showed.
 Current results
 ---------------
 
-The whole list (195 rows) was run by ``.ci/run`` on two cores, with coverage and with the units' bound checkers in the top-level testbench, on the tree that has the NAK rearm change and ``source_stall`` but not the later changes to ``reclaim_classes``, the Q-Channel queue or ``qchan_partner_reset``: 193 passed and two known-fail rows failed, ``rd_throughput`` seed 1 (83.4 percent against 85) and ``reclaim_classes`` seed 1 (its RD phase did not reach a reclaim). ``make mutants`` (68 killed, 6 proved equivalent, 2 waived), ``make formal`` (26 passed), ``make coverage`` (no problem), ``make lint`` and ``make elab`` passed in the same run. ``reclaim_classes`` seeds 1 to 3 were run again after its stimulus change and pass. A last ``.ci/run`` on eight cores on the release RTL and tests passed the whole list (197 rows): 196 passed and ``rd_throughput`` seed 1 failed as known, with the same mutant, formal and coverage results (cd_pwr 442 of 463 lines, 95.5 percent, and 147 of 154 branches after the Q-Channel change). The README gives each reason.
+The whole list (217 rows) was run by ``.ci/run`` on a clean clone of the release tree, on six cores, with coverage and with the units' bound checkers in the top-level testbench. 210 rows passed and seven known-fail rows failed: ``rd_throughput`` seed 1 (83.4 percent against 85), ``axi_limits`` seed 1 (66 AWs and 130 ARs accepted), ``event_sleep_lane`` seeds 1 to 3 (a full link-layer reset after a lane dies around SLEEP) and ``event_sleep_width`` seeds 1 and 2 (a width LM sent after PWR_ACCEPT). ``make mutants`` (80 killed, 6 proved equivalent, 2 waived), ``make formal`` (26 passed), ``make coverage`` (no problem), ``make lint`` and ``make elab`` passed in the same run, which took 40.2 minutes. The README gives each reason.
 
-The stream and raw flit rows added after that run (``stream_corners`` seeds 1 to 3 and ``stream_raw_link`` seeds 1 and 2) were run on their own, without coverage, and pass in 34 to 39 s each. The design reproduced the beats with TKEEP all zero exactly, as the specification requires, and both directions narrowed and widened at least twice in ``stream_raw_link``. ``pair_stream_x16`` seed 11 (91.0 percent both ways), ``raw_throughput`` seed 1 (88.2 percent both ways) and ``random_mixed`` seed 5 passed on the same build, with the extended stream and raw flit sources.
+The stream rows pass in 34 to 39 s each. The design reproduced the beats with TKEEP all zero exactly, as the specification requires, and both directions narrowed and widened at least twice in ``stream_raw_link``. The AXI rows found a fault in the reference model: it listed each 64-byte line of a burst once per beat that touched it, so a WRAP burst that came back to its first line left that line marked unknown and its reads were never compared. The model now lists each line once.
 
 Several failures seen earlier were the testbench. The AXI manager, the stream sink and the reference models counted handshakes in the first cycles, when the ports still hold random values because the flops have not yet seen a clock in reset, so they start counting in the fourth cycle, as the top-level reset check does. For the same reason the bound checkers are switched on after 24 link cycles. The AXI reference model rejected a far W beat that completes before its AW, which AXI4 allows. The credit_loop test measured from the previous round's message. After a reset of one die's own domain, the stream model ran its resync through a packet that the reset die's source had cut and on into the next packet of that TID. reg_errors disabled the link before its packet was open at B's ``m_axis``. The cases are kept in ``dv/tests/cases/failures.txt``.
 
@@ -625,7 +625,7 @@ Coverage
 
 No data, a missing tool or a unit without any point also fails the target. Verilator places a line point on every statement block and a branch point on each arm of an ``if`` (the implied ``else`` included) and of a ``case``. A source line is counted once, and is covered when either die or any unit testbench runs it. The only exclusion is ``cd_top.v``, which holds instances and continuous assignments and therefore has no point. ``make test COVERAGE=0`` builds without coverage, and ``make mutants`` never uses it.
 
-The figures below come from the same ``.ci/run`` (known-fail rows included, as in CI), 195 data files in all. Every unit met the target, and all 113 cover points of the plan were reached, so no known miss is listed.
+The figures below come from the same ``.ci/run`` (known-fail rows included, as in CI), 217 data files in all. Every unit met the target, and all 113 cover points of the plan were reached, so no known miss is listed.
 
 ========  ===================  ===================
 Unit      Lines                Branches
@@ -633,19 +633,19 @@ Unit      Lines                Branches
 cd_axm    233 of 235, 99.1 %   123 of 123, 100 %
 cd_axs    250 of 250, 100 %    161 of 161, 100 %
 cd_crd    171 of 171, 100 %    57 of 57, 100 %
-cd_lan    427 of 430, 99.3 %   179 of 182, 98.4 %
+cd_lan    429 of 432, 99.3 %   179 of 182, 98.4 %
 cd_pck    313 of 315, 99.4 %   112 of 114, 98.2 %
-cd_pwr    420 of 438, 95.9 %   138 of 144, 95.8 %
+cd_pwr    440 of 462, 95.2 %   146 of 152, 96.1 %
 cd_reg    309 of 309, 100 %    123 of 125, 98.4 %
 cd_rtx    432 of 433, 99.8 %   172 of 173, 99.4 %
 cd_sbd    156 of 156, 100 %    65 of 65, 100 %
 cd_stm    174 of 183, 95.1 %   72 of 74, 97.3 %
-cd_trn    346 of 360, 96.1 %   131 of 139, 94.2 %
+cd_trn    352 of 360, 97.8 %   133 of 139, 95.7 %
 cd_upk    546 of 547, 99.8 %   268 of 270, 99.3 %
 common    287 of 287, 100 %    317 of 318, 99.7 %
 ========  ===================  ===================
 
-``make coverage`` itself takes a few seconds for the 195 data files. The cost of coverage in the builds and runs was measured on an earlier form of the top-level testbench (2 to 7 percent per top-level run) and not again since each test runs in a fork of its own. In the two-core ``.ci/run`` above, ``make test`` with coverage took 53 minutes.
+``make coverage`` itself takes a few seconds for the 217 data files. The cost of coverage in the builds and runs was measured on an earlier form of the top-level testbench (2 to 7 percent per top-level run) and not again since each test runs in a fork of its own. In a two-core ``.ci/run`` of an earlier tree (195 rows) beside a layout, ``make test`` with coverage took 53 minutes.
 
 Plusargs
 --------

@@ -70,7 +70,7 @@ make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control ou
 
 ## Measured results
 
-Unless a row says otherwise, the figures come from one `.ci/run` of the whole list on two cores, on the tree before the last changes (the NAK rearm fix included, the Q-Channel queue fix, the new `qchan_partner_reset` rows and the `reclaim_classes` stimulus not). A last `.ci/run` on eight cores on the release RTL and tests then passed in 36.0 minutes: `make test` 196 passed and `rd_throughput` seed 1 known-fail (197 rows), `make mutants` 68 killed, 6 proved equivalent and 2 waived, `make formal` 26 passed, `make coverage` no problem (94.2 % at worst, cd_trn branches, every cover point reached), `make lint` and `make elab` pass.
+Unless a row says otherwise, the figures come from one `.ci/run` on a clean clone of the release tree, on six cores (`taskset -c 0-5`) while small unit layouts ran on the other two. It passed in 40.2 minutes: `make test` 210 passed and 7 known-fail (217 rows), `make mutants` 80 killed, 6 proved equivalent and 2 waived (88 rows), `make formal` 26 passed, `make coverage` no problem (95.1 % at worst, cd_stm lines, every cover point reached), `make lint` and `make elab` pass. Every throughput, latency and power figure below is read from the logs of that run.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -90,11 +90,11 @@ Unless a row says otherwise, the figures come from one `.ci/run` of the whole li
 | exposed STANDBY wake beyond the PHY wake time (single beat, single AR) | 16 cycles | 2 cycles at worst over 8 wakes | the `pm_residency` row of `make test` with `+LOAD=5` |
 | width policy | x8 and x4 under light load | x8 at 21.8 % load, x4 at 5.0 %, held at 32.1 % and 12.8 %, back to x16 204 cycles into a backlog | `make test TEST=width_policy SEED=1` |
 | training to ACTIVE | 20,000 cycles | 12,699 cycles | `make test TEST=bringup_x16 SEED=1` |
-| top-level and unit tests | | 195 rows: 193 passed and 2 known-fail (`rd_throughput` seed 1, and `reclaim_classes` seed 1, whose stimulus was fixed afterwards). Since then, run on their own: `reclaim_classes` seeds 1 to 3 pass, and after the Q-Channel queue fix the new `qchan_partner_reset` seeds 1 and 2 and the 20 other Q-Channel, STANDBY and reset rows pass with coverage | `make test` |
-| line and branch coverage per unit | 90 % | 94.2 % (cd_trn branches) at worst, all 113 cover points of the test plan reached, from the same run | `make coverage` |
+| top-level and unit tests | | 217 rows: 210 passed and 7 known-fail (`rd_throughput` seed 1, `axi_limits` seed 1, `event_sleep_lane` seeds 1 to 3, `event_sleep_width` seeds 1 and 2, see known issues) | `make test` |
+| line and branch coverage per unit | 90 % | 95.1 % (cd_stm lines) at worst, all 113 cover points of the test plan reached, from the same run | `make coverage` |
 | Murphi models | | 7 runs pass, up to 5.6 million states (`retry_width`, 237 s), on the tree with the NAK rearm change | `make model` |
 | formal proofs | | 26 passed, 0 failed | `make formal` |
-| planted faults (deliberate test bugs) | | 68 killed, 6 proved equivalent by committed Yosys scripts, 2 waived (76 rows, at least four in every unit) | `make mutants` |
+| planted faults (deliberate test bugs) | | 80 killed, 6 proved equivalent by committed Yosys scripts, 2 waived (88 rows, at least four in every unit) | `make mutants` |
 | `.ci/run` on two cores (`taskset -c 0,1`) | 100 minutes | 68.9 minutes, and 90.4 minutes on the tree above while a layout and two testbench builds shared the machine | `.ci/run` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the release RTL | `make synth` |
 | worst setup slack per unit | 0 ps | every unit positive, cd_upk lowest at 74.9 ps on an earlier tree and 159.3 ps on the release RTL; cd_rtx 411.5, cd_lan 468.5 and cd_pwr 730.1 ps on the release RTL (doc/synthesis.rst, Synthesis results) | `make synth UNIT=<unit>`, or the synthesis step of `make gate UNIT=<unit>` |
