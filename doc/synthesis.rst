@@ -357,20 +357,20 @@ The small units were placed and routed one at a time with ``make pnr UNIT=<unit>
 ========================  ============  ============  ============  ============  ============
 Check                     cd_pwr        cd_crd        cd_sbd        cd_reg        cd_trn
 ========================  ============  ============  ============  ============  ============
-cells after synthesis     3,913         5,178         5,195         13,602        7,892
-routed nets               not counted   6,242         5,890         18,063        8,591
+cells after synthesis     4,236         5,178         5,210         13,602        7,892
+routed nets               5,176         6,242         5,863         18,063        8,591
 unrouted nets             0             0             0             0             0
 router DRC violations     0             0             0             0             0
-setup slack, WC (ps)      1,135.5       1,172.4       1,338.5       1,182.4       1,094.7
-hold slack, WC (ps)       8.4           22.7          18.3          38.4          35.7
-setup slack, BC (ps)      1,306.3       1,330.1       1,411.4       1,464.0       1,292.7
-hold slack, BC (ps)       24.4          30.8          27.4          28.1          32.8
-cell area (um2)           614           736           843           2,404         953
-utilization               45 percent    45 percent    44 percent    46 percent    43 percent
-run time                  18 minutes    16 minutes    14 minutes    36 minutes    23 minutes
+setup slack, WC (ps)      1,027.5       1,172.4       1,317.0       1,182.4       1,094.7
+hold slack, WC (ps)       39.1          22.7          21.0          38.4          35.7
+setup slack, BC (ps)      1,237.8       1,330.1       1,387.2       1,464.0       1,292.7
+hold slack, BC (ps)       44.5          30.8          29.6          28.1          32.8
+cell area (um2)           657           736           844           2,404         953
+utilization               45 percent    45 percent    43 percent    46 percent    43 percent
+run time                  20 minutes    16 minutes    24 minutes    36 minutes    23 minutes
 ========================  ============  ============  ============  ============  ============
 
-The cd_pwr run came before the check counted routed nets. The cell counts come from the synthesis step of each layout run, which used earlier RTL, so they differ a little from the synthesis table above. The layouts were not repeated after the answer timer of cd_pwr and cd_sbd and the TRAIN change of cd_trn. The slack after routing comes from OpenSTA with propagated clocks and the parasitics that OpenRCX extracted from the routed design (``6_final.spef``). The cell area includes the buffers that placement and timing repair added, so it is larger than the synthesis area in the table above. No sign-off DRC deck or LVS is run. The checks are the router's own and KLayout's check that every LEF cell has a layout.
+cd_pwr and cd_sbd were laid out again on the release RTL, with ``NUM_CORES=2`` on two cores of their own while other runs used the rest of the machine. cd_crd, cd_reg and cd_trn are from earlier RTL: cd_crd before its parser limit change and cd_trn before its TRAIN change, and cd_reg has not changed since. The cell counts come from the synthesis step of each layout run, so the earlier ones differ a little from the synthesis table above. The slack after routing comes from OpenSTA with propagated clocks and the parasitics that OpenRCX extracted from the routed design (``6_final.spef``). The cell area includes the buffers that placement and timing repair added, so it is larger than the synthesis area in the table above. No sign-off DRC deck or LVS is run. The checks are the router's own and KLayout's check that every LEF cell has a layout.
 
 The larger units were laid out with ``make pnr UNIT=<unit>`` and ``NUM_CORES=4`` on four cores of their own, one run at a time. The RTL of both units is the release RTL. cd_axm ran with its own floorplan settings (see Flow settings). The cell count after layout leaves out the fill and tap cells.
 

@@ -95,11 +95,11 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | Murphi models | | 7 runs pass, up to 5.6 million states (`retry_width`, 237 s), on the tree with the NAK rearm change | `make model` |
 | formal proofs | | 26 passed, 0 failed | `make formal` |
 | planted faults (deliberate test bugs) | | 80 killed, 6 proved equivalent by committed Yosys scripts, 2 waived (88 rows, at least four in every unit) | `make mutants` |
-| `.ci/run` on two cores (`taskset -c 0,1`) | 100 minutes | 68.9 minutes, and 90.4 minutes on the tree above while a layout and two testbench builds shared the machine | `.ci/run` |
+| `.ci/run` on two cores (`taskset -c 0,1`) | 100 minutes | 68.9 minutes on a quiet machine and 90.4 minutes beside a layout and two testbench builds, on an earlier tree with 195 rows and 76 planted faults. The release tree adds 22 rows (about 15 minutes of simulation on one core) and 12 planted faults, and its two-core run had not finished when these figures were written | `.ci/run` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the release RTL | `make synth` |
 | worst setup slack per unit | 0 ps | every unit positive, cd_upk lowest at 74.9 ps on an earlier tree and 159.3 ps on the release RTL; cd_rtx 411.5, cd_lan 468.5 and cd_pwr 730.1 ps on the release RTL (doc/synthesis.rst, Synthesis results) | `make synth UNIT=<unit>`, or the synthesis step of `make gate UNIT=<unit>` |
 | cells per unit, for a layout of its own | about 60,000 | cd_upk 121,916 above it; cd_lan 59,005, cd_axs 45,135, cd_stm 44,642, cd_rtx 42,376, cd_pck 39,012, cd_axm 23,068 and the small units below (doc/synthesis.rst, Synthesis results) | `make synth UNIT=<unit>`, or the synthesis step of `make gate UNIT=<unit>` |
-| layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pck and cd_axm on the release RTL: no DRC violation, setup slack 1,014.2 and 788.6 ps at WC, hold slack 33.2 and 109.1 ps at BC, 3 h 15 min and 2 h 21 min, 14.6 and 16.4 GB on four cores; cd_pwr, cd_crd, cd_sbd, cd_reg and cd_trn from earlier RTL; cd_rtx, cd_lan, cd_axs and cd_stm not laid out to the end, cd_upk too large (doc/synthesis.rst, Layout) | `make pnr UNIT=<unit>` |
+| layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pck and cd_axm on the release RTL: no DRC violation, setup slack 1,014.2 and 788.6 ps at WC, hold slack 33.2 and 109.1 ps at BC, 3 h 15 min and 2 h 21 min, 14.6 and 16.4 GB on four cores; cd_pwr and cd_sbd on the release RTL with no DRC violation and positive slack at both corners (20 and 24 min), cd_crd, cd_reg and cd_trn from earlier RTL; cd_rtx, cd_lan, cd_axs and cd_stm not laid out to the end, cd_upk too large (doc/synthesis.rst, Layout) | `make pnr UNIT=<unit>` |
 | netlist from X, control outputs known after reset | | pass on all twelve units and on `cd_top` (63 outputs) | `make gate UNIT=<unit>`, `make gate UNIT=cd_top` |
 
 
@@ -114,7 +114,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - With WPOL_EN set, the width LM of an idle return is a data flit, so the window after the return counts load and narrows an idle link again (17,551 to 17,805 at `event_sleep_width` seed 1, with no traffic). The link then swings between x16 and the narrow width every IDLE plus WINDOW cycles, which the specification's "an idle link is therefore always at x16" does not allow for. `event_sleep_width` raises the thresholds before its idle check.
 - A RETRAIN written on the partner of a SLEEP handshake after PWR_REQ began can leave the initiator in SLEEP and the partner in training (CD_LINK_STS 0x808) until the initiator exits. The specification does not say what a retrain does to an acceptance already given, so `event_qchan_retrain` only notes it.
 - Unit size: cd_upk has 121,916 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine, so it has no layout. This is recorded as a miss after two attempts. A link table in RAM missed timing, and a redesign (one link lookup from registers, free rows as a mask, unregistered reader beats, a smaller RD ring) reached 92,479 cells at 117.0 ps of slack but lowered `rd_throughput` from 83.3 to 82.0 %, so it was not taken. A generic Yosys split puts 36 % of the unit in the parser, 50 % in the five readers and 11 % in the buffer. doc/synthesis.rst gives where the cells go. A layout of its sub-blocks one at a time would need the flow to take a sub-module as its top, which it does not.
-- Layout: cd_pck and cd_axm have layouts on the release RTL (cd_axm at its second attempt, with a lower utilization and density and a wider macro halo than the first, which stopped in global routing with congestion), and the small units have layouts of earlier RTL. cd_rtx, cd_lan, cd_axs and cd_stm fit one run each and have no layout yet. A run of cd_rtx was stopped by the kernel for lack of memory in detailed routing while top-level builds ran beside it. A run of this size takes two to three and a half hours and 15 to 16.4 GB, so only one can run at a time.
+- Layout: cd_pck and cd_axm have layouts on the release RTL (cd_axm at its second attempt, with a lower utilization and density and a wider macro halo than the first, which stopped in global routing with congestion), cd_pwr and cd_sbd were laid out again on the release RTL, and cd_crd and cd_trn have layouts only of RTL before their last changes. cd_rtx, cd_lan, cd_axs and cd_stm fit one run each and have no layout yet. A run of cd_rtx was stopped by the kernel for lack of memory in detailed routing while top-level builds ran beside it. A run of this size takes two to three and a half hours and 15 to 16.4 GB, so only one can run at a time.
 - The control-flit hold of cd_rtx waits at most 32 cycles for the data flit of a message under way. `source_stall` measures it with a write and a stream stalled inside their messages at x16: ACKs left 44 cycles after the flit they cover, against 56 allowed. A sender's own poll while it is itself starved, and the narrower widths, are not exercised.
 - The receiver's error streak and the transmitter's timeout streak are kept across a retrain that the unit did not request. The specification does not say whether "in a row" spans a retrain.
 - Errors after the eighth in a row at a receiver may go uncounted in CD_CRC_ERRS, because the specification does not say when a receiver's retrain request ends data mode. `reg_counters_lane` allows for it.
