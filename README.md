@@ -127,4 +127,4 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
 - The top-level test on the `cd_top` netlist (`make gate_top`) has not passed, because Verilator did not finish building the netlist within an hour (7 GB). `make gate UNIT=cd_top` checks only that the outputs leave reset known.
 - `make model` is not run by `.ci/run`. The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC.
-- `.ci/run` took 90.4 minutes on two cores of a machine that a layout and other builds shared, close to the 100 minutes allowed. `make test` is its largest step (53 minutes there, 40 on a quieter machine).
+- `.ci/run` took 90.4 minutes on two cores of a machine that a layout and other builds shared, close to the 100 minutes allowed, on a tree with 195 rows and 76 planted faults. The release tree has 217 rows and 88 planted faults and was timed only on six cores (40.2 minutes), so on two loaded cores it may pass 100 minutes. `make test` is its largest step (53 minutes there, 40 on a quieter machine).
