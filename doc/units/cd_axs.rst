@@ -8,7 +8,7 @@ The unit is split into a read half (``cd_axs_rd``), a write half (``cd_axs_wr``)
 Read path
 ---------
 
-An AR is accepted when a read tag is free, which gives 128 reads outstanding. The tag records ID and length, and the request is appended to the list of its ID. The AR header is written into a two-entry queue in the cycle of acceptance and offered on ``axs_pck_rd`` in the next cycle, so the AR-to-message latency is one cycle. The message carries the original ARID, and the far side keeps per-ID order.
+An AR is accepted when a read tag is free and fewer than 128 reads are outstanding at the port. The tag records ID and length, and the request is appended to the list of its ID. The AR header is written into a two-entry queue in the cycle of acceptance and offered on ``axs_pck_rd`` in the next cycle, so the AR-to-message latency is one cycle. The message carries the original ARID, and the far side keeps per-ID order.
 
 R messages are unpacked beat by beat. cd_upk hands over the R header slot on ``upk_axs_rsp_hdr`` beside the first data beat (``upk_axs_rsp_first``), so a message of four beats takes four cycles on the port. The first beat takes its segment descriptor straight from the header, and the up to four descriptors are held for the beats that follow. Each data beat goes to a two-entry R queue with the RID, RRESP and RUSER of its segment. RLAST is set on the last beat of a segment whose last bit is set. Every beat pushed into the R queue is replayed against the read table: one cycle later it looks up the head tag of its ID, and the cycle after that the beat is counted against that tag. At RLAST the head is popped and the tag freed.
 
@@ -17,11 +17,20 @@ The beats-returned count of each tag sits in a 128 x 8 RAM and is updated by a r
 Write path
 ----------
 
-An AW is accepted when a write tag is free (64 writes outstanding) and the 16-entry AW queue has room. W beats are accepted independently, so write data may run ahead of its AW. Each W beat is written into the 64 x 512 staging RAM and added to the open segment, which closes at WLAST, at 16 beats, or when WUSER changes. The strobes of the open segment are gathered in a 512-bit row and written into a side RAM of eight segment slots with two rows each, so the side slots of a closed segment are ready as two RAM rows.
+An AW is accepted when a write tag is free, fewer than 64 writes are outstanding at the port and the 16-entry AW queue has room. W beats are accepted independently, so write data may run ahead of its AW. Each W beat is written into the 64 x 512 staging RAM and added to the open segment, which closes at WLAST, at 16 beats, or when WUSER changes. The strobes of the open segment are gathered in a 512-bit row and written into a side RAM of eight segment slots with two rows each, so the side slots of a closed segment are ready as two RAM rows.
 
 The stager takes a closed segment, and for the first segment of a burst also the head of the AW queue, forms the AW or WC header and hands it to the shared message builder (``cd_msg_build``, see the microarchitecture's Message builder section). The builder packs header, side slots (only when some strobe is not all ones) and data densely into beats and offers the first beat of the next message beside a last beat, so a 1 KiB burst without side slots leaves as 16 beats of four slots and one of one. The builder's beat queue is kept in slot RAMs, and a beat is offered two cycles after the builder writes it. A burst that is not closed by its first segment continues as WC messages.
 
 B responses from cd_upk go to a two-entry B queue and pop the head of their ID list one cycle later. B never waits for R.
+
+Outstanding limits
+------------------
+
+A tag is freed when its RLAST beat or its B enters the output queue, not when the manager takes it. With RREADY or BREADY held low the two queue entries would then hold two responses whose tags are free again, and the port would take 130 reads or 66 writes. The limits are therefore kept by a second count per direction that follows the port itself. A read is outstanding from its AR handshake to its RLAST handshake, and a write from its AW handshake to its B handshake.
+
+The count is held as the number of free slots (``rd_room`` from 128, ``wr_room`` from 64). It goes down at an address handshake and up at a completing response handshake, and is unchanged when both happen in one cycle. A registered flag (``rd_room_any``, ``wr_room_any``) says that a slot is left and is computed from the count and the two handshakes of the same cycle, so ARREADY and AWREADY only see a flop. For example, with RREADY low and 127 reads outstanding, an AR handshake clears ``rd_room_any`` and ARREADY is low in the next cycle.
+
+The tags are still needed for the lists and can briefly be the tighter limit. A tag can be handed out again three cycles after its response enters the queue. The slot comes back in the cycle after the handshake, which is two cycles after the response enters the queue at the earliest, so with the response taken at once the tag follows the slot by one cycle. In the error-mode drain both counts go on as normal, because every drained read ends with RLAST and every drained write with one B.
 
 Tag lists
 ---------
@@ -75,7 +84,7 @@ These points are visible at the ports and are not fixed by the interface specifi
 Verification
 ------------
 
-The unit is tested in the loopback testbench ``dv/unit/cd_axs`` against cd_axm, with a store-and-forward link model between them and a memory model on ``m_axi``. cd_stm is looped back to itself through the same link model. The main case, ``loopback``, uses every burst type, lengths up to 256 beats, every size, unaligned INCR bursts, sparse strobes, WUSER changes inside bursts, write data ahead of its AW and random stalls on every ready. Read data is checked against a reference memory in the testbench that is updated from the write responses. Link losses are injected under traffic and every response is checked against the rule above. Two phases hold RREADY low while writes complete and BREADY low while reads complete, which also fills the read and the write table. The second phase keeps issuing traffic until the write table has filled at least once, because with few writes in the random mix the reads can finish first. The R link channel of the testbench delivers the R header beside the first data beat, as cd_upk does. A reset in mid-traffic is followed by an AR and an AW in the first cycle a manager may drive them. The rows with ``+RAM_SCRAMBLE`` run the same case with every RAM model loading noise into its read register in each cycle without a read. The bound checker ``cd_axs_chk.sv`` asserts the handshake rules, the one-cycle AR latency, the closed ports in reset and while blocked, that the internal queues never overflow, and that every pop takes a busy tag of its own ID from a list that holds it.
+The unit is tested in the loopback testbench ``dv/unit/cd_axs`` against cd_axm, with a store-and-forward link model between them and a memory model on ``m_axi``. cd_stm is looped back to itself through the same link model. The main case, ``loopback``, uses every burst type, lengths up to 256 beats, every size, unaligned INCR bursts, sparse strobes, WUSER changes inside bursts, write data ahead of its AW and random stalls on every ready. Read data is checked against a reference memory in the testbench that is updated from the write responses. Link losses are injected under traffic and every response is checked against the rule above. Two phases hold RREADY low while writes complete and BREADY low while reads complete, which also fills the read and the write table. The second phase keeps issuing traffic until the write table has filled at least once, because with few writes in the random mix the reads can finish first. The R link channel of the testbench delivers the R header beside the first data beat, as cd_upk does. A reset in mid-traffic is followed by an AR and an AW in the first cycle a manager may drive them. The rows with ``+RAM_SCRAMBLE`` run the same case with every RAM model loading noise into its read register in each cycle without a read. The bound checker ``cd_axs_chk.sv`` asserts the handshake rules, the one-cycle AR latency, the closed ports in reset and while blocked, the outstanding limits (ARREADY low at 128 reads and AWREADY low at 64 writes, counted at the port), that the internal queues never overflow, and that every pop takes a busy tag of its own ID from a list that holds it.
 
 The other cases are shorter.
 
@@ -85,9 +94,10 @@ Case              What it checks
 ``idlist``        ``cd_axs_idlist`` alone, with 16 tags and eight IDs, against a queue per ID under random
                   pushes, lookups and pops, failing unless both head forwards and the last-tag race occur
 ``xmon``          cd_axm's exclusive monitor alone against a reservation model that walks every beat
-``loss_full``     writes of distinct IDs fill the write table while their B responses are held, then the
-                  link drops, so the drain engine must pick every tag itself, the highest one included,
-                  and at least 62 SLVERR responses must follow
+``loss_full``     writes of distinct IDs fill the write table while their B responses are held, and
+                  exactly 64 AWs must be taken. Then the link drops, so the drain engine must pick every
+                  busy tag itself, the highest one included, and at least 62 SLVERR responses must
+                  follow
 ``stream``        60 stream packets and 40 raw flits through cd_stm alone, which must all arrive within a
                   drain limit of 20,000 cycles, so a stuck path fails on that limit and not on the wall clock
 ================  ========================================================================================

@@ -48,6 +48,8 @@ module cd_axs_chk (
 
   logic wr_in_msg;
   int   wr_slots;
+  int   rd_outstanding;
+  int   wr_outstanding;
 
   always_ff @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
@@ -64,6 +66,32 @@ module cd_axs_chk (
       wr_slots  <= axs_pck_wr_last ? 0 : wr_slots + int'(axs_pck_wr_cnt);
     end
   end
+
+  // Transactions open at the port, counted from the address handshake to RLAST or B
+  always_ff @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      rd_outstanding <= 0;
+      wr_outstanding <= 0;
+    end else begin
+      rd_outstanding <= rd_outstanding + int'(s_axi_arvalid && s_axi_arready) -
+          int'(s_axi_rvalid && s_axi_rready && s_axi_rlast);
+      wr_outstanding <= wr_outstanding + int'(s_axi_awvalid && s_axi_awready) -
+          int'(s_axi_bvalid && s_axi_bready);
+    end
+  end
+
+  a_rd_limit :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      rd_outstanding >= 0 && rd_outstanding <= 128);
+  a_wr_limit :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      wr_outstanding >= 0 && wr_outstanding <= 64);
+  a_rd_limit_ready :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      rd_outstanding == 128 |-> !s_axi_arready);
+  a_wr_limit_ready :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      wr_outstanding == 64 |-> !s_axi_awready);
 
   // Ports are closed in reset and while blocked
   always @(posedge lclk) begin
@@ -196,6 +224,10 @@ module cd_axs_chk (
       cd_axs.u_rd.cnt_fwd_tag == cd_axs.u_rd.cnt_tag_s3);
   c_wr_table_full :
   cover property (@(posedge lclk) s_axi_awvalid && !cd_axs.u_wr.wr_alloc_ok);
+  c_rd_limit :
+  cover property (@(posedge lclk) s_axi_arvalid && rd_outstanding == 128);
+  c_wr_limit :
+  cover property (@(posedge lclk) s_axi_awvalid && wr_outstanding == 64);
   c_w_before_aw :
   cover property (@(posedge lclk) cd_axs.u_wr.wr_need_aw && cd_axs.u_wr.w_stage);
   c_side_slots :

@@ -50,6 +50,7 @@ module cd_axs_rd (
   `include "cd_msg_defs.vh"
 
   localparam integer TAG_W = 7;
+  localparam integer ROOM_W = 8;
   localparam integer ARHDR_W = 101;
   localparam integer RBEAT_W = 512 + 8 + 2 + 1 + 8;
   localparam integer SEG_W = CD_R_SEG_W;
@@ -81,6 +82,11 @@ module cd_axs_rd (
   wire    [CD_RD_TAGS-1:0] rd_tag_busy;
   wire                     rd_any;
   wire                     rd_settled;
+
+  // Reads outstanding at the port
+  reg     [    ROOM_W-1:0] rd_room;
+  reg                      rd_room_any;
+  wire                     rd_last_take;
 
   // AR message queue
   wire                     arq_in_ready;
@@ -144,8 +150,27 @@ module cd_axs_rd (
   genvar seg_index;
 
   // AR acceptance
-  assign s_axi_arready = lrst_n & axs_rd_open & rd_alloc_ok & (axs_err_mode | arq_in_ready);
+  assign s_axi_arready = lrst_n & axs_rd_open & rd_alloc_ok & rd_room_any &
+      (axs_err_mode | arq_in_ready);
   assign rd_push = s_axi_arvalid & s_axi_arready;
+
+  // A tag is freed as its RLAST beat enters the R queue, so with RREADY low
+  // the tags alone would let two more reads in. We count reads from AR to the
+  // RLAST handshake as well, and keep the room flag in a register.
+  assign rd_last_take = s_axi_rvalid & s_axi_rready & s_axi_rlast;
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      rd_room     <= CD_RD_TAGS[ROOM_W-1:0];
+      rd_room_any <= 1'b1;
+    end else if (rd_push && !rd_last_take) begin
+      rd_room     <= rd_room - 1'b1;
+      rd_room_any <= (rd_room != {{(ROOM_W - 1) {1'b0}}, 1'b1});
+    end else if (rd_last_take && !rd_push) begin
+      rd_room     <= rd_room + 1'b1;
+      rd_room_any <= 1'b1;
+    end
+  end
 
   assign rd_ar_hdr = {
     s_axi_aruser,

@@ -61,6 +61,7 @@ module cd_axs_wr (
 
   localparam integer TAG_W = 6;
   localparam integer CNT_W = 9;
+  localparam integer ROOM_W = 7;
   localparam integer BBEAT_W = 8 + 2 + 8;
   localparam [1:0] RESP_SLVERR = 2'b10;
   localparam [CNT_W-1:0] AHEAD_MAX = 9'd128;
@@ -101,6 +102,11 @@ module cd_axs_wr (
   wire                     wr_settled;
   wire    [CD_WR_TAGS-1:0] wr_tag_busy;
   wire                     wr_any;
+
+  // Writes outstanding at the port
+  reg     [    ROOM_W-1:0] wr_room;
+  reg                      wr_room_any;
+  wire                     wr_b_take;
 
   // W port
   wire                     w_take;
@@ -143,8 +149,26 @@ module cd_axs_wr (
   // AW acceptance
   assign aw_open = axs_recover ? (wr_need_aw | ((wr_balance == {CNT_W{1'b0}}) & wr_w_mid)) :
       ~pwr_port_block;
-  assign s_axi_awready = lrst_n & aw_open & wr_alloc_ok & (axs_err_mode | stg_aw_room);
+  assign s_axi_awready = lrst_n & aw_open & wr_alloc_ok & wr_room_any &
+      (axs_err_mode | stg_aw_room);
   assign wr_push = s_axi_awvalid & s_axi_awready;
+
+  // A tag is freed as its B enters the B queue, so writes are also counted
+  // from AW to the B handshake, as for reads
+  assign wr_b_take = s_axi_bvalid & s_axi_bready;
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      wr_room     <= CD_WR_TAGS[ROOM_W-1:0];
+      wr_room_any <= 1'b1;
+    end else if (wr_push && !wr_b_take) begin
+      wr_room     <= wr_room - 1'b1;
+      wr_room_any <= (wr_room != {{(ROOM_W - 1) {1'b0}}, 1'b1});
+    end else if (wr_b_take && !wr_push) begin
+      wr_room     <= wr_room + 1'b1;
+      wr_room_any <= 1'b1;
+    end
+  end
 
   assign wr_aw_hdr = {
     s_axi_awuser,

@@ -899,13 +899,17 @@ module tb_cd_axs;
   // Link-loss and assertion bookkeeping
   always @(negedge link_up) loss_epoch <= loss_epoch + 1;
 
-  // Full read and write tables, seen from the port
+  // Full read and write tables, seen from the port. A table also counts as
+  // full at the outstanding limit, which holds the address channel with up to
+  // two tags free while their responses wait in the output queue.
   int rd_full_cycles = 0;
   int wr_full_cycles = 0;
   int wr_full_before;
   always @(posedge clk) begin
-    if (rst_n && s_arvalid && !u_axs.u_rd.rd_alloc_ok) rd_full_cycles++;
-    if (rst_n && s_awvalid && !u_axs.u_wr.wr_alloc_ok) wr_full_cycles++;
+    if (rst_n && s_arvalid && (!u_axs.u_rd.rd_alloc_ok || !u_axs.u_rd.rd_room_any))
+      rd_full_cycles++;
+    if (rst_n && s_awvalid && (!u_axs.u_wr.wr_alloc_ok || !u_axs.u_wr.wr_room_any))
+      wr_full_cycles++;
   end
 
   int slverr_pulses = 0;
@@ -1038,6 +1042,8 @@ module tb_cd_axs;
   task automatic loss_full();
     int slverr_before;
     int waited;
+    int offered;
+    int taken;
     hold_b = 1'b1;
     wr_full_before = wr_full_cycles;
     for (int i = 0; i < 80; i++) begin
@@ -1045,6 +1051,7 @@ module tb_cd_axs;
       p = PAGES / 2 + i % (PAGES / 2);
       make_txn(1'b1, 1'b0, 0, p, 48'(p * 4096 + (i / (PAGES / 2)) * 64), 8'(8'h80 + i));
     end
+    offered = aw_todo.size();
     waited = 0;
     while (wr_full_cycles == wr_full_before && waited < 5000) begin
       @(posedge clk);
@@ -1055,6 +1062,15 @@ module tb_cd_axs;
       errors++;
     end
     repeat (20) @(posedge clk);
+
+    // With BREADY low the port holds exactly 64 writes
+    taken = offered - aw_todo.size();
+    $display("cycle %0d: %0d AWs taken with BREADY low", cycle, taken);
+    if (taken != 64) begin
+      $display("ERROR %0d AWs taken with BREADY low, expected 64", taken);
+      errors++;
+    end
+
     slverr_before = slverr_seen;
     link_up <= 1'b0;
     repeat (200) @(posedge clk);
