@@ -72,19 +72,23 @@ mutants:
 formal:
 	dv/formal/run.sh $(BUILD)/formal
 
-# make synth [UNIT=cd_pck], make pnr [UNIT=cd_crd]
+# make synth [UNIT=cd_pck], make pnr [UNIT=cd_crd], make synth UNIT=cd_upk SUB=cd_upk_prs
 UNIT ?=
+SUB ?=
+STOP ?=
 LAYOUT_UNITS := cd_axs cd_axm cd_stm cd_pck cd_upk cd_crd cd_rtx cd_lan cd_trn cd_sbd cd_pwr cd_reg
 
 .PHONY: synth pnr
 
 synth:
-	syn/flow.sh synth $(or $(UNIT),cd_top) $(BUILD)/synth
+	syn/flow.sh synth $(or $(UNIT),cd_top) $(BUILD)/synth $(SUB)
 
+# STOP=floorplan ends the layout after the floorplan
 pnr:
+	@[ -z "$(SUB)" ] || [ $(words $(UNIT)) = 1 ] || { echo "FAIL pnr: SUB needs exactly one UNIT"; exit 1; }
 	@failed=0; \
 	for unit in $(or $(UNIT),$(LAYOUT_UNITS)); do \
-	  syn/flow.sh pnr $$unit $(BUILD)/pnr || failed=1; \
+	  syn/flow.sh $(if $(filter floorplan,$(STOP)),floorplan,pnr) $$unit $(BUILD)/pnr $(SUB) || failed=1; \
 	done; \
 	exit $$failed
 

@@ -5,10 +5,14 @@ SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(CD_SYN_TOP)
+export DESIGN_NICKNAME = $(or $(CD_SYN_BLOCK),$(CD_SYN_TOP))
 export VERILOG_FILES = $(CD_SYN_FILES)
 export VERILOG_INCLUDE_DIRS = $(CD_SYN_INCDIRS)
 export VERILOG_DEFINES = $(foreach define,$(CD_SYN_DEFINES),-D $(define))
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+# Parameters of a sub-block, as its unit sets them
+export VERILOG_TOP_PARAMS = $(subst =, ,$(CD_SYN_PARAMS))
 
 # The build machines are shared, so layout runs on two threads unless told
 # otherwise.
@@ -56,4 +60,11 @@ ifeq ($(CD_SYN_TOP),cd_axm)
 export CORE_UTILIZATION = 25
 export PLACE_DENSITY = 0.45
 export MACRO_PLACE_HALO = 6 6
+endif
+
+# The B queue of cd_upk is six RAM tiles and little logic. At 40 percent its
+# core cannot take two rows of three tiles with their halos, and macro
+# placement finds no tiling.
+ifeq ($(CD_SYN_BLOCK),cd_upk_bq)
+export CORE_UTILIZATION = 25
 endif

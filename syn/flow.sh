@@ -1,13 +1,34 @@
 #!/usr/bin/env bash
 # Run one block through OpenROAD-flow-scripts on ASAP7 and report its timing.
-# usage: flow.sh synth|pnr <top> <output dir>
+# usage: flow.sh synth|floorplan|pnr <unit> <output dir> [<sub-block>]
 set -euo pipefail
 
 step=$1
-top=$2
+unit=$2
 out=$(mkdir -p "$3" && cd "$3" && pwd)
+block=${4:-$unit}
 syn_dir=$(cd "$(dirname "$0")" && pwd)
 repo=$(dirname "$syn_dir")
+top=$block
+params=()
+
+# Sub-blocks
+# A sub-block is synthesized from its unit's file list with the unit's
+# parameters for it, from syn/blocks.txt. Any other module of the unit can be
+# named too and keeps its defaults.
+if [ "$block" != "$unit" ]; then
+  while read -r name owner module rest; do
+    if [ "$name" = "$block" ]; then
+      [ "$owner" = "$unit" ] || { echo "FAIL $step $block: a sub-block of $owner, not of $unit"; exit 1; }
+      top=$module
+      read -r -a params <<<"$rest"
+    fi
+  done < <(sed 's/#.*//' "$syn_dir/blocks.txt")
+  grep -qs "^module $top\b" "$repo/rtl/$unit/"*.v || {
+    echo "FAIL $step $block: no module $top in rtl/$unit"
+    exit 1
+  }
+fi
 
 # Tools
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
@@ -19,10 +40,10 @@ for tool in yosys openroad sta; do
 done
 
 # File lists
-if [ "$top" = cd_top ]; then
+if [ "$unit" = cd_top ]; then
   lists=("$repo/rtl/top/cd_top.f")
 else
-  lists=("$repo/rtl/$top/$top.f" "$repo/rtl/common/cd_common.f")
+  lists=("$repo/rtl/$unit/$unit.f" "$repo/rtl/common/cd_common.f")
 fi
 lists+=("$repo/rtl/common/cd_common_macros.f")
 
@@ -65,47 +86,64 @@ export CD_SYN_TOP=$top
 export CD_SYN_FILES="${files[*]}"
 export CD_SYN_INCDIRS="${incdirs[*]}"
 export CD_SYN_DEFINES="${defines[*]}"
+export CD_SYN_BLOCK=$block
+export CD_SYN_PARAMS="${params[*]}"
 
 orfs=(make -C "$FLOW_HOME" DESIGN_CONFIG="$syn_dir/config.mk" WORK_HOME="$out")
-results=$out/results/asap7/$top/base
-logs=$out/logs/asap7/$top/base
+results=$out/results/asap7/$block/base
+logs=$out/logs/asap7/$block/base
 
 # Synthesis
-echo "synthesizing $top (log in $logs)"
-"${orfs[@]}" synth >"$out/$top.synth.log" 2>&1 || {
-  tail -n 30 "$out/$top.synth.log"
-  echo "FAIL synth $top: flow stopped, see $out/$top.synth.log"
+echo "synthesizing $block${params:+ (${params[*]})} (log in $logs)"
+"${orfs[@]}" synth >"$out/$block.synth.log" 2>&1 || {
+  tail -n 30 "$out/$block.synth.log"
+  echo "FAIL synth $block: flow stopped, see $out/$block.synth.log"
   exit 1
 }
 # The last count and area are the totals of a hierarchical netlist.
 awk '/ cells$/ { cells = $1 } /Chip area/ { area = $NF }
   END { printf "cells %d, area %.1f um2\n", cells, area }' \
-  "$out/reports/asap7/$top/base/synth_stat.txt" | tee "$out/$top.area.log"
+  "$out/reports/asap7/$block/base/synth_stat.txt" | tee "$out/$block.area.log"
 
 # Timing of the synthesized netlist at the slow corner
 CD_STA_TOP=$top \
   CD_STA_NETLIST=$results/1_2_yosys.v \
   CD_STA_SDC=$syn_dir/constraint.sdc \
   CD_STA_LIBS="$("${orfs[@]}" --no-print-directory print-WC_LIB_FILES | sed -n "s/^WC_LIB_FILES: //p")" \
-  sta -no_init -no_splash -exit "$syn_dir/synth_sta.tcl" | tee "$out/$top.sta.log"
-grep -q "^worst setup slack" "$out/$top.sta.log" || {
-  echo "FAIL synth $top: no timing result"
+  sta -no_init -no_splash -exit "$syn_dir/synth_sta.tcl" | tee "$out/$block.sta.log"
+grep -q "^worst setup slack" "$out/$block.sta.log" || {
+  echo "FAIL synth $block: no timing result"
   exit 1
 }
 
 [ "$step" = synth ] && exit 0
 
+# Floorplan only
+if [ "$step" = floorplan ]; then
+  echo "floorplanning $block"
+  "${orfs[@]}" clean_floorplan >/dev/null 2>&1 || true
+  "${orfs[@]}" floorplan >"$out/$block.floorplan.log" 2>&1 || {
+    tail -n 30 "$out/$block.floorplan.log"
+    echo "FAIL floorplan $block: flow stopped, see $out/$block.floorplan.log"
+    exit 1
+  }
+  grep -h "IFP-0100" "$logs"/2_1_floorplan.log || true
+  grep -h "^Design area" "$logs"/2_*.log | tail -n 1 || true
+  echo "PASS floorplan $block"
+  exit 0
+fi
+
 # Layout
-echo "placing and routing $top"
-"${orfs[@]}" finish >"$out/$top.pnr.log" 2>&1 || {
-  tail -n 30 "$out/$top.pnr.log"
-  echo "FAIL pnr $top: flow stopped, see $out/$top.pnr.log"
+echo "placing and routing $block"
+"${orfs[@]}" finish >"$out/$block.pnr.log" 2>&1 || {
+  tail -n 30 "$out/$block.pnr.log"
+  echo "FAIL pnr $block: flow stopped, see $out/$block.pnr.log"
   exit 1
 }
 "${orfs[@]}" run RUN_SCRIPT="$syn_dir/signoff.tcl" RUN_LOG_NAME_STEM=signoff \
-  >"$out/$top.signoff.log" 2>&1 || true
-grep -E "^(routed|unrouted|router|WC|BC|PASS|FAIL)" "$out/$top.signoff.log" || true
-grep -q "^PASS pnr $top" "$out/$top.signoff.log" || {
-  grep -q "^FAIL pnr" "$out/$top.signoff.log" || echo "FAIL pnr $top: no result, see $out/$top.signoff.log"
+  >"$out/$block.signoff.log" 2>&1 || true
+grep -E "^(routed|unrouted|router|WC|BC|PASS|FAIL)" "$out/$block.signoff.log" || true
+grep -q "^PASS pnr $block" "$out/$block.signoff.log" || {
+  grep -q "^FAIL pnr" "$out/$block.signoff.log" || echo "FAIL pnr $block: no result, see $out/$block.signoff.log"
   exit 1
 }

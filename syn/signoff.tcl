@@ -57,7 +57,7 @@ foreach corner $::env(CORNERS) {
 }
 
 if {[llength $failures] > 0} {
-  puts "FAIL pnr $::env(DESIGN_NAME): [join $failures {, }]"
+  puts "FAIL pnr $::env(DESIGN_NICKNAME): [join $failures {, }]"
   exit 1
 }
-puts "PASS pnr $::env(DESIGN_NAME)"
+puts "PASS pnr $::env(DESIGN_NICKNAME)"
