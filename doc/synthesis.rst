@@ -8,14 +8,17 @@ Running the flow
 
 ``FLOW_HOME`` must point at the ``flow`` folder of OpenROAD-flow-scripts, with ``yosys`` (with ``read_slang``), ``openroad`` and ``sta`` on the path. A missing tool, a flow error or a timing run that prints no result fails the target.
 
-===========================  =======================================================================
-Command                      What it does
-===========================  =======================================================================
-``make synth``               synthesizes ``cd_top`` and times it (``build/synth``)
-``make synth UNIT=cd_pck``   the same for one unit, with ``rtl/cd_pck/cd_pck.f`` and the wrappers
-``make pnr UNIT=cd_pwr``     synthesis, timing, then layout of one unit and its checks (``build/pnr``)
-``make pnr``                 layout of every unit in turn
-===========================  =======================================================================
+=====================================================  =========================================================================
+Command                                                What it does
+=====================================================  =========================================================================
+``make synth``                                         synthesizes ``cd_top`` and times it (``build/synth``)
+``make synth UNIT=cd_pck``                             the same for one unit, with ``rtl/cd_pck/cd_pck.f`` and the wrappers
+``make synth UNIT=cd_upk SUB=cd_upk_prs``              the same for one sub-block of a unit, from the unit's file list
+``make pnr UNIT=cd_pwr``                               synthesis, timing, then layout of one unit and its checks (``build/pnr``)
+``make pnr UNIT=cd_upk SUB=cd_upk_bq``                 the same for one sub-block
+``make pnr UNIT=cd_upk SUB=cd_upk_bq STOP=floorplan``  synthesis, timing and the floorplan only
+``make pnr``                                           layout of every unit in turn
+=====================================================  =========================================================================
 
 The timing report prints the worst setup slack, then for each clock, and for the clock gating checks, its worst slack, the number of failing endpoints, the five worst failing paths (startpoint, endpoint, slack) and the worst path in full. For example::
 
@@ -24,6 +27,8 @@ The timing report prints the worst setup slack, then for each clock, and for the
    clock lclk: worst setup slack 243.0 ps, 0 failing endpoints
 
 The layout check prints the number of unrouted nets, the router DRC count and the setup and hold slack at WC and BC, and it ends in ``PASS pnr <unit>`` or ``FAIL pnr <unit>`` with the reasons.
+
+Results go to ``build/synth`` or ``build/pnr`` under ``results/asap7/<block>/base``, where the block is the unit or the sub-block name. A floorplan run prints the die and the design area and ends in ``PASS floorplan <block>``. It always starts the floorplan afresh, because the flow does not notice a changed setting in ``config.mk``.
 
 Flow settings
 -------------
@@ -44,8 +49,11 @@ Setting                     Value                         Reason
                                                           of cd_axm has about 150 M4 pins on one 16.8 um edge, and
                                                           their wires need room to turn onto M5
 ``GDS_ALLOW_EMPTY``         ``fake.*``                    the fake macros have no layout
-``CORE_UTILIZATION``        40 percent, 25 for cd_axm     room for the wide 512-bit datapaths to route
+``CORE_UTILIZATION``        40 percent, 25 for cd_axm     room for the wide 512-bit datapaths to route, and for the six
+                            and cd_upk_bq                 RAM tiles of cd_upk_bq with their halos in two rows of three
 ``PLACE_DENSITY``           0.60, 0.45 for cd_axm         spreads the cd_axm builder logic around its slot RAMs
+``VERILOG_TOP_PARAMS``      from ``syn/blocks.txt``       a sub-block takes the parameters its unit gives it
+``DESIGN_NICKNAME``         the block name                keeps the three variants of the cd_upk reader apart
 ==========================  ============================  ==============================================================
 
 The flow refuses any memory over 4,096 bits. ``cd_ram_1r1w`` maps such arrays to ``fakeregfile_32x46``, ``fakeregfile_64x64`` or ``fakeregfile_128x64`` tiles when ``CD_SYNTH_MACROS`` is defined, so the macros' own simulation models are never synthesized (the flow treats every cell of ``ADDITIONAL_LIBS`` as a black box). For example, the 192 x 512 receive buffer of cd_upk becomes three rows of eight ``fakeregfile_64x64`` tiles.
@@ -261,7 +269,33 @@ cd_upk_bq            23,207        5,064         1,200      32         four bank
                                                                        (six ``fakeregfile_64x64`` tiles)
 ===================  ============  ============  =========  =========  =============================================================
 
-With ``make synth UNIT=cd_upk`` the unit now comes to 121,062 cells with a worst slack of 88.2 ps and no failing endpoint (see the table above). The first pipelined version, before the one-hot selects, came to 142,206 cells with 56.6 ps. That is still above the 60,000 cells that one layout run can take on these machines. Every sub-block is below it, so the unit fits if its sub-blocks are laid out on their own, but the flow only lays out a block with its own ``rtl/<unit>/<unit>.f``. The next step for the whole unit is one link-table lookup after the read grant in place of one per class, which puts the lookup behind the arbitration and needs its own timing check. The staging rows, the write queue, the reader rings and the output beats are flops the architecture needs (about 12,000 of them), so a unit of 60,000 cells needs an architecture with fewer of them, for example rings shared between classes.
+With ``make synth UNIT=cd_upk`` the unit now comes to 121,062 cells with a worst slack of 88.2 ps and no failing endpoint (see the table above). The first pipelined version, before the one-hot selects, came to 142,206 cells with 56.6 ps. That is still above the 60,000 cells that one layout run can take on these machines. Every sub-block is below it, so the unit fits if its sub-blocks are laid out on their own (see the next section). The next step for the whole unit is one link-table lookup after the read grant in place of one per class, which puts the lookup behind the arbitration and needs its own timing check. The staging rows, the write queue, the reader rings and the output beats are flops the architecture needs (about 12,000 of them), so a unit of 60,000 cells needs an architecture with fewer of them, for example rings shared between classes.
+
+Sub-blocks of cd_upk
+--------------------
+
+cd_upk is laid out by its sub-blocks, because the whole unit is twice the size of one layout run. ``syn/flow.sh`` takes a module of the unit as the top, reads it with the unit's own file list and runs it with the same ``config.mk`` and SDC as a unit. Its ports get the clock and port delays of the Constraints section, as a unit's do. ``syn/blocks.txt`` lists the sub-blocks with the parameters that cd_upk gives them, and the flow passes those to ``read_slang``. The reader is instantiated five times with three sets of parameters, so it is three blocks. A module that the list does not name can still be given as ``SUB`` and then keeps its defaults.
+
+Each row below is from ``make synth UNIT=cd_upk SUB=<block>``, run one at a time. Every run took under 5 minutes and under 0.5 GB. Area includes the macros.
+
+=====================  ============  =====================  ======  ==========  ===========  ==============================================
+Block                  Instances     Parameters             Cells   Area (um2)  Slack (ps)   Critical path (stages of cells)
+=====================  ============  =====================  ======  ==========  ===========  ==============================================
+``cd_upk_prs``         ``u_prs``                            36,101  5,268       651.0        ``prs_limit`` to the write queue pointer (17)
+``cd_upk_buf``         ``u_buf``                            22,570  8,180       -79.3        ``buf_rdr_occ`` to ``buf_next_q`` (22)
+``cd_upk_rdr``         WR, ST        none                   10,729  1,561       291.1        ``rdr_in_cnt`` to ``rdr_out_last`` (24)
+``cd_upk_rdr_single``  RD            ``SINGLE=1``           8,008   1,151       259.4        ``rdr_in_skip`` to ``rdr_phase_q`` (23)
+``cd_upk_rdr_hdr``     RSP, RAW      ``HDR_BESIDE=1``       12,245  1,780       323.0        ``rdr_in_skip`` to ``rdr_out_last`` (23)
+``cd_upk_bq``          ``u_bq``                             1,960   1,575       474.4        ``bq_in_valid`` to the write pointer (16)
+=====================  ============  =====================  ======  ==========  ===========  ==============================================
+
+``cd_upk_buf`` has 24 ``fakeregfile_64x64`` tiles and ``cd_upk_bq`` six. With each reader counted once per instance the blocks add up to 114,587 cells, against 121,916 for the flat unit. The largest block, ``cd_upk_prs``, is well below the 60,000 cells of one layout run, so no RTL split is needed. ``cd_upk_hdr`` is a combinational decoder inside the parser and the readers, not a block of its own.
+
+``cd_upk_buf`` fails at 126 endpoints, and its failing paths start at ``buf_rdr_occ``, the reader occupancy. In cd_upk it comes straight from a register of the reader, so the 625 ps input delay of the SDC leaves the path about 575 ps less than it really has. Also, 433 ps of the path is one ``BUFx2`` that synthesis put on a net with 33 loads, which timing repair in layout normally resizes. The budget works the other way too. ``buf_in_cnt``, ``buf_in_skip`` and ``buf_in_data`` are combinational outputs that a reader takes into its ring in the same cycle, and ``rdr_free`` follows the consumer's ready into the read arbitration of ``cd_upk_buf``. Each of the two blocks may then take 1,458 ps of a path that has 2,083 ps in all. So the slack of a block on its own is a first check only, and the assembled unit has to be timed with the block models after layout.
+
+``make pnr UNIT=cd_upk SUB=cd_upk_bq STOP=floorplan`` passes. The die is 82.1 um square at 25 percent, and the run took 2 min 19 s with 0.32 GB for its largest process. At 40 percent the core was 63 um square and macro placement stopped with ``MPL-0003`` (no valid tiling), because each tile with its 2 um halo is 12.4 x 32 um and two rows of three do not fit. The other blocks have not been floorplanned, and no sub-block has been laid out.
+
+Note that the three reader blocks all keep the module name ``cd_upk_rdr`` in their netlists, and only the folder under ``build`` tells them apart. A hierarchical layout of cd_upk needs them under three names.
 
 Cells of cd_lan
 ---------------
@@ -405,7 +439,7 @@ The first layout of cd_axm, at 40 percent utilization, a density of 0.60 and a 2
 Layout was not run to completion on these blocks:
 
 * cd_rtx (42,376 cells), cd_lan (59,005), cd_axs (45,135) and cd_stm (44,642), which fit one run each but were not run to the end.
-* cd_upk, because at 118,404 cells it is above the roughly 60,000 cells that one layout run can take in 24 GB.
+* cd_upk, because at 121,916 cells it is above the roughly 60,000 cells that one layout run can take in 24 GB. Its sub-blocks can be laid out one at a time (see Sub-blocks of cd_upk), but none has been.
 * ``cd_top``, which is to be laid out unit by unit.
 
 Without these runs ``make pnr`` as a whole has not passed.
