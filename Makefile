@@ -103,9 +103,13 @@ gate:
 	done; \
 	exit $$failed
 
-# One top-level test on the cd_top netlist of make synth, cells written from the
-# ASAP7 liberty functions. make gate_top [TEST=bringup_x16] [SEED=1]
+# Top-level tests with each unit's netlist in turn inside the RTL top, cells
+# written from the ASAP7 liberty functions. UNIT names one or more units, or
+# cd_top for the whole netlist. LOCK is held while the testbench builds.
+# make gate_top [UNIT=cd_pwr] [TEST=bringup_x16] [SEED=1] [LOCK=<file>]
+LOCK ?=
 .PHONY: gate_top
 
 gate_top:
-	$(PYTHON) scripts/gate_top.py --build $(BUILD) --test $(or $(TEST),bringup_x16):$(or $(SEED),1)
+	$(PYTHON) scripts/gate_top.py --build $(BUILD) $(if $(UNIT),--unit "$(UNIT)") \
+	  $(if $(TEST),--test $(TEST):$(or $(SEED),1)) $(if $(LOCK),--lock $(LOCK))

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Run a top-level test on the synthesized cd_top netlist in Verilator."""
+"""Run top-level tests with synthesized netlists in place of the RTL, in Verilator."""
 import argparse
+import fcntl
 import functools
 import gzip
 import os
@@ -9,6 +10,7 @@ import resource
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -27,6 +29,11 @@ LIBRARIES = (
 MACRO = re.compile(r"^\s*(fake\w+)\s+\S+\s*\(", re.M)
 CELL = re.compile(r"^\s*(\w+_ASAP7_75t_\w+)\s+\S+\s*\(", re.M)
 BRACE = re.compile(r"[{}]")
+
+# Smallest first, so a broken flow shows up in minutes
+UNITS = ("cd_pwr", "cd_sbd", "cd_crd", "cd_trn", "cd_reg", "cd_rtx", "cd_pck", "cd_axm",
+         "cd_lan", "cd_stm", "cd_axs", "cd_upk")
+TESTS = ("bringup_x16", "axi_basic")
 
 
 def fail(message):
@@ -139,6 +146,7 @@ def liberty_cells(work, lib_dir):
 
 def sequential_cells(work, libraries, library, used):
     """Flops from Yosys' reading of the liberty files, cells with a statetable from the table."""
+    (work / "cells").mkdir(parents=True, exist_ok=True)
     output = work / "cells" / "sequential_cells.v"
     yosys_cells = work / "cells" / "liberty_cells.v"
     script = "".join(f"read_liberty -ignore_miss_func {path}\n" for path in libraries)
@@ -228,7 +236,7 @@ PIN = re.compile(r"\.(\w+)\(\s*([^()]*?)\s*\)")
 ATTRIBUTE = re.compile(r"^[ \t]*\(\*.*?\*\)[ \t]*\n", re.M)
 
 
-def inline_cells(netlist, work, library):
+def inline_cells(netlist, output, library):
     """Write every combinational cell of the netlist as an assign of its liberty function.
 
     The flops stay instances of their cell. An assign per cell keeps Verilator
@@ -275,7 +283,6 @@ def inline_cells(netlist, work, library):
         return "".join(lines)
 
     text = ATTRIBUTE.sub("", netlist.read_text())
-    output = work / "cd_top_cells.v"
     output.write_text(INSTANCE.sub(replace, text))
     print(f"netlist: {counts['assign']} cells written as assigns, {counts['flop']} as always blocks, "
           f"{counts['instance']} kept as instances",
@@ -283,94 +290,213 @@ def inline_cells(netlist, work, library):
     return output
 
 
-def testbench_list(work, gates, table_cells, models):
-    """dv/tb/tb.f with the netlist in place of the RTL and without the bound checkers.
+def testbench_list(work, units, design_files):
+    """dv/tb/tb.f with the netlists in place of the RTL and without their bound checkers.
 
-    The checkers read RTL internals, which the netlist does not keep.
+    The checkers read RTL internals, which a netlist does not keep. For a
+    group of units only their own lists and checkers go, and the rest of
+    cd_top stays RTL.
     """
     source = REPO / "dv" / "tb" / "tb.f"
+    top_list = REPO / "rtl" / "top" / "cd_top.f"
+    whole = units == ["cd_top"]
+    unit_lists = {f"-F ../{unit}/{unit}.f": unit for unit in units}
+    checkers = tuple(f"/{unit}_chk.sv" for unit in units)
     lines = []
-    found = False
+    missing = set(units)
+
+    def add(entry, folder):
+        if entry.startswith("+incdir+"):
+            lines.append("+incdir+" + str((folder / entry[len("+incdir+"):]).resolve()))
+        elif entry.startswith("-F "):
+            lines.append("-F " + str((folder / entry[3:].strip()).resolve()))
+        else:
+            lines.append(str((folder / entry).resolve()))
+
     for line in source.read_text().splitlines():
         entry = line.strip()
         if not entry:
             continue
         if entry == "-F ../../rtl/top/cd_top.f":
-            found = True
-            lines += [str(gates), str(table_cells)] + [str(model) for model in models]
+            if whole:
+                lines += [str(path) for path in design_files]
+                missing.clear()
+                continue
+            for top_line in top_list.read_text().splitlines():
+                top_entry = top_line.split("//", 1)[0].strip()
+                if top_entry in unit_lists:
+                    missing.discard(unit_lists[top_entry])
+                elif top_entry:
+                    add(top_entry, top_list.parent)
+            lines += [str(path) for path in design_files]
             continue
-        if entry.endswith("_chk.sv"):
+        if entry.endswith("_chk.sv") and (whole or entry.endswith(checkers)):
             continue
-        if entry.startswith("+incdir+"):
-            lines.append("+incdir+" + str((source.parent / entry[len("+incdir+"):]).resolve()))
-        else:
-            lines.append(str((source.parent / entry).resolve()))
-    if not found:
-        fail(f"{source} no longer takes the design from rtl/top/cd_top.f")
+        add(entry, source.parent)
+    if missing:
+        fail(f"{source} or {top_list} no longer takes {', '.join(sorted(missing))} "
+             "from its own file list")
     flist = work / "tb_gate_top.f"
     flist.write_text("\n".join(lines) + "\n")
     return flist
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--test", action="append", default=[],
-                        help="top-level test, seed 1 unless given as name:seed")
-    parser.add_argument("--build", default="build")
-    parser.add_argument("--timeout", type=int, default=7200)
-    args = parser.parse_args()
-    tests = args.test or ["bringup_x16"]
-    build = Path(args.build).resolve()
+def netlist_of(unit, build):
+    """The netlist of make synth, synthesized first if the RTL is newer.
 
-    for tool in ("yosys", "verilator"):
-        if shutil.which(tool) is None:
-            fail(f"missing tool {tool}")
-    lib_dir = Path(os.environ.get("FLOW_HOME", "")) / "platforms" / "asap7" / "lib" / "NLDM"
+    Only the RTL counts here. A change under syn does not change the logic,
+    and the flow leaves a netlist it finds up to date with its old time.
+    """
+    netlist = build / "synth" / "results" / "asap7" / unit / "base" / "1_2_yosys.v"
+    newest = max(path.stat().st_mtime for path in (REPO / "rtl").rglob("*") if path.is_file())
+    if netlist.is_file() and netlist.stat().st_mtime >= newest:
+        return netlist
+    if unit == "cd_top":
+        fail(f"no netlist {netlist} newer than the RTL, run make synth first")
+    log = build / "synth" / f"{unit}.flow.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
+    print(f"synthesizing {unit} (log in {log})", flush=True)
+    with log.open("w") as handle:
+        result = subprocess.run([str(REPO / "syn" / "flow.sh"), "synth", unit, str(build / "synth")],
+                                stdout=handle, stderr=subprocess.STDOUT)
+    if result.returncode != 0 or not netlist.is_file():
+        fail(f"synthesis of {unit} stopped, see {log}")
+    return netlist
 
-    # Netlist of make synth
-    netlist = build / "synth" / "results" / "asap7" / "cd_top" / "base" / "1_2_yosys.v"
-    if not netlist.is_file():
-        fail(f"no netlist {netlist}, run make synth first")
-    text = netlist.read_text()
-    used_cells = set(CELL.findall(text))
-    macros = sorted(set(MACRO.findall(text)))
-    del text
+
+def tree_memory(root):
+    """Resident memory in bytes of every process below root, and their ids."""
+    parents = {}
+    sizes = {}
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        parents[int(entry)] = int(fields[1])
+        sizes[int(entry)] = int(fields[21]) * resource.getpagesize()
+    below = set()
+    changed = True
+    while changed:
+        changed = False
+        for pid, parent in parents.items():
+            if pid not in below and (parent == root or parent in below):
+                below.add(pid)
+                changed = True
+    return sum(sizes[pid] for pid in below), below
+
+
+def watched_build(flist, work, limit):
+    """Build the testbench and stop it when the whole build passes limit bytes.
+
+    Returns the binary or None, the peak of the whole build and whether it was
+    stopped.
+    """
+    result = {}
+    prefix = ["/usr/bin/time", "-v"] if Path("/usr/bin/time").is_file() else []
+    thread = threading.Thread(target=lambda: result.update(
+        binary=run_tests.build("top", flist, "tb_top", work / "sim", False, prefix)))
+    thread.start()
+    peak = 0
+    stopped = False
+    while thread.is_alive():
+        used, pids = tree_memory(os.getpid())
+        peak = max(peak, used)
+        if used > limit and not stopped:
+            stopped = True
+            for pid in pids:
+                try:
+                    os.kill(pid, 9)
+                except OSError:
+                    pass
+        thread.join(1.0)
+    return result.get("binary"), peak, stopped
+
+
+def largest_process(build_log):
+    match = re.search(r"Maximum resident set size \(kbytes\): (\d+)", build_log.read_text(errors="replace"))
+    return int(match.group(1)) * 1024 if match else None
+
+
+def first_errors(log):
+    lines = [line for line in log.read_text(errors="replace").splitlines()[1:]
+             if run_tests.BAD_LINE.search(line)]
+    return lines[:5]
+
+
+def run_unit(group, tests, build, library, libraries, args):
+    """Build the top testbench with the netlists of a group of units and run the tests.
+
+    Returns True if every test passes.
+    """
+    units = group.split("+")
+    if units == ["cd_top"]:
+        print("== cd_top: the netlist of the whole top in both dies", flush=True)
+    else:
+        print(f"== {', '.join(units)}: netlist in both dies, every other unit in RTL", flush=True)
+    used_cells = set()
+    macros = set()
+    netlists = []
+    for unit in units:
+        netlist = netlist_of(unit, build)
+        text = netlist.read_text()
+        cells = CELL.findall(text)
+        unit_macros = set(MACRO.findall(text))
+        del text
+        used_cells |= set(cells)
+        macros |= unit_macros
+        netlists.append(netlist)
+        print(f"netlist {netlist}: {len(cells)} cells of {len(set(cells))} types, "
+              f"macros {', '.join(sorted(unit_macros)) or 'none'}", flush=True)
     models = []
-    for macro in macros:
+    for macro in sorted(macros):
         model = REPO / "rtl" / "common" / "models" / f"{macro}.v"
         if not model.is_file():
             fail(f"no simulation model for macro {macro} ({model})")
         models.append(model)
-    print(f"netlist {netlist}: {len(used_cells)} cell types, macros {', '.join(macros) or 'none'}",
-          flush=True)
+    if macros:
+        models.append(REPO / "rtl" / "common" / "models" / "cd_regfile_model.v")
 
     # Cells from the liberty files
-    work = build / "gate_top"
+    work = build / "gate_top" / group
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    started = time.time()
-    libraries, library = liberty_cells(work, lib_dir)
     table_cells = sequential_cells(work, libraries, library, used_cells)
-    gates = inline_cells(netlist, work, library)
-    print(f"cells: {time.time() - started:.0f} s", flush=True)
-    if macros:
-        models.append(REPO / "rtl" / "common" / "models" / "cd_regfile_model.v")
-    flist = testbench_list(work, gates, table_cells, models)
+    gates = [inline_cells(netlist, work / f"{unit}_cells.v", library)
+             for unit, netlist in zip(units, netlists)]
+    flist = testbench_list(work, units, [*gates, table_cells, *models])
 
-    # Testbench build, with the flags of make test
+    # Testbench build
+    lock = None
+    if args.lock:
+        lock = open(args.lock, "a")
+        waited = time.time()
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        print(f"lock {args.lock} after {time.time() - waited:.0f} s", flush=True)
     started = time.time()
-    binary = run_tests.build("top", flist, "tb_top", work / "sim", False)
-    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    try:
+        binary, peak, stopped = watched_build(flist, work, args.max_memory * 1e9)
+    finally:
+        if lock:
+            lock.close()
     build_log = work / "sim" / "top" / "build.log"
-    print(f"build: {time.time() - started:.0f} s, largest process {usage.ru_maxrss / 1e6:.2f} GB",
-          flush=True)
+    largest = largest_process(build_log)
+    print(f"build: {time.time() - started:.0f} s, peak {peak / 1e9:.2f} GB for the whole build"
+          + (f", {largest / 1e9:.2f} GB for its largest process" if largest else ""), flush=True)
+    if stopped:
+        print(f"FAIL gate_top {unit}: build stopped above {args.max_memory} GB", flush=True)
+        return False
     if binary is None:
         print("\n".join(build_log.read_text(errors="replace").splitlines()[-30:]))
-        fail(f"testbench build stopped, see {build_log}")
+        print(f"FAIL gate_top {unit}: testbench build stopped, see {build_log}", flush=True)
+        return False
 
     # Tests
-    failed = 0
+    passed = True
     for entry in tests:
         name, _, seed = entry.partition(":")
         test = {"kind": "top", "name": name, "seed": int(seed or 1), "plusargs": [],
@@ -379,12 +505,56 @@ def main():
         reason, log = run_tests.run(test, binary, name, work, args.timeout, build_log, False)
         elapsed = time.time() - started
         if reason is None:
-            print(f"PASS gate_top {name} seed {test['seed']} on the netlist, {elapsed:.0f} s", flush=True)
+            print(f"PASS gate_top {unit} {name} seed {test['seed']}, {elapsed:.0f} s", flush=True)
         else:
-            print(f"FAIL gate_top {name} seed {test['seed']} ({reason[1]}, {log}), {elapsed:.0f} s",
-                  flush=True)
-            failed += 1
-    return 1 if failed else 0
+            print(f"FAIL gate_top {unit} {name} seed {test['seed']} ({reason[1]}, {log}), "
+                  f"{elapsed:.0f} s", flush=True)
+            for line in first_errors(log):
+                print(f"  {line}", flush=True)
+            passed = False
+    return passed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--unit", action="append", default=[],
+                        help="unit whose netlist replaces its RTL, units joined by + for one "
+                        "build with all of them, cd_top for the whole top; every unit in turn "
+                        "by default")
+    parser.add_argument("--test", action="append", default=[],
+                        help="top-level test, seed 1 unless given as name:seed")
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--timeout", type=int, default=7200)
+    parser.add_argument("--max-memory", type=float, default=7.0,
+                        help="GB the whole testbench build may take before it is stopped")
+    parser.add_argument("--lock", help="file to hold locked while the testbench builds")
+    args = parser.parse_args()
+    units = [unit for entry in args.unit for unit in entry.split()] or list(UNITS)
+    tests = args.test or list(TESTS)
+    build = Path(args.build).resolve()
+
+    for tool in ("yosys", "verilator"):
+        if shutil.which(tool) is None:
+            fail(f"missing tool {tool}")
+    for group in units:
+        members = group.split("+")
+        if members != ["cd_top"] and not set(members) <= set(UNITS):
+            fail(f"unknown unit in {group}")
+    lib_dir = Path(os.environ.get("FLOW_HOME", "")) / "platforms" / "asap7" / "lib" / "NLDM"
+
+    started = time.time()
+    libraries, library = liberty_cells(build / "gate_top", lib_dir)
+    print(f"liberty cells: {time.time() - started:.0f} s", flush=True)
+
+    failed = []
+    for group in units:
+        if not run_unit(group, tests, build, library, libraries, args):
+            failed.append(group)
+    if failed:
+        print(f"FAIL gate_top: {', '.join(failed)}", flush=True)
+        return 1
+    print(f"PASS gate_top: {', '.join(units)} with {', '.join(tests)}", flush=True)
+    return 0
 
 
 if __name__ == "__main__":

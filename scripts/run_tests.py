@@ -47,14 +47,14 @@ def binary_for(test):
     return f"unit_{unit}", ROOT / f"dv/unit/{unit}/{unit}_tb.f", f"tb_{unit}", case or unit
 
 
-def build(name, flist, top, out, coverage):
+def build(name, flist, top, out, coverage, prefix=()):
     mdir = out / name
     mdir.mkdir(parents=True, exist_ok=True)
     log = mdir / "build.log"
     if not flist.is_file():
         log.write_text(f"missing file list {flist}\n")
         return None
-    cmd = ["verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if coverage else []),
+    cmd = [*prefix, "verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if coverage else []),
            "--top-module", top, "-F", str(flist), "--Mdir", str(mdir), "-o", top]
     # One -j per build, so the top build can compile its many files on every core
     if name != "top":
