@@ -381,7 +381,36 @@ The first cd_axs run failed on the R and B fields and on the count, last and len
 
 ``make gate UNIT=cd_top`` reuses the netlist of ``make synth`` and passes on the latest run, with 63 outputs known after reset, in 5 minutes and 4.8 GB. On the run before, ``phy_tx_data[547]`` (bit 3 of physical lane 17) was X in all four samples. The X came from the transmit beat register ``tx_beat_s1`` of cd_lan_tx, which had no reset. In that netlist the XOR of the beat word with the lane keystream was split into an ``AO21x1`` whose AND term took one gated copy of the beat word and one inverted copy. While ``lane_live`` is low both copies reduce to the same beat bit and its complement, and their product is 0 for any value of the beat, but Icarus gives X. We read it as X pessimism of the cell models and did not prove it. The register now resets to zero, which costs 512 flops with reset in place of plain ones, and the check passes.
 
-The other half of the release check, one top-level test on the ``cd_top`` netlist, has not been run. It needs the ``cd_top`` netlist of ``make synth`` and a simulator for the top testbench and the cell models together. The top testbench runs on Verilator, which does not take the UDP tables of the cell models, and it has not been tried in Icarus.
+Netlist in the top-level test
+-----------------------------
+
+The release also needs the synthesized netlist to pass one top-level test, which for us is ``bringup_x16`` followed by ``axi_basic``. ``make gate_top`` builds the top testbench of ``dv/tb`` in Verilator with a unit's netlist from ``make synth UNIT=<unit>`` in place of its RTL, in both dies, and runs the two tests on it. Every other unit stays RTL. By default it takes every unit in turn, from the smallest, and ``UNIT`` names one or more units. Units joined by ``+`` go into one build together, which saves builds when the machine is busy (for example ``make gate_top UNIT=cd_pwr+cd_sbd``). ``UNIT=cd_top`` takes the netlist of the whole ``cd_top`` from ``make synth`` in both dies.
+
+``scripts/gate_top.py`` writes every combinational cell of the netlist as an assign of its liberty function and every flop as an always block from its ``ff`` group, so Verilator gets about one variable per net and never sees the UDP tables of the cell models. The clock gates, which have a state table instead, become small latch modules, and the RAM macros take the models of ``rtl/common/models``. The bound checkers of the units under test are left out, because they read RTL signals that the netlist does not keep. The checkers of the other units and of the shared modules stay in. A unit netlist that is older than the RTL is synthesized again first.
+
+The testbench build must not share the machine with another top-level build, so the script can hold a lock file (``LOCK=<file>``) while it builds, and it stops a build whose processes together pass 7 GB (``--max-memory``). Run it on four cores, for example::
+
+   taskset -c 0-3 make gate_top UNIT=cd_pwr+cd_sbd LOCK=/work/locks/top.lock
+
+It prints the netlists it uses, the build time, the peak memory of the whole build and of its largest process, and then ``PASS gate_top`` or ``FAIL gate_top`` for every test with its run time and the first errors of a failing run.
+
+Every unit was synthesized again for this test with ``make synth UNIT=<unit>``, one at a time, on the current RTL. Each run took under 5 minutes and 0.6 GB, except cd_upk (13 min 31 s, 0.8 GB). All units meet 480 MHz.
+
+========  =======  ===========  ========  =======  ===========
+Unit      Cells    Slack (ps)   Unit      Cells    Slack (ps)
+========  =======  ===========  ========  =======  ===========
+cd_pwr    4,236    730.1        cd_pck    39,012   334.0
+cd_sbd    5,210    642.5        cd_axm    23,068   161.0
+cd_crd    5,557    281.7        cd_lan    59,005   468.5
+cd_trn    7,898    890.4        cd_stm    42,943   274.3
+cd_reg    13,602   221.6        cd_axs    45,135   216.8
+cd_rtx    42,376   411.5        cd_upk    121,916  159.3
+========  =======  ===========  ========  =======  ===========
+
+No top-level test has run on a netlist yet. The first build, the five small units together (36,503 cells a die), waited for the top-level build lock for more than an hour behind other top-level builds and did not start. The cells of those five netlists do pass a Verilator lint run, and the flow of the script was checked up to the build.
+
+
+The whole ``cd_top`` netlist in both dies (about 830,000 cells) did not finish building within an hour at 7 GB, so it was not tried again. Die A as netlist against die B in RTL would need a testbench with two different tops, and at over 400,000 cells it is still well above what the unit groups took.
 
 Layout
 ------

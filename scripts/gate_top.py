@@ -417,8 +417,8 @@ def watched_build(flist, work, limit):
 
 
 def largest_process(build_log):
-    match = re.search(r"Maximum resident set size \(kbytes\): (\d+)", build_log.read_text(errors="replace"))
-    return int(match.group(1)) * 1024 if match else None
+    sizes = re.findall(r"Maximum resident set size \(kbytes\): (\d+)", build_log.read_text(errors="replace"))
+    return max(int(size) for size in sizes) * 1024 if sizes else None
 
 
 def first_errors(log):
