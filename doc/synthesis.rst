@@ -407,10 +407,9 @@ cd_reg    13,602   221.6        cd_axs    45,135   216.8
 cd_rtx    42,376   411.5        cd_upk    121,916  159.3
 ========  =======  ===========  ========  =======  ===========
 
-No top-level test has run on a netlist yet. The first build, the five small units together (36,503 cells a die), waited for the top-level build lock for more than an hour behind other top-level builds and did not start. The cells of those five netlists do pass a Verilator lint run, and the flow of the script was checked up to the build.
+No top-level test has run on a netlist yet. The first build, the five small units together (36,503 cells a die), waited for the top-level build lock for more than an hour behind other top-level builds and did not start. The cells of those five netlists pass a Verilator lint run, the script was checked up to the build, and its memory limit stopped a small unit build set to a limit below its size.
 
-
-The whole ``cd_top`` netlist in both dies (about 830,000 cells) did not finish building within an hour at 7 GB, so it was not tried again. Die A as netlist against die B in RTL would need a testbench with two different tops, and at over 400,000 cells it is still well above what the unit groups took.
+The whole ``cd_top`` netlist in both dies (about 830,000 cells) did not finish building within an hour at 7 GB, so it was not tried again. Die A as netlist against die B in RTL would need a testbench with two different tops, and at 413,794 cells it is half of the build that did not finish, so we went to the unit form.
 
 Layout
 ------
