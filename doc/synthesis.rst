@@ -8,14 +8,17 @@ Running the flow
 
 ``FLOW_HOME`` must point at the ``flow`` folder of OpenROAD-flow-scripts, with ``yosys`` (with ``read_slang``), ``openroad`` and ``sta`` on the path. A missing tool, a flow error or a timing run that prints no result fails the target.
 
-===========================  =======================================================================
-Command                      What it does
-===========================  =======================================================================
-``make synth``               synthesizes ``cd_top`` and times it (``build/synth``)
-``make synth UNIT=cd_pck``   the same for one unit, with ``rtl/cd_pck/cd_pck.f`` and the wrappers
-``make pnr UNIT=cd_pwr``     synthesis, timing, then layout of one unit and its checks (``build/pnr``)
-``make pnr``                 layout of every unit in turn
-===========================  =======================================================================
+=====================================================  =========================================================================
+Command                                                What it does
+=====================================================  =========================================================================
+``make synth``                                         synthesizes ``cd_top`` and times it (``build/synth``)
+``make synth UNIT=cd_pck``                             the same for one unit, with ``rtl/cd_pck/cd_pck.f`` and the wrappers
+``make synth UNIT=cd_upk SUB=cd_upk_prs``              the same for one sub-block of a unit, from the unit's file list
+``make pnr UNIT=cd_pwr``                               synthesis, timing, then layout of one unit and its checks (``build/pnr``)
+``make pnr UNIT=cd_upk SUB=cd_upk_bq``                 the same for one sub-block
+``make pnr UNIT=cd_upk SUB=cd_upk_bq STOP=floorplan``  synthesis, timing and the floorplan only
+``make pnr``                                           layout of every unit in turn
+=====================================================  =========================================================================
 
 The timing report prints the worst setup slack, then for each clock, and for the clock gating checks, its worst slack, the number of failing endpoints, the five worst failing paths (startpoint, endpoint, slack) and the worst path in full. For example::
 
@@ -24,6 +27,8 @@ The timing report prints the worst setup slack, then for each clock, and for the
    clock lclk: worst setup slack 243.0 ps, 0 failing endpoints
 
 The layout check prints the number of unrouted nets, the router DRC count and the setup and hold slack at WC and BC, and it ends in ``PASS pnr <unit>`` or ``FAIL pnr <unit>`` with the reasons.
+
+Results go to ``build/synth`` or ``build/pnr`` under ``results/asap7/<block>/base``, where the block is the unit or the sub-block name. A floorplan run prints the die and the design area and ends in ``PASS floorplan <block>``. It always starts the floorplan afresh, because the flow does not notice a changed setting in ``config.mk``.
 
 Flow settings
 -------------
@@ -44,8 +49,11 @@ Setting                     Value                         Reason
                                                           of cd_axm has about 150 M4 pins on one 16.8 um edge, and
                                                           their wires need room to turn onto M5
 ``GDS_ALLOW_EMPTY``         ``fake.*``                    the fake macros have no layout
-``CORE_UTILIZATION``        40 percent, 25 for cd_axm     room for the wide 512-bit datapaths to route
+``CORE_UTILIZATION``        40 percent, 25 for cd_axm     room for the wide 512-bit datapaths to route, and for the six
+                            and cd_upk_bq                 RAM tiles of cd_upk_bq with their halos in two rows of three
 ``PLACE_DENSITY``           0.60, 0.45 for cd_axm         spreads the cd_axm builder logic around its slot RAMs
+``VERILOG_TOP_PARAMS``      from ``syn/blocks.txt``       a sub-block takes the parameters its unit gives it
+``DESIGN_NICKNAME``         the block name                keeps the three variants of the cd_upk reader apart
 ==========================  ============================  ==============================================================
 
 The flow refuses any memory over 4,096 bits. ``cd_ram_1r1w`` maps such arrays to ``fakeregfile_32x46``, ``fakeregfile_64x64`` or ``fakeregfile_128x64`` tiles when ``CD_SYNTH_MACROS`` is defined, so the macros' own simulation models are never synthesized (the flow treats every cell of ``ADDITIONAL_LIBS`` as a black box). For example, the 192 x 512 receive buffer of cd_upk becomes three rows of eight ``fakeregfile_64x64`` tiles.
@@ -261,7 +269,33 @@ cd_upk_bq            23,207        5,064         1,200      32         four bank
                                                                        (six ``fakeregfile_64x64`` tiles)
 ===================  ============  ============  =========  =========  =============================================================
 
-With ``make synth UNIT=cd_upk`` the unit now comes to 121,062 cells with a worst slack of 88.2 ps and no failing endpoint (see the table above). The first pipelined version, before the one-hot selects, came to 142,206 cells with 56.6 ps. That is still above the 60,000 cells that one layout run can take on these machines. Every sub-block is below it, so the unit fits if its sub-blocks are laid out on their own, but the flow only lays out a block with its own ``rtl/<unit>/<unit>.f``. The next step for the whole unit is one link-table lookup after the read grant in place of one per class, which puts the lookup behind the arbitration and needs its own timing check. The staging rows, the write queue, the reader rings and the output beats are flops the architecture needs (about 12,000 of them), so a unit of 60,000 cells needs an architecture with fewer of them, for example rings shared between classes.
+With ``make synth UNIT=cd_upk`` the unit now comes to 121,062 cells with a worst slack of 88.2 ps and no failing endpoint (see the table above). The first pipelined version, before the one-hot selects, came to 142,206 cells with 56.6 ps. That is still above the 60,000 cells that one layout run can take on these machines. Every sub-block is below it, so the unit fits if its sub-blocks are laid out on their own (see the next section). The next step for the whole unit is one link-table lookup after the read grant in place of one per class, which puts the lookup behind the arbitration and needs its own timing check. The staging rows, the write queue, the reader rings and the output beats are flops the architecture needs (about 12,000 of them), so a unit of 60,000 cells needs an architecture with fewer of them, for example rings shared between classes.
+
+Sub-blocks of cd_upk
+--------------------
+
+cd_upk is laid out by its sub-blocks, because the whole unit is twice the size of one layout run. ``syn/flow.sh`` takes a module of the unit as the top, reads it with the unit's own file list and runs it with the same ``config.mk`` and SDC as a unit. Its ports get the clock and port delays of the Constraints section, as a unit's do. ``syn/blocks.txt`` lists the sub-blocks with the parameters that cd_upk gives them, and the flow passes those to ``read_slang``. The reader is instantiated five times with three sets of parameters, so it is three blocks. A module that the list does not name can still be given as ``SUB`` and then keeps its defaults.
+
+Each row below is from ``make synth UNIT=cd_upk SUB=<block>``, run one at a time. Every run took under 5 minutes and under 0.5 GB. Area includes the macros.
+
+=====================  ============  =====================  ======  ==========  ===========  ==============================================
+Block                  Instances     Parameters             Cells   Area (um2)  Slack (ps)   Critical path (stages of cells)
+=====================  ============  =====================  ======  ==========  ===========  ==============================================
+``cd_upk_prs``         ``u_prs``                            36,101  5,268       651.0        ``prs_limit`` to the write queue pointer (17)
+``cd_upk_buf``         ``u_buf``                            22,570  8,180       -79.3        ``buf_rdr_occ`` to ``buf_next_q`` (22)
+``cd_upk_rdr``         WR, ST        none                   10,729  1,561       291.1        ``rdr_in_cnt`` to ``rdr_out_last`` (24)
+``cd_upk_rdr_single``  RD            ``SINGLE=1``           8,008   1,151       259.4        ``rdr_in_skip`` to ``rdr_phase_q`` (23)
+``cd_upk_rdr_hdr``     RSP, RAW      ``HDR_BESIDE=1``       12,245  1,780       323.0        ``rdr_in_skip`` to ``rdr_out_last`` (23)
+``cd_upk_bq``          ``u_bq``                             1,960   1,575       474.4        ``bq_in_valid`` to the write pointer (16)
+=====================  ============  =====================  ======  ==========  ===========  ==============================================
+
+``cd_upk_buf`` has 24 ``fakeregfile_64x64`` tiles and ``cd_upk_bq`` six. With each reader counted once per instance the blocks add up to 114,587 cells, against 121,916 for the flat unit. The largest block, ``cd_upk_prs``, is well below the 60,000 cells of one layout run, so no RTL split is needed. ``cd_upk_hdr`` is a combinational decoder inside the parser and the readers, not a block of its own.
+
+``cd_upk_buf`` fails at 126 endpoints, and its failing paths start at ``buf_rdr_occ``, the reader occupancy. In cd_upk it comes straight from a register of the reader, so the 625 ps input delay of the SDC leaves the path about 575 ps less than it really has. Also, 433 ps of the path is one ``BUFx2`` that synthesis put on a net with 33 loads, which timing repair in layout normally resizes. The budget works the other way too. ``buf_in_cnt``, ``buf_in_skip`` and ``buf_in_data`` are combinational outputs that a reader takes into its ring in the same cycle, and ``rdr_free`` follows the consumer's ready into the read arbitration of ``cd_upk_buf``. Each of the two blocks may then take 1,458 ps of a path that has 2,083 ps in all. So the slack of a block on its own is a first check only, and the assembled unit has to be timed with the block models after layout.
+
+``make pnr UNIT=cd_upk SUB=cd_upk_bq STOP=floorplan`` passes. The die is 82.1 um square at 25 percent, and the run took 2 min 19 s with 0.32 GB for its largest process. At 40 percent the core was 63 um square and macro placement stopped with ``MPL-0003`` (no valid tiling), because each tile with its 2 um halo is 12.4 x 32 um and two rows of three do not fit. The other blocks have not been floorplanned, and no sub-block has been laid out.
+
+Note that the three reader blocks all keep the module name ``cd_upk_rdr`` in their netlists, and only the folder under ``build`` tells them apart. A hierarchical layout of cd_upk needs them under three names.
 
 Cells of cd_lan
 ---------------
@@ -347,7 +381,35 @@ The first cd_axs run failed on the R and B fields and on the count, last and len
 
 ``make gate UNIT=cd_top`` reuses the netlist of ``make synth`` and passes on the latest run, with 63 outputs known after reset, in 5 minutes and 4.8 GB. On the run before, ``phy_tx_data[547]`` (bit 3 of physical lane 17) was X in all four samples. The X came from the transmit beat register ``tx_beat_s1`` of cd_lan_tx, which had no reset. In that netlist the XOR of the beat word with the lane keystream was split into an ``AO21x1`` whose AND term took one gated copy of the beat word and one inverted copy. While ``lane_live`` is low both copies reduce to the same beat bit and its complement, and their product is 0 for any value of the beat, but Icarus gives X. We read it as X pessimism of the cell models and did not prove it. The register now resets to zero, which costs 512 flops with reset in place of plain ones, and the check passes.
 
-The other half of the release check, one top-level test on the ``cd_top`` netlist, has not been run. It needs the ``cd_top`` netlist of ``make synth`` and a simulator for the top testbench and the cell models together. The top testbench runs on Verilator, which does not take the UDP tables of the cell models, and it has not been tried in Icarus.
+Netlist in the top-level test
+-----------------------------
+
+The release also needs the synthesized netlist to pass one top-level test, which for us is ``bringup_x16`` followed by ``axi_basic``. ``make gate_top`` builds the top testbench of ``dv/tb`` in Verilator with a unit's netlist from ``make synth UNIT=<unit>`` in place of its RTL, in both dies, and runs the two tests on it. Every other unit stays RTL. By default it takes every unit in turn, from the smallest, and ``UNIT`` names one or more units. Units joined by ``+`` go into one build together, which saves builds when the machine is busy (for example ``make gate_top UNIT=cd_pwr+cd_sbd``). ``UNIT=cd_top`` takes the netlist of the whole ``cd_top`` from ``make synth`` in both dies.
+
+``scripts/gate_top.py`` writes every combinational cell of the netlist as an assign of its liberty function and every flop as an always block from its ``ff`` group, so Verilator gets about one variable per net and never sees the UDP tables of the cell models. The clock gates, which have a state table instead, become small latch modules, and the RAM macros take the models of ``rtl/common/models``. The bound checkers of the units under test are left out, because they read RTL signals that the netlist does not keep. The checkers of the other units and of the shared modules stay in. A unit netlist that is older than the RTL is synthesized again first.
+
+The testbench build must not share the machine with another top-level build, so the script can hold a lock file (``LOCK=<file>``) while it builds, and it stops a build whose processes together pass 7 GB (``--max-memory``). Run it on four cores, for example::
+
+   taskset -c 0-3 make gate_top UNIT=cd_pwr+cd_sbd LOCK=/work/locks/top.lock
+
+It prints the netlists it uses, the build time, the peak memory of the whole build and of its largest process, and then ``PASS gate_top`` or ``FAIL gate_top`` for every test with its run time and the first errors of a failing run.
+
+Every unit was synthesized again for this test with ``make synth UNIT=<unit>``, one at a time, on the current RTL. Each run took under 5 minutes and 0.6 GB, except cd_upk (13 min 31 s, 0.8 GB). All units meet 480 MHz.
+
+========  =======  ===========  ========  =======  ===========
+Unit      Cells    Slack (ps)   Unit      Cells    Slack (ps)
+========  =======  ===========  ========  =======  ===========
+cd_pwr    4,236    730.1        cd_pck    39,012   334.0
+cd_sbd    5,210    642.5        cd_axm    23,068   161.0
+cd_crd    5,557    281.7        cd_lan    59,005   468.5
+cd_trn    7,898    890.4        cd_stm    42,943   274.3
+cd_reg    13,602   221.6        cd_axs    45,135   216.8
+cd_rtx    42,376   411.5        cd_upk    121,916  159.3
+========  =======  ===========  ========  =======  ===========
+
+No top-level test has run on a netlist yet. The first build, the five small units together (36,503 cells a die), waited for the top-level build lock for more than an hour behind other top-level builds and did not start. The cells of those five netlists pass a Verilator lint run, the script was checked up to the build, and its memory limit stopped a small unit build set to a limit below its size.
+
+The whole ``cd_top`` netlist in both dies (about 830,000 cells) did not finish building within an hour at 7 GB, so it was not tried again. Die A as netlist against die B in RTL would need a testbench with two different tops, and at 413,794 cells it is half of the build that did not finish, so we went to the unit form.
 
 Layout
 ------
@@ -405,7 +467,7 @@ The first layout of cd_axm, at 40 percent utilization, a density of 0.60 and a 2
 Layout was not run to completion on these blocks:
 
 * cd_rtx (42,376 cells), cd_lan (59,005), cd_axs (45,135) and cd_stm (44,642), which fit one run each but were not run to the end.
-* cd_upk, because at 118,404 cells it is above the roughly 60,000 cells that one layout run can take in 24 GB.
+* cd_upk, because at 121,916 cells it is above the roughly 60,000 cells that one layout run can take in 24 GB. Its sub-blocks can be laid out one at a time (see Sub-blocks of cd_upk), but none has been.
 * ``cd_top``, which is to be laid out unit by unit.
 
 Without these runs ``make pnr`` as a whole has not passed.
