@@ -1,0 +1,134 @@
+cd_fec forward error correction
+===============================
+
+cd_fec adds a Reed-Solomon code to every flit on the wire when FEC is on. ``cd_fec_tx`` sits between cd_rtx and cd_lan and writes 16 parity bytes into slot 14 of each flit. ``cd_fec_rx`` sits between cd_lan and cd_rtx, frames the received beats, checks every window against the code and corrects one symbol per codeword. cd_rtx computes both CRC fields with the parity bytes taken as zero, so the code protects the CRC fields like any other byte, and a corrected flit then passes the CRC check. The top module ``cd_fec`` holds one of each.
+
+The code
+--------
+
+A flit carries eight interleaved codewords, each a Reed-Solomon code over GF(2^8) shortened from RS(255,253) to 32 symbols (30 data symbols and 2 parity symbols). The field uses the primitive polynomial x^8+x^4+x^3+x^2+1 (0x11D) with alpha = 2, and the generator is g(x) = (x - alpha)(x - alpha^2). Each codeword corrects one symbol error. This is the code that galois's ``ReedSolomon(255, 253)`` gives for 30-symbol messages, systematic with the parity last.
+
+Codeword ``i`` holds the wire bytes ``b`` with ``b mod 8 = i``. Wire bytes 236 to 251 are the parity, two bytes per codeword, and the other 30 bytes of the codeword are its data symbols. The symbols of a codeword are its 30 data bytes in wire order followed by its two parity bytes in wire order. Symbol ``j`` (0 to 31) is the coefficient of x^(31-j), so the lowest data byte is the highest-degree coefficient and the second parity byte is the constant term.
+
+=========  ===================================  ==============
+Codeword   Data bytes (symbols 0 to 29)         Parity bytes
+=========  ===================================  ==============
+0          0, 8, ..., 232                       240, 248
+1          1, 9, ..., 233                       241, 249
+2          2, 10, ..., 234                      242, 250
+3          3, 11, ..., 235                      243, 251
+4          4, 12, ..., 228, 252                 236, 244
+5          5, 13, ..., 229, 253                 237, 245
+6          6, 14, ..., 230, 254                 238, 246
+7          7, 15, ..., 231, 255                 239, 247
+=========  ===================================  ==============
+
+Codewords 4 to 7 end their data with a byte of the second CRC field, which sits after their parity on the wire. For example, a flit whose only non-zero data byte is a type byte of 0x01 has 0x05 in wire byte 240 and 0xCA in wire byte 248, and zero in the other 14 parity bytes.
+
+The receiver computes the syndromes S1 = r(alpha) and S2 = r(alpha^2) of each received codeword r. Both zero means the codeword is clean. Both non-zero gives a single error at degree d with X = alpha^d = S2/S1 and value Y = S1^2/S2, which we correct when d is 31 or less. Any other case (one syndrome zero, or d beyond the shortened code) makes the codeword uncorrectable.
+
+Transmitter
+-----------
+
+``cd_fec_tx`` encodes every flit that cd_rtx sends, whether new, replayed or control. cd_rtx marks beat 0 of each flit with ``rtx_fec_sof``, and the three beats after it complete the flit. We accumulate the syndromes of beats 0 to 2 as they pass. When beat 3 passes we finish the syndromes with the parity bytes taken as zero, solve for the two parity symbols of each codeword and write them into beat bytes 44 to 59 (wire bytes 236 to 251). The values of those bytes from cd_rtx are ignored. Idle beats pass unchanged.
+
+The stage moves only in cycles in which ``lan_fec_ready`` is high, and ``fec_rtx_ready`` is ``lan_fec_ready`` passed straight through. With FEC on the stage is one register, so a beat taken from cd_rtx in one ready cycle is presented to cd_lan from the next cycle and leaves at the next ready cycle (one cycle later at x16). With FEC off the register is bypassed and the outputs follow the inputs in the same cycle.
+
+========================  =========  =========================================================
+Port                      Direction  Description
+========================  =========  =========================================================
+``lclk``                  in         link clock
+``lrst_n``                in         asynchronous reset, active low
+``cfg_fec_en``            in         FEC on, changed only while the link is down
+``rtx_fec_valid``         in         beat from cd_rtx holds flit data (low for an idle beat)
+``rtx_fec_sof``           in         beat 0 of a flit, with ``rtx_fec_valid``
+``rtx_fec_data[511:0]``   in         beat from cd_rtx
+``fec_rtx_ready``         out        equal to ``lan_fec_ready``
+``fec_lan_valid``         out        beat to cd_lan holds flit data
+``fec_lan_data[511:0]``   out        beat to cd_lan, parity in bytes 44 to 59 of beat 3
+``lan_fec_ready``         in         cd_lan takes a beat in this cycle
+========================  =========  =========================================================
+
+The inputs must hold while ``lan_fec_ready`` is low, and the four beats of a flit are taken in four successive ready cycles.
+
+Receiver
+--------
+
+Framing
+~~~~~~~
+
+``cd_fec_rx`` frames the descrambled beats from cd_lan, so cd_rtx takes its windows from us. Outside a window, a beat starts a window of four beats when its type byte is non-zero. With FEC on, a beat whose type byte is zero also starts a window when bytes 1 to 7 hold at least two set bits between them. A bit error that clears the type byte of a flit therefore still starts the window, and the code repairs the type byte. An idle beat with a single bit error in bytes 1 to 7 does not start one. A beat outside every window is an idle beat.
+
+Fast path
+~~~~~~~~~
+
+Every beat leaves one cycle after it arrives, marked with its window and beat index, and the syndromes of each codeword are accumulated beside the beats. ``fec_rtx_end`` gives the verdict of a window in the cycle after its beat 3 has left, which is the same latency with FEC on and off. A clean window has ``fec_rtx_drop`` low. With FEC off every window has a clean verdict.
+
+A window with a non-zero syndrome has ``fec_rtx_drop`` high at its fast-path verdict. cd_rtx drops such a window without a CRC count or a NAK, because we send it again.
+
+Correction path
+~~~~~~~~~~~~~~~
+
+Every received beat is also written to a 16-entry hold buffer. After a window with a non-zero syndrome, we send that window again from the hold buffer with one symbol per codeword corrected, followed by the beats that arrived behind it. These beats have ``fec_rtx_resend`` high. The window's first beat comes out four cycles after its fast-path verdict at the earliest, because the decoder needs three cycles and the buffer read one more. Later windows on this path are corrected as well and get their verdict in the cycle after their beat 3, as on the fast path. The output has no beat in the cycles where a window waits for its decoder.
+
+Every beat goes out once on the correction path, so the path keeps its delay until idle beats take it up. An idle beat is dropped when four idle beats of the same run have already gone into the hold buffer and the buffer is not empty, which keeps at least four idle beats of every run for cd_rtx. When an idle beat arrives while the buffer is empty and no read is under way, that idle beat goes out on the fast path and the fast path takes over from it.
+
+A window that is resent carries its result at ``fec_rtx_end``:
+
+==========================  ========================================================================
+Result                      Outputs at ``fec_rtx_end``
+==========================  ========================================================================
+clean or corrected          ``fec_rtx_corrected`` = codewords corrected (0 to 8), other flags low
+corrected type byte zero    ``fec_rtx_drop`` high, ``fec_rtx_corrected`` as above
+uncorrectable               ``fec_rtx_uncorr`` high, ``fec_rtx_corrected`` zero, beats unchanged
+==========================  ========================================================================
+
+A window is uncorrectable when any of its codewords is, and then none of its codewords is corrected. cd_rtx treats it as a CRC error. A window whose type byte decodes to zero (four idle beats with an error in the first type byte) is dropped without a NAK or CRC count. The same holds for a clean window with a zero type byte on the fast path. ``fec_rtx_corrected`` feeds ``CD_FEC_CORR`` and ``fec_rtx_uncorr`` feeds ``CD_FEC_UNCORR``. Both are zero on the fast-path verdict of a window that is resent.
+
+Data mode
+~~~~~~~~~
+
+In a cycle in which ``trn_fec_data_mode`` is low the input beat is ignored, and the framer, syndrome and decode pipelines and hold buffer are cleared, so the fast path is in use again. If a window has had its beat 0 sent and not yet its verdict by that cycle, ``fec_rtx_end`` and ``fec_rtx_drop`` are high in the next cycle and nothing more of that window is sent. cd_rtx drops it without a count.
+
+Ports
+~~~~~
+
+Cycle ``c`` is the cycle in which the beat arrives and ``c3`` the cycle in which beat 3 of the window arrives.
+
+===========================  =========  ===================================================================
+Port                         Direction  Description and timing
+===========================  =========  ===================================================================
+``lclk``                     in         link clock
+``lrst_n``                   in         asynchronous reset, active low
+``cfg_fec_en``               in         FEC on, changed only while ``trn_fec_data_mode`` is low
+``lan_fec_valid``            in         a descrambled beat arrives
+``lan_fec_data[511:0]``      in         descrambled beat
+``trn_fec_data_mode``        in         lanes carry flits and idle beats
+``fec_rtx_valid``            out        beat out, in cycle ``c + 1`` on the fast path
+``fec_rtx_data[511:0]``      out        beat, corrected when it comes from the correction path
+``fec_rtx_flit``             out        the beat belongs to a window
+``fec_rtx_beat[1:0]``        out        beat index in the window, 0 to 3
+``fec_rtx_resend``           out        the beat comes from the correction path
+``fec_rtx_end``              out        window verdict, one cycle after its beat 3 left (``c3 + 2`` on the
+                                        fast path)
+``fec_rtx_drop``             out        with ``fec_rtx_end``: drop the window without a count or NAK
+``fec_rtx_uncorr``           out        with ``fec_rtx_end``: the window is uncorrectable (a CRC error)
+``fec_rtx_corrected[3:0]``   out        with ``fec_rtx_end``: codewords corrected, one symbol each
+===========================  =========  ===================================================================
+
+On the correction path the first beat of the resent window leaves in cycle ``c3 + 6`` at the earliest, and ``fec_rtx_valid`` may be low between beats. Between two ``fec_rtx_end`` pulses there is always a window's four beats, except for a window cut by the end of data mode.
+
+Residual rate
+-------------
+
+An error pattern that the code cannot repair shows up as an uncorrectable window and costs a replay, as a CRC error did without FEC. What the code cannot help is framing. When an idle beat takes a bit error in its type byte, it starts a window of its own, and if a flit follows within three beats, that window takes the flit's first beats and is uncorrectable, so the flit is lost and replayed. At a bit error rate of 1e-5 this happens to about 3 x 8 x 1e-5 = 2.4e-4 of the flits that follow idle beats. Back-to-back flits are not affected.
+
+Checker
+-------
+
+``cd_fec_chk.sv`` is bound into both halves. It asserts that the four beats of a flit arrive in order at the transmitter, that the transmitter's inputs hold while ``lan_fec_ready`` is low, that the receiver's outputs keep the beat order of every window with one verdict after each beat 3, that the hold buffer never overflows, and that the correction path gives way to the fast path only at an idle beat.
+
+Tables
+------
+
+The log, antilog and inverse tables of GF(2^8) are in ``cd_fec_table.vh``, written by ``cd_fec_table.py``. Run ``python3 cd_fec_table.py > cd_fec_table.vh`` in ``rtl/cd_fec`` to regenerate it.
