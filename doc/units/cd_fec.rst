@@ -71,7 +71,7 @@ Correction path
 
 Every received beat is also written to a 16-entry hold buffer. After a window with a non-zero syndrome, we send that window again from the hold buffer with one symbol per codeword corrected, followed by the beats that arrived behind it. These beats have ``fec_rtx_resend`` high. The window's first beat comes out four cycles after its fast-path verdict at the earliest, because the decoder needs three cycles and the buffer read one more. Later windows on this path are corrected as well and get their verdict in the cycle after their beat 3, as on the fast path. The output has no beat in the cycles where a window waits for its decoder.
 
-Every beat goes out once on the correction path, so the path keeps its delay until idle beats take it up. An idle beat is dropped when four idle beats of the same run have already gone into the hold buffer and the buffer is not empty, which keeps at least four idle beats of every run for cd_rtx. When an idle beat arrives while the buffer is empty and no read is under way, that idle beat goes out on the fast path and the fast path takes over from it.
+Every beat goes out once on the correction path, so the path keeps its delay until idle beats take it up. When an idle beat arrives while the buffer is empty and no read is under way, that idle beat goes out on the fast path and the fast path takes over from it. Any other idle beat is written to the buffer if fewer than four idle beats of the same run have gone in, and is dropped otherwise. Every run of idle beats therefore reaches cd_rtx with at least four beats (or whole, if shorter), which its NAK rearm and discard rules count on. At x8 and x4 the cycles without a beat let the buffer drain as well.
 
 A window that is resent carries its result at ``fec_rtx_end``:
 
@@ -121,12 +121,17 @@ On the correction path the first beat of the resent window leaves in cycle ``c3 
 Residual rate
 -------------
 
-An error pattern that the code cannot repair shows up as an uncorrectable window and costs a replay, as a CRC error did without FEC. What the code cannot help is framing. When an idle beat takes a bit error in its type byte, it starts a window of its own, and if a flit follows within three beats, that window takes the flit's first beats and is uncorrectable, so the flit is lost and replayed. At a bit error rate of 1e-5 this happens to about 3 x 8 x 1e-5 = 2.4e-4 of the flits that follow idle beats. Back-to-back flits are not affected.
+An error pattern that the code cannot repair shows up as an uncorrectable window and costs a replay, as a CRC error did without FEC. What the code cannot help is framing. When an idle beat takes a bit error in its type byte, it starts a window of its own, and if a flit follows within three beats, that window takes the flit's first beats and is uncorrectable, so the flit is lost and replayed. At a bit error rate of 1e-5 this happens to about 3 x 8 x 1e-5 = 2.4e-4 of the flits that follow idle beats. Back-to-back flits are not affected. With FEC on, an idle beat also starts a window when an error sets two or more bits in its bytes 1 to 7. For independent bit errors this is far rarer, but a burst that hits one of those bytes does it as easily as a type byte error.
 
 Checker
 -------
 
-``cd_fec_chk.sv`` is bound into both halves. It asserts that the four beats of a flit arrive in order at the transmitter, that the transmitter's inputs hold while ``lan_fec_ready`` is low, that the receiver's outputs keep the beat order of every window with one verdict after each beat 3, that the hold buffer never overflows, and that the correction path gives way to the fast path only at an idle beat.
+``cd_fec_chk.sv`` is bound into ``cd_fec``. It asserts that the four beats of a flit arrive in order at the transmitter, that the transmitter's inputs hold while ``lan_fec_ready`` is low, that the receiver's outputs keep the beat order of every window with one verdict after each beat 3, that the hold buffer never overflows, and that the correction path gives way to the fast path only at an idle beat.
+
+Proofs
+------
+
+The SymbiYosys tasks in ``cd_fec_dec.sby`` and ``cd_fec_syn.sby`` prove the datapath of one codeword for both layouts (codewords 0 to 3, and 4 to 7 with their CRC byte last). The encoder built from ``cd_fec_syn`` and ``cd_fec_par`` gives a codeword for every message, every syndrome step is linear, and for every single symbol error (any message, any of the 32 positions, any non-zero value) ``cd_fec_dec`` with ``cd_fec_fix`` returns the sent codeword with the error flagged as corrected. A clean codeword passes unchanged with no correction.
 
 Tables
 ------

@@ -391,6 +391,7 @@ module cd_fec_rx (
     if (!lrst_n) begin
       rx_out_valid  <= 1'b0;
       rx_out_flit   <= 1'b0;
+      rx_out_beat   <= 2'd0;
       rx_out_resend <= 1'b0;
     end else if (rx_flush) begin
       rx_out_valid  <= 1'b0;
@@ -399,10 +400,12 @@ module cd_fec_rx (
     end else if (rx_rd_valid) begin
       rx_out_valid  <= 1'b1;
       rx_out_flit   <= rx_rd_flit;
+      rx_out_beat   <= rx_rd_beat;
       rx_out_resend <= 1'b1;
     end else begin
       rx_out_valid  <= rx_fast && rx_take;
       rx_out_flit   <= rx_fast && rx_flit;
+      rx_out_beat   <= rx_beat_now;
       rx_out_resend <= 1'b0;
     end
   end
@@ -410,11 +413,9 @@ module cd_fec_rx (
   always @(posedge lclk) begin
     if (rx_rd_valid) begin
       rx_out_data <= rx_fixed;
-      rx_out_beat <= rx_rd_beat;
       rx_out_tag  <= rx_rd_tag;
     end else begin
       rx_out_data <= lan_fec_data;
-      rx_out_beat <= rx_beat_now;
       rx_out_tag  <= rx_tag_now;
     end
   end

@@ -1,0 +1,143 @@
+// Assertions for cd_fec, bound into every instance
+
+module cd_fec_chk (
+    input logic         lclk,
+    input logic         lrst_n,
+    input logic         cfg_fec_en,
+    input logic         rtx_fec_valid,
+    input logic         rtx_fec_sof,
+    input logic [511:0] rtx_fec_data,
+    input logic         fec_lan_valid,
+    input logic [511:0] fec_lan_data,
+    input logic         lan_fec_ready,
+    input logic         tx_in_flit,
+    input logic         trn_fec_data_mode,
+    input logic         fec_rtx_valid,
+    input logic         fec_rtx_flit,
+    input logic [  1:0] fec_rtx_beat,
+    input logic         fec_rtx_resend,
+    input logic         fec_rtx_end,
+    input logic         fec_rtx_drop,
+    input logic         fec_rtx_uncorr,
+    input logic [  3:0] fec_rtx_corrected,
+    input logic         rx_corr,
+    input logic         rx_wr_en,
+    input logic [  4:0] rx_wr_ptr,
+    input logic [  4:0] rx_rd_ptr
+);
+
+  localparam int HOLD_DEPTH = 16;
+
+  default clocking cb @(posedge lclk);
+  endclocking
+
+  default disable iff (!lrst_n);
+
+  // Transmit handshake
+  a_tx_hold :
+  assert property (rtx_fec_valid && !lan_fec_ready |=>
+                   $stable(rtx_fec_valid) && $stable(rtx_fec_sof) && $stable(rtx_fec_data));
+
+  a_tx_sof_valid :
+  assert property (rtx_fec_sof |-> rtx_fec_valid);
+
+  a_tx_beat_order :
+  assert property (tx_in_flit && lan_fec_ready |-> rtx_fec_valid && !rtx_fec_sof);
+
+  a_tx_out_hold :
+  assert property (cfg_fec_en && !lan_fec_ready && $stable(cfg_fec_en) |=>
+                   $stable(fec_lan_valid) && $stable(fec_lan_data));
+
+  // Receive window order
+  logic       chk_open;
+  logic [1:0] chk_next;
+  logic       chk_last_resend;
+
+  always_ff @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      chk_open        <= 1'b0;
+      chk_next        <= 2'd0;
+      chk_last_resend <= 1'b0;
+    end else begin
+      if (!trn_fec_data_mode) begin
+        chk_open <= 1'b0;
+      end else if (fec_rtx_valid && fec_rtx_flit) begin
+        chk_open <= (fec_rtx_beat != 2'd3);
+        chk_next <= fec_rtx_beat + 2'd1;
+      end
+      if (fec_rtx_valid) begin
+        chk_last_resend <= fec_rtx_resend;
+      end
+    end
+  end
+
+  a_rx_beat_order :
+  assert property (fec_rtx_valid && fec_rtx_flit |->
+                   fec_rtx_beat == (chk_open ? chk_next : 2'd0));
+
+  a_rx_idle_outside :
+  assert property (fec_rtx_valid && !fec_rtx_flit |-> !chk_open);
+
+  a_rx_end_after_last :
+  assert property (fec_rtx_valid && fec_rtx_flit && fec_rtx_beat == 2'd3 && trn_fec_data_mode |=>
+                   fec_rtx_end);
+
+  a_rx_end_reason :
+  assert property (fec_rtx_end |->
+                   $past(fec_rtx_valid && fec_rtx_flit && fec_rtx_beat == 2'd3) ||
+                   ($past(!trn_fec_data_mode) && fec_rtx_drop));
+
+  a_rx_flags_with_end :
+  assert property (!fec_rtx_end |-> !fec_rtx_drop && !fec_rtx_uncorr && fec_rtx_corrected == 4'd0);
+
+  a_rx_corrected_range :
+  assert property (fec_rtx_corrected <= 4'd8 && !(fec_rtx_uncorr && fec_rtx_corrected != 4'd0));
+
+  a_rx_fec_off_clean :
+  assert property (!cfg_fec_en && $past(!cfg_fec_en) |->
+                   !fec_rtx_resend && !fec_rtx_uncorr && fec_rtx_corrected == 4'd0);
+
+  // Correction path
+  a_rx_resend_whole :
+  assert property (fec_rtx_valid && fec_rtx_resend && fec_rtx_flit && fec_rtx_beat != 2'd3 &&
+                   trn_fec_data_mode |=> fec_rtx_valid && fec_rtx_resend && fec_rtx_flit);
+
+  a_rx_fast_at_idle :
+  assert property (fec_rtx_valid && !fec_rtx_resend && chk_last_resend |-> !fec_rtx_flit);
+
+  a_rx_hold_room :
+  assert property (rx_corr && rx_wr_en |-> 5'(rx_wr_ptr - rx_rd_ptr) < 5'(HOLD_DEPTH));
+
+  c_rx_resend :
+  cover property (fec_rtx_end && fec_rtx_corrected != 4'd0);
+
+  c_rx_back_to_fast :
+  cover property (fec_rtx_valid && !fec_rtx_resend && chk_last_resend);
+
+endmodule
+
+bind cd_fec cd_fec_chk u_cd_fec_chk (
+    .lclk             (lclk),
+    .lrst_n           (lrst_n),
+    .cfg_fec_en       (cfg_fec_en),
+    .rtx_fec_valid    (rtx_fec_valid),
+    .rtx_fec_sof      (rtx_fec_sof),
+    .rtx_fec_data     (rtx_fec_data),
+    .fec_lan_valid    (fec_lan_valid),
+    .fec_lan_data     (fec_lan_data),
+    .lan_fec_ready    (lan_fec_ready),
+    .tx_in_flit       (u_tx.tx_in_flit),
+    .trn_fec_data_mode(trn_fec_data_mode),
+    .fec_rtx_valid    (fec_rtx_valid),
+    .fec_rtx_flit     (fec_rtx_flit),
+    .fec_rtx_beat     (fec_rtx_beat),
+    .fec_rtx_resend   (fec_rtx_resend),
+    .fec_rtx_end      (fec_rtx_end),
+    .fec_rtx_drop     (fec_rtx_drop),
+    .fec_rtx_uncorr   (fec_rtx_uncorr),
+    .fec_rtx_corrected(fec_rtx_corrected),
+    .rx_corr          (u_rx.rx_corr),
+    .rx_wr_en         (u_rx.rx_wr_en),
+    .rx_wr_ptr        (u_rx.rx_wr_ptr),
+    .rx_rd_ptr        (u_rx.rx_rd_ptr)
+);
