@@ -65,7 +65,9 @@ module cd_fec_chk (
         chk_open <= (fec_rtx_beat != 2'd3);
         chk_next <= fec_rtx_beat + 2'd1;
       end
-      if (fec_rtx_valid) begin
+      if (!trn_fec_data_mode) begin
+        chk_last_resend <= 1'b0;
+      end else if (fec_rtx_valid) begin
         chk_last_resend <= fec_rtx_resend;
       end
     end
@@ -86,6 +88,10 @@ module cd_fec_chk (
   assert property (fec_rtx_end |->
                    $past(fec_rtx_valid && fec_rtx_flit && fec_rtx_beat == 2'd3) ||
                    ($past(!trn_fec_data_mode) && fec_rtx_drop));
+
+  a_rx_cut_end :
+  assert property (!trn_fec_data_mode && (chk_open || (fec_rtx_valid && fec_rtx_flit)) |=>
+                   fec_rtx_end && fec_rtx_drop);
 
   a_rx_flags_with_end :
   assert property (!fec_rtx_end |-> !fec_rtx_drop && !fec_rtx_uncorr && fec_rtx_corrected == 4'd0);

@@ -24,20 +24,20 @@ module cd_fec_dec (
   localparam [7:0] SYMBOLS = 8'd32;
 
   // Stage 1 inverses
-  reg       dec_valid_s1;
-  reg [7:0] dec_s2_s1;
-  reg [7:0] dec_square_s1;
-  reg [7:0] dec_inv1_s1;
-  reg [7:0] dec_inv2_s1;
-  reg       dec_zero1_s1;
-  reg       dec_zero2_s1;
+  reg        dec_valid_s1;
+  reg  [7:0] dec_s2_s1;
+  reg  [7:0] dec_square_s1;
+  reg  [7:0] dec_inv1_s1;
+  reg  [7:0] dec_inv2_s1;
+  reg        dec_zero1_s1;
+  reg        dec_zero2_s1;
 
   // Stage 2 locator and value
-  reg       dec_valid_s2;
-  reg [7:0] dec_locator_s2;
-  reg [7:0] dec_value_s2;
-  reg       dec_zero1_s2;
-  reg       dec_zero2_s2;
+  reg        dec_valid_s2;
+  reg  [7:0] dec_locator_s2;
+  reg  [7:0] dec_value_s2;
+  reg        dec_zero1_s2;
+  reg        dec_zero2_s2;
 
   wire [7:0] dec_log_s2;
   wire       dec_single_s2;

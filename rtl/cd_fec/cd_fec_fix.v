@@ -16,7 +16,7 @@ module cd_fec_fix (
   localparam [1:0] LAST_BEAT = 2'd3;
 
   reg [4:0] fix_symbol_degree;
-  integer   pos;
+  integer pos;
 
   // Degrees of one beat
   // In beat 3 of codewords 4 to 7 the last three symbols are the two parity

@@ -39,88 +39,88 @@ module cd_fec_rx (
 
   // Framer
   reg                     rx_open;
-  reg  [             1:0] rx_beat;
-  reg  [       TAG_W-1:0] rx_tag;
+  reg     [          1:0] rx_beat;
+  reg     [    TAG_W-1:0] rx_tag;
   wire                    rx_take;
   wire                    rx_type_zero;
   wire                    rx_hdr_two;
   wire                    rx_start;
   wire                    rx_flit;
   wire                    rx_idle;
-  wire [             1:0] rx_beat_now;
-  wire [       TAG_W-1:0] rx_tag_now;
+  wire    [          1:0] rx_beat_now;
+  wire    [    TAG_W-1:0] rx_tag_now;
 
   // Syndromes
-  reg  [       SYN_W-1:0] rx_acc_s1;
-  reg  [       SYN_W-1:0] rx_acc_s2;
-  wire [       SYN_W-1:0] rx_next_s1;
-  wire [       SYN_W-1:0] rx_next_s2;
+  reg     [    SYN_W-1:0] rx_acc_s1;
+  reg     [    SYN_W-1:0] rx_acc_s2;
+  wire    [    SYN_W-1:0] rx_next_s1;
+  wire    [    SYN_W-1:0] rx_next_s2;
   reg                     rx_syn_done;
-  reg  [       TAG_W-1:0] rx_syn_tag;
-  reg  [ HOLD_ADDR_W:0] rx_syn_base;
-  reg  [ HOLD_ADDR_W:0] rx_win_base;
+  reg     [    TAG_W-1:0] rx_syn_tag;
+  reg     [HOLD_ADDR_W:0] rx_syn_base;
+  reg     [HOLD_ADDR_W:0] rx_win_base;
   wire                    rx_syn_bad;
 
   // Decoders
-  wire [CODEWORDS-1:0] rx_dec_valid;
-  wire [CODEWORDS-1:0] rx_dec_fix;
-  wire [CODEWORDS-1:0] rx_dec_uncorr;
-  wire [       DEGREES_W-1:0] rx_dec_degree;
-  wire [           SYN_W-1:0] rx_dec_value;
+  wire    [CODEWORDS-1:0] rx_dec_valid;
+  wire    [CODEWORDS-1:0] rx_dec_fix;
+  wire    [CODEWORDS-1:0] rx_dec_uncorr;
+  wire    [DEGREES_W-1:0] rx_dec_degree;
+  wire    [    SYN_W-1:0] rx_dec_value;
   wire                    rx_dec_done;
-  reg  [       TAG_W-1:0] rx_dec_tag_s1;
-  reg  [       TAG_W-1:0] rx_dec_tag_s2;
-  reg  [       TAG_W-1:0] rx_dec_tag_s3;
-  reg  [             3:0] rx_dec_count;
+  reg     [    TAG_W-1:0] rx_dec_tag_s1;
+  reg     [    TAG_W-1:0] rx_dec_tag_s2;
+  reg     [    TAG_W-1:0] rx_dec_tag_s3;
+  reg     [          3:0] rx_dec_count;
   integer                 count_idx;
 
   // Corrections per window tag
-  reg  [            TAGS-1:0] rx_info_valid;
-  reg  [CODEWORDS-1:0] rx_info_fix       [0:TAGS-1];
-  reg  [       DEGREES_W-1:0] rx_info_degree    [0:TAGS-1];
-  reg  [           SYN_W-1:0] rx_info_value     [0:TAGS-1];
-  reg                         rx_info_uncorr    [0:TAGS-1];
-  reg  [                 3:0] rx_info_count     [0:TAGS-1];
+  reg     [     TAGS-1:0] rx_info_valid;
+  reg     [CODEWORDS-1:0] rx_info_fix      [      0:TAGS-1];
+  reg     [DEGREES_W-1:0] rx_info_degree   [      0:TAGS-1];
+  reg     [    SYN_W-1:0] rx_info_value    [      0:TAGS-1];
+  reg                     rx_info_uncorr   [      0:TAGS-1];
+  reg     [          3:0] rx_info_count    [      0:TAGS-1];
 
   // Hold buffer
   reg                     rx_corr;
-  reg  [  HOLD_ADDR_W:0] rx_wr_ptr;
-  reg  [  HOLD_ADDR_W:0] rx_rd_ptr;
-  reg  [      MARK_W-1:0] rx_mark           [0:HOLD_DEPTH-1];
-  reg  [             2:0] rx_idle_kept;
+  reg     [HOLD_ADDR_W:0] rx_wr_ptr;
+  reg     [HOLD_ADDR_W:0] rx_rd_ptr;
+  reg     [   MARK_W-1:0] rx_mark          [0:HOLD_DEPTH-1];
+  reg     [          2:0] rx_idle_kept;
   wire                    rx_hold_empty;
-  wire [      MARK_W-1:0] rx_head;
+  wire    [   MARK_W-1:0] rx_head;
   wire                    rx_head_flit;
-  wire [       TAG_W-1:0] rx_head_tag;
+  wire    [    TAG_W-1:0] rx_head_tag;
   wire                    rx_to_corr;
   wire                    rx_to_fast;
   wire                    rx_fast;
   wire                    rx_drop_idle;
   wire                    rx_wr_en;
   wire                    rx_rd_en;
-  wire [ CD_BEAT_W-1:0] rx_rd_data;
+  wire    [CD_BEAT_W-1:0] rx_rd_data;
 
   // Read stage
   reg                     rx_rd_valid;
   reg                     rx_rd_flit;
-  reg  [             1:0] rx_rd_beat;
-  reg  [       TAG_W-1:0] rx_rd_tag;
-  wire [ CD_BEAT_W-1:0] rx_fixed;
+  reg     [          1:0] rx_rd_beat;
+  reg     [    TAG_W-1:0] rx_rd_tag;
+  wire    [CD_BEAT_W-1:0] rx_fixed;
   wire                    rx_rd_fix_en;
 
   // Output
   reg                     rx_out_valid;
-  reg  [ CD_BEAT_W-1:0] rx_out_data;
+  reg     [CD_BEAT_W-1:0] rx_out_data;
   reg                     rx_out_flit;
-  reg  [             1:0] rx_out_beat;
+  reg     [          1:0] rx_out_beat;
   reg                     rx_out_resend;
-  reg  [       TAG_W-1:0] rx_out_tag;
+  reg     [    TAG_W-1:0] rx_out_tag;
   reg                     rx_out_open;
   reg                     rx_out_type_zero;
   reg                     rx_end;
   reg                     rx_drop;
   reg                     rx_uncorr;
-  reg  [             3:0] rx_corrected;
+  reg     [          3:0] rx_corrected;
   wire                    rx_flush;
   wire                    rx_out_last;
   wire                    rx_end_next;
@@ -203,7 +203,7 @@ module cd_fec_rx (
     end
     if (rx_flit && rx_beat_now == LAST_BEAT) begin
       rx_syn_tag  <= rx_tag_now;
-      rx_syn_base <= rx_start ? rx_wr_ptr : rx_win_base;
+      rx_syn_base <= rx_win_base;
     end
   end
 
@@ -279,14 +279,14 @@ module cd_fec_rx (
 
   // Path choice
   assign rx_hold_empty = (rx_rd_ptr == rx_wr_ptr);
-  assign rx_head       = rx_mark[rx_rd_ptr[HOLD_ADDR_W-1:0]];
-  assign rx_head_flit  = rx_head[MARK_W-1];
-  assign rx_head_tag   = rx_head[TAG_W-1:0];
-  assign rx_to_corr    = !rx_corr && rx_syn_done && rx_syn_bad;
-  assign rx_to_fast    = rx_corr && rx_idle && rx_hold_empty && !rx_rd_valid;
-  assign rx_fast       = (!rx_corr && !rx_to_corr) || rx_to_fast;
-  assign rx_drop_idle  = rx_corr && rx_idle && !rx_to_fast && (rx_idle_kept == IDLE_KEEP);
-  assign rx_wr_en      = rx_take && !rx_drop_idle;
+  assign rx_head = rx_mark[rx_rd_ptr[HOLD_ADDR_W-1:0]];
+  assign rx_head_flit = rx_head[MARK_W-1];
+  assign rx_head_tag = rx_head[TAG_W-1:0];
+  assign rx_to_corr = !rx_corr && rx_syn_done && rx_syn_bad;
+  assign rx_to_fast = rx_corr && rx_idle && rx_hold_empty && !rx_rd_valid;
+  assign rx_fast = (!rx_corr && !rx_to_corr) || rx_to_fast;
+  assign rx_drop_idle = rx_corr && rx_idle && !rx_to_fast && (rx_idle_kept == IDLE_KEEP);
+  assign rx_wr_en = rx_take && !rx_drop_idle;
   assign rx_rd_en      = rx_corr && !rx_flush && !rx_hold_empty &&
                          (!rx_head_flit || rx_info_valid[rx_head_tag]);
 
@@ -370,8 +370,8 @@ module cd_fec_rx (
       wire [63:0] cw_out_symbols;
 
       for (sym = 0; sym < 8; sym = sym + 1) begin : g_sym
-        assign cw_in_symbols[8*sym+:8]        = rx_rd_data[64*sym+8*cw+:8];
-        assign rx_fixed[64*sym+8*cw+:8]       = cw_out_symbols[8*sym+:8];
+        assign cw_in_symbols[8*sym+:8]  = rx_rd_data[64*sym+8*cw+:8];
+        assign rx_fixed[64*sym+8*cw+:8] = cw_out_symbols[8*sym+:8];
       end
 
       cd_fec_fix u_fix (
@@ -422,7 +422,9 @@ module cd_fec_rx (
 
   // Verdict one cycle after beat 3
   assign rx_out_last = rx_out_valid && rx_out_flit && rx_out_beat == LAST_BEAT;
-  assign rx_end_next = rx_out_last || (rx_flush && rx_out_open);
+  // A window cut by the end of data mode is open from its beat 0, which is
+  // still in the output register in the cycle it leaves.
+  assign rx_end_next = rx_out_last || (rx_flush && (rx_out_open || (rx_out_valid && rx_out_flit)));
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin

@@ -41,8 +41,7 @@ module cd_fec_syn (
     syn_beat_s2 = 8'd0;
     for (pos = 0; pos < BEAT_SYMBOLS; pos = pos + 1) begin
       degree = LAST_POS - pos[7:0];
-      syn_beat_s1 = syn_beat_s1 ^
-          cd_fec_mul(syn_ordered[8*pos+:8], cd_fec_exp(degree));
+      syn_beat_s1 = syn_beat_s1 ^ cd_fec_mul(syn_ordered[8*pos+:8], cd_fec_exp(degree));
       syn_beat_s2 = syn_beat_s2 ^
           cd_fec_mul(syn_ordered[8*pos+:8], cd_fec_exp({degree[6:0], 1'b0}));
     end
