@@ -1,5 +1,4 @@
-// Correction of one codeword's eight symbols in one beat, combinational. The
-// symbol whose degree matches the decoded error takes the error value.
+// Correction of one codeword's eight symbols in one beat, combinational
 
 module cd_fec_fix (
     input  wire [ 1:0] fix_beat,

@@ -1,7 +1,4 @@
-// Parity of one codeword from the syndromes of its data with the parity taken
-// as zero, combinational. The parity symbols p1 (degree 1) and p0 (degree 0)
-// must cancel both syndromes: p1 = (S1 + S2) / (alpha + alpha^2) and
-// p0 = S1 + p1 alpha.
+// Parity of one codeword from the syndromes of its data, combinational
 
 module cd_fec_par (
     input  wire [7:0] par_s1,
@@ -18,6 +15,8 @@ module cd_fec_par (
 
   wire [7:0] par_scale;
 
+  // The parity must cancel both syndromes of the data with the parity taken as
+  // zero: p1 = (S1 + S2) / (alpha + alpha^2) and p0 = S1 + p1 alpha.
   assign par_scale = cd_fec_inv(ALPHA_SUM);
   assign par_p1 = cd_fec_mul(par_s1 ^ par_s2, par_scale);
   assign par_p0 = par_s1 ^ cd_fec_mul(par_p1, ALPHA);

@@ -32,6 +32,8 @@ module cd_fec_rx (
   localparam integer HOLD_ADDR_W = 4;
   localparam integer TAGS = 8;
   localparam integer TAG_W = 3;
+  // The correction path keeps four idle beats of every run, because cd_rtx
+  // needs them to end a discard and to rearm its NAK.
   localparam [2:0] IDLE_KEEP = 3'd4;
   localparam integer DEG_W = 5;
   localparam integer DEGREES_W = CODEWORDS * DEG_W;
