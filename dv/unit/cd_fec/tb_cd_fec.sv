@@ -1,0 +1,451 @@
+// cd_fec unit testbench: receiver cases against galois (+TEST=single, double, parity_crc,
+// b2b, idle, mode_end, random) and the encoder case (+TEST=encode)
+
+module tb_cd_fec;
+
+  localparam int DRAIN = 200;
+  localparam int RUN_KEPT = 4;
+
+  // Window outcomes as fec_ref.py numbers them
+  localparam int CLEAN = 0;
+  localparam int CORRECTED = 1;
+  localparam int UNCORRECTABLE = 2;
+  localparam int ZERO_TYPE = 3;
+
+  // Expected items
+  localparam int ITEM_IDLE = 0;
+  localparam int ITEM_WINDOW = 1;
+  localparam int ITEM_CUT = 2;
+  localparam int ITEM_SEGMENT = 3;
+
+  typedef struct packed {
+    bit [1:0] kind;
+    bit [2:0] outcome;
+    bit [3:0] corrected;
+    bit fast;
+    bit strict;
+    bit [2047:0] received;
+    bit [2047:0] fixed;
+  } item_t;
+
+  typedef struct packed {
+    bit is_mode;
+    bit mode;
+    bit [511:0] data;
+  } event_t;
+
+  logic lclk = 1'b0;
+  logic lrst_n = 1'b0;
+  logic fec_en;
+  logic in_valid = 1'b0;
+  logic [511:0] in_data = '0;
+  logic data_mode = 1'b0;
+  wire out_valid;
+  wire [511:0] out_data;
+  wire out_flit;
+  wire [1:0] out_beat;
+  wire out_resend;
+  wire out_end;
+  wire out_drop;
+  wire out_uncorr;
+  wire [3:0] out_corrected;
+
+  always #1 lclk = ~lclk;
+
+  cd_fec_rx dut (
+      .lclk             (lclk),
+      .lrst_n           (lrst_n),
+      .cfg_fec_en       (fec_en),
+      .lan_fec_valid    (in_valid),
+      .lan_fec_data     (in_data),
+      .trn_fec_data_mode(data_mode),
+      .fec_rtx_valid    (out_valid),
+      .fec_rtx_data     (out_data),
+      .fec_rtx_flit     (out_flit),
+      .fec_rtx_beat     (out_beat),
+      .fec_rtx_resend   (out_resend),
+      .fec_rtx_end      (out_end),
+      .fec_rtx_drop     (out_drop),
+      .fec_rtx_uncorr   (out_uncorr),
+      .fec_rtx_corrected(out_corrected)
+  );
+
+  tb_cd_fec_tx u_encode_case ();
+
+  // The reference model sits beside this file
+  function automatic string reference_script();
+    string path;
+    int slash;
+    path = `__FILE__;
+    slash = -1;
+    for (int i = 0; i < path.len(); i++) if (path[i] == "/") slash = i;
+    if (slash < 0) return "fec_ref.py";
+    return {path.substr(0, slash), "fec_ref.py"};
+  endfunction
+
+  string test_name;
+  int unsigned seed;
+  int fec_plusarg;
+  int gap_percent;
+  int errors;
+  int cycles;
+  event_t stimulus[$];
+  item_t expected[$];
+
+  // Inputs of the last two cycles
+  bit last_valid;
+  bit last_mode;
+  bit [511:0] last_data;
+  bit before_mode;
+
+  // Output window being collected
+  bit open;
+  int open_beats;
+  bit open_resend;
+  bit [2047:0] open_data;
+  bit verdict_due;
+  bit resend_owed;
+  bit cut_seen;
+  int run_out;
+  int run_dropped;
+
+  // Results
+  int windows_total;
+  int windows_checked;
+  int resent;
+  int corrected_windows;
+  int uncorrectable_windows;
+  int zero_type_windows;
+  int cut_windows;
+  int idle_beats;
+  int idle_dropped;
+  int symbols;
+
+  task automatic fail(input string text);
+    $display("ERROR cycle %0d: %s", cycles, text);
+    errors++;
+  endtask
+
+  task automatic read_reference(input string file_name);
+    int fd;
+    string line;
+    string keyword;
+    bit [511:0] beat;
+    bit [2047:0] received;
+    bit [2047:0] fixed;
+    int outcome;
+    int corrected;
+    int flag;
+    item_t item;
+    event_t stimulus_event;
+    fd = $fopen(file_name, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", file_name));
+      return;
+    end
+    keyword = "";
+    while ($fgets(line, fd) > 0) begin
+      if ($sscanf(line, "%s", keyword) != 1) continue;
+      if (keyword == "end") break;
+      item = '0;
+      stimulus_event = '0;
+      if (keyword == "rx" && $sscanf(line, "%s %h", keyword, beat) == 2) begin
+        stimulus_event.data = beat;
+        stimulus.push_back(stimulus_event);
+      end else if (keyword == "mode" && $sscanf(line, "%s %d", keyword, flag) == 2) begin
+        stimulus_event.is_mode = 1'b1;
+        stimulus_event.mode = flag != 0;
+        stimulus.push_back(stimulus_event);
+      end else if (keyword == "idle" && $sscanf(line, "%s %h", keyword, beat) == 2) begin
+        item.kind = ITEM_IDLE;
+        item.received[511:0] = beat;
+        expected.push_back(item);
+      end else if (keyword == "cut" && $sscanf(line, "%s %d", keyword, flag) == 2) begin
+        item.kind = ITEM_CUT;
+        item.strict = flag != 0;
+        expected.push_back(item);
+      end else if (keyword == "seg") begin
+        item.kind = ITEM_SEGMENT;
+        expected.push_back(item);
+      end else if (keyword == "win" && $sscanf(
+                     line, "%s %d %d %d %h %h", keyword, outcome, corrected, flag, received, fixed
+                 ) == 6) begin
+        item.kind = ITEM_WINDOW;
+        item.outcome = outcome[2:0];
+        item.corrected = corrected[3:0];
+        item.fast = flag != 0;
+        item.received = received;
+        item.fixed = fixed;
+        expected.push_back(item);
+        windows_total++;
+      end else begin
+        fail($sformatf("bad reference line: %s", line));
+      end
+    end
+    $fclose(fd);
+    if (keyword != "end") fail("reference file ends early");
+  endtask
+
+  // Idle runs: beats are dropped only after four of the run have gone out
+  task automatic close_run();
+    while (expected.size() != 0 && expected[0].kind == ITEM_IDLE) begin
+      void'(expected.pop_front());
+      run_dropped++;
+    end
+    if (run_dropped != 0 && run_out < RUN_KEPT)
+      fail($sformatf("idle run cut to %0d beats, %0d dropped", run_out, run_dropped));
+    idle_dropped += run_dropped;
+    run_out = 0;
+    run_dropped = 0;
+  endtask
+
+  task automatic idle_out();
+    while (expected.size() != 0 && expected[0].kind == ITEM_IDLE &&
+           expected[0].received[511:0] != out_data) begin
+      void'(expected.pop_front());
+      run_dropped++;
+    end
+    if (expected.size() == 0 || expected[0].kind != ITEM_IDLE) begin
+      fail($sformatf("unexpected idle beat %h", out_data));
+      return;
+    end
+    void'(expected.pop_front());
+    run_out++;
+    idle_beats++;
+  endtask
+
+  function automatic bit syndrome_zero(input item_t item);
+    return item.outcome == CLEAN ||
+        (item.outcome == ZERO_TYPE && item.corrected == 0 && item.received == item.fixed);
+  endfunction
+
+  task automatic check_flags(input bit drop, input bit uncorr, input int corrected, input string where);
+    if (out_drop !== drop || out_uncorr !== uncorr || out_corrected !== corrected[3:0])
+      fail($sformatf("%s: drop %b uncorr %b corrected %0d, expected %b %b %0d", where, out_drop,
+                     out_uncorr, out_corrected, drop, uncorr, corrected));
+  endtask
+
+  // Verdict of the window just collected
+  task automatic window_verdict();
+    item_t item;
+    if (expected.size() == 0 || expected[0].kind != ITEM_WINDOW) begin
+      fail("verdict for a window the reference does not have");
+      return;
+    end
+    item = expected[0];
+    windows_checked++;
+    if (!open_resend) begin
+      if (open_data !== item.received)
+        fail($sformatf("fast-path window %0d differs from the received beats", windows_checked));
+      if (!fec_en || item.outcome == CLEAN) begin
+        check_flags(0, 0, 0, "clean window");
+        void'(expected.pop_front());
+      end else if (syndrome_zero(item)) begin
+        check_flags(1, 0, 0, "clean window with a zero type byte");
+        zero_type_windows++;
+        void'(expected.pop_front());
+      end else begin
+        check_flags(1, 0, 0, $sformatf("fast-path verdict of erred window (outcome %0d)",
+                                       item.outcome));
+        resend_owed = 1'b1;
+        windows_checked--;
+      end
+      return;
+    end
+
+    if (item.fast) fail("a window with no error before it left on the correction path");
+    resent++;
+    if (open_data !== item.fixed)
+      fail($sformatf("resent window (outcome %0d, %0d corrected) is %h, galois gives %h",
+                     item.outcome, item.corrected, open_data, item.fixed));
+    case (item.outcome)
+      UNCORRECTABLE: begin
+        check_flags(0, 1, 0, "uncorrectable window");
+        uncorrectable_windows++;
+      end
+      ZERO_TYPE: begin
+        check_flags(1, 0, item.corrected, "window with a zero type byte");
+        zero_type_windows++;
+      end
+      default: begin
+        check_flags(0, 0, item.corrected, "resent window");
+        if (item.outcome == CORRECTED) corrected_windows++;
+      end
+    endcase
+    symbols += item.corrected;
+    resend_owed = 1'b0;
+    void'(expected.pop_front());
+  endtask
+
+  // End of data mode: the open window is cut, the rest of the segment is gone
+  task automatic data_mode_end();
+    bit strict;
+    if (open) begin
+      if (!out_end || !out_drop || out_uncorr || out_corrected != 0)
+        fail("window open at the end of data mode has no dropped verdict in the next cycle");
+      cut_windows++;
+      cut_seen = 1'b1;
+    end else if (out_end) begin
+      fail("verdict after the end of data mode with no window open");
+    end
+    if (out_valid) fail("beat out after the end of data mode");
+    strict = 1'b0;
+    while (expected.size() != 0 && expected[0].kind != ITEM_SEGMENT) begin
+      if (expected[0].kind == ITEM_CUT) strict = expected[0].strict;
+      if (expected[0].kind == ITEM_WINDOW) windows_total--;
+      void'(expected.pop_front());
+    end
+    if (expected.size() != 0) void'(expected.pop_front());
+    if (strict && !cut_seen) fail("window on the fast path at the end of data mode was not cut");
+    open = 1'b0;
+    verdict_due = 1'b0;
+    resend_owed = 1'b0;
+    cut_seen = 1'b0;
+    run_out = 0;
+    run_dropped = 0;
+  endtask
+
+  task automatic monitor();
+    // Mode low in the last cycle: nothing but the cut verdict comes out
+    if (!last_mode) begin
+      if (before_mode) data_mode_end();
+      else if (out_valid || out_end) fail("output while data mode is low");
+      return;
+    end
+
+    if (out_end) begin
+      if (!open || open_beats != 4 || !verdict_due) fail("verdict without a whole window before it");
+      else window_verdict();
+      open = 1'b0;
+    end else if (verdict_due) begin
+      fail("no verdict in the cycle after beat 3");
+      open = 1'b0;
+    end
+    verdict_due = 1'b0;
+
+    if (!fec_en && (out_valid !== last_valid || out_resend))
+      fail("FEC off: a beat did not leave in the next cycle");
+    if (!out_valid) return;
+    if (!out_resend && (!last_valid || out_data !== last_data))
+      fail("fast-path beat is not the beat of the cycle before");
+
+    if (!out_flit) begin
+      if (open) fail("idle beat inside a window");
+      idle_out();
+      return;
+    end
+    if (out_beat == 0) begin
+      if (open) fail("beat 0 inside a window");
+      if (resend_owed && !out_resend) fail("a dropped window was not resent");
+      close_run();
+      open = 1'b1;
+      open_beats = 0;
+      open_resend = out_resend;
+    end else if (!open || out_beat != open_beats || out_resend != open_resend) begin
+      fail($sformatf("beat %0d (resend %b) out of order", out_beat, out_resend));
+      open = 1'b0;
+      return;
+    end
+    open_data[512*out_beat+:512] = out_data;
+    open_beats++;
+    verdict_due = open_beats == 4;
+  endtask
+
+  task automatic drive();
+    event_t next;
+    before_mode = last_mode;
+    while (stimulus.size() != 0 && stimulus[0].is_mode) begin
+      data_mode = stimulus[0].mode;
+      void'(stimulus.pop_front());
+    end
+    if (stimulus.size() == 0 || $urandom_range(0, 99) < gap_percent) begin
+      in_valid = 1'b0;
+      for (int i = 0; i < 16; i++) in_data[32*i+:32] = $urandom;
+    end else begin
+      next = stimulus.pop_front();
+      in_valid = 1'b1;
+      in_data = next.data;
+    end
+
+    // What the design samples at the coming edge, seen at its outputs one cycle on
+    last_mode = data_mode;
+    last_valid = in_valid;
+    last_data = in_data;
+  endtask
+
+  initial begin
+    string file_name;
+    string ref_dir;
+    string command;
+    string fec_word;
+    int status;
+    int drain;
+    bit receive_case;
+    bit [523:0] outputs;
+
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("FEC=%d", fec_plusarg)) fec_plusarg = 1;
+    if (!$value$plusargs("GAPS=%d", gap_percent)) gap_percent = 0;
+    if (!$value$plusargs("REF_DIR=%s", ref_dir)) ref_dir = "build/test/fec_ref";
+    receive_case = test_name == "single" || test_name == "double" || test_name == "parity_crc" ||
+        test_name == "b2b" || test_name == "idle" || test_name == "mode_end" || test_name == "random";
+    if (!receive_case && test_name != "encode") begin
+      $display("ERROR unknown test %s", test_name);
+      $display("TEST FAILED");
+      $finish;
+    end
+    fec_en = fec_plusarg != 0;
+    if (receive_case) begin
+      void'($urandom(seed));
+
+      // Received stream and window outcomes from galois
+      file_name = $sformatf("%s/%s_s%0d_fec%0d.txt", ref_dir, test_name, seed, fec_en);
+      fec_word = fec_en ? "on" : "off";
+      command = $sformatf("mkdir -p %s && python3 %s --case %s --seed %0d --fec %s --out %s", ref_dir,
+                          reference_script(), test_name, seed, fec_word, file_name);
+      status = $system(command);
+      if (status != 0) fail($sformatf("reference model failed with status %0d: %s", status, command));
+      else read_reference(file_name);
+      if (errors != 0 || windows_total == 0) begin
+        if (windows_total == 0) $display("ERROR no windows in the reference");
+        $display("TEST FAILED");
+        $finish;
+      end
+
+      repeat (4) @(negedge lclk);
+      lrst_n = 1'b1;
+      drain = 0;
+      while (drain < DRAIN) begin
+        @(negedge lclk);
+        cycles++;
+        monitor();
+        outputs = {out_valid, out_data, out_flit, out_beat, out_resend, out_end, out_drop, out_uncorr,
+                   out_corrected};
+        drive();
+        #0.2;
+        if ({out_valid, out_data, out_flit, out_beat, out_resend, out_end, out_drop, out_uncorr,
+             out_corrected} !== outputs)
+          fail("an output follows the input within the cycle");
+        if (stimulus.size() == 0) drain++;
+        if (errors > 20) break;
+      end
+
+      // Whatever is left may only be idle beats the design was allowed to drop
+      if (open) fail("window still open at the end");
+      close_run();
+      if (expected.size() != 0) fail($sformatf("%0d expected items never came out", expected.size()));
+      if (windows_checked != windows_total)
+        fail($sformatf("%0d of %0d windows checked", windows_checked, windows_total));
+      $display("%0d windows: %0d resent, %0d corrected, %0d uncorrectable, %0d zero type, %0d cut",
+               windows_checked, resent, corrected_windows, uncorrectable_windows, zero_type_windows,
+               cut_windows);
+      $display("%0d symbols corrected, %0d idle beats out, %0d dropped, FEC %s", symbols,
+               idle_beats, idle_dropped, fec_en ? "on" : "off");
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED (%0d errors)", errors);
+      $finish;
+    end
+  end
+
+endmodule
