@@ -101,6 +101,7 @@ class Stream:
         self.rng = rng
         self.events = []
         self.sent = {}
+        self.single = set()
         self.flits = 0
         self.errors_put = 0
 
@@ -117,6 +118,11 @@ class Stream:
     def flit(self, flit, errors=()):
         """Send a flit with (byte, xor value) errors; the start beat's index marks it."""
         self.sent[len(self.events)] = bytes(flit)
+        per_codeword = [0] * CODEWORDS
+        for byte, _ in errors:
+            per_codeword[byte % CODEWORDS] += 1
+        if max(per_codeword) <= 1:
+            self.single.add(len(self.events))
         wire = bytearray(flit)
         for byte, value in errors:
             wire[byte] ^= value
@@ -149,7 +155,7 @@ def frame(stream, fec_on):
     start = None
     mode = False
     dirty = False
-    stats = {"miscorrected": 0, "miscorrected_crc_bad": 0}
+    stats = {"miscorrected": 0, "miscorrected_crc_bad": 0, "not_restored": 0}
     for index, (kind, data) in enumerate(stream.events):
         if kind == "mode":
             if mode and not data:
@@ -182,6 +188,8 @@ def frame(stream, fec_on):
             stats["miscorrected"] += 1
             if not crc_good(fixed):
                 stats["miscorrected_crc_bad"] += 1
+        if fec_on and start in stream.single and fixed != sent:
+            stats["not_restored"] += 1
         expected.append(("win", outcome, corrected, not dirty, bytes(window), fixed))
         if fec_on and fixed != window or outcome == UNCORRECTABLE:
             dirty = True
@@ -441,6 +449,10 @@ def main():
                   f"{outcomes.count(UNCORRECTABLE)} uncorrectable, {outcomes.count(ZERO_TYPE)} zero type, "
                   f"{cuts} cut, {stats['miscorrected']} miscorrected "
                   f"({stats['miscorrected_crc_bad']} with a CRC error)")
+            if stats["not_restored"]:
+                print(f"ERROR fec_ref.py: {stats['not_restored']} flits with one error per codeword "
+                      "do not decode to the flit sent")
+                return 1
             if stats["miscorrected"] != stats["miscorrected_crc_bad"]:
                 print("ERROR fec_ref.py: a miscorrected flit passes both CRC fields")
                 return 1
