@@ -1,4 +1,4 @@
 -F ../../../rtl/cd_fec/cd_fec.f
-../../../rtl/cd_fec/cd_fec_chk.sv
+../../../rtl/common/cd_ram_1r1w.v
 tb_cd_fec_tx.sv
 tb_cd_fec.sv

@@ -265,6 +265,19 @@ def case_b2b(stream):
         stream.idle(rng.randrange(1, 7))
 
 
+def case_burst(stream):
+    rng = stream.rng
+    for run in range(8):
+        count = rng.randrange(20, 64)
+        if run % 2 == 0:
+            kinds = ["single"] + ["clean"] * (count - 1)
+        else:
+            kinds = [rng.choice(["clean", "single", "single", "double"]) for _ in range(count)]
+        for kind in kinds:
+            stream.flit(stream.random_flit(), random_errors(stream, kind))
+        stream.idle(rng.randrange(1, 9))
+
+
 def one_bit(rng, low, high):
     bit = rng.randrange(low * 8, high * 8 + 8)
     return bit // 8, 1 << (bit % 8)
@@ -369,6 +382,7 @@ RECEIVE_CASES = {
     "double": case_double,
     "parity_crc": case_parity_crc,
     "b2b": case_b2b,
+    "burst": case_burst,
     "idle": case_idle,
     "mode_end": case_mode_end,
     "random": case_random,

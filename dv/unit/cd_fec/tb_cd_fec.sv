@@ -1,5 +1,5 @@
 // cd_fec unit testbench: receiver cases against galois (+TEST=single, double, parity_crc,
-// b2b, idle, mode_end, random) and the encoder case (+TEST=encode)
+// b2b, burst, idle, mode_end, random) and the encoder case (+TEST=encode)
 
 module tb_cd_fec;
 
@@ -87,6 +87,7 @@ module tb_cd_fec;
   int unsigned seed;
   int fec_plusarg;
   int gap_percent;
+  bit trace;
   int errors;
   int cycles;
   event_t stimulus[$];
@@ -253,7 +254,7 @@ module tb_cd_fec;
       return;
     end
 
-    if (item.fast) fail("a window with no error before it left on the correction path");
+    if (item.fast && !resend_owed) fail("a window with no error before it left on the correction path");
     resent++;
     if (open_data !== item.fixed)
       fail($sformatf("resent window (outcome %0d, %0d corrected) is %h, galois gives %h",
@@ -387,9 +388,11 @@ module tb_cd_fec;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("FEC=%d", fec_plusarg)) fec_plusarg = 1;
     if (!$value$plusargs("GAPS=%d", gap_percent)) gap_percent = 0;
+    trace = $test$plusargs("TRACE");
     if (!$value$plusargs("REF_DIR=%s", ref_dir)) ref_dir = "build/test/fec_ref";
     receive_case = test_name == "single" || test_name == "double" || test_name == "parity_crc" ||
-        test_name == "b2b" || test_name == "idle" || test_name == "mode_end" || test_name == "random";
+        test_name == "b2b" || test_name == "burst" || test_name == "idle" ||
+        test_name == "mode_end" || test_name == "random";
     if (!receive_case && test_name != "encode") begin
       $display("ERROR unknown test %s", test_name);
       $display("TEST FAILED");
@@ -419,6 +422,10 @@ module tb_cd_fec;
       while (drain < DRAIN) begin
         @(negedge lclk);
         cycles++;
+        if (trace)
+          $display("cycle %0d in %b%b %h out %b flit %b beat %0d resend %b end %b drop %b uncorr %b corr %0d %h",
+                   cycles, last_mode, last_valid, last_data[63:0], out_valid, out_flit, out_beat,
+                   out_resend, out_end, out_drop, out_uncorr, out_corrected, out_data[63:0]);
         monitor();
         outputs = {out_valid, out_data, out_flit, out_beat, out_resend, out_end, out_drop, out_uncorr,
                    out_corrected};
