@@ -137,6 +137,9 @@ class Stream:
     def mode(self, on):
         self.events.append(("mode", on))
 
+    def fec(self, on):
+        self.events.append(("fec", on))
+
     def value(self):
         return self.rng.randrange(1, 256)
 
@@ -157,6 +160,9 @@ def frame(stream, fec_on):
     dirty = False
     stats = {"miscorrected": 0, "miscorrected_crc_bad": 0, "not_restored": 0}
     for index, (kind, data) in enumerate(stream.events):
+        if kind == "fec":
+            fec_on = data
+            continue
         if kind == "mode":
             if mode and not data:
                 if window is not None:
@@ -278,6 +284,30 @@ def case_burst(stream):
         stream.idle(rng.randrange(1, 9))
 
 
+def case_toggle(stream):
+    """FEC switched on and off while data mode is low."""
+    rng = stream.rng
+    for _ in range(24):
+        for _ in range(rng.randrange(4, 12)):
+            kind = rng.choice(["clean", "single", "double"])
+            stream.flit(stream.random_flit(), random_errors(stream, kind))
+            stream.idle(rng.randrange(0, 3))
+            if rng.random() < 0.2:
+                beat = bytearray(BEAT_BYTES)
+                first, second = rng.sample(range(8, 64), 2)
+                beat[first // 8] ^= 1 << (first % 8)
+                beat[second // 8] ^= 1 << (second % 8)
+                stream.beat(beat)
+                stream.idle(3)
+        stream.idle(rng.randrange(1, 6))
+        stream.mode(0)
+        stream.idle(1)
+        stream.fec(rng.random() < 0.5)
+        stream.idle(2)
+        stream.mode(1)
+        stream.idle(2)
+
+
 def one_bit(rng, low, high):
     bit = rng.randrange(low * 8, high * 8 + 8)
     return bit // 8, 1 << (bit % 8)
@@ -386,6 +416,7 @@ RECEIVE_CASES = {
     "idle": case_idle,
     "mode_end": case_mode_end,
     "random": case_random,
+    "toggle": case_toggle,
 }
 
 
@@ -444,6 +475,8 @@ def main():
             for kind, data in stream.events:
                 if kind == "mode":
                     out.write(f"mode {int(data)}\n")
+                elif kind == "fec":
+                    out.write(f"fec {int(data)}\n")
                 else:
                     out.write(f"rx {hex_bytes(data)}\n")
             for record in expected:

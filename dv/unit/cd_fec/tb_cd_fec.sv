@@ -1,5 +1,5 @@
 // cd_fec unit testbench: receiver cases against galois (+TEST=single, double, parity_crc,
-// b2b, burst, idle, mode_end, random) and the encoder case (+TEST=encode)
+// b2b, burst, idle, mode_end, random, toggle) and the encoder case (+TEST=encode)
 
 module tb_cd_fec;
 
@@ -30,6 +30,7 @@ module tb_cd_fec;
 
   typedef struct packed {
     bit is_mode;
+    bit is_fec;
     bit mode;
     bit [511:0] data;
   } event_t;
@@ -121,6 +122,7 @@ module tb_cd_fec;
   int idle_beats;
   int idle_dropped;
   int symbols;
+  int fec_changes;
 
   task automatic fail(input string text);
     $display("ERROR cycle %0d: %s", cycles, text);
@@ -155,6 +157,10 @@ module tb_cd_fec;
         stimulus.push_back(stimulus_event);
       end else if (keyword == "mode" && $sscanf(line, "%s %d", keyword, flag) == 2) begin
         stimulus_event.is_mode = 1'b1;
+        stimulus_event.mode = flag != 0;
+        stimulus.push_back(stimulus_event);
+      end else if (keyword == "fec" && $sscanf(line, "%s %d", keyword, flag) == 2) begin
+        stimulus_event.is_fec = 1'b1;
         stimulus_event.mode = flag != 0;
         stimulus.push_back(stimulus_event);
       end else if (keyword == "idle" && $sscanf(line, "%s %h", keyword, beat) == 2) begin
@@ -355,8 +361,14 @@ module tb_cd_fec;
   task automatic drive();
     event_t next;
     before_mode = last_mode;
-    while (stimulus.size() != 0 && stimulus[0].is_mode) begin
-      data_mode = stimulus[0].mode;
+    while (stimulus.size() != 0 && (stimulus[0].is_mode || stimulus[0].is_fec)) begin
+      if (stimulus[0].is_fec) begin
+        if (data_mode) fail("reference changes FEC in data mode");
+        fec_en = stimulus[0].mode;
+        fec_changes++;
+      end else begin
+        data_mode = stimulus[0].mode;
+      end
       void'(stimulus.pop_front());
     end
     if (stimulus.size() == 0 || $urandom_range(0, 99) < gap_percent) begin
@@ -392,7 +404,7 @@ module tb_cd_fec;
     if (!$value$plusargs("REF_DIR=%s", ref_dir)) ref_dir = "build/test/fec_ref";
     receive_case = test_name == "single" || test_name == "double" || test_name == "parity_crc" ||
         test_name == "b2b" || test_name == "burst" || test_name == "idle" ||
-        test_name == "mode_end" || test_name == "random";
+        test_name == "mode_end" || test_name == "random" || test_name == "toggle";
     if (!receive_case && test_name != "encode") begin
       $display("ERROR unknown test %s", test_name);
       $display("TEST FAILED");
@@ -447,8 +459,8 @@ module tb_cd_fec;
       $display("%0d windows: %0d resent, %0d corrected, %0d uncorrectable, %0d zero type, %0d cut",
                windows_checked, resent, corrected_windows, uncorrectable_windows, zero_type_windows,
                cut_windows);
-      $display("%0d symbols corrected, %0d idle beats out, %0d dropped, FEC %s", symbols,
-               idle_beats, idle_dropped, fec_en ? "on" : "off");
+      $display("%0d symbols corrected, %0d idle beats out, %0d dropped, FEC %s at the start, %0d changes",
+               symbols, idle_beats, idle_dropped, fec_word, fec_changes);
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED (%0d errors)", errors);
       $finish;
