@@ -61,7 +61,7 @@ def crc_good(flit):
 
 def encode(flit):
     """Copy of the flit with galois's parity in bytes 236 to 251."""
-    messages = GF([[flit[b] for b in SYMBOLS[i][:30]] for i in range(CODEWORDS)])
+    messages = GF(np.array([[flit[b] for b in SYMBOLS[i][:30]] for i in range(CODEWORDS)]))
     codewords = RS.encode(messages)
     out = bytearray(flit)
     for i in range(CODEWORDS):
@@ -72,7 +72,7 @@ def encode(flit):
 
 def decode(window):
     """Outcome, symbols corrected and the window after correction."""
-    received = GF([[window[b] for b in SYMBOLS[i]] for i in range(CODEWORDS)])
+    received = GF(np.array([[window[b] for b in SYMBOLS[i]] for i in range(CODEWORDS)]))
     decoded, counts = RS.decode(received, output="codeword", errors=True)
     if any(int(n) < 0 for n in counts):
         return UNCORRECTABLE, 0, bytearray(window)
@@ -284,6 +284,17 @@ def case_burst(stream):
         stream.idle(rng.randrange(1, 9))
 
 
+def case_short_idle(stream):
+    """Erred flits with idle runs too short for the design to drop an idle beat."""
+    rng = stream.rng
+    for gap in (1, 2, 3, 4, 4, 3, 2, 1):
+        for _ in range(30):
+            kind = rng.choice(["single", "single", "double", "clean"])
+            stream.flit(stream.random_flit(), random_errors(stream, kind))
+            stream.idle(gap)
+        stream.idle(rng.randrange(5, 12))
+
+
 def case_toggle(stream):
     """FEC switched on and off while data mode is low."""
     rng = stream.rng
@@ -416,6 +427,7 @@ RECEIVE_CASES = {
     "idle": case_idle,
     "mode_end": case_mode_end,
     "random": case_random,
+    "short_idle": case_short_idle,
     "toggle": case_toggle,
 }
 

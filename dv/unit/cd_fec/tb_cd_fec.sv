@@ -1,5 +1,5 @@
 // cd_fec unit testbench: receiver cases against galois (+TEST=single, double, parity_crc,
-// b2b, burst, idle, mode_end, random, toggle) and the encoder case (+TEST=encode)
+// b2b, burst, short_idle, idle, mode_end, random, toggle) and the encoder case (+TEST=encode)
 
 module tb_cd_fec;
 
@@ -404,7 +404,8 @@ module tb_cd_fec;
     if (!$value$plusargs("REF_DIR=%s", ref_dir)) ref_dir = "build/test/fec_ref";
     receive_case = test_name == "single" || test_name == "double" || test_name == "parity_crc" ||
         test_name == "b2b" || test_name == "burst" || test_name == "idle" ||
-        test_name == "mode_end" || test_name == "random" || test_name == "toggle";
+        test_name == "mode_end" || test_name == "random" || test_name == "short_idle" ||
+        test_name == "toggle";
     if (!receive_case && test_name != "encode") begin
       $display("ERROR unknown test %s", test_name);
       $display("TEST FAILED");
