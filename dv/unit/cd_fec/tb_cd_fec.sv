@@ -51,12 +51,28 @@ module tb_cd_fec;
   wire out_uncorr;
   wire [3:0] out_corrected;
 
+  // Transmit half, driven by the encoder case
+  wire tx_in_valid;
+  wire tx_in_sof;
+  wire [511:0] tx_in_data;
+  wire tx_lan_ready;
+  wire tx_rtx_ready;
+  wire tx_out_valid;
+  wire [511:0] tx_out_data;
+
   always #1 lclk = ~lclk;
 
-  cd_fec_rx dut (
+  cd_fec dut (
       .lclk             (lclk),
       .lrst_n           (lrst_n),
       .cfg_fec_en       (fec_en),
+      .rtx_fec_valid    (tx_in_valid),
+      .rtx_fec_sof      (tx_in_sof),
+      .rtx_fec_data     (tx_in_data),
+      .fec_rtx_ready    (tx_rtx_ready),
+      .fec_lan_valid    (tx_out_valid),
+      .fec_lan_data     (tx_out_data),
+      .lan_fec_ready    (tx_lan_ready),
       .lan_fec_valid    (in_valid),
       .lan_fec_data     (in_data),
       .trn_fec_data_mode(data_mode),
@@ -71,7 +87,18 @@ module tb_cd_fec;
       .fec_rtx_corrected(out_corrected)
   );
 
-  tb_cd_fec_tx u_encode_case ();
+  tb_cd_fec_tx u_encode_case (
+      .lclk     (lclk),
+      .lrst_n   (lrst_n),
+      .fec_en   (fec_en),
+      .in_valid (tx_in_valid),
+      .in_sof   (tx_in_sof),
+      .in_data  (tx_in_data),
+      .lan_ready(tx_lan_ready),
+      .rtx_ready(tx_rtx_ready),
+      .out_valid(tx_out_valid),
+      .out_data (tx_out_data)
+  );
 
   // The reference model sits beside this file
   function automatic string reference_script();
@@ -412,7 +439,10 @@ module tb_cd_fec;
       $finish;
     end
     fec_en = fec_plusarg != 0;
-    if (receive_case) begin
+    if (!receive_case) begin
+      repeat (4) @(negedge lclk);
+      lrst_n = 1'b1;
+    end else begin
       void'($urandom(seed));
 
       // Received stream and window outcomes from galois

@@ -1,6 +1,17 @@
 // Encoder case of tb_cd_fec, idle unless +TEST=encode
 
-module tb_cd_fec_tx;
+module tb_cd_fec_tx (
+    input logic lclk,
+    input logic lrst_n,
+    input logic fec_en,
+    output logic in_valid,
+    output logic in_sof,
+    output logic [511:0] in_data,
+    output logic lan_ready,
+    input logic rtx_ready,
+    input logic out_valid,
+    input logic [511:0] out_data
+);
 
   localparam int FLITS = 300;
   localparam int DRAIN = 20;
@@ -11,35 +22,8 @@ module tb_cd_fec_tx;
   localparam int READY_QUARTER = 2;
   localparam int READY_RANDOM = 3;
 
-  logic lclk = 1'b0;
-  logic lrst_n = 1'b0;
-  logic fec_en;
-  logic in_valid = 1'b0;
-  logic in_sof = 1'b0;
-  logic [511:0] in_data = '0;
-  logic lan_ready = 1'b0;
-  wire rtx_ready;
-  wire out_valid;
-  wire [511:0] out_data;
-
-  always #1 lclk = ~lclk;
-
-  cd_fec_tx dut (
-      .lclk         (lclk),
-      .lrst_n       (lrst_n),
-      .cfg_fec_en   (fec_en),
-      .rtx_fec_valid(in_valid),
-      .rtx_fec_sof  (in_sof),
-      .rtx_fec_data (in_data),
-      .fec_rtx_ready(rtx_ready),
-      .fec_lan_valid(out_valid),
-      .fec_lan_data (out_data),
-      .lan_fec_ready(lan_ready)
-  );
-
   string test_name;
   int unsigned seed;
-  int fec_plusarg;
   int errors;
   int cycles;
   int beats_checked;
@@ -144,13 +128,15 @@ module tb_cd_fec_tx;
     string command;
     int status;
 
+    in_valid = 1'b0;
+    in_sof = 1'b0;
+    in_data = '0;
+    lan_ready = 1'b1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
     if (test_name == "encode") begin
       if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-      if (!$value$plusargs("FEC=%d", fec_plusarg)) fec_plusarg = 1;
       if (!$value$plusargs("REF_DIR=%s", ref_dir)) ref_dir = "build/test/fec_ref";
       void'($urandom(seed));
-      fec_en = fec_plusarg != 0;
 
       // Reference flits and parity from galois
       file_name = $sformatf("%s/encode_s%0d.txt", ref_dir, seed);
@@ -164,8 +150,7 @@ module tb_cd_fec_tx;
         $finish;
       end
 
-      repeat (4) @(negedge lclk);
-      lrst_n = 1'b1;
+      @(negedge lclk iff lrst_n);
       ready_mode = READY_ALWAYS;
       gap_left = 2;
       next_beat();
