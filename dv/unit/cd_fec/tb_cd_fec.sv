@@ -1,5 +1,4 @@
-// cd_fec unit testbench: receiver cases against galois (+TEST=single, double, parity_crc,
-// b2b, burst, short_idle, idle, mode_end, random, toggle) and the encoder case (+TEST=encode)
+// cd_fec unit testbench against galois: +TEST=encode for the transmitter, the other cases for the receiver
 
 module tb_cd_fec;
 
