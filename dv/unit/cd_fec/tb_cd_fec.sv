@@ -1,4 +1,4 @@
-// cd_fec unit testbench against galois: +TEST=encode for the transmitter, the other cases for the receiver
+// cd_fec unit testbench against galois (+TEST=encode for the transmitter)
 
 module tb_cd_fec;
 
