@@ -55,8 +55,9 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # cd_axm at 40 percent and 0.60 overflowed global routing next to its slot
 # RAM tiles. Each tile has about 150 M4 pins on one 16.8 um edge, so it gets a
 # wider halo for those wires to turn onto M5, and a lower density spreads the
-# builder logic that meets them.
-ifeq ($(CD_SYN_TOP),cd_axm)
+# builder logic that meets them. cd_stm has two builders of the same kind, and
+# at 40 percent detailed placement found no site for 43 cells among its tiles.
+ifneq ($(filter cd_axm cd_stm,$(CD_SYN_TOP)),)
 export CORE_UTILIZATION = 25
 export PLACE_DENSITY = 0.45
 export MACRO_PLACE_HALO = 6 6
