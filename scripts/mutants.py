@@ -24,6 +24,7 @@ UNIT_TEST = {
     "cd_pck": "cd_pck.all", "cd_crd": "cd_pck.all", "cd_upk": "cd_upk.random",
     "cd_rtx": "cd_rtx.loop_errors", "cd_lan": "cd_lan.dead", "cd_trn": "cd_lan.dead",
     "cd_sbd": "cd_sbd.random", "cd_pwr": "cd_pwr.random", "cd_reg": "cd_reg.regs",
+    "cd_fec": "cd_fec.random",
 }
 # Files with a closer unit case than their unit's own
 FILE_TEST = {
