@@ -317,12 +317,16 @@ A transmitter enters STANDBY after ``CD_PWR_CFG.IDLE`` idle cycles with its repl
 
 SLEEP and OFF are entered only through the Q-Channel, and ``CD_PWR_CFG.QSTATE`` selects which. On a request (QREQn falling) the initiator closes its own request ports (AXI AR and AW, stream and raw flit inputs), waits until it has no outstanding AXI transaction, no staged data, an empty replay buffer, an empty receive buffer and idle output ports, and then sends PWR_REQ. The partner accepts only under the same conditions, which it waits for during a quarter of its own ``CD_PWR_TMR.QACCEPT`` before it denies, and its acceptance commits it: it closes its request ports and turns new work into a wake request until the initiator has entered the state or given up. After PWR_ACCEPT the initiator checks its own conditions again, enters the state and accepts the Q-Channel request. If the partner denies, or does not answer within ``CD_PWR_TMR.QACCEPT`` ``aclk`` cycles of the start of PWR_REQ on the sideband, or PWR_REQ has not started on the sideband within four times ``CD_PWR_TMR.QACCEPT`` cycles of being queued, or a replay is in progress, the initiator sends PWR_ABORT, reopens its ports and denies the request (QDENY). On exit (QREQn rising) the initiator sends WAKE, both dies relock their PLLs and retrain with the saved lane map (from OFF, a full training with reinitialised link layers). A WAKE received in SLEEP wakes the partner the same way. QACTIVE is raised for a remote wake and for local work while in SLEEP or OFF, and dropped after ``CD_PWR_TMR.QACTIVE_IDLE`` idle cycles to invite a request.
 
+No width change starts while a handshake is open. The initiator holds its transmit width from QREQn falling and the partner from the arrival of PWR_REQ, until the handshake has ended in the state, in a deny or in an abort. A width change that is already under way is finished, its width LM acknowledged, before the die sends PWR_REQ or answers one, because the link domain does not count as quiet until then. A partner that has accepted sends no new data flit. Both dies therefore enter the state with nothing unacknowledged, and they wake at their trained widths.
+
+A die is committed once it has sent PWR_ACCEPT (the partner) or received the partner's PWR_ACCEPT (the initiator). A retrain asked on a die that is not yet committed, by a RETRAIN write or by the retry logic, ends the handshake. An initiator whose PWR_REQ has gone out sends PWR_ABORT, a partner that has not answered sends PWR_DENY at once, the request is denied with QDENY, and both dies retrain. The other die's retrain reaches a die as TRAIN_REQ and takes its link out of ACTIVE, so an initiator waiting for the answer aborts and a partner that has not answered denies as soon as its link leaves ACTIVE. A retrain asked on a committed die waits. The handshake then completes, and the retrain that every exit from SLEEP or OFF makes serves the waiting one. If the handshake still ends in a deny, the waiting retrain starts at that point. Either way both dies reach the same state: after a deny both are ACTIVE within 20,000 ``lclk`` cycles of QDENY rising, and after an accept both report SLEEP (or OFF) within ``CD_PWR_TMR.QACCEPT`` ``aclk`` cycles of the retrain request. CD_ERR_STS.LINK_DOWN is not set in either case.
+
 Width policy
 ~~~~~~~~~~~~
 
-With ``CD_LINK_CFG.WPOL_EN`` set, cd_pwr measures load over windows of ``CD_WPOL_CFG.WINDOW`` ``lclk`` cycles. The load of a window is the number of data beats of the busier direction, as seen locally, in percent of the beats x16 carries in the window. Every data flit sent or accepted counts four beats, replays included. After a window below ``CD_WPOL_THR.X8`` percent the transmitter narrows to x8, and below ``CD_WPOL_THR.X4`` percent to x4. A narrowed transmitter widens after a window at 1.5 times a threshold or more: to x16 at 1.5 times X8, and from x4 to x8 at 1.5 times X4. A window without a data flit keeps the width. A backlog above ``CD_WPOL_THR.BACKLOG`` slots at cd_pck (every message offered plus the slots it has buffered) returns the transmitter to x16 at once, and a narrowed transmitter returns to x16 before it enters STANDBY.
+With ``CD_LINK_CFG.WPOL_EN`` set, cd_pwr measures load over windows of ``CD_WPOL_CFG.WINDOW`` ``lclk`` cycles. The load of a window is the number of data beats of the busier direction, as seen locally, in percent of the beats x16 carries in the window. Every data flit sent or accepted counts four beats, replays included, except that a flit carrying a width LM is no load when it is first sent and when it is accepted. After a window below ``CD_WPOL_THR.X8`` percent the transmitter narrows to x8, and below ``CD_WPOL_THR.X4`` percent to x4. A narrowed transmitter widens after a window at 1.5 times a threshold or more: to x16 at 1.5 times X8, and from x4 to x8 at 1.5 times X4. A window without a data flit keeps the width. A backlog above ``CD_WPOL_THR.BACKLOG`` slots at cd_pck (every message offered plus the slots it has buffered) returns the transmitter to x16 at once, and a narrowed transmitter returns to x16 before it enters STANDBY.
 
-An idle time of ``CD_PWR_CFG.IDLE`` cycles (at least 8) with no data queued or in flight either way, counted whether or not STANDBY is enabled, also returns the transmitter to x16. Backlog and idle time both restart the window. An idle link is therefore always at x16, so an AR that arrives on it never waits behind a narrow flit, and only traffic whose gaps stay shorter than the idle time for a whole window narrows the link. For example, with STANDBY off, ``WINDOW`` 512 and ``IDLE`` 64, a one-beat stream packet every 24 cycles (one data flit, about 17 percent) narrows an x16 link to x8 after one window, and one every 48 cycles (about 8 percent) narrows it to x4. At the reset values a 1 KiB packet is a backlog of 65 slots by itself and keeps the link at x16, and single reads separated by more than 16 idle cycles never narrow it.
+An idle time of ``CD_PWR_CFG.IDLE`` cycles (at least 8) with no data queued or in flight either way, counted whether or not STANDBY is enabled, also returns the transmitter to x16. Backlog and idle time both restart the window. The width LM of that return is no load, so the window after it sees no data flit either. An idle link is therefore always at x16, so an AR that arrives on it never waits behind a narrow flit, and only traffic whose gaps stay shorter than the idle time for a whole window narrows the link. For example, with STANDBY off, ``WINDOW`` 512 and ``IDLE`` 64, a one-beat stream packet every 24 cycles (one data flit, about 17 percent) narrows an x16 link to x8 after one window, and one every 48 cycles (about 8 percent) narrows it to x4. At the reset values a 1 KiB packet is a backlog of 65 slots by itself and keeps the link at x16, and single reads separated by more than 16 idle cycles never narrow it. The width is held while a SLEEP or OFF handshake is open, as Power states describes.
 
 Stream and raw flit rules
 -------------------------

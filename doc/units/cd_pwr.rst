@@ -45,11 +45,15 @@ The handshake runs on ``aclk`` in ``cd_pwr_qch``. The die whose SoC lowers QREQn
 4. The initiator checks again that it is quiet, sends PWR_ACCEPT back to the partner and enters the state. The partner enters the state when that PWR_ACCEPT arrives.
 5. The initiator pulls QACCEPTn low once its own link domain is asleep and the sideband has delivered its PWR_ACCEPT (``sbd_pwr_busy`` low). Without the second condition the SoC could raise QREQn at once, and the initiator's link would wake and retrain on its own while the partner, whose PWR_ACCEPT was still on the wire, went to sleep under new traffic.
 
-The link domain is quiet when every ``*_pwr_idle`` input is high, ``rtx_pwr_tx_busy`` is low and ``trn_link_up`` is high, all for at least 16 ``lclk`` cycles in a row. The 16-cycle filter makes a short burst of activity last long enough to be seen through the two-flop synchronizer on the slower ``aclk``.
+The link domain is quiet when every ``*_pwr_idle`` input is high, ``rtx_pwr_tx_busy`` is low, ``trn_link_up`` is high and no width change is under way, all for at least 16 ``lclk`` cycles in a row. The 16-cycle filter makes a short burst of activity last long enough to be seen through the two-flop synchronizer on the slower ``aclk``. A width change is under way while ``trn_pwr_narrow`` is high and cd_trn's transmit width (``trn_pwr_tx_width``) differs from ``pwr_trn_width``. For a request of x16 that covers the whole change, because cd_trn clears ``trn_pwr_narrow`` only once it is back at its trained width and idle. For a narrower request it covers the lane wake and the wait for cd_pck to take the LM, and the LM flit itself then keeps cd_rtx busy until it is acknowledged.
+
+From the moment ``cd_pwr_qch`` leaves its idle state (QREQn taken at the initiator, PWR_REQ received at the partner) until it is back there, it raises ``qch_busy``, which reaches ``lclk`` as ``pwr_trn_hold``. This holds the width policy at its current width and holds back every retrain this die asks for itself. A change that started just before the hold took effect is caught by the quiet check, since the eight settle cycles are longer than the synchronizer and the 16-cycle filter together. So no width change starts during a handshake, and one already under way is acknowledged before PWR_REQ or the answer goes out. Without this, a partner that had accepted could return to x16 after its idle time and leave the width LM flit unacknowledged while both dies went to sleep, to be replayed on the timer after the wake.
 
 The sideband sets the pace of the handshake. A frame and its quiet time take 384 ``aclk`` cycles, and the partner must send the ACK of PWR_REQ before its answer, so PWR_ACCEPT arrives about 900 cycles after PWR_REQ starts. A partner that is not quiet denies after a quarter of QACCEPT, so its PWR_DENY arrives about 1,550 cycles after PWR_REQ starts at the reset QACCEPT of 4,096. A frame that fails its CRC is sent again 1,536 cycles after it first started, which moves either answer out by that much (about 2,450 and 3,100 cycles). QACCEPT resets to 4,096 so that one retried frame still leaves about 1,000 cycles of margin. At the earlier 1,024 the margin was about 100 cycles, and one retry turned the request into a deny.
 
 The initiator's answer time starts with the first bit of PWR_REQ on the sideband wire, as the specification defines it. cd_sbd pulses ``sbd_pwr_req_start`` in the cycle its serializer takes a PWR_REQ frame, and the first bit follows one cycle later. Until that pulse the timer is held at zero. This matters because the frame can wait a long time after cd_pwr hands it over. It waits in our queue while a training or register frame ahead of it is unacknowledged (with one retry, over 3,000 cycles), and once cd_sbd has taken it, behind an ACK we owe and the quiet time (up to 384 cycles). For example, with QACCEPT at 700, a PWR_REQ taken 300 cycles before its first bit and a PWR_ACCEPT that arrives 610 cycles after it, the request is accepted. A timer started when cd_sbd took the frame would have denied it 210 cycles early. QDENY rises QACCEPT + 1 cycles after the first bit when no answer has come. A retry of PWR_REQ does not restart the timer. A pulse counts only once cd_sbd has taken our PWR_REQ from ``pwr_sbd_*``, because before that it can come from the retry of an earlier PWR_REQ that still waits for its ACK while our new one waits behind the PWR_ABORT of the earlier request.
+
+Retrains need care, because a retrain on one die while the other sleeps leaves the link split (one die in SLEEP, the other training) until the SoC happens to wake it. cd_trn therefore does not start a retrain of its own (a RETRAIN write or a request from cd_rtx) while ``pwr_trn_hold`` is high. It keeps it owed, and cd_pwr sees the same request on ``cfg_retrain`` and ``rtx_pwr_retrain`` and passes it to ``cd_pwr_qch`` as ``qch_retrain``. A die that is not committed ends the handshake on it: in ST_CLOSE the initiator denies without a message, in ST_ASK it sends PWR_ABORT and denies, and in ST_CHECK the partner sends PWR_DENY without waiting for its answer time. ``qch_busy`` then falls and cd_trn starts the owed retrain. The partner's TRAIN_REQ reaches the other die, and that die's link leaving ACTIVE ends the handshake there too: an initiator in ST_ASK aborts and a partner in ST_CHECK denies as soon as ``qch_link_up`` is low. A committed die (ST_COMMIT, or ST_ENTER and later) ignores ``qch_retrain``. Its owed retrain is dropped when cd_trn enters SLEEP, because the exit retrains anyway, and it starts as soon as the hold falls if the handshake ends in an abort instead. For example, with RETRAIN written on the partner 40 cycles after it sent PWR_ACCEPT, the initiator still enters SLEEP, the partner follows on the initiator's PWR_ACCEPT, and the retrain happens on the wake. Written 40 cycles before, it turns into PWR_DENY.
 
 The second PWR_ACCEPT, from the initiator to the partner, is our own addition to the message flow. Without it a partner that entered the state at once could go to sleep while the initiator, on its recheck, gives up, and the link would then need a full retrain. With it the partner's link stays up until the initiator has committed.
 
@@ -63,6 +67,8 @@ no answer within CD_PWR_TMR.QACCEPT of PWR_REQ's first bit     PWR_ABORT
 PWR_DENY received                                              PWR_ABORT
 PWR_ACCEPT received but no longer quiet (a replay, say)        PWR_ABORT
 PWR_REQ not started within four times QACCEPT of queuing       PWR_ABORT
+own retrain asked before PWR_REQ is queued                     none
+own retrain asked, or link out of ACTIVE, while waiting        PWR_ABORT
 ============================================================  ============
 
 While the partner's auxiliary domain is held in reset, nothing leaves our sideband queue, which holds four frames. Each request then adds a PWR_REQ and its PWR_ABORT, so the third request can find the queue full when its deny is due. The deny does not wait for room. The PWR_ABORT is owed instead, and it is queued before the next request may queue its PWR_REQ, so every PWR_REQ on the wire is still followed by its PWR_ABORT. A request does not need room in the queue to start closing its ports. Once it is quiet and only room holds its PWR_REQ back, the PWR_REQ counts as queued, so the deny comes four times QACCEPT later with no message if room never appears. PWR_DENY carries the target of the request it refuses, and PWR_ABORT and WAKE carry no payload.
@@ -94,6 +100,10 @@ Port                    Dir  Use
 ``sbd_pwr_busy``        in   ``aclk``, a frame taken from cd_pwr waits for the partner's ACK
 ``sbd_pwr_req_start``   in   ``aclk`` pulse, the serializer takes a PWR_REQ frame (first bit next cycle)
 ``sbd_pwr_lost``        in   ``aclk`` pulses, bit 1 a RESET frame received, bit 0 a LINK_DOWN frame
+``pwr_trn_hold``        out  ``lclk`` level, a handshake is open: cd_trn holds its own retrains
+``cfg_retrain``         in   ``lclk`` pulse, RETRAIN written (the same signal cd_trn takes)
+``rtx_pwr_retrain``     in   ``lclk``, retrain request of cd_rtx, ``rtx_trn_retrain``; rising edge counts
+``trn_pwr_tx_width``    in   cd_trn's transmit width, ``trn_reg_tx_width``
 ======================  ===  ===========================================================================
 
 Width policy
@@ -101,7 +111,7 @@ Width policy
 
 ``cd_pwr_wpol`` drives ``pwr_trn_width``, the transmit width it would like cd_trn to use. With ``cfg_wpol_en`` clear, or while the link is not up, it asks for x16 and keeps no state. A width change itself (wake lanes, width LM, switch) belongs to cd_trn and cd_rtx.
 
-Load is measured over windows of ``CD_WPOL_CFG.WINDOW`` ``lclk`` cycles. Each data flit sent (``rtx_pwr_flit_sent``, replays included) and each data flit accepted (``rtx_pwr_flit_acc``) counts four beats, and the load of a direction is its beats in percent of the window, that is in percent of x16. The larger of the two directions is used, because each direction carries the other's ACKs and credits. A cycle is busy when any unit reports work (an ``*_pwr_idle`` input low) or ``rtx_pwr_tx_busy`` is high, and busy cycles only matter for the idle time below.
+Load is measured over windows of ``CD_WPOL_CFG.WINDOW`` ``lclk`` cycles. Each data flit sent (``rtx_pwr_flit_sent``, replays included) and each data flit accepted (``rtx_pwr_flit_acc``) counts four beats, except the flits that carry a width LM, and the load of a direction is its beats in percent of the window, that is in percent of x16. The larger of the two directions is used, because each direction carries the other's ACKs and credits. A cycle is busy when any unit reports work (an ``*_pwr_idle`` input low) or ``rtx_pwr_tx_busy`` is high, and busy cycles only matter for the idle time below.
 
 No multiplier or divider is used. Every flit adds 400 to the sum of its direction and every cycle adds the X8 and X4 percentages to two threshold sums, so at the end of a window ``beats * 100 < window * percent`` becomes a plain compare of two sums. The compare runs in two register stages after the window ends, and the width changes in the third cycle.
 
@@ -119,6 +129,10 @@ Three causes ask for x16 at once and restart the window: a backlog above ``CD_WP
 
 We first counted only busy cycles in the window, so that idle time would not dilute the load. Together with the idle-time rule that made bursty light load look heavy (a 1 KiB packet keeps the die busy for about 80 cycles, which reads as 20 percent), so it never reached x4. The idle-time rule alone keeps an idle link at x16, so the window now counts every cycle.
 
+Width LM flits are left out because otherwise an idle link does not stay at x16. The return after the idle time sends a width LM in a data flit, the window that the flit's busy cycles start counts it on both dies, and with the reset thresholds its load of under one percent narrows both directions to x4 again, one idle time plus one window later. cd_pck marks the LM flit on ``pck_pwr_wlm`` in the cycle cd_rtx takes it (``rtx_pwr_new_ready``), and the next ``rtx_pwr_flit_sent`` is then that flit, so it is skipped. Its replays still count. On receive, cd_upk reports the LM on ``upk_pwr_wlm`` two cycles after cd_rtx has pulsed ``rtx_pwr_flit_acc`` for its flit, so accepted flits are counted three cycles late and the one an LM report claims is skipped. Flits are at least four cycles apart, so the report never meets the wrong flit. A flit that carries data besides the LM is skipped all the same, which costs at most one flit per width change. Credit-release LM flits still count, because no unit reports them, and they only come up under load.
+
+The policy is held at its width while ``pwr_trn_hold`` is high (see SLEEP and OFF): the window restarts and stays empty, and neither a window nor the idle time, backlog or ``stby_due`` changes the width. A link that goes down still asks for x16.
+
 ``stby_due`` is how a narrowed transmitter returns to x16 before STANDBY. While ``trn_pwr_narrow`` is high, STANDBY waits at the end of its idle time instead of entering DRAIN, raises ``stby_due``, and enters only after cd_trn reports the full width and a further idle time has passed. Every wake from STANDBY therefore runs at x16.
 
 Ports added for the width policy:
@@ -131,6 +145,9 @@ Port                    Dir  Use
 ``pck_pwr_backlog``     in   slots waiting at cd_pck's inputs (9 bits)
 ``trn_pwr_narrow``      in   transmit narrower than trained, or a width change under way
 ``pwr_trn_width``       out  width the policy asks for (``CD_WIDTH_*``)
+``pck_pwr_wlm``         in   ``pck_rtx_wlm``, beat 0 of the flit that opens with a width LM is offered
+``rtx_pwr_new_ready``   in   ``rtx_pck_ready``, cd_rtx takes the offered beat
+``upk_pwr_wlm``         in   ``upk_trn_wlm_valid``, a width LM was accepted
 ======================  ===  ===========================================================================
 
 Verification
@@ -161,6 +178,6 @@ wpol           a separate cd_pwr with a load model, a width model in place of cd
                reference model of the policy in percent (see below)
 =============  ===================================================================================
 
-The ``wpol`` case (``tb_cd_pwr_wpol.sv``) drives flit events at fixed rates and checks, in order: no change while WPOL_EN is clear, x8 at 20 percent, x4 at 8 percent carried by the receive side, no change at 15 percent while at x4 (hysteresis), x16 at 66 percent, no narrowing in busy windows without data or in idle time, x16 on backlog, no narrowing by short bursts between idle times, x4 for light bursts whose gaps are shorter than the idle time, a return to x16 after an idle time with STANDBY off, and a narrowed idle transmitter that returns to x16 before it enters STANDBY. Thirty rounds with random windows, thresholds and loads follow. In every cycle the policy output must equal the reference model within the evaluation latency. Seeds 1 and 2 pass in ``make test TEST=cd_pwr.wpol``.
+The ``wpol`` case (``tb_cd_pwr_wpol.sv``) drives flit events at fixed rates and checks, in order: no change while WPOL_EN is clear, x8 at 20 percent, x4 at 8 percent carried by the receive side, no change at 15 percent while at x4 (hysteresis), x16 at 66 percent, no narrowing in busy windows without data or in idle time, x16 on backlog, no narrowing by short bursts between idle times, x4 for light bursts whose gaps are shorter than the idle time, a return to x16 after an idle time with STANDBY off that holds through three more windows, and a narrowed idle transmitter that returns to x16 before it enters STANDBY. Thirty rounds with random windows, thresholds and loads follow. Every width change the model starts also sends a width LM flit and receives one from the partner, with cd_pck's and cd_upk's timing, and the reference model never counts them (it counts received flits three cycles late, as cd_pwr does). A policy that counted the LM flits narrows the idle link after the return, against the model, on every seed. In every cycle the policy output must equal the reference model within the evaluation latency. Seeds 1 and 2 pass in ``make test TEST=cd_pwr.wpol``.
 
 The bound checker (``cd_pwr_chk``) asserts that the policy asks for x16 while disabled and after ``stby_due``, and the Q-Channel rules (never accept and deny together, accept only with the link domain asleep, and the order of QREQn, QACCEPTn and QDENY that ``dv/formal/cd_pwr_qch.sby`` proves), that an unpowered link domain is held in reset with P3 requested, the order of the link-domain entry steps, the STANDBY rules above and the sideband handshake, and covers accept, deny, OFF, QACTIVE while asleep and each message sent. The unit testbench exercises the cd_trn changes for SLEEP only through its link-state model. The top-level Q-Channel, wake and reset tests run cd_pwr with the real cd_trn and cd_lan.

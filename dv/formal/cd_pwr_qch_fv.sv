@@ -10,6 +10,7 @@ module cd_pwr_qch_fv (
     input logic        qch_link_up,
     input logic        qch_asleep,
     input logic        qch_work,
+    input logic        qch_retrain,
     input logic        lnk_in_reset,
     input logic [ 1:0] cfg_qstate,
     input logic [15:0] cfg_qaccept_to,
@@ -63,6 +64,7 @@ module cd_pwr_qch_fv (
       .qch_link_up     (qch_link_up),
       .qch_asleep      (qch_asleep),
       .qch_work        (qch_work),
+      .qch_retrain     (qch_retrain),
       .lnk_in_reset    (lnk_in_reset),
       .cfg_qstate      (cfg_qstate),
       .cfg_qaccept_to  (cfg_qaccept_to),
@@ -83,7 +85,8 @@ module cd_pwr_qch_fv (
       .qch_hold        (),
       .qch_pwr_en      (),
       .qch_trn_wake    (),
-      .qch_deep        ()
+      .qch_deep        (),
+      .qch_busy        ()
   );
 
   always_ff @(posedge aclk or negedge arst_n) begin

@@ -29,7 +29,10 @@ module cd_pwr #(
     output wire               pwr_trn_lanes_up,
     output wire               pwr_trn_sleep,
     output wire               pwr_trn_wake,
+    output wire               pwr_trn_hold,
     input  wire               trn_link_up,
+    input  wire               cfg_retrain,
+    input  wire               rtx_pwr_retrain,
     output wire               pwr_rtx_tx_on,
     input  wire               rtx_pwr_tx_busy,
     output wire               pwr_port_block,
@@ -42,8 +45,12 @@ module cd_pwr #(
     input  wire               rtx_pwr_idle,
     input  wire               rtx_pwr_flit_sent,
     input  wire               rtx_pwr_flit_acc,
+    input  wire               pck_pwr_wlm,
+    input  wire               rtx_pwr_new_ready,
+    input  wire               upk_pwr_wlm,
     input  wire [        8:0] pck_pwr_backlog,
     input  wire               trn_pwr_narrow,
+    input  wire [        1:0] trn_pwr_tx_width,
     output wire [        1:0] pwr_trn_width,
     input  wire               sbd_pwr_valid,
     input  wire [  MSG_W-1:0] sbd_pwr_msg,
@@ -102,9 +109,16 @@ module cd_pwr #(
   wire pwr_qch_pwr_en;
   wire pwr_qch_trn_wake;
   wire pwr_qch_deep;
+  wire pwr_qch_busy;
+  wire pwr_qch_retrain;
+  wire pwr_busy_l;
   wire pwr_stby_due;
+  wire pwr_width_settled;
   reg [QUIET_W-1:0] pwr_quiet_count;
   reg pwr_quiet_l;
+  reg pwr_cfg_retrain_q;
+  reg pwr_rtx_retrain_q;
+  reg pwr_retrain_l;
 
   assign pwr_idle_inputs = {
     axs_pwr_idle, axm_pwr_idle, stm_pwr_idle, pck_pwr_idle, upk_pwr_idle, crd_pwr_idle, rtx_pwr_idle
@@ -120,13 +134,19 @@ module cd_pwr #(
     ~port_pwr_valid, axs_pwr_idle, axm_pwr_idle, pck_pwr_idle, crd_pwr_idle, rtx_pwr_idle
   };
 
+  // No width change under way. With the policy's request x16 cd_trn goes to
+  // its trained width, and narrow is clear once it is there and idle. With a
+  // narrower request it must run at exactly that width. The LM flit itself
+  // keeps cd_rtx busy until it is acknowledged.
+  assign pwr_width_settled = ~trn_pwr_narrow | (trn_pwr_tx_width == pwr_trn_width);
+
   // Link domain quiet for the SLEEP and OFF handshake
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       pwr_quiet_count <= {QUIET_W{1'b0}};
       pwr_quiet_l     <= 1'b0;
     end else begin
-      if (!(&pwr_idle_inputs) || rtx_pwr_tx_busy || !trn_link_up) begin
+      if (!(&pwr_idle_inputs) || rtx_pwr_tx_busy || !trn_link_up || !pwr_width_settled) begin
         pwr_quiet_count <= {QUIET_W{1'b0}};
       end else if (pwr_quiet_count != QUIET_CYCLES) begin
         pwr_quiet_count <= pwr_quiet_count + 1'b1;
@@ -134,6 +154,27 @@ module cd_pwr #(
       pwr_quiet_l <= (pwr_quiet_count == QUIET_CYCLES);
     end
   end
+
+  // Retrains asked during a handshake. cd_trn holds them while pwr_busy_l
+  // is set, and the handshake decides whether they end it.
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      pwr_cfg_retrain_q <= 1'b0;
+      pwr_rtx_retrain_q <= 1'b0;
+      pwr_retrain_l     <= 1'b0;
+    end else begin
+      pwr_cfg_retrain_q <= cfg_retrain;
+      pwr_rtx_retrain_q <= rtx_pwr_retrain;
+      if (!pwr_busy_l) begin
+        pwr_retrain_l <= 1'b0;
+      end else if (trn_link_up && ((cfg_retrain && !pwr_cfg_retrain_q) ||
+                                   (rtx_pwr_retrain && !pwr_rtx_retrain_q))) begin
+        pwr_retrain_l <= 1'b1;
+      end
+    end
+  end
+
+  assign pwr_trn_hold = pwr_busy_l;
 
   // Transmit STANDBY
   cd_pwr_stby #(
@@ -167,12 +208,15 @@ module cd_pwr #(
       .lrst_n         (lrst_n),
       .wpol_en        (cfg_wpol_en),
       .wpol_link_up   (trn_link_up),
+      .wpol_hold      (pwr_busy_l),
       .wpol_window    (cfg_wpol_window),
       .wpol_thr       (cfg_wpol_thr),
       .wpol_busy      (~(&pwr_idle_inputs) | rtx_pwr_tx_busy),
       .wpol_idle_timer(cfg_idle_timer),
       .wpol_tx_flit   (rtx_pwr_flit_sent),
       .wpol_rx_flit   (rtx_pwr_flit_acc),
+      .wpol_tx_lm     (pck_pwr_wlm & rtx_pwr_new_ready),
+      .wpol_rx_lm     (upk_pwr_wlm),
       .wpol_backlog   (pck_pwr_backlog),
       .wpol_stby_due  (pwr_stby_due),
       .wpol_width     (pwr_trn_width)
@@ -231,6 +275,7 @@ module cd_pwr #(
       .qch_link_up     (pwr_link_up_a),
       .qch_asleep      (pwr_slp_asleep_a),
       .qch_work        (pwr_work_a),
+      .qch_retrain     (pwr_qch_retrain),
       .lnk_in_reset    (lnk_in_reset),
       .cfg_qstate      (cfg_qstate),
       .cfg_qaccept_to  (cfg_qaccept_to),
@@ -251,7 +296,8 @@ module cd_pwr #(
       .qch_hold        (pwr_qch_hold),
       .qch_pwr_en      (pwr_qch_pwr_en),
       .qch_trn_wake    (pwr_qch_trn_wake),
-      .qch_deep        (pwr_qch_deep)
+      .qch_deep        (pwr_qch_deep),
+      .qch_busy        (pwr_qch_busy)
   );
 
   assign pwr_lnk_hold = pwr_qch_hold;
@@ -259,13 +305,13 @@ module cd_pwr #(
 
   // Crossings into lclk. The OFF flag is set well before the request rises.
   cd_sync #(
-      .WIDTH      (4),
-      .RESET_VALUE(4'b0000)
+      .WIDTH      (5),
+      .RESET_VALUE(5'b00000)
   ) u_to_lclk (
       .clk  (lclk),
       .rst_n(lrst_n),
-      .d    ({pwr_qch_slp_req, pwr_qch_off, pwr_qch_block, pwr_qch_trn_wake}),
-      .q    ({pwr_slp_req_l, pwr_slp_off_l, pwr_block_l, pwr_trn_wake})
+      .d    ({pwr_qch_slp_req, pwr_qch_off, pwr_qch_block, pwr_qch_trn_wake, pwr_qch_busy}),
+      .q    ({pwr_slp_req_l, pwr_slp_off_l, pwr_block_l, pwr_trn_wake, pwr_busy_l})
   );
 
   assign pwr_port_block = pwr_block_l;
@@ -276,6 +322,7 @@ module cd_pwr #(
   wire pwr_quiet_s;
   wire pwr_link_up_s;
   wire pwr_slp_asleep_s;
+  wire pwr_retrain_s;
 
   cd_sync #(
       .WIDTH      (5),
@@ -287,10 +334,21 @@ module cd_pwr #(
       .q    ({pwr_stby_active_s, pwr_quiet_s, pwr_link_up_s, pwr_slp_asleep_s, pwr_work_a})
   );
 
+  cd_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_retrain_to_aclk (
+      .clk  (aclk),
+      .rst_n(arst_n),
+      .d    (pwr_retrain_l),
+      .q    (pwr_retrain_s)
+  );
+
   assign pwr_stby_active_a = pwr_stby_active_s & ~lnk_in_reset;
   assign pwr_quiet_a = pwr_quiet_s & ~lnk_in_reset;
   assign pwr_link_up_a = pwr_link_up_s & ~lnk_in_reset;
   assign pwr_slp_asleep_a = pwr_slp_asleep_s & ~lnk_in_reset;
+  assign pwr_qch_retrain = pwr_retrain_s & ~lnk_in_reset;
 
   // Reported state on aclk
   assign pwr_reg_pstate = pwr_qch_deep ? (pwr_qch_off ? CD_PST_OFF : CD_PST_SLEEP) :

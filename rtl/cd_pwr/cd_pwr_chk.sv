@@ -38,6 +38,7 @@ module cd_pwr_chk #(
     input logic [2*LANES-1:0] pwr_lane_req,
     input logic               cfg_wpol_en,
     input logic               pwr_stby_due,
+    input logic               pwr_busy_l,
     input logic [        1:0] pwr_trn_width
 );
 
@@ -158,7 +159,14 @@ module cd_pwr_chk #(
   a_wpol_off :
   assert property (@(posedge lclk) disable iff (!lrst_n) !cfg_wpol_en |=> pwr_trn_width == 2'd0);
   a_wpol_stby :
-  assert property (@(posedge lclk) disable iff (!lrst_n) pwr_stby_due |=> pwr_trn_width == 2'd0);
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+                   pwr_stby_due && !pwr_busy_l |=> pwr_trn_width == 2'd0);
+
+  // No width change starts during a SLEEP or OFF handshake
+  logic wpol_held;
+  assign wpol_held = pwr_busy_l && trn_link_up && cfg_wpol_en;
+  a_wpol_hold :
+  assert property (@(posedge lclk) disable iff (!lrst_n) wpol_held |=> $stable(pwr_trn_width));
   a_wpol_legal :
   assert property (@(posedge lclk) disable iff (!lrst_n) pwr_trn_width != 2'd3);
   c_wpol_x8 :

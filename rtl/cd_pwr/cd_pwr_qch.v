@@ -18,6 +18,7 @@ module cd_pwr_qch #(
     input  wire             qch_link_up,
     input  wire             qch_asleep,
     input  wire             qch_work,
+    input  wire             qch_retrain,
     input  wire             lnk_in_reset,
     input  wire [      1:0] cfg_qstate,
     input  wire [     15:0] cfg_qaccept_to,
@@ -38,7 +39,8 @@ module cd_pwr_qch #(
     output wire             qch_hold,
     output wire             qch_pwr_en,
     output wire             qch_trn_wake,
-    output wire             qch_deep
+    output wire             qch_deep,
+    output wire             qch_busy
 );
 
   `include "cd_msg_defs.vh"
@@ -276,7 +278,8 @@ module cd_pwr_qch #(
           if (rx_req) begin
             tx_push <= 1'b1;
             tx_op   <= CD_SB_PWR_DENY;
-          end else if ((qch_timed_out && !qch_ready) || qch_wait_out) begin
+          end else if ((qch_timed_out && !qch_ready) || qch_wait_out ||
+                       (qch_settled && qch_retrain)) begin
             qch_block_q <= 1'b0;
             qch_deny_q  <= 1'b1;
             qch_state   <= ST_RUN;
@@ -295,8 +298,11 @@ module cd_pwr_qch #(
         end
 
         // Initiator: PWR_REQ sent. Our PWR_ACCEPT tells the partner to go.
+        // Until the partner's PWR_ACCEPT arrives a retrain on either die
+        // ends the handshake, ours seen as qch_retrain and the partner's as
+        // our link leaving ACTIVE.
         ST_ASK: begin
-          if (rx_accept && qch_quiet) begin
+          if (rx_accept && qch_quiet && !qch_retrain) begin
             tx_push   <= 1'b1;
             tx_op     <= CD_SB_PWR_ACCEPT;
             qch_state <= ST_ENTER;
@@ -306,7 +312,8 @@ module cd_pwr_qch #(
             qch_block_q <= 1'b0;
             qch_deny_q  <= 1'b1;
             qch_state   <= ST_RUN;
-          end else if ((qch_timed_out || qch_wait_out) && !rx_take) begin
+          end else if ((qch_timed_out || qch_wait_out || qch_retrain || !qch_link_up) &&
+                       !rx_take) begin
             // Earlier PWR_REQ and PWR_ABORT frames stuck behind a partner
             // in reset can fill the queue, and a received message then waits
             // for room too. The deny must not wait, so the abort is owed and
@@ -329,13 +336,15 @@ module cd_pwr_qch #(
         // Partner: ports closed, accept once quiet. We deny after a quarter
         // of our own QACCEPT, which the ACK of PWR_REQ on the sideband mostly
         // hides, so the answer still reaches an initiator with the same setting.
+        // A retrain, ours or the initiator's, is denied at once.
         ST_CHECK: begin
           if (rx_abort) begin
             qch_block_q <= 1'b0;
             qch_state   <= ST_RUN;
-          end else if (qch_settled && own_send_ok && (qch_quiet || qch_answer_due)) begin
+          end else if (qch_settled && own_send_ok &&
+                       (qch_quiet || qch_answer_due || qch_retrain || !qch_link_up)) begin
             tx_push <= 1'b1;
-            if (qch_quiet) begin
+            if (qch_quiet && !qch_retrain) begin
               tx_op     <= CD_SB_PWR_ACCEPT;
               qch_state <= ST_COMMIT;
             end else begin
@@ -346,7 +355,8 @@ module cd_pwr_qch #(
           end
         end
 
-        // Partner: committed, ports stay closed until go or abort
+        // Partner: committed. Ports stay closed and our own retrains wait
+        // until go or abort.
         ST_COMMIT: begin
           if (rx_accept) begin
             qch_state <= ST_ENTER;
@@ -511,5 +521,6 @@ module cd_pwr_qch #(
   assign qch_pwr_en = qch_pwr_en_q;
   assign qch_trn_wake = qch_trn_wake_q;
   assign qch_deep = (qch_state == ST_ASLEEP) | (qch_state == ST_POWER_UP);
+  assign qch_busy = (qch_state != ST_RUN);
 
 endmodule

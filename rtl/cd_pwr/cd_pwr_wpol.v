@@ -6,18 +6,23 @@
 // threshold sum. Backlog, an idle transmitter about to enter STANDBY and an
 // idle time of CD_PWR_CFG.IDLE cycles ask for x16 at once and restart the
 // window, so a link only narrows under traffic that never pauses that long.
+// Width LM flits are no load, and the width is held during a SLEEP or OFF
+// handshake.
 
 module cd_pwr_wpol (
     input  wire        lclk,
     input  wire        lrst_n,
     input  wire        wpol_en,
     input  wire        wpol_link_up,
+    input  wire        wpol_hold,
     input  wire [15:0] wpol_window,
     input  wire [31:0] wpol_thr,
     input  wire        wpol_busy,
     input  wire [15:0] wpol_idle_timer,
     input  wire        wpol_tx_flit,
     input  wire        wpol_rx_flit,
+    input  wire        wpol_tx_lm,
+    input  wire        wpol_rx_lm,
     input  wire [ 8:0] wpol_backlog,
     input  wire        wpol_stby_due,
     output wire [ 1:0] wpol_width
@@ -32,6 +37,7 @@ module cd_pwr_wpol (
   localparam integer PCT_W = 7;
   localparam [SUM_W-1:0] FLIT_LOAD = 25'd400;
   localparam [15:0] MIN_IDLE = 16'd8;
+  localparam integer RX_DELAY = 3;
 
   // Threshold fields
   wire [PCT_W-1:0] wpol_x8_pct = wpol_thr[6:0];
@@ -50,6 +56,9 @@ module cd_pwr_wpol (
   reg [SUM_W-1:0] wpol_x4_sum;
   reg [1:0] wpol_width_q;
   reg [15:0] wpol_idle_count;
+  reg wpol_tx_lm_due;
+  reg wpol_rx_lm_due;
+  reg [RX_DELAY-1:0] wpol_rx_delay;
 
   // Window end, then two evaluation stages
   reg wpol_end_s1;
@@ -66,13 +75,16 @@ module cd_pwr_wpol (
   reg [1:0] wpol_next_width;
 
   wire wpol_run = wpol_en & wpol_link_up;
+  wire wpol_count = wpol_run & ~wpol_hold;
   wire wpol_window_end = (wpol_window != 16'd0) && (wpol_cycle_count == wpol_window - 16'd1);
   wire wpol_backlog_high = ({1'b0, wpol_backlog} > {2'b00, wpol_backlog_thr});
   wire [15:0] wpol_idle_limit = (wpol_idle_timer < MIN_IDLE) ? MIN_IDLE : wpol_idle_timer;
   wire wpol_idle_done = (wpol_idle_count >= wpol_idle_limit);
-  wire wpol_widen_now = wpol_backlog_high | wpol_stby_due | wpol_idle_done;
-  wire [SUM_W-1:0] wpol_tx_add = wpol_tx_flit ? FLIT_LOAD : {SUM_W{1'b0}};
-  wire [SUM_W-1:0] wpol_rx_add = wpol_rx_flit ? FLIT_LOAD : {SUM_W{1'b0}};
+  wire wpol_widen_now = (wpol_backlog_high | wpol_stby_due | wpol_idle_done) & ~wpol_hold;
+  wire wpol_tx_load = wpol_tx_flit & ~wpol_tx_lm_due;
+  wire wpol_rx_load = wpol_rx_delay[RX_DELAY-1] & ~wpol_rx_lm_due;
+  wire [SUM_W-1:0] wpol_tx_add = wpol_tx_load ? FLIT_LOAD : {SUM_W{1'b0}};
+  wire [SUM_W-1:0] wpol_rx_add = wpol_rx_load ? FLIT_LOAD : {SUM_W{1'b0}};
   wire [SUM_W-1:0] wpol_x8_add = {{(SUM_W - PCT_W) {1'b0}}, wpol_x8_pct};
   wire [SUM_W-1:0] wpol_x4_add = {{(SUM_W - PCT_W) {1'b0}}, wpol_x4_pct};
 
@@ -84,6 +96,34 @@ module cd_pwr_wpol (
       wpol_idle_count <= 16'd0;
     end else if (!wpol_idle_done) begin
       wpol_idle_count <= wpol_idle_count + 16'd1;
+    end
+  end
+
+  // Width LM flits. cd_pck marks the LM flit as cd_rtx takes it, and the next
+  // data flit cd_rtx reports sent is that flit. On receive cd_upk reports the
+  // LM two cycles after cd_rtx counts its flit, so we count received flits
+  // three cycles late and skip the one an LM report has claimed.
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      wpol_tx_lm_due <= 1'b0;
+      wpol_rx_lm_due <= 1'b0;
+      wpol_rx_delay  <= {RX_DELAY{1'b0}};
+    end else begin
+      wpol_rx_delay <= {wpol_rx_delay[RX_DELAY-2:0], wpol_rx_flit & wpol_run};
+      if (!wpol_run) begin
+        wpol_tx_lm_due <= 1'b0;
+      end else if (wpol_tx_lm) begin
+        wpol_tx_lm_due <= 1'b1;
+      end else if (wpol_tx_flit) begin
+        wpol_tx_lm_due <= 1'b0;
+      end
+      if (!wpol_run) begin
+        wpol_rx_lm_due <= 1'b0;
+      end else if (wpol_rx_lm) begin
+        wpol_rx_lm_due <= 1'b1;
+      end else if (wpol_rx_delay[RX_DELAY-1]) begin
+        wpol_rx_lm_due <= 1'b0;
+      end
     end
   end
 
@@ -102,7 +142,7 @@ module cd_pwr_wpol (
       wpol_x4_s1       <= {SUM_W{1'b0}};
     end else begin
       wpol_end_s1 <= 1'b0;
-      if (!wpol_run || wpol_widen_now || wpol_window_end) begin
+      if (!wpol_count || wpol_widen_now || wpol_window_end) begin
         wpol_cycle_count <= 16'd0;
         wpol_tx_sum      <= {SUM_W{1'b0}};
         wpol_rx_sum      <= {SUM_W{1'b0}};
@@ -115,7 +155,7 @@ module cd_pwr_wpol (
         wpol_x8_sum <= wpol_x8_sum + wpol_x8_add;
         wpol_x4_sum <= wpol_x4_sum + wpol_x4_add;
       end
-      if (wpol_run && !wpol_widen_now && wpol_window_end) begin
+      if (wpol_count && !wpol_widen_now && wpol_window_end) begin
         wpol_end_s1 <= 1'b1;
         wpol_tx_s1  <= wpol_tx_sum + wpol_tx_add;
         wpol_rx_s1  <= wpol_rx_sum + wpol_rx_add;
@@ -136,7 +176,7 @@ module cd_pwr_wpol (
       wpol_x8_up_s2 <= {SUM_W{1'b0}};
       wpol_x4_up_s2 <= {SUM_W{1'b0}};
     end else begin
-      wpol_end_s2 <= wpol_end_s1 & wpol_run & ~wpol_widen_now;
+      wpol_end_s2 <= wpol_end_s1 & wpol_count & ~wpol_widen_now;
       if (wpol_end_s1) begin
         wpol_load_s2  <= (wpol_tx_s1 > wpol_rx_s1) ? wpol_tx_s1 : wpol_rx_s1;
         wpol_x8_s2    <= wpol_x8_s1;
@@ -182,7 +222,7 @@ module cd_pwr_wpol (
       wpol_width_q <= CD_WIDTH_X16;
     end else if (!wpol_run || wpol_widen_now) begin
       wpol_width_q <= CD_WIDTH_X16;
-    end else if (wpol_end_s2) begin
+    end else if (wpol_end_s2 && !wpol_hold) begin
       wpol_width_q <= wpol_next_width;
     end
   end

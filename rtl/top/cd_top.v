@@ -370,6 +370,7 @@ module cd_top (
   wire pwr_rtx_tx_on;
   wire pwr_trn_sleep;
   wire pwr_trn_wake;
+  wire pwr_trn_hold;
   wire port_pwr_valid;
   wire rtx_pwr_tx_busy;
   wire pwr_port_block;
@@ -1085,13 +1086,20 @@ module cd_top (
       .pwr_trn_lanes_up  (pwr_trn_lanes_up),
       .pwr_trn_sleep     (pwr_trn_sleep),
       .pwr_trn_wake      (pwr_trn_wake),
+      .pwr_trn_hold      (pwr_trn_hold),
       .trn_link_up       (trn_link_up),
+      .cfg_retrain       (cfg_retrain),
+      .rtx_pwr_retrain   (rtx_trn_retrain),
       .pwr_rtx_tx_on     (pwr_rtx_tx_on),
       .rtx_pwr_tx_busy   (rtx_pwr_tx_busy),
       .rtx_pwr_flit_sent (rtx_reg_evt[0]),
       .rtx_pwr_flit_acc  (rtx_reg_evt[1]),
+      .pck_pwr_wlm       (pck_rtx_wlm),
+      .rtx_pwr_new_ready (rtx_pck_ready),
+      .upk_pwr_wlm       (upk_trn_wlm_valid),
       .pck_pwr_backlog   (pck_pwr_backlog),
       .trn_pwr_narrow    (trn_pwr_narrow),
+      .trn_pwr_tx_width  (trn_reg_tx_width),
       .pwr_trn_width     (pwr_trn_width),
       .pwr_port_block    (pwr_port_block),
       .axs_pwr_idle      (axs_pwr_idle),

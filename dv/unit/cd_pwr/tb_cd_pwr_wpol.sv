@@ -28,6 +28,7 @@ module tb_cd_pwr_wpol (
   logic [6:0] x4_pct = 7'd12;
   logic [7:0] backlog_thr = 8'd16;
   logic standby_en = 1'b0;
+  int idle_limit = IDLE_LIMIT;
 
   // Load model: queued keeps the window running, flits are random pulses
   logic queued = 1'b0;
@@ -75,7 +76,10 @@ module tb_cd_pwr_wpol (
       .pwr_trn_lanes_up  (lanes_up),
       .pwr_trn_sleep     (),
       .pwr_trn_wake      (),
+      .pwr_trn_hold      (),
       .trn_link_up       (1'b1),
+      .cfg_retrain       (1'b0),
+      .rtx_pwr_retrain   (1'b0),
       .pwr_rtx_tx_on     (pwr_rtx_tx_on),
       .rtx_pwr_tx_busy   (tx_busy | changing),
       .pwr_port_block    (),
@@ -86,10 +90,14 @@ module tb_cd_pwr_wpol (
       .upk_pwr_idle      (1'b1),
       .crd_pwr_idle      (1'b1),
       .rtx_pwr_idle      (1'b1),
-      .rtx_pwr_flit_sent (tx_flit),
-      .rtx_pwr_flit_acc  (rx_flit),
+      .rtx_pwr_flit_sent (tx_flit | lm_tx_flit),
+      .rtx_pwr_flit_acc  (rx_flit | lm_rx_flit),
+      .pck_pwr_wlm       (lm_tx_mark),
+      .rtx_pwr_new_ready (1'b1),
+      .upk_pwr_wlm       (lm_rx_report),
       .pck_pwr_backlog   (backlog),
       .trn_pwr_narrow    (narrow),
+      .trn_pwr_tx_width  (applied),
       .pwr_trn_width     (pwr_trn_width),
       .sbd_pwr_valid     (1'b0),
       .sbd_pwr_msg       ({MSG_W{1'b0}}),
@@ -101,7 +109,7 @@ module tb_cd_pwr_wpol (
       .sbd_pwr_req_start (1'b0),
       .sbd_pwr_lost      (2'b00),
       .cfg_wpol_en       (wpol_en),
-      .cfg_idle_timer    (16'(IDLE_LIMIT)),
+      .cfg_idle_timer    (16'(idle_limit)),
       .cfg_wpol_window   (window),
       .cfg_wpol_thr      ({8'd0, backlog_thr, 1'b0, x4_pct, 1'b0, x8_pct}),
       .cfg_qstate        (2'd2),
@@ -121,16 +129,29 @@ module tb_cd_pwr_wpol (
   end
   assign phy_pwr_ack = rst_n ? phy_req_d[3] : {LANES{2'd1}};
 
+  // Width LM flits, which are no load and which the reference model never
+  // sees. Every change we start sends one, marked a cycle ahead as cd_pck
+  // does, and the partner's LM arrives a few cycles later and is reported two
+  // cycles after its flit, as cd_upk does. A load flit never shares their cycle.
+  logic lm_tx_mark = 1'b0;
+  logic lm_tx_flit = 1'b0;
+  logic lm_rx_flit = 1'b0;
+  logic lm_rx_report = 1'b0;
+  logic lm_rx_flit_d = 1'b0;
+  logic [7:0] lm_rx_due = 8'd0;
+  int lm_sent = 0;
+  int lm_received = 0;
+
   // Flit pulses, random per mille or one every period cycles
   int tx_period = 0;
   int rx_period = 0;
   int tick = 0;
   always @(posedge lclk) begin
     tick <= tick + 1;
-    tx_flit <= queued && ((int'($urandom_range(
+    tx_flit <= !lm_tx_mark && queued && ((int'($urandom_range(
         0, 999
     )) < tx_pml) || (tx_period > 0 && tick % (tx_period > 0 ? tx_period : 1) == 0));
-    rx_flit <= queued && ((int'($urandom_range(
+    rx_flit <= !lm_rx_due[7] && queued && ((int'($urandom_range(
         0, 999
     )) < rx_pml) || (rx_period > 0 && tick % (rx_period > 0 ? rx_period : 1) == 0));
   end
@@ -138,6 +159,14 @@ module tb_cd_pwr_wpol (
   // Width model; it widens ahead of narrowing, as cd_trn would
   assign narrow = (applied != X16) | changing;
   always @(posedge lclk) begin
+    lm_tx_mark <= 1'b0;
+    lm_tx_flit <= lm_tx_mark;
+    lm_rx_due <= {lm_rx_due[6:0], 1'b0};
+    lm_rx_flit <= lm_rx_due[7];
+    lm_rx_flit_d <= lm_rx_flit;
+    lm_rx_report <= lm_rx_flit_d;
+    if (lm_tx_flit) lm_sent++;
+    if (lm_rx_report) lm_received++;
     if (!rst_n) begin
       applied <= X16;
       changing <= 1'b0;
@@ -145,6 +174,8 @@ module tb_cd_pwr_wpol (
     end else if (!changing && pwr_trn_width != applied && pwr_rtx_tx_on) begin
       changing <= 1'b1;
       change_count <= 0;
+      lm_tx_mark <= wpol_en;
+      lm_rx_due[0] <= wpol_en;
     end else if (changing) begin
       change_count <= change_count + 1;
       if (change_count == CHANGE_CYCLES) begin
@@ -194,6 +225,10 @@ module tb_cd_pwr_wpol (
   // An idle time of IDLE cycles returns to x16 and restarts the window
   int ref_idle = 0;
 
+  // cd_pwr counts received flits three cycles late, behind cd_upk's LM report
+  logic [2:0] ref_rx_delay = 3'b000;
+  always @(posedge lclk) ref_rx_delay <= {ref_rx_delay[1:0], rx_flit & rst_n & wpol_en};
+
   always @(posedge lclk) begin
     logic busy;
     logic idle_done;
@@ -202,7 +237,7 @@ module tb_cd_pwr_wpol (
     longint rx_total;
     longint span;
     busy = queued | tx_busy | changing;
-    idle_done = (ref_idle >= IDLE_LIMIT);
+    idle_done = (ref_idle >= idle_limit);
     if (!rst_n || !wpol_en || busy) ref_idle <= 0;
     else if (!idle_done) ref_idle <= ref_idle + 1;
     if (ref_settle > 0) ref_settle <= ref_settle - 1;
@@ -220,7 +255,7 @@ module tb_cd_pwr_wpol (
       ref_width <= X16;
     end else begin
       tx_total = ref_tx + int'(tx_flit);
-      rx_total = ref_rx + int'(rx_flit);
+      rx_total = ref_rx + int'(ref_rx_delay[2]);
       span     = ref_cycles + 1;
       if (span == longint'(window)) begin
         next = decide(ref_width, (tx_total > rx_total) ? tx_total : rx_total, span);
@@ -389,6 +424,24 @@ module tb_cd_pwr_wpol (
     expect_width(X16, "idle time, STANDBY off");
     cycles(CHANGE_CYCLES + 10);
 
+    // With an idle time longer than the window, the window after a return
+    // completes. The width LMs of the return are no load, so the idle link
+    // stays at x16.
+    @(negedge lclk);
+    idle_limit = 2 * int'(window);
+    steady(20, 0, 3 * int'(window));
+    expect_width(X8, "narrowed, long idle time");
+    wait (!changing && applied == X8);
+    @(negedge lclk);
+    queued = 1'b0;
+    cycles(idle_limit + int'(window) + CHANGE_CYCLES + 20);
+    expect_width(X16, "long idle time");
+    cycles(4 * int'(window));
+    expect_width(X16, "idle after the return");
+    @(negedge lclk);
+    idle_limit = IDLE_LIMIT;
+    cycles(CHANGE_CYCLES + 10);
+
     // STANDBY while narrowed: the idle transmitter first returns to x16
     steady(20, 0, 3 * int'(window));
     expect_width(X8, "narrowed before idle");
@@ -436,9 +489,9 @@ module tb_cd_pwr_wpol (
     @(negedge lclk);
     queued = 1'b0;
     cycles(20);
-    $display("wpol: %0d windows judged, %0d narrowings, %0d STANDBY entries", windows, narrowed,
-             standby_checked);
-    if (narrowed == 0 || standby_checked == 0) begin
+    $display("wpol: %0d windows judged, %0d narrowings, %0d STANDBY entries, %0d/%0d width LMs",
+             windows, narrowed, standby_checked, lm_sent, lm_received);
+    if (narrowed == 0 || standby_checked == 0 || lm_received == 0) begin
       $display("ERROR wpol: a case was never reached");
       errors++;
     end
