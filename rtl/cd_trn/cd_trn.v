@@ -36,6 +36,7 @@ module cd_trn #(
     input  wire                        pwr_trn_lanes_up,
     input  wire                        pwr_trn_sleep,
     input  wire                        pwr_trn_wake,
+    input  wire                        pwr_trn_hold,
     output wire                        trn_link_up,
     output wire                        trn_link_init,
     output wire                        trn_link_lost,
@@ -135,6 +136,11 @@ module cd_trn #(
   wire trn_down_evt = trn_disable_evt | upk_trn_fatal_err;
   wire trn_retrain_evt = (cfg_retrain & ~trn_retrain_q) | (rtx_trn_retrain & ~trn_rtx_retrain_q);
 
+  // A local retrain during a SLEEP or OFF handshake is held for cd_pwr, which
+  // either ends the handshake first or leaves it to the wake from SLEEP
+  reg trn_retrain_owed;
+  wire trn_retrain_go = (trn_retrain_evt | trn_retrain_owed) & ~pwr_trn_hold;
+
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       trn_train_q       <= 1'b0;
@@ -148,6 +154,16 @@ module cd_trn #(
       trn_disable_q     <= cfg_disable;
       trn_rtx_retrain_q <= rtx_trn_retrain;
       trn_wake_q        <= pwr_trn_wake;
+    end
+  end
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      trn_retrain_owed <= 1'b0;
+    end else if ((trn_state != ST_ACTIVE) || !pwr_trn_hold) begin
+      trn_retrain_owed <= 1'b0;
+    end else if (trn_retrain_evt) begin
+      trn_retrain_owed <= 1'b1;
     end
   end
 
@@ -602,7 +618,7 @@ module cd_trn #(
           ST_ACTIVE: begin
             if (pwr_trn_sleep) begin
               trn_state <= ST_SLEEP;
-            end else if (trn_retrain_evt || trn_train_write) begin
+            end else if (trn_retrain_go || trn_train_write) begin
               trn_keep          <= trn_train_write;
               trn_retraining    <= 1'b1;
               trn_retrain_pulse <= 1'b1;

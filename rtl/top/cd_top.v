@@ -994,6 +994,7 @@ module cd_top (
       .pwr_trn_lanes_up  (pwr_trn_lanes_up),
       .pwr_trn_sleep     (pwr_trn_sleep),
       .pwr_trn_wake      (pwr_trn_wake),
+      .pwr_trn_hold      (pwr_trn_hold),
       .trn_link_up       (trn_link_up),
       .trn_link_init     (trn_link_init),
       .trn_link_lost     (trn_link_lost),
