@@ -129,7 +129,7 @@ Three causes ask for x16 at once and restart the window: a backlog above ``CD_WP
 
 We first counted only busy cycles in the window, so that idle time would not dilute the load. Together with the idle-time rule that made bursty light load look heavy (a 1 KiB packet keeps the die busy for about 80 cycles, which reads as 20 percent), so it never reached x4. The idle-time rule alone keeps an idle link at x16, so the window now counts every cycle.
 
-Width LM flits are left out because otherwise an idle link does not stay at x16. The return after the idle time sends a width LM in a data flit, the window that the flit's busy cycles start counts it on both dies, and with the reset thresholds its load of under one percent narrows both directions to x4 again, one idle time plus one window later. cd_pck marks the LM flit on ``pck_pwr_wlm`` in the cycle cd_rtx takes it (``rtx_pwr_new_ready``), and the next ``rtx_pwr_flit_sent`` is then that flit, so it is skipped. Its replays still count. On receive, cd_upk reports the LM on ``upk_pwr_wlm`` two cycles after cd_rtx has pulsed ``rtx_pwr_flit_acc`` for its flit, so accepted flits are counted three cycles late and the one an LM report claims is skipped. Flits are at least four cycles apart, so the report never meets the wrong flit. A flit that carries data besides the LM is skipped all the same, which costs at most one flit per width change. Credit-release LM flits still count, because no unit reports them, and they only come up under load.
+Width LM flits are left out because otherwise an idle link does not stay at x16. The return after the idle time sends a width LM in a data flit, and its busy cycles start a window on both dies that counts the flit. With an idle time longer than the window (2,048 and 256 cycles, say) that window completes, its load of under one percent narrows both directions again, and the idle link swings between x16 and a narrow width every idle time plus window. cd_pck marks the LM flit on ``pck_pwr_wlm`` in the cycle cd_rtx takes it (``rtx_pwr_new_ready``), and the next ``rtx_pwr_flit_sent`` is then that flit, so it is skipped. Its replays still count. On receive, cd_upk reports the LM on ``upk_pwr_wlm`` two cycles after cd_rtx has pulsed ``rtx_pwr_flit_acc`` for its flit, so accepted flits are counted three cycles late and the one an LM report claims is skipped. Flits are at least four cycles apart, so the report never meets the wrong flit. A flit that carries data besides the LM is skipped all the same, which costs at most one flit per width change. Credit-release LM flits still count, because no unit reports them, and they only come up under load.
 
 The policy is held at its width while ``pwr_trn_hold`` is high (see SLEEP and OFF): the window restarts and stays empty, and neither a window nor the idle time, backlog or ``stby_due`` changes the width. A link that goes down still asks for x16.
 
@@ -174,10 +174,17 @@ qaccept_time   eight requests with QACCEPT at 700, each PWR_REQ held 300 to 1,50
                arrives about 600 cycles after the first bit (must be accepted) or after 1,000
                cycles (QDENY must rise QACCEPT to QACCEPT + 3 cycles after the first bit). The
                testbench predicts each outcome from the arrival time and requires both kinds
+retrain        24 requests with RETRAIN written on either die 0 to 1,000 cycles after QREQn
+               falls. A write on a committed die must end in SLEEP on both dies within QACCEPT
+               cycles of the write, with the retrain left to the wake. A write on a die in the
+               handshake that is still uncommitted four cycles later must end in a deny, after
+               which the writer retrains once and both dies are up again. The link-state model
+               holds its own retrain while ``pwr_trn_hold`` is high and follows a partner that
+               retrains, as cd_trn does with TRAIN_REQ
 wpol           a separate cd_pwr with a load model, a width model in place of cd_trn and a
                reference model of the policy in percent (see below)
 =============  ===================================================================================
 
-The ``wpol`` case (``tb_cd_pwr_wpol.sv``) drives flit events at fixed rates and checks, in order: no change while WPOL_EN is clear, x8 at 20 percent, x4 at 8 percent carried by the receive side, no change at 15 percent while at x4 (hysteresis), x16 at 66 percent, no narrowing in busy windows without data or in idle time, x16 on backlog, no narrowing by short bursts between idle times, x4 for light bursts whose gaps are shorter than the idle time, a return to x16 after an idle time with STANDBY off that holds through three more windows, and a narrowed idle transmitter that returns to x16 before it enters STANDBY. Thirty rounds with random windows, thresholds and loads follow. Every width change the model starts also sends a width LM flit and receives one from the partner, with cd_pck's and cd_upk's timing, and the reference model never counts them (it counts received flits three cycles late, as cd_pwr does). A policy that counted the LM flits narrows the idle link after the return, against the model, on every seed. In every cycle the policy output must equal the reference model within the evaluation latency. Seeds 1 and 2 pass in ``make test TEST=cd_pwr.wpol``.
+The ``wpol`` case (``tb_cd_pwr_wpol.sv``) drives flit events at fixed rates and checks, in order: no change while WPOL_EN is clear, x8 at 20 percent, x4 at 8 percent carried by the receive side, no change at 15 percent while at x4 (hysteresis), x16 at 66 percent, no narrowing in busy windows without data or in idle time, x16 on backlog, no narrowing by short bursts between idle times, x4 for light bursts whose gaps are shorter than the idle time, a return to x16 after an idle time with STANDBY off, an idle link that stays at x16 for four windows after its return when the idle time is longer than the window, and a narrowed idle transmitter that returns to x16 before it enters STANDBY. Thirty rounds with random windows, thresholds and loads follow. Every width change the model starts also sends a width LM flit and receives one from the partner, with cd_pck's and cd_upk's timing, and the reference model never counts them (it counts received flits three cycles late, as cd_pwr does). A policy that counted the LM flits narrows the idle link after the return, against the model, on every seed. In every cycle the policy output must equal the reference model within the evaluation latency. Seeds 1 and 2 pass in ``make test TEST=cd_pwr.wpol``.
 
 The bound checker (``cd_pwr_chk``) asserts that the policy asks for x16 while disabled and after ``stby_due``, and the Q-Channel rules (never accept and deny together, accept only with the link domain asleep, and the order of QREQn, QACCEPTn and QDENY that ``dv/formal/cd_pwr_qch.sby`` proves), that an unpowered link domain is held in reset with P3 requested, the order of the link-domain entry steps, the STANDBY rules above and the sideband handshake, and covers accept, deny, OFF, QACTIVE while asleep and each message sent. The unit testbench exercises the cd_trn changes for SLEEP only through its link-state model. The top-level Q-Channel, wake and reset tests run cd_pwr with the real cd_trn and cd_lan.

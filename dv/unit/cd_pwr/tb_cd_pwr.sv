@@ -54,6 +54,7 @@ module tb_cd_pwr;
   logic [1:0] work_kick = 2'b00;
   logic [1:0] sink_stall = 2'b00;
   logic [1:0] train_go = 2'b00;
+  logic [1:0] retrain_go = 2'b00;
   int work_pml[2];
   logic [1:0] trn_state[2];
   logic [1:0] lanes_up;
@@ -105,6 +106,7 @@ module tb_cd_pwr;
       .work_in          (work_in[0]),
       .sink_stall       (sink_stall[0]),
       .train_go         (train_go[0]),
+      .retrain_go       (retrain_go[0]),
       .far_trn_state    (trn_state[1]),
       .far_lanes_up     (lanes_up[1]),
       .far_fresh        (fresh[1]),
@@ -151,6 +153,7 @@ module tb_cd_pwr;
       .work_in          (work_in[1]),
       .sink_stall       (sink_stall[1]),
       .train_go         (train_go[1]),
+      .retrain_go       (retrain_go[1]),
       .far_trn_state    (trn_state[0]),
       .far_lanes_up     (lanes_up[0]),
       .far_fresh        (fresh[0]),
@@ -873,6 +876,113 @@ module tb_cd_pwr;
     auto_exit = 2'b00;
   endtask
 
+  // RETRAIN on either die at a random point of a SLEEP handshake. A die that
+  // is not committed ends the handshake with a deny, and a committed die's
+  // retrain waits for the wake. Committed is the partner from ST_COMMIT and
+  // the initiator from ST_ENTER.
+  localparam int QCH_COMMIT = 4;
+  localparam int QCH_ENTER = 5;
+
+  function automatic int qch_state(int d);
+    return d == 0 ? int'(u_die_a.u_pwr.u_qch.qch_state) : int'(u_die_b.u_pwr.u_qch.qch_state);
+  endfunction
+
+  function automatic bit committed(int d, int initiator);
+    return qch_state(d) >= (d == initiator ? QCH_ENTER : QCH_COMMIT);
+  endfunction
+
+  function automatic int retrains(int d);
+    return d == 0 ? u_die_a.retrains : u_die_b.retrains;
+  endfunction
+
+  task automatic test_retrain();
+    int outcomes[2] = '{0, 0};
+    int held_rounds = 0;
+    int open_rounds = 0;
+    for (int round = 0; round < 24; round++) begin
+      int d = round % 2;
+      int w = (round / 2) % 2;
+      int offset = int'($urandom_range(0, 1000));
+      int state = 0;
+      int written = 0;
+      int retrains_before = retrains(w);
+      bit accepted;
+      bit landed = 0;
+      bit held = 0;
+      bit open = 0;
+      wait_lclk(int'($urandom_range(300, 1500)));
+      fork
+        q_enter(d, -1, accepted);
+        begin
+          wait_aclk(offset);
+          if (!qreqn[d] && qacceptn[d] && !qdeny[d]) begin
+            landed  = 1;
+            state   = qch_state(w);
+            held    = committed(w, d);
+            written = cycle;
+            @(negedge lclk);
+            retrain_go[w] = 1'b1;
+            @(negedge lclk);
+            retrain_go[w] = 1'b0;
+            wait_aclk(4);
+            open = !held && state != 0 && !committed(w, d);
+          end
+        end
+      join
+      outcomes[accepted]++;
+      if (held) held_rounds++;
+      if (open) open_rounds++;
+      if (verbose)
+        $display(
+            "%0t retrain round %0d: initiator %0d writer %0d offset %0d state %0d %s",
+            $time,
+            round,
+            d,
+            w,
+            offset,
+            state,
+            accepted ? "accepted" : "denied"
+        );
+      if (held && !accepted) begin
+        $display("ERROR round %0d: denied after a retrain on committed die %0d", round, w);
+        errors++;
+      end
+      if (open && accepted) begin
+        $display("ERROR round %0d: accepted after a retrain on uncommitted die %0d (state %0d)",
+                 round, w, state);
+        errors++;
+      end
+      if (accepted) begin
+        check_asleep(0, 1'b0);
+        check_asleep(1, 1'b0);
+        if (landed && cycle - written > int'(cfg_qaccept_to[d])) begin
+          $display("ERROR round %0d: both asleep %0d aclk cycles after the retrain, QACCEPT %0d",
+                   round, cycle - written, cfg_qaccept_to[d]);
+          errors++;
+        end
+        if (held && retrains(w) != retrains_before) begin
+          $display("ERROR round %0d: committed die %0d retrained before the wake", round, w);
+          errors++;
+        end
+        wait_aclk(int'($urandom_range(50, 500)));
+        q_leave(d);
+      end
+      wait_link_up("after the handshake");
+      ports_reopen("after the handshake");
+      if (landed && !accepted && retrains(w) != retrains_before + 1) begin
+        $display("ERROR round %0d: die %0d retrained %0d times after a deny", round, w, retrains(w
+                 ) - retrains_before);
+        errors++;
+      end
+    end
+    $display("retrain: %0d accepted, %0d denied, %0d writes on a committed die, %0d before",
+             outcomes[1], outcomes[0], held_rounds, open_rounds);
+    if (outcomes[0] == 0 || outcomes[1] == 0 || held_rounds == 0 || open_rounds == 0) begin
+      $display("ERROR retrain: a case was never reached");
+      errors++;
+    end
+  endtask
+
   task automatic final_report();
     int total;
     total = errors + die_errors[0] + die_errors[1] + mon_errors[0] + mon_errors[1];
@@ -929,6 +1039,7 @@ module tb_cd_pwr;
       "wake_both":    test_wake_both();
       "random":       test_random();
       "qaccept_time": test_qaccept_time();
+      "retrain":      test_retrain();
       "wpol": begin
         u_wpol.run();
         errors += u_wpol.errors;

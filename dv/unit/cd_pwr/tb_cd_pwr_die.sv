@@ -33,6 +33,7 @@ module tb_cd_pwr_die #(
     input  logic             work_in,
     input  logic             sink_stall,
     input  logic             train_go,
+    input  logic             retrain_go,
     input  logic [      1:0] far_trn_state,
     input  logic             far_lanes_up,
     input  logic             far_fresh,
@@ -108,6 +109,7 @@ module tb_cd_pwr_die #(
   logic               trn_link_up;
   logic               pwr_trn_sleep;
   logic               pwr_trn_wake;
+  logic               pwr_trn_hold;
   logic               pwr_rtx_tx_on;
   logic               rtx_pwr_tx_busy;
   logic               pwr_port_block;
@@ -144,9 +146,9 @@ module tb_cd_pwr_die #(
       .pwr_trn_lanes_up  (lanes_up),
       .pwr_trn_sleep     (pwr_trn_sleep),
       .pwr_trn_wake      (pwr_trn_wake),
-      .pwr_trn_hold      (),
+      .pwr_trn_hold      (pwr_trn_hold),
       .trn_link_up       (trn_link_up),
-      .cfg_retrain       (1'b0),
+      .cfg_retrain       (retrain_go),
       .rtx_pwr_retrain   (1'b0),
       .pwr_rtx_tx_on     (pwr_rtx_tx_on),
       .rtx_pwr_tx_busy   (rtx_pwr_tx_busy),
@@ -232,6 +234,8 @@ module tb_cd_pwr_die #(
   int   resumes;
   int   reinits;
   int   sleeps;
+  int   retrains;
+  logic retrain_owed;
 
   int   active_age;
 
@@ -244,13 +248,15 @@ module tb_cd_pwr_die #(
 
   always @(posedge lclk_core or negedge lrst_n) begin
     if (!lrst_n) begin
-      trn_state   <= T_DOWN;
-      train_count <= 0;
-      active_age  <= 0;
-      wake_seen_q <= 1'b0;
+      trn_state    <= T_DOWN;
+      train_count  <= 0;
+      active_age   <= 0;
+      wake_seen_q  <= 1'b0;
+      retrain_owed <= 1'b0;
     end else begin
-      wake_seen_q <= pwr_trn_wake;
-      active_age  <= (trn_state == T_ACTIVE) ? active_age + 1 : 0;
+      wake_seen_q  <= pwr_trn_wake;
+      retrain_owed <= 1'b0;
+      active_age   <= (trn_state == T_ACTIVE) ? active_age + 1 : 0;
       case (trn_state)
         T_DOWN: begin
           train_count <= 0;
@@ -276,6 +282,15 @@ module tb_cd_pwr_die #(
           end else if (pwr_trn_sleep) begin
             trn_state <= T_SLEEP;
             sleeps    <= sleeps + 1;
+          end else if ((retrain_go || retrain_owed) && !pwr_trn_hold) begin
+            // Our own retrain, held as cd_trn holds it during a handshake
+            trn_state <= T_TRAIN;
+            retrains  <= retrains + 1;
+          end else if (retrain_go || retrain_owed) begin
+            retrain_owed <= 1'b1;
+          end else if (far_trn_state == T_TRAIN && !fresh) begin
+            // The partner's retrain reaches us as its TRAIN_REQ
+            trn_state <= T_TRAIN;
           end
         end
         default: begin
@@ -398,6 +413,7 @@ module tb_cd_pwr_die #(
     resumes = 0;
     reinits = 0;
     sleeps = 0;
+    retrains = 0;
     admitted = 0;
     done = 0;
     lost = 0;
