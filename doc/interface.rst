@@ -317,7 +317,7 @@ A transmitter enters STANDBY after ``CD_PWR_CFG.IDLE`` idle cycles with its repl
 
 SLEEP and OFF are entered only through the Q-Channel, and ``CD_PWR_CFG.QSTATE`` selects which. On a request (QREQn falling) the initiator closes its own request ports (AXI AR and AW, stream and raw flit inputs), waits until it has no outstanding AXI transaction, no staged data, an empty replay buffer, an empty receive buffer and idle output ports, and then sends PWR_REQ. The partner accepts only under the same conditions, which it waits for during a quarter of its own ``CD_PWR_TMR.QACCEPT`` before it denies, and its acceptance commits it: it closes its request ports and turns new work into a wake request until the initiator has entered the state or given up. After PWR_ACCEPT the initiator checks its own conditions again, enters the state and accepts the Q-Channel request. If the partner denies, or does not answer within ``CD_PWR_TMR.QACCEPT`` ``aclk`` cycles of the start of PWR_REQ on the sideband, or PWR_REQ has not started on the sideband within four times ``CD_PWR_TMR.QACCEPT`` cycles of being queued, or a replay is in progress, the initiator sends PWR_ABORT, reopens its ports and denies the request (QDENY). On exit (QREQn rising) the initiator sends WAKE, both dies relock their PLLs and retrain with the saved lane map (from OFF, a full training with reinitialised link layers). A WAKE received in SLEEP wakes the partner the same way. QACTIVE is raised for a remote wake and for local work while in SLEEP or OFF, and dropped after ``CD_PWR_TMR.QACTIVE_IDLE`` idle cycles to invite a request.
 
-No width change starts while a handshake is open. The initiator holds its transmit width from QREQn falling and the partner from the arrival of PWR_REQ, until the handshake has ended in the state, in a deny or in an abort. A width change that is already under way is finished, its width LM acknowledged, before the die sends PWR_REQ or answers one, because the link domain does not count as quiet until then. A partner that has accepted sends no new data flit. Both dies therefore enter the state with nothing unacknowledged, and they wake at their trained widths.
+No width change starts while a handshake is open. The initiator holds its transmit width from QREQn falling and the partner from the arrival of PWR_REQ, until the handshake has ended in the state, in a deny or in an abort. A width change that is already under way is finished, its width LM acknowledged, before the die sends PWR_REQ or answers one, because the link domain does not count as quiet until then. The partner learns of the request only when PWR_REQ has arrived, so the initiator also waits until its receive direction is back at its trained width before it sends PWR_REQ. A quiet partner returns there after its own ``CD_PWR_CFG.IDLE``, and no width LM then travels either way between the start of PWR_REQ and the answer. A partner that has accepted sends no new data flit. Both dies therefore enter the state with nothing unacknowledged, and they wake at their trained widths.
 
 A die is committed once it has sent PWR_ACCEPT (the partner) or received the partner's PWR_ACCEPT (the initiator). A retrain asked on a die that is not yet committed, by a RETRAIN write or by the retry logic, ends the handshake. An initiator whose PWR_REQ has gone out sends PWR_ABORT, a partner that has not answered sends PWR_DENY at once, the request is denied with QDENY, and both dies retrain. The other die's retrain reaches a die as TRAIN_REQ and takes its link out of ACTIVE, so an initiator waiting for the answer aborts and a partner that has not answered denies as soon as its link leaves ACTIVE. A retrain asked on a committed die waits. The handshake then completes, and the retrain that every exit from SLEEP or OFF makes serves the waiting one. If the handshake still ends in a deny, the waiting retrain starts at that point. Either way both dies reach the same state: after a deny both are ACTIVE within 20,000 ``lclk`` cycles of QDENY rising, and after an accept both report SLEEP (or OFF) within ``CD_PWR_TMR.QACCEPT`` ``aclk`` cycles of the retrain request. CD_ERR_STS.LINK_DOWN is not set in either case.
 

@@ -47,7 +47,7 @@ The handshake runs on ``aclk`` in ``cd_pwr_qch``. The die whose SoC lowers QREQn
 
 The link domain is quiet when every ``*_pwr_idle`` input is high, ``rtx_pwr_tx_busy`` is low, ``trn_link_up`` is high and no width change is under way, all for at least 16 ``lclk`` cycles in a row. The 16-cycle filter makes a short burst of activity last long enough to be seen through the two-flop synchronizer on the slower ``aclk``. A width change is under way while ``trn_pwr_narrow`` is high and cd_trn's transmit width (``trn_pwr_tx_width``) differs from ``pwr_trn_width``. For a request of x16 that covers the whole change, because cd_trn clears ``trn_pwr_narrow`` only once it is back at its trained width and idle. For a narrower request it covers the lane wake and the wait for cd_pck to take the LM, and the LM flit itself then keeps cd_rtx busy until it is acknowledged.
 
-From the moment ``cd_pwr_qch`` leaves its idle state (QREQn taken at the initiator, PWR_REQ received at the partner) until it is back there, it raises ``qch_busy``, which reaches ``lclk`` as ``pwr_trn_hold``. This holds the width policy at its current width and holds back every retrain this die asks for itself. A change that started just before the hold took effect is caught by the quiet check, since the eight settle cycles are longer than the synchronizer and the 16-cycle filter together. So no width change starts during a handshake, and one already under way is acknowledged before PWR_REQ or the answer goes out. Without this, a partner that had accepted could return to x16 after its idle time and leave the width LM flit unacknowledged while both dies went to sleep, to be replayed on the timer after the wake.
+From the moment ``cd_pwr_qch`` leaves its idle state (QREQn taken at the initiator, PWR_REQ received at the partner) until it is back there, it raises ``qch_busy``, which reaches ``lclk`` as ``pwr_trn_hold``. This holds the width policy at its current width and holds back every retrain this die asks for itself. A change that started just before the hold took effect is caught by the quiet check, since the eight settle cycles are longer than the synchronizer and the 16-cycle filter together. So no width change starts during a handshake, and one already under way is acknowledged before PWR_REQ or the answer goes out. The partner's own hold starts only when PWR_REQ arrives, some 300 cycles after its first bit, and a narrowed partner that reaches the end of its idle time in between would send a width LM with PWR_REQ already on the wire. The initiator therefore also waits for ``qch_rx_full``, which is high while the receive width (``trn_pwr_rx_width``) equals the width it had in the first cycle of ACTIVE, that is the partner's trained transmit width. A quiet partner gets there after its own idle time and then has no reason to change width again. Without this, a partner that had accepted could return to x16 after its idle time and leave the width LM flit unacknowledged while both dies went to sleep, to be replayed on the timer after the wake.
 
 The sideband sets the pace of the handshake. A frame and its quiet time take 384 ``aclk`` cycles, and the partner must send the ACK of PWR_REQ before its answer, so PWR_ACCEPT arrives about 900 cycles after PWR_REQ starts. A partner that is not quiet denies after a quarter of QACCEPT, so its PWR_DENY arrives about 1,550 cycles after PWR_REQ starts at the reset QACCEPT of 4,096. A frame that fails its CRC is sent again 1,536 cycles after it first started, which moves either answer out by that much (about 2,450 and 3,100 cycles). QACCEPT resets to 4,096 so that one retried frame still leaves about 1,000 cycles of margin. At the earlier 1,024 the margin was about 100 cycles, and one retry turned the request into a deny.
 
@@ -62,7 +62,7 @@ The initiator denies the request (QDENY high until QREQn rises, ports reopened) 
 ============================================================  ============
 Case                                                          Message sent
 ============================================================  ============
-not quiet within CD_PWR_TMR.QACCEPT ``aclk`` cycles            none
+not quiet, or receive width not trained, within QACCEPT        none
 no answer within CD_PWR_TMR.QACCEPT of PWR_REQ's first bit     PWR_ABORT
 PWR_DENY received                                              PWR_ABORT
 PWR_ACCEPT received but no longer quiet (a replay, say)        PWR_ABORT
@@ -104,6 +104,7 @@ Port                    Dir  Use
 ``cfg_retrain``         in   ``lclk`` pulse, RETRAIN written (the same signal cd_trn takes)
 ``rtx_pwr_retrain``     in   ``lclk``, retrain request of cd_rtx, ``rtx_trn_retrain``; rising edge counts
 ``trn_pwr_tx_width``    in   cd_trn's transmit width, ``trn_reg_tx_width``
+``trn_pwr_rx_width``    in   cd_trn's receive width, ``trn_reg_rx_width``
 ======================  ===  ===========================================================================
 
 Width policy

@@ -51,6 +51,7 @@ module cd_pwr #(
     input  wire [        8:0] pck_pwr_backlog,
     input  wire               trn_pwr_narrow,
     input  wire [        1:0] trn_pwr_tx_width,
+    input  wire [        1:0] trn_pwr_rx_width,
     output wire [        1:0] pwr_trn_width,
     input  wire               sbd_pwr_valid,
     input  wire [  MSG_W-1:0] sbd_pwr_msg,
@@ -111,6 +112,7 @@ module cd_pwr #(
   wire pwr_qch_deep;
   wire pwr_qch_busy;
   wire pwr_qch_retrain;
+  wire pwr_qch_rx_full;
   wire pwr_busy_l;
   wire pwr_stby_due;
   wire pwr_width_settled;
@@ -119,6 +121,9 @@ module cd_pwr #(
   reg pwr_cfg_retrain_q;
   reg pwr_rtx_retrain_q;
   reg pwr_retrain_l;
+  reg pwr_link_up_q;
+  reg [1:0] pwr_rx_trained;
+  wire pwr_rx_full_l;
 
   assign pwr_idle_inputs = {
     axs_pwr_idle, axm_pwr_idle, stm_pwr_idle, pck_pwr_idle, upk_pwr_idle, crd_pwr_idle, rtx_pwr_idle
@@ -175,6 +180,22 @@ module cd_pwr #(
   end
 
   assign pwr_trn_hold = pwr_busy_l;
+
+  // Receive width as trained, taken in the first cycle of ACTIVE, so that we
+  // can tell when the partner's transmitter is narrowed
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      pwr_link_up_q  <= 1'b0;
+      pwr_rx_trained <= 2'b00;
+    end else begin
+      pwr_link_up_q <= trn_link_up;
+      if (trn_link_up && !pwr_link_up_q) begin
+        pwr_rx_trained <= trn_pwr_rx_width;
+      end
+    end
+  end
+
+  assign pwr_rx_full_l = pwr_link_up_q & (trn_pwr_rx_width == pwr_rx_trained);
 
   // Transmit STANDBY
   cd_pwr_stby #(
@@ -276,6 +297,7 @@ module cd_pwr #(
       .qch_asleep      (pwr_slp_asleep_a),
       .qch_work        (pwr_work_a),
       .qch_retrain     (pwr_qch_retrain),
+      .qch_rx_full     (pwr_qch_rx_full),
       .lnk_in_reset    (lnk_in_reset),
       .cfg_qstate      (cfg_qstate),
       .cfg_qaccept_to  (cfg_qaccept_to),
@@ -323,6 +345,7 @@ module cd_pwr #(
   wire pwr_link_up_s;
   wire pwr_slp_asleep_s;
   wire pwr_retrain_s;
+  wire pwr_rx_full_s;
 
   cd_sync #(
       .WIDTH      (5),
@@ -335,13 +358,13 @@ module cd_pwr #(
   );
 
   cd_sync #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b0)
-  ) u_retrain_to_aclk (
+      .WIDTH      (2),
+      .RESET_VALUE(2'b00)
+  ) u_handshake_to_aclk (
       .clk  (aclk),
       .rst_n(arst_n),
-      .d    (pwr_retrain_l),
-      .q    (pwr_retrain_s)
+      .d    ({pwr_retrain_l, pwr_rx_full_l}),
+      .q    ({pwr_retrain_s, pwr_rx_full_s})
   );
 
   assign pwr_stby_active_a = pwr_stby_active_s & ~lnk_in_reset;
@@ -349,6 +372,7 @@ module cd_pwr #(
   assign pwr_link_up_a = pwr_link_up_s & ~lnk_in_reset;
   assign pwr_slp_asleep_a = pwr_slp_asleep_s & ~lnk_in_reset;
   assign pwr_qch_retrain = pwr_retrain_s & ~lnk_in_reset;
+  assign pwr_qch_rx_full = pwr_rx_full_s & ~lnk_in_reset;
 
   // Reported state on aclk
   assign pwr_reg_pstate = pwr_qch_deep ? (pwr_qch_off ? CD_PST_OFF : CD_PST_SLEEP) :

@@ -19,6 +19,7 @@ module cd_pwr_qch #(
     input  wire             qch_asleep,
     input  wire             qch_work,
     input  wire             qch_retrain,
+    input  wire             qch_rx_full,
     input  wire             lnk_in_reset,
     input  wire [      1:0] cfg_qstate,
     input  wire [     15:0] cfg_qaccept_to,
@@ -147,7 +148,11 @@ module cd_pwr_qch #(
   wire qch_wait_out = ~qch_req_on_wire & (qch_wait >= {cfg_qaccept_to, 2'b00});
   wire qch_answer_due = (qch_timer >= {2'b00, cfg_qaccept_to[15:2]});
   wire qch_settled = (qch_settle >= SETTLE_CYCLES);
-  wire qch_ready = qch_settled & qch_quiet;
+  // The partner learns of our request only when PWR_REQ has arrived, and a
+  // narrowed partner would return to x16 after its idle time, perhaps with
+  // PWR_REQ already on the wire. So the initiator also waits until its
+  // receive direction is back at its trained width.
+  wire qch_ready = qch_settled & qch_quiet & qch_rx_full;
   wire                 qch_asleep_group = (qch_state == ST_ENTER) | (qch_state == ST_OFF_DOWN) |
       (qch_state == ST_ASLEEP) | (qch_state == ST_POWER_UP) | (qch_state == ST_RELEASE) |
       (qch_state == ST_EXIT);

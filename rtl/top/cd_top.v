@@ -1101,6 +1101,7 @@ module cd_top (
       .pck_pwr_backlog   (pck_pwr_backlog),
       .trn_pwr_narrow    (trn_pwr_narrow),
       .trn_pwr_tx_width  (trn_reg_tx_width),
+      .trn_pwr_rx_width  (trn_reg_rx_width),
       .pwr_trn_width     (pwr_trn_width),
       .pwr_port_block    (pwr_port_block),
       .axs_pwr_idle      (axs_pwr_idle),

@@ -168,6 +168,7 @@ module tb_cd_pwr_die #(
       .pck_pwr_backlog   (9'd0),
       .trn_pwr_narrow    (1'b0),
       .trn_pwr_tx_width  (2'b00),
+      .trn_pwr_rx_width  (2'b00),
       .pwr_trn_width     (),
       .sbd_pwr_valid     (sbd_pwr_valid),
       .sbd_pwr_msg       (sbd_pwr_msg),

@@ -98,6 +98,7 @@ module tb_cd_pwr_wpol (
       .pck_pwr_backlog   (backlog),
       .trn_pwr_narrow    (narrow),
       .trn_pwr_tx_width  (applied),
+      .trn_pwr_rx_width  (2'b00),
       .pwr_trn_width     (pwr_trn_width),
       .sbd_pwr_valid     (1'b0),
       .sbd_pwr_msg       ({MSG_W{1'b0}}),
