@@ -292,7 +292,7 @@ module cd_pwr_qch #(
             tx_push        <= 1'b1;
             tx_op          <= CD_SB_PWR_ABORT;
             qch_abort_owed <= 1'b0;
-          end else if (qch_settled && qch_quiet && own_send_ok) begin
+          end else if (qch_ready && own_send_ok) begin
             tx_push         <= 1'b1;
             tx_op           <= CD_SB_PWR_REQ;
             qch_timer       <= 16'd0;
