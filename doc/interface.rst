@@ -319,7 +319,7 @@ SLEEP and OFF are entered only through the Q-Channel, and ``CD_PWR_CFG.QSTATE`` 
 
 No width change starts while a handshake is open. The initiator holds its transmit width from QREQn falling and the partner from the arrival of PWR_REQ, until the handshake has ended in the state, in a deny or in an abort. A width change that is already under way is finished, its width LM acknowledged, before the die sends PWR_REQ or answers one, because the link domain does not count as quiet until then. The partner learns of the request only when PWR_REQ has arrived, so the initiator also waits until its receive direction is back at its trained width before it sends PWR_REQ. A quiet partner returns there after its own ``CD_PWR_CFG.IDLE``, and no width LM then travels either way between the start of PWR_REQ and the answer. A partner that has accepted sends no new data flit. Both dies therefore enter the state with nothing unacknowledged, and they wake at their trained widths.
 
-A die is committed once it has sent PWR_ACCEPT (the partner) or received the partner's PWR_ACCEPT (the initiator). A retrain asked on a die that is not yet committed, by a RETRAIN write or by the retry logic, ends the handshake. An initiator whose PWR_REQ has gone out sends PWR_ABORT, a partner that has not answered sends PWR_DENY at once, the request is denied with QDENY, and both dies retrain. The other die's retrain reaches a die as TRAIN_REQ and takes its link out of ACTIVE, so an initiator waiting for the answer aborts and a partner that has not answered denies as soon as its link leaves ACTIVE. A retrain asked on a committed die waits. The handshake then completes, and the retrain that every exit from SLEEP or OFF makes serves the waiting one. If the handshake still ends in a deny, the waiting retrain starts at that point. Either way both dies reach the same state: after a deny both are ACTIVE within 20,000 ``lclk`` cycles of QDENY rising, and after an accept both report SLEEP (or OFF) within ``CD_PWR_TMR.QACCEPT`` ``aclk`` cycles of the retrain request. CD_ERR_STS.LINK_DOWN is not set in either case.
+A die is committed once it has sent PWR_ACCEPT (the partner, from the start of the frame on the sideband) or received the partner's PWR_ACCEPT (the initiator). A retrain asked on a die that is not yet committed, by a RETRAIN write or by the retry logic, ends the handshake. An initiator whose PWR_REQ has gone out sends PWR_ABORT, a partner that has not answered sends PWR_DENY at once, the request is denied with QDENY, and both dies retrain. The other die's retrain reaches a die as TRAIN_REQ and takes its link out of ACTIVE, so an initiator waiting for the answer aborts and a partner that has not answered denies as soon as its link leaves ACTIVE. A retrain asked on a committed die waits. The handshake then completes, and the retrain that every exit from SLEEP or OFF makes serves the waiting one. If the handshake still ends in a deny, the waiting retrain starts at that point. Either way both dies reach the same state: after a deny both are ACTIVE within 20,000 ``lclk`` cycles of QDENY rising, and after an accept both report SLEEP (or OFF) within ``CD_PWR_TMR.QACCEPT`` ``aclk`` cycles of the retrain request. CD_ERR_STS.LINK_DOWN is not set in either case.
 
 Width policy
 ~~~~~~~~~~~~

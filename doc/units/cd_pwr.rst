@@ -41,7 +41,7 @@ The handshake runs on ``aclk`` in ``cd_pwr_qch``. The die whose SoC lowers QREQn
 
 1. The initiator raises ``pwr_port_block``, waits eight ``aclk`` cycles for the closure to reach the ports and the quiet report to settle, and then waits until the link domain is quiet.
 2. It sends PWR_REQ with the target state from CD_PWR_CFG.QSTATE (3 gives OFF, any other value SLEEP).
-3. The partner closes its own ports, waits the same eight cycles and answers PWR_ACCEPT as soon as it is quiet. If it is not quiet within a quarter of its own CD_PWR_TMR.QACCEPT it answers PWR_DENY and reopens its ports. After PWR_ACCEPT it is committed: its ports stay closed and new work at them is remembered as a wake request.
+3. The partner closes its own ports, waits the same eight cycles and answers PWR_ACCEPT once it is quiet, but not before 376 cycles after PWR_REQ arrived. Its PWR_ACCEPT cannot start on the wire earlier anyway, because the ACK of PWR_REQ and the quiet time after it come first (384 cycles), and waiting makes the partner commit as its PWR_ACCEPT starts rather than a whole ACK frame before. If it is not quiet within a quarter of its own CD_PWR_TMR.QACCEPT it answers PWR_DENY and reopens its ports. After PWR_ACCEPT it is committed: its ports stay closed and new work at them is remembered as a wake request.
 4. The initiator checks again that it is quiet, sends PWR_ACCEPT back to the partner and enters the state. The partner enters the state when that PWR_ACCEPT arrives.
 5. The initiator pulls QACCEPTn low once its own link domain is asleep and the sideband has delivered its PWR_ACCEPT (``sbd_pwr_busy`` low). Without the second condition the SoC could raise QREQn at once, and the initiator's link would wake and retrain on its own while the partner, whose PWR_ACCEPT was still on the wire, went to sleep under new traffic.
 
@@ -170,11 +170,11 @@ work           traffic on both dies around random SLEEP and OFF requests
 wake_remote    work arriving at the partner while asleep wakes the link through QACTIVE
 wake_both      QREQn rising at the initiator within two ``aclk`` cycles of work at the partner
 random         all of the above at random, with a link-domain reset of one die
-qaccept_time   eight requests with QACCEPT at 700, each PWR_REQ held 300 to 1,500 cycles behind
-               other frames and 200 to 384 cycles behind an ACK and the quiet time. The answer
-               arrives about 600 cycles after the first bit (must be accepted) or after 1,000
-               cycles (QDENY must rise QACCEPT to QACCEPT + 3 cycles after the first bit). The
-               testbench predicts each outcome from the arrival time and requires both kinds
+qaccept_time   eight requests with QACCEPT at 1,100, each PWR_REQ held 300 to 1,500 cycles
+               behind other frames and 200 to 384 cycles behind an ACK and the quiet time. The
+               answer arrives about 970 cycles after the first bit (must be accepted) or after
+               1,400 cycles (QDENY must rise QACCEPT to QACCEPT + 3 cycles after the first bit).
+               The testbench predicts each outcome from the arrival time and requires both kinds
 retrain        24 requests with RETRAIN written on either die 0 to 1,000 cycles after QREQn
                falls. A write on a committed die must end in SLEEP on both dies within QACCEPT
                cycles of the write, with the retrain left to the wake. A write on a die in the

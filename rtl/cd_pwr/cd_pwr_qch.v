@@ -72,6 +72,12 @@ module cd_pwr_qch #(
   localparam [4:0] SETTLE_CYCLES = 5'd8;
   localparam [4:0] POWER_UP_CYCLES = 5'd16;
   localparam [4:0] SYNC_CYCLES = 5'd4;
+
+  // The partner's PWR_ACCEPT cannot start on the wire before the ACK of
+  // PWR_REQ and the quiet time after it, 384 cycles. We decide that much
+  // later, less the cycles to the wire, so that the partner commits as its
+  // PWR_ACCEPT starts rather than a whole ACK frame earlier.
+  localparam [15:0] ANSWER_HOLD = 16'd376;
   localparam [15:0] COUNT_MAX = 16'hFFFF;
 
   // Received messages
@@ -147,6 +153,7 @@ module cd_pwr_qch #(
   // reset) must still end in a deny, so its wait is bounded too
   wire qch_wait_out = ~qch_req_on_wire & (qch_wait >= {cfg_qaccept_to, 2'b00});
   wire qch_answer_due = (qch_timer >= {2'b00, cfg_qaccept_to[15:2]});
+  wire qch_accept_ok = qch_quiet & ~qch_retrain & (qch_timer >= ANSWER_HOLD);
   wire qch_settled = (qch_settle >= SETTLE_CYCLES);
   // The partner learns of our request only when PWR_REQ has arrived, and a
   // narrowed partner would return to x16 after its idle time, perhaps with
@@ -346,10 +353,10 @@ module cd_pwr_qch #(
           if (rx_abort) begin
             qch_block_q <= 1'b0;
             qch_state   <= ST_RUN;
-          end else if (qch_settled && own_send_ok &&
-                       (qch_quiet || qch_answer_due || qch_retrain || !qch_link_up)) begin
+          end else if (qch_settled && own_send_ok && (qch_accept_ok ||
+                       (!qch_quiet && qch_answer_due) || qch_retrain || !qch_link_up)) begin
             tx_push <= 1'b1;
-            if (qch_quiet && !qch_retrain) begin
+            if (qch_accept_ok) begin
               tx_op     <= CD_SB_PWR_ACCEPT;
               qch_state <= ST_COMMIT;
             end else begin

@@ -770,7 +770,7 @@ module tb_cd_pwr;
   // counted from the first bit of PWR_REQ on the wire, or well after it.
   task automatic test_qaccept_time();
     bit accepted;
-    int qaccept = 700;
+    int qaccept = 1100;
     int checked_accept = 0;
     int checked_deny = 0;
     for (int round = 0; round < 8; round++) begin
