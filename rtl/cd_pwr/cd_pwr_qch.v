@@ -18,6 +18,8 @@ module cd_pwr_qch #(
     input  wire             qch_link_up,
     input  wire             qch_asleep,
     input  wire             qch_work,
+    input  wire             qch_retrain,
+    input  wire             qch_rx_full,
     input  wire             lnk_in_reset,
     input  wire [      1:0] cfg_qstate,
     input  wire [     15:0] cfg_qaccept_to,
@@ -38,7 +40,8 @@ module cd_pwr_qch #(
     output wire             qch_hold,
     output wire             qch_pwr_en,
     output wire             qch_trn_wake,
-    output wire             qch_deep
+    output wire             qch_deep,
+    output wire             qch_busy
 );
 
   `include "cd_msg_defs.vh"
@@ -69,6 +72,12 @@ module cd_pwr_qch #(
   localparam [4:0] SETTLE_CYCLES = 5'd8;
   localparam [4:0] POWER_UP_CYCLES = 5'd16;
   localparam [4:0] SYNC_CYCLES = 5'd4;
+
+  // The partner's PWR_ACCEPT cannot start on the wire before the ACK of
+  // PWR_REQ and the quiet time after it, 384 cycles. We decide that much
+  // later, less the cycles to the wire, so that the partner commits as its
+  // PWR_ACCEPT starts rather than a whole ACK frame earlier.
+  localparam [15:0] ANSWER_HOLD = 16'd376;
   localparam [15:0] COUNT_MAX = 16'hFFFF;
 
   // Received messages
@@ -144,8 +153,13 @@ module cd_pwr_qch #(
   // reset) must still end in a deny, so its wait is bounded too
   wire qch_wait_out = ~qch_req_on_wire & (qch_wait >= {cfg_qaccept_to, 2'b00});
   wire qch_answer_due = (qch_timer >= {2'b00, cfg_qaccept_to[15:2]});
+  wire qch_accept_ok = qch_quiet & ~qch_retrain & (qch_timer >= ANSWER_HOLD);
   wire qch_settled = (qch_settle >= SETTLE_CYCLES);
-  wire qch_ready = qch_settled & qch_quiet;
+  // The partner learns of our request only when PWR_REQ has arrived, and a
+  // narrowed partner would return to x16 after its idle time, perhaps with
+  // PWR_REQ already on the wire. So the initiator also waits until its
+  // receive direction is back at its trained width.
+  wire qch_ready = qch_settled & qch_quiet & qch_rx_full;
   wire                 qch_asleep_group = (qch_state == ST_ENTER) | (qch_state == ST_OFF_DOWN) |
       (qch_state == ST_ASLEEP) | (qch_state == ST_POWER_UP) | (qch_state == ST_RELEASE) |
       (qch_state == ST_EXIT);
@@ -276,7 +290,8 @@ module cd_pwr_qch #(
           if (rx_req) begin
             tx_push <= 1'b1;
             tx_op   <= CD_SB_PWR_DENY;
-          end else if ((qch_timed_out && !qch_ready) || qch_wait_out) begin
+          end else if ((qch_timed_out && !qch_ready) || qch_wait_out ||
+                       (qch_settled && qch_retrain)) begin
             qch_block_q <= 1'b0;
             qch_deny_q  <= 1'b1;
             qch_state   <= ST_RUN;
@@ -284,7 +299,7 @@ module cd_pwr_qch #(
             tx_push        <= 1'b1;
             tx_op          <= CD_SB_PWR_ABORT;
             qch_abort_owed <= 1'b0;
-          end else if (qch_settled && qch_quiet && own_send_ok) begin
+          end else if (qch_ready && own_send_ok) begin
             tx_push         <= 1'b1;
             tx_op           <= CD_SB_PWR_REQ;
             qch_timer       <= 16'd0;
@@ -295,8 +310,11 @@ module cd_pwr_qch #(
         end
 
         // Initiator: PWR_REQ sent. Our PWR_ACCEPT tells the partner to go.
+        // Until the partner's PWR_ACCEPT arrives a retrain on either die
+        // ends the handshake, ours seen as qch_retrain and the partner's as
+        // our link leaving ACTIVE.
         ST_ASK: begin
-          if (rx_accept && qch_quiet) begin
+          if (rx_accept && qch_quiet && !qch_retrain) begin
             tx_push   <= 1'b1;
             tx_op     <= CD_SB_PWR_ACCEPT;
             qch_state <= ST_ENTER;
@@ -306,7 +324,8 @@ module cd_pwr_qch #(
             qch_block_q <= 1'b0;
             qch_deny_q  <= 1'b1;
             qch_state   <= ST_RUN;
-          end else if ((qch_timed_out || qch_wait_out) && !rx_take) begin
+          end else if ((qch_timed_out || qch_wait_out || qch_retrain || !qch_link_up) &&
+                       !rx_take) begin
             // Earlier PWR_REQ and PWR_ABORT frames stuck behind a partner
             // in reset can fill the queue, and a received message then waits
             // for room too. The deny must not wait, so the abort is owed and
@@ -329,13 +348,15 @@ module cd_pwr_qch #(
         // Partner: ports closed, accept once quiet. We deny after a quarter
         // of our own QACCEPT, which the ACK of PWR_REQ on the sideband mostly
         // hides, so the answer still reaches an initiator with the same setting.
+        // A retrain, ours or the initiator's, is denied at once.
         ST_CHECK: begin
           if (rx_abort) begin
             qch_block_q <= 1'b0;
             qch_state   <= ST_RUN;
-          end else if (qch_settled && own_send_ok && (qch_quiet || qch_answer_due)) begin
+          end else if (qch_settled && own_send_ok && (qch_accept_ok ||
+                       (!qch_quiet && qch_answer_due) || qch_retrain || !qch_link_up)) begin
             tx_push <= 1'b1;
-            if (qch_quiet) begin
+            if (qch_accept_ok) begin
               tx_op     <= CD_SB_PWR_ACCEPT;
               qch_state <= ST_COMMIT;
             end else begin
@@ -346,7 +367,8 @@ module cd_pwr_qch #(
           end
         end
 
-        // Partner: committed, ports stay closed until go or abort
+        // Partner: committed. Ports stay closed and our own retrains wait
+        // until go or abort.
         ST_COMMIT: begin
           if (rx_accept) begin
             qch_state <= ST_ENTER;
@@ -511,5 +533,6 @@ module cd_pwr_qch #(
   assign qch_pwr_en = qch_pwr_en_q;
   assign qch_trn_wake = qch_trn_wake_q;
   assign qch_deep = (qch_state == ST_ASLEEP) | (qch_state == ST_POWER_UP);
+  assign qch_busy = (qch_state != ST_RUN);
 
 endmodule
