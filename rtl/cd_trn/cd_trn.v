@@ -80,8 +80,10 @@ module cd_trn #(
   localparam integer PAY_W = MSG_W - OP_W;
   localparam integer QUEUE_DEPTH = 4;
   localparam integer QUEUE_CNT_W = 3;
+  localparam integer RESUME_W = 11;
   localparam [WAIT_W-1:0] ALIGN_SETTLE = 8'd64;
   localparam [WAIT_W-1:0] MARKER_HOLD = 8'd128;
+  localparam [RESUME_W-1:0] RESUME_LIMIT = {RESUME_W{1'b1}};
   localparam [IDX_W-1:0] NO_LANE = {IDX_W{1'b1}};
   localparam [IDX_W-1:0] LAST_LANE = LANES[IDX_W-1:0] - 1'b1;
   localparam [CNT_W-1:0] X16_LANES = 5'd16;
@@ -117,6 +119,8 @@ module cd_trn #(
   reg trn_retraining;
   reg trn_resume;
   reg trn_keep;
+  reg trn_resume_miss;
+  reg [RESUME_W-1:0] trn_resume_wait;
   reg [EPOCH_W-1:0] trn_epoch;
   reg trn_init_pulse;
   reg trn_retrain_pulse;
@@ -344,6 +348,46 @@ module cd_trn #(
     end
   end
 
+  // Saved receive map against the lanes that aligned on a wake. A logical
+  // lane whose receive lane is not aligned on its far lane is a miss.
+  reg [IDX_W-1:0] resume_lane;
+  reg resume_miss_next;
+  integer r;
+
+  always @(*) begin
+    resume_miss_next = 1'b0;
+    for (r = 0; r < DATA_LANES; r = r + 1) begin
+      resume_lane = map_rx_trim[r*IDX_W+:IDX_W];
+      if ((resume_lane != NO_LANE) && (!lan_trn_align_ok[resume_lane] ||
+          (lan_trn_align_id[resume_lane*IDX_W+:IDX_W] != map_far[r*IDX_W+:IDX_W]))) begin
+        resume_miss_next = 1'b1;
+      end
+    end
+  end
+
+  // A wake that cannot use the saved map falls back to a retrain with the
+  // lane test. We catch a lane that is dead before ALIGN ends by the check
+  // above, and one that dies later by a limit on MARKER and SYNC, because
+  // a missing lane stalls deskew here or SYNC at the partner.
+  wire trn_resume_settled = (trn_state == ST_ALIGN) & (lan_trn_align_ok != {LANES{1'b0}}) &
+      (trn_wait == ALIGN_SETTLE);
+  wire trn_resume_fail = trn_resume &
+      ((trn_resume_settled & trn_resume_miss) | (trn_resume_wait == RESUME_LIMIT));
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      trn_resume_miss <= 1'b0;
+      trn_resume_wait <= {RESUME_W{1'b0}};
+    end else begin
+      trn_resume_miss <= resume_miss_next;
+      if (trn_resume && ((trn_state == ST_MARKER) || (trn_state == ST_SYNC))) begin
+        trn_resume_wait <= trn_resume_wait + 1'b1;
+      end else begin
+        trn_resume_wait <= {RESUME_W{1'b0}};
+      end
+    end
+  end
+
   // Link state machine
   wire trn_training = (trn_state != ST_DOWN) & (trn_state != ST_ACTIVE) & (trn_state != ST_SLEEP);
   wire trn_timeout = trn_training & (trn_timer == {TIMEOUT_W{1'b1}});
@@ -465,14 +509,14 @@ module cd_trn #(
           trn_resume   <= 1'b0;
           trn_state    <= ST_PLL;
         end
-      end else if (trn_timeout) begin
-        // A step that does not finish restarts training as a link loss
-        trn_llr        <= 1'b1;
-        trn_retraining <= 1'b0;
-        trn_resume     <= 1'b0;
-        trn_epoch      <= trn_epoch + 1'b1;
-        prt_res_have   <= 1'b0;
-        trn_state      <= ST_PLL;
+      end else if (trn_timeout || trn_resume_fail) begin
+        // A step that does not finish restarts training. A retrain stays a
+        // retrain, because only a reset, LINK_DOWN or OFF may reset the link
+        // layers.
+        trn_resume   <= 1'b0;
+        trn_epoch    <= trn_epoch + 1'b1;
+        prt_res_have <= 1'b0;
+        trn_state    <= ST_PLL;
       end else begin
         case (trn_state)
           ST_DOWN: begin
@@ -563,10 +607,8 @@ module cd_trn #(
 
           ST_WIDTH: begin
             if (trn_map_fail) begin
-              trn_llr        <= 1'b1;
-              trn_retraining <= 1'b0;
-              trn_epoch      <= trn_epoch + 1'b1;
-              trn_state      <= ST_PLL;
+              trn_epoch <= trn_epoch + 1'b1;
+              trn_state <= ST_PLL;
             end else begin
               map_tx       <= map_tx_final;
               map_rx       <= map_rx_next;

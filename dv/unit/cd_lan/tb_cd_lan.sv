@@ -28,6 +28,7 @@ module tb_cd_lan;
   logic disable_a = 1'b0;
   logic tx_on_a = 1'b1;
   logic tx_on_b = 1'b1;
+  logic sleep = 1'b0;
   logic clk_en_a = 1'b1;
   logic clk_en_b = 1'b1;
   logic tag_force_a = 1'b0;
@@ -71,6 +72,7 @@ module tb_cd_lan;
       .lrst_n(rst_a_n),
       .tx_clk_en(clk_en_a),
       .tx_on(tx_on_a),
+      .sleep(sleep),
       .tag_force(tag_force_a),
       .tag_width(tag_a),
       .run_force(run_force_a),
@@ -118,6 +120,7 @@ module tb_cd_lan;
       .lrst_n(rst_b_n),
       .tx_clk_en(clk_en_b),
       .tx_on(tx_on_b),
+      .sleep(sleep),
       .tag_force(1'b0),
       .tag_width(2'd0),
       .run_force(1'b0),
@@ -495,6 +498,7 @@ module tb_cd_lan;
       end
       "retrain", "reset", "standby", "standby_eidle": dead_ab = $urandom_range(17);
       "width": dead_ba = $urandom_range(17);
+      "sleep_dead": ;
       default: begin
         $display("ERROR unknown test %s", test_name);
         $display("TEST FAILED");
@@ -618,6 +622,59 @@ module tb_cd_lan;
           code = widths[i];
           traffic(1500);
         end
+      end
+      // A mapped lane of A dies in SLEEP (even seeds) or as die B starts
+      // MARKER on the wake (odd seeds). The wake must repair it without a
+      // link init.
+      "sleep_dead": begin
+        int lane;
+        longint start;
+        go_a = 1'b0;
+        go_b = 1'b0;
+        while (val_a || val_b) @(posedge lclk);
+        wait_cycles(200);
+        tx_on_a <= 1'b0;
+        tx_on_b <= 1'b0;
+        lanes_off_ab <= 1'b1;
+        sleep <= 1'b1;
+        @(posedge lclk);
+        clk_en_a <= 1'b0;
+        clk_en_b <= 1'b0;
+        wait_cycles(500);
+        if (lstate_a != 3'd5 || lstate_b != 3'd5) begin
+          errors++;
+          $display("ERROR link states %0d %0d in SLEEP", lstate_a, lstate_b);
+        end
+
+        lane = exp_map_ab[$urandom_range(15)];
+        if (seed % 2 == 0) dead_ab = lane;
+        clk_en_a <= 1'b1;
+        clk_en_b <= 1'b1;
+        tx_on_a <= 1'b1;
+        tx_on_b <= 1'b1;
+        lanes_off_ab <= 1'b0;
+        sleep <= 1'b0;
+        start = cycle;
+        if (seed % 2 == 1) begin
+          while (rxmode_b != 3'd3 && cycle - start < TRAIN_LIMIT) @(posedge lclk);
+          dead_ab = lane;
+        end
+        $display("lane %0d of A dead %s", lane, (seed % 2 == 0) ? "in SLEEP" : "from MARKER on");
+
+        // The new map holds from the lane test of the retrain on
+        while (mode_a != 3'd2 && cycle - start < TRAIN_LIMIT) @(posedge lclk);
+        if (mode_a != 3'd2) begin
+          errors++;
+          $display("ERROR no lane test within %0d cycles of the wake", TRAIN_LIMIT);
+        end
+        plan_map(dead_ab, spare_a & spare_b, limit, exp_map_ab, exp_lanes_ab, exp_code_ab);
+        wait_trained("wake");
+        $display("wake: ACTIVE %0d cycles after SLEEP ended", cycle - start);
+        if (init_cnt_a != 1 || init_cnt_b != 1) begin
+          errors++;
+          $display("ERROR wake pulsed link init (%0d %0d)", init_cnt_a, init_cnt_b);
+        end
+        traffic(3000);
       end
       default: ;
     endcase

@@ -7,6 +7,7 @@ module tb_cd_lan_die #(
     input  logic         lrst_n,
     input  logic         tx_clk_en,
     input  logic         tx_on,
+    input  logic         sleep,
     input  logic         tag_force,
     input  logic [  1:0] tag_width,
     input  logic         run_force,
@@ -70,12 +71,12 @@ module tb_cd_lan_die #(
       .clk_out(tclk)
   );
 
-  // PLL lock after a fixed time with every lane requested
+  // PLL lock after a fixed time with every lane requested, lost in SLEEP
   always_ff @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       pll_count <= 0;
       lanes_up  <= 1'b0;
-    end else if (lane_en != '1) begin
+    end else if (lane_en != '1 || sleep) begin
       pll_count <= 0;
       lanes_up  <= 1'b0;
     end else if (pll_count < PLL_CYCLES) begin
@@ -139,7 +140,7 @@ module tb_cd_lan_die #(
       .sbd_trn_ready     (sbd_trn_ready),
       .trn_pwr_lane_en   (lane_en),
       .pwr_trn_lanes_up  (lanes_up),
-      .pwr_trn_sleep     (1'b0),
+      .pwr_trn_sleep     (sleep),
       .pwr_trn_wake      (1'b0),
       .trn_link_up       (trn_link_up),
       .trn_link_init     (trn_link_init),
