@@ -348,27 +348,10 @@ module cd_trn #(
     end
   end
 
-  // Saved receive map against the lanes that aligned on a wake. A logical
-  // lane whose receive lane is not aligned on its far lane is a miss.
-  reg [IDX_W-1:0] resume_lane;
-  reg resume_miss_next;
-  integer r;
-
-  always @(*) begin
-    resume_miss_next = 1'b0;
-    for (r = 0; r < DATA_LANES; r = r + 1) begin
-      resume_lane = map_rx_trim[r*IDX_W+:IDX_W];
-      if ((resume_lane != NO_LANE) && (!lan_trn_align_ok[resume_lane] ||
-          (lan_trn_align_id[resume_lane*IDX_W+:IDX_W] != map_far[r*IDX_W+:IDX_W]))) begin
-        resume_miss_next = 1'b1;
-      end
-    end
-  end
-
-  // A wake that cannot use the saved map falls back to a retrain with the
-  // lane test. We catch a lane that is dead before ALIGN ends by the check
-  // above, and one that dies later by a limit on MARKER and SYNC, because
-  // a missing lane stalls deskew here or SYNC at the partner.
+  // A wake that cannot use the saved maps falls back to a retrain with the
+  // lane test. A lane that is dead before ALIGN ends has not locked again,
+  // and one that dies later stalls deskew here or SYNC at the partner, which
+  // the limit on MARKER and SYNC catches.
   wire trn_resume_settled = (trn_state == ST_ALIGN) & (lan_trn_align_ok != {LANES{1'b0}}) &
       (trn_wait == ALIGN_SETTLE);
   wire trn_resume_fail = trn_resume &
@@ -379,7 +362,7 @@ module cd_trn #(
       trn_resume_miss <= 1'b0;
       trn_resume_wait <= {RESUME_W{1'b0}};
     end else begin
-      trn_resume_miss <= resume_miss_next;
+      trn_resume_miss <= ((own_good & ~lan_trn_align_ok) != {LANES{1'b0}});
       if (trn_resume && ((trn_state == ST_MARKER) || (trn_state == ST_SYNC))) begin
         trn_resume_wait <= trn_resume_wait + 1'b1;
       end else begin
