@@ -129,4 +129,8 @@ Case               What it adds
                    must leave sync on ``phy_rx_eidle`` rather than descramble the noise
 ``width``          A to B steps through x8, x4, x16, x4, x8, x16 and x8 the way cd_rtx and cd_trn change
                    width, and B must receive at each new width once its LM has been taken
+``sleep_dead``     both dies sleep with their lanes off and the PLLs unlocked, and a mapped lane from A to B
+                   dies in SLEEP (even seeds) or as B starts MARKER on the wake (odd seeds). The wake must
+                   fall back to a lane test, map the lane out and reach ACTIVE within 20,000 cycles without
+                   a link initialisation
 =================  =========================================================================================

@@ -12,14 +12,15 @@ State      Lane mode      LSTATE        Leaves when
 DOWN       QUIET          DOWN          TRAIN is written, or a TRAIN_REQ arrives with AUTO_TRAIN set
 PLL        QUIET          WAIT_PLL      ``pwr_trn_lanes_up``; TRAIN_REQ is then queued
 REQ        QUIET          TRAIN         the partner's TRAIN_REQ has arrived
-ALIGN      ALIGN          TRAIN         64 cycles after the first receive lane locks
+ALIGN      ALIGN          TRAIN         64 cycles after the first receive lane locks (to MARKER on a wake)
 LTEST      LTEST          TRAIN         ``lan_trn_ltest_done``; LANE_RESULT is then queued
 RESULT     LTEST          TRAIN         the partner's LANE_RESULT has arrived
 MAP        LTEST          TRAIN         18 cycles, one lane per cycle
 WIDTH      LTEST          TRAIN         one cycle; fewer than four usable lanes either way restarts training
 MARKER     MARKER         TRAIN         128 cycles after ``lan_trn_deskew_ok``
 SYNC       DATA           TRAIN         ``lan_trn_sync_ok``
-ACTIVE     DATA           ACTIVE        retrain, link loss or a newer TRAIN_REQ
+ACTIVE     DATA           ACTIVE        retrain, link loss, a newer TRAIN_REQ or ``pwr_trn_sleep``
+SLEEP      QUIET          SLEEP         ``pwr_trn_sleep`` falls; the wake goes to PLL with the saved maps
 =========  =============  ============  ========================================================================
 
 LSTATE reads RETRAIN instead of WAIT_PLL or TRAIN during a retrain. ``trn_pwr_lane_en`` asks for all 18 lanes in every state but DOWN, and ``trn_link_up`` is high in ACTIVE only.
@@ -60,12 +61,24 @@ TRAIN_ALIGN and TRAIN_DONE are not used. Received LINK_DOWN and RESET both count
 Epochs
 ~~~~~~
 
-Every training has an 8-bit epoch. A die that starts training by itself (TRAIN, RETRAIN, a time-out or a failed width) uses its last epoch plus one, and a die that answers a request adopts the epoch of the request. In REQ any TRAIN_REQ is taken, and the higher of the two epochs (modulo 256) becomes the epoch of the training. After REQ a TRAIN_REQ restarts training only if its epoch is newer than ours, and otherwise it is an answer to a request we have already matched and is ignored. Without this rule two dies that restart at slightly different times could keep restarting each other, because every restart sends a new request.
+Every training has an 8-bit epoch. A die that starts training by itself (TRAIN, RETRAIN, a time-out, a failed width or a failed wake) uses its last epoch plus one, and a die that answers a request adopts the epoch of the request. In REQ any TRAIN_REQ is taken, and the higher of the two epochs (modulo 256) becomes the epoch of the training. After REQ a TRAIN_REQ restarts training only if its epoch is newer than ours, and otherwise it is an answer to a request we have already matched and is ignored. Without this rule two dies that restart at slightly different times could keep restarting each other, because every restart sends a new request.
+
+Waking from SLEEP
+-----------------
+
+A wake keeps the lane maps of the last training and skips both sideband exchanges. From PLL the die goes straight to ALIGN, then to MARKER and SYNC, and LSTATE reads RETRAIN throughout. This only works while every lane of the saved maps is alive, and a transmit lane can die during the SLEEP handshake, in SLEEP or in the middle of the wake. The receiver behind a dead lane never deskews, and its partner waits in SYNC for a SYNC that does not come.
+
+We catch this in two places, and both start a retrain with the lane test:
+
+* When ALIGN has settled, every receive lane that passed the last lane test (``trn_reg_good``) must have locked again. A dead lane fails here. So does a good lane beyond the width, and the retrain then only drops it from the good lanes. Checking the good lanes costs one gate per lane, where a check through the saved receive map needed about 3,300 cells of lane selects.
+* MARKER and SYNC together may take at most 2,047 cycles (``RESUME_W`` of 11 bits). A lane that dies after ALIGN stalls one of them on one die or the other. A normal wake needs under 200 cycles for both.
+
+The fallback keeps the retrain flag and the clear link-layer-reset flag that the wake had, moves to the next epoch and goes to PLL, which now sends TRAIN_REQ. The partner is in ALIGN, MARKER or SYNC of its own wake, takes the newer request and follows. When both dies fall back on their own, both send the same epoch and each takes the other's request in REQ. The retrain then maps the dead lane out as any retrain does. For example, when transmit lane 0 of die A dies in SLEEP, die B falls back at the end of ALIGN, both dies run the lane test, and A to B comes back at x16 on lanes 1 to 16 with sequence numbers, replay buffers and credits kept. In the cd_lan bench, with its slow sideband, the whole wake then takes about 8,500 cycles.
 
 Link-layer reset and link loss
 ------------------------------
 
-The link-layer-reset flag is set by reset, by link loss (LINK_DOWN or RESET from the sideband, DISABLE, or a fatal protocol error that cd_upk reports on ``upk_trn_fatal_err``) and by a failed training (time-out or too few lanes), and it is cleared when a training reaches ACTIVE. When either TRAIN_REQ of a training carries the flag, ``trn_link_init`` pulses for one cycle on entry to ALIGN, several thousand cycles before the link comes up. A retrain (``rtx_trn_retrain``, RETRAIN, TRAIN, or a newer TRAIN_REQ while ACTIVE) starts at PLL with the flag as it stands, which is clear after a good training, drops ``trn_link_up`` and pulses ``trn_reg_retrain``, so both dies count every retrain whichever of them asked for it. Link loss goes to DOWN, and the next training starts on TRAIN or on the partner's TRAIN_REQ.
+The link-layer-reset flag is set only by reset (which includes the exit from OFF) and by link loss (LINK_DOWN or RESET from the sideband, DISABLE, or a fatal protocol error that cd_upk reports on ``upk_trn_fatal_err``), and it is cleared when a training reaches ACTIVE. When either TRAIN_REQ of a training carries the flag, ``trn_link_init`` pulses for one cycle on entry to ALIGN, several thousand cycles before the link comes up. A retrain (``rtx_trn_retrain``, RETRAIN, TRAIN, or a newer TRAIN_REQ while ACTIVE) starts at PLL with the flag as it stands, which is clear after a good training, drops ``trn_link_up`` and pulses ``trn_reg_retrain``, so both dies count every retrain whichever of them asked for it. Link loss goes to DOWN, and the next training starts on TRAIN or on the partner's TRAIN_REQ.
 
 TRAIN is taken as a retrain in ACTIVE because of a race with the partner's reset. When the partner's link domain is reset, its LINK_DOWN frame can still be on the sideband when software writes TRAIN on our side. Were TRAIN ignored in ACTIVE, the frame would then take us to DOWN and neither die would train. As a retrain, TRAIN takes us to PLL and REQ first, and a LINK_DOWN or RESET that arrives while we wait for the partner's request only makes us send the request again.
 
@@ -77,9 +90,9 @@ We keep a written TRAIN (``trn_keep``) until the partner's TRAIN_REQ answers it 
 * a retrain was already under way when TRAIN was written (a die whose partner stopped sending often retrains first), and the LINK_DOWN arrives in any training state, and we go to PLL;
 * the partner's TRAIN_REQ arrives in DOWN in the same cycle as TRAIN with AUTO_TRAIN clear, and we train.
 
-Our first TRAIN_REQ carries the retrain flag when TRAIN was written in ACTIVE, and a partner in DOWN ignores it as stale. A partner that has already left DOWN takes it, and the request we send after the LINK_DOWN is then no newer than the epoch it adopted and is ignored. A TRAIN written in the cycle in which the partner's request completes REQ counts as answered. These cases were worked through by hand. No unit testbench contains cd_trn, and the top-level test of the race is written separately.
+Our first TRAIN_REQ carries the retrain flag when TRAIN was written in ACTIVE, and a partner in DOWN ignores it as stale. A partner that has already left DOWN takes it, and the request we send after the LINK_DOWN is then no newer than the epoch it adopted and is ignored. A TRAIN written in the cycle in which the partner's request completes REQ counts as answered. These cases were worked through by hand. The cd_lan bench has no case for the race, and the top-level test ``train_linkdown_race`` covers it.
 
-Every step from PLL to SYNC must finish within 32,767 cycles (``TIMEOUT_W`` of 15 bits). A time-out restarts training as a link loss.
+A training from PLL to SYNC must finish within 32,767 cycles (``TIMEOUT_W`` of 15 bits). A time-out, like a map with fewer than four lanes in WIDTH, restarts training at PLL with a new epoch and the link-layer-reset flag as it was. A retrain that times out is therefore retried as a retrain, and the link layers keep their state.
 
 ``cfg_train``, ``cfg_retrain``, ``cfg_disable`` and ``rtx_trn_retrain`` act on their rising edge, so either a pulse or a level works. ``upk_trn_fatal_err`` is a one-cycle pulse and is handled as DISABLE, so LINK_DOWN goes to the partner and the die returns to DOWN.
 

@@ -659,7 +659,8 @@ module tb_cd_lan;
           while (rxmode_b != 3'd3 && cycle - start < TRAIN_LIMIT) @(posedge lclk);
           dead_ab = lane;
         end
-        $display("lane %0d of A dead %s", lane, (seed % 2 == 0) ? "in SLEEP" : "from MARKER on");
+        if (seed % 2 == 0) $display("lane %0d of A dead in SLEEP", lane);
+        else $display("lane %0d of A dead from MARKER on", lane);
 
         // The new map holds from the lane test of the retrain on
         while (mode_a != 3'd2 && cycle - start < TRAIN_LIMIT) @(posedge lclk);
