@@ -142,6 +142,7 @@ module tb_cd_lan_die #(
       .pwr_trn_lanes_up  (lanes_up),
       .pwr_trn_sleep     (sleep),
       .pwr_trn_wake      (1'b0),
+      .pwr_trn_hold      (1'b0),
       .trn_link_up       (trn_link_up),
       .trn_link_init     (trn_link_init),
       .rtx_trn_retrain   (1'b0),
