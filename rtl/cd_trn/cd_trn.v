@@ -81,8 +81,10 @@ module cd_trn #(
   localparam integer PAY_W = MSG_W - OP_W;
   localparam integer QUEUE_DEPTH = 4;
   localparam integer QUEUE_CNT_W = 3;
+  localparam integer RESUME_W = 11;
   localparam [WAIT_W-1:0] ALIGN_SETTLE = 8'd64;
   localparam [WAIT_W-1:0] MARKER_HOLD = 8'd128;
+  localparam [RESUME_W-1:0] RESUME_LIMIT = {RESUME_W{1'b1}};
   localparam [IDX_W-1:0] NO_LANE = {IDX_W{1'b1}};
   localparam [IDX_W-1:0] LAST_LANE = LANES[IDX_W-1:0] - 1'b1;
   localparam [CNT_W-1:0] X16_LANES = 5'd16;
@@ -118,6 +120,8 @@ module cd_trn #(
   reg trn_retraining;
   reg trn_resume;
   reg trn_keep;
+  reg trn_resume_miss;
+  reg [RESUME_W-1:0] trn_resume_wait;
   reg [EPOCH_W-1:0] trn_epoch;
   reg trn_init_pulse;
   reg trn_retrain_pulse;
@@ -360,6 +364,29 @@ module cd_trn #(
     end
   end
 
+  // A wake that cannot use the saved maps falls back to a retrain with the
+  // lane test. A lane that is dead before ALIGN ends has not locked again,
+  // and one that dies later stalls deskew here or SYNC at the partner, which
+  // the limit on MARKER and SYNC catches.
+  wire trn_resume_settled = (trn_state == ST_ALIGN) & (lan_trn_align_ok != {LANES{1'b0}}) &
+      (trn_wait == ALIGN_SETTLE);
+  wire trn_resume_fail = trn_resume &
+      ((trn_resume_settled & trn_resume_miss) | (trn_resume_wait == RESUME_LIMIT));
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      trn_resume_miss <= 1'b0;
+      trn_resume_wait <= {RESUME_W{1'b0}};
+    end else begin
+      trn_resume_miss <= ((own_good & ~lan_trn_align_ok) != {LANES{1'b0}});
+      if (trn_resume && ((trn_state == ST_MARKER) || (trn_state == ST_SYNC))) begin
+        trn_resume_wait <= trn_resume_wait + 1'b1;
+      end else begin
+        trn_resume_wait <= {RESUME_W{1'b0}};
+      end
+    end
+  end
+
   // Link state machine
   wire trn_training = (trn_state != ST_DOWN) & (trn_state != ST_ACTIVE) & (trn_state != ST_SLEEP);
   wire trn_timeout = trn_training & (trn_timer == {TIMEOUT_W{1'b1}});
@@ -481,14 +508,14 @@ module cd_trn #(
           trn_resume   <= 1'b0;
           trn_state    <= ST_PLL;
         end
-      end else if (trn_timeout) begin
-        // A step that does not finish restarts training as a link loss
-        trn_llr        <= 1'b1;
-        trn_retraining <= 1'b0;
-        trn_resume     <= 1'b0;
-        trn_epoch      <= trn_epoch + 1'b1;
-        prt_res_have   <= 1'b0;
-        trn_state      <= ST_PLL;
+      end else if (trn_timeout || trn_resume_fail) begin
+        // A step that does not finish restarts training. A retrain stays a
+        // retrain, because only a reset, LINK_DOWN or OFF may reset the link
+        // layers.
+        trn_resume   <= 1'b0;
+        trn_epoch    <= trn_epoch + 1'b1;
+        prt_res_have <= 1'b0;
+        trn_state    <= ST_PLL;
       end else begin
         case (trn_state)
           ST_DOWN: begin
@@ -579,10 +606,8 @@ module cd_trn #(
 
           ST_WIDTH: begin
             if (trn_map_fail) begin
-              trn_llr        <= 1'b1;
-              trn_retraining <= 1'b0;
-              trn_epoch      <= trn_epoch + 1'b1;
-              trn_state      <= ST_PLL;
+              trn_epoch <= trn_epoch + 1'b1;
+              trn_state <= ST_PLL;
             end else begin
               map_tx       <= map_tx_final;
               map_rx       <= map_rx_next;
