@@ -214,16 +214,16 @@ Targets come from the requirements. A test that measures a target prints a ``RES
      - all checked, at least half of the read-back bursts compared (the others touched lines that two writes met in flight)
      - pass
    * - event_sleep_lane
-     - STANDBY off, so the lanes carry idle beats at P0 when the request comes. A transmit lane of A dies while a SLEEP request from A or B is being answered, while both dies sleep, or while they wake, three times in an order set by the seed. A lane that dies during the handshake carries logical lane 0, so the far receiver frames its garbage at once. Mixed traffic runs before and after each round, and the retry counters are compared with the lane monitors at the end
-     - ACTIVE after each wake with sequence numbers kept, the first two failures repaired onto the spares at x16 and the third at x8 from A to B, dead lanes out of B's CD_LANE_STS, CD_TX_FLITS and CD_RX_FLITS exact, LINK_DOWN never set, nothing lost. CRC and NAK counts are only printed, because the monitor cannot tell whether the far receiver found SYNC on a dead lane
+     - STANDBY off, so the lanes carry idle beats at P0 when the request comes. A transmit lane of A dies while a SLEEP request from A or B is being answered, while both dies sleep, or while they wake, three times in an order set by the seed. A lane that dies during the handshake carries logical lane 0, so the far receiver frames its garbage at once. Mixed traffic runs before and after each round, and the retry counters are compared with the lane monitors at the end. With ``+QUEUED`` (seeds 4 and 5) both dies are given AXI writes and reads and stream packets while they sleep, so the work waits at the closed ports and the partner's own work may start the wake
+     - both dies ACTIVE within 20,000 cycles of the start of each wake, the first data flit after it either the next sequence number or a replay, no TRAIN_REQ with the link-layer-reset flag after bring-up, no error response at ``s_axi`` and no SLVERR in CD_ERR_STS, the first two failures repaired onto the spares at x16 and the third at x8 from A to B, dead lanes out of B's CD_LANE_STS, CD_TX_FLITS and CD_RX_FLITS exact, LINK_DOWN never set, nothing lost. CRC and NAK counts are only printed, because the monitor cannot tell whether the far receiver found SYNC on a dead lane
      - known-fail at seeds 1 to 3: after the wake both dies reinitialise their link layers (see README). The fault costs about 50,000 cycles per round, so the rows' ``+WATCHDOG`` of 70,000 cycles ends each run after its first round. A passing run needs about 80,000 cycles, so the limit must be raised to 200,000 once the fault is fixed
    * - event_qchan_retrain
-     - SLEEP requests with RETRAIN written on the initiator or the partner 0 to 670 ``aclk`` cycles after QREQn falls, as long as the request is still unanswered. Six rounds cover every pair of initiator and writer at six offsets, and each seed runs three of them (seed 1 the first three). STANDBY is on for odd seeds and off for even ones
-     - every request answered, both dies in SLEEP with quiet lanes after an accept and ACTIVE after a deny, ACTIVE after the exit, counters exact, LINK_DOWN never set, nothing lost. A partner whose RETRAIN was written after PWR_REQ began may have accepted already, and the specification does not say what the retrain does to that, so a partner that then stays out of SLEEP is only noted
+     - Six SLEEP requests, with RETRAIN written first on the initiator and then on the partner at three points: as QREQn falls (two slow far reads of the initiator hold PWR_REQ back), after PWR_REQ has gone out on the sideband and before PWR_ACCEPT, and after PWR_ACCEPT has begun. The initiator alternates between A and B, and ``+WRITER=initiator`` or ``+WRITER=partner`` runs one half. STANDBY is on for odd seeds and off for even ones. The point is judged afterwards from the frame times in the sideband log. A die is committed once it has sent PWR_ACCEPT (partner) or received it (initiator), and a write within 640 ns of that moment may go either way, as may a write on the partner before PWR_REQ
+     - a deny when the writer was not yet committed and an accept when it was, both dies in SLEEP within ``CD_PWR_TMR.QACCEPT`` ``aclk`` cycles of the write after an accept (with quiet lanes) and ACTIVE within 20,000 cycles of QDENY after a deny, ACTIVE within 20,000 cycles of the exit, every point reached by both writers, counters exact, LINK_DOWN never set, nothing lost
      - pass at seeds 1 and 2 (71 and 75 s with five runs on four cores). An earlier form with all six offsets at both seeds passed every check except that case, in which B entered SLEEP and A stayed in training (CD_LINK_STS 0x808) until B's exit
    * - event_sleep_width
-     - STANDBY off, IDLE 2,048 and WINDOW 256. Light traffic narrows both directions, then SLEEP is requested 0 to 1,900 cycles after the traffic stops, so the idle return to x16 falls before or during the handshake. Seed 1 narrows to x8 and asks from A after 0 cycles, then from B after 600. Seed 2 narrows to x4 and asks from A after 1,300, then from B after 1,900
-     - a SLEEP accepted while a direction is narrow, x16 in CD_LINK_STS and on the lanes after the wake and an idle time (with the thresholds raised first, see README), no failed window and no retrain request on the undamaged link, counters exact, nothing lost
+     - STANDBY off, IDLE 2,048 and WINDOW 256. Light traffic narrows both directions, then SLEEP is requested 0 to 1,900 cycles after the traffic stops, so the idle return to x16 falls before or during the handshake. Seed 1 narrows to x8 and asks from A after 0 cycles, then from B after 600. Seed 2 narrows to x4 and asks from A after 1,300, then from B after 1,900. After each wake IDLE, WINDOW and the thresholds go back to their reset values and the link is left idle for four windows
+     - a SLEEP accepted while a direction is narrow, no width LM either way from the first PWR_REQ to the answer, no data flit from the partner between its PWR_ACCEPT and the next WAKE or PWR_ABORT, no width LM on the idle link after the first 200 cycles and x16 in CD_LINK_STS and on the lanes, CD_TIMEOUTS zero on both dies, no failed window and no retrain request on the undamaged link, counters exact, nothing lost
      - known-fail at seeds 1 and 2: the partner sends a width LM after its PWR_ACCEPT (see README)
 
 Cover points
@@ -668,6 +668,8 @@ Plusarg            Meaning
 ``+ROUNDS``        rounds in wake_causes (8) and the Q-Channel tests (4)
 ``+WATCHDOG``      cycle budget
 ``+WIDTH``         width limit of rd_throughput (16, 8 or 4)
+``+QUEUED``        event_sleep_lane: queue AXI and stream work at both dies in SLEEP
+``+WRITER``        event_qchan_retrain: ``initiator`` or ``partner`` only (both)
 ``+SLOW_PCT``      reclaim_streaming: percent of cycles B's sink is ready in the first phase (25)
 ``+SLOW_CYCLES``   reclaim_streaming: length of that phase (3,000)
 ``+WREADY``        reclaim_streaming: percent of cycles B's memory takes a W beat (50)

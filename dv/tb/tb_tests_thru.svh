@@ -80,9 +80,6 @@ function automatic void check_starved_answers(string test, bit from_b, longint u
            direction, flags, worst, worst_at, STARVED_ANSWER_X16, late);
 endfunction
 
-// Control flits from B to A among the first `logged` flits of its log, by the first cause that
-// fits. Flits from A count for B once they have arrived whole, and the state B reports is
-// compared with its previous flit header.
 function automatic string cause_name(int cause);
   case (cause)
     0: return "nak";
@@ -97,6 +94,9 @@ function automatic string cause_name(int cause);
   endcase
 endfunction
 
+// Control flits from B to A among the first `logged` flits of its log, by the first cause that
+// fits. Flits from A count for B once they have arrived whole, and the state B reports is
+// compared with its previous flit header.
 function automatic void control_causes(input int logged, input int coalesce,
                                        output int counts[CAUSES]);
   flit_entry_t sent[$] = lane_ba.mon.flit_log;
