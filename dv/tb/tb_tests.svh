@@ -774,6 +774,7 @@ task automatic test_rd_throughput();
   int rt_reads;
   real outstanding;
   logic [31:0] retry_cfg;
+  int first_logged;
   int logged;
   int unsigned control_first;
   int causes[CAUSES];
@@ -789,6 +790,7 @@ task automatic test_rd_throughput();
   bring_up((width == 8 ? WIDTH_X8 : width == 4 ? WIDTH_X4 : WIDTH_X16) | SPARE_EN |
                (wpol ? WPOL_EN : 32'h0), ok);
   if (!ok) return;
+  flit_logs_on();
 
   // Far memory latency for an idle round trip of 130 cycles at s_axi
   latency = 1;
@@ -806,8 +808,8 @@ task automatic test_rd_throughput();
 
   checked_before = axi_ab.reads_data_checked;
   die_b.apb.apb_read(CD_RTX_CFG, retry_cfg);
-  flit_logs_on();
   read_lanes_mark(0);
+  first_logged = lane_ba.mon.flit_log.size();
   control_first = lane_ba.mon.control_flits;
   fork
     measure_reads(2048, pct);
@@ -840,7 +842,7 @@ task automatic test_rd_throughput();
   $display("RESULT rd_throughput reads_outstanding_mean=%0.1f at A's s_axi", outstanding);
 
   // B to A control flits of the measured reads by cause, none left out
-  control_causes(logged, int'(retry_cfg[23:16]), causes);
+  control_causes(first_logged, logged, int'(retry_cfg[23:16]), causes);
   for (int c = 0; c < CAUSES; c++) begin
     cause_text = {cause_text, $sformatf(" %s=%0d", cause_name(c), causes[c])};
     control_total += causes[c];

@@ -82,28 +82,29 @@ endfunction
 
 function automatic string cause_name(int cause);
   case (cause)
-    0: return "nak";
+    0: return "starved_answer";
     1: return "nak_answer";
-    2: return "starved_answer";
-    3: return "poll";
-    4: return "held_update";
-    5: return "credit_update";
-    6: return "coalesced_ack";
+    2: return "held_update";
+    3: return "coalesced_ack";
+    4: return "poll";
+    5: return "nak";
+    6: return "credit_update";
     7: return "idle_ack";
     default: return "other";
   endcase
 endfunction
 
-// Control flits from B to A among the first `logged` flits of its log, by the first cause that
-// fits. Flits from A count for B once they have arrived whole, and the state B reports is
-// compared with its previous flit header.
-function automatic void control_causes(input int logged, input int coalesce,
+// Control flits from B to A from index `first` of its log up to `logged`, by the first cause
+// that fits. Flits from A count for B once they have arrived whole, and what B's flit reports is
+// compared with its previous header. A starved sender sets its flag in every header, so a flit
+// counts as a poll only when its ACK and credits are unchanged.
+function automatic void control_causes(input int first, input int logged, input int coalesce,
                                        output int counts[CAUSES]);
   flit_entry_t sent[$] = lane_ba.mon.flit_log;
   flit_entry_t received[$] = lane_ab.mon.flit_log;
   int next = 0;
   for (int c = 0; c < CAUSES; c++) counts[c] = 0;
-  for (int i = 0; i < logged && i < sent.size(); i++) begin
+  for (int i = first; i < logged && i < sent.size(); i++) begin
     flit_entry_t flit = sent[i];
     flit_entry_t previous = sent[i > 0 ? i - 1 : 0];
     bit nak_in = 0;
@@ -111,6 +112,7 @@ function automatic void control_causes(input int logged, input int coalesce,
     bit data_in = 0;
     longint unsigned first_data = 0;
     int cause;
+    if (flit.type_byte[1:0] == 2'd1) continue;
     while (next < received.size() && arrival_of(received[next]) < previous.start) next++;
     for (int r = next; r < received.size() && arrival_of(received[r]) < flit.start; r++) begin
       if (received[r].type_byte[1:0] == 2'd3) nak_in = 1;
@@ -120,14 +122,13 @@ function automatic void control_causes(input int logged, input int coalesce,
         first_data = arrival_of(received[r]);
       end
     end
-    if (flit.type_byte[1:0] == 2'd1) continue;
-    if (flit.type_byte[1:0] == 2'd3) cause = 0;
+    if (flit.type_byte[1:0] == 2'd3) cause = 5;
     else if (nak_in) cause = 1;
-    else if (starved_in) cause = 2;
-    else if (flit.type_byte[7:3] != 5'b0) cause = 3;
-    else if (flit.credits != previous.credits) cause = flit.mid_message ? 4 : 5;
-    else if (flit.ack != previous.ack)
-      cause = data_in && flit.start - first_data >= longint'(coalesce) ? 6 : 7;
+    else if (starved_in) cause = 0;
+    else if (i > 0 && flit.credits != previous.credits) cause = flit.mid_message ? 2 : 6;
+    else if (i > 0 && flit.ack != previous.ack)
+      cause = data_in && flit.start - first_data >= longint'(coalesce) ? 3 : 7;
+    else if (flit.type_byte[7:3] != 5'b0) cause = 4;
     else cause = 8;
     counts[cause]++;
   end
