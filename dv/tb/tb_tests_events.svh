@@ -422,12 +422,12 @@ task automatic test_event_qchan_retrain();
         else if (written_at > committed_at + SB_COMMIT_MARGIN) expected = 1;
       end
     end
-    $display("RESULT event_qchan_retrain round=%0d initiator=%s writer=%s point=%0d landed_at=%0d written_ns=%0.0f pwr_req_ns=%0.0f pwr_accept_ns=%0.0f expected=%s accepted=%0d",
+    $display("RESULT event_qchan_retrain round=%0d initiator=%s writer=%0s point=%0d landed_at=%0d written_ns=%0.0f pwr_req_ns=%0.0f pwr_accept_ns=%0.0f expected=%0s accepted=%0d",
              round, initiator_b ? "B" : "A", writer_is_partner ? "partner" : "initiator", point,
              actual, written_at, request_start, accept_start,
              expected < 0 ? "either" : expected ? "accept" : "deny", accepted);
     if (expected >= 0 && accepted != expected)
-      tb_error($sformatf("%s: RETRAIN on the %s %s commitment, expected %s, got %s", when,
+      tb_error($sformatf("%s: RETRAIN on the %0s %0s commitment, expected %0s, got %0s", when,
                          writer_is_partner ? "partner" : "initiator", expected ? "after" : "before",
                          expected ? "accept" : "deny", accepted ? "accept" : "deny"));
 
