@@ -73,8 +73,8 @@ module tb_sb_wire (
   endfunction
 
   // A frame whose first six bits have gone out is already committed to its opcode
-  function automatic bit sending(logic [5:0] opcode);
-    return log_bits >= 6 && opcode_now == opcode;
+  function automatic bit sending(logic [5:0] opcode, int bits = 6);
+    return log_bits >= bits && log_bits >= 6 && opcode_now == opcode;
   endfunction
 
   assign rx_clk  = tx_clk;

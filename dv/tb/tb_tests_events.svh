@@ -289,15 +289,15 @@ endtask
 // A retrain on a die that is not committed ends the request with QDENY, and one on a committed
 // die is held until the dies have entered SLEEP. The point is judged from the sideband frame
 // times, and a write within SB_COMMIT_MARGIN of the commitment may go either way.
-localparam realtime SB_COMMIT_MARGIN = 640.0;
+localparam realtime SB_COMMIT_MARGIN = 160.0;
 localparam realtime LCLK_NS = 2.083;
 
 task automatic wait_sideband_opcode(input bit from_b, input logic [5:0] opcode, input int max_cycles,
-                                    output bit seen);
+                                    output bit seen, input int bits = 6);
   int waited = 0;
   seen = 0;
   while (waited < max_cycles) begin
-    if (from_b ? sb_ba.sending(opcode) : sb_ab.sending(opcode)) begin
+    if (from_b ? sb_ba.sending(opcode, bits) : sb_ab.sending(opcode, bits)) begin
       seen = 1;
       return;
     end
@@ -390,9 +390,16 @@ task automatic test_event_qchan_retrain();
         seen = 1;
         if (point >= 1) wait_sideband_opcode(initiator_b, SB_PWR_REQ, 40000, seen);
         if (point == 1) wait_aclk(writer_b, 240 + $urandom % 120);
+        // The initiator commits only once the last bit of PWR_ACCEPT is in, and enters SLEEP
+        // soon after, so its write follows that bit closely
         if (point == 2) begin
-          if (seen) wait_sideband_opcode(!initiator_b, SB_PWR_ACCEPT, 40000, seen);
-          wait_aclk(writer_b, $urandom % 300);
+          if (seen && writer_is_partner) begin
+            wait_sideband_opcode(!initiator_b, SB_PWR_ACCEPT, 40000, seen);
+            wait_aclk(writer_b, $urandom % 300);
+          end else if (seen) begin
+            wait_sideband_opcode(!initiator_b, SB_PWR_ACCEPT, 40000, seen, 63);
+            wait_aclk(writer_b, $urandom % 24);
+          end
         end
         if (seen && handshake_open(initiator_b)) begin
           write_reg(writer_b, CD_LINK_CTRL, RETRAIN);
@@ -403,6 +410,9 @@ task automatic test_event_qchan_retrain();
     join
     die_a.mem.read_latency = 4;
     die_b.mem.read_latency = 4;
+
+    // A frame enters the log only when whole, so let the one under way finish
+    #(FRAME_NS + 100.0);
 
     // Where the write fell, from the frame times
     request_start = initiator_b ? sb_ba.first_frame(SB_PWR_REQ, die_b.qch.request_time)
