@@ -216,15 +216,15 @@ Targets come from the requirements. A test that measures a target prints a ``RES
    * - event_sleep_lane
      - STANDBY off, so the lanes carry idle beats at P0 when the request comes. A transmit lane of A dies while a SLEEP request from A or B is being answered, while both dies sleep, or while they wake, three times in an order set by the seed. A lane that dies during the handshake carries logical lane 0, so the far receiver frames its garbage at once. Mixed traffic runs before and after each round, and the retry counters are compared with the lane monitors at the end. With ``+QUEUED`` (seeds 4 and 5) both dies are given AXI writes and reads and stream packets while they sleep, so the work waits at the closed ports and the partner's own work may start the wake
      - both dies ACTIVE within 20,000 cycles of the start of each wake, the first data flit after it either the next sequence number or a replay, no TRAIN_REQ with the link-layer-reset flag after bring-up, no error response at ``s_axi`` and no SLVERR in CD_ERR_STS, the first two failures repaired onto the spares at x16 and the third at x8 from A to B, dead lanes out of B's CD_LANE_STS, CD_TX_FLITS and CD_RX_FLITS exact, LINK_DOWN never set, nothing lost. CRC and NAK counts are only printed, because the monitor cannot tell whether the far receiver found SYNC on a dead lane
-     - known-fail at seeds 1 to 3: after the wake both dies reinitialise their link layers (see README). The fault costs about 50,000 cycles per round, so the rows' ``+WATCHDOG`` of 70,000 cycles ends each run after its first round. A passing run needs about 80,000 cycles, so the limit must be raised to 200,000 once the fault is fixed
+     - pass at seeds 1 to 5 with the wake that falls back to a retrain, the wake ACTIVE again 9,034 to 9,472 cycles after it began at seeds 4 and 5. The rows' ``+WATCHDOG`` is 200,000 cycles, because a passing run needs more than 70,000. On the release RTL every row fails in its first round, where the link is still training 20,000 cycles after the wake (CD_LINK_STS 0x808 on both dies) and later reinitialises its link layers (see README)
    * - event_qchan_retrain
      - Six SLEEP requests, with RETRAIN written first on the initiator and then on the partner at three points: as QREQn falls (two slow far reads of the initiator hold PWR_REQ back), after PWR_REQ has gone out on the sideband and before PWR_ACCEPT, and after PWR_ACCEPT has begun. The initiator alternates between A and B, and ``+WRITER=initiator`` or ``+WRITER=partner`` runs one half. STANDBY is on for odd seeds and off for even ones. The point is judged afterwards from the frame times in the sideband log. A die is committed once it has sent PWR_ACCEPT (partner) or received it (initiator), and a write within 640 ns of that moment may go either way, as may a write on the partner before PWR_REQ
      - a deny when the writer was not yet committed and an accept when it was, both dies in SLEEP within ``CD_PWR_TMR.QACCEPT`` ``aclk`` cycles of the write after an accept (with quiet lanes) and ACTIVE within 20,000 cycles of QDENY after a deny, ACTIVE within 20,000 cycles of the exit, every point reached by both writers, counters exact, LINK_DOWN never set, nothing lost
-     - pass at seeds 1 and 2 (71 and 75 s with five runs on four cores). An earlier form with all six offsets at both seeds passed every check except that case, in which B entered SLEEP and A stayed in training (CD_LINK_STS 0x808) until B's exit
+     - pass at seeds 1 and 2 (136 s each beside seven other runs). On the release RTL both seeds fail: a RETRAIN on the initiator before PWR_REQ and one on the partner before PWR_ACCEPT are accepted, and after an accept in those rounds and after a committed partner's RETRAIN one die stays in training (CD_LINK_STS 0x808) while the other sleeps. The RETRAIN on the initiator after PWR_ACCEPT lands within 160 ns of its commitment in every run so far, so the committed initiator is not yet judged
    * - event_sleep_width
      - STANDBY off, IDLE 2,048 and WINDOW 256. Light traffic narrows both directions, then SLEEP is requested 0 to 1,900 cycles after the traffic stops, so the idle return to x16 falls before or during the handshake. Seed 1 narrows to x8 and asks from A after 0 cycles, then from B after 600. Seed 2 narrows to x4 and asks from A after 1,300, then from B after 1,900. After each wake IDLE, WINDOW and the thresholds go back to their reset values and the link is left idle for four windows
      - a SLEEP accepted while a direction is narrow, no width LM either way from the first PWR_REQ to the answer, no data flit from the partner between its PWR_ACCEPT and the next WAKE or PWR_ABORT, no width LM on the idle link after the first 200 cycles and x16 in CD_LINK_STS and on the lanes, CD_TIMEOUTS zero on both dies, no failed window and no retrain request on the undamaged link, counters exact, nothing lost
-     - known-fail at seeds 1 and 2: the partner sends a width LM after its PWR_ACCEPT (see README)
+     - pass at seeds 1 and 2. On the release RTL both fail: each handshake carries 13 to 15 width LM flits (replays included) after PWR_REQ, the partner sends 7 to 9 data flits after its PWR_ACCEPT, and CD_TIMEOUTS ends at 4 and 6
 
 Cover points
 ~~~~~~~~~~~~
@@ -502,8 +502,8 @@ Tests
      - Three single 64-byte reads after each idle gap of 40, 200, 600, 1,100, 2,500 and 4,000 cycles (the window is 1,024) on an ACTIVE x16 link, AR handshake at A to ARVALID at B less the lane delay
      - at most 24 cycles; both pass with 21 at every gap
    * - rd_throughput (1)
-     - The far memory latency is set so that an idle read takes 130 cycles from AR handshake to first R beat at A, then 2,048 reads of 64 bytes with 128 outstanding, and 1,024 with a 4-cycle memory for comparison. For the 2,048 reads the test also prints what the B to A lanes carried, decoded from the flit and message formats: reads per R message, slots in use per new data flit and control flits. It prints the loaded round trip too, from each AR handshake at A to the R beat of that read (matched by ID, in order), leaving out the first and last 128 reads while the link fills and drains. The decoded reads must add up to the 2,048 returned
-     - at least 85 percent of 64 bytes per cycle; known-fail with 83.4 percent (88.0 percent with the short latency). The lanes carried 3.83 reads per R message and 14.87 of 15 slots per data flit in 587 data flits, beside 25 control flits, and the round trip under load was 143.9 cycles on average and 215 at worst
+     - The far memory latency is set so that an idle read takes 130 cycles from AR handshake to first R beat at A, then 2,048 reads of 64 bytes with 128 outstanding, and 1,024 with a 4-cycle memory for comparison. For the 2,048 reads the test also prints what the B to A lanes carried, decoded from the flit and message formats: reads per R message, slots in use per new data flit and control flits. It prints the loaded round trip too, from each AR handshake at A to the R beat of that read (matched by ID, in order), leaving out the first and last 128 reads while the link fills and drains, and the mean number of reads outstanding at A's ``s_axi`` from the first R beat to the last. The B to A control flits of the 2,048 reads are counted by cause from the flit logs, taking the first cause that fits: a NAK of B's own, the answer to a NAK or to a starved flag from A that has arrived since B's previous flit, an update of credits (held past the bound when a message of B continues into its next data flit), an ACK that has moved (after the coalescing time or sooner), a poll (B's own starved flag with ACK and credits unchanged) and ``other``. The causes must add up to the monitor's count. Every starved flag either way must be answered, as in source_stall. The decoded reads must add up to the 2,048 returned
+     - at least 85 percent of 64 bytes per cycle; known-fail with 83.4 percent (88.0 percent with the short latency). The lanes carried 3.83 reads per R message and 14.87 of 15 slots per data flit in 587 data flits, beside 25 control flits, of which 24 were credit updates with no message under way and one answered a starved flag. 121.8 reads were outstanding at A on average, the round trip under load was 143.9 cycles on average and 215 at worst, and every starved flag was answered within 13 cycles
    * - rd_throughput (2 with +WPOL, 1 with +WIDTH=8)
      - The same with the width policy on, and with the link trained at x8 (``+WIDTH=8`` sets the width limit). Every read must match the reference memory
      - no target; 83.4 percent with the policy (88.0 with the short latency) and the same lane figures, and 42.8 percent of 64 bytes per cycle at x8 (43.9), with 3.96 reads per R message, 14.91 slots per data flit, 14 control flits and a loaded round trip of 288.7 cycles (360 at worst)
@@ -518,7 +518,7 @@ Tests
      - in every checked phase a reclaim request while the class is starved, then that class sending again after the sender's credit release, nothing lost. Seeds 2 and 3 were run once from the same binary and pass
    * - source_stall (1, 2)
      - A's W beats pause for 1,500 cycles after beat 20 of a 64-beat write, then A's stream packet pauses after beat 20, while B streams 4 KiB packets and raw flits to a slow raw sink at A, with STANDBY off. A owes ACKs and ST credits all along, and B's ST and RAW classes starve. Every transfer is checked by the reference models, and no timeout, replay, retrain or NAK may occur
-     - ACK at most 56 cycles after its flit reached A's pins, ST credit 56, answer to a starved flag 16, loan 48 after the first starved flag, B never without ACK progress for the replay timeout. Measured 44, 33, 13 and 13 cycles, 75 cycles without progress
+     - ACK at most 56 cycles after its flit reached A's pins, ST credit 56, loan 48 after the first starved flag, B never without ACK progress for the replay timeout. Measured 44, 33 and 13 cycles, 75 cycles without progress. Every starved flag from either die must be answered by a flit of the partner that starts at most 64 cycles after the flagged flit has arrived whole at x16 (80 at x8, 96 at x4), plus the idle beats in front of a replay or after a width LM. On the release RTL the answers took 13 cycles at most from B and 6 from A
    * - credit_loop (1)
      - 4 KiB packets one at a time on an idle x16 link (STANDBY off, 14-cycle lane delay, sink always ready). A 4 KiB packet is 260 slots, exactly 65 rows, so its last beat at B's m_axis frees its last row. The loop is taken from that beat to the end of the last flit with a new ST credit arriving at A's lanes. The peak rows held by the stream class under load are printed
      - at most 64 cycles; passes with 27.9 cycles mean and 28 worst, 11 rows held at most
