@@ -225,7 +225,7 @@ The receive buffer holds 192 rows of 64 bytes (48 flits). Credits are counted in
 
 The receiver keeps one row per class for a partly read head row and lends the rest of the buffer, beyond the dedicated allocations, to busy classes, up to ``CD_CRD_ALLOC1.POOL_CAP`` rows per class. A sender sets the starved flag of a class that waits for credits. Lent credits stay with the sender, through STANDBY too. When the pool is empty and a class is starved, the receiver sets the reclaim request, and the sender answers with a credit-release LM that returns the unused surplus of its idle classes; both sides then advance their counters by the released amount. An arrival beyond a class's grant, or a B beyond 64 outstanding, is a fatal protocol error: it is logged in CD_ERR_STS.PROTO and the link is taken down.
 
-A receiver sends a credit update at once when a class is owed a largest message's worth of rows. A receiver that gets a NAK or a starved flag answers with a control flit carrying its current ACK and credits, and a sender that is starved with an empty replay buffer repeats its starved flag in a control flit every ``CD_CRD_CFG.POLL`` cycles.
+A receiver sends a credit update at once when a class is owed a largest message's worth of rows. A receiver that gets a starved flag answers with its current ACK and credits in the next flit it sends, as the Retry section describes, and a sender that is starved with an empty replay buffer repeats its starved flag in a control flit every ``CD_CRD_CFG.POLL`` cycles. The poll is answered like any other starved flag, so a lost credit update is healed even when nothing else is sent.
 
 Retry
 -----
@@ -234,11 +234,17 @@ The transmitter numbers every data flit with an 8-bit sequence number starting a
 
 ACKs ride in every flit header. With no data to send, the receiver sends a control flit when ACKs or credits are owed: after ``CD_RTX_CFG.COALESCE`` cycles, or at once for a NAK or when incoming flits stop, so the last flit of a burst is released quickly. Eight CRC errors in a row among the flits a receiver judges (those it frames while not discarding, so a run of damaged flits back to back counts once until the replay after it), or eight replay timeouts with no ACK progress at a transmitter (``CD_RTX_CFG.RETRAIN``), request a retrain. A retrain keeps sequence numbers, replay buffers and credits and is followed by a full replay, so nothing is lost or duplicated.
 
+Every retrain clears the receiver's error run and the transmitter's timeout run on both dies, whichever die or unit asked for it, because the replay after it starts from a known state. The same holds whenever the link leaves ACTIVE for another reason. A run therefore never spans a retrain, and eight more errors or timeouts are needed after it for the next request.
+
+A receiver whose own error run requests a retrain stops framing at that point. The failed flit that completes the run (the eighth judged error with the reset value of ``RETRAIN``) is the last flit it frames and the last one ``CD_CRC_ERRS`` counts, and every beat that arrives after it is ignored until the retrain has ended and data resumes after SYNC. A testbench that follows the error run at the lanes can therefore count exactly the failed windows that the register counts. A retrain requested by the transmitter, by the partner or by a TRAIN write does not stop the framer early, and framing ends when the link leaves ACTIVE.
+
 When a NAK and a new flit meet, the NAK wins: the new flit waits until the replay has been sent. An ACK and a NAK in the same header are both applied, the ACK first.
 
 A receiver that is discarding after a CRC error still frames flits and checks their CRC fields. A flit it takes while discarding is used only if both CRC fields are good and it is a control flit. Its ACK, NAK, credits and flags are then applied as for any good flit, and it is counted in ``CD_NAKS_RX`` when it carries a NAK. Every other flit taken while discarding is dropped unused and does not count as a received flit. Without this rule, when both directions see an error within one round trip, each NAK reaches a receiver that is discarding after its own error, and both sides recover only through the replay timer. A window two beats out of step (the second half of one flit and the first half of the next) fails the second CRC check, because that field continues the first half's CRC, so the receiver needs no other test to reject it.
 
-A receiver sends one NAK for each run of errors and arms the next when the expected flit has been accepted, when the link has retrained, or when four successive idle beats have arrived, so it sends at most one NAK per idle run. The last case matters: the Murphi model of the retry protocol found that without it a lost NAK during a width change leaves every later replay garbled with nothing to restart it. A control flit goes out at once for a NAK, for an answer to a received NAK or starved flag, or when a credit update is due, and otherwise after the coalescing time or at the first idle beat after a received flit. A duplicate makes an ACK owed on the coalescing timer. An ACK that arrives during a replay removes the flits it covers from the replay. If flits are left to replay, the next one still gets at least six idle beats in front of it, because a data flit that neither follows the previous one nor is new starts a replay as far as the receiver can tell. If none are left, new flits follow at once. A ``TIMEOUT`` of zero turns the replay timer off and a ``RETRAIN`` of zero turns the retrain request off. While the link is not ACTIVE no flit is sent; after a retrain the transmitter sends six idle beats and replays every unacknowledged flit.
+A receiver sends one NAK for each run of errors and arms the next when the expected flit has been accepted, when the link has retrained, or when four successive idle beats have arrived, so it sends at most one NAK per idle run. The last case matters: the Murphi model of the retry protocol found that without it a lost NAK during a width change leaves every later replay garbled with nothing to restart it. A control flit goes out at once for a NAK or for an answer to a received NAK. Everything else that is owed (an ACK, a credit update, or the answer to a received starved flag) rides in the header of the next data flit when one is on its way, and needs a control flit only when none is. A data flit is on its way while the transmitter has a message under way or waiting and its replay buffer has room. In that case a control flit is held back for up to 32 ``lclk`` cycles after the first item became owed, and only goes when no data flit has started by then. With nothing on its way a control flit goes at the next flit boundary for a starved answer or a credit update that is due, and otherwise after the coalescing time or at the first idle beat after a received flit. A saturated direction therefore sends no control flit at all while it is error free, because a data flit leaves at every flit boundary.
+
+The answer to a starved flag is bounded. Take the cycle in which the last word of a flit with a starved flag leaves the receiver's PHY receive ports. The first word of a flit that carries the answer, data or control, reaches the same die's PHY transmit ports within 64 ``lclk`` cycles at x16, 80 at x8 and 96 at x4. The bound holds while the link stays ACTIVE and the answering transmitter is out of STANDBY, and the idle beats in front of a replay or of a width switch on that direction are added to it. For example, a die that is sending R messages back to back answers its partner's starved RD flag in the header of the next R flit, typically four cycles later at x16. A duplicate makes an ACK owed on the coalescing timer. An ACK that arrives during a replay removes the flits it covers from the replay. If flits are left to replay, the next one still gets at least six idle beats in front of it, because a data flit that neither follows the previous one nor is new starts a replay as far as the receiver can tell. If none are left, new flits follow at once. A ``TIMEOUT`` of zero turns the replay timer off and a ``RETRAIN`` of zero turns the retrain request off. While the link is not ACTIVE no flit is sent; after a retrain the transmitter sends six idle beats and replays every unacknowledged flit.
 
 Training
 --------
