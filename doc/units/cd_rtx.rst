@@ -85,13 +85,16 @@ ACKs, NAKs and control flits
 Every transmitted header carries the current cumulative ACK. The ACK is owed when it differs from the value last sent, or when a duplicate arrived since the last header. A control flit goes out only when no data flit does, and only when something is owed:
 
 * a NAK, at once, with the highest priority;
-* a received NAK or starved flag, at once, answered with the current ACK and credits;
+* a received NAK, at once, answered with the current ACK and credits;
+* a received starved flag, answered with the current ACK and credits;
 * a credit update, while ``crd_rtx_owed`` is high (cd_crd raises it at once when a class is owed at least a largest message in rows, and otherwise after the coalescing time for a few freed rows, for a starved answer and for its poll timer);
 * an owed ACK, after it has been owed for ``cfg_ack_coalesce`` cycles (zero means at once), or at once when the first idle beat follows a received flit, so the last flit of a burst is acknowledged quickly.
 
-The last two wait while ``pck_rtx_pending`` is high and the replay buffer has room, because a source has a message under way and its data flit will carry the ACK and credits. Without the hold, cd_rtx filled every short gap between the packer's flits with a control flit, which pushed the next data flit back by four beats. A large credit update waits too. A largest RD message is one row, so every AR that the far side consumes makes an RD update large, and when these went at once a control flit could start at every R message boundary. The hold ends after 32 cycles of owing (the coalescing counter), so that a source that stalls inside a message cannot keep an ACK or a grant from the partner until its replay timer runs out. With the replay buffer full no data flit can start, so nothing is held. Only the answers of the first two items start a control flit while a message is under way. In ``make test TEST=rd_throughput SEED=1`` die B sent 29 control flits among 909 flits to die A.
+The last three wait while ``pck_rtx_pending`` is high and the replay buffer has room, because a source has a message under way and its data flit will carry the ACK and credits. Without the hold, cd_rtx filled every short gap between the packer's flits with a control flit, which pushed the next data flit back by four beats. A large credit update waits too. A largest RD message is one row, so every AR that the far side consumes makes an RD update large, and when these went at once a control flit could start at every R message boundary. The hold ends after 32 cycles of owing (the coalescing counter), so that a source that stalls inside a message cannot keep an ACK or a grant from the partner until its replay timer runs out. With the replay buffer full no data flit can start, so nothing is held. Only the first two items start a control flit while a message is under way.
 
-The transmitter does not tell a large credit update from a small one, because cd_crd makes that choice when it raises ``crd_rtx_owed``. The answer to a starved flag is tracked here, from the received header.
+Starved answers used to go at once as well. In ``make test TEST=rd_throughput SEED=1`` die A's RD class stays starved for most of the run, because its ARs wait at die B behind the R data that fills the B to A direction. A's starved flag then came with nearly every flit A sent, and die B put a control flit into each short gap between two of its R flits, 25 of them among 612 data flits. Every data flit header carries the answer anyway, so now we let it. The interface specification bounds the answer at the lanes. In the unit the flag's header leaves within the hold plus the flit in progress and the pipeline, at most 56 cycles at x4, and ``tb_cd_rtx`` checks that bound for every starved flag it sends.
+
+The transmitter does not tell a large credit update from a small one, because cd_crd makes that choice when it raises ``crd_rtx_owed``. The answer to a starved flag is tracked here, from the received header, and cd_crd raises ``crd_rtx_owed`` for it too, which the hold treats the same way.
 
 Any header that leaves, data or control, settles everything owed up to that point. ``rtx_crd_hdr_sent`` pulses in the cycle in which S1 samples ``crd_rtx_credits``, ``crd_rtx_starved`` and ``crd_rtx_reclaim`` for a header that moves on towards the lanes, and cd_crd drops ``crd_rtx_owed`` after it. A header sampled in the cycle before the link goes down is lost with the flushed pipeline, and the next header or cd_crd's poll timer repairs the missed update. Because both coalescing counts restart on every header, an ACK and a few credit rows owed together leave in one control flit.
 
@@ -100,7 +103,9 @@ Replay, timeout and retrain
 
 A replay is started by a received NAK (after its ACK has been applied), by the replay timer, or by the link going down. The transmitter finishes the flit in progress, waits for six idle beats and then resends every open flit in order from the oldest. New data waits until the replay is done. A NAK or timeout during a replay starts it again from the oldest open flit, with a new idle gap. An ACK that arrives during a replay moves the replay forward past the flits it covers. If open flits are left, the next one waits for a new run of six idle beats, because the far side cannot tell such a skip from the start of a replay, and if none are left new flits follow at once. The skip is not counted as a replay started.
 
-The replay timer counts ``lclk`` cycles while flits are open and the link is up, and is cleared by ACK progress, by a received NAK and by its own expiry. After ``cfg_replay_timeout`` cycles it starts a replay. ``cfg_retrain_thresh`` consecutive timeouts without ACK progress, or that many CRC errors in a row among the flits the receiver judges (shadow flits neither add to the run nor end it), give a one-cycle ``rtx_trn_retrain`` pulse. Zero in either field turns the timer or the retrain request off.
+The replay timer counts ``lclk`` cycles while flits are open and the link is up, and is cleared by ACK progress, by a received NAK and by its own expiry. After ``cfg_replay_timeout`` cycles it starts a replay. ``cfg_retrain_thresh`` consecutive timeouts without ACK progress, or that many CRC errors in a row among the flits the receiver judges (shadow flits neither add to the run nor end it), give a one-cycle ``rtx_trn_retrain`` pulse. Zero in either field turns the timer or the retrain request off. Both runs are cleared while ``trn_link_up`` is low, so every retrain starts them afresh, whichever side or unit asked for it.
+
+When the receiver's own run asks for the retrain, it sets ``rx_stopped`` in the cycle after the verdict and takes no beat until ``trn_link_up`` falls. The flit that ended the run is then the last one framed and counted in ``CD_CRC_ERRS``. A flit whose first beat arrived in the verdict cycle is cut there and never judged. Without the stop the framer kept judging flits for the few cycles cd_trn needs to leave ACTIVE, and the count depended on that delay, which a testbench cannot see at the lanes.
 
 While ``trn_link_up`` is low the pipeline is flushed, a flit that was cut is not finished on the wire, a pending NAK is dropped and the receiver hunts from the next flit. A new data flit that cd_pck had started is still taken whole into the replay buffer. Sequence numbers, the replay buffer and ACK state are kept, and when the link comes back the transmitter replays every open flit after six idle beats. ``trn_link_init`` instead returns every sequence number, pointer, owed flag and counter to its initial value, drops a flit in progress including one from cd_pck, and stops any delivery to cd_upk.
 
@@ -178,7 +183,7 @@ The unit testbench (``dv/unit/cd_rtx``) has ten cases. Every figure and seed res
 
 In the loop cases the credit model keeps its own account of the rows granted since the last header. It raises ``crd_rtx_owed`` when a class is owed a largest message, as cd_crd does, and otherwise at random, and drops it after ``rtx_crd_hdr_sent``. An update owed for 400 cycles with the link up is an error.
 
-In every loop case but ``loop_fer`` the source model raises ``pck_rtx_pending`` for 1 to 48 cycles before some of its flits at half and light load, as cd_pck does while a message fills its flit. The testbench keeps its own account of answers owed, and it fails when a control flit starts while a message is under way, the replay buffer has room, no answer is owed, and fewer than 30 cycles have passed since the last header. It also fails unless a control flit, and one for a large credit update, was held back at least once. A copy of the design without the hold fails ``loop_clean`` seed 1 with control flits started behind a message, and so does a copy that sends a large update at once.
+In every loop case but ``loop_fer`` the source model raises ``pck_rtx_pending`` for 1 to 48 cycles before some of its flits at half and light load, as cd_pck does while a message fills its flit. The testbench keeps its own account of NAK answers owed, and it fails when a control flit starts while a message is under way, the replay buffer has room, no NAK answer is owed, and fewer than 30 cycles have passed since the last header. It also fails unless a control flit, and one for a large credit update, was held back at least once. A copy of the design without the hold fails ``loop_clean`` seed 1 with control flits started behind a message, and so do a copy that sends a large update at once and one that answers a starved flag at once (cycle 1070). The source model raises random starved flags, and the testbench fails when one waits more than 56 cycles for a header, counting only the cycles in which the transmitter could start a flit (link up, lanes on, no replay, NAK or width switch due), and unless at least one was answered by a data flit.
 
 Results of the seeds in the test list, from ``make test TEST=cd_rtx.<case> SEED=<seed> COVERAGE=0``:
 

@@ -16,6 +16,7 @@ const
   CTRL_AT_NEW_WIDTH: false; -- control flits skip a replay's old width
   DISCARD_HEADERS: true;    -- a discarding receiver still takes good control headers
   TIMER_AFTER_LOSS: false;  -- replay timer only once a flit was lost or a header garbled
+  FILL_HOLD: true;          -- a message being packed holds back control flits
   WIDE: 0;
   NARROW: 1;
 
@@ -57,10 +58,12 @@ type
     gap_next: boolean;
     credit_seen: Credit;
     standby: boolean;
+    filling: boolean;
   end;
 
   -- header_owed stands for ACK owed, credits owed and an answer owed to a
-  -- NAK or starved flag, because any flit settles all three
+  -- starved flag, and answer_owed for the answer to a NAK, because any flit
+  -- settles all of them
   Rx: record
     expected: FlitCount;
     nak_pending: boolean;
@@ -69,6 +72,7 @@ type
     held: 0..CREDIT_CAP;
     freed: 0..MSGS;
     header_owed: boolean;
+    answer_owed: boolean;
     nak_owed: boolean;
   end;
 
@@ -160,7 +164,7 @@ end;
 
 function owes(e: Side): boolean;
 begin
-  return rx[e].header_owed | rx[e].nak_owed;
+  return rx[e].header_owed | rx[e].answer_owed | rx[e].nak_owed;
 end;
 
 function has_work(e: Side): boolean;
@@ -172,7 +176,23 @@ function data_ready(e: Side): boolean;
 begin
   return tx[e].replay_ptr < sent(e) |
          (sent(e) - tx[e].acked < WINDOW &
-          (tx[e].lm_state = LM_WANT | (queued(e) > 0 & credits_free(e) > 0)));
+          (tx[e].lm_state = LM_WANT |
+           (queued(e) > 0 & !tx[e].filling & credits_free(e) > 0)));
+end;
+
+-- A message that fits is being packed and will leave as a data flit, so an
+-- owed header waits for it until the hold runs out
+function on_its_way(e: Side): boolean;
+begin
+  return tx[e].filling & queued(e) > 0 & credits_free(e) > 0 & sent(e) - tx[e].acked < WINDOW;
+end;
+
+-- What a control flit without a NAK goes for: a header owed, the answer to a
+-- NAK, or the poll of a starved sender with an empty replay buffer
+function ctrl_wanted(e: Side): boolean;
+begin
+  return !data_ready(e) &
+         (rx[e].answer_owed | rx[e].header_owed | (starved(e) & sent(e) = tx[e].acked));
 end;
 
 -- Channel
@@ -202,6 +222,7 @@ begin
   f.credit := grant_of(e);
   f.starved := starved(e);
   rx[e].header_owed := false;
+  rx[e].answer_owed := false;
 end;
 
 -- Transmitter side of a received header
@@ -256,7 +277,7 @@ begin
   take_ack(e, f.ack);
   if f.kind = NAK then
     rewind(e);
-    rx[e].header_owed := true;
+    rx[e].answer_owed := true;
   endif;
 end;
 
@@ -273,7 +294,7 @@ begin
   endif;
   if f.kind = NAK then
     rewind(e);
-    rx[e].header_owed := true;
+    rx[e].answer_owed := true;
   endif;
 
   if f.kind = DATA then
@@ -321,6 +342,7 @@ begin
       tx[e].credit_seen := 0;
     endif;
     tx[e].standby := false;
+    tx[e].filling := FILL_HOLD & MSGS_AT_RESET > 0;
 
     undefine rx[e];
     rx[e].expected := 0;
@@ -330,6 +352,7 @@ begin
     rx[e].held := 0;
     rx[e].freed := 0;
     rx[e].header_owed := false;
+    rx[e].answer_owed := false;
     rx[e].nak_owed := false;
 
     undefine chan[e];
@@ -348,6 +371,14 @@ ruleset e: Side do
   ==>
   begin
     tx[e].arrived := tx[e].arrived + 1;
+    tx[e].filling := FILL_HOLD;
+  end;
+
+  rule "message packed"
+    tx[e].filling
+  ==>
+  begin
+    tx[e].filling := false;
   end;
 
   rule "width change requested"
@@ -367,7 +398,8 @@ ruleset e: Side do
   end;
 
   -- Transmitter, a NAK goes first and a header-only flit only when no
-  -- data flit is ready
+  -- data flit is ready. An owed header or starved answer also waits while a
+  -- message is being packed, and the answer to a NAK does not.
 
   rule "send data flit"
     !tx[e].standby & chan[e].count < CHAN_DEPTH & !rx[e].nak_owed &
@@ -405,8 +437,8 @@ ruleset e: Side do
 
   rule "send control flit"
     !tx[e].standby & chan[e].count < CHAN_DEPTH &
-    (rx[e].nak_owed |
-     (!data_ready(e) & (rx[e].header_owed | (starved(e) & sent(e) = tx[e].acked))))
+    (rx[e].nak_owed | rx[e].answer_owed & !data_ready(e) |
+     (ctrl_wanted(e) & !on_its_way(e)))
   ==>
   var
     f: Flit;
@@ -418,6 +450,23 @@ ruleset e: Side do
     else
       f.kind := CTRL;
     endif;
+    f.width := ctrl_width(e);
+    f.gap := false;
+    fill_header(e, f);
+    push(e, f);
+  end;
+
+  -- The hold has a bound in cycles, which this model has not, so it may run
+  -- out at any time before the message is packed
+  rule "send control flit after the hold"
+    !tx[e].standby & chan[e].count < CHAN_DEPTH & !rx[e].nak_owed &
+    ctrl_wanted(e) & on_its_way(e)
+  ==>
+  var
+    f: Flit;
+  begin
+    undefine f;
+    f.kind := CTRL;
     f.width := ctrl_width(e);
     f.gap := false;
     fill_header(e, f);

@@ -104,6 +104,8 @@ module cd_rtx_rx (
   reg                   rx_nak_sent;
   reg  [           7:0] rx_error_streak;
   wire                  rx_error_retrain;
+  reg                   rx_stopped;
+  wire                  rx_live;
 
   // Verdict stage
   reg                   rx_good_v;
@@ -133,8 +135,13 @@ module cd_rtx_rx (
   // Shadow flits are framed as usual but only their header can be used.
   assign rx_abort = rx_bad_v;
   assign rx_state_eff = (rx_abort && (rx_state == FRAME_HUNT)) ? FRAME_DISCARD : rx_state;
-  assign rx_start = lan_rtx_valid && trn_link_up && (rx_state_eff != FRAME_FLIT) && !rx_type_zero;
-  assign rx_take = rx_start || (lan_rtx_valid && trn_link_up && (rx_state_eff == FRAME_FLIT));
+  assign rx_start = rx_live && (rx_state_eff != FRAME_FLIT) && !rx_type_zero;
+  assign rx_take = rx_start || (rx_live && (rx_state_eff == FRAME_FLIT));
+
+  // Once our own error run has asked for a retrain we frame nothing more until
+  // the link goes down, so CD_CRC_ERRS stops at the flit that ended the run.
+  // A flit started in the cycle of that verdict is cut and never judged.
+  assign rx_live = lan_rtx_valid && trn_link_up && !rx_stopped;
   assign rx_take_beat = rx_start ? 2'd0 : rx_beat;
   assign rx_take_shadow = rx_start ? (rx_state_eff == FRAME_DISCARD) : (rx_shadow || rx_abort);
   assign rx_flit_start = rx_start && !rx_take_shadow;
@@ -332,6 +339,7 @@ module cd_rtx_rx (
       rx_dup           <= 1'b0;
       rx_nak_req       <= 1'b0;
       rx_retrain       <= 1'b0;
+      rx_stopped       <= 1'b0;
       rx_evt_accept    <= 1'b0;
       rx_evt_crc_err   <= 1'b0;
     end else if (trn_link_init) begin
@@ -345,6 +353,7 @@ module cd_rtx_rx (
       rx_dup           <= 1'b0;
       rx_nak_req       <= 1'b0;
       rx_retrain       <= 1'b0;
+      rx_stopped       <= 1'b0;
       rx_evt_accept    <= 1'b0;
       rx_evt_crc_err   <= 1'b0;
     end else begin
@@ -354,6 +363,11 @@ module cd_rtx_rx (
       rx_dup           <= rx_dup_s2;
       rx_nak_req       <= (rx_judge_s2 && !rx_good_s2 || rx_gap_s2) && !rx_nak_sent;
       rx_retrain       <= rx_error_retrain;
+      if (!trn_link_up) begin
+        rx_stopped <= 1'b0;
+      end else if (rx_error_retrain) begin
+        rx_stopped <= 1'b1;
+      end
       rx_evt_accept    <= rx_accept_s2;
       rx_evt_crc_err   <= rx_crc_bad_s2;
 
@@ -371,7 +385,8 @@ module cd_rtx_rx (
         rx_nak_sent <= 1'b1;
       end
 
-      if (rx_good_s2 || rx_error_retrain) begin
+      // Every retrain clears the run, whoever asked for it
+      if (!trn_link_up || rx_good_s2 || rx_error_retrain) begin
         rx_error_streak <= 8'd0;
       end else if (rx_judge_s2) begin
         rx_error_streak <= rx_error_streak + 8'd1;

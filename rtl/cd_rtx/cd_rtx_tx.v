@@ -139,6 +139,7 @@ module cd_rtx_tx (
   reg                    tx_dup_owed;
   reg                    tx_nak_owed;
   reg                    tx_answer_owed;
+  reg                    tx_starved_owed;
   reg                    tx_burst_end;
   reg  [            7:0] tx_coalesce_count;
   reg  [           15:0] tx_timer;
@@ -413,16 +414,17 @@ module cd_rtx_tx (
   // Owed ACKs, credits and NAKs
   assign tx_hdr_sent = tx_advance && !tx_flush && tx_valid_s1 && (tx_beat_s1 == 2'd0);
   assign tx_ack_owed = (rx_cum_ack != tx_ack_sent) || tx_dup_owed;
-  assign tx_owed = tx_ack_owed || crd_rtx_owed || tx_answer_owed;
-  // Only an answer starts a control flit at once. Owed ACKs and credits, large
-  // updates included, wait while a source has a message under way, because its
-  // data flit carries them. The wait ends after PENDING_HOLD cycles, so that a
-  // source that stalls inside a message cannot hold an ACK until the far side
-  // replays. With the replay buffer full no data flit can start, so none waits.
+  assign tx_owed = tx_ack_owed || crd_rtx_owed || tx_answer_owed || tx_starved_owed;
+  // Only the answer to a NAK starts a control flit at once. Owed ACKs, credits
+  // and starved answers wait while a source has a message under way, because
+  // its data flit carries them, and a saturated direction then sends no
+  // control flit at all. The wait ends after PENDING_HOLD cycles, so that a
+  // source that stalls inside a message cannot hold an answer past its bound.
+  // With the replay buffer full no data flit can start, so none waits.
   assign tx_ctrl_now = tx_answer_owed;
   assign tx_ctrl_hold = pck_rtx_pending && tx_room && (tx_coalesce_count < PENDING_HOLD);
   assign tx_ctrl_due = tx_owed && (tx_ctrl_now || (!tx_ctrl_hold && (crd_rtx_owed ||
-      tx_burst_end || (tx_coalesce_count >= cfg_ack_coalesce))));
+      tx_starved_owed || tx_burst_end || (tx_coalesce_count >= cfg_ack_coalesce))));
   assign rtx_crd_hdr_sent = tx_hdr_sent;
 
   always @(posedge lclk or negedge lrst_n) begin
@@ -431,6 +433,7 @@ module cd_rtx_tx (
       tx_dup_owed       <= 1'b0;
       tx_nak_owed       <= 1'b0;
       tx_answer_owed    <= 1'b0;
+      tx_starved_owed   <= 1'b0;
       tx_burst_end      <= 1'b0;
       tx_coalesce_count <= 8'd0;
     end else if (trn_link_init) begin
@@ -438,6 +441,7 @@ module cd_rtx_tx (
       tx_dup_owed       <= 1'b0;
       tx_nak_owed       <= 1'b0;
       tx_answer_owed    <= 1'b0;
+      tx_starved_owed   <= 1'b0;
       tx_burst_end      <= 1'b0;
       tx_coalesce_count <= 8'd0;
     end else begin
@@ -451,10 +455,16 @@ module cd_rtx_tx (
         tx_dup_owed <= 1'b0;
       end
 
-      if (rx_hdr_valid && (rx_hdr_nak || (rx_hdr_starved != 5'd0))) begin
+      if (rx_hdr_valid && rx_hdr_nak) begin
         tx_answer_owed <= 1'b1;
       end else if (tx_hdr_sent) begin
         tx_answer_owed <= 1'b0;
+      end
+
+      if (rx_hdr_valid && (rx_hdr_starved != 5'd0)) begin
+        tx_starved_owed <= 1'b1;
+      end else if (tx_hdr_sent) begin
+        tx_starved_owed <= 1'b0;
       end
 
       // A retrain drops a NAK not yet sent, and the full replay follows
@@ -503,7 +513,7 @@ module cd_rtx_tx (
       end else begin
         tx_timer <= tx_timer + 16'd1;
       end
-      if (tx_ack_progress || tx_timeout_retrain) begin
+      if (!trn_link_up || tx_ack_progress || tx_timeout_retrain) begin
         tx_timeout_streak <= 8'd0;
       end else if (tx_timeout) begin
         tx_timeout_streak <= tx_timeout_streak + 8'd1;

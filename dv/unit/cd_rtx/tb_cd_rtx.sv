@@ -16,6 +16,7 @@ module tb_cd_rtx;
   localparam int DRAIN_LIMIT = 20000;
   localparam int GAP_BEATS = 6;
   localparam int PENDING_HOLD = 32;
+  localparam int KIND_DATA = 1;
   localparam int KIND_CTRL = 2;
 
   // Channel fates
@@ -189,17 +190,33 @@ module tb_cd_rtx;
   int src_count[SIDES];
   int src_lead[SIDES];
 
-  // Control flit choice, per side: a control flit for owed ACKs or credits,
-  // large credit updates included, must not start while a message is under
-  // way, unless an answer is owed or the hold has run out
+  // Control flit choice, per side: a control flit for owed ACKs, credits or
+  // starved answers, large credit updates included, must not start while a
+  // message is under way, unless a NAK answer is owed or the hold has run out.
+  // A starved flag must be answered by a header within STARVED_BOUND cycles in
+  // which the transmitter could start a flit.
+  localparam int STARVED_BOUND = PENDING_HOLD + 16 + 8;
   bit [39:0] crd_in_hdr[SIDES];
   bit answer_owed[SIDES];
   bit answer_past[SIDES];
   int since_hdr[SIDES];
   bit held_at_adv[SIDES];
+  int starved_wait[SIDES];
+  int starved_wait_max;
+  int cov_starved_answered;
+  int cov_starved_by_data;
   int cov_ctrl_held;
   int cov_big_held;
   int cov_ctrl_checked;
+
+  // Idle runs in front of a replay or a width switch add to the starved bound
+  function automatic bit starved_paused(int s);
+    if (s == 0)
+      return u_a.u_tx.tx_replay_go || !u_a.u_tx.tx_width_ok || u_a.u_tx.tx_fresh ||
+          u_a.u_tx.tx_nak_owed;
+    return u_b.u_tx.tx_replay_go || !u_b.u_tx.tx_width_ok || u_b.u_tx.tx_fresh ||
+        u_b.u_tx.tx_nak_owed;
+  endfunction
 
   // Rows granted since the last header reach a largest message in some class
   function automatic bit crd_big(int s);
@@ -403,6 +420,7 @@ module tb_cd_rtx;
       pck_pending[s] <= 1'b0;
       crd_in_hdr[s] = '0;
       held_at_adv[s] = 1'b0;
+      starved_wait[s] = -1;
       sink_beat[s] = 0;
       frame_beat[s] = 0;
       idle_run[s] = 0;
@@ -442,6 +460,7 @@ module tb_cd_rtx;
       pck_beat[s] = '0;
       crd_credits[s] = '0;
       crd_starved[s] = '0;
+      starved_wait[s] = -1;
       crd_reclaim[s] = 1'b0;
       crd_owed[s] = 1'b0;
       tx_on[s] = 1'b1;
@@ -658,8 +677,7 @@ module tb_cd_rtx;
         bit answer;
         bit held;
         int outstanding;
-        answer = answer_owed[s] || answer_past[s] || (hdr_valid[s] && hdr_starved[s] != '0) ||
-            evt[s][4];
+        answer = answer_owed[s] || answer_past[s] || evt[s][4];
         outstanding = (s == 0) ? int'(u_a.u_tx.tx_outstanding) : int'(u_b.u_tx.tx_outstanding);
         held = pck_pending[s] && outstanding < 32 && !answer && since_hdr[s] < PENDING_HOLD - 2;
 
@@ -683,8 +701,23 @@ module tb_cd_rtx;
         end
         if (tx_ready[s]) held_at_adv[s] = held;
         answer_past[s]  = answer_owed[s];
-        if ((hdr_valid[s] && hdr_starved[s] != '0) || evt[s][4]) answer_owed[s] = 1'b1;
+        if (evt[s][4]) answer_owed[s] = 1'b1;
         else if (hdr_sent[s]) answer_owed[s] = 1'b0;
+
+        // Starved answer bound, counted only while a flit could start
+        if (starved_wait[s] >= 0 && hdr_sent[s]) begin
+          bit [1:0] kind;
+          kind = (s == 0) ? u_a.u_tx.tx_kind_s1 : u_b.u_tx.tx_kind_s1;
+          cov_starved_answered++;
+          if (kind == 2'(KIND_DATA)) cov_starved_by_data++;
+          if (starved_wait[s] > starved_wait_max) starved_wait_max = starved_wait[s];
+          starved_wait[s] = -1;
+        end else if (starved_wait[s] >= 0 && link_up && tx_on[s] && !starved_paused(s)) begin
+          starved_wait[s]++;
+          if (starved_wait[s] > STARVED_BOUND)
+            fail($sformatf("side %0d starved flag unanswered for %0d cycles", s, starved_wait[s]));
+        end
+        if (hdr_valid[s] && hdr_starved[s] != '0 && starved_wait[s] < 0) starved_wait[s] = 0;
       end
     end
   end
@@ -1320,6 +1353,8 @@ module tb_cd_rtx;
     $display("INFO control flits checked %0d, cycles with one held behind a message %0d",
              cov_ctrl_checked, cov_ctrl_held);
     $display("INFO cycles with a large credit update held behind a message %0d", cov_big_held);
+    $display("INFO starved flags answered %0d, %0d by a data flit, longest wait %0d cycles",
+             cov_starved_answered, cov_starved_by_data, starved_wait_max);
 
     if (delivered_total[0] < flit_target / 2 || delivered_total[1] < flit_target / 2) begin
       fail("too few flits delivered");
@@ -1330,6 +1365,9 @@ module tb_cd_rtx;
     if (!fer_on && !directed_on &&
         (cov_ctrl_checked == 0 || cov_ctrl_held == 0 || cov_big_held == 0)) begin
       fail("no control flit was held behind a message");
+    end
+    if (!fer_on && !directed_on && (cov_starved_answered == 0 || cov_starved_by_data == 0)) begin
+      fail("no starved flag was answered by a data flit");
     end
     if (!errors_on && !width_on && full_ready[0] == 0 && full_ready[1] == 0) begin
       fail("no x16 phase measured");
