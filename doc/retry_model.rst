@@ -15,8 +15,9 @@ The model follows the specification's rules:
 * Sequence numbers count modulo 8 from 6, so every run wraps. The window is 2 and the replay buffer is freed only by a cumulative ACK.
 * The receiver accepts only the expected sequence number. A duplicate is dropped and makes an ACK owed. A CRC error or a gap sends a NAK carrying the cumulative ACK, unless one was sent since the last idle run (rule M-1 below), and a CRC error also drops framing until an idle run. While framing is lost the receiver still applies the ACK and NAK of a good control flit at its width (rule M-5) and drops everything else. An empty channel can stand for an idle run, and every replay and the flit after a width LM carry one.
 * A NAK or a replay timeout rewinds the transmitter to the oldest open flit. The timer is longer than the round trip, so it expires only when the transmitter's own channel is empty. With ``TIMER_AFTER_LOSS`` set it may also expire only after a flit was lost or a control flit garbled somewhere on the link, so a link that garbles nothing but data flits must recover through NAKs alone.
-* There is one credit class. The receiver holds one message, its consumer frees it at any time, and credits count modulo 4 from 3, so the counter wraps. The starved flag rides in every header, a NAK or a starved flag makes a header owed, and a starved sender with an empty replay buffer sends a control flit at any time (the poll period).
+* There is one credit class. The receiver holds one message, its consumer frees it at any time, and credits count modulo 4 from 3, so the counter wraps. The starved flag rides in every header, a starved flag makes a header owed and a NAK makes an answer owed, and a starved sender with an empty replay buffer sends a control flit at any time (the poll period).
 * A NAK goes first. A control flit without a NAK goes only when no data flit is ready, and any flit settles an owed ACK, credit update or answer, because each header carries all three. The width LM goes ahead of messages.
+* A message that arrives after reset is first being packed, and it becomes ready for a data flit at any later time. While it is being packed, fits the credits and the window has room, an owed header or starved answer waits for its data flit, and a control flit goes for it only when the hold runs out. The hold has a bound in cycles, which the model has no way to express, so it may run out at any time. The answer to a NAK is not held. Runs in which every message is queued at reset have nothing being packed, and they set ``FILL_HOLD`` false, which also folds the NAK answer back into the owed header.
 * A transmitter enters STANDBY only with an empty replay buffer, nothing queued and nothing owed, and wakes on work to send, which covers a received NAK, a duplicate and newly owed ACKs or credits. SYNC is not modelled and is no wake cause.
 * Each transmitter may narrow once. It sends the LM at the old width and later flits at the new width, and a replay takes the width from the flit's place in sequence order. The receiver switches when it accepts the LM.
 
@@ -37,9 +38,9 @@ A run with credits and width change and late message arrivals together did not f
      - 2,672,430
      - 83
    * - ``retry_standby``
-     - credits on, one message each way that arrives at any time, also in STANDBY
-     - 1,019,362
-     - 30
+     - credits on, one message each way that arrives at any time and is packed at any later time, also in STANDBY
+     - 1,658,940
+     - 61
    * - ``retry_width``
      - both directions narrow once at any time, one message each way, credits never run out
      - 5,575,123
@@ -124,6 +125,10 @@ Each rule in this table belongs in the Retry section of the interface specificat
      - ``retry_nak_cross`` with control flits dropped while framing is lost deadlocks in 10 steps. Each end sends one data flit, both are garbled, each end sends a NAK, and each NAK reaches a receiver that is discarding after its own error. After the idle runs nothing is owed and nothing is open to NAK, so only the replay timer could restart either side.
      - A receiver that is discarding still applies the ACK, credits and NAK of a control flit with good CRC fields. Data flits stay dropped.
      - ``cd_rtx.loop_errors``, ``nak_cross``
+   * - M-6
+     - Can a starved answer wait for a data flit without losing the poll's repair of a lost credit update? The hold was added to ``retry_standby`` as a message that is being packed, and the run passes with 1,658,940 states against 1,019,362 without it.
+     - The answer to a starved flag rides in the next flit. A control flit goes for it only when no data flit is on its way or the 32-cycle hold has run out, and the answer to a NAK goes at once.
+     - ``cd_rtx.loop_clean``, ``source_stall``, ``credit_update_lost``
 
 The directed tests named here are described in ``dv/tests/cases/model_cases.txt``.
 

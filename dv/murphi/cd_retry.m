@@ -253,6 +253,17 @@ end;
 
 -- Receiver
 
+-- Without the hold the answer to a NAK is an owed header like any other, and
+-- keeping it apart would only add states
+procedure answer_nak(e: Side);
+begin
+  if FILL_HOLD then
+    rx[e].answer_owed := true;
+  else
+    rx[e].header_owed := true;
+  endif;
+end;
+
 -- An idle run restores framing and lets the next error send a new NAK
 procedure resync(e: Side);
 begin
@@ -277,7 +288,7 @@ begin
   take_ack(e, f.ack);
   if f.kind = NAK then
     rewind(e);
-    rx[e].answer_owed := true;
+    answer_nak(e);
   endif;
 end;
 
@@ -294,7 +305,7 @@ begin
   endif;
   if f.kind = NAK then
     rewind(e);
-    rx[e].answer_owed := true;
+    answer_nak(e);
   endif;
 
   if f.kind = DATA then
@@ -342,7 +353,7 @@ begin
       tx[e].credit_seen := 0;
     endif;
     tx[e].standby := false;
-    tx[e].filling := FILL_HOLD & MSGS_AT_RESET > 0;
+    tx[e].filling := false;
 
     undefine rx[e];
     rx[e].expected := 0;

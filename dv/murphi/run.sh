@@ -21,9 +21,13 @@ mkdir -p "$out"
 # because credits, late arrivals and width change together do not finish
 # in five minutes. The runs with one NAK per error run and with headers
 # dropped while discarding keep rules the model was first written with and
-# must still find their livelock and deadlock.
-width="WIDTH_CHANGE=true CREDITS=false MSGS=1 MSGS_AT_RESET=1"
-credit="WIDTH_CHANGE=false CREDITS=true MSGS=2 MSGS_AT_RESET=2"
+# must still find their livelock and deadlock. Only a message that arrives
+# after reset is ever being packed, so the runs that queue every message at
+# reset leave the hold for a packed message out. Two messages with one
+# arriving late, which would join the hold to a starved sender, passed ten
+# million states without finishing.
+width="WIDTH_CHANGE=true CREDITS=false MSGS=1 MSGS_AT_RESET=1 FILL_HOLD=false"
+credit="WIDTH_CHANGE=false CREDITS=true MSGS=2 MSGS_AT_RESET=2 FILL_HOLD=false"
 runs=(
   "retry_credit|cd_retry.m|$credit|pass"
   "retry_standby|cd_retry.m|WIDTH_CHANGE=false CREDITS=true MSGS=1 MSGS_AT_RESET=0|pass"
