@@ -50,7 +50,7 @@ A run with credits and width change and late message arrivals together did not f
      - 2,678,857
      - 108
 
-The times are wall-clock times of one ``make model`` run with two threads on a shared eight-core machine, including the liveness pass. The same run also checks two rules as first written, each of which must fail: ``retry_width`` with the NAK rule of M-1 fails liveness (4,397,591 states, 167 s), and ``retry_nak_cross`` with control flits dropped while discarding deadlocks (M-5, 8,859 states, under a second). All seven runs passed, and the whole run took 768 s. A later ``make model`` on the tree with the NAK rearm change passed all seven runs again, with ``retry_width`` at the same 5,575,123 states in 237 s.
+The times are wall-clock times of one ``make model`` run with two threads on a shared eight-core machine, including the liveness pass. The same run also checks two rules as first written, each of which must fail: ``retry_width`` with the NAK rule of M-1 fails liveness (4,397,591 states, 167 s), and ``retry_nak_cross`` with control flits dropped while discarding deadlocks (M-5, 8,859 states, under a second). All seven runs passed, and the whole run took 768 s. A later ``make model`` on the tree with the NAK rearm change passed all seven runs again, with ``retry_width`` at the same 5,575,123 states in 237 s. With the hold for a packed message, ``retry_credit`` (115 s), ``retry_width`` (229 s), ``retry_nak_cross`` (166 s) and the two expected failures kept their state counts, and ``retry_standby`` grew as the table shows. ``retry_width_one_nak`` ran out of its five minutes once on a machine with a load average near 29 and then found its violation again in 179 s when run on its own.
 
 What this model leaves out:
 
