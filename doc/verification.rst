@@ -41,8 +41,8 @@ Component              Job
                        ``phy_rx_eidle`` high while the far transmit lane is not in P0. A lane whose
                        receiver is in P2 or P3 delivers zero.
 ``tb_lane_mon``        Watches one die's ``phy_tx_data`` before the lane model (see below).
-``tb_sb_wire``         Sideband wire pair with an optional bit-error injector, a frame decoder
-                       (``+SB_TRACE``) and a log of the opcode, payload and start time of every frame.
+``tb_sb_wire``         Sideband wire pair with an optional bit-error injector and a frame decoder
+                       (``+SB_TRACE``).
 ``tb_axi_mgr``         AXI4 manager on ``s_axi``. Requests are queued and issued on all five channels at
                        once, with random valid gaps and random or held BREADY and RREADY.
 ``tb_axi_mem``         Memory subordinate on ``m_axi`` with random ready, read latency (for example 130
@@ -79,8 +79,6 @@ Lane monitor
 ~~~~~~~~~~~~
 
 The monitor learns the logical lane of each physical lane from MARKER words, reseeds its own model of the lane scrambler at every SYNC, descrambles, and rebuilds beats and flits. After training or a wake the width is that of the lanes synced with logical lane 0. After that each flit is decoded at the width the width change rule gives it: a new data flit at the width set by the last width LM, a replayed data flit at the width of its first transmission, and a control flit at the width on the wire, which changes with the SYNC that restarts the lanes of a new width. For every flit it checks both CRC fields against zlib ``crc32()`` over DPI-C (``tb_crc.c``), that the kind in the type byte is not zero, that control flits carry sequence zero and empty slots, that idle beats are zero, that new data flits are numbered without gaps, that every replayed flit carries the same payload as its first transmission, and that every message has a known opcode with zero slots after the end opcode. It counts flits, data flits, control flits, NAKs, replays and messages per class, and keeps the last credit counter of each class with the cycle it changed. For the figure tests it also counts, over first transmissions, the slots in use before the end opcode of each data flit, the R messages and their segments (a segment with its last bit set is one whole read of up to 16 beats), and the beats and slots of every ST message in order. Every credit-release LM is kept with the start cycle of its flit and the rows it returns per class, and the reclaim request and starved flags are counted from the type byte of every good flit. Because the transmitter must always be right, a CRC mismatch here is an error.
-
-While a test sets ``keep_log``, the monitor also logs every good flit: its start cycle and time, its length in cycles, the type byte, sequence number, ACK and credits of its header, whether it is a first transmission, whether it carries a width LM, and whether a message of the sender continues into its next data flit. A flit has arrived whole at the far pins ``DELAY`` plus its length less one cycle after its start. Tests read the logs of both directions together to judge timing between them, for example how soon a starved flag is answered.
 
 At a width switch the transmitter sends SYNC on every lane of the new width while the lanes that leave carry zero. The monitor treats SYNC on logical lane 0 in data mode as a switch and reports an error if another lane in data mode carries anything but SYNC or zero in that cycle. Between a width LM that changes the width and the switch only idle beats may follow, unless a replay goes back to the LM. A retrain cancels a pending change, so an LM replayed after training no longer switches the monitor. A flit that is cut because its lanes leave data mode is judged later: a retrain may cut a flit, because the full replay after it restores every data flit, so the cut is forgiven when ALIGN follows, and it is an error when flits resume, or the lanes restart with SYNC, without training in between.
 
@@ -441,8 +439,7 @@ Counter           Expected
 CD_TX_FLITS       data flits the monitor saw leave that die, exactly
 CD_RX_FLITS       new (not replayed) data flits of the partner, exactly
 CD_CRC_ERRS       windows the die frames in which a CRC field fails, exactly, except that
-                  errors after the eighth in a row may be missing (see below). In
-                  reg_counters_lane exactly, up to the eighth
+                  errors after the eighth in a row may be missing (see below)
 CD_NAKS_TX        NAK flits the monitor saw leave that die, exactly
 CD_NAKS_RX        windows with good CRC fields that carry a NAK, exactly (a discarding
                   receiver still applies a good control flit)
@@ -450,7 +447,7 @@ CD_REPLAYS        at least one if any flit was replayed, at most NAKs received p
                   plus retrains
 ================  =============================================================================
 
-Eight CRC errors in a row make the receiver request a retrain, and the receiver then frames nothing more until data resumes after SYNC, while the monitor frames until ALIGN or zero words arrive from the transmitter. The monitor therefore also counts the failed windows up to and including the one that completes the receiver's run, and reg_counters_lane requires CD_CRC_ERRS to equal that count. The other tests keep the allowance for errors after the eighth. It also checks that every replay follows at least six idle beats. The specification does not say whether the partner of a retrain counts it in CD_RETRAINS, so the tests require one retrain at the die that asked for it and at most one at its partner.
+Eight CRC errors in a row make the receiver request a retrain, and the specification does not say when that request takes its receiver out of data mode, while the monitor frames until ALIGN or zero words arrive from the transmitter. Only then, as with a dead lane, may errors after the eighth be missing from the count. It also checks that every replay follows at least six idle beats. The specification does not say whether the partner of a retrain counts it in CD_RETRAINS, so the tests require one retrain at the die that asked for it and at most one at its partner.
 
 Tests
 ~~~~~
