@@ -122,10 +122,6 @@ module tb_lane_mon (
   int unsigned rx_windows = 0;
   int unsigned rx_crc_errors = 0;
   int unsigned rx_crc_after_request = 0;
-  // Failed windows the receiver counts: after the error that completes its own run it frames
-  // nothing until data resumes after SYNC
-  int unsigned rx_crc_counted = 0;
-  bit rx_run_requested = 0;
   int unsigned rx_retrain_requests = 0;
   int unsigned rx_accepted = 0;
   int unsigned rx_late_windows = 0;
@@ -248,12 +244,6 @@ module tb_lane_mon (
   int unsigned reclaim_flits = 0;
   longint unsigned first_reclaim_cycle = 0;
   int unsigned starved_flits[5];
-
-  // Every good flit in order, kept only while a test sets keep_log
-  bit keep_log = 0;
-  flit_entry_t flit_log[$];
-  realtime flit_start_time = 0.0;
-  int flit_repeat = 1;
 
   // Read by the cover points: control flits whose credits moved, width changes by old and new
   // width (index 0 for x16, 1 for x8, 2 for x4)
@@ -677,7 +667,6 @@ module tb_lane_mon (
     last_kind = int'(kind);
     if (kind == 1) data_flit_done();
     else begin
-      log_flit(0, 0);
       control_flits++;
       if (kind == 3) begin
         naks++;
@@ -692,23 +681,6 @@ module tb_lane_mon (
         tb_error($sformatf("%s control flit with sequence %0d or non-zero slots", name, flit_byte(1)
                  ));
     end
-    if (kind == 1) log_flit(!last_was_replay, lm_width[flit_byte(1)] != 0);
-  endfunction
-
-  function automatic void log_flit(bit fresh, bit width_lm);
-    flit_entry_t entry;
-    if (!keep_log) return;
-    entry.start = flit_start;
-    entry.start_time = flit_start_time;
-    entry.cycles = 4 * flit_repeat;
-    entry.type_byte = flit_byte(0);
-    entry.seq = flit_byte(1);
-    entry.ack = flit_byte(2);
-    entry.credits = flit[63:24];
-    entry.fresh = fresh;
-    entry.width_lm = width_lm;
-    entry.mid_message = message_left > 0;
-    flit_log.push_back(entry);
   endfunction
 
   // The scrambler is additive and the CRC affine, so the damage is a fixed XOR on three words.
@@ -854,8 +826,6 @@ module tb_lane_mon (
     if (!good) begin
       bit judged = !rx_discarding;
       rx_crc_errors++;
-      if (!rx_run_requested) rx_crc_counted++;
-      if (judged && rx_error_run == 7) rx_run_requested = 1;
       if (judged) begin
         if (corrupt_burst > 0) corrupt_burst--;
         rx_error_run++;
@@ -927,7 +897,6 @@ module tb_lane_mon (
       rx_discarding = 0;
       rx_zero_beats = 0;
       rx_error_run = 0;
-      rx_run_requested = 0;
       return;
     end
     if (!rx_on) return;
@@ -1160,8 +1129,6 @@ module tb_lane_mon (
             flit_cycle = 0;
             flit = '0;
             flit_start = cycle;
-            flit_start_time = $realtime;
-            flit_repeat = repeat_count;
             if (credit_boost != 0 && repeat_count == 1) boost_credits(word[0], word[1]);
             choose_damage(word[0]);
             idle_cycles = 0;

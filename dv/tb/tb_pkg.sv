@@ -67,21 +67,6 @@ package tb_pkg;
     logic [7:0]   user;
   } axis_beat_t;
 
-  // One flit seen by a lane monitor. It arrives whole at the far pins delay + cycles - 1 after
-  // its start. mid_message is set when a message of the sender continues into its next data flit.
-  typedef struct {
-    longint unsigned start;
-    realtime start_time;
-    int cycles;
-    logic [7:0] type_byte;
-    logic [7:0] seq;
-    logic [7:0] ack;
-    logic [39:0] credits;
-    bit fresh;
-    bit width_lm;
-    bit mid_message;
-  } flit_entry_t;
-
   // Address of beat n of a burst (AXI4 rules)
   function automatic logic [47:0] beat_addr(axi_req_t req, int n);
     longint unsigned bytes = 64'd1 << req.size;

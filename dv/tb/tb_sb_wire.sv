@@ -34,7 +34,6 @@ module tb_sb_wire (
   logic [5:0] opcode_now = '0;
   int unsigned opcodes_seen = 0;
   logic [5:0] log_opcode[$];
-  logic [47:0] log_payload[$];
   realtime log_start[$];
 
   always @(posedge tx_clk) begin
@@ -49,7 +48,6 @@ module tb_sb_wire (
     end
     if (log_bits == 64) begin
       log_opcode.push_back(log_frame[63:58]);
-      log_payload.push_back(log_frame[55:8]);
       log_start.push_back(frame_start);
       log_bits = 0;
     end
@@ -59,22 +57,6 @@ module tb_sb_wire (
   function automatic realtime first_frame(logic [5:0] opcode, realtime after);
     foreach (log_opcode[i]) if (log_opcode[i] == opcode && log_start[i] >= after) return log_start[i];
     return -1.0;
-  endfunction
-
-  // Frames with this opcode and any payload bit of a mask set, begun in a span of time
-  function automatic int count_frames(logic [5:0] opcode, logic [47:0] mask, realtime from_time,
-                                      realtime to_time);
-    int count = 0;
-    foreach (log_opcode[i])
-      if (log_opcode[i] == opcode && (mask == '0 || (log_payload[i] & mask) != '0) &&
-          log_start[i] >= from_time && log_start[i] < to_time)
-        count++;
-    return count;
-  endfunction
-
-  // A frame whose first six bits have gone out is already committed to its opcode
-  function automatic bit sending(logic [5:0] opcode);
-    return log_bits >= 6 && opcode_now == opcode;
   endfunction
 
   assign rx_clk  = tx_clk;

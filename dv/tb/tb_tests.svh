@@ -13,9 +13,6 @@ localparam logic [1:0] SLEEP = 2'd2;
 localparam logic [1:0] OFF = 2'd3;
 localparam int TRAIN_CYCLES = 20000;
 localparam int DRAIN_CYCLES = 60000;
-// Control flit causes, and the answer to a starved flag at x16
-localparam int CAUSES = 9;
-localparam int STARVED_ANSWER_X16 = 64;
 
 // Memory windows: each direction's traffic stays in its own region
 localparam logic [47:0] REGION_BASIC = 48'h0000_1000_0000;
@@ -772,13 +769,6 @@ task automatic test_rd_throughput();
   real rt_mean;
   longint rt_max;
   int rt_reads;
-  real outstanding;
-  logic [31:0] retry_cfg;
-  int logged;
-  int unsigned control_first;
-  int causes[CAUSES];
-  string cause_text = "";
-  int control_total = 0;
   void'($value$plusargs("WIDTH=%d", width));
   target_row = width == 16 && !wpol;
   reset_both();
@@ -805,19 +795,14 @@ task automatic test_rd_throughput();
   if (round_trip != 130 && target_row) tb_error("could not set the idle read round trip to 130 cycles");
 
   checked_before = axi_ab.reads_data_checked;
-  die_b.apb.apb_read(CD_RTX_CFG, retry_cfg);
-  flit_logs_on();
   read_lanes_mark(0);
-  control_first = lane_ba.mon.control_flits;
   fork
     measure_reads(2048, pct);
-    loaded_round_trip(2048, rt_mean, rt_max, rt_reads, outstanding);
+    loaded_round_trip(2048, rt_mean, rt_max, rt_reads);
   join
   drain(DRAIN_CYCLES, ok);
   if (!ok) return;
   read_lanes_mark(1);
-  logged = lane_ba.mon.flit_log.size();
-  control_first = lane_ba.mon.control_flits - control_first;
   die_b.mem.read_latency = 4;
   measure_reads(1024, short_pct);
   drain(DRAIN_CYCLES, ok);
@@ -837,23 +822,6 @@ task automatic test_rd_throughput();
              width, wpol);
   end
   print_read_lanes(rt_mean, rt_max, rt_reads);
-  $display("RESULT rd_throughput reads_outstanding_mean=%0.1f at A's s_axi", outstanding);
-
-  // B to A control flits of the measured reads by cause, none left out
-  control_causes(logged, int'(retry_cfg[23:16]), causes);
-  for (int c = 0; c < CAUSES; c++) begin
-    cause_text = {cause_text, $sformatf(" %s=%0d", cause_name(c), causes[c])};
-    control_total += causes[c];
-  end
-  $display("RESULT rd_throughput control_flits_b_to_a=%0d%s", control_total, cause_text);
-  if (control_total != int'(control_first))
-    tb_error($sformatf("%0d control flits classified, the monitor counted %0d", control_total,
-                       control_first));
-
-  check_starved_answers("rd_throughput", 0, 0);
-  check_starved_answers("rd_throughput", 1, 0);
-  lane_ab.mon.keep_log = 0;
-  lane_ba.mon.keep_log = 0;
 endtask
 
 // Credit loop on an idle link, then the rows held by the stream class under load

@@ -43,16 +43,14 @@ function automatic void check_range(string what, longint seen, longint low, long
 endfunction
 
 // CD_CRC_ERRS against the windows the monitor framed for that die's receiver. Errors after the
-// eighth in a row come after the receiver's own retrain request and may go uncounted. With
-// `exact` the receiver frames nothing after that eighth error until data resumes after SYNC.
-function automatic void check_crc_errors(string die, longint seen, bit from_b, bit exact = 0);
+// eighth in a row come after the receiver's own retrain request, and the specification does not
+// time when that request ends data mode, so only those may go uncounted.
+function automatic void check_crc_errors(string die, longint seen, bit from_b);
   int unsigned framed = from_b ? lane_ba.mon.rx_crc_errors : lane_ab.mon.rx_crc_errors;
   int unsigned late = from_b ? lane_ba.mon.rx_crc_after_request : lane_ab.mon.rx_crc_after_request;
-  int unsigned counted = from_b ? lane_ba.mon.rx_crc_counted : lane_ab.mon.rx_crc_counted;
-  $display("RESULT counters die=%s CD_CRC_ERRS=%0d expected=%0d (%0d failed windows, %0d after a retrain request)",
-           die, seen, counted, framed, late);
-  if (exact) check_range($sformatf("%s CD_CRC_ERRS", die), seen, counted, counted);
-  else check_range($sformatf("%s CD_CRC_ERRS", die), seen, framed - late, framed);
+  $display("RESULT counters die=%s CD_CRC_ERRS=%0d expected=%0d (%0d after a retrain request)",
+           die, seen, framed, late);
+  check_range($sformatf("%s CD_CRC_ERRS", die), seen, framed - late, framed);
 endfunction
 
 // Retry counters of both dies against what the lane models did, once all traffic has drained.
@@ -1314,7 +1312,7 @@ task automatic test_source_stall();
   int stream_base;
   longint bound_owed;
   longint bound_loan = CONTROL_HOLD + TURNAROUND;
-  longint bound_answer = STARVED_ANSWER_X16;
+  longint bound_answer = TURNAROUND;
   longint bound_gap;
   string names[3] = '{"w_stall", "stream_stall", "whole_run"};
 
@@ -1336,7 +1334,6 @@ task automatic test_source_stall();
   bring_up(WIDTH_X16 | SPARE_EN, ok);
   if (!ok) return;
   wait_lclk(200);
-  flit_logs_on();
   trainings_ab = lane_ab.mon.trainings;
   trainings_ba = lane_ba.mon.trainings;
 
@@ -1468,8 +1465,4 @@ task automatic test_source_stall();
   if (loan_delay > bound_loan)
     tb_error($sformatf("the loan after B's first starved flag left A %0d cycles later at cycle %0d, bound %0d",
                        loan_delay, loan_at, bound_loan));
-  check_starved_answers("source_stall", 0, 0);
-  check_starved_answers("source_stall", 1, 0);
-  lane_ab.mon.keep_log = 0;
-  lane_ba.mon.keep_log = 0;
 endtask

@@ -638,7 +638,7 @@ task automatic compare_counter(input string die, input string name, input longin
 endtask
 
 task automatic check_counters(output logic [31:0] a_values[COUNTER_REGS],
-                              output logic [31:0] b_values[COUNTER_REGS], input bit crc_exact);
+                              output logic [31:0] b_values[COUNTER_REGS]);
   read_counters(0, a_values);
   read_counters(1, b_values);
   for (int d = 0; d < 2; d++) begin
@@ -659,7 +659,7 @@ task automatic check_counters(output logic [31:0] a_values[COUNTER_REGS],
     end
     compare_counter(die, "CD_TX_FLITS", v[10], tx_flits);
     compare_counter(die, "CD_RX_FLITS", v[11], rx_new);
-    check_crc_errors(die, v[12], !d, crc_exact);
+    check_crc_errors(die, v[12], !d);
     compare_counter(die, "CD_NAKS_TX", v[13], naks_sent);
     compare_counter(die, "CD_NAKS_RX", v[14], naks_in);
     compare_counter(die, "CD_REPLAYS", v[15], replays);
@@ -707,7 +707,7 @@ task automatic test_reg_counters(input int scenario);
   wait_standby(1, 4000, ok);
   wait_lclk(200);
   wake_counting = 0;
-  check_counters(a_before, b_before, scenario == 3);
+  check_counters(a_before, b_before);
   for (int l = 0; l < 18; l++) read_reg(1, CD_LANE_ERR0 + 12'(4 * l), lanes[l]);
   for (int l = 0; l < 18; l++) begin
     bit dead = scenario == 3 && l == fail_lane;

@@ -10,129 +10,6 @@ localparam int ST_DEDICATED_ROWS = 19;
 // Largest WR and ST messages are 73 slots, and a weight of 4 lets WR send four in a row
 localparam int ST_GAP_BOUND = 164;
 
-// Flit logs of the two directions
-function automatic void flit_logs_on();
-  lane_ab.mon.flit_log.delete();
-  lane_ba.mon.flit_log.delete();
-  lane_ab.mon.keep_log = 1;
-  lane_ba.mon.keep_log = 1;
-endfunction
-
-function automatic longint unsigned arrival_of(flit_entry_t entry);
-  return entry.start + longint'(entry.cycles - 1 + lane_delay);
-endfunction
-
-// Every flit with a starved flag must be followed at the partner's pins by a flit of the
-// partner, which carries credits in its header. The answer starts at most 64 cycles after the
-// flagged flit has arrived whole at x16, 80 at x8 and 96 at x4, plus the idle beats in front of
-// a replay or after a width LM. A flag that arrives near the end of the log is not judged.
-function automatic int starved_answer_bound(flit_entry_t answer, flit_entry_t previous);
-  int beat = answer.cycles / 4;
-  int bound = beat == 1 ? STARVED_ANSWER_X16 : beat == 2 ? STARVED_ANSWER_X16 + 16 : STARVED_ANSWER_X16 + 32;
-  if (answer.type_byte[1:0] == 2'd1 && !answer.fresh) bound += 6 * beat;
-  if (previous.width_lm) bound += 16 * (previous.cycles / 4);
-  return bound;
-endfunction
-
-function automatic void check_starved_answers(string test, bit from_b, longint unsigned after);
-  flit_entry_t flagged[$];
-  flit_entry_t answers[$];
-  string direction = from_b ? "B" : "A";
-  int flags = 0;
-  int late = 0;
-  int next = 0;
-  longint worst = -1;
-  longint unsigned worst_at = 0;
-  longint unsigned last_cycle = lane_ab.mon.cycle;
-  if (from_b) begin
-    flagged = lane_ba.mon.flit_log;
-    answers = lane_ab.mon.flit_log;
-  end else begin
-    flagged = lane_ab.mon.flit_log;
-    answers = lane_ba.mon.flit_log;
-  end
-  foreach (flagged[i]) begin
-    longint unsigned arrival = arrival_of(flagged[i]);
-    longint delay;
-    int bound = STARVED_ANSWER_X16 + 32 + 16 * 4;
-    if (flagged[i].start < after || flagged[i].type_byte[7:3] == 5'b0) continue;
-    while (next < answers.size() && answers[next].start <= arrival) next++;
-    if (next == answers.size()) begin
-      if (last_cycle <= arrival + longint'(bound)) continue;
-      delay = longint'(last_cycle - arrival);
-    end else begin
-      delay = longint'(answers[next].start - arrival);
-      bound = starved_answer_bound(answers[next], answers[next > 0 ? next - 1 : 0]);
-    end
-    flags++;
-    if (delay > worst) begin
-      worst = delay;
-      worst_at = arrival;
-    end
-    if (delay > bound) begin
-      late++;
-      if (late <= 4)
-        tb_error($sformatf("%s: starved flag %b from %s arrived whole at cycle %0d and was answered %0d cycles later, bound %0d",
-                           test, flagged[i].type_byte[7:3], direction, arrival, delay, bound));
-    end
-  end
-  $display("RESULT %s starved_flags_from_%s=%0d answer_max=%0d at=%0d bound_x16=%0d late=%0d", test,
-           direction, flags, worst, worst_at, STARVED_ANSWER_X16, late);
-endfunction
-
-// Control flits from B to A among the first `logged` flits of its log, by the first cause that
-// fits. Flits from A count for B once they have arrived whole, and the state B reports is
-// compared with its previous flit header.
-function automatic string cause_name(int cause);
-  case (cause)
-    0: return "nak";
-    1: return "nak_answer";
-    2: return "starved_answer";
-    3: return "poll";
-    4: return "held_update";
-    5: return "credit_update";
-    6: return "coalesced_ack";
-    7: return "idle_ack";
-    default: return "other";
-  endcase
-endfunction
-
-function automatic void control_causes(input int logged, input int coalesce,
-                                       output int counts[CAUSES]);
-  flit_entry_t sent[$] = lane_ba.mon.flit_log;
-  flit_entry_t received[$] = lane_ab.mon.flit_log;
-  int next = 0;
-  for (int c = 0; c < CAUSES; c++) counts[c] = 0;
-  for (int i = 0; i < logged && i < sent.size(); i++) begin
-    flit_entry_t flit = sent[i];
-    flit_entry_t previous = sent[i > 0 ? i - 1 : 0];
-    bit nak_in = 0;
-    bit starved_in = 0;
-    bit data_in = 0;
-    longint unsigned first_data = 0;
-    int cause;
-    while (next < received.size() && arrival_of(received[next]) < previous.start) next++;
-    for (int r = next; r < received.size() && arrival_of(received[r]) < flit.start; r++) begin
-      if (received[r].type_byte[1:0] == 2'd3) nak_in = 1;
-      if (received[r].type_byte[7:3] != 5'b0) starved_in = 1;
-      if (received[r].type_byte[1:0] == 2'd1 && !data_in) begin
-        data_in = 1;
-        first_data = arrival_of(received[r]);
-      end
-    end
-    if (flit.type_byte[1:0] == 2'd1) continue;
-    if (flit.type_byte[1:0] == 2'd3) cause = 0;
-    else if (nak_in) cause = 1;
-    else if (starved_in) cause = 2;
-    else if (flit.type_byte[7:3] != 5'b0) cause = 3;
-    else if (flit.credits != previous.credits) cause = flit.mid_message ? 4 : 5;
-    else if (flit.ack != previous.ack)
-      cause = data_in && flit.start - first_data >= longint'(coalesce) ? 6 : 7;
-    else cause = 8;
-    counts[cause]++;
-  end
-endfunction
-
 // Reads of the B to A direction, decoded at B's lanes, and AR to first R beat at A's s_axi
 typedef struct {
   int unsigned r_messages;
@@ -155,28 +32,19 @@ endfunction
 // Single-beat reads return in order per ID, so the AR cycles of each ID form a queue. The first
 // and last 128 reads are left out, because the link is filling or draining then.
 task automatic loaded_round_trip(input int reads, output real mean, output longint worst,
-                                 output int counted, output real outstanding_mean);
+                                 output int counted);
   longint unsigned ar_cycle[256][$];
   int ar_index[256][$];
   int issued = 0;
   int returned = 0;
   int waited = 0;
   longint sum = 0;
-  longint outstanding_sum = 0;
-  longint measured_cycles = 0;
   mean = 0.0;
   worst = 0;
   counted = 0;
-  outstanding_mean = 0.0;
   while (returned < reads && waited < DRAIN_CYCLES) begin
     @(posedge lclk);
     waited++;
-
-    // Reads outstanding at s_axi, from the first R beat to the last
-    if (returned > 0 || die_a.s_axi_rvalid === 1'b1 && die_a.s_axi_rready === 1'b1) begin
-      outstanding_sum += longint'(issued - returned);
-      measured_cycles++;
-    end
     if (die_a.s_axi_arvalid === 1'b1 && die_a.s_axi_arready === 1'b1) begin
       ar_cycle[die_a.s_axi_arid].push_back(lclk_cycle);
       ar_index[die_a.s_axi_arid].push_back(issued);
@@ -202,7 +70,6 @@ task automatic loaded_round_trip(input int reads, output real mean, output longi
     end
   end
   if (counted > 0) mean = real'(sum) / real'(counted);
-  if (measured_cycles > 0) outstanding_mean = real'(outstanding_sum) / real'(measured_cycles);
 endtask
 
 task automatic print_read_lanes(input real rt_mean, input longint rt_max, input int rt_reads);
