@@ -242,9 +242,11 @@ When a NAK and a new flit meet, the NAK wins: the new flit waits until the repla
 
 A receiver that is discarding after a CRC error still frames flits and checks their CRC fields. A flit it takes while discarding is used only if both CRC fields are good and it is a control flit. Its ACK, NAK, credits and flags are then applied as for any good flit, and it is counted in ``CD_NAKS_RX`` when it carries a NAK. Every other flit taken while discarding is dropped unused and does not count as a received flit. Without this rule, when both directions see an error within one round trip, each NAK reaches a receiver that is discarding after its own error, and both sides recover only through the replay timer. A window two beats out of step (the second half of one flit and the first half of the next) fails the second CRC check, because that field continues the first half's CRC, so the receiver needs no other test to reject it.
 
-A receiver sends one NAK for each run of errors and arms the next when the expected flit has been accepted, when the link has retrained, or when four successive idle beats have arrived, so it sends at most one NAK per idle run. The last case matters: the Murphi model of the retry protocol found that without it a lost NAK during a width change leaves every later replay garbled with nothing to restart it. A control flit goes out at once for a NAK or for an answer to a received NAK. Everything else that is owed (an ACK, a credit update, or the answer to a received starved flag) rides in the header of the next data flit when one is on its way, and needs a control flit only when none is. A data flit is on its way while the transmitter has a message under way or waiting and its replay buffer has room. In that case a control flit is held back for up to 32 ``lclk`` cycles after the first item became owed, and only goes when no data flit has started by then. With nothing on its way a control flit goes at the next flit boundary for a starved answer or a credit update that is due, and otherwise after the coalescing time or at the first idle beat after a received flit. A saturated direction therefore sends no control flit at all while it is error free, because a data flit leaves at every flit boundary.
+A receiver sends one NAK for each run of errors and arms the next when the expected flit has been accepted, when the link has retrained, or when four successive idle beats have arrived, so it sends at most one NAK per idle run. The last case matters: the Murphi model of the retry protocol found that without it a lost NAK during a width change leaves every later replay garbled with nothing to restart it. A control flit goes out at once for a NAK or for an answer to a received NAK. Everything else that is owed (an ACK, a credit update, or the answer to a received starved flag) rides in the header of the next data flit when one is on its way, and needs a control flit only when none is. A data flit is on its way while the transmitter has a message under way or waiting and its replay buffer has room. In that case a control flit is held back for up to 32 ``lclk`` cycles after the first item became owed, and only goes when no data flit has started by then. With nothing on its way a control flit goes at the next flit boundary for a starved answer or a credit update that is due, and otherwise after the coalescing time or at the first idle beat after a received flit. A direction whose packer has the next data flit ready at every flit boundary therefore sends no control flit while it is error free.
 
-The answer to a starved flag is bounded. Take the cycle in which the last word of a flit with a starved flag leaves the receiver's PHY receive ports. The first word of a flit that carries the answer, data or control, reaches the same die's PHY transmit ports within 64 ``lclk`` cycles at x16, 80 at x8 and 96 at x4. The bound holds while the link stays ACTIVE and the answering transmitter is out of STANDBY, and the idle beats in front of a replay or of a width switch on that direction are added to it. For example, a die that is sending R messages back to back answers its partner's starved RD flag in the header of the next R flit, typically four cycles later at x16. A duplicate makes an ACK owed on the coalescing timer. An ACK that arrives during a replay removes the flits it covers from the replay. If flits are left to replay, the next one still gets at least six idle beats in front of it, because a data flit that neither follows the previous one nor is new starts a replay as far as the receiver can tell. If none are left, new flits follow at once. A ``TIMEOUT`` of zero turns the replay timer off and a ``RETRAIN`` of zero turns the retrain request off. While the link is not ACTIVE no flit is sent; after a retrain the transmitter sends six idle beats and replays every unacknowledged flit.
+A duplicate makes an ACK owed on the coalescing timer. An ACK that arrives during a replay removes the flits it covers from the replay. If flits are left to replay, the next one still gets at least six idle beats in front of it, because a data flit that neither follows the previous one nor is new starts a replay as far as the receiver can tell. If none are left, new flits follow at once. A ``TIMEOUT`` of zero turns the replay timer off and a ``RETRAIN`` of zero turns the retrain request off. While the link is not ACTIVE no flit is sent; after a retrain the transmitter sends six idle beats and replays every unacknowledged flit.
+
+The answer to a starved flag is bounded. Take the cycle in which the last word of a flit with a starved flag leaves the receiver's PHY receive ports. The first word of a flit that carries the answer, data or control, reaches the same die's PHY transmit ports within 64 ``lclk`` cycles at x16, 80 at x8 and 96 at x4. The bound holds while the link stays ACTIVE and the answering transmitter is out of STANDBY, and the idle beats in front of a replay or of a width switch on that direction are added to it. For example, a die that is sending R messages back to back answers its partner's starved RD flag in the header of the next R flit, typically four cycles later at x16.
 
 Training
 --------
