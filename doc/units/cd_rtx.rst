@@ -92,7 +92,7 @@ Every transmitted header carries the current cumulative ACK. The ACK is owed whe
 
 The last three wait while ``pck_rtx_pending`` is high and the replay buffer has room, because a source has a message under way and its data flit will carry the ACK and credits. Without the hold, cd_rtx filled every short gap between the packer's flits with a control flit, which pushed the next data flit back by four beats. A large credit update waits too. A largest RD message is one row, so every AR that the far side consumes makes an RD update large, and when these went at once a control flit could start at every R message boundary. The hold ends after 32 cycles of owing (the coalescing counter), so that a source that stalls inside a message cannot keep an ACK or a grant from the partner until its replay timer runs out. With the replay buffer full no data flit can start, so nothing is held. Only the first two items start a control flit while a message is under way.
 
-Starved answers used to go at once as well. Every data flit header carries the answer anyway, so now it waits for one like an owed update, and the interface specification bounds it at the lanes. In ``make test TEST=rd_throughput SEED=1`` die B still sent 25 control flits among 612 flits to die A after this change, the same count as before, so those flits go at boundaries where no data flit is on its way (nothing pending in cd_pck, or a full replay buffer), and not for starved answers. Which of the two it is has not been measured yet. In the unit the flag's header leaves within the hold plus the flit in progress and the pipeline, at most 56 cycles at x4, and ``tb_cd_rtx`` checks that bound for every starved flag it sends.
+Starved answers used to go at once as well. Every data flit header carries the answer anyway, so now it waits for one like an owed update, and the interface specification bounds it at the lanes. In ``make test TEST=rd_throughput SEED=1`` die B still sent 25 control flits among 612 flits to die A after this change, the same count as before, so those flits go at boundaries where no data flit is on its way (nothing pending in cd_pck, a full replay buffer, or 32 cycles without a flit), and not for starved answers. Which of these it is has not been measured yet. In the unit the flag's header leaves within the hold plus the flit in progress and the pipeline, at most 56 cycles at x4, and ``tb_cd_rtx`` checks that bound for every starved flag it sends.
 
 The transmitter does not tell a large credit update from a small one, because cd_crd makes that choice when it raises ``crd_rtx_owed``. The answer to a starved flag is tracked here, from the received header, and cd_crd raises ``crd_rtx_owed`` for it too, which the hold treats the same way.
 
