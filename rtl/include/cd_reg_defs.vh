@@ -44,7 +44,7 @@ localparam [11:0] CD_WAKE_MAX = 12'h204;
 localparam [11:0] CD_WAKES = 12'h208;
 
 // Field values
-localparam [31:0] CD_ID_VALUE = 32'hCD2D_0100;
+localparam [31:0] CD_ID_VALUE = 32'hCD2D_0101;
 localparam integer CD_CFG_WIDTH_LSB = 0;
 localparam integer CD_CFG_SPARE_EN_BIT = 2;
 localparam integer CD_CFG_WPOL_EN_BIT = 3;
