@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed independently before design work, with concrete cases worked through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. The cases marked RT come from a reading of the two latest cd_rtx changes (the width change reported done once the wire has switched, and the resync run restarted at a failed flit's verdict) against the specification, and an RT row without a fix gives the change we propose. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in ``make model`` and in the two-core ``.ci/run`` of the whole list (195 rows) that the README's measured results come from, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues. A later ``.ci/run`` on eight cores on the release RTL passed every row of the list again except the known-fail ``rd_throughput`` seed 1. The last ``.ci/run``, on the release tree with 217 rows, passed every row except its seven known-fail rows, of which only ``rd_throughput`` seed 1 is named in this table. An RT row names the single runs behind it instead, all with ``COVERAGE=0``. The case marked QP was found by a top-level test written for a gap that the README listed, and its row names the runs behind it in the same way.
+The plan was reviewed independently before design work, with concrete cases worked through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. The cases marked RT come from a reading of the two latest cd_rtx changes (the width change reported done once the wire has switched, and the resync run restarted at a failed flit's verdict) against the specification, and an RT row without a fix gives the change we propose. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in ``make model`` and in the two-core ``.ci/run`` of the whole list (195 rows) that the README's measured results come from, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues. A later ``.ci/run`` on eight cores on the release RTL passed every row of the list again except the known-fail ``rd_throughput`` seed 1. The last ``.ci/run``, on the release tree with 217 rows, passed every row except its seven known-fail rows, of which only ``rd_throughput`` seed 1 is named in this table. An RT row names the single runs behind it instead, all with ``COVERAGE=0``. The case marked QP was found by a top-level test written for a gap that the README listed, and its row names the runs behind it in the same way. The cases marked VR were found by the top-level tests written from the specification before release 1.0.1, and their status comes from the ``.ci/run`` of that release. The cases marked FR come from a review of the Reed-Solomon FEC option before its design. The cd_fec unit is built and tested on its own, and is not yet part of ``cd_top``, so an FR row names what covers it today and what is still to be run.
 
 .. list-table::
    :header-rows: 1
@@ -114,7 +114,7 @@ The plan was reviewed independently before design work, with concrete cases work
      - medium
      - The R stager starts the next message with four beats of the current one left, and the builder offers a first beat without side slots a cycle earlier. cd_pck holds a short flit for at most three cycles while a class is between two messages of a stream. cd_rtx starts no control flit while cd_pck reports a message under way, except for an answer or with a full replay buffer, and large credit updates wait like small ones for at most 32 cycles.
      - ``rd_throughput`` seed 1 (reads per R message, slots per flit, control flits and the loaded round trip); cd_rtx unit case ``loop_clean``
-     - Known-fail: ``rd_throughput`` seed 1, 83.4 % against 85 % (``make test TEST=rd_throughput SEED=1``). ``make test TEST=cd_rtx.loop_clean`` passes (seeds 1 and 7).
+     - Known-fail: ``rd_throughput`` seed 1, 83.4 % against 85 % (``make test TEST=rd_throughput SEED=1``). ``make test TEST=cd_rtx.loop_clean`` passes (seeds 1 and 7). A later change lets starved answers ride data flits, and the test now prints the control flits by cause: 10 polls, 14 credit updates, no starved answer and one other among the 25 from B to A, with 121.8 reads outstanding at die A's ``s_axi`` on average. The figure did not move.
    * - PI-2
      - The owner's round-robin weight is spent, and it offers a last beat with its next first beat. Another class offers its header for the first time in the same cycle, but its fit flag comes from the cycle before, so the join goes ahead and the owner's weight reloads. The other class then waits a full weight of messages.
      - low
@@ -145,3 +145,75 @@ The plan was reviewed independently before design work, with concrete cases work
      - The deny no longer waits for room. PWR_ABORT is owed and queued before the next PWR_REQ, a request closes its ports without room in the queue, and a quiet request whose PWR_REQ waits only for room counts as queued. PWR_DENY now carries the refused request's target and PWR_ABORT no payload.
      - top-level ``qchan_partner_reset`` (seeds 1 and 2, three requests per hold of the partner's reset, SLEEP and OFF)
      - Pass in ``make test TEST=qchan_partner_reset`` (seeds 1 and 2, every request denied 4,012 aclk cycles after QREQn at QACCEPT 1,000 and 8,012 at 2,000 when its PWR_REQ never reached the wire). Before the fix both seeds failed with one request per hold unanswered until the partner left reset. The 20 other Q-Channel, STANDBY and reset rows of the list and the cd_pwr unit rows pass with the fix, with coverage.
+   * - VR-1
+     - A transmit lane of die A dies during a SLEEP handshake, in SLEEP or during the wake. The wake runs ALIGN, MARKER and SYNC on the saved lane map, the partner's deskew never finishes behind the dead lane, and the training time-out restarts training with the link-layer-reset flag set, so both transmitters restart at sequence 0 with flits in their replay buffers and no link loss.
+     - high
+     - After ALIGN settles on a wake, a die checks that every receive lane that passed the last lane test has locked again, and MARKER and SYNC together are limited to 2,047 cycles. Either failure starts a retrain with the lane test, which keeps the link layers. A training time-out or a map with no usable width no longer sets the link-layer-reset flag, so only a reset or a link loss sets it.
+     - top-level ``event_sleep_lane`` seeds 1 to 3, and seeds 4 and 5 with ``+QUEUED`` (AXI and stream work queued at both dies through the wake); cd_lan unit case ``sleep_dead`` (seeds 12 and 13)
+     - Pass in ``make test`` of the 1.0.1 ``.ci/run``, with every wake ACTIVE again 8,914 to 9,472 cycles after it began, sequence numbers kept and no link-layer reset. Before the fix every seed failed.
+   * - VR-2
+     - Die A asks for SLEEP while both directions run at x8. B accepts and then sends a width LM for its idle return, A enters SLEEP with that flit unacknowledged, and B times out twelve times on an undamaged link. In the round where B asks, A retrains on its timeouts and never follows B into SLEEP.
+     - high
+     - The width is held from QREQn at the initiator and from the arrival of PWR_REQ at the partner until the handshake ends. The initiator sends PWR_REQ only once its receive direction is back at the trained width, and a die that has accepted sends no new data flit.
+     - top-level ``event_sleep_width`` seeds 1 and 2 (no width LM between PWR_REQ and the answer, no data flit after PWR_ACCEPT, CD_TIMEOUTS zero on both dies)
+     - Pass in ``make test`` of the 1.0.1 ``.ci/run``. Before the fix both seeds failed with 13 to 15 width LMs after PWR_REQ and CD_TIMEOUTS at 4 and 6.
+   * - VR-3
+     - With WPOL_EN set the width LM of an idle return counts as load, so the window after the return narrows an idle link again and the link swings between x16 and a narrow width.
+     - low
+     - Flits that carry a width LM count as no load in the width policy, on both the transmit and the receive side.
+     - top-level ``event_sleep_width`` (an idle link at the register defaults stays at x16 for four windows); ``width_policy`` keeps its figures
+     - Pass in ``make test`` of the 1.0.1 ``.ci/run``. The swing was not reproduced at the register defaults on the RTL before the fix, only with the thresholds the test used to raise. A credit-release LM flit still counts as load, and a width LM flit that also carries data counts as none.
+   * - VR-4
+     - A RETRAIN is written on the partner after PWR_REQ began. The initiator enters SLEEP while the partner trains, and the two stay apart until the initiator exits.
+     - medium
+     - A die is committed once it has sent PWR_ACCEPT (the partner) or received it (the initiator). A retrain on a die that is not committed ends the handshake with PWR_ABORT or PWR_DENY and QDENY, and a retrain on a committed die is held and served by the retrain of the exit from SLEEP.
+     - top-level ``event_qchan_retrain`` seeds 1 and 2 (RETRAIN on either die before PWR_REQ, between PWR_REQ and PWR_ACCEPT, and after PWR_ACCEPT, both dies in the same state within the stated bound); cd_pwr unit case ``retrain`` (seeds 1 and 2)
+     - Pass in ``make test`` of the 1.0.1 ``.ci/run``. Before the fix both seeds failed. A RETRAIN on the initiator after its commitment always landed within 160 ns of that point, so that case is not judged strictly.
+   * - VR-5
+     - RREADY or BREADY is held low at ``s_axi``. A tag is freed when its response enters the two-entry R or B queue, so the port accepts 130 reads or 66 writes against 128 and 64.
+     - medium
+     - Each half of cd_axs counts transactions from the address handshake to the RLAST or B handshake in a register, and ARREADY or AWREADY stays low at the limit.
+     - top-level ``axi_limits`` seed 1; cd_axs unit case ``loss_full``; checker assertions ``a_rd_limit`` and ``a_wr_limit``
+     - Pass in ``make test`` of the 1.0.1 ``.ci/run``, 64 AWs with BREADY low and 128 ARs with RREADY low. ``wr_throughput``, ``ar_latency`` and ``rd_throughput`` keep their figures.
+   * - VR-6
+     - The specification did not say whether eight errors or timeouts in a row span a retrain that the unit did not request, nor when a receiver's own retrain request ends its framing, so ``CD_CRC_ERRS`` could not be checked exactly.
+     - low
+     - Every retrain clears the receiver's error run and the transmitter's timeout run on both dies. A receiver whose own error run requests the retrain frames nothing after the failed flit that completes the run.
+     - top-level ``reg_counters_lane`` seed 9 with ``+FAIL_LANE=6`` (CD_CRC_ERRS against the lane monitor's count, with no allowance); cd_rtx unit rows
+     - Pass in ``make test`` of the 1.0.1 ``.ci/run`` (108 counted, 108 expected).
+   * - FR-1
+     - A lone AR at x16 with FEC on waits for its whole window to be decoded and corrected before cd_rtx_rx checks it, about 27 cycles against 24, and the round trip grows by about 18 cycles.
+     - high
+     - A fast path hands beats on as they arrive, with the syndromes computed beside them, and only a window with a non-zero syndrome and the beats behind it up to the next idle beat take the correction path. The beat-3 parity is finished in the stage that inserts the second CRC field.
+     - cd_fec unit cases ``encode`` (one added cycle with FEC on, none with FEC off), ``b2b`` and ``burst`` (back-to-back windows through the correction path); ``ar_latency`` with FEC on is still to be run
+     - Unit rows pass in the 1.0.1 ``.ci/run``. The top-level latency cannot be measured until cd_fec is in ``cd_top``.
+   * - FR-2
+     - A lone data flit takes one bit error in bit 0 of its type byte. The receiver frames nothing and the flit waits for the replay timer although the code could correct it.
+     - medium
+     - With FEC on, a beat with a zero type byte and at least two set bits in bytes 1 to 7 also opens a window. An error that gives an idle beat a non-zero type byte is left as a stated residual rate.
+     - cd_fec unit case ``idle`` (seeds 1 to 3, FEC on and off); the top-level directed case and the framing losses of ``fec_ber`` are still to be written
+     - Unit rows pass in the 1.0.1 ``.ci/run``.
+   * - FR-3
+     - One bit error on one lane in the first zero-word cycle of a STANDBY entry keeps the receiver in data mode a cycle longer, the descrambled zeros open a window, and its last beats swallow the first flit after the next wake.
+     - medium
+     - A window still open when the receiver leaves data mode is dropped without a count, and with FEC on the zero words are recognised within a small Hamming distance.
+     - cd_fec unit case ``mode_end`` (seeds 1 and 2); the zero-word distance in cd_lan, the same drop in cd_rtx with FEC off and ``pm_residency`` with FEC on are still to be built
+     - Unit rows pass in the 1.0.1 ``.ci/run``.
+   * - FR-4
+     - At 1e-5 on sixteen loaded lanes a saturating 32-bit CD_FEC_CORR would stick at all ones after about half an hour.
+     - low
+     - Both FEC counters wrap like the other counters.
+     - ``reg_counters`` rows for the FEC counters, still to be written with the registers
+     - Open. The registers are not yet in cd_reg.
+   * - FR-5
+     - galois rejects RS(32,30) over GF(2^8), and its systematic form puts parity last while the CRC bytes of codewords 4 to 7 follow their parity bytes on the wire.
+     - low
+     - The code is RS(255,253) shortened to 30-symbol messages, and each codeword's symbol order is its covered bytes in wire order followed by its parity bytes.
+     - cd_fec unit test against galois (every single-symbol error position of every codeword, double errors, errors in parity and CRC bytes); SymbiYosys tasks ``cd_fec_dec`` (any message, any position, any non-zero value is corrected) and ``cd_fec_syn``
+     - Pass in ``make test`` and ``make formal`` of the 1.0.1 ``.ci/run``.
+   * - FR-6
+     - The plan claimed the credit loop stays under 64 cycles with a round trip 18 cycles longer, but the loop is the round trip plus delivery, about 82 cycles.
+     - low
+     - With the fast path of FR-1 the round trip grows by a few cycles only, and a corrected window costs at most eight cycles more.
+     - ``credit_loop`` with FEC on, still to be run
+     - Open until cd_fec is in ``cd_top``.

@@ -81,7 +81,7 @@ Port                           Dir  Width  Description
 AXI ports
 ~~~~~~~~~
 
-Both AXI4 ports use the signal set of the AMBA AXI4 specification with 512-bit data, 48-bit address, 8-bit ID and 8-bit AWUSER, WUSER, BUSER, ARUSER and RUSER. AxLOCK is one bit. QoS, region, cache, prot, lock and user travel to the far port unchanged. The subordinate accepts 128 reads and 64 writes outstanding and holds ARREADY or AWREADY low beyond that. All burst types, lengths from 1 to 256 beats (16 for WRAP and FIXED), sizes up to 64 bytes and any strobes are carried. Write data may arrive before or after its AW, as AXI4 allows. Write data may run at most 128 bursts ahead of its AW, and WREADY is low beyond that.
+Both AXI4 ports use the signal set of the AMBA AXI4 specification with 512-bit data, 48-bit address, 8-bit ID and 8-bit AWUSER, WUSER, BUSER, ARUSER and RUSER. AxLOCK is one bit. QoS, region, cache, prot, lock and user travel to the far port unchanged. The subordinate accepts 128 reads and 64 writes outstanding and holds ARREADY or AWREADY low beyond that. A read is outstanding from its AR handshake until its RLAST beat is taken at ``s_axi``, and a write from its AW handshake until its B is taken, so responses that wait at the port for RREADY or BREADY still count. All burst types, lengths from 1 to 256 beats (16 for WRAP and FIXED), sizes up to 64 bytes and any strobes are carried. Write data may arrive before or after its AW, as AXI4 allows. Write data may run at most 128 bursts ahead of its AW, and WREADY is low beyond that.
 
 After a link loss cd_axs stays in error mode, answering new requests with SLVERR, until every transaction that was open at the loss has completed and accepted AWs and WLASTs balance again; ARREADY is low while the link is up but error mode lasts. While the ports are closed for a power handshake, cd_axs still takes the W beats of a burst whose AW it has accepted. ``CD_ERR_STS.SLVERR`` is set once for every B and every read burst that link loss completes with SLVERR.
 

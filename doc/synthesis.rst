@@ -464,9 +464,12 @@ A layout of cd_rtx (before its last control-flit change) passed placement and cl
 
 The first layout of cd_axm, at 40 percent utilization, a density of 0.60 and a 2 um halo, placed and passed clock tree synthesis, then stopped in global routing after 18 minutes with congestion: a total overflow of 49, at most 4 in one tile in each direction, against an average use of 26.6 percent of the routing resources. The overflow was local to the slot RAMs with their 128-bit ports. The second run, at 25 percent, 0.45 and a 6 um halo, routed globally with no overflow at 15.9 percent use. Clock tree synthesis added 82 hold buffers. Detailed routing left 6,559 violations after its first pass, then 645, 281 and 2, and one M5 spacing violation stayed through the later passes until the pass of iteration 60 (the router skips some iterations) cleared it, four short of the router's limit. The router held about 15 GB for most of its 1 h 46 min and peaked at 16.4 GB, beside the ``cd_top`` synthesis and testbench builds, which left under 2 GB free at times. A unit with a larger die than this one should not share the machine.
 
+cd_stm was run twice on the 1.0.1 RTL with ``make pnr UNIT=cd_stm`` and ``NUM_CORES=4``, beside unit builds and top-level testbench builds that kept the machine's load between 12 and 28. Synthesis gave 42,943 cells with 274.3 ps of slack. The first run, at 40 percent utilization, a density of 0.60 and a 2 um halo, stopped after 30 minutes in detailed placement, which found no site for 43 cells inside the tile groups of the two builders' slot RAMs (``DPL-0036``). The second run used the settings of cd_axm (25 percent, 0.45 and a 6 um halo). It placed and passed clock tree synthesis, then stopped after 1 h 10 min of global routing with congestion at 29 percent average use: a total overflow of 1,160 after 30 extra iterations, at most 14 in one tile horizontally and 11 vertically, spread over every layer from M2 to M7 (344 on M6). The run took 1 h 50 min and 2.3 GB at its peak. Both attempts are recorded as a miss. The tiles of cd_stm are the same kind as those of cd_axm, but cd_stm has two builders and 98 tiles (90 ``fakeregfile_32x46`` and 8 ``fakeregfile_64x64``) against 35. A floorplan that places the two builders' tiles in separate columns, or a builder with fewer and wider slot RAMs, is the next step.
+
 Layout was not run to completion on these blocks:
 
-* cd_rtx (42,376 cells), cd_lan (59,005), cd_axs (45,135) and cd_stm (44,642), which fit one run each but were not run to the end.
+* cd_rtx (41,885 cells on the 1.0.1 RTL), cd_lan (59,005) and cd_axs (45,314), which fit one run each but were not run to the end.
+* cd_stm (42,943), which stopped in detailed placement and then in global routing, as above.
 * cd_upk, because at 121,916 cells it is above the roughly 60,000 cells that one layout run can take in 24 GB. Its sub-blocks can be laid out one at a time (see Sub-blocks of cd_upk), but none has been.
 * ``cd_top``, which is to be laid out unit by unit.
 

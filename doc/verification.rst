@@ -578,7 +578,7 @@ cd_upk     random                                                 cd_upk fed by 
 cd_pck     all, join_fair, wrr_order, crd_first_update, crd_poll  cd_pck with a cd_crd on each side and a far receiver model
 cd_stm     port_hold, random                                      cd_stm_tx with the shared stager and message builder
 cd_lan     x16, dead, nospare, x8, x4, retrain, reset, standby,   two dies of cd_lan and cd_trn through lane models
-           standby_eidle, width
+           standby_eidle, width, sleep_dead
 cd_rtx     crc, loop_clean, loop_errors, loop_fer, loop_events,   two cd_rtx through a channel model, and the CRC engine
            loop_nak_rearm, loop_ack_loss, loop_width,             alone, and the receiver alone
            loop_width_lanes, rx_nak_once
@@ -588,7 +588,11 @@ cd_sbd     random, clean                                          two cd_sbd bac
                                                                   random
 cd_reg     regs, link_down                                        the register map, crossings, counters and remote access
 cd_pwr     standby, sleep, off, deny, timeout, work,              two cd_pwr through a sideband model, driven through their
-           wake_remote, wake_both, random, wpol, qaccept_time     Q-Channels
+           wake_remote, wake_both, random, wpol, qaccept_time,    Q-Channels
+           retrain
+cd_fec     encode, single, double, parity_crc, b2b, burst,        the cd_fec top (encoder and receiver with its bound
+           short_idle, idle, mode_end, random, toggle             checker) against flits, error patterns and outcomes that
+                                                                  galois computes
 =========  =====================================================  ==========================================================
 
 The newer cases each close a gap that a planted fault or a design change showed.
@@ -603,6 +607,9 @@ The newer cases each close a gap that a planted fault or a design change showed.
 - ``cd_rtx.loop_ack_loss`` drops every flit of one side while the partner keeps sending. The lost side must replay from its oldest open flit, no sooner than TIMEOUT cycles after the last ACK progress that reached it and no later than TIMEOUT plus 21 cycles after the later of that progress and the first lost flit. At least three such replays must be checked.
 - ``cd_rtx.rx_nak_once`` drives ``cd_rtx_rx`` alone with six directed beat sequences of gap flits, CRC errors, control flits and idle beats, and fails when a sequence draws more NAKs than its error runs allow. Before the NAK rearm counted idle beats only, three sequences drew two NAKs.
 - ``cd_axs.stream`` runs 60 stream packets and 40 raw flits through cd_stm alone with a drain limit of 20,000 cycles, so a stuck path fails on that limit rather than on the wall clock.
+- ``cd_fec`` takes every expected value from the galois Python package (``ReedSolomon(255, 253)`` with 30-symbol messages, version 0.4.12, which ``.ci/run`` installs). The bench runs ``dv/unit/cd_fec/fec_ref.py`` itself through ``$system`` into ``build/test/fec_ref``, then drives the beats and compares every output cycle by cycle. A missing galois fails the row. ``single`` puts an error on every one of the 256 symbol positions, ``double`` puts two in one codeword and checks that none passes as clean and that every miscorrection breaks a CRC field (zlib), and ``mode_end`` ends data mode at every point of an open window. The first compile of galois takes 20 to 30 s of each row.
+- ``cd_pwr.retrain`` writes RETRAIN on either die at points of the SLEEP handshake and fails if a die that is not committed goes on, or a committed one retrains.
+- ``cd_lan.sleep_dead`` kills a lane of die A in SLEEP (even seeds) or as B starts MARKER on the wake (odd seeds), and the wake must repair onto a spare without a link-layer reset.
 - ``cd_lan.standby_eidle`` stops A's transmitter four times while its lanes show electrical idle and noise, so B's receiver must leave sync on ``phy_rx_eidle``. Otherwise it descrambles the noise into beats that the scoreboard rejects.
 
 Current results
