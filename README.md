@@ -1,6 +1,6 @@
 # Cordierite-D2D
 
-Cordierite-D2D is a die-to-die adapter for a 16-lane chiplet link with two repair lanes at 480 MHz (32 bits per lane per cycle). It carries AXI4, AXI4-Stream and raw 256-byte flits in CRC-protected, replayed 256-byte flits. The RTL is Verilog-2005 and the testbench is module-based SystemVerilog. The specification is `doc/interface.rst`. This is version 1.0, which `CD_ID` reports as 0xCD2D0100.
+Cordierite-D2D is a die-to-die adapter for a 16-lane chiplet link with two repair lanes at 480 MHz (32 bits per lane per cycle). It carries AXI4, AXI4-Stream and raw 256-byte flits in CRC-protected, replayed 256-byte flits. The RTL is Verilog-2005 and the testbench is module-based SystemVerilog. The specification is `doc/interface.rst`. This is version 1.0.1, which `CD_ID` reports as 0xCD2D0101.
 
 ```
  s_axi ---> cd_axs --+                                          +--> cd_axm ---> m_axi
@@ -16,14 +16,16 @@ Cordierite-D2D is a die-to-die adapter for a 16-lane chiplet link with two repai
 These work in the top-level tests named after them (two dies through lane models, with every unit's bound checker active):
 
 - training over the sideband at x16, x8 and x4, with lane reversal, four words of skew and a dead lane (`bringup_x16`, `bringup_x8`, `bringup_x4`, `bringup_rev_skew_dead`);
-- AXI4 reads and writes end to end with AXI4-Stream packets and raw flits in the same run (`axi_basic`, `random_mixed` seeds 1 to 8, with and without the width policy, every side field compared), exclusive accesses passed through to the far memory or answered by cd_axm, across a retrain and a link loss (`axi_exclusive_pass`, `axi_exclusive_xmon`), 1 KiB write bursts at line rate (`wr_throughput`), RREADY or BREADY held low without blocking the other response (`rready_block`, `bready_block`), narrow, FIXED, WRAP and 256-beat bursts, bursts that end a 4 KiB page, far SLVERR and DECERR and responses out of order across IDs, with every channel throttled at both ends (`axi_corners`, `axi_stress`);
+- AXI4 reads and writes end to end with AXI4-Stream packets and raw flits in the same run (`axi_basic`, `random_mixed` seeds 1 to 8, with and without the width policy, every side field compared), exclusive accesses passed through to the far memory or answered by cd_axm, across a retrain and a link loss (`axi_exclusive_pass`, `axi_exclusive_xmon`), 1 KiB write bursts at line rate (`wr_throughput`), RREADY or BREADY held low without blocking the other response (`rready_block`, `bready_block`), narrow, FIXED, WRAP and 256-beat bursts, bursts that end a 4 KiB page, far SLVERR and DECERR and responses out of order across IDs, with every channel throttled at both ends (`axi_corners`, `axi_stress`), and exactly 64 writes and 128 reads outstanding with BREADY or RREADY held low (`axi_limits`);
 - 4 KiB stream packets both ways (`pair_stream_x16`), stream segments that close on an idle timeout (`stream_pause`), 256-byte raw flits both ways (`raw_throughput`), every TKEEP pattern, TID and TDEST at their limits and all 256 TIDs open at once (`stream_corners`), raw flits beside streams through width changes and a retrain (`stream_raw_link`), lent stream credits kept through a reclaim for another class while the stream runs (`reclaim_streaming`), every class starved on an empty pool and served after a reclaim (`reclaim_classes`), and ACKs, credits and loans on time while a source stalls inside a message (`source_stall`);
 - CRC-32 on both flit halves checked against zlib on every transmitted flit, go-back-N replay with NAK, replay timer and sequence wrap (`retry_fer` at 1e-3 and 1e-2, `seq_wrap_replay`, `retry_sparse`, `nak_standby`), framing after a zeroed type byte or a false flit start, and crossing NAKs (`frame_slip`, `frame_false_start`, `nak_cross`), a retrain after eight judged CRC errors in a row or eight timeouts without progress, with nothing lost (`retry_burst`, `retry_ack_loss`), ACK-only control flits (`ack_only`), recovery from a lost credit update (`credit_update_lost`);
 - lane repair under traffic: a lane that dies is found by the retrain and replaced by a spare at x16 (`lane_repair` with lanes 6, 0 and 15), a second failure takes the second spare and a third falls back to x8 (`lane_repair_multi`);
 - run-time width change by drain and resume, both directions on their own and together, a replay that crosses the width LM, a lane failing in the middle of a change, and the width policy narrowing to x8 and x4 under light load, and every pair of widths in each direction (`width_cross`, `width_both`, `width_replay_lm`, `width_fail`, `width_policy`, `width_pairs`);
-- transmit STANDBY per direction with every wake cause of the specification, and SLEEP and OFF through the Q-Channel with the partner's agreement over the sideband, started from either die (`pm_residency`, `wake_causes`, `wake_same_cycle`, `qchan_traffic`, `qchan_traffic_off`, `qchan_sleep_both`, `qchan_off_both`, `qchan_replay`, `qchan_replay_accept`, `qchan_remote_wake`, `qchan_partner_busy`, `qchan_stalled_sink`, `qchan_sleep_awake`, `qchan_off_awake`), requests denied in time while the partner's auxiliary domain is held in reset (`qchan_partner_reset`), and RETRAIN written on either die while a SLEEP request is unanswered (`event_qchan_retrain`);
+- transmit STANDBY per direction with every wake cause of the specification, and SLEEP and OFF through the Q-Channel with the partner's agreement over the sideband, started from either die (`pm_residency`, `wake_causes`, `wake_same_cycle`, `qchan_traffic`, `qchan_traffic_off`, `qchan_sleep_both`, `qchan_off_both`, `qchan_replay`, `qchan_replay_accept`, `qchan_remote_wake`, `qchan_partner_busy`, `qchan_stalled_sink`, `qchan_sleep_awake`, `qchan_off_awake`), requests denied in time while the partner's auxiliary domain is held in reset (`qchan_partner_reset`), RETRAIN written on either die before, during and after the partner's acceptance, with both dies ending in the same state (`event_qchan_retrain`), no width change and no new data flit once a SLEEP request is on the sideband, and an idle link kept at x16 by the width policy (`event_sleep_width`), and a transmit lane that dies during the handshake, in SLEEP or during the wake repaired by the wake's retrain with AXI and stream work queued at both dies, sequence numbers kept and nothing lost (`event_sleep_lane`);
 - a reset of either clock domain of either die in mid-traffic, during training and during SLEEP, with SLVERR for the transactions the link lost and cut stream packets closed at the partner (`reset_link_a`, `reset_aux_a`, `reset_link_b`, `reset_aux_b`, `reset_train`, `reset_sleep`), and TRAIN written on the partner before and after the LINK_DOWN frame of such a reset arrives (`train_linkdown_race`);
 - the register map, the header in `sw/` checked against it over DPI-C, remote register access, the error status with a fatal protocol error taking the link down, and the counters (`reg_access`, `reg_header`, `reg_remote`, `reg_errors`, `reg_counters`, `reg_counters_mixed`, `reg_counters_lane`).
+
+The Reed-Solomon encoder and decoder of the FEC option (`cd_fec`) are built and checked against the galois package in their own unit test and proved for every single-symbol error, but they are not yet part of `cd_top`, so the link runs without FEC.
 
 Every unit also has a self-checking unit test, the retry protocol is model-checked in Murphi, and FIFOs, credits, the parser limit, replay-entry freeing, the sideband's alternating bit, the Q-Channel handshake and the write queue bound of the cd_upk parser have SymbiYosys proofs.
 
@@ -39,14 +41,16 @@ make test TEST=pm_residency SEED=2 LOAD=5
 make test TEST=lane_repair SEED=9 FAIL_LANE=6
 make model       # Murphi models of the retry protocol (apt package rumur)
 make formal      # SymbiYosys proofs
-make mutants     # the 88 planted faults (deliberate test bugs) of dv/mutants/table.tsv, each on a copy
+make mutants     # the 92 planted faults (deliberate test bugs) of dv/mutants/table.tsv, each on a copy
 make coverage    # line, branch and cover-point figures of the last make test
 make synth UNIT=cd_pck    # ASAP7 synthesis and timing of one unit (cd_top without UNIT)
+make synth UNIT=cd_upk SUB=cd_upk_prs   # one sub-block of a unit (syn/blocks.txt)
 make pnr UNIT=cd_pwr      # layout of one unit
 make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control outputs known after reset
+make gate_top UNIT=cd_pwr # bringup_x16 and axi_basic with the unit's netlist inside the RTL top
 ```
 
-`.ci/run` installs what is missing and runs `make lint`, `make mutants`, `make formal`, `make test`, `make coverage` and `make elab`; all outputs go to `build/`.
+`.ci/run` installs what is missing (galois from PyPI among it) and runs `make lint`, `make mutants`, `make formal`, `make test`, `make coverage` and `make elab`; all outputs go to `build/`.
 
 ## Layout
 
@@ -107,24 +111,23 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 
 A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
-- `rd_throughput`: 83.4 % against 85 %, missed after two attempts and two earlier ones. The gap at R message boundaries is gone (the R stager starts the next message with four beats left), cd_pck holds a short flit while a class is between two messages, and cd_rtx starts no control flit while a message is under way except for an answer. The link from B to A is now the limit: 14.87 of 15 slots per data flit, 3.83 reads per R message, and 25 control flits among 612, which together leave 83.4 %. With a 4-cycle far memory the test reaches 88.0 %. The control flits left are answers (replies to a starved flag or a NAK) and updates held past the 32-cycle bound. They were not broken down further.
-- `axi_limits`: with BREADY held low at die A's `s_axi`, 66 AWs are accepted, and with RREADY held low 130 ARs, two more than the 64 writes and 128 reads outstanding that the specification allows (AXI ports). cd_axs frees a tag when the response enters its two-entry R or B queue (doc/units/cd_axs.rst), so up to two responses waiting at the port are not counted. The bound on B messages in flight that the 64-entry B queue of cd_upk relies on still holds, because a write tag is freed only after cd_upk has handed its B over. The fix is to count the queue entries against the free tags, which was not made. The test stays known-fail.
-- `event_sleep_lane` (known-fail at seeds 1 to 3): when a transmit lane of A dies during a SLEEP handshake, in SLEEP or while the link wakes, the wake does not bring the link back with its state. At seed 3 lane 0 dies at cycle 13,832 during A's handshake, the request is accepted, WAKE goes out at 24,259 and A sends SYNC on 16 lanes at 24,836, but B sends no SYNC. At 57,042 A sends TRAIN_REQ with the link-layer-reset flag set (payload 0x209), and both transmitters start again from sequence 0 (cycle 63,497), although no reset, LINK_DOWN frame or other link loss came first and CD_ERR_STS.LINK_DOWN stays clear. A retrain should keep sequence numbers, replay buffers and credits. Each of the three phases shows it at every seed. The link then trains onto a spare, and nothing is lost because the test drains before each request.
-- `event_sleep_width` (known-fail at seeds 1 and 2): a partner still sends data flits after its PWR_ACCEPT. At seed 1 die A asks for SLEEP while both directions run at x8, B's PWR_ACCEPT starts on the sideband at cycle 18,616, and at 19,971 B sends a width LM (x8 to x16) for its idle return. A enters SLEEP with that flit unacknowledged, and B replays it on its timer. The run ends with CD_TIMEOUTS at 12 on each die on a link that was never damaged. In the round where B asks, the partner A retrains on those timeouts and never follows B into SLEEP (CD_LINK_STS 0x808). A partner accepts only under the initiator's conditions, an empty replay buffer among them, and its acceptance should hold it there.
-- With WPOL_EN set, the width LM of an idle return is a data flit, so the window after the return counts load and narrows an idle link again (17,551 to 17,805 at `event_sleep_width` seed 1, with no traffic). The link then swings between x16 and the narrow width every IDLE plus WINDOW cycles, which the specification's "an idle link is therefore always at x16" does not allow for. `event_sleep_width` raises the thresholds before its idle check.
-- A RETRAIN written on the partner of a SLEEP handshake after PWR_REQ began can leave the initiator in SLEEP and the partner in training (CD_LINK_STS 0x808) until the initiator exits. The specification does not say what a retrain does to an acceptance already given, so `event_qchan_retrain` only notes it.
-- Unit size: cd_upk has 121,916 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine, so it has no layout. This is recorded as a miss after two attempts. A link table in RAM missed timing, and a redesign (one link lookup from registers, free rows as a mask, unregistered reader beats, a smaller RD ring) reached 92,479 cells at 117.0 ps of slack but lowered `rd_throughput` from 83.3 to 82.0 %, so it was not taken. A generic Yosys split puts 36 % of the unit in the parser, 50 % in the five readers and 11 % in the buffer. doc/synthesis.rst gives where the cells go. A layout of its sub-blocks one at a time would need the flow to take a sub-module as its top, which it does not.
-- Layout: cd_pck and cd_axm have layouts on the release RTL (cd_axm at its second attempt, with a lower utilization and density and a wider macro halo than the first, which stopped in global routing with congestion), cd_pwr and cd_sbd were laid out again on the release RTL, and cd_crd and cd_trn have layouts only of RTL before their last changes. cd_rtx, cd_lan, cd_axs and cd_stm fit one run each and have no layout yet. A run of cd_rtx was stopped by the kernel for lack of memory in detailed routing while top-level builds ran beside it. A run of this size takes two to three and a half hours and 15 to 16.4 GB, so only one can run at a time.
-- The control-flit hold of cd_rtx waits at most 32 cycles for the data flit of a message under way. `source_stall` measures it with a write and a stream stalled inside their messages at x16: ACKs left 44 cycles after the flit they cover, against 56 allowed. A sender's own poll while it is itself starved, and the narrower widths, are not exercised.
-- The receiver's error streak and the transmitter's timeout streak are kept across a retrain that the unit did not request. The specification does not say whether "in a row" spans a retrain.
-- Errors after the eighth in a row at a receiver may go uncounted in CD_CRC_ERRS, because the specification does not say when a receiver's retrain request ends data mode. `reg_counters_lane` allows for it.
+- `rd_throughput`: 83.4 % against 85 %, missed after two more attempts and four earlier ones. Starved answers now ride data flits, and the test prints the control flits from B to A by cause: 24 credit updates and one starved answer among 25 (the earlier reading that they were mostly answers was wrong). Holding control flits 16 cycles longer after the last data flit cut them to 19 and left the figure at 83.4 %, so they are not the limit. Die A keeps 121.8 reads outstanding at `s_axi` on average rather than 128, and B set its starved flag 14 times in the run, so B's RSP class runs short of credits from A at times. Where the tags wait (the AR path of cd_axs or the RSP credit loop) was not found.
+- Unit size: cd_upk has 121,916 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine, so it is synthesized by sub-blocks (`make synth UNIT=cd_upk SUB=<block>`): the parser 36,101 cells, the buffer 22,570, the three readers 10,729, 8,008 and 12,245, and the B queue 1,960. Every block meets timing under the unit's port delays except `cd_upk_buf`, at -79.3 ps on 126 endpoints, whose failing paths start at `buf_rdr_occ`, which comes straight from a reader register, so the 625 ps input delay is pessimistic there. Combinational paths between sub-blocks get the same port delays, which can also be too generous, so the assembled unit must still be timed. The three reader versions share one module name in their netlists, which a hierarchical layout must rename. No sub-block has been laid out beyond the floorplan of `cd_upk_bq`.
+- Layout: cd_pck and cd_axm have layouts on the 1.0 RTL, which 1.0.1 does not change, and cd_pwr and cd_sbd on the 1.0 RTL (cd_pwr has changed since). cd_stm failed twice on the 1.0.1 RTL: in detailed placement with 43 cells unplaced at the default floorplan, then in global routing with a total overflow of 1,160 (at most 14 in a tile) at 25 percent utilization, so it is recorded as a miss (doc/synthesis.rst, Layout). cd_rtx, cd_lan and cd_axs fit one run each and have no layout. A run of this size takes two to three and a half hours and up to 16.4 GB, so only one can run at a time, and the top-level testbench builds of a working day share the same memory.
+- A starved flag is answered in the next data flit, and a control flit goes only when no data flit starts within a 32-cycle hold. The specification bounds the answer at 64 cycles at x16, 80 at x8 and 96 at x4. `source_stall` and `rd_throughput` check it at x16 (36 cycles at worst); the narrower widths are not exercised.
 - A receiver that missed a width LM discards every flit until the replay goes back to the old width, and a receiver whose ACK of the LM was lost takes one CRC error and a NAK when the LM is replayed at the old width.
 - With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE.
 - `cd_ram_1r1w` gives read data for the cycle after the read only, as the ASAP7 register files do. `+RAM_SCRAMBLE` makes the RAM models load noise in every cycle without a read, and the list has unit and top-level rows with it. Only those rows run with it.
 - No testbench contains cd_trn on its own (the cd_lan unit bench includes it). The TRAIN and LINK_DOWN race is tested at the top level only (`train_linkdown_race`).
 - The exclusive tests with XMON_EN set are directed. The reference model does not judge an exclusive outcome while other writes to the same lines are in flight, so there is no random test with XMON_EN set.
 - Coverage counts Verilator's statement blocks and branch arms rather than every source line, and `cd_top.v` is excluded whole.
+- The width policy tells a flit with a width LM from the `pck_rtx_wlm` and `upk_trn_wlm_valid` signals, so a credit-release LM flit still counts as load and a width LM flit that also carries data counts as none. An exact count needs an LM-only flag from cd_pck and cd_upk.
+- The initiator of a SLEEP or OFF request sends PWR_REQ only once its receive direction is back at the trained width, so a partner whose idle time is longer than `CD_PWR_TMR.QACCEPT` makes the request end in a deny. The partner commits exactly as its PWR_ACCEPT starts on the wire only when nothing else waits in its sideband queue.
+- `event_qchan_retrain` never landed a RETRAIN on the initiator more than 160 ns after its commitment, so that case is not judged strictly, and a RETRAIN on the partner before PWR_REQ may end either way. The tests write `CD_PWR_CFG.IDLE` while the link is ACTIVE, which the specification does not list among the fields that may change then.
+- A wake that finds a dead lane retrains with the lane test, which takes about 9,000 cycles (two sideband exchanges), and a spare or unused lane that dies also forces that retrain. A retrain that keeps timing out now repeats as a retrain, and a partner in DOWN ignores it, so only its LINK_DOWN ends that loop.
+- The outstanding counts of cd_axs are not reset on link loss. They rely on every drained read ending with RLAST and every drained write with one B, which the unit and top-level loss tests show but no assertion ties to the busy tags.
+- cd_fec is not yet in `cd_top`: the FEC registers, the framing and zero-word changes in cd_rtx and cd_lan, and the top-level FEC tests (`fec_ber`, `pair_stream_x16 +FEC`, `ar_latency +FEC`, `credit_loop +FEC`, `pm_residency +FEC`) do not exist, and the version stays 1.0.1. Its proof of single-symbol correction takes the linearity of the syndromes from per-step proofs joined by a written argument, because whole-chain proofs did not finish in ten minutes, and its 16-entry hold buffer bound is asserted in simulation only. Four of ten random one-line changes to an earlier version of `cd_fec_rx` survived its bench and were not looked at again, and the bench has no reset in mid-run and does not check the earliest resend time of the correction path.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
-- The top-level test on the `cd_top` netlist (`make gate_top`) has not passed, because Verilator did not finish building the netlist within an hour (7 GB). `make gate UNIT=cd_top` checks only that the outputs leave reset known.
-- `make model` is not run by `.ci/run`. The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC.
-- `.ci/run` took 90.4 minutes on two cores of a machine that a layout and other builds shared, close to the 100 minutes allowed, on a tree with 195 rows and 76 planted faults. The release tree has 217 rows and 88 planted faults and was timed only on six cores (40.2 minutes), so on two loaded cores it may pass 100 minutes. `make test` is its largest step (53 minutes there, 40 on a quieter machine).
+- No top-level test has passed on a netlist. `make gate_top` now puts the netlists of chosen units (`UNIT=cd_pwr+cd_sbd`, or every unit in turn) inside the RTL top and runs `bringup_x16` and `axi_basic`, but no build of it has finished, because the top-level builds of the working day had to run one at a time beside a layout. The whole `cd_top` netlist of both dies did not build in Verilator within an hour at 7 GB. `make gate UNIT=cd_top` checks only that the outputs leave reset known.
+- `make model` is not run by `.ci/run`. The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
+- `.ci/run` on two cores has not been timed on the 1.0.1 tree. An earlier tree with 195 rows and 76 planted faults took 68.9 minutes on two quiet cores and 90.4 minutes beside a layout, and 1.0.1 has more rows, 92 planted faults and 39 proofs, so on two loaded cores it may pass the 100 minutes allowed.
