@@ -615,7 +615,7 @@ The newer cases each close a gap that a planted fault or a design change showed.
 Current results
 ---------------
 
-The whole list (217 rows) was run by ``.ci/run`` on a clean clone of the release tree, on six cores, with coverage and with the units' bound checkers in the top-level testbench. 210 rows passed and seven known-fail rows failed: ``rd_throughput`` seed 1 (83.4 percent against 85), ``axi_limits`` seed 1 (66 AWs and 130 ARs accepted), ``event_sleep_lane`` seeds 1 to 3 (a full link-layer reset after a lane dies around SLEEP) and ``event_sleep_width`` seeds 1 and 2 (a width LM sent after PWR_ACCEPT). ``make mutants`` (80 killed, 6 proved equivalent, 2 waived), ``make formal`` (26 passed), ``make coverage`` (no problem), ``make lint`` and ``make elab`` passed in the same run, which took 40.2 minutes. The README gives each reason.
+The whole list (246 rows) was run by ``.ci/run`` on a clean clone of the 1.0.1 tree, on eight cores, with coverage and with the units' bound checkers in the top-level testbench. 243 rows passed, the known-fail ``rd_throughput`` seed 1 failed (83.4 percent against 85), and ``reg_header`` and ``reg_access`` failed because the testbench's own register table still held the CD_ID of version 1.0. With that value raised to 0xCD2D0101 both rows pass, in single runs on the final tree. The rows that were known-fail in release 1.0 (``axi_limits``, ``event_sleep_lane``, ``event_sleep_width``) now pass, as do the new rows of ``event_sleep_lane`` with ``+QUEUED``, the new checks of ``event_qchan_retrain``, the exact CD_CRC_ERRS of ``reg_counters_lane`` and the cd_fec unit rows. ``make mutants`` (83 killed, 6 proved equivalent, 2 waived, m22 survived ``cd_rtx.loop_errors`` and is killed by ``cd_rtx.loop_clean``, which its row now names), ``make formal`` (39 passed), ``make coverage`` (no problem), ``make lint`` and ``make elab`` ran in the same run, which took 37.9 minutes. The README gives each reason.
 
 The stream rows pass in 34 to 39 s each. The design reproduced the beats with TKEEP all zero exactly, as the specification requires, and both directions narrowed and widened at least twice in ``stream_raw_link``. The AXI rows found a fault in the reference model: it listed each 64-byte line of a burst once per beat that touched it, so a WRAP burst that came back to its first line left that line marked unknown and its reads were never compared. The model now lists each line once.
 

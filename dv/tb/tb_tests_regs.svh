@@ -39,7 +39,7 @@ endfunction
 
 function automatic void build_reg_map();
   if (reg_map.size() > 0) return;
-  add_reg("CD_ID", 12'h000, REG_RO, 32'hCD2D_0100, 32'h0);
+  add_reg("CD_ID", 12'h000, REG_RO, 32'hCD2D_0101, 32'h0);
   add_reg("CD_LINK_CFG", 12'h004, REG_RW, 32'h0000_0024, 32'h0000_003F);
   add_reg("CD_LINK_CTRL", 12'h008, REG_WO, 32'h0, 32'h0);
   add_reg("CD_LINK_STS", 12'h00C, REG_RO, 32'h0, 32'h0);
@@ -113,7 +113,7 @@ task automatic test_reg_header();
     if (reg_map[i].kind == REG_RW && reg_map[i].reset != 0)
       check_header_value({name, "_RST"}, reg_map[i].reset);
   end
-  check_header_value("CD_ID_VALUE", 32'hCD2D_0100);
+  check_header_value("CD_ID_VALUE", 32'hCD2D_0101);
 
   // Fields
   check_header_value("CD_LINK_CFG_WIDTH_MASK", 32'h3);

@@ -74,37 +74,37 @@ make gate_top UNIT=cd_pwr # bringup_x16 and axi_basic with the unit's netlist in
 
 ## Measured results
 
-Unless a row says otherwise, the figures come from one `.ci/run` on a clean clone of the release tree, on six cores (`taskset -c 0-5`) while small unit layouts ran on the other two. It passed in 40.2 minutes: `make test` 210 passed and 7 known-fail (217 rows), `make mutants` 80 killed, 6 proved equivalent and 2 waived (88 rows), `make formal` 26 passed, `make coverage` no problem (95.1 % at worst, cd_stm lines, every cover point reached), `make lint` and `make elab` pass. Every throughput, latency and power figure below is read from the logs of that run.
+Unless a row says otherwise, the figures come from one `.ci/run` on a clean clone of the 1.0.1 tree before its last testbench change, on eight cores while small unit layouts ran beside it. It took 37.9 minutes: `make test` 243 passed, 1 known-fail and 2 failed (246 rows), `make mutants` 83 killed, 6 proved equivalent, 2 waived and 1 survivor (92 rows), `make formal` 39 passed, `make coverage` no problem (95.2 % at worst, cd_trn branches, every cover point reached), `make lint` and `make elab` pass. The two failed rows (`reg_header`, `reg_access`) read the old CD_ID from the testbench's own register table and pass with it raised to 1.0.1, and the survivor (m22) is killed by `cd_rtx.loop_clean`, which its row now names. Every throughput, latency and power figure below is read from the logs of that run.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| x16 stream payload, 4 KiB packets both ways | 90 % | 91.0 % A to B, 91.0 % B to A | `make test TEST=pair_stream_x16 SEED=11` |
+| x16 stream payload, 4 KiB packets both ways | 90 % | 91.1 % A to B, 91.1 % B to A | `make test TEST=pair_stream_x16 SEED=11` |
 | x16 raw flit payload, 256-byte flits both ways | 85 % | 88.2 % A to B, 88.2 % B to A (the slot limit of a 17-slot message) | `make test TEST=raw_throughput SEED=1` |
 | 1 KiB AXI4 write bursts | 88 % | 90.1 %, also 90.1 % with the width policy on | the `wr_throughput` rows of `make test` (seed 1, and seed 2 with `+WPOL`) |
 | AR accepted to AR issued beyond the PHY delay, idle gaps of 40 to 4,000 cycles | 24 cycles | 21 at every gap, also with the width policy on | the `ar_latency` rows of `make test` (seed 1, and seed 2 with `+WPOL`) |
-| 64-byte reads, 128 outstanding, idle round trip at s_axi of 130 cycles | 85 % | 83.4 % (88.0 % with a 4-cycle far memory); B to A 3.83 reads per R message, 14.87 slots per data flit, 25 control flits among 612, loaded round trip 143.9 cycles mean and 215 worst | `make test TEST=rd_throughput SEED=1` |
+| 64-byte reads, 128 outstanding, idle round trip at s_axi of 130 cycles | 85 % | 83.4 % (88.0 % with a 4-cycle far memory); B to A 3.83 reads per R message, 14.87 slots per data flit, 25 control flits among 612 (24 credit updates, one starved answer), 121.8 reads outstanding at `s_axi` on average, loaded round trip 143.9 cycles mean and 215 worst | `make test TEST=rd_throughput SEED=1` |
 | the same with the width policy on, and at x8 | none | 83.4 % (88.0 %), and at x8 42.8 % of 64 bytes per cycle (43.9 %) | rows `rd_throughput` 2 `+WPOL` and 1 `+WIDTH=8` of `make test` |
 | credit loop on an idle reverse link at x16 | 64 cycles | 27.9 mean, 28 worst, peak 11 rows held (ST) | `make test TEST=credit_loop SEED=1` |
 | lent ST rows released while ST streams and the partner reclaims for WR | 0 | 0 in seeds 1, 2 and 7, largest ST gap 52, 43 and 52 cycles against a bound of 164 | the `reclaim_streaming` rows of `make test` |
-| ACK, credit and starved-flag answer delays while a source stalls inside a message | none | ACK 44 cycles, ST credit 33, answer 13, loan 13 cycles after the first starved flag, no timeout or replay (seeds 1 and 2) | the `source_stall` rows of `make test` |
-| goodput at a flit error rate of 1e-3 | 90 % of error-free | 98.5 %, 6 replays each way | `make test TEST=retry_fer SEED=4 FER=1e-3` |
-| goodput at a flit error rate of 1e-2 | none | 79.7 to 84.2 % over seeds 1 to 6, no retrain | the `retry_fer` rows with `+FER=1e-2` |
+| ACK, credit and starved-flag answer delays while a source stalls inside a message | none | ACK 44 cycles, ST credit 37, starved answer 36 against the specification's 64, loan 13 cycles after the first starved flag, no timeout or replay (seeds 1 and 2) | the `source_stall` rows of `make test` |
+| goodput at a flit error rate of 1e-3 | 90 % of error-free | 97.7 %, 11 replays from A and 7 from B | `make test TEST=retry_fer SEED=4 FER=1e-3` |
+| goodput at a flit error rate of 1e-2 | none | 80.1 to 82.3 % over seeds 1 to 6, no retrain | the `retry_fer` rows with `+FER=1e-2` |
 | cycles in STANDBY or deeper at 5 % load | 80 % | 86.8 % (A), 90.6 % (B) | the `pm_residency` row of `make test` with `+LOAD=5` |
 | the same at 1 % and 20 % load | none | 96.8 and 97.4 %, 55.1 and 69.9 % | the `pm_residency` rows of `make test` with `+LOAD=1` and `+LOAD=20` |
 | exposed STANDBY wake beyond the PHY wake time (single beat, single AR) | 16 cycles | 2 cycles at worst over 8 wakes | the `pm_residency` row of `make test` with `+LOAD=5` |
 | width policy | x8 and x4 under light load | x8 at 21.8 % load, x4 at 5.0 %, held at 32.1 % and 12.8 %, back to x16 204 cycles into a backlog | `make test TEST=width_policy SEED=1` |
 | training to ACTIVE | 20,000 cycles | 12,699 cycles | `make test TEST=bringup_x16 SEED=1` |
-| top-level and unit tests | | 217 rows: 210 passed and 7 known-fail (`rd_throughput` seed 1, `axi_limits` seed 1, `event_sleep_lane` seeds 1 to 3, `event_sleep_width` seeds 1 and 2, see known issues) | `make test` |
-| line and branch coverage per unit | 90 % | 95.1 % (cd_stm lines) at worst, all 113 cover points of the test plan reached, from the same run | `make coverage` |
+| top-level and unit tests | | 246 rows: 245 pass and `rd_throughput` seed 1 is known-fail (see known issues); `reg_header` and `reg_access` were run again on the final testbench | `make test` |
+| line and branch coverage per unit | 90 % | 95.2 % (cd_trn branches) at worst, cd_fec 100 % from its unit rows, all cover points of the test plan reached, from the same run | `make coverage` |
 | Murphi models | | 7 runs pass, up to 5.6 million states (`retry_width`, 237 s), on the tree with the NAK rearm change | `make model` |
-| formal proofs | | 26 passed, 0 failed | `make formal` |
-| planted faults (deliberate test bugs) | | 80 killed, 6 proved equivalent by committed Yosys scripts, 2 waived (88 rows, at least four in every unit) | `make mutants` |
-| `.ci/run` on two cores (`taskset -c 0,1`) | 100 minutes | 68.9 minutes on a quiet machine and 90.4 minutes beside a layout and two testbench builds, on an earlier tree with 195 rows and 76 planted faults. The release tree adds 22 rows (about 15 minutes of simulation on one core) and 12 planted faults, and its two-core run had not finished when these figures were written | `.ci/run` |
-| worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the release RTL | `make synth` |
-| worst setup slack per unit | 0 ps | every unit positive, cd_upk lowest at 74.9 ps on an earlier tree and 159.3 ps on the release RTL; cd_rtx 411.5, cd_lan 468.5 and cd_pwr 730.1 ps on the release RTL (doc/synthesis.rst, Synthesis results) | `make synth UNIT=<unit>`, or the synthesis step of `make gate UNIT=<unit>` |
-| cells per unit, for a layout of its own | about 60,000 | cd_upk 121,916 above it; cd_lan 59,005, cd_axs 45,135, cd_stm 44,642, cd_rtx 42,376, cd_pck 39,012, cd_axm 23,068 and the small units below (doc/synthesis.rst, Synthesis results) | `make synth UNIT=<unit>`, or the synthesis step of `make gate UNIT=<unit>` |
-| layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pck and cd_axm on the release RTL: no DRC violation, setup slack 1,014.2 and 788.6 ps at WC, hold slack 33.2 and 109.1 ps at BC, 3 h 15 min and 2 h 21 min, 14.6 and 16.4 GB on four cores; cd_pwr and cd_sbd on the release RTL with no DRC violation and positive slack at both corners (20 and 24 min), cd_crd, cd_reg and cd_trn from earlier RTL; cd_rtx, cd_lan, cd_axs and cd_stm not laid out to the end, cd_upk too large (doc/synthesis.rst, Layout) | `make pnr UNIT=<unit>` |
-| netlist from X, control outputs known after reset | | pass on all twelve units and on `cd_top` (63 outputs) | `make gate UNIT=<unit>`, `make gate UNIT=cd_top` |
+| formal proofs | | 39 passed, 0 failed, 13 of them on the cd_fec decoder and syndromes | `make formal` |
+| planted faults (deliberate test bugs) | | 84 killed, 6 proved equivalent by committed Yosys scripts, 2 waived (92 rows, at least four in every unit and in cd_fec) | `make mutants`, and `scripts/mutants.py run m22` for the row moved to `cd_rtx.loop_clean` |
+| `.ci/run` on two cores (`taskset -c 0,1`) | 100 minutes | not measured on the 1.0.1 tree (see known issues); 68.9 minutes on a quiet machine and 90.4 minutes beside a layout on an earlier tree with 195 rows and 76 planted faults | `.ci/run` |
+| worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the 1.0 RTL and not run again on 1.0.1 | `make synth` |
+| worst setup slack per unit | 0 ps | every unit positive except the sub-block `cd_upk_buf` (-79.3 ps under the unit's port delays, see known issues); on the 1.0.1 RTL cd_rtx 221.1, cd_axs 378.5, cd_fec 420.6, cd_pwr 597.8 and cd_trn 830.2 ps (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>` |
+| cells per unit, for a layout of its own | about 60,000 | cd_upk 121,916 above it, and its sub-blocks 1,960 to 36,101; cd_lan 59,005, cd_axs 45,314, cd_stm 42,943, cd_rtx 41,885, cd_pck 39,012, cd_fec 35,177, cd_axm 23,068 and the small units below (doc/synthesis.rst) | `make synth UNIT=<unit>`, or the synthesis step of `make gate UNIT=<unit>` |
+| layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pck and cd_axm on RTL that 1.0.1 does not change: no DRC violation, setup slack 1,014.2 and 788.6 ps at WC, hold slack 33.2 and 109.1 ps at BC, 3 h 15 min and 2 h 21 min, 14.6 and 16.4 GB on four cores; cd_pwr and cd_sbd on the 1.0 RTL with no DRC violation and positive slack at both corners; cd_stm failed twice on the 1.0.1 RTL (43 cells unplaced, then a global routing overflow of 1,160); cd_rtx, cd_lan, cd_axs and cd_upk not laid out (doc/synthesis.rst, Layout) | `make pnr UNIT=<unit>` |
+| netlist from X, control outputs known after reset | | pass on all twelve units and `cd_top` (63 outputs) on the 1.0 RTL, and again on the 1.0.1 RTL of cd_axs, cd_pwr, cd_rtx and cd_trn and on cd_fec | `make gate UNIT=<unit>`, `make gate UNIT=cd_top` |
 
 
 ## Known issues
