@@ -120,6 +120,8 @@ cd_top    413,794  88,422      156 32x46, 55 64x64,     82.0         ``u_trn.trn
                                22 128x64                             to the descriptor FIFO ``u_stage.u_desc`` (21)
 ========  =======  ==========  =======================  ===========  ============================================================
 
+For release 1.0.1 the changed units were synthesized again with ``make synth UNIT=<unit>``, and each netlist passes ``make gate UNIT=<unit>``: cd_axs 45,314 cells with 378.5 ps of slack, cd_rtx 41,885 cells and 221.1 ps, cd_trn 7,942 cells and 830.2 ps, cd_pwr 4,310 cells and 597.8 ps on ``lclk``, and the new cd_fec 35,177 cells and 420.6 ps. cd_lan and cd_crd have no RTL change in 1.0.1, cd_reg changes only its CD_ID value, and ``cd_top`` was not synthesized again.
+
 An earlier merged tree was synthesized once more by the synthesis step of ``make gate UNIT=<unit>``, which runs the same flow, and every unit met 480 MHz with no failing endpoint:
 
 ========  =======  ==========  ===========
@@ -394,7 +396,7 @@ The testbench build must not share the machine with another top-level build, so 
 
 It prints the netlists it uses, the build time, the peak memory of the whole build and of its largest process, and then ``PASS gate_top`` or ``FAIL gate_top`` for every test with its run time and the first errors of a failing run.
 
-Every unit was synthesized again for this test with ``make synth UNIT=<unit>``, one at a time, on the current RTL. Each run took under 5 minutes and 0.6 GB, except cd_upk (13 min 31 s, 0.8 GB). All units meet 480 MHz.
+Every unit was synthesized again for this test with ``make synth UNIT=<unit>``, one at a time, on the RTL of release 1.0 (the units changed for 1.0.1 are given under Synthesis results). Each run took under 5 minutes and 0.6 GB, except cd_upk (13 min 31 s, 0.8 GB). All units meet 480 MHz.
 
 ========  =======  ===========  ========  =======  ===========
 Unit      Cells    Slack (ps)   Unit      Cells    Slack (ps)
@@ -407,7 +409,7 @@ cd_reg    13,602   221.6        cd_axs    45,135   216.8
 cd_rtx    42,376   411.5        cd_upk    121,916  159.3
 ========  =======  ===========  ========  =======  ===========
 
-No top-level test has run on a netlist yet. The first build, the five small units together (36,503 cells a die), waited for the top-level build lock for more than an hour behind other top-level builds and did not start. The cells of those five netlists pass a Verilator lint run, the script was checked up to the build, and its memory limit stopped a small unit build set to a limit below its size.
+On the 1.0.1 RTL, ``make gate_top UNIT=cd_pwr`` passes: with the cd_pwr netlist (4,310 cells) in both dies, ``bringup_x16`` and ``axi_basic`` seed 1 pass, in 7 and 8 s of simulation after a build of 524 s with a peak of 6.11 GB for the whole build (2.35 GB for its largest process), on an otherwise quiet machine. That is the first top-level test to pass on a netlist. The other units have not been run through it yet. The five small units together (36,503 cells a die) were tried earlier and waited for the top-level build lock for more than an hour behind other builds without starting.
 
 The whole ``cd_top`` netlist in both dies (about 830,000 cells) did not finish building within an hour at 7 GB, so it was not tried again. Die A as netlist against die B in RTL would need a testbench with two different tops, and at 413,794 cells it is half of the build that did not finish, so we went to the unit form.
 
@@ -465,6 +467,8 @@ A layout of cd_rtx (before its last control-flit change) passed placement and cl
 The first layout of cd_axm, at 40 percent utilization, a density of 0.60 and a 2 um halo, placed and passed clock tree synthesis, then stopped in global routing after 18 minutes with congestion: a total overflow of 49, at most 4 in one tile in each direction, against an average use of 26.6 percent of the routing resources. The overflow was local to the slot RAMs with their 128-bit ports. The second run, at 25 percent, 0.45 and a 6 um halo, routed globally with no overflow at 15.9 percent use. Clock tree synthesis added 82 hold buffers. Detailed routing left 6,559 violations after its first pass, then 645, 281 and 2, and one M5 spacing violation stayed through the later passes until the pass of iteration 60 (the router skips some iterations) cleared it, four short of the router's limit. The router held about 15 GB for most of its 1 h 46 min and peaked at 16.4 GB, beside the ``cd_top`` synthesis and testbench builds, which left under 2 GB free at times. A unit with a larger die than this one should not share the machine.
 
 cd_stm was run twice on the 1.0.1 RTL with ``make pnr UNIT=cd_stm`` and ``NUM_CORES=4``, beside unit builds and top-level testbench builds that kept the machine's load between 12 and 28. Synthesis gave 42,943 cells with 274.3 ps of slack. The first run, at 40 percent utilization, a density of 0.60 and a 2 um halo, stopped after 30 minutes in detailed placement, which found no site for 43 cells inside the tile groups of the two builders' slot RAMs (``DPL-0036``). The second run used the settings of cd_axm (25 percent, 0.45 and a 6 um halo). It placed and passed clock tree synthesis, then stopped after 1 h 10 min of global routing with congestion at 29 percent average use: a total overflow of 1,160 after 30 extra iterations, at most 14 in one tile horizontally and 11 vertically, spread over every layer from M2 to M7 (344 on M6). The run took 1 h 50 min and 2.3 GB at its peak. Both attempts are recorded as a miss. The tiles of cd_stm are the same kind as those of cd_axm, but cd_stm has two builders and 98 tiles (90 ``fakeregfile_32x46`` and 8 ``fakeregfile_64x64``) against 35. A floorplan that places the two builders' tiles in separate columns, or a builder with fewer and wider slot RAMs, is the next step.
+
+cd_crd was laid out again on the 1.0.1 RTL, which is the RTL of release 1.0 for this unit, with ``make pnr UNIT=cd_crd`` on one thread beside other runs: 5,557 cells, 6,247 routed nets, no unrouted net and no router DRC violation, setup slack 1,113.6 ps at WC and 1,274.6 ps at BC, hold slack 47.4 ps at WC and 53.3 ps at BC, in 42 min and 3.0 GB.
 
 Layout was not run to completion on these blocks:
 

@@ -96,15 +96,16 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | training to ACTIVE | 20,000 cycles | 12,699 cycles | `make test TEST=bringup_x16 SEED=1` |
 | top-level and unit tests | | 246 rows: 245 pass and `rd_throughput` seed 1 is known-fail (see known issues); `reg_header` and `reg_access` were run again on the final testbench | `make test` |
 | line and branch coverage per unit | 90 % | 95.2 % (cd_trn branches) at worst, cd_fec 100 % from its unit rows, all cover points of the test plan reached, from the same run | `make coverage` |
-| Murphi models | | 7 runs pass, up to 5.6 million states (`retry_width`, 237 s), on the tree with the NAK rearm change | `make model` |
+| Murphi models | | 7 runs pass on the 1.0.1 tree, up to 5.6 million states (`retry_width`, 186 s), on a quiet machine | `make model` |
 | formal proofs | | 39 passed, 0 failed, 13 of them on the cd_fec decoder and syndromes | `make formal` |
 | planted faults (deliberate test bugs) | | 84 killed, 6 proved equivalent by committed Yosys scripts, 2 waived (92 rows, at least four in every unit and in cd_fec) | `make mutants`, and `scripts/mutants.py run m22` for the row moved to `cd_rtx.loop_clean` |
 | `.ci/run` on two cores (`taskset -c 0,1`) | 100 minutes | not measured on the 1.0.1 tree (see known issues); 68.9 minutes on a quiet machine and 90.4 minutes beside a layout on an earlier tree with 195 rows and 76 planted faults | `.ci/run` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the 1.0 RTL and not run again on 1.0.1 | `make synth` |
 | worst setup slack per unit | 0 ps | every unit positive except the sub-block `cd_upk_buf` (-79.3 ps under the unit's port delays, see known issues); on the 1.0.1 RTL cd_rtx 221.1, cd_axs 378.5, cd_fec 420.6, cd_pwr 597.8 and cd_trn 830.2 ps (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>` |
 | cells per unit, for a layout of its own | about 60,000 | cd_upk 121,916 above it, and its sub-blocks 1,960 to 36,101; cd_lan 59,005, cd_axs 45,314, cd_stm 42,943, cd_rtx 41,885, cd_pck 39,012, cd_fec 35,177, cd_axm 23,068 and the small units below (doc/synthesis.rst) | `make synth UNIT=<unit>`, or the synthesis step of `make gate UNIT=<unit>` |
-| layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pck and cd_axm on RTL that 1.0.1 does not change: no DRC violation, setup slack 1,014.2 and 788.6 ps at WC, hold slack 33.2 and 109.1 ps at BC, 3 h 15 min and 2 h 21 min, 14.6 and 16.4 GB on four cores; cd_pwr and cd_sbd on the 1.0 RTL with no DRC violation and positive slack at both corners; cd_stm failed twice on the 1.0.1 RTL (43 cells unplaced, then a global routing overflow of 1,160); cd_rtx, cd_lan, cd_axs and cd_upk not laid out (doc/synthesis.rst, Layout) | `make pnr UNIT=<unit>` |
+| layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pck and cd_axm on RTL that 1.0.1 does not change: no DRC violation, setup slack 1,014.2 and 788.6 ps at WC, hold slack 33.2 and 109.1 ps at BC, 3 h 15 min and 2 h 21 min, 14.6 and 16.4 GB on four cores; cd_pwr and cd_sbd on the 1.0 RTL with no DRC violation and positive slack at both corners; cd_crd on the 1.0.1 RTL with no DRC violation, setup 1,113.6 ps at WC and hold 47.4 ps at WC and 53.3 ps at BC; cd_stm failed twice on the 1.0.1 RTL (43 cells unplaced, then a global routing overflow of 1,160); cd_rtx, cd_lan, cd_axs and cd_upk not laid out (doc/synthesis.rst, Layout) | `make pnr UNIT=<unit>` |
 | netlist from X, control outputs known after reset | | pass on all twelve units and `cd_top` (63 outputs) on the 1.0 RTL, and again on the 1.0.1 RTL of cd_axs, cd_pwr, cd_rtx and cd_trn and on cd_fec | `make gate UNIT=<unit>`, `make gate UNIT=cd_top` |
+| top-level test on a netlist | one test | `bringup_x16` and `axi_basic` pass with the cd_pwr netlist in both dies (build 524 s, 6.11 GB); no other unit run yet | `make gate_top UNIT=cd_pwr` |
 
 
 ## Known issues
@@ -113,7 +114,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
 - `rd_throughput`: 83.4 % against 85 %, missed after two more attempts and four earlier ones. Starved answers now ride data flits, and the test prints the control flits from B to A by cause: 24 credit updates and one starved answer among 25 (the earlier reading that they were mostly answers was wrong). Holding control flits 16 cycles longer after the last data flit cut them to 19 and left the figure at 83.4 %, so they are not the limit. Die A keeps 121.8 reads outstanding at `s_axi` on average rather than 128, and B set its starved flag 14 times in the run, so B's RSP class runs short of credits from A at times. Where the tags wait (the AR path of cd_axs or the RSP credit loop) was not found.
 - Unit size: cd_upk has 121,916 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine, so it is synthesized by sub-blocks (`make synth UNIT=cd_upk SUB=<block>`): the parser 36,101 cells, the buffer 22,570, the three readers 10,729, 8,008 and 12,245, and the B queue 1,960. Every block meets timing under the unit's port delays except `cd_upk_buf`, at -79.3 ps on 126 endpoints, whose failing paths start at `buf_rdr_occ`, which comes straight from a reader register, so the 625 ps input delay is pessimistic there. Combinational paths between sub-blocks get the same port delays, which can also be too generous, so the assembled unit must still be timed. The three reader versions share one module name in their netlists, which a hierarchical layout must rename. No sub-block has been laid out beyond the floorplan of `cd_upk_bq`.
-- Layout: cd_pck and cd_axm have layouts on the 1.0 RTL, which 1.0.1 does not change, and cd_pwr and cd_sbd on the 1.0 RTL (cd_pwr has changed since). cd_stm failed twice on the 1.0.1 RTL: in detailed placement with 43 cells unplaced at the default floorplan, then in global routing with a total overflow of 1,160 (at most 14 in a tile) at 25 percent utilization, so it is recorded as a miss (doc/synthesis.rst, Layout). cd_rtx, cd_lan and cd_axs fit one run each and have no layout. A run of this size takes two to three and a half hours and up to 16.4 GB, so only one can run at a time, and the top-level testbench builds of a working day share the same memory.
+- Layout: cd_pck and cd_axm have layouts on the 1.0 RTL, which 1.0.1 does not change, and cd_pwr and cd_sbd on the 1.0 RTL (cd_pwr has changed since). cd_stm failed twice on the 1.0.1 RTL: in detailed placement with 43 cells unplaced at the default floorplan, then in global routing with a total overflow of 1,160 (at most 14 in a tile) at 25 percent utilization, so it is recorded as a miss (doc/synthesis.rst, Layout). cd_crd was laid out again on the 1.0.1 RTL and passes. cd_trn and cd_reg were started on it but had not finished when these figures were written, and cd_rtx, cd_lan and cd_axs fit one run each and have no layout. A run of this size takes two to three and a half hours and up to 16.4 GB, so only one can run at a time, and the top-level testbench builds of a working day share the same memory.
 - A starved flag is answered in the next data flit, and a control flit goes only when no data flit starts within a 32-cycle hold. The specification bounds the answer at 64 cycles at x16, 80 at x8 and 96 at x4. `source_stall` and `rd_throughput` check it at x16 (36 cycles at worst); the narrower widths are not exercised.
 - A receiver that missed a width LM discards every flit until the replay goes back to the old width, and a receiver whose ACK of the LM was lost takes one CRC error and a NAK when the LM is replayed at the old width.
 - With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE.
@@ -128,6 +129,6 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - The outstanding counts of cd_axs are not reset on link loss. They rely on every drained read ending with RLAST and every drained write with one B, which the unit and top-level loss tests show but no assertion ties to the busy tags.
 - cd_fec is not yet in `cd_top`: the FEC registers, the framing and zero-word changes in cd_rtx and cd_lan, and the top-level FEC tests (`fec_ber`, `pair_stream_x16 +FEC`, `ar_latency +FEC`, `credit_loop +FEC`, `pm_residency +FEC`) do not exist, and the version stays 1.0.1. Its proof of single-symbol correction takes the linearity of the syndromes from per-step proofs joined by a written argument, because whole-chain proofs did not finish in ten minutes, and its 16-entry hold buffer bound is asserted in simulation only. Four of ten random one-line changes to an earlier version of `cd_fec_rx` survived its bench and were not looked at again, and the bench has no reset in mid-run and does not check the earliest resend time of the correction path.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
-- No top-level test has passed on a netlist. `make gate_top` now puts the netlists of chosen units (`UNIT=cd_pwr+cd_sbd`, or every unit in turn) inside the RTL top and runs `bringup_x16` and `axi_basic`, but no build of it has finished, because the top-level builds of the working day had to run one at a time beside a layout. The whole `cd_top` netlist of both dies did not build in Verilator within an hour at 7 GB. `make gate UNIT=cd_top` checks only that the outputs leave reset known.
+- Only one unit has been through a top-level test as a netlist: `make gate_top UNIT=cd_pwr` passes `bringup_x16` and `axi_basic` with the cd_pwr netlist in both dies. The other units, alone or together, have not been run through it, and the whole `cd_top` netlist of both dies did not build in Verilator within an hour at 7 GB. `make gate UNIT=cd_top` checks only that the outputs leave reset known.
 - `make model` is not run by `.ci/run`. The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
 - `.ci/run` on two cores has not been timed on the 1.0.1 tree. An earlier tree with 195 rows and 76 planted faults took 68.9 minutes on two quiet cores and 90.4 minutes beside a layout, and 1.0.1 has more rows, 92 planted faults and 39 proofs, so on two loaded cores it may pass the 100 minutes allowed.
