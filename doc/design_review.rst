@@ -150,7 +150,7 @@ The plan was reviewed independently before design work, with concrete cases work
      - high
      - After ALIGN settles on a wake, a die checks that every receive lane that passed the last lane test has locked again, and MARKER and SYNC together are limited to 2,047 cycles. Either failure starts a retrain with the lane test, which keeps the link layers. A training time-out or a map with no usable width no longer sets the link-layer-reset flag, so only a reset or a link loss sets it.
      - top-level ``event_sleep_lane`` seeds 1 to 3, and seeds 4 and 5 with ``+QUEUED`` (AXI and stream work queued at both dies through the wake); cd_lan unit case ``sleep_dead`` (seeds 12 and 13)
-     - Pass in ``make test`` of the 1.0.1 ``.ci/run``, with every wake ACTIVE again 8,914 to 9,474 cycles after it began, sequence numbers kept and no link-layer reset. Before the fix every seed failed.
+     - Pass in ``make test`` of the 1.0.1 ``.ci/run``, with every wake ACTIVE again 8,914 to 9,472 cycles after it began, sequence numbers kept and no link-layer reset. Before the fix every seed failed.
    * - VR-2
      - Die A asks for SLEEP while both directions run at x8. B accepts and then sends a width LM for its idle return, A enters SLEEP with that flit unacknowledged, and B times out twelve times on an undamaged link. In the round where B asks, A retrains on its timeouts and never follows B into SLEEP.
      - high
