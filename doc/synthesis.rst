@@ -409,7 +409,7 @@ cd_reg    13,602   221.6        cd_axs    45,135   216.8
 cd_rtx    42,376   411.5        cd_upk    121,916  159.3
 ========  =======  ===========  ========  =======  ===========
 
-On the 1.0.1 RTL, ``make gate_top UNIT=cd_pwr`` passes: with the cd_pwr netlist (4,310 cells) in both dies, ``bringup_x16`` and ``axi_basic`` seed 1 pass, in 7 and 8 s of simulation after a build of 524 s with a peak of 6.11 GB for the whole build (2.35 GB for its largest process), on an otherwise quiet machine. That is the first top-level test to pass on a netlist. The other units have not been run through it yet. The five small units together (36,503 cells a die) were tried earlier and waited for the top-level build lock for more than an hour behind other builds without starting.
+On the 1.0.1 RTL, ``make gate_top UNIT=cd_pwr`` passes: with the cd_pwr netlist (4,310 cells) in both dies, ``bringup_x16`` and ``axi_basic`` seed 1 pass, in 7 and 8 s of simulation after a build of 524 s with a peak of 6.11 GB for the whole build (2.35 GB for its largest process), on an otherwise quiet machine. That is the first top-level test to pass on a netlist. ``make gate_top UNIT=cd_trn`` passes the same two tests with the cd_trn netlist (7,942 cells) in both dies. Its first build stopped at 7.14 GB, just above the script's limit, and a second one, run as ``scripts/gate_top.py --unit cd_trn --max-memory 12``, peaked at 6.90 GB after 338 s. The other units have not been run through it yet. The five small units together (36,503 cells a die) were tried earlier and waited for the top-level build lock for more than an hour behind other builds without starting.
 
 The whole ``cd_top`` netlist in both dies (about 830,000 cells) did not finish building within an hour at 7 GB, so it was not tried again. Die A as netlist against die B in RTL would need a testbench with two different tops, and at 413,794 cells it is half of the build that did not finish, so we went to the unit form.
 

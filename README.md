@@ -105,7 +105,7 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | cells per unit, for a layout of its own | about 60,000 | cd_upk 121,916 above it, and its sub-blocks 1,960 to 36,101; cd_lan 59,005, cd_axs 45,314, cd_stm 42,943, cd_rtx 41,885, cd_pck 39,012, cd_fec 35,177, cd_axm 23,068 and the small units below (doc/synthesis.rst) | `make synth UNIT=<unit>`, or the synthesis step of `make gate UNIT=<unit>` |
 | layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pck and cd_axm on RTL that 1.0.1 does not change: no DRC violation, setup slack 1,014.2 and 788.6 ps at WC, hold slack 33.2 and 109.1 ps at BC, 3 h 15 min and 2 h 21 min, 14.6 and 16.4 GB on four cores; cd_pwr and cd_sbd on the 1.0 RTL with no DRC violation and positive slack at both corners; cd_crd on the 1.0.1 RTL with no DRC violation, setup 1,113.6 ps at WC and hold 47.4 ps at WC and 53.3 ps at BC; cd_stm failed twice on the 1.0.1 RTL (43 cells unplaced, then a global routing overflow of 1,160); cd_rtx, cd_lan, cd_axs and cd_upk not laid out (doc/synthesis.rst, Layout) | `make pnr UNIT=<unit>` |
 | netlist from X, control outputs known after reset | | pass on all twelve units and `cd_top` (63 outputs) on the 1.0 RTL, and again on the 1.0.1 RTL of cd_axs, cd_pwr, cd_rtx and cd_trn and on cd_fec | `make gate UNIT=<unit>`, `make gate UNIT=cd_top` |
-| top-level test on a netlist | one test | `bringup_x16` and `axi_basic` pass with the cd_pwr netlist in both dies (build 524 s, 6.11 GB); no other unit run yet | `make gate_top UNIT=cd_pwr` |
+| top-level test on a netlist | one test | `bringup_x16` and `axi_basic` pass with the cd_pwr netlist in both dies (build 524 s, 6.11 GB) and with the cd_trn netlist in both dies (build 338 s, 6.90 GB); no other unit run yet | `make gate_top UNIT=cd_pwr`, `make gate_top UNIT=cd_trn` |
 
 
 ## Known issues
@@ -129,6 +129,6 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - The outstanding counts of cd_axs are not reset on link loss. They rely on every drained read ending with RLAST and every drained write with one B, which the unit and top-level loss tests show but no assertion ties to the busy tags.
 - cd_fec is not yet in `cd_top`: the FEC registers, the framing and zero-word changes in cd_rtx and cd_lan, and the top-level FEC tests (`fec_ber`, `pair_stream_x16 +FEC`, `ar_latency +FEC`, `credit_loop +FEC`, `pm_residency +FEC`) do not exist, and the version stays 1.0.1. Its proof of single-symbol correction takes the linearity of the syndromes from per-step proofs joined by a written argument, because whole-chain proofs did not finish in ten minutes, and its 16-entry hold buffer bound is asserted in simulation only. Four of ten random one-line changes to an earlier version of `cd_fec_rx` survived its bench and were not looked at again, and the bench has no reset in mid-run and does not check the earliest resend time of the correction path.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
-- Only one unit has been through a top-level test as a netlist: `make gate_top UNIT=cd_pwr` passes `bringup_x16` and `axi_basic` with the cd_pwr netlist in both dies. The other units, alone or together, have not been run through it, and the whole `cd_top` netlist of both dies did not build in Verilator within an hour at 7 GB. `make gate UNIT=cd_top` checks only that the outputs leave reset known.
+- Only two units have been through a top-level test as a netlist: `make gate_top UNIT=cd_pwr` and `UNIT=cd_trn` pass `bringup_x16` and `axi_basic` with that unit's netlist in both dies. The build of cd_trn peaks near the script's 7 GB stop (a first try stopped at 7.14 GB, the passing one peaked at 6.90 GB), so larger units need `--max-memory` raised on a machine without a layout. The other units, alone or together, have not been run through it, and the whole `cd_top` netlist of both dies did not build in Verilator within an hour at 7 GB. `make gate UNIT=cd_top` checks only that the outputs leave reset known.
 - `make model` is not run by `.ci/run`. The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
 - `.ci/run` on two cores has not been timed on the 1.0.1 tree. An earlier tree with 195 rows and 76 planted faults took 68.9 minutes on two quiet cores and 90.4 minutes beside a layout, and 1.0.1 has more rows, 92 planted faults and 39 proofs, so on two loaded cores it may pass the 100 minutes allowed.
