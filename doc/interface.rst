@@ -128,7 +128,7 @@ The scrambler of each logical lane is additive with a 23-bit LFSR for x^23 + x^1
 Flits
 -----
 
-A flit is 256 bytes. Its first eight bytes are the header, fifteen 16-byte slots follow, and each 128-byte half ends in a CRC-32. The 240 slot bytes fill the flit in order and skip the first CRC field, so slot 7 has four bytes before it and twelve after it.
+A flit is 256 bytes. Its first eight bytes are the header, fifteen 16-byte slots follow, and each 128-byte half ends in a CRC-32. The 240 slot bytes fill the flit in order and skip the first CRC field, so slot 7 has four bytes before it and twelve after it. With FEC on, slot 14 holds the parity of the FEC option and carries no message.
 
 ==============  ================================================================
 Wire bytes      Content
@@ -247,6 +247,53 @@ A receiver sends one NAK for each run of errors and arms the next when the expec
 A duplicate makes an ACK owed on the coalescing timer. An ACK that arrives during a replay removes the flits it covers from the replay. If flits are left to replay, the next one still gets at least six idle beats in front of it, because a data flit that neither follows the previous one nor is new starts a replay as far as the receiver can tell. If none are left, new flits follow at once. A ``TIMEOUT`` of zero turns the replay timer off and a ``RETRAIN`` of zero turns the retrain request off. While the link is not ACTIVE no flit is sent; after a retrain the transmitter sends six idle beats and replays every unacknowledged flit.
 
 The answer to a starved flag is bounded. Take the cycle in which the last word of a flit with a starved flag leaves the receiver's PHY receive ports. The first word of a flit that carries the answer, data or control, reaches the same die's PHY transmit ports within 64 ``lclk`` cycles at x16, 80 at x8 and 96 at x4. The bound holds while the link stays ACTIVE and the answering transmitter is out of STANDBY, and the idle beats in front of a replay or of a width switch on that direction are added to it. For example, a die that is sending R messages back to back answers its partner's starved RD flag in the header of the next R flit, typically four cycles later at x16.
+
+FEC option
+----------
+
+With FEC on, every flit on the wire carries a Reed-Solomon code in slot 14, and the receiver corrects one symbol in each of eight codewords before it checks the CRC. The option trades one slot per flit for a link that keeps running at bit error rates where plain retry would replay most flits. With FEC off (the reset value) the wire format and every timing of the link are those of the sections above.
+
+Mode
+~~~~
+
+Each die samples its own ``CD_LINK_CFG.FEC_EN`` at every link-layer initialisation (training from DOWN, or with the link-layer-reset flag set on either side) and sends it in bit 5 of its TRAIN_REQ payload. FEC is on for the link when either die asked for it, so both directions always use the same mode. The mode is kept through retrains that keep link-layer state and through SLEEP and the wake from it, and it changes only while neither receiver is in data mode. ``CD_LINK_STS.FEC`` reports the mode in force.
+
+The code
+~~~~~~~~
+
+A flit carries eight interleaved codewords of a Reed-Solomon code over GF(2^8), the RS(255,253) code shortened to 32 symbols (30 data and 2 parity). The field polynomial is x^8+x^4+x^3+x^2+1 (0x11D), alpha is 2 and the generator is g(x) = (x - alpha)(x - alpha^2). The code is systematic with the parity last, as galois's ``ReedSolomon(255, 253)`` gives it for 30-symbol messages, and each codeword corrects one symbol.
+
+Codeword ``i`` holds the wire bytes ``b`` with ``b mod 8 = i``. Wire bytes 236 to 251 (slot 14) are the parity, two bytes per codeword, and the other 30 bytes of each codeword are its data. The symbols of a codeword are its data bytes in wire order followed by its two parity bytes in wire order, and symbol ``j`` (0 to 31) is the coefficient of x^(31-j).
+
+=========  ===================================  ==============
+Codeword   Data bytes (symbols 0 to 29)         Parity bytes
+=========  ===================================  ==============
+0 to 3     ``i``, ``i+8``, ..., ``i+232``       ``i+240``, ``i+248``
+4 to 7     ``i``, ``i+8``, ..., ``i+224``,      ``i+232``, ``i+240``
+           ``i+248``
+=========  ===================================  ==============
+
+The last data symbol of codewords 4 to 7 is a byte of the second CRC field (wire bytes 252 to 255), which follows the parity on the wire. For example, a flit whose only non-zero data byte is a type byte of 0x01 has 0x05 in wire byte 240, 0xCA in wire byte 248 and zero in the other 14 parity bytes.
+
+Both CRC fields are computed with wire bytes 236 to 251 taken as zero, and the parity is computed over the flit with its CRC fields in place, so the code protects the CRC like any other byte. The packer therefore fills 14 slots with FEC on, and slot 14 carries no message. Every flit is encoded, whether it is new, replayed or a control flit. The receiver checks the CRC with bytes 236 to 251 zeroed and delivers the flit with them zero.
+
+Framing
+~~~~~~~
+
+Outside a window, a beat with a non-zero type byte starts a window of four beats, as with FEC off. With FEC on, a beat whose type byte is zero also starts a window when its bytes 1 to 7 hold at least two set bits between them. A flit whose type byte takes a bit error is therefore still framed and corrected, while an idle beat with a single bit error in bytes 1 to 7 stays an idle beat.
+
+The receiver decodes every window. A window in which every codeword is clean or corrected goes on to the CRC check and the Retry rules. A window with a codeword that cannot be corrected is treated as a CRC error (counted in ``CD_CRC_ERRS``, NAKed, and followed by discarding). A window whose type byte is zero after correction (four idle beats whose first beat took errors) is dropped without a count or a NAK. ``CD_FEC_CORR`` counts corrected symbols and ``CD_FEC_UNCORR`` uncorrectable windows.
+
+The code cannot repair framing. When an idle beat takes a bit error in its type byte it starts a window of its own, and a flit that follows within three beats lands partly in that window, fails, and is replayed. At a bit error rate of 1e-5 this costs about 3 x 8 x 1e-5 = 2.4e-4 of the flits that follow idle beats. Back-to-back flits are not affected.
+
+In both modes, a window that is still open when the receiver leaves data mode is dropped without a count or a NAK. This keeps a window opened by noise at the end of a data run (a STANDBY entry, for example) from taking the first beats of the next run.
+
+Latency and throughput
+~~~~~~~~~~~~~~~~~~~~~~
+
+With FEC off the code adds no cycle on either path. With FEC on the transmitter adds at most one ``lclk`` cycle. A clean window is passed to the CRC check as it arrives, with the syndromes computed beside it, so it reaches the far die with no added receive cycle. A window that needs correction, and the beats behind it up to the next idle run, take a correction path that is at most eight cycles longer at x16. Each idle run still reaches the CRC check with at least four beats (or whole, if shorter), so the NAK rearm and discard rules of Retry hold with FEC on. The 16 idle beats before a width switch also cover the longer receive latency, so the receiver still switches its lane gearbox inside that idle run.
+
+With 14 slots per flit, a stream of 16-beat segments at x16 has a goodput ceiling of 86.2 % of the lane rate (14/16 x 64/65) against 92.3 % with FEC off. The design target with FEC on is 84 % each way on an error-free link.
 
 Training
 --------
