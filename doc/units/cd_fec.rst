@@ -88,7 +88,7 @@ A window is uncorrectable when any of its codewords is, and then none of its cod
 Data mode
 ~~~~~~~~~
 
-In a cycle in which ``trn_fec_data_mode`` is low the input beat is ignored, and the framer, syndrome and decode pipelines and hold buffer are cleared, so the fast path is in use again. If a window has had its beat 0 sent and not yet its verdict by that cycle, ``fec_rtx_end`` and ``fec_rtx_drop`` are high in the next cycle and nothing more of that window is sent. cd_rtx drops it without a count.
+In a cycle in which ``lan_fec_data_mode`` is low the input beat is ignored, and the framer, syndrome and decode pipelines and hold buffer are cleared, so the fast path is in use again. If a window has had its beat 0 sent and not yet its verdict by that cycle, ``fec_rtx_end`` and ``fec_rtx_drop`` are high in the next cycle and nothing more of that window is sent. cd_rtx drops it without a count.
 
 Ports
 ~~~~~
@@ -100,10 +100,10 @@ Port                         Direction  Description and timing
 ===========================  =========  ===================================================================
 ``lclk``                     in         link clock
 ``lrst_n``                   in         asynchronous reset, active low
-``cfg_fec_en``               in         FEC on, changed only while ``trn_fec_data_mode`` is low
+``cfg_fec_en``               in         FEC on, changed only while ``lan_fec_data_mode`` is low
 ``lan_fec_valid``            in         a descrambled beat arrives
 ``lan_fec_data[511:0]``      in         descrambled beat
-``trn_fec_data_mode``        in         lanes carry flits and idle beats
+``lan_fec_data_mode``        in         lanes carry flits and idle beats
 ``fec_rtx_valid``            out        beat out, in cycle ``c + 1`` on the fast path
 ``fec_rtx_data[511:0]``      out        beat, corrected when it comes from the correction path
 ``fec_rtx_flit``             out        the beat belongs to a window

@@ -4,6 +4,7 @@ module cd_fec_chk (
     input logic         lclk,
     input logic         lrst_n,
     input logic         cfg_fec_en,
+    input logic         trn_link_up,
     input logic         rtx_fec_valid,
     input logic         rtx_fec_sof,
     input logic [511:0] rtx_fec_data,
@@ -11,7 +12,7 @@ module cd_fec_chk (
     input logic [511:0] fec_lan_data,
     input logic         lan_fec_ready,
     input logic         tx_in_flit,
-    input logic         trn_fec_data_mode,
+    input logic         lan_fec_data_mode,
     input logic         fec_rtx_valid,
     input logic         fec_rtx_flit,
     input logic [  1:0] fec_rtx_beat,
@@ -33,19 +34,20 @@ module cd_fec_chk (
 
   default disable iff (!lrst_n);
 
-  // Transmit handshake
+  // Transmit handshake. cd_rtx withdraws a beat only when it cuts a flit,
+  // and idle beats always follow a cut.
   a_tx_hold :
   assert property (rtx_fec_valid && !lan_fec_ready |=>
-                   $stable(rtx_fec_valid) && $stable(rtx_fec_sof) && $stable(rtx_fec_data));
+                   !rtx_fec_valid || ($stable(rtx_fec_sof) && $stable(rtx_fec_data)));
 
   a_tx_sof_valid :
   assert property (rtx_fec_sof |-> rtx_fec_valid);
 
   a_tx_beat_order :
-  assert property (tx_in_flit && lan_fec_ready |-> rtx_fec_valid && !rtx_fec_sof);
+  assert property (tx_in_flit && lan_fec_ready && rtx_fec_valid |-> !rtx_fec_sof);
 
   a_tx_out_hold :
-  assert property (cfg_fec_en && !lan_fec_ready && $stable(cfg_fec_en) |=>
+  assert property (cfg_fec_en && !lan_fec_ready && trn_link_up && $stable(cfg_fec_en) |=>
                    $stable(fec_lan_valid) && $stable(fec_lan_data));
 
   // Receive window order
@@ -59,13 +61,13 @@ module cd_fec_chk (
       chk_next        <= 2'd0;
       chk_last_resend <= 1'b0;
     end else begin
-      if (!trn_fec_data_mode) begin
+      if (!lan_fec_data_mode) begin
         chk_open <= 1'b0;
       end else if (fec_rtx_valid && fec_rtx_flit) begin
         chk_open <= (fec_rtx_beat != 2'd3);
         chk_next <= fec_rtx_beat + 2'd1;
       end
-      if (!trn_fec_data_mode) begin
+      if (!lan_fec_data_mode) begin
         chk_last_resend <= 1'b0;
       end else if (fec_rtx_valid) begin
         chk_last_resend <= fec_rtx_resend;
@@ -81,16 +83,16 @@ module cd_fec_chk (
   assert property (fec_rtx_valid && !fec_rtx_flit |-> !chk_open);
 
   a_rx_end_after_last :
-  assert property (fec_rtx_valid && fec_rtx_flit && fec_rtx_beat == 2'd3 && trn_fec_data_mode |=>
+  assert property (fec_rtx_valid && fec_rtx_flit && fec_rtx_beat == 2'd3 && lan_fec_data_mode |=>
                    fec_rtx_end);
 
   a_rx_end_reason :
   assert property (fec_rtx_end |->
                    $past(fec_rtx_valid && fec_rtx_flit && fec_rtx_beat == 2'd3) ||
-                   ($past(!trn_fec_data_mode) && fec_rtx_drop));
+                   ($past(!lan_fec_data_mode) && fec_rtx_drop));
 
   a_rx_cut_end :
-  assert property (!trn_fec_data_mode && (chk_open || (fec_rtx_valid && fec_rtx_flit)) |=>
+  assert property (!lan_fec_data_mode && (chk_open || (fec_rtx_valid && fec_rtx_flit)) |=>
                    fec_rtx_end && fec_rtx_drop);
 
   a_rx_flags_with_end :
@@ -106,7 +108,7 @@ module cd_fec_chk (
   // Correction path
   a_rx_resend_whole :
   assert property (fec_rtx_valid && fec_rtx_resend && fec_rtx_flit && fec_rtx_beat != 2'd3 &&
-                   trn_fec_data_mode |=> fec_rtx_valid && fec_rtx_resend && fec_rtx_flit);
+                   lan_fec_data_mode |=> fec_rtx_valid && fec_rtx_resend && fec_rtx_flit);
 
   a_rx_fast_at_idle :
   assert property (fec_rtx_valid && !fec_rtx_resend && chk_last_resend |-> !fec_rtx_flit);
@@ -126,6 +128,7 @@ bind cd_fec cd_fec_chk u_cd_fec_chk (
     .lclk             (lclk),
     .lrst_n           (lrst_n),
     .cfg_fec_en       (cfg_fec_en),
+    .trn_link_up      (trn_link_up),
     .rtx_fec_valid    (rtx_fec_valid),
     .rtx_fec_sof      (rtx_fec_sof),
     .rtx_fec_data     (rtx_fec_data),
@@ -133,7 +136,7 @@ bind cd_fec cd_fec_chk u_cd_fec_chk (
     .fec_lan_data     (fec_lan_data),
     .lan_fec_ready    (lan_fec_ready),
     .tx_in_flit       (u_tx.tx_in_flit),
-    .trn_fec_data_mode(trn_fec_data_mode),
+    .lan_fec_data_mode(lan_fec_data_mode),
     .fec_rtx_valid    (fec_rtx_valid),
     .fec_rtx_flit     (fec_rtx_flit),
     .fec_rtx_beat     (fec_rtx_beat),

@@ -11,7 +11,7 @@ module cd_fec_rx (
     input  wire         cfg_fec_en,
     input  wire         lan_fec_valid,
     input  wire [511:0] lan_fec_data,
-    input  wire         trn_fec_data_mode,
+    input  wire         lan_fec_data_mode,
     output wire         fec_rtx_valid,
     output wire [511:0] fec_rtx_data,
     output wire         fec_rtx_flit,
@@ -127,8 +127,8 @@ module cd_fec_rx (
   wire                    rx_out_last;
   wire                    rx_end_next;
 
-  assign rx_flush = !trn_fec_data_mode;
-  assign rx_take  = lan_fec_valid && trn_fec_data_mode;
+  assign rx_flush = !lan_fec_data_mode;
+  assign rx_take  = lan_fec_valid && lan_fec_data_mode;
 
   // Framing
   // With FEC on, a beat whose type byte was cleared by a bit error still

@@ -2,12 +2,14 @@
 // accumulated over beats 0 to 2 as they pass, and on beat 3 the parity is
 // solved from them and written over wire bytes 236 to 251. With FEC on the
 // beats go through one register that moves with lan_fec_ready, as the cd_rtx
-// pipeline does; with FEC off the register is bypassed.
+// pipeline does; with FEC off the register is bypassed. Like the cd_rtx
+// pipeline it is emptied while the link is down.
 
 module cd_fec_tx (
     input  wire         lclk,
     input  wire         lrst_n,
     input  wire         cfg_fec_en,
+    input  wire         trn_link_up,
     input  wire         rtx_fec_valid,
     input  wire         rtx_fec_sof,
     input  wire [511:0] rtx_fec_data,
@@ -60,9 +62,14 @@ module cd_fec_tx (
     if (!lrst_n) begin
       tx_in_flit <= 1'b0;
       tx_beat    <= 2'd0;
+    end else if (!trn_link_up) begin
+      tx_in_flit <= 1'b0;
     end else if (tx_take && tx_flit_beat) begin
       tx_in_flit <= (tx_beat_now != LAST_BEAT);
       tx_beat    <= tx_beat_now + 2'd1;
+    end else if (tx_take) begin
+      // An idle beat inside a flit ends a flit that cd_rtx cut short
+      tx_in_flit <= 1'b0;
     end
   end
 
@@ -122,6 +129,8 @@ module cd_fec_tx (
     if (!lrst_n) begin
       tx_valid_q <= 1'b0;
       tx_data_q  <= {CD_BEAT_W{1'b0}};
+    end else if (!trn_link_up) begin
+      tx_valid_q <= 1'b0;
     end else if (tx_take) begin
       tx_valid_q <= rtx_fec_valid;
       tx_data_q  <= tx_encoded;

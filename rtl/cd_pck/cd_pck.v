@@ -93,6 +93,7 @@ module cd_pck (
     rtx_pck_ready,
     trn_link_up,
     trn_link_init,
+    trn_fec_on,
     cfg_wrr,
     pck_pwr_idle,
     pck_pwr_backlog,
@@ -194,6 +195,7 @@ module cd_pck (
   output wire pck_rtx_wlm;
   input wire rtx_pck_ready;
   input wire trn_link_up;
+  input wire trn_fec_on;
   input wire trn_link_init;
   input wire [NC*4-1:0] cfg_wrr;
   output wire pck_rtx_pending;
@@ -692,6 +694,7 @@ module cd_pck (
       .lrst_n          (lrst_n),
       .pck_flit_flush  (pck_flush),
       .trn_link_up     (trn_link_up),
+      .trn_fec_on      (trn_fec_on),
       .pck_wr_cnt_s1   (pck_wr_cnt_s1),
       .pck_wr_slots_s1 (pck_wr_slots_s1),
       .pck_close_ok_s1 (pck_close_ok_s1),

@@ -1,14 +1,16 @@
 // Slot buffer and flit framer of the packer. Slots arrive up to eight a cycle
 // and are written into a circular buffer at the write pointer, which rotates
-// them by the pointer's low bits. A flit starts when fifteen slots are buffered,
-// or earlier when the input side says nothing more is coming, and then leaves
-// as four registered beats on consecutive cycles while cd_rtx is ready.
+// them by the pointer's low bits. A flit starts when fifteen slots are buffered
+// (fourteen with FEC on, which keeps slot 14 for the parity), or earlier when
+// the input side says nothing more is coming, and then leaves as four
+// registered beats on consecutive cycles while cd_rtx is ready.
 
 module cd_pck_flit (
     lclk,
     lrst_n,
     pck_flit_flush,
     trn_link_up,
+    trn_fec_on,
     pck_wr_cnt_s1,
     pck_wr_slots_s1,
     pck_close_ok_s1,
@@ -42,6 +44,7 @@ module cd_pck_flit (
   localparam integer LAST_BEAT_SLOTS_I = CD_SLOTS_PER_BEAT - 1;
   localparam [CD_BEAT_IDX_W-1:0] BEAT_LAST = BEAT_LAST_I[CD_BEAT_IDX_W-1:0];
   localparam [LEFT_W-1:0] FLIT_FULL = CD_FLIT_SLOTS[LEFT_W-1:0];
+  localparam [LEFT_W-1:0] FLIT_FULL_FEC = FLIT_FULL - 1'b1;
   localparam [LEFT_W-1:0] BEAT_SLOTS = CD_SLOTS_PER_BEAT[LEFT_W-1:0];
   localparam [LEFT_W-1:0] LAST_BEAT_SLOTS = LAST_BEAT_SLOTS_I[LEFT_W-1:0];
 
@@ -49,6 +52,7 @@ module cd_pck_flit (
   input wire lrst_n;
   input wire pck_flit_flush;
   input wire trn_link_up;
+  input wire trn_fec_on;
   input wire [WR_CNT_W-1:0] pck_wr_cnt_s1;
   input wire [2*CD_BEAT_W-1:0] pck_wr_slots_s1;
   input wire pck_close_ok_s1;
@@ -96,6 +100,8 @@ module cd_pck_flit (
   reg     [       FILL_W-1:0] pck_fill_next;
   reg     [        PTR_W-1:0] pck_rd_ptr_next;
   reg     [        PTR_W-1:0] pck_wr_ptr_next;
+  reg     [       LEFT_W-1:0] pck_flit_full;
+  reg     [       LEFT_W-1:0] pck_last_cap;
   integer                     slot;
   integer                     pos;
   integer                     bank;
@@ -128,7 +134,9 @@ module cd_pck_flit (
   // Next beat
   always @(*) begin
     pck_out_load = !pck_rtx_valid || rtx_pck_ready;
-    pck_start_full = (pck_buf_fill_s2 >= {{(FILL_W - LEFT_W) {1'b0}}, FLIT_FULL});
+    pck_flit_full = trn_fec_on ? FLIT_FULL_FEC : FLIT_FULL;
+    pck_last_cap = trn_fec_on ? LAST_BEAT_SLOTS - 1'b1 : LAST_BEAT_SLOTS;
+    pck_start_full = (pck_buf_fill_s2 >= {{(FILL_W - LEFT_W) {1'b0}}, pck_flit_full});
 
     // Slots written into an idle packer that close their flit at once go
     // straight to the output register, which saves a cycle on a lone AR
@@ -146,13 +154,13 @@ module cd_pck_flit (
     if (pck_flit_active_s3) begin
       pck_beat_left = pck_flit_left_s3;
     end else if (pck_start_full) begin
-      pck_beat_left = FLIT_FULL;
+      pck_beat_left = pck_flit_full;
     end else if (pck_bypass) begin
       pck_beat_left = pck_wr_cnt_s1;
     end else begin
       pck_beat_left = pck_buf_fill_s2[LEFT_W-1:0];
     end
-    pck_beat_cap  = (pck_beat_idx == BEAT_LAST) ? LAST_BEAT_SLOTS : BEAT_SLOTS;
+    pck_beat_cap  = (pck_beat_idx == BEAT_LAST) ? pck_last_cap : BEAT_SLOTS;
     pck_beat_cnt  = (pck_beat_left < pck_beat_cap) ? pck_beat_left : pck_beat_cap;
     pck_beat_data = {CD_BEAT_W{1'b0}};
     for (slot = 0; slot < CD_SLOTS_PER_BEAT; slot = slot + 1) begin

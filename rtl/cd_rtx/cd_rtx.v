@@ -2,7 +2,8 @@
 // numbers data flits, keeps them in a 32-flit replay SRAM until a cumulative
 // ACK covers them and replays from the oldest open flit on a NAK or timeout.
 // The receiver checks both CRC fields, accepts only the next sequence number
-// and owes ACKs and NAKs that the transmitter sends in its headers.
+// and owes ACKs and NAKs that the transmitter sends in its headers. With FEC
+// on it takes its received windows and their verdicts from cd_fec.
 
 module cd_rtx (
     input  wire         lclk,
@@ -27,12 +28,22 @@ module cd_rtx (
     output wire         rtx_crd_reclaim,
     output wire         rtx_lan_valid,
     output wire [511:0] rtx_lan_data,
+    output wire         rtx_fec_sof,
     output wire [  1:0] rtx_lan_width,
     input  wire         lan_rtx_ready,
     input  wire         lan_rtx_valid,
     input  wire [511:0] lan_rtx_data,
+    input  wire         lan_rtx_data_mode,
+    input  wire         fec_rtx_valid,
+    input  wire [511:0] fec_rtx_data,
+    input  wire         fec_rtx_flit,
+    input  wire [  1:0] fec_rtx_beat,
+    input  wire         fec_rtx_end,
+    input  wire         fec_rtx_drop,
+    input  wire         fec_rtx_uncorr,
     input  wire         trn_link_up,
     input  wire         trn_link_init,
+    input  wire         trn_fec_on,
     output reg          rtx_trn_retrain,
     input  wire         pwr_rtx_tx_on,
     input  wire [  1:0] trn_rtx_width,
@@ -85,10 +96,12 @@ module cd_rtx (
       .rtx_crd_hdr_sent  (rtx_crd_hdr_sent),
       .rtx_lan_valid     (rtx_lan_valid),
       .rtx_lan_data      (rtx_lan_data),
+      .rtx_fec_sof       (rtx_fec_sof),
       .rtx_lan_width     (rtx_lan_width),
       .lan_rtx_ready     (lan_rtx_ready),
       .trn_link_up       (trn_link_up),
       .trn_link_init     (trn_link_init),
+      .trn_fec_on        (trn_fec_on),
       .pwr_rtx_tx_on     (pwr_rtx_tx_on),
       .trn_rtx_width     (trn_rtx_width),
       .cfg_replay_timeout(cfg_replay_timeout),
@@ -118,6 +131,15 @@ module cd_rtx (
       .lrst_n            (lrst_n),
       .lan_rtx_valid     (lan_rtx_valid),
       .lan_rtx_data      (lan_rtx_data),
+      .lan_rtx_data_mode (lan_rtx_data_mode),
+      .trn_fec_on        (trn_fec_on),
+      .fec_rtx_valid     (fec_rtx_valid),
+      .fec_rtx_data      (fec_rtx_data),
+      .fec_rtx_flit      (fec_rtx_flit),
+      .fec_rtx_beat      (fec_rtx_beat),
+      .fec_rtx_end       (fec_rtx_end),
+      .fec_rtx_drop      (fec_rtx_drop),
+      .fec_rtx_uncorr    (fec_rtx_uncorr),
       .trn_link_up       (trn_link_up),
       .trn_link_init     (trn_link_init),
       .cfg_retrain_thresh(cfg_retrain_thresh),

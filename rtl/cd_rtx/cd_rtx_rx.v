@@ -6,12 +6,23 @@
 // consecutive cycles, and every good header goes to cd_crd and the transmitter.
 // While discarding we keep framing and checking, so the ACK and NAK of a good
 // control flit still reach the transmitter when both directions NAK at once.
+// With FEC on the beats and their windows come from cd_fec_rx instead, and
+// its verdict drops a window or turns it into a CRC error.
 
 module cd_rtx_rx (
     input  wire         lclk,
     input  wire         lrst_n,
     input  wire         lan_rtx_valid,
     input  wire [511:0] lan_rtx_data,
+    input  wire         lan_rtx_data_mode,
+    input  wire         trn_fec_on,
+    input  wire         fec_rtx_valid,
+    input  wire [511:0] fec_rtx_data,
+    input  wire         fec_rtx_flit,
+    input  wire [  1:0] fec_rtx_beat,
+    input  wire         fec_rtx_end,
+    input  wire         fec_rtx_drop,
+    input  wire         fec_rtx_uncorr,
     input  wire         trn_link_up,
     input  wire         trn_link_init,
     input  wire [  7:0] cfg_retrain_thresh,
@@ -47,6 +58,19 @@ module cd_rtx_rx (
   localparam [1:0] LAST_BEAT = LAST_BEAT_IDX[1:0];
   localparam integer HDR_W = 64;
   localparam integer CRC_W = 32;
+  localparam integer PARITY_LSB = 44 * 8;
+  localparam integer PARITY_W = 16 * 8;
+  localparam [CD_BEAT_W-1:0] PARITY_MASK = {{(CD_BEAT_W - PARITY_W) {1'b0}}, {PARITY_W{1'b1}}} << PARITY_LSB;
+
+  // Beat source
+  wire                  fec_beat_last;
+  wire [ CD_BEAT_W-1:0] fec_data_clean;
+  wire                  rx_in_valid;
+  wire [ CD_BEAT_W-1:0] rx_in_data;
+  wire                  rx_in_mark;
+  wire                  rx_cut;
+  wire                  rx_fec_drop;
+  wire                  rx_fec_bad;
 
   // Framer
   reg  [           1:0] rx_state;
@@ -117,8 +141,24 @@ module cd_rtx_rx (
   reg                   rx_out_valid;
   reg  [           1:0] rx_out_beat;
 
-  // Framing
-  assign rx_type_zero = (lan_rtx_data[7:0] == 8'd0);
+  // Beats from cd_lan, or with FEC on from cd_fec with the parity zeroed
+  assign fec_beat_last = fec_rtx_flit && (fec_rtx_beat == LAST_BEAT);
+  assign fec_data_clean = fec_beat_last ? (fec_rtx_data & ~PARITY_MASK) : fec_rtx_data;
+  assign rx_in_valid = trn_fec_on ? fec_rtx_valid : lan_rtx_valid;
+  assign rx_in_data = trn_fec_on ? fec_data_clean : lan_rtx_data;
+
+  // Window verdicts of cd_fec. A window cut by the end of data mode is still
+  // open here when its drop arrives.
+  assign rx_fec_drop = trn_fec_on && fec_rtx_end && fec_rtx_drop;
+  assign rx_fec_bad = trn_fec_on && fec_rtx_end && fec_rtx_uncorr;
+  assign rx_cut = (rx_state == FRAME_FLIT) &&
+      (trn_fec_on ? rx_fec_drop : !lan_rtx_data_mode);
+
+  // Framing. With FEC on a window starts only where cd_fec starts one, and
+  // its first beat counts as non-zero even when its type byte reads zero.
+  assign rx_type_zero = (rx_in_data[7:0] == 8'd0) &&
+      !(trn_fec_on && fec_rtx_flit && (fec_rtx_beat == 2'd0));
+  assign rx_in_mark = trn_fec_on ? (fec_rtx_flit && (fec_rtx_beat == 2'd0)) : !rx_type_zero;
 
   // The resync run after a CRC error counts only beats that follow the failed
   // flit. Its own trailing beats can have a zero type byte (every beat of a
@@ -135,13 +175,13 @@ module cd_rtx_rx (
   // Shadow flits are framed as usual but only their header can be used.
   assign rx_abort = rx_bad_v;
   assign rx_state_eff = (rx_abort && (rx_state == FRAME_HUNT)) ? FRAME_DISCARD : rx_state;
-  assign rx_start = rx_live && (rx_state_eff != FRAME_FLIT) && !rx_type_zero;
+  assign rx_start = rx_live && (rx_state_eff != FRAME_FLIT) && rx_in_mark;
   assign rx_take = rx_start || (rx_live && (rx_state_eff == FRAME_FLIT));
 
   // Once our own error run has asked for a retrain we frame nothing more until
   // the link goes down, so CD_CRC_ERRS stops at the flit that ended the run.
   // A flit started in the cycle of that verdict is cut and never judged.
-  assign rx_live = lan_rtx_valid && trn_link_up && !rx_stopped;
+  assign rx_live = rx_in_valid && trn_link_up && !rx_stopped && !rx_cut;
   assign rx_take_beat = rx_start ? 2'd0 : rx_beat;
   assign rx_take_shadow = rx_start ? (rx_state_eff == FRAME_DISCARD) : (rx_shadow || rx_abort);
   assign rx_flit_start = rx_start && !rx_take_shadow;
@@ -150,7 +190,7 @@ module cd_rtx_rx (
   // trailing beats of a good control flit or of a sparse data flit have a zero
   // type byte too, and counting them would rearm one idle beat after the flit,
   // so the next gap flit of the same error run would draw a second NAK.
-  assign rx_idle_run_done = lan_rtx_valid && !rx_take && (rx_idle_run == RESYNC_BEATS - 3'd1);
+  assign rx_idle_run_done = rx_in_valid && !rx_take && (rx_idle_run == RESYNC_BEATS - 3'd1);
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
@@ -170,9 +210,13 @@ module cd_rtx_rx (
       rx_burst_end  <= 1'b0;
       rx_shadow     <= 1'b0;
     end else begin
-      rx_burst_end <= lan_rtx_valid && rx_after_flit && rx_type_zero &&
+      rx_burst_end <= rx_in_valid && rx_after_flit && rx_type_zero &&
           (rx_state_eff == FRAME_HUNT);
-      if (lan_rtx_valid) begin
+      if (rx_cut) begin
+        // The open window is dropped without a verdict
+        rx_state <= (rx_shadow || rx_abort) ? FRAME_DISCARD : FRAME_HUNT;
+        rx_beat  <= 2'd0;
+      end else if (rx_in_valid) begin
         rx_zero_run   <= rx_zero_run_next;
         if (rx_take) begin
           rx_idle_run <= 3'd0;
@@ -216,7 +260,7 @@ module cd_rtx_rx (
           rx_state <= FRAME_DISCARD;
         end
       end
-      if (!lan_rtx_valid && rx_run_restart) begin
+      if (!rx_in_valid && rx_run_restart) begin
         rx_zero_run <= 3'd0;
       end
     end
@@ -226,9 +270,9 @@ module cd_rtx_rx (
   // b+1, and the last one is written in the cycle after the flit.
   always @(posedge lclk) begin
     if (rx_take) begin
-      rx_prev_beat <= lan_rtx_data[CD_BEAT_W-1:64];
+      rx_prev_beat <= rx_in_data[CD_BEAT_W-1:64];
       if (rx_take_beat == 2'd0) begin
-        rx_hdr <= lan_rtx_data[HDR_W-1:0];
+        rx_hdr <= rx_in_data[HDR_W-1:0];
       end
     end
   end
@@ -250,9 +294,9 @@ module cd_rtx_rx (
     end else begin
       rx_wr_row <= rx_take_beat - 2'd1;
       case (rx_take_beat)
-        2'd1: rx_wr_data <= {lan_rtx_data[63:0], rx_prev_beat[511:64]};
-        2'd2: rx_wr_data <= {lan_rtx_data[95:0], rx_prev_beat[479:64]};
-        default: rx_wr_data <= {lan_rtx_data[95:0], rx_prev_beat[511:96]};
+        2'd1: rx_wr_data <= {rx_in_data[63:0], rx_prev_beat[511:64]};
+        2'd2: rx_wr_data <= {rx_in_data[95:0], rx_prev_beat[479:64]};
+        default: rx_wr_data <= {rx_in_data[95:0], rx_prev_beat[511:96]};
       endcase
     end
   end
@@ -279,7 +323,7 @@ module cd_rtx_rx (
       .crc_in_valid (rx_take),
       .crc_in_second(rx_take_beat[0]),
       .crc_in_chain (rx_take_beat[1]),
-      .crc_in_data  (lan_rtx_data),
+      .crc_in_data  (rx_in_data),
       .crc_out_valid(rx_crc_valid_s2),
       .crc_out_value(rx_crc_s2)
   );
@@ -295,10 +339,11 @@ module cd_rtx_rx (
   always @(posedge lclk) begin
     rx_beat_s1   <= rx_take_beat;
     rx_shadow_s1 <= rx_take_shadow;
-    rx_field_s1  <= lan_rtx_data[CD_BEAT_W-1-:CRC_W];
+    rx_field_s1  <= rx_in_data[CD_BEAT_W-1-:CRC_W];
   end
 
-  assign rx_half_ok_s2 = rx_crc_valid_s2 && (rx_crc_s2 == rx_field_s1);
+  // An uncorrectable FEC window fails like a CRC error
+  assign rx_half_ok_s2 = rx_crc_valid_s2 && (rx_crc_s2 == rx_field_s1) && !rx_fec_bad;
 
   always @(posedge lclk) begin
     if (rx_valid_s1 && (rx_beat_s1 == 2'd1)) begin
@@ -306,8 +351,10 @@ module cd_rtx_rx (
     end
   end
 
-  // Verdict on the last beat's second CRC stage
-  assign rx_window_s2 = rx_valid_s1 && (rx_beat_s1 == LAST_BEAT) && trn_link_up && !trn_link_init;
+  // Verdict on the last beat's second CRC stage, which is also the cycle of
+  // the cd_fec verdict. A window that cd_fec drops is never judged.
+  assign rx_window_s2 = rx_valid_s1 && (rx_beat_s1 == LAST_BEAT) && trn_link_up && !trn_link_init &&
+      !rx_fec_drop;
   assign rx_judge_s2 = rx_window_s2 && !rx_shadow_s1;
   assign rx_good_s2 = rx_judge_s2 && rx_half0_ok && rx_half_ok_s2;
   assign rx_kind_s2 = rx_hdr[CD_TYPE_KIND_LSB+:CD_TYPE_KIND_W];

@@ -21,10 +21,12 @@ module cd_rtx_tx (
     output wire         rtx_crd_hdr_sent,
     output wire         rtx_lan_valid,
     output wire [511:0] rtx_lan_data,
+    output wire         rtx_fec_sof,
     output wire [  1:0] rtx_lan_width,
     input  wire         lan_rtx_ready,
     input  wire         trn_link_up,
     input  wire         trn_link_init,
+    input  wire         trn_fec_on,
     input  wire         pwr_rtx_tx_on,
     input  wire [  1:0] trn_rtx_width,
     input  wire [ 15:0] cfg_replay_timeout,
@@ -65,6 +67,9 @@ module cd_rtx_tx (
   localparam [4:0] WIDTH_GAP_BEATS = 5'd16;
   localparam [4:0] FRESH_GAP_BEATS = 5'd6;
   localparam [7:0] PENDING_HOLD = 8'd32;
+  // Slot 14 (bytes 44 to 59 of beat 3) carries the FEC parity, bits 383:256 of its payload
+  localparam integer PARITY_PAY_LSB = 256;
+  localparam integer PARITY_W = 128;
 
   // Sequence state
   reg  [            7:0] tx_next_seq;
@@ -164,6 +169,7 @@ module cd_rtx_tx (
   wire [  CD_BEAT_W-1:0] tx_cur_s1;
   wire [      HDR_W-1:0] tx_hdr_s1;
   wire [            7:0] tx_type_s1;
+  wire [   PARITY_W-1:0] tx_slot14_s1;
   reg  [  CD_BEAT_W-1:0] tx_wire_s1;
 
   // Pipeline stage 2: CRC stage 2
@@ -570,12 +576,17 @@ module cd_rtx_tx (
   assign tx_type_s1 = {crd_rtx_starved, crd_rtx_reclaim, tx_kind_s1};
   assign tx_hdr_s1  = {crd_rtx_credits, rx_cum_ack, tx_seq_s1, tx_type_s1};
 
+  // With FEC on slot 14 goes out as zero whatever the source holds there,
+  // because both CRC fields are computed over zero parity bytes
+  assign tx_slot14_s1 = trn_fec_on ? {PARITY_W{1'b0}} :
+      tx_cur_s1[PARITY_PAY_LSB+PARITY_W-1:PARITY_PAY_LSB];
+
   always @(*) begin
     case (tx_beat_s1)
       2'd0: tx_wire_s1 = {tx_cur_s1[447:0], tx_hdr_s1};
       2'd1: tx_wire_s1 = {{CRC_W{1'b0}}, tx_cur_s1[415:0], tx_prev_s1[511:448]};
       2'd2: tx_wire_s1 = {tx_cur_s1[415:0], tx_prev_s1[511:416]};
-      default: tx_wire_s1 = {{CRC_W{1'b0}}, tx_cur_s1[383:0], tx_prev_s1[511:416]};
+      default: tx_wire_s1 = {{CRC_W{1'b0}}, tx_slot14_s1, tx_cur_s1[255:0], tx_prev_s1[511:416]};
     endcase
   end
 
@@ -637,6 +648,7 @@ module cd_rtx_tx (
 
   assign rtx_lan_valid = tx_valid_s3;
   assign rtx_lan_data  = tx_wire_s3;
+  assign rtx_fec_sof   = tx_valid_s3 && tx_first_s3;
 
   // Events
   always @(posedge lclk or negedge lrst_n) begin

@@ -15,6 +15,7 @@ module tb_cd_pck;
   bit lrst_n;
   bit link_up;
   bit link_init;
+  bit fec_on;  // +FEC: slot 14 carries parity and stays empty
   int seed;
   int errors;
   longint cycle;
@@ -182,6 +183,7 @@ module tb_cd_pck;
       .rtx_pck_ready    (rtx_ready),
       .trn_link_up      (link_up),
       .trn_link_init    (link_init),
+      .trn_fec_on       (fec_on),
       .cfg_wrr          (cfg_wrr),
       .pck_pwr_idle     (pck_idle),
       .pck_pwr_backlog  (),
@@ -676,11 +678,15 @@ module tb_cd_pck;
       $display("ERROR cycle %0d: slot 15 not zero", cycle);
       errors++;
     end
+    if (fec_on && flit[14] !== '0) begin
+      $display("ERROR cycle %0d: slot 14 not zero with FEC on", cycle);
+      errors++;
+    end
     if (flit[0] === '0 && cur_cls < 0) begin
       $display("ERROR cycle %0d: empty flit", cycle);
       errors++;
     end
-    for (int p = 0; p < 15; p++) begin
+    for (int p = 0; p < (fec_on ? 14 : 15); p++) begin
       if (ended) begin
         if (flit[p] !== '0) begin
           $display("ERROR cycle %0d: slot %0d after end of flit not zero", cycle, p);
@@ -1252,6 +1258,7 @@ module tb_cd_pck;
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
+    fec_on = $test$plusargs("FEC");
     void'($urandom(seed));
     $display("tb_cd_pck: test %s seed %0d", test_name, seed);
     if (test_name != "all" && test_name != "join_fair" && test_name != "wrr_order" &&
