@@ -48,6 +48,8 @@
 #define CD_WAKE_LAST    0x200u
 #define CD_WAKE_MAX     0x204u
 #define CD_WAKES        0x208u
+#define CD_FEC_CORR     0x20Cu
+#define CD_FEC_UNCORR   0x210u
 
 /* Classes and power states */
 #define CD_CLASS_RD     0u
@@ -64,7 +66,7 @@
 #define CD_ID_VALUE     0xCD2D0101u
 
 /* CD_LINK_CFG */
-#define CD_LINK_CFG_RST             0x00000024u
+#define CD_LINK_CFG_RST             0x00000224u
 #define CD_LINK_CFG_WIDTH_SHIFT     0u
 #define CD_LINK_CFG_WIDTH_MASK      0x00000003u
 #define CD_LINK_CFG_WIDTH_X16       0x0u
@@ -74,6 +76,9 @@
 #define CD_LINK_CFG_WPOL_EN         (1u << 3)
 #define CD_LINK_CFG_XMON_EN         (1u << 4)
 #define CD_LINK_CFG_AUTO_TRAIN      (1u << 5)
+#define CD_LINK_CFG_FEC_EN          (1u << 6)
+#define CD_LINK_CFG_LT_THRESH_SHIFT 8u
+#define CD_LINK_CFG_LT_THRESH_MASK  0x00000F00u
 
 /* CD_LINK_CTRL, write 1, reads zero; each write also sets DISABLE to bit 2 */
 #define CD_LINK_CTRL_TRAIN          (1u << 0)
@@ -92,6 +97,7 @@
 #define CD_LINK_STS_PSTATE_MASK     0x00000300u
 #define CD_LINK_STS_REVERSED        (1u << 10)
 #define CD_LINK_STS_SB_UP           (1u << 11)
+#define CD_LINK_STS_FEC             (1u << 12)
 
 /* Link states in CD_LINK_STS.LSTATE */
 #define CD_LST_DOWN                 0u

@@ -57,6 +57,8 @@ module cd_reg #(
     output wire                     cfg_standby_en,
     output wire [             15:0] cfg_qaccept_to,
     output wire [             15:0] cfg_qactive_idle,
+    output wire                     reg_trn_fec_en,
+    output wire [              3:0] cfg_lt_thresh,
     input  wire [              2:0] trn_reg_lstate,
     input  wire [              1:0] trn_reg_tx_width,
     input  wire [              1:0] trn_reg_rx_width,
@@ -64,6 +66,7 @@ module cd_reg #(
     input  wire [        MAP_W-1:0] trn_reg_rx_map,
     input  wire                     trn_reg_reversed,
     input  wire                     trn_reg_retrain,
+    input  wire                     trn_fec_on,
     input  wire [      CLASSES-1:0] pck_reg_tx_msg,
     input  wire [      CLASSES-1:0] upk_reg_rx_msg,
     input  wire                     upk_reg_proto_err,
@@ -71,6 +74,9 @@ module cd_reg #(
     input  wire [        LANES-1:0] lan_reg_lane_err,
     input  wire                     axs_reg_slverr,
     input  wire                     stm_reg_cut,
+    input  wire                     fec_reg_end,
+    input  wire [              3:0] fec_reg_corrected,
+    input  wire                     fec_reg_uncorr,
     input  wire [              1:0] pwr_reg_pstate,
     input  wire                     pwr_reg_wake_valid,
     input  wire [             15:0] pwr_reg_wake_lat,
@@ -83,8 +89,8 @@ module cd_reg #(
 
   localparam integer OP_W = 6;
   localparam integer PAY_W = MSG_W - OP_W;
-  localparam integer STS_W = CD_ERR_W + 1 + MAP_W + LANES + 2 + 2 + 3;
-  localparam integer CFG_W = 3 + 6 + 16 + 32 + 20 + 32 + 24 + 16 + 16 + 32;
+  localparam integer STS_W = CD_ERR_W + 2 + MAP_W + LANES + 2 + 2 + 3;
+  localparam integer CFG_W = 3 + 6 + 16 + 32 + 20 + 32 + 24 + 16 + 16 + 32 + 5;
   localparam [CFG_W-1:0] CFG_RESET = {
     3'b000,
     CD_LINK_CFG_RST[5:0],
@@ -95,13 +101,15 @@ module cd_reg #(
     CD_CRD_CFG_RST[23:0],
     CD_PWR_CFG_RST[31:16],
     CD_WPOL_CFG_RST[15:0],
-    CD_WPOL_THR_RST
+    CD_WPOL_THR_RST,
+    CD_LINK_CFG_RST[11:8],
+    CD_LINK_CFG_RST[6]
   };
   localparam integer CNT_INDEX_W = 6;
   localparam integer RES_STATES = 4;
 
   // Writable bits of the read-write registers
-  localparam [31:0] LINK_CFG_MASK = 32'h0000_003F;
+  localparam [31:0] LINK_CFG_MASK = 32'h0000_0F7F;
   localparam [31:0] PWR_CFG_MASK = 32'hFFFF_0007;
   localparam [31:0] PWR_TMR_MASK = 32'hFFFF_FFFF;
   localparam [31:0] WPOL_CFG_MASK = 32'h0000_FFFF;
@@ -183,6 +191,7 @@ module cd_reg #(
   wire [LANES-1:0] reg_sts_good;
   wire [MAP_W-1:0] reg_sts_map;
   wire reg_sts_reversed;
+  wire reg_sts_fec;
   wire [CD_ERR_W-1:0] reg_sts_err;
   wire reg_sts_active;
 
@@ -263,7 +272,9 @@ module cd_reg #(
     reg_crd_cfg[23:0],
     reg_pwr_cfg[31:16],
     reg_wpol_cfg[15:0],
-    reg_wpol_thr
+    reg_wpol_thr,
+    reg_link_cfg[11:8],
+    reg_link_cfg[6]
   };
 
   cd_reg_xfer #(
@@ -290,7 +301,8 @@ module cd_reg #(
   assign {cfg_st_flush, cfg_crd_poll} = reg_cfg_link[CFG_W-110-:24];
   assign cfg_idle_timer = reg_cfg_link[CFG_W-134-:16];
   assign cfg_wpol_window = reg_cfg_link[CFG_W-150-:16];
-  assign cfg_wpol_thr = reg_cfg_link[31:0];
+  assign cfg_wpol_thr = reg_cfg_link[36:5];
+  assign {cfg_lt_thresh, reg_trn_fec_en} = reg_cfg_link[4:0];
 
   assign cfg_qstate = reg_pwr_cfg[1:0];
   assign cfg_standby_en = reg_pwr_cfg[2];
@@ -317,6 +329,7 @@ module cd_reg #(
       .trn_reg_rx_map    (trn_reg_rx_map),
       .trn_reg_reversed  (trn_reg_reversed),
       .trn_reg_retrain   (trn_reg_retrain),
+      .trn_fec_on        (trn_fec_on),
       .pck_reg_tx_msg    (pck_reg_tx_msg),
       .upk_reg_rx_msg    (upk_reg_rx_msg),
       .upk_reg_proto_err (upk_reg_proto_err),
@@ -324,6 +337,9 @@ module cd_reg #(
       .lan_reg_lane_err  (lan_reg_lane_err),
       .axs_reg_slverr    (axs_reg_slverr),
       .stm_reg_cut       (stm_reg_cut),
+      .fec_reg_end       (fec_reg_end),
+      .fec_reg_corrected (fec_reg_corrected),
+      .fec_reg_uncorr    (fec_reg_uncorr),
       .pwr_reg_wake_valid(pwr_reg_wake_valid),
       .pwr_reg_wake_lat  (pwr_reg_wake_lat),
       .sts_send          (reg_sts_send),
@@ -389,7 +405,7 @@ module cd_reg #(
     end
   end
 
-  assign {reg_sts_reversed, reg_sts_map, reg_sts_good, reg_sts_rx_width, reg_sts_tx_width,
+  assign {reg_sts_fec, reg_sts_reversed, reg_sts_map, reg_sts_good, reg_sts_rx_width, reg_sts_tx_width,
           reg_sts_lstate} = reg_sts_q;
   assign reg_sts_err = (reg_sts_valid & ~lnk_in_reset) ? reg_sts_data[STS_W-1-:CD_ERR_W] :
       {CD_ERR_W{1'b0}};
@@ -411,7 +427,8 @@ module cd_reg #(
       CD_LINK_CTRL: reg_acc_rdata = 32'd0;
       CD_LINK_STS:
       reg_acc_rdata = {
-        20'd0,
+        19'd0,
+        reg_sts_fec,
         sbd_up,
         reg_sts_reversed,
         pwr_reg_pstate,
@@ -443,7 +460,7 @@ module cd_reg #(
         reg_acc_hit = 1'b0;
         if (reg_acc_addr[1:0] == 2'b00) begin
           // Counter words: TX_MSG and RX_MSG, flit events, residency, lane
-          // errors and wake figures
+          // errors, wake figures and FEC counts
           if (reg_acc_word >= 10'd64 && reg_acc_word <= 10'd68) begin
             reg_acc_hit       = 1'b1;
             reg_acc_cnt       = 1'b1;
@@ -463,7 +480,7 @@ module cd_reg #(
             reg_acc_hit       = 1'b1;
             reg_acc_cnt       = 1'b1;
             reg_acc_cnt_index = reg_acc_word[CNT_INDEX_W-1:0] - 6'd14;
-          end else if (reg_acc_word >= 10'd128 && reg_acc_word <= 10'd130) begin
+          end else if (reg_acc_word >= 10'd128 && reg_acc_word <= 10'd132) begin
             reg_acc_hit       = 1'b1;
             reg_acc_cnt       = 1'b1;
             reg_acc_cnt_index = reg_acc_word[CNT_INDEX_W-1:0] + 6'd36;

@@ -8,7 +8,7 @@ module cd_reg_link #(
     parameter integer LANES   = 18,
     parameter integer MAP_W   = 80,
     parameter integer CLASSES = 5,
-    parameter integer STS_W   = 114
+    parameter integer STS_W   = 115
 ) (
     input  wire               lclk,
     input  wire               rst_n,
@@ -23,6 +23,7 @@ module cd_reg_link #(
     input  wire [  MAP_W-1:0] trn_reg_rx_map,
     input  wire               trn_reg_reversed,
     input  wire               trn_reg_retrain,
+    input  wire               trn_fec_on,
     input  wire [CLASSES-1:0] pck_reg_tx_msg,
     input  wire [CLASSES-1:0] upk_reg_rx_msg,
     input  wire               upk_reg_proto_err,
@@ -30,6 +31,9 @@ module cd_reg_link #(
     input  wire [  LANES-1:0] lan_reg_lane_err,
     input  wire               axs_reg_slverr,
     input  wire               stm_reg_cut,
+    input  wire               fec_reg_end,
+    input  wire [        3:0] fec_reg_corrected,
+    input  wire               fec_reg_uncorr,
     input  wire               pwr_reg_wake_valid,
     input  wire [       15:0] pwr_reg_wake_lat,
     output wire               sts_send,
@@ -45,10 +49,12 @@ module cd_reg_link #(
   `include "cd_reg_defs.vh"
 
   localparam integer EVENTS = 2 * CLASSES + 8 + LANES;
-  localparam integer ENTRIES = EVENTS + 3;
+  localparam integer ENTRIES = EVENTS + 5;
   localparam integer WAKE_LAST_INDEX = EVENTS;
   localparam integer WAKE_MAX_INDEX = EVENTS + 1;
   localparam integer WAKES_INDEX = EVENTS + 2;
+  localparam integer FEC_CORR_INDEX = EVENTS + 3;
+  localparam integer FEC_UNCORR_INDEX = EVENTS + 4;
   localparam integer EVT_TX_FLITS = 0;
   localparam integer EVT_RX_FLITS = 1;
   localparam integer EVT_CRC = 2;
@@ -107,6 +113,7 @@ module cd_reg_link #(
   assign sts_send = 1'b1;
   assign sts_data = {
     link_err_acc | link_err_now,
+    trn_fec_on,
     trn_reg_reversed,
     trn_reg_rx_map,
     trn_reg_good,
@@ -163,6 +170,12 @@ module cd_reg_link #(
           link_cnt[WAKE_MAX_INDEX] <= link_wake_lat;
         end
         link_cnt[WAKES_INDEX] <= link_cnt[WAKES_INDEX] + 32'd1;
+      end
+      if (fec_reg_end) begin
+        link_cnt[FEC_CORR_INDEX] <= link_cnt[FEC_CORR_INDEX] + {28'd0, fec_reg_corrected};
+        if (fec_reg_uncorr) begin
+          link_cnt[FEC_UNCORR_INDEX] <= link_cnt[FEC_UNCORR_INDEX] + 32'd1;
+        end
       end
     end
   end

@@ -57,6 +57,8 @@ module cd_trn #(
     input  wire                        cfg_train,
     input  wire                        cfg_retrain,
     input  wire                        cfg_disable,
+    input  wire                        reg_trn_fec_en,
+    output wire                        trn_fec_on,
     output wire [                 2:0] trn_reg_lstate,
     output wire [                 1:0] trn_reg_tx_width,
     output wire [                 1:0] trn_reg_rx_width,
@@ -96,6 +98,7 @@ module cd_trn #(
   localparam integer REQ_WIDTH_LSB = 1;
   localparam integer REQ_SPARE_BIT = 3;
   localparam integer REQ_RETRAIN_BIT = 4;
+  localparam integer REQ_FEC_BIT = 5;
   localparam integer REQ_EPOCH_LSB = 8;
   localparam integer RES_REVERSED_BIT = 18;
 
@@ -189,6 +192,7 @@ module cd_trn #(
   reg                         prt_llr;
   reg  [                 1:0] prt_width;
   reg                         prt_spare;
+  reg                         prt_fec;
   reg  [         EPOCH_W-1:0] prt_epoch;
   reg                         prt_res_have;
   reg  [           LANES-1:0] prt_good;
@@ -197,6 +201,8 @@ module cd_trn #(
   reg                         own_llr;
   reg  [                 1:0] own_width;
   reg                         own_spare;
+  reg                         own_fec;
+  reg                         neg_fec;
   reg  [                 1:0] neg_width;
   reg                         neg_spare;
   reg  [           LANES-1:0] own_good;
@@ -279,6 +285,7 @@ module cd_trn #(
     req_pay[REQ_WIDTH_LSB+:2]       = clamp_width(cfg_width);
     req_pay[REQ_SPARE_BIT]          = cfg_spare_en;
     req_pay[REQ_RETRAIN_BIT]        = trn_retraining;
+    req_pay[REQ_FEC_BIT]            = reg_trn_fec_en;
     req_pay[REQ_EPOCH_LSB+:EPOCH_W] = trn_epoch;
     res_pay                         = {PAY_W{1'b0}};
     res_pay[LANES-1:0]              = sum_good_far;
@@ -408,12 +415,15 @@ module cd_trn #(
       prt_llr           <= 1'b0;
       prt_width         <= CD_WIDTH_X16;
       prt_spare         <= 1'b0;
+      prt_fec           <= 1'b0;
       prt_epoch         <= {EPOCH_W{1'b0}};
       prt_res_have      <= 1'b0;
       prt_good          <= {LANES{1'b0}};
       own_llr           <= 1'b0;
       own_width         <= CD_WIDTH_X16;
       own_spare         <= 1'b0;
+      own_fec           <= 1'b0;
+      neg_fec           <= 1'b0;
       neg_width         <= CD_WIDTH_X16;
       neg_spare         <= 1'b0;
       own_good          <= {LANES{1'b0}};
@@ -491,6 +501,7 @@ module cd_trn #(
         prt_llr      <= rx_pay[REQ_LLR_BIT];
         prt_width    <= clamp_width(rx_pay[REQ_WIDTH_LSB+:2]);
         prt_spare    <= rx_pay[REQ_SPARE_BIT];
+        prt_fec      <= rx_pay[REQ_FEC_BIT];
         prt_epoch    <= rx_epoch;
         trn_resume   <= 1'b0;
         if (trn_state == ST_DOWN) begin
@@ -535,6 +546,7 @@ module cd_trn #(
               own_llr   <= trn_llr;
               own_width <= clamp_width(cfg_width);
               own_spare <= cfg_spare_en;
+              own_fec   <= reg_trn_fec_en;
               q_push    <= 1'b1;
               q_msg     <= {CD_SB_TRAIN_REQ, req_pay};
               trn_state <= ST_REQ;
@@ -548,6 +560,11 @@ module cd_trn #(
               trn_init_pulse <= own_llr | prt_llr;
               neg_width      <= (own_width > prt_width) ? own_width : prt_width;
               neg_spare      <= own_spare & prt_spare;
+              // The FEC mode follows only a link-layer initialisation, and the
+              // lanes of both directions are quiet here
+              if (own_llr || prt_llr) begin
+                neg_fec <= own_fec | prt_fec;
+              end
               trn_epoch      <= (prt_epoch - trn_epoch < 8'd128) ? prt_epoch : trn_epoch;
               trn_wait       <= {WAIT_W{1'b0}};
               trn_state      <= ST_ALIGN;
@@ -748,5 +765,6 @@ module cd_trn #(
   assign trn_reg_rx_map = map_rx_trim;
   assign trn_reg_reversed = own_reversed;
   assign trn_reg_retrain = trn_retrain_pulse;
+  assign trn_fec_on = neg_fec;
 
 endmodule

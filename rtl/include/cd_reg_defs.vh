@@ -42,6 +42,8 @@ localparam [11:0] CD_LANE_ERR0 = 12'h180;
 localparam [11:0] CD_WAKE_LAST = 12'h200;
 localparam [11:0] CD_WAKE_MAX = 12'h204;
 localparam [11:0] CD_WAKES = 12'h208;
+localparam [11:0] CD_FEC_CORR = 12'h20C;
+localparam [11:0] CD_FEC_UNCORR = 12'h210;
 
 // Field values
 localparam [31:0] CD_ID_VALUE = 32'hCD2D_0101;
@@ -50,6 +52,9 @@ localparam integer CD_CFG_SPARE_EN_BIT = 2;
 localparam integer CD_CFG_WPOL_EN_BIT = 3;
 localparam integer CD_CFG_XMON_EN_BIT = 4;
 localparam integer CD_CFG_AUTO_TRAIN_BIT = 5;
+localparam integer CD_CFG_FEC_EN_BIT = 6;
+localparam integer CD_CFG_LT_THRESH_LSB = 8;
+localparam integer CD_CFG_LT_THRESH_W = 4;
 localparam integer CD_CTRL_TRAIN_BIT = 0;
 localparam integer CD_CTRL_RETRAIN_BIT = 1;
 localparam integer CD_CTRL_DISABLE_BIT = 2;
@@ -60,6 +65,7 @@ localparam integer CD_STS_RX_WIDTH_LSB = 6;
 localparam integer CD_STS_PSTATE_LSB = 8;
 localparam integer CD_STS_REVERSED_BIT = 10;
 localparam integer CD_STS_SB_UP_BIT = 11;
+localparam integer CD_STS_FEC_BIT = 12;
 
 // Link states reported in CD_LINK_STS
 localparam [2:0] CD_LST_DOWN = 3'd0;
@@ -87,7 +93,7 @@ localparam integer CD_ERR_LANE_BIT = 7;
 localparam integer CD_ERR_W = 8;
 
 // Reset values
-localparam [31:0] CD_LINK_CFG_RST = 32'h0000_0024;
+localparam [31:0] CD_LINK_CFG_RST = 32'h0000_0224;
 localparam [31:0] CD_PWR_CFG_RST = 32'h0010_0006;
 localparam [31:0] CD_PWR_TMR_RST = 32'h4000_1000;
 localparam [31:0] CD_WPOL_CFG_RST = 32'h0000_0400;
