@@ -71,6 +71,8 @@ module tb_cd_reg;
   logic [1:0] cfg_qstate;
   logic cfg_standby_en;
   logic [15:0] cfg_qaccept_to, cfg_qactive_idle;
+  logic reg_trn_fec_en;
+  logic [3:0] cfg_lt_thresh;
 
   // Status and events
   logic [2:0] trn_reg_lstate = '0;
@@ -80,6 +82,7 @@ module tb_cd_reg;
   logic [79:0] trn_reg_rx_map = '0;
   logic trn_reg_reversed = 1'b0;
   logic trn_reg_retrain = 1'b0;
+  logic trn_fec_on = 1'b0;
   logic [4:0] pck_reg_tx_msg = '0;
   logic [4:0] upk_reg_rx_msg = '0;
   logic upk_reg_proto_err = 1'b0;
@@ -87,6 +90,9 @@ module tb_cd_reg;
   logic [LANES-1:0] lan_reg_lane_err = '0;
   logic axs_reg_slverr = 1'b0;
   logic stm_reg_cut = 1'b0;
+  logic fec_reg_end = 1'b0;
+  logic [3:0] fec_reg_corrected = '0;
+  logic fec_reg_uncorr = 1'b0;
   logic [1:0] pwr_reg_pstate = 2'd0;
   logic pwr_reg_wake_valid = 1'b0;
   logic [15:0] pwr_reg_wake_lat = '0;
@@ -103,6 +109,7 @@ module tb_cd_reg;
   int train_pulses = 0;
   int retrain_pulses = 0;
   bit pulses_on = 1'b0;
+  bit fec_direct = 1'b0;
   logic [7:0] err_seen = '0;
 
   always #5000 aclk = ~aclk;
@@ -181,6 +188,8 @@ module tb_cd_reg;
       .cfg_standby_en(cfg_standby_en),
       .cfg_qaccept_to(cfg_qaccept_to),
       .cfg_qactive_idle(cfg_qactive_idle),
+      .reg_trn_fec_en(reg_trn_fec_en),
+      .cfg_lt_thresh(cfg_lt_thresh),
       .trn_reg_lstate(trn_reg_lstate),
       .trn_reg_tx_width(trn_reg_tx_width),
       .trn_reg_rx_width(trn_reg_rx_width),
@@ -188,6 +197,7 @@ module tb_cd_reg;
       .trn_reg_rx_map(trn_reg_rx_map),
       .trn_reg_reversed(trn_reg_reversed),
       .trn_reg_retrain(trn_reg_retrain),
+      .trn_fec_on(trn_fec_on),
       .pck_reg_tx_msg(pck_reg_tx_msg),
       .upk_reg_rx_msg(upk_reg_rx_msg),
       .upk_reg_proto_err(upk_reg_proto_err),
@@ -195,6 +205,9 @@ module tb_cd_reg;
       .lan_reg_lane_err(lan_reg_lane_err),
       .axs_reg_slverr(axs_reg_slverr),
       .stm_reg_cut(stm_reg_cut),
+      .fec_reg_end(fec_reg_end),
+      .fec_reg_corrected(fec_reg_corrected),
+      .fec_reg_uncorr(fec_reg_uncorr),
       .pwr_reg_pstate(pwr_reg_pstate),
       .pwr_reg_wake_valid(pwr_reg_wake_valid),
       .pwr_reg_wake_lat(pwr_reg_wake_lat),
@@ -216,7 +229,7 @@ module tb_cd_reg;
 
   function automatic void build_table();
     add("CD_ID", 12'h000, RO, 32'hCD2D0101, 32'h0);
-    add("CD_LINK_CFG", 12'h004, RW, 32'h00000024, 32'h0000003F);
+    add("CD_LINK_CFG", 12'h004, RW, 32'h00000224, 32'h00000F7F);
     add("CD_LINK_CTRL", 12'h008, WO, 32'h0, 32'h0);
     add("CD_LINK_STS", 12'h00C, RO, 32'h0, 32'h0);
     add("CD_LANE_STS", 12'h010, RO, 32'h0, 32'h0);
@@ -253,6 +266,8 @@ module tb_cd_reg;
     add("CD_WAKE_LAST", 12'h200, CNT, 0, 0);
     add("CD_WAKE_MAX", 12'h204, CNT, 0, 0);
     add("CD_WAKES", 12'h208, CNT, 0, 0);
+    add("CD_FEC_CORR", 12'h20C, CNT, 0, 0);
+    add("CD_FEC_UNCORR", 12'h210, CNT, 0, 0);
   endfunction
 
   function automatic bit mapped(logic [11:0] addr);
@@ -360,6 +375,9 @@ module tb_cd_reg;
       logic retrain;
       logic wake;
       logic [15:0] lat;
+      logic fec_end;
+      logic [3:0] fec_corrected;
+      logic fec_uncorr;
       tx = 5'($urandom) & 5'($urandom);
       rx = 5'($urandom) & 5'($urandom);
       evt = 7'($urandom) & 7'($urandom);
@@ -367,6 +385,9 @@ module tb_cd_reg;
       retrain = ($urandom_range(15) == 0);
       wake = ($urandom_range(31) == 0);
       lat = 16'($urandom_range(40));
+      fec_end = ($urandom_range(3) == 0);
+      fec_corrected = 4'($urandom);
+      fec_uncorr = ($urandom_range(4) == 0);
       if (evt[2]) err_seen[0] = 1'b1;
       if (retrain) err_seen[1] = 1'b1;
       if (|lane) err_seen[7] = 1'b1;
@@ -377,6 +398,13 @@ module tb_cd_reg;
       trn_reg_retrain <= retrain;
       pwr_reg_wake_valid <= wake;
       pwr_reg_wake_lat <= lat;
+      fec_reg_end <= fec_end;
+      fec_reg_corrected <= fec_corrected;
+      fec_reg_uncorr <= fec_uncorr;
+      if (fec_end) begin
+        cnt_model[12'h20C] += fec_corrected;
+        if (fec_uncorr) cnt_model[12'h210]++;
+      end
       for (int c = 0; c < 5; c++) begin
         if (tx[c]) cnt_model[12'h100+4*c]++;
         if (rx[c]) cnt_model[12'h120+4*c]++;
@@ -399,6 +427,11 @@ module tb_cd_reg;
       lan_reg_lane_err <= '0;
       trn_reg_retrain <= 1'b0;
       pwr_reg_wake_valid <= 1'b0;
+      if (!fec_direct) begin
+        fec_reg_end <= 1'b0;
+        fec_reg_corrected <= 4'($urandom);
+        fec_reg_uncorr <= 1'($urandom);
+      end
     end
   end
 
@@ -427,6 +460,7 @@ module tb_cd_reg;
     checks++;
     if (cfg_width !== m_link[1:0] || cfg_spare_en !== m_link[2] || cfg_wpol_en !== m_link[3] ||
         cfg_xmon_en !== m_link[4] || cfg_auto_train !== m_link[5] ||
+        reg_trn_fec_en !== m_link[6] || cfg_lt_thresh !== m_link[11:8] ||
         cfg_crd_alloc !== {model[12'h030][7:0], model[12'h02C]} ||
         cfg_pool_cap !== model[12'h030][15:8] || cfg_wrr !== model[12'h034][19:0] ||
         cfg_replay_timeout !== model[12'h038][15:0] ||
@@ -473,7 +507,7 @@ module tb_cd_reg;
           errors++;
         end
       end else if (addr == 12'h00C) begin
-        expect_read(addr, {20'd0, sbd_up, 11'd0}, {when, " CD_LINK_STS"});
+        expect_read(addr, {19'd0, trn_fec_on, sbd_up, 11'd0}, {when, " CD_LINK_STS"});
       end else begin
         expect_read(addr, model[addr], {when, " ", table_regs[i].name});
       end
@@ -492,14 +526,14 @@ module tb_cd_reg;
         12'h170,
         12'h17C,
         12'h1C8,
-        12'h20C,
+        12'h214,
         12'h300,
         12'hFFC,
         12'h001,
         12'h006,
         12'h102
     };
-    for (int i = 0; i < 6; i++) holes.push_back({$urandom_range(12'hFFF, 12'h210)} & 12'hFFF);
+    for (int i = 0; i < 6; i++) holes.push_back({$urandom_range(12'hFFF, 12'h214)} & 12'hFFF);
     foreach (holes[i]) begin
       logic [31:0] data;
       logic slverr;
@@ -621,11 +655,12 @@ module tb_cd_reg;
     trn_reg_rx_width <= 2'd2;
     trn_reg_good <= 18'h2ABCD;
     trn_reg_reversed <= 1'b1;
+    trn_fec_on <= 1'b1;
     for (int l = 0; l < 16; l++) trn_reg_rx_map[5*l+:5] <= 5'(17 - l);
     pwr_reg_pstate <= 2'd0;
     sbd_up <= 1'b1;
     repeat (12) @(posedge aclk);
-    expect_read(12'h00C, {20'd0, 1'b1, 1'b1, 2'd0, 2'd2, 2'd1, 3'd3, 1'b1}, "link status");
+    expect_read(12'h00C, {19'd0, 1'b1, 1'b1, 1'b1, 2'd0, 2'd2, 2'd1, 3'd3, 1'b1}, "link status");
     expect_read(12'h010, 32'h2ABCD, "lane status");
     begin
       logic [79:0] map;
@@ -653,6 +688,120 @@ module tb_cd_reg;
       if (is_error) expect_read(12'h048, 32'd2, "log of LINK_DOWN");
       apb_write(12'h040, 32'hFF);
     end
+  endtask
+
+  // FEC fields of CD_LINK_CFG and CD_LINK_STS
+  task automatic check_fec_fields();
+    checks++;
+    if (reg_trn_fec_en !== 1'b0 || cfg_lt_thresh !== 4'd2) begin
+      $display("ERROR FEC_EN %0b and LT_THRESH %0d after reset, expected 0 and 2", reg_trn_fec_en,
+               cfg_lt_thresh);
+      errors++;
+    end
+    // FEC_EN in byte 0, the reserved bit 7 beside it, LT_THRESH in byte 1
+    apb_write(12'h004, 32'h0000_0040, 4'h1);
+    expect_read(12'h004, 32'h0000_0240, "FEC_EN written");
+    model[12'h004] = 32'h0000_0240;
+    check_link_cfg("FEC_EN written");
+    apb_write(12'h004, 32'hFFFF_FFFF, 4'h2);
+    expect_read(12'h004, 32'h0000_0F40, "LT_THRESH written with byte 1");
+    model[12'h004] = 32'h0000_0F40;
+    check_link_cfg("LT_THRESH written with byte 1");
+    apb_write(12'h004, 32'h0000_05C0, 4'h3);
+    expect_read(12'h004, 32'h0000_0540, "reserved bit 7");
+    model[12'h004] = 32'h0000_0540;
+    check_link_cfg("LT_THRESH of 5");
+    apb_write(12'h004, 32'h0000_0024);
+    expect_read(12'h004, 32'h0000_0024, "FEC_EN and LT_THRESH cleared");
+    model[12'h004] = 32'h0000_0024;
+    check_link_cfg("FEC_EN and LT_THRESH cleared");
+
+    // FEC status follows the mode in force, beside the other status bits
+    @(posedge lclk);
+    trn_reg_lstate <= 3'd3;
+    sbd_up <= 1'b1;
+    trn_fec_on <= 1'b1;
+    repeat (12) @(posedge aclk);
+    expect_read(12'h00C, 32'h0000_1807, "FEC on");
+    @(posedge lclk);
+    trn_fec_on <= 1'b0;
+    repeat (12) @(posedge aclk);
+    expect_read(12'h00C, 32'h0000_0807, "FEC off");
+    // Leaving ACTIVE for DOWN logs LINK_DOWN, which is cleared here
+    @(posedge lclk);
+    trn_reg_lstate <= 3'd0;
+    repeat (12) @(posedge aclk);
+    apb_write(12'h040, 32'hFF);
+    model[12'h048] = 32'd2;
+  endtask
+
+  // One end of a correction window from cd_fec
+  task automatic fec_window(bit window_end, logic [3:0] corrected, bit uncorr);
+    @(posedge lclk);
+    fec_reg_end <= window_end;
+    fec_reg_corrected <= corrected;
+    fec_reg_uncorr <= uncorr;
+    if (window_end) begin
+      cnt_model[12'h20C] += corrected;
+      if (uncorr) cnt_model[12'h210]++;
+    end
+    @(posedge lclk);
+    fec_reg_end <= 1'b0;
+    fec_reg_corrected <= 4'($urandom);
+    fec_reg_uncorr <= 1'($urandom);
+  endtask
+
+  // Both FEC counters through a wrap. The counters start a few counts short of
+  // the wrap, because 2^32 windows do not fit in a unit test.
+  task automatic check_fec_counters();
+    expect_read(12'h20C, 32'd0, "CD_FEC_CORR after reset");
+    expect_read(12'h210, 32'd0, "CD_FEC_UNCORR after reset");
+    fec_window(1'b1, 4'd3, 1'b0);
+    fec_window(1'b0, 4'd15, 1'b1);
+    fec_window(1'b1, 4'd0, 1'b1);
+    fec_window(1'b1, 4'd15, 1'b1);
+    expect_read(12'h20C, 32'd18, "CD_FEC_CORR counting");
+    expect_read(12'h210, 32'd2, "CD_FEC_UNCORR counting");
+
+    @(negedge lclk);
+    u_dut.u_link.link_cnt[39] = 32'hFFFF_FFF6;
+    u_dut.u_link.link_cnt[40] = 32'hFFFF_FFFE;
+    cnt_model[12'h20C] = 32'hFFFF_FFF6;
+    cnt_model[12'h210] = 32'hFFFF_FFFE;
+    expect_read(12'h20C, 32'hFFFF_FFF6, "CD_FEC_CORR preloaded");
+    expect_read(12'h210, 32'hFFFF_FFFE, "CD_FEC_UNCORR preloaded");
+    fec_window(1'b1, 4'd7, 1'b1);
+    expect_read(12'h20C, 32'hFFFF_FFFD, "CD_FEC_CORR before its wrap");
+    expect_read(12'h210, 32'hFFFF_FFFF, "CD_FEC_UNCORR at its top");
+    fec_window(1'b1, 4'd9, 1'b0);
+    fec_window(1'b1, 4'd1, 1'b1);
+    fec_window(1'b1, 4'd0, 1'b1);
+    expect_read(12'h20C, 32'h0000_0007, "CD_FEC_CORR wrapped");
+    expect_read(12'h210, 32'h0000_0001, "CD_FEC_UNCORR wrapped");
+
+    // Back to back windows at random
+    for (int n = 0; n < 200; n++) begin
+      @(posedge lclk);
+      fec_reg_end <= 1'($urandom);
+      fec_reg_corrected <= 4'($urandom);
+      fec_reg_uncorr <= 1'($urandom);
+      #1;
+      if (fec_reg_end) begin
+        cnt_model[12'h20C] += fec_reg_corrected;
+        if (fec_reg_uncorr) cnt_model[12'h210]++;
+      end
+    end
+    @(posedge lclk);
+    fec_reg_end <= 1'b0;
+    repeat (4) @(posedge lclk);
+    expect_read(12'h20C, cnt_model[12'h20C], "CD_FEC_CORR after random windows");
+    expect_read(12'h210, cnt_model[12'h210], "CD_FEC_UNCORR after random windows");
+
+    // A write leaves a counter as it is
+    apb_write(12'h20C, 32'h0);
+    apb_write(12'h210, 32'h0);
+    expect_read(12'h20C, cnt_model[12'h20C], "CD_FEC_CORR after a write");
+    expect_read(12'h210, cnt_model[12'h210], "CD_FEC_UNCORR after a write");
   endtask
 
   // Remote accesses: our CD_RMT_CTRL out, the partner's requests in
@@ -781,6 +930,43 @@ module tb_cd_reg;
     train_pulses   = 0;
     retrain_pulses = 0;
 
+    if (test_name == "fec") begin
+      fec_direct = 1'b1;
+      check_fec_fields();
+      check_fec_counters();
+      check_all("FEC case");
+
+      // Counters kept through a link reset, cleared by the auxiliary reset
+      @(negedge aclk);
+      lrst_in_n = 1'b0;
+      @(posedge lnk_in_reset);
+      repeat (5) @(posedge aclk);
+      lrst_in_n = 1'b1;
+      @(negedge lnk_in_reset);
+      apb_write(12'h040, 32'hFF);
+      expect_read(12'h20C, cnt_model[12'h20C], "CD_FEC_CORR after link reset");
+      expect_read(12'h210, cnt_model[12'h210], "CD_FEC_UNCORR after link reset");
+      @(negedge aclk);
+      arst_in_n = 1'b0;
+      repeat (3) @(posedge aclk);
+      arst_in_n = 1'b1;
+      @(posedge arst_n);
+      wait (lnk_in_reset == 1'b0);
+      expect_read(12'h20C, 32'd0, "CD_FEC_CORR after auxiliary reset");
+      expect_read(12'h210, 32'd0, "CD_FEC_UNCORR after auxiliary reset");
+      expect_read(12'h004, 32'h0000_0224, "CD_LINK_CFG after auxiliary reset");
+      checks++;
+      if (reg_trn_fec_en !== 1'b0 || cfg_lt_thresh !== 4'd2) begin
+        $display("ERROR FEC_EN %0b and LT_THRESH %0d after the auxiliary reset", reg_trn_fec_en,
+                 cfg_lt_thresh);
+        errors++;
+      end
+      $display("checks %0d, errors %0d", checks, errors);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
+
     if (test_name == "link_down") begin
       check_link_down();
       $display("checks %0d, errors %0d", checks, errors);
@@ -838,6 +1024,7 @@ module tb_cd_reg;
     trn_reg_rx_map <= '0;
     @(posedge lnk_in_reset);
     expect_read(12'h00C, {20'd0, 1'b1, 11'd0}, "link status in link reset");
+    trn_fec_on <= 1'b0;
     expect_read(12'h010, 32'h0, "lane status in link reset");
     expect_read(12'h040, 32'h04, "LINK_DOWN after link reset");
     expect_read(12'h048, 32'd2, "log of LINK_DOWN");
@@ -884,7 +1071,7 @@ module tb_cd_reg;
     arst_in_n = 1'b1;
     @(posedge arst_n);
     #100;
-    if (!pready || prdata !== 32'h24 || pslverr) begin
+    if (!pready || prdata !== 32'h224 || pslverr) begin
       $display("ERROR first access after reset: pready %0b prdata %h", pready, prdata);
       errors++;
     end
