@@ -21,7 +21,8 @@ module cd_trn_chk (
     input logic        trn_pwr_narrow,
     input logic        trn_pck_wlm_valid,
     input logic        pck_trn_wlm_ready,
-    input logic        rtx_trn_wlm_done
+    input logic        rtx_trn_wlm_done,
+    input logic        trn_fec_on
 );
 
   localparam logic [2:0] M_DATA = 3'd4;
@@ -108,6 +109,17 @@ module cd_trn_chk (
   c_rx_narrow :
   cover property (@(posedge lclk) trn_link_up && $changed(trn_lan_rx_width));
 
+  // FEC mode: set with a link-layer initialisation, never in data mode
+  a_fec_init :
+  assert property (@(posedge lclk) disable iff (!lrst_n) $changed(trn_fec_on) |-> trn_link_init);
+  a_fec_quiet :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+    $changed(trn_fec_on) |-> trn_lan_tx_mode != M_DATA && $past(trn_lan_tx_mode) != M_DATA);
+  c_fec_up :
+  cover property (@(posedge lclk) trn_link_up && trn_fec_on);
+  c_fec_off :
+  cover property (@(posedge lclk) $fell(trn_fec_on));
+
 endmodule
 
 bind cd_trn cd_trn_chk u_chk (
@@ -131,5 +143,6 @@ bind cd_trn cd_trn_chk u_chk (
     .trn_pwr_narrow   (trn_pwr_narrow),
     .trn_pck_wlm_valid(trn_pck_wlm_valid),
     .pck_trn_wlm_ready(pck_trn_wlm_ready),
-    .rtx_trn_wlm_done (rtx_trn_wlm_done)
+    .rtx_trn_wlm_done (rtx_trn_wlm_done),
+    .trn_fec_on       (trn_fec_on)
 );

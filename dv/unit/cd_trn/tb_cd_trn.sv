@@ -1,0 +1,391 @@
+// Two dies of cd_trn trained against each other through modelled lanes and
+// sideband: FEC mode negotiation, and the mode kept through retrains and wakes
+
+module tb_cd_trn;
+
+  localparam logic [5:0] OP_TRAIN_REQ = 6'h03;
+  localparam int REQ_LLR_BIT = 0;
+  localparam int REQ_FEC_BIT = 5;
+  localparam logic [2:0] M_DATA = 3'd4;
+  localparam logic [2:0] LST_DOWN = 3'd0;
+  localparam logic [2:0] LST_ACTIVE = 3'd3;
+  localparam logic [2:0] LST_SLEEP = 3'd5;
+  localparam int STEP_CYCLES = 200000;
+
+  logic lclk = 1'b0;
+  always #1 lclk = ~lclk;
+
+  // Per die, index 0 is die A and 1 is die B
+  logic        lrst_n         [2];
+  logic [ 2:0] tx_mode        [2];
+  logic        in_valid       [2];
+  logic [53:0] in_msg         [2];
+  logic        in_ready       [2];
+  logic        out_valid      [2];
+  logic [53:0] out_msg        [2];
+  logic        power_off      [2];
+  logic        sleep          [2];
+  logic        rtx_retrain    [2];
+  logic        cfg_auto_train [2];
+  logic        cfg_train      [2];
+  logic        cfg_retrain    [2];
+  logic        cfg_disable    [2];
+  logic        fec_en         [2];
+  logic        fec_on         [2];
+  logic        link_up        [2];
+  logic        link_init      [2];
+  logic [ 2:0] lstate         [2];
+  logic [ 1:0] tx_width       [2];
+  logic [ 1:0] rx_width       [2];
+
+  int seed = 1;
+  bit started = 1'b0;
+  int errors = 0;
+  int checks = 0;
+  int requests[2] = '{0, 0};
+  int inits[2] = '{0, 0};
+  int fec_changes[2] = '{0, 0};
+  string die_name[2] = '{"A", "B"};
+
+  generate
+    for (genvar d = 0; d < 2; d++) begin : g_die
+      tb_cd_trn_die u_die (
+          .lclk          (lclk),
+          .lrst_n        (lrst_n[d]),
+          .far_tx_mode   (tx_mode[1-d]),
+          .tx_mode       (tx_mode[d]),
+          .sbd_trn_valid (out_valid[1-d]),
+          .sbd_trn_msg   (out_msg[1-d]),
+          .trn_sbd_valid (in_valid[d]),
+          .trn_sbd_msg   (in_msg[d]),
+          .sbd_trn_ready (in_ready[d]),
+          .power_off     (power_off[d]),
+          .sleep         (sleep[d]),
+          .rtx_retrain   (rtx_retrain[d]),
+          .cfg_auto_train(cfg_auto_train[d]),
+          .cfg_train     (cfg_train[d]),
+          .cfg_retrain   (cfg_retrain[d]),
+          .cfg_disable   (cfg_disable[d]),
+          .fec_en        (fec_en[d]),
+          .fec_on        (fec_on[d]),
+          .link_up       (link_up[d]),
+          .link_init     (link_init[d]),
+          .lstate        (lstate[d]),
+          .tx_width      (tx_width[d]),
+          .rx_width      (rx_width[d])
+      );
+
+      // Sideband from this die to the other
+      tb_cd_trn_sb u_sb (
+          .lclk     (lclk),
+          .in_valid (in_valid[d]),
+          .in_msg   (in_msg[d]),
+          .in_ready (in_ready[d]),
+          .out_valid(out_valid[d]),
+          .out_msg  (out_msg[d]),
+          .out_ready(1'b1)
+      );
+    end
+  endgenerate
+
+  // Every TRAIN_REQ carries the sender's FEC_EN in bit 5
+  always @(posedge lclk) begin
+    for (int d = 0; d < 2; d++) begin
+      if (lrst_n[d] && in_valid[d] && in_ready[d] && in_msg[d][53:48] == OP_TRAIN_REQ) begin
+        requests[d]++;
+        checks++;
+        if (in_msg[d][REQ_FEC_BIT] !== fec_en[d]) begin
+          $display("ERROR %0t die %s TRAIN_REQ FEC bit %0b with FEC_EN %0b", $time, die_name[d],
+                   in_msg[d][REQ_FEC_BIT], fec_en[d]);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // The mode changes only at a link-layer initialisation and never in data mode
+  logic       fec_prev [2];
+  logic [2:0] mode_prev[2];
+
+  always @(posedge lclk) begin
+    for (int d = 0; d < 2; d++) begin
+      if (started && lrst_n[d] && link_init[d]) inits[d]++;
+      if (started && lrst_n[d] && fec_on[d] !== fec_prev[d]) begin
+        fec_changes[d]++;
+        checks++;
+        if (tx_mode[d] == M_DATA || mode_prev[d] == M_DATA || !link_init[d]) begin
+          $display("ERROR %0t die %s FEC mode changed to %0b in mode %0d (before %0d), init %0b",
+                   $time, die_name[d], fec_on[d], tx_mode[d], mode_prev[d], link_init[d]);
+          errors++;
+        end
+      end
+      fec_prev[d]  <= lrst_n[d] ? fec_on[d] : 1'b0;
+      mode_prev[d] <= tx_mode[d];
+    end
+  end
+
+  task automatic fail(input string what);
+    $display("ERROR %0t %s", $time, what);
+    errors++;
+  endtask
+
+  task automatic wait_state(input int d, input logic [2:0] state, input string what);
+    int waited = 0;
+    while (lstate[d] !== state) begin
+      @(posedge lclk);
+      if (++waited > STEP_CYCLES) begin
+        fail($sformatf("die %s not in state %0d %s (state %0d)", die_name[d], state, what,
+                       lstate[d]));
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_active(input string what);
+    wait_state(0, LST_ACTIVE, what);
+    wait_state(1, LST_ACTIVE, what);
+    repeat (50) @(posedge lclk);
+    checks++;
+    if (!link_up[0] || !link_up[1] || tx_width[0] !== 2'd0 || tx_width[1] !== 2'd0 ||
+        rx_width[0] !== 2'd0 || rx_width[1] !== 2'd0)
+      fail($sformatf("link %s: up %0b%0b widths %0d/%0d %0d/%0d, expected x16 both ways", what,
+                     link_up[0], link_up[1], tx_width[0], rx_width[0], tx_width[1], rx_width[1]));
+  endtask
+
+  // One-cycle control pulses
+  typedef enum int {
+    P_TRAIN,
+    P_RETRAIN,
+    P_RTX_RETRAIN
+  } pulse_e;
+
+  task automatic pulse(input int d, input pulse_e which);
+    @(posedge lclk);
+    case (which)
+      P_TRAIN: cfg_train[d] <= 1'b1;
+      P_RETRAIN: cfg_retrain[d] <= 1'b1;
+      default: rtx_retrain[d] <= 1'b1;
+    endcase
+    @(posedge lclk);
+    cfg_train[d] <= 1'b0;
+    cfg_retrain[d] <= 1'b0;
+    rtx_retrain[d] <= 1'b0;
+  endtask
+
+  task automatic check_fec(input logic expected, input string what);
+    for (int d = 0; d < 2; d++) begin
+      checks++;
+      if (fec_on[d] !== expected)
+        fail($sformatf("die %s FEC mode %0b %s, expected %0b", die_name[d], fec_on[d], what,
+                       expected));
+    end
+  endtask
+
+  // Training from DOWN, started by die A, with die B answering on its own
+  task automatic train(input string what);
+    int inits_before = inits[0];
+    pulse(0, P_TRAIN);
+    wait_active(what);
+    checks++;
+    if (inits[0] == inits_before) fail($sformatf("training %s without initialisation", what));
+  endtask
+
+  // DISABLE on die A takes both dies DOWN
+  task automatic disable_link();
+    @(posedge lclk);
+    cfg_disable[0] <= 1'b1;
+    wait_state(0, LST_DOWN, "after DISABLE");
+    wait_state(1, LST_DOWN, "after the partner's DISABLE");
+    @(posedge lclk);
+    cfg_disable[0] <= 1'b0;
+    repeat ($urandom_range(2000, 200)) @(posedge lclk);
+  endtask
+
+  // Retrain asked for by die d, either through CD_LINK_CTRL or by cd_rtx
+  task automatic retrain(input int d, input bit from_rtx, input string what);
+    int inits_before = inits[0] + inits[1];
+    pulse(d, from_rtx ? P_RTX_RETRAIN : P_RETRAIN);
+    wait (!link_up[0] || !link_up[1]);
+    wait_active(what);
+    checks++;
+    if (inits[0] + inits[1] != inits_before)
+      fail($sformatf("retrain %s initialised the link layers", what));
+  endtask
+
+  // Both dies to SLEEP, lanes powered down, then woken
+  task automatic sleep_wake(input string what);
+    @(posedge lclk);
+    sleep[0] <= 1'b1;
+    sleep[1] <= 1'b1;
+    wait_state(0, LST_SLEEP, what);
+    wait_state(1, LST_SLEEP, what);
+    @(posedge lclk);
+    power_off[0] <= 1'b1;
+    power_off[1] <= 1'b1;
+    repeat ($urandom_range(3000, 500)) @(posedge lclk);
+    power_off[0] <= 1'b0;
+    power_off[1] <= 1'b0;
+    sleep[0] <= 1'b0;
+    repeat ($urandom_range(40)) @(posedge lclk);
+    sleep[1] <= 1'b0;
+    wait_active(what);
+  endtask
+
+  // Link reset of die d alone: the sideband restarts and tells the partner LINK_DOWN
+  task automatic reset_die(input int d);
+    @(posedge lclk);
+    lrst_n[d] <= 1'b0;
+    g_die[0].u_sb.msg_q.delete();
+    g_die[0].u_sb.due_q.delete();
+    g_die[1].u_sb.msg_q.delete();
+    g_die[1].u_sb.due_q.delete();
+    if (d == 0) g_die[0].u_sb.link_down(300);
+    else g_die[1].u_sb.link_down(300);
+    repeat (100) @(posedge lclk);
+    lrst_n[d] <= 1'b1;
+    wait_state(1 - d, LST_DOWN, "after the partner's reset");
+    repeat ($urandom_range(2000, 500)) @(posedge lclk);
+    checks++;
+    if (fec_on[d] !== 1'b0) fail($sformatf("die %s FEC mode %0b after its reset", die_name[d],
+                                           fec_on[d]));
+  endtask
+
+  task automatic set_fec(input logic a, input logic b);
+    @(posedge lclk);
+    fec_en[0] <= a;
+    fec_en[1] <= b;
+    @(posedge lclk);
+  endtask
+
+  // FEC_EN pairs in an order that turns the mode on and off again
+  task automatic test_negotiate();
+    logic [1:0] pairs[$] = '{2'b00, 2'b10, 2'b11, 2'b00, 2'b01, 2'b00, 2'b11, 2'b01, 2'b10};
+    foreach (pairs[i]) begin
+      logic expected = pairs[i][1] | pairs[i][0];
+      string what = $sformatf("with FEC_EN A %0b B %0b", pairs[i][1], pairs[i][0]);
+      set_fec(pairs[i][1], pairs[i][0]);
+      train(what);
+      check_fec(expected, what);
+      disable_link();
+      check_fec(expected, {what, " kept in DOWN"});
+    end
+  endtask
+
+  // The mode stays through retrains and wakes, whatever FEC_EN says meanwhile
+  task automatic test_hold();
+    set_fec(1'b1, 1'b0);
+    train("with FEC_EN on die A");
+    check_fec(1'b1, "after training");
+    set_fec(1'b0, 1'b0);
+    retrain(0, 1'b0, "by die A's RETRAIN");
+    check_fec(1'b1, "after die A's RETRAIN with FEC_EN off");
+    retrain(1, 1'b1, "by die B's cd_rtx");
+    check_fec(1'b1, "after die B's retrain with FEC_EN off");
+    sleep_wake("after a wake from SLEEP");
+    check_fec(1'b1, "after a wake with FEC_EN off");
+    retrain(0, 1'b1, "by die A's cd_rtx after the wake");
+    check_fec(1'b1, "after a retrain after the wake");
+
+    // The other way: off at training, FEC_EN set on both later
+    disable_link();
+    train("with FEC_EN off");
+    check_fec(1'b0, "after training with FEC_EN off");
+    set_fec(1'b1, 1'b1);
+    retrain(1, 1'b0, "by die B's RETRAIN");
+    check_fec(1'b0, "after a retrain with FEC_EN on");
+    sleep_wake("after a second wake");
+    check_fec(1'b0, "after a wake with FEC_EN on");
+
+    // A link-layer reset samples FEC_EN again
+    disable_link();
+    check_fec(1'b0, "in DOWN before training again");
+    train("after DISABLE with FEC_EN on");
+    check_fec(1'b1, "after a link-layer reset with FEC_EN on");
+  endtask
+
+  // Link-layer resets from DISABLE and from a reset of either die
+  task automatic test_relink();
+    set_fec(1'b0, 1'b1);
+    train("with FEC_EN on die B");
+    check_fec(1'b1, "after training");
+    set_fec(1'b0, 1'b0);
+    disable_link();
+    train("after DISABLE with FEC_EN off");
+    check_fec(1'b0, "after training again with FEC_EN off");
+
+    set_fec(1'b1, 1'b0);
+    reset_die(1);
+    check_fec(1'b0, "on die A in DOWN after die B's reset");
+    train("after die B's reset");
+    check_fec(1'b1, "after die B's reset with FEC_EN on die A");
+
+    set_fec(1'b0, 1'b0);
+    retrain(1, 1'b1, "with FEC_EN off on both");
+    check_fec(1'b1, "after a retrain");
+    reset_die(0);
+    train("after die A's reset");
+    check_fec(1'b0, "after die A's reset with FEC_EN off");
+
+    set_fec(1'b0, 1'b1);
+    reset_die(0);
+    train("after die A's second reset");
+    check_fec(1'b1, "after die A's reset with FEC_EN on die B");
+  endtask
+
+  // Watchdog
+  initial begin
+    repeat (20000000) @(posedge lclk);
+    $display("ERROR watchdog expired");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    string test_name = "negotiate";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($value$plusargs("TEST=%s", test_name));
+    void'($urandom(seed));
+    $display("tb_cd_trn: test %s seed %0d", test_name, seed);
+
+    for (int d = 0; d < 2; d++) begin
+      lrst_n[d] = 1'b1;
+      power_off[d] = 1'b0;
+      sleep[d] = 1'b0;
+      rtx_retrain[d] = 1'b0;
+      cfg_auto_train[d] = (d == 1);
+      cfg_train[d] = 1'b0;
+      cfg_retrain[d] = 1'b0;
+      cfg_disable[d] = 1'b0;
+      fec_en[d] = 1'b0;
+    end
+
+    // Assertions wait for the first reset, because flops start from random values
+    $assertoff;
+    #5;
+    lrst_n[0] = 1'b0;
+    lrst_n[1] = 1'b0;
+    repeat (4) @(posedge lclk);
+    lrst_n[0] = 1'b1;
+    lrst_n[1] = 1'b1;
+    $asserton;
+    @(posedge lclk);
+    started = 1'b1;
+    repeat ($urandom_range(200, 20)) @(posedge lclk);
+    check_fec(1'b0, "after reset");
+
+    case (test_name)
+      "negotiate": test_negotiate();
+      "hold": test_hold();
+      "relink": test_relink();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    $display("TRAIN_REQ A %0d B %0d, initialisations A %0d B %0d, mode changes A %0d B %0d",
+             requests[0], requests[1], inits[0], inits[1], fec_changes[0], fec_changes[1]);
+    $display("checks %0d, errors %0d", checks, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

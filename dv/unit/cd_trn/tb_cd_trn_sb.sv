@@ -1,0 +1,51 @@
+// One direction of the sideband: messages delivered in order after a random delay
+
+module tb_cd_trn_sb #(
+    parameter int DELIVER_MIN = 150,
+    parameter int DELIVER_MAX = 600
+) (
+    input  logic        lclk,
+    input  logic        in_valid,
+    input  logic [53:0] in_msg,
+    output logic        in_ready,
+    output logic        out_valid,
+    output logic [53:0] out_msg,
+    input  logic        out_ready
+);
+
+  longint cycle = 0;
+  longint last_due = 0;
+  logic [53:0] msg_q[$];
+  longint due_q[$];
+
+  assign in_ready  = 1'b1;
+  assign out_valid = (due_q.size() > 0) && (due_q[0] <= cycle);
+  assign out_msg   = (msg_q.size() > 0) ? msg_q[0] : '0;
+
+  always @(posedge lclk) begin
+    longint due;
+    cycle <= cycle + 1;
+    if (in_valid && in_ready) begin
+      due = cycle + longint'($urandom_range(DELIVER_MAX, DELIVER_MIN));
+      if (due <= last_due) due = last_due + 1;
+      last_due = due;
+      msg_q.push_back(in_msg);
+      due_q.push_back(due);
+    end
+    if (out_valid && out_ready) begin
+      void'(msg_q.pop_front());
+      void'(due_q.pop_front());
+    end
+  end
+
+  // A die reset restarts the sideband, which drops what is in flight and
+  // reports LINK_DOWN to the far side
+  task automatic link_down(input int delay);
+    msg_q.delete();
+    due_q.delete();
+    last_due = cycle + longint'(delay);
+    msg_q.push_back({6'h07, 48'h0});
+    due_q.push_back(last_due);
+  endtask
+
+endmodule
