@@ -254,7 +254,7 @@ Training
 Training runs on both dies in step, coordinated by sideband messages, and is started by writing TRAIN on either die (the partner follows when its ``AUTO_TRAIN`` bit is set, which is its reset value). TRAIN written while the link is ACTIVE starts a retrain, so a TRAIN that meets the partner's LINK_DOWN frame in flight still brings the link up. A written TRAIN is kept until the partner's TRAIN_REQ answers it or the link is ACTIVE, and a link loss that arrives meanwhile restarts training with the link-layer-reset flag instead of going to DOWN.
 
 1. All 18 lanes are requested in P0 and the PLLs must lock.
-2. Each die sends TRAIN_REQ with its link-layer-reset flag, its width limit and SPARE_EN, and waits for its partner's. If either flag is set, both dies reinitialise sequence numbers, replay buffers and credits and treat the event as link loss.
+2. Each die sends TRAIN_REQ with its link-layer-reset flag, its width limit, SPARE_EN and FEC_EN, and waits for its partner's. If either flag is set, both dies reinitialise sequence numbers, replay buffers and credits, treat the event as link loss, and take the FEC mode from the two FEC_EN bits.
 3. ALIGN words are sent on all 18 lanes. Each receiver finds on which of its lanes each far physical lane arrives, which also reveals lane reversal.
 4. The lane test sends the LTEST header and pattern on every lane. A receive lane passes when the header and the whole pattern arrive without error.
 5. The dies exchange LANE_RESULT with the good lanes in the transmitter's numbering. Each transmitter maps logical lanes onto its good lanes in increasing physical order. With ``SPARE_EN`` the two repair lanes are candidates, so up to two failed lanes keep x16; without it only physical lanes 0 to 15 are used. The width of each direction is the widest of x16, x8 and x4 that the good lanes allow and that neither die's ``CD_LINK_CFG.WIDTH`` forbids. With fewer than four good lanes training fails and restarts.
@@ -264,6 +264,8 @@ Training runs on both dies in step, coordinated by sideband messages, and is sta
 Training must reach ACTIVE within 20,000 ``lclk`` cycles of TRAIN with skew up to four words, reversal and a dead lane. A retrain starts at step 2 with the link-layer-reset flag clear and keeps link-layer state. A step that does not complete within its timeout restarts training.
 
 The link-layer-reset flag is set only by a reset of the link domain (which includes leaving OFF) and by link loss (LINK_DOWN or RESET from the partner, DISABLE, or a fatal protocol error), and it is cleared when the die reaches ACTIVE. A step timeout or a map with fewer than four lanes restarts training with the flag as it was, so a failed retrain is retried as a retrain.
+
+FEC_EN is read when the die sends TRAIN_REQ, and every TRAIN_REQ carries it, but only a TRAIN_REQ exchange with the link-layer-reset flag set on either side changes the mode. FEC is then on when either bit is set, and both dies change their mode in step 2, where no lane of either direction is in data mode. A retrain or a wake from SLEEP keeps the mode, and so does DOWN until the next training. A die's link reset clears its mode, so leaving OFF samples FEC_EN again. For example, with FEC_EN set on die A only, both dies train with FEC on. Clearing FEC_EN on die A and writing RETRAIN leaves FEC on, and it goes off only after DISABLE and TRAIN.
 
 Leaving SLEEP repeats steps 1, 3, 6 and 7 with the saved lane maps and without TRAIN_REQ. When ALIGN has settled, each receiver checks that every receive lane that passed the last lane test has locked again. If one has not, or if MARKER and SYNC have not finished within 2,047 cycles, the die starts a retrain with the next epoch, and the partner follows its TRAIN_REQ. The retrain runs the lane test, so a lane that died during the SLEEP handshake, in SLEEP or during the wake is replaced by a repair lane or the width narrows, and sequence numbers, replay buffers and credits are kept. For example, when transmit lane 0 of die A dies in SLEEP, die B finds that the receive lane of far lane 0 has not locked after the wake and sends TRAIN_REQ with the retrain bit set. Both dies then reach ACTIVE on a repair lane within the 20,000 cycles allowed for training.
 
@@ -298,7 +300,7 @@ Message      Code  Payload
 ===========  ====  ==========================================================================
 RESET        0x01  none
 ACK          0x02  5:0 opcode of the acknowledged frame
-TRAIN_REQ    0x03  0 link-layer reset, 2:1 width limit, 3 SPARE_EN, 4 retrain, 15:8 epoch
+TRAIN_REQ    0x03  0 link-layer reset, 2:1 width limit, 3 SPARE_EN, 4 retrain, 5 FEC_EN, 15:8 epoch
 TRAIN_ALIGN  0x04  reserved, not sent
 LANE_RESULT  0x05  17:0 good lanes in the partner's transmit numbering, 18 reversed
 TRAIN_DONE   0x06  reserved, not sent
@@ -369,11 +371,11 @@ All registers are 32 bits wide on APB4 at ``aclk``. Writes honour PSTRB. An acce
 Register          Addr   Type  Reset         Fields
 ================  =====  ====  ============  =============================================================================
 CD_ID             0x000  RO    0xCD2D0101    31:16 product 0xCD2D, 15:8 major version 1, 7:4 minor version 0, 3:0 patch 1
-CD_LINK_CFG       0x004  RW    0x00000024    1:0 WIDTH limit (0 x16, 1 x8, 2 x4), 2 SPARE_EN, 3 WPOL_EN, 4 XMON_EN,
-                                             5 AUTO_TRAIN
+CD_LINK_CFG       0x004  RW    0x00000224    1:0 WIDTH limit (0 x16, 1 x8, 2 x4), 2 SPARE_EN, 3 WPOL_EN, 4 XMON_EN,
+                                             5 AUTO_TRAIN, 6 FEC_EN, 11:8 LT_THRESH
 CD_LINK_CTRL      0x008  WO    0             0 TRAIN, 1 RETRAIN, 2 DISABLE (write 1; reads zero)
 CD_LINK_STS       0x00C  RO    0             0 ACTIVE, 3:1 LSTATE, 5:4 TX_WIDTH, 7:6 RX_WIDTH, 9:8 PSTATE,
-                                             10 REVERSED, 11 SB_UP
+                                             10 REVERSED, 11 SB_UP, 12 FEC
 CD_LANE_STS       0x010  RO    0             17:0 receive lanes that passed the lane test
 CD_RX_MAP0..2     0x014  RO    see text      physical receive lane of logical lanes 0-5, 6-11, 12-15, 5 bits each
 CD_PWR_CFG        0x020  RW    0x00100006    1:0 QSTATE (2 SLEEP, 3 OFF), 2 STANDBY_EN, 31:16 IDLE (lclk cycles)
@@ -406,8 +408,12 @@ CD_LANE_ERR0..17  0x180  RO    0             errors per physical receive lane, a
 CD_WAKE_LAST      0x200  RO    0             lclk cycles of the last STANDBY wake beyond the PHY wake time
 CD_WAKE_MAX       0x204  RO    0             largest such figure
 CD_WAKES          0x208  RO    0             STANDBY wakes
+CD_FEC_CORR       0x20C  RO    0             symbols corrected by the FEC decoder
+CD_FEC_UNCORR     0x210  RO    0             windows the FEC decoder could not correct
 ================  =====  ====  ============  =============================================================================
 
 Configuration fields other than CD_LINK_CTRL are sampled by the link domain when written, and must be changed only while the link is DOWN, except WPOL, the power timers and IRQ enables. A remote access writes CD_RMT_CTRL with GO set. GO reads as BUSY until the partner's REG_RESP arrives, and a remote access to an address the partner rejects sets ERR. Writes to CD_RMT_CTRL and CD_RMT_WDATA are ignored while BUSY, and a remote write returns zero data.
+
+FEC_EN asks for the FEC option at the next link-layer initialisation, and CD_LINK_STS.FEC shows the mode in force (see Training). With FEC on, a lane passes the lane test with at most LT_THRESH bad words in one lane-test block. With FEC off LT_THRESH is ignored and a lane passes only without error. CD_FEC_CORR adds the symbols corrected in each window, and CD_FEC_UNCORR counts each window with a codeword that could not be corrected. Both stay at zero with FEC off.
 
 An unmapped or unaligned address completes with PSLVERR, and a write to a read-only register is ignored without error. Every write to CD_LINK_CTRL with PSTRB[0] set loads DISABLE from bit 2, so writing TRAIN also clears DISABLE. CD_ERR_STS.LINK_DOWN is set when the link leaves ACTIVE other than for a retrain or SLEEP, or when the link domain enters reset from ACTIVE, and CD_ERR_LOG takes the lowest bit among errors that arrive together. Counters keep their values through a reset of the link domain alone, and a counter read takes about five extra ``aclk`` cycles because it crosses into the link domain.

@@ -8,7 +8,7 @@ The unit has three parts: the aclk register file and APB port (``cd_reg``), the 
 APB port
 --------
 
-Every register answers in the first access cycle (PREADY high with PENABLE), except the counters kept on ``lclk`` (CD_TX_MSG0 to CD_TIMEOUTS, CD_LANE_ERR0..17 and CD_WAKE_*), which take about five ``aclk`` wait states for the crossing. PREADY is low while ``arst_n`` is low, and an access in the first cycle after reset completes normally.
+Every register answers in the first access cycle (PREADY high with PENABLE), except the counters kept on ``lclk`` (CD_TX_MSG0 to CD_TIMEOUTS, CD_LANE_ERR0..17, CD_WAKE_*, CD_WAKES and CD_FEC_*), which take about five ``aclk`` wait states for the crossing. PREADY is low while ``arst_n`` is low, and an access in the first cycle after reset completes normally.
 
 Rules the map leaves open were decided as follows.
 
@@ -27,14 +27,16 @@ bits outside the fields of a register        read zero, writes ignored
 Configuration crossing
 ----------------------
 
-The link-domain fields (CD_LINK_CFG, CD_CRD_ALLOC0/1, CD_WRR, CD_RTX_CFG, CD_CRD_CFG, CD_PWR_CFG.IDLE, CD_WPOL_CFG, CD_WPOL_THR, DISABLE and toggles for TRAIN and RETRAIN) form one 197-bit bundle. Any write to one of these registers marks the bundle dirty, and when no transfer is in flight the whole bundle is captured in a holding register and a request toggle flips. The link side sees the toggle through ``cd_sync``, copies the holding register and answers with its own toggle. A transfer takes about two ``aclk`` and three ``lclk`` cycles, and writes that arrive meanwhile go in the next one. Because TRAIN and RETRAIN travel in the same bundle, a TRAIN pulse always finds the configuration written before it. ``cfg_train`` and ``cfg_retrain`` are single ``lclk`` pulses made from the toggles.
+The link-domain fields (CD_LINK_CFG, CD_CRD_ALLOC0/1, CD_WRR, CD_RTX_CFG, CD_CRD_CFG, CD_PWR_CFG.IDLE, CD_WPOL_CFG, CD_WPOL_THR, DISABLE and toggles for TRAIN and RETRAIN) form one 202-bit bundle. Any write to one of these registers marks the bundle dirty, and when no transfer is in flight the whole bundle is captured in a holding register and a request toggle flips. The link side sees the toggle through ``cd_sync``, copies the holding register and answers with its own toggle. A transfer takes about two ``aclk`` and three ``lclk`` cycles, and writes that arrive meanwhile go in the next one. Because TRAIN and RETRAIN travel in the same bundle, a TRAIN pulse always finds the configuration written before it. ``cfg_train`` and ``cfg_retrain`` are single ``lclk`` pulses made from the toggles.
+
+CD_LINK_CFG.FEC_EN leaves the block as ``reg_trn_fec_en`` for cd_trn and LT_THRESH as ``cfg_lt_thresh`` for cd_lan, both on ``lclk`` like the other link fields. They sit at the bottom of the bundle, below CD_WPOL_THR.
 
 The auxiliary fields (``cfg_qstate``, ``cfg_standby_en``, ``cfg_qaccept_to``, ``cfg_qactive_idle``) come straight from the registers on ``aclk``.
 
 Status and errors
 -----------------
 
-The link side captures the link status (state, widths, good lanes, receive map, reversal) together with the error pulses gathered since the last capture, and sends them back continuously, one transfer every four or five ``aclk`` cycles. Error pulses between two captures are ORed, so none is lost. While ``lnk_in_reset`` is high the status reads zero and errors from the link domain are ignored. CD_LINK_STS.PSTATE and SB_UP come from ``aclk`` and are always live.
+The link side captures the link status (state, widths, good lanes, receive map, reversal, FEC mode from ``trn_fec_on``) together with the error pulses gathered since the last capture, and sends them back continuously, one transfer every four or five ``aclk`` cycles. Error pulses between two captures are ORed, so none is lost. While ``lnk_in_reset`` is high the status reads zero and errors from the link domain are ignored. CD_LINK_STS.PSTATE and SB_UP come from ``aclk`` and are always live.
 
 =============  =========================================================================
 CD_ERR_STS     Set by
@@ -55,7 +57,7 @@ A new error wins over a W1C clear of the same bit in the same cycle. CD_ERR_LOG 
 Counters
 --------
 
-The link side keeps 36 event counters and the three wake figures. The link domain reset ``lrst_n`` is not used here: the link half is reset from ``arst_n`` through its own ``cd_rst_sync``, so the counters keep their values through a reset of the link domain alone, as the registers do. A counter read needs ``lclk`` running.
+The link side keeps 36 event counters, the three wake figures and the two FEC counters. The link domain reset ``lrst_n`` is not used here: the link half is reset from ``arst_n`` through its own ``cd_rst_sync``, so the counters keep their values through a reset of the link domain alone, as the registers do. A counter read needs ``lclk`` running.
 
 ========================  ==========================================================
 Counter                   Counts
@@ -73,10 +75,12 @@ CD_TIMEOUTS               ``rtx_reg_evt[6]``
 CD_LANE_ERR0..17          ``lan_reg_lane_err[l]``
 CD_WAKES                  ``pwr_reg_wake_valid``
 CD_WAKE_LAST, _MAX        ``pwr_reg_wake_lat`` at the pulse, and the largest so far
+CD_FEC_CORR               adds ``fec_reg_corrected`` (0 to 15) at each ``fec_reg_end``
+CD_FEC_UNCORR             ``fec_reg_end`` with ``fec_reg_uncorr``
 CD_RES0..3                ``aclk`` cycles with ``pwr_reg_pstate`` equal to 0 to 3
 ========================  ==========================================================
 
-Every event input is a one-cycle pulse on ``lclk``, and ``pwr_reg_wake_*`` belong to ``lclk`` as well. A read sends the counter index across, the link side registers the counter and sends the value back. One read is in flight at a time, shared by APB and remote accesses.
+Every event input is a one-cycle pulse on ``lclk``, and ``pwr_reg_wake_*`` and ``fec_reg_*`` belong to ``lclk`` as well. ``fec_reg_corrected`` and ``fec_reg_uncorr`` are ignored without ``fec_reg_end``. A read sends the counter index across, the link side registers the counter and sends the value back. One read is in flight at a time, shared by APB and remote accesses.
 
 Remote access
 -------------
@@ -91,3 +95,5 @@ Verification
 The unit testbench (``dv/unit/cd_reg``, case ``regs``) builds the register table from the interface specification and checks: every reset value, PSLVERR and zero data on 21 unmapped or unaligned addresses, 60 random writes with random strobes against a model, the configuration outputs on ``lclk`` and ``aclk`` against that model, TRAIN, RETRAIN and DISABLE, every counter after 1,000 to 3,000 cycles of random event pulses counted by the testbench, W1C with and without the byte strobe, CD_ERR_LOG and ``irq``, the status registers, remote access both ways, and a reset of each domain alone with an access in the first cycle after it. The residency counters are checked against a window, because the read itself takes cycles.
 
 A second case, ``link_down``, keeps the link domain out of reset and moves the link state from ACTIVE to RETRAIN, SLEEP, DOWN, TRAIN and WAIT_PLL in turn. CD_ERR_STS must read 0x04 with CD_ERR_LOG 2 after the last three and zero after the first two, because only a retrain or SLEEP leaves ACTIVE without a link loss. In the ``regs`` case LINK_DOWN is only raised by a reset of the link domain, which sets the bit on the ``aclk`` side as well.
+
+The ``fec`` case covers the FEC fields. FEC_EN and LT_THRESH must reach ``reg_trn_fec_en`` and ``cfg_lt_thresh`` with their reset values 0 and 2, and after writes through single byte strobes, and bit 7 between them must stay zero. CD_LINK_STS.FEC must follow ``trn_fec_on`` both ways. Both FEC counters are then driven by windows with known counts, including windows with ``fec_reg_end`` low that must not count. They are loaded a few counts short of the wrap through the hierarchy, because 2^32 windows do not fit in a unit test, and must read 7 and 1 after it. 200 random windows follow, and a write must leave both counters unchanged. The counters must keep their values through a link-domain reset and return to zero after an auxiliary reset. The ``regs`` case also drives random FEC windows among its other event pulses.

@@ -51,7 +51,7 @@ Sideband messages
 =============  ==================================================================================
 Message        Use
 =============  ==================================================================================
-TRAIN_REQ      sent on leaving PLL: link-layer-reset flag, WIDTH limit, SPARE_EN, retrain, epoch
+TRAIN_REQ      sent on leaving PLL: link-layer-reset flag, WIDTH limit, SPARE_EN, retrain, FEC_EN, epoch
 LANE_RESULT    sent on leaving LTEST: good receive lanes in the partner's numbering, reversal
 LINK_DOWN      sent when DISABLE is written while the link is not DOWN
 =============  ==================================================================================
@@ -96,6 +96,27 @@ A training from PLL to SYNC must finish within 32,767 cycles (``TIMEOUT_W`` of 1
 
 ``cfg_train``, ``cfg_retrain``, ``cfg_disable`` and ``rtx_trn_retrain`` act on their rising edge, so either a pulse or a level works. ``upk_trn_fatal_err`` is a one-cycle pulse and is handled as DISABLE, so LINK_DOWN goes to the partner and the die returns to DOWN.
 
+FEC mode
+--------
+
+``trn_fec_on`` is the FEC mode of the link, and cd_fec, cd_rtx, cd_pck, cd_lan and cd_reg all follow it. It is a flop (``neg_fec``) that resets to zero. On leaving PLL for REQ we store ``reg_trn_fec_en`` as ``own_fec`` and send the same value in bit 5 of TRAIN_REQ, and the partner's bit is stored as ``prt_fec`` with the rest of its request. In REQ, when the partner's request has arrived and either request carries the link-layer-reset flag, ``neg_fec`` takes ``own_fec | prt_fec``. This is the same cycle in which ``trn_link_init`` is set, so the mode and the link-layer reset always go together.
+
+The mode is written only in REQ, where both lane modes are QUIET, so it never changes while our transmitter sends data or our receiver takes it. The partner changes its mode in its own REQ, which it also reaches only with its lanes quiet. Both dies OR the same two bits, so they agree. DOWN, a retrain and a wake from SLEEP leave the flop alone, and a wake does not pass through REQ at all. A reset of the link domain clears it, and the training that follows carries the link-layer-reset flag, so FEC_EN is sampled again after OFF as well.
+
+===========================  =====================================================================
+Event                        ``trn_fec_on``
+===========================  =====================================================================
+link-layer initialisation    own FEC_EN OR the partner's, both as sent in this training's TRAIN_REQ
+retrain                      kept, whatever FEC_EN now says
+SLEEP and the wake from it   kept
+link loss, to DOWN           kept until the next training sets it
+``lrst_n``                   zero until the next training sets it
+===========================  =====================================================================
+
+The checker asserts that ``trn_fec_on`` changes only with ``trn_link_init`` and never while the transmit lane mode is DATA, in that cycle or the one before.
+
+The lane test with FEC on allows up to CD_LINK_CFG.LT_THRESH bad words per lane-test block. That count lives in cd_lan, which reports the lanes that pass on ``lan_trn_ltest_ok`` as before, so cd_trn does not change with it.
+
 Width change
 ------------
 
@@ -138,3 +159,24 @@ Port                      Dir  Use
 ========================  ===  ======================================================================
 
 The cd_lan case ``width`` drives the receive half through cd_trn. Die B's cd_trn takes each width LM on ``upk_trn_wlm_*`` with the current epoch and must move ``trn_lan_rx_width`` to the new width. The transmit half has no unit test. ``pwr_trn_width`` stays at x16 in every cd_lan case, and the bench forces die A's run width and beat tag itself, so the policy request, the LM slot and the wait for ``rtx_trn_wlm_done`` run only in the top-level width tests.
+
+Unit testbench
+--------------
+
+The bench in ``dv/unit/cd_trn`` trains two cd_trn instances against each other. Each die has a model of its lanes instead of cd_lan. Its PLL locks 60 cycles after the lanes are enabled, its receive lanes align when its own receive mode and the partner's transmit mode are both past QUIET, and the lane test, deskew and SYNC finish after a fixed number of cycles with both dies in the right modes. Every lane passes, so every training must reach x16 both ways. The sideband delivers messages in order after 150 to 600 cycles, and a die reset flushes it and sends LINK_DOWN to the partner, as cd_sbd does.
+
+The expected mode comes from the case itself (the FEC_EN values set before a training from DOWN), never from the design. Throughout every case the bench also checks that each TRAIN_REQ carries its sender's FEC_EN in bit 5, and that ``trn_fec_on`` changes only in a cycle with ``trn_link_init`` and outside data mode.
+
+==========  ============================================================================================
+Case        Sequence
+==========  ============================================================================================
+negotiate   FEC_EN pairs 00, 10, 11, 00, 01, 00, 11, 01, 10 on dies A and B, each trained from DOWN and
+            then disabled. The mode must be the OR on both dies, and kept in DOWN.
+hold        trained with FEC_EN on A only, then FEC_EN cleared: RETRAIN on A, a retrain from B's cd_rtx,
+            SLEEP with the lanes powered down and a wake, and one more retrain keep FEC on. Then the
+            other way round with FEC_EN set later on both dies. DISABLE and TRAIN finally switch it.
+relink      the mode is sampled again after DISABLE, after a reset of die B and after two resets of
+            die A, and a reset die reads zero until it trains again
+==========  ============================================================================================
+
+Each case runs with seeds 1 and 2, in under a second. A retrain in the bench must not pulse ``trn_link_init``, and a training from DOWN must.
