@@ -32,12 +32,15 @@ module cd_lan #(
     input  wire [                 1:0] trn_lan_tx_width,
     input  wire [                 1:0] trn_lan_tx_run_width,
     input  wire [                 1:0] trn_lan_rx_width,
+    input  wire                        trn_fec_on,
+    input  wire [                 3:0] cfg_lt_thresh,
     output wire [           LANES-1:0] lan_trn_align_ok,
     output wire [     LANES*IDX_W-1:0] lan_trn_align_id,
     output wire [           LANES-1:0] lan_trn_ltest_ok,
     output wire                        lan_trn_ltest_done,
     output wire                        lan_trn_deskew_ok,
     output wire                        lan_trn_sync_ok,
+    output wire                        lan_rtx_data_mode,
     output wire [           LANES-1:0] lan_reg_lane_err
 );
 
@@ -97,12 +100,15 @@ module cd_lan #(
       .rx_mode      (trn_lan_rx_mode),
       .rx_map       (trn_lan_rx_map),
       .rx_width     (trn_lan_rx_width),
+      .fec_on       (trn_fec_on),
+      .lt_thresh    (cfg_lt_thresh),
       .align_ok     (lan_trn_align_ok),
       .align_id     (lan_trn_align_id),
       .ltest_ok     (lan_trn_ltest_ok),
       .ltest_done   (lan_trn_ltest_done),
       .deskew_ok    (lan_trn_deskew_ok),
       .sync_ok      (lan_trn_sync_ok),
+      .data_mode    (lan_rtx_data_mode),
       .lane_err     (lan_reg_lane_err)
   );
 

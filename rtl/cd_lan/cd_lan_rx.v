@@ -22,12 +22,15 @@ module cd_lan_rx #(
     input  wire [                 2:0] rx_mode,
     input  wire [DATA_LANES*IDX_W-1:0] rx_map,
     input  wire [                 1:0] rx_width,
+    input  wire                        fec_on,
+    input  wire [                 3:0] lt_thresh,
     output wire [           LANES-1:0] align_ok,
     output wire [     LANES*IDX_W-1:0] align_id,
     output wire [           LANES-1:0] ltest_ok,
     output wire                        ltest_done,
     output wire                        deskew_ok,
     output wire                        sync_ok,
+    output wire                        data_mode,
     output wire [           LANES-1:0] lane_err
 );
 
@@ -519,6 +522,7 @@ module cd_lan_rx #(
   assign lan_rtx_valid = rx_beat_valid;
   assign lan_rtx_data  = rx_beat;
   assign sync_ok       = rx_synced & deskew_ok;
+  assign data_mode     = rx_synced & deskew_ok;
 
   // Marker errors between deskew and SYNC, on the receive lane of each logical lane
   always @(*) begin

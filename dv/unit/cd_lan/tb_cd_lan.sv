@@ -66,6 +66,11 @@ module tb_cd_lan;
   logic rev_seen_a, rev_seen_b, rtev_a, rtev_b;
   logic [2:0] rxmode_a, rxmode_b;
   logic dsk_a, dsk_b;
+  logic fec_a = 1'b0;
+  logic fec_b = 1'b0;
+  logic [3:0] thresh_a = 4'd2;
+  logic [3:0] thresh_b = 4'd2;
+  logic dmode_a, dmode_b;
 
   tb_cd_lan_die u_die_a (
       .lclk(lclk),
@@ -111,8 +116,11 @@ module tb_cd_lan;
       .good(good_a),
       .reversed(rev_seen_a),
       .retrain_evt(rtev_a),
+      .fec_on(fec_a),
+      .lt_thresh(thresh_a),
       .lane_err(lerr_a),
-      .deskew_ok(dsk_a)
+      .deskew_ok(dsk_a),
+      .data_mode(dmode_a)
   );
 
   tb_cd_lan_die u_die_b (
@@ -159,8 +167,11 @@ module tb_cd_lan;
       .good(good_b),
       .reversed(rev_seen_b),
       .retrain_evt(rtev_b),
+      .fec_on(fec_b),
+      .lt_thresh(thresh_b),
       .lane_err(lerr_b),
-      .deskew_ok(dsk_b)
+      .deskew_ok(dsk_b),
+      .data_mode(dmode_b)
   );
 
   tb_cd_lan_wire u_wire_ab (

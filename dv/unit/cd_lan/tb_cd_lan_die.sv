@@ -34,6 +34,8 @@ module tb_cd_lan_die #(
     input  logic         cfg_train,
     input  logic         cfg_retrain,
     input  logic         cfg_disable,
+    input  logic         fec_on,
+    input  logic [  3:0] lt_thresh,
     output logic         trn_link_up,
     output logic         trn_link_init,
     output logic [  2:0] tx_mode,
@@ -47,7 +49,8 @@ module tb_cd_lan_die #(
     output logic         reversed,
     output logic         retrain_evt,
     output logic [ 17:0] lane_err,
-    output logic         deskew_ok
+    output logic         deskew_ok,
+    output logic         data_mode
 );
 
   logic tclk;
@@ -107,12 +110,15 @@ module tb_cd_lan_die #(
       .trn_lan_tx_width  (tx_width),
       .trn_lan_tx_run_width(run_force ? run_width : tx_run_width),
       .trn_lan_rx_width  (rx_width),
+      .trn_fec_on        (fec_on),
+      .cfg_lt_thresh     (lt_thresh),
       .lan_trn_align_ok  (align_ok),
       .lan_trn_align_id  (align_id),
       .lan_trn_ltest_ok  (ltest_ok),
       .lan_trn_ltest_done(ltest_done),
       .lan_trn_deskew_ok (deskew_ok),
       .lan_trn_sync_ok   (sync_ok),
+      .lan_rtx_data_mode (data_mode),
       .lan_reg_lane_err  (lane_err)
   );
 
