@@ -7,6 +7,7 @@
 -F ../cd_upk/cd_upk.f
 -F ../cd_crd/cd_crd.f
 -F ../cd_rtx/cd_rtx.f
+-F ../cd_fec/cd_fec.f
 -F ../cd_lan/cd_lan.f
 -F ../cd_trn/cd_trn.f
 -F ../cd_sbd/cd_sbd.f

@@ -311,12 +311,37 @@ module cd_top (
   wire [CD_NUM_CLASSES-1:0] rtx_crd_starved;
   wire rtx_crd_reclaim;
 
-  // Retry to lanes
-  wire rtx_lan_valid;
-  wire [CD_BEAT_W-1:0] rtx_lan_data;
-  wire lan_rtx_ready;
+  // Retry, FEC and lanes
+  wire rtx_fec_valid;
+  wire rtx_fec_sof;
+  wire [CD_BEAT_W-1:0] rtx_fec_data;
+  wire fec_rtx_ready;
+  wire fec_lan_valid;
+  wire [CD_BEAT_W-1:0] fec_lan_data;
+  wire lan_fec_ready;
   wire lan_rtx_valid;
   wire [CD_BEAT_W-1:0] lan_rtx_data;
+  wire lan_rtx_data_mode;
+  wire fec_rtx_valid;
+  wire [CD_BEAT_W-1:0] fec_rtx_data;
+  wire fec_rtx_flit;
+  wire [1:0] fec_rtx_beat;
+  wire fec_rtx_end;
+  wire fec_rtx_drop;
+  wire fec_rtx_uncorr;
+  wire [3:0] fec_rtx_corrected;
+  // cd_rtx needs no path mark, because the verdict already says what to do
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire fec_rtx_resend;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire fec_reg_end;
+  wire fec_reg_uncorr;
+  wire [3:0] fec_reg_corrected;
+
+  // FEC mode
+  wire reg_trn_fec_en;
+  wire trn_fec_on;
+  wire [3:0] cfg_lt_thresh;
 
   // Training and lanes
   wire [2:0] trn_lan_tx_mode;
@@ -795,6 +820,7 @@ module cd_top (
       .rtx_pck_ready    (rtx_pck_ready),
       .trn_link_up      (trn_link_up),
       .trn_link_init    (trn_link_init),
+      .trn_fec_on       (trn_fec_on),
       .cfg_wrr          (cfg_wrr),
       .pck_pwr_idle     (pck_pwr_idle),
       .pck_pwr_backlog  (pck_pwr_backlog),
@@ -915,13 +941,23 @@ module cd_top (
       .rtx_crd_credits   (rtx_crd_credits),
       .rtx_crd_starved   (rtx_crd_starved),
       .rtx_crd_reclaim   (rtx_crd_reclaim),
-      .rtx_lan_valid     (rtx_lan_valid),
-      .rtx_lan_data      (rtx_lan_data),
-      .lan_rtx_ready     (lan_rtx_ready),
+      .rtx_lan_valid     (rtx_fec_valid),
+      .rtx_lan_data      (rtx_fec_data),
+      .rtx_fec_sof       (rtx_fec_sof),
+      .lan_rtx_ready     (fec_rtx_ready),
       .lan_rtx_valid     (lan_rtx_valid),
       .lan_rtx_data      (lan_rtx_data),
+      .lan_rtx_data_mode (lan_rtx_data_mode),
+      .fec_rtx_valid     (fec_rtx_valid),
+      .fec_rtx_data      (fec_rtx_data),
+      .fec_rtx_flit      (fec_rtx_flit),
+      .fec_rtx_beat      (fec_rtx_beat),
+      .fec_rtx_end       (fec_rtx_end),
+      .fec_rtx_drop      (fec_rtx_drop),
+      .fec_rtx_uncorr    (fec_rtx_uncorr),
       .trn_link_up       (trn_link_up),
       .trn_link_init     (trn_link_init),
+      .trn_fec_on        (trn_fec_on),
       .rtx_trn_retrain   (rtx_trn_retrain),
       .pwr_rtx_tx_on     (pwr_rtx_tx_on),
       .rtx_pwr_tx_busy   (rtx_pwr_tx_busy),
@@ -936,6 +972,38 @@ module cd_top (
       .rtx_reg_evt       (rtx_reg_evt)
   );
 
+  // FEC between retry and lanes
+  cd_fec u_fec (
+      .lclk             (lclk_core),
+      .lrst_n           (lrst_sync_n),
+      .cfg_fec_en       (trn_fec_on),
+      .trn_link_up      (trn_link_up),
+      .rtx_fec_valid    (rtx_fec_valid),
+      .rtx_fec_sof      (rtx_fec_sof),
+      .rtx_fec_data     (rtx_fec_data),
+      .fec_rtx_ready    (fec_rtx_ready),
+      .fec_lan_valid    (fec_lan_valid),
+      .fec_lan_data     (fec_lan_data),
+      .lan_fec_ready    (lan_fec_ready),
+      .lan_fec_valid    (lan_rtx_valid),
+      .lan_fec_data     (lan_rtx_data),
+      .lan_fec_data_mode(lan_rtx_data_mode),
+      .fec_rtx_valid    (fec_rtx_valid),
+      .fec_rtx_data     (fec_rtx_data),
+      .fec_rtx_flit     (fec_rtx_flit),
+      .fec_rtx_beat     (fec_rtx_beat),
+      .fec_rtx_resend   (fec_rtx_resend),
+      .fec_rtx_end      (fec_rtx_end),
+      .fec_rtx_drop     (fec_rtx_drop),
+      .fec_rtx_uncorr   (fec_rtx_uncorr),
+      .fec_rtx_corrected(fec_rtx_corrected)
+  );
+
+  // Window results to the FEC counters
+  assign fec_reg_end       = fec_rtx_end;
+  assign fec_reg_uncorr    = fec_rtx_uncorr;
+  assign fec_reg_corrected = fec_rtx_corrected;
+
   // Lanes
   cd_lan u_lan (
       .lclk              (lclk_core),
@@ -944,12 +1012,15 @@ module cd_top (
       .phy_tx_data       (phy_tx_data),
       .phy_rx_data       (phy_rx_data),
       .phy_rx_eidle      (phy_rx_eidle),
-      .rtx_lan_valid     (rtx_lan_valid),
-      .rtx_lan_data      (rtx_lan_data),
+      .rtx_lan_valid     (fec_lan_valid),
+      .rtx_lan_data      (fec_lan_data),
       .rtx_lan_width     (rtx_lan_width),
-      .lan_rtx_ready     (lan_rtx_ready),
+      .lan_rtx_ready     (lan_fec_ready),
       .lan_rtx_valid     (lan_rtx_valid),
       .lan_rtx_data      (lan_rtx_data),
+      .lan_rtx_data_mode (lan_rtx_data_mode),
+      .trn_fec_on        (trn_fec_on),
+      .cfg_lt_thresh     (cfg_lt_thresh),
       .pwr_rtx_tx_on     (pwr_rtx_tx_on),
       .trn_lan_tx_mode   (trn_lan_tx_mode),
       .trn_lan_rx_mode   (trn_lan_rx_mode),
@@ -1011,6 +1082,8 @@ module cd_top (
       .rtx_trn_wlm_done  (rtx_trn_wlm_done),
       .cfg_width         (cfg_width),
       .cfg_spare_en      (cfg_spare_en),
+      .reg_trn_fec_en    (reg_trn_fec_en),
+      .trn_fec_on        (trn_fec_on),
       .cfg_auto_train    (cfg_auto_train),
       .cfg_train         (cfg_train),
       .cfg_retrain       (cfg_retrain),
@@ -1180,6 +1253,8 @@ module cd_top (
       .cfg_standby_en    (cfg_standby_en),
       .cfg_qaccept_to    (cfg_qaccept_to),
       .cfg_qactive_idle  (cfg_qactive_idle),
+      .reg_trn_fec_en    (reg_trn_fec_en),
+      .cfg_lt_thresh     (cfg_lt_thresh),
       .trn_reg_lstate    (trn_reg_lstate),
       .trn_reg_tx_width  (trn_reg_tx_width),
       .trn_reg_rx_width  (trn_reg_rx_width),
@@ -1187,6 +1262,7 @@ module cd_top (
       .trn_reg_rx_map    (trn_reg_rx_map),
       .trn_reg_reversed  (trn_reg_reversed),
       .trn_reg_retrain   (trn_reg_retrain),
+      .trn_fec_on        (trn_fec_on),
       .pck_reg_tx_msg    (pck_reg_tx_msg),
       .upk_reg_rx_msg    (upk_reg_rx_msg),
       .upk_reg_proto_err (upk_reg_proto_err),
@@ -1194,6 +1270,9 @@ module cd_top (
       .lan_reg_lane_err  (lan_reg_lane_err),
       .axs_reg_slverr    (axs_reg_slverr),
       .stm_reg_cut       (stm_reg_cut),
+      .fec_reg_end       (fec_reg_end),
+      .fec_reg_corrected (fec_reg_corrected),
+      .fec_reg_uncorr    (fec_reg_uncorr),
       .pwr_reg_pstate    (pwr_reg_pstate),
       .pwr_reg_wake_valid(pwr_reg_wake_valid),
       .pwr_reg_wake_lat  (pwr_reg_wake_lat),
