@@ -9,6 +9,7 @@ BUILD ?= build
 TEST ?=
 SEED ?=
 FER ?=
+BER ?=
 LOAD ?=
 FAIL_LANE ?=
 TIMEOUT ?= 600
@@ -20,6 +21,7 @@ TEST_ARGS := --timeout $(TIMEOUT) --out $(BUILD)/test \
   $(if $(TEST),--test $(TEST)) \
   $(if $(SEED),--seed $(SEED)) \
   $(if $(FER),--plusarg +FER=$(FER)) \
+  $(if $(BER),--plusarg +BER=$(BER)) \
   $(if $(LOAD),--plusarg +LOAD=$(LOAD)) \
   $(if $(FAIL_LANE),--plusarg +FAIL_LANE=$(FAIL_LANE))
 

@@ -24,10 +24,16 @@ module tb_lane_model (
   longint fail_cycle = 0;
   bit fail_garbage = 0;
   longint dead_from[LANES];
+  real ber = 0.0;
 
   // Counters for the tests
   longint unsigned cycle = 0;
   int unsigned words_flipped = 0;
+  longint unsigned bits_flipped = 0;
+
+  // Random bit errors: position of the next one in the stream of 32 * LANES bits per cycle
+  longint unsigned next_error = 0;
+  bit error_drawn = 0;
 
   logic [31:0] line_word[LANES][DEPTH];
   bit line_active[LANES][DEPTH];
@@ -70,11 +76,15 @@ module tb_lane_model (
     rx_eidle = '1;
   end
 
-  // Flip bits of the word that physical lane p sends in cycle `when`; stamps come from `cycle`
-  function automatic void inject(longint unsigned when, int lane, logic [31:0] mask);
+  function automatic void flips_add(longint unsigned when, int lane, logic [31:0] mask);
     longint unsigned key = when * LANES + lane;
     if (!flips.exists(key)) flips[key] = '0;
     flips[key] ^= mask;
+  endfunction
+
+  // Flip bits of the word that physical lane p sends in cycle `when`; stamps come from `cycle`
+  function automatic void inject(longint unsigned when, int lane, logic [31:0] mask);
+    flips_add(when, lane, mask);
     words_flipped++;
   endfunction
 
@@ -137,8 +147,32 @@ module tb_lane_model (
         inject(stamp, mon.history[index].physical[l], out[32*l+:32] ^ now[32*l+:32]);
   endfunction
 
+  // Gap to the next error, geometric for independent errors at the rate
+  function automatic longint unsigned error_gap();
+    real draw = (real'($urandom) + 1.0) / 4294967296.0;
+    if (ber >= 1.0) return 0;
+    return longint'($floor($ln(draw) / $ln(1.0 - ber)));
+  endfunction
+
+  // Bit errors of this cycle on every lane, active or not, go in with the other damage
+  function automatic void random_errors();
+    longint unsigned cycle_end = (cycle + 1) * LANES * 32;
+    if (ber <= 0.0) return;
+    if (!error_drawn) begin
+      next_error = cycle * LANES * 32 + error_gap();
+      error_drawn = 1;
+    end
+    while (next_error < cycle_end) begin
+      longint unsigned bit_index = next_error - cycle * LANES * 32;
+      flips_add(cycle, int'(bit_index / 32), 32'h1 << (bit_index % 32));
+      bits_flipped++;
+      next_error += 1 + error_gap();
+    end
+  endfunction
+
   always @(posedge lclk) begin
     int slot;
+    random_errors();
     if (cycle > 0) run_hold(cycle - 1);
     while (mon.flip_queue.size() > 0) begin
       inject(mon.flip_queue[0].when, mon.flip_queue[0].lane, mon.flip_queue[0].mask);

@@ -325,6 +325,23 @@ module tb_top;
   longint watchdog_cycles = 400000;
   bit test_done = 0;
 
+  // FEC asked for per die (+FEC, +FEC_A, +FEC_B) and random bit errors on every lane (+BER)
+  localparam logic [31:0] CFG_FEC_EN = 32'h40;
+  localparam logic [31:0] CFG_LT_THRESH_RESET = 32'h200;
+  bit fec_a = 0;
+  bit fec_b = 0;
+  real ber = 0.0;
+
+  // Either die asking for FEC turns it on for the link
+  function automatic bit fec_on();
+    return fec_a || fec_b;
+  endfunction
+
+  // Bits to OR into every CD_LINK_CFG write of a die
+  function automatic logic [31:0] fec_cfg(bit die_b);
+    return ((die_b ? fec_b : fec_a) ? CFG_FEC_EN : 32'h0) | CFG_LT_THRESH_RESET;
+  endfunction
+
   `include "tb_tests.svh"
   `include "tb_tests_thru.svh"
   `include "tb_tests_link.svh"
@@ -336,6 +353,7 @@ module tb_top;
   `include "tb_cover.svh"
 
   initial begin
+    string fec_arg;
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("FER=%f", fer));
@@ -346,6 +364,18 @@ module tb_top;
     // skew would wrap silently
     if (lane_delay < 0 || lane_delay > 120) $fatal(1, "DELAY=%0d is outside 0 to 120", lane_delay);
     void'($value$plusargs("WAKE=%d", wake_cycles));
+    // Every +FEC... plusarg matches "FEC", so plain +FEC is the one with nothing after it
+    if ($value$plusargs("FEC%s", fec_arg) && fec_arg == "") begin
+      fec_a = 1;
+      fec_b = 1;
+    end
+    if ($test$plusargs("FEC_A")) fec_a = 1;
+    if ($test$plusargs("FEC_B")) fec_b = 1;
+    void'($value$plusargs("BER=%f", ber));
+    if (ber < 0.0 || ber > 0.5) $fatal(1, "BER=%g is outside 0 to 0.5", ber);
+    lane_ab.ber = ber;
+    lane_ba.ber = ber;
+    if (fec_on() || ber > 0.0) $display("FEC A %0d B %0d, bit error rate %g", fec_a, fec_b, ber);
     void'($urandom(seed));
 
     aclk_phase_a = real'($urandom % 1000) / 100.0;
