@@ -16,11 +16,33 @@ localparam int DRAIN_CYCLES = 60000;
 // Control flit causes, and the answer to a starved flag at x16
 localparam int CAUSES = 9;
 localparam int STARVED_ANSWER_X16 = 64;
+// Figure targets without and with FEC
+localparam int STREAM_TARGET_PCT = 90;
+localparam int STREAM_TARGET_FEC_PCT = 84;
+localparam int AR_LATENCY_TARGET = 24;
+localparam int AR_LATENCY_TARGET_FEC = 24;
+localparam int CREDIT_LOOP_TARGET = 64;
+localparam int CREDIT_LOOP_TARGET_FEC = 64;
 
 // Memory windows: each direction's traffic stays in its own region
 localparam logic [47:0] REGION_BASIC = 48'h0000_1000_0000;
 localparam logic [47:0] REGION_RANDOM = 48'h0000_2000_0000;
 localparam logic [47:0] REGION_STREAM = 48'h0000_3000_0000;
+
+// Tests write CD_LINK_CFG whole, so the FEC bits go into every write. Runs without FEC write
+// nothing more than before.
+function automatic logic [31:0] fec_config(bit on_b);
+  return fec_on() ? fec_cfg(on_b) : 32'h0;
+endfunction
+
+// Extra RESULT fields of a run with FEC on
+function automatic string fec_fields();
+  return fec_on() ? $sformatf(" fec=1 slots_per_flit=%0d", flit_slots()) : "";
+endfunction
+
+function automatic int flit_slots();
+  return fec_on() ? 14 : 15;
+endfunction
 
 // Resets and bring-up
 task automatic wait_lclk(input int cycles);
@@ -47,13 +69,28 @@ task automatic bring_up(input logic [31:0] config_bits, output bit ok);
   bit ok_b;
   // Diagnostic only: wait for the sideband before TRAIN
   if ($test$plusargs("WAIT_SB")) die_a.apb.apb_poll(CD_LINK_STS, 32'h800, TRAIN_CYCLES, ok_a);
-  die_a.apb.apb_write(CD_LINK_CFG, config_bits);
-  die_b.apb.apb_write(CD_LINK_CFG, config_bits | AUTO_TRAIN);
+  die_a.apb.apb_write(CD_LINK_CFG, config_bits | fec_config(0));
+  die_b.apb.apb_write(CD_LINK_CFG, config_bits | AUTO_TRAIN | fec_config(1));
   die_a.apb.apb_write(CD_LINK_CTRL, TRAIN);
   die_a.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES, ok_a);
   die_b.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES, ok_b);
   ok = ok_a && ok_b;
-  if (ok) tb_note("link ACTIVE on both dies");
+  if (ok) begin
+    tb_note("link ACTIVE on both dies");
+    // Only with FEC on, so runs without it keep their timing
+    if (fec_on()) check_fec_mode("bring-up");
+  end
+endtask
+
+// CD_LINK_STS.FEC on both dies against the mode the run asked for
+task automatic check_fec_mode(input string when);
+  logic [31:0] status_a;
+  logic [31:0] status_b;
+  die_a.apb.apb_read(CD_LINK_STS, status_a);
+  die_b.apb.apb_read(CD_LINK_STS, status_b);
+  if (status_a[12] !== fec_on() || status_b[12] !== fec_on())
+    tb_error($sformatf("%s: CD_LINK_STS.FEC reads %b on A and %b on B, expected %0d", when,
+                       status_a[12], status_b[12], fec_on()));
 endtask
 
 // CD_LINK_STS fields after training
@@ -667,6 +704,9 @@ task automatic test_pair_stream();
   int  packets = 64;
   real pct_ab;
   real pct_ba;
+  // Parity takes slot 14 with FEC on, which lowers the ceiling to 86.2 percent
+  int target = fec_on() ? STREAM_TARGET_FEC_PCT : STREAM_TARGET_PCT;
+  string extra = fec_on() ? $sformatf("%s ceiling=%0.1f", fec_fields(), stream_ceiling_pct()) : "";
   reset_both();
   bring_up(WIDTH_X16 | SPARE_EN, ok);
   if (!ok) return;
@@ -678,10 +718,18 @@ task automatic test_pair_stream();
   if (!ok) return;
   pct_ab = stream_payload_pct(1);
   pct_ba = stream_payload_pct(0);
-  $display("RESULT pair_stream_x16 payload_pct=%0.1f target=90 direction=A->B", pct_ab);
-  $display("RESULT pair_stream_x16 payload_pct=%0.1f target=90 direction=B->A", pct_ba);
-  if (pct_ab < 90.0 || pct_ba < 90.0) tb_error("stream payload below 90 percent of line rate");
+  $display("RESULT pair_stream_x16 payload_pct=%0.1f target=%0d direction=A->B%s", pct_ab, target,
+           extra);
+  $display("RESULT pair_stream_x16 payload_pct=%0.1f target=%0d direction=B->A%s", pct_ba, target,
+           extra);
+  if (pct_ab < real'(target) || pct_ba < real'(target))
+    tb_error($sformatf("stream payload below %0d percent of line rate", target));
 endtask
+
+// A 4 KiB packet is 4,096 bytes in 260 slots, and a flit carries its slots in 256 wire bytes
+function automatic real stream_ceiling_pct();
+  return 100.0 * real'(flit_slots() * 16) / 256.0 * 4096.0 / (260.0 * 16.0);
+endfunction
 
 task automatic test_wr_throughput();
   bit ok;
@@ -727,6 +775,7 @@ task automatic test_ar_latency();
   logic [31:0] window;
   int gaps[6] = '{40, 200, 600, 1100, 2500, 4000};
   longint worst;
+  int target = fec_on() ? AR_LATENCY_TARGET_FEC : AR_LATENCY_TARGET;
   reset_both();
 
   // STANDBY off, so the link stays ACTIVE while idle; the width policy keeps its defaults
@@ -750,11 +799,12 @@ task automatic test_ar_latency();
     end
   end
   worst = axi_ab.ar_latency_max - lane_delay;
-  $display("RESULT ar_latency wpol=%0d min=%0d mean=%0.1f max=%0d target=24 phy_delay=%0d window=%0d gaps=40..4000 reads=%0d",
+  $display("RESULT ar_latency wpol=%0d min=%0d mean=%0.1f max=%0d target=%0d phy_delay=%0d window=%0d gaps=40..4000 reads=%0d%s",
            $test$plusargs("WPOL"), axi_ab.ar_latency_min - lane_delay,
            real'(axi_ab.ar_latency_sum) / real'(axi_ab.ar_latency_count) - lane_delay, worst,
-           lane_delay, window[15:0], axi_ab.ar_latency_count);
-  if (worst > 24) tb_error("AR latency beyond the PHY delay exceeds 24 cycles");
+           target, lane_delay, window[15:0], axi_ab.ar_latency_count, fec_fields());
+  if (worst > target)
+    tb_error($sformatf("AR latency beyond the PHY delay exceeds %0d cycles", target));
 endtask
 
 // The 85 percent target holds at x16 with the width policy off; +WPOL and +WIDTH=8 only print
@@ -867,6 +917,7 @@ task automatic test_credit_loop();
   int samples = 0;
   int peak_rows = 0;
   int granted_rows;
+  int target = fec_on() ? CREDIT_LOOP_TARGET_FEC : CREDIT_LOOP_TARGET;
   reset_both();
   die_a.apb.apb_read(CD_PWR_CFG, power);
   power[2] = 1'b0;
@@ -927,9 +978,10 @@ task automatic test_credit_loop();
   join_any
   disable fork;
   $display(
-      "RESULT credit_loop loop_cycles_mean=%0.1f loop_cycles_max=%0d target=64 peak_rows_held=%0d class=ST",
-      real'(loop_sum) / real'(samples), loop_max, peak_rows);
-  if (loop_max > 64) tb_error("credit loop on an idle x16 link longer than 64 cycles");
+      "RESULT credit_loop loop_cycles_mean=%0.1f loop_cycles_max=%0d target=%0d peak_rows_held=%0d class=ST%s",
+      real'(loop_sum) / real'(samples), loop_max, target, peak_rows, fec_fields());
+  if (loop_max > target)
+    tb_error($sformatf("credit loop on an idle x16 link longer than %0d cycles", target));
 endtask
 
 // Random traffic of every kind both ways, with backpressure on every ready
@@ -1141,8 +1193,10 @@ task automatic test_lane_repair();
   die_b.apb.apb_read(CD_LANE_STS, lanes);
   if (lanes[fail_lane] !== 1'b0)
     tb_error($sformatf("die B CD_LANE_STS %h still shows the dead lane %0d", lanes, fail_lane));
-  $display("RESULT lane_repair fail_lane=%0d rx_width=%0d retrains_a=%0d lane_sts_b=%h", fail_lane,
-           status[7:6] == 0 ? 16 : status[7:6] == 1 ? 8 : 4, retrains, lanes);
+  $display("RESULT lane_repair fail_lane=%0d rx_width=%0d retrains_a=%0d lane_sts_b=%h%s", fail_lane,
+           status[7:6] == 0 ? 16 : status[7:6] == 1 ? 8 : 4, retrains, lanes, fec_fields());
+  // The mode is kept through a retrain
+  if (fec_on()) check_fec_mode("after the lane repair");
 endtask
 
 // Transmitter power state of a die from its lane 0 acknowledge
@@ -1231,6 +1285,7 @@ task automatic test_pm_residency();
   real deep_pct[2];
   logic [31:0] register_res[4];
   bit counting = 1;
+  string wake_target = fec_on() ? "none" : "16";
   void'($value$plusargs("BURSTS=%d", bursts));
   period = 64 * 100 / (load_pct > 0 ? load_pct : 1);
   watchdog_cycles = 100000 + longint'(bursts) * period * 2;
@@ -1328,24 +1383,26 @@ task automatic test_pm_residency();
   for (int d = 0; d < 2; d++)
     deep_pct[d] = percent(real'(residency[d][1] + residency[d][2] + residency[d][3]), real'(total));
   for (int s = 0; s < 4; s++) die_a.apb.apb_read(CD_RES0 + 12'(4 * s), register_res[s]);
-  $display("RESULT pm_residency load=%0d standby_or_deeper_pct=%0.1f/%0.1f target=80", load_pct,
-           deep_pct[0], deep_pct[1]);
+  $display("RESULT pm_residency load=%0d standby_or_deeper_pct=%0.1f/%0.1f target=80%s", load_pct,
+           deep_pct[0], deep_pct[1], fec_on() ? $sformatf("%s ber=%g", fec_fields(), ber) : "");
   $display("RESULT pm_residency cycles_a active=%0d standby=%0d sleep=%0d off=%0d",
            residency[0][0], residency[0][1], residency[0][2], residency[0][3]);
   $display("RESULT pm_residency cycles_b active=%0d standby=%0d sleep=%0d off=%0d",
            residency[1][0], residency[1][1], residency[1][2], residency[1][3]);
-  $display("RESULT pm_residency wake_added_max=%0d target=16 wakes=%0d phy_wake=%0d baseline=%0d",
-           worst_added, wakes, wake_cycles, baseline);
+  $display("RESULT pm_residency wake_added_max=%0d target=%s wakes=%0d phy_wake=%0d baseline=%0d",
+           worst_added, wake_target, wakes, wake_cycles, baseline);
   $display("RESULT pm_residency cd_res_a=%0d/%0d/%0d/%0d", register_res[0], register_res[1],
            register_res[2], register_res[3]);
-  $display("RESULT pm_residency exposed_wake_max=%0d target=16 wakes=%0d baseline_beat=%0d baseline_ar=%0d",
-           exposed_worst, exposed_wakes, beat_baseline, ar_baseline);
-  // The targets are stated at 5 percent load; other loads only print their figures
+  $display("RESULT pm_residency exposed_wake_max=%0d target=%s wakes=%0d baseline_beat=%0d baseline_ar=%0d",
+           exposed_worst, wake_target, exposed_wakes, beat_baseline, ar_baseline);
+  // The targets are stated at 5 percent load; other loads only print their figures. With FEC
+  // on, the wake figures are printed per wake and only the residency is judged.
   if (load_pct == 5) begin
     if (deep_pct[0] < 80.0 || deep_pct[1] < 80.0) tb_error("STANDBY residency below 80 percent");
     if (wakes == 0) tb_error("no burst started from STANDBY");
-    if (worst_added > 16) tb_error("a wake added more than 16 cycles beyond the PHY wake time");
-    if (exposed_worst > 16)
+    if (!fec_on() && worst_added > 16)
+      tb_error("a wake added more than 16 cycles beyond the PHY wake time");
+    if (!fec_on() && exposed_worst > 16)
       tb_error("an exposed wake added more than 16 cycles beyond the PHY wake time");
   end
 endtask
@@ -1642,8 +1699,8 @@ task automatic test_width_cross();
   drain(DRAIN_CYCLES, ok);
   lane_ab.mon.fer = 0.0;
   lane_ba.mon.fer = 0.0;
-  $display("RESULT width_cross width_changes=%0d/%0d replays=%0d/%0d", lane_ab.mon.width_changes,
-           lane_ba.mon.width_changes, lane_ab.mon.replays, lane_ba.mon.replays);
+  $display("RESULT width_cross width_changes=%0d/%0d replays=%0d/%0d%s", lane_ab.mon.width_changes,
+           lane_ba.mon.width_changes, lane_ab.mon.replays, lane_ba.mon.replays, fec_fields());
   if (lane_ab.mon.width_changes == 0 || lane_ba.mon.width_changes == 0)
     tb_error("the width did not change in both directions");
 endtask

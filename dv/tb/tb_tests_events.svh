@@ -251,6 +251,7 @@ task automatic test_event_sleep_lane();
     foreach (dead[d])
       if (lanes[dead[d]] !== 1'b0)
         tb_error($sformatf("die B CD_LANE_STS %h still shows dead lane %0d", lanes, dead[d]));
+    if (fec_on()) check_fec_mode($sformatf("event_sleep_lane %s", when));
   end
 
   // Flit counts only. The monitor frames a dead lane's garbage from the moment the transmitter

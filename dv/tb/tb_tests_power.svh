@@ -105,8 +105,8 @@ task automatic test_reset_one(input bit on_b, input bit aux_domain, input int ph
   reset_both();
   if (phase == RESET_IN_TRAINING) begin
     set_loss(1);
-    die_a.apb.apb_write(CD_LINK_CFG, WIDTH_X16 | SPARE_EN);
-    die_b.apb.apb_write(CD_LINK_CFG, WIDTH_X16 | SPARE_EN | AUTO_TRAIN);
+    die_a.apb.apb_write(CD_LINK_CFG, WIDTH_X16 | SPARE_EN | fec_config(0));
+    die_b.apb.apb_write(CD_LINK_CFG, WIDTH_X16 | SPARE_EN | AUTO_TRAIN | fec_config(1));
     die_a.apb.apb_write(CD_LINK_CTRL, TRAIN);
 
     // Work offered while the link trains is answered with SLVERR or waits
@@ -213,7 +213,8 @@ task automatic test_reset_one(input bit on_b, input bit aux_domain, input int ph
                  value,
                  CD_LINK_CFG_RST
                  ));
-      if (!aux_domain && value !== (WIDTH_X16 | SPARE_EN | (on_b ? AUTO_TRAIN : 32'h0)))
+      if (!aux_domain &&
+          value !== (WIDTH_X16 | SPARE_EN | (on_b ? AUTO_TRAIN : 32'h0) | fec_config(on_b)))
         tb_error($sformatf("die %s CD_LINK_CFG lost its value %h in a link reset", die, value));
     end
     begin
@@ -789,8 +790,8 @@ endtask
 // Configure both dies to follow a partner's training, train from A and wait for ACTIVE
 task automatic bring_up_both_auto(output bit ok);
   bit ok_b;
-  die_a.apb.apb_write(CD_LINK_CFG, WIDTH_X16 | SPARE_EN | AUTO_TRAIN);
-  die_b.apb.apb_write(CD_LINK_CFG, WIDTH_X16 | SPARE_EN | AUTO_TRAIN);
+  die_a.apb.apb_write(CD_LINK_CFG, WIDTH_X16 | SPARE_EN | AUTO_TRAIN | fec_config(0));
+  die_b.apb.apb_write(CD_LINK_CFG, WIDTH_X16 | SPARE_EN | AUTO_TRAIN | fec_config(1));
   die_a.apb.apb_write(CD_LINK_CTRL, TRAIN);
   die_a.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES, ok);
   die_b.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES, ok_b);

@@ -7,8 +7,14 @@ localparam int RECLAIM_PACKETS = 64;
 localparam int RECLAIM_WRITES = 96;
 localparam int ST_CLASS = 3;
 localparam int ST_DEDICATED_ROWS = 19;
-// Largest WR and ST messages are 73 slots, and a weight of 4 lets WR send four in a row
-localparam int ST_GAP_BOUND = 164;
+// Largest WR and ST messages are 73 slots, and a weight of 4 lets WR send four in a row. With
+// the ST message, a B and an LM slot that is 367 slots, 25 flits at x16 (27 with FEC on, which
+// carries 14 slots a flit), plus one credit loop of 64 cycles.
+localparam int ST_GAP_SLOTS = 367;
+
+function automatic int st_gap_bound();
+  return 4 * ((ST_GAP_SLOTS + flit_slots() - 1) / flit_slots()) + CREDIT_LOOP_TARGET;
+endfunction
 
 // Flit logs of the two directions
 function automatic void flit_logs_on();
@@ -446,8 +452,8 @@ task automatic test_reclaim_streaming();
   $display("RESULT reclaim_streaming st_rows_peak=%0d st_rows_at_reclaim=%0d dedicated=%0d wr_starved_flits=%0d st_starved_flits=%0d",
            peak_held, held_at_reclaim, ST_DEDICATED_ROWS, lane_ab.mon.starved_flits[1],
            lane_ab.mon.starved_flits[ST_CLASS]);
-  $display("RESULT reclaim_streaming st_gap_max=%0d at=%0d bound=%0d gaps=%0d stream_pct=%0.1f",
-           gap_max, gap_at, ST_GAP_BOUND, gaps, phase_pct);
+  $display("RESULT reclaim_streaming st_gap_max=%0d at=%0d bound=%0d gaps=%0d stream_pct=%0.1f%s",
+           gap_max, gap_at, st_gap_bound(), gaps, phase_pct, fec_fields());
 
   // The case must be reached
   if (lane_ba.mon.reclaim_flits == reclaims_before)
@@ -458,9 +464,9 @@ task automatic test_reclaim_streaming();
     tb_error($sformatf("case not reached: ST held %0d rows at the reclaim request, no lent rows",
                        held_at_reclaim));
   if (gaps == 0) tb_error("case not reached: no ST message beside the writes");
-  if (gap_max > ST_GAP_BOUND)
+  if (gap_max > st_gap_bound())
     tb_error($sformatf("ST message gap of %0d cycles at cycle %0d, bound %0d", gap_max, gap_at,
-                       ST_GAP_BOUND));
+                       st_gap_bound()));
   if (stream_ab.beats_checked - beats_ab != RECLAIM_PACKETS * 64)
     tb_error($sformatf("%0d of %0d stream beats checked", stream_ab.beats_checked - beats_ab,
                        RECLAIM_PACKETS * 64));
