@@ -23,6 +23,7 @@
 ../../rtl/cd_reg/cd_reg_chk.sv
 tb_crc.c
 tb_regs.c
+tb_rs.c
 tb_pkg.sv
 tb_phy_pwr.sv
 tb_lane_mon.sv

@@ -34,6 +34,58 @@ module tb_lane_mon (
     void'($value$plusargs("LANE_DUMP=%d", dump_cycles));
   end
 
+  // FEC option: the parity of every flit against our own encoder, and a far receiver that
+  // corrects as the specification's decoder does
+  import "DPI-C" function void tb_rs_parity(
+    input bit [2047:0] flit,
+    output bit [127:0] parity
+  );
+  import "DPI-C" function int tb_rs_decode(
+    input bit [2047:0] flit,
+    output bit [2047:0] fixed,
+    output int bad_codewords
+  );
+  import "DPI-C" function int tb_rs_byte(
+    input int codeword,
+    input int symbol
+  );
+  import "DPI-C" function int tb_rs_cancel(
+    input int symbol_a,
+    input int symbol_b,
+    input int value_a
+  );
+  import "DPI-C" function int tb_rs_galois_check(input string command);
+
+  localparam int PARITY_FIRST = 236;
+  bit fec = 0;
+  // Damage chosen by fer and the corrupt_ settings takes two symbols of one codeword
+  bit uncorrectable = 0;
+  logic [127:0] flit_parity;
+  int unsigned parity_checked = 0;
+  int unsigned rx_fec_corrected = 0;
+  int unsigned rx_fec_uncorrected = 0;
+  int unsigned rx_fec_dropped = 0;
+  int unsigned rx_framing_losses = 0;
+  int unsigned uncorrectable_made = 0;
+
+  // Our code against galois: 16 flits encoded and decoded by the script beside this file
+  function automatic int code_check(int seed);
+    string here = `__FILE__;
+    int slash = -1;
+    for (int k = 0; k < here.len(); k++) if (here[k] == "/") slash = k;
+    here = slash < 0 ? "." : here.substr(0, slash - 1);
+    return tb_rs_galois_check($sformatf("python3 %s/tb_rs_galois.py %0d 16", here, seed));
+  endfunction
+
+  // Directed FEC damage. Each of the next symbol_flits data flits takes one symbol error in
+  // each of symbol_codewords codewords (wire byte 0 kept, so the flit is framed), and the next
+  // data flit after type_error is set takes one bit error in its type byte.
+  int symbol_flits = 0;
+  int symbol_codewords = 1;
+  int unsigned symbols_made = 0;
+  bit type_error = 0;
+  int unsigned type_errors_made = 0;
+
   // Flit error injection, handed to the lane model that owns this monitor
   real fer = 0.0;
   typedef struct {
@@ -427,6 +479,7 @@ module tb_lane_mon (
     logic [1919:0] payload = payload_of();
     data_flits++;
     last_data_flit = flit;
+    if (fec) last_data_flit[8*PARITY_FIRST+:128] = flit_parity;
     if (seq == next_seq) begin
       if (last_was_replay && last_data_seq != 8'(next_seq - 8'd1)) replays_cut++;
       last_was_replay = 0;
@@ -608,7 +661,38 @@ module tb_lane_mon (
       directed_corruptions++;
     end
 
-    if (flit_corrupted) begin
+    if (symbol_flits > 0 && kind == 1) begin
+      bit taken[8] = '{default: 0};
+      int count = symbol_codewords < 1 ? 1 : symbol_codewords > 8 ? 8 : symbol_codewords;
+      for (int n = 0; n < count; n++) begin
+        int codeword;
+        int symbol;
+        do codeword = $urandom % 8; while (taken[codeword]);
+        taken[codeword] = 1;
+        do symbol = $urandom % 32; while (tb_rs_byte(codeword, symbol) == 0);
+        flip_wire_byte(cycle, 16 / width, tb_rs_byte(codeword, symbol), 8'(1 + $urandom % 255));
+        symbols_made++;
+      end
+      symbol_flits--;
+      directed_corruptions++;
+    end
+
+    // Clearing the type byte leaves the flit framed only through the set bits of bytes 1 to 7
+    if (type_error && kind == 1) begin
+      logic [7:0] mask = $countones(first_word[31:8]) >= 2 ? first_word[7:0] & -first_word[7:0]
+                                                             : 8'h80;
+      flip_wire_byte(cycle, 16 / width, 0, mask);
+      type_error = 0;
+      type_errors_made++;
+      directed_corruptions++;
+      tb_note($sformatf("%s type byte %h of flit %0d sent as %h", name, first_word[7:0], seq,
+                        first_word[7:0] ^ mask));
+    end
+
+    if (flit_corrupted && fec && uncorrectable) begin
+      two_symbol_error(cycle, 16 / width);
+      corrupted_kind[kind]++;
+    end else if (flit_corrupted) begin
       flip_t flip;
       int repeat_count = 16 / width;
       int offset = $urandom % (4 * repeat_count);
@@ -624,11 +708,53 @@ module tb_lane_mon (
     end
   endfunction
 
+  // Flip bits of wire byte b of the flit that starts in cycle `start`
+  function automatic void flip_wire_byte(longint unsigned start, int repeat_count, int b,
+                                         logic [7:0] value);
+    flip_t flip;
+    int word_index = (b % 64) / 4;
+    flip.when = start + longint'((b / 64) * repeat_count + word_index % repeat_count);
+    flip.lane = logical_to_physical[word_index/repeat_count];
+    flip.mask = 32'(value) << (8 * (b % 4));
+    flip_queue.push_back(flip);
+  endfunction
+
+  // Two symbol errors in one codeword that leave S1 zero, which no receiver can correct. The
+  // type bytes of the beats stay clear, so the far receiver frames the flit.
+  function automatic void two_symbol_error(longint unsigned start, int repeat_count);
+    int codeword = $urandom % 8;
+    int symbol_a;
+    int symbol_b;
+    int value_a = 1 + $urandom % 255;
+    int value_b;
+    do symbol_a = $urandom % 32; while (tb_rs_byte(codeword, symbol_a) % 64 == 0);
+    do symbol_b = $urandom % 32; while (symbol_b == symbol_a || tb_rs_byte(codeword, symbol_b) % 64 == 0);
+    value_b = tb_rs_cancel(symbol_a, symbol_b, value_a);
+    flip_wire_byte(start, repeat_count, tb_rs_byte(codeword, symbol_a), 8'(value_a));
+    flip_wire_byte(start, repeat_count, tb_rs_byte(codeword, symbol_b), 8'(value_b));
+    flits_corrupted++;
+    uncorrectable_made++;
+  endfunction
+
   function automatic void flit_done();
     logic [ 7:0] kind = {6'b0, flit[1:0]};
-    logic [31:0] crc_low = tb_crc32(flit, 0, 124, 0);
-    logic [31:0] crc_high = tb_crc32(flit, 128, 124, crc_low);
+    logic [31:0] crc_low;
+    logic [31:0] crc_high;
     bit credit_moved = 0;
+
+    // With FEC the CRC fields and the slots are those of the flit with its parity bytes zero
+    if (fec) begin
+      logic [127:0] expected;
+      flit_parity = flit[8*PARITY_FIRST+:128];
+      flit[8*PARITY_FIRST+:128] = '0;
+      tb_rs_parity(flit, expected);
+      parity_checked++;
+      if (flit_parity != expected)
+        tb_error($sformatf("%s flit type %h seq %0d: parity %h, our encoder gives %h", name,
+                           flit_byte(0), flit_byte(1), flit_parity, expected));
+    end
+    crc_low  = tb_crc32(flit, 0, 124, 0);
+    crc_high = tb_crc32(flit, 128, 124, crc_low);
     flits++;
     last_flit_cycle = cycle;
     if (trace && flits <= 8 || flit_trace)
@@ -750,6 +876,15 @@ module tb_lane_mon (
         flip_queue.push_back(flip);
       end
     end
+    // The code is linear as well, so the parity changes by the parity of the change
+    if (fec) begin
+      logic [127:0] parity_change;
+      delta[8*124+:32]  = crc_change;
+      delta[8*252+:32]  = crc_high_change;
+      tb_rs_parity(delta, parity_change);
+      for (int b = 0; b < 16; b++)
+        if (parity_change[8*b+:8] != 8'h00) flip_wire_byte(cycle, 1, PARITY_FIRST + b, parity_change[8*b+:8]);
+    end
     tb_note($sformatf("%s credits of class %0d raised from %0d to %0d", name, credit_boost_class,
                       old_value, 8'(old_value + 8'(credit_boost))));
     credit_boost = 0;
@@ -842,9 +977,13 @@ module tb_lane_mon (
   endfunction
 
   function automatic void rx_window_done();
-    logic [7:0] kind = {6'b0, rx_window[1:0]};
-    logic [7:0] seq = rx_window[15:8];
-    bit good = !rx_window_unknown && window_crc_good(rx_window);
+    logic [7:0] kind;
+    logic [7:0] seq;
+    bit good;
+    if (fec && !rx_fec_decode()) return;
+    kind = {6'b0, rx_window[1:0]};
+    seq  = rx_window[15:8];
+    good = !rx_window_unknown && window_crc_good(rx_window);
     rx_windows++;
     if (rx_window_tx == 2) rx_late_windows++;
     if (rx_window_tx < 0) rx_false_windows++;
@@ -881,9 +1020,45 @@ module tb_lane_mon (
     end
   endfunction
 
+  // Corrects the window as the receiver does and leaves it with its parity bytes zero. A window
+  // whose type byte is zero once decoded is dropped without a count, and 0 is returned.
+  function automatic bit rx_fec_decode();
+    logic [2047:0] fixed;
+    int bad_codewords;
+    int corrected;
+    if (rx_window_unknown) begin
+      rx_fec_uncorrected++;
+      return 1;
+    end
+    corrected = tb_rs_decode(rx_window, fixed, bad_codewords);
+    if (corrected < 0) rx_fec_uncorrected++;
+    else begin
+      rx_fec_corrected += corrected;
+      rx_window = fixed;
+    end
+    if (trace && corrected != 0)
+      tb_note($sformatf("%s far receiver: window from tx beat %0d, %0d codewords corrected%s", name,
+                        rx_window_tx, corrected < 0 ? 0 : corrected,
+                        corrected < 0 ? $sformatf(", codewords %b uncorrectable", 8'(bad_codewords)) : ""));
+    rx_window[8*PARITY_FIRST+:128] = '0;
+    if (corrected >= 0 && rx_window[7:0] == 8'h00) begin
+      rx_fec_dropped++;
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // With FEC an idle beat starts a window also when bytes 1 to 7 hold two set bits or more
+  function automatic bit rx_starts_window();
+    if (rx_beat[7:0] != 8'h00) return 1;
+    return fec && $countones(rx_beat[63:8]) >= 2;
+  endfunction
+
   function automatic void rx_beat_done();
     bit zero_type = rx_beat[7:0] == 8'h00;
-    if (!rx_in_window && !zero_type) begin
+    // A flit whose first beat lands inside a window started elsewhere is lost to framing
+    if (rx_in_window && rx_beat_tx == 0) rx_framing_losses++;
+    if (!rx_in_window && rx_starts_window()) begin
       rx_in_window = 1;
       rx_window_beats = 0;
       rx_window_unknown = 0;

@@ -39,8 +39,8 @@ endfunction
 
 function automatic void build_reg_map();
   if (reg_map.size() > 0) return;
-  add_reg("CD_ID", 12'h000, REG_RO, 32'hCD2D_0101, 32'h0);
-  add_reg("CD_LINK_CFG", 12'h004, REG_RW, 32'h0000_0024, 32'h0000_003F);
+  add_reg("CD_ID", 12'h000, REG_RO, 32'hCD2D_0110, 32'h0);
+  add_reg("CD_LINK_CFG", 12'h004, REG_RW, 32'h0000_0224, 32'h0000_0F7F);
   add_reg("CD_LINK_CTRL", 12'h008, REG_WO, 32'h0, 32'h0);
   add_reg("CD_LINK_STS", 12'h00C, REG_RO, 32'h0, 32'h0);
   add_reg("CD_LANE_STS", 12'h010, REG_RO, 32'h0, 32'h0);
@@ -81,6 +81,8 @@ function automatic void build_reg_map();
   add_reg("CD_WAKE_LAST", 12'h200, REG_COUNT, 32'h0, 32'h0);
   add_reg("CD_WAKE_MAX", 12'h204, REG_COUNT, 32'h0, 32'h0);
   add_reg("CD_WAKES", 12'h208, REG_COUNT, 32'h0, 32'h0);
+  add_reg("CD_FEC_CORR", 12'h20C, REG_COUNT, 32'h0, 32'h0);
+  add_reg("CD_FEC_UNCORR", 12'h210, REG_COUNT, 32'h0, 32'h0);
 endfunction
 
 function automatic bit reg_mapped(logic [11:0] address);
@@ -113,7 +115,7 @@ task automatic test_reg_header();
     if (reg_map[i].kind == REG_RW && reg_map[i].reset != 0)
       check_header_value({name, "_RST"}, reg_map[i].reset);
   end
-  check_header_value("CD_ID_VALUE", 32'hCD2D_0101);
+  check_header_value("CD_ID_VALUE", 32'hCD2D_0110);
 
   // Fields
   check_header_value("CD_LINK_CFG_WIDTH_MASK", 32'h3);
@@ -121,6 +123,9 @@ task automatic test_reg_header();
   check_header_value("CD_LINK_CFG_WPOL_EN", 32'h8);
   check_header_value("CD_LINK_CFG_XMON_EN", 32'h10);
   check_header_value("CD_LINK_CFG_AUTO_TRAIN", 32'h20);
+  check_header_value("CD_LINK_CFG_FEC_EN", 32'h40);
+  check_header_value("CD_LINK_CFG_LT_THRESH_MASK", 32'hF00);
+  check_header_value("CD_LINK_CFG_LT_THRESH_SHIFT", 32'd8);
   check_header_value("CD_LINK_CTRL_TRAIN", 32'h1);
   check_header_value("CD_LINK_CTRL_RETRAIN", 32'h2);
   check_header_value("CD_LINK_CTRL_DISABLE", 32'h4);
@@ -131,6 +136,7 @@ task automatic test_reg_header();
   check_header_value("CD_LINK_STS_PSTATE_MASK", 32'h300);
   check_header_value("CD_LINK_STS_REVERSED", 32'h400);
   check_header_value("CD_LINK_STS_SB_UP", 32'h800);
+  check_header_value("CD_LINK_STS_FEC", 32'h1000);
   check_header_value("CD_LANE_STS_GOOD_MASK", 32'h3FFFF);
   check_header_value("CD_PWR_CFG_QSTATE_MASK", 32'h3);
   check_header_value("CD_PWR_CFG_QSTATE_SLEEP", 32'h2);
@@ -169,7 +175,9 @@ task automatic test_reg_header();
 
   // The testbench itself reads the map from the RTL's localparam file
   if (CD_ERR_STS != 12'h040 || CD_RMT_CTRL != 12'h04C || CD_WAKES != 12'h208 ||
-      CD_LANE_ERR0 != 12'h180 || CD_RES0 != 12'h160 || CD_PWR_CFG_RST != 32'h0010_0006)
+      CD_LANE_ERR0 != 12'h180 || CD_RES0 != 12'h160 || CD_PWR_CFG_RST != 32'h0010_0006 ||
+      CD_FEC_CORR != 12'h20C || CD_FEC_UNCORR != 12'h210 || CD_CFG_FEC_EN_BIT != 6 ||
+      CD_CFG_LT_THRESH_LSB != 8 || CD_STS_FEC_BIT != 12)
     tb_error("cd_reg_defs.vh differs from the specification's register map");
 endtask
 
@@ -708,6 +716,16 @@ task automatic test_reg_counters(input int scenario);
   wait_lclk(200);
   wake_counting = 0;
   check_counters(a_before, b_before, scenario == 3);
+  for (int d = 0; d < 2; d++) begin
+    logic [31:0] corrected;
+    logic [31:0] uncorrected;
+    read_reg(d, CD_FEC_CORR, corrected);
+    read_reg(d, CD_FEC_UNCORR, uncorrected);
+    compare_counter(d ? "B" : "A", "CD_FEC_CORR", corrected,
+                    d ? lane_ab.mon.rx_fec_corrected : lane_ba.mon.rx_fec_corrected);
+    compare_counter(d ? "B" : "A", "CD_FEC_UNCORR", uncorrected,
+                    d ? lane_ab.mon.rx_fec_uncorrected : lane_ba.mon.rx_fec_uncorrected);
+  end
   for (int l = 0; l < 18; l++) read_reg(1, CD_LANE_ERR0 + 12'(4 * l), lanes[l]);
   for (int l = 0; l < 18; l++) begin
     bit dead = scenario == 3 && l == fail_lane;
@@ -747,6 +765,6 @@ task automatic run_regs_test(input string name, output bit found);
     "reg_counters_mixed": fork test_reg_counters(1); join
     "reg_counters_fer": fork test_reg_counters(2); join
     "reg_counters_lane": fork test_reg_counters(3); join
-    default: found = 0;
+    default: run_fec_test(name, found);
   endcase
 endtask

@@ -350,6 +350,7 @@ module tb_top;
   `include "tb_tests_stream.svh"
   `include "tb_tests_axi.svh"
   `include "tb_tests_events.svh"
+  `include "tb_tests_fec.svh"
   `include "tb_cover.svh"
 
   initial begin
@@ -375,6 +376,8 @@ module tb_top;
     if (ber < 0.0 || ber > 0.5) $fatal(1, "BER=%g is outside 0 to 0.5", ber);
     lane_ab.ber = ber;
     lane_ba.ber = ber;
+    lane_ab.mon.fec = fec_on();
+    lane_ba.mon.fec = fec_on();
     if (fec_on() || ber > 0.0) $display("FEC A %0d B %0d, bit error rate %g", fec_a, fec_b, ber);
     void'($urandom(seed));
 
