@@ -107,6 +107,8 @@ module cd_rtx_tx_fv (
       .rtx_lan_data      (rtx_lan_data),
       .rtx_lan_width     (rtx_lan_width),
       .lan_rtx_ready     (lan_rtx_ready),
+      .trn_fec_on        (1'b0),
+      .rtx_fec_sof       (),
       .trn_link_up       (trn_link_up),
       .trn_link_init     (trn_link_init),
       .pwr_rtx_tx_on     (pwr_rtx_tx_on),
