@@ -291,7 +291,7 @@ In both modes, a window that is still open when the receiver leaves data mode is
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
 
-With FEC off the code adds no cycle on either path. With FEC on the transmitter adds at most one ``lclk`` cycle. A clean window is passed to the CRC check as it arrives, with the syndromes computed beside it, so it reaches the far die with no added receive cycle. A window that needs correction, and the beats behind it up to the next idle run, take a correction path that is at most eight cycles longer at x16. Each idle run still reaches the CRC check with at least four beats (or whole, if shorter), so the NAK rearm and discard rules of Retry hold with FEC on. The 16 idle beats before a width switch also cover the longer receive latency, so the receiver still switches its lane gearbox inside that idle run.
+With FEC off the code adds no cycle on either path. With FEC on the transmitter adds one beat time (one ``lclk`` cycle at x16) and the receiver one cycle. A clean window is passed on to the CRC check as it arrives, with the syndromes computed beside it, so correction costs nothing while the link is clean. A window that needs correction, and the beats behind it up to the next idle run, take a correction path that delivers them at most eight cycles later than a clean window. Each idle run still reaches the CRC check with at least four beats (or whole, if shorter), so the NAK rearm and discard rules of Retry hold with FEC on. The 16 idle beats before a width switch also cover the longer receive latency, so the receiver still switches its lane gearbox inside that idle run.
 
 With 14 slots per flit, a stream of 16-beat segments at x16 has a goodput ceiling of 86.2 % of the lane rate (14/16 x 64/65) against 92.3 % with FEC off. The design target with FEC on is 84 % each way on an error-free link.
 

@@ -1,7 +1,7 @@
 Cordierite-D2D microarchitecture
 ================================
 
-The adapter is twelve units under ``cd_top``. Local traffic enters at cd_axs (AXI reads and writes), cd_axm (responses of the far side) and cd_stm (streams and raw flits), which stage whole messages and offer them to cd_pck. cd_pck packs them into flit payloads under the credits kept by cd_crd. cd_rtx numbers, stores, checks and replays flits, and cd_lan scrambles and stripes them over the lanes. On the receive side cd_lan deskews and descrambles, cd_rtx frames and checks the flits and passes accepted payloads to cd_upk, which buffers them per class and delivers messages to their consumers. cd_trn trains the link, cd_pwr runs the power states and clock enables, cd_sbd carries the sideband and cd_reg holds the registers and counters.
+The adapter is thirteen units under ``cd_top``. Local traffic enters at cd_axs (AXI reads and writes), cd_axm (responses of the far side) and cd_stm (streams and raw flits), which stage whole messages and offer them to cd_pck. cd_pck packs them into flit payloads under the credits kept by cd_crd. cd_rtx numbers, stores, checks and replays flits, cd_fec adds the Reed-Solomon parity when FEC is on, and cd_lan scrambles and stripes them over the lanes. On the receive side cd_lan deskews and descrambles, cd_fec frames and corrects the windows when FEC is on, cd_rtx frames and checks the flits and passes accepted payloads to cd_upk, which buffers them per class and delivers messages to their consumers. cd_trn trains the link, cd_pwr runs the power states and clock enables, cd_sbd carries the sideband and cd_reg holds the registers and counters.
 
 Clocking
 --------
@@ -49,9 +49,11 @@ The R stager reads ``bld_low``, which is high while at most ``LOW_BEATS`` entrie
 Flit payload interfaces
 -----------------------
 
-``pck_rtx`` carries a data flit payload as four beats, ``beat`` 0 to 3, where beat ``b`` holds slots ``4b`` to ``4b+3`` and the fourth slot of beat 3 is zero. Every payload holds at least one message. ``rtx_upk`` carries the payload of every data flit accepted in order, as four beats on consecutive cycles with no backpressure. Control flits, duplicates and flits with a CRC error never reach cd_upk. ``pck_rtx_pending`` is high while cd_pck has started a message whose slots have not all gone to cd_rtx, while a source offers a header that fits, and while a class is between two messages of a stream (its ``busy`` high after a beat was taken), so a data flit is on its way. cd_rtx then starts a control flit only for an answer or with a full replay buffer, and for at most 32 cycles holds every other owed ACK and credit update, large ones too, for that data flit. cd_rtx does not start a control flit for owed ACKs or credits then, because the data flit carries them, but a NAK or an answer to a NAK still goes at once.
+``pck_rtx`` carries a data flit payload as four beats, ``beat`` 0 to 3, where beat ``b`` holds slots ``4b`` to ``4b+3`` and the fourth slot of beat 3 is zero. With FEC on (``trn_fec_on``) the third slot of beat 3 is zero as well. Every payload holds at least one message. ``rtx_upk`` carries the payload of every data flit accepted in order, as four beats on consecutive cycles with no backpressure. Control flits, duplicates and flits with a CRC error never reach cd_upk. ``pck_rtx_pending`` is high while cd_pck has started a message whose slots have not all gone to cd_rtx, while a source offers a header that fits, and while a class is between two messages of a stream (its ``busy`` high after a beat was taken), so a data flit is on its way. cd_rtx then starts a control flit only for an answer or with a full replay buffer, and for at most 32 cycles holds every other owed ACK and credit update, large ones too, for that data flit. cd_rtx does not start a control flit for owed ACKs or credits then, because the data flit carries them, but a NAK or an answer to a NAK still goes at once.
 
-``rtx_lan`` carries wire beats (header, slots and CRC, not yet scrambled). ``lan_rtx_ready`` is high in cycles in which cd_lan takes a beat: every cycle at x16, every second at x8 and every fourth at x4. A cycle with ``lan_rtx_ready`` high and no valid beat becomes an idle beat. ``lan_rtx`` carries every received wire beat, idle beats included, after deskew, descrambling and the width gearbox; ``valid`` is low while the receive path is not in data mode.
+``rtx_lan`` carries wire beats (header, slots and CRC, not yet scrambled). ``lan_rtx_ready`` is high in cycles in which cd_lan takes a beat: every cycle at x16, every second at x8 and every fourth at x4. A cycle with ``lan_rtx_ready`` high and no valid beat becomes an idle beat. ``lan_rtx`` carries every received wire beat, idle beats included, after deskew, descrambling and the width gearbox; ``valid`` is low while the receive path is not in data mode. ``lan_rtx_data_mode`` is high while the receiver is synchronised and delivering beats, and cd_rtx drops a window that is still open when it falls.
+
+cd_fec sits on both paths. On transmit, cd_rtx drives ``rtx_fec_valid``, ``rtx_fec_data`` and ``rtx_fec_sof`` (beat 0 of a flit) into cd_fec, which drives cd_lan, and ``lan_fec_ready`` passes straight through to cd_rtx as ``fec_rtx_ready``. With FEC off cd_fec is a wire, and with FEC on it holds each beat for one ready cycle while it writes the parity into beat 3. On receive, cd_lan's beats go to both cd_rtx and cd_fec, and cd_rtx reads its beats from cd_fec only while ``trn_fec_on`` is high. cd_fec marks each beat with its window (``fec_rtx_flit``, ``fec_rtx_beat``) and gives every window a verdict in the cycle after its beat 3, the same cycle in which cd_rtx judges the CRC. A window with ``fec_rtx_drop`` is never judged, and one with ``fec_rtx_uncorr`` fails as a CRC error. The same verdict (``fec_reg_end``, ``fec_reg_corrected``, ``fec_reg_uncorr``) feeds the FEC counters in cd_reg.
 
 Credit interfaces
 -----------------

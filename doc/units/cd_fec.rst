@@ -6,24 +6,7 @@ cd_fec adds a Reed-Solomon code to every flit on the wire when FEC is on. ``cd_f
 The code
 --------
 
-A flit carries eight interleaved codewords, each a Reed-Solomon code over GF(2^8) shortened from RS(255,253) to 32 symbols (30 data symbols and 2 parity symbols). The field uses the primitive polynomial x^8+x^4+x^3+x^2+1 (0x11D) with alpha = 2, and the generator is g(x) = (x - alpha)(x - alpha^2). Each codeword corrects one symbol error. This is the code that galois's ``ReedSolomon(255, 253)`` gives for 30-symbol messages, systematic with the parity last.
-
-Codeword ``i`` holds the wire bytes ``b`` with ``b mod 8 = i``. Wire bytes 236 to 251 are the parity, two bytes per codeword, and the other 30 bytes of the codeword are its data symbols. The symbols of a codeword are its 30 data bytes in wire order followed by its two parity bytes in wire order. Symbol ``j`` (0 to 31) is the coefficient of x^(31-j), so the lowest data byte is the highest-degree coefficient and the second parity byte is the constant term.
-
-=========  ===================================  ==============
-Codeword   Data bytes (symbols 0 to 29)         Parity bytes
-=========  ===================================  ==============
-0          0, 8, ..., 232                       240, 248
-1          1, 9, ..., 233                       241, 249
-2          2, 10, ..., 234                      242, 250
-3          3, 11, ..., 235                      243, 251
-4          4, 12, ..., 228, 252                 236, 244
-5          5, 13, ..., 229, 253                 237, 245
-6          6, 14, ..., 230, 254                 238, 246
-7          7, 15, ..., 231, 255                 239, 247
-=========  ===================================  ==============
-
-Codewords 4 to 7 end their data with a byte of the second CRC field, which sits after their parity on the wire. For example, a flit whose only non-zero data byte is a type byte of 0x01 has 0x05 in wire byte 240 and 0xCA in wire byte 248, and zero in the other 14 parity bytes.
+The code, the interleave of the eight codewords over the wire bytes and the symbol order are given in FEC option in the interface specification. In short, codeword ``i`` holds the wire bytes ``b`` with ``b mod 8 = i``, its 30 data bytes in wire order are symbols 0 to 29, and its two parity bytes (in wire bytes 236 to 251) are symbols 30 and 31, with symbol ``j`` the coefficient of x^(31-j). Codewords 4 to 7 end their data with a byte of the second CRC field, which sits after their parity on the wire, so their last beat is taken in a different order (``syn_swap``).
 
 The receiver computes the syndromes S1 = r(alpha) and S2 = r(alpha^2) of each received codeword r. Both zero means the codeword is clean. Both non-zero gives a single error at degree d with X = alpha^d = S2/S1 and value Y = S1^2/S2, which we correct when d is 31 or less. Any other case (one syndrome zero, or d beyond the shortened code) makes the codeword uncorrectable.
 
@@ -32,7 +15,7 @@ Transmitter
 
 ``cd_fec_tx`` encodes every flit that cd_rtx sends, whether new, replayed or control. cd_rtx marks beat 0 of each flit with ``rtx_fec_sof``, and the three beats after it complete the flit. We accumulate the syndromes of beats 0 to 2 as they pass. When beat 3 passes we finish the syndromes with the parity bytes taken as zero, solve for the two parity symbols of each codeword and write them into beat bytes 44 to 59 (wire bytes 236 to 251). The values of those bytes from cd_rtx are ignored. Idle beats pass unchanged.
 
-The stage moves only in cycles in which ``lan_fec_ready`` is high, and ``fec_rtx_ready`` is ``lan_fec_ready`` passed straight through. With FEC on the stage is one register, so a beat taken from cd_rtx in one ready cycle is presented to cd_lan from the next cycle and leaves at the next ready cycle (one cycle later at x16). With FEC off the register is bypassed and the outputs follow the inputs in the same cycle.
+The stage moves only in cycles in which ``lan_fec_ready`` is high, and ``fec_rtx_ready`` is ``lan_fec_ready`` passed straight through. With FEC on the stage is one register, so a beat taken from cd_rtx in one ready cycle is presented to cd_lan from the next cycle and leaves at the next ready cycle (one cycle later at x16). With FEC off the register is bypassed and the outputs follow the inputs in the same cycle. While ``trn_link_up`` is low the register is emptied and the flit count restarts, as the cd_rtx pipeline is flushed. Without that, the beat it held when the link dropped would go out as the first beat after the next SYNC. An idle beat from cd_rtx inside a flit also ends the flit, because cd_rtx cuts a flit short on a source hole and sends idle beats in its place.
 
 ========================  =========  =========================================================
 Port                      Direction  Description
@@ -40,6 +23,7 @@ Port                      Direction  Description
 ``lclk``                  in         link clock
 ``lrst_n``                in         asynchronous reset, active low
 ``cfg_fec_en``            in         FEC on, changed only while the link is down
+``trn_link_up``           in         link up, the register is emptied while it is low
 ``rtx_fec_valid``         in         beat from cd_rtx holds flit data (low for an idle beat)
 ``rtx_fec_sof``           in         beat 0 of a flit, with ``rtx_fec_valid``
 ``rtx_fec_data[511:0]``   in         beat from cd_rtx

@@ -1,7 +1,7 @@
 cd_pck flit packer
 ==================
 
-cd_pck takes whole messages from cd_axs (RD, WR), cd_axm (RSP, B), cd_stm (ST, RAW) and cd_crd (credit-release LM) and packs their slots densely into the fifteen slot positions of a data flit payload. It hands each payload to cd_rtx as four beats. The packer never waits to fill a flit while nothing more is ready, and it sends nothing when idle.
+cd_pck takes whole messages from cd_axs (RD, WR), cd_axm (RSP, B), cd_stm (ST, RAW) and cd_crd (credit-release LM) and packs their slots densely into the fifteen slot positions of a data flit payload, or the first fourteen with FEC on. It hands each payload to cd_rtx as four beats. The packer never waits to fill a flit while nothing more is ready, and it sends nothing when idle.
 
 Pipeline
 --------
@@ -12,7 +12,7 @@ In the input stage we take one source beat per cycle, plus the first beat of the
 
 When the last beat of a WR, RSP, ST or RAW message is taken and the source offers the first beat of its next message beside it (the ``next`` signals), we take both in one cycle and charge the new message then. We do this only where the round robin would pick the same class at the boundary anyway, that is when the class has weight left or no other source offers a header, and only when its room flag is set, no LM, B slot or width LM waits and the buffer has room for eight slots. The round robin counts the joined message as a win of its owner. Once the owner's weight is spent, a header of another class counts even when that class is not eligible yet. A header offered for the first time has no length fit in its first cycle, and if the join went ahead the round robin would reload the owner's weight, so the other class would wait a whole weight of messages. Otherwise the last beat goes alone and the next message starts in the following cycle as before. A stream of 17-slot R messages (beats of 4, 4, 4, 4 and 1) then enters at 17 slots in four cycles, faster than the 3.75 slots a cycle the link takes.
 
-The slot buffer holds 32 slots in a circular array. Up to eight slots are written per cycle at the write pointer, rotated by the pointer's low bits, and the input stage takes a beat only while at most 24 slots are buffered. For reading we treat the array as four banks of eight rows (bank = address modulo four). The four slots of a beat always sit in four different banks, so each bank does one 8-way read at the row of its slot and a 4-way rotation by the read pointer's low bits puts the slots in order. This replaces four 32-way reads. A flit starts when 15 slots are buffered, or earlier when the input stage is at a message boundary and has nothing to take but ARs (no eligible class other than RD, no LM, no B). ARs do not hold a flit back, because a steady stream of them would otherwise wait for a gap or a full flit, and the R data of the far side would then come back in bunches. A short flit may wait a few cycles for a stream's next message, as described below. In the second case the flit carries exactly the buffered slots and the rest of the payload is zero, so the slot after the last message has opcode zero. A message that does not fit continues in the next flit.
+The slot buffer holds 32 slots in a circular array. Up to eight slots are written per cycle at the write pointer, rotated by the pointer's low bits, and the input stage takes a beat only while at most 24 slots are buffered. For reading we treat the array as four banks of eight rows (bank = address modulo four). The four slots of a beat always sit in four different banks, so each bank does one 8-way read at the row of its slot and a 4-way rotation by the read pointer's low bits puts the slots in order. This replaces four 32-way reads. A flit starts when 15 slots are buffered (14 while ``trn_fec_on`` is high, because slot 14 then carries the parity), or earlier when the input stage is at a message boundary and has nothing to take but ARs (no eligible class other than RD, no LM, no B). ARs do not hold a flit back, because a steady stream of them would otherwise wait for a gap or a full flit, and the R data of the far side would then come back in bunches. A short flit may wait a few cycles for a stream's next message, as described below. In the second case the flit carries exactly the buffered slots and the rest of the payload is zero, so the slot after the last message has opcode zero. A message that does not fit continues in the next flit.
 
 The fit of each class is worked out a cycle ahead and registered, so the round robin starts from flops and no length compare sits between a source's ``valid`` and its ``ready``. In each cycle we compare against ``crd_pck_avail_next``, cd_crd's credit for the next cycle before the charge it sees in this cycle, less that charge (committed in the cycle before) and the charge committed in this cycle, and register two flags per class:
 
@@ -68,7 +68,7 @@ The checker asserts that the LM is taken only into an empty packer, that ``pck_r
 Verification
 ------------
 
-The unit testbench ``dv/unit/cd_pck/tb_cd_pck.sv`` runs cd_pck with cd_crd on the sending die and a second cd_crd as the far receiver's credit keeper. It has five cases, ``all``, ``join_fair``, ``wrr_order``, ``crd_first_update`` and ``crd_poll``. A far receiver model parses every flit from the header formats of the specification, checks each class's messages against the queue of messages its source was given (whole, once and in order), checks the B slots in order, checks that slot 15 is zero and that nothing follows an opcode of zero, and checks that every slot arrives within the cumulative grant that the sender had seen. It also counts the rows each class starts at the far side, as cd_upk's parser does, and reports a slot that starts a row when that count has reached the far cd_crd's ``crd_upk_limit``, which cd_upk would drop as an arrival beyond the grant. It also checks that rows owed by the far cd_crd go out in a header within ``cfg_ack_coalesce`` cycles plus the model's flit gap. Consumers free rows at random rates, and headers cross between the dies with a fixed delay of 16 cycles. The source models pack every message densely, and behind a last beat of WR, RSP, ST or RAW they offer the first beat of the next queued message 80 percent of the time. They drive ``busy`` as a builder-fed source does: high from the first staged beat until the last beat is taken and through the staging gap between two messages, and low in the idle gaps that a third of the pauses between messages are. The ``all`` case counts the first beats that joined a last beat and the cycles in which a short flit waited for a class under way, and fails if either is zero. The checker asserts that no flit waits more than three cycles. The case runs a stream phase, random traffic with backpressure, a phase with slow consumers that forces lending and reclaim, a link initialisation in mid-traffic and a reset in mid-traffic, in both cases with sources offering beats in the first cycle afterwards.
+The unit testbench ``dv/unit/cd_pck/tb_cd_pck.sv`` runs cd_pck with cd_crd on the sending die and a second cd_crd as the far receiver's credit keeper. It has five cases, ``all``, ``join_fair``, ``wrr_order``, ``crd_first_update`` and ``crd_poll``. A far receiver model parses every flit from the header formats of the specification, checks each class's messages against the queue of messages its source was given (whole, once and in order), checks the B slots in order, checks that slot 15 is zero (and slot 14 too with ``+FEC``, where the model parses 14 slots) and that nothing follows an opcode of zero, and checks that every slot arrives within the cumulative grant that the sender had seen. It also counts the rows each class starts at the far side, as cd_upk's parser does, and reports a slot that starts a row when that count has reached the far cd_crd's ``crd_upk_limit``, which cd_upk would drop as an arrival beyond the grant. It also checks that rows owed by the far cd_crd go out in a header within ``cfg_ack_coalesce`` cycles plus the model's flit gap. Consumers free rows at random rates, and headers cross between the dies with a fixed delay of 16 cycles. The source models pack every message densely, and behind a last beat of WR, RSP, ST or RAW they offer the first beat of the next queued message 80 percent of the time. They drive ``busy`` as a builder-fed source does: high from the first staged beat until the last beat is taken and through the staging gap between two messages, and low in the idle gaps that a third of the pauses between messages are. The ``all`` case counts the first beats that joined a last beat and the cycles in which a short flit waited for a class under way, and fails if either is zero. The checker asserts that no flit waits more than three cycles. The case runs a stream phase, random traffic with backpressure, a phase with slow consumers that forces lending and reclaim, a link initialisation in mid-traffic and a reset in mid-traffic, in both cases with sources offering beats in the first cycle afterwards.
 
 The ``all`` case was run with seeds 1 to 12 (the binary of the command below with ``+SEED=n``), and each printed ``TEST PASSED``. Seed 1 gave these figures.
 

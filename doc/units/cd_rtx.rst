@@ -147,6 +147,29 @@ Bit  Event                When
 6    replay timeout       replay timer expired
 ===  ===================  ======================================================
 
+FEC on
+------
+
+With ``trn_fec_on`` high the link carries the Reed-Solomon code of the FEC option, and cd_fec sits between us and cd_lan. The mode changes only while the link is down, so we treat it as static.
+
+On transmit we build every flit, new, replayed or control, with slot 14 zero. S1 replaces bytes 44 to 59 of beat 3 with zeros before the CRC engine sees them, so both CRC fields cover zero parity bytes whatever the payload held there, and cd_fec writes the parity over them after us. ``rtx_fec_sof`` marks beat 0 of every flit at the output (``tx_valid_s3`` with ``tx_first_s3``). Our ready input is cd_lan's ready passed through cd_fec, so the pipeline and its events behave exactly as with FEC off, and cd_fec adds its own register behind S3.
+
+On receive a 2:1 multiplexer in front of the framer takes the beats from cd_fec instead of cd_lan. cd_fec has already framed them, so a window starts here only at a beat that cd_fec marks as beat 0 of a window (``fec_rtx_flit`` with ``fec_rtx_beat`` zero), even when its type byte reads zero. Bytes 44 to 59 of beat 3 are zeroed in the multiplexer, so the CRC check and the payload for cd_upk both see zero parity bytes. Everything behind the multiplexer is the FEC-off receiver, which stays in step with cd_fec because both take four beats per window. cd_fec gives its verdict (``fec_rtx_end``) in the cycle after beat 3 leaves it, which is our verdict cycle for that window.
+
+============================  =====================================================================
+cd_fec verdict                Action at our verdict
+============================  =====================================================================
+clean or corrected            CRC check and sequence rules as with FEC off
+``fec_rtx_drop``              no verdict at all: no count, no NAK, no ACK, no change of the error run
+``fec_rtx_uncorr``            CRC error: counted, NAK owed, discard
+============================  =====================================================================
+
+A window with a non-zero syndrome is dropped on cd_fec's fast path and comes again corrected from its correction path, so the drop must leave no trace here. A window whose type byte is zero after correction is dropped too.
+
+A window that is still open when the receiver leaves data mode is dropped without a count or a NAK, in both modes. With FEC off we see it as ``lan_rtx_data_mode`` low while the framer is inside a window, and with FEC on as a cd_fec drop while the framer is inside a window (cd_fec cuts the window in the same way and sends its drop in the next cycle). The framer then returns to hunting, or to discarding if the window was a shadow flit.
+
+With FEC off the multiplexer and the drop gates are the only additions on the receive path, and no cycle is added on either path.
+
 Rules at the unit boundary
 --------------------------
 
@@ -154,7 +177,8 @@ These points are not fixed by the interface specification, and the unit relies o
 
 * Once cd_pck has handed over beat 0 of a payload it keeps ``pck_rtx_valid`` high until beat 3 has been taken, and it offers beats in order 0 to 3. ``rtx_pck_ready`` does not depend on ``pck_rtx_valid``. A pause inside a payload is flagged by the checker, and the unit survives it by sending the flit as idle beats and replaying it.
 * After ``trn_link_init`` cd_pck starts again at beat 0.
-* ``lan_rtx_valid`` is high for every received beat, idle beats included, and may be low between beats at x8 and x4.
+* ``lan_rtx_valid`` is high for every received beat, idle beats included, and may be low between beats at x8 and x4. It is never high while ``lan_rtx_data_mode`` is low.
+* With FEC on, ``fec_rtx_valid`` may be low between the beats of a window on the correction path, and a window's beats come with ``fec_rtx_flit`` high and ``fec_rtx_beat`` counting 0 to 3.
 
 Verification
 ------------
