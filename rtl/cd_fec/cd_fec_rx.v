@@ -172,28 +172,16 @@ module cd_fec_rx (
     end
   end
 
-  // Syndromes per codeword
-  genvar cw;
-  genvar sym;
-  generate
-    for (cw = 0; cw < CODEWORDS; cw = cw + 1) begin : g_syn
-      wire [63:0] cw_symbols;
-
-      for (sym = 0; sym < 8; sym = sym + 1) begin : g_sym
-        assign cw_symbols[8*sym+:8] = lan_fec_data[64*sym+8*cw+:8];
-      end
-
-      cd_fec_syn u_syn (
-          .syn_first  (rx_beat_now == 2'd0),
-          .syn_swap   (cw >= 4 && rx_beat_now == LAST_BEAT),
-          .syn_in_s1  (rx_acc_s1[8*cw+:8]),
-          .syn_in_s2  (rx_acc_s2[8*cw+:8]),
-          .syn_symbols(cw_symbols),
-          .syn_out_s1 (rx_next_s1[8*cw+:8]),
-          .syn_out_s2 (rx_next_s2[8*cw+:8])
-      );
-    end
-  endgenerate
+  // Syndromes
+  cd_fec_syn_beat u_syn (
+      .syn_first (rx_beat_now == 2'd0),
+      .syn_last  (rx_beat_now == LAST_BEAT),
+      .syn_in_s1 (rx_acc_s1),
+      .syn_in_s2 (rx_acc_s2),
+      .syn_beat  (lan_fec_data),
+      .syn_out_s1(rx_next_s1),
+      .syn_out_s2(rx_next_s2)
+  );
 
   always @(posedge lclk) begin
     if (rx_flit) begin
@@ -220,6 +208,8 @@ module cd_fec_rx (
   assign rx_syn_bad = cfg_fec_en && (|{rx_acc_s1, rx_acc_s2});
 
   // Decoders
+  genvar cw;
+  genvar sym;
   generate
     for (cw = 0; cw < CODEWORDS; cw = cw + 1) begin : g_dec
       cd_fec_dec u_dec (

@@ -76,27 +76,21 @@ module cd_fec_tx (
   // Parity bytes count as zero
   assign tx_data_zeroed = tx_last ? (rtx_fec_data & ~PARITY_MASK) : rtx_fec_data;
 
-  // Syndromes per codeword
+  // Syndromes
+  cd_fec_syn_beat u_syn (
+      .syn_first (tx_beat_now == 2'd0),
+      .syn_last  (tx_beat_now == LAST_BEAT),
+      .syn_in_s1 (tx_acc_s1),
+      .syn_in_s2 (tx_acc_s2),
+      .syn_beat  (tx_data_zeroed),
+      .syn_out_s1(tx_next_s1),
+      .syn_out_s2(tx_next_s2)
+  );
+
+  // Parity per codeword
   genvar cw;
-  genvar sym;
   generate
     for (cw = 0; cw < CODEWORDS; cw = cw + 1) begin : g_cw
-      wire [63:0] cw_symbols;
-
-      for (sym = 0; sym < 8; sym = sym + 1) begin : g_sym
-        assign cw_symbols[8*sym+:8] = tx_data_zeroed[64*sym+8*cw+:8];
-      end
-
-      cd_fec_syn u_syn (
-          .syn_first  (tx_beat_now == 2'd0),
-          .syn_swap   (cw >= 4 && tx_beat_now == LAST_BEAT),
-          .syn_in_s1  (tx_acc_s1[8*cw+:8]),
-          .syn_in_s2  (tx_acc_s2[8*cw+:8]),
-          .syn_symbols(cw_symbols),
-          .syn_out_s1 (tx_next_s1[8*cw+:8]),
-          .syn_out_s2 (tx_next_s2[8*cw+:8])
-      );
-
       // Parity to bytes 236 + ((cw - 4) mod 8) and 8 bytes on
       wire [7:0] cw_p1;
       wire [7:0] cw_p0;

@@ -50,6 +50,7 @@ module cd_rtx (
     output wire         rtx_trn_wlm_done,
     output wire         rtx_pwr_tx_busy,
     output wire         rtx_pwr_idle,
+    output wire         rtx_pwr_lm_replay,
     input  wire [ 15:0] cfg_replay_timeout,
     input  wire [  7:0] cfg_ack_coalesce,
     input  wire [  7:0] cfg_retrain_thresh,
@@ -123,6 +124,7 @@ module cd_rtx (
       .tx_evt_nak_sent   (tx_evt_nak_sent),
       .tx_evt_replay     (tx_evt_replay),
       .tx_evt_timeout    (tx_evt_timeout),
+      .tx_evt_lm_replay  (rtx_pwr_lm_replay),
       .tx_wlm_done       (rtx_trn_wlm_done)
   );
 

@@ -48,6 +48,7 @@ module cd_rtx_tx (
     output reg          tx_evt_nak_sent,
     output reg          tx_evt_replay,
     output reg          tx_evt_timeout,
+    output reg          tx_evt_lm_replay,
     output reg          tx_wlm_done
 );
 
@@ -163,6 +164,7 @@ module cd_rtx_tx (
   reg  [            1:0] tx_beat_s1;
   reg  [            1:0] tx_kind_s1;
   reg  [            7:0] tx_seq_s1;
+  reg                    tx_lm_replay_s1;
   reg                    tx_from_ram_s1;
   reg  [  CD_BEAT_W-1:0] tx_pay_s1;
   reg  [CD_BEAT_W-1:416] tx_prev_s1;
@@ -176,6 +178,7 @@ module cd_rtx_tx (
   reg                    tx_valid_s2;
   reg  [            1:0] tx_beat_s2;
   reg  [            1:0] tx_kind_s2;
+  reg                    tx_lm_replay_s2;
   reg  [  CD_BEAT_W-1:0] tx_wire_s2;
   wire                   tx_crc_valid_s2;
   wire [      CRC_W-1:0] tx_crc_s2;
@@ -184,6 +187,7 @@ module cd_rtx_tx (
   reg                    tx_valid_s3;
   reg                    tx_first_s3;
   reg  [            1:0] tx_kind_s3;
+  reg                    tx_lm_replay_s3;
   reg  [  CD_BEAT_W-1:0] tx_wire_s3;
 
   // Replay buffer
@@ -563,6 +567,7 @@ module cd_rtx_tx (
       tx_beat_s1     <= tx_issue_beat;
       tx_kind_s1     <= tx_issue_kind;
       tx_seq_s1      <= tx_issue_seq;
+      tx_lm_replay_s1 <= (tx_issue_src == SRC_REPLAY) && tx_lm_pend && (tx_issue_seq == tx_lm_seq);
       tx_from_ram_s1 <= (tx_issue_src == SRC_REPLAY);
       tx_pay_s1      <= (tx_issue_src == SRC_NEW) ? pck_rtx_data : {CD_BEAT_W{1'b0}};
       if (tx_valid_s1) begin
@@ -639,9 +644,11 @@ module cd_rtx_tx (
     if (tx_advance) begin
       tx_beat_s2  <= tx_beat_s1;
       tx_kind_s2  <= tx_kind_s1;
+      tx_lm_replay_s2 <= tx_lm_replay_s1;
       tx_wire_s2  <= tx_wire_s1;
       tx_first_s3 <= (tx_beat_s2 == 2'd0);
       tx_kind_s3  <= tx_kind_s2;
+      tx_lm_replay_s3 <= tx_lm_replay_s2;
       tx_wire_s3  <= tx_crc_valid_s2 ? {tx_crc_s2, tx_wire_s2[479:0]} : tx_wire_s2;
     end
   end
@@ -657,11 +664,14 @@ module cd_rtx_tx (
       tx_evt_nak_sent <= 1'b0;
       tx_evt_replay   <= 1'b0;
       tx_evt_timeout  <= 1'b0;
+      tx_evt_lm_replay <= 1'b0;
     end else begin
       tx_evt_sent <= lan_rtx_ready && tx_valid_s3 && tx_first_s3 && (tx_kind_s3 == CD_KIND_DATA);
       tx_evt_nak_sent <= lan_rtx_ready && tx_valid_s3 && tx_first_s3 && (tx_kind_s3 == CD_KIND_NAK);
       tx_evt_replay <= tx_start_replay && tx_replay_gap && !tx_replay_skip;
       tx_evt_timeout <= tx_timeout;
+      // A replay of the width LM flit, which the width policy counts as no load
+      tx_evt_lm_replay <= lan_rtx_ready && tx_valid_s3 && tx_first_s3 && tx_lm_replay_s3;
     end
   end
 
