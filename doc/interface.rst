@@ -336,7 +336,7 @@ A die is committed once it has sent PWR_ACCEPT (the partner, from the start of t
 Width policy
 ~~~~~~~~~~~~
 
-With ``CD_LINK_CFG.WPOL_EN`` set, cd_pwr measures load over windows of ``CD_WPOL_CFG.WINDOW`` ``lclk`` cycles. The load of a window is the number of data beats of the busier direction, as seen locally, in percent of the beats x16 carries in the window. Every data flit sent or accepted counts four beats, replays included, except that a flit carrying a width LM is no load when it is first sent and when it is accepted. After a window below ``CD_WPOL_THR.X8`` percent the transmitter narrows to x8, and below ``CD_WPOL_THR.X4`` percent to x4. A narrowed transmitter widens after a window at 1.5 times a threshold or more: to x16 at 1.5 times X8, and from x4 to x8 at 1.5 times X4. A window without a data flit keeps the width. A backlog above ``CD_WPOL_THR.BACKLOG`` slots at cd_pck (every message offered plus the slots it has buffered) returns the transmitter to x16 at once, and a narrowed transmitter returns to x16 before it enters STANDBY.
+With ``CD_LINK_CFG.WPOL_EN`` set, cd_pwr measures load over windows of ``CD_WPOL_CFG.WINDOW`` ``lclk`` cycles. The load of a window is the number of data beats of the busier direction, as seen locally, in percent of the beats x16 carries in the window. Every data flit sent or accepted counts four beats, replays included, except that a flit carrying a width LM is no load, whether it is sent for the first time or replayed, and when it is accepted. After a window below ``CD_WPOL_THR.X8`` percent the transmitter narrows to x8, and below ``CD_WPOL_THR.X4`` percent to x4. A narrowed transmitter widens after a window at 1.5 times a threshold or more: to x16 at 1.5 times X8, and from x4 to x8 at 1.5 times X4. A window without a data flit keeps the width. A backlog above ``CD_WPOL_THR.BACKLOG`` slots at cd_pck (every message offered plus the slots it has buffered) returns the transmitter to x16 at once, and a narrowed transmitter returns to x16 before it enters STANDBY.
 
 An idle time of ``CD_PWR_CFG.IDLE`` cycles (at least 8) with no data queued or in flight either way, counted whether or not STANDBY is enabled, also returns the transmitter to x16. Backlog and idle time both restart the window. The width LM of that return is no load, so the window after it sees no data flit either. An idle link is therefore always at x16, so an AR that arrives on it never waits behind a narrow flit, and only traffic whose gaps stay shorter than the idle time for a whole window narrows the link. For example, with STANDBY off, ``WINDOW`` 512 and ``IDLE`` 64, a one-beat stream packet every 24 cycles (one data flit, about 17 percent) narrows an x16 link to x8 after one window, and one every 48 cycles (about 8 percent) narrows it to x4. At the reset values a 1 KiB packet is a backlog of 65 slots by itself and keeps the link at x16, and single reads separated by more than 16 idle cycles never narrow it. The width is held while a SLEEP or OFF handshake is open, as Power states describes.
 

@@ -112,7 +112,7 @@ Width policy
 
 ``cd_pwr_wpol`` drives ``pwr_trn_width``, the transmit width it would like cd_trn to use. With ``cfg_wpol_en`` clear, or while the link is not up, it asks for x16 and keeps no state. A width change itself (wake lanes, width LM, switch) belongs to cd_trn and cd_rtx.
 
-Load is measured over windows of ``CD_WPOL_CFG.WINDOW`` ``lclk`` cycles. Each data flit sent (``rtx_pwr_flit_sent``, replays included) and each data flit accepted (``rtx_pwr_flit_acc``) counts four beats, except the flits that carry a width LM, and the load of a direction is its beats in percent of the window, that is in percent of x16. The larger of the two directions is used, because each direction carries the other's ACKs and credits. A cycle is busy when any unit reports work (an ``*_pwr_idle`` input low) or ``rtx_pwr_tx_busy`` is high, and busy cycles only matter for the idle time below.
+Load is measured over windows of ``CD_WPOL_CFG.WINDOW`` ``lclk`` cycles. Each data flit sent (``rtx_pwr_flit_sent``, replays included) and each data flit accepted (``rtx_pwr_flit_acc``) counts four beats, except the flits that carry a width LM and their replays, and the load of a direction is its beats in percent of the window, that is in percent of x16. The larger of the two directions is used, because each direction carries the other's ACKs and credits. A cycle is busy when any unit reports work (an ``*_pwr_idle`` input low) or ``rtx_pwr_tx_busy`` is high, and busy cycles only matter for the idle time below.
 
 No multiplier or divider is used. Every flit adds 400 to the sum of its direction and every cycle adds the X8 and X4 percentages to two threshold sums, so at the end of a window ``beats * 100 < window * percent`` becomes a plain compare of two sums. The compare runs in two register stages after the window ends, and the width changes in the third cycle.
 
@@ -130,7 +130,7 @@ Three causes ask for x16 at once and restart the window: a backlog above ``CD_WP
 
 We first counted only busy cycles in the window, so that idle time would not dilute the load. Together with the idle-time rule that made bursty light load look heavy (a 1 KiB packet keeps the die busy for about 80 cycles, which reads as 20 percent), so it never reached x4. The idle-time rule alone keeps an idle link at x16, so the window now counts every cycle.
 
-Width LM flits are left out because otherwise an idle link does not stay at x16. The return after the idle time sends a width LM in a data flit, and its busy cycles start a window on both dies that counts the flit. With an idle time longer than the window (2,048 and 256 cycles, say) that window completes, its load of under one percent narrows both directions again, and the idle link swings between x16 and a narrow width every idle time plus window. cd_pck marks the LM flit on ``pck_pwr_wlm`` in the cycle cd_rtx takes it (``rtx_pwr_new_ready``), and the next ``rtx_pwr_flit_sent`` is then that flit, so it is skipped. Its replays still count. On receive, cd_upk reports the LM on ``upk_pwr_wlm`` two cycles after cd_rtx has pulsed ``rtx_pwr_flit_acc`` for its flit, so accepted flits are counted three cycles late and the one an LM report claims is skipped. Flits are at least four cycles apart, so the report never meets the wrong flit. A flit that carries data besides the LM is skipped all the same, which costs at most one flit per width change. Credit-release LM flits still count, because no unit reports them, and they only come up under load.
+Width LM flits are left out because otherwise an idle link does not stay at x16. The return after the idle time sends a width LM in a data flit, and its busy cycles start a window on both dies that counts the flit. With an idle time longer than the window (2,048 and 256 cycles, say) that window completes, its load of under one percent narrows both directions again, and the idle link swings between x16 and a narrow width every idle time plus window. cd_pck marks the LM flit on ``pck_pwr_wlm`` in the cycle cd_rtx takes it (``rtx_pwr_new_ready``), and the next ``rtx_pwr_flit_sent`` that is not a replay is then that flit, so it is skipped. A replay of the LM flit is flagged by cd_rtx on ``rtx_pwr_lm_replay`` beside its ``rtx_pwr_flit_sent`` and is skipped as well, because an LM flit lost on the idle link of the example above would otherwise be replayed by the timer into the window and narrow the link again. A replay neither counts nor takes the mark of a newer LM flit. On receive, cd_upk reports the LM on ``upk_pwr_wlm`` two cycles after cd_rtx has pulsed ``rtx_pwr_flit_acc`` for its flit, so accepted flits are counted three cycles late and the one an LM report claims is skipped. Flits are at least four cycles apart, so the report never meets the wrong flit. A mark or a report in the same cycle as another flit has both effects: the other flit is counted or skipped by the mark that was already there, and the new mark waits for its own flit. A flit that carries data besides the LM is skipped all the same, which costs at most one flit per width change. Credit-release LM flits still count, because no unit reports them, and they only come up under load.
 
 The policy is held at its width while ``pwr_trn_hold`` is high (see SLEEP and OFF): the window restarts and stays empty, and neither a window nor the idle time, backlog or ``stby_due`` changes the width. A link that goes down still asks for x16.
 
@@ -148,6 +148,7 @@ Port                    Dir  Use
 ``pwr_trn_width``       out  width the policy asks for (``CD_WIDTH_*``)
 ``pck_pwr_wlm``         in   ``pck_rtx_wlm``, beat 0 of the flit that opens with a width LM is offered
 ``rtx_pwr_new_ready``   in   ``rtx_pck_ready``, cd_rtx takes the offered beat
+``rtx_pwr_lm_replay``   in   with ``rtx_pwr_flit_sent``, the flit sent is a replay of the width LM flit
 ``upk_pwr_wlm``         in   ``upk_trn_wlm_valid``, a width LM was accepted
 ======================  ===  ===========================================================================
 
@@ -187,5 +188,7 @@ wpol           a separate cd_pwr with a load model, a width model in place of cd
 =============  ===================================================================================
 
 The ``wpol`` case (``tb_cd_pwr_wpol.sv``) drives flit events at fixed rates and checks, in order: no change while WPOL_EN is clear, x8 at 20 percent, x4 at 8 percent carried by the receive side, no change at 15 percent while at x4 (hysteresis), x16 at 66 percent, no narrowing in busy windows without data or in idle time, x16 on backlog, no narrowing by short bursts between idle times, x4 for light bursts whose gaps are shorter than the idle time, a return to x16 after an idle time with STANDBY off, an idle link that stays at x16 for four windows after its return when the idle time is longer than the window, and a narrowed idle transmitter that returns to x16 before it enters STANDBY. Thirty rounds with random windows, thresholds and loads follow. Every width change the model starts also sends a width LM flit and receives one from the partner, with cd_pck's and cd_upk's timing, and the reference model never counts them (it counts received flits three cycles late, as cd_pwr does). A policy that counted the LM flits narrows the idle link after the return, against the model, on every seed. In every cycle the policy output must equal the reference model within the evaluation latency. Seeds 1 and 2 pass in ``make test TEST=cd_pwr.wpol``.
+
+Two more cases use the same bench and reference model. ``wpol_replay`` narrows the link three times with an idle time of two windows and has the LM flit of each return replayed twice, 40 cycles apart, while the transmitter stays busy. The idle link must stay at x16 for four windows after every return. A policy that counted the replays narrows it to x4 after the first return. ``wpol_same_cycle`` places a load flit in the cycle of every LM mark, and two received load flits around every LM report, one counted in the cycle of the report and one accepted in it, through directed width changes and 20 random rounds. The load flits must count and the LM flits must not.
 
 The bound checker (``cd_pwr_chk``) asserts that the policy asks for x16 while disabled and after ``stby_due``, and the Q-Channel rules (never accept and deny together, accept only with the link domain asleep, and the order of QREQn, QACCEPTn and QDENY that ``dv/formal/cd_pwr_qch.sby`` proves), that an unpowered link domain is held in reset with P3 requested, the order of the link-domain entry steps, the STANDBY rules above and the sideband handshake, and covers accept, deny, OFF, QACTIVE while asleep and each message sent. The unit testbench exercises the cd_trn changes for SLEEP only through its link-state model. The top-level Q-Channel, wake and reset tests run cd_pwr with the real cd_trn and cd_lan.

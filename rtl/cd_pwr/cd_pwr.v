@@ -47,6 +47,7 @@ module cd_pwr #(
     input  wire               rtx_pwr_flit_acc,
     input  wire               pck_pwr_wlm,
     input  wire               rtx_pwr_new_ready,
+    input  wire               rtx_pwr_lm_replay,
     input  wire               upk_pwr_wlm,
     input  wire [        8:0] pck_pwr_backlog,
     input  wire               trn_pwr_narrow,
@@ -225,22 +226,23 @@ module cd_pwr #(
 
   // Width policy
   cd_pwr_wpol u_wpol (
-      .lclk           (lclk),
-      .lrst_n         (lrst_n),
-      .wpol_en        (cfg_wpol_en),
-      .wpol_link_up   (trn_link_up),
-      .wpol_hold      (pwr_busy_l),
-      .wpol_window    (cfg_wpol_window),
-      .wpol_thr       (cfg_wpol_thr),
-      .wpol_busy      (~(&pwr_idle_inputs) | rtx_pwr_tx_busy),
-      .wpol_idle_timer(cfg_idle_timer),
-      .wpol_tx_flit   (rtx_pwr_flit_sent),
-      .wpol_rx_flit   (rtx_pwr_flit_acc),
-      .wpol_tx_lm     (pck_pwr_wlm & rtx_pwr_new_ready),
-      .wpol_rx_lm     (upk_pwr_wlm),
-      .wpol_backlog   (pck_pwr_backlog),
-      .wpol_stby_due  (pwr_stby_due),
-      .wpol_width     (pwr_trn_width)
+      .lclk             (lclk),
+      .lrst_n           (lrst_n),
+      .wpol_en          (cfg_wpol_en),
+      .wpol_link_up     (trn_link_up),
+      .wpol_hold        (pwr_busy_l),
+      .wpol_window      (cfg_wpol_window),
+      .wpol_thr         (cfg_wpol_thr),
+      .wpol_busy        (~(&pwr_idle_inputs) | rtx_pwr_tx_busy),
+      .wpol_idle_timer  (cfg_idle_timer),
+      .wpol_tx_flit     (rtx_pwr_flit_sent),
+      .wpol_rx_flit     (rtx_pwr_flit_acc),
+      .wpol_tx_lm       (pck_pwr_wlm & rtx_pwr_new_ready),
+      .wpol_tx_lm_replay(rtx_pwr_lm_replay),
+      .wpol_rx_lm       (upk_pwr_wlm),
+      .wpol_backlog     (pck_pwr_backlog),
+      .wpol_stby_due    (pwr_stby_due),
+      .wpol_width       (pwr_trn_width)
   );
 
   // SLEEP and OFF in the link domain

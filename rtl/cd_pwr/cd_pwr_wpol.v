@@ -6,8 +6,8 @@
 // threshold sum. Backlog, an idle transmitter about to enter STANDBY and an
 // idle time of CD_PWR_CFG.IDLE cycles ask for x16 at once and restart the
 // window, so a link only narrows under traffic that never pauses that long.
-// Width LM flits are no load, and the width is held during a SLEEP or OFF
-// handshake.
+// Width LM flits are no load, replays included, and the width is held during
+// a SLEEP or OFF handshake.
 
 module cd_pwr_wpol (
     input  wire        lclk,
@@ -22,6 +22,7 @@ module cd_pwr_wpol (
     input  wire        wpol_tx_flit,
     input  wire        wpol_rx_flit,
     input  wire        wpol_tx_lm,
+    input  wire        wpol_tx_lm_replay,
     input  wire        wpol_rx_lm,
     input  wire [ 8:0] wpol_backlog,
     input  wire        wpol_stby_due,
@@ -81,7 +82,8 @@ module cd_pwr_wpol (
   wire [15:0] wpol_idle_limit = (wpol_idle_timer < MIN_IDLE) ? MIN_IDLE : wpol_idle_timer;
   wire wpol_idle_done = (wpol_idle_count >= wpol_idle_limit);
   wire wpol_widen_now = (wpol_backlog_high | wpol_stby_due | wpol_idle_done) & ~wpol_hold;
-  wire wpol_tx_load = wpol_tx_flit & ~wpol_tx_lm_due;
+  wire wpol_tx_new = wpol_tx_flit & ~wpol_tx_lm_replay;
+  wire wpol_tx_load = wpol_tx_new & ~wpol_tx_lm_due;
   wire wpol_rx_load = wpol_rx_delay[RX_DELAY-1] & ~wpol_rx_lm_due;
   wire [SUM_W-1:0] wpol_tx_add = wpol_tx_load ? FLIT_LOAD : {SUM_W{1'b0}};
   wire [SUM_W-1:0] wpol_rx_add = wpol_rx_load ? FLIT_LOAD : {SUM_W{1'b0}};
@@ -100,30 +102,21 @@ module cd_pwr_wpol (
   end
 
   // Width LM flits. cd_pck marks the LM flit as cd_rtx takes it, and the next
-  // data flit cd_rtx reports sent is that flit. On receive cd_upk reports the
-  // LM two cycles after cd_rtx counts its flit, so we count received flits
-  // three cycles late and skip the one an LM report has claimed.
+  // new data flit cd_rtx reports sent is that flit. cd_rtx flags its replays
+  // itself, and they neither count nor take the mark. On receive cd_upk
+  // reports the LM two cycles after cd_rtx counts its flit, so we count
+  // received flits three cycles late and skip the one an LM report has
+  // claimed. A mark or report in the cycle of another flit does both: that
+  // flit clears the old mark and the new one is kept.
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       wpol_tx_lm_due <= 1'b0;
       wpol_rx_lm_due <= 1'b0;
       wpol_rx_delay  <= {RX_DELAY{1'b0}};
     end else begin
-      wpol_rx_delay <= {wpol_rx_delay[RX_DELAY-2:0], wpol_rx_flit & wpol_run};
-      if (!wpol_run) begin
-        wpol_tx_lm_due <= 1'b0;
-      end else if (wpol_tx_lm) begin
-        wpol_tx_lm_due <= 1'b1;
-      end else if (wpol_tx_flit) begin
-        wpol_tx_lm_due <= 1'b0;
-      end
-      if (!wpol_run) begin
-        wpol_rx_lm_due <= 1'b0;
-      end else if (wpol_rx_lm) begin
-        wpol_rx_lm_due <= 1'b1;
-      end else if (wpol_rx_delay[RX_DELAY-1]) begin
-        wpol_rx_lm_due <= 1'b0;
-      end
+      wpol_rx_delay  <= {wpol_rx_delay[RX_DELAY-2:0], wpol_rx_flit & wpol_run};
+      wpol_tx_lm_due <= wpol_run & (wpol_tx_lm | (wpol_tx_lm_due & ~wpol_tx_new));
+      wpol_rx_lm_due <= wpol_run & (wpol_rx_lm | (wpol_rx_lm_due & ~wpol_rx_delay[RX_DELAY-1]));
     end
   end
 

@@ -1044,6 +1044,14 @@ module tb_cd_pwr;
         u_wpol.run();
         errors += u_wpol.errors;
       end
+      "wpol_replay": begin
+        u_wpol.run_replay();
+        errors += u_wpol.errors;
+      end
+      "wpol_same_cycle": begin
+        u_wpol.run_same_cycle();
+        errors += u_wpol.errors;
+      end
       default: begin
         $display("ERROR unknown test %s", test_name);
         known = 1'b0;

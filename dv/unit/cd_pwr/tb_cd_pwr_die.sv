@@ -164,6 +164,7 @@ module tb_cd_pwr_die #(
       .rtx_pwr_flit_acc  (1'b0),
       .pck_pwr_wlm       (1'b0),
       .rtx_pwr_new_ready (1'b0),
+      .rtx_pwr_lm_replay (1'b0),
       .upk_pwr_wlm       (1'b0),
       .pck_pwr_backlog   (9'd0),
       .trn_pwr_narrow    (1'b0),

@@ -81,7 +81,7 @@ module tb_cd_pwr_wpol (
       .cfg_retrain       (1'b0),
       .rtx_pwr_retrain   (1'b0),
       .pwr_rtx_tx_on     (pwr_rtx_tx_on),
-      .rtx_pwr_tx_busy   (tx_busy | changing),
+      .rtx_pwr_tx_busy   (tx_busy | changing | replay_busy),
       .pwr_port_block    (),
       .axs_pwr_idle      (~queued),
       .axm_pwr_idle      (1'b1),
@@ -90,10 +90,11 @@ module tb_cd_pwr_wpol (
       .upk_pwr_idle      (1'b1),
       .crd_pwr_idle      (1'b1),
       .rtx_pwr_idle      (1'b1),
-      .rtx_pwr_flit_sent (tx_flit | lm_tx_flit),
-      .rtx_pwr_flit_acc  (rx_flit | lm_rx_flit),
+      .rtx_pwr_flit_sent (tx_flit | side_tx | lm_tx_flit | lm_tx_replay),
+      .rtx_pwr_flit_acc  (rx_flit | side_rx | lm_rx_flit),
       .pck_pwr_wlm       (lm_tx_mark),
       .rtx_pwr_new_ready (1'b1),
+      .rtx_pwr_lm_replay (lm_tx_replay),
       .upk_pwr_wlm       (lm_rx_report),
       .pck_pwr_backlog   (backlog),
       .trn_pwr_narrow    (narrow),
@@ -143,6 +144,25 @@ module tb_cd_pwr_wpol (
   int lm_sent = 0;
   int lm_received = 0;
 
+  // Replays of the LM flit, each replay_gap cycles after the one before, as
+  // the replay timer would send them
+  int lm_replays = 0;
+  int replay_gap = 30;
+  int replay_left = 0;
+  int replay_timer = 0;
+  logic lm_tx_replay = 1'b0;
+  int lm_replayed = 0;
+  logic replay_busy;
+
+  // Load flits placed on the LM mark and on the LM report. On receive, one
+  // is accepted a cycle before the LM flit, so cd_pwr counts it in the cycle
+  // of the report, and one is accepted in the cycle of the report itself.
+  logic same_cycle = 1'b0;
+  logic side_tx = 1'b0;
+  logic side_rx = 1'b0;
+  int side_tx_count = 0;
+  int side_rx_count = 0;
+
   // Flit pulses, random per mille or one every period cycles
   int tx_period = 0;
   int rx_period = 0;
@@ -161,6 +181,10 @@ module tb_cd_pwr_wpol (
   assign narrow = (applied != X16) | changing;
   always @(posedge lclk) begin
     lm_tx_mark <= 1'b0;
+    side_tx <= 1'b0;
+    side_rx <= same_cycle & (lm_rx_due[6] | lm_rx_flit_d);
+    if (side_tx) side_tx_count++;
+    if (side_rx) side_rx_count++;
     lm_tx_flit <= lm_tx_mark;
     lm_rx_due <= {lm_rx_due[6:0], 1'b0};
     lm_rx_flit <= lm_rx_due[7];
@@ -176,6 +200,7 @@ module tb_cd_pwr_wpol (
       changing <= 1'b1;
       change_count <= 0;
       lm_tx_mark <= wpol_en;
+      side_tx <= wpol_en & same_cycle;
       lm_rx_due[0] <= wpol_en;
     end else if (changing) begin
       change_count <= change_count + 1;
@@ -185,6 +210,28 @@ module tb_cd_pwr_wpol (
       end
     end
   end
+
+  always @(posedge lclk) begin
+    lm_tx_replay <= 1'b0;
+    if (!rst_n) begin
+      replay_left <= 0;
+    end else if (lm_tx_flit) begin
+      replay_left  <= lm_replays;
+      replay_timer <= replay_gap;
+    end else if (replay_left > 0) begin
+      if (replay_timer == 0) begin
+        lm_tx_replay <= 1'b1;
+        lm_replayed++;
+        replay_left  <= replay_left - 1;
+        replay_timer <= replay_gap;
+      end else begin
+        replay_timer <= replay_timer - 1;
+      end
+    end
+  end
+
+  // The unacknowledged LM flit keeps the transmitter busy
+  assign replay_busy = (replay_left > 0) | lm_tx_replay;
 
   // Reference model: windows of lclk cycles, load in percent of x16
   int ref_cycles = 0;
@@ -228,7 +275,8 @@ module tb_cd_pwr_wpol (
 
   // cd_pwr counts received flits three cycles late, behind cd_upk's LM report
   logic [2:0] ref_rx_delay = 3'b000;
-  always @(posedge lclk) ref_rx_delay <= {ref_rx_delay[1:0], rx_flit & rst_n & wpol_en};
+  always @(posedge lclk)
+    ref_rx_delay <= {ref_rx_delay[1:0], (rx_flit | side_rx) & rst_n & wpol_en};
 
   always @(posedge lclk) begin
     logic busy;
@@ -237,7 +285,7 @@ module tb_cd_pwr_wpol (
     longint tx_total;
     longint rx_total;
     longint span;
-    busy = queued | tx_busy | changing;
+    busy = queued | tx_busy | changing | replay_busy;
     idle_done = (ref_idle >= idle_limit);
     if (!rst_n || !wpol_en || busy) ref_idle <= 0;
     else if (!idle_done) ref_idle <= ref_idle + 1;
@@ -255,7 +303,7 @@ module tb_cd_pwr_wpol (
       if (ref_width != X16) ref_settle <= SLACK;
       ref_width <= X16;
     end else begin
-      tx_total = ref_tx + int'(tx_flit);
+      tx_total = ref_tx + int'((tx_flit | side_tx) & ~lm_tx_replay);
       rx_total = ref_rx + int'(ref_rx_delay[2]);
       span     = ref_cycles + 1;
       if (span == longint'(window)) begin
@@ -494,6 +542,84 @@ module tb_cd_pwr_wpol (
              windows, narrowed, standby_checked, lm_sent, lm_received);
     if (narrowed == 0 || standby_checked == 0 || lm_received == 0) begin
       $display("ERROR wpol: a case was never reached");
+      errors++;
+    end
+  endtask
+
+  // The idle return of VR-3 with its LM flit replayed twice by the timer
+  // while the window that the return started runs. Replays of the LM flit
+  // are no load either, so the idle link stays at x16.
+  task automatic run_replay();
+    cycles(5);
+    @(negedge lclk);
+    rst_n = 1'b1;
+    cycles(20);
+    @(negedge lclk);
+    wpol_en = 1'b1;
+    idle_limit = 2 * int'(window);
+    lm_replays = 2;
+    replay_gap = 40;
+    for (int round = 0; round < 3; round++) begin
+      steady(20, 0, 3 * int'(window));
+      expect_width(X8, "narrowed before the return");
+      wait (!changing && applied == X8);
+      @(negedge lclk);
+      queued = 1'b0;
+      cycles(idle_limit + int'(window) + CHANGE_CYCLES + 20);
+      expect_width(X16, "return with a replayed LM");
+      cycles(4 * int'(window));
+      expect_width(X16, "idle after a replayed LM");
+    end
+    @(negedge lclk);
+    idle_limit = IDLE_LIMIT;
+    cycles(20);
+    $display("wpol_replay: %0d windows judged, %0d width LMs sent, %0d replayed", windows,
+             lm_sent, lm_replayed);
+    if (lm_replayed < 6) begin
+      $display("ERROR wpol_replay: %0d LM replays, 6 expected", lm_replayed);
+      errors++;
+    end
+  endtask
+
+  // A load flit shares the cycle of every LM mark and of every LM report,
+  // with width changes both ways, then random rounds. The flit counts as load
+  // and the LM still skips its own flit.
+  task automatic run_same_cycle();
+    cycles(5);
+    @(negedge lclk);
+    rst_n = 1'b1;
+    cycles(20);
+    @(negedge lclk);
+    wpol_en = 1'b1;
+    same_cycle = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      steady(20, 50, 3 * int'(window));
+      expect_width(X8, "light load");
+      steady(200, 50, 3 * int'(window));
+      expect_width(X4, "lighter load");
+      steady(6, 8, 3 * int'(window));
+      expect_width(X16, "heavy load");
+    end
+    for (int round = 0; round < 20; round++) begin
+      @(negedge lclk);
+      wpol_en = 1'b0;
+      window  = 16'($urandom_range(64, 400));
+      x8_pct  = 7'($urandom_range(10, 50));
+      x4_pct  = 7'($urandom_range(2, 20));
+      cycles(3);
+      @(negedge lclk);
+      wpol_en = 1'b1;
+      load(int'($urandom_range(0, 200)), int'($urandom_range(0, 200)), int'($urandom_range(100, 1500
+           )));
+    end
+    @(negedge lclk);
+    queued = 1'b0;
+    same_cycle = 1'b0;
+    cycles(20);
+    $display("wpol_same_cycle: %0d windows judged, %0d narrowings, %0d/%0d load flits beside an LM mark/report",
+             windows, narrowed, side_tx_count, side_rx_count);
+    if (side_tx_count < 10 || side_rx_count < 20) begin
+      $display("ERROR wpol_same_cycle: too few load flits beside an LM");
       errors++;
     end
   endtask
