@@ -30,7 +30,7 @@ A tag is freed when its RLAST beat or its B enters the output queue, not when th
 
 The count is held as the number of free slots (``rd_room`` from 128, ``wr_room`` from 64). It goes down at an address handshake and up at a completing response handshake, and is unchanged when both happen in one cycle. A registered flag (``rd_room_any``, ``wr_room_any``) says that a slot is left and is computed from the count and the two handshakes of the same cycle, so ARREADY and AWREADY only see a flop. For example, with RREADY low and 127 reads outstanding, an AR handshake clears ``rd_room_any`` and ARREADY is low in the next cycle.
 
-The tags are still needed for the lists and can briefly be the tighter limit. A tag can be handed out again three cycles after its response enters the queue. The slot comes back in the cycle after the handshake, which is two cycles after the response enters the queue at the earliest, so with the response taken at once the tag follows the slot by one cycle. In the error-mode drain both counts go on as normal, because every drained read ends with RLAST and every drained write with one B.
+The tags are still needed for the lists and can briefly be the tighter limit. A tag can be handed out again three cycles after its response enters the queue. The slot comes back in the cycle after the handshake, which is two cycles after the response enters the queue at the earliest, so with the response taken at once the tag follows the slot by one cycle. In the error-mode drain both counts go on as normal, because every drained read ends with RLAST and every drained write with one B. Nothing resets them at a link loss. Error mode ends only once no tag is busy and both output queues are empty, so by then every transaction open at the loss has had its last response taken and both counts are back at 128 and 64. The checker asserts this at the end of every error mode.
 
 Tag lists
 ---------
@@ -84,7 +84,7 @@ These points are visible at the ports and are not fixed by the interface specifi
 Verification
 ------------
 
-The unit is tested in the loopback testbench ``dv/unit/cd_axs`` against cd_axm, with a store-and-forward link model between them and a memory model on ``m_axi``. cd_stm is looped back to itself through the same link model. The main case, ``loopback``, uses every burst type, lengths up to 256 beats, every size, unaligned INCR bursts, sparse strobes, WUSER changes inside bursts, write data ahead of its AW and random stalls on every ready. Read data is checked against a reference memory in the testbench that is updated from the write responses. Link losses are injected under traffic and every response is checked against the rule above. Two phases hold RREADY low while writes complete and BREADY low while reads complete, which also fills the read and the write table. The second phase keeps issuing traffic until the write table has filled at least once, because with few writes in the random mix the reads can finish first. The R link channel of the testbench delivers the R header beside the first data beat, as cd_upk does. A reset in mid-traffic is followed by an AR and an AW in the first cycle a manager may drive them. The rows with ``+RAM_SCRAMBLE`` run the same case with every RAM model loading noise into its read register in each cycle without a read. The bound checker ``cd_axs_chk.sv`` asserts the handshake rules, the one-cycle AR latency, the closed ports in reset and while blocked, the outstanding limits (ARREADY low at 128 reads and AWREADY low at 64 writes, counted at the port), that the internal queues never overflow, and that every pop takes a busy tag of its own ID from a list that holds it.
+The unit is tested in the loopback testbench ``dv/unit/cd_axs`` against cd_axm, with a store-and-forward link model between them and a memory model on ``m_axi``. cd_stm is looped back to itself through the same link model. The main case, ``loopback``, uses every burst type, lengths up to 256 beats, every size, unaligned INCR bursts, sparse strobes, WUSER changes inside bursts, write data ahead of its AW and random stalls on every ready. Read data is checked against a reference memory in the testbench that is updated from the write responses. Link losses are injected under traffic and every response is checked against the rule above. Two phases hold RREADY low while writes complete and BREADY low while reads complete, which also fills the read and the write table. The second phase keeps issuing traffic until the write table has filled at least once, because with few writes in the random mix the reads can finish first. The R link channel of the testbench delivers the R header beside the first data beat, as cd_upk does. A reset in mid-traffic is followed by an AR and an AW in the first cycle a manager may drive them. The rows with ``+RAM_SCRAMBLE`` run the same case with every RAM model loading noise into its read register in each cycle without a read. The bound checker ``cd_axs_chk.sv`` asserts the handshake rules, the one-cycle AR latency, the closed ports in reset and while blocked, the outstanding limits (ARREADY low at 128 reads and AWREADY low at 64 writes, counted at the port), that no transaction is open at the port when error mode ends, that the internal queues never overflow, and that every pop takes a busy tag of its own ID from a list that holds it.
 
 The other cases are shorter.
 
@@ -98,6 +98,10 @@ Case              What it checks
                   exactly 64 AWs must be taken. Then the link drops, so the drain engine must pick every
                   busy tag itself, the highest one included, and at least 62 SLVERR responses must
                   follow
+``loss_limits``   140 single-beat reads and 72 writes of distinct IDs with RREADY and BREADY low, of which
+                  exactly 128 and 64 must be taken. The link then drops with both limits full, the
+                  responses are released and the link comes back. Once error mode has ended the same
+                  fill must again take exactly 128 reads and 64 writes
 ``stream``        60 stream packets and 40 raw flits through cd_stm alone, which must all arrive within a
                   drain limit of 20,000 cycles, so a stuck path fails on that limit and not on the wall clock
 ================  ========================================================================================

@@ -93,6 +93,12 @@ module cd_axs_chk (
   assert property (@(posedge lclk) disable iff (!lrst_n)
       wr_outstanding == 64 |-> !s_axi_awready);
 
+  // Error mode ends only once every transaction open at the loss has had its
+  // last response taken, so the full limits are back
+  a_err_end_clean :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+      $fell(axs_err_mode) |-> rd_outstanding == 0 && wr_outstanding == 0);
+
   // Ports are closed in reset and while blocked
   always @(posedge lclk) begin
     if (!lrst_n) begin

@@ -1085,6 +1085,75 @@ module tb_cd_axs;
     end
   endtask
 
+  // Single-beat reads on the lower pages and writes of distinct IDs on the
+  // upper ones, more of each than the port takes, with RREADY and BREADY low
+  task automatic fill_limits(string what);
+    int rd_offered;
+    int wr_offered;
+    int rd_before;
+    int wr_before;
+    int waited;
+    hold_r = 1'b1;
+    hold_b = 1'b1;
+    eager = 1'b1;
+    rd_before = rd_full_cycles;
+    wr_before = wr_full_cycles;
+    for (int i = 0; i < 140; i++) begin
+      int p;
+      p = i % (PAGES / 2);
+      make_txn(1'b0, 1'b0, 0, p, 48'(p * 4096 + (i / (PAGES / 2)) * 64), 8'(i % NUM_IDS));
+    end
+    for (int i = 0; i < 72; i++) begin
+      int p;
+      p = PAGES / 2 + i % (PAGES / 2);
+      make_txn(1'b1, 1'b0, 0, p, 48'(p * 4096 + (i / (PAGES / 2)) * 64), 8'(8'h80 + i));
+    end
+    rd_offered = ar_todo.size();
+    wr_offered = aw_todo.size();
+    waited = 0;
+    while ((rd_full_cycles == rd_before || wr_full_cycles == wr_before) && waited < 10000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (200) @(posedge clk);
+    $display("cycle %0d: %s, %0d reads and %0d writes taken with RREADY and BREADY low", cycle,
+             what, rd_offered - ar_todo.size(), wr_offered - aw_todo.size());
+    if (rd_offered - ar_todo.size() != 128 || wr_offered - aw_todo.size() != 64) begin
+      $display("ERROR %s: %0d reads and %0d writes taken, expected 128 and 64", what,
+               rd_offered - ar_todo.size(), wr_offered - aw_todo.size());
+      errors++;
+    end
+    eager = 1'b0;
+  endtask
+
+  // Both limits filled, the link lost with everything open, and the full
+  // limits available again once the link is back and error mode has ended
+  task automatic loss_limits();
+    int slverr_before;
+    fill_limits("before the loss");
+    slverr_before = slverr_seen;
+    link_up <= 1'b0;
+    repeat (200) @(posedge clk);
+    hold_r = 1'b0;
+    hold_b = 1'b0;
+    repeat (300) @(posedge clk);
+    link_up <= 1'b1;
+    wait_quiet(100000);
+    $display("cycle %0d: full limits lost, %0d SLVERR", cycle, slverr_seen - slverr_before);
+    if (slverr_seen - slverr_before < 128 + 64 - 4) begin
+      $display("ERROR %0d SLVERR after losing both full limits", slverr_seen - slverr_before);
+      errors++;
+    end
+    if (u_axs.axs_err_mode) begin
+      $display("ERROR error mode still on after the loss drained");
+      errors++;
+    end
+    fill_limits("after the loss");
+    hold_r = 1'b0;
+    hold_b = 1'b0;
+    wait_quiet(100000);
+  endtask
+
   task automatic one_txn(logic write, logic lock, int excl, int page, logic [47:0] addr,
                          logic [7:0] id);
     make_txn(write, lock, excl, page, addr, id);
@@ -1125,7 +1194,8 @@ module tb_cd_axs;
     if ($value$plusargs(
             "TEST=%s", test_case
         ) && test_case != "loopback" && test_case != "cd_axs" && test_case != "idlist" &&
-        test_case != "xmon" && test_case != "loss_full" && test_case != "stream") begin
+        test_case != "xmon" && test_case != "loss_full" && test_case != "loss_limits" &&
+        test_case != "stream") begin
       $display("ERROR unknown test case %s", test_case);
       $display("TEST FAILED");
       $finish;
@@ -1193,10 +1263,11 @@ module tb_cd_axs;
       wait (1'b0);
     end
 
-    if (test_case == "loss_full") begin
+    if (test_case == "loss_full" || test_case == "loss_limits") begin
       random_traffic(100, 0);
       wait_quiet(100000);
-      loss_full();
+      if (test_case == "loss_full") loss_full();
+      else loss_limits();
       errors += mem_errors;
       foreach (link_errors[i]) errors += link_errors[i];
       if (errors == 0) $display("TEST PASSED");
