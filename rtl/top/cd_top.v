@@ -406,6 +406,7 @@ module cd_top (
   wire upk_pwr_idle;
   wire crd_pwr_idle;
   wire rtx_pwr_idle;
+  wire rtx_pwr_lm_replay;
   wire [1:0] pwr_reg_pstate;
   wire pwr_reg_wake_valid;
   wire [15:0] pwr_reg_wake_lat;
@@ -962,6 +963,7 @@ module cd_top (
       .pwr_rtx_tx_on     (pwr_rtx_tx_on),
       .rtx_pwr_tx_busy   (rtx_pwr_tx_busy),
       .rtx_pwr_idle      (rtx_pwr_idle),
+      .rtx_pwr_lm_replay (rtx_pwr_lm_replay),
       .pck_rtx_wlm       (pck_rtx_wlm),
       .rtx_lan_width     (rtx_lan_width),
       .trn_rtx_width     (trn_lan_tx_width),
@@ -1168,6 +1170,7 @@ module cd_top (
       .rtx_pwr_tx_busy   (rtx_pwr_tx_busy),
       .rtx_pwr_flit_sent (rtx_reg_evt[0]),
       .rtx_pwr_flit_acc  (rtx_reg_evt[1]),
+      .rtx_pwr_lm_replay (rtx_pwr_lm_replay),
       .pck_pwr_wlm       (pck_rtx_wlm),
       .rtx_pwr_new_ready (rtx_pck_ready),
       .upk_pwr_wlm       (upk_trn_wlm_valid),
