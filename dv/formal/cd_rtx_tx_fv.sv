@@ -109,6 +109,7 @@ module cd_rtx_tx_fv (
       .lan_rtx_ready     (lan_rtx_ready),
       .trn_fec_on        (1'b0),
       .rtx_fec_sof       (),
+      .tx_evt_lm_replay  (),
       .trn_link_up       (trn_link_up),
       .trn_link_init     (trn_link_init),
       .pwr_rtx_tx_on     (pwr_rtx_tx_on),
