@@ -565,9 +565,9 @@ module cd_trn #(
               if (own_llr || prt_llr) begin
                 neg_fec <= own_fec | prt_fec;
               end
-              trn_epoch      <= (prt_epoch - trn_epoch < 8'd128) ? prt_epoch : trn_epoch;
-              trn_wait       <= {WAIT_W{1'b0}};
-              trn_state      <= ST_ALIGN;
+              trn_epoch <= (prt_epoch - trn_epoch < 8'd128) ? prt_epoch : trn_epoch;
+              trn_wait  <= {WAIT_W{1'b0}};
+              trn_state <= ST_ALIGN;
             end
           end
 

@@ -113,8 +113,11 @@ module cd_trn_chk (
   a_fec_init :
   assert property (@(posedge lclk) disable iff (!lrst_n) $changed(trn_fec_on) |-> trn_link_init);
   a_fec_quiet :
-  assert property (@(posedge lclk) disable iff (!lrst_n)
-    $changed(trn_fec_on) |-> trn_lan_tx_mode != M_DATA && $past(trn_lan_tx_mode) != M_DATA);
+  assert property (@(posedge lclk) disable iff (!lrst_n) $changed(
+      trn_fec_on
+  ) |-> trn_lan_tx_mode != M_DATA && $past(
+      trn_lan_tx_mode
+  ) != M_DATA);
   c_fec_up :
   cover property (@(posedge lclk) trn_link_up && trn_fec_on);
   c_fec_off :

@@ -16,36 +16,36 @@ module tb_cd_trn;
   always #1 lclk = ~lclk;
 
   // Per die, index 0 is die A and 1 is die B
-  logic        lrst_n         [2];
-  logic [ 2:0] tx_mode        [2];
-  logic        in_valid       [2];
-  logic [53:0] in_msg         [2];
-  logic        in_ready       [2];
-  logic        out_valid      [2];
-  logic [53:0] out_msg        [2];
-  logic        power_off      [2];
-  logic        sleep          [2];
-  logic        rtx_retrain    [2];
-  logic        cfg_auto_train [2];
-  logic        cfg_train      [2];
-  logic        cfg_retrain    [2];
-  logic        cfg_disable    [2];
-  logic        fec_en         [2];
-  logic        fec_on         [2];
-  logic        link_up        [2];
-  logic        link_init      [2];
-  logic [ 2:0] lstate         [2];
-  logic [ 1:0] tx_width       [2];
-  logic [ 1:0] rx_width       [2];
+  logic         lrst_n         [2];
+  logic  [ 2:0] tx_mode        [2];
+  logic         in_valid       [2];
+  logic  [53:0] in_msg         [2];
+  logic         in_ready       [2];
+  logic         out_valid      [2];
+  logic  [53:0] out_msg        [2];
+  logic         power_off      [2];
+  logic         sleep          [2];
+  logic         rtx_retrain    [2];
+  logic         cfg_auto_train [2];
+  logic         cfg_train      [2];
+  logic         cfg_retrain    [2];
+  logic         cfg_disable    [2];
+  logic         fec_en         [2];
+  logic         fec_on         [2];
+  logic         link_up        [2];
+  logic         link_init      [2];
+  logic  [ 2:0] lstate         [2];
+  logic  [ 1:0] tx_width       [2];
+  logic  [ 1:0] rx_width       [2];
 
-  int seed = 1;
-  bit started = 1'b0;
-  int errors = 0;
-  int checks = 0;
-  int requests[2] = '{0, 0};
-  int inits[2] = '{0, 0};
-  int fec_changes[2] = '{0, 0};
-  string die_name[2] = '{"A", "B"};
+  int           seed = 1;
+  bit           started = 1'b0;
+  int           errors = 0;
+  int           checks = 0;
+  int           requests       [2] = '{0, 0};
+  int           inits          [2] = '{0, 0};
+  int           fec_changes    [2] = '{0, 0};
+  string        die_name       [2] = '{"A", "B"};
 
   generate
     for (genvar d = 0; d < 2; d++) begin : g_die
@@ -134,8 +134,8 @@ module tb_cd_trn;
     while (lstate[d] !== state) begin
       @(posedge lclk);
       if (++waited > STEP_CYCLES) begin
-        fail($sformatf("die %s not in state %0d %s (state %0d)", die_name[d], state, what,
-                       lstate[d]));
+        fail($sformatf("die %s not in state %0d %s (state %0d)", die_name[d], state, what, lstate[d]
+             ));
         return;
       end
     end
@@ -148,8 +148,16 @@ module tb_cd_trn;
     checks++;
     if (!link_up[0] || !link_up[1] || tx_width[0] !== 2'd0 || tx_width[1] !== 2'd0 ||
         rx_width[0] !== 2'd0 || rx_width[1] !== 2'd0)
-      fail($sformatf("link %s: up %0b%0b widths %0d/%0d %0d/%0d, expected x16 both ways", what,
-                     link_up[0], link_up[1], tx_width[0], rx_width[0], tx_width[1], rx_width[1]));
+      fail($sformatf(
+           "link %s: up %0b%0b widths %0d/%0d %0d/%0d, expected x16 both ways",
+           what,
+           link_up[0],
+           link_up[1],
+           tx_width[0],
+           rx_width[0],
+           tx_width[1],
+           rx_width[1]
+           ));
   endtask
 
   // One-cycle control pulses
@@ -162,12 +170,12 @@ module tb_cd_trn;
   task automatic pulse(input int d, input pulse_e which);
     @(posedge lclk);
     case (which)
-      P_TRAIN: cfg_train[d] <= 1'b1;
+      P_TRAIN:   cfg_train[d] <= 1'b1;
       P_RETRAIN: cfg_retrain[d] <= 1'b1;
-      default: rtx_retrain[d] <= 1'b1;
+      default:   rtx_retrain[d] <= 1'b1;
     endcase
     @(posedge lclk);
-    cfg_train[d] <= 1'b0;
+    cfg_train[d]   <= 1'b0;
     cfg_retrain[d] <= 1'b0;
     rtx_retrain[d] <= 1'b0;
   endtask
@@ -176,8 +184,8 @@ module tb_cd_trn;
     for (int d = 0; d < 2; d++) begin
       checks++;
       if (fec_on[d] !== expected)
-        fail($sformatf("die %s FEC mode %0b %s, expected %0b", die_name[d], fec_on[d], what,
-                       expected));
+        fail($sformatf(
+             "die %s FEC mode %0b %s, expected %0b", die_name[d], fec_on[d], what, expected));
     end
   endtask
 
@@ -246,8 +254,8 @@ module tb_cd_trn;
     wait_state(1 - d, LST_DOWN, "after the partner's reset");
     repeat ($urandom_range(2000, 500)) @(posedge lclk);
     checks++;
-    if (fec_on[d] !== 1'b0) fail($sformatf("die %s FEC mode %0b after its reset", die_name[d],
-                                           fec_on[d]));
+    if (fec_on[d] !== 1'b0)
+      fail($sformatf("die %s FEC mode %0b after its reset", die_name[d], fec_on[d]));
   endtask
 
   task automatic set_fec(input logic a, input logic b);
@@ -261,7 +269,7 @@ module tb_cd_trn;
   task automatic test_negotiate();
     logic [1:0] pairs[$] = '{2'b00, 2'b10, 2'b11, 2'b00, 2'b01, 2'b00, 2'b11, 2'b01, 2'b10};
     foreach (pairs[i]) begin
-      logic expected = pairs[i][1] | pairs[i][0];
+      logic  expected = pairs[i][1] | pairs[i][0];
       string what = $sformatf("with FEC_EN A %0b B %0b", pairs[i][1], pairs[i][0]);
       set_fec(pairs[i][1], pairs[i][0]);
       train(what);
