@@ -177,6 +177,8 @@ hold        trained with FEC_EN on A only, then FEC_EN cleared: RETRAIN on A, a 
             other way round with FEC_EN set later on both dies. DISABLE and TRAIN finally switch it.
 relink      the mode is sampled again after DISABLE, after a reset of die B and after two resets of
             die A, and a reset die reads zero until it trains again
+random      16 steps from ACTIVE (retrain from either die, a wake, DISABLE and TRAIN, or a reset of
+            either die and TRAIN), with both FEC_EN bits drawn again before each step
 ==========  ============================================================================================
 
-Each case runs with seeds 1 and 2, in under a second. A retrain in the bench must not pulse ``trn_link_init``, and a training from DOWN must.
+Each case runs with seeds 1 and 2 (``random`` also with 3), in under a second. A retrain in the bench must not pulse ``trn_link_init``, and a training from DOWN must.

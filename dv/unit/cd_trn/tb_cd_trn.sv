@@ -340,6 +340,47 @@ module tb_cd_trn;
     check_fec(1'b1, "after die A's reset with FEC_EN on die B");
   endtask
 
+  // Random steps from ACTIVE, with FEC_EN changed at random in between. The
+  // expected mode is taken only when a step trains from DOWN.
+  task automatic test_random();
+    logic [1:0] enables = 2'($urandom);
+    logic expected = |enables;
+    set_fec(enables[1], enables[0]);
+    train("at the start");
+    check_fec(expected, "at the start");
+    for (int n = 0; n < 16; n++) begin
+      int step = $urandom_range(5);
+      string what;
+      enables = 2'($urandom);
+      set_fec(enables[1], enables[0]);
+      case (step)
+        0, 1: begin
+          what = $sformatf("step %0d retrain from die %0d", n, step);
+          retrain(step, 1'($urandom), what);
+        end
+        2: begin
+          what = $sformatf("step %0d wake", n);
+          sleep_wake(what);
+        end
+        3: begin
+          what = $sformatf("step %0d DISABLE", n);
+          disable_link();
+          check_fec(expected, {what, " in DOWN"});
+          train(what);
+          expected = |enables;
+        end
+        default: begin
+          int d = $urandom_range(1);
+          what = $sformatf("step %0d reset of die %s", n, die_name[d]);
+          reset_die(d);
+          train(what);
+          expected = |enables;
+        end
+      endcase
+      check_fec(expected, $sformatf("after %s with FEC_EN %b", what, enables));
+    end
+  endtask
+
   // Watchdog
   initial begin
     repeat (20000000) @(posedge lclk);
@@ -385,6 +426,7 @@ module tb_cd_trn;
       "negotiate": test_negotiate();
       "hold": test_hold();
       "relink": test_relink();
+      "random": test_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
