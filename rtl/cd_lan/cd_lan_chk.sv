@@ -17,6 +17,7 @@ module cd_lan_chk (
     input logic        lan_trn_ltest_done,
     input logic        lan_trn_deskew_ok,
     input logic        lan_trn_sync_ok,
+    input logic        lan_rtx_data_mode,
     input logic [17:0] lan_reg_lane_err,
     input logic        tx_sync_now,
     input logic [47:0] ds_delay,
@@ -58,6 +59,11 @@ module cd_lan_chk (
   assert property (@(posedge lclk) disable iff (!lrst_n) lan_rtx_valid |-> $past(
       trn_lan_rx_mode == M_DATA
   ) && lan_trn_sync_ok);
+
+  // cd_fec drops an open window when data mode falls, so no beat may arrive
+  // outside it
+  a_valid_data_mode :
+  assert property (@(posedge lclk) disable iff (!lrst_n) lan_rtx_valid |-> lan_rtx_data_mode);
 
   a_sync_after_deskew :
   assert property (@(posedge lclk) disable iff (!lrst_n) lan_trn_sync_ok |-> lan_trn_deskew_ok);
@@ -140,6 +146,7 @@ bind cd_lan cd_lan_chk u_chk (
     .lan_trn_ltest_done(lan_trn_ltest_done),
     .lan_trn_deskew_ok (lan_trn_deskew_ok),
     .lan_trn_sync_ok   (lan_trn_sync_ok),
+    .lan_rtx_data_mode (lan_rtx_data_mode),
     .lan_reg_lane_err  (lan_reg_lane_err),
     .tx_sync_now       (u_tx.tx_sync_now),
     .ds_delay          (u_rx.ds_delay),

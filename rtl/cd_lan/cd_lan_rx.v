@@ -114,6 +114,8 @@ module cd_lan_rx #(
           .lrst_n      (lrst_n),
           .rx_mode     (rx_mode),
           .ltest_frozen(rx_ltest_done),
+          .fec_on      (fec_on),
+          .lt_thresh   (lt_thresh),
           .rx_word_r1  (rx_word_r1[g*WORD_W+:WORD_W]),
           .align_ok    (align_ok[g]),
           .align_id    (align_id[g*IDX_W+:IDX_W]),
@@ -179,6 +181,8 @@ module cd_lan_rx #(
   // Deskew
   reg [                  2:0] ds_step;
   reg [           STEP_W-1:0] ds_count;
+  reg                         ds_slip;
+  wire                        ds_check_bad;
   reg [ DATA_LANES*CNT_W-1:0] ds_snap;
   reg [DATA_LANES*SKEW_W-1:0] ds_skew;
   reg                         ds_skew_bad;
@@ -199,16 +203,45 @@ module cd_lan_rx #(
   reg [DATA_LANES*WORD_W-1:0] rx_word_r3;
   reg [       DATA_LANES-1:0] rx_eidle_r3;
 
-  // Marker decode before and after the delay lines
+  // True when at most one bit of the word is set. The pairs are merged in a
+  // tree, five levels deep, like the deskew minimum below.
+  function automatic near_zero;
+    input [WORD_W-1:0] word;
+    reg [WORD_W-1:0] any;
+    reg [WORD_W-1:0] many;
+    integer s;
+    integer b;
+    begin
+      any  = word;
+      many = {WORD_W{1'b0}};
+      for (s = 1; s < WORD_W; s = s * 2) begin
+        for (b = 0; b < WORD_W; b = b + 2 * s) begin
+          many[b] = many[b] | many[b+s] | (any[b] & any[b+s]);
+          any[b]  = any[b] | any[b+s];
+        end
+      end
+      near_zero = ~many[0];
+    end
+  endfunction
+
+  // Marker decode before and after the delay lines. With FEC on, SYNC and
+  // zero words are taken within one bit.
+  reg [DATA_LANES-1:0] rx_zero_r3;
+
   always @(*) begin
     for (l = 0; l < DATA_LANES; l = l + 1) begin
       rx_marker_r2[l] = (rx_word_r2[l*WORD_W+16+:TAG_W] == CD_MARKER_TAG) &&
           (rx_word_r2[l*WORD_W+:8] == l[7:0]);
       rx_marker_r3[l] = (rx_word_r3[l*WORD_W+16+:TAG_W] == CD_MARKER_TAG) &&
           (rx_word_r3[l*WORD_W+:8] == l[7:0]);
-      rx_sync_r3[l] = (rx_word_r3[l*WORD_W+:WORD_W] == CD_SYNC_WORD);
-      rx_plain_r3[l] = (rx_word_r3[l*WORD_W+:WORD_W] == {WORD_W{1'b0}}) ||
-          (rx_word_r3[l*WORD_W+16+:TAG_W] == CD_ALIGN_TAG);
+      if (fec_on) begin
+        rx_sync_r3[l] = near_zero(rx_word_r3[l*WORD_W+:WORD_W] ^ CD_SYNC_WORD);
+        rx_zero_r3[l] = near_zero(rx_word_r3[l*WORD_W+:WORD_W]);
+      end else begin
+        rx_sync_r3[l] = (rx_word_r3[l*WORD_W+:WORD_W] == CD_SYNC_WORD);
+        rx_zero_r3[l] = (rx_word_r3[l*WORD_W+:WORD_W] == {WORD_W{1'b0}});
+      end
+      rx_plain_r3[l] = rx_zero_r3[l] || (rx_word_r3[l*WORD_W+16+:TAG_W] == CD_ALIGN_TAG);
       rx_count_eq_r3[l] = (rx_word_r3[l*WORD_W+8+:CNT_W] == rx_word_r3[8+:CNT_W]);
     end
   end
@@ -260,9 +293,13 @@ module cd_lan_rx #(
     end
   end
 
+  // With FEC on the check rides over one failing cycle
+  assign ds_check_bad = ((rx_marker_r3 & rx_count_eq_r3) | ~rx_active) != {DATA_LANES{1'b1}};
+
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       ds_step     <= DS_WAIT;
+      ds_slip     <= 1'b0;
       ds_count    <= {STEP_W{1'b0}};
       ds_snap     <= {(DATA_LANES * CNT_W) {1'b0}};
       ds_skew     <= {(DATA_LANES * SKEW_W) {1'b0}};
@@ -295,6 +332,7 @@ module cd_lan_rx #(
         DS_SET: begin
           ds_delay <= ds_delay_next;
           ds_count <= {STEP_W{1'b0}};
+          ds_slip  <= 1'b0;
           ds_step  <= ds_delay_bad_next ? DS_WAIT : DS_SETTLE;
         end
         DS_SETTLE: begin
@@ -305,7 +343,10 @@ module cd_lan_rx #(
           end
         end
         DS_CHECK: begin
-          if (((rx_marker_r3 & rx_count_eq_r3) | ~rx_active) != {DATA_LANES{1'b1}}) begin
+          if (ds_check_bad) begin
+            ds_slip <= 1'b1;
+          end
+          if (ds_check_bad && (!fec_on || ds_slip)) begin
             ds_step <= DS_WAIT;
           end else if (ds_count == CHECK_WORDS) begin
             ds_step <= DS_DONE;
@@ -394,6 +435,8 @@ module cd_lan_rx #(
   wire                           rx_sync_seen;
   wire                           rx_eidle_seen;
   wire [            PHASE_W-1:0] rx_phase_last;
+  reg  [         DATA_LANES-1:0] rx_marker_miss;
+  reg  [         DATA_LANES-1:0] rx_marker_miss_q;
   reg  [         DATA_LANES-1:0] rx_marker_err;
 
   assign rx_sync_seen = deskew_ok & ((rx_sync_r3 | ~rx_active) == {DATA_LANES{1'b1}});
@@ -524,11 +567,21 @@ module cd_lan_rx #(
   assign sync_ok       = rx_synced & deskew_ok;
   assign data_mode     = rx_synced & deskew_ok;
 
-  // Marker errors between deskew and SYNC, on the receive lane of each logical lane
+  // Marker errors between deskew and SYNC, on the receive lane of each
+  // logical lane. With FEC on only the second bad word in a row counts.
   always @(*) begin
     for (l = 0; l < DATA_LANES; l = l + 1) begin
-      rx_marker_err[l] = rx_marker_mode & deskew_ok & ~rx_synced & ~rx_sync_seen & rx_active[l] &
+      rx_marker_miss[l] = rx_marker_mode & deskew_ok & ~rx_synced & ~rx_sync_seen & rx_active[l] &
           ~rx_marker_r3[l];
+    end
+    rx_marker_err = rx_marker_miss & (~{DATA_LANES{fec_on}} | rx_marker_miss_q);
+  end
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      rx_marker_miss_q <= {DATA_LANES{1'b0}};
+    end else begin
+      rx_marker_miss_q <= rx_marker_miss;
     end
   end
 

@@ -9,4 +9,6 @@ tb_cd_lan_wire.sv
 tb_cd_lan_sb.sv
 tb_cd_lan_mon.sv
 tb_cd_lan_dsk.sv
+tb_cd_lan_inj.sv
+tb_cd_lan_lock.sv
 tb_cd_lan.sv

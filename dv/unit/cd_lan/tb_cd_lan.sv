@@ -47,10 +47,13 @@ module tb_cd_lan;
   logic rev_ba = 1'b0;
   int dead_ab = -1;
   int dead_ba = -1;
+  int drop_ab = -1;
+  int drop_ba = -1;
+  int drop2_ab = -1;
   logic lanes_off_ab = 1'b0;
 
   // Die ports
-  logic [575:0] tx_a, tx_b, rx_a, rx_b;
+  logic [575:0] tx_a, tx_b, rx_a, rx_b, raw_a, raw_b;
   logic [17:0] eidle_a, eidle_b;
   logic val_a = 1'b0, val_b = 1'b0;
   logic [511:0] dat_a = '0, dat_b = '0;
@@ -181,8 +184,15 @@ module tb_cd_lan;
       .reverse(rev_ab),
       .dead_lane(dead_ab),
       .tx_idle(lanes_off_ab),
-      .rx_data(rx_b),
+      .rx_data(raw_b),
       .rx_eidle(eidle_b)
+  );
+
+  tb_cd_lan_inj u_inj_b (
+      .lclk(lclk),
+      .in_data(raw_b),
+      .in_eidle(eidle_b),
+      .out_data(rx_b)
   );
 
   tb_cd_lan_wire u_wire_ba (
@@ -192,8 +202,15 @@ module tb_cd_lan;
       .reverse(rev_ba),
       .dead_lane(dead_ba),
       .tx_idle(1'b0),
-      .rx_data(rx_a),
+      .rx_data(raw_a),
       .rx_eidle(eidle_a)
+  );
+
+  tb_cd_lan_inj u_inj_a (
+      .lclk(lclk),
+      .in_data(raw_a),
+      .in_eidle(eidle_a),
+      .out_data(rx_a)
   );
 
   tb_cd_lan_sb u_sb_ab (
@@ -284,14 +301,91 @@ module tb_cd_lan;
       .errors(dsk_errors_b)
   );
 
+  // ALIGN lock of every receive lane against the reference rule
+  int lock_checks_a, lock_errors_a, lock_checks_b, lock_errors_b;
+
+  tb_cd_lan_lock u_lock_a (
+      .lclk(lclk),
+      .rst_n(rst_a_n),
+      .fec_on(fec_a),
+      .rx_mode(rxmode_a),
+      .phy_rx_data(rx_a),
+      .align_ok(u_die_a.align_ok),
+      .checks(lock_checks_a),
+      .errors(lock_errors_a)
+  );
+
+  tb_cd_lan_lock u_lock_b (
+      .lclk(lclk),
+      .rst_n(rst_b_n),
+      .fec_on(fec_b),
+      .rx_mode(rxmode_b),
+      .phy_rx_data(rx_b),
+      .align_ok(u_die_b.align_ok),
+      .checks(lock_checks_b),
+      .errors(lock_errors_b)
+  );
+
+  // Lane errors per receive lane, deskew restarts and training starts
+  int lerr_cnt_a[18];
+  int lerr_cnt_b[18];
+  int restarts_a = 0, restarts_b = 0, aligns_a = 0, aligns_b = 0;
+  logic [2:0] ds_step_a, ds_step_b, rxmode_a_d, rxmode_b_d;
+
+  always @(posedge lclk) begin
+    for (int q = 0; q < 18; q++) begin
+      if (rst_a_n && lerr_a[q]) lerr_cnt_a[q]++;
+      if (rst_b_n && lerr_b[q]) lerr_cnt_b[q]++;
+    end
+    ds_step_a  <= u_die_a.u_lan.u_rx.ds_step;
+    ds_step_b  <= u_die_b.u_lan.u_rx.ds_step;
+    rxmode_a_d <= rxmode_a;
+    rxmode_b_d <= rxmode_b;
+    if (rst_a_n && ds_step_a == 3'd5 && u_die_a.u_lan.u_rx.ds_step == 3'd0) restarts_a++;
+    if (rst_b_n && ds_step_b == 3'd5 && u_die_b.u_lan.u_rx.ds_step == 3'd0) restarts_b++;
+    if (rst_a_n && rxmode_a == 3'd1 && rxmode_a_d != 3'd1) aligns_a++;
+    if (rst_b_n && rxmode_b == 3'd1 && rxmode_b_d != 3'd1) aligns_b++;
+  end
+
+  // Lane error totals against the expected ones, every other lane clean
+  task automatic check_lane_errors(string what, int want_a[18], int want_b[18]);
+    for (int q = 0; q < 18; q++) begin
+      if (lerr_cnt_a[q] != want_a[q] || lerr_cnt_b[q] != want_b[q]) begin
+        errors++;
+        $display("ERROR %s: receive lane %0d lane errors A %0d B %0d, expected %0d %0d", what, q,
+                 lerr_cnt_a[q], lerr_cnt_b[q], want_a[q], want_b[q]);
+      end
+    end
+  endtask
+
+  // Data mode end at B on a STANDBY entry, from the first zero word of every
+  // active lane at its PHY port
+  bit zero_watch = 1'b0;
+  longint zero_first[16];
+  longint zero_fall;
+
+  always @(posedge lclk) begin
+    if (zero_watch) begin
+      for (int l = 0; l < 16; l++) begin
+        int q;
+        q = int'(rxmap_b[5*l+:5]);
+        if (l < exp_lanes_ab && zero_first[l] < 0 && q < 18 && raw_b[32*q+:32] == '0) begin
+          zero_first[l] = cycle;
+        end
+      end
+      if (!dmode_b && zero_fall < 0) zero_fall = cycle;
+    end
+  end
+
   function automatic void plan_map(input int dead, input bit spare, input int limit,
-                                   output int map[16], output int lanes, output int code);
+                                   output int map[16], output int lanes, output int code,
+                                   input int dead2 = -1);
     int count;
     int fit;
     count = 0;
     for (int l = 0; l < 16; l++) map[l] = 31;
     for (int p = 0; p < 18; p++) begin
-      if (p != dead && (p < 16 || spare) && count < 16) begin
+      if (p != dead && p != dead2 && (p < 16 || spare) && count < 16) begin
         map[count] = p;
         count++;
       end
@@ -336,9 +430,15 @@ module tb_cd_lan;
   end
 
   // Receive scoreboards: non-zero beats arrive in order and unchanged
+  // A beat built from zero words that were not recognised is a stray, which
+  // the bad_zero case counts rather than fails
+  bit strays_ok = 1'b0;
+  int strays_b = 0;
+
   always @(posedge lclk) begin
     if (rv_b && rst_b_n) begin
       if (rd_b == '0) idle_ab++;
+      else if (strays_ok && exp_ab.size() == 0) strays_b++;
       else if (exp_ab.size() == 0) begin
         errors++;
         $display("ERROR unexpected beat at die B %0t: %0h", $time, rd_b[63:0]);
@@ -413,7 +513,7 @@ module tb_cd_lan;
 
   task automatic check_dir(string what, logic [79:0] txmap, logic [1:0] txw, logic [79:0] rxmap,
                            logic [1:0] rxw, logic [17:0] good, logic rev_seen, int map[16],
-                           int code, int dead, logic rev);
+                           int code, int dead, logic rev, input int dead2 = -1);
     for (int l = 0; l < 16; l++) begin
       int want_rx;
       want_rx = (map[l] == 31) ? 31 : rev ? 17 - map[l] : map[l];
@@ -430,7 +530,7 @@ module tb_cd_lan;
     for (int q = 0; q < 18; q++) begin
       int p;
       p = rev ? 17 - q : q;
-      if (good[q] != (p != dead)) begin
+      if (good[q] != (p != dead && p != dead2)) begin
         errors++;
         $display("ERROR %s: receive lane %0d good %0b", what, q, good[q]);
       end
@@ -443,9 +543,9 @@ module tb_cd_lan;
 
   task automatic check_maps(string what);
     check_dir({what, " A->B"}, txmap_a, txw_a, rxmap_b, rxw_b, good_b, rev_seen_b, exp_map_ab,
-              exp_code_ab, dead_ab, rev_ab);
+              exp_code_ab, drop_ab, rev_ab, drop2_ab);
     check_dir({what, " B->A"}, txmap_b, txw_b, rxmap_a, rxw_a, good_a, rev_seen_a, exp_map_ba,
-              exp_code_ba, dead_ba, rev_ba);
+              exp_code_ba, drop_ba, rev_ba);
     // Lanes above the width stay in electrical idle until a widening wakes
     // them, so a freshly trained link runs exactly its own width
     if (u_die_a.tx_run_width != 2'(exp_code_ab) || u_die_b.tx_run_width != 2'(exp_code_ba)) begin
@@ -472,11 +572,195 @@ module tb_cd_lan;
     end
   endtask
 
+  // Test inputs drawn for the cases with bit errors
+  bit fec = 1'b0;
+  int lt = 2;
+  int lt_lane_a = 0;
+  int lt_lane_b = 0;
+  int broken = -1;
+  int align_lanes[4];
+  int marker_lanes[3];
+
+  localparam int K_ALIGN = 0;
+  localparam int K_MARKER = 1;
+  localparam int K_SYNC = 2;
+  localparam int K_ZERO = 3;
+
+  function automatic logic [127:0] block_positions(int n);
+    logic [127:0] positions;
+    positions = '0;
+    while ($countones(positions) < n) positions[$urandom_range(127, 1)] = 1'b1;
+    return positions;
+  endfunction
+
+  task automatic wait_mode(ref logic [2:0] mode, input logic [2:0] want);
+    while (mode != want) @(posedge lclk);
+  endtask
+
+  // Receive lane of a random active logical lane at B
+  function automatic int active_lane_b(int not_a = -1, int not_b = -1);
+    int q;
+    do q = int'(rxmap_b[5*$urandom_range(exp_lanes_ab - 1)+:5]); while (q == not_a || q == not_b);
+    return q;
+  endfunction
+
+  // A bit outside the count field, which only the deskew check compares
+  function automatic logic [31:0] marker_bit();
+    int b;
+    b = $urandom_range(23);
+    return 32'h1 << ((b < 8) ? b : b + 8);
+  endfunction
+
+  // Flips during training, run beside it
+  task automatic inject_training();
+    case (test_name)
+      "bad_align": begin
+        for (int i = 0; i < 4; i++) begin
+          bit fresh;
+          do begin
+            align_lanes[i] = $urandom_range(17);
+            fresh = 1'b1;
+            for (int j = 0; j < i; j++) if (align_lanes[j] == align_lanes[i]) fresh = 1'b0;
+          end while (!fresh);
+        end
+        wait_mode(rxmode_b, 3'd1);
+        u_inj_b.arm(0, align_lanes[0], K_ALIGN, 3, 1, u_inj_b.one_bit(1'b0));
+        u_inj_b.arm(1, align_lanes[1], K_ALIGN, 2, 2, u_inj_b.one_bit(1'b0));
+        while (!(u_die_b.align_ok[align_lanes[2]] && u_die_b.align_ok[align_lanes[3]])) begin
+          @(posedge lclk);
+        end
+        u_inj_b.arm(2, align_lanes[2], K_ALIGN, 1, 1, u_inj_b.one_bit(1'b1));
+        u_inj_b.arm(3, align_lanes[3], K_ALIGN, 1, 2, u_inj_b.one_bit(1'b1));
+      end
+      "bad_marker": begin
+        while (u_die_b.u_lan.u_rx.ds_step != 3'd5) @(posedge lclk);
+        marker_lanes[0] = active_lane_b();
+        u_inj_b.arm(0, marker_lanes[0], K_MARKER, 0, 1, u_inj_b.one_bit(1'b0));
+        while (!dsk_b) @(posedge lclk);
+        wait_cycles(2);
+        marker_lanes[1] = active_lane_b();
+        marker_lanes[2] = active_lane_b(marker_lanes[1]);
+        u_inj_b.arm(1, marker_lanes[1], K_MARKER, 0, 1, marker_bit());
+        u_inj_b.arm(2, marker_lanes[2], K_MARKER, 0, 2, marker_bit());
+      end
+      "bad_sync": begin
+        wait_mode(rxmode_b, 3'd3);
+        u_inj_b.arm(0, active_lane_b(), K_SYNC, 0, 1, u_inj_b.one_bit(1'b0));
+      end
+      "bad_ltest": begin
+        fork
+          begin
+            wait_mode(rxmode_b, 3'd2);
+            wait_cycles(2);
+            u_inj_b.arm_block(0, lt_lane_b, block_positions(lt));
+          end
+          begin
+            wait_mode(rxmode_a, 3'd2);
+            wait_cycles(2);
+            u_inj_a.arm_block(0, lt_lane_a, block_positions(lt + 1));
+          end
+        join
+      end
+      // Noise on each lane up to its first SYNC word, because the unit bench
+      // has no FEC to correct the beats
+      "noisy": begin
+        u_inj_a.quiet_at_sync = 1'b1;
+        u_inj_b.quiet_at_sync = 1'b1;
+        for (int q = 0; q < 18; q++) begin
+          u_inj_a.rate[q] = 3.0e-5;
+          u_inj_b.rate[q] = 3.0e-5;
+        end
+        u_inj_b.rate[rev_ab ? 17 - broken : broken] = 1.0e-2;
+        fork
+          begin
+            wait_mode(rxmode_b, 3'd4);
+            for (int q = 0; q < 18; q++) u_inj_b.rate[q] = 0.0;
+          end
+          begin
+            wait_mode(rxmode_a, 3'd4);
+            for (int q = 0; q < 18; q++) u_inj_a.rate[q] = 0.0;
+          end
+        join
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Every armed flip must have hit its words
+  task automatic check_fired(string what, int r, int want, bit at_b = 1'b1);
+    int got;
+    got = at_b ? u_inj_b.req_fired[r] : u_inj_a.req_fired[r];
+    if (got != want) begin
+      errors++;
+      $display("ERROR %s: flip %0d hit %0d words, expected %0d", what, r, got, want);
+    end
+  endtask
+
+  // Expected outcome of each case with bit errors, with FEC on and off
+  task automatic check_outcome();
+    int want_a[18];
+    int want_b[18];
+    for (int q = 0; q < 18; q++) begin
+      want_a[q] = 0;
+      want_b[q] = 0;
+    end
+    case (test_name)
+      "bad_align": begin
+        check_fired("bad_align", 0, 1);
+        check_fired("bad_align", 1, 2);
+        check_fired("bad_align", 2, 1);
+        check_fired("bad_align", 3, 2);
+        want_b[align_lanes[2]] = fec ? 0 : 1;
+        want_b[align_lanes[3]] = fec ? 1 : 2;
+        check_lane_errors("bad_align", want_a, want_b);
+      end
+      "bad_marker": begin
+        check_fired("bad_marker", 0, 1);
+        check_fired("bad_marker", 1, 1);
+        check_fired("bad_marker", 2, 2);
+        if (restarts_b != (fec ? 0 : 1) || restarts_a != 0) begin
+          errors++;
+          $display("ERROR deskew restarts %0d %0d, expected 0 %0d", restarts_a, restarts_b,
+                   fec ? 0 : 1);
+        end
+        want_b[marker_lanes[1]] = fec ? 0 : 1;
+        want_b[marker_lanes[2]] = fec ? 1 : 2;
+        check_lane_errors("bad_marker", want_a, want_b);
+      end
+      "bad_sync": begin
+        check_fired("bad_sync", 0, 1);
+        if (fec && (aligns_a != 1 || aligns_b != 1)) begin
+          errors++;
+          $display("ERROR %0d %0d trainings with a bad SYNC word and FEC on", aligns_a, aligns_b);
+        end
+      end
+      "bad_ltest": begin
+        check_fired("bad_ltest B", 0, lt);
+        check_fired("bad_ltest A", 0, lt + 1, 1'b0);
+        want_b[lt_lane_b] = fec ? 0 : lt + 1;
+        want_a[lt_lane_a] = fec ? 2 : lt + 2;
+        check_lane_errors("bad_ltest", want_a, want_b);
+      end
+      "noisy": begin
+        $display("noise: %0d bit errors at A, %0d at B", u_inj_a.noise_bits, u_inj_b.noise_bits);
+        if (aligns_a != 1 || aligns_b != 1) begin
+          errors++;
+          $display("ERROR %0d %0d trainings under noise", aligns_a, aligns_b);
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
   initial begin
     int limit;
+    int first_inits = 1;
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("SEED=%d", seed));
     void'($urandom(seed));
+    fec = $test$plusargs("FEC");
+    fec_a = fec;
+    fec_b = fec;
     for (int p = 0; p < 18; p++) begin
       skew_ab[p] = $urandom_range(4);
       skew_ba[p] = $urandom_range(4);
@@ -510,6 +794,24 @@ module tb_cd_lan;
       "retrain", "reset", "standby", "standby_eidle": dead_ab = $urandom_range(17);
       "width": dead_ba = $urandom_range(17);
       "sleep_dead": ;
+      "bad_align", "bad_marker", "bad_sync", "bad_zero": ;
+      // Receive lane lt_lane_b at B gets lt bad words in one block and
+      // lt_lane_a at A one more
+      "bad_ltest": begin
+        lt = $urandom_range(4, 1);
+        thresh_a = 4'(lt);
+        thresh_b = 4'(lt);
+        lt_lane_a = $urandom_range(17);
+        lt_lane_b = $urandom_range(17);
+        drop_ba = rev_ba ? 17 - lt_lane_a : lt_lane_a;
+        if (!fec) drop_ab = rev_ab ? 17 - lt_lane_b : lt_lane_b;
+      end
+      "noisy": begin
+        dead_ab = $urandom_range(17);
+        dead_ba = $urandom_range(17);
+        do broken = $urandom_range(17); while (broken == dead_ab);
+        drop2_ab = broken;
+      end
       default: begin
         $display("ERROR unknown test %s", test_name);
         $display("TEST FAILED");
@@ -517,11 +819,13 @@ module tb_cd_lan;
       end
     endcase
 
+    if (drop_ab < 0) drop_ab = dead_ab;
+    if (drop_ba < 0) drop_ba = dead_ba;
     limit = (width_a > width_b) ? width_a : width_b;
-    plan_map(dead_ab, spare_a & spare_b, limit, exp_map_ab, exp_lanes_ab, exp_code_ab);
-    plan_map(dead_ba, spare_a & spare_b, limit, exp_map_ba, exp_lanes_ba, exp_code_ba);
-    $display("test %s seed %0d: reverse %0b/%0b dead %0d/%0d width x%0d/x%0d", test_name, seed,
-             rev_ab, rev_ba, dead_ab, dead_ba, exp_lanes_ab, exp_lanes_ba);
+    plan_map(drop_ab, spare_a & spare_b, limit, exp_map_ab, exp_lanes_ab, exp_code_ab, drop2_ab);
+    plan_map(drop_ba, spare_a & spare_b, limit, exp_map_ba, exp_lanes_ba, exp_code_ba);
+    $display("test %s seed %0d: reverse %0b/%0b dead %0d/%0d width x%0d/x%0d FEC %0b", test_name,
+             seed, rev_ab, rev_ba, dead_ab, dead_ba, exp_lanes_ab, exp_lanes_ba, fec);
 
     #1;
     rst_a_n = 1'b0;
@@ -530,9 +834,26 @@ module tb_cd_lan;
     rst_a_n = 1'b1;
     rst_b_n = 1'b1;
     wait_cycles(20);
+    fork
+      inject_training();
+    join_none
     pulse(train_a);
-    wait_trained("training");
-    if (init_cnt_a != 1 || init_cnt_b != 1) begin
+    // A SYNC that B misses with FEC off leaves B waiting until its step
+    // timeout, and the link comes up from a second training
+    if (test_name == "bad_sync" && !fec) begin
+      first_inits = 2;
+      while (!(up_a && up_b && aligns_b >= 2) && cycle < 3 * TRAIN_LIMIT) @(posedge lclk);
+      while (!(up_a && up_b) && cycle < 4 * TRAIN_LIMIT) @(posedge lclk);
+      if (!(up_a && up_b) || aligns_b < 2) begin
+        errors++;
+        $display("ERROR bad SYNC without FEC: up %0b %0b after %0d trainings", up_a, up_b,
+                 aligns_b);
+      end
+      check_maps("retraining");
+    end else begin
+      wait_trained("training");
+    end
+    if (init_cnt_a != first_inits || init_cnt_b != first_inits) begin
       errors++;
       $display("ERROR link init pulses %0d %0d after the first training", init_cnt_a, init_cnt_b);
     end
@@ -603,6 +924,50 @@ module tb_cd_lan;
           tx_on_a  <= 1'b1;
           traffic(2000);
         end
+      end
+      // A bit error on one lane in the first zero-word cycle of entries 1
+      // and 3. With FEC on, data mode must end exactly as on a clean entry,
+      // with FEC off one cycle later after one stray beat.
+      "bad_zero": begin
+        longint delta[4];
+        strays_ok = 1'b1;
+        for (int i = 0; i < 4; i++) begin
+          longint last;
+          longint start;
+          go_a  = 1'b0;
+          start = cycle;
+          while ((val_a || exp_ab.size() != 0) && cycle - start < 1000) @(posedge lclk);
+          wait_cycles(20);
+          if (i % 2 == 1) u_inj_b.arm(i / 2, active_lane_b(), K_ZERO, 0, 1, u_inj_b.one_bit(1'b0));
+          for (int l = 0; l < 16; l++) zero_first[l] = -1;
+          zero_fall  = -1;
+          zero_watch = 1'b1;
+          tx_on_a <= 1'b0;
+          @(posedge lclk);
+          clk_en_a <= 1'b0;
+          wait_cycles($urandom_range(300, 50));
+          zero_watch = 1'b0;
+          last = -1;
+          for (int l = 0; l < exp_lanes_ab; l++) if (zero_first[l] > last) last = zero_first[l];
+          delta[i] = zero_fall - last;
+          $display("STANDBY entry %0d: data mode ends %0d cycles after the last lane's first zero word",
+                   i, delta[i]);
+          clk_en_a <= 1'b1;
+          tx_on_a  <= 1'b1;
+          traffic(2000);
+        end
+        if (delta[0] != delta[2] || delta[1] != delta[0] + (fec ? 0 : 1) ||
+            delta[3] != delta[1]) begin
+          errors++;
+          $display("ERROR data mode ends %0d %0d %0d %0d cycles after the zero words", delta[0],
+                   delta[1], delta[2], delta[3]);
+        end
+        if (strays_b != (fec ? 0 : 2)) begin
+          errors++;
+          $display("ERROR %0d stray beats at B, expected %0d", strays_b, fec ? 0 : 2);
+        end
+        check_fired("bad_zero", 0, 1);
+        check_fired("bad_zero", 1, 1);
       end
       // A->B steps through the widths the way cd_rtx and cd_trn do it:
       // lanes woken first for a widening, idle beats, the receiver takes the
@@ -679,7 +1044,8 @@ module tb_cd_lan;
           errors++;
           $display("ERROR no lane test within %0d cycles of the wake", TRAIN_LIMIT);
         end
-        plan_map(dead_ab, spare_a & spare_b, limit, exp_map_ab, exp_lanes_ab, exp_code_ab);
+        drop_ab = dead_ab;
+        plan_map(drop_ab, spare_a & spare_b, limit, exp_map_ab, exp_lanes_ab, exp_code_ab);
         wait_trained("wake");
         $display("wake: ACTIVE %0d cycles after SLEEP ended", cycle - start);
         if (init_cnt_a != 1 || init_cnt_b != 1) begin
@@ -698,7 +1064,21 @@ module tb_cd_lan;
              mon_errors_a, mon_errors_b);
     $display("deskew checks %0d %0d, errors %0d %0d", dsk_checks_a, dsk_checks_b, dsk_errors_a,
              dsk_errors_b);
+    $display("ALIGN lock checks %0d %0d, errors %0d %0d; deskew restarts %0d %0d; trainings %0d %0d",
+             lock_checks_a, lock_checks_b, lock_errors_a, lock_errors_b, restarts_a, restarts_b,
+             aligns_a, aligns_b);
+    for (int q = 0; q < 18; q++) begin
+      if (lerr_cnt_a[q] != 0 || lerr_cnt_b[q] != 0) begin
+        $display("receive lane %0d: lane errors A %0d B %0d", q, lerr_cnt_a[q], lerr_cnt_b[q]);
+      end
+    end
+    check_outcome();
     errors += mon_errors_a + mon_errors_b + dsk_errors_a + dsk_errors_b;
+    errors += lock_errors_a + lock_errors_b;
+    if (lock_checks_a < 18 - (dead_ba >= 0) || lock_checks_b < 18 - (dead_ab >= 0) - (broken >= 0)) begin
+      errors++;
+      $display("ERROR too few lanes locked");
+    end
     if (got_ab < 300 || got_ba < 300 || mon_checks_a == 0 || mon_checks_b == 0 ||
         dsk_checks_a == 0 || dsk_checks_b == 0) begin
       errors++;
