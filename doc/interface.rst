@@ -128,7 +128,7 @@ The scrambler of each logical lane is additive with a 23-bit LFSR for x^23 + x^1
 Flits
 -----
 
-A flit is 256 bytes. Its first eight bytes are the header, fifteen 16-byte slots follow, and each 128-byte half ends in a CRC-32. The 240 slot bytes fill the flit in order and skip the first CRC field, so slot 7 has four bytes before it and twelve after it.
+A flit is 256 bytes. Its first eight bytes are the header, fifteen 16-byte slots follow, and each 128-byte half ends in a CRC-32. The 240 slot bytes fill the flit in order and skip the first CRC field, so slot 7 has four bytes before it and twelve after it. With FEC on, slot 14 holds the parity of the FEC option and carries no message.
 
 ==============  ================================================================
 Wire bytes      Content
@@ -248,13 +248,60 @@ A duplicate makes an ACK owed on the coalescing timer. An ACK that arrives durin
 
 The answer to a starved flag is bounded. Take the cycle in which the last word of a flit with a starved flag leaves the receiver's PHY receive ports. The first word of a flit that carries the answer, data or control, reaches the same die's PHY transmit ports within 64 ``lclk`` cycles at x16, 80 at x8 and 96 at x4. The bound holds while the link stays ACTIVE and the answering transmitter is out of STANDBY, and the idle beats in front of a replay or of a width switch on that direction are added to it. For example, a die that is sending R messages back to back answers its partner's starved RD flag in the header of the next R flit, typically four cycles later at x16.
 
+FEC option
+----------
+
+With FEC on, every flit on the wire carries a Reed-Solomon code in slot 14, and the receiver corrects one symbol in each of eight codewords before it checks the CRC. The option trades one slot per flit for a link that keeps running at bit error rates where plain retry would replay most flits. With FEC off (the reset value) the wire format and every timing of the link are those of the sections above.
+
+Mode
+~~~~
+
+Each die samples its own ``CD_LINK_CFG.FEC_EN`` at every link-layer initialisation (training from DOWN, or with the link-layer-reset flag set on either side) and sends it in bit 5 of its TRAIN_REQ payload. FEC is on for the link when either die asked for it, so both directions always use the same mode. The mode is kept through retrains that keep link-layer state and through SLEEP and the wake from it, and it changes only while neither receiver is in data mode. ``CD_LINK_STS.FEC`` reports the mode in force.
+
+The code
+~~~~~~~~
+
+A flit carries eight interleaved codewords of a Reed-Solomon code over GF(2^8), the RS(255,253) code shortened to 32 symbols (30 data and 2 parity). The field polynomial is x^8+x^4+x^3+x^2+1 (0x11D), alpha is 2 and the generator is g(x) = (x - alpha)(x - alpha^2). The code is systematic with the parity last, as galois's ``ReedSolomon(255, 253)`` gives it for 30-symbol messages, and each codeword corrects one symbol.
+
+Codeword ``i`` holds the wire bytes ``b`` with ``b mod 8 = i``. Wire bytes 236 to 251 (slot 14) are the parity, two bytes per codeword, and the other 30 bytes of each codeword are its data. The symbols of a codeword are its data bytes in wire order followed by its two parity bytes in wire order, and symbol ``j`` (0 to 31) is the coefficient of x^(31-j).
+
+=========  ===================================  ==============
+Codeword   Data bytes (symbols 0 to 29)         Parity bytes
+=========  ===================================  ==============
+0 to 3     ``i``, ``i+8``, ..., ``i+232``       ``i+240``, ``i+248``
+4 to 7     ``i``, ``i+8``, ..., ``i+224``,      ``i+232``, ``i+240``
+           ``i+248``
+=========  ===================================  ==============
+
+The last data symbol of codewords 4 to 7 is a byte of the second CRC field (wire bytes 252 to 255), which follows the parity on the wire. For example, a flit whose only non-zero data byte is a type byte of 0x01 has 0x05 in wire byte 240, 0xCA in wire byte 248 and zero in the other 14 parity bytes.
+
+Both CRC fields are computed with wire bytes 236 to 251 taken as zero, and the parity is computed over the flit with its CRC fields in place, so the code protects the CRC like any other byte. The packer therefore fills 14 slots with FEC on, and slot 14 carries no message. Every flit is encoded, whether it is new, replayed or a control flit. The receiver checks the CRC with bytes 236 to 251 zeroed and delivers the flit with them zero.
+
+Framing
+~~~~~~~
+
+Outside a window, a beat with a non-zero type byte starts a window of four beats, as with FEC off. With FEC on, a beat whose type byte is zero also starts a window when its bytes 1 to 7 hold at least two set bits between them. A flit whose type byte takes a bit error is therefore still framed and corrected, while an idle beat with a single bit error in bytes 1 to 7 stays an idle beat.
+
+The receiver decodes every window. A window in which every codeword is clean or corrected goes on to the CRC check and the Retry rules. A window with a codeword that cannot be corrected is treated as a CRC error (counted in ``CD_CRC_ERRS``, NAKed, and followed by discarding). A window whose type byte is zero after correction (four idle beats whose first beat took errors) is dropped without a count or a NAK. ``CD_FEC_CORR`` counts corrected symbols and ``CD_FEC_UNCORR`` uncorrectable windows.
+
+The code cannot repair framing. When an idle beat takes a bit error in its type byte it starts a window of its own, and a flit that follows within three beats lands partly in that window, fails, and is replayed. At a bit error rate of 1e-5 this costs about 3 x 8 x 1e-5 = 2.4e-4 of the flits that follow idle beats. Back-to-back flits are not affected.
+
+In both modes, a window that is still open when the receiver leaves data mode is dropped without a count or a NAK. This keeps a window opened by noise at the end of a data run (a STANDBY entry, for example) from taking the first beats of the next run.
+
+Latency and throughput
+~~~~~~~~~~~~~~~~~~~~~~
+
+With FEC off the code adds no cycle on either path. With FEC on the transmitter adds one beat time (one ``lclk`` cycle at x16) and the receiver one cycle. A clean window is passed on to the CRC check as it arrives, with the syndromes computed beside it, so correction costs nothing while the link is clean. A window that needs correction, and the beats behind it up to the next idle run, take a correction path that delivers them at most eight cycles later than a clean window. Each idle run still reaches the CRC check with at least four beats (or whole, if shorter), so the NAK rearm and discard rules of Retry hold with FEC on. The 16 idle beats before a width switch also cover the longer receive latency, so the receiver still switches its lane gearbox inside that idle run.
+
+With 14 slots per flit, a stream of 16-beat segments at x16 has a goodput ceiling of 86.2 % of the lane rate (14/16 x 64/65) against 92.3 % with FEC off. The design target with FEC on is 84 % each way on an error-free link.
+
 Training
 --------
 
 Training runs on both dies in step, coordinated by sideband messages, and is started by writing TRAIN on either die (the partner follows when its ``AUTO_TRAIN`` bit is set, which is its reset value). TRAIN written while the link is ACTIVE starts a retrain, so a TRAIN that meets the partner's LINK_DOWN frame in flight still brings the link up. A written TRAIN is kept until the partner's TRAIN_REQ answers it or the link is ACTIVE, and a link loss that arrives meanwhile restarts training with the link-layer-reset flag instead of going to DOWN.
 
 1. All 18 lanes are requested in P0 and the PLLs must lock.
-2. Each die sends TRAIN_REQ with its link-layer-reset flag, its width limit and SPARE_EN, and waits for its partner's. If either flag is set, both dies reinitialise sequence numbers, replay buffers and credits and treat the event as link loss.
+2. Each die sends TRAIN_REQ with its link-layer-reset flag, its width limit, SPARE_EN and FEC_EN, and waits for its partner's. If either flag is set, both dies reinitialise sequence numbers, replay buffers and credits, treat the event as link loss, and take the FEC mode from the two FEC_EN bits.
 3. ALIGN words are sent on all 18 lanes. Each receiver finds on which of its lanes each far physical lane arrives, which also reveals lane reversal.
 4. The lane test sends the LTEST header and pattern on every lane. A receive lane passes when the header and the whole pattern arrive without error.
 5. The dies exchange LANE_RESULT with the good lanes in the transmitter's numbering. Each transmitter maps logical lanes onto its good lanes in increasing physical order. With ``SPARE_EN`` the two repair lanes are candidates, so up to two failed lanes keep x16; without it only physical lanes 0 to 15 are used. The width of each direction is the widest of x16, x8 and x4 that the good lanes allow and that neither die's ``CD_LINK_CFG.WIDTH`` forbids. With fewer than four good lanes training fails and restarts.
@@ -264,6 +311,8 @@ Training runs on both dies in step, coordinated by sideband messages, and is sta
 Training must reach ACTIVE within 20,000 ``lclk`` cycles of TRAIN with skew up to four words, reversal and a dead lane. A retrain starts at step 2 with the link-layer-reset flag clear and keeps link-layer state. A step that does not complete within its timeout restarts training.
 
 The link-layer-reset flag is set only by a reset of the link domain (which includes leaving OFF) and by link loss (LINK_DOWN or RESET from the partner, DISABLE, or a fatal protocol error), and it is cleared when the die reaches ACTIVE. A step timeout or a map with fewer than four lanes restarts training with the flag as it was, so a failed retrain is retried as a retrain.
+
+FEC_EN is read when the die sends TRAIN_REQ, and every TRAIN_REQ carries it, but only a TRAIN_REQ exchange with the link-layer-reset flag set on either side changes the mode. FEC is then on when either bit is set, and both dies change their mode in step 2, where no lane of either direction is in data mode. A retrain or a wake from SLEEP keeps the mode, and so does DOWN until the next training. A die's link reset clears its mode, so leaving OFF samples FEC_EN again. For example, with FEC_EN set on die A only, both dies train with FEC on. Clearing FEC_EN on die A and writing RETRAIN leaves FEC on, and it goes off only after DISABLE and TRAIN.
 
 Leaving SLEEP repeats steps 1, 3, 6 and 7 with the saved lane maps and without TRAIN_REQ. When ALIGN has settled, each receiver checks that every receive lane that passed the last lane test has locked again. If one has not, or if MARKER and SYNC have not finished within 2,047 cycles, the die starts a retrain with the next epoch, and the partner follows its TRAIN_REQ. The retrain runs the lane test, so a lane that died during the SLEEP handshake, in SLEEP or during the wake is replaced by a repair lane or the width narrows, and sequence numbers, replay buffers and credits are kept. For example, when transmit lane 0 of die A dies in SLEEP, die B finds that the receive lane of far lane 0 has not locked after the wake and sends TRAIN_REQ with the retrain bit set. Both dies then reach ACTIVE on a repair lane within the 20,000 cycles allowed for training.
 
@@ -298,7 +347,7 @@ Message      Code  Payload
 ===========  ====  ==========================================================================
 RESET        0x01  none
 ACK          0x02  5:0 opcode of the acknowledged frame
-TRAIN_REQ    0x03  0 link-layer reset, 2:1 width limit, 3 SPARE_EN, 4 retrain, 15:8 epoch
+TRAIN_REQ    0x03  0 link-layer reset, 2:1 width limit, 3 SPARE_EN, 4 retrain, 5 FEC_EN, 15:8 epoch
 TRAIN_ALIGN  0x04  reserved, not sent
 LANE_RESULT  0x05  17:0 good lanes in the partner's transmit numbering, 18 reversed
 TRAIN_DONE   0x06  reserved, not sent
@@ -336,7 +385,7 @@ A die is committed once it has sent PWR_ACCEPT (the partner, from the start of t
 Width policy
 ~~~~~~~~~~~~
 
-With ``CD_LINK_CFG.WPOL_EN`` set, cd_pwr measures load over windows of ``CD_WPOL_CFG.WINDOW`` ``lclk`` cycles. The load of a window is the number of data beats of the busier direction, as seen locally, in percent of the beats x16 carries in the window. Every data flit sent or accepted counts four beats, replays included, except that a flit carrying a width LM is no load when it is first sent and when it is accepted. After a window below ``CD_WPOL_THR.X8`` percent the transmitter narrows to x8, and below ``CD_WPOL_THR.X4`` percent to x4. A narrowed transmitter widens after a window at 1.5 times a threshold or more: to x16 at 1.5 times X8, and from x4 to x8 at 1.5 times X4. A window without a data flit keeps the width. A backlog above ``CD_WPOL_THR.BACKLOG`` slots at cd_pck (every message offered plus the slots it has buffered) returns the transmitter to x16 at once, and a narrowed transmitter returns to x16 before it enters STANDBY.
+With ``CD_LINK_CFG.WPOL_EN`` set, cd_pwr measures load over windows of ``CD_WPOL_CFG.WINDOW`` ``lclk`` cycles. The load of a window is the number of data beats of the busier direction, as seen locally, in percent of the beats x16 carries in the window. Every data flit sent or accepted counts four beats, replays included, except that a flit carrying a width LM is no load, whether it is sent for the first time or replayed, and when it is accepted. After a window below ``CD_WPOL_THR.X8`` percent the transmitter narrows to x8, and below ``CD_WPOL_THR.X4`` percent to x4. A narrowed transmitter widens after a window at 1.5 times a threshold or more: to x16 at 1.5 times X8, and from x4 to x8 at 1.5 times X4. A window without a data flit keeps the width. A backlog above ``CD_WPOL_THR.BACKLOG`` slots at cd_pck (every message offered plus the slots it has buffered) returns the transmitter to x16 at once, and a narrowed transmitter returns to x16 before it enters STANDBY.
 
 An idle time of ``CD_PWR_CFG.IDLE`` cycles (at least 8) with no data queued or in flight either way, counted whether or not STANDBY is enabled, also returns the transmitter to x16. Backlog and idle time both restart the window. The width LM of that return is no load, so the window after it sees no data flit either. An idle link is therefore always at x16, so an AR that arrives on it never waits behind a narrow flit, and only traffic whose gaps stay shorter than the idle time for a whole window narrows the link. For example, with STANDBY off, ``WINDOW`` 512 and ``IDLE`` 64, a one-beat stream packet every 24 cycles (one data flit, about 17 percent) narrows an x16 link to x8 after one window, and one every 48 cycles (about 8 percent) narrows it to x4. At the reset values a 1 KiB packet is a backlog of 65 slots by itself and keeps the link at x16, and single reads separated by more than 16 idle cycles never narrow it. The width is held while a SLEEP or OFF handshake is open, as Power states describes.
 
@@ -369,11 +418,11 @@ All registers are 32 bits wide on APB4 at ``aclk``. Writes honour PSTRB. An acce
 Register          Addr   Type  Reset         Fields
 ================  =====  ====  ============  =============================================================================
 CD_ID             0x000  RO    0xCD2D0101    31:16 product 0xCD2D, 15:8 major version 1, 7:4 minor version 0, 3:0 patch 1
-CD_LINK_CFG       0x004  RW    0x00000024    1:0 WIDTH limit (0 x16, 1 x8, 2 x4), 2 SPARE_EN, 3 WPOL_EN, 4 XMON_EN,
-                                             5 AUTO_TRAIN
+CD_LINK_CFG       0x004  RW    0x00000224    1:0 WIDTH limit (0 x16, 1 x8, 2 x4), 2 SPARE_EN, 3 WPOL_EN, 4 XMON_EN,
+                                             5 AUTO_TRAIN, 6 FEC_EN, 11:8 LT_THRESH
 CD_LINK_CTRL      0x008  WO    0             0 TRAIN, 1 RETRAIN, 2 DISABLE (write 1; reads zero)
 CD_LINK_STS       0x00C  RO    0             0 ACTIVE, 3:1 LSTATE, 5:4 TX_WIDTH, 7:6 RX_WIDTH, 9:8 PSTATE,
-                                             10 REVERSED, 11 SB_UP
+                                             10 REVERSED, 11 SB_UP, 12 FEC
 CD_LANE_STS       0x010  RO    0             17:0 receive lanes that passed the lane test
 CD_RX_MAP0..2     0x014  RO    see text      physical receive lane of logical lanes 0-5, 6-11, 12-15, 5 bits each
 CD_PWR_CFG        0x020  RW    0x00100006    1:0 QSTATE (2 SLEEP, 3 OFF), 2 STANDBY_EN, 31:16 IDLE (lclk cycles)
@@ -406,8 +455,12 @@ CD_LANE_ERR0..17  0x180  RO    0             errors per physical receive lane, a
 CD_WAKE_LAST      0x200  RO    0             lclk cycles of the last STANDBY wake beyond the PHY wake time
 CD_WAKE_MAX       0x204  RO    0             largest such figure
 CD_WAKES          0x208  RO    0             STANDBY wakes
+CD_FEC_CORR       0x20C  RO    0             symbols corrected by the FEC decoder
+CD_FEC_UNCORR     0x210  RO    0             windows the FEC decoder could not correct
 ================  =====  ====  ============  =============================================================================
 
 Configuration fields other than CD_LINK_CTRL are sampled by the link domain when written, and must be changed only while the link is DOWN, except WPOL, the power timers and IRQ enables. A remote access writes CD_RMT_CTRL with GO set. GO reads as BUSY until the partner's REG_RESP arrives, and a remote access to an address the partner rejects sets ERR. Writes to CD_RMT_CTRL and CD_RMT_WDATA are ignored while BUSY, and a remote write returns zero data.
+
+FEC_EN asks for the FEC option at the next link-layer initialisation, and CD_LINK_STS.FEC shows the mode in force (see Training). With FEC on, a lane passes the lane test with at most LT_THRESH bad words in one lane-test block. With FEC off LT_THRESH is ignored and a lane passes only without error. CD_FEC_CORR adds the symbols corrected in each window, and CD_FEC_UNCORR counts each window with a codeword that could not be corrected. Both stay at zero with FEC off.
 
 An unmapped or unaligned address completes with PSLVERR, and a write to a read-only register is ignored without error. Every write to CD_LINK_CTRL with PSTRB[0] set loads DISABLE from bit 2, so writing TRAIN also clears DISABLE. CD_ERR_STS.LINK_DOWN is set when the link leaves ACTIVE other than for a retrain or SLEEP, or when the link domain enters reset from ACTIVE, and CD_ERR_LOG takes the lowest bit among errors that arrive together. Counters keep their values through a reset of the link domain alone, and a counter read takes about five extra ``aclk`` cycles because it crosses into the link domain.

@@ -2,12 +2,14 @@
 // accumulated over beats 0 to 2 as they pass, and on beat 3 the parity is
 // solved from them and written over wire bytes 236 to 251. With FEC on the
 // beats go through one register that moves with lan_fec_ready, as the cd_rtx
-// pipeline does; with FEC off the register is bypassed.
+// pipeline does; with FEC off the register is bypassed. Like the cd_rtx
+// pipeline it is emptied while the link is down.
 
 module cd_fec_tx (
     input  wire         lclk,
     input  wire         lrst_n,
     input  wire         cfg_fec_en,
+    input  wire         trn_link_up,
     input  wire         rtx_fec_valid,
     input  wire         rtx_fec_sof,
     input  wire [511:0] rtx_fec_data,
@@ -60,36 +62,35 @@ module cd_fec_tx (
     if (!lrst_n) begin
       tx_in_flit <= 1'b0;
       tx_beat    <= 2'd0;
+    end else if (!trn_link_up) begin
+      tx_in_flit <= 1'b0;
     end else if (tx_take && tx_flit_beat) begin
       tx_in_flit <= (tx_beat_now != LAST_BEAT);
       tx_beat    <= tx_beat_now + 2'd1;
+    end else if (tx_take) begin
+      // An idle beat inside a flit ends a flit that cd_rtx cut short
+      tx_in_flit <= 1'b0;
     end
   end
 
   // Parity bytes count as zero
   assign tx_data_zeroed = tx_last ? (rtx_fec_data & ~PARITY_MASK) : rtx_fec_data;
 
-  // Syndromes per codeword
+  // Syndromes
+  cd_fec_syn_beat u_syn (
+      .syn_first (tx_beat_now == 2'd0),
+      .syn_last  (tx_beat_now == LAST_BEAT),
+      .syn_in_s1 (tx_acc_s1),
+      .syn_in_s2 (tx_acc_s2),
+      .syn_beat  (tx_data_zeroed),
+      .syn_out_s1(tx_next_s1),
+      .syn_out_s2(tx_next_s2)
+  );
+
+  // Parity per codeword
   genvar cw;
-  genvar sym;
   generate
     for (cw = 0; cw < CODEWORDS; cw = cw + 1) begin : g_cw
-      wire [63:0] cw_symbols;
-
-      for (sym = 0; sym < 8; sym = sym + 1) begin : g_sym
-        assign cw_symbols[8*sym+:8] = tx_data_zeroed[64*sym+8*cw+:8];
-      end
-
-      cd_fec_syn u_syn (
-          .syn_first  (tx_beat_now == 2'd0),
-          .syn_swap   (cw >= 4 && tx_beat_now == LAST_BEAT),
-          .syn_in_s1  (tx_acc_s1[8*cw+:8]),
-          .syn_in_s2  (tx_acc_s2[8*cw+:8]),
-          .syn_symbols(cw_symbols),
-          .syn_out_s1 (tx_next_s1[8*cw+:8]),
-          .syn_out_s2 (tx_next_s2[8*cw+:8])
-      );
-
       // Parity to bytes 236 + ((cw - 4) mod 8) and 8 bytes on
       wire [7:0] cw_p1;
       wire [7:0] cw_p0;
@@ -122,6 +123,8 @@ module cd_fec_tx (
     if (!lrst_n) begin
       tx_valid_q <= 1'b0;
       tx_data_q  <= {CD_BEAT_W{1'b0}};
+    end else if (!trn_link_up) begin
+      tx_valid_q <= 1'b0;
     end else if (tx_take) begin
       tx_valid_q <= rtx_fec_valid;
       tx_data_q  <= tx_encoded;
