@@ -74,6 +74,7 @@ module tb_cd_lan;
   logic [3:0] thresh_a = 4'd2;
   logic [3:0] thresh_b = 4'd2;
   logic dmode_a, dmode_b;
+  logic fec_on_a, fec_on_b;
 
   tb_cd_lan_die u_die_a (
       .lclk(lclk),
@@ -119,11 +120,12 @@ module tb_cd_lan;
       .good(good_a),
       .reversed(rev_seen_a),
       .retrain_evt(rtev_a),
-      .fec_on(fec_a),
+      .fec_en(fec_a),
       .lt_thresh(thresh_a),
       .lane_err(lerr_a),
       .deskew_ok(dsk_a),
-      .data_mode(dmode_a)
+      .data_mode(dmode_a),
+      .fec_on(fec_on_a)
   );
 
   tb_cd_lan_die u_die_b (
@@ -170,11 +172,12 @@ module tb_cd_lan;
       .good(good_b),
       .reversed(rev_seen_b),
       .retrain_evt(rtev_b),
-      .fec_on(fec_b),
+      .fec_en(fec_b),
       .lt_thresh(thresh_b),
       .lane_err(lerr_b),
       .deskew_ok(dsk_b),
-      .data_mode(dmode_b)
+      .data_mode(dmode_b),
+      .fec_on(fec_on_b)
   );
 
   tb_cd_lan_wire u_wire_ab (
@@ -307,7 +310,7 @@ module tb_cd_lan;
   tb_cd_lan_lock u_lock_a (
       .lclk(lclk),
       .rst_n(rst_a_n),
-      .fec_on(fec_a),
+      .fec_on(fec_on_a),
       .rx_mode(rxmode_a),
       .phy_rx_data(rx_a),
       .align_ok(u_die_a.align_ok),
@@ -318,7 +321,7 @@ module tb_cd_lan;
   tb_cd_lan_lock u_lock_b (
       .lclk(lclk),
       .rst_n(rst_b_n),
-      .fec_on(fec_b),
+      .fec_on(fec_on_b),
       .rx_mode(rxmode_b),
       .phy_rx_data(rx_b),
       .align_ok(u_die_b.align_ok),
@@ -1071,6 +1074,10 @@ module tb_cd_lan;
       if (lerr_cnt_a[q] != 0 || lerr_cnt_b[q] != 0) begin
         $display("receive lane %0d: lane errors A %0d B %0d", q, lerr_cnt_a[q], lerr_cnt_b[q]);
       end
+    end
+    if (fec_on_a != fec || fec_on_b != fec) begin
+      errors++;
+      $display("ERROR FEC mode %0b %0b, expected %0b", fec_on_a, fec_on_b, fec);
     end
     check_outcome();
     errors += mon_errors_a + mon_errors_b + dsk_errors_a + dsk_errors_b;

@@ -34,7 +34,7 @@ module tb_cd_lan_die #(
     input  logic         cfg_train,
     input  logic         cfg_retrain,
     input  logic         cfg_disable,
-    input  logic         fec_on,
+    input  logic         fec_en,
     input  logic [  3:0] lt_thresh,
     output logic         trn_link_up,
     output logic         trn_link_init,
@@ -50,7 +50,8 @@ module tb_cd_lan_die #(
     output logic         retrain_evt,
     output logic [ 17:0] lane_err,
     output logic         deskew_ok,
-    output logic         data_mode
+    output logic         data_mode,
+    output logic         fec_on
 );
 
   logic tclk;
@@ -146,6 +147,8 @@ module tb_cd_lan_die #(
       .sbd_trn_ready     (sbd_trn_ready),
       .trn_pwr_lane_en   (lane_en),
       .pwr_trn_lanes_up  (lanes_up),
+      .reg_trn_fec_en    (fec_en),
+      .trn_fec_on        (fec_on),
       .pwr_trn_sleep     (sleep),
       .pwr_trn_wake      (1'b0),
       .pwr_trn_hold      (1'b0),
