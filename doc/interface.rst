@@ -303,7 +303,7 @@ Training runs on both dies in step, coordinated by sideband messages, and is sta
 1. All 18 lanes are requested in P0 and the PLLs must lock.
 2. Each die sends TRAIN_REQ with its link-layer-reset flag, its width limit, SPARE_EN and FEC_EN, and waits for its partner's. If either flag is set, both dies reinitialise sequence numbers, replay buffers and credits, treat the event as link loss, and take the FEC mode from the two FEC_EN bits.
 3. ALIGN words are sent on all 18 lanes. Each receiver finds on which of its lanes each far physical lane arrives, which also reveals lane reversal.
-4. The lane test sends the LTEST header and pattern on every lane. A receive lane passes when the header and the whole pattern arrive without error.
+4. The lane test sends the LTEST header and pattern on every lane. A receive lane passes when the header and the whole pattern arrive without error, or with FEC on with few enough errors (see Training words with FEC on).
 5. The dies exchange LANE_RESULT with the good lanes in the transmitter's numbering. Each transmitter maps logical lanes onto its good lanes in increasing physical order. With ``SPARE_EN`` the two repair lanes are candidates, so up to two failed lanes keep x16; without it only physical lanes 0 to 15 are used. The width of each direction is the widest of x16, x8 and x4 that the good lanes allow and that neither die's ``CD_LINK_CFG.WIDTH`` forbids. With fewer than four good lanes training fails and restarts.
 6. MARKER words on the mapped lanes let the receiver learn the logical lane of each receive lane and deskew up to four words.
 7. SYNC on every active lane starts the scramblers and the flit stream, and the die reports ACTIVE.
@@ -317,6 +317,29 @@ FEC_EN is read when the die sends TRAIN_REQ, and every TRAIN_REQ carries it, but
 Leaving SLEEP repeats steps 1, 3, 6 and 7 with the saved lane maps and without TRAIN_REQ. When ALIGN has settled, each receiver checks that every receive lane that passed the last lane test has locked again. If one has not, or if MARKER and SYNC have not finished within 2,047 cycles, the die starts a retrain with the next epoch, and the partner follows its TRAIN_REQ. The retrain runs the lane test, so a lane that died during the SLEEP handshake, in SLEEP or during the wake is replaced by a repair lane or the width narrows, and sequence numbers, replay buffers and credits are kept. For example, when transmit lane 0 of die A dies in SLEEP, die B finds that the receive lane of far lane 0 has not locked after the wake and sends TRAIN_REQ with the retrain bit set. Both dies then reach ACTIVE on a repair lane within the 20,000 cycles allowed for training.
 
 A receive lane locks after eight equal ALIGN words. A lane-test block is the LTEST header and 127 pattern words, repeated, and a lane passes after one whole block without error; the lane test ends 264 words after the first header seen on any lane. The repair lanes are used only when both dies set SPARE_EN. A die that starts training itself sends its last epoch plus one in TRAIN_REQ, and a die that answers adopts the request's epoch; while waiting for its partner's request a die takes any TRAIN_REQ and the higher epoch wins, and later only a newer epoch restarts training, so two dies never restart each other for ever. LANE_RESULT is taken only after the die's own lane test has begun. CD_LINK_STS.REVERSED is set when the lowest aligned receive lane carries a higher far lane number than the highest one, and a logical lane without a receive lane reads 31 in CD_RX_MAP, so CD_RX_MAP0 to CD_RX_MAP2 reset to 0x3FFFFFFF, 0x3FFFFFFF and 0x000FFFFF. A receiver leaves data mode on ``phy_rx_eidle`` or when every active lane carries zero or ALIGN words, and resynchronises on the next SYNC. Lane errors are counted for an ALIGN word with a different lane number after lock, a lane-test mismatch, and a word other than MARKER after deskew and before SYNC. DISABLE sends LINK_DOWN to the partner.
+
+Training words with FEC on
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With FEC on, the receiver rides over isolated bit errors in the training words, so that a link with a bit error rate of 1e-5 on every lane, where about one 32-bit word in 3,000 is wrong, trains at full width without a retrain. The mode is set in step 2, so it covers every training word from ALIGN on. With FEC off the rules above hold exactly as they are written.
+
+============  =======================================================================================
+Word          Rule with FEC on
+============  =======================================================================================
+ALIGN         A word that breaks a run of equal ALIGN words is skipped, and the next word continues the
+              run. A second bad word in a row restarts it. A lane still locks on eight equal words.
+LTEST         A lane passes after one whole block if no block since its first header has held more
+              than ``CD_LINK_CFG.LT_THRESH`` bad words (header or pattern).
+MARKER        The deskew check of the receiver passes with one failing cycle. A second one restarts
+              the deskew.
+SYNC          Taken when every active lane carries a word within Hamming distance 1 of SYNC, that is
+              with at most one bit wrong. The same holds for a lane that joins at a widening.
+zero word     On leaving data mode, a word within Hamming distance 1 of zero counts as a zero word.
+============  =======================================================================================
+
+Distance 1 is enough because a word takes two or more bit errors with a probability of about 5e-8 at a rate of 1e-5. It is also safe, because scrambled data would have to come within one bit of SYNC, or of zero, on every active lane in the same cycle, which happens with a probability below 1e-30 per cycle even at x4. For example, when one lane takes a bit error in the first cycle of zero words at a STANDBY entry, the receiver still leaves data mode in that cycle, so no beat is built from zero words.
+
+Lane errors with FEC on follow the same rules. An ALIGN word with a different lane number after lock counts only when the word before it on that lane was one too, and a word other than MARKER after deskew and before SYNC counts only when the word before it on that lane was bad too. A lane-test mismatch counts only when it is beyond ``LT_THRESH`` in its block. A lane that has not passed at the end of the lane test counts once, as with FEC off.
 
 Width change
 ~~~~~~~~~~~~

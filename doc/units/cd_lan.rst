@@ -70,12 +70,14 @@ In ALIGN mode a receive lane locks after eight equal ALIGN words in a row and th
 
 In LTEST mode an aligned lane waits for the LTEST header that carries its locked far lane number, then checks every word against the pattern seeded with that number, and every 128th word against the header again. Any mismatch after the first header fails the lane. A lane passes (``lan_trn_ltest_ok``) once a whole block has matched and no mismatch has been seen. Words before the first header, such as the partner's last ALIGN words, are not checked.
 
+With ``trn_fec_on`` high a bad word in a run of ALIGN words is skipped rather than restarting the run. The lane keeps a one-bit note that it has just skipped, holds its count and last lane number, and restarts only on a second bad word in a row. In the lane test a 4-bit counter per lane counts the bad words of the current block (the header included) and clears at each header. A mismatch fails the lane only when the counter already holds ``cfg_lt_thresh``. Words before the first header are not counted, and a corrupted first header simply makes the lane wait 128 words for the next one, which still leaves it a whole block inside the window.
+
 ``lan_trn_ltest_done`` rises 264 words after the first header seen on any lane, which gives every lane within four words of skew one full block and most of a second. The results are frozen from then on, so a partner that moves on to MARKER words does not fail its lanes.
 
 Deskew
 ~~~~~~
 
-In MARKER mode the receiver waits for a cycle in which every active logical lane shows a MARKER carrying its own logical number at R2, and takes the counts. Each lane's count minus that of logical lane 0 must lie within four words either way, and the lane with the smallest count, which arrives last, gets no delay. Every other lane is delayed by its count difference. After eight settling cycles the receiver checks that all active lanes show the same count at R3 for eight cycles and then raises ``lan_trn_deskew_ok``. A failed check starts over. For example, with logical lanes 0 to 3 showing counts 17, 19, 16 and 20, the delays are 1, 3, 0 and 4 words.
+In MARKER mode the receiver waits for a cycle in which every active logical lane shows a MARKER carrying its own logical number at R2, and takes the counts. Each lane's count minus that of logical lane 0 must lie within four words either way, and the lane with the smallest count, which arrives last, gets no delay. Every other lane is delayed by its count difference. After eight settling cycles the receiver checks that all active lanes show the same count at R3 for eight cycles and then raises ``lan_trn_deskew_ok``. A failed check starts over. With FEC on the check tolerates one failing cycle and starts over on the second. A count field hit by a bit error in the cycle the counts are taken gives wrong delays, so the check then fails on every cycle and deskew starts over, which costs about 20 cycles. For example, with logical lanes 0 to 3 showing counts 17, 19, 16 and 20, the delays are 1, 3, 0 and 4 words.
 
 The delay taps are kept until the mode returns to QUIET, ALIGN or LTEST.
 
@@ -85,6 +87,10 @@ SYNC and descrambling
 Once deskewed, in MARKER or DATA mode, the receiver reseeds all descramblers with ``seed(l)`` when every active lane shows SYNC at R3 in the same cycle, and raises ``lan_trn_sync_ok``. From the next word on every word is descrambled and written into its place in the beat, and ``lan_rtx_valid`` pulses for each complete beat in DATA mode only. Idle beats are delivered as zero beats.
 
 The receiver leaves sync, and waits for the next SYNC, when ``phy_rx_eidle`` is high on an active lane or when every active lane carries a plain zero or ALIGN word. Scrambled data never looks like that, so a partner that has dropped into electrical idle or started a retrain is not descrambled into garbage beats. A SYNC seen while in sync reseeds again, which is how a wake from STANDBY is picked up.
+
+With FEC on, SYNC and zero words are taken within Hamming distance 1. Each of the 16 logical lanes has two detectors, one on the word and one on the word XOR SYNC, that tell whether at most one bit is set. They are trees of bit pairs five levels deep, each node keeping an "any bit" and a "more than one bit" flag, and they sit in R4 beside the exact compares, so the FEC mode adds no cycle. The ALIGN part of the plain-word test stays exact. The zero test that puts a lane above the width into waiting for its SYNC also stays exact, because a lane that misses one zero word is caught by the next.
+
+``lan_rtx_data_mode`` is high while ``lan_trn_sync_ok`` is, that is from the SYNC until the receiver leaves sync or the mode leaves MARKER and DATA. ``lan_rtx_valid`` rises only while it is high, and it falls in the cycle in which the first beat is not delivered. cd_fec uses it to drop a window that is still open.
 
 Lane errors
 ~~~~~~~~~~~
@@ -96,6 +102,8 @@ Lane errors
 * a lane that has not passed when ``lan_trn_ltest_done`` rises, once per lane test, so that a dead lane which never locks is counted too;
 * a word that is neither a MARKER for its logical lane nor SYNC, after deskew and before SYNC (MARKER mode).
 
+With FEC on, a wrong ALIGN word and a word other than MARKER count only when the word before them on that lane was bad too, and a lane test mismatch counts only when the bad-word counter of its block already holds ``cfg_lt_thresh``. The count at the end of the lane test is the same in both modes. A flip in the count field of a MARKER word after deskew is not a lane error in either mode, because only the tag and the logical lane number are compared there.
+
 Rules decided here
 ------------------
 
@@ -103,13 +111,16 @@ These points are not fixed by the interface specification and should move there.
 
 * An LTEST block is the header and 127 pattern words, repeated. A receive lane passes after one whole block with no mismatch.
 * A receive lane locks after eight equal ALIGN words.
+* With FEC on, SYNC and zero words are taken within Hamming distance 1, and the deskew check rides over one failing cycle.
 * The receiver drops sync on electrical idle or on an all-zero or all-ALIGN word on every active lane, and resyncs on any later SYNC.
 * ``pwr_rtx_tx_on`` only matters in DATA mode. Training words go out whatever its value. It must be high whenever the link is not in STANDBY, including the DATA-mode steps before ACTIVE, or SYNC is never sent.
 
 Verification
 ------------
 
-The unit testbench (``dv/unit/cd_lan``) trains two dies against each other, each with its own cd_lan and cd_trn, through a lane model per direction and a sideband model that delivers a message about 2,000 cycles after taking it. Every run draws lane reversal per direction and a skew of 0 to 4 words per lane, with both 0 and 4 present. Die A writes TRAIN, and both links must come up within 20,000 cycles with one link initialisation each. We then compare the lane maps, widths, good lanes and reversal flag of each die with a plan worked out from the lane model, check that each transmitter runs exactly its trained width, and send random beats both ways. Every non-zero beat must arrive in order and unchanged. A transmit monitor rebuilds every lane word from the beats taken, with its own scrambler and the planned map, and checks the training words, and a deskew monitor checks ``lan_trn_deskew_ok`` against the MARKER words at the receiver's PHY port.
+The unit testbench (``dv/unit/cd_lan``) trains two dies against each other, each with its own cd_lan and cd_trn, through a lane model per direction and a sideband model that delivers a message about 2,000 cycles after taking it. Every run draws lane reversal per direction and a skew of 0 to 4 words per lane, with both 0 and 4 present. Die A writes TRAIN, and both links must come up within 20,000 cycles with one link initialisation each. We then compare the lane maps, widths, good lanes and reversal flag of each die with a plan worked out from the lane model, check that each transmitter runs exactly its trained width, and send random beats both ways. Every non-zero beat must arrive in order and unchanged. A transmit monitor rebuilds every lane word from the beats taken, with its own scrambler and the planned map, and checks the training words, and a deskew monitor checks ``lan_trn_deskew_ok`` against the MARKER words at the receiver's PHY port. A reference model of the lock rule follows every receive lane of both dies from the words at the PHY port and must agree with ``lan_trn_align_ok`` in every cycle. Between each lane model and its receiver sits a bit-error injector, which can flip chosen words (the n-th ALIGN, MARKER, SYNC or zero word of a lane, or given positions of the next lane-test block) and add random errors at a rate per lane.
+
+``+FEC`` sets FEC_EN on both dies, and every case runs in both modes. The cases with bit errors expect the rules of each mode, so the FEC-off rows show that those rules are unchanged.
 
 =================  =========================================================================================
 Case               What it adds
@@ -129,6 +140,25 @@ Case               What it adds
                    must leave sync on ``phy_rx_eidle`` rather than descramble the noise
 ``width``          A to B steps through x8, x4, x16, x4, x8, x16 and x8 the way cd_rtx and cd_trn change
                    width, and B must receive at each new width once its LM has been taken
+``bad_align``      at B, a bad word in a lane's run of ALIGN words, two in a row on another lane, and after
+                   lock one and two wrong ALIGN words on two more lanes. The lock reference checks the lock
+                   cycle, and the lane errors must be 1 and 2 with FEC off and 0 and 1 with FEC on
+``bad_ltest``      a threshold from 1 to 4 on both dies, that many bad words in one block of a lane to B
+                   and one more in a lane to A. With FEC on only the lane to A is dropped, with FEC off both
+                   are. The lane errors must be the mismatches plus one, or with FEC on 0 and 2
+``bad_marker``     at B, a bad MARKER word during the deskew check, which must restart the deskew once with
+                   FEC off and not at all with FEC on, then one and two bad MARKER words on two lanes after
+                   deskew, with lane errors 1 and 2, or 0 and 1 with FEC on
+``bad_sync``       one bit wrong in the first SYNC word of one lane to B. With FEC on the link comes up
+                   from the first training, with FEC off B waits for its step timeout and the link comes up
+                   from a second training with a second link initialisation
+``bad_zero``       four STANDBY entries of A as in ``standby``, the second and fourth with a bit error on one
+                   lane in the first zero word. With FEC on data mode at B must end the same number of cycles
+                   after the zero words as on a clean entry and no stray beat arrives, with FEC off one cycle
+                   later after one stray beat
+``noisy``          FEC on only: a bit error rate of 3e-5 on every lane of both directions up to the first
+                   SYNC word of the lane, a dead lane each way and a lane to B at 1e-2. Both directions must
+                   train once, to x16, with the dead and the broken lane dropped
 ``sleep_dead``     both dies sleep with their lanes off and the PLLs unlocked, and a mapped lane from A to B
                    dies in SLEEP (even seeds) or as B starts MARKER on the wake (odd seeds). The wake must
                    fall back to a lane test, map the lane out and reach ACTIVE within 20,000 cycles without
