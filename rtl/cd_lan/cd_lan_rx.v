@@ -203,9 +203,10 @@ module cd_lan_rx #(
   reg [DATA_LANES*WORD_W-1:0] rx_word_r3;
   reg [       DATA_LANES-1:0] rx_eidle_r3;
 
-  // True when at most one bit of the word is set. The pairs are merged in a
-  // tree, five levels deep, like the deskew minimum below.
-  function automatic near_zero;
+  // Bit 1 is set when no bit of the word is set and bit 0 when at most one
+  // is. The pairs are merged in a tree, five levels deep, like the deskew
+  // minimum below, and the exact compare shares it.
+  function automatic [1:0] weight_low;
     input [WORD_W-1:0] word;
     reg [WORD_W-1:0] any;
     reg [WORD_W-1:0] many;
@@ -220,13 +221,16 @@ module cd_lan_rx #(
           any[b]  = any[b] | any[b+s];
         end
       end
-      near_zero = ~many[0];
+      weight_low = {~any[0], ~many[0]};
     end
   endfunction
 
   // Marker decode before and after the delay lines. With FEC on, SYNC and
   // zero words are taken within one bit.
   reg [DATA_LANES-1:0] rx_zero_r3;
+  reg [DATA_LANES-1:0] rx_empty_r3;
+  reg [             1:0] rx_sync_weight;
+  reg [             1:0] rx_zero_weight;
 
   always @(*) begin
     for (l = 0; l < DATA_LANES; l = l + 1) begin
@@ -234,13 +238,11 @@ module cd_lan_rx #(
           (rx_word_r2[l*WORD_W+:8] == l[7:0]);
       rx_marker_r3[l] = (rx_word_r3[l*WORD_W+16+:TAG_W] == CD_MARKER_TAG) &&
           (rx_word_r3[l*WORD_W+:8] == l[7:0]);
-      if (fec_on) begin
-        rx_sync_r3[l] = near_zero(rx_word_r3[l*WORD_W+:WORD_W] ^ CD_SYNC_WORD);
-        rx_zero_r3[l] = near_zero(rx_word_r3[l*WORD_W+:WORD_W]);
-      end else begin
-        rx_sync_r3[l] = (rx_word_r3[l*WORD_W+:WORD_W] == CD_SYNC_WORD);
-        rx_zero_r3[l] = (rx_word_r3[l*WORD_W+:WORD_W] == {WORD_W{1'b0}});
-      end
+      rx_sync_weight = weight_low(rx_word_r3[l*WORD_W+:WORD_W] ^ CD_SYNC_WORD);
+      rx_zero_weight = weight_low(rx_word_r3[l*WORD_W+:WORD_W]);
+      rx_sync_r3[l]  = fec_on ? rx_sync_weight[0] : rx_sync_weight[1];
+      rx_zero_r3[l]  = fec_on ? rx_zero_weight[0] : rx_zero_weight[1];
+      rx_empty_r3[l] = rx_zero_weight[1];
       rx_plain_r3[l] = rx_zero_r3[l] || (rx_word_r3[l*WORD_W+16+:TAG_W] == CD_ALIGN_TAG);
       rx_count_eq_r3[l] = (rx_word_r3[l*WORD_W+8+:CNT_W] == rx_word_r3[8+:CNT_W]);
     end
@@ -462,7 +464,7 @@ module cd_lan_rx #(
       for (l = 0; l < DATA_LANES; l = l + 1) begin
         if (rx_active[l] || rx_lane_join[l]) begin
           rx_lane_wait[l] <= 1'b0;
-        end else if (rx_eidle_r3[l] || (rx_word_r3[l*WORD_W+:WORD_W] == {WORD_W{1'b0}})) begin
+        end else if (rx_eidle_r3[l] || rx_empty_r3[l]) begin
           rx_lane_wait[l] <= 1'b1;
         end
       end
