@@ -88,9 +88,9 @@ task automatic check_fec_mode(input string when);
   logic [31:0] status_b;
   die_a.apb.apb_read(CD_LINK_STS, status_a);
   die_b.apb.apb_read(CD_LINK_STS, status_b);
-  if (status_a[12] !== fec_on() || status_b[12] !== fec_on())
+  if (status_a[CD_STS_FEC_BIT] !== fec_on() || status_b[CD_STS_FEC_BIT] !== fec_on())
     tb_error($sformatf("%s: CD_LINK_STS.FEC reads %b on A and %b on B, expected %0d", when,
-                       status_a[12], status_b[12], fec_on()));
+                       status_a[CD_STS_FEC_BIT], status_b[CD_STS_FEC_BIT], fec_on()));
 endtask
 
 // CD_LINK_STS fields after training
@@ -1703,6 +1703,19 @@ task automatic test_width_cross();
            lane_ba.mon.width_changes, lane_ab.mon.replays, lane_ba.mon.replays, fec_fields());
   if (lane_ab.mon.width_changes == 0 || lane_ba.mon.width_changes == 0)
     tb_error("the width did not change in both directions");
+
+  // With FEC on the single bit errors are corrected, LM flits included, on the receiver's
+  // correction path
+  if (fec_on()) begin
+    logic [31:0] retrains_a;
+    logic [31:0] retrains_b;
+    wait_lclk(500);
+    die_a.apb.apb_read(CD_RETRAINS, retrains_a);
+    die_b.apb.apb_read(CD_RETRAINS, retrains_b);
+    check_fec_counters(retrains_a == 0 && retrains_b == 0);
+    if (lane_ab.mon.rx_fec_corrected == 0 || lane_ba.mon.rx_fec_corrected == 0)
+      tb_error("no corrected window in one direction, so the correction path was not used");
+  end
 endtask
 
 // Sparse, mostly zero payloads with flit errors must not cascade into a retrain

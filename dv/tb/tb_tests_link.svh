@@ -94,6 +94,31 @@ task automatic check_retry_counters(output link_counters_t a, output link_counte
              lane_ab.mon.short_replay_gaps,
              lane_ba.mon.short_replay_gaps
              ));
+  if (fec_on()) check_fec_counters(a.retrains == 0 && b.retrains == 0);
+endtask
+
+// CD_FEC_CORR and CD_FEC_UNCORR of each die against the windows the monitor framed for it, with
+// the monitor's own decoder. Exact unless a retrain cut the framing short on one side.
+task automatic check_fec_counters(input bit exact);
+  logic [31:0] corrected[2];
+  logic [31:0] uncorrected[2];
+  die_a.apb.apb_read(CD_FEC_CORR, corrected[0]);
+  die_a.apb.apb_read(CD_FEC_UNCORR, uncorrected[0]);
+  die_b.apb.apb_read(CD_FEC_CORR, corrected[1]);
+  die_b.apb.apb_read(CD_FEC_UNCORR, uncorrected[1]);
+  $display("RESULT counters fec A: corrected %0d (expected %0d) uncorrected %0d (expected %0d); B: corrected %0d (expected %0d) uncorrected %0d (expected %0d)",
+           corrected[0], lane_ba.mon.rx_fec_corrected, uncorrected[0],
+           lane_ba.mon.rx_fec_uncorrected, corrected[1], lane_ab.mon.rx_fec_corrected,
+           uncorrected[1], lane_ab.mon.rx_fec_uncorrected);
+  if (!exact) return;
+  check_range("A CD_FEC_CORR", corrected[0], lane_ba.mon.rx_fec_corrected,
+              lane_ba.mon.rx_fec_corrected);
+  check_range("A CD_FEC_UNCORR", uncorrected[0], lane_ba.mon.rx_fec_uncorrected,
+              lane_ba.mon.rx_fec_uncorrected);
+  check_range("B CD_FEC_CORR", corrected[1], lane_ab.mon.rx_fec_corrected,
+              lane_ab.mon.rx_fec_corrected);
+  check_range("B CD_FEC_UNCORR", uncorrected[1], lane_ab.mon.rx_fec_uncorrected,
+              lane_ab.mon.rx_fec_uncorrected);
 endtask
 
 task automatic verify_retry_counters();
@@ -230,6 +255,9 @@ task automatic test_nak_cross();
   if (!ok) return;
   die_a.flit_src.flit_send(1200);
   die_b.flit_src.flit_send(1200);
+  // With FEC on a single bit error is corrected, so the damage must beat the code
+  lane_ab.mon.uncorrectable = fec_on();
+  lane_ba.mon.uncorrectable = fec_on();
   wait_lclk(400);
   while (!reached && rounds < 8) begin
     int unsigned into_ab = lane_ab.mon.naks_into_discard;
