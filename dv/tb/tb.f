@@ -16,6 +16,7 @@
 ../../rtl/cd_upk/cd_upk_chk.sv
 ../../rtl/cd_crd/cd_crd_chk.sv
 ../../rtl/cd_rtx/cd_rtx_chk.sv
+../../rtl/cd_fec/cd_fec_chk.sv
 ../../rtl/cd_lan/cd_lan_chk.sv
 ../../rtl/cd_trn/cd_trn_chk.sv
 ../../rtl/cd_sbd/cd_sbd_chk.sv
