@@ -157,7 +157,10 @@ module tb_lane_model (
   // Bit errors of this cycle on every lane, active or not, go in with the other damage
   function automatic void random_errors();
     longint unsigned cycle_end = (cycle + 1) * LANES * 32;
-    if (ber <= 0.0) return;
+    if (ber <= 0.0) begin
+      error_drawn = 0;
+      return;
+    end
     if (!error_drawn) begin
       next_error = cycle * LANES * 32 + error_gap();
       error_drawn = 1;
