@@ -1,6 +1,7 @@
 // cd_rtx unit testbench: two units back to back through a lane channel model
 // (+TEST=loop_clean, +TEST=loop_errors, +TEST=loop_events, +TEST=loop_width, ...), the CRC
-// engine alone (+TEST=crc) and the receiver's NAK count (+TEST=rx_nak_once)
+// engine alone (+TEST=crc), the receiver's NAK count (+TEST=rx_nak_once) and the
+// receiver with cd_fec verdicts and the end of data mode (+TEST=rx_fec)
 
 module tb_cd_rtx;
 
@@ -190,6 +191,7 @@ module tb_cd_rtx;
 
   tb_cd_rtx_crc u_crc_case ();
   tb_cd_rtx_nak u_nak_case ();
+  tb_cd_rtx_fec u_fec_case ();
 
   // Scoreboard state, per direction d (data sent by side d)
   int errors;
@@ -471,7 +473,7 @@ module tb_cd_rtx;
     fer_on = (test_name == "loop_fer");
     if (!$value$plusargs("FER_PPM=%d", fer_ppm)) fer_ppm = 1000;
     flit_target = errors_on ? 2500 : fer_on ? 8000 : width_on ? 4000 : 3000;
-    if (!loop_on && test_name != "crc" && test_name != "rx_nak_once") begin
+    if (!loop_on && test_name != "crc" && test_name != "rx_nak_once" && test_name != "rx_fec") begin
       $display("ERROR unknown test %s", test_name);
       $display("TEST FAILED");
       $finish;
