@@ -13,7 +13,7 @@ The receiver computes the syndromes S1 = r(alpha) and S2 = r(alpha^2) of each re
 Transmitter
 -----------
 
-``cd_fec_tx`` encodes every flit that cd_rtx sends, whether new, replayed or control. cd_rtx marks beat 0 of each flit with ``rtx_fec_sof``, and the three beats after it complete the flit. We accumulate the syndromes of beats 0 to 2 as they pass. When beat 3 passes we finish the syndromes with the parity bytes taken as zero, solve for the two parity symbols of each codeword and write them into beat bytes 44 to 59 (wire bytes 236 to 251). The values of those bytes from cd_rtx are ignored. Idle beats pass unchanged.
+``cd_fec_tx`` encodes every flit that cd_rtx sends, whether new, replayed or control. cd_rtx marks beat 0 of each flit with ``rtx_fec_sof``, and the three beats after it complete the flit. We accumulate the syndromes of beats 0 to 2 as they pass, with the same eight-codeword syndrome step (``cd_fec_syn_beat``, eight ``cd_fec_syn``) that the receiver uses. When beat 3 passes we finish the syndromes with the parity bytes taken as zero, solve for the two parity symbols of each codeword and write them into beat bytes 44 to 59 (wire bytes 236 to 251). The values of those bytes from cd_rtx are ignored. Idle beats pass unchanged.
 
 The stage moves only in cycles in which ``lan_fec_ready`` is high, and ``fec_rtx_ready`` is ``lan_fec_ready`` passed straight through. With FEC on the stage is one register, so a beat taken from cd_rtx in one ready cycle is presented to cd_lan from the next cycle and leaves at the next ready cycle (one cycle later at x16). With FEC off the register is bypassed and the outputs follow the inputs in the same cycle. While ``trn_link_up`` is low the register is emptied and the flit count restarts, as the cd_rtx pipeline is flushed. Without that, the beat it held when the link dropped would go out as the first beat after the next SYNC. An idle beat from cd_rtx inside a flit also ends the flit, because cd_rtx cuts a flit short on a source hole and sends idle beats in its place.
 

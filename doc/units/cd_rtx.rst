@@ -183,7 +183,7 @@ These points are not fixed by the interface specification, and the unit relies o
 Verification
 ------------
 
-The unit testbench (``dv/unit/cd_rtx``) has ten cases. Every figure and seed result below comes from ``make test TEST=cd_rtx.<case> SEED=<seed> COVERAGE=0``.
+The unit testbench (``dv/unit/cd_rtx``) has eleven cases. Every figure and seed result below comes from ``make test TEST=cd_rtx.<case> SEED=<seed> COVERAGE=0``.
 
 ``crc`` drives ``cd_rtx_crc`` alone with random flits (random, all zero, all one, single bit and half-zero patterns), random stalls, bubbles and resets, and compares every CRC field with zlib's ``crc32`` through DPI-C, the second one started from the first.
 
@@ -204,6 +204,8 @@ The unit testbench (``dv/unit/cd_rtx``) has ten cases. Every figure and seed res
 ``loop_ack_loss`` drops every flit of one side for a while as the partner keeps sending. The replay must start at the oldest unacknowledged flit, no sooner than TIMEOUT cycles after the last ACK progress and no later than TIMEOUT plus 21 cycles after the later of that progress and the first lost flit. The unit replayed 307 to 316 cycles after the last progress at TIMEOUT 300 in seeds 1 to 12.
 
 ``rx_nak_once`` drives ``cd_rtx_rx`` alone with six directed beat sequences, each a few flits with gaps, CRC errors, control flits and idle beats between them, and counts the NAKs requested against the one per error run that the specification allows. Three of the sequences put a gap flit one idle beat behind a sparse flit or a control flit.
+
+``rx_fec`` drives ``cd_rtx_rx`` alone as cd_fec would, with windows, beat marks and verdicts, and then with FEC off through the cd_lan inputs. Its flits carry CRC fields computed by zlib over zero parity bytes and random non-zero bytes in the parity, and it checks the accepted, CRC error and NAK counts after each step and every delivered payload against the flit's slots with slot 14 zero. The steps are a clean window, a fast-path drop followed by the resent window, an uncorrectable window with a good CRC followed by its replay, a window of idle beats that cd_fec drops, a window cut after two beats followed at once by the next one, and with FEC off a flit cut by the end of data mode and sent again. Copies of the design without the parity zeroing, without the drop, without the uncorrectable verdict or without the data-mode drop each fail it.
 
 In the loop cases the credit model keeps its own account of the rows granted since the last header. It raises ``crd_rtx_owed`` when a class is owed a largest message, as cd_crd does, and otherwise at random, and drops it after ``rtx_crd_hdr_sent``. An update owed for 400 cycles with the link up is an error.
 
