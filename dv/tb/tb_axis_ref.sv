@@ -38,6 +38,7 @@ module tb_axis_ref (
   bit src_discard[256];
   longint unsigned src_packet_sent[256];
   bit dst_open[256];
+  int dst_beat[256];
   logic [7:0] dst_dest[256];
   longint unsigned cycle = 0;
   longint unsigned last_latency = 0;
@@ -121,6 +122,7 @@ module tb_axis_ref (
                name,
                dst.id
                ));
+    if (want.first) dst_beat[dst.id] = 0;
     if (want.beat != dst) begin
       tb_error($sformatf(
                "%s beat differs: seen %s%s, expected %s",
@@ -133,7 +135,16 @@ module tb_axis_ref (
                    want.beat
                )
                ));
+      // Where in the packet, and the first 16 bytes that differ
+      for (int q = 0; q < 4; q++)
+        if (want.beat.data[128*q+:128] != dst.data[128*q+:128]) begin
+          tb_error($sformatf("%s tid %0d beat %0d of its packet, bytes %0d-%0d: seen %h, expected %h",
+                             name, dst.id, dst_beat[dst.id], 16 * q, 16 * q + 15,
+                             dst.data[128*q+:128], want.beat.data[128*q+:128]));
+          break;
+        end
     end
+    dst_beat[dst.id]++;
     beats_checked++;
     dst_open[dst.id] = !want.finish;
     dst_dest[dst.id] = dst.dest;
