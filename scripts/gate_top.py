@@ -488,11 +488,11 @@ def run_unit(group, tests, build, library, libraries, args):
     print(f"build: {time.time() - started:.0f} s, peak {peak / 1e9:.2f} GB for the whole build"
           + (f", {largest / 1e9:.2f} GB for its largest process" if largest else ""), flush=True)
     if stopped:
-        print(f"FAIL gate_top {unit}: build stopped above {args.max_memory} GB", flush=True)
+        print(f"FAIL gate_top {group}: build stopped above {args.max_memory} GB", flush=True)
         return False
     if binary is None:
         print("\n".join(build_log.read_text(errors="replace").splitlines()[-30:]))
-        print(f"FAIL gate_top {unit}: testbench build stopped, see {build_log}", flush=True)
+        print(f"FAIL gate_top {group}: testbench build stopped, see {build_log}", flush=True)
         return False
 
     # Tests
@@ -505,9 +505,9 @@ def run_unit(group, tests, build, library, libraries, args):
         reason, log = run_tests.run(test, binary, name, work, args.timeout, build_log, False)
         elapsed = time.time() - started
         if reason is None:
-            print(f"PASS gate_top {unit} {name} seed {test['seed']}, {elapsed:.0f} s", flush=True)
+            print(f"PASS gate_top {group} {name} seed {test['seed']}, {elapsed:.0f} s", flush=True)
         else:
-            print(f"FAIL gate_top {unit} {name} seed {test['seed']} ({reason[1]}, {log}), "
+            print(f"FAIL gate_top {group} {name} seed {test['seed']} ({reason[1]}, {log}), "
                   f"{elapsed:.0f} s", flush=True)
             for line in first_errors(log):
                 print(f"  {line}", flush=True)
