@@ -14,6 +14,9 @@ export SDC_FILE = $(SYN_DIR)/constraint.sdc
 # Parameters of a sub-block, as its unit sets them
 export VERILOG_TOP_PARAMS = $(subst =, ,$(CD_SYN_PARAMS))
 
+# A block of a shared module is renamed after elaboration (see syn/flow.sh)
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/rename.tcl
+
 # The build machines are shared, so layout runs on two threads unless told
 # otherwise.
 export NUM_CORES ?= 2

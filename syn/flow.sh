@@ -11,6 +11,7 @@ syn_dir=$(cd "$(dirname "$0")" && pwd)
 repo=$(dirname "$syn_dir")
 top=$block
 params=()
+sdc_extra=
 
 # Sub-blocks
 # A sub-block is synthesized from its unit's file list with the unit's
@@ -21,9 +22,18 @@ if [ "$block" != "$unit" ]; then
     if [ "$name" = "$block" ]; then
       [ "$owner" = "$unit" ] || { echo "FAIL $step $block: a sub-block of $owner, not of $unit"; exit 1; }
       top=$module
-      read -r -a params <<<"$rest"
+      for field in $rest; do
+        case $field in
+          sdc=*) sdc_extra=$syn_dir/${field#sdc=} ;;
+          *) params+=("$field") ;;
+        esac
+      done
     fi
   done < <(sed 's/#.*//' "$syn_dir/blocks.txt")
+  if [ -n "$sdc_extra" ] && [ ! -f "$sdc_extra" ]; then
+    echo "FAIL $step $block: no SDC addition $sdc_extra"
+    exit 1
+  fi
   grep -qs "^module $top\b" "$repo/rtl/$unit/"*.v || {
     echo "FAIL $step $block: no module $top in rtl/$unit"
     exit 1
@@ -88,10 +98,37 @@ export CD_SYN_INCDIRS="${incdirs[*]}"
 export CD_SYN_DEFINES="${defines[*]}"
 export CD_SYN_BLOCK=$block
 export CD_SYN_PARAMS="${params[*]}"
+export CD_SYN_SDC=$sdc_extra
 
 orfs=(make -C "$FLOW_HOME" DESIGN_CONFIG="$syn_dir/config.mk" WORK_HOME="$out")
 results=$out/results/asap7/$block/base
 logs=$out/logs/asap7/$block/base
+
+# Block name
+# A module that stands for several blocks (the reader of cd_upk) is read under
+# its own name and renamed to the block after elaboration, so every block
+# netlist has a module name of its own. The flow reads the RTL only in its
+# first step, so that step runs under the module name and the rest under the
+# block name.
+if [ "$top" != "$block" ]; then
+  canonical=$results/1_1_yosys_canonicalize.rtlil
+  if [ -f "$canonical" ] && ! grep -qx "module \\\\$block" "$canonical"; then
+    rm -f "$canonical"
+  fi
+  echo "reading $top as $block"
+  "${orfs[@]}" "$canonical" >"$out/$block.read.log" 2>&1 || {
+    tail -n 30 "$out/$block.read.log"
+    echo "FAIL synth $block: flow stopped reading $top, see $out/$block.read.log"
+    exit 1
+  }
+  top=$block
+  export CD_SYN_TOP=$block
+fi
+
+# A changed SDC addition must reach the flow's own copy of the constraints.
+if [ -n "$sdc_extra" ] && [ -f "$results/1_synth.sdc" ] && [ "$sdc_extra" -nt "$results/1_synth.sdc" ]; then
+  rm -f "$results/1_synth.odb" "$results/1_synth.sdc"
+fi
 
 # Synthesis
 echo "synthesizing $block${params:+ (${params[*]})} (log in $logs)"
