@@ -75,3 +75,10 @@ foreach port $data_inputs {
 }
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $driven_inputs
 set_load 4.0 $data_outputs
+
+# Sub-block additions
+# syn/blocks.txt can name a file of its own for a sub-block, to set the budget
+# of ports that cd_upk drives from registers.
+if {[info exists ::env(CD_SYN_SDC)] && $::env(CD_SYN_SDC) ne ""} {
+  source $::env(CD_SYN_SDC)
+}
