@@ -1,13 +1,12 @@
 # cd_upk_buf on its own: port budgets from the blocks that face it in cd_upk
-#
-# The readers and the parser drive most inputs of the buffer from their own
-# registers, and the readers take the buffer's row select into their rings in
-# the same cycle. The default 30 percent of the period is then wrong both ways,
-# so each port gets the worst arrival (inputs) or the worst delay to a capture
-# flop (outputs) that the facing block has in its own netlist at WC, rounded up
-# to 10 ps. buf_init and the parts of buf_rdr_free that start at the consumer's
-# ready keep the unit's 625 ps in front of the reader's own logic.
 
+# The parser and the readers drive most inputs from their own registers, and
+# the readers take the row select into their rings in the same cycle, so the
+# unit's 30 percent is wrong both ways. Each port gets the worst arrival or
+# capture delay of the facing block's own netlist at WC, rounded up to 10 ps.
+# buf_init comes from cd_trn and keeps the unit budget.
+
+# Counted from one of our own registers, as in the unit SDC
 set reference {}
 set clock_pins [all_registers -edge_triggered -clock_pins -clock lclk]
 if {[llength $clock_pins] > 0} {
