@@ -53,7 +53,9 @@ Setting                     Value                         Reason
                             and cd_upk_bq                 RAM tiles of cd_upk_bq with their halos in two rows of three
 ``PLACE_DENSITY``           0.60, 0.45 for cd_axm         spreads the cd_axm builder logic around its slot RAMs
 ``VERILOG_TOP_PARAMS``      from ``syn/blocks.txt``       a sub-block takes the parameters its unit gives it
-``DESIGN_NICKNAME``         the block name                keeps the three variants of the cd_upk reader apart
+``DESIGN_NICKNAME``         the block name                keeps the results of each block in a folder of its own
+``SYNTH_CANONICALIZE_TCL``  ``syn/rename.tcl``            gives a block of a shared module (the cd_upk reader) the
+                                                          block name as its module name
 ==========================  ============================  ==============================================================
 
 The flow refuses any memory over 4,096 bits. ``cd_ram_1r1w`` maps such arrays to ``fakeregfile_32x46``, ``fakeregfile_64x64`` or ``fakeregfile_128x64`` tiles when ``CD_SYNTH_MACROS`` is defined, so the macros' own simulation models are never synthesized (the flow treats every cell of ``ADDITIONAL_LIBS`` as a black box). For example, the 192 x 512 receive buffer of cd_upk becomes three rows of eight ``fakeregfile_64x64`` tiles.
@@ -278,26 +280,69 @@ Sub-blocks of cd_upk
 
 cd_upk is laid out by its sub-blocks, because the whole unit is twice the size of one layout run. ``syn/flow.sh`` takes a module of the unit as the top, reads it with the unit's own file list and runs it with the same ``config.mk`` and SDC as a unit. Its ports get the clock and port delays of the Constraints section, as a unit's do. ``syn/blocks.txt`` lists the sub-blocks with the parameters that cd_upk gives them, and the flow passes those to ``read_slang``. The reader is instantiated five times with three sets of parameters, so it is three blocks. A module that the list does not name can still be given as ``SUB`` and then keeps its defaults.
 
+A hierarchical layout needs every block under a module name of its own, so the three reader blocks cannot all be ``cd_upk_rdr``. The flow reads the RTL under the module's name, and its canonicalize step (``syn/rename.tcl``) then renames the elaborated top to the block name. Synthesis, timing and layout run under the block name from there on, so the netlist of ``cd_upk_rdr_single`` contains ``module cd_upk_rdr_single``. The RTL keeps one reader module.
+
+A line of ``syn/blocks.txt`` can also name an SDC addition (``sdc=<file>``), which ``constraint.sdc`` reads last. ``cd_upk_buf`` has one, for the reason given below.
+
 Each row below is from ``make synth UNIT=cd_upk SUB=<block>``, run one at a time. Every run took under 5 minutes and under 0.5 GB. Area includes the macros.
 
 =====================  ============  =====================  ======  ==========  ===========  ==============================================
 Block                  Instances     Parameters             Cells   Area (um2)  Slack (ps)   Critical path (stages of cells)
 =====================  ============  =====================  ======  ==========  ===========  ==============================================
 ``cd_upk_prs``         ``u_prs``                            36,101  5,268       651.0        ``prs_limit`` to the write queue pointer (17)
-``cd_upk_buf``         ``u_buf``                            22,570  8,180       -79.3        ``buf_rdr_occ`` to ``buf_next_q`` (22)
+``cd_upk_buf``         ``u_buf``                            22,570  8,180       -51.7        ``buf_stg_fill`` to ``buf_in_cnt`` (12)
 ``cd_upk_rdr``         WR, ST        none                   10,729  1,561       291.1        ``rdr_in_cnt`` to ``rdr_out_last`` (24)
-``cd_upk_rdr_single``  RD            ``SINGLE=1``           8,008   1,151       259.4        ``rdr_in_skip`` to ``rdr_phase_q`` (23)
-``cd_upk_rdr_hdr``     RSP, RAW      ``HDR_BESIDE=1``       12,245  1,780       323.0        ``rdr_in_skip`` to ``rdr_out_last`` (23)
+``cd_upk_rdr_single``  RD            ``SINGLE=1``           7,594   1,127       289.1        ``rdr_in_cnt`` to ``rdr_beats_q`` (25)
+``cd_upk_rdr_hdr``     RSP, RAW      ``HDR_BESIDE=1``       11,965  1,765       329.1        ``rdr_in_skip`` to ``rdr_beats_q`` (25)
 ``cd_upk_bq``          ``u_bq``                             1,960   1,575       474.4        ``bq_in_valid`` to the write pointer (16)
 =====================  ============  =====================  ======  ==========  ===========  ==============================================
 
-``cd_upk_buf`` has 24 ``fakeregfile_64x64`` tiles and ``cd_upk_bq`` six. With each reader counted once per instance the blocks add up to 114,587 cells, against 121,916 for the flat unit. The largest block, ``cd_upk_prs``, is well below the 60,000 cells of one layout run, so no RTL split is needed. ``cd_upk_hdr`` is a combinational decoder inside the parser and the readers, not a block of its own.
+``cd_upk_buf`` has 24 ``fakeregfile_64x64`` tiles and ``cd_upk_bq`` six. With each reader counted once per instance the blocks add up to 113,613 cells, against 121,916 for the flat unit. The largest block, ``cd_upk_prs``, is well below the 60,000 cells of one layout run, so no RTL split is needed. ``cd_upk_hdr`` is a combinational decoder inside the parser and the readers, not a block of its own.
 
-``cd_upk_buf`` fails at 126 endpoints, and its failing paths start at ``buf_rdr_occ``, the reader occupancy. In cd_upk it comes straight from a register of the reader, so the 625 ps input delay of the SDC leaves the path about 575 ps less than it really has. Also, 433 ps of the path is one ``BUFx2`` that synthesis put on a net with 33 loads, which timing repair in layout normally resizes. The budget works the other way too. ``buf_in_cnt``, ``buf_in_skip`` and ``buf_in_data`` are combinational outputs that a reader takes into its ring in the same cycle, and ``rdr_free`` follows the consumer's ready into the read arbitration of ``cd_upk_buf``. Each of the two blocks may then take 1,458 ps of a path that has 2,083 ps in all. So the slack of a block on its own is a first check only, and the assembled unit has to be timed with the block models after layout.
+Port budgets of cd_upk_buf
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr UNIT=cd_upk SUB=cd_upk_bq STOP=floorplan`` passes. The die is 82.1 um square at 25 percent, and the run took 2 min 19 s with 0.32 GB for its largest process. At 40 percent the core was 63 um square and macro placement stopped with ``MPL-0003`` (no valid tiling), because each tile with its 2 um halo is 12.4 x 32 um and two rows of three do not fit. The other blocks have not been floorplanned, and no sub-block has been laid out.
+Under the unit SDC alone, ``cd_upk_buf`` misses by 79.3 ps at 126 endpoints. The failing paths start at ``buf_rdr_occ``, the reader occupancy, and end at the link table ``buf_next_q``, and 433 ps of them is one ``BUFx2`` on a net with 33 loads. In cd_upk that input comes straight from a register of the reader, so the 625 ps input delay charges the path with about 400 ps that it does not have. The same budget is too generous in the other direction. ``buf_in_cnt``, ``buf_in_skip`` and ``buf_in_data`` are combinational outputs that a reader takes into its ring in the same cycle, and the reader needs far more than 625 ps of the cycle for them.
 
-Note that the three reader blocks all keep the module name ``cd_upk_rdr`` in their netlists, and only the folder under ``build`` tells them apart. A hierarchical layout of cd_upk needs them under three names.
+``syn/cd_upk_buf.sdc`` therefore gives each port of the buffer the budget of the block that faces it in cd_upk. An input gets the worst arrival at the driving port in the driver's own netlist, and an output gets the worst delay from the receiving port to a capture flop in the receiver's netlist, both at WC with ideal clocks, and both rounded up to 10 ps. We took the figures from the netlists in the table above, with the three reader blocks taken together. ``buf_init`` comes from cd_trn and keeps the unit's 625 ps. ``buf_rdr_free`` follows the consumer's ready through the reader, so its budget is the unit's 625 ps plus the reader's own 80 ps.
+
+=================  ==========  ===========================================================
+Port               Delay (ps)  Source
+=================  ==========  ===========================================================
+``buf_rdr_occ``    220 in      reader occupancy register (at most 215.2)
+``buf_rdr_need``   450 in      reader phase and side count through a select (443.8)
+``buf_rdr_free``   710 in      consumer's ready at 625 ps through the reader (704.9)
+``buf_stg_data``   110 in      parser staging rows (109.8)
+``buf_stg_fill``   450 in      parser staging fill register and its fanout (447.3)
+``buf_pend_zero``  180 in      parser pending counts compared with zero (175.7)
+``buf_wq_valid``   310 in      write queue pointers compared (303.8)
+``buf_wq_class``   330 in      write queue head select (326.0)
+``buf_wq_data``    440 in      write queue head select (435.7)
+``buf_in_cnt``     1,170 out   reader, to its output beat (1,168.9)
+``buf_in_skip``    1,170 out   reader, to its output beat (1,161.0)
+``buf_in_data``    1,010 out   reader, to its output beat (1,000.7)
+``buf_wq_pop``     340 out     parser, to the pending counts (333.2)
+=================  ==========  ===========================================================
+
+Timed with these budgets, the same netlist no longer fails on ``buf_rdr_occ``. With the input budgets alone it meets 480 MHz with 52.3 ps to spare, and its worst path then starts at ``buf_rdr_free``. With the output budgets as well, which is what ``make synth UNIT=cd_upk SUB=cd_upk_buf`` now reports, it misses by 51.7 ps at 10 endpoints, all of them ``buf_in_cnt`` bits. That path is real. The parser's fill register reaches its port at 447 ps, the buffer's room check and the count subtraction take 515 ps, and the reader needs 1,169 ps for the count, so the three blocks together ask for 2,131 ps of a 2,083 ps cycle. The flat unit meets it with 159.3 ps to spare, because there synthesis sizes and duplicates across the block edges, and in a layout of the separate blocks timing repair will resize the chain of four ``BUFx2`` that fans the room check out to the count and the data select. A hierarchical layout of cd_upk still needs this path to close, either in layout or with a register copy of the fill for the buffer in cd_upk_prs, which would take the parser's fanout out of it. The readers and the parser still run with the unit budgets, which are optimistic for ``rdr_in_cnt`` (the buffer delivers it at 965 ps, not 625 ps), so the assembled unit has to be timed with the block netlists after layout.
+
+Floorplans of the sub-blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every block passes ``make pnr UNIT=cd_upk SUB=<block> STOP=floorplan``, run one at a time beside a layout and testbench builds. Each run synthesizes the block again in ``build/pnr`` before the floorplan, so the times include synthesis, and ``cd_upk_buf`` takes its SDC addition into the floorplan's constraints. The die is the square that the flow derives from the design area and the utilization of Flow settings.
+
+=====================  ===========  =================  ===========  ============  ==========
+Block                  Die (um)     Design area (um2)  Utilization  Run time      Peak (GB)
+=====================  ===========  =================  ===========  ============  ==========
+``cd_upk_prs``         116.8        5,356              41 percent   7 min 14 s    0.54
+``cd_upk_buf``         146.0        8,426              41 percent   11 min 20 s   0.45
+``cd_upk_rdr``         64.5         1,587              41 percent   2 min 53 s    0.38
+``cd_upk_rdr_single``  55.1         1,167              42 percent   2 min 27 s    0.36
+``cd_upk_rdr_hdr``     68.4         1,787              41 percent   13 min 20 s   0.38
+``cd_upk_bq``          82.1         1,647              26 percent   3 min 17 s    0.32
+=====================  ===========  =================  ===========  ============  ==========
+
+``cd_upk_bq`` runs at 25 percent. At 40 percent its core was 63 um square and macro placement stopped with ``MPL-0003`` (no valid tiling), because each tile with its 2 um halo is 12.4 x 32 um and two rows of three do not fit. The run times vary with the load of the machine more than with the block. No sub-block has been laid out past the floorplan.
 
 Cells of cd_lan
 ---------------
@@ -413,6 +458,20 @@ On the 1.0.1 RTL, ``make gate_top UNIT=cd_pwr`` passes: with the cd_pwr netlist 
 
 The whole ``cd_top`` netlist in both dies (about 830,000 cells) did not finish building within an hour at 7 GB, so it was not tried again. Die A as netlist against die B in RTL would need a testbench with two different tops, and at 413,794 cells it is half of the build that did not finish, so we went to the unit form.
 
+Memory of the testbench build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL testbench of ``dv/tb`` was built as CI builds it, with ``make test TEST=bringup_x16 SEED=1``, once with coverage (the default, as in CI) and once with ``COVERAGE=0``. Each build ran from an empty build folder and an empty ccache, on the three cores of a build slot (``-j 3``), under ``/usr/bin/time -v`` and a sampler that adds up the resident memory of the whole process tree every second. The machine was shared with a layout, two other testbench builds and unit tests throughout, so the times are long.
+
+============  =============  =======  ============  ===============  =================  ===============
+Build         Verilator (s)  C++ (s)  Total         CPU, user+sys    Peak, whole build  Largest process
+============  =============  =======  ============  ===============  =================  ===============
+coverage      167            651      14 min 3 s    1,609 s          4.85 GB            2.28 GB
+no coverage   179            990      19 min 53 s   1,593 s          4.81 GB            2.27 GB
+============  =============  =======  ============  ===============  =================  ===============
+
+Both builds stay well under 8 GB, so the build options of ``scripts/run_tests.py`` are unchanged. Coverage costs almost nothing in CPU time, and the longer C++ step without it came from a busier machine. The largest process is Verilator itself, which holds about 2.2 GB while it runs the C++ make. Of the C++ files, the largest testbench part (13.5 MB, compiled at ``-O0``) takes 1.58 GB on its own and the largest design part (1.0 MB at ``-O1``) 0.29 GB, and seven files are over 8 MB. The peak therefore grows with the number of make jobs, which ``run_tests.py`` sets to the number of cores it may use. On two cores it stays below the figures above, but an eight-core runner that happened to compile the seven largest files together could approach 12 GB. We have not measured that case.
+
 Layout
 ------
 
@@ -474,7 +533,7 @@ Layout was not run to completion on these blocks:
 
 * cd_rtx (41,885 cells on the 1.0.1 RTL), cd_lan (59,005) and cd_axs (45,314), which fit one run each but were not run to the end.
 * cd_stm (42,943), which stopped in detailed placement and then in global routing, as above.
-* cd_upk, because at 121,916 cells it is above the roughly 60,000 cells that one layout run can take in 24 GB. Its sub-blocks can be laid out one at a time (see Sub-blocks of cd_upk), but none has been.
+* cd_upk, because at 121,916 cells it is above the roughly 60,000 cells that one layout run can take in 24 GB. Its sub-blocks can be laid out one at a time, and each has passed its floorplan (see Sub-blocks of cd_upk), but none has been laid out.
 * ``cd_top``, which is to be laid out unit by unit.
 
 Without these runs ``make pnr`` as a whole has not passed.
