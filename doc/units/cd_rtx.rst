@@ -170,6 +170,8 @@ A window that is still open when the receiver leaves data mode is dropped withou
 
 With FEC off the multiplexer and the drop gates are the only additions on the receive path, and no cycle is added on either path.
 
+The idle runs that the far receiver relies on still cover the longer receive path. cd_fec's correction path keeps at least four beats of every idle run, so the six idle beats in front of a replay still end a discard and rearm the NAK. At a width change the far cd_trn switches the receive gearbox about four cycles after the LM flit's last beat leaves cd_lan with FEC off. With FEC on that becomes five cycles on the fast path and at most 13 on the correction path, against 15 idle beats at the old width (cd_fec's register carries the 16th across the switch) and the cycle the gearbox loses at the switch, so the SYNC still arrives at the new width at x16. At x8 and x4 each idle beat takes two or four cycles, and the margin is larger.
+
 Rules at the unit boundary
 --------------------------
 
