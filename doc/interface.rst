@@ -1,7 +1,7 @@
 Cordierite-D2D interface specification
 ======================================
 
-Cordierite-D2D joins two dies over 16 data lanes and two repair lanes. Each die has one ``cd_top``, and the two are identical. Local AXI4, AXI4-Stream and raw flit traffic is cut into 16-byte slots, packed into 256-byte flits, protected by CRC-32 and a go-back-N replay, striped over the lanes and rebuilt on the far die. This document gives everything that can be seen at the ports and registers, and the wire formats between the two dies, so that the adapter can be verified without reading its RTL. The localparam files ``cd_flit_defs.vh``, ``cd_msg_defs.vh`` and ``cd_reg_defs.vh`` hold the same numbers under the names used here. It describes version 1.0.1 of the adapter, which ``CD_ID`` reports as major version 1, minor version 0 and patch level 1.
+Cordierite-D2D joins two dies over 16 data lanes and two repair lanes. Each die has one ``cd_top``, and the two are identical. Local AXI4, AXI4-Stream and raw flit traffic is cut into 16-byte slots, packed into 256-byte flits, protected by CRC-32 and a go-back-N replay, striped over the lanes and rebuilt on the far die. This document gives everything that can be seen at the ports and registers, and the wire formats between the two dies, so that the adapter can be verified without reading its RTL. The localparam files ``cd_flit_defs.vh``, ``cd_msg_defs.vh`` and ``cd_reg_defs.vh`` hold the same numbers under the names used here. It describes version 1.1 of the adapter, which ``CD_ID`` reports as major version 1, minor version 1 and patch level 0.
 
 Clocks, resets and power domains
 --------------------------------
@@ -440,7 +440,7 @@ All registers are 32 bits wide on APB4 at ``aclk``. Writes honour PSTRB. An acce
 ================  =====  ====  ============  =============================================================================
 Register          Addr   Type  Reset         Fields
 ================  =====  ====  ============  =============================================================================
-CD_ID             0x000  RO    0xCD2D0101    31:16 product 0xCD2D, 15:8 major version 1, 7:4 minor version 0, 3:0 patch 1
+CD_ID             0x000  RO    0xCD2D0110    31:16 product 0xCD2D, 15:8 major version 1, 7:4 minor version 1, 3:0 patch 0
 CD_LINK_CFG       0x004  RW    0x00000224    1:0 WIDTH limit (0 x16, 1 x8, 2 x4), 2 SPARE_EN, 3 WPOL_EN, 4 XMON_EN,
                                              5 AUTO_TRAIN, 6 FEC_EN, 11:8 LT_THRESH
 CD_LINK_CTRL      0x008  WO    0             0 TRAIN, 1 RETRAIN, 2 DISABLE (write 1; reads zero)

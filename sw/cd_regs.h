@@ -63,7 +63,7 @@
 #define CD_PST_OFF      3u
 
 /* CD_ID */
-#define CD_ID_VALUE     0xCD2D0101u
+#define CD_ID_VALUE     0xCD2D0110u
 
 /* CD_LINK_CFG */
 #define CD_LINK_CFG_RST             0x00000224u

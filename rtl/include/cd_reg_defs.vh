@@ -46,7 +46,7 @@ localparam [11:0] CD_FEC_CORR = 12'h20C;
 localparam [11:0] CD_FEC_UNCORR = 12'h210;
 
 // Field values
-localparam [31:0] CD_ID_VALUE = 32'hCD2D_0101;
+localparam [31:0] CD_ID_VALUE = 32'hCD2D_0110;
 localparam integer CD_CFG_WIDTH_LSB = 0;
 localparam integer CD_CFG_SPARE_EN_BIT = 2;
 localparam integer CD_CFG_WPOL_EN_BIT = 3;

@@ -228,7 +228,7 @@ module tb_cd_reg;
   endfunction
 
   function automatic void build_table();
-    add("CD_ID", 12'h000, RO, 32'hCD2D0101, 32'h0);
+    add("CD_ID", 12'h000, RO, 32'hCD2D0110, 32'h0);
     add("CD_LINK_CFG", 12'h004, RW, 32'h00000224, 32'h00000F7F);
     add("CD_LINK_CTRL", 12'h008, WO, 32'h0, 32'h0);
     add("CD_LINK_STS", 12'h00C, RO, 32'h0, 32'h0);
@@ -869,7 +869,7 @@ module tb_cd_reg;
     // Partner reads our ID, writes our IRQ_EN, reads a counter and a hole
     sbd_send({OP_REG_RD, 36'd0, 12'h000});
     sbd_receive(msg);
-    if (msg !== {OP_REG_RESP, 15'd0, 1'b0, 32'hCD2D0101}) begin
+    if (msg !== {OP_REG_RESP, 15'd0, 1'b0, 32'hCD2D0110}) begin
       $display("ERROR answer to a remote read of CD_ID: %h", msg);
       errors++;
     end
