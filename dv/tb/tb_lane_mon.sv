@@ -396,9 +396,11 @@ module tb_lane_mon (
   endfunction
 
   function automatic void parse_messages(logic [1919:0] payload, logic [7:0] seq);
-    int used = 15;
+    // Slot 14 holds the parity with FEC on, so a message goes on at slot 0 of the next flit
+    int slots_per_flit = fec ? 14 : 15;
+    int used = slots_per_flit;
     new_data_flits++;
-    for (int s = 0; s < 15; s++) begin
+    for (int s = 0; s < slots_per_flit; s++) begin
       logic [127:0] slot = payload[128*s+:128];
       int slots;
       int class_index;
@@ -408,7 +410,7 @@ module tb_lane_mon (
       end
       if (slot[7:0] == 8'h00) begin
         used = s;
-        for (int t = s; t < 15; t++) begin
+        for (int t = s; t < slots_per_flit; t++) begin
           if (payload[128*t+:128] != '0) begin
             tb_error($sformatf("%s flit %0d slot %0d is not zero after the end opcode", name, seq, t
                      ));
