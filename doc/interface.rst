@@ -275,7 +275,7 @@ Codeword   Data bytes (symbols 0 to 29)         Parity bytes
 
 The last data symbol of codewords 4 to 7 is a byte of the second CRC field (wire bytes 252 to 255), which follows the parity on the wire. For example, a flit whose only non-zero data byte is a type byte of 0x01 has 0x05 in wire byte 240, 0xCA in wire byte 248 and zero in the other 14 parity bytes.
 
-Both CRC fields are computed with wire bytes 236 to 251 taken as zero, and the parity is computed over the flit with its CRC fields in place, so the code protects the CRC like any other byte. The packer therefore fills 14 slots with FEC on, and slot 14 carries no message. Every flit is encoded, whether it is new, replayed or a control flit. The receiver checks the CRC with bytes 236 to 251 zeroed and delivers the flit with them zero.
+Both CRC fields are computed with wire bytes 236 to 251 taken as zero, and the parity is computed over the flit with its CRC fields in place, so the code protects the CRC like any other byte. The packer therefore fills 14 slots with FEC on, and slot 14 carries no message. A message that does not fit in slots 0 to 13 continues at slot 0 of the next data flit, so the receiver's parser skips slot 14 as well. Every flit is encoded, whether it is new, replayed or a control flit. The receiver checks the CRC with bytes 236 to 251 zeroed and delivers the flit with them zero.
 
 Framing
 ~~~~~~~

@@ -49,7 +49,7 @@ The R stager reads ``bld_low``, which is high while at most ``LOW_BEATS`` entrie
 Flit payload interfaces
 -----------------------
 
-``pck_rtx`` carries a data flit payload as four beats, ``beat`` 0 to 3, where beat ``b`` holds slots ``4b`` to ``4b+3`` and the fourth slot of beat 3 is zero. With FEC on (``trn_fec_on``) the third slot of beat 3 is zero as well. Every payload holds at least one message. ``rtx_upk`` carries the payload of every data flit accepted in order, as four beats on consecutive cycles with no backpressure. Control flits, duplicates and flits with a CRC error never reach cd_upk. ``pck_rtx_pending`` is high while cd_pck has started a message whose slots have not all gone to cd_rtx, while a source offers a header that fits, and while a class is between two messages of a stream (its ``busy`` high after a beat was taken), so a data flit is on its way. cd_rtx then starts a control flit only for an answer or with a full replay buffer, and for at most 32 cycles holds every other owed ACK and credit update, large ones too, for that data flit. cd_rtx does not start a control flit for owed ACKs or credits then, because the data flit carries them, but a NAK or an answer to a NAK still goes at once.
+``pck_rtx`` carries a data flit payload as four beats, ``beat`` 0 to 3, where beat ``b`` holds slots ``4b`` to ``4b+3`` and the fourth slot of beat 3 is zero. With FEC on (``trn_fec_on``) the third slot of beat 3 is zero as well, on ``pck_rtx`` and on ``rtx_upk``, and cd_upk must skip it, because a message that continues into the next flit continues at its slot 0. Every payload holds at least one message. ``rtx_upk`` carries the payload of every data flit accepted in order, as four beats on consecutive cycles with no backpressure. Control flits, duplicates and flits with a CRC error never reach cd_upk. ``pck_rtx_pending`` is high while cd_pck has started a message whose slots have not all gone to cd_rtx, while a source offers a header that fits, and while a class is between two messages of a stream (its ``busy`` high after a beat was taken), so a data flit is on its way. cd_rtx then starts a control flit only for an answer or with a full replay buffer, and for at most 32 cycles holds every other owed ACK and credit update, large ones too, for that data flit. cd_rtx does not start a control flit for owed ACKs or credits then, because the data flit carries them, but a NAK or an answer to a NAK still goes at once.
 
 ``rtx_lan`` carries wire beats (header, slots and CRC, not yet scrambled). ``lan_rtx_ready`` is high in cycles in which cd_lan takes a beat: every cycle at x16, every second at x8 and every fourth at x4. A cycle with ``lan_rtx_ready`` high and no valid beat becomes an idle beat. ``lan_rtx`` carries every received wire beat, idle beats included, after deskew, descrambling and the width gearbox; ``valid`` is low while the receive path is not in data mode. ``lan_rtx_data_mode`` is high while the receiver is synchronised and delivering beats, and cd_rtx drops a window that is still open when it falls.
 
