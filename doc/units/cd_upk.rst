@@ -31,7 +31,7 @@ Stage  Work
        sum and the B slot flags, all from registered inputs
 =====  ==========================================================================================
 
-The walk starts from the count of slots still owed to the current message, which carries over from beat to beat and from flit to flit. A slot at a message boundary is a header. Its opcode gives the message length (see Messages in the interface specification), and an opcode of zero ends the flit. The fourth slot of beat 3 is never part of a message. Because the lengths are decoded in stage 1, stage 2 finds the headers without counting down slot by slot: slot ``i`` is a header when the carried count equals ``i``, or when an earlier header ``j`` of the beat has length ``i - j``. For example, with one slot owed and an AW of length 6 in slot 1, slot 0 continues the old message, slot 1 is a header and slots 2 and 3 belong to the AW, which then still owes 3 slots.
+The walk starts from the count of slots still owed to the current message, which carries over from beat to beat and from flit to flit. A slot at a message boundary is a header. Its opcode gives the message length (see Messages in the interface specification), and an opcode of zero ends the flit. The fourth slot of beat 3 is never part of a message. With FEC on (``trn_fec_on`` high) the packer also leaves the third slot of beat 3 (slot 14) empty, so the walk takes two slots of beat 3 instead of three, and a message that continues into the next flit continues at its slot 0. Because the lengths are decoded in stage 1, stage 2 finds the headers without counting down slot by slot: slot ``i`` is a header when the carried count equals ``i``, or when an earlier header ``j`` of the beat has length ``i - j``. For example, with one slot owed and an AW of length 6 in slot 1, slot 0 continues the old message, slot 1 is a header and slots 2 and 3 belong to the AW, which then still owes 3 slots.
 
 Each class has one staging row of four slots and a fill count. The ``k``-th slot a beat brings for a class goes to lane ``(fill + k) mod 4``, so each staging lane picks one of the four slots of the beat. Lanes at or past the fill count complete the row, and lanes the slot wraps into start the next one. When the row fills, it goes to the write queue with the staged lanes below the fill count and the new lanes above it, so a class completes at most one row per beat. For example, with three RD slots staged, a beat of four ARs completes one row and leaves three ARs staged. Lanes not written keep stale slots, which no reader takes.
 
@@ -89,6 +89,8 @@ No free row when a full row is written         cannot happen while the grants st
                                                empty; a staging row whose slots were all delivered counts as empty
 ``upk_reg_rx_msg``                             pulses one cycle after the last beat of a message is taken
 ``trn_link_up``                                not used; flits accepted by cd_rtx are delivered whatever the link state
+``trn_fec_on``                                 slot 14 is skipped like slot 15; the input changes only while no lane
+                                               direction is in data mode, so it is used without a register
 =============================================  ==========================================================================
 
 The first fatal error pulses ``upk_reg_proto_err`` and ``upk_trn_fatal_err`` once, and cd_trn then takes the link down as a DISABLE would, sending LINK_DOWN to the partner. After that we report nothing more, not even an unknown opcode, until ``trn_link_init``. Beats already accepted by cd_rtx keep arriving for a few cycles after the error and are dropped like the first, so logging each of them would keep CD_ERR_STS.PROTO from ever being cleared. An unknown opcode on its own is not fatal and pulses ``upk_reg_proto_err`` once per flit that carries it.
@@ -103,4 +105,4 @@ A width LM (subtype 2) is passed to cd_trn on ``upk_trn_wlm_valid`` with its wid
 Verification
 ------------
 
-The unit testbench (``dv/unit/cd_upk``) drives flits built by its own packer model with every opcode, messages that continue into the next flit, flits ended early by a zero opcode and back-to-back flits. Consumers apply random backpressure, and grants follow the rows freed. Every message is checked beat by beat against the model in class order, B responses and summed credit LMs in order, and row frees against the full rows that arrived. The test also resets the link domain and pulses ``trn_link_init`` under traffic, measures the AR latency four times (so one AR completes a staging row) against the three cycles above and the ST 65-slot burst, and checks that three RAW messages beyond the grant, and 68 B responses against a queue of 64, each raise ``upk_reg_proto_err`` and ``upk_trn_fatal_err`` exactly once. The bound checker ``cd_upk_chk`` asserts the handshake rules, the write queue and B queue bounds, row allocation, and that the slots handed to a reader fit in its ring and come from one source.
+The unit testbench (``dv/unit/cd_upk``) drives flits built by its own packer model with every opcode, messages that continue into the next flit, flits ended early by a zero opcode and back-to-back flits. With ``+FEC`` it drives ``trn_fec_on`` high and its packer leaves slot 14 empty. Consumers apply random backpressure, and grants follow the rows freed. Every message is checked beat by beat against the model in class order, B responses and summed credit LMs in order, and row frees against the full rows that arrived. The test also resets the link domain and pulses ``trn_link_init`` under traffic, measures the AR latency four times (so one AR completes a staging row) against the three cycles above and the ST 65-slot burst, and checks that three RAW messages beyond the grant, and 68 B responses against a queue of 64, each raise ``upk_reg_proto_err`` and ``upk_trn_fatal_err`` exactly once. The bound checker ``cd_upk_chk`` asserts the handshake rules, the write queue and B queue bounds, row allocation, and that the slots handed to a reader fit in its ring and come from one source.

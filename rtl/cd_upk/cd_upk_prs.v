@@ -8,6 +8,7 @@ module cd_upk_prs (
     input  wire          lclk,
     input  wire          lrst_n,
     input  wire          prs_init,
+    input  wire          prs_fec_on,
     input  wire          prs_in_valid,
     input  wire [ 511:0] prs_in_data,
     input  wire [   1:0] prs_in_beat,
@@ -121,8 +122,9 @@ module cd_upk_prs (
 
   // Walk the slots. A slot is a header when the previous message ends just
   // before it, so the header positions follow from the carried count and the
-  // lengths decoded in the input register, without a count per slot.
-  wire [        2:0] usable = (in_beat_q == 2'd3) ? 3'd3 : 3'd4;
+  // lengths decoded in the input register, without a count per slot. With
+  // FEC on the packer leaves slot 14 empty, so beat 3 carries two slots.
+  wire [        2:0] usable = (in_beat_q != 2'd3) ? 3'd4 : prs_fec_on ? 3'd2 : 3'd3;
   wire               end_in = (in_beat_q == 2'd0) ? 1'b0 : prs_end_q;
   wire               rem_big = (prs_rem_q >= {{(LEN_W - 3) {1'b0}}, usable});
 

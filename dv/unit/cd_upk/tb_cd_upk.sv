@@ -139,6 +139,7 @@ module tb_cd_upk;
       .upk_trn_wlm_epoch(),
       .trn_link_up      (1'b1),
       .trn_link_init    (trn_link_init),
+      .trn_fec_on       (fec_on),
       .upk_pwr_idle     (pwr_idle),
       .upk_reg_rx_msg   (rx_msg),
       .upk_reg_proto_err(proto_err),
@@ -175,6 +176,9 @@ module tb_cd_upk;
   int            b_count = 0;
   int            lm_count = 0;
   bit            no_new = 1'b0;
+
+  // FEC mode: the packer leaves slot 14 empty
+  bit            fec_on = 1'b0;
 
   task automatic fail(string what);
     errors++;
@@ -320,7 +324,7 @@ module tb_cd_upk;
       flit_cls[i] = -1;
       flit_lm[i] = 0;
     end
-    for (int i = 0; i < 15 && !ended; i++) begin
+    for (int i = 0; i < (fec_on ? 14 : 15) && !ended; i++) begin
       if (pend.size() == 0) begin
         if ((used > 0 && $urandom % 100 < end_pct) || !start_msg()) begin
           ended = 1;
@@ -701,8 +705,9 @@ module tb_cd_upk;
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("FLITS=%d", flits)) flits = 3000;
+    fec_on = $test$plusargs("FEC");
     void'($urandom(seed));
-    $display("tb_cd_upk: seed %0d, %0d flits", seed, flits);
+    $display("tb_cd_upk: seed %0d, %0d flits%s", seed, flits, fec_on ? ", FEC on" : "");
     clear_model();
     for (int c = 0; c < CLASSES; c++) begin
       delivered[c] = 0;
