@@ -454,7 +454,21 @@ cd_reg    13,602   221.6        cd_axs    45,135   216.8
 cd_rtx    42,376   411.5        cd_upk    121,916  159.3
 ========  =======  ===========  ========  =======  ===========
 
-On the 1.0.1 RTL, ``make gate_top UNIT=cd_pwr`` passes: with the cd_pwr netlist (4,310 cells) in both dies, ``bringup_x16`` and ``axi_basic`` seed 1 pass, in 7 and 8 s of simulation after a build of 524 s with a peak of 6.11 GB for the whole build (2.35 GB for its largest process), on an otherwise quiet machine. That is the first top-level test to pass on a netlist. ``make gate_top UNIT=cd_trn`` passes the same two tests with the cd_trn netlist (7,942 cells) in both dies. Its first build stopped at 7.14 GB, just above the script's limit, and a second one, run as ``scripts/gate_top.py --unit cd_trn --max-memory 12``, peaked at 6.90 GB after 338 s. The other units have not been run through it yet. The five small units together (36,503 cells a die) were tried earlier and waited for the top-level build lock for more than an hour behind other builds without starting.
+On the 1.0.1 RTL, ``make gate_top UNIT=cd_pwr`` passes: with the cd_pwr netlist (4,310 cells) in both dies, ``bringup_x16`` and ``axi_basic`` seed 1 pass, in 7 and 8 s of simulation after a build of 524 s with a peak of 6.11 GB for the whole build (2.35 GB for its largest process), on an otherwise quiet machine. That is the first top-level test to pass on a netlist. ``make gate_top UNIT=cd_trn`` passes the same two tests with the cd_trn netlist (7,942 cells) in both dies. Its first build stopped at 7.14 GB, just above the script's limit, and a second one, run as ``scripts/gate_top.py --unit cd_trn --max-memory 12``, peaked at 6.90 GB after 338 s. The five small units together (36,503 cells a die) were tried earlier and waited for the top-level build lock for more than an hour behind other builds without starting.
+
+For the remaining units every netlist was made again with ``make synth UNIT=<unit>``, one at a time on the 1.0.1 RTL. Each took under 4 minutes and 0.5 GB, except cd_upk (20 min 33 s, 0.76 GB), on a machine with a load of 10 to 27.
+
+========  =======  ===========  ========  =======  ===========
+Unit      Cells    Slack (ps)   Unit      Cells    Slack (ps)
+========  =======  ===========  ========  =======  ===========
+cd_reg    13,601   194.5        cd_rtx    41,885   221.1
+cd_crd    5,557    281.7        cd_lan    59,005   468.5
+cd_sbd    5,210    642.5        cd_axs    45,314   378.5
+cd_axm    23,068   161.0        cd_stm    42,943   274.3
+cd_pck    39,012   334.0        cd_upk    121,916  159.3
+========  =======  ===========  ========  =======  ===========
+
+The first group, cd_reg, cd_crd and cd_sbd in one build (24,368 cells a die), was run as ``scripts/gate_top.py --unit cd_reg+cd_crd+cd_sbd --lock <slot lock> --max-memory 9`` on three cores. It waited 37 minutes for its build slot, and after 25 minutes of building, with about half of the C++ files compiled, it was stopped because a layout on the same machine had grown to 13.4 GB and left under 4 GB free. It gave no result. The other groups (cd_axm with cd_pck, then cd_rtx, cd_lan, cd_axs, cd_stm and cd_upk on their own) were not started, so cd_pwr and cd_trn are still the only units that have passed the top-level test as netlists. The cd_upk netlist in the table is also older than the cd_upk change for the FEC option, so it would be synthesized again first.
 
 The whole ``cd_top`` netlist in both dies (about 830,000 cells) did not finish building within an hour at 7 GB, so it was not tried again. Die A as netlist against die B in RTL would need a testbench with two different tops, and at 413,794 cells it is half of the build that did not finish, so we went to the unit form.
 
