@@ -484,7 +484,7 @@ coverage      167            651      14 min 3 s    1,609 s          4.85 GB    
 no coverage   179            990      19 min 53 s   1,593 s          4.81 GB            2.27 GB
 ============  =============  =======  ============  ===============  =================  ===============
 
-Both builds stay well under 8 GB, so the build options of ``scripts/run_tests.py`` are unchanged. Coverage costs almost nothing in CPU time, and the longer C++ step without it came from a busier machine. The largest process is Verilator itself, which holds about 2.2 GB while it runs the C++ make. Of the C++ files, the largest testbench part (13.5 MB, compiled at ``-O0``) takes 1.58 GB on its own and the largest design part (1.0 MB at ``-O1``) 0.29 GB, and seven files are over 8 MB. The peak therefore grows with the number of make jobs, which ``run_tests.py`` sets to the number of cores it may use. On two cores it stays below the figures above, but an eight-core runner that happened to compile the seven largest files together could approach 12 GB. We have not measured that case.
+Both builds stay well under 8 GB on three cores. Coverage costs almost nothing in CPU time, and the longer C++ step without it came from a busier machine. The largest process is Verilator itself, which holds about 2.2 GB while it runs the C++ make. The C++ peak then grows with the number of compilers, which ``scripts/run_tests.py`` used to set to the number of cores it may use, and an unpinned run on eight cores was not measured because the machine did not have the memory free. Instead we compiled the seven generated files over 8 MB one at a time with ``/usr/bin/time -v``. They are all testbench parts compiled at ``-O0``, and each takes 1.0 to 1.6 GB (1.58, 1.44, 1.11, 1.06, 1.04, 1.04 and 1.04 GB), while the largest design part (1.0 MB at ``-O1``) takes 0.29 GB. Eight compilers that met the largest files together would pass 8 GB, so the top build now runs at most four compilers. Its worst case is then 2.2 GB plus the four largest files, 7.4 GB, and builds on three cores, like the two above, are unchanged. The generated code is the same, so simulation speed does not change.
 
 Layout
 ------

@@ -20,6 +20,7 @@ VERILATOR_FLAGS = [
 RUN_FLAGS = ["+verilator+rand+reset+2"]
 # Line, branch and cover-point counts; the control file keeps the testbench and checkers out
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv/coverage/coverage.vlt")]
+TOP_JOBS = 4
 BAD_LINE = re.compile(r"ERROR|TEST FAILED|^%Error|^%Fatal")
 PASS_LINE = re.compile(r"^TEST PASSED\b")
 
@@ -69,8 +70,12 @@ def build(name, flist, top, out, coverage, prefix=()):
             "OPT_FAST = -O1\nOPT_GLOBAL = -O1\n"
             f"V{top}_{top}__%.o: OPT_FAST = -O0\n"
             f"V{top}_{top}__%.o: VK_PCH_I_FAST =\n")
+        # At most four compilers. Verilator stays resident at about 2.2 GB while
+        # it runs make, and the seven largest testbench files take 1.0 to 1.6 GB
+        # each at -O0, so eight of them at once could pass 8 GB and four cannot.
+        jobs = min(TOP_JOBS, max(2, len(os.sched_getaffinity(0))))
         cmd += ["-LDFLAGS", "-lz", "-MAKEFLAGS", "-f tb_opt.mk", "--output-groups", "0",
-                "-j", str(max(2, len(os.sched_getaffinity(0))))]
+                "-j", str(jobs)]
     with log.open("w") as handle:
         handle.write(" ".join(cmd) + "\n")
         handle.flush()
