@@ -880,6 +880,7 @@ module cd_top (
       .upk_trn_wlm_epoch(upk_trn_wlm_epoch),
       .trn_link_up      (trn_link_up),
       .trn_link_init    (trn_link_init),
+      .trn_fec_on       (trn_fec_on),
       .upk_pwr_idle     (upk_pwr_idle),
       .upk_reg_rx_msg   (upk_reg_rx_msg),
       .upk_reg_proto_err(upk_reg_proto_err),
