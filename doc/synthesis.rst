@@ -289,15 +289,15 @@ Each row below is from ``make synth UNIT=cd_upk SUB=<block>``, run one at a time
 =====================  ============  =====================  ======  ==========  ===========  ==============================================
 Block                  Instances     Parameters             Cells   Area (um2)  Slack (ps)   Critical path (stages of cells)
 =====================  ============  =====================  ======  ==========  ===========  ==============================================
-``cd_upk_prs``         ``u_prs``                            36,101  5,268       651.0        ``prs_limit`` to the write queue pointer (17)
-``cd_upk_buf``         ``u_buf``                            22,570  8,180       -51.7        ``buf_stg_fill`` to ``buf_in_cnt`` (12)
+``cd_upk_prs``         ``u_prs``                            37,237  5,384       382.9        ``prs_fec_on`` to the write queue pointer (25)
+``cd_upk_buf``         ``u_buf``                            22,570  8,180       -61.7        ``buf_stg_fill`` to ``buf_in_cnt`` (12)
 ``cd_upk_rdr``         WR, ST        none                   10,729  1,561       291.1        ``rdr_in_cnt`` to ``rdr_out_last`` (24)
 ``cd_upk_rdr_single``  RD            ``SINGLE=1``           7,594   1,127       289.1        ``rdr_in_cnt`` to ``rdr_beats_q`` (25)
 ``cd_upk_rdr_hdr``     RSP, RAW      ``HDR_BESIDE=1``       11,965  1,765       329.1        ``rdr_in_skip`` to ``rdr_beats_q`` (25)
 ``cd_upk_bq``          ``u_bq``                             1,960   1,575       474.4        ``bq_in_valid`` to the write pointer (16)
 =====================  ============  =====================  ======  ==========  ===========  ==============================================
 
-``cd_upk_buf`` has 24 ``fakeregfile_64x64`` tiles and ``cd_upk_bq`` six. With each reader counted once per instance the blocks add up to 113,613 cells, against 121,916 for the flat unit. The largest block, ``cd_upk_prs``, is well below the 60,000 cells of one layout run, so no RTL split is needed. ``cd_upk_hdr`` is a combinational decoder inside the parser and the readers, not a block of its own.
+``cd_upk_buf`` has 24 ``fakeregfile_64x64`` tiles and ``cd_upk_bq`` six. With each reader counted once per instance the blocks add up to 114,749 cells, against 121,916 for the flat unit. The largest block, ``cd_upk_prs``, is well below the 60,000 cells of one layout run, so no RTL split is needed. ``cd_upk_hdr`` is a combinational decoder inside the parser and the readers, not a block of its own. The parser row is from after the FEC change of cd_upk (``trn_fec_on`` into the slot walk), which costs it 1,136 cells and 268 ps of slack, because the new input takes the unit's 625 ps input delay in front of the walk. In cd_upk it comes from a register of cd_trn that only changes while no lane is in data mode.
 
 Port budgets of cd_upk_buf
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -312,19 +312,19 @@ Port               Delay (ps)  Source
 ``buf_rdr_occ``    220 in      reader occupancy register (at most 215.2)
 ``buf_rdr_need``   450 in      reader phase and side count through a select (443.8)
 ``buf_rdr_free``   710 in      consumer's ready at 625 ps through the reader (704.9)
-``buf_stg_data``   110 in      parser staging rows (109.8)
-``buf_stg_fill``   450 in      parser staging fill register and its fanout (447.3)
-``buf_pend_zero``  180 in      parser pending counts compared with zero (175.7)
-``buf_wq_valid``   310 in      write queue pointers compared (303.8)
-``buf_wq_class``   330 in      write queue head select (326.0)
-``buf_wq_data``    440 in      write queue head select (435.7)
+``buf_stg_data``   110 in      parser staging rows (109.7)
+``buf_stg_fill``   460 in      parser staging fill register and its fanout (458.1)
+``buf_pend_zero``  180 in      parser pending counts compared with zero (172.4)
+``buf_wq_valid``   270 in      write queue pointers compared (269.0)
+``buf_wq_class``   310 in      write queue head select (307.4)
+``buf_wq_data``    460 in      write queue head select (457.8)
 ``buf_in_cnt``     1,170 out   reader, to its output beat (1,168.9)
 ``buf_in_skip``    1,170 out   reader, to its output beat (1,161.0)
 ``buf_in_data``    1,010 out   reader, to its output beat (1,000.7)
-``buf_wq_pop``     340 out     parser, to the pending counts (333.2)
+``buf_wq_pop``     330 out     parser, to the pending counts (324.6)
 =================  ==========  ===========================================================
 
-Timed with these budgets, the same netlist no longer fails on ``buf_rdr_occ``. With the input budgets alone it meets 480 MHz with 52.3 ps to spare, and its worst path then starts at ``buf_rdr_free``. With the output budgets as well, which is what ``make synth UNIT=cd_upk SUB=cd_upk_buf`` now reports, it misses by 51.7 ps at 10 endpoints, all of them ``buf_in_cnt`` bits. That path is real. The parser's fill register reaches its port at 447 ps, the buffer's room check and the count subtraction take 515 ps, and the reader needs 1,169 ps for the count, so the three blocks together ask for 2,131 ps of a 2,083 ps cycle. The flat unit meets it with 159.3 ps to spare, because there synthesis sizes and duplicates across the block edges, and in a layout of the separate blocks timing repair will resize the chain of four ``BUFx2`` that fans the room check out to the count and the data select. A hierarchical layout of cd_upk still needs this path to close, either in layout or with a register copy of the fill for the buffer in cd_upk_prs, which would take the parser's fanout out of it. The readers and the parser still run with the unit budgets, which are optimistic for ``rdr_in_cnt`` (the buffer delivers it at 965 ps, not 625 ps), so the assembled unit has to be timed with the block netlists after layout.
+Timed with these budgets, the same netlist no longer fails on ``buf_rdr_occ``. With the input budgets alone it meets 480 MHz with 52.3 ps to spare, and its worst path then starts at ``buf_rdr_free``. With the output budgets as well, which is what ``make synth UNIT=cd_upk SUB=cd_upk_buf`` now reports, it misses by 61.7 ps at 14 endpoints, all of them ``buf_in_cnt`` bits. That path is real. The parser's fill register reaches its port at 458 ps, the buffer's room check and the count subtraction take 515 ps, and the reader needs 1,169 ps for the count, so the three blocks together ask for 2,142 ps of a 2,083 ps cycle. The flat unit meets it with 159.3 ps to spare, because there synthesis sizes and duplicates across the block edges, and in a layout of the separate blocks timing repair will resize the chain of four ``BUFx2`` that fans the room check out to the count and the data select. A hierarchical layout of cd_upk still needs this path to close, either in layout or with a register copy of the fill for the buffer in cd_upk_prs, which would take the parser's fanout out of it. The readers and the parser still run with the unit budgets, which are optimistic for ``rdr_in_cnt`` (the buffer delivers it at 965 ps, not 625 ps), so the assembled unit has to be timed with the block netlists after layout.
 
 Floorplans of the sub-blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -342,7 +342,7 @@ Block                  Die (um)     Design area (um2)  Utilization  Run time    
 ``cd_upk_bq``          82.1         1,647              26 percent   3 min 17 s    0.32
 =====================  ===========  =================  ===========  ============  ==========
 
-``cd_upk_bq`` runs at 25 percent. At 40 percent its core was 63 um square and macro placement stopped with ``MPL-0003`` (no valid tiling), because each tile with its 2 um halo is 12.4 x 32 um and two rows of three do not fit. The run times vary with the load of the machine more than with the block. No sub-block has been laid out past the floorplan.
+``cd_upk_bq`` runs at 25 percent. At 40 percent its core was 63 um square and macro placement stopped with ``MPL-0003`` (no valid tiling), because each tile with its 2 um halo is 12.4 x 32 um and two rows of three do not fit. The run times vary with the load of the machine more than with the block. The floorplans were made before the FEC change of the parser, with the earlier parser of 36,101 cells, and no sub-block has been laid out past the floorplan.
 
 Cells of cd_lan
 ---------------

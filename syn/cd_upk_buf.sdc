@@ -19,11 +19,11 @@ foreach {port arrival} {
   buf_rdr_need  450
   buf_rdr_free  710
   buf_stg_data  110
-  buf_stg_fill  450
+  buf_stg_fill  460
   buf_pend_zero 180
-  buf_wq_valid  310
-  buf_wq_class  330
-  buf_wq_data   440
+  buf_wq_valid  270
+  buf_wq_class  310
+  buf_wq_data   460
 } {
   set_input_delay -max $arrival -clock lclk {*}$reference [get_ports "$port*"]
 }
@@ -33,7 +33,7 @@ foreach {port needed} {
   buf_in_cnt  1170
   buf_in_skip 1170
   buf_in_data 1010
-  buf_wq_pop  340
+  buf_wq_pop  330
 } {
   set_output_delay -max $needed -clock lclk {*}$reference [get_ports "$port*"]
 }
