@@ -468,7 +468,7 @@ cd_axm    23,068   161.0        cd_stm    42,943   274.3
 cd_pck    39,012   334.0        cd_upk    121,916  159.3
 ========  =======  ===========  ========  =======  ===========
 
-The first group, cd_reg, cd_crd and cd_sbd in one build (24,368 cells a die), was run as ``scripts/gate_top.py --unit cd_reg+cd_crd+cd_sbd --lock <slot lock> --max-memory 9`` on three cores. It waited 37 minutes for its build slot, and after 25 minutes of building, with about half of the C++ files compiled, it was stopped because a layout on the same machine had grown to 13.4 GB and left under 4 GB free. It gave no result. The other groups (cd_axm with cd_pck, then cd_rtx, cd_lan, cd_axs, cd_stm and cd_upk on their own) were not started, so cd_pwr and cd_trn are still the only units that have passed the top-level test as netlists. The cd_upk netlist in the table is also older than the cd_upk change for the FEC option, so it would be synthesized again first.
+The first group, cd_reg, cd_crd and cd_sbd in one build (24,368 cells a die), was run as ``scripts/gate_top.py --unit cd_reg+cd_crd+cd_sbd --lock <slot lock> --max-memory 9`` on three cores. It waited 37 minutes for its build slot, and after 25 minutes of building, with about half of the C++ files compiled, it was stopped because a layout on the same machine had grown to 13.4 GB and left under 4 GB free. It gave no result. The other groups (cd_axm with cd_pck, then cd_rtx, cd_lan, cd_axs, cd_stm and cd_upk on their own) were not started, so cd_pwr and cd_trn are still the only units that have passed the top-level test as netlists. The cd_upk netlist in the table is older than the cd_upk change for the FEC option. ``make synth UNIT=cd_upk`` on the changed RTL gives 115,165 cells and 13.0 ps of slack with no failing endpoint, in 14 min 43 s and 0.75 GB. Its worst path now runs from ``axs_upk_rsp_ready`` through the read arbitration to the link table ``u_buf.buf_next_q`` (23 stages), not through ``trn_fec_on``, so the loss of margin against 159.3 ps comes from a different mapping of the same path, and it should be watched in layout.
 
 The whole ``cd_top`` netlist in both dies (about 830,000 cells) did not finish building within an hour at 7 GB, so it was not tried again. Die A as netlist against die B in RTL would need a testbench with two different tops, and at 413,794 cells it is half of the build that did not finish, so we went to the unit form.
 
