@@ -88,7 +88,7 @@ Once deskewed, in MARKER or DATA mode, the receiver reseeds all descramblers wit
 
 The receiver leaves sync, and waits for the next SYNC, when ``phy_rx_eidle`` is high on an active lane or when every active lane carries a plain zero or ALIGN word. Scrambled data never looks like that, so a partner that has dropped into electrical idle or started a retrain is not descrambled into garbage beats. A SYNC seen while in sync reseeds again, which is how a wake from STANDBY is picked up.
 
-With FEC on, SYNC and zero words are taken within Hamming distance 1. Each of the 16 logical lanes has two detectors, one on the word and one on the word XOR SYNC, that tell whether at most one bit is set. They are trees of bit pairs five levels deep, each node keeping an "any bit" and a "more than one bit" flag, and they sit in R4 beside the exact compares, so the FEC mode adds no cycle. The ALIGN part of the plain-word test stays exact. The zero test that puts a lane above the width into waiting for its SYNC also stays exact, because a lane that misses one zero word is caught by the next.
+With FEC on, SYNC and zero words are taken within Hamming distance 1. Each of the 16 logical lanes has two detectors, one on the word and one on the word XOR SYNC, that tell whether at most one bit is set. They are trees of bit pairs five levels deep, each node keeping an "any bit" and a "more than one bit" flag. The exact compares of FEC off are the "any bit" flags of the same trees, and the trees sit in R4, so the FEC mode adds no cycle. The ALIGN part of the plain-word test stays exact. The zero test that puts a lane above the width into waiting for its SYNC also stays exact, because a lane that misses one zero word is caught by the next.
 
 ``lan_rtx_data_mode`` is high while ``lan_trn_sync_ok`` is, that is from the SYNC until the receiver leaves sync or the mode leaves MARKER and DATA. ``lan_rtx_valid`` rises only while it is high, and it falls in the cycle in which the first beat is not delivered. cd_fec uses it to drop a window that is still open.
 
