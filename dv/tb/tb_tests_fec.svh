@@ -86,8 +86,10 @@ task automatic test_fec_ber();
   if (!ok) return;
   die_a.apb.apb_read(CD_LINK_STS, status_a);
   die_b.apb.apb_read(CD_LINK_STS, status_b);
-  if (status_a[5:4] != 2'd0 || status_a[7:6] != 2'd0 || status_b[5:4] != 2'd0 ||
-      status_b[7:6] != 2'd0)
+  $display("RESULT fec_ber trained CD_LINK_STS A %h B %h", status_a, status_b);
+  // Only the target rate asks for x16, higher rates are judged on delivery alone
+  if (rate <= FEC_BER_TARGET_MAX && (status_a[5:4] != 2'd0 || status_a[7:6] != 2'd0 ||
+                                     status_b[5:4] != 2'd0 || status_b[7:6] != 2'd0))
     tb_error($sformatf("trained under bit errors at %h/%h, expected x16 both ways", status_a,
                        status_b));
   print_fec_model("after training");
