@@ -151,8 +151,7 @@ module cd_rtx_rx (
   // open here when its drop arrives.
   assign rx_fec_drop = trn_fec_on && fec_rtx_end && fec_rtx_drop;
   assign rx_fec_bad = trn_fec_on && fec_rtx_end && fec_rtx_uncorr;
-  assign rx_cut = (rx_state == FRAME_FLIT) &&
-      (trn_fec_on ? rx_fec_drop : !lan_rtx_data_mode);
+  assign rx_cut = (rx_state == FRAME_FLIT) && (trn_fec_on ? rx_fec_drop : !lan_rtx_data_mode);
 
   // Framing. With FEC on a window starts only where cd_fec starts one, and
   // its first beat counts as non-zero even when its type byte reads zero.

@@ -564,12 +564,12 @@ module cd_rtx_tx (
 
   always @(posedge lclk) begin
     if (tx_advance) begin
-      tx_beat_s1     <= tx_issue_beat;
-      tx_kind_s1     <= tx_issue_kind;
-      tx_seq_s1      <= tx_issue_seq;
+      tx_beat_s1      <= tx_issue_beat;
+      tx_kind_s1      <= tx_issue_kind;
+      tx_seq_s1       <= tx_issue_seq;
       tx_lm_replay_s1 <= (tx_issue_src == SRC_REPLAY) && tx_lm_pend && (tx_issue_seq == tx_lm_seq);
-      tx_from_ram_s1 <= (tx_issue_src == SRC_REPLAY);
-      tx_pay_s1      <= (tx_issue_src == SRC_NEW) ? pck_rtx_data : {CD_BEAT_W{1'b0}};
+      tx_from_ram_s1  <= (tx_issue_src == SRC_REPLAY);
+      tx_pay_s1       <= (tx_issue_src == SRC_NEW) ? pck_rtx_data : {CD_BEAT_W{1'b0}};
       if (tx_valid_s1) begin
         tx_prev_s1 <= tx_cur_s1[CD_BEAT_W-1:416];
       end
@@ -577,9 +577,9 @@ module cd_rtx_tx (
   end
 
   // Wire beat: header, payload shifted around the first CRC, CRC fields zero
-  assign tx_cur_s1  = tx_from_ram_s1 ? tx_ram_rd_data : tx_pay_s1;
+  assign tx_cur_s1 = tx_from_ram_s1 ? tx_ram_rd_data : tx_pay_s1;
   assign tx_type_s1 = {crd_rtx_starved, crd_rtx_reclaim, tx_kind_s1};
-  assign tx_hdr_s1  = {crd_rtx_credits, rx_cum_ack, tx_seq_s1, tx_type_s1};
+  assign tx_hdr_s1 = {crd_rtx_credits, rx_cum_ack, tx_seq_s1, tx_type_s1};
 
   // With FEC on slot 14 goes out as zero whatever the source holds there,
   // because both CRC fields are computed over zero parity bytes
@@ -642,14 +642,14 @@ module cd_rtx_tx (
 
   always @(posedge lclk) begin
     if (tx_advance) begin
-      tx_beat_s2  <= tx_beat_s1;
-      tx_kind_s2  <= tx_kind_s1;
+      tx_beat_s2 <= tx_beat_s1;
+      tx_kind_s2 <= tx_kind_s1;
       tx_lm_replay_s2 <= tx_lm_replay_s1;
-      tx_wire_s2  <= tx_wire_s1;
+      tx_wire_s2 <= tx_wire_s1;
       tx_first_s3 <= (tx_beat_s2 == 2'd0);
-      tx_kind_s3  <= tx_kind_s2;
+      tx_kind_s3 <= tx_kind_s2;
       tx_lm_replay_s3 <= tx_lm_replay_s2;
-      tx_wire_s3  <= tx_crc_valid_s2 ? {tx_crc_s2, tx_wire_s2[479:0]} : tx_wire_s2;
+      tx_wire_s3 <= tx_crc_valid_s2 ? {tx_crc_s2, tx_wire_s2[479:0]} : tx_wire_s2;
     end
   end
 
@@ -660,10 +660,10 @@ module cd_rtx_tx (
   // Events
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      tx_evt_sent     <= 1'b0;
-      tx_evt_nak_sent <= 1'b0;
-      tx_evt_replay   <= 1'b0;
-      tx_evt_timeout  <= 1'b0;
+      tx_evt_sent      <= 1'b0;
+      tx_evt_nak_sent  <= 1'b0;
+      tx_evt_replay    <= 1'b0;
+      tx_evt_timeout   <= 1'b0;
       tx_evt_lm_replay <= 1'b0;
     end else begin
       tx_evt_sent <= lan_rtx_ready && tx_valid_s3 && tx_first_s3 && (tx_kind_s3 == CD_KIND_DATA);
