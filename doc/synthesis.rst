@@ -543,9 +543,11 @@ cd_stm was run twice on the 1.0.1 RTL with ``make pnr UNIT=cd_stm`` and ``NUM_CO
 
 cd_crd was laid out again on the 1.0.1 RTL, which is the RTL of release 1.0 for this unit, with ``make pnr UNIT=cd_crd`` on one thread beside other runs: 5,557 cells, 6,247 routed nets, no unrouted net and no router DRC violation, setup slack 1,113.6 ps at WC and 1,274.6 ps at BC, hold slack 47.4 ps at WC and 53.3 ps at BC, in 42 min and 3.0 GB.
 
+cd_rtx was run again on the 1.0.1 RTL (41,885 cells, 221.1 ps of slack) with ``make pnr UNIT=cd_rtx`` and ``NUM_CORES=4``, beside unit builds and up to two top-level testbench builds that kept the load between 12 and 35. It placed at 41 percent utilization (44,032 cells after placement), passed clock tree synthesis and routed globally with no overflow at 16 percent use. Detailed routing left 8,993 violations after its first pass, which took about 65 minutes, and had brought them to 6,608 at 40 percent of the second pass when we stopped the run after 2 h 32 min, to give the memory to the top-level testbench builds of the FEC option. The router then held 15.6 GB. The out-of-memory killer had already stopped three testbench builds beside it, so this size of run and a top-level build cannot share a 24 GB machine. The run is not counted as an attempt at the unit, and cd_rtx has no layout yet.
+
 Layout was not run to completion on these blocks:
 
-* cd_rtx (41,885 cells on the 1.0.1 RTL), cd_lan (59,005) and cd_axs (45,314), which fit one run each but were not run to the end.
+* cd_rtx (41,885 cells on the 1.0.1 RTL, stopped in detailed routing as above), cd_lan (59,005 on the 1.0.1 RTL) and cd_axs (45,314), which fit one run each but were not run to the end.
 * cd_stm (42,943), which stopped in detailed placement and then in global routing, as above.
 * cd_upk, because at 121,916 cells it is above the roughly 60,000 cells that one layout run can take in 24 GB. Its sub-blocks can be laid out one at a time, and each has passed its floorplan (see Sub-blocks of cd_upk), but none has been laid out.
 * ``cd_top``, which is to be laid out unit by unit.
