@@ -1,12 +1,12 @@
 # Cordierite-D2D
 
-Cordierite-D2D is a die-to-die adapter for a 16-lane chiplet link with two repair lanes at 480 MHz (32 bits per lane per cycle). It carries AXI4, AXI4-Stream and raw 256-byte flits in CRC-protected, replayed 256-byte flits. The RTL is Verilog-2005 and the testbench is module-based SystemVerilog. The specification is `doc/interface.rst`. This is version 1.0.1, which `CD_ID` reports as 0xCD2D0101.
+Cordierite-D2D is a die-to-die adapter for a 16-lane chiplet link with two repair lanes at 480 MHz (32 bits per lane per cycle). It carries AXI4, AXI4-Stream and raw 256-byte flits in CRC-protected, replayed 256-byte flits. The RTL is Verilog-2005 and the testbench is module-based SystemVerilog. The specification is `doc/interface.rst`. This is version 1.1, which `CD_ID` reports as 0xCD2D0110. It adds an optional Reed-Solomon FEC (`cd_fec`) for links with random bit errors.
 
 ```
  s_axi ---> cd_axs --+                                          +--> cd_axm ---> m_axi
- s_axis/s_flit ---> cd_stm --+--> cd_pck --> cd_rtx --> cd_lan ==> 18 PHY lanes
-                                  cd_crd (credits)                 ||
- m_axis/m_flit <--- cd_stm <--+-- cd_upk <-- cd_rtx <-- cd_lan <===+
+ s_axis/s_flit ---> cd_stm --+--> cd_pck --> cd_rtx --> cd_fec --> cd_lan ==> 18 PHY lanes
+                                  cd_crd (credits)                           ||
+ m_axis/m_flit <--- cd_stm <--+-- cd_upk <-- cd_rtx <-- cd_fec <-- cd_lan <===+
  s_axi R/B <------- cd_axs <--+
  cd_trn training   cd_pwr power states   cd_sbd sideband   cd_reg APB registers
 ```
@@ -39,6 +39,7 @@ make test TEST=pair_stream_x16 SEED=11
 make test TEST=retry_fer SEED=4 FER=1e-3
 make test TEST=pm_residency SEED=2 LOAD=5
 make test TEST=lane_repair SEED=9 FAIL_LANE=6
+make test TEST=fec_ber SEED=3 BER=1e-5   # FEC on both dies, random bit errors on every lane
 make model       # Murphi models of the retry protocol (apt package rumur)
 make formal      # SymbiYosys proofs
 make mutants     # the 92 planted faults (deliberate test bugs) of dv/mutants/table.tsv, each on a copy
@@ -112,23 +113,23 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 
 A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
-- `rd_throughput`: 83.4 % against 85 %, missed after two more attempts and four earlier ones. Starved answers now ride data flits, and the test prints the control flits from B to A by cause: 24 credit updates and one starved answer among 25 (the earlier reading that they were mostly answers was wrong). Holding control flits 16 cycles longer after the last data flit cut them to 19 and left the figure at 83.4 %, so they are not the limit. Die A keeps 121.8 reads outstanding at `s_axi` on average rather than 128, and B set its starved flag 14 times in the run, so B's RSP class runs short of credits from A at times. Where the tags wait (the AR path of cd_axs or the RSP credit loop) was not found.
-- Unit size: cd_upk has 121,916 cells, above the roughly 60,000 that one layout run can take on a 24 GB machine, so it is synthesized by sub-blocks (`make synth UNIT=cd_upk SUB=<block>`): the parser 36,101 cells, the buffer 22,570, the three readers 10,729, 8,008 and 12,245, and the B queue 1,960. Every block meets timing under the unit's port delays except `cd_upk_buf`, at -79.3 ps on 126 endpoints, whose failing paths start at `buf_rdr_occ`, which comes straight from a reader register, so the 625 ps input delay is pessimistic there. Combinational paths between sub-blocks get the same port delays, which can also be too generous, so the assembled unit must still be timed. The three reader versions share one module name in their netlists, which a hierarchical layout must rename. No sub-block has been laid out beyond the floorplan of `cd_upk_bq`.
-- Layout: cd_pck and cd_axm have layouts on the 1.0 RTL, which 1.0.1 does not change, and cd_pwr and cd_sbd on the 1.0 RTL (cd_pwr has changed since). cd_stm failed twice on the 1.0.1 RTL: in detailed placement with 43 cells unplaced at the default floorplan, then in global routing with a total overflow of 1,160 (at most 14 in a tile) at 25 percent utilization, so it is recorded as a miss (doc/synthesis.rst, Layout). cd_crd was laid out again on the 1.0.1 RTL and passes. cd_trn and cd_reg were started on it but had not finished when these figures were written, and cd_rtx, cd_lan and cd_axs fit one run each and have no layout. A run of this size takes two to three and a half hours and up to 16.4 GB, so only one can run at a time, and the top-level testbench builds of a working day share the same memory.
+- `rd_throughput`: 83.4 % against 85 %, missed after two more attempts and four earlier ones. Starved answers now ride data flits, and the test prints the control flits from B to A by cause: 24 credit updates and one starved answer among 25. Holding control flits 16 cycles longer after the last data flit cut them to 19 and left the figure at 83.4 %, so they are not the limit. The figure is set by the B-to-A lanes: 612 flits take 2,448 of the 2,456 cycles of R beats, the x8 row gives exactly half (42.8 %), and with a 4-cycle far memory the figure is 88.0 %, the bound for full flits of four reads per R message. 85 % needs the reads in at most 602 flits, so the loss is the 25 gaps in which B has no data flit ready. In some of them B waits for RSP credits from die A (it raised its starved flag 14 times), and A returns them only as its cd_upk reader takes the rows. How the gaps split between RSP credits and an empty far-memory pipeline was not measured: the probe that would print it was written but not run.
+- Unit size: cd_upk has 115,165 cells (`make synth UNIT=cd_upk`, 13.0 ps of slack with the FEC slot skip), above the roughly 60,000 that one layout run can take on a 24 GB machine, so it is synthesized and floorplanned by sub-blocks (`make synth UNIT=cd_upk SUB=<block>`, each netlist under its own module name): the parser 37,237 cells, the buffer 22,570, the three readers 10,729, 7,594 and 11,965, and the B queue 1,960. Every block meets timing except `cd_upk_buf`. With the port budgets taken from the parser and reader netlists (syn/cd_upk_buf.sdc) its old failure on `buf_rdr_occ` is gone, but it misses by 61.7 ps at 14 endpoints from `buf_stg_fill` to `buf_in_cnt`. That path is real: the parser's fill register (458 ps), the buffer (515 ps) and the reader (1,169 ps) add up to 2,142 ps against 2,083 ps, and the flat unit meets it only with 13.0 ps to spare. The readers still take the default 625 ps on `rdr_in_cnt`, which the buffer delivers at 965 ps, so the assembled unit must be timed after layout. Every block passes its floorplan (`STOP=floorplan`), and none has been laid out further.
+- Layout: cd_pck and cd_axm have layouts on the 1.0 RTL, which later releases do not change, and cd_pwr and cd_sbd on the 1.0 RTL (cd_pwr has changed since). cd_stm failed twice on the 1.0.1 RTL: in detailed placement with 43 cells unplaced at the default floorplan, then in global routing with a total overflow of 1,160 (at most 14 in a tile) at 25 percent utilization, so it is recorded as a miss (doc/synthesis.rst, Layout). cd_crd was laid out again on the 1.0.1 RTL and passes. A layout of cd_rtx on the 1.0.1 RTL routed globally with no overflow and was stopped in detailed routing (6,608 violations left at 40 percent of its second pass, 15.6 GB, 2 h 32 min) to give its memory to top-level testbench builds, which it had already pushed out of memory three times. cd_rtx, cd_lan, cd_axs, cd_trn and cd_reg have no layout of current RTL, and none of the units changed by 1.1 has been laid out since. A run of this size takes two to three and a half hours and up to 16.4 GB, so it cannot share the machine with a top-level build.
 - A starved flag is answered in the next data flit, and a control flit goes only when no data flit starts within a 32-cycle hold. The specification bounds the answer at 64 cycles at x16, 80 at x8 and 96 at x4. `source_stall` and `rd_throughput` check it at x16 (36 cycles at worst); the narrower widths are not exercised.
 - A receiver that missed a width LM discards every flit until the replay goes back to the old width, and a receiver whose ACK of the LM was lost takes one CRC error and a NAK when the LM is replayed at the old width.
 - With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE.
 - `cd_ram_1r1w` gives read data for the cycle after the read only, as the ASAP7 register files do. `+RAM_SCRAMBLE` makes the RAM models load noise in every cycle without a read, and the list has unit and top-level rows with it. Only those rows run with it.
-- No testbench contains cd_trn on its own (the cd_lan unit bench includes it). The TRAIN and LINK_DOWN race is tested at the top level only (`train_linkdown_race`).
+- cd_trn has its own unit bench (two dies, modelled lanes and sideband) since 1.1, but the TRAIN and LINK_DOWN race is tested at the top level only (`train_linkdown_race`).
 - The exclusive tests with XMON_EN set are directed. The reference model does not judge an exclusive outcome while other writes to the same lines are in flight, so there is no random test with XMON_EN set.
 - Coverage counts Verilator's statement blocks and branch arms rather than every source line, and `cd_top.v` is excluded whole.
-- The width policy tells a flit with a width LM from the `pck_rtx_wlm` and `upk_trn_wlm_valid` signals, so a credit-release LM flit still counts as load and a width LM flit that also carries data counts as none. An exact count needs an LM-only flag from cd_pck and cd_upk.
+- The width policy tells a flit with a width LM from the `pck_rtx_wlm` and `upk_trn_wlm_valid` signals and, since 1.1, a replay of the width LM flit from `rtx_pwr_lm_replay` (`cd_pwr.wpol_replay`). A credit-release LM flit still counts as load and a width LM flit that also carries data counts as none. An exact count needs an LM-only flag from cd_pck and cd_upk.
 - The initiator of a SLEEP or OFF request sends PWR_REQ only once its receive direction is back at the trained width, so a partner whose idle time is longer than `CD_PWR_TMR.QACCEPT` makes the request end in a deny. The partner commits exactly as its PWR_ACCEPT starts on the wire only when nothing else waits in its sideband queue.
 - `event_qchan_retrain` never landed a RETRAIN on the initiator more than 160 ns after its commitment, so that case is not judged strictly, and a RETRAIN on the partner before PWR_REQ may end either way. The tests write `CD_PWR_CFG.IDLE` while the link is ACTIVE, which the specification does not list among the fields that may change then.
 - A wake that finds a dead lane retrains with the lane test, which takes about 9,000 cycles (two sideband exchanges), and a spare or unused lane that dies also forces that retrain. A retrain that keeps timing out now repeats as a retrain, and a partner in DOWN ignores it, so only its LINK_DOWN ends that loop.
-- The outstanding counts of cd_axs are not reset on link loss. They rely on every drained read ending with RLAST and every drained write with one B, which the unit and top-level loss tests show but no assertion ties to the busy tags.
+- The outstanding counts of cd_axs are not reset on link loss. They rely on every drained read ending with RLAST and every drained write with one B. The checker now asserts that no transaction is open at `s_axi` when error mode ends (`a_err_end_clean`), and `cd_axs.loss_limits` takes the full 128 reads and 64 writes again after a loss with both tables full. That case passes on the 1.0.1 RTL too, so it guards against a leak rather than showing one.
 - cd_fec is not yet in `cd_top`: the FEC registers, the framing and zero-word changes in cd_rtx and cd_lan, and the top-level FEC tests (`fec_ber`, `pair_stream_x16 +FEC`, `ar_latency +FEC`, `credit_loop +FEC`, `pm_residency +FEC`) do not exist, and the version stays 1.0.1. Its proof of single-symbol correction takes the linearity of the syndromes from per-step proofs joined by a written argument, because whole-chain proofs did not finish in ten minutes, and its 16-entry hold buffer bound is asserted in simulation only. Four of ten random one-line changes to an earlier version of `cd_fec_rx` survived its bench and were not looked at again, and the bench has no reset in mid-run and does not check the earliest resend time of the correction path.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
-- Only two units have been through a top-level test as a netlist: `make gate_top UNIT=cd_pwr` and `UNIT=cd_trn` pass `bringup_x16` and `axi_basic` with that unit's netlist in both dies. The build of cd_trn peaks near the script's 7 GB stop (a first try stopped at 7.14 GB, the passing one peaked at 6.90 GB), so larger units need `--max-memory` raised on a machine without a layout. The other units, alone or together, have not been run through it, and the whole `cd_top` netlist of both dies did not build in Verilator within an hour at 7 GB. `make gate UNIT=cd_top` checks only that the outputs leave reset known.
-- `make model` is not run by `.ci/run`. The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
-- `.ci/run` on two cores has not been timed on the 1.0.1 tree. An earlier tree with 195 rows and 76 planted faults took 68.9 minutes on two quiet cores and 90.4 minutes beside a layout, and 1.0.1 has more rows, 92 planted faults and 39 proofs, so on two loaded cores it may pass the 100 minutes allowed.
+- Only two units have been through a top-level test as a netlist: `make gate_top UNIT=cd_pwr` and `UNIT=cd_trn` pass `bringup_x16` and `axi_basic` with that unit's netlist in both dies, on the 1.0.1 RTL. The build of cd_trn peaks near the script's 7 GB stop (a first try stopped at 7.14 GB, the passing one peaked at 6.90 GB), so larger units need `--max-memory` raised on a machine without a layout. A run of cd_reg, cd_crd and cd_sbd together was stopped in its C++ step for lack of memory beside a layout, and no other unit has been run through it. The whole `cd_top` netlist of both dies did not build in Verilator within an hour at 7 GB. `make gate UNIT=cd_top` checks only that the outputs leave reset known.
+- `make model` is not run by `.ci/run`, and it was not run again on the 1.1 tree (the FEC option does not change the retry rules the models describe). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
+- `.ci/run` on two cores has not been timed to the end. On the 1.0.1 tree pinned to two cores (`taskset -c 6,7`) beside a layout and two testbench builds, at a load average of 12 to 35, `make lint` took 0.3 min, `make mutants` 63.4 min and `make formal` 9.5 min, and the run was stopped in the build of `make test` to free the machine. `make mutants` took 14.7 min and `make test` 21.2 min on eight cores in the 1.0.1 run, so on two quiet cores the whole run is likely to pass the 100 minutes allowed. Which part then moves to its own make target (the coverage build of the test list is the candidate, since lint, elab, formal, the planted faults and the test list stay in CI) has not been decided.
