@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed independently before design work, with concrete cases worked through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. The cases marked RT come from a reading of the two latest cd_rtx changes (the width change reported done once the wire has switched, and the resync run restarted at a failed flit's verdict) against the specification, and an RT row without a fix gives the change we propose. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in ``make model`` and in the two-core ``.ci/run`` of the whole list (195 rows) that the README's measured results come from, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues. A later ``.ci/run`` on eight cores on the release RTL passed every row of the list again except the known-fail ``rd_throughput`` seed 1. The last ``.ci/run``, on the release tree with 217 rows, passed every row except its seven known-fail rows, of which only ``rd_throughput`` seed 1 is named in this table. An RT row names the single runs behind it instead, all with ``COVERAGE=0``. The case marked QP was found by a top-level test written for a gap that the README listed, and its row names the runs behind it in the same way. The cases marked VR were found by the top-level tests written from the specification before release 1.0.1, and their status comes from the ``.ci/run`` of that release. The cases marked FR come from a review of the Reed-Solomon FEC option before its design. The cd_fec unit is built and tested on its own, and is not yet part of ``cd_top``, so an FR row names what covers it today and what is still to be run.
+The plan was reviewed independently before design work, with concrete cases worked through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. The cases marked RT come from a reading of the two latest cd_rtx changes (the width change reported done once the wire has switched, and the resync run restarted at a failed flit's verdict) against the specification, and an RT row without a fix gives the change we propose. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in ``make model`` and in the two-core ``.ci/run`` of the whole list (195 rows) that the README's measured results come from, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues. A later ``.ci/run`` on eight cores on the release RTL passed every row of the list again except the known-fail ``rd_throughput`` seed 1. The last ``.ci/run``, on the release tree with 217 rows, passed every row except its seven known-fail rows, of which only ``rd_throughput`` seed 1 is named in this table. An RT row names the single runs behind it instead, all with ``COVERAGE=0``. The case marked QP was found by a top-level test written for a gap that the README listed, and its row names the runs behind it in the same way. The cases marked VR were found by the top-level tests written from the specification before release 1.0.1, and their status comes from the ``.ci/run`` of that release. The cases marked FR come from a review of the Reed-Solomon FEC option before its design, and the case marked FI was found by the top-level tests when cd_fec was put into ``cd_top``. Their status comes from the top-level rows of the 1.1 tree, run on the integrated testbench before its ``.ci/run``.
 
 .. list-table::
    :header-rows: 1
@@ -185,26 +185,26 @@ The plan was reviewed independently before design work, with concrete cases work
      - A lone AR at x16 with FEC on waits for its whole window to be decoded and corrected before cd_rtx_rx checks it, about 27 cycles against 24, and the round trip grows by about 18 cycles.
      - high
      - A fast path hands beats on as they arrive, with the syndromes computed beside them, and only a window with a non-zero syndrome and the beats behind it up to the next idle beat take the correction path. The beat-3 parity is finished in the stage that inserts the second CRC field.
-     - cd_fec unit cases ``encode`` (one added cycle with FEC on, none with FEC off), ``b2b`` and ``burst`` (back-to-back windows through the correction path); ``ar_latency`` with FEC on is still to be run
-     - Unit rows pass in the 1.0.1 ``.ci/run``. The top-level latency cannot be measured until cd_fec is in ``cd_top``.
+     - cd_fec unit cases ``encode`` (one added cycle with FEC on, none with FEC off), ``b2b`` and ``burst`` (back-to-back windows through the correction path); top-level ``ar_latency`` seed 1 with ``+FEC``
+     - ``ar_latency`` with ``+FEC``: 23 cycles at every gap against 24, and 21 with FEC off as before, in ``make test`` rows run on the 1.1 tree.
    * - FR-2
      - A lone data flit takes one bit error in bit 0 of its type byte. The receiver frames nothing and the flit waits for the replay timer although the code could correct it.
      - medium
      - With FEC on, a beat with a zero type byte and at least two set bits in bytes 1 to 7 also opens a window. An error that gives an idle beat a non-zero type byte is left as a stated residual rate.
-     - cd_fec unit case ``idle`` (seeds 1 to 3, FEC on and off); the top-level directed case and the framing losses of ``fec_ber`` are still to be written
-     - Unit rows pass in the 1.0.1 ``.ci/run``.
+     - cd_fec unit case ``idle`` (seeds 1 to 3, FEC on and off); top-level ``fec_type_err`` seed 1 (one bit error in the type byte of a lone flit, four rounds); ``fec_ber`` prints the framing losses
+     - ``fec_type_err`` passes: every round corrected with CD_FEC_CORR up by one and no replay, NAK or CRC count. ``fec_ber`` at 1e-5 and 1e-4 counted no framing loss in its run.
    * - FR-3
      - One bit error on one lane in the first zero-word cycle of a STANDBY entry keeps the receiver in data mode a cycle longer, the descrambled zeros open a window, and its last beats swallow the first flit after the next wake.
      - medium
      - A window still open when the receiver leaves data mode is dropped without a count, and with FEC on the zero words are recognised within a small Hamming distance.
-     - cd_fec unit case ``mode_end`` (seeds 1 and 2); the zero-word distance in cd_lan, the same drop in cd_rtx with FEC off and ``pm_residency`` with FEC on are still to be built
-     - Unit rows pass in the 1.0.1 ``.ci/run``.
+     - cd_fec unit case ``mode_end`` (seeds 1 and 2); cd_lan unit case ``bad_zero`` seed 19 with and without ``+FEC`` (the error in the first zero-word cycle); cd_rtx unit case ``rx_fec`` (the open window dropped when data mode ends, FEC off included); top-level ``pm_residency`` seed 2 with ``+LOAD=5 +FEC +BER=1e-5``
+     - All pass on the 1.1 tree. With FEC on, ``bad_zero`` ends data mode in the cycle of the bad zero word. ``pm_residency`` gives 85.2 and 90.1 percent with an exposed wake of 11 cycles at worst over 8 wakes.
    * - FR-4
      - At 1e-5 on sixteen loaded lanes a saturating 32-bit CD_FEC_CORR would stick at all ones after about half an hour.
      - low
      - Both FEC counters wrap like the other counters.
-     - ``reg_counters`` rows for the FEC counters, still to be written with the registers
-     - Open. The registers are not yet in cd_reg.
+     - cd_reg unit case ``fec`` (both counters through a wrap); top-level ``reg_counters_fec`` seed 1 (both counters on both dies against the lane monitor)
+     - Pass on the 1.1 tree: 216 symbols and 4 and 2 windows, equal to the monitor's counts.
    * - FR-5
      - galois rejects RS(32,30) over GF(2^8), and its systematic form puts parity last while the CRC bytes of codewords 4 to 7 follow their parity bytes on the wire.
      - low
@@ -215,5 +215,11 @@ The plan was reviewed independently before design work, with concrete cases work
      - The plan claimed the credit loop stays under 64 cycles with a round trip 18 cycles longer, but the loop is the round trip plus delivery, about 82 cycles.
      - low
      - With the fast path of FR-1 the round trip grows by a few cycles only, and a corrected window costs at most eight cycles more.
-     - ``credit_loop`` with FEC on, still to be run
-     - Open until cd_fec is in ``cd_top``.
+     - ``credit_loop`` seed 1 with ``+FEC``
+     - Pass on the 1.1 tree: 29.8 cycles mean and 30 worst against 64 (27.9 and 28 with FEC off).
+   * - FI-1
+     - With FEC on the packer fills 14 slots and a message that does not fit goes on at slot 0 of the next flit, but the unpacker still walked 15 slots and took the zeroed slot 14 as the next slot of that message. Every message that crossed a flit boundary arrived shifted, so stream, raw and AXI data were wrong at the far port from the first long message on.
+     - high
+     - cd_upk takes the FEC mode and skips slot 14 with it, as cd_pck does. The specification's Flits section says that slot 14 carries no message with FEC on and that the receiver skips it.
+     - cd_upk unit rows ``random`` seed 7 with ``+FEC`` and seed 12 with ``+FEC +FLITS=8000``; every ``+FEC`` row of the top-level list
+     - Found by ``credit_loop`` and ``pair_stream_x16`` with ``+FEC`` once cd_fec was in ``cd_top``. ``cd_upk.random`` seed 7 with ``+FEC`` fails without the fix. Every ``+FEC`` row passes on the 1.1 tree.

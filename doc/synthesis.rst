@@ -124,6 +124,8 @@ cd_top    413,794  88,422      156 32x46, 55 64x64,     82.0         ``u_trn.trn
 
 For release 1.0.1 the changed units were synthesized again with ``make synth UNIT=<unit>``, and each netlist passes ``make gate UNIT=<unit>``: cd_axs 45,314 cells with 378.5 ps of slack, cd_rtx 41,885 cells and 221.1 ps, cd_trn 7,942 cells and 830.2 ps, cd_pwr 4,310 cells and 597.8 ps on ``lclk``, and the new cd_fec 35,177 cells and 420.6 ps. cd_lan and cd_crd have no RTL change in 1.0.1, cd_reg changes only its CD_ID value, and ``cd_top`` was not synthesized again.
 
+For release 1.1 the units that the FEC option changes were synthesized again with ``make synth UNIT=<unit>`` and checked with ``make gate UNIT=<unit>``, which passes on every one of them. On ``lclk`` cd_rtx came to 43,145 cells with 334.0 ps of slack, cd_fec to 35,338 cells and 394.5 ps, cd_pck to 37,087 cells and 360.4 ps, cd_trn to 7,913 cells and 875.2 ps, cd_reg to 13,952 cells and 250.2 ps and cd_pwr to 4,346 cells and 649.5 ps (3,863.6 ps on ``aclk``). cd_lan grew by 2,518 cells to 61,523 for the bit-error tolerance of its lane words, with 419.7 ps on ``lclk`` and 768.3 ps on ``tclk``, which puts it just above the 60,000 cells of one layout run. The whole of cd_upk came to 115,165 cells with 13.0 ps of slack, against 159.3 ps before its slot-14 skip. Its worst path runs from ``axs_upk_rsp_ready`` to ``u_buf.buf_next_q`` and does not pass through the FEC mode, so we read it as a different mapping of the same path, to be watched in layout. cd_axs, cd_axm, cd_stm, cd_crd and cd_sbd have no RTL change in 1.1, and ``cd_top`` was not synthesized again.
+
 An earlier merged tree was synthesized once more by the synthesis step of ``make gate UNIT=<unit>``, which runs the same flow, and every unit met 480 MHz with no failing endpoint:
 
 ========  =======  ==========  ===========

@@ -563,6 +563,45 @@ x16 raw flit payload, both ways         85 %      88.2 % each way             ``
 credit loop, idle x16                   64        28 cycles worst             ``make test TEST=credit_loop SEED=1``
 ======================================  ========  ==========================  ==============================================
 
+FEC option
+----------
+
+``+FEC`` sets ``CD_LINK_CFG.FEC_EN`` on both dies before training, and ``+FEC_A`` or ``+FEC_B`` on one of them. Every test that writes ``CD_LINK_CFG`` keeps the bit and the lane-test threshold, and picks its FEC targets from the mode. ``+BER=<rate>`` (``make test ... BER=1e-5``) makes both lane models flip every bit of every physical lane on its own at that rate from reset, idle beats, training words, zero words and SYNC included. The models draw the gap to the next error geometrically, so a low rate costs nothing.
+
+With FEC on, the lane monitor checks the 16 parity bytes of every transmitted flit with an encoder of the testbench's own (``dv/tb/tb_rs.c``) and both CRC fields with the parity bytes zero. At the start of every FEC test, ``tb_rs_galois.py`` checks that encoder and its decoder against galois on 16 flits, so neither expected value comes from the RTL. A model of the far receiver frames and decodes the received windows as the specification describes and counts symbols corrected, windows not corrected, windows dropped and framing losses, and the retry counters are predicted after correction. The directed damage of the retry tests can be made uncorrectable (two symbols in one codeword), so that a NAK still crosses with FEC on.
+
+====================  ============================================================================
+Test                  What it checks
+====================  ============================================================================
+``fec_ber``           errors from reset at ``+BER`` (1e-5 by default), training to x16 (at 1e-5),
+                      stream and AXI traffic both ways through the reference models, goodput
+                      against an error-free phase of the same test, the FEC counters, replays and
+                      retrains
+``fec_type_err``      one bit error in the type byte of a lone flit, four times from alternate
+                      dies: corrected, with no replay, NAK or CRC count
+``reg_counters_fec``  injected single-symbol and uncorrectable errors, CD_FEC_CORR and
+                      CD_FEC_UNCORR on both dies equal to the monitor's counts
+``+FEC`` rows         ``pair_stream_x16``, ``ar_latency``, ``credit_loop``, ``pm_residency`` (at
+                      1e-5), ``lane_repair``, ``width_cross``, ``axi_basic``, ``stream_corners``,
+                      ``retry_fer``, ``nak_cross``, ``event_sleep_lane`` and ``reclaim_streaming``
+                      with FEC on both dies
+====================  ============================================================================
+
+These figures come from the rows of the 1.1 tree, run on its integrated testbench before the tree's ``.ci/run``.
+
+======================================  ==========  ================================  ==============================================
+Figure                                  Target      Measured                          Make target
+======================================  ==========  ================================  ==============================================
+x16 stream payload, FEC on              84 %        85.0 % each way                   the ``pair_stream_x16`` row with ``+FEC``
+goodput at a bit error rate of 1e-5     95 %        98.9 %, no retrain, no replay     ``make test TEST=fec_ber SEED=3 BER=1e-5``
+goodput at a bit error rate of 1e-4     none        92.6 %, no retrain, 20 replays    the ``fec_ber`` row with ``+BER=1e-4``
+AR latency beyond the lane delay, FEC   24          23                                the ``ar_latency`` row with ``+FEC``
+credit loop, idle x16, FEC on           64          30 cycles worst                   the ``credit_loop`` row with ``+FEC``
+STANDBY or deeper, 5 % load, 1e-5       80 %        85.2 % and 90.1 %                 the ``pm_residency`` row with ``+FEC``
+======================================  ==========  ================================  ==============================================
+
+At 1e-5 the test corrected 89 and 117 symbols in its error phase, and no window was left uncorrected. At 1e-4 it corrected 933 and 974 symbols, 6 and 11 windows could not be corrected, and each was NAKed and replayed. Neither run counted a framing loss. With FEC on, ``retry_fer`` at a flit error rate of 1e-3 loses no goodput, because the single-symbol damage it injects is corrected (11 and 8 flits, no replay).
+
 Unit testbenches
 ----------------
 

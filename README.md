@@ -24,8 +24,7 @@ These work in the top-level tests named after them (two dies through lane models
 - transmit STANDBY per direction with every wake cause of the specification, and SLEEP and OFF through the Q-Channel with the partner's agreement over the sideband, started from either die (`pm_residency`, `wake_causes`, `wake_same_cycle`, `qchan_traffic`, `qchan_traffic_off`, `qchan_sleep_both`, `qchan_off_both`, `qchan_replay`, `qchan_replay_accept`, `qchan_remote_wake`, `qchan_partner_busy`, `qchan_stalled_sink`, `qchan_sleep_awake`, `qchan_off_awake`), requests denied in time while the partner's auxiliary domain is held in reset (`qchan_partner_reset`), RETRAIN written on either die before, during and after the partner's acceptance, with both dies ending in the same state (`event_qchan_retrain`), no width change and no new data flit once a SLEEP request is on the sideband, and an idle link kept at x16 by the width policy (`event_sleep_width`), and a transmit lane that dies during the handshake, in SLEEP or during the wake repaired by the wake's retrain with AXI and stream work queued at both dies, sequence numbers kept and nothing lost (`event_sleep_lane`);
 - a reset of either clock domain of either die in mid-traffic, during training and during SLEEP, with SLVERR for the transactions the link lost and cut stream packets closed at the partner (`reset_link_a`, `reset_aux_a`, `reset_link_b`, `reset_aux_b`, `reset_train`, `reset_sleep`), and TRAIN written on the partner before and after the LINK_DOWN frame of such a reset arrives (`train_linkdown_race`);
 - the register map, the header in `sw/` checked against it over DPI-C, remote register access, the error status with a fatal protocol error taking the link down, and the counters (`reg_access`, `reg_header`, `reg_remote`, `reg_errors`, `reg_counters`, `reg_counters_mixed`, `reg_counters_lane`).
-
-The Reed-Solomon encoder and decoder of the FEC option (`cd_fec`) are built and checked against the galois package in their own unit test and proved for every single-symbol error, but they are not yet part of `cd_top`, so the link runs without FEC.
+- the FEC option (`CD_LINK_CFG.FEC_EN` on either die): eight interleaved Reed-Solomon codewords per flit with the parity in slot 14, one symbol per codeword corrected, checked against the galois package in its unit test, proved for every single-symbol error, and at the top level with random bit errors on every lane from reset (`fec_ber` at 1e-5 and 1e-4), a corrected type byte with no replay (`fec_type_err`), both FEC counters exact against the lane monitor (`reg_counters_fec`), and the throughput, latency, credit, power, lane repair, width change, retry and SLEEP tests of the first release with FEC on (the `+FEC` rows of the list).
 
 Every unit also has a self-checking unit test, the retry protocol is model-checked in Murphi, and FIFOs, credits, the parser limit, replay-entry freeing, the sideband's alternating bit, the Q-Channel handshake and the write queue bound of the cd_upk parser have SymbiYosys proofs.
 
@@ -94,6 +93,14 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | the same at 1 % and 20 % load | none | 96.8 and 97.4 %, 55.1 and 69.9 % | the `pm_residency` rows of `make test` with `+LOAD=1` and `+LOAD=20` |
 | exposed STANDBY wake beyond the PHY wake time (single beat, single AR) | 16 cycles | 2 cycles at worst over 8 wakes | the `pm_residency` row of `make test` with `+LOAD=5` |
 | width policy | x8 and x4 under light load | x8 at 21.8 % load, x4 at 5.0 %, held at 32.1 % and 12.8 %, back to x16 204 cycles into a backlog | `make test TEST=width_policy SEED=1` |
+| x16 stream payload with FEC on, 4 KiB packets both ways | 84 % (ceiling 86.2 % with 14 slots) | 85.0 % A to B, 85.0 % B to A | the `pair_stream_x16` row with `+FEC` of `make test` (seed 11) |
+| FEC goodput at a bit error rate of 1e-5 on every lane from reset, against the test's own error-free phase | 95 %, no retrain | 98.9 % (83.4 and 82.7 % of line rate against 84.1 and 83.8 %), trained at x16, 89 and 117 symbols corrected, no window uncorrected, no framing loss, no replay, no retrain | `make test TEST=fec_ber SEED=3 BER=1e-5` |
+| the same at 1e-4 | none | 92.6 %, trained at x16, 933 and 974 symbols corrected, 6 and 11 windows uncorrected, 9 and 11 replays, no retrain | the `fec_ber` row with `+BER=1e-4` of `make test` |
+| AR latency with FEC on | 24 cycles | 23 at every gap | the `ar_latency` row with `+FEC` of `make test` |
+| credit loop with FEC on | 64 cycles | 29.8 mean, 30 worst | the `credit_loop` row with `+FEC` of `make test` |
+| cycles in STANDBY or deeper at 5 % load, FEC on, bit error rate 1e-5 | 80 % | 85.2 % (A), 90.1 % (B); exposed wake 11 cycles at worst over 8 wakes | the `pm_residency` row with `+FEC +BER=1e-5` of `make test` |
+| one bit error in the type byte of a lone flit, FEC on | corrected, no replay | corrected in all four rounds: CD_FEC_CORR up by one, CD_REPLAYS, CD_NAKS and CD_CRC_ERRS unchanged | `make test TEST=fec_type_err SEED=1` |
+| CD_FEC_CORR and CD_FEC_UNCORR against the lane monitor | equal | 216 and 216 symbols, 4 and 2 windows, equal on both dies | `make test TEST=reg_counters_fec SEED=1` |
 | training to ACTIVE | 20,000 cycles | 12,699 cycles | `make test TEST=bringup_x16 SEED=1` |
 | top-level and unit tests | | 246 rows: 245 pass and `rd_throughput` seed 1 is known-fail (see known issues); `reg_header` and `reg_access` were run again on the final testbench | `make test` |
 | line and branch coverage per unit | 90 % | 95.2 % (cd_trn branches) at worst, cd_fec 100 % from its unit rows, all cover points of the test plan reached, from the same run | `make coverage` |
@@ -102,10 +109,10 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | planted faults (deliberate test bugs) | | 84 killed, 6 proved equivalent by committed Yosys scripts, 2 waived (92 rows, at least four in every unit and in cd_fec) | `make mutants`, and `scripts/mutants.py run m22` for the row moved to `cd_rtx.loop_clean` |
 | `.ci/run` on two cores (`taskset -c 0,1`) | 100 minutes | not measured on the 1.0.1 tree (see known issues); 68.9 minutes on a quiet machine and 90.4 minutes beside a layout on an earlier tree with 195 rows and 76 planted faults | `.ci/run` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the 1.0 RTL and not run again on 1.0.1 | `make synth` |
-| worst setup slack per unit | 0 ps | every unit positive except the sub-block `cd_upk_buf` (-79.3 ps under the unit's port delays, see known issues); on the 1.0.1 RTL cd_rtx 221.1, cd_axs 378.5, cd_fec 420.6, cd_pwr 597.8 and cd_trn 830.2 ps (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>` |
-| cells per unit, for a layout of its own | about 60,000 | cd_upk 121,916 above it, and its sub-blocks 1,960 to 36,101; cd_lan 59,005, cd_axs 45,314, cd_stm 42,943, cd_rtx 41,885, cd_pck 39,012, cd_fec 35,177, cd_axm 23,068 and the small units below (doc/synthesis.rst) | `make synth UNIT=<unit>`, or the synthesis step of `make gate UNIT=<unit>` |
-| layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pck and cd_axm on RTL that 1.0.1 does not change: no DRC violation, setup slack 1,014.2 and 788.6 ps at WC, hold slack 33.2 and 109.1 ps at BC, 3 h 15 min and 2 h 21 min, 14.6 and 16.4 GB on four cores; cd_pwr and cd_sbd on the 1.0 RTL with no DRC violation and positive slack at both corners; cd_crd on the 1.0.1 RTL with no DRC violation, setup 1,113.6 ps at WC and hold 47.4 ps at WC and 53.3 ps at BC; cd_stm failed twice on the 1.0.1 RTL (43 cells unplaced, then a global routing overflow of 1,160); cd_rtx, cd_lan, cd_axs and cd_upk not laid out (doc/synthesis.rst, Layout) | `make pnr UNIT=<unit>` |
-| netlist from X, control outputs known after reset | | pass on all twelve units and `cd_top` (63 outputs) on the 1.0 RTL, and again on the 1.0.1 RTL of cd_axs, cd_pwr, cd_rtx and cd_trn and on cd_fec | `make gate UNIT=<unit>`, `make gate UNIT=cd_top` |
+| worst setup slack per unit | 0 ps | every unit positive except the sub-block `cd_upk_buf` (-61.7 ps on a real path under the port budgets of its neighbours, see known issues); on the 1.1 RTL cd_upk 13.0, cd_reg 250.2, cd_rtx 334.0, cd_pck 360.4, cd_fec 394.5, cd_lan 419.7, cd_pwr 649.5 and cd_trn 875.2 ps, and cd_axs 378.5 ps on RTL that 1.1 does not change (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>` |
+| cells per unit, for a layout of its own | about 60,000 | cd_upk 115,165 above it, and its sub-blocks 1,960 to 37,237; cd_lan 61,523 (2,518 more for the FEC tolerance of the lane words), cd_axs 45,314, cd_rtx 43,145, cd_stm 42,943, cd_pck 37,087, cd_fec 35,338, cd_axm 23,068 and the small units below (doc/synthesis.rst) | `make synth UNIT=<unit>`, or the synthesis step of `make gate UNIT=<unit>` |
+| layout, routed with no DRC and positive setup and hold at WC and BC | | cd_pck and cd_axm on RTL that 1.0.1 does not change: no DRC violation, setup slack 1,014.2 and 788.6 ps at WC, hold slack 33.2 and 109.1 ps at BC, 3 h 15 min and 2 h 21 min, 14.6 and 16.4 GB on four cores; cd_pwr and cd_sbd on the 1.0 RTL with no DRC violation and positive slack at both corners; cd_crd on the 1.0.1 RTL with no DRC violation, setup 1,113.6 ps at WC and hold 47.4 ps at WC and 53.3 ps at BC; cd_stm failed twice on the 1.0.1 RTL (43 cells unplaced, then a global routing overflow of 1,160); cd_rtx stopped in detailed routing to free memory; cd_rtx, cd_lan, cd_axs and cd_upk not laid out, and no unit changed by 1.1 laid out again (doc/synthesis.rst, Layout) | `make pnr UNIT=<unit>` |
+| netlist from X, control outputs known after reset | | pass on all twelve units and `cd_top` (63 outputs) on the 1.0 RTL, again on the 1.0.1 RTL of cd_axs, and on the 1.1 RTL of cd_rtx, cd_fec, cd_pck, cd_lan, cd_trn, cd_reg and cd_pwr | `make gate UNIT=<unit>`, `make gate UNIT=cd_top` |
 | top-level test on a netlist | one test | `bringup_x16` and `axi_basic` pass with the cd_pwr netlist in both dies (build 524 s, 6.11 GB) and with the cd_trn netlist in both dies (build 338 s, 6.90 GB); no other unit run yet | `make gate_top UNIT=cd_pwr`, `make gate_top UNIT=cd_trn` |
 
 
@@ -128,7 +135,9 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - `event_qchan_retrain` never landed a RETRAIN on the initiator more than 160 ns after its commitment, so that case is not judged strictly, and a RETRAIN on the partner before PWR_REQ may end either way. The tests write `CD_PWR_CFG.IDLE` while the link is ACTIVE, which the specification does not list among the fields that may change then.
 - A wake that finds a dead lane retrains with the lane test, which takes about 9,000 cycles (two sideband exchanges), and a spare or unused lane that dies also forces that retrain. A retrain that keeps timing out now repeats as a retrain, and a partner in DOWN ignores it, so only its LINK_DOWN ends that loop.
 - The outstanding counts of cd_axs are not reset on link loss. They rely on every drained read ending with RLAST and every drained write with one B. The checker now asserts that no transaction is open at `s_axi` when error mode ends (`a_err_end_clean`), and `cd_axs.loss_limits` takes the full 128 reads and 64 writes again after a loss with both tables full. That case passes on the 1.0.1 RTL too, so it guards against a leak rather than showing one.
-- cd_fec is not yet in `cd_top`: the FEC registers, the framing and zero-word changes in cd_rtx and cd_lan, and the top-level FEC tests (`fec_ber`, `pair_stream_x16 +FEC`, `ar_latency +FEC`, `credit_loop +FEC`, `pm_residency +FEC`) do not exist, and the version stays 1.0.1. Its proof of single-symbol correction takes the linearity of the syndromes from per-step proofs joined by a written argument, because whole-chain proofs did not finish in ten minutes, and its 16-entry hold buffer bound is asserted in simulation only. Four of ten random one-line changes to an earlier version of `cd_fec_rx` survived its bench and were not looked at again, and the bench has no reset in mid-run and does not check the earliest resend time of the correction path.
+- FEC option: the proof of single-symbol correction takes the linearity of the syndromes from per-step proofs joined by a written argument, because whole-chain proofs did not finish in ten minutes, and the 16-entry hold buffer bound of cd_fec is asserted in simulation only. Four of ten random one-line changes to an earlier version of `cd_fec_rx` survived its bench and were not looked at again, and the bench has no reset in mid-run.
+- FEC option, found by reading and not tested: after a width change the receiver of cd_lan sets its gearbox phase on the first lane-0 word with a non-zero type byte, so with FEC on a bit error in an idle word's type byte sets a wrong phase until the next SYNC, and only a retrain by the retry logic recovers it (about 3e-3 to 5e-3 per width change at x8 or x4 at 1e-5). The specification does not yet say how the receiver finds the phase with errors present. A bit error in the count field of a MARKER word makes deskew start over, about 20 cycles. At x16 the idle run after a width LM leaves about 3 cycles over the worst receive path with FEC on, which was worked out and not measured.
+- FEC option, test limits: `fec_ber` runs at 1e-5 and 1e-4 with one seed each, and `pm_residency` with FEC prints every wake's exposed time but judges only the residency (the wakes were within 11 cycles). The monitor's model of the far receiver treats a window with unknown lane words (at a width change) as uncorrectable and tracks the discard from the raw beats. The cd_rtx unit loop has no FEC mode, so FEC-on cd_rtx behaviour is checked by the directed `cd_rtx.rx_fec` and the top-level rows. The cd_lan `noisy` case stops its noise at each lane's first SYNC, because that bench has no decoder. If FEC_EN is written while a link-layer training is under way the two dies could settle on different modes; the specification allows configuration changes only while the link is DOWN. Leaving OFF resets the link domain, so FEC_EN is sampled again at the next training. cd_fec takes `trn_link_up` beside the mode, to empty its transmit register while the link is down.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
 - Only two units have been through a top-level test as a netlist: `make gate_top UNIT=cd_pwr` and `UNIT=cd_trn` pass `bringup_x16` and `axi_basic` with that unit's netlist in both dies, on the 1.0.1 RTL. The build of cd_trn peaks near the script's 7 GB stop (a first try stopped at 7.14 GB, the passing one peaked at 6.90 GB), so larger units need `--max-memory` raised on a machine without a layout. A run of cd_reg, cd_crd and cd_sbd together was stopped in its C++ step for lack of memory beside a layout, and no other unit has been run through it. The whole `cd_top` netlist of both dies did not build in Verilator within an hour at 7 GB. `make gate UNIT=cd_top` checks only that the outputs leave reset known.
 - `make model` is not run by `.ci/run`, and it was not run again on the 1.1 tree (the FEC option does not change the retry rules the models describe). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
