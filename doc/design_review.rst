@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed independently before design work, with concrete cases worked through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. The cases marked RT come from a reading of the two latest cd_rtx changes (the width change reported done once the wire has switched, and the resync run restarted at a failed flit's verdict) against the specification, and an RT row without a fix gives the change we propose. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in ``make model`` and in the two-core ``.ci/run`` of the whole list (195 rows) that the README's measured results come from, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues. A later ``.ci/run`` on eight cores on the release RTL passed every row of the list again except the known-fail ``rd_throughput`` seed 1. The last ``.ci/run``, on the release tree with 217 rows, passed every row except its seven known-fail rows, of which only ``rd_throughput`` seed 1 is named in this table. An RT row names the single runs behind it instead, all with ``COVERAGE=0``. The case marked QP was found by a top-level test written for a gap that the README listed, and its row names the runs behind it in the same way. The cases marked VR were found by the top-level tests written from the specification before release 1.0.1, and their status comes from the ``.ci/run`` of that release. The cases marked FR come from a review of the Reed-Solomon FEC option before its design, and the case marked FI was found by the top-level tests when cd_fec was put into ``cd_top``. Their status comes from the top-level rows of the 1.1 tree, run on the integrated testbench before its ``.ci/run``.
+The plan was reviewed independently before design work, with concrete cases worked through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. The cases marked RT come from a reading of the two latest cd_rtx changes (the width change reported done once the wire has switched, and the resync run restarted at a failed flit's verdict) against the specification, and an RT row without a fix gives the change we propose. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in ``make model`` and in the two-core ``.ci/run`` of the whole list (195 rows) that the README's measured results come from, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues. A later ``.ci/run`` on eight cores on the release RTL passed every row of the list again except the known-fail ``rd_throughput`` seed 1. The last ``.ci/run``, on the release tree with 217 rows, passed every row except its seven known-fail rows, of which only ``rd_throughput`` seed 1 is named in this table. An RT row names the single runs behind it instead, all with ``COVERAGE=0``. The case marked QP was found by a top-level test written for a gap that the README listed, and its row names the runs behind it in the same way. The cases marked VR were found by the top-level tests written from the specification before release 1.0.1, and their status comes from the ``.ci/run`` of that release. The cases marked FR come from a review of the Reed-Solomon FEC option before its design, and the case marked FI was found by the top-level tests when cd_fec was put into ``cd_top``. Their status comes from the ``.ci/run`` of the 1.1 tree.
 
 .. list-table::
    :header-rows: 1
@@ -186,7 +186,7 @@ The plan was reviewed independently before design work, with concrete cases work
      - high
      - A fast path hands beats on as they arrive, with the syndromes computed beside them, and only a window with a non-zero syndrome and the beats behind it up to the next idle beat take the correction path. The beat-3 parity is finished in the stage that inserts the second CRC field.
      - cd_fec unit cases ``encode`` (one added cycle with FEC on, none with FEC off), ``b2b`` and ``burst`` (back-to-back windows through the correction path); top-level ``ar_latency`` seed 1 with ``+FEC``
-     - ``ar_latency`` with ``+FEC``: 23 cycles at every gap against 24, and 21 with FEC off as before, in ``make test`` rows run on the 1.1 tree.
+     - ``ar_latency`` with ``+FEC``: 23 cycles at every gap against 24, and 21 with FEC off as before, in the ``.ci/run`` of the 1.1 tree.
    * - FR-2
      - A lone data flit takes one bit error in bit 0 of its type byte. The receiver frames nothing and the flit waits for the replay timer although the code could correct it.
      - medium
@@ -198,7 +198,7 @@ The plan was reviewed independently before design work, with concrete cases work
      - medium
      - A window still open when the receiver leaves data mode is dropped without a count, and with FEC on the zero words are recognised within a small Hamming distance.
      - cd_fec unit case ``mode_end`` (seeds 1 and 2); cd_lan unit case ``bad_zero`` seed 19 with and without ``+FEC`` (the error in the first zero-word cycle); cd_rtx unit case ``rx_fec`` (the open window dropped when data mode ends, FEC off included); top-level ``pm_residency`` seed 2 with ``+LOAD=5 +FEC +BER=1e-5``
-     - All pass on the 1.1 tree. With FEC on, ``bad_zero`` ends data mode in the cycle of the bad zero word. ``pm_residency`` gives 85.2 and 90.1 percent with an exposed wake of 11 cycles at worst over 8 wakes.
+     - All pass on the 1.1 tree. With FEC on, ``bad_zero`` ends data mode in the cycle of the bad zero word. ``pm_residency`` gives 86.2 and 90.2 percent with an exposed wake of 2 cycles at worst over 8 wakes.
    * - FR-4
      - At 1e-5 on sixteen loaded lanes a saturating 32-bit CD_FEC_CORR would stick at all ones after about half an hour.
      - low

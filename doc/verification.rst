@@ -587,20 +587,20 @@ Test                  What it checks
                       with FEC on both dies
 ====================  ============================================================================
 
-These figures come from the rows of the 1.1 tree, run on its integrated testbench before the tree's ``.ci/run``.
+These figures come from the ``.ci/run`` of the 1.1 tree. A run of the same rows on a testbench built without coverage, which draws different random errors, gave 98.9 % at 1e-5, 92.6 % at 1e-4 and 85.2 and 90.1 % residency with an exposed wake of 11 cycles at worst, and passed every row as well.
 
 ======================================  ==========  ================================  ==============================================
 Figure                                  Target      Measured                          Make target
 ======================================  ==========  ================================  ==============================================
 x16 stream payload, FEC on              84 %        85.0 % each way                   the ``pair_stream_x16`` row with ``+FEC``
-goodput at a bit error rate of 1e-5     95 %        98.9 %, no retrain, no replay     ``make test TEST=fec_ber SEED=3 BER=1e-5``
-goodput at a bit error rate of 1e-4     none        92.6 %, no retrain, 20 replays    the ``fec_ber`` row with ``+BER=1e-4``
+goodput at a bit error rate of 1e-5     95 %        99.1 %, no retrain, no replay     ``make test TEST=fec_ber SEED=3 BER=1e-5``
+goodput at a bit error rate of 1e-4     none        91.4 %, no retrain, 22 replays    the ``fec_ber`` row with ``+BER=1e-4``
 AR latency beyond the lane delay, FEC   24          23                                the ``ar_latency`` row with ``+FEC``
 credit loop, idle x16, FEC on           64          30 cycles worst                   the ``credit_loop`` row with ``+FEC``
-STANDBY or deeper, 5 % load, 1e-5       80 %        85.2 % and 90.1 %                 the ``pm_residency`` row with ``+FEC``
+STANDBY or deeper, 5 % load, 1e-5       80 %        86.2 % and 90.2 %                 the ``pm_residency`` row with ``+FEC``
 ======================================  ==========  ================================  ==============================================
 
-At 1e-5 the test corrected 89 and 117 symbols in its error phase, and no window was left uncorrected. At 1e-4 it corrected 933 and 974 symbols, 6 and 11 windows could not be corrected, and each was NAKed and replayed. Neither run counted a framing loss. With FEC on, ``retry_fer`` at a flit error rate of 1e-3 loses no goodput, because the single-symbol damage it injects is corrected (11 and 8 flits, no replay).
+At 1e-5 the test corrected 91 and 98 symbols in its error phase, and no window was left uncorrected. At 1e-4 it corrected 919 and 943 symbols, 8 and 12 windows could not be corrected, and each was NAKed and replayed. Neither run counted a framing loss. With FEC on, ``retry_fer`` at a flit error rate of 1e-3 loses no goodput, because the single-symbol damage it injects is corrected (11 and 8 flits, no replay).
 
 Unit testbenches
 ----------------
@@ -654,7 +654,7 @@ The newer cases each close a gap that a planted fault or a design change showed.
 Current results
 ---------------
 
-The whole list (246 rows) was run by ``.ci/run`` on a clean clone of the 1.0.1 tree, on eight cores, with coverage and with the units' bound checkers in the top-level testbench. 243 rows passed, the known-fail ``rd_throughput`` seed 1 failed (83.4 percent against 85), and ``reg_header`` and ``reg_access`` failed because the testbench's own register table still held the CD_ID of version 1.0. With that value raised to 0xCD2D0101 both rows pass, in single runs on the final tree. The rows that were known-fail in release 1.0 (``axi_limits``, ``event_sleep_lane``, ``event_sleep_width``) now pass, as do the new rows of ``event_sleep_lane`` with ``+QUEUED``, the new checks of ``event_qchan_retrain``, the exact CD_CRC_ERRS of ``reg_counters_lane`` and the cd_fec unit rows. ``make mutants`` (83 killed, 6 proved equivalent, 2 waived, m22 survived ``cd_rtx.loop_errors`` and is killed by ``cd_rtx.loop_clean``, which its row now names), ``make formal`` (39 passed), ``make coverage`` (no problem), ``make lint`` and ``make elab`` ran in the same run, which took 37.9 minutes. The README gives each reason.
+The whole list (305 rows) was run by ``.ci/run`` on a clean clone of the 1.1 tree, on eight cores, with coverage and with the units' bound checkers in the top-level testbench, in 47.4 minutes. 304 rows passed and the known-fail ``rd_throughput`` seed 1 failed (83.4 percent against 85). The 14 FEC rows that were still marked known-fail in that clone passed, and the list now expects them to. Every figure with FEC off is that of release 1.0.1. The new rows are the FEC rows above, the unit cases of cd_trn (its own bench), cd_lan (lane words with bit errors), cd_rtx (``rx_fec``), cd_reg (``fec``), cd_upk and cd_pck with ``+FEC``, cd_pwr (``wpol_replay``, ``wpol_same_cycle``) and cd_axs (``loss_limits``). ``make mutants`` (84 killed, 6 proved equivalent, 2 waived, no survivor), ``make formal`` (39 passed), ``make coverage`` (no problem, 116 cover points reached), ``make lint`` and ``make elab`` ran in the same run. ``wpol_same_cycle`` passes on the 1.0.1 RTL as well, and ``loss_limits`` found no leak there, so both guard against a fault rather than show one.
 
 The stream rows pass in 34 to 39 s each. The design reproduced the beats with TKEEP all zero exactly, as the specification requires, and both directions narrowed and widened at least twice in ``stream_raw_link``. The AXI rows found a fault in the reference model: it listed each 64-byte line of a burst once per beat that touched it, so a WRAP burst that came back to its first line left that line marked unknown and its reads were never compared. The model now lists each line once.
 
@@ -674,27 +674,28 @@ Coverage
 
 No data, a missing tool or a unit without any point also fails the target. Verilator places a line point on every statement block and a branch point on each arm of an ``if`` (the implied ``else`` included) and of a ``case``. A source line is counted once, and is covered when either die or any unit testbench runs it. The only exclusion is ``cd_top.v``, which holds instances and continuous assignments and therefore has no point. ``make test COVERAGE=0`` builds without coverage, and ``make mutants`` never uses it.
 
-The figures below come from the same ``.ci/run`` (known-fail rows included, as in CI), 217 data files in all. Every unit met the target, and all 113 cover points of the plan were reached, so no known miss is listed.
+The figures below come from the same ``.ci/run`` (known-fail rows included, as in CI), 305 data files in all. Every unit met the target, and all 116 cover points were reached, so no known miss is listed.
 
 ========  ===================  ===================
 Unit      Lines                Branches
 ========  ===================  ===================
 cd_axm    233 of 235, 99.1 %   123 of 123, 100 %
-cd_axs    250 of 250, 100 %    161 of 161, 100 %
+cd_axs    270 of 270, 100 %    165 of 165, 100 %
 cd_crd    171 of 171, 100 %    57 of 57, 100 %
-cd_lan    429 of 432, 99.3 %   179 of 182, 98.4 %
-cd_pck    313 of 315, 99.4 %   112 of 114, 98.2 %
-cd_pwr    440 of 462, 95.2 %   146 of 152, 96.1 %
-cd_reg    309 of 309, 100 %    123 of 125, 98.4 %
-cd_rtx    432 of 433, 99.8 %   172 of 173, 99.4 %
+cd_fec    238 of 238, 100 %    86 of 86, 100 %
+cd_lan    479 of 479, 100 %    196 of 198, 99.0 %
+cd_pck    315 of 317, 99.4 %   118 of 120, 98.3 %
+cd_pwr    474 of 495, 95.8 %   157 of 162, 96.9 %
+cd_reg    314 of 314, 100 %    127 of 129, 98.4 %
+cd_rtx    458 of 459, 99.8 %   189 of 190, 99.5 %
 cd_sbd    156 of 156, 100 %    65 of 65, 100 %
-cd_stm    174 of 183, 95.1 %   72 of 74, 97.3 %
-cd_trn    352 of 360, 97.8 %   133 of 139, 95.7 %
+cd_stm    175 of 183, 95.6 %   73 of 74, 98.6 %
+cd_trn    375 of 381, 98.4 %   141 of 147, 95.9 %
 cd_upk    546 of 547, 99.8 %   268 of 270, 99.3 %
 common    287 of 287, 100 %    317 of 318, 99.7 %
 ========  ===================  ===================
 
-``make coverage`` itself takes a few seconds for the 217 data files. The cost of coverage in the builds and runs was measured on an earlier form of the top-level testbench (2 to 7 percent per top-level run) and not again since each test runs in a fork of its own. In a two-core ``.ci/run`` of an earlier tree (195 rows) beside a layout, ``make test`` with coverage took 53 minutes.
+``make coverage`` itself takes a few seconds for the 305 data files. The cost of coverage in the builds and runs was measured on an earlier form of the top-level testbench (2 to 7 percent per top-level run) and not again since each test runs in a fork of its own. In a two-core ``.ci/run`` of an earlier tree (195 rows) beside a layout, ``make test`` with coverage took 53 minutes.
 
 Plusargs
 --------

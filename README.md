@@ -74,7 +74,7 @@ make gate_top UNIT=cd_pwr # bringup_x16 and axi_basic with the unit's netlist in
 
 ## Measured results
 
-Unless a row says otherwise, the figures come from one `.ci/run` on a clean clone of the 1.0.1 tree before its last testbench change, on eight cores while small unit layouts ran beside it. It took 37.9 minutes: `make test` 243 passed, 1 known-fail and 2 failed (246 rows), `make mutants` 83 killed, 6 proved equivalent, 2 waived and 1 survivor (92 rows), `make formal` 39 passed, `make coverage` no problem (95.2 % at worst, cd_trn branches, every cover point reached), `make lint` and `make elab` pass. The two failed rows (`reg_header`, `reg_access`) read the old CD_ID from the testbench's own register table and pass with it raised to 1.0.1, and the survivor (m22) is killed by `cd_rtx.loop_clean`, which its row now names. Every throughput, latency and power figure below is read from the logs of that run.
+Unless a row says otherwise, the figures come from one `.ci/run` on a clean clone of the 1.1 tree (before its last document changes), on eight cores. It took 47.4 minutes: `make test` 304 passed and 1 known-fail (305 rows; the FEC rows were still marked known-fail in that clone and all 14 passed), `make mutants` 84 killed, 6 proved equivalent, 2 waived and no survivor (92 rows), `make formal` 39 passed, `make coverage` no problem (95.6 % at worst, cd_stm lines, every cover point reached), `make lint` and `make elab` pass. Every throughput, latency and power figure below is read from the logs of that run, and the figures with FEC off are those of release 1.0.1.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -94,19 +94,19 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | exposed STANDBY wake beyond the PHY wake time (single beat, single AR) | 16 cycles | 2 cycles at worst over 8 wakes | the `pm_residency` row of `make test` with `+LOAD=5` |
 | width policy | x8 and x4 under light load | x8 at 21.8 % load, x4 at 5.0 %, held at 32.1 % and 12.8 %, back to x16 204 cycles into a backlog | `make test TEST=width_policy SEED=1` |
 | x16 stream payload with FEC on, 4 KiB packets both ways | 84 % (ceiling 86.2 % with 14 slots) | 85.0 % A to B, 85.0 % B to A | the `pair_stream_x16` row with `+FEC` of `make test` (seed 11) |
-| FEC goodput at a bit error rate of 1e-5 on every lane from reset, against the test's own error-free phase | 95 %, no retrain | 98.9 % (83.4 and 82.7 % of line rate against 84.1 and 83.8 %), trained at x16, 89 and 117 symbols corrected, no window uncorrected, no framing loss, no replay, no retrain | `make test TEST=fec_ber SEED=3 BER=1e-5` |
-| the same at 1e-4 | none | 92.6 %, trained at x16, 933 and 974 symbols corrected, 6 and 11 windows uncorrected, 9 and 11 replays, no retrain | the `fec_ber` row with `+BER=1e-4` of `make test` |
+| FEC goodput at a bit error rate of 1e-5 on every lane from reset, against the test's own error-free phase | 95 %, no retrain | 99.1 % (83.4 and 82.6 % of line rate against 83.6 and 84.0 %), trained at x16, 91 and 98 symbols corrected, no window uncorrected, no framing loss, no replay, no retrain | `make test TEST=fec_ber SEED=3 BER=1e-5` |
+| the same at 1e-4 | none | 91.4 %, trained at x16, 919 and 943 symbols corrected, 8 and 12 windows uncorrected, 9 and 13 replays, no retrain | the `fec_ber` row with `+BER=1e-4` of `make test` |
 | AR latency with FEC on | 24 cycles | 23 at every gap | the `ar_latency` row with `+FEC` of `make test` |
 | credit loop with FEC on | 64 cycles | 29.8 mean, 30 worst | the `credit_loop` row with `+FEC` of `make test` |
-| cycles in STANDBY or deeper at 5 % load, FEC on, bit error rate 1e-5 | 80 % | 85.2 % (A), 90.1 % (B); exposed wake 11 cycles at worst over 8 wakes | the `pm_residency` row with `+FEC +BER=1e-5` of `make test` |
+| cycles in STANDBY or deeper at 5 % load, FEC on, bit error rate 1e-5 | 80 % | 86.2 % (A), 90.2 % (B); exposed wake 2 cycles at worst over 8 wakes | the `pm_residency` row with `+FEC +BER=1e-5` of `make test` |
 | one bit error in the type byte of a lone flit, FEC on | corrected, no replay | corrected in all four rounds: CD_FEC_CORR up by one, CD_REPLAYS, CD_NAKS and CD_CRC_ERRS unchanged | `make test TEST=fec_type_err SEED=1` |
 | CD_FEC_CORR and CD_FEC_UNCORR against the lane monitor | equal | 216 and 216 symbols, 4 and 2 windows, equal on both dies | `make test TEST=reg_counters_fec SEED=1` |
 | training to ACTIVE | 20,000 cycles | 12,699 cycles | `make test TEST=bringup_x16 SEED=1` |
-| top-level and unit tests | | 246 rows: 245 pass and `rd_throughput` seed 1 is known-fail (see known issues); `reg_header` and `reg_access` were run again on the final testbench | `make test` |
-| line and branch coverage per unit | 90 % | 95.2 % (cd_trn branches) at worst, cd_fec 100 % from its unit rows, all cover points of the test plan reached, from the same run | `make coverage` |
-| Murphi models | | 7 runs pass on the 1.0.1 tree, up to 5.6 million states (`retry_width`, 186 s), on a quiet machine | `make model` |
+| top-level and unit tests | | 305 rows: 304 pass and `rd_throughput` seed 1 is known-fail (see known issues) | `make test` |
+| line and branch coverage per unit | 90 % | 95.6 % (cd_stm lines) at worst, cd_fec 100 %, all cover points of the test plan reached, from the same run | `make coverage` |
+| Murphi models | | 7 runs pass on the 1.0.1 tree (not run on 1.1, whose retry rules are the same), up to 5.6 million states (`retry_width`, 186 s), on a quiet machine | `make model` |
 | formal proofs | | 39 passed, 0 failed, 13 of them on the cd_fec decoder and syndromes | `make formal` |
-| planted faults (deliberate test bugs) | | 84 killed, 6 proved equivalent by committed Yosys scripts, 2 waived (92 rows, at least four in every unit and in cd_fec) | `make mutants`, and `scripts/mutants.py run m22` for the row moved to `cd_rtx.loop_clean` |
+| planted faults (deliberate test bugs) | | 84 killed, 6 proved equivalent by committed Yosys scripts, 2 waived, no survivor (92 rows, at least four in every unit and in cd_fec) | `make mutants` |
 | `.ci/run` on two cores (`taskset -c 0,1`) | 100 minutes | not measured on the 1.0.1 tree (see known issues); 68.9 minutes on a quiet machine and 90.4 minutes beside a layout on an earlier tree with 195 rows and 76 planted faults | `.ci/run` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the 1.0 RTL and not run again on 1.0.1 | `make synth` |
 | worst setup slack per unit | 0 ps | every unit positive except the sub-block `cd_upk_buf` (-61.7 ps on a real path under the port budgets of its neighbours, see known issues); on the 1.1 RTL cd_upk 13.0, cd_reg 250.2, cd_rtx 334.0, cd_pck 360.4, cd_fec 394.5, cd_lan 419.7, cd_pwr 649.5 and cd_trn 875.2 ps, and cd_axs 378.5 ps on RTL that 1.1 does not change (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>` |
@@ -137,7 +137,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - The outstanding counts of cd_axs are not reset on link loss. They rely on every drained read ending with RLAST and every drained write with one B. The checker now asserts that no transaction is open at `s_axi` when error mode ends (`a_err_end_clean`), and `cd_axs.loss_limits` takes the full 128 reads and 64 writes again after a loss with both tables full. That case passes on the 1.0.1 RTL too, so it guards against a leak rather than showing one.
 - FEC option: the proof of single-symbol correction takes the linearity of the syndromes from per-step proofs joined by a written argument, because whole-chain proofs did not finish in ten minutes, and the 16-entry hold buffer bound of cd_fec is asserted in simulation only. Four of ten random one-line changes to an earlier version of `cd_fec_rx` survived its bench and were not looked at again, and the bench has no reset in mid-run.
 - FEC option, found by reading and not tested: after a width change the receiver of cd_lan sets its gearbox phase on the first lane-0 word with a non-zero type byte, so with FEC on a bit error in an idle word's type byte sets a wrong phase until the next SYNC, and only a retrain by the retry logic recovers it (about 3e-3 to 5e-3 per width change at x8 or x4 at 1e-5). The specification does not yet say how the receiver finds the phase with errors present. A bit error in the count field of a MARKER word makes deskew start over, about 20 cycles. At x16 the idle run after a width LM leaves about 3 cycles over the worst receive path with FEC on, which was worked out and not measured.
-- FEC option, test limits: `fec_ber` runs at 1e-5 and 1e-4 with one seed each, and `pm_residency` with FEC prints every wake's exposed time but judges only the residency (the wakes were within 11 cycles). The monitor's model of the far receiver treats a window with unknown lane words (at a width change) as uncorrectable and tracks the discard from the raw beats. The cd_rtx unit loop has no FEC mode, so FEC-on cd_rtx behaviour is checked by the directed `cd_rtx.rx_fec` and the top-level rows. The cd_lan `noisy` case stops its noise at each lane's first SYNC, because that bench has no decoder. If FEC_EN is written while a link-layer training is under way the two dies could settle on different modes; the specification allows configuration changes only while the link is DOWN. Leaving OFF resets the link domain, so FEC_EN is sampled again at the next training. cd_fec takes `trn_link_up` beside the mode, to empty its transmit register while the link is down.
+- FEC option, test limits: `fec_ber` runs at 1e-5 and 1e-4 with one seed each, and `pm_residency` with FEC prints every wake's exposed time but judges only the residency (the worst wake took 2 cycles in the CI run and 11 in a run of a testbench built without coverage). The monitor's model of the far receiver treats a window with unknown lane words (at a width change) as uncorrectable and tracks the discard from the raw beats. The cd_rtx unit loop has no FEC mode, so FEC-on cd_rtx behaviour is checked by the directed `cd_rtx.rx_fec` and the top-level rows. The cd_lan `noisy` case stops its noise at each lane's first SYNC, because that bench has no decoder. If FEC_EN is written while a link-layer training is under way the two dies could settle on different modes; the specification allows configuration changes only while the link is DOWN. Leaving OFF resets the link domain, so FEC_EN is sampled again at the next training. cd_fec takes `trn_link_up` beside the mode, to empty its transmit register while the link is down.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
 - Only two units have been through a top-level test as a netlist: `make gate_top UNIT=cd_pwr` and `UNIT=cd_trn` pass `bringup_x16` and `axi_basic` with that unit's netlist in both dies, on the 1.0.1 RTL. The build of cd_trn peaks near the script's 7 GB stop (a first try stopped at 7.14 GB, the passing one peaked at 6.90 GB), so larger units need `--max-memory` raised on a machine without a layout. A run of cd_reg, cd_crd and cd_sbd together was stopped in its C++ step for lack of memory beside a layout, and no other unit has been run through it. The whole `cd_top` netlist of both dies did not build in Verilator within an hour at 7 GB. `make gate UNIT=cd_top` checks only that the outputs leave reset known.
 - `make model` is not run by `.ci/run`, and it was not run again on the 1.1 tree (the FEC option does not change the retry rules the models describe). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
