@@ -605,7 +605,7 @@ At 1e-5 the test corrected 91 and 98 symbols in its error phase, and no window w
 Unit testbenches
 ----------------
 
-Every unit bench lives in ``dv/unit/<unit>``, picks its case with ``+TEST`` and prints ``TEST PASSED`` at the end, like the top-level tests. cd_crd is tested inside the cd_pck bench, cd_axm inside the cd_axs bench and cd_trn inside the cd_lan bench. Each unit's notes describe its bench in full, and the table below gives the cases that exist.
+Every unit bench lives in ``dv/unit/<unit>``, picks its case with ``+TEST`` and prints ``TEST PASSED`` at the end, like the top-level tests. cd_crd is tested inside the cd_pck bench and cd_axm inside the cd_axs bench. cd_trn has a bench of its own and is also inside the cd_lan bench. Each unit's notes describe its bench in full, and the table below gives the cases that exist.
 
 =========  =====================================================  ==========================================================
 Bench      Cases                                                  Design under test
@@ -616,19 +616,21 @@ cd_upk     random                                                 cd_upk fed by 
                                                                   class
 cd_pck     all, join_fair, wrr_order, crd_first_update, crd_poll  cd_pck with a cd_crd on each side and a far receiver model
 cd_stm     port_hold, random                                      cd_stm_tx with the shared stager and message builder
-cd_lan     x16, dead, nospare, x8, x4, retrain, reset, standby,   two dies of cd_lan and cd_trn through lane models
-           standby_eidle, width, sleep_dead
+cd_lan     x16, dead, nospare, x8, x4, retrain, reset, standby,   two dies of cd_lan and cd_trn through lane models, with
+           standby_eidle, width, sleep_dead, bad_align,           injected bit errors and a reference model of the lock
+           bad_ltest, bad_marker, bad_sync, bad_zero, noisy       rule
+cd_trn     negotiate, hold, relink, random                        two cd_trn dies with modelled lanes and sideband
 cd_rtx     crc, loop_clean, loop_errors, loop_fer, loop_events,   two cd_rtx through a channel model, and the CRC engine
            loop_nak_rearm, loop_ack_loss, loop_width,             alone, and the receiver alone
-           loop_width_lanes, rx_nak_once
-cd_axs     loopback, idlist, xmon, loss_full, stream              cd_axs against cd_axm with a memory model, and cd_stm
+           loop_width_lanes, rx_nak_once, rx_fec
+cd_axs     loopback, idlist, xmon, loss_full, loss_limits, stream cd_axs against cd_axm with a memory model, and cd_stm
                                                                   looped back to itself
 cd_sbd     random, clean                                          two cd_sbd back to back, with wire errors and resets in
                                                                   random
-cd_reg     regs, link_down                                        the register map, crossings, counters and remote access
+cd_reg     regs, link_down, fec                                   the register map, crossings, counters and remote access
 cd_pwr     standby, sleep, off, deny, timeout, work,              two cd_pwr through a sideband model, driven through their
            wake_remote, wake_both, random, wpol, qaccept_time,    Q-Channels
-           retrain
+           retrain, wpol_replay, wpol_same_cycle
 cd_fec     encode, single, double, parity_crc, b2b, burst,        the cd_fec top (encoder and receiver with its bound
            short_idle, idle, mode_end, random, toggle             checker) against flits, error patterns and outcomes that
                                                                   galois computes
