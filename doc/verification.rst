@@ -623,8 +623,8 @@ cd_trn     negotiate, hold, relink, random                        two cd_trn die
 cd_rtx     crc, loop_clean, loop_errors, loop_fer, loop_events,   two cd_rtx through a channel model, and the CRC engine
            loop_nak_rearm, loop_ack_loss, loop_width,             alone, and the receiver alone
            loop_width_lanes, rx_nak_once, rx_fec
-cd_axs     loopback, idlist, xmon, loss_full, loss_limits, stream cd_axs against cd_axm with a memory model, and cd_stm
-                                                                  looped back to itself
+cd_axs     loopback, idlist, xmon, loss_full, loss_limits,        cd_axs against cd_axm with a memory model, and cd_stm
+           stream                                                 looped back to itself
 cd_sbd     random, clean                                          two cd_sbd back to back, with wire errors and resets in
                                                                   random
 cd_reg     regs, link_down, fec                                   the register map, crossings, counters and remote access
