@@ -108,8 +108,10 @@ module cd_lan #(
       .ltest_done   (lan_trn_ltest_done),
       .deskew_ok    (lan_trn_deskew_ok),
       .sync_ok      (lan_trn_sync_ok),
-      .data_mode    (lan_rtx_data_mode),
       .lane_err     (lan_reg_lane_err)
   );
+
+  // The receiver is in data mode exactly while it reports SYNC done
+  assign lan_rtx_data_mode = lan_trn_sync_ok;
 
 endmodule

@@ -30,7 +30,6 @@ module cd_lan_rx #(
     output wire                        ltest_done,
     output wire                        deskew_ok,
     output wire                        sync_ok,
-    output wire                        data_mode,
     output wire [           LANES-1:0] lane_err
 );
 
@@ -567,7 +566,6 @@ module cd_lan_rx #(
   assign lan_rtx_valid = rx_beat_valid;
   assign lan_rtx_data  = rx_beat;
   assign sync_ok       = rx_synced & deskew_ok;
-  assign data_mode     = rx_synced & deskew_ok;
 
   // Marker errors between deskew and SYNC, on the receive lane of each
   // logical lane. With FEC on only the second bad word in a row counts.
