@@ -72,3 +72,8 @@ endif
 ifeq ($(CD_SYN_BLOCK),cd_upk_bq)
 export CORE_UTILIZATION = 25
 endif
+
+# cd_pwr at 40 percent kept two M5 spacing violations after detailed routing.
+ifeq ($(CD_SYN_TOP),cd_pwr)
+export CORE_UTILIZATION = 30
+endif
