@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Run one block through OpenROAD-flow-scripts on ASAP7 and report its timing.
-# usage: flow.sh synth|floorplan|pnr <unit> <output dir> [<sub-block>]
+# usage: flow.sh synth|ports|floorplan|pnr <unit> <output dir> [<sub-block>]
+#        flow.sh assemble <unit> <output dir>
 set -euo pipefail
 
 step=$1
@@ -38,6 +39,30 @@ if [ "$block" != "$unit" ]; then
     echo "FAIL $step $block: no module $top in rtl/$unit"
     exit 1
   }
+fi
+
+# Assembled unit
+# The unit top is synthesized with its blocks as black boxes (the glue), and
+# OpenSTA times the whole unit from the glue and the blocks' own netlists,
+# which must already be in the output folder.
+block_netlists=()
+block_modules=()
+if [ "$step" = assemble ]; then
+  [ "$block" = "$unit" ] || { echo "FAIL assemble $block: name a unit, not a sub-block"; exit 1; }
+  while read -r name owner module rest; do
+    [ "$owner" = "$unit" ] || continue
+    [ "$name" = "$module" ] || {
+      echo "FAIL assemble $unit: block $name is a renamed $module, which the glue cannot tell apart"
+      exit 1
+    }
+    netlist=$out/results/asap7/$name/base/1_2_yosys.v
+    [ -f "$netlist" ] || { echo "FAIL assemble $unit: no netlist of $name, run make synth UNIT=$unit SUB=$name"; exit 1; }
+    block_modules+=("$name")
+    block_netlists+=("$netlist")
+  done < <(sed 's/#.*//' "$syn_dir/blocks.txt" | awk 'NF')
+  [ ${#block_modules[@]} -gt 0 ] || { echo "FAIL assemble $unit: no blocks in syn/blocks.txt"; exit 1; }
+  block=${unit}_glue
+  export SYNTH_BLACKBOXES="${block_modules[*]}"
 fi
 
 # Tools
@@ -131,8 +156,12 @@ if [ -n "$sdc_extra" ] && [ -f "$results/1_synth.sdc" ] && [ "$sdc_extra" -nt "$
 fi
 
 # Synthesis
+# The glue stops at the Yosys netlist, because OpenROAD cannot read a netlist
+# with black boxes in it.
+synth_target=synth
+[ "$step" = assemble ] && synth_target=$results/1_2_yosys.v
 echo "synthesizing $block${params:+ (${params[*]})} (log in $logs)"
-"${orfs[@]}" synth >"$out/$block.synth.log" 2>&1 || {
+"${orfs[@]}" "$synth_target" >"$out/$block.synth.log" 2>&1 || {
   tail -n 30 "$out/$block.synth.log"
   echo "FAIL synth $block: flow stopped, see $out/$block.synth.log"
   exit 1
@@ -141,6 +170,152 @@ echo "synthesizing $block${params:+ (${params[*]})} (log in $logs)"
 awk '/ cells$/ { cells = $1 } /Chip area/ { area = $NF }
   END { printf "cells %d, area %.1f um2\n", cells, area }' \
   "$out/reports/asap7/$block/base/synth_stat.txt" | tee "$out/$block.area.log"
+
+# Timing of the assembled unit, and the port budgets of each block in it
+# Yosys writes the black boxes with every parameter of the unit, which the
+# Verilog reader of OpenSTA does not take, and the blocks need none.
+if [ "$step" = assemble ]; then
+  perl -0pe 's/^(  \S+) #\(\n.*?\n  \) (\S+ \()/$1 $2/gms' "$results/1_2_yosys.v" >"$out/$block.v"
+  cat >"$out/$block.assemble.tcl" <<'EOF'
+suppress_msg 1212
+foreach lib $::env(CD_STA_LIBS) {
+  read_liberty $lib
+}
+foreach netlist $::env(CD_ASM_NETLISTS) {
+  read_verilog $netlist
+}
+read_verilog $::env(CD_STA_NETLIST)
+link_design $::env(CD_STA_TOP)
+read_sdc $::env(CD_STA_SDC)
+
+# Resets as in synth_sta.tcl
+set sta_recovery_removal_checks_enabled 0
+set reset_ports [get_ports -quiet *rst_n]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
+set reset_flops [get_cells -quiet -hierarchical *rst_out_n*]
+if {[llength $reset_flops] > 0} {
+  set_disable_timing $reset_flops
+}
+
+# Whole unit
+puts [format "worst setup slack %.1f ps" [worst_slack -max]]
+foreach clock [all_clocks] {
+  set group [get_name $clock]
+  set failing [find_timing_paths -path_delay max -path_group [list $group] \
+    -group_path_count 1000000 -slack_max 0]
+  puts [format "clock %s: worst setup slack %.1f ps, %d failing endpoints" $group \
+    [get_property [lindex [find_timing_paths -path_delay max -path_group [list $group]] 0] slack] \
+    [llength $failing]]
+}
+report_checks -path_delay max -group_path_count 1 -format end
+
+# Budgets
+# An input of a block gets the latest arrival at its loads inside the block.
+# An output gets the period less the earliest required time at its loads
+# outside the block, where an output port of the unit counts with its own
+# delay. Wires are ideal, so a net has one arrival.
+set period 2083.0
+set never 1.0e20
+
+proc pin_times {pin} {
+  set times {}
+  foreach rf {rise fall} {
+    set arrival [get_property $pin arrival_max_$rf]
+    set slack [get_property $pin slack_max_$rf]
+    if {$arrival eq "" || $slack eq "" || abs($slack) > 1.0e10} {
+      continue
+    }
+    lappend times [list $arrival [expr {$arrival + $slack}]]
+  }
+  return $times
+}
+
+foreach cell [get_cells *] {
+  set module [get_property $cell ref_name]
+  if {[lsearch -exact $::env(CD_ASM_BLOCKS) $module] < 0} {
+    continue
+  }
+  set inst [get_name $cell]
+  set budgets [dict create]
+  foreach pin [get_pins $inst/*] {
+    regsub {\[[0-9]+\]$} [get_name $pin] {} bus
+    set direction [get_property $pin direction]
+    set figure {}
+    set other {}
+    set connected [$pin connected_pin_iterator]
+    while {[$connected has_next]} {
+      set leaf [$connected next]
+      set name [get_full_name $leaf]
+      if {[$leaf is_top_level_port]} {
+        set other "port $name"
+        if {$direction eq "output"} {
+          foreach time [pin_times $leaf] {
+            lassign $time arrival required
+            set needed [expr {$period - $required}]
+            if {$figure eq {} || $needed > $figure} {
+              set figure $needed
+            }
+          }
+        }
+        continue
+      }
+      if {![$leaf is_leaf]} {
+        continue
+      }
+      set inside [string match $inst/* $name]
+      if {[get_property $leaf direction] ne "input"} {
+        if {!$inside} {
+          set other [lindex [split $name /] 0]
+        }
+        continue
+      }
+      foreach time [pin_times $leaf] {
+        lassign $time arrival required
+        if {$direction eq "input" && $inside} {
+          if {$figure eq {} || $arrival > $figure} {
+            set figure $arrival
+          }
+        } elseif {$direction eq "output" && !$inside} {
+          set needed [expr {$period - $required}]
+          if {$figure eq {} || $needed > $figure} {
+            set figure $needed
+            set other [lindex [split $name /] 0]
+          }
+        }
+      }
+    }
+    $connected finish
+    if {$figure eq {}} {
+      continue
+    }
+    if {![dict exists $budgets $bus] || $figure > [lindex [dict get $budgets $bus] 1]} {
+      dict set budgets $bus [list $direction $figure $other]
+    }
+  }
+  dict for {bus budget} $budgets {
+    lassign $budget direction figure other
+    if {[string match _*_ $other]} {
+      set other glue
+    }
+    puts [format "budget %-16s %-6s %-28s %7.1f  %s" $module $direction $bus $figure $other]
+  }
+}
+EOF
+  CD_ASM_BLOCKS="${block_modules[*]}" \
+    CD_ASM_NETLISTS="${block_netlists[*]}" \
+    CD_STA_TOP=$block \
+    CD_STA_NETLIST=$out/$block.v \
+    CD_STA_SDC=$syn_dir/constraint.sdc \
+    CD_STA_LIBS="$("${orfs[@]}" --no-print-directory print-WC_LIB_FILES | sed -n "s/^WC_LIB_FILES: //p")" \
+    sta -no_init -no_splash -exit "$out/$block.assemble.tcl" | tee "$out/$block.assemble.log"
+  grep -q "^worst setup slack" "$out/$block.assemble.log" && grep -q "^budget " "$out/$block.assemble.log" || {
+    echo "FAIL assemble $unit: no timing or no budgets"
+    exit 1
+  }
+  exit 0
+fi
 
 # Timing of the synthesized netlist at the slow corner
 CD_STA_TOP=$top \
@@ -154,6 +329,131 @@ grep -q "^worst setup slack" "$out/$block.sta.log" || {
 }
 
 [ "$step" = synth ] && exit 0
+
+# Port timing
+# Prints, for each port bus of the block, the latest arrival at an output from
+# our own registers, and the delay from an input to our capture flops (setup
+# included) or through to an output. These are the figures that the SDC of a
+# neighbouring block takes as its port budgets.
+if [ "$step" = ports ]; then
+  cat >"$out/$block.ports.tcl" <<'EOF'
+suppress_msg 1212
+foreach lib $::env(CD_STA_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(CD_STA_NETLIST)
+link_design $::env(CD_STA_TOP)
+read_sdc $::env(CD_STA_SDC)
+
+# Resets as in synth_sta.tcl
+set sta_recovery_removal_checks_enabled 0
+set reset_ports [get_ports -quiet *rst_n]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
+set reset_flops [get_cells -quiet -hierarchical *rst_out_n*]
+if {[llength $reset_flops] > 0} {
+  set_disable_timing $reset_flops
+}
+
+set period 2083.0
+set inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {![string match *rst_n [get_name $port]]} {
+    lappend inputs $port
+  }
+}
+set outputs [all_outputs]
+
+proc set_port_delays {input_delay} {
+  global inputs outputs
+  set add {}
+  foreach clock [all_clocks] {
+    set_input_delay $input_delay -clock $clock {*}$add $inputs
+    set_output_delay 0 -clock $clock {*}$add $outputs
+    set add -add_delay
+  }
+}
+
+proc buses {ports} {
+  set groups [dict create]
+  foreach port $ports {
+    regsub {\[[0-9]+\]$} [get_name $port] {} name
+    dict lappend groups $name $port
+  }
+  return $groups
+}
+
+# Worst path per kind: launched by a register, ending at a register or at a
+# port. Instance pins have a slash in their names and ports do not.
+proc worst_paths {args} {
+  set result [dict create]
+  foreach path [find_timing_paths -path_delay max {*}$args -group_path_count 100000 \
+      -endpoint_path_count 1 -unique_paths_to_endpoint] {
+    set start [get_full_name [get_property $path startpoint]]
+    set end [get_full_name [get_property $path endpoint]]
+    set kind [expr {[string first / $end] < 0 ? "port" : "reg"}]
+    if {[string first / $start] >= 0} {
+      set kind from_reg
+    }
+    set slack [get_property $path slack]
+    if {![dict exists $result $kind] || $slack < [lindex [dict get $result $kind] 0]} {
+      dict set result $kind [list $slack $start $end]
+    }
+  }
+  return $result
+}
+
+# Outputs, with the inputs pushed far back so that only our registers count
+set_port_delays -100000
+dict for {name ports} [buses $outputs] {
+  set worst [worst_paths -to $ports]
+  if {[dict exists $worst from_reg]} {
+    lassign [dict get $worst from_reg] slack start
+    puts [format "out %-28s arrival %7.1f from %s" $name [expr {$period - $slack}] $start]
+  } else {
+    puts [format "out %-28s arrival    none" $name]
+  }
+}
+
+# Inputs, and outputs reached straight from an input
+set_port_delays 0
+dict for {name ports} [buses $outputs] {
+  set worst [worst_paths -from $inputs -to $ports]
+  if {[dict exists $worst port]} {
+    lassign [dict get $worst port] slack start
+    puts [format "out %-28s through %7.1f from %s" $name [expr {$period - $slack}] $start]
+  }
+}
+dict for {name ports} [buses $inputs] {
+  set worst [worst_paths -from $ports]
+  set line [format "in  %-28s" $name]
+  if {[dict exists $worst reg]} {
+    lassign [dict get $worst reg] slack start end
+    append line [format " needed %7.1f to %s" [expr {$period - $slack}] $end]
+  } else {
+    append line " needed    none"
+  }
+  if {[dict exists $worst port]} {
+    lassign [dict get $worst port] slack start end
+    append line [format " through %7.1f to %s" [expr {$period - $slack}] $end]
+  }
+  puts $line
+}
+EOF
+  # The block's own SDC addition is left out, so that every port starts at zero.
+  CD_SYN_SDC= \
+    CD_STA_TOP=$top \
+    CD_STA_NETLIST=$results/1_2_yosys.v \
+    CD_STA_SDC=$syn_dir/constraint.sdc \
+    CD_STA_LIBS="$("${orfs[@]}" --no-print-directory print-WC_LIB_FILES | sed -n "s/^WC_LIB_FILES: //p")" \
+    sta -no_init -no_splash -exit "$out/$block.ports.tcl" | tee "$out/$block.ports.log"
+  grep -q "^in " "$out/$block.ports.log" || {
+    echo "FAIL ports $block: no port timing"
+    exit 1
+  }
+  exit 0
+fi
 
 # Floorplan only
 if [ "$step" = floorplan ]; then
