@@ -1,0 +1,23 @@
+# cd_stm_tx on its own: port budgets from the glue of cd_stm
+
+# Counted from one of our own registers, as in the unit SDC
+set reference {}
+set clock_pins [all_registers -edge_triggered -clock_pins -clock lclk]
+if {[llength $clock_pins] > 0} {
+  set reference [list -reference_pin [lindex $clock_pins 0]]
+}
+
+# From the glue
+# stm_flush comes straight from the flush register, and stm_block is the
+# unit's pwr_port_block through one OR gate.
+foreach {port arrival} {
+  stm_flush  130
+  stm_block  660
+} {
+  set_input_delay -max $arrival -clock lclk {*}$reference [get_ports "$port*"]
+}
+
+# To the glue
+# tx_busy leaves the unit as stm_pwr_idle two gates later, with the unit's
+# 625 ps after that.
+set_output_delay -max 720 -clock lclk {*}$reference [get_ports tx_busy]
