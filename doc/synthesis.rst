@@ -346,6 +346,108 @@ Block                  Die (um)     Design area (um2)  Utilization  Run time    
 
 ``cd_upk_bq`` runs at 25 percent. At 40 percent its core was 63 um square and macro placement stopped with ``MPL-0003`` (no valid tiling), because each tile with its 2 um halo is 12.4 x 32 um and two rows of three do not fit. The run times vary with the load of the machine more than with the block. The floorplans were made before the FEC change of the parser, with the earlier parser of 36,101 cells, and no sub-block has been laid out past the floorplan.
 
+Sub-blocks of cd_rtx, cd_axs, cd_stm and cd_lan
+-----------------------------------------------
+
+A whole layout of cd_lan, cd_axs, cd_rtx or cd_stm takes two to three and a half hours and up to 16.4 GB, so we lay these units out by sub-blocks as well, with the same flow, ``config.mk`` and unit SDC as cd_upk. Each block is one module instance in the unit's top file, so every block keeps the module name it has in the RTL and no renaming is needed. What stays in the unit top is glue: the error mode or flush register of the unit, a wake register in cd_lan, and the few gates that combine the blocks' status flags. Synthesized with the blocks as black boxes it comes to 16 cells in cd_rtx and cd_axs, 14 in cd_stm and 7 in cd_lan.
+
+Every row below is from ``make synth UNIT=<unit> SUB=<block>`` with the block's SDC addition. Each synthesis took under two minutes and under 0.45 GB, two at a time on five cores. Area includes the RAM macros.
+
+==========  ==============  =========  ==============  ======  ==========  ==========  ===================================================
+Unit        Block           Instance   Macros          Cells   Area (um2)  Slack (ps)  Critical path (stages of cells)
+==========  ==============  =========  ==============  ======  ==========  ==========  ===================================================
+cd_rtx      ``cd_rtx_tx``   ``u_tx``   8 128x64        17,772  4,939       388.6       ``tx_acked`` to ``tx_idle`` (23)
+cd_rtx      ``cd_rtx_rx``   ``u_rx``   none            25,529  3,954       795.0       ``trn_fec_on`` to the CRC register ``u_crc`` (15)
+cd_axs      ``cd_axs_rd``   ``u_rd``   8 128x64        17,901  4,758       611.2       ``axs_rd_open`` to ``s_axi_arready`` (3)
+cd_axs      ``cd_axs_wr``   ``u_wr``   39 32x46,       26,745  10,509      533.1       ``pck_axs_wr_ready`` to a slot RAM read address in
+                                       9 64x64,                                        ``u_stage.u_build`` (4)
+                                       6 128x64
+cd_stm      ``cd_stm_tx``   ``u_tx``   39 32x46,       16,205  7,106       288.3       ``s_axis_tid`` to ``s_axis_tready`` (13)
+                                       8 64x64
+cd_stm      ``cd_stm_rx``   ``u_rx``   none            25,034  3,527       812.2       ``rx_open`` to ``rx_busy`` (11)
+cd_stm      ``cd_stm_raw``  ``u_raw``  51 32x46        2,333   4,439       524.1       ``stm_flush`` to a slot RAM write address in
+                                                                                       ``u_build`` (5)
+cd_lan      ``cd_lan_tx``   ``u_tx``   none            20,079  2,491       494.6       ``tx_mode`` to ``lan_rtx_ready`` (7), on ``tclk``
+cd_lan      ``cd_lan_rx``   ``u_rx``   none            43,456  5,880       733.2       ``fec_on`` to the descrambler state (16)
+==========  ==============  =========  ==============  ======  ==========  ==========  ===================================================
+
+Only the two blocks of cd_lan take parameters, and cd_lan gives them their defaults (``LANES=18 DATA_LANES=16 IDX_W=5 WORD_W=32 BEAT_W=512``). ``syn/blocks.txt`` still lists them, so that a change of the unit's values shows up there. The blocks of each unit add up to within 4 percent of the flat unit's count (43,301 against 43,145 for cd_rtx, 44,646 against 45,314 for cd_axs, 43,572 against 42,943 for cd_stm and 63,535 against 61,523 for cd_lan).
+
+Two blocks are above the 25,000 cells that we aimed for:
+
+* ``cd_lan_rx`` has 43,456 cells. One lane of its alignment and lane test (``cd_lan_rx_lane``, 516 cells from ``make synth UNIT=cd_lan SUB=cd_lan_rx_lane``) is a module, but the 18 lanes only come to 9,288 cells, and the other 34,000 or so are the map select, delay lines, deskew, descramblers and gearbox in the always blocks of cd_lan_rx itself. The flow cannot split a module below its instances, so cd_lan_rx needs an RTL split into two modules (at ``rx_word_r2``, for example) before it can be laid out as two blocks of about 20,000 cells. Until then it is one block of the size of a whole cd_rtx.
+* ``cd_axs_wr`` has 26,745 cells, 7 percent over. Its one large child is the write staging ``u_stage`` (``cd_axs_wstage``), and taking that out would leave the rest of the write half as logic around a black box, which the flow cannot floorplan. We keep it whole.
+
+Port budgets of the blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each block has an SDC addition (``syn/<block>.sdc``) for the ports that face a neighbour or the glue. Ports that are wired straight to a port of the unit keep the unit's 625 ps from the Constraints section. The figures come from the assembled unit:
+
+::
+
+   make synth UNIT=cd_rtx SUB=cd_rtx_tx
+   make synth UNIT=cd_rtx SUB=cd_rtx_rx
+   syn/flow.sh assemble cd_rtx build/synth
+
+The assemble step synthesizes the unit top with its blocks as black boxes, links the glue with the blocks' own netlists in OpenSTA and times the whole unit under the unit SDC at WC with ideal clocks. For every port of every block it prints a budget. An input gets the latest arrival at its loads inside the block, and an output gets the period less the earliest required time at its loads outside the block, where a port of the unit counts with its 625 ps. We rounded each figure up to 10 ps. Both sides of a path between two blocks take their figures from the same timed path, so before rounding the input budget of the receiver and the output budget of the driver add up to no more than 2,083 ps whenever the assembled unit meets timing. ``syn/flow.sh ports <unit> build/synth <block>`` prints the same kind of figures from one block's netlist, with every port delay at zero.
+
+Timed this way, every assembled unit meets 480 MHz:
+
+==========  ==========  ===========================  =================
+Unit        Glue cells  Slack on ``lclk`` (ps)       Failing endpoints
+==========  ==========  ===========================  =================
+cd_rtx      16          388.6                        0
+cd_axs      16          533.1                        0
+cd_stm      14          288.3                        0
+cd_lan      7           494.6 (831.8 on ``tclk``)    0
+==========  ==========  ===========================  =================
+
+Only cd_rtx has signals from one block straight into another. The receiver drives nine of the transmitter's inputs, and the table shows how the cycle is split on each of them.
+
+===================  ================  ==============  ==========
+Signal               Arrival from rx   Needed by tx    Sum (ps)
+===================  ================  ==============  ==========
+``rx_cum_ack``       130               970             1,100
+``rx_hdr_valid``     180               720             900
+``rx_hdr_ack``       150               1,090           1,240
+``rx_hdr_nak``       130               360             490
+``rtx_crd_starved``  150               150             300
+``rx_dup``           100               70              170
+``rx_nak_req``       100               70              170
+``rx_burst_end``     100               100             200
+``rx_flit_start``    1,100             110             1,210
+===================  ================  ==============  ==========
+
+``rtx_crd_starved`` is also an output of the unit, so the receiver keeps the unit's 625 ps on it, which covers the transmitter's 150 ps. ``rx_cum_ack`` needs 970 ps because it also runs through the transmitter to ``tx_idle`` and ``tx_busy``, which leave the unit with 625 ps. ``rx_flit_start`` arrives late because it is combinational from ``trn_fec_on`` through the receiver's framing.
+
+In the other units the blocks only meet through the glue. A flag from the glue register (``axs_err_mode``, ``stm_flush``, ``tx_wake``) arrives at 130 ps, a port of the unit through one or two gates (``stm_block``, ``axs_rd_open``) at 660 to 690 ps, and a busy, idle or error flag that leaves the unit through the glue gates needs 680 to 720 ps. A flag that only reaches the glue register (``rx_clean``, ``raw_clean``) needs 100 ps. Two of the budgets change a result of the unit SDC:
+
+* ``cd_lan_tx`` runs on ``tclk`` and has no ``lclk`` port, so under the unit SDC alone its ports get no delay at all and its 1,332.2 ps of slack only covered register to register paths. Its SDC addition puts the unit's port delays on ``tclk``, and the slack is then 494.6 ps.
+* ``cd_stm_raw`` had only 29.1 ps under the unit's 625 ps on ``stm_flush``, which the flush register of cd_stm drives at about 125 ps.
+
+An input budget from the assembled unit includes the glue's or neighbour's drive, and the block's own run adds the unit SDC's ``BUFx2`` driving cell on top, so the input side is a few picoseconds pessimistic.
+
+Floorplans of cd_rtx, cd_axs, cd_stm and cd_lan
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every block passes ``make pnr UNIT=<unit> SUB=<block> STOP=floorplan``, run two at a time on five cores beside a layout and testbench builds of other work. Each run synthesizes the block again in ``build/pnr`` and takes its SDC addition into the floorplan's constraints, so the times include synthesis, and the slack after synthesis is the same as in the table above. The peak is that of the largest process.
+
+==============  ========  =================  ===========  ==========  =========
+Block           Die (um)  Design area (um2)  Utilization  Run time    Peak (GB)
+==============  ========  =================  ===========  ==========  =========
+``cd_rtx_tx``   113.6     5,053              41 percent   5 min 54 s  0.38
+``cd_rtx_rx``   101.4     3,996              41 percent   3 min 28 s  0.41
+``cd_axs_rd``   111.6     4,947              41 percent   4 min 29 s  0.39
+``cd_axs_wr``   170.5     11,694             41 percent   6 min 38 s  0.44
+``cd_stm_tx``   142.7     8,145              41 percent   6 min 21 s  0.39
+``cd_stm_rx``   95.9      3,576              41 percent   2 min 54 s  0.41
+``cd_stm_raw``  118.7     5,618              41 percent   3 min 23 s  0.33
+``cd_lan_tx``   80.9      2,594              42 percent   3 min 14 s  0.41
+``cd_lan_rx``   123.2     6,082              41 percent   5 min 17 s  0.52
+==============  ========  =================  ===========  ==========  =========
+
+The blocks run at the default 40 percent, because the lower utilization of ``config.mk`` is tied to the unit names cd_axm and cd_stm. Note that the whole cd_stm failed detailed placement among its slot RAM tiles at 40 percent (see Layout), and ``cd_stm_tx`` and ``cd_stm_raw`` each hold one of its two builders with 47 and 51 tiles, so they may need the settings of cd_axm once they are placed. No block has been laid out past the floorplan, so the run time of a whole block layout is not measured yet.
+
 Cells of cd_lan
 ---------------
 
