@@ -389,7 +389,7 @@ Each block has an SDC addition (``syn/<block>.sdc``) for the ports that face a n
    make synth UNIT=cd_rtx SUB=cd_rtx_rx
    syn/flow.sh assemble cd_rtx build/synth
 
-The assemble step synthesizes the unit top with its blocks as black boxes, links the glue with the blocks' own netlists in OpenSTA and times the whole unit under the unit SDC at WC with ideal clocks. For every port of every block it prints a budget. An input gets the latest arrival at its loads inside the block, and an output gets the period less the earliest required time at its loads outside the block, where a port of the unit counts with its 625 ps. We rounded each figure up to 10 ps. Both sides of a path between two blocks take their figures from the same timed path, so before rounding the input budget of the receiver and the output budget of the driver add up to no more than 2,083 ps whenever the assembled unit meets timing. ``syn/flow.sh ports <unit> build/synth <block>`` prints the same kind of figures from one block's netlist, with every port delay at zero.
+The assemble step synthesizes the unit top with its blocks as black boxes, links the glue with the blocks' own netlists in OpenSTA and times the whole unit under the unit SDC at WC with ideal clocks. For every port of every block it prints a budget. An input gets the latest arrival at its loads inside the block, and an output gets the period less the earliest required time at its loads outside the block, where a port of the unit counts with its 625 ps. We rounded each figure up to 10 ps. Both sides of a path between two blocks take their figures from the same timed path, so before rounding the input budget of the receiver and the output budget of the driver add up to no more than 2,083 ps whenever the assembled unit meets timing. ``syn/flow.sh ports <unit> build/synth <block>`` prints the same kind of figures from one block's netlist, with every port delay at zero. The assemble step cannot take cd_upk, whose three reader blocks are one module in the RTL, so the glue cannot tell them apart.
 
 Timed this way, every assembled unit meets 480 MHz:
 

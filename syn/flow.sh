@@ -217,7 +217,6 @@ report_checks -path_delay max -group_path_count 1 -format end
 # outside the block, where an output port of the unit counts with its own
 # delay. Wires are ideal, so a net has one arrival.
 set period 2083.0
-set never 1.0e20
 
 proc pin_times {pin} {
   set times {}
