@@ -77,3 +77,11 @@ endif
 ifeq ($(CD_SYN_TOP),cd_pwr)
 export CORE_UTILIZATION = 30
 endif
+
+# The transmit and raw flit blocks of cd_stm take the unit's floorplan, which
+# it needed among its RAM tiles.
+ifneq ($(filter cd_stm_tx cd_stm_raw,$(CD_SYN_TOP)),)
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY = 0.45
+export MACRO_PLACE_HALO = 6 6
+endif
