@@ -104,6 +104,8 @@ class Stream:
         self.single = set()
         self.flits = 0
         self.errors_put = 0
+        self.marked = False
+        self.resets = 0
 
     def random_flit(self, type_byte=None):
         flit = bytearray(self.rng.getrandbits(8) for _ in range(FLIT_BYTES))
@@ -113,7 +115,10 @@ class Stream:
 
     def idle(self, count=1):
         for _ in range(count):
-            self.events.append(("beat", bytearray(BEAT_BYTES)))
+            beat = bytearray(BEAT_BYTES)
+            if self.marked:
+                beat[8:] = bytes(self.rng.getrandbits(8) for _ in range(BEAT_BYTES - 8))
+            self.events.append(("beat", beat))
 
     def flit(self, flit, errors=()):
         """Send a flit with (byte, xor value) errors; the start beat's index marks it."""
@@ -140,6 +145,11 @@ class Stream:
     def fec(self, on):
         self.events.append(("fec", on))
 
+    def reset(self, cycles, mode, fec):
+        """Link reset held for some cycles, with data mode and FEC as they are during it."""
+        self.events.append(("reset", (cycles, mode, fec)))
+        self.resets += 1
+
     def value(self):
         return self.rng.randrange(1, 256)
 
@@ -162,6 +172,12 @@ def frame(stream, fec_on):
     for index, (kind, data) in enumerate(stream.events):
         if kind == "fec":
             fec_on = data
+            continue
+        if kind == "reset":
+            expected.append(("rst",))
+            _, mode, fec_on = data
+            window = None
+            dirty = False
             continue
         if kind == "mode":
             if mode and not data:
@@ -418,6 +434,58 @@ def case_random(stream):
             stream.mode(1)
 
 
+def case_reset(stream):
+    """Link resets at random points of the traffic, some with the correction path busy.
+
+    Idle beats carry random bytes past the header, so a beat from before a reset
+    that comes out after it cannot pass for one of the new idle beats.
+    """
+    rng = stream.rng
+    stream.marked = True
+    fec_on = stream.fec_at_start
+    for episode in range(48):
+        for _ in range(rng.randrange(2, 10)):
+            kind = rng.choices(["clean", "single", "double"], [5, 4, 1])[0]
+            stream.flit(stream.random_flit(), random_errors(stream, kind))
+            stream.idle(rng.choice([0, 0, 1, 2, 5]))
+
+        # Where the reset falls
+        place = episode % 4
+        if place == 0:
+            # Inside a window
+            wire = stream.random_flit()
+            if rng.random() < 0.5:
+                wire[SYMBOLS[rng.randrange(CODEWORDS)][rng.randrange(32)]] ^= stream.value()
+            for beat in range(rng.randrange(1, 4)):
+                stream.beat(wire[beat * BEAT_BYTES:(beat + 1) * BEAT_BYTES])
+        elif place == 1:
+            # Just behind an erred flit, while it waits for its decoder or is resent
+            stream.flit(stream.random_flit(), random_errors(stream, "single"))
+            for _ in range(rng.randrange(0, 6)):
+                if rng.random() < 0.5:
+                    stream.flit(stream.random_flit())
+                else:
+                    stream.idle()
+        elif place == 2:
+            # Inside an idle run on the correction path
+            stream.flit(stream.random_flit(), random_errors(stream, "single"))
+            stream.flit(stream.random_flit())
+            stream.idle(rng.randrange(1, 4))
+        else:
+            stream.idle(rng.randrange(0, 3))
+
+        # Data mode either stays up through the reset, or drops and may bring a new FEC mode
+        if rng.random() < 0.5:
+            stream.reset(rng.randrange(2, 6), True, fec_on)
+        else:
+            if rng.random() < 0.4:
+                fec_on = not fec_on
+            stream.reset(rng.randrange(2, 6), False, fec_on)
+            stream.idle(rng.randrange(0, 3))
+            stream.mode(1)
+        stream.idle(rng.randrange(0, 4))
+
+
 RECEIVE_CASES = {
     "single": case_single,
     "double": case_double,
@@ -429,6 +497,7 @@ RECEIVE_CASES = {
     "random": case_random,
     "short_idle": case_short_idle,
     "toggle": case_toggle,
+    "reset": case_reset,
 }
 
 
@@ -479,6 +548,7 @@ def main():
             write_encode(rng, out, args.flits)
         else:
             stream = Stream(rng)
+            stream.fec_at_start = args.fec == "on"
             stream.mode(1)
             stream.idle(4)
             RECEIVE_CASES[args.case](stream)
@@ -489,6 +559,8 @@ def main():
                     out.write(f"mode {int(data)}\n")
                 elif kind == "fec":
                     out.write(f"fec {int(data)}\n")
+                elif kind == "reset":
+                    out.write(f"reset {data[0]} {int(data[1])} {int(data[2])}\n")
                 else:
                     out.write(f"rx {hex_bytes(data)}\n")
             for record in expected:
@@ -498,6 +570,8 @@ def main():
                     out.write(f"cut {int(record[1])}\n")
                 elif record[0] == "seg":
                     out.write("seg\n")
+                elif record[0] == "rst":
+                    out.write("rst\n")
                 else:
                     _, outcome, corrected, fast, window, fixed = record
                     out.write(f"win {outcome} {corrected} {int(fast)} {hex_bytes(window)} {hex_bytes(fixed)}\n")
@@ -506,7 +580,7 @@ def main():
             print(f"fec_ref.py {args.case}: {stream.flits} flits, {stream.errors_put} symbol errors, "
                   f"{outcomes.count(CLEAN)} clean, {outcomes.count(CORRECTED)} corrected, "
                   f"{outcomes.count(UNCORRECTABLE)} uncorrectable, {outcomes.count(ZERO_TYPE)} zero type, "
-                  f"{cuts} cut, {stats['miscorrected']} miscorrected "
+                  f"{cuts} cut, {stream.resets} resets, {stats['miscorrected']} miscorrected "
                   f"({stats['miscorrected_crc_bad']} with a CRC error)")
             if stats["not_restored"]:
                 print(f"ERROR fec_ref.py: {stats['not_restored']} flits with one error per codeword "

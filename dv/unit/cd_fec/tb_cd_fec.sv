@@ -16,9 +16,10 @@ module tb_cd_fec;
   localparam int ITEM_WINDOW = 1;
   localparam int ITEM_CUT = 2;
   localparam int ITEM_SEGMENT = 3;
+  localparam int ITEM_RESET = 4;
 
   typedef struct packed {
-    bit [1:0] kind;
+    bit [2:0] kind;
     bit [2:0] outcome;
     bit [3:0] corrected;
     bit fast;
@@ -30,7 +31,10 @@ module tb_cd_fec;
   typedef struct packed {
     bit is_mode;
     bit is_fec;
+    bit is_reset;
     bit mode;
+    bit fec;
+    bit [3:0] cycles;
     bit [511:0] data;
   } event_t;
 
@@ -58,6 +62,7 @@ module tb_cd_fec;
   wire tx_rtx_ready;
   wire tx_out_valid;
   wire [511:0] tx_out_data;
+  wire link_up;
 
   always #1 lclk = ~lclk;
 
@@ -65,7 +70,7 @@ module tb_cd_fec;
       .lclk             (lclk),
       .lrst_n           (lrst_n),
       .cfg_fec_en       (fec_en),
-      .trn_link_up      (1'b1),
+      .trn_link_up      (link_up),
       .rtx_fec_valid    (tx_in_valid),
       .rtx_fec_sof      (tx_in_sof),
       .rtx_fec_data     (tx_in_data),
@@ -95,6 +100,7 @@ module tb_cd_fec;
       .in_sof   (tx_in_sof),
       .in_data  (tx_in_data),
       .lan_ready(tx_lan_ready),
+      .link_up  (link_up),
       .rtx_ready(tx_rtx_ready),
       .out_valid(tx_out_valid),
       .out_data (tx_out_data)
@@ -135,8 +141,16 @@ module tb_cd_fec;
   bit verdict_due;
   bit resend_owed;
   bit cut_seen;
+  bit on_correction_path;
   int run_out;
   int run_dropped;
+
+  // Resets in mid-run
+  int reset_left;
+  int resets;
+  int resets_correcting;
+  int resets_in_window;
+  int lost_items;
 
   // Results
   int windows_total;
@@ -166,6 +180,8 @@ module tb_cd_fec;
     int outcome;
     int corrected;
     int flag;
+    int reset_cycles;
+    int reset_fec;
     item_t item;
     event_t stimulus_event;
     fd = $fopen(file_name, "r");
@@ -190,6 +206,17 @@ module tb_cd_fec;
         stimulus_event.is_fec = 1'b1;
         stimulus_event.mode = flag != 0;
         stimulus.push_back(stimulus_event);
+      end else if (keyword == "reset" && $sscanf(
+                     line, "%s %d %d %d", keyword, reset_cycles, flag, reset_fec
+                 ) == 4) begin
+        stimulus_event.is_reset = 1'b1;
+        stimulus_event.cycles = reset_cycles[3:0];
+        stimulus_event.mode = flag != 0;
+        stimulus_event.fec = reset_fec != 0;
+        stimulus.push_back(stimulus_event);
+      end else if (keyword == "rst") begin
+        item.kind = ITEM_RESET;
+        expected.push_back(item);
       end else if (keyword == "idle" && $sscanf(line, "%s %h", keyword, beat) == 2) begin
         item.kind = ITEM_IDLE;
         item.received[511:0] = beat;
@@ -282,6 +309,7 @@ module tb_cd_fec;
         check_flags(1, 0, 0, $sformatf("fast-path verdict of erred window (outcome %0d)",
                                        item.outcome));
         resend_owed = 1'b1;
+        on_correction_path = 1'b1;
         windows_checked--;
       end
       return;
@@ -335,6 +363,7 @@ module tb_cd_fec;
     verdict_due = 1'b0;
     resend_owed = 1'b0;
     cut_seen = 1'b0;
+    on_correction_path = 1'b0;
     run_out = 0;
     run_dropped = 0;
   endtask
@@ -362,6 +391,9 @@ module tb_cd_fec;
     if (!out_valid) return;
     if (!out_resend && (!last_valid || out_data !== last_data))
       fail("fast-path beat is not the beat of the cycle before");
+    if (out_resend && !on_correction_path)
+      fail("beat on the correction path with no erred window before it");
+    if (!out_resend) on_correction_path = 1'b0;
 
     if (!out_flit) begin
       if (open) fail("idle beat inside a window");
@@ -385,6 +417,49 @@ module tb_cd_fec;
     verdict_due = open_beats == 4;
   endtask
 
+  // Nothing may leave while the reset is held
+  task automatic check_quiet();
+    if (out_valid !== 1'b0 || out_end !== 1'b0)
+      fail($sformatf("output in reset: valid %b end %b", out_valid, out_end));
+  endtask
+
+  // Beats on the inputs during a reset must never come out
+  task automatic drive_noise();
+    in_valid = $urandom_range(0, 1);
+    for (int i = 0; i < 16; i++) in_data[32*i+:32] = $urandom;
+  endtask
+
+  // Everything the reference had before the reset is gone, and the monitor starts afresh
+  task automatic start_reset(input event_t reset_event);
+    resets++;
+    if (on_correction_path) resets_correcting++;
+    if (open || verdict_due) resets_in_window++;
+    while (expected.size() != 0 && expected[0].kind != ITEM_RESET) begin
+      if (expected[0].kind == ITEM_WINDOW) windows_total--;
+      lost_items++;
+      void'(expected.pop_front());
+    end
+    if (expected.size() == 0) fail("reset the reference does not have");
+    else void'(expected.pop_front());
+    open = 1'b0;
+    verdict_due = 1'b0;
+    resend_owed = 1'b0;
+    cut_seen = 1'b0;
+    on_correction_path = 1'b0;
+    run_out = 0;
+    run_dropped = 0;
+
+    reset_left = reset_event.cycles;
+    drive_noise();
+    #0.1;
+    lrst_n = 1'b0;
+    data_mode = reset_event.mode;
+    if (fec_en != reset_event.fec) fec_changes++;
+    fec_en = reset_event.fec;
+    last_mode = data_mode;
+    last_valid = 1'b0;
+  endtask
+
   task automatic drive();
     event_t next;
     before_mode = last_mode;
@@ -397,6 +472,10 @@ module tb_cd_fec;
         data_mode = stimulus[0].mode;
       end
       void'(stimulus.pop_front());
+    end
+    if (stimulus.size() != 0 && stimulus[0].is_reset) begin
+      start_reset(stimulus.pop_front());
+      return;
     end
     if (stimulus.size() == 0 || $urandom_range(0, 99) < gap_percent) begin
       in_valid = 1'b0;
@@ -421,6 +500,7 @@ module tb_cd_fec;
     int status;
     int drain;
     bit receive_case;
+    bit reset_edge;
     bit [523:0] outputs;
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
@@ -432,7 +512,7 @@ module tb_cd_fec;
     receive_case = test_name == "single" || test_name == "double" || test_name == "parity_crc" ||
         test_name == "b2b" || test_name == "burst" || test_name == "idle" ||
         test_name == "mode_end" || test_name == "random" || test_name == "short_idle" ||
-        test_name == "toggle";
+        test_name == "toggle" || test_name == "reset";
     if (!receive_case && test_name != "encode") begin
       $display("ERROR unknown test %s", test_name);
       $display("TEST FAILED");
@@ -469,13 +549,27 @@ module tb_cd_fec;
           $display("cycle %0d in %b%b %h out %b flit %b beat %0d resend %b end %b drop %b uncorr %b corr %0d %h",
                    cycles, last_mode, last_valid, last_data[63:0], out_valid, out_flit, out_beat,
                    out_resend, out_end, out_drop, out_uncorr, out_corrected, out_data[63:0]);
-        monitor();
+        if (lrst_n) monitor();
+        else check_quiet();
         outputs = {out_valid, out_data, out_flit, out_beat, out_resend, out_end, out_drop, out_uncorr,
                    out_corrected};
-        drive();
-        #0.2;
-        if ({out_valid, out_data, out_flit, out_beat, out_resend, out_end, out_drop, out_uncorr,
-             out_corrected} !== outputs)
+        reset_edge = 1'b0;
+        if (reset_left > 1) begin
+          reset_left--;
+          drive_noise();
+        end else if (reset_left == 1) begin
+          reset_left = 0;
+          drive();
+          #0.1;
+          lrst_n = 1'b1;
+          reset_edge = 1'b1;
+        end else begin
+          drive();
+          reset_edge = !lrst_n;
+        end
+        #0.1;
+        if (!reset_edge && {out_valid, out_data, out_flit, out_beat, out_resend, out_end, out_drop,
+                            out_uncorr, out_corrected} !== outputs)
           fail("an output follows the input within the cycle");
         if (stimulus.size() == 0) drain++;
         if (errors > 20) break;
@@ -484,6 +578,14 @@ module tb_cd_fec;
       // Whatever is left may only be idle beats the design was allowed to drop
       if (open) fail("window still open at the end");
       close_run();
+      if (test_name == "reset") begin
+        wait (u_encode_case.done);
+        errors += u_encode_case.errors;
+        $display("%0d resets, %0d with the correction path in use, %0d inside a window, %0d items lost",
+                 resets, resets_correcting, resets_in_window, lost_items);
+        if (resets == 0 || resets_correcting == 0 || resets_in_window == 0)
+          fail("no reset with the correction path in use or inside a window");
+      end
       if (expected.size() != 0) fail($sformatf("%0d expected items never came out", expected.size()));
       if (windows_checked != windows_total)
         fail($sformatf("%0d of %0d windows checked", windows_checked, windows_total));
