@@ -135,7 +135,7 @@ The directed tests named here are described in ``dv/tests/cases/model_cases.txt`
 Run on the 1.1 tree
 -------------------
 
-We ran ``make model`` once on the 1.1 tree, with two threads per configuration on five cores shared with other builds (load average 15 to 26). The whole run took 23.5 minutes, and no verifier used more than 291 MB. Four of the seven runs passed, and three ran past the 300-second limit, which counts as a fail.
+We ran ``make model`` once on the 1.1 tree, with two threads per configuration on five cores shared with other builds (load average up to 26). The whole run took 23.5 minutes, and no verifier used more than 291 MB. Four of the seven runs passed, and three ran past the 300-second limit, which counts as a fail.
 
 .. list-table::
    :header-rows: 1
@@ -171,10 +171,10 @@ We ran ``make model`` once on the 1.1 tree, with two threads per configuration o
      - 0
    * - ``rtx_pipe``
      - fail (time limit)
-     - not reached
+     - state search unfinished
      - 300
 
-The passing runs kept the state counts of the table above. The FEC option does not touch the retry rules that the models describe. ``retry_width`` had searched its whole state space (the earlier runs give 5,575,123) in about 240 s and was stopped in the liveness pass, and ``retry_width_one_nak`` was stopped in the liveness pass too, before the livelock that it must find. ``rtx_pipe`` was stopped in its state search. None of the three had reported a violated property. They are still fails, because a run that does not finish proves nothing. ``retry_nak_cross`` passed with one second to spare, so on a machine this busy it is as likely to fail.
+The three passing runs that the first table lists kept their state counts. The FEC option does not touch the retry rules that the models describe. ``retry_width`` had searched its whole state space (the earlier runs give 5,575,123) in about 240 s and was stopped in the liveness pass, and ``retry_width_one_nak`` was stopped in the liveness pass too, before the livelock that it must find. ``rtx_pipe`` was stopped in its state search. None of the three had reported a violated property. They are still fails, because a run that does not finish proves nothing. ``retry_nak_cross`` passed with one second to spare, so on a machine this busy it is as likely to fail.
 
 Running the models
 ------------------

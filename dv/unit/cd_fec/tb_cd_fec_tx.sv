@@ -57,6 +57,7 @@ module tb_cd_fec_tx (
   int flits_restarted;
   int down_left;
   int links_down;
+  int stalled_drops;
   bit past_ready;
   int gap_left;
   int ready_mode;
@@ -209,7 +210,7 @@ module tb_cd_fec_tx (
           if (fec_en && out_valid !== 1'b0) fail("fec_lan_valid high while the link is down");
           if (!fec_en && (out_valid !== in_valid || out_data !== in_data))
             fail("FEC off: the output is not the input of the same cycle");
-          model_loaded = 1'b1;
+          model_loaded = 1'b0;
           model_valid = 1'b0;
           down_left--;
           if (down_left == 0) begin
@@ -256,12 +257,10 @@ module tb_cd_fec_tx (
         ready_phase++;
         lan_ready = ready_now();
 
-        // The link drops only after a ready cycle, because a_tx_out_hold takes the link state
-        // of the stalled cycle and would flag the register emptied behind it.
-        // cd_rtx is flushed, so the flit on the inputs is sent again from beat 0 afterwards.
-        if (test_name == "reset" && past_ready && flit_index < in_flits.size() &&
-            $urandom_range(0, 59) == 0) begin
+        // Link drop. cd_rtx is flushed, so the flit on the inputs starts again from beat 0 later.
+        if (test_name == "reset" && flit_index < in_flits.size() && $urandom_range(0, 39) == 0) begin
           links_down++;
+          if (!past_ready && fec_en && model_loaded && model_valid) stalled_drops++;
           if (in_valid && beat_index != 1) flits_restarted++;
           if (in_valid) begin
             flit_index = input_flit;
@@ -294,9 +293,9 @@ module tb_cd_fec_tx (
                        plain_checked, in_flits.size()));
       if (beats_checked < 4 * in_flits.size()) fail($sformatf("only %0d beats checked", beats_checked));
       if (test_name == "reset") begin
-        $display("encoder: %0d flits, %0d beats, %0d parity beats checked, %0d resets, %0d link drops, %0d flits restarted",
+        $display("encoder: %0d flits, %0d beats, %0d parity beats checked, %0d resets, %0d link drops (%0d in a stall), %0d flits restarted",
                  in_flits.size(), beats_checked, parity_checked, resets_seen, links_down,
-                 flits_restarted);
+                 stalled_drops, flits_restarted);
         if (resets_seen == 0 || links_down == 0 || flits_restarted == 0)
           fail("no reset or link drop inside a flit at the encoder");
         done = 1'b1;
