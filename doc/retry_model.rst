@@ -176,6 +176,8 @@ We ran ``make model`` once on the 1.1 tree, with two threads per configuration o
 
 The three passing runs that the first table lists kept their state counts. The FEC option does not touch the retry rules that the models describe. ``retry_width`` had searched its whole state space (the earlier runs give 5,575,123) in about 240 s and was stopped in the liveness pass, and ``retry_width_one_nak`` was stopped in the liveness pass too, before the livelock that it must find. ``rtx_pipe`` was stopped in its state search. None of the three had reported a violated property. They are still fails, because a run that does not finish proves nothing. ``retry_nak_cross`` passed with one second to spare, so on a machine this busy it is as likely to fail.
 
+We then ran the three verifiers that had timed out again, with the same 300-second limit, two at a time and at a load average near 11. These runs used the verifiers that the ``make model`` run had built, so they are not a ``make model`` run of their own, and the fails above stand. ``rtx_pipe`` passed with 1,264,342 states in 248 s, ``retry_width`` passed with 5,575,123 states in 293 s, and ``retry_width_one_nak`` found its expected liveness violation after 4,397,591 states in 146 s. All three state counts equal those of the earlier runs. ``retry_width`` finished with only 7 s to spare, so it needs a quiet machine or a larger ``MODEL_TIMEOUT``.
+
 Running the models
 ------------------
 
