@@ -129,6 +129,48 @@ module tb_lane_mon (
   int unsigned false_starts_made = 0;
   longint run_first = -1;
 
+  // Width switch flips. After each switch SYNC, one bit of the type byte of an idle word on
+  // logical lane 0 goes wrong before the first flit at the new width, at a beat phase other than
+  // 0 when the width has more than one. At x16 the word is an idle beat with three idle beats
+  // after it, so the false window it starts holds no flit and is dropped once corrected.
+  bit phase_flip = 0;
+  bit phase_open = 0;
+  bit phase_aimed = 0;
+  longint unsigned phase_sync = 0;
+  int phase_width = 0;
+  int phase_target = 0;
+  longint phase_held = -1;
+  int phase_idle = 0;
+  int unsigned phase_switches[3];
+  int unsigned phase_flips_made[3];
+  int unsigned phase_flips_landed[3];
+  int unsigned phase_missed[3];
+  int phase_idle_max[3];
+
+  // MARKER flips: one bit of the count field of the marker_index-th MARKER word on logical lane
+  // marker_lane in the next MARKER run, and the run on logical lane 0 from its first MARKER to SYNC
+  bit marker_flip = 0;
+  int marker_lane = 0;
+  int marker_index = 3;
+  int unsigned marker_flips_made = 0;
+  int unsigned marker_flips_landed = 0;
+  longint unsigned marker_flip_cycle = 0;
+  int markers_seen[LANES];
+  longint marker_start = -1;
+  int marker_count = 0;
+  int marker_run = 0;
+  int marker_words = 0;
+  longint unsigned marker_sync_cycle = 0;
+
+  // Directed flips on their way to the far receiver, checked there against the damage it got
+  typedef struct {
+    longint unsigned when;
+    int lane;
+    bit marker;
+    int width_index;
+  } aimed_flip_t;
+  aimed_flip_t aimed[$];
+
   // Delay line on the clear words, started at the next flit of kind delay_kind. It ends at an
   // idle run long enough to keep delay_idle_min idle beats on the wire, so a replay keeps its gap.
   int delay_cycles = 0;
@@ -321,6 +363,7 @@ module tb_lane_mon (
       ltest_words[p] = 0;
       lane_logical[p] = 0;
       lane_scrambler[p] = '0;
+      markers_seen[p] = 0;
     end
     for (int l = 0; l < 16; l++) logical_to_physical[l] = l;
     for (int s = 0; s < 256; s++) begin
@@ -330,6 +373,13 @@ module tb_lane_mon (
     end
     for (int c = 0; c < 8; c++) messages[c] = 0;
     for (int w = 0; w < 3; w++) for (int v = 0; v < 3; v++) width_pairs[w][v] = 0;
+    for (int w = 0; w < 3; w++) begin
+      phase_switches[w] = 0;
+      phase_flips_made[w] = 0;
+      phase_flips_landed[w] = 0;
+      phase_missed[w] = 0;
+      phase_idle_max[w] = 0;
+    end
     for (int c = 0; c < 5; c++) begin
       slots_sent[c] = 0;
       message_cycle[c] = 0;
@@ -1081,6 +1131,40 @@ module tb_lane_mon (
     end
   endfunction
 
+  function automatic void aim_flip(longint unsigned when, int lane, logic [31:0] mask, bit marker);
+    flip_t flip;
+    aimed_flip_t entry;
+    flip.when = when;
+    flip.lane = lane;
+    flip.mask = mask;
+    flip_queue.push_back(flip);
+    entry.when = when;
+    entry.lane = lane;
+    entry.marker = marker;
+    entry.width_index = phase_width;
+    aimed.push_back(entry);
+  endfunction
+
+  function automatic void aim_phase_flip(longint unsigned when, int phase);
+    aim_flip(when, logical_to_physical[0], 32'h1 << ($urandom % 8), 0);
+    phase_flips_made[phase_width]++;
+    phase_aimed = 1;
+    tb_note($sformatf("%s type byte flip on lane 0, %0d cycles after the switch to x%0d (phase %0d)",
+                      name, when - phase_sync, 16 >> phase_width, phase));
+  endfunction
+
+  // A directed flip counts once the far receiver got the damaged word
+  function automatic void check_aimed(longint unsigned stamp, logic [31:0] damage[18]);
+    for (int k = aimed.size() - 1; k >= 0; k--) begin
+      if (aimed[k].when > stamp) continue;
+      if (aimed[k].when == stamp && damage[aimed[k].lane] != 32'h0) begin
+        if (aimed[k].marker) marker_flips_landed++;
+        else if (rx_on) phase_flips_landed[aimed[k].width_index]++;
+      end
+      aimed.delete(k);
+    end
+  endfunction
+
   // One cycle at the far receiver. Lanes under the receiver's width that carry no data here
   // give words we cannot know, and a window holding one counts as a CRC error.
   function automatic void rx_frame(longint unsigned stamp);
@@ -1096,6 +1180,7 @@ module tb_lane_mon (
         rx_damage.delete(key);
       end
     end
+    if (aimed.size() > 0) check_aimed(stamp, damage);
     if (entry.restart) begin
       rx_on = 1;
       rx_width = entry.sync_width;
@@ -1193,6 +1278,19 @@ module tb_lane_mon (
       tb_note($sformatf("%s SYNC in data mode on %0d lanes, wire at x%0d", name, reseed_lanes,
                         wire_width));
 
+    // Width switch flips
+    if (reseed && phase_flip) begin
+      if (phase_open && !phase_aimed) phase_missed[phase_width]++;
+      phase_open = 1;
+      phase_aimed = 0;
+      phase_sync = cycle;
+      phase_width = width_index(wire_width);
+      phase_target = wire_width == 16 ? 0 : 1 + int'($urandom % (16 / wire_width - 1));
+      phase_held = -1;
+      phase_idle = 0;
+      phase_switches[phase_width]++;
+    end
+
     // Lane words
     for (int p = 0; p < LANES; p++) begin
       logic [31:0] raw;
@@ -1246,6 +1344,7 @@ module tb_lane_mon (
         lane_aligning[p] = 1;
         lane_data[p] = 0;
         lane_mapped[p] = 0;
+        markers_seen[p] = 0;
         if (reinit_pending) restart_tracking();
       end else if (!lane_data[p]) begin
         if (raw[31:16] == MARKER_TAG && raw[4:0] < 5'd16) begin
@@ -1254,12 +1353,36 @@ module tb_lane_mon (
           lane_logical[p] = int'(raw[4:0]);
           lane_mapped[p] = 1;
           logical_to_physical[raw[4:0]] = p;
+          markers_seen[p]++;
+          if (raw[4:0] == 5'd0) begin
+            if (marker_start < 0) begin
+              marker_start = longint'(cycle);
+              marker_count = 0;
+            end
+            marker_count++;
+          end
+          if (marker_flip && int'(raw[4:0]) == marker_lane && markers_seen[p] == marker_index) begin
+            aim_flip(cycle, p, 32'h100 << ($urandom % 8), 1);
+            marker_flips_made++;
+            marker_flip_cycle = cycle;
+            marker_flip = 0;
+            tb_note($sformatf("%s count flip in MARKER %0d on logical lane %0d (physical %0d), count %h",
+                              name, marker_index, marker_lane, p, raw[15:8]));
+          end
         end else if (raw == SYNC_WORD && lane_mapped[p]) begin
           lane_data[p] = 1;
           lane_aligning[p] = 0;
           lane_scrambler[p] = SEED_BASE ^ 23'(lane_logical[p]);
           synced++;
-          if (lane_logical[p] == 0) lane_zero_synced = 1;
+          if (lane_logical[p] == 0) begin
+            lane_zero_synced = 1;
+            if (marker_start >= 0) begin
+              marker_run = int'(longint'(cycle) - marker_start);
+              marker_words = marker_count;
+              marker_sync_cycle = cycle;
+              marker_start = -1;
+            end
+          end
           syncs++;
         end
       end else if (reseed && raw == SYNC_WORD) begin
@@ -1407,6 +1530,24 @@ module tb_lane_mon (
     end else if (in_flit) begin
       flit_cut($sformatf("logical lane 0 left data mode inside a flit at x%0d", width));
       in_flit = 0;
+    end
+
+    // The window closes at the first flit after the switch, or at a retrain or wake
+    if (lane_zero_synced) phase_open = 0;
+    if (phase_open && word_valid[0]) begin
+      if (tx_beat >= 0) begin
+        if (!phase_aimed) phase_missed[phase_width]++;
+        if (phase_idle > phase_idle_max[phase_width]) phase_idle_max[phase_width] = phase_idle;
+        phase_open = 0;
+      end else begin
+        int phase = int'((cycle - phase_sync - 1) % longint'(1 << phase_width));
+        phase_idle++;
+        if (!phase_aimed && phase_width != 0 && phase == phase_target) aim_phase_flip(cycle, phase);
+        else if (!phase_aimed && phase_width == 0) begin
+          if (phase_held < 0) phase_held = longint'(cycle);
+          else if (longint'(cycle) - phase_held == 3) aim_phase_flip(phase_held, 0);
+        end
+      end
     end
 
     if (delay_on) run_delay_line(word, word_valid, tx_beat < 0 && !in_flit);

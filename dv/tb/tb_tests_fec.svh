@@ -255,12 +255,206 @@ task automatic test_reg_counters_fec();
   check_retry_counters(a, b);
 endtask
 
+// Width steps of one direction under the width policy, as in width_pairs, with one bit error
+// in a type byte on lane 0 after every switch SYNC in both directions
+task automatic test_fec_width_flip();
+  bit ok;
+  link_counters_t before_a;
+  link_counters_t before_b;
+  link_counters_t after_a;
+  link_counters_t after_b;
+  int unsigned narrow_landed[2];
+  fec_start();
+  set_ber(0.0);
+  reset_both();
+  keep_narrow_width();
+  die_a.apb.apb_write(CD_WPOL_CFG, 32'd512);
+  die_b.apb.apb_write(CD_WPOL_CFG, 32'd512);
+  die_a.apb.apb_write(CD_WPOL_THR, WPOL_NEVER);
+  die_b.apb.apb_write(CD_WPOL_THR, WPOL_NEVER);
+  bring_up(WIDTH_X16 | SPARE_EN | WPOL_EN, ok);
+  if (!ok) return;
+  read_link_counters(0, before_a);
+  read_link_counters(1, before_b);
+  lane_ab.mon.phase_flip = 1;
+  lane_ba.mon.phase_flip = 1;
+
+  for (int direction = 0; direction < 2; direction++) begin
+    automatic bit from_b = direction[0];
+    if (from_b) begin
+      die_a.apb.apb_write(CD_WPOL_THR, WPOL_NEVER);
+      die_b.apb.apb_write(CD_WPOL_THR, 32'h0050_0C1E);
+    end else die_a.apb.apb_write(CD_WPOL_THR, 32'h0050_0C1E);
+    width_pair_phase(from_b, "backlog", 0, 0, 16);
+    width_pair_phase(from_b, "medium from x16", 90, 44, 8);
+    width_pair_phase(from_b, "light from x8", 400, 10, 4);
+    width_pair_phase(from_b, "medium from x4", 90, 44, 8);
+    width_pair_phase(from_b, "backlog from x8", 0, 0, 16);
+    width_pair_phase(from_b, "light from x16", 400, 10, 4);
+    width_pair_phase(from_b, "backlog from x4", 0, 0, 16);
+    drain(DRAIN_CYCLES, ok);
+  end
+  lane_ab.mon.phase_flip = 0;
+  lane_ba.mon.phase_flip = 0;
+  wait_lclk(500);
+  read_link_counters(0, after_a);
+  read_link_counters(1, after_b);
+
+  for (int direction = 0; direction < 2; direction++) begin
+    narrow_landed[direction] = 0;
+    for (int w = 0; w < 3; w++) begin
+      int unsigned switches = direction ? lane_ba.mon.phase_switches[w] : lane_ab.mon.phase_switches[w];
+      int unsigned made = direction ? lane_ba.mon.phase_flips_made[w] : lane_ab.mon.phase_flips_made[w];
+      int unsigned landed = direction ? lane_ba.mon.phase_flips_landed[w] : lane_ab.mon.phase_flips_landed[w];
+      int unsigned missed = direction ? lane_ba.mon.phase_missed[w] : lane_ab.mon.phase_missed[w];
+      int idle_max = direction ? lane_ba.mon.phase_idle_max[w] : lane_ab.mon.phase_idle_max[w];
+      $display("RESULT fec_width_flip %s to x%0d: switches=%0d flips=%0d landed=%0d missed=%0d longest_idle_before_flit=%0d",
+               direction ? "B->A" : "A->B", 16 >> w, switches, made, landed, missed, idle_max);
+      if (w != 0) narrow_landed[direction] += landed;
+    end
+  end
+  $display("RESULT fec_width_flip CD_RETRAINS A %0d->%0d B %0d->%0d replays A %0d B %0d crc_errors A %0d B %0d%s",
+           before_a.retrains, after_a.retrains, before_b.retrains, after_b.retrains,
+           after_a.replays - before_a.replays, after_b.replays - before_b.replays,
+           after_a.crc_errors - before_a.crc_errors, after_b.crc_errors - before_b.crc_errors,
+           fec_fields());
+
+  // Without a flip in the phase window of a narrow width the run shows nothing
+  if (narrow_landed[0] == 0 || narrow_landed[1] == 0)
+    tb_error($sformatf("no type byte flip reached a narrow-width receiver in the phase window (A->B %0d, B->A %0d)",
+                       narrow_landed[0], narrow_landed[1]));
+  if (after_a.retrains != before_a.retrains || after_b.retrains != before_b.retrains)
+    tb_error($sformatf("CD_RETRAINS moved after type byte flips at width switches: A %0d->%0d, B %0d->%0d",
+                       before_a.retrains, after_a.retrains, before_b.retrains, after_b.retrains));
+  check_fec_counters(after_a.retrains == before_a.retrains && after_b.retrains == before_b.retrains);
+endtask
+
+// SLEEP and wake from die A, with one bit error in the count field of a MARKER word in every
+// other wake, both directions
+localparam int MARKER_ROUNDS = 6;
+
+task automatic fec_wake_active(output longint unsigned active_a, output longint unsigned active_b);
+  bit ok_a;
+  bit ok_b;
+  fork
+    begin
+      die_a.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES, ok_a);
+      active_a = lclk_cycle;
+    end
+    begin
+      die_b.apb.apb_poll(CD_LINK_STS, ACTIVE, TRAIN_CYCLES, ok_b);
+      active_b = lclk_cycle;
+    end
+  join
+endtask
+
+task automatic test_fec_marker_flip();
+  bit ok;
+  bit accepted;
+  logic [31:0] retrains_a;
+  logic [31:0] retrains_b;
+  logic [31:0] retrains_a_after;
+  logic [31:0] retrains_b_after;
+  longint wake_sum[2] = '{0, 0};
+  longint settle_sum[2] = '{0, 0};
+  int wakes[2] = '{0, 0};
+  int run_sum[2] = '{0, 0};
+  int flipped_rounds = 0;
+  fec_start();
+  set_ber(0.0);
+  for (int p = 0; p < 18; p++) begin
+    lane_ab.skew[p] = $urandom % 5;
+    lane_ba.skew[p] = $urandom % 5;
+  end
+  reset_both();
+  bring_up(WIDTH_X16 | SPARE_EN, ok);
+  if (!ok) return;
+  die_a.apb.apb_read(CD_RETRAINS, retrains_a);
+  die_b.apb.apb_read(CD_RETRAINS, retrains_b);
+
+  for (int round = 0; round < MARKER_ROUNDS; round++) begin
+    bit flip = round % 2 == 1;
+    longint unsigned wake_start;
+    longint unsigned active_a;
+    longint unsigned active_b;
+    longint unsigned wake_cycles;
+    longint settle_a;
+    longint settle_b;
+    die_a.stream_src.stream_send(8'd1, 8'd1, 8'd0, 1024);
+    die_b.stream_src.stream_send(8'd2, 8'd1, 8'd0, 1024);
+    die_a.axi.axi_write(8'(round), REGION_BASIC + 48'(round * 4096), 0, 3, BURST_INCR);
+    drain(DRAIN_CYCLES, ok);
+    if (!ok) return;
+    wait_lclk(300);
+    die_a.qchan_request(SLEEP, 20000, accepted);
+    if (!accepted) begin
+      tb_error($sformatf("SLEEP denied in round %0d", round));
+      return;
+    end
+    wait_lclk(500);
+
+    if (flip) begin
+      lane_ab.mon.marker_lane = $urandom % 16;
+      lane_ba.mon.marker_lane = $urandom % 16;
+      lane_ab.mon.marker_index = 2 + $urandom % 4;
+      lane_ba.mon.marker_index = 2 + $urandom % 4;
+      lane_ab.mon.marker_flip = 1;
+      lane_ba.mon.marker_flip = 1;
+      flipped_rounds++;
+    end
+    wake_start = lclk_cycle;
+    die_a.qch.withdraw(20000);
+    fec_wake_active(active_a, active_b);
+    wake_cycles = (active_a > active_b ? active_a : active_b) - wake_start;
+    settle_a = longint'(active_a) - longint'(lane_ba.mon.marker_sync_cycle);
+    settle_b = longint'(active_b) - longint'(lane_ab.mon.marker_sync_cycle);
+    wake_sum[flip] += longint'(wake_cycles);
+    settle_sum[flip] += settle_a + settle_b;
+    wakes[flip]++;
+    run_sum[flip] += lane_ab.mon.marker_run + lane_ba.mon.marker_run;
+    $display("RESULT fec_marker_flip round=%0d flip=%0d wake_to_active=%0d (A %0d B %0d) sync_to_active A %0d B %0d marker_run A->B %0d cycles %0d words, B->A %0d cycles %0d words",
+             round, flip, wake_cycles, active_a - wake_start, active_b - wake_start, settle_a, settle_b,
+             lane_ab.mon.marker_run, lane_ab.mon.marker_words, lane_ba.mon.marker_run,
+             lane_ba.mon.marker_words);
+    if (lane_ab.mon.marker_flip || lane_ba.mon.marker_flip)
+      tb_error($sformatf("round %0d: the MARKER run ended before the word chosen for the flip", round));
+    lane_ab.mon.marker_flip = 0;
+    lane_ba.mon.marker_flip = 0;
+  end
+  drain(DRAIN_CYCLES, ok);
+  wait_lclk(500);
+  die_a.apb.apb_read(CD_RETRAINS, retrains_a_after);
+  die_b.apb.apb_read(CD_RETRAINS, retrains_b_after);
+
+  // The restart itself is inside the receiver. We take the time from the far SYNC to ACTIVE
+  // with a flip against the same without one, to the resolution of a register poll.
+  $display("RESULT fec_marker_flip deskew_restart_cycles=%0d sync_to_active_mean clean %0d flipped %0d wake_mean clean %0d flipped %0d marker_run_mean clean %0d flipped %0d",
+           settle_sum[1] / (2 * wakes[1]) - settle_sum[0] / (2 * wakes[0]),
+           settle_sum[0] / (2 * wakes[0]), settle_sum[1] / (2 * wakes[1]),
+           wake_sum[0] / wakes[0], wake_sum[1] / wakes[1], run_sum[0] / (2 * wakes[0]),
+           run_sum[1] / (2 * wakes[1]));
+  $display("RESULT fec_marker_flip flips A->B %0d landed %0d, B->A %0d landed %0d, CD_RETRAINS A %0d->%0d B %0d->%0d",
+           lane_ab.mon.marker_flips_made, lane_ab.mon.marker_flips_landed,
+           lane_ba.mon.marker_flips_made, lane_ba.mon.marker_flips_landed, retrains_a,
+           retrains_a_after, retrains_b, retrains_b_after);
+  if (lane_ab.mon.marker_flips_landed != flipped_rounds ||
+      lane_ba.mon.marker_flips_landed != flipped_rounds)
+    tb_error($sformatf("%0d MARKER flips wanted in each direction, %0d and %0d reached the receiver",
+                       flipped_rounds, lane_ab.mon.marker_flips_landed,
+                       lane_ba.mon.marker_flips_landed));
+  if (retrains_a_after != retrains_a || retrains_b_after != retrains_b)
+    tb_error($sformatf("CD_RETRAINS moved after MARKER count flips: A %0d->%0d, B %0d->%0d",
+                       retrains_a, retrains_a_after, retrains_b, retrains_b_after));
+endtask
+
 task automatic run_fec_test(input string name, output bit found);
   found = 1;
   case (name)
     "fec_ber": fork test_fec_ber(); join
     "fec_type_err": fork test_fec_type_err(); join
     "reg_counters_fec": fork test_reg_counters_fec(); join
+    "fec_width_flip": fork test_fec_width_flip(); join
+    "fec_marker_flip": fork test_fec_marker_flip(); join
     default: found = 0;
   endcase
 endtask
