@@ -360,6 +360,7 @@ task automatic test_fec_marker_flip();
   int wakes[2] = '{0, 0};
   int run_sum[2] = '{0, 0};
   int flipped_rounds = 0;
+  logic [31:0] status;
   fec_start();
   set_ber(0.0);
   for (int p = 0; p < 18; p++) begin
@@ -402,6 +403,10 @@ task automatic test_fec_marker_flip();
       lane_ba.mon.marker_flip = 1;
       flipped_rounds++;
     end
+    die_a.apb.apb_read(CD_LINK_STS, status);
+    if (status[0])
+      tb_error($sformatf("round %0d: CD_LINK_STS %h reads ACTIVE in SLEEP, so the wake time means nothing",
+                         round, status));
     wake_start = lclk_cycle;
     die_a.qch.withdraw(20000);
     fec_wake_active(active_a, active_b);
