@@ -129,11 +129,21 @@ module tb_lane_mon (
   int unsigned false_starts_made = 0;
   longint run_first = -1;
 
-  // Width switch flips. After each switch SYNC, one bit of the type byte of an idle word on
-  // logical lane 0 goes wrong before the first flit at the new width, at a beat phase other than
-  // 0 when the width has more than one. At x16 the word is an idle beat with three idle beats
-  // after it, so the false window it starts holds no flit and is dropped once corrected.
+  // Width switch flips: one bit of byte 0 of an idle word on logical lane 0 per width change,
+  // in turn before and after the switch SYNC. Before it, the word is one of the first 12 beats'
+  // worth of cycles after the LM flit. After it, the word is at a beat phase other than 0 where
+  // the width has one, and at x16 an idle beat with three idle beats behind it, so that the false
+  // window it opens holds no flit.
   bit phase_flip = 0;
+  int unsigned phase_turn = 0;
+  bit post_wanted = 0;
+  bit pre_open = 0;
+  int pre_count = 0;
+  int pre_target = 0;
+  int pre_width = 0;
+  int unsigned pre_flips_made[3];
+  int unsigned pre_flips_landed[3];
+  int unsigned pre_missed[3];
   bit phase_open = 0;
   bit phase_aimed = 0;
   longint unsigned phase_sync = 0;
@@ -167,6 +177,7 @@ module tb_lane_mon (
     longint unsigned when;
     int lane;
     bit marker;
+    bit early;
     int width_index;
   } aimed_flip_t;
   aimed_flip_t aimed[$];
@@ -200,6 +211,7 @@ module tb_lane_mon (
   bit rx_on = 0;
   int rx_width = 16;
   int rx_phase = 0;
+  longint unsigned rx_count = 0;
   logic [511:0] rx_beat;
   bit rx_beat_unknown = 0;
   int rx_beat_tx = -1;
@@ -379,6 +391,9 @@ module tb_lane_mon (
       phase_flips_landed[w] = 0;
       phase_missed[w] = 0;
       phase_idle_max[w] = 0;
+      pre_flips_made[w] = 0;
+      pre_flips_landed[w] = 0;
+      pre_missed[w] = 0;
     end
     for (int c = 0; c < 5; c++) begin
       slots_sent[c] = 0;
@@ -1131,7 +1146,8 @@ module tb_lane_mon (
     end
   endfunction
 
-  function automatic void aim_flip(longint unsigned when, int lane, logic [31:0] mask, bit marker);
+  function automatic void aim_flip(longint unsigned when, int lane, logic [31:0] mask, bit marker,
+                                   bit early = 0);
     flip_t flip;
     aimed_flip_t entry;
     flip.when = when;
@@ -1141,7 +1157,8 @@ module tb_lane_mon (
     entry.when = when;
     entry.lane = lane;
     entry.marker = marker;
-    entry.width_index = phase_width;
+    entry.early = early;
+    entry.width_index = early ? pre_width : phase_width;
     aimed.push_back(entry);
   endfunction
 
@@ -1153,12 +1170,24 @@ module tb_lane_mon (
                       name, when - phase_sync, 16 >> phase_width, phase));
   endfunction
 
+  // Every other width LM flit takes its flip in the idle run in front of the switch
+  function automatic void open_pre_window();
+    phase_turn++;
+    post_wanted = phase_turn % 2 == 0;
+    if (post_wanted) return;
+    pre_open = 1;
+    pre_count = 0;
+    pre_target = 1 + int'($urandom % (12 * 16 / wire_width));
+    pre_width = width_index(lm_width[switch_lm_seq]);
+  endfunction
+
   // A directed flip counts once the far receiver got the damaged word
   function automatic void check_aimed(longint unsigned stamp, logic [31:0] damage[18]);
     for (int k = aimed.size() - 1; k >= 0; k--) begin
       if (aimed[k].when > stamp) continue;
       if (aimed[k].when == stamp && damage[aimed[k].lane] != 32'h0) begin
         if (aimed[k].marker) marker_flips_landed++;
+        else if (rx_on && aimed[k].early) pre_flips_landed[aimed[k].width_index]++;
         else if (rx_on) phase_flips_landed[aimed[k].width_index]++;
       end
       aimed.delete(k);
@@ -1185,6 +1214,7 @@ module tb_lane_mon (
       rx_on = 1;
       rx_width = entry.sync_width;
       rx_phase = 0;
+      rx_count = 0;
       rx_in_window = 0;
       rx_discarding = 0;
       rx_zero_beats = 0;
@@ -1195,6 +1225,7 @@ module tb_lane_mon (
     if (!rx_on) return;
     if (entry.reseed) begin
       rx_phase = 0;
+      rx_count = 0;
       return;
     end
     if (!entry.valid[0]) begin
@@ -1202,7 +1233,10 @@ module tb_lane_mon (
       rx_in_window = 0;
       return;
     end
+    // The phase is the count of words since the last SYNC, also across a width change
     repeat_count = 16 / rx_width;
+    rx_phase = int'(rx_count % longint'(repeat_count));
+    rx_count++;
     if (rx_phase == 0) begin
       rx_beat = '0;
       rx_beat_unknown = 0;
@@ -1213,11 +1247,7 @@ module tb_lane_mon (
       rx_beat[32*position+:32] = entry.word[l] ^ damage[entry.physical[l]];
       if (!entry.valid[l]) rx_beat_unknown = 1;
     end
-    rx_phase++;
-    if (rx_phase == repeat_count) begin
-      rx_phase = 0;
-      rx_beat_done();
-    end
+    if (rx_phase == repeat_count - 1) rx_beat_done();
   endfunction
 
   function automatic void restart_tracking();
@@ -1279,10 +1309,15 @@ module tb_lane_mon (
                         wire_width));
 
     // Width switch flips
+    if (reseed && pre_open) begin
+      pre_missed[pre_width]++;
+      pre_open = 0;
+    end
     if (reseed && phase_flip) begin
       if (phase_open && !phase_aimed) phase_missed[phase_width]++;
       phase_open = 1;
-      phase_aimed = 0;
+      phase_aimed = !post_wanted;
+      post_wanted = 0;
       phase_sync = cycle;
       phase_width = width_index(wire_width);
       phase_target = wire_width == 16 ? 0 : 1 + int'($urandom % (16 / wire_width - 1));
@@ -1524,6 +1559,8 @@ module tb_lane_mon (
             in_flit = 0;
             flit_done();
             choose_slip();
+            if (phase_flip && switch_due && flit[1:0] == 2'd1 && flit[15:8] == switch_lm_seq)
+              open_pre_window();
           end
         end
       end
@@ -1532,7 +1569,25 @@ module tb_lane_mon (
       in_flit = 0;
     end
 
-    // The window closes at the first flit after the switch, or at a retrain or wake
+    // Before the switch
+    if (lane_zero_synced || !phase_flip) pre_open = 0;
+    if (pre_open && word_valid[0] && !reseed) begin
+      if (tx_beat >= 0) begin
+        pre_missed[pre_width]++;
+        pre_open = 0;
+      end else begin
+        pre_count++;
+        if (pre_count == pre_target) begin
+          aim_flip(cycle, logical_to_physical[0], 32'h1 << ($urandom % 8), 0, 1);
+          pre_flips_made[pre_width]++;
+          pre_open = 0;
+          tb_note($sformatf("%s type byte flip on lane 0, %0d cycles after the LM flit for x%0d",
+                            name, pre_count, 16 >> pre_width));
+        end
+      end
+    end
+
+    // After the switch, until the first flit, or a retrain or wake
     if (lane_zero_synced) phase_open = 0;
     if (phase_open && word_valid[0]) begin
       if (tx_beat >= 0) begin

@@ -256,14 +256,17 @@ task automatic test_reg_counters_fec();
 endtask
 
 // Width steps of one direction under the width policy, as in width_pairs, with one bit error
-// in a type byte on lane 0 after every switch SYNC in both directions
+// in byte 0 of an idle lane-0 word around every width switch in both directions
 task automatic test_fec_width_flip();
   bit ok;
   link_counters_t before_a;
   link_counters_t before_b;
   link_counters_t after_a;
   link_counters_t after_b;
+  fec_counters_t fec_a_counters;
+  fec_counters_t fec_b_counters;
   int unsigned narrow_landed[2];
+  int unsigned pre_landed[2];
   fec_start();
   set_ber(0.0);
   reset_both();
@@ -299,34 +302,59 @@ task automatic test_fec_width_flip();
   wait_lclk(500);
   read_link_counters(0, after_a);
   read_link_counters(1, after_b);
+  read_fec_counters(0, fec_a_counters);
+  read_fec_counters(1, fec_b_counters);
 
   for (int direction = 0; direction < 2; direction++) begin
     narrow_landed[direction] = 0;
+    pre_landed[direction] = 0;
     for (int w = 0; w < 3; w++) begin
       int unsigned switches = direction ? lane_ba.mon.phase_switches[w] : lane_ab.mon.phase_switches[w];
       int unsigned made = direction ? lane_ba.mon.phase_flips_made[w] : lane_ab.mon.phase_flips_made[w];
       int unsigned landed = direction ? lane_ba.mon.phase_flips_landed[w] : lane_ab.mon.phase_flips_landed[w];
       int unsigned missed = direction ? lane_ba.mon.phase_missed[w] : lane_ab.mon.phase_missed[w];
+      int unsigned pre_made = direction ? lane_ba.mon.pre_flips_made[w] : lane_ab.mon.pre_flips_made[w];
+      int unsigned pre_hit = direction ? lane_ba.mon.pre_flips_landed[w] : lane_ab.mon.pre_flips_landed[w];
+      int unsigned pre_missed = direction ? lane_ba.mon.pre_missed[w] : lane_ab.mon.pre_missed[w];
       int idle_max = direction ? lane_ba.mon.phase_idle_max[w] : lane_ab.mon.phase_idle_max[w];
-      $display("RESULT fec_width_flip %s to x%0d: switches=%0d flips=%0d landed=%0d missed=%0d longest_idle_before_flit=%0d",
-               direction ? "B->A" : "A->B", 16 >> w, switches, made, landed, missed, idle_max);
-      if (w != 0) narrow_landed[direction] += landed;
+      $display("RESULT fec_width_flip %s to x%0d: switches=%0d before SYNC flips=%0d landed=%0d missed=%0d, after SYNC flips=%0d landed=%0d missed=%0d, longest idle run after SYNC=%0d",
+               direction ? "B->A" : "A->B", 16 >> w, switches, pre_made, pre_hit, pre_missed, made,
+               landed, missed, idle_max);
+      if (w != 0) narrow_landed[direction] += landed + pre_hit;
+      pre_landed[direction] += pre_hit;
     end
   end
-  $display("RESULT fec_width_flip CD_RETRAINS A %0d->%0d B %0d->%0d replays A %0d B %0d crc_errors A %0d B %0d%s",
-           before_a.retrains, after_a.retrains, before_b.retrains, after_b.retrains,
-           after_a.replays - before_a.replays, after_b.replays - before_b.replays,
-           after_a.crc_errors - before_a.crc_errors, after_b.crc_errors - before_b.crc_errors,
-           fec_fields());
+  $display("RESULT fec_width_flip A: CD_RETRAINS %0d->%0d, CD_REPLAYS +%0d, CD_CRC_ERRS +%0d, CD_NAKS_TX +%0d; B: CD_RETRAINS %0d->%0d, CD_REPLAYS +%0d, CD_CRC_ERRS +%0d, CD_NAKS_TX +%0d",
+           before_a.retrains, after_a.retrains, after_a.replays - before_a.replays,
+           after_a.crc_errors - before_a.crc_errors, after_a.naks_tx - before_a.naks_tx,
+           before_b.retrains, after_b.retrains, after_b.replays - before_b.replays,
+           after_b.crc_errors - before_b.crc_errors, after_b.naks_tx - before_b.naks_tx);
+  $display("RESULT fec_width_flip CD_FEC_CORR A %0d (model %0d) B %0d (model %0d), CD_FEC_UNCORR A %0d B %0d",
+           fec_a_counters.corrected, lane_ba.mon.rx_fec_corrected, fec_b_counters.corrected,
+           lane_ab.mon.rx_fec_corrected, fec_a_counters.uncorrected, fec_b_counters.uncorrected);
 
-  // Without a flip in the phase window of a narrow width the run shows nothing
+  // Without a flip that reached a narrow-width change the run shows nothing
   if (narrow_landed[0] == 0 || narrow_landed[1] == 0)
-    tb_error($sformatf("no type byte flip reached a narrow-width receiver in the phase window (A->B %0d, B->A %0d)",
+    tb_error($sformatf("no type byte flip reached the receiver around a change to x8 or x4 (A->B %0d, B->A %0d)",
                        narrow_landed[0], narrow_landed[1]));
   if (after_a.retrains != before_a.retrains || after_b.retrains != before_b.retrains)
     tb_error($sformatf("CD_RETRAINS moved after type byte flips at width switches: A %0d->%0d, B %0d->%0d",
                        before_a.retrains, after_a.retrains, before_b.retrains, after_b.retrains));
-  check_fec_counters(after_a.retrains == before_a.retrains && after_b.retrains == before_b.retrains);
+  if (after_a.crc_errors != before_a.crc_errors || after_b.crc_errors != before_b.crc_errors ||
+      after_a.naks_tx != before_a.naks_tx || after_b.naks_tx != before_b.naks_tx ||
+      after_a.replays != before_a.replays || after_b.replays != before_b.replays)
+    tb_error("a CRC error, NAK or replay followed a single bit error in an idle word at a width change");
+
+  // Before the switch SYNC the receiver may read the word at the old or the new width, and only
+  // one of them opens a window, so each such flip may or may not add a corrected symbol
+  check_range("A CD_FEC_CORR", fec_a_counters.corrected,
+              longint'(lane_ba.mon.rx_fec_corrected) - longint'(pre_landed[1]),
+              longint'(lane_ba.mon.rx_fec_corrected) + longint'(pre_landed[1]));
+  check_range("B CD_FEC_CORR", fec_b_counters.corrected,
+              longint'(lane_ab.mon.rx_fec_corrected) - longint'(pre_landed[0]),
+              longint'(lane_ab.mon.rx_fec_corrected) + longint'(pre_landed[0]));
+  check_range("A CD_FEC_UNCORR", fec_a_counters.uncorrected, 0, 0);
+  check_range("B CD_FEC_UNCORR", fec_b_counters.uncorrected, 0, 0);
 endtask
 
 // SLEEP and wake from die A, with one bit error in the count field of a MARKER word in every
