@@ -1571,8 +1571,8 @@ module tb_lane_mon (
 
     // Before the switch
     if (lane_zero_synced || !phase_flip) pre_open = 0;
-    if (pre_open && word_valid[0] && !reseed) begin
-      if (tx_beat >= 0) begin
+    if (pre_open && word_valid[0] && !reseed && tx_beat <= 0) begin
+      if (tx_beat == 0) begin
         pre_missed[pre_width]++;
         pre_open = 0;
       end else begin
