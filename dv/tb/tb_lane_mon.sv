@@ -129,6 +129,59 @@ module tb_lane_mon (
   int unsigned false_starts_made = 0;
   longint run_first = -1;
 
+  // Width switch flips: one bit of byte 0 of an idle word on logical lane 0 per width change,
+  // in turn before and after the switch SYNC. Before it, the word is one of the first 12 beats'
+  // worth of cycles after the LM flit. After it, the word is at a beat phase other than 0 where
+  // the width has one, and at x16 an idle beat with three idle beats behind it, so that the false
+  // window it opens holds no flit.
+  bit phase_flip = 0;
+  int unsigned phase_turn = 0;
+  bit post_wanted = 0;
+  bit pre_open = 0;
+  int pre_count = 0;
+  int pre_target = 0;
+  int pre_width = 0;
+  int unsigned pre_flips_made[3];
+  int unsigned pre_flips_landed[3];
+  int unsigned pre_missed[3];
+  bit phase_open = 0;
+  bit phase_aimed = 0;
+  longint unsigned phase_sync = 0;
+  int phase_width = 0;
+  int phase_target = 0;
+  longint phase_held = -1;
+  int phase_idle = 0;
+  int unsigned phase_switches[3];
+  int unsigned phase_flips_made[3];
+  int unsigned phase_flips_landed[3];
+  int unsigned phase_missed[3];
+  int phase_idle_max[3];
+
+  // MARKER flips: one bit of the count field of the marker_index-th MARKER word on logical lane
+  // marker_lane in the next MARKER run, and the run on logical lane 0 from its first MARKER to SYNC
+  bit marker_flip = 0;
+  int marker_lane = 0;
+  int marker_index = 3;
+  int unsigned marker_flips_made = 0;
+  int unsigned marker_flips_landed = 0;
+  longint unsigned marker_flip_cycle = 0;
+  int markers_seen[LANES];
+  longint marker_start = -1;
+  int marker_count = 0;
+  int marker_run = 0;
+  int marker_words = 0;
+  longint unsigned marker_sync_cycle = 0;
+
+  // Directed flips on their way to the far receiver, checked there against the damage it got
+  typedef struct {
+    longint unsigned when;
+    int lane;
+    bit marker;
+    bit early;
+    int width_index;
+  } aimed_flip_t;
+  aimed_flip_t aimed[$];
+
   // Delay line on the clear words, started at the next flit of kind delay_kind. It ends at an
   // idle run long enough to keep delay_idle_min idle beats on the wire, so a replay keeps its gap.
   int delay_cycles = 0;
@@ -158,6 +211,7 @@ module tb_lane_mon (
   bit rx_on = 0;
   int rx_width = 16;
   int rx_phase = 0;
+  longint unsigned rx_count = 0;
   logic [511:0] rx_beat;
   bit rx_beat_unknown = 0;
   int rx_beat_tx = -1;
@@ -321,6 +375,7 @@ module tb_lane_mon (
       ltest_words[p] = 0;
       lane_logical[p] = 0;
       lane_scrambler[p] = '0;
+      markers_seen[p] = 0;
     end
     for (int l = 0; l < 16; l++) logical_to_physical[l] = l;
     for (int s = 0; s < 256; s++) begin
@@ -330,6 +385,16 @@ module tb_lane_mon (
     end
     for (int c = 0; c < 8; c++) messages[c] = 0;
     for (int w = 0; w < 3; w++) for (int v = 0; v < 3; v++) width_pairs[w][v] = 0;
+    for (int w = 0; w < 3; w++) begin
+      phase_switches[w] = 0;
+      phase_flips_made[w] = 0;
+      phase_flips_landed[w] = 0;
+      phase_missed[w] = 0;
+      phase_idle_max[w] = 0;
+      pre_flips_made[w] = 0;
+      pre_flips_landed[w] = 0;
+      pre_missed[w] = 0;
+    end
     for (int c = 0; c < 5; c++) begin
       slots_sent[c] = 0;
       message_cycle[c] = 0;
@@ -1081,6 +1146,54 @@ module tb_lane_mon (
     end
   endfunction
 
+  function automatic void aim_flip(longint unsigned when, int lane, logic [31:0] mask, bit marker,
+                                   bit early = 0);
+    flip_t flip;
+    aimed_flip_t entry;
+    flip.when = when;
+    flip.lane = lane;
+    flip.mask = mask;
+    flip_queue.push_back(flip);
+    entry.when = when;
+    entry.lane = lane;
+    entry.marker = marker;
+    entry.early = early;
+    entry.width_index = early ? pre_width : phase_width;
+    aimed.push_back(entry);
+  endfunction
+
+  function automatic void aim_phase_flip(longint unsigned when, int phase);
+    aim_flip(when, logical_to_physical[0], 32'h1 << ($urandom % 8), 0);
+    phase_flips_made[phase_width]++;
+    phase_aimed = 1;
+    tb_note($sformatf("%s type byte flip on lane 0, %0d cycles after the switch to x%0d (phase %0d)",
+                      name, when - phase_sync, 16 >> phase_width, phase));
+  endfunction
+
+  // Every other width LM flit takes its flip in the idle run in front of the switch
+  function automatic void open_pre_window();
+    phase_turn++;
+    post_wanted = phase_turn % 2 == 0;
+    if (post_wanted) return;
+    pre_open = 1;
+    pre_count = 0;
+    pre_target = 1 + int'($urandom % (12 * 16 / wire_width));
+    pre_width = width_index(lm_width[switch_lm_seq]);
+  endfunction
+
+  // A directed flip counts once the far receiver got the damaged word
+  function automatic void check_aimed(longint unsigned stamp, logic [31:0] damage[18]);
+    for (int k = aimed.size() - 1; k >= 0; k--) begin
+      if (aimed[k].when > stamp) continue;
+      if (aimed[k].when == stamp && damage[aimed[k].lane] != 32'h0) begin
+        if (aimed[k].marker) marker_flips_landed++;
+        else if (rx_on && aimed[k].early) pre_flips_landed[aimed[k].width_index]++;
+        else if (rx_on) phase_flips_landed[aimed[k].width_index]++;
+      end
+      aimed.delete(k);
+    end
+  endfunction
+
   // One cycle at the far receiver. Lanes under the receiver's width that carry no data here
   // give words we cannot know, and a window holding one counts as a CRC error.
   function automatic void rx_frame(longint unsigned stamp);
@@ -1096,10 +1209,12 @@ module tb_lane_mon (
         rx_damage.delete(key);
       end
     end
+    if (aimed.size() > 0) check_aimed(stamp, damage);
     if (entry.restart) begin
       rx_on = 1;
       rx_width = entry.sync_width;
       rx_phase = 0;
+      rx_count = 0;
       rx_in_window = 0;
       rx_discarding = 0;
       rx_zero_beats = 0;
@@ -1110,6 +1225,7 @@ module tb_lane_mon (
     if (!rx_on) return;
     if (entry.reseed) begin
       rx_phase = 0;
+      rx_count = 0;
       return;
     end
     if (!entry.valid[0]) begin
@@ -1117,7 +1233,10 @@ module tb_lane_mon (
       rx_in_window = 0;
       return;
     end
+    // The phase is the count of words since the last SYNC, also across a width change
     repeat_count = 16 / rx_width;
+    rx_phase = int'(rx_count % longint'(repeat_count));
+    rx_count++;
     if (rx_phase == 0) begin
       rx_beat = '0;
       rx_beat_unknown = 0;
@@ -1128,11 +1247,7 @@ module tb_lane_mon (
       rx_beat[32*position+:32] = entry.word[l] ^ damage[entry.physical[l]];
       if (!entry.valid[l]) rx_beat_unknown = 1;
     end
-    rx_phase++;
-    if (rx_phase == repeat_count) begin
-      rx_phase = 0;
-      rx_beat_done();
-    end
+    if (rx_phase == repeat_count - 1) rx_beat_done();
   endfunction
 
   function automatic void restart_tracking();
@@ -1193,6 +1308,24 @@ module tb_lane_mon (
       tb_note($sformatf("%s SYNC in data mode on %0d lanes, wire at x%0d", name, reseed_lanes,
                         wire_width));
 
+    // Width switch flips
+    if (reseed && pre_open) begin
+      pre_missed[pre_width]++;
+      pre_open = 0;
+    end
+    if (reseed && phase_flip) begin
+      if (phase_open && !phase_aimed) phase_missed[phase_width]++;
+      phase_open = 1;
+      phase_aimed = !post_wanted;
+      post_wanted = 0;
+      phase_sync = cycle;
+      phase_width = width_index(wire_width);
+      phase_target = wire_width == 16 ? 0 : 1 + int'($urandom % (16 / wire_width - 1));
+      phase_held = -1;
+      phase_idle = 0;
+      phase_switches[phase_width]++;
+    end
+
     // Lane words
     for (int p = 0; p < LANES; p++) begin
       logic [31:0] raw;
@@ -1246,6 +1379,7 @@ module tb_lane_mon (
         lane_aligning[p] = 1;
         lane_data[p] = 0;
         lane_mapped[p] = 0;
+        markers_seen[p] = 0;
         if (reinit_pending) restart_tracking();
       end else if (!lane_data[p]) begin
         if (raw[31:16] == MARKER_TAG && raw[4:0] < 5'd16) begin
@@ -1254,12 +1388,36 @@ module tb_lane_mon (
           lane_logical[p] = int'(raw[4:0]);
           lane_mapped[p] = 1;
           logical_to_physical[raw[4:0]] = p;
+          markers_seen[p]++;
+          if (raw[4:0] == 5'd0) begin
+            if (marker_start < 0) begin
+              marker_start = longint'(cycle);
+              marker_count = 0;
+            end
+            marker_count++;
+          end
+          if (marker_flip && int'(raw[4:0]) == marker_lane && markers_seen[p] == marker_index) begin
+            aim_flip(cycle, p, 32'h100 << ($urandom % 8), 1);
+            marker_flips_made++;
+            marker_flip_cycle = cycle;
+            marker_flip = 0;
+            tb_note($sformatf("%s count flip in MARKER %0d on logical lane %0d (physical %0d), count %h",
+                              name, marker_index, marker_lane, p, raw[15:8]));
+          end
         end else if (raw == SYNC_WORD && lane_mapped[p]) begin
           lane_data[p] = 1;
           lane_aligning[p] = 0;
           lane_scrambler[p] = SEED_BASE ^ 23'(lane_logical[p]);
           synced++;
-          if (lane_logical[p] == 0) lane_zero_synced = 1;
+          if (lane_logical[p] == 0) begin
+            lane_zero_synced = 1;
+            if (marker_start >= 0) begin
+              marker_run = int'(longint'(cycle) - marker_start);
+              marker_words = marker_count;
+              marker_sync_cycle = cycle;
+              marker_start = -1;
+            end
+          end
           syncs++;
         end
       end else if (reseed && raw == SYNC_WORD) begin
@@ -1401,12 +1559,50 @@ module tb_lane_mon (
             in_flit = 0;
             flit_done();
             choose_slip();
+            if (phase_flip && switch_due && flit[1:0] == 2'd1 && flit[15:8] == switch_lm_seq)
+              open_pre_window();
           end
         end
       end
     end else if (in_flit) begin
       flit_cut($sformatf("logical lane 0 left data mode inside a flit at x%0d", width));
       in_flit = 0;
+    end
+
+    // Before the switch
+    if (lane_zero_synced || !phase_flip) pre_open = 0;
+    if (pre_open && word_valid[0] && !reseed && tx_beat <= 0) begin
+      if (tx_beat == 0) begin
+        pre_missed[pre_width]++;
+        pre_open = 0;
+      end else begin
+        pre_count++;
+        if (pre_count == pre_target) begin
+          aim_flip(cycle, logical_to_physical[0], 32'h1 << ($urandom % 8), 0, 1);
+          pre_flips_made[pre_width]++;
+          pre_open = 0;
+          tb_note($sformatf("%s type byte flip on lane 0, %0d cycles after the LM flit for x%0d",
+                            name, pre_count, 16 >> pre_width));
+        end
+      end
+    end
+
+    // After the switch, until the first flit, or a retrain or wake
+    if (lane_zero_synced) phase_open = 0;
+    if (phase_open && word_valid[0]) begin
+      if (tx_beat >= 0) begin
+        if (!phase_aimed) phase_missed[phase_width]++;
+        if (phase_idle > phase_idle_max[phase_width]) phase_idle_max[phase_width] = phase_idle;
+        phase_open = 0;
+      end else begin
+        int phase = int'((cycle - phase_sync - 1) % longint'(1 << phase_width));
+        phase_idle++;
+        if (!phase_aimed && phase_width != 0 && phase == phase_target) aim_phase_flip(cycle, phase);
+        else if (!phase_aimed && phase_width == 0) begin
+          if (phase_held < 0) phase_held = longint'(cycle);
+          else if (longint'(cycle) - phase_held == 3) aim_phase_flip(phase_held, 0);
+        end
+      end
     end
 
     if (delay_on) run_delay_line(word, word_valid, tx_beat < 0 && !in_flit);
