@@ -1342,6 +1342,7 @@ task automatic run_power_test(input string name, output bit found);
     "train_linkdown_race": fork test_train_linkdown_race(); join
     "qchan_deny_queued": fork test_qchan_deny_queued(); join
     "qchan_partner_reset": fork test_qchan_partner_reset(); join
+    "starved_answer": fork test_starved_answer(); join
     default: found = 0;
   endcase
 endtask
