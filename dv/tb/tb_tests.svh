@@ -1285,7 +1285,6 @@ task automatic test_pm_residency();
   real deep_pct[2];
   logic [31:0] register_res[4];
   bit counting = 1;
-  string wake_target = fec_on() ? "none" : "16";
   void'($value$plusargs("BURSTS=%d", bursts));
   period = 64 * 100 / (load_pct > 0 ? load_pct : 1);
   watchdog_cycles = 100000 + longint'(bursts) * period * 2;
@@ -1389,20 +1388,20 @@ task automatic test_pm_residency();
            residency[0][0], residency[0][1], residency[0][2], residency[0][3]);
   $display("RESULT pm_residency cycles_b active=%0d standby=%0d sleep=%0d off=%0d",
            residency[1][0], residency[1][1], residency[1][2], residency[1][3]);
-  $display("RESULT pm_residency wake_added_max=%0d target=%s wakes=%0d phy_wake=%0d baseline=%0d",
-           worst_added, wake_target, wakes, wake_cycles, baseline);
+  $display("RESULT pm_residency wake_added_max=%0d target=16 wakes=%0d phy_wake=%0d baseline=%0d",
+           worst_added, wakes, wake_cycles, baseline);
   $display("RESULT pm_residency cd_res_a=%0d/%0d/%0d/%0d", register_res[0], register_res[1],
            register_res[2], register_res[3]);
-  $display("RESULT pm_residency exposed_wake_max=%0d target=%s wakes=%0d baseline_beat=%0d baseline_ar=%0d",
-           exposed_worst, wake_target, exposed_wakes, beat_baseline, ar_baseline);
-  // The targets are stated at 5 percent load; other loads only print their figures. With FEC
-  // on, the wake figures are printed per wake and only the residency is judged.
+  $display("RESULT pm_residency exposed_wake_max=%0d target=16 wakes=%0d baseline_beat=%0d baseline_ar=%0d",
+           exposed_worst, exposed_wakes, beat_baseline, ar_baseline);
+  // The targets are stated at 5 percent load, with FEC on or off; other loads only print their
+  // figures
   if (load_pct == 5) begin
     if (deep_pct[0] < 80.0 || deep_pct[1] < 80.0) tb_error("STANDBY residency below 80 percent");
     if (wakes == 0) tb_error("no burst started from STANDBY");
-    if (!fec_on() && worst_added > 16)
+    if (worst_added > 16)
       tb_error("a wake added more than 16 cycles beyond the PHY wake time");
-    if (!fec_on() && exposed_worst > 16)
+    if (exposed_worst > 16)
       tb_error("an exposed wake added more than 16 cycles beyond the PHY wake time");
   end
 endtask
