@@ -151,12 +151,111 @@ typedef struct {
 
 read_lanes_t read_lanes[2];
 
+// Gaps between B's data flits while the reads are measured. Each monitor cycle keeps the reads
+// whose R has left B's m_axi but not yet B's lanes, and the reads still at the far memory.
+bit gap_probe_on = 0;
+int gap_log_first = 0;
+int gap_log_last = 0;
+int unsigned gap_reads_base = 0;
+longint unsigned gap_ar_taken = 0;
+longint unsigned gap_r_taken = 0;
+longint unsigned gap_r_cycle[$];
+int unsigned gap_r_sent = 0;
+int gap_held[longint unsigned];
+int gap_at_memory[longint unsigned];
+longint gap_oldest[longint unsigned];
+
+always @(posedge lclk)
+  if (gap_probe_on) begin
+    if (die_b.m_axi_arvalid === 1'b1 && die_b.m_axi_arready === 1'b1) gap_ar_taken++;
+    if (die_b.m_axi_rvalid === 1'b1 && die_b.m_axi_rready === 1'b1 && die_b.m_axi_rlast === 1'b1)
+    begin
+      gap_r_taken++;
+      gap_r_cycle.push_back(lclk_cycle);
+    end
+    while (gap_r_sent < lane_ba.mon.r_reads - gap_reads_base && gap_r_cycle.size() > 0) begin
+      void'(gap_r_cycle.pop_front());
+      gap_r_sent++;
+    end
+    gap_held[lane_ba.mon.cycle] = gap_r_cycle.size();
+    gap_at_memory[lane_ba.mon.cycle] = int'(gap_ar_taken - gap_r_taken);
+    gap_oldest[lane_ba.mon.cycle] = gap_r_cycle.size() > 0
+        ? longint'(lclk_cycle - gap_r_cycle[0]) : -1;
+  end
+
 function automatic void read_lanes_mark(input int index);
   read_lanes[index].r_messages = lane_ba.mon.r_messages;
   read_lanes[index].r_reads = lane_ba.mon.r_reads;
   read_lanes[index].data_flits = lane_ba.mon.new_data_flits;
   read_lanes[index].slots = lane_ba.mon.slots_used;
   read_lanes[index].control_flits = lane_ba.mon.control_flits;
+  if (index == 0) begin
+    gap_log_first = lane_ba.mon.flit_log.size();
+    gap_reads_base = lane_ba.mon.r_reads;
+    gap_ar_taken = 0;
+    gap_r_taken = 0;
+    gap_r_cycle.delete();
+    gap_r_sent = 0;
+    gap_held.delete();
+    gap_at_memory.delete();
+    gap_oldest.delete();
+    gap_probe_on = 1;
+  end else begin
+    gap_log_last = lane_ba.mon.flit_log.size();
+    gap_probe_on = 0;
+  end
+endfunction
+
+// Each gap between two data flits of B goes to the first cause that fits: B flagged RSP starved
+// in a flit of the gap or in the data flit that ends it (rsp_credits), R data waited at B
+// without that flag (held_at_b), reads were at the far memory and none had returned (far_memory),
+// or no read was at B at all (no_read). Only printed, it does not judge the row.
+function automatic void print_read_gaps();
+  flit_entry_t sent[$] = lane_ba.mon.flit_log;
+  int previous = -1;
+  int counts[4] = '{0, 0, 0, 0};
+  int gap_cycles[4] = '{0, 0, 0, 0};
+  string names[4] = '{"rsp_credits", "held_at_b", "far_memory", "no_read"};
+  int gaps = 0;
+  for (int i = gap_log_first; i < gap_log_last && i < sent.size(); i++) begin
+    longint unsigned from;
+    longint unsigned till;
+    bit rsp_flag = 0;
+    int held = 0;
+    int at_memory = 0;
+    longint oldest = -1;
+    int controls = 0;
+    int cause;
+    if (sent[i].type_byte[1:0] != 2'd1) continue;
+    if (previous < 0) begin
+      previous = i;
+      continue;
+    end
+    from = sent[previous].start + longint'(sent[previous].cycles);
+    till = sent[i].start;
+    if (till <= from) begin
+      previous = i;
+      continue;
+    end
+
+    for (int j = previous; j <= i; j++) if (sent[j].type_byte[5]) rsp_flag = 1;
+    controls = i - previous - 1;
+    for (longint unsigned c = from; c < till; c++) begin
+      if (gap_held.exists(c) && gap_held[c] > held) held = gap_held[c];
+      if (gap_oldest.exists(c) && gap_oldest[c] > oldest) oldest = gap_oldest[c];
+    end
+    if (gap_at_memory.exists(from)) at_memory = gap_at_memory[from];
+    cause = rsp_flag ? 0 : held > 0 ? 1 : at_memory > 0 ? 2 : 3;
+    counts[cause]++;
+    gap_cycles[cause] += int'(till - from);
+    gaps++;
+    $display("RESULT rd_throughput gap %0d at=%0d cycles=%0d control_flits=%0d rsp_starved=%0d r_held_at_b=%0d oldest_held=%0d reads_at_far_memory=%0d cause=%s",
+             gaps, from, till - from, controls, rsp_flag, held, oldest, at_memory, names[cause]);
+    previous = i;
+  end
+  $display("RESULT rd_throughput b_gaps=%0d rsp_credits=%0d/%0d held_at_b=%0d/%0d far_memory=%0d/%0d no_read=%0d/%0d (gaps/cycles)",
+           gaps, counts[0], gap_cycles[0], counts[1], gap_cycles[1], counts[2], gap_cycles[2],
+           counts[3], gap_cycles[3]);
 endfunction
 
 // Single-beat reads return in order per ID, so the AR cycles of each ID form a queue. The first
@@ -231,6 +330,7 @@ task automatic print_read_lanes(input real rt_mean, input longint rt_max, input 
     tb_error($sformatf("%0d reads decoded on the B to A lanes, 2048 were returned",
                        finish.r_reads - start.r_reads));
   if (rt_reads == 0) tb_error("no loaded read round trip measured");
+  print_read_gaps();
 endtask
 
 // Raw flits both ways at once
