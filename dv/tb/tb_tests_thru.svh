@@ -152,7 +152,8 @@ typedef struct {
 read_lanes_t read_lanes[2];
 
 // Gaps between B's data flits while the reads are measured. Each monitor cycle keeps the reads
-// whose R has left B's m_axi but not yet B's lanes, and the reads still at the far memory.
+// whose R has left B's m_axi but not yet B's lanes, the reads still at the far memory, and B's
+// RSP starved flag in its last flit.
 bit gap_probe_on = 0;
 int gap_log_first = 0;
 int gap_log_last = 0;
@@ -163,7 +164,7 @@ longint unsigned gap_r_cycle[$];
 int unsigned gap_r_sent = 0;
 int gap_held[longint unsigned];
 int gap_at_memory[longint unsigned];
-longint gap_oldest[longint unsigned];
+bit gap_rsp_starved[longint unsigned];
 
 always @(posedge lclk)
   if (gap_probe_on) begin
@@ -179,8 +180,7 @@ always @(posedge lclk)
     end
     gap_held[lane_ba.mon.cycle] = gap_r_cycle.size();
     gap_at_memory[lane_ba.mon.cycle] = int'(gap_ar_taken - gap_r_taken);
-    gap_oldest[lane_ba.mon.cycle] = gap_r_cycle.size() > 0
-        ? longint'(lclk_cycle - gap_r_cycle[0]) : -1;
+    gap_rsp_starved[lane_ba.mon.cycle] = lane_ba.mon.starved[2];
   end
 
 function automatic void read_lanes_mark(input int index);
@@ -198,7 +198,7 @@ function automatic void read_lanes_mark(input int index);
     gap_r_sent = 0;
     gap_held.delete();
     gap_at_memory.delete();
-    gap_oldest.delete();
+    gap_rsp_starved.delete();
     gap_probe_on = 1;
   end else begin
     gap_log_last = lane_ba.mon.flit_log.size();
@@ -206,28 +206,29 @@ function automatic void read_lanes_mark(input int index);
   end
 endfunction
 
-// Each gap between two data flits of B goes to the first cause that fits: B flagged RSP starved
-// in a flit of the gap or in the data flit that ends it (rsp_credits), R data waited at B
-// without that flag (held_at_b), reads were at the far memory and none had returned (far_memory),
-// or no read was at B at all (no_read). Only printed, it does not judge the row.
+// Every cycle of a gap between two data flits of B goes to the first cause that fits: R data
+// waited at B while B's last flit flagged RSP starved (rsp_credits), R data waited at B without
+// that flag (r_in_b), reads were at the far memory and none had returned (far_memory), or no read
+// was at B (no_read). Only printed, the row is not judged on it.
 function automatic void print_read_gaps();
   flit_entry_t sent[$] = lane_ba.mon.flit_log;
+  string names[4] = '{"rsp_credits", "r_in_b", "far_memory", "no_read"};
+  int total[4] = '{0, 0, 0, 0};
   int previous = -1;
-  int counts[4] = '{0, 0, 0, 0};
-  int gap_cycles[4] = '{0, 0, 0, 0};
-  string names[4] = '{"rsp_credits", "held_at_b", "far_memory", "no_read"};
   int gaps = 0;
+  int controls = 0;
+  longint unsigned last_gap_end = 0;
+  longint unsigned first_data = 0;
+  longint unsigned last_data = 0;
   for (int i = gap_log_first; i < gap_log_last && i < sent.size(); i++) begin
     longint unsigned from;
     longint unsigned till;
-    bit rsp_flag = 0;
+    int split[4] = '{0, 0, 0, 0};
     int held = 0;
-    int at_memory = 0;
-    longint oldest = -1;
-    int controls = 0;
-    int cause;
     if (sent[i].type_byte[1:0] != 2'd1) continue;
+    last_data = sent[i].start + longint'(sent[i].cycles);
     if (previous < 0) begin
+      first_data = sent[i].start;
       previous = i;
       continue;
     end
@@ -238,24 +239,25 @@ function automatic void print_read_gaps();
       continue;
     end
 
-    for (int j = previous; j <= i; j++) if (sent[j].type_byte[5]) rsp_flag = 1;
-    controls = i - previous - 1;
     for (longint unsigned c = from; c < till; c++) begin
-      if (gap_held.exists(c) && gap_held[c] > held) held = gap_held[c];
-      if (gap_oldest.exists(c) && gap_oldest[c] > oldest) oldest = gap_oldest[c];
+      int r_at_b = gap_held.exists(c) ? gap_held[c] : 0;
+      int at_memory = gap_at_memory.exists(c) ? gap_at_memory[c] : 0;
+      bit flagged = gap_rsp_starved.exists(c) ? gap_rsp_starved[c] : 1'b0;
+      split[r_at_b > 0 ? (flagged ? 0 : 1) : at_memory > 0 ? 2 : 3]++;
+      if (r_at_b > held) held = r_at_b;
     end
-    if (gap_at_memory.exists(from)) at_memory = gap_at_memory[from];
-    cause = rsp_flag ? 0 : held > 0 ? 1 : at_memory > 0 ? 2 : 3;
-    counts[cause]++;
-    gap_cycles[cause] += int'(till - from);
+    for (int k = 0; k < 4; k++) total[k] += split[k];
     gaps++;
-    $display("RESULT rd_throughput gap %0d at=%0d cycles=%0d control_flits=%0d rsp_starved=%0d r_held_at_b=%0d oldest_held=%0d reads_at_far_memory=%0d cause=%s",
-             gaps, from, till - from, controls, rsp_flag, held, oldest, at_memory, names[cause]);
+    controls += i - previous - 1;
+    last_gap_end = till;
+    $display("RESULT rd_throughput gap %0d at=%0d cycles=%0d control_flits=%0d r_in_b_max=%0d rsp_credits=%0d r_in_b=%0d far_memory=%0d no_read=%0d",
+             gaps, from, till - from, i - previous - 1, held, split[0], split[1], split[2],
+             split[3]);
     previous = i;
   end
-  $display("RESULT rd_throughput b_gaps=%0d rsp_credits=%0d/%0d held_at_b=%0d/%0d far_memory=%0d/%0d no_read=%0d/%0d (gaps/cycles)",
-           gaps, counts[0], gap_cycles[0], counts[1], gap_cycles[1], counts[2], gap_cycles[2],
-           counts[3], gap_cycles[3]);
+  $display("RESULT rd_throughput b_gaps=%0d control_flits=%0d data_flits_from=%0d to=%0d last_gap_end=%0d cycles %s=%0d %s=%0d %s=%0d %s=%0d",
+           gaps, controls, first_data, last_data, last_gap_end, names[0], total[0], names[1],
+           total[1], names[2], total[2], names[3], total[3]);
 endfunction
 
 // Single-beat reads return in order per ID, so the AR cycles of each ID form a queue. The first
