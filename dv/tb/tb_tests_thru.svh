@@ -151,12 +151,113 @@ typedef struct {
 
 read_lanes_t read_lanes[2];
 
+// Gaps between B's data flits while the reads are measured. Each monitor cycle keeps the reads
+// whose R has left B's m_axi but not yet B's lanes, the reads still at the far memory, and B's
+// RSP starved flag in its last flit.
+bit gap_probe_on = 0;
+int gap_log_first = 0;
+int gap_log_last = 0;
+int unsigned gap_reads_base = 0;
+longint unsigned gap_ar_taken = 0;
+longint unsigned gap_r_taken = 0;
+longint unsigned gap_r_cycle[$];
+int unsigned gap_r_sent = 0;
+int gap_held[longint unsigned];
+int gap_at_memory[longint unsigned];
+bit gap_rsp_starved[longint unsigned];
+
+always @(posedge lclk)
+  if (gap_probe_on) begin
+    if (die_b.m_axi_arvalid === 1'b1 && die_b.m_axi_arready === 1'b1) gap_ar_taken++;
+    if (die_b.m_axi_rvalid === 1'b1 && die_b.m_axi_rready === 1'b1 && die_b.m_axi_rlast === 1'b1)
+    begin
+      gap_r_taken++;
+      gap_r_cycle.push_back(lclk_cycle);
+    end
+    while (gap_r_sent < lane_ba.mon.r_reads - gap_reads_base && gap_r_cycle.size() > 0) begin
+      void'(gap_r_cycle.pop_front());
+      gap_r_sent++;
+    end
+    gap_held[lane_ba.mon.cycle] = gap_r_cycle.size();
+    gap_at_memory[lane_ba.mon.cycle] = int'(gap_ar_taken - gap_r_taken);
+    gap_rsp_starved[lane_ba.mon.cycle] = lane_ba.mon.starved[2];
+  end
+
 function automatic void read_lanes_mark(input int index);
   read_lanes[index].r_messages = lane_ba.mon.r_messages;
   read_lanes[index].r_reads = lane_ba.mon.r_reads;
   read_lanes[index].data_flits = lane_ba.mon.new_data_flits;
   read_lanes[index].slots = lane_ba.mon.slots_used;
   read_lanes[index].control_flits = lane_ba.mon.control_flits;
+  if (index == 0) begin
+    gap_log_first = lane_ba.mon.flit_log.size();
+    gap_reads_base = lane_ba.mon.r_reads;
+    gap_ar_taken = 0;
+    gap_r_taken = 0;
+    gap_r_cycle.delete();
+    gap_r_sent = 0;
+    gap_held.delete();
+    gap_at_memory.delete();
+    gap_rsp_starved.delete();
+    gap_probe_on = 1;
+  end else begin
+    gap_log_last = lane_ba.mon.flit_log.size();
+    gap_probe_on = 0;
+  end
+endfunction
+
+// Every cycle of a gap between two data flits of B goes to the first cause that fits: R data
+// waited at B while B's last flit flagged RSP starved (rsp_credits), R data waited at B without
+// that flag (r_in_b), reads were at the far memory and none had returned (far_memory), or no read
+// was at B (no_read). Only printed, the row is not judged on it.
+function automatic void print_read_gaps();
+  flit_entry_t sent[$] = lane_ba.mon.flit_log;
+  string names[4] = '{"rsp_credits", "r_in_b", "far_memory", "no_read"};
+  int total[4] = '{0, 0, 0, 0};
+  int previous = -1;
+  int gaps = 0;
+  int controls = 0;
+  longint unsigned last_gap_end = 0;
+  longint unsigned first_data = 0;
+  longint unsigned last_data = 0;
+  for (int i = gap_log_first; i < gap_log_last && i < sent.size(); i++) begin
+    longint unsigned from;
+    longint unsigned till;
+    int split[4] = '{0, 0, 0, 0};
+    int held = 0;
+    if (sent[i].type_byte[1:0] != 2'd1) continue;
+    last_data = sent[i].start + longint'(sent[i].cycles);
+    if (previous < 0) begin
+      first_data = sent[i].start;
+      previous = i;
+      continue;
+    end
+    from = sent[previous].start + longint'(sent[previous].cycles);
+    till = sent[i].start;
+    if (till <= from) begin
+      previous = i;
+      continue;
+    end
+
+    for (longint unsigned c = from; c < till; c++) begin
+      int r_at_b = gap_held.exists(c) ? gap_held[c] : 0;
+      int at_memory = gap_at_memory.exists(c) ? gap_at_memory[c] : 0;
+      bit flagged = gap_rsp_starved.exists(c) ? gap_rsp_starved[c] : 1'b0;
+      split[r_at_b > 0 ? (flagged ? 0 : 1) : at_memory > 0 ? 2 : 3]++;
+      if (r_at_b > held) held = r_at_b;
+    end
+    for (int k = 0; k < 4; k++) total[k] += split[k];
+    gaps++;
+    controls += i - previous - 1;
+    last_gap_end = till;
+    $display("RESULT rd_throughput gap %0d at=%0d cycles=%0d control_flits=%0d r_in_b_max=%0d rsp_credits=%0d r_in_b=%0d far_memory=%0d no_read=%0d",
+             gaps, from, till - from, i - previous - 1, held, split[0], split[1], split[2],
+             split[3]);
+    previous = i;
+  end
+  $display("RESULT rd_throughput b_gaps=%0d control_flits=%0d data_flits_from=%0d to=%0d last_gap_end=%0d cycles %s=%0d %s=%0d %s=%0d %s=%0d",
+           gaps, controls, first_data, last_data, last_gap_end, names[0], total[0], names[1],
+           total[1], names[2], total[2], names[3], total[3]);
 endfunction
 
 // Single-beat reads return in order per ID, so the AR cycles of each ID form a queue. The first
@@ -231,6 +332,7 @@ task automatic print_read_lanes(input real rt_mean, input longint rt_max, input 
     tb_error($sformatf("%0d reads decoded on the B to A lanes, 2048 were returned",
                        finish.r_reads - start.r_reads));
   if (rt_reads == 0) tb_error("no loaded read round trip measured");
+  print_read_gaps();
 endtask
 
 // Raw flits both ways at once
