@@ -8,6 +8,8 @@ import re
 import subprocess
 import sys
 import threading
+import time
+from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -21,6 +23,8 @@ RUN_FLAGS = ["+verilator+rand+reset+2"]
 # Line, branch and cover-point counts; the control file keeps the testbench and checkers out
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv/coverage/coverage.vlt")]
 TOP_JOBS = 4
+# Seconds a row is expected to take when no earlier results.tsv gives its time
+STATIC_SECONDS = {"top": 300, "unit": 40}
 BAD_LINE = re.compile(r"ERROR|TEST FAILED|^%Error|^%Fatal")
 PASS_LINE = re.compile(r"^TEST PASSED\b")
 
@@ -76,22 +80,60 @@ def build(name, flist, top, out, coverage, prefix=()):
         jobs = min(TOP_JOBS, max(2, len(os.sched_getaffinity(0))))
         cmd += ["-LDFLAGS", "-lz", "-MAKEFLAGS", "-f tb_opt.mk", "--output-groups", "0",
                 "-j", str(jobs)]
+    start = time.monotonic()
     with log.open("w") as handle:
         handle.write(" ".join(cmd) + "\n")
         handle.flush()
         result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     binary = mdir / top
-    return binary if result.returncode == 0 and binary.is_file() else None
+    ok = result.returncode == 0 and binary.is_file()
+    print(f"built {name} in {time.monotonic() - start:.0f} s" if ok else
+          f"build of {name} failed after {time.monotonic() - start:.0f} s, see {log}", flush=True)
+    return binary if ok else None
 
 
 def run(test, binary, case, out, timeout, build_log, coverage, stop=None):
-    """Run one row. With a stop event, a failed run sets it and later runs are skipped."""
+    """Run one row and return (reason or None, log, seconds). With a stop event, a
+    failed run sets it and later runs are skipped."""
     if stop is not None and stop.is_set() and binary is not None:
-        return ("skipped", "not run, an earlier run failed"), None
+        return ("skipped", "not run, an earlier run failed"), None, 0.0
+    start = time.monotonic()
     reason, log = run_once(test, binary, case, out, timeout, build_log, coverage)
     if stop is not None and reason and reason[0] == "fail":
         stop.set()
-    return reason, log
+    return reason, log, time.monotonic() - start
+
+
+def previous_seconds(path):
+    """Run times of an earlier results.tsv, by name and seed in list order."""
+    seconds = defaultdict(list)
+    if not path.is_file():
+        return seconds
+    for line in path.read_text().splitlines():
+        fields = line.split("\t")
+        if len(fields) >= 5:
+            try:
+                seconds[(fields[0], fields[1])].append(float(fields[4]))
+            except ValueError:
+                pass
+    return seconds
+
+
+def estimate_seconds(tests, path):
+    """Expected seconds of each row, from the earlier results when they have the row."""
+    earlier = previous_seconds(path)
+    seen = defaultdict(int)
+    estimates = []
+    for test in tests:
+        key = (test["name"], str(test["seed"]))
+        times = earlier.get(key, [])
+        index = seen[key]
+        seen[key] += 1
+        if index < len(times) and times[index] > 0:
+            estimates.append(times[index])
+        else:
+            estimates.append(STATIC_SECONDS[test["kind"]])
+    return estimates
 
 
 def run_once(test, binary, case, out, timeout, build_log, coverage):
@@ -156,15 +198,19 @@ def main():
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     if args.coverage:
-        # A run of the whole list starts the coverage data afresh
+        # Every coverage run starts its data afresh, so a merge sees this run only
         (out / "coverage").mkdir(exist_ok=True)
-        if not args.test and args.list == default_list:
-            for stale in (out / "coverage").glob("*.dat"):
-                stale.unlink()
-    # Build every binary once, several at a time
+        for stale in (out / "coverage").glob("*.dat"):
+            stale.unlink()
+
+    # Longest rows first, so the last cores are not left waiting on one long row
+    estimates = estimate_seconds(tests, out / "results.tsv")
+    order = sorted(range(len(tests)), key=lambda index: -estimates[index])
+
+    # Build every binary once, several at a time, the one of the longest rows first
     needed = {}
-    for test in tests:
-        name, flist, top, _ = binary_for(test)
+    for index in order:
+        name, flist, top, _ = binary_for(tests[index])
         needed.setdefault(name, (flist, top))
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
         futures = {name: pool.submit(build, name, flist, top, out / "sim", args.coverage)
@@ -174,17 +220,19 @@ def main():
         binaries = {name: future.result() for name, future in futures.items()}
 
     counts = {"passed": 0, "failed": 0}
-    results = []
+    results = [None] * len(tests)
     stop = threading.Event() if args.stop_on_fail else None
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = []
-        for test in tests:
+        jobs = {}
+        for index in order:
+            test = tests[index]
             name, _, _, case = binary_for(test)
             build_log = out / "sim" / name / "build.log"
-            jobs.append((test, pool.submit(run, test, binaries[name], case, out, args.timeout,
-                                           build_log, args.coverage, stop)))
-        for test, job in jobs:
-            reason, log = job.result()
+            jobs[pool.submit(run, test, binaries[name], case, out, args.timeout,
+                             build_log, args.coverage, stop)] = index
+        for job in concurrent.futures.as_completed(jobs):
+            test = tests[jobs[job]]
+            reason, log, seconds = job.result()
             label = f"{test['name']} seed {test['seed']}"
             if reason and reason[0] == "skipped":
                 status = "SKIP"
@@ -198,9 +246,10 @@ def main():
                 counts["failed"] += 1
             detail = f" ({reason[1]})" if reason and reason[0] == "build" else ""
             detail = detail or (f" ({reason[1]}, {log})" if reason else "")
-            print(f"{status} {label}{detail}", flush=True)
+            print(f"{status} {label} {seconds:.1f} s{detail}", flush=True)
             category = reason[0] if reason else "pass"
-            results.append(f"{test['name']}\t{test['seed']}\t{status}\t{category}\n")
+            results[jobs[job]] = (f"{test['name']}\t{test['seed']}\t{status}\t{category}\t"
+                                  f"{seconds:.1f}\n")
 
     (out / "results.tsv").write_text("".join(results))
 
