@@ -235,6 +235,22 @@ def prove_one(row):
     return "proved" if result.returncode == 0 else "not-proved"
 
 
+def keep_logs(work):
+    """Delete a row's copy and builds as soon as it has its verdict, and keep its logs.
+    A full run left about 13 GB of copies behind otherwise."""
+    if not work.is_dir():
+        return
+    kept = work.with_name(work.name + ".logs")
+    shutil.rmtree(kept, ignore_errors=True)
+    kept.mkdir()
+    for log in work.rglob("*.log"):
+        if log.is_file():
+            name = log.relative_to(work).as_posix().replace("/", "__")
+            shutil.move(str(log), str(kept / name))
+    shutil.rmtree(work, ignore_errors=True)
+    kept.rename(work)
+
+
 def run(ids):
     rows = [row for row in read_table() if not ids or row["id"] in ids]
     if not rows:
@@ -254,13 +270,17 @@ def run(ids):
     workers = max(2, len(os.sched_getaffinity(0)) // 2)
 
     def settle(row):
-        return prove_one(row) if row["status"].startswith("equivalent") else run_one(row)
+        try:
+            return prove_one(row) if row["status"].startswith("equivalent") else run_one(row)
+        finally:
+            keep_logs(OUT / row["id"])
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         outcomes = list(pool.map(settle, rows))
     for row, outcome in zip(rows, outcomes):
         summary.append(f"{row['id']}\t{row['test']}\t{outcome}\n")
-        print(f"{row['id']} {row['file']}:{row['line']} {row['test']} {outcome}", flush=True)
+        where = "" if outcome in ("killed", "proved") else f" (logs in {OUT / row['id']})"
+        print(f"{row['id']} {row['file']}:{row['line']} {row['test']} {outcome}{where}", flush=True)
     (OUT / "results.tsv").write_text("".join(summary))
     killed = sum(1 for line in summary if line.endswith("\tkilled\n"))
     proved = sum(1 for line in summary if line.endswith("\tproved\n"))
