@@ -13,17 +13,18 @@ BER ?=
 LOAD ?=
 FAIL_LANE ?=
 TIMEOUT ?= 600
-# Tests write line, branch and cover-point data for make coverage; COVERAGE=0 leaves it out
-COVERAGE ?= 1
+# COVERAGE=1 makes make test write coverage data as well, which make coverage does by itself
+COVERAGE ?= 0
 
-TEST_ARGS := --timeout $(TIMEOUT) --out $(BUILD)/test \
-  $(if $(filter 1,$(COVERAGE)),--coverage) \
+ROW_ARGS := --timeout $(TIMEOUT) \
   $(if $(TEST),--test $(TEST)) \
   $(if $(SEED),--seed $(SEED)) \
   $(if $(FER),--plusarg +FER=$(FER)) \
   $(if $(BER),--plusarg +BER=$(BER)) \
   $(if $(LOAD),--plusarg +LOAD=$(LOAD)) \
   $(if $(FAIL_LANE),--plusarg +FAIL_LANE=$(FAIL_LANE))
+SUBSET := $(strip $(foreach name,TEST SEED FER BER LOAD FAIL_LANE,$(if $($(name)),$(name)=$($(name)))))
+TEST_ARGS := $(ROW_ARGS) --out $(BUILD)/test $(if $(filter 1,$(COVERAGE)),--coverage)
 
 # Verilator's C++ goes through ccache when it is there, so mutant rows reuse the
 # runtime objects and every generated file their change leaves the same. The
@@ -59,15 +60,23 @@ elab:
 test:
 	$(PYTHON) scripts/run_tests.py $(TEST_ARGS)
 
-# Merges the data of the last make test and checks it against the targets
+# Instrumented builds of the test list in a folder of their own, then the merge.
+# The judge runs even when a row failed, and either failure fails the target.
 coverage:
-	$(PYTHON) scripts/coverage.py --data $(BUILD)/test/coverage --out $(BUILD)/coverage
+	@status=0; \
+	$(PYTHON) scripts/run_tests.py $(ROW_ARGS) --out $(BUILD)/coverage/test --coverage || status=1; \
+	$(PYTHON) scripts/coverage.py --data $(BUILD)/coverage/test/coverage --out $(BUILD)/coverage \
+	  $(if $(SUBSET),--subset "$(SUBSET)") || status=1; \
+	exit $$status
 
 model:
 	MODEL_DIR=$(BUILD)/model scripts/run_models.sh
 
+# make mutants IDS="m01 m08" runs those rows only
+IDS ?=
+
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	$(PYTHON) scripts/mutants.py run $(IDS)
 
 .PHONY: formal
 

@@ -90,7 +90,7 @@ def plan_cover_points(problems):
     return labels
 
 
-def apply_exclusions(lines, branches, problems):
+def apply_exclusions(lines, branches, problems, subset):
     """Drop the excluded points, and return the files excluded whole."""
     whole = set()
     for path, text, reason, where in read_tsv(EXCLUSIONS, 3, problems):
@@ -110,7 +110,9 @@ def apply_exclusions(lines, branches, problems):
             for key in [key for key in branches.get(path, {}) if key[0] == number]:
                 del branches[path][key]
                 points += 1
-        if points == 0 and text != "*":
+        if points == 0 and text != "*" and subset and path not in lines and path not in branches:
+            print(f"{where}: {path} is not in this subset")
+        elif points == 0 and text != "*":
             fail(problems, f"{where}: excludes no coverage point ({path}: {text})")
         else:
             print(f"excluded {points} points in {path} ({reason})")
@@ -121,7 +123,11 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", default=str(ROOT / "build/test/coverage"))
     parser.add_argument("--out", default=str(ROOT / "build/coverage"))
+    parser.add_argument("--subset", default="",
+                        help="the make variables that chose a part of the list; its figures "
+                             "are reported and not judged against the targets")
     args = parser.parse_args()
+    subset = args.subset
     problems = []
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -129,7 +135,7 @@ def main():
     # Merge
     runs = sorted(Path(args.data).glob("*.dat"))
     if not runs:
-        fail(problems, f"no coverage data in {args.data}; run make test first")
+        fail(problems, f"no coverage data in {args.data}")
         return 1
     tool = shutil.which("verilator_coverage")
     if not tool:
@@ -144,14 +150,26 @@ def main():
         fail(problems, f"verilator_coverage failed, see {out / 'merge.log'}")
         return 1
     print(f"merged {len(runs)} runs")
+    if subset:
+        print(f"subset {subset}: the figures below come from these {len(runs)} runs only. "
+              f"The {TARGET:.0f} % targets, known misses and cover points apply to the whole "
+              "list, so they are not judged here.")
 
     lines, branches = read_info(info)
-    whole = apply_exclusions(lines, branches, problems)
+    whole = apply_exclusions(lines, branches, problems, subset)
 
     # Figures per unit, a unit being one directory of rtl/
     units = sorted(path.name for path in (ROOT / "rtl").iterdir()
                    if path.is_dir() and any(relative(source) not in whole
                                             for source in path.glob("*.v")))
+    if subset:
+        reached = {source.split("/")[1] for source in set(lines) | set(branches)
+                   if source.startswith("rtl/")}
+        for unit in sorted(set(units) - reached):
+            print(f"{unit}: not in this subset")
+        units = sorted(set(units) & reached)
+        if not units:
+            fail(problems, "no RTL coverage point in this subset")
     totals = {unit: [0, 0, 0, 0] for unit in units}
     for source in set(lines) | set(branches):
         parts = source.split("/")
@@ -167,7 +185,8 @@ def main():
     for unit, metric, figure, reason, where in read_tsv(KNOWN_MISSES, 4, problems):
         known[(unit, metric)] = (figure, reason)
 
-    report = ["unit\tmetric\thit\ttotal\tpercent\tstatus"]
+    report = [f"# subset {subset}, {len(runs)} runs, not judged"] if subset else []
+    report.append("unit\tmetric\thit\ttotal\tpercent\tstatus")
     print(f"{'unit':10} {'metric':7} {'hit':>6} {'total':>6} {'percent':>8}  status")
     for unit, (line_hit, line_total, branch_hit, branch_total) in sorted(totals.items()):
         for metric, hit, total in (("line", line_hit, line_total),
@@ -176,7 +195,9 @@ def main():
                 fail(problems, f"{unit} {metric} coverage not measured")
                 continue
             percent = 100.0 * hit / total
-            if percent >= TARGET:
+            if subset:
+                status = "not judged"
+            elif percent >= TARGET:
                 status = "pass" if (unit, metric) not in known else "pass (still listed as a known miss)"
             elif (unit, metric) in known:
                 status = f"known miss (listed at {known[(unit, metric)][0]} %)"
@@ -189,7 +210,12 @@ def main():
     # Cover points of the test plan
     counts = read_cover_points(merged)
     labels = plan_cover_points(problems)
-    for label in labels:
+    if subset and not counts:
+        print("no cover point data, because the cover points are in the top-level testbench")
+    for label in dict.fromkeys(labels) if subset and counts else []:
+        print(f"cover {label}: {counts.get(label, 0)}, not judged")
+        report.append(f"{label}\tcover\t{counts.get(label, 0)}\t\t\tnot judged")
+    for label in [] if subset else labels:
         if label not in counts:
             print(f"cover {label}: no count")
             fail(problems, f"cover point {label} is not in {COVER_FILE}")
@@ -212,7 +238,8 @@ def main():
             fail(problems, f"known miss {label} is not a cover point of the test plan")
 
     (out / "summary.tsv").write_text("\n".join(report) + "\n")
-    print(f"coverage: {len(problems)} problems")
+    scope = f"subset {subset}, not judged against the targets" if subset else "whole list"
+    print(f"coverage of the {scope}: {len(problems)} problems")
     return 1 if problems else 0
 
 
