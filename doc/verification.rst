@@ -10,6 +10,8 @@ Test list
 
 ``dv/tests/list.txt`` holds one row per run: kind (``unit`` or ``top``), name, seed, plusargs and the expected outcome, ``pass`` or ``known-fail``. A unit row is named ``<unit>.<case>`` and runs the binary of ``dv/unit/<unit>`` with ``+TEST=<case>``. ``make test`` builds every binary once, several at a time, and then runs the rows in parallel, one per core. A row fails when its run exits with an error, prints an ``ERROR`` or ``TEST FAILED`` line, prints no ``TEST PASSED`` line, crashes or runs past its time limit (600 s, ``TIMEOUT``), or when its binary did not build. A failing known-fail row does not fail ``make test``, and one that passes is reported as fixed. ``scripts/run_tests.py --stop-on-fail`` skips the runs not yet started once a run has failed its checks and reports them as ``SKIP``. ``make mutants`` uses it (see Planted faults).
 
+Each build and each row prints its time in seconds, and ``build/test/results.tsv`` has one line per row with the name, seed, status, category (``pass``, ``fail``, ``build``, ``crash``, ``timeout`` or ``skipped``) and the run time in seconds. Rows start longest first, so that at the end of the list no core waits on a single long row. The expected time of a row is its time in the ``results.tsv`` already in the output folder, and a row without one counts 300 s if it is a top-level row and 40 s if it is a unit row. The binaries are built in the same order, the top-level one first. Note that a run of part of the list writes a new ``results.tsv`` with only those rows, so the next full run falls back to the fixed estimates for the rest.
+
 ``make test TEST=<name>`` runs every row of that test. With ``SEED`` as well it runs only the first row of the test, with the seed replaced and that row's plusargs kept. ``FER``, ``LOAD`` and ``FAIL_LANE`` are added behind the row's plusargs, and the testbench takes the first value it finds, so they cannot override a plusarg the row already sets. For example, ``make test TEST=pm_residency SEED=2 LOAD=1`` still runs at 5 percent load, because the first ``pm_residency`` row sets ``+LOAD=5``, while ``make test TEST=wr_throughput SEED=2`` runs without ``+WPOL``. A test that is not in the list runs once, at seed 1 unless ``SEED`` is given, with only the plusargs of the make line.
 
 Bring-up
@@ -667,14 +669,16 @@ Design faults found at the top level and fixed: a borrow between classes in cd_c
 Coverage
 --------
 
-``make test`` builds the top-level and unit binaries with Verilator line and branch coverage (``--coverage-line``) and the testbench cover properties (``--coverage-user``), and every run writes its own data file to ``build/test/coverage``. The control file ``dv/coverage/coverage.vlt`` turns coverage off in the testbench files (``tb_*``) and in the assertion checkers (``*_chk.sv``), so the figures count RTL only. ``make coverage`` merges the data of the last ``make test`` with ``verilator_coverage`` and applies these rules:
+``make coverage`` runs the test list itself. It builds the top-level and unit binaries in ``build/coverage/test`` with Verilator line and branch coverage (``--coverage-line``) and the testbench cover properties (``--coverage-user``), runs every row with its own data file in ``build/coverage/test/coverage`` and then merges the data with ``verilator_coverage``. The testbench code is the same as in ``make test``, which builds without coverage unless ``COVERAGE=1`` is given. The control file ``dv/coverage/coverage.vlt`` turns coverage off in the testbench files (``tb_*``) and in the assertion checkers (``*_chk.sv``), so the figures count RTL only. The merged data must meet these rules:
 
 - Every unit (one directory of ``rtl/``) must reach 90 percent of its lines and 90 percent of its branches, counted over both dies and all unit testbenches.
 - A point is left out only by a line of ``dv/coverage/exclusions.tsv``, which gives its reason. An exclusion that matches no point fails.
 - A unit below target fails unless ``dv/coverage/known_misses.tsv`` lists it with its figure and reason, in the same way as a known-fail test.
 - Every cover property named in the cover point table must be reached, or be listed in ``dv/coverage/known_misses.tsv`` as a known miss with its reason (see Cover points).
 
-No data, a missing tool or a unit without any point also fails the target. Verilator places a line point on every statement block and a branch point on each arm of an ``if`` (the implied ``else`` included) and of a ``case``. A source line is counted once, and is covered when either die or any unit testbench runs it. The only exclusion is ``cd_top.v``, which holds instances and continuous assignments and therefore has no point. ``make test COVERAGE=0`` builds without coverage, and ``make mutants`` never uses it.
+No data, a missing tool or a unit without any point also fails the target, and so does a row that fails in the coverage run, although the merge is still judged. Verilator places a line point on every statement block and a branch point on each arm of an ``if`` (the implied ``else`` included) and of a ``case``. A source line is counted once, and is covered when either die or any unit testbench runs it. The only exclusion is ``cd_top.v``, which holds instances and continuous assignments and therefore has no point. ``make mutants`` never uses coverage.
+
+``make coverage`` takes ``TEST``, ``SEED`` and the other row variables of ``make test`` to run part of the list, for example ``make coverage TEST=cd_fec.random``. A part of the list cannot meet the targets of the whole list, so such a run prints its figures for the units it reached with the status ``not judged``, names the units it did not reach, and reports its cover point counts without judging them. It still fails on a missing tool, on missing data, on a failing row and on a malformed exclusion or known-miss file. The first line of its ``summary.tsv`` names the subset. Every data file is deleted at the start of a coverage run, so a merge never mixes runs. A coverage run of top-level rows builds the top-level testbench and must go through a build slot like ``make test``.
 
 The figures below come from the same ``.ci/run`` (known-fail rows included, as in CI), 305 data files in all. Every unit met the target, and all 116 cover points were reached, so no known miss is listed.
 
@@ -697,7 +701,7 @@ cd_upk    546 of 547, 99.8 %   268 of 270, 99.3 %
 common    287 of 287, 100 %    317 of 318, 99.7 %
 ========  ===================  ===================
 
-``make coverage`` itself takes a few seconds for the 305 data files. The cost of coverage in the builds and runs was measured on an earlier form of the top-level testbench (2 to 7 percent per top-level run) and not again since each test runs in a fork of its own. In a two-core ``.ci/run`` of an earlier tree (195 rows) beside a layout, ``make test`` with coverage took 53 minutes.
+The merge and the judging take a few seconds for the 305 data files. The cost of coverage in the builds and runs was measured on an earlier form of the top-level testbench (2 to 7 percent per top-level run) and not again since each test runs in a fork of its own. In a two-core ``.ci/run`` of an earlier tree (195 rows) beside a layout, ``make test`` with coverage took 53 minutes.
 
 Plusargs
 --------
@@ -740,7 +744,9 @@ Plusarg            Meaning
 Planted faults
 --------------
 
-``make mutants`` runs ``scripts/mutants.py run``. Each row of ``dv/mutants/table.tsv`` is a deliberate one-line bug with the test that must catch it. The script copies ``rtl/``, ``dv/`` and ``scripts/`` to ``build/mutants/<id>``, applies the row to the copy and runs the test there through ``run_tests.py``. Rows run side by side, half as many as there are cores and at least two, so that one row's simulation overlaps the next row's build. The test name picks every row of that test in the list, and their seeds run one at a time with ``--stop-on-fail``, because one failing seed is a kill. A row therefore stops at its first failing seed and skips the rest. A row counts as killed only when its test fails its checks. A build failure, a crash or a time-out is reported as such and is not a kill, and the target fails unless every row that runs is killed or proved. ``make mutants`` prints each row's outcome and writes them to ``build/mutants/results.tsv``, and it leaves the status column of the table alone.
+``make mutants`` runs ``scripts/mutants.py run``. Each row of ``dv/mutants/table.tsv`` is a deliberate one-line bug with the test that must catch it. The script copies ``rtl/``, ``dv/`` and ``scripts/`` to ``build/mutants/<id>``, applies the row to the copy and runs the test there through ``run_tests.py``. Rows run side by side, half as many as there are cores and at least two, so that one row's simulation overlaps the next row's build. The test name picks every row of that test in the list, and their seeds run one at a time with ``--stop-on-fail``, because one failing seed is a kill. A row therefore stops at its first failing seed and skips the rest. A row counts as killed only when its test fails its checks. A build failure, a crash or a time-out is reported as such and is not a kill, and the target fails unless every row that runs is killed or proved. ``make mutants`` prints each row's outcome and writes them to ``build/mutants/results.tsv``, and it leaves the status column of the table alone. ``make mutants IDS="m01 m08"`` runs only the rows named.
+
+As soon as a row has its verdict, its copy and its build folder are deleted and only its logs are kept in ``build/mutants/<id>`` (the test logs, the build log and the proof log, with the folder names joined by ``__``). A full run left about 13 GB of copies otherwise and once filled the disk. A row that is neither killed nor proved prints where its logs are. The ccache in ``build/ccache`` is shared by every row and kept, because most of the generated C++ is the same from one row to the next.
 
 A row marked equivalent is proved again on every run by its Yosys script in ``dv/mutants/proofs``, in which ``{gold}`` stands for the product and ``{gate}`` for the mutated copy, so a change to the product that breaks the argument fails the target. m21 is proved on the AW queue alone, at the width and depth that each version of ``cd_axm_wr`` declares, which the Tcl half of its proof reads from the RTL. m51 resets the partner's spare flag to 1. The flag is read only while a partner request is held, so its proof checks by temporal induction that both versions agree on every other signal and on the flag whenever a request is held. A waived row carries its reason in the table and is not run, and at most two rows may be waived. m45, for example, adds a write of staging RAM row 3 in the first cycle after reset, which the next flit writes again before the row is read.
 
@@ -779,3 +785,20 @@ m94    ``cd_pck.crd_poll``           a poll timer that never runs, so a starved 
 =====  ============================  ================================================================
 
 m72 is killed by ``cd_pck.join_fair`` and m93 (a receiver that counts rows as owed exactly when none are) by ``cd_pck.crd_first_update``, both cases older than the rows, and m77 is proved equivalent, because its narrower constant is widened to the same value by its context.
+
+Continuous integration
+----------------------
+
+``.ci/run`` is the whole CI. It installs the apt packages it needs when they are missing (``zlib1g-dev``, ``make``, ``python3``, ``coreutils`` and ``ccache``) and galois 0.4.12 from PyPI, checks that the tools of the image are there (Verilator, slang, Yosys with ``read_slang``, Icarus Verilog, SymbiYosys, ABC, yosys-smtbmc and Yices), and then runs these targets in order:
+
+.. code-block:: sh
+
+   make lint
+   make mutants
+   make formal
+   make test
+   make elab
+
+A missing package or tool stops the run before the first target. Every target runs even when an earlier one failed, the run prints the minutes of each and the total, and it fails when any target failed. It runs with a fresh empty ``HOME``, so nothing of the user's own setup is used.
+
+``make coverage`` is not part of the run and must be run on its own. It builds and runs the whole test list a second time, with coverage, and it was taken out to keep the run within its limit of 100 minutes on two cores. ``make test`` in CI builds without coverage.
