@@ -802,3 +802,19 @@ Continuous integration
 A missing package or tool stops the run before the first target. Every target runs even when an earlier one failed, the run prints the minutes of each and the total, and it fails when any target failed. It runs with a fresh empty ``HOME``, so nothing of the user's own setup is used.
 
 ``make coverage`` is not part of the run and must be run on its own. It builds and runs the whole test list a second time, with coverage, and it was taken out to keep the run within its limit of 100 minutes on two cores. ``make test`` in CI builds without coverage.
+
+The run was timed with ``taskset -c 0,1 .ci/run`` on a clean clone of the tree, on two cores of the shared eight-core machine. A layout ran on cores 5 to 7 and top-level testbench builds and unit tests of other work ran on cores 2 to 4 throughout, and the load average sampled every 20 s was between 5.3 and 18.5. The run passed in 93.1 minutes, against the limit of 100. The installs took about 0.4 minutes of it.
+
+==================  =======  ============================================================
+Step                Minutes  Result
+==================  =======  ============================================================
+``make lint``       0.2      pass
+``make mutants``    28.6     84 killed, 6 proved equivalent, 2 waived, none left over
+``make formal``     3.0      39 passed
+``make test``       60.8     304 passed, the known-fail ``rd_throughput`` seed 1 failed
+``make elab``       0.1      pass
+==================  =======  ============================================================
+
+Most of ``make test`` is the top-level testbench. Its build took 766 s, and the 145 top-level rows add up to 5,081 s of run time, or about 42 minutes on two cores, against 389 s for the 160 unit rows. The longest rows are ``qchan_partner_reset`` (178 s per seed) and ``train_linkdown_race`` (166 s). The unit builds took 5 to 38 s each, because the ccache already held what ``make mutants`` had compiled. The resident memory of the whole run, sampled every 20 s, peaked at 7.2 GB in the top-level build, and the least memory left free on the machine was 5.4 GB. ``make mutants`` left 52 MB of logs in ``build/mutants``.
+
+If the run grows, time can best be saved in the top-level rows, for example with a faster build of the testbench, which has not been tried. Every step is kept.
