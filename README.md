@@ -17,14 +17,14 @@ These work in the top-level tests named after them (two dies through lane models
 
 - training over the sideband at x16, x8 and x4, with lane reversal, four words of skew and a dead lane (`bringup_x16`, `bringup_x8`, `bringup_x4`, `bringup_rev_skew_dead`);
 - AXI4 reads and writes end to end with AXI4-Stream packets and raw flits in the same run (`axi_basic`, `random_mixed` seeds 1 to 8, with and without the width policy, every side field compared), exclusive accesses passed through to the far memory or answered by cd_axm, across a retrain and a link loss (`axi_exclusive_pass`, `axi_exclusive_xmon`), 1 KiB write bursts at line rate (`wr_throughput`), RREADY or BREADY held low without blocking the other response (`rready_block`, `bready_block`), narrow, FIXED, WRAP and 256-beat bursts, bursts that end a 4 KiB page, far SLVERR and DECERR and responses out of order across IDs, with every channel throttled at both ends (`axi_corners`, `axi_stress`), and exactly 64 writes and 128 reads outstanding with BREADY or RREADY held low (`axi_limits`);
-- 4 KiB stream packets both ways (`pair_stream_x16`), stream segments that close on an idle timeout (`stream_pause`), 256-byte raw flits both ways (`raw_throughput`), every TKEEP pattern, TID and TDEST at their limits and all 256 TIDs open at once (`stream_corners`), raw flits beside streams through width changes and a retrain (`stream_raw_link`), lent stream credits kept through a reclaim for another class while the stream runs (`reclaim_streaming`), every class starved on an empty pool and served after a reclaim (`reclaim_classes`), and ACKs, credits and loans on time while a source stalls inside a message (`source_stall`);
+- 4 KiB stream packets both ways (`pair_stream_x16`), stream segments that close on an idle timeout (`stream_pause`), 256-byte raw flits both ways (`raw_throughput`), every TKEEP pattern, TID and TDEST at their limits and all 256 TIDs open at once (`stream_corners`), raw flits beside streams through width changes and a retrain (`stream_raw_link`), lent stream credits kept through a reclaim for another class while the stream runs (`reclaim_streaming`), every class starved on an empty pool and served after a reclaim (`reclaim_classes`), ACKs, credits and loans on time while a source stalls inside a message (`source_stall`), and the answer to a starved flag within its bound at x16, x8 and x4 in both directions with every class starved behind slow consumers (`starved_answer`);
 - CRC-32 on both flit halves checked against zlib on every transmitted flit, go-back-N replay with NAK, replay timer and sequence wrap (`retry_fer` at 1e-3 and 1e-2, `seq_wrap_replay`, `retry_sparse`, `nak_standby`), framing after a zeroed type byte or a false flit start, and crossing NAKs (`frame_slip`, `frame_false_start`, `nak_cross`), a retrain after eight judged CRC errors in a row or eight timeouts without progress, with nothing lost (`retry_burst`, `retry_ack_loss`), ACK-only control flits (`ack_only`), recovery from a lost credit update (`credit_update_lost`);
 - lane repair under traffic: a lane that dies is found by the retrain and replaced by a spare at x16 (`lane_repair` with lanes 6, 0 and 15), a second failure takes the second spare and a third falls back to x8 (`lane_repair_multi`);
 - run-time width change by drain and resume, both directions on their own and together, a replay that crosses the width LM, a lane failing in the middle of a change, and the width policy narrowing to x8 and x4 under light load, and every pair of widths in each direction (`width_cross`, `width_both`, `width_replay_lm`, `width_fail`, `width_policy`, `width_pairs`);
 - transmit STANDBY per direction with every wake cause of the specification, and SLEEP and OFF through the Q-Channel with the partner's agreement over the sideband, started from either die (`pm_residency`, `wake_causes`, `wake_same_cycle`, `qchan_traffic`, `qchan_traffic_off`, `qchan_sleep_both`, `qchan_off_both`, `qchan_replay`, `qchan_replay_accept`, `qchan_remote_wake`, `qchan_partner_busy`, `qchan_stalled_sink`, `qchan_sleep_awake`, `qchan_off_awake`), requests denied in time while the partner's auxiliary domain is held in reset (`qchan_partner_reset`), RETRAIN written on either die before, during and after the partner's acceptance, with both dies ending in the same state (`event_qchan_retrain`), no width change and no new data flit once a SLEEP request is on the sideband, and an idle link kept at x16 by the width policy (`event_sleep_width`), and a transmit lane that dies during the handshake, in SLEEP or during the wake repaired by the wake's retrain with AXI and stream work queued at both dies, sequence numbers kept and nothing lost (`event_sleep_lane`);
 - a reset of either clock domain of either die in mid-traffic, during training and during SLEEP, with SLVERR for the transactions the link lost and cut stream packets closed at the partner (`reset_link_a`, `reset_aux_a`, `reset_link_b`, `reset_aux_b`, `reset_train`, `reset_sleep`), and TRAIN written on the partner before and after the LINK_DOWN frame of such a reset arrives (`train_linkdown_race`);
 - the register map, the header in `sw/` checked against it over DPI-C, remote register access, the error status with a fatal protocol error taking the link down, and the counters (`reg_access`, `reg_header`, `reg_remote`, `reg_errors`, `reg_counters`, `reg_counters_mixed`, `reg_counters_lane`).
-- the FEC option (`CD_LINK_CFG.FEC_EN` on either die): eight interleaved Reed-Solomon codewords per flit with the parity in slot 14, one symbol per codeword corrected, checked against the galois package in its unit test, proved for every single-symbol error, and at the top level with random bit errors on every lane from reset (`fec_ber` at 1e-5 and 1e-4), a corrected type byte with no replay (`fec_type_err`), both FEC counters exact against the lane monitor (`reg_counters_fec`), and the throughput, latency, credit, power, lane repair, width change, retry and SLEEP tests of the first release with FEC on (the `+FEC` rows of the list).
+- the FEC option (`CD_LINK_CFG.FEC_EN` on either die): eight interleaved Reed-Solomon codewords per flit with the parity in slot 14, one symbol per codeword corrected, checked against the galois package in its unit test, proved for every single-symbol error, and at the top level with random bit errors on every lane from reset (`fec_ber` at 1e-5 and 1e-4), a corrected type byte with no replay (`fec_type_err`), a bit error in the type byte of an idle lane-0 word before and after the switch SYNC of every width change with no retrain, replay or NAK (`fec_width_flip`), a bit error in the count field of a MARKER word at a SLEEP wake with no retrain (`fec_marker_flip`), both FEC counters exact against the lane monitor (`reg_counters_fec`), and the throughput, latency, credit, power, lane repair, width change, retry and SLEEP tests of the first release with FEC on (the `+FEC` rows of the list).
 
 Every unit also has a self-checking unit test, the retry protocol is model-checked in Murphi, and FIFOs, credits, the parser limit, replay-entry freeing, the sideband's alternating bit, the Q-Channel handshake and the write queue bound of the cd_upk parser have SymbiYosys proofs.
 
@@ -41,16 +41,17 @@ make test TEST=lane_repair SEED=9 FAIL_LANE=6
 make test TEST=fec_ber SEED=3 BER=1e-5   # FEC on both dies, random bit errors on every lane
 make model       # Murphi models of the retry protocol (apt package rumur)
 make formal      # SymbiYosys proofs
-make mutants     # the 92 planted faults (deliberate test bugs) of dv/mutants/table.tsv, each on a copy
-make coverage    # line, branch and cover-point figures of the last make test
+make mutants     # the 98 planted faults (deliberate test bugs) of dv/mutants/table.tsv, each on a copy
+make coverage    # the test list again with coverage builds, then line, branch and cover-point figures (TEST/SEED run a part, reported but not judged)
 make synth UNIT=cd_pck    # ASAP7 synthesis and timing of one unit (cd_top without UNIT)
 make synth UNIT=cd_upk SUB=cd_upk_prs   # one sub-block of a unit (syn/blocks.txt)
+make pnr UNIT=cd_rtx SUB=cd_rtx_tx       # layout of one sub-block
 make pnr UNIT=cd_pwr      # layout of one unit
 make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control outputs known after reset
 make gate_top UNIT=cd_pwr # bringup_x16 and axi_basic with the unit's netlist inside the RTL top
 ```
 
-`.ci/run` installs what is missing (galois from PyPI among it) and runs `make lint`, `make mutants`, `make formal`, `make test`, `make coverage` and `make elab`; all outputs go to `build/`.
+`.ci/run` installs what is missing (galois from PyPI among it) and runs `make lint`, `make mutants`, `make formal`, `make test` and `make elab`; all outputs go to `build/`. `make coverage` is not part of it and is run on its own, because it builds and runs the whole list a second time, which would take `.ci/run` past 100 minutes on two cores.
 
 ## Layout
 
@@ -87,6 +88,7 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | credit loop on an idle reverse link at x16 | 64 cycles | 27.9 mean, 28 worst, peak 11 rows held (ST) | `make test TEST=credit_loop SEED=1` |
 | lent ST rows released while ST streams and the partner reclaims for WR | 0 | 0 in seeds 1, 2 and 7, largest ST gap 52, 43 and 52 cycles against a bound of 164 | the `reclaim_streaming` rows of `make test` |
 | ACK, credit and starved-flag answer delays while a source stalls inside a message | none | ACK 44 cycles, ST credit 37, starved answer 36 against the specification's 64, loan 13 cycles after the first starved flag, no timeout or replay (seeds 1 and 2) | the `source_stall` rows of `make test` |
+| starved-flag answer with every class starved, both directions | 64, 80 and 96 cycles at x16, x8 and x4 | 45, 31 and 37 cycles at worst at die A and 26, 31 and 37 at die B, over 828/829, 568/565 and 390/402 answers | the `starved_answer` rows of `make test` (seed 1, `+WIDTH=8`, `+WIDTH=4`) |
 | goodput at a flit error rate of 1e-3 | 90 % of error-free | 97.7 %, 11 replays from A and 7 from B | `make test TEST=retry_fer SEED=4 FER=1e-3` |
 | goodput at a flit error rate of 1e-2 | none | 80.1 to 82.3 % over seeds 1 to 6, no retrain | the `retry_fer` rows with `+FER=1e-2` |
 | cycles in STANDBY or deeper at 5 % load | 80 % | 86.8 % (A), 90.6 % (B) | the `pm_residency` row of `make test` with `+LOAD=5` |
@@ -96,15 +98,17 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | x16 stream payload with FEC on, 4 KiB packets both ways | 84 % (ceiling 86.2 % with 14 slots) | 85.0 % A to B, 85.0 % B to A | the `pair_stream_x16` row with `+FEC` of `make test` (seed 11) |
 | FEC goodput at a bit error rate of 1e-5 on every lane from reset, against the test's own error-free phase | 95 %, no retrain | 99.1 % (83.4 and 82.6 % of line rate against 83.6 and 84.0 %), trained at x16, 91 and 98 symbols corrected, no window uncorrected, no framing loss, no replay, no retrain | `make test TEST=fec_ber SEED=3 BER=1e-5` |
 | the same at 1e-4 | none | 91.4 %, trained at x16, 919 and 943 symbols corrected, 8 and 12 windows uncorrected, 9 and 13 replays, no retrain | the `fec_ber` row with `+BER=1e-4` of `make test` |
+| the same at 1e-5 and 1e-4 with other seeds | 95 % at 1e-5, no retrain | 99.8 % (seed 1) and 98.9 % (seed 2) at 1e-5 with no replay, 90.4 % at 1e-4 (seed 1) with 12 and 11 replays, no retrain in any | the `fec_ber` rows of `make test` with seeds 1 and 2 |
+| width changes with FEC on and bit errors at 1e-5 | | 13 and 17 width changes, no replay, both FEC counters equal to the lane monitor | the `width_cross` row with `+FEC +BER=1e-5` of `make test` |
 | AR latency with FEC on | 24 cycles | 23 at every gap | the `ar_latency` row with `+FEC` of `make test` |
 | credit loop with FEC on | 64 cycles | 29.8 mean, 30 worst | the `credit_loop` row with `+FEC` of `make test` |
-| cycles in STANDBY or deeper at 5 % load, FEC on, bit error rate 1e-5 | 80 % | 86.2 % (A), 90.2 % (B); exposed wake 2 cycles at worst over 8 wakes | the `pm_residency` row with `+FEC +BER=1e-5` of `make test` |
+| cycles in STANDBY or deeper at 5 % load, FEC on, bit error rate 1e-5 | 80 %, and 16 cycles of exposed wake | 86.2 % (A), 90.2 % (B); exposed wake 2 cycles at worst over 8 wakes | the `pm_residency` row with `+FEC +BER=1e-5` of `make test` |
 | one bit error in the type byte of a lone flit, FEC on | corrected, no replay | corrected in all four rounds: CD_FEC_CORR up by one, CD_REPLAYS, CD_NAKS and CD_CRC_ERRS unchanged | `make test TEST=fec_type_err SEED=1` |
 | CD_FEC_CORR and CD_FEC_UNCORR against the lane monitor | equal | 216 and 216 symbols, 4 and 2 windows, equal on both dies | `make test TEST=reg_counters_fec SEED=1` |
 | training to ACTIVE | 20,000 cycles | 12,699 cycles | `make test TEST=bringup_x16 SEED=1` |
 | top-level and unit tests | | 305 rows: 304 pass and `rd_throughput` seed 1 is known-fail (see known issues) | `make test` |
 | line and branch coverage per unit | 90 % | 95.6 % (cd_stm lines) at worst, cd_fec 100 %, all cover points of the test plan reached, from the same run | `make coverage` |
-| Murphi models | | 7 runs pass on the 1.0.1 tree (not run on 1.1, whose retry rules are the same), up to 5.6 million states (`retry_width`, 186 s), on a quiet machine | `make model` |
+| Murphi models | | on the 1.1 tree 4 of 7 runs pass at a load average of up to 26 and 3 pass the 300-second limit (see known issues); on the 1.0.1 tree all 7 passed on a quiet machine, up to 5.6 million states (`retry_width`, 186 s) | `make model` |
 | formal proofs | | 39 passed, 0 failed, 13 of them on the cd_fec decoder and syndromes | `make formal` |
 | planted faults (deliberate test bugs) | | 84 killed, 6 proved equivalent by committed Yosys scripts, 2 waived, no survivor (92 rows, at least four in every unit and in cd_fec) | `make mutants` |
 | `.ci/run` on two cores (`taskset -c 0,1`) | 100 minutes | not measured on the 1.0.1 tree (see known issues); 68.9 minutes on a quiet machine and 90.4 minutes beside a layout on an earlier tree with 195 rows and 76 planted faults | `.ci/run` |
@@ -120,10 +124,10 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 
 A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
-- `rd_throughput`: 83.4 % against 85 %, missed after two more attempts and four earlier ones. Starved answers now ride data flits, and the test prints the control flits from B to A by cause: 24 credit updates and one starved answer among 25. Holding control flits 16 cycles longer after the last data flit cut them to 19 and left the figure at 83.4 %, so they are not the limit. The figure is set by the B-to-A lanes: 612 flits take 2,448 of the 2,456 cycles of R beats, the x8 row gives exactly half (42.8 %), and with a 4-cycle far memory the figure is 88.0 %, the bound for full flits of four reads per R message. 85 % needs the reads in at most 602 flits, so the loss is the 25 gaps in which B has no data flit ready. In some of them B waits for RSP credits from die A (it raised its starved flag 14 times), and A returns them only as its cd_upk reader takes the rows. How the gaps split between RSP credits and an empty far-memory pipeline was not measured: the probe that would print it was written but not run.
+- `rd_throughput`: 83.4 % against 85 %, missed after two more attempts and four earlier ones. Starved answers now ride data flits, and the test prints the control flits from B to A by cause: 24 credit updates and one starved answer among 25. Holding control flits 16 cycles longer after the last data flit cut them to 19 and left the figure at 83.4 %, so they are not the limit. The figure is set by the B-to-A lanes: 612 flits take 2,448 of the 2,456 cycles of R beats, the x8 row gives exactly half (42.8 %), and with a 4-cycle far memory the figure is 88.0 %, the bound for full flits of four reads per R message. 85 % needs the reads in at most 602 flits, so the loss is the 25 gaps in which B has no data flit ready. The test now prints the split. B's data flits go back to back after the first 155 cycles of the read phase, and its 8 gaps (111 cycles holding 23 of the 25 control flits) all fall in that fill: 47 cycles with R data held at B for RSP credits from die A, 44 waiting on the far memory and 20 in B's own pipeline. The rest of the shortfall is in the packing of R messages (3.83 reads per message, 14.87 slots per data flit).
 - Unit size: cd_upk has 115,165 cells (`make synth UNIT=cd_upk`, 13.0 ps of slack with the FEC slot skip), above the roughly 60,000 that one layout run can take on a 24 GB machine, so it is synthesized and floorplanned by sub-blocks (`make synth UNIT=cd_upk SUB=<block>`, each netlist under its own module name): the parser 37,237 cells, the buffer 22,570, the three readers 10,729, 7,594 and 11,965, and the B queue 1,960. Every block meets timing except `cd_upk_buf`. With the port budgets taken from the parser and reader netlists (syn/cd_upk_buf.sdc) its old failure on `buf_rdr_occ` is gone, but it misses by 61.7 ps at 14 endpoints from `buf_stg_fill` to `buf_in_cnt`. That path is real: the parser's fill register (458 ps), the buffer (515 ps) and the reader (1,169 ps) add up to 2,142 ps against 2,083 ps, and the flat unit meets it only with 13.0 ps to spare. The readers still take the default 625 ps on `rdr_in_cnt`, which the buffer delivers at 965 ps, so the assembled unit must be timed after layout. Every block passes its floorplan (`STOP=floorplan`), and none has been laid out further.
 - Layout: cd_pck and cd_axm have layouts on the 1.0 RTL, which later releases do not change, and cd_pwr and cd_sbd on the 1.0 RTL (cd_pwr has changed since). cd_stm failed twice on the 1.0.1 RTL: in detailed placement with 43 cells unplaced at the default floorplan, then in global routing with a total overflow of 1,160 (at most 14 in a tile) at 25 percent utilization, so it is recorded as a miss (doc/synthesis.rst, Layout). cd_crd was laid out again on the 1.0.1 RTL and passes. A layout of cd_rtx on the 1.0.1 RTL routed globally with no overflow and was stopped in detailed routing (6,608 violations left at 40 percent of its second pass, 15.6 GB, 2 h 32 min) to give its memory to top-level testbench builds, which it had already pushed out of memory three times. cd_rtx, cd_lan, cd_axs, cd_trn and cd_reg have no layout of current RTL, and none of the units changed by 1.1 has been laid out since. A run of this size takes two to three and a half hours and up to 16.4 GB, so it cannot share the machine with a top-level build.
-- A starved flag is answered in the next data flit, and a control flit goes only when no data flit starts within a 32-cycle hold. The specification bounds the answer at 64 cycles at x16, 80 at x8 and 96 at x4. `source_stall` and `rd_throughput` check it at x16 (36 cycles at worst); the narrower widths are not exercised.
+- A starved flag is answered in the next data flit, and a control flit goes only when no data flit starts within a 32-cycle hold. The specification bounds the answer at 64 cycles at x16, 80 at x8 and 96 at x4. `starved_answer` checks it at x16, x8 and x4 in both directions (45, 31 and 37 cycles at worst), and counts any flit from the partner as the answer, because every header carries the ACK and credits, without checking the credit values in that header. Each width runs one seed.
 - A receiver that missed a width LM discards every flit until the replay goes back to the old width, and a receiver whose ACK of the LM was lost takes one CRC error and a NAK when the LM is replayed at the old width.
 - With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE.
 - `cd_ram_1r1w` gives read data for the cycle after the read only, as the ASAP7 register files do. `+RAM_SCRAMBLE` makes the RAM models load noise in every cycle without a read, and the list has unit and top-level rows with it. Only those rows run with it.
@@ -135,10 +139,10 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - `event_qchan_retrain` never landed a RETRAIN on the initiator more than 160 ns after its commitment, so that case is not judged strictly, and a RETRAIN on the partner before PWR_REQ may end either way. The tests write `CD_PWR_CFG.IDLE` while the link is ACTIVE, which the specification does not list among the fields that may change then.
 - A wake that finds a dead lane retrains with the lane test, which takes about 9,000 cycles (two sideband exchanges), and a spare or unused lane that dies also forces that retrain. A retrain that keeps timing out now repeats as a retrain, and a partner in DOWN ignores it, so only its LINK_DOWN ends that loop.
 - The outstanding counts of cd_axs are not reset on link loss. They rely on every drained read ending with RLAST and every drained write with one B. The checker now asserts that no transaction is open at `s_axi` when error mode ends (`a_err_end_clean`), and `cd_axs.loss_limits` takes the full 128 reads and 64 writes again after a loss with both tables full. That case passes on the 1.0.1 RTL too, so it guards against a leak rather than showing one.
-- FEC option: the proof of single-symbol correction takes the linearity of the syndromes from per-step proofs joined by a written argument, because whole-chain proofs did not finish in ten minutes, and the 16-entry hold buffer bound of cd_fec is asserted in simulation only. Four of ten random one-line changes to an earlier version of `cd_fec_rx` survived its bench and were not looked at again, and the bench has no reset in mid-run.
+- FEC option: the proof of single-symbol correction takes the linearity of the syndromes from per-step proofs joined by a written argument, because whole-chain proofs did not finish in ten minutes, and the 16-entry hold buffer bound of cd_fec is asserted in simulation only. Four of ten random one-line changes to an earlier version of `cd_fec_rx` survived its bench and were not looked at again. Ten new ones to `cd_fec_rx` and `cd_fec_tx` were all killed by the bench, which now also resets the link domain and drops `trn_link_up` in mid-traffic (`cd_fec.reset`), and five of them, with a fault that keeps the correction-path flag through a reset (m110, killed only by `cd_fec.reset`), are rows of the planted-fault table. Two more hand-planted reset faults (the hold buffer read pointer and the idle flag kept through reset) passed the rows they were run against and were not analysed further.
 - FEC option, found by reading and not tested: after a width change the receiver of cd_lan sets its gearbox phase on the first lane-0 word with a non-zero type byte, so with FEC on a bit error in an idle word's type byte sets a wrong phase until the next SYNC, and only a retrain by the retry logic recovers it (about 3e-3 to 5e-3 per width change at x8 or x4 at 1e-5). The specification does not yet say how the receiver finds the phase with errors present. A bit error in the count field of a MARKER word makes deskew start over, about 20 cycles. At x16 the idle run after a width LM leaves about 3 cycles over the worst receive path with FEC on, which was worked out and not measured.
-- FEC option, test limits: `fec_ber` runs at 1e-5 and 1e-4 with one seed each, and `pm_residency` with FEC prints every wake's exposed time but judges only the residency (the worst wake took 2 cycles in the CI run and 11 in a run of a testbench built without coverage). The monitor's model of the far receiver treats a window with unknown lane words (at a width change) as uncorrectable and tracks the discard from the raw beats. The cd_rtx unit loop has no FEC mode, so FEC-on cd_rtx behaviour is checked by the directed `cd_rtx.rx_fec` and the top-level rows. The cd_lan `noisy` case stops its noise at each lane's first SYNC, because that bench has no decoder. If FEC_EN is written while a link-layer training is under way the two dies could settle on different modes; the specification allows configuration changes only while the link is DOWN. Leaving OFF resets the link domain, so FEC_EN is sampled again at the next training. cd_fec takes `trn_link_up` beside the mode, to empty its transmit register while the link is down.
+- FEC option, test limits: `fec_ber` runs at 1e-5 with seeds 1, 2 and 3 and at 1e-4 with seeds 1 and 3. The monitor's model of the far receiver treats a window with unknown lane words (at a width change) as uncorrectable and tracks the discard from the raw beats. The cd_rtx unit loop has no FEC mode, so FEC-on cd_rtx behaviour is checked by the directed `cd_rtx.rx_fec` and the top-level rows. The cd_lan `noisy` case stops its noise at each lane's first SYNC, because that bench has no decoder. If FEC_EN is written while a link-layer training is under way the two dies could settle on different modes; the specification allows configuration changes only while the link is DOWN. Leaving OFF resets the link domain, so FEC_EN is sampled again at the next training. cd_fec takes `trn_link_up` beside the mode, to empty its transmit register while the link is down.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
 - Only two units have been through a top-level test as a netlist: `make gate_top UNIT=cd_pwr` and `UNIT=cd_trn` pass `bringup_x16` and `axi_basic` with that unit's netlist in both dies, on the 1.0.1 RTL. The build of cd_trn peaks near the script's 7 GB stop (a first try stopped at 7.14 GB, the passing one peaked at 6.90 GB), so larger units need `--max-memory` raised on a machine without a layout. A run of cd_reg, cd_crd and cd_sbd together was stopped in its C++ step for lack of memory beside a layout, and no other unit has been run through it. The whole `cd_top` netlist of both dies did not build in Verilator within an hour at 7 GB. `make gate UNIT=cd_top` checks only that the outputs leave reset known.
-- `make model` is not run by `.ci/run`, and it was not run again on the 1.1 tree (the FEC option does not change the retry rules the models describe). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
+- `make model` is not run by `.ci/run`. On the 1.1 tree it passed 4 of its 7 runs at a load average of up to 26, and `retry_width`, `retry_width_one_nak` and `rtx_pipe` passed the 300-second limit, which counts as a fail. Run again alone from the same build, `rtx_pipe` and `retry_width` passed in 248 s and 293 s and `retry_width_one_nak` found its expected violation in 146 s (doc/retry_model.rst). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
 - `.ci/run` on two cores has not been timed to the end. On the 1.0.1 tree pinned to two cores (`taskset -c 6,7`) beside a layout and two testbench builds, at a load average of 12 to 35, `make lint` took 0.3 min, `make mutants` 63.4 min and `make formal` 9.5 min, and the run was stopped in the build of `make test` to free the machine. `make mutants` took 14.7 min and `make test` 21.2 min on eight cores in the 1.0.1 run, so on two quiet cores the whole run is likely to pass the 100 minutes allowed. Which part then moves to its own make target (the coverage build of the test list is the candidate, since lint, elab, formal, the planted faults and the test list stay in CI) has not been decided.
