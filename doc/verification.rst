@@ -634,7 +634,7 @@ cd_pwr     standby, sleep, off, deny, timeout, work,              two cd_pwr thr
            wake_remote, wake_both, random, wpol, qaccept_time,    Q-Channels
            retrain, wpol_replay, wpol_same_cycle
 cd_fec     encode, single, double, parity_crc, b2b, burst,        the cd_fec top (encoder and receiver with its bound
-           short_idle, idle, mode_end, random, toggle             checker) against flits, error patterns and outcomes that
+           short_idle, idle, mode_end, random, toggle, reset      checker) against flits, error patterns and outcomes that
                                                                   galois computes
 =========  =====================================================  ==========================================================
 
@@ -651,6 +651,8 @@ The newer cases each close a gap that a planted fault or a design change showed.
 - ``cd_rtx.rx_nak_once`` drives ``cd_rtx_rx`` alone with six directed beat sequences of gap flits, CRC errors, control flits and idle beats, and fails when a sequence draws more NAKs than its error runs allow. Before the NAK rearm counted idle beats only, three sequences drew two NAKs.
 - ``cd_axs.stream`` runs 60 stream packets and 40 raw flits through cd_stm alone with a drain limit of 20,000 cycles, so a stuck path fails on that limit rather than on the wall clock.
 - ``cd_fec`` takes every expected value from the galois Python package (``ReedSolomon(255, 253)`` with 30-symbol messages, version 0.4.12, which ``.ci/run`` installs). The bench runs ``dv/unit/cd_fec/fec_ref.py`` itself through ``$system`` into ``build/test/fec_ref``, then drives the beats and compares every output cycle by cycle. A missing galois fails the row. ``single`` puts an error on every one of the 256 symbol positions, ``double`` puts two in one codeword and checks that none passes as clean and that every miscorrection breaks a CRC field (zlib), and ``mode_end`` ends data mode at every point of an open window. The first compile of galois takes 20 to 30 s of each row.
+
+- ``cd_fec.reset`` resets the link domain 48 times in the middle of traffic, each reset held for two to five cycles, with data mode either kept up or dropped and FEC_EN changed in some of the resets, and drops ``trn_link_up`` for two to six cycles at random on the transmit side, some of them during stalls. Idle beats carry random bytes past the header, so a beat from before a reset that comes out after it fails. Nothing may leave while reset is held, the first window after a reset must take the fast path, and a flit cut at the encoder must be encoded whole when cd_rtx sends it again. The case fails unless a reset falls inside a window and one falls while the correction path is in use. It kills a fault that keeps the correction-path flag (``rx_corr``) set through a reset (m110), which passed ``random``, ``mode_end`` and ``toggle`` at seed 1. The cd_fec rows alone reach 238 of 238 lines and 86 of 86 branches of cd_fec, where before this case they missed the four lines of the ``trn_link_up`` path of ``cd_fec_tx`` that only the top-level rows reached. Keeping data mode up through a reset goes beyond what the top level does, where a link reset also clears data mode.
 - ``cd_pwr.retrain`` writes RETRAIN on either die at points of the SLEEP handshake and fails if a die that is not committed goes on, or a committed one retrains.
 - ``cd_lan.sleep_dead`` kills a lane of die A in SLEEP (even seeds) or as B starts MARKER on the wake (odd seeds), and the wake must repair onto a spare without a link-layer reset.
 - ``cd_lan.standby_eidle`` stops A's transmitter four times while its lanes show electrical idle and noise, so B's receiver must leave sync on ``phy_rx_eidle``. Otherwise it descrambles the noise into beats that the scoreboard rejects.
