@@ -158,6 +158,8 @@ Beats and lanes
 
 A flit is four 64-byte beats. Wire byte ``64b + k`` is byte ``k`` of beat ``b``, and beat byte ``k`` sits at bits ``8k+7:8k``. Word ``w`` of a beat is beat bytes ``4w`` to ``4w+3``. At width ``W`` (16, 8 or 4 lanes) a beat takes ``R = 16/W`` cycles and logical lane ``l`` carries beat words ``lR`` to ``lR+R-1`` in successive cycles. At x16 logical lane ``l`` carries word ``l``. Lanes above the width are in electrical idle.
 
+The word after SYNC on a lane is the first word of a beat, and the receiver finds the beat phase only by counting words from the last SYNC it took on every active lane. Word ``n`` after it, counting from 0, is beat word ``lR + (n mod R)``. No other word sets or moves the phase, in either FEC mode.
+
 Between flits the transmitter sends idle beats, which are zero before scrambling. A flit may start on any beat, and flits are sent back to back with no idle beat while data waits. The receiver starts a flit at a beat whose type byte is non-zero and takes exactly four beats. After a CRC error it discards everything until it has seen four successive beats with a zero type byte (back-to-back flits cannot contain such a run), and then resumes framing. The transmitter sends at least six idle beats before every replay.
 
 Framing depends only on the beats. Outside a flit, a beat with a non-zero type byte starts a flit, whether or not the receiver is discarding, and the next three beats complete it. ``CD_CRC_ERRS`` counts every flit framed this way in which either CRC field fails, also while discarding. A damaged flit whose type byte reads zero is not framed at its first beat, so it is counted only if a later beat of it starts a window, which is then counted once.
@@ -331,13 +333,16 @@ ALIGN         A word that breaks a run of equal ALIGN words is skipped, and the 
 LTEST         A lane passes after one whole block if no block since its first header has held more
               than ``CD_LINK_CFG.LT_THRESH`` bad words (header or pattern).
 MARKER        The deskew check of the receiver passes with one failing cycle. A second one restarts
-              the deskew.
+              the deskew. A bit error in the count field of the words from which the receiver takes
+              its counts is not tolerated, and deskew starts over at the next MARKER words.
 SYNC          Taken when every active lane carries a word within Hamming distance 1 of SYNC, that is
               with at most one bit wrong. The same holds for a lane that joins at a widening.
 zero word     On leaving data mode, a word within Hamming distance 1 of zero counts as a zero word.
 ============  =======================================================================================
 
 Distance 1 is enough because a word takes two or more bit errors with a probability of about 5e-8 at a rate of 1e-5. It is also safe, because scrambled data would have to come within one bit of SYNC, or of zero, on every active lane in the same cycle, which happens with a probability below 1e-30 per cycle even at x4. For example, when one lane takes a bit error in the first cycle of zero words at a STANDBY entry, the receiver still leaves data mode in that cycle, so no beat is built from zero words.
+
+We accept the restart after a count field error because it is cheap and rare. At 1e-5 it hits at most one training in 800, since the counts are 8 bits on each of 16 lanes, and it costs a few tens of cycles against the 20,000 allowed for training and the 2,047 allowed for MARKER and SYNC on a wake. In the unit test (``make test TEST=cd_lan.marker_count``) deskew took 25 to 37 cycles at the receiver with the error, against 21 at the clean one.
 
 Lane errors with FEC on follow the same rules. An ALIGN word with a different lane number after lock counts only when the word before it on that lane was one too, and a word other than MARKER after deskew and before SYNC counts only when the word before it on that lane was bad too. A lane-test mismatch counts only when it is beyond ``LT_THRESH`` in its block. A lane that has not passed at the end of the lane test counts once, as with FEC off.
 
@@ -346,7 +351,11 @@ Width change
 
 Each transmitter sets the width of its own direction. To change width it wakes any lanes it needs and sends SYNC on them, sends a width LM in a data flit, then at least 16 idle beats, then continues at the new width. The receiver switches when it accepts the LM flit. The width of every transmitted flit follows from its place in sequence order, so a replay that starts at or before the LM flit goes out at the old width, re-sends the LM and switches again after it. Each width LM carries the training epoch, and a retrain cancels a pending change.
 
-The transmitter switches in front of the first data flit that needs the other width. At the switch it sends SYNC on every lane of the new width, so their scramblers restart from ``seed(n)``, and a lane that leaves the width carries zero words from then on. A control flit has no place in sequence order and goes at the width on the wire. Between a width LM flit and the switch that follows it the transmitter sends only idle beats, and an owed control flit or NAK waits until the switch, because the receiver changes its lane gearbox inside that idle run.
+The transmitter switches in front of the first data flit that needs the other width. At the switch it sends SYNC on every lane of the new width, so their scramblers restart from ``seed(n)``, and a lane that leaves the width carries zero words from then on. At least six idle beats follow that SYNC before the first flit. A control flit has no place in sequence order and goes at the width on the wire. Between a width LM flit and the switch that follows it the transmitter sends only idle beats, and an owed control flit or NAK waits until the switch, because the receiver changes its lane gearbox inside that idle run.
+
+The receiver takes the new width when it accepts the LM flit and keeps counting words from its last SYNC. The count means nothing at the new width until the SYNC of the switch restarts it, but only idle beats arrive in that time. Every flit the transmitter can send next, whether new, replayed, control or NAK, waits for the switch, so each one is framed at the phase that SYNC gives. Because no word but SYNC sets the phase, a bit error in an idle word around a width change cannot leave the gearbox out of step. With FEC off an error that lands in the type byte of a beat costs a CRC error and a NAK like anywhere else. With FEC on the beat that holds it opens a window only under the Framing rules of the FEC option, and that window is corrected to an idle beat and dropped, so nothing is NAKed, replayed or retrained. A window opened in the last idle beats before the SYNC closes within the six idle beats after it. A receiver that takes the LM only after the SYNC of a widening also has the right phase, because that SYNC reaches every lane of the old width as well and restarts its count there.
+
+For example, die B narrows its receive width from x16 to x8 with FEC on, and three cycles later one bit of the type byte of an idle word on logical lane 0 is wrong. At x16 that word was word 0 of a beat. At x8 it is word 0 or word 1, depending on the count since the last SYNC, so B builds an idle beat with one bit set in byte 0 or in byte 4. A bit in byte 0 opens a window that is corrected and dropped, and a single bit in byte 4 does not open one. The SYNC of the switch then restarts the count, and the first flit at x8 is framed from its word 0.
 
 Sideband
 --------
