@@ -2,9 +2,10 @@
 // lane test checks, then the map picks the receive lane of every logical
 // lane. A delay line per logical lane removes up to four words of skew,
 // learned from the MARKER counts, and after a SYNC on every active lane the
-// words are descrambled and packed back into beats by the width gearbox. A
-// lane beyond the width that wakes is synced on its own SYNC, so a wider
-// width can start on the next beat without a common SYNC.
+// words are descrambled and packed back into beats by the width gearbox,
+// whose phase counts the words since that SYNC. A lane beyond the width that
+// wakes is synced on its own SYNC, so a wider width can start on the next
+// beat without a common SYNC.
 
 module cd_lan_rx #(
     parameter integer LANES      = 18,
@@ -330,8 +331,12 @@ module cd_lan_rx #(
           ds_skew_min <= ds_skew_min_next;
           ds_step     <= ds_skew_bad ? DS_WAIT : DS_SET;
         end
+        // A count hit by a bit error can give a delay beyond four words, which
+        // we never load, so the taps stay in range while we wait again
         DS_SET: begin
-          ds_delay <= ds_delay_next;
+          if (!ds_delay_bad_next) begin
+            ds_delay <= ds_delay_next;
+          end
           ds_count <= {STEP_W{1'b0}};
           ds_slip  <= 1'b0;
           ds_step  <= ds_delay_bad_next ? DS_WAIT : DS_SETTLE;
@@ -421,12 +426,9 @@ module cd_lan_rx #(
   // descrambled into garbage beats.
   reg                            rx_synced;
   reg  [                    1:0] rx_width_q;
-  wire                           rx_width_change;
-  reg                            rx_hunt;
-  wire                           rx_hunt_hit;
   reg  [         DATA_LANES-1:0] rx_lane_wait;
   wire [         DATA_LANES-1:0] rx_lane_join;
-  wire [            PHASE_W-1:0] rx_phase_cur;
+  reg  [            PHASE_W-1:0] rx_since_sync;
   reg  [            PHASE_W-1:0] rx_phase;
   reg  [DATA_LANES*CD_SCR_W-1:0] rx_scr_state;
   wire [  DATA_LANES*WORD_W-1:0] rx_keystream;
@@ -445,12 +447,16 @@ module cd_lan_rx #(
       ((rx_plain_r3 | ~rx_active) == {DATA_LANES{1'b1}});
   assign rx_phase_last = {rx_width_q == CD_WIDTH_X4, rx_width_q != CD_WIDTH_X16};
 
-  // A new receive width keeps sync and hunts for the next flit. Only idle
-  // beats arrive around a width change, so the first word of logical lane 0
-  // with a non-zero type byte is word 0 of a beat and sets the phase.
-  assign rx_width_change = (rx_width != rx_width_q);
-  assign rx_hunt_hit = rx_hunt & ((rx_word_r3[0+:8] ^ rx_keystream[0+:8]) != 8'd0);
-  assign rx_phase_cur = rx_hunt_hit ? {PHASE_W{1'b0}} : rx_phase;
+  // Gearbox phase from the words since the last SYNC. A new receive width
+  // leaves the count alone and no data word can move it, so a bit error in an
+  // idle word cannot set a wrong phase. The SYNC of the switch restarts it.
+  always @(*) begin
+    case (rx_width_q)
+      CD_WIDTH_X8: rx_phase = {1'b0, rx_since_sync[0]};
+      CD_WIDTH_X4: rx_phase = rx_since_sync;
+      default:     rx_phase = {PHASE_W{1'b0}};
+    endcase
+  end
 
   // A lane beyond the width waits for its SYNC after it was idle or sent a
   // plain zero word
@@ -494,27 +500,23 @@ module cd_lan_rx #(
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       rx_synced     <= 1'b0;
-      rx_hunt       <= 1'b0;
-      rx_phase      <= {PHASE_W{1'b0}};
+      rx_since_sync <= {PHASE_W{1'b0}};
       rx_scr_state  <= {(DATA_LANES * CD_SCR_W) {1'b0}};
       rx_beat_valid <= 1'b0;
     end else begin
       rx_beat_valid <= 1'b0;
       if (!deskew_ok) begin
-        rx_synced <= 1'b0;
-        rx_hunt   <= 1'b0;
-        rx_phase  <= {PHASE_W{1'b0}};
+        rx_synced     <= 1'b0;
+        rx_since_sync <= {PHASE_W{1'b0}};
       end else if (rx_sync_seen) begin
-        rx_synced <= 1'b1;
-        rx_hunt   <= 1'b0;
-        rx_phase  <= {PHASE_W{1'b0}};
+        rx_synced     <= 1'b1;
+        rx_since_sync <= {PHASE_W{1'b0}};
         for (l = 0; l < DATA_LANES; l = l + 1) begin
           rx_scr_state[l*CD_SCR_W+:CD_SCR_W] <= CD_SCR_SEED_BASE ^ l[CD_SCR_W-1:0];
         end
       end else if (rx_synced && rx_eidle_seen) begin
-        rx_synced <= 1'b0;
-        rx_hunt   <= 1'b0;
-        rx_phase  <= {PHASE_W{1'b0}};
+        rx_synced     <= 1'b0;
+        rx_since_sync <= {PHASE_W{1'b0}};
       end else if (rx_synced) begin
         for (l = 0; l < DATA_LANES; l = l + 1) begin
           if (rx_lane_join[l]) begin
@@ -523,16 +525,8 @@ module cd_lan_rx #(
             rx_scr_state[l*CD_SCR_W+:CD_SCR_W] <= rx_scr_next[l*CD_SCR_W+:CD_SCR_W];
           end
         end
-        if (rx_width_change) begin
-          rx_hunt  <= 1'b1;
-          rx_phase <= {PHASE_W{1'b0}};
-        end else begin
-          if (rx_hunt_hit) begin
-            rx_hunt <= 1'b0;
-          end
-          rx_phase      <= (rx_phase_cur == rx_phase_last) ? {PHASE_W{1'b0}} : rx_phase_cur + 1'b1;
-          rx_beat_valid <= rx_data_mode & (rx_phase_cur == rx_phase_last);
-        end
+        rx_since_sync <= rx_since_sync + 1'b1;
+        rx_beat_valid <= rx_data_mode & (rx_phase == rx_phase_last);
       end
     end
   end
@@ -540,17 +534,17 @@ module cd_lan_rx #(
   // Lane-major packing: beat word w comes from logical lane w/R at phase w%R
   integer w;
   always @(posedge lclk) begin
-    if (rx_synced && !rx_sync_seen && !rx_eidle_seen && !rx_width_change) begin
+    if (rx_synced && !rx_sync_seen && !rx_eidle_seen) begin
       for (w = 0; w < DATA_LANES; w = w + 1) begin
         case (rx_width_q)
           CD_WIDTH_X8: begin
-            if (rx_phase_cur[0] == w[0]) begin
+            if (rx_phase[0] == w[0]) begin
               rx_beat[w*WORD_W+:WORD_W] <= rx_word_r3[(w/2)*WORD_W+:WORD_W] ^
                   rx_keystream[(w/2)*WORD_W+:WORD_W];
             end
           end
           CD_WIDTH_X4: begin
-            if (rx_phase_cur == w[1:0]) begin
+            if (rx_phase == w[1:0]) begin
               rx_beat[w*WORD_W+:WORD_W] <= rx_word_r3[(w/4)*WORD_W+:WORD_W] ^
                   rx_keystream[(w/4)*WORD_W+:WORD_W];
             end

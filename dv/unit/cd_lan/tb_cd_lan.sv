@@ -329,10 +329,15 @@ module tb_cd_lan;
       .errors(lock_errors_b)
   );
 
+  // Cycles from the first MARKER words at R2 to the first deskew_ok
+  longint deskew_took_a = -1, deskew_took_b = -1;
+  always @(posedge dsk_a) if (deskew_took_a < 0) deskew_took_a = u_dsk_a.cycle - u_dsk_a.first;
+  always @(posedge dsk_b) if (deskew_took_b < 0) deskew_took_b = u_dsk_b.cycle - u_dsk_b.first;
+
   // Lane errors per receive lane, deskew restarts and training starts
   int lerr_cnt_a[18];
   int lerr_cnt_b[18];
-  int restarts_a = 0, restarts_b = 0, aligns_a = 0, aligns_b = 0;
+  int restarts_a = 0, restarts_b = 0, aligns_a = 0, aligns_b = 0, snaps_a = 0, snaps_b = 0;
   logic [2:0] ds_step_a, ds_step_b, rxmode_a_d, rxmode_b_d;
 
   always @(posedge lclk) begin
@@ -345,6 +350,8 @@ module tb_cd_lan;
     rxmode_a_d <= rxmode_a;
     rxmode_b_d <= rxmode_b;
     if (rst_a_n && ds_step_a == 3'd5 && u_die_a.u_lan.u_rx.ds_step == 3'd0) restarts_a++;
+    if (rst_a_n && ds_step_a == 3'd0 && u_die_a.u_lan.u_rx.ds_step == 3'd1) snaps_a++;
+    if (rst_b_n && ds_step_b == 3'd0 && u_die_b.u_lan.u_rx.ds_step == 3'd1) snaps_b++;
     if (rst_b_n && ds_step_b == 3'd5 && u_die_b.u_lan.u_rx.ds_step == 3'd0) restarts_b++;
     if (rst_a_n && rxmode_a == 3'd1 && rxmode_a_d != 3'd1) aligns_a++;
     if (rst_b_n && rxmode_b == 3'd1 && rxmode_b_d != 3'd1) aligns_b++;
@@ -436,12 +443,19 @@ module tb_cd_lan;
   // A beat built from zero words that were not recognised is a stray, which
   // the bad_zero case counts rather than fails
   bit strays_ok = 1'b0;
+  bit strays_single = 1'b0;
   int strays_b = 0;
 
   always @(posedge lclk) begin
     if (rv_b && rst_b_n) begin
       if (rd_b == '0) idle_ab++;
-      else if (strays_ok && exp_ab.size() == 0) strays_b++;
+      else if (strays_ok && exp_ab.size() == 0) begin
+        strays_b++;
+        if (strays_single && $countones(rd_b) != 1) begin
+          errors++;
+          $display("ERROR stray beat at die B %0t with %0d bits set", $time, $countones(rd_b));
+        end
+      end
       else if (exp_ab.size() == 0) begin
         errors++;
         $display("ERROR unexpected beat at die B %0t: %0h", $time, rd_b[63:0]);
@@ -476,6 +490,16 @@ module tb_cd_lan;
   // that were still on the lanes at a link loss may be lost
   always @(posedge up_a) exp_ab.delete();
   always @(posedge up_b) exp_ba.delete();
+
+  // Link drops once the case has started watching
+  bit link_watch = 1'b0;
+  int link_drops = 0;
+  always @(posedge lclk) begin
+    if (link_watch && !(up_a && up_b && dmode_b)) begin
+      link_drops++;
+      if (link_drops == 1) $display("ERROR link or data mode lost at %0t", $time);
+    end
+  end
 
   // Link-init pulses
   int init_cnt_a = 0, init_cnt_b = 0;
@@ -646,6 +670,19 @@ module tb_cd_lan;
         u_inj_b.arm(1, marker_lanes[1], K_MARKER, 0, 1, marker_bit());
         u_inj_b.arm(2, marker_lanes[2], K_MARKER, 0, 2, marker_bit());
       end
+      // The first MARKER word of the latest lane to B is the one whose count
+      // the receiver takes. By seed modulo 3 the flip is in count bit 0, 7
+      // or 1, which on the first training gives a delay beyond four words, a
+      // skew out of range or a wrong delay that the check catches.
+      "marker_count": begin
+        int latest;
+        latest = -1;
+        for (int l = 0; l < exp_lanes_ab; l++) begin
+          if (latest < 0 || skew_ab[exp_map_ab[l]] > skew_ab[latest]) latest = exp_map_ab[l];
+        end
+        marker_lanes[0] = rev_ab ? 17 - latest : latest;
+        u_inj_b.arm(0, marker_lanes[0], K_MARKER, 0, 1, 32'h100 << ((seed % 3 == 0) ? 0 : (seed % 3 == 1) ? 7 : 1));
+      end
       "bad_sync": begin
         wait_mode(rxmode_b, 3'd3);
         u_inj_b.arm(0, active_lane_b(), K_SYNC, 0, 1, u_inj_b.one_bit(1'b0));
@@ -730,6 +767,17 @@ module tb_cd_lan;
         want_b[marker_lanes[2]] = fec ? 1 : 2;
         check_lane_errors("bad_marker", want_a, want_b);
       end
+      "marker_count": begin
+        check_fired("marker_count", 0, 1);
+        $display("marker_count: flip of mask %08h on receive lane %0d, deskew took %0d cycles at A and %0d at B",
+                 u_inj_b.req_mask[0], marker_lanes[0], deskew_took_a, deskew_took_b);
+        if (snaps_a != 1 || snaps_b != 2 || aligns_a != 1 || aligns_b != 1) begin
+          errors++;
+          $display("ERROR counts taken %0d times at A and %0d at B, %0d %0d trainings", snaps_a,
+                   snaps_b, aligns_a, aligns_b);
+        end
+        check_lane_errors("marker_count", want_a, want_b);
+      end
       "bad_sync": begin
         check_fired("bad_sync", 0, 1);
         if (fec && (aligns_a != 1 || aligns_b != 1)) begin
@@ -743,6 +791,14 @@ module tb_cd_lan;
         want_b[lt_lane_b] = fec ? 0 : lt + 1;
         want_a[lt_lane_a] = fec ? 2 : lt + 2;
         check_lane_errors("bad_ltest", want_a, want_b);
+      end
+      "width_flip": begin
+        for (int r = 0; r < 6; r++) check_fired("width_flip", r, 1);
+        $display("width_flip: %0d stray beats at B", strays_b);
+        if (strays_b > 6 || aligns_a != 1 || aligns_b != 1) begin
+          errors++;
+          $display("ERROR %0d stray beats, %0d %0d trainings", strays_b, aligns_a, aligns_b);
+        end
       end
       "noisy": begin
         $display("noise: %0d bit errors at A, %0d at B", u_inj_a.noise_bits, u_inj_b.noise_bits);
@@ -797,7 +853,7 @@ module tb_cd_lan;
       "retrain", "reset", "standby", "standby_eidle": dead_ab = $urandom_range(17);
       "width": dead_ba = $urandom_range(17);
       "sleep_dead": ;
-      "bad_align", "bad_marker", "bad_sync", "bad_zero": ;
+      "bad_align", "bad_marker", "bad_sync", "bad_zero", "width_flip", "marker_count": ;
       // Receive lane lt_lane_b at B gets lt bad words in one block and
       // lt_lane_a at A one more
       "bad_ltest": begin
@@ -998,6 +1054,72 @@ module tb_cd_lan;
             $display("ERROR die B receives at code %0d, expected %0d", rxw_b, widths[i]);
           end
           run_a <= 2'(widths[i]);
+          code = widths[i];
+          traffic(1500);
+        end
+      end
+      // As in width, but at B one bit of the low byte of an idle word on
+      // logical lane 0 is flipped after B has taken the new width. B must
+      // take the phase from SYNC alone, so the flip leaves at most one stray
+      // beat with that bit and no training. Normally the flip hits a type
+      // byte of the old width before the switch SYNC. From x4 to x8, B takes
+      // the LM only after the SYNC and the flip hits word 1 of a beat, which
+      // a receiver hunting for a non-zero type byte would take for word 0.
+      "width_flip": begin
+        int widths[6] = '{1, 2, 1, 0, 2, 0};
+        int code = 0;
+        strays_ok = 1'b1;
+        strays_single = 1'b1;
+        link_watch = 1'b1;
+        foreach (widths[i]) begin
+          int lane;
+          bit late;
+          string note;
+          logic [31:0] mask;
+          go_a = 1'b0;
+          while (val_a) @(posedge lclk);
+          if (widths[i] < code) begin
+            run_a <= 2'(widths[i]);
+            wait_cycles(20);
+          end
+          wait_cycles(80);
+          lane = int'(rxmap_b[4:0]);
+          late = (code == 2 && widths[i] == 1);
+          mask = 32'h1 << $urandom_range(7);
+
+          // Width change in the usual order
+          if (!late) begin
+            wlm_width_b <= 2'(widths[i]);
+            pulse(wlm_b);
+            while (rxw_b != 2'(widths[i])) @(posedge lclk);
+            wait_cycles(2);
+            u_inj_b.arm_phase(i, lane, 1 << code, 0, $urandom_range(2), mask);
+            while (u_inj_b.req_fired[i] == 0) @(posedge lclk);
+            wait_cycles($urandom_range(8, 2));
+          end
+          tag_a <= 2'(widths[i]);
+          tag_force_a <= 1'b1;
+          run_force_a <= 1'b1;
+
+          // LM taken after the switch SYNC
+          if (late) begin
+            wait_cycles(16);
+            wlm_width_b <= 2'(widths[i]);
+            pulse(wlm_b);
+            while (rxw_b != 2'(widths[i])) @(posedge lclk);
+            wait_cycles(2);
+            u_inj_b.arm_phase(i, lane, 2, 1, $urandom_range(2), mask);
+            while (u_inj_b.req_fired[i] == 0) @(posedge lclk);
+          end
+          wait_cycles(40);
+          if (rxw_b != 2'(widths[i])) begin
+            errors++;
+            $display("ERROR die B receives at code %0d, expected %0d", rxw_b, widths[i]);
+          end
+          run_a <= 2'(widths[i]);
+          note = late ? " (LM after SYNC)" : "";
+          $display("x%0d to x%0d%s: flip of mask %08h on receive lane %0d at cycle %0d",
+                   16 >> code, 16 >> widths[i], note, mask, lane, u_inj_b.req_cycle[i]);
           code = widths[i];
           traffic(1500);
         end

@@ -16,6 +16,7 @@ module tb_cd_lan_inj #(
   localparam int K_SYNC = 2;
   localparam int K_ZERO = 3;
   localparam int K_LTEST = 4;
+  localparam int K_BEAT0 = 5;
 
   // Armed flips
   bit           req_on     [REQS];
@@ -29,6 +30,12 @@ module tb_cd_lan_inj #(
   int           req_at     [REQS];
   longint       req_cycle  [REQS];
   int           req_fired  [REQS];
+  int           req_period [REQS];
+  int           req_phase  [REQS];
+
+  // Words since the last SYNC on each lane, so that word n carries beat word
+  // lR + n mod R
+  int           word_index [18];
 
   // Random errors
   real          rate       [18];
@@ -52,13 +59,16 @@ module tb_cd_lan_inj #(
     return word[31:16] == 16'h7E57 && word[15:5] == 11'd0;
   endfunction
 
+  function automatic bit word_match(int r);
+    if (req_kind[r] == K_BEAT0) return word_index[req_lane[r]] % req_period[r] == req_phase[r];
+    return kind_match(req_kind[r], in_data[32*req_lane[r]+:32]);
+  endfunction
+
   // Whether request r flips the word now on its lane
   function automatic bit req_hit(int r);
-    logic [31:0] word;
     if (!req_on[r]) return 1'b0;
-    word = in_data[32*req_lane[r]+:32];
     if (req_kind[r] == K_LTEST) return req_header[r] && req_pos[r][req_at[r]];
-    return kind_match(req_kind[r], word) && req_skip[r] == 0;
+    return word_match(r) && req_skip[r] == 0;
   endfunction
 
   always_comb begin
@@ -92,11 +102,16 @@ module tb_cd_lan_inj #(
           end else begin
             req_at[r]++;
           end
-        end else if (kind_match(req_kind[r], word)) begin
+        end else if (word_match(r)) begin
           if (req_skip[r] > 0) req_skip[r]--;
           else if (--req_count[r] == 0) req_on[r] = 1'b0;
         end
       end
+    end
+
+    for (int q = 0; q < 18; q++) begin
+      if (in_data[32*q+:32] == 32'h3C5A_A5C3) word_index[q] <= 0;
+      else word_index[q] <= word_index[q] + 1;
     end
 
     // Bit errors for the next cycle, drawn per bit from a xorshift generator,
@@ -133,6 +148,8 @@ module tb_cd_lan_inj #(
     req_mask[r]   = mask;
     req_fired[r]  = 0;
     req_cycle[r]  = -1;
+    req_period[r] = 1;
+    req_phase[r]  = 0;
     req_header[r] = 1'b0;
     req_on[r]     = 1'b1;
   endtask
@@ -143,6 +160,14 @@ module tb_cd_lan_inj #(
     req_pos[r] = positions;
   endtask
 
+  // Flip the word of a given beat phase on lane q, for a width of R words
+  // per beat, after skip of them have passed
+  task automatic arm_phase(int r, int q, int period, int phase, int skip, logic [31:0] mask);
+    arm(r, q, K_BEAT0, skip, 1, mask);
+    req_period[r] = period;
+    req_phase[r]  = phase;
+  endtask
+
   initial begin
     cycle = 0;
     noise_bits = 0;
@@ -151,6 +176,7 @@ module tb_cd_lan_inj #(
     for (int q = 0; q < 18; q++) begin
       rate[q]  = 0.0;
       noise[q] = '0;
+      word_index[q] = 0;
     end
     for (int r = 0; r < REQS; r++) begin
       req_on[r]    = 1'b0;
