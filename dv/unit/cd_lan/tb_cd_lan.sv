@@ -853,7 +853,8 @@ module tb_cd_lan;
       "retrain", "reset", "standby", "standby_eidle": dead_ab = $urandom_range(17);
       "width": dead_ba = $urandom_range(17);
       "sleep_dead": ;
-      "bad_align", "bad_marker", "bad_sync", "bad_zero", "width_flip", "marker_count": ;
+      "bad_align", "bad_marker", "bad_sync", "bad_zero", "marker_count": ;
+      "width_flip": dead_ab = $urandom_range(17);
       // Receive lane lt_lane_b at B gets lt bad words in one block and
       // lt_lane_a at A one more
       "bad_ltest": begin
