@@ -40,7 +40,7 @@ When the tag of the next beat differs from the beat width, the gearbox holds ``l
 
 For example, a widening from x4 to x16 raises the run width to x16 once the lanes are up, so logical lanes 4 to 15 send SYNC in the next cycle and then scrambled idle words. The width LM and its 16 idle beats go out on lanes 0 to 3, the gearbox then loses one cycle, all 16 lanes send SYNC, and the first beat tagged x16 follows. A narrowing from x16 to x4 sends SYNC on lanes 0 to 3 at the switch, while lanes 4 to 15 send zero words until the LM is acknowledged, the wire has switched and cd_trn lowers the run width, and the PHY then takes them to P1. A replay that goes back to the old width switches the same way, with SYNC on all lanes of the old width.
 
-The receiver keeps its own copy of ``trn_lan_rx_width``, which cd_trn changes on the accepted LM flit, about four cycles after its last beat leaves cd_lan. That is well inside the 16 idle beats in front of the switch, so the SYNC at the switch normally arrives at the new width and reseeds every active lane with the phase at zero. The receiver also stays in sync through the width change itself and hunts for the next flit. Only idle beats arrive around a width change, so the first descrambled word of logical lane 0 with a non-zero type byte is word 0 of a beat, and it sets the phase of the gearbox. A receive lane above the width waits for a SYNC after it showed electrical idle or a plain zero word, and on that SYNC its descrambler is reseeded on its own. The deskew taps of all 16 logical lanes stay valid from training, so a widening needs no new MARKER phase.
+The receiver keeps its own copy of ``trn_lan_rx_width``, which cd_trn changes on the accepted LM flit, about four cycles after its last beat leaves cd_lan. That is well inside the 16 idle beats in front of the switch, so the SYNC at the switch normally arrives at the new width and reseeds every active lane with the phase at zero. The gearbox phase is the count of words since the last SYNC seen on every active lane, kept modulo four (x16 ignores it and x8 uses bit 0). A new receive width leaves the count alone, so between the LM and the switch SYNC the receiver builds idle beats at a phase that means nothing, and the switch SYNC restarts the count. No data word moves the phase, so a bit error in an idle word cannot leave the gearbox out of step. A receiver that takes the LM only after the SYNC of a widening still has the right phase, because that SYNC also reached every lane of the old width. A receive lane above the width waits for a SYNC after it showed electrical idle or a plain zero word, and on that SYNC its descrambler is reseeded on its own. The deskew taps of all 16 logical lanes stay valid from training, so a widening needs no new MARKER phase.
 
 A receiver that did not accept the LM sees SYNC on only some of its lanes and zero words on the rest at a narrowing, so it does not reseed and keeps discarding until the replay from the LM switches back with SYNC on all of its lanes. A receiver that did accept the LM but then gets a replay of it at the old width (its ACK was lost) sees SYNC on all of its active lanes, reseeds, and takes the wider flits as garbage. It reports one CRC error and a NAK that covers the LM, and it is back in step at the next switch.
 
@@ -77,7 +77,7 @@ With ``trn_fec_on`` high a bad word in a run of ALIGN words is skipped rather th
 Deskew
 ~~~~~~
 
-In MARKER mode the receiver waits for a cycle in which every active logical lane shows a MARKER carrying its own logical number at R2, and takes the counts. Each lane's count minus that of logical lane 0 must lie within four words either way, and the lane with the smallest count, which arrives last, gets no delay. Every other lane is delayed by its count difference. After eight settling cycles the receiver checks that all active lanes show the same count at R3 for eight cycles and then raises ``lan_trn_deskew_ok``. A failed check starts over. With FEC on the check tolerates one failing cycle and starts over on the second. A count field hit by a bit error in the cycle the counts are taken gives wrong delays, so the check then fails on every cycle and deskew starts over, which costs about 20 cycles. For example, with logical lanes 0 to 3 showing counts 17, 19, 16 and 20, the delays are 1, 3, 0 and 4 words.
+In MARKER mode the receiver waits for a cycle in which every active logical lane shows a MARKER carrying its own logical number at R2, and takes the counts. Each lane's count minus that of logical lane 0 must lie within four words either way, and the lane with the smallest count, which arrives last, gets no delay. Every other lane is delayed by its count difference. After eight settling cycles the receiver checks that all active lanes show the same count at R3 for eight cycles and then raises ``lan_trn_deskew_ok``. A failed check starts over. With FEC on the check tolerates one failing cycle and starts over on the second. A count field hit by a bit error in the cycle the counts are taken gives a skew out of range, a delay beyond four words or wrong delays that fail the check, and deskew starts over in each case. A delay beyond four words is never loaded into the taps. In ``cd_lan.marker_count`` deskew took 25 to 37 cycles at the receiver with the error, against 21 at the clean one. For example, with logical lanes 0 to 3 showing counts 17, 19, 16 and 20, the delays are 1, 3, 0 and 4 words.
 
 The delay taps are kept until the mode returns to QUIET, ALIGN or LTEST.
 
@@ -159,6 +159,14 @@ Case               What it adds
 ``noisy``          FEC on only: a bit error rate of 3e-5 on every lane of both directions up to the first
                    SYNC word of the lane, a dead lane each way and a lane to B at 1e-2. Both directions must
                    train once, to x16, with the dead and the broken lane dropped
+``width_flip``     A to B steps through x8, x4, x8, x16, x4 and x16 as in ``width``, with a dead lane, and
+                   at B one bit of the low byte of an idle word on logical lane 0 is flipped after B has taken
+                   each new width. From x4 to x8 B takes the LM only after the switch SYNC and the flip hits
+                   word 1 of a beat. Every data beat must arrive unchanged, each stray beat must hold exactly
+                   one set bit, and the link must train once
+``marker_count``   a bit error in the count field of the MARKER word from which B takes its counts (count
+                   bit 0, 7 or 1 by seed modulo 3). B must take its counts exactly twice and A once, with
+                   one training and no lane error
 ``sleep_dead``     both dies sleep with their lanes off and the PLLs unlocked, and a mapped lane from A to B
                    dies in SLEEP (even seeds) or as B starts MARKER on the wake (odd seeds). The wake must
                    fall back to a lane test, map the lane out and reach ACTIVE within 20,000 cycles without
