@@ -3,7 +3,7 @@ cd_lan lane unit
 
 cd_lan sits between cd_rtx and the PHY. Its transmit half stripes wire beats over the mapped lanes, scrambles them and sends the training words that cd_trn asks for. Its receive half finds each far lane, tests it, maps receive lanes to logical lanes, removes the skew between them, descrambles and rebuilds the beats for cd_rtx. The transmit half runs on ``tclk`` (``lclk_tx``, gated in STANDBY) and the receive half on ``lclk``.
 
-The unit is split into ``cd_lan_tx`` (gearbox, scramblers, training words), ``cd_lan_rx`` (map, deskew, descrambler, receive gearbox), ``cd_lan_rx_lane`` (alignment and lane test of one physical receive lane, 18 instances) and ``cd_lan_ks`` (the 32-bit keystream step of the LFSR, pure logic), with ``cd_lan`` joining them.
+The unit is split into ``cd_lan_tx`` (gearbox, scramblers, training words), ``cd_lan_rx_map`` (input registers, the lane-test window and the receive map), ``cd_lan_rx_lane`` (alignment and lane test of one physical receive lane, 18 instances inside ``cd_lan_rx_map``), ``cd_lan_rx`` (deskew, descrambler, receive gearbox, lane errors) and ``cd_lan_ks`` (the 32-bit keystream step of the LFSR, pure logic), with ``cd_lan`` joining them. The receive half is cut at the R2 registers of the mapped words, so that each part can be laid out on its own.
 
 Lane modes
 ----------

@@ -84,6 +84,37 @@ module cd_lan #(
       .phy_tx_data  (phy_tx_data)
   );
 
+  // Receive half, split at the mapped words so that each part fits a layout
+  wire [DATA_LANES*WORD_W-1:0] lan_rx_word;
+  wire [       DATA_LANES-1:0] lan_rx_eidle;
+  wire [       DATA_LANES-1:0] lan_rx_active;
+  wire [            LANES-1:0] lan_rx_phys_err;
+
+  cd_lan_rx_map #(
+      .LANES     (LANES),
+      .DATA_LANES(DATA_LANES),
+      .IDX_W     (IDX_W),
+      .WORD_W    (WORD_W)
+  ) u_rx_map (
+      .lclk        (lclk),
+      .lrst_n      (lrst_n),
+      .phy_rx_data (phy_rx_data),
+      .phy_rx_eidle(phy_rx_eidle),
+      .rx_mode     (trn_lan_rx_mode),
+      .rx_map      (trn_lan_rx_map),
+      .rx_width    (trn_lan_rx_width),
+      .fec_on      (trn_fec_on),
+      .lt_thresh   (cfg_lt_thresh),
+      .align_ok    (lan_trn_align_ok),
+      .align_id    (lan_trn_align_id),
+      .ltest_ok    (lan_trn_ltest_ok),
+      .ltest_done  (lan_trn_ltest_done),
+      .rx_phys_err (lan_rx_phys_err),
+      .rx_word_r2  (lan_rx_word),
+      .rx_eidle_r2 (lan_rx_eidle),
+      .rx_active   (lan_rx_active)
+  );
+
   cd_lan_rx #(
       .LANES     (LANES),
       .DATA_LANES(DATA_LANES),
@@ -93,19 +124,16 @@ module cd_lan #(
   ) u_rx (
       .lclk         (lclk),
       .lrst_n       (lrst_n),
-      .phy_rx_data  (phy_rx_data),
-      .phy_rx_eidle (phy_rx_eidle),
+      .rx_word_r2   (lan_rx_word),
+      .rx_eidle_r2  (lan_rx_eidle),
+      .rx_active    (lan_rx_active),
+      .rx_phys_err  (lan_rx_phys_err),
       .lan_rtx_valid(lan_rtx_valid),
       .lan_rtx_data (lan_rtx_data),
       .rx_mode      (trn_lan_rx_mode),
       .rx_map       (trn_lan_rx_map),
       .rx_width     (trn_lan_rx_width),
       .fec_on       (trn_fec_on),
-      .lt_thresh    (cfg_lt_thresh),
-      .align_ok     (lan_trn_align_ok),
-      .align_id     (lan_trn_align_id),
-      .ltest_ok     (lan_trn_ltest_ok),
-      .ltest_done   (lan_trn_ltest_done),
       .deskew_ok    (lan_trn_deskew_ok),
       .sync_ok      (lan_trn_sync_ok),
       .lane_err     (lan_reg_lane_err)
