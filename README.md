@@ -140,7 +140,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - A wake that finds a dead lane retrains with the lane test, which takes about 9,000 cycles (two sideband exchanges), and a spare or unused lane that dies also forces that retrain. A retrain that keeps timing out now repeats as a retrain, and a partner in DOWN ignores it, so only its LINK_DOWN ends that loop.
 - The outstanding counts of cd_axs are not reset on link loss. They rely on every drained read ending with RLAST and every drained write with one B. The checker now asserts that no transaction is open at `s_axi` when error mode ends (`a_err_end_clean`), and `cd_axs.loss_limits` takes the full 128 reads and 64 writes again after a loss with both tables full. That case passes on the 1.0.1 RTL too, so it guards against a leak rather than showing one.
 - FEC option: the proof of single-symbol correction takes the linearity of the syndromes from per-step proofs joined by a written argument, because whole-chain proofs did not finish in ten minutes, and the 16-entry hold buffer bound of cd_fec is asserted in simulation only. Four of ten random one-line changes to an earlier version of `cd_fec_rx` survived its bench and were not looked at again. Ten new ones to `cd_fec_rx` and `cd_fec_tx` were all killed by the bench, which now also resets the link domain and drops `trn_link_up` in mid-traffic (`cd_fec.reset`), and five of them, with a fault that keeps the correction-path flag through a reset (m110, killed only by `cd_fec.reset`), are rows of the planted-fault table. Two more hand-planted reset faults (the hold buffer read pointer and the idle flag kept through reset) passed the rows they were run against and were not analysed further.
-- FEC option, found by reading and not tested: after a width change the receiver of cd_lan sets its gearbox phase on the first lane-0 word with a non-zero type byte, so with FEC on a bit error in an idle word's type byte sets a wrong phase until the next SYNC, and only a retrain by the retry logic recovers it (about 3e-3 to 5e-3 per width change at x8 or x4 at 1e-5). The specification does not yet say how the receiver finds the phase with errors present. A bit error in the count field of a MARKER word makes deskew start over, about 20 cycles. At x16 the idle run after a width LM leaves about 3 cycles over the worst receive path with FEC on, which was worked out and not measured.
+- FEC option: after a width change the receiver takes the gearbox phase only from SYNC (doc/interface.rst, Beats and lanes and Width change). The earlier hunt for a non-zero type byte kept a wrong phase only when the LM was taken after the SYNC of a widening to x8, and the cd_lan unit case `width_flip`, which forces that order, fails on the RTL of release 1.1 and passes now. At the top level `fec_width_flip` flips a bit in the type byte of an idle lane-0 word before the switch SYNC of changes to x8 and x4 and after it at x16, but found no idle word to flip after the switch SYNC at x8 and x4, although the specification and cd_rtx put six idle beats there. That disagreement was not looked into, and the late LM order is not reached at the top level. A bit error in the count field of the MARKER words that deskew takes makes deskew start over (25 to 37 cycles against 21 clean in `make test TEST=cd_lan.marker_count`), which is accepted, and a deskew delay beyond four words, which such an error could load before, is never loaded. At x16 the idle run after a width LM leaves about 3 cycles over the worst receive path with FEC on, which was worked out and not measured.
 - FEC option, test limits: `fec_ber` runs at 1e-5 with seeds 1, 2 and 3 and at 1e-4 with seeds 1 and 3. The monitor's model of the far receiver treats a window with unknown lane words (at a width change) as uncorrectable and tracks the discard from the raw beats. The cd_rtx unit loop has no FEC mode, so FEC-on cd_rtx behaviour is checked by the directed `cd_rtx.rx_fec` and the top-level rows. The cd_lan `noisy` case stops its noise at each lane's first SYNC, because that bench has no decoder. If FEC_EN is written while a link-layer training is under way the two dies could settle on different modes; the specification allows configuration changes only while the link is DOWN. Leaving OFF resets the link domain, so FEC_EN is sampled again at the next training. cd_fec takes `trn_link_up` beside the mode, to empty its transmit register while the link is down.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
 - Only two units have been through a top-level test as a netlist: `make gate_top UNIT=cd_pwr` and `UNIT=cd_trn` pass `bringup_x16` and `axi_basic` with that unit's netlist in both dies, on the 1.0.1 RTL. The build of cd_trn peaks near the script's 7 GB stop (a first try stopped at 7.14 GB, the passing one peaked at 6.90 GB), so larger units need `--max-memory` raised on a machine without a layout. A run of cd_reg, cd_crd and cd_sbd together was stopped in its C++ step for lack of memory beside a layout, and no other unit has been run through it. The whole `cd_top` netlist of both dies did not build in Verilator within an hour at 7 GB. `make gate UNIT=cd_top` checks only that the outputs leave reset known.
