@@ -21,6 +21,7 @@ module cd_upk_chk (
     input wire [   4:0] upk_pend_zero,
     input wire [  19:0] upk_rdr_occ,
     input wire [   9:0] upk_stg_fill,
+    input wire [   9:0] upk_prs_fill,
     input wire          upk_reg_proto_err,
     input wire          trn_link_init,
     input wire          upk_pwr_idle
@@ -33,6 +34,10 @@ module cd_upk_chk (
   default clocking cb @(posedge lclk);
   endclocking
   default disable iff (!lrst_n || trn_link_init);
+
+  // Fill copy for the buffer
+  a_fill_copy :
+  assert property (disable iff (!lrst_n) upk_stg_fill == upk_prs_fill);
 
   // Input framing: four beats on consecutive cycles
   a_beat_seq :
@@ -149,6 +154,7 @@ bind cd_upk cd_upk_chk u_chk (
     .upk_pend_zero    (upk_pend_zero),
     .upk_rdr_occ      (upk_rdr_occ),
     .upk_stg_fill     (upk_stg_fill),
+    .upk_prs_fill     (u_prs.prs_fill_q),
     .upk_reg_proto_err(upk_reg_proto_err),
     .trn_link_init    (trn_link_init),
     .upk_pwr_idle     (upk_pwr_idle)

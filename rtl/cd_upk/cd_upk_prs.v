@@ -214,6 +214,7 @@ module cd_upk_prs (
   reg  [     CLASSES*STG_W-1:0] prs_stg_q;
   wire [     CLASSES*ROW_W-1:0] stg_rows;
   reg  [CLASSES*UPK_FILL_W-1:0] prs_fill_q;
+  reg  [CLASSES*UPK_FILL_W-1:0] prs_fill_port_n_q;
   reg  [  CLASSES*CD_CRD_W-1:0] prs_started_q;
   reg  [           CLASSES-1:0] prs_dead_q;
 
@@ -304,17 +305,20 @@ module cd_upk_prs (
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      prs_fill_q    <= {CLASSES * UPK_FILL_W{1'b0}};
-      prs_started_q <= {CLASSES * CD_CRD_W{1'b0}};
-      prs_dead_q    <= {CLASSES{1'b0}};
+      prs_fill_q        <= {CLASSES * UPK_FILL_W{1'b0}};
+      prs_fill_port_n_q <= {CLASSES * UPK_FILL_W{1'b1}};
+      prs_started_q     <= {CLASSES * CD_CRD_W{1'b0}};
+      prs_dead_q        <= {CLASSES{1'b0}};
     end else if (prs_init) begin
-      prs_fill_q    <= {CLASSES * UPK_FILL_W{1'b0}};
-      prs_started_q <= {CLASSES * CD_CRD_W{1'b0}};
-      prs_dead_q    <= {CLASSES{1'b0}};
+      prs_fill_q        <= {CLASSES * UPK_FILL_W{1'b0}};
+      prs_fill_port_n_q <= {CLASSES * UPK_FILL_W{1'b1}};
+      prs_started_q     <= {CLASSES * CD_CRD_W{1'b0}};
+      prs_dead_q        <= {CLASSES{1'b0}};
     end else begin
       for (c = 0; c < CLASSES; c = c + 1) begin
         if (row_take[c] && !row_drop[c]) begin
           prs_fill_q[c*UPK_FILL_W+:UPK_FILL_W] <= fill_next[c*UPK_FILL_W+:UPK_FILL_W];
+          prs_fill_port_n_q[c*UPK_FILL_W+:UPK_FILL_W] <= ~fill_next[c*UPK_FILL_W+:UPK_FILL_W];
         end
         if (row_start[c] && !row_drop[c]) begin
           prs_started_q[c*CD_CRD_W+:CD_CRD_W] <= prs_started_q[c*CD_CRD_W+:CD_CRD_W] + 1'b1;
@@ -324,8 +328,11 @@ module cd_upk_prs (
     end
   end
 
+  // The buffer takes the fill from a copy of its own, because the fanout of
+  // prs_fill_q into the walk and the row selects makes it late at the port.
+  // The copy is kept inverted so that synthesis cannot merge the two.
   assign prs_stg_data = stg_rows;
-  assign prs_stg_fill = prs_fill_q;
+  assign prs_stg_fill = ~prs_fill_port_n_q;
 
   // Write queue of full rows, up to four pushes a cycle in class order
   reg [         ROW_W-1:0] wq_data_q   [0:UPK_WQ_DEPTH-1];
