@@ -284,54 +284,61 @@ cd_upk is laid out by its sub-blocks, because the whole unit is twice the size o
 
 A hierarchical layout needs every block under a module name of its own, so the three reader blocks cannot all be ``cd_upk_rdr``. The flow reads the RTL under the module's name, and its canonicalize step (``syn/rename.tcl``) then renames the elaborated top to the block name. Synthesis, timing and layout run under the block name from there on, so the netlist of ``cd_upk_rdr_single`` contains ``module cd_upk_rdr_single``. The RTL keeps one reader module.
 
-A line of ``syn/blocks.txt`` can also name an SDC addition (``sdc=<file>``), which ``constraint.sdc`` reads last. ``cd_upk_buf`` has one, for the reason given below.
+A line of ``syn/blocks.txt`` can also name an SDC addition (``sdc=<file>``), which ``constraint.sdc`` reads last. The parser, the buffer and the three reader blocks all take the port budgets of ``syn/cd_upk_budget.sdc``, described below. The buffer's line names ``syn/cd_upk_buf.sdc``, which only reads that file.
 
-Each row below is from ``make synth UNIT=cd_upk SUB=<block>``, run one at a time. Every run took under 5 minutes and under 0.5 GB. Area includes the macros.
+Each row below is from ``make synth UNIT=cd_upk SUB=<block>`` under those budgets, run one at a time beside other jobs. Every run took under 2 minutes once the netlist was there and under 0.5 GB. Area includes the macros. The worst path of every reader block is the consumer's ready through to ``rdr_free``, a path of two gates that takes 625 ps of outside logic before it and the buffer's arbitration after it.
 
 =====================  ============  =====================  ======  ==========  ===========  ==============================================
 Block                  Instances     Parameters             Cells   Area (um2)  Slack (ps)   Critical path (stages of cells)
 =====================  ============  =====================  ======  ==========  ===========  ==============================================
-``cd_upk_prs``         ``u_prs``                            37,237  5,384       382.9        ``prs_fec_on`` to the write queue pointer (25)
-``cd_upk_buf``         ``u_buf``                            22,570  8,180       -61.7        ``buf_stg_fill`` to ``buf_in_cnt`` (12)
-``cd_upk_rdr``         WR, ST        none                   10,729  1,561       291.1        ``rdr_in_cnt`` to ``rdr_out_last`` (24)
-``cd_upk_rdr_single``  RD            ``SINGLE=1``           7,594   1,127       289.1        ``rdr_in_cnt`` to ``rdr_beats_q`` (25)
-``cd_upk_rdr_hdr``     RSP, RAW      ``HDR_BESIDE=1``       11,965  1,765       329.1        ``rdr_in_skip`` to ``rdr_beats_q`` (25)
+``cd_upk_prs``         ``u_prs``                            37,734  5,442       27.3         write queue read pointer to ``prs_wq_class`` (6)
+``cd_upk_buf``         ``u_buf``                            22,570  8,180       32.3         ``buf_rdr_free`` to the link table
+                                                                                             ``buf_next_q`` (19)
+``cd_upk_rdr``         WR, ST        none                   10,729  1,561       35.2         ``rdr_out_ready`` to ``rdr_free`` (2)
+``cd_upk_rdr_single``  RD            ``SINGLE=1``           7,594   1,127       28.2         ``rdr_out_ready`` to ``rdr_free`` (2)
+``cd_upk_rdr_hdr``     RSP, RAW      ``HDR_BESIDE=1``       11,965  1,765       25.1         ``rdr_out_ready`` to ``rdr_free`` (2)
 ``cd_upk_bq``          ``u_bq``                             1,960   1,575       474.4        ``bq_in_valid`` to the write pointer (16)
 =====================  ============  =====================  ======  ==========  ===========  ==============================================
 
-``cd_upk_buf`` has 24 ``fakeregfile_64x64`` tiles and ``cd_upk_bq`` six. With each reader counted once per instance the blocks add up to 114,749 cells, against 121,916 for the flat unit. The largest block, ``cd_upk_prs``, is well below the 60,000 cells of one layout run, so no RTL split is needed. ``cd_upk_hdr`` is a combinational decoder inside the parser and the readers, not a block of its own. The parser row is from after the FEC change of cd_upk (``trn_fec_on`` into the slot walk), which costs it 1,136 cells and 268 ps of slack, because the new input takes the unit's 625 ps input delay in front of the walk. In cd_upk it comes from a register of cd_trn that only changes while no lane is in data mode.
+``cd_upk_buf`` has 24 ``fakeregfile_64x64`` tiles and ``cd_upk_bq`` six. With each reader counted once per instance the blocks add up to 115,246 cells, against 115,690 for the flat unit, which ``make synth UNIT=cd_upk`` now times at 43.6 ps of slack with no failing endpoint (11 min 49 s, 0.75 GB). The largest block, ``cd_upk_prs``, is well below the 60,000 cells of one layout run, so no RTL split is needed. ``cd_upk_hdr`` is a combinational decoder inside the parser and the readers, not a block of its own. ``cd_upk_bq`` has no port that meets another block of cd_upk in the same cycle, so it keeps the unit budgets. The parser's ``prs_fec_on`` also keeps the unit's 625 ps, which is pessimistic because in cd_upk it comes from a register of cd_trn that only changes while no lane is in data mode.
 
-Port budgets of cd_upk_buf
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Port budgets between the sub-blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Under the unit SDC alone, ``cd_upk_buf`` misses by 79.3 ps at 126 endpoints. The failing paths start at ``buf_rdr_occ``, the reader occupancy, and end at the link table ``buf_next_q``, and 433 ps of them is one ``BUFx2`` on a net with 33 loads. In cd_upk that input comes straight from a register of the reader, so the 625 ps input delay charges the path with about 400 ps that it does not have. The same budget is too generous in the other direction. ``buf_in_cnt``, ``buf_in_skip`` and ``buf_in_data`` are combinational outputs that a reader takes into its ring in the same cycle, and the reader needs far more than 625 ps of the cycle for them.
+Under the unit SDC alone the block timings do not add up to the unit. The buffer's ``buf_rdr_occ`` comes straight from a reader register, so the 625 ps input delay charged the buffer's path to ``buf_next_q`` with about 400 ps that it does not have, and it failed by 79.3 ps. In the other direction ``buf_in_cnt``, ``buf_in_skip`` and ``buf_in_data`` are combinational outputs that a reader takes into its ring and output beat in the same cycle, and the reader needs far more than 625 ps of the cycle for them.
 
-``syn/cd_upk_buf.sdc`` therefore gives each port of the buffer the budget of the block that faces it in cd_upk. An input gets the worst arrival at the driving port in the driver's own netlist, and an output gets the worst delay from the receiving port to a capture flop in the receiver's netlist, both at WC with ideal clocks, and both rounded up to 10 ps. We took the figures from the netlists in the table above, with the three reader blocks taken together. ``buf_init`` comes from cd_trn and keeps the unit's 625 ps. ``buf_rdr_free`` follows the consumer's ready through the reader, so its budget is the unit's 625 ps plus the reader's own 80 ps.
+``syn/cd_upk_budget.sdc`` therefore splits every path from one block of cd_upk into another at one time in the cycle. The driving block gets an output delay of the period minus the split and the receiving block an input delay of the split, so the two add up to 2,083 ps and a path that meets both budgets meets the cycle. Every split sits a little above the driver's worst arrival in its own netlist (WC, ideal clocks), and the receiver gets the rest. Ports that face logic outside cd_upk keep the unit budgets.
 
-=================  ==========  ===========================================================
-Port               Delay (ps)  Source
-=================  ==========  ===========================================================
-``buf_rdr_occ``    220 in      reader occupancy register (at most 215.2)
-``buf_rdr_need``   450 in      reader phase and side count through a select (443.8)
-``buf_rdr_free``   710 in      consumer's ready at 625 ps through the reader (704.9)
-``buf_stg_data``   110 in      parser staging rows (109.7)
-``buf_stg_fill``   460 in      parser staging fill register and its fanout (458.1)
-``buf_pend_zero``  180 in      parser pending counts compared with zero (172.4)
-``buf_wq_valid``   270 in      write queue pointers compared (269.0)
-``buf_wq_class``   310 in      write queue head select (307.4)
-``buf_wq_data``    460 in      write queue head select (457.8)
-``buf_in_cnt``     1,170 out   reader, to its output beat (1,168.9)
-``buf_in_skip``    1,170 out   reader, to its output beat (1,161.0)
-``buf_in_data``    1,010 out   reader, to its output beat (1,000.7)
-``buf_wq_pop``     330 out     parser, to the pending counts (324.6)
-=================  ==========  ===========================================================
+The slack columns are the worst slack of any path through the port under the split, in the driver's netlist and in the receiver's. For the readers it is the worst of the three blocks.
 
-Timed with these budgets, the same netlist no longer fails on ``buf_rdr_occ``. With the input budgets alone it meets 480 MHz with 52.3 ps to spare, and its worst path then starts at ``buf_rdr_free``. With the output budgets as well, which is what ``make synth UNIT=cd_upk SUB=cd_upk_buf`` now reports, it misses by 61.7 ps at 14 endpoints, all of them ``buf_in_cnt`` bits. That path is real. The parser's fill register reaches its port at 458 ps, the buffer's room check and the count subtraction take 515 ps, and the reader needs 1,169 ps for the count, so the three blocks together ask for 2,142 ps of a 2,083 ps cycle. The flat unit meets it with 159.3 ps to spare, because there synthesis sizes and duplicates across the block edges, and in a layout of the separate blocks timing repair will resize the chain of four ``BUFx2`` that fans the room check out to the count and the data select. A hierarchical layout of cd_upk still needs this path to close, either in layout or with a register copy of the fill for the buffer in cd_upk_prs, which would take the parser's fanout out of it. The readers and the parser still run with the unit budgets, which are optimistic for ``rdr_in_cnt`` (the buffer delivers it at 965 ps, not 625 ps), so the assembled unit has to be timed with the block netlists after layout.
+==================  =================  ==========  ===========  =============
+Driving port        Receiving port     Split (ps)  Driver (ps)  Receiver (ps)
+==================  =================  ==========  ===========  =============
+``prs_stg_data``    ``buf_stg_data``   150         40.1         653.4
+``prs_stg_fill``    ``buf_stg_fill``   180         61.6         185.3
+``prs_pend_zero``   ``buf_pend_zero``  200         30.0         347.9
+``prs_wq_valid``    ``buf_wq_valid``   330         30.3         92.4
+``prs_wq_class``    ``buf_wq_class``   340         27.3         37.4
+``prs_wq_data``     ``buf_wq_data``    500         55.5         242.8
+``buf_wq_pop``      ``prs_wq_pop``     1,700       1,328.6      68.6
+``rdr_occ``         ``buf_rdr_occ``    250         34.8         150.9
+``rdr_need``        ``buf_rdr_need``   480         36.2         154.8
+``rdr_free``        ``buf_rdr_free``   730         25.1         32.3
+``buf_in_cnt``      ``rdr_in_cnt``     880         37.4         34.1
+``buf_in_skip``     ``rdr_in_skip``    850         58.9         72.0
+``buf_in_data``     ``rdr_in_data``    900         103.7        182.3
+==================  =================  ==========  ===========  =============
+
+The path that did not fit ran from the parser's fill register through the buffer's staging take to the reader's count. The buffer's room check and count subtraction take 515 ps and a reader needs up to 1,158 ps from ``rdr_in_cnt`` to its flops, which left about 400 ps for the fill to reach the parser's port, and it arrived at 458 ps because the same register fans out into the slot walk and the staging-row selects of the parser. The parser now drives ``prs_stg_fill`` from a second copy of the fill register that feeds nothing else, and the fill reaches the port at 118 ps. The copy is stored inverted, because Yosys merges two flops with the same inputs and would have put the fanout back on the port. The count path of the buffer now starts at the write queue class (``buf_wq_class`` at 340 ps, out at 843 ps), and the split at 880 ps leaves 37.4 ps to the buffer and 34.1 ps to the reader.
+
+No cycle is added and the parser's outputs are unchanged. ``cd_upk_chk``, which the unit bench and the top-level testbench both bind, asserts that ``prs_stg_fill`` equals the fill register in every cycle (``a_fill_copy``), and the new parser was proved equivalent to the one before the copy with the Yosys ``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct -seq 2`` passes (23,780 of 23,780 equivalence cells proven, with the asynchronous resets turned into synchronous ones by ``async2sync``).
+
+The budgets hold for the blocks as synthesized, with ideal clocks and no wires. A layout of the separate blocks must keep them, so each block's floorplan and later steps read the same file, and the assembled unit still has to be timed from the block netlists after layout.
 
 Floorplans of the sub-blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every block passes ``make pnr UNIT=cd_upk SUB=<block> STOP=floorplan``, run one at a time beside a layout and testbench builds. Each run synthesizes the block again in ``build/pnr`` before the floorplan, so the times include synthesis, and ``cd_upk_buf`` takes its SDC addition into the floorplan's constraints. The die is the square that the flow derives from the design area and the utilization of Flow settings.
+Every block passes ``make pnr UNIT=cd_upk SUB=<block> STOP=floorplan``, run one at a time beside a layout and testbench builds. Each run synthesizes the block again in ``build/pnr`` before the floorplan, so the times include synthesis, and each block takes its SDC addition into the floorplan's constraints. The die is the square that the flow derives from the design area and the utilization of Flow settings.
 
 =====================  ===========  =================  ===========  ============  ==========
 Block                  Die (um)     Design area (um2)  Utilization  Run time      Peak (GB)
@@ -344,7 +351,7 @@ Block                  Die (um)     Design area (um2)  Utilization  Run time    
 ``cd_upk_bq``          82.1         1,647              26 percent   3 min 17 s    0.32
 =====================  ===========  =================  ===========  ============  ==========
 
-``cd_upk_bq`` runs at 25 percent. At 40 percent its core was 63 um square and macro placement stopped with ``MPL-0003`` (no valid tiling), because each tile with its 2 um halo is 12.4 x 32 um and two rows of three do not fit. The run times vary with the load of the machine more than with the block. The floorplans were made before the FEC change of the parser, with the earlier parser of 36,101 cells, and no sub-block has been laid out past the floorplan.
+``cd_upk_bq`` runs at 25 percent. At 40 percent its core was 63 um square and macro placement stopped with ``MPL-0003`` (no valid tiling), because each tile with its 2 um halo is 12.4 x 32 um and two rows of three do not fit. The run times vary with the load of the machine more than with the block. The floorplans were made before the FEC change of the parser, with the earlier parser of 36,101 cells, and before the fill copy and the shared budgets. They have not been made again, and no sub-block has been laid out past the floorplan.
 
 Cells of cd_lan
 ---------------

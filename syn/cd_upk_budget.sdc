@@ -1,0 +1,48 @@
+# Port budgets between the sub-blocks of cd_upk
+
+# A path from one block of cd_upk into another is split at one time in the
+# cycle. The driving block must have its output at the port by then and the
+# receiving block starts its input there, so the two budgets add up to exactly
+# one period and each block can be timed on its own. Ports that face logic
+# outside cd_upk keep the unit budgets of constraint.sdc.
+#
+# Each split sits a little above the driver's worst arrival in its own netlist
+# (WC, ideal clocks) and leaves the rest of the cycle to the receiver. Two are
+# tight on purpose. buf_rdr_free carries the consumer's ready, which already
+# spends the unit's 625 ps before the reader adds its gate, and buf_in_cnt has
+# to share the cycle between the buffer's write queue take and the reader's
+# header decode of the new front slot.
+
+set reference {}
+set clock_pins [all_registers -edge_triggered -clock_pins -clock lclk]
+if {[llength $clock_pins] > 0} {
+  set reference [list -reference_pin [lindex $clock_pins 0]]
+}
+
+# Driving port, receiving port, split (ps)
+set upk_budgets {
+  prs_stg_data  buf_stg_data   150
+  prs_stg_fill  buf_stg_fill   180
+  prs_pend_zero buf_pend_zero  200
+  prs_wq_valid  buf_wq_valid   330
+  prs_wq_class  buf_wq_class   340
+  prs_wq_data   buf_wq_data    500
+  buf_wq_pop    prs_wq_pop     1700
+  rdr_occ       buf_rdr_occ    250
+  rdr_need      buf_rdr_need   480
+  rdr_free      buf_rdr_free   730
+  buf_in_cnt    rdr_in_cnt     880
+  buf_in_skip   rdr_in_skip    850
+  buf_in_data   rdr_in_data    900
+}
+
+foreach {driver receiver split} $upk_budgets {
+  set outputs [get_ports -quiet "${driver}*"]
+  if {[llength $outputs] > 0} {
+    set_output_delay -max [expr {$lclk_period - $split}] -clock lclk {*}$reference $outputs
+  }
+  set inputs [get_ports -quiet "${receiver}*"]
+  if {[llength $inputs] > 0} {
+    set_input_delay -max $split -clock lclk {*}$reference $inputs
+  }
+}
