@@ -13,6 +13,7 @@
 # to share the cycle between the buffer's write queue take and the reader's
 # header decode of the new front slot.
 
+# Counted from one of our own registers, as in the unit SDC
 set reference {}
 set clock_pins [all_registers -edge_triggered -clock_pins -clock lclk]
 if {[llength $clock_pins] > 0} {
@@ -36,12 +37,24 @@ set upk_budgets {
   buf_in_data   rdr_in_data    900
 }
 
+# A row names ports of two blocks, so half of it finds nothing in any one
+# block. A name with this block's prefix that finds nothing is a typo or a
+# renamed port, and it stops the run rather than leave the unit budget there.
+proc upk_budget_ports {name} {
+  set ports [get_ports -quiet "${name}*"]
+  set prefix [lindex [split $name _] 0]
+  if {[llength $ports] == 0 && [llength [get_ports -quiet "${prefix}_*"]] > 0} {
+    error "cd_upk_budget.sdc: no port $name in this block"
+  }
+  return $ports
+}
+
 foreach {driver receiver split} $upk_budgets {
-  set outputs [get_ports -quiet "${driver}*"]
+  set outputs [upk_budget_ports $driver]
   if {[llength $outputs] > 0} {
     set_output_delay -max [expr {$lclk_period - $split}] -clock lclk {*}$reference $outputs
   }
-  set inputs [get_ports -quiet "${receiver}*"]
+  set inputs [upk_budget_ports $receiver]
   if {[llength $inputs] > 0} {
     set_input_delay -max $split -clock lclk {*}$reference $inputs
   }
