@@ -286,7 +286,7 @@ A hierarchical layout needs every block under a module name of its own, so the t
 
 A line of ``syn/blocks.txt`` can also name an SDC addition (``sdc=<file>``), which ``constraint.sdc`` reads last. The parser, the buffer and the three reader blocks all take the port budgets of ``syn/cd_upk_budget.sdc``, described below. The buffer's line names ``syn/cd_upk_buf.sdc``, which only reads that file.
 
-Each row below is from ``make synth UNIT=cd_upk SUB=<block>`` under those budgets, run one at a time beside other jobs. The parser and reader rows were run through ``syn/flow.sh`` with a copy of ``syn/blocks.txt`` that names the budget file on their lines, because the list in the tree does not name it yet. Every run took under 2 minutes once the netlist was there and under 0.5 GB. Area includes the macros. The worst path of every reader block is the consumer's ready through to ``rdr_free``, a path of two gates that takes 625 ps of outside logic before it and the buffer's arbitration after it.
+Each row below is from ``make synth UNIT=cd_upk SUB=<block>`` under those budgets, run one at a time beside other jobs. The parser and reader rows were run through ``syn/flow.sh`` with a copy of ``syn/blocks.txt`` that names the budget file on their lines. Every run took under 2 minutes once the netlist was there and under 0.5 GB. Area includes the macros. The worst path of every reader block is the consumer's ready through to ``rdr_free``, a path of two gates that takes 625 ps of outside logic before it and the buffer's arbitration after it.
 
 =====================  ============  =====================  ======  ==========  ===========  ==============================================
 Block                  Instances     Parameters             Cells   Area (um2)  Slack (ps)   Critical path (stages of cells)
