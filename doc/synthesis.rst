@@ -286,7 +286,7 @@ A hierarchical layout needs every block under a module name of its own, so the t
 
 A line of ``syn/blocks.txt`` can also name an SDC addition (``sdc=<file>``), which ``constraint.sdc`` reads last. The parser, the buffer and the three reader blocks all take the port budgets of ``syn/cd_upk_budget.sdc``, described below. The buffer's line names ``syn/cd_upk_buf.sdc``, which only reads that file.
 
-Each row below is from ``make synth UNIT=cd_upk SUB=<block>`` under those budgets, run one at a time beside other jobs. The parser and reader rows were run through ``syn/flow.sh`` with a copy of ``syn/blocks.txt`` that names the budget file on their lines. Every run took under 2 minutes once the netlist was there and under 0.5 GB. Area includes the macros. The worst path of every reader block is the consumer's ready through to ``rdr_free``, a path of two gates that takes 625 ps of outside logic before it and the buffer's arbitration after it.
+Each row below is from ``make synth UNIT=cd_upk SUB=<block>`` under those budgets, run one at a time beside other jobs. The parser and reader rows were run through ``syn/flow.sh`` with a copy of ``syn/blocks.txt`` that names the budget file on their lines. Every run took under 10 minutes and under 0.5 GB. Area includes the macros. The worst path of every reader block is the consumer's ready through to ``rdr_free``, a path of two gates that takes 625 ps of outside logic before it and the buffer's arbitration after it.
 
 =====================  ============  =====================  ======  ==========  ===========  ==============================================
 Block                  Instances     Parameters             Cells   Area (um2)  Slack (ps)   Critical path (stages of cells)
@@ -300,7 +300,7 @@ Block                  Instances     Parameters             Cells   Area (um2)  
 ``cd_upk_bq``          ``u_bq``                             1,960   1,575       474.4        ``bq_in_valid`` to the write pointer (16)
 =====================  ============  =====================  ======  ==========  ===========  ==============================================
 
-``cd_upk_buf`` has 24 ``fakeregfile_64x64`` tiles and ``cd_upk_bq`` six. With each reader counted once per instance the blocks add up to 115,246 cells, against 115,690 for the flat unit, which ``make synth UNIT=cd_upk`` now times at 43.6 ps of slack with no failing endpoint (11 min 49 s, 0.75 GB). The largest block, ``cd_upk_prs``, is well below the 60,000 cells of one layout run, so no RTL split is needed. ``cd_upk_hdr`` is a combinational decoder inside the parser and the readers, not a block of its own. ``cd_upk_bq`` has no port that meets another block of cd_upk in the same cycle, so it keeps the unit budgets. The parser's ``prs_fec_on`` also keeps the unit's 625 ps, which is pessimistic because in cd_upk it comes from a register of cd_trn that only changes while no lane is in data mode.
+``cd_upk_buf`` has 24 ``fakeregfile_64x64`` tiles and ``cd_upk_bq`` six. With each reader counted once per instance the blocks add up to 115,246 cells, against 115,690 for the flat unit, which ``make synth UNIT=cd_upk`` now times at 43.6 ps of slack with no failing endpoint (11 min 49 s, 0.75 GB). The largest block, ``cd_upk_prs``, is well below the 60,000 cells of one layout run, so no RTL split is needed. ``cd_upk_hdr`` is a combinational decoder inside the parser and the readers, not a block of its own. ``cd_upk_bq`` and the parser's B slot outputs keep the unit budgets, which add up on their own (625 ps on each side of a 2,083 ps cycle). The parser's ``prs_fec_on`` also keeps the unit's 625 ps, which is pessimistic because in cd_upk it comes from a register of cd_trn that only changes while no lane is in data mode.
 
 Port budgets between the sub-blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
