@@ -108,10 +108,12 @@ gate:
 # Top-level tests with each unit's netlist in turn inside the RTL top, cells
 # written from the ASAP7 liberty functions. UNIT names one or more units, or
 # cd_top for the whole netlist. LOCK is held while the testbench builds.
-# make gate_top [UNIT=cd_pwr] [TEST=bringup_x16] [SEED=1] [LOCK=<file>]
+# make gate_top [UNIT=cd_pwr] [TEST="bringup_x16 axi_basic:3:+FEC"] [SEED=1] [LOCK=<file>] [MAX_MEMORY=9]
 LOCK ?=
+MAX_MEMORY ?=
 .PHONY: gate_top
 
 gate_top:
 	$(PYTHON) scripts/gate_top.py --build $(BUILD) $(if $(UNIT),--unit "$(UNIT)") \
-	  $(if $(TEST),--test $(TEST):$(or $(SEED),1)) $(if $(LOCK),--lock $(LOCK))
+	  $(foreach test,$(TEST),--test $(if $(findstring :,$(test)),$(test),$(test):$(or $(SEED),1))) \
+	  $(if $(LOCK),--lock $(LOCK)) $(if $(MAX_MEMORY),--max-memory $(MAX_MEMORY))

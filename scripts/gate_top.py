@@ -31,9 +31,14 @@ CELL = re.compile(r"^\s*(\w+_ASAP7_75t_\w+)\s+\S+\s*\(", re.M)
 BRACE = re.compile(r"[{}]")
 
 # Smallest first, so a broken flow shows up in minutes
-UNITS = ("cd_pwr", "cd_sbd", "cd_crd", "cd_trn", "cd_reg", "cd_rtx", "cd_pck", "cd_axm",
-         "cd_lan", "cd_stm", "cd_axs", "cd_upk")
+UNITS = ("cd_pwr", "cd_sbd", "cd_crd", "cd_trn", "cd_reg", "cd_axm", "cd_fec", "cd_pck",
+         "cd_rtx", "cd_stm", "cd_axs", "cd_lan", "cd_upk")
 TESTS = ("bringup_x16", "axi_basic")
+
+# With FEC off these units leave their FEC logic idle, so a group holding one of
+# them also runs axi_basic with +FEC by default
+FEC_UNITS = ("cd_fec", "cd_rtx", "cd_pck", "cd_upk", "cd_lan", "cd_trn", "cd_reg")
+FEC_TESTS = ("axi_basic:1:+FEC",)
 
 
 def fail(message):
@@ -427,12 +432,32 @@ def first_errors(log):
     return lines[:5]
 
 
+def test_spec(entry):
+    """name[:seed[:+PLUS...]] as a test of run_tests."""
+    name, *fields = entry.split(":")
+    seed = fields.pop(0) if fields else ""
+    if not name or not re.fullmatch(r"\d*", seed):
+        fail(f"test '{entry}' is not name[:seed[:+PLUS...]]")
+    plusargs = [arg for field in fields for arg in field.split()]
+    if any(not arg.startswith("+") for arg in plusargs):
+        fail(f"test '{entry}': every field after the seed must be a plusarg")
+    return {"kind": "top", "name": name, "seed": int(seed or 1), "plusargs": plusargs,
+            "expect": "pass"}
+
+
+def default_tests(units):
+    if set(units) & set(FEC_UNITS) or units == ["cd_top"]:
+        return [*TESTS, *FEC_TESTS]
+    return list(TESTS)
+
+
 def run_unit(group, tests, build, library, libraries, args):
     """Build the top testbench with the netlists of a group of units and run the tests.
 
     Returns True if every test passes.
     """
     units = group.split("+")
+    tests = [test_spec(entry) for entry in tests or default_tests(units)]
     if units == ["cd_top"]:
         print("== cd_top: the netlist of the whole top in both dies", flush=True)
     else:
@@ -497,18 +522,15 @@ def run_unit(group, tests, build, library, libraries, args):
 
     # Tests
     passed = True
-    for entry in tests:
-        name, _, seed = entry.partition(":")
-        test = {"kind": "top", "name": name, "seed": int(seed or 1), "plusargs": [],
-                "expect": "pass"}
+    for test in tests:
+        label = " ".join([test["name"], "seed", str(test["seed"]), *test["plusargs"]])
         started = time.time()
-        reason, log = run_tests.run(test, binary, name, work, args.timeout, build_log, False)
+        reason, log = run_tests.run(test, binary, test["name"], work, args.timeout, build_log, False)
         elapsed = time.time() - started
         if reason is None:
-            print(f"PASS gate_top {group} {name} seed {test['seed']}, {elapsed:.0f} s", flush=True)
+            print(f"PASS gate_top {group} {label}, {elapsed:.0f} s", flush=True)
         else:
-            print(f"FAIL gate_top {group} {name} seed {test['seed']} ({reason[1]}, {log}), "
-                  f"{elapsed:.0f} s", flush=True)
+            print(f"FAIL gate_top {group} {label} ({reason[1]}, {log}), {elapsed:.0f} s", flush=True)
             for line in first_errors(log):
                 print(f"  {line}", flush=True)
             passed = False
@@ -522,7 +544,9 @@ def main():
                         "build with all of them, cd_top for the whole top; every unit in turn "
                         "by default")
     parser.add_argument("--test", action="append", default=[],
-                        help="top-level test, seed 1 unless given as name:seed")
+                        help="top-level test as name[:seed[:+PLUS...]], seed 1 by default; "
+                        "bringup_x16 and axi_basic by default, and axi_basic with +FEC "
+                        f"too for a group holding any of {', '.join(FEC_UNITS)}")
     parser.add_argument("--build", default="build")
     parser.add_argument("--timeout", type=int, default=7200)
     parser.add_argument("--max-memory", type=float, default=7.0,
@@ -530,7 +554,8 @@ def main():
     parser.add_argument("--lock", help="file to hold locked while the testbench builds")
     args = parser.parse_args()
     units = [unit for entry in args.unit for unit in entry.split()] or list(UNITS)
-    tests = args.test or list(TESTS)
+    for entry in args.test:
+        test_spec(entry)
     build = Path(args.build).resolve()
 
     for tool in ("yosys", "verilator"):
@@ -548,12 +573,12 @@ def main():
 
     failed = []
     for group in units:
-        if not run_unit(group, tests, build, library, libraries, args):
+        if not run_unit(group, args.test, build, library, libraries, args):
             failed.append(group)
     if failed:
         print(f"FAIL gate_top: {', '.join(failed)}", flush=True)
         return 1
-    print(f"PASS gate_top: {', '.join(units)} with {', '.join(tests)}", flush=True)
+    print(f"PASS gate_top: {', '.join(units)}", flush=True)
     return 0
 
 
