@@ -433,44 +433,63 @@ The first cd_axs run failed on the R and B fields and on the count, last and len
 Netlist in the top-level test
 -----------------------------
 
-The release also needs the synthesized netlist to pass one top-level test, which for us is ``bringup_x16`` followed by ``axi_basic``. ``make gate_top`` builds the top testbench of ``dv/tb`` in Verilator with a unit's netlist from ``make synth UNIT=<unit>`` in place of its RTL, in both dies, and runs the two tests on it. Every other unit stays RTL. By default it takes every unit in turn, from the smallest, and ``UNIT`` names one or more units. Units joined by ``+`` go into one build together, which saves builds when the machine is busy (for example ``make gate_top UNIT=cd_pwr+cd_sbd``). ``UNIT=cd_top`` takes the netlist of the whole ``cd_top`` from ``make synth`` in both dies.
+The release also needs the synthesized netlist to pass one top-level test, which for us is ``bringup_x16`` followed by ``axi_basic``. ``make gate_top`` builds the top testbench of ``dv/tb`` in Verilator with a unit's netlist from ``make synth UNIT=<unit>`` in place of its RTL, in both dies, and runs the tests on it. Every other unit stays RTL. By default it takes every unit in turn, from the smallest, and ``UNIT`` names one or more units. Units joined by ``+`` go into one build together, which saves builds when the machine is busy (for example ``make gate_top UNIT=cd_pwr+cd_sbd``). ``UNIT=cd_top`` takes the netlist of the whole ``cd_top`` from ``make synth`` in both dies.
 
-``scripts/gate_top.py`` writes every combinational cell of the netlist as an assign of its liberty function and every flop as an always block from its ``ff`` group, so Verilator gets about one variable per net and never sees the UDP tables of the cell models. The clock gates, which have a state table instead, become small latch modules, and the RAM macros take the models of ``rtl/common/models``. The bound checkers of the units under test are left out, because they read RTL signals that the netlist does not keep. The checkers of the other units and of the shared modules stay in. A unit netlist that is older than the RTL is synthesized again first.
+With FEC off, cd_fec, cd_rtx, cd_pck, cd_upk, cd_lan, cd_trn and cd_reg leave their FEC logic idle, so a group that holds any of them also runs ``axi_basic`` with ``+FEC``. ``TEST`` replaces the default tests, each written as ``name:seed`` with any plusargs after a further colon (for example ``TEST="bringup_x16 axi_basic:3:+FEC"``).
 
-The testbench build must not share the machine with another top-level build, so the script can hold a lock file (``LOCK=<file>``) while it builds, and it stops a build whose processes together pass 7 GB (``--max-memory``). Run it on four cores, for example::
+``scripts/gate_top.py`` writes every combinational cell of the netlist as an assign of its liberty function and every flop as an always block from its ``ff`` group, so Verilator gets about one variable per net and never sees the UDP tables of the cell models. The clock gates, which have a state table instead, become small latch modules, and the RAM macros take the models of ``rtl/common/models``. The bound checkers of the units under test are left out, because they read RTL signals that the netlist does not keep. The checkers of the other units and of the shared modules stay in. A unit netlist that is older than the RTL is synthesized again first. The tests run with ``+verilator+rand+reset+2``, as in ``make test``, so a flop without reset starts at a random value and not at zero.
 
-   taskset -c 0-3 make gate_top UNIT=cd_pwr+cd_sbd LOCK=/work/locks/top.lock
+The testbench build must not share the machine with another top-level build. The script can hold a lock file (``LOCK=<file>``) while it builds, and it stops a build whose processes together pass ``MAX_MEMORY`` GB (7 by default). Run it on a few cores of its own, for example::
+
+   taskset -c 2-4 make gate_top UNIT=cd_axm+cd_fec+cd_pck+cd_rtx MAX_MEMORY=9
 
 It prints the netlists it uses, the build time, the peak memory of the whole build and of its largest process, and then ``PASS gate_top`` or ``FAIL gate_top`` for every test with its run time and the first errors of a failing run.
 
-Every unit was synthesized again for this test with ``make synth UNIT=<unit>``, one at a time, on the RTL of release 1.0 (the units changed for 1.0.1 are given under Synthesis results). Each run took under 5 minutes and 0.6 GB, except cd_upk (13 min 31 s, 0.8 GB). All units meet 480 MHz.
+Results on release 1.1
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every netlist was made again with ``make synth UNIT=<unit>`` on the 1.1 RTL, one or two units at a time on five cores shared with top-level builds. Every unit meets 480 MHz with no failing endpoint. The cell counts below are those of the synthesis report, macros included. ``gate_top`` counts standard cells only, so it prints a few less for units with macros.
+
+Each run took under 4 minutes, except cd_upk (22 min 20 s, 0.75 GB).
 
 ========  =======  ===========  ========  =======  ===========
 Unit      Cells    Slack (ps)   Unit      Cells    Slack (ps)
 ========  =======  ===========  ========  =======  ===========
-cd_pwr    4,236    730.1        cd_pck    39,012   334.0
-cd_sbd    5,210    642.5        cd_axm    23,068   161.0
-cd_crd    5,557    281.7        cd_lan    59,005   468.5
-cd_trn    7,898    890.4        cd_stm    42,943   274.3
-cd_reg    13,602   221.6        cd_axs    45,135   216.8
-cd_rtx    42,376   411.5        cd_upk    121,916  159.3
+cd_pwr    4,346    649.5        cd_fec    35,338   394.5
+cd_sbd    5,210    642.5        cd_pck    37,087   360.4
+cd_crd    5,557    281.7        cd_rtx    43,145   334.0
+cd_trn    7,913    875.2        cd_stm    42,943   274.3
+cd_reg    13,970   200.2        cd_axs    45,314   378.5
+cd_axm    23,068   161.0        cd_lan    61,278   364.2
+                                cd_upk    115,165  13.0
 ========  =======  ===========  ========  =======  ===========
 
-On the 1.0.1 RTL, ``make gate_top UNIT=cd_pwr`` passes: with the cd_pwr netlist (4,310 cells) in both dies, ``bringup_x16`` and ``axi_basic`` seed 1 pass, in 7 and 8 s of simulation after a build of 524 s with a peak of 6.11 GB for the whole build (2.35 GB for its largest process), on an otherwise quiet machine. That is the first top-level test to pass on a netlist. ``make gate_top UNIT=cd_trn`` passes the same two tests with the cd_trn netlist (7,942 cells) in both dies. Its first build stopped at 7.14 GB, just above the script's limit, and a second one, run as ``scripts/gate_top.py --unit cd_trn --max-memory 12``, peaked at 6.90 GB after 338 s. The five small units together (36,503 cells a die) were tried earlier and waited for the top-level build lock for more than an hour behind other builds without starting.
+The slack is on ``lclk``. Two units differ from the 1.1 figures under Synthesis results. cd_lan (61,278 cells against 61,523) has two later changes in cd_lan_rx. cd_reg (13,970 cells and 200.2 ps against 13,952 and 250.2 ps) has no later change of its own beyond the 1.1 ``CD_ID`` value, and we did not look further.
 
-For the remaining units every netlist was made again with ``make synth UNIT=<unit>``, one at a time on the 1.0.1 RTL. Each took under 4 minutes and 0.5 GB, except cd_upk (20 min 33 s, 0.76 GB), on a machine with a load of 10 to 27.
+The groups were run one at a time, each as ``make gate_top UNIT=<group> MAX_MEMORY=<GB>`` in a build slot of three cores, beside a layout and other top-level builds. Every test is seed 1.
 
-========  =======  ===========  ========  =======  ===========
-Unit      Cells    Slack (ps)   Unit      Cells    Slack (ps)
-========  =======  ===========  ========  =======  ===========
-cd_reg    13,601   194.5        cd_rtx    41,885   221.1
-cd_crd    5,557    281.7        cd_lan    59,005   468.5
-cd_sbd    5,210    642.5        cd_axs    45,314   378.5
-cd_axm    23,068   161.0        cd_stm    42,943   274.3
-cd_pck    39,012   334.0        cd_upk    121,916  159.3
-========  =======  ===========  ========  =======  ===========
+======================================  ===========  =========  ================  ====================  =======
+Group                                   Cells a die  Build (s)  Whole build (GB)  Largest process (GB)  Result
+======================================  ===========  =========  ================  ====================  =======
+cd_axm, cd_fec, cd_pck, cd_rtx          138,583      1,953      6.41              3.42                  pass
+cd_upk                                                                                                  not run
+cd_stm, cd_axs, cd_lan                                                                                  not run
+cd_pwr, cd_trn, cd_reg, cd_crd, cd_sbd                                                                  not run
+======================================  ===========  =========  ================  ====================  =======
 
-The first group, cd_reg, cd_crd and cd_sbd in one build (24,368 cells a die), was run as ``scripts/gate_top.py --unit cd_reg+cd_crd+cd_sbd --lock <slot lock> --max-memory 9`` on three cores. It waited 37 minutes for its build slot, and after 25 minutes of building, with about half of the C++ files compiled, it was stopped because a layout on the same machine had grown to 13.4 GB and left under 4 GB free. It gave no result. The other groups (cd_axm with cd_pck, then cd_rtx, cd_lan, cd_axs, cd_stm and cd_upk on their own) were not started, so cd_pwr and cd_trn are still the only units that have passed the top-level test as netlists. The cd_upk netlist in the table is older than the cd_upk change for the FEC option. ``make synth UNIT=cd_upk`` on the changed RTL gives 115,165 cells and 13.0 ps of slack with no failing endpoint, in 14 min 43 s and 0.75 GB. Its worst path now runs from ``axs_upk_rsp_ready`` through the read arbitration to the link table ``u_buf.buf_next_q`` (23 stages), not through ``trn_fec_on``, so the loss of margin against 159.3 ps comes from a different mapping of the same path, and it should be watched in layout.
+==============================  ==================  ======  =========  =======
+Group                           Test                Result  Simulated  Run (s)
+==============================  ==================  ======  =========  =======
+cd_axm, cd_fec, cd_pck, cd_rtx  ``bringup_x16``     pass    28 us      16
+                                ``axi_basic``       pass    29 us      15
+                                ``axi_basic +FEC``  pass    29 us      13
+==============================  ==================  ======  =========  =======
+
+The cells a die are the standard cells that ``gate_top`` counts, and the build time runs from the start of Verilator to the linked binary. Simulated is the testbench time at ``$finish``, and the run time is wall time. The ``+FEC`` run of ``axi_basic`` has a bit error rate of 0, so it checks encoding, decoding and the mode change on a clean link, and the correction of cd_fec is never used. Note that no netlist group was run with lane errors.
+
+The groups not run were left out because the next build slot came too late for a build of 30 to 55 minutes to finish the same day.
+
+On the 1.0.1 RTL, ``make gate_top UNIT=cd_pwr`` and ``UNIT=cd_trn`` passed ``bringup_x16`` and ``axi_basic`` with that unit's netlist in both dies, after builds of 524 s (6.11 GB) and 338 s (6.90 GB).
 
 The whole ``cd_top`` netlist in both dies (about 830,000 cells) did not finish building within an hour at 7 GB, so it was not tried again. Die A as netlist against die B in RTL would need a testbench with two different tops, and at 413,794 cells it is half of the build that did not finish, so we went to the unit form.
 
