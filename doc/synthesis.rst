@@ -472,7 +472,7 @@ The groups were run one at a time, each as ``make gate_top UNIT=<group> MAX_MEMO
 Group                                   Cells a die  Build (s)  Whole build (GB)  Largest process (GB)  Result
 ======================================  ===========  =========  ================  ====================  =======
 cd_axm, cd_fec, cd_pck, cd_rtx          138,583      1,953      6.41              3.42                  pass
-cd_upk                                                                                                  not run
+cd_upk                                  115,135      1,077      6.45              3.30                  pass
 cd_stm, cd_axs, cd_lan                                                                                  not run
 cd_pwr, cd_trn, cd_reg, cd_crd, cd_sbd                                                                  not run
 ======================================  ===========  =========  ================  ====================  =======
@@ -483,6 +483,9 @@ Group                           Test                Result  Simulated  Run (s)
 cd_axm, cd_fec, cd_pck, cd_rtx  ``bringup_x16``     pass    28 us      16
                                 ``axi_basic``       pass    29 us      15
                                 ``axi_basic +FEC``  pass    29 us      13
+cd_upk                          ``bringup_x16``     pass    28 us      14
+                                ``axi_basic``       pass    29 us      13
+                                ``axi_basic +FEC``  pass    29 us      14
 ==============================  ==================  ======  =========  =======
 
 The cells a die are the standard cells that ``gate_top`` counts, and the build time runs from the start of Verilator to the linked binary. Simulated is the testbench time at ``$finish``, and the run time is wall time. The ``+FEC`` run of ``axi_basic`` has a bit error rate of 0, so it checks encoding, decoding and the mode change on a clean link, and the correction of cd_fec is never used. Note that no netlist group was run with lane errors.
