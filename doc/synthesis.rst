@@ -448,9 +448,7 @@ It prints the netlists it uses, the build time, the peak memory of the whole bui
 Results on release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every netlist was made again with ``make synth UNIT=<unit>`` on the 1.1 RTL, one or two units at a time on five cores shared with top-level builds. Every unit meets 480 MHz with no failing endpoint. The cell counts below are those of the synthesis report, macros included. ``gate_top`` counts standard cells only, so it prints a few less for units with macros.
-
-Each run took under 4 minutes, except cd_upk (22 min 20 s, 0.75 GB).
+Every netlist was made again with ``make synth UNIT=<unit>`` on the 1.1 RTL, one or two units at a time on five cores shared with top-level builds. Every unit meets 480 MHz with no failing endpoint. The cell counts below are those of the synthesis report, macros included. ``gate_top`` counts standard cells only, so it prints a few less for units with macros. Each run took under 4 minutes, except cd_upk (22 min 20 s, 0.75 GB).
 
 ========  =======  ===========  ========  =======  ===========
 Unit      Cells    Slack (ps)   Unit      Cells    Slack (ps)
@@ -473,7 +471,7 @@ Group                                   Cells a die  Build (s)  Whole build (GB)
 ======================================  ===========  =========  ================  ====================  =======
 cd_axm, cd_fec, cd_pck, cd_rtx          138,583      1,953      6.41              3.42                  pass
 cd_upk                                  115,135      1,077      6.45              3.30                  pass
-cd_stm, cd_axs, cd_lan                                                                                  not run
+cd_stm, cd_axs, cd_lan                  149,375      2,504      6.94              3.55                  pass
 cd_pwr, cd_trn, cd_reg, cd_crd, cd_sbd                                                                  not run
 ======================================  ===========  =========  ================  ====================  =======
 
@@ -486,11 +484,14 @@ cd_axm, cd_fec, cd_pck, cd_rtx  ``bringup_x16``     pass    28 us      16
 cd_upk                          ``bringup_x16``     pass    28 us      14
                                 ``axi_basic``       pass    29 us      13
                                 ``axi_basic +FEC``  pass    29 us      14
+cd_stm, cd_axs, cd_lan          ``bringup_x16``     pass    28 us      13
+                                ``axi_basic``       pass    29 us      12
+                                ``axi_basic +FEC``  pass    29 us      14
 ==============================  ==================  ======  =========  =======
 
-The cells a die are the standard cells that ``gate_top`` counts, and the build time runs from the start of Verilator to the linked binary. Simulated is the testbench time at ``$finish``, and the run time is wall time. The ``+FEC`` run of ``axi_basic`` has a bit error rate of 0, so it checks encoding, decoding and the mode change on a clean link, and the correction of cd_fec is never used. Note that no netlist group was run with lane errors.
+The cells a die are the standard cells that ``gate_top`` counts, and the build time runs from the start of Verilator to the linked binary. Simulated is the testbench time at ``$finish``, and the run time is wall time. The ``+FEC`` run of ``axi_basic`` has a bit error rate of 0, so it runs the FEC encoding and decoding of the netlists on a clean link, and the correction of cd_fec is never used. Note that no netlist group was run with lane errors.
 
-The groups not run were left out because the next build slot came too late for a build of 30 to 55 minutes to finish the same day.
+The last group (cd_pwr, cd_trn, cd_reg, cd_crd and cd_sbd) was not run on the 1.1 RTL because no build slot was left in the time we had. Its netlists are in the table above, and cd_pwr and cd_trn passed on their own on the 1.0.1 RTL (below). cd_reg, cd_crd and cd_sbd have never been through this test as netlists.
 
 On the 1.0.1 RTL, ``make gate_top UNIT=cd_pwr`` and ``UNIT=cd_trn`` passed ``bringup_x16`` and ``axi_basic`` with that unit's netlist in both dies, after builds of 524 s (6.11 GB) and 338 s (6.90 GB).
 
