@@ -491,7 +491,7 @@ cd_stm, cd_axs, cd_lan          ``bringup_x16``     pass    28 us      13
 
 The cells a die are the standard cells that ``gate_top`` counts, and the build time runs from the start of Verilator to the linked binary. Simulated is the testbench time at ``$finish``, and the run time is wall time. The ``+FEC`` run of ``axi_basic`` has a bit error rate of 0, so it runs the FEC encoding and decoding of the netlists on a clean link, and the correction of cd_fec is never used. Note that no netlist group was run with lane errors.
 
-The last group (cd_pwr, cd_trn, cd_reg, cd_crd and cd_sbd) was not run on the 1.1 RTL because no build slot was left in the time we had. Its netlists are in the table above, and cd_pwr and cd_trn passed on their own on the 1.0.1 RTL (below). cd_reg, cd_crd and cd_sbd have never been through this test as netlists.
+The last group (cd_pwr, cd_trn, cd_reg, cd_crd and cd_sbd) was not run on the 1.1 RTL, because the group before it finished too late in the day for another build of 20 to 40 minutes. Its netlists are in the table above, and cd_pwr and cd_trn passed on their own on the 1.0.1 RTL (below). cd_reg, cd_crd and cd_sbd have never been through this test as netlists.
 
 On the 1.0.1 RTL, ``make gate_top UNIT=cd_pwr`` and ``UNIT=cd_trn`` passed ``bringup_x16`` and ``axi_basic`` with that unit's netlist in both dies, after builds of 524 s (6.11 GB) and 338 s (6.90 GB).
 
