@@ -382,7 +382,7 @@ Only the two blocks of cd_lan take parameters, and cd_lan gives them their defau
 
 Two blocks are above the 25,000 cells that we aimed for:
 
-* ``cd_lan_rx`` has 43,456 cells. One lane of its alignment and lane test (``cd_lan_rx_lane``, 516 cells from ``make synth UNIT=cd_lan SUB=cd_lan_rx_lane``) is a module, but the 18 lanes only come to 9,288 cells, and the other 34,000 or so are the map select, delay lines, deskew, descramblers and gearbox in the always blocks of cd_lan_rx itself. The flow cannot split a module below its instances, so cd_lan_rx needs an RTL split into two modules before it can be laid out as two blocks. We synthesized the input registers and the receive map up to ``rx_word_r2`` alone, as a module in an uncommitted copy of the RTL, and got 17,267 cells. A split at ``rx_word_r2`` would then give a front of about 26,600 cells with the 18 lanes and a back of about 17,000 with deskew, delay lines, descramblers and gearbox. Until the split is made, cd_lan_rx is one block of the size of a whole cd_rtx.
+* ``cd_lan_rx`` had 43,456 cells. One lane of its alignment and lane test (``cd_lan_rx_lane``, 516 cells from ``make synth UNIT=cd_lan SUB=cd_lan_rx_lane``) is a module, but the 18 lanes only come to 9,288 cells, and the other 34,000 or so were the map select, delay lines, deskew, descramblers and gearbox in the always blocks of cd_lan_rx itself. The flow cannot split a module below its instances, so the RTL now splits the receive half at the mapped words (``rx_word_r2``): ``cd_lan_rx_map`` holds the input registers, the 18 lane checks and the receive map, and ``cd_lan_rx`` keeps deskew, delay lines, descramblers, gearbox and framing. With their default port budgets ``make synth UNIT=cd_lan SUB=cd_lan_rx_map`` gives 27,010 cells and 928.2 ps, and ``SUB=cd_lan_rx`` 17,348 cells and 665.3 ps, on the RTL that also takes the receive phase from SYNC (60,915 cells and 454.8 ps for the flat unit). The ports between the two receive blocks have no budgets from the assembled unit yet, and neither block has been floorplanned since the split. The table above gives cd_lan_rx before the split.
 * ``cd_axs_wr`` has 26,745 cells, 7 percent over. Its one large child is the write staging ``u_stage`` (``cd_axs_wstage``), and taking that out would leave the rest of the write half as logic around a black box, which the flow cannot floorplan. We keep it whole.
 
 Port budgets of the blocks
