@@ -623,6 +623,30 @@ Both builds stay well under 8 GB on three cores. Coverage costs almost nothing i
 Layout
 ------
 
+The layouts of the 1.1 RTL were run one at a time with ``make pnr UNIT=<unit>`` or ``make pnr UNIT=cd_upk SUB=<block>`` and ``NUM_CORES=3``, pinned to three cores of their own while testbench builds, unit tests and a two-core ``.ci/run`` used the rest of the machine. Every block below is routed with no unrouted net, no router DRC violation and positive setup and hold slack at both corners. The checks come from ``syn/signoff.tcl`` on the routed design, and the peak memory is that of the largest process (``/usr/bin/time``).
+
+=========================  ==========  ==========  ==========  ==========  ===========  ===========  ==================
+Check                      cd_pwr      cd_crd      cd_trn      cd_reg      cd_upk_rdr   cd_upk_rdr   cd_upk_rdr
+                                                                           _single
+=========================  ==========  ==========  ==========  ==========  ===========  ===========  ==================
+cells after synthesis      4,346       5,557       7,913       13,970      7,594        10,729       RDR_HDR_CELLS
+routed nets                5,331       6,247       8,544       17,231      7,484        10,514       RDR_HDR_NETS
+unrouted nets              0           0           0           0           0            0            0
+router DRC violations      0           0           0           0           0            0            RDR_HDR_DRC
+setup slack, WC (ps)       1,003.6     1,113.6     897.2       1,241.4     1,378.3      1,333.3      RDR_HDR_WCS
+hold slack, WC (ps)        43.8        47.4        64.8        34.8        67.6         37.1         RDR_HDR_WCH
+setup slack, BC (ps)       1,223.8     1,274.6     1,191.3     1,441.9     1,423.1      1,401.8      RDR_HDR_BCS
+hold slack, BC (ps)        47.3        53.3        55.9        43.1        52.5         40.0         RDR_HDR_BCH
+cell area (um2)            680         748         955         2,392       1,124        1,589        RDR_HDR_AREA
+utilization                34 percent  43 percent  42 percent  45 percent  40 percent   41 percent   RDR_HDR_UTIL
+run time                   10 min      9 min       15 min      24 min      24 min       42 min       RDR_HDR_TIME
+peak memory                2.5 GB      3.2 GB      3.2 GB      5.8 GB      5.9 GB       12.6 GB      RDR_HDR_MEM
+=========================  ==========  ==========  ==========  ==========  ===========  ===========  ==================
+
+cd_pwr now takes 30 percent utilization (``syn/config.mk``). At the default 40 percent a run on the same RTL kept two M5 spacing violations after detailed routing. cd_crd gives exactly the figures of its layout on the 1.0.1 RTL, which 1.1 does not change for this unit, although that run used one thread.
+
+The three readers of cd_upk were laid out with the unit's default port budgets (625 ps on every port), before ``syn/cd_upk_budget.sdc`` split the paths between the sub-blocks. Under that file their synthesis slack is 25.1 to 35.2 ps instead of about 290 ps, so the layouts show that the blocks route cleanly but not that they close timing under their real budgets, and they must be run again with it. The cd_upk parser and buffer, and the blocks of cd_rtx, cd_axs, cd_stm and cd_lan, have no layout yet. cd_upk_rdr held 12.6 GB in detailed routing, far more than its size suggests, so even a block of this size should not share the machine with two top-level builds.
+
 The small units were placed and routed one at a time with ``make pnr UNIT=<unit>``, on two threads each. The table gives the checks of ``syn/signoff.tcl`` on the routed design. Routed nets count every signal net with at least two pins, and an unrouted net is one of those without wires.
 
 ========================  ============  ============  ============  ============  ============
