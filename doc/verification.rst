@@ -521,6 +521,9 @@ Tests
    * - source_stall (1, 2)
      - A's W beats pause for 1,500 cycles after beat 20 of a 64-beat write, then A's stream packet pauses after beat 20, while B streams 4 KiB packets and raw flits to a slow raw sink at A, with STANDBY off. A owes ACKs and ST credits all along, and B's ST and RAW classes starve. Every transfer is checked by the reference models, and no timeout, replay, retrain or NAK may occur
      - ACK at most 56 cycles after its flit reached A's pins, ST credit 56, loan 48 after the first starved flag, B never without ACK progress for the replay timeout. Measured 44, 33 and 13 cycles, 75 cycles without progress. Every starved flag from either die must be answered by a flit of the partner that starts at most 64 cycles after the flagged flit has arrived whole at x16 (80 at x8, 96 at x4), plus the idle beats in front of a replay or after a width LM. On the release RTL the answers took 13 cycles at most from B and 6 from A
+   * - starved_answer (1, 1 with +WIDTH=8, 1 with +WIDTH=4)
+     - STANDBY off, POOL_CAP 4 and ST_FLUSH 255, trained at the given width. Every class is kept busy both ways behind slow consumers (stream and flit sinks, RREADY, and the far memory's WREADY and ARREADY), then each die's stream pauses inside a packet for 2,000 cycles while both dies' raw flits starve. Each answer is taken from the last word of a flit with a starved flag at the receiver's pins (lane monitor plus the PHY delay) to the first word of that die's next flit at its transmit pins. Any flit counts as the answer, because every header carries the ACK and credits
+     - at most 64, 80 or 96 cycles at x16, x8 or x4, answers seen at both dies, no replay, retrain or width change, every transfer delivered. Measured 45, 31 and 37 at worst (die A) and 26, 31 and 37 (die B)
    * - credit_loop (1)
      - 4 KiB packets one at a time on an idle x16 link (STANDBY off, 14-cycle lane delay, sink always ready). A 4 KiB packet is 260 slots, exactly 65 rows, so its last beat at B's m_axis frees its last row. The loop is taken from that beat to the end of the last flit with a new ST credit arriving at A's lanes. The peak rows held by the stream class under load are printed
      - at most 64 cycles; passes with 27.9 cycles mean and 28 worst, 11 rows held at most
@@ -583,6 +586,15 @@ Test                  What it checks
                       dies: corrected, with no replay, NAK or CRC count
 ``reg_counters_fec``  injected single-symbol and uncorrectable errors, CD_FEC_CORR and
                       CD_FEC_UNCORR on both dies equal to the monitor's counts
+``fec_width_flip``    each direction steps through x16, x8, x4, x8, x16, x4 and x16, and at
+                      every change one bit of byte 0 of an idle word on lane 0 is flipped, in
+                      turn before the switch SYNC (within 12 beats of the width LM flit) and
+                      after it; every flip must reach the far receiver, no retrain, replay, CRC
+                      error or NAK, CD_FEC_CORR equal to the model within one symbol per flip
+                      before the SYNC (the receiver may read that word at either width)
+``fec_marker_flip``   six SLEEP and wake rounds with up to four words of skew, and at every
+                      other wake one count-field bit of the second to fifth MARKER word on a
+                      random lane flipped in both directions; every flip must land, no retrain
 ``+FEC`` rows         ``pair_stream_x16``, ``ar_latency``, ``credit_loop``, ``pm_residency`` (at
                       1e-5), ``lane_repair``, ``width_cross``, ``axi_basic``, ``stream_corners``,
                       ``retry_fer``, ``nak_cross``, ``event_sleep_lane`` and ``reclaim_streaming``
