@@ -627,20 +627,20 @@ The layouts of the 1.1 RTL were run one at a time with ``make pnr UNIT=<unit>`` 
 
 =========================  ==========  ==========  ==========  ==========  ===========  ===========  ==================
 Check                      cd_pwr      cd_crd      cd_trn      cd_reg      cd_upk_rdr   cd_upk_rdr   cd_upk_rdr
-                                                                           _single
+                                                                           _single                   _hdr
 =========================  ==========  ==========  ==========  ==========  ===========  ===========  ==================
-cells after synthesis      4,346       5,557       7,913       13,970      7,594        10,729       RDR_HDR_CELLS
-routed nets                5,331       6,247       8,544       17,231      7,484        10,514       RDR_HDR_NETS
+cells after synthesis      4,346       5,557       7,913       13,970      7,594        10,729       11,965
+routed nets                5,331       6,247       8,544       17,231      7,484        10,514       11,891
 unrouted nets              0           0           0           0           0            0            0
-router DRC violations      0           0           0           0           0            0            RDR_HDR_DRC
-setup slack, WC (ps)       1,003.6     1,113.6     897.2       1,241.4     1,378.3      1,333.3      RDR_HDR_WCS
-hold slack, WC (ps)        43.8        47.4        64.8        34.8        67.6         37.1         RDR_HDR_WCH
-setup slack, BC (ps)       1,223.8     1,274.6     1,191.3     1,441.9     1,423.1      1,401.8      RDR_HDR_BCS
-hold slack, BC (ps)        47.3        53.3        55.9        43.1        52.5         40.0         RDR_HDR_BCH
-cell area (um2)            680         748         955         2,392       1,124        1,589        RDR_HDR_AREA
-utilization                34 percent  43 percent  42 percent  45 percent  40 percent   41 percent   RDR_HDR_UTIL
-run time                   10 min      9 min       15 min      24 min      24 min       42 min       RDR_HDR_TIME
-peak memory                2.5 GB      3.2 GB      3.2 GB      5.8 GB      5.9 GB       12.6 GB      RDR_HDR_MEM
+router DRC violations      0           0           0           0           0            0            0
+setup slack, WC (ps)       1,003.6     1,113.6     897.2       1,241.4     1,378.3      1,333.3      1,311.4
+hold slack, WC (ps)        43.8        47.4        64.8        34.8        67.6         37.1         42.4
+setup slack, BC (ps)       1,223.8     1,274.6     1,191.3     1,441.9     1,423.1      1,401.8      1,393.2
+hold slack, BC (ps)        47.3        53.3        55.9        43.1        52.5         40.0         45.0
+cell area (um2)            680         748         955         2,392       1,124        1,589        1,807
+utilization                34 percent  43 percent  42 percent  45 percent  40 percent   41 percent   41 percent
+run time                   10 min      9 min       15 min      24 min      24 min       42 min       34 min
+peak memory                2.5 GB      3.2 GB      3.2 GB      5.8 GB      5.9 GB       12.6 GB      5.2 GB
 =========================  ==========  ==========  ==========  ==========  ===========  ===========  ==================
 
 cd_pwr now takes 30 percent utilization (``syn/config.mk``). At the default 40 percent a run on the same RTL kept two M5 spacing violations after detailed routing. cd_crd gives exactly the figures of its layout on the 1.0.1 RTL, which 1.1 does not change for this unit, although that run used one thread.
