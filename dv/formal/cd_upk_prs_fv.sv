@@ -89,6 +89,11 @@ module cd_upk_prs_fv (
   a_wq_weight :
   assert property (@(posedge clk) disable iff (!rst_n) fv_weight <= 6'd19);
 
+  // The fill at the port is a copy of the fill register, and induction needs
+  // that said, or it starts from a copy that disagrees with the register
+  a_fill_port :
+  assert property (@(posedge clk) disable iff (!rst_n) stg_fill == u_dut.prs_fill_q);
+
   a_wq_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
                    u_dut.wq_wr_ptr_q - u_dut.wq_rd_ptr_q <= 3'd4);
