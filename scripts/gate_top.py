@@ -525,7 +525,7 @@ def run_unit(group, tests, build, library, libraries, args):
     for test in tests:
         label = " ".join([test["name"], "seed", str(test["seed"]), *test["plusargs"]])
         started = time.time()
-        reason, log = run_tests.run(test, binary, test["name"], work, args.timeout, build_log, False)
+        reason, log, _ = run_tests.run(test, binary, test["name"], work, args.timeout, build_log, False)
         elapsed = time.time() - started
         if reason is None:
             print(f"PASS gate_top {group} {label}, {elapsed:.0f} s", flush=True)
