@@ -581,7 +581,7 @@ Group                                   Cells a die  Build (s)  Whole build (GB)
 cd_axm, cd_fec, cd_pck, cd_rtx          138,583      1,953      6.41              3.42                  pass
 cd_upk                                  115,135      1,077      6.45              3.30                  pass
 cd_stm, cd_axs, cd_lan                  149,375      2,504      6.94              3.55                  pass
-cd_pwr, cd_trn, cd_reg, cd_crd, cd_sbd                                                                  not run
+cd_pwr, cd_trn, cd_reg, cd_crd, cd_sbd  36,996       1,059      5.94              2.80                  pass
 ======================================  ===========  =========  ================  ====================  =======
 
 ==============================  ==================  ======  =========  =======
@@ -596,11 +596,14 @@ cd_upk                          ``bringup_x16``     pass    28 us      14
 cd_stm, cd_axs, cd_lan          ``bringup_x16``     pass    28 us      13
                                 ``axi_basic``       pass    29 us      12
                                 ``axi_basic +FEC``  pass    29 us      14
+cd_pwr, cd_trn, cd_reg,         ``bringup_x16``     pass    28 us      13
+cd_crd, cd_sbd                  ``axi_basic``       pass    29 us      13
+                                ``axi_basic +FEC``  pass    29 us      13
 ==============================  ==================  ======  =========  =======
 
 The cells a die are the standard cells that ``gate_top`` counts, and the build time runs from the start of Verilator to the linked binary. Simulated is the testbench time at ``$finish``, and the run time is wall time. The ``+FEC`` run of ``axi_basic`` has a bit error rate of 0, so it runs the FEC encoding and decoding of the netlists on a clean link, and the correction of cd_fec is never used. Note that no netlist group was run with lane errors.
 
-The last group (cd_pwr, cd_trn, cd_reg, cd_crd and cd_sbd) was not run on the 1.1 RTL, because the group before it finished too late in the day for another build of 20 to 40 minutes. Its netlists are in the table above, and cd_pwr and cd_trn passed on their own on the 1.0.1 RTL (below). cd_reg, cd_crd and cd_sbd have never been through this test as netlists.
+The last group was run after the changes to cd_upk and cd_lan had been merged, which do not touch its units. Its first build (1,059 s) stopped after linking on a fault of the script, which still expected two values from the test runner where it now returns three. The run after the fix passed, and its build took 262 s and 3.20 GB because ccache held the objects of the first. The netlists of cd_upk and cd_lan in the other groups are from before the fill count copy of the cd_upk parser and the receive phase change of cd_lan, so those two units have not been through the test on their latest RTL.
 
 On the 1.0.1 RTL, ``make gate_top UNIT=cd_pwr`` and ``UNIT=cd_trn`` passed ``bringup_x16`` and ``axi_basic`` with that unit's netlist in both dies, after builds of 524 s (6.11 GB) and 338 s (6.90 GB).
 

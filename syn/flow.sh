@@ -177,27 +177,7 @@ awk '/ cells$/ { cells = $1 } /Chip area/ { area = $NF }
 if [ "$step" = assemble ]; then
   perl -0pe 's/^(  \S+) #\(\n.*?\n  \) (\S+ \()/$1 $2/gms' "$results/1_2_yosys.v" >"$out/$block.v"
   cat >"$out/$block.assemble.tcl" <<'EOF'
-suppress_msg 1212
-foreach lib $::env(CD_STA_LIBS) {
-  read_liberty $lib
-}
-foreach netlist $::env(CD_ASM_NETLISTS) {
-  read_verilog $netlist
-}
-read_verilog $::env(CD_STA_NETLIST)
-link_design $::env(CD_STA_TOP)
-read_sdc $::env(CD_STA_SDC)
-
-# Resets as in synth_sta.tcl
-set sta_recovery_removal_checks_enabled 0
-set reset_ports [get_ports -quiet *rst_n]
-if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports
-}
-set reset_flops [get_cells -quiet -hierarchical *rst_out_n*]
-if {[llength $reset_flops] > 0} {
-  set_disable_timing $reset_flops
-}
+source $::env(CD_STA_SETUP)
 
 # Whole unit
 puts [format "worst setup slack %.1f ps" [worst_slack -max]]
@@ -304,6 +284,7 @@ foreach cell [get_cells *] {
 EOF
   CD_ASM_BLOCKS="${block_modules[*]}" \
     CD_ASM_NETLISTS="${block_netlists[*]}" \
+    CD_STA_SETUP=$syn_dir/sta_setup.tcl \
     CD_STA_TOP=$block \
     CD_STA_NETLIST=$out/$block.v \
     CD_STA_SDC=$syn_dir/constraint.sdc \
@@ -336,24 +317,7 @@ grep -q "^worst setup slack" "$out/$block.sta.log" || {
 # neighbouring block takes as its port budgets.
 if [ "$step" = ports ]; then
   cat >"$out/$block.ports.tcl" <<'EOF'
-suppress_msg 1212
-foreach lib $::env(CD_STA_LIBS) {
-  read_liberty $lib
-}
-read_verilog $::env(CD_STA_NETLIST)
-link_design $::env(CD_STA_TOP)
-read_sdc $::env(CD_STA_SDC)
-
-# Resets as in synth_sta.tcl
-set sta_recovery_removal_checks_enabled 0
-set reset_ports [get_ports -quiet *rst_n]
-if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports
-}
-set reset_flops [get_cells -quiet -hierarchical *rst_out_n*]
-if {[llength $reset_flops] > 0} {
-  set_disable_timing $reset_flops
-}
+source $::env(CD_STA_SETUP)
 
 set period 2083.0
 set inputs {}
@@ -442,6 +406,7 @@ dict for {name ports} [buses $inputs] {
 EOF
   # The block's own SDC addition is left out, so that every port starts at zero.
   CD_SYN_SDC= \
+    CD_STA_SETUP=$syn_dir/sta_setup.tcl \
     CD_STA_TOP=$top \
     CD_STA_NETLIST=$results/1_2_yosys.v \
     CD_STA_SDC=$syn_dir/constraint.sdc \
