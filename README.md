@@ -107,10 +107,10 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | CD_FEC_CORR and CD_FEC_UNCORR against the lane monitor | equal | 216 and 216 symbols, 4 and 2 windows, equal on both dies | `make test TEST=reg_counters_fec SEED=1` |
 | training to ACTIVE | 20,000 cycles | 12,699 cycles | `make test TEST=bringup_x16 SEED=1` |
 | top-level and unit tests | | 305 rows: 304 pass and `rd_throughput` seed 1 is known-fail (see known issues) | `make test` |
-| line and branch coverage per unit | 90 % | 95.6 % (cd_stm lines) at worst, cd_fec 100 %, all cover points of the test plan reached, from the same run | `make coverage` |
+| line and branch coverage per unit | 90 % | 95.6 % (cd_stm lines) at worst, cd_fec 100 %, all cover points of the test plan reached, from the 1.1 run; not run on the whole list since `make coverage` became a target of its own, and cd_fec reaches 238 of 238 lines and 86 of 86 branches from its unit rows alone | `make coverage` |
 | Murphi models | | on the 1.1 tree 4 of 7 runs pass at a load average of up to 26 and 3 pass the 300-second limit (see known issues); on the 1.0.1 tree all 7 passed on a quiet machine, up to 5.6 million states (`retry_width`, 186 s) | `make model` |
-| formal proofs | | 39 passed, 0 failed, 13 of them on the cd_fec decoder and syndromes | `make formal` |
-| planted faults (deliberate test bugs) | | 84 killed, 6 proved equivalent by committed Yosys scripts, 2 waived, no survivor (92 rows, at least four in every unit and in cd_fec) | `make mutants` |
+| formal proofs | | 39 passed, 0 failed, 13 of them on the cd_fec decoder and syndromes, on the final tree (run on its own, because the two-core `.ci/run` below started one commit earlier, where the cd_upk parser proof failed induction until its harness stated that the fill at the port is the copy of the fill register) | `make formal` |
+| planted faults (deliberate test bugs) | | 90 killed, 6 proved equivalent by committed Yosys scripts, 2 waived, no survivor (98 rows, at least four in every unit and ten in cd_fec), in the two-core `.ci/run` of the final tree | `make mutants` |
 | `.ci/run` on two cores (`taskset -c 0,1`) | 100 minutes | not measured on the 1.0.1 tree (see known issues); 68.9 minutes on a quiet machine and 90.4 minutes beside a layout on an earlier tree with 195 rows and 76 planted faults | `.ci/run` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the 1.0 RTL and not run again on 1.0.1 | `make synth` |
 | worst setup slack per unit | 0 ps | every unit and every sub-block positive; on the 1.1 RTL with the changes since, cd_upk 43.6 ps (its sub-blocks 25.1 to 474.4 ps under port budgets that add up to the period), cd_reg 200.2, cd_rtx 334.0, cd_pck 360.4, cd_fec 394.5, cd_lan 454.8, cd_pwr 649.5 and cd_trn 875.2 ps, and cd_axs 378.5 ps on RTL that 1.1 does not change (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>` |
