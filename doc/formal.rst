@@ -136,9 +136,10 @@ Property                Meaning
 ``a_wq_weight``         four slots for every queued row plus the slots staged in every
                         class stay within 19, because a beat brings four slots and the
                         queue drains a row a cycle
+``a_fill_port``         the fill at the buffer port equals the fill register
 ======================  ================================================================
 
-``a_wq_weight`` is the helper that makes the bound inductive, and smtbmc proves both by k-induction at depth 3. ``abc pdr`` did not finish in five minutes without the helper. With the bound set to two rows the proof fails at step 9, so the property is not vacuous.
+``a_wq_weight`` is the helper that makes the bound inductive, and smtbmc proves both by k-induction at depth 3. The weight counts the fill at the port, which the parser drives from an inverted copy of its fill register for timing, so ``a_fill_port`` ties the copy to the register. Without it induction starts from a copy that disagrees with the register and fails at step 0. ``abc pdr`` did not finish in five minutes without the helper. With the bound set to two rows the proof fails at step 9, so the property is not vacuous.
 
 cd_rtx
 ------
