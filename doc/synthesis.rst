@@ -582,6 +582,7 @@ cd_axm, cd_fec, cd_pck, cd_rtx          138,583      1,953      6.41            
 cd_upk                                  115,135      1,077      6.45              3.30                  pass
 cd_stm, cd_axs, cd_lan                  149,375      2,504      6.94              3.55                  pass
 cd_pwr, cd_trn, cd_reg, cd_crd, cd_sbd  36,996       1,059      5.94              2.80                  pass
+cd_upk, cd_lan (latest RTL)             177,854      918        6.27              3.81                  pass
 ======================================  ===========  =========  ================  ====================  =======
 
 ==============================  ==================  ======  =========  =======
@@ -599,11 +600,14 @@ cd_stm, cd_axs, cd_lan          ``bringup_x16``     pass    28 us      13
 cd_pwr, cd_trn, cd_reg,         ``bringup_x16``     pass    28 us      13
 cd_crd, cd_sbd                  ``axi_basic``       pass    29 us      13
                                 ``axi_basic +FEC``  pass    29 us      13
+cd_upk, cd_lan (latest RTL)     ``bringup_x16``     pass    28 us      13
+                                ``axi_basic``       pass    29 us      13
+                                ``axi_basic +FEC``  pass    29 us      13
 ==============================  ==================  ======  =========  =======
 
 The cells a die are the standard cells that ``gate_top`` counts, and the build time runs from the start of Verilator to the linked binary. Simulated is the testbench time at ``$finish``, and the run time is wall time. The ``+FEC`` run of ``axi_basic`` has a bit error rate of 0, so it runs the FEC encoding and decoding of the netlists on a clean link, and the correction of cd_fec is never used. Note that no netlist group was run with lane errors.
 
-The last group was run after the changes to cd_upk and cd_lan had been merged, which do not touch its units. Its first build (1,059 s) stopped after linking on a fault of the script, which still expected two values from the test runner where it now returns three. The run after the fix passed, and its build took 262 s and 3.20 GB because ccache held the objects of the first. The netlists of cd_upk and cd_lan in the other groups are from before the fill count copy of the cd_upk parser and the receive phase change of cd_lan, so those two units have not been through the test on their latest RTL.
+The last group was run after the changes to cd_upk and cd_lan had been merged, which do not touch its units. Its first build (1,059 s) stopped after linking on a fault of the script, which still expected two values from the test runner where it now returns three. The run after the fix passed, and its build took 262 s and 3.20 GB because ccache held the objects of the first. The netlists of cd_upk and cd_lan in the other groups are from before the fill count copy of the cd_upk parser and the receive phase change and split of cd_lan, so the two were synthesized again from the latest RTL (115,660 and 62,194 cells) and run together as a fifth group, which passes.
 
 On the 1.0.1 RTL, ``make gate_top UNIT=cd_pwr`` and ``UNIT=cd_trn`` passed ``bringup_x16`` and ``axi_basic`` with that unit's netlist in both dies, after builds of 524 s (6.11 GB) and 338 s (6.90 GB).
 

@@ -117,7 +117,7 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | cells per block, for a layout of its own | about 60,000 | cd_upk 115,690 above it, laid out by sub-blocks of 1,960 to 37,734; cd_lan 60,915, cd_axs 45,314, cd_rtx 43,145 and cd_stm 42,943, each past the 40,000 at which the requirements allow a layout by sub-blocks, split into blocks of 2,333 to 27,010 (cd_rtx_tx 17,772, cd_rtx_rx 25,529, cd_axs_rd 17,901, cd_axs_wr 26,745, cd_stm_tx 16,205, cd_stm_rx 25,034, cd_stm_raw 2,333, cd_lan_tx 20,079, cd_lan_rx_map 27,010, cd_lan_rx 17,348), every block with positive slack and a floorplan; cd_pck 37,087, cd_fec 35,338, cd_axm 23,068 and the small units laid out whole (doc/synthesis.rst) | `make synth UNIT=<unit> SUB=<block>`, `make pnr UNIT=<unit> SUB=<block> STOP=floorplan` |
 | layout, routed with no DRC and positive setup and hold at WC and BC | | on the 1.1 RTL: cd_pwr, cd_crd, cd_trn and cd_reg pass (setup slack 897.2 ps or more at WC, hold slack 34.8 ps or more, 9 to 24 min and up to 5.8 GB on three cores), and the three cd_upk readers pass (setup slack 1,311.4 ps or more at WC, hold 37.1 ps or more, 24 to 42 min and up to 12.6 GB) with the unit's default port budgets; LAYOUT_RTX; cd_pck, cd_axm and cd_sbd pass on the 1.0 RTL, and cd_pck has changed for 1.1; cd_stm failed twice whole on the 1.0.1 RTL; cd_fec, the cd_upk parser, buffer and B queue and the blocks of cd_axs, cd_stm and cd_lan not laid out (doc/synthesis.rst, Layout) | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> SUB=<block>` |
 | netlist from X, control outputs known after reset | | pass on all twelve units and `cd_top` (63 outputs) on the 1.0 RTL, again on the 1.0.1 RTL of cd_axs, and on the 1.1 RTL of cd_rtx, cd_fec, cd_pck, cd_lan, cd_trn, cd_reg and cd_pwr | `make gate UNIT=<unit>`, `make gate UNIT=cd_top` |
-| top-level test on a netlist | one test | on the 1.1 RTL `bringup_x16`, `axi_basic` and `axi_basic +FEC` pass with the netlists in both dies of cd_axm, cd_fec, cd_pck and cd_rtx together (build 1,953 s, 6.41 GB), of cd_upk (1,077 s, 6.45 GB) and of cd_stm, cd_axs and cd_lan together (2,504 s, 6.94 GB) and of cd_pwr, cd_trn, cd_reg, cd_crd and cd_sbd together (1,059 s, 5.94 GB), so every unit has passed as a netlist; the cd_upk and cd_lan netlists are from before their latest change | `make gate_top UNIT=<units joined by +> MAX_MEMORY=9` |
+| top-level test on a netlist | one test | on the 1.1 RTL `bringup_x16`, `axi_basic` and `axi_basic +FEC` pass with the netlists in both dies of cd_axm, cd_fec, cd_pck and cd_rtx together (build 1,953 s, 6.41 GB), of cd_upk (1,077 s, 6.45 GB) and of cd_stm, cd_axs and cd_lan together (2,504 s, 6.94 GB) and of cd_pwr, cd_trn, cd_reg, cd_crd and cd_sbd together (1,059 s, 5.94 GB), and the cd_upk and cd_lan netlists of their latest RTL together (918 s, 6.27 GB), so every unit has passed as a netlist | `make gate_top UNIT=<units joined by +> MAX_MEMORY=9` |
 
 
 ## Known issues
@@ -143,6 +143,6 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - FEC option: after a width change the receiver takes the gearbox phase only from SYNC (doc/interface.rst, Beats and lanes and Width change). The earlier hunt for a non-zero type byte kept a wrong phase only when the LM was taken after the SYNC of a widening to x8, and the cd_lan unit case `width_flip`, which forces that order, fails on the RTL of release 1.1 and passes now. At the top level `fec_width_flip` flips a bit in the type byte of an idle lane-0 word before the switch SYNC of changes to x8 and x4 and after it at x16, but found no idle word to flip after the switch SYNC at x8 and x4, although the specification and cd_rtx put six idle beats there. That disagreement was not looked into, and the late LM order is not reached at the top level. A bit error in the count field of the MARKER words that deskew takes makes deskew start over (25 to 37 cycles against 21 clean in `make test TEST=cd_lan.marker_count`), which is accepted, and a deskew delay beyond four words, which such an error could load before, is never loaded. At x16 the idle run after a width LM leaves about 3 cycles over the worst receive path with FEC on, which was worked out and not measured.
 - FEC option, test limits: `fec_ber` runs at 1e-5 with seeds 1, 2 and 3 and at 1e-4 with seeds 1 and 3. The monitor's model of the far receiver treats a window with unknown lane words (at a width change) as uncorrectable and tracks the discard from the raw beats. The cd_rtx unit loop has no FEC mode, so FEC-on cd_rtx behaviour is checked by the directed `cd_rtx.rx_fec` and the top-level rows. The cd_lan `noisy` case stops its noise at each lane's first SYNC, because that bench has no decoder. If FEC_EN is written while a link-layer training is under way the two dies could settle on different modes; the specification allows configuration changes only while the link is DOWN. Leaving OFF resets the link domain, so FEC_EN is sampled again at the next training. cd_fec takes `trn_link_up` beside the mode, to empty its transmit register while the link is down.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
-- The netlist top-level test (`make gate_top`) passes on the 1.1 RTL for every unit, in four groups each built with its netlists in both dies, with `bringup_x16`, `axi_basic` and `axi_basic +FEC`. The cd_upk and cd_lan netlists of that run are from before the fill count copy of the cd_upk parser and the receive phase change of cd_lan, so those two must be run again. The `+FEC` runs have no lane errors, so the correction path of the cd_fec netlist is not used. The script checks build memory once a second, so a shorter spike can pass `MAX_MEMORY`, and it takes a netlist newer than every RTL file whatever RTL it came from. A group's build takes 18 to 42 minutes and up to 6.94 GB. The whole `cd_top` netlist in both dies has never built, and `make gate UNIT=cd_top` checks only that the outputs leave reset known.
+- The netlist top-level test (`make gate_top`) passes on the 1.1 RTL for every unit, in four groups each built with its netlists in both dies, with `bringup_x16`, `axi_basic` and `axi_basic +FEC`. cd_upk and cd_lan were run again together on their latest RTL and pass. The `+FEC` runs have no lane errors, so the correction path of the cd_fec netlist is not used. The script checks build memory once a second, so a shorter spike can pass `MAX_MEMORY`, and it takes a netlist newer than every RTL file whatever RTL it came from. A group's build takes 18 to 42 minutes and up to 6.94 GB. The whole `cd_top` netlist in both dies has never built, and `make gate UNIT=cd_top` checks only that the outputs leave reset known.
 - `make model` is not run by `.ci/run`. On the 1.1 tree it passed 4 of its 7 runs at a load average of up to 26, and `retry_width`, `retry_width_one_nak` and `rtx_pipe` passed the 300-second limit, which counts as a fail. Run again alone from the same build, `rtx_pipe` and `retry_width` passed in 248 s and 293 s and `retry_width_one_nak` found its expected violation in 146 s (doc/retry_model.rst). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
 - `.ci/run` on two cores has not been timed to the end. On the 1.0.1 tree pinned to two cores (`taskset -c 6,7`) beside a layout and two testbench builds, at a load average of 12 to 35, `make lint` took 0.3 min, `make mutants` 63.4 min and `make formal` 9.5 min, and the run was stopped in the build of `make test` to free the machine. `make mutants` took 14.7 min and `make test` 21.2 min on eight cores in the 1.0.1 run, so on two quiet cores the whole run is likely to pass the 100 minutes allowed. Which part then moves to its own make target (the coverage build of the test list is the candidate, since lint, elab, formal, the planted faults and the test list stay in CI) has not been decided.
