@@ -652,24 +652,24 @@ peak memory                2.5 GB      3.2 GB      3.2 GB      5.8 GB      5.9 G
 
 cd_pwr now takes 30 percent utilization (``syn/config.mk``). At the default 40 percent a run on the same RTL kept two M5 spacing violations after detailed routing. cd_crd gives exactly the figures of its layout on the 1.0.1 RTL, which 1.1 does not change for this unit, although that run used one thread.
 
-The transmit half of cd_rtx was laid out as a block of its own with ``make pnr UNIT=cd_rtx SUB=cd_rtx_tx``, with the port budgets of ``syn/cd_rtx_tx.sdc`` and the same settings. RTX_RX_SENTENCE
+Both halves of cd_rtx were laid out as blocks of their own with ``make pnr UNIT=cd_rtx SUB=cd_rtx_tx`` and ``SUB=cd_rtx_rx``, with the port budgets of ``syn/cd_rtx_tx.sdc`` and ``syn/cd_rtx_rx.sdc`` and the same settings, so cd_rtx is the first of the units past 40,000 cells with a complete layout, by sub-blocks. The glue of the unit top (16 cells) is timed only in the assembled synthesis (``syn/flow.sh assemble cd_rtx``), not after layout.
 
 =========================  ==============  ==============
 Check                      cd_rtx_tx       cd_rtx_rx
 =========================  ==============  ==============
-cells after synthesis      17,772          RTX_RX_CELLS
+cells after synthesis      17,772          25,529
 RAM macros                 8 128x64        none
-routed nets                20,402          RTX_RX_NETS
-unrouted nets              0               RTX_RX_UNR
-router DRC violations      0               RTX_RX_DRC
-setup slack, WC (ps)       1,232.5         RTX_RX_WCS
-hold slack, WC (ps)        50.4            RTX_RX_WCH
-setup slack, BC (ps)       1,340.7         RTX_RX_BCS
-hold slack, BC (ps)        49.1            RTX_RX_BCH
-cell area (um2)            5,191           RTX_RX_AREA
-utilization                42 percent      RTX_RX_UTIL
-run time                   32 min          RTX_RX_TIME
-peak memory                7.6 GB          RTX_RX_MEM
+routed nets                20,402          27,074
+unrouted nets              0               0
+router DRC violations      0               0
+setup slack, WC (ps)       1,232.5         1,257.1
+hold slack, WC (ps)        50.4            37.2
+setup slack, BC (ps)       1,340.7         1,342.2
+hold slack, BC (ps)        49.1            35.8
+cell area (um2)            5,191           4,156
+utilization                42 percent      42 percent
+run time                   32 min          39 min
+peak memory                7.6 GB          9.2 GB
 =========================  ==============  ==============
 
 The three readers of cd_upk were laid out with the unit's default port budgets (625 ps on every port), before ``syn/cd_upk_budget.sdc`` split the paths between the sub-blocks. Under that file their synthesis slack is 25.1 to 35.2 ps instead of about 290 ps, so the layouts show that the blocks route cleanly but not that they close timing under their real budgets, and they must be run again with it. The cd_upk parser and buffer, and the blocks of cd_rtx, cd_axs, cd_stm and cd_lan, have no layout yet. cd_upk_rdr held 12.6 GB in detailed routing, far more than its size suggests, so even a block of this size should not share the machine with two top-level builds.
