@@ -75,7 +75,7 @@ make gate_top UNIT=cd_pwr # bringup_x16 and axi_basic with the unit's netlist in
 
 ## Measured results
 
-Unless a row says otherwise, the figures come from one `.ci/run` on a clean clone of the 1.1 tree (before its last document changes), on eight cores. It took 47.4 minutes: `make test` 304 passed and 1 known-fail (305 rows; the FEC rows were still marked known-fail in that clone and all 14 passed), `make mutants` 84 killed, 6 proved equivalent, 2 waived and no survivor (92 rows), `make formal` 39 passed, `make coverage` no problem (95.6 % at worst, cd_stm lines, every cover point reached), `make lint` and `make elab` pass. Every throughput, latency and power figure below is read from the logs of that run, and the figures with FEC off are those of release 1.0.1.
+Unless a row says otherwise, the figures come from one `.ci/run` on a clean clone of the 1.1 tree (before its last document changes), on eight cores, and the rows added since name their own runs. It took 47.4 minutes: `make test` 304 passed and 1 known-fail (305 rows; the FEC rows were still marked known-fail in that clone and all 14 passed), `make mutants` 84 killed, 6 proved equivalent, 2 waived and no survivor (92 rows), `make formal` 39 passed, `make coverage` no problem (95.6 % at worst, cd_stm lines, every cover point reached), `make lint` and `make elab` pass. Every throughput, latency and power figure below is read from the logs of that run, and the figures with FEC off are those of release 1.0.1.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -106,12 +106,12 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | one bit error in the type byte of a lone flit, FEC on | corrected, no replay | corrected in all four rounds: CD_FEC_CORR up by one, CD_REPLAYS, CD_NAKS and CD_CRC_ERRS unchanged | `make test TEST=fec_type_err SEED=1` |
 | CD_FEC_CORR and CD_FEC_UNCORR against the lane monitor | equal | 216 and 216 symbols, 4 and 2 windows, equal on both dies | `make test TEST=reg_counters_fec SEED=1` |
 | training to ACTIVE | 20,000 cycles | 12,699 cycles | `make test TEST=bringup_x16 SEED=1` |
-| top-level and unit tests | | 305 rows: 304 pass and `rd_throughput` seed 1 is known-fail (see known issues) | `make test` |
+| top-level and unit tests | | 327 rows: 326 pass and `rd_throughput` seed 1 is known-fail (see known issues), in the two-core `.ci/run` | `make test` |
 | line and branch coverage per unit | 90 % | 95.6 % (cd_stm lines) at worst, cd_fec 100 %, all cover points of the test plan reached, from the 1.1 run; not run on the whole list since `make coverage` became a target of its own, and cd_fec reaches 238 of 238 lines and 86 of 86 branches from its unit rows alone | `make coverage` |
 | Murphi models | | on the 1.1 tree 4 of 7 runs pass at a load average of up to 26 and 3 pass the 300-second limit (see known issues); on the 1.0.1 tree all 7 passed on a quiet machine, up to 5.6 million states (`retry_width`, 186 s) | `make model` |
 | formal proofs | | 39 passed, 0 failed, 13 of them on the cd_fec decoder and syndromes, on the final tree (run on its own, because the two-core `.ci/run` below started one commit earlier, where the cd_upk parser proof failed induction until its harness stated that the fill at the port is the copy of the fill register) | `make formal` |
 | planted faults (deliberate test bugs) | | 90 killed, 6 proved equivalent by committed Yosys scripts, 2 waived, no survivor (98 rows, at least four in every unit and ten in cd_fec), in the two-core `.ci/run` of the final tree | `make mutants` |
-| `.ci/run` on two cores (`taskset -c 0,1`) | 100 minutes | not measured on the 1.0.1 tree (see known issues); 68.9 minutes on a quiet machine and 90.4 minutes beside a layout on an earlier tree with 195 rows and 76 planted faults | `.ci/run` |
+| `.ci/run` on two cores (`taskset -c 0,1`) | 100 minutes | 91.6 minutes on a clean clone of the final tree but for the last fixes (lint 0.2, mutants 25.0, formal 2.0, test 63.9 with a top-level build of 739 s, elab 0.1), beside a layout on three other cores and netlist builds on three more, largest process 2.5 GB; `make test` 326 passed and `rd_throughput` seed 1 known-fail, formal failed the cd_upk parser proof, fixed by the next commit | `.ci/run` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the 1.0 RTL and not run again on 1.0.1 | `make synth` |
 | worst setup slack per unit | 0 ps | every unit and every sub-block positive; on the 1.1 RTL with the changes since, cd_upk 43.6 ps (its sub-blocks 25.1 to 474.4 ps under port budgets that add up to the period), cd_reg 200.2, cd_rtx 334.0, cd_pck 360.4, cd_fec 394.5, cd_lan 454.8, cd_pwr 649.5 and cd_trn 875.2 ps, and cd_axs 378.5 ps on RTL that 1.1 does not change (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>` |
 | cells per block, for a layout of its own | about 60,000 | cd_upk 115,690 above it, laid out by sub-blocks of 1,960 to 37,734; cd_lan 60,915, cd_axs 45,314, cd_rtx 43,145 and cd_stm 42,943, each past the 40,000 at which the requirements allow a layout by sub-blocks, split into blocks of 2,333 to 27,010 (cd_rtx_tx 17,772, cd_rtx_rx 25,529, cd_axs_rd 17,901, cd_axs_wr 26,745, cd_stm_tx 16,205, cd_stm_rx 25,034, cd_stm_raw 2,333, cd_lan_tx 20,079, cd_lan_rx_map 27,010, cd_lan_rx 17,348), every block with positive slack and a floorplan; cd_pck 37,087, cd_fec 35,338, cd_axm 23,068 and the small units laid out whole (doc/synthesis.rst) | `make synth UNIT=<unit> SUB=<block>`, `make pnr UNIT=<unit> SUB=<block> STOP=floorplan` |
@@ -145,4 +145,4 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
 - The netlist top-level test (`make gate_top`) passes on the 1.1 RTL for every unit, in four groups each built with its netlists in both dies, with `bringup_x16`, `axi_basic` and `axi_basic +FEC`. cd_upk and cd_lan were run again together on their latest RTL and pass. The `+FEC` runs have no lane errors, so the correction path of the cd_fec netlist is not used. The script checks build memory once a second, so a shorter spike can pass `MAX_MEMORY`, and it takes a netlist newer than every RTL file whatever RTL it came from. A group's build takes 18 to 42 minutes and up to 6.94 GB. The whole `cd_top` netlist in both dies has never built, and `make gate UNIT=cd_top` checks only that the outputs leave reset known.
 - `make model` is not run by `.ci/run`. On the 1.1 tree it passed 4 of its 7 runs at a load average of up to 26, and `retry_width`, `retry_width_one_nak` and `rtx_pipe` passed the 300-second limit, which counts as a fail. Run again alone from the same build, `rtx_pipe` and `retry_width` passed in 248 s and 293 s and `retry_width_one_nak` found its expected violation in 146 s (doc/retry_model.rst). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
-- `.ci/run` on two cores has not been timed to the end. On the 1.0.1 tree pinned to two cores (`taskset -c 6,7`) beside a layout and two testbench builds, at a load average of 12 to 35, `make lint` took 0.3 min, `make mutants` 63.4 min and `make formal` 9.5 min, and the run was stopped in the build of `make test` to free the machine. `make mutants` took 14.7 min and `make test` 21.2 min on eight cores in the 1.0.1 run, so on two quiet cores the whole run is likely to pass the 100 minutes allowed. Which part then moves to its own make target (the coverage build of the test list is the candidate, since lint, elab, formal, the planted faults and the test list stay in CI) has not been decided.
+- `.ci/run` leaves out `make coverage` to stay within 100 minutes on two cores. On the final tree but for its last fixes it took 91.6 minutes pinned to two cores (`taskset -c 0,1`) beside a layout and netlist builds on the other cores, and 93.1 minutes on the tree before the rows of the starved answers, the FEC flips, the extra `fec_ber` seeds and the cd_fec reset case were added, so the margin is under ten minutes and the next rows will need a cheaper top-level build or shorter rows. That run started one commit before the fix of the cd_upk parser proof, which it failed, and `make formal` then passed all 39 on the final tree. The coverage figures come from the 1.1 run, and `make coverage` has not been run on the whole list since it started running the list itself.
