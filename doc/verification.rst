@@ -817,7 +817,7 @@ A missing package or tool stops the run before the first target. Every target ru
 
 ``make coverage`` is not part of the run and must be run on its own. It builds and runs the whole test list a second time, with coverage, and it was taken out to keep the run within its limit of 100 minutes on two cores. ``make test`` in CI builds without coverage.
 
-The run was timed with ``taskset -c 0,1 .ci/run`` on a clean clone of the tree, on two cores of the shared eight-core machine. A layout ran on cores 5 to 7 and top-level testbench builds and unit tests of other work ran on cores 2 to 4 throughout, and the load average sampled every 20 s was between 5.3 and 18.5. The run passed in 93.1 minutes, against the limit of 100. The installs took about 0.4 minutes of it.
+The run was timed with ``taskset -c 0,1 .ci/run`` on a clean clone of the tree, on two cores of the shared eight-core machine, first on the tree before the starved-answer, FEC flip, extra ``fec_ber`` and cd_fec reset rows were added, as below. A layout ran on cores 5 to 7 and top-level testbench builds and unit tests of other work ran on cores 2 to 4 throughout, and the load average sampled every 20 s was between 5.3 and 18.5. The run passed in 93.1 minutes, against the limit of 100. The installs took about 0.4 minutes of it.
 
 ==================  =======  ============================================================
 Step                Minutes  Result
@@ -830,5 +830,7 @@ Step                Minutes  Result
 ==================  =======  ============================================================
 
 Most of ``make test`` is the top-level testbench. Its build took 766 s, and the 145 top-level rows add up to 5,081 s of run time, or about 42 minutes on two cores, against 389 s for the 160 unit rows. The longest rows are ``qchan_partner_reset`` (178 s per seed) and ``train_linkdown_race`` (166 s). The unit builds took 5 to 38 s each, because the ccache already held what ``make mutants`` had compiled. The resident memory of the whole run, sampled every 20 s, peaked at 7.2 GB in the top-level build, and the least memory left free on the machine was 5.4 GB. ``make mutants`` left 52 MB of logs in ``build/mutants``.
+
+The same run on a clean clone of the final tree, one commit before the fix of the cd_upk parser proof, took 91.6 minutes beside a layout and netlist builds on the other cores: lint 0.2, mutants 25.0 (90 killed, 6 proved, 2 waived of 98 rows), formal 2.0 (38 passed, and the parser proof failed induction until its fix), test 63.9 (326 passed, the known-fail ``rd_throughput`` seed 1 failed, top-level build 739 s) and elab 0.1. Its largest process held 2.5 GB.
 
 If the run grows, time can best be saved in the top-level rows, for example with a faster build of the testbench, which has not been tried. Every step is kept.
