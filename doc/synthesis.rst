@@ -672,7 +672,7 @@ run time                   32 min          39 min
 peak memory                7.6 GB          9.2 GB
 =========================  ==============  ==============
 
-The three readers of cd_upk were laid out with the unit's default port budgets (625 ps on every port), before ``syn/cd_upk_budget.sdc`` split the paths between the sub-blocks. Under that file their synthesis slack is 25.1 to 35.2 ps instead of about 290 ps, so the layouts show that the blocks route cleanly but not that they close timing under their real budgets, and they must be run again with it. The cd_upk parser and buffer, and the blocks of cd_rtx, cd_axs, cd_stm and cd_lan, have no layout yet. cd_upk_rdr held 12.6 GB in detailed routing, far more than its size suggests, so even a block of this size should not share the machine with two top-level builds.
+The three readers of cd_upk were laid out with the unit's default port budgets (625 ps on every port), before ``syn/cd_upk_budget.sdc`` split the paths between the sub-blocks. Under that file their synthesis slack is 25.1 to 35.2 ps instead of about 290 ps, so the layouts show that the blocks route cleanly but not that they close timing under their real budgets, and they must be run again with it. The B queue of cd_upk (``make pnr UNIT=cd_upk SUB=cd_upk_bq``, 1,960 cells and six RAM tiles at 25 percent utilization) passes too, with no router DRC violation, setup slack 1,314.8 ps at WC and 1,397.0 ps at BC, hold slack 59.9 ps at WC and 51.0 ps at BC, 3,704 routed nets, 1,700 um2 with its macros, in 15 min and 4.4 GB. The cd_upk parser and buffer, and the blocks of cd_axs, cd_stm and cd_lan, have no layout yet. cd_upk_rdr held 12.6 GB in detailed routing, far more than its size suggests, so even a block of this size should not share the machine with two top-level builds.
 
 The small units were placed and routed one at a time with ``make pnr UNIT=<unit>``, on two threads each. The table gives the checks of ``syn/signoff.tcl`` on the routed design. Routed nets count every signal net with at least two pins, and an unrouted net is one of those without wires.
 
