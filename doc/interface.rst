@@ -81,9 +81,9 @@ Port                           Dir  Width  Description
 AXI ports
 ~~~~~~~~~
 
-Both AXI4 ports use the signal set of the AMBA AXI4 specification with 512-bit data, 48-bit address, 8-bit ID and 8-bit AWUSER, WUSER, BUSER, ARUSER and RUSER. AxLOCK is one bit. QoS, region, cache, prot, lock and user travel to the far port unchanged. The subordinate accepts 128 reads and 64 writes outstanding and holds ARREADY or AWREADY low beyond that. A read is outstanding from its AR handshake until its RLAST beat is taken at ``s_axi``, and a write from its AW handshake until its B is taken, so responses that wait at the port for RREADY or BREADY still count. All burst types, lengths from 1 to 256 beats (16 for WRAP and FIXED), sizes up to 64 bytes and any strobes are carried. Write data may arrive before or after its AW, as AXI4 allows. Write data may run at most 128 bursts ahead of its AW, and WREADY is low beyond that.
+Both AXI4 ports use the signal set of the AMBA AXI4 specification with 512-bit data, 48-bit address, 8-bit ID and 8-bit AWUSER, WUSER, BUSER, ARUSER and RUSER. AxLOCK is one bit. QoS, region, cache, prot, lock and user travel to the far port unchanged. The subordinate accepts 128 reads and 64 writes outstanding and holds ARREADY or AWREADY low beyond that. A read is outstanding from its AR handshake until its RLAST beat is taken at ``s_axi``, and a write from its AW handshake until its B is taken, so responses that wait at the port for RREADY or BREADY still count. All burst types, lengths from 1 to 256 beats (16 for WRAP and FIXED), sizes up to 64 bytes and any strobes are carried. Write data may arrive before or after its AW, as AXI4 allows. How many bursts of write data the write staging takes ahead of their AW is free, never more than 128, and WREADY is low beyond that.
 
-After a link loss cd_axs stays in error mode, answering new requests with SLVERR, until every transaction that was open at the loss has completed and accepted AWs and WLASTs balance again; ARREADY is low while the link is up but error mode lasts. While the ports are closed for a power handshake, cd_axs still takes the W beats of a burst whose AW it has accepted. ``CD_ERR_STS.SLVERR`` is set once for every B and every read burst that link loss completes with SLVERR.
+After a link loss cd_axs stays in error mode, answering new requests with SLVERR, until every transaction that was open at the loss has completed and accepted AWs and WLASTs balance again; ARREADY is low while the link is up but error mode lasts. While the ports are closed for a power handshake, cd_axs still takes the W beats of a burst whose AW it has accepted. ``CD_ERR_STS.SLVERR`` is set once for every B and every read burst that cd_axs answers with SLVERR itself, after a link loss or while the link is DOWN. A far SLVERR that passes through does not set it.
 
 With ``CD_LINK_CFG.XMON_EN`` set, cd_axm answers exclusive accesses itself. An exclusive read is issued as a normal read, returns EXOKAY and records a reservation for its ID over the 64-byte lines it touches (eight reservations, one per ID, the oldest replaced). An exclusive write whose ID holds a reservation covering it, untouched by any other write since, is issued and returns EXOKAY; otherwise it is not issued and returns OKAY with BUSER zero. Every issued write clears the reservations it overlaps. The XMON_EN that applies is that of the die whose ``m_axi`` issues the access. A reservation is recorded when the exclusive read is issued at ``m_axi`` and is then the youngest, and a new exclusive read of an ID replaces that ID's reservation. Read beats and the B of a passing exclusive write return EXOKAY where the far memory answered OKAY, and an error response passes unchanged. An exclusive read waits until no other read is outstanding at ``m_axi`` and holds later reads back until its RLAST. A retrain keeps the reservations, because nothing is lost. Link loss clears them all: an exclusive access outstanding at the loss completes with SLVERR at ``s_axi`` like any other, and an exclusive write after the loss fails with OKAY unless a new exclusive read of its ID has made a reservation. With XMON_EN clear, AxLOCK and the responses pass through unchanged.
 
@@ -242,7 +242,7 @@ A receiver whose own error run requests a retrain stops framing at that point. T
 
 When a NAK and a new flit meet, the NAK wins: the new flit waits until the replay has been sent. An ACK and a NAK in the same header are both applied, the ACK first.
 
-A receiver that is discarding after a CRC error still frames flits and checks their CRC fields. A flit it takes while discarding is used only if both CRC fields are good and it is a control flit. Its ACK, NAK, credits and flags are then applied as for any good flit, and it is counted in ``CD_NAKS_RX`` when it carries a NAK. Every other flit taken while discarding is dropped unused and does not count as a received flit. Without this rule, when both directions see an error within one round trip, each NAK reaches a receiver that is discarding after its own error, and both sides recover only through the replay timer. A window two beats out of step (the second half of one flit and the first half of the next) fails the second CRC check, because that field continues the first half's CRC, so the receiver needs no other test to reject it.
+A receiver that is discarding after a CRC error until four zero-type beats still frames flits and checks their CRC fields. A flit it takes while discarding is used only if both CRC fields are good and it is a control flit. Its ACK, NAK, credits and flags are then applied as for any good flit, and it is counted in ``CD_NAKS_RX`` when it carries a NAK. Every other flit taken while discarding is dropped unused and does not count as a received flit. Outside that run the ACK, credits and flags of every flit with both CRC fields good are applied, also those of a data flit dropped as a duplicate or a gap. Without this rule, when both directions see an error within one round trip, each NAK reaches a receiver that is discarding after its own error, and both sides recover only through the replay timer. A window two beats out of step (the second half of one flit and the first half of the next) fails the second CRC check, because that field continues the first half's CRC, so the receiver needs no other test to reject it.
 
 A receiver sends one NAK for each run of errors and arms the next when the expected flit has been accepted, when the link has retrained, or when four successive idle beats have arrived, so it sends at most one NAK per idle run. The last case matters: the Murphi model of the retry protocol found that without it a lost NAK during a width change leaves every later replay garbled with nothing to restart it. A control flit goes out at once for a NAK or for an answer to a received NAK. Everything else that is owed (an ACK, a credit update, or the answer to a received starved flag) rides in the header of the next data flit when one is on its way, and needs a control flit only when none is. A data flit is on its way while the transmitter has a message under way or waiting and its replay buffer has room. In that case a control flit is held back for up to 32 ``lclk`` cycles after the first item became owed, and only goes when no data flit has started by then. With nothing on its way a control flit goes at the next flit boundary for a starved answer or a credit update that is due, and otherwise after the coalescing time or at the first idle beat after a received flit. A direction whose packer has the next data flit ready at every flit boundary therefore sends no control flit while it is error free.
 
@@ -495,4 +495,4 @@ Configuration fields other than CD_LINK_CTRL are sampled by the link domain when
 
 FEC_EN asks for the FEC option at the next link-layer initialisation, and CD_LINK_STS.FEC shows the mode in force (see Training). With FEC on, a lane passes the lane test with at most LT_THRESH bad words in one lane-test block. With FEC off LT_THRESH is ignored and a lane passes only without error. CD_FEC_CORR adds the symbols corrected in each window, and CD_FEC_UNCORR counts each window with a codeword that could not be corrected. Both stay at zero with FEC off.
 
-An unmapped or unaligned address completes with PSLVERR, and a write to a read-only register is ignored without error. Every write to CD_LINK_CTRL with PSTRB[0] set loads DISABLE from bit 2, so writing TRAIN also clears DISABLE. CD_ERR_STS.LINK_DOWN is set when the link leaves ACTIVE other than for a retrain or SLEEP, or when the link domain enters reset from ACTIVE, and CD_ERR_LOG takes the lowest bit among errors that arrive together. Counters keep their values through a reset of the link domain alone, and a counter read takes about five extra ``aclk`` cycles because it crosses into the link domain.
+An unmapped or unaligned address completes with PSLVERR, and a write to a read-only register is ignored without error. Every write to CD_LINK_CTRL with PSTRB[0] set loads DISABLE from bit 2, so writing TRAIN also clears DISABLE. DISABLE written while the link domain is in OFF has no effect, and the wake trains the link. CD_ERR_STS.LINK_DOWN is set when the link leaves ACTIVE other than for a retrain or SLEEP, or when the link domain enters reset from ACTIVE, and CD_ERR_LOG takes the lowest bit among errors that arrive together. Counters keep their values through a reset of the link domain alone, and a counter read takes about five extra ``aclk`` cycles because it crosses into the link domain.
