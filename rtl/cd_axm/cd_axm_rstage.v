@@ -94,21 +94,21 @@ module cd_axm_rstage (
 
   // Staging RAM and segment cutting
   cd_seg_stage #(
-      .KEY_W     (KEY_W),
-      .SIDE      (0),
-      .IDLE_CLOSE(0),
-      .DESC_W    (DESC_W)
+      .KEY_W (KEY_W),
+      .SIDE  (0),
+      .DESC_W(DESC_W)
   ) u_seg (
       .lclk            (lclk),
       .lrst_n          (lrst_n),
       .stg_flush       (stg_flush),
-      .stg_idle_limit  (8'd0),
+      .stg_quiet       (1'b0),
       .stg_room        (stg_room),
       .stg_push        (r_take),
       .stg_data        (m_axi_rdata),
       .stg_mask        ({64{1'b1}}),
       .stg_last        (m_axi_rlast),
       .stg_key         ({m_axi_ruser, r_resp, m_axi_rid}),
+      .stg_gap         (1'b0),
       .stg_desc_valid  (stg_desc_valid),
       .stg_desc_data   (stg_desc_data),
       .stg_desc_ready  (stg_desc_ready),

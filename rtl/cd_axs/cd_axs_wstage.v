@@ -77,21 +77,21 @@ module cd_axs_wstage (
 
   // Staging RAM and segment cutting
   cd_seg_stage #(
-      .KEY_W     (8),
-      .SIDE      (1),
-      .IDLE_CLOSE(0),
-      .DESC_W    (DESC_W)
+      .KEY_W (8),
+      .SIDE  (1),
+      .DESC_W(DESC_W)
   ) u_seg (
       .lclk            (lclk),
       .lrst_n          (lrst_n),
       .stg_flush       (stg_flush),
-      .stg_idle_limit  (8'd0),
+      .stg_quiet       (1'b0),
       .stg_room        (stg_w_room),
       .stg_push        (stg_w_push),
       .stg_data        (stg_w_data),
       .stg_mask        (stg_w_strb),
       .stg_last        (stg_w_last),
       .stg_key         (stg_w_user),
+      .stg_gap         (1'b0),
       .stg_desc_valid  (desc_in_valid),
       .stg_desc_data   (desc_in_data),
       .stg_desc_ready  (desc_in_ready),

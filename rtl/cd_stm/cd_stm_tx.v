@@ -1,6 +1,7 @@
 // Stream segmentation. Beats are registered at the port and then go into the
 // shared segment stager, keyed on TID, TDEST and TUSER, which cuts them at
-// TLAST, 16 beats or ST_FLUSH quiet cycles and gathers TKEEP into side rows.
+// TLAST, 16 beats or after ST_FLUSH quiet cycles at the port and gathers TKEEP
+// into side rows.
 // The shared builder packs a staged segment's header, side slots and data
 // densely into beats for the packer.
 // After a link loss the rest of every packet that was open at the input is
@@ -47,6 +48,7 @@ module cd_stm_tx (
   reg  [       7:0] tx_in_tid_s1;
   reg  [       7:0] tx_in_tdest_s1;
   reg  [       7:0] tx_in_tuser_s1;
+  reg               tx_in_gap_s1;
   wire              tx_in_free;
   wire              tx_port_drop;
   wire              tx_in_ready;
@@ -57,6 +59,15 @@ module cd_stm_tx (
   wire              tx_drop_beat;
   wire              tx_take;
   wire              tx_push;
+
+  // Quiet time
+  reg  [       7:0] tx_quiet_cnt;
+  wire [       7:0] tx_quiet_limit;
+  wire              tx_quiet_done;
+  wire              tx_port_open;
+  wire              tx_offer;
+  wire              tx_port_take;
+  wire              stg_quiet;
 
   // Staging
   wire              stg_room;
@@ -102,7 +113,9 @@ module cd_stm_tx (
   // cycle. Otherwise the first beat of that TID's next packet would pass a
   // blocked or flushing port.
   assign tx_port_drop = tx_discard[s_axis_tid] & ~(tx_in_valid_s1 & tx_in_tlast_s1 & tx_drop_beat);
-  assign s_axis_tready = lrst_n & tx_in_free & (tx_port_drop | (~stm_flush & ~stm_block));
+  assign tx_port_open = tx_port_drop | (~stm_flush & ~stm_block);
+  assign s_axis_tready = lrst_n & tx_in_free & tx_port_open;
+  assign tx_port_take = s_axis_tvalid & s_axis_tready;
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
@@ -111,12 +124,14 @@ module cd_stm_tx (
       tx_in_tid_s1   <= 8'd0;
       tx_in_tdest_s1 <= 8'd0;
       tx_in_tuser_s1 <= 8'd0;
+      tx_in_gap_s1   <= 1'b0;
     end else if (tx_in_free) begin
-      tx_in_valid_s1 <= s_axis_tvalid & s_axis_tready;
+      tx_in_valid_s1 <= tx_port_take;
       tx_in_tlast_s1 <= s_axis_tlast;
       tx_in_tid_s1   <= s_axis_tid;
       tx_in_tdest_s1 <= s_axis_tdest;
       tx_in_tuser_s1 <= s_axis_tuser;
+      tx_in_gap_s1   <= tx_quiet_done;
     end
   end
 
@@ -126,6 +141,30 @@ module cd_stm_tx (
       tx_in_tkeep_s1 <= s_axis_tkeep;
     end
   end
+
+  // Quiet time
+  // The count is kept at the port, not at the stage, because a beat can wait
+  // in the input register behind a full stage or descriptor queue. It stops
+  // while a beat is offered and restarts when a beat is taken. A beat offered
+  // at a blocked or flushing port does not stop it, so an open segment still
+  // closes and the unit can reach idle for the power handshake.
+  assign tx_quiet_limit = (cfg_st_flush == 8'd0) ? 8'd1 : cfg_st_flush;
+  assign tx_quiet_done = tx_quiet_cnt >= tx_quiet_limit;
+  assign tx_offer = s_axis_tvalid & tx_port_open;
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      tx_quiet_cnt <= 8'd0;
+    end else if (stm_flush || tx_port_take) begin
+      tx_quiet_cnt <= 8'd0;
+    end else if (!tx_offer && !tx_quiet_done) begin
+      tx_quiet_cnt <= tx_quiet_cnt + 8'd1;
+    end
+  end
+
+  // A beat in the register that came after the quiet time still closes the
+  // open segment, which may be waiting for room in the descriptor queue
+  assign stg_quiet = tx_in_valid_s1 ? tx_in_gap_s1 : tx_quiet_done;
 
   // Registered beat handshake
   // A beat already taken from the port drains even while the port is blocked,
@@ -161,21 +200,21 @@ module cd_stm_tx (
 
   // Staging RAM and segment cutting
   cd_seg_stage #(
-      .KEY_W     (24),
-      .SIDE      (1),
-      .IDLE_CLOSE(1),
-      .DESC_W    (DESC_W)
+      .KEY_W (24),
+      .SIDE  (1),
+      .DESC_W(DESC_W)
   ) u_seg (
       .lclk            (lclk),
       .lrst_n          (lrst_n),
       .stg_flush       (stm_flush),
-      .stg_idle_limit  (cfg_st_flush),
+      .stg_quiet       (stg_quiet),
       .stg_room        (stg_room),
       .stg_push        (tx_push),
       .stg_data        (tx_in_tdata_s1),
       .stg_mask        (tx_in_tkeep_s1),
       .stg_last        (tx_in_tlast_s1),
       .stg_key         ({tx_in_tuser_s1, tx_in_tdest_s1, tx_in_tid_s1}),
+      .stg_gap         (tx_in_gap_s1),
       .stg_desc_valid  (desc_in_valid),
       .stg_desc_data   (desc_in_data),
       .stg_desc_ready  (desc_in_ready),

@@ -1,26 +1,27 @@
 // Segment staging for the write, read-response and stream sources. Beats go
 // into a 64 x 512 staging RAM and are cut into segments at the last beat, at
-// 16 beats, when the key changes or, with IDLE_CLOSE, after a quiet time. A
-// closed segment leaves as one descriptor. With SIDE set the byte masks of
-// each open segment are gathered into its own pair of side rows, so the
-// builder can send header, side slots and data back to back.
+// 16 beats, when the key changes or, for a source that keeps a quiet time,
+// when that source reports one. A closed segment leaves as one descriptor.
+// With SIDE set the byte masks of each open segment are gathered into its own
+// pair of side rows, so the builder can send header, side slots and data back
+// to back.
 
 module cd_seg_stage #(
     parameter integer KEY_W      = 8,
-    parameter integer SIDE       = 1,
-    parameter integer IDLE_CLOSE = 0,
-    parameter integer DESC_W     = KEY_W + 15
+    parameter integer SIDE   = 1,
+    parameter integer DESC_W = KEY_W + 15
 ) (
     input  wire              lclk,
     input  wire              lrst_n,
     input  wire              stg_flush,
-    input  wire [       7:0] stg_idle_limit,
+    input  wire              stg_quiet,
     output wire              stg_room,
     input  wire              stg_push,
     input  wire [     511:0] stg_data,
     input  wire [      63:0] stg_mask,
     input  wire              stg_last,
     input  wire [ KEY_W-1:0] stg_key,
+    input  wire              stg_gap,
     output wire              stg_desc_valid,
     output wire [DESC_W-1:0] stg_desc_data,
     input  wire              stg_desc_ready,
@@ -59,7 +60,7 @@ module cd_seg_stage #(
   wire [DESC_W-1:0] seg_cur_desc;
 
   // Segment tracking
-  assign seg_change = seg_open & (seg_key != stg_key);
+  assign seg_change = seg_open & ((seg_key != stg_key) | stg_gap);
   assign seg_new = ~seg_open | seg_change;
   assign seg_beat_now = seg_new ? 4'd0 : seg_beat;
   assign seg_start_now = seg_new ? stg_wr_ptr : seg_start;
@@ -76,8 +77,8 @@ module cd_seg_stage #(
 
   assign stg_room = ~seg_pend & stg_desc_ready & (stg_count != STAGE_BEATS);
 
-  // A segment closed by a key change leaves now and the new one, if it also
-  // ends, waits a cycle as the pending descriptor
+  // A segment closed by a key change or a gap leaves now and the new one, if
+  // it also ends, waits a cycle as the pending descriptor
   assign stg_desc_valid = (stg_push & (seg_change | seg_ends)) |
       (~stg_flush & (seg_pend | seg_timeout));
   assign stg_desc_data = (stg_push & seg_change) ? seg_old_desc :
@@ -132,30 +133,9 @@ module cd_seg_stage #(
   end
 
   // Quiet time
-  generate
-    if (IDLE_CLOSE != 0) begin : g_idle
-      reg [7:0] seg_idle;
-
-      always @(posedge lclk or negedge lrst_n) begin
-        if (!lrst_n) begin
-          seg_idle <= 8'd0;
-        end else if (stg_flush || stg_push || !seg_open || seg_pend) begin
-          seg_idle <= 8'd0;
-        end else if (!seg_timeout) begin
-          seg_idle <= seg_idle + 8'd1;
-        end else if (stg_desc_ready) begin
-          seg_idle <= 8'd0;
-        end
-      end
-
-      assign seg_timeout = seg_open & ~stg_push & (seg_idle == stg_idle_limit);
-    end else begin : g_no_idle
-      wire idle_unused;
-
-      assign idle_unused = ^stg_idle_limit;
-      assign seg_timeout = 1'b0;
-    end
-  endgenerate
+  // The source keeps the quiet count, because only it sees beats that wait in
+  // front of a full stage. A beat pushed with stg_gap set starts a new segment.
+  assign seg_timeout = seg_open & ~stg_push & stg_quiet;
 
   // Staged beat count
   always @(posedge lclk or negedge lrst_n) begin

@@ -7,6 +7,8 @@ module cd_seg_stage_chk #(
     input logic              lclk,
     input logic              lrst_n,
     input logic              stg_flush,
+    input logic              stg_quiet,
+    input logic              stg_gap,
     input logic              stg_room,
     input logic              stg_push,
     input logic              stg_desc_valid,
@@ -41,6 +43,19 @@ module cd_seg_stage_chk #(
   a_open_beats :
   assert property (@(posedge lclk) disable iff (!lrst_n) seg_open |-> seg_beat != 4'd0);
 
+  // Quiet time
+  // A quiet source closes the open segment at once, and a beat that came after
+  // the quiet time never joins it
+  a_quiet_close :
+  assert property (@(posedge lclk) disable iff (!lrst_n || stg_flush)
+      seg_open && stg_quiet && !stg_push |-> stg_desc_valid);
+  a_quiet_closed :
+  assert property (@(posedge lclk) disable iff (!lrst_n || stg_flush)
+      seg_open && stg_quiet && !stg_push && stg_desc_ready |=> !seg_open);
+  a_gap_new :
+  assert property (@(posedge lclk) disable iff (!lrst_n || stg_flush)
+      stg_push && stg_gap && seg_open |-> seg_change && stg_desc_valid);
+
   // Known values after reset
   a_known :
   assert property (@(posedge lclk) disable iff (!lrst_n) !$isunknown(
@@ -60,6 +75,8 @@ bind cd_seg_stage cd_seg_stage_chk #(
     .lclk          (lclk),
     .lrst_n        (lrst_n),
     .stg_flush     (stg_flush),
+    .stg_quiet     (stg_quiet),
+    .stg_gap       (stg_gap),
     .stg_room      (stg_room),
     .stg_push      (stg_push),
     .stg_desc_valid(stg_desc_valid),

@@ -1,5 +1,6 @@
-// Unit testbench of cd_stm_tx: directed cut-packet timing at the stream port,
-// and random packets through the segment stager and the message builder
+// Unit testbench of cd_stm_tx: directed cut-packet and quiet-time timing at
+// the stream port, and random packets through the segment stager and the
+// message builder
 
 module tb_cd_stm;
 
@@ -94,6 +95,52 @@ module tb_cd_stm;
   bit flush_q;
   bit port_took;
 
+  // Every beat taken at the port, in order, with the quiet cycles before it
+  // was first offered. Beats of the same TID that are not dropped wait in
+  // take_order until their segment is parsed.
+  typedef struct {
+    logic [23:0] key;
+    bit          dropped;
+    longint      quiet;
+  } take_t;
+
+  take_t takes[$];
+  int take_order[256][$];
+  int early_ends[$];
+  bit offering;
+  longint offer_cycle;
+  longint last_take_cycle;
+
+  function automatic int quiet_limit();
+    return (cfg_st_flush == 8'd0) ? 1 : int'(cfg_st_flush);
+  endfunction
+
+  // A segment that ends before TLAST and 16 beats must be followed by a beat
+  // of another key, a dropped beat, or a beat offered after the quiet time
+  function automatic void check_early_end(input int index);
+    take_t next;
+    next = takes[index+1];
+    if (!next.dropped && next.key == takes[index].key && next.quiet < quiet_limit()) begin
+      $display("ERROR cycle %0d: segment ended at beat %0d although the next beat followed %0d quiet cycles later",
+               cycle, index, next.quiet);
+      errors++;
+    end
+  endfunction
+
+  function automatic void record_take(input bit dropped);
+    take_t entry;
+    entry.key = {s_tuser, s_tdest, s_tid};
+    entry.dropped = dropped;
+    entry.quiet = offer_cycle - last_take_cycle - 1;
+    last_take_cycle = cycle;
+    takes.push_back(entry);
+    if (!dropped) take_order[s_tid].push_back(takes.size() - 1);
+    foreach (early_ends[i]) begin
+      if (early_ends[i] == takes.size() - 2) check_early_end(early_ends[i]);
+    end
+    early_ends = early_ends.find(x) with (x != takes.size() - 2);
+  endfunction
+
   always @(posedge clk) begin
     if (!lrst_n) begin
       foreach (model_open[t]) begin
@@ -101,10 +148,22 @@ module tb_cd_stm;
         model_discard[t] = 1'b0;
       end
       flush_q <= 1'b0;
+      offering = 1'b0;
+      last_take_cycle = 0;
     end else begin
       flush_q <= stm_flush;
       port_took = s_tvalid && s_tready;
+
+      // A beat waiting at a closed port is not offered yet
+      if (s_tvalid && !offering && (s_tready || !(stm_flush || stm_block))) begin
+        offering = 1'b1;
+        offer_cycle = cycle;
+      end
+      if (port_took) offering = 1'b0;
+
       if (stm_flush && !flush_q) begin
+        foreach (take_order[t]) take_order[t].delete();
+        early_ends.delete();
         foreach (model_open[t]) begin
           if (model_open[t]) begin
             model_discard[t] = 1'b1;
@@ -124,6 +183,7 @@ module tb_cd_stm;
       end
 
       if (s_tvalid && s_tready) begin
+        record_take(model_discard[s_tid]);
         if (model_discard[s_tid]) begin
           dropped_beats++;
           if (s_tlast) model_discard[s_tid] = 1'b0;
@@ -171,6 +231,7 @@ module tb_cd_stm;
                hdr[7:0], msg_slots.size(), beats);
       errors++;
     end else begin
+      check_segment(hdr[15:8], beats, pkt_last);
       rx_cur[hdr[15:8]].tid = hdr[15:8];
       for (int b = 0; b < beats; b++) begin
         logic [511:0] beat;
@@ -191,6 +252,34 @@ module tb_cd_stm;
       end
     end
     msg_slots.delete();
+  endtask
+
+  // No segment holds a beat that was offered after the quiet time, and one
+  // that ends early is checked against the beat taken after its last beat
+  int seg_sizes[17];
+
+  task automatic check_segment(input logic [7:0] tid, input int beats, input bit pkt_last);
+    int index;
+    if (take_order[tid].size() < beats) begin
+      $display("ERROR cycle %0d: TID %0d segment of %0d beats, only %0d taken", cycle, tid,
+               beats, take_order[tid].size());
+      errors++;
+      take_order[tid].delete();
+      return;
+    end
+    seg_sizes[beats]++;
+    for (int b = 0; b < beats; b++) begin
+      index = take_order[tid].pop_front();
+      if (b > 0 && takes[index].quiet >= quiet_limit()) begin
+        $display("ERROR cycle %0d: TID %0d segment beat %0d was offered %0d quiet cycles after the one before",
+                 cycle, tid, b, takes[index].quiet);
+        errors++;
+      end
+    end
+    if (!pkt_last && beats < 16) begin
+      if (index + 1 < takes.size()) check_early_end(index);
+      else early_ends.push_back(index);
+    end
   endtask
 
   task automatic check_packet(input pkt_t got);
@@ -312,6 +401,52 @@ module tb_cd_stm;
     end
   endtask
 
+  // Packer stalls in a background loop until stall_stop is set
+  bit stall_stop;
+  bit stall_active;
+
+  task automatic stall_packer(input int stall_min, input int stall_max, input int run_min,
+                              input int run_max);
+    stall_active = 1'b1;
+    while (!stall_stop) begin
+      ready_pct = 0;
+      repeat (stall_min + $urandom % (stall_max - stall_min + 1)) @(negedge clk);
+      ready_pct = 100;
+      repeat (run_min + $urandom % (run_max - run_min + 1)) @(negedge clk);
+    end
+    stall_active = 1'b0;
+  endtask
+
+  // Quiet time against a full descriptor queue: single beats of one packet
+  // with 38 to 70 quiet cycles between them, while the packer stalls long
+  // enough for closed segments to fill the queue. A beat then waits in the
+  // input register and the next one is offered behind it after the quiet time.
+  int queue_full_waits;
+
+  always @(posedge clk) begin
+    if (lrst_n && u_tx.tx_in_valid_s1 && !u_tx.desc_in_ready && offering &&
+        offer_cycle - last_take_cycle - 1 >= quiet_limit())
+      queue_full_waits++;
+  end
+
+  task automatic send_sparse(input logic [7:0] tid, input int beats);
+    for (int b = 0; b < beats; b++) begin
+      send_beat(tid, b == beats - 1);
+      repeat (38 + $urandom % 33) @(negedge clk);
+    end
+  endtask
+
+  // Quiet time against a full stage: long packets at full rate while the
+  // packer stalls, so the next beat waits in the input register
+  int stage_wait;
+  int stage_wait_max;
+
+  always @(posedge clk) begin
+    if (lrst_n && u_tx.tx_in_valid_s1 && !u_tx.stg_room) stage_wait <= stage_wait + 1;
+    else stage_wait <= 0;
+    if (stage_wait > stage_wait_max) stage_wait_max <= stage_wait;
+  end
+
   // A packet of TID tid is cut by a link loss once every packet before it
   // has been delivered. Its closing beat is taken as a
   // drop, and the first beat of the next packet of that TID follows it at
@@ -369,6 +504,24 @@ module tb_cd_stm;
         cut_and_follow(8'd200, 3);
         for (int n = 0; n < 20; n++) send_packet(8'($urandom % 4), 1 + $urandom % 20);
       end
+      "quiet_queue_full": begin
+        cfg_st_flush = 8'd32;
+        stall_stop = 1'b0;
+        fork
+          stall_packer(900, 1400, 100, 300);
+        join_none
+        send_sparse(8'd3, 48);
+        stall_stop = 1'b1;
+      end
+      "quiet_held_beat": begin
+        cfg_st_flush = 8'd32;
+        stall_stop = 1'b0;
+        fork
+          stall_packer(100, 160, 150, 300);
+        join_none
+        for (int n = 0; n < 3; n++) send_packet(8'd0, 200 + $urandom % 201);
+        stall_stop = 1'b1;
+      end
       "random": begin
         cfg_st_flush = 8'd6;
         ready_pct = 100;
@@ -387,9 +540,13 @@ module tb_cd_stm;
       end
     endcase
 
-    repeat (200) @(posedge clk);
+    wait (!stall_active);
+    repeat (400) @(posedge clk);
     $display("packets delivered %0d, beats dropped %0d, held cycles %0d, joined beats %0d",
              packets_ok, dropped_beats, held_cycles, joins);
+    $write("segments by beats:");
+    for (int n = 1; n <= 16; n++) if (seg_sizes[n] != 0) $write(" %0d:%0d", n, seg_sizes[n]);
+    $display("");
     $display("cycles without a beat right after a last beat while busy: %0d", boundary_gaps);
     if (expect_q.size() != 0) begin
       $display("ERROR: %0d packets never delivered", expect_q.size());
@@ -402,6 +559,18 @@ module tb_cd_stm;
       end
       if (dropped_beats != 2) begin
         $display("ERROR: %0d beats dropped, expected the 2 closing beats", dropped_beats);
+        errors++;
+      end
+    end else if (test_case == "quiet_queue_full") begin
+      $display("cycles a late beat waited behind a full descriptor queue: %0d", queue_full_waits);
+      if (queue_full_waits == 0) begin
+        $display("ERROR: no beat after the quiet time ever waited for the descriptor queue");
+        errors++;
+      end
+    end else if (test_case == "quiet_held_beat") begin
+      $display("longest wait of a beat behind the stage: %0d cycles", stage_wait_max);
+      if (stage_wait_max <= quiet_limit()) begin
+        $display("ERROR: no beat waited behind the stage for longer than the quiet time");
         errors++;
       end
     end else if (joins == 0) begin
