@@ -8,9 +8,21 @@ Stream transmit
 
 Each beat taken at ``s_axis`` is first held in an input register, and the segment decision is made from the registered beat in the next cycle. TREADY is high while that register is empty or its beat is being passed on, so the port still takes one beat per cycle. The register adds one cycle from ``s_axis`` to the ST header. We need it because ``cd_top`` keeps cd_seg_stage as a separate module, and there the key compare against the open segment and the cut logic behind it missed 480 MHz when they started at the port, after its input delay. A beat already in the register is passed on while ``pwr_port_block`` is high, so the unit can still become idle.
 
-Beats then go into the shared segment stager (``cd_seg_stage``), the same module that stages W data in cd_axs and R data in cd_axm. It writes each beat into its 64 x 512 staging RAM and adds it to the open segment, keyed on TID, TDEST and TUSER. A segment closes at TLAST, at 16 beats, when the key changes, or after ``cfg_st_flush`` cycles with no new beat. With ``cfg_st_flush`` at zero a segment closes after one quiet cycle. TKEEP of the open segment is gathered into side rows, so a segment with sparse TKEEP costs only its side beats.
+Beats then go into the shared segment stager (``cd_seg_stage``), the same module that stages W data in cd_axs and R data in cd_axm. It writes each beat into its 64 x 512 staging RAM and adds it to the open segment, keyed on TID, TDEST and TUSER. A segment closes at TLAST, at 16 beats, when the key changes, or once the port has been quiet for the flush time (below). TKEEP of the open segment is gathered into side rows, so a segment with sparse TKEEP costs only its side beats.
 
 The shared message builder (``cd_msg_build``) packs the ST header, the side slots when some TKEEP is not all ones, and the data densely, reading one staging row a cycle. A 16-beat segment without side slots is 65 slots in 17 interface beats (16 of four slots and one of one) but takes only 16 cycles, because its one-slot last beat goes to cd_pck together with the first beat of the next segment. A segment's first beat is offered three cycles after the builder starts it, or about four with side slots, where it waits until the beat behind it can be offered as well.
+
+Flush time
+~~~~~~~~~~
+
+The quiet time is counted in ``cd_stm_tx`` at the port and not in the stager. A beat can wait in the input register while the staging RAM is full or the descriptor queue has no room, and such a beat has arrived although the stager has not seen it yet. The counter restarts when a beat is taken. It then counts every cycle in which no beat is offered (TVALID low) and stops, without restarting, while a beat is offered and waits for TREADY. Once it reaches ``cfg_st_flush`` (1 when the field is zero), the count is done:
+
+* With the input register empty, the stager closes the open segment. If the descriptor queue is full, the segment stays open until the queue has room, but no beat can join it any more.
+* Every beat taken while the count is done carries a gap flag into the input register. The stager treats a pushed beat with the flag like a key change, so the beat starts a new segment and the old one leaves in the same cycle.
+
+For example, with ``cfg_st_flush`` at 32 and a beat taken in cycle 100, a beat first offered in cycle 132 (31 quiet cycles) joins its segment, and a beat first offered in cycle 133 or later starts a new one. This holds even when the second beat waits behind a full descriptor queue and reaches the stager only once the queue has room again.
+
+A beat offered while the port is closed by ``pwr_port_block`` or a flush does not stop the counter, so an open segment still closes and the unit can become idle for the power handshake. The W staging of cd_axs and the R staging of cd_axm use the same stager without a quiet time, because their segments only end at the last beat, at 16 beats or on a key change.
 
 Stream receive
 --------------
@@ -56,6 +68,7 @@ Rules decided here
 ------------------
 
 * ``cfg_st_flush`` at zero closes a segment after one quiet cycle.
+* A beat that waits for TREADY has arrived from the first cycle it is offered, and a beat offered at a closed port has not.
 * The closing beat of a cut packet has TDATA and TUSER zero.
 * ``stm_reg_cut`` pulses once per closed packet.
 * A reset of the unit's own link domain closes nothing at its own ``m_axis``.
@@ -67,4 +80,15 @@ Verification
 
 The unit is looped back to itself in ``dv/unit/cd_axs`` through the same link model as the AXI units. Up to four packets are open at once on random TIDs, beats of different TIDs are interleaved, a third of the packets have sparse TKEEP, TUSER changes every seven beats, and the sink stalls at random. Every beat is checked per TID against what was sent, and after a link loss a packet may only be cut with a closing beat or lost whole. Raw flits are checked beat for beat. Their messages pass through a model of the packer port that takes the next flit's first beat beside a last beat at random and holds each message until it is whole, and it checks that ``stm_pck_raw_busy`` is high while a message is offered. With the link model and the sink never stalling, 40 packets of 4 KiB leave ``m_axis`` at 0.929 beats per cycle (``+SEED=1``), against the 16/17 limit of the segment header. The bound checker ``cd_stm_chk.sv`` asserts the handshake rules, the message framing, the closed inputs and the queue bounds.
 
-The transmit half also has a unit testbench of its own, ``dv/unit/cd_stm``, which drives ``cd_stm_tx`` with the shared stager and builder and parses every ST message at a model of the packer port. That model fails when ``valid`` drops inside a message, and every packet the port took must come out whole. The case ``port_hold`` cuts a packet by a link loss and offers the next packet of the same TID right behind the cut packet's last beat while the port is still flushing. The case fails unless the next packet was seen waiting while that last beat sat in the input register. No other beat may pass the closed port, and exactly the last beats of the two cut packets are dropped. The case ``random`` sends 400 packets on four TIDs with their beats interleaved and half of them with sparse TKEEP, so segments close at TLAST, at 16 beats, on a key change and after the quiet time (``cfg_st_flush`` of 6). The packer model takes beats in 100, 70 and 100 percent of cycles in three phases and a next beat in 100, 60 and 0 percent, and the case fails unless a next beat was taken at least once.
+The transmit half also has a unit testbench of its own, ``dv/unit/cd_stm``, which drives ``cd_stm_tx`` with the shared stager and builder and parses every ST message at a model of the packer port. That model fails when ``valid`` drops inside a message, and every packet the port took must come out whole. The case ``port_hold`` cuts a packet by a link loss and offers the next packet of the same TID right behind the cut packet's last beat while the port is still flushing. The case fails unless the next packet was seen waiting while that last beat sat in the input register. No other beat may pass the closed port, and exactly the last beats of the two cut packets are dropped. Two cases cover the flush time with ``cfg_st_flush`` at 32, while the packer model stalls for long stretches:
+
+================  =================================================================  ===========================================================
+Case              Stimulus                                                           Fails unless
+================  =================================================================  ===========================================================
+quiet_queue_full  one packet of 48 single beats, 38 to 70 quiet cycles apart,        a beat offered after the quiet time waited behind a beat
+                  packer stalled for 900 to 1,400 cycles at a time                   held in front of the full descriptor queue
+quiet_held_beat   three packets of 200 to 400 beats at full rate, packer stalled     a beat waited in the input register for longer than the
+                  for 100 to 160 cycles at a time                                    quiet time
+================  =================================================================  ===========================================================
+
+In every case the parser matches each segment with the beats taken at the port and the quiet cycles before each beat was first offered. A segment may not hold a beat that came after the quiet time, and a segment that ends before TLAST and 16 beats must be followed by a beat of another key, a dropped beat or a beat that came after the quiet time. The case ``random`` sends 400 packets on four TIDs with their beats interleaved and half of them with sparse TKEEP, so segments close at TLAST, at 16 beats, on a key change and after the quiet time (``cfg_st_flush`` of 6). The packer model takes beats in 100, 70 and 100 percent of cycles in three phases and a next beat in 100, 60 and 0 percent, and the case fails unless a next beat was taken at least once.
