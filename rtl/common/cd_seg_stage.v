@@ -7,7 +7,7 @@
 // to back.
 
 module cd_seg_stage #(
-    parameter integer KEY_W      = 8,
+    parameter integer KEY_W  = 8,
     parameter integer SIDE   = 1,
     parameter integer DESC_W = KEY_W + 15
 ) (
