@@ -184,7 +184,7 @@ RAW     0x07  RAW    17 (header and sixteen data slots)
 LM      0x08  none   1 (link management)
 ======  ====  =====  =========================================================================
 
-A segment is a run of 1 to 16 beats with the same side information. A write segment ends at WLAST, at 16 beats or when WUSER changes. A stream segment ends at TLAST, at 16 beats, when TID, TDEST or TUSER changes, or when it holds at least one beat and no further beat has arrived for ``CD_CRD_CFG.ST_FLUSH`` cycles. Side slots carry the write strobes or TKEEP of a segment whose strobes are not all ones: side slot ``j`` holds the 64-bit mask of beat ``2j`` in bits 63:0 and of beat ``2j+1`` in bits 127:64, so a segment of ``n`` beats has ``ceil(n/2)`` side slots. Side slots come before the data so that the consumer can issue each beat as it arrives.
+A segment is a run of 1 to 16 beats with the same side information. A write segment ends at WLAST, at 16 beats or when WUSER changes. A stream segment ends at TLAST, at 16 beats, when TID, TDEST or TUSER changes, or when it holds at least one beat and no further beat has been offered at ``s_axis`` (TVALID low) for ``CD_CRD_CFG.ST_FLUSH`` cycles. A beat offered while the port is closed for a power handshake or a flush does not count as offered. Side slots carry the write strobes or TKEEP of a segment whose strobes are not all ones: side slot ``j`` holds the 64-bit mask of beat ``2j`` in bits 63:0 and of beat ``2j+1`` in bits 127:64, so a segment of ``n`` beats has ``ceil(n/2)`` side slots. Side slots come before the data so that the consumer can issue each beat as it arrives.
 
 Header fields (bit ranges in the 128-bit header slot):
 
