@@ -23,7 +23,25 @@ ACTIVE     DATA           ACTIVE        retrain, link loss, a newer TRAIN_REQ or
 SLEEP      QUIET          SLEEP         ``pwr_trn_sleep`` falls; the wake goes to PLL with the saved maps
 =========  =============  ============  ========================================================================
 
-LSTATE reads RETRAIN instead of WAIT_PLL or TRAIN during a retrain. ``trn_pwr_lane_en`` asks for all 18 lanes in every state but DOWN, and ``trn_link_up`` is high in ACTIVE only.
+LSTATE reads RETRAIN instead of WAIT_PLL or TRAIN during a retrain, and ``trn_link_up`` is high in ACTIVE only.
+
+Lane power
+----------
+
+``trn_pwr_lane_en`` has one bit per physical transmit lane, and cd_pwr asks P0 for the lanes it holds and P1 (electrical idle) for the others. cd_pwr also takes every lane to P1 in STANDBY and to P2 or P3 in SLEEP and OFF, whatever this port says.
+
+=======================  ======================================================================
+State                    Lanes asked for
+=======================  ======================================================================
+DOWN                     none
+PLL to SYNC              all 18
+ACTIVE                   the lanes that carry a logical lane below the width (see Width change)
+SLEEP                    the lanes of the saved map under the trained width
+=======================  ======================================================================
+
+Training needs every lane. ALIGN and the lane test run on all 18, and a wake checks in ALIGN that every receive lane that passed the last lane test has locked again, so the partner must drive its unused lanes too. Once ACTIVE, lanes above the width and a repair lane that the map does not use go to P1. The lanes are named in our transmit numbering, so reversal does not change them. For example, at x8 with lane 3 dead and no spare in use, lanes 0 to 2 and 4 to 8 stay in P0 and the other ten go to P1.
+
+When a retrain or a wake adds lanes, ``pwr_trn_lanes_up`` still reports the old lanes for two cycles, because cd_pwr registers it twice. PLL therefore moves on only after ``LANE_SETTLE`` (4) cycles without a new lane in the request.
 
 Why the lane steps stay in step
 -------------------------------
@@ -128,14 +146,14 @@ The transmit side follows ``pwr_trn_width``, clamped so that it is never wider t
 State  Work
 =====  ============================================================================================
 IDLE   waits until the clamped request differs from the current transmit width
-WAKE   for a widening only: asks for every lane on ``trn_pwr_lane_en``, lets eight cycles pass and
-       waits for ``pwr_trn_lanes_up``
+WAKE   for a widening only: asks for the lanes of the new width on ``trn_pwr_lane_en``, lets eight
+       cycles pass and waits for ``pwr_trn_lanes_up``
 SEND   offers the width LM slot on ``trn_pck_wlm_*`` (subtype 2, new width, current epoch). When
        cd_pck takes it, ``trn_lan_tx_width`` (and so ``trn_rtx_width``) moves to the new width
 ACK    waits for ``rtx_trn_wlm_done``, then drops the lanes above a narrower width to P1
 =====  ============================================================================================
 
-cd_rtx decides on which beat the wire actually switches, so ``trn_lan_tx_width`` is the width of the newest flit, not the width on the wire. ``trn_lan_tx_run_width`` tells cd_lan which lanes to keep running. It rises to the new width when a widening leaves WAKE, so the woken lanes send SYNC before the LM, and it falls to a narrower width in ACK, together with the lane power request. ``trn_pwr_narrow`` is high while the transmit width is narrower than trained or a change is under way. With a narrower width, ``trn_pwr_lane_en`` holds only the physical lanes that carry logical lanes below the width, and all 18 otherwise, as before.
+cd_rtx decides on which beat the wire actually switches, so ``trn_lan_tx_width`` is the width of the newest flit, not the width on the wire. ``trn_lan_tx_run_width`` tells cd_lan which lanes to keep running. It rises to the new width when a widening leaves WAKE, so the woken lanes send SYNC before the LM, and it falls to a narrower width in ACK, together with the lane power request. ``trn_pwr_narrow`` is high while the transmit width is narrower than trained or a change is under way. In ACTIVE ``trn_pwr_lane_en`` holds the physical lanes that carry the logical lanes below the powered width. That is the run width, except that a widening asks for the new width from the cycle it leaves IDLE and a narrowing gives up the old lanes in the cycle of ``rtx_trn_wlm_done``. The checker asserts that a lane is dropped in ACTIVE only on ``rtx_trn_wlm_done``, and that a link that is not narrowed asks for exactly the lanes of its map.
 
 The receive side takes every width LM delivered by cd_upk whose epoch equals the current training epoch and whose width is not wider than the trained receive width, and moves ``trn_lan_rx_width`` in the next cycle. An LM from before a retrain carries an older epoch and is ignored, because both dies agree on the epoch of a training.
 
@@ -163,7 +181,9 @@ The cd_lan case ``width`` drives the receive half through cd_trn. Die B's cd_trn
 Unit testbench
 --------------
 
-The bench in ``dv/unit/cd_trn`` trains two cd_trn instances against each other. Each die has a model of its lanes instead of cd_lan. Its PLL locks 60 cycles after the lanes are enabled, its receive lanes align when its own receive mode and the partner's transmit mode are both past QUIET, and the lane test, deskew and SYNC finish after a fixed number of cycles with both dies in the right modes. Every lane passes, so every training must reach x16 both ways. The sideband delivers messages in order after 150 to 600 cycles, and a die reset flushes it and sends LINK_DOWN to the partner, as cd_sbd does.
+The bench in ``dv/unit/cd_trn`` trains two cd_trn instances against each other. Each die has a model of its lanes instead of cd_lan. Each transmit lane reaches P0 with its PLL locked 60 cycles after it is enabled, and ``pwr_trn_lanes_up`` follows through two registers, as in cd_pwr. A receive lane aligns once the far transmit lane feeding it is live (enabled, locked and not dead) and both ends have left QUIET, and it reports that far lane, counted downwards when the direction is reversed. A lane that aligns stays good through the lane test unless its far lane goes off. Deskew and SYNC finish after a fixed number of cycles with both dies in the right modes. The sideband delivers messages in order after 150 to 600 cycles, and a die reset flushes it and sends LINK_DOWN to the partner, as cd_sbd does.
+
+In every case the bench works out the map of each direction from the case (good lanes in increasing order, the repair lanes only with SPARE_EN on both dies, the width from the lane count and both limits) and checks ``trn_pwr_lane_en`` in every cycle: none in DOWN, all 18 while training, and exactly the planned lanes in ACTIVE and SLEEP. Every training must reach the planned widths, and a wake with no lane lost must send no TRAIN_REQ.
 
 The expected mode comes from the case itself (the FEC_EN values set before a training from DOWN), never from the design. Throughout every case the bench also checks that each TRAIN_REQ carries its sender's FEC_EN in bit 5, and that ``trn_fec_on`` changes only in a cycle with ``trn_link_init`` and outside data mode.
 
@@ -179,6 +199,10 @@ relink      the mode is sampled again after DISABLE, after a reset of die B and 
             die A, and a reset die reads zero until it trains again
 random      16 steps from ACTIVE (retrain from either die, a wake, DISABLE and TRAIN, or a reset of
             either die and TRAIN), with both FEC_EN bits drawn again before each step
+lanes       eight trainings from DOWN, each followed by a retrain and a wake: x8 on A with spares on
+            both dies, x4 on B, x16 with spares on both dies and no lane dead, then random limits,
+            SPARE_EN bits and up to two dead transmit lanes per die, with reversal drawn per
+            direction every time
 ==========  ============================================================================================
 
-Each case runs with seeds 1 and 2 (``random`` also with 3), in under a second. A retrain in the bench must not pulse ``trn_link_init``, and a training from DOWN must.
+Each case runs with seeds 1 and 2 (``random`` and ``lanes`` also with 3), in under a second. A retrain in the bench must not pulse ``trn_link_init``, and a training from DOWN must.

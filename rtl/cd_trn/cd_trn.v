@@ -87,6 +87,7 @@ module cd_trn #(
   localparam [WAIT_W-1:0] ALIGN_SETTLE = 8'd64;
   localparam [WAIT_W-1:0] MARKER_HOLD = 8'd128;
   localparam [RESUME_W-1:0] RESUME_LIMIT = {RESUME_W{1'b1}};
+  localparam [2:0] LANE_SETTLE = 3'd4;
   localparam [IDX_W-1:0] NO_LANE = {IDX_W{1'b1}};
   localparam [IDX_W-1:0] LAST_LANE = LANES[IDX_W-1:0] - 1'b1;
   localparam [CNT_W-1:0] X16_LANES = 5'd16;
@@ -394,6 +395,29 @@ module cd_trn #(
     end
   end
 
+  // Lanes just asked for. pwr_trn_lanes_up is registered twice in cd_pwr, so
+  // after a lane is added to trn_pwr_lane_en (a retrain from a narrower map,
+  // or a wake) it still reports the old lanes for two cycles. PLL waits out
+  // LANE_SETTLE cycles before it trusts it.
+  reg  [LANES-1:0] trn_lane_en_q;
+  reg  [      2:0] trn_lane_settle;
+  wire             trn_lane_added = (trn_pwr_lane_en & ~trn_lane_en_q) != {LANES{1'b0}};
+  wire             trn_lanes_ready = pwr_trn_lanes_up & ~trn_lane_added & (trn_lane_settle == LANE_SETTLE);
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      trn_lane_en_q   <= {LANES{1'b0}};
+      trn_lane_settle <= 3'd0;
+    end else begin
+      trn_lane_en_q <= trn_pwr_lane_en;
+      if (trn_lane_added) begin
+        trn_lane_settle <= 3'd0;
+      end else if (trn_lane_settle != LANE_SETTLE) begin
+        trn_lane_settle <= trn_lane_settle + 1'b1;
+      end
+    end
+  end
+
   // Link state machine
   wire trn_training = (trn_state != ST_DOWN) & (trn_state != ST_ACTIVE) & (trn_state != ST_SLEEP);
   wire trn_timeout = trn_training & (trn_timer == {TIMEOUT_W{1'b1}});
@@ -539,10 +563,10 @@ module cd_trn #(
           end
 
           ST_PLL: begin
-            if (pwr_trn_lanes_up && trn_resume) begin
+            if (trn_lanes_ready && trn_resume) begin
               trn_wait  <= {WAIT_W{1'b0}};
               trn_state <= ST_ALIGN;
-            end else if (pwr_trn_lanes_up) begin
+            end else if (trn_lanes_ready) begin
               own_llr   <= trn_llr;
               own_width <= clamp_width(cfg_width);
               own_spare <= cfg_spare_en;
@@ -753,8 +777,13 @@ module cd_trn #(
   assign trn_lan_tx_width = trn_wch_active ? trn_wch_tx_width : map_tx_width;
   assign trn_lan_rx_width = trn_wch_active ? trn_wch_rx_width : map_rx_width;
   assign trn_lan_tx_run_width = trn_wch_active ? trn_wch_run_width : map_tx_width;
-  assign trn_pwr_lane_en  = (trn_state == ST_DOWN) ? {LANES{1'b0}} :
-      trn_wch_active ? trn_wch_lane_mask : {LANES{1'b1}};
+  // Training drives every lane, because the lane test must see them all and a
+  // wake checks every good lane again in ALIGN. ACTIVE and SLEEP keep only the
+  // lanes of the map, and the others stay in electrical idle.
+  wire trn_lanes_mapped = trn_wch_active | (trn_state == ST_SLEEP);
+
+  assign trn_pwr_lane_en = (trn_state == ST_DOWN) ? {LANES{1'b0}} :
+      trn_lanes_mapped ? trn_wch_lane_mask : {LANES{1'b1}};
   assign trn_link_up = (trn_state == ST_ACTIVE);
   assign trn_link_init = trn_init_pulse;
   assign trn_link_lost = trn_llr | trn_init_pulse;

@@ -53,13 +53,26 @@ module cd_trn_chk (
   a_init_pulse :
   assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_init |=> !trn_link_init);
 
-  // A narrowed link powers only the lanes under its width
-  a_lanes_all :
+  // Lane power: none in DOWN, all 18 while training, and on a link that is
+  // not narrowed exactly the lanes of the map under the trained width
+  logic [17:0] map_lanes;
+  always_comb begin
+    map_lanes = '0;
+    for (int l = 0; l < 16; l++) begin
+      if (l < (16 >> trn_lan_tx_width) && trn_lan_tx_map[5*l+:5] < 5'd18)
+        map_lanes[trn_lan_tx_map[5*l+:5]] = 1'b1;
+    end
+  end
+
+  a_down_lanes :
+  assert property (@(posedge lclk) disable iff (!lrst_n) trn_reg_lstate == 3'd0 |-> trn_pwr_lane_en == 18'h0);
+
+  a_train_lanes :
   assert property (@(posedge lclk) disable iff (!lrst_n)
-    !trn_pwr_narrow |-> trn_pwr_lane_en == 18'h0 || trn_pwr_lane_en == 18'h3FFFF);
+    trn_reg_lstate inside {3'd1, 3'd2, 3'd4} |-> trn_pwr_lane_en == 18'h3FFFF);
 
   a_up_lanes :
-  assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_up && !trn_pwr_narrow |-> trn_pwr_lane_en == 18'h3FFFF);
+  assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_up && !trn_pwr_narrow |-> trn_pwr_lane_en == map_lanes);
 
   // The transmit map uses distinct lanes in increasing order
   generate

@@ -1,8 +1,10 @@
 // Run-time width change of the link. The transmit side follows the width that
-// cd_pwr asks for, never wider than trained: it wakes every lane before a
-// widening, hands a width LM with the current epoch to cd_pck and drops the
-// lanes above a narrower width only once cd_rtx reports the LM acknowledged.
-// The receive side switches on every accepted width LM of the current epoch.
+// cd_pwr asks for, never wider than trained: it wakes the lanes of the new
+// width before a widening, hands a width LM with the current epoch to cd_pck
+// and drops the lanes above a narrower width only once cd_rtx reports the LM
+// acknowledged. The receive side switches on every accepted width LM of the
+// current epoch. Only lanes that carry a logical lane below the powered width
+// are asked for.
 
 module cd_trn_wch #(
     parameter integer LANES      = 18,
@@ -57,8 +59,9 @@ module cd_trn_wch #(
   reg  [        1:0] wch_target;
   reg  [ WAKE_W-1:0] wch_wake_cnt;
   reg  [  LANES-1:0] wch_lane_mask_q;
-  reg  [  LANES-1:0] wch_narrow_mask;
-  reg  [  CNT_W-1:0] wch_tx_lanes;
+  reg  [  LANES-1:0] wch_power_mask;
+  reg  [        1:0] wch_power_width;
+  reg  [  CNT_W-1:0] wch_power_lanes;
   reg  [        1:0] wch_want;
   wire               wch_wider;
   wire               wch_rx_take;
@@ -73,25 +76,58 @@ module cd_trn_wch #(
 
   assign wch_wider = (wch_want < wch_tx_q);
 
-  // Physical lanes carrying the logical lanes of the current width
+  // Width to power from the next cycle on: the trained one outside ACTIVE,
+  // the target from the start of a widening, and the narrower one only when
+  // the change is done
   always @(*) begin
-    case (wch_tx_q)
-      CD_WIDTH_X8: wch_tx_lanes = X8_LANES;
-      CD_WIDTH_X4: wch_tx_lanes = X4_LANES;
-      default:     wch_tx_lanes = X16_LANES;
+    wch_power_width = wch_run_q;
+    if (!wch_active) begin
+      wch_power_width = wch_tx_trained;
+    end else begin
+      case (wch_state)
+        WCH_IDLE: begin
+          if ((wch_want != wch_tx_q) && wch_wider) begin
+            wch_power_width = wch_want;
+          end
+        end
+        WCH_WAKE: wch_power_width = wch_target;
+        WCH_ACK: begin
+          if (rtx_trn_wlm_done) begin
+            wch_power_width = wch_tx_q;
+          end
+        end
+        default: wch_power_width = wch_run_q;
+      endcase
+    end
+  end
+
+  // Physical lanes carrying the logical lanes below that width
+  always @(*) begin
+    case (wch_power_width)
+      CD_WIDTH_X8: wch_power_lanes = X8_LANES;
+      CD_WIDTH_X4: wch_power_lanes = X4_LANES;
+      default:     wch_power_lanes = X16_LANES;
     endcase
   end
 
   integer p;
   integer l;
   always @(*) begin
-    wch_narrow_mask = {LANES{1'b0}};
+    wch_power_mask = {LANES{1'b0}};
     for (p = 0; p < LANES; p = p + 1) begin
       for (l = 0; l < DATA_LANES; l = l + 1) begin
-        if ((l < wch_tx_lanes) && (wch_tx_map[l*IDX_W+:IDX_W] == p[IDX_W-1:0])) begin
-          wch_narrow_mask[p] = 1'b1;
+        if ((l < wch_power_lanes) && (wch_tx_map[l*IDX_W+:IDX_W] == p[IDX_W-1:0])) begin
+          wch_power_mask[p] = 1'b1;
         end
       end
+    end
+  end
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      wch_lane_mask_q <= {LANES{1'b0}};
+    end else begin
+      wch_lane_mask_q <= wch_power_mask;
     end
   end
 
@@ -103,14 +139,12 @@ module cd_trn_wch #(
       wch_run_q       <= CD_WIDTH_X16;
       wch_target      <= CD_WIDTH_X16;
       wch_wake_cnt    <= {WAKE_W{1'b0}};
-      wch_lane_mask_q <= {LANES{1'b1}};
     end else if (!wch_active) begin
       wch_state       <= WCH_IDLE;
       wch_tx_q        <= wch_tx_trained;
       wch_run_q       <= wch_tx_trained;
       wch_target      <= wch_tx_trained;
       wch_wake_cnt    <= {WAKE_W{1'b0}};
-      wch_lane_mask_q <= {LANES{1'b1}};
     end else begin
       case (wch_state)
         WCH_IDLE: begin
@@ -118,8 +152,7 @@ module cd_trn_wch #(
             wch_target   <= wch_want;
             wch_wake_cnt <= {WAKE_W{1'b0}};
             if (wch_wider) begin
-              wch_lane_mask_q <= {LANES{1'b1}};
-              wch_state       <= WCH_WAKE;
+              wch_state <= WCH_WAKE;
             end else begin
               wch_state <= WCH_SEND;
             end
@@ -147,11 +180,6 @@ module cd_trn_wch #(
         default: begin
           if (rtx_trn_wlm_done) begin
             wch_run_q <= wch_tx_q;
-            if (wch_tx_q != wch_tx_trained) begin
-              wch_lane_mask_q <= wch_narrow_mask;
-            end else begin
-              wch_lane_mask_q <= {LANES{1'b1}};
-            end
             wch_state <= WCH_IDLE;
           end
         end

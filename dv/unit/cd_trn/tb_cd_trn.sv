@@ -1,5 +1,6 @@
 // Two dies of cd_trn trained against each other through modelled lanes and
-// sideband: FEC mode negotiation, and the mode kept through retrains and wakes
+// sideband: FEC mode negotiation, the mode kept through retrains and wakes,
+// and the lanes each die keeps powered
 
 module tb_cd_trn;
 
@@ -9,6 +10,7 @@ module tb_cd_trn;
   localparam logic [2:0] M_DATA = 3'd4;
   localparam logic [2:0] LST_DOWN = 3'd0;
   localparam logic [2:0] LST_ACTIVE = 3'd3;
+  localparam int LANES = 18;
   localparam logic [2:0] LST_SLEEP = 3'd5;
   localparam int STEP_CYCLES = 200000;
 
@@ -37,6 +39,19 @@ module tb_cd_trn;
   logic  [ 2:0] lstate         [2];
   logic  [ 1:0] tx_width       [2];
   logic  [ 1:0] rx_width       [2];
+  logic  [ 1:0] cfg_width      [2];
+  logic         spare_en       [2];
+  logic  [17:0] dead_tx        [2];
+  logic         reversed       [2];
+  logic  [17:0] lane_live      [2];
+  logic  [17:0] lane_en        [2];
+  logic  [79:0] tx_map         [2];
+
+  // Lanes each die's transmitter must keep powered once ACTIVE, and its width
+  logic  [17:0] plan_mask      [2];
+  logic  [ 1:0] plan_width     [2];
+  int           lane_checks    [2] = '{0, 0};
+  int           lane_errors = 0;
 
   int           seed = 1;
   bit           started = 1'b0;
@@ -67,6 +82,14 @@ module tb_cd_trn;
           .cfg_retrain   (cfg_retrain[d]),
           .cfg_disable   (cfg_disable[d]),
           .fec_en        (fec_en[d]),
+          .cfg_width     (cfg_width[d]),
+          .cfg_spare_en  (spare_en[d]),
+          .dead_tx       (dead_tx[d]),
+          .far_lane_live (lane_live[1-d]),
+          .far_reversed  (reversed[1-d]),
+          .lane_live     (lane_live[d]),
+          .lane_en       (lane_en[d]),
+          .tx_map        (tx_map[d]),
           .fec_on        (fec_on[d]),
           .link_up       (link_up[d]),
           .link_init     (link_init[d]),
@@ -124,6 +147,55 @@ module tb_cd_trn;
     end
   end
 
+  // The plan of each transmit direction follows the lane map rules alone:
+  // good lanes in increasing order, the repair lanes only with SPARE_EN on
+  // both dies, and the widest width the lanes and both limits allow
+  task automatic make_plan();
+    for (int d = 0; d < 2; d++) begin
+      int count = 0;
+      int map[16];
+      int fit;
+      int limit;
+      int code;
+      for (int p = 0; p < LANES; p++) begin
+        if (!dead_tx[d][p] && (p < 16 || (spare_en[0] && spare_en[1])) && count < 16) begin
+          map[count] = p;
+          count++;
+        end
+      end
+      fit = (count >= 16) ? 0 : (count >= 8) ? 1 : 2;
+      limit = (cfg_width[0] > cfg_width[1]) ? int'(cfg_width[0]) : int'(cfg_width[1]);
+      if (limit > 2) limit = 2;
+      code = (fit > limit) ? fit : limit;
+      plan_width[d] = 2'(code);
+      plan_mask[d]  = '0;
+      for (int i = 0; i < (16 >> code); i++) plan_mask[d][map[i]] = 1'b1;
+    end
+  endtask
+
+  // Lane power in every cycle: none in DOWN, every lane while training so that
+  // the lane test sees them all, and only the mapped lanes in ACTIVE and SLEEP
+  always @(posedge lclk) begin
+    for (int d = 0; d < 2; d++) begin
+      if (started && lrst_n[d]) begin
+        logic [17:0] expected;
+        case (lstate[d])
+          LST_DOWN:              expected = '0;
+          LST_ACTIVE, LST_SLEEP: expected = plan_mask[d];
+          default:               expected = '1;
+        endcase
+        lane_checks[d]++;
+        if (lane_en[d] !== expected) begin
+          lane_errors++;
+          if (lane_errors <= 10)
+            $display("ERROR %0t die %s lane power %05h in state %0d, expected %05h", $time,
+                     die_name[d], lane_en[d], lstate[d], expected);
+          errors++;
+        end
+      end
+    end
+  end
+
   task automatic fail(input string what);
     $display("ERROR %0t %s", $time, what);
     errors++;
@@ -146,17 +218,22 @@ module tb_cd_trn;
     wait_state(1, LST_ACTIVE, what);
     repeat (50) @(posedge lclk);
     checks++;
-    if (!link_up[0] || !link_up[1] || tx_width[0] !== 2'd0 || tx_width[1] !== 2'd0 ||
-        rx_width[0] !== 2'd0 || rx_width[1] !== 2'd0)
+    if (!link_up[0] || !link_up[1] || tx_width[0] !== plan_width[0] ||
+        tx_width[1] !== plan_width[1] || rx_width[0] !== plan_width[1] ||
+        rx_width[1] !== plan_width[0])
       fail($sformatf(
-           "link %s: up %0b%0b widths %0d/%0d %0d/%0d, expected x16 both ways",
+           "link %s: up %0b%0b widths %0d/%0d %0d/%0d, expected %0d/%0d %0d/%0d",
            what,
            link_up[0],
            link_up[1],
            tx_width[0],
            rx_width[0],
            tx_width[1],
-           rx_width[1]
+           rx_width[1],
+           plan_width[0],
+           plan_width[1],
+           plan_width[1],
+           plan_width[0]
            ));
   endtask
 
@@ -220,8 +297,10 @@ module tb_cd_trn;
       fail($sformatf("retrain %s initialised the link layers", what));
   endtask
 
-  // Both dies to SLEEP, lanes powered down, then woken
+  // Both dies to SLEEP, lanes powered down, then woken. With no lane lost the
+  // wake must keep the saved maps and send no TRAIN_REQ.
   task automatic sleep_wake(input string what);
+    int requests_before = requests[0] + requests[1];
     @(posedge lclk);
     sleep[0] <= 1'b1;
     sleep[1] <= 1'b1;
@@ -237,6 +316,9 @@ module tb_cd_trn;
     repeat ($urandom_range(40)) @(posedge lclk);
     sleep[1] <= 1'b0;
     wait_active(what);
+    checks++;
+    if (requests[0] + requests[1] != requests_before)
+      fail($sformatf("wake %s fell back to a retrain with the lane test", what));
   endtask
 
   // Link reset of die d alone: the sideband restarts and tells the partner LINK_DOWN
@@ -381,6 +463,59 @@ module tb_cd_trn;
     end
   endtask
 
+  // Lane power with narrower limits, unused repair lanes, dead lanes and
+  // reversal, each configuration trained from DOWN, retrained and woken
+  task automatic test_lanes();
+    for (int n = 0; n < 8; n++) begin
+      string what;
+      if (n > 0) disable_link();
+      for (int d = 0; d < 2; d++) begin
+        cfg_width[d] <= 2'($urandom_range(2));
+        spare_en[d]  <= 1'($urandom);
+        dead_tx[d]   <= '0;
+        reversed[d]  <= 1'($urandom);
+      end
+      @(posedge lclk);
+      case (n)
+        0: begin
+          cfg_width[0] <= 2'd1;
+          cfg_width[1] <= 2'd0;
+          spare_en[0]  <= 1'b1;
+          spare_en[1]  <= 1'b1;
+        end
+        1: begin
+          cfg_width[0] <= 2'd0;
+          cfg_width[1] <= 2'd2;
+        end
+        2: begin
+          cfg_width[0] <= 2'd0;
+          cfg_width[1] <= 2'd0;
+          spare_en[0]  <= 1'b1;
+          spare_en[1]  <= 1'b1;
+        end
+        default: begin
+          for (int d = 0; d < 2; d++) begin
+            cfg_width[d] <= 2'($urandom_range(3) == 0 ? $urandom_range(2) : 0);
+            repeat ($urandom_range(2)) dead_tx[d][$urandom_range(LANES - 1)] <= 1'b1;
+          end
+        end
+      endcase
+      @(posedge lclk);
+      make_plan();
+      what = $sformatf("round %0d, limits %0d/%0d, spares %0b%0b, dead %05h/%05h, reversed %0b%0b",
+                       n, cfg_width[0], cfg_width[1], spare_en[0], spare_en[1], dead_tx[0],
+                       dead_tx[1], reversed[0], reversed[1]);
+      $display("lanes %s: plan A %05h x%0d, B %05h x%0d", what, plan_mask[0],
+               16 >> plan_width[0], plan_mask[1], 16 >> plan_width[1]);
+      train(what);
+      repeat ($urandom_range(1000, 500)) @(posedge lclk);
+      retrain($urandom_range(1), 1'($urandom), {what, ", retrained"});
+      repeat ($urandom_range(1000, 500)) @(posedge lclk);
+      sleep_wake({what, ", woken"});
+      repeat ($urandom_range(1000, 500)) @(posedge lclk);
+    end
+  endtask
+
   // Watchdog
   initial begin
     repeat (20000000) @(posedge lclk);
@@ -406,7 +541,12 @@ module tb_cd_trn;
       cfg_retrain[d] = 1'b0;
       cfg_disable[d] = 1'b0;
       fec_en[d] = 1'b0;
+      cfg_width[d] = 2'd0;
+      spare_en[d] = 1'b1;
+      dead_tx[d] = '0;
+      reversed[d] = 1'b0;
     end
+    make_plan();
 
     // Assertions wait for the first reset, because flops start from random values
     $assertoff;
@@ -427,11 +567,13 @@ module tb_cd_trn;
       "hold": test_hold();
       "relink": test_relink();
       "random": test_random();
+      "lanes": test_lanes();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
     $display("TRAIN_REQ A %0d B %0d, initialisations A %0d B %0d, mode changes A %0d B %0d",
              requests[0], requests[1], inits[0], inits[1], fec_changes[0], fec_changes[1]);
+    $display("lane power checked in %0d and %0d cycles", lane_checks[0], lane_checks[1]);
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

@@ -19,6 +19,14 @@ module tb_cd_trn_die (
     input  logic        cfg_retrain,
     input  logic        cfg_disable,
     input  logic        fec_en,
+    input  logic [ 1:0] cfg_width,
+    input  logic        cfg_spare_en,
+    input  logic [17:0] dead_tx,
+    input  logic [17:0] far_lane_live,
+    input  logic        far_reversed,
+    output logic [17:0] lane_live,
+    output logic [17:0] lane_en,
+    output logic [79:0] tx_map,
     output logic        fec_on,
     output logic        link_up,
     output logic        link_init,
@@ -40,11 +48,10 @@ module tb_cd_trn_die (
   localparam int SYNC_CYCLES = 4;
 
   logic [        2:0] rx_mode;
-  logic [       79:0] tx_map;
   logic [       79:0] rx_map;
   logic [        1:0] tx_run_width;
-  logic [  LANES-1:0] lane_en;
   logic               lanes_up;
+  logic [  LANES-1:0] lane_ready_q;
   logic [  LANES-1:0] align_ok;
   logic [LANES*5-1:0] align_id;
   logic               ltest_done;
@@ -56,35 +63,51 @@ module tb_cd_trn_die (
   logic [       79:0] reg_rx_map;
   logic               reversed;
   logic               retrain_evt;
-  int                 pll_count;
-  int                 align_count;
+  int                 pll_count   [LANES];
+  int                 align_count [LANES];
   int                 ltest_count;
   int                 deskew_count;
   int                 sync_count;
 
-  // Lane power: the PLL locks a while after the lanes are enabled
+  // Lane power per transmit lane: P0 and a locked PLL a while after the lane
+  // is enabled. lanes_up lags the lanes by two registers, as in cd_pwr_lane.
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      pll_count <= 0;
-      lanes_up  <= 1'b0;
-    end else if (power_off || (lane_en == '0)) begin
-      pll_count <= 0;
-      lanes_up  <= 1'b0;
+      for (int l = 0; l < LANES; l++) pll_count[l] <= 0;
+      lane_ready_q <= '0;
+      lanes_up     <= 1'b0;
     end else begin
-      if (pll_count < PLL_CYCLES) pll_count <= pll_count + 1;
-      lanes_up <= (pll_count >= PLL_CYCLES);
+      for (int l = 0; l < LANES; l++) begin
+        if (power_off || !lane_en[l]) pll_count[l] <= 0;
+        else if (pll_count[l] < PLL_CYCLES) pll_count[l] <= pll_count[l] + 1;
+        lane_ready_q[l] <= !lane_en[l] || (pll_count[l] >= PLL_CYCLES && !power_off);
+      end
+      lanes_up <= (&lane_ready_q) && (lane_en != '0) && !power_off;
     end
   end
 
-  // Receiver conditions from the local receive mode and the partner's transmit mode
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      lane_live[l] = lrst_n && lane_en[l] && !power_off && (pll_count[l] >= PLL_CYCLES) &&
+          !dead_tx[l];
+    end
+  end
+
+  // Receive lane l carries far lane l, or far lane 17 - l when reversed. It
+  // locks once the far lane is live and both ends have left QUIET.
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      align_count  <= 0;
+      for (int l = 0; l < LANES; l++) align_count[l] <= 0;
       ltest_count  <= 0;
       deskew_count <= 0;
       sync_count   <= 0;
     end else begin
-      align_count <= (lanes_up && rx_mode != M_QUIET && far_tx_mode != M_QUIET) ? align_count + 1 : 0;
+      for (int l = 0; l < LANES; l++) begin
+        int far;
+        far = far_reversed ? LANES - 1 - l : l;
+        align_count[l] <= (!power_off && far_lane_live[far] && rx_mode != M_QUIET &&
+                           far_tx_mode != M_QUIET) ? align_count[l] + 1 : 0;
+      end
       ltest_count <= (rx_mode == M_LTEST && far_tx_mode == M_LTEST) ? ltest_count + 1 : 0;
       deskew_count <= (rx_mode inside {M_MARKER, M_DATA} && far_tx_mode inside {M_MARKER, M_DATA}) ?
           deskew_count + 1 : 0;
@@ -92,14 +115,14 @@ module tb_cd_trn_die (
     end
   end
 
-  assign align_ok   = (align_count > ALIGN_CYCLES) ? {LANES{1'b1}} : '0;
   assign ltest_done = (ltest_count > LTEST_CYCLES);
   assign deskew_ok  = (deskew_count > DESKEW_CYCLES);
   assign sync_ok    = (sync_count > SYNC_CYCLES);
 
   generate
     for (genvar l = 0; l < LANES; l++) begin : g_id
-      assign align_id[5*l+:5] = 5'(l);
+      assign align_ok[l] = (align_count[l] > ALIGN_CYCLES);
+      assign align_id[5*l+:5] = far_reversed ? 5'(LANES - 1 - l) : 5'(l);
     end
   endgenerate
 
@@ -144,8 +167,8 @@ module tb_cd_trn_die (
       .upk_trn_wlm_width   (2'd0),
       .upk_trn_wlm_epoch   (8'd0),
       .rtx_trn_wlm_done    (1'b0),
-      .cfg_width           (2'd0),
-      .cfg_spare_en        (1'b1),
+      .cfg_width           (cfg_width),
+      .cfg_spare_en        (cfg_spare_en),
       .cfg_auto_train      (cfg_auto_train),
       .cfg_train           (cfg_train),
       .cfg_retrain         (cfg_retrain),
