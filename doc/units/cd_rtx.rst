@@ -135,17 +135,21 @@ A flit starts only while ``pwr_rtx_tx_on`` and ``trn_link_up`` are high. ``rtx_p
 
 ``rtx_reg_evt`` carries one-cycle pulses.
 
-===  ===================  ======================================================
+===  ===================  ==========================================================
 Bit  Event                When
-===  ===================  ======================================================
-0    data flit sent       beat 0 of a data flit taken by cd_lan, replays included
+===  ===================  ==========================================================
+0    data flit sent       a data flit has gone whole onto the lanes, replays included
 1    data flit accepted   in-order data flit judged good
 2    CRC error            framed flit with a failing CRC field, shadow flits included
-3    NAK sent             beat 0 of a NAK control flit taken by cd_lan
+3    NAK sent             a NAK control flit has gone whole onto the lanes
 4    NAK received         NAK control flit judged good
-5    replay started       first flit of a replay chosen
+5    replay started       the first flit of a replay has gone whole onto the lanes
 6    replay timeout       replay timer expired
-===  ===================  ======================================================
+===  ===================  ==========================================================
+
+The partner frames and counts only whole flits, so we count a flit sent only once the last word of its last beat has left cd_lan. cd_lan sends the last word of a beat in the cycle in which it takes the next beat, so with FEC off a flit is on the lanes at the first ``lan_rtx_ready`` after its last beat left S3. With FEC on, cd_fec holds every beat for one more slot, and it takes the second ``lan_rtx_ready``. Two flags behind S3 (``tx_end_l1`` and ``tx_end_l2``) carry the last beat of a flit with its kind through these slots. They are cleared while ``trn_link_up`` or ``pwr_rtx_tx_on`` is low and on ``trn_link_init``, because cd_lan drops a beat it has not finished in each case. A flit that a retrain cuts is therefore never counted, and its replay is counted when it goes out whole. For example, at x4 with FEC off, a data flit whose beat 3 leaves S3 in cycle 0 is counted when cd_lan takes the next beat in cycle 4, and bit 0 pulses in cycle 5. If the link goes down in cycles 1 to 4, it is not counted.
+
+The replay event follows the first flit of a replay in the same way, so a replay whose first flit is cut counts once, with the replay that the retrain starts. The width policy load (bit 0 and ``rtx_pwr_lm_replay``) moves with it. The replay timeout is a timer event and is counted when the timer expires.
 
 FEC on
 ------
@@ -179,13 +183,14 @@ These points are not fixed by the interface specification, and the unit relies o
 
 * Once cd_pck has handed over beat 0 of a payload it keeps ``pck_rtx_valid`` high until beat 3 has been taken, and it offers beats in order 0 to 3. ``rtx_pck_ready`` does not depend on ``pck_rtx_valid``. A pause inside a payload is flagged by the checker, and the unit survives it by sending the flit as idle beats and replaying it.
 * After ``trn_link_init`` cd_pck starts again at beat 0.
+* cd_lan sends the last word of a beat in the cycle in which it takes the next one, and with FEC on cd_fec adds exactly one slot in front of it. The sent events rely on this.
 * ``lan_rtx_valid`` is high for every received beat, idle beats included, and may be low between beats at x8 and x4. It is never high while ``lan_rtx_data_mode`` is low.
 * With FEC on, ``fec_rtx_valid`` may be low between the beats of a window on the correction path, and a window's beats come with ``fec_rtx_flit`` high and ``fec_rtx_beat`` counting 0 to 3.
 
 Verification
 ------------
 
-The unit testbench (``dv/unit/cd_rtx``) has eleven cases. Every figure and seed result below comes from ``make test TEST=cd_rtx.<case> SEED=<seed> COVERAGE=0``.
+The unit testbench (``dv/unit/cd_rtx``) has twelve cases. Every figure and seed result below comes from ``make test TEST=cd_rtx.<case> SEED=<seed> COVERAGE=0``.
 
 ``crc`` drives ``cd_rtx_crc`` alone with random flits (random, all zero, all one, single bit and half-zero patterns), random stalls, bubbles and resets, and compares every CRC field with zlib's ``crc32`` through DPI-C, the second one started from the first.
 
@@ -200,6 +205,8 @@ The unit testbench (``dv/unit/cd_rtx``) has eleven cases. Every figure and seed 
 ``loop_width_lanes`` is ``loop_width`` with shorter waits between changes (50 to 400 cycles), and in both the bench fails if any beat goes out wider than a change that ``rtx_trn_wlm_done`` already reported. The old transmitter, which reported a change on the ACK of the LM alone, fails it in seeds 1 to 8.
 
 ``loop_events`` is ``loop_errors`` with two more checks. A CRC error after an accepted flit must be answered with a NAK within 1,000 cycles unless the link goes down first or a NAK for a gap has gone out since the accept (one NAK per error run), and the run fails if the channel corrupted flits but no CRC error event (``rtx_reg_evt`` bit 2) was seen.
+
+``loop_cut`` is ``loop_errors`` with the link dropped for 30 to 120 cycles at random moments, about once every 800 cycles, so that retrains cut flits on their way to the lanes. A lane model in the channel follows the last beat of every flit for the ``R`` cycles its words take after the lanes took it, and counts the flit as sent whole only if the link stayed up and the transmitter on throughout. The data flit and NAK sent events of each side must equal these counts, the run fails unless some flit was cut, and the replay events must not exceed their causes (NAKs received, timeouts, link drops and link initialisations).
 
 ``loop_nak_rearm`` runs both sides at x16 with full sources on an otherwise clean channel and damages one data flit at a time in its last beat, whose type byte is made non-zero if it was zero. In every other episode the link drops in the cycle the CRC error is reported, and the second beat after the link comes back is turned into a false flit start. A receiver armed by an accepted flit or by a retrain must answer its next CRC error with a NAK within 19 cycles (a flit in progress, the transmit latency, the power model's wake and a margin of four).
 
@@ -225,4 +232,5 @@ Wire beat 0 to cd_upk beat 0                       5 cycles
 Control flits checked, cycles held (seed 1)        9,095 and 198 (100 with a large update)
 Goodput at a flit error rate of 1e-3 (seed 4)      98.0 and 99.1 percent
 Replays in ``loop_errors`` (seed 2)                221 and 271, with 6 retrain requests
+Flits cut at the lanes in ``loop_cut`` (seed 1)    26 and 24, with 121 link drops
 =================================================  ======================================

@@ -4,6 +4,7 @@
 // cd_lan takes a beat, so every pipeline slot is exactly one wire beat. New
 // payloads are written to the replay SRAM as they pass, and stage 1 builds the
 // wire beat with the current header while stages 1 and 2 compute the CRC.
+// Sent-flit events wait until the last beat of the flit has left cd_lan.
 
 module cd_rtx_tx (
     input  wire         lclk,
@@ -89,6 +90,7 @@ module cd_rtx_tx (
   reg  [            1:0] tx_kind;
   reg  [            7:0] tx_seq;
   reg                    tx_squash;
+  reg                    tx_lead;
   reg                    tx_replay_active;
   reg  [            7:0] tx_replay_ptr;
   reg                    tx_replay_gap;
@@ -116,6 +118,7 @@ module cd_rtx_tx (
   wire [            1:0] tx_issue_kind;
   wire [            7:0] tx_issue_seq;
   wire [            1:0] tx_issue_beat;
+  wire                   tx_issue_lead;
   wire                   tx_flush;
 
   // Width of each flit in sequence order
@@ -165,6 +168,7 @@ module cd_rtx_tx (
   reg  [            1:0] tx_kind_s1;
   reg  [            7:0] tx_seq_s1;
   reg                    tx_lm_replay_s1;
+  reg                    tx_lead_s1;
   reg                    tx_from_ram_s1;
   reg  [  CD_BEAT_W-1:0] tx_pay_s1;
   reg  [CD_BEAT_W-1:416] tx_prev_s1;
@@ -179,6 +183,7 @@ module cd_rtx_tx (
   reg  [            1:0] tx_beat_s2;
   reg  [            1:0] tx_kind_s2;
   reg                    tx_lm_replay_s2;
+  reg                    tx_lead_s2;
   reg  [  CD_BEAT_W-1:0] tx_wire_s2;
   wire                   tx_crc_valid_s2;
   wire [      CRC_W-1:0] tx_crc_s2;
@@ -186,9 +191,25 @@ module cd_rtx_tx (
   // Output stage
   reg                    tx_valid_s3;
   reg                    tx_first_s3;
+  reg                    tx_last_s3;
   reg  [            1:0] tx_kind_s3;
   reg                    tx_lm_replay_s3;
+  reg                    tx_lead_s3;
   reg  [  CD_BEAT_W-1:0] tx_wire_s3;
+
+  // Last beats of flits still inside cd_fec and cd_lan
+  reg                    tx_end_l1;
+  reg  [            1:0] tx_end_kind_l1;
+  reg                    tx_end_lm_l1;
+  reg                    tx_end_lead_l1;
+  reg                    tx_end_l2;
+  reg  [            1:0] tx_end_kind_l2;
+  reg                    tx_end_lm_l2;
+  reg                    tx_end_lead_l2;
+  wire                   tx_whole;
+  wire [            1:0] tx_whole_kind;
+  wire                   tx_whole_lm;
+  wire                   tx_whole_lead;
 
   // Replay buffer
   wire                   tx_ram_wr_en;
@@ -242,6 +263,7 @@ module cd_rtx_tx (
   assign tx_issue_seq = tx_start_replay ? tx_replay_seq : tx_start_new ? tx_next_seq :
       tx_start_ctrl || tx_start_nak ? 8'd0 : tx_seq;
   assign tx_issue_beat = tx_start ? 2'd0 : tx_beat;
+  assign tx_issue_lead = tx_start ? (tx_start_replay && tx_replay_gap && !tx_replay_skip) : tx_lead;
   assign tx_issue = tx_start || (tx_advance && tx_in_flit && !tx_pck_hole);
   assign tx_issue_live = tx_issue && !(tx_in_flit && tx_squash) && !tx_flush;
 
@@ -253,6 +275,7 @@ module cd_rtx_tx (
       tx_kind    <= CD_KIND_IDLE;
       tx_seq     <= 8'd0;
       tx_squash  <= 1'b0;
+      tx_lead    <= 1'b0;
     end else begin
       if (tx_start) begin
         tx_in_flit <= 1'b1;
@@ -261,6 +284,7 @@ module cd_rtx_tx (
         tx_kind    <= tx_issue_kind;
         tx_seq     <= tx_issue_seq;
         tx_squash  <= 1'b0;
+        tx_lead    <= tx_issue_lead;
       end else if (tx_issue) begin
         tx_beat <= tx_beat + 2'd1;
         if (tx_beat == LAST_BEAT) begin
@@ -568,6 +592,7 @@ module cd_rtx_tx (
       tx_kind_s1      <= tx_issue_kind;
       tx_seq_s1       <= tx_issue_seq;
       tx_lm_replay_s1 <= (tx_issue_src == SRC_REPLAY) && tx_lm_pend && (tx_issue_seq == tx_lm_seq);
+      tx_lead_s1      <= tx_issue_lead;
       tx_from_ram_s1  <= (tx_issue_src == SRC_REPLAY);
       tx_pay_s1       <= (tx_issue_src == SRC_NEW) ? pck_rtx_data : {CD_BEAT_W{1'b0}};
       if (tx_valid_s1) begin
@@ -645,10 +670,13 @@ module cd_rtx_tx (
       tx_beat_s2 <= tx_beat_s1;
       tx_kind_s2 <= tx_kind_s1;
       tx_lm_replay_s2 <= tx_lm_replay_s1;
+      tx_lead_s2 <= tx_lead_s1;
       tx_wire_s2 <= tx_wire_s1;
       tx_first_s3 <= (tx_beat_s2 == 2'd0);
+      tx_last_s3 <= (tx_beat_s2 == LAST_BEAT);
       tx_kind_s3 <= tx_kind_s2;
       tx_lm_replay_s3 <= tx_lm_replay_s2;
+      tx_lead_s3 <= tx_lead_s2;
       tx_wire_s3 <= tx_crc_valid_s2 ? {tx_crc_s2, tx_wire_s2[479:0]} : tx_wire_s2;
     end
   end
@@ -656,6 +684,41 @@ module cd_rtx_tx (
   assign rtx_lan_valid = tx_valid_s3;
   assign rtx_lan_data  = tx_wire_s3;
   assign rtx_fec_sof   = tx_valid_s3 && tx_first_s3;
+
+  // Flits on the lanes. cd_lan sends the last word of a beat in the cycle in
+  // which it takes the next one, and with FEC on cd_fec holds every beat for
+  // one more slot. A flit is counted once its last beat has gone out, so a
+  // flit that a retrain or a stop of the transmitter cuts is never counted,
+  // and its replay is counted when it goes out whole.
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      tx_end_l1      <= 1'b0;
+      tx_end_kind_l1 <= CD_KIND_IDLE;
+      tx_end_lm_l1   <= 1'b0;
+      tx_end_lead_l1 <= 1'b0;
+      tx_end_l2      <= 1'b0;
+      tx_end_kind_l2 <= CD_KIND_IDLE;
+      tx_end_lm_l2   <= 1'b0;
+      tx_end_lead_l2 <= 1'b0;
+    end else if (tx_flush || !pwr_rtx_tx_on) begin
+      tx_end_l1 <= 1'b0;
+      tx_end_l2 <= 1'b0;
+    end else if (tx_advance) begin
+      tx_end_l1      <= tx_valid_s3 && tx_last_s3;
+      tx_end_kind_l1 <= tx_kind_s3;
+      tx_end_lm_l1   <= tx_lm_replay_s3;
+      tx_end_lead_l1 <= tx_lead_s3;
+      tx_end_l2      <= tx_end_l1;
+      tx_end_kind_l2 <= tx_end_kind_l1;
+      tx_end_lm_l2   <= tx_end_lm_l1;
+      tx_end_lead_l2 <= tx_end_lead_l1;
+    end
+  end
+
+  assign tx_whole = tx_advance && pwr_rtx_tx_on && !tx_flush && (trn_fec_on ? tx_end_l2 : tx_end_l1);
+  assign tx_whole_kind = trn_fec_on ? tx_end_kind_l2 : tx_end_kind_l1;
+  assign tx_whole_lm = trn_fec_on ? tx_end_lm_l2 : tx_end_lm_l1;
+  assign tx_whole_lead = trn_fec_on ? tx_end_lead_l2 : tx_end_lead_l1;
 
   // Events
   always @(posedge lclk or negedge lrst_n) begin
@@ -666,12 +729,13 @@ module cd_rtx_tx (
       tx_evt_timeout   <= 1'b0;
       tx_evt_lm_replay <= 1'b0;
     end else begin
-      tx_evt_sent <= lan_rtx_ready && tx_valid_s3 && tx_first_s3 && (tx_kind_s3 == CD_KIND_DATA);
-      tx_evt_nak_sent <= lan_rtx_ready && tx_valid_s3 && tx_first_s3 && (tx_kind_s3 == CD_KIND_NAK);
-      tx_evt_replay <= tx_start_replay && tx_replay_gap && !tx_replay_skip;
-      tx_evt_timeout <= tx_timeout;
+      tx_evt_sent     <= tx_whole && (tx_whole_kind == CD_KIND_DATA);
+      tx_evt_nak_sent <= tx_whole && (tx_whole_kind == CD_KIND_NAK);
+      // A replay counts with its first flit, and a skip after an ACK is none
+      tx_evt_replay   <= tx_whole && tx_whole_lead;
+      tx_evt_timeout  <= tx_timeout;
       // A replay of the width LM flit, which the width policy counts as no load
-      tx_evt_lm_replay <= lan_rtx_ready && tx_valid_s3 && tx_first_s3 && tx_lm_replay_s3;
+      tx_evt_lm_replay <= tx_whole && tx_whole_lm;
     end
   end
 

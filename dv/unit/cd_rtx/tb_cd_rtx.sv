@@ -1,5 +1,5 @@
 // cd_rtx unit testbench: two units back to back through a lane channel model
-// (+TEST=loop_clean, +TEST=loop_errors, +TEST=loop_events, +TEST=loop_width, ...), the CRC
+// (+TEST=loop_clean, +TEST=loop_errors, +TEST=loop_events, +TEST=loop_cut, ...), the CRC
 // engine alone (+TEST=crc), the receiver's NAK count (+TEST=rx_nak_once) and the
 // receiver with cd_fec verdicts and the end of data mode (+TEST=rx_fec)
 
@@ -33,6 +33,7 @@ module tb_cd_rtx;
   bit loop_on;
   bit errors_on;
   bit events_on;
+  bit cut_on;
   bit fer_on;
   bit rearm_on;
   bit ack_loss_on;
@@ -372,6 +373,17 @@ module tb_cd_rtx;
   int tx_lat_min[SIDES];
   int rx_lat_min[SIDES];
 
+  // Lane model of the flits sent whole, per direction. The words of a beat go
+  // out in the R cycles after the lanes take it, and a flit is whole when the
+  // words of its last beat went out with the link up and the transmitter on.
+  bit lane_pend[SIDES];
+  int lane_pend_kind[SIDES];
+  int lane_pend_left[SIDES];
+  int whole_data[SIDES];
+  int whole_nak[SIDES];
+  int cut_flits[SIDES];
+  int link_drops;
+
   // NAK flits the channel passed unharmed, per direction, and NAKs reported
   // received, per side
   int nak_passed[SIDES];
@@ -463,13 +475,15 @@ module tb_cd_rtx;
     loop_on = (test_name == "loop_clean") || (test_name == "loop_errors") ||
         (test_name == "loop_fer") || (test_name == "loop_width") ||
         (test_name == "loop_width_lanes") || (test_name == "loop_events") ||
-        (test_name == "loop_nak_rearm") || (test_name == "loop_ack_loss");
+        (test_name == "loop_nak_rearm") || (test_name == "loop_ack_loss") ||
+        (test_name == "loop_cut");
     rearm_on = (test_name == "loop_nak_rearm");
     ack_loss_on = (test_name == "loop_ack_loss");
     directed_on = rearm_on || ack_loss_on;
     width_on = (test_name == "loop_width") || (test_name == "loop_width_lanes");
     events_on = (test_name == "loop_events");
-    errors_on = (test_name == "loop_errors") || events_on;
+    cut_on = (test_name == "loop_cut");
+    errors_on = (test_name == "loop_errors") || events_on || cut_on;
     fer_on = (test_name == "loop_fer");
     if (!$value$plusargs("FER_PPM=%d", fer_ppm)) fer_ppm = 1000;
     flit_target = errors_on ? 2500 : fer_on ? 8000 : width_on ? 4000 : 3000;
@@ -777,6 +791,18 @@ module tb_cd_rtx;
         bit [511:0] beat;
         r = 1 - d;
 
+        // Words of the last beat of a flit
+        if (lane_pend[d]) begin
+          if (!lrst_n || !link_up || !tx_on[d] || link_init) begin
+            lane_pend[d] = 1'b0;
+            cut_flits[d]++;
+          end else if (--lane_pend_left[d] == 0) begin
+            lane_pend[d] = 1'b0;
+            if (lane_pend_kind[d] == KIND_DATA) whole_data[d]++;
+            if (lane_pend_kind[d] == 3) whole_nak[d]++;
+          end
+        end
+
         // Beat taken by the lanes in this cycle; a new width tag switches the
         // lane rhythm at that beat
         beat_valid = tx_ready[d];
@@ -954,6 +980,11 @@ module tb_cd_rtx;
               f = mon_flit[d];
               kind = int'(f[1:0]);
               seq = int'(f[15:8]);
+              if (!link_init) begin
+                lane_pend[d] = 1'b1;
+                lane_pend_kind[d] = kind;
+                lane_pend_left[d] = ready_period(width_on ? chan_width[d] : width[d]);
+              end
               crc_first = zlib_half(f, 0, 0);
               if (f[1023:992] != crc_first || f[2047:2016] != zlib_half(f, 128, crc_first)) begin
                 fail($sformatf("direction %0d CRC field differs from zlib", d));
@@ -1162,6 +1193,10 @@ module tb_cd_rtx;
           for (int d = 0; d < SIDES; d++) width[d] = directed_on ? 0 : $urandom_range(0, 2);
           retrain_widths();
         end else if (errors_on && $urandom_range(0, 19999) == 0) begin
+          link_up <= 1'b0;
+          link_down_left = $urandom_range(30, 120);
+        end else if (cut_on && $urandom_range(0, 799) == 0) begin
+          link_drops++;
           link_up <= 1'b0;
           link_down_left = $urandom_range(30, 120);
         end else if (!fer_on && !directed_on && $urandom_range(0, 39999) == 0 &&
@@ -1431,6 +1466,25 @@ module tb_cd_rtx;
         fail("an error case was never injected");
       end
       if (evt_count[0][6] + evt_count[1][6] == 0) fail("no replay timeout seen");
+      if (cut_on) begin
+        $display("INFO link drops %0d, flits cut at the lanes %0d and %0d", link_drops,
+                 cut_flits[0], cut_flits[1]);
+        for (int s = 0; s < SIDES; s++) begin
+          $display("INFO side %s: data flits whole on the lanes %0d, events %0d; NAKs %0d, events %0d",
+                   (s != 0) ? "B" : "A", whole_data[s], evt_count[s][0], whole_nak[s],
+                   evt_count[s][3]);
+          if (evt_count[s][0] != whole_data[s])
+            fail($sformatf("side %0d data flits sent %0d, whole on the lanes %0d", s,
+                           evt_count[s][0], whole_data[s]));
+          if (evt_count[s][3] != whole_nak[s])
+            fail($sformatf("side %0d NAKs sent %0d, whole on the lanes %0d", s, evt_count[s][3],
+                           whole_nak[s]));
+          if (evt_count[s][5] > evt_count[s][4] + evt_count[s][6] + cov_retrain_req + link_drops +
+                                    cov_link_init + 1)
+            fail($sformatf("side %0d replays %0d beyond their causes", s, evt_count[s][5]));
+        end
+        if (cut_flits[0] + cut_flits[1] == 0) fail("no flit was cut at the lanes");
+      end
       if (events_on) begin
         $display("INFO NAKs checked after an accepted flit %0d", cov_nak_checked);
         if (evt_count[0][2] + evt_count[1][2] == 0) fail("corrupted flits but no CRC error event");
