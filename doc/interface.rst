@@ -156,7 +156,7 @@ Kind 0 never occurs in a flit, so the type byte of a flit is never zero, while a
 Beats and lanes
 ~~~~~~~~~~~~~~~
 
-A flit is four 64-byte beats. Wire byte ``64b + k`` is byte ``k`` of beat ``b``, and beat byte ``k`` sits at bits ``8k+7:8k``. Word ``w`` of a beat is beat bytes ``4w`` to ``4w+3``. At width ``W`` (16, 8 or 4 lanes) a beat takes ``R = 16/W`` cycles and logical lane ``l`` carries beat words ``lR`` to ``lR+R-1`` in successive cycles. At x16 logical lane ``l`` carries word ``l``. Lanes above the width are in electrical idle.
+A flit is four 64-byte beats. Wire byte ``64b + k`` is byte ``k`` of beat ``b``, and beat byte ``k`` sits at bits ``8k+7:8k``. Word ``w`` of a beat is beat bytes ``4w`` to ``4w+3``. At width ``W`` (16, 8 or 4 lanes) a beat takes ``R = 16/W`` cycles and logical lane ``l`` carries beat words ``lR`` to ``lR+R-1`` in successive cycles. At x16 logical lane ``l`` carries word ``l``. Every transmit lane outside the lane map, above the width or an unused repair lane, is in electrical idle (P1) while the link is ACTIVE.
 
 The word after SYNC on a lane is the first word of a beat, and the receiver finds the beat phase only by counting words from the last SYNC it took on every active lane. Word ``n`` after it, counting from 0, is beat word ``lR + (n mod R)``. No other word sets or moves the phase, in either FEC mode.
 
@@ -474,7 +474,7 @@ CD_RMT_RDATA      0x054  RO    0             remote read data
 CD_WPOL_THR       0x058  RW    0x00100C1E    6:0 X8 percent, 14:8 X4 percent, 23:16 BACKLOG (slots)
 CD_TX_MSG0..4     0x100  RO    0             messages sent per class, RD to RAW, at 0x100 + 4c
 CD_RX_MSG0..4     0x120  RO    0             messages received per class
-CD_TX_FLITS       0x140  RO    0             data flits sent, replays included
+CD_TX_FLITS       0x140  RO    0             data flits sent whole, replays included
 CD_RX_FLITS       0x144  RO    0             data flits accepted
 CD_CRC_ERRS       0x148  RO    0             framed flits with a CRC error, discarding or not
 CD_NAKS_TX        0x14C  RO    0             NAKs sent
