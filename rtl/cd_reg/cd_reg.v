@@ -81,7 +81,8 @@ module cd_reg #(
     input  wire                     pwr_reg_wake_valid,
     input  wire [             15:0] pwr_reg_wake_lat,
     input  wire                     sbd_up,
-    input  wire                     sbd_reg_err
+    input  wire                     sbd_reg_err,
+    input  wire                     sbd_reg_lost
 );
 
   `include "cd_reg_defs.vh"
@@ -127,10 +128,9 @@ module cd_reg #(
   localparam integer RESP_ERR_BIT = 32;
 
   // verilator lint_off UNUSEDSIGNAL
-  // The register block keeps its link-domain half out of a link reset alone,
-  // so lrst_n is not used. PPROT is ignored, and the link domain needs no
-  // strobe for new configuration because it simply follows the copied value.
-  wire [4:0] reg_unused;
+  // PPROT is ignored, and the link domain needs no strobe for new
+  // configuration because it simply follows the copied value.
+  wire [3:0] reg_unused;
   // verilator lint_on UNUSEDSIGNAL
 
   // Resets and crossings
@@ -237,6 +237,7 @@ module cd_reg #(
   reg reg_rsp_valid;
   reg [PAY_W-1:0] reg_rsp_pay;
   reg reg_req_pending;
+  reg reg_req_sent;
   reg [MSG_W-1:0] reg_req_msg;
   reg reg_out_valid;
   reg [MSG_W-1:0] reg_out_msg;
@@ -251,7 +252,7 @@ module cd_reg #(
   reg [7:0] reg_err_first;
   integer err_bit;
 
-  assign reg_unused = {lrst_n, pprot, reg_cfg_link_valid};
+  assign reg_unused = {pprot, reg_cfg_link_valid};
 
   cd_rst_sync u_lrst_sync (
       .clk      (lclk),
@@ -318,6 +319,7 @@ module cd_reg #(
   ) u_link (
       .lclk              (lclk),
       .rst_n             (reg_lrst_n),
+      .lnk_rst_n         (lrst_n),
       .link_train_tog    (reg_link_train_tog),
       .link_retrain_tog  (reg_link_retrain_tog),
       .cfg_train         (cfg_train),
@@ -729,12 +731,15 @@ module cd_reg #(
     end
   end
 
-  // Our own remote access
+  // Our own remote access. Once the request has left for the sideband, a
+  // RESET from the partner that cd_sbd passes on means the partner had taken
+  // the request and lost it, so the access ends with ERR.
   always @(posedge aclk or negedge arst_n) begin
     if (!arst_n) begin
       reg_rmt_ctrl    <= 32'd0;
       reg_rmt_rdata   <= 32'd0;
       reg_req_pending <= 1'b0;
+      reg_req_sent    <= 1'b0;
       reg_req_msg     <= {MSG_W{1'b0}};
     end else begin
       if (reg_wr_en && (reg_acc_addr == CD_RMT_CTRL) && !reg_rmt_ctrl[RMT_GO_BIT]) begin
@@ -750,10 +755,20 @@ module cd_reg #(
       end else if (reg_req_pending && reg_out_free && !reg_rsp_valid) begin
         reg_req_pending <= 1'b0;
       end
+      if (reg_go) begin
+        reg_req_sent <= 1'b0;
+      end else if (reg_sbd_valid && sbd_reg_ready &&
+                   (reg_out_msg[MSG_W-1-:OP_W] != CD_SB_REG_RESP)) begin
+        reg_req_sent <= 1'b1;
+      end
+
       if (reg_in_take && (reg_in_op == CD_SB_REG_RESP) && reg_rmt_ctrl[RMT_GO_BIT]) begin
         reg_rmt_ctrl[RMT_GO_BIT]  <= 1'b0;
         reg_rmt_ctrl[RMT_ERR_BIT] <= reg_in_pay[RESP_ERR_BIT];
         reg_rmt_rdata             <= reg_in_pay[31:0];
+      end else if (sbd_reg_lost && reg_rmt_ctrl[RMT_GO_BIT] && reg_req_sent) begin
+        reg_rmt_ctrl[RMT_GO_BIT]  <= 1'b0;
+        reg_rmt_ctrl[RMT_ERR_BIT] <= 1'b1;
       end
     end
   end

@@ -2,7 +2,9 @@
 // the TRAIN and RETRAIN toggles into pulses, collects link status and error
 // pulses for the status crossing, and keeps the event counters, which it
 // returns one at a time on request. It is reset only with the auxiliary
-// domain, so the counters survive a reset of the link domain alone.
+// domain, so the counters survive a reset of the link domain alone. Because
+// that reset clears the link units between lclk edges, everything taken from
+// them passes a cd_sync first.
 
 module cd_reg_link #(
     parameter integer LANES   = 18,
@@ -12,6 +14,7 @@ module cd_reg_link #(
 ) (
     input  wire               lclk,
     input  wire               rst_n,
+    input  wire               lnk_rst_n,
     input  wire               link_train_tog,
     input  wire               link_retrain_tog,
     output wire               cfg_train,
@@ -63,6 +66,36 @@ module cd_reg_link #(
   localparam integer EVT_REPLAY = 5;
   localparam integer EVT_TIMEOUT = 6;
 
+  localparam integer IN_W = 3 + 2 + 2 + LANES + MAP_W + 3 + 2 * CLASSES + 1 + 7 + LANES + 2 + 6 +
+      17;
+
+  // Inputs from the link units
+  wire                   link_in_reset;
+  wire                   link_run;
+  wire    [    IN_W-1:0] link_in_s;
+  wire    [         2:0] link_lstate;
+  wire    [         1:0] link_tx_width;
+  wire    [         1:0] link_rx_width;
+  wire    [   LANES-1:0] link_good;
+  wire    [   MAP_W-1:0] link_rx_map;
+  wire                   link_reversed;
+  wire                   link_retrain;
+  wire                   link_fec_on;
+  wire    [ CLASSES-1:0] link_tx_msg;
+  wire    [ CLASSES-1:0] link_rx_msg;
+  wire                   link_proto_err;
+  wire    [         6:0] link_rtx_evt;
+  wire    [   LANES-1:0] link_lane_err;
+  wire                   link_slverr;
+  wire                   link_cut;
+  wire                   link_fec_end_s;
+  wire    [         3:0] link_fec_corrected;
+  wire                   link_fec_uncorr;
+  wire                   link_wake_valid_s;
+  wire    [        15:0] link_wake_lat_s;
+  wire                   link_fec_end;
+  wire                   link_wake_valid;
+
   reg                    link_train_prev;
   reg                    link_retrain_prev;
   reg                    link_train_q;
@@ -77,6 +110,61 @@ module cd_reg_link #(
   reg     [        31:0] link_rsp_data_q;
   wire    [        31:0] link_wake_lat;
   integer                entry;
+
+  // Input synchronizers. A reset of the link domain alone clears the units
+  // that drive these inputs at any time, so each bit is treated as an
+  // asynchronous input. link_run falls with the same delay, and masks the
+  // multi-bit fields that a reset could leave half old and half new.
+  cd_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_lnk_rst_sync (
+      .clk  (lclk),
+      .rst_n(rst_n),
+      .d    (~lnk_rst_n),
+      .q    (link_in_reset)
+  );
+
+  assign link_run = ~link_in_reset;
+
+  cd_sync #(
+      .WIDTH      (IN_W),
+      .RESET_VALUE({IN_W{1'b0}})
+  ) u_in_sync (
+      .clk  (lclk),
+      .rst_n(rst_n),
+      .d    ({
+        trn_reg_lstate,
+        trn_reg_tx_width,
+        trn_reg_rx_width,
+        trn_reg_good,
+        trn_reg_rx_map,
+        trn_reg_reversed,
+        trn_reg_retrain,
+        trn_fec_on,
+        pck_reg_tx_msg,
+        upk_reg_rx_msg,
+        upk_reg_proto_err,
+        rtx_reg_evt,
+        lan_reg_lane_err,
+        axs_reg_slverr,
+        stm_reg_cut,
+        fec_reg_end,
+        fec_reg_corrected,
+        fec_reg_uncorr,
+        pwr_reg_wake_valid,
+        pwr_reg_wake_lat
+      }),
+      .q    (link_in_s)
+  );
+
+  assign {link_lstate, link_tx_width, link_rx_width, link_good, link_rx_map, link_reversed,
+          link_retrain, link_fec_on, link_tx_msg, link_rx_msg, link_proto_err, link_rtx_evt,
+          link_lane_err, link_slverr, link_cut, link_fec_end_s, link_fec_corrected,
+          link_fec_uncorr, link_wake_valid_s, link_wake_lat_s} = link_in_s;
+
+  assign link_fec_end = link_fec_end_s & link_run;
+  assign link_wake_valid = link_wake_valid_s & link_run;
 
   // Control pulses
   always @(posedge lclk or negedge rst_n) begin
@@ -97,29 +185,29 @@ module cd_reg_link #(
   assign cfg_retrain = link_retrain_q;
 
   // Error pulses, held until the status crossing takes them
-  assign link_down_evt = (link_lstate_prev == CD_LST_ACTIVE) &
-      (trn_reg_lstate != CD_LST_ACTIVE) & (trn_reg_lstate != CD_LST_RETRAIN) &
-      (trn_reg_lstate != CD_LST_SLEEP);
+  assign link_down_evt = link_run & (link_lstate_prev == CD_LST_ACTIVE) &
+      (link_lstate != CD_LST_ACTIVE) & (link_lstate != CD_LST_RETRAIN) &
+      (link_lstate != CD_LST_SLEEP);
 
-  assign link_err_now[CD_ERR_CRC_BIT] = rtx_reg_evt[EVT_CRC];
-  assign link_err_now[CD_ERR_RETRAIN_BIT] = trn_reg_retrain;
+  assign link_err_now[CD_ERR_CRC_BIT] = link_rtx_evt[EVT_CRC];
+  assign link_err_now[CD_ERR_RETRAIN_BIT] = link_retrain;
   assign link_err_now[CD_ERR_LINK_DOWN_BIT] = link_down_evt;
-  assign link_err_now[CD_ERR_PROTO_BIT] = upk_reg_proto_err;
+  assign link_err_now[CD_ERR_PROTO_BIT] = link_proto_err;
   assign link_err_now[CD_ERR_SB_BIT] = 1'b0;
-  assign link_err_now[CD_ERR_CUT_PKT_BIT] = stm_reg_cut;
-  assign link_err_now[CD_ERR_SLVERR_BIT] = axs_reg_slverr;
-  assign link_err_now[CD_ERR_LANE_BIT] = |lan_reg_lane_err;
+  assign link_err_now[CD_ERR_CUT_PKT_BIT] = link_cut;
+  assign link_err_now[CD_ERR_SLVERR_BIT] = link_slverr;
+  assign link_err_now[CD_ERR_LANE_BIT] = |link_lane_err;
 
   assign sts_send = 1'b1;
   assign sts_data = {
     link_err_acc | link_err_now,
-    trn_fec_on,
-    trn_reg_reversed,
-    trn_reg_rx_map,
-    trn_reg_good,
-    trn_reg_rx_width,
-    trn_reg_tx_width,
-    trn_reg_lstate
+    link_fec_on,
+    link_reversed,
+    link_rx_map,
+    link_good,
+    link_rx_width,
+    link_tx_width,
+    link_lstate
   };
 
   always @(posedge lclk or negedge rst_n) begin
@@ -127,7 +215,7 @@ module cd_reg_link #(
       link_lstate_prev <= CD_LST_DOWN;
       link_err_acc     <= {CD_ERR_W{1'b0}};
     end else begin
-      link_lstate_prev <= trn_reg_lstate;
+      link_lstate_prev <= link_run ? link_lstate : CD_LST_DOWN;
       if (!sts_busy) begin
         link_err_acc <= {CD_ERR_W{1'b0}};
       end else begin
@@ -138,20 +226,20 @@ module cd_reg_link #(
 
   // Event counters, in register address order
   assign link_events = {
-    lan_reg_lane_err,
-    rtx_reg_evt[EVT_TIMEOUT],
-    trn_reg_retrain,
-    rtx_reg_evt[EVT_REPLAY],
-    rtx_reg_evt[EVT_NAK_RX],
-    rtx_reg_evt[EVT_NAK_TX],
-    rtx_reg_evt[EVT_CRC],
-    rtx_reg_evt[EVT_RX_FLITS],
-    rtx_reg_evt[EVT_TX_FLITS],
-    upk_reg_rx_msg,
-    pck_reg_tx_msg
+    link_lane_err,
+    link_rtx_evt[EVT_TIMEOUT],
+    link_retrain,
+    link_rtx_evt[EVT_REPLAY],
+    link_rtx_evt[EVT_NAK_RX],
+    link_rtx_evt[EVT_NAK_TX],
+    link_rtx_evt[EVT_CRC],
+    link_rtx_evt[EVT_RX_FLITS],
+    link_rtx_evt[EVT_TX_FLITS],
+    link_rx_msg,
+    link_tx_msg
   };
 
-  assign link_wake_lat = {16'd0, pwr_reg_wake_lat};
+  assign link_wake_lat = {16'd0, link_wake_lat_s};
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,16 +252,16 @@ module cd_reg_link #(
           link_cnt[entry] <= link_cnt[entry] + 32'd1;
         end
       end
-      if (pwr_reg_wake_valid) begin
+      if (link_wake_valid) begin
         link_cnt[WAKE_LAST_INDEX] <= link_wake_lat;
         if (link_wake_lat > link_cnt[WAKE_MAX_INDEX]) begin
           link_cnt[WAKE_MAX_INDEX] <= link_wake_lat;
         end
         link_cnt[WAKES_INDEX] <= link_cnt[WAKES_INDEX] + 32'd1;
       end
-      if (fec_reg_end) begin
-        link_cnt[FEC_CORR_INDEX] <= link_cnt[FEC_CORR_INDEX] + {28'd0, fec_reg_corrected};
-        if (fec_reg_uncorr) begin
+      if (link_fec_end) begin
+        link_cnt[FEC_CORR_INDEX] <= link_cnt[FEC_CORR_INDEX] + {28'd0, link_fec_corrected};
+        if (link_fec_uncorr) begin
           link_cnt[FEC_UNCORR_INDEX] <= link_cnt[FEC_UNCORR_INDEX] + 32'd1;
         end
       end

@@ -40,7 +40,8 @@ module cd_sbd #(
     output wire             sbd_pwr_req_start,
     output wire [      1:0] sbd_pwr_lost,
     output wire             sbd_up,
-    output wire             sbd_reg_err
+    output wire             sbd_reg_err,
+    output wire             sbd_reg_lost
 );
 
   `include "cd_msg_defs.vh"
@@ -120,6 +121,8 @@ module cd_sbd #(
   reg                     sbd_trn_down_pending;
   reg                     sbd_err_q;
   reg  [             1:0] sbd_lost_q;
+  reg                     sbd_reg_lost_q;
+  wire                    sbd_reg_req_held;
   wire                    sbd_send_ack;
   wire                    sbd_send_data;
   wire                    sbd_load;
@@ -133,14 +136,16 @@ module cd_sbd #(
   assign sbd_pwr_busy  = sbd_out_valid & sbd_out_pwr;
   assign sbd_pwr_lost  = sbd_lost_q;
   assign sbd_reg_err   = sbd_err_q;
+  assign sbd_reg_lost  = sbd_reg_lost_q;
 
   // Link-domain crossing, held in reset with the link domain. lnk_in_reset
   // comes from a flop that is itself reset by arst_n, so the AND cannot glitch.
   assign sbd_lnk_rst_n = arst_n & ~lnk_in_reset;
 
   cd_async_fifo #(
-      .WIDTH (MSG_W),
-      .ADDR_W(TRN_FIFO_ADDR_W)
+      .WIDTH              (MSG_W),
+      .ADDR_W             (TRN_FIFO_ADDR_W),
+      .CROSS_RESET_CLOCKED(1)
   ) u_trn_in_fifo (
       .wclk     (lclk),
       .wrst_n   (lrst_n),
@@ -155,8 +160,9 @@ module cd_sbd #(
   );
 
   cd_async_fifo #(
-      .WIDTH (MSG_W),
-      .ADDR_W(TRN_FIFO_ADDR_W)
+      .WIDTH              (MSG_W),
+      .ADDR_W             (TRN_FIFO_ADDR_W),
+      .CROSS_RESET_CLOCKED(1)
   ) u_trn_out_fifo (
       .wclk     (aclk),
       .wrst_n   (sbd_lnk_rst_n),
@@ -369,6 +375,12 @@ module cd_sbd #(
     end
   end
 
+  // A register request still held here is sent again after the partner's
+  // RESET, so cd_reg is told of the RESET only when none is held.
+  assign sbd_reg_req_held = (sbd_out_valid & ((sbd_out_op == CD_SB_REG_RD) |
+      (sbd_out_op == CD_SB_REG_WR))) | (sbd_load_reg & ((reg_sbd_msg[MSG_W-1-:OP_W] ==
+      CD_SB_REG_RD) | (reg_sbd_msg[MSG_W-1-:OP_W] == CD_SB_REG_WR)));
+
   // Link-down notices
   always @(posedge aclk or negedge arst_n) begin
     if (!arst_n) begin
@@ -377,10 +389,12 @@ module cd_sbd #(
       sbd_trn_down_pending  <= 1'b0;
       sbd_err_q             <= 1'b0;
       sbd_lost_q            <= 2'b00;
+      sbd_reg_lost_q        <= 1'b0;
     end else begin
       sbd_lnk_reset_prev <= lnk_in_reset;
       sbd_err_q          <= sbd_rx_crc_err | sbd_rx_abort | sbd_retry_due;
       sbd_lost_q         <= {sbd_rx_is_reset, sbd_rx_new & (sbd_rx_op == CD_SB_LINK_DOWN)};
+      sbd_reg_lost_q     <= sbd_rx_is_reset & ~sbd_reg_req_held;
 
       // OFF holds the link domain in reset on purpose, and a LINK_DOWN then
       // would reach the partner's next training as a stale link loss

@@ -2,11 +2,14 @@
 // keeps a binary and a Gray pointer one bit wider than the address, and sees
 // the other side's Gray pointer through a cd_sync. Flags are registered, so
 // full and empty are pessimistic by the synchronizer delay. A reset of either
-// side empties the whole FIFO, and neither port takes a transfer meanwhile.
+// side empties the whole FIFO. With CROSS_RESET_CLOCKED set, the reset of one
+// side reaches the other through a synchronizer, so the other side's flops
+// only ever change at its own clock edge.
 
 module cd_async_fifo #(
-    parameter integer WIDTH  = 54,
-    parameter integer ADDR_W = 2
+    parameter integer WIDTH               = 54,
+    parameter integer ADDR_W              = 2,
+    parameter integer CROSS_RESET_CLOCKED = 0
 ) (
     input  wire             wclk,
     input  wire             wrst_n,
@@ -52,17 +55,60 @@ module cd_async_fifo #(
 
   // Each side also resets with the other, because a lone reset of one side
   // would leave the two pointers out of step.
-  cd_rst_sync u_rrst_wclk (
-      .clk      (wclk),
-      .rst_in_n (rrst_n),
-      .rst_out_n(afifo_rrst_wclk_n)
-  );
+  generate
+    if (CROSS_RESET_CLOCKED != 0) begin : g_clocked
+      wire afifo_rrst_caught_n;
+      wire afifo_wrst_caught_n;
 
-  cd_rst_sync u_wrst_rclk (
-      .clk      (rclk),
-      .rst_in_n (wrst_n),
-      .rst_out_n(afifo_wrst_rclk_n)
-  );
+      // The catch flops hold a short reset of the far side until the
+      // synchronizer behind them has seen it, and the synchronizer asserts
+      // it at our own clock edge. Logic that samples our port outside our
+      // own reset then never sees it change between edges.
+      cd_rst_sync u_rrst_catch (
+          .clk      (wclk),
+          .rst_in_n (rrst_n),
+          .rst_out_n(afifo_rrst_caught_n)
+      );
+
+      cd_sync #(
+          .WIDTH      (1),
+          .RESET_VALUE(1'b0)
+      ) u_rrst_wclk (
+          .clk  (wclk),
+          .rst_n(wrst_n),
+          .d    (afifo_rrst_caught_n),
+          .q    (afifo_rrst_wclk_n)
+      );
+
+      cd_rst_sync u_wrst_catch (
+          .clk      (rclk),
+          .rst_in_n (wrst_n),
+          .rst_out_n(afifo_wrst_caught_n)
+      );
+
+      cd_sync #(
+          .WIDTH      (1),
+          .RESET_VALUE(1'b0)
+      ) u_wrst_rclk (
+          .clk  (rclk),
+          .rst_n(rrst_n),
+          .d    (afifo_wrst_caught_n),
+          .q    (afifo_wrst_rclk_n)
+      );
+    end else begin : g_async
+      cd_rst_sync u_rrst_wclk (
+          .clk      (wclk),
+          .rst_in_n (rrst_n),
+          .rst_out_n(afifo_rrst_wclk_n)
+      );
+
+      cd_rst_sync u_wrst_rclk (
+          .clk      (rclk),
+          .rst_in_n (wrst_n),
+          .rst_out_n(afifo_wrst_rclk_n)
+      );
+    end
+  endgenerate
 
   assign afifo_wrst_n       = wrst_n & afifo_rrst_wclk_n;
   assign afifo_rrst_n       = rrst_n & afifo_wrst_rclk_n;

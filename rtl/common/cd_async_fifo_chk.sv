@@ -1,14 +1,17 @@
 // Assertions for cd_async_fifo
 
 module cd_async_fifo_chk #(
-    parameter integer WIDTH  = 54,
-    parameter integer ADDR_W = 2
+    parameter integer WIDTH               = 54,
+    parameter integer ADDR_W              = 2,
+    parameter integer CROSS_RESET_CLOCKED = 0
 ) (
     input logic             wclk,
+    input logic             wrst_n_port,
     input logic             wrst_n,
     input logic             in_valid,
     input logic             in_ready,
     input logic             rclk,
+    input logic             rrst_n_port,
     input logic             rrst_n,
     input logic             out_valid,
     input logic             out_ready,
@@ -65,6 +68,37 @@ module cd_async_fifo_chk #(
   a_rd_reset_closed :
   assert property (@(posedge rclk) !rrst_n && $past(!rrst_n) |-> !out_valid);
 
+  // With clocked cross resets a port moves only at its own clock edge or
+  // with its own side's reset, never when the far side alone resets
+  realtime wclk_edge = 0.0;
+  realtime rclk_edge = 0.0;
+  logic    wr_started = 1'b0;
+  logic    rd_started = 1'b0;
+  logic    out_valid_last = 1'b0;
+
+  always @(posedge wclk) begin
+    wclk_edge = $realtime;
+    if (wrst_n_port === 1'b0) wr_started = 1'b1;
+  end
+
+  always @(posedge rclk) begin
+    rclk_edge = $realtime;
+    if (rrst_n_port === 1'b0) rd_started = 1'b1;
+  end
+
+  always @(in_ready) begin
+    if (CROSS_RESET_CLOCKED != 0 && wr_started && wrst_n_port === 1'b1 &&
+        $realtime != wclk_edge)
+      $error("in_ready changed between write clock edges");
+  end
+
+  always @(out_valid or out_data) begin
+    if (CROSS_RESET_CLOCKED != 0 && rd_started && rrst_n_port === 1'b1 &&
+        $realtime != rclk_edge && (out_valid === 1'b1 || out_valid_last === 1'b1))
+      $error("read port changed between read clock edges");
+    out_valid_last = out_valid;
+  end
+
   // Known values after reset
   a_known_wr :
   assert property (@(posedge wclk) disable iff (!wrst_n) !$isunknown({in_ready, wr_bin, wr_gray}));
@@ -74,15 +108,18 @@ module cd_async_fifo_chk #(
 endmodule
 
 bind cd_async_fifo cd_async_fifo_chk #(
-    .WIDTH (WIDTH),
-    .ADDR_W(ADDR_W)
+    .WIDTH              (WIDTH),
+    .ADDR_W             (ADDR_W),
+    .CROSS_RESET_CLOCKED(CROSS_RESET_CLOCKED)
 ) u_cd_async_fifo_chk (
-    .wclk     (wclk),
-    .wrst_n   (afifo_wrst_n),
+    .wclk       (wclk),
+    .wrst_n_port(wrst_n),
+    .wrst_n     (afifo_wrst_n),
     .in_valid (in_valid),
     .in_ready (in_ready),
-    .rclk     (rclk),
-    .rrst_n   (afifo_rrst_n),
+    .rclk       (rclk),
+    .rrst_n_port(rrst_n),
+    .rrst_n     (afifo_rrst_n),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data (out_data),

@@ -388,6 +388,7 @@ module cd_top (
   wire sbd_reg_ready;
   wire sbd_up;
   wire sbd_reg_err;
+  wire sbd_reg_lost;
 
   // Power
   wire [CD_LANES-1:0] trn_pwr_lane_en;
@@ -1134,7 +1135,8 @@ module cd_top (
       .sbd_pwr_req_start(sbd_pwr_req_start),
       .sbd_pwr_lost  (sbd_pwr_lost),
       .sbd_up        (sbd_up),
-      .sbd_reg_err   (sbd_reg_err)
+      .sbd_reg_err   (sbd_reg_err),
+      .sbd_reg_lost  (sbd_reg_lost)
   );
 
   // Power controller
@@ -1281,7 +1283,8 @@ module cd_top (
       .pwr_reg_wake_valid(pwr_reg_wake_valid),
       .pwr_reg_wake_lat  (pwr_reg_wake_lat),
       .sbd_up            (sbd_up),
-      .sbd_reg_err       (sbd_reg_err)
+      .sbd_reg_err       (sbd_reg_err),
+      .sbd_reg_lost      (sbd_reg_lost)
   );
 
 endmodule
