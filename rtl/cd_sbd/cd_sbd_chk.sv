@@ -52,10 +52,13 @@ module cd_sbd_chk #(
     input logic             sbd_rx_is_ack,
     input logic             sbd_rx_seq,
     input logic [     47:0] sbd_rx_pay,
-    input logic [MSG_W-1:0] sbd_load_msg
+    input logic [MSG_W-1:0] sbd_load_msg,
+    input logic             sbd_reg_lost
 );
 
   localparam logic [5:0] OP_RESET = 6'h01;
+  localparam logic [5:0] OP_REG_RD = 6'h0D;
+  localparam logic [5:0] OP_REG_WR = 6'h0E;
 
   // Frame sequence reference: our RESET acknowledged, the outstanding frame,
   // the bit it carries and the bit of the next new frame
@@ -74,6 +77,7 @@ module cd_sbd_chk #(
   logic        sent;
   logic        last_seq;
   logic        reset_since;
+  logic        reg_req_held;
 
   assign tx_data = sbd_tx_fire && !sbd_send_ack;
   assign tx_op = sbd_tx_frame[63:58];
@@ -82,6 +86,9 @@ module cd_sbd_chk #(
   assign take = sbd_load_link_down || sbd_load_trn || sbd_load_pwr || sbd_load_reg;
   assign ack_match = sbd_rx_is_ack && up && outstanding && (sbd_rx_seq == out_seq) &&
       (sbd_rx_pay[5:0] == out_op);
+  assign reg_req_held = (outstanding && (out_op == OP_REG_RD || out_op == OP_REG_WR)) ||
+      (sbd_load_reg && (sbd_load_msg[MSG_W-1-:6] == OP_REG_RD ||
+                        sbd_load_msg[MSG_W-1-:6] == OP_REG_WR));
 
   always_ff @(posedge aclk or negedge arst_n) begin
     if (!arst_n) begin
@@ -136,6 +143,19 @@ module cd_sbd_chk #(
   cover property (@(posedge aclk) disable iff (!arst_n) tx_data && up && sent && !reset_since);
   c_seq_restart :
   cover property (@(posedge aclk) disable iff (!arst_n) tx_data && up && sent && reset_since);
+
+  // cd_reg hears of the partner's RESET only when no register request of ours
+  // is held, because a held one goes again
+  a_reg_lost :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   sbd_rx_is_reset && !reg_req_held |=> sbd_reg_lost);
+  a_reg_lost_only :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   ##1 sbd_reg_lost |-> $past(sbd_rx_is_reset && !reg_req_held));
+  c_reg_lost_while_up :
+  cover property (@(posedge aclk) disable iff (!arst_n) sbd_reg_lost && up);
+  c_reg_request_resent :
+  cover property (@(posedge aclk) disable iff (!arst_n) sbd_rx_is_reset && up && reg_req_held);
 
   // Handshakes towards the clients: valid held and data stable until taken
   a_pwr_out_hold :

@@ -98,6 +98,7 @@ module tb_cd_reg;
   logic [15:0] pwr_reg_wake_lat = '0;
   logic sbd_up = 1'b0;
   logic sbd_reg_err = 1'b0;
+  logic sbd_reg_lost = 1'b0;
 
   // Test state
   int seed = 1;
@@ -212,7 +213,8 @@ module tb_cd_reg;
       .pwr_reg_wake_valid(pwr_reg_wake_valid),
       .pwr_reg_wake_lat(pwr_reg_wake_lat),
       .sbd_up(sbd_up),
-      .sbd_reg_err(sbd_reg_err)
+      .sbd_reg_err(sbd_reg_err),
+      .sbd_reg_lost(sbd_reg_lost)
   );
 
   // Register table
@@ -897,6 +899,72 @@ module tb_cd_reg;
     model[12'h044] = 32'h0;
   endtask
 
+  // The partner's RESET as cd_sbd passes it on: one aclk pulse
+  task automatic partner_reset_pulse();
+    @(negedge aclk);
+    sbd_reg_lost = 1'b1;
+    @(negedge aclk);
+    sbd_reg_lost = 1'b0;
+  endtask
+
+  // A remote access whose request the partner took before its reset ends
+  // with ERR. One still waiting here goes out as usual after the RESET.
+  task automatic check_partner_reset();
+    logic [MSG_W-1:0] msg;
+    // Read, then write, lost at the partner after it took the request
+    apb_write(12'h04C, 32'h8000_0123);
+    sbd_receive(msg);
+    repeat ($urandom_range(40, 2)) @(posedge aclk);
+    partner_reset_pulse();
+    repeat (2) @(posedge aclk);
+    expect_read(12'h04C, 32'h4000_0123, "remote read ended by the partner's reset");
+    expect_read(12'h054, 32'h0, "read data after the partner's reset");
+    apb_write(12'h050, 32'h1234_5678);
+    apb_write(12'h04C, 32'h8001_0044);
+    expect_read(12'h04C, 32'h8001_0044, "remote write busy");
+    sbd_receive(msg);
+    if (msg !== {OP_REG_WR, 32'h1234_5678, 4'd0, 12'h044}) begin
+      $display("ERROR remote write message %h", msg);
+      errors++;
+    end
+    repeat ($urandom_range(40, 2)) @(posedge aclk);
+    partner_reset_pulse();
+    repeat (2) @(posedge aclk);
+    expect_read(12'h04C, 32'h4001_0044, "remote write ended by the partner's reset");
+
+    // The next access works and clears ERR
+    apb_write(12'h04C, 32'h8000_0010);
+    sbd_receive(msg);
+    if (msg !== {OP_REG_RD, 36'd0, 12'h010}) begin
+      $display("ERROR remote read message after the reset %h", msg);
+      errors++;
+    end
+    sbd_send({OP_REG_RESP, 15'd0, 1'b0, 32'h0003_FFFF});
+    repeat (2) @(posedge aclk);
+    expect_read(12'h04C, 32'h0000_0010, "remote read after the partner's reset");
+    expect_read(12'h054, 32'h0003_FFFF, "read data after the partner's reset");
+
+    // A RESET before the request has left does not end the access
+    apb_write(12'h04C, 32'h8000_0004);
+    repeat ($urandom_range(10, 2)) @(posedge aclk);
+    partner_reset_pulse();
+    expect_read(12'h04C, 32'h8000_0004, "request still waiting at the partner's reset");
+    sbd_receive(msg);
+    if (msg !== {OP_REG_RD, 36'd0, 12'h004}) begin
+      $display("ERROR remote read message sent after the reset %h", msg);
+      errors++;
+    end
+    sbd_send({OP_REG_RESP, 15'd0, 1'b0, 32'h0000_0224});
+    repeat (2) @(posedge aclk);
+    expect_read(12'h04C, 32'h0000_0004, "remote read sent after the partner's reset");
+    expect_read(12'h054, 32'h0000_0224, "its read data");
+
+    // With nothing in flight the RESET changes nothing
+    partner_reset_pulse();
+    repeat (2) @(posedge aclk);
+    expect_read(12'h04C, 32'h0000_0004, "no access at the partner's reset");
+  endtask
+
   // Watchdog
   initial begin
     repeat (400000) @(posedge aclk);
@@ -961,6 +1029,14 @@ module tb_cd_reg;
                  cfg_lt_thresh);
         errors++;
       end
+      $display("checks %0d, errors %0d", checks, errors);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
+
+    if (test_name == "partner_reset") begin
+      check_partner_reset();
       $display("checks %0d, errors %0d", checks, errors);
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED");

@@ -33,6 +33,7 @@ module tb_cd_sbd;
   logic [MSG_W-1:0] reg_out_msg[2], reg_in_msg[2];
   logic [1:0] sbd_up;
   logic [1:0] sbd_err;
+  logic [1:0] reg_lost;
   logic [1:0] req_start;
   int req_frames[2];
   int req_pulses[2];
@@ -58,6 +59,7 @@ module tb_cd_sbd;
   int ld_seen[2];
   int wire_err_count[2];
   int err_pulses[2];
+  int reg_lost_pulses[2];
   int resets_done = 0;
 
   // Source state per side and client
@@ -132,7 +134,8 @@ module tb_cd_sbd;
         .sbd_pwr_req_start(req_start[side]),
         .sbd_pwr_lost     (),
         .sbd_up           (sbd_up[side]),
-        .sbd_reg_err      (sbd_err[side])
+        .sbd_reg_err      (sbd_err[side]),
+        .sbd_reg_lost     (reg_lost[side])
     );
 
     // Wire errors: a flipped data bit or a lost clock pulse, four aclk
@@ -152,6 +155,7 @@ module tb_cd_sbd;
     assign rx_data[1-side] = tx_data[side] ^ ((hold_left > 0) & ~kind_clock);
 
     always @(posedge aclk) if (sbd_err[side]) err_pulses[side] <= err_pulses[side] + 1;
+    always @(posedge aclk) if (reg_lost[side]) reg_lost_pulses[side] <= reg_lost_pulses[side] + 1;
 
     // PWR_REQ start pulses against the frames decoded from the transmit
     // wires: a pulse three aclk cycles before the first clock edge of every
@@ -367,6 +371,9 @@ module tb_cd_sbd;
     end
     ld_expect[1-side] = 1;
     ld_relax_until[1-side] = cycle + hold + RELAX_CYCLES;
+    // Assert between aclk edges, where a reset that reaches aclk flops
+    // without a synchronizer would show
+    #($urandom_range(9900, 100));
     if (link_only) lrst_in_n[side] = 1'b0;
     else arst_in_n[side] = 1'b0;
     repeat (hold) @(posedge aclk);
@@ -421,6 +428,7 @@ module tb_cd_sbd;
       crc_frames[side] = 0;
       wire_err_count[side] = 0;
       err_pulses[side] = 0;
+      reg_lost_pulses[side] = 0;
       for (int client = 0; client < CLIENTS; client++) src_serial[side][client] = 1;
     end
     $display("tb_cd_sbd: test %s seed %0d messages %0d", test_name, seed, messages);
@@ -481,8 +489,8 @@ module tb_cd_sbd;
       end
     end
     for (int side = 0; side < 2; side++) begin
-      $display("side %0d: wire errors %0d, error pulses %0d, LINK_DOWN seen %0d", side,
-               wire_err_count[side], err_pulses[side], ld_seen[side]);
+      $display("side %0d: wire errors %0d, error pulses %0d, LINK_DOWN seen %0d, register losses %0d",
+               side, wire_err_count[side], err_pulses[side], ld_seen[side], reg_lost_pulses[side]);
       if (ld_expect[side] != 0) begin
         $display("ERROR side %0d: partner reset but no LINK_DOWN delivered", side);
         errors++;
