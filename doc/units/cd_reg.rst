@@ -57,7 +57,7 @@ A new error wins over a W1C clear of the same bit in the same cycle. CD_ERR_LOG 
 Counters
 --------
 
-The link side keeps 36 event counters, the three wake figures and the two FEC counters. The link domain reset ``lrst_n`` is not used here: the link half is reset from ``arst_n`` through its own ``cd_rst_sync``, so the counters keep their values through a reset of the link domain alone, as the registers do. A counter read needs ``lclk`` running.
+The link side keeps 36 event counters, the three wake figures and the two FEC counters. The link half is reset from ``arst_n`` through its own ``cd_rst_sync``, so the counters keep their values through a reset of the link domain alone, as the registers do. A counter read needs ``lclk`` running.
 
 ========================  ==========================================================
 Counter                   Counts
@@ -82,10 +82,21 @@ CD_RES0..3                ``aclk`` cycles with ``pwr_reg_pstate`` equal to 0 to 
 
 Every event input is a one-cycle pulse on ``lclk``, and ``pwr_reg_wake_*`` and ``fec_reg_*`` belong to ``lclk`` as well. ``fec_reg_corrected`` and ``fec_reg_uncorr`` are ignored without ``fec_reg_end``. A read sends the counter index across, the link side registers the counter and sends the value back. One read is in flight at a time, shared by APB and remote accesses.
 
+Link-domain reset
+-----------------
+
+The units that drive the event and status inputs are reset by the link domain reset, and that reset is asserted as soon as ``lrst_n`` falls, between ``lclk`` edges, because their ports must close at once. The link half of cd_reg is not in that reset, so it would otherwise sample inputs that can change at any moment. A counter taking its enable in that moment could end up at neither its old value nor its old value plus one, and the status crossing could capture half old and half new fields. We therefore treat every input from the link units as an asynchronous signal. All of them (169 bits with the 18 lanes of cd_top) pass one two-flop ``cd_sync`` on ``lclk`` before anything uses them, so each bit reaches the counters and the status crossing as a settled 0 or 1.
+
+A bit that is settled can still belong to a multi-bit value that is only half cleared. ``cd_reg_link`` therefore also synchronizes the link reset itself (``lrst_n`` of cd_reg) into a link-running flag, which falls with the same two-flop delay as the inputs. While it is low, the wake figures and FEC counts are not taken, and the last link state is held at DOWN so that LINK_DOWN is not raised on the ``lclk`` side. The ``aclk`` side already raises LINK_DOWN when the link domain enters reset from ACTIVE. Single-bit events need no mask: an event in the cycle the reset arrives is counted once or not at all.
+
+All counts therefore move two ``lclk`` cycles after their event, and the status arrives two cycles later than the link units show it. A counter read takes about five ``aclk`` cycles anyway, so nothing else changes. ``arst_n`` resets both sides and stays asynchronous throughout, so the gate-level run still starts every flop from a known value.
+
 Remote access
 -------------
 
 Writing CD_RMT_CTRL with GO set sends REG_RD, or REG_WR with CD_RMT_WDATA when WRITE is set, to cd_sbd. GO reads as BUSY until the partner's REG_RESP arrives, which fills CD_RMT_RDATA and ERR. A REG_RESP that arrives while not BUSY is dropped.
+
+A RESET from the partner ends an access whose request has already reached the partner, because the partner lost it with its reset and will never answer. cd_sbd passes the RESET on as the one-cycle pulse ``sbd_reg_lost`` only when none of our register requests is waiting in the sideband, since such a request is sent again under the new numbering and completes normally. When the pulse arrives while BUSY and our request has left cd_reg, GO clears and ERR is set, and CD_RMT_RDATA keeps its value. A request that is still waiting in cd_reg is not affected and goes out as usual. So for a remote write of 0x044 the partner takes the REG_WR and ACKs it, is reset, and sends RESET, after which CD_RMT_CTRL reads 0x40010044 and the next GO is taken.
 
 A REG_RD or REG_WR from the partner waits in a one-entry slot and is executed through the same decode as APB, in a cycle without an APB access phase, with all four strobes. It is answered with REG_RESP, carrying the read data (zero for a write) and the error bit for an address outside the map. A further request is not taken from cd_sbd until the slot is free, and cd_sbd then holds the frame unacknowledged, so the partner retries it. Answers to the partner go ahead of our own request.
 
@@ -95,5 +106,7 @@ Verification
 The unit testbench (``dv/unit/cd_reg``, case ``regs``) builds the register table from the interface specification and checks: every reset value, PSLVERR and zero data on 21 unmapped or unaligned addresses, 60 random writes with random strobes against a model, the configuration outputs on ``lclk`` and ``aclk`` against that model, TRAIN, RETRAIN and DISABLE, every counter after 1,000 to 3,000 cycles of random event pulses counted by the testbench, W1C with and without the byte strobe, CD_ERR_LOG and ``irq``, the status registers, remote access both ways, and a reset of each domain alone with an access in the first cycle after it. The residency counters are checked against a window, because the read itself takes cycles.
 
 A second case, ``link_down``, keeps the link domain out of reset and moves the link state from ACTIVE to RETRAIN, SLEEP, DOWN, TRAIN and WAIT_PLL in turn. CD_ERR_STS must read 0x04 with CD_ERR_LOG 2 after the last three and zero after the first two, because only a retrain or SLEEP leaves ACTIVE without a link loss. In the ``regs`` case LINK_DOWN is only raised by a reset of the link domain, which sets the bit on the ``aclk`` side as well.
+
+The ``partner_reset`` case ends a remote read and a remote write with ``sbd_reg_lost`` after the testbench has taken each request, and requires CD_RMT_CTRL to read 0x40000123 and 0x40010044, CD_RMT_RDATA to stay at zero, and the next access to complete with its data and ERR clear. It then pulses ``sbd_reg_lost`` while a request still waits in cd_reg, which must be sent and complete normally, and once with no access in flight, which must change nothing.
 
 The ``fec`` case covers the FEC fields. FEC_EN and LT_THRESH must reach ``reg_trn_fec_en`` and ``cfg_lt_thresh`` with their reset values 0 and 2, and after writes through single byte strobes, and bit 7 between them must stay zero. CD_LINK_STS.FEC must follow ``trn_fec_on`` both ways. Both FEC counters are then driven by windows with known counts, including windows with ``fec_reg_end`` low that must not count. They are loaded a few counts short of the wrap through the hierarchy, because 2^32 windows do not fit in a unit test, and must read 7 and 1 after it. 200 random windows follow, and a write must leave both counters unchanged. The counters must keep their values through a link-domain reset and return to zero after an auxiliary reset. The ``regs`` case also drives random FEC windows among its other event pulses.

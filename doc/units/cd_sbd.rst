@@ -59,15 +59,21 @@ Client messages are taken for sending in this order: a pending LINK_DOWN, then c
 
 The aclk side of both cd_trn FIFOs is held in reset while ``lnk_in_reset`` is high, and the lclk side is reset by ``lrst_n``. While the link domain is in reset, messages from cd_trn are therefore ignored, and frames for cd_trn are acknowledged and dropped. A LINK_DOWN notice that finds the FIFO full waits in a flag, and a frame for cd_trn is not taken until the notice is delivered.
 
+Each FIFO also resets one side with the other. ``lrst_n`` falls between ``aclk`` edges, and if it reached the aclk side of a FIFO directly, the read port of ``u_trn_in_fifo`` and the ready of ``u_trn_out_fifo`` could change just before an ``aclk`` edge. The outstanding frame register (``sbd_out_op``, ``sbd_out_pay``) could then load a mixed opcode and payload that still gets a good CRC-8, and the sequence bits could take a frame that was never acknowledged. Both FIFOs are therefore built with ``CROSS_RESET_CLOCKED``. The far side's reset is first caught by a ``cd_rst_sync``, so a short pulse is not lost, and then passes a ``cd_sync`` on our own clock, so it takes effect at one of our clock edges, two or three cycles after it was asserted. That is no later than the far side's cleared Gray pointer can reach our flags, and ``lnk_in_reset`` closes the aclk side at about the same edge. In the meantime a port may still take a transfer, which the reset then drops. Each side must stay in reset for at least three cycles of the other side's clock, so that the other side has taken the reset before this one leaves it. A link reset must therefore last at least three ``aclk`` cycles (``lnk_in_reset`` needs about as long to see it). ``arst_n`` resets both sides at once, asynchronously, as before.
+
 ``sbd_pwr_busy`` is high while the outstanding frame came from cd_pwr and its ACK has not yet arrived. cd_pwr uses it to learn that the partner has received its PWR_ACCEPT. ``sbd_pwr_lost`` pulses for one cycle when a RESET frame (bit 1) or a new LINK_DOWN frame (bit 0) arrives, so that cd_pwr can leave SLEEP on link loss while the link domain, and with it cd_trn, has no clock.
 
 ``sbd_pwr_req_start`` pulses in the cycle the serializer takes a PWR_REQ frame, first transmission or retry, and the frame's first bit is on the wire in the next cycle. cd_pwr starts its answer time from the first pulse.
 
 ``sbd_reg_err`` pulses for one cycle on a CRC error, a dropped partial frame and every retry.
 
+``sbd_reg_lost`` pulses for one cycle, one cycle after a RESET frame arrives, unless a REG_RD or REG_WR of cd_reg is the outstanding frame or is taken in that cycle. Such a request is sent again after the RESET. Any other register request has either not been handed over yet or has been acknowledged by the partner, which has now lost it, and cd_reg ends that access with ERR.
+
 Verification
 ------------
 
-The unit testbench (``dv/unit/cd_sbd``) connects two cd_sbd back to back with random traffic from all three clients in both directions and random backpressure at every sink. Wire errors flip one data bit or swallow one clock pulse, about once every 3,000 ``aclk`` cycles on each wire. Four resets, of either die and either of both domains or the link domain alone, fall in the middle of traffic. Every message carries a stream number and a serial, and the testbench checks that each stream is delivered in order with no repeat or gap. Within 30,000 cycles of a reset a gap or one repeat of the last message is allowed, because a reset loses what the reset die held. It also checks that every partner reset produces a LINK_DOWN at cd_trn, that ``sbd_up`` rises after every auxiliary reset and that all messages arrive by the end. It decodes every frame on the transmit wires and requires ``sbd_pwr_req_start`` to pulse exactly three ``aclk`` cycles before the first clock edge of each PWR_REQ frame, retries included, and at no other time. Seed 1 sees 35 and 34 PWR_REQ frames on the two sides (``make test TEST=cd_sbd.random SEED=1``). Every decoded frame is also divided by x^8 + x^2 + x + 1 and must leave no remainder. Both ends of the bench share ``cd_sbd_crc``, so without this check a wrong polynomial would pass. All of this is the case ``random``. The case ``clean`` runs the same traffic with neither wire errors nor resets.
+The unit testbench (``dv/unit/cd_sbd``) connects two cd_sbd back to back with random traffic from all three clients in both directions and random backpressure at every sink. Wire errors flip one data bit or swallow one clock pulse, about once every 3,000 ``aclk`` cycles on each wire. Four resets, of either die and either of both domains or the link domain alone, fall in the middle of traffic, each at a random point between two ``aclk`` edges. Every message carries a stream number and a serial, and the testbench checks that each stream is delivered in order with no repeat or gap. Within 30,000 cycles of a reset a gap or one repeat of the last message is allowed, because a reset loses what the reset die held. It also checks that every partner reset produces a LINK_DOWN at cd_trn, that ``sbd_up`` rises after every auxiliary reset and that all messages arrive by the end. It decodes every frame on the transmit wires and requires ``sbd_pwr_req_start`` to pulse exactly three ``aclk`` cycles before the first clock edge of each PWR_REQ frame, retries included, and at no other time. Seed 1 sees 35 and 34 PWR_REQ frames on the two sides (``make test TEST=cd_sbd.random SEED=1``). Every decoded frame is also divided by x^8 + x^2 + x + 1 and must leave no remainder. Both ends of the bench share ``cd_sbd_crc``, so without this check a wrong polynomial would pass. All of this is the case ``random``. The case ``clean`` runs the same traffic with neither wire errors nor resets.
 
-The bound checker ``cd_sbd_chk.sv`` keeps a reference of the frame sequence (our RESET acknowledged, the outstanding frame and its sequence bit, the bit of the next new frame) and asserts that RESET goes first with bit 0, that every later data frame is the outstanding one with the reference bit, and that a retry repeats the bit of the transmission before it unless the partner's RESET came in between. ``dv/formal/cd_sbd.sby`` proves the same properties (doc/formal.rst).
+The checker of ``cd_async_fifo`` requires, for FIFOs built with ``CROSS_RESET_CLOCKED``, that ``in_ready`` and the read port (``out_valid``, and ``out_data`` while valid) change only at an edge of their own clock or with their own side's reset. With the cross resets asynchronous, the ``random`` case fails this on seed 1 when ``in_ready`` of ``u_trn_out_fifo`` drops between two ``aclk`` edges.
+
+The bound checker ``cd_sbd_chk.sv`` keeps a reference of the frame sequence (our RESET acknowledged, the outstanding frame and its sequence bit, the bit of the next new frame) and asserts that RESET goes first with bit 0, that every later data frame is the outstanding one with the reference bit, and that a retry repeats the bit of the transmission before it unless the partner's RESET came in between. ``dv/formal/cd_sbd.sby`` proves the same properties (doc/formal.rst). The checker also requires ``sbd_reg_lost`` to follow every RESET frame, and only those, that arrives while its own reference holds no register request, and covers a RESET that finds one held.

@@ -1,8 +1,9 @@
 // Random traffic through cd_async_fifo against a queue model
 
 module tb_cd_async_fifo #(
-    parameter int WIDTH  = 54,
-    parameter int ADDR_W = 2
+    parameter int WIDTH               = 54,
+    parameter int ADDR_W              = 2,
+    parameter int CROSS_RESET_CLOCKED = 0
 ) (
     input  bit run,
     input  int seed,
@@ -33,8 +34,9 @@ module tb_cd_async_fifo #(
   int                  resets = 0;
 
   cd_async_fifo #(
-      .WIDTH (WIDTH),
-      .ADDR_W(ADDR_W)
+      .WIDTH              (WIDTH),
+      .ADDR_W             (ADDR_W),
+      .CROSS_RESET_CLOCKED(CROSS_RESET_CLOCKED)
   ) u_dut (
       .wclk     (wclk),
       .wrst_n   (wrst_n),
@@ -112,22 +114,27 @@ module tb_cd_async_fifo #(
     out_ready <= ($urandom_range(99) < out_pct);
   end
 
-  // A reset of either side alone empties the FIFO
+  // A reset of either side alone empties the FIFO once both sides are in
+  // reset. With clocked cross resets the other side keeps moving for a few of
+  // its own cycles first, and the reset is held for four of them so that the
+  // other side has taken it before this side leaves reset.
+  always @(negedge (u_dut.afifo_wrst_n | u_dut.afifo_rrst_n)) model.delete();
+
   task automatic reset_write_side();
     @(negedge wclk);
     wrst_n = 1'b0;
-    model.delete();
     resets++;
     repeat ($urandom_range(4, 1)) @(negedge wclk);
+    if (CROSS_RESET_CLOCKED != 0) repeat (4) @(negedge rclk);
     wrst_n = 1'b1;
   endtask
 
   task automatic reset_read_side();
     @(negedge rclk);
     rrst_n = 1'b0;
-    model.delete();
     resets++;
     repeat ($urandom_range(4, 1)) @(negedge rclk);
+    if (CROSS_RESET_CLOCKED != 0) repeat (4) @(negedge wclk);
     rrst_n = 1'b1;
   endtask
 

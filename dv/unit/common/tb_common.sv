@@ -17,6 +17,9 @@ module tb_common;
   int          fifo_errors  [6];
   bit          async_done;
   int          async_errors;
+  bit          run_async_clocked;
+  bit          async_clocked_done;
+  int          async_clocked_errors;
   bit    [3:0] ram_done;
   int          ram_errors   [4];
   bit          sync_done;
@@ -78,6 +81,15 @@ module tb_common;
       .seed(seed),
       .done(async_done),
       .errors(async_errors)
+  );
+
+  tb_cd_async_fifo #(
+      .CROSS_RESET_CLOCKED(1)
+  ) u_async_clocked (
+      .run(run_async_clocked),
+      .seed(seed),
+      .done(async_clocked_done),
+      .errors(async_clocked_errors)
   );
 
   tb_cd_ram_1r1w #(
@@ -162,6 +174,11 @@ module tb_common;
         run_async = 1'b1;
         wait (async_done);
         finish(async_errors);
+      end
+      "async_fifo_clocked": begin
+        run_async_clocked = 1'b1;
+        wait (async_clocked_done);
+        finish(async_clocked_errors);
       end
       "ram": begin
         run_ram = 1'b1;
