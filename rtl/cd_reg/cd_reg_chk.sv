@@ -29,7 +29,10 @@ module cd_reg_chk #(
     input logic             reg_cnt_rsp_valid,
     input logic             reg_go,
     input logic             reg_rmt_exec,
-    input logic             reg_rsp_valid
+    input logic             reg_rsp_valid,
+    input logic             sbd_reg_lost,
+    input logic             reg_req_sent,
+    input logic [     31:0] reg_rmt_ctrl
 );
 
   // APB response only in the access phase, and quiet otherwise
@@ -79,6 +82,20 @@ module cd_reg_chk #(
   a_response_slot :
   assert property (@(posedge aclk) disable iff (!arst_n) reg_rmt_exec |-> !reg_rsp_valid);
 
+  // The partner's RESET ends an access whose request had left, and only that
+  a_lost_ends_access :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   sbd_reg_lost && reg_rmt_ctrl[31] && reg_req_sent &&
+                   !(reg_in_take && sbd_reg_msg[MSG_W-1-:6] == 6'h0F) |=>
+                   !reg_rmt_ctrl[31] && reg_rmt_ctrl[30]);
+  a_lost_keeps_waiting :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   sbd_reg_lost && reg_rmt_ctrl[31] && !reg_req_sent |=> reg_rmt_ctrl[31]);
+
+  c_lost_access :
+  cover property (@(posedge aclk) disable iff (!arst_n)
+                  sbd_reg_lost && reg_rmt_ctrl[31] && reg_req_sent);
+
   c_apb_counter :
   cover property (@(posedge aclk) disable iff (!arst_n) reg_cnt_issue_apb);
   c_rmt_counter :
@@ -91,3 +108,33 @@ module cd_reg_chk #(
 endmodule
 
 bind cd_reg cd_reg_chk #(.MSG_W(MSG_W)) u_chk (.*);
+
+// Assertions for the link half of cd_reg
+
+module cd_reg_link_chk (
+    input logic       lclk,
+    input logic       rst_n,
+    input logic       lnk_rst_n,
+    input logic       link_run,
+    input logic       link_down_evt,
+    input logic       link_wake_valid,
+    input logic       link_fec_end,
+    input logic [2:0] link_lstate_prev
+);
+
+  // The link-running flag falls two lclk edges into a link reset, and while
+  // it is low no multi-bit input is taken
+  a_run_falls :
+  assert property (@(posedge lclk) disable iff (!rst_n) !lnk_rst_n |-> ##2 !link_run);
+  a_masked :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+                   !link_run |-> !link_down_evt && !link_wake_valid && !link_fec_end);
+  a_state_down :
+  assert property (@(posedge lclk) disable iff (!rst_n) !link_run |=> link_lstate_prev == 3'd0);
+
+  c_link_reset :
+  cover property (@(posedge lclk) disable iff (!rst_n) $fell(link_run));
+
+endmodule
+
+bind cd_reg_link cd_reg_link_chk u_chk (.*);
