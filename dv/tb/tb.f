@@ -3,6 +3,7 @@
 +incdir+.
 ../../rtl/common/cd_sync_chk.sv
 ../../rtl/common/cd_rst_sync_chk.sv
+../../rtl/common/cd_rst_sync_hold_chk.sv
 ../../rtl/common/cd_clk_gate_chk.sv
 ../../rtl/common/cd_fifo_chk.sv
 ../../rtl/common/cd_async_fifo_chk.sv

@@ -1,6 +1,7 @@
 +incdir+../include
 cd_sync.v
 cd_rst_sync.v
+cd_rst_sync_hold.v
 cd_clk_gate.v
 cd_fifo.v
 cd_async_fifo.v

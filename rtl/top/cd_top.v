@@ -155,6 +155,8 @@ module cd_top (
   wire lrst_sync_n;
   wire lrst_raw_n;
   wire lnk_in_reset_a;
+  wire lrst_arst_n;
+  wire lrst_seen;
   wire pwr_core_clk_en;
   wire pwr_tx_clk_en;
   wire pwr_lnk_hold;
@@ -465,10 +467,30 @@ module cd_top (
 
   assign lrst_raw_n = lrst_n & arst_n & ~pwr_lnk_hold;
 
-  cd_rst_sync u_lrst_sync (
+  // A link reset is released only once the aclk side has seen it, so a short
+  // pulse on lrst_n still reaches lnk_in_reset and the aclk half of every
+  // crossing is in reset before the lclk half leaves it
+  cd_rst_sync u_lrst_arst_sync (
       .clk      (lclk),
-      .rst_in_n (lrst_raw_n),
-      .rst_out_n(lrst_sync_n)
+      .rst_in_n (arst_n),
+      .rst_out_n(lrst_arst_n)
+  );
+
+  cd_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_lrst_seen_sync (
+      .clk  (lclk),
+      .rst_n(lrst_arst_n),
+      .d    (lnk_in_reset_a),
+      .q    (lrst_seen)
+  );
+
+  cd_rst_sync_hold u_lrst_sync (
+      .clk       (lclk),
+      .rst_in_n  (lrst_raw_n),
+      .release_ok(lrst_seen),
+      .rst_out_n (lrst_sync_n)
   );
 
   cd_sync #(
