@@ -460,6 +460,14 @@ module tb_cd_sbd;
         reset_side($urandom_range(1), $urandom_range(1));
       end
     end
+    // Auxiliary resets only, so that many RESET frames meet an outstanding
+    // frame of every client
+    if (test_name == "aux_resets") begin
+      for (int round = 0; round < 12; round++) begin
+        repeat ($urandom_range(30000, 10000)) @(posedge aclk);
+        reset_side($urandom_range(1), 1'b0);
+      end
+    end
 
     // Drain: sources finish, no more resets
     drain = 0;
