@@ -72,7 +72,7 @@ Each FIFO also resets one side with the other. ``lrst_n`` falls between ``aclk``
 Verification
 ------------
 
-The unit testbench (``dv/unit/cd_sbd``) connects two cd_sbd back to back with random traffic from all three clients in both directions and random backpressure at every sink. Wire errors flip one data bit or swallow one clock pulse, about once every 3,000 ``aclk`` cycles on each wire. Four resets, of either die and either of both domains or the link domain alone, fall in the middle of traffic, each at a random point between two ``aclk`` edges. Every message carries a stream number and a serial, and the testbench checks that each stream is delivered in order with no repeat or gap. Within 30,000 cycles of a reset a gap or one repeat of the last message is allowed, because a reset loses what the reset die held. It also checks that every partner reset produces a LINK_DOWN at cd_trn, that ``sbd_up`` rises after every auxiliary reset and that all messages arrive by the end. It decodes every frame on the transmit wires and requires ``sbd_pwr_req_start`` to pulse exactly three ``aclk`` cycles before the first clock edge of each PWR_REQ frame, retries included, and at no other time. Seed 1 sees 35 and 34 PWR_REQ frames on the two sides (``make test TEST=cd_sbd.random SEED=1``). Every decoded frame is also divided by x^8 + x^2 + x + 1 and must leave no remainder. Both ends of the bench share ``cd_sbd_crc``, so without this check a wrong polynomial would pass. All of this is the case ``random``. The case ``clean`` runs the same traffic with neither wire errors nor resets.
+The unit testbench (``dv/unit/cd_sbd``) connects two cd_sbd back to back with random traffic from all three clients in both directions and random backpressure at every sink. Wire errors flip one data bit or swallow one clock pulse, about once every 3,000 ``aclk`` cycles on each wire. Four resets, of either die and either of both domains or the link domain alone, fall in the middle of traffic, each at a random point between two ``aclk`` edges. Every message carries a stream number and a serial, and the testbench checks that each stream is delivered in order with no repeat or gap. Within 30,000 cycles of a reset a gap or one repeat of the last message is allowed, because a reset loses what the reset die held. It also checks that every partner reset produces a LINK_DOWN at cd_trn, that ``sbd_up`` rises after every auxiliary reset and that all messages arrive by the end. It decodes every frame on the transmit wires and requires ``sbd_pwr_req_start`` to pulse exactly three ``aclk`` cycles before the first clock edge of each PWR_REQ frame, retries included, and at no other time. Seed 1 sees 35 and 34 PWR_REQ frames on the two sides (``make test TEST=cd_sbd.random SEED=1``). Every decoded frame is also divided by x^8 + x^2 + x + 1 and must leave no remainder. Both ends of the bench share ``cd_sbd_crc``, so without this check a wrong polynomial would pass. All of this is the case ``random``. The case ``clean`` runs the same traffic with neither wire errors nor resets. The case ``aux_resets`` runs it with twelve auxiliary resets of a random die, 10,000 to 30,000 cycles apart, so that RESET frames often find a register request outstanding and the rule for ``sbd_reg_lost`` is exercised both ways (seed 1 gives 7 and 6 pulses on the two sides).
 
 The checker of ``cd_async_fifo`` requires, for FIFOs built with ``CROSS_RESET_CLOCKED``, that ``in_ready`` and the read port (``out_valid``, and ``out_data`` while valid) change only at an edge of their own clock or with their own side's reset. With the cross resets asynchronous, the ``random`` case fails this on seed 1 when ``in_ready`` of ``u_trn_out_fifo`` drops between two ``aclk`` edges.
 
