@@ -1,8 +1,9 @@
 // Formal harness for cd_async_fifo
 
 module cd_async_fifo_fv #(
-    parameter int WIDTH  = 2,
-    parameter int ADDR_W = 1
+    parameter int WIDTH               = 2,
+    parameter int ADDR_W              = 1,
+    parameter int CROSS_RESET_CLOCKED = 0
 ) (
     input logic             wclk,
     input logic             wrst_n,
@@ -26,6 +27,8 @@ module cd_async_fifo_fv #(
   logic [IDX_W-1:0] pop_count;
   logic [IDX_W-1:0] fill;
   logic             both_rst_n;
+  logic             push_rst_n;
+  logic             pop_rst_n;
 
   // Tracked push
   logic             tracked;
@@ -35,8 +38,9 @@ module cd_async_fifo_fv #(
   logic             tracked_done;
 
   cd_async_fifo #(
-      .WIDTH (WIDTH),
-      .ADDR_W(ADDR_W)
+      .WIDTH              (WIDTH),
+      .ADDR_W             (ADDR_W),
+      .CROSS_RESET_CLOCKED(CROSS_RESET_CLOCKED)
   ) u_dut (
       .wclk     (wclk),
       .wrst_n   (wrst_n),
@@ -54,17 +58,29 @@ module cd_async_fifo_fv #(
   assign pop = out_valid && out_ready;
   assign fill = push_count - pop_count;
 
-  // A reset of either side empties the FIFO at once
-  assign both_rst_n = wrst_n && rrst_n;
+  // A reset of either side empties the FIFO at once. With clocked cross
+  // resets the far side follows a few of its own cycles later, so each count
+  // restarts with its own side and the checks wait until both sides run.
+  generate
+    if (CROSS_RESET_CLOCKED != 0) begin : g_clocked
+      assign both_rst_n = u_dut.afifo_wrst_n && u_dut.afifo_rrst_n;
+      assign push_rst_n = u_dut.afifo_wrst_n;
+      assign pop_rst_n  = u_dut.afifo_rrst_n;
+    end else begin : g_async
+      assign both_rst_n = wrst_n && rrst_n;
+      assign push_rst_n = both_rst_n;
+      assign pop_rst_n  = both_rst_n;
+    end
+  endgenerate
 
   // Counts per side, modulo eight times the depth
-  always_ff @(posedge wclk or negedge both_rst_n) begin
-    if (!both_rst_n) push_count <= '0;
+  always_ff @(posedge wclk or negedge push_rst_n) begin
+    if (!push_rst_n) push_count <= '0;
     else if (push) push_count <= push_count + 1'b1;
   end
 
-  always_ff @(posedge rclk or negedge both_rst_n) begin
-    if (!both_rst_n) pop_count <= '0;
+  always_ff @(posedge rclk or negedge pop_rst_n) begin
+    if (!pop_rst_n) pop_count <= '0;
     else if (pop) pop_count <= pop_count + 1'b1;
   end
 
@@ -94,6 +110,40 @@ module cd_async_fifo_fv #(
   logic fv_started = 1'b0;
   always_ff @(posedge wclk) fv_started <= 1'b1;
   always_comb if (!fv_started) assume (!wrst_n && !rrst_n);
+
+  // With clocked cross resets each side stays in reset for four edges of the
+  // far clock, so that the far side takes the reset before this one leaves
+  if (CROSS_RESET_CLOCKED != 0) begin : g_reset_length
+    logic       wrst_went_low;
+    logic       rrst_went_low;
+    logic [2:0] wrst_low_edges;
+    logic [2:0] rrst_low_edges;
+
+    always_ff @(posedge rclk or negedge wrst_n) begin
+      if (!wrst_n) wrst_went_low <= 1'b1;
+      else wrst_went_low <= 1'b0;
+    end
+
+    always_ff @(posedge rclk) begin
+      if (wrst_n) wrst_low_edges <= '0;
+      else if (wrst_low_edges != 3'd7) wrst_low_edges <= wrst_low_edges + 1'b1;
+    end
+
+    always_ff @(posedge wclk or negedge rrst_n) begin
+      if (!rrst_n) rrst_went_low <= 1'b1;
+      else rrst_went_low <= 1'b0;
+    end
+
+    always_ff @(posedge wclk) begin
+      if (rrst_n) rrst_low_edges <= '0;
+      else if (rrst_low_edges != 3'd7) rrst_low_edges <= rrst_low_edges + 1'b1;
+    end
+
+    always_comb begin
+      if (fv_started && wrst_n && wrst_went_low) assume (wrst_low_edges >= 3'd4);
+      if (fv_started && rrst_n && rrst_went_low) assume (rrst_low_edges >= 3'd4);
+    end
+  end
 `endif
 
   // Occupancy
