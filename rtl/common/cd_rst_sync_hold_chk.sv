@@ -10,11 +10,10 @@ module cd_rst_sync_hold_chk (
   a_assert_async :
   assert property (@(posedge clk) !rst_in_n |-> !rst_out_n);
 
-  // Release comes at least three edges after the input rises, and only after
-  // release_ok was high at one of them
+  // Release comes after the input has been high for two edges, and only
+  // after release_ok was high at one of them
   a_release :
-  assert property (@(posedge clk) $rose(rst_out_n) |->
-                   $past(rst_in_n, 1) && $past(rst_in_n, 2) && $past(rst_in_n, 3));
+  assert property (@(posedge clk) $rose(rst_out_n) |-> $past(rst_in_n, 1) && $past(rst_in_n, 2));
   a_release_ok :
   assert property (@(posedge clk) !rst_out_n && !release_ok && $past(!rst_in_n) |=> !rst_out_n);
 

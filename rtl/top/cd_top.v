@@ -472,7 +472,7 @@ module cd_top (
   // crossing is in reset before the lclk half leaves it
   cd_rst_sync u_lrst_arst_sync (
       .clk      (lclk),
-      .rst_in_n (arst_n),
+      .rst_in_n (arst_sync_n),
       .rst_out_n(lrst_arst_n)
   );
 
