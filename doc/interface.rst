@@ -491,7 +491,7 @@ CD_FEC_CORR       0x20C  RO    0             symbols corrected by the FEC decode
 CD_FEC_UNCORR     0x210  RO    0             windows the FEC decoder could not correct
 ================  =====  ====  ============  =============================================================================
 
-Configuration fields other than CD_LINK_CTRL are sampled by the link domain when written, and must be changed only while the link is DOWN, except WPOL, the power timers and IRQ enables. A remote access writes CD_RMT_CTRL with GO set. GO reads as BUSY until the partner's REG_RESP arrives, and a remote access to an address the partner rejects sets ERR. Writes to CD_RMT_CTRL and CD_RMT_WDATA are ignored while BUSY, and a remote write returns zero data.
+Configuration fields other than CD_LINK_CTRL are sampled by the link domain when written, and must be changed only while the link is DOWN, except WPOL, the power timers and IRQ enables. A remote access writes CD_RMT_CTRL with GO set. GO reads as BUSY until the partner's REG_RESP arrives. If the partner's RESET arrives after it acknowledged the request, the access ends with ERR set. Before that, the request is sent again. A remote access to an address the partner rejects sets ERR. Writes to CD_RMT_CTRL and CD_RMT_WDATA are ignored while BUSY, and a remote write returns zero data.
 
 FEC_EN asks for the FEC option at the next link-layer initialisation, and CD_LINK_STS.FEC shows the mode in force (see Training). With FEC on, a lane passes the lane test with at most LT_THRESH bad words in one lane-test block. With FEC off LT_THRESH is ignored and a lane passes only without error. CD_FEC_CORR adds the symbols corrected in each window, and CD_FEC_UNCORR counts each window with a codeword that could not be corrected. Both stay at zero with FEC off.
 
