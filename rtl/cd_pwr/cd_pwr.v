@@ -115,6 +115,9 @@ module cd_pwr #(
   wire pwr_qch_retrain;
   wire pwr_qch_rx_full;
   wire pwr_busy_l;
+  wire pwr_qch_block_l;
+  wire pwr_qch_busy_l;
+  wire pwr_off_l;
   wire pwr_stby_due;
   wire pwr_width_settled;
   reg [QUIET_W-1:0] pwr_quiet_count;
@@ -124,7 +127,12 @@ module cd_pwr #(
   reg pwr_retrain_l;
   reg pwr_link_up_q;
   reg [1:0] pwr_rx_trained;
-  wire pwr_rx_full_l;
+  reg pwr_rx_full_l;
+  reg pwr_stby_active_l;
+  reg pwr_trn_down_l;
+  reg pwr_work_l;
+  wire pwr_standby_en_l;
+  wire pwr_trn_down_a;
 
   assign pwr_idle_inputs = {
     axs_pwr_idle, axm_pwr_idle, stm_pwr_idle, pck_pwr_idle, upk_pwr_idle, crd_pwr_idle, rtx_pwr_idle
@@ -188,15 +196,48 @@ module cd_pwr #(
     if (!lrst_n) begin
       pwr_link_up_q  <= 1'b0;
       pwr_rx_trained <= 2'b00;
+      pwr_rx_full_l  <= 1'b0;
     end else begin
       pwr_link_up_q <= trn_link_up;
       if (trn_link_up && !pwr_link_up_q) begin
         pwr_rx_trained <= trn_pwr_rx_width;
       end
+      pwr_rx_full_l <= pwr_link_up_q & (trn_pwr_rx_width == pwr_rx_trained);
     end
   end
 
-  assign pwr_rx_full_l = pwr_link_up_q & (trn_pwr_rx_width == pwr_rx_trained);
+  // Reports for aclk, each from a flop so that no decode glitches into a
+  // synchronizer. cd_trn asks for no lane only in DOWN.
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      pwr_stby_active_l <= 1'b0;
+      pwr_trn_down_l    <= 1'b1;
+    end else begin
+      pwr_stby_active_l <= pwr_stby_active;
+      pwr_trn_down_l    <= ~(|trn_pwr_lane_en);
+    end
+  end
+
+  // Work at our ports must raise QACTIVE in OFF too, so this flop is reset
+  // by arst_n only. Its release needs no synchronizer on lclk, because the
+  // flop feeds one.
+  always @(posedge lclk or negedge arst_n) begin
+    if (!arst_n) begin
+      pwr_work_l <= 1'b0;
+    end else begin
+      pwr_work_l <= port_pwr_valid;
+    end
+  end
+
+  cd_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_standby_en_sync (
+      .clk  (lclk),
+      .rst_n(lrst_n),
+      .d    (cfg_standby_en),
+      .q    (pwr_standby_en_l)
+  );
 
   // Transmit STANDBY
   cd_pwr_stby #(
@@ -207,7 +248,7 @@ module cd_pwr #(
       .lrst_n         (lrst_n),
       .stby_hold      (pwr_slp_req_l | pwr_slp_busy),
       .trn_link_up    (trn_link_up),
-      .cfg_standby_en (cfg_standby_en),
+      .cfg_standby_en (pwr_standby_en_l),
       .cfg_idle_timer (cfg_idle_timer),
       .unit_idle      (pwr_tx_idle_inputs),
       .rtx_pwr_tx_busy(rtx_pwr_tx_busy),
@@ -300,6 +341,7 @@ module cd_pwr #(
       .qch_work        (pwr_work_a),
       .qch_retrain     (pwr_qch_retrain),
       .qch_rx_full     (pwr_qch_rx_full),
+      .qch_trn_down    (pwr_trn_down_a),
       .lnk_in_reset    (lnk_in_reset),
       .cfg_qstate      (cfg_qstate),
       .cfg_qaccept_to  (cfg_qaccept_to),
@@ -335,9 +377,27 @@ module cd_pwr #(
       .clk  (lclk),
       .rst_n(lrst_n),
       .d    ({pwr_qch_slp_req, pwr_qch_off, pwr_qch_block, pwr_qch_trn_wake, pwr_qch_busy}),
-      .q    ({pwr_slp_req_l, pwr_slp_off_l, pwr_block_l, pwr_trn_wake, pwr_busy_l})
+      .q    ({pwr_slp_req_l, pwr_slp_off_l, pwr_qch_block_l, pwr_trn_wake, pwr_qch_busy_l})
   );
 
+  // The block and the hold above read 0 for two cycles after any release of
+  // the link-domain reset, which is right after lrst_n alone but opens the
+  // ports at an OFF exit. The aclk side keeps the P3 override from before the
+  // link domain powers down until after its reset is released, so we carry
+  // it on a synchronizer reset by arst_n only and close the ports with it.
+  // Like pwr_work_l, this synchronizer must stay powered in OFF.
+  cd_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_off_to_lclk (
+      .clk  (lclk),
+      .rst_n(arst_n),
+      .d    (pwr_qch_override),
+      .q    (pwr_off_l)
+  );
+
+  assign pwr_block_l    = pwr_qch_block_l | pwr_off_l;
+  assign pwr_busy_l     = pwr_qch_busy_l | pwr_off_l;
   assign pwr_port_block = pwr_block_l;
 
   // Crossings into aclk. The link-domain reports are ignored while that
@@ -348,6 +408,7 @@ module cd_pwr #(
   wire pwr_slp_asleep_s;
   wire pwr_retrain_s;
   wire pwr_rx_full_s;
+  wire pwr_trn_down_s;
 
   cd_sync #(
       .WIDTH      (5),
@@ -355,18 +416,18 @@ module cd_pwr #(
   ) u_to_aclk (
       .clk  (aclk),
       .rst_n(arst_n),
-      .d    ({pwr_stby_active, pwr_quiet_l, trn_link_up, pwr_slp_asleep, port_pwr_valid}),
+      .d    ({pwr_stby_active_l, pwr_quiet_l, pwr_link_up_q, pwr_slp_asleep, pwr_work_l}),
       .q    ({pwr_stby_active_s, pwr_quiet_s, pwr_link_up_s, pwr_slp_asleep_s, pwr_work_a})
   );
 
   cd_sync #(
-      .WIDTH      (2),
-      .RESET_VALUE(2'b00)
+      .WIDTH      (3),
+      .RESET_VALUE(3'b001)
   ) u_handshake_to_aclk (
       .clk  (aclk),
       .rst_n(arst_n),
-      .d    ({pwr_retrain_l, pwr_rx_full_l}),
-      .q    ({pwr_retrain_s, pwr_rx_full_s})
+      .d    ({pwr_retrain_l, pwr_rx_full_l, pwr_trn_down_l}),
+      .q    ({pwr_retrain_s, pwr_rx_full_s, pwr_trn_down_s})
   );
 
   assign pwr_stby_active_a = pwr_stby_active_s & ~lnk_in_reset;
@@ -375,6 +436,7 @@ module cd_pwr #(
   assign pwr_slp_asleep_a = pwr_slp_asleep_s & ~lnk_in_reset;
   assign pwr_qch_retrain = pwr_retrain_s & ~lnk_in_reset;
   assign pwr_qch_rx_full = pwr_rx_full_s & ~lnk_in_reset;
+  assign pwr_trn_down_a = pwr_trn_down_s | lnk_in_reset;
 
   // Reported state on aclk
   assign pwr_reg_pstate = pwr_qch_deep ? (pwr_qch_off ? CD_PST_OFF : CD_PST_SLEEP) :

@@ -19,7 +19,7 @@ module cd_pwr_chk #(
     input logic               pwr_tx_clk_en,
     input logic               rtx_pwr_tx_busy,
     input logic               trn_link_up,
-    input logic               cfg_standby_en,
+    input logic               pwr_standby_en_l,
     input logic               pwr_lanes_off,
     input logic               pwr_reg_wake_valid,
     input logic [  LANES-1:0] trn_pwr_lane_en,
@@ -39,7 +39,17 @@ module cd_pwr_chk #(
     input logic               cfg_wpol_en,
     input logic               pwr_stby_due,
     input logic               pwr_busy_l,
-    input logic [        1:0] pwr_trn_width
+    input logic [        1:0] pwr_trn_width,
+    input logic               pwr_port_block,
+    input logic               pwr_qch_block,
+    input logic               pwr_qch_busy,
+    input logic               pwr_stby_active,
+    input logic               pwr_stby_active_l,
+    input logic               pwr_rx_full_l,
+    input logic               pwr_link_up_q,
+    input logic [        1:0] trn_pwr_rx_width,
+    input logic [        1:0] pwr_rx_trained,
+    input logic               pwr_trn_down_l
 );
 
   localparam logic [5:0] OP_REQ = 6'h08;
@@ -117,7 +127,7 @@ module cd_pwr_chk #(
   assert property (@(posedge lclk) disable iff (!lrst_n) $fell(
       pwr_rtx_tx_on
   ) && !pwr_slp_tx_off |-> $past(
-      !rtx_pwr_tx_busy && trn_link_up && cfg_standby_en
+      !rtx_pwr_tx_busy && trn_link_up && pwr_standby_en_l
   ));
   for (genvar lane = 0; lane < LANES; lane++) begin : g_wake
     a_wake_in_p0 :
@@ -133,6 +143,30 @@ module cd_pwr_chk #(
   assert property (@(posedge aclk) disable iff (!arst_n)
                    pwr_sbd_valid && !sbd_pwr_ready |=> pwr_sbd_valid && $stable(
       pwr_sbd_msg
+  ));
+
+  // Ports: closed for exactly as long as the handshake is open, and closed
+  // at lclk while the link domain is held in OFF or released from it
+  a_block_open :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   pwr_qch_block == (cd_pwr.u_qch.qch_state != 4'd0));
+  a_hold_block :
+  assert property (@(posedge aclk) disable iff (!arst_n) pwr_qch_busy == pwr_qch_block);
+  a_off_exit_block :
+  assert property (@(posedge lclk) disable iff (!lrst_n) pwr_qch_override |-> pwr_port_block);
+
+  // Synchronizer inputs come from flops of the decodes
+  a_sync_stby :
+  assert property (@(posedge lclk) disable iff (!lrst_n) ##1 pwr_stby_active_l == $past(
+      pwr_stby_active
+  ));
+  a_sync_rx_full :
+  assert property (@(posedge lclk) disable iff (!lrst_n) ##1 pwr_rx_full_l == $past(
+      pwr_link_up_q && trn_pwr_rx_width == pwr_rx_trained
+  ));
+  a_sync_down :
+  assert property (@(posedge lclk) disable iff (!lrst_n) ##1 pwr_trn_down_l == $past(
+      trn_pwr_lane_en == '0
   ));
 
   c_deny :

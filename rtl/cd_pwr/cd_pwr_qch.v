@@ -20,6 +20,7 @@ module cd_pwr_qch #(
     input  wire             qch_work,
     input  wire             qch_retrain,
     input  wire             qch_rx_full,
+    input  wire             qch_trn_down,
     input  wire             lnk_in_reset,
     input  wire [      1:0] cfg_qstate,
     input  wire [     15:0] cfg_qaccept_to,
@@ -135,6 +136,7 @@ module cd_pwr_qch #(
   reg qch_wake_rx;
   reg qch_wake_sent;
   reg qch_lost;
+  reg qch_trn_started;
   reg qch_block_q;
   reg qch_slp_req_q;
   reg qch_override_q;
@@ -215,6 +217,7 @@ module cd_pwr_qch #(
       qch_wake_rx     <= 1'b0;
       qch_wake_sent   <= 1'b0;
       qch_lost        <= 1'b0;
+      qch_trn_started <= 1'b0;
       qch_block_q     <= 1'b0;
       qch_slp_req_q   <= 1'b0;
       qch_override_q  <= 1'b0;
@@ -254,6 +257,13 @@ module cd_pwr_qch #(
         qch_lost <= 1'b0;
       end else if (qch_loss) begin
         qch_lost <= 1'b1;
+      end
+
+      // cd_trn has left DOWN on the wake. After OFF it starts there.
+      if ((qch_state != ST_EXIT) && (qch_state != ST_RESUME)) begin
+        qch_trn_started <= 1'b0;
+      end else if (!qch_trn_down) begin
+        qch_trn_started <= 1'b1;
       end
 
       case (qch_state)
@@ -461,12 +471,14 @@ module cd_pwr_qch #(
         end
 
         // Ports reopen once the link is up again, or at once after link
-        // loss so that new requests are answered with SLVERR
+        // loss so that new requests are answered with SLVERR. Our own link
+        // layer going DOWN again (DISABLE, a fatal error) is a loss that no
+        // partner message reports.
         default: begin
           if (rx_req) begin
             tx_push <= 1'b1;
             tx_op   <= CD_SB_PWR_DENY;
-          end else if (qch_link_up || qch_lost) begin
+          end else if (qch_link_up || qch_lost || (qch_trn_started && qch_trn_down)) begin
             qch_block_q    <= 1'b0;
             qch_trn_wake_q <= 1'b0;
             qch_wake_seen  <= 1'b0;
@@ -533,6 +545,9 @@ module cd_pwr_qch #(
   assign qch_pwr_en = qch_pwr_en_q;
   assign qch_trn_wake = qch_trn_wake_q;
   assign qch_deep = (qch_state == ST_ASLEEP) | (qch_state == ST_POWER_UP);
-  assign qch_busy = (qch_state != ST_RUN);
+  // The ports are closed for exactly as long as the handshake is open. The
+  // hold takes the same flop, because a decode of the state can pass through
+  // ST_RUN between two other states.
+  assign qch_busy = qch_block_q;
 
 endmodule

@@ -10,6 +10,7 @@ module tb_cd_pwr;
   localparam logic [5:0] OP_DENY = 6'h0A;
   localparam logic [5:0] OP_ABORT = 6'h0B;
   localparam logic [5:0] OP_WAKE = 6'h0C;
+  localparam logic [1:0] T_DOWN = 2'd0;
   localparam logic [1:0] T_ACTIVE = 2'd2;
   localparam int WATCHDOG_ACLK = 400000;
   localparam int UP_LIMIT_LCLK = 60000;
@@ -55,6 +56,9 @@ module tb_cd_pwr;
   logic [1:0] sink_stall = 2'b00;
   logic [1:0] train_go = 2'b00;
   logic [1:0] retrain_go = 2'b00;
+  logic [1:0] disable_in = 2'b00;
+  logic [1:0] link_down_rx = 2'b00;
+  int downs[2];
   int work_pml[2];
   logic [1:0] trn_state[2];
   logic [1:0] lanes_up;
@@ -107,6 +111,8 @@ module tb_cd_pwr;
       .sink_stall       (sink_stall[0]),
       .train_go         (train_go[0]),
       .retrain_go       (retrain_go[0]),
+      .disable_in       (disable_in[0]),
+      .link_down_rx     (link_down_rx[0]),
       .far_trn_state    (trn_state[1]),
       .far_lanes_up     (lanes_up[1]),
       .far_fresh        (fresh[1]),
@@ -119,6 +125,7 @@ module tb_cd_pwr;
       .ext_reset        (ext_reset[0]),
       .sent             (sent[0]),
       .acks             (acks[0]),
+      .downs            (downs[0]),
       .errors           (die_errors[0])
   );
 
@@ -154,6 +161,8 @@ module tb_cd_pwr;
       .sink_stall       (sink_stall[1]),
       .train_go         (train_go[1]),
       .retrain_go       (retrain_go[1]),
+      .disable_in       (disable_in[1]),
+      .link_down_rx     (link_down_rx[1]),
       .far_trn_state    (trn_state[0]),
       .far_lanes_up     (lanes_up[0]),
       .far_fresh        (fresh[0]),
@@ -166,8 +175,17 @@ module tb_cd_pwr;
       .ext_reset        (ext_reset[1]),
       .sent             (sent[1]),
       .acks             (acks[1]),
+      .downs            (downs[1]),
       .errors           (die_errors[1])
   );
+
+  // STANDBY_EN reaches STANDBY through a two-flop synchronizer
+  logic [1:0] standby_en_meta = 2'b11;
+  logic [1:0] standby_en_seen = 2'b11;
+  always @(posedge lclk) begin
+    standby_en_meta <= cfg_standby_en;
+    standby_en_seen <= standby_en_meta;
+  end
 
   // STANDBY and residency monitors. The sleep sequencer's transmitter-off
   // flag is read only to tell a SLEEP entry from a STANDBY entry.
@@ -187,7 +205,7 @@ module tb_cd_pwr;
       .pwr_tx_clk_en  (u_die_``die.pwr_tx_clk_en), \
       .may_sleep      (u_die_``die.axs_pwr_idle && !u_die_``die.port_pwr_valid && \
                        u_die_``die.rtx_pwr_idle && !u_die_``die.rtx_pwr_tx_busy && \
-                       u_die_``die.trn_link_up && cfg_standby_en[idx]), \
+                       u_die_``die.trn_link_up && standby_en_seen[idx]), \
       .cfg_idle_timer (cfg_idle_timer[idx]), \
       .phy_pwr_req    (u_die_``die.phy_pwr_req), \
       .phy_pwr_ack    (u_die_``die.phy_pwr_ack), \
@@ -257,6 +275,74 @@ module tb_cd_pwr;
         sb_out[d]  <= 1'b0;
         sb_busy[d] <= 1'b0;
       end
+    end
+  end
+
+  // LINK_DOWN of a die that went DOWN on its own reaches the partner's
+  // cd_trn and cd_pwr together, as a sideband frame would
+  int down_seen[2] = '{0, 0};
+  int down_timer[2] = '{0, 0};
+
+  always @(posedge aclk) begin
+    for (int d = 0; d < 2; d++) begin
+      link_down_rx[1-d] <= 1'b0;
+      if (down_timer[d] > 0) begin
+        down_timer[d] <= down_timer[d] - 1;
+        if (down_timer[d] == 1) link_down_rx[1-d] <= 1'b1;
+      end else if (downs[d] != down_seen[d]) begin
+        down_seen[d]  <= down_seen[d] + 1;
+        down_timer[d] <= sb_min + int'($urandom_range(0, sb_max - sb_min));
+      end
+    end
+  end
+
+  // Port checks, sampled as the port logic samples them. A die leaving OFF
+  // must not open its ports before its link is ACTIVE, because a request
+  // taken then is answered with SLVERR. After a reset of the link domain
+  // alone the ports are open in the first cycle.
+  bit check_off_ports = 1'b0;
+  bit [1:0] check_first_open = 2'b00;
+  bit [1:0] off_watch = 2'b00;
+  bit [1:0] prev_lrst_n = 2'b00;
+  int open_run[2] = '{0, 0};
+  int early_open[2] = '{0, 0};
+  int early_taken[2] = '{0, 0};
+  int first_checked[2] = '{0, 0};
+
+  always @(posedge lclk) begin
+    logic lrst_n;
+    logic block;
+    logic valid;
+    logic pwr_en;
+    for (int d = 0; d < 2; d++) begin
+      lrst_n = d ? u_die_b.lrst_n : u_die_a.lrst_n;
+      block  = d ? u_die_b.pwr_port_block : u_die_a.pwr_port_block;
+      valid  = d ? u_die_b.port_pwr_valid : u_die_a.port_pwr_valid;
+      pwr_en = d ? u_die_b.link_pwr_en : u_die_a.link_pwr_en;
+      if (!pwr_en) begin
+        off_watch[d] = 1'b1;
+        open_run[d]  = 0;
+      end else if (trn_state[d] == T_ACTIVE) begin
+        off_watch[d] = 1'b0;
+      end
+      if (check_off_ports && off_watch[d] && lrst_n && !block) begin
+        if (open_run[d] == 0) begin
+          $display("ERROR %0t die %0d ports open after OFF with the link down", $time, d);
+          errors++;
+        end
+        open_run[d]++;
+        early_open[d]++;
+        if (valid) early_taken[d]++;
+      end
+      if (check_first_open[d] && lrst_n && !prev_lrst_n[d]) begin
+        first_checked[d]++;
+        if (block) begin
+          $display("ERROR %0t die %0d ports closed in the first cycle after a link-domain reset",
+                   $time, d);
+          errors++;
+        end
+      end
+      prev_lrst_n[d] = lrst_n;
     end
   end
 
@@ -600,6 +686,7 @@ module tb_cd_pwr;
       wait_lclk(int'($urandom_range(200, 600)));
       work_pml = '{0, 0};
       wait_lclk(int'($urandom_range(300, 1500)));
+      @(negedge lclk);
       if (round == 5) cfg_standby_en = 2'b01;
       if (round == 7) cfg_standby_en = 2'b11;
       if (round == 9) begin
@@ -882,6 +969,7 @@ module tb_cd_pwr;
   // the initiator from ST_ENTER.
   localparam int QCH_COMMIT = 4;
   localparam int QCH_ENTER = 5;
+  localparam int QCH_EXIT = 10;
 
   function automatic int qch_state(int d);
     return d == 0 ? int'(u_die_a.u_pwr.u_qch.qch_state) : int'(u_die_b.u_pwr.u_qch.qch_state);
@@ -983,6 +1071,132 @@ module tb_cd_pwr;
     end
   endtask
 
+  // A request waits at a port through OFF, at the initiator or at the
+  // partner, presented before QREQn rises or just after it. Neither die may
+  // open its ports before its link is ACTIVE again. A reset of one link
+  // domain alone follows, once while awake and once while it sleeps as the
+  // initiator, and after each the ports are open in the first cycle.
+  task automatic test_off_exit();
+    bit accepted;
+    check_off_ports = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      int d = round % 2;
+      int holder = (round == 0 || round == 3) ? d : 1 - d;
+      bit late = round >= 2;
+      int taken_before = early_taken[0] + early_taken[1];
+      work_pml = '{30, 30};
+      wait_lclk(1500);
+      work_pml = '{0, 0};
+      wait_drained(20000);
+      cfg_qstate[d] = 2'd3;
+      q_enter(d, 1, accepted);
+      if (!accepted) continue;
+      check_asleep(0, 1'b1);
+      check_asleep(1, 1'b1);
+      wait_lclk(3000);
+      if (!late) begin
+        kick_work(holder);
+        wait_aclk(int'($urandom_range(20, 200)));
+        q_leave(d);
+      end else begin
+        fork
+          q_leave(d);
+          begin
+            wait_aclk(int'($urandom_range(1, 8)));
+            kick_work(holder);
+          end
+        join
+      end
+      wait_link_up("after OFF");
+      wait_drained(20000);
+      if (verbose)
+        $display("off_exit round %0d: initiator %0d, request at %0d, %0d taken early", round, d,
+                 holder, early_taken[0] + early_taken[1] - taken_before);
+    end
+    check_off_ports = 1'b0;
+    $display("off_exit: %0d cycles with ports open too early, %0d requests taken in them",
+             early_open[0] + early_open[1], early_taken[0] + early_taken[1]);
+
+    wait_drained(20000);
+    ports_reopen("before a link-domain reset");
+    check_first_open = 2'b10;
+    @(negedge lclk);
+    lrst_in_n[1] = 1'b0;
+    wait_lclk(20);
+    @(negedge lclk);
+    lrst_in_n[1] = 1'b1;
+    wait_lclk(50);
+    check_first_open = 2'b00;
+    bring_up();
+
+    cfg_qstate[0] = 2'd2;
+    q_enter(0, 1, accepted);
+    check_asleep(0, 1'b0);
+    check_first_open = 2'b01;
+    @(negedge lclk);
+    lrst_in_n[0] = 1'b0;
+    wait_lclk(20);
+    @(negedge lclk);
+    lrst_in_n[0] = 1'b1;
+    wait_lclk(50);
+    check_first_open = 2'b00;
+    q_leave(0);
+    wait_aclk(500);
+    bring_up();
+    if (first_checked[0] != 1 || first_checked[1] != 1) begin
+      $display("ERROR first cycles after the link-domain resets checked %0d and %0d times",
+               first_checked[0], first_checked[1]);
+      errors++;
+    end
+  endtask
+
+  // DISABLE written on either die while both sleep, or on the wake while
+  // the link retrains. The link goes DOWN, and both dies must reopen their
+  // ports so that new requests are answered with SLVERR. TRAIN, which also
+  // clears DISABLE, then brings the link back.
+  task automatic test_sleep_disable();
+    bit accepted;
+    for (int round = 0; round < 6; round++) begin
+      int d = round % 2;
+      int w = (round / 2) % 2;
+      bit on_wake = round >= 4;
+      work_pml = '{30, 30};
+      wait_lclk(1500);
+      work_pml = '{0, 0};
+      wait_drained(20000);
+      cfg_qstate[d] = 2'd2;
+      q_enter(d, 1, accepted);
+      if (!accepted) continue;
+      check_asleep(0, 1'b0);
+      check_asleep(1, 1'b0);
+      if (!on_wake) begin
+        wait_aclk(int'($urandom_range(50, 300)));
+        disable_in[w] = 1'b1;
+      end
+      wait_aclk(int'($urandom_range(100, 500)));
+      fork
+        q_leave(d);
+        if (on_wake) begin
+          while (qch_state(w) < QCH_EXIT) @(posedge aclk);
+          wait_aclk(int'($urandom_range(0, 20)));
+          disable_in[w] = 1'b1;
+        end
+      join
+      ports_reopen("after DISABLE around SLEEP");
+      if (trn_state[w] != T_DOWN) begin
+        $display("ERROR round %0d: die %0d not DOWN after DISABLE (state %0d)", round, w,
+                 trn_state[w]);
+        errors++;
+      end
+      if (verbose)
+        $display("sleep_disable round %0d: initiator %0d, DISABLE on %0d %s", round, d, w,
+                 on_wake ? string'("on the wake") : string'("in SLEEP"));
+      wait_aclk(200);
+      disable_in = 2'b00;
+      bring_up();
+    end
+  endtask
+
   task automatic final_report();
     int total;
     total = errors + die_errors[0] + die_errors[1] + mon_errors[0] + mon_errors[1];
@@ -1040,6 +1254,8 @@ module tb_cd_pwr;
       "random":       test_random();
       "qaccept_time": test_qaccept_time();
       "retrain":      test_retrain();
+      "off_exit":     test_off_exit();
+      "sleep_disable": test_sleep_disable();
       "wpol": begin
         u_wpol.run();
         errors += u_wpol.errors;

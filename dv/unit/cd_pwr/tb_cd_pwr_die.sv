@@ -34,6 +34,8 @@ module tb_cd_pwr_die #(
     input  logic             sink_stall,
     input  logic             train_go,
     input  logic             retrain_go,
+    input  logic             disable_in,
+    input  logic             link_down_rx,
     input  logic [      1:0] far_trn_state,
     input  logic             far_lanes_up,
     input  logic             far_fresh,
@@ -46,6 +48,7 @@ module tb_cd_pwr_die #(
     output logic             ext_reset,
     output int               sent,
     output int               acks,
+    output int               downs,
     output int               errors
 );
 
@@ -179,7 +182,7 @@ module tb_cd_pwr_die #(
       .sbd_pwr_ready     (sbd_pwr_ready),
       .sbd_pwr_busy      (sbd_pwr_busy),
       .sbd_pwr_req_start (sbd_pwr_req_start),
-      .sbd_pwr_lost      (2'b00),
+      .sbd_pwr_lost      ({1'b0, link_down_rx}),
       .cfg_wpol_en       (1'b0),
       .cfg_idle_timer    (cfg_idle_timer),
       .cfg_wpol_window   (16'd1024),
@@ -238,8 +241,17 @@ module tb_cd_pwr_die #(
   int   sleeps;
   int   retrains;
   logic retrain_owed;
+  logic disable_q;
+  int   losses;
+  int   losses_taken;
 
   int   active_age;
+
+  // The partner's LINK_DOWN, as cd_sbd delivers it to cd_trn, waits for the
+  // gated clock
+  always @(posedge aclk) begin
+    if (link_down_rx) losses <= losses + 1;
+  end
 
   // Training completes against a partner that trains too, or that has just
   // finished. A partner still up from before never completes it.
@@ -255,53 +267,66 @@ module tb_cd_pwr_die #(
       active_age   <= 0;
       wake_seen_q  <= 1'b0;
       retrain_owed <= 1'b0;
+      disable_q    <= 1'b0;
+      losses_taken <= losses;
     end else begin
       wake_seen_q  <= pwr_trn_wake;
       retrain_owed <= 1'b0;
+      disable_q    <= disable_in;
       active_age   <= (trn_state == T_ACTIVE) ? active_age + 1 : 0;
-      case (trn_state)
-        T_DOWN: begin
-          train_count <= 0;
-          if (train_go || (pwr_trn_wake && !wake_seen_q)) begin
-            trn_state <= T_TRAIN;
-            reinits   <= reinits + 1;
-          end
-        end
-        T_TRAIN: begin
-          if (far_reset) begin
-            trn_state <= T_DOWN;
-          end else if (lanes_up && far_ready) begin
-            train_count <= train_count + 1;
-            if (train_count == TRAIN_CYCLES) trn_state <= T_ACTIVE;
-          end else begin
+      if (losses_taken != losses) losses_taken <= losses;
+      // DISABLE and the partner's LINK_DOWN take the link DOWN from any state,
+      // as in cd_trn, and DISABLE sends LINK_DOWN
+      if (trn_state != T_DOWN && disable_in && !disable_q) begin
+        trn_state <= T_DOWN;
+        downs     <= downs + 1;
+      end else if (trn_state != T_DOWN && losses_taken != losses) begin
+        trn_state <= T_DOWN;
+      end else begin
+        case (trn_state)
+          T_DOWN: begin
             train_count <= 0;
+            if (train_go || (pwr_trn_wake && !wake_seen_q)) begin
+              trn_state <= T_TRAIN;
+              reinits   <= reinits + 1;
+            end
           end
-        end
-        T_ACTIVE: begin
-          train_count <= 0;
-          if (far_reset) begin
-            trn_state <= T_DOWN;
-          end else if (pwr_trn_sleep) begin
-            trn_state <= T_SLEEP;
-            sleeps    <= sleeps + 1;
-          end else if ((retrain_go || retrain_owed) && !pwr_trn_hold) begin
-            // Our own retrain, held as cd_trn holds it during a handshake
-            trn_state <= T_TRAIN;
-            retrains  <= retrains + 1;
-          end else if (retrain_go || retrain_owed) begin
-            retrain_owed <= 1'b1;
-          end else if (far_trn_state == T_TRAIN && !fresh) begin
-            // The partner's retrain reaches us as its TRAIN_REQ
-            trn_state <= T_TRAIN;
+          T_TRAIN: begin
+            if (far_reset) begin
+              trn_state <= T_DOWN;
+            end else if (lanes_up && far_ready) begin
+              train_count <= train_count + 1;
+              if (train_count == TRAIN_CYCLES) trn_state <= T_ACTIVE;
+            end else begin
+              train_count <= 0;
+            end
           end
-        end
-        default: begin
-          if (!pwr_trn_sleep) begin
-            trn_state <= T_TRAIN;
-            resumes   <= resumes + 1;
+          T_ACTIVE: begin
+            train_count <= 0;
+            if (far_reset) begin
+              trn_state <= T_DOWN;
+            end else if (pwr_trn_sleep) begin
+              trn_state <= T_SLEEP;
+              sleeps    <= sleeps + 1;
+            end else if ((retrain_go || retrain_owed) && !pwr_trn_hold) begin
+              // Our own retrain, held as cd_trn holds it during a handshake
+              trn_state <= T_TRAIN;
+              retrains  <= retrains + 1;
+            end else if (retrain_go || retrain_owed) begin
+              retrain_owed <= 1'b1;
+            end else if (far_trn_state == T_TRAIN && !fresh) begin
+              // The partner's retrain reaches us as its TRAIN_REQ
+              trn_state <= T_TRAIN;
+            end
           end
-        end
-      endcase
+          default: begin
+            if (!pwr_trn_sleep) begin
+              trn_state <= T_TRAIN;
+              resumes   <= resumes + 1;
+            end
+          end
+        endcase
+      end
     end
   end
 
@@ -411,6 +436,8 @@ module tb_cd_pwr_die #(
   initial begin
     sent = 0;
     acks = 0;
+    downs = 0;
+    losses = 0;
     errors = 0;
     resumes = 0;
     reinits = 0;

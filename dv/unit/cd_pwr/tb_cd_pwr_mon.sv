@@ -174,6 +174,10 @@ module tb_cd_pwr_mon #(
   int seen_run;
   logic [1:0] last_state;
   bit last_known;
+  logic [1:0] lclk_state;
+  bit lclk_known;
+  int lclk_changes = 0;
+  int changes_seen = 0;
 
   always_comb begin
     seen_known = 1'b1;
@@ -187,12 +191,22 @@ module tb_cd_pwr_mon #(
     end
   end
 
+  // A STANDBY of a few lclk cycles can fall between two aclk samples, and
+  // its report still follows, so every lclk change restarts the count
+  always @(posedge lclk) begin
+    if (seen_known != lclk_known || seen_state != lclk_state) lclk_changes++;
+    lclk_state = seen_state;
+    lclk_known = seen_known;
+  end
+
   always @(posedge aclk) begin
     if (!arst_n) begin
       seen_run = 0;
     end else begin
-      if (seen_known && last_known && seen_state == last_state) seen_run++;
+      if (seen_known && last_known && seen_state == last_state && lclk_changes == changes_seen)
+        seen_run++;
       else seen_run = 0;
+      changes_seen = lclk_changes;
       last_state = seen_state;
       last_known = seen_known;
       if (seen_run >= PSTATE_SETTLE && (lrst_n || !link_pwr_en) && pstate != seen_state) begin
