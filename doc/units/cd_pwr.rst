@@ -3,7 +3,26 @@ cd_pwr: power controller
 
 cd_pwr owns the clock enables of the link domain, the power request of every lane, the Q-Channel and the SLEEP and OFF handshake with the partner. It runs transmit STANDBY on its own, picks the transmit width it would like (the width policy) and enters SLEEP or OFF only through the Q-Channel, agreed with the partner over the sideband.
 
-The unit has four parts besides its top level. On the free-running ``lclk`` sit the lane power requests (``cd_pwr_lane``), transmit STANDBY (``cd_pwr_stby``), the width policy (``cd_pwr_wpol``) and the link-domain half of SLEEP and OFF (``cd_pwr_slp``). The Q-Channel and the partner handshake (``cd_pwr_qch``) run on ``aclk``. Every signal between the two clocks passes through a ``cd_sync`` in ``cd_pwr`` itself.
+The unit has four parts besides its top level. On the free-running ``lclk`` sit the lane power requests (``cd_pwr_lane``), transmit STANDBY (``cd_pwr_stby``), the width policy (``cd_pwr_wpol``) and the link-domain half of SLEEP and OFF (``cd_pwr_slp``). The Q-Channel and the partner handshake (``cd_pwr_qch``) run on ``aclk``. Every signal between the two clocks passes through a ``cd_sync`` in ``cd_pwr`` itself, and every synchronizer takes its input from a flop of the source clock, never from a decode. A decode of a multi-bit state can pass through a value it never holds while the state changes, and the synchronizer may catch exactly that value.
+
+Clock crossings
+---------------
+
+=========================  ===========  ==========  =============================================================
+Synchronizer               Direction    Reset       Signals
+=========================  ===========  ==========  =============================================================
+``u_to_lclk``              to ``lclk``  ``lrst_n``  SLEEP request, OFF flag, port block, wake for cd_trn, hold
+``u_off_to_lclk``          to ``lclk``  ``arst_n``  P3 override (link domain held for OFF)
+``u_standby_en_sync``      to ``lclk``  ``lrst_n``  CD_PWR_CFG.STANDBY_EN
+``u_to_aclk``              to ``aclk``  ``arst_n``  STANDBY active, quiet, link up, link domain asleep, port work
+``u_handshake_to_aclk``    to ``aclk``  ``arst_n``  own retrain asked, receive width trained, cd_trn in DOWN
+=========================  ===========  ==========  =============================================================
+
+On the ``aclk`` side the hold is the port block flop itself, because the ports are closed for exactly as long as the handshake is open. On the ``lclk`` side the STANDBY state, ``trn_link_up``, the receive-width compare, the OR of the port valids (``port_pwr_valid``) and the DOWN report are each registered before they cross. The other configuration fields that cd_pwr uses on ``lclk`` come through the configuration bundle of cd_reg, which is already in ``lclk``, and QSTATE and the two power timers are used on ``aclk`` only.
+
+After any release of the link-domain reset, the port block and the hold read 0 for the two cycles of ``u_to_lclk`` before the ``aclk`` value arrives. That is what a reset of the link domain alone needs, because its first cycle is a normal one and a request taken in it is answered with SLVERR. At an OFF exit, though, a request taken in those cycles would be lost to SLVERR while the link is about to train. ``pwr_port_block`` and ``pwr_trn_hold`` are therefore also held high by the P3 override, which ``cd_pwr_qch`` raises before the link domain powers down and clears only once that domain is out of reset again. The override reaches ``lclk`` through ``u_off_to_lclk``, which is reset by ``arst_n`` alone and so carries it through the reset and its release. It falls at least two ``aclk`` cycles after the release, when the block from ``u_to_lclk`` has long arrived.
+
+The flop that registers ``port_pwr_valid`` is reset by ``arst_n`` as well, so that work at our ports is still seen in OFF. This flop and ``u_off_to_lclk`` run on ``lclk`` but must stay powered in OFF. Their inputs equal their reset values when ``arst_n`` rises, or feed a synchronizer, so their reset release needs no synchronizer on ``lclk``.
 
 Lanes
 -----
@@ -28,7 +47,7 @@ OFF        clock gated, all lanes P1              any wake cause: to WAKE
 WAKE       clock on, enabled lanes P0             every enabled lane in P0 with its PLL locked: to ON
 =========  =====================================  ===================================================
 
-The transmitter counts as idle in a cycle when ``trn_link_up`` and ``cfg_standby_en`` are high, ``axs_pwr_idle``, ``axm_pwr_idle``, ``pck_pwr_idle``, ``crd_pwr_idle`` and ``rtx_pwr_idle`` are high, and ``rtx_pwr_tx_busy`` and ``port_pwr_valid`` are low. ``upk_pwr_idle`` and ``stm_pwr_idle`` are left out on purpose. Data held for our own output ports, for example behind a stalled ``m_axis`` sink, gives the transmitter nothing to send, and the rows it frees later make credits owed, which wake the transmitter through cd_crd. Because cd_stm reports both of its halves in one ``stm_pwr_idle``, we take ``port_pwr_valid`` (any valid at our own request ports) for its transmit half. A stream packet therefore starts the wake with its first beat at ``s_axis``, not some 16 cycles later when cd_stm hands the gathered segment to cd_pck. The SLEEP and OFF handshake and the width policy still look at all seven units. Anything else is a wake cause, which covers new data, NAKs, duplicates, owed ACKs and credits (all reported through ``rtx_pwr_tx_busy``), a link that leaves ACTIVE and STANDBY_EN being cleared. The idle time is ``cfg_idle_timer`` cycles (CD_PWR_CFG.IDLE), with a floor of 8, because at x4 the last beat taken by cd_lan needs four cycles to leave. DRAIN keeps the clock and lanes on for a few more cycles for the same reason. While SLEEP or OFF is being entered or left the machine is held in ON.
+The transmitter counts as idle in a cycle when ``trn_link_up`` and STANDBY_EN (``cfg_standby_en``, two ``lclk`` cycles late through its synchronizer) are high, ``axs_pwr_idle``, ``axm_pwr_idle``, ``pck_pwr_idle``, ``crd_pwr_idle`` and ``rtx_pwr_idle`` are high, and ``rtx_pwr_tx_busy`` and ``port_pwr_valid`` are low. ``upk_pwr_idle`` and ``stm_pwr_idle`` are left out on purpose. Data held for our own output ports, for example behind a stalled ``m_axis`` sink, gives the transmitter nothing to send, and the rows it frees later make credits owed, which wake the transmitter through cd_crd. Because cd_stm reports both of its halves in one ``stm_pwr_idle``, we take ``port_pwr_valid`` (any valid at our own request ports) for its transmit half. A stream packet therefore starts the wake with its first beat at ``s_axis``, not some 16 cycles later when cd_stm hands the gathered segment to cd_pck. The SLEEP and OFF handshake and the width policy still look at all seven units. Anything else is a wake cause, which covers new data, NAKs, duplicates, owed ACKs and credits (all reported through ``rtx_pwr_tx_busy``), a link that leaves ACTIVE and STANDBY_EN being cleared. The idle time is ``cfg_idle_timer`` cycles (CD_PWR_CFG.IDLE), with a floor of 8, because at x4 the last beat taken by cd_lan needs four cycles to leave. DRAIN keeps the clock and lanes on for a few more cycles for the same reason. While SLEEP or OFF is being entered or left the machine is held in ON.
 
 ``pwr_rtx_tx_on`` is high out of reset and in every state but STANDBY, including training, because cd_lan sends SYNC only while it is high. Its rise at the end of a wake makes cd_lan send SYNC on every active lane before the next flit.
 
@@ -77,15 +96,17 @@ A committed partner reopens its ports on PWR_ABORT or when its link goes down. A
 
 Entry in the link domain (``cd_pwr_slp``, ``lclk``) takes these steps: ``pwr_rtx_tx_on`` falls, eight cycles later ``pwr_trn_sleep`` rises and cd_trn parks in SLEEP (lane modes QUIET, LSTATE SLEEP), four cycles later every lane is asked for P2 or P3, and once every lane acknowledges ``pwr_core_clk_en`` falls. The partner's receiver sees electrical idle on our lanes as it does in STANDBY. For OFF, ``cd_pwr_qch`` then switches the lane requests to its own P3 flop, raises ``pwr_lnk_hold`` and lowers ``link_pwr_en`` in the next cycle.
 
-Exit starts when QREQn rises at the initiator, which sends WAKE, or when WAKE arrives at the partner. From SLEEP the core clock, the lanes and ``pwr_trn_sleep`` are released together, and cd_trn relocks the lanes and repeats ALIGN, MARKER and SYNC on its saved maps, keeping link-layer state. From OFF ``link_pwr_en`` rises, the link domain gets 16 ``aclk`` cycles of power before ``pwr_lnk_hold`` falls, and once the link domain is out of reset ``pwr_trn_wake`` rises and cd_trn starts a full training from DOWN with the link-layer-reset flag set. The initiator raises QACCEPTn when its link domain is awake again, before the link has retrained. Both dies keep their ports closed until ``trn_link_up`` returns, so nothing is accepted that a reinitialised link layer would answer with SLVERR.
+Exit starts when QREQn rises at the initiator, which sends WAKE, or when WAKE arrives at the partner. From SLEEP the core clock, the lanes and ``pwr_trn_sleep`` are released together, and cd_trn relocks the lanes and repeats ALIGN, MARKER and SYNC on its saved maps, keeping link-layer state. From OFF ``link_pwr_en`` rises, the link domain gets 16 ``aclk`` cycles of power before ``pwr_lnk_hold`` falls, and once the link domain is out of reset ``pwr_trn_wake`` rises and cd_trn starts a full training from DOWN with the link-layer-reset flag set. The initiator raises QACCEPTn when its link domain is awake again, before the link has retrained. Both dies keep their ports closed until ``trn_link_up`` returns, so nothing is accepted that a reinitialised link layer would answer with SLVERR. This holds from the first cycle after the link domain leaves reset (see Clock crossings).
 
 The initiator leaves only on QREQn rising, because the SoC may have stopped our clocks in Q_STOPPED. A WAKE from the partner, or new work at our own ports while asleep (``port_pwr_valid``), raises QACTIVE so that the SoC can let us out. The partner wakes on the initiator's WAKE. New work at the partner's ports, including work that arrived while it was committed, makes it send WAKE to the initiator once it is asleep, and it then sleeps on until the initiator's own WAKE comes back. Both dies therefore start their retraining within one sideband message of each other, and crossing WAKE messages are harmless because a die that is awake ignores WAKE.
 
 Link loss during a handshake or in SLEEP is seen as a reset of our own link domain, or as the partner's LINK_DOWN or RESET frame, which cd_sbd reports on ``sbd_pwr_lost``. A sleeping partner then wakes as it would on WAKE, and a sleeping initiator raises QACTIVE and waits for QREQn. Once awake, either die reopens its ports at once instead of waiting for ``trn_link_up``, and after OFF it does not start a training, because after link loss the link stays DOWN until TRAIN is written and new requests must be answered with SLVERR. In OFF both link domains are held in reset on purpose and LINK_DOWN is then expected, so there only RESET counts as loss.
 
+A loss can also start in our own link layer while the wake is under way. For example, DISABLE written in SLEEP takes cd_trn DOWN as soon as its clock runs again, and a fatal protocol error does the same. No partner message reports this to us, so ``cd_pwr_qch`` watches cd_trn itself. cd_trn enables no lane only in DOWN, and ``trn_pwr_lane_en`` all zero is registered on ``lclk`` and synchronized as the DOWN report. Once the report has been low after the wake began (ST_EXIT or later), a return to DOWN reopens the ports at once. After OFF, cd_trn starts in DOWN and leaves it on ``pwr_trn_wake``, which is why the report must first have been low.
+
 Outside SLEEP and OFF, QACTIVE is high while the link domain is not quiet or a port has work, and falls after CD_PWR_TMR.QACTIVE_IDLE ``aclk`` cycles without either. It is high out of reset.
 
-``pwr_reg_pstate`` (``aclk``) reads OFF or SLEEP from the cycle the link domain is asleep until it starts to wake, STANDBY while ``cd_pwr_stby`` is outside ON (through a ``cd_sync``) and ACTIVE otherwise.
+``pwr_reg_pstate`` (``aclk``) reads OFF or SLEEP from the cycle the link domain is asleep until it starts to wake, STANDBY while ``cd_pwr_stby`` is outside ON and ACTIVE otherwise. A STANDBY of a few ``lclk`` cycles can therefore show for about one ``aclk`` cycle.
 
 Ports added for SLEEP and OFF
 -----------------------------
@@ -155,7 +176,7 @@ Port                    Dir  Use
 Verification
 ------------
 
-The unit testbench (``dv/unit/cd_pwr``) connects two cd_pwr back to back through a sideband model that carries one message at a time each way with a random delay of 100 to 300 ``aclk`` cycles after its first bit. The model can also hold a message back, first with its ready low as if other clients' frames were ahead of it, then after taking it as if an ACK and the quiet time were ahead, and it pulses ``sbd_pwr_req_start`` when a PWR_REQ goes on the wire. Each die has the reset and clock-gate structure of ``cd_top``, a PHY model (P1 to P0 in a configurable wake time plus up to two cycles of lane skew, 120 and 240 cycles to relock from P2 and P3, PLL lock lost in P2 and P3), a link-state model in place of cd_trn and a traffic model in which each request is staged, sent while the transmitter is on, received by the partner and held until the partner's ACK has been sent. The testbench checks that no die's link domain sleeps with work in flight either way, that every request completes, the Q-Channel sequence from the SoC side, STANDBY entry against the idle time, lane requests in STANDBY, the reported wake latency against its own count and against the 16-cycle target, and the reported power state against the state of the link domain.
+The unit testbench (``dv/unit/cd_pwr``) connects two cd_pwr back to back through a sideband model that carries one message at a time each way with a random delay of 100 to 300 ``aclk`` cycles after its first bit. The model can also hold a message back, first with its ready low as if other clients' frames were ahead of it, then after taking it as if an ACK and the quiet time were ahead, and it pulses ``sbd_pwr_req_start`` when a PWR_REQ goes on the wire. Each die has the reset and clock-gate structure of ``cd_top``, a PHY model (P1 to P0 in a configurable wake time plus up to two cycles of lane skew, 120 and 240 cycles to relock from P2 and P3, PLL lock lost in P2 and P3), a link-state model in place of cd_trn (which also takes the link DOWN on DISABLE and sends the partner a LINK_DOWN that reaches its link-state model and its ``sbd_pwr_lost`` after the sideband delay) and a traffic model in which each request is staged, sent while the transmitter is on, received by the partner and held until the partner's ACK has been sent. The testbench checks that no die's link domain sleeps with work in flight either way, that every request completes, the Q-Channel sequence from the SoC side, STANDBY entry against the idle time, lane requests in STANDBY, the reported wake latency against its own count and against the 16-cycle target, and the reported power state against the state of the link domain. The STANDBY checks use STANDBY_EN delayed by two ``lclk`` cycles, as the synchronizer delivers it.
 
 =============  ===================================================================================
 Case           What it does
@@ -183,6 +204,14 @@ retrain        24 requests with RETRAIN written on either die 0 to 1,000 cycles 
                which the writer retrains once and both dies are up again. The link-state model
                holds its own retrain while ``pwr_trn_hold`` is high and follows a partner that
                retrains, as cd_trn does with TRAIN_REQ
+off_exit       four OFF round trips with a request held at a port through OFF, at the initiator
+               or at the partner, presented before QREQn rises or within eight cycles after it.
+               Neither die may open its ports while its link is down from the moment its link
+               domain is unpowered until the link is ACTIVE. Then a reset of one link domain
+               alone, after which that die's ports must be open in the first cycle
+sleep_disable  six SLEEP round trips with DISABLE written on the initiator or the partner,
+               four while both sleep and two as the writer wakes. Both dies must reopen their
+               ports within 4,000 ``aclk`` cycles of QACCEPTn rising, with the writer DOWN
 wpol           a separate cd_pwr with a load model, a width model in place of cd_trn and a
                reference model of the policy in percent (see below)
 =============  ===================================================================================
@@ -191,4 +220,4 @@ The ``wpol`` case (``tb_cd_pwr_wpol.sv``) drives flit events at fixed rates and 
 
 Two more cases use the same bench and reference model. ``wpol_replay`` narrows the link three times with an idle time of two windows and has the LM flit of each return replayed twice, 40 cycles apart, while the transmitter stays busy. The idle link must stay at x16 for four windows after every return. A policy that counted the replays narrows it to x4 after the first return. ``wpol_same_cycle`` places a load flit in the cycle of every LM mark, and two received load flits around every LM report, one counted in the cycle of the report and one accepted in it, through directed width changes and 20 random rounds. The load flits must count and the LM flits must not.
 
-The bound checker (``cd_pwr_chk``) asserts that the policy asks for x16 while disabled and after ``stby_due``, and the Q-Channel rules (never accept and deny together, accept only with the link domain asleep, and the order of QREQn, QACCEPTn and QDENY that ``dv/formal/cd_pwr_qch.sby`` proves), that an unpowered link domain is held in reset with P3 requested, the order of the link-domain entry steps, the STANDBY rules above and the sideband handshake, and covers accept, deny, OFF, QACTIVE while asleep and each message sent. The unit testbench exercises the cd_trn changes for SLEEP only through its link-state model. The top-level Q-Channel, wake and reset tests run cd_pwr with the real cd_trn and cd_lan.
+The bound checker (``cd_pwr_chk``) asserts that the policy asks for x16 while disabled and after ``stby_due``, and the Q-Channel rules (never accept and deny together, accept only with the link domain asleep, and the order of QREQn, QACCEPTn and QDENY that ``dv/formal/cd_pwr_qch.sby`` proves), that an unpowered link domain is held in reset with P3 requested, the order of the link-domain entry steps, the STANDBY rules above and the sideband handshake. It also asserts that the port block is high exactly while ``cd_pwr_qch`` is outside ST_RUN and that the hold equals it, that ``pwr_port_block`` is high at ``lclk`` while the lane requests come from the ``aclk`` P3 flop (through OFF and its exit), and that the STANDBY, receive-width and DOWN reports at the synchronizer inputs are the registered decodes. It covers accept, deny, OFF, QACTIVE while asleep and each message sent. The unit testbench exercises the cd_trn changes for SLEEP only through its link-state model. The top-level Q-Channel, wake and reset tests run cd_pwr with the real cd_trn and cd_lan.
