@@ -1829,6 +1829,8 @@ task automatic run_test(input string name);
     "event_sleep_lane": fork test_event_sleep_lane(); join
     "event_qchan_retrain": fork test_event_qchan_retrain(); join
     "event_sleep_width": fork test_event_sleep_width(); join
+    "off_exit_ports": fork test_off_exit_ports(); join
+    "sleep_disable": fork test_sleep_disable(); join
     default: begin
       bit found;
       run_power_test(name, found);
