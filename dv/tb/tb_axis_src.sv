@@ -21,6 +21,14 @@ module tb_axis_src (
   int zero_data_pct = 0;
   int pause_after_beat = -1;
   int pause_cycles = 0;
+  // TVALID low for gap_min to gap_max cycles after every beat taken (off while gap_max is 0)
+  int gap_min = 0;
+  int gap_max = 0;
+
+  // Cycle of each beat's first offer and of its handshake, kept while log_beats is set
+  bit log_beats = 0;
+  longint unsigned offered_cycle[$];
+  longint unsigned taken_cycle[$];
 
   // Progress
   int unsigned beats_queued = 0;
@@ -123,7 +131,9 @@ module tb_axis_src (
         beats_sent++;
         bytes_sent += $countones(tkeep);
         last_cycle = cycle;
+        if (log_beats) taken_cycle.push_back(cycle);
         if (beats_sent == pause_after_beat) pause_left = pause_cycles;
+        else if (gap_max > 0) pause_left = gap_min + $urandom % (gap_max - gap_min + 1);
       end
       #0.2;
       if (done) void'(beat_queue.pop_front());
@@ -133,6 +143,7 @@ module tb_axis_src (
           tvalid = 1'b0;
         end else if (enable && beat_queue.size() > 0 && !chance(valid_gap_pct)) begin
           {tdata, tkeep, tlast, tid, tdest, tuser} = beat_queue[0];
+          if (log_beats) offered_cycle.push_back(cycle + 1);
           tvalid = 1'b1;
         end else tvalid = 1'b0;
       end

@@ -344,6 +344,8 @@ module tb_lane_mon (
   int unsigned release_lms = 0;
   int stream_message_beats[$];
   int stream_message_slots[$];
+  logic [127:0] stream_message_headers[$];
+  longint unsigned stream_message_start[$];
   longint unsigned rows_released[5];
   longint unsigned release_cycle[$];
   logic [39:0] release_rows[$];
@@ -495,6 +497,8 @@ module tb_lane_mon (
       if (slot[7:0] == 8'h06) begin
         stream_message_beats.push_back(int'(slot[35:32]) + 1);
         stream_message_slots.push_back(slots);
+        stream_message_headers.push_back(slot);
+        stream_message_start.push_back(flit_start);
       end
       if (slot[7:0] == 8'h04) begin
         r_messages++;

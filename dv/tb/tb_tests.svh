@@ -1829,6 +1829,10 @@ task automatic run_test(input string name);
     "event_sleep_lane": fork test_event_sleep_lane(); join
     "event_qchan_retrain": fork test_event_qchan_retrain(); join
     "event_sleep_width": fork test_event_sleep_width(); join
+    "reg_remote_reset": fork test_reg_remote_reset(); join
+    "lane_idle_power": fork test_lane_idle_power(); join
+    "stream_flush": fork test_stream_flush(); join
+    "tx_flits_retrain": fork test_tx_flits_retrain(); join
     default: begin
       bit found;
       run_power_test(name, found);

@@ -352,6 +352,7 @@ module tb_top;
   `include "tb_tests_events.svh"
   `include "tb_tests_fec.svh"
   `include "tb_tests_starved.svh"
+  `include "tb_tests_fix.svh"
   `include "tb_cover.svh"
 
   initial begin
