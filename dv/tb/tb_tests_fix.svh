@@ -63,6 +63,13 @@ task automatic wait_aclk_b_until_sending(input bit from_b, input logic [5:0] opc
   end
 endtask
 
+// Training and earlier accesses leave frames on the sideband for a while, and a reset placed
+// by an ACK must see only the ACK of our own request
+task automatic wait_sideband_quiet();
+  while ($realtime - sb_ab.last_rise < 2000.0 || $realtime - sb_ba.last_rise < 2000.0)
+    @(posedge aclk_b);
+endtask
+
 // Auxiliary reset of die B alone, held for 16 to 31 of its aclk cycles
 task automatic reset_b_aux();
   lane_ab.mon.reinit_pending = 1;
@@ -98,12 +105,14 @@ task automatic remote_reset_case(input bit write, input bit after_ack, output bi
   int a_first = sb_ab.log_opcode.size();
   int bits = 6 + $urandom % 58;
   int unsigned errors_before = error_count;
+  int waited = 0;
   string where;
   bit seen;
 
   ok = 0;
   // B holds a value that its reset must clear
   if (!write) write_reg(1, address, reg_reset_value(address) ^ 32'(1 + $urandom % 32'hFFFE));
+  wait_sideband_quiet();
 
   if (write) write_reg(0, CD_RMT_WDATA, data);
   write_reg(0, CD_RMT_CTRL, RMT_GO | (write ? RMT_WRITE : 32'h0) | 32'(address));
@@ -123,6 +132,10 @@ task automatic remote_reset_case(input bit write, input bit after_ack, output bi
       where = "between B's ACK and its REG_RESP";
     end
   end else if (write) begin
+    while (a_frames(a_first, request) == 0 && waited < 4000) begin
+      @(posedge aclk_b);
+      waited++;
+    end
     wait_aclk_b_until_sending(1, SB_ACK, bits, 4000, seen);
     where = $sformatf("after %0d bits of B's ACK", bits);
   end else begin
@@ -226,7 +239,6 @@ task automatic test_reg_remote_reset();
   reset_both();
   bring_up(WIDTH_X16 | SPARE_EN, ok);
   if (!ok) return;
-  wait_lclk(500);
 
   // The first reset takes the link down, so the second case runs on the sideband alone
   remote_reset_case(write, 0, ok);
