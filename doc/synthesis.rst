@@ -20,13 +20,13 @@ Command                                                What it does
 ``make pnr``                                           layout of every unit in turn
 =====================================================  =========================================================================
 
-The timing report prints the worst setup slack, then for each clock, and for the clock gating checks, its worst slack, the number of failing endpoints, the five worst failing paths (startpoint, endpoint, slack) and the worst path in full. For example::
+The timing report prints the worst setup slack, then for each clock, for the clock gating checks and, in a unit with both clocks, for the clock crossings, its worst slack, the number of failing endpoints, the five worst failing paths (startpoint, endpoint, slack) and the worst path in full. For example::
 
-   worst setup slack 243.0 ps
+   worst setup slack 649.5 ps
 
-   clock lclk: worst setup slack 243.0 ps, 0 failing endpoints
+   clock lclk: worst setup slack 649.5 ps, 0 failing endpoints
 
-The layout check prints the number of unrouted nets, the router DRC count and the setup and hold slack at WC and BC, and it ends in ``PASS pnr <unit>`` or ``FAIL pnr <unit>`` with the reasons.
+The layout check prints the number of routed and unrouted nets and the router DRC count. Then, for WC and for BC, it prints the worst setup and the worst hold slack of the data checks, each with its endpoint, and on lines of their own the worst recovery and removal slack of the asynchronous resets. Data checks are every check other than recovery and removal: register setup and hold, output ports and the clock crossing bound. The check looks at the worst path of every path group, sorted by slack, because OpenSTA returns the asynchronous group first and its first path is a recovery check, not the worst setup path. Any negative slack fails the block, and so does a corner with no constrained data path. The check ends in ``PASS pnr <unit>`` or ``FAIL pnr <unit>`` with the reasons.
 
 Results go to ``build/synth`` or ``build/pnr`` under ``results/asap7/<block>/base``, where the block is the unit or the sub-block name. A floorplan run prints the die and the design area and ends in ``PASS floorplan <block>``. It always starts the floorplan afresh, because the flow does not notice a changed setting in ``config.mk``.
 
@@ -84,13 +84,13 @@ output, maximum        625      3000     logic outside takes 30 percent of the p
 output, minimum        -20      -20      outputs hold 20 ps for the receiving flop
 =====================  =======  =======  ======================================================
 
-Every data port gets all of these delays against both clocks. The clocks are declared asynchronous, so a path from a port only counts against the clock of the logic it reaches, and no table of port domains is needed. A combinational path from an input to an output is timed against both clocks, which is pessimistic for the few such paths of the auxiliary domain. Data inputs are driven by a ``BUFx2_ASAP7_75t_R`` and outputs carry 4 fF. Reset inputs get no driving cell, because they come from a buffered reset tree.
+Every data port gets all of these delays against both clocks. A path that starts or ends at a port and crosses into the other clock is cut, so a path from a port only counts against the clock of the logic it reaches, and no table of port domains is needed. Such a path is a crossing outside the block, and it is timed where its two ends are registers, in ``cd_top``. Data inputs are driven by a ``BUFx2_ASAP7_75t_R`` and outputs carry 4 fF. Reset inputs get no driving cell, because they come from a buffered reset tree.
 
 The port delays count from the clock at the clock pin of one of the block's own registers (``-reference_pin``), not from the clock port. The flops on the far side of a port hang on the same clock tree, so their launch follows the same insertion delay. Before clock tree synthesis the clocks are ideal and nothing changes. After it, a delay counted from the clock port would add the whole insertion delay to every hold check from an input: the first layout of cd_axm stopped in clock tree synthesis with 4,340 hold violations of up to 307 ps, most at the RAM macros' write data, which comes almost straight from the unit's inputs, after 7,013 hold buffers reached the resizer's limit. The insertion delay there was about 370 ps. With the reference pin the same run needed 71 hold buffers.
 
 The timing exceptions are these:
 
-* ``lclk`` and ``aclk`` are asynchronous clock groups, because every crossing goes through ``cd_sync``, ``cd_async_fifo`` or the handshakes built on them in cd_sbd, cd_pwr and cd_reg. The Gray-coded pointers of ``cd_async_fifo`` get no maximum delay, so the skew between their bits is not checked.
+* Every register-to-register path between ``lclk`` and ``aclk``, in either direction, has a maximum delay of one ``lclk`` period (2,083 ps) with the clock latency ignored, and no hold check. Every crossing goes through ``cd_sync``, ``cd_async_fifo`` or the handshakes built on them in cd_sbd, cd_pwr and cd_reg, so the clocks have no phase relation to time against. The bound is what the crossings need. A Gray pointer of ``cd_async_fifo`` written on ``lclk`` can change in every ``lclk`` cycle, so its bits must arrive within one such period of each other, and the configuration and status buses of ``cd_reg_xfer`` must settle before the toggle behind them is sampled. OpenSTA 3.1.0 has no ``-datapath_only``, so the library setup time of the capturing flop still counts, which is a little pessimistic. These paths form the ``path delay`` group of the timing report (``clock crossings``).
 * The timing of a synthesized netlist ignores paths from the reset ports, cuts the outputs of every ``cd_rst_sync`` out of the timing graph and turns off recovery and removal checks. Reset nets are unbuffered before placement, so we time data pins only. A reset synchronizer drives about 9,500 pins of ``cd_top`` through one cell, and without the cut the slew of that net spills into every data path through a gate that also sees the reset. Layout times the resets.
 
 No clock uncertainty is applied, so the slack in the tables has to cover clock jitter.

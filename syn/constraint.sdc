@@ -26,17 +26,39 @@ if {[llength [get_ports -quiet aclk]] > 0} {
   lappend aux_clocks aclk
 }
 
-# The two domains are unrelated and meet only in cd_sync and cd_async_fifo.
-if {[llength $link_clocks] > 0 && [llength $aux_clocks] > 0} {
-  set_clock_groups -asynchronous -group $link_clocks -group $aux_clocks
+set data_inputs [all_inputs -no_clocks]
+set data_outputs [all_outputs]
+
+# Clock crossings
+# The two domains are unrelated and meet only in cd_sync, cd_async_fifo and
+# the handshakes built on them. We bound every path between them to one lclk
+# period of data delay in both directions and drop their hold checks. A Gray
+# pointer of cd_async_fifo written on lclk changes every lclk cycle, so its
+# bits must reach the other side within one lclk period of each other, and
+# the toggle-qualified buses of cd_reg_xfer must settle before the toggle that
+# follows them is seen.
+#
+# Every port also gets delays against both clocks (below). A path from a port
+# into the other domain is a crossing outside the block, checked where both
+# ends are registers, so it is cut here and each port is timed only against
+# the clock of the logic it meets.
+foreach link $link_clocks {
+  foreach aux $aux_clocks {
+    foreach {from to} [list $link $aux $aux $link] {
+      set_max_delay -ignore_clock_latency $lclk_period \
+        -from [get_clocks $from] -to [get_clocks $to]
+      set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
+      if {[llength $data_inputs] > 0} {
+        set_false_path -from [get_clocks $from] -through $data_inputs -to [get_clocks $to]
+      }
+      if {[llength $data_outputs] > 0} {
+        set_false_path -from [get_clocks $from] -through $data_outputs -to [get_clocks $to]
+      }
+    }
+  }
 }
 
 # Port delays
-# Every port gets delays against both domains. Paths into the other domain
-# fall under the clock groups above, so each port is timed against the clock
-# of the logic it meets, and no per-port domain table is needed.
-set data_inputs [all_inputs -no_clocks]
-set data_outputs [all_outputs]
 set io_clocks {}
 if {[llength [get_ports -quiet lclk]] > 0} {
   lappend io_clocks [list lclk $lclk_period]

@@ -26,3 +26,8 @@ foreach clock [all_clocks] {
   report_group [get_name $clock] "clock [get_name $clock]"
 }
 report_group "gated clock" "clock gating checks"
+
+# The lclk-aclk bound of constraint.sdc puts the crossings in a group of their own
+if {[llength [get_clocks -quiet aclk]] > 0 && [llength [all_clocks]] > 1} {
+  report_group "path delay" "clock crossings"
+}
