@@ -1,28 +1,10 @@
-# cd_rtx_rx on its own: port budgets from cd_rtx_tx and the glue of cd_rtx
+# cd_rtx_rx on its own: port budgets toward cd_rtx_tx and the glue of cd_rtx
 
 # Counted from one of our own registers, as in the unit SDC
 set reference {}
 set clock_pins [all_registers -edge_triggered -clock_pins -clock lclk]
 if {[llength $clock_pins] > 0} {
   set reference [list -reference_pin [lindex $clock_pins 0]]
-}
-
-# To cd_rtx_tx
-# Most of these land in an owed flag of the transmitter after a gate or two.
-# rx_cum_ack also runs through the transmitter to tx_idle and tx_busy, which
-# leave the unit with 625 ps, and rx_hdr_ack and rx_hdr_valid go through the
-# LM acknowledge compare, so those three need much more.
-foreach {port needed} {
-  rx_cum_ack      970
-  rx_hdr_valid    720
-  rx_hdr_ack      1090
-  rx_hdr_nak      360
-  rx_dup          70
-  rx_nak_req      70
-  rx_burst_end    100
-  rx_flit_start   110
-} {
-  set_output_delay -max $needed -clock lclk {*}$reference [get_ports "$port*"]
 }
 
 # To the glue
@@ -35,3 +17,6 @@ foreach {port needed} {
 } {
   set_output_delay -max $needed -clock lclk {*}$reference [get_ports "$port*"]
 }
+
+# To cd_rtx_tx
+source [file join [file dirname $::env(CD_SYN_SDC)] cd_rtx_budget.sdc]
