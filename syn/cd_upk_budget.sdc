@@ -11,7 +11,9 @@
 # tight on purpose. buf_rdr_free carries the consumer's ready, which already
 # spends the unit's 625 ps before the reader adds its gate, and buf_in_cnt has
 # to share the cycle between the buffer's write queue take and the reader's
-# header decode of the new front slot.
+# header decode of the new front slot. The B slots run from parser registers
+# into the size check of the B queue, which has time to spare, so their split
+# sits halfway into the spare time and both sides keep about 480 ps.
 
 # Counted from one of our own registers, as in the unit SDC
 set reference {}
@@ -35,6 +37,8 @@ set upk_budgets {
   buf_in_cnt    rdr_in_cnt     880
   buf_in_skip   rdr_in_skip    850
   buf_in_data   rdr_in_data    900
+  prs_b_valid   bq_in_valid    610
+  prs_b_data    bq_in_data     610
 }
 
 # A row names ports of two blocks, so half of it finds nothing in any one
