@@ -8,3 +8,6 @@ if {[llength $clock_pins] > 0} {
   set reference [list -reference_pin [lindex $clock_pins 0]]
 }
 set_output_delay -max 690 -clock lclk {*}$reference [get_ports sync_ok]
+
+# From cd_lan_rx_map
+source [file join [file dirname $::env(CD_SYN_SDC)] cd_lan_rx_budget.sdc]
