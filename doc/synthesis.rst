@@ -297,17 +297,17 @@ Block                  Instances     Parameters             Cells   Area (um2)  
 ``cd_upk_rdr``         WR, ST        none                   10,729  1,561       35.2         ``rdr_out_ready`` to ``rdr_free`` (2)
 ``cd_upk_rdr_single``  RD            ``SINGLE=1``           7,594   1,127       28.2         ``rdr_out_ready`` to ``rdr_free`` (2)
 ``cd_upk_rdr_hdr``     RSP, RAW      ``HDR_BESIDE=1``       11,965  1,765       25.1         ``rdr_out_ready`` to ``rdr_free`` (2)
-``cd_upk_bq``          ``u_bq``                             1,960   1,575       474.4        ``bq_in_valid`` to the write pointer (16)
+``cd_upk_bq``          ``u_bq``                             1,960   1,575       489.4        ``bq_in_valid`` to the write pointer (16)
 =====================  ============  =====================  ======  ==========  ===========  ==============================================
 
-``cd_upk_buf`` has 24 ``fakeregfile_64x64`` tiles and ``cd_upk_bq`` six. With each reader counted once per instance the blocks add up to 115,246 cells, against 115,690 for the flat unit, which ``make synth UNIT=cd_upk`` now times at 43.6 ps of slack with no failing endpoint (11 min 49 s, 0.75 GB). The largest block, ``cd_upk_prs``, is well below the 60,000 cells of one layout run, so no RTL split is needed. ``cd_upk_hdr`` is a combinational decoder inside the parser and the readers, not a block of its own. ``cd_upk_bq`` and the parser's B slot outputs keep the unit budgets, which add up on their own (625 ps on each side of a 2,083 ps cycle). The parser's ``prs_fec_on`` also keeps the unit's 625 ps, which is pessimistic because in cd_upk it comes from a register of cd_trn that only changes while no lane is in data mode.
+``cd_upk_buf`` has 24 ``fakeregfile_64x64`` tiles and ``cd_upk_bq`` six. With each reader counted once per instance the blocks add up to 115,246 cells, against 115,690 for the flat unit, which ``make synth UNIT=cd_upk`` now times at 43.6 ps of slack with no failing endpoint (11 min 49 s, 0.75 GB). The largest block, ``cd_upk_prs``, is well below the 60,000 cells of one layout run, so no RTL split is needed. ``cd_upk_hdr`` is a combinational decoder inside the parser and the readers, not a block of its own. The parser's ``prs_fec_on`` also keeps the unit's 625 ps, which is pessimistic because in cd_upk it comes from a register of cd_trn that only changes while no lane is in data mode.
 
 Port budgets between the sub-blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Under the unit SDC alone the block timings do not add up to the unit. The buffer's ``buf_rdr_occ`` comes straight from a reader register, so the 625 ps input delay charged the buffer's path to ``buf_next_q`` with about 400 ps that it does not have, and it failed by 79.3 ps. In the other direction ``buf_in_cnt``, ``buf_in_skip`` and ``buf_in_data`` are combinational outputs that a reader takes into its ring and output beat in the same cycle, and the reader needs far more than 625 ps of the cycle for them.
 
-``syn/cd_upk_budget.sdc`` therefore splits every path from one block of cd_upk into another at one time in the cycle. The driving block gets an output delay of the period minus the split and the receiving block an input delay of the split, so the two add up to 2,083 ps and a path that meets both budgets meets the cycle. Every split sits a little above the driver's worst arrival in its own netlist (WC, ideal clocks), and the receiver gets the rest. Ports that face logic outside cd_upk keep the unit budgets.
+``syn/cd_upk_budget.sdc`` therefore splits every path from one block of cd_upk into another at one time in the cycle. The driving block gets an output delay of the period minus the split and the receiving block an input delay of the split, so the two add up to 2,083 ps and a path that meets both budgets meets the cycle. Every split sits a little above the driver's worst arrival in its own netlist (WC, ideal clocks), and the receiver gets the rest. The B slots are the exception. They run from parser registers into the size check of ``cd_upk_bq``, which has time to spare, so their split sits halfway into the spare time. Ports that face logic outside cd_upk keep the unit budgets.
 
 The slack columns are the worst slack of any path through the port under the split, in the driver's netlist and in the receiver's. For the readers it is the worst of the three blocks.
 
@@ -327,6 +327,8 @@ Driving port        Receiving port     Split (ps)  Driver (ps)  Receiver (ps)
 ``buf_in_cnt``      ``rdr_in_cnt``     880         37.4         34.1
 ``buf_in_skip``     ``rdr_in_skip``    850         58.9         72.0
 ``buf_in_data``     ``rdr_in_data``    900         103.7        182.3
+``prs_b_valid``     ``bq_in_valid``    610         481.9        489.4
+``prs_b_data``      ``bq_in_data``     610         502.4        496.5
 ==================  =================  ==========  ===========  =============
 
 The path that did not fit ran from the parser's fill register through the buffer's staging take to the reader's count. The buffer's room check and count subtraction take 515 ps and a reader needs up to 1,158 ps from ``rdr_in_cnt`` to its flops, which left about 400 ps for the fill to reach the parser's port, and it arrived at 458 ps because the same register fans out into the slot walk and the staging-row selects of the parser. The parser now drives ``prs_stg_fill`` from a second copy of the fill register that feeds nothing else, and the fill reaches the port at 118 ps. The copy is stored inverted, because Yosys merges two flops with the same inputs and would have put the fanout back on the port. The count path of the buffer now starts at the write queue class (``buf_wq_class`` at 340 ps, out at 843 ps), and the split at 880 ps leaves 37.4 ps to the buffer and 34.1 ps to the reader.
@@ -364,7 +366,7 @@ Every row below is from ``make synth UNIT=<unit> SUB=<block>`` with the block's 
 Unit        Block           Instance   Macros          Cells   Area (um2)  Slack (ps)  Critical path (stages of cells)
 ==========  ==============  =========  ==============  ======  ==========  ==========  ===================================================
 cd_rtx      ``cd_rtx_tx``   ``u_tx``   8 128x64        17,772  4,939       388.6       ``tx_acked`` to ``tx_idle`` (23)
-cd_rtx      ``cd_rtx_rx``   ``u_rx``   none            25,529  3,954       795.0       ``trn_fec_on`` to the CRC register ``u_crc`` (15)
+cd_rtx      ``cd_rtx_rx``   ``u_rx``   none            25,529  3,954       423.3       ``rx_hdr_v`` to ``rx_hdr_ack``, under its split (3)
 cd_axs      ``cd_axs_rd``   ``u_rd``   8 128x64        17,901  4,758       611.2       ``axs_rd_open`` to ``s_axi_arready`` (3)
 cd_axs      ``cd_axs_wr``   ``u_wr``   39 32x46,       26,745  10,509      533.1       ``pck_axs_wr_ready`` to a slot RAM read address in
                                        9 64x64,                                        ``u_stage.u_build`` (4)
@@ -382,7 +384,7 @@ Only the two blocks of cd_lan take parameters, and cd_lan gives them their defau
 
 Two blocks are above the 25,000 cells that we aimed for:
 
-* ``cd_lan_rx`` had 43,456 cells. One lane of its alignment and lane test (``cd_lan_rx_lane``, 516 cells from ``make synth UNIT=cd_lan SUB=cd_lan_rx_lane``) is a module, but the 18 lanes only come to 9,288 cells, and the other 34,000 or so were the map select, delay lines, deskew, descramblers and gearbox in the always blocks of cd_lan_rx itself. The flow cannot split a module below its instances, so the RTL now splits the receive half at the mapped words (``rx_word_r2``): ``cd_lan_rx_map`` holds the input registers, the 18 lane checks and the receive map, and ``cd_lan_rx`` keeps deskew, delay lines, descramblers, gearbox and framing. With their default port budgets ``make synth UNIT=cd_lan SUB=cd_lan_rx_map`` gives 27,010 cells and 928.2 ps, and ``SUB=cd_lan_rx`` 17,348 cells and 665.3 ps, on the RTL that also takes the receive phase from SYNC (60,915 cells and 454.8 ps for the flat unit). The ports between the two receive blocks have no budgets from the assembled unit yet, and neither block has been floorplanned since the split. The table above gives cd_lan_rx before the split.
+* ``cd_lan_rx`` had 43,456 cells. One lane of its alignment and lane test (``cd_lan_rx_lane``, 516 cells from ``make synth UNIT=cd_lan SUB=cd_lan_rx_lane``) is a module, but the 18 lanes only come to 9,288 cells, and the other 34,000 or so were the map select, delay lines, deskew, descramblers and gearbox in the always blocks of cd_lan_rx itself. The flow cannot split a module below its instances, so the RTL now splits the receive half at the mapped words (``rx_word_r2``): ``cd_lan_rx_map`` holds the input registers, the 18 lane checks and the receive map, and ``cd_lan_rx`` keeps deskew, delay lines, descramblers, gearbox and framing. ``make synth UNIT=cd_lan SUB=cd_lan_rx_map`` gives 27,010 cells and ``SUB=cd_lan_rx`` 17,348 cells, on the RTL that also takes the receive phase from SYNC (60,915 cells and 454.8 ps for the flat unit). With the unit's 625 ps on every port they had 928.2 and 665.3 ps of slack. The ports between them now take split budgets (see Port budgets of the blocks), under which they have 555.4 and 554.1 ps. The table above gives cd_lan_rx before the split.
 * ``cd_axs_wr`` has 26,745 cells, 7 percent over. Its one large child is the write staging ``u_stage`` (``cd_axs_wstage``), and taking that out would leave the rest of the write half as logic around a black box, which the flow cannot floorplan. We keep it whole.
 
 Port budgets of the blocks
@@ -396,7 +398,9 @@ Each block has an SDC addition (``syn/<block>.sdc``) for the ports that face a n
    make synth UNIT=cd_rtx SUB=cd_rtx_rx
    syn/flow.sh assemble cd_rtx build/synth
 
-The assemble step synthesizes the unit top with its blocks as black boxes, links the glue with the blocks' own netlists in OpenSTA and times the whole unit under the unit SDC at WC with ideal clocks. For every port of every block it prints a budget. An input gets the latest arrival at its loads inside the block, and an output gets the period less the earliest required time at its loads outside the block, where a port of the unit counts with its 625 ps. We rounded each figure up to 10 ps. Both sides of a path between two blocks take their figures from the same timed path, so before rounding the input budget of the receiver and the output budget of the driver add up to no more than 2,083 ps whenever the assembled unit meets timing. ``syn/flow.sh ports <unit> build/synth <block>`` prints the same kind of figures from one block's netlist, with every port delay at zero. The assemble step cannot take cd_upk, whose three reader blocks are one module in the RTL, so the glue cannot tell them apart.
+The assemble step synthesizes the unit top with its blocks as black boxes, links the glue with the blocks' own netlists in OpenSTA and times the whole unit under the unit SDC at WC with ideal clocks. For every port of every block it prints a figure. An input gets the latest arrival at its loads inside the block, and an output gets the period less the earliest required time at its loads outside the block, where a port of the unit counts with its 625 ps. ``syn/flow.sh ports <unit> build/synth <block>`` prints the same kind of figures from one block's netlist, with every port delay at zero. The assemble step cannot take cd_upk, whose three reader blocks are one module in the RTL, so the glue cannot tell them apart.
+
+These figures are what a path uses, not what it may use. On a path between two blocks the driver's arrival and the receiver's need add up to less than the period whenever the assembled unit meets timing, so they cannot serve as the two budgets. A block that is laid out against its neighbour's measured figure may spend all the spare time of the path, and so may the neighbour, and together they miss the cycle. A path between two blocks is therefore split at one time in the cycle, as in cd_upk. The receiver gets an input delay of the split and the driver an output delay of the period less the split, so the two add up to exactly 2,083 ps, and two layouts that meet their own budgets meet the cycle together. We put each split halfway into the spare time of the path and round it to 10 ps. ``syn/split_budget.tcl`` applies a table of splits to whichever of the two blocks is being run and stops the run if a port of the table is missing. The tables are ``syn/cd_rtx_budget.sdc`` and ``syn/cd_lan_rx_budget.sdc``. Ports between a block and the glue keep the assembled figure rounded up to 10 ps, because the glue is only a few gates and a register that the assembled unit times with the block netlists.
 
 Timed this way, every assembled unit meets 480 MHz:
 
@@ -409,25 +413,40 @@ cd_stm      14          288.3                        0
 cd_lan      7           494.6 (831.8 on ``tclk``)    0
 ==========  ==========  ===========================  =================
 
-Only cd_rtx has signals from one block straight into another. The receiver drives nine of the transmitter's inputs, and the table shows how the cycle is split on each of them.
+In cd_rtx the receiver drives nine of the transmitter's inputs. The table gives the figures of the assembled unit, the split and the time that each side has left under it.
 
-===================  ================  ==============  ==========
-Signal               Arrival from rx   Needed by tx    Sum (ps)
-===================  ================  ==============  ==========
-``rx_cum_ack``       130               970             1,100
-``rx_hdr_valid``     180               720             900
-``rx_hdr_ack``       150               1,090           1,240
-``rx_hdr_nak``       130               360             490
-``rtx_crd_starved``  150               150             300
-``rx_dup``           100               70              170
-``rx_nak_req``       100               70              170
-``rx_burst_end``     100               100             200
-``rx_flit_start``    1,100             110             1,210
-===================  ================  ==============  ==========
+======================================  ============  ===========  ==========  ==========  ==========
+Signal (receiver, transmitter)          Arrival (ps)  Needed (ps)  Split (ps)  Receiver    Transmitter
+                                                                               slack (ps)  slack (ps)
+======================================  ============  ===========  ==========  ==========  ==========
+``rx_cum_ack``                          123.8         969.5        620         496.2       493.5
+``rx_hdr_valid``                        178.3         716.2        770         591.7       596.8
+``rx_hdr_ack``                          146.6         1,087.3      570         423.4       425.7
+``rx_hdr_nak``                          125.6         350.9        930         804.4       802.1
+``rtx_crd_starved``, ``rx_hdr_starved``  148.6         142.0        1,040       891.4       901.0
+``rx_dup``                              93.4          65.3         1,060       966.6       957.7
+``rx_nak_req``                          93.4          65.1         1,060       966.6       957.9
+``rx_burst_end``                        93.1          95.3         1,040       946.9       947.7
+``rx_flit_start``                       1,099.9       104.5        1,540       440.1       438.5
+======================================  ============  ===========  ==========  ==========  ==========
 
-``rtx_crd_starved`` is also an output of the unit, so the receiver keeps the unit's 625 ps on it, which covers the transmitter's 150 ps. ``rx_cum_ack`` needs 970 ps because it also runs through the transmitter to ``tx_idle`` and ``tx_busy``, which leave the unit with 625 ps. ``rx_flit_start`` arrives late because it is combinational from ``trn_fec_on`` through the receiver's framing.
+``rx_cum_ack`` needs 969.5 ps because it also runs through the transmitter to ``tx_idle`` and ``tx_busy``, which leave the unit with 625 ps. ``rx_flit_start`` arrives late because it is combinational from ``trn_fec_on`` through the receiver's framing. ``rtx_crd_starved`` is also an output of the unit, and its output delay of 1,043 ps under the split covers the unit's 625 ps. The need of ``rx_hdr_starved`` (142.0 ps) is from ``syn/flow.sh ports`` on the transmitter, because the assembled figure of that output is the unit port's. Under the split ``make synth UNIT=cd_rtx SUB=cd_rtx_rx`` gives 423.3 ps of slack, on ``rx_hdr_ack``, and ``SUB=cd_rtx_tx`` keeps its 388.6 ps from ``tx_acked`` to ``tx_idle``.
 
-In the other units the blocks only meet through the glue. A flag from the glue register (``axs_err_mode``, ``stm_flush``, ``tx_wake``) arrives at 130 ps, a port of the unit through one or two gates (``stm_block``, ``axs_rd_open``) at 660 to 690 ps, and a busy, idle or error flag that leaves the unit through the glue gates needs 680 to 720 ps. A flag that only reaches the glue register (``rx_clean``, ``raw_clean``) needs 100 ps. Two of the budgets change a result of the unit SDC:
+In cd_lan the map block drives four buses of the receive block from its own registers, split in the same way.
+
+===================  ============  ===========  ==========  ==========  ==========
+Signal               Arrival (ps)  Needed (ps)  Split (ps)  Map slack   Receive
+                                                            (ps)        slack (ps)
+===================  ============  ===========  ==========  ==========  ==========
+``rx_word_r2``       104.8         698.0        740         635.2       645.0
+``rx_eidle_r2``      101.2         150.0        1,020       918.8       913.0
+``rx_active``        188.3         787.6        740         551.7       555.4
+``rx_phys_err``      147.3         212.1        1,010       862.7       860.9
+===================  ============  ===========  ==========  ==========  ==========
+
+Under the split ``make synth UNIT=cd_lan SUB=cd_lan_rx_map`` gives 555.4 ps of slack and ``SUB=cd_lan_rx`` 554.1 ps, both on ``rx_active``.
+
+In cd_axs and cd_stm the blocks only meet through the glue, and every path from one block into another passes the glue's register (the error mode or flush register), so no split is needed there. A flag from the glue register (``axs_err_mode``, ``stm_flush``, ``tx_wake``) arrives at 130 ps, a port of the unit through one or two gates (``stm_block``, ``axs_rd_open``) at 660 to 690 ps, and a busy, idle or error flag that leaves the unit through the glue gates needs 680 to 720 ps. A flag that only reaches the glue register (``rx_clean``, ``raw_clean``) needs 100 ps. Two of the budgets change a result of the unit SDC:
 
 * ``cd_lan_tx`` runs on ``tclk`` and has no ``lclk`` port, so under the unit SDC alone its ports get no delay at all and its 1,332.2 ps of slack only covered register to register paths. Its SDC addition puts the unit's port delays on ``tclk``, and the slack is then 494.6 ps.
 * ``cd_stm_raw`` had only 29.1 ps under the unit's 625 ps on ``stm_flush``, which the flush register of cd_stm drives at about 125 ps.
