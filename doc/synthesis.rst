@@ -26,7 +26,11 @@ The timing report prints the worst setup slack, then for each clock, for the clo
 
    clock lclk: worst setup slack 649.5 ps, 0 failing endpoints
 
-The layout check prints the number of routed and unrouted nets and the router DRC count. Then, for WC and for BC, it prints the worst setup and the worst hold slack of the data checks, each with its endpoint, and on lines of their own the worst recovery and removal slack of the asynchronous resets. Data checks are every check other than recovery and removal: register setup and hold, output ports and the clock crossing bound. The check looks at the worst path of every path group, sorted by slack, because OpenSTA returns the asynchronous group first and its first path is a recovery check, not the worst setup path. Any negative slack fails the block, and so does a corner with no constrained data path. The check ends in ``PASS pnr <unit>`` or ``FAIL pnr <unit>`` with the reasons.
+The layout check prints the number of routed and unrouted nets and the router DRC count. Then, for WC and for BC, it prints the worst setup and the worst hold slack of the data checks, each with its endpoint, and on lines of their own the worst recovery and removal slack of the asynchronous resets. Data checks are every check other than recovery and removal: register setup and hold, output ports and the clock crossing bound. The check looks at the worst path of every path group, sorted by slack, because OpenSTA returns the asynchronous group first and its first path is a recovery check, not the worst setup path. Any negative slack fails the block, and so does a corner with no constrained data path. The check ends in ``PASS pnr <unit>`` or ``FAIL pnr <unit>`` with the reasons. For cd_crd it prints, among its other lines::
+
+   WC setup slack 84.1 ps at crd_rtx_reclaim$_DFF_PN0_/D
+   WC recovery slack 1113.6 ps at crd_tx_grant[32]$_DFF_PN0_/RESETN
+   PASS pnr cd_crd
 
 Results go to ``build/synth`` or ``build/pnr`` under ``results/asap7/<block>/base``, where the block is the unit or the sub-block name. A floorplan run prints the die and the design area and ends in ``PASS floorplan <block>``. It always starts the floorplan afresh, because the flow does not notice a changed setting in ``config.mk``.
 
@@ -649,7 +653,38 @@ Both builds stay well under 8 GB on three cores. Coverage costs almost nothing i
 Layout
 ------
 
-The layouts of the 1.1 RTL were run one at a time with ``make pnr UNIT=<unit>`` or ``make pnr UNIT=cd_upk SUB=<block>`` and ``NUM_CORES=3``, pinned to three cores of their own while testbench builds, unit tests and a two-core ``.ci/run`` used the rest of the machine. Every block below is routed with no unrouted net, no router DRC violation and positive setup and hold slack at both corners. The checks come from ``syn/signoff.tcl`` on the routed design, and the peak memory is that of the largest process (``/usr/bin/time``).
+Every layout is signed off by ``syn/signoff.tcl`` on the routed design, with propagated clocks and the parasitics that OpenRCX extracted (``6_final.spef``). The check is described under Running the flow. The layouts in the table below were run with that check on the release RTL, one at a time with ``make pnr UNIT=<unit>`` or ``make pnr UNIT=<unit> SUB=<block>`` and ``NUM_CORES=2``, beside testbench builds and synthesis runs of other work. The run time is wall time and the peak memory is that of the largest process (``/usr/bin/time``).
+
+=======================  ==========
+Check                    cd_crd
+=======================  ==========
+cells after synthesis    5,557
+routed nets              6,247
+unrouted nets            0
+router DRC violations    0
+setup slack, WC (ps)     84.1
+hold slack, WC (ps)      50.8
+recovery slack, WC (ps)  1,113.6
+removal slack, WC (ps)   47.4
+setup slack, BC (ps)     522.0
+hold slack, BC (ps)      41.1
+recovery slack, BC (ps)  1,274.6
+removal slack, BC (ps)   53.3
+cell area (um2)          748
+utilization              43 percent
+run time                 15 min
+peak memory              3.0 GB
+result                   PASS
+=======================  ==========
+
+The worst WC setup path of cd_crd ends at ``crd_rtx_reclaim``, with 84.1 ps against 281.7 ps after synthesis. The layout spends about 200 ps on wires and on the clock tree, which the synthesis figures with ideal clocks do not see. cd_crd has no RTL change in this release.
+
+Earlier layouts
+~~~~~~~~~~~~~~~
+
+Every layout in the rest of this section was signed off with an earlier version of ``syn/signoff.tcl``. That version took the first path of an unsorted ``find_timing_paths``, which is the worst path of the first path group, and OpenSTA puts the asynchronous group first. The figures it printed as setup and hold slack are therefore the worst recovery and removal slack of the reset tree, not the slack of the data paths. cd_crd shows it: its new layout gives exactly the earlier "setup" and "hold" figures as recovery and removal, and a WC setup slack of 84.1 ps. The tables below call those rows "first max path" and "first min path". None of these layouts has been checked again, except cd_crd and ``cd_upk_bq``, which were laid out again (above). They show that each block is routed with no unrouted net and no router DRC violation, but not that it meets timing.
+
+The layouts of the 1.1 RTL were run one at a time with ``make pnr UNIT=<unit>`` or ``make pnr UNIT=cd_upk SUB=<block>`` and ``NUM_CORES=3``, pinned to three cores of their own while testbench builds, unit tests and a two-core ``.ci/run`` used the rest of the machine. The peak memory is that of the largest process (``/usr/bin/time``).
 
 =========================  ==========  ==========  ==========  ==========  ===========  ===========  ==================
 Check                      cd_pwr      cd_crd      cd_trn      cd_reg      cd_upk_rdr   cd_upk_rdr   cd_upk_rdr
@@ -659,10 +694,10 @@ cells after synthesis      4,346       5,557       7,913       13,970      7,594
 routed nets                5,331       6,247       8,544       17,231      7,484        10,514       11,891
 unrouted nets              0           0           0           0           0            0            0
 router DRC violations      0           0           0           0           0            0            0
-setup slack, WC (ps)       1,003.6     1,113.6     897.2       1,241.4     1,378.3      1,333.3      1,311.4
-hold slack, WC (ps)        43.8        47.4        64.8        34.8        67.6         37.1         42.4
-setup slack, BC (ps)       1,223.8     1,274.6     1,191.3     1,441.9     1,423.1      1,401.8      1,393.2
-hold slack, BC (ps)        47.3        53.3        55.9        43.1        52.5         40.0         45.0
+first max path, WC (ps)    1,003.6     1,113.6     897.2       1,241.4     1,378.3      1,333.3      1,311.4
+first min path, WC (ps)    43.8        47.4        64.8        34.8        67.6         37.1         42.4
+first max path, BC (ps)    1,223.8     1,274.6     1,191.3     1,441.9     1,423.1      1,401.8      1,393.2
+first min path, BC (ps)    47.3        53.3        55.9        43.1        52.5         40.0         45.0
 cell area (um2)            680         748         955         2,392       1,124        1,589        1,807
 utilization                34 percent  43 percent  42 percent  45 percent  40 percent   41 percent   41 percent
 run time                   10 min      9 min       15 min      24 min      24 min       42 min       34 min
@@ -681,19 +716,19 @@ RAM macros                 8 128x64        none
 routed nets                20,402          27,074
 unrouted nets              0               0
 router DRC violations      0               0
-setup slack, WC (ps)       1,232.5         1,257.1
-hold slack, WC (ps)        50.4            37.2
-setup slack, BC (ps)       1,340.7         1,342.2
-hold slack, BC (ps)        49.1            35.8
+first max path, WC (ps)    1,232.5         1,257.1
+first min path, WC (ps)    50.4            37.2
+first max path, BC (ps)    1,340.7         1,342.2
+first min path, BC (ps)    49.1            35.8
 cell area (um2)            5,191           4,156
 utilization                42 percent      42 percent
 run time                   32 min          39 min
 peak memory                7.6 GB          9.2 GB
 =========================  ==============  ==============
 
-The three readers of cd_upk were laid out with the unit's default port budgets (625 ps on every port), before ``syn/cd_upk_budget.sdc`` split the paths between the sub-blocks. Under that file their synthesis slack is 25.1 to 35.2 ps instead of about 290 ps, so the layouts show that the blocks route cleanly but not that they close timing under their real budgets, and they must be run again with it. The B queue of cd_upk (``make pnr UNIT=cd_upk SUB=cd_upk_bq``, 1,960 cells and six RAM tiles at 25 percent utilization) passes too, with no router DRC violation, setup slack 1,314.8 ps at WC and 1,397.0 ps at BC, hold slack 59.9 ps at WC and 51.0 ps at BC, 3,704 routed nets, 1,700 um2 with its macros, in 15 min and 4.4 GB. The cd_upk parser and buffer, and the blocks of cd_axs, cd_stm and cd_lan, have no layout yet. cd_upk_rdr held 12.6 GB in detailed routing, far more than its size suggests, so even a block of this size should not share the machine with two top-level builds.
+The three readers of cd_upk were laid out with the unit's default port budgets (625 ps on every port), before ``syn/cd_upk_budget.sdc`` split the paths between the sub-blocks. Under that file their synthesis slack is 25.1 to 35.2 ps instead of about 290 ps, so the layouts show that the blocks route cleanly but not that they close timing under their real budgets, and they must be run again with it. The B queue of cd_upk (``make pnr UNIT=cd_upk SUB=cd_upk_bq``, 1,960 cells and six RAM tiles at 25 percent utilization) passed the earlier check too, with no router DRC violation, a first max path of 1,314.8 ps at WC and 1,397.0 ps at BC and a first min path of 59.9 ps at WC and 51.0 ps at BC, 3,704 routed nets, 1,700 um2 with its macros, in 15 min and 4.4 GB. The cd_upk parser and buffer, and the blocks of cd_axs, cd_stm and cd_lan, have no layout yet. cd_upk_rdr held 12.6 GB in detailed routing, far more than its size suggests, so even a block of this size should not share the machine with two top-level builds.
 
-The small units were placed and routed one at a time with ``make pnr UNIT=<unit>``, on two threads each. The table gives the checks of ``syn/signoff.tcl`` on the routed design. Routed nets count every signal net with at least two pins, and an unrouted net is one of those without wires.
+The small units were placed and routed one at a time with ``make pnr UNIT=<unit>``, on two threads each. The table gives the checks of the earlier ``syn/signoff.tcl`` on the routed design. Routed nets count every signal net with at least two pins, and an unrouted net is one of those without wires.
 
 ========================  ============  ============  ============  ============  ============
 Check                     cd_pwr        cd_crd        cd_sbd        cd_reg        cd_trn
@@ -702,10 +737,10 @@ cells after synthesis     4,236         5,178         5,210         13,602      
 routed nets               5,176         6,242         5,863         18,063        8,591
 unrouted nets             0             0             0             0             0
 router DRC violations     0             0             0             0             0
-setup slack, WC (ps)      1,027.5       1,172.4       1,317.0       1,182.4       1,094.7
-hold slack, WC (ps)       39.1          22.7          21.0          38.4          35.7
-setup slack, BC (ps)      1,237.8       1,330.1       1,387.2       1,464.0       1,292.7
-hold slack, BC (ps)       44.5          30.8          29.6          28.1          32.8
+first max path, WC (ps)   1,027.5       1,172.4       1,317.0       1,182.4       1,094.7
+first min path, WC (ps)   39.1          22.7          21.0          38.4          35.7
+first max path, BC (ps)   1,237.8       1,330.1       1,387.2       1,464.0       1,292.7
+first min path, BC (ps)   44.5          30.8          29.6          28.1          32.8
 cell area (um2)           657           736           844           2,404         953
 utilization               45 percent    45 percent    43 percent    46 percent    43 percent
 run time                  20 minutes    16 minutes    24 minutes    36 minutes    23 minutes
@@ -728,10 +763,10 @@ utilization                    44 percent                     27 percent
 routed nets                    47,339                         31,069
 unrouted nets                  0                              0
 router DRC violations          0                              0
-setup slack, WC (ps)           1,014.2                        788.6
-hold slack, WC (ps)            33.8                           148.4
-setup slack, BC (ps)           1,241.9                        1,114.6
-hold slack, BC (ps)            33.2                           109.1
+first max path, WC (ps)        1,014.2                        788.6
+first min path, WC (ps)        33.8                           148.4
+first max path, BC (ps)        1,241.9                        1,114.6
+first min path, BC (ps)        33.2                           109.1
 detailed routing               7 iterations, 1 h 49 min       47 passes, 1 h 46 min
 run time                       3 h 15 min                     2 h 21 min
 peak memory                    14.6 GB                        16.4 GB
@@ -745,7 +780,7 @@ The first layout of cd_axm, at 40 percent utilization, a density of 0.60 and a 2
 
 cd_stm was run twice on the 1.0.1 RTL with ``make pnr UNIT=cd_stm`` and ``NUM_CORES=4``, beside unit builds and top-level testbench builds that kept the machine's load between 12 and 28. Synthesis gave 42,943 cells with 274.3 ps of slack. The first run, at 40 percent utilization, a density of 0.60 and a 2 um halo, stopped after 30 minutes in detailed placement, which found no site for 43 cells inside the tile groups of the two builders' slot RAMs (``DPL-0036``). The second run used the settings of cd_axm (25 percent, 0.45 and a 6 um halo). It placed and passed clock tree synthesis, then stopped after 1 h 10 min of global routing with congestion at 29 percent average use: a total overflow of 1,160 after 30 extra iterations, at most 14 in one tile horizontally and 11 vertically, spread over every layer from M2 to M7 (344 on M6). The run took 1 h 50 min and 2.3 GB at its peak. Both attempts are recorded as a miss. The tiles of cd_stm are the same kind as those of cd_axm, but cd_stm has two builders and 98 tiles (90 ``fakeregfile_32x46`` and 8 ``fakeregfile_64x64``) against 35. A floorplan that places the two builders' tiles in separate columns, or a builder with fewer and wider slot RAMs, is the next step.
 
-cd_crd was laid out again on the 1.0.1 RTL, which is the RTL of release 1.0 for this unit, with ``make pnr UNIT=cd_crd`` on one thread beside other runs: 5,557 cells, 6,247 routed nets, no unrouted net and no router DRC violation, setup slack 1,113.6 ps at WC and 1,274.6 ps at BC, hold slack 47.4 ps at WC and 53.3 ps at BC, in 42 min and 3.0 GB.
+cd_crd was laid out again on the 1.0.1 RTL, which is the RTL of release 1.0 for this unit, with ``make pnr UNIT=cd_crd`` on one thread beside other runs: 5,557 cells, 6,247 routed nets, no unrouted net and no router DRC violation, and under the earlier check a first max path of 1,113.6 ps at WC and 1,274.6 ps at BC and a first min path of 47.4 ps at WC and 53.3 ps at BC, in 42 min and 3.0 GB.
 
 cd_rtx was run again on the 1.0.1 RTL (41,885 cells, 221.1 ps of slack) with ``make pnr UNIT=cd_rtx`` and ``NUM_CORES=4``, beside unit builds and up to two top-level testbench builds that kept the load between 12 and 35. It placed at 41 percent utilization (44,032 cells after placement), passed clock tree synthesis and routed globally with no overflow at 16 percent use. Detailed routing left 8,993 violations after its first pass, which took about 65 minutes, and had brought them to 6,608 at 40 percent of the second pass when we stopped the run after 2 h 32 min, to give the memory to the top-level testbench builds of the FEC option. The router then held 15.6 GB. The out-of-memory killer had already stopped three testbench builds beside it, so this size of run and a top-level build cannot share a 24 GB machine. The run is not counted as an attempt at the unit, and cd_rtx has no layout yet.
 
