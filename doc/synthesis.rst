@@ -94,7 +94,7 @@ The port delays count from the clock at the clock pin of one of the block's own 
 
 The timing exceptions are these:
 
-* Every register-to-register path between ``lclk`` and ``aclk``, in either direction, has a maximum delay of one ``lclk`` period (2,083 ps) with the clock latency ignored, and no hold check. Every crossing goes through ``cd_sync``, ``cd_async_fifo`` or the handshakes built on them in cd_sbd, cd_pwr and cd_reg, so the clocks have no phase relation to time against. The bound is what the crossings need. A Gray pointer of ``cd_async_fifo`` written on ``lclk`` can change in every ``lclk`` cycle, so its bits must arrive within one such period of each other, and the configuration and status buses of ``cd_reg_xfer`` must settle before the toggle behind them is sampled. OpenSTA 3.1.0 has no ``-datapath_only``, so the library setup time of the capturing flop still counts, which is a little pessimistic. These paths form the ``path delay`` group of the timing report (``clock crossings``).
+* Every register-to-register path between ``lclk`` and ``aclk``, in either direction, has a maximum delay of one ``lclk`` period (2,083 ps) with the clock latency ignored, and no hold check. Every crossing goes through ``cd_sync``, ``cd_async_fifo`` or the handshakes built on them in cd_sbd, cd_pwr and cd_reg, so the clocks have no phase relation to time against. The bound is what the crossings need. A Gray pointer of ``cd_async_fifo`` written on ``lclk`` can change in every ``lclk`` cycle, so its bits must arrive within one such period of each other, and the configuration and status buses of ``cd_reg_xfer`` must settle before the toggle behind them is sampled. OpenSTA 3.1.0 has no ``-datapath_only``, so the library setup time of the capturing flop still counts, which is a little pessimistic. These paths form the ``path delay`` group of the timing report (``clock crossings``). After synthesis the crossings have 1,790.9 ps of slack in cd_pwr, 1,789.3 ps in cd_sbd and 1,893.9 ps in cd_reg, and the slack of each clock is the same as under the asynchronous clock groups that the bound replaced (649.5, 642.5 and 200.2 ps on ``lclk``).
 * The timing of a synthesized netlist ignores paths from the reset ports, cuts the outputs of every ``cd_rst_sync`` out of the timing graph and turns off recovery and removal checks. Reset nets are unbuffered before placement, so we time data pins only. A reset synchronizer drives about 9,500 pins of ``cd_top`` through one cell, and without the cut the slew of that net spills into every data path through a gate that also sees the reset. Layout times the resets.
 
 No clock uncertainty is applied, so the slack in the tables has to cover clock jitter.
@@ -677,7 +677,7 @@ peak memory              3.0 GB
 result                   PASS
 =======================  ==========
 
-The worst WC setup path of cd_crd ends at ``crd_rtx_reclaim``, with 84.1 ps against 281.7 ps after synthesis. The layout spends about 200 ps on wires and on the clock tree, which the synthesis figures with ideal clocks do not see. cd_crd has no RTL change in this release.
+The worst WC setup path of cd_crd ends at ``crd_rtx_reclaim``, with 84.1 ps against 281.7 ps after synthesis, which has ideal clocks and no wires. cd_crd has no RTL change in this release.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~
