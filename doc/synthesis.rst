@@ -288,7 +288,7 @@ cd_upk is laid out by its sub-blocks, because the whole unit is twice the size o
 
 A hierarchical layout needs every block under a module name of its own, so the three reader blocks cannot all be ``cd_upk_rdr``. The flow reads the RTL under the module's name, and its canonicalize step (``syn/rename.tcl``) then renames the elaborated top to the block name. Synthesis, timing and layout run under the block name from there on, so the netlist of ``cd_upk_rdr_single`` contains ``module cd_upk_rdr_single``. The RTL keeps one reader module.
 
-A line of ``syn/blocks.txt`` can also name an SDC addition (``sdc=<file>``), which ``constraint.sdc`` reads last. The parser, the buffer and the three reader blocks all take the port budgets of ``syn/cd_upk_budget.sdc``, described below. The buffer's line names ``syn/cd_upk_buf.sdc``, which only reads that file.
+A line of ``syn/blocks.txt`` can also name an SDC addition (``sdc=<file>``), which ``constraint.sdc`` reads last. The parser, the buffer, the B queue and the three reader blocks all take the port budgets of ``syn/cd_upk_budget.sdc``, described below. The buffer's line names ``syn/cd_upk_buf.sdc``, which only reads that file.
 
 Each row below is from ``make synth UNIT=cd_upk SUB=<block>`` under those budgets, run one at a time beside other jobs. The parser and reader rows were run through ``syn/flow.sh`` with a copy of ``syn/blocks.txt`` that names the budget file on their lines. Every run took under 10 minutes and under 0.5 GB. Area includes the macros. The worst path of every reader block is the consumer's ready through to ``rdr_free``, a path of two gates that takes 625 ps of outside logic before it and the buffer's arbitration after it.
 
