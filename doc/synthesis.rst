@@ -655,29 +655,29 @@ Layout
 
 Every layout is signed off by ``syn/signoff.tcl`` on the routed design, with propagated clocks and the parasitics that OpenRCX extracted (``6_final.spef``). The check is described under Running the flow. The layouts in the table below were run with that check on the release RTL, one at a time with ``make pnr UNIT=<unit>`` or ``make pnr UNIT=<unit> SUB=<block>`` and ``NUM_CORES=2``, beside testbench builds and synthesis runs of other work. The run time is wall time and the peak memory is that of the largest process (``/usr/bin/time``).
 
-=======================  ==========
-Check                    cd_crd
-=======================  ==========
-cells after synthesis    5,557
-routed nets              6,247
-unrouted nets            0
-router DRC violations    0
-setup slack, WC (ps)     84.1
-hold slack, WC (ps)      50.8
-recovery slack, WC (ps)  1,113.6
-removal slack, WC (ps)   47.4
-setup slack, BC (ps)     522.0
-hold slack, BC (ps)      41.1
-recovery slack, BC (ps)  1,274.6
-removal slack, BC (ps)   53.3
-cell area (um2)          748
-utilization              43 percent
-run time                 15 min
-peak memory              3.0 GB
-result                   PASS
-=======================  ==========
+=======================  ==========  ==========
+Check                    cd_crd      cd_upk_bq
+=======================  ==========  ==========
+cells after synthesis    5,557       1,960
+routed nets              6,247       3,713
+unrouted nets            0           0
+router DRC violations    0           0
+setup slack, WC (ps)     84.1        228.1
+hold slack, WC (ps)      50.8        94.5
+recovery slack, WC (ps)  1,113.6     1,312.0
+removal slack, WC (ps)   47.4        59.8
+setup slack, BC (ps)     522.0       872.2
+hold slack, BC (ps)      41.1        18.8
+recovery slack, BC (ps)  1,274.6     1,395.1
+removal slack, BC (ps)   53.3        51.5
+cell area (um2)          748         1,701
+utilization              43 percent  27 percent
+run time                 15 min      29 min
+peak memory              3.0 GB      3.2 GB
+result                   PASS        PASS
+=======================  ==========  ==========
 
-The worst WC setup path of cd_crd ends at ``crd_rtx_reclaim``, with 84.1 ps against 281.7 ps after synthesis, which has ideal clocks and no wires. cd_crd has no RTL change in this release.
+The worst WC setup path of cd_crd ends at ``crd_rtx_reclaim``, with 84.1 ps against 281.7 ps after synthesis, which has ideal clocks and no wires. cd_crd has no RTL change in this release. The B queue of cd_upk now runs under the split budget of its B slot inputs. Its worst WC setup path ends at the write data of a RAM tile (228.1 ps), and its BC hold slack of 18.8 ps, at the read enable of a tile, is the smallest of these runs. Detailed routing held 28 violations through two passes before the seventh pass cleared them. The cell area of the B queue includes its six RAM tiles.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~
