@@ -402,7 +402,7 @@ Each block has an SDC addition (``syn/<block>.sdc``) for the ports that face a n
    make synth UNIT=cd_rtx SUB=cd_rtx_rx
    syn/flow.sh assemble cd_rtx build/synth
 
-The assemble step synthesizes the unit top with its blocks as black boxes, links the glue with the blocks' own netlists in OpenSTA and times the whole unit under the unit SDC at WC with ideal clocks. For every port of every block it prints a figure. An input gets the latest arrival at its loads inside the block, and an output gets the period less the earliest required time at its loads outside the block, where a port of the unit counts with its 625 ps. ``syn/flow.sh ports <unit> build/synth <block>`` prints the same kind of figures from one block's netlist, with every port delay at zero. The assemble step cannot take cd_upk, whose three reader blocks are one module in the RTL, so the glue cannot tell them apart.
+The assemble step synthesizes the unit top with its blocks as black boxes, links the glue with the blocks' own netlists in OpenSTA and times the whole unit under the unit SDC at WC with ideal clocks. For every port of every block it prints a figure. An input gets the latest arrival at its loads inside the block, and an output gets the period less the earliest required time at its loads outside the block, where a port of the unit counts with its 625 ps. ``syn/flow.sh ports <unit> build/synth <block>`` prints the same kind of figures from one block's netlist, with every port delay at zero. It serves blocks of one clock only. On cd_pwr, which has both clocks, OpenSTA 3.1.0 crashes (segmentation fault) at the first path search after the step resets the port delays, with the asynchronous clock groups as with the crossing bound. The assemble step cannot take cd_upk, whose three reader blocks are one module in the RTL, so the glue cannot tell them apart.
 
 These figures are what a path uses, not what it may use. On a path between two blocks the driver's arrival and the receiver's need add up to less than the period whenever the assembled unit meets timing, so they cannot serve as the two budgets. A block that is laid out against its neighbour's measured figure may spend all the spare time of the path, and so may the neighbour, and together they miss the cycle. A path between two blocks is therefore split at one time in the cycle, as in cd_upk. The receiver gets an input delay of the split and the driver an output delay of the period less the split, so the two add up to exactly 2,083 ps, and two layouts that meet their own budgets meet the cycle together. We put each split halfway into the spare time of the path and round it to 10 ps. ``syn/split_budget.tcl`` applies a table of splits to whichever of the two blocks is being run and stops the run if a port of the table is missing. The tables are ``syn/cd_rtx_budget.sdc`` and ``syn/cd_lan_rx_budget.sdc``. Ports between a block and the glue keep the assembled figure rounded up to 10 ps, because the glue is only a few gates and a register that the assembled unit times with the block netlists.
 
