@@ -20,13 +20,17 @@ Command                                                What it does
 ``make pnr``                                           layout of every unit in turn
 =====================================================  =========================================================================
 
-The timing report prints the worst setup slack, then for each clock, and for the clock gating checks, its worst slack, the number of failing endpoints, the five worst failing paths (startpoint, endpoint, slack) and the worst path in full. For example::
+The timing report prints the worst setup slack, then for each clock, for the clock gating checks and, in a unit with both clocks, for the clock crossings, its worst slack, the number of failing endpoints, the five worst failing paths (startpoint, endpoint, slack) and the worst path in full. For example::
 
-   worst setup slack 243.0 ps
+   worst setup slack 649.5 ps
 
-   clock lclk: worst setup slack 243.0 ps, 0 failing endpoints
+   clock lclk: worst setup slack 649.5 ps, 0 failing endpoints
 
-The layout check prints the number of unrouted nets, the router DRC count and the setup and hold slack at WC and BC, and it ends in ``PASS pnr <unit>`` or ``FAIL pnr <unit>`` with the reasons.
+The layout check prints the number of routed and unrouted nets and the router DRC count. Then, for WC and for BC, it prints the worst setup and the worst hold slack of the data checks, each with its endpoint, and on lines of their own the worst recovery and removal slack of the asynchronous resets. Data checks are every check other than recovery and removal: register setup and hold, output ports and the clock crossing bound. The check looks at the worst path of every path group, sorted by slack, because OpenSTA returns the asynchronous group first and its first path is a recovery check, not the worst setup path. Any negative slack fails the block, and so does a corner with no constrained data path. The check ends in ``PASS pnr <unit>`` or ``FAIL pnr <unit>`` with the reasons. For cd_crd it prints, among its other lines::
+
+   WC setup slack 84.1 ps at crd_rtx_reclaim$_DFF_PN0_/D
+   WC recovery slack 1113.6 ps at crd_tx_grant[32]$_DFF_PN0_/RESETN
+   PASS pnr cd_crd
 
 Results go to ``build/synth`` or ``build/pnr`` under ``results/asap7/<block>/base``, where the block is the unit or the sub-block name. A floorplan run prints the die and the design area and ends in ``PASS floorplan <block>``. It always starts the floorplan afresh, because the flow does not notice a changed setting in ``config.mk``.
 
@@ -84,13 +88,13 @@ output, maximum        625      3000     logic outside takes 30 percent of the p
 output, minimum        -20      -20      outputs hold 20 ps for the receiving flop
 =====================  =======  =======  ======================================================
 
-Every data port gets all of these delays against both clocks. The clocks are declared asynchronous, so a path from a port only counts against the clock of the logic it reaches, and no table of port domains is needed. A combinational path from an input to an output is timed against both clocks, which is pessimistic for the few such paths of the auxiliary domain. Data inputs are driven by a ``BUFx2_ASAP7_75t_R`` and outputs carry 4 fF. Reset inputs get no driving cell, because they come from a buffered reset tree.
+Every data port gets all of these delays against both clocks. A path that starts or ends at a port and crosses into the other clock is cut, so a path from a port only counts against the clock of the logic it reaches, and no table of port domains is needed. Such a path is a crossing outside the block, and it is timed where its two ends are registers, in ``cd_top``. Data inputs are driven by a ``BUFx2_ASAP7_75t_R`` and outputs carry 4 fF. Reset inputs get no driving cell, because they come from a buffered reset tree.
 
 The port delays count from the clock at the clock pin of one of the block's own registers (``-reference_pin``), not from the clock port. The flops on the far side of a port hang on the same clock tree, so their launch follows the same insertion delay. Before clock tree synthesis the clocks are ideal and nothing changes. After it, a delay counted from the clock port would add the whole insertion delay to every hold check from an input: the first layout of cd_axm stopped in clock tree synthesis with 4,340 hold violations of up to 307 ps, most at the RAM macros' write data, which comes almost straight from the unit's inputs, after 7,013 hold buffers reached the resizer's limit. The insertion delay there was about 370 ps. With the reference pin the same run needed 71 hold buffers.
 
 The timing exceptions are these:
 
-* ``lclk`` and ``aclk`` are asynchronous clock groups, because every crossing goes through ``cd_sync``, ``cd_async_fifo`` or the handshakes built on them in cd_sbd, cd_pwr and cd_reg. The Gray-coded pointers of ``cd_async_fifo`` get no maximum delay, so the skew between their bits is not checked.
+* Every register-to-register path between ``lclk`` and ``aclk``, in either direction, has a maximum delay of one ``lclk`` period (2,083 ps) with the clock latency ignored, and no hold check. Every crossing goes through ``cd_sync``, ``cd_async_fifo`` or the handshakes built on them in cd_sbd, cd_pwr and cd_reg, so the clocks have no phase relation to time against. The bound is what the crossings need. A Gray pointer of ``cd_async_fifo`` written on ``lclk`` can change in every ``lclk`` cycle, so its bits must arrive within one such period of each other, and the configuration and status buses of ``cd_reg_xfer`` must settle before the toggle behind them is sampled. OpenSTA 3.1.0 has no ``-datapath_only``, so the library setup time of the capturing flop still counts, which is a little pessimistic. These paths form the ``path delay`` group of the timing report (``clock crossings``). After synthesis the crossings have 1,790.9 ps of slack in cd_pwr, 1,789.3 ps in cd_sbd and 1,893.9 ps in cd_reg, and the slack of each clock is the same as under the asynchronous clock groups that the bound replaced (649.5, 642.5 and 200.2 ps on ``lclk``).
 * The timing of a synthesized netlist ignores paths from the reset ports, cuts the outputs of every ``cd_rst_sync`` out of the timing graph and turns off recovery and removal checks. Reset nets are unbuffered before placement, so we time data pins only. A reset synchronizer drives about 9,500 pins of ``cd_top`` through one cell, and without the cut the slew of that net spills into every data path through a gate that also sees the reset. Layout times the resets.
 
 No clock uncertainty is applied, so the slack in the tables has to cover clock jitter.
@@ -284,7 +288,7 @@ cd_upk is laid out by its sub-blocks, because the whole unit is twice the size o
 
 A hierarchical layout needs every block under a module name of its own, so the three reader blocks cannot all be ``cd_upk_rdr``. The flow reads the RTL under the module's name, and its canonicalize step (``syn/rename.tcl``) then renames the elaborated top to the block name. Synthesis, timing and layout run under the block name from there on, so the netlist of ``cd_upk_rdr_single`` contains ``module cd_upk_rdr_single``. The RTL keeps one reader module.
 
-A line of ``syn/blocks.txt`` can also name an SDC addition (``sdc=<file>``), which ``constraint.sdc`` reads last. The parser, the buffer and the three reader blocks all take the port budgets of ``syn/cd_upk_budget.sdc``, described below. The buffer's line names ``syn/cd_upk_buf.sdc``, which only reads that file.
+A line of ``syn/blocks.txt`` can also name an SDC addition (``sdc=<file>``), which ``constraint.sdc`` reads last. The parser, the buffer, the B queue and the three reader blocks all take the port budgets of ``syn/cd_upk_budget.sdc``, described below. The buffer's line names ``syn/cd_upk_buf.sdc``, which only reads that file.
 
 Each row below is from ``make synth UNIT=cd_upk SUB=<block>`` under those budgets, run one at a time beside other jobs. The parser and reader rows were run through ``syn/flow.sh`` with a copy of ``syn/blocks.txt`` that names the budget file on their lines. Every run took under 10 minutes and under 0.5 GB. Area includes the macros. The worst path of every reader block is the consumer's ready through to ``rdr_free``, a path of two gates that takes 625 ps of outside logic before it and the buffer's arbitration after it.
 
@@ -297,17 +301,17 @@ Block                  Instances     Parameters             Cells   Area (um2)  
 ``cd_upk_rdr``         WR, ST        none                   10,729  1,561       35.2         ``rdr_out_ready`` to ``rdr_free`` (2)
 ``cd_upk_rdr_single``  RD            ``SINGLE=1``           7,594   1,127       28.2         ``rdr_out_ready`` to ``rdr_free`` (2)
 ``cd_upk_rdr_hdr``     RSP, RAW      ``HDR_BESIDE=1``       11,965  1,765       25.1         ``rdr_out_ready`` to ``rdr_free`` (2)
-``cd_upk_bq``          ``u_bq``                             1,960   1,575       474.4        ``bq_in_valid`` to the write pointer (16)
+``cd_upk_bq``          ``u_bq``                             1,960   1,575       489.4        ``bq_in_valid`` to the write pointer (16)
 =====================  ============  =====================  ======  ==========  ===========  ==============================================
 
-``cd_upk_buf`` has 24 ``fakeregfile_64x64`` tiles and ``cd_upk_bq`` six. With each reader counted once per instance the blocks add up to 115,246 cells, against 115,690 for the flat unit, which ``make synth UNIT=cd_upk`` now times at 43.6 ps of slack with no failing endpoint (11 min 49 s, 0.75 GB). The largest block, ``cd_upk_prs``, is well below the 60,000 cells of one layout run, so no RTL split is needed. ``cd_upk_hdr`` is a combinational decoder inside the parser and the readers, not a block of its own. ``cd_upk_bq`` and the parser's B slot outputs keep the unit budgets, which add up on their own (625 ps on each side of a 2,083 ps cycle). The parser's ``prs_fec_on`` also keeps the unit's 625 ps, which is pessimistic because in cd_upk it comes from a register of cd_trn that only changes while no lane is in data mode.
+``cd_upk_buf`` has 24 ``fakeregfile_64x64`` tiles and ``cd_upk_bq`` six. With each reader counted once per instance the blocks add up to 115,246 cells, against 115,690 for the flat unit, which ``make synth UNIT=cd_upk`` now times at 43.6 ps of slack with no failing endpoint (11 min 49 s, 0.75 GB). The largest block, ``cd_upk_prs``, is well below the 60,000 cells of one layout run, so no RTL split is needed. ``cd_upk_hdr`` is a combinational decoder inside the parser and the readers, not a block of its own. The parser's ``prs_fec_on`` also keeps the unit's 625 ps, which is pessimistic because in cd_upk it comes from a register of cd_trn that only changes while no lane is in data mode.
 
 Port budgets between the sub-blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Under the unit SDC alone the block timings do not add up to the unit. The buffer's ``buf_rdr_occ`` comes straight from a reader register, so the 625 ps input delay charged the buffer's path to ``buf_next_q`` with about 400 ps that it does not have, and it failed by 79.3 ps. In the other direction ``buf_in_cnt``, ``buf_in_skip`` and ``buf_in_data`` are combinational outputs that a reader takes into its ring and output beat in the same cycle, and the reader needs far more than 625 ps of the cycle for them.
 
-``syn/cd_upk_budget.sdc`` therefore splits every path from one block of cd_upk into another at one time in the cycle. The driving block gets an output delay of the period minus the split and the receiving block an input delay of the split, so the two add up to 2,083 ps and a path that meets both budgets meets the cycle. Every split sits a little above the driver's worst arrival in its own netlist (WC, ideal clocks), and the receiver gets the rest. Ports that face logic outside cd_upk keep the unit budgets.
+``syn/cd_upk_budget.sdc`` therefore splits every path from one block of cd_upk into another at one time in the cycle. The driving block gets an output delay of the period minus the split and the receiving block an input delay of the split, so the two add up to 2,083 ps and a path that meets both budgets meets the cycle. Every split sits a little above the driver's worst arrival in its own netlist (WC, ideal clocks), and the receiver gets the rest. The B slots are the exception. They run from parser registers into the size check of ``cd_upk_bq``, which has time to spare, so their split sits halfway into the spare time. Ports that face logic outside cd_upk keep the unit budgets.
 
 The slack columns are the worst slack of any path through the port under the split, in the driver's netlist and in the receiver's. For the readers it is the worst of the three blocks.
 
@@ -327,6 +331,8 @@ Driving port        Receiving port     Split (ps)  Driver (ps)  Receiver (ps)
 ``buf_in_cnt``      ``rdr_in_cnt``     880         37.4         34.1
 ``buf_in_skip``     ``rdr_in_skip``    850         58.9         72.0
 ``buf_in_data``     ``rdr_in_data``    900         103.7        182.3
+``prs_b_valid``     ``bq_in_valid``    610         481.9        489.4
+``prs_b_data``      ``bq_in_data``     610         502.4        496.5
 ==================  =================  ==========  ===========  =============
 
 The path that did not fit ran from the parser's fill register through the buffer's staging take to the reader's count. The buffer's room check and count subtraction take 515 ps and a reader needs up to 1,158 ps from ``rdr_in_cnt`` to its flops, which left about 400 ps for the fill to reach the parser's port, and it arrived at 458 ps because the same register fans out into the slot walk and the staging-row selects of the parser. The parser now drives ``prs_stg_fill`` from a second copy of the fill register that feeds nothing else, and the fill reaches the port at 118 ps. The copy is stored inverted, because Yosys merges two flops with the same inputs and would have put the fanout back on the port. The count path of the buffer now starts at the write queue class (``buf_wq_class`` at 340 ps, out at 843 ps), and the split at 880 ps leaves 37.4 ps to the buffer and 34.1 ps to the reader.
@@ -364,7 +370,7 @@ Every row below is from ``make synth UNIT=<unit> SUB=<block>`` with the block's 
 Unit        Block           Instance   Macros          Cells   Area (um2)  Slack (ps)  Critical path (stages of cells)
 ==========  ==============  =========  ==============  ======  ==========  ==========  ===================================================
 cd_rtx      ``cd_rtx_tx``   ``u_tx``   8 128x64        17,772  4,939       388.6       ``tx_acked`` to ``tx_idle`` (23)
-cd_rtx      ``cd_rtx_rx``   ``u_rx``   none            25,529  3,954       795.0       ``trn_fec_on`` to the CRC register ``u_crc`` (15)
+cd_rtx      ``cd_rtx_rx``   ``u_rx``   none            25,529  3,954       423.3       ``rx_hdr_v`` to ``rx_hdr_ack``, under its split (3)
 cd_axs      ``cd_axs_rd``   ``u_rd``   8 128x64        17,901  4,758       611.2       ``axs_rd_open`` to ``s_axi_arready`` (3)
 cd_axs      ``cd_axs_wr``   ``u_wr``   39 32x46,       26,745  10,509      533.1       ``pck_axs_wr_ready`` to a slot RAM read address in
                                        9 64x64,                                        ``u_stage.u_build`` (4)
@@ -382,7 +388,7 @@ Only the two blocks of cd_lan take parameters, and cd_lan gives them their defau
 
 Two blocks are above the 25,000 cells that we aimed for:
 
-* ``cd_lan_rx`` had 43,456 cells. One lane of its alignment and lane test (``cd_lan_rx_lane``, 516 cells from ``make synth UNIT=cd_lan SUB=cd_lan_rx_lane``) is a module, but the 18 lanes only come to 9,288 cells, and the other 34,000 or so were the map select, delay lines, deskew, descramblers and gearbox in the always blocks of cd_lan_rx itself. The flow cannot split a module below its instances, so the RTL now splits the receive half at the mapped words (``rx_word_r2``): ``cd_lan_rx_map`` holds the input registers, the 18 lane checks and the receive map, and ``cd_lan_rx`` keeps deskew, delay lines, descramblers, gearbox and framing. With their default port budgets ``make synth UNIT=cd_lan SUB=cd_lan_rx_map`` gives 27,010 cells and 928.2 ps, and ``SUB=cd_lan_rx`` 17,348 cells and 665.3 ps, on the RTL that also takes the receive phase from SYNC (60,915 cells and 454.8 ps for the flat unit). The ports between the two receive blocks have no budgets from the assembled unit yet, and neither block has been floorplanned since the split. The table above gives cd_lan_rx before the split.
+* ``cd_lan_rx`` had 43,456 cells. One lane of its alignment and lane test (``cd_lan_rx_lane``, 516 cells from ``make synth UNIT=cd_lan SUB=cd_lan_rx_lane``) is a module, but the 18 lanes only come to 9,288 cells, and the other 34,000 or so were the map select, delay lines, deskew, descramblers and gearbox in the always blocks of cd_lan_rx itself. The flow cannot split a module below its instances, so the RTL now splits the receive half at the mapped words (``rx_word_r2``): ``cd_lan_rx_map`` holds the input registers, the 18 lane checks and the receive map, and ``cd_lan_rx`` keeps deskew, delay lines, descramblers, gearbox and framing. ``make synth UNIT=cd_lan SUB=cd_lan_rx_map`` gives 27,010 cells and ``SUB=cd_lan_rx`` 17,348 cells, on the RTL that also takes the receive phase from SYNC (60,915 cells and 454.8 ps for the flat unit). With the unit's 625 ps on every port they had 928.2 and 665.3 ps of slack. The ports between them now take split budgets (see Port budgets of the blocks), under which they have 555.4 and 554.1 ps. The table above gives cd_lan_rx before the split.
 * ``cd_axs_wr`` has 26,745 cells, 7 percent over. Its one large child is the write staging ``u_stage`` (``cd_axs_wstage``), and taking that out would leave the rest of the write half as logic around a black box, which the flow cannot floorplan. We keep it whole.
 
 Port budgets of the blocks
@@ -396,7 +402,9 @@ Each block has an SDC addition (``syn/<block>.sdc``) for the ports that face a n
    make synth UNIT=cd_rtx SUB=cd_rtx_rx
    syn/flow.sh assemble cd_rtx build/synth
 
-The assemble step synthesizes the unit top with its blocks as black boxes, links the glue with the blocks' own netlists in OpenSTA and times the whole unit under the unit SDC at WC with ideal clocks. For every port of every block it prints a budget. An input gets the latest arrival at its loads inside the block, and an output gets the period less the earliest required time at its loads outside the block, where a port of the unit counts with its 625 ps. We rounded each figure up to 10 ps. Both sides of a path between two blocks take their figures from the same timed path, so before rounding the input budget of the receiver and the output budget of the driver add up to no more than 2,083 ps whenever the assembled unit meets timing. ``syn/flow.sh ports <unit> build/synth <block>`` prints the same kind of figures from one block's netlist, with every port delay at zero. The assemble step cannot take cd_upk, whose three reader blocks are one module in the RTL, so the glue cannot tell them apart.
+The assemble step synthesizes the unit top with its blocks as black boxes, links the glue with the blocks' own netlists in OpenSTA and times the whole unit under the unit SDC at WC with ideal clocks. For every port of every block it prints a figure. An input gets the latest arrival at its loads inside the block, and an output gets the period less the earliest required time at its loads outside the block, where a port of the unit counts with its 625 ps. ``syn/flow.sh ports <unit> build/synth <block>`` prints the same kind of figures from one block's netlist, with every port delay at zero. It serves blocks of one clock only. On cd_pwr, which has both clocks, OpenSTA 3.1.0 crashes (segmentation fault) at the first path search after the step resets the port delays, with the asynchronous clock groups as with the crossing bound. The assemble step cannot take cd_upk, whose three reader blocks are one module in the RTL, so the glue cannot tell them apart.
+
+These figures are what a path uses, not what it may use. On a path between two blocks the driver's arrival and the receiver's need add up to less than the period whenever the assembled unit meets timing, so they cannot serve as the two budgets. A block that is laid out against its neighbour's measured figure may spend all the spare time of the path, and so may the neighbour, and together they miss the cycle. A path between two blocks is therefore split at one time in the cycle, as in cd_upk. The receiver gets an input delay of the split and the driver an output delay of the period less the split, so the two add up to exactly 2,083 ps, and two layouts that meet their own budgets meet the cycle together. We put each split halfway into the spare time of the path and round it to 10 ps. ``syn/split_budget.tcl`` applies a table of splits to whichever of the two blocks is being run and stops the run if a port of the table is missing. The tables are ``syn/cd_rtx_budget.sdc`` and ``syn/cd_lan_rx_budget.sdc``. Ports between a block and the glue keep the assembled figure rounded up to 10 ps, because the glue is only a few gates and a register that the assembled unit times with the block netlists.
 
 Timed this way, every assembled unit meets 480 MHz:
 
@@ -409,25 +417,40 @@ cd_stm      14          288.3                        0
 cd_lan      7           494.6 (831.8 on ``tclk``)    0
 ==========  ==========  ===========================  =================
 
-Only cd_rtx has signals from one block straight into another. The receiver drives nine of the transmitter's inputs, and the table shows how the cycle is split on each of them.
+In cd_rtx the receiver drives nine of the transmitter's inputs. The table gives the figures of the assembled unit, the split and the time that each side has left under it.
 
-===================  ================  ==============  ==========
-Signal               Arrival from rx   Needed by tx    Sum (ps)
-===================  ================  ==============  ==========
-``rx_cum_ack``       130               970             1,100
-``rx_hdr_valid``     180               720             900
-``rx_hdr_ack``       150               1,090           1,240
-``rx_hdr_nak``       130               360             490
-``rtx_crd_starved``  150               150             300
-``rx_dup``           100               70              170
-``rx_nak_req``       100               70              170
-``rx_burst_end``     100               100             200
-``rx_flit_start``    1,100             110             1,210
-===================  ================  ==============  ==========
+======================================  ============  ===========  ==========  ==========  ==========
+Signal (receiver, transmitter)          Arrival (ps)  Needed (ps)  Split (ps)  Receiver    Transmitter
+                                                                               slack (ps)  slack (ps)
+======================================  ============  ===========  ==========  ==========  ==========
+``rx_cum_ack``                          123.8         969.5        620         496.2       493.5
+``rx_hdr_valid``                        178.3         716.2        770         591.7       596.8
+``rx_hdr_ack``                          146.6         1,087.3      570         423.4       425.7
+``rx_hdr_nak``                          125.6         350.9        930         804.4       802.1
+``rtx_crd_starved``, ``rx_hdr_starved``  148.6         142.0        1,040       891.4       901.0
+``rx_dup``                              93.4          65.3         1,060       966.6       957.7
+``rx_nak_req``                          93.4          65.1         1,060       966.6       957.9
+``rx_burst_end``                        93.1          95.3         1,040       946.9       947.7
+``rx_flit_start``                       1,099.9       104.5        1,540       440.1       438.5
+======================================  ============  ===========  ==========  ==========  ==========
 
-``rtx_crd_starved`` is also an output of the unit, so the receiver keeps the unit's 625 ps on it, which covers the transmitter's 150 ps. ``rx_cum_ack`` needs 970 ps because it also runs through the transmitter to ``tx_idle`` and ``tx_busy``, which leave the unit with 625 ps. ``rx_flit_start`` arrives late because it is combinational from ``trn_fec_on`` through the receiver's framing.
+``rx_cum_ack`` needs 969.5 ps because it also runs through the transmitter to ``tx_idle`` and ``tx_busy``, which leave the unit with 625 ps. ``rx_flit_start`` arrives late because it is combinational from ``trn_fec_on`` through the receiver's framing. ``rtx_crd_starved`` is also an output of the unit, and its output delay of 1,043 ps under the split covers the unit's 625 ps. The need of ``rx_hdr_starved`` (142.0 ps) is from ``syn/flow.sh ports`` on the transmitter, because the assembled figure of that output is the unit port's. Under the split ``make synth UNIT=cd_rtx SUB=cd_rtx_rx`` gives 423.3 ps of slack, on ``rx_hdr_ack``, and ``SUB=cd_rtx_tx`` keeps its 388.6 ps from ``tx_acked`` to ``tx_idle``.
 
-In the other units the blocks only meet through the glue. A flag from the glue register (``axs_err_mode``, ``stm_flush``, ``tx_wake``) arrives at 130 ps, a port of the unit through one or two gates (``stm_block``, ``axs_rd_open``) at 660 to 690 ps, and a busy, idle or error flag that leaves the unit through the glue gates needs 680 to 720 ps. A flag that only reaches the glue register (``rx_clean``, ``raw_clean``) needs 100 ps. Two of the budgets change a result of the unit SDC:
+In cd_lan the map block drives four buses of the receive block from its own registers, split in the same way.
+
+===================  ============  ===========  ==========  ==========  ==========
+Signal               Arrival (ps)  Needed (ps)  Split (ps)  Map slack   Receive
+                                                            (ps)        slack (ps)
+===================  ============  ===========  ==========  ==========  ==========
+``rx_word_r2``       104.8         698.0        740         635.2       645.0
+``rx_eidle_r2``      101.2         150.0        1,020       918.8       913.0
+``rx_active``        188.3         787.6        740         551.7       555.4
+``rx_phys_err``      147.3         212.1        1,010       862.7       860.9
+===================  ============  ===========  ==========  ==========  ==========
+
+Under the split ``make synth UNIT=cd_lan SUB=cd_lan_rx_map`` gives 555.4 ps of slack and ``SUB=cd_lan_rx`` 554.1 ps, both on ``rx_active``.
+
+In cd_axs and cd_stm the blocks only meet through the glue, and every path from one block into another passes the glue's register (the error mode or flush register), so no split is needed there. A flag from the glue register (``axs_err_mode``, ``stm_flush``, ``tx_wake``) arrives at 130 ps, a port of the unit through one or two gates (``stm_block``, ``axs_rd_open``) at 660 to 690 ps, and a busy, idle or error flag that leaves the unit through the glue gates needs 680 to 720 ps. A flag that only reaches the glue register (``rx_clean``, ``raw_clean``) needs 100 ps. Two of the budgets change a result of the unit SDC:
 
 * ``cd_lan_tx`` runs on ``tclk`` and has no ``lclk`` port, so under the unit SDC alone its ports get no delay at all and its 1,332.2 ps of slack only covered register to register paths. Its SDC addition puts the unit's port delays on ``tclk``, and the slack is then 494.6 ps.
 * ``cd_stm_raw`` had only 29.1 ps under the unit's 625 ps on ``stm_flush``, which the flush register of cd_stm drives at about 125 ps.
@@ -630,7 +653,40 @@ Both builds stay well under 8 GB on three cores. Coverage costs almost nothing i
 Layout
 ------
 
-The layouts of the 1.1 RTL were run one at a time with ``make pnr UNIT=<unit>`` or ``make pnr UNIT=cd_upk SUB=<block>`` and ``NUM_CORES=3``, pinned to three cores of their own while testbench builds, unit tests and a two-core ``.ci/run`` used the rest of the machine. Every block below is routed with no unrouted net, no router DRC violation and positive setup and hold slack at both corners. The checks come from ``syn/signoff.tcl`` on the routed design, and the peak memory is that of the largest process (``/usr/bin/time``).
+Every layout is signed off by ``syn/signoff.tcl`` on the routed design, with propagated clocks and the parasitics that OpenRCX extracted (``6_final.spef``). The check is described under Running the flow. The layouts in the table below were run with that check on the release RTL, one at a time with ``make pnr UNIT=<unit>`` or ``make pnr UNIT=<unit> SUB=<block>`` and ``NUM_CORES=2``, beside testbench builds and synthesis runs of other work. The run time is wall time and the peak memory is that of the largest process (``/usr/bin/time``).
+
+=======================  ==========  ==========  =================  ==========
+Check                    cd_crd      cd_upk_bq   cd_upk_rdr_single  cd_upk_rdr
+=======================  ==========  ==========  =================  ==========
+cells after synthesis    5,557       1,960       7,594              10,729
+routed nets              6,247       3,713       7,623              10,733
+unrouted nets            0           0           0                  0
+router DRC violations    0           0           0                  0
+setup slack, WC (ps)     84.1        228.1       1.4                7.5
+hold slack, WC (ps)      50.8        94.5        94.1               93.5
+recovery slack, WC (ps)  1,113.6     1,312.0     1,378.0            1,376.8
+removal slack, WC (ps)   47.4        59.8        66.3               61.4
+setup slack, BC (ps)     522.0       872.2       57.7               59.3
+hold slack, BC (ps)      41.1        18.8        40.4               41.7
+recovery slack, BC (ps)  1,274.6     1,395.1     1,422.8            1,421.9
+removal slack, BC (ps)   53.3        51.5        51.6               47.2
+cell area (um2)          748         1,701       1,137              1,606
+utilization              43 percent  27 percent  40 percent         41 percent
+run time                 15 min      29 min      34 min             52 min
+peak memory              3.0 GB      3.2 GB      3.4 GB             4.6 GB
+result                   PASS        PASS        PASS               PASS
+=======================  ==========  ==========  =================  ==========
+
+The worst WC setup path of cd_crd ends at ``crd_rtx_reclaim``, with 84.1 ps against 281.7 ps after synthesis, which has ideal clocks and no wires. cd_crd has no RTL change in this release. The B queue of cd_upk now runs under the split budget of its B slot inputs. Its worst WC setup path ends at the write data of a RAM tile (228.1 ps), and its BC hold slack of 18.8 ps, at the read enable of a tile, is the smallest of these runs. Detailed routing held 28 violations through two passes before the seventh pass cleared them. The cell area of the B queue includes its six RAM tiles.
+
+``cd_upk_rdr_single`` is the first reader laid out under ``syn/cd_upk_budget.sdc``. It passes with 1.4 ps of WC setup slack at ``rdr_free``, the path of two gates from the consumer's ready, which arrives at the unit's 625 ps, to the output that the buffer takes at its split of 730 ps. Synthesis left 28.2 ps on that path, so the layout has almost no room there. ``cd_upk_rdr`` passes with 7.5 ps at WC, at its output beat register ``rdr_out_last``, against 35.2 ps after synthesis, in 52 min and 4.6 GB, far below the 12.6 GB of its earlier layout. ``cd_upk_rdr_hdr`` was still running when these notes were written, and ``cd_lan_rx``, the parser and the buffer have no layout under the corrected check.
+
+Earlier layouts
+~~~~~~~~~~~~~~~
+
+Every layout in the rest of this section was signed off with an earlier version of ``syn/signoff.tcl``. That version took the first path of an unsorted ``find_timing_paths``, which is the worst path of the first path group, and OpenSTA puts the asynchronous group first. The figures it printed as setup and hold slack are therefore the worst recovery and removal slack of the reset tree, not the slack of the data paths. cd_crd shows it: its new layout gives exactly the earlier "setup" and "hold" figures as recovery and removal, and a WC setup slack of 84.1 ps. The tables below call those rows "first max path" and "first min path". None of these layouts has been checked again, except cd_crd and ``cd_upk_bq``, which were laid out again (above). They show that each block is routed with no unrouted net and no router DRC violation, but not that it meets timing.
+
+The layouts of the 1.1 RTL were run one at a time with ``make pnr UNIT=<unit>`` or ``make pnr UNIT=cd_upk SUB=<block>`` and ``NUM_CORES=3``, pinned to three cores of their own while testbench builds, unit tests and a two-core ``.ci/run`` used the rest of the machine. The peak memory is that of the largest process (``/usr/bin/time``).
 
 =========================  ==========  ==========  ==========  ==========  ===========  ===========  ==================
 Check                      cd_pwr      cd_crd      cd_trn      cd_reg      cd_upk_rdr   cd_upk_rdr   cd_upk_rdr
@@ -640,10 +696,10 @@ cells after synthesis      4,346       5,557       7,913       13,970      7,594
 routed nets                5,331       6,247       8,544       17,231      7,484        10,514       11,891
 unrouted nets              0           0           0           0           0            0            0
 router DRC violations      0           0           0           0           0            0            0
-setup slack, WC (ps)       1,003.6     1,113.6     897.2       1,241.4     1,378.3      1,333.3      1,311.4
-hold slack, WC (ps)        43.8        47.4        64.8        34.8        67.6         37.1         42.4
-setup slack, BC (ps)       1,223.8     1,274.6     1,191.3     1,441.9     1,423.1      1,401.8      1,393.2
-hold slack, BC (ps)        47.3        53.3        55.9        43.1        52.5         40.0         45.0
+first max path, WC (ps)    1,003.6     1,113.6     897.2       1,241.4     1,378.3      1,333.3      1,311.4
+first min path, WC (ps)    43.8        47.4        64.8        34.8        67.6         37.1         42.4
+first max path, BC (ps)    1,223.8     1,274.6     1,191.3     1,441.9     1,423.1      1,401.8      1,393.2
+first min path, BC (ps)    47.3        53.3        55.9        43.1        52.5         40.0         45.0
 cell area (um2)            680         748         955         2,392       1,124        1,589        1,807
 utilization                34 percent  43 percent  42 percent  45 percent  40 percent   41 percent   41 percent
 run time                   10 min      9 min       15 min      24 min      24 min       42 min       34 min
@@ -662,19 +718,19 @@ RAM macros                 8 128x64        none
 routed nets                20,402          27,074
 unrouted nets              0               0
 router DRC violations      0               0
-setup slack, WC (ps)       1,232.5         1,257.1
-hold slack, WC (ps)        50.4            37.2
-setup slack, BC (ps)       1,340.7         1,342.2
-hold slack, BC (ps)        49.1            35.8
+first max path, WC (ps)    1,232.5         1,257.1
+first min path, WC (ps)    50.4            37.2
+first max path, BC (ps)    1,340.7         1,342.2
+first min path, BC (ps)    49.1            35.8
 cell area (um2)            5,191           4,156
 utilization                42 percent      42 percent
 run time                   32 min          39 min
 peak memory                7.6 GB          9.2 GB
 =========================  ==============  ==============
 
-The three readers of cd_upk were laid out with the unit's default port budgets (625 ps on every port), before ``syn/cd_upk_budget.sdc`` split the paths between the sub-blocks. Under that file their synthesis slack is 25.1 to 35.2 ps instead of about 290 ps, so the layouts show that the blocks route cleanly but not that they close timing under their real budgets, and they must be run again with it. The B queue of cd_upk (``make pnr UNIT=cd_upk SUB=cd_upk_bq``, 1,960 cells and six RAM tiles at 25 percent utilization) passes too, with no router DRC violation, setup slack 1,314.8 ps at WC and 1,397.0 ps at BC, hold slack 59.9 ps at WC and 51.0 ps at BC, 3,704 routed nets, 1,700 um2 with its macros, in 15 min and 4.4 GB. The cd_upk parser and buffer, and the blocks of cd_axs, cd_stm and cd_lan, have no layout yet. cd_upk_rdr held 12.6 GB in detailed routing, far more than its size suggests, so even a block of this size should not share the machine with two top-level builds.
+The three readers of cd_upk were laid out with the unit's default port budgets (625 ps on every port), before ``syn/cd_upk_budget.sdc`` split the paths between the sub-blocks. Under that file their synthesis slack is 25.1 to 35.2 ps instead of about 290 ps, so the layouts show that the blocks route cleanly but not that they close timing under their real budgets, and they must be run again with it. The B queue of cd_upk (``make pnr UNIT=cd_upk SUB=cd_upk_bq``, 1,960 cells and six RAM tiles at 25 percent utilization) passed the earlier check too, with no router DRC violation, a first max path of 1,314.8 ps at WC and 1,397.0 ps at BC and a first min path of 59.9 ps at WC and 51.0 ps at BC, 3,704 routed nets, 1,700 um2 with its macros, in 15 min and 4.4 GB. The cd_upk parser and buffer, and the blocks of cd_axs, cd_stm and cd_lan, have no layout yet. cd_upk_rdr held 12.6 GB in detailed routing, far more than its size suggests, so even a block of this size should not share the machine with two top-level builds.
 
-The small units were placed and routed one at a time with ``make pnr UNIT=<unit>``, on two threads each. The table gives the checks of ``syn/signoff.tcl`` on the routed design. Routed nets count every signal net with at least two pins, and an unrouted net is one of those without wires.
+The small units were placed and routed one at a time with ``make pnr UNIT=<unit>``, on two threads each. The table gives the checks of the earlier ``syn/signoff.tcl`` on the routed design. Routed nets count every signal net with at least two pins, and an unrouted net is one of those without wires.
 
 ========================  ============  ============  ============  ============  ============
 Check                     cd_pwr        cd_crd        cd_sbd        cd_reg        cd_trn
@@ -683,10 +739,10 @@ cells after synthesis     4,236         5,178         5,210         13,602      
 routed nets               5,176         6,242         5,863         18,063        8,591
 unrouted nets             0             0             0             0             0
 router DRC violations     0             0             0             0             0
-setup slack, WC (ps)      1,027.5       1,172.4       1,317.0       1,182.4       1,094.7
-hold slack, WC (ps)       39.1          22.7          21.0          38.4          35.7
-setup slack, BC (ps)      1,237.8       1,330.1       1,387.2       1,464.0       1,292.7
-hold slack, BC (ps)       44.5          30.8          29.6          28.1          32.8
+first max path, WC (ps)   1,027.5       1,172.4       1,317.0       1,182.4       1,094.7
+first min path, WC (ps)   39.1          22.7          21.0          38.4          35.7
+first max path, BC (ps)   1,237.8       1,330.1       1,387.2       1,464.0       1,292.7
+first min path, BC (ps)   44.5          30.8          29.6          28.1          32.8
 cell area (um2)           657           736           844           2,404         953
 utilization               45 percent    45 percent    43 percent    46 percent    43 percent
 run time                  20 minutes    16 minutes    24 minutes    36 minutes    23 minutes
@@ -709,10 +765,10 @@ utilization                    44 percent                     27 percent
 routed nets                    47,339                         31,069
 unrouted nets                  0                              0
 router DRC violations          0                              0
-setup slack, WC (ps)           1,014.2                        788.6
-hold slack, WC (ps)            33.8                           148.4
-setup slack, BC (ps)           1,241.9                        1,114.6
-hold slack, BC (ps)            33.2                           109.1
+first max path, WC (ps)        1,014.2                        788.6
+first min path, WC (ps)        33.8                           148.4
+first max path, BC (ps)        1,241.9                        1,114.6
+first min path, BC (ps)        33.2                           109.1
 detailed routing               7 iterations, 1 h 49 min       47 passes, 1 h 46 min
 run time                       3 h 15 min                     2 h 21 min
 peak memory                    14.6 GB                        16.4 GB
@@ -726,7 +782,7 @@ The first layout of cd_axm, at 40 percent utilization, a density of 0.60 and a 2
 
 cd_stm was run twice on the 1.0.1 RTL with ``make pnr UNIT=cd_stm`` and ``NUM_CORES=4``, beside unit builds and top-level testbench builds that kept the machine's load between 12 and 28. Synthesis gave 42,943 cells with 274.3 ps of slack. The first run, at 40 percent utilization, a density of 0.60 and a 2 um halo, stopped after 30 minutes in detailed placement, which found no site for 43 cells inside the tile groups of the two builders' slot RAMs (``DPL-0036``). The second run used the settings of cd_axm (25 percent, 0.45 and a 6 um halo). It placed and passed clock tree synthesis, then stopped after 1 h 10 min of global routing with congestion at 29 percent average use: a total overflow of 1,160 after 30 extra iterations, at most 14 in one tile horizontally and 11 vertically, spread over every layer from M2 to M7 (344 on M6). The run took 1 h 50 min and 2.3 GB at its peak. Both attempts are recorded as a miss. The tiles of cd_stm are the same kind as those of cd_axm, but cd_stm has two builders and 98 tiles (90 ``fakeregfile_32x46`` and 8 ``fakeregfile_64x64``) against 35. A floorplan that places the two builders' tiles in separate columns, or a builder with fewer and wider slot RAMs, is the next step.
 
-cd_crd was laid out again on the 1.0.1 RTL, which is the RTL of release 1.0 for this unit, with ``make pnr UNIT=cd_crd`` on one thread beside other runs: 5,557 cells, 6,247 routed nets, no unrouted net and no router DRC violation, setup slack 1,113.6 ps at WC and 1,274.6 ps at BC, hold slack 47.4 ps at WC and 53.3 ps at BC, in 42 min and 3.0 GB.
+cd_crd was laid out again on the 1.0.1 RTL, which is the RTL of release 1.0 for this unit, with ``make pnr UNIT=cd_crd`` on one thread beside other runs: 5,557 cells, 6,247 routed nets, no unrouted net and no router DRC violation, and under the earlier check a first max path of 1,113.6 ps at WC and 1,274.6 ps at BC and a first min path of 47.4 ps at WC and 53.3 ps at BC, in 42 min and 3.0 GB.
 
 cd_rtx was run again on the 1.0.1 RTL (41,885 cells, 221.1 ps of slack) with ``make pnr UNIT=cd_rtx`` and ``NUM_CORES=4``, beside unit builds and up to two top-level testbench builds that kept the load between 12 and 35. It placed at 41 percent utilization (44,032 cells after placement), passed clock tree synthesis and routed globally with no overflow at 16 percent use. Detailed routing left 8,993 violations after its first pass, which took about 65 minutes, and had brought them to 6,608 at 40 percent of the second pass when we stopped the run after 2 h 32 min, to give the memory to the top-level testbench builds of the FEC option. The router then held 15.6 GB. The out-of-memory killer had already stopped three testbench builds beside it, so this size of run and a top-level build cannot share a 24 GB machine. The run is not counted as an attempt at the unit, and cd_rtx has no layout yet.
 
