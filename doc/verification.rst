@@ -624,27 +624,28 @@ Every unit bench lives in ``dv/unit/<unit>``, picks its case with ``+TEST`` and 
 =========  =====================================================  ==========================================================
 Bench      Cases                                                  Design under test
 =========  =====================================================  ==========================================================
-common     fifo, async_fifo, ram, sync                            the wrappers of ``rtl/common`` against queue, array and
+common     fifo, async_fifo, async_fifo_clocked, ram, sync        the wrappers of ``rtl/common`` against queue, array and
                                                                   cycle models, the RAM also with ``+RAM_SCRAMBLE``
 cd_upk     random                                                 cd_upk fed by a packer model, every message checked per
                                                                   class
 cd_pck     all, join_fair, wrr_order, crd_first_update, crd_poll  cd_pck with a cd_crd on each side and a far receiver model
-cd_stm     port_hold, random                                      cd_stm_tx with the shared stager and message builder
+cd_stm     port_hold, random, quiet_queue_full, quiet_held_beat   cd_stm_tx with the shared stager and message builder
 cd_lan     x16, dead, nospare, x8, x4, retrain, reset, standby,   two dies of cd_lan and cd_trn through lane models, with
            standby_eidle, width, sleep_dead, bad_align,           injected bit errors and a reference model of the lock
            bad_ltest, bad_marker, bad_sync, bad_zero, noisy       rule
-cd_trn     negotiate, hold, relink, random                        two cd_trn dies with modelled lanes and sideband
+cd_trn     negotiate, hold, relink, random, lanes                 two cd_trn dies with modelled lanes and sideband
 cd_rtx     crc, loop_clean, loop_errors, loop_fer, loop_events,   two cd_rtx through a channel model, and the CRC engine
            loop_nak_rearm, loop_ack_loss, loop_width,             alone, and the receiver alone
-           loop_width_lanes, rx_nak_once, rx_fec
+           loop_width_lanes, rx_nak_once, rx_fec, loop_cut
 cd_axs     loopback, idlist, xmon, loss_full, loss_limits,        cd_axs against cd_axm with a memory model, and cd_stm
            stream                                                 looped back to itself
-cd_sbd     random, clean                                          two cd_sbd back to back, with wire errors and resets in
+cd_sbd     random, clean, aux_resets                              two cd_sbd back to back, with wire errors and resets in
                                                                   random
-cd_reg     regs, link_down, fec                                   the register map, crossings, counters and remote access
+cd_reg     regs, link_down, fec, partner_reset                    the register map, crossings, counters and remote access
 cd_pwr     standby, sleep, off, deny, timeout, work,              two cd_pwr through a sideband model, driven through their
            wake_remote, wake_both, random, wpol, qaccept_time,    Q-Channels
-           retrain, wpol_replay, wpol_same_cycle
+           retrain, wpol_replay, wpol_same_cycle, off_exit,
+           sleep_disable
 cd_fec     encode, single, double, parity_crc, b2b, burst,        the cd_fec top (encoder and receiver with its bound
            short_idle, idle, mode_end, random, toggle, reset      checker) against flits, error patterns and outcomes that
                                                                   galois computes
