@@ -227,6 +227,30 @@ Targets come from the requirements. A test that measures a target prints a ``RES
      - STANDBY off, IDLE 2,048 and WINDOW 256. Light traffic narrows both directions, then SLEEP is requested 0 to 1,900 cycles after the traffic stops, so the idle return to x16 falls before or during the handshake. Seed 1 narrows to x8 and asks from A after 0 cycles, then from B after 600. Seed 2 narrows to x4 and asks from A after 1,300, then from B after 1,900. After each wake IDLE, WINDOW and the thresholds go back to their reset values and the link is left idle for four windows
      - a SLEEP accepted while a direction is narrow, no width LM either way from the first PWR_REQ to the answer, no data flit from the partner between its PWR_ACCEPT and the next WAKE or PWR_ABORT, no width LM on the idle link after the first 200 cycles and x16 in CD_LINK_STS and on the lanes, CD_TIMEOUTS zero on both dies, no failed window and no retrain request on the undamaged link, counters exact, nothing lost
      - pass at seeds 1 and 2. On the release RTL both fail: each handshake carries 13 to 15 width LM flits (replays included) after PWR_REQ, the partner sends 7 to 9 data flits after its PWR_ACCEPT, and CD_TIMEOUTS ends at 4 and 6
+   * - off_exit_ports
+     - OFF entered from die A (``+INITIATOR=B`` from B), 3,000 cycles in OFF, then a 2-beat read, a 2-beat write, a one-beat stream packet and a raw flit held at the initiator's ports before QREQn rises, and in a second round at the partner's ports from the cycle the initiator's QREQn rises. ARREADY, AWREADY, TREADY and ``s_flit_ready`` of both dies are sampled every cycle from OFF to each die's first SYNC
+     - every READY low until SYNC, then every request carried once and answered OKAY by the far memory, no SLVERR
+     - pass at seeds 1 and 2. On the 1.1 RTL both fail: ARREADY and AWREADY high 83 cycles after ``link_pwr_en`` rose, and the read and write answered with SLVERR without reaching the far die
+   * - sleep_disable
+     - SLEEP from die A, DISABLE written on A (``+DISABLE_ON=B`` on B), QREQn rises, both dies wake and stay DOWN, then a one-beat read at each die, then TRAIN on both and AXI traffic each way
+     - both reads answered SLVERR within 2,000 cycles with CD_ERR_STS.SLVERR set, then ACTIVE and OKAY
+     - pass at seeds 1 and 2. On the 1.1 RTL the die that wrote DISABLE keeps ARREADY low and never answers
+   * - reg_remote_reset
+     - A remote read from die A (``+RMT_WRITE`` a write to 0x044), with B's ``arst_n`` pulsed first inside A's request frame and then between B's ACK and the end of its REG_RESP, timed from the sideband wire monitors, and after a full retraining a new access
+     - a reset before the ACK completes the access after a resend, a reset after it ends the access with ERR and GO clear, the new access completes with the right data
+     - pass at seeds 1 and 2. On the 1.1 RTL both fail: CD_RMT_CTRL stays BUSY (0x80000028, 0x80010044)
+   * - lane_idle_power
+     - Training with WIDTH x8 on one die and x4 on the other, then x16 with SPARE_EN on both and no failed lane, STANDBY_EN cleared and 500 idle cycles each
+     - ``phy_pwr_req`` P1 on every transmit lane outside the lane map and P0 on every lane in it while ACTIVE, traffic after
+     - pass at seed 1. On the 1.1 RTL every lane asks for P0
+   * - stream_flush
+     - Case a: ``CD_WRR`` 0x000FF1FF, ST_FLUSH 32, raw flits and 1- to 16-beat writes at full rate from A beside single TID 3 beats 38 to 70 cycles apart. Case b: one packet of 200 to 400 beats at full rate while flits from A are damaged every 200 to 500 cycles. Segments are read from the ST headers at the lanes
+     - no segment holds two beats offered more than ST_FLUSH cycles apart, and every segment before TLAST has 16 beats
+     - pass at seed 1. On the 1.1 RTL case a puts beats offered 42 quiet cycles apart in one segment and case b closes a 6-beat segment without TLAST
+   * - tx_flits_retrain
+     - Streams, AXI and raw flits both ways at random rates, RETRAIN written 2 to 4 times on either die at random moments
+     - CD_TX_FLITS equal to the data flits each die sent whole on its lanes, replays included, and CD_NAKS_TX, CD_TX_MSG0 to 4 and CD_RETRAINS equal to the monitors
+     - pass at seed 1. On the 1.1 RTL CD_TX_FLITS is above the lane count (2,793 against 2,792 at A, 2,392 against 2,389 at B). A seed in which no retrain cuts a flit would not show the fault, and the test prints the number of cut flits
 
 Cover points
 ~~~~~~~~~~~~
