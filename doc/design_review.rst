@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed independently before design work, with concrete cases worked through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. The cases marked RT come from a reading of the two latest cd_rtx changes (the width change reported done once the wire has switched, and the resync run restarted at a failed flit's verdict) against the specification, and an RT row without a fix gives the change we propose. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in ``make model`` and in the two-core ``.ci/run`` of the whole list (195 rows) that the README's measured results come from, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues. A later ``.ci/run`` on eight cores on the release RTL passed every row of the list again except the known-fail ``rd_throughput`` seed 1. The last ``.ci/run``, on the release tree with 217 rows, passed every row except its seven known-fail rows, of which only ``rd_throughput`` seed 1 is named in this table. An RT row names the single runs behind it instead, all with ``COVERAGE=0``. The case marked QP was found by a top-level test written for a gap that the README listed, and its row names the runs behind it in the same way. The cases marked VR were found by the top-level tests written from the specification before release 1.0.1, and their status comes from the ``.ci/run`` of that release. The cases marked FR come from a review of the Reed-Solomon FEC option before its design, and the case marked FI was found by the top-level tests when cd_fec was put into ``cd_top``. Their status comes from the ``.ci/run`` of the 1.1 tree.
+The plan was reviewed independently before design work, with concrete cases worked through it step by step. A second review of the plan added the cases marked R2, the case marked F was found later, during design work, and the cases marked PI come from a review of the packer interface change (one message builder for every source, the next-message beat and the control-flit hold) after it landed. The cases marked RT come from a reading of the two latest cd_rtx changes (the width change reported done once the wire has switched, and the resync run restarted at a failed flit's verdict) against the specification, and an RT row without a fix gives the change we propose. Each row gives the failing case, its severity, the fix that went into the specification, and the test or run that covers it. The status column gives each row's result in ``make model`` and in the two-core ``.ci/run`` of the whole list (195 rows) that the README's measured results come from, with the make target that repeats it, and a known-fail row carries the reason given in the README's known issues. A later ``.ci/run`` on eight cores on the release RTL passed every row of the list again except the known-fail ``rd_throughput`` seed 1. The last ``.ci/run``, on the release tree with 217 rows, passed every row except its seven known-fail rows, of which only ``rd_throughput`` seed 1 is named in this table. An RT row names the single runs behind it instead, all with ``COVERAGE=0``. The case marked QP was found by a top-level test written for a gap that the README listed, and its row names the runs behind it in the same way. The cases marked VR were found by the top-level tests written from the specification before release 1.0.1, and their status comes from the ``.ci/run`` of that release. The cases marked FR come from a review of the Reed-Solomon FEC option before its design, and the case marked FI was found by the top-level tests when cd_fec was put into ``cd_top``. Their status comes from the ``.ci/run`` of the 1.1 tree. The cases marked CR come from a reading of the 1.1 release's crossings, resets, counters and sign-off, and their status comes from the ``.ci/run`` of the tree that mends them, except where a row names other runs.
 
 .. list-table::
    :header-rows: 1
@@ -223,3 +223,75 @@ The plan was reviewed independently before design work, with concrete cases work
      - cd_upk takes the FEC mode and skips slot 14 with it, as cd_pck does. The specification's Flits section says that slot 14 carries no message with FEC on and that the receiver skips it.
      - cd_upk unit rows ``random`` seed 7 with ``+FEC`` and seed 12 with ``+FEC +FLITS=8000``; every ``+FEC`` row of the top-level list
      - Found by ``credit_loop`` and ``pair_stream_x16`` with ``+FEC`` once cd_fec was in ``cd_top``. ``cd_upk.random`` seed 7 with ``+FEC`` fails without the fix. Every ``+FEC`` row passes on the 1.1 tree.
+   * - CR-1
+     - Die A requests OFF and work waits at ``s_axi`` of either die. At the exit the port block reaches ``lclk`` through a synchronizer that the link-domain reset clears to open, so for two cycles after the release ARREADY and AWREADY are high, and the read and write taken in them are answered with SLVERR while the link trains.
+     - high
+     - The P3 override of the Q-Channel handshake crosses into ``lclk`` on a synchronizer of its own, reset by ``arst_n`` only, and holds the ports closed through the exit. After ``lrst_n`` alone the ports stay open from the first cycle.
+     - top-level ``off_exit_ports`` (seed 1, and seed 2 from die B); cd_pwr unit case ``off_exit`` (seeds 1 and 2)
+     - Pass in ``make test`` of the ``.ci/run`` of the mending tree, and fails on the 1.1 RTL (doc/verification.rst, Tests).
+   * - CR-2
+     - DISABLE is written on a die in SLEEP. The wake takes cd_trn DOWN, which no partner message reports, and that die waits after the exit for a link-up that never comes, so its ports stay closed.
+     - high
+     - After the exit the handshake also reopens the ports when cd_trn returns to DOWN after leaving it on the wake.
+     - top-level ``sleep_disable`` (seeds 1 and 2, DISABLE on either die); cd_pwr unit case ``sleep_disable`` (seeds 1 and 2)
+     - Pass in ``make test`` of the ``.ci/run`` of the mending tree, and fails on the 1.1 RTL (doc/verification.rst, Tests).
+   * - CR-3
+     - The partner's ``arst_n`` falls after it acknowledged a remote request and before its REG_RESP. Nothing sends the request again, and GO stays BUSY until our own reset.
+     - high
+     - cd_sbd tells cd_reg of a RESET frame from the partner when no register request is still held, and an access whose request has left then ends with ERR. The specification states the rule in Registers.
+     - top-level ``reg_remote_reset`` (seed 1 a read, seed 2 a write); cd_reg unit case ``partner_reset``; cd_sbd unit case ``aux_resets``
+     - Pass in ``make test`` of the ``.ci/run`` of the mending tree, and fails on the 1.1 RTL (doc/verification.rst, Tests).
+   * - CR-4
+     - At x8, x4, or x16 with no spare in use, the transmit lanes outside the lane map ask for P0 in ACTIVE.
+     - medium
+     - cd_trn asks for P0 only on the lanes of the current map in ACTIVE and SLEEP, for every lane during training, and for none in DOWN.
+     - top-level ``lane_idle_power`` seed 1; cd_trn unit case ``lanes`` (seeds 1 to 3)
+     - Pass in ``make test`` of the ``.ci/run`` of the mending tree, and fails on the 1.1 RTL (doc/verification.rst, Tests).
+   * - CR-5
+     - A stream segment stays open past ST_FLUSH while the descriptor queue is full, and a segment closes early while a beat already taken at the port waits behind a full staging RAM during a replay.
+     - low
+     - The quiet count is kept at the stream port and stops while a beat is offered. A beat that comes after the quiet time carries a flag that closes the open segment in the stager.
+     - top-level ``stream_flush`` seed 1; cd_stm unit cases ``quiet_queue_full`` and ``quiet_held_beat`` (seeds 1 and 2)
+     - Pass in ``make test`` of the ``.ci/run`` of the mending tree, and fails on the 1.1 RTL (doc/verification.rst, Tests).
+   * - CR-6
+     - A retrain stops cd_lan after it took beat 0 of a data flit. CD_TX_FLITS counts the cut flit, and again when it is replayed.
+     - low
+     - Sent flits, NAKs and replays count once the last beat of the flit has gone to the lanes, and not when a retrain or a stop of the transmitter cuts it.
+     - top-level ``tx_flits_retrain`` seed 1; cd_rtx unit case ``loop_cut`` (seeds 1 and 2)
+     - Pass in ``make test`` of the ``.ci/run`` of the mending tree, and fails on the 1.1 RTL (doc/verification.rst, Tests).
+   * - CR-7
+     - CD_PWR_CFG.STANDBY_EN is cleared on a live link in the cycle in which the STANDBY machine leaves its idle wait, so two of its flops take different values, and the transmitter stays off in ON.
+     - medium
+     - The bit passes through a synchronizer in cd_pwr.
+     - structure (``u_standby_en_sync``); cd_pwr unit case ``standby``, whose monitor now follows the synchronized bit
+     - No simulation shows this race. The structure and the named checks are in the ``.ci/run`` of the mending tree.
+   * - CR-8
+     - The handshake-busy decode, the link-up decode and the receive-width compare feed synchronizers and can glitch through a value they never take, for example through ST_RUN between two handshake states.
+     - medium
+     - Every synchronizer input in cd_pwr comes from a flop on its source clock. The hold is the port-block flop, which a checker assertion ties to every state but RUN.
+     - structure; cd_pwr checker assertions on the block against the handshake state and on the registered decodes
+     - No simulation shows this race. The structure and the named checks are in the ``.ci/run`` of the mending tree.
+   * - CR-9
+     - ``lrst_n`` falls inside a sampling window of the link half of cd_reg or of the ``aclk`` output register of cd_sbd, whose own resets come from ``arst_n`` only, so a counter or a sideband frame settles at a mixed value.
+     - medium
+     - Flops outside the link reset take link-domain signals only through ``cd_sync`` or through a ``cd_async_fifo`` whose cross resets are clocked, and the link reset is released only once the ``aclk`` side has seen it.
+     - structure; cd_async_fifo checker assertion that its ports change only at their own clock edge or reset; common unit case ``async_fifo_clocked``; formal task ``cd_async_fifo.clocked`` (bounded, depth 40); the reset rows of the top-level list
+     - No simulation shows this race. The structure and the named checks are in the ``.ci/run`` of the mending tree.
+   * - CR-10
+     - The layout check took path 0 of an unsorted path search, which OpenSTA fills from the asynchronous group first, so it reported recovery and removal slack as setup and hold.
+     - high
+     - The check takes the worst path of every group sorted by slack and judges data setup and hold, recovery and removal apart at each corner.
+     - ``make pnr`` of cd_crd, cd_upk_bq, cd_upk_rdr_single and cd_upk_rdr with the corrected check (doc/synthesis.rst, Layout)
+     - Run as named, with the figures in the synthesis notes.
+   * - CR-11
+     - The port budgets of the cd_rtx halves, of the cd_upk parser against its B queue and of the two cd_lan receive blocks let both sides of a port spend more than one period together.
+     - medium
+     - Every port between two blocks of a unit gets a split point from the assembled unit, with the receiver's input delay and the driver's output delay adding up to the period.
+     - ``make synth UNIT=<unit> SUB=<block>`` of the split blocks (doc/synthesis.rst, Sub-blocks)
+     - Run as named, with the figures in the synthesis notes.
+   * - CR-12
+     - The ``lclk`` and ``aclk`` paths were cut as asynchronous clock groups, so nothing bounded the skew of a Gray pointer or of a toggle-qualified bus.
+     - medium
+     - Register paths between the two clocks get a maximum delay of one ``lclk`` period with the clock latency ignored and no hold check.
+     - ``make synth UNIT=cd_pwr``, ``cd_sbd`` and ``cd_reg`` (crossings 1,789 to 1,894 ps of slack); no two-clock unit has been laid out under the bound
+     - Run as named, with the figures in the synthesis notes.
