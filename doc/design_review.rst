@@ -281,7 +281,7 @@ The plan was reviewed independently before design work, with concrete cases work
      - The layout check took path 0 of an unsorted path search, which OpenSTA fills from the asynchronous group first, so it reported recovery and removal slack as setup and hold.
      - high
      - The check takes the worst path of every group sorted by slack and judges data setup and hold, recovery and removal apart at each corner.
-     - ``make pnr`` of cd_crd, cd_upk_bq, cd_upk_rdr_single and cd_upk_rdr with the corrected check (doc/synthesis.rst, Layout)
+     - ``make pnr`` of cd_crd, cd_upk_bq and the three cd_upk readers with the corrected check (doc/synthesis.rst, Layout)
      - Run as named, with the figures in the synthesis notes.
    * - CR-11
      - The port budgets of the cd_rtx halves, of the cd_upk parser against its B queue and of the two cd_lan receive blocks let both sides of a port spend more than one period together.

@@ -655,31 +655,31 @@ Layout
 
 Every layout is signed off by ``syn/signoff.tcl`` on the routed design, with propagated clocks and the parasitics that OpenRCX extracted (``6_final.spef``). The check is described under Running the flow. The layouts in the table below were run with that check on the release RTL, one at a time with ``make pnr UNIT=<unit>`` or ``make pnr UNIT=<unit> SUB=<block>`` and ``NUM_CORES=2``, beside testbench builds and synthesis runs of other work. The run time is wall time and the peak memory is that of the largest process (``/usr/bin/time``).
 
-=======================  ==========  ==========  =================  ==========
-Check                    cd_crd      cd_upk_bq   cd_upk_rdr_single  cd_upk_rdr
-=======================  ==========  ==========  =================  ==========
-cells after synthesis    5,557       1,960       7,594              10,729
-routed nets              6,247       3,713       7,623              10,733
-unrouted nets            0           0           0                  0
-router DRC violations    0           0           0                  0
-setup slack, WC (ps)     84.1        228.1       1.4                7.5
-hold slack, WC (ps)      50.8        94.5        94.1               93.5
-recovery slack, WC (ps)  1,113.6     1,312.0     1,378.0            1,376.8
-removal slack, WC (ps)   47.4        59.8        66.3               61.4
-setup slack, BC (ps)     522.0       872.2       57.7               59.3
-hold slack, BC (ps)      41.1        18.8        40.4               41.7
-recovery slack, BC (ps)  1,274.6     1,395.1     1,422.8            1,421.9
-removal slack, BC (ps)   53.3        51.5        51.6               47.2
-cell area (um2)          748         1,701       1,137              1,606
-utilization              43 percent  27 percent  40 percent         41 percent
-run time                 15 min      29 min      34 min             52 min
-peak memory              3.0 GB      3.2 GB      3.4 GB             4.6 GB
-result                   PASS        PASS        PASS               PASS
-=======================  ==========  ==========  =================  ==========
+=======================  ==========  ==========  =================  ==========  ===============
+Check                    cd_crd      cd_upk_bq   cd_upk_rdr_single  cd_upk_rdr  cd_upk_rdr_hdr
+=======================  ==========  ==========  =================  ==========  ===============
+cells after synthesis    5,557       1,960       7,594              10,729      11,965
+routed nets              6,247       3,713       7,623              10,733      12,193
+unrouted nets            0           0           0                  0           0
+router DRC violations    0           0           0                  0           0
+setup slack, WC (ps)     84.1        228.1       1.4                7.5         4.3
+hold slack, WC (ps)      50.8        94.5        94.1               93.5        104.4
+recovery slack, WC (ps)  1,113.6     1,312.0     1,378.0            1,376.8     1,313.8
+removal slack, WC (ps)   47.4        59.8        66.3               61.4        41.7
+setup slack, BC (ps)     522.0       872.2       57.7               59.3        58.7
+hold slack, BC (ps)      41.1        18.8        40.4               41.7        44.4
+recovery slack, BC (ps)  1,274.6     1,395.1     1,422.8            1,421.9     1,394.0
+removal slack, BC (ps)   53.3        51.5        51.6               47.2        42.3
+cell area (um2)          748         1,701       1,137              1,606       1,836
+utilization              43 percent  27 percent  40 percent         41 percent  42 percent
+run time                 15 min      29 min      34 min             52 min      52 min
+peak memory              3.0 GB      3.2 GB      3.4 GB             4.6 GB      9.5 GB
+result                   PASS        PASS        PASS               PASS        PASS
+=======================  ==========  ==========  =================  ==========  ===============
 
 The worst WC setup path of cd_crd ends at ``crd_rtx_reclaim``, with 84.1 ps against 281.7 ps after synthesis, which has ideal clocks and no wires. cd_crd has no RTL change in this release. The B queue of cd_upk now runs under the split budget of its B slot inputs. Its worst WC setup path ends at the write data of a RAM tile (228.1 ps), and its BC hold slack of 18.8 ps, at the read enable of a tile, is the smallest of these runs. Detailed routing held 28 violations through two passes before the seventh pass cleared them. The cell area of the B queue includes its six RAM tiles.
 
-``cd_upk_rdr_single`` is the first reader laid out under ``syn/cd_upk_budget.sdc``. It passes with 1.4 ps of WC setup slack at ``rdr_free``, the path of two gates from the consumer's ready, which arrives at the unit's 625 ps, to the output that the buffer takes at its split of 730 ps. Synthesis left 28.2 ps on that path, so the layout has almost no room there. ``cd_upk_rdr`` passes with 7.5 ps at WC, at its output beat register ``rdr_out_last``, against 35.2 ps after synthesis, in 52 min and 4.6 GB, far below the 12.6 GB of its earlier layout. ``cd_upk_rdr_hdr`` was still running when these notes were written, and ``cd_lan_rx``, the parser and the buffer have no layout under the corrected check.
+``cd_upk_rdr_single`` is the first reader laid out under ``syn/cd_upk_budget.sdc``. It passes with 1.4 ps of WC setup slack at ``rdr_free``, the path of two gates from the consumer's ready, which arrives at the unit's 625 ps, to the output that the buffer takes at its split of 730 ps. Synthesis left 28.2 ps on that path, so the layout has almost no room there. ``cd_upk_rdr`` passes with 7.5 ps at WC, at its output beat register ``rdr_out_last``, against 35.2 ps after synthesis, in 52 min and 4.6 GB, far below the 12.6 GB of its earlier layout. ``cd_upk_rdr_hdr`` passes with 4.3 ps at WC, again at ``rdr_free``, in 52 min with a peak of 9.5 GB. ``cd_lan_rx``, the parser and the buffer have no layout under the corrected check.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~

@@ -115,7 +115,7 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the 1.0 RTL and not run again on 1.0.1 | `make synth` |
 | worst setup slack per unit | 0 ps | every unit and every sub-block positive; on the 1.1 RTL with the changes since, cd_upk 43.6 ps (its sub-blocks 25.1 to 474.4 ps under port budgets that add up to the period), cd_reg 200.2, cd_rtx 334.0, cd_pck 360.4, cd_fec 394.5, cd_lan 454.8, cd_pwr 649.5 and cd_trn 875.2 ps, and cd_axs 378.5 ps on RTL that 1.1 does not change (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>` |
 | cells per block, for a layout of its own | about 60,000 | cd_upk 115,690 above it, laid out by sub-blocks of 1,960 to 37,734; cd_lan 60,915, cd_axs 45,314, cd_rtx 43,145 and cd_stm 42,943, each past the 40,000 at which the requirements allow a layout by sub-blocks, split into blocks of 2,333 to 27,010 (cd_rtx_tx 17,772, cd_rtx_rx 25,529, cd_axs_rd 17,901, cd_axs_wr 26,745, cd_stm_tx 16,205, cd_stm_rx 25,034, cd_stm_raw 2,333, cd_lan_tx 20,079, cd_lan_rx_map 27,010, cd_lan_rx 17,348), every block with positive slack and a floorplan; cd_pck 37,087, cd_fec 35,338, cd_axm 23,068 and the small units laid out whole (doc/synthesis.rst) | `make synth UNIT=<unit> SUB=<block>`, `make pnr UNIT=<unit> SUB=<block> STOP=floorplan` |
-| layout, routed with no DRC and positive setup and hold at WC and BC | | signed off with the corrected check (worst data setup and hold per corner, recovery and removal apart): cd_crd, cd_upk_bq, cd_upk_rdr_single and cd_upk_rdr pass on RTL this release leaves unchanged, WC setup 84.1, 228.1, 1.4 and 7.5 ps, WC hold 50.8 ps or more, BC hold 18.8 ps or more, 15 to 52 min and 3.0 to 4.6 GB each on two threads. Every other layout was signed off with the earlier check, which read recovery and removal as setup and hold, and has not been checked again; cd_pwr, cd_trn, cd_reg, cd_sbd, cd_rtx, cd_stm and the users of the segment stager have changed since (doc/synthesis.rst, Layout) | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> SUB=<block>` |
+| layout, routed with no DRC and positive setup and hold at WC and BC | | signed off with the corrected check (worst data setup and hold per corner, recovery and removal apart): cd_crd, cd_upk_bq, cd_upk_rdr_single, cd_upk_rdr and cd_upk_rdr_hdr pass on RTL this release leaves unchanged, WC setup 84.1, 228.1, 1.4, 7.5 and 4.3 ps, WC hold 50.8 ps or more, BC hold 18.8 ps or more, 15 to 52 min and 3.0 to 9.5 GB each on two threads. Every other layout was signed off with the earlier check, which read recovery and removal as setup and hold, and has not been checked again; cd_pwr, cd_trn, cd_reg, cd_sbd, cd_rtx, cd_stm and the users of the segment stager have changed since (doc/synthesis.rst, Layout) | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> SUB=<block>` |
 | netlist from X, control outputs known after reset | | pass on all twelve units and `cd_top` (63 outputs) on the 1.0 RTL, again on the 1.0.1 RTL of cd_axs, and on the 1.1 RTL of cd_rtx, cd_fec, cd_pck, cd_lan, cd_trn, cd_reg and cd_pwr | `make gate UNIT=<unit>`, `make gate UNIT=cd_top` |
 | top-level test on a netlist | one test | on the 1.1 RTL `bringup_x16`, `axi_basic` and `axi_basic +FEC` pass with the netlists in both dies of cd_axm, cd_fec, cd_pck and cd_rtx together (build 1,953 s, 6.41 GB), of cd_upk (1,077 s, 6.45 GB) and of cd_stm, cd_axs and cd_lan together (2,504 s, 6.94 GB) and of cd_pwr, cd_trn, cd_reg, cd_crd and cd_sbd together (1,059 s, 5.94 GB), and the cd_upk and cd_lan netlists of their latest RTL together (918 s, 6.27 GB), so every unit has passed as a netlist | `make gate_top UNIT=<units joined by +> MAX_MEMORY=9` |
 
@@ -126,7 +126,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
 - `rd_throughput`: 83.4 % against 85 %, missed after two more attempts and four earlier ones. Starved answers now ride data flits, and the test prints the control flits from B to A by cause: 24 credit updates and one starved answer among 25. Holding control flits 16 cycles longer after the last data flit cut them to 19 and left the figure at 83.4 %, so they are not the limit. The figure is set by the B-to-A lanes: 612 flits take 2,448 of the 2,456 cycles of R beats, the x8 row gives exactly half (42.8 %), and with a 4-cycle far memory the figure is 88.0 %, the bound for full flits of four reads per R message. 85 % needs the reads in at most 602 flits, so the loss is the 25 gaps in which B has no data flit ready. The test now prints the split. B's data flits go back to back after the first 155 cycles of the read phase, and its 8 gaps (111 cycles holding 23 of the 25 control flits) all fall in that fill: 47 cycles with R data held at B for RSP credits from die A, 44 waiting on the far memory and 20 in B's own pipeline. The rest of the shortfall is in the packing of R messages (3.83 reads per message, 14.87 slots per data flit).
 - Unit size: cd_upk has 115,690 cells (`make synth UNIT=cd_upk`, 43.6 ps of slack), above the roughly 60,000 that one layout run can take on a 24 GB machine, so it is synthesized and laid out by sub-blocks (`make synth UNIT=cd_upk SUB=<block>`, each netlist under its own module name): the parser 37,734 cells, the buffer 22,570, the three readers 10,729, 7,594 and 11,965, and the B queue 1,960. The parser's fill count reaches the buffer from a copy of its register, which a Yosys equivalence check run by hand proved equal to the 1.1 parser at all 23,780 output points (not committed as a target) and the checker asserts every cycle. `syn/cd_upk_budget.sdc` splits every path between two blocks into an output and an input budget that add up to the period, and every block meets 480 MHz under them, with 25.1 to 35.2 ps of slack for the readers, 27.3 ps for the parser, 32.3 ps for the buffer and 474.4 ps for the B queue. These margins hold for the synthesized blocks with ideal clocks, and the assembled unit has not been timed from its block netlists. The readers were laid out before the budget file existed (see Layout).
-- Layout: the layout check read recovery and removal slack as setup and hold until this release, so only the four blocks of the layout row above are signed off. The rest, including every unit whose RTL changed for this release (cd_pwr, cd_trn, cd_reg, cd_sbd, cd_rtx, cd_stm, cd_axs, cd_axm), cd_fec, cd_pck, the cd_upk parser, buffer and header reader and the blocks of cd_axs, cd_stm and cd_lan, must be laid out again, so `make pnr` as a whole has not passed. The readers of cd_upk close with 1.4 and 7.5 ps at WC. The lclk-aclk crossings are bounded to one lclk period, but no two-clock unit has been laid out under the bound, and sub-block budgets add up to the period while no assembled unit has been timed from its routed blocks. `syn/flow.sh ports` crashes OpenSTA on cd_pwr, with the old constraints too. A small block can still need much memory in detailed routing (cd_upk_rdr held 12.6 GB in an earlier run), and a whole unit of 40,000 cells up to 16.4 GB, so a layout cannot share the machine with two top-level builds.
+- Layout: the layout check read recovery and removal slack as setup and hold until this release, so only the five blocks of the layout row above are signed off. The rest, including every unit whose RTL changed for this release (cd_pwr, cd_trn, cd_reg, cd_sbd, cd_rtx, cd_stm, cd_axs, cd_axm), cd_fec, cd_pck, the cd_upk parser and buffer and the blocks of cd_axs, cd_stm and cd_lan, must be laid out again, so `make pnr` as a whole has not passed. The readers of cd_upk close with 1.4, 7.5 and 4.3 ps at WC. The lclk-aclk crossings are bounded to one lclk period, but no two-clock unit has been laid out under the bound, and sub-block budgets add up to the period while no assembled unit has been timed from its routed blocks. `syn/flow.sh ports` crashes OpenSTA on cd_pwr, with the old constraints too. A small block can still need much memory in detailed routing (cd_upk_rdr held 12.6 GB in an earlier run), and a whole unit of 40,000 cells up to 16.4 GB, so a layout cannot share the machine with two top-level builds.
 - A starved flag is answered in the next data flit, and a control flit goes only when no data flit starts within a 32-cycle hold. The specification bounds the answer at 64 cycles at x16, 80 at x8 and 96 at x4. `starved_answer` checks it at x16, x8 and x4 in both directions (45, 31 and 37 cycles at worst), and counts any flit from the partner as the answer, because every header carries the ACK and credits, without checking the credit values in that header. Each width runs one seed.
 - A receiver that missed a width LM discards every flit until the replay goes back to the old width, and a receiver whose ACK of the LM was lost takes one CRC error and a NAK when the LM is replayed at the old width.
 - With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE.
