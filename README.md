@@ -106,12 +106,13 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | one bit error in the type byte of a lone flit, FEC on | corrected, no replay | corrected in all four rounds: CD_FEC_CORR up by one, CD_REPLAYS, CD_NAKS and CD_CRC_ERRS unchanged | `make test TEST=fec_type_err SEED=1` |
 | CD_FEC_CORR and CD_FEC_UNCORR against the lane monitor | equal | 216 and 216 symbols, 4 and 2 windows, equal on both dies | `make test TEST=reg_counters_fec SEED=1` |
 | training to ACTIVE | 20,000 cycles | 12,699 cycles | `make test TEST=bringup_x16 SEED=1` |
-| top-level and unit tests | | 327 rows: 326 pass and `rd_throughput` seed 1 is known-fail (see known issues), in the two-core `.ci/run` | `make test` |
+| top-level and unit tests | | 356 rows: 355 pass and `rd_throughput` seed 1 is known-fail (see known issues), in the eight-core `.ci/run` of the final tree, where every new row of this release passes (`off_exit_ports`, `sleep_disable`, `reg_remote_reset`, `lane_idle_power`, `stream_flush` and `tx_flits_retrain`, 17.5 to 54.6 s each) | `make test` |
 | line and branch coverage per unit | 90 % | 95.6 % (cd_stm lines) at worst, cd_fec 100 %, all cover points of the test plan reached, from the 1.1 run; not run on the whole list since `make coverage` became a target of its own, and cd_fec reaches 238 of 238 lines and 86 of 86 branches from its unit rows alone | `make coverage` |
 | Murphi models | | on the 1.1 tree 4 of 7 runs pass at a load average of up to 26 and 3 pass the 300-second limit (see known issues); on the 1.0.1 tree all 7 passed on a quiet machine, up to 5.6 million states (`retry_width`, 186 s) | `make model` |
-| formal proofs | | 39 passed, 0 failed, 13 of them on the cd_fec decoder and syndromes, on the final tree (run on its own, because the two-core `.ci/run` below started one commit earlier, where the cd_upk parser proof failed induction until its harness stated that the fill at the port is the copy of the fill register) | `make formal` |
-| planted faults (deliberate test bugs) | | 90 killed, 6 proved equivalent by committed Yosys scripts, 2 waived, no survivor (98 rows, at least four in every unit and ten in cd_fec), in the two-core `.ci/run` of the final tree | `make mutants` |
+| formal proofs | | 40 passed, 0 failed, with the bounded `cd_async_fifo.clocked` task (depth 40) of the clocked cross resets, in the eight-core `.ci/run` of the final tree | `make formal` |
+| planted faults (deliberate test bugs) | | 96 killed, 6 proved equivalent by committed Yosys scripts, 2 waived, no survivor (104 rows), in the eight-core `.ci/run` of the final tree | `make mutants` |
 | `.ci/run` on two cores (`taskset -c 0,1`) | 100 minutes | 91.6 minutes on a clean clone of the final tree but for the last fixes (lint 0.2, mutants 25.0, formal 2.0, test 63.9 with a top-level build of 739 s, elab 0.1), beside a layout on three other cores and netlist builds on three more, largest process 2.5 GB; `make test` 326 passed and `rd_throughput` seed 1 known-fail, formal failed the cd_upk parser proof, fixed by the next commit | `.ci/run` |
+| `.ci/run` on eight cores | | 38.3 minutes on a clean clone of the final tree beside a layout on two threads (lint 0.2, mutants 8.9, formal 1.0, test 28.0, elab 0.1); the two-core time of this tree was not measured, and its new rows add about 380 s of single-core run time to the two-core figure above | `.ci/run` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the 1.0 RTL and not run again on 1.0.1 | `make synth` |
 | worst setup slack per unit | 0 ps | every unit and every sub-block positive; on the 1.1 RTL with the changes since, cd_upk 43.6 ps (its sub-blocks 25.1 to 474.4 ps under port budgets that add up to the period), cd_reg 200.2, cd_rtx 334.0, cd_pck 360.4, cd_fec 394.5, cd_lan 454.8, cd_pwr 649.5 and cd_trn 875.2 ps, and cd_axs 378.5 ps on RTL that 1.1 does not change (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>` |
 | cells per block, for a layout of its own | about 60,000 | cd_upk 115,690 above it, laid out by sub-blocks of 1,960 to 37,734; cd_lan 60,915, cd_axs 45,314, cd_rtx 43,145 and cd_stm 42,943, each past the 40,000 at which the requirements allow a layout by sub-blocks, split into blocks of 2,333 to 27,010 (cd_rtx_tx 17,772, cd_rtx_rx 25,529, cd_axs_rd 17,901, cd_axs_wr 26,745, cd_stm_tx 16,205, cd_stm_rx 25,034, cd_stm_raw 2,333, cd_lan_tx 20,079, cd_lan_rx_map 27,010, cd_lan_rx 17,348), every block with positive slack and a floorplan; cd_pck 37,087, cd_fec 35,338, cd_axm 23,068 and the small units laid out whole (doc/synthesis.rst) | `make synth UNIT=<unit> SUB=<block>`, `make pnr UNIT=<unit> SUB=<block> STOP=floorplan` |
