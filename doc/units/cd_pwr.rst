@@ -176,7 +176,7 @@ Port                    Dir  Use
 Verification
 ------------
 
-The unit testbench (``dv/unit/cd_pwr``) connects two cd_pwr back to back through a sideband model that carries one message at a time each way with a random delay of 100 to 300 ``aclk`` cycles after its first bit. The model can also hold a message back, first with its ready low as if other clients' frames were ahead of it, then after taking it as if an ACK and the quiet time were ahead, and it pulses ``sbd_pwr_req_start`` when a PWR_REQ goes on the wire. Each die has the reset and clock-gate structure of ``cd_top``, a PHY model (P1 to P0 in a configurable wake time plus up to two cycles of lane skew, 120 and 240 cycles to relock from P2 and P3, PLL lock lost in P2 and P3), a link-state model in place of cd_trn (which also takes the link DOWN on DISABLE and sends the partner a LINK_DOWN that reaches its link-state model and its ``sbd_pwr_lost`` after the sideband delay) and a traffic model in which each request is staged, sent while the transmitter is on, received by the partner and held until the partner's ACK has been sent. The testbench checks that no die's link domain sleeps with work in flight either way, that every request completes, the Q-Channel sequence from the SoC side, STANDBY entry against the idle time, lane requests in STANDBY, the reported wake latency against its own count and against the 16-cycle target, and the reported power state against the state of the link domain. The STANDBY checks use STANDBY_EN delayed by two ``lclk`` cycles, as the synchronizer delivers it.
+The unit testbench (``dv/unit/cd_pwr``) connects two cd_pwr back to back through a sideband model that carries one message at a time each way with a random delay of 100 to 300 ``aclk`` cycles after its first bit. The model can also hold a message back, first with its ready low as if other clients' frames were ahead of it, then after taking it as if an ACK and the quiet time were ahead, and it pulses ``sbd_pwr_req_start`` when a PWR_REQ goes on the wire. Each die has the reset and clock-gate structure of ``cd_top``, including the link reset that is released only once ``lnk_in_reset`` has come back to ``lclk``, a PHY model (P1 to P0 in a configurable wake time plus up to two cycles of lane skew, 120 and 240 cycles to relock from P2 and P3, PLL lock lost in P2 and P3), a link-state model in place of cd_trn (which also takes the link DOWN on DISABLE and sends the partner a LINK_DOWN that reaches its link-state model and its ``sbd_pwr_lost`` after the sideband delay) and a traffic model in which each request is staged, sent while the transmitter is on, received by the partner and held until the partner's ACK has been sent. The testbench checks that no die's link domain sleeps with work in flight either way, that every request completes, the Q-Channel sequence from the SoC side, STANDBY entry against the idle time, lane requests in STANDBY, the reported wake latency against its own count and against the 16-cycle target, and the reported power state against the state of the link domain. The STANDBY checks use STANDBY_EN delayed by two ``lclk`` cycles, as the synchronizer delivers it.
 
 =============  ===================================================================================
 Case           What it does
@@ -208,7 +208,9 @@ off_exit       four OFF round trips with a request held at a port through OFF, a
                or at the partner, presented before QREQn rises or within eight cycles after it.
                Neither die may open its ports while its link is down from the moment its link
                domain is unpowered until the link is ACTIVE. Then a reset of one link domain
-               alone, after which that die's ports must be open in the first cycle
+               alone, after which that die's ports must be open in the first cycle, and five
+               link resets of one ``lclk`` cycle at different phases of ``aclk``. Each must
+               reach ``lnk_in_reset``, and the ports must again be open in the first cycle
 sleep_disable  six SLEEP round trips with DISABLE written on the initiator or the partner,
                four while both sleep and two as the writer wakes. Both dies must reopen their
                ports within 4,000 ``aclk`` cycles of QACCEPTn rising, with the writer DOWN

@@ -1148,6 +1148,35 @@ module tb_cd_pwr;
                first_checked[0], first_checked[1]);
       errors++;
     end
+
+    // A link reset of one lclk cycle must still reach the aclk side. The
+    // five pulses start one lclk cycle apart against aclk.
+    for (int phase = 0; phase < 5; phase++) begin
+      int seen = 0;
+      int checked = first_checked[1];
+      wait_aclk(1);
+      wait_lclk(phase);
+      check_first_open = 2'b10;
+      @(negedge lclk);
+      lrst_in_n[1] = 1'b0;
+      @(negedge lclk);
+      lrst_in_n[1] = 1'b1;
+      repeat (50) begin
+        @(posedge aclk);
+        if (u_die_b.lnk_in_reset) seen++;
+      end
+      check_first_open = 2'b00;
+      if (seen == 0) begin
+        $display("ERROR one-cycle link reset %0d of die 1 never reached aclk", phase);
+        errors++;
+      end
+      if (first_checked[1] != checked + 1) begin
+        $display("ERROR die 1 did not leave one-cycle link reset %0d within 50 aclk cycles",
+                 phase);
+        errors++;
+      end
+      bring_up();
+    end
   endtask
 
   // DISABLE written on either die while both sleep, or on the wake while

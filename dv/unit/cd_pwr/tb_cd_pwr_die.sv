@@ -66,6 +66,8 @@ module tb_cd_pwr_die #(
   logic arst_n;
   logic lrst_n;
   logic lrst_raw_n;
+  logic lrst_arst_n;
+  logic lrst_seen;
   logic lnk_in_reset;
   logic lclk_core;
   logic pwr_core_clk_en;
@@ -81,10 +83,37 @@ module tb_cd_pwr_die #(
 
   assign lrst_raw_n = lrst_in_n & arst_in_n & ~pwr_lnk_hold;
 
-  cd_rst_sync u_lrst_sync (
+  // The link reset is released only after lnk_in_reset has come back to lclk
+  cd_rst_sync u_lrst_arst_sync (
       .clk      (lclk),
-      .rst_in_n (lrst_raw_n),
-      .rst_out_n(lrst_n)
+      .rst_in_n (arst_n),
+      .rst_out_n(lrst_arst_n)
+  );
+
+  // arst_n comes from a synchronizer and can start low, and then this copy
+  // sees no edge and resets only at its first clock. Check it from the second.
+  initial begin
+    $assertoff(0, u_lrst_arst_sync);
+    @(posedge lclk);
+    @(negedge lclk);
+    $asserton(0, u_lrst_arst_sync);
+  end
+
+  cd_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_lrst_seen_sync (
+      .clk  (lclk),
+      .rst_n(lrst_arst_n),
+      .d    (lnk_in_reset),
+      .q    (lrst_seen)
+  );
+
+  cd_rst_sync_hold u_lrst_sync (
+      .clk       (lclk),
+      .rst_in_n  (lrst_raw_n),
+      .release_ok(lrst_seen),
+      .rst_out_n (lrst_n)
   );
 
   cd_sync #(
