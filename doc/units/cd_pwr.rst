@@ -198,12 +198,17 @@ qaccept_time   eight requests with QACCEPT at 1,100, each PWR_REQ held 300 to 1,
                1,400 cycles (QDENY must rise QACCEPT to QACCEPT + 3 cycles after the first bit).
                The testbench predicts each outcome from the arrival time and requires both kinds
 retrain        24 requests with RETRAIN written on either die 0 to 1,000 cycles after QREQn
-               falls. A write on a committed die must end in SLEEP on both dies within QACCEPT
-               cycles of the write, with the retrain left to the wake. A write on a die in the
-               handshake that is still uncommitted four cycles later must end in a deny, after
-               which the writer retrains once and both dies are up again. The link-state model
-               holds its own retrain while ``pwr_trn_hold`` is high and follows a partner that
-               retrains, as cd_trn does with TRAIN_REQ
+               falls. A write on a committed die must end with both dies reporting SLEEP
+               (``pwr_reg_pstate``) within QACCEPT cycles of the write, with the retrain left
+               to the wake. A write on a die in the handshake that is still uncommitted four
+               cycles later must end in a deny, after which the writer retrains once and both
+               dies are up again. A write on a die still in ST_RUN, such as a partner that
+               PWR_REQ has not reached, retrains at once. Either answer may follow, and an
+               accept must come after exactly that one retrain. QACCEPT does not bound this
+               accept, because a whole handshake runs after the retrain (1,050 cycles from the
+               write on seed 4). The link-state model holds its own retrain while
+               ``pwr_trn_hold`` is high and follows a partner that retrains, as cd_trn does
+               with TRAIN_REQ
 off_exit       four OFF round trips with a request held at a port through OFF, at the initiator
                or at the partner, presented before QREQn rises or within eight cycles after it.
                Neither die may open its ports while its link is down from the moment its link

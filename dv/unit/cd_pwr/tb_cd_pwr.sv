@@ -365,10 +365,19 @@ module tb_cd_pwr;
   q_phase_t q_phase[2];
   int errors = 0;
   int cycle = 0;
+  int both_asleep_at = 0;
   bit verbose = 0;
 
   always @(posedge aclk) begin
     cycle++;
+
+    // First cycle of the current run in which both dies report SLEEP or OFF
+    if (u_die_a.pwr_reg_pstate[1] && u_die_b.pwr_reg_pstate[1]) begin
+      if (both_asleep_at == 0) both_asleep_at = cycle;
+    end else begin
+      both_asleep_at = 0;
+    end
+
     if (cycle > WATCHDOG_ACLK) begin
       $display("ERROR watchdog: %0d aclk cycles", cycle);
       final_report();
@@ -966,7 +975,8 @@ module tb_cd_pwr;
   // RETRAIN on either die at a random point of a SLEEP handshake. A die that
   // is not committed ends the handshake with a deny, and a committed die's
   // retrain waits for the wake. Committed is the partner from ST_COMMIT and
-  // the initiator from ST_ENTER.
+  // the initiator from ST_ENTER. A die still in ST_RUN has not joined the
+  // handshake, so its retrain runs at once and either answer may follow.
   localparam int QCH_COMMIT = 4;
   localparam int QCH_ENTER = 5;
   localparam int QCH_EXIT = 10;
@@ -1004,12 +1014,12 @@ module tb_cd_pwr;
         begin
           wait_aclk(offset);
           if (!qreqn[d] && qacceptn[d] && !qdeny[d]) begin
-            landed  = 1;
-            state   = qch_state(w);
-            held    = committed(w, d);
-            written = cycle;
+            landed = 1;
+            state  = qch_state(w);
+            held   = committed(w, d);
             @(negedge lclk);
             retrain_go[w] = 1'b1;
+            written = cycle;
             @(negedge lclk);
             retrain_go[w] = 1'b0;
             wait_aclk(4);
@@ -1041,11 +1051,29 @@ module tb_cd_pwr;
         errors++;
       end
       if (accepted) begin
+        int waited = 0;
         check_asleep(0, 1'b0);
         check_asleep(1, 1'b0);
-        if (landed && cycle - written > int'(cfg_qaccept_to[d])) begin
+        while (both_asleep_at == 0 && waited < ASLEEP_LIMIT_ACLK) begin
+          @(posedge aclk);
+          waited++;
+        end
+        if (both_asleep_at == 0) begin
+          $display("ERROR round %0d: the dies never both reported SLEEP", round);
+          errors++;
+        end
+
+        // The bound runs from the retrain request to the later SLEEP report.
+        // A die still in ST_RUN retrains at once, and an accept then takes a
+        // whole handshake after the retrain, which QACCEPT does not bound.
+        if (landed && state != 0 && both_asleep_at - written > int'(cfg_qaccept_to[d])) begin
           $display("ERROR round %0d: both asleep %0d aclk cycles after the retrain, QACCEPT %0d",
-                   round, cycle - written, cfg_qaccept_to[d]);
+                   round, both_asleep_at - written, cfg_qaccept_to[d]);
+          errors++;
+        end
+        if (landed && state == 0 && retrains(w) != retrains_before + 1) begin
+          $display("ERROR round %0d: die %0d retrained %0d times before an accepted entry", round,
+                   w, retrains(w) - retrains_before);
           errors++;
         end
         if (held && retrains(w) != retrains_before) begin
