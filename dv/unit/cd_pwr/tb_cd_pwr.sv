@@ -678,11 +678,13 @@ module tb_cd_pwr;
   task automatic test_standby();
     int timers[4] = '{4, 8, 20, 40};
     for (int round = 0; round < 12; round++) begin
-      // The idle time changes only while STANDBY is disabled
+      // The idle time changes only while STANDBY is disabled. The clear
+      // takes two cycles through its synchronizer and an entry already
+      // decided one more, so we wait eight before the change.
       logic [1:0] enabled = cfg_standby_en;
       @(negedge lclk);
       cfg_standby_en = 2'b00;
-      wait_lclk(2);
+      wait_lclk(8);
       @(negedge lclk);
       cfg_idle_timer[0] = 16'(timers[$urandom_range(0, 3)]);
       cfg_idle_timer[1] = 16'(timers[$urandom_range(0, 3)]);
