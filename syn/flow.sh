@@ -319,7 +319,6 @@ if [ "$step" = ports ]; then
   cat >"$out/$block.ports.tcl" <<'EOF'
 source $::env(CD_STA_SETUP)
 
-set period 2083.0
 set inputs {}
 foreach port [all_inputs -no_clocks] {
   if {![string match *rst_n [get_name $port]]} {
@@ -348,7 +347,9 @@ proc buses {ports} {
 }
 
 # Worst path per kind: launched by a register, ending at a register or at a
-# port. Instance pins have a slash in their names and ports do not.
+# port. Instance pins have a slash in their names and ports do not. The time
+# of a path is the period of its capturing clock less its slack, so that ports
+# on aclk get their own figures.
 proc worst_paths {args} {
   set result [dict create]
   foreach path [find_timing_paths -path_delay max {*}$args -group_path_count 100000 \
@@ -359,9 +360,10 @@ proc worst_paths {args} {
     if {[string first / $start] >= 0} {
       set kind from_reg
     }
-    set slack [get_property $path slack]
-    if {![dict exists $result $kind] || $slack < [lindex [dict get $result $kind] 0]} {
-      dict set result $kind [list $slack $start $end]
+    set period [get_property [get_property $path endpoint_clock] period]
+    set time [expr {$period - [get_property $path slack]}]
+    if {![dict exists $result $kind] || $time > [lindex [dict get $result $kind] 0]} {
+      dict set result $kind [list $time $start $end]
     }
   }
   return $result
@@ -372,8 +374,8 @@ set_port_delays -100000
 dict for {name ports} [buses $outputs] {
   set worst [worst_paths -to $ports]
   if {[dict exists $worst from_reg]} {
-    lassign [dict get $worst from_reg] slack start
-    puts [format "out %-28s arrival %7.1f from %s" $name [expr {$period - $slack}] $start]
+    lassign [dict get $worst from_reg] time start
+    puts [format "out %-28s arrival %7.1f from %s" $name $time $start]
   } else {
     puts [format "out %-28s arrival    none" $name]
   }
@@ -384,28 +386,30 @@ set_port_delays 0
 dict for {name ports} [buses $outputs] {
   set worst [worst_paths -from $inputs -to $ports]
   if {[dict exists $worst port]} {
-    lassign [dict get $worst port] slack start
-    puts [format "out %-28s through %7.1f from %s" $name [expr {$period - $slack}] $start]
+    lassign [dict get $worst port] time start
+    puts [format "out %-28s through %7.1f from %s" $name $time $start]
   }
 }
 dict for {name ports} [buses $inputs] {
   set worst [worst_paths -from $ports]
   set line [format "in  %-28s" $name]
   if {[dict exists $worst reg]} {
-    lassign [dict get $worst reg] slack start end
-    append line [format " needed %7.1f to %s" [expr {$period - $slack}] $end]
+    lassign [dict get $worst reg] time start end
+    append line [format " needed %7.1f to %s" $time $end]
   } else {
     append line " needed    none"
   }
   if {[dict exists $worst port]} {
-    lassign [dict get $worst port] slack start end
-    append line [format " through %7.1f to %s" [expr {$period - $slack}] $end]
+    lassign [dict get $worst port] time start end
+    append line [format " through %7.1f to %s" $time $end]
   }
   puts $line
 }
 EOF
-  # The block's own SDC addition is left out, so that every port starts at zero.
+  # The block's SDC addition and the unit's port delays are left out, so that
+  # every port starts at zero.
   CD_SYN_SDC= \
+    CD_STA_OWN_PORT_DELAYS=1 \
     CD_STA_SETUP=$syn_dir/sta_setup.tcl \
     CD_STA_TOP=$top \
     CD_STA_NETLIST=$results/1_2_yosys.v \

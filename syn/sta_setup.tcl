@@ -13,7 +13,25 @@ if {[info exists ::env(CD_ASM_NETLISTS)]} {
 }
 read_verilog $::env(CD_STA_NETLIST)
 link_design $::env(CD_STA_TOP)
-read_sdc $::env(CD_STA_SDC)
+
+# Port delays of the caller's own
+# OpenSTA 3.1.0 deletes a port's delays on other clocks when a delay is set
+# without -add_delay, but keeps them in its index by reference pin, and the
+# next path search crashes on them. A caller that sets its own port delays
+# (the ports step) therefore reads the SDC without any.
+if {[info exists ::env(CD_STA_OWN_PORT_DELAYS)]} {
+  rename set_input_delay sdc_set_input_delay
+  rename set_output_delay sdc_set_output_delay
+  proc set_input_delay {args} {}
+  proc set_output_delay {args} {}
+  read_sdc $::env(CD_STA_SDC)
+  rename set_input_delay {}
+  rename set_output_delay {}
+  rename sdc_set_input_delay set_input_delay
+  rename sdc_set_output_delay set_output_delay
+} else {
+  read_sdc $::env(CD_STA_SDC)
+}
 
 # Reset nets are unbuffered before placement, so we time data pins only and
 # leave recovery, removal and every path from a reset port or a cd_rst_sync
