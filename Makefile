@@ -94,6 +94,18 @@ LAYOUT_UNITS := cd_axs cd_axm cd_stm cd_pck cd_upk cd_crd cd_rtx cd_lan cd_trn c
 synth:
 	syn/flow.sh synth $(or $(UNIT),cd_top) $(BUILD)/synth $(SUB)
 
+# Timing of a unit from the routed blocks under PNR, or with SPEF=0 from the
+# synthesized blocks there without parasitics
+# make routed UNIT=cd_rtx [PNR=build/pnr] [SPEF=0]
+PNR ?= $(BUILD)/pnr
+SPEF ?= 1
+
+.PHONY: routed
+
+routed:
+	@[ $(words $(UNIT)) = 1 ] || { echo "FAIL routed: name exactly one UNIT"; exit 1; }
+	CD_PNR_DIR=$(PNR) CD_ROUTED_SPEF=$(SPEF) syn/flow.sh routed $(UNIT) $(BUILD)/routed
+
 # STOP=floorplan ends the layout after the floorplan
 pnr:
 	@[ -z "$(SUB)" ] || [ $(words $(UNIT)) = 1 ] || { echo "FAIL pnr: SUB needs exactly one UNIT"; exit 1; }

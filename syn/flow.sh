@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Run one block through OpenROAD-flow-scripts on ASAP7 and report its timing.
 # usage: flow.sh synth|ports|floorplan|pnr <unit> <output dir> [<sub-block>]
-#        flow.sh assemble <unit> <output dir>
+#        flow.sh assemble|routed <unit> <output dir>
 set -euo pipefail
 
 step=$1
@@ -43,24 +43,42 @@ fi
 
 # Assembled unit
 # The unit top is synthesized with its blocks as black boxes (the glue), and
-# OpenSTA times the whole unit from the glue and the blocks' own netlists,
-# which must already be in the output folder.
+# OpenSTA times the whole unit from the glue and the blocks' own netlists. The
+# assemble step takes the synthesized blocks from the output folder. The routed
+# step takes the final netlist and parasitics of each block from the layout
+# folder (CD_PNR_DIR), or with CD_ROUTED_SPEF=0 the synthesized netlists there
+# without parasitics.
 block_netlists=()
 block_modules=()
-if [ "$step" = assemble ]; then
-  [ "$block" = "$unit" ] || { echo "FAIL assemble $block: name a unit, not a sub-block"; exit 1; }
+block_spefs=()
+if [ "$step" = assemble ] || [ "$step" = routed ]; then
+  [ "$block" = "$unit" ] || { echo "FAIL $step $block: name a unit, not a sub-block"; exit 1; }
+  pnr_dir=${CD_PNR_DIR:-$repo/build/pnr}
   while read -r name owner module rest; do
     [ "$owner" = "$unit" ] || continue
     [ "$name" = "$module" ] || {
-      echo "FAIL assemble $unit: block $name is a renamed $module, which the glue cannot tell apart"
+      echo "FAIL $step $unit: block $name is a renamed $module, which the glue cannot tell apart"
       exit 1
     }
-    netlist=$out/results/asap7/$name/base/1_2_yosys.v
-    [ -f "$netlist" ] || { echo "FAIL assemble $unit: no netlist of $name, run make synth UNIT=$unit SUB=$name"; exit 1; }
+    if [ "$step" = assemble ]; then
+      netlist=$out/results/asap7/$name/base/1_2_yosys.v
+      [ -f "$netlist" ] || { echo "FAIL assemble $unit: no netlist of $name, run make synth UNIT=$unit SUB=$name"; exit 1; }
+    elif [ "${CD_ROUTED_SPEF:-1}" = 0 ]; then
+      netlist=$pnr_dir/results/asap7/$name/base/1_2_yosys.v
+      [ -f "$netlist" ] || { echo "FAIL routed $unit: no netlist of $name in $pnr_dir"; exit 1; }
+    else
+      netlist=$pnr_dir/results/asap7/$name/base/6_final.v
+      spef=$pnr_dir/results/asap7/$name/base/6_final.spef
+      [ -f "$netlist" ] && [ -f "$spef" ] || {
+        echo "FAIL routed $unit: no routed result of $name in $pnr_dir, run make pnr UNIT=$unit SUB=$name"
+        exit 1
+      }
+      block_spefs+=("$spef")
+    fi
     block_modules+=("$name")
     block_netlists+=("$netlist")
   done < <(sed 's/#.*//' "$syn_dir/blocks.txt" | awk 'NF')
-  [ ${#block_modules[@]} -gt 0 ] || { echo "FAIL assemble $unit: no blocks in syn/blocks.txt"; exit 1; }
+  [ ${#block_modules[@]} -gt 0 ] || { echo "FAIL $step $unit: no blocks in syn/blocks.txt"; exit 1; }
   block=${unit}_glue
   export SYNTH_BLACKBOXES="${block_modules[*]}"
 fi
@@ -159,7 +177,7 @@ fi
 # The glue stops at the Yosys netlist, because OpenROAD cannot read a netlist
 # with black boxes in it.
 synth_target=synth
-[ "$step" = assemble ] && synth_target=$results/1_2_yosys.v
+[ -n "${SYNTH_BLACKBOXES:-}" ] && synth_target=$results/1_2_yosys.v
 echo "synthesizing $block${params:+ (${params[*]})} (log in $logs)"
 "${orfs[@]}" "$synth_target" >"$out/$block.synth.log" 2>&1 || {
   tail -n 30 "$out/$block.synth.log"
@@ -171,11 +189,36 @@ awk '/ cells$/ { cells = $1 } /Chip area/ { area = $NF }
   END { printf "cells %d, area %.1f um2\n", cells, area }' \
   "$out/reports/asap7/$block/base/synth_stat.txt" | tee "$out/$block.area.log"
 
-# Timing of the assembled unit, and the port budgets of each block in it
 # Yosys writes the black boxes with every parameter of the unit, which the
 # Verilog reader of OpenSTA does not take, and the blocks need none.
-if [ "$step" = assemble ]; then
+if [ -n "${SYNTH_BLACKBOXES:-}" ]; then
   perl -0pe 's/^(  \S+) #\(\n.*?\n  \) (\S+ \()/$1 $2/gms' "$results/1_2_yosys.v" >"$out/$block.v"
+fi
+
+# Timing of the unit from its routed blocks, at every corner
+if [ "$step" = routed ]; then
+  corners=$("${orfs[@]}" --no-print-directory print-CORNERS | sed -n "s/^CORNERS: //p")
+  for corner in $corners; do
+    export "CD_STA_LIBS_$corner=$("${orfs[@]}" --no-print-directory print-${corner}_LIB_FILES | sed -n "s/^${corner}_LIB_FILES: //p")"
+  done
+  CD_ASM_BLOCKS="${block_modules[*]}" \
+    CD_ASM_NETLISTS="${block_netlists[*]}" \
+    CD_ROUTED_SPEFS="${block_spefs[*]}" \
+    CD_ROUTED_UNIT=$unit \
+    CORNERS=$corners \
+    CD_STA_TOP=$block \
+    CD_STA_NETLIST=$out/$block.v \
+    CD_STA_SDC=$syn_dir/constraint.sdc \
+    sta -no_init -no_splash -exit "$syn_dir/routed.tcl" | tee "$out/$unit.routed.log"
+  grep -q "^PASS routed $unit" "$out/$unit.routed.log" || {
+    grep -q "^FAIL routed" "$out/$unit.routed.log" || echo "FAIL routed $unit: no result, see $out/$unit.routed.log"
+    exit 1
+  }
+  exit 0
+fi
+
+# Timing of the assembled unit, and the port budgets of each block in it
+if [ "$step" = assemble ]; then
   cat >"$out/$block.assemble.tcl" <<'EOF'
 source $::env(CD_STA_SETUP)
 
