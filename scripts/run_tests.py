@@ -2,15 +2,18 @@
 """Build and run the tests in dv/tests/list.txt and count the results."""
 
 import argparse
-import concurrent.futures
+import itertools
 import os
 import re
 import subprocess
 import sys
 import threading
 import time
+import traceback
 from collections import defaultdict
+from functools import partial
 from pathlib import Path
+from queue import PriorityQueue
 
 ROOT = Path(__file__).resolve().parent.parent
 ROOT = Path(os.environ.get("CD_ROOT", ROOT)).resolve()
@@ -207,33 +210,33 @@ def main():
     estimates = estimate_seconds(tests, out / "results.tsv")
     order = sorted(range(len(tests)), key=lambda index: -estimates[index])
 
-    # Build every binary once, several at a time, the one of the longest rows first
-    needed = {}
+    # Builds and rows share one queue of args.jobs workers. Builds go first, the one
+    # of the longest rows (the top testbench) ahead, and a row is queued as soon as
+    # its own binary is built. Unit benches build and run beside the top build,
+    # which leaves a core idle for minutes while Verilator runs alone.
+    rows = defaultdict(list)
     for index in order:
-        name, flist, top, _ = binary_for(tests[index])
-        needed.setdefault(name, (flist, top))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        futures = {name: pool.submit(build, name, flist, top, out / "sim", args.coverage)
-                   for name, (flist, top) in needed.items()}
-        for name in futures:
-            print(f"build {name}", flush=True)
-        binaries = {name: future.result() for name, future in futures.items()}
-
+        rows[binary_for(tests[index])[0]].append(index)
+    queue = PriorityQueue()
+    sequence = itertools.count()
+    lock = threading.Lock()
     counts = {"passed": 0, "failed": 0}
     results = [None] * len(tests)
     stop = threading.Event() if args.stop_on_fail else None
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = {}
-        for index in order:
-            test = tests[index]
-            name, _, _, case = binary_for(test)
-            build_log = out / "sim" / name / "build.log"
-            jobs[pool.submit(run, test, binaries[name], case, out, args.timeout,
-                             build_log, args.coverage, stop)] = index
-        for job in concurrent.futures.as_completed(jobs):
-            test = tests[jobs[job]]
-            reason, log, seconds = job.result()
-            label = f"{test['name']} seed {test['seed']}"
+
+    def build_task(name):
+        _, flist, top, _ = binary_for(tests[rows[name][0]])
+        binary = build(name, flist, top, out / "sim", args.coverage)
+        for index in rows[name]:
+            queue.put((1, -estimates[index], next(sequence), partial(row_task, index, binary)))
+
+    def row_task(index, binary):
+        test = tests[index]
+        name, _, _, case = binary_for(test)
+        reason, log, seconds = run(test, binary, case, out, args.timeout,
+                                   out / "sim" / name / "build.log", args.coverage, stop)
+        label = f"{test['name']} seed {test['seed']}"
+        with lock:
             if reason and reason[0] == "skipped":
                 status = "SKIP"
             elif reason is None:
@@ -248,9 +251,39 @@ def main():
             detail = detail or (f" ({reason[1]}, {log})" if reason else "")
             print(f"{status} {label} {seconds:.1f} s{detail}", flush=True)
             category = reason[0] if reason else "pass"
-            results[jobs[job]] = (f"{test['name']}\t{test['seed']}\t{status}\t{category}\t"
-                                  f"{seconds:.1f}\n")
+            results[index] = f"{test['name']}\t{test['seed']}\t{status}\t{category}\t{seconds:.1f}\n"
 
+    def worker():
+        while True:
+            *_, task = queue.get()
+            if task is None:
+                return
+            try:
+                task()
+            except Exception:
+                # A row left without a result counts as failed below
+                traceback.print_exc()
+            finally:
+                queue.task_done()
+
+    for name in rows:
+        print(f"build {name}", flush=True)
+        queue.put((0, 0, next(sequence), partial(build_task, name)))
+    workers = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    for thread in workers:
+        thread.start()
+    queue.join()
+    for _ in workers:
+        queue.put((2, 0, next(sequence), None))
+    for thread in workers:
+        thread.join()
+
+    for index, result in enumerate(results):
+        if result is None:
+            test = tests[index]
+            print(f"FAIL {test['name']} seed {test['seed']} (no result, see the traceback above)")
+            counts["failed"] += 1
+            results[index] = f"{test['name']}\t{test['seed']}\tFAIL\terror\t0.0\n"
     (out / "results.tsv").write_text("".join(results))
 
     print(f"{counts['passed']} passed, {counts['failed']} failed")
