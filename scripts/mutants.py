@@ -275,8 +275,12 @@ def run(ids):
         finally:
             keep_logs(OUT / row["id"])
 
+    # Proofs first, as they take minutes on one core where a mutant's build and run
+    # take seconds, so none is left running alone at the end
+    first = sorted(rows, key=lambda row: not row["status"].startswith("equivalent"))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        outcomes = list(pool.map(settle, rows))
+        settled = dict(zip((row["id"] for row in first), pool.map(settle, first)))
+    outcomes = [settled[row["id"]] for row in rows]
     for row, outcome in zip(rows, outcomes):
         summary.append(f"{row['id']}\t{row['test']}\t{outcome}\n")
         where = "" if outcome in ("killed", "proved") else f" (logs in {OUT / row['id']})"
