@@ -76,7 +76,7 @@ model:
 IDS ?=
 
 mutants:
-	$(PYTHON) scripts/mutants.py run $(IDS)
+	$(PYTHON) scripts/mutants.py run --out $(BUILD)/mutants $(IDS)
 
 .PHONY: formal
 

@@ -251,7 +251,9 @@ def keep_logs(work):
     kept.rename(work)
 
 
-def run(ids):
+def run(ids, out):
+    global OUT
+    OUT = Path(out).resolve()
     rows = [row for row in read_table() if not ids or row["id"] in ids]
     if not rows:
         sys.exit("no mutants to run (dv/mutants/table.tsv is empty or missing)")
@@ -306,11 +308,12 @@ def main():
                                   "to aim a draw at one sub-block of a file")
     run_parser = sub.add_parser("run", help="run rows on copies of rtl/")
     run_parser.add_argument("ids", nargs="*")
+    run_parser.add_argument("--out", default=str(OUT), help="folder of the copies and logs")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.files or ["rtl/cd_*/**/*.v"], parse_spans(args.lines))
         return 0
-    return run(args.ids)
+    return run(args.ids, args.out)
 
 
 if __name__ == "__main__":
