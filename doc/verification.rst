@@ -8,9 +8,9 @@ A test is a task selected with ``+TEST=<name>``. The tasks live in ``tb_tests.sv
 Test list
 ---------
 
-``dv/tests/list.txt`` holds one row per run: kind (``unit`` or ``top``), name, seed, plusargs and the expected outcome, ``pass`` or ``known-fail``. A unit row is named ``<unit>.<case>`` and runs the binary of ``dv/unit/<unit>`` with ``+TEST=<case>``. ``make test`` builds every binary once, several at a time, and then runs the rows in parallel, one per core. A row fails when its run exits with an error, prints an ``ERROR`` or ``TEST FAILED`` line, prints no ``TEST PASSED`` line, crashes or runs past its time limit (600 s, ``TIMEOUT``), or when its binary did not build. A failing known-fail row does not fail ``make test``, and one that passes is reported as fixed. ``scripts/run_tests.py --stop-on-fail`` skips the runs not yet started once a run has failed its checks and reports them as ``SKIP``. ``make mutants`` uses it (see Planted faults).
+``dv/tests/list.txt`` holds one row per run: kind (``unit`` or ``top``), name, seed, plusargs and the expected outcome, ``pass`` or ``known-fail``. A unit row is named ``<unit>.<case>`` and runs the binary of ``dv/unit/<unit>`` with ``+TEST=<case>``. ``make test`` takes the builds and the rows from one queue, as many at a time as there are cores. Every binary is built once, builds go ahead of rows, and a row is queued as soon as its own binary is built, so the unit benches build and run while the top-level testbench is still building. A row fails when its run exits with an error, prints an ``ERROR`` or ``TEST FAILED`` line, prints no ``TEST PASSED`` line, crashes or runs past its time limit (600 s, ``TIMEOUT``), or when its binary did not build. A failing known-fail row does not fail ``make test``, and one that passes is reported as fixed. ``scripts/run_tests.py --stop-on-fail`` skips the runs not yet started once a run has failed its checks and reports them as ``SKIP``. ``make mutants`` uses it (see Planted faults).
 
-Each build and each row prints its time in seconds, and ``build/test/results.tsv`` has one line per row with the name, seed, status, category (``pass``, ``fail``, ``build``, ``crash``, ``timeout`` or ``skipped``) and the run time in seconds. Rows start longest first, so that at the end of the list no core waits on a single long row. The expected time of a row is its time in the ``results.tsv`` already in the output folder, and a row without one counts 300 s if it is a top-level row and 40 s if it is a unit row. The binaries are built in the same order, the top-level one first. Note that a run of part of the list writes a new ``results.tsv`` with only those rows, so the next full run falls back to the fixed estimates for the rest.
+Each build and each row prints its time in seconds, and ``build/test/results.tsv`` has one line per row with the name, seed, status, category (``pass``, ``fail``, ``build``, ``crash``, ``timeout`` or ``skipped``) and the run time in seconds. Rows start longest first, so that at the end of the list no core waits on a single long row. The expected time of a row is its time in the ``results.tsv`` already in the output folder. A row without one takes its time from ``dv/tests/seconds.tsv``, which holds the times of a measured run of the whole list, and a row missing there too takes the mean of its test's other seeds in that file, or else 300 s if it is a top-level row and 40 s if it is a unit row. A clean clone, as in CI, therefore still starts the long top-level rows first. The binaries are built in the same order, the top-level one first. Note that a run of part of the list writes a new ``results.tsv`` with only those rows, so the next full run falls back to the committed times for the rest. ``--list-order`` starts the rows in list order instead.
 
 ``make test TEST=<name>`` runs every row of that test. With ``SEED`` as well it runs only the first row of the test, with the seed replaced and that row's plusargs kept. ``FER``, ``LOAD`` and ``FAIL_LANE`` are added behind the row's plusargs, and the testbench takes the first value it finds, so they cannot override a plusarg the row already sets. For example, ``make test TEST=pm_residency SEED=2 LOAD=1`` still runs at 5 percent load, because the first ``pm_residency`` row sets ``+LOAD=5``, while ``make test TEST=wr_throughput SEED=2`` runs without ``+WPOL``. A test that is not in the list runs once, at seed 1 unless ``SEED`` is given, with only the plusargs of the make line.
 
@@ -783,7 +783,7 @@ Plusarg            Meaning
 Planted faults
 --------------
 
-``make mutants`` runs ``scripts/mutants.py run``. Each row of ``dv/mutants/table.tsv`` is a deliberate one-line bug with the test that must catch it. The script copies ``rtl/``, ``dv/`` and ``scripts/`` to ``build/mutants/<id>``, applies the row to the copy and runs the test there through ``run_tests.py``. Rows run side by side, half as many as there are cores and at least two, so that one row's simulation overlaps the next row's build. The test name picks every row of that test in the list, and their seeds run one at a time with ``--stop-on-fail``, because one failing seed is a kill. A row therefore stops at its first failing seed and skips the rest. A row counts as killed only when its test fails its checks. A build failure, a crash or a time-out is reported as such and is not a kill, and the target fails unless every row that runs is killed or proved. ``make mutants`` prints each row's outcome and writes them to ``build/mutants/results.tsv``, and it leaves the status column of the table alone. ``make mutants IDS="m01 m08"`` runs only the rows named.
+``make mutants`` runs ``scripts/mutants.py run``. Each row of ``dv/mutants/table.tsv`` is a deliberate one-line bug with the test that must catch it. The script copies ``rtl/``, ``dv/`` and ``scripts/`` to ``build/mutants/<id>``, applies the row to the copy and runs the test there through ``run_tests.py``. Rows run side by side, half as many as there are cores and at least two, so that one row's simulation overlaps the next row's build. The rows marked equivalent go first, because each proof takes minutes on one core while most other rows take well under one, and a proof started last would run alone at the end. The test name picks every row of that test in the list, and their seeds run one at a time in list order with ``--stop-on-fail``, because one failing seed is a kill. A row therefore stops at its first failing seed and skips the rest. A row counts as killed only when its test fails its checks. A build failure, a crash or a time-out is reported as such and is not a kill, and the target fails unless every row that runs is killed or proved. ``make mutants`` prints each row's outcome and writes them to ``build/mutants/results.tsv``, and it leaves the status column of the table alone. ``make mutants IDS="m01 m08"`` runs only the rows named.
 
 As soon as a row has its verdict, its copy and its build folder are deleted and only its logs are kept in ``build/mutants/<id>`` (the test logs, the build log and the proof log, with the folder names joined by ``__``). A full run left about 13 GB of copies otherwise and once filled the disk. A row that is neither killed nor proved prints where its logs are. The ccache in ``build/ccache`` is shared by every row and kept, because most of the generated C++ is the same from one row to the next.
 

@@ -201,8 +201,8 @@ def run_one(row):
     env = dict(os.environ, CD_ROOT=str(work))
     # Seeds run one at a time and stop at the first failure, which is all a kill needs
     subprocess.run([sys.executable, str(work / "scripts/run_tests.py"), "--test", row["test"],
-                    "--out", str(work / "test"), "--jobs", "1", "--stop-on-fail"], env=env,
-                   check=False, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+                    "--out", str(work / "test"), "--jobs", "1", "--stop-on-fail", "--list-order"],
+                   env=env, check=False, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
     results = work / "test/results.tsv"
     lines = results.read_text().splitlines() if results.is_file() else []
     categories = {line.split("\t")[3] for line in lines}

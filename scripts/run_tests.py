@@ -26,7 +26,9 @@ RUN_FLAGS = ["+verilator+rand+reset+2"]
 # Line, branch and cover-point counts; the control file keeps the testbench and checkers out
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv/coverage/coverage.vlt")]
 TOP_JOBS = 4
-# Seconds a row is expected to take when no earlier results.tsv gives its time
+# Seconds a row is expected to take when neither an earlier results.tsv nor the
+# committed table gives its time or that of its test
+SECONDS_TABLE = ROOT / "dv/tests/seconds.tsv"
 STATIC_SECONDS = {"top": 300, "unit": 40}
 BAD_LINE = re.compile(r"ERROR|TEST FAILED|^%Error|^%Fatal")
 PASS_LINE = re.compile(r"^TEST PASSED\b")
@@ -108,34 +110,43 @@ def run(test, binary, case, out, timeout, build_log, coverage, stop=None):
 
 
 def previous_seconds(path):
-    """Run times of an earlier results.tsv, by name and seed in list order."""
+    """Run times of an earlier results.tsv or of the committed table, by name and
+    seed in list order. The time is the last field of a line."""
     seconds = defaultdict(list)
     if not path.is_file():
         return seconds
     for line in path.read_text().splitlines():
         fields = line.split("\t")
-        if len(fields) >= 5:
+        if len(fields) >= 3 and not line.startswith("#"):
             try:
-                seconds[(fields[0], fields[1])].append(float(fields[4]))
+                seconds[(fields[0], fields[1])].append(float(fields[-1]))
             except ValueError:
                 pass
     return seconds
 
 
 def estimate_seconds(tests, path):
-    """Expected seconds of each row, from the earlier results when they have the row."""
+    """Expected seconds of each row: its time in the earlier results, else in
+    dv/tests/seconds.tsv, else the mean of its test's other seeds there, else
+    the fixed estimate of its kind."""
     earlier = previous_seconds(path)
+    committed = previous_seconds(SECONDS_TABLE)
+    by_name = defaultdict(list)
+    for (name, _), times in committed.items():
+        by_name[name].extend(time for time in times if time > 0)
     seen = defaultdict(int)
     estimates = []
     for test in tests:
         key = (test["name"], str(test["seed"]))
-        times = earlier.get(key, [])
         index = seen[key]
         seen[key] += 1
-        if index < len(times) and times[index] > 0:
-            estimates.append(times[index])
+        for times in (earlier.get(key, []), committed.get(key, [])):
+            if index < len(times) and times[index] > 0:
+                estimates.append(times[index])
+                break
         else:
-            estimates.append(STATIC_SECONDS[test["kind"]])
+            others = by_name.get(test["name"])
+            estimates.append(sum(others) / len(others) if others else STATIC_SECONDS[test["kind"]])
     return estimates
 
 
@@ -182,6 +193,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="skip the runs not yet started once one has failed")
+    parser.add_argument("--list-order", action="store_true",
+                        help="start the rows in list order rather than longest first")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and branch coverage, one data file per run")
     args = parser.parse_args()
@@ -208,6 +221,8 @@ def main():
 
     # Longest rows first, so the last cores are not left waiting on one long row
     estimates = estimate_seconds(tests, out / "results.tsv")
+    if args.list_order:
+        estimates = [0.0] * len(tests)
     order = sorted(range(len(tests)), key=lambda index: -estimates[index])
 
     # Builds and rows share one queue of args.jobs workers. Builds go first, the one
