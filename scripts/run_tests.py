@@ -262,7 +262,7 @@ def main():
             else:
                 status = "FAIL"
                 counts["failed"] += 1
-            detail = f" ({reason[1]})" if reason and reason[0] == "build" else ""
+            detail = f" ({reason[1]})" if reason and reason[0] in ("build", "skipped") else ""
             detail = detail or (f" ({reason[1]}, {log})" if reason else "")
             print(f"{status} {label} {seconds:.1f} s{detail}", flush=True)
             category = reason[0] if reason else "pass"
