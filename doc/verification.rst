@@ -3,14 +3,14 @@ Cordierite-D2D verification
 
 The top-level testbench (``dv/tb``) connects two ``cd_top`` instances, die A and die B, through a lane model in each direction and a pair of sideband wires. Both dies share one 480 MHz ``lclk``, and each has its own 100 MHz ``aclk`` at a phase drawn from the seed. Every port of each die is driven by a bus-functional model, and one transaction-level reference model per direction and traffic kind predicts what must come out of the far die. The testbench and its tests were written from the interface specification and the top-level port list only, without reading the unit RTL.
 
-A test is a task selected with ``+TEST=<name>``. The tasks live in ``tb_tests.svh``, ``tb_tests_thru.svh``, ``tb_tests_link.svh``, ``tb_tests_power.svh``, ``tb_tests_regs.svh``, ``tb_tests_stream.svh``, ``tb_tests_axi.svh`` and ``tb_tests_events.svh``, which ``tb_top`` includes, and ``run_test`` starts the selected one in a fork of its own. We need the fork for the build. Verilator inlines tasks, so without it every test ended up in one very large coroutine, while with it each test is a C++ function of its own that ``run_tests.py`` can place in a file of its own (``--output-groups 0``). The testbench's files are then compiled at ``-O0`` and the design's at ``-O1``. A test resets both dies, trains the link as software would, moves traffic with the bus-functional models and ends with a drain, in which every reference model must see everything that was sent delivered within 60,000 cycles. The test passes only when no ``ERROR`` line was printed, and it then prints ``TEST PASSED``. Every test has a cycle budget (``+WATCHDOG``, 400,000 cycles by default), and a test that runs past it fails.
+A test is a task selected with ``+TEST=<name>``. The tasks live in ``tb_tests.svh``, ``tb_tests_thru.svh``, ``tb_tests_link.svh``, ``tb_tests_power.svh``, ``tb_tests_regs.svh``, ``tb_tests_stream.svh``, ``tb_tests_axi.svh`` and ``tb_tests_events.svh``, which ``tb_top`` includes, and ``run_test`` starts the selected one in a fork of its own. We need the fork for the build. Verilator inlines tasks, so without it every test ended up in one very large coroutine, while with it each test is a C++ function of its own that ``run_tests.py`` can place in a file of its own (``--output-groups 0``). The testbench's files are then compiled at ``-O0`` and the design's at ``-O1``, while the Verilator runtime library keeps its default ``-Os``, as in the unit builds, so that its objects come from the ccache those builds fill. A test resets both dies, trains the link as software would, moves traffic with the bus-functional models and ends with a drain, in which every reference model must see everything that was sent delivered within 60,000 cycles. The test passes only when no ``ERROR`` line was printed, and it then prints ``TEST PASSED``. Every test has a cycle budget (``+WATCHDOG``, 400,000 cycles by default), and a test that runs past it fails.
 
 Test list
 ---------
 
 ``dv/tests/list.txt`` holds one row per run: kind (``unit`` or ``top``), name, seed, plusargs and the expected outcome, ``pass`` or ``known-fail``. A unit row is named ``<unit>.<case>`` and runs the binary of ``dv/unit/<unit>`` with ``+TEST=<case>``. ``make test`` takes the builds and the rows from one queue, as many at a time as there are cores. Every binary is built once, builds go ahead of rows, and a row is queued as soon as its own binary is built, so the unit benches build and run while the top-level testbench is still building. A row fails when its run exits with an error, prints an ``ERROR`` or ``TEST FAILED`` line, prints no ``TEST PASSED`` line, crashes or runs past its time limit (600 s, ``TIMEOUT``), or when its binary did not build. A failing known-fail row does not fail ``make test``, and one that passes is reported as fixed. ``scripts/run_tests.py --stop-on-fail`` skips the runs not yet started once a run has failed its checks and reports them as ``SKIP``. ``make mutants`` uses it (see Planted faults).
 
-Each build and each row prints its time in seconds, and ``build/test/results.tsv`` has one line per row with the name, seed, status, category (``pass``, ``fail``, ``build``, ``crash``, ``timeout`` or ``skipped``) and the run time in seconds. Rows start longest first, so that at the end of the list no core waits on a single long row. The expected time of a row is its time in the ``results.tsv`` already in the output folder. A row without one takes its time from ``dv/tests/seconds.tsv``, which holds the times of a measured run of the whole list, and a row missing there too takes the mean of its test's other seeds in that file, or else 300 s if it is a top-level row and 40 s if it is a unit row. A clean clone, as in CI, therefore still starts the long top-level rows first. The binaries are built in the same order, the top-level one first. Note that a run of part of the list writes a new ``results.tsv`` with only those rows, so the next full run falls back to the committed times for the rest. ``--list-order`` starts the rows in list order instead.
+Each build and each row prints its time in seconds, and ``build/test/results.tsv`` has one line per row with the name, seed, status, category (``pass``, ``fail``, ``build``, ``crash``, ``timeout`` or ``skipped``) and the run time in seconds. Rows start longest first, so that at the end of the list no core waits on a single long row. The expected time of a row is its time in the ``results.tsv`` already in the output folder. A row without one takes its time from ``dv/tests/seconds.tsv``, and a row missing there too takes the mean of its test's other seeds in that file, or else 300 s if it is a top-level row and 40 s if it is a unit row. That file has one line per row with the name, the seed and the seconds, copied from the ``results.tsv`` of a whole run, so that a clean clone, as in CI, still starts the long top-level rows first. It is not in the tree yet, because no whole run of the current list has been timed, and until it is a clean clone starts the top-level rows in list order. The binaries are built in the same order, the top-level one first. Note that a run of part of the list writes a new ``results.tsv`` with only those rows, so the next full run falls back to the committed times for the rest. ``--list-order`` starts the rows in list order instead.
 
 ``make test TEST=<name>`` runs every row of that test. With ``SEED`` as well it runs only the first row of the test, with the seed replaced and that row's plusargs kept. ``FER``, ``LOAD`` and ``FAIL_LANE`` are added behind the row's plusargs, and the testbench takes the first value it finds, so they cannot override a plusarg the row already sets. For example, ``make test TEST=pm_residency SEED=2 LOAD=1`` still runs at 5 percent load, because the first ``pm_residency`` row sets ``+LOAD=5``, while ``make test TEST=wr_throughput SEED=2`` runs without ``+WPOL``. A test that is not in the list runs once, at seed 1 unless ``SEED`` is given, with only the plusargs of the make line.
 
@@ -858,4 +858,6 @@ Most of ``make test`` is the top-level testbench. Its build took 766 s, and the 
 
 The same run on a clean clone of the final tree, one commit before the fix of the cd_upk parser proof, took 91.6 minutes beside a layout and netlist builds on the other cores: lint 0.2, mutants 25.0 (90 killed, 6 proved, 2 waived of 98 rows), formal 2.0 (38 passed, and the parser proof failed induction until its fix), test 63.9 (326 passed, the known-fail ``rd_throughput`` seed 1 failed, top-level build 739 s) and elab 0.1. Its largest process held 2.5 GB.
 
-If the run grows, time can best be saved in the top-level rows, for example with a faster build of the testbench, which has not been tried. Every step is kept.
+If the run grows, time can best be saved in the top-level build and rows. Every step is kept. The largest single cost we found is the size of the testbench's own C++. A top-level build of the current testbench wrote 244 MB of it in 108 files, against 35 MB for the design, and gcc compiles all of it for every build even at ``-O0``. Verilator inlines a task at every call, and the zero-byte loop of ``flit_send`` in ``tb_flit_src`` (64 iterations) is unrolled as well, so each of its 157 inlined calls carries 64 copies of the ``chance`` draw per beat. Counted from the lines that name them and the statements that follow, the inlined ``flit_send`` and ``chance`` code makes up about 90 MB. A ``/*verilator unroll_disable*/`` in front of that loop shrinks a small bench with three calls from 1.47 MB to 0.18 MB of C++ with the same random draws and the same queued beats. It has not yet been built at top level or run against the list, so it is not in the tree.
+
+The second cost is galois. Each ``cd_fec`` unit row runs ``fec_ref.py`` and each top-level row with ``+FEC`` runs ``tb_rs_galois.py``, 39 rows in all, and every one of them compiles the field and the Reed-Solomon code with numba afresh. Importing galois and building ``ReedSolomon(255, 253)`` took 12 to 13 s of CPU time (20 to 25 s at a load average of 13), and in another run on a loaded core the code's construction alone took 37 s and its first decode 24 s. The galois functions that the field builds on the fly are not cached by numba, so a numba cache folder does not help.
