@@ -75,10 +75,8 @@ def build(name, flist, top, out, coverage, prefix=()):
         # grouping the files stay apart, and the testbench's files alone are
         # compiled at -O0 (without the precompiled header, whose flags must match),
         # because gcc takes long to optimise coroutines; the design keeps -O1.
-        # The runtime library keeps Verilator's own -Os, as in the unit builds,
-        # so its objects come from the ccache that those builds have filled.
         (mdir / "tb_opt.mk").write_text(
-            "OPT_FAST = -O1\n"
+            "OPT_FAST = -O1\nOPT_GLOBAL = -O1\n"
             f"V{top}_{top}__%.o: OPT_FAST = -O0\n"
             f"V{top}_{top}__%.o: VK_PCH_I_FAST =\n")
         # At most four compilers. Verilator stays resident at about 2.2 GB while
