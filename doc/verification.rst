@@ -3,7 +3,7 @@ Cordierite-D2D verification
 
 The top-level testbench (``dv/tb``) connects two ``cd_top`` instances, die A and die B, through a lane model in each direction and a pair of sideband wires. Both dies share one 480 MHz ``lclk``, and each has its own 100 MHz ``aclk`` at a phase drawn from the seed. Every port of each die is driven by a bus-functional model, and one transaction-level reference model per direction and traffic kind predicts what must come out of the far die. The testbench and its tests were written from the interface specification and the top-level port list only, without reading the unit RTL.
 
-A test is a task selected with ``+TEST=<name>``. The tasks live in ``tb_tests.svh``, ``tb_tests_thru.svh``, ``tb_tests_link.svh``, ``tb_tests_power.svh``, ``tb_tests_regs.svh``, ``tb_tests_stream.svh``, ``tb_tests_axi.svh`` and ``tb_tests_events.svh``, which ``tb_top`` includes, and ``run_test`` starts the selected one in a fork of its own. We need the fork for the build. Verilator inlines tasks, so without it every test ended up in one very large coroutine, while with it each test is a C++ function of its own that ``run_tests.py`` can place in a file of its own (``--output-groups 0``). The testbench's files are then compiled at ``-O0`` and the design's at ``-O1``, while the Verilator runtime library keeps its default ``-Os``, as in the unit builds, so that its objects come from the ccache those builds fill. A test resets both dies, trains the link as software would, moves traffic with the bus-functional models and ends with a drain, in which every reference model must see everything that was sent delivered within 60,000 cycles. The test passes only when no ``ERROR`` line was printed, and it then prints ``TEST PASSED``. Every test has a cycle budget (``+WATCHDOG``, 400,000 cycles by default), and a test that runs past it fails.
+A test is a task selected with ``+TEST=<name>``. The tasks live in ``tb_tests.svh``, ``tb_tests_thru.svh``, ``tb_tests_link.svh``, ``tb_tests_power.svh``, ``tb_tests_regs.svh``, ``tb_tests_stream.svh``, ``tb_tests_axi.svh`` and ``tb_tests_events.svh``, which ``tb_top`` includes, and ``run_test`` starts the selected one in a fork of its own. We need the fork for the build. Verilator inlines tasks, so without it every test ended up in one very large coroutine, while with it each test is a C++ function of its own that ``run_tests.py`` can place in a file of its own (``--output-groups 0``). The testbench's files are then compiled at ``-O0`` and the design's at ``-O1``. A test resets both dies, trains the link as software would, moves traffic with the bus-functional models and ends with a drain, in which every reference model must see everything that was sent delivered within 60,000 cycles. The test passes only when no ``ERROR`` line was printed, and it then prints ``TEST PASSED``. Every test has a cycle budget (``+WATCHDOG``, 400,000 cycles by default), and a test that runs past it fails.
 
 Test list
 ---------
