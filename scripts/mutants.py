@@ -201,8 +201,8 @@ def run_one(row):
     env = dict(os.environ, CD_ROOT=str(work))
     # Seeds run one at a time and stop at the first failure, which is all a kill needs
     subprocess.run([sys.executable, str(work / "scripts/run_tests.py"), "--test", row["test"],
-                    "--out", str(work / "test"), "--jobs", "1", "--stop-on-fail"], env=env,
-                   check=False, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+                    "--out", str(work / "test"), "--jobs", "1", "--stop-on-fail", "--list-order"],
+                   env=env, check=False, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
     results = work / "test/results.tsv"
     lines = results.read_text().splitlines() if results.is_file() else []
     categories = {line.split("\t")[3] for line in lines}
@@ -251,7 +251,9 @@ def keep_logs(work):
     kept.rename(work)
 
 
-def run(ids):
+def run(ids, out):
+    global OUT
+    OUT = Path(out).resolve()
     rows = [row for row in read_table() if not ids or row["id"] in ids]
     if not rows:
         sys.exit("no mutants to run (dv/mutants/table.tsv is empty or missing)")
@@ -275,8 +277,12 @@ def run(ids):
         finally:
             keep_logs(OUT / row["id"])
 
+    # Proofs first, as they take minutes on one core where a mutant's build and run
+    # take seconds, so none is left running alone at the end
+    first = sorted(rows, key=lambda row: not row["status"].startswith("equivalent"))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        outcomes = list(pool.map(settle, rows))
+        settled = dict(zip((row["id"] for row in first), pool.map(settle, first)))
+    outcomes = [settled[row["id"]] for row in rows]
     for row, outcome in zip(rows, outcomes):
         summary.append(f"{row['id']}\t{row['test']}\t{outcome}\n")
         where = "" if outcome in ("killed", "proved") else f" (logs in {OUT / row['id']})"
@@ -302,11 +308,12 @@ def main():
                                   "to aim a draw at one sub-block of a file")
     run_parser = sub.add_parser("run", help="run rows on copies of rtl/")
     run_parser.add_argument("ids", nargs="*")
+    run_parser.add_argument("--out", default=str(OUT), help="folder of the copies and logs")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.files or ["rtl/cd_*/**/*.v"], parse_spans(args.lines))
         return 0
-    return run(args.ids)
+    return run(args.ids, args.out)
 
 
 if __name__ == "__main__":

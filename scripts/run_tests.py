@@ -2,15 +2,18 @@
 """Build and run the tests in dv/tests/list.txt and count the results."""
 
 import argparse
-import concurrent.futures
+import itertools
 import os
 import re
 import subprocess
 import sys
 import threading
 import time
+import traceback
 from collections import defaultdict
+from functools import partial
 from pathlib import Path
+from queue import PriorityQueue
 
 ROOT = Path(__file__).resolve().parent.parent
 ROOT = Path(os.environ.get("CD_ROOT", ROOT)).resolve()
@@ -23,7 +26,9 @@ RUN_FLAGS = ["+verilator+rand+reset+2"]
 # Line, branch and cover-point counts; the control file keeps the testbench and checkers out
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", str(ROOT / "dv/coverage/coverage.vlt")]
 TOP_JOBS = 4
-# Seconds a row is expected to take when no earlier results.tsv gives its time
+# Seconds a row is expected to take when neither an earlier results.tsv nor the
+# committed table gives its time or that of its test
+SECONDS_TABLE = ROOT / "dv/tests/seconds.tsv"
 STATIC_SECONDS = {"top": 300, "unit": 40}
 BAD_LINE = re.compile(r"ERROR|TEST FAILED|^%Error|^%Fatal")
 PASS_LINE = re.compile(r"^TEST PASSED\b")
@@ -105,34 +110,43 @@ def run(test, binary, case, out, timeout, build_log, coverage, stop=None):
 
 
 def previous_seconds(path):
-    """Run times of an earlier results.tsv, by name and seed in list order."""
+    """Run times of an earlier results.tsv or of the committed table, by name and
+    seed in list order. The time is the last field of a line."""
     seconds = defaultdict(list)
     if not path.is_file():
         return seconds
     for line in path.read_text().splitlines():
         fields = line.split("\t")
-        if len(fields) >= 5:
+        if len(fields) >= 3 and not line.startswith("#"):
             try:
-                seconds[(fields[0], fields[1])].append(float(fields[4]))
+                seconds[(fields[0], fields[1])].append(float(fields[-1]))
             except ValueError:
                 pass
     return seconds
 
 
 def estimate_seconds(tests, path):
-    """Expected seconds of each row, from the earlier results when they have the row."""
+    """Expected seconds of each row: its time in the earlier results, else in
+    dv/tests/seconds.tsv, else the mean of its test's other seeds there, else
+    the fixed estimate of its kind."""
     earlier = previous_seconds(path)
+    committed = previous_seconds(SECONDS_TABLE)
+    by_name = defaultdict(list)
+    for (name, _), times in committed.items():
+        by_name[name].extend(time for time in times if time > 0)
     seen = defaultdict(int)
     estimates = []
     for test in tests:
         key = (test["name"], str(test["seed"]))
-        times = earlier.get(key, [])
         index = seen[key]
         seen[key] += 1
-        if index < len(times) and times[index] > 0:
-            estimates.append(times[index])
+        for times in (earlier.get(key, []), committed.get(key, [])):
+            if index < len(times) and times[index] > 0:
+                estimates.append(times[index])
+                break
         else:
-            estimates.append(STATIC_SECONDS[test["kind"]])
+            others = by_name.get(test["name"])
+            estimates.append(sum(others) / len(others) if others else STATIC_SECONDS[test["kind"]])
     return estimates
 
 
@@ -179,6 +193,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="skip the runs not yet started once one has failed")
+    parser.add_argument("--list-order", action="store_true",
+                        help="start the rows in list order rather than longest first")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and branch coverage, one data file per run")
     args = parser.parse_args()
@@ -205,35 +221,37 @@ def main():
 
     # Longest rows first, so the last cores are not left waiting on one long row
     estimates = estimate_seconds(tests, out / "results.tsv")
+    if args.list_order:
+        estimates = [0.0] * len(tests)
     order = sorted(range(len(tests)), key=lambda index: -estimates[index])
 
-    # Build every binary once, several at a time, the one of the longest rows first
-    needed = {}
+    # Builds and rows share one queue of args.jobs workers. Builds go first, the one
+    # of the longest rows (the top testbench) ahead, and a row is queued as soon as
+    # its own binary is built. Unit benches build and run beside the top build,
+    # which leaves a core idle for minutes while Verilator runs alone.
+    rows = defaultdict(list)
     for index in order:
-        name, flist, top, _ = binary_for(tests[index])
-        needed.setdefault(name, (flist, top))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        futures = {name: pool.submit(build, name, flist, top, out / "sim", args.coverage)
-                   for name, (flist, top) in needed.items()}
-        for name in futures:
-            print(f"build {name}", flush=True)
-        binaries = {name: future.result() for name, future in futures.items()}
-
+        rows[binary_for(tests[index])[0]].append(index)
+    queue = PriorityQueue()
+    sequence = itertools.count()
+    lock = threading.Lock()
     counts = {"passed": 0, "failed": 0}
     results = [None] * len(tests)
     stop = threading.Event() if args.stop_on_fail else None
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = {}
-        for index in order:
-            test = tests[index]
-            name, _, _, case = binary_for(test)
-            build_log = out / "sim" / name / "build.log"
-            jobs[pool.submit(run, test, binaries[name], case, out, args.timeout,
-                             build_log, args.coverage, stop)] = index
-        for job in concurrent.futures.as_completed(jobs):
-            test = tests[jobs[job]]
-            reason, log, seconds = job.result()
-            label = f"{test['name']} seed {test['seed']}"
+
+    def build_task(name):
+        _, flist, top, _ = binary_for(tests[rows[name][0]])
+        binary = build(name, flist, top, out / "sim", args.coverage)
+        for index in rows[name]:
+            queue.put((1, -estimates[index], next(sequence), partial(row_task, index, binary)))
+
+    def row_task(index, binary):
+        test = tests[index]
+        name, _, _, case = binary_for(test)
+        reason, log, seconds = run(test, binary, case, out, args.timeout,
+                                   out / "sim" / name / "build.log", args.coverage, stop)
+        label = f"{test['name']} seed {test['seed']}"
+        with lock:
             if reason and reason[0] == "skipped":
                 status = "SKIP"
             elif reason is None:
@@ -244,13 +262,43 @@ def main():
             else:
                 status = "FAIL"
                 counts["failed"] += 1
-            detail = f" ({reason[1]})" if reason and reason[0] == "build" else ""
+            detail = f" ({reason[1]})" if reason and reason[0] in ("build", "skipped") else ""
             detail = detail or (f" ({reason[1]}, {log})" if reason else "")
             print(f"{status} {label} {seconds:.1f} s{detail}", flush=True)
             category = reason[0] if reason else "pass"
-            results[jobs[job]] = (f"{test['name']}\t{test['seed']}\t{status}\t{category}\t"
-                                  f"{seconds:.1f}\n")
+            results[index] = f"{test['name']}\t{test['seed']}\t{status}\t{category}\t{seconds:.1f}\n"
 
+    def worker():
+        while True:
+            *_, task = queue.get()
+            if task is None:
+                return
+            try:
+                task()
+            except Exception:
+                # A row left without a result counts as failed below
+                traceback.print_exc()
+            finally:
+                queue.task_done()
+
+    for name in rows:
+        print(f"build {name}", flush=True)
+        queue.put((0, 0, next(sequence), partial(build_task, name)))
+    workers = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    for thread in workers:
+        thread.start()
+    queue.join()
+    for _ in workers:
+        queue.put((2, 0, next(sequence), None))
+    for thread in workers:
+        thread.join()
+
+    for index, result in enumerate(results):
+        if result is None:
+            test = tests[index]
+            print(f"FAIL {test['name']} seed {test['seed']} (no result, see the traceback above)")
+            counts["failed"] += 1
+            results[index] = f"{test['name']}\t{test['seed']}\tFAIL\terror\t0.0\n"
     (out / "results.tsv").write_text("".join(results))
 
     print(f"{counts['passed']} passed, {counts['failed']} failed")
