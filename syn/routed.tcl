@@ -81,10 +81,31 @@ foreach inst $blocks {
 # Paths from register to register through a pin of a block: between the
 # blocks, and between a block and the glue. A path from or to a port of the
 # unit is timed in the layout of its block, against the unit's port delays.
-lappend failures {*}[check_slack $corners \
-  -from [all_registers -clock_pins] \
-  -through $boundary \
+set across [list -from [all_registers -clock_pins] -through $boundary \
   -to [concat [all_registers -data_pins] [all_registers -async_pins]]]
+lappend failures {*}[check_slack $corners {*}$across]
+
+# Worst data path across a boundary
+# Printed in full for setup at the first corner, as start and end elsewhere.
+foreach corner $corners {
+  foreach {check delay} {setup max hold min} {
+    foreach path [find_timing_paths -path_delay $delay -scenes $corner {*}$across \
+        -sort_by_slack -group_path_count 1 -endpoint_path_count 1] {
+      if {[$path check_role] in {recovery removal}} {
+        continue
+      }
+      set start [get_full_name [get_property $path startpoint]]
+      set end [get_full_name [get_property $path endpoint]]
+      puts [format "%s %s worst path %.1f ps from %s to %s" $corner $check \
+        [get_property $path slack] $start $end]
+      if {$corner eq [lindex $corners 0] && $check eq "setup"} {
+        report_checks -path_delay max -scenes $corner -from [get_pins $start] \
+          -to [get_pins $end] -format full
+      }
+      break
+    }
+  }
+}
 
 if {[llength $failures] > 0} {
   puts "FAIL routed $unit: [join $failures {, }]"
