@@ -18,6 +18,8 @@ Command                                                What it does
 ``make pnr UNIT=cd_upk SUB=cd_upk_bq``                 the same for one sub-block
 ``make pnr UNIT=cd_upk SUB=cd_upk_bq STOP=floorplan``  synthesis, timing and the floorplan only
 ``make pnr``                                           layout of every unit in turn
+``make routed UNIT=cd_rtx``                            timing of a unit from the routed sub-blocks in ``build/pnr``
+``make routed UNIT=cd_rtx SPEF=0``                     the same from the synthesized sub-blocks, without parasitics
 =====================================================  =========================================================================
 
 The timing report prints the worst setup slack, then for each clock, for the clock gating checks and, in a unit with both clocks, for the clock crossings, its worst slack, the number of failing endpoints, the five worst failing paths (startpoint, endpoint, slack) and the worst path in full. For example::
@@ -402,7 +404,7 @@ Each block has an SDC addition (``syn/<block>.sdc``) for the ports that face a n
    make synth UNIT=cd_rtx SUB=cd_rtx_rx
    syn/flow.sh assemble cd_rtx build/synth
 
-The assemble step synthesizes the unit top with its blocks as black boxes, links the glue with the blocks' own netlists in OpenSTA and times the whole unit under the unit SDC at WC with ideal clocks. For every port of every block it prints a figure. An input gets the latest arrival at its loads inside the block, and an output gets the period less the earliest required time at its loads outside the block, where a port of the unit counts with its 625 ps. ``syn/flow.sh ports <unit> build/synth <block>`` prints the same kind of figures from one block's netlist, with every port delay at zero. It serves blocks of one clock only. On cd_pwr, which has both clocks, OpenSTA 3.1.0 crashes (segmentation fault) at the first path search after the step resets the port delays, with the asynchronous clock groups as with the crossing bound. The assemble step cannot take cd_upk, whose three reader blocks are one module in the RTL, so the glue cannot tell them apart.
+The assemble step synthesizes the unit top with its blocks as black boxes, links the glue with the blocks' own netlists in OpenSTA and times the whole unit under the unit SDC at WC with ideal clocks. For every port of every block it prints a figure. An input gets the latest arrival at its loads inside the block, and an output gets the period less the earliest required time at its loads outside the block, where a port of the unit counts with its 625 ps. ``syn/flow.sh ports <unit> build/synth <block>`` prints the same kind of figures from one block's netlist, with every port delay at zero, and a port on ``aclk`` is measured against the ``aclk`` period. The step reads the SDC without its port delays and sets its own. OpenSTA 3.1.0 crashed (segmentation fault) at the first path search of a block with both clocks when the step replaced the SDC's port delays, because it drops a port's delays on the other clock but keeps them in an index. ``syn/flow.sh ports cd_pwr build/synth`` now runs through on cd_pwr (4,366 cells). Its latest output is ``pwr_reg_pstate`` at 385.1 ps from the Q-Channel state register, the input that needs most is ``cfg_wpol_window`` with 827.6 ps to the width policy registers, and ``lnk_in_reset`` reaches ``pwr_reg_pstate`` through gates in 137.2 ps. The assemble step cannot take cd_upk, whose three reader blocks are one module in the RTL, so the glue cannot tell them apart.
 
 These figures are what a path uses, not what it may use. On a path between two blocks the driver's arrival and the receiver's need add up to less than the period whenever the assembled unit meets timing, so they cannot serve as the two budgets. A block that is laid out against its neighbour's measured figure may spend all the spare time of the path, and so may the neighbour, and together they miss the cycle. A path between two blocks is therefore split at one time in the cycle, as in cd_upk. The receiver gets an input delay of the split and the driver an output delay of the period less the split, so the two add up to exactly 2,083 ps, and two layouts that meet their own budgets meet the cycle together. We put each split halfway into the spare time of the path and round it to 10 ps. ``syn/split_budget.tcl`` applies a table of splits to whichever of the two blocks is being run and stops the run if a port of the table is missing. The tables are ``syn/cd_rtx_budget.sdc`` and ``syn/cd_lan_rx_budget.sdc``. Ports between a block and the glue keep the assembled figure rounded up to 10 ps, because the glue is only a few gates and a register that the assembled unit times with the block netlists.
 
@@ -419,20 +421,20 @@ cd_lan      7           494.6 (831.8 on ``tclk``)    0
 
 In cd_rtx the receiver drives nine of the transmitter's inputs. The table gives the figures of the assembled unit, the split and the time that each side has left under it.
 
-======================================  ============  ===========  ==========  ==========  ==========
-Signal (receiver, transmitter)          Arrival (ps)  Needed (ps)  Split (ps)  Receiver    Transmitter
-                                                                               slack (ps)  slack (ps)
-======================================  ============  ===========  ==========  ==========  ==========
-``rx_cum_ack``                          123.8         969.5        620         496.2       493.5
-``rx_hdr_valid``                        178.3         716.2        770         591.7       596.8
-``rx_hdr_ack``                          146.6         1,087.3      570         423.4       425.7
-``rx_hdr_nak``                          125.6         350.9        930         804.4       802.1
-``rtx_crd_starved``, ``rx_hdr_starved``  148.6         142.0        1,040       891.4       901.0
-``rx_dup``                              93.4          65.3         1,060       966.6       957.7
-``rx_nak_req``                          93.4          65.1         1,060       966.6       957.9
-``rx_burst_end``                        93.1          95.3         1,040       946.9       947.7
-``rx_flit_start``                       1,099.9       104.5        1,540       440.1       438.5
-======================================  ============  ===========  ==========  ==========  ==========
+========================================  ============  ===========  ==========  ==========  ==========
+Signal (receiver, transmitter)            Arrival (ps)  Needed (ps)  Split (ps)  Receiver    Transmitter
+                                                                                 slack (ps)  slack (ps)
+========================================  ============  ===========  ==========  ==========  ==========
+``rx_cum_ack``                            123.8         969.5        620         496.2       493.5
+``rx_hdr_valid``                          178.3         716.2        770         591.7       596.8
+``rx_hdr_ack``                            146.6         1,087.3      570         423.4       425.7
+``rx_hdr_nak``                            125.6         350.9        930         804.4       802.1
+``rtx_crd_starved``, ``rx_hdr_starved``   148.6         142.0        1,040       891.4       901.0
+``rx_dup``                                93.4          65.3         1,060       966.6       957.7
+``rx_nak_req``                            93.4          65.1         1,060       966.6       957.9
+``rx_burst_end``                          93.1          95.3         1,040       946.9       947.7
+``rx_flit_start``                         1,099.9       104.5        1,540       440.1       438.5
+========================================  ============  ===========  ==========  ==========  ==========
 
 ``rx_cum_ack`` needs 969.5 ps because it also runs through the transmitter to ``tx_idle`` and ``tx_busy``, which leave the unit with 625 ps. ``rx_flit_start`` arrives late because it is combinational from ``trn_fec_on`` through the receiver's framing. ``rtx_crd_starved`` is also an output of the unit, and its output delay of 1,043 ps under the split covers the unit's 625 ps. The need of ``rx_hdr_starved`` (142.0 ps) is from ``syn/flow.sh ports`` on the transmitter, because the assembled figure of that output is the unit port's. Under the split ``make synth UNIT=cd_rtx SUB=cd_rtx_rx`` gives 423.3 ps of slack, on ``rx_hdr_ack``, and ``SUB=cd_rtx_tx`` keeps its 388.6 ps from ``tx_acked`` to ``tx_idle``.
 
@@ -680,6 +682,30 @@ result                   PASS        PASS        PASS               PASS        
 The worst WC setup path of cd_crd ends at ``crd_rtx_reclaim``, with 84.1 ps against 281.7 ps after synthesis, which has ideal clocks and no wires. cd_crd has no RTL change in this release. The B queue of cd_upk now runs under the split budget of its B slot inputs. Its worst WC setup path ends at the write data of a RAM tile (228.1 ps), and its BC hold slack of 18.8 ps, at the read enable of a tile, is the smallest of these runs. Detailed routing held 28 violations through two passes before the seventh pass cleared them. The cell area of the B queue includes its six RAM tiles.
 
 ``cd_upk_rdr_single`` is the first reader laid out under ``syn/cd_upk_budget.sdc``. It passes with 1.4 ps of WC setup slack at ``rdr_free``, the path of two gates from the consumer's ready, which arrives at the unit's 625 ps, to the output that the buffer takes at its split of 730 ps. Synthesis left 28.2 ps on that path, so the layout has almost no room there. ``cd_upk_rdr`` passes with 7.5 ps at WC, at its output beat register ``rdr_out_last``, against 35.2 ps after synthesis, in 52 min and 4.6 GB, far below the 12.6 GB of its earlier layout. ``cd_upk_rdr_hdr`` passes with 4.3 ps at WC, again at ``rdr_free``, in 52 min with a peak of 9.5 GB. ``cd_lan_rx``, the parser and the buffer have no layout under the corrected check.
+
+Units assembled from routed blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A unit that is laid out by sub-blocks is timed as a whole by ``make routed UNIT=<unit>``. The step synthesizes the unit top with its blocks as black boxes, as the assemble step does, and OpenSTA links that glue with each block's routed netlist (``6_final.v``) and reads each block's parasitics (``6_final.spef``) onto its instance. The blocks come from ``results/asap7/<block>/base`` under ``PNR`` (``build/pnr`` unless given), and the step writes only to ``build/routed``. With ``SPEF=0`` it takes the synthesized netlists (``1_2_yosys.v``) from the same place and reads no parasitics, which checks the step before the layouts exist.
+
+The unit SDC is read with propagated clocks, and the liberty files of both corners are loaded. Each block keeps the clock tree of its own layout, and the unit's clock port reaches the clock pin of every block and every glue register at the same time, which is what each block assumed in its own layout. The nets between the blocks and the glue cells have no parasitics. Note that the glue registers have no clock tree. A path between a glue register and a block therefore sees the block's insertion delay as skew, which makes setup into the glue and hold out of the glue pessimistic, and the other two checks optimistic by the same amount. The step prints the earliest and latest clock arrival at the registers of each block so that this can be judged.
+
+We check only paths from a register to a register that pass through a pin of a block, so paths between two blocks and between a block and the glue. A path from or to a port of the unit is checked in the layout of its block, against the unit's port delays. The check is the one of the layout (see Running the flow), run on these paths at WC and at BC. Any negative slack fails the unit, and so does a corner with no constrained data path. The step also prints the worst setup and hold path across a boundary at each corner, with its start and end, and the WC setup path in full. It ends in ``PASS routed <unit>`` or ``FAIL routed <unit>`` with the reasons. cd_upk cannot be timed this way, for the same reason as in the assemble step.
+
+Every unit with blocks except cd_upk passes ``make routed UNIT=<unit> SPEF=0`` on the blocks of ``make synth UNIT=<unit> SUB=<block>``. There is no clock tree and no wire in these runs, and the slack is in ps.
+
+==========  ========  =======  ========  =======  ==============================================================
+Unit        WC setup  WC hold  BC setup  BC hold  Worst WC setup path
+==========  ========  =======  ========  =======  ==============================================================
+cd_rtx      877.5     100.5    1,507.6   46.2     ``u_rx`` ``rx_hdr_v`` to ``u_tx`` ``tx_lm_settle``
+cd_axs      958.8     169.1    1,552.3   85.2     glue ``axs_err_mode`` to the read address of a slot RAM tile
+                                                  of the ``u_wr`` builder
+cd_stm      548.9     162.6    1,403.5   75.0     glue ``stm_flush`` to the write address of a slot RAM tile of
+                                                  the ``u_raw`` builder
+cd_lan      1,141.8   70.6     1,633.6   32.6     ``u_rx_map`` ``rx_active`` to ``u_rx`` ``ds_skew_min``
+==========  ========  =======  ========  =======  ==============================================================
+
+No path across a boundary has a recovery or removal check in these units, because every block takes its reset straight from a reset port of the unit.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~
