@@ -707,6 +707,8 @@ cd_lan      1,141.8   70.6     1,633.6   32.6     ``u_rx_map`` ``rx_active`` to 
 
 No path across a boundary has a recovery or removal check in these units, because every block takes its reset straight from a reset port of the unit.
 
+No unit has been timed with parasitics yet, because no unit had all its blocks laid out under the current check. To try the parasitics path, we ran the step on a copied folder with the routed ``cd_rtx_tx`` (``6_final.v`` and ``6_final.spef`` of ``make pnr UNIT=cd_rtx SUB=cd_rtx_tx``) and the synthesized receiver with an empty parasitics file. OpenSTA read both and placed the transmitter's parasitics on ``u_tx`` without a warning, and the transmitter's registers see the clock 111.7 to 241.3 ps after the unit's clock port. The receiver had no clock tree in that run, so its failing hold (-105.8 ps at WC, from ``rx_nak_req`` to ``tx_nak_owed``) says nothing about the unit. It does show what to watch for. Without clock trees the worst hold slack across the boundary is 100.5 ps at WC and 46.2 ps at BC, on flop-to-flop paths from the receiver into the transmitter such as ``rx_nak_req`` to ``tx_nak_owed``. The two blocks' trees are built separately, each against its own port budgets, so the unit passes hold only if the trees reach those flops within about that much of each other.
+
 Earlier layouts
 ~~~~~~~~~~~~~~~
 
