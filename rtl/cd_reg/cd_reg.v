@@ -82,7 +82,8 @@ module cd_reg #(
     input  wire [             15:0] pwr_reg_wake_lat,
     input  wire                     sbd_up,
     input  wire                     sbd_reg_err,
-    input  wire                     sbd_reg_lost
+    input  wire                     sbd_reg_lost,
+    input  wire                     sbd_reg_flush
 );
 
   `include "cd_reg_defs.vh"
@@ -235,6 +236,7 @@ module cd_reg #(
   wire reg_rmt_exec;
   wire reg_rmt_cnt_done;
   reg reg_rsp_valid;
+  wire reg_rsp_live;
   reg [PAY_W-1:0] reg_rsp_pay;
   reg reg_req_pending;
   reg reg_req_sent;
@@ -536,7 +538,8 @@ module cd_reg #(
   assign prdata = ~pready ? 32'd0 : reg_apb_cnt_read ? reg_cnt_data : reg_acc_rdata;
 
   // Register writes from either port
-  assign reg_rmt_turn = reg_rmt_in_valid & ~reg_rmt_in_wait & ~reg_rsp_valid & ~reg_apb_access;
+  assign reg_rmt_turn = reg_rmt_in_valid & ~reg_rmt_in_wait & ~reg_rsp_valid & ~reg_apb_access &
+      ~sbd_reg_flush;
   assign reg_rmt_exec = reg_rmt_turn & ~(~reg_rmt_in_write & reg_acc_cnt);
   assign reg_wr_en = (reg_apb_done & pwrite) | (reg_rmt_exec & reg_rmt_in_write);
   assign reg_wr_data = reg_apb_access ? pwdata : reg_rmt_in_data;
@@ -720,13 +723,21 @@ module cd_reg #(
         reg_rsp_pay <= {
           {(PAY_W - 33) {1'b0}}, ~reg_acc_hit, reg_rmt_in_write ? 32'd0 : reg_acc_rdata
         };
-      end else if (reg_rmt_cnt_done) begin
+      end else if (reg_rmt_cnt_done && reg_rmt_in_wait) begin
         reg_rmt_in_valid <= 1'b0;
         reg_rmt_in_wait  <= 1'b0;
         reg_rsp_valid    <= 1'b1;
         reg_rsp_pay      <= {{(PAY_W - 32) {1'b0}}, reg_cnt_data};
       end else if (reg_rsp_valid && reg_out_free) begin
         reg_rsp_valid <= 1'b0;
+      end
+
+      // The partner's RESET drops its request and our answer. A counter read
+      // already issued for it still completes, and its value is discarded.
+      if (sbd_reg_flush) begin
+        reg_rmt_in_valid <= 1'b0;
+        reg_rmt_in_wait  <= 1'b0;
+        reg_rsp_valid    <= 1'b0;
       end
     end
   end
@@ -752,7 +763,7 @@ module cd_reg #(
         reg_req_msg <= reg_rmt_ctrl_next[RMT_WRITE_BIT] ?
             {CD_SB_REG_WR, reg_rmt_wdata, 4'd0, reg_rmt_ctrl_next[11:0]} :
             {CD_SB_REG_RD, 36'd0, reg_rmt_ctrl_next[11:0]};
-      end else if (reg_req_pending && reg_out_free && !reg_rsp_valid) begin
+      end else if (reg_req_pending && reg_out_free && !reg_rsp_live) begin
         reg_req_pending <= 1'b0;
       end
       if (reg_go) begin
@@ -775,13 +786,14 @@ module cd_reg #(
 
   // Message to the sideband: answers go ahead of our own requests
   assign reg_out_free = ~reg_out_valid | sbd_reg_ready;
+  assign reg_rsp_live = reg_rsp_valid & ~sbd_reg_flush;
 
   always @(posedge aclk or negedge arst_n) begin
     if (!arst_n) begin
       reg_out_valid <= 1'b0;
       reg_out_msg   <= {MSG_W{1'b0}};
     end else if (reg_out_free) begin
-      if (reg_rsp_valid) begin
+      if (reg_rsp_live) begin
         reg_out_valid <= 1'b1;
         reg_out_msg   <= {CD_SB_REG_RESP, reg_rsp_pay};
       end else if (reg_req_pending) begin
@@ -790,6 +802,8 @@ module cd_reg #(
       end else begin
         reg_out_valid <= 1'b0;
       end
+    end else if (sbd_reg_flush && (reg_out_msg[MSG_W-1-:OP_W] == CD_SB_REG_RESP)) begin
+      reg_out_valid <= 1'b0;
     end
   end
 

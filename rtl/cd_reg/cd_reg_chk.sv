@@ -31,6 +31,7 @@ module cd_reg_chk #(
     input logic             reg_rmt_exec,
     input logic             reg_rsp_valid,
     input logic             sbd_reg_lost,
+    input logic             sbd_reg_flush,
     input logic             reg_req_sent,
     input logic [     31:0] reg_rmt_ctrl
 );
@@ -56,20 +57,39 @@ module cd_reg_chk #(
       pwdata
   ));
 
-  // Sideband handshakes
+  // Sideband handshakes, which the partner's RESET may cut short
   a_out_hold :
   assert property (@(posedge aclk) disable iff (!arst_n)
-                   reg_sbd_valid && !sbd_reg_ready |=> reg_sbd_valid && $stable(
+                   reg_sbd_valid && !sbd_reg_ready && !sbd_reg_flush |=> reg_sbd_valid && $stable(
       reg_sbd_msg
   ));
   a_in_hold :
   assert property (@(posedge aclk) disable iff (!arst_n)
-                   sbd_reg_valid && !reg_sbd_ready |=> sbd_reg_valid && $stable(
+                   sbd_reg_valid && !reg_sbd_ready && !sbd_reg_flush |=> sbd_reg_valid && $stable(
       sbd_reg_msg
   ));
   a_one_remote_request :
   assert property (@(posedge aclk) disable iff (!arst_n)
                    reg_in_take && reg_in_is_req |-> !reg_rmt_in_valid);
+
+  // Answers owed to the partner: one per request taken since its last RESET.
+  // An answer handed over in the cycle of the RESET is dropped by cd_sbd.
+  int  answers_owed;
+  logic answer_out;
+
+  assign answer_out = reg_sbd_valid && sbd_reg_ready && reg_sbd_msg[MSG_W-1-:6] == 6'h0F;
+
+  always_ff @(posedge aclk or negedge arst_n) begin
+    if (!arst_n) answers_owed <= 0;
+    else if (sbd_reg_flush) answers_owed <= 0;
+    else answers_owed <= answers_owed + int'(reg_in_take && reg_in_is_req) - int'(answer_out);
+  end
+
+  a_answer_owed :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   answer_out && !sbd_reg_flush |-> answers_owed > 0);
+  c_answer_dropped :
+  cover property (@(posedge aclk) disable iff (!arst_n) sbd_reg_flush && answers_owed > 0);
 
   // Counter read engine serves one read at a time
   a_issue_one :

@@ -41,7 +41,8 @@ module cd_sbd #(
     output wire [      1:0] sbd_pwr_lost,
     output wire             sbd_up,
     output wire             sbd_reg_err,
-    output wire             sbd_reg_lost
+    output wire             sbd_reg_lost,
+    output wire             sbd_reg_flush
 );
 
   `include "cd_msg_defs.vh"
@@ -67,10 +68,14 @@ module cd_sbd #(
   wire                    sbd_pwr_room;
   wire                    sbd_reg_push;
   wire                    sbd_reg_room;
-  // verilator lint_off UNUSEDSIGNAL
-  // The queues' occupancy is only watched by the checker.
-  wire [CLIENT_CNT_W-1:0] sbd_pwr_count;
   wire [CLIENT_CNT_W-1:0] sbd_reg_count;
+  wire                    sbd_reg_head_valid;
+  wire                    sbd_reg_head_take;
+  wire                    sbd_reg_head_stale;
+  reg  [CLIENT_CNT_W-1:0] sbd_reg_stale_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // This queue's occupancy is only watched by the checker.
+  wire [CLIENT_CNT_W-1:0] sbd_pwr_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // Serializer and receiver
@@ -123,6 +128,7 @@ module cd_sbd #(
   reg  [             1:0] sbd_lost_q;
   reg                     sbd_reg_lost_q;
   wire                    sbd_reg_req_held;
+  wire                    sbd_reg_resp_owed;
   wire                    sbd_send_ack;
   wire                    sbd_send_data;
   wire                    sbd_load;
@@ -137,6 +143,7 @@ module cd_sbd #(
   assign sbd_pwr_lost  = sbd_lost_q;
   assign sbd_reg_err   = sbd_err_q;
   assign sbd_reg_lost  = sbd_reg_lost_q;
+  assign sbd_reg_flush = sbd_rx_is_reset;
 
   // Link-domain crossing, held in reset with the link domain. lnk_in_reset
   // comes from a flop that is itself reset by arst_n, so the AND cannot glitch.
@@ -201,8 +208,8 @@ module cd_sbd #(
       .in_valid (sbd_reg_push),
       .in_ready (sbd_reg_room),
       .in_data  ({sbd_rx_op, sbd_rx_pay}),
-      .out_valid(sbd_reg_valid),
-      .out_ready(reg_sbd_ready),
+      .out_valid(sbd_reg_head_valid),
+      .out_ready(sbd_reg_head_take),
       .out_data (sbd_reg_msg),
       .count    (sbd_reg_count)
   );
@@ -353,6 +360,9 @@ module cd_sbd #(
             sbd_out_send <= 1'b1;
           end
         end
+        if (sbd_reg_resp_owed) begin
+          sbd_out_valid <= 1'b0;
+        end
       end
     end
   end
@@ -380,6 +390,28 @@ module cd_sbd #(
   assign sbd_reg_req_held = (sbd_out_valid & ((sbd_out_op == CD_SB_REG_RD) |
       (sbd_out_op == CD_SB_REG_WR))) | (sbd_load_reg & ((reg_sbd_msg[MSG_W-1-:OP_W] ==
       CD_SB_REG_RD) | (reg_sbd_msg[MSG_W-1-:OP_W] == CD_SB_REG_WR)));
+
+  // The partner's RESET voids its register requests still queued here and our
+  // answers to them. cd_reg drops the ones it holds on sbd_reg_flush, so an
+  // answer it hands over in that same cycle is dropped here as well.
+  assign sbd_reg_resp_owed = (sbd_out_valid & (sbd_out_op == CD_SB_REG_RESP)) |
+      (sbd_load_reg & (reg_sbd_msg[MSG_W-1-:OP_W] == CD_SB_REG_RESP));
+
+  assign sbd_reg_head_stale = (sbd_reg_stale_q != {CLIENT_CNT_W{1'b0}}) &
+      ((sbd_reg_msg[MSG_W-1-:OP_W] == CD_SB_REG_RD) | (sbd_reg_msg[MSG_W-1-:OP_W] == CD_SB_REG_WR));
+  assign sbd_reg_valid = sbd_reg_head_valid & ~sbd_reg_head_stale;
+  assign sbd_reg_head_take = sbd_reg_head_valid & (reg_sbd_ready | sbd_reg_head_stale);
+
+  // Queue entries older than the last RESET
+  always @(posedge aclk or negedge arst_n) begin
+    if (!arst_n) begin
+      sbd_reg_stale_q <= {CLIENT_CNT_W{1'b0}};
+    end else if (sbd_rx_is_reset) begin
+      sbd_reg_stale_q <= sbd_reg_count - {{(CLIENT_CNT_W - 1) {1'b0}}, sbd_reg_head_take};
+    end else if (sbd_reg_head_take && (sbd_reg_stale_q != {CLIENT_CNT_W{1'b0}})) begin
+      sbd_reg_stale_q <= sbd_reg_stale_q - 1'b1;
+    end
+  end
 
   // Link-down notices
   always @(posedge aclk or negedge arst_n) begin

@@ -53,12 +53,15 @@ module cd_sbd_chk #(
     input logic             sbd_rx_seq,
     input logic [     47:0] sbd_rx_pay,
     input logic [MSG_W-1:0] sbd_load_msg,
-    input logic             sbd_reg_lost
+    input logic             sbd_reg_lost,
+    input logic             sbd_reg_head_valid,
+    input logic             sbd_reg_head_stale
 );
 
   localparam logic [5:0] OP_RESET = 6'h01;
   localparam logic [5:0] OP_REG_RD = 6'h0D;
   localparam logic [5:0] OP_REG_WR = 6'h0E;
+  localparam logic [5:0] OP_REG_RESP = 6'h0F;
 
   // Frame sequence reference: our RESET acknowledged, the outstanding frame,
   // the bit it carries and the bit of the next new frame
@@ -78,6 +81,7 @@ module cd_sbd_chk #(
   logic        last_seq;
   logic        reset_since;
   logic        reg_req_held;
+  logic        resp_owed;
 
   assign tx_data = sbd_tx_fire && !sbd_send_ack;
   assign tx_op = sbd_tx_frame[63:58];
@@ -89,6 +93,8 @@ module cd_sbd_chk #(
   assign reg_req_held = (outstanding && (out_op == OP_REG_RD || out_op == OP_REG_WR)) ||
       (sbd_load_reg && (sbd_load_msg[MSG_W-1-:6] == OP_REG_RD ||
                         sbd_load_msg[MSG_W-1-:6] == OP_REG_WR));
+  assign resp_owed = (outstanding && out_op == OP_REG_RESP) ||
+      (sbd_load_reg && sbd_load_msg[MSG_W-1-:6] == OP_REG_RESP);
 
   always_ff @(posedge aclk or negedge arst_n) begin
     if (!arst_n) begin
@@ -123,6 +129,8 @@ module cd_sbd_chk #(
         out_seq     <= 1'b0;
         next_seq    <= 1'b0;
         reset_since <= 1'b1;
+        // Our answer to a request from before the partner's reset goes nowhere
+        if (resp_owed) outstanding <= 1'b0;
       end
     end
   end
@@ -156,8 +164,13 @@ module cd_sbd_chk #(
   cover property (@(posedge aclk) disable iff (!arst_n) sbd_reg_lost && up);
   c_reg_request_resent :
   cover property (@(posedge aclk) disable iff (!arst_n) sbd_rx_is_reset && up && reg_req_held);
+  c_reg_answer_dropped :
+  cover property (@(posedge aclk) disable iff (!arst_n) sbd_rx_is_reset && up && resp_owed);
+  c_reg_request_dropped :
+  cover property (@(posedge aclk) disable iff (!arst_n) sbd_reg_head_valid && sbd_reg_head_stale);
 
-  // Handshakes towards the clients: valid held and data stable until taken
+  // Handshakes towards the clients: valid held and data stable until taken.
+  // The partner's RESET withdraws register messages on both sides.
   a_pwr_out_hold :
   assert property (@(posedge aclk) disable iff (!arst_n)
                    sbd_pwr_valid && !pwr_sbd_ready |=> sbd_pwr_valid && $stable(
@@ -165,7 +178,7 @@ module cd_sbd_chk #(
   ));
   a_reg_out_hold :
   assert property (@(posedge aclk) disable iff (!arst_n)
-                   sbd_reg_valid && !reg_sbd_ready |=> sbd_reg_valid && $stable(
+                   sbd_reg_valid && !reg_sbd_ready && !sbd_rx_is_reset |=> sbd_reg_valid && $stable(
       sbd_reg_msg
   ));
   a_trn_out_hold :
@@ -182,7 +195,7 @@ module cd_sbd_chk #(
   ));
   a_reg_in_hold :
   assert property (@(posedge aclk) disable iff (!arst_n)
-                   reg_sbd_valid && !sbd_reg_ready |=> reg_sbd_valid && $stable(
+                   reg_sbd_valid && !sbd_reg_ready && !sbd_rx_is_reset |=> reg_sbd_valid && $stable(
       reg_sbd_msg
   ));
   a_trn_in_hold :

@@ -391,6 +391,7 @@ module cd_top (
   wire sbd_up;
   wire sbd_reg_err;
   wire sbd_reg_lost;
+  wire sbd_reg_flush;
 
   // Power
   wire [CD_LANES-1:0] trn_pwr_lane_en;
@@ -1158,7 +1159,8 @@ module cd_top (
       .sbd_pwr_lost  (sbd_pwr_lost),
       .sbd_up        (sbd_up),
       .sbd_reg_err   (sbd_reg_err),
-      .sbd_reg_lost  (sbd_reg_lost)
+      .sbd_reg_lost  (sbd_reg_lost),
+      .sbd_reg_flush (sbd_reg_flush)
   );
 
   // Power controller
@@ -1306,7 +1308,8 @@ module cd_top (
       .pwr_reg_wake_lat  (pwr_reg_wake_lat),
       .sbd_up            (sbd_up),
       .sbd_reg_err       (sbd_reg_err),
-      .sbd_reg_lost      (sbd_reg_lost)
+      .sbd_reg_lost      (sbd_reg_lost),
+      .sbd_reg_flush     (sbd_reg_flush)
   );
 
 endmodule

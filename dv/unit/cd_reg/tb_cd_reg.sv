@@ -99,6 +99,7 @@ module tb_cd_reg;
   logic sbd_up = 1'b0;
   logic sbd_reg_err = 1'b0;
   logic sbd_reg_lost = 1'b0;
+  logic sbd_reg_flush = 1'b0;
 
   // Test state
   int seed = 1;
@@ -214,7 +215,8 @@ module tb_cd_reg;
       .pwr_reg_wake_lat(pwr_reg_wake_lat),
       .sbd_up(sbd_up),
       .sbd_reg_err(sbd_reg_err),
-      .sbd_reg_lost(sbd_reg_lost)
+      .sbd_reg_lost(sbd_reg_lost),
+      .sbd_reg_flush(sbd_reg_flush)
   );
 
   // Register table
@@ -965,6 +967,114 @@ module tb_cd_reg;
     expect_read(12'h04C, 32'h0000_0004, "no access at the partner's reset");
   endtask
 
+  // The partner's RESET as cd_sbd passes it on to drop the partner's request
+  // and our answer to it
+  task automatic flush_pulse();
+    @(negedge aclk);
+    sbd_reg_flush = 1'b1;
+    @(negedge aclk);
+    sbd_reg_flush = 1'b0;
+  endtask
+
+  // cd_sbd ready for that many cycles, and no message may come
+  task automatic expect_quiet(int cycles, string what);
+    @(negedge aclk);
+    sbd_reg_ready = 1'b1;
+    repeat (cycles) begin
+      @(posedge aclk);
+      if (reg_sbd_valid) begin
+        $display("ERROR %s: message %h", what, reg_sbd_msg);
+        errors++;
+        break;
+      end
+    end
+    checks++;
+    #100;
+    sbd_reg_ready = 1'b0;
+  endtask
+
+  task automatic expect_message(logic [MSG_W-1:0] expected, string what);
+    logic [MSG_W-1:0] msg;
+    sbd_receive(msg);
+    checks++;
+    if (msg !== expected) begin
+      $display("ERROR %s: message %h, expected %h", what, msg, expected);
+      errors++;
+    end
+  endtask
+
+  // Answers owed at the partner's RESET go nowhere, wherever they wait, and
+  // our own request waiting beside them still goes out once
+  task automatic check_partner_flush();
+    logic [MSG_W-1:0] our_read = {OP_REG_RD, 36'd0, 12'h010};
+    // Answer waiting for cd_sbd
+    sbd_send({OP_REG_RD, 36'd0, 12'h000});
+    repeat (5) @(posedge aclk);
+    checks++;
+    if (!reg_sbd_valid) begin
+      $display("ERROR no answer waiting before the partner's reset");
+      errors++;
+    end
+    flush_pulse();
+    expect_quiet(100, "answer waiting at the partner's reset");
+
+    // Answer behind our own request
+    apb_write(12'h04C, 32'h8000_0010);
+    sbd_send({OP_REG_RD, 36'd0, 12'h000});
+    repeat ($urandom_range(6, 2)) @(posedge aclk);
+    flush_pulse();
+    expect_message(our_read, "our request beside a dropped answer");
+    expect_quiet(100, "answer behind our request at the partner's reset");
+    sbd_send({OP_REG_RESP, 15'd0, 1'b0, 32'h0000_1111});
+    repeat (2) @(posedge aclk);
+    expect_read(12'h04C, 32'h0000_0010, "our access beside a dropped answer");
+    expect_read(12'h054, 32'h0000_1111, "its read data");
+
+    // Our own request behind the answer
+    sbd_send({OP_REG_RD, 36'd0, 12'h000});
+    apb_write(12'h04C, 32'h8000_0010);
+    flush_pulse();
+    expect_message(our_read, "our request behind a dropped answer");
+    expect_quiet(100, "answer ahead of our request at the partner's reset");
+    sbd_send({OP_REG_RESP, 15'd0, 1'b0, 32'h0000_2222});
+    repeat (2) @(posedge aclk);
+    expect_read(12'h054, 32'h0000_2222, "read data of our request behind a dropped answer");
+
+    // Counter read caught at any stage, then a plain read and our own counter read
+    for (int round = 0; round < 4; round++) begin
+      sbd_send({OP_REG_RD, 36'd0, 12'h208});
+      repeat ($urandom_range(12)) @(posedge aclk);
+      flush_pulse();
+      expect_quiet(100, "remote counter read at the partner's reset");
+      sbd_send({OP_REG_RD, 36'd0, 12'h000});
+      expect_message({OP_REG_RESP, 15'd0, 1'b0, 32'hCD2D0110}, "read after a dropped counter read");
+      expect_read(12'h208, cnt_model[12'h208], "CD_WAKES after a dropped remote read");
+    end
+
+    // A write taken in the cycle of the RESET is not carried out
+    @(negedge aclk);
+    sbd_reg_valid = 1'b1;
+    sbd_reg_msg   = {OP_REG_WR, 32'h0000_005A, 4'd0, 12'h044};
+    sbd_reg_flush = 1'b1;
+    @(posedge aclk);
+    checks++;
+    if (!reg_sbd_ready) begin
+      $display("ERROR write at the partner's reset not taken");
+      errors++;
+    end
+    @(negedge aclk);
+    sbd_reg_valid = 1'b0;
+    sbd_reg_flush = 1'b0;
+    expect_quiet(100, "write taken at the partner's reset");
+    expect_read(12'h044, model[12'h044], "IRQ_EN after a dropped remote write");
+
+    // And the next request is served
+    sbd_send({OP_REG_WR, 32'h0000_00C3, 4'd0, 12'h044});
+    expect_message({OP_REG_RESP, 15'd0, 1'b0, 32'h0}, "write after the partner's reset");
+    expect_read(12'h044, 32'hC3, "IRQ_EN written after the partner's reset");
+    apb_write(12'h044, 32'h0);
+  endtask
+
   // Watchdog
   initial begin
     repeat (400000) @(posedge aclk);
@@ -1037,6 +1147,14 @@ module tb_cd_reg;
 
     if (test_name == "partner_reset") begin
       check_partner_reset();
+      $display("checks %0d, errors %0d", checks, errors);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
+
+    if (test_name == "partner_flush") begin
+      check_partner_flush();
       $display("checks %0d, errors %0d", checks, errors);
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED");

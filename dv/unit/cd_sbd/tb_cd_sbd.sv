@@ -8,6 +8,9 @@ module tb_cd_sbd;
   localparam int RELAX_CYCLES = 30000;
   localparam int UP_LIMIT = 20000;
   localparam logic [5:0] OP_LINK_DOWN = 6'h07;
+  localparam logic [5:0] OP_REG_RD = 6'h0D;
+  localparam logic [5:0] OP_REG_WR = 6'h0E;
+  localparam logic [5:0] OP_REG_RESP = 6'h0F;
 
   // Clocks and resets, side 0 is A and side 1 is B
   logic aclk = 1'b0;
@@ -34,6 +37,7 @@ module tb_cd_sbd;
   logic [1:0] sbd_up;
   logic [1:0] sbd_err;
   logic [1:0] reg_lost;
+  logic [1:0] reg_flush;
   logic [1:0] req_start;
   int req_frames[2];
   int req_pulses[2];
@@ -61,6 +65,23 @@ module tb_cd_sbd;
   int err_pulses[2];
   int reg_lost_pulses[2];
   int resets_done = 0;
+
+  // Register messages from before a reset: the serial of the last one each
+  // side handed to its sideband before its own reset (requests) and before
+  // the partner's RESET reached it (answers)
+  int req_limit[2];
+  int resp_limit[2];
+  int own_reset_cycle[2];
+  int flush_cycle[2];
+  int stale_errors = 0;
+
+  // Register messages offered by the directed case instead of the random source
+  bit reg_direct = 1'b0;
+  int direct_asked[2];
+  int direct_done[2];
+  logic [5:0] direct_op[2];
+  bit reg_sink_hold[2];
+  int reg_seen[int];
 
   // Source state per side and client
   int src_serial[2][CLIENTS];
@@ -135,7 +156,8 @@ module tb_cd_sbd;
         .sbd_pwr_lost     (),
         .sbd_up           (sbd_up[side]),
         .sbd_reg_err      (sbd_err[side]),
-        .sbd_reg_lost     (reg_lost[side])
+        .sbd_reg_lost     (reg_lost[side]),
+        .sbd_reg_flush    (reg_flush[side])
     );
 
     // Wire errors: a flipped data bit or a lost clock pulse, four aclk
@@ -245,6 +267,7 @@ module tb_cd_sbd;
       if (!arst_n[side]) begin
         pwr_in_valid[side] <= 1'b0;
         reg_in_valid[side] <= 1'b0;
+        direct_done[side] <= direct_asked[side];
       end else begin
         if (pwr_in_valid[side] && pwr_in_ready[side]) begin
           sent_last[side*CLIENTS+1] <= src_serial[side][1];
@@ -261,6 +284,12 @@ module tb_cd_sbd;
           sent_last[side*CLIENTS+2] <= src_serial[side][2];
           src_serial[side][2] <= src_serial[side][2] + 1;
           reg_in_valid[side] <= 1'b0;
+        end else if (!reg_in_valid[side] && reg_direct) begin
+          if (direct_asked[side] != direct_done[side]) begin
+            reg_in_valid[side] <= 1'b1;
+            reg_in_msg[side] <= {direct_op[side], 8'(side * CLIENTS + 2), 8'd0, 32'(src_serial[side][2])};
+            direct_done[side] <= direct_done[side] + 1;
+          end
         end else if (!reg_in_valid[side] && traffic_on && src_serial[side][2] <= messages &&
                      $urandom_range(
                 99
@@ -277,7 +306,7 @@ module tb_cd_sbd;
     end
     always @(posedge aclk) begin
       pwr_out_ready[side] <= arst_n[side] && ($urandom_range(999) < sink_pml);
-      reg_out_ready[side] <= arst_n[side] && ($urandom_range(999) < sink_pml);
+      reg_out_ready[side] <= arst_n[side] && !reg_sink_hold[side] && ($urandom_range(999) < sink_pml);
     end
 
     always @(posedge lclk[side]) begin
@@ -300,6 +329,44 @@ module tb_cd_sbd;
     always @(posedge aclk) begin
       if (pwr_out_valid[side] && pwr_out_ready[side]) check_delivery(1, side, pwr_out_msg[side]);
       if (reg_out_valid[side] && reg_out_ready[side]) check_delivery(2, side, reg_out_msg[side]);
+    end
+
+    // A reset voids register traffic in both directions. Our requests
+    // handed over before our reset must not reach the partner's client after
+    // our RESET has reached the partner, and our answers handed over before
+    // the partner's RESET reached us must not reach the partner at all.
+    always @(posedge aclk) begin
+      if (!arst_n[side]) begin
+        req_limit[side] <= sent_last[side*CLIENTS+2];
+        own_reset_cycle[side] <= cycle;
+      end
+      if (reg_flush[side]) begin
+        flush_cycle[side] <= cycle;
+        resp_limit[side] <= (reg_in_valid[side] && reg_in_ready[side]) ? src_serial[side][2] :
+            sent_last[side*CLIENTS+2];
+      end
+      if (reg_out_valid[side] && reg_out_ready[side] &&
+          int'(reg_out_msg[side][47:40]) == (1 - side) * CLIENTS + 2) begin
+        logic [5:0] op;
+        int serial;
+        op = reg_out_msg[side][MSG_W-1-:6];
+        serial = int'(reg_out_msg[side][31:0]);
+        if (reg_seen.exists(side * 1_000_000 + serial)) reg_seen[side*1_000_000+serial]++;
+        else reg_seen[side*1_000_000+serial] = 1;
+        if (op == OP_REG_RESP && serial <= resp_limit[1-side]) begin
+          $display("ERROR side %0d: REG_RESP %0d delivered after the RESET that voided it, cycle %0d",
+                   side, serial, cycle);
+          errors++;
+          stale_errors++;
+        end
+        if ((op == OP_REG_RD || op == OP_REG_WR) && serial <= req_limit[1-side] &&
+            flush_cycle[side] > own_reset_cycle[1-side] && cycle > flush_cycle[side]) begin
+          $display("ERROR side %0d: request %0d from before the partner's reset delivered at cycle %0d",
+                   side, serial, cycle);
+          errors++;
+          stale_errors++;
+        end
+      end
     end
 
     // No transfer is taken while a side is in reset
@@ -394,6 +461,77 @@ module tb_cd_sbd;
     end
   endtask
 
+  // Directed case: one register message from the random-free source
+  task automatic direct_send(int side, logic [5:0] op, output int serial);
+    int waited = 0;
+    serial = 0;
+    direct_op[side] = op;
+    direct_asked[side]++;
+    forever begin
+      @(negedge aclk);
+      if (reg_in_valid[side] && reg_in_ready[side]) begin
+        serial = int'(reg_in_msg[side][31:0]);
+        break;
+      end
+      if (waited++ > UP_LIMIT) begin
+        $display("ERROR side %0d: register message %0d not taken", side, serial);
+        errors++;
+        break;
+      end
+    end
+    @(posedge aclk);
+  endtask
+
+  function automatic int seen(int side, int serial);
+    return reg_seen.exists(side * 1_000_000 + serial) ? reg_seen[side*1_000_000+serial] : 0;
+  endfunction
+
+  task automatic expect_seen(int side, int serial, int times, string what);
+    if (seen(side, serial) != times) begin
+      $display("ERROR side %0d: %s (serial %0d) delivered %0d times, expected %0d", side, what,
+               serial, seen(side, serial), times);
+      errors++;
+    end
+  endtask
+
+  // Side 0 is reset while side 1 owes it an answer, and while side 1 still
+  // queues side 0's messages in both orders of request and answer
+  task automatic stale_reg();
+    int answer;
+    int later;
+    int first;
+    int second;
+    int waited;
+    reg_direct = 1'b1;
+    direct_send(1, OP_REG_RESP, answer);
+    repeat ($urandom_range(150, 5)) @(posedge aclk);
+    reset_side(0, 1'b0);
+    repeat (8000) @(posedge aclk);
+    expect_seen(0, answer, 0, "answer outstanding at the partner's reset");
+    direct_send(1, OP_REG_RESP, later);
+    repeat (2000) @(posedge aclk);
+    expect_seen(0, later, 1, "answer after the partner's reset");
+
+    for (int order = 0; order < 2; order++) begin
+      reg_sink_hold[1] = 1'b1;
+      direct_send(0, (order == 0) ? OP_REG_RESP : OP_REG_RD, first);
+      direct_send(0, (order == 0) ? OP_REG_WR : OP_REG_RESP, second);
+      waited = 0;
+      while (g_side[1].u_sbd.sbd_reg_count != 2 && waited++ < UP_LIMIT) @(posedge aclk);
+      if (g_side[1].u_sbd.sbd_reg_count != 2) begin
+        $display("ERROR side 1: queue holds %0d messages, expected 2",
+                 g_side[1].u_sbd.sbd_reg_count);
+        errors++;
+      end
+      reset_side(0, 1'b0);
+      repeat ($urandom_range(200)) @(posedge aclk);
+      reg_sink_hold[1] = 1'b0;
+      repeat (2000) @(posedge aclk);
+      expect_seen(1, (order == 0) ? first : second, 1, "answer queued at the partner's reset");
+      expect_seen(1, (order == 0) ? second : first, 0, "request queued at the partner's reset");
+    end
+  endtask
+
   // Watchdog
   initial begin
     int limit_cycles = 4_000_000;
@@ -429,6 +567,13 @@ module tb_cd_sbd;
       wire_err_count[side] = 0;
       err_pulses[side] = 0;
       reg_lost_pulses[side] = 0;
+      req_limit[side] = 0;
+      resp_limit[side] = 0;
+      own_reset_cycle[side] = 0;
+      flush_cycle[side] = 0;
+      direct_asked[side] = 0;
+      direct_op[side] = OP_REG_RESP;
+      reg_sink_hold[side] = 1'b0;
       for (int client = 0; client < CLIENTS; client++) src_serial[side][client] = 1;
     end
     $display("tb_cd_sbd: test %s seed %0d messages %0d", test_name, seed, messages);
@@ -449,6 +594,14 @@ module tb_cd_sbd;
     if (sbd_up != 2'b11) begin
       $display("ERROR sbd_up did not rise after the first reset");
       errors++;
+    end
+
+    if (test_name == "stale_reg") begin
+      stale_reg();
+      $display("resets %0d, stale deliveries %0d, cycles %0d", resets_done, stale_errors, cycle);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
     end
 
     // Traffic with wire errors and resets
