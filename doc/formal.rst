@@ -90,7 +90,7 @@ cd_sbd
 
 We prove the sequence bit of the sideband frames. Serial frames take 256 ``aclk`` cycles each, far too deep for a proof, so the task cuts the wire ends with Yosys ``cutpoint``: the receiver's frame outputs, the serializer's ready and the outputs of the two ``cd_async_fifo`` towards cd_trn become free inputs. Any frame can then arrive in any cycle with any CRC, and the serializer takes frames whenever it likes, which covers every wire behaviour and more. ``lclk`` is tied to ``aclk``. The only assumption beyond reset is that no client hands over the RESET opcode, which only cd_sbd sends.
 
-The harness keeps the reference of the specification's rules: our RESET is acknowledged by an ACK with bit 0 and opcode RESET, a frame taken from a client gets the bit of the next new frame, an ACK with its bit and opcode completes it and flips the next bit, and the partner's RESET sets both the outstanding frame's bit and the next bit to 0.
+The harness keeps the reference of the specification's rules: our RESET is acknowledged by an ACK with bit 0 and opcode RESET, a frame taken from a client gets the bit of the next new frame, an ACK with its bit and opcode completes it and flips the next bit, and the partner's RESET sets both the outstanding frame's bit and the next bit to 0 and drops an outstanding REG_RESP (one taken in that cycle too).
 
 =====================  ===================================================================
 Property               Meaning

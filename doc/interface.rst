@@ -372,7 +372,7 @@ Frame bits  Field
 7:0         CRC-8, x^8 + x^2 + x + 1, initial value 0, over bits 63:8 most significant first
 ==========  ==============================================
 
-Every frame except ACK is acknowledged by an ACK frame carrying the same sequence bit, and the sender keeps one frame outstanding and sends it again after a timeout. A receiver accepts a frame with a good CRC, delivers it if its sequence bit is the expected one, and ACKs it either way. After its own reset the sideband first sends a RESET frame, so both ends restart their sequence bits, and the partner treats RESET as link loss. RESET uses sequence bit 0 outside the data sequence, and the first data frame after it also uses 0. Until its own RESET is acknowledged a die ignores every frame except RESET and ACK, and a die that receives RESET restarts both its sequence bits and sends any outstanding frame again. The retry timeout is 1,536 ``aclk`` cycles. Frames for training that arrive while the link domain is in reset are acknowledged and dropped. When several frames wait, LINK_DOWN goes first, then training, power and register messages in that order.
+Every frame except ACK is acknowledged by an ACK frame carrying the same sequence bit, and the sender keeps one frame outstanding and sends it again after a timeout. A receiver accepts a frame with a good CRC, delivers it if its sequence bit is the expected one, and ACKs it either way. After its own reset the sideband first sends a RESET frame, so both ends restart their sequence bits, and the partner treats RESET as link loss. RESET uses sequence bit 0 outside the data sequence, and the first data frame after it also uses 0. Until its own RESET is acknowledged a die ignores every frame except RESET and ACK, and a die that receives RESET restarts both its sequence bits and sends any outstanding frame again, except a REG_RESP (see Registers). The retry timeout is 1,536 ``aclk`` cycles. Frames for training that arrive while the link domain is in reset are acknowledged and dropped. When several frames wait, LINK_DOWN goes first, then training, power and register messages in that order.
 
 ===========  ====  ==========================================================================
 Message      Code  Payload
@@ -491,7 +491,7 @@ CD_FEC_CORR       0x20C  RO    0             symbols corrected by the FEC decode
 CD_FEC_UNCORR     0x210  RO    0             windows the FEC decoder could not correct
 ================  =====  ====  ============  =============================================================================
 
-Configuration fields other than CD_LINK_CTRL are sampled by the link domain when written, and must be changed only while the link is DOWN, except CD_LINK_CFG.WPOL_EN, CD_WPOL_CFG, CD_WPOL_THR, CD_PWR_CFG, CD_PWR_TMR and CD_IRQ_EN, which may be changed at any time. A remote access writes CD_RMT_CTRL with GO set. GO reads as BUSY until the partner's REG_RESP arrives. If the partner's RESET arrives after it acknowledged the request, the access ends with ERR set. Before that, the request is sent again. A remote access to an address the partner rejects sets ERR. Writes to CD_RMT_CTRL and CD_RMT_WDATA are ignored while BUSY, and a remote write returns zero data.
+Configuration fields other than CD_LINK_CTRL are sampled by the link domain when written, and must be changed only while the link is DOWN, except CD_LINK_CFG.WPOL_EN, CD_WPOL_CFG, CD_WPOL_THR, CD_PWR_CFG, CD_PWR_TMR and CD_IRQ_EN, which may be changed at any time. A remote access writes CD_RMT_CTRL with GO set. GO reads as BUSY until the partner's REG_RESP arrives. If the partner's RESET arrives after it acknowledged the request, the access ends with ERR set. Before that, the request is sent again. A die that receives RESET drops every REG_RD and REG_WR it has received and not yet carried out, and every REG_RESP it has not yet had acknowledged, including an outstanding REG_RESP frame. A REG_RESP is therefore never delivered to a die that was reset after it sent the request. A remote access to an address the partner rejects sets ERR. Writes to CD_RMT_CTRL and CD_RMT_WDATA are ignored while BUSY, and a remote write returns zero data.
 
 FEC_EN asks for the FEC option at the next link-layer initialisation, and CD_LINK_STS.FEC shows the mode in force (see Training). With FEC on, a lane passes the lane test with at most LT_THRESH bad words in one lane-test block. With FEC off LT_THRESH is ignored and a lane passes only without error. CD_FEC_CORR adds the symbols corrected in each window, and CD_FEC_UNCORR counts each window with a codeword that could not be corrected. Both stay at zero with FEC off.
 

@@ -28,7 +28,8 @@ Frame received with a good CRC              Action
 ==========================================  ==========================================================
 ACK matching the outstanding frame          frame done, own sequence bit flips (not for RESET)
 RESET                                       ACK it, expected bit and own sequence bit return to 0,
-                                            an outstanding frame is sent again, cd_trn gets LINK_DOWN
+                                            an outstanding frame is sent again (a REG_RESP is
+                                            dropped), cd_trn gets LINK_DOWN
 other opcode, sideband not up               ignored, no ACK
 expected sequence bit, client queue free    delivered, ACK, expected bit flips
 expected sequence bit, client queue full    ignored, no ACK, so the partner retries
@@ -40,7 +41,7 @@ A message whose opcode belongs to no client (zero, or anything above REG_RESP) i
 Reset and link-down notices
 ---------------------------
 
-After ``arst_n`` the outstanding frame is RESET with sequence bit 0, and no client message is taken until its ACK arrives. ``sbd_up`` then rises and stays high until the next ``arst_n``. The partner takes RESET as a restart of both its sequence bits. Its own outstanding frame is sent again under the new numbering, so a message that was in flight when we were reset is delivered once more to the fresh receiver rather than lost. Until our RESET is acknowledged we ignore every frame but RESET and ACK, because a frame numbered before the partner saw our RESET could otherwise be taken as a repeat.
+After ``arst_n`` the outstanding frame is RESET with sequence bit 0, and no client message is taken until its ACK arrives. ``sbd_up`` then rises and stays high until the next ``arst_n``. The partner takes RESET as a restart of both its sequence bits. Its own outstanding frame is sent again under the new numbering, so a message that was in flight when we were reset is delivered once more to the fresh receiver rather than lost. The exception is the partner's answer to one of our register requests, which it drops, because we no longer wait for it. Until our RESET is acknowledged we ignore every frame but RESET and ACK, because a frame numbered before the partner saw our RESET could otherwise be taken as a repeat.
 
 When ``lnk_in_reset`` rises (the link domain of this die went into reset, for example through ``lrst_n``), a LINK_DOWN frame is queued ahead of every client message. A received RESET or LINK_DOWN reaches cd_trn as the message ``{CD_SB_LINK_DOWN, 48'h0}``, so cd_trn sees link loss in the same way for both.
 
@@ -69,11 +70,15 @@ Each FIFO also resets one side with the other. ``lrst_n`` falls between ``aclk``
 
 ``sbd_reg_lost`` pulses for one cycle, one cycle after a RESET frame arrives, unless a REG_RD or REG_WR of cd_reg is the outstanding frame or is taken in that cycle. Such a request is sent again after the RESET. Any other register request has either not been handed over yet or has been acknowledged by the partner, which has now lost it, and cd_reg ends that access with ERR.
 
+``sbd_reg_flush`` is high in the cycle a RESET frame arrives, and voids the register traffic from before the partner's reset in both directions. An outstanding REG_RESP is dropped rather than sent again, and so is one taken from cd_reg in that same cycle, since cd_reg drops what it still holds on the same edge. The REG_RD and REG_WR frames still queued towards cd_reg are dropped unseen. We count the queue entries at the RESET in ``sbd_reg_stale_q``, and while that count is non-zero a request at the head is popped without ``sbd_reg_valid``. A REG_RESP in the queue answers our own access and is still delivered. At the top level the queue hardly ever holds a request at that point, because the partner sends one request at a time and cd_reg takes it as soon as its slot is free, but the unit does not rely on that.
+
 Verification
 ------------
 
 The unit testbench (``dv/unit/cd_sbd``) connects two cd_sbd back to back with random traffic from all three clients in both directions and random backpressure at every sink. Wire errors flip one data bit or swallow one clock pulse, about once every 3,000 ``aclk`` cycles on each wire. Four resets, of either die and either of both domains or the link domain alone, fall in the middle of traffic, each at a random point between two ``aclk`` edges. Every message carries a stream number and a serial, and the testbench checks that each stream is delivered in order with no repeat or gap. Within 30,000 cycles of a reset a gap or one repeat of the last message is allowed, because a reset loses what the reset die held. It also checks that every partner reset produces a LINK_DOWN at cd_trn, that ``sbd_up`` rises after every auxiliary reset and that all messages arrive by the end. It decodes every frame on the transmit wires and requires ``sbd_pwr_req_start`` to pulse exactly three ``aclk`` cycles before the first clock edge of each PWR_REQ frame, retries included, and at no other time. Seed 1 sees 35 and 34 PWR_REQ frames on the two sides (``make test TEST=cd_sbd.random SEED=1``). Every decoded frame is also divided by x^8 + x^2 + x + 1 and must leave no remainder. Both ends of the bench share ``cd_sbd_crc``, so without this check a wrong polynomial would pass. All of this is the case ``random``. The case ``clean`` runs the same traffic with neither wire errors nor resets. The case ``aux_resets`` runs it with twelve auxiliary resets of a random die, 10,000 to 30,000 cycles apart, so that RESET frames often find a register request outstanding and the rule for ``sbd_reg_lost`` is exercised both ways (seed 1 gives 7 and 6 pulses on the two sides).
 
+Every case also checks that a reset voids register traffic. A REG_RESP that a die took from its client before the partner's RESET arrived must never be delivered to the partner, and a REG_RD or REG_WR that a die took before its own reset must not reach the partner's client after the partner has received that die's RESET. The case ``stale_reg`` makes both happen without random traffic. Die B hands over a REG_RESP and die A is reset 5 to 150 cycles later, before the frame can be acknowledged, and B's next REG_RESP must still arrive. Then B's register sink is held while A sends a REG_RESP and a REG_WR (and in a second round a REG_RD and a REG_RESP), A is reset with both in B's queue, and only the REG_RESP may reach B's client. On the RTL before this rule B sent the old REG_RESP again and delivered both requests.
+
 The checker of ``cd_async_fifo`` requires, for FIFOs built with ``CROSS_RESET_CLOCKED``, that ``in_ready`` and the read port (``out_valid``, and ``out_data`` while valid) change only at an edge of their own clock or with their own side's reset. With the cross resets asynchronous, the ``random`` case fails this on seed 1 when ``in_ready`` of ``u_trn_out_fifo`` drops between two ``aclk`` edges.
 
-The bound checker ``cd_sbd_chk.sv`` keeps a reference of the frame sequence (our RESET acknowledged, the outstanding frame and its sequence bit, the bit of the next new frame) and asserts that RESET goes first with bit 0, that every later data frame is the outstanding one with the reference bit, and that a retry repeats the bit of the transmission before it unless the partner's RESET came in between. ``dv/formal/cd_sbd.sby`` proves the same properties (doc/formal.rst). The checker also requires ``sbd_reg_lost`` to follow every RESET frame, and only those, that arrives while its own reference holds no register request, and covers a RESET that finds one held.
+The bound checker ``cd_sbd_chk.sv`` keeps a reference of the frame sequence (our RESET acknowledged, the outstanding frame and its sequence bit, the bit of the next new frame) and asserts that RESET goes first with bit 0, that every later data frame is the outstanding one with the reference bit, and that a retry repeats the bit of the transmission before it unless the partner's RESET came in between. ``dv/formal/cd_sbd.sby`` proves the same properties (doc/formal.rst). The checker also requires ``sbd_reg_lost`` to follow every RESET frame, and only those, that arrives while its own reference holds no register request, and covers a RESET that finds one held. Its reference drops an outstanding REG_RESP at the partner's RESET, so a REG_RESP sent after that would fail the frame check, and it covers both kinds of drop.

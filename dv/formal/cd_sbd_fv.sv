@@ -109,8 +109,11 @@ module cd_sbd_fv (
   logic                   last_seq;
   logic                   reset_since;
   logic                   ack_match;
+  logic                   resp_owed;
 
   assign ack_match = rx_ack && up && outstanding && (rx_seq == out_seq) && (rx_ack_op == out_op);
+  assign resp_owed = (outstanding && out_op == CD_SB_REG_RESP) ||
+      (take && take_msg[MSG_W-1-:6] == CD_SB_REG_RESP);
 
   always_ff @(posedge aclk or negedge arst_n) begin
     if (!arst_n) begin
@@ -149,11 +152,12 @@ module cd_sbd_fv (
       end
 
       // The partner restarted: both the outstanding frame and the next
-      // new one use 0
+      // new one use 0, and an answer to the partner is dropped
       if (up && rx_reset) begin
         out_seq     <= 1'b0;
         next_seq    <= 1'b0;
         reset_since <= 1'b1;
+        if (resp_owed) outstanding <= 1'b0;
       end
     end
   end

@@ -394,8 +394,9 @@ module cd_sbd #(
   // The partner's RESET voids its register requests still queued here and our
   // answers to them. cd_reg drops the ones it holds on sbd_reg_flush, so an
   // answer it hands over in that same cycle is dropped here as well.
-  assign sbd_reg_resp_owed = (sbd_out_valid & (sbd_out_op == CD_SB_REG_RESP)) |
-      (sbd_load_reg & (reg_sbd_msg[MSG_W-1-:OP_W] == CD_SB_REG_RESP));
+  assign sbd_reg_resp_owed = sbd_out_valid ? (sbd_out_op == CD_SB_REG_RESP) :
+      ((sbd_load_link_down | sbd_load_trn | sbd_load_pwr | sbd_load_reg) &
+       (sbd_load_msg[MSG_W-1-:OP_W] == CD_SB_REG_RESP));
 
   assign sbd_reg_head_stale = (sbd_reg_stale_q != {CLIENT_CNT_W{1'b0}}) &
       ((sbd_reg_msg[MSG_W-1-:OP_W] == CD_SB_REG_RD) | (sbd_reg_msg[MSG_W-1-:OP_W] == CD_SB_REG_WR));

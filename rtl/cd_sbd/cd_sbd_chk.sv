@@ -94,7 +94,7 @@ module cd_sbd_chk #(
       (sbd_load_reg && (sbd_load_msg[MSG_W-1-:6] == OP_REG_RD ||
                         sbd_load_msg[MSG_W-1-:6] == OP_REG_WR));
   assign resp_owed = (outstanding && out_op == OP_REG_RESP) ||
-      (sbd_load_reg && sbd_load_msg[MSG_W-1-:6] == OP_REG_RESP);
+      (take && sbd_load_msg[MSG_W-1-:6] == OP_REG_RESP);
 
   always_ff @(posedge aclk or negedge arst_n) begin
     if (!arst_n) begin
