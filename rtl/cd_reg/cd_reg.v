@@ -538,8 +538,7 @@ module cd_reg #(
   assign prdata = ~pready ? 32'd0 : reg_apb_cnt_read ? reg_cnt_data : reg_acc_rdata;
 
   // Register writes from either port
-  assign reg_rmt_turn = reg_rmt_in_valid & ~reg_rmt_in_wait & ~reg_rsp_valid & ~reg_apb_access &
-      ~sbd_reg_flush;
+  assign reg_rmt_turn = reg_rmt_in_valid & ~reg_rmt_in_wait & ~reg_rsp_valid & ~reg_apb_access;
   assign reg_rmt_exec = reg_rmt_turn & ~(~reg_rmt_in_write & reg_acc_cnt);
   assign reg_wr_en = (reg_apb_done & pwrite) | (reg_rmt_exec & reg_rmt_in_write);
   assign reg_wr_data = reg_apb_access ? pwdata : reg_rmt_in_data;
