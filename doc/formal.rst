@@ -104,7 +104,7 @@ Property               Meaning
                        before, or uses 0 if the partner's RESET came in between
 =====================  ===================================================================
 
-Helpers ``h_*`` tie the reference to ``sbd_up_q``, ``sbd_out_*`` and ``sbd_tx_seq``, and k-induction closes at depth 2. With ``abc pdr`` and no helpers the proof did not finish in five minutes. With the bit flip on an ACK removed from cd_sbd, the helpers fail, and without the helpers ``a_seq`` fails by bounded model checking at step 5. The cover task reaches a second frame with bit 1, a retry and a retry after the partner's RESET.
+Helpers ``h_*`` tie the reference to ``sbd_up_q``, ``sbd_out_*`` and ``sbd_tx_seq``, and k-induction closes at depth 2. With ``abc pdr`` and no helpers the proof did not finish in five minutes. With the bit flip on an ACK removed from cd_sbd, the helpers fail, and without the helpers ``a_seq`` fails by bounded model checking at step 5. The cover task reaches a second frame with bit 1, a retry, a retry after the partner's RESET, and the drop of an outstanding REG_RESP and of one taken in the cycle of that RESET. With either drop removed from cd_sbd, ``h_outstanding`` fails.
 
 cd_pwr_qch
 ----------

@@ -59,7 +59,9 @@ module cd_sbd_fv (
       .sbd_pwr_req_start(),
       .sbd_pwr_lost     (),
       .sbd_up           (),
-      .sbd_reg_err      ()
+      .sbd_reg_err      (),
+      .sbd_reg_lost     (),
+      .sbd_reg_flush    ()
   );
 
   // Frames handed to the serializer, and frames decoded by the receiver.
@@ -205,5 +207,8 @@ module cd_sbd_fv (
   `CD_FV_COVER(c_second_frame, aclk, arst_n, tx_data && up && !sent && tx_seq)
   `CD_FV_COVER(c_retry, aclk, arst_n, tx_data && up && sent)
   `CD_FV_COVER(c_restart, aclk, arst_n, tx_data && up && sent && reset_since && last_seq)
+  `CD_FV_COVER(c_answer_dropped, aclk, arst_n, up && rx_reset && outstanding && out_op == CD_SB_REG_RESP)
+  `CD_FV_COVER(c_answer_taken_dropped, aclk, arst_n,
+               up && rx_reset && take && take_msg[MSG_W-1-:6] == CD_SB_REG_RESP)
 
 endmodule

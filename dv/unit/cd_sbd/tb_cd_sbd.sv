@@ -81,6 +81,8 @@ module tb_cd_sbd;
   int direct_done[2];
   logic [5:0] direct_op[2];
   bit reg_sink_hold[2];
+  bit reg_sink_at_flush[2];
+  logic [1:0] reg_sink_random;
   int reg_seen[int];
 
   // Source state per side and client
@@ -306,8 +308,9 @@ module tb_cd_sbd;
     end
     always @(posedge aclk) begin
       pwr_out_ready[side] <= arst_n[side] && ($urandom_range(999) < sink_pml);
-      reg_out_ready[side] <= arst_n[side] && !reg_sink_hold[side] && ($urandom_range(999) < sink_pml);
+      reg_sink_random[side] <= arst_n[side] && !reg_sink_hold[side] && ($urandom_range(999) < sink_pml);
     end
+    assign reg_out_ready[side] = reg_sink_random[side] | (reg_sink_at_flush[side] & reg_flush[side]);
 
     always @(posedge lclk[side]) begin
       if (trn_out_valid[side] && trn_out_ready[side]) begin
@@ -530,6 +533,22 @@ module tb_cd_sbd;
       expect_seen(1, (order == 0) ? first : second, 1, "answer queued at the partner's reset");
       expect_seen(1, (order == 0) ? second : first, 0, "request queued at the partner's reset");
     end
+
+    // A request that B's client takes in the cycle of A's RESET is not counted
+    // as stale, so the next request still gets through
+    reg_sink_hold[1] = 1'b1;
+    reg_sink_at_flush[1] = 1'b1;
+    direct_send(0, OP_REG_WR, first);
+    waited = 0;
+    while (g_side[1].u_sbd.sbd_reg_count != 1 && waited++ < UP_LIMIT) @(posedge aclk);
+    reset_side(0, 1'b0);
+    repeat (100) @(posedge aclk);
+    reg_sink_at_flush[1] = 1'b0;
+    reg_sink_hold[1] = 1'b0;
+    expect_seen(1, first, 1, "request taken in the cycle of the partner's RESET");
+    direct_send(0, OP_REG_WR, second);
+    repeat (2000) @(posedge aclk);
+    expect_seen(1, second, 1, "request after one taken in the cycle of the partner's RESET");
   endtask
 
   // Watchdog
@@ -574,6 +593,7 @@ module tb_cd_sbd;
       direct_asked[side] = 0;
       direct_op[side] = OP_REG_RESP;
       reg_sink_hold[side] = 1'b0;
+      reg_sink_at_flush[side] = 1'b0;
       for (int client = 0; client < CLIENTS; client++) src_serial[side][client] = 1;
     end
     $display("tb_cd_sbd: test %s seed %0d messages %0d", test_name, seed, messages);
