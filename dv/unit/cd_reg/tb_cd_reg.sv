@@ -1073,6 +1073,21 @@ module tb_cd_reg;
     expect_message({OP_REG_RESP, 15'd0, 1'b0, 32'h0}, "write after the partner's reset");
     expect_read(12'h044, 32'hC3, "IRQ_EN written after the partner's reset");
     apb_write(12'h044, 32'h0);
+
+    // A read caught at each step from its slot to the message register
+    for (int delay = 0; delay < 4; delay++) begin
+      sbd_send({OP_REG_RD, 36'd0, 12'h000});
+      repeat (delay) @(posedge aclk);
+      flush_pulse();
+      expect_quiet(100, $sformatf("read caught %0d cycles after it was taken", delay));
+    end
+
+    // A write that executes in the cycle of the flush stays written, unanswered
+    sbd_send({OP_REG_WR, 32'h0000_0033, 4'd0, 12'h044});
+    flush_pulse();
+    expect_quiet(100, "write executed in the cycle of the partner's reset");
+    expect_read(12'h044, 32'h33, "IRQ_EN written in the cycle of the partner's reset");
+    apb_write(12'h044, 32'h0);
   endtask
 
   // Watchdog
