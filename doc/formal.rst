@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-We prove with SymbiYosys the properties that simulation misses most easily: FIFO order and occupancy, credit conservation in cd_crd, the freeing of replay entries in cd_rtx, the alternating bit of the sideband, the Q-Channel handshake and the write queue bound of the cd_upk parser. Each proof has a harness in ``dv/formal`` that instantiates one RTL module, drives its inputs only as the interface allows, keeps a small reference model beside it and states properties about the module's ports. The RTL is read unchanged with Yosys ``read_slang``, and the bound checkers are not part of the proofs.
+We prove with SymbiYosys the properties that simulation misses most easily: FIFO order and occupancy, credit conservation in cd_crd, the freeing of replay entries in cd_rtx, the alternating bit of the sideband, the answers cd_reg owes the partner, the Q-Channel handshake and the write queue bound of the cd_upk parser. Each proof has a harness in ``dv/formal`` that instantiates one RTL module, drives its inputs only as the interface allows, keeps a small reference model beside it and states properties about the module's ports. The RTL is read unchanged with Yosys ``read_slang``, and the bound checkers are not part of the proofs.
 
 ``make formal`` runs every task of every ``.sby`` file in ``dv/formal`` and then simulates the same harnesses in Verilator. A task passes only when SymbiYosys reports PASS. FAIL, UNKNOWN (an induction that did not close), ERROR, a missing tool and a run past five minutes are all failures, and the run ends with a line ``N passed, N failed``. Results and counterexample traces land in ``build/formal/<file>_<task>``, for example ``build/formal/cd_crd_tx/engine_0/trace.vcd``.
 
@@ -106,6 +106,21 @@ Property               Meaning
 
 Helpers ``h_*`` tie the reference to ``sbd_up_q``, ``sbd_out_*`` and ``sbd_tx_seq``, and k-induction closes at depth 2. With ``abc pdr`` and no helpers the proof did not finish in five minutes. With the bit flip on an ACK removed from cd_sbd, the helpers fail, and without the helpers ``a_seq`` fails by bounded model checking at step 5. The cover task reaches a second frame with bit 1, a retry, a retry after the partner's RESET, and the drop of an outstanding REG_RESP and of one taken in the cycle of that RESET. With either drop removed from cd_sbd, ``h_outstanding`` fails.
 
+cd_reg
+------
+
+We prove that cd_reg never answers the partner without being asked. The harness counts the partner's REG_RD and REG_WR taken since its last RESET (``sbd_reg_flush``) less the REG_RESP frames handed to cd_sbd, and every input is free, APB and the sideband handshakes included. ``lclk`` is tied to ``aclk``, and the outputs of the four ``cd_reg_xfer`` crossings on the ``aclk`` side are cut, so a counter value can come back in any cycle, even when none was asked for, and the link-domain half drops out of the model.
+
+=====================  ===================================================================
+Property               Meaning
+=====================  ===================================================================
+``a_answer_owed``      a REG_RESP leaves for cd_sbd only while the count is above zero,
+                       except in the cycle of the RESET, when cd_sbd drops it
+``a_owed_bound``       no request is taken while three answers are owed
+=====================  ===================================================================
+
+The helpers say that each answer owed sits in exactly one of the slot, the answer register and the message register, that a counter read for the partner waits only for a request in the slot with no answer ahead of it, and that our own request message never carries the REG_RESP opcode. k-induction then closes at depth 2. Each of the planted faults m119 to m122 fails the proof (checked by hand on copies). The cover task reaches three answers owed at once, a flush with an answer in the message register, and a flush while a counter read for the partner is out.
+
 cd_pwr_qch
 ----------
 
@@ -166,7 +181,7 @@ Together ``a_replay_payload`` and ``a_seq_open`` show that the flit sent with se
 Simulation of the harnesses
 ---------------------------
 
-``cd_fv_tb.sv`` instantiates the harnesses of cd_fifo (at depths 1, 3 and 4), cd_async_fifo (at ``ADDR_W`` 1 and 2), cd_crd and cd_rtx_tx and drives the free inputs at random, with resets of the link domain and of either FIFO side now and then, ``lan_rtx_ready`` switching between the x16, x8 and x4 rhythms, and ACKs that come often or seldom. All port properties run there as concurrent assertions. The cd_sbd harness needs its cut points to see frames at all, so it is left out, and so is the cd_pwr_qch harness. Their properties run instead as concurrent assertions in ``cd_sbd_chk`` and ``cd_pwr_chk``, in the unit testbenches and every top-level test. The run fails if a tracked transaction never left a FIFO, no credit release happened, no tracked replay beat was sent, or the replay window never reached 32 flits.
+``cd_fv_tb.sv`` instantiates the harnesses of cd_fifo (at depths 1, 3 and 4), cd_async_fifo (at ``ADDR_W`` 1 and 2), cd_crd and cd_rtx_tx and drives the free inputs at random, with resets of the link domain and of either FIFO side now and then, ``lan_rtx_ready`` switching between the x16, x8 and x4 rhythms, and ACKs that come often or seldom. All port properties run there as concurrent assertions. The cd_sbd harness needs its cut points to see frames at all, so it is left out, and so are the cd_reg and cd_pwr_qch harnesses. Their properties run instead as concurrent assertions in ``cd_sbd_chk``, ``cd_reg_chk`` and ``cd_pwr_chk``, in the unit testbenches and every top-level test. The run fails if a tracked transaction never left a FIFO, no credit release happened, no tracked replay beat was sent, or the replay window never reached 32 flits.
 
 Results
 -------
@@ -192,6 +207,8 @@ cd_rtx_tx any_rhythm             abc bmc3                bounded, depth 16      
 cd_rtx_tx cover                  smtbmc yices            all covers reached        62
 cd_sbd prove                     smtbmc yices, k = 2     proved (wire ends cut)    1
 cd_sbd cover                     smtbmc yices            all covers reached        3
+cd_reg prove                     smtbmc yices, k = 2     proved (crossings cut)    4
+cd_reg cover                     smtbmc yices            all covers reached        3
 cd_pwr_qch prove                 abc pdr                 proved                    4
 cd_pwr_qch cover                 smtbmc yices            all covers reached        7
 cd_upk_prs prove                 smtbmc yices, k = 3     proved                    4
@@ -205,4 +222,4 @@ Faults injected by hand into copies of the RTL were caught as follows, which sho
 Not covered
 -----------
 
-The cd_upk B queue and row accounting have no proof yet, and the parser proof covers only its write queue. The credit sum and cd_async_fifo at four entries are bounded as stated above, and cd_rtx is proved without bound only at the x16 rhythm. The cd_sbd proof leaves out the serializer, the receiver and the crossings to cd_trn, which only the cd_sbd unit testbench checks, and the Q-Channel proof covers ``cd_pwr_qch`` alone, without the link-domain half of cd_pwr that reports quiet and asleep.
+The cd_upk B queue and row accounting have no proof yet, and the parser proof covers only its write queue. The credit sum and cd_async_fifo at four entries are bounded as stated above, and cd_rtx is proved without bound only at the x16 rhythm. The cd_sbd proof leaves out the serializer, the receiver and the crossings to cd_trn, which only the cd_sbd unit testbench checks, the cd_reg proof covers only the answers to the partner and leaves out the counter crossing, and the Q-Channel proof covers ``cd_pwr_qch`` alone, without the link-domain half of cd_pwr that reports quiet and asleep.
