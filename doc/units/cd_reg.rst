@@ -111,6 +111,6 @@ A second case, ``link_down``, keeps the link domain out of reset and moves the l
 
 The ``partner_reset`` case ends a remote read and a remote write with ``sbd_reg_lost`` after the testbench has taken each request, and requires CD_RMT_CTRL to read 0x40000123 and 0x40010044, CD_RMT_RDATA to stay at zero, and the next access to complete with its data and ERR clear. It then pulses ``sbd_reg_lost`` while a request still waits in cd_reg, which must be sent and complete normally, and once with no access in flight, which must change nothing.
 
-The ``partner_flush`` case pulses ``sbd_reg_flush`` while the answer to a partner's read waits for cd_sbd, while it waits behind our own request, and while our own request waits behind it, and each time no answer may leave in the next 100 cycles while our request must go out exactly once. It does the same four times for a remote counter read caught 0 to 12 cycles after it was taken, after which a read of CD_ID must be answered with its own value and an APB read of CD_WAKES must complete. A REG_WR to CD_IRQ_EN taken in the cycle of the flush must not be executed or answered, and the next one must be. The case then flushes 0 to 3 cycles after a REG_RD of CD_ID is taken, which catches the request in the slot, the answer as it is built and the answer in the message register, and no answer may leave. Last, a REG_WR to CD_IRQ_EN that executes in the cycle of the flush must be written and not answered. The bound checker counts the answers owed to the partner since its last RESET and asserts that no REG_RESP is handed to cd_sbd without one.
+The ``partner_flush`` case pulses ``sbd_reg_flush`` while the answer to a partner's read waits for cd_sbd, while it waits behind our own request, and while our own request waits behind it, and each time no answer may leave in the next 100 cycles while our request must go out exactly once. It does the same four times for a remote counter read caught 0 to 12 cycles after it was taken, after which a read of CD_ID must be answered with its own value and an APB read of CD_WAKES must complete. A REG_WR to CD_IRQ_EN taken in the cycle of the flush must not be executed or answered, and the next one must be. The case then flushes 0 to 3 cycles after a REG_RD of CD_ID is taken, which catches the request in the slot, the answer as it is built and the answer in the message register, and no answer may leave. Last, a REG_WR to CD_IRQ_EN that executes in the cycle of the flush must be written and not answered. The bound checker counts the answers owed to the partner since its last RESET and asserts that no REG_RESP is handed to cd_sbd without one, and ``dv/formal/cd_reg.sby`` proves the same for any sequence of inputs (doc/formal.rst).
 
 The ``fec`` case covers the FEC fields. FEC_EN and LT_THRESH must reach ``reg_trn_fec_en`` and ``cfg_lt_thresh`` with their reset values 0 and 2, and after writes through single byte strobes, and bit 7 between them must stay zero. CD_LINK_STS.FEC must follow ``trn_fec_on`` both ways. Both FEC counters are then driven by windows with known counts, including windows with ``fec_reg_end`` low that must not count. They are loaded a few counts short of the wrap through the hierarchy, because 2^32 windows do not fit in a unit test, and must read 7 and 1 after it. 200 random windows follow, and a write must leave both counters unchanged. The counters must keep their values through a link-domain reset and return to zero after an auxiliary reset. The ``regs`` case also drives random FEC windows among its other event pulses.
