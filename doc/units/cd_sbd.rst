@@ -77,7 +77,7 @@ Verification
 
 The unit testbench (``dv/unit/cd_sbd``) connects two cd_sbd back to back with random traffic from all three clients in both directions and random backpressure at every sink. Wire errors flip one data bit or swallow one clock pulse, about once every 3,000 ``aclk`` cycles on each wire. Four resets, of either die and either of both domains or the link domain alone, fall in the middle of traffic, each at a random point between two ``aclk`` edges. Every message carries a stream number and a serial, and the testbench checks that each stream is delivered in order with no repeat or gap. Within 30,000 cycles of a reset a gap or one repeat of the last message is allowed, because a reset loses what the reset die held. It also checks that every partner reset produces a LINK_DOWN at cd_trn, that ``sbd_up`` rises after every auxiliary reset and that all messages arrive by the end. It decodes every frame on the transmit wires and requires ``sbd_pwr_req_start`` to pulse exactly three ``aclk`` cycles before the first clock edge of each PWR_REQ frame, retries included, and at no other time. Seed 1 sees 35 and 34 PWR_REQ frames on the two sides (``make test TEST=cd_sbd.random SEED=1``). Every decoded frame is also divided by x^8 + x^2 + x + 1 and must leave no remainder. Both ends of the bench share ``cd_sbd_crc``, so without this check a wrong polynomial would pass. All of this is the case ``random``. The case ``clean`` runs the same traffic with neither wire errors nor resets. The case ``aux_resets`` runs it with twelve auxiliary resets of a random die, 10,000 to 30,000 cycles apart, so that RESET frames often find a register request outstanding and the rule for ``sbd_reg_lost`` is exercised both ways (seed 1 gives 7 and 6 pulses on the two sides).
 
-Every case also checks that a reset voids register traffic. A REG_RESP that a die took from its client before the partner's RESET arrived must never be delivered to the partner, and a REG_RD or REG_WR that a die took before its own reset must not reach the partner's client after the partner has received that die's RESET. The case ``stale_reg`` makes both happen without random traffic. Die B hands over a REG_RESP and die A is reset 5 to 150 cycles later, before the frame can be acknowledged, and B's next REG_RESP must still arrive. Then B's register sink is held while A sends a REG_RESP and a REG_WR (and in a second round a REG_RD and a REG_RESP), A is reset with both in B's queue, and only the REG_RESP may reach B's client. Last, B's client takes a REG_WR from the queue in exactly the cycle that A's RESET arrives, and A's next REG_WR must still be delivered. It would be dropped if the request taken at the RESET were counted as stale. On the RTL before this rule B sent the old REG_RESP again and delivered both requests (seeds 1 and 2).
+Every case also checks that a reset voids register traffic. A REG_RESP that a die took from its client before the partner's RESET arrived must never be delivered to the partner, and a REG_RD or REG_WR that a die took before its own reset must not reach the partner's client after the partner has received that die's RESET. The case ``stale_reg`` makes both happen without random traffic. Die B hands over a REG_RESP and die A is reset 5 to 150 cycles later, before the frame can be acknowledged, and B's next REG_RESP must still arrive. Then B's register sink is held while A sends a REG_RESP and a REG_WR (and in a second round a REG_RD and a REG_RESP), A is reset with both in B's queue, and only the REG_RESP may reach B's client. B's client is ready only while a message is offered in this case, so a stale request must be popped by cd_sbd itself. Last, B's client takes a REG_WR from the queue in exactly the cycle that A's RESET arrives, and A's next REG_WR must still be delivered. It would be dropped if the request taken at the RESET were counted as stale. On the RTL before this rule B sent the old REG_RESP again and delivered both requests (seeds 1 and 2).
 
 The checker of ``cd_async_fifo`` requires, for FIFOs built with ``CROSS_RESET_CLOCKED``, that ``in_ready`` and the read port (``out_valid``, and ``out_data`` while valid) change only at an edge of their own clock or with their own side's reset. With the cross resets asynchronous, the ``random`` case fails this on seed 1 when ``in_ready`` of ``u_trn_out_fifo`` drops between two ``aclk`` edges.
 

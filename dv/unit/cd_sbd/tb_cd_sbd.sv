@@ -82,6 +82,7 @@ module tb_cd_sbd;
   logic [5:0] direct_op[2];
   bit reg_sink_hold[2];
   bit reg_sink_at_flush[2];
+  bit reg_sink_on_valid[2];
   logic [1:0] reg_sink_random;
   int reg_seen[int];
 
@@ -310,7 +311,8 @@ module tb_cd_sbd;
       pwr_out_ready[side] <= arst_n[side] && ($urandom_range(999) < sink_pml);
       reg_sink_random[side] <= arst_n[side] && !reg_sink_hold[side] && ($urandom_range(999) < sink_pml);
     end
-    assign reg_out_ready[side] = reg_sink_random[side] | (reg_sink_at_flush[side] & reg_flush[side]);
+    assign reg_out_ready[side] = (reg_sink_random[side] & (!reg_sink_on_valid[side] | reg_out_valid[side])) |
+        (reg_sink_at_flush[side] & reg_flush[side]);
 
     always @(posedge lclk[side]) begin
       if (trn_out_valid[side] && trn_out_ready[side]) begin
@@ -506,6 +508,9 @@ module tb_cd_sbd;
     int second;
     int waited;
     reg_direct = 1'b1;
+    // B's client is ready only while offered a message, so cd_sbd must pop
+    // a stale request by itself
+    reg_sink_on_valid[1] = 1'b1;
     direct_send(1, OP_REG_RESP, answer);
     repeat ($urandom_range(150, 5)) @(posedge aclk);
     reset_side(0, 1'b0);
@@ -594,6 +599,7 @@ module tb_cd_sbd;
       direct_op[side] = OP_REG_RESP;
       reg_sink_hold[side] = 1'b0;
       reg_sink_at_flush[side] = 1'b0;
+      reg_sink_on_valid[side] = 1'b0;
       for (int client = 0; client < CLIENTS; client++) src_serial[side][client] = 1;
     end
     $display("tb_cd_sbd: test %s seed %0d messages %0d", test_name, seed, messages);
