@@ -6,6 +6,7 @@
 ../../../rtl/common/models/fakeregfile_128x64.v
 ../../../rtl/common/cd_sync_chk.sv
 ../../../rtl/common/cd_rst_sync_chk.sv
+../../../rtl/common/cd_rst_sync_hold_chk.sv
 ../../../rtl/common/cd_clk_gate_chk.sv
 ../../../rtl/common/cd_fifo_chk.sv
 ../../../rtl/common/cd_async_fifo_chk.sv
@@ -14,4 +15,5 @@ tb_cd_fifo.sv
 tb_cd_async_fifo.sv
 tb_cd_ram_1r1w.sv
 tb_cd_sync.sv
+tb_cd_rst_sync_hold.sv
 tb_common.sv

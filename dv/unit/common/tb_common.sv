@@ -12,6 +12,7 @@ module tb_common;
   bit          run_async;
   bit          run_ram;
   bit          run_sync;
+  bit          run_rst_hold;
 
   bit    [5:0] fifo_done;
   int          fifo_errors  [6];
@@ -24,6 +25,8 @@ module tb_common;
   int          ram_errors   [4];
   bit          sync_done;
   int          sync_errors;
+  bit          rst_hold_done;
+  int          rst_hold_errors;
 
   tb_cd_fifo #(
       .DEPTH(1)
@@ -144,6 +147,13 @@ module tb_common;
       .errors(sync_errors)
   );
 
+  tb_cd_rst_sync_hold u_rst_hold (
+      .run(run_rst_hold),
+      .seed(seed),
+      .done(rst_hold_done),
+      .errors(rst_hold_errors)
+  );
+
   function automatic int sum(int values[]);
     int total = 0;
     foreach (values[i]) total += values[i];
@@ -189,6 +199,11 @@ module tb_common;
         run_sync = 1'b1;
         wait (sync_done);
         finish(sync_errors);
+      end
+      "rst_sync_hold": begin
+        run_rst_hold = 1'b1;
+        wait (rst_hold_done);
+        finish(rst_hold_errors);
       end
       default: begin
         $display("ERROR: unknown test %s", test_name);
