@@ -176,7 +176,7 @@ Port                    Dir  Use
 Verification
 ------------
 
-The unit testbench (``dv/unit/cd_pwr``) connects two cd_pwr back to back through a sideband model that carries one message at a time each way with a random delay of 100 to 300 ``aclk`` cycles after its first bit. The model can also hold a message back, first with its ready low as if other clients' frames were ahead of it, then after taking it as if an ACK and the quiet time were ahead, and it pulses ``sbd_pwr_req_start`` when a PWR_REQ goes on the wire. Each die has the reset and clock-gate structure of ``cd_top``, a PHY model (P1 to P0 in a configurable wake time plus up to two cycles of lane skew, 120 and 240 cycles to relock from P2 and P3, PLL lock lost in P2 and P3), a link-state model in place of cd_trn (which also takes the link DOWN on DISABLE and sends the partner a LINK_DOWN that reaches its link-state model and its ``sbd_pwr_lost`` after the sideband delay) and a traffic model in which each request is staged, sent while the transmitter is on, received by the partner and held until the partner's ACK has been sent. The testbench checks that no die's link domain sleeps with work in flight either way, that every request completes, the Q-Channel sequence from the SoC side, STANDBY entry against the idle time, lane requests in STANDBY, the reported wake latency against its own count and against the 16-cycle target, and the reported power state against the state of the link domain. The STANDBY checks use STANDBY_EN delayed by two ``lclk`` cycles, as the synchronizer delivers it.
+The unit testbench (``dv/unit/cd_pwr``) connects two cd_pwr back to back through a sideband model that carries one message at a time each way with a random delay of 100 to 300 ``aclk`` cycles after its first bit. The model can also hold a message back, first with its ready low as if other clients' frames were ahead of it, then after taking it as if an ACK and the quiet time were ahead, and it pulses ``sbd_pwr_req_start`` when a PWR_REQ goes on the wire. Each die has the reset and clock-gate structure of ``cd_top``, including the link reset that is released only once ``lnk_in_reset`` has come back to ``lclk``, a PHY model (P1 to P0 in a configurable wake time plus up to two cycles of lane skew, 120 and 240 cycles to relock from P2 and P3, PLL lock lost in P2 and P3), a link-state model in place of cd_trn (which also takes the link DOWN on DISABLE and sends the partner a LINK_DOWN that reaches its link-state model and its ``sbd_pwr_lost`` after the sideband delay) and a traffic model in which each request is staged, sent while the transmitter is on, received by the partner and held until the partner's ACK has been sent. The testbench checks that no die's link domain sleeps with work in flight either way, that every request completes, the Q-Channel sequence from the SoC side, STANDBY entry against the idle time, lane requests in STANDBY, the reported wake latency against its own count and against the 16-cycle target, and the reported power state against the state of the link domain. The STANDBY checks use STANDBY_EN delayed by two ``lclk`` cycles, as the synchronizer delivers it.
 
 =============  ===================================================================================
 Case           What it does
@@ -198,17 +198,24 @@ qaccept_time   eight requests with QACCEPT at 1,100, each PWR_REQ held 300 to 1,
                1,400 cycles (QDENY must rise QACCEPT to QACCEPT + 3 cycles after the first bit).
                The testbench predicts each outcome from the arrival time and requires both kinds
 retrain        24 requests with RETRAIN written on either die 0 to 1,000 cycles after QREQn
-               falls. A write on a committed die must end in SLEEP on both dies within QACCEPT
-               cycles of the write, with the retrain left to the wake. A write on a die in the
-               handshake that is still uncommitted four cycles later must end in a deny, after
-               which the writer retrains once and both dies are up again. The link-state model
-               holds its own retrain while ``pwr_trn_hold`` is high and follows a partner that
-               retrains, as cd_trn does with TRAIN_REQ
+               falls. A write on a committed die must end with both dies reporting SLEEP
+               (``pwr_reg_pstate``) within QACCEPT cycles of the write, with the retrain left
+               to the wake. A write on a die in the handshake that is still uncommitted four
+               cycles later must end in a deny, after which the writer retrains once and both
+               dies are up again. A write on a die still in ST_RUN, such as a partner that
+               PWR_REQ has not reached, retrains at once. Either answer may follow, and an
+               accept must come after exactly that one retrain. QACCEPT does not bound this
+               accept, because a whole handshake runs after the retrain (1,050 cycles from the
+               write on seed 4). The link-state model holds its own retrain while
+               ``pwr_trn_hold`` is high and follows a partner that retrains, as cd_trn does
+               with TRAIN_REQ
 off_exit       four OFF round trips with a request held at a port through OFF, at the initiator
                or at the partner, presented before QREQn rises or within eight cycles after it.
                Neither die may open its ports while its link is down from the moment its link
                domain is unpowered until the link is ACTIVE. Then a reset of one link domain
-               alone, after which that die's ports must be open in the first cycle
+               alone, after which that die's ports must be open in the first cycle, and five
+               link resets of one ``lclk`` cycle at different phases of ``aclk``. Each must
+               reach ``lnk_in_reset``, and the ports must again be open in the first cycle
 sleep_disable  six SLEEP round trips with DISABLE written on the initiator or the partner,
                four while both sleep and two as the writer wakes. Both dies must reopen their
                ports within 4,000 ``aclk`` cycles of QACCEPTn rising, with the writer DOWN
