@@ -1832,6 +1832,7 @@ task automatic run_test(input string name);
     "off_exit_ports": fork test_off_exit_ports(); join
     "sleep_disable": fork test_sleep_disable(); join
     "reg_remote_reset": fork test_reg_remote_reset(); join
+    "reg_resp_stale": fork test_reg_resp_stale(); join
     "lane_idle_power": fork test_lane_idle_power(); join
     "stream_flush": fork test_stream_flush(); join
     "tx_flits_retrain": fork test_tx_flits_retrain(); join
