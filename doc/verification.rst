@@ -242,7 +242,7 @@ Targets come from the requirements. A test that measures a target prints a ``RES
    * - reg_resp_stale
      - Eight rounds (``+RMT_ROUNDS`` sets the number). In each, the three registers CD_WPOL_CFG, CD_WPOL_THR and CD_IRQ_EN of both dies get random values, all different from each other, from zero and from the reset values, so every answer shows which register it came from. Die A, die B or both then start a remote read or write of one of the partner's three, the second GO up to 400 ``aclk`` cycles after the first, and the ``arst_n`` of a random die is pulsed 0 to 2,000 cycles after that, so the reset falls anywhere from the request frame to the ACK of the answer on either wire. The reset die starts a new access to another register as soon as it is out of reset, while the other die's access ends. That die's outcome is predicted from the frames the reset die had finished sending at the reset: the answer (old data), the ACK of the request (ERR) or neither (sent again and answered from the reset registers). A frame that ended within 8 ``aclk`` cycles of the reset allows either outcome
      - every GO clear within 20,000 ``aclk`` cycles of the reset with the predicted outcome, the reset die's new access answered with its own data and no ERR, a new write already carried out when GO clears and read back, the reset die's registers at their reset values except what a later write set
-     - pass, with the rule of Registers that a die drops the REG_RESP it owes when the partner's RESET arrives. On RTL without that rule seed 1 fails in two of its eight rounds, in which die B is reset with its own access unanswered and its next read of 0x058 is completed by the answer owed from before the reset (0x00000000 and 0x000000d8 instead of 0x0016464b and 0x00b9074f). The late answer of the second round then completes B's read of A's CD_ID
+     - pass, with the rule of Registers that a die drops the REG_RESP it owes when the partner's RESET arrives. On RTL without that rule seed 1 fails in two of its eight rounds, in which die B is reset with its own access unanswered and its next read of 0x058 is completed by the answer owed from before the reset (0x00000000 and 0x000000d8 instead of 0x0016464b and 0x00b9074f). The late answer of the second round then completes B's read of A's CD_ID. These rows have not yet been run on RTL with the rule, and seeds 2 to 4 not at all
    * - lane_idle_power
      - Training with WIDTH x8 on one die and x4 on the other, then x16 with SPARE_EN on both and no failed lane, STANDBY_EN cleared and 500 idle cycles each
      - ``phy_pwr_req`` P1 on every transmit lane outside the lane map and P0 on every lane in it while ACTIVE, traffic after
