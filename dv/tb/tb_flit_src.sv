@@ -25,8 +25,12 @@ module tb_flit_src (
     for (int f = 0; f < count; f++) begin
       for (int b = 0; b < 4; b++) begin
         logic [511:0] beat = random_beat();
-        if (zero_byte_pct > 0)
+        // Kept as a loop because Verilator inlines flit_send at every call, and
+        // unrolled this loop made up about a third of the testbench's C++
+        if (zero_byte_pct > 0) begin
+          /*verilator unroll_disable*/
           for (int k = 0; k < 64; k++) if (chance(zero_byte_pct)) beat[8*k+:8] = 8'h00;
+        end
         beat_queue.push_back(beat);
       end
       flits_queued++;
