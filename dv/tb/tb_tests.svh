@@ -1835,6 +1835,7 @@ task automatic run_test(input string name);
     "lane_idle_power": fork test_lane_idle_power(); join
     "stream_flush": fork test_stream_flush(); join
     "tx_flits_retrain": fork test_tx_flits_retrain(); join
+    "power_storm": fork test_power_storm(); join
     default: begin
       bit found;
       run_power_test(name, found);

@@ -354,6 +354,7 @@ module tb_top;
   `include "tb_tests_starved.svh"
   `include "tb_tests_exit.svh"
   `include "tb_tests_fix.svh"
+  `include "tb_tests_power_storm.svh"
   `include "tb_cover.svh"
 
   initial begin
