@@ -192,8 +192,10 @@ task automatic storm_handshake(input int round, input logic [1:0] state, input i
       expect_state_by(state, written_at, ACLK_NS * real'(qaccept), when);
       check_low_power(state, when);
     end else expect_power_state(state, when, 1, followed);
-    feeding = 1;
     check_quiet_link(200 + $urandom % 300, when);
+
+    // New work at the closed ports may wake the link before the exit
+    feeding = 1;
     if (kill_phase == LANE_FAIL_INSIDE) begin
       kill_lane(pick_live_lane(storm_dead, 0), "in the low-power state", storm_dead);
       killed = 1;
@@ -263,6 +265,7 @@ task automatic storm_link_reset(input int round);
   bit train_b = 1'($urandom % 2);
   logic [31:0] value;
   int waited = 0;
+  int polls = 0;
   string when = $sformatf("power_storm round %0d lrst_n pulse on %s", round, on_b ? "B" : "A");
   wait_lclk($urandom % 1500);
   storm_loss(1);
@@ -282,8 +285,8 @@ task automatic storm_link_reset(input int round);
   for (int d = 0; d < 2; d++) begin
     do begin
       read_reg(d, CD_LINK_STS, value);
-      waited++;
-    end while (value[3:1] != CD_LST_DOWN && waited < 1000);
+      polls++;
+    end while (value[3:1] != CD_LST_DOWN && polls < 1000);
     if (value[3:1] != CD_LST_DOWN)
       tb_error($sformatf("%s: die %s CD_LINK_STS %h, expected DOWN", when, d ? "B" : "A", value));
   end
@@ -301,11 +304,18 @@ task automatic storm_link_reset(input int round);
   lane_ab.mon.reinit_pending = 0;
   lane_ba.mon.reinit_pending = 0;
 
-  // Everything begun in the window completes before it closes
-  storm_settle(when, ok);
+  // Work begun in the window is answered or lost before it closes, as in test_reset_one
+  feeding = 0;
+  while (!sources_idle() && waited < 40000) begin
+    wait_lclk(16);
+    waited += 16;
+  end
+  wait_lclk(3000);
   lane_ab.mon.allow_cut = 0;
   lane_ba.mon.allow_cut = 0;
   storm_loss(0);
+  storm_settle(when, ok);
+  if (!ok) return;
   feeding = 1;
   storm_expect_resume(when);
 endtask
