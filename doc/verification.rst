@@ -368,6 +368,25 @@ Races
 
 ``train_linkdown_race`` resets the link domain of A and of B in turn under traffic, knows the LINK_DOWN frame by its opcode six bits in, and writes TRAIN on the partner at an offset from the frame's last rising clock edge: 200, 150, 100, 60, 24 and 6 ``aclk`` cycles before it, and 0, 4, 12, 40, 120 and 400 after it. The offset printed is taken when the APB write completes. Both dies keep AUTO_TRAIN, and both must be ACTIVE again within 60,000 cycles without another TRAIN. The reset die's memory answers reads after 3,000 cycles, so the partner has reads outstanding at the loss, and those must end with SLVERR in both directions over the run. Everything else sent before the reset, and all traffic after the loss window, must arrive.
 
+Random power events
+~~~~~~~~~~~~~~~~~~~
+
+``power_storm`` (``tb_tests_power_storm.svh``) throws the events of the directed power tests at the link in random order while AXI, stream and raw flit traffic runs both ways. Both dies train at x16 with SPARE_EN and AUTO_TRAIN, the seed picks QACCEPT (1,024 or 4,096 ``aclk`` cycles on both dies) and whether STANDBY_EN stays set, and the sources, sinks and far memories get random valid gaps, ready rates and read latencies. Each of the eight rounds (``+ROUNDS``) is one event: a SLEEP request (45 percent), an OFF request (20 percent), RETRAIN written on either die (15 percent), or a pulse of 20 to 220 cycles on one die's ``lrst_n`` followed by TRAIN on either die (20 percent). A request comes from either die, on a drained link or with traffic that stops up to 1,500 cycles after QREQn falls. In about a third of the requests RETRAIN is written on either die 0 to 600 ``aclk`` cycles after QREQn falls, if the request is still open then. In half of the SLEEP rounds, until both spares are used, a transmit lane of die A dies during the handshake, in SLEEP or while the link wakes. Traffic is offered again as soon as the state is reached, 0 to 2,000 cycles before the exit, so it waits at the closed ports and may wake the link itself.
+
+A round ends with a drain, and the test checks:
+
+- every beat, flit and transaction through the reference models, so nothing may be lost, duplicated, reordered or changed outside a link-loss window;
+- no SLVERR or other error response at either ``s_axi`` except inside the window of a link reset, which closes 3,000 cycles after every source has gone idle on the retrained link;
+- after an accept, both dies in SLEEP or OFF (within QACCEPT ``aclk`` cycles of a RETRAIN that landed in the handshake), every lane of both dies at P2 or P3, ``link_pwr_en`` high in SLEEP and low in OFF, and no word on the lanes for 200 to 500 cycles;
+- both dies ACTIVE within 20,000 cycles of QDENY after a deny and of QREQn rising after the exit (40,000 from OFF), with a fresh training on the lanes after OFF;
+- AXI, stream and raw flit traffic moving again in both directions within 20,000 cycles of every exit, retrain and link reset;
+- every dead lane out of B's CD_LANE_STS with both widths still x16, and B's CD_RETRAINS raised in a round in which a lane died;
+- no LINK_DOWN in CD_ERR_STS and no TRAIN_REQ with the link-layer-reset flag in a round without OFF or a link reset, and after a link reset both dies DOWN until TRAIN, with LINK_DOWN set on the reset die.
+
+Every Q-Channel request must be answered within six times QACCEPT, and the cycle budget is 100,000 cycles plus 80,000 per round. The test does not judge whether a deny was allowed, so a request on a quiet link may be denied, and it does not time the answers beyond the bounds above. It leaves out ``arst_n``, the width policy, lane failures from die B and counters other than CD_RETRAINS. The power states are compared only once a round has settled. After a deny with a landed RETRAIN the ACTIVE check can pass before the retrain has begun, and that retrain is then bounded only from the exit. The test stops at the end of the round after its first error, so a failing seed probes fewer rounds.
+
+Seeds 1 to 20 were run once each with ``scripts/run_tests.py --test power_storm --jobs 2`` (78 to 285 s per seed). Together they made 58 SLEEP and 18 OFF requests (27 and 8 accepted), 20 RETRAIN rounds and 26 link resets, with 30 RETRAIN writes landing inside a handshake and 24 lanes killed, and no error response came outside a link-loss window. Seeds 2, 3, 12, 18, 19 and 20 pass. The other 14 fail on one check and are known-fail rows. In each, a transmit lane of A died during an accepted SLEEP handshake, in SLEEP or during the wake, and the wake fell back to a retrain with the lane test (ACTIVE 8,930 to 10,620 cycles after the wake began) that mapped the lane out, but B's CD_RETRAINS did not change and CD_ERR_STS.RETRAIN stayed clear. The specification calls that fallback a retrain (Training), and CD_RETRAINS counts every retrain of the die, whichever die asked for it. A lane that dies after a deny is mapped out by a retrain from ACTIVE, and that one is counted.
+
 Registers
 ~~~~~~~~~
 
