@@ -385,7 +385,7 @@ A round ends with a drain, and the test checks:
 
 Every Q-Channel request must be answered within six times QACCEPT, and the cycle budget is 100,000 cycles plus 80,000 per round. The test does not judge whether a deny was allowed, so a request on a quiet link may be denied, and it does not time the answers beyond the bounds above. It leaves out ``arst_n``, the width policy, lane failures from die B and counters other than CD_RETRAINS. The power states are compared only once a round has settled. After a deny with a landed RETRAIN the ACTIVE check can pass before the retrain has begun, and that retrain is then bounded only from the exit. The test stops at the end of the round after its first error, so a failing seed probes fewer rounds.
 
-Seeds 1 to 20 were run once each with ``scripts/run_tests.py --test power_storm --jobs 2`` (78 to 285 s per seed). Together they made 58 SLEEP and 18 OFF requests (27 and 8 accepted), 20 RETRAIN rounds and 26 link resets, with 30 RETRAIN writes landing inside a handshake and 24 lanes killed, and no error response came outside a link-loss window. Seeds 2, 3, 12, 18, 19 and 20 pass. The other 14 fail on one check and are known-fail rows. In each, a transmit lane of A died during an accepted SLEEP handshake, in SLEEP or during the wake, and the wake fell back to a retrain with the lane test (ACTIVE 8,930 to 10,620 cycles after the wake began) that mapped the lane out, but B's CD_RETRAINS did not change and CD_ERR_STS.RETRAIN stayed clear. The specification calls that fallback a retrain (Training), and CD_RETRAINS counts every retrain of the die, whichever die asked for it. A lane that dies after a deny is mapped out by a retrain from ACTIVE, and that one is counted.
+Seeds 1 to 20 were run once each with ``scripts/run_tests.py --test power_storm --jobs 2`` (78 to 285 s per seed, 4,096 s in all, which the 20 rows add to ``make test``). Together they made 58 SLEEP and 18 OFF requests (27 and 8 accepted), 20 RETRAIN rounds and 26 link resets, with 30 RETRAIN writes landing inside a handshake and 24 lanes killed, and no error response came outside a link-loss window. Seeds 2, 3, 12, 18, 19 and 20 pass. The other 14 fail on one check and are known-fail rows. In each, a transmit lane of A died during an accepted SLEEP handshake, in SLEEP or during the wake, and the wake fell back to a retrain with the lane test (ACTIVE 8,930 to 10,620 cycles after the wake began) that mapped the lane out, but B's CD_RETRAINS did not change and CD_ERR_STS.RETRAIN stayed clear. The specification calls that fallback a retrain (Training), and CD_RETRAINS counts every retrain of the die, whichever die asked for it. A lane that dies after a deny is mapped out by a retrain from ACTIVE, and that one is counted.
 
 Registers
 ~~~~~~~~~
