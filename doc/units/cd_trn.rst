@@ -96,7 +96,7 @@ The fallback keeps the retrain flag and the clear link-layer-reset flag that the
 Link-layer reset and link loss
 ------------------------------
 
-The link-layer-reset flag is set only by reset (which includes the exit from OFF) and by link loss (LINK_DOWN or RESET from the sideband, DISABLE, or a fatal protocol error that cd_upk reports on ``upk_trn_fatal_err``), and it is cleared when a training reaches ACTIVE. When either TRAIN_REQ of a training carries the flag, ``trn_link_init`` pulses for one cycle on entry to ALIGN, several thousand cycles before the link comes up. A retrain (``rtx_trn_retrain``, RETRAIN, TRAIN, or a newer TRAIN_REQ while ACTIVE) starts at PLL with the flag as it stands, which is clear after a good training, drops ``trn_link_up`` and pulses ``trn_reg_retrain``, so both dies count every retrain whichever of them asked for it. Link loss goes to DOWN, and the next training starts on TRAIN or on the partner's TRAIN_REQ.
+The link-layer-reset flag is set only by reset (which includes the exit from OFF) and by link loss (LINK_DOWN or RESET from the sideband, DISABLE, or a fatal protocol error that cd_upk reports on ``upk_trn_fatal_err``), and it is cleared when a training reaches ACTIVE. When either TRAIN_REQ of a training carries the flag, ``trn_link_init`` pulses for one cycle on entry to ALIGN, several thousand cycles before the link comes up. A retrain (``rtx_trn_retrain``, RETRAIN, TRAIN, or a newer TRAIN_REQ while ACTIVE) starts at PLL with the flag as it stands, which is clear after a good training, drops ``trn_link_up`` and pulses ``trn_reg_retrain``, so both dies count every retrain whichever of them asked for it. A wake that falls back to a retrain pulses it too, on the die that times out or fails the lane check and on the partner whose wake or SLEEP the newer TRAIN_REQ ends. Link loss goes to DOWN, and the next training starts on TRAIN or on the partner's TRAIN_REQ.
 
 TRAIN is taken as a retrain in ACTIVE because of a race with the partner's reset. When the partner's link domain is reset, its LINK_DOWN frame can still be on the sideband when software writes TRAIN on our side. Were TRAIN ignored in ACTIVE, the frame would then take us to DOWN and neither die would train. As a retrain, TRAIN takes us to PLL and REQ first, and a LINK_DOWN or RESET that arrives while we wait for the partner's request only makes us send the request again.
 

@@ -528,6 +528,12 @@ module cd_trn #(
         prt_fec      <= rx_pay[REQ_FEC_BIT];
         prt_epoch    <= rx_epoch;
         trn_resume   <= 1'b0;
+
+        // A request that takes us out of ACTIVE, SLEEP or a wake is a retrain
+        if ((trn_state == ST_ACTIVE) || (trn_state == ST_SLEEP) || trn_resume) begin
+          trn_retrain_pulse <= 1'b1;
+        end
+
         if (trn_state == ST_DOWN) begin
           if (cfg_auto_train || trn_train_write) begin
             trn_epoch <= rx_epoch;
@@ -536,7 +542,6 @@ module cd_trn #(
         end else if ((trn_state != ST_PLL) && (trn_state != ST_REQ)) begin
           if (trn_state == ST_ACTIVE) begin
             trn_retraining    <= 1'b1;
-            trn_retrain_pulse <= 1'b1;
           end
           trn_epoch    <= rx_epoch;
           prt_res_have <= 1'b0;
@@ -546,7 +551,8 @@ module cd_trn #(
       end else if (trn_timeout || trn_resume_fail) begin
         // A step that does not finish restarts training. A retrain stays a
         // retrain, because only a reset, LINK_DOWN or OFF may reset the link
-        // layers.
+        // layers. A failed wake becomes a retrain here, so it is counted.
+        trn_retrain_pulse <= trn_resume;
         trn_resume   <= 1'b0;
         trn_epoch    <= trn_epoch + 1'b1;
         prt_res_have <= 1'b0;
