@@ -671,8 +671,8 @@ Every unit bench lives in ``dv/unit/<unit>``, picks its case with ``+TEST`` and 
 =========  =====================================================  ==========================================================
 Bench      Cases                                                  Design under test
 =========  =====================================================  ==========================================================
-common     fifo, async_fifo, async_fifo_clocked, ram, sync        the wrappers of ``rtl/common`` against queue, array and
-                                                                  cycle models, the RAM also with ``+RAM_SCRAMBLE``
+common     fifo, async_fifo, async_fifo_clocked, ram, sync,       the wrappers of ``rtl/common`` against queue, array and
+           rst_sync_hold                                          cycle models, the RAM also with ``+RAM_SCRAMBLE``
 cd_upk     random                                                 cd_upk fed by a packer model, every message checked per
                                                                   class
 cd_pck     all, join_fair, wrr_order, crd_first_update, crd_poll  cd_pck with a cd_crd on each side and a far receiver model
@@ -686,9 +686,9 @@ cd_rtx     crc, loop_clean, loop_errors, loop_fer, loop_events,   two cd_rtx thr
            loop_width_lanes, rx_nak_once, rx_fec, loop_cut
 cd_axs     loopback, idlist, xmon, loss_full, loss_limits,        cd_axs against cd_axm with a memory model, and cd_stm
            stream                                                 looped back to itself
-cd_sbd     random, clean, aux_resets                              two cd_sbd back to back, with wire errors and resets in
+cd_sbd     random, clean, aux_resets, stale_reg                   two cd_sbd back to back, with wire errors and resets in
                                                                   random
-cd_reg     regs, link_down, fec, partner_reset                    the register map, crossings, counters and remote access
+cd_reg     regs, link_down, fec, partner_reset, partner_flush     the register map, crossings, counters and remote access
 cd_pwr     standby, sleep, off, deny, timeout, work,              two cd_pwr through a sideband model, driven through their
            wake_remote, wake_both, random, wpol, qaccept_time,    Q-Channels
            retrain, wpol_replay, wpol_same_cycle, off_exit,
