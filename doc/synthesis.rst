@@ -683,6 +683,20 @@ The worst WC setup path of cd_crd ends at ``crd_rtx_reclaim``, with 84.1 ps agai
 
 ``cd_upk_rdr_single`` is the first reader laid out under ``syn/cd_upk_budget.sdc``. It passes with 1.4 ps of WC setup slack at ``rdr_free``, the path of two gates from the consumer's ready, which arrives at the unit's 625 ps, to the output that the buffer takes at its split of 730 ps. Synthesis left 28.2 ps on that path, so the layout has almost no room there. ``cd_upk_rdr`` passes with 7.5 ps at WC, at its output beat register ``rdr_out_last``, against 35.2 ps after synthesis, in 52 min and 4.6 GB, far below the 12.6 GB of its earlier layout. ``cd_upk_rdr_hdr`` passes with 4.3 ps at WC, again at ``rdr_free``, in 52 min with a peak of 9.5 GB. ``cd_lan_rx``, the parser and the buffer have no layout under the corrected check.
 
+The units whose RTL changed for this release are being laid out again with the same check, one block at a time with ``NUM_CORES=4`` while testbench builds, netlist checks and unit tests shared the other cores (load average 10 to 17 on eight cores). Slack is in ps, and every run below routed with no unrouted net and no router DRC violation.
+
+==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  ========  =======  ======
+Block           Cells   Nets    Setup  Hold   Rec.   Rem.   Setup  Hold   Rec.   Rem.   Area   Util.  Run time  Peak     Result
+                                WC     WC     WC     WC     BC     BC     BC     BC     (um2)  (%)
+==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  ========  =======  ======
+cd_pwr          4,366   5,353   445.4  49.6   1,065  42.9   742.2  28.0   1,279  43.4   682    34     11 min    5.4 GB   PASS
+cd_rtx_tx       17,808  20,525  171.7  60.3   1,150  45.3   462.4  14.4   1,317  46.2   5,218  42     89 min    8.3 GB   PASS
+cd_rtx_rx       25,529  27,113  274.7  75.5   1,173  17.8   483.8  30.2   1,305  26.5   4,157  42     93 min    9.8 GB   PASS
+cd_trn          7,918   8,559   509.9  50.0   960    60.3   1,015  37.0   1,199  53.5   968    42     35 min    3.6 GB   PASS
+==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  ========  =======  ======
+
+cd_pwr is the first unit with both clocks laid out under the bound on the lclk-aclk crossings (a ``set_max_delay -ignore_clock_latency`` of one lclk period in ``syn/constraint.sdc``). The crossing paths are data checks there, so they are inside the setup and hold figures, and its worst WC setup path ends in the width policy (``u_wpol.wpol_x8_s1``). The worst BC hold slack of ``cd_rtx_tx``, 14.4 ps, is at the write data of a replay RAM tile. ``cd_rtx_rx`` ends its WC setup at ``rx_prev_beat`` and has the smallest removal slack of these runs, 17.8 ps at WC on ``rx_hdr_v``. The cd_trn row is of its RTL before the count of a wake that falls back to a retrain, a change of three lines in the training state machine.
+
 Units assembled from routed blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -707,7 +721,9 @@ cd_lan      1,141.8   70.6     1,633.6   32.6     ``u_rx_map`` ``rx_active`` to 
 
 No path across a boundary has a recovery or removal check in these units, because every block takes its reset straight from a reset port of the unit.
 
-No unit has been timed with parasitics yet, because no unit had all its blocks laid out under the current check. To try the parasitics path, we ran the step on a copied folder with the routed ``cd_rtx_tx`` (``6_final.v`` and ``6_final.spef`` of ``make pnr UNIT=cd_rtx SUB=cd_rtx_tx``) and the synthesized receiver with an empty parasitics file. OpenSTA read both and placed the transmitter's parasitics on ``u_tx`` without a warning, and the transmitter's registers see the clock 111.7 to 241.3 ps after the unit's clock port. The receiver had no clock tree in that run, so its failing hold (-105.8 ps at WC, from ``rx_nak_req`` to ``tx_nak_owed``) says nothing about the unit. It does show what to watch for. Without clock trees the worst hold slack across the boundary is 100.5 ps at WC and 46.2 ps at BC, on flop-to-flop paths from the receiver into the transmitter such as ``rx_nak_req`` to ``tx_nak_owed``. The two blocks' trees are built separately, each against its own port budgets, so the unit passes hold only if the trees reach those flops within about that much of each other.
+cd_rtx is the first unit timed from its routed blocks with their parasitics (``make routed UNIT=cd_rtx PNR=<folder of the two layouts above>``). It passes with 813.6 ps of setup and 95.0 ps of hold slack at WC and 1,504.2 and 36.6 ps at BC, on the same paths as without parasitics: ``u_rx`` ``rx_hdr_v`` to ``u_tx`` ``tx_lm_settle`` for setup and ``rx_nak_req`` to ``tx_nak_owed`` for hold. The two separately built clock trees therefore meet the hold margin noted below. No other unit has all its blocks laid out under the current check.
+
+Before the receiver was laid out, to try the parasitics path, we ran the step on a copied folder with the routed ``cd_rtx_tx`` (``6_final.v`` and ``6_final.spef`` of ``make pnr UNIT=cd_rtx SUB=cd_rtx_tx``) and the synthesized receiver with an empty parasitics file. OpenSTA read both and placed the transmitter's parasitics on ``u_tx`` without a warning, and the transmitter's registers see the clock 111.7 to 241.3 ps after the unit's clock port. The receiver had no clock tree in that run, so its failing hold (-105.8 ps at WC, from ``rx_nak_req`` to ``tx_nak_owed``) says nothing about the unit. It does show what to watch for. Without clock trees the worst hold slack across the boundary is 100.5 ps at WC and 46.2 ps at BC, on flop-to-flop paths from the receiver into the transmitter such as ``rx_nak_req`` to ``tx_nak_owed``. The two blocks' trees are built separately, each against its own port budgets, so the unit passes hold only if the trees reach those flops within about that much of each other.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~

@@ -21,9 +21,9 @@ These work in the top-level tests named after them (two dies through lane models
 - CRC-32 on both flit halves checked against zlib on every transmitted flit, go-back-N replay with NAK, replay timer and sequence wrap (`retry_fer` at 1e-3 and 1e-2, `seq_wrap_replay`, `retry_sparse`, `nak_standby`), framing after a zeroed type byte or a false flit start, and crossing NAKs (`frame_slip`, `frame_false_start`, `nak_cross`), a retrain after eight judged CRC errors in a row or eight timeouts without progress, with nothing lost (`retry_burst`, `retry_ack_loss`), ACK-only control flits (`ack_only`), recovery from a lost credit update (`credit_update_lost`);
 - lane repair under traffic: a lane that dies is found by the retrain and replaced by a spare at x16 (`lane_repair` with lanes 6, 0 and 15), a second failure takes the second spare and a third falls back to x8 (`lane_repair_multi`);
 - run-time width change by drain and resume, both directions on their own and together, a replay that crosses the width LM, a lane failing in the middle of a change, and the width policy narrowing to x8 and x4 under light load, and every pair of widths in each direction (`width_cross`, `width_both`, `width_replay_lm`, `width_fail`, `width_policy`, `width_pairs`);
-- transmit STANDBY per direction with every wake cause of the specification, and SLEEP and OFF through the Q-Channel with the partner's agreement over the sideband, started from either die (`pm_residency`, `wake_causes`, `wake_same_cycle`, `qchan_traffic`, `qchan_traffic_off`, `qchan_sleep_both`, `qchan_off_both`, `qchan_replay`, `qchan_replay_accept`, `qchan_remote_wake`, `qchan_partner_busy`, `qchan_stalled_sink`, `qchan_sleep_awake`, `qchan_off_awake`), requests denied in time while the partner's auxiliary domain is held in reset (`qchan_partner_reset`), RETRAIN written on either die before, during and after the partner's acceptance, with both dies ending in the same state (`event_qchan_retrain`), no width change and no new data flit once a SLEEP request is on the sideband, and an idle link kept at x16 by the width policy (`event_sleep_width`), and a transmit lane that dies during the handshake, in SLEEP or during the wake repaired by the wake's retrain with AXI and stream work queued at both dies, sequence numbers kept and nothing lost (`event_sleep_lane`), ports kept closed through an OFF exit until the link is ACTIVE with work waiting at either die (`off_exit_ports`), and ports reopened with SLVERR answers after DISABLE written in SLEEP (`sleep_disable`);
+- transmit STANDBY per direction with every wake cause of the specification, and SLEEP and OFF through the Q-Channel with the partner's agreement over the sideband, started from either die (`pm_residency`, `wake_causes`, `wake_same_cycle`, `qchan_traffic`, `qchan_traffic_off`, `qchan_sleep_both`, `qchan_off_both`, `qchan_replay`, `qchan_replay_accept`, `qchan_remote_wake`, `qchan_partner_busy`, `qchan_stalled_sink`, `qchan_sleep_awake`, `qchan_off_awake`), requests denied in time while the partner's auxiliary domain is held in reset (`qchan_partner_reset`), RETRAIN written on either die before, during and after the partner's acceptance, with both dies ending in the same state (`event_qchan_retrain`), no width change and no new data flit once a SLEEP request is on the sideband, and an idle link kept at x16 by the width policy (`event_sleep_width`), and a transmit lane that dies during the handshake, in SLEEP or during the wake repaired by the wake's retrain with AXI and stream work queued at both dies, sequence numbers kept and nothing lost (`event_sleep_lane`), ports kept closed through an OFF exit until the link is ACTIVE with work waiting at either die (`off_exit_ports`), ports reopened with SLVERR answers after DISABLE written in SLEEP (`sleep_disable`), and SLEEP and OFF requests, retrains, lane deaths and link resets at random under traffic, with nothing lost and every retrain counted (`power_storm` seeds 1 to 6);
 - a reset of either clock domain of either die in mid-traffic, during training and during SLEEP, with SLVERR for the transactions the link lost and cut stream packets closed at the partner (`reset_link_a`, `reset_aux_a`, `reset_link_b`, `reset_aux_b`, `reset_train`, `reset_sleep`), and TRAIN written on the partner before and after the LINK_DOWN frame of such a reset arrives (`train_linkdown_race`);
-- the register map, the header in `sw/` checked against it over DPI-C, remote register access, ended with ERR when the partner's auxiliary reset follows its acknowledgement (`reg_remote_reset`), the error status with a fatal protocol error taking the link down, and the counters, with CD_TX_FLITS exact across retrains that cut flits (`reg_access`, `reg_header`, `reg_remote`, `reg_errors`, `reg_counters`, `reg_counters_mixed`, `reg_counters_lane`, `tx_flits_retrain`).
+- the register map, the header in `sw/` checked against it over DPI-C, remote register access, ended with ERR when the partner's auxiliary reset follows its acknowledgement (`reg_remote_reset`), never completed by an answer owed from before the partner's reset (`reg_resp_stale`), the error status with a fatal protocol error taking the link down, and the counters, with CD_TX_FLITS exact across retrains that cut flits (`reg_access`, `reg_header`, `reg_remote`, `reg_errors`, `reg_counters`, `reg_counters_mixed`, `reg_counters_lane`, `tx_flits_retrain`).
 - the FEC option (`CD_LINK_CFG.FEC_EN` on either die): eight interleaved Reed-Solomon codewords per flit with the parity in slot 14, one symbol per codeword corrected, checked against the galois package in its unit test, proved for every single-symbol error, and at the top level with random bit errors on every lane from reset (`fec_ber` at 1e-5 and 1e-4), a corrected type byte with no replay (`fec_type_err`), a bit error in the type byte of an idle lane-0 word before and after the switch SYNC of every width change with no retrain, replay or NAK (`fec_width_flip`), a bit error in the count field of a MARKER word at a SLEEP wake with no retrain (`fec_marker_flip`), both FEC counters exact against the lane monitor (`reg_counters_fec`), and the throughput, latency, credit, power, lane repair, width change, retry and SLEEP tests of the first release with FEC on (the `+FEC` rows of the list).
 
 Every unit also has a self-checking unit test, the retry protocol is model-checked in Murphi, and FIFOs, credits, the parser limit, replay-entry freeing, the sideband's alternating bit, the Q-Channel handshake and the write queue bound of the cd_upk parser have SymbiYosys proofs.
@@ -41,12 +41,13 @@ make test TEST=lane_repair SEED=9 FAIL_LANE=6
 make test TEST=fec_ber SEED=3 BER=1e-5   # FEC on both dies, random bit errors on every lane
 make model       # Murphi models of the retry protocol (apt package rumur)
 make formal      # SymbiYosys proofs
-make mutants     # the 98 planted faults (deliberate test bugs) of dv/mutants/table.tsv, each on a copy
+make mutants     # the 112 planted faults (deliberate test bugs) of dv/mutants/table.tsv, each on a copy
 make coverage    # the test list again with coverage builds, then line, branch and cover-point figures (TEST/SEED run a part, reported but not judged)
 make synth UNIT=cd_pck    # ASAP7 synthesis and timing of one unit (cd_top without UNIT)
 make synth UNIT=cd_upk SUB=cd_upk_prs   # one sub-block of a unit (syn/blocks.txt)
 make pnr UNIT=cd_rtx SUB=cd_rtx_tx       # layout of one sub-block
 make pnr UNIT=cd_pwr      # layout of one unit
+make routed UNIT=cd_rtx   # timing of a unit from its routed blocks, with their parasitics
 make gate UNIT=cd_pwr     # the synthesized netlist from X in Icarus, control outputs known after reset
 make gate_top UNIT=cd_pwr # bringup_x16 and axi_basic with the unit's netlist inside the RTL top
 ```
@@ -116,9 +117,9 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the 1.0 RTL and not run again on 1.0.1 | `make synth` |
 | worst setup slack per unit | 0 ps | every unit and every sub-block positive; on the 1.1 RTL with the changes since, cd_upk 43.6 ps (its sub-blocks 25.1 to 474.4 ps under port budgets that add up to the period), cd_reg 200.2, cd_rtx 334.0, cd_pck 360.4, cd_fec 394.5, cd_lan 454.8, cd_pwr 649.5 and cd_trn 875.2 ps, and cd_axs 378.5 ps on RTL that 1.1 does not change (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>` |
 | cells per block, for a layout of its own | about 60,000 | cd_upk 115,690 above it, laid out by sub-blocks of 1,960 to 37,734; cd_lan 60,915, cd_axs 45,314, cd_rtx 43,145 and cd_stm 42,943, each past the 40,000 at which the requirements allow a layout by sub-blocks, split into blocks of 2,333 to 27,010 (cd_rtx_tx 17,772, cd_rtx_rx 25,529, cd_axs_rd 17,901, cd_axs_wr 26,745, cd_stm_tx 16,205, cd_stm_rx 25,034, cd_stm_raw 2,333, cd_lan_tx 20,079, cd_lan_rx_map 27,010, cd_lan_rx 17,348), every block with positive slack and a floorplan; cd_pck 37,087, cd_fec 35,338, cd_axm 23,068 and the small units laid out whole (doc/synthesis.rst) | `make synth UNIT=<unit> SUB=<block>`, `make pnr UNIT=<unit> SUB=<block> STOP=floorplan` |
-| layout, routed with no DRC and positive setup and hold at WC and BC | | signed off with the corrected check (worst data setup and hold per corner, recovery and removal apart): cd_crd, cd_upk_bq, cd_upk_rdr_single, cd_upk_rdr and cd_upk_rdr_hdr pass on RTL this release leaves unchanged, WC setup 84.1, 228.1, 1.4, 7.5 and 4.3 ps, WC hold 50.8 ps or more, BC hold 18.8 ps or more, 15 to 52 min and 3.0 to 9.5 GB each on two threads. Every other layout was signed off with the earlier check, which read recovery and removal as setup and hold, and has not been checked again; cd_pwr, cd_trn, cd_reg, cd_sbd, cd_rtx, cd_stm and the users of the segment stager have changed since (doc/synthesis.rst, Layout) | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> SUB=<block>` |
-| netlist from X, control outputs known after reset | | pass on all twelve units and `cd_top` (63 outputs) on the 1.0 RTL, again on the 1.0.1 RTL of cd_axs, and on the 1.1 RTL of cd_rtx, cd_fec, cd_pck, cd_lan, cd_trn, cd_reg and cd_pwr | `make gate UNIT=<unit>`, `make gate UNIT=cd_top` |
-| top-level test on a netlist | one test | on the 1.1 RTL `bringup_x16`, `axi_basic` and `axi_basic +FEC` pass with the netlists in both dies of cd_axm, cd_fec, cd_pck and cd_rtx together (build 1,953 s, 6.41 GB), of cd_upk (1,077 s, 6.45 GB) and of cd_stm, cd_axs and cd_lan together (2,504 s, 6.94 GB) and of cd_pwr, cd_trn, cd_reg, cd_crd and cd_sbd together (1,059 s, 5.94 GB), and the cd_upk and cd_lan netlists of their latest RTL together (918 s, 6.27 GB), so every unit has passed as a netlist | `make gate_top UNIT=<units joined by +> MAX_MEMORY=9` |
+| layout, routed with no DRC and positive setup and hold at WC and BC | | signed off with the corrected check (worst data setup and hold per corner, recovery and removal apart): on the RTL of this release cd_pwr (the first two-clock unit under the crossing bound), cd_rtx_tx and cd_rtx_rx, WC setup 445.4, 171.7 and 274.7 ps, BC hold 28.0, 14.4 and 30.2 ps, 11 to 93 min and 5.4 to 9.8 GB each on four threads; cd_trn on its RTL before the count of a failed wake (509.9 and 37.0 ps); and cd_crd, cd_upk_bq, cd_upk_rdr_single, cd_upk_rdr and cd_upk_rdr_hdr on RTL this release leaves unchanged, WC setup 84.1, 228.1, 1.4, 7.5 and 4.3 ps, BC hold 18.8 ps or more. cd_rtx timed from its two routed blocks with their parasitics: 813.6 ps setup and 95.0 ps hold at WC, 36.6 ps hold at BC (`make routed UNIT=cd_rtx`). The other blocks have no layout under the corrected check (see known issues) | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> SUB=<block>`, `make routed UNIT=<unit>` |
+| netlist from X, control outputs known after reset | | pass on the RTL of this release for cd_pwr, cd_trn, cd_reg, cd_sbd, cd_rtx, cd_stm, cd_axs, cd_axm and `cd_top` (63 outputs), and on earlier RTL for the rest: cd_fec, cd_pck and cd_lan on the 1.1 RTL, which this release leaves unchanged, and cd_crd and cd_upk on the 1.0 RTL only | `make gate UNIT=<unit>`, `make gate UNIT=cd_top` |
+| top-level test on a netlist | one test | `bringup_x16`, `axi_basic` and `axi_basic +FEC` pass with the netlists in both dies of cd_pwr, cd_trn, cd_reg and cd_sbd together (build 2,152 s, 4.45 GB) and of cd_rtx and cd_axm together (2,354 s, 5.85 GB) on the RTL of this release, and of cd_fec and cd_pck, of cd_upk and of cd_lan on the 1.1 RTL, which this release leaves unchanged; cd_stm and cd_axs passed on the 1.1 RTL and have not been run on the RTL of this release | `make gate_top UNIT=<units joined by +> MAX_MEMORY=7` |
 
 
 ## Known issues
@@ -127,7 +128,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
 - `rd_throughput`: 83.4 % against 85 %, missed after two more attempts and four earlier ones. Starved answers now ride data flits, and the test prints the control flits from B to A by cause: 24 credit updates and one starved answer among 25. Holding control flits 16 cycles longer after the last data flit cut them to 19 and left the figure at 83.4 %, so they are not the limit. The figure is set by the B-to-A lanes: 612 flits take 2,448 of the 2,456 cycles of R beats, the x8 row gives exactly half (42.8 %), and with a 4-cycle far memory the figure is 88.0 %, the bound for full flits of four reads per R message. 85 % needs the reads in at most 602 flits, so the loss is the 25 gaps in which B has no data flit ready. The test now prints the split. B's data flits go back to back after the first 155 cycles of the read phase, and its 8 gaps (111 cycles holding 23 of the 25 control flits) all fall in that fill: 47 cycles with R data held at B for RSP credits from die A, 44 waiting on the far memory and 20 in B's own pipeline. The rest of the shortfall is in the packing of R messages (3.83 reads per message, 14.87 slots per data flit).
 - Unit size: cd_upk has 115,690 cells (`make synth UNIT=cd_upk`, 43.6 ps of slack), above the roughly 60,000 that one layout run can take on a 24 GB machine, so it is synthesized and laid out by sub-blocks (`make synth UNIT=cd_upk SUB=<block>`, each netlist under its own module name): the parser 37,734 cells, the buffer 22,570, the three readers 10,729, 7,594 and 11,965, and the B queue 1,960. The parser's fill count reaches the buffer from a copy of its register, which a Yosys equivalence check run by hand proved equal to the 1.1 parser at all 23,780 output points (not committed as a target) and the checker asserts every cycle. `syn/cd_upk_budget.sdc` splits every path between two blocks into an output and an input budget that add up to the period, and every block meets 480 MHz under them, with 25.1 to 35.2 ps of slack for the readers, 27.3 ps for the parser, 32.3 ps for the buffer and 474.4 ps for the B queue. These margins hold for the synthesized blocks with ideal clocks, and the assembled unit has not been timed from its block netlists. The readers were laid out before the budget file existed (see Layout).
-- Layout: the layout check read recovery and removal slack as setup and hold until this release, so only the five blocks of the layout row above are signed off. The rest, including every unit whose RTL changed for this release (cd_pwr, cd_trn, cd_reg, cd_sbd, cd_rtx, cd_stm, cd_axs, cd_axm), cd_fec, cd_pck, the cd_upk parser and buffer and the blocks of cd_axs, cd_stm and cd_lan, must be laid out again, so `make pnr` as a whole has not passed. The readers of cd_upk close with 1.4, 7.5 and 4.3 ps at WC. The lclk-aclk crossings are bounded to one lclk period, but no two-clock unit has been laid out under the bound, and sub-block budgets add up to the period while no assembled unit has been timed from its routed blocks. `syn/flow.sh ports` crashes OpenSTA on cd_pwr, with the old constraints too. A small block can still need much memory in detailed routing (cd_upk_rdr held 12.6 GB in an earlier run), and a whole unit of 40,000 cells up to 16.4 GB, so a layout cannot share the machine with two top-level builds.
+- Layout: the layout check read recovery and removal slack as setup and hold until this release, and only the blocks of the layout row above are signed off with the corrected one. cd_reg, cd_sbd, cd_axm, the blocks of cd_stm, cd_axs and cd_lan, cd_fec, cd_pck and the cd_upk parser and buffer must still be laid out, and cd_trn again on its latest RTL, so `make pnr` as a whole has not passed. One block at a time took 11 to 93 minutes on four threads beside other work, so the rest of the queue needs about eight more hours. The readers of cd_upk close with 1.4, 7.5 and 4.3 ps at WC. cd_pwr is the only two-clock unit laid out under the bound on the lclk-aclk crossings so far, and cd_reg and cd_sbd are the others. cd_rtx is the only unit timed from its routed blocks. cd_axs, cd_stm and cd_lan pass the same step from their synthesized blocks without parasitics (`make routed UNIT=<unit> SPEF=0`), and cd_upk cannot use it because its three readers are one module. A small block can still need much memory in detailed routing (cd_upk_rdr held 12.6 GB in an earlier run), and a whole unit of 40,000 cells up to 16.4 GB, so a layout cannot share the machine with two top-level builds.
 - A starved flag is answered in the next data flit, and a control flit goes only when no data flit starts within a 32-cycle hold. The specification bounds the answer at 64 cycles at x16, 80 at x8 and 96 at x4. `starved_answer` checks it at x16, x8 and x4 in both directions (45, 31 and 37 cycles at worst), and counts any flit from the partner as the answer, because every header carries the ACK and credits, without checking the credit values in that header. Each width runs one seed.
 - A receiver that missed a width LM discards every flit until the replay goes back to the old width, and a receiver whose ACK of the LM was lost takes one CRC error and a NAK when the LM is replayed at the old width.
 - With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE.
@@ -148,8 +149,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - `make model` is not run by `.ci/run`. On the 1.1 tree it passed 4 of its 7 runs at a load average of up to 26, and `retry_width`, `retry_width_one_nak` and `rtx_pipe` passed the 300-second limit, which counts as a fail. Run again alone from the same build, `rtx_pipe` and `retry_width` passed in 248 s and 293 s and `retry_width_one_nak` found its expected violation in 146 s (doc/retry_model.rst). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
 - `.ci/run` leaves out `make coverage` to stay within 100 minutes on two cores. On the final tree but for its last fixes it took 91.6 minutes pinned to two cores (`taskset -c 0,1`) beside a layout and netlist builds on the other cores, and 93.1 minutes on the tree before the rows of the starved answers, the FEC flips, the extra `fec_ber` seeds and the cd_fec reset case were added, so the margin is under ten minutes and the next rows will need a cheaper top-level build or shorter rows. That run started one commit before the fix of the cd_upk parser proof, which it failed, and `make formal` then passed all 39 on the final tree. The coverage figures come from the 1.1 run, and `make coverage` has not been run on the whole list since it started running the list itself.
 
-- The netlist top-level test (`make gate_top`) and `make gate` have not been run on the RTL that this release changed (cd_pwr, cd_trn, cd_reg, cd_sbd, cd_rtx, cd_stm, cd_axs, cd_axm, cd_top).
-- After the partner's auxiliary reset we can still send it a REG_RESP owed to a request from before that reset. The partner ignores it unless it has started a new remote access in the meantime, which would then take that stale answer. This is wrong register data in a narrow window, not a hang, and it is not mended.
+- The netlist top-level test (`make gate_top`) has not been run on the RTL of cd_stm and cd_axs that this release changed. Their `make gate` passes.
 - cd_pwr reads cd_trn as DOWN when `trn_pwr_lane_en` asks for no lane, which cd_trn does only in DOWN. A port of its own between the two units would be cleaner. The lclk flops of cd_pwr that must keep working in OFF (the port work flag and the OFF override synchronizer) are named in the cd_pwr unit notes, and the repository has no power-intent file that records them.
 - A sent flit now counts once its last beat has left cd_lan, two slots after the last pipeline stage with FEC on. At x4 with FEC on the transmitter's minimum idle time before STANDBY (8 cycles) only just covers that, because `tx_busy` does not include those two slots. `tx_flits_retrain` runs one seed, which cut flits in its run, and a seed in which no retrain cuts a flit would not show the counter fault. CD_TX_MSG counts a message when it is packed, so a message in a flit that a link-layer reinitialisation drops stays counted.
-- The link reset is released only once the `aclk` side has seen it, and with clocked cross resets each side of a `cd_async_fifo` must stay in reset for at least three cycles of the other side's clock. That holds for the lclk side in `cd_top` and is assumed in the bounded proof, not proved. `cd_rst_sync_hold` has no unit case of its own.
+- The link reset is released only once the `aclk` side has seen it, and with clocked cross resets each side of a `cd_async_fifo` must stay in reset for at least three cycles of the other side's clock. That holds for the lclk side in `cd_top` and is assumed in the bounded proof, not proved. The unit case `common.rst_sync_hold` checks the hold at random clock ratios in simulation.
