@@ -242,7 +242,7 @@ Targets come from the requirements. A test that measures a target prints a ``RES
    * - reg_resp_stale
      - Eight rounds (``+RMT_ROUNDS`` sets the number). In each, the three registers CD_WPOL_CFG, CD_WPOL_THR and CD_IRQ_EN of both dies get random values, all different from each other, from zero and from the reset values, so every answer shows which register it came from. Die A, die B or both then start a remote read or write of one of the partner's three, the second GO up to 400 ``aclk`` cycles after the first, and the ``arst_n`` of a random die is pulsed 0 to 2,000 cycles after that, so the reset falls anywhere from the request frame to the ACK of the answer on either wire. The reset die starts a new access to another register as soon as it is out of reset, while the other die's access ends. That die's outcome is predicted from the frames the reset die had finished sending at the reset: the answer (old data), the ACK of the request (ERR) or neither (sent again and answered from the reset registers). A frame that ended within 8 ``aclk`` cycles of the reset allows either outcome
      - every GO clear within 20,000 ``aclk`` cycles of the reset with the predicted outcome, the reset die's new access answered with its own data and no ERR, a new write already carried out when GO clears and read back, the reset die's registers at their reset values except what a later write set
-     - pass, with the rule of Registers that a die drops the REG_RESP it owes when the partner's RESET arrives. On RTL without that rule seed 1 fails in two of its eight rounds, in which die B is reset with its own access unanswered and its next read of 0x058 is completed by the answer owed from before the reset (0x00000000 and 0x000000d8 instead of 0x0016464b and 0x00b9074f). The late answer of the second round then completes B's read of A's CD_ID. These rows have not yet been run on RTL with the rule, and seeds 2 to 4 not at all
+     - pass, with the rule of Registers that a die drops the REG_RESP it owes when the partner's RESET arrives. On RTL without that rule seed 1 fails in two of its eight rounds, in which die B is reset with its own access unanswered and its next read of 0x058 is completed by the answer owed from before the reset (0x00000000 and 0x000000d8 instead of 0x0016464b and 0x00b9074f). The late answer of the second round then completes B's read of A's CD_ID. In the eight-core ``.ci/run`` of the final tree seeds 1 to 3 pass (381 to 474 s each). The row with 16 rounds ran 13 of them without an error before the 600 s limit of ``make test`` on a loaded machine and is known-fail for that reason
    * - lane_idle_power
      - Training with WIDTH x8 on one die and x4 on the other, then x16 with SPARE_EN on both and no failed lane, STANDBY_EN cleared and 500 idle cycles each
      - ``phy_pwr_req`` P1 on every transmit lane outside the lane map and P0 on every lane in it while ACTIVE, traffic after
@@ -389,7 +389,7 @@ A round ends with a drain, and the test checks:
 
 Every Q-Channel request must be answered within six times QACCEPT, and the cycle budget is 100,000 cycles plus 80,000 per round. The test does not judge whether a deny was allowed, so a request on a quiet link may be denied, and it does not time the answers beyond the bounds above. It leaves out ``arst_n``, the width policy, lane failures from die B and counters other than CD_RETRAINS. The power states are compared only once a round has settled. After a deny with a landed RETRAIN the ACTIVE check can pass before the retrain has begun, and that retrain is then bounded only from the exit. The test stops at the end of the round after its first error, so a failing seed probes fewer rounds.
 
-Seeds 1 to 20 were run once each with ``scripts/run_tests.py --test power_storm --jobs 2`` (78 to 285 s per seed, 4,096 s in all, which the 20 rows add to ``make test``). Together they made 58 SLEEP and 18 OFF requests (27 and 8 accepted), 20 RETRAIN rounds and 26 link resets, with 30 RETRAIN writes landing inside a handshake and 24 lanes killed, and no error response came outside a link-loss window. Seeds 2, 3, 12, 18, 19 and 20 pass. The other 14 fail on one check and are known-fail rows. In each, a transmit lane of A died during an accepted SLEEP handshake, in SLEEP or during the wake, and the wake fell back to a retrain with the lane test (ACTIVE 8,930 to 10,620 cycles after the wake began) that mapped the lane out, but B's CD_RETRAINS did not change and CD_ERR_STS.RETRAIN stayed clear. The specification calls that fallback a retrain (Training), and CD_RETRAINS counts every retrain of the die, whichever die asked for it. A lane that dies after a deny is mapped out by a retrain from ACTIVE, and that one is counted.
+Seeds 1 to 20 were first run once each (78 to 285 s per seed). Together they made 58 SLEEP and 18 OFF requests (27 and 8 accepted), 20 RETRAIN rounds and 26 link resets, with 30 RETRAIN writes landing inside a handshake and 24 lanes killed, and no error response came outside a link-loss window. 14 seeds failed on one check. In each, a transmit lane of A died during an accepted SLEEP handshake, in SLEEP or during the wake, and the wake fell back to a retrain with the lane test that mapped the lane out, but CD_RETRAINS did not change and CD_ERR_STS.RETRAIN stayed clear. cd_trn now counts that fallback on both dies (doc/units/cd_trn.rst). Seeds 1 to 6 are rows of the list, and seeds 7 to 20 stay out of it to keep ``make test`` within its time. In the eight-core ``.ci/run`` of the final tree seeds 2 to 6 pass (248 to 293 s each), among them 4, 5 and 6, which failed on the count before. Seed 1 now passes the count and fails in round 5: RETRAIN is written on B after an OFF request from A was denied with a RETRAIN landed on the partner, and no retrain starts within 20,000 cycles. That row is known-fail, and the failure has not been analysed.
 
 Registers
 ~~~~~~~~~
@@ -881,6 +881,6 @@ Most of ``make test`` is the top-level testbench. Its build took 766 s, and the 
 
 The same run on a clean clone of the final tree, one commit before the fix of the cd_upk parser proof, took 91.6 minutes beside a layout and netlist builds on the other cores: lint 0.2, mutants 25.0 (90 killed, 6 proved, 2 waived of 98 rows), formal 2.0 (38 passed, and the parser proof failed induction until its fix), test 63.9 (326 passed, the known-fail ``rd_throughput`` seed 1 failed, top-level build 739 s) and elab 0.1. Its largest process held 2.5 GB.
 
-If the run grows, time can best be saved in the top-level build and rows. Every step is kept. The largest single cost we found is the size of the testbench's own C++. A top-level build of the current testbench wrote 244 MB of it in 108 files, against 35 MB for the design, and gcc compiles all of it for every build even at ``-O0``. Verilator inlines a task at every call, and the zero-byte loop of ``flit_send`` in ``tb_flit_src`` (64 iterations) is unrolled as well, so each of its 157 inlined calls carries 64 copies of the ``chance`` draw per beat. Counted from the lines that name them and the statements that follow, the inlined ``flit_send`` and ``chance`` code makes up about 90 MB. A ``/*verilator unroll_disable*/`` in front of that loop shrinks a small bench with three calls from 1.47 MB to 0.18 MB of C++ with the same random draws and the same queued beats. It has not yet been built at top level or run against the list, so it is not in the tree.
+If the run grows, time can best be saved in the top-level build and rows. Every step is kept. The largest single cost we found is the size of the testbench's own C++. A top-level build of the current testbench wrote 244 MB of it in 108 files, against 35 MB for the design, and gcc compiles all of it for every build even at ``-O0``. Verilator inlines a task at every call, and the zero-byte loop of ``flit_send`` in ``tb_flit_src`` (64 iterations) is unrolled as well, so each of its 157 inlined calls carries 64 copies of the ``chance`` draw per beat. Counted from the lines that name them and the statements that follow, the inlined ``flit_send`` and ``chance`` code makes up about 90 MB. A ``/*verilator unroll_disable*/`` in front of that loop shrinks a small bench with three calls from 1.47 MB to 0.18 MB of C++ with the same random draws and the same queued beats. It is now in the tree, and the eight-core ``.ci/run`` of the final tree built the top level with it and ran the whole list. That build took 1,738 s on a machine loaded by a layout and netlist builds, so the saving has not been measured.
 
 The second cost is galois. Each ``cd_fec`` unit row runs ``fec_ref.py`` and each top-level row with ``+FEC`` runs ``tb_rs_galois.py``, 39 rows in all, and every one of them compiles the field and the Reed-Solomon code with numba afresh. Importing galois and building ``ReedSolomon(255, 253)`` took 12 to 13 s of CPU time (20 to 25 s at a load average of 13), and in another run on a loaded core the code's construction alone took 37 s and its first decode 24 s. The galois functions that the field builds on the fly are not cached by numba, so a numba cache folder does not help.
