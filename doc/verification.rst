@@ -10,7 +10,7 @@ Test list
 
 ``dv/tests/list.txt`` holds one row per run: kind (``unit`` or ``top``), name, seed, plusargs and the expected outcome, ``pass`` or ``known-fail``. A unit row is named ``<unit>.<case>`` and runs the binary of ``dv/unit/<unit>`` with ``+TEST=<case>``. ``make test`` takes the builds and the rows from one queue, as many at a time as there are cores. Every binary is built once, builds go ahead of rows, and a row is queued as soon as its own binary is built, so the unit benches build and run while the top-level testbench is still building. A row fails when its run exits with an error, prints an ``ERROR`` or ``TEST FAILED`` line, prints no ``TEST PASSED`` line, crashes or runs past its time limit (600 s, ``TIMEOUT``), or when its binary did not build. A failing known-fail row does not fail ``make test``, and one that passes is reported as fixed. ``scripts/run_tests.py --stop-on-fail`` skips the runs not yet started once a run has failed its checks and reports them as ``SKIP``. ``make mutants`` uses it (see Planted faults).
 
-Each build and each row prints its time in seconds, and ``build/test/results.tsv`` has one line per row with the name, seed, status, category (``pass``, ``fail``, ``build``, ``crash``, ``timeout`` or ``skipped``) and the run time in seconds. Rows start longest first, so that at the end of the list no core waits on a single long row. The expected time of a row is its time in the ``results.tsv`` already in the output folder. A row without one takes its time from ``dv/tests/seconds.tsv``, and a row missing there too takes the mean of its test's other seeds in that file, or else 300 s if it is a top-level row and 40 s if it is a unit row. That file has one line per row with the name, the seed and the seconds, copied from the ``results.tsv`` of a whole run, so that a clean clone, as in CI, still starts the long top-level rows first. It is not in the tree yet, because no whole run of the current list has been timed, and until it is a clean clone starts the top-level rows in list order. The binaries are built in the same order, the top-level one first. Note that a run of part of the list writes a new ``results.tsv`` with only those rows, so the next full run falls back to the committed times for the rest. ``--list-order`` starts the rows in list order instead.
+Each build and each row prints its time in seconds, and ``build/test/results.tsv`` has one line per row with the name, seed, status, category (``pass``, ``fail``, ``build``, ``crash``, ``timeout`` or ``skipped``) and the run time in seconds. Rows start longest first, so that at the end of the list no core waits on a single long row. The expected time of a row is its time in the ``results.tsv`` already in the output folder. A row without one takes its time from ``dv/tests/seconds.tsv``, and a row missing there too takes the mean of its test's other seeds in that file, or else 300 s if it is a top-level row and 40 s if it is a unit row. That file is the ``results.tsv`` of the eight-core ``.ci/run`` of the final tree under a comment line, so that a clean clone, as in CI, still starts the long top-level rows first. A row timed at 0.0 s there counts as untimed. Copy a new whole run's ``results.tsv`` over it when the list changes. The binaries are built in the same order, the top-level one first. Note that a run of part of the list writes a new ``results.tsv`` with only those rows, so the next full run falls back to the committed times for the rest. ``--list-order`` starts the rows in list order instead.
 
 ``make test TEST=<name>`` runs every row of that test. With ``SEED`` as well it runs only the first row of the test, with the seed replaced and that row's plusargs kept. ``FER``, ``LOAD`` and ``FAIL_LANE`` are added behind the row's plusargs, and the testbench takes the first value it finds, so they cannot override a plusarg the row already sets. For example, ``make test TEST=pm_residency SEED=2 LOAD=1`` still runs at 5 percent load, because the first ``pm_residency`` row sets ``+LOAD=5``, while ``make test TEST=wr_throughput SEED=2`` runs without ``+WPOL``. A test that is not in the list runs once, at seed 1 unless ``SEED`` is given, with only the plusargs of the make line.
 
