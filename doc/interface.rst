@@ -472,7 +472,9 @@ CD_RMT_CTRL       0x04C  RW    0             11:0 remote address, 16 WRITE, 30 E
 CD_RMT_WDATA      0x050  RW    0             remote write data
 CD_RMT_RDATA      0x054  RO    0             remote read data
 CD_WPOL_THR       0x058  RW    0x00100C1E    6:0 X8 percent, 14:8 X4 percent, 23:16 BACKLOG (slots)
-CD_TX_MSG0..4     0x100  RO    0             messages sent per class, RD to RAW, at 0x100 + 4c
+CD_TX_MSG0..4     0x100  RO    0             messages per class, RD to RAW, at 0x100 + 4c, counted when packed into a
+                                             data flit, so a message that link loss drops before its flit is sent whole
+                                             still counts
 CD_RX_MSG0..4     0x120  RO    0             messages received per class
 CD_TX_FLITS       0x140  RO    0             data flits sent whole, replays included
 CD_RX_FLITS       0x144  RO    0             data flits accepted
