@@ -118,8 +118,8 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | worst setup slack per unit | 0 ps | every unit and every sub-block positive; on the 1.1 RTL with the changes since, cd_upk 43.6 ps (its sub-blocks 25.1 to 474.4 ps under port budgets that add up to the period), cd_reg 200.2, cd_rtx 334.0, cd_pck 360.4, cd_fec 394.5, cd_lan 454.8, cd_pwr 649.5 and cd_trn 875.2 ps, and cd_axs 378.5 ps on RTL that 1.1 does not change (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>` |
 | cells per block, for a layout of its own | about 60,000 | cd_upk 115,690 above it, laid out by sub-blocks of 1,960 to 37,734; cd_lan 60,915, cd_axs 45,314, cd_rtx 43,145 and cd_stm 42,943, each past the 40,000 at which the requirements allow a layout by sub-blocks, split into blocks of 2,333 to 27,010 (cd_rtx_tx 17,772, cd_rtx_rx 25,529, cd_axs_rd 17,901, cd_axs_wr 26,745, cd_stm_tx 16,205, cd_stm_rx 25,034, cd_stm_raw 2,333, cd_lan_tx 20,079, cd_lan_rx_map 27,010, cd_lan_rx 17,348), every block with positive slack and a floorplan; cd_pck 37,087, cd_fec 35,338, cd_axm 23,068 and the small units laid out whole (doc/synthesis.rst) | `make synth UNIT=<unit> SUB=<block>`, `make pnr UNIT=<unit> SUB=<block> STOP=floorplan` |
 | layout, routed with no DRC and positive setup and hold at WC and BC | | signed off with the corrected check (worst data setup and hold per corner, recovery and removal apart): on the RTL of this release cd_pwr (the first two-clock unit under the crossing bound), cd_rtx_tx and cd_rtx_rx, WC setup 445.4, 171.7 and 274.7 ps, BC hold 28.0, 14.4 and 30.2 ps, 11 to 93 min and 5.4 to 9.8 GB each on four threads; cd_trn on its RTL before the count of a failed wake (509.9 and 37.0 ps); and cd_crd, cd_upk_bq, cd_upk_rdr_single, cd_upk_rdr and cd_upk_rdr_hdr on RTL this release leaves unchanged, WC setup 84.1, 228.1, 1.4, 7.5 and 4.3 ps, BC hold 18.8 ps or more. cd_rtx timed from its two routed blocks with their parasitics: 813.6 ps setup and 95.0 ps hold at WC, 36.6 ps hold at BC (`make routed UNIT=cd_rtx`). The other blocks have no layout under the corrected check (see known issues) | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> SUB=<block>`, `make routed UNIT=<unit>` |
-| netlist from X, control outputs known after reset | | pass on the RTL of this release for cd_pwr, cd_trn, cd_reg, cd_sbd, cd_rtx, cd_stm, cd_axs, cd_axm and `cd_top` (63 outputs), and on earlier RTL for the rest: cd_fec, cd_pck and cd_lan on the 1.1 RTL, which this release leaves unchanged, and cd_crd and cd_upk on the 1.0 RTL only | `make gate UNIT=<unit>`, `make gate UNIT=cd_top` |
-| top-level test on a netlist | one test | `bringup_x16`, `axi_basic` and `axi_basic +FEC` pass with the netlists in both dies of cd_pwr, cd_trn, cd_reg and cd_sbd together (build 2,152 s, 4.45 GB) and of cd_rtx and cd_axm together (2,354 s, 5.85 GB) on the RTL of this release, and of cd_fec and cd_pck, of cd_upk and of cd_lan on the 1.1 RTL, which this release leaves unchanged; cd_stm and cd_axs passed on the 1.1 RTL and have not been run on the RTL of this release | `make gate_top UNIT=<units joined by +> MAX_MEMORY=7` |
+| netlist from X, control outputs known after reset | | pass on the RTL of this release for every unit and `cd_top` (63 outputs). cd_stm, cd_axs, cd_axm, cd_lan, cd_upk, cd_pck, cd_crd and cd_fec were synthesized again from this RTL and checked in one pass, 9 to 43 outputs a unit, each `make gate` run of one to three units taking under 8 minutes and 1.3 GB (doc/synthesis.rst) | `make gate UNIT=<unit>`, `make gate UNIT=cd_top` |
+| top-level test on a netlist | one test | on the RTL of this release, `bringup_x16`, `axi_basic` and `axi_basic +FEC` pass with the netlists in both dies of cd_pwr, cd_trn, cd_reg and cd_sbd together (build 2,152 s, 4.45 GB) and of cd_rtx and cd_axm together (2,354 s, 5.85 GB), and `bringup_x16`, `axi_basic`, `axi_basic` seed 3 `+FEC` and `pair_stream_x16` seed 11 pass with those of cd_stm and cd_axs together (1,508 s, 4.78 GB). The netlists of cd_fec and cd_pck, of cd_upk and of cd_lan passed on the 1.1 RTL, which this release leaves unchanged, and that of cd_crd on the 1.1 RTL only | `make gate_top UNIT=<units joined by +> MAX_MEMORY=7`, `make gate_top UNIT=cd_stm+cd_axs TEST="bringup_x16 axi_basic axi_basic:3:+FEC pair_stream_x16:11" MAX_MEMORY=9` |
 
 
 ## Known issues
@@ -145,13 +145,12 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - FEC option: after a width change the receiver takes the gearbox phase only from SYNC (doc/interface.rst, Beats and lanes and Width change). The earlier hunt for a non-zero type byte kept a wrong phase only when the LM was taken after the SYNC of a widening to x8, and the cd_lan unit case `width_flip`, which forces that order, fails on the RTL of release 1.1 and passes now. At the top level `fec_width_flip` flips a bit in the type byte of an idle lane-0 word before the switch SYNC of changes to x8 and x4 and after it at x16, but found no idle word to flip after the switch SYNC at x8 and x4, although the specification and cd_rtx put six idle beats there. That disagreement was not looked into, and the late LM order is not reached at the top level. A bit error in the count field of the MARKER words that deskew takes makes deskew start over (25 to 37 cycles against 21 clean in `make test TEST=cd_lan.marker_count`), which is accepted, and a deskew delay beyond four words, which such an error could load before, is never loaded. At x16 the idle run after a width LM leaves about 3 cycles over the worst receive path with FEC on, which was worked out and not measured.
 - FEC option, test limits: `fec_ber` runs at 1e-5 with seeds 1, 2 and 3 and at 1e-4 with seeds 1 and 3. The monitor's model of the far receiver treats a window with unknown lane words (at a width change) as uncorrectable and tracks the discard from the raw beats. The cd_rtx unit loop has no FEC mode, so FEC-on cd_rtx behaviour is checked by the directed `cd_rtx.rx_fec` and the top-level rows. The cd_lan `noisy` case stops its noise at each lane's first SYNC, because that bench has no decoder. If FEC_EN is written while a link-layer training is under way the two dies could settle on different modes; the specification allows configuration changes only while the link is DOWN. Leaving OFF resets the link domain, so FEC_EN is sampled again at the next training. cd_fec takes `trn_link_up` beside the mode, to empty its transmit register while the link is down.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
-- The netlist top-level test (`make gate_top`) passes on the 1.1 RTL for every unit, in four groups each built with its netlists in both dies, with `bringup_x16`, `axi_basic` and `axi_basic +FEC`. cd_upk and cd_lan were run again together on their latest RTL and pass. The `+FEC` runs have no lane errors, so the correction path of the cd_fec netlist is not used. The script checks build memory once a second, so a shorter spike can pass `MAX_MEMORY`, and it takes a netlist newer than every RTL file whatever RTL it came from. A group's build takes 18 to 42 minutes and up to 6.94 GB. The whole `cd_top` netlist in both dies has never built, and `make gate UNIT=cd_top` checks only that the outputs leave reset known.
+- The netlist top-level test (`make gate_top`) passes for every unit, in groups each built with its netlists in both dies. cd_pwr, cd_trn, cd_reg, cd_sbd, cd_rtx, cd_axm, cd_stm and cd_axs were run on the RTL of this release, and cd_fec, cd_pck, cd_upk and cd_lan on the 1.1 RTL, which this release leaves unchanged. cd_crd passed on the 1.1 RTL and has not been run on the RTL of this release. cd_upk and cd_lan were run again together on their latest RTL. Each group runs `bringup_x16`, `axi_basic` and `axi_basic +FEC`, and the cd_stm and cd_axs group also `pair_stream_x16`. Every test runs seed 1, except the seed 3 `+FEC` run and the seed 11 stream run of that group. The `+FEC` runs have no lane errors, so the correction path of the cd_fec netlist is not used. The script checks build memory once a second, so a shorter spike can pass `MAX_MEMORY`, and it takes a netlist newer than every RTL file whatever RTL it came from. A group's build takes 18 to 42 minutes and up to 6.94 GB. The whole `cd_top` netlist in both dies has never built, and `make gate UNIT=cd_top` checks only that the outputs leave reset known.
 - `make model` is not run by `.ci/run`. On the 1.1 tree it passed 4 of its 7 runs at a load average of up to 26, and `retry_width`, `retry_width_one_nak` and `rtx_pipe` passed the 300-second limit, which counts as a fail. Run again alone from the same build, `rtx_pipe` and `retry_width` passed in 248 s and 293 s and `retry_width_one_nak` found its expected violation in 146 s (doc/retry_model.rst). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
 - `power_storm` seed 1: RETRAIN written on B in round 5, after an OFF request from A was denied with a RETRAIN landed on the partner, starts no retrain within 20,000 cycles. Not analysed. `reg_resp_stale` seed 4 runs 16 rounds and passed the 600 s limit of `make test` after 13 rounds without an error on a loaded machine.
 - `.ci/run` on two cores was not measured on this tree and very likely takes more than 100 minutes with the rows added in this release. The eight-core run took 104.0 minutes beside a layout, against 38.3 minutes before. The largest new costs are the six `power_storm` rows (250 to 290 s each) and the four `reg_resp_stale` rows (380 to 600 s).
 - `.ci/run` leaves out `make coverage` to stay within 100 minutes on two cores. On the final tree but for its last fixes it took 91.6 minutes pinned to two cores (`taskset -c 0,1`) beside a layout and netlist builds on the other cores, and 93.1 minutes on the tree before the rows of the starved answers, the FEC flips, the extra `fec_ber` seeds and the cd_fec reset case were added, so the margin is under ten minutes and the next rows will need a cheaper top-level build or shorter rows. That run started one commit before the fix of the cd_upk parser proof, which it failed, and `make formal` then passed all 39 on the final tree. The coverage figures come from the 1.1 run, and `make coverage` has not been run on the whole list since it started running the list itself.
 
-- The netlist top-level test (`make gate_top`) has not been run on the RTL of cd_stm and cd_axs that this release changed. Their `make gate` passes.
 - cd_pwr reads cd_trn as DOWN when `trn_pwr_lane_en` asks for no lane, which cd_trn does only in DOWN. A port of its own between the two units would be cleaner. The lclk flops of cd_pwr that must keep working in OFF (the port work flag and the OFF override synchronizer) are named in the cd_pwr unit notes, and the repository has no power-intent file that records them.
 - A sent flit now counts once its last beat has left cd_lan, two slots after the last pipeline stage with FEC on. At x4 with FEC on the transmitter's minimum idle time before STANDBY (8 cycles) only just covers that, because `tx_busy` does not include those two slots. `tx_flits_retrain` runs one seed, which cut flits in its run, and a seed in which no retrain cuts a flit would not show the counter fault. CD_TX_MSG counts a message when it is packed, so a message in a flit that a link-layer reinitialisation drops stays counted.
 - The link reset is released only once the `aclk` side has seen it, and with clocked cross resets each side of a `cd_async_fifo` must stay in reset for at least three cycles of the other side's clock. That holds for the lclk side in `cd_top` and is assumed in the bounded proof, not proved. The unit case `common.rst_sync_hold` checks the hold at random clock ratios in simulation.
