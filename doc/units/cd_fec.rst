@@ -72,7 +72,13 @@ A window is uncorrectable when any of its codewords is, and then none of its cod
 Data mode
 ~~~~~~~~~
 
-In a cycle in which ``lan_fec_data_mode`` is low the input beat is ignored, and the framer, syndrome and decode pipelines and hold buffer are cleared, so the fast path is in use again. If a window has had its beat 0 sent and not yet its verdict by that cycle, ``fec_rtx_end`` and ``fec_rtx_drop`` are high in the next cycle and nothing more of that window is sent. cd_rtx drops it without a count.
+In a cycle in which ``lan_fec_data_mode`` is low the input beat is ignored and the framer starts afresh with the next beat in data mode. Every window whose four beats arrived before that cycle is still decoded and judged. A window on the fast path whose beat 3 has arrived gets its verdict as usual, and the correction path goes on sending what the hold buffer holds, windows with their corrections and verdicts and idle beats alike, until the buffer is empty. The fast path is then in use again. The drain ends within 32 cycles of the end of data mode, because the buffer holds 16 beats and the last window needs its three decoder cycles.
+
+A window cut short by the end of data mode is dropped. If it is on the fast path its first beats have already gone out, so ``fec_rtx_end`` and ``fec_rtx_drop`` are high in the next cycle and nothing more of it is sent. cd_rtx drops it without a count. On the correction path none of its beats has gone out, and they are removed from the buffer unsent.
+
+For example, say the partner's transmitter stops for a retrain in the middle of a flit while we hold two erred windows for correction, and data mode ends on the zero words that follow. The two windows leave the buffer after data mode has ended, each with its verdict, so each counts in ``CD_FEC_CORR`` or ``CD_FEC_UNCORR`` and an uncorrectable one is a CRC error to cd_rtx. The first beats of the cut flit are removed unsent. cd_rtx frames our beats whatever the data mode, for as long as the link is ACTIVE and its own error run has not stopped it. A retrain asked by the partner takes our link out of ACTIVE only when its TRAIN_REQ has come over the sideband, and a sideband frame takes far longer than the drain. Every flit that is not acknowledged is replayed after the retrain, and cd_rtx drops the copy of a drained flit it has already accepted as a duplicate.
+
+If data mode comes back while the drain is under way, the new beats are written to the buffer behind it and go out on the correction path until an idle beat finds the buffer empty, as they would in data mode. FEC may have been switched off in the gap. With FEC off the syndromes are held at zero, so a window that passes on the correction path then is sent unchanged with a clean verdict.
 
 Ports
 ~~~~~
@@ -110,7 +116,7 @@ An error pattern that the code cannot repair shows up as an uncorrectable window
 Checker
 -------
 
-``cd_fec_chk.sv`` is bound into ``cd_fec``. It asserts that the four beats of a flit arrive in order at the transmitter, that the transmitter's inputs hold while ``lan_fec_ready`` is low, that the receiver's outputs keep the beat order of every window with one verdict after each beat 3, that the hold buffer never overflows, and that the correction path gives way to the fast path only at an idle beat.
+``cd_fec_chk.sv`` is bound into ``cd_fec``. It asserts that the four beats of a flit arrive in order at the transmitter, that the transmitter's inputs hold while ``lan_fec_ready`` is low, that the receiver's outputs keep the beat order of every window with one verdict after each beat 3, that the hold buffer never overflows, and that the correction path gives way to the fast path only at an idle beat or at the end of a drain. Out of data mode it checks that only the correction path sends, that a window open on the fast path is cut, and that the drain is over within 32 cycles.
 
 Proofs
 ------

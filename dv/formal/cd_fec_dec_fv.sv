@@ -137,7 +137,6 @@ module cd_fec_dec_fv #(
   cd_fec_dec u_dec (
       .lclk          (clk),
       .lrst_n        (rst_n),
-      .dec_clear     (1'b0),
       .dec_in_valid  (1'b1),
       .dec_in_s1     (rx_s1[39:32]),
       .dec_in_s2     (rx_s2[39:32]),

@@ -28,6 +28,7 @@ module cd_fec_chk (
 );
 
   localparam int HOLD_DEPTH = 16;
+  localparam int DRAIN_CYCLES = 32;
 
   default clocking cb @(posedge lclk);
   endclocking
@@ -53,27 +54,26 @@ module cd_fec_chk (
   // Receive window order
   logic       chk_open;
   logic [1:0] chk_next;
-  logic       chk_last_resend;
+  logic       chk_open_resend;
+  logic       chk_fast_open;
 
   always_ff @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       chk_open        <= 1'b0;
       chk_next        <= 2'd0;
-      chk_last_resend <= 1'b0;
-    end else begin
-      if (!lan_fec_data_mode) begin
-        chk_open <= 1'b0;
-      end else if (fec_rtx_valid && fec_rtx_flit) begin
-        chk_open <= (fec_rtx_beat != 2'd3);
-        chk_next <= fec_rtx_beat + 2'd1;
-      end
-      if (!lan_fec_data_mode) begin
-        chk_last_resend <= 1'b0;
-      end else if (fec_rtx_valid) begin
-        chk_last_resend <= fec_rtx_resend;
-      end
+      chk_open_resend <= 1'b0;
+    end else if (fec_rtx_valid && fec_rtx_flit) begin
+      chk_open        <= (fec_rtx_beat != 2'd3);
+      chk_next        <= fec_rtx_beat + 2'd1;
+      chk_open_resend <= fec_rtx_resend;
+    end else if (fec_rtx_end) begin
+      chk_open <= 1'b0;
     end
   end
+
+  // A window on the fast path that has had neither its beat 3 nor a cut
+  assign chk_fast_open = (fec_rtx_valid && fec_rtx_flit) ?
+      (!fec_rtx_resend && fec_rtx_beat != 2'd3) : (chk_open && !chk_open_resend && !fec_rtx_end);
 
   a_rx_beat_order :
   assert property (fec_rtx_valid && fec_rtx_flit |->
@@ -83,8 +83,7 @@ module cd_fec_chk (
   assert property (fec_rtx_valid && !fec_rtx_flit |-> !chk_open);
 
   a_rx_end_after_last :
-  assert property (fec_rtx_valid && fec_rtx_flit && fec_rtx_beat == 2'd3 && lan_fec_data_mode |=>
-                   fec_rtx_end);
+  assert property (fec_rtx_valid && fec_rtx_flit && fec_rtx_beat == 2'd3 |=> fec_rtx_end);
 
   a_rx_end_reason :
   assert property (fec_rtx_end |->
@@ -92,8 +91,11 @@ module cd_fec_chk (
                    ($past(!lan_fec_data_mode) && fec_rtx_drop));
 
   a_rx_cut_end :
-  assert property (!lan_fec_data_mode && (chk_open || (fec_rtx_valid && fec_rtx_flit)) |=>
-                   fec_rtx_end && fec_rtx_drop);
+  assert property (!lan_fec_data_mode && chk_fast_open |=> fec_rtx_end && fec_rtx_drop);
+
+  // Out of data mode only the correction path sends
+  a_rx_drain_only :
+  assert property (!lan_fec_data_mode |=> !fec_rtx_valid || fec_rtx_resend);
 
   a_rx_flags_with_end :
   assert property (!fec_rtx_end |-> !fec_rtx_drop && !fec_rtx_uncorr && fec_rtx_corrected == 4'd0);
@@ -101,17 +103,38 @@ module cd_fec_chk (
   a_rx_corrected_range :
   assert property (fec_rtx_corrected <= 4'd8 && !(fec_rtx_uncorr && fec_rtx_corrected != 4'd0));
 
+  // A drain that began with FEC on may still be under way when it goes off
   a_rx_fec_off_clean :
-  assert property (!cfg_fec_en && $past(!cfg_fec_en) |->
+  assert property (!cfg_fec_en && $past(!cfg_fec_en) && !rx_corr && $past(!rx_corr) |->
                    !fec_rtx_resend && !fec_rtx_uncorr && fec_rtx_corrected == 4'd0);
 
   // Correction path
   a_rx_resend_whole :
-  assert property (fec_rtx_valid && fec_rtx_resend && fec_rtx_flit && fec_rtx_beat != 2'd3 &&
-                   lan_fec_data_mode |=> fec_rtx_valid && fec_rtx_resend && fec_rtx_flit);
+  assert property (fec_rtx_valid && fec_rtx_resend && fec_rtx_flit && fec_rtx_beat != 2'd3 |=>
+                   fec_rtx_valid && fec_rtx_resend && fec_rtx_flit);
 
+  // The fast path takes over at an idle beat, or once a drain has emptied the
+  // buffer out of data mode
   a_rx_fast_at_idle :
-  assert property (fec_rtx_valid && !fec_rtx_resend && chk_last_resend |-> !fec_rtx_flit);
+  assert property ($fell(rx_corr) |->
+                   $past(!lan_fec_data_mode) || (fec_rtx_valid && !fec_rtx_flit && !fec_rtx_resend));
+
+  // Out of data mode the hold buffer empties within a bound that the unit
+  // reference relies on
+  int chk_low_cycles;
+
+  always_ff @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      chk_low_cycles <= 0;
+    end else if (lan_fec_data_mode) begin
+      chk_low_cycles <= 0;
+    end else if (chk_low_cycles != DRAIN_CYCLES) begin
+      chk_low_cycles <= chk_low_cycles + 1;
+    end
+  end
+
+  a_rx_drain_ends :
+  assert property (chk_low_cycles == DRAIN_CYCLES |-> !rx_corr);
 
   a_rx_hold_room :
   assert property (rx_corr && rx_wr_en |-> 5'(rx_wr_ptr - rx_rd_ptr) < 5'(HOLD_DEPTH));
@@ -120,7 +143,13 @@ module cd_fec_chk (
   cover property (fec_rtx_end && fec_rtx_corrected != 4'd0);
 
   c_rx_back_to_fast :
-  cover property (fec_rtx_valid && !fec_rtx_resend && chk_last_resend);
+  cover property ($fell(rx_corr) && $past(lan_fec_data_mode));
+
+  c_rx_drained :
+  cover property ($fell(rx_corr) && $past(!lan_fec_data_mode));
+
+  c_rx_drain_verdict :
+  cover property (fec_rtx_end && fec_rtx_uncorr && $past(!lan_fec_data_mode));
 
 endmodule
 

@@ -7,7 +7,6 @@
 module cd_fec_dec (
     input  wire       lclk,
     input  wire       lrst_n,
-    input  wire       dec_clear,
     input  wire       dec_in_valid,
     input  wire [7:0] dec_in_s1,
     input  wire [7:0] dec_in_s2,
@@ -45,10 +44,6 @@ module cd_fec_dec (
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      dec_valid_s1  <= 1'b0;
-      dec_valid_s2  <= 1'b0;
-      dec_out_valid <= 1'b0;
-    end else if (dec_clear) begin
       dec_valid_s1  <= 1'b0;
       dec_valid_s2  <= 1'b0;
       dec_out_valid <= 1'b0;

@@ -3,7 +3,9 @@
 // window with a non-zero syndrome is dropped on that fast path and sent again
 // from a hold buffer once the eight decoders have its corrections, followed
 // by every beat behind it, until an idle beat finds the hold buffer empty and
-// the fast path takes over again.
+// the fast path takes over again. When data mode ends, the windows that
+// arrived whole still drain through the decoders and the hold buffer, and
+// only a window cut short is dropped.
 
 module cd_fec_rx (
     input  wire         lclk,
@@ -117,13 +119,13 @@ module cd_fec_rx (
   reg     [          1:0] rx_out_beat;
   reg                     rx_out_resend;
   reg     [    TAG_W-1:0] rx_out_tag;
-  reg                     rx_out_open;
   reg                     rx_out_type_zero;
   reg                     rx_end;
   reg                     rx_drop;
   reg                     rx_uncorr;
   reg     [          3:0] rx_corrected;
   wire                    rx_flush;
+  wire                    rx_cut;
   wire                    rx_out_last;
   wire                    rx_end_next;
 
@@ -184,9 +186,11 @@ module cd_fec_rx (
   );
 
   always @(posedge lclk) begin
+    // Zero syndromes with FEC off, so a window taken then decodes as clean
+    // even when a drain from FEC on is still using the correction path
     if (rx_flit) begin
-      rx_acc_s1 <= rx_next_s1;
-      rx_acc_s2 <= rx_next_s2;
+      rx_acc_s1 <= cfg_fec_en ? rx_next_s1 : {SYN_W{1'b0}};
+      rx_acc_s2 <= cfg_fec_en ? rx_next_s2 : {SYN_W{1'b0}};
     end
     if (rx_start) begin
       rx_win_base <= rx_wr_ptr;
@@ -205,7 +209,7 @@ module cd_fec_rx (
     end
   end
 
-  assign rx_syn_bad = cfg_fec_en && (|{rx_acc_s1, rx_acc_s2});
+  assign rx_syn_bad = |{rx_acc_s1, rx_acc_s2};
 
   // Decoders
   genvar cw;
@@ -215,8 +219,7 @@ module cd_fec_rx (
       cd_fec_dec u_dec (
           .lclk          (lclk),
           .lrst_n        (lrst_n),
-          .dec_clear     (rx_flush),
-          .dec_in_valid  (rx_syn_done && cfg_fec_en),
+          .dec_in_valid  (rx_syn_done),
           .dec_in_s1     (rx_acc_s1[8*cw+:8]),
           .dec_in_s2     (rx_acc_s2[8*cw+:8]),
           .dec_out_valid (rx_dec_valid[cw]),
@@ -247,8 +250,6 @@ module cd_fec_rx (
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       rx_info_valid <= {TAGS{1'b0}};
-    end else if (rx_flush) begin
-      rx_info_valid <= {TAGS{1'b0}};
     end else begin
       if (rx_start) begin
         rx_info_valid[rx_tag_now] <= 1'b0;
@@ -275,22 +276,17 @@ module cd_fec_rx (
   assign rx_head_flit = rx_head[MARK_W-1];
   assign rx_head_tag = rx_head[TAG_W-1:0];
   assign rx_to_corr = !rx_corr && rx_syn_done && rx_syn_bad;
-  assign rx_to_fast = rx_corr && rx_idle && rx_hold_empty && !rx_rd_valid;
+  assign rx_to_fast = rx_corr && (rx_idle || rx_flush) && rx_hold_empty && !rx_rd_valid;
   assign rx_fast = (!rx_corr && !rx_to_corr) || rx_to_fast;
   assign rx_drop_idle = rx_corr && rx_idle && !rx_to_fast && (rx_idle_kept == IDLE_KEEP);
   assign rx_wr_en = rx_take && !rx_drop_idle;
-  assign rx_rd_en      = rx_corr && !rx_flush && !rx_hold_empty &&
-                         (!rx_head_flit || rx_info_valid[rx_head_tag]);
+  assign rx_rd_en = rx_corr && !rx_hold_empty && (!rx_head_flit || rx_info_valid[rx_head_tag]);
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       rx_corr      <= 1'b0;
       rx_wr_ptr    <= {(HOLD_ADDR_W + 1) {1'b0}};
       rx_rd_ptr    <= {(HOLD_ADDR_W + 1) {1'b0}};
-      rx_idle_kept <= 3'd0;
-    end else if (rx_flush) begin
-      rx_corr      <= 1'b0;
-      rx_rd_ptr    <= rx_wr_ptr;
       rx_idle_kept <= 3'd0;
     end else begin
       if (rx_to_corr) begin
@@ -299,7 +295,10 @@ module cd_fec_rx (
         rx_corr <= 1'b0;
       end
 
-      if (rx_wr_en) begin
+      // A window cut by the end of data mode leaves the buffer
+      if (rx_flush && rx_open) begin
+        rx_wr_ptr <= rx_win_base;
+      end else if (rx_wr_en) begin
         rx_wr_ptr <= rx_wr_ptr + 1'b1;
       end
 
@@ -309,7 +308,7 @@ module cd_fec_rx (
         rx_rd_ptr <= rx_rd_ptr + 1'b1;
       end
 
-      if (rx_flit) begin
+      if (rx_flit || rx_flush) begin
         rx_idle_kept <= 3'd0;
       end else if (rx_idle && rx_wr_en && rx_idle_kept != IDLE_KEEP) begin
         rx_idle_kept <= rx_idle_kept + 3'd1;
@@ -385,15 +384,15 @@ module cd_fec_rx (
       rx_out_flit   <= 1'b0;
       rx_out_beat   <= 2'd0;
       rx_out_resend <= 1'b0;
-    end else if (rx_flush) begin
-      rx_out_valid  <= 1'b0;
-      rx_out_flit   <= 1'b0;
-      rx_out_resend <= 1'b0;
     end else if (rx_rd_valid) begin
       rx_out_valid  <= 1'b1;
       rx_out_flit   <= rx_rd_flit;
       rx_out_beat   <= rx_rd_beat;
       rx_out_resend <= 1'b1;
+    end else if (rx_flush) begin
+      rx_out_valid  <= 1'b0;
+      rx_out_flit   <= 1'b0;
+      rx_out_resend <= 1'b0;
     end else begin
       rx_out_valid  <= rx_fast && rx_take;
       rx_out_flit   <= rx_fast && rx_flit;
@@ -414,25 +413,20 @@ module cd_fec_rx (
 
   // Verdict one cycle after beat 3
   assign rx_out_last = rx_out_valid && rx_out_flit && rx_out_beat == LAST_BEAT;
-  // A window cut by the end of data mode is open from its beat 0, which is
-  // still in the output register in the cycle it leaves.
-  assign rx_end_next = rx_out_last || (rx_flush && (rx_out_open || (rx_out_valid && rx_out_flit)));
+  // Only a window on the fast path can have beats out when data mode ends
+  // before its beat 3 has arrived. On the correction path its beats are still
+  // held and leave the buffer unsent.
+  assign rx_cut      = rx_flush && rx_open && !rx_corr;
+  assign rx_end_next = rx_out_last || rx_cut;
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      rx_out_open      <= 1'b0;
       rx_out_type_zero <= 1'b0;
       rx_end           <= 1'b0;
       rx_drop          <= 1'b0;
       rx_uncorr        <= 1'b0;
       rx_corrected     <= 4'd0;
     end else begin
-      if (rx_flush || rx_out_last) begin
-        rx_out_open <= 1'b0;
-      end else if (rx_out_valid && rx_out_flit) begin
-        rx_out_open <= 1'b1;
-      end
-
       if (rx_out_valid && rx_out_flit && rx_out_beat == 2'd0) begin
         rx_out_type_zero <= (rx_out_data[7:0] == 8'd0);
       end
@@ -442,7 +436,7 @@ module cd_fec_rx (
         rx_drop      <= 1'b0;
         rx_uncorr    <= 1'b0;
         rx_corrected <= 4'd0;
-      end else if (rx_flush) begin
+      end else if (rx_cut) begin
         rx_drop      <= 1'b1;
         rx_uncorr    <= 1'b0;
         rx_corrected <= 4'd0;

@@ -19,6 +19,9 @@ BEAT_BYTES = 64
 PARITY_FIRST = 236
 PARITY_LAST = 251
 CODEWORDS = 8
+# Beats out of data mode after which the design has drained its hold buffer
+# (the checker bounds the drain at 32 cycles, and every beat takes one or more)
+DRAIN_BEATS = 32
 
 # Window outcomes, as the testbench numbers them
 CLEAN = 0
@@ -162,12 +165,16 @@ def frame(stream, fec_on):
 
     A window is tagged fast when no window since data mode began has had a
     non-zero syndrome, so the design must still be on its fast path for it.
+    A drain of the segment before can still be under way when data mode comes
+    back, so that segment's errors count too unless data mode was off for
+    DRAIN_BEATS beats or more.
     """
     expected = []
     window = None
     start = None
     mode = False
     dirty = False
+    gap = DRAIN_BEATS
     stats = {"miscorrected": 0, "miscorrected_crc_bad": 0, "not_restored": 0}
     for index, (kind, data) in enumerate(stream.events):
         if kind == "fec":
@@ -178,17 +185,21 @@ def frame(stream, fec_on):
             _, mode, fec_on = data
             window = None
             dirty = False
+            gap = DRAIN_BEATS
             continue
         if kind == "mode":
             if mode and not data:
                 if window is not None:
-                    expected.append(("cut", not dirty))
+                    expected.append(("cut", not dirty, bytes(window[:BEAT_BYTES])))
                 expected.append(("seg",))
+                gap = 0
+            if data and not mode and gap >= DRAIN_BEATS:
+                dirty = False
             mode = data
             window = None
-            dirty = False
             continue
         if not mode:
+            gap += 1
             continue
         if window is None:
             opens = opens_window(data) if fec_on else data[0] != 0
@@ -486,6 +497,64 @@ def case_reset(stream):
         stream.idle(rng.randrange(0, 4))
 
 
+def case_drain(stream):
+    """Data mode ends behind erred windows that wait for their corrections.
+
+    The traffic is that of a link with a symbol error in every codeword and a
+    second one in 30 % of the flits. Data mode comes back either at once, while
+    the design still drains the windows before the end, or after the drain,
+    and now and then FEC goes off in a short gap.
+    """
+    rng = stream.rng
+    stream.marked = True
+    fec_on = stream.fec_at_start
+
+    def erred_flit():
+        if not fec_on:
+            return stream.flit(stream.random_flit())
+        errors = [stream.symbol_error(i, rng.randrange(32)) for i in range(CODEWORDS)]
+        if rng.random() < 0.3:
+            codeword = rng.randrange(CODEWORDS)
+            symbol = rng.choice([j for j in range(32) if SYMBOLS[codeword][j] != errors[codeword][0]])
+            errors.append(stream.symbol_error(codeword, symbol))
+        if rng.random() < 0.2:
+            errors = []
+        stream.flit(stream.random_flit(), errors)
+
+    for episode in range(48):
+        for _ in range(rng.randrange(2, 9)):
+            erred_flit()
+            stream.idle(rng.choice([0, 0, 0, 1, 2]))
+
+        # What the end of data mode finds
+        place = episode % 4
+        if place == 0 or place == 3:
+            if place == 3:
+                stream.idle(rng.randrange(1, 3))
+            wire = stream.random_flit()
+            if fec_on and rng.random() < 0.5:
+                wire[SYMBOLS[rng.randrange(CODEWORDS)][rng.randrange(32)]] ^= stream.value()
+            for beat in range(rng.randrange(1, 4)):
+                stream.beat(wire[beat * BEAT_BYTES:(beat + 1) * BEAT_BYTES])
+        elif place == 1:
+            erred_flit()
+        else:
+            erred_flit()
+            stream.idle(rng.randrange(1, 6))
+
+        stream.mode(0)
+        if episode % 8 < 4:
+            stream.idle(rng.randrange(1, 4))
+            if rng.random() < 0.25:
+                fec_on = not fec_on
+                stream.fec(fec_on)
+                stream.idle(1)
+        else:
+            stream.idle(rng.randrange(DRAIN_BEATS, DRAIN_BEATS + 8))
+        stream.mode(1)
+        stream.idle(rng.choice([0, 1, 2, 5]))
+
+
 RECEIVE_CASES = {
     "single": case_single,
     "double": case_double,
@@ -498,6 +567,7 @@ RECEIVE_CASES = {
     "short_idle": case_short_idle,
     "toggle": case_toggle,
     "reset": case_reset,
+    "drain": case_drain,
 }
 
 
@@ -567,7 +637,7 @@ def main():
                 if record[0] == "idle":
                     out.write(f"idle {hex_bytes(record[1])}\n")
                 elif record[0] == "cut":
-                    out.write(f"cut {int(record[1])}\n")
+                    out.write(f"cut {int(record[1])} {hex_bytes(record[2])}\n")
                 elif record[0] == "seg":
                     out.write("seg\n")
                 elif record[0] == "rst":

@@ -140,7 +140,6 @@ module tb_cd_fec;
   bit [2047:0] open_data;
   bit verdict_due;
   bit resend_owed;
-  bit cut_seen;
   bit on_correction_path;
   int run_out;
   int run_dropped;
@@ -160,6 +159,8 @@ module tb_cd_fec;
   int uncorrectable_windows;
   int zero_type_windows;
   int cut_windows;
+  int drained_windows;
+  int drain_resumed;
   int idle_beats;
   int idle_dropped;
   int symbols;
@@ -221,9 +222,10 @@ module tb_cd_fec;
         item.kind = ITEM_IDLE;
         item.received[511:0] = beat;
         expected.push_back(item);
-      end else if (keyword == "cut" && $sscanf(line, "%s %d", keyword, flag) == 2) begin
+      end else if (keyword == "cut" && $sscanf(line, "%s %d %h", keyword, flag, beat) == 3) begin
         item.kind = ITEM_CUT;
         item.strict = flag != 0;
+        item.received[511:0] = beat;
         expected.push_back(item);
       end else if (keyword == "seg") begin
         item.kind = ITEM_SEGMENT;
@@ -247,11 +249,43 @@ module tb_cd_fec;
     if (keyword != "end") fail("reference file ends early");
   endtask
 
-  // Idle runs: beats are dropped only after four of the run have gone out
-  task automatic close_run();
+  // The end of a segment whose window cut short never came out, because the
+  // design held it on the correction path
+  function automatic bit at_marker();
+    return expected.size() != 0 &&
+        (expected[0].kind == ITEM_CUT || expected[0].kind == ITEM_SEGMENT);
+  endfunction
+
+  // Beat 0 of the window that the reference cut next
+  function automatic bit cut_next(input bit [511:0] data);
+    foreach (expected[i]) begin
+      if (expected[i].kind == ITEM_IDLE) continue;
+      return expected[i].kind == ITEM_CUT && expected[i].received[511:0] == data;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic pass_marker();
+    if (expected[0].kind == ITEM_CUT && expected[0].strict)
+      fail("window on the fast path at the end of data mode was not cut");
+    void'(expected.pop_front());
+  endtask
+
+  task automatic skip_idles();
     while (expected.size() != 0 && expected[0].kind == ITEM_IDLE) begin
       void'(expected.pop_front());
       run_dropped++;
+    end
+  endtask
+
+  // Idle runs: beats are dropped only after four of the run have gone out. The
+  // idle beats drained after the end of data mode and those of the next
+  // segment reach cd_rtx as one run.
+  task automatic close_run(input bit keep_cut);
+    skip_idles();
+    while (at_marker() && !(keep_cut && expected[0].kind == ITEM_CUT)) begin
+      pass_marker();
+      skip_idles();
     end
     if (run_dropped != 0 && run_out < RUN_KEPT)
       fail($sformatf("idle run cut to %0d beats, %0d dropped", run_out, run_dropped));
@@ -261,10 +295,14 @@ module tb_cd_fec;
   endtask
 
   task automatic idle_out();
-    while (expected.size() != 0 && expected[0].kind == ITEM_IDLE &&
-           expected[0].received[511:0] != out_data) begin
-      void'(expected.pop_front());
-      run_dropped++;
+    forever begin
+      while (expected.size() != 0 && expected[0].kind == ITEM_IDLE &&
+             expected[0].received[511:0] != out_data) begin
+        void'(expected.pop_front());
+        run_dropped++;
+      end
+      if (!at_marker()) break;
+      pass_marker();
     end
     if (expected.size() == 0 || expected[0].kind != ITEM_IDLE) begin
       fail($sformatf("unexpected idle beat %h", out_data));
@@ -339,42 +377,33 @@ module tb_cd_fec;
     void'(expected.pop_front());
   endtask
 
-  // End of data mode: the open window is cut, the rest of the segment is gone
-  task automatic data_mode_end();
-    bit strict;
-    if (open) begin
-      if (!out_end || !out_drop || out_uncorr || out_corrected != 0)
-        fail("window open at the end of data mode has no dropped verdict in the next cycle");
-      cut_windows++;
-      cut_seen = 1'b1;
-    end else if (out_end) begin
-      fail("verdict after the end of data mode with no window open");
-    end
-    if (out_valid) fail("beat out after the end of data mode");
-    strict = 1'b0;
-    while (expected.size() != 0 && expected[0].kind != ITEM_SEGMENT) begin
-      if (expected[0].kind == ITEM_CUT) strict = expected[0].strict;
-      if (expected[0].kind == ITEM_WINDOW) windows_total--;
-      void'(expected.pop_front());
-    end
-    if (expected.size() != 0) void'(expected.pop_front());
-    if (strict && !cut_seen) fail("window on the fast path at the end of data mode was not cut");
+  // A window on the fast path that data mode ends before its beat 3 is cut,
+  // and nothing of its segment is left to come out
+  task automatic window_cut();
+    if (!out_end || !out_drop || out_uncorr || out_corrected != 0)
+      fail("window open at the end of data mode has no dropped verdict in the next cycle");
+    if (out_valid) fail("beat out in the cycle of a cut");
+    cut_windows++;
     open = 1'b0;
     verdict_due = 1'b0;
-    resend_owed = 1'b0;
-    cut_seen = 1'b0;
-    on_correction_path = 1'b0;
-    run_out = 0;
-    run_dropped = 0;
+    if (expected.size() == 0 || expected[0].kind != ITEM_CUT) begin
+      fail("cut of a window that the reference has whole");
+      return;
+    end
+    void'(expected.pop_front());
+    if (expected.size() == 0 || expected[0].kind != ITEM_SEGMENT) fail("no segment end after a cut");
+    else void'(expected.pop_front());
   endtask
 
   task automatic monitor();
-    // Mode low in the last cycle: nothing but the cut verdict comes out
-    if (!last_mode) begin
-      if (before_mode) data_mode_end();
-      else if (out_valid || out_end) fail("output while data mode is low");
+    // Out of data mode the correction path drains the windows that arrived whole
+    if (!last_mode && before_mode && open && !verdict_due && !open_resend) begin
+      window_cut();
       return;
     end
+    if (!last_mode && out_valid && !out_resend) fail("fast-path beat out of data mode");
+    if (!last_mode && out_end && verdict_due) drained_windows++;
+    if (last_mode && !before_mode && out_valid && out_resend) drain_resumed++;
 
     if (out_end) begin
       if (!open || open_beats != 4 || !verdict_due) fail("verdict without a whole window before it");
@@ -386,10 +415,11 @@ module tb_cd_fec;
     end
     verdict_due = 1'b0;
 
-    if (!fec_en && (out_valid !== last_valid || out_resend))
+    // A drain from FEC on may run into a segment with FEC off
+    if (!fec_en && last_mode && !on_correction_path && (out_valid !== last_valid || out_resend))
       fail("FEC off: a beat did not leave in the next cycle");
     if (!out_valid) return;
-    if (!out_resend && (!last_valid || out_data !== last_data))
+    if (!out_resend && last_mode && (!last_valid || out_data !== last_data))
       fail("fast-path beat is not the beat of the cycle before");
     if (out_resend && !on_correction_path)
       fail("beat on the correction path with no erred window before it");
@@ -403,7 +433,7 @@ module tb_cd_fec;
     if (out_beat == 0) begin
       if (open) fail("beat 0 inside a window");
       if (resend_owed && !out_resend) fail("a dropped window was not resent");
-      close_run();
+      close_run(!out_resend && cut_next(out_data));
       open = 1'b1;
       open_beats = 0;
       open_resend = out_resend;
@@ -444,7 +474,6 @@ module tb_cd_fec;
     open = 1'b0;
     verdict_due = 1'b0;
     resend_owed = 1'b0;
-    cut_seen = 1'b0;
     on_correction_path = 1'b0;
     run_out = 0;
     run_dropped = 0;
@@ -512,7 +541,7 @@ module tb_cd_fec;
     receive_case = test_name == "single" || test_name == "double" || test_name == "parity_crc" ||
         test_name == "b2b" || test_name == "burst" || test_name == "idle" ||
         test_name == "mode_end" || test_name == "random" || test_name == "short_idle" ||
-        test_name == "toggle" || test_name == "reset";
+        test_name == "toggle" || test_name == "reset" || test_name == "drain";
     if (!receive_case && test_name != "encode") begin
       $display("ERROR unknown test %s", test_name);
       $display("TEST FAILED");
@@ -577,7 +606,11 @@ module tb_cd_fec;
 
       // Whatever is left may only be idle beats the design was allowed to drop
       if (open) fail("window still open at the end");
-      close_run();
+      close_run(1'b0);
+      $display("%0d windows judged out of data mode, %0d drains still running when it came back",
+               drained_windows, drain_resumed);
+      if (test_name == "drain" && (drained_windows == 0 || drain_resumed == 0))
+        fail("no window judged out of data mode, or no drain that data mode came back to");
       if (test_name == "reset") begin
         wait (u_encode_case.done);
         errors += u_encode_case.errors;
