@@ -249,8 +249,7 @@ module tb_cd_fec;
     if (keyword != "end") fail("reference file ends early");
   endtask
 
-  // The end of a segment whose window cut short never came out, because the
-  // design held it on the correction path
+  // Segment ends
   function automatic bit at_marker();
     return expected.size() != 0 &&
         (expected[0].kind == ITEM_CUT || expected[0].kind == ITEM_SEGMENT);
@@ -265,6 +264,8 @@ module tb_cd_fec;
     return 1'b0;
   endfunction
 
+  // A cut marker is passed rather than met when the design held its window on
+  // the correction path, where nothing of it came out
   task automatic pass_marker();
     if (expected[0].kind == ITEM_CUT && expected[0].strict)
       fail("window on the fast path at the end of data mode was not cut");
