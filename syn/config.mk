@@ -78,10 +78,17 @@ ifeq ($(CD_SYN_TOP),cd_pwr)
 export CORE_UTILIZATION = 30
 endif
 
-# The transmit and raw flit blocks of cd_stm take the unit's floorplan, which
-# it needed among its RAM tiles.
+# The transmit and raw flit blocks of cd_stm take the unit's density and halo,
+# which its builders needed among their RAM tiles. Each block has about 50
+# tiles, and with their halos these cover more than a core at 25 percent, so
+# macro placement failed there and the blocks get larger cores.
 ifneq ($(filter cd_stm_tx cd_stm_raw,$(CD_SYN_TOP)),)
-export CORE_UTILIZATION = 25
 export PLACE_DENSITY = 0.45
 export MACRO_PLACE_HALO = 6 6
+endif
+ifeq ($(CD_SYN_TOP),cd_stm_tx)
+export CORE_UTILIZATION = 18
+endif
+ifeq ($(CD_SYN_TOP),cd_stm_raw)
+export CORE_UTILIZATION = 15
 endif
