@@ -130,7 +130,6 @@ module cd_pwr #(
   reg pwr_rx_full_l;
   reg pwr_stby_active_l;
   reg pwr_trn_down_l;
-  reg pwr_work_l;
   wire pwr_standby_en_l;
   wire pwr_trn_down_a;
 
@@ -215,17 +214,6 @@ module cd_pwr #(
     end else begin
       pwr_stby_active_l <= pwr_stby_active;
       pwr_trn_down_l    <= ~(|trn_pwr_lane_en);
-    end
-  end
-
-  // Work at our ports must raise QACTIVE in OFF too, so this flop is reset
-  // by arst_n only. Its release needs no synchronizer on lclk, because the
-  // flop feeds one.
-  always @(posedge lclk or negedge arst_n) begin
-    if (!arst_n) begin
-      pwr_work_l <= 1'b0;
-    end else begin
-      pwr_work_l <= port_pwr_valid;
     end
   end
 
@@ -385,7 +373,7 @@ module cd_pwr #(
   // ports at an OFF exit. The aclk side keeps the P3 override from before the
   // link domain powers down until after its reset is released, so we carry
   // it on a synchronizer reset by arst_n only and close the ports with it.
-  // Like pwr_work_l, this synchronizer must stay powered in OFF.
+  // This synchronizer must stay powered in OFF.
   cd_sync #(
       .WIDTH      (1),
       .RESET_VALUE(1'b0)
@@ -401,7 +389,10 @@ module cd_pwr #(
   assign pwr_port_block = pwr_block_l;
 
   // Crossings into aclk. The link-domain reports are ignored while that
-  // domain is in reset.
+  // domain is in reset. The port valids go in unregistered, because the SoC
+  // may stop lclk while we sleep and work must still raise QACTIVE. Each
+  // valid is a flop of the SoC's master and is held while the ports are
+  // closed, so their OR never shows the synchronizer a false 1.
   wire pwr_stby_active_s;
   wire pwr_quiet_s;
   wire pwr_link_up_s;
@@ -416,7 +407,7 @@ module cd_pwr #(
   ) u_to_aclk (
       .clk  (aclk),
       .rst_n(arst_n),
-      .d    ({pwr_stby_active_l, pwr_quiet_l, pwr_link_up_q, pwr_slp_asleep, pwr_work_l}),
+      .d    ({pwr_stby_active_l, pwr_quiet_l, pwr_link_up_q, pwr_slp_asleep, port_pwr_valid}),
       .q    ({pwr_stby_active_s, pwr_quiet_s, pwr_link_up_s, pwr_slp_asleep_s, pwr_work_a})
   );
 

@@ -12,6 +12,7 @@ module cd_pwr_chk #(
     input logic               qacceptn,
     input logic               qdeny,
     input logic               qactive,
+    input logic               port_pwr_valid,
     input logic [2*LANES-1:0] phy_pwr_req,
     input logic [2*LANES-1:0] phy_pwr_ack,
     input logic [  LANES-1:0] phy_pll_lock,
@@ -168,6 +169,17 @@ module cd_pwr_chk #(
   assert property (@(posedge lclk) disable iff (!lrst_n) ##1 pwr_trn_down_l == $past(
       trn_pwr_lane_en == '0
   ));
+
+  // Work at the ports while asleep. The valids reach the aclk synchronizer
+  // without an lclk flop, which is safe only because a valid, once up, stays
+  // up while the ports are closed. QACTIVE must follow within five cycles
+  // whether lclk runs or not.
+  a_work_held :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   pwr_qch_deep && $past(pwr_qch_deep && port_pwr_valid) |-> port_pwr_valid);
+  a_work_qactive :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   (pwr_qch_deep && port_pwr_valid) [* 5] |-> qactive);
 
   c_deny :
   cover property (@(posedge aclk) disable iff (!arst_n) $rose(qdeny));

@@ -40,6 +40,15 @@ module tb_cd_pwr;
   always #1.042 lclk = ~lclk;
   always #5 aclk = ~aclk;
 
+  // Each die's lclk, which the SoC can stop while the die is in Q_STOPPED.
+  // The enable changes only while lclk is low.
+  logic [1:0] lclk_run = 2'b11;
+  logic [1:0] lclk_on = 2'b11;
+  logic [1:0] lclk_die;
+
+  always @(negedge lclk) lclk_on <= lclk_run;
+  assign lclk_die = {2{lclk}} & lclk_on;
+
   // Per-die stimulus and configuration
   logic [1:0] qreqn = 2'b11;
   logic [1:0] qacceptn;
@@ -84,7 +93,8 @@ module tb_cd_pwr;
       .MSG_W(MSG_W),
       .NAME ("A")
   ) u_die_a (
-      .lclk             (lclk),
+      .lclk             (lclk_die[0]),
+      .soc_clk          (lclk),
       .aclk             (aclk),
       .tb_rst_n         (tb_rst_n),
       .lrst_in_n        (lrst_in_n[0]),
@@ -134,7 +144,8 @@ module tb_cd_pwr;
       .MSG_W(MSG_W),
       .NAME ("B")
   ) u_die_b (
-      .lclk             (lclk),
+      .lclk             (lclk_die[1]),
+      .soc_clk          (lclk),
       .aclk             (aclk),
       .tb_rst_n         (tb_rst_n),
       .lrst_in_n        (lrst_in_n[1]),
@@ -194,7 +205,7 @@ module tb_cd_pwr;
       .LANES(LANES), \
       .NAME (name) \
   ) u_mon_``die ( \
-      .lclk           (lclk), \
+      .lclk           (lclk_die[idx]), \
       .aclk           (aclk), \
       .lrst_n         (u_die_``die.lrst_n), \
       .arst_n         (u_die_``die.arst_n), \
@@ -1256,6 +1267,63 @@ module tb_cd_pwr;
     end
   endtask
 
+  // New work at the initiator's ports while the SoC has stopped its lclk,
+  // in SLEEP and in OFF. QACTIVE must rise within a few aclk cycles so that
+  // the SoC lets the die out, and the request then completes.
+  localparam int WORK_QACTIVE_ACLK = 8;
+
+  task automatic test_lclk_stop();
+    bit accepted;
+    for (int round = 0; round < 4; round++) begin
+      int d = round % 2;
+      bit off = round >= 2;
+      int waited = 0;
+      work_pml = '{30, 30};
+      wait_lclk(1500);
+      work_pml = '{0, 0};
+      wait_drained(20000);
+      cfg_qstate[d] = off ? 2'd3 : 2'd2;
+      q_enter(d, 1, accepted);
+      if (!accepted) continue;
+      check_asleep(0, off);
+      check_asleep(1, off);
+      wait_lclk(3000);
+      cfg_qactive_idle[d] = 16'd64;
+      @(negedge lclk);
+      lclk_run[d] = 1'b0;
+      wait_aclk(400);
+      if (qactive[d]) begin
+        $display("ERROR round %0d: die %0d QACTIVE high in %s before any work", round, d,
+                 off ? string'("OFF") : string'("SLEEP"));
+        errors++;
+      end
+
+      kick_work(d);
+      while (!qactive[d] && waited < 40000) begin
+        @(posedge aclk);
+        waited++;
+      end
+      if (waited > WORK_QACTIVE_ACLK) begin
+        $display("ERROR round %0d: die %0d QACTIVE %s %0d aclk cycles after work in %s", round, d,
+                 qactive[d] ? "rose" : "still low", waited,
+                 off ? string'("OFF") : string'("SLEEP"));
+        errors++;
+      end else if (verbose) begin
+        $display("lclk_stop round %0d: die %0d QACTIVE %0d aclk cycles after work in %s", round, d,
+                 waited, off ? string'("OFF") : string'("SLEEP"));
+      end
+
+      // The SoC restarts the clock and lets the die out
+      @(negedge lclk);
+      lclk_run[d] = 1'b1;
+      wait_lclk(4);
+      q_leave(d);
+      wait_link_up("after the wake on QACTIVE");
+      wait_drained(20000);
+      cfg_qactive_idle[d] = 16'd200;
+    end
+  endtask
+
   task automatic final_report();
     int total;
     total = errors + die_errors[0] + die_errors[1] + mon_errors[0] + mon_errors[1];
@@ -1315,6 +1383,7 @@ module tb_cd_pwr;
       "retrain":      test_retrain();
       "off_exit":     test_off_exit();
       "sleep_disable": test_sleep_disable();
+      "lclk_stop":    test_lclk_stop();
       "wpol": begin
         u_wpol.run();
         errors += u_wpol.errors;

@@ -8,6 +8,7 @@ module tb_cd_pwr_die #(
     parameter string NAME = "A"
 ) (
     input  logic             lclk,
+    input  logic             soc_clk,
     input  logic             aclk,
     input  logic             tb_rst_n,
     input  logic             lrst_in_n,
@@ -378,7 +379,8 @@ module tb_cd_pwr_die #(
   logic ack_owed;
   int   ack_count;
 
-  always @(posedge lclk or negedge tb_rst_n) begin
+  // The SoC's master keeps its own clock while it stops ours
+  always @(posedge soc_clk or negedge tb_rst_n) begin
     if (!tb_rst_n) generated <= 0;
     else if (work_in) generated <= generated + 1;
   end
