@@ -135,9 +135,11 @@ Property                 Meaning
 ``a_deny_rise``          QDENY rises only while QREQn is low and QACCEPTn high
 ``a_deny_fall``          QDENY falls only once QREQn is high again
 ``a_reset_run``          the first cycle after reset is Q_RUN (QACCEPTn high, QDENY low)
+``a_work_qactive``       ``qch_work`` in a cycle of SLEEP or OFF (``qch_deep``) raises QACTIVE
+                         two cycles later if the die is still there in the next cycle
 =======================  ================================================================
 
-``abc pdr`` proves these without helpers. A fault that also raises our own QDENY when we deny the partner's request was found (``a_deny_fall``, step 15). The cover task reaches an accept, a deny and the exit from Q_STOPPED. ``cd_pwr_chk`` runs the four transition properties as concurrent assertions in the cd_pwr unit testbench and every top-level test, and ``cd_sbd_chk`` does the same for the cd_sbd properties.
+``abc pdr`` proves these without helpers. A fault that also raises our own QDENY when we deny the partner's request was found (``a_deny_fall``, step 15). ``a_work_qactive`` fails when QACTIVE follows only the partner's WAKE (checked by hand on a copy). The cover task reaches an accept, a deny, the exit from Q_STOPPED and QACTIVE raised by work while QACCEPTn is low. ``cd_pwr_chk`` runs the four transition properties as concurrent assertions in the cd_pwr unit testbench and every top-level test, and ``cd_sbd_chk`` does the same for the cd_sbd properties.
 
 cd_upk parser write queue
 -------------------------

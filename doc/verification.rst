@@ -692,7 +692,7 @@ cd_reg     regs, link_down, fec, partner_reset, partner_flush     the register m
 cd_pwr     standby, sleep, off, deny, timeout, work,              two cd_pwr through a sideband model, driven through their
            wake_remote, wake_both, random, wpol, qaccept_time,    Q-Channels
            retrain, wpol_replay, wpol_same_cycle, off_exit,
-           sleep_disable
+           sleep_disable, lclk_stop
 cd_fec     encode, single, double, parity_crc, b2b, burst,        the cd_fec top (encoder and receiver with its bound
            short_idle, idle, mode_end, random, toggle, reset      checker) against flits, error patterns and outcomes that
                                                                   galois computes

@@ -3,7 +3,7 @@ cd_pwr: power controller
 
 cd_pwr owns the clock enables of the link domain, the power request of every lane, the Q-Channel and the SLEEP and OFF handshake with the partner. It runs transmit STANDBY on its own, picks the transmit width it would like (the width policy) and enters SLEEP or OFF only through the Q-Channel, agreed with the partner over the sideband.
 
-The unit has four parts besides its top level. On the free-running ``lclk`` sit the lane power requests (``cd_pwr_lane``), transmit STANDBY (``cd_pwr_stby``), the width policy (``cd_pwr_wpol``) and the link-domain half of SLEEP and OFF (``cd_pwr_slp``). The Q-Channel and the partner handshake (``cd_pwr_qch``) run on ``aclk``. Every signal between the two clocks passes through a ``cd_sync`` in ``cd_pwr`` itself, and every synchronizer takes its input from a flop of the source clock, never from a decode. A decode of a multi-bit state can pass through a value it never holds while the state changes, and the synchronizer may catch exactly that value.
+The unit has four parts besides its top level. On the free-running ``lclk`` sit the lane power requests (``cd_pwr_lane``), transmit STANDBY (``cd_pwr_stby``), the width policy (``cd_pwr_wpol``) and the link-domain half of SLEEP and OFF (``cd_pwr_slp``). The Q-Channel and the partner handshake (``cd_pwr_qch``) run on ``aclk``. Every signal between the two clocks passes through a ``cd_sync`` in ``cd_pwr`` itself, and every synchronizer takes its input from a flop of the source clock, never from a decode. A decode of a multi-bit state can pass through a value it never holds while the state changes, and the synchronizer may catch exactly that value. The one exception is the OR of the port valids, explained below.
 
 Clock crossings
 ---------------
@@ -18,11 +18,13 @@ Synchronizer               Direction    Reset       Signals
 ``u_handshake_to_aclk``    to ``aclk``  ``arst_n``  own retrain asked, receive width trained, cd_trn in DOWN
 =========================  ===========  ==========  =============================================================
 
-On the ``aclk`` side the hold is the port block flop itself, because the ports are closed for exactly as long as the handshake is open. On the ``lclk`` side the STANDBY state, ``trn_link_up``, the receive-width compare, the OR of the port valids (``port_pwr_valid``) and the DOWN report are each registered before they cross. The other configuration fields that cd_pwr uses on ``lclk`` come through the configuration bundle of cd_reg, which is already in ``lclk``, and QSTATE and the two power timers are used on ``aclk`` only.
+On the ``aclk`` side the hold is the port block flop itself, because the ports are closed for exactly as long as the handshake is open. On the ``lclk`` side the STANDBY state, ``trn_link_up``, the receive-width compare and the DOWN report are each registered before they cross. The other configuration fields that cd_pwr uses on ``lclk`` come through the configuration bundle of cd_reg, which is already in ``lclk``, and QSTATE and the two power timers are used on ``aclk`` only.
 
 After any release of the link-domain reset, the port block and the hold read 0 for the two cycles of ``u_to_lclk`` before the ``aclk`` value arrives. That is what a reset of the link domain alone needs, because its first cycle is a normal one and a request taken in it is answered with SLVERR. At an OFF exit, though, a request taken in those cycles would be lost to SLVERR while the link is about to train. ``pwr_port_block`` and ``pwr_trn_hold`` are therefore also held high by the P3 override, which ``cd_pwr_qch`` raises before the link domain powers down and clears only once that domain is out of reset again. The override reaches ``lclk`` through ``u_off_to_lclk``, which is reset by ``arst_n`` alone and so carries it through the reset and its release. It falls at least two ``aclk`` cycles after the release, when the block from ``u_to_lclk`` has long arrived.
 
-The flop that registers ``port_pwr_valid`` is reset by ``arst_n`` as well, so that work at our ports is still seen in OFF. This flop and ``u_off_to_lclk`` run on ``lclk`` but must stay powered in OFF. Their inputs equal their reset values when ``arst_n`` rises, or feed a synchronizer, so their reset release needs no synchronizer on ``lclk``.
+The OR of the port valids (``port_pwr_valid``) goes into ``u_to_aclk`` with no ``lclk`` flop in front. The SoC may stop our ``lclk`` in Q_STOPPED, and new work must still raise QACTIVE then, or the SoC never lets us out and the request waits for ever. A flop on ``lclk`` would never take the new valid. The path is safe without one because each valid is a flop output of the SoC's master, and a valid that has risen stays high until it is taken, which cannot happen while our ports are closed. The OR of such signals never shows a 1 that no valid has, so the synchronizer can at worst see real work a cycle late. With the ports open the valids come and go with traffic, and QACTIVE then only needs to see that work is present. The checker asserts both halves of this while the link sleeps: a valid that was high stays high, and QACTIVE is high five ``aclk`` cycles after a valid. In OFF the valids still reach ``aclk``, since nothing on this path is in the link domain.
+
+``u_off_to_lclk`` runs on ``lclk`` but must stay powered in OFF. Its input equals its reset value when ``arst_n`` rises, so its reset release needs no synchronizer on ``lclk``.
 
 Lanes
 -----
@@ -219,6 +221,11 @@ off_exit       four OFF round trips with a request held at a port through OFF, a
 sleep_disable  six SLEEP round trips with DISABLE written on the initiator or the partner,
                four while both sleep and two as the writer wakes. Both dies must reopen their
                ports within 4,000 ``aclk`` cycles of QACCEPTn rising, with the writer DOWN
+lclk_stop      two SLEEP and two OFF round trips, initiated by either die. 3,000 cycles into
+               the sleep the initiator's ``lclk`` is stopped, QACTIVE must still be low 400
+               ``aclk`` cycles later, and one request is then presented at its port from the
+               SoC's own clock. QACTIVE must rise within eight ``aclk`` cycles with ``lclk``
+               stopped, after which the clock runs again, QREQn rises and the request completes
 wpol           a separate cd_pwr with a load model, a width model in place of cd_trn and a
                reference model of the policy in percent (see below)
 =============  ===================================================================================
@@ -227,4 +234,4 @@ The ``wpol`` case (``tb_cd_pwr_wpol.sv``) drives flit events at fixed rates and 
 
 Two more cases use the same bench and reference model. ``wpol_replay`` narrows the link three times with an idle time of two windows and has the LM flit of each return replayed twice, 40 cycles apart, while the transmitter stays busy. The idle link must stay at x16 for four windows after every return. A policy that counted the replays narrows it to x4 after the first return. ``wpol_same_cycle`` places a load flit in the cycle of every LM mark, and two received load flits around every LM report, one counted in the cycle of the report and one accepted in it, through directed width changes and 20 random rounds. The load flits must count and the LM flits must not.
 
-The bound checker (``cd_pwr_chk``) asserts that the policy asks for x16 while disabled and after ``stby_due``, and the Q-Channel rules (never accept and deny together, accept only with the link domain asleep, and the order of QREQn, QACCEPTn and QDENY that ``dv/formal/cd_pwr_qch.sby`` proves), that an unpowered link domain is held in reset with P3 requested, the order of the link-domain entry steps, the STANDBY rules above and the sideband handshake. It also asserts that the port block is high exactly while ``cd_pwr_qch`` is outside ST_RUN and that the hold equals it, that ``pwr_port_block`` is high at ``lclk`` while the lane requests come from the ``aclk`` P3 flop (through OFF and its exit), and that the STANDBY, receive-width and DOWN reports at the synchronizer inputs are the registered decodes. It covers accept, deny, OFF, QACTIVE while asleep and each message sent. The unit testbench exercises the cd_trn changes for SLEEP only through its link-state model. The top-level Q-Channel, wake and reset tests run cd_pwr with the real cd_trn and cd_lan.
+The bound checker (``cd_pwr_chk``) asserts that the policy asks for x16 while disabled and after ``stby_due``, and the Q-Channel rules (never accept and deny together, accept only with the link domain asleep, and the order of QREQn, QACCEPTn and QDENY that ``dv/formal/cd_pwr_qch.sby`` proves), that an unpowered link domain is held in reset with P3 requested, the order of the link-domain entry steps, the STANDBY rules above and the sideband handshake. It also asserts that the port block is high exactly while ``cd_pwr_qch`` is outside ST_RUN and that the hold equals it, that ``pwr_port_block`` is high at ``lclk`` while the lane requests come from the ``aclk`` P3 flop (through OFF and its exit), that the STANDBY, receive-width and DOWN reports at the synchronizer inputs are the registered decodes, and the two rules for the port valids while asleep given under Clock crossings. It covers accept, deny, OFF, QACTIVE while asleep and each message sent. The unit testbench exercises the cd_trn changes for SLEEP only through its link-state model. The top-level Q-Channel, wake and reset tests run cd_pwr with the real cd_trn and cd_lan.

@@ -40,6 +40,9 @@ module cd_pwr_qch_fv (
   logic             last_qreqn;
   logic             last_qacceptn;
   logic             last_qdeny;
+  logic             deep;
+  logic             work_deep_q;
+  logic             work_deep_qq;
 
   // A legal controller: QREQn falls only in Q_RUN (QACCEPTn high, QDENY low)
   // and rises only after an accept or a deny
@@ -89,7 +92,7 @@ module cd_pwr_qch_fv (
       .qch_hold        (),
       .qch_pwr_en      (),
       .qch_trn_wake    (),
-      .qch_deep        (),
+      .qch_deep        (deep),
       .qch_busy        ()
   );
 
@@ -99,11 +102,15 @@ module cd_pwr_qch_fv (
       last_qreqn    <= 1'b1;
       last_qacceptn <= 1'b1;
       last_qdeny    <= 1'b0;
+      work_deep_q   <= 1'b0;
+      work_deep_qq  <= 1'b0;
     end else begin
       seen          <= 1'b1;
       last_qreqn    <= qreqn;
       last_qacceptn <= qacceptn;
       last_qdeny    <= qdeny;
+      work_deep_q   <= qch_work & deep;
+      work_deep_qq  <= work_deep_q & deep;
     end
   end
 
@@ -132,9 +139,14 @@ module cd_pwr_qch_fv (
   // Out of reset in Q_RUN
   `CD_FV_ASSERT(a_reset_run, aclk, arst_n, seen || (qacceptn && !qdeny))
 
+  // Work seen while asleep raises QACTIVE two cycles later, with nothing
+  // from the link domain but qch_work itself
+  `CD_FV_ASSERT(a_work_qactive, aclk, arst_n, !work_deep_qq || qactive)
+
   // Reachability
   `CD_FV_COVER(c_accept, aclk, arst_n, !qacceptn)
   `CD_FV_COVER(c_deny, aclk, arst_n, qdeny)
   `CD_FV_COVER(c_exit, aclk, arst_n, seen && !last_qacceptn && qacceptn)
+  `CD_FV_COVER(c_work_qactive, aclk, arst_n, work_deep_qq && !qacceptn)
 
 endmodule
