@@ -22,7 +22,7 @@ On the ``aclk`` side the hold is the port block flop itself, because the ports a
 
 After any release of the link-domain reset, the port block and the hold read 0 for the two cycles of ``u_to_lclk`` before the ``aclk`` value arrives. That is what a reset of the link domain alone needs, because its first cycle is a normal one and a request taken in it is answered with SLVERR. At an OFF exit, though, a request taken in those cycles would be lost to SLVERR while the link is about to train. ``pwr_port_block`` and ``pwr_trn_hold`` are therefore also held high by the P3 override, which ``cd_pwr_qch`` raises before the link domain powers down and clears only once that domain is out of reset again. The override reaches ``lclk`` through ``u_off_to_lclk``, which is reset by ``arst_n`` alone and so carries it through the reset and its release. It falls at least two ``aclk`` cycles after the release, when the block from ``u_to_lclk`` has long arrived.
 
-The OR of the port valids (``port_pwr_valid``) goes into ``u_to_aclk`` with no ``lclk`` flop in front. The SoC may stop our ``lclk`` in Q_STOPPED, and new work must still raise QACTIVE then, or the SoC never lets us out and the request waits for ever. A flop on ``lclk`` would never take the new valid. The path is safe without one because each valid is a flop output of the SoC's master, and a valid that has risen stays high until it is taken, which cannot happen while our ports are closed. The OR of such signals never shows a 1 that no valid has, so the synchronizer can at worst see real work a cycle late. With the ports open the valids come and go with traffic, and QACTIVE then only needs to see that work is present. The checker asserts both halves of this while the link sleeps: a valid that was high stays high, and QACTIVE is high five ``aclk`` cycles after a valid. Work must also be seen in OFF, so the OR of the valids in ``cd_top`` must stay powered while the link domain is off.
+The OR of the port valids (``port_pwr_valid``) goes into ``u_to_aclk`` with no ``lclk`` flop in front. The SoC may stop our ``lclk`` in Q_STOPPED, and new work must still raise QACTIVE then, or the SoC never lets us out and the request waits for ever. A flop on ``lclk`` would never take the new valid. The path is safe without one because each valid is a flop output of the SoC's master. Their OR can dip low for a moment while one valid falls and another rises, but it never shows a 1 that no valid has, so the synchronizer at worst sees real work a cycle early or late. While we sleep nothing is in flight and the ports are closed, so a valid that has risen stays high until they reopen. The checker asserts both while the link sleeps: a valid that was high stays high, and QACTIVE is high five ``aclk`` cycles after a valid. Work must also be seen in OFF, so the OR of the valids in ``cd_top`` must stay powered while the link domain is off.
 
 ``u_off_to_lclk`` runs on ``lclk`` but must stay powered in OFF. Its input equals its reset value when ``arst_n`` rises, so its reset release needs no synchronizer on ``lclk``.
 
