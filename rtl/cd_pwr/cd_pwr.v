@@ -391,8 +391,8 @@ module cd_pwr #(
   // Crossings into aclk. The link-domain reports are ignored while that
   // domain is in reset. The port valids go in unregistered, because the SoC
   // may stop lclk while we sleep and work must still raise QACTIVE. Each
-  // valid is a flop of the SoC's master and is held while the ports are
-  // closed, so their OR never shows the synchronizer a false 1.
+  // valid is a flop of the SoC's master, so their OR never shows the
+  // synchronizer a false 1, and while we sleep a valid stays up.
   wire pwr_stby_active_s;
   wire pwr_quiet_s;
   wire pwr_link_up_s;
