@@ -4,6 +4,9 @@
 // a LINK_DOWN frame follows every reset of our link domain. Received frames
 // are routed to cd_trn (across an asynchronous FIFO), cd_pwr or cd_reg by
 // opcode, and are acknowledged only once their client queue has room.
+// Training frames are dropped once the training step that formed them has
+// ended: cd_trn marks each step end in its message stream, and a reset of the
+// link domain or a link-down notice from the partner ends the step here.
 
 module cd_sbd #(
     parameter integer MSG_W = 54
@@ -53,6 +56,9 @@ module cd_sbd #(
   localparam integer CLIENT_DEPTH = 2;
   localparam integer CLIENT_CNT_W = 2;
   localparam integer TRN_FIFO_ADDR_W = 2;
+  localparam integer TRN_DEPTH = 4;
+  localparam integer TRN_CNT_W = 3;
+  localparam [OP_W-1:0] OP_VOID = 6'h00;
 
   // Link-domain crossing
   wire                    sbd_lnk_rst_n;
@@ -62,6 +68,25 @@ module cd_sbd #(
   wire                    sbd_trn_out_push;
   wire [       MSG_W-1:0] sbd_trn_out_msg;
   wire                    sbd_trn_out_room;
+
+  // Training frames on aclk
+  wire                    sbd_trn_in_mark;
+  wire                    sbd_trn_q_push;
+  wire                    sbd_trn_q_room;
+  wire                    sbd_trn_q_valid;
+  wire                    sbd_trn_q_take;
+  wire [       MSG_W-1:0] sbd_trn_q_msg;
+  wire [   TRN_CNT_W-1:0] sbd_trn_q_count;
+  wire                    sbd_trn_q_stale;
+  wire                    sbd_trn_q_ready;
+  reg  [   TRN_CNT_W-1:0] sbd_trn_stale_q;
+  reg  [   TRN_CNT_W-1:0] sbd_trn_loss_q;
+  wire                    sbd_trn_notice;
+  wire                    sbd_trn_drop;
+  wire                    sbd_trn_held;
+  wire                    sbd_trn_sent;
+  wire [        OP_W-1:0] sbd_trn_void_op;
+  wire                    sbd_lnk_reset_rise;
 
   // Client delivery queues
   wire                    sbd_pwr_push;
@@ -114,6 +139,9 @@ module cd_sbd #(
   reg                     sbd_out_valid;
   reg                     sbd_out_send;
   reg                     sbd_out_pwr;
+  reg                     sbd_out_trn;
+  reg                     sbd_out_sent;
+  reg                     sbd_down_wait;
   reg  [        OP_W-1:0] sbd_out_op;
   reg  [ CD_SB_PAY_W-1:0] sbd_out_pay;
   reg  [     RETRY_W-1:0] sbd_retry_timer;
@@ -181,6 +209,23 @@ module cd_sbd #(
       .out_valid(sbd_trn_valid),
       .out_ready(trn_sbd_ready),
       .out_data (sbd_trn_msg)
+  );
+
+  // cd_trn messages leave the crossing at once, so that a step end behind
+  // them is seen while they still wait here
+  cd_fifo #(
+      .WIDTH(MSG_W),
+      .DEPTH(TRN_DEPTH)
+  ) u_trn_fifo (
+      .clk      (aclk),
+      .rst_n    (sbd_lnk_rst_n),
+      .in_valid (sbd_trn_q_push),
+      .in_ready (sbd_trn_q_room),
+      .in_data  (sbd_trn_in_msg),
+      .out_valid(sbd_trn_q_valid),
+      .out_ready(sbd_trn_q_take),
+      .out_data (sbd_trn_q_msg),
+      .count    (sbd_trn_q_count)
   );
 
   // Delivery queues for the aclk clients
@@ -274,8 +319,10 @@ module cd_sbd #(
   assign sbd_rx_to_pwr = (sbd_rx_op >= CD_SB_PWR_REQ) & (sbd_rx_op <= CD_SB_WAKE);
   assign sbd_rx_to_reg = (sbd_rx_op >= CD_SB_REG_RD) & (sbd_rx_op <= CD_SB_REG_RESP);
 
-  // Messages for a link domain in reset are acknowledged and dropped
-  assign sbd_rx_room = sbd_rx_to_trn ? (lnk_in_reset | (sbd_trn_out_room & ~sbd_trn_down_pending)) :
+  // Messages for a link domain in reset are acknowledged and dropped, and so
+  // are those the partner sent before it had our LINK_DOWN
+  assign sbd_rx_room = sbd_rx_to_trn ? (lnk_in_reset | sbd_down_wait |
+                                        (sbd_trn_out_room & ~sbd_trn_down_pending)) :
                        sbd_rx_to_pwr ? sbd_pwr_room :
                        sbd_rx_to_reg ? sbd_reg_room : 1'b1;
   assign sbd_rx_new = sbd_rx_is_data & (sbd_rx_seq == sbd_rx_exp) & sbd_rx_room;
@@ -285,22 +332,48 @@ module cd_sbd #(
 
   assign sbd_pwr_push = sbd_rx_new & sbd_rx_to_pwr;
   assign sbd_reg_push = sbd_rx_new & sbd_rx_to_reg;
-  assign sbd_trn_out_push = ~lnk_in_reset & (sbd_trn_down_pending | (sbd_rx_new & sbd_rx_to_trn));
+  assign sbd_trn_out_push = ~lnk_in_reset &
+      (sbd_trn_down_pending | (sbd_rx_new & sbd_rx_to_trn & ~sbd_down_wait));
   assign sbd_trn_out_msg = sbd_trn_down_pending ? {CD_SB_LINK_DOWN, {CD_SB_PAY_W{1'b0}}} :
       {sbd_rx_op, sbd_rx_pay};
+
+  // Step ends from cd_trn. TRAIN_DONE is never sent, and LINK_DOWN goes as
+  // our own notice. Payload bit 0 says the step ended on a link-down notice.
+  assign sbd_trn_in_mark = sbd_trn_in_valid &
+      ((sbd_trn_in_msg[MSG_W-1-:OP_W] == CD_SB_TRAIN_DONE) |
+       (sbd_trn_in_msg[MSG_W-1-:OP_W] == CD_SB_LINK_DOWN));
+  assign sbd_trn_in_take = sbd_trn_in_mark | (sbd_trn_in_valid & sbd_trn_q_room);
+  assign sbd_trn_q_push = sbd_trn_in_valid & ~sbd_trn_in_mark & sbd_trn_q_room;
+
+  // A queued frame is stale when a step end followed it, and so is every frame
+  // while cd_trn has yet to answer a link-down notice
+  assign sbd_trn_q_stale = (sbd_trn_stale_q != {TRN_CNT_W{1'b0}}) |
+      (sbd_trn_loss_q != {TRN_CNT_W{1'b0}}) | sbd_trn_down_pending;
+  assign sbd_trn_q_ready = sbd_trn_q_valid & ~sbd_trn_q_stale;
+  assign sbd_trn_q_take = sbd_trn_q_valid & (sbd_trn_q_stale | sbd_load_trn);
 
   // Next outstanding frame: LINK_DOWN, then cd_trn, cd_pwr and cd_reg
   assign sbd_load = ~sbd_out_valid & sbd_up_q;
   assign sbd_load_link_down = sbd_load & sbd_link_down_pending;
-  assign sbd_load_trn = sbd_load & ~sbd_link_down_pending & sbd_trn_in_valid;
-  assign sbd_load_pwr = sbd_load & ~sbd_link_down_pending & ~sbd_trn_in_valid & pwr_sbd_valid;
-  assign sbd_load_reg = sbd_load & ~sbd_link_down_pending & ~sbd_trn_in_valid & ~pwr_sbd_valid &
+  assign sbd_load_trn = sbd_load & ~sbd_link_down_pending & sbd_trn_q_ready;
+  assign sbd_load_pwr = sbd_load & ~sbd_link_down_pending & ~sbd_trn_q_ready & pwr_sbd_valid;
+  assign sbd_load_reg = sbd_load & ~sbd_link_down_pending & ~sbd_trn_q_ready & ~pwr_sbd_valid &
       reg_sbd_valid;
   assign sbd_load_msg = sbd_load_link_down ? {CD_SB_LINK_DOWN, {CD_SB_PAY_W{1'b0}}} :
-                        sbd_load_trn ? sbd_trn_in_msg :
+                        sbd_load_trn ? sbd_trn_q_msg :
                         sbd_load_pwr ? pwr_sbd_msg : reg_sbd_msg;
 
-  assign sbd_trn_in_take = sbd_load_trn;
+  // The outstanding training frame ends with its step. One that was never on
+  // the wire is simply dropped. One that was may or may not have been taken,
+  // so its sequence bit stays in use: it becomes a frame that the partner
+  // acknowledges and drops either way, LINK_DOWN after our own link reset and
+  // opcode zero otherwise.
+  assign sbd_lnk_reset_rise = lnk_in_reset & ~sbd_lnk_reset_prev;
+  assign sbd_trn_notice = sbd_trn_out_push & (sbd_trn_out_msg[MSG_W-1-:OP_W] == CD_SB_LINK_DOWN);
+  assign sbd_trn_drop = sbd_lnk_reset_rise | sbd_trn_notice | sbd_trn_in_mark;
+  assign sbd_trn_held = (sbd_out_valid & sbd_out_trn & ~sbd_rx_ack_match) | sbd_load_trn;
+  assign sbd_trn_sent = ~sbd_load_trn & (sbd_out_sent | (sbd_tx_fire & sbd_send_data));
+  assign sbd_trn_void_op = (sbd_lnk_reset_rise & ~pwr_lnk_hold) ? CD_SB_LINK_DOWN : OP_VOID;
   assign sbd_pwr_ready = sbd_load_pwr;
   assign sbd_reg_ready = sbd_load_reg;
 
@@ -316,6 +389,8 @@ module cd_sbd #(
       sbd_out_valid   <= 1'b1;
       sbd_out_send    <= 1'b1;
       sbd_out_pwr     <= 1'b0;
+      sbd_out_trn     <= 1'b0;
+      sbd_out_sent    <= 1'b0;
       sbd_out_op      <= CD_SB_RESET;
       sbd_out_pay     <= {CD_SB_PAY_W{1'b0}};
       sbd_retry_timer <= {RETRY_W{1'b0}};
@@ -324,12 +399,15 @@ module cd_sbd #(
         sbd_out_valid <= 1'b1;
         sbd_out_send  <= 1'b1;
         sbd_out_pwr   <= sbd_load_pwr;
+        sbd_out_trn   <= sbd_load_trn;
+        sbd_out_sent  <= 1'b0;
         sbd_out_op    <= sbd_load_msg[MSG_W-1-:OP_W];
         sbd_out_pay   <= sbd_load_msg[CD_SB_PAY_W-1:0];
       end
 
       if (sbd_tx_fire & sbd_send_data) begin
         sbd_out_send    <= 1'b0;
+        sbd_out_sent    <= 1'b1;
         sbd_retry_timer <= {RETRY_W{1'b0}};
       end else if (sbd_retry_due) begin
         sbd_out_send <= 1'b1;
@@ -350,8 +428,21 @@ module cd_sbd #(
         sbd_rx_exp <= ~sbd_rx_exp;
       end
 
+      // Training frame of an ended step
+      if (sbd_trn_drop & sbd_trn_held) begin
+        if (sbd_trn_sent) begin
+          sbd_out_trn  <= 1'b0;
+          sbd_out_send <= 1'b1;
+          sbd_out_op   <= sbd_trn_void_op;
+          sbd_out_pay  <= {CD_SB_PAY_W{1'b0}};
+        end else begin
+          sbd_out_valid <= 1'b0;
+        end
+      end
+
       // The partner restarted, so both sequence bits restart and an
-      // outstanding frame goes again under the new numbering.
+      // outstanding frame goes again under the new numbering. Its receiver
+      // is fresh, so a training frame goes without a replacement.
       if (sbd_rx_is_reset) begin
         sbd_rx_exp <= 1'b0;
         if (sbd_up_q) begin
@@ -360,7 +451,7 @@ module cd_sbd #(
             sbd_out_send <= 1'b1;
           end
         end
-        if (sbd_reg_resp_owed) begin
+        if (sbd_reg_resp_owed | sbd_trn_held) begin
           sbd_out_valid <= 1'b0;
         end
       end
@@ -414,11 +505,29 @@ module cd_sbd #(
     end
   end
 
+  // Queued training frames older than the last step end, and link-down
+  // notices that cd_trn has not yet answered with a step end
+  always @(posedge aclk or negedge sbd_lnk_rst_n) begin
+    if (!sbd_lnk_rst_n) begin
+      sbd_trn_stale_q <= {TRN_CNT_W{1'b0}};
+      sbd_trn_loss_q  <= {TRN_CNT_W{1'b0}};
+    end else begin
+      if (sbd_trn_in_mark) begin
+        sbd_trn_stale_q <= sbd_trn_q_count - {{(TRN_CNT_W - 1) {1'b0}}, sbd_trn_q_take};
+      end else if (sbd_trn_q_take && (sbd_trn_stale_q != {TRN_CNT_W{1'b0}})) begin
+        sbd_trn_stale_q <= sbd_trn_stale_q - 1'b1;
+      end
+      sbd_trn_loss_q <= sbd_trn_loss_q + {{(TRN_CNT_W - 1) {1'b0}}, sbd_trn_notice} -
+          {{(TRN_CNT_W - 1) {1'b0}}, sbd_trn_in_mark & sbd_trn_in_msg[0]};
+    end
+  end
+
   // Link-down notices
   always @(posedge aclk or negedge arst_n) begin
     if (!arst_n) begin
       sbd_lnk_reset_prev    <= 1'b1;
       sbd_link_down_pending <= 1'b0;
+      sbd_down_wait         <= 1'b0;
       sbd_trn_down_pending  <= 1'b0;
       sbd_err_q             <= 1'b0;
       sbd_lost_q            <= 2'b00;
@@ -431,10 +540,21 @@ module cd_sbd #(
 
       // OFF holds the link domain in reset on purpose, and a LINK_DOWN then
       // would reach the partner's next training as a stale link loss
-      if (lnk_in_reset & ~sbd_lnk_reset_prev & ~pwr_lnk_hold) begin
+      if (sbd_lnk_reset_rise & ~pwr_lnk_hold) begin
+        sbd_link_down_pending <= 1'b1;
+      end else if (sbd_trn_in_mark &
+                   (sbd_trn_in_msg[MSG_W-1-:OP_W] == CD_SB_LINK_DOWN)) begin
         sbd_link_down_pending <= 1'b1;
       end else if (sbd_load_link_down) begin
         sbd_link_down_pending <= 1'b0;
+      end
+
+      // After our link reset, frames for cd_trn are stale until the partner
+      // has our LINK_DOWN
+      if (sbd_lnk_reset_rise & ~pwr_lnk_hold) begin
+        sbd_down_wait <= 1'b1;
+      end else if (sbd_rx_ack_match & (sbd_out_op == CD_SB_LINK_DOWN) & ~sbd_link_down_pending) begin
+        sbd_down_wait <= 1'b0;
       end
 
       if (lnk_in_reset) begin

@@ -55,10 +55,17 @@ module cd_sbd_chk #(
     input logic [MSG_W-1:0] sbd_load_msg,
     input logic             sbd_reg_lost,
     input logic             sbd_reg_head_valid,
-    input logic             sbd_reg_head_stale
+    input logic             sbd_reg_head_stale,
+    input logic             sbd_trn_drop,
+    input logic             sbd_lnk_reset_rise,
+    input logic             pwr_lnk_hold
 );
 
   localparam logic [5:0] OP_RESET = 6'h01;
+  localparam logic [5:0] OP_TRAIN_REQ = 6'h03;
+  localparam logic [5:0] OP_TRAIN_DONE = 6'h06;
+  localparam logic [5:0] OP_LINK_DOWN = 6'h07;
+  localparam logic [5:0] OP_VOID = 6'h00;
   localparam logic [5:0] OP_REG_RD = 6'h0D;
   localparam logic [5:0] OP_REG_WR = 6'h0E;
   localparam logic [5:0] OP_REG_RESP = 6'h0F;
@@ -82,11 +89,15 @@ module cd_sbd_chk #(
   logic        reset_since;
   logic        reg_req_held;
   logic        resp_owed;
+  logic        out_trn;
+  logic        trn_fresh;
+  logic        tx_training;
 
   assign tx_data = sbd_tx_fire && !sbd_send_ack;
   assign tx_op = sbd_tx_frame[63:58];
   assign tx_seq = sbd_tx_frame[57];
   assign tx_pay = sbd_tx_frame[55:8];
+  assign tx_training = tx_op >= OP_TRAIN_REQ && tx_op <= OP_TRAIN_DONE;
   assign take = sbd_load_link_down || sbd_load_trn || sbd_load_pwr || sbd_load_reg;
   assign ack_match = sbd_rx_is_ack && up && outstanding && (sbd_rx_seq == out_seq) &&
       (sbd_rx_pay[5:0] == out_op);
@@ -107,6 +118,8 @@ module cd_sbd_chk #(
       sent        <= 1'b0;
       last_seq    <= 1'b0;
       reset_since <= 1'b0;
+      out_trn     <= 1'b0;
+      trn_fresh   <= 1'b0;
     end else begin
       if (!up && sbd_rx_is_ack && !sbd_rx_seq && sbd_rx_pay[5:0] == OP_RESET) up <= 1'b1;
       if (take) begin
@@ -115,6 +128,8 @@ module cd_sbd_chk #(
         out_pay     <= sbd_load_msg[47:0];
         out_seq     <= next_seq;
         sent        <= 1'b0;
+        out_trn     <= sbd_load_trn;
+        trn_fresh   <= sbd_load_trn;
       end
       if (ack_match) begin
         outstanding <= 1'b0;
@@ -125,7 +140,20 @@ module cd_sbd_chk #(
         last_seq    <= tx_seq;
         reset_since <= 1'b0;
       end
+      // A training frame ends with its step. Once on the wire it keeps its
+      // sequence bit as LINK_DOWN (our link reset) or as opcode zero.
+      if (sbd_trn_drop && (take ? sbd_load_trn : outstanding && out_trn && !ack_match)) begin
+        trn_fresh <= 1'b0;
+        if (!take && (sent || tx_data)) begin
+          out_trn <= 1'b0;
+          out_op  <= (sbd_lnk_reset_rise && !pwr_lnk_hold) ? OP_LINK_DOWN : OP_VOID;
+          out_pay <= '0;
+        end else begin
+          outstanding <= 1'b0;
+        end
+      end
       if (up && sbd_rx_is_reset) begin
+        if ((take ? sbd_load_trn : outstanding && out_trn)) outstanding <= 1'b0;
         out_seq     <= 1'b0;
         next_seq    <= 1'b0;
         reset_since <= 1'b1;
@@ -149,6 +177,14 @@ module cd_sbd_chk #(
                    tx_data && up && sent |-> tx_seq == (reset_since ? 1'b0 : last_seq));
   c_seq_retry :
   cover property (@(posedge aclk) disable iff (!arst_n) tx_data && up && sent && !reset_since);
+  // No training frame goes after the step that formed it has ended
+  a_trn_fresh :
+  assert property (@(posedge aclk) disable iff (!arst_n) tx_data && up && tx_training |-> trn_fresh);
+  c_trn_replaced :
+  cover property (@(posedge aclk) disable iff (!arst_n) tx_data && up && sent && !out_trn &&
+                  (tx_op == OP_VOID || tx_op == OP_LINK_DOWN));
+  c_trn_dropped_unsent :
+  cover property (@(posedge aclk) disable iff (!arst_n) sbd_trn_drop && outstanding && out_trn && !sent);
   c_seq_restart :
   cover property (@(posedge aclk) disable iff (!arst_n) tx_data && up && sent && reset_since);
 

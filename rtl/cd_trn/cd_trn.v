@@ -188,6 +188,10 @@ module cd_trn #(
 
   assign trn_sbd_ready = 1'b1;
 
+  // cd_sbd drops the training frames it holds from before each step end we
+  // queue. Bit 0 answers a link-down notice, which cd_sbd counts.
+  wire [MSG_W-1:0] step_end_msg = {CD_SB_TRAIN_DONE, {(PAY_W - 1) {1'b0}}, rx_loss};
+
   // Partner's request and lane result
   reg                         prt_req_have;
   reg                         prt_llr;
@@ -489,10 +493,12 @@ module cd_trn #(
       end
 
       if (trn_down_evt || rx_loss) begin
-        // Link loss
+        // Link loss. Our LINK_DOWN ends the step as well.
+        q_push <= 1'b1;
         if (trn_down_evt && (trn_state != ST_DOWN)) begin
-          q_push <= 1'b1;
-          q_msg  <= {CD_SB_LINK_DOWN, {PAY_W{1'b0}}};
+          q_msg <= {CD_SB_LINK_DOWN, step_end_msg[PAY_W-1:0]};
+        end else begin
+          q_msg <= step_end_msg;
         end
         // A loss reported while a written TRAIN still waits for the partner's
         // request is the partner's sideband restarting (both dies do so after
@@ -546,6 +552,8 @@ module cd_trn #(
           trn_epoch    <= rx_epoch;
           prt_res_have <= 1'b0;
           trn_resume   <= 1'b0;
+          q_push       <= 1'b1;
+          q_msg        <= step_end_msg;
           trn_state    <= ST_PLL;
         end
       end else if (trn_timeout || trn_resume_fail) begin
@@ -556,6 +564,8 @@ module cd_trn #(
         trn_resume   <= 1'b0;
         trn_epoch    <= trn_epoch + 1'b1;
         prt_res_have <= 1'b0;
+        q_push       <= 1'b1;
+        q_msg        <= step_end_msg;
         trn_state    <= ST_PLL;
       end else begin
         case (trn_state)
@@ -654,6 +664,8 @@ module cd_trn #(
           ST_WIDTH: begin
             if (trn_map_fail) begin
               trn_epoch <= trn_epoch + 1'b1;
+              q_push    <= 1'b1;
+              q_msg     <= step_end_msg;
               trn_state <= ST_PLL;
             end else begin
               map_tx       <= map_tx_final;
@@ -680,6 +692,8 @@ module cd_trn #(
               trn_retraining <= 1'b0;
               trn_resume     <= 1'b0;
               trn_keep       <= 1'b0;
+              q_push         <= 1'b1;
+              q_msg          <= step_end_msg;
               trn_state      <= ST_ACTIVE;
             end
           end
@@ -695,6 +709,8 @@ module cd_trn #(
               trn_retraining    <= 1'b1;
               trn_retrain_pulse <= 1'b1;
               trn_epoch         <= trn_epoch + 1'b1;
+              q_push            <= 1'b1;
+              q_msg             <= step_end_msg;
               trn_state         <= ST_PLL;
             end
           end
