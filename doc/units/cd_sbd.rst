@@ -1,7 +1,7 @@
 cd_sbd: sideband
 ================
 
-cd_sbd carries short messages between the two dies on a pair of slow wires in each direction, a clock and a data wire, clocked from ``aclk``. Its clients are cd_trn (training and link-down notices), cd_pwr (power negotiation and wake) and cd_reg (remote register access). Each message is 54 bits, a 6-bit opcode and a 48-bit payload, and travels as one 64-bit frame with a sequence bit and a CRC-8. A frame is acknowledged by the partner and sent again until it is, so every message is delivered exactly once and in order while both ends stay out of reset.
+cd_sbd carries short messages between the two dies on a pair of slow wires in each direction, a clock and a data wire, clocked from ``aclk``. Its clients are cd_trn (training and link-down notices), cd_pwr (power negotiation and wake) and cd_reg (remote register access). Each message is 54 bits, a 6-bit opcode and a 48-bit payload, and travels as one 64-bit frame with a sequence bit and a CRC-8. A frame is acknowledged by the partner and sent again until it is, so every message is delivered exactly once and in order while both ends stay out of reset. Training frames whose training step has ended are the exception, because they are dropped.
 
 The unit has four parts: the serializer (``cd_sbd_tx``), the receiver (``cd_sbd_rx``), the CRC-8 network (``cd_sbd_crc``, used once for sending and once for checking) and the link logic in ``cd_sbd`` itself, which holds the outstanding frame, the sequence bits, the ACK to send, the routing and the crossings.
 
@@ -28,8 +28,8 @@ Frame received with a good CRC              Action
 ==========================================  ==========================================================
 ACK matching the outstanding frame          frame done, own sequence bit flips (not for RESET)
 RESET                                       ACK it, expected bit and own sequence bit return to 0,
-                                            an outstanding frame is sent again (a REG_RESP is
-                                            dropped), cd_trn gets LINK_DOWN
+                                            an outstanding frame is sent again (a REG_RESP or a
+                                            training frame is dropped), cd_trn gets LINK_DOWN
 other opcode, sideband not up               ignored, no ACK
 expected sequence bit, client queue free    delivered, ACK, expected bit flips
 expected sequence bit, client queue full    ignored, no ACK, so the partner retries
@@ -43,7 +43,25 @@ Reset and link-down notices
 
 After ``arst_n`` the outstanding frame is RESET with sequence bit 0, and no client message is taken until its ACK arrives. ``sbd_up`` then rises and stays high until the next ``arst_n``. The partner takes RESET as a restart of both its sequence bits. Its own outstanding frame is sent again under the new numbering, so a message that was in flight when we were reset is delivered once more to the fresh receiver rather than lost. The exception is the partner's answer to one of our register requests, which it drops, because we no longer wait for it. Until our RESET is acknowledged we ignore every frame but RESET and ACK, because a frame numbered before the partner saw our RESET could otherwise be taken as a repeat.
 
-When ``lnk_in_reset`` rises (the link domain of this die went into reset, for example through ``lrst_n``), a LINK_DOWN frame is queued ahead of every client message. A received RESET or LINK_DOWN reaches cd_trn as the message ``{CD_SB_LINK_DOWN, 48'h0}``, so cd_trn sees link loss in the same way for both.
+When ``lnk_in_reset`` rises (the link domain of this die went into reset, for example through ``lrst_n``), a LINK_DOWN frame is queued ahead of every client message. A LINK_DOWN that cd_trn hands over (on DISABLE) joins the same notice rather than the training frames. A received RESET or LINK_DOWN reaches cd_trn as the message ``{CD_SB_LINK_DOWN, 48'h0}``, so cd_trn sees link loss in the same way for both.
+
+Stale training frames
+---------------------
+
+A training frame (TRAIN_REQ or LANE_RESULT) is only meaningful within the training step that formed it. Once that step has ended, the partner could take an old TRAIN_REQ as a new request, or an old request with the link-layer-reset flag could restart an ACTIVE partner. We therefore drop every training frame we still hold when its step ends. A step ends in four ways:
+
+* cd_trn hands over TRAIN_DONE. cd_trn does so at every restart and end of a training and at every link loss, and its own LINK_DOWN counts as one. TRAIN_DONE is never sent.
+* We deliver a link-down notice (a received LINK_DOWN or RESET) to cd_trn. cd_trn formed everything it handed over before it saw the notice, so every training frame is dropped until cd_trn answers with a TRAIN_DONE or LINK_DOWN whose payload bit 0 is set. ``sbd_trn_loss_q`` counts the notices not yet answered.
+* ``lnk_in_reset`` rises, and the queues of the crossing are reset with the link domain.
+* The partner's RESET arrives, which also delivers a notice.
+
+The step end must be seen while the frames in front of it still wait, so cd_sbd moves cd_trn messages out of ``u_trn_in_fifo`` as soon as they arrive, into ``u_trn_fifo`` of four entries on ``aclk``. TRAIN_DONE and LINK_DOWN never enter it. At a step end ``sbd_trn_stale_q`` takes the number of entries, and those entries are popped without being sent, as ``sbd_reg_stale_q`` does for register requests. cd_trn hands over at most one TRAIN_REQ and one LANE_RESULT per step, so the queue never fills in front of a step end.
+
+The outstanding frame needs more care because of the sequence bit. If a training frame was never transmitted, it is simply dropped, and the next frame takes its bit. If it was transmitted, the partner may or may not have taken it, and we cannot tell which. Were the frame dropped and the bit reused, a partner that had taken it would ACK our next frame as a repeat and lose it. Were the bit flipped, a partner that had not taken it would do the same. So the frame stays outstanding with its bit, and only its content changes: to LINK_DOWN when the step ended at our own link reset, and otherwise to a frame with opcode zero, which belongs to no client. A partner that took the old frame ACKs the new one as a repeat, and one that did not takes it as new, and either way nothing reaches its cd_trn except the LINK_DOWN that it is owed anyway. The ACK carries the new opcode, so an ACK of the old frame still in flight is ignored and the frame is sent again after the retry timeout. After the partner's RESET both sequence bits restart, and the training frame is dropped without a replacement. With LINK_DOWN as the replacement, the pending LINK_DOWN is still sent after it, so a partner that took the old frame also gets a LINK_DOWN. A partner that did not take it gets LINK_DOWN twice.
+
+The partner also holds frames from before our link reset. After ``lnk_in_reset`` rises we acknowledge and drop frames for cd_trn (``sbd_down_wait``) until the ACK of our last LINK_DOWN arrives. The partner formed every frame it sends before that ACK without knowing of our reset, and the frames that follow the ACK on the wire come from its next step, because the partner drops its own training frames when it delivers our LINK_DOWN.
+
+For example, B's link domain is reset while its TRAIN_REQ waits behind the ACK it owes A, and A has a second TRAIN_REQ queued. At the reset B's TRAIN_REQ is dropped (or, if it was on the wire, becomes LINK_DOWN), and LINK_DOWN is B's next new frame. A's second TRAIN_REQ reaches B before A has the LINK_DOWN and is acknowledged and dropped. When A delivers the LINK_DOWN, it drops what is left of its training frames, and both dies stay in DOWN until TRAIN is written.
 
 Clients and crossings
 ---------------------
@@ -51,14 +69,15 @@ Clients and crossings
 =============  =========================  ======================================================
 Client         Opcodes delivered to it    Path
 =============  =========================  ======================================================
-cd_trn         TRAIN_REQ to LINK_DOWN     ``cd_async_fifo`` of four entries each way, on lclk
+cd_trn         TRAIN_REQ to LINK_DOWN     ``cd_async_fifo`` of four entries each way, on lclk,
+                                          then ``u_trn_fifo`` of four entries towards the wire
 cd_pwr         PWR_REQ to WAKE            two-entry ``cd_fifo`` towards the client, on aclk
 cd_reg         REG_RD to REG_RESP         two-entry ``cd_fifo`` towards the client, on aclk
 =============  =========================  ======================================================
 
 Client messages are taken for sending in this order: a pending LINK_DOWN, then cd_trn, cd_pwr and cd_reg. The sideband is slow (about one message per 800 ``aclk`` cycles in each direction once ACKs are counted), so the order only matters under load.
 
-The aclk side of both cd_trn FIFOs is held in reset while ``lnk_in_reset`` is high, and the lclk side is reset by ``lrst_n``. While the link domain is in reset, messages from cd_trn are therefore ignored, and frames for cd_trn are acknowledged and dropped. A LINK_DOWN notice that finds the FIFO full waits in a flag, and a frame for cd_trn is not taken until the notice is delivered.
+The aclk side of both cd_trn FIFOs and ``u_trn_fifo`` are held in reset while ``lnk_in_reset`` is high, and the lclk side is reset by ``lrst_n``. While the link domain is in reset, messages from cd_trn are therefore ignored, and frames for cd_trn are acknowledged and dropped. A LINK_DOWN notice that finds the FIFO full waits in a flag, and a frame for cd_trn is not taken until the notice is delivered.
 
 Each FIFO also resets one side with the other. ``lrst_n`` falls between ``aclk`` edges, and if it reached the aclk side of a FIFO directly, the read port of ``u_trn_in_fifo`` and the ready of ``u_trn_out_fifo`` could change just before an ``aclk`` edge. The outstanding frame register (``sbd_out_op``, ``sbd_out_pay``) could then load a mixed opcode and payload that still gets a good CRC-8, and the sequence bits could take a frame that was never acknowledged. Both FIFOs are therefore built with ``CROSS_RESET_CLOCKED``. The far side's reset is first caught by a ``cd_rst_sync``, so a short pulse is not lost, and then passes a ``cd_sync`` on our own clock, so it takes effect at one of our clock edges, two or three cycles after it was asserted. That is no later than the far side's cleared Gray pointer can reach our flags, and ``lnk_in_reset`` closes the aclk side at about the same edge. In the meantime a port may still take a transfer, which the reset then drops. Each side must stay in reset for at least three cycles of the other side's clock, so that the other side has taken the reset before this one leaves it. A link reset must therefore last at least three ``aclk`` cycles (``lnk_in_reset`` needs about as long to see it). ``arst_n`` resets both sides at once, asynchronously, as before.
 
@@ -79,6 +98,8 @@ The unit testbench (``dv/unit/cd_sbd``) connects two cd_sbd back to back with ra
 
 Every case also checks that a reset voids register traffic. A REG_RESP that a die took from its client before the partner's RESET arrived must never be delivered to the partner, and a REG_RD or REG_WR that a die took before its own reset must not reach the partner's client after the partner has received that die's RESET. The case ``stale_reg`` makes both happen without random traffic. Die B hands over a REG_RESP and die A is reset 5 to 150 cycles later, before the frame can be acknowledged, and B's next REG_RESP must still arrive. Then B's register sink is held while A sends a REG_RESP and a REG_WR (and in a second round a REG_RD and a REG_RESP), A is reset with both in B's queue, and only the REG_RESP may reach B's client. B's client is ready only while a message is offered in this case, so a stale request must be popped by cd_sbd itself. Last, B's client takes a REG_WR from the queue in exactly the cycle that A's RESET arrives, and A's next REG_WR must still be delivered. It would be dropped if the request taken at the RESET were counted as stale. On the RTL before this rule B sent the old REG_RESP again and delivered both requests (seeds 1 and 2).
 
+The case ``stale_trn`` checks the rule for stale training frames. Only cd_trn traffic runs, with wire errors, and the cd_trn sinks take a message only about once in 70 ``lclk`` cycles, so that frames queue on both sides. Up to 60 times, 800 to 6,000 cycles apart, either source hands over a TRAIN_DONE, or the link domain of either die is reset. As cd_trn does, each source hands over at most two messages per step and answers every LINK_DOWN it is given with TRAIN_DONE (bit 0 set). The testbench watches the messages entering each die's queue towards cd_trn and requires that no message of the partner arrives more than 400 cycles (one frame with its quiet time) after the step end that followed it, and that after a reset of a die's link domain no message arrives that the partner handed over before its answer to that reset. It also decodes the wires and requires LINK_DOWN to be the first frame other than ACK that a die starts after its link reset, and at least one frame of opcode zero in each run. The other cases check the first two rules at their resets, where the step end is the reset or the answer to it. On the RTL before this rule, seed 1 reports 26 stale deliveries.
+
 The checker of ``cd_async_fifo`` requires, for FIFOs built with ``CROSS_RESET_CLOCKED``, that ``in_ready`` and the read port (``out_valid``, and ``out_data`` while valid) change only at an edge of their own clock or with their own side's reset. With the cross resets asynchronous, the ``random`` case fails this on seed 1 when ``in_ready`` of ``u_trn_out_fifo`` drops between two ``aclk`` edges.
 
-The bound checker ``cd_sbd_chk.sv`` keeps a reference of the frame sequence (our RESET acknowledged, the outstanding frame and its sequence bit, the bit of the next new frame) and asserts that RESET goes first with bit 0, that every later data frame is the outstanding one with the reference bit, and that a retry repeats the bit of the transmission before it unless the partner's RESET came in between. ``dv/formal/cd_sbd.sby`` proves the same properties (doc/formal.rst). The checker also requires ``sbd_reg_lost`` to follow every RESET frame, and only those, that arrives while its own reference holds no register request, and covers a RESET that finds one held. Its reference drops an outstanding REG_RESP at the partner's RESET, so a REG_RESP sent after that would fail the frame check, and it covers both kinds of drop.
+The bound checker ``cd_sbd_chk.sv`` keeps a reference of the frame sequence (our RESET acknowledged, the outstanding frame and its sequence bit, the bit of the next new frame) and asserts that RESET goes first with bit 0, that every later data frame is the outstanding one with the reference bit, and that a retry repeats the bit of the transmission before it unless the partner's RESET came in between. Its reference follows the drop and the replacement of the outstanding training frame, and it asserts that a training opcode is transmitted only while the frame taken from cd_trn has not been dropped. ``dv/formal/cd_sbd.sby`` proves the same properties (doc/formal.rst), assuming that only cd_trn hands over training opcodes. The checker also requires ``sbd_reg_lost`` to follow every RESET frame, and only those, that arrives while its own reference holds no register request, and covers a RESET that finds one held. Its reference drops an outstanding REG_RESP at the partner's RESET, so a REG_RESP sent after that would fail the frame check, and it covers both kinds of drop.

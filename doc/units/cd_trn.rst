@@ -71,10 +71,14 @@ Message        Use
 =============  ==================================================================================
 TRAIN_REQ      sent on leaving PLL: link-layer-reset flag, WIDTH limit, SPARE_EN, retrain, FEC_EN, epoch
 LANE_RESULT    sent on leaving LTEST: good receive lanes in the partner's numbering, reversal
-LINK_DOWN      sent when DISABLE is written while the link is not DOWN
+LINK_DOWN      sent when DISABLE is written while the link is not DOWN, and ends the step as well
+TRAIN_DONE     handed to cd_sbd and never sent: ends the step at every restart (PLL from a state
+               other than DOWN or SLEEP), on reaching ACTIVE and at every link loss
 =============  ==================================================================================
 
-TRAIN_ALIGN and TRAIN_DONE are not used. Received LINK_DOWN and RESET both count as link loss. A LANE_RESULT is accepted only in LTEST and RESULT, because the partner cannot have finished its lane test before that. Messages go out through a four-entry queue.
+TRAIN_ALIGN is not used. Received LINK_DOWN and RESET both count as link loss. A LANE_RESULT is accepted only in LTEST and RESULT, because the partner cannot have finished its lane test before that. Messages go out through a four-entry queue.
+
+cd_sbd drops the TRAIN_REQ and LANE_RESULT it still holds when the step that formed them ends, so a stale request can neither start a training at the partner nor restart an ACTIVE one. We tell it where a step ends by a TRAIN_DONE in the message stream, queued in the cycle of the state change, so it sits behind every message of the old step and ahead of every message of the new one. A step holds at most one TRAIN_REQ and one LANE_RESULT, which cd_sbd relies on. On link loss, payload bit 0 of the TRAIN_DONE (or of our LINK_DOWN, on DISABLE and loss in the same cycle) is set. That tells cd_sbd that we have seen the LINK_DOWN or RESET it delivered, and it drops all our training frames until then.
 
 Epochs
 ~~~~~~
@@ -182,6 +186,8 @@ Unit testbench
 --------------
 
 The bench in ``dv/unit/cd_trn`` trains two cd_trn instances against each other. Each die has a model of its lanes instead of cd_lan. Each transmit lane reaches P0 with its PLL locked 60 cycles after it is enabled, and ``pwr_trn_lanes_up`` follows through two registers, as in cd_pwr. A receive lane aligns once the far transmit lane feeding it is live (enabled, locked and not dead) and both ends have left QUIET, and it reports that far lane, counted downwards when the direction is reversed. A lane that aligns stays good through the lane test unless its far lane goes off. Deskew and SYNC finish after a fixed number of cycles with both dies in the right modes. The sideband delivers messages in order after 150 to 600 cycles, and a die reset flushes it and sends LINK_DOWN to the partner, as cd_sbd does.
+
+Throughout every case the bench also checks the step ends towards cd_sbd. Every LINK_DOWN or RESET a die is given must be answered by exactly one TRAIN_DONE or LINK_DOWN with bit 0 set, a step must hold at most one TRAIN_REQ and one LANE_RESULT, and a die that has been ACTIVE for four cycles must have ended the step of its last training message and answered every LINK_DOWN. Every case must see step ends from both dies.
 
 In every case the bench works out the map of each direction from the case (good lanes in increasing order, the repair lanes only with SPARE_EN on both dies, the width from the lane count and both limits) and checks ``trn_pwr_lane_en`` in every cycle: none in DOWN, all 18 while training, and exactly the planned lanes in ACTIVE and SLEEP. Every training must reach the planned widths, and a wake with no lane lost must send no TRAIN_REQ.
 

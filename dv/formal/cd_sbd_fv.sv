@@ -112,6 +112,17 @@ module cd_sbd_fv (
   logic                   reset_since;
   logic                   ack_match;
   logic                   resp_owed;
+  logic                   out_trn;
+  logic                   trn_fresh;
+  logic                   trn_held;
+  logic                   trn_drop;
+  logic                   reset_rise;
+
+  // Step ends that the unit acts on: its own link reset, a link-down notice
+  // for cd_trn and a step end from cd_trn
+  assign trn_drop   = u_dut.sbd_trn_drop;
+  assign reset_rise = u_dut.sbd_lnk_reset_rise;
+  assign trn_held   = take ? u_dut.sbd_load_trn : (outstanding && out_trn && !ack_match);
 
   assign ack_match = rx_ack && up && outstanding && (rx_seq == out_seq) && (rx_ack_op == out_op);
   assign resp_owed = (outstanding && out_op == CD_SB_REG_RESP) ||
@@ -128,6 +139,8 @@ module cd_sbd_fv (
       sent        <= 1'b0;
       last_seq    <= 1'b0;
       reset_since <= 1'b0;
+      out_trn     <= 1'b0;
+      trn_fresh   <= 1'b0;
     end else begin
       if (!up && rx_ack && (rx_seq == 1'b0) && (rx_ack_op == CD_SB_RESET)) begin
         up <= 1'b1;
@@ -140,6 +153,8 @@ module cd_sbd_fv (
         out_pay     <= take_msg[CD_SB_PAY_W-1:0];
         out_seq     <= next_seq;
         sent        <= 1'b0;
+        out_trn     <= u_dut.sbd_load_trn;
+        trn_fresh   <= u_dut.sbd_load_trn;
       end
       if (ack_match) begin
         outstanding <= 1'b0;
@@ -153,13 +168,27 @@ module cd_sbd_fv (
         reset_since <= 1'b0;
       end
 
+      // A training frame of an ended step is dropped before it is sent, and
+      // after that it keeps its bit as a frame the partner only acknowledges
+      if (trn_drop && trn_held) begin
+        trn_fresh <= 1'b0;
+        if (!take && (sent || tx_data)) begin
+          out_trn <= 1'b0;
+          out_op  <= (reset_rise && !pwr_lnk_hold) ? CD_SB_LINK_DOWN : 6'h00;
+          out_pay <= '0;
+        end else begin
+          outstanding <= 1'b0;
+        end
+      end
+
       // The partner restarted: both the outstanding frame and the next
-      // new one use 0, and an answer to the partner is dropped
+      // new one use 0, and an answer to the partner or a training frame is
+      // dropped
       if (up && rx_reset) begin
         out_seq     <= 1'b0;
         next_seq    <= 1'b0;
         reset_since <= 1'b1;
-        if (resp_owed) outstanding <= 1'b0;
+        if (resp_owed || (take ? u_dut.sbd_load_trn : outstanding && out_trn)) outstanding <= 1'b0;
       end
     end
   end
@@ -172,6 +201,11 @@ module cd_sbd_fv (
 
   // Clients never hand over the RESET opcode, which only cd_sbd sends
   always_comb if (take) assume (take_msg[MSG_W-1-:6] != CD_SB_RESET);
+
+  // Training opcodes come from cd_trn only
+  always_comb
+    if (u_dut.sbd_load_pwr || u_dut.sbd_load_reg)
+      assume (take_msg[MSG_W-1-:6] < CD_SB_TRAIN_REQ || take_msg[MSG_W-1-:6] > CD_SB_TRAIN_DONE);
 `endif
 
   // RESET opens the link with sequence bit 0, and nothing else goes first
@@ -187,17 +221,28 @@ module cd_sbd_fv (
   `CD_FV_ASSERT(a_retry_repeats, aclk, arst_n,
                 !(tx_data && up && sent) || tx_seq == (reset_since ? 1'b0 : last_seq))
 
+  // A training frame goes only while its step lasts
+  `CD_FV_ASSERT(a_trn_fresh, aclk, arst_n,
+                !(tx_data && up && tx_op >= CD_SB_TRAIN_REQ && tx_op <= CD_SB_TRAIN_DONE) ||
+                trn_fresh)
+
 `ifdef FORMAL
   // Induction helpers: the reference state is the unit's own frame register
   `CD_FV_ASSERT(h_up, aclk, arst_n, up == u_dut.sbd_up_q)
   `CD_FV_ASSERT(h_before_up, aclk, arst_n,
                 up || (u_dut.sbd_out_valid && u_dut.sbd_out_op == CD_SB_RESET &&
-                       !u_dut.sbd_tx_seq && !outstanding && !next_seq))
+                       !u_dut.sbd_out_trn && !u_dut.sbd_tx_seq && !outstanding && !next_seq))
   `CD_FV_ASSERT(h_outstanding, aclk, arst_n, !up || outstanding == u_dut.sbd_out_valid)
   `CD_FV_ASSERT(h_frame, aclk, arst_n,
                 !(up && outstanding) ||
                 (out_op == u_dut.sbd_out_op && out_op != CD_SB_RESET &&
-                 out_pay == u_dut.sbd_out_pay && out_seq == u_dut.sbd_tx_seq))
+                 out_pay == u_dut.sbd_out_pay && out_seq == u_dut.sbd_tx_seq &&
+                 out_seq == next_seq))
+  `CD_FV_ASSERT(h_trn, aclk, arst_n,
+                !(up && outstanding) ||
+                (out_trn == u_dut.sbd_out_trn && sent == u_dut.sbd_out_sent &&
+                 (!out_trn || trn_fresh) &&
+                 (out_trn || out_op < CD_SB_TRAIN_REQ || out_op > CD_SB_TRAIN_DONE)))
   `CD_FV_ASSERT(h_next, aclk, arst_n, !(up && !outstanding) || next_seq == u_dut.sbd_tx_seq)
   `CD_FV_ASSERT(h_last, aclk, arst_n,
                 !(up && outstanding && sent) || (reset_since ? !out_seq : last_seq == out_seq))
@@ -208,6 +253,8 @@ module cd_sbd_fv (
   `CD_FV_COVER(c_retry, aclk, arst_n, tx_data && up && sent)
   `CD_FV_COVER(c_restart, aclk, arst_n, tx_data && up && sent && reset_since && last_seq)
   `CD_FV_COVER(c_answer_dropped, aclk, arst_n, up && rx_reset && outstanding && out_op == CD_SB_REG_RESP)
+  `CD_FV_COVER(c_trn_replaced, aclk, arst_n, tx_data && up && sent && tx_op == 6'h00)
+  `CD_FV_COVER(c_trn_link_down, aclk, arst_n, up && trn_drop && trn_held && reset_rise && sent)
   `CD_FV_COVER(c_answer_taken_dropped, aclk, arst_n,
                up && rx_reset && take && take_msg[MSG_W-1-:6] == CD_SB_REG_RESP)
 

@@ -8,6 +8,9 @@ module tb_cd_sbd;
   localparam int RELAX_CYCLES = 30000;
   localparam int UP_LIMIT = 20000;
   localparam logic [5:0] OP_LINK_DOWN = 6'h07;
+  localparam logic [5:0] OP_ACK = 6'h02;
+  localparam logic [5:0] OP_TRAIN_DONE = 6'h06;
+  localparam int STEP_GRACE = 400;
   localparam logic [5:0] OP_REG_RD = 6'h0D;
   localparam logic [5:0] OP_REG_WR = 6'h0E;
   localparam logic [5:0] OP_REG_RESP = 6'h0F;
@@ -88,6 +91,32 @@ module tb_cd_sbd;
 
   // Source state per side and client
   int src_serial[2][CLIENTS];
+
+  // Training step ends. A cd_trn source answers every LINK_DOWN it is given
+  // with TRAIN_DONE (payload bit 0 set), and the stale_trn case asks for
+  // plain step ends as well, and then lets its source hand over at most two
+  // messages per step, as cd_trn does. For each side we keep the serial of the last
+  // cd_trn message it handed over before each step end, and the aclk cycle
+  // of that step end.
+  bit trn_only = 1'b0;
+  bit step_cap = 1'b0;
+  int trn_sink_pml = -1;
+  int answer_owed[2];
+  int steps_asked[2];
+  int step_limit[2][$];
+  int step_cycle[2][$];
+  int steps_done[2];
+  int step_msgs[2];
+  int stale_trn_errors = 0;
+  // After a reset of side x, the partner's cd_trn messages from before its
+  // answer to x's LINK_DOWN (or RESET) must not reach x's cd_trn queue
+  bit await_answer[2];
+  int answer_limit[2];
+  int answer_reset_cycle[2];
+  bit ld_first_check = 1'b0;
+  int link_reset_cycle[2];
+  int ld_first_errors = 0;
+  int void_frames = 0;
 
   // Clocks in ps: aclk 100 MHz, two unrelated link clocks near 480 MHz
   always #5000 aclk = ~aclk;
@@ -239,11 +268,85 @@ module tb_cd_sbd;
       prev_clk = tx_clk[side];
     end
 
+    // cd_trn messages of the partner as they enter our cd_trn queue. One
+    // handed over before a step end of the partner may still arrive if it
+    // was on the wire at that step end, so within STEP_GRACE cycles.
+    always @(posedge aclk) begin
+      if (arst_n[side] && g_side[side].u_sbd.sbd_trn_out_push) begin
+        logic [MSG_W-1:0] msg;
+        int serial;
+        msg = g_side[side].u_sbd.sbd_trn_out_msg;
+        serial = int'(msg[31:0]);
+        if (msg[MSG_W-1-:6] >= 6'h03 && msg[MSG_W-1-:6] <= 6'h05) begin
+          for (int k = 0; k < step_limit[1-side].size(); k++) begin
+            if (serial <= step_limit[1-side][k]) begin
+              if (cycle > step_cycle[1-side][k] + STEP_GRACE) begin
+                $display("ERROR side %0d: message %0d of side %0d arrived at cycle %0d, after the step end at %0d",
+                         side, serial, 1 - side, cycle, step_cycle[1-side][k]);
+                errors++;
+                stale_trn_errors++;
+              end
+              break;
+            end
+          end
+          if (answer_reset_cycle[side] > 0 && cycle > answer_reset_cycle[side] &&
+              (await_answer[side] || serial <= answer_limit[side])) begin
+            $display("ERROR side %0d: message %0d that side %0d sent before it had our LINK_DOWN arrived at cycle %0d",
+                     side, serial, 1 - side, cycle);
+            errors++;
+            stale_trn_errors++;
+          end
+        end
+      end
+    end
+
+    // After a reset of our link domain, the first frame we start other than
+    // an ACK is LINK_DOWN
+    logic prev_ld_clk = 1'b0;
+    logic prev_lnk = 1'b1;
+    logic [63:0] ld_bits;
+    int ld_count = 0;
+    int ld_start = 0;
+    bit ld_pending = 1'b0;
+    always @(posedge aclk) begin
+      if (!arst_n[side]) begin
+        ld_count = 0;
+        ld_pending = 1'b0;
+        prev_lnk = 1'b1;
+      end else begin
+        if (lnk_in_reset[side] && !prev_lnk) begin
+          ld_pending = 1'b1;
+          link_reset_cycle[side] = cycle;
+        end
+        prev_lnk = lnk_in_reset[side];
+        if (tx_clk[side] && !prev_ld_clk) begin
+          if (ld_count == 0) ld_start = cycle;
+          ld_bits = {ld_bits[62:0], tx_data[side]};
+          ld_count++;
+          if (ld_count == 64) begin
+            ld_count = 0;
+            if (ld_bits[63:58] == 6'h00) void_frames++;
+            if (ld_first_check && ld_pending && ld_start > link_reset_cycle[side] &&
+                ld_bits[63:58] != OP_ACK) begin
+              if (ld_bits[63:58] != OP_LINK_DOWN) begin
+                $display("ERROR side %0d: frame %h from cycle %0d goes ahead of LINK_DOWN", side,
+                         ld_bits, ld_start);
+                errors++;
+                ld_first_errors++;
+              end
+              ld_pending = 1'b0;
+            end
+          end
+        end
+      end
+      prev_ld_clk = tx_clk[side];
+    end
+
     // Sources: messages carry the stream number and a serial in the payload
     function automatic logic [MSG_W-1:0] make_msg(int client, int serial, int stream);
       logic [5:0] op;
       case (client)
-        0: op = 6'($urandom_range(6, 3));
+        0: op = 6'($urandom_range(5, 3));
         1: op = 6'($urandom_range(12, 8));
         default: op = 6'($urandom_range(15, 13));
       endcase
@@ -253,11 +356,34 @@ module tb_cd_sbd;
     always @(posedge lclk[side] or negedge lrst_n[side]) begin
       if (!lrst_n[side]) begin
         trn_in_valid[side] <= 1'b0;
+        answer_owed[side] = 0;
+        step_msgs[side] = 0;
       end else if (trn_in_valid[side] && trn_in_ready[side]) begin
-        sent_last[side*CLIENTS] <= src_serial[side][0];
-        src_serial[side][0] <= src_serial[side][0] + 1;
+        if (trn_in_msg[side][MSG_W-1-:6] == OP_TRAIN_DONE) begin
+          step_limit[side].push_back(sent_last[side*CLIENTS]);
+          step_cycle[side].push_back(cycle);
+          steps_done[side]++;
+          step_msgs[side] = 0;
+          if (trn_in_msg[side][0]) begin
+            answer_owed[side] = answer_owed[side] - 1;
+            if (await_answer[1-side]) begin
+              await_answer[1-side] = 1'b0;
+              answer_limit[1-side] = sent_last[side*CLIENTS];
+            end
+          end else begin
+            steps_asked[side] = steps_asked[side] - 1;
+          end
+        end else begin
+          sent_last[side*CLIENTS] <= src_serial[side][0];
+          src_serial[side][0] <= src_serial[side][0] + 1;
+          step_msgs[side]++;
+        end
         trn_in_valid[side] <= 1'b0;
+      end else if (!trn_in_valid[side] && (answer_owed[side] > 0 || steps_asked[side] > 0)) begin
+        trn_in_valid[side] <= 1'b1;
+        trn_in_msg[side]   <= {OP_TRAIN_DONE, 47'd0, answer_owed[side] > 0};
       end else if (!trn_in_valid[side] && traffic_on && src_serial[side][0] <= messages &&
+                   (!step_cap || step_msgs[side] < 2) &&
                    $urandom_range(
               99
           ) < src_pct / 4) begin
@@ -276,7 +402,7 @@ module tb_cd_sbd;
           sent_last[side*CLIENTS+1] <= src_serial[side][1];
           src_serial[side][1] <= src_serial[side][1] + 1;
           pwr_in_valid[side] <= 1'b0;
-        end else if (!pwr_in_valid[side] && traffic_on && src_serial[side][1] <= messages &&
+        end else if (!pwr_in_valid[side] && traffic_on && !trn_only && src_serial[side][1] <= messages &&
                      $urandom_range(
                 99
             ) < src_pct) begin
@@ -293,7 +419,7 @@ module tb_cd_sbd;
             reg_in_msg[side] <= {direct_op[side], 8'(side * CLIENTS + 2), 8'd0, 32'(src_serial[side][2])};
             direct_done[side] <= direct_done[side] + 1;
           end
-        end else if (!reg_in_valid[side] && traffic_on && src_serial[side][2] <= messages &&
+        end else if (!reg_in_valid[side] && traffic_on && !trn_only && src_serial[side][2] <= messages &&
                      $urandom_range(
                 99
             ) < src_pct) begin
@@ -305,7 +431,8 @@ module tb_cd_sbd;
 
     // Sinks with random backpressure
     always @(posedge lclk[side]) begin
-      trn_out_ready[side] <= lrst_n[side] && ($urandom_range(999) < sink_pml);
+      trn_out_ready[side] <= lrst_n[side] &&
+          ($urandom_range(999) < ((trn_sink_pml >= 0) ? trn_sink_pml : sink_pml));
     end
     always @(posedge aclk) begin
       pwr_out_ready[side] <= arst_n[side] && ($urandom_range(999) < sink_pml);
@@ -318,6 +445,7 @@ module tb_cd_sbd;
       if (trn_out_valid[side] && trn_out_ready[side]) begin
         if (trn_out_msg[side][MSG_W-1-:6] == OP_LINK_DOWN) begin
           ld_seen[side] <= ld_seen[side] + 1;
+          answer_owed[side] = answer_owed[side] + 1;
           if (ld_expect[side] > 0) begin
             ld_expect[side] <= 0;
           end else if (cycle > ld_relax_until[side]) begin
@@ -325,7 +453,7 @@ module tb_cd_sbd;
                      side, cycle);
             errors++;
           end
-        end else begin
+        end else if (trn_out_msg[side][MSG_W-1-:6] != OP_TRAIN_DONE) begin
           check_delivery(0, side, trn_out_msg[side]);
         end
       end
@@ -443,6 +571,15 @@ module tb_cd_sbd;
     end
     ld_expect[1-side] = 1;
     ld_relax_until[1-side] = cycle + hold + RELAX_CYCLES;
+    step_limit[side].push_back(sent_last[side*CLIENTS]);
+    step_cycle[side].push_back(cycle);
+    await_answer[side] = 1'b1;
+    answer_reset_cycle[side] = cycle;
+    // Our own reset voids what we still owed the partner
+    if (await_answer[1-side]) begin
+      await_answer[1-side] = 1'b0;
+      answer_limit[1-side] = sent_last[side*CLIENTS];
+    end
     // Assert between aclk edges, where a reset that reaches aclk flops
     // without a synchronizer would show
     #($urandom_range(9900, 100));
@@ -556,6 +693,37 @@ module tb_cd_sbd;
     expect_seen(1, second, 1, "request after one taken in the cycle of the partner's RESET");
   endtask
 
+  // Training traffic only, with a slow cd_trn sink on both sides so that
+  // frames queue, and step ends and link resets of either side in between
+  task automatic stale_trn();
+    int round = 0;
+    trn_only = 1'b1;
+    step_cap = 1'b1;
+    trn_sink_pml = 15;
+    ld_first_check = 1'b1;
+    traffic_on = 1'b1;
+    wire_errors_on = 1'b1;
+    while (round < 60 && src_serial[0][0] < messages - 8 && src_serial[1][0] < messages - 8) begin
+      int side = $urandom_range(1);
+      repeat ($urandom_range(6000, 800)) @(posedge aclk);
+      if ($urandom_range(3) == 0) begin
+        reset_side(side, 1'b1);
+      end else begin
+        @(posedge lclk[side]);
+        steps_asked[side]++;
+      end
+      round++;
+    end
+    trn_sink_pml = -1;
+    step_cap = 1'b0;
+    $display("step ends handed over: side 0 %0d, side 1 %0d, frames replaced by opcode zero %0d",
+             steps_done[0], steps_done[1], void_frames);
+    if (steps_done[0] == 0 || steps_done[1] == 0 || resets_done == 0 || void_frames == 0) begin
+      $display("ERROR no step end or no link reset on one side");
+      errors++;
+    end
+  endtask
+
   // Watchdog
   initial begin
     int limit_cycles = 4_000_000;
@@ -579,7 +747,9 @@ module tb_cd_sbd;
       sent_at_reset[s] = 0;
       rx_last[s] = 0;
       rx_count[s] = 0;
-      relax_until[s] = 0;
+      // Both RESET frames of the bring-up reach cd_trn as LINK_DOWN, and
+      // training messages are dropped until the source has answered
+      relax_until[s] = (s % CLIENTS == 0) ? RELAX_CYCLES : 0;
     end
     for (int side = 0; side < 2; side++) begin
       ld_expect[side] = 0;
@@ -591,6 +761,14 @@ module tb_cd_sbd;
       wire_err_count[side] = 0;
       err_pulses[side] = 0;
       reg_lost_pulses[side] = 0;
+      answer_owed[side] = 0;
+      steps_asked[side] = 0;
+      steps_done[side] = 0;
+      step_msgs[side] = 0;
+      await_answer[side] = 1'b0;
+      answer_limit[side] = 0;
+      answer_reset_cycle[side] = 0;
+      link_reset_cycle[side] = 0;
       req_limit[side] = 0;
       resp_limit[side] = 0;
       own_reset_cycle[side] = 0;
@@ -630,9 +808,11 @@ module tb_cd_sbd;
       $finish;
     end
 
+    if (test_name == "stale_trn") stale_trn();
+
     // Traffic with wire errors and resets
     traffic_on = 1'b1;
-    wire_errors_on = (test_name != "clean");
+    wire_errors_on = (test_name != "clean") && (test_name != "stale_trn");
     if (test_name == "random") begin
       for (int round = 0; round < 4; round++) begin
         repeat ($urandom_range(60000, 25000)) @(posedge aclk);
@@ -654,6 +834,7 @@ module tb_cd_sbd;
       bit all_sent;
       all_sent = 1'b1;
       for (int s = 0; s < STREAMS; s++) begin
+        if (trn_only && s % CLIENTS != 0) continue;
         if (src_serial[s/CLIENTS][s%CLIENTS] <= messages ||
             (rx_last[s] != sent_last[s] && sent_last[s] != sent_at_reset[s]))
           all_sent = 1'b0;
@@ -666,6 +847,7 @@ module tb_cd_sbd;
     repeat (2000) @(posedge aclk);
 
     for (int s = 0; s < STREAMS; s++) begin
+      if (trn_only && s % CLIENTS != 0) continue;
       $display("stream %0d: sent %0d, last accepted %0d, delivered %0d, last delivered %0d", s,
                src_serial[s/CLIENTS][s%CLIENTS] - 1, sent_last[s], rx_count[s], rx_last[s]);
       // Messages taken before the last reset may have died with it
@@ -684,7 +866,7 @@ module tb_cd_sbd;
       end
       $display("side %0d: %0d PWR_REQ frames on the wire, %0d start pulses", side,
                req_frames[side], req_pulses[side]);
-      if (req_frames[side] == 0 || req_pulses[side] != req_frames[side]) begin
+      if ((req_frames[side] == 0 && !trn_only) || req_pulses[side] != req_frames[side]) begin
         $display("ERROR side %0d: PWR_REQ frames and start pulses differ", side);
         errors++;
       end
@@ -699,7 +881,8 @@ module tb_cd_sbd;
       $display("ERROR sbd_up low at the end");
       errors++;
     end
-    $display("resets %0d, cycles %0d", resets_done, cycle);
+    $display("resets %0d, stale training frames %0d, frames ahead of LINK_DOWN %0d, cycles %0d",
+             resets_done, stale_trn_errors, ld_first_errors, cycle);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -126,6 +126,77 @@ module tb_cd_trn;
     end
   end
 
+  // Step ends towards cd_sbd. Every LINK_DOWN (or RESET) a die is given is answered by
+  // exactly one TRAIN_DONE or LINK_DOWN with payload bit 0 set, a step holds
+  // at most one TRAIN_REQ and one LANE_RESULT, and a die that has been ACTIVE
+  // for four cycles has ended the step of its last training message.
+  localparam logic [5:0] OP_LANE_RESULT = 6'h05;
+  localparam logic [5:0] OP_TRAIN_DONE = 6'h06;
+  localparam logic [5:0] OP_LINK_DOWN = 6'h07;
+  int loss_given[2] = '{0, 0};
+  int loss_answered[2] = '{0, 0};
+  int step_ends[2] = '{0, 0};
+  int step_reqs[2] = '{0, 0};
+  int step_results[2] = '{0, 0};
+  bit step_open[2] = '{0, 0};
+  int active_for[2] = '{0, 0};
+  always @(posedge lclk) begin
+    for (int d = 0; d < 2; d++) begin
+      if (!lrst_n[d]) begin
+        loss_given[d] = 0;
+        loss_answered[d] = 0;
+        step_reqs[d] = 0;
+        step_results[d] = 0;
+        step_open[d] = 0;
+        active_for[d] = 0;
+      end else begin
+        if (out_valid[1-d] && (out_msg[1-d][53:48] == OP_LINK_DOWN || out_msg[1-d][53:48] == 6'h01))
+          loss_given[d]++;
+        if (in_valid[d] && in_ready[d]) begin
+          case (in_msg[d][53:48])
+            OP_TRAIN_DONE, OP_LINK_DOWN: begin
+              step_ends[d]++;
+              if (in_msg[d][0]) loss_answered[d]++;
+              step_reqs[d] = 0;
+              step_results[d] = 0;
+              step_open[d] = 0;
+            end
+            OP_TRAIN_REQ: begin
+              step_reqs[d]++;
+              step_open[d] = 1;
+            end
+            OP_LANE_RESULT: begin
+              step_results[d]++;
+              step_open[d] = 1;
+            end
+            default: ;
+          endcase
+          if (step_reqs[d] > 1 || step_results[d] > 1) begin
+            $display("ERROR %0t die %s hands over a second TRAIN_REQ or LANE_RESULT in one step",
+                     $time, die_name[d]);
+            errors++;
+          end
+        end
+        if (loss_answered[d] > loss_given[d]) begin
+          $display("ERROR %0t die %s answers a LINK_DOWN it was not given", $time, die_name[d]);
+          errors++;
+          loss_answered[d] = loss_given[d];
+        end
+        active_for[d] = link_up[d] ? active_for[d] + 1 : 0;
+        if (active_for[d] == 4 && step_open[d]) begin
+          $display("ERROR %0t die %s is ACTIVE with its training step still open", $time,
+                   die_name[d]);
+          errors++;
+        end
+        if (active_for[d] == 4 && loss_answered[d] != loss_given[d]) begin
+          $display("ERROR %0t die %s is ACTIVE with %0d LINK_DOWN unanswered", $time, die_name[d],
+                   loss_given[d] - loss_answered[d]);
+          errors++;
+        end
+      end
+    end
+  end
+
   // The mode changes only at a link-layer initialisation and never in data mode
   logic       fec_prev [2];
   logic [2:0] mode_prev[2];
@@ -575,6 +646,11 @@ module tb_cd_trn;
              requests[0], requests[1], inits[0], inits[1], fec_changes[0], fec_changes[1]);
     $display("lane power checked in %0d and %0d cycles", lane_checks[0], lane_checks[1]);
     $display("checks %0d, errors %0d", checks, errors);
+    $display("step ends handed over: die A %0d, die B %0d", step_ends[0], step_ends[1]);
+    if (step_ends[0] == 0 || step_ends[1] == 0) begin
+      $display("ERROR no step end handed over");
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
