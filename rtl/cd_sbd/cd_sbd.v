@@ -369,7 +369,8 @@ module cd_sbd #(
   // acknowledges and drops either way, LINK_DOWN after our own link reset and
   // opcode zero otherwise.
   assign sbd_lnk_reset_rise = lnk_in_reset & ~sbd_lnk_reset_prev;
-  assign sbd_trn_notice = sbd_trn_out_push & (sbd_trn_out_msg[MSG_W-1-:OP_W] == CD_SB_LINK_DOWN);
+  assign sbd_trn_notice = sbd_trn_out_push & sbd_trn_out_room &
+      (sbd_trn_out_msg[MSG_W-1-:OP_W] == CD_SB_LINK_DOWN);
   assign sbd_trn_drop = sbd_lnk_reset_rise | sbd_trn_notice | sbd_trn_in_mark;
   assign sbd_trn_held = (sbd_out_valid & sbd_out_trn & ~sbd_rx_ack_match) | sbd_load_trn;
   assign sbd_trn_sent = ~sbd_load_trn & (sbd_out_sent | (sbd_tx_fire & sbd_send_data));
