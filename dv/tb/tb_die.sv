@@ -152,8 +152,17 @@ module tb_die (
 
   assign cg_test_en = 1'b0;
 
+  // SoC clock gate in front of the design's lclk. The enable is latched while lclk is low,
+  // so setting lclk_hold stops the clock low without a short pulse. The models keep lclk.
+  bit lclk_hold = 0;
+  logic lclk_enable = 1'b1;
+  logic dut_lclk;
+
+  always_latch if (!lclk) lclk_enable = !lclk_hold;
+  assign dut_lclk = lclk & lclk_enable;
+
   cd_top dut (
-      .lclk(lclk),
+      .lclk(dut_lclk),
       .lrst_n(lrst_n),
       .aclk(aclk),
       .arst_n(arst_n),

@@ -65,6 +65,9 @@ module tb_lane_mon (
   int unsigned rx_fec_corrected = 0;
   int unsigned rx_fec_uncorrected = 0;
   int unsigned rx_fec_dropped = 0;
+  // Decoder counts up to the window that completes the receiver's own error run
+  int unsigned rx_fec_corrected_counted = 0;
+  int unsigned rx_fec_uncorrected_counted = 0;
   int unsigned rx_framing_losses = 0;
   int unsigned uncorrectable_made = 0;
 
@@ -1099,12 +1102,16 @@ module tb_lane_mon (
     int corrected;
     if (rx_window_unknown) begin
       rx_fec_uncorrected++;
+      if (!rx_run_requested) rx_fec_uncorrected_counted++;
       return 1;
     end
     corrected = tb_rs_decode(rx_window, fixed, bad_codewords);
-    if (corrected < 0) rx_fec_uncorrected++;
-    else begin
+    if (corrected < 0) begin
+      rx_fec_uncorrected++;
+      if (!rx_run_requested) rx_fec_uncorrected_counted++;
+    end else begin
       rx_fec_corrected += corrected;
+      if (!rx_run_requested) rx_fec_corrected_counted += corrected;
       rx_window = fixed;
     end
     if (trace && corrected != 0)

@@ -1837,6 +1837,8 @@ task automatic run_test(input string name);
     "stream_flush": fork test_stream_flush(); join
     "tx_flits_retrain": fork test_tx_flits_retrain(); join
     "power_storm": fork test_power_storm(); join
+    "qactive_lclk_stop": fork test_qactive_lclk_stop(); join
+    "fec_exit_count": fork test_fec_exit_count(); join
     default: begin
       bit found;
       run_power_test(name, found);

@@ -356,6 +356,7 @@ module tb_top;
   `include "tb_tests_fix.svh"
   `include "tb_tests_reg_stale.svh"
   `include "tb_tests_power_storm.svh"
+  `include "tb_tests_lclk_fec.svh"
   `include "tb_cover.svh"
 
   initial begin
