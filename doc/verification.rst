@@ -1,7 +1,7 @@
 Cordierite-D2D verification
 ===========================
 
-The top-level testbench (``dv/tb``) connects two ``cd_top`` instances, die A and die B, through a lane model in each direction and a pair of sideband wires. Both dies share one 480 MHz ``lclk``, and each has its own 100 MHz ``aclk`` at a phase drawn from the seed. Every port of each die is driven by a bus-functional model, and one transaction-level reference model per direction and traffic kind predicts what must come out of the far die. The testbench and its tests were written from the interface specification and the top-level port list only, without reading the unit RTL.
+The top-level testbench (``dv/tb``) connects two ``cd_top`` instances, die A and die B, through a lane model in each direction and a pair of sideband wires. Both dies share one 480 MHz ``lclk``, and each has its own 100 MHz ``aclk`` at a phase drawn from the seed. Each ``cd_top`` takes ``lclk`` through a clock gate in ``tb_die`` whose enable is latched while the clock is low, so a test can stop one die's clock, as a SoC does in Q_STOPPED, while the models around it keep running. Every port of each die is driven by a bus-functional model, and one transaction-level reference model per direction and traffic kind predicts what must come out of the far die. The testbench and its tests were written from the interface specification and the top-level port list only, without reading the unit RTL.
 
 A test is a task selected with ``+TEST=<name>``. The tasks live in ``tb_tests.svh``, ``tb_tests_thru.svh``, ``tb_tests_link.svh``, ``tb_tests_power.svh``, ``tb_tests_regs.svh``, ``tb_tests_stream.svh``, ``tb_tests_axi.svh`` and ``tb_tests_events.svh``, which ``tb_top`` includes, and ``run_test`` starts the selected one in a fork of its own. We need the fork for the build. Verilator inlines tasks, so without it every test ended up in one very large coroutine, while with it each test is a C++ function of its own that ``run_tests.py`` can place in a file of its own (``--output-groups 0``). The testbench's files are then compiled at ``-O0`` and the design's at ``-O1``. A test resets both dies, trains the link as software would, moves traffic with the bus-functional models and ends with a drain, in which every reference model must see everything that was sent delivered within 60,000 cycles. The test passes only when no ``ERROR`` line was printed, and it then prints ``TEST PASSED``. Every test has a cycle budget (``+WATCHDOG``, 400,000 cycles by default), and a test that runs past it fails.
 
@@ -88,7 +88,7 @@ At a width switch the transmitter sends SYNC on every lane of the new width whil
 
 Flit errors are chosen by the monitor, which sees the flit boundaries. At each flit start it corrupts, with probability FER, one random bit of one random word of an active lane of that flit, and the lane model applies the flip after the monitor. The type byte of each beat is never hit, so the far receiver frames every damaged flit at its true start. The lane delay leaves time to decide on a whole flit before any of it reaches the far die, so the monitor can also drop a flit, by XORing every word with its clear value, which leaves scrambled idle beats on the wire. The directed controls are listed under Link tests.
 
-The monitor also frames the beats as the far receiver gets them. The lane model reports every word it changed (a flip, a dead lane or a failed lane), and once every lane has delivered a cycle, skew included, the monitor adds that damage to its own clear words and runs the receiver's rule at the receiver's width: outside a flit, a beat with a non-zero type byte starts a four-beat window, discarding or not. A window fails when either CRC field does not match zlib, the second taken over bytes 0 to 123 and 128 to 251. The model discards after a failed window until four beats with a zero type byte have followed, counting from the beat after that window as the receiver does, and only the windows it judges outside a discard count towards the eight errors in a row that request a retrain. It accepts the expected sequence number only when not discarding, and switches its width when it accepts a width LM. A lane under the receiver's width that carries no data at the transmitter (the receiver missed an LM, so the transmitter is narrower) gives a word the model cannot know, and a window holding one counts as a CRC error. A SYNC in data mode restarts the beat phase, and the window in progress is dropped when logical lane 0 leaves data mode for a retrain or STANDBY.
+The monitor also frames the beats as the far receiver gets them. The lane model reports every word it changed (a flip, a dead lane or a failed lane), and once every lane has delivered a cycle, skew included, the monitor adds that damage to its own clear words and runs the receiver's rule at the receiver's width: outside a flit, a beat with a non-zero type byte starts a four-beat window, discarding or not. A window fails when either CRC field does not match zlib, the second taken over bytes 0 to 123 and 128 to 251. The model discards after a failed window until four beats with a zero type byte have followed, counting from the beat after that window as the receiver does, and only the windows it judges outside a discard count towards the eight errors in a row that request a retrain. It accepts the expected sequence number only when not discarding, and switches its width when it accepts a width LM. A lane under the receiver's width that carries no data at the transmitter (the receiver missed an LM, so the transmitter is narrower) gives a word the model cannot know, and a window holding one counts as a CRC error. A SYNC in data mode restarts the beat phase, and the window in progress is dropped when logical lane 0 leaves data mode for a retrain or STANDBY. The model keeps a second count of corrected symbols and uncorrectable windows that stops, like the CRC count, at the window that completes the receiver's own error run, because the receiver ignores every beat after it until data resumes.
 
 Tests
 -----
@@ -235,6 +235,10 @@ Targets come from the requirements. A test that measures a target prints a ``RES
      - SLEEP from die A, DISABLE written on A (``+DISABLE_ON=B`` on B), QREQn rises, both dies wake and stay DOWN, then a one-beat read at each die, then TRAIN on both and AXI traffic each way
      - both reads answered SLVERR within 2,000 cycles with CD_ERR_STS.SLVERR set, then ACTIVE and OKAY
      - pass at seeds 1 and 2. On the 1.1 RTL the die that wrote DISABLE keeps ARREADY low and never answers
+   * - qactive_lclk_stop
+     - SLEEP (seeds 1 and 2) or OFF (seeds 3 and 4) requested at die A (odd seeds) or B (even seeds), two rounds. 3,000 cycles after the accept the die's CD_PWR_TMR is written with QACTIVE_IDLE 64 (0x00401000) and its lclk is stopped at the clock gate. Once QACTIVE is low, a one-beat read at 0x7000, a one-beat write, a four-beat stream packet or a raw flit (by seed and round) is offered at the sleeping die's own port, with lclk still stopped. lclk then restarts and QREQn rises
+     - QACTIVE low within 1,000 ``aclk`` cycles of the write, then high within 64 ``aclk`` cycles of the first valid with lclk stopped. The specification gives no time for this, and the crossing to ``aclk`` takes a few cycles. After the exit the work is delivered once, checked by its reference model and answered OKAY
+     - On the release RTL all four seeds fail in both rounds. QACTIVE is still low 1,000 ``aclk`` cycles after the valid, for ARVALID, AWVALID with WVALID, TVALID and ``s_flit_valid``, in SLEEP and OFF and at either die. Once lclk restarts and QREQn rises, every request is delivered and answered OKAY (183 to 205 s per row beside other runs on a loaded machine)
    * - reg_remote_reset
      - A remote read from die A (``+RMT_WRITE`` a write to 0x044), with B's ``arst_n`` pulsed first inside A's request frame and then between B's ACK and the end of its REG_RESP, timed from the sideband wire monitors, and after a full retraining a new access
      - a reset before the ACK completes the access after a resend, a reset after it ends the access with ERR and GO clear, the new access completes with the right data
@@ -642,6 +646,16 @@ Test                  What it checks
 ``fec_marker_flip``   six SLEEP and wake rounds with up to four words of skew, and at every
                       other wake one count-field bit of the second to fifth MARKER word on a
                       random lane flipped in both directions; every flip must land, no retrain
+``fec_exit_count``    traffic both ways at x16, one symbol error in every codeword of every data
+                      flit, then two errors in one codeword of 30 percent of the flits until a
+                      receiver's run of eight judged errors asks for a retrain (after 12,000
+                      cycles a burst of damaged flits completes B's run); after the retrain
+                      CD_CRC_ERRS, CD_FEC_CORR and CD_FEC_UNCORR of both dies equal to the far
+                      receiver models, nothing lost. On the release RTL seeds 1 and 2 fail
+                      at B, whose run asked for the retrain: seed 1 reads CD_FEC_UNCORR
+                      618 where the model counts 617 up to B's eighth judged error, and
+                      seed 2 reads CD_CRC_ERRS 585 and CD_FEC_UNCORR 523 against 584 and
+                      522. A's three counters equal the model at both seeds
 ``+FEC`` rows         ``pair_stream_x16``, ``ar_latency``, ``credit_loop``, ``pm_residency`` (at
                       1e-5), ``lane_repair``, ``width_cross``, ``axi_basic``, ``stream_corners``,
                       ``retry_fer``, ``nak_cross``, ``event_sleep_lane`` and ``reclaim_streaming``
