@@ -651,11 +651,13 @@ Test                  What it checks
                       receiver's run of eight judged errors asks for a retrain (after 12,000
                       cycles a burst of damaged flits completes B's run); after the retrain
                       CD_CRC_ERRS, CD_FEC_CORR and CD_FEC_UNCORR of both dies equal to the far
-                      receiver models, nothing lost. On the release RTL seeds 1 and 2 fail
-                      at B, whose run asked for the retrain: seed 1 reads CD_FEC_UNCORR
-                      618 where the model counts 617 up to B's eighth judged error, and
-                      seed 2 reads CD_CRC_ERRS 585 and CD_FEC_UNCORR 523 against 584 and
-                      522. A's three counters equal the model at both seeds
+                      receiver models, nothing lost. On the release RTL seeds 1 to 7 all
+                      fail at B, whose run asked for the retrain. B counts one or two windows
+                      more than the model does up to its eighth judged error (seed 1
+                      CD_FEC_UNCORR 618 for 617, seed 7 CD_CRC_ERRS 741 for 739 and
+                      CD_FEC_CORR 14808 for 14800). At seed 5 A also misses two corrected
+                      windows (CD_FEC_CORR 16784 for 16800) and reads CD_CRC_ERRS 690 for 689.
+                      The rows are seeds 1 and 5
 ``+FEC`` rows         ``pair_stream_x16``, ``ar_latency``, ``credit_loop``, ``pm_residency`` (at
                       1e-5), ``lane_repair``, ``width_cross``, ``axi_basic``, ``stream_corners``,
                       ``retry_fer``, ``nak_cross``, ``event_sleep_lane`` and ``reclaim_streaming``
