@@ -45,6 +45,9 @@ Component              Job
 ``tb_lane_mon``        Watches one die's ``phy_tx_data`` before the lane model (see below).
 ``tb_sb_wire``         Sideband wire pair with an optional bit-error injector, a frame decoder
                        (``+SB_TRACE``) and a log of the opcode, payload and start time of every frame.
+                       With ``drop`` set it loses every frame that starts, whole.
+``tb_sb_mon``          Decodes the frames each die sends at its own pins, checks bit 56 and the CRC-8,
+                       and logs opcode, payload, start and end of each one.
 ``tb_axi_mgr``         AXI4 manager on ``s_axi``. Requests are queued and issued on all five channels at
                        once, with random valid gaps and random or held BREADY and RREADY.
 ``tb_axi_mem``         Memory subordinate on ``m_axi`` with random ready, read latency (for example 130
@@ -371,6 +374,13 @@ Races
 ~~~~~
 
 ``train_linkdown_race`` resets the link domain of A and of B in turn under traffic, knows the LINK_DOWN frame by its opcode six bits in, and writes TRAIN on the partner at an offset from the frame's last rising clock edge: 200, 150, 100, 60, 24 and 6 ``aclk`` cycles before it, and 0, 4, 12, 40, 120 and 400 after it. The offset printed is taken when the APB write completes. Both dies keep AUTO_TRAIN, and both must be ACTIVE again within 60,000 cycles without another TRAIN. The reset die's memory answers reads after 3,000 cycles, so the partner has reads outstanding at the loss, and those must end with SLVERR in both directions over the run. Everything else sent before the reset, and all traffic after the loss window, must arrive.
+
+Stale training frames
+~~~~~~~~~~~~~~~~~~~~~
+
+Both tests train at x16 with SPARE_EN and AUTO_TRAIN on both dies and write TRAIN on A once the sideband is up. In ``stale_train_reset`` B's ``lrst_n`` falls 1,000 to 1,600 cycles after the last bit of A's first TRAIN_REQ and is held for 20 to 2,000 cycles. The first frame other than ACK that B starts after the reset must be LINK_DOWN, and B must start no TRAIN_REQ or LANE_RESULT until TRAIN is written on it. The test reads CD_LINK_STS of both dies until that write, 8,000 cycles after the release, and LSTATE must be DOWN on B throughout and on A from 1 µs after the end of B's LINK_DOWN frame. Both dies must then be ACTIVE within 20,000 cycles of the write, and traffic after it must all arrive. A frame that starts within 50 ns of the reset is let pass, because the sideband sees the reset a few ``aclk`` cycles late.
+
+In ``stale_train_loss`` every frame of one die, chosen by the seed, is lost from 2,000 to 12,000 cycles after TRAIN, for 5,000 to 40,000 cycles. Both dies must be ACTIVE together within 60,000 cycles of the end of the loss, which covers one training time-out and a training after it. From the moment both read ACTIVE the test runs traffic both ways for 30,000 cycles. Neither die may leave ACTIVE or count a retrain, CD_ERR_STS.LINK_DOWN must stay clear, no ALIGN may appear on the lanes, neither die may start a TRAIN_REQ or LANE_RESULT (a TRAIN_REQ with the link-layer-reset flag is reported on its own), and all traffic must arrive.
 
 Random power events
 ~~~~~~~~~~~~~~~~~~~

@@ -31,6 +31,7 @@ tb_phy_pwr.sv
 tb_lane_mon.sv
 tb_lane_model.sv
 tb_sb_wire.sv
+tb_sb_mon.sv
 tb_apb.sv
 tb_qch.sv
 tb_axi_mgr.sv

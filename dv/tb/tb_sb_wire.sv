@@ -77,8 +77,22 @@ module tb_sb_wire (
     return log_bits >= bits && log_bits >= 6 && opcode_now == opcode;
   endfunction
 
-  assign rx_clk  = tx_clk;
-  assign rx_data = tx_data ^ (flip & tx_clk);
+  // Whole frames are lost while drop is set. The choice is made in the quiet time between
+  // frames, so no frame arrives cut.
+  bit drop = 0;
+  bit dropping = 0;
+  int low_cycles = 0;
+  int unsigned frames_lost = 0;
+
+  always @(posedge aclk) begin
+    if (tx_clk) low_cycles <= 0;
+    else if (low_cycles < 16) low_cycles <= low_cycles + 1;
+    if (!tx_clk && low_cycles >= 12) dropping <= drop;
+    if (tx_clk && low_cycles >= 12 && dropping) frames_lost++;
+  end
+
+  assign rx_clk  = tx_clk & !dropping;
+  assign rx_data = (tx_data ^ (flip & tx_clk)) & !dropping;
 
   // The flip is chosen while the clock is low and shows only while it is high
   always @(posedge aclk) begin

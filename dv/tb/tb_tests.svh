@@ -1837,6 +1837,8 @@ task automatic run_test(input string name);
     "stream_flush": fork test_stream_flush(); join
     "tx_flits_retrain": fork test_tx_flits_retrain(); join
     "power_storm": fork test_power_storm(); join
+    "stale_train_reset": fork test_stale_train_reset(); join
+    "stale_train_loss": fork test_stale_train_loss(); join
     default: begin
       bit found;
       run_power_test(name, found);
