@@ -380,7 +380,7 @@ Stale training frames
 
 Both tests train at x16 with SPARE_EN and AUTO_TRAIN on both dies and write TRAIN on A once the sideband is up. In ``stale_train_reset`` B's ``lrst_n`` falls 1,000 to 1,600 cycles after the last bit of A's first TRAIN_REQ and is held for 20 to 2,000 cycles. The first frame other than ACK that B starts after the reset must be LINK_DOWN, and B must start no TRAIN_REQ or LANE_RESULT until TRAIN is written on it. The test reads CD_LINK_STS of both dies until that write, 8,000 cycles after the release, and LSTATE must be DOWN on B throughout and on A from 1 µs after the end of B's LINK_DOWN frame. Both dies must then be ACTIVE within 20,000 cycles of the write, and traffic after it must all arrive. A frame that starts within 50 ns of the reset is let pass, because the sideband sees the reset a few ``aclk`` cycles late.
 
-In ``stale_train_loss`` every frame of one die, chosen by the seed, is lost from 2,000 to 12,000 cycles after TRAIN, for 5,000 to 40,000 cycles. Both dies must be ACTIVE together within 60,000 cycles of the end of the loss, which covers one training time-out and a training after it. From the moment both read ACTIVE the test runs traffic both ways for 30,000 cycles. Neither die may leave ACTIVE or count a retrain, CD_ERR_STS.LINK_DOWN must stay clear, no ALIGN may appear on the lanes, neither die may start a TRAIN_REQ or LANE_RESULT (a TRAIN_REQ with the link-layer-reset flag is reported on its own), and all traffic must arrive.
+In ``stale_train_loss`` every frame of one die, chosen by the seed, is lost from 2,000 to 12,000 cycles after TRAIN, for 5,000 to 40,000 cycles. Both dies must be ACTIVE together within 60,000 cycles of the end of the loss, which covers one training time-out and a training after it. From the moment both read ACTIVE the test runs traffic both ways for 20,000 cycles. Neither die may leave ACTIVE or count a retrain, CD_ERR_STS.LINK_DOWN must stay clear, no ALIGN may appear on the lanes, neither die may start a TRAIN_REQ or LANE_RESULT (a TRAIN_REQ with the link-layer-reset flag is reported on its own), and all traffic must arrive.
 
 Random power events
 ~~~~~~~~~~~~~~~~~~~

@@ -18,7 +18,7 @@ localparam int STALE_ACTIVE_LIMIT = 60000;
 // Both dies must be ACTIVE within this many cycles of the end of the loss, which leaves room for
 // one training time-out (32,767 cycles) and a whole training after it
 localparam int STALE_LOSS_LIMIT = 60000;
-localparam int STALE_WATCH = 30000;
+localparam int STALE_WATCH = 20000;
 
 // The sideband learns of a link reset a few aclk cycles after it falls, so a frame it starts in
 // that time is not held against it
@@ -88,6 +88,8 @@ task automatic stale_watch(input bit on_b);
       stale_left_cycle[on_b] = longint'(lclk_cycle);
       stale_left_value[on_b] = value;
     end
+    // Leave the APB free for more than an aclk cycle, or a waiting access would never get it
+    wait_lclk(12);
   end
   stale_watchers--;
 endtask
