@@ -1839,6 +1839,8 @@ task automatic run_test(input string name);
     "power_storm": fork test_power_storm(); join
     "qactive_lclk_stop": fork test_qactive_lclk_stop(); join
     "fec_exit_count": fork test_fec_exit_count(); join
+    "stale_train_reset": fork test_stale_train_reset(); join
+    "stale_train_loss": fork test_stale_train_loss(); join
     default: begin
       bit found;
       run_power_test(name, found);
