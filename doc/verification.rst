@@ -712,7 +712,7 @@ cd_rtx     crc, loop_clean, loop_errors, loop_fer, loop_events,   two cd_rtx thr
            loop_width_lanes, rx_nak_once, rx_fec, loop_cut
 cd_axs     loopback, idlist, xmon, loss_full, loss_limits,        cd_axs against cd_axm with a memory model, and cd_stm
            stream                                                 looped back to itself
-cd_sbd     random, clean, aux_resets, stale_reg                   two cd_sbd back to back, with wire errors and resets in
+cd_sbd     random, clean, aux_resets, stale_reg, stale_trn        two cd_sbd back to back, with wire errors and resets in
                                                                   random
 cd_reg     regs, link_down, fec, partner_reset, partner_flush     the register map, crossings, counters and remote access
 cd_pwr     standby, sleep, off, deny, timeout, work,              two cd_pwr through a sideband model, driven through their
@@ -720,8 +720,8 @@ cd_pwr     standby, sleep, off, deny, timeout, work,              two cd_pwr thr
            retrain, wpol_replay, wpol_same_cycle, off_exit,
            sleep_disable, lclk_stop
 cd_fec     encode, single, double, parity_crc, b2b, burst,        the cd_fec top (encoder and receiver with its bound
-           short_idle, idle, mode_end, random, toggle, reset      checker) against flits, error patterns and outcomes that
-                                                                  galois computes
+           short_idle, idle, mode_end, random, toggle, reset,     checker) against flits, error patterns and outcomes that
+           drain                                                  galois computes
 =========  =====================================================  ==========================================================
 
 The newer cases each close a gap that a planted fault or a design change showed.
