@@ -66,9 +66,11 @@ def build(name, flist, top, out, coverage, prefix=()):
         return None
     cmd = [*prefix, "verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if coverage else []),
            "--top-module", top, "-F", str(flist), "--Mdir", str(mdir), "-o", top]
-    # One -j per build, so the top build can compile its many files on every core
+    # One -j per build, so the top build can compile its many files on every core.
+    # A unit build keeps Verilator's files apart rather than in one group per job,
+    # so a mutant's build takes every file its change leaves the same from ccache.
     if name != "top":
-        cmd += ["-j", "2"]
+        cmd += ["-j", "2", "--output-groups", "0"]
     else:
         # Each test runs in a fork of its own, so its code is a function of its
         # own that output splitting can place in a file of its own. Without
