@@ -77,10 +77,16 @@ def build(name, flist, top, out, coverage, prefix=()):
         # grouping the files stay apart, and the testbench's files alone are
         # compiled at -O0 (without the precompiled header, whose flags must match),
         # because gcc takes long to optimise coroutines; the design keeps -O1.
+        # The few testbench files that hold the code run on every clock (the
+        # monitors and models, no test coroutine) go back to -O1, as they are
+        # hot and take gcc seconds.
         (mdir / "tb_opt.mk").write_text(
             "OPT_FAST = -O1\nOPT_GLOBAL = -O1\n"
             f"V{top}_{top}__%.o: OPT_FAST = -O0\n"
-            f"V{top}_{top}__%.o: VK_PCH_I_FAST =\n")
+            f"V{top}_{top}__%.o: VK_PCH_I_FAST =\n"
+            "TB_CYCLE := $(patsubst %.cpp,%.o,$(shell grep -l -E "
+            f"'^void V{top}_{top}___(nba|act|ico)_' V{top}_{top}__[0-9]*.cpp))\n"
+            "ifneq ($(TB_CYCLE),)\n$(TB_CYCLE): OPT_FAST = -O1\nendif\n")
         # At most four compilers. Verilator stays resident at about 2.2 GB while
         # it runs make, and the seven largest testbench files take 1.0 to 1.6 GB
         # each at -O0, so eight of them at once could pass 8 GB and four cannot.
