@@ -66,19 +66,27 @@ def build(name, flist, top, out, coverage, prefix=()):
         return None
     cmd = [*prefix, "verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if coverage else []),
            "--top-module", top, "-F", str(flist), "--Mdir", str(mdir), "-o", top]
-    # One -j per build, so the top build can compile its many files on every core
+    # One -j per build, so the top build can compile its many files on every core.
+    # A unit build keeps Verilator's files apart rather than in one group per job,
+    # so a mutant's build takes every file its change leaves the same from ccache.
     if name != "top":
-        cmd += ["-j", "2"]
+        cmd += ["-j", "2", "--output-groups", "0"]
     else:
         # Each test runs in a fork of its own, so its code is a function of its
         # own that output splitting can place in a file of its own. Without
         # grouping the files stay apart, and the testbench's files alone are
         # compiled at -O0 (without the precompiled header, whose flags must match),
         # because gcc takes long to optimise coroutines; the design keeps -O1.
+        # The few testbench files that hold the code run on every clock (the
+        # monitors and models, no test coroutine) go back to -O1, as they are
+        # hot and take gcc seconds.
         (mdir / "tb_opt.mk").write_text(
             "OPT_FAST = -O1\nOPT_GLOBAL = -O1\n"
             f"V{top}_{top}__%.o: OPT_FAST = -O0\n"
-            f"V{top}_{top}__%.o: VK_PCH_I_FAST =\n")
+            f"V{top}_{top}__%.o: VK_PCH_I_FAST =\n"
+            "TB_CYCLE := $(patsubst %.cpp,%.o,$(shell grep -l -E "
+            f"'^void V{top}_{top}___(nba|act|ico)_' V{top}_{top}__[0-9]*.cpp))\n"
+            "ifneq ($(TB_CYCLE),)\n$(TB_CYCLE): OPT_FAST = -O1\nendif\n")
         # At most four compilers. Verilator stays resident at about 2.2 GB while
         # it runs make, and the seven largest testbench files take 1.0 to 1.6 GB
         # each at -O0, so eight of them at once could pass 8 GB and four cannot.
