@@ -1374,6 +1374,9 @@ module tb_lane_mon (
       // lanes reach P1, and leaves data mode with them (Lane words, Power states)
       if (tx_ack[2*p+:2] != 2'd0 || (lane_data[p] && raw == 32'h0)) begin
         lane_data[p] = 0;
+        // A lane left out of the map never reaches SYNC. It rests in P1 once
+        // the link is up, and its next ALIGN belongs to a new training.
+        if (tx_ack[2*p+:2] != 2'd0) lane_aligning[p] = 0;
       end else if (raw == {ALIGN_TAG, 11'b0, 5'(p)}) begin
         if (lane_data[p] || lane_mapped[p] || !lane_aligning[p]) begin
           aligns++;

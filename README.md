@@ -147,7 +147,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
 - The netlist top-level test (`make gate_top`) passes for every unit, in groups each built with its netlists in both dies. cd_pwr, cd_trn, cd_reg, cd_sbd, cd_rtx, cd_axm, cd_stm and cd_axs were run on the RTL of this release, and cd_fec, cd_pck, cd_upk and cd_lan on the 1.1 RTL, which this release leaves unchanged. cd_crd passed on the 1.1 RTL and has not been run on the RTL of this release. cd_upk and cd_lan were run again together on their latest RTL. Each group runs `bringup_x16`, `axi_basic` and `axi_basic +FEC`, and the cd_stm and cd_axs group also `pair_stream_x16`. Every test runs seed 1, except the seed 3 `+FEC` run and the seed 11 stream run of that group. The `+FEC` runs have no lane errors, so the correction path of the cd_fec netlist is not used. The script checks build memory once a second, so a shorter spike can pass `MAX_MEMORY`, and it takes a netlist newer than every RTL file whatever RTL it came from. A group's build takes 18 to 42 minutes and up to 6.94 GB. The whole `cd_top` netlist in both dies has never built, and `make gate UNIT=cd_top` checks only that the outputs leave reset known.
 - `make model` is not run by `.ci/run`. On the 1.1 tree it passed 4 of its 7 runs at a load average of up to 26, and `retry_width`, `retry_width_one_nak` and `rtx_pipe` passed the 300-second limit, which counts as a fail. Run again alone from the same build, `rtx_pipe` and `retry_width` passed in 248 s and 293 s and `retry_width_one_nak` found its expected violation in 146 s (doc/retry_model.rst). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
-- `power_storm` seed 1: RETRAIN written on B in round 5 is reported as starting no retrain within 20,000 cycles, although the retrain runs. B's TRAIN_REQ of the next epoch is on the sideband 1,291 cycles after the write, A follows, and both dies run the lane test. The lane monitor counts a training only at an ALIGN on physical lane 0 after that lane has reached SYNC. A's transmit lane 0 died in round 3 and was mapped out, so it never reaches SYNC again, and no later training from A to B is counted. `reg_resp_stale` seed 4 runs 16 rounds and passed the 600 s limit of `make test` after 13 rounds without an error on a loaded machine.
+- `reg_resp_stale` seed 4 runs 16 rounds and passed the 600 s limit of `make test` after 13 rounds without an error on a loaded machine.
 - `stale_train_reset` seeds 1 to 3 fail on this RTL. After B's link reset its sideband first sends the TRAIN_REQ of the training before the reset (epoch 1, link-layer-reset flag set) about 740 cycles after the reset, and LINK_DOWN follows only 2,900 to 3,370 cycles after the reset. In these seeds both dies still read DOWN until TRAIN is written on B and are ACTIVE about 7,740 cycles after it, so the slow training that the stale request can cause was not reached. `stale_train_loss` seeds 1 to 3 are listed as known-fail without a complete run: in runs of an earlier version of the test, seeds 2 to 4 had both dies ACTIVE after the loss, and the test then stalled on its own APB accesses until the watchdog.
 - `.ci/run` on two cores was not measured on this tree and very likely takes more than 100 minutes with the rows added in this release. The eight-core run took 104.0 minutes beside a layout, against 38.3 minutes before. The largest new costs are the six `power_storm` rows (250 to 290 s each) and the four `reg_resp_stale` rows (380 to 600 s).
 - `.ci/run` leaves out `make coverage` to stay within 100 minutes on two cores. On the final tree but for its last fixes it took 91.6 minutes pinned to two cores (`taskset -c 0,1`) beside a layout and netlist builds on the other cores, and 93.1 minutes on the tree before the rows of the starved answers, the FEC flips, the extra `fec_ber` seeds and the cd_fec reset case were added, so the margin is under ten minutes and the next rows will need a cheaper top-level build or shorter rows. That run started one commit before the fix of the cd_upk parser proof, which it failed, and `make formal` then passed all 39 on the final tree. The coverage figures come from the 1.1 run, and `make coverage` has not been run on the whole list since it started running the list itself.
