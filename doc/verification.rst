@@ -403,7 +403,7 @@ A round ends with a drain, and the test checks:
 
 Every Q-Channel request must be answered within six times QACCEPT, and the cycle budget is 100,000 cycles plus 80,000 per round. The test does not judge whether a deny was allowed, so a request on a quiet link may be denied, and it does not time the answers beyond the bounds above. It leaves out ``arst_n``, the width policy, lane failures from die B and counters other than CD_RETRAINS. The power states are compared only once a round has settled. After a deny with a landed RETRAIN the ACTIVE check can pass before the retrain has begun, and that retrain is then bounded only from the exit. The test stops at the end of the round after its first error, so a failing seed probes fewer rounds.
 
-Seeds 1 to 20 were first run once each (78 to 285 s per seed). Together they made 58 SLEEP and 18 OFF requests (27 and 8 accepted), 20 RETRAIN rounds and 26 link resets, with 30 RETRAIN writes landing inside a handshake and 24 lanes killed, and no error response came outside a link-loss window. 14 seeds failed on one check. In each, a transmit lane of A died during an accepted SLEEP handshake, in SLEEP or during the wake, and the wake fell back to a retrain with the lane test that mapped the lane out, but CD_RETRAINS did not change and CD_ERR_STS.RETRAIN stayed clear. cd_trn now counts that fallback on both dies (doc/units/cd_trn.rst). Seeds 1 to 6 are rows of the list, and seeds 7 to 20 stay out of it to keep ``make test`` within its time. In the eight-core ``.ci/run`` of the final tree seeds 2 to 6 pass (248 to 293 s each), among them 4, 5 and 6, which failed on the count before. Seed 1 now passes the count and fails in round 5: RETRAIN is written on B after an OFF request from A was denied with a RETRAIN landed on the partner, and no retrain starts within 20,000 cycles. That row is known-fail, and the failure has not been analysed.
+Seeds 1 to 20 were first run once each (78 to 285 s per seed). Together they made 58 SLEEP and 18 OFF requests (27 and 8 accepted), 20 RETRAIN rounds and 26 link resets, with 30 RETRAIN writes landing inside a handshake and 24 lanes killed, and no error response came outside a link-loss window. 14 seeds failed on one check. In each, a transmit lane of A died during an accepted SLEEP handshake, in SLEEP or during the wake, and the wake fell back to a retrain with the lane test that mapped the lane out, but CD_RETRAINS did not change and CD_ERR_STS.RETRAIN stayed clear. cd_trn now counts that fallback on both dies (doc/units/cd_trn.rst). Seeds 1 to 6 are rows of the list, and seeds 7 to 20 stay out of it to keep ``make test`` within its time. In the eight-core ``.ci/run`` of the final tree seeds 2 to 6 pass (248 to 293 s each), among them 4, 5 and 6, which failed on the count before. Seed 1 then failed in round 5, where the lane monitor missed the retrain that a RETRAIN on B started. The monitor counts a training at an ALIGN on physical lane 0 once that lane has reached SYNC, and A's transmit lane 0 had been mapped out in round 3, so it never reached SYNC again. The monitor now also ends a lane's training when the lane reaches P1, where a lane outside the map rests once the link is up. With that, seeds 1 to 6 pass (``make test TEST=power_storm SEED=<n>``), and seed 1 sees its round-5 retrain start 1,350 cycles after the write.
 
 Registers
 ~~~~~~~~~

@@ -21,8 +21,8 @@ These work in the top-level tests named after them (two dies through lane models
 - CRC-32 on both flit halves checked against zlib on every transmitted flit, go-back-N replay with NAK, replay timer and sequence wrap (`retry_fer` at 1e-3 and 1e-2, `seq_wrap_replay`, `retry_sparse`, `nak_standby`), framing after a zeroed type byte or a false flit start, and crossing NAKs (`frame_slip`, `frame_false_start`, `nak_cross`), a retrain after eight judged CRC errors in a row or eight timeouts without progress, with nothing lost (`retry_burst`, `retry_ack_loss`), ACK-only control flits (`ack_only`), recovery from a lost credit update (`credit_update_lost`);
 - lane repair under traffic: a lane that dies is found by the retrain and replaced by a spare at x16 (`lane_repair` with lanes 6, 0 and 15), a second failure takes the second spare and a third falls back to x8 (`lane_repair_multi`);
 - run-time width change by drain and resume, both directions on their own and together, a replay that crosses the width LM, a lane failing in the middle of a change, and the width policy narrowing to x8 and x4 under light load, and every pair of widths in each direction (`width_cross`, `width_both`, `width_replay_lm`, `width_fail`, `width_policy`, `width_pairs`);
-- transmit STANDBY per direction with every wake cause of the specification, and SLEEP and OFF through the Q-Channel with the partner's agreement over the sideband, started from either die (`pm_residency`, `wake_causes`, `wake_same_cycle`, `qchan_traffic`, `qchan_traffic_off`, `qchan_sleep_both`, `qchan_off_both`, `qchan_replay`, `qchan_replay_accept`, `qchan_remote_wake`, `qchan_partner_busy`, `qchan_stalled_sink`, `qchan_sleep_awake`, `qchan_off_awake`), requests denied in time while the partner's auxiliary domain is held in reset (`qchan_partner_reset`), RETRAIN written on either die before, during and after the partner's acceptance, with both dies ending in the same state (`event_qchan_retrain`), no width change and no new data flit once a SLEEP request is on the sideband, and an idle link kept at x16 by the width policy (`event_sleep_width`), and a transmit lane that dies during the handshake, in SLEEP or during the wake repaired by the wake's retrain with AXI and stream work queued at both dies, sequence numbers kept and nothing lost (`event_sleep_lane`), ports kept closed through an OFF exit until the link is ACTIVE with work waiting at either die (`off_exit_ports`), ports reopened with SLVERR answers after DISABLE written in SLEEP (`sleep_disable`), and SLEEP and OFF requests, retrains, lane deaths and link resets at random under traffic, with nothing lost and every retrain counted (`power_storm` seeds 2 to 6, seed 1 known-fail);
-- a reset of either clock domain of either die in mid-traffic, during training and during SLEEP, with SLVERR for the transactions the link lost and cut stream packets closed at the partner (`reset_link_a`, `reset_aux_a`, `reset_link_b`, `reset_aux_b`, `reset_train`, `reset_sleep`), and TRAIN written on the partner before and after the LINK_DOWN frame of such a reset arrives (`train_linkdown_race`);
+- transmit STANDBY per direction with every wake cause of the specification, and SLEEP and OFF through the Q-Channel with the partner's agreement over the sideband, started from either die (`pm_residency`, `wake_causes`, `wake_same_cycle`, `qchan_traffic`, `qchan_traffic_off`, `qchan_sleep_both`, `qchan_off_both`, `qchan_replay`, `qchan_replay_accept`, `qchan_remote_wake`, `qchan_partner_busy`, `qchan_stalled_sink`, `qchan_sleep_awake`, `qchan_off_awake`), requests denied in time while the partner's auxiliary domain is held in reset (`qchan_partner_reset`), RETRAIN written on either die before, during and after the partner's acceptance, with both dies ending in the same state (`event_qchan_retrain`), no width change and no new data flit once a SLEEP request is on the sideband, and an idle link kept at x16 by the width policy (`event_sleep_width`), and a transmit lane that dies during the handshake, in SLEEP or during the wake repaired by the wake's retrain with AXI and stream work queued at both dies, sequence numbers kept and nothing lost (`event_sleep_lane`), ports kept closed through an OFF exit until the link is ACTIVE with work waiting at either die (`off_exit_ports`), ports reopened with SLVERR answers after DISABLE written in SLEEP (`sleep_disable`), QACTIVE raised by new work at a sleeping die's ports with its `lclk` stopped, in SLEEP and OFF at either die (`qactive_lclk_stop`), and SLEEP and OFF requests, retrains, lane deaths and link resets at random under traffic, with nothing lost and every retrain counted (`power_storm` seeds 1 to 6);
+- a reset of either clock domain of either die in mid-traffic, during training and during SLEEP, with SLVERR for the transactions the link lost and cut stream packets closed at the partner (`reset_link_a`, `reset_aux_a`, `reset_link_b`, `reset_aux_b`, `reset_train`, `reset_sleep`), and TRAIN written on the partner before and after the LINK_DOWN frame of such a reset arrives (`train_linkdown_race`), and no training frame of an earlier training taken once both dies are ACTIVE after the sideband lost every frame of one die for a while during training (`stale_train_loss`);
 - the register map, the header in `sw/` checked against it over DPI-C, remote register access, ended with ERR when the partner's auxiliary reset follows its acknowledgement (`reg_remote_reset`), never completed by an answer owed from before the partner's reset (`reg_resp_stale`), the error status with a fatal protocol error taking the link down, and the counters, with CD_TX_FLITS exact across retrains that cut flits (`reg_access`, `reg_header`, `reg_remote`, `reg_errors`, `reg_counters`, `reg_counters_mixed`, `reg_counters_lane`, `tx_flits_retrain`).
 - the FEC option (`CD_LINK_CFG.FEC_EN` on either die): eight interleaved Reed-Solomon codewords per flit with the parity in slot 14, one symbol per codeword corrected, checked against the galois package in its unit test, proved for every single-symbol error, and at the top level with random bit errors on every lane from reset (`fec_ber` at 1e-5 and 1e-4), a corrected type byte with no replay (`fec_type_err`), a bit error in the type byte of an idle lane-0 word before and after the switch SYNC of every width change with no retrain, replay or NAK (`fec_width_flip`), a bit error in the count field of a MARKER word at a SLEEP wake with no retrain (`fec_marker_flip`), both FEC counters exact against the lane monitor (`reg_counters_fec`), and the throughput, latency, credit, power, lane repair, width change, retry and SLEEP tests of the first release with FEC on (the `+FEC` rows of the list).
 
@@ -112,7 +112,7 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | Murphi models | | on the 1.1 tree 4 of 7 runs pass at a load average of up to 26 and 3 pass the 300-second limit (see known issues); on the 1.0.1 tree all 7 passed on a quiet machine, up to 5.6 million states (`retry_width`, 186 s) | `make model` |
 | formal proofs | | 42 passed, 0 failed, with the new proof that cd_reg sends a REG_RESP only while the partner has a request unanswered since its last RESET, in the eight-core `.ci/run` of the final tree | `make formal` |
 | planted faults (deliberate test bugs) | | 104 killed, 6 proved equivalent by committed Yosys scripts, 2 waived, no survivor (112 rows), in the eight-core `.ci/run` of the final tree | `make mutants` |
-| `.ci/run` on two cores (`taskset -c 0,1`) | 100 minutes | not measured on this tree. The last two-core figure, 91.6 minutes, is of an older tree, and the rows added since (about 3,500 s of single-core run time in the eight-core run, most of it `power_storm` and `reg_resp_stale`) very likely take the run past 100 minutes | `.ci/run` |
+| `.ci/run` on two cores (`taskset -c 6,7`) | 100 minutes | missed: `make lint`, `make mutants` and `make formal` alone took 66.3 minutes on the tree before this round's mends, beside a layout and six top-level builds, and the run was stopped in `make test` (see known issues) | `.ci/run` |
 | `.ci/run` on eight cores | | 104.0 minutes on a clean clone of the final tree but for the known-fail marks of two new rows, beside a layout on four threads and for its first 55 minutes a netlist build, load average 8 to 17 (lint 0.5, mutants 26.6, formal 4.4, test 72.0 with a top-level build of 1,738 s, elab 0.2); the same steps took 38.3 minutes on the previous tree beside a layout on two threads | `.ci/run` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the 1.0 RTL and not run again on 1.0.1 | `make synth` |
 | worst setup slack per unit | 0 ps | every unit and every sub-block positive; on the 1.1 RTL with the changes since, cd_upk 43.6 ps (its sub-blocks 25.1 to 474.4 ps under port budgets that add up to the period), cd_reg 200.2, cd_rtx 334.0, cd_pck 360.4, cd_fec 394.5, cd_lan 454.8, cd_pwr 649.5 and cd_trn 875.2 ps, and cd_axs 378.5 ps on RTL that 1.1 does not change (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>` |
@@ -148,9 +148,12 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - The netlist top-level test (`make gate_top`) passes for every unit, in groups each built with its netlists in both dies. cd_pwr, cd_trn, cd_reg, cd_sbd, cd_rtx, cd_axm, cd_stm and cd_axs were run on the RTL of this release, and cd_fec, cd_pck, cd_upk and cd_lan on the 1.1 RTL, which this release leaves unchanged. cd_crd passed on the 1.1 RTL and has not been run on the RTL of this release. cd_upk and cd_lan were run again together on their latest RTL. Each group runs `bringup_x16`, `axi_basic` and `axi_basic +FEC`, and the cd_stm and cd_axs group also `pair_stream_x16`. Every test runs seed 1, except the seed 3 `+FEC` run and the seed 11 stream run of that group. The `+FEC` runs have no lane errors, so the correction path of the cd_fec netlist is not used. The script checks build memory once a second, so a shorter spike can pass `MAX_MEMORY`, and it takes a netlist newer than every RTL file whatever RTL it came from. A group's build takes 18 to 42 minutes and up to 6.94 GB. The whole `cd_top` netlist in both dies has never built, and `make gate UNIT=cd_top` checks only that the outputs leave reset known.
 - `make model` is not run by `.ci/run`. On the 1.1 tree it passed 4 of its 7 runs at a load average of up to 26, and `retry_width`, `retry_width_one_nak` and `rtx_pipe` passed the 300-second limit, which counts as a fail. Run again alone from the same build, `rtx_pipe` and `retry_width` passed in 248 s and 293 s and `retry_width_one_nak` found its expected violation in 146 s (doc/retry_model.rst). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
 - `reg_resp_stale` seed 4 runs 16 rounds and passed the 600 s limit of `make test` after 13 rounds without an error on a loaded machine.
-- `stale_train_reset` seeds 1 to 3 fail on this RTL. After B's link reset its sideband first sends the TRAIN_REQ of the training before the reset (epoch 1, link-layer-reset flag set) about 740 cycles after the reset, and LINK_DOWN follows only 2,900 to 3,370 cycles after the reset. In these seeds both dies still read DOWN until TRAIN is written on B and are ACTIVE about 7,740 cycles after it, so the slow training that the stale request can cause was not reached. `stale_train_loss` seeds 1 to 3 are listed as known-fail without a complete run: in runs of an earlier version of the test, seeds 2 to 4 had both dies ACTIVE after the loss, and the test then stalled on its own APB accesses until the watchdog.
-- `.ci/run` on two cores was not measured on this tree and very likely takes more than 100 minutes with the rows added in this release. The eight-core run took 104.0 minutes beside a layout, against 38.3 minutes before. The largest new costs are the six `power_storm` rows (250 to 290 s each) and the four `reg_resp_stale` rows (380 to 600 s).
-- `.ci/run` leaves out `make coverage` to stay within 100 minutes on two cores. On the final tree but for its last fixes it took 91.6 minutes pinned to two cores (`taskset -c 0,1`) beside a layout and netlist builds on the other cores, and 93.1 minutes on the tree before the rows of the starved answers, the FEC flips, the extra `fec_ber` seeds and the cd_fec reset case were added, so the margin is under ten minutes and the next rows will need a cheaper top-level build or shorter rows. That run started one commit before the fix of the cd_upk parser proof, which it failed, and `make formal` then passed all 39 on the final tree. The coverage figures come from the 1.1 run, and `make coverage` has not been run on the whole list since it started running the list itself.
+- `stale_train_reset` seeds 1 to 3 fail. After B's link reset, LINK_DOWN is now B's first frame (738 cycles after the reset in seed 1), and B's TRAIN_REQ of the cut training never reaches the wire. A's TRAIN is then still unanswered, so by the Training rule (a TRAIN that has not been answered is kept, and a link loss arriving meanwhile restarts training) A restarts training on the LINK_DOWN, and B follows it under AUTO_TRAIN before TRAIN is written on B. The test holds to the Resets rule that both dies stay DOWN until TRAIN is written, and the specification has to settle which of the two rules applies. The link is ACTIVE about 2,970 cycles after TRAIN on B, and the traffic after it arrives whole.
+- `fec_exit_count` seeds 1 and 5 fail at die B only, whose own error run asks for the retrain. B's CD_FEC_UNCORR reads 3 above the testbench's count (669 against 666 and 695 against 692). The testbench stops counting at the eighth judged error, as the Retry section says for CD_CRC_ERRS, while cd_fec now judges every window that arrived whole before the receiver left data mode, those after the run included. The specification does not say whether CD_FEC_CORR and CD_FEC_UNCORR stop with the framer. At die A, the case of the drain at a data-mode exit, all three counters match in both seeds. On the release RTL the test also saw B's CD_CRC_ERRS one or two above the count in seeds 2 and 7, which are not list rows and were not run again.
+- When a die leaves ACTIVE first (TRAIN or RETRAIN written on it, a transmitter time-out run or its own error run), cd_rtx frames no window after that, so windows that cd_fec still drains count in CD_FEC_CORR and CD_FEC_UNCORR but not in CD_CRC_ERRS. A drained window with a CRC error can also draw a NAK while the partner retrains, as windows before the zero words do with FEC off. The cd_fec bench no longer insists that the windows after a data-mode gap of under 32 beats take the fast path when the segment before had errors.
+- cd_sbd tells cd_trn's answer to a link-loss notice by a flag in its TRAIN_DONE marker. If two notices reach cd_trn before it answers the first, the training frames that it forms between its two answers are not dropped. A sent training frame that a reset of the link domain replaces goes again as LINK_DOWN, so the partner can take LINK_DOWN twice.
+- `.ci/run` on two cores misses its 100 minutes. Pinned to two cores (`taskset -c 6,7`) on a clean clone of the tree before the mends of this round, beside a layout and six top-level builds (load average 20 to 33 on eight cores), it spent 0.2 minutes in `make lint`, 57.1 in `make mutants` (104 unit builds of 46 s on average) and 9.0 in `make formal`, 66.3 minutes before `make test` began, and it was stopped in `make test`. A replay of the runner's two-worker schedule with the row times of the eight-core run gives about 280 minutes in all, which is a projection and not a measurement. Unit builds now keep Verilator's files apart (`--output-groups 0`), so mutant builds reuse more of ccache, and the testbench files with per-cycle code compile at `-O1`, about 7 percent less CPU per top-level row. Neither closes the gap, which needs about two thirds less top-level row time or a smaller `make mutants` in CI.
+- `.ci/run` leaves out `make coverage`. The coverage figures come from the 1.1 run, and `make coverage` has not been run on the whole list since it started running the list itself.
 
 - cd_pwr reads cd_trn as DOWN when `trn_pwr_lane_en` asks for no lane, which cd_trn does only in DOWN. A port of its own between the two units would be cleaner. The logic that must keep working in OFF outside the always-on aclk side (the OFF override synchronizer of cd_pwr on lclk and the OR of the port valids in cd_top) is named in the cd_pwr unit notes, and the repository has no power-intent file that records it.
 - A sent flit now counts once its last beat has left cd_lan, two slots after the last pipeline stage with FEC on. At x4 with FEC on the transmitter's minimum idle time before STANDBY (8 cycles) only just covers that, because `tx_busy` does not include those two slots. `tx_flits_retrain` runs one seed, which cut flits in its run, and a seed in which no retrain cuts a flit would not show the counter fault.
