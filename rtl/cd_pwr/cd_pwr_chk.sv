@@ -172,11 +172,14 @@ module cd_pwr_chk #(
 
   // Work at the ports while asleep. The valids reach the aclk synchronizer
   // without an lclk flop, which is safe only because a valid, once up, stays
-  // up while the ports are closed. QACTIVE must follow within five cycles
-  // whether lclk runs or not.
+  // up while the ports are closed. A link loss in SLEEP reopens them for the
+  // SLVERR answers, and a link reset may clear the SoC's lclk sources, so the
+  // hold is checked only with the ports closed and the link domain out of
+  // reset. QACTIVE must follow within five cycles whether lclk runs or not.
   a_work_held :
-  assert property (@(posedge aclk) disable iff (!arst_n)
-                   pwr_qch_deep && $past(pwr_qch_deep && port_pwr_valid) |-> port_pwr_valid);
+  assert property (@(posedge aclk) disable iff (!arst_n || !lrst_n)
+                   pwr_qch_deep && pwr_port_block && $past(pwr_qch_deep && port_pwr_valid)
+                   |-> port_pwr_valid);
   a_work_qactive :
   assert property (@(posedge aclk) disable iff (!arst_n)
                    (pwr_qch_deep && port_pwr_valid) [* 5] |-> qactive);
