@@ -478,7 +478,7 @@ Block           Die (um)  Design area (um2)  Utilization  Run time    Peak (GB)
 ``cd_lan_rx``   123.2     6,082              41 percent   5 min 17 s  0.52
 ==============  ========  =================  ===========  ==========  =========
 
-The blocks run at the default 40 percent, because the lower utilization of ``config.mk`` is tied to the unit names cd_axm and cd_stm. Note that the whole cd_stm failed detailed placement among its slot RAM tiles at 40 percent (see Layout), and ``cd_stm_tx`` and ``cd_stm_raw`` each hold one of its two builders with 47 and 51 tiles, so they may need the settings of cd_axm once they are placed. No block has been laid out past the floorplan, so the run time of a whole block layout is not measured yet.
+The table is of the first floorplans, at the default 40 percent. ``cd_stm_tx`` and ``cd_stm_raw`` each hold one of the two builders of cd_stm with its slot RAM tiles (47 and 51), and with the settings of cd_axm (25 percent, a density of 0.45 and a 6 um halo) macro placement found no room for them: a 6.08 x 16.8 um tile with 6 um on every side covers about 520 um2, five times its own area, so the 51 tiles of ``cd_stm_raw`` need 26,556 um2 against a core of 21,749 um2 (``MPL-0065``), and ``cd_stm_tx`` left the annealer no room beside its cells (``MPL-0040``). ``syn/config.mk`` now gives ``cd_stm_tx`` 18 percent and ``cd_stm_raw`` 15 percent with the same density and halo. Both then pass the floorplan with macro placement (dies of 212.5 and 192.5 um), global placement, a global route estimate with no overflow on any layer (13.7 and 18.8 percent of the routing resources in use) and detailed placement (``make pnr UNIT=cd_stm SUB=<block> STOP=floorplan``, then the flow's placement steps and a global route with congestion allowed, run by hand on the same folder on two cores), and macro placement gives the same result on every run. Every pin of a tile is on its west edge in M4, so a placement script that stands the tiles in columns facing the logic would give a smaller die, which was not tried.
 
 Cells of cd_lan
 ---------------
@@ -710,19 +710,22 @@ The worst WC setup path of cd_crd ends at ``crd_rtx_reclaim``, with 84.1 ps agai
 
 ``cd_upk_rdr_single`` is the first reader laid out under ``syn/cd_upk_budget.sdc``. It passes with 1.4 ps of WC setup slack at ``rdr_free``, the path of two gates from the consumer's ready, which arrives at the unit's 625 ps, to the output that the buffer takes at its split of 730 ps. Synthesis left 28.2 ps on that path, so the layout has almost no room there. ``cd_upk_rdr`` passes with 7.5 ps at WC, at its output beat register ``rdr_out_last``, against 35.2 ps after synthesis, in 52 min and 4.6 GB, far below the 12.6 GB of its earlier layout. ``cd_upk_rdr_hdr`` passes with 4.3 ps at WC, again at ``rdr_free``, in 52 min with a peak of 9.5 GB. ``cd_lan_rx``, the parser and the buffer have no layout under the corrected check.
 
-The units whose RTL changed for this release are being laid out again with the same check, one block at a time with ``NUM_CORES=4`` while testbench builds, netlist checks and unit tests shared the other cores (load average 10 to 17 on eight cores). Slack is in ps, and every run below routed with no unrouted net and no router DRC violation.
+The units whose RTL changed for this release, and the blocks that had no layout under the corrected check, are being laid out again with it, one block at a time with ``NUM_CORES=4`` on four cores of their own while testbench builds, netlist checks and unit tests shared the other four (load average 10 to 33 on eight cores). Slack is in ps, and every run below routed with no unrouted net and no router DRC violation. cd_pwr and cd_sbd are of their latest RTL, with the port valids crossing to ``aclk`` without an ``lclk`` flop and the sideband dropping the training frames of an ended training step. cd_reg and cd_stm_rx are of RTL that has not changed since their runs.
 
 ==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  ========  =======  ======
 Block           Cells   Nets    Setup  Hold   Rec.   Rem.   Setup  Hold   Rec.   Rem.   Area   Util.  Run time  Peak     Result
                                 WC     WC     WC     WC     BC     BC     BC     BC     (um2)  (%)
 ==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  ========  =======  ======
-cd_pwr          4,366   5,353   445.4  49.6   1,065  42.9   742.2  28.0   1,279  43.4   682    34     11 min    5.4 GB   PASS
+cd_pwr          4,292   5,288   409.5  52.8   1,013  35.7   744.5  29.3   1,233  41.9   675    34     15 min    3.1 GB   PASS
+cd_sbd          6,566   7,161   614.7  37.0   1,252  16.2   738.4  17.2   1,366  26.4   1,031  43     20 min    3.4 GB   PASS
+cd_reg          14,247  17,866  20.7   30.6   1,258  58.6   462.2  22.2   1,420  56.7   2,545  45     27 min    6.5 GB   PASS
 cd_rtx_tx       17,808  20,525  171.7  60.3   1,150  45.3   462.4  14.4   1,317  46.2   5,218  42     89 min    8.3 GB   PASS
 cd_rtx_rx       25,529  27,113  274.7  75.5   1,173  17.8   483.8  30.2   1,305  26.5   4,157  42     93 min    9.8 GB   PASS
+cd_stm_rx       25,034  24,964  552.5  80.6   990    51.2   1,015  47.5   1,231  49.4   3,660  42     74 min    8.9 GB   PASS
 cd_trn          7,918   8,559   509.9  50.0   960    60.3   1,015  37.0   1,199  53.5   968    42     35 min    3.6 GB   PASS
 ==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  ========  =======  ======
 
-cd_pwr is the first unit with both clocks laid out under the bound on the lclk-aclk crossings (a ``set_max_delay -ignore_clock_latency`` of one lclk period in ``syn/constraint.sdc``). The crossing paths are data checks there, so they are inside the setup and hold figures, and its worst WC setup path ends in the width policy (``u_wpol.wpol_x8_s1``). The worst BC hold slack of ``cd_rtx_tx``, 14.4 ps, is at the write data of a replay RAM tile. ``cd_rtx_rx`` ends its WC setup at ``rx_prev_beat`` and has the smallest removal slack of these runs, 17.8 ps at WC on ``rx_hdr_v``. The cd_trn row is of its RTL before the count of a wake that falls back to a retrain, a change of three lines in the training state machine.
+cd_pwr is the first unit with both clocks laid out under the bound on the lclk-aclk crossings (a ``set_max_delay -ignore_clock_latency`` of one lclk period in ``syn/constraint.sdc``). The crossing paths are data checks there, so they are inside the setup and hold figures, and its worst WC setup path ends in the width policy (``u_wpol.wpol_x8_s1``). The worst BC hold slack of ``cd_rtx_tx``, 14.4 ps, is at the write data of a replay RAM tile. ``cd_rtx_rx`` ends its WC setup at ``rx_prev_beat`` and has the smallest removal slack of these runs, 17.8 ps at WC on ``rx_hdr_v``. The cd_trn row is of its RTL before the count of a wake that falls back to a retrain and before it marked the end of every training step for the sideband. cd_reg has the smallest WC setup slack of these runs, 20.7 ps at ``prdata[1]``, an APB read data output under its port budget, and cd_sbd the smallest removal slack, 16.2 ps at WC on the reset catch of its training FIFO.
 
 Units assembled from routed blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
