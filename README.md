@@ -119,7 +119,7 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | cells per block, for a layout of its own | about 60,000 | cd_upk 115,690 above it, laid out by sub-blocks of 1,960 to 37,734; cd_lan 60,915, cd_axs 45,314, cd_rtx 43,145 and cd_stm 42,943, each past the 40,000 at which the requirements allow a layout by sub-blocks, split into blocks of 2,333 to 27,010 (cd_rtx_tx 17,772, cd_rtx_rx 25,529, cd_axs_rd 17,901, cd_axs_wr 26,745, cd_stm_tx 16,205, cd_stm_rx 25,034, cd_stm_raw 2,333, cd_lan_tx 20,079, cd_lan_rx_map 27,010, cd_lan_rx 17,348), every block with positive slack and a floorplan; cd_pck 37,087, cd_fec 35,338, cd_axm 23,068 and the small units laid out whole (doc/synthesis.rst) | `make synth UNIT=<unit> SUB=<block>`, `make pnr UNIT=<unit> SUB=<block> STOP=floorplan` |
 | layout, routed with no DRC and positive setup and hold at WC and BC | | signed off with the corrected check (worst data setup and hold per corner, recovery and removal apart): on the latest RTL cd_pwr (the first two-clock unit under the crossing bound), cd_sbd and cd_trn, WC setup 409.5, 614.7 and 397.7 ps, BC hold 29.3, 17.2 and 37.2 ps; on the RTL of this release cd_rtx_tx, cd_rtx_rx, cd_reg and cd_stm_rx, WC setup 171.7, 274.7, 20.7 and 552.5 ps, BC hold 14.4, 30.2, 22.2 and 47.5 ps, 15 to 93 min and 3.1 to 9.8 GB each on four threads; and cd_crd, cd_upk_bq, cd_upk_rdr_single, cd_upk_rdr and cd_upk_rdr_hdr on RTL this release leaves unchanged, WC setup 84.1, 228.1, 1.4, 7.5 and 4.3 ps, BC hold 18.8 ps or more. cd_rtx timed from its two routed blocks with their parasitics: 813.6 ps setup and 95.0 ps hold at WC, 36.6 ps hold at BC (`make routed UNIT=cd_rtx`). The other blocks have no layout under the corrected check (see known issues) | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> SUB=<block>`, `make routed UNIT=<unit>` |
 | netlist from X, control outputs known after reset | | pass on the RTL of this release for every unit and `cd_top` (63 outputs). cd_stm, cd_axs, cd_axm, cd_lan, cd_upk, cd_pck, cd_crd and cd_fec were synthesized again from this RTL and checked in one pass, 9 to 43 outputs a unit, each `make gate` run of one to three units taking under 8 minutes and 1.3 GB (doc/synthesis.rst) | `make gate UNIT=<unit>`, `make gate UNIT=cd_top` |
-| top-level test on a netlist | one test | on the latest RTL, `bringup_x16`, `axi_basic`, `axi_basic` seed 3 `+FEC` and `fec_ber` seed 1 at 1e-4 (so the correction path of cd_fec is used) pass with the netlists of cd_pwr, cd_trn, cd_sbd and cd_fec together in both dies (build 2,041 s, 4.19 GB); on the RTL of this release before those units' last changes, `bringup_x16`, `axi_basic` and `axi_basic +FEC` pass with the netlists in both dies of cd_pwr, cd_trn, cd_reg and cd_sbd together (build 2,152 s, 4.45 GB) and of cd_rtx and cd_axm together (2,354 s, 5.85 GB), and `bringup_x16`, `axi_basic`, `axi_basic` seed 3 `+FEC` and `pair_stream_x16` seed 11 pass with those of cd_stm and cd_axs together (1,508 s, 4.78 GB). The netlists of cd_fec and cd_pck, of cd_upk and of cd_lan passed on the 1.1 RTL, which this release leaves unchanged, and that of cd_crd on the 1.1 RTL only | `make gate_top UNIT=<units joined by +> MAX_MEMORY=7`, `make gate_top UNIT=cd_stm+cd_axs TEST="bringup_x16 axi_basic axi_basic:3:+FEC pair_stream_x16:11" MAX_MEMORY=9` |
+| top-level test on a netlist | one test | on the latest RTL, `bringup_x16`, `axi_basic`, `axi_basic` seed 3 `+FEC` and `fec_ber` seed 1 at 1e-4 (so the correction path of cd_fec is used) pass with the netlists of cd_pwr, cd_trn, cd_sbd and cd_fec together in both dies (build 2,041 s, 4.19 GB); on the RTL of this release before those units' last changes, `bringup_x16`, `axi_basic` and `axi_basic +FEC` pass with the netlists in both dies of cd_pwr, cd_trn, cd_reg and cd_sbd together (build 2,152 s, 4.45 GB) and of cd_rtx and cd_axm together (2,354 s, 5.85 GB), and `bringup_x16`, `axi_basic`, `axi_basic` seed 3 `+FEC` and `pair_stream_x16` seed 11 pass with those of cd_stm and cd_axs together (1,508 s, 4.78 GB). The netlists of cd_fec and cd_pck, of cd_upk and of cd_lan passed on the 1.1 RTL, which this release leaves unchanged, and that of cd_crd on the 1.1 RTL only | `make gate_top UNIT=<units joined by +> MAX_MEMORY=7`, `make gate_top UNIT=cd_stm+cd_axs TEST="bringup_x16 axi_basic axi_basic:3:+FEC pair_stream_x16:11" MAX_MEMORY=9`, `make gate_top UNIT=cd_pwr+cd_trn+cd_sbd+cd_fec TEST="bringup_x16 axi_basic axi_basic:3:+FEC fec_ber:1:+BER=1e-4" MAX_MEMORY=9` |
 
 
 ## Known issues
