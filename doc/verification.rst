@@ -634,7 +634,7 @@ FEC option
 
 ``+FEC`` sets ``CD_LINK_CFG.FEC_EN`` on both dies before training, and ``+FEC_A`` or ``+FEC_B`` on one of them. Every test that writes ``CD_LINK_CFG`` keeps the bit and the lane-test threshold, and picks its FEC targets from the mode. ``+BER=<rate>`` (``make test ... BER=1e-5``) makes both lane models flip every bit of every physical lane on its own at that rate from reset, idle beats, training words, zero words and SYNC included. The models draw the gap to the next error geometrically, so a low rate costs nothing.
 
-With FEC on, the lane monitor checks the 16 parity bytes of every transmitted flit with an encoder of the testbench's own (``dv/tb/tb_rs.c``) and both CRC fields with the parity bytes zero. At the start of every FEC test, ``tb_rs_galois.py`` checks that encoder and its decoder against galois on 16 flits, so neither expected value comes from the RTL. A model of the far receiver frames and decodes the received windows as the specification describes and counts symbols corrected, windows not corrected, windows dropped and framing losses, and the retry counters are predicted after correction. The directed damage of the retry tests can be made uncorrectable (two symbols in one codeword), so that a NAK still crosses with FEC on.
+With FEC on, the lane monitor checks the 16 parity bytes of every transmitted flit with an encoder of the testbench's own (``dv/tb/tb_rs.c``) and both CRC fields with the parity bytes zero. At the start of every FEC test, ``tb_rs_galois.py`` checks that encoder and its decoder against galois on 16 flits, so neither expected value comes from the RTL. A model of the far receiver frames and decodes the received windows as the specification describes and counts symbols corrected, windows not corrected, windows dropped and framing losses, and the retry counters are predicted after correction. The directed damage of the retry tests can be made uncorrectable (two symbols in one codeword), so that a NAK still crosses with FEC on. A window with a codeword that cannot be corrected fails like a CRC error even when its CRC fields check out, which happens when both damaged symbols are parity bytes.
 
 ====================  ============================================================================
 Test                  What it checks

@@ -222,6 +222,7 @@ module tb_lane_mon (
   int rx_window_beats = 0;
   logic [2047:0] rx_window;
   bit rx_window_unknown = 0;
+  bit rx_window_uncorrectable = 0;
   int rx_window_tx = -1;
   bit rx_discarding = 0;
   int rx_zero_beats = 0;
@@ -1057,7 +1058,7 @@ module tb_lane_mon (
     if (fec && !rx_fec_decode()) return;
     kind = {6'b0, rx_window[1:0]};
     seq  = rx_window[15:8];
-    good = !rx_window_unknown && window_crc_good(rx_window);
+    good = !rx_window_unknown && !rx_window_uncorrectable && window_crc_good(rx_window);
     rx_windows++;
     if (rx_window_tx == 2) rx_late_windows++;
     if (rx_window_tx < 0) rx_false_windows++;
@@ -1100,6 +1101,7 @@ module tb_lane_mon (
     logic [2047:0] fixed;
     int bad_codewords;
     int corrected;
+    rx_window_uncorrectable = 0;
     if (rx_window_unknown) begin
       rx_fec_uncorrected++;
       if (!rx_run_requested) rx_fec_uncorrected_counted++;
@@ -1107,6 +1109,7 @@ module tb_lane_mon (
     end
     corrected = tb_rs_decode(rx_window, fixed, bad_codewords);
     if (corrected < 0) begin
+      rx_window_uncorrectable = 1;
       rx_fec_uncorrected++;
       if (!rx_run_requested) rx_fec_uncorrected_counted++;
     end else begin
@@ -1140,6 +1143,7 @@ module tb_lane_mon (
       rx_in_window = 1;
       rx_window_beats = 0;
       rx_window_unknown = 0;
+      rx_window_uncorrectable = 0;
       rx_window_tx = rx_beat_tx;
     end
     if (zero_type) begin
