@@ -124,7 +124,8 @@ module cd_sbd_fv (
   assign reset_rise = u_dut.sbd_lnk_reset_rise;
   assign trn_held   = take ? u_dut.sbd_load_trn : (outstanding && out_trn && !ack_match);
 
-  assign ack_match = rx_ack && up && outstanding && (rx_seq == out_seq) && (rx_ack_op == out_op);
+  assign ack_match = rx_ack && up && outstanding && (rx_seq == out_seq) &&
+      (rx_ack_op == out_op || out_op == 6'h00);
   assign resp_owed = (outstanding && out_op == CD_SB_REG_RESP) ||
       (take && take_msg[MSG_W-1-:6] == CD_SB_REG_RESP);
 

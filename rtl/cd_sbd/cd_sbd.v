@@ -327,8 +327,11 @@ module cd_sbd #(
                        sbd_rx_to_reg ? sbd_reg_room : 1'b1;
   assign sbd_rx_new = sbd_rx_is_data & (sbd_rx_seq == sbd_rx_exp) & sbd_rx_room;
   assign sbd_rx_dup = sbd_rx_is_data & (sbd_rx_seq != sbd_rx_exp);
+  // A void frame took over the bit of a training frame that was on the wire,
+  // so the ACK of either ends it. Waiting for the void's own ACK would hold
+  // every later frame behind an exchange after each training.
   assign sbd_rx_ack_match = sbd_rx_is_ack & sbd_out_valid & (sbd_rx_seq == sbd_tx_seq) &
-      (sbd_rx_pay[OP_W-1:0] == sbd_out_op);
+      ((sbd_rx_pay[OP_W-1:0] == sbd_out_op) | (sbd_out_op == OP_VOID));
 
   assign sbd_pwr_push = sbd_rx_new & sbd_rx_to_pwr;
   assign sbd_reg_push = sbd_rx_new & sbd_rx_to_reg;

@@ -100,7 +100,7 @@ module cd_sbd_chk #(
   assign tx_training = tx_op >= OP_TRAIN_REQ && tx_op <= OP_TRAIN_DONE;
   assign take = sbd_load_link_down || sbd_load_trn || sbd_load_pwr || sbd_load_reg;
   assign ack_match = sbd_rx_is_ack && up && outstanding && (sbd_rx_seq == out_seq) &&
-      (sbd_rx_pay[5:0] == out_op);
+      (sbd_rx_pay[5:0] == out_op || out_op == OP_VOID);
   assign reg_req_held = (outstanding && (out_op == OP_REG_RD || out_op == OP_REG_WR)) ||
       (sbd_load_reg && (sbd_load_msg[MSG_W-1-:6] == OP_REG_RD ||
                         sbd_load_msg[MSG_W-1-:6] == OP_REG_WR));
