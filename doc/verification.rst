@@ -215,7 +215,7 @@ Targets come from the requirements. A test that measures a target prints a ``RES
      - 64 AWs and 128 ARs accepted, at most 128 W bursts ahead of their AW and at most 64 AWs ahead of their data, everything completes once released
      - known-fail (66 AWs and 130 ARs, see README)
    * - axi_stress
-     - Three rounds of 40 random requests each way with every channel at both ends throttled (ready 40 percent, valid gaps 30 percent), bursts of every type and size, page-end and 256-beat INCR, a quarter of them in an 8 KiB window where reads and writes to the same bytes meet, far errors on 4 percent of read beats and 15 percent of writes, and B and R out of order across IDs. Every written burst is read back afterwards
+     - Three rounds of 40 random requests each way with every channel at both ends throttled (ready 40 percent, valid gaps 30 percent), bursts of every type and size, page-end and 256-beat INCR, a quarter of them in an 8 KiB window where reads and writes to the same bytes meet, far errors on 4 percent of read beats and 15 percent of writes (SLVERR and DECERR in turn, so both kinds reach each port), and B and R out of order across IDs. Every written burst is read back afterwards
      - all checked, at least half of the read-back bursts compared (the others touched lines that two writes met in flight)
      - pass
    * - event_sleep_lane

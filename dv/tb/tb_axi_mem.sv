@@ -75,6 +75,8 @@ module tb_axi_mem (
   // Chance in percent of SLVERR or DECERR on a read beat and on a write response
   int read_error_pct = 0;
   int write_error_pct = 0;
+  int unsigned read_errors_made = 0;
+  int unsigned write_errors_made = 0;
 
   // W beats may arrive ahead of their AW, as AXI4 allows
   bit w_ahead = 0;
@@ -270,7 +272,10 @@ module tb_axi_mem (
         response.due = cycle + write_latency + $urandom_range(write_latency_spread);
         response.resp = exclusive_monitor && write_queue[0].lock && !write_queue[0].skip ? 2'b01 :
             2'b00;
-        if (write_error_pct > 0 && chance(write_error_pct)) response.resp = error_response();
+        if (write_error_pct > 0 && chance(write_error_pct)) begin
+          response.resp = error_response(write_errors_made);
+          write_errors_made++;
+        end
         b_queue.push_back(response);
         void'(write_queue.pop_front());
         writes_done++;
@@ -292,8 +297,9 @@ module tb_axi_mem (
     return $urandom_range(99) < percent;
   endfunction
 
-  function automatic logic [1:0] error_response();
-    return $urandom_range(1) ? 2'b11 : 2'b10;
+  // SLVERR and DECERR in turn, so that a short run still sends both kinds
+  function automatic logic [1:0] error_response(input int unsigned made);
+    return made[0] ? 2'b11 : 2'b10;
   endfunction
 
   // A due response whose ID has no older one waiting, among the oldest b_reorder
@@ -395,7 +401,10 @@ module tb_axi_mem (
             rid = read_queue[pick].id;
             rdata = read_line(beat_address(read_queue[pick], k));
             rresp = exclusive_monitor && read_queue[pick].lock ? 2'b01 : 2'b00;
-            if (read_error_pct > 0 && chance(read_error_pct)) rresp = error_response();
+            if (read_error_pct > 0 && chance(read_error_pct)) begin
+              rresp = error_response(read_errors_made);
+              read_errors_made++;
+            end
             if (rresp == 2'b10) read_slverr++;
             if (rresp == 2'b11) read_decerr++;
             if (pick > 0) r_overtaken++;
