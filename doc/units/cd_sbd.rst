@@ -57,7 +57,7 @@ A training frame (TRAIN_REQ or LANE_RESULT) is only meaningful within the traini
 
 The step end must be seen while the frames in front of it still wait, so cd_sbd moves cd_trn messages out of ``u_trn_in_fifo`` as soon as they arrive, into ``u_trn_fifo`` of four entries on ``aclk``. TRAIN_DONE and LINK_DOWN never enter it. At a step end ``sbd_trn_stale_q`` takes the number of entries, and those entries are popped without being sent, as ``sbd_reg_stale_q`` does for register requests. cd_trn hands over at most one TRAIN_REQ and one LANE_RESULT per step, so the queue never fills in front of a step end.
 
-The outstanding frame needs more care because of the sequence bit. If a training frame was never transmitted, it is simply dropped, and the next frame takes its bit. If it was transmitted, the partner may or may not have taken it, and we cannot tell which. Were the frame dropped and the bit reused, a partner that had taken it would ACK our next frame as a repeat and lose it. Were the bit flipped, a partner that had not taken it would do the same. So the frame stays outstanding with its bit, and only its content changes: to LINK_DOWN when the step ended at our own link reset, and otherwise to a frame with opcode zero, which belongs to no client. A partner that took the old frame ACKs the new one as a repeat, and one that did not takes it as new, and either way nothing reaches its cd_trn except the LINK_DOWN that it is owed anyway. The ACK carries the new opcode, so an ACK of the old frame still in flight is ignored and the frame is sent again after the retry timeout. After the partner's RESET both sequence bits restart, and the training frame is dropped without a replacement. With LINK_DOWN as the replacement, the pending LINK_DOWN is still sent after it, so a partner that took the old frame also gets a LINK_DOWN. A partner that did not take it gets LINK_DOWN twice.
+The outstanding frame needs more care because of the sequence bit. If a training frame was never transmitted, it is simply dropped, and the next frame takes its bit. If it was transmitted, the partner may or may not have taken it, and we cannot tell which. Were the frame dropped and the bit reused, a partner that had taken it would ACK our next frame as a repeat and lose it. Were the bit flipped, a partner that had not taken it would do the same. So the frame stays outstanding with its bit, and only its content changes: to LINK_DOWN when the step ended at our own link reset, and otherwise to a frame with opcode zero, which belongs to no client. A partner that took the old frame ACKs the new one as a repeat, and one that did not takes it as new, and either way nothing reaches its cd_trn except the LINK_DOWN that it is owed anyway. An ACK of the old frame still in flight ends a frame of opcode zero as well, because it proves the partner took the old one. Without that, the end of almost every training would hold the next power or register frame behind one more exchange, because the last LANE_RESULT is usually still unacknowledged when the link reaches ACTIVE. A LINK_DOWN replacement still waits for its own ACK. After the partner's RESET both sequence bits restart, and the training frame is dropped without a replacement. With LINK_DOWN as the replacement, the pending LINK_DOWN is still sent after it, so a partner that took the old frame also gets a LINK_DOWN. A partner that did not take it gets LINK_DOWN twice.
 
 The partner also holds frames from before our link reset. After ``lnk_in_reset`` rises we acknowledge and drop frames for cd_trn (``sbd_down_wait``) until the ACK of our last LINK_DOWN arrives. The partner formed every frame it sends before that ACK without knowing of our reset, and the frames that follow the ACK on the wire come from its next step, because the partner drops its own training frames when it delivers our LINK_DOWN.
 
