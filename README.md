@@ -115,7 +115,7 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | `.ci/run` on two cores (`taskset -c 6,7`) | 100 minutes | missed: `make lint`, `make mutants` and `make formal` alone took 66.3 minutes on the tree before this round's mends, beside a layout and six top-level builds, and the run was stopped in `make test` (see known issues) | `.ci/run` |
 | `.ci/run` on eight cores | | 104.0 minutes on a clean clone of the final tree but for the known-fail marks of two new rows, beside a layout on four threads and for its first 55 minutes a netlist build, load average 8 to 17 (lint 0.5, mutants 26.6, formal 4.4, test 72.0 with a top-level build of 1,738 s, elab 0.2); the same steps took 38.3 minutes on the previous tree beside a layout on two threads | `.ci/run` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the 1.0 RTL and not run again on 1.0.1 | `make synth` |
-| worst setup slack per unit | 0 ps | every unit and every sub-block positive; on the 1.1 RTL with the changes since, cd_upk 43.6 ps (its sub-blocks 25.1 to 474.4 ps under port budgets that add up to the period), cd_reg 200.2, cd_rtx 334.0, cd_pck 360.4, cd_fec 394.5, cd_lan 454.8, cd_pwr 649.5 and cd_trn 875.2 ps, and cd_axs 378.5 ps on RTL that 1.1 does not change (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>` |
+| worst setup slack per unit | 0 ps | every unit and every sub-block positive; on the latest RTL cd_pwr 654.5, cd_sbd 685.5, cd_trn 774.1 and cd_fec 417.6 ps (synthesized by `make gate`), cd_axs 204.0 and cd_stm 339.9 ps (`make synth`), and on the 1.1 RTL with the changes since, cd_upk 43.6 ps (its sub-blocks 25.1 to 474.4 ps under port budgets that add up to the period), cd_reg 200.2, cd_rtx 334.0, cd_pck 360.4 and cd_lan 454.8 ps (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>`, `make gate UNIT=<unit>` |
 | cells per block, for a layout of its own | about 60,000 | cd_upk 115,690 above it, laid out by sub-blocks of 1,960 to 37,734; cd_lan 60,915, cd_axs 45,314, cd_rtx 43,145 and cd_stm 42,943, each past the 40,000 at which the requirements allow a layout by sub-blocks, split into blocks of 2,333 to 27,010 (cd_rtx_tx 17,772, cd_rtx_rx 25,529, cd_axs_rd 17,901, cd_axs_wr 26,745, cd_stm_tx 16,205, cd_stm_rx 25,034, cd_stm_raw 2,333, cd_lan_tx 20,079, cd_lan_rx_map 27,010, cd_lan_rx 17,348), every block with positive slack and a floorplan; cd_pck 37,087, cd_fec 35,338, cd_axm 23,068 and the small units laid out whole (doc/synthesis.rst) | `make synth UNIT=<unit> SUB=<block>`, `make pnr UNIT=<unit> SUB=<block> STOP=floorplan` |
 | layout, routed with no DRC and positive setup and hold at WC and BC | | signed off with the corrected check (worst data setup and hold per corner, recovery and removal apart): on the latest RTL cd_pwr (the first two-clock unit under the crossing bound), cd_sbd and cd_trn, WC setup 409.5, 614.7 and 397.7 ps, BC hold 29.3, 17.2 and 37.2 ps; on the RTL of this release cd_rtx_tx, cd_rtx_rx, cd_reg, cd_stm_rx and cd_axs_rd, WC setup 171.7, 274.7, 20.7, 552.5 and 282.1 ps, BC hold 14.4, 30.2, 22.2, 47.5 and 11.9 ps, 15 to 93 min and 3.1 to 9.8 GB each on four threads; and cd_crd, cd_upk_bq, cd_upk_rdr_single, cd_upk_rdr and cd_upk_rdr_hdr on RTL this release leaves unchanged, WC setup 84.1, 228.1, 1.4, 7.5 and 4.3 ps, BC hold 18.8 ps or more. cd_rtx timed from its two routed blocks with their parasitics: 813.6 ps setup and 95.0 ps hold at WC, 36.6 ps hold at BC (`make routed UNIT=cd_rtx`). The other blocks have no layout under the corrected check (see known issues) | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> SUB=<block>`, `make routed UNIT=<unit>` |
 | netlist from X, control outputs known after reset | | pass on the RTL of this release for every unit and `cd_top` (63 outputs). cd_stm, cd_axs, cd_axm, cd_lan, cd_upk, cd_pck, cd_crd and cd_fec were synthesized again from this RTL and checked in one pass, 9 to 43 outputs a unit, each `make gate` run of one to three units taking under 8 minutes and 1.3 GB (doc/synthesis.rst) | `make gate UNIT=<unit>`, `make gate UNIT=cd_top` |
