@@ -710,7 +710,7 @@ The worst WC setup path of cd_crd ends at ``crd_rtx_reclaim``, with 84.1 ps agai
 
 ``cd_upk_rdr_single`` is the first reader laid out under ``syn/cd_upk_budget.sdc``. It passes with 1.4 ps of WC setup slack at ``rdr_free``, the path of two gates from the consumer's ready, which arrives at the unit's 625 ps, to the output that the buffer takes at its split of 730 ps. Synthesis left 28.2 ps on that path, so the layout has almost no room there. ``cd_upk_rdr`` passes with 7.5 ps at WC, at its output beat register ``rdr_out_last``, against 35.2 ps after synthesis, in 52 min and 4.6 GB, far below the 12.6 GB of its earlier layout. ``cd_upk_rdr_hdr`` passes with 4.3 ps at WC, again at ``rdr_free``, in 52 min with a peak of 9.5 GB. ``cd_lan_rx``, the parser and the buffer have no layout under the corrected check.
 
-The units whose RTL changed for this release, and the blocks that had no layout under the corrected check, are being laid out again with it, one block at a time with ``NUM_CORES=4`` on four cores of their own while testbench builds, netlist checks and unit tests shared the other four (load average 10 to 33 on eight cores). Slack is in ps, and every run below routed with no unrouted net and no router DRC violation. cd_pwr, cd_sbd and cd_trn are of their latest RTL, with the port valids crossing to ``aclk`` without an ``lclk`` flop and the training frames of an ended training step dropped by the sideband. cd_reg, cd_stm_rx and ``cd_axs_rd`` are of RTL that has not changed since their runs. The BC hold slack of ``cd_axs_rd``, 11.9 ps at the read enable of a RAM tile of its ID table, is the smallest of these runs.
+The units whose RTL changed for this release, and the blocks that had no layout under the corrected check, are being laid out again with it, one block at a time with ``NUM_CORES=4`` on four cores of their own while testbench builds, netlist checks and unit tests shared the other four (load average 10 to 33 on eight cores). Slack is in ps, and every run below routed with no unrouted net and no router DRC violation. cd_pwr and cd_trn are of their latest RTL, with the port valids crossing to ``aclk`` without an ``lclk`` flop and the end of every training step marked for the sideband. cd_sbd is of its RTL that drops the training frames of an ended step, before one more term in its ACK match (an ACK of the original frame also ends its opcode-zero replacement). cd_reg, cd_stm_rx and ``cd_axs_rd`` are of RTL that has not changed since their runs. The BC hold slack of ``cd_axs_rd``, 11.9 ps at the read enable of a RAM tile of its ID table, is the smallest of these runs.
 
 ==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  ========  =======  ======
 Block           Cells   Nets    Setup  Hold   Rec.   Rem.   Setup  Hold   Rec.   Rem.   Area   Util.  Run time  Peak     Result
