@@ -107,13 +107,13 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | one bit error in the type byte of a lone flit, FEC on | corrected, no replay | corrected in all four rounds: CD_FEC_CORR up by one, CD_REPLAYS, CD_NAKS and CD_CRC_ERRS unchanged | `make test TEST=fec_type_err SEED=1` |
 | CD_FEC_CORR and CD_FEC_UNCORR against the lane monitor | equal | 216 and 216 symbols, 4 and 2 windows, equal on both dies | `make test TEST=reg_counters_fec SEED=1` |
 | training to ACTIVE | 20,000 cycles | 12,699 cycles | `make test TEST=bringup_x16 SEED=1` |
-| top-level and unit tests | | 373 rows: 370 pass, and `rd_throughput` seed 1, `power_storm` seed 1 and `reg_resp_stale` seed 4 (16 rounds, past the 600 s limit) are known-fail (see known issues), in the eight-core `.ci/run` of the final tree, where the new rows `reg_resp_stale` seeds 1 to 3, `power_storm` seeds 2 to 6, `common.rst_sync_hold`, `cd_sbd.stale_reg` and `cd_reg.partner_flush` pass | `make test` |
+| top-level and unit tests | | 393 rows: 386 pass, `reg_resp_stale` seed 4 (16 rounds) passes although listed known-fail, and `rd_throughput` seed 1, `stale_train_reset` seeds 1 to 3 and `fec_exit_count` seeds 1 and 5 are known-fail (see known issues), in the eight-core `.ci/run` of the final tree, where the new rows `qactive_lclk_stop` seeds 1 to 4, `stale_train_loss` seeds 1 to 3, `cd_pwr.lclk_stop`, `cd_sbd.stale_trn` and `cd_fec.drain` pass, and `power_storm` seed 1 passes again | `make test` |
 | line and branch coverage per unit | 90 % | 95.6 % (cd_stm lines) at worst, cd_fec 100 %, all cover points of the test plan reached, from the 1.1 run; not run on the whole list since `make coverage` became a target of its own, and cd_fec reaches 238 of 238 lines and 86 of 86 branches from its unit rows alone | `make coverage` |
 | Murphi models | | on the 1.1 tree 4 of 7 runs pass at a load average of up to 26 and 3 pass the 300-second limit (see known issues); on the 1.0.1 tree all 7 passed on a quiet machine, up to 5.6 million states (`retry_width`, 186 s) | `make model` |
-| formal proofs | | 42 passed, 0 failed, with the new proof that cd_reg sends a REG_RESP only while the partner has a request unanswered since its last RESET, in the eight-core `.ci/run` of the final tree | `make formal` |
-| planted faults (deliberate test bugs) | | 104 killed, 6 proved equivalent by committed Yosys scripts, 2 waived, no survivor (112 rows), in the eight-core `.ci/run` of the final tree | `make mutants` |
+| formal proofs | | 42 passed, 0 failed, with the new properties that QACTIVE follows work at a sleeping die's ports and that the sideband sends a training opcode only while its frame stands, in the eight-core `.ci/run` of the final tree | `make formal` |
+| planted faults (deliberate test bugs) | | 124 killed, 6 proved equivalent by committed Yosys scripts, 2 waived, no survivor (132 rows), in the eight-core `.ci/run` of the final tree | `make mutants` |
 | `.ci/run` on two cores (`taskset -c 6,7`) | 100 minutes | missed: `make lint`, `make mutants` and `make formal` alone took 66.3 minutes on the tree before this round's mends, beside a layout and six top-level builds, and the run was stopped in `make test` (see known issues) | `.ci/run` |
-| `.ci/run` on eight cores | | 104.0 minutes on a clean clone of the final tree but for the known-fail marks of two new rows, beside a layout on four threads and for its first 55 minutes a netlist build, load average 8 to 17 (lint 0.5, mutants 26.6, formal 4.4, test 72.0 with a top-level build of 1,738 s, elab 0.2); the same steps took 38.3 minutes on the previous tree beside a layout on two threads | `.ci/run` |
+| `.ci/run` on eight cores | | 57.2 minutes on a clean clone of the final tree but for later changes of documents and of mutant line numbers, beside a layout on four threads, load average 5 to 12 (lint 0.4, mutants 17.3, formal 1.4, test 37.7 with a top-level build of 822 s, elab 0.1) | `.ci/run` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the 1.0 RTL and not run again on 1.0.1 | `make synth` |
 | worst setup slack per unit | 0 ps | every unit and every sub-block positive; on the latest RTL cd_pwr 654.5, cd_sbd 685.5, cd_trn 774.1 and cd_fec 417.6 ps (synthesized by `make gate`), cd_axs 204.0 and cd_stm 339.9 ps (`make synth`), and on the 1.1 RTL with the changes since, cd_upk 43.6 ps (its sub-blocks 25.1 to 474.4 ps under port budgets that add up to the period), cd_reg 200.2, cd_rtx 334.0, cd_pck 360.4 and cd_lan 454.8 ps (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>`, `make gate UNIT=<unit>` |
 | cells per block, for a layout of its own | about 60,000 | cd_upk 115,690 above it, laid out by sub-blocks of 1,960 to 37,734; cd_lan 60,915, cd_axs 45,314, cd_rtx 43,145 and cd_stm 42,943, each past the 40,000 at which the requirements allow a layout by sub-blocks, split into blocks of 2,333 to 27,010 (cd_rtx_tx 17,772, cd_rtx_rx 25,529, cd_axs_rd 17,901, cd_axs_wr 26,745, cd_stm_tx 16,205, cd_stm_rx 25,034, cd_stm_raw 2,333, cd_lan_tx 20,079, cd_lan_rx_map 27,010, cd_lan_rx 17,348), every block with positive slack and a floorplan; cd_pck 37,087, cd_fec 35,338, cd_axm 23,068 and the small units laid out whole (doc/synthesis.rst) | `make synth UNIT=<unit> SUB=<block>`, `make pnr UNIT=<unit> SUB=<block> STOP=floorplan` |
@@ -147,7 +147,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
 - The netlist top-level test (`make gate_top`) passes for every unit, in groups each built with its netlists in both dies. cd_pwr, cd_trn, cd_sbd and cd_fec were run together on their latest RTL, also with `fec_ber` at 1e-4, which uses the correction path of the cd_fec netlist. cd_reg, cd_rtx, cd_axm, cd_stm and cd_axs were run on the RTL of this release, and cd_pck, cd_upk and cd_lan on the 1.1 RTL, which this release leaves unchanged. cd_crd passed on the 1.1 RTL and has not been run on the RTL of this release. cd_upk and cd_lan were run again together on their latest RTL. Each group runs `bringup_x16`, `axi_basic` and `axi_basic +FEC`, and the cd_stm and cd_axs group also `pair_stream_x16`. Every test runs seed 1, except the seed 3 `+FEC` run and the seed 11 stream run of that group. The `+FEC` runs have no lane errors. The script checks build memory once a second, so a shorter spike can pass `MAX_MEMORY`, and it takes a netlist newer than every RTL file whatever RTL it came from. A group's build takes 18 to 42 minutes and up to 6.94 GB. The whole `cd_top` netlist in both dies has never built, and `make gate UNIT=cd_top` checks only that the outputs leave reset known.
 - `make model` is not run by `.ci/run`. On the 1.1 tree it passed 4 of its 7 runs at a load average of up to 26, and `retry_width`, `retry_width_one_nak` and `rtx_pipe` passed the 300-second limit, which counts as a fail. Run again alone from the same build, `rtx_pipe` and `retry_width` passed in 248 s and 293 s and `retry_width_one_nak` found its expected violation in 146 s (doc/retry_model.rst). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
-- `reg_resp_stale` seed 4 runs 16 rounds and passed the 600 s limit of `make test` after 13 rounds without an error on a loaded machine.
+- `reg_resp_stale` seed 4 runs 16 rounds and passed the 600 s limit of `make test` after 13 rounds without an error on a loaded machine. It passed in 426 and 398 s in the two eight-core runs of the final trees and stays known-fail, because a two-core run is slower.
 - `stale_train_reset` seeds 1 to 3 fail. After B's link reset, LINK_DOWN is now B's first frame (738 cycles after the reset in seed 1), and B's TRAIN_REQ of the cut training never reaches the wire. A's TRAIN is then still unanswered, so by the Training rule (a TRAIN that has not been answered is kept, and a link loss arriving meanwhile restarts training) A restarts training on the LINK_DOWN, and B follows it under AUTO_TRAIN before TRAIN is written on B. The test holds to the Resets rule that both dies stay DOWN until TRAIN is written, and the specification has to settle which of the two rules applies. The link is ACTIVE about 2,970 cycles after TRAIN on B, and the traffic after it arrives whole.
 - `fec_exit_count` seeds 1 and 5 fail at die B only, whose own error run asks for the retrain. B's CD_FEC_UNCORR reads 3 above the testbench's count (669 against 666 and 695 against 692). The testbench stops counting at the eighth judged error, as the Retry section says for CD_CRC_ERRS, while cd_fec now judges every window that arrived whole before the receiver left data mode, those after the run included. The specification does not say whether CD_FEC_CORR and CD_FEC_UNCORR stop with the framer. At die A, the case of the drain at a data-mode exit, all three counters match in both seeds. Run once at seeds 1 to 7, B's CD_FEC_UNCORR is 2 or 3 above the count in every seed (and CD_FEC_CORR 8 above in seed 3), while CD_CRC_ERRS is exact at both dies.
 - When a die leaves ACTIVE first (TRAIN or RETRAIN written on it, a transmitter time-out run or its own error run), cd_rtx frames no window after that, so windows that cd_fec still drains count in CD_FEC_CORR and CD_FEC_UNCORR but not in CD_CRC_ERRS. A drained window with a CRC error can also draw a NAK while the partner retrains, as windows before the zero words do with FEC off. The cd_fec bench no longer insists that the windows after a data-mode gap of under 32 beats take the fast path when the segment before had errors.
