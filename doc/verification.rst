@@ -44,10 +44,9 @@ Component              Job
                        receiver is in P2 or P3 delivers zero.
 ``tb_lane_mon``        Watches one die's ``phy_tx_data`` before the lane model (see below).
 ``tb_sb_wire``         Sideband wire pair with an optional bit-error injector, a frame decoder
-                       (``+SB_TRACE``) and a log of the opcode, payload and start time of every frame.
-                       With ``drop`` set it loses every frame that starts, whole.
-``tb_sb_mon``          Decodes the frames each die sends at its own pins, checks bit 56 and the CRC-8,
-                       and logs opcode, payload, start and end of each one.
+                       (``+SB_TRACE``) and a log of every frame the sending die puts on its pins
+                       (opcode, sequence bit, payload, start and end), with bit 56 and the CRC-8
+                       checked. With ``drop`` set it loses every frame that starts, whole.
 ``tb_axi_mgr``         AXI4 manager on ``s_axi``. Requests are queued and issued on all five channels at
                        once, with random valid gaps and random or held BREADY and RREADY.
 ``tb_axi_mem``         Memory subordinate on ``m_axi`` with random ready, read latency (for example 130

@@ -31,7 +31,6 @@ tb_phy_pwr.sv
 tb_lane_mon.sv
 tb_lane_model.sv
 tb_sb_wire.sv
-tb_sb_mon.sv
 tb_apb.sv
 tb_qch.sv
 tb_axi_mgr.sv

@@ -20,8 +20,8 @@ endfunction
 // First frame from B at or after log index `first` with this opcode, and for an ACK with this
 // acknowledged opcode; -1 if none has ended yet
 function automatic int b_frame(int first, logic [5:0] opcode, logic [5:0] acked = 6'h00);
-  for (int i = first; i < sb_ba.log_opcode.size(); i++)
-    if (sb_ba.log_opcode[i] == opcode && (opcode != SB_ACK || sb_ba.log_payload[i][5:0] == acked))
+  for (int i = first; i < sb_ba.frames.size(); i++)
+    if (sb_ba.frames[i].opcode == opcode && (opcode != SB_ACK || sb_ba.frames[i].payload[5:0] == acked))
       return i;
   return -1;
 endfunction
@@ -33,7 +33,7 @@ endfunction
 
 function automatic int a_frames(int first, logic [5:0] opcode);
   int count = 0;
-  for (int i = first; i < sb_ab.log_opcode.size(); i++) if (sb_ab.log_opcode[i] == opcode) count++;
+  for (int i = first; i < sb_ab.frames.size(); i++) if (sb_ab.frames[i].opcode == opcode) count++;
   return count;
 endfunction
 
@@ -101,8 +101,8 @@ task automatic remote_reset_case(input bit write, input bit after_ack, output bi
   logic [31:0] control;
   logic [31:0] value;
   logic [31:0] expected;
-  int b_first = sb_ba.log_opcode.size();
-  int a_first = sb_ab.log_opcode.size();
+  int b_first = sb_ba.frames.size();
+  int a_first = sb_ab.frames.size();
   int bits = 6 + $urandom % 58;
   int unsigned errors_before = error_count;
   int waited = 0;

@@ -45,15 +45,15 @@ endfunction
 
 // Frame log of the wire a die transmits on
 function automatic int wire_frames(bit from_b);
-  return from_b ? sb_ba.log_opcode.size() : sb_ab.log_opcode.size();
+  return from_b ? sb_ba.frames.size() : sb_ab.frames.size();
 endfunction
 
 // First frame from a die at or after log index `first` with this opcode (and for an ACK, this
 // acknowledged opcode), or -1
 function automatic int wire_find(bit from_b, int first, logic [5:0] opcode, logic [5:0] acked);
   for (int i = first; i < wire_frames(from_b); i++) begin
-    logic [5:0] seen = from_b ? sb_ba.log_opcode[i] : sb_ab.log_opcode[i];
-    logic [47:0] payload = from_b ? sb_ba.log_payload[i] : sb_ab.log_payload[i];
+    logic [5:0] seen = from_b ? sb_ba.frames[i].opcode : sb_ab.frames[i].opcode;
+    logic [47:0] payload = from_b ? sb_ba.frames[i].payload : sb_ab.frames[i].payload;
     if (seen == opcode && (opcode != SB_ACK || payload[5:0] == acked)) return i;
   end
   return -1;
@@ -61,7 +61,7 @@ endfunction
 
 // Time the last bit of a logged frame went out
 function automatic realtime wire_frame_end(bit from_b, int index);
-  return (from_b ? sb_ba.log_start[index] : sb_ab.log_start[index]) + FRAME_NS;
+  return (from_b ? sb_ba.frames[index].start_time : sb_ab.frames[index].start_time) + FRAME_NS;
 endfunction
 
 // New random contents for both dies' registers, every value nonzero, unlike its reset value and

@@ -116,12 +116,12 @@ endtask
 
 // Every frame either die sent keeps the frame format
 function automatic void stale_check_format();
-  if (sb_mon_a.bad_frames + sb_mon_a.cut_frames != 0)
+  if (sb_ab.bad_frames + sb_ab.cut_frames != 0)
     stale_fail("frames die A sent", "all 64 bits with bit 56 zero and a good CRC-8",
-               $sformatf("%0d malformed, %0d cut", sb_mon_a.bad_frames, sb_mon_a.cut_frames));
-  if (sb_mon_b.bad_frames + sb_mon_b.cut_frames != 0)
+               $sformatf("%0d malformed, %0d cut", sb_ab.bad_frames, sb_ab.cut_frames));
+  if (sb_ba.bad_frames + sb_ba.cut_frames != 0)
     stale_fail("frames die B sent", "all 64 bits with bit 56 zero and a good CRC-8",
-               $sformatf("%0d malformed, %0d cut", sb_mon_b.bad_frames, sb_mon_b.cut_frames));
+               $sformatf("%0d malformed, %0d cut", sb_ba.bad_frames, sb_ba.cut_frames));
 endfunction
 
 // B's link domain reset while its TRAIN_REQ waits on the sideband, then TRAIN on B
@@ -151,13 +151,13 @@ task automatic test_stale_train_reset();
   request = -1;
   while (request < 0 && longint'(lclk_cycle) < written + TRAIN_CYCLES) begin
     wait_lclk(8);
-    request = sb_mon_a.find(SB_TRAIN_REQ, written_time);
+    request = sb_ab.find(SB_TRAIN_REQ, written_time);
   end
   if (request < 0) begin
     stale_fail("TRAIN_REQ from die A after TRAIN", "one within 20000 cycles", "none");
     return;
   end
-  taken = sb_mon_a.frames[request].end_cycle;
+  taken = sb_ab.frames[request].end_cycle;
   while (longint'(lclk_cycle) < taken + delay) wait_lclk(1);
 
   // Link reset of B
@@ -167,7 +167,7 @@ task automatic test_stale_train_reset();
   assert_reset(1, 0);
   reset_cycle = longint'(lclk_cycle);
   reset_time = $realtime;
-  stale = sb_mon_b.find(SB_TRAIN_REQ, written_time);
+  stale = sb_ba.find(SB_TRAIN_REQ, written_time);
   request_started = stale >= 0 || sb_ba.sending(SB_TRAIN_REQ);
   tb_note($sformatf("die B link reset %0d cycles after A's TRAIN_REQ ended, held %0d cycles", delay,
                     hold));
@@ -199,24 +199,24 @@ task automatic test_stale_train_reset();
                                       : $sformatf("ACTIVE after %0d cycles", active_cycles[d]));
 
   // LINK_DOWN goes first after the reset, and no training frame of before it follows
-  first = sb_mon_b.first_from(reset_time + STALE_SEEN_NS, 1);
-  link_down = sb_mon_b.find(SB_LINK_DOWN, reset_time);
-  if (first < 0 || sb_mon_b.frames[first].opcode != SB_LINK_DOWN)
+  first = sb_ba.first_from(reset_time + STALE_SEEN_NS, 1);
+  link_down = sb_ba.find(SB_LINK_DOWN, reset_time);
+  if (first < 0 || sb_ba.frames[first].opcode != SB_LINK_DOWN)
     stale_fail("first frame other than ACK that die B sent after its link reset", "LINK_DOWN",
-               first < 0 ? "none" : sb_mon_b.describe(first));
-  stale = sb_mon_b.first_training(reset_time + STALE_SEEN_NS, train_b_time, 0);
+               first < 0 ? "none" : sb_ba.describe(first));
+  stale = sb_ba.first_training(reset_time + STALE_SEEN_NS, train_b_time, 0);
   if (stale >= 0)
     stale_fail("training frames from die B between its link reset and TRAIN on B", "none",
-               sb_mon_b.describe(stale));
+               sb_ba.describe(stale));
   stale_check_format();
 
   $display("RESULT stale_train_reset seed=%0d reset_after=%0d hold=%0d b_request_on_wire=%0d link_down_start=%0d active_a=%0d active_b=%0d training_frames_b=%0d",
            seed, delay, hold, request_started,
-           link_down < 0 ? -1 : sb_mon_b.frames[link_down].start_cycle - reset_cycle,
+           link_down < 0 ? -1 : sb_ba.frames[link_down].start_cycle - reset_cycle,
            active_cycles[0], active_cycles[1],
-           sb_mon_b.count_training(reset_time + STALE_SEEN_NS, train_b_time));
-  sb_mon_a.print_training(written_time);
-  sb_mon_b.print_training(written_time);
+           sb_ba.count_training(reset_time + STALE_SEEN_NS, train_b_time));
+  sb_ab.print_training(written_time);
+  sb_ba.print_training(written_time);
   if (active_cycles[0] < 0 || active_cycles[1] < 0) return;
 
   // Traffic both ways, none of it lost
@@ -229,9 +229,9 @@ task automatic stale_expect_down(input bit on_b, input longint deadline, input r
   logic [31:0] value;
   bit reported = 0;
   while (longint'(lclk_cycle) < deadline) begin
-    int link_down = sb_mon_b.find(SB_LINK_DOWN, reset_time);
+    int link_down = sb_ba.find(SB_LINK_DOWN, reset_time);
     bit required = on_b ||
-        (link_down >= 0 && $realtime >= sb_mon_b.frames[link_down].end_time + STALE_TAKE_NS);
+        (link_down >= 0 && $realtime >= sb_ba.frames[link_down].end_time + STALE_TAKE_NS);
     read_reg(on_b, CD_LINK_STS, value);
     if (required && value[3:1] !== CD_LST_DOWN && !reported) begin
       stale_fail($sformatf("die %s CD_LINK_STS after B's link reset, before TRAIN on B",
@@ -278,8 +278,8 @@ task automatic test_stale_train_loss();
                "ACTIVE within %0d cycles", STALE_LOSS_LIMIT), $sformatf(
                "A first ACTIVE at %0d, B at %0d, never both", stale_active_cycle[0],
                stale_active_cycle[1]));
-    sb_mon_a.print_training(written_time);
-    sb_mon_b.print_training(written_time);
+    sb_ab.print_training(written_time);
+    sb_ba.print_training(written_time);
     return;
   end
 
@@ -318,17 +318,17 @@ task automatic test_stale_train_loss();
 
   // No training frame once both are ACTIVE, least of all one that claims a link-layer reset
   for (int d = 0; d < 2; d++) begin
-    int flagged = d ? sb_mon_b.first_training(stale_both_time, watch_end, 1)
-                    : sb_mon_a.first_training(stale_both_time, watch_end, 1);
-    stale = d ? sb_mon_b.first_training(stale_both_time, watch_end, 0)
-              : sb_mon_a.first_training(stale_both_time, watch_end, 0);
+    int flagged = d ? sb_ba.first_training(stale_both_time, watch_end, 1)
+                    : sb_ab.first_training(stale_both_time, watch_end, 1);
+    stale = d ? sb_ba.first_training(stale_both_time, watch_end, 0)
+              : sb_ab.first_training(stale_both_time, watch_end, 0);
     if (flagged >= 0)
       stale_fail($sformatf("TRAIN_REQ with the link-layer-reset flag from die %s after both dies were ACTIVE",
                            die_name(d)), "none",
-                 d ? sb_mon_b.describe(flagged) : sb_mon_a.describe(flagged));
+                 d ? sb_ba.describe(flagged) : sb_ab.describe(flagged));
     else if (stale >= 0)
       stale_fail($sformatf("training frames from die %s after both dies were ACTIVE", die_name(d)),
-                 "none", d ? sb_mon_b.describe(stale) : sb_mon_a.describe(stale));
+                 "none", d ? sb_ba.describe(stale) : sb_ab.describe(stale));
   end
   stale_check_format();
 
@@ -336,10 +336,10 @@ task automatic test_stale_train_loss();
            seed, die_name(from_b), drop_at, drop_cycles,
            from_b ? sb_ba.frames_lost : sb_ab.frames_lost, stale_active_cycle[0] - written,
            stale_active_cycle[1] - written, stale_both_cycle - written, stale_both_cycle - drop_end,
-           sb_mon_a.count_training(stale_both_time, watch_end),
-           sb_mon_b.count_training(stale_both_time, watch_end));
-  sb_mon_a.print_training(written_time);
-  sb_mon_b.print_training(written_time);
+           sb_ab.count_training(stale_both_time, watch_end),
+           sb_ba.count_training(stale_both_time, watch_end));
+  sb_ab.print_training(written_time);
+  sb_ba.print_training(written_time);
 
   drain(DRAIN_CYCLES, ok);
 endtask

@@ -119,19 +119,6 @@ module tb_top;
       .rx_data(a_sb_rx_data)
   );
 
-  // Frames each die sends, decoded at its transmit pins
-  tb_sb_mon sb_mon_a (
-      .sb_clk(a_sb_clk),
-      .sb_data(a_sb_data),
-      .lost(sb_ab.dropping)
-  );
-
-  tb_sb_mon sb_mon_b (
-      .sb_clk(b_sb_clk),
-      .sb_data(b_sb_data),
-      .lost(sb_ba.dropping)
-  );
-
   // Reference models, one per direction and traffic kind. They watch from the
   // fourth cycle, once the power-on reset has reached every flop.
   wire ref_on = lclk_cycle >= 4;
@@ -424,8 +411,6 @@ module tb_top;
     flit_ba.name = "B->A flit";
     sb_ab.name = "A->B sideband";
     sb_ba.name = "B->A sideband";
-    sb_mon_a.name = "A sends";
-    sb_mon_b.name = "B sends";
     die_a.phy.name = "A phy";
     die_b.phy.name = "B phy";
 
