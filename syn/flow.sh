@@ -482,6 +482,12 @@ if [ "$step" = floorplan ]; then
 fi
 
 # Layout
+# The flow's make rules do not depend on the configuration, so a floorplan
+# older than config.mk is made again with the settings in force.
+if [ -f "$results/2_1_floorplan.odb" ] && [ "$syn_dir/config.mk" -nt "$results/2_1_floorplan.odb" ]; then
+  echo "floorplan of $block is older than config.mk, starting again from it"
+  "${orfs[@]}" clean_floorplan >/dev/null 2>&1 || true
+fi
 echo "placing and routing $block"
 "${orfs[@]}" finish >"$out/$block.pnr.log" 2>&1 || {
   tail -n 30 "$out/$block.pnr.log"
