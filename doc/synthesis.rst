@@ -736,9 +736,11 @@ A unit that is laid out by sub-blocks is timed as a whole by ``make routed UNIT=
 
 The unit SDC is read with propagated clocks, and the liberty files of both corners are loaded. Each block keeps the clock tree of its own layout, and the unit's clock port reaches the clock pin of every block and every glue register at the same time, which is what each block assumed in its own layout. The nets between the blocks and the glue cells have no parasitics. Note that the glue registers have no clock tree. A path between a glue register and a block therefore sees the block's insertion delay as skew, which makes setup into the glue and hold out of the glue pessimistic, and the other two checks optimistic by the same amount. The step prints the earliest and latest clock arrival at the registers of each block so that this can be judged.
 
-We check only paths from a register to a register that pass through a pin of a block, so paths between two blocks and between a block and the glue. A path from or to a port of the unit is checked in the layout of its block, against the unit's port delays. The check is the one of the layout (see Running the flow), run on these paths at WC and at BC. Any negative slack fails the unit, and so does a corner with no constrained data path. The step also prints the worst setup and hold path across a boundary at each corner, with its start and end, and the WC setup path in full. It ends in ``PASS routed <unit>`` or ``FAIL routed <unit>`` with the reasons. cd_upk cannot be timed this way, for the same reason as in the assemble step.
+We check only paths from a register to a register that pass through a pin of a block, so paths between two blocks and between a block and the glue. A path from or to a port of the unit is checked in the layout of its block, against the unit's port delays. The check is the one of the layout (see Running the flow), run on these paths at WC and at BC. Any negative slack fails the unit, and so does a corner with no constrained data path. The step also prints the worst setup and hold path across a boundary at each corner, with its start and end, and the WC setup path in full. It ends in ``PASS routed <unit>`` or ``FAIL routed <unit>`` with the reasons.
 
-Every unit with blocks except cd_upk passes ``make routed UNIT=<unit> SPEF=0`` on the blocks of ``make synth UNIT=<unit> SUB=<block>``. There is no clock tree and no wire in these runs, and the slack is in ps.
+A module can stand for several blocks, as the reader of cd_upk does for ``cd_upk_rdr``, ``cd_upk_rdr_single`` and ``cd_upk_rdr_hdr``. The glue keeps that module as one black box, and Yosys writes each of its instances with the parameters it has in the unit. The step links every instance to the block of ``syn/blocks.txt`` whose parameters it has, so in cd_upk ``g_rdr[0].u_rdr`` (RD) becomes ``cd_upk_rdr_single``, ``g_rdr[2]`` and ``g_rdr[4]`` (RSP and RAW) become ``cd_upk_rdr_hdr`` and the other two ``cd_upk_rdr``. An instance that matches no block or more than one stops the run, and so does a block with no instance. The step prints each block with its instance and the number of pins it was linked with. The assemble step still cannot take cd_upk.
+
+Every unit with blocks passes ``make routed UNIT=<unit> SPEF=0`` on the blocks of ``make synth UNIT=<unit> SUB=<block>``. There is no clock tree and no wire in these runs, and the slack is in ps.
 
 ==========  ========  =======  ========  =======  ==============================================================
 Unit        WC setup  WC hold  BC setup  BC hold  Worst WC setup path
@@ -749,9 +751,13 @@ cd_axs      958.8     169.1    1,552.3   85.2     glue ``axs_err_mode`` to the r
 cd_stm      548.9     162.6    1,403.5   75.0     glue ``stm_flush`` to the write address of a slot RAM tile of
                                                   the ``u_raw`` builder
 cd_lan      1,141.8   70.6     1,633.6   32.6     ``u_rx_map`` ``rx_active`` to ``u_rx`` ``ds_skew_min``
+cd_upk      152.3     83.6     1,165.0   15.1     ``u_prs`` ``wq_rd_ptr_q`` through ``u_buf`` to ``g_rdr[1]``
+                                                  (WR) ``rdr_out_last``
 ==========  ========  =======  ========  =======  ==============================================================
 
 No path across a boundary has a recovery or removal check in these units, because every block takes its reset straight from a reset port of the unit.
+
+The blocks of cd_upk were synthesized against the port splits of ``syn/cd_upk_budget.sdc``, and each of them closes there by 25.1 to 35.2 ps (the parser, buffer and readers). Assembled, the unit needs no splits, because a path between two blocks only has to meet the period as a whole. Its worst path starts at the write queue read pointer of the parser, passes through the buffer's combinational take into the WR reader's input and ends at ``rdr_out_last``. It leaves the parser on ``prs_wq_class`` at 310.4 ps and the buffer on ``buf_in_cnt`` at 807.3 ps, inside their splits of 340 and 880 ps, and it has 152.3 ps to spare at WC. The smallest hold slack, 15.1 ps at BC, is on a flop-to-flop path from the parser's ``prs_b_data`` register to the write data of a B queue RAM tile. As in cd_rtx, the clock trees of the two layouts must reach those registers within about that much of each other.
 
 cd_rtx is the first unit timed from its routed blocks with their parasitics (``make routed UNIT=cd_rtx PNR=<folder of the two layouts above>``). It passes with 813.6 ps of setup and 95.0 ps of hold slack at WC and 1,504.2 and 36.6 ps at BC, on the same paths as without parasitics: ``u_rx`` ``rx_hdr_v`` to ``u_tx`` ``tx_lm_settle`` for setup and ``rx_nak_req`` to ``tx_nak_owed`` for hold. The two separately built clock trees therefore meet the hold margin noted below. No other unit has all its blocks laid out under the current check.
 

@@ -48,18 +48,27 @@ fi
 # step takes the final netlist and parasitics of each block from the layout
 # folder (CD_PNR_DIR), or with CD_ROUTED_SPEF=0 the synthesized netlists there
 # without parasitics.
+#
+# In the routed step a block may be one of several instances of a module
+# (the readers of cd_upk). The glue keeps the module as one black box, and each
+# of its instances is given the block whose parameters in syn/blocks.txt match
+# its own, so that it links to that block's netlist.
 block_netlists=()
 block_modules=()
 block_spefs=()
+black_boxes=()
+block_rows=()
 if [ "$step" = assemble ] || [ "$step" = routed ]; then
   [ "$block" = "$unit" ] || { echo "FAIL $step $block: name a unit, not a sub-block"; exit 1; }
   pnr_dir=${CD_PNR_DIR:-$repo/build/pnr}
   while read -r name owner module rest; do
     [ "$owner" = "$unit" ] || continue
-    [ "$name" = "$module" ] || {
+    [ "$name" = "$module" ] || [ "$step" = routed ] || {
       echo "FAIL $step $unit: block $name is a renamed $module, which the glue cannot tell apart"
       exit 1
     }
+    [[ " ${black_boxes[*]} " == *" $module "* ]] || black_boxes+=("$module")
+    block_rows+=("$name $module $rest")
     if [ "$step" = assemble ]; then
       netlist=$out/results/asap7/$name/base/1_2_yosys.v
       [ -f "$netlist" ] || { echo "FAIL assemble $unit: no netlist of $name, run make synth UNIT=$unit SUB=$name"; exit 1; }
@@ -80,7 +89,7 @@ if [ "$step" = assemble ] || [ "$step" = routed ]; then
   done < <(sed 's/#.*//' "$syn_dir/blocks.txt" | awk 'NF')
   [ ${#block_modules[@]} -gt 0 ] || { echo "FAIL $step $unit: no blocks in syn/blocks.txt"; exit 1; }
   block=${unit}_glue
-  export SYNTH_BLACKBOXES="${block_modules[*]}"
+  export SYNTH_BLACKBOXES="${black_boxes[*]}"
 fi
 
 # Tools
@@ -191,8 +200,58 @@ awk '/ cells$/ { cells = $1 } /Chip area/ { area = $NF }
 
 # Yosys writes the black boxes with every parameter of the unit, which the
 # Verilog reader of OpenSTA does not take, and the blocks need none.
-if [ -n "${SYNTH_BLACKBOXES:-}" ]; then
+if [ -n "${SYNTH_BLACKBOXES:-}" ] && [ "$step" != routed ]; then
   perl -0pe 's/^(  \S+) #\(\n.*?\n  \) (\S+ \()/$1 $2/gms' "$results/1_2_yosys.v" >"$out/$block.v"
+fi
+
+# Block of each instance
+# An instance that matches no block, or more than one, stops the run.
+if [ "$step" = routed ]; then
+  rows=$(printf '%s\n' "${block_rows[@]}")
+  CD_GLUE_ROWS=$rows CD_GLUE_UNIT=$unit perl -0pe '
+    BEGIN {
+      for my $row (split /\n/, $ENV{CD_GLUE_ROWS}) {
+        my ($name, $module, @fields) = split " ", $row;
+        my %params = map { split /=/, $_, 2 } grep { /=/ && !/^sdc=/ } @fields;
+        push @{$blocks{$module}}, [$name, \%params];
+      }
+    }
+    sub number {
+      my ($text) = @_;
+      $text =~ s/_//g;
+      return $text if $text =~ /^-?\d+$/;
+      my ($width, $signed, $base, $digits) = $text =~ /^(\d*)\x27(s?)([bodh])([0-9a-f]+)$/i
+        or return undef;
+      my $value = 0;
+      my $radix = {b => 2, o => 8, d => 10, h => 16}->{lc $base};
+      $value = $value * $radix + hex($_) for split //, $digits;
+      $value -= 2**$width if $signed && $width && $value >= 2**($width - 1);
+      return $value;
+    }
+    sub block_of {
+      my ($module, $list, $inst) = @_;
+      return $module unless $blocks{$module};
+      my %given = $list =~ /\.(\w+)\(([^()]*)\)/g;
+      my @found;
+      for my $block (@{$blocks{$module}}) {
+        my ($name, $params) = @$block;
+        my $match = 1;
+        for my $key (keys %$params) {
+          my $value = exists $given{$key} ? number($given{$key}) : undef;
+          $match = 0 unless defined $value && $value == number($params->{$key});
+        }
+        push @found, $name if $match;
+      }
+      @found == 1 or die "FAIL routed $ENV{CD_GLUE_UNIT}: instance $inst of $module matches "
+        . (@found ? "blocks @found" : "no block") . " in syn/blocks.txt\n";
+      return $found[0];
+    }
+    s/^  (\S+) #\(\n((?:    [^\n]*\n)*)  \) (\S+) +\(/"  " . block_of($1, $2, $3) . " $3 ("/gme;
+  ' "$results/1_2_yosys.v" >"$out/$block.v" || exit 1
+  if grep -q '^  [^ ]* #($' "$out/$block.v"; then
+    echo "FAIL routed $unit: an instance in $out/$block.v still has its parameters"
+    exit 1
+  fi
 fi
 
 # Timing of the unit from its routed blocks, at every corner

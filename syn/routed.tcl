@@ -40,7 +40,9 @@ foreach module $::env(CD_ASM_BLOCKS) {
     if {[llength $spefs] > 0} {
       read_spef -path $inst [lindex $spefs [lsearch -exact $::env(CD_ASM_BLOCKS) $module]]
     }
-    lappend boundary {*}[get_pins $inst/*]
+    set pins [get_pins $inst/*]
+    puts [format "block %s %s, %d pins" $module $inst [llength $pins]]
+    lappend boundary {*}$pins
     lappend blocks $inst
     incr found
   }
@@ -54,13 +56,15 @@ if {[llength $spefs] == 0} {
 
 # Clock latency of each block
 # Earliest and latest arrival of the rising edge at the clock pins of the
-# block's registers and macros, over every corner.
+# block's registers and macros, over every corner. Pins are matched on the
+# instance name as a prefix, because an instance in a generate loop has
+# brackets in its name.
 set clock_pins [all_registers -clock_pins]
 foreach inst $blocks {
   set latest {}
   set earliest {}
   foreach pin $clock_pins {
-    if {![string match $inst/* [get_full_name $pin]]} {
+    if {[string first $inst/ [get_full_name $pin]] != 0} {
       continue
     }
     set late [get_property $pin arrival_max_rise]
