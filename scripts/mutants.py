@@ -278,8 +278,21 @@ def run(ids, out):
             keep_logs(OUT / row["id"])
 
     # Proofs first, as they take minutes on one core where a mutant's build and run
-    # take seconds, so none is left running alone at the end
-    first = sorted(rows, key=lambda row: not row["status"].startswith("equivalent"))
+    # take seconds, so none is left running alone at the end. Then one row of each
+    # unit bench, so that each bench is compiled once into the empty ccache and the
+    # later rows of that bench take every unchanged file from it.
+    benches = set()
+
+    def rank(row):
+        if row["status"].startswith("equivalent"):
+            return 0
+        bench = row["test"].partition(".")[0]
+        if bench in benches:
+            return 2
+        benches.add(bench)
+        return 1
+
+    first = sorted(rows, key=rank)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         settled = dict(zip((row["id"] for row in first), pool.map(settle, first)))
     outcomes = [settled[row["id"]] for row in rows]

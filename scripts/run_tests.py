@@ -64,8 +64,15 @@ def build(name, flist, top, out, coverage, prefix=()):
     if not flist.is_file():
         log.write_text(f"missing file list {flist}\n")
         return None
+    # Verilator writes the source paths into the C++ (assertion messages, `__FILE__),
+    # so a file list inside the tree is named relative to it. The C++ of every mutant
+    # copy is then the same but for the changed module, and ccache reuses the rest.
+    try:
+        flist_name = flist.resolve().relative_to(ROOT).as_posix()
+    except ValueError:
+        flist_name = str(flist)
     cmd = [*prefix, "verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if coverage else []),
-           "--top-module", top, "-F", str(flist), "--Mdir", str(mdir), "-o", top]
+           "--top-module", top, "-F", flist_name, "--Mdir", str(mdir), "-o", top]
     # One -j per build, so the top build can compile its many files on every core.
     # A unit build keeps Verilator's files apart rather than in one group per job,
     # so a mutant's build takes every file its change leaves the same from ccache.
