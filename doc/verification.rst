@@ -735,7 +735,7 @@ The newer cases each close a gap that a planted fault or a design change showed.
 - ``cd_rtx.loop_ack_loss`` drops every flit of one side while the partner keeps sending. The lost side must replay from its oldest open flit, no sooner than TIMEOUT cycles after the last ACK progress that reached it and no later than TIMEOUT plus 21 cycles after the later of that progress and the first lost flit. At least three such replays must be checked.
 - ``cd_rtx.rx_nak_once`` drives ``cd_rtx_rx`` alone with six directed beat sequences of gap flits, CRC errors, control flits and idle beats, and fails when a sequence draws more NAKs than its error runs allow. Before the NAK rearm counted idle beats only, three sequences drew two NAKs.
 - ``cd_axs.stream`` runs 60 stream packets and 40 raw flits through cd_stm alone with a drain limit of 20,000 cycles, so a stuck path fails on that limit rather than on the wall clock.
-- ``cd_fec`` takes every expected value from the galois Python package (``ReedSolomon(255, 253)`` with 30-symbol messages, version 0.4.12, which ``.ci/run`` installs). The bench runs ``dv/unit/cd_fec/fec_ref.py`` itself through ``$system`` into ``build/test/fec_ref``, then drives the beats and compares every output cycle by cycle. A missing galois fails the row. ``single`` puts an error on every one of the 256 symbol positions, ``double`` puts two in one codeword and checks that none passes as clean and that every miscorrection breaks a CRC field (zlib), and ``mode_end`` ends data mode at every point of an open window. The first compile of galois takes 20 to 30 s of each row.
+- ``cd_fec`` takes every expected value from the galois Python package (``ReedSolomon(255, 253)`` with 30-symbol messages, version 0.4.12, which ``.ci/run`` installs). The bench runs ``dv/unit/cd_fec/fec_ref.py`` itself through ``$system`` into ``build/test/fec_ref``, then drives the beats and compares every output cycle by cycle. A missing galois fails the row. ``single`` puts an error on every one of the 256 symbol positions, ``double`` puts two in one codeword and checks that none passes as clean and that every miscorrection breaks a CRC field (zlib), and ``mode_end`` ends data mode at every point of an open window. The script sets up the field in galois's pure-Python mode, which needs no numba compile, and switches to numba before it frames a case with 500 symbol errors or more, where pure Python would take longer than the compile. Both modes gave byte-identical reference files for every case of the list.
 
 - ``cd_fec.reset`` resets the link domain 48 times in the middle of traffic, each reset held for two to five cycles, with data mode either kept up or dropped and FEC_EN changed in some of the resets, and drops ``trn_link_up`` for two to six cycles at random on the transmit side, some of them during stalls. Idle beats carry random bytes past the header, so a beat from before a reset that comes out after it fails. Nothing may leave while reset is held, the first window after a reset must take the fast path, and a flit cut at the encoder must be encoded whole when cd_rtx sends it again. The case fails unless a reset falls inside a window and one falls while the correction path is in use. It kills a fault that keeps the correction-path flag (``rx_corr``) set through a reset (m110), which passed ``random``, ``mode_end`` and ``toggle`` at seed 1. The cd_fec rows alone reach 238 of 238 lines and 86 of 86 branches of cd_fec, where before this case they missed the four lines of the ``trn_link_up`` path of ``cd_fec_tx`` that only the top-level rows reached. Keeping data mode up through a reset goes beyond what the top level does, where a link reset also clears data mode.
 - ``cd_pwr.retrain`` writes RETRAIN on either die at points of the SLEEP handshake and fails if a die that is not committed goes on, or a committed one retrains.
@@ -831,9 +831,9 @@ Plusarg            Meaning
 Planted faults
 --------------
 
-``make mutants`` runs ``scripts/mutants.py run``. Each row of ``dv/mutants/table.tsv`` is a deliberate one-line bug with the test that must catch it. The script copies ``rtl/``, ``dv/`` and ``scripts/`` to ``build/mutants/<id>``, applies the row to the copy and runs the test there through ``run_tests.py``. Rows run side by side, half as many as there are cores and at least two, so that one row's simulation overlaps the next row's build. The rows marked equivalent go first, because a proof takes minutes on one core, and one started last could run alone at the end. The test name picks every row of that test in the list, and their seeds run one at a time in list order with ``--stop-on-fail``, because one failing seed is a kill. A row therefore stops at its first failing seed and skips the rest. A row counts as killed only when its test fails its checks. A build failure, a crash or a time-out is reported as such and is not a kill, and the target fails unless every row that runs is killed or proved. ``make mutants`` prints each row's outcome and writes them to ``build/mutants/results.tsv``, and it leaves the status column of the table alone. ``make mutants IDS="m01 m08"`` runs only the rows named.
+``make mutants`` runs ``scripts/mutants.py run``. Each row of ``dv/mutants/table.tsv`` is a deliberate one-line bug with the test that must catch it. The script copies ``rtl/``, ``dv/`` and ``scripts/`` to ``build/mutants/<id>``, applies the row to the copy and runs the test there through ``run_tests.py``. Rows run side by side, half as many as there are cores and at least two, so that one row's simulation overlaps the next row's build. The rows marked equivalent go first, because a proof takes minutes on one core, and one started last could run alone at the end. Then comes one row of each unit bench, so that each bench is compiled once into the empty ccache, and then the rest. The test name picks every row of that test in the list, and their seeds run one at a time in list order with ``--stop-on-fail``, because one failing seed is a kill. A row therefore stops at its first failing seed and skips the rest. A row counts as killed only when its test fails its checks. A build failure, a crash or a time-out is reported as such and is not a kill, and the target fails unless every row that runs is killed or proved. ``make mutants`` prints each row's outcome and writes them to ``build/mutants/results.tsv``, and it leaves the status column of the table alone. ``make mutants IDS="m01 m08"`` runs only the rows named.
 
-As soon as a row has its verdict, its copy and its build folder are deleted and only its logs are kept in ``build/mutants/<id>`` (the test logs, the build log and the proof log, with the folder names joined by ``__``). A full run left about 13 GB of copies otherwise and once filled the disk. A row that is neither killed nor proved prints where its logs are. The ccache in ``build/ccache`` is shared by every row and kept, because most of the generated C++ is the same from one row to the next.
+As soon as a row has its verdict, its copy and its build folder are deleted and only its logs are kept in ``build/mutants/<id>`` (the test logs, the build log and the proof log, with the folder names joined by ``__``). A full run left about 13 GB of copies otherwise and once filled the disk. A row that is neither killed nor proved prints where its logs are. The ccache in ``build/ccache`` is shared by every row and kept, because most of the generated C++ is the same from one row to the next. Verilator writes source paths into the C++, so ``run_tests.py`` names a file list inside the tree by its path relative to the tree. The C++ of two copies then differs only where the mutant changed it.
 
 A row marked equivalent is proved again on every run by its Yosys script in ``dv/mutants/proofs``, in which ``{gold}`` stands for the product and ``{gate}`` for the mutated copy, so a change to the product that breaks the argument fails the target. m21 is proved on the AW queue alone, at the width and depth that each version of ``cd_axm_wr`` declares, which the Tcl half of its proof reads from the RTL. m51 resets the partner's spare flag to 1. The flag is read only while a partner request is held, so its proof checks by temporal induction that both versions agree on every other signal and on the flag whenever a request is held. A waived row carries its reason in the table and is not run, and at most two rows may be waived. m45, for example, adds a write of staging RAM row 3 in the first cycle after reset, which the next flit writes again before the row is read.
 
@@ -908,4 +908,4 @@ The same run on a clean clone of the final tree, one commit before the fix of th
 
 If the run grows, time can best be saved in the top-level build and rows. Every step is kept. The largest single cost we found is the size of the testbench's own C++. A top-level build of the current testbench wrote 244 MB of it in 108 files, against 35 MB for the design, and gcc compiles all of it for every build even at ``-O0``. Verilator inlines a task at every call, and the zero-byte loop of ``flit_send`` in ``tb_flit_src`` (64 iterations) is unrolled as well, so each of its 157 inlined calls carries 64 copies of the ``chance`` draw per beat. Counted from the lines that name them and the statements that follow, the inlined ``flit_send`` and ``chance`` code makes up about 90 MB. A ``/*verilator unroll_disable*/`` in front of that loop shrinks a small bench with three calls from 1.47 MB to 0.18 MB of C++ with the same random draws and the same queued beats. It is now in the tree, and the eight-core ``.ci/run`` of the final tree built the top level with it and ran the whole list. That build took 1,738 s on a machine loaded by a layout and netlist builds, so the saving has not been measured.
 
-The second cost is galois. Each ``cd_fec`` unit row runs ``fec_ref.py`` and each top-level row with ``+FEC`` runs ``tb_rs_galois.py``, 39 rows in all, and every one of them compiles the field and the Reed-Solomon code with numba afresh. Importing galois and building ``ReedSolomon(255, 253)`` took 12 to 13 s of CPU time (20 to 25 s at a load average of 13), and in another run on a loaded core the code's construction alone took 37 s and its first decode 24 s. The galois functions that the field builds on the fly are not cached by numba, so a numba cache folder does not help.
+The second cost was galois. Each ``cd_fec`` unit row runs ``fec_ref.py`` and each top-level row with ``+FEC`` runs ``tb_rs_galois.py``, 39 rows in all, and with numba every one of them compiled the field and the Reed-Solomon code afresh, 10 to 16 s on one core. The galois functions that the field builds on the fly are not cached by numba, so a numba cache folder does not help. Both scripts now start in galois's pure-Python mode. With the cores 6 and 7 of a loaded machine, ``tb_rs_galois.py`` for 16 flits went from 16 s to 3.3 s with the same output, and the 19 distinct ``fec_ref.py`` runs of the list from 260 s to 164 s in all, with byte-identical files. Those two sums were taken one after the other on a machine whose load changed, so they are rough.

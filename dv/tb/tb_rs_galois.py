@@ -27,8 +27,9 @@ def main():
     seed = int(sys.argv[1]) if len(sys.argv) > 1 else 1
     count = int(sys.argv[2]) if len(sys.argv) > 2 else 64
     rng = random.Random(seed)
-    code = galois.ReedSolomon(255, 253)
-    field = code.field
+    # Pure Python is quicker than numba's compile for the few flits of a check
+    field = galois.GF(2**8, compile="python-calculate")
+    code = galois.ReedSolomon(255, 253, field=field)
     layout = [symbol_bytes(i) for i in range(CODEWORDS)]
 
     def encode(flit):

@@ -29,8 +29,13 @@ CORRECTED = 1
 UNCORRECTABLE = 2
 ZERO_TYPE = 3
 
-RS = galois.ReedSolomon(255, 253)
-GF = RS.field
+# The field starts in galois's pure-Python mode, which needs no numba compile (about
+# 10 s of CPU per run). A case with many symbol errors switches to numba before it
+# decodes, because pure Python takes about 50 ms per corrected window. Both modes
+# give the same values.
+GF = galois.GF(2**8, compile="python-calculate")
+RS = galois.ReedSolomon(255, 253, field=GF)
+JIT_ERRORS = 500
 
 
 def is_parity(byte):
@@ -623,6 +628,8 @@ def main():
             stream.idle(4)
             RECEIVE_CASES[args.case](stream)
             stream.idle(40)
+            if stream.errors_put >= JIT_ERRORS:
+                GF.compile("jit-lookup")
             expected, stats = frame(stream, args.fec == "on")
             for kind, data in stream.events:
                 if kind == "mode":

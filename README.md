@@ -152,7 +152,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - `fec_exit_count` seeds 1 and 5 fail at die B only, whose own error run asks for the retrain. B's CD_FEC_UNCORR reads 3 above the testbench's count (669 against 666 and 695 against 692). The testbench stops counting at the eighth judged error, as the Retry section says for CD_CRC_ERRS, while cd_fec now judges every window that arrived whole before the receiver left data mode, those after the run included. The specification does not say whether CD_FEC_CORR and CD_FEC_UNCORR stop with the framer. At die A, the case of the drain at a data-mode exit, all three counters match in both seeds. Run once at seeds 1 to 7, B's CD_FEC_UNCORR is 2 or 3 above the count in every seed (and CD_FEC_CORR 8 above in seed 3), while CD_CRC_ERRS is exact at both dies.
 - When a die leaves ACTIVE first (TRAIN or RETRAIN written on it, a transmitter time-out run or its own error run), cd_rtx frames no window after that, so windows that cd_fec still drains count in CD_FEC_CORR and CD_FEC_UNCORR but not in CD_CRC_ERRS. A drained window with a CRC error can also draw a NAK while the partner retrains, as windows before the zero words do with FEC off. The cd_fec bench no longer insists that the windows after a data-mode gap of under 32 beats take the fast path when the segment before had errors.
 - cd_sbd tells cd_trn's answer to a link-loss notice by a flag in its TRAIN_DONE marker. If two notices reach cd_trn before it answers the first, the training frames that it forms between its two answers are not dropped. A sent training frame that a reset of the link domain replaces goes again as LINK_DOWN, so the partner can take LINK_DOWN twice.
-- `.ci/run` on two cores misses its 100 minutes. Pinned to two cores (`taskset -c 6,7`) on a clean clone of the tree before the mends of this round, beside a layout and six top-level builds (load average 20 to 33 on eight cores), it spent 0.2 minutes in `make lint`, 57.1 in `make mutants` (104 unit builds of 46 s on average) and 9.0 in `make formal`, 66.3 minutes before `make test` began, and it was stopped in `make test`. A replay of the runner's two-worker schedule with the row times of the eight-core run gives about 280 minutes in all, which is a projection and not a measurement. Unit builds now keep Verilator's files apart (`--output-groups 0`), so mutant builds reuse more of ccache, and the testbench files with per-cycle code compile at `-O1`, about 7 percent less CPU per top-level row. Neither closes the gap, which needs about two thirds less top-level row time or a smaller `make mutants` in CI.
+- `.ci/run` on two cores misses its 100 minutes. Pinned to two cores (`taskset -c 6,7`) on a clean clone of the tree before the mends of this round, beside a layout and six top-level builds (load average 20 to 33 on eight cores), it spent 0.2 minutes in `make lint`, 57.1 in `make mutants` (104 unit builds of 46 s on average) and 9.0 in `make formal`, 66.3 minutes before `make test` began, and it was stopped in `make test`. A replay of the runner's two-worker schedule with the row times of the eight-core run gives about 280 minutes in all, which is a projection and not a measurement. Unit builds now keep Verilator's files apart (`--output-groups 0`), so mutant builds reuse more of ccache, and the testbench files with per-cycle code compile at `-O1`, about 7 percent less CPU per top-level row. Neither closes the gap, which needs about two thirds less top-level row time or a smaller `make mutants` in CI. Since then the unit builds name their file lists relative to the tree, so the C++ of two mutant copies differs only where the mutant changed it, and `make mutants` compiles one row of each bench before the rest. On cores 6 and 7 at a load average of 12 to 18, the 15 cd_pck rows (`make mutants IDS="m01 m18 m37 m66 m67 m68 m69 m70 m71 m72 m73 m92 m93 m94 m95"`) took 148 s against 184 s before, with a mean unit build of 17.1 s against 22.5 s (about 7 s against 16 s once the bench is in ccache). The galois scripts now start without numba, so a top-level `+FEC` row saves about 13 s of CPU, and the six rows of `make test TEST=cd_fec.random` and `make test TEST=cd_fec.idle` on the same cores ran for 48 s against 102 s. Scaled from these figures, `make mutants` would take about 46 minutes and `.ci/run` about 265, a projection and not a measurement.
 - `.ci/run` leaves out `make coverage`. The coverage figures come from the 1.1 run, and `make coverage` has not been run on the whole list since it started running the list itself.
 
 - cd_pwr reads cd_trn as DOWN when `trn_pwr_lane_en` asks for no lane, which cd_trn does only in DOWN. A port of its own between the two units would be cleaner. The logic that must keep working in OFF outside the always-on aclk side (the OFF override synchronizer of cd_pwr on lclk and the OR of the port valids in cd_top) is named in the cd_pwr unit notes, and the repository has no power-intent file that records it.
