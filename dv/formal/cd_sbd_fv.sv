@@ -194,6 +194,26 @@ module cd_sbd_fv (
     end
   end
 
+  // LINK_DOWN owed since our link reset and not yet on the wire, and whether
+  // the pending ACK is of a training frame dropped for that reset
+  logic ld_unsent;
+  logic ack_of_dropped;
+  logic rx_train;
+
+  assign rx_train = u_dut.sbd_rx_op >= CD_SB_TRAIN_REQ && u_dut.sbd_rx_op <= CD_SB_TRAIN_DONE;
+
+  always_ff @(posedge aclk or negedge arst_n) begin
+    if (!arst_n) begin
+      ld_unsent      <= 1'b0;
+      ack_of_dropped <= 1'b0;
+    end else begin
+      if (reset_rise && !pwr_lnk_hold) ld_unsent <= 1'b1;
+      else if (tx_data && tx_op == CD_SB_LINK_DOWN) ld_unsent <= 1'b0;
+      if (rx_reset || u_dut.sbd_rx_new || u_dut.sbd_rx_dup)
+        ack_of_dropped <= !rx_reset && rx_train && (lnk_in_reset || u_dut.sbd_down_wait);
+    end
+  end
+
 `ifdef FORMAL
   // Start in reset
   logic fv_started = 1'b0;
@@ -227,8 +247,20 @@ module cd_sbd_fv (
                 !(tx_data && up && tx_op >= CD_SB_TRAIN_REQ && tx_op <= CD_SB_TRAIN_DONE) ||
                 trn_fresh)
 
+  // The ACK of a training frame dropped after our link reset goes only once
+  // our LINK_DOWN has started, because the partner reads it as its request taken
+  `CD_FV_ASSERT(a_ack_after_link_down, aclk, arst_n,
+                !(tx_fire && u_dut.sbd_send_ack && ack_of_dropped) || !ld_unsent)
+
+  // The notice of an ACK goes only for our fresh TRAIN_REQ
+  `CD_FV_ASSERT(a_taken_fresh, aclk, arst_n,
+                !u_dut.sbd_trn_taken || (outstanding && out_trn && trn_fresh &&
+                                         out_op == CD_SB_TRAIN_REQ))
+
 `ifdef FORMAL
   // Induction helpers: the reference state is the unit's own frame register
+  `CD_FV_ASSERT(h_ack_order, aclk, arst_n,
+                ld_unsent == u_dut.sbd_down_unsent && ack_of_dropped == u_dut.sbd_ack_hold)
   `CD_FV_ASSERT(h_up, aclk, arst_n, up == u_dut.sbd_up_q)
   `CD_FV_ASSERT(h_before_up, aclk, arst_n,
                 up || (u_dut.sbd_out_valid && u_dut.sbd_out_op == CD_SB_RESET &&
@@ -256,6 +288,9 @@ module cd_sbd_fv (
   `CD_FV_COVER(c_answer_dropped, aclk, arst_n, up && rx_reset && outstanding && out_op == CD_SB_REG_RESP)
   `CD_FV_COVER(c_trn_replaced, aclk, arst_n, tx_data && up && sent && tx_op == 6'h00)
   `CD_FV_COVER(c_trn_link_down, aclk, arst_n, up && trn_drop && trn_held && reset_rise && sent)
+  `CD_FV_COVER(c_ack_held, aclk, arst_n, up && tx_data && tx_op == CD_SB_LINK_DOWN &&
+               u_dut.sbd_ack_pending && ack_of_dropped)
+  `CD_FV_COVER(c_taken, aclk, arst_n, up && u_dut.sbd_trn_taken)
   `CD_FV_COVER(c_answer_taken_dropped, aclk, arst_n,
                up && rx_reset && take && take_msg[MSG_W-1-:6] == CD_SB_REG_RESP)
 

@@ -7,6 +7,9 @@
 // Training frames are dropped once the training step that formed them has
 // ended: cd_trn marks each step end in its message stream, and a reset of the
 // link domain or a link-down notice from the partner ends the step here.
+// The partner's ACK of our TRAIN_REQ goes to cd_trn as a notice in line with
+// the received frames, and an ACK of a training frame we dropped waits until
+// the partner has our LINK_DOWN.
 
 module cd_sbd #(
     parameter integer MSG_W = 54
@@ -59,6 +62,8 @@ module cd_sbd #(
   localparam integer TRN_DEPTH = 4;
   localparam integer TRN_CNT_W = 3;
   localparam [OP_W-1:0] OP_VOID = 6'h00;
+  // Never on the wire. cd_trn uses the same value.
+  localparam [OP_W-1:0] OP_REQ_TAKEN = 6'h3F;
 
   // Link-domain crossing
   wire                    sbd_lnk_rst_n;
@@ -83,10 +88,14 @@ module cd_sbd #(
   reg  [   TRN_CNT_W-1:0] sbd_trn_loss_q;
   wire                    sbd_trn_notice;
   wire                    sbd_trn_drop;
+  wire                    sbd_trn_refused;
   wire                    sbd_trn_held;
   wire                    sbd_trn_sent;
   wire [        OP_W-1:0] sbd_trn_void_op;
   wire                    sbd_lnk_reset_rise;
+  reg                     sbd_trn_taken_q;
+  reg  [ CD_SB_PAY_W-1:0] sbd_trn_taken_pay;
+  wire                    sbd_trn_taken;
 
   // Client delivery queues
   wire                    sbd_pwr_push;
@@ -149,6 +158,10 @@ module cd_sbd #(
   reg                     sbd_ack_pending;
   reg                     sbd_ack_seq;
   reg  [        OP_W-1:0] sbd_ack_op;
+  reg                     sbd_ack_hold;
+  wire                    sbd_ack_wait;
+  wire                    sbd_rx_dropped;
+  reg                     sbd_down_unsent;
   reg                     sbd_lnk_reset_prev;
   reg                     sbd_link_down_pending;
   reg                     sbd_trn_down_pending;
@@ -290,9 +303,13 @@ module cd_sbd #(
       .crc_value(sbd_rx_crc)
   );
 
-  // Frame to send: a pending ACK goes ahead of the outstanding frame
-  assign sbd_send_ack = sbd_ack_pending;
-  assign sbd_send_data = ~sbd_ack_pending & sbd_out_valid & sbd_out_send;
+  // Frame to send: a pending ACK goes ahead of the outstanding frame. The ACK
+  // of a training frame dropped after our link reset waits until the partner
+  // has taken our LINK_DOWN, because the partner reads that ACK as its request
+  // taken by our link domain.
+  assign sbd_ack_wait = sbd_ack_hold & (sbd_down_unsent | sbd_down_wait);
+  assign sbd_send_ack = sbd_ack_pending & ~sbd_ack_wait;
+  assign sbd_send_data = ~sbd_send_ack & sbd_out_valid & sbd_out_send;
   assign sbd_tx_valid = sbd_send_ack | sbd_send_data;
   assign sbd_tx_fire = sbd_tx_valid & sbd_tx_ready;
   assign sbd_tx_body   = sbd_send_ack ?
@@ -322,11 +339,14 @@ module cd_sbd #(
   // Messages for a link domain in reset are acknowledged and dropped, and so
   // are those the partner sent before it had our LINK_DOWN
   assign sbd_rx_room = sbd_rx_to_trn ? (lnk_in_reset | sbd_down_wait |
-                                        (sbd_trn_out_room & ~sbd_trn_down_pending)) :
+                                        (sbd_trn_out_room & ~sbd_trn_down_pending &
+                                         ~sbd_trn_taken_q)) :
                        sbd_rx_to_pwr ? sbd_pwr_room :
                        sbd_rx_to_reg ? sbd_reg_room : 1'b1;
   assign sbd_rx_new = sbd_rx_is_data & (sbd_rx_seq == sbd_rx_exp) & sbd_rx_room;
   assign sbd_rx_dup = sbd_rx_is_data & (sbd_rx_seq != sbd_rx_exp);
+  assign sbd_rx_dropped = (sbd_rx_op >= CD_SB_TRAIN_REQ) & (sbd_rx_op <= CD_SB_TRAIN_DONE) &
+      (lnk_in_reset | sbd_down_wait);
   // A void frame took over the bit of a training frame that was on the wire,
   // so the ACK of either ends it. Waiting for the void's own ACK would hold
   // every later frame behind an exchange after each training.
@@ -335,10 +355,28 @@ module cd_sbd #(
 
   assign sbd_pwr_push = sbd_rx_new & sbd_rx_to_pwr;
   assign sbd_reg_push = sbd_rx_new & sbd_rx_to_reg;
-  assign sbd_trn_out_push = ~lnk_in_reset &
-      (sbd_trn_down_pending | (sbd_rx_new & sbd_rx_to_trn & ~sbd_down_wait));
-  assign sbd_trn_out_msg = sbd_trn_down_pending ? {CD_SB_LINK_DOWN, {CD_SB_PAY_W{1'b0}}} :
-      {sbd_rx_op, sbd_rx_pay};
+  assign sbd_trn_out_push = ~lnk_in_reset & (sbd_trn_taken_q | sbd_trn_down_pending |
+      (sbd_rx_new & sbd_rx_to_trn & ~sbd_down_wait));
+  assign sbd_trn_out_msg = sbd_trn_taken_q ? {OP_REQ_TAKEN, sbd_trn_taken_pay} :
+      sbd_trn_down_pending ? {CD_SB_LINK_DOWN, {CD_SB_PAY_W{1'b0}}} : {sbd_rx_op, sbd_rx_pay};
+
+  // ACK of our TRAIN_REQ, with its payload so that cd_trn can match the epoch.
+  // Later frames for cd_trn wait behind the notice.
+  assign sbd_trn_taken = sbd_rx_ack_match & sbd_out_trn & (sbd_out_op == CD_SB_TRAIN_REQ);
+
+  always @(posedge aclk or negedge arst_n) begin
+    if (!arst_n) begin
+      sbd_trn_taken_q   <= 1'b0;
+      sbd_trn_taken_pay <= {CD_SB_PAY_W{1'b0}};
+    end else begin
+      if (sbd_trn_taken & ~lnk_in_reset) begin
+        sbd_trn_taken_q   <= 1'b1;
+        sbd_trn_taken_pay <= sbd_out_pay;
+      end else if (lnk_in_reset | sbd_trn_out_room) begin
+        sbd_trn_taken_q <= 1'b0;
+      end
+    end
+  end
 
   // Step ends from cd_trn. TRAIN_DONE is never sent, and LINK_DOWN goes as
   // our own notice. Payload bit 0 says the step ended on a link-down notice.
@@ -374,7 +412,11 @@ module cd_sbd #(
   assign sbd_lnk_reset_rise = lnk_in_reset & ~sbd_lnk_reset_prev;
   assign sbd_trn_notice = sbd_trn_out_push & sbd_trn_out_room &
       (sbd_trn_out_msg[MSG_W-1-:OP_W] == CD_SB_LINK_DOWN);
-  assign sbd_trn_drop = sbd_lnk_reset_rise | sbd_trn_notice | sbd_trn_in_mark;
+  // A repeated LINK_DOWN means the partner missed our ACK of it and dropped the
+  // training frame we sent since, so that frame is replaced as well. Its ACK
+  // must not reach cd_trn as a request taken.
+  assign sbd_trn_refused = sbd_rx_dup & (sbd_rx_op == CD_SB_LINK_DOWN) & sbd_trn_sent;
+  assign sbd_trn_drop = sbd_lnk_reset_rise | sbd_trn_notice | sbd_trn_in_mark | sbd_trn_refused;
   assign sbd_trn_held = (sbd_out_valid & sbd_out_trn & ~sbd_rx_ack_match) | sbd_load_trn;
   assign sbd_trn_sent = ~sbd_load_trn & (sbd_out_sent | (sbd_tx_fire & sbd_send_data));
   assign sbd_trn_void_op = (sbd_lnk_reset_rise & ~pwr_lnk_hold) ? CD_SB_LINK_DOWN : OP_VOID;
@@ -468,6 +510,7 @@ module cd_sbd #(
       sbd_ack_pending <= 1'b0;
       sbd_ack_seq     <= 1'b0;
       sbd_ack_op      <= {OP_W{1'b0}};
+      sbd_ack_hold    <= 1'b0;
     end else begin
       if (sbd_tx_fire & sbd_send_ack) begin
         sbd_ack_pending <= 1'b0;
@@ -476,6 +519,7 @@ module cd_sbd #(
         sbd_ack_pending <= 1'b1;
         sbd_ack_seq     <= sbd_rx_seq;
         sbd_ack_op      <= sbd_rx_op;
+        sbd_ack_hold    <= ~sbd_rx_is_reset & sbd_rx_dropped;
       end
     end
   end
@@ -532,6 +576,7 @@ module cd_sbd #(
       sbd_lnk_reset_prev    <= 1'b1;
       sbd_link_down_pending <= 1'b0;
       sbd_down_wait         <= 1'b0;
+      sbd_down_unsent       <= 1'b0;
       sbd_trn_down_pending  <= 1'b0;
       sbd_err_q             <= 1'b0;
       sbd_lost_q            <= 2'b00;
@@ -561,11 +606,17 @@ module cd_sbd #(
         sbd_down_wait <= 1'b0;
       end
 
+      if (sbd_lnk_reset_rise & ~pwr_lnk_hold) begin
+        sbd_down_unsent <= 1'b1;
+      end else if (sbd_tx_fire & sbd_send_data & (sbd_out_op == CD_SB_LINK_DOWN)) begin
+        sbd_down_unsent <= 1'b0;
+      end
+
       if (lnk_in_reset) begin
         sbd_trn_down_pending <= 1'b0;
       end else if (sbd_rx_is_reset) begin
         sbd_trn_down_pending <= 1'b1;
-      end else if (sbd_trn_out_room) begin
+      end else if (sbd_trn_out_room & ~sbd_trn_taken_q) begin
         sbd_trn_down_pending <= 1'b0;
       end
     end

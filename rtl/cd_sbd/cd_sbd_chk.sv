@@ -58,12 +58,18 @@ module cd_sbd_chk #(
     input logic             sbd_reg_head_stale,
     input logic             sbd_trn_drop,
     input logic             sbd_lnk_reset_rise,
-    input logic             pwr_lnk_hold
+    input logic             pwr_lnk_hold,
+    input logic             sbd_rx_new,
+    input logic [      5:0] sbd_rx_op,
+    input logic             sbd_down_wait,
+    input logic             sbd_trn_taken,
+    input logic [MSG_W-1:0] sbd_trn_out_msg
 );
 
   localparam logic [5:0] OP_RESET = 6'h01;
   localparam logic [5:0] OP_TRAIN_REQ = 6'h03;
   localparam logic [5:0] OP_TRAIN_DONE = 6'h06;
+  localparam logic [5:0] OP_REQ_TAKEN = 6'h3F;
   localparam logic [5:0] OP_LINK_DOWN = 6'h07;
   localparam logic [5:0] OP_VOID = 6'h00;
   localparam logic [5:0] OP_REG_RD = 6'h0D;
@@ -162,6 +168,43 @@ module cd_sbd_chk #(
       end
     end
   end
+
+  // A LINK_DOWN owed since our link reset and not yet on the wire, and whether
+  // the pending ACK is of a training frame dropped for that reset
+  logic ld_unsent;
+  logic ack_of_dropped;
+
+  always_ff @(posedge aclk or negedge arst_n) begin
+    if (!arst_n) begin
+      ld_unsent      <= 1'b0;
+      ack_of_dropped <= 1'b0;
+    end else begin
+      if (sbd_lnk_reset_rise && !pwr_lnk_hold) ld_unsent <= 1'b1;
+      else if (tx_data && tx_op == OP_LINK_DOWN) ld_unsent <= 1'b0;
+      if (sbd_rx_is_reset || sbd_rx_new || sbd_rx_dup)
+        ack_of_dropped <= !sbd_rx_is_reset && sbd_rx_op >= OP_TRAIN_REQ &&
+            sbd_rx_op <= OP_TRAIN_DONE && (lnk_in_reset || sbd_down_wait);
+    end
+  end
+
+  // The partner takes an ACK as its request taken, so the ACK of a frame we
+  // dropped goes only after our LINK_DOWN has started
+  a_ack_after_link_down :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   sbd_tx_fire && sbd_send_ack && ack_of_dropped |-> !ld_unsent);
+  c_ack_held :
+  cover property (@(posedge aclk) disable iff (!arst_n) tx_data && ack_of_dropped && ld_unsent);
+
+  // The ACK notice follows the ACK of our fresh TRAIN_REQ, and enters the
+  // cd_trn queue before any later frame
+  a_taken_only_req :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   sbd_trn_taken |-> outstanding && out_trn && out_op == OP_TRAIN_REQ);
+  a_taken_first :
+  assert property (@(posedge aclk) disable iff (!arst_n || lnk_in_reset)
+                   sbd_trn_taken |=> sbd_trn_out_push && sbd_trn_out_msg[MSG_W-1-:6] == OP_REQ_TAKEN);
+  c_taken :
+  cover property (@(posedge aclk) disable iff (!arst_n) sbd_trn_taken);
 
   // Alternating bit, as proved in dv/formal/cd_sbd_fv.sv
   a_seq_reset_first :

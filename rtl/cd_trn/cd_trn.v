@@ -103,6 +103,9 @@ module cd_trn #(
   localparam integer REQ_EPOCH_LSB = 8;
   localparam integer RES_REVERSED_BIT = 18;
 
+  // cd_sbd's notice that the partner acknowledged our TRAIN_REQ, never on the wire
+  localparam [OP_W-1:0] OP_REQ_TAKEN = 6'h3F;
+
   // Link states
   localparam [STATE_W-1:0] ST_DOWN = 4'd0;
   localparam [STATE_W-1:0] ST_PLL = 4'd1;
@@ -182,6 +185,7 @@ module cd_trn #(
   wire rx_req_retrain = rx_pay[REQ_RETRAIN_BIT];
   wire rx_result = sbd_trn_valid & (rx_op == CD_SB_LANE_RESULT);
   wire rx_loss = sbd_trn_valid & ((rx_op == CD_SB_LINK_DOWN) | (rx_op == CD_SB_RESET));
+  wire rx_taken = sbd_trn_valid & (rx_op == OP_REQ_TAKEN);
   wire [EPOCH_W-1:0] rx_epoch = rx_pay[REQ_EPOCH_LSB+:EPOCH_W];
   wire [EPOCH_W-1:0] rx_epoch_ahead = rx_epoch - trn_epoch;
   wire rx_req_newer = (rx_epoch_ahead != {EPOCH_W{1'b0}}) & ~rx_epoch_ahead[EPOCH_W-1];
@@ -486,10 +490,13 @@ module cd_trn #(
         prt_good     <= rx_pay[LANES-1:0];
       end
 
-      // A TRAIN written during training is kept until the partner's request
-      // answers it, so that a LINK_DOWN already on its way cannot drop it
+      // A TRAIN written during training is kept until the partner takes our
+      // request or answers it, so that a LINK_DOWN already on its way cannot
+      // drop it. A notice of an earlier attempt has another epoch.
       if (trn_train_write) begin
         trn_keep <= 1'b1;
+      end else if (rx_taken && (rx_epoch == trn_epoch) && trn_training) begin
+        trn_keep <= 1'b0;
       end
 
       if (trn_down_evt || rx_loss) begin
@@ -500,11 +507,12 @@ module cd_trn #(
         end else begin
           q_msg <= step_end_msg;
         end
-        // A loss reported while a written TRAIN still waits for the partner's
-        // request is the partner's sideband restarting (both dies do so after
-        // power-up) or its LINK_DOWN overtaking the TRAIN, so we send our
-        // request again rather than drop the TRAIN. This includes a TRAIN
-        // written in the same cycle. A retrain goes DOWN.
+        // A loss reported while a written TRAIN is still kept is the partner's
+        // sideband restarting (both dies do so after power-up) or its LINK_DOWN
+        // overtaking the TRAIN, so we send our request again rather than drop
+        // the TRAIN. This includes a TRAIN written in the same cycle. Once the
+        // partner took the request, a loss ends that training and we go DOWN,
+        // as a retrain does.
         if (!trn_down_evt && (trn_keep || trn_train_write) && !trn_resume &&
             (trn_state != ST_SLEEP)) begin
           if ((trn_state == ST_DOWN) || (trn_state == ST_ACTIVE)) begin

@@ -10,6 +10,8 @@ module tb_cd_sbd;
   localparam logic [5:0] OP_LINK_DOWN = 6'h07;
   localparam logic [5:0] OP_ACK = 6'h02;
   localparam logic [5:0] OP_TRAIN_DONE = 6'h06;
+  localparam logic [5:0] OP_TRAIN_REQ = 6'h03;
+  localparam logic [5:0] OP_REQ_TAKEN = 6'h3F;
   localparam int STEP_GRACE = 400;
   localparam logic [5:0] OP_REG_RD = 6'h0D;
   localparam logic [5:0] OP_REG_WR = 6'h0E;
@@ -117,6 +119,27 @@ module tb_cd_sbd;
   int link_reset_cycle[2];
   int ld_first_errors = 0;
   int void_frames = 0;
+
+  // Frames decoded from each transmit wire, and single cd_trn and cd_pwr
+  // messages offered by the directed case
+  typedef struct {
+    logic [5:0] op;
+    logic [5:0] acked;
+    int serial;
+    int start;
+    int finish;
+  } frame_t;
+  frame_t wire_log[2][$];
+  int trn_direct_asked[2] = '{0, 0};
+  int trn_direct_done[2] = '{0, 0};
+  int pwr_direct_asked[2] = '{0, 0};
+  int pwr_direct_done[2] = '{0, 0};
+
+  // TRAIN_REQ payloads of each side that the partner passed to its cd_trn,
+  // by serial, and the notices of their ACK
+  logic [47:0] req_taken[2][int];
+  int taken_seen[2][int];
+  int taken_count[2] = '{0, 0};
 
   // Clocks in ps: aclk 100 MHz, two unrelated link clocks near 480 MHz
   always #5000 aclk = ~aclk;
@@ -277,6 +300,7 @@ module tb_cd_sbd;
         int serial;
         msg = g_side[side].u_sbd.sbd_trn_out_msg;
         serial = int'(msg[31:0]);
+        if (msg[MSG_W-1-:6] == OP_TRAIN_REQ) req_taken[1-side][serial] = msg[47:0];
         if (msg[MSG_W-1-:6] >= 6'h03 && msg[MSG_W-1-:6] <= 6'h05) begin
           for (int k = 0; k < step_limit[1-side].size(); k++) begin
             if (serial <= step_limit[1-side][k]) begin
@@ -326,6 +350,8 @@ module tb_cd_sbd;
           if (ld_count == 64) begin
             ld_count = 0;
             if (ld_bits[63:58] == 6'h00) void_frames++;
+            wire_log[side].push_back('{ld_bits[63:58], ld_bits[13:8], int'(ld_bits[39:8]), ld_start,
+                                       cycle});
             if (ld_first_check && ld_pending && ld_start > link_reset_cycle[side] &&
                 ld_bits[63:58] != OP_ACK) begin
               if (ld_bits[63:58] != OP_LINK_DOWN) begin
@@ -360,6 +386,9 @@ module tb_cd_sbd;
         step_msgs[side] = 0;
       end else if (trn_in_valid[side] && trn_in_ready[side]) begin
         if (trn_in_msg[side][MSG_W-1-:6] == OP_TRAIN_DONE) begin
+          // The step end drops what we handed over before it and was not yet
+          // on the wire, so the partner may see a gap in our serials
+          relax_until[side*CLIENTS] = cycle + RELAX_CYCLES;
           step_limit[side].push_back(sent_last[side*CLIENTS]);
           step_cycle[side].push_back(cycle);
           steps_done[side]++;
@@ -382,6 +411,10 @@ module tb_cd_sbd;
       end else if (!trn_in_valid[side] && (answer_owed[side] > 0 || steps_asked[side] > 0)) begin
         trn_in_valid[side] <= 1'b1;
         trn_in_msg[side]   <= {OP_TRAIN_DONE, 47'd0, answer_owed[side] > 0};
+      end else if (!trn_in_valid[side] && trn_direct_asked[side] != trn_direct_done[side]) begin
+        trn_in_valid[side] <= 1'b1;
+        trn_in_msg[side]   <= {OP_TRAIN_REQ, 8'(side * CLIENTS), 8'hA5, 32'(src_serial[side][0])};
+        trn_direct_done[side]++;
       end else if (!trn_in_valid[side] && traffic_on && src_serial[side][0] <= messages &&
                    (!step_cap || step_msgs[side] < 2) &&
                    $urandom_range(
@@ -402,6 +435,10 @@ module tb_cd_sbd;
           sent_last[side*CLIENTS+1] <= src_serial[side][1];
           src_serial[side][1] <= src_serial[side][1] + 1;
           pwr_in_valid[side] <= 1'b0;
+        end else if (!pwr_in_valid[side] && pwr_direct_asked[side] != pwr_direct_done[side]) begin
+          pwr_in_valid[side] <= 1'b1;
+          pwr_in_msg[side]   <= {6'h09, 8'(side * CLIENTS + 1), 8'd0, 32'(src_serial[side][1])};
+          pwr_direct_done[side] <= pwr_direct_done[side] + 1;
         end else if (!pwr_in_valid[side] && traffic_on && !trn_only && src_serial[side][1] <= messages &&
                      $urandom_range(
                 99
@@ -453,6 +490,8 @@ module tb_cd_sbd;
                      side, cycle);
             errors++;
           end
+        end else if (trn_out_msg[side][MSG_W-1-:6] == OP_REQ_TAKEN) begin
+          check_taken(side, trn_out_msg[side]);
         end else if (trn_out_msg[side][MSG_W-1-:6] != OP_TRAIN_DONE) begin
           check_delivery(0, side, trn_out_msg[side]);
         end
@@ -554,6 +593,24 @@ module tb_cd_sbd;
                rx_last[stream], cycle);
       errors++;
     end
+  endtask
+
+  // The ACK notice names a TRAIN_REQ of our own that the partner passed on,
+  // once
+  task automatic check_taken(int side, logic [MSG_W-1:0] msg);
+    int serial = int'(msg[31:0]);
+    taken_count[side]++;
+    if (int'(msg[47:40]) != side * CLIENTS || !req_taken[side].exists(serial) ||
+        req_taken[side][serial] != msg[47:0]) begin
+      $display("ERROR side %0d: ACK notice %h for no TRAIN_REQ the partner took, cycle %0d", side,
+               msg, cycle);
+      errors++;
+    end else if (taken_seen[side].exists(serial)) begin
+      $display("ERROR side %0d: second ACK notice for TRAIN_REQ %0d at cycle %0d", side, serial,
+               cycle);
+      errors++;
+    end
+    taken_seen[side][serial] = 1;
   endtask
 
   // Reset one side: both domains, or the link domain alone
@@ -693,6 +750,81 @@ module tb_cd_sbd;
     expect_seen(1, second, 1, "request after one taken in the cycle of the partner's RESET");
   endtask
 
+  // First wire frame of side with opcode op that starts at or after from
+  function automatic int find_frame(int side, logic [5:0] op, int from, int serial = -1);
+    foreach (wire_log[side][i]) begin
+      if (wire_log[side][i].op == op && wire_log[side][i].start >= from &&
+          (serial < 0 || wire_log[side][i].serial == serial))
+        return i;
+    end
+    return -1;
+  endfunction
+
+  // The partner's ACK of a TRAIN_REQ its link domain took reaches our cd_trn
+  // as a notice. Then side 1's link domain is reset while its wire carries a
+  // PWR frame, and side 0's TRAIN_REQ arrives after the reset: side 1 must
+  // not acknowledge it before its LINK_DOWN has started on the wire, and
+  // side 0 must get no notice for it.
+  task automatic ack_order();
+    int first;
+    int second;
+    int waited;
+    int req;
+    int busy;
+    int link_down;
+    int notices_before;
+
+    first = src_serial[0][0];
+    trn_direct_asked[0]++;
+    waited = 0;
+    while (!taken_seen[0].exists(first) && waited++ < UP_LIMIT) @(posedge aclk);
+    if (!taken_seen[0].exists(first)) begin
+      $display("ERROR side 0: no ACK notice for TRAIN_REQ %0d that side 1 took", first);
+      errors++;
+    end
+    repeat (3000) @(posedge aclk);
+
+    notices_before = taken_count[0];
+    second = src_serial[0][0];
+    pwr_direct_asked[1]++;
+    trn_direct_asked[0]++;
+    waited = 0;
+    while (!(g_side[0].u_sbd.sbd_tx_fire && g_side[0].u_sbd.sbd_send_data &&
+             g_side[0].u_sbd.sbd_out_op == OP_TRAIN_REQ) && waited++ < UP_LIMIT)
+      @(posedge aclk);
+    reset_side(1, 1'b1);
+    repeat (8000) @(posedge aclk);
+
+    req = find_frame(0, OP_TRAIN_REQ, 0, second);
+    busy = find_frame(1, 6'h09, 0);
+    link_down = find_frame(1, OP_LINK_DOWN, link_reset_cycle[1]);
+    if (req < 0 || busy < 0 || link_down < 0 ||
+        wire_log[0][req].finish <= link_reset_cycle[1] ||
+        wire_log[1][busy].start >= link_reset_cycle[1] ||
+        wire_log[1][link_down].start <= wire_log[0][req].finish) begin
+      $display("ERROR the TRAIN_REQ did not arrive after side 1's reset while its wire was busy");
+      errors++;
+    end else begin
+      $display("side 1 reset at %0d, TRAIN_REQ %0d ends at %0d, LINK_DOWN starts at %0d",
+               link_reset_cycle[1], second, wire_log[0][req].finish,
+               wire_log[1][link_down].start);
+      foreach (wire_log[1][i]) begin
+        if (wire_log[1][i].op == OP_ACK && wire_log[1][i].acked == OP_TRAIN_REQ &&
+            wire_log[1][i].start > wire_log[0][req].finish &&
+            wire_log[1][i].start < wire_log[1][link_down].start) begin
+          $display("ERROR side 1: ACK of the dropped TRAIN_REQ at %0d, ahead of LINK_DOWN at %0d",
+                   wire_log[1][i].start, wire_log[1][link_down].start);
+          errors++;
+        end
+      end
+    end
+    if (taken_seen[0].exists(second) || ld_seen[0] == 0) begin
+      $display("ERROR side 0: notice for TRAIN_REQ %0d that side 1 dropped, LINK_DOWN seen %0d",
+               second, ld_seen[0]);
+      errors++;
+    end
+  endtask
+
   // Training traffic only, with a slow cd_trn sink on both sides so that
   // frames queue, and step ends and link resets of either side in between
   task automatic stale_trn();
@@ -810,6 +942,15 @@ module tb_cd_sbd;
 
     if (test_name == "stale_trn") stale_trn();
 
+    if (test_name == "ack_order") begin
+      ack_order();
+      $display("ACK notices: side 0 %0d, side 1 %0d, cycles %0d", taken_count[0], taken_count[1],
+               cycle);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
+
     // Traffic with wire errors and resets
     traffic_on = 1'b1;
     wire_errors_on = (test_name != "clean") && (test_name != "stale_trn");
@@ -870,8 +1011,8 @@ module tb_cd_sbd;
         $display("ERROR side %0d: PWR_REQ frames and start pulses differ", side);
         errors++;
       end
-      $display("side %0d: %0d frames on the wire checked against the CRC-8", side,
-               crc_frames[side]);
+      $display("side %0d: %0d frames on the wire checked against the CRC-8, %0d ACK notices",
+               side, crc_frames[side], taken_count[side]);
       if (crc_frames[side] == 0) begin
         $display("ERROR side %0d: no frame decoded from the transmit wires", side);
         errors++;

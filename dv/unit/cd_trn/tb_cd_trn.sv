@@ -5,10 +5,13 @@
 module tb_cd_trn;
 
   localparam logic [5:0] OP_TRAIN_REQ = 6'h03;
+  localparam logic [5:0] OP_REQ_TAKEN = 6'h3F;
+  localparam int REQ_EPOCH_LSB = 8;
   localparam int REQ_LLR_BIT = 0;
   localparam int REQ_FEC_BIT = 5;
   localparam logic [2:0] M_DATA = 3'd4;
   localparam logic [2:0] LST_DOWN = 3'd0;
+  localparam logic [2:0] LST_WAIT_PLL = 3'd1;
   localparam logic [2:0] LST_ACTIVE = 3'd3;
   localparam int LANES = 18;
   localparam logic [2:0] LST_SLEEP = 3'd5;
@@ -111,11 +114,28 @@ module tb_cd_trn;
     end
   endgenerate
 
+  // A TRAIN_REQ delivered to the far die is acknowledged there, and cd_sbd
+  // hands the sender a notice with the request's payload behind the frames
+  // the far die had sent before
+  bit notices_on = 1'b1;
+  int notices[2] = '{0, 0};
+  logic [47:0] last_req_pay[2];
+  always @(posedge lclk) begin
+    for (int d = 0; d < 2; d++) begin
+      if (notices_on && out_valid[d] && out_msg[d][53:48] == OP_TRAIN_REQ) begin
+        if (d == 0) g_die[1].u_sb.notice({OP_REQ_TAKEN, out_msg[d][47:0]}, $urandom_range(600, 150));
+        else g_die[0].u_sb.notice({OP_REQ_TAKEN, out_msg[d][47:0]}, $urandom_range(600, 150));
+      end
+      if (out_valid[1-d] && out_msg[1-d][53:48] == OP_REQ_TAKEN) notices[d]++;
+    end
+  end
+
   // Every TRAIN_REQ carries the sender's FEC_EN in bit 5
   always @(posedge lclk) begin
     for (int d = 0; d < 2; d++) begin
       if (lrst_n[d] && in_valid[d] && in_ready[d] && in_msg[d][53:48] == OP_TRAIN_REQ) begin
         requests[d]++;
+        last_req_pay[d] = in_msg[d][47:0];
         checks++;
         if (in_msg[d][REQ_FEC_BIT] !== fec_en[d]) begin
           $display("ERROR %0t die %s TRAIN_REQ FEC bit %0b with FEC_EN %0b", $time, die_name[d],
@@ -411,6 +431,64 @@ module tb_cd_trn;
       fail($sformatf("die %s FEC mode %0b after its reset", die_name[d], fec_on[d]));
   endtask
 
+  // A TRAIN written on die A is kept only until die B takes its request. Die B
+  // holds its lanes off, so it takes the request and waits in PLL without
+  // sending its own.
+  task automatic test_keep_ack();
+    int requests_before;
+    int waited;
+    logic [7:0] epoch;
+
+    // Taken, then lost: both dies stay DOWN until the next TRAIN
+    power_off[1] <= 1'b1;
+    requests_before = requests[0];
+    pulse(0, P_TRAIN);
+    waited = 0;
+    while (notices[0] == 0 && waited++ < STEP_CYCLES) @(posedge lclk);
+    if (notices[0] == 0) fail("no ACK notice reached die A");
+    repeat (20) @(posedge lclk);
+    checks++;
+    if (lstate[1] == LST_DOWN || lstate[0] == LST_DOWN)
+      fail($sformatf("dies not training after die A's TRAIN (states %0d %0d)", lstate[0], lstate[1]));
+    reset_die(1);
+    @(posedge lclk);
+    power_off[1] <= 1'b0;
+    repeat (5000) @(posedge lclk);
+    checks++;
+    if (lstate[0] != LST_DOWN || lstate[1] != LST_DOWN || requests[0] != requests_before + 1)
+      fail($sformatf("after the loss of a taken request: states %0d %0d, %0d TRAIN_REQ from die A",
+                     lstate[0], lstate[1], requests[0] - requests_before));
+    train("after the loss of a taken request");
+
+    // A notice of an earlier epoch leaves the TRAIN kept, so the partner's
+    // LINK_DOWN restarts training
+    disable_link();
+    notices_on = 1'b0;
+    power_off[1] <= 1'b1;
+    requests_before = requests[0];
+    pulse(0, P_TRAIN);
+    wait_state(1, LST_WAIT_PLL, "after die A's request");
+    repeat (20) @(posedge lclk);
+    epoch = last_req_pay[0][REQ_EPOCH_LSB+:8];
+    g_die[1].u_sb.notice({OP_REQ_TAKEN, last_req_pay[0][47:16], epoch - 8'd1, last_req_pay[0][7:0]}, 10);
+    repeat (200) @(posedge lclk);
+    @(posedge lclk);
+    lrst_n[1] <= 1'b0;
+    g_die[1].u_sb.msg_q.delete();
+    g_die[1].u_sb.due_q.delete();
+    g_die[0].u_sb.msg_q.delete();
+    g_die[0].u_sb.due_q.delete();
+    g_die[1].u_sb.link_down(300);
+    repeat (100) @(posedge lclk);
+    lrst_n[1] <= 1'b1;
+    power_off[1] <= 1'b0;
+    notices_on = 1'b1;
+    wait_active("after a stale ACK notice and the partner's reset");
+    checks++;
+    if (requests[0] < requests_before + 2)
+      fail("die A did not send its request again after the partner's reset");
+  endtask
+
   task automatic set_fec(input logic a, input logic b);
     @(posedge lclk);
     fec_en[0] <= a;
@@ -639,6 +717,7 @@ module tb_cd_trn;
       "relink": test_relink();
       "random": test_random();
       "lanes": test_lanes();
+      "keep_ack": test_keep_ack();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -646,7 +725,8 @@ module tb_cd_trn;
              requests[0], requests[1], inits[0], inits[1], fec_changes[0], fec_changes[1]);
     $display("lane power checked in %0d and %0d cycles", lane_checks[0], lane_checks[1]);
     $display("checks %0d, errors %0d", checks, errors);
-    $display("step ends handed over: die A %0d, die B %0d", step_ends[0], step_ends[1]);
+    $display("step ends handed over: die A %0d, die B %0d, ACK notices A %0d B %0d", step_ends[0],
+             step_ends[1], notices[0], notices[1]);
     if (step_ends[0] == 0 || step_ends[1] == 0) begin
       $display("ERROR no step end handed over");
       errors++;

@@ -38,6 +38,15 @@ module tb_cd_trn_sb #(
     end
   end
 
+  // cd_sbd's notice of an ACK, in line behind what is already on its way
+  task automatic notice(input logic [53:0] msg, input int delay);
+    longint due = cycle + longint'(delay);
+    if (due <= last_due) due = last_due + 1;
+    last_due = due;
+    msg_q.push_back(msg);
+    due_q.push_back(due);
+  endtask
+
   // A die reset restarts the sideband, which drops what is in flight and
   // reports LINK_DOWN to the far side
   task automatic link_down(input int delay);
