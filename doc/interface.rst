@@ -300,7 +300,7 @@ With 14 slots per flit, a stream of 16-beat segments at x16 has a goodput ceilin
 Training
 --------
 
-Training runs on both dies in step, coordinated by sideband messages, and is started by writing TRAIN on either die (the partner follows when its ``AUTO_TRAIN`` bit is set, which is its reset value). TRAIN written while the link is ACTIVE starts a retrain, so a TRAIN that meets the partner's LINK_DOWN frame in flight still brings the link up. A written TRAIN is kept until the partner's TRAIN_REQ answers it or the link is ACTIVE, and a link loss that arrives meanwhile restarts training with the link-layer-reset flag instead of going to DOWN.
+Training runs on both dies in step, coordinated by sideband messages, and is started by writing TRAIN on either die (the partner follows when its ``AUTO_TRAIN`` bit is set, which is its reset value). TRAIN written while the link is ACTIVE starts a retrain, so a TRAIN that meets the partner's LINK_DOWN frame in flight still brings the link up. A written TRAIN is kept until the partner acknowledges our TRAIN_REQ of the current training on the sideband, the partner's TRAIN_REQ answers it, or the link is ACTIVE. A link loss that arrives while it is kept restarts training with the link-layer-reset flag, and a loss after the ACK takes the die to DOWN, because the ACK means the partner's link domain took the request. A die therefore acknowledges a training frame that it drops after a reset of its link domain only once the partner has taken its LINK_DOWN.
 
 1. All 18 lanes are requested in P0 and the PLLs must lock.
 2. Each die sends TRAIN_REQ with its link-layer-reset flag, its width limit, SPARE_EN and FEC_EN, and waits for its partner's. If either flag is set, both dies reinitialise sequence numbers, replay buffers and credits, treat the event as link loss, and take the FEC mode from the two FEC_EN bits.

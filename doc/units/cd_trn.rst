@@ -104,7 +104,7 @@ The link-layer-reset flag is set only by reset (which includes the exit from OFF
 
 TRAIN is taken as a retrain in ACTIVE because of a race with the partner's reset. When the partner's link domain is reset, its LINK_DOWN frame can still be on the sideband when software writes TRAIN on our side. Were TRAIN ignored in ACTIVE, the frame would then take us to DOWN and neither die would train. As a retrain, TRAIN takes us to PLL and REQ first, and a LINK_DOWN or RESET that arrives while we wait for the partner's request only makes us send the request again.
 
-We keep a written TRAIN (``trn_keep``) until the partner's TRAIN_REQ answers it in REQ, or until the link is ACTIVE, and a LINK_DOWN or RESET that arrives meanwhile restarts training at PLL with the link-layer-reset flag instead of going to DOWN. The TRAIN_REQ sent then has the retrain flag clear, so a partner in DOWN takes it. This covers every order and offset of the race:
+We keep a written TRAIN (``trn_keep``) until cd_sbd reports the partner's ACK of our TRAIN_REQ (a notice with opcode 3F and the request's payload, cleared only for our current epoch while training), until the partner's TRAIN_REQ answers it in REQ, or until the link is ACTIVE, and a LINK_DOWN or RESET that arrives meanwhile restarts training at PLL with the link-layer-reset flag instead of going to DOWN. The TRAIN_REQ sent then has the retrain flag clear, so a partner in DOWN takes it. This covers every order and offset of the race:
 
 * the LINK_DOWN arrives in DOWN before TRAIN is written, and TRAIN starts a normal training;
 * TRAIN is written in ACTIVE and the LINK_DOWN arrives in PLL or REQ, and we send the request again;
