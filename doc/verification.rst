@@ -385,6 +385,8 @@ Both tests train at x16 with SPARE_EN and AUTO_TRAIN on both dies and write TRAI
 
 In ``stale_train_loss`` every frame of one die, chosen by the seed, is lost from 2,000 to 12,000 cycles after TRAIN, for 5,000 to 40,000 cycles. Both dies must be ACTIVE together within 60,000 cycles of the end of the loss, which covers one training time-out and a training after it. From the moment both read ACTIVE the test runs traffic both ways for 20,000 cycles. Neither die may leave ACTIVE or count a retrain, CD_ERR_STS.LINK_DOWN must stay clear, no ALIGN may appear on the lanes, neither die may start a TRAIN_REQ or LANE_RESULT (a TRAIN_REQ with the link-layer-reset flag is reported on its own), and all traffic must arrive.
 
+``train_ack_race`` trains the same way and then places four link resets of B against a TRAIN written on A, one after another on the same link. In three of them A reads B's CD_ID remotely, and once B's REG_RESP is known by its opcode the test writes TRAIN on A 0 to 100 ``aclk`` cycles later and drops B's ``lrst_n`` at a random point before the last bit of that REG_RESP, for 20 to 2,000 cycles. A's TRAIN_REQ then ends at B after the reset, while B's transmitter is still busy and cannot send LINK_DOWN yet. B's first frame other than ACK after the reset must be LINK_DOWN, and no ACK of A's TRAIN_REQ may start before it when the TRAIN_REQ ended 50 ns (5 ``aclk`` cycles) or more after the reset, because the sideband sees the reset that late at most. A's TRAIN has met the loss, so A must send a TRAIN_REQ with the link-layer-reset flag after the LINK_DOWN, and both dies must be ACTIVE within 60,000 cycles of the write without another TRAIN. The fourth placement, at a position the seed picks, is the control case. B resets 0 to 600 cycles after its ACK of A's TRAIN_REQ, before either die has sent LANE_RESULT, and both dies must then read DOWN for 8,000 cycles after the release (A from 1 µs after the end of B's LINK_DOWN) and be ACTIVE within 20,000 cycles of TRAIN written on a die the seed picks. Traffic both ways must arrive after every placement.
+
 Random power events
 ~~~~~~~~~~~~~~~~~~~
 
@@ -435,6 +437,8 @@ qchan_partner_reset  three SLEEP and OFF requests at A in each of two holds of B
 train_linkdown_race  ``lrst_n`` of A or B in turn, TRAIN written on the partner 6 times before   ACTIVE again, SLVERR for reads
                      and 6 times after the end of the LINK_DOWN frame, traffic before and after  outstanding at the loss, all else
                                                                                                  arrives
+train_ack_race       TRAIN on A whose TRAIN_REQ ends at B after B's ``lrst_n`` falls while B     no ACK before LINK_DOWN, ACTIVE
+                     sends a REG_RESP, three times, and once after B acknowledged it             without TRAIN; DOWN until TRAIN
 reg_header           sw/cd_regs.h and cd_reg_defs.vh against the map                             every value equal
 reg_access           reset values, RW fields under PSTRB, RO writes ignored, unmapped and        as specified
                      unaligned PSLVERR, first access after ``arst_n``
