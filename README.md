@@ -149,6 +149,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - `make model` is not run by `.ci/run`. On the 1.1 tree it passed 4 of its 7 runs at a load average of up to 26, and `retry_width`, `retry_width_one_nak` and `rtx_pipe` passed the 300-second limit, which counts as a fail. Run again alone from the same build, `rtx_pipe` and `retry_width` passed in 248 s and 293 s and `retry_width_one_nak` found its expected violation in 146 s (doc/retry_model.rst). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
 - `reg_resp_stale` seed 4 runs 16 rounds and passed the 600 s limit of `make test` after 13 rounds without an error on a loaded machine. It passed in 426 and 398 s in the two eight-core runs of the final trees and stays known-fail, because a two-core run is slower.
 - `stale_train_reset` seeds 1 to 3 fail. After B's link reset, LINK_DOWN is now B's first frame (738 cycles after the reset in seed 1), and B's TRAIN_REQ of the cut training never reaches the wire. A's TRAIN is then still unanswered, so by the Training rule (a TRAIN that has not been answered is kept, and a link loss arriving meanwhile restarts training) A restarts training on the LINK_DOWN, and B follows it under AUTO_TRAIN before TRAIN is written on B. The test holds to the Resets rule that both dies stay DOWN until TRAIN is written, and the specification has to settle which of the two rules applies. The link is ACTIVE about 2,970 cycles after TRAIN on B, and the traffic after it arrives whole.
+- `train_ack_race` seeds 1 and 2 fail in every placement. In each of the six race placements B acknowledges A's TRAIN_REQ, which reached B 1,119 to 2,809 ns after B's `lrst_n` fell, right after its REG_RESP and before its LINK_DOWN starts (seed 1, placement 0: ACK 1,391 cycles after the reset, LINK_DOWN 3,239 cycles after it). A still restarts training with the link-layer-reset flag on the LINK_DOWN, and both dies are ACTIVE again about 14,000 cycles after the TRAIN without another one. In the control placement, where B acknowledged A's TRAIN_REQ 22 and 116 cycles before its reset, both dies train again on their own (A in TRAIN, B in WAIT_PLL) instead of staying DOWN until a TRAIN is written.
 - `fec_exit_count` seeds 1 and 5 fail at die B only, whose own error run asks for the retrain. B's CD_FEC_UNCORR reads 3 above the testbench's count (669 against 666 and 695 against 692). The testbench stops counting at the eighth judged error, as the Retry section says for CD_CRC_ERRS, while cd_fec now judges every window that arrived whole before the receiver left data mode, those after the run included. The specification does not say whether CD_FEC_CORR and CD_FEC_UNCORR stop with the framer. At die A, the case of the drain at a data-mode exit, all three counters match in both seeds. Run once at seeds 1 to 7, B's CD_FEC_UNCORR is 2 or 3 above the count in every seed (and CD_FEC_CORR 8 above in seed 3), while CD_CRC_ERRS is exact at both dies.
 - When a die leaves ACTIVE first (TRAIN or RETRAIN written on it, a transmitter time-out run or its own error run), cd_rtx frames no window after that, so windows that cd_fec still drains count in CD_FEC_CORR and CD_FEC_UNCORR but not in CD_CRC_ERRS. A drained window with a CRC error can also draw a NAK while the partner retrains, as windows before the zero words do with FEC off. The cd_fec bench no longer insists that the windows after a data-mode gap of under 32 beats take the fast path when the segment before had errors.
 - cd_sbd tells cd_trn's answer to a link-loss notice by a flag in its TRAIN_DONE marker. If two notices reach cd_trn before it answers the first, the training frames that it forms between its two answers are not dropped. A sent training frame that a reset of the link domain replaces goes again as LINK_DOWN, so the partner can take LINK_DOWN twice.
