@@ -287,6 +287,8 @@ task automatic ackrace_control(input int placement, output bit alive);
            placement, reset_cycle - sb_ba.frames[ack].end_cycle, hold, die_name(train_b),
            link_down < 0 ? -1 : sb_ba.frames[link_down].start_cycle - reset_cycle, cycles[0],
            cycles[1]);
+  sb_ab.print_training(write_start);
+  sb_ba.print_training(write_start);
 
   if (cycles[0] < 0 || cycles[1] < 0) ackrace_recover(placement, alive);
   if (alive) ackrace_traffic(placement);
