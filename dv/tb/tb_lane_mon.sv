@@ -71,6 +71,21 @@ module tb_lane_mon (
   int unsigned rx_framing_losses = 0;
   int unsigned uncorrectable_made = 0;
 
+  // Window log, kept while log_windows is set: the transmit cycle of each window's last word
+  // and what it adds to the far receiver's CRC and FEC counters
+  bit log_windows = 0;
+  longint unsigned window_end[$];
+  int unsigned window_symbols[$];
+  bit window_uncorrectable[$];
+  bit window_crc_error[$];
+  longint unsigned rx_stamp = 0;
+  int unsigned rx_window_symbols = 0;
+
+  // Logical lane 0 leaving data mode at the transmitter
+  bit lane_zero_data = 0;
+  int unsigned data_exits = 0;
+  longint unsigned data_exit_cycle = 0;
+
   // Our code against galois: 16 flits encoded and decoded by the script beside this file
   function automatic int code_check(int seed);
     string here = `__FILE__;
@@ -1051,6 +1066,23 @@ module tb_lane_mon (
     return window[8*124+:32] == crc_low && window[8*252+:32] == crc_high;
   endfunction
 
+  // Sums of the logged windows whose last word left the transmitter in cycles first to last
+  function automatic void window_sums(longint unsigned first, longint unsigned last,
+                                      output int unsigned windows, output int unsigned crc_errors,
+                                      output int unsigned symbols, output int unsigned uncorrected);
+    windows = 0;
+    crc_errors = 0;
+    symbols = 0;
+    uncorrected = 0;
+    foreach (window_end[k]) begin
+      if (window_end[k] < first || window_end[k] > last) continue;
+      windows++;
+      crc_errors += window_crc_error[k];
+      symbols += window_symbols[k];
+      uncorrected += window_uncorrectable[k];
+    end
+  endfunction
+
   function automatic void rx_window_done();
     logic [7:0] kind;
     logic [7:0] seq;
@@ -1060,6 +1092,12 @@ module tb_lane_mon (
     seq  = rx_window[15:8];
     good = !rx_window_unknown && !rx_window_uncorrectable && window_crc_good(rx_window);
     rx_windows++;
+    if (log_windows) begin
+      window_end.push_back(rx_stamp);
+      window_symbols.push_back(rx_window_symbols);
+      window_uncorrectable.push_back(fec && (rx_window_unknown || rx_window_uncorrectable));
+      window_crc_error.push_back(!good);
+    end
     if (rx_window_tx == 2) rx_late_windows++;
     if (rx_window_tx < 0) rx_false_windows++;
     if (rx_window_unknown) rx_garbled_windows++;
@@ -1102,6 +1140,7 @@ module tb_lane_mon (
     int bad_codewords;
     int corrected;
     rx_window_uncorrectable = 0;
+    rx_window_symbols = 0;
     if (rx_window_unknown) begin
       rx_fec_uncorrected++;
       if (!rx_run_requested) rx_fec_uncorrected_counted++;
@@ -1114,6 +1153,7 @@ module tb_lane_mon (
       if (!rx_run_requested) rx_fec_uncorrected_counted++;
     end else begin
       rx_fec_corrected += corrected;
+      rx_window_symbols = corrected;
       if (!rx_run_requested) rx_fec_corrected_counted += corrected;
       rx_window = fixed;
     end
@@ -1216,6 +1256,7 @@ module tb_lane_mon (
     int repeat_count;
     logic [31:0] damage[18];
     if (entry.stamp != stamp) return;
+    rx_stamp = stamp;
     for (int p = 0; p < LANES; p++) begin
       longint unsigned key = stamp * LANES + p;
       damage[p] = '0;
@@ -1622,6 +1663,12 @@ module tb_lane_mon (
         end
       end
     end
+
+    if (lane_zero_data && !word_valid[0] && !reseed) begin
+      data_exits++;
+      data_exit_cycle = cycle;
+    end
+    lane_zero_data = word_valid[0];
 
     if (delay_on) run_delay_line(word, word_valid, tx_beat < 0 && !in_flit);
     record_history(lane_zero_synced, reseed, lane_zero_synced ? width : wire_width, word,

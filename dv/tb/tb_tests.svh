@@ -1841,6 +1841,7 @@ task automatic run_test(input string name);
     "fec_exit_count": fork test_fec_exit_count(); join
     "stale_train_reset": fork test_stale_train_reset(); join
     "stale_train_loss": fork test_stale_train_loss(); join
+    "fec_count_leave": fork test_fec_count_leave(); join
     default: begin
       bit found;
       run_power_test(name, found);

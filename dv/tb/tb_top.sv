@@ -358,6 +358,7 @@ module tb_top;
   `include "tb_tests_power_storm.svh"
   `include "tb_tests_lclk_fec.svh"
   `include "tb_tests_stale_train.svh"
+  `include "tb_tests_fecleave.svh"
   `include "tb_cover.svh"
 
   initial begin
