@@ -1083,6 +1083,29 @@ module tb_lane_mon (
     end
   endfunction
 
+  // Number of logged windows, in order from the first that ends in cycle first or later, whose
+  // sums reach exactly the given counts, or -1 if no prefix up to cycle last does
+  function automatic int window_prefix(longint unsigned first, longint unsigned last,
+                                       int unsigned crc_errors, int unsigned symbols,
+                                       int unsigned uncorrected);
+    int unsigned crc_sum = 0;
+    int unsigned symbol_sum = 0;
+    int unsigned uncorrected_sum = 0;
+    int taken = 0;
+    if (crc_errors == 0 && symbols == 0 && uncorrected == 0) return 0;
+    foreach (window_end[k]) begin
+      if (window_end[k] < first) continue;
+      if (window_end[k] > last) break;
+      taken++;
+      crc_sum += window_crc_error[k];
+      symbol_sum += window_symbols[k];
+      uncorrected_sum += window_uncorrectable[k];
+      if (crc_sum == crc_errors && symbol_sum == symbols && uncorrected_sum == uncorrected)
+        return taken;
+    end
+    return -1;
+  endfunction
+
   function automatic void rx_window_done();
     logic [7:0] kind;
     logic [7:0] seq;

@@ -5,6 +5,9 @@ localparam int LEAVE_QUIET = 256;
 // Cycles a damaged flit may take at the transmitter, queued flips included
 localparam int LEAVE_FLIT_TAIL = 8;
 localparam logic [31:0] PWR_CFG_NO_STANDBY = 32'h0010_0002;
+// Without the quiet spell, windows that reach B's pins this many cycles before its transmitter
+// stops may count or not, as long as the counted ones are the earliest
+localparam int LEAVE_ZONE = 64;
 
 typedef struct {
   int unsigned windows;
@@ -41,6 +44,29 @@ function automatic void leave_damage(bit on_ab, bit on_ba, int codewords, real r
   lane_ba.mon.fer = on_ba ? rate : 0.0;
 endfunction
 
+// B's counters against the windows before the zone plus the earliest windows of the zone, the
+// same ones in all three counters
+function automatic void check_fec_zone(logic [31:0] crc_errors, fec_counters_t counters,
+                                       window_sums_t before, window_sums_t zone,
+                                       longint unsigned zone_first, longint unsigned zone_last);
+  int taken = -1;
+  if (crc_errors >= before.crc_errors && counters.corrected >= before.symbols &&
+      counters.uncorrected >= before.uncorrected)
+    taken = lane_ab.mon.window_prefix(zone_first, zone_last, crc_errors - before.crc_errors,
+                                      counters.corrected - before.symbols,
+                                      counters.uncorrected - before.uncorrected);
+  $display("RESULT fec_count_leave die=B CD_CRC_ERRS=%0d CD_FEC_CORR=%0d CD_FEC_UNCORR=%0d, before the zone %s, zone %s, zone windows taken %0d",
+           crc_errors, counters.corrected, counters.uncorrected, sums_text(before),
+           sums_text(zone), taken);
+  if (taken < 0)
+    report_mismatch("die B counters after the retrain",
+                    $sformatf("CRC %0d, CORR %0d, UNCORR %0d plus the sums of the same first windows of the zone (%s)",
+                              before.crc_errors, before.symbols, before.uncorrected,
+                              sums_text(zone)),
+                    $sformatf("CD_CRC_ERRS %0d CD_FEC_CORR %0d CD_FEC_UNCORR %0d", crc_errors,
+                              counters.corrected, counters.uncorrected));
+endfunction
+
 // Register values of one die against the windows the testbench expects it to count
 function automatic void check_fec_leave(bit on_b, logic [31:0] crc_errors,
                                         fec_counters_t counters, window_sums_t expected,
@@ -71,6 +97,9 @@ task automatic test_fec_count_leave();
   int damage_cycles = 2000 + int'($urandom % 4000);
   int quiet_cycles = LEAVE_QUIET + int'($urandom % 64);
   int skew_max = 0;
+  bit band = !$test$plusargs("NO_BAND");
+  longint unsigned zone_first;
+  window_sums_t zone_b;
   int unsigned b_exits;
   int unsigned a_exits;
   int unsigned trainings_ab;
@@ -115,10 +144,11 @@ task automatic test_fec_count_leave();
   end
 
   // Quiet spell, then RETRAIN on B
-  leave_damage(0, 0, codewords, 0.0);
+  if (band) leave_damage(0, 0, codewords, 0.0);
+  else quiet_cycles = 0;
   quiet_start = lane_ab.mon.cycle;
   band_start = quiet_start + LEAVE_FLIT_TAIL;
-  if (sources_idle()) start_link_traffic(16);
+  start_link_traffic(16);
   wait_lclk(quiet_cycles);
   if (lane_ab.mon.rx_retrain_requests != 0 || lane_ba.mon.rx_retrain_requests != 0 ||
       lane_ab.mon.trainings != trainings_ab || lane_ba.mon.trainings != trainings_ba) begin
@@ -180,11 +210,14 @@ task automatic test_fec_count_leave();
   // A window from A reaches B's pins lane delay plus skew plus one cycle after its last word
   // leaves A. Windows that arrive after B's transmitter stopped count at B in nothing.
   after_first = b_stop - longint'(lane_ab.delay);
+  if (!band) band_start = after_first - longint'(skew_max + LEAVE_ZONE);
+  zone_first = band_start;
   before_b = lane_window_sums(0, 0, band_start - 1);
   band_b = lane_window_sums(0, band_start, after_first - 1);
   after_b = lane_window_sums(0, after_first, lane_ab.mon.cycle);
   all_a = lane_window_sums(1, 0, lane_ba.mon.cycle);
-  band_a = lane_window_sums(1, band_start, lane_ba.mon.cycle);
+  band_a = lane_window_sums(1, band ? band_start : lane_ba.mon.cycle + 1, lane_ba.mon.cycle);
+  zone_b = band_b;
   $display("RESULT fec_count_leave A->B before the band (last arrival %0d cycles before B stopped): %s",
            longint'(b_stop) - longint'(band_start - 1 + lane_ab.delay + skew_max + 1),
            sums_text(before_b));
@@ -195,7 +228,7 @@ task automatic test_fec_count_leave();
   $display("RESULT fec_count_leave CD_RETRAINS A %0d B %0d", retrains[0], retrains[1]);
 
   // The case holds only with a clean band and damaged windows after B stopped
-  if (band_b.crc_errors != 0 || band_b.symbols != 0 || band_b.uncorrected != 0 ||
+  if (band && (band_b.crc_errors != 0 || band_b.symbols != 0 || band_b.uncorrected != 0) ||
       band_a.crc_errors != 0 || band_a.symbols != 0 || band_a.uncorrected != 0)
     report_mismatch("guard band around B leaving ACTIVE", "no damaged window",
                     $sformatf("A->B %s, B->A %s", sums_text(band_b), sums_text(band_a)));
@@ -206,6 +239,11 @@ task automatic test_fec_count_leave();
     report_mismatch("damage before the band", "uncorrectable windows both ways",
                     $sformatf("A->B %s, B->A %s", sums_text(before_b), sums_text(all_a)));
 
-  check_fec_leave(1, crc_errors[1], counters[1], before_b, "windows from A before the band");
+  if (!band && zone_b.symbols == 0 && zone_b.uncorrected == 0)
+    report_mismatch("windows from A in the zone before B stopped", "some with symbol errors",
+                    sums_text(zone_b));
+  if (band)
+    check_fec_leave(1, crc_errors[1], counters[1], before_b, "windows from A before the band");
+  else check_fec_zone(crc_errors[1], counters[1], before_b, zone_b, zone_first, after_first - 1);
   check_fec_leave(0, crc_errors[0], counters[0], all_a, "every window from B");
 endtask
