@@ -47,21 +47,21 @@ endfunction
 // B's counters against the windows before the zone plus the earliest windows of the zone, the
 // same ones in all three counters
 function automatic void check_fec_zone(logic [31:0] crc_errors, fec_counters_t counters,
-                                       window_sums_t before, window_sums_t zone,
+                                       window_sums_t earlier, window_sums_t zone,
                                        longint unsigned zone_first, longint unsigned zone_last);
   int taken = -1;
-  if (crc_errors >= before.crc_errors && counters.corrected >= before.symbols &&
-      counters.uncorrected >= before.uncorrected)
-    taken = lane_ab.mon.window_prefix(zone_first, zone_last, crc_errors - before.crc_errors,
-                                      counters.corrected - before.symbols,
-                                      counters.uncorrected - before.uncorrected);
+  if (crc_errors >= earlier.crc_errors && counters.corrected >= earlier.symbols &&
+      counters.uncorrected >= earlier.uncorrected)
+    taken = lane_ab.mon.window_prefix(zone_first, zone_last, crc_errors - earlier.crc_errors,
+                                      counters.corrected - earlier.symbols,
+                                      counters.uncorrected - earlier.uncorrected);
   $display("RESULT fec_count_leave die=B CD_CRC_ERRS=%0d CD_FEC_CORR=%0d CD_FEC_UNCORR=%0d, before the zone %s, zone %s, zone windows taken %0d",
-           crc_errors, counters.corrected, counters.uncorrected, sums_text(before),
+           crc_errors, counters.corrected, counters.uncorrected, sums_text(earlier),
            sums_text(zone), taken);
   if (taken < 0)
     report_mismatch("die B counters after the retrain",
                     $sformatf("CRC %0d, CORR %0d, UNCORR %0d plus the sums of the same first windows of the zone (%s)",
-                              before.crc_errors, before.symbols, before.uncorrected,
+                              earlier.crc_errors, earlier.symbols, earlier.uncorrected,
                               sums_text(zone)),
                     $sformatf("CD_CRC_ERRS %0d CD_FEC_CORR %0d CD_FEC_UNCORR %0d", crc_errors,
                               counters.corrected, counters.uncorrected));
