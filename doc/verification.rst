@@ -667,11 +667,20 @@ Test                  What it checks
                       CD_FEC_CORR 14808 for 14800). At seed 5 A also misses two corrected
                       windows (CD_FEC_CORR 16784 for 16800) and reads CD_CRC_ERRS 690 for 689.
                       The rows are seeds 1 and 5
+``fec_count_leave``   traffic both ways at x16, a symbol error in one to eight codewords (by
+                      seed) of every data flit and two in one codeword of 5 percent of the flits,
+                      then RETRAIN on die B at a seed-chosen time; B's counters equal the windows
+                      from A before a clean band of 256 to 320 cycles and count none of the
+                      damaged windows that reach B after its transmitter stopped, and A's equal
+                      every window from B. ``+NO_BAND`` keeps the damage on through B's exit
+                      (see below)
 ``+FEC`` rows         ``pair_stream_x16``, ``ar_latency``, ``credit_loop``, ``pm_residency`` (at
                       1e-5), ``lane_repair``, ``width_cross``, ``axi_basic``, ``stream_corners``,
                       ``retry_fer``, ``nak_cross``, ``event_sleep_lane`` and ``reclaim_streaming``
                       with FEC on both dies
 ====================  ============================================================================
+
+``fec_count_leave`` times die B's exit from ACTIVE by the cycle its transmitter stops sending data on logical lane 0, as the B-to-A lane monitor sees it, and logs every window the A-to-B far receiver model decodes with the cycle its last word left A. A window reaches B's pins the lane delay plus its skew plus one cycle later. Once B's transmitter has stopped, every data flit of A takes symbol errors again and 30 percent of A's flits an uncorrectable codeword, until A's transmitter stops too. With the quiet spell the last damaged window reaches B at least 256 cycles before B stops, so B's three counters must equal the model's sums over the windows before the spell. With ``+NO_BAND`` the damage goes on through B's exit, and the windows that reach B's pins in the last 64 cycles before B stops (plus the skew) form a zone in which the framer may stop at any window. B's counters must then equal the sums before the zone plus the sums of the same first windows of the zone in all three counters, so a die that counts a drained window in CD_FEC_CORR or CD_FEC_UNCORR but not in CD_CRC_ERRS fails. The counters are read after the retrain and a drain.
 
 These figures come from the ``.ci/run`` of the 1.1 tree. A run of the same rows on a testbench built without coverage, which draws different random errors, gave 98.9 % at 1e-5, 92.6 % at 1e-4 and 85.2 and 90.1 % residency with an exposed wake of 11 cycles at worst, and passed every row as well.
 
