@@ -151,6 +151,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - `stale_train_reset` seeds 1 to 3 fail. After B's link reset, LINK_DOWN is now B's first frame (738 cycles after the reset in seed 1), and B's TRAIN_REQ of the cut training never reaches the wire. A's TRAIN is then still unanswered, so by the Training rule (a TRAIN that has not been answered is kept, and a link loss arriving meanwhile restarts training) A restarts training on the LINK_DOWN, and B follows it under AUTO_TRAIN before TRAIN is written on B. The test holds to the Resets rule that both dies stay DOWN until TRAIN is written, and the specification has to settle which of the two rules applies. The link is ACTIVE about 2,970 cycles after TRAIN on B, and the traffic after it arrives whole.
 - `fec_exit_count` seeds 1 and 5 fail at die B only, whose own error run asks for the retrain. B's CD_FEC_UNCORR reads 3 above the testbench's count (669 against 666 and 695 against 692). The testbench stops counting at the eighth judged error, as the Retry section says for CD_CRC_ERRS, while cd_fec now judges every window that arrived whole before the receiver left data mode, those after the run included. The specification does not say whether CD_FEC_CORR and CD_FEC_UNCORR stop with the framer. At die A, the case of the drain at a data-mode exit, all three counters match in both seeds. Run once at seeds 1 to 7, B's CD_FEC_UNCORR is 2 or 3 above the count in every seed (and CD_FEC_CORR 8 above in seed 3), while CD_CRC_ERRS is exact at both dies.
 - When a die leaves ACTIVE first (TRAIN or RETRAIN written on it, a transmitter time-out run or its own error run), cd_rtx frames no window after that, so windows that cd_fec still drains count in CD_FEC_CORR and CD_FEC_UNCORR but not in CD_CRC_ERRS. A drained window with a CRC error can also draw a NAK while the partner retrains, as windows before the zero words do with FEC off. The cd_fec bench no longer insists that the windows after a data-mode gap of under 32 beats take the fast path when the segment before had errors.
+- `fec_count_leave` seed 1 with `+NO_BAND` fails at die B. RETRAIN is written on B while A's flits carry FEC damage, and B reads CD_CRC_ERRS 23, CD_FEC_CORR 1100 and CD_FEC_UNCORR 24, where the windows that reached B more than 64 cycles before its transmitter stopped give 23, 1076 and 23. One uncorrectable window near B's exit counts in CD_FEC_UNCORR and not in CD_CRC_ERRS. With a clean spell of 256 cycles or more before the exit the counters are exact (seeds 1 to 3).
 - cd_sbd tells cd_trn's answer to a link-loss notice by a flag in its TRAIN_DONE marker. If two notices reach cd_trn before it answers the first, the training frames that it forms between its two answers are not dropped. A sent training frame that a reset of the link domain replaces goes again as LINK_DOWN, so the partner can take LINK_DOWN twice.
 - `.ci/run` on two cores misses its 100 minutes. Pinned to two cores (`taskset -c 6,7`) on a clean clone of the tree before the mends of this round, beside a layout and six top-level builds (load average 20 to 33 on eight cores), it spent 0.2 minutes in `make lint`, 57.1 in `make mutants` (104 unit builds of 46 s on average) and 9.0 in `make formal`, 66.3 minutes before `make test` began, and it was stopped in `make test`. A replay of the runner's two-worker schedule with the row times of the eight-core run gives about 280 minutes in all, which is a projection and not a measurement. Unit builds now keep Verilator's files apart (`--output-groups 0`), so mutant builds reuse more of ccache, and the testbench files with per-cycle code compile at `-O1`, about 7 percent less CPU per top-level row. Neither closes the gap, which needs about two thirds less top-level row time or a smaller `make mutants` in CI.
 - `.ci/run` leaves out `make coverage`. The coverage figures come from the 1.1 run, and `make coverage` has not been run on the whole list since it started running the list itself.
