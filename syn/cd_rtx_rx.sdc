@@ -8,12 +8,16 @@ if {[llength $clock_pins] > 0} {
 }
 
 # To the glue
-# The event strobes reach rtx_reg_evt through a buffer, and rx_retrain only
-# meets the OR in front of the retrain register.
+# The event strobes reach rtx_reg_evt and the rtx_reg_fec outputs through a
+# buffer at most, and rx_retrain only meets the OR in front of the retrain
+# register.
 foreach {port needed} {
-  rx_evt_accept   670
-  rx_evt_crc_err  670
-  rx_retrain      70
+  rx_evt_accept         670
+  rx_evt_crc_err        670
+  rx_evt_fec_end        670
+  rx_evt_fec_uncorr     670
+  rx_evt_fec_corrected  670
+  rx_retrain            70
 } {
   set_output_delay -max $needed -clock lclk {*}$reference [get_ports "$port*"]
 }

@@ -41,6 +41,7 @@ module cd_rtx (
     input  wire         fec_rtx_end,
     input  wire         fec_rtx_drop,
     input  wire         fec_rtx_uncorr,
+    input  wire [  3:0] fec_rtx_corrected,
     input  wire         trn_link_up,
     input  wire         trn_link_init,
     input  wire         trn_fec_on,
@@ -54,7 +55,10 @@ module cd_rtx (
     input  wire [ 15:0] cfg_replay_timeout,
     input  wire [  7:0] cfg_ack_coalesce,
     input  wire [  7:0] cfg_retrain_thresh,
-    output wire [  6:0] rtx_reg_evt
+    output wire [  6:0] rtx_reg_evt,
+    output wire         rtx_reg_fec_end,
+    output wire         rtx_reg_fec_uncorr,
+    output wire [  3:0] rtx_reg_fec_corrected
 );
 
   // Receiver to transmitter
@@ -142,6 +146,7 @@ module cd_rtx (
       .fec_rtx_end       (fec_rtx_end),
       .fec_rtx_drop      (fec_rtx_drop),
       .fec_rtx_uncorr    (fec_rtx_uncorr),
+      .fec_rtx_corrected (fec_rtx_corrected),
       .trn_link_up       (trn_link_up),
       .trn_link_init     (trn_link_init),
       .cfg_retrain_thresh(cfg_retrain_thresh),
@@ -162,7 +167,10 @@ module cd_rtx (
       .rx_flit_start     (rx_flit_start),
       .rx_retrain        (rx_retrain),
       .rx_evt_accept     (rx_evt_accept),
-      .rx_evt_crc_err    (rx_evt_crc_err)
+      .rx_evt_crc_err    (rx_evt_crc_err),
+      .rx_evt_fec_end    (rtx_reg_fec_end),
+      .rx_evt_fec_uncorr (rtx_reg_fec_uncorr),
+      .rx_evt_fec_corrected(rtx_reg_fec_corrected)
   );
 
   // Retrain request and events

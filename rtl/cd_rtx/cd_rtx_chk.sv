@@ -17,6 +17,8 @@ module cd_rtx_chk (
     input logic         rtx_trn_retrain,
     input logic         rtx_pwr_idle,
     input logic [  6:0] rtx_reg_evt,
+    input logic         rtx_reg_fec_end,
+    input logic         rtx_reg_fec_uncorr,
     input logic [  7:0] tx_acked,
     input logic [  7:0] tx_outstanding,
     input logic         tx_in_flit,
@@ -153,6 +155,12 @@ module cd_rtx_chk (
   c_crc_error_shadow :
   cover property (rx_crc_bad_s2 && rx_shadow_s1);
 
+  // An uncorrectable window that the FEC counters take is a CRC error too
+  a_fec_uncorr_crc :
+  assert property (rtx_reg_fec_end && rtx_reg_fec_uncorr |-> rtx_reg_evt[2]);
+  c_fec_uncorr :
+  cover property (rtx_reg_fec_end && rtx_reg_fec_uncorr);
+
   // Width change: the lane width moves only on an idle beat, never to x2
   a_width_on_idle :
   assert property (trn_link_up && $past(trn_link_up) && $changed(rtx_lan_width) |-> !rtx_lan_valid);
@@ -190,6 +198,8 @@ bind cd_rtx cd_rtx_chk u_chk (
     .rtx_trn_retrain (rtx_trn_retrain),
     .rtx_pwr_idle    (rtx_pwr_idle),
     .rtx_reg_evt     (rtx_reg_evt),
+    .rtx_reg_fec_end (rtx_reg_fec_end),
+    .rtx_reg_fec_uncorr(rtx_reg_fec_uncorr),
     .tx_acked        (u_tx.tx_acked),
     .tx_outstanding  (u_tx.tx_outstanding),
     .tx_in_flit      (u_tx.tx_in_flit),

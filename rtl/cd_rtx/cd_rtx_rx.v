@@ -23,6 +23,7 @@ module cd_rtx_rx (
     input  wire         fec_rtx_end,
     input  wire         fec_rtx_drop,
     input  wire         fec_rtx_uncorr,
+    input  wire [  3:0] fec_rtx_corrected,
     input  wire         trn_link_up,
     input  wire         trn_link_init,
     input  wire [  7:0] cfg_retrain_thresh,
@@ -43,7 +44,10 @@ module cd_rtx_rx (
     output wire         rx_flit_start,
     output reg          rx_retrain,
     output reg          rx_evt_accept,
-    output reg          rx_evt_crc_err
+    output reg          rx_evt_crc_err,
+    output reg          rx_evt_fec_end,
+    output reg          rx_evt_fec_uncorr,
+    output reg  [  3:0] rx_evt_fec_corrected
 );
 
   `include "cd_flit_defs.vh"
@@ -121,6 +125,7 @@ module cd_rtx_rx (
   wire                  rx_accept_s2;
   wire                  rx_dup_s2;
   wire                  rx_gap_s2;
+  wire                  rx_fec_framed;
 
   // Sequence state
   reg  [           7:0] rx_expected;
@@ -373,6 +378,12 @@ module cd_rtx_rx (
   // Every framed flit counts towards CD_CRC_ERRS, shadow flits included
   assign rx_crc_bad_s2 = rx_window_s2 && !(rx_half0_ok && rx_half_ok_s2);
 
+  // The FEC counters take the windows whose last beat we framed, dropped idle
+  // windows included, so they stop with CD_CRC_ERRS after our own error run,
+  // at a cut and when the link goes down while cd_fec still drains.
+  assign rx_fec_framed = trn_fec_on && fec_rtx_end && rx_valid_s1 && (rx_beat_s1 == LAST_BEAT) &&
+      trn_link_up && !trn_link_init;
+
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
       rx_expected      <= CD_SEQ_INIT;
@@ -388,6 +399,8 @@ module cd_rtx_rx (
       rx_stopped       <= 1'b0;
       rx_evt_accept    <= 1'b0;
       rx_evt_crc_err   <= 1'b0;
+      rx_evt_fec_end   <= 1'b0;
+      rx_evt_fec_uncorr <= 1'b0;
     end else if (trn_link_init) begin
       rx_expected      <= CD_SEQ_INIT;
       rx_ack           <= CD_ACK_INIT;
@@ -402,6 +415,8 @@ module cd_rtx_rx (
       rx_stopped       <= 1'b0;
       rx_evt_accept    <= 1'b0;
       rx_evt_crc_err   <= 1'b0;
+      rx_evt_fec_end   <= 1'b0;
+      rx_evt_fec_uncorr <= 1'b0;
     end else begin
       rx_good_v        <= rx_good_s2;
       rx_bad_v         <= rx_judge_s2 && !rx_good_s2;
@@ -416,6 +431,8 @@ module cd_rtx_rx (
       end
       rx_evt_accept    <= rx_accept_s2;
       rx_evt_crc_err   <= rx_crc_bad_s2;
+      rx_evt_fec_end   <= rx_fec_framed;
+      rx_evt_fec_uncorr <= rx_fec_framed && fec_rtx_uncorr;
 
       if (rx_accept_s2) begin
         rx_expected <= rx_expected + 8'd1;
@@ -437,6 +454,14 @@ module cd_rtx_rx (
       end else if (rx_judge_s2) begin
         rx_error_streak <= rx_error_streak + 8'd1;
       end
+    end
+  end
+
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      rx_evt_fec_corrected <= 4'd0;
+    end else if (rx_fec_framed) begin
+      rx_evt_fec_corrected <= fec_rtx_corrected;
     end
   end
 

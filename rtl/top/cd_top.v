@@ -981,6 +981,7 @@ module cd_top (
       .fec_rtx_end       (fec_rtx_end),
       .fec_rtx_drop      (fec_rtx_drop),
       .fec_rtx_uncorr    (fec_rtx_uncorr),
+      .fec_rtx_corrected (fec_rtx_corrected),
       .trn_link_up       (trn_link_up),
       .trn_link_init     (trn_link_init),
       .trn_fec_on        (trn_fec_on),
@@ -996,7 +997,10 @@ module cd_top (
       .cfg_replay_timeout(cfg_replay_timeout),
       .cfg_ack_coalesce  (cfg_ack_coalesce),
       .cfg_retrain_thresh(cfg_retrain_thresh),
-      .rtx_reg_evt       (rtx_reg_evt)
+      .rtx_reg_evt       (rtx_reg_evt),
+      .rtx_reg_fec_end   (fec_reg_end),
+      .rtx_reg_fec_uncorr(fec_reg_uncorr),
+      .rtx_reg_fec_corrected(fec_reg_corrected)
   );
 
   // FEC between retry and lanes
@@ -1025,11 +1029,6 @@ module cd_top (
       .fec_rtx_uncorr   (fec_rtx_uncorr),
       .fec_rtx_corrected(fec_rtx_corrected)
   );
-
-  // Window results to the FEC counters
-  assign fec_reg_end       = fec_rtx_end;
-  assign fec_reg_uncorr    = fec_rtx_uncorr;
-  assign fec_reg_corrected = fec_rtx_corrected;
 
   // Lanes
   cd_lan u_lan (

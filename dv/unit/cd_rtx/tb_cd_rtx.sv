@@ -122,6 +122,7 @@ module tb_cd_rtx;
       .fec_rtx_end       (1'b0),
       .fec_rtx_drop      (1'b0),
       .fec_rtx_uncorr    (1'b0),
+      .fec_rtx_corrected (4'd0),
       .trn_link_up       (link_up),
       .trn_link_init     (link_init),
       .trn_fec_on        (1'b0),
@@ -135,7 +136,10 @@ module tb_cd_rtx;
       .cfg_replay_timeout(cfg_timeout),
       .cfg_ack_coalesce  (cfg_coalesce),
       .cfg_retrain_thresh(cfg_thresh),
-      .rtx_reg_evt       (evt[0])
+      .rtx_reg_evt       (evt[0]),
+      .rtx_reg_fec_end   (),
+      .rtx_reg_fec_uncorr(),
+      .rtx_reg_fec_corrected()
   );
 
   cd_rtx u_b (
@@ -174,6 +178,7 @@ module tb_cd_rtx;
       .fec_rtx_end       (1'b0),
       .fec_rtx_drop      (1'b0),
       .fec_rtx_uncorr    (1'b0),
+      .fec_rtx_corrected (4'd0),
       .trn_link_up       (link_up),
       .trn_link_init     (link_init),
       .trn_fec_on        (1'b0),
@@ -187,7 +192,10 @@ module tb_cd_rtx;
       .cfg_replay_timeout(cfg_timeout),
       .cfg_ack_coalesce  (cfg_coalesce),
       .cfg_retrain_thresh(cfg_thresh),
-      .rtx_reg_evt       (evt[1])
+      .rtx_reg_evt       (evt[1]),
+      .rtx_reg_fec_end   (),
+      .rtx_reg_fec_uncorr(),
+      .rtx_reg_fec_corrected()
   );
 
   tb_cd_rtx_crc u_crc_case ();
@@ -487,7 +495,8 @@ module tb_cd_rtx;
     fer_on = (test_name == "loop_fer");
     if (!$value$plusargs("FER_PPM=%d", fer_ppm)) fer_ppm = 1000;
     flit_target = errors_on ? 2500 : fer_on ? 8000 : width_on ? 4000 : 3000;
-    if (!loop_on && test_name != "crc" && test_name != "rx_nak_once" && test_name != "rx_fec") begin
+    if (!loop_on && test_name != "crc" && test_name != "rx_nak_once" && test_name != "rx_fec" &&
+        test_name != "rx_fec_count") begin
       $display("ERROR unknown test %s", test_name);
       $display("TEST FAILED");
       $finish;

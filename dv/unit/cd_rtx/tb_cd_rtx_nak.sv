@@ -41,6 +41,7 @@ module tb_cd_rtx_nak;
       .fec_rtx_end       (1'b0),
       .fec_rtx_drop      (1'b0),
       .fec_rtx_uncorr    (1'b0),
+      .fec_rtx_corrected (4'd0),
       .trn_link_up       (1'b1),
       .trn_link_init     (link_init),
       .cfg_retrain_thresh(8'd8),
@@ -61,7 +62,10 @@ module tb_cd_rtx_nak;
       .rx_flit_start     (),
       .rx_retrain        (),
       .rx_evt_accept     (),
-      .rx_evt_crc_err    ()
+      .rx_evt_crc_err    (),
+      .rx_evt_fec_end    (),
+      .rx_evt_fec_uncorr (),
+      .rx_evt_fec_corrected()
   );
 
   always @(posedge clk) if (active && rst_n && nak_req) naks++;
