@@ -284,7 +284,7 @@ Framing
 
 Outside a window, a beat with a non-zero type byte starts a window of four beats, as with FEC off. With FEC on, a beat whose type byte is zero also starts a window when its bytes 1 to 7 hold at least two set bits between them. A flit whose type byte takes a bit error is therefore still framed and corrected, while an idle beat with a single bit error in bytes 1 to 7 stays an idle beat.
 
-The receiver decodes every window. A window in which every codeword is clean or corrected goes on to the CRC check and the Retry rules. A window with a codeword that cannot be corrected is treated as a CRC error (counted in ``CD_CRC_ERRS``, NAKed, and followed by discarding). A window whose type byte is zero after correction (four idle beats whose first beat took errors) is dropped without a count or a NAK. ``CD_FEC_CORR`` counts corrected symbols and ``CD_FEC_UNCORR`` uncorrectable windows.
+The receiver decodes every window. A window in which every codeword is clean or corrected goes on to the CRC check and the Retry rules. A window with a codeword that cannot be corrected is treated as a CRC error (counted in ``CD_CRC_ERRS``, NAKed, and followed by discarding). A window whose type byte is zero after correction (four idle beats whose first beat took errors) is dropped without a count or a NAK. ``CD_FEC_CORR`` counts corrected symbols and ``CD_FEC_UNCORR`` uncorrectable windows, both only in the windows that the receiver frames under the Retry rules, so they stop with ``CD_CRC_ERRS`` at the failed flit that completes the receiver's own error run and when the link leaves ACTIVE. A window dropped because its type byte is zero after correction still adds its corrected symbols to ``CD_FEC_CORR``.
 
 The code cannot repair framing. When an idle beat takes a bit error in its type byte it starts a window of its own, and a flit that follows within three beats lands partly in that window, fails, and is replayed. At a bit error rate of 1e-5 this costs about 3 x 8 x 1e-5 = 2.4e-4 of the flits that follow idle beats. Back-to-back flits are not affected.
 

@@ -67,7 +67,7 @@ corrected type byte zero    ``fec_rtx_drop`` high, ``fec_rtx_corrected`` as abov
 uncorrectable               ``fec_rtx_uncorr`` high, ``fec_rtx_corrected`` zero, beats unchanged
 ==========================  ========================================================================
 
-A window is uncorrectable when any of its codewords is, and then none of its codewords is corrected. cd_rtx treats it as a CRC error. A window whose type byte decodes to zero (four idle beats with an error in the first type byte) is dropped without a NAK or CRC count. The same holds for a clean window with a zero type byte on the fast path. ``fec_rtx_corrected`` feeds ``CD_FEC_CORR`` and ``fec_rtx_uncorr`` feeds ``CD_FEC_UNCORR``. Both are zero on the fast-path verdict of a window that is resent.
+A window is uncorrectable when any of its codewords is, and then none of its codewords is corrected. cd_rtx treats it as a CRC error. A window whose type byte decodes to zero (four idle beats with an error in the first type byte) is dropped without a NAK or CRC count. The same holds for a clean window with a zero type byte on the fast path. ``fec_rtx_corrected`` and ``fec_rtx_uncorr`` go to cd_rtx, which passes them on to ``CD_FEC_CORR`` and ``CD_FEC_UNCORR`` for the windows its framer takes. Both are zero on the fast-path verdict of a window that is resent.
 
 Data mode
 ~~~~~~~~~

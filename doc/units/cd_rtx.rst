@@ -170,6 +170,8 @@ clean or corrected            CRC check and sequence rules as with FEC off
 
 A window with a non-zero syndrome is dropped on cd_fec's fast path and comes again corrected from its correction path, so the drop must leave no trace here. A window whose type byte is zero after correction is dropped too.
 
+We also feed the FEC counters of cd_reg (``rtx_reg_fec_end``, ``rtx_reg_fec_uncorr`` and ``rtx_reg_fec_corrected``). A verdict is passed on when the framer took beat 3 of its window in the cycle before and the link is still up, and the outputs are registered, so they pulse in the same cycle as the CRC error event of the same window. A window that the stop after our own error run, a cut or a link drop keeps from the framer is therefore left out of ``CD_FEC_CORR`` and ``CD_FEC_UNCORR`` exactly as it is left out of ``CD_CRC_ERRS``. A window dropped because its type byte is zero after correction is framed, so its corrected symbols count. ``rtx_reg_fec_corrected`` holds its value between pulses.
+
 A window that is still open when the receiver leaves data mode is dropped without a count or a NAK, in both modes. With FEC off we see it as ``lan_rtx_data_mode`` low while the framer is inside a window, and with FEC on as a cd_fec drop while the framer is inside a window (cd_fec cuts the window in the same way and sends its drop in the next cycle). The framer then returns to hunting, or to discarding if the window was a shadow flit.
 
 With FEC off the multiplexer and the drop gates are the only additions on the receive path, and no cycle is added on either path.
@@ -190,7 +192,7 @@ These points are not fixed by the interface specification, and the unit relies o
 Verification
 ------------
 
-The unit testbench (``dv/unit/cd_rtx``) has twelve cases. Every figure and seed result below comes from ``make test TEST=cd_rtx.<case> SEED=<seed> COVERAGE=0``.
+The unit testbench (``dv/unit/cd_rtx``) has thirteen cases. Every figure and seed result below comes from ``make test TEST=cd_rtx.<case> SEED=<seed> COVERAGE=0``.
 
 ``crc`` drives ``cd_rtx_crc`` alone with random flits (random, all zero, all one, single bit and half-zero patterns), random stalls, bubbles and resets, and compares every CRC field with zlib's ``crc32`` through DPI-C, the second one started from the first.
 
@@ -215,6 +217,8 @@ The unit testbench (``dv/unit/cd_rtx``) has twelve cases. Every figure and seed 
 ``rx_nak_once`` drives ``cd_rtx_rx`` alone with six directed beat sequences, each a few flits with gaps, CRC errors, control flits and idle beats between them, and counts the NAKs requested against the one per error run that the specification allows. Three of the sequences put a gap flit one idle beat behind a sparse flit or a control flit.
 
 ``rx_fec`` drives ``cd_rtx_rx`` alone as cd_fec would, with windows, beat marks and verdicts, and then with FEC off through the cd_lan inputs. Its flits carry CRC fields computed by zlib over zero parity bytes and random non-zero bytes in the parity, and it checks the accepted, CRC error and NAK counts after each step and every delivered payload against the flit's slots with slot 14 zero. The steps are a clean window, a fast-path drop followed by the resent window, an uncorrectable window with a good CRC followed by its replay, a window of idle beats that cd_fec drops, a window cut after two beats followed at once by the next one, and with FEC off a flit cut by the end of data mode and sent again. Copies of the design without the parity zeroing, without the drop, without the uncorrectable verdict or without the data-mode drop each fail it.
+
+``rx_fec_count`` drives ``cd_rtx_rx`` alone with cd_fec windows at the beat rhythms of x16, x8 and x4, and a model of the counting rule runs on the same stimulus. Each rhythm sends corrected windows and a dropped idle window, a run of eight uncorrectable windows with corrected windows back to back behind it, windows that end while the link is down, and verdicts in the last cycle before a link drop and in the first cycle after it. The sums of the FEC outputs, taken as cd_reg takes them, and the CRC error count must equal the model after each step. In seed 1 the outputs add 72 corrected symbols and 27 uncorrectable windows, where counting every verdict would give 144 and 33.
 
 In the loop cases the credit model keeps its own account of the rows granted since the last header. It raises ``crd_rtx_owed`` when a class is owed a largest message, as cd_crd does, and otherwise at random, and drops it after ``rtx_crd_hdr_sent``. An update owed for 400 cycles with the link up is an error.
 

@@ -149,8 +149,8 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - `make model` is not run by `.ci/run`. On the 1.1 tree it passed 4 of its 7 runs at a load average of up to 26, and `retry_width`, `retry_width_one_nak` and `rtx_pipe` passed the 300-second limit, which counts as a fail. Run again alone from the same build, `rtx_pipe` and `retry_width` passed in 248 s and 293 s and `retry_width_one_nak` found its expected violation in 146 s (doc/retry_model.rst). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
 - `reg_resp_stale` seed 4 runs 16 rounds and passed the 600 s limit of `make test` after 13 rounds without an error on a loaded machine. It passed in 426 and 398 s in the two eight-core runs of the final trees and stays known-fail, because a two-core run is slower.
 - `stale_train_reset` seeds 1 to 3 fail. After B's link reset, LINK_DOWN is now B's first frame (738 cycles after the reset in seed 1), and B's TRAIN_REQ of the cut training never reaches the wire. A's TRAIN is then still unanswered, so by the Training rule (a TRAIN that has not been answered is kept, and a link loss arriving meanwhile restarts training) A restarts training on the LINK_DOWN, and B follows it under AUTO_TRAIN before TRAIN is written on B. The test holds to the Resets rule that both dies stay DOWN until TRAIN is written, and the specification has to settle which of the two rules applies. The link is ACTIVE about 2,970 cycles after TRAIN on B, and the traffic after it arrives whole.
-- `fec_exit_count` seeds 1 and 5 fail at die B only, whose own error run asks for the retrain. B's CD_FEC_UNCORR reads 3 above the testbench's count (669 against 666 and 695 against 692). The testbench stops counting at the eighth judged error, as the Retry section says for CD_CRC_ERRS, while cd_fec now judges every window that arrived whole before the receiver left data mode, those after the run included. The specification does not say whether CD_FEC_CORR and CD_FEC_UNCORR stop with the framer. At die A, the case of the drain at a data-mode exit, all three counters match in both seeds. Run once at seeds 1 to 7, B's CD_FEC_UNCORR is 2 or 3 above the count in every seed (and CD_FEC_CORR 8 above in seed 3), while CD_CRC_ERRS is exact at both dies.
-- When a die leaves ACTIVE first (TRAIN or RETRAIN written on it, a transmitter time-out run or its own error run), cd_rtx frames no window after that, so windows that cd_fec still drains count in CD_FEC_CORR and CD_FEC_UNCORR but not in CD_CRC_ERRS. A drained window with a CRC error can also draw a NAK while the partner retrains, as windows before the zero words do with FEC off. The cd_fec bench no longer insists that the windows after a data-mode gap of under 32 beats take the fast path when the segment before had errors.
+- `fec_exit_count` seed 2, which is not in the test list, fails at die A, whose partner asked for the retrain. A's CD_CRC_ERRS and CD_FEC_UNCORR both read one above the lane model (645 against 644 and 580 against 579), while CD_FEC_CORR matches. Seeds 1 and 3 to 7 match at both dies. The window behind the difference has not been found yet.
+- A window that cd_fec drains after the receiver left data mode, while the link is still ACTIVE, can draw a NAK while the partner retrains, as windows before the zero words do with FEC off. The cd_fec bench no longer insists that the windows after a data-mode gap of under 32 beats take the fast path when the segment before had errors.
 - cd_sbd tells cd_trn's answer to a link-loss notice by a flag in its TRAIN_DONE marker. If two notices reach cd_trn before it answers the first, the training frames that it forms between its two answers are not dropped. A sent training frame that a reset of the link domain replaces goes again as LINK_DOWN, so the partner can take LINK_DOWN twice.
 - `.ci/run` on two cores misses its 100 minutes. Pinned to two cores (`taskset -c 6,7`) on a clean clone of the tree before the mends of this round, beside a layout and six top-level builds (load average 20 to 33 on eight cores), it spent 0.2 minutes in `make lint`, 57.1 in `make mutants` (104 unit builds of 46 s on average) and 9.0 in `make formal`, 66.3 minutes before `make test` began, and it was stopped in `make test`. A replay of the runner's two-worker schedule with the row times of the eight-core run gives about 280 minutes in all, which is a projection and not a measurement. Unit builds now keep Verilator's files apart (`--output-groups 0`), so mutant builds reuse more of ccache, and the testbench files with per-cycle code compile at `-O1`, about 7 percent less CPU per top-level row. Neither closes the gap, which needs about two thirds less top-level row time or a smaller `make mutants` in CI.
 - `.ci/run` leaves out `make coverage`. The coverage figures come from the 1.1 run, and `make coverage` has not been run on the whole list since it started running the list itself.
