@@ -664,13 +664,13 @@ Test                  What it checks
                       receiver's run of eight judged errors asks for a retrain (after 12,000
                       cycles a burst of damaged flits completes B's run); after the retrain
                       CD_CRC_ERRS, CD_FEC_CORR and CD_FEC_UNCORR of both dies equal to the far
-                      receiver models, nothing lost. On the release RTL seeds 1 to 7 all
-                      fail at B, whose run asked for the retrain. B counts one or two windows
-                      more than the model does up to its eighth judged error (seed 1
-                      CD_FEC_UNCORR 618 for 617, seed 7 CD_CRC_ERRS 741 for 739 and
-                      CD_FEC_CORR 14808 for 14800). At seed 5 A also misses two corrected
-                      windows (CD_FEC_CORR 16784 for 16800) and reads CD_CRC_ERRS 690 for 689.
-                      The rows are seeds 1 and 5
+                      receiver models, nothing lost. On the release RTL seeds 1 to 7 all fail
+                      at B, whose run asked for the retrain, because its FEC counters also
+                      took windows after the eighth judged error. The counters now take only
+                      the windows the framer frames, and seeds 1 and 3 to 7 match at both dies
+                      (``make test TEST=fec_exit_count SEED=<n>``). Seed 2 reads one window
+                      above the model at A in CD_CRC_ERRS and CD_FEC_UNCORR (README). The rows
+                      are seeds 1 and 5
 ``fec_count_leave``   traffic both ways at x16, a symbol error in one to eight codewords (by
                       seed) of every data flit and two in one codeword of 5 percent of the flits,
                       then RETRAIN on die B at a seed-chosen time; B's counters equal the windows
