@@ -684,7 +684,7 @@ Test                  What it checks
                       with FEC on both dies
 ====================  ============================================================================
 
-``fec_count_leave`` times die B's exit from ACTIVE by the cycle its transmitter stops sending data on logical lane 0, as the B-to-A lane monitor sees it, and logs every window the A-to-B far receiver model decodes with the cycle its last word left A. A window reaches B's pins the lane delay plus its skew plus one cycle later. Once B's transmitter has stopped, every data flit of A takes symbol errors again and 30 percent of A's flits an uncorrectable codeword, until A's transmitter stops too. With the quiet spell the last damaged window reaches B at least 256 cycles before B stops, so B's three counters must equal the model's sums over the windows before the spell. With ``+NO_BAND`` the damage goes on through B's exit, and the windows that reach B's pins in the last 64 cycles before B stops (plus the skew) form a zone in which the framer may stop at any window. B's counters must then equal the sums before the zone plus the sums of the same first windows of the zone in all three counters, so a die that counts a drained window in CD_FEC_CORR or CD_FEC_UNCORR but not in CD_CRC_ERRS fails. The counters are read after the retrain and a drain. On the release RTL seeds 1 to 3 pass with the quiet spell, with 301 to 338 damaged windows reaching B after it stopped and none of them counted. With ``+NO_BAND`` seeds 2 and 3 pass and seed 1 fails at B, which reads CD_CRC_ERRS 23, CD_FEC_CORR 1100 and CD_FEC_UNCORR 24 where the windows before the zone give 23, 1076 and 23 and no prefix of the zone's 15 windows (28 symbols, one uncorrectable window) gives B's figures, so B counted an uncorrectable window in CD_FEC_UNCORR but not in CD_CRC_ERRS.
+``fec_count_leave`` times die B's exit from ACTIVE by the cycle its transmitter stops sending data on logical lane 0, as the B-to-A lane monitor sees it, and logs every window the A-to-B far receiver model decodes with the cycle its last word left A. A window reaches B's pins the lane delay plus its skew plus one cycle later. Once B's transmitter has stopped, every data flit of A takes symbol errors again and 30 percent of A's flits an uncorrectable codeword, until A's transmitter stops too. With the quiet spell the last damaged window reaches B at least 256 cycles before B stops, so B's three counters must equal the model's sums over the windows before the spell. With ``+NO_BAND`` the damage goes on through B's exit, and the windows that reach B's pins in the last 64 cycles before B stops (plus the skew) form a zone in which the framer may stop at any window. B's counters must then equal the sums before the zone plus the sums of the same first windows of the zone in all three counters, so a die that counts a drained window in CD_FEC_CORR or CD_FEC_UNCORR but not in CD_CRC_ERRS fails. The counters are read after the retrain and a drain. On the release RTL seeds 1 to 3 pass with the quiet spell, with 301 to 338 damaged windows reaching B after it stopped and none of them counted. With ``+NO_BAND`` seeds 2 and 3 pass and seed 1 fails at B, which reads CD_CRC_ERRS 23, CD_FEC_CORR 1100 and CD_FEC_UNCORR 24 where the windows before the zone give 23, 1076 and 23 and no prefix of the zone's 15 windows (28 symbols, one uncorrectable window) gives B's figures, so B counted an uncorrectable window in CD_FEC_UNCORR but not in CD_CRC_ERRS. With the FEC counters taking only the windows that the framer frames, all six rows pass.
 
 These figures come from the ``.ci/run`` of the 1.1 tree. A run of the same rows on a testbench built without coverage, which draws different random errors, gave 98.9 % at 1e-5, 92.6 % at 1e-4 and 85.2 and 90.1 % residency with an exposed wake of 11 cycles at worst, and passed every row as well.
 

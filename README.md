@@ -148,8 +148,6 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - The netlist top-level test (`make gate_top`) passes for every unit, in groups each built with its netlists in both dies. cd_pwr, cd_trn, cd_sbd and cd_fec were run together on their latest RTL, also with `fec_ber` at 1e-4, which uses the correction path of the cd_fec netlist. cd_reg, cd_rtx, cd_axm, cd_stm and cd_axs were run on the RTL of this release, and cd_pck, cd_upk and cd_lan on the 1.1 RTL, which this release leaves unchanged. cd_crd passed on the 1.1 RTL and has not been run on the RTL of this release. cd_upk and cd_lan were run again together on their latest RTL. Each group runs `bringup_x16`, `axi_basic` and `axi_basic +FEC`, and the cd_stm and cd_axs group also `pair_stream_x16`. Every test runs seed 1, except the seed 3 `+FEC` run and the seed 11 stream run of that group. The `+FEC` runs have no lane errors. The script checks build memory once a second, so a shorter spike can pass `MAX_MEMORY`, and it takes a netlist newer than every RTL file whatever RTL it came from. A group's build takes 18 to 42 minutes and up to 6.94 GB. The whole `cd_top` netlist in both dies has never built, and `make gate UNIT=cd_top` checks only that the outputs leave reset known.
 - `make model` is not run by `.ci/run`. On the 1.1 tree it passed 4 of its 7 runs at a load average of up to 26, and `retry_width`, `retry_width_one_nak` and `rtx_pipe` passed the 300-second limit, which counts as a fail. Run again alone from the same build, `rtx_pipe` and `retry_width` passed in 248 s and 293 s and `retry_width_one_nak` found its expected violation in 146 s (doc/retry_model.rst). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
 - `reg_resp_stale` seed 4 runs 16 rounds and passed the 600 s limit of `make test` after 13 rounds without an error on a loaded machine. It passed in 426 and 398 s in the two eight-core runs of the final trees and stays known-fail, because a two-core run is slower.
-- `train_ack_race` seeds 1 and 2 fail in every placement. In each of the six race placements B acknowledges A's TRAIN_REQ, which reached B 1,119 to 2,809 ns after B's `lrst_n` fell, right after its REG_RESP and before its LINK_DOWN starts (seed 1, placement 0: ACK 1,391 cycles after the reset, LINK_DOWN 3,239 cycles after it). A still restarts training with the link-layer-reset flag on the LINK_DOWN, and both dies are ACTIVE again about 14,000 cycles after the TRAIN without another one. In the control placement, where B acknowledged A's TRAIN_REQ 22 and 116 cycles before its reset, both dies train again on their own (A in TRAIN, B in WAIT_PLL) instead of staying DOWN until a TRAIN is written.
-- `fec_count_leave` seed 1 with `+NO_BAND` fails at die B. RETRAIN is written on B while A's flits carry FEC damage, and B reads CD_CRC_ERRS 23, CD_FEC_CORR 1100 and CD_FEC_UNCORR 24, where the windows that reached B more than 64 cycles before its transmitter stopped give 23, 1076 and 23. One uncorrectable window near B's exit counts in CD_FEC_UNCORR and not in CD_CRC_ERRS. With a clean spell of 256 cycles or more before the exit the counters are exact (seeds 1 to 3).
 - `fec_exit_count` seed 2, which is not in the test list, fails at die A, whose partner asked for the retrain. A's CD_CRC_ERRS and CD_FEC_UNCORR both read one above the lane model (645 against 644 and 580 against 579), while CD_FEC_CORR matches. Seeds 1 and 3 to 7 match at both dies. The window behind the difference has not been found yet.
 - A window that cd_fec drains after the receiver left data mode, while the link is still ACTIVE, can draw a NAK while the partner retrains, as windows before the zero words do with FEC off. The cd_fec bench no longer insists that the windows after a data-mode gap of under 32 beats take the fast path when the segment before had errors.
 - cd_sbd tells cd_trn's answer to a link-loss notice by a flag in its TRAIN_DONE marker. If two notices reach cd_trn before it answers the first, the training frames that it forms between its two answers are not dropped. A sent training frame that a reset of the link domain replaces goes again as LINK_DOWN, so the partner can take LINK_DOWN twice.
