@@ -710,14 +710,14 @@ The worst WC setup path of cd_crd ends at ``crd_rtx_reclaim``, with 84.1 ps agai
 
 ``cd_upk_rdr_single`` is the first reader laid out under ``syn/cd_upk_budget.sdc``. It passes with 1.4 ps of WC setup slack at ``rdr_free``, the path of two gates from the consumer's ready, which arrives at the unit's 625 ps, to the output that the buffer takes at its split of 730 ps. Synthesis left 28.2 ps on that path, so the layout has almost no room there. ``cd_upk_rdr`` passes with 7.5 ps at WC, at its output beat register ``rdr_out_last``, against 35.2 ps after synthesis, in 52 min and 4.6 GB, far below the 12.6 GB of its earlier layout. ``cd_upk_rdr_hdr`` passes with 4.3 ps at WC, again at ``rdr_free``, in 52 min with a peak of 9.5 GB. ``cd_lan_rx``, the parser and the buffer have no layout under the corrected check.
 
-The units whose RTL changed for this release, and the blocks that had no layout under the corrected check, are being laid out again with it, one block at a time with ``NUM_CORES=4`` on four cores of their own while testbench builds, netlist checks and unit tests shared the other four (load average 10 to 33 on eight cores). Slack is in ps, and every run below routed with no unrouted net and no router DRC violation. cd_pwr, cd_trn and cd_fec are of their latest RTL, cd_fec with the drain of held windows at a data-mode exit, and cd_pwr and cd_trn with the port valids crossing to ``aclk`` without an ``lclk`` flop and the end of every training step marked for the sideband. cd_sbd is of its RTL that drops the training frames of an ended step, before one more term in its ACK match (an ACK of the original frame also ends its opcode-zero replacement). cd_reg, cd_stm_rx and ``cd_axs_rd`` are of RTL that has not changed since their runs. The BC hold slack of ``cd_axs_rd``, 11.9 ps at the read enable of a RAM tile of its ID table, is the smallest of these runs.
+The units whose RTL changed for this release, and the blocks that had no layout under the corrected check, are being laid out again with it, one block at a time with ``NUM_CORES=4`` on four cores of their own while testbench builds, netlist checks and unit tests shared the other four (load average 10 to 33 on eight cores). Slack is in ps, and every run below routed with no unrouted net and no router DRC violation. cd_pwr, cd_trn and cd_fec are of their latest RTL, cd_fec with the drain of held windows at a data-mode exit, and cd_pwr and cd_trn with the port valids crossing to ``aclk`` without an ``lclk`` flop and the end of every training step marked for the sideband. cd_sbd is of its latest RTL, with the ACK notice of a TRAIN_REQ and the ACK hold of dropped training frames. cd_reg, cd_stm_rx and ``cd_axs_rd`` are of RTL that has not changed since their runs. The BC hold slack of ``cd_axs_rd``, 11.9 ps at the read enable of a RAM tile of its ID table, is the smallest of these runs.
 
 ==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  ========  =======  ======
 Block           Cells   Nets    Setup  Hold   Rec.   Rem.   Setup  Hold   Rec.   Rem.   Area   Util.  Run time  Peak     Result
                                 WC     WC     WC     WC     BC     BC     BC     BC     (um2)  (%)
 ==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  ========  =======  ======
 cd_pwr          4,292   5,288   409.5  52.8   1,013  35.7   744.5  29.3   1,233  41.9   675    34     15 min    3.1 GB   PASS
-cd_sbd          6,566   7,161   614.7  37.0   1,252  16.2   738.4  17.2   1,366  26.4   1,031  43     20 min    3.4 GB   PASS
+cd_sbd          6,791   7,453   571.4  43.4   1,238  30.2   715.3  27.1   1,357  36.9   1,074  43     11 min    3.3 GB   PASS
 cd_reg          14,247  17,866  20.7   30.6   1,258  58.6   462.2  22.2   1,420  56.7   2,545  45     27 min    6.5 GB   PASS
 cd_rtx_tx       17,808  20,525  171.7  60.3   1,150  45.3   462.4  14.4   1,317  46.2   5,218  42     89 min    8.3 GB   PASS
 cd_rtx_rx       25,529  27,113  274.7  75.5   1,173  17.8   483.8  30.2   1,305  26.5   4,157  42     93 min    9.8 GB   PASS
@@ -731,7 +731,7 @@ cd_lan_rx_map   27,010  29,082  487.5  40.0   868    44.0   666.6  29.8   1,163 
 cd_upk_prs      37,734  39,644  -45.9  27.6   1,112  41.8   65.1   34.9   1,269  44.1   5,905  44     88 min    14.8 GB  FAIL
 ==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  ========  =======  ======
 
-cd_pwr is the first unit with both clocks laid out under the bound on the lclk-aclk crossings (a ``set_max_delay -ignore_clock_latency`` of one lclk period in ``syn/constraint.sdc``). The crossing paths are data checks there, so they are inside the setup and hold figures, and its worst WC setup path ends in the width policy (``u_wpol.wpol_x8_s1``). The worst BC hold slack of ``cd_rtx_tx``, 14.4 ps, is at the write data of a replay RAM tile. ``cd_rtx_rx`` ends its WC setup at ``rx_prev_beat`` and has the smallest removal slack of these runs, 17.8 ps at WC on ``rx_hdr_v``. cd_reg has the smallest WC setup slack of these runs, 20.7 ps at ``prdata[1]``, an APB read data output under its port budget, and cd_sbd the smallest removal slack, 16.2 ps at WC on the reset catch of its training FIFO.
+cd_pwr is the first unit with both clocks laid out under the bound on the lclk-aclk crossings (a ``set_max_delay -ignore_clock_latency`` of one lclk period in ``syn/constraint.sdc``). The crossing paths are data checks there, so they are inside the setup and hold figures, and its worst WC setup path ends in the width policy (``u_wpol.wpol_x8_s1``). The worst BC hold slack of ``cd_rtx_tx``, 14.4 ps, is at the write data of a replay RAM tile. ``cd_rtx_rx`` ends its WC setup at ``rx_prev_beat`` and has the smallest removal slack of these runs, 17.8 ps at WC on ``rx_hdr_v``. cd_reg has the smallest WC setup slack of these runs, 20.7 ps at ``prdata[1]``, an APB read data output under its port budget.
 
 The three blocks of cd_lan have RTL that this release leaves unchanged. ``cd_lan_rx`` has the smallest BC hold slack of them, 14.9 ps. Four other blocks failed in the flow with the same command. ``cd_stm_tx`` (18 percent) and ``cd_stm_raw`` (15 percent) placed and routed globally, and their detailed routing was killed for memory while top-level builds shared the machine: ``cd_stm_tx`` at 20.1 GB in its second iteration after 5,719 violations in the first, ``cd_stm_raw`` at 14.8 GB in its first. Their RAM tiles draw many wires into a few channels, so they need a tiled floorplan rather than a lower utilization. ``cd_upk_buf`` ended global routing with congestion (GRT-0116) at 40 percent, and ``cd_axs_wr`` failed detailed placement (DPL-0036). The cd_upk parser routed cleanly and misses WC setup by 45.9 ps at ``prs_wq_data[7]``, an output to the buffer under the split budget of ``syn/cd_upk_budget.sdc``, where synthesis had left 27.3 ps. ``make pnr`` now floorplans a block again when ``syn/config.mk`` is newer than its floorplan, because the flow's own rules do not depend on the configuration.
 
