@@ -731,7 +731,7 @@ cd_lan_rx_map   27,010  29,082  487.5  40.0   868    44.0   666.6  29.8   1,163 
 cd_upk_prs      37,734  39,644  -45.9  27.6   1,112  41.8   65.1   34.9   1,269  44.1   5,905  44     88 min    14.8 GB  FAIL
 ==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  ========  =======  ======
 
-cd_pwr is the first unit with both clocks laid out under the bound on the lclk-aclk crossings (a ``set_max_delay -ignore_clock_latency`` of one lclk period in ``syn/constraint.sdc``). The crossing paths are data checks there, so they are inside the setup and hold figures, and its worst WC setup path ends in the width policy (``u_wpol.wpol_x8_s1``). The worst BC hold slack of ``cd_rtx_tx``, 14.4 ps, is at the write data of a replay RAM tile. ``cd_rtx_rx`` ends its WC setup at ``rx_prev_beat`` and has the smallest removal slack of these runs, 17.8 ps at WC on ``rx_hdr_v``. cd_reg has the smallest WC setup slack of these runs, 20.7 ps at ``prdata[1]``, an APB read data output under its port budget.
+cd_pwr is the first unit with both clocks laid out under the bound on the lclk-aclk crossings (a ``set_max_delay -ignore_clock_latency`` of one lclk period in ``syn/constraint.sdc``). The crossing paths are data checks there, so they are inside the setup and hold figures, and its worst WC setup path ends in the width policy (``u_wpol.wpol_x8_s1``). The worst BC hold slack of ``cd_rtx_tx``, 14.4 ps, is at the write data of a replay RAM tile. ``cd_rtx_rx`` ends its WC setup at ``rx_prev_beat`` and has the smallest removal slack of these runs, 17.8 ps at WC on ``rx_hdr_v``. cd_reg has the smallest WC setup slack of the passing runs, 20.7 ps at ``prdata[1]``, an APB read data output under its port budget.
 
 The three blocks of cd_lan have RTL that this release leaves unchanged. ``cd_lan_rx`` has the smallest BC hold slack of them, 14.9 ps. Four other blocks failed in the flow with the same command. ``cd_stm_tx`` (18 percent) and ``cd_stm_raw`` (15 percent) placed and routed globally, and their detailed routing was killed for memory while top-level builds shared the machine: ``cd_stm_tx`` at 20.1 GB in its second iteration after 5,719 violations in the first, ``cd_stm_raw`` at 14.8 GB in its first. Their RAM tiles draw many wires into a few channels, so they need a tiled floorplan rather than a lower utilization. ``cd_upk_buf`` ended global routing with congestion (GRT-0116) at 40 percent, and ``cd_axs_wr`` failed detailed placement (DPL-0036). The cd_upk parser routed cleanly and misses WC setup by 45.9 ps at ``prs_wq_data[7]``, an output to the buffer under the split budget of ``syn/cd_upk_budget.sdc``, where synthesis had left 27.3 ps. ``make pnr`` now floorplans a block again when ``syn/config.mk`` is newer than its floorplan, because the flow's own rules do not depend on the configuration.
 
