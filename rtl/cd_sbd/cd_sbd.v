@@ -62,8 +62,6 @@ module cd_sbd #(
   localparam integer TRN_DEPTH = 4;
   localparam integer TRN_CNT_W = 3;
   localparam [OP_W-1:0] OP_VOID = 6'h00;
-  // Never on the wire. cd_trn uses the same value.
-  localparam [OP_W-1:0] OP_REQ_TAKEN = 6'h3F;
 
   // Link-domain crossing
   wire                    sbd_lnk_rst_n;
@@ -345,7 +343,7 @@ module cd_sbd #(
                        sbd_rx_to_reg ? sbd_reg_room : 1'b1;
   assign sbd_rx_new = sbd_rx_is_data & (sbd_rx_seq == sbd_rx_exp) & sbd_rx_room;
   assign sbd_rx_dup = sbd_rx_is_data & (sbd_rx_seq != sbd_rx_exp);
-  assign sbd_rx_dropped = (sbd_rx_op >= CD_SB_TRAIN_REQ) & (sbd_rx_op <= CD_SB_TRAIN_DONE) &
+  assign sbd_rx_dropped = sbd_rx_to_trn & (sbd_rx_op != CD_SB_LINK_DOWN) &
       (lnk_in_reset | sbd_down_wait);
   // A void frame took over the bit of a training frame that was on the wire,
   // so the ACK of either ends it. Waiting for the void's own ACK would hold
@@ -357,7 +355,7 @@ module cd_sbd #(
   assign sbd_reg_push = sbd_rx_new & sbd_rx_to_reg;
   assign sbd_trn_out_push = ~lnk_in_reset & (sbd_trn_taken_q | sbd_trn_down_pending |
       (sbd_rx_new & sbd_rx_to_trn & ~sbd_down_wait));
-  assign sbd_trn_out_msg = sbd_trn_taken_q ? {OP_REQ_TAKEN, sbd_trn_taken_pay} :
+  assign sbd_trn_out_msg = sbd_trn_taken_q ? {CD_SB_REQ_TAKEN, sbd_trn_taken_pay} :
       sbd_trn_down_pending ? {CD_SB_LINK_DOWN, {CD_SB_PAY_W{1'b0}}} : {sbd_rx_op, sbd_rx_pay};
 
   // ACK of our TRAIN_REQ, with its payload so that cd_trn can match the epoch.

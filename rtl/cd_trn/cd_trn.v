@@ -103,9 +103,6 @@ module cd_trn #(
   localparam integer REQ_EPOCH_LSB = 8;
   localparam integer RES_REVERSED_BIT = 18;
 
-  // cd_sbd's notice that the partner acknowledged our TRAIN_REQ, never on the wire
-  localparam [OP_W-1:0] OP_REQ_TAKEN = 6'h3F;
-
   // Link states
   localparam [STATE_W-1:0] ST_DOWN = 4'd0;
   localparam [STATE_W-1:0] ST_PLL = 4'd1;
@@ -185,7 +182,7 @@ module cd_trn #(
   wire rx_req_retrain = rx_pay[REQ_RETRAIN_BIT];
   wire rx_result = sbd_trn_valid & (rx_op == CD_SB_LANE_RESULT);
   wire rx_loss = sbd_trn_valid & ((rx_op == CD_SB_LINK_DOWN) | (rx_op == CD_SB_RESET));
-  wire rx_taken = sbd_trn_valid & (rx_op == OP_REQ_TAKEN);
+  wire rx_taken = sbd_trn_valid & (rx_op == CD_SB_REQ_TAKEN);
   wire [EPOCH_W-1:0] rx_epoch = rx_pay[REQ_EPOCH_LSB+:EPOCH_W];
   wire [EPOCH_W-1:0] rx_epoch_ahead = rx_epoch - trn_epoch;
   wire rx_req_newer = (rx_epoch_ahead != {EPOCH_W{1'b0}}) & ~rx_epoch_ahead[EPOCH_W-1];

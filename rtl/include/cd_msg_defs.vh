@@ -165,3 +165,6 @@ localparam [5:0] CD_SB_WAKE = 6'h0C;
 localparam [5:0] CD_SB_REG_RD = 6'h0D;
 localparam [5:0] CD_SB_REG_WR = 6'h0E;
 localparam [5:0] CD_SB_REG_RESP = 6'h0F;
+// cd_sbd's notice to cd_trn that the partner acknowledged our TRAIN_REQ,
+// never on the wire
+localparam [5:0] CD_SB_REQ_TAKEN = 6'h3F;
