@@ -115,6 +115,7 @@ module cd_rtx_rx (
   wire                  rx_crc_valid_s2;
   wire [     CRC_W-1:0] rx_crc_s2;
   wire                  rx_half_ok_s2;
+  wire                  rx_last_s2;
   wire                  rx_window_s2;
   wire                  rx_judge_s2;
   wire                  rx_shadow_good_s2;
@@ -357,8 +358,8 @@ module cd_rtx_rx (
 
   // Verdict on the last beat's second CRC stage, which is also the cycle of
   // the cd_fec verdict. A window that cd_fec drops is never judged.
-  assign rx_window_s2 = rx_valid_s1 && (rx_beat_s1 == LAST_BEAT) && trn_link_up && !trn_link_init &&
-      !rx_fec_drop;
+  assign rx_last_s2 = rx_valid_s1 && (rx_beat_s1 == LAST_BEAT) && trn_link_up && !trn_link_init;
+  assign rx_window_s2 = rx_last_s2 && !rx_fec_drop;
   assign rx_judge_s2 = rx_window_s2 && !rx_shadow_s1;
   assign rx_good_s2 = rx_judge_s2 && rx_half0_ok && rx_half_ok_s2;
   assign rx_kind_s2 = rx_hdr[CD_TYPE_KIND_LSB+:CD_TYPE_KIND_W];
@@ -381,8 +382,7 @@ module cd_rtx_rx (
   // The FEC counters take the windows whose last beat we framed, dropped idle
   // windows included, so they stop with CD_CRC_ERRS after our own error run,
   // at a cut and when the link goes down while cd_fec still drains.
-  assign rx_fec_framed = trn_fec_on && fec_rtx_end && rx_valid_s1 && (rx_beat_s1 == LAST_BEAT) &&
-      trn_link_up && !trn_link_init;
+  assign rx_fec_framed = trn_fec_on && fec_rtx_end && rx_last_s2;
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
