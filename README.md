@@ -113,7 +113,7 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | formal proofs | | 42 passed, 0 failed, with the new property that the sideband holds the ACK of a dropped training frame until its LINK_DOWN is taken, in the eight-core `.ci/run` of the final tree | `make formal` |
 | planted faults (deliberate test bugs) | | 132 killed, 6 proved equivalent by committed Yosys scripts, 2 waived, no survivor (140 rows), in the eight-core `.ci/run` of the final tree | `make mutants` |
 | `.ci/run` on two cores (`taskset -c 6,7`) | 100 minutes | missed: `make lint`, `make mutants` and `make formal` alone took 66.3 minutes on the tree before this round's mends, beside a layout and six top-level builds, and the run was stopped in `make test` (see known issues) | `.ci/run` |
-| `.ci/run` on eight cores | | 49.7 minutes on a clean clone of the final tree but for later changes of documents, with an empty HOME, beside a layout on four threads for its first 13 minutes (lint 0.2, mutants 14.7, formal 1.2, test 33.2 with a top-level build of 802 s, elab 0.2) | `.ci/run` |
+| `.ci/run` on eight cores | | 49.7 minutes on a clean clone of the final tree but for later changes of documents and two RTL changes that keep behaviour (the ACK notice opcode taken from the shared definitions, and one last-beat term shared by the CRC window and the FEC counter gate), which were checked afterwards with `make lint`, `make formal` (42 passed), their planted faults (8 killed), every cd_sbd, cd_trn and cd_rtx unit row and nine top-level rows, all passing; with an empty HOME, beside a layout on four threads for its first 13 minutes (lint 0.2, mutants 14.7, formal 1.2, test 33.2 with a top-level build of 802 s, elab 0.2) | `.ci/run` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the 1.0 RTL and not run again on 1.0.1 | `make synth` |
 | worst setup slack per unit | 0 ps | every unit and every sub-block positive; on the latest RTL cd_pwr 654.5, cd_sbd 685.5, cd_trn 774.1 and cd_fec 417.6 ps (synthesized by `make gate`), cd_axs 204.0 and cd_stm 339.9 ps (`make synth`), and on the 1.1 RTL with the changes since, cd_upk 43.6 ps (its sub-blocks 25.1 to 474.4 ps under port budgets that add up to the period), cd_reg 200.2, cd_rtx 334.0, cd_pck 360.4 and cd_lan 454.8 ps (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>`, `make gate UNIT=<unit>` |
 | cells per block, for a layout of its own | about 60,000 | cd_upk 115,690 above it, laid out by sub-blocks of 1,960 to 37,734; cd_lan 60,915, cd_axs 45,314, cd_rtx 43,145 and cd_stm 42,943, each past the 40,000 at which the requirements allow a layout by sub-blocks, split into blocks of 2,333 to 27,010 (cd_rtx_tx 17,772, cd_rtx_rx 25,529, cd_axs_rd 17,901, cd_axs_wr 26,745, cd_stm_tx 16,205, cd_stm_rx 25,034, cd_stm_raw 2,333, cd_lan_tx 20,079, cd_lan_rx_map 27,010, cd_lan_rx 17,348), every block with positive slack and a floorplan; cd_pck 37,087, cd_fec 35,338, cd_axm 23,068 and the small units laid out whole (doc/synthesis.rst) | `make synth UNIT=<unit> SUB=<block>`, `make pnr UNIT=<unit> SUB=<block> STOP=floorplan` |
