@@ -58,6 +58,9 @@ Setting                     Value                         Reason
 ``CORE_UTILIZATION``        40 percent, 25 for cd_axm     room for the wide 512-bit datapaths to route, and for the six
                             and cd_upk_bq                 RAM tiles of cd_upk_bq with their halos in two rows of three
 ``PLACE_DENSITY``           0.60, 0.45 for cd_axm         spreads the cd_axm builder logic around its slot RAMs
+``CTS_ARGS``                the flow's two options, and   a tile clock pin of cd_axs_wr lies so deep among the tile
+                            ``-dont_use_dummy_load`` for  halos that its dummy load found no site (see Layout)
+                            cd_axs_wr
 ``VERILOG_TOP_PARAMS``      from ``syn/blocks.txt``       a sub-block takes the parameters its unit gives it
 ``DESIGN_NICKNAME``         the block name                keeps the results of each block in a folder of its own
 ``SYNTH_CANONICALIZE_TCL``  ``syn/rename.tcl``            gives a block of a shared module (the cd_upk reader) the
@@ -734,6 +737,10 @@ cd_upk_prs      37,734  39,644  -45.9  27.6   1,112  41.8   65.1   34.9   1,269 
 cd_pwr is the first unit with both clocks laid out under the bound on the lclk-aclk crossings (a ``set_max_delay -ignore_clock_latency`` of one lclk period in ``syn/constraint.sdc``). The crossing paths are data checks there, so they are inside the setup and hold figures, and its worst WC setup path ends in the width policy (``u_wpol.wpol_x8_s1``). The worst BC hold slack of ``cd_rtx_tx``, 14.4 ps, is at the write data of a replay RAM tile. ``cd_rtx_rx`` ends its WC setup at ``rx_prev_beat`` and has the smallest removal slack of these runs, 17.8 ps at WC on ``rx_hdr_v``. cd_reg has the smallest WC setup slack of the passing runs, 20.7 ps at ``prdata[1]``, an APB read data output under its port budget.
 
 The three blocks of cd_lan have RTL that this release leaves unchanged. ``cd_lan_rx`` has the smallest BC hold slack of them, 14.9 ps. Four other blocks failed in the flow with the same command. ``cd_stm_tx`` (18 percent) and ``cd_stm_raw`` (15 percent) placed and routed globally, and their detailed routing was killed for memory while top-level builds shared the machine: ``cd_stm_tx`` at 20.1 GB in its second iteration after 5,719 violations in the first, ``cd_stm_raw`` at 14.8 GB in its first. Their RAM tiles draw many wires into a few channels, so they need a tiled floorplan rather than a lower utilization. ``cd_upk_buf`` ended global routing with congestion (GRT-0116) at 40 percent, and ``cd_axs_wr`` failed detailed placement (DPL-0036). The cd_upk parser routed cleanly and misses WC setup by 45.9 ps at ``prs_wq_data[7]``, an output to the buffer under the split budget of ``syn/cd_upk_budget.sdc``, where synthesis had left 27.3 ps. ``make pnr`` now floorplans a block again when ``syn/config.mk`` is newer than its floorplan, because the flow's own rules do not depend on the configuration.
+
+``cd_axs_wr`` stopped in the legalization that follows clock tree synthesis. Macro placement stands its 54 RAM tiles in bands along the edges of the core, up to three tiles deep, with the 2 um halos of neighbouring tiles touching, so no cell can be placed anywhere in a band. Clock tree synthesis puts the leaf buffer of each tile, and a dummy load where a leaf drives too little, at the tile's clock pin, which is inside a band. In the top right corner the tiles and their halos fill 37 by 32 um up to the core's corner, from x = 132.6 um and y = 137.6 um. There the leaf buffer of data RAM tile 1 of ``u_stage.u_seg`` took the one free site in reach, 27.2 um away, and its dummy load ``clkload2`` (a ``CKINVDCx20``, 38 sites wide) found none (``DPL-0034``, ``DPL-0036``). The legalizer's reach is 500 sites and 100 rows, 27 um each way. The flow's CTS step calls the legalizer without options, so the reach cannot be set from the configuration, and ``syn/config.mk`` builds this block's clock tree without dummy loads instead.
+
+We ran the flow's CTS step by hand on the placement of the failing run, on two cores. Both legalizations pass with no failure. The tree has 28 leaf buffers for the 108 clock pins of the tiles and 219 for the 4,018 registers. Timing repair then inserted 3,593 hold buffers at 677 endpoints, which brings the block to 43 percent utilization, in 2 min 24 s with 0.84 GB at the peak. Note that the leaf buffers of the tiles still land inside the bands and are legalized far from their tiles. ``clkbuf_leaf_27_lclk`` moved 143.9 um, from the bottom left corner along the bottom row, and OpenSTA estimates 218 ps of skew on the tree after that legalization. A tile arrangement that leaves rows beside the clock pin of every tile would remove both, and we have not tried one for this block.
 
 Units assembled from routed blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

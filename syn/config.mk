@@ -73,6 +73,16 @@ ifeq ($(CD_SYN_BLOCK),cd_upk_bq)
 export CORE_UTILIZATION = 25
 endif
 
+# The RAM tiles of cd_axs_wr stand in bands along the die edges with their
+# halos touching, and clock tree synthesis drops the leaf buffer and dummy load
+# of each tile at its clock pin, inside a band. In the top right corner the
+# dummy load of one tile found no free site within the legalizer's reach, so
+# this block's clock tree has no dummy loads. CTS_ARGS replaces the flow's own
+# arguments, so the two defaults are given again.
+ifeq ($(CD_SYN_BLOCK),cd_axs_wr)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
+endif
+
 # cd_pwr at 40 percent kept two M5 spacing violations after detailed routing.
 ifeq ($(CD_SYN_TOP),cd_pwr)
 export CORE_UTILIZATION = 30
