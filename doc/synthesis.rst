@@ -297,9 +297,8 @@ Each row below is from ``make synth UNIT=cd_upk SUB=<block>`` under those budget
 =====================  ============  =====================  ======  ==========  ===========  ==============================================
 Block                  Instances     Parameters             Cells   Area (um2)  Slack (ps)   Critical path (stages of cells)
 =====================  ============  =====================  ======  ==========  ===========  ==============================================
-``cd_upk_prs``         ``u_prs``                            37,734  5,442       27.3         write queue read pointer to ``prs_wq_class`` (6)
-``cd_upk_buf``         ``u_buf``                            22,570  8,180       32.3         ``buf_rdr_free`` to the link table
-                                                                                             ``buf_next_q`` (19)
+``cd_upk_prs``         ``u_prs``                            37,734  5,442       57.3         write queue read pointer to ``prs_wq_class`` (6)
+``cd_upk_buf``         ``u_buf``                            22,570  8,180       7.4          ``buf_wq_class`` to ``buf_in_cnt`` (10)
 ``cd_upk_rdr``         WR, ST        none                   10,729  1,561       35.2         ``rdr_out_ready`` to ``rdr_free`` (2)
 ``cd_upk_rdr_single``  RD            ``SINGLE=1``           7,594   1,127       28.2         ``rdr_out_ready`` to ``rdr_free`` (2)
 ``cd_upk_rdr_hdr``     RSP, RAW      ``HDR_BESIDE=1``       11,965  1,765       25.1         ``rdr_out_ready`` to ``rdr_free`` (2)
@@ -313,20 +312,20 @@ Port budgets between the sub-blocks
 
 Under the unit SDC alone the block timings do not add up to the unit. The buffer's ``buf_rdr_occ`` comes straight from a reader register, so the 625 ps input delay charged the buffer's path to ``buf_next_q`` with about 400 ps that it does not have, and it failed by 79.3 ps. In the other direction ``buf_in_cnt``, ``buf_in_skip`` and ``buf_in_data`` are combinational outputs that a reader takes into its ring and output beat in the same cycle, and the reader needs far more than 625 ps of the cycle for them.
 
-``syn/cd_upk_budget.sdc`` therefore splits every path from one block of cd_upk into another at one time in the cycle. The driving block gets an output delay of the period minus the split and the receiving block an input delay of the split, so the two add up to 2,083 ps and a path that meets both budgets meets the cycle. Every split sits a little above the driver's worst arrival in its own netlist (WC, ideal clocks), and the receiver gets the rest. The B slots are the exception. They run from parser registers into the size check of ``cd_upk_bq``, which has time to spare, so their split sits halfway into the spare time. Ports that face logic outside cd_upk keep the unit budgets.
+``syn/cd_upk_budget.sdc`` therefore splits every path from one block of cd_upk into another at one time in the cycle. The driving block gets an output delay of the period minus the split and the receiving block an input delay of the split, so the two add up to 2,083 ps and a path that meets both budgets meets the cycle. Every split sits a little above the driver's worst arrival in its own netlist (WC, ideal clocks), and the receiver gets the rest. There are two exceptions. The B slots run from parser registers into the size check of ``cd_upk_bq``, which has time to spare, so their split sits halfway into the spare time. The six outputs from the parser to the buffer take their splits from the routed parser instead (see Layouts of the sub-blocks), at least 20 ps above its arrivals there and rounded up to 10 ps, except ``prs_wq_class``. Ports that face logic outside cd_upk keep the unit budgets.
 
 The slack columns are the worst slack of any path through the port under the split, in the driver's netlist and in the receiver's. For the readers it is the worst of the three blocks.
 
 ==================  =================  ==========  ===========  =============
 Driving port        Receiving port     Split (ps)  Driver (ps)  Receiver (ps)
 ==================  =================  ==========  ===========  =============
-``prs_stg_data``    ``buf_stg_data``   150         40.1         653.4
-``prs_stg_fill``    ``buf_stg_fill``   180         61.6         185.3
-``prs_pend_zero``   ``buf_pend_zero``  200         30.0         347.9
-``prs_wq_valid``    ``buf_wq_valid``   330         30.3         92.4
-``prs_wq_class``    ``buf_wq_class``   340         27.3         37.4
-``prs_wq_data``     ``buf_wq_data``    500         55.5         242.8
-``buf_wq_pop``      ``prs_wq_pop``     1,700       1,328.6      68.6
+``prs_stg_data``    ``buf_stg_data``   200         90.1         603.4
+``prs_stg_fill``    ``buf_stg_fill``   210         91.6         155.3
+``prs_pend_zero``   ``buf_pend_zero``  240         70.0         307.9
+``prs_wq_valid``    ``buf_wq_valid``   380         80.3         42.4
+``prs_wq_class``    ``buf_wq_class``   370         57.3         7.4
+``prs_wq_data``     ``buf_wq_data``    570         125.5        172.8
+``buf_wq_pop``      ``prs_wq_pop``     1,700       1,278.6      68.6
 ``rdr_occ``         ``buf_rdr_occ``    250         34.8         150.9
 ``rdr_need``        ``buf_rdr_need``   480         36.2         154.8
 ``rdr_free``        ``buf_rdr_free``   730         25.1         32.3
@@ -337,7 +336,7 @@ Driving port        Receiving port     Split (ps)  Driver (ps)  Receiver (ps)
 ``prs_b_data``      ``bq_in_data``     610         502.4        496.5
 ==================  =================  ==========  ===========  =============
 
-The path that did not fit ran from the parser's fill register through the buffer's staging take to the reader's count. The buffer's room check and count subtraction take 515 ps and a reader needs up to 1,158 ps from ``rdr_in_cnt`` to its flops, which left about 400 ps for the fill to reach the parser's port, and it arrived at 458 ps because the same register fans out into the slot walk and the staging-row selects of the parser. The parser now drives ``prs_stg_fill`` from a second copy of the fill register that feeds nothing else, and the fill reaches the port at 118 ps. The copy is stored inverted, because Yosys merges two flops with the same inputs and would have put the fanout back on the port. The count path of the buffer now starts at the write queue class (``buf_wq_class`` at 340 ps, out at 843 ps), and the split at 880 ps leaves 37.4 ps to the buffer and 34.1 ps to the reader.
+The path that did not fit ran from the parser's fill register through the buffer's staging take to the reader's count. The buffer's room check and count subtraction take 515 ps and a reader needs up to 1,158 ps from ``rdr_in_cnt`` to its flops, which left about 400 ps for the fill to reach the parser's port, and it arrived at 458 ps because the same register fans out into the slot walk and the staging-row selects of the parser. The parser now drives ``prs_stg_fill`` from a second copy of the fill register that feeds nothing else, and the fill reaches the port at 118 ps. The copy is stored inverted, because Yosys merges two flops with the same inputs and would have put the fanout back on the port. The count path of the buffer now starts at the write queue class (``buf_wq_class`` at 370 ps, out at 872.6 ps), and the split at 880 ps leaves 7.4 ps to the buffer and 34.1 ps to the reader.
 
 No cycle is added and the parser's outputs are unchanged. ``cd_upk_chk``, which the unit bench and the top-level testbench both bind, asserts that ``prs_stg_fill`` equals the fill register in every cycle (``a_fill_copy``), and the new parser was proved equivalent to the one before the copy with the Yosys ``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct -seq 2`` passes (23,780 of 23,780 equivalence cells proven, with the asynchronous resets turned into synchronous ones by ``async2sync``).
 
@@ -735,6 +734,12 @@ cd_pwr is the first unit with both clocks laid out under the bound on the lclk-a
 
 The three blocks of cd_lan have RTL that this release leaves unchanged. ``cd_lan_rx`` has the smallest BC hold slack of them, 14.9 ps. Four other blocks failed in the flow with the same command. ``cd_stm_tx`` (18 percent) and ``cd_stm_raw`` (15 percent) placed and routed globally, and their detailed routing was killed for memory while top-level builds shared the machine: ``cd_stm_tx`` at 20.1 GB in its second iteration after 5,719 violations in the first, ``cd_stm_raw`` at 14.8 GB in its first. Their RAM tiles draw many wires into a few channels, so they need a tiled floorplan rather than a lower utilization. ``cd_upk_buf`` ended global routing with congestion (GRT-0116) at 40 percent, and ``cd_axs_wr`` failed detailed placement (DPL-0036). The cd_upk parser routed cleanly and misses WC setup by 45.9 ps at ``prs_wq_data[7]``, an output to the buffer under the split budget of ``syn/cd_upk_budget.sdc``, where synthesis had left 27.3 ps. ``make pnr`` now floorplans a block again when ``syn/config.mk`` is newer than its floorplan, because the flow's own rules do not depend on the configuration.
 
+The routed parser failed WC setup at 2,136 endpoints, and all but five are outputs to the buffer: 1,726 bits of ``prs_stg_data`` (worst -24.0 ps), 394 of ``prs_wq_data`` (-45.9 ps), ``prs_wq_valid`` (-27.7 ps), three of ``prs_wq_class`` (-27.4 ps), four of ``prs_pend_zero`` (-10.4 ps) and three of ``prs_stg_fill`` (-6.3 ps). Each pin is placed close to the gate that drives it, except on ``prs_wq_class``, which runs 33 um from its last gate through two buffers. ``prs_stg_data`` comes straight from a flop, and its arrival of 174 ps is the flop's clock-to-output time (116.5 ps), the output buffer that the flow places on every port (44.3 ps), and a clock that reaches the launching flop 12.5 ps after the reference register of the port delays. The write queue outputs pass through the read select, and the read pointer reaches the select of 512 data bits through a tree of placement buffers that takes 198 ps, where synthesis has a single ``BUFx2``. The earlier splits were set from the synthesized netlist, which has none of this.
+
+The six splits therefore now come from this layout (see Port budgets between the sub-blocks). We timed the routed database again under them, with the checks of ``syn/signoff.tcl`` and the unit SDC read in place of the flow's copy of the constraints. Every output to the buffer then meets its budget at WC, ``prs_wq_class`` by 2.6 ps and the others by 22.3 to 29.6 ps, and the BC setup slack is 115.1 ps. The WC setup slack is still -2.7 ps, at five flops of the write queue and the staging row reached from ``prs_fec_on``, which keeps the unit's 625 ps. Hold, recovery and removal do not change. The parser has not been laid out again under the new splits.
+
+The write queue class is the tightest path of cd_upk. It leaves the parser through the read select, runs through the buffer's take to ``buf_in_cnt`` and on into the reader's count in the same cycle, so it crosses two block boundaries and pays for port buffers and clock skew at both. The buffer keeps 7.4 ps of it after synthesis, and the layouts of the parser and the readers lost 21 to 101 ps of their synthesis slack on their worst paths, so the buffer's own layout is not expected to close this path.
+
 Units assembled from routed blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -763,7 +768,7 @@ cd_upk      152.3     83.6     1,165.0   15.1     ``u_prs`` ``wq_rd_ptr_q`` thro
 
 No path across a boundary has a recovery or removal check in these units, because every block takes its reset straight from a reset port of the unit.
 
-The blocks of cd_upk were synthesized against the port splits of ``syn/cd_upk_budget.sdc``, and each of them closes there by 25.1 to 35.2 ps (the parser, buffer and readers). Assembled, the unit needs no splits, because a path between two blocks only has to meet the period as a whole. Its worst path starts at the write queue read pointer of the parser, passes through the buffer's combinational take into the WR reader's input and ends at ``rdr_out_last``. It leaves the parser on ``prs_wq_class`` at 310.4 ps and the buffer on ``buf_in_cnt`` at 807.3 ps, inside their splits of 340 and 880 ps, and it has 152.3 ps to spare at WC. The smallest hold slack, 15.1 ps at BC, is on a flop-to-flop path from the parser's ``prs_b_data`` register to the write data of a B queue RAM tile. As in cd_rtx, the clock trees of the two layouts must reach those registers within about that much of each other.
+The blocks of cd_upk were synthesized against the port splits of ``syn/cd_upk_budget.sdc``, and each of them closes there by 7.4 to 57.3 ps (the buffer, readers and parser). Assembled, the unit needs no splits, because a path between two blocks only has to meet the period as a whole. Its worst path starts at the write queue read pointer of the parser, passes through the buffer's combinational take into the WR reader's input and ends at ``rdr_out_last``. It leaves the parser on ``prs_wq_class`` at 310.4 ps and the buffer on ``buf_in_cnt`` at 807.3 ps, inside their splits of 370 and 880 ps, and it has 152.3 ps to spare at WC. The smallest hold slack, 15.1 ps at BC, is on a flop-to-flop path from the parser's ``prs_b_data`` register to the write data of a B queue RAM tile. As in cd_rtx, the clock trees of the two layouts must reach those registers within about that much of each other.
 
 cd_rtx is the first unit timed from its routed blocks with their parasitics (``make routed UNIT=cd_rtx PNR=<folder of the two layouts above>``). It passes with 813.6 ps of setup and 95.0 ps of hold slack at WC and 1,504.2 and 36.6 ps at BC, on the same paths as without parasitics: ``u_rx`` ``rx_hdr_v`` to ``u_tx`` ``tx_lm_settle`` for setup and ``rx_nak_req`` to ``tx_nak_owed`` for hold. The two separately built clock trees therefore meet the hold margin noted below. No other unit has all its blocks laid out under the current check.
 

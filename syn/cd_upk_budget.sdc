@@ -7,11 +7,17 @@
 # outside cd_upk keep the unit budgets of constraint.sdc.
 #
 # Each split sits a little above the driver's worst arrival in its own netlist
-# (WC, ideal clocks) and leaves the rest of the cycle to the receiver. Two are
-# tight on purpose. buf_rdr_free carries the consumer's ready, which already
-# spends the unit's 625 ps before the reader adds its gate, and buf_in_cnt has
-# to share the cycle between the buffer's write queue take and the reader's
-# header decode of the new front slot. The B slots run from parser registers
+# (WC, ideal clocks) and leaves the rest of the cycle to the receiver. The
+# parser's outputs to the buffer are set from its routed layout instead, at
+# least 20 ps above the arrivals there, because the layout adds an output port
+# buffer, clock skew and the read pointer's fanout tree to each of them.
+# prs_wq_class gets less. The buffer takes it on to buf_in_cnt and keeps only
+# 7 ps, so the parser is left with 2.6 ps there.
+#
+# Two other splits are tight on purpose. buf_rdr_free carries the consumer's
+# ready, which already spends the unit's 625 ps before the reader adds its
+# gate, and buf_in_cnt has to share the cycle between the buffer's write queue
+# take and the reader's header decode of the new front slot. The B slots run from parser registers
 # into the size check of the B queue, which has time to spare, so their split
 # sits halfway into the spare time and both sides keep about 480 ps.
 
@@ -24,12 +30,12 @@ if {[llength $clock_pins] > 0} {
 
 # Driving port, receiving port, split (ps)
 set upk_budgets {
-  prs_stg_data  buf_stg_data   150
-  prs_stg_fill  buf_stg_fill   180
-  prs_pend_zero buf_pend_zero  200
-  prs_wq_valid  buf_wq_valid   330
-  prs_wq_class  buf_wq_class   340
-  prs_wq_data   buf_wq_data    500
+  prs_stg_data  buf_stg_data   200
+  prs_stg_fill  buf_stg_fill   210
+  prs_pend_zero buf_pend_zero  240
+  prs_wq_valid  buf_wq_valid   380
+  prs_wq_class  buf_wq_class   370
+  prs_wq_data   buf_wq_data    570
   buf_wq_pop    prs_wq_pop     1700
   rdr_occ       buf_rdr_occ    250
   rdr_need      buf_rdr_need   480
