@@ -722,7 +722,7 @@ cd_pwr          4,292   5,288   409.5  52.8   1,013  35.7   744.5  29.3   1,233 
 cd_sbd          6,791   7,453   571.4  43.4   1,238  30.2   715.3  27.1   1,357  36.9   1,074  43     11 min    3.3 GB   PASS
 cd_reg          14,247  17,866  20.7   30.6   1,258  58.6   462.2  22.2   1,420  56.7   2,545  45     27 min    6.5 GB   PASS
 cd_rtx_tx       17,808  20,525  171.7  60.3   1,150  45.3   462.4  14.4   1,317  46.2   5,218  42     89 min    8.3 GB   PASS
-cd_rtx_rx       25,529  27,113  274.7  75.5   1,173  17.8   483.8  30.2   1,305  26.5   4,157  42     93 min    9.8 GB   PASS
+cd_rtx_rx       25,628  27,195  276.2  55.2   1,246  30.6   482.1  31.3   1,346  34.6   4,162  42     41 min    9.4 GB   PASS
 cd_stm_rx       25,034  24,964  552.5  80.6   990    51.2   1,015  47.5   1,231  49.4   3,660  42     74 min    8.9 GB   PASS
 cd_axs_rd       17,901  20,640  282.1  38.9   795    117.3  662.6  11.9   1,122  91.6   5,024  42     55 min    8.5 GB   PASS
 cd_fec          34,944  38,101  207.0  53.8   978    40.5   492.7  17.9   1,226  41.5   5,899  42     87 min    12.9 GB  PASS
