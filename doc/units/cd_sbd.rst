@@ -57,11 +57,22 @@ A training frame (TRAIN_REQ or LANE_RESULT) is only meaningful within the traini
 
 The step end must be seen while the frames in front of it still wait, so cd_sbd moves cd_trn messages out of ``u_trn_in_fifo`` as soon as they arrive, into ``u_trn_fifo`` of four entries on ``aclk``. TRAIN_DONE and LINK_DOWN never enter it. At a step end ``sbd_trn_stale_q`` takes the number of entries, and those entries are popped without being sent, as ``sbd_reg_stale_q`` does for register requests. cd_trn hands over at most one TRAIN_REQ and one LANE_RESULT per step, so the queue never fills in front of a step end.
 
-The outstanding frame needs more care because of the sequence bit. If a training frame was never transmitted, it is simply dropped, and the next frame takes its bit. If it was transmitted, the partner may or may not have taken it, and we cannot tell which. Were the frame dropped and the bit reused, a partner that had taken it would ACK our next frame as a repeat and lose it. Were the bit flipped, a partner that had not taken it would do the same. So the frame stays outstanding with its bit, and only its content changes: to LINK_DOWN when the step ended at our own link reset, and otherwise to a frame with opcode zero, which belongs to no client. A partner that took the old frame ACKs the new one as a repeat, and one that did not takes it as new, and either way nothing reaches its cd_trn except the LINK_DOWN that it is owed anyway. An ACK of the old frame still in flight ends a frame of opcode zero as well, because it proves the partner took the old one. Without that, the end of almost every training would hold the next power or register frame behind one more exchange, because the last LANE_RESULT is usually still unacknowledged when the link reaches ACTIVE. A LINK_DOWN replacement still waits for its own ACK. After the partner's RESET both sequence bits restart, and the training frame is dropped without a replacement. With LINK_DOWN as the replacement, the pending LINK_DOWN is still sent after it, so a partner that took the old frame also gets a LINK_DOWN. A partner that did not take it gets LINK_DOWN twice.
+The outstanding frame needs more care because of the sequence bit. If a training frame was never transmitted, it is simply dropped, and the next frame takes its bit. If it was transmitted, the partner may or may not have taken it, and we cannot tell which. Were the frame dropped and the bit reused, a partner that had taken it would ACK our next frame as a repeat and lose it. Were the bit flipped, a partner that had not taken it would do the same. So the frame stays outstanding with its bit, and only its content changes, to a frame with opcode zero, which belongs to no client. A partner that took the old frame ACKs the new one as a repeat, and one that did not takes it as new, and either way nothing reaches its cd_trn. An ACK of the old frame still in flight ends a frame of opcode zero as well, because it proves the partner took the old one. Without that, the end of almost every training would hold the next power or register frame behind one more exchange, because the last LANE_RESULT is usually still unacknowledged when the link reaches ACTIVE. After the partner's RESET both sequence bits restart, and the training frame is dropped without a replacement.
+
+This holds at our own link reset too, and the pending LINK_DOWN follows the zero frame as our next new frame, so the partner takes exactly one LINK_DOWN for the reset. We do not turn the old frame into LINK_DOWN itself, although that would reach the partner one exchange sooner. A partner that had taken the old frame would ACK such a LINK_DOWN as a repeat without delivering it, so a second LINK_DOWN would still be needed, and a partner that had not taken it would then see two link losses for one reset. The zero frame costs one frame exchange before the LINK_DOWN at most, and nothing when an ACK of the old frame is already on its way.
 
 The partner also holds frames from before our link reset. After ``lnk_in_reset`` rises we acknowledge and drop frames for cd_trn (``sbd_down_wait``) until the ACK of our last LINK_DOWN arrives. The partner formed every frame it sends before that ACK without knowing of our reset, and the frames that follow the ACK on the wire come from its next step, because the partner drops its own training frames when it delivers our LINK_DOWN.
 
-For example, B's link domain is reset while its TRAIN_REQ waits behind the ACK it owes A, and A has a second TRAIN_REQ queued. At the reset B's TRAIN_REQ is dropped (or, if it was on the wire, becomes LINK_DOWN), and LINK_DOWN is B's next new frame. A's second TRAIN_REQ reaches B before A has the LINK_DOWN and is acknowledged and dropped. When A delivers the LINK_DOWN, it drops what is left of its training frames, and both dies stay in DOWN until TRAIN is written.
+For example, B's link domain is reset while its TRAIN_REQ waits behind the ACK it owes A, and A has a second TRAIN_REQ queued. At the reset B's TRAIN_REQ is dropped (or, if it was on the wire, becomes a zero frame), and LINK_DOWN is B's next new frame. A's second TRAIN_REQ reaches B before A has the LINK_DOWN and is acknowledged and dropped. When A delivers the LINK_DOWN, it drops what is left of its training frames, and both dies stay in DOWN until TRAIN is written.
+
+Link domain held for OFF
+------------------------
+
+While cd_pwr holds the link domain in reset for OFF (``pwr_lnk_hold``) we send no LINK_DOWN, because both link layers restart at the exit anyway. A training frame other than LINK_DOWN is then neither taken nor acknowledged (``sbd_rx_off_wait``). The partner reads our ACK of its TRAIN_REQ as the request taken by our link domain and stops keeping a written TRAIN, so an ACK here would claim a request that no link domain has seen. Without the ACK the partner sends the frame again every 1,536 cycles, and the first retry after the release reaches cd_trn. ``sbd_lnk_off_q`` keeps the rule from the hold until ``lnk_in_reset`` has fallen, because the link domain leaves reset a few cycles after the hold ends. A LINK_DOWN is still acknowledged and dropped, and a zero frame that replaces the partner's training frame at the end of its step is acknowledged as usual, so the partner's sideband is held for one training step at most.
+
+At a normal OFF exit the rule does not act. The initiator can send its TRAIN_REQ only after the partner's ACK of its WAKE, which takes a frame time (about 384 cycles) to arrive, and the partner starts to release its link domain as it takes the WAKE (16 cycles of power-up in cd_pwr and a few of synchronizers), so the request finds the partner's link domain running and the exit takes as long as before. The rule acts when a release takes longer than a frame, for example when the partner's ``lclk`` is not running when the WAKE arrives, or when a die trains after its own auxiliary reset while the partner is still in OFF. The request then reaches cd_trn with the first retry after the release, in the unit case ``off_hold`` at most 1,540 cycles after ``lnk_in_reset`` fell. Meanwhile the partner's power and register frames wait behind the unanswered training frame.
+
+SLEEP does not reset the link domain. Frames for a sleeping cd_trn wait in the crossing and are acknowledged only when it has room, so an ACK in SLEEP still means that cd_trn will see the frame.
 
 Clients and crossings
 ---------------------
@@ -98,8 +109,12 @@ The unit testbench (``dv/unit/cd_sbd``) connects two cd_sbd back to back with ra
 
 Every case also checks that a reset voids register traffic. A REG_RESP that a die took from its client before the partner's RESET arrived must never be delivered to the partner, and a REG_RD or REG_WR that a die took before its own reset must not reach the partner's client after the partner has received that die's RESET. The case ``stale_reg`` makes both happen without random traffic. Die B hands over a REG_RESP and die A is reset 5 to 150 cycles later, before the frame can be acknowledged, and B's next REG_RESP must still arrive. Then B's register sink is held while A sends a REG_RESP and a REG_WR (and in a second round a REG_RD and a REG_RESP), A is reset with both in B's queue, and only the REG_RESP may reach B's client. B's client is ready only while a message is offered in this case, so a stale request must be popped by cd_sbd itself. Last, B's client takes a REG_WR from the queue in exactly the cycle that A's RESET arrives, and A's next REG_WR must still be delivered. It would be dropped if the request taken at the RESET were counted as stale. On the RTL before this rule B sent the old REG_RESP again and delivered both requests (seeds 1 and 2).
 
-The case ``stale_trn`` checks the rule for stale training frames. Only cd_trn traffic runs, with wire errors, and the cd_trn sinks take a message only about once in 70 ``lclk`` cycles, so that frames queue on both sides. Up to 60 times, 800 to 6,000 cycles apart, either source hands over a TRAIN_DONE, or the link domain of either die is reset. As cd_trn does, each source hands over at most two messages per step and answers every LINK_DOWN it is given with TRAIN_DONE (bit 0 set). The testbench watches the messages entering each die's queue towards cd_trn and requires that no message of the partner arrives more than 400 cycles (one frame with its quiet time) after the step end that followed it, and that after a reset of a die's link domain no message arrives that the partner handed over before its answer to that reset. It also decodes the wires and requires LINK_DOWN to be the first frame other than ACK that a die starts after its link reset, and at least one frame of opcode zero in each run. The other cases check the first two rules at their resets, where the step end is the reset or the answer to it. On the RTL before this rule, seed 1 reports 26 stale deliveries.
+The case ``stale_trn`` checks the rule for stale training frames. Only cd_trn traffic runs, with wire errors, and the cd_trn sinks take a message only about once in 70 ``lclk`` cycles, so that frames queue on both sides. Up to 60 times, 800 to 6,000 cycles apart, either source hands over a TRAIN_DONE, or the link domain of either die is reset. As cd_trn does, each source hands over at most two messages per step and answers every LINK_DOWN it is given with TRAIN_DONE (bit 0 set). The testbench watches the messages entering each die's queue towards cd_trn and requires that no message of the partner arrives more than 400 cycles (one frame with its quiet time) after the step end that followed it, and that after a reset of a die's link domain no message arrives that the partner handed over before its answer to that reset. It also decodes the wires and requires LINK_DOWN to be the first frame other than ACK or a zero frame that a die starts after its link reset, and at least one frame of opcode zero in each run. The other cases check the first two rules at their resets, where the step end is the reset or the answer to it. On the RTL before this rule, seed 1 reports 26 stale deliveries.
+
+The case ``link_down_once`` checks that a link reset reaches the partner as one LINK_DOWN. Four times, die A's cd_trn sink is held while B hands over five TRAIN_REQs, so A's crossing fills and the fifth is sent without being taken. Once B retries it, B's link domain is reset, and after A's sink is released A must deliver exactly one LINK_DOWN. On the RTL that turned the sent frame into LINK_DOWN, A delivered two in every round (seeds 1 and 2).
+
+The case ``off_hold`` checks the rule for a link domain held for OFF. Eight times, one die's hold is raised, the other die's cd_trn hands over a TRAIN_REQ, and the hold is released 500 to 4,000 cycles later, or in half the rounds within eight cycles of the end of the request's second transmission, so that it arrives while the reset is still leaving the link domain. The ACK notice must name a request that entered the held die's cd_trn queue, the request must arrive after the release, and no LINK_DOWN may reach the partner. On the RTL that acknowledged these frames, the notice came for a request the held die had dropped and the request never arrived (seeds 1 and 2).
 
 The checker of ``cd_async_fifo`` requires, for FIFOs built with ``CROSS_RESET_CLOCKED``, that ``in_ready`` and the read port (``out_valid``, and ``out_data`` while valid) change only at an edge of their own clock or with their own side's reset. With the cross resets asynchronous, the ``random`` case fails this on seed 1 when ``in_ready`` of ``u_trn_out_fifo`` drops between two ``aclk`` edges.
 
-The bound checker ``cd_sbd_chk.sv`` keeps a reference of the frame sequence (our RESET acknowledged, the outstanding frame and its sequence bit, the bit of the next new frame) and asserts that RESET goes first with bit 0, that every later data frame is the outstanding one with the reference bit, and that a retry repeats the bit of the transmission before it unless the partner's RESET came in between. Its reference follows the drop and the replacement of the outstanding training frame, and it asserts that a training opcode is transmitted only while the frame taken from cd_trn has not been dropped. ``dv/formal/cd_sbd.sby`` proves the same properties (doc/formal.rst), assuming that only cd_trn hands over training opcodes. The checker also requires ``sbd_reg_lost`` to follow every RESET frame, and only those, that arrives while its own reference holds no register request, and covers a RESET that finds one held. Its reference drops an outstanding REG_RESP at the partner's RESET, so a REG_RESP sent after that would fail the frame check, and it covers both kinds of drop.
+The bound checker ``cd_sbd_chk.sv`` keeps a reference of the frame sequence (our RESET acknowledged, the outstanding frame and its sequence bit, the bit of the next new frame) and asserts that RESET goes first with bit 0, that every later data frame is the outstanding one with the reference bit, and that a retry repeats the bit of the transmission before it unless the partner's RESET came in between. Its reference follows the drop and the replacement of the outstanding training frame, and it asserts that a training opcode is transmitted only while the frame taken from cd_trn has not been dropped, and that no training frame other than LINK_DOWN is taken from the time ``pwr_lnk_hold`` rises until ``lnk_in_reset`` has fallen after it. ``dv/formal/cd_sbd.sby`` proves the same properties (doc/formal.rst), assuming that only cd_trn hands over training opcodes. The checker also requires ``sbd_reg_lost`` to follow every RESET frame, and only those, that arrives while its own reference holds no register request, and covers a RESET that finds one held. Its reference drops an outstanding REG_RESP at the partner's RESET, so a REG_RESP sent after that would fail the frame check, and it covers both kinds of drop.

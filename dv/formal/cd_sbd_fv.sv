@@ -175,7 +175,7 @@ module cd_sbd_fv (
         trn_fresh <= 1'b0;
         if (!take && (sent || tx_data)) begin
           out_trn <= 1'b0;
-          out_op  <= (reset_rise && !pwr_lnk_hold) ? CD_SB_LINK_DOWN : 6'h00;
+          out_op  <= 6'h00;
           out_pay <= '0;
         end else begin
           outstanding <= 1'b0;
@@ -201,6 +201,15 @@ module cd_sbd_fv (
   logic rx_train;
 
   assign rx_train = u_dut.sbd_rx_op >= CD_SB_TRAIN_REQ && u_dut.sbd_rx_op <= CD_SB_TRAIN_DONE;
+
+  // Link domain held for OFF, until its reset has ended
+  logic held_off;
+
+  always_ff @(posedge aclk or negedge arst_n) begin
+    if (!arst_n) held_off <= 1'b0;
+    else if (pwr_lnk_hold) held_off <= 1'b1;
+    else if (!lnk_in_reset) held_off <= 1'b0;
+  end
 
   always_ff @(posedge aclk or negedge arst_n) begin
     if (!arst_n) begin
@@ -252,6 +261,11 @@ module cd_sbd_fv (
   `CD_FV_ASSERT(a_ack_after_link_down, aclk, arst_n,
                 !(tx_fire && u_dut.sbd_send_ack && ack_of_dropped) || !ld_unsent)
 
+  // A training frame for a link domain held for OFF is neither taken nor
+  // acknowledged
+  `CD_FV_ASSERT(a_off_not_taken, aclk, arst_n,
+                !(u_dut.sbd_rx_new && rx_train) || !(pwr_lnk_hold || held_off))
+
   // The notice of an ACK goes only for our fresh TRAIN_REQ
   `CD_FV_ASSERT(a_taken_fresh, aclk, arst_n,
                 !u_dut.sbd_trn_taken || (outstanding && out_trn && trn_fresh &&
@@ -262,6 +276,7 @@ module cd_sbd_fv (
   `CD_FV_ASSERT(h_ack_order, aclk, arst_n,
                 ld_unsent == u_dut.sbd_down_unsent && ack_of_dropped == u_dut.sbd_ack_hold)
   `CD_FV_ASSERT(h_up, aclk, arst_n, up == u_dut.sbd_up_q)
+  `CD_FV_ASSERT(h_off, aclk, arst_n, held_off == u_dut.sbd_lnk_off_q)
   `CD_FV_ASSERT(h_before_up, aclk, arst_n,
                 up || (u_dut.sbd_out_valid && u_dut.sbd_out_op == CD_SB_RESET &&
                        !u_dut.sbd_out_trn && !u_dut.sbd_tx_seq && !outstanding && !next_seq))
@@ -287,7 +302,9 @@ module cd_sbd_fv (
   `CD_FV_COVER(c_restart, aclk, arst_n, tx_data && up && sent && reset_since && last_seq)
   `CD_FV_COVER(c_answer_dropped, aclk, arst_n, up && rx_reset && outstanding && out_op == CD_SB_REG_RESP)
   `CD_FV_COVER(c_trn_replaced, aclk, arst_n, tx_data && up && sent && tx_op == 6'h00)
-  `CD_FV_COVER(c_trn_link_down, aclk, arst_n, up && trn_drop && trn_held && reset_rise && sent)
+  `CD_FV_COVER(c_trn_reset_void, aclk, arst_n, up && trn_drop && trn_held && reset_rise && sent)
+  `CD_FV_COVER(c_off_refused, aclk, arst_n,
+               up && u_dut.sbd_rx_is_data && rx_train && !u_dut.sbd_rx_dup && held_off)
   `CD_FV_COVER(c_ack_held, aclk, arst_n, up && tx_data && tx_op == CD_SB_LINK_DOWN &&
                u_dut.sbd_ack_pending && ack_of_dropped)
   `CD_FV_COVER(c_taken, aclk, arst_n, up && u_dut.sbd_trn_taken)

@@ -9,7 +9,8 @@
 // link domain or a link-down notice from the partner ends the step here.
 // The partner's ACK of our TRAIN_REQ goes to cd_trn as a notice in line with
 // the received frames, and an ACK of a training frame we dropped waits until
-// the partner has our LINK_DOWN.
+// the partner has our LINK_DOWN. While OFF holds the link domain in reset,
+// training frames are not acknowledged at all.
 
 module cd_sbd #(
     parameter integer MSG_W = 54
@@ -89,7 +90,6 @@ module cd_sbd #(
   wire                    sbd_trn_refused;
   wire                    sbd_trn_held;
   wire                    sbd_trn_sent;
-  wire [        OP_W-1:0] sbd_trn_void_op;
   wire                    sbd_lnk_reset_rise;
   reg                     sbd_trn_taken_q;
   reg  [ CD_SB_PAY_W-1:0] sbd_trn_taken_pay;
@@ -159,6 +159,9 @@ module cd_sbd #(
   reg                     sbd_ack_hold;
   wire                    sbd_ack_wait;
   wire                    sbd_rx_dropped;
+  reg                     sbd_lnk_off_q;
+  wire                    sbd_lnk_off;
+  wire                    sbd_rx_off_wait;
   reg                     sbd_down_unsent;
   reg                     sbd_lnk_reset_prev;
   reg                     sbd_link_down_pending;
@@ -334,9 +337,19 @@ module cd_sbd #(
   assign sbd_rx_to_pwr = (sbd_rx_op >= CD_SB_PWR_REQ) & (sbd_rx_op <= CD_SB_WAKE);
   assign sbd_rx_to_reg = (sbd_rx_op >= CD_SB_REG_RD) & (sbd_rx_op <= CD_SB_REG_RESP);
 
+  // Link domain held for OFF, from the hold until the reset has left the
+  // link domain
+  assign sbd_lnk_off = pwr_lnk_hold | sbd_lnk_off_q;
+
+  // A training frame for a link domain held for OFF gets no ACK, because the
+  // partner reads the ACK as its request taken. Its retry reaches the link
+  // domain once it runs. LINK_DOWN is still acknowledged and dropped.
+  assign sbd_rx_off_wait = sbd_lnk_off & (sbd_rx_op != CD_SB_LINK_DOWN);
+
   // Messages for a link domain in reset are acknowledged and dropped, and so
   // are those the partner sent before it had our LINK_DOWN
-  assign sbd_rx_room = sbd_rx_to_trn ? (lnk_in_reset | sbd_down_wait |
+  assign sbd_rx_room = sbd_rx_to_trn ? ~sbd_rx_off_wait &
+                                       (lnk_in_reset | sbd_down_wait |
                                         (sbd_trn_out_room & ~sbd_trn_down_pending &
                                          ~sbd_trn_taken_q)) :
                        sbd_rx_to_pwr ? sbd_pwr_room :
@@ -404,9 +417,10 @@ module cd_sbd #(
 
   // The outstanding training frame ends with its step. One that was never on
   // the wire is simply dropped. One that was may or may not have been taken,
-  // so its sequence bit stays in use: it becomes a frame that the partner
-  // acknowledges and drops either way, LINK_DOWN after our own link reset and
-  // opcode zero otherwise.
+  // so its sequence bit stays in use: it becomes a frame of opcode zero, which
+  // the partner acknowledges and drops either way. After our own link reset
+  // the pending LINK_DOWN follows it as the next new frame, so the partner
+  // takes exactly one LINK_DOWN.
   assign sbd_lnk_reset_rise = lnk_in_reset & ~sbd_lnk_reset_prev;
   assign sbd_trn_notice = sbd_trn_out_push & sbd_trn_out_room &
       (sbd_trn_out_msg[MSG_W-1-:OP_W] == CD_SB_LINK_DOWN);
@@ -417,7 +431,6 @@ module cd_sbd #(
   assign sbd_trn_drop = sbd_lnk_reset_rise | sbd_trn_notice | sbd_trn_in_mark | sbd_trn_refused;
   assign sbd_trn_held = (sbd_out_valid & sbd_out_trn & ~sbd_rx_ack_match) | sbd_load_trn;
   assign sbd_trn_sent = ~sbd_load_trn & (sbd_out_sent | (sbd_tx_fire & sbd_send_data));
-  assign sbd_trn_void_op = (sbd_lnk_reset_rise & ~pwr_lnk_hold) ? CD_SB_LINK_DOWN : OP_VOID;
   assign sbd_pwr_ready = sbd_load_pwr;
   assign sbd_reg_ready = sbd_load_reg;
 
@@ -477,7 +490,7 @@ module cd_sbd #(
         if (sbd_trn_sent) begin
           sbd_out_trn  <= 1'b0;
           sbd_out_send <= 1'b1;
-          sbd_out_op   <= sbd_trn_void_op;
+          sbd_out_op   <= OP_VOID;
           sbd_out_pay  <= {CD_SB_PAY_W{1'b0}};
         end else begin
           sbd_out_valid <= 1'b0;
@@ -572,6 +585,7 @@ module cd_sbd #(
   always @(posedge aclk or negedge arst_n) begin
     if (!arst_n) begin
       sbd_lnk_reset_prev    <= 1'b1;
+      sbd_lnk_off_q         <= 1'b0;
       sbd_link_down_pending <= 1'b0;
       sbd_down_wait         <= 1'b0;
       sbd_down_unsent       <= 1'b0;
@@ -584,6 +598,12 @@ module cd_sbd #(
       sbd_err_q          <= sbd_rx_crc_err | sbd_rx_abort | sbd_retry_due;
       sbd_lost_q         <= {sbd_rx_is_reset, sbd_rx_new & (sbd_rx_op == CD_SB_LINK_DOWN)};
       sbd_reg_lost_q     <= sbd_rx_is_reset & ~sbd_reg_req_held;
+
+      if (pwr_lnk_hold) begin
+        sbd_lnk_off_q <= 1'b1;
+      end else if (~lnk_in_reset) begin
+        sbd_lnk_off_q <= 1'b0;
+      end
 
       // OFF holds the link domain in reset on purpose, and a LINK_DOWN then
       // would reach the partner's next training as a stale link loss

@@ -63,7 +63,8 @@ module cd_sbd_chk #(
     input logic [      5:0] sbd_rx_op,
     input logic             sbd_down_wait,
     input logic             sbd_trn_taken,
-    input logic [MSG_W-1:0] sbd_trn_out_msg
+    input logic [MSG_W-1:0] sbd_trn_out_msg,
+    input logic             sbd_rx_good
 );
 
   localparam logic [5:0] OP_RESET = 6'h01;
@@ -147,12 +148,12 @@ module cd_sbd_chk #(
         reset_since <= 1'b0;
       end
       // A training frame ends with its step. Once on the wire it keeps its
-      // sequence bit as LINK_DOWN (our link reset) or as opcode zero.
+      // sequence bit as opcode zero.
       if (sbd_trn_drop && (take ? sbd_load_trn : outstanding && out_trn && !ack_match)) begin
         trn_fresh <= 1'b0;
         if (!take && (sent || tx_data)) begin
           out_trn <= 1'b0;
-          out_op  <= (sbd_lnk_reset_rise && !pwr_lnk_hold) ? OP_LINK_DOWN : OP_VOID;
+          out_op  <= OP_VOID;
           out_pay <= '0;
         end else begin
           outstanding <= 1'b0;
@@ -195,6 +196,27 @@ module cd_sbd_chk #(
   c_ack_held :
   cover property (@(posedge aclk) disable iff (!arst_n) tx_data && ack_of_dropped && ld_unsent);
 
+  // Link domain held for OFF, until its reset has ended
+  logic held_off;
+  logic rx_training;
+
+  assign rx_training = sbd_rx_op >= OP_TRAIN_REQ && sbd_rx_op <= OP_TRAIN_DONE;
+
+  always_ff @(posedge aclk or negedge arst_n) begin
+    if (!arst_n) held_off <= 1'b0;
+    else if (pwr_lnk_hold) held_off <= 1'b1;
+    else if (!lnk_in_reset) held_off <= 1'b0;
+  end
+
+  // A training frame for a link domain held for OFF is not taken, and so not
+  // acknowledged, because the partner reads the ACK as its request taken
+  a_off_not_taken :
+  assert property (@(posedge aclk) disable iff (!arst_n)
+                   sbd_rx_new && rx_training |-> !(pwr_lnk_hold || held_off));
+  c_off_refused :
+  cover property (@(posedge aclk) disable iff (!arst_n)
+                  sbd_rx_good && sbd_up && rx_training && !sbd_rx_dup && (pwr_lnk_hold || held_off));
+
   // The ACK notice follows the ACK of our fresh TRAIN_REQ, and enters the
   // cd_trn queue before any later frame
   a_taken_only_req :
@@ -225,7 +247,7 @@ module cd_sbd_chk #(
   assert property (@(posedge aclk) disable iff (!arst_n) tx_data && up && tx_training |-> trn_fresh);
   c_trn_replaced :
   cover property (@(posedge aclk) disable iff (!arst_n) tx_data && up && sent && !out_trn &&
-                  (tx_op == OP_VOID || tx_op == OP_LINK_DOWN));
+                  tx_op == OP_VOID);
   c_trn_dropped_unsent :
   cover property (@(posedge aclk) disable iff (!arst_n) sbd_trn_drop && outstanding && out_trn && !sent);
   c_seq_restart :

@@ -25,6 +25,7 @@ module tb_cd_sbd;
   logic [1:0] arst_n;
   logic [1:0] lrst_n;
   logic [1:0] lnk_in_reset;
+  logic [1:0] lnk_hold = 2'b00;
 
   // Sideband wires, each direction through an error injector
   logic [1:0] tx_clk;
@@ -138,8 +139,16 @@ module tb_cd_sbd;
   // TRAIN_REQ payloads of each side that the partner passed to its cd_trn,
   // by serial, and the notices of their ACK
   logic [47:0] req_taken[2][int];
+  int req_push_cycle[2][int];
   int taken_seen[2][int];
   int taken_count[2] = '{0, 0};
+
+  // cd_trn sink held off, so that the partner's frames find no room
+  bit [1:0] trn_sink_hold = 2'b00;
+
+  // A TRAIN_REQ transmission starts, and a sent frame is outstanding
+  logic [1:0] req_fire;
+  logic [1:0] sent_waiting;
 
   // Clocks in ps: aclk 100 MHz, two unrelated link clocks near 480 MHz
   always #5000 aclk = ~aclk;
@@ -156,7 +165,12 @@ module tb_cd_sbd;
     logic [1:0] arst_pipe = 2'b11;
     logic [1:0] lrst_pipe = 2'b11;
 
-    assign lrst_raw_n = lrst_in_n[side] & arst_in_n[side];
+    assign req_fire[side] = u_sbd.sbd_tx_fire & u_sbd.sbd_send_data &
+        (u_sbd.sbd_out_op == OP_TRAIN_REQ);
+    assign sent_waiting[side] = u_sbd.sbd_out_valid & u_sbd.sbd_out_sent;
+
+    // OFF holds the link domain in reset, as in cd_top
+    assign lrst_raw_n = lrst_in_n[side] & arst_in_n[side] & ~lnk_hold[side];
 
     always @(posedge aclk or negedge arst_in_n[side]) begin
       if (!arst_in_n[side]) arst_pipe <= 2'b00;
@@ -183,7 +197,7 @@ module tb_cd_sbd;
         .lclk             (lclk[side]),
         .lrst_n           (lrst_n[side]),
         .lnk_in_reset     (lnk_in_reset[side]),
-        .pwr_lnk_hold     (1'b0),
+        .pwr_lnk_hold     (lnk_hold[side]),
         .sb_tx_clk        (tx_clk[side]),
         .sb_tx_data       (tx_data[side]),
         .sb_rx_clk        (rx_clk[side]),
@@ -300,7 +314,10 @@ module tb_cd_sbd;
         int serial;
         msg = g_side[side].u_sbd.sbd_trn_out_msg;
         serial = int'(msg[31:0]);
-        if (msg[MSG_W-1-:6] == OP_TRAIN_REQ) req_taken[1-side][serial] = msg[47:0];
+        if (msg[MSG_W-1-:6] == OP_TRAIN_REQ) begin
+          req_taken[1-side][serial] = msg[47:0];
+          req_push_cycle[1-side][serial] = cycle;
+        end
         if (msg[MSG_W-1-:6] >= 6'h03 && msg[MSG_W-1-:6] <= 6'h05) begin
           for (int k = 0; k < step_limit[1-side].size(); k++) begin
             if (serial <= step_limit[1-side][k]) begin
@@ -325,7 +342,8 @@ module tb_cd_sbd;
     end
 
     // After a reset of our link domain, the first frame we start other than
-    // an ACK is LINK_DOWN
+    // an ACK or the opcode-zero frame that replaces a training frame on the
+    // wire is LINK_DOWN
     logic prev_ld_clk = 1'b0;
     logic prev_lnk = 1'b1;
     logic [63:0] ld_bits;
@@ -353,7 +371,7 @@ module tb_cd_sbd;
             wire_log[side].push_back('{ld_bits[63:58], ld_bits[13:8], int'(ld_bits[39:8]), ld_start,
                                        cycle});
             if (ld_first_check && ld_pending && ld_start > link_reset_cycle[side] &&
-                ld_bits[63:58] != OP_ACK) begin
+                ld_bits[63:58] != OP_ACK && ld_bits[63:58] != 6'h00) begin
               if (ld_bits[63:58] != OP_LINK_DOWN) begin
                 $display("ERROR side %0d: frame %h from cycle %0d goes ahead of LINK_DOWN", side,
                          ld_bits, ld_start);
@@ -468,7 +486,7 @@ module tb_cd_sbd;
 
     // Sinks with random backpressure
     always @(posedge lclk[side]) begin
-      trn_out_ready[side] <= lrst_n[side] &&
+      trn_out_ready[side] <= lrst_n[side] && !trn_sink_hold[side] &&
           ($urandom_range(999) < ((trn_sink_pml >= 0) ? trn_sink_pml : sink_pml));
     end
     always @(posedge aclk) begin
@@ -825,6 +843,105 @@ module tb_cd_sbd;
     end
   endtask
 
+  // OFF holds one side's link domain in reset while the partner's cd_trn hands
+  // over a TRAIN_REQ. The held side must not acknowledge it, so the partner
+  // gets no ACK notice until the request has reached the held side's cd_trn
+  // queue after the release. Half the rounds release the hold just before a
+  // retry of the frame ends, so that it arrives while the reset is still
+  // leaving the link domain.
+  task automatic off_hold();
+    int worst = 0;
+    int held_frames = 0;
+    for (int round = 0; round < 8; round++) begin
+      int side = round % 2;
+      int other = 1 - side;
+      int serial;
+      int waited;
+      int released;
+      int ld_before;
+      ld_before = ld_seen[other];
+      lnk_hold[side] = 1'b1;
+      waited = 0;
+      while (!lnk_in_reset[side] && waited++ < 100) @(posedge aclk);
+      repeat ($urandom_range(300)) @(posedge aclk);
+      serial = src_serial[other][0];
+      trn_direct_asked[other]++;
+      if (round >= 4) begin
+        // Release so that the second transmission ends within a few cycles
+        // of the hold falling
+        int fires = 0;
+        waited = 0;
+        while (fires < 2 && waited++ < UP_LIMIT) begin
+          @(posedge aclk);
+          if (req_fire[other]) fires++;
+        end
+        repeat (256 - $urandom_range(8)) @(posedge aclk);
+      end else begin
+        repeat ($urandom_range(4000, 500)) @(posedge aclk);
+      end
+      if (sent_waiting[other]) held_frames++;
+      lnk_hold[side] = 1'b0;
+      waited = 0;
+      while (lnk_in_reset[side] && waited++ < 100) @(posedge aclk);
+      released = cycle;
+      waited = 0;
+      while (!taken_seen[other].exists(serial) && waited++ < UP_LIMIT) @(posedge aclk);
+      if (!taken_seen[other].exists(serial) || !req_push_cycle[other].exists(serial)) begin
+        $display("ERROR side %0d: TRAIN_REQ %0d did not reach side %0d after its OFF hold",
+                 other, serial, side);
+        errors++;
+      end else begin
+        $display("round %0d: side %0d released at %0d, TRAIN_REQ %0d of side %0d queued at %0d",
+                 round, side, released, serial, other, req_push_cycle[other][serial]);
+        if (req_push_cycle[other][serial] < released) begin
+          $display("ERROR side %0d: TRAIN_REQ %0d queued before the release", side, serial);
+          errors++;
+        end
+        if (req_push_cycle[other][serial] - released > worst)
+          worst = req_push_cycle[other][serial] - released;
+      end
+      if (ld_seen[other] != ld_before) begin
+        $display("ERROR side %0d: LINK_DOWN delivered for an OFF hold of side %0d", other, side);
+        errors++;
+      end
+      repeat (3000) @(posedge aclk);
+    end
+    $display("TRAIN_REQ outstanding at %0d of 8 releases, queued at most %0d cycles after a release",
+             held_frames, worst);
+  endtask
+
+  // Side 1's link domain is reset while its TRAIN_REQ is on the wire and side
+  // 0 has not taken it, because side 0's cd_trn queue is full. Side 0 must
+  // take exactly one LINK_DOWN for the reset.
+  task automatic link_down_once();
+    for (int round = 0; round < 4; round++) begin
+      int ld_before;
+      int waited;
+      trn_sink_hold[0] = 1'b1;
+      trn_direct_asked[1] += 5;
+      waited = 0;
+      while (!(g_side[1].u_sbd.sbd_retry_due && g_side[1].u_sbd.sbd_out_op == OP_TRAIN_REQ) &&
+             waited++ < UP_LIMIT)
+        @(posedge aclk);
+      if (waited >= UP_LIMIT) begin
+        $display("ERROR side 1: no retry of a TRAIN_REQ that side 0 had no room for");
+        errors++;
+      end
+      repeat ($urandom_range(200)) @(posedge aclk);
+      ld_before = ld_seen[0];
+      reset_side(1, 1'b1);
+      repeat ($urandom_range(4000, 500)) @(posedge aclk);
+      trn_sink_hold[0] = 1'b0;
+      repeat (12000) @(posedge aclk);
+      $display("round %0d: side 0 took %0d LINK_DOWN for the reset", round, ld_seen[0] - ld_before);
+      if (ld_seen[0] - ld_before != 1) begin
+        $display("ERROR side 0: %0d LINK_DOWN delivered for one link reset of side 1",
+                 ld_seen[0] - ld_before);
+        errors++;
+      end
+    end
+  endtask
+
   // Training traffic only, with a slow cd_trn sink on both sides so that
   // frames queue, and step ends and link resets of either side in between
   task automatic stale_trn();
@@ -941,6 +1058,16 @@ module tb_cd_sbd;
     end
 
     if (test_name == "stale_trn") stale_trn();
+
+    if (test_name == "off_hold" || test_name == "link_down_once") begin
+      if (test_name == "off_hold") off_hold();
+      else link_down_once();
+      $display("ACK notices: side 0 %0d, side 1 %0d, LINK_DOWN seen %0d and %0d, cycles %0d",
+               taken_count[0], taken_count[1], ld_seen[0], ld_seen[1], cycle);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
 
     if (test_name == "ack_order") begin
       ack_order();

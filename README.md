@@ -150,8 +150,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - `reg_resp_stale` seed 4 runs 16 rounds and passed the 600 s limit of `make test` after 13 rounds without an error on a loaded machine. It passed in 426 and 398 s in the two eight-core runs of the final trees and stays known-fail, because a two-core run is slower.
 - `fec_exit_count` seed 2, which is not in the test list, fails at die A, whose partner asked for the retrain. A's CD_CRC_ERRS and CD_FEC_UNCORR both read one above the lane model (645 against 644 and 580 against 579), while CD_FEC_CORR matches. Seeds 1 and 3 to 7 match at both dies. The window behind the difference has not been found yet.
 - A window that cd_fec drains after the receiver left data mode, while the link is still ACTIVE, can draw a NAK while the partner retrains, as windows before the zero words do with FEC off. The cd_fec bench no longer insists that the windows after a data-mode gap of under 32 beats take the fast path when the segment before had errors.
-- cd_sbd tells cd_trn's answer to a link-loss notice by a flag in its TRAIN_DONE marker. If two notices reach cd_trn before it answers the first, the training frames that it forms between its two answers are not dropped. A sent training frame that a reset of the link domain replaces goes again as LINK_DOWN, so the partner can take LINK_DOWN twice.
-- A written TRAIN is kept until the partner's ACK of our TRAIN_REQ, which cd_sbd passes to cd_trn as a notice in the order of the wire. While a die is held in link reset for OFF it still acknowledges training frames without holding the ACK for its LINK_DOWN, so a partner that sends TRAIN_REQ then takes the ACK as taken and loses its kept TRAIN. The epoch check of the notice relies on cd_sbd voiding the outstanding TRAIN_REQ at a loss, because a loss restart keeps the epoch. Holding the ACK of a dropped training frame until the partner has taken our LINK_DOWN adds about one frame exchange after a link reset, and a lost ACK of that LINK_DOWN adds a retry of 1,536 cycles. The serial-order check of `cd_sbd.stale_trn` allows gaps for a while after each step end, which makes its order check looser. cd_trn has no proof of its own and its checker has no assertion on the notice. `train_ack_race` creates the race only with a REG_RESP keeping B's sideband busy, never brings A's TRAIN_REQ closer than about 1,100 ns to B's reset, and never writes TRAIN from DOWN.
+- A written TRAIN is kept until the partner's ACK of our TRAIN_REQ, which cd_sbd passes to cd_trn as a notice in the order of the wire. A die whose link domain is held for OFF leaves training frames unacknowledged, so a partner that trains against it, for example after its own auxiliary reset and a TRAIN write, holds its power and register frames behind the retried TRAIN_REQ until that link domain runs, with a short gap at each end of its training step. No test covers that case, and no top-level test delays a release from OFF long enough for the refusal to act (see the cd_sbd unit notes). The epoch check of the notice relies on cd_sbd voiding the outstanding TRAIN_REQ at a loss, because a loss restart keeps the epoch. Holding the ACK of a dropped training frame until the partner has taken our LINK_DOWN adds about one frame exchange after a link reset, and a lost ACK of that LINK_DOWN adds a retry of 1,536 cycles. The serial-order check of `cd_sbd.stale_trn` allows gaps for a while after each step end, which makes its order check looser. cd_trn has no proof of its own and its checker has no assertion on the notice. `train_ack_race` creates the race only with a REG_RESP keeping B's sideband busy, never brings A's TRAIN_REQ closer than about 1,100 ns to B's reset, and never writes TRAIN from DOWN.
 - `.ci/run` on two cores misses its 100 minutes. Pinned to two cores (`taskset -c 6,7`) on a clean clone of the tree before the mends of this round, beside a layout and six top-level builds (load average 20 to 33 on eight cores), it spent 0.2 minutes in `make lint`, 57.1 in `make mutants` (104 unit builds of 46 s on average) and 9.0 in `make formal`, 66.3 minutes before `make test` began, and it was stopped in `make test`. A replay of the runner's two-worker schedule with the row times of the eight-core run gives about 280 minutes in all, which is a projection and not a measurement. Unit builds now keep Verilator's files apart (`--output-groups 0`), so mutant builds reuse more of ccache, and the testbench files with per-cycle code compile at `-O1`, about 7 percent less CPU per top-level row. Neither closes the gap, which needs about two thirds less top-level row time or a smaller `make mutants` in CI. Since then the unit builds name their file lists relative to the tree, so the C++ of two mutant copies differs only where the mutant changed it, and `make mutants` compiles one row of each bench before the rest. On cores 6 and 7 at a load average of 12 to 18, the 15 cd_pck rows (`make mutants IDS="m01 m18 m37 m66 m67 m68 m69 m70 m71 m72 m73 m92 m93 m94 m95"`) took 148 s against 184 s before, with a mean unit build of 17.1 s against 22.5 s (about 7 s against 16 s once the bench is in ccache). The galois scripts now start without numba, so a top-level `+FEC` row saves about 13 s of CPU, and the six rows of `make test TEST=cd_fec.random` and `make test TEST=cd_fec.idle` on the same cores ran for 48 s against 102 s. Scaled from these figures, `make mutants` would take about 46 minutes and `.ci/run` about 265, a projection and not a measurement.
 - `.ci/run` leaves out `make coverage`. The coverage figures come from the 1.1 run, and `make coverage` has not been run on the whole list since it started running the list itself.
 
