@@ -76,8 +76,10 @@ def build(name, flist, top, out, coverage, prefix=()):
     # One -j per build, so the top build can compile its many files on every core.
     # A unit build keeps Verilator's files apart rather than in one group per job,
     # so a mutant's build takes every file its change leaves the same from ccache.
+    # gcc compiles the unit benches at -O1 rather than Verilator's -Os, which takes
+    # about a fifth less CPU for the same behaviour and runs as fast or faster.
     if name != "top":
-        cmd += ["-j", "2", "--output-groups", "0"]
+        cmd += ["-j", "2", "--output-groups", "0", "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1"]
     else:
         # Each test runs in a fork of its own, so its code is a function of its
         # own that output splitting can place in a file of its own. Without
