@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -271,17 +272,12 @@ def run(ids, out):
     # Two rows at least, so that one row's simulation overlaps the next one's build
     workers = max(2, len(os.sched_getaffinity(0)) // 2)
 
-    def settle(row):
-        try:
-            return prove_one(row) if row["status"].startswith("equivalent") else run_one(row)
-        finally:
-            keep_logs(OUT / row["id"])
-
     # Proofs first, as they take minutes on one core where a mutant's build and run
     # take seconds, so none is left running alone at the end. Then one row of each
     # unit bench, so that each bench is compiled once into the empty ccache and the
     # later rows of that bench take every unchanged file from it.
-    benches = set()
+    benches = {}
+    leaders = set()
 
     def rank(row):
         if row["status"].startswith("equivalent"):
@@ -289,10 +285,28 @@ def run(ids, out):
         bench = row["test"].partition(".")[0]
         if bench in benches:
             return 2
-        benches.add(bench)
+        benches[bench] = threading.Event()
+        leaders.add(row["id"])
         return 1
 
     first = sorted(rows, key=rank)
+
+    # A later row of a bench waits until the bench's first row is done, or both
+    # would compile the whole bench. The first rows are all taken before any later
+    # one, so the wait always ends.
+    def settle(row):
+        bench = benches.get(row["test"].partition(".")[0])
+        try:
+            if row["status"].startswith("equivalent"):
+                return prove_one(row)
+            if bench is not None and row["id"] not in leaders:
+                bench.wait()
+            return run_one(row)
+        finally:
+            keep_logs(OUT / row["id"])
+            if bench is not None and row["id"] in leaders:
+                bench.set()
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         settled = dict(zip((row["id"] for row in first), pool.map(settle, first)))
     outcomes = [settled[row["id"]] for row in rows]
