@@ -844,7 +844,7 @@ Plusarg            Meaning
 Planted faults
 --------------
 
-``make mutants`` runs ``scripts/mutants.py run``. Each row of ``dv/mutants/table.tsv`` is a deliberate one-line bug with the test that must catch it. The script copies ``rtl/``, ``dv/`` and ``scripts/`` to ``build/mutants/<id>``, applies the row to the copy and runs the test there through ``run_tests.py``. Rows run side by side, half as many as there are cores and at least two, so that one row's simulation overlaps the next row's build. The rows marked equivalent go first, because a proof takes minutes on one core, and one started last could run alone at the end. Then comes one row of each unit bench, so that each bench is compiled once into the empty ccache, and then the rest. The test name picks every row of that test in the list, and their seeds run one at a time in list order with ``--stop-on-fail``, because one failing seed is a kill. A row therefore stops at its first failing seed and skips the rest. A row counts as killed only when its test fails its checks. A build failure, a crash or a time-out is reported as such and is not a kill, and the target fails unless every row that runs is killed or proved. ``make mutants`` prints each row's outcome and writes them to ``build/mutants/results.tsv``, and it leaves the status column of the table alone. ``make mutants IDS="m01 m08"`` runs only the rows named.
+``make mutants`` runs ``scripts/mutants.py run``. Each row of ``dv/mutants/table.tsv`` is a deliberate one-line bug with the test that must catch it. The script copies ``rtl/``, ``dv/`` and ``scripts/`` to ``build/mutants/<id>``, applies the row to the copy and runs the test there through ``run_tests.py``. Rows run side by side, half as many as there are cores and at least two, so that one row's simulation overlaps the next row's build. The rows marked equivalent go first, because a proof takes minutes on one core, and one started last could run alone at the end. Then comes one row of each unit bench, so that each bench is compiled once into the empty ccache, and then the rest. A later row of a bench waits until the bench's first row is done, so two rows never compile a whole bench side by side. The test name picks every row of that test in the list, and their seeds run one at a time in list order with ``--stop-on-fail``, because one failing seed is a kill. A row therefore stops at its first failing seed and skips the rest. A row counts as killed only when its test fails its checks. A build failure, a crash or a time-out is reported as such and is not a kill, and the target fails unless every row that runs is killed or proved. ``make mutants`` prints each row's outcome and writes them to ``build/mutants/results.tsv``, and it leaves the status column of the table alone. ``make mutants IDS="m01 m08"`` runs only the rows named.
 
 As soon as a row has its verdict, its copy and its build folder are deleted and only its logs are kept in ``build/mutants/<id>`` (the test logs, the build log and the proof log, with the folder names joined by ``__``). A full run left about 13 GB of copies otherwise and once filled the disk. A row that is neither killed nor proved prints where its logs are. The ccache in ``build/ccache`` is shared by every row and kept, because most of the generated C++ is the same from one row to the next. Verilator writes source paths into the C++, so ``run_tests.py`` names a file list inside the tree by its path relative to the tree. The C++ of two copies then differs only where the mutant changed it.
 
@@ -919,6 +919,12 @@ Most of ``make test`` is the top-level testbench. Its build took 766 s, and the 
 
 The same run on a clean clone of the final tree, one commit before the fix of the cd_upk parser proof, took 91.6 minutes beside a layout and netlist builds on the other cores: lint 0.2, mutants 25.0 (90 killed, 6 proved, 2 waived of 98 rows), formal 2.0 (38 passed, and the parser proof failed induction until its fix), test 63.9 (326 passed, the known-fail ``rd_throughput`` seed 1 failed, top-level build 739 s) and elab 0.1. Its largest process held 2.5 GB.
 
-If the run grows, time can best be saved in the top-level build and rows. Every step is kept. The largest single cost we found is the size of the testbench's own C++. A top-level build of the current testbench wrote 244 MB of it in 108 files, against 35 MB for the design, and gcc compiles all of it for every build even at ``-O0``. Verilator inlines a task at every call, and the zero-byte loop of ``flit_send`` in ``tb_flit_src`` (64 iterations) is unrolled as well, so each of its 157 inlined calls carries 64 copies of the ``chance`` draw per beat. Counted from the lines that name them and the statements that follow, the inlined ``flit_send`` and ``chance`` code makes up about 90 MB. A ``/*verilator unroll_disable*/`` in front of that loop shrinks a small bench with three calls from 1.47 MB to 0.18 MB of C++ with the same random draws and the same queued beats. It is now in the tree, and the eight-core ``.ci/run`` of the final tree built the top level with it and ran the whole list. That build took 1,738 s on a machine loaded by a layout and netlist builds, so the saving has not been measured.
+If the run grows, time can best be saved in the top-level build and rows. Every step is kept. The largest cost of the build we found is the size of the testbench's own C++. A top-level build of the current testbench wrote 244 MB of it in 108 files, against 35 MB for the design, and gcc compiles all of it for every build even at ``-O0``. Verilator inlines a task at every call, and the zero-byte loop of ``flit_send`` in ``tb_flit_src`` (64 iterations) is unrolled as well, so each of its 157 inlined calls carries 64 copies of the ``chance`` draw per beat. Counted from the lines that name them and the statements that follow, the inlined ``flit_send`` and ``chance`` code makes up about 90 MB. A ``/*verilator unroll_disable*/`` in front of that loop shrinks a small bench with three calls from 1.47 MB to 0.18 MB of C++ with the same random draws and the same queued beats. It is now in the tree, and the eight-core ``.ci/run`` of the final tree built the top level with it and ran the whole list. That build took 1,738 s on a machine loaded by a layout and netlist builds, so the saving has not been measured.
 
 The second cost was galois. Each ``cd_fec`` unit row runs ``fec_ref.py`` and each top-level row with ``+FEC`` runs ``tb_rs_galois.py``, 39 rows in all, and with numba every one of them compiled the field and the Reed-Solomon code afresh, 10 to 16 s on one core. The galois functions that the field builds on the fly are not cached by numba, so a numba cache folder does not help. Both scripts now start in galois's pure-Python mode. With the cores 6 and 7 of a loaded machine, ``tb_rs_galois.py`` for 16 flits went from 16 s to 3.3 s with the same output, and the 19 distinct ``fec_ref.py`` runs of the list from 260 s to 164 s in all, with byte-identical files. Those two sums were taken one after the other on a machine whose load changed, so they are rough.
+
+Most of the CPU of a top-level row went into the testbench's APB driver. We ran ``random_mixed`` seed 1, ``retry_fer`` seed 2 with ``+FER=1e-2`` and ``pm_residency`` seed 2 with ``+LOAD=5`` from the binary of ``make test TEST=bringup_x16`` under ``perf record``, each pinned to core 6 or 7. The ``transfer`` task of ``tb_apb`` is inlined at each of its 3,379 calls, and Verilator gave every inlined nonblocking assignment to a die's APB signals a set flag and a value of its own, about 30,000 per die, which the die's NBA commit tests on every evaluation. Those tests took 76 to 79 percent of the samples, the rest of the dies (the design and the testbench blocks inside ``tb_die``) 12 to 13 percent, the monitors, lane models and reference models about 2 percent, and the Verilator runtime 5 to 6 percent. The task now writes the next bus values with blocking assignments and triggers an event, and one ``always`` block of ``tb_apb`` makes the nonblocking assignments in the same time step, so the bus changes in the same NBA region as before, from one nonblocking assignment per signal. Ten rows (``axi_basic`` 1, ``random_mixed`` 1 and 4 ``+WPOL``, ``retry_fer`` 2 ``+FER=1e-2``, ``model_cases`` 2, ``lane_repair`` 9 ``+FAIL_LANE=6 +FEC``, ``stream_corners`` 1, ``axi_stress`` 1, ``credit_loop`` 1 ``+FEC`` and ``pm_residency`` 2 ``+LOAD=5``) took 321 s of CPU (user and system) with the old driver, 13 to 84 s each, all passing. They have not been run with the new driver yet. The cold build of that binary and its ``bringup_x16`` row took 2,326 s of CPU, 561 s of it in Verilator, which wrote 246 MB of C++ in 178 files.
+
+Unit benches compile at ``-O1`` rather than Verilator's ``-Os``. Without ccache, the cd_axs bench took 57.7 s of CPU against 65.2 s and the cd_lan bench 83 s against 116 s, and ``cd_axs.loopback`` seed 2 ran in 0.71 s against 0.93 s. With that and the wait of a bench's later mutant rows for its first row, ``make mutants IDS="m01 m18 m37 m66 m67 m68 m70 m71 m92 m95"`` (the cd_pck rows) took 139 s of CPU against 210 s, and the 12 cd_lan rows (``m06 m08 m11 m36 m38 m39 m50 m51 m52 m74 m76 m77``, two of them proofs) 526 s against 683 s, each with an empty ccache on two cores of a loaded machine (6 and 7, and 4 and 5 for the cd_lan rows after the change) and with the same outcome for every row. CPU time is the measure here because other work shared the machine.
+
+With the row times of the last eight-core run scaled by the CPU that the ten rows above took (0.41 of their time there), the top-level rows need about 180 minutes of CPU with the old APB driver. Taking away the 76 to 79 percent measured above leaves about 40, and we project a two-core ``.ci/run`` of about 90 minutes: ``make mutants`` 34, ``make test`` 50 (top-level build about 20, top-level rows 20, unit builds and rows 10), ``make formal`` 3, and lint, elaboration and installs 2. This is a projection and not a measurement.

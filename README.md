@@ -152,7 +152,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - A window that cd_fec drains after the receiver left data mode, while the link is still ACTIVE, can draw a NAK while the partner retrains, as windows before the zero words do with FEC off. The cd_fec bench no longer insists that the windows after a data-mode gap of under 32 beats take the fast path when the segment before had errors.
 - cd_sbd tells cd_trn's answer to a link-loss notice by a flag in its TRAIN_DONE marker. If two notices reach cd_trn before it answers the first, the training frames that it forms between its two answers are not dropped. A sent training frame that a reset of the link domain replaces goes again as LINK_DOWN, so the partner can take LINK_DOWN twice.
 - A written TRAIN is kept until the partner's ACK of our TRAIN_REQ, which cd_sbd passes to cd_trn as a notice in the order of the wire. While a die is held in link reset for OFF it still acknowledges training frames without holding the ACK for its LINK_DOWN, so a partner that sends TRAIN_REQ then takes the ACK as taken and loses its kept TRAIN. The epoch check of the notice relies on cd_sbd voiding the outstanding TRAIN_REQ at a loss, because a loss restart keeps the epoch. Holding the ACK of a dropped training frame until the partner has taken our LINK_DOWN adds about one frame exchange after a link reset, and a lost ACK of that LINK_DOWN adds a retry of 1,536 cycles. The serial-order check of `cd_sbd.stale_trn` allows gaps for a while after each step end, which makes its order check looser. cd_trn has no proof of its own and its checker has no assertion on the notice. `train_ack_race` creates the race only with a REG_RESP keeping B's sideband busy, never brings A's TRAIN_REQ closer than about 1,100 ns to B's reset, and never writes TRAIN from DOWN.
-- `.ci/run` on two cores misses its 100 minutes. Pinned to two cores (`taskset -c 6,7`) on a clean clone of the tree before the mends of this round, beside a layout and six top-level builds (load average 20 to 33 on eight cores), it spent 0.2 minutes in `make lint`, 57.1 in `make mutants` (104 unit builds of 46 s on average) and 9.0 in `make formal`, 66.3 minutes before `make test` began, and it was stopped in `make test`. A replay of the runner's two-worker schedule with the row times of the eight-core run gives about 280 minutes in all, which is a projection and not a measurement. Unit builds now keep Verilator's files apart (`--output-groups 0`), so mutant builds reuse more of ccache, and the testbench files with per-cycle code compile at `-O1`, about 7 percent less CPU per top-level row. Neither closes the gap, which needs about two thirds less top-level row time or a smaller `make mutants` in CI. Since then the unit builds name their file lists relative to the tree, so the C++ of two mutant copies differs only where the mutant changed it, and `make mutants` compiles one row of each bench before the rest. On cores 6 and 7 at a load average of 12 to 18, the 15 cd_pck rows (`make mutants IDS="m01 m18 m37 m66 m67 m68 m69 m70 m71 m72 m73 m92 m93 m94 m95"`) took 148 s against 184 s before, with a mean unit build of 17.1 s against 22.5 s (about 7 s against 16 s once the bench is in ccache). The galois scripts now start without numba, so a top-level `+FEC` row saves about 13 s of CPU, and the six rows of `make test TEST=cd_fec.random` and `make test TEST=cd_fec.idle` on the same cores ran for 48 s against 102 s. Scaled from these figures, `make mutants` would take about 46 minutes and `.ci/run` about 265, a projection and not a measurement.
+- `.ci/run` on two cores has not met its 100 minutes in a run. Pinned to two cores (`taskset -c 6,7`) on a clean clone of an earlier tree, beside a layout and six top-level builds, it spent 66.3 minutes in `make lint`, `make mutants` and `make formal` and was stopped in `make test`. Most of the CPU of a top-level row went into the APB driver of the testbench. Under `perf record`, `random_mixed` seed 1, `retry_fer` seed 2 (`+FER=1e-2`) and `pm_residency` seed 2 (`+LOAD=5`) spent 76 to 79 percent of their samples in NBA commits of the APB signals, about 30,000 per die, which the 3,379 inlined calls of the APB task left behind, 12 to 13 percent in the rest of the dies, about 2 percent in the monitors and reference models and 5 to 6 percent in the Verilator runtime. The APB bus is now driven from one process, with one nonblocking assignment per signal. Ten top-level rows took 321 s of CPU with the old driver, and they have not been run with the new one, because no top-level build of it has finished yet, so its saving on the rows is a projection. Unit benches now compile at `-O1`, and `make mutants` holds the later rows of a bench until its first row is done. The 10 cd_pck rows and the 12 cd_lan rows of `make mutants` took 139 and 526 s of CPU against 210 and 683 s, with the same outcomes. From these figures and the row times of the last eight-core run, we project about 90 minutes on two cores (mutants 34, test 50 with a top-level build of about 20, formal 3, the rest 2). This is a projection and not a measurement.
 - `.ci/run` leaves out `make coverage`. The coverage figures come from the 1.1 run, and `make coverage` has not been run on the whole list since it started running the list itself.
 
 - cd_pwr reads cd_trn as DOWN when `trn_pwr_lane_en` asks for no lane, which cd_trn does only in DOWN. A port of its own between the two units would be cleaner. The logic that must keep working in OFF outside the always-on aclk side (the OFF override synchronizer of cd_pwr on lclk and the OR of the port valids in cd_top) is named in the cd_pwr unit notes, and the repository has no power-intent file that records it.
