@@ -56,7 +56,12 @@ Setting                     Value                         Reason
                                                           their wires need room to turn onto M5
 ``GDS_ALLOW_EMPTY``         ``fake.*``                    the fake macros have no layout
 ``CORE_UTILIZATION``        40 percent, 25 for cd_axm     room for the wide 512-bit datapaths to route, and for the six
-                            and cd_upk_bq                 RAM tiles of cd_upk_bq with their halos in two rows of three
+                            and cd_upk_bq, 35 for         RAM tiles of cd_upk_bq with their halos in two rows of three
+                            ``cd_stm_tx`` and
+                            ``cd_stm_raw``
+``MACRO_PLACEMENT_TCL``     ``syn/tile_columns.tcl`` for  stands the slot RAM tiles in columns with their pin edges
+                            ``cd_stm_tx`` and             towards the logic
+                            ``cd_stm_raw``
 ``PLACE_DENSITY``           0.60, 0.45 for cd_axm         spreads the cd_axm builder logic around its slot RAMs
 ``VERILOG_TOP_PARAMS``      from ``syn/blocks.txt``       a sub-block takes the parameters its unit gives it
 ``DESIGN_NICKNAME``         the block name                keeps the results of each block in a folder of its own
@@ -477,7 +482,32 @@ Block           Die (um)  Design area (um2)  Utilization  Run time    Peak (GB)
 ``cd_lan_rx``   123.2     6,082              41 percent   5 min 17 s  0.52
 ==============  ========  =================  ===========  ==========  =========
 
-The table is of the first floorplans, at the default 40 percent. ``cd_stm_tx`` and ``cd_stm_raw`` each hold one of the two builders of cd_stm with its slot RAM tiles (47 and 51), and with the settings of cd_axm (25 percent, a density of 0.45 and a 6 um halo) macro placement found no room for them: a 6.08 x 16.8 um tile with 6 um on every side covers about 520 um2, five times its own area, so the 51 tiles of ``cd_stm_raw`` need 26,556 um2 against a core of 21,749 um2 (``MPL-0065``), and ``cd_stm_tx`` left the annealer no room beside its cells (``MPL-0040``). ``syn/config.mk`` now gives ``cd_stm_tx`` 18 percent and ``cd_stm_raw`` 15 percent with the same density and halo. Both then pass the floorplan with macro placement (dies of 212.5 and 192.5 um), global placement, a global route estimate with no overflow on any layer (13.7 and 18.8 percent of the routing resources in use) and detailed placement (``make pnr UNIT=cd_stm SUB=<block> STOP=floorplan``, then the flow's placement steps and a global route with congestion allowed, run by hand on the same folder on two cores), and macro placement gives the same result on every run. Every pin of a tile is on its west edge in M4, so a placement script that stands the tiles in columns facing the logic would give a smaller die, which was not tried.
+The table is of the first floorplans, at the default 40 percent. ``cd_stm_tx`` and ``cd_stm_raw`` each hold one of the two builders of cd_stm with its slot RAM tiles (47 and 51), and with the settings of cd_axm (25 percent, a density of 0.45 and a 6 um halo) macro placement found no room for them: a 6.08 x 16.8 um tile with 6 um on every side covers about 520 um2, five times its own area, so the 51 tiles of ``cd_stm_raw`` need 26,556 um2 against a core of 21,749 um2 (``MPL-0065``), and ``cd_stm_tx`` left the annealer no room beside its cells (``MPL-0040``). ``syn/config.mk`` now gives ``cd_stm_tx`` 18 percent and ``cd_stm_raw`` 15 percent with the same density and halo. Both then pass the floorplan with macro placement (dies of 212.5 and 192.5 um), global placement, a global route estimate with no overflow on any layer (13.7 and 18.8 percent of the routing resources in use) and detailed placement (``make pnr UNIT=cd_stm SUB=<block> STOP=floorplan``, then the flow's placement steps and a global route with congestion allowed, run by hand on the same folder on two cores), and macro placement gives the same result on every run. Those dies are replaced by the tiled floorplan below.
+
+Tiled floorplan of ``cd_stm_tx`` and ``cd_stm_raw``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every pin of a slot RAM tile is on its west edge in M4. ``syn/tile_columns.tcl`` (``MACRO_PLACEMENT_TCL`` of the two blocks) therefore stands the tiles in columns and turns the pin edge of each column towards a channel of logic. A column holds tiles of one kind, with the tiles of one RAM next to each other, because they share the address and enables. Columns come in facing pairs, the west one mirrored so that its pins face east and the east one as drawn, with a channel between them, and the pairs stand back to back. The channels share the width that the columns leave, and a tile keeps its pins on M4 tracks because columns are only mirrored about the vertical axis. The flow's macro placer then finds every macro fixed and leaves them. The script stops the run if a tile is taller than the core, a column ends outside it, or a channel is narrower than two halos and 2 um.
+
+The outer columns stand one halo (6 um) in from the core edge. In the first probe they stood at the edge, and the ports on the west edge of the die, which come in on M4, had to climb over the first column within the 1 um beside it. Global routing ended there with an overflow of 20, one track at most in any tile.
+
+The blocks now run at 35 percent. Each probe was ``make pnr UNIT=cd_stm SUB=<block> STOP=floorplan``, then the flow's placement, clock tree and global route steps by hand in the same folder on two cores. ``cd_stm_raw`` gets a die of 126.7 um, against 192.5 um at 15 percent, with eight columns (seven of seven tiles and one of two) and channels of 15.9 um. Its global route ends with no overflow on any layer, and the total wirelength falls from 561,894 um to 247,609 um. The probe took 13 minutes and at most 0.8 GB. Usage of the routing resources per layer, in percent:
+
+=======  ==========================  ===========================
+Layer    ``cd_stm_raw`` at 15        ``cd_stm_raw`` at 35
+         percent, placed by the      percent, in columns
+         flow
+=======  ==========================  ===========================
+M2       20.8                        11.5
+M3       24.0                        30.1
+M4       18.5                        14.2
+M5       21.0                        26.7
+M6       18.1                        35.5
+M7       5.4                         8.6
+Total    18.7                        21.2
+=======  ==========================  ===========================
+
+``cd_stm_tx`` has not been probed with the columns. The script placed its 47 tiles without overlap on a core made at 35 percent by OpenROAD's ``initialize_floorplan`` outside the flow, in seven columns (five of ``fakeregfile_32x46`` and two of ``fakeregfile_64x64``) with channels of 22.8 um on a die of 152.9 um, against 212.5 um at 18 percent. Neither block has been routed in detail with the new floorplan.
 
 Cells of cd_lan
 ---------------

@@ -80,15 +80,13 @@ endif
 
 # The transmit and raw flit blocks of cd_stm take the unit's density and halo,
 # which its builders needed among their RAM tiles. Each block has about 50
-# tiles, and with their halos these cover more than a core at 25 percent, so
-# macro placement failed there and the blocks get larger cores.
+# tiles, which macro placement scattered over a core of 15 to 18 percent, and
+# detailed routing then ran out of memory. syn/tile_columns.tcl stands the
+# tiles in columns with their pin edges facing channels of logic, which fits
+# a smaller core.
 ifneq ($(filter cd_stm_tx cd_stm_raw,$(CD_SYN_TOP)),)
 export PLACE_DENSITY = 0.45
 export MACRO_PLACE_HALO = 6 6
-endif
-ifeq ($(CD_SYN_TOP),cd_stm_tx)
-export CORE_UTILIZATION = 18
-endif
-ifeq ($(CD_SYN_TOP),cd_stm_raw)
-export CORE_UTILIZATION = 15
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/tile_columns.tcl
+export CORE_UTILIZATION = 35
 endif
