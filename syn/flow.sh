@@ -177,9 +177,14 @@ if [ "$top" != "$block" ]; then
   export CD_SYN_TOP=$block
 fi
 
-# A changed SDC addition must reach the flow's own copy of the constraints.
-if [ -n "$sdc_extra" ] && [ -f "$results/1_synth.sdc" ] && [ "$sdc_extra" -nt "$results/1_synth.sdc" ]; then
-  rm -f "$results/1_synth.odb" "$results/1_synth.sdc"
+# A changed SDC addition, or a file of syn/ that it sources, must reach the
+# flow's own copy of the constraints.
+if [ -n "$sdc_extra" ] && [ -f "$results/1_synth.sdc" ]; then
+  for sdc in "$sdc_extra" $(grep -o '[A-Za-z0-9_]*\.sdc' "$sdc_extra" | sort -u | sed "s|^|$syn_dir/|"); do
+    if [ -f "$sdc" ] && [ "$sdc" -nt "$results/1_synth.sdc" ]; then
+      rm -f "$results/1_synth.odb" "$results/1_synth.sdc"
+    fi
+  done
 fi
 
 # Synthesis
