@@ -148,12 +148,12 @@ module tb_lane_mon (
   longint run_first = -1;
 
   // Width switch flips: one bit of byte 0 of an idle word on logical lane 0 per width change,
-  // in turn before and after the switch SYNC. Before it, the word is one of the first 12 beats'
-  // worth of cycles after the LM flit. After it, the word is at a beat phase other than 0 where
+  // the changes to each width in turn before and after the switch SYNC. Before it, the word is
+  // one of the first 12 beats' worth of cycles after the LM flit. After it, the word is at a beat phase other than 0 where
   // the width has one, and at x16 an idle beat with three idle beats behind it, so that the false
   // window it opens holds no flit.
   bit phase_flip = 0;
-  int unsigned phase_turn = 0;
+  int unsigned phase_turns[3] = '{0, 0, 0};
   bit post_wanted = 0;
   bit pre_open = 0;
   int pre_count = 0;
@@ -1248,15 +1248,17 @@ module tb_lane_mon (
                       name, when - phase_sync, 16 >> phase_width, phase));
   endfunction
 
-  // Every other width LM flit takes its flip in the idle run in front of the switch
+  // The width LM flits of each new width take their flips in turn in the idle run in front of
+  // the switch and after it
   function automatic void open_pre_window();
-    phase_turn++;
-    post_wanted = phase_turn % 2 == 0;
+    int target = width_index(lm_width[switch_lm_seq]);
+    phase_turns[target]++;
+    post_wanted = phase_turns[target] % 2 == 0;
     if (post_wanted) return;
     pre_open = 1;
     pre_count = 0;
     pre_target = 1 + int'($urandom % (12 * 16 / wire_width));
-    pre_width = width_index(lm_width[switch_lm_seq]);
+    pre_width = target;
   endfunction
 
   // A directed flip counts once the far receiver got the damaged word
@@ -1677,7 +1679,10 @@ module tb_lane_mon (
         if (phase_idle > phase_idle_max[phase_width]) phase_idle_max[phase_width] = phase_idle;
         phase_open = 0;
       end else begin
-        int phase = int'((cycle - phase_sync - 1) % longint'(1 << phase_width));
+        // Assigned, not initialised, because a declaration in this always block is static and
+        // its initialiser runs once
+        int phase;
+        phase = int'((cycle - phase_sync - 1) % longint'(1 << phase_width));
         phase_idle++;
         if (!phase_aimed && phase_width != 0 && phase == phase_target) aim_phase_flip(cycle, phase);
         else if (!phase_aimed && phase_width == 0) begin

@@ -1843,6 +1843,7 @@ task automatic run_test(input string name);
     "stale_train_loss": fork test_stale_train_loss(); join
     "train_ack_race": fork test_train_ack_race(); join
     "fec_count_leave": fork test_fec_count_leave(); join
+    "width_switch_idle": fork test_width_switch_idle(); join
     default: begin
       bit found;
       run_power_test(name, found);

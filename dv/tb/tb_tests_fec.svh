@@ -267,6 +267,7 @@ task automatic test_fec_width_flip();
   fec_counters_t fec_b_counters;
   int unsigned narrow_landed[2];
   int unsigned pre_landed[2];
+  int narrow_switches[2];
   fec_start();
   set_ber(0.0);
   reset_both();
@@ -281,6 +282,7 @@ task automatic test_fec_width_flip();
   read_link_counters(1, before_b);
   lane_ab.mon.phase_flip = 1;
   lane_ba.mon.phase_flip = 1;
+  switch_watch_start();
 
   for (int direction = 0; direction < 2; direction++) begin
     automatic bit from_b = direction[0];
@@ -300,6 +302,8 @@ task automatic test_fec_width_flip();
   lane_ab.mon.phase_flip = 0;
   lane_ba.mon.phase_flip = 0;
   wait_lclk(500);
+  switch_watch_stop();
+  switch_judge("fec_width_flip", narrow_switches);
   read_link_counters(0, after_a);
   read_link_counters(1, after_b);
   read_fec_counters(0, fec_a_counters);
@@ -322,6 +326,13 @@ task automatic test_fec_width_flip();
                landed, missed, idle_max);
       if (w != 0) narrow_landed[direction] += landed + pre_hit;
       pre_landed[direction] += pre_hit;
+      if (missed != 0 || pre_missed != 0 || landed != made || pre_hit != pre_made)
+        tb_error($sformatf("fec_width_flip seed %0d: %s to x%0d, flips before SYNC %0d landed %0d missed %0d, after SYNC %0d landed %0d missed %0d, expected every flip made and landed",
+                           seed, direction ? "B->A" : "A->B", 16 >> w, pre_made, pre_hit,
+                           pre_missed, made, landed, missed));
+      if (w != 0 && (landed == 0 || pre_hit == 0))
+        tb_error($sformatf("fec_width_flip seed %0d: %s to x%0d, %0d flips landed before the switch SYNC and %0d after it, expected at least one each",
+                           seed, direction ? "B->A" : "A->B", 16 >> w, pre_hit, landed));
     end
   end
   $display("RESULT fec_width_flip A: CD_RETRAINS %0d->%0d, CD_REPLAYS +%0d, CD_CRC_ERRS +%0d, CD_NAKS_TX +%0d; B: CD_RETRAINS %0d->%0d, CD_REPLAYS +%0d, CD_CRC_ERRS +%0d, CD_NAKS_TX +%0d",
