@@ -368,6 +368,8 @@ module tb_lane_mon (
   longint unsigned rows_released[5];
   longint unsigned release_cycle[$];
   logic [39:0] release_rows[$];
+  // Headers of every class's messages in order, kept while keep_log is set
+  logic [127:0] class_headers[5][$];
 
   // Flags in the header of every good flit
   bit reclaim = 0;
@@ -535,6 +537,7 @@ module tb_lane_mon (
           tb_note($sformatf("%s credit release in flit %0d: rows %h", name, seq, slot[55:16]));
       end
       if (class_index >= 0) begin
+        if (keep_log) class_headers[class_index].push_back(slot);
         slots_sent[class_index] += slots;
         message_cycle[class_index] = flit_start;
       end

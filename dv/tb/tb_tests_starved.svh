@@ -121,6 +121,165 @@ function automatic void judge_starved_answers(input bit answer_b, input int widt
            by_class[2], by_class[3], by_class[4], polls);
 endfunction
 
+// Consumer handshakes of every class at each die, stamped with the lane monitors' cycle: AR and
+// W at m_axi (RD, WR), R at s_axi (RSP), m_axis (ST) and m_flit (RAW)
+longint unsigned starved_port_beats[2][5][$];
+bit starved_ports_on = 0;
+
+task automatic starved_watch_ports();
+  for (int d = 0; d < 2; d++) for (int c = 0; c < 5; c++) starved_port_beats[d][c].delete();
+  starved_ports_on = 1;
+  fork
+    while (starved_ports_on) begin
+      longint unsigned stamp;
+      @(posedge lclk);
+      stamp = lane_ab.mon.cycle;
+      if (die_a.m_axi_arvalid && die_a.m_axi_arready) starved_port_beats[0][0].push_back(stamp);
+      if (die_a.m_axi_wvalid && die_a.m_axi_wready) starved_port_beats[0][1].push_back(stamp);
+      if (die_a.s_axi_rvalid && die_a.s_axi_rready) starved_port_beats[0][2].push_back(stamp);
+      if (die_a.m_axis_tvalid && die_a.m_axis_tready) starved_port_beats[0][3].push_back(stamp);
+      if (die_a.m_flit_valid && die_a.m_flit_ready) starved_port_beats[0][4].push_back(stamp);
+      if (die_b.m_axi_arvalid && die_b.m_axi_arready) starved_port_beats[1][0].push_back(stamp);
+      if (die_b.m_axi_wvalid && die_b.m_axi_wready) starved_port_beats[1][1].push_back(stamp);
+      if (die_b.s_axi_rvalid && die_b.s_axi_rready) starved_port_beats[1][2].push_back(stamp);
+      if (die_b.m_axis_tvalid && die_b.m_axis_tready) starved_port_beats[1][3].push_back(stamp);
+      if (die_b.m_flit_valid && die_b.m_flit_ready) starved_port_beats[1][4].push_back(stamp);
+    end
+  join_none
+endtask
+
+// Slots of a class's stream up to the end of each consumer handshake, from the message headers
+// decoded on the partner's lanes. Header and side slots come first, then four data slots a beat.
+// An AR is one slot, read at the latest when it is issued at m_axi.
+function automatic void starved_beat_positions(input logic [127:0] headers[$],
+                                               output longint unsigned positions[$]);
+  longint unsigned slots = 0;
+  positions.delete();
+  foreach (headers[i]) begin
+    logic [127:0] header = headers[i];
+    int beats = 1;
+    int lead = 1;
+    int beat_slots = 4;
+    bit side = 0;
+    case (header[7:0])
+      8'h01: beat_slots = 0;
+      8'h02: begin
+        beats = int'(header[104:101]) + 1;
+        side = header[105];
+      end
+      8'h03: begin
+        beats = int'(header[11:8]) + 1;
+        side = header[12];
+      end
+      8'h04: begin
+        beats = 0;
+        for (int g = 0; g <= int'(header[9:8]); g++) beats += int'(header[10+24*g+18+:4]) + 1;
+      end
+      8'h06: begin
+        beats = int'(header[35:32]) + 1;
+        side = header[36];
+      end
+      default: beats = 4;
+    endcase
+    if (side) lead += (beats + 1) / 2;
+    for (int b = 0; b < beats; b++)
+      positions.push_back(slots + longint'(lead + beat_slots * (b + 1)));
+    slots += longint'(lead + beat_slots * beats);
+  end
+endfunction
+
+// The credits in the answer to a starved flag. The receiver reads each class's rows in order
+// and grants a row again once its last slot has been read, so every beat handed over at the
+// answering die's ports by the time the flagged flit started at the partner's pins has freed
+// its rows. The answer must carry them in the flagged class's cumulative counter on top of the
+// dedicated rows. Rows the partner released are taken off the bound, so a release cannot
+// fail it.
+function automatic void judge_starved_credits(input bit answer_b, input logic [7:0] base[5],
+                                              input int dedicated[5], output int judged,
+                                              output int short_answers, output longint margin);
+  flit_entry_t flagged[$];
+  flit_entry_t sent[$];
+  longint unsigned positions[5][$];
+  longint grants[$];
+  longint grant[5];
+  int beat_next[5] = '{0, 0, 0, 0, 0};
+  string die = answer_b ? "B" : "A";
+  string partner = answer_b ? "A" : "B";
+  int next = 0;
+  if (answer_b) begin
+    flagged = lane_ab.mon.flit_log;
+    sent = lane_ba.mon.flit_log;
+    for (int c = 0; c < 5; c++) starved_beat_positions(lane_ab.mon.class_headers[c], positions[c]);
+  end else begin
+    flagged = lane_ba.mon.flit_log;
+    sent = lane_ab.mon.flit_log;
+    for (int c = 0; c < 5; c++) starved_beat_positions(lane_ba.mon.class_headers[c], positions[c]);
+  end
+  judged = 0;
+  short_answers = 0;
+  margin = 1 << 30;
+
+  // Cumulative counters of every flit the answering die sent, unwrapped from their 8 bits
+  for (int c = 0; c < 5; c++) grant[c] = longint'(base[c]);
+  foreach (sent[k]) begin
+    for (int c = 0; c < 5; c++) begin
+      logic [7:0] step = sent[k].credits[8*c+:8] - 8'(grant[c]);
+      if (step >= 8'd128)
+        tb_error($sformatf("starved_answer seed %0d: die %s's %s credit counter went back from %0d to %0d in its flit at cycle %0d",
+                           seed, die, CLASS_NAMES[c], 8'(grant[c]), sent[k].credits[8*c+:8],
+                           sent[k].start));
+      grant[c] += longint'(step);
+      grants.push_back(grant[c]);
+    end
+  end
+  for (int c = 0; c < 5; c++)
+    if (starved_port_beats[answer_b][c].size() > positions[c].size())
+      tb_error($sformatf("starved_answer seed %0d: %0d %s beats at die %s's ports, %0d decoded on the lanes",
+                         seed, starved_port_beats[answer_b][c].size(), CLASS_NAMES[c], die,
+                         positions[c].size()));
+
+  foreach (flagged[i]) begin
+    longint unsigned arrival;
+    longint unsigned released[5] = '{0, 0, 0, 0, 0};
+    if (flagged[i].type_byte[7:3] == 5'b0) continue;
+    arrival = arrival_of(flagged[i]);
+    while (next < sent.size() && sent[next].start <= arrival) next++;
+    if (next == sent.size()) break;
+    for (int r = 0; r < (answer_b ? lane_ab.mon.release_cycle.size() : lane_ba.mon.release_cycle.size()); r++) begin
+      longint unsigned when = answer_b ? lane_ab.mon.release_cycle[r] : lane_ba.mon.release_cycle[r];
+      logic [39:0] rows = answer_b ? lane_ab.mon.release_rows[r] : lane_ba.mon.release_rows[r];
+      if (when <= sent[next].start) for (int c = 0; c < 5; c++) released[c] += longint'(rows[8*c+:8]);
+    end
+    for (int c = 0; c < 5; c++) begin
+      longint freed;
+      longint required;
+      longint seen;
+      while (beat_next[c] < starved_port_beats[answer_b][c].size() &&
+             starved_port_beats[answer_b][c][beat_next[c]] <= flagged[i].start)
+        beat_next[c]++;
+      if (!flagged[i].type_byte[3+c]) continue;
+      freed = beat_next[c] == 0 || beat_next[c] > positions[c].size() ? 0 :
+          longint'(positions[c][beat_next[c] - 1] / 4);
+      required = longint'(dedicated[c]) + freed - longint'(released[c]);
+      seen = grants[5*next+c];
+      judged++;
+      if (seen - required < margin) margin = seen - required;
+      if (seen < required) begin
+        short_answers++;
+        if (short_answers <= 4)
+          tb_error($sformatf("starved_answer seed %0d: %s flag of the flit that left die %s at cycle %0d answered by die %s at cycle %0d with %s credits %0d (counter %0d), expected at least %0d (counter %0d): %0d dedicated rows plus %0d freed by %0d beats at its ports, less %0d released",
+                             seed, CLASS_NAMES[c], partner, flagged[i].start, die, sent[next].start,
+                             CLASS_NAMES[c], seen, 8'(seen), required, 8'(required), dedicated[c],
+                             freed, beat_next[c], released[c]));
+      end
+    end
+  end
+  $display("RESULT starved_answer credits die=%s judged=%0d short=%0d least_margin_rows=%0d beats_rd=%0d beats_wr=%0d beats_rsp=%0d beats_st=%0d beats_raw=%0d",
+           die, judged, short_answers, margin, starved_port_beats[answer_b][0].size(),
+           starved_port_beats[answer_b][1].size(), starved_port_beats[answer_b][2].size(),
+           starved_port_beats[answer_b][3].size(), starved_port_beats[answer_b][4].size());
+endfunction
+
 task automatic test_starved_answer();
   bit ok;
   int width = 16;
@@ -143,6 +302,11 @@ task automatic test_starved_answer();
   int stall_base[2];
   int answers[2];
   longint worst[2];
+  logic [7:0] credit_base[2][5];
+  int dedicated[2][5];
+  int judged[2];
+  int short_answers[2];
+  longint margin[2];
 
   void'($value$plusargs("WIDTH=%d", width));
   void'($value$plusargs("POOL_CAP=%d", pool_cap));
@@ -174,6 +338,24 @@ task automatic test_starved_answer();
     return;
   end
   flit_logs_on();
+  for (int d = 0; d < 2; d++) begin
+    logic [31:0] rows[2];
+    if (d == 0) begin
+      die_a.apb.apb_read(CD_CRD_ALLOC0, rows[0]);
+      die_a.apb.apb_read(CD_CRD_ALLOC1, rows[1]);
+    end else begin
+      die_b.apb.apb_read(CD_CRD_ALLOC0, rows[0]);
+      die_b.apb.apb_read(CD_CRD_ALLOC1, rows[1]);
+    end
+    for (int c = 0; c < 4; c++) dedicated[d][c] = int'(rows[0][8*c+:8]);
+    dedicated[d][4] = int'(rows[1][7:0]);
+    for (int c = 0; c < 5; c++) begin
+      credit_base[d][c] = d == 0 ? lane_ab.mon.credit[c] : lane_ba.mon.credit[c];
+      if (d == 0) lane_ab.mon.class_headers[c].delete();
+      else lane_ba.mon.class_headers[c].delete();
+    end
+  end
+  starved_watch_ports();
   trainings_ab = lane_ab.mon.trainings;
   trainings_ba = lane_ba.mon.trainings;
   changes_ab = lane_ab.mon.width_changes;
@@ -224,11 +406,17 @@ task automatic test_starved_answer();
   if (!ok) return;
   wait_lclk(200);
 
-  // Answers at both dies
+  // Answers at both dies, their timing and their credits
+  starved_ports_on = 0;
   judge_starved_answers(0, width, answers[0], worst[0]);
   judge_starved_answers(1, width, answers[1], worst[1]);
   if (answers[0] == 0) tb_error("case not reached: die A answered no starved flag");
   if (answers[1] == 0) tb_error("case not reached: die B answered no starved flag");
+  judge_starved_credits(0, credit_base[0], dedicated[0], judged[0], short_answers[0], margin[0]);
+  judge_starved_credits(1, credit_base[1], dedicated[1], judged[1], short_answers[1], margin[1]);
+  if (judged[0] == 0 || judged[1] == 0)
+    tb_error($sformatf("case not reached: %0d and %0d flagged classes judged for credits at A and B",
+                       judged[0], judged[1]));
 
   // No replay, retrain or width change, and everything delivered
   if (lane_ab.mon.replays != 0 || lane_ba.mon.replays != 0 ||
