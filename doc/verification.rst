@@ -560,7 +560,7 @@ Tests
      - each phase ends at the width given, which covers x16 to x8 and x4, x8 to x16 and x4, and x4 to x16 and x8 in both directions, nothing lost
    * - width_switch_idle (1, and 1 with +FEC)
      - Both dies run the same stream load at once under the width policy (the width_pairs settings), so both directions go from x16 to x8, x4, x8, x16, x4 and x16 within a few hundred cycles of each other. A watcher reads every transmit lane at the PHY ports beside the lane monitor's clear words and logs each switch: the width LM flit before it, the idle cycles from that flit to the switch SYNC, the lanes carrying SYNC and zero words, when the joining lanes of a widening first carried SYNC, and the idle cycles from the SYNC to the next flit. ``+SWITCH_TRACE`` prints every lane of every cycle around each switch as a letter (S SYNC, F flit word, i idle word, z zero word, e electrical idle)
-     - at every switch only idle beats and at least 16 of them at the old width from the LM flit to the SYNC, SYNC on 16, 8 or 4 lanes and zero words on those that leave, the joining lanes of a widening synced before the LM flit, and at least six idle beats at the new width after the SYNC before any flit, with at least two switches to x8 or x4 in each direction
+     - at every switch only idle beats and at least 16 of them at the old width from the LM flit to the SYNC, SYNC on 16, 8 or 4 lanes and zero words on those that leave, the joining lanes of a widening synced before the LM flit, and at least six idle beats at the new width after the SYNC before any flit, with at least two switches to x8 or x4 in each direction. Not yet run
    * - width_policy (1)
      - 1 KiB packets from A at fixed gaps, twice: every 100 cycles (about 20 percent), every 60 (about 32), every 400 (5), every 150 (13) and every 1,500 (1), then a backlog of 4 KiB packets. STANDBY is off, WINDOW is 512, IDLE is 2,048 so the gaps never reach it, and BACKLOG is 80 slots so that one 1 KiB segment (65 slots) is not a backlog by itself. Both widths are printed from CD_LINK_STS every 100 cycles, with the load of each phase counted from the lane monitor as the policy counts it
      - x8 reached from x16 and kept at 20 percent, x8 kept at 32 percent (under 1.5 times X8), x4 reached at 5 percent and kept at 13 and 1 percent (under 1.5 times X4), no narrowing within a window of the last backlog, x16 within a window of a new backlog
@@ -590,7 +590,7 @@ Tests
      - ACK at most 56 cycles after its flit reached A's pins, ST credit 56, loan 48 after the first starved flag, B never without ACK progress for the replay timeout. Measured 44, 33 and 13 cycles, 75 cycles without progress. Every starved flag from either die must be answered by a flit of the partner that starts at most 64 cycles after the flagged flit has arrived whole at x16 (80 at x8, 96 at x4), plus the idle beats in front of a replay or after a width LM. On the release RTL the answers took 13 cycles at most from B and 6 from A
    * - starved_answer (1, 1 with +WIDTH=8, 1 with +WIDTH=4)
      - STANDBY off, POOL_CAP 4 and ST_FLUSH 255, trained at the given width. Every class is kept busy both ways behind slow consumers (stream and flit sinks, RREADY, and the far memory's WREADY and ARREADY), then each die's stream pauses inside a packet for 2,000 cycles while both dies' raw flits starve. Each answer is taken from the last word of a flit with a starved flag at the receiver's pins (lane monitor plus the PHY delay) to the first word of that die's next flit at its transmit pins. Any flit counts as the answer, because every header carries the ACK and credits. The credits in that header are judged too (see below)
-     - at most 64, 80 or 96 cycles at x16, x8 or x4, answers seen at both dies, no replay, retrain or width change, every transfer delivered, and every flagged class's credits in the answer covering the rows the answering die had freed when the flagged flit left its partner. Measured 45, 31 and 37 at worst (die A) and 26, 31 and 37 (die B)
+     - at most 64, 80 or 96 cycles at x16, x8 or x4, answers seen at both dies, no replay, retrain or width change, every transfer delivered, and every flagged class's credits in the answer covering the rows the answering die had freed when the flagged flit left its partner. Measured 45, 31 and 37 at worst (die A) and 26, 31 and 37 (die B) before the credit check was added, which has not been run yet
    * - credit_loop (1)
      - 4 KiB packets one at a time on an idle x16 link (STANDBY off, 14-cycle lane delay, sink always ready). A 4 KiB packet is 260 slots, exactly 65 rows, so its last beat at B's m_axis frees its last row. The loop is taken from that beat to the end of the last flit with a new ST credit arriving at A's lanes. The peak rows held by the stream class under load are printed
      - at most 64 cycles; passes with 27.9 cycles mean and 28 worst, 11 rows held at most
@@ -664,7 +664,8 @@ Test                  What it checks
                       SYNC at x8 and at x4 in each direction, the switches must pass the checks
                       of ``width_switch_idle``, no retrain, replay, CRC error or NAK,
                       CD_FEC_CORR equal to the model within one symbol per flip before the
-                      SYNC (the receiver may read that word at either width)
+                      SYNC (the receiver may read that word at either width). This version has
+                      not been run yet
 ``fec_marker_flip``   six SLEEP and wake rounds with up to four words of skew, and at every
                       other wake one count-field bit of the second to fifth MARKER word on a
                       random lane flipped in both directions; every flip must land, no retrain
