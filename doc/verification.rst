@@ -82,7 +82,7 @@ The bus-functional models of a die share its link domain's reset, as the blocks 
 Lane monitor
 ~~~~~~~~~~~~
 
-The monitor learns the logical lane of each physical lane from MARKER words, reseeds its own model of the lane scrambler at every SYNC, descrambles, and rebuilds beats and flits. After training or a wake the width is that of the lanes synced with logical lane 0. After that each flit is decoded at the width the width change rule gives it: a new data flit at the width set by the last width LM, a replayed data flit at the width of its first transmission, and a control flit at the width on the wire, which changes with the SYNC that restarts the lanes of a new width. For every flit it checks both CRC fields against zlib ``crc32()`` over DPI-C (``tb_crc.c``), that the kind in the type byte is not zero, that control flits carry sequence zero and empty slots, that idle beats are zero, that new data flits are numbered without gaps, that every replayed flit carries the same payload as its first transmission, and that every message has a known opcode with zero slots after the end opcode. It counts flits, data flits, control flits, NAKs, replays and messages per class, and keeps the last credit counter of each class with the cycle it changed. For the figure tests it also counts, over first transmissions, the slots in use before the end opcode of each data flit, the R messages and their segments (a segment with its last bit set is one whole read of up to 16 beats), and the beats and slots of every ST message in order. Every credit-release LM is kept with the start cycle of its flit and the rows it returns per class, and the reclaim request and starved flags are counted from the type byte of every good flit. Because the transmitter must always be right, a CRC mismatch here is an error.
+The monitor learns the logical lane of each physical lane from MARKER words, reseeds its own model of the lane scrambler at every SYNC, descrambles, and rebuilds beats and flits. After training or a wake the width is that of the lanes synced with logical lane 0. After that each flit is decoded at the width the width change rule gives it: a new data flit at the width set by the last width LM, a replayed data flit at the width of its first transmission, and a control flit at the width on the wire, which changes with the SYNC that restarts the lanes of a new width. For every flit it checks both CRC fields against zlib ``crc32()`` over DPI-C (``tb_crc.c``), that the kind in the type byte is not zero, that control flits carry sequence zero and empty slots, that idle beats are zero, that new data flits are numbered without gaps, that every replayed flit carries the same payload as its first transmission, and that every message has a known opcode with zero slots after the end opcode. It counts flits, data flits, control flits, NAKs, replays and messages per class, and keeps the last credit counter of each class with the cycle it changed. For the figure tests it also counts, over first transmissions, the slots in use before the end opcode of each data flit, the R messages and their segments (a segment with its last bit set is one whole read of up to 16 beats), and the beats and slots of every ST message in order. While ``keep_log`` is set it also keeps the header slot of every message of each class in order. Every credit-release LM is kept with the start cycle of its flit and the rows it returns per class, and the reclaim request and starved flags are counted from the type byte of every good flit. Because the transmitter must always be right, a CRC mismatch here is an error.
 
 While a test sets ``keep_log``, the monitor also logs every good flit: its start cycle and time, its length in cycles, the type byte, sequence number, ACK and credits of its header, whether it is a first transmission, whether it carries a width LM, and whether a message of the sender continues into its next data flit. A flit has arrived whole at the far pins ``DELAY`` plus its length less one cycle after its start. Tests read the logs of both directions together to judge timing between them, for example how soon a starved flag is answered.
 
@@ -558,6 +558,9 @@ Tests
    * - width_pairs (1)
      - The width policy steps one direction at a time through every pair of widths while the other stays at x16 (its thresholds never narrow). STANDBY is off, WINDOW is 512 and IDLE 2,048, and X8, X4 and BACKLOG are 30, 12 and 80. Stream traffic from the stepping die runs seven phases: a backlog of 4 KiB packets (x16), 1 KiB packets every 400 cycles (about 5 percent, to x4), every 90 cycles (about 22 percent, to x8), every 400 (to x4), a backlog (to x16), every 90 (to x8) and a backlog (to x16). The monitor counts the switches per pair
      - each phase ends at the width given, which covers x16 to x8 and x4, x8 to x16 and x4, and x4 to x16 and x8 in both directions, nothing lost
+   * - width_switch_idle (1, and 1 with +FEC)
+     - Both dies run the same stream load at once under the width policy (the width_pairs settings), so both directions go from x16 to x8, x4, x8, x16, x4 and x16 within a few hundred cycles of each other. A watcher reads every transmit lane at the PHY ports beside the lane monitor's clear words and logs each switch: the width LM flit before it, the idle cycles from that flit to the switch SYNC, the lanes carrying SYNC and zero words, when the joining lanes of a widening first carried SYNC, and the idle cycles from the SYNC to the next flit. ``+SWITCH_TRACE`` prints every lane of every cycle around each switch as a letter (S SYNC, F flit word, i idle word, z zero word, e electrical idle)
+     - at every switch only idle beats and at least 16 of them at the old width from the LM flit to the SYNC, SYNC on 16, 8 or 4 lanes and zero words on those that leave, the joining lanes of a widening synced before the LM flit, and at least six idle beats at the new width after the SYNC before any flit, with at least two switches to x8 or x4 in each direction. Not yet run
    * - width_policy (1)
      - 1 KiB packets from A at fixed gaps, twice: every 100 cycles (about 20 percent), every 60 (about 32), every 400 (5), every 150 (13) and every 1,500 (1), then a backlog of 4 KiB packets. STANDBY is off, WINDOW is 512, IDLE is 2,048 so the gaps never reach it, and BACKLOG is 80 slots so that one 1 KiB segment (65 slots) is not a backlog by itself. Both widths are printed from CD_LINK_STS every 100 cycles, with the load of each phase counted from the lane monitor as the policy counts it
      - x8 reached from x16 and kept at 20 percent, x8 kept at 32 percent (under 1.5 times X8), x4 reached at 5 percent and kept at 13 and 1 percent (under 1.5 times X4), no narrowing within a window of the last backlog, x16 within a window of a new backlog
@@ -586,8 +589,8 @@ Tests
      - A's W beats pause for 1,500 cycles after beat 20 of a 64-beat write, then A's stream packet pauses after beat 20, while B streams 4 KiB packets and raw flits to a slow raw sink at A, with STANDBY off. A owes ACKs and ST credits all along, and B's ST and RAW classes starve. Every transfer is checked by the reference models, and no timeout, replay, retrain or NAK may occur
      - ACK at most 56 cycles after its flit reached A's pins, ST credit 56, loan 48 after the first starved flag, B never without ACK progress for the replay timeout. Measured 44, 33 and 13 cycles, 75 cycles without progress. Every starved flag from either die must be answered by a flit of the partner that starts at most 64 cycles after the flagged flit has arrived whole at x16 (80 at x8, 96 at x4), plus the idle beats in front of a replay or after a width LM. On the release RTL the answers took 13 cycles at most from B and 6 from A
    * - starved_answer (1, 1 with +WIDTH=8, 1 with +WIDTH=4)
-     - STANDBY off, POOL_CAP 4 and ST_FLUSH 255, trained at the given width. Every class is kept busy both ways behind slow consumers (stream and flit sinks, RREADY, and the far memory's WREADY and ARREADY), then each die's stream pauses inside a packet for 2,000 cycles while both dies' raw flits starve. Each answer is taken from the last word of a flit with a starved flag at the receiver's pins (lane monitor plus the PHY delay) to the first word of that die's next flit at its transmit pins. Any flit counts as the answer, because every header carries the ACK and credits
-     - at most 64, 80 or 96 cycles at x16, x8 or x4, answers seen at both dies, no replay, retrain or width change, every transfer delivered. Measured 45, 31 and 37 at worst (die A) and 26, 31 and 37 (die B)
+     - STANDBY off, POOL_CAP 4 and ST_FLUSH 255, trained at the given width. Every class is kept busy both ways behind slow consumers (stream and flit sinks, RREADY, and the far memory's WREADY and ARREADY), then each die's stream pauses inside a packet for 2,000 cycles while both dies' raw flits starve. Each answer is taken from the last word of a flit with a starved flag at the receiver's pins (lane monitor plus the PHY delay) to the first word of that die's next flit at its transmit pins. Any flit counts as the answer, because every header carries the ACK and credits. The credits in that header are judged too (see below)
+     - at most 64, 80 or 96 cycles at x16, x8 or x4, answers seen at both dies, no replay, retrain or width change, every transfer delivered, and every flagged class's credits in the answer covering the rows the answering die had freed when the flagged flit left its partner. Measured 45, 31 and 37 at worst (die A) and 26, 31 and 37 (die B) before the credit check was added, which has not been run yet
    * - credit_loop (1)
      - 4 KiB packets one at a time on an idle x16 link (STANDBY off, 14-cycle lane delay, sink always ready). A 4 KiB packet is 260 slots, exactly 65 rows, so its last beat at B's m_axis frees its last row. The loop is taken from that beat to the end of the last flit with a new ST credit arriving at A's lanes. The peak rows held by the stream class under load are printed
      - at most 64 cycles; passes with 27.9 cycles mean and 28 worst, 11 rows held at most
@@ -611,6 +614,8 @@ Tests
      - every hit gave a false window, the counters exact, no retrain unless eight windows failed in a row, nothing lost, duplicated or reordered
 
 The ST rows outstanding in reclaim_streaming are the rows B granted to ST, taken from B's headers, less the rows A released and the rows B has freed. B frees a row when its last slot has been read, and we count the slots read at B's ``m_axis`` from the ST messages decoded on A's lanes: a message's header and side slots go with its first beat and four data slots with each beat. Beats that B has read from its buffer but not yet offered at ``m_axis`` still count as held, so the peak (120 rows at seed 1) can stand a few rows above the dedicated rows plus ``POOL_CAP``. The gap bound follows from the reset weights. A weight counts messages, so with equal weights of 4 WR may send four largest messages (73 slots each) between two ST messages. With the ST message itself and a B and an LM slot that makes 367 slots, which fill 25 flits, or 100 cycles at x16. We add one credit loop of 64 cycles, the credits requirement, for an ST message that waits for rows of its own, which gives 164 cycles.
+
+starved_answer judges the credits of an answer from the flit logs, the message headers the monitor decodes on the flagged die's lanes, and the handshakes at the answering die's consumer ports: AR and W at ``m_axi`` for RD and WR, R at ``s_axi`` for RSP, ``m_axis`` for ST and ``m_flit`` for RAW. A receiver keeps one partly read head row per class, so it reads each class's rows in order, and a beat handed over at a port has had its slots read. Each class's slot stream is laid out from the decoded headers (header and side slots, then four data slots a beat, and one slot for an AR), so the beats handed over by a cycle give the rows freed by then, the slots up to the end of the last such beat divided by four. The cumulative counters of the answering die's headers are unwrapped from their eight bits, and must never go back. For every flag the answer's counter of the flagged class must reach the dedicated rows of ``CD_CRD_ALLOC0`` and ``CD_CRD_ALLOC1`` plus the rows freed by the cycle the flagged flit started at its sender's pins, less any rows the flagged die released in credit-release LMs before the answer. The answer is built at least one flit time, the lane delay and the receive path later, which covers the receiver's own latency from a read to its counter. Loans are not bounded, because the pool lends at the receiver's discretion.
 
 The width tests run with ``CD_PWR_CFG.IDLE`` at 2,048 cycles, because an idle time returns a narrowed transmitter to x16. In width_lm_ack_lost the case is reached when B switches to x8, A replays the LM at x16 on two timeouts, and B's NAK carries an ACK covering the LM.
 
@@ -651,11 +656,16 @@ Test                  What it checks
 ``reg_counters_fec``  injected single-symbol and uncorrectable errors, CD_FEC_CORR and
                       CD_FEC_UNCORR on both dies equal to the monitor's counts
 ``fec_width_flip``    each direction steps through x16, x8, x4, x8, x16, x4 and x16, and at
-                      every change one bit of byte 0 of an idle word on lane 0 is flipped, in
-                      turn before the switch SYNC (within 12 beats of the width LM flit) and
-                      after it; every flip must reach the far receiver, no retrain, replay, CRC
-                      error or NAK, CD_FEC_CORR equal to the model within one symbol per flip
-                      before the SYNC (the receiver may read that word at either width)
+                      every change one bit of byte 0 of an idle word on lane 0 is flipped, the
+                      changes to each width in turn before the switch SYNC (within 12 beats of
+                      the width LM flit) and after it (at a beat phase other than 0 at x8 and
+                      x4, so the receiver must not open a window); every flip must be placed
+                      and reach the far receiver, with at least one before and one after the
+                      SYNC at x8 and at x4 in each direction, the switches must pass the checks
+                      of ``width_switch_idle``, no retrain, replay, CRC error or NAK,
+                      CD_FEC_CORR equal to the model within one symbol per flip before the
+                      SYNC (the receiver may read that word at either width). This version has
+                      not been run yet
 ``fec_marker_flip``   six SLEEP and wake rounds with up to four words of skew, and at every
                       other wake one count-field bit of the second to fifth MARKER word on a
                       random lane flipped in both directions; every flip must land, no retrain
