@@ -56,11 +56,15 @@ Setting                     Value                         Reason
                                                           their wires need room to turn onto M5
 ``GDS_ALLOW_EMPTY``         ``fake.*``                    the fake macros have no layout
 ``CORE_UTILIZATION``        40 percent, 25 for cd_axm     room for the wide 512-bit datapaths to route, and for the six
-                            and cd_upk_bq                 RAM tiles of cd_upk_bq with their halos in two rows of three
+                            and cd_upk_bq, 30 for         RAM tiles of cd_upk_bq with their halos in two rows of three,
+                            cd_upk_buf                    and wider gaps between the cd_upk_buf tiles (see Layout)
 ``PLACE_DENSITY``           0.60, 0.45 for cd_axm         spreads the cd_axm builder logic around its slot RAMs
 ``CTS_ARGS``                the flow's two options, and   a tile clock pin of cd_axs_wr lies so deep among the tile
                             ``-dont_use_dummy_load`` for  halos that its dummy load found no site (see Layout)
                             cd_axs_wr
+``MACRO_PLACEMENT_TCL``     ``cd_upk_buf_macros.tcl``     the macro placer's two columns of tiles on the west edge of
+                            for cd_upk_buf                cd_upk_buf stood in the way of the ports there, and global
+                                                          routing overflowed (see Layout)
 ``VERILOG_TOP_PARAMS``      from ``syn/blocks.txt``       a sub-block takes the parameters its unit gives it
 ``DESIGN_NICKNAME``         the block name                keeps the results of each block in a folder of its own
 ``SYNTH_CANONICALIZE_TCL``  ``syn/rename.tcl``            gives a block of a shared module (the cd_upk reader) the
@@ -741,6 +745,14 @@ The three blocks of cd_lan have RTL that this release leaves unchanged. ``cd_lan
 ``cd_axs_wr`` stopped in the legalization that follows clock tree synthesis. Macro placement stands its 54 RAM tiles in bands along the edges of the core, up to three tiles deep, with the 2 um halos of neighbouring tiles touching, so no cell can be placed anywhere in a band. Clock tree synthesis puts the leaf buffer of each tile, and a dummy load where a leaf drives too little, at the tile's clock pin, which is inside a band. In the top right corner the tiles and their halos fill 37 by 32 um up to the core's corner, from x = 132.6 um and y = 137.6 um. There the leaf buffer of data RAM tile 1 of ``u_stage.u_seg`` took the one free site in reach, 27.2 um away, and its dummy load ``clkload2`` (a ``CKINVDCx20``, 38 sites wide) found none (``DPL-0034``, ``DPL-0036``). The legalizer's reach is 500 sites and 100 rows, 27 um each way. The flow's CTS step calls the legalizer without options, so the reach cannot be set from the configuration, and ``syn/config.mk`` builds this block's clock tree without dummy loads instead.
 
 We ran the flow's CTS step by hand on the placement of the failing run, on two cores. Both legalizations pass with no failure. The tree has 28 leaf buffers for the 108 clock pins of the tiles and 219 for the 4,018 registers. Timing repair then inserted 3,593 hold buffers at 677 endpoints, which brings the block to 43 percent utilization, in 2 min 24 s with 0.84 GB at the peak. Note that the leaf buffers of the tiles still land inside the bands and are legalized far from their tiles. ``clkbuf_leaf_27_lclk`` moved 143.9 um, from the bottom left corner along the bottom row, and OpenSTA estimates 218 ps of skew on the tree after that legalization. A tile arrangement that leaves rows beside the clock pin of every tile would remove both, and we have not tried one for this block.
+
+``cd_upk_buf`` (22,570 cells at 40 percent, a die of 146 um) ended global routing with a total overflow of 16,121 after 30 extra iterations, 9,265 of it on M6 and 3,256 on M4, at 46.8 percent use of the routing resources (``GRT-0116``). The overflow was mostly horizontal, and 99 percent of it lay within 45 um of the west edge. Macro placement had stood eight of the 24 RAM tiles there in two columns of four, both mirrored so that their pins face east, and the pins of the outer column faced the back of the inner one 4 um away. The I/O placer then put 1,802 of the block's 5,727 ports on the west edge, on M4. A tile blocks M1 to M4 over its whole area, so the wires of those ports and of the outer column had to climb over the inner column, and M6 took most of the overflow. Along the south and north edges the ports are on M5, which passes over the tiles.
+
+``syn/cd_upk_buf_macros.tcl`` now places the tiles itself, through ``MACRO_PLACEMENT_TCL``. Twelve stand in a row along the south edge and twelve along the north edge, the three tiles of each column of the RAM side by side, with the gap between tiles on the pin side of each. Every pin of a tile is on its west edge, and the clock pins are near its north end, 25.7 um from its south end. The north row is mirrored top to bottom so that those pins face the core. A first try with both rows unmirrored stopped in the legalization after clock tree synthesis, because the leaf buffer of a north tile (``clkbuf_leaf_0_lclk``), placed at its clock pin, lay about 30 um from the nearest row (``DPL-0036``).
+
+At 40 percent the gaps come to 3.6 um. With the mirrored north row the block passed clock tree synthesis and both legalizations (88 hold buffers, 7 min 32 s, 0.79 GB on two cores). Global routing then still overflowed, but far less and in a different way: 2,859 after 5 extra iterations and 2,211 after 10, almost all of it vertical, in the gaps between the tiles and just in front of the north row. The first run had 15,206 after 15 iterations and 16,149 after 30, so the overflow does not shrink in the later iterations, and we stopped that run after 14 of them. ``syn/config.mk`` therefore gives the block 30 percent utilization with the same script, which makes the core about 15 percent wider and the gaps about 5.5 um. That setting has not been through placement and global routing yet.
+
+Both runs also end clock tree synthesis with setup violations at the ``buf_in_data`` outputs, which the readers take at 900 ps under ``syn/cd_upk_budget.sdc``. Timing repair left -43.2 ps on 1,733 endpoints in the first run and -65.9 ps on 1,894 endpoints with the tile rows, so the block will fail the setup check even once it routes.
 
 Units assembled from routed blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -83,6 +83,17 @@ ifeq ($(CD_SYN_BLOCK),cd_axs_wr)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
 endif
 
+# Macro placement stood the RAM tiles of cd_upk_buf in two columns along the
+# west edge, where 1,802 of its ports sit on M4 behind them, and global routing
+# overflowed over both columns. The tiles go in rows along the south and north
+# edges instead, where the ports are on M5 and pass over them. At 40 percent
+# the gaps between the tiles and the rows in front of them still overflowed
+# vertically, so the block gets a larger core.
+ifeq ($(CD_SYN_BLOCK),cd_upk_buf)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/cd_upk_buf_macros.tcl
+export CORE_UTILIZATION = 30
+endif
+
 # cd_pwr at 40 percent kept two M5 spacing violations after detailed routing.
 ifeq ($(CD_SYN_TOP),cd_pwr)
 export CORE_UTILIZATION = 30
