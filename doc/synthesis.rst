@@ -750,9 +750,23 @@ We ran the flow's CTS step by hand on the placement of the failing run, on two c
 
 ``syn/cd_upk_buf_macros.tcl`` now places the tiles itself, through ``MACRO_PLACEMENT_TCL``. Twelve stand in a row along the south edge and twelve along the north edge, the three tiles of each column of the RAM side by side, with the gap between tiles on the pin side of each. Every pin of a tile is on its west edge, and the clock pins are near its north end, 25.7 um from its south end. The north row is mirrored top to bottom so that those pins face the core. A first try with both rows unmirrored stopped in the legalization after clock tree synthesis, because the leaf buffer of a north tile (``clkbuf_leaf_0_lclk``), placed at its clock pin, lay about 30 um from the nearest row (``DPL-0036``).
 
-At 40 percent the gaps come to 3.6 um. With the mirrored north row the block passed clock tree synthesis and both legalizations (88 hold buffers, 7 min 32 s, 0.79 GB on two cores). Global routing then still overflowed, but far less and in a different way: 2,859 after 5 extra iterations and 2,211 after 10, almost all of it vertical, in the gaps between the tiles and just in front of the north row. The first run had 15,206 after 15 iterations and 16,149 after 30, so the overflow does not shrink in the later iterations, and we stopped that run after 14 of them. ``syn/config.mk`` therefore gives the block 30 percent utilization with the same script, which makes the core about 15 percent wider and the gaps about 5.5 um. That setting has not been through placement and global routing yet.
+At 40 percent the gaps come to 3.6 um. With the mirrored north row the block passed clock tree synthesis and both legalizations (88 hold buffers, 7 min 32 s, 0.79 GB on two cores). Global routing then still overflowed, but far less and in a different way: 2,859 after 5 extra iterations and 2,211 after 10, almost all of it vertical, in the gaps between the tiles and just in front of the north row. The first run had 15,206 after 15 iterations and 16,149 after 30, so the overflow does not shrink in the later iterations, and we stopped that run after 14 of them. ``syn/config.mk`` therefore gives the block 30 percent utilization with the same script, which makes the die 168.3 um and the gaps 5.5 um. We ran the flow's steps by hand from the floorplan on two cores. Placement, clock tree synthesis and both of its legalizations pass (378 hold buffers, 12 min 7 s for the CTS step), and global routing ends with no overflow on any layer after 4 extra iterations, in 48 s after 5 min 17 s of pin access, with a peak of 1.5 GB.
 
-Both runs also end clock tree synthesis with setup violations at the ``buf_in_data`` outputs, which the readers take at 900 ps under ``syn/cd_upk_budget.sdc``. Timing repair left -43.2 ps on 1,733 endpoints in the first run and -65.9 ps on 1,894 endpoints with the tile rows, so the block will fail the setup check even once it routes.
+=====  =========  =======  ========
+Layer  Resource   Demand   Use (%)
+=====  =========  =======  ========
+M2     635,559    122,028  19.2
+M3     778,436    191,039  24.5
+M4     604,706    57,672   9.5
+M5     637,845    126,090  19.8
+M6     459,938    62,973   13.7
+M7     520,674    79,260   15.2
+Total  3,637,158  639,062  17.6
+=====  =========  =======  ========
+
+We stopped that run in the timing repair after global routing, so the block has no detailed route yet.
+
+Every run ends clock tree synthesis with setup violations at the ``buf_in_data`` outputs, which the readers take at 900 ps under ``syn/cd_upk_budget.sdc``. Timing repair left -43.2 ps on 1,733 endpoints in the first run, -65.9 ps on 1,894 endpoints with the tile rows at 40 percent and -15.7 ps on 218 endpoints at 30 percent. After global routing the repair started from -56.3 ps on 2,350 endpoints, so the block is likely to fail the setup check once it routes.
 
 Units assembled from routed blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -87,8 +87,8 @@ endif
 # west edge, where 1,802 of its ports sit on M4 behind them, and global routing
 # overflowed over both columns. The tiles go in rows along the south and north
 # edges instead, where the ports are on M5 and pass over them. At 40 percent
-# the gaps between the tiles and the rows in front of them still overflowed
-# vertically, so the block gets a larger core.
+# the 3.6 um gaps between the tiles and the rows in front of them still
+# overflowed vertically, so the block gets a larger core.
 ifeq ($(CD_SYN_BLOCK),cd_upk_buf)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/cd_upk_buf_macros.tcl
 export CORE_UTILIZATION = 30
