@@ -56,16 +56,20 @@ Setting                     Value                         Reason
                                                           their wires need room to turn onto M5
 ``GDS_ALLOW_EMPTY``         ``fake.*``                    the fake macros have no layout
 ``CORE_UTILIZATION``        40 percent, 25 for cd_axm     room for the wide 512-bit datapaths to route, and for the six
-                            and cd_upk_bq, 35 for         RAM tiles of cd_upk_bq with their halos in two rows of three
-                            ``cd_stm_tx`` and
-                            ``cd_stm_raw``
-``MACRO_PLACEMENT_TCL``     ``syn/tile_columns.tcl`` for  stands the slot RAM tiles in columns with their pin edges
-                            ``cd_stm_tx`` and             towards the logic
+                            and cd_upk_bq, 30 for         RAM tiles of cd_upk_bq with their halos in two rows of three,
+                            cd_upk_buf, 35 for            wider gaps between the cd_upk_buf tiles (see Layout), and the
+                            ``cd_stm_tx`` and             tile columns of cd_stm
                             ``cd_stm_raw``
 ``PLACE_DENSITY``           0.60, 0.45 for cd_axm         spreads the cd_axm builder logic around its slot RAMs
 ``CTS_ARGS``                the flow's two options, and   a tile clock pin of cd_axs_wr lies so deep among the tile
                             ``-dont_use_dummy_load`` for  halos that its dummy load found no site (see Layout)
                             cd_axs_wr
+``MACRO_PLACEMENT_TCL``     ``cd_upk_buf_macros.tcl``     the macro placer's two columns of tiles on the west edge of
+                            for cd_upk_buf                cd_upk_buf stood in the way of the ports there, and global
+                                                          routing overflowed (see Layout)
+                            ``syn/tile_columns.tcl`` for  stands the slot RAM tiles in columns with their pin edges
+                            ``cd_stm_tx`` and             towards the logic
+                            ``cd_stm_raw``
 ``VERILOG_TOP_PARAMS``      from ``syn/blocks.txt``       a sub-block takes the parameters its unit gives it
 ``DESIGN_NICKNAME``         the block name                keeps the results of each block in a folder of its own
 ``SYNTH_CANONICALIZE_TCL``  ``syn/rename.tcl``            gives a block of a shared module (the cd_upk reader) the
@@ -776,6 +780,28 @@ The routed parser failed WC setup at 2,136 endpoints, and all but five are outpu
 The six splits therefore now come from this layout (see Port budgets between the sub-blocks). We timed the routed database again under them, with the checks of ``syn/signoff.tcl`` and the unit SDC read in place of the flow's copy of the constraints. Every output to the buffer then meets its budget at WC, ``prs_wq_class`` by 2.6 ps and the others by 22.3 to 29.6 ps, and the BC setup slack is 115.1 ps. The WC setup slack is still -2.7 ps, at five flops of the write queue and the staging row reached from ``prs_fec_on``, which keeps the unit's 625 ps. Hold, recovery and removal do not change. The parser has not been laid out again under the new splits.
 
 The write queue class is the tightest path of cd_upk. It leaves the parser through the read select, runs through the buffer's take to ``buf_in_cnt`` and on into the reader's count in the same cycle, so it crosses two block boundaries and pays for port buffers and clock skew at both. The buffer keeps 7.4 ps of it after synthesis, and the layouts of the parser and the readers lost 21 to 101 ps of their synthesis slack on their worst paths, so the buffer's own layout is not expected to close this path.
+
+``cd_upk_buf`` (22,570 cells at 40 percent, a die of 146 um) ended global routing with a total overflow of 16,121 after 30 extra iterations, 9,265 of it on M6 and 3,256 on M4, at 46.8 percent use of the routing resources (``GRT-0116``). The overflow was mostly horizontal, and 99 percent of it lay within 45 um of the west edge. Macro placement had stood eight of the 24 RAM tiles there in two columns of four, both mirrored so that their pins face east, and the pins of the outer column faced the back of the inner one 4 um away. The I/O placer then put 1,802 of the block's 5,727 ports on the west edge, on M4. A tile blocks M1 to M4 over its whole area, so the wires of those ports and of the outer column had to climb over the inner column, and M6 took most of the overflow. Along the south and north edges the ports are on M5, which passes over the tiles.
+
+``syn/cd_upk_buf_macros.tcl`` now places the tiles itself, through ``MACRO_PLACEMENT_TCL``. Twelve stand in a row along the south edge and twelve along the north edge, the three tiles of each column of the RAM side by side, with the gap between tiles on the pin side of each. Every pin of a tile is on its west edge, and the clock pins are near its north end, 25.7 um from its south end. The north row is mirrored top to bottom so that those pins face the core. A first try with both rows unmirrored stopped in the legalization after clock tree synthesis, because the leaf buffer of a north tile (``clkbuf_leaf_0_lclk``), placed at its clock pin, lay about 30 um from the nearest row (``DPL-0036``).
+
+At 40 percent the gaps come to 3.6 um. With the mirrored north row the block passed clock tree synthesis and both legalizations (88 hold buffers, 7 min 32 s, 0.79 GB on two cores). Global routing then still overflowed, but far less and in a different way: 2,859 after 5 extra iterations and 2,211 after 10, almost all of it vertical, in the gaps between the tiles and just in front of the north row. The first run had 15,206 after 15 iterations and 16,149 after 30, so the overflow does not shrink in the later iterations, and we stopped that run after 14 of them. ``syn/config.mk`` therefore gives the block 30 percent utilization with the same script, which makes the die 168.3 um and the gaps 5.5 um. We ran the flow's steps by hand from the floorplan on two cores. Placement, clock tree synthesis and both of its legalizations pass (378 hold buffers, 12 min 7 s for the CTS step), and global routing ends with no overflow on any layer after 4 extra iterations, in 48 s after 5 min 17 s of pin access, with a peak of 1.5 GB.
+
+=====  =========  =======  ========
+Layer  Resource   Demand   Use (%)
+=====  =========  =======  ========
+M2     635,559    122,028  19.2
+M3     778,436    191,039  24.5
+M4     604,706    57,672   9.5
+M5     637,845    126,090  19.8
+M6     459,938    62,973   13.7
+M7     520,674    79,260   15.2
+Total  3,637,158  639,062  17.6
+=====  =========  =======  ========
+
+We stopped that run in the timing repair after global routing, so the block has no detailed route yet.
+
+Every run ends clock tree synthesis with setup violations at the ``buf_in_data`` outputs, which the readers take at 900 ps under ``syn/cd_upk_budget.sdc``. Timing repair left -43.2 ps on 1,733 endpoints in the first run, -65.9 ps on 1,894 endpoints with the tile rows at 40 percent and -15.7 ps on 218 endpoints at 30 percent. After global routing the repair started from -56.3 ps on 2,350 endpoints, so the block is likely to fail the setup check once it routes.
 
 Units assembled from routed blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
