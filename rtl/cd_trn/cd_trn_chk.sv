@@ -22,7 +22,15 @@ module cd_trn_chk (
     input logic        trn_pck_wlm_valid,
     input logic        pck_trn_wlm_ready,
     input logic        rtx_trn_wlm_done,
-    input logic        trn_fec_on
+    input logic        trn_fec_on,
+    input logic        sbd_trn_valid,
+    input logic [53:0] sbd_trn_msg,
+    input logic        trn_train_write,
+    input logic        trn_down_evt,
+    input logic [ 3:0] trn_state,
+    input logic        trn_keep,
+    input logic [ 7:0] trn_epoch,
+    input logic        trn_llr
 );
 
   localparam logic [2:0] M_DATA = 3'd4;
@@ -136,6 +144,83 @@ module cd_trn_chk (
   c_fec_off :
   cover property (@(posedge lclk) $fell(trn_fec_on));
 
+  // Kept TRAIN. The notice of the partner's ACK carries our request's payload.
+  localparam logic [3:0] ST_DOWN = 4'd0;
+  localparam logic [3:0] ST_PLL = 4'd1;
+  localparam logic [3:0] ST_REQ = 4'd2;
+  localparam logic [3:0] ST_ALIGN = 4'd3;
+  localparam logic [3:0] ST_ACTIVE = 4'd10;
+  localparam logic [3:0] ST_SLEEP = 4'd11;
+
+  logic       rx_notice;
+  logic       rx_loss;
+  logic [7:0] rx_epoch;
+  logic       training;
+  logic       req_answered;
+  logic [3:0] state_q;
+
+  always_ff @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) state_q <= ST_DOWN;
+    else state_q <= trn_state;
+  end
+
+  assign rx_notice = sbd_trn_valid && sbd_trn_msg[53:48] == 6'h3F;
+  assign rx_loss = sbd_trn_valid && (sbd_trn_msg[53:48] == 6'h07 || sbd_trn_msg[53:48] == 6'h01);
+  assign rx_epoch = sbd_trn_msg[15:8];
+  assign training = !(trn_state inside {ST_DOWN, ST_ACTIVE, ST_SLEEP});
+  assign req_answered = trn_state == ST_ALIGN && state_q == ST_REQ;
+
+  // The keep flag falls only on a notice of the current epoch while training,
+  // on the partner's request completing REQ, on reaching ACTIVE, or when
+  // DISABLE or a fatal error takes the die DOWN
+  a_keep_fall :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+    $fell(trn_keep) |->
+      $past(rx_notice && rx_epoch == trn_epoch && training) || req_answered || trn_link_up ||
+      ($past(trn_down_evt) && trn_state == ST_DOWN));
+
+  a_keep_write :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+    trn_train_write && !trn_down_evt |=> trn_keep || req_answered || trn_link_up);
+
+  a_keep_notice :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+    rx_notice && rx_epoch == trn_epoch && training && !trn_train_write |=> !trn_keep);
+
+  a_keep_req :
+  assert property (@(posedge lclk) disable iff (!lrst_n) req_answered |-> !trn_keep);
+
+  a_keep_active :
+  assert property (@(posedge lclk) disable iff (!lrst_n) trn_link_up |-> !trn_keep);
+
+  // A loss from the partner while kept, or with TRAIN written in the same
+  // cycle, restarts training at PLL as a link-layer reset and not as a retrain.
+  // Every other loss goes DOWN.
+  a_loss_kept :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+    rx_loss && (trn_keep || trn_train_write) && !trn_down_evt |=>
+      trn_reg_lstate == 3'd1 && trn_keep && trn_llr);
+
+  a_loss_down :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+    (rx_loss || trn_down_evt) && !((trn_keep || trn_train_write) && !trn_down_evt) |=>
+      trn_state == ST_DOWN && !trn_keep);
+
+  // The restart keeps the epoch of a training under way, so the request sent
+  // again is no newer than the one the partner may have adopted. From DOWN or
+  // ACTIVE it takes the next epoch, as TRAIN there would.
+  a_loss_epoch :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+    rx_loss && (trn_keep || trn_train_write) && !trn_down_evt && trn_state != ST_SLEEP |=>
+      trn_epoch == $past(trn_epoch) + ($past(training) ? 8'd0 : 8'd1));
+
+  c_keep_notice :
+  cover property (@(posedge lclk) disable iff (!lrst_n) $fell(trn_keep) && $past(rx_notice));
+  c_loss_kept :
+  cover property (@(posedge lclk) disable iff (!lrst_n) rx_loss && trn_keep && training);
+  c_loss_taken :
+  cover property (@(posedge lclk) disable iff (!lrst_n) rx_loss && !trn_keep && training);
+
 endmodule
 
 bind cd_trn cd_trn_chk u_chk (
@@ -160,5 +245,13 @@ bind cd_trn cd_trn_chk u_chk (
     .trn_pck_wlm_valid(trn_pck_wlm_valid),
     .pck_trn_wlm_ready(pck_trn_wlm_ready),
     .rtx_trn_wlm_done (rtx_trn_wlm_done),
-    .trn_fec_on       (trn_fec_on)
+    .trn_fec_on       (trn_fec_on),
+    .sbd_trn_valid    (sbd_trn_valid),
+    .sbd_trn_msg      (sbd_trn_msg),
+    .trn_train_write  (trn_train_write),
+    .trn_down_evt     (trn_down_evt),
+    .trn_state        (trn_state),
+    .trn_keep         (trn_keep),
+    .trn_epoch        (trn_epoch),
+    .trn_llr          (trn_llr)
 );
