@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-We prove with SymbiYosys the properties that simulation misses most easily: FIFO order and occupancy, credit conservation in cd_crd, the freeing of replay entries in cd_rtx, the alternating bit of the sideband, the answers cd_reg owes the partner, the Q-Channel handshake and the write queue bound of the cd_upk parser. Each proof has a harness in ``dv/formal`` that instantiates one RTL module, drives its inputs only as the interface allows, keeps a small reference model beside it and states properties about the module's ports. The RTL is read unchanged with Yosys ``read_slang``, and the bound checkers are not part of the proofs.
+We prove with SymbiYosys the properties that simulation misses most easily: FIFO order and occupancy, credit conservation in cd_crd, the freeing of replay entries in cd_rtx, the alternating bit of the sideband, the answers cd_reg owes the partner, the Q-Channel handshake, the write queue bound of the cd_upk parser and the kept TRAIN of cd_trn. Each proof has a harness in ``dv/formal`` that instantiates one RTL module, drives its inputs only as the interface allows, keeps a small reference model beside it and states properties about the module's ports. The RTL is read unchanged with Yosys ``read_slang``, and the bound checkers are not part of the proofs.
 
 ``make formal`` runs every task of every ``.sby`` file in ``dv/formal`` and then simulates the same harnesses in Verilator. A task passes only when SymbiYosys reports PASS. FAIL, UNKNOWN (an induction that did not close), ERROR, a missing tool and a run past five minutes are all failures, and the run ends with a line ``N passed, N failed``. Results and counterexample traces land in ``build/formal/<file>_<task>``, for example ``build/formal/cd_crd_tx/engine_0/trace.vcd``.
 
@@ -180,6 +180,37 @@ Together ``a_replay_payload`` and ``a_seq_open`` show that the flit sent with se
 
 ``x16`` proves these by k-induction at depth 8 under the assumption that ``lan_rtx_ready`` is high in every cycle while the link is up, as at x16. With the x8 and x4 rhythms a beat can wait in the pipeline for several cycles, and the induction would need helpers for every pipeline stage. ``any_rhythm`` therefore checks the same properties with ``lan_rtx_ready`` free by ``abc bmc3`` to depth 16, which covers about four flits. The window limit and replay after a full window are reached only in the unbounded task and in simulation. That a replay resends every open flit (nothing lost) is not proved here. It is checked by the cd_rtx unit testbench and the Murphi model of the retry protocol.
 
+cd_trn
+------
+
+We prove the rules of the kept TRAIN (``trn_keep``) and the ACK notice that cd_sbd passes on. Every input of cd_trn is free, the messages from cd_sbd included, so a notice can carry any epoch and arrive in any cycle, even before any TRAIN_REQ went out. The counters that only pace training (the step timer, ``trn_wait``, the wake limit, ``map_lane`` and the lane settle count behind ``trn_lanes_ready``) are cut, so a time-out, the end of ALIGN, MAP or MARKER and the lanes being ready can come in any cycle. A cut only adds behaviour, so what is proved here holds for the unit as it is. The expected behaviour is that of the specification (Training) and the cd_trn unit notes (Link-layer reset and link loss).
+
+========================  ==================================================================
+Property                  Meaning
+========================  ==================================================================
+``a_keep_fall``           the flag falls only on a notice of the current epoch while
+                          training, when the partner's request completes REQ, on reaching
+                          ACTIVE, or when DISABLE or a fatal error takes the die DOWN
+``a_keep_write``          TRAIN sets the flag, unless DISABLE comes in the same cycle or
+                          that cycle completes REQ or reaches ACTIVE
+``a_keep_notice``         a notice of the current epoch while training clears the flag,
+                          unless TRAIN is written in the same cycle
+``a_keep_req``            the flag is clear once REQ has completed
+``a_keep_active``         the flag is clear while ACTIVE
+``a_loss_kept``           LINK_DOWN or RESET with the flag set, or with TRAIN in the same
+                          cycle, restarts at PLL with the flag still set, the
+                          link-layer-reset flag set and LSTATE WAIT_PLL, not RETRAIN
+``a_loss_down``           every other loss, and DISABLE, goes DOWN with the flag clear
+``a_loss_epoch``          that restart keeps the epoch of a training under way and takes
+                          the next epoch from DOWN or ACTIVE
+========================  ==================================================================
+
+The ``prove`` task assumes that TRAIN is not written in SLEEP, during a wake or in the cycle in which ACTIVE enters SLEEP. With the helpers ``h_state`` (a legal state code) and ``h_keep`` (the flag is set only while training, and not during a wake) k-induction closes. We run it at depth 6 rather than 3 so that the base case reports each planted fault below with a trace from reset instead of a failed induction.
+
+The ``wake`` task drops that assumption and checks the same properties by bounded model checking to depth 20, and it fails at step 16 (``a_keep_fall``, ``a_loss_kept``). The RTL takes a LINK_DOWN or RESET in SLEEP or during a wake to DOWN whatever the flag, where the specification restarts training. In the trace TRAIN is written in the cycle in which ACTIVE enters SLEEP, so the die goes to SLEEP with the TRAIN kept rather than retraining, and a RESET in SLEEP then leaves it DOWN with the flag clear. With TRAIN also kept out of SLEEP, the same task fails in PLL at the start of a wake (LSTATE RETRAIN), for a TRAIN written in the cycle in which a RESET arrives.
+
+The planted faults m146, m148 and m153 to m156 each fail the ``prove`` task by a trace from reset (checked on copies), through ``a_keep_fall``, ``a_keep_notice`` or ``a_loss_down``. ``cd_trn_chk`` holds the same properties as concurrent assertions in the cd_trn unit testbench and every top-level test. The cover task reaches a notice that clears the flag, a restart from a loss with the flag set, the flag cleared by the partner's request, a loss after the notice, and ACTIVE.
+
 Simulation of the harnesses
 ---------------------------
 
@@ -214,6 +245,9 @@ cd_reg cover                     smtbmc yices            all covers reached     
 cd_pwr_qch prove                 abc pdr                 proved                    4
 cd_pwr_qch cover                 smtbmc yices            all covers reached        7
 cd_upk_prs prove                 smtbmc yices, k = 3     proved                    4
+cd_trn prove                     smtbmc yices, k = 6     proved (timers cut)       5
+cd_trn wake                      smtbmc yices            fails at step 16          6
+cd_trn cover                     smtbmc yices            all covers reached        6
 Harnesses in Verilator           200,000 cycles, seed 1  passed                    89
 ===============================  ======================  ========================  =========
 
@@ -224,4 +258,4 @@ Faults injected by hand into copies of the RTL were caught as follows, which sho
 Not covered
 -----------
 
-The cd_upk B queue and row accounting have no proof yet, and the parser proof covers only its write queue. The credit sum and cd_async_fifo at four entries are bounded as stated above, and cd_rtx is proved without bound only at the x16 rhythm. The cd_sbd proof leaves out the serializer, the receiver and the crossings to cd_trn, which only the cd_sbd unit testbench checks, the cd_reg proof covers only the answers to the partner and leaves out the counter crossing, and the Q-Channel proof covers ``cd_pwr_qch`` alone, without the link-domain half of cd_pwr that reports quiet and asleep.
+The cd_upk B queue and row accounting have no proof yet, and the parser proof covers only its write queue. The credit sum and cd_async_fifo at four entries are bounded as stated above, and cd_rtx is proved without bound only at the x16 rhythm. The cd_sbd proof leaves out the serializer, the receiver and the crossings to cd_trn, which only the cd_sbd unit testbench checks, the cd_reg proof covers only the answers to the partner and leaves out the counter crossing, and the Q-Channel proof covers ``cd_pwr_qch`` alone, without the link-domain half of cd_pwr that reports quiet and asleep. The cd_trn proof leaves the notice free, so it does not show that a notice belongs to the current attempt. That rests on cd_sbd, which voids its outstanding TRAIN_REQ at a loss (``a_taken_fresh`` of the cd_sbd proof), because a restart from a loss keeps the epoch.

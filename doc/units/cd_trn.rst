@@ -212,3 +212,8 @@ lanes       eight trainings from DOWN, each followed by a retrain and a wake: x8
 ==========  ============================================================================================
 
 Each case runs with seeds 1 and 2 (``random`` and ``lanes`` also with 3), in under a second. A retrain in the bench must not pulse ``trn_link_init``, and a training from DOWN must.
+
+Verification
+------------
+
+``cd_trn_chk`` asserts the rules of the kept TRAIN in the unit bench and in every top-level test. The flag may fall only on a notice of the current epoch while training, when the partner's request completes REQ, on reaching ACTIVE, or when DISABLE or a fatal error takes the die DOWN. A LINK_DOWN or RESET that arrives with the flag set, or with TRAIN written in the same cycle, must restart at PLL with the flag still set and the link-layer-reset flag set, keeping the epoch of a training under way, and any other loss must go DOWN. The same rules are proved on cd_trn with every input free (Formal proofs, cd_trn), which also shows where the RTL departs from them: a loss in SLEEP or during a wake goes DOWN even with a TRAIN kept, so that TRAIN is lost.

@@ -26,7 +26,7 @@ These work in the top-level tests named after them (two dies through lane models
 - the register map, the header in `sw/` checked against it over DPI-C, remote register access, ended with ERR when the partner's auxiliary reset follows its acknowledgement (`reg_remote_reset`), never completed by an answer owed from before the partner's reset (`reg_resp_stale`), the error status with a fatal protocol error taking the link down, and the counters, with CD_TX_FLITS exact across retrains that cut flits (`reg_access`, `reg_header`, `reg_remote`, `reg_errors`, `reg_counters`, `reg_counters_mixed`, `reg_counters_lane`, `tx_flits_retrain`).
 - the FEC option (`CD_LINK_CFG.FEC_EN` on either die): eight interleaved Reed-Solomon codewords per flit with the parity in slot 14, one symbol per codeword corrected, checked against the galois package in its unit test, proved for every single-symbol error, and at the top level with random bit errors on every lane from reset (`fec_ber` at 1e-5 and 1e-4), a corrected type byte with no replay (`fec_type_err`), a bit error in the type byte of an idle lane-0 word before and after the switch SYNC of every width change with no retrain, replay or NAK (`fec_width_flip`), a bit error in the count field of a MARKER word at a SLEEP wake with no retrain (`fec_marker_flip`), both FEC counters exact against the lane monitor (`reg_counters_fec`), and the throughput, latency, credit, power, lane repair, width change, retry and SLEEP tests of the first release with FEC on (the `+FEC` rows of the list).
 
-Every unit also has a self-checking unit test, the retry protocol is model-checked in Murphi, and FIFOs, credits, the parser limit, replay-entry freeing, the sideband's alternating bit, the Q-Channel handshake and the write queue bound of the cd_upk parser have SymbiYosys proofs.
+Every unit also has a self-checking unit test, the retry protocol is model-checked in Murphi, and FIFOs, credits, the parser limit, replay-entry freeing, the sideband's alternating bit, the Q-Channel handshake, the write queue bound of the cd_upk parser and the kept TRAIN of cd_trn have SymbiYosys proofs.
 
 ## Running
 
@@ -151,7 +151,8 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - `fec_exit_count` seed 2, which is not in the test list, fails at die A, whose partner asked for the retrain. A's CD_CRC_ERRS and CD_FEC_UNCORR both read one above the lane model (645 against 644 and 580 against 579), while CD_FEC_CORR matches. Seeds 1 and 3 to 7 match at both dies. The window behind the difference has not been found yet.
 - A window that cd_fec drains after the receiver left data mode, while the link is still ACTIVE, can draw a NAK while the partner retrains, as windows before the zero words do with FEC off. The cd_fec bench no longer insists that the windows after a data-mode gap of under 32 beats take the fast path when the segment before had errors.
 - cd_sbd tells cd_trn's answer to a link-loss notice by a flag in its TRAIN_DONE marker. If two notices reach cd_trn before it answers the first, the training frames that it forms between its two answers are not dropped. A sent training frame that a reset of the link domain replaces goes again as LINK_DOWN, so the partner can take LINK_DOWN twice.
-- A written TRAIN is kept until the partner's ACK of our TRAIN_REQ, which cd_sbd passes to cd_trn as a notice in the order of the wire. While a die is held in link reset for OFF it still acknowledges training frames without holding the ACK for its LINK_DOWN, so a partner that sends TRAIN_REQ then takes the ACK as taken and loses its kept TRAIN. The epoch check of the notice relies on cd_sbd voiding the outstanding TRAIN_REQ at a loss, because a loss restart keeps the epoch. Holding the ACK of a dropped training frame until the partner has taken our LINK_DOWN adds about one frame exchange after a link reset, and a lost ACK of that LINK_DOWN adds a retry of 1,536 cycles. The serial-order check of `cd_sbd.stale_trn` allows gaps for a while after each step end, which makes its order check looser. cd_trn has no proof of its own and its checker has no assertion on the notice. `train_ack_race` creates the race only with a REG_RESP keeping B's sideband busy, never brings A's TRAIN_REQ closer than about 1,100 ns to B's reset, and never writes TRAIN from DOWN.
+- A written TRAIN is kept until the partner's ACK of our TRAIN_REQ, which cd_sbd passes to cd_trn as a notice in the order of the wire. While a die is held in link reset for OFF it still acknowledges training frames without holding the ACK for its LINK_DOWN, so a partner that sends TRAIN_REQ then takes the ACK as taken and loses its kept TRAIN. The epoch check of the notice relies on cd_sbd voiding the outstanding TRAIN_REQ at a loss, because a loss restart keeps the epoch. Holding the ACK of a dropped training frame until the partner has taken our LINK_DOWN adds about one frame exchange after a link reset, and a lost ACK of that LINK_DOWN adds a retry of 1,536 cycles. The serial-order check of `cd_sbd.stale_trn` allows gaps for a while after each step end, which makes its order check looser. The proof of cd_trn's kept TRAIN leaves the notice free, so that a notice belongs to the current attempt rests on cd_sbd alone. `train_ack_race` creates the race only with a REG_RESP keeping B's sideband busy, never brings A's TRAIN_REQ closer than about 1,100 ns to B's reset, and never writes TRAIN from DOWN.
+- cd_trn takes a LINK_DOWN or RESET in SLEEP or during a wake to DOWN even while a written TRAIN is kept, where the specification (Training) restarts training. The TRAIN is then lost, and if the loss came from a reset of the partner's link domain neither die trains. The `wake` task of the cd_trn proof finds it and fails `make formal` (doc/formal.rst, cd_trn). `cd_trn_chk` asserts the specification's rule, and no unit or top-level test reaches the case.
 - `.ci/run` on two cores misses its 100 minutes. Pinned to two cores (`taskset -c 6,7`) on a clean clone of the tree before the mends of this round, beside a layout and six top-level builds (load average 20 to 33 on eight cores), it spent 0.2 minutes in `make lint`, 57.1 in `make mutants` (104 unit builds of 46 s on average) and 9.0 in `make formal`, 66.3 minutes before `make test` began, and it was stopped in `make test`. A replay of the runner's two-worker schedule with the row times of the eight-core run gives about 280 minutes in all, which is a projection and not a measurement. Unit builds now keep Verilator's files apart (`--output-groups 0`), so mutant builds reuse more of ccache, and the testbench files with per-cycle code compile at `-O1`, about 7 percent less CPU per top-level row. Neither closes the gap, which needs about two thirds less top-level row time or a smaller `make mutants` in CI. Since then the unit builds name their file lists relative to the tree, so the C++ of two mutant copies differs only where the mutant changed it, and `make mutants` compiles one row of each bench before the rest. On cores 6 and 7 at a load average of 12 to 18, the 15 cd_pck rows (`make mutants IDS="m01 m18 m37 m66 m67 m68 m69 m70 m71 m72 m73 m92 m93 m94 m95"`) took 148 s against 184 s before, with a mean unit build of 17.1 s against 22.5 s (about 7 s against 16 s once the bench is in ccache). The galois scripts now start without numba, so a top-level `+FEC` row saves about 13 s of CPU, and the six rows of `make test TEST=cd_fec.random` and `make test TEST=cd_fec.idle` on the same cores ran for 48 s against 102 s. Scaled from these figures, `make mutants` would take about 46 minutes and `.ci/run` about 265, a projection and not a measurement.
 - `.ci/run` leaves out `make coverage`. The coverage figures come from the 1.1 run, and `make coverage` has not been run on the whole list since it started running the list itself.
 
