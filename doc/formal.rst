@@ -214,7 +214,7 @@ The planted faults m146, m148 and m153 to m156 each fail the ``prove`` task by a
 Simulation of the harnesses
 ---------------------------
 
-``cd_fv_tb.sv`` instantiates the harnesses of cd_fifo (at depths 1, 3 and 4), cd_async_fifo (at ``ADDR_W`` 1 and 2), cd_crd and cd_rtx_tx and drives the free inputs at random, with resets of the link domain and of either FIFO side now and then, ``lan_rtx_ready`` switching between the x16, x8 and x4 rhythms, and ACKs that come often or seldom. All port properties run there as concurrent assertions. The cd_sbd harness needs its cut points to see frames at all, so it is left out, and so are the cd_reg and cd_pwr_qch harnesses. Their properties run instead as concurrent assertions in ``cd_sbd_chk``, ``cd_reg_chk`` and ``cd_pwr_chk``, in the unit testbenches and every top-level test. The run fails if a tracked transaction never left a FIFO, no credit release happened, no tracked replay beat was sent, or the replay window never reached 32 flits.
+``cd_fv_tb.sv`` instantiates the harnesses of cd_fifo (at depths 1, 3 and 4), cd_async_fifo (at ``ADDR_W`` 1 and 2), cd_crd and cd_rtx_tx and drives the free inputs at random, with resets of the link domain and of either FIFO side now and then, ``lan_rtx_ready`` switching between the x16, x8 and x4 rhythms, and ACKs that come often or seldom. All port properties run there as concurrent assertions. The cd_sbd harness needs its cut points to see frames at all, so it is left out, and so are the cd_reg, cd_pwr_qch and cd_trn harnesses. Their properties run instead as concurrent assertions in ``cd_sbd_chk``, ``cd_reg_chk``, ``cd_pwr_chk`` and ``cd_trn_chk``, in the unit testbenches and every top-level test. The run fails if a tracked transaction never left a FIFO, no credit release happened, no tracked replay beat was sent, or the replay window never reached 32 flits.
 
 Results
 -------
