@@ -219,7 +219,7 @@ Simulation of the harnesses
 Results
 -------
 
-Measured with ``make formal`` (two tasks at a time, Yosys 0.69, Verilator 5.052) on the shared build machine with other jobs running, with 26 passed and 0 failed. The table keeps the times of an earlier run, except for the cd_upk task. Times changed by a factor of up to ten between runs with the load from other jobs, and in the last run ``cd_async_fifo a2`` took 203 seconds and ``cd_crd tx`` 115. In an earlier run under the heaviest load ``cd_crd rx_base`` and ``rx_class0`` ran past the five-minute limit and failed, and they passed in about 40 seconds each when run again alone.
+Measured with ``make formal`` (two tasks at a time, Yosys 0.69, Verilator 5.052) on the shared build machine with other jobs running, with 26 passed and 0 failed. The table keeps the times of an earlier run, except for the cd_upk and cd_trn tasks. Times changed by a factor of up to ten between runs with the load from other jobs, and in the last run ``cd_async_fifo a2`` took 203 seconds and ``cd_crd tx`` 115. In an earlier run under the heaviest load ``cd_crd rx_base`` and ``rx_class0`` ran past the five-minute limit and failed, and they passed in about 40 seconds each when run again alone.
 
 ===============================  ======================  ========================  =========
 Task                             Engine                  Result                    Time (s)
@@ -245,9 +245,9 @@ cd_reg cover                     smtbmc yices            all covers reached     
 cd_pwr_qch prove                 abc pdr                 proved                    4
 cd_pwr_qch cover                 smtbmc yices            all covers reached        7
 cd_upk_prs prove                 smtbmc yices, k = 3     proved                    4
-cd_trn prove                     smtbmc yices, k = 6     proved (timers cut)       5
-cd_trn wake                      smtbmc yices            fails at step 16          6
-cd_trn cover                     smtbmc yices            all covers reached        6
+cd_trn prove                     smtbmc yices, k = 6     proved (timers cut)       6
+cd_trn wake                      smtbmc yices            fails at step 16          11
+cd_trn cover                     smtbmc yices            all covers reached        12
 Harnesses in Verilator           200,000 cycles, seed 1  passed                    89
 ===============================  ======================  ========================  =========
 
