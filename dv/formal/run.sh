@@ -53,9 +53,23 @@ for file in "$here"/*.sby; do
 done
 wait
 
+# A task listed in known_fail.txt fails as its known issue says and does not
+# fail the run. It must still fail, by a found violation: a timeout, an error
+# or a pass of such a task fails the run, so the list is kept current.
+known=$(grep -v '^#' "$here/known_fail.txt" 2>/dev/null | awk 'NF {print $1}')
+known_failed=0
+
 for result in "$out"/*.result; do
   read -r status name time <"$result"
-  if [ "$status" = PASS ]; then
+  if echo "$known" | grep -qx "$name"; then
+    if [ "$status" = FAIL ]; then
+      echo "KNOWN-FAIL formal $name (${time} s, see $out/${name/./_}.log)"
+      known_failed=$((known_failed + 1))
+    else
+      echo "FAIL formal $name ($status, ${time} s, listed known-fail but did not end in a found violation)"
+      failed=$((failed + 1))
+    fi
+  elif [ "$status" = PASS ]; then
     echo "PASS formal $name (${time} s)"
     passed=$((passed + 1))
   else
@@ -85,5 +99,5 @@ else
   fi
 fi
 
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed, $known_failed known-fail"
 [ $failed -eq 0 ]

@@ -26,7 +26,7 @@ These work in the top-level tests named after them (two dies through lane models
 - the register map, the header in `sw/` checked against it over DPI-C, remote register access, ended with ERR when the partner's auxiliary reset follows its acknowledgement (`reg_remote_reset`), never completed by an answer owed from before the partner's reset (`reg_resp_stale`), the error status with a fatal protocol error taking the link down, and the counters, with CD_TX_FLITS exact across retrains that cut flits (`reg_access`, `reg_header`, `reg_remote`, `reg_errors`, `reg_counters`, `reg_counters_mixed`, `reg_counters_lane`, `tx_flits_retrain`).
 - the FEC option (`CD_LINK_CFG.FEC_EN` on either die): eight interleaved Reed-Solomon codewords per flit with the parity in slot 14, one symbol per codeword corrected, checked against the galois package in its unit test, proved for every single-symbol error, and at the top level with random bit errors on every lane from reset (`fec_ber` at 1e-5 and 1e-4), a corrected type byte with no replay (`fec_type_err`), a bit error in the type byte of an idle lane-0 word before and after the switch SYNC of every width change with no retrain, replay or NAK (`fec_width_flip`), a bit error in the count field of a MARKER word at a SLEEP wake with no retrain (`fec_marker_flip`), both FEC counters exact against the lane monitor (`reg_counters_fec`), and the throughput, latency, credit, power, lane repair, width change, retry and SLEEP tests of the first release with FEC on (the `+FEC` rows of the list).
 
-Every unit also has a self-checking unit test, the retry protocol is model-checked in Murphi, and FIFOs, credits, the parser limit, replay-entry freeing, the sideband's alternating bit, the Q-Channel handshake and the write queue bound of the cd_upk parser have SymbiYosys proofs.
+Every unit also has a self-checking unit test, the retry protocol is model-checked in Murphi, and FIFOs, credits, the parser limit, replay-entry freeing, the sideband's alternating bit, the Q-Channel handshake, the write queue bound of the cd_upk parser and the kept TRAIN of cd_trn have SymbiYosys proofs.
 
 ## Running
 
@@ -150,7 +150,8 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - `reg_resp_stale` seed 4 runs 16 rounds and passed the 600 s limit of `make test` after 13 rounds without an error on a loaded machine. It passed in 426 and 398 s in the two eight-core runs of the final trees and stays known-fail, because a two-core run is slower.
 - `fec_exit_count` seed 2, which is not in the test list, fails at die A, whose partner asked for the retrain. A's CD_CRC_ERRS and CD_FEC_UNCORR both read one above the lane model (645 against 644 and 580 against 579), while CD_FEC_CORR matches. Seeds 1 and 3 to 7 match at both dies. The window behind the difference has not been found yet.
 - A window that cd_fec drains after the receiver left data mode, while the link is still ACTIVE, can draw a NAK while the partner retrains, as windows before the zero words do with FEC off. The cd_fec bench no longer insists that the windows after a data-mode gap of under 32 beats take the fast path when the segment before had errors.
-- A written TRAIN is kept until the partner's ACK of our TRAIN_REQ, which cd_sbd passes to cd_trn as a notice in the order of the wire. A die whose link domain is held for OFF leaves training frames unacknowledged, so a partner that trains against it, for example after its own auxiliary reset and a TRAIN write, holds its power and register frames behind the retried TRAIN_REQ until that link domain runs, with a short gap at each end of its training step. No test covers that case, and no top-level test delays a release from OFF long enough for the refusal to act (see the cd_sbd unit notes). The epoch check of the notice relies on cd_sbd voiding the outstanding TRAIN_REQ at a loss, because a loss restart keeps the epoch. Holding the ACK of a dropped training frame until the partner has taken our LINK_DOWN adds about one frame exchange after a link reset, and a lost ACK of that LINK_DOWN adds a retry of 1,536 cycles. The serial-order check of `cd_sbd.stale_trn` allows gaps for a while after each step end, which makes its order check looser. cd_trn has no proof of its own and its checker has no assertion on the notice. `train_ack_race` creates the race only with a REG_RESP keeping B's sideband busy, never brings A's TRAIN_REQ closer than about 1,100 ns to B's reset, and never writes TRAIN from DOWN.
+- A written TRAIN is kept until the partner's ACK of our TRAIN_REQ, which cd_sbd passes to cd_trn as a notice in the order of the wire. A die whose link domain is held for OFF leaves training frames unacknowledged, so a partner that trains against it, for example after its own auxiliary reset and a TRAIN write, holds its power and register frames behind the retried TRAIN_REQ until that link domain runs, with a short gap at each end of its training step. No test covers that case, and no top-level test delays a release from OFF long enough for the refusal to act (see the cd_sbd unit notes). The epoch check of the notice relies on cd_sbd voiding the outstanding TRAIN_REQ at a loss, because a loss restart keeps the epoch. Holding the ACK of a dropped training frame until the partner has taken our LINK_DOWN adds about one frame exchange after a link reset, and a lost ACK of that LINK_DOWN adds a retry of 1,536 cycles. The serial-order check of `cd_sbd.stale_trn` allows gaps for a while after each step end, which makes its order check looser. The proof of cd_trn's kept TRAIN leaves the notice free, so that a notice belongs to the current attempt rests on cd_sbd alone. `train_ack_race` creates the race only with a REG_RESP keeping B's sideband busy, never brings A's TRAIN_REQ closer than about 1,100 ns to B's reset, and never writes TRAIN from DOWN.
+- cd_trn takes a LINK_DOWN or RESET in SLEEP or during a wake to DOWN even while a written TRAIN is kept, where the specification (Training) restarts training. The TRAIN is then lost, and if the loss came from a reset of the partner's link domain neither die trains. The `wake` task of the cd_trn proof finds it and is listed as known-fail in `dv/formal/known_fail.txt`, so `make formal` reports it without failing (doc/formal.rst, cd_trn). `cd_trn_chk` asserts the specification's rule, and no unit or top-level test reaches the case.
 - `.ci/run` on two cores has not met its 100 minutes in a run. Pinned to two cores (`taskset -c 6,7`) on a clean clone of an earlier tree, beside a layout and six top-level builds, it spent 66.3 minutes in `make lint`, `make mutants` and `make formal` and was stopped in `make test`. Most of the CPU of a top-level row went into the APB driver of the testbench. Under `perf record`, `random_mixed` seed 1, `retry_fer` seed 2 (`+FER=1e-2`) and `pm_residency` seed 2 (`+LOAD=5`) spent 76 to 79 percent of their samples in NBA commits of the APB signals, about 30,000 per die, which the 3,379 inlined calls of the APB task left behind, 12 to 13 percent in the rest of the dies, about 2 percent in the monitors and reference models and 5 to 6 percent in the Verilator runtime. The APB bus is now driven from one process, with one nonblocking assignment per signal. Ten top-level rows took 321 s of CPU with the old driver, and they have not been run with the new one, because no top-level build of it has finished yet, so its saving on the rows is a projection. Unit benches now compile at `-O1`, and `make mutants` holds the later rows of a bench until its first row is done. The 10 cd_pck rows and the 12 cd_lan rows of `make mutants` took 139 and 526 s of CPU against 210 and 683 s, with the same outcomes. From these figures and the row times of the last eight-core run, we project about 90 minutes on two cores (mutants 34, test 50 with a top-level build of about 20, formal 3, the rest 2). This is a projection and not a measurement.
 - `.ci/run` leaves out `make coverage`. The coverage figures come from the 1.1 run, and `make coverage` has not been run on the whole list since it started running the list itself.
 
