@@ -90,7 +90,7 @@ At a width switch the transmitter sends SYNC on every lane of the new width whil
 
 Flit errors are chosen by the monitor, which sees the flit boundaries. At each flit start it corrupts, with probability FER, one random bit of one random word of an active lane of that flit, and the lane model applies the flip after the monitor. The type byte of each beat is never hit, so the far receiver frames every damaged flit at its true start. The lane delay leaves time to decide on a whole flit before any of it reaches the far die, so the monitor can also drop a flit, by XORing every word with its clear value, which leaves scrambled idle beats on the wire. The directed controls are listed under Link tests.
 
-The monitor also frames the beats as the far receiver gets them. The lane model reports every word it changed (a flip, a dead lane or a failed lane), and once every lane has delivered a cycle, skew included, the monitor adds that damage to its own clear words and runs the receiver's rule at the receiver's width: outside a flit, a beat with a non-zero type byte starts a four-beat window, discarding or not. A window fails when either CRC field does not match zlib, the second taken over bytes 0 to 123 and 128 to 251. The model discards after a failed window until four beats with a zero type byte have followed, counting from the beat after that window as the receiver does, and only the windows it judges outside a discard count towards the eight errors in a row that request a retrain. It accepts the expected sequence number only when not discarding, and switches its width when it accepts a width LM. A lane under the receiver's width that carries no data at the transmitter (the receiver missed an LM, so the transmitter is narrower) gives a word the model cannot know, and a window holding one counts as a CRC error. A SYNC in data mode restarts the beat phase, and the window in progress is dropped when logical lane 0 leaves data mode for a retrain or STANDBY. The model keeps a second count of corrected symbols and uncorrectable windows that stops, like the CRC count, at the window that completes the receiver's own error run, because the receiver ignores every beat after it until data resumes.
+The monitor also frames the beats as the far receiver gets them. The lane model reports every word it changed (a flip, a dead lane or a failed lane), and once every lane has delivered a cycle, skew included, the monitor adds that damage to its own clear words and runs the receiver's rule at the receiver's width: outside a flit, a beat with a non-zero type byte starts a four-beat window, discarding or not. A window fails when either CRC field does not match zlib, the second taken over bytes 0 to 123 and 128 to 251. The model discards after a failed window until four beats with a zero type byte have followed, counting from the beat after that window as the receiver does, and only the windows it judges outside a discard count towards the eight errors in a row that request a retrain. It accepts the expected sequence number only when not discarding, and switches its width when it accepts a width LM. A lane under the receiver's width that carries no data at the transmitter (the receiver missed an LM, so the transmitter is narrower) gives a word the model cannot know, and a window holding one counts as a CRC error. A SYNC in data mode restarts the beat phase. When logical lane 0 leaves data mode for a retrain or STANDBY, the model leaves it too and drops the window in progress, unless the damage of that cycle leaves a lane under the receiver's width more than one bit off zero with FEC on (any bit with FEC off) and no lane in electrical idle, because the receiver then stays in data mode. This happens when a retrain cuts a damaged flit, as the flips meant for its missing beats still land on the zero words in their cycles. The beat the receiver builds then is descrambled zeros that we cannot know, so it counts as unknown, starts a window if none is open, and a window that it completes counts as a CRC error and, with FEC on, as uncorrectable. The model keeps a second count of corrected symbols and uncorrectable windows that stops, like the CRC count, at the window that completes the receiver's own error run, because the receiver ignores every beat after it until data resumes.
 
 Tests
 -----
@@ -666,11 +666,12 @@ Test                  What it checks
                       CD_CRC_ERRS, CD_FEC_CORR and CD_FEC_UNCORR of both dies equal to the far
                       receiver models, nothing lost. On the release RTL seeds 1 to 7 all fail
                       at B, whose run asked for the retrain, because its FEC counters also
-                      took windows after the eighth judged error. The counters now take only
-                      the windows the framer frames, and seeds 1 and 3 to 7 match at both dies
-                      (``make test TEST=fec_exit_count SEED=<n>``). Seed 2 reads one window
-                      above the model at A in CD_CRC_ERRS and CD_FEC_UNCORR (README). The rows
-                      are seeds 1 and 5
+                      took windows after the eighth judged error. At seed 2 B's retrain cut
+                      a B-to-A flit after three beats, and A's receiver stayed in data mode
+                      for one more cycle and framed a whole uncorrectable window that the
+                      model, which then stopped with lane 0 at the transmitter, did not
+                      count. The model now leaves data mode by the receiver's rule on the
+                      damaged words (see above). The rows are seeds 1, 2 and 5
 ``fec_count_leave``   traffic both ways at x16, a symbol error in one to eight codewords (by
                       seed) of every data flit and two in one codeword of 5 percent of the flits,
                       then RETRAIN on die B at a seed-chosen time; B's counters equal the windows

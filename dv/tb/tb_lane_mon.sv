@@ -221,6 +221,7 @@ module tb_lane_mon (
     bit valid[16];
     logic [31:0] word[16];
     int physical[16];
+    bit eidle[16];
     int tx_beat;
   } history_t;
   history_t history[HISTORY];
@@ -232,6 +233,10 @@ module tb_lane_mon (
   longint unsigned rx_count = 0;
   logic [511:0] rx_beat;
   bit rx_beat_unknown = 0;
+  // A descrambled word the model cannot know in the type byte almost surely starts a window
+  bit rx_type_unknown = 0;
+  // Cycles the far receiver stayed in data mode on damaged zero words after lane 0 left it
+  int unsigned beats_after_exit = 0;
   int rx_beat_tx = -1;
   bit rx_in_window = 0;
   int rx_window_beats = 0;
@@ -1055,6 +1060,7 @@ module tb_lane_mon (
       entry.valid[l] = word_valid[l];
       entry.word[l] = word_valid[l] ? word[l] : 32'h0;
       entry.physical[l] = logical_to_physical[l];
+      entry.eidle[l] = tx_ack[2*logical_to_physical[l]+:2] != 2'd0;
     end
     entry.tx_beat = tx_beat;
     history[cycle%HISTORY] = entry;
@@ -1202,7 +1208,7 @@ module tb_lane_mon (
     bit zero_type = rx_beat[7:0] == 8'h00;
     // A flit whose first beat lands inside a window started elsewhere is lost to framing
     if (rx_in_window && rx_beat_tx == 0) rx_framing_losses++;
-    if (!rx_in_window && rx_starts_window()) begin
+    if (!rx_in_window && (rx_starts_window() || rx_type_unknown)) begin
       rx_in_window = 1;
       rx_window_beats = 0;
       rx_window_unknown = 0;
@@ -1307,10 +1313,24 @@ module tb_lane_mon (
       rx_count = 0;
       return;
     end
+    // The receiver leaves data mode only once every lane of its width carries a zero word as it
+    // arrives (with FEC on, one bit off zero will do). Damage meant for a flit that a retrain
+    // cut lands on those zero words, and a word it leaves two bits off zero or more keeps the
+    // receiver in data mode, where it descrambles a beat we cannot know.
     if (!entry.valid[0]) begin
-      rx_on = 0;
-      rx_in_window = 0;
-      return;
+      bit plain = 1;
+      bit eidle = 0;
+      for (int l = 0; l < rx_width; l++) begin
+        logic [31:0] word = entry.valid[l] ? 32'hFFFF_FFFF : damage[entry.physical[l]];
+        if (fec ? $countones(word) > 1 : word != 32'h0) plain = 0;
+        eidle |= entry.eidle[l];
+      end
+      if (plain || eidle) begin
+        rx_on = 0;
+        rx_in_window = 0;
+        return;
+      end
+      beats_after_exit++;
     end
     // The phase is the count of words since the last SYNC, also across a width change
     repeat_count = 16 / rx_width;
@@ -1319,6 +1339,7 @@ module tb_lane_mon (
     if (rx_phase == 0) begin
       rx_beat = '0;
       rx_beat_unknown = 0;
+      rx_type_unknown = !entry.valid[0];
       rx_beat_tx = entry.tx_beat;
     end
     for (int l = 0; l < rx_width; l++) begin

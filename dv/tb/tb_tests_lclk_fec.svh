@@ -275,10 +275,11 @@ task automatic test_fec_exit_count();
                       $sformatf("%0d", expected_uncorrected[d]),
                       $sformatf("%0d", counters[d].uncorrected));
   end
-  $display("RESULT fec_exit_count lanes A->B: symbols %0d uncorrectable %0d windows %0d failed %0d; B->A: symbols %0d uncorrectable %0d windows %0d failed %0d",
+  $display("RESULT fec_exit_count lanes A->B: symbols %0d uncorrectable %0d windows %0d failed %0d beats after exit %0d; B->A: symbols %0d uncorrectable %0d windows %0d failed %0d beats after exit %0d",
            lane_ab.mon.symbols_made, lane_ab.mon.uncorrectable_made, lane_ab.mon.rx_windows,
-           lane_ab.mon.rx_crc_errors, lane_ba.mon.symbols_made, lane_ba.mon.uncorrectable_made,
-           lane_ba.mon.rx_windows, lane_ba.mon.rx_crc_errors);
+           lane_ab.mon.rx_crc_errors, lane_ab.mon.beats_after_exit, lane_ba.mon.symbols_made,
+           lane_ba.mon.uncorrectable_made, lane_ba.mon.rx_windows, lane_ba.mon.rx_crc_errors,
+           lane_ba.mon.beats_after_exit);
   if (lane_ab.mon.uncorrectable_made == 0 || lane_ba.mon.uncorrectable_made == 0)
     report_mismatch("damage on the lanes", "uncorrectable flits both ways", "none in one direction");
 endtask
