@@ -148,7 +148,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - The netlist top-level test (`make gate_top`) passes for every unit, in groups each built with its netlists in both dies. cd_pwr, cd_trn, cd_sbd and cd_fec were run together, also with `fec_ber` at 1e-4, which uses the correction path of the cd_fec netlist, on RTL before the ACK notice of cd_sbd and cd_trn; on their latest RTL `make gate` passes for cd_sbd, cd_trn and cd_rtx (cd_rtx 43,292 cells, 312.3 ps of slack), and `make gate_top` was not run again. cd_reg, cd_rtx, cd_axm, cd_stm and cd_axs were run on the RTL of this release, and cd_pck, cd_upk and cd_lan on the 1.1 RTL, which this release leaves unchanged. cd_crd passed on the 1.1 RTL and has not been run on the RTL of this release. cd_upk and cd_lan were run again together on their latest RTL. Each group runs `bringup_x16`, `axi_basic` and `axi_basic +FEC`, and the cd_stm and cd_axs group also `pair_stream_x16`. Every test runs seed 1, except the seed 3 `+FEC` run and the seed 11 stream run of that group. The `+FEC` runs have no lane errors. The script checks build memory once a second, so a shorter spike can pass `MAX_MEMORY`, and it takes a netlist newer than every RTL file whatever RTL it came from. A group's build takes 18 to 42 minutes and up to 6.94 GB. The whole `cd_top` netlist in both dies has never built, and `make gate UNIT=cd_top` checks only that the outputs leave reset known.
 - `make model` is not run by `.ci/run`. On the 1.1 tree it passed 4 of its 7 runs at a load average of up to 26, and `retry_width`, `retry_width_one_nak` and `rtx_pipe` passed the 300-second limit, which counts as a fail. Run again alone from the same build, `rtx_pipe` and `retry_width` passed in 248 s and 293 s and `retry_width_one_nak` found its expected violation in 146 s (doc/retry_model.rst). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
 - `reg_resp_stale` seed 4 runs 16 rounds and passed the 600 s limit of `make test` after 13 rounds without an error on a loaded machine. It passed in 426 and 398 s in the two eight-core runs of the final trees and stays known-fail, because a two-core run is slower.
-- `fec_exit_count` seed 2, which is not in the test list, fails at die A, whose partner asked for the retrain. A's CD_CRC_ERRS and CD_FEC_UNCORR both read one above the lane model (645 against 644 and 580 against 579), while CD_FEC_CORR matches. Seeds 1 and 3 to 7 match at both dies. The window behind the difference has not been found yet.
+- When a retrain cuts a damaged flit, the lane model still applies the flips meant for its missing beats to the zero words that follow, and one left two bits off zero keeps the far receiver in data mode for a beat of descrambled zeros. The monitor follows the receiver's rule there and counts such a beat as unknown. Of `fec_exit_count` seeds 1 to 7 only seed 2 has such a beat (B to A, one), and with the rule A's CD_CRC_ERRS and CD_FEC_UNCORR match the model (645 and 580). The model takes the unknown type byte of such a beat as a window start, which a real receiver misses with a probability of about 1/256 with FEC off.
 - A window that cd_fec drains after the receiver left data mode, while the link is still ACTIVE, can draw a NAK while the partner retrains, as windows before the zero words do with FEC off. The cd_fec bench no longer insists that the windows after a data-mode gap of under 32 beats take the fast path when the segment before had errors.
 - cd_sbd tells cd_trn's answer to a link-loss notice by a flag in its TRAIN_DONE marker. If two notices reach cd_trn before it answers the first, the training frames that it forms between its two answers are not dropped. A sent training frame that a reset of the link domain replaces goes again as LINK_DOWN, so the partner can take LINK_DOWN twice.
 - A written TRAIN is kept until the partner's ACK of our TRAIN_REQ, which cd_sbd passes to cd_trn as a notice in the order of the wire. While a die is held in link reset for OFF it still acknowledges training frames without holding the ACK for its LINK_DOWN, so a partner that sends TRAIN_REQ then takes the ACK as taken and loses its kept TRAIN. The epoch check of the notice relies on cd_sbd voiding the outstanding TRAIN_REQ at a loss, because a loss restart keeps the epoch. Holding the ACK of a dropped training frame until the partner has taken our LINK_DOWN adds about one frame exchange after a link reset, and a lost ACK of that LINK_DOWN adds a retry of 1,536 cycles. The serial-order check of `cd_sbd.stale_trn` allows gaps for a while after each step end, which makes its order check looser. cd_trn has no proof of its own and its checker has no assertion on the notice. `train_ack_race` creates the race only with a REG_RESP keeping B's sideband busy, never brings A's TRAIN_REQ closer than about 1,100 ns to B's reset, and never writes TRAIN from DOWN.
