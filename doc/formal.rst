@@ -207,7 +207,7 @@ Property                  Meaning
 
 The ``prove`` task assumes that TRAIN is not written in SLEEP, during a wake or in the cycle in which ACTIVE enters SLEEP. With the helpers ``h_state`` (a legal state code) and ``h_keep`` (the flag is set only while training, and not during a wake) k-induction closes. We run it at depth 6 rather than 3 so that the base case reports each planted fault below with a trace from reset instead of a failed induction.
 
-The ``wake`` task drops that assumption and checks the same properties by bounded model checking to depth 20, and it fails at step 16 (``a_keep_fall``, ``a_loss_kept``). The RTL takes a LINK_DOWN or RESET in SLEEP or during a wake to DOWN whatever the flag, where the specification restarts training. In the trace TRAIN is written in the cycle in which ACTIVE enters SLEEP, so the die goes to SLEEP with the TRAIN kept rather than retraining, and a RESET in SLEEP then leaves it DOWN with the flag clear. With TRAIN also kept out of SLEEP, the same task fails in PLL at the start of a wake (LSTATE RETRAIN), for a TRAIN written in the cycle in which a RESET arrives.
+The ``wake`` task drops that assumption and checks the same properties by bounded model checking to depth 20, and it fails at step 16 (``a_keep_fall``, ``a_loss_kept``). The RTL takes a LINK_DOWN or RESET in SLEEP or during a wake to DOWN whatever the flag, where the specification restarts training. In the trace TRAIN is written in the cycle in which ACTIVE enters SLEEP, so the die goes to SLEEP with the TRAIN kept rather than retraining, and a RESET in SLEEP then leaves it DOWN with the flag clear. With TRAIN also kept out of SLEEP, the same task fails in PLL at the start of a wake (LSTATE RETRAIN), for a TRAIN written in the cycle in which a RESET arrives. The task is listed in ``dv/formal/known_fail.txt``, so ``make formal`` prints it as ``KNOWN-FAIL`` and does not fail. A listed task that passes, times out or stops with an error fails the run, so the list must follow the RTL.
 
 The planted faults m146, m148 and m153 to m156 each fail the ``prove`` task by a trace from reset (checked on copies), through ``a_keep_fall``, ``a_keep_notice`` or ``a_loss_down``. ``cd_trn_chk`` holds the same properties as concurrent assertions in the cd_trn unit testbench and every top-level test. The cover task reaches a notice that clears the flag, a restart from a loss with the flag set, the flag cleared by the partner's request, a loss after the notice, and ACTIVE.
 
