@@ -753,9 +753,9 @@ Block           Cells   Nets    Setup  Hold   Rec.   Rem.   Setup  Hold   Rec.  
                                 WC     WC     WC     WC     BC     BC     BC     BC     (um2)  (%)
 ==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  ========  =======  ======
 cd_pwr          4,292   5,288   409.5  52.8   1,013  35.7   744.5  29.3   1,233  41.9   675    34     15 min    3.1 GB   PASS
-cd_sbd          6,791   7,453   571.4  43.4   1,238  30.2   715.3  27.1   1,357  36.9   1,074  43     11 min    3.3 GB   PASS
+cd_sbd          6,714   7,370   593.2  42.3   1,228  28.1   722.1  27.6   1,353  35.2   1,064  43     11 min    3.4 GB   PASS
 cd_reg          14,247  17,866  20.7   30.6   1,258  58.6   462.2  22.2   1,420  56.7   2,545  45     27 min    6.5 GB   PASS
-cd_rtx_tx       17,808  20,525  171.7  60.3   1,150  45.3   462.4  14.4   1,317  46.2   5,218  42     89 min    8.3 GB   PASS
+cd_rtx_tx       17,808  20,525  171.7  60.3   1,150  45.3   462.4  14.4   1,317  46.2   5,218  42     29 min    8.4 GB   PASS
 cd_rtx_rx       25,628  27,195  276.2  55.2   1,246  30.6   482.1  31.3   1,346  34.6   4,162  42     41 min    9.4 GB   PASS
 cd_stm_rx       25,034  24,964  552.5  80.6   990    51.2   1,015  47.5   1,231  49.4   3,660  42     74 min    8.9 GB   PASS
 cd_axs_rd       17,901  20,640  282.1  38.9   795    117.3  662.6  11.9   1,122  91.6   5,024  42     55 min    8.5 GB   PASS
@@ -765,6 +765,7 @@ cd_lan_tx       20,079  22,694  321.9  74.4   869    44.8   570.6  38.4   1,166 
 cd_lan_rx       17,348  19,866  276.8  43.3   877    47.3   848.8  14.9   1,174  52.7   2,992  44     25 min    7.2 GB   PASS
 cd_lan_rx_map   27,010  29,082  487.5  40.0   868    44.0   666.6  29.8   1,163  48.5   3,338  42     45 min    9.1 GB   PASS
 cd_upk_prs      37,734  39,644  -45.9  27.6   1,112  41.8   65.1   34.9   1,269  44.1   5,905  44     88 min    14.8 GB  FAIL
+cd_axs_wr       27,590  41,269  65.0   77.6   524    183.7  582.1  -17.6  937    131.4  12,288 43     78 min    14.9 GB  FAIL
 ==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  ========  =======  ======
 
 cd_pwr is the first unit with both clocks laid out under the bound on the lclk-aclk crossings (a ``set_max_delay -ignore_clock_latency`` of one lclk period in ``syn/constraint.sdc``). The crossing paths are data checks there, so they are inside the setup and hold figures, and its worst WC setup path ends in the width policy (``u_wpol.wpol_x8_s1``). The worst BC hold slack of ``cd_rtx_tx``, 14.4 ps, is at the write data of a replay RAM tile. ``cd_rtx_rx`` ends its WC setup at ``rx_prev_beat`` and has the smallest removal slack of these runs, 17.8 ps at WC on ``rx_hdr_v``. cd_reg has the smallest WC setup slack of the passing runs, 20.7 ps at ``prdata[1]``, an APB read data output under its port budget.
@@ -778,6 +779,8 @@ We ran the flow's CTS step by hand on the placement of the failing run, on two c
 The routed parser failed WC setup at 2,136 endpoints, and all but five are outputs to the buffer: 1,726 bits of ``prs_stg_data`` (worst -24.0 ps), 394 of ``prs_wq_data`` (-45.9 ps), ``prs_wq_valid`` (-27.7 ps), three of ``prs_wq_class`` (-27.4 ps), four of ``prs_pend_zero`` (-10.4 ps) and three of ``prs_stg_fill`` (-6.3 ps). Each pin is placed close to the gate that drives it, except on ``prs_wq_class``, which runs 33 um from its last gate through two buffers. ``prs_stg_data`` comes straight from a flop, and its arrival of 174 ps is the flop's clock-to-output time (116.5 ps), the output buffer that the flow places on every port (44.3 ps), and a clock that reaches the launching flop 12.5 ps after the reference register of the port delays. The write queue outputs pass through the read select, and the read pointer reaches the select of 512 data bits through a tree of placement buffers that takes 198 ps, where synthesis has a single ``BUFx2``. The earlier splits were set from the synthesized netlist, which has none of this.
 
 The six splits therefore now come from this layout (see Port budgets between the sub-blocks). We timed the routed database again under them, with the checks of ``syn/signoff.tcl`` and the unit SDC read in place of the flow's copy of the constraints. Every output to the buffer then meets its budget at WC, ``prs_wq_class`` by 2.6 ps and the others by 22.3 to 29.6 ps, and the BC setup slack is 115.1 ps. The WC setup slack is still -2.7 ps, at five flops of the write queue and the staging row reached from ``prs_fec_on``, which keeps the unit's 625 ps. Hold, recovery and removal do not change. The parser has not been laid out again under the new splits.
+
+The second layout of ``cd_axs_wr``, with the clock tree built without dummy loads, passed clock tree synthesis and routed with no DRC violation and 65.0 ps of WC setup slack, but it fails BC hold by 17.6 ps at the write data of one side RAM tile of ``u_stage.u_seg``. The five worst endpoints, -14.3 to -17.6 ps, all sit on that tile, whose clock leaf buffer was legalized away from it, as the CTS run by hand had shown. That is the second attempt for this block, and the miss is listed in the README. ``cd_rtx_tx`` was laid out again on unchanged RTL with the same figures, so that ``make routed UNIT=cd_rtx`` could time the unit from both routed halves of the latest RTL: 784.4 ps of setup and 127.0 ps of hold slack at WC and 54.0 ps of hold slack at BC.
 
 The write queue class is the tightest path of cd_upk. It leaves the parser through the read select, runs through the buffer's take to ``buf_in_cnt`` and on into the reader's count in the same cycle, so it crosses two block boundaries and pays for port buffers and clock skew at both. The buffer keeps 7.4 ps of it after synthesis, and the layouts of the parser and the readers lost 21 to 101 ps of their synthesis slack on their worst paths, so the buffer's own layout is not expected to close this path.
 
