@@ -748,25 +748,25 @@ The worst WC setup path of cd_crd ends at ``crd_rtx_reclaim``, with 84.1 ps agai
 
 The units whose RTL changed for this release, and the blocks that had no layout under the corrected check, are being laid out again with it, one block at a time with ``NUM_CORES=4`` on four cores of their own while testbench builds, netlist checks and unit tests shared the other four (load average 10 to 33 on eight cores). Slack is in ps, and every run below routed with no unrouted net and no router DRC violation. cd_pwr, cd_trn and cd_fec are of their latest RTL, cd_fec with the drain of held windows at a data-mode exit, cd_pwr with the port valids crossing to ``aclk`` without an ``lclk`` flop, and cd_trn with the end of every training step marked for the sideband and the kept TRAIN cleared by the ACK notice. cd_sbd is of its latest RTL, with the ACK notice of a TRAIN_REQ and the ACK hold of dropped training frames. cd_reg, cd_stm_rx and ``cd_axs_rd`` are of RTL that has not changed since their runs. The BC hold slack of ``cd_axs_rd``, 11.9 ps at the read enable of a RAM tile of its ID table, is the smallest of these runs.
 
-==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  ========  =======  ======
-Block           Cells   Nets    Setup  Hold   Rec.   Rem.   Setup  Hold   Rec.   Rem.   Area   Util.  Run time  Peak     Result
-                                WC     WC     WC     WC     BC     BC     BC     BC     (um2)  (%)
-==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  ========  =======  ======
-cd_pwr          4,292   5,288   409.5  52.8   1,013  35.7   744.5  29.3   1,233  41.9   675    34     15 min    3.1 GB   PASS
-cd_sbd          6,714   7,370   593.2  42.3   1,228  28.1   722.1  27.6   1,353  35.2   1,064  43     11 min    3.4 GB   PASS
-cd_reg          14,247  17,866  20.7   30.6   1,258  58.6   462.2  22.2   1,420  56.7   2,545  45     27 min    6.5 GB   PASS
-cd_rtx_tx       17,808  20,525  171.7  60.3   1,150  45.3   462.4  14.4   1,317  46.2   5,218  42     29 min    8.4 GB   PASS
-cd_rtx_rx       25,628  27,195  276.2  55.2   1,246  30.6   482.1  31.3   1,346  34.6   4,162  42     41 min    9.4 GB   PASS
-cd_stm_rx       25,034  24,964  552.5  80.6   990    51.2   1,015  47.5   1,231  49.4   3,660  42     74 min    8.9 GB   PASS
-cd_axs_rd       17,901  20,640  282.1  38.9   795    117.3  662.6  11.9   1,122  91.6   5,024  42     55 min    8.5 GB   PASS
-cd_fec          34,944  38,101  207.0  53.8   978    40.5   492.7  17.9   1,226  41.5   5,899  42     87 min    12.9 GB  PASS
-cd_trn          7,987   8,647   473.6  44.4   967    61.8   966.9  38.3   1,221  60.2   971    42     16 min    3.5 GB   PASS
-cd_lan_tx       20,079  22,694  321.9  74.4   869    44.8   570.6  38.4   1,166  48.1   2,679  43     45 min    8.4 GB   PASS
-cd_lan_rx       17,348  19,866  276.8  43.3   877    47.3   848.8  14.9   1,174  52.7   2,992  44     25 min    7.2 GB   PASS
-cd_lan_rx_map   27,010  29,082  487.5  40.0   868    44.0   666.6  29.8   1,163  48.5   3,338  42     45 min    9.1 GB   PASS
-cd_upk_prs      37,734  39,644  -45.9  27.6   1,112  41.8   65.1   34.9   1,269  44.1   5,905  44     88 min    14.8 GB  FAIL
-cd_axs_wr       27,590  41,269  65.0   77.6   524    183.7  582.1  -17.6  937    131.4  12,288 43     78 min    14.9 GB  FAIL
-==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  ========  =======  ======
+==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  ======  =====  ========  =======  ======
+Block           Cells   Nets    Setup  Hold   Rec.   Rem.   Setup  Hold   Rec.   Rem.   Area    Util.  Run time  Peak     Result
+                                WC     WC     WC     WC     BC     BC     BC     BC     (um2)   (%)
+==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  ======  =====  ========  =======  ======
+cd_pwr          4,292   5,288   409.5  52.8   1,013  35.7   744.5  29.3   1,233  41.9   675     34     15 min    3.1 GB   PASS
+cd_sbd          6,714   7,370   593.2  42.3   1,228  28.1   722.1  27.6   1,353  35.2   1,064   43     11 min    3.4 GB   PASS
+cd_reg          14,247  17,866  20.7   30.6   1,258  58.6   462.2  22.2   1,420  56.7   2,545   45     27 min    6.5 GB   PASS
+cd_rtx_tx       17,808  20,525  171.7  60.3   1,150  45.3   462.4  14.4   1,317  46.2   5,218   42     29 min    8.4 GB   PASS
+cd_rtx_rx       25,628  27,195  276.2  55.2   1,246  30.6   482.1  31.3   1,346  34.6   4,162   42     41 min    9.4 GB   PASS
+cd_stm_rx       25,034  24,964  552.5  80.6   990    51.2   1,015  47.5   1,231  49.4   3,660   42     74 min    8.9 GB   PASS
+cd_axs_rd       17,901  20,640  282.1  38.9   795    117.3  662.6  11.9   1,122  91.6   5,024   42     55 min    8.5 GB   PASS
+cd_fec          34,944  38,101  207.0  53.8   978    40.5   492.7  17.9   1,226  41.5   5,899   42     87 min    12.9 GB  PASS
+cd_trn          7,987   8,647   473.6  44.4   967    61.8   966.9  38.3   1,221  60.2   971     42     16 min    3.5 GB   PASS
+cd_lan_tx       20,079  22,694  321.9  74.4   869    44.8   570.6  38.4   1,166  48.1   2,679   43     45 min    8.4 GB   PASS
+cd_lan_rx       17,348  19,866  276.8  43.3   877    47.3   848.8  14.9   1,174  52.7   2,992   44     25 min    7.2 GB   PASS
+cd_lan_rx_map   27,010  29,082  487.5  40.0   868    44.0   666.6  29.8   1,163  48.5   3,338   42     45 min    9.1 GB   PASS
+cd_upk_prs      37,734  39,644  -45.9  27.6   1,112  41.8   65.1   34.9   1,269  44.1   5,905   44     88 min    14.8 GB  FAIL
+cd_axs_wr       27,590  41,269  65.0   77.6   524    183.7  582.1  -17.6  937    131.4  12,288  43     78 min    14.9 GB  FAIL
+==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  ======  =====  ========  =======  ======
 
 cd_pwr is the first unit with both clocks laid out under the bound on the lclk-aclk crossings (a ``set_max_delay -ignore_clock_latency`` of one lclk period in ``syn/constraint.sdc``). The crossing paths are data checks there, so they are inside the setup and hold figures, and its worst WC setup path ends in the width policy (``u_wpol.wpol_x8_s1``). The worst BC hold slack of ``cd_rtx_tx``, 14.4 ps, is at the write data of a replay RAM tile. ``cd_rtx_rx`` ends its WC setup at ``rx_prev_beat`` and has the smallest removal slack of these runs, 17.8 ps at WC on ``rx_hdr_v``. cd_reg has the smallest WC setup slack of the passing runs, 20.7 ps at ``prdata[1]``, an APB read data output under its port budget.
 
