@@ -128,7 +128,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
 - `rd_throughput`: 83.4 % against 85 %, missed after two more attempts and four earlier ones. Starved answers now ride data flits, and the test prints the control flits from B to A by cause: 24 credit updates and one starved answer among 25. Holding control flits 16 cycles longer after the last data flit cut them to 19 and left the figure at 83.4 %, so they are not the limit. The figure is set by the B-to-A lanes: 612 flits take 2,448 of the 2,456 cycles of R beats, the x8 row gives exactly half (42.8 %), and with a 4-cycle far memory the figure is 88.0 %, the bound for full flits of four reads per R message. 85 % needs the reads in at most 602 flits, so the loss is the 25 gaps in which B has no data flit ready. The test now prints the split. B's data flits go back to back after the first 155 cycles of the read phase, and its 8 gaps (111 cycles holding 23 of the 25 control flits) all fall in that fill: 47 cycles with R data held at B for RSP credits from die A, 44 waiting on the far memory and 20 in B's own pipeline. The rest of the shortfall is in the packing of R messages (3.83 reads per message, 14.87 slots per data flit).
 - Unit size: cd_upk has 115,690 cells (`make synth UNIT=cd_upk`, 43.6 ps of slack), above the roughly 60,000 that one layout run can take on a 24 GB machine, so it is synthesized and laid out by sub-blocks (`make synth UNIT=cd_upk SUB=<block>`, each netlist under its own module name): the parser 37,734 cells, the buffer 22,570, the three readers 10,729, 7,594 and 11,965, and the B queue 1,960. The parser's fill count reaches the buffer from a copy of its register, which a Yosys equivalence check run by hand proved equal to the 1.1 parser at all 23,780 output points (not committed as a target) and the checker asserts every cycle. `syn/cd_upk_budget.sdc` splits every path between two blocks into an output and an input budget that add up to the period, and every block meets 480 MHz under them, with 25.1 to 35.2 ps of slack for the readers, 27.3 ps for the parser, 32.3 ps for the buffer and 474.4 ps for the B queue. These margins hold for the synthesized blocks with ideal clocks. Timed as a whole from the same block netlists without the splits (`make routed UNIT=cd_upk SPEF=0`), the unit has 152.3 ps of WC setup slack and 15.1 ps of BC hold slack across its block boundaries, with no clock trees. The readers were laid out before the budget file existed (see Layout).
-- Layout: the layout check read recovery and removal slack as setup and hold until this release, and only the blocks of the layout row above are signed off with the corrected one, so `make pnr` as a whole has not passed. cd_pck and cd_axm have no layout under the corrected check (their earlier layouts took 3 h 15 min and 2 h 21 min, with 14.6 and 16.4 GB). `cd_axs_wr` (27,590 cells) missed after two attempts. The first failed detailed placement after clock tree synthesis, because the dummy load of one RAM tile's clock leaf found no free site among the tile halos, and the second, built without dummy loads, routed with no DRC violation and 65.0 ps of WC setup slack but fails BC hold by 17.6 ps at the write data of one side RAM tile, whose clock leaf buffer was legalized far from it (five worst endpoints -14.3 to -17.6 ps, all on that tile, 78 min, 14.9 GB). A tile arrangement that leaves rows beside each tile's clock pin was not tried. The cd_upk parser (37,734 cells) routed with no DRC violation and failed WC setup by 45.9 ps at its outputs to the buffer (2,136 endpoints). Its output budgets now come from that layout, and the routed parser timed again under them fails WC setup by 2.7 ps at five endpoints reached from `prs_fec_on`, which keeps the unit's 625 ps input budget. The parser has not been laid out again, and the buffer keeps only 7.4 ps of synthesis slack on the write queue class path under the new split. `cd_upk_buf` (22,570 cells) ended global routing with congestion at 40 percent. Its tiles are now placed in a row along each of the south and north edges at 30 percent, where a run up to global routing had no overflow, but its clock tree synthesis leaves -15.7 ps at the `buf_in_data` outputs, and it has not been laid out in full. `cd_stm_tx` and `cd_stm_raw` missed after two attempts: at 25 percent their slot RAM tiles with 6 um halos did not fit in macro placement, and at 18 and 15 percent detailed routing was killed for memory (20.1 GB and 14.8 GB). `syn/tile_columns.tcl` now stands their tiles in columns facing the logic at 35 percent, which brought the die of `cd_stm_raw` from 192.5 to 126.7 um and its global-route wire length from 561,894 to 247,609 um with no overflow in a run up to global routing. `cd_stm_tx` has not been run with it. The readers of cd_upk close with 1.4, 7.5 and 4.3 ps at WC, and cd_reg with 20.7 ps. cd_pwr, cd_reg and cd_sbd are laid out under the bound on the lclk-aclk crossings. cd_rtx is the only unit timed from its routed blocks. cd_axs, cd_stm, cd_lan and cd_upk pass the same step from their synthesized blocks without parasitics (`make routed UNIT=<unit> SPEF=0`).
+- Layout: the layout check read recovery and removal slack as setup and hold until this release, and only the blocks of the layout row above are signed off with the corrected one, so `make pnr` as a whole has not passed. cd_pck and cd_axm have no layout under the corrected check (their earlier layouts took 3 h 15 min and 2 h 21 min, with 14.6 and 16.4 GB). `cd_axs_wr` (27,590 cells) missed after two attempts. The first failed detailed placement after clock tree synthesis, because the dummy load of one RAM tile's clock leaf found no free site among the tile halos, and the second, built without dummy loads, routed with no DRC violation and 65.0 ps of WC setup slack but fails BC hold by 17.6 ps at the write data of one side RAM tile, whose clock leaf buffer was legalized far from it (five worst endpoints -14.3 to -17.6 ps, all on that tile, 78 min, 14.9 GB). A tile arrangement that leaves rows beside each tile's clock pin was not tried. The cd_upk parser (37,734 cells) routed with no DRC violation and failed WC setup by 45.9 ps at its outputs to the buffer (2,136 endpoints). Its output budgets now come from that layout, and the routed parser timed again under them fails WC setup by 2.7 ps at five endpoints reached from `prs_fec_on`, which keeps the unit's 625 ps input budget. The parser has not been laid out again, and the buffer keeps only 7.4 ps of synthesis slack on the write queue class path under the new split. `cd_upk_buf` (22,570 cells) ended global routing with congestion at 40 percent. Its tiles are now placed in a row along each of the south and north edges at 30 percent, where a run up to global routing had no overflow, but its clock tree synthesis leaves -15.7 ps at the `buf_in_data` outputs, and it has not been laid out in full. `cd_stm_tx` and `cd_stm_raw` missed after two attempts: at 25 percent their slot RAM tiles with 6 um halos did not fit in macro placement, and at 18 and 15 percent detailed routing was killed for memory (20.1 GB and 14.8 GB). `syn/tile_columns.tcl` now stands their tiles in columns facing the logic at 35 percent, which brought the die of `cd_stm_raw` from 192.5 to 126.7 um and its global-route wire length from 561,894 to 247,609 um. With it `cd_stm_raw` routed in full with no DRC violation in 27 min and 7.2 GB, with 517.2 ps of WC setup slack, but it fails BC hold by 11.9 ps, at the write data of one RAM tile of its receive queue from the block's inputs (five endpoints from -6.2 to -11.9 ps). `cd_axs_wr` and `cd_stm_raw` both miss hold only at the BC corner and only at RAM tile inputs, which suggests that the flow's hold repair does not see the fast corner at the macro pins; that was not looked into. `cd_stm_tx` has not been run with the tile columns. The readers of cd_upk close with 1.4, 7.5 and 4.3 ps at WC, and cd_reg with 20.7 ps. cd_pwr, cd_reg and cd_sbd are laid out under the bound on the lclk-aclk crossings. cd_rtx is the only unit timed from its routed blocks. cd_axs, cd_stm, cd_lan and cd_upk pass the same step from their synthesized blocks without parasitics (`make routed UNIT=<unit> SPEF=0`).
 - A starved flag is answered in the next data flit, and a control flit goes only when no data flit starts within a 32-cycle hold. The specification bounds the answer at 64 cycles at x16, 80 at x8 and 96 at x4. `starved_answer` checks it at x16, x8 and x4 in both directions (45, 31 and 37 cycles at worst), and counts any flit from the partner as the answer, because every header carries the ACK and credits. A check of the credit values in that header has been added and not yet run. In that header each flagged class's counter must cover the dedicated rows and every row freed at the answering die's consumer ports by the cycle the flagged flit left its sender. Rows freed later and loans from the pool are not judged, because the specification bounds neither the receiver's delay from a read to its counter nor the size of a loan. Each width runs one seed.
 - A receiver that missed a width LM discards every flit until the replay goes back to the old width, and a receiver whose ACK of the LM was lost takes one CRC error and a NAK when the LM is replayed at the old width.
 - With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE.
