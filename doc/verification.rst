@@ -934,8 +934,8 @@ If the run grows, time can best be saved in the top-level build and rows. Every 
 
 The second cost was galois. Each ``cd_fec`` unit row runs ``fec_ref.py`` and each top-level row with ``+FEC`` runs ``tb_rs_galois.py``, 39 rows in all, and with numba every one of them compiled the field and the Reed-Solomon code afresh, 10 to 16 s on one core. The galois functions that the field builds on the fly are not cached by numba, so a numba cache folder does not help. Both scripts now start in galois's pure-Python mode. With the cores 6 and 7 of a loaded machine, ``tb_rs_galois.py`` for 16 flits went from 16 s to 3.3 s with the same output, and the 19 distinct ``fec_ref.py`` runs of the list from 260 s to 164 s in all, with byte-identical files. Those two sums were taken one after the other on a machine whose load changed, so they are rough.
 
-Most of the CPU of a top-level row went into the testbench's APB driver. We ran ``random_mixed`` seed 1, ``retry_fer`` seed 2 with ``+FER=1e-2`` and ``pm_residency`` seed 2 with ``+LOAD=5`` from the binary of ``make test TEST=bringup_x16`` under ``perf record``, each pinned to core 6 or 7. The ``transfer`` task of ``tb_apb`` is inlined at each of its 3,379 calls, and Verilator gave every inlined nonblocking assignment to a die's APB signals a set flag and a value of its own, about 30,000 per die, which the die's NBA commit tests on every evaluation. Those tests took 76 to 79 percent of the samples, the rest of the dies (the design and the testbench blocks inside ``tb_die``) 12 to 13 percent, the monitors, lane models and reference models about 2 percent, and the Verilator runtime 5 to 6 percent. The task now writes the next bus values with blocking assignments and triggers an event, and one ``always`` block of ``tb_apb`` makes the nonblocking assignments in the same time step, so the bus changes in the same NBA region as before, from one nonblocking assignment per signal. Ten rows (``axi_basic`` 1, ``random_mixed`` 1 and 4 ``+WPOL``, ``retry_fer`` 2 ``+FER=1e-2``, ``model_cases`` 2, ``lane_repair`` 9 ``+FAIL_LANE=6 +FEC``, ``stream_corners`` 1, ``axi_stress`` 1, ``credit_loop`` 1 ``+FEC`` and ``pm_residency`` 2 ``+LOAD=5``) took 321 s of CPU (user and system) with the old driver, 13 to 84 s each, all passing. They have not been run with the new driver yet. The cold build of that binary and its ``bringup_x16`` row took 2,326 s of CPU, 561 s of it in Verilator, which wrote 246 MB of C++ in 178 files.
+Most of the CPU of a top-level row went into the testbench's APB driver. We ran ``random_mixed`` seed 1, ``retry_fer`` seed 2 with ``+FER=1e-2`` and ``pm_residency`` seed 2 with ``+LOAD=5`` from the binary of ``make test TEST=bringup_x16`` under ``perf record``, each pinned to core 6 or 7. The ``transfer`` task of ``tb_apb`` is inlined at each of its 3,379 calls, and Verilator gave every inlined nonblocking assignment to a die's APB signals a set flag and a value of its own, about 30,000 per die, which the die's NBA commit tests on every evaluation. Those tests took 76 to 79 percent of the samples, the rest of the dies (the design and the testbench blocks inside ``tb_die``) 12 to 13 percent, the monitors, lane models and reference models about 2 percent, and the Verilator runtime 5 to 6 percent. A driver that wrote the next bus values with blocking assignments and made the nonblocking assignments from one ``always`` block on an event was tried. With it Verilator alone ran for more than 48 minutes of CPU on the top level without finishing, against 479 s for the same tree with the task as it is (``verilator --cc`` with the flags of ``make test``), so that driver is not in the tree and the cost stays. Ten rows (``axi_basic`` 1, ``random_mixed`` 1 and 4 ``+WPOL``, ``retry_fer`` 2 ``+FER=1e-2``, ``model_cases`` 2, ``lane_repair`` 9 ``+FAIL_LANE=6 +FEC``, ``stream_corners`` 1, ``axi_stress`` 1, ``credit_loop`` 1 ``+FEC`` and ``pm_residency`` 2 ``+LOAD=5``) took 321 s of CPU (user and system), 13 to 84 s each, all passing. The cold build of that binary and its ``bringup_x16`` row took 2,326 s of CPU, 561 s of it in Verilator, which wrote 246 MB of C++ in 178 files.
 
 Unit benches compile at ``-O1`` rather than Verilator's ``-Os``. Without ccache, the cd_axs bench took 57.7 s of CPU against 65.2 s and the cd_lan bench 83 s against 116 s, and ``cd_axs.loopback`` seed 2 ran in 0.71 s against 0.93 s. With that and the wait of a bench's later mutant rows for its first row, ``make mutants IDS="m01 m18 m37 m66 m67 m68 m70 m71 m92 m95"`` (the cd_pck rows) took 139 s of CPU against 210 s, and the 12 cd_lan rows (``m06 m08 m11 m36 m38 m39 m50 m51 m52 m74 m76 m77``, two of them proofs) 526 s against 683 s, each with an empty ccache on two cores of a loaded machine (6 and 7, and 4 and 5 for the cd_lan rows after the change) and with the same outcome for every row. CPU time is the measure here because other work shared the machine.
 
-With the row times of the last eight-core run scaled by the CPU that the ten rows above took (0.41 of their time there), the top-level rows need about 180 minutes of CPU with the old APB driver. Taking away the 76 to 79 percent measured above leaves about 40, and we project a two-core ``.ci/run`` of about 90 minutes: ``make mutants`` 34, ``make test`` 50 (top-level build about 20, top-level rows 20, unit builds and rows 10), ``make formal`` 3, and lint, elaboration and installs 2. This is a projection and not a measurement.
+With the row times of the last eight-core run scaled by the CPU that the ten rows above took (0.41 of their time there), the top-level rows need about 180 minutes of CPU. A driver that removes the APB cost without slowing Verilator down would leave about 40, and a two-core ``.ci/run`` of about 90 minutes, which is a projection for a change that is not in the tree.

@@ -31,27 +31,6 @@ module tb_apb (
     pprot = '0;
   end
 
-  // Bus values for the nonblocking update at this edge. The tasks are inlined at
-  // every call, and Verilator gives each inlined nonblocking assignment to a
-  // hierarchical signal a flag of its own that it tests on every evaluation, so
-  // the tasks hand the values to this one process instead.
-  logic [11:0] next_paddr = '0;
-  logic next_psel = 1'b0;
-  logic next_penable = 1'b0;
-  logic next_pwrite = 1'b0;
-  logic [31:0] next_pwdata = '0;
-  logic [3:0] next_pstrb = '0;
-  event drive;
-
-  always @(drive) begin
-    paddr <= next_paddr;
-    psel <= next_psel;
-    penable <= next_penable;
-    pwrite <= next_pwrite;
-    pwdata <= next_pwdata;
-    pstrb <= next_pstrb;
-  end
-
   task automatic transfer(input logic [11:0] address, input bit write, input logic [31:0] data,
                           input logic [3:0] strobe, output logic [31:0] read_data,
                           output bit error);
@@ -59,16 +38,14 @@ module tb_apb (
     while (busy) @(posedge aclk);
     busy = 1;
     @(posedge aclk);
-    next_paddr = address;
-    next_pwrite = write;
-    next_pwdata = write ? data : 32'h0;
-    next_pstrb = write ? strobe : 4'h0;
-    next_psel = 1'b1;
-    next_penable = 1'b0;
-    ->drive;
+    paddr <= address;
+    pwrite <= write;
+    pwdata <= write ? data : 32'h0;
+    pstrb <= write ? strobe : 4'h0;
+    psel <= 1'b1;
+    penable <= 1'b0;
     @(posedge aclk);
-    next_penable = 1'b1;
-    ->drive;
+    penable <= 1'b1;
     @(posedge aclk);
     while (pready !== 1'b1 && waited < READY_LIMIT) begin
       waited++;
@@ -77,9 +54,8 @@ module tb_apb (
     if (waited >= READY_LIMIT) tb_error($sformatf("%s no PREADY at 0x%03h", name, address));
     read_data = prdata;
     error = pslverr === 1'b1;
-    next_psel = 1'b0;
-    next_penable = 1'b0;
-    ->drive;
+    psel <= 1'b0;
+    penable <= 1'b0;
     busy = 0;
   endtask
 
