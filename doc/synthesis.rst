@@ -514,7 +514,7 @@ M7       5.4                         8.6
 Total    18.7                        21.2
 =======  ==========================  ===========================
 
-``cd_stm_tx`` has not been probed with the columns. The script placed its 47 tiles without overlap on a core made at 35 percent by OpenROAD's ``initialize_floorplan`` outside the flow, in seven columns (five of ``fakeregfile_32x46`` and two of ``fakeregfile_64x64``) with channels of 22.8 um on a die of 152.9 um, against 212.5 um at 18 percent. Neither block has been routed in detail with the new floorplan.
+Before its full layout, the script placed its 47 tiles without overlap on a core made at 35 percent by OpenROAD's ``initialize_floorplan`` outside the flow, in seven columns (five of ``fakeregfile_32x46`` and two of ``fakeregfile_64x64``) with channels of 22.8 um on a die of 152.9 um, against 212.5 um at 18 percent. Both blocks were then laid out in full with the columns (see Layout).
 
 Cells of cd_lan
 ---------------
@@ -767,6 +767,7 @@ cd_lan_rx_map   27,010  29,082  487.5  40.0   868    44.0   666.6  29.8   1,163 
 cd_upk_prs      37,734  39,644  -45.9  27.6   1,112  41.8   65.1   34.9   1,269  44.1   5,905   44     88 min    14.8 GB  FAIL
 cd_axs_wr       27,590  41,269  65.0   77.6   524    183.7  582.1  -17.6  937    131.4  12,288  43     78 min    14.9 GB  FAIL
 cd_stm_raw      2,333   14,573  517.2  46.6   1,165  78.3   708.4  -11.9  1,300  75.8   6,210   40     27 min    7.2 GB   FAIL
+cd_stm_tx       16,654  26,398  74.5   66.8   656    49.0   443.3  5.1    1,057  47.2   8,649   38     52 min    11.3 GB  PASS
 ==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  ======  =====  ========  =======  ======
 
 cd_pwr is the first unit with both clocks laid out under the bound on the lclk-aclk crossings (a ``set_max_delay -ignore_clock_latency`` of one lclk period in ``syn/constraint.sdc``). The crossing paths are data checks there, so they are inside the setup and hold figures, and its worst WC setup path ends in the width policy (``u_wpol.wpol_x8_s1``). The worst BC hold slack of ``cd_rtx_tx``, 14.4 ps, is at the write data of a replay RAM tile. ``cd_rtx_rx`` ends its WC setup at ``rx_prev_beat`` and has the smallest removal slack of these runs, 17.8 ps at WC on ``rx_hdr_v``. cd_reg has the smallest WC setup slack of the passing runs, 20.7 ps at ``prdata[1]``, an APB read data output under its port budget.
@@ -784,6 +785,8 @@ The six splits therefore now come from this layout (see Port budgets between the
 The second layout of ``cd_axs_wr``, with the clock tree built without dummy loads, passed clock tree synthesis and routed with no DRC violation and 65.0 ps of WC setup slack, but it fails BC hold by 17.6 ps at the write data of one side RAM tile of ``u_stage.u_seg``. The five worst endpoints, -14.3 to -17.6 ps, all sit on that tile, whose clock leaf buffer was legalized away from it, as the CTS run by hand had shown. That is the second attempt for this block, and the miss is listed in the README. ``cd_rtx_tx`` was laid out again on unchanged RTL with the same figures, so that ``make routed UNIT=cd_rtx`` could time the unit from both routed halves of the latest RTL: 784.4 ps of setup and 127.0 ps of hold slack at WC and 54.0 ps of hold slack at BC.
 
 ``cd_stm_raw`` with the tile columns of ``syn/tile_columns.tcl`` routed in full with no DRC violation in 27 minutes and 7.2 GB, against a first detailed-routing iteration killed at 14.8 GB with the tiles placed by the macro placer. It fails BC hold by 11.9 ps at the write data of one RAM tile of its receive queue, reached from the block's inputs, with five endpoints between -6.2 and -11.9 ps, and meets everything else with 517.2 ps of WC setup slack. Like ``cd_axs_wr``, it misses hold only at the fast corner and only at RAM tile pins.
+
+``cd_stm_tx`` with the same tile columns passed in 52 minutes and 11.3 GB, against a second detailed-routing iteration killed at 20.1 GB before, with 74.5 ps of WC setup slack at ``s_axis_tready`` and 5.1 ps of BC hold slack at the write data of a side RAM tile.
 
 The write queue class is the tightest path of cd_upk. It leaves the parser through the read select, runs through the buffer's take to ``buf_in_cnt`` and on into the reader's count in the same cycle, so it crosses two block boundaries and pays for port buffers and clock skew at both. The buffer keeps 7.4 ps of it after synthesis, and the layouts of the parser and the readers lost 21 to 101 ps of their synthesis slack on their worst paths, so the buffer's own layout is not expected to close this path.
 

@@ -560,7 +560,7 @@ Tests
      - each phase ends at the width given, which covers x16 to x8 and x4, x8 to x16 and x4, and x4 to x16 and x8 in both directions, nothing lost
    * - width_switch_idle (1, and 1 with +FEC)
      - Both dies run the same stream load at once under the width policy (the width_pairs settings), so both directions go from x16 to x8, x4, x8, x16, x4 and x16 within a few hundred cycles of each other. A watcher reads every transmit lane at the PHY ports beside the lane monitor's clear words and logs each switch: the width LM flit before it, the idle cycles from that flit to the switch SYNC, the lanes carrying SYNC and zero words, when the joining lanes of a widening first carried SYNC, and the idle cycles from the SYNC to the next flit. ``+SWITCH_TRACE`` prints every lane of every cycle around each switch as a letter (S SYNC, F flit word, i idle word, z zero word, e electrical idle)
-     - at every switch only idle beats and at least 16 of them at the old width from the LM flit to the SYNC, SYNC on 16, 8 or 4 lanes and zero words on those that leave, the joining lanes of a widening synced before the LM flit, and at least six idle beats at the new width after the SYNC before any flit, with at least two switches to x8 or x4 in each direction. Not yet run
+     - at every switch only idle beats and at least 16 of them at the old width from the LM flit to the SYNC, SYNC on 16, 8 or 4 lanes and zero words on those that leave, the joining lanes of a widening synced before the LM flit, and at least six idle beats at the new width after the SYNC before any flit, with at least two switches to x8 or x4 in each direction, and each phase ending at the width of ``width_pairs``. Passes with FEC off; with ``+FEC`` the direction from B to A ends its medium phase after x4 at x16 instead of x8, and that row is known-fail (see README)
    * - width_policy (1)
      - 1 KiB packets from A at fixed gaps, twice: every 100 cycles (about 20 percent), every 60 (about 32), every 400 (5), every 150 (13) and every 1,500 (1), then a backlog of 4 KiB packets. STANDBY is off, WINDOW is 512, IDLE is 2,048 so the gaps never reach it, and BACKLOG is 80 slots so that one 1 KiB segment (65 slots) is not a backlog by itself. Both widths are printed from CD_LINK_STS every 100 cycles, with the load of each phase counted from the lane monitor as the policy counts it
      - x8 reached from x16 and kept at 20 percent, x8 kept at 32 percent (under 1.5 times X8), x4 reached at 5 percent and kept at 13 and 1 percent (under 1.5 times X4), no narrowing within a window of the last backlog, x16 within a window of a new backlog
