@@ -61,7 +61,7 @@ known_failed=0
 
 for result in "$out"/*.result; do
   read -r status name time <"$result"
-  if echo "$known" | grep -qx "$name"; then
+  if echo "$known" | grep -qxF "$name"; then
     if [ "$status" = FAIL ]; then
       echo "KNOWN-FAIL formal $name (${time} s, see $out/${name/./_}.log)"
       known_failed=$((known_failed + 1))
@@ -74,6 +74,14 @@ for result in "$out"/*.result; do
     passed=$((passed + 1))
   else
     echo "FAIL formal $name ($status, ${time} s, see $out/${name/./_}.log)"
+    failed=$((failed + 1))
+  fi
+done
+
+# A listed task that no longer runs would otherwise never be checked again
+for name in $known; do
+  if [ ! -f "$out/${name/./_}.result" ]; then
+    echo "FAIL formal $name (listed known-fail, but no such task ran)"
     failed=$((failed + 1))
   fi
 done
