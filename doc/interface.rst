@@ -372,11 +372,12 @@ Frame bits  Field
 7:0         CRC-8, x^8 + x^2 + x + 1, initial value 0, over bits 63:8 most significant first
 ==========  ==============================================
 
-Every frame except ACK is acknowledged by an ACK frame carrying the same sequence bit, and the sender keeps one frame outstanding and sends it again after a timeout. A receiver accepts a frame with a good CRC, delivers it if its sequence bit is the expected one, and ACKs it either way. After its own reset the sideband first sends a RESET frame, so both ends restart their sequence bits, and the partner treats RESET as link loss. RESET uses sequence bit 0 outside the data sequence, and the first data frame after it also uses 0. Until its own RESET is acknowledged a die ignores every frame except RESET and ACK, and a die that receives RESET restarts both its sequence bits and sends any outstanding frame again, except a REG_RESP (see Registers). The retry timeout is 1,536 ``aclk`` cycles. Frames for training that arrive while the link domain is in reset are acknowledged and dropped, except while OFF holds it in reset. A training frame other than LINK_DOWN then gets no ACK, and the partner sends it again until the link domain runs and takes it, because the partner reads the ACK of its TRAIN_REQ as the request taken by our link domain (see Training). After a reset of its link domain a die sends LINK_DOWN as its next new frame, and it drops frames for training until the partner has acknowledged that LINK_DOWN and holds their ACKs until then, so a training frame that the partner sent before it had the LINK_DOWN starts no training. No training frame is sent once the training step that formed it has ended through a reset of the link domain, a received LINK_DOWN or RESET, or a restart or the end of the training. A training frame that was already sent then keeps its sequence bit and goes again as a frame with opcode 0x00, which the receiver acknowledges and drops, and which an ACK of the original frame also ends. After a reset of the link domain the LINK_DOWN follows it, so the partner takes exactly one LINK_DOWN for each reset. When several frames wait, LINK_DOWN goes first, then training, power and register messages in that order.
+Every frame except ACK is acknowledged by an ACK frame carrying the same sequence bit, and the sender keeps one frame outstanding and sends it again after a timeout. A receiver accepts a frame with a good CRC, delivers it if its sequence bit is the expected one, and ACKs it either way. After its own reset the sideband first sends a RESET frame, so both ends restart their sequence bits, and the partner treats RESET as link loss. RESET uses sequence bit 0 outside the data sequence, and the first data frame after it also uses 0. Until its own RESET is acknowledged a die ignores every frame except RESET and ACK, and a die that receives RESET restarts both its sequence bits and sends any outstanding frame again, except a REG_RESP (see Registers) or a training frame, whose step the RESET ends. The retry timeout is 1,536 ``aclk`` cycles. Frames for training that arrive while the link domain is in reset are acknowledged and dropped, except while OFF holds it in reset. A training frame other than LINK_DOWN then gets no ACK, and the partner sends it again until the link domain runs and takes it, because the partner reads the ACK of its TRAIN_REQ as the request taken by our link domain (see Training). After a reset of its link domain a die sends LINK_DOWN as its next new frame, and it drops frames for training until the partner has acknowledged that LINK_DOWN and holds their ACKs until then, so a training frame that the partner sent before it had the LINK_DOWN starts no training. No training frame is sent once the training step that formed it has ended through a reset of the link domain, a received LINK_DOWN or RESET, or a restart or the end of the training. A training frame that was already sent then keeps its sequence bit and goes again as VOID (opcode 0x00), which the receiver acknowledges and drops, and which an ACK of the original frame also ends. After a reset of the link domain the LINK_DOWN follows it, so the partner takes exactly one LINK_DOWN for each reset. When several frames wait, LINK_DOWN goes first, then training, power and register messages in that order.
 
 ===========  ====  ==========================================================================
 Message      Code  Payload
 ===========  ====  ==========================================================================
+VOID         0x00  none. Replaces a sent training frame whose step has ended, acknowledged and dropped
 RESET        0x01  none
 ACK          0x02  5:0 opcode of the acknowledged frame
 TRAIN_REQ    0x03  0 link-layer reset, 2:1 width limit, 3 SPARE_EN, 4 retrain, 5 FEC_EN, 15:8 epoch
