@@ -83,6 +83,16 @@ ifeq ($(CD_SYN_BLOCK),cd_axs_wr)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
 endif
 
+# cd_axs_wr and cd_stm_raw missed BC hold after routing at RAM tile inputs
+# only. The flow repairs hold at both corners, but to zero slack on estimated
+# wires, and the extracted wires speed up the register clock tree and the
+# write data more than the clock of a tile, which is mostly its own 25 fF
+# clock pins. Hold repair in these blocks therefore stops 20 ps above zero,
+# and it adds no hold buffer where setup slack cannot take it.
+ifneq ($(filter cd_axs_wr cd_stm_raw,$(CD_SYN_BLOCK)),)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # Macro placement stood the RAM tiles of cd_upk_buf in two columns along the
 # west edge, where 1,802 of its ports sit on M4 behind them, and global routing
 # overflowed over both columns. The tiles go in rows along the south and north
