@@ -15,7 +15,12 @@ module cd_reg #(
     input  wire                     aclk,
     input  wire                     arst_n,
     input  wire                     lclk,
+    // The link reset clears the TRAIN and DISABLE hold as it clears cd_trn,
+    // and cd_reg_link also samples it through a cd_sync to mask the link
+    // inputs while it is under way
+    // verilator lint_off SYNCASYNCNET
     input  wire                     lrst_n,
+    // verilator lint_on SYNCASYNCNET
     input  wire                     lnk_in_reset,
     input  wire [             11:0] paddr,
     input  wire                     psel,
@@ -80,6 +85,7 @@ module cd_reg #(
     input  wire [              1:0] pwr_reg_pstate,
     input  wire                     pwr_reg_wake_valid,
     input  wire [             15:0] pwr_reg_wake_lat,
+    input  wire                     pwr_reg_clk_en,
     input  wire                     sbd_up,
     input  wire                     sbd_reg_err,
     input  wire                     sbd_reg_lost,
@@ -142,6 +148,7 @@ module cd_reg #(
   wire reg_cfg_link_valid;
   wire reg_link_train_tog;
   wire reg_link_retrain_tog;
+  wire reg_link_disable;
   reg reg_cfg_dirty;
   wire reg_sts_send;
   wire [STS_W-1:0] reg_sts_link;
@@ -295,7 +302,7 @@ module cd_reg #(
       .dst_data (reg_cfg_link)
   );
 
-  assign {cfg_disable, reg_link_retrain_tog, reg_link_train_tog} = reg_cfg_link[CFG_W-1-:3];
+  assign {reg_link_disable, reg_link_retrain_tog, reg_link_train_tog} = reg_cfg_link[CFG_W-1-:3];
   assign {cfg_auto_train, cfg_xmon_en, cfg_wpol_en, cfg_spare_en, cfg_width} =
       reg_cfg_link[CFG_W-4-:6];
   assign {cfg_pool_cap, cfg_crd_alloc} = reg_cfg_link[CFG_W-10-:48];
@@ -322,10 +329,13 @@ module cd_reg #(
       .lclk              (lclk),
       .rst_n             (reg_lrst_n),
       .lnk_rst_n         (lrst_n),
+      .link_clk_en       (pwr_reg_clk_en),
       .link_train_tog    (reg_link_train_tog),
       .link_retrain_tog  (reg_link_retrain_tog),
+      .link_disable      (reg_link_disable),
       .cfg_train         (cfg_train),
       .cfg_retrain       (cfg_retrain),
+      .cfg_disable       (cfg_disable),
       .trn_reg_lstate    (trn_reg_lstate),
       .trn_reg_tx_width  (trn_reg_tx_width),
       .trn_reg_rx_width  (trn_reg_rx_width),

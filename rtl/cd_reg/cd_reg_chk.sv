@@ -139,7 +139,13 @@ module cd_reg_link_chk (
     input logic       link_down_evt,
     input logic       link_wake_valid,
     input logic       link_fec_end,
-    input logic [2:0] link_lstate_prev
+    input logic [2:0] link_lstate_prev,
+    input logic       link_clk_en,
+    input logic       link_disable_rise,
+    input logic       link_train_want,
+    input logic       link_disable_want,
+    input logic       cfg_train,
+    input logic       cfg_disable
 );
 
   // The link-running flag falls two lclk edges into a link reset, and while
@@ -154,6 +160,54 @@ module cd_reg_link_chk (
 
   c_link_reset :
   cover property (@(posedge lclk) disable iff (!rst_n) $fell(link_run));
+
+  // cd_trn's edge detectors on the gated clock, which samples exactly when
+  // link_clk_en is high at the lclk edge
+  logic core_train_q;
+  logic core_disable_q;
+
+  always_ff @(posedge lclk or negedge lnk_rst_n) begin
+    if (!lnk_rst_n) begin
+      core_train_q   <= 1'b0;
+      core_disable_q <= 1'b0;
+    end else if (link_clk_en) begin
+      core_train_q   <= cfg_train;
+      core_disable_q <= cfg_disable;
+    end
+  end
+
+  // TRAIN held while the gate is closed, taken once as a rising edge, then
+  // dropped. A DISABLE written meanwhile may drop it untaken.
+  a_train_held :
+  assert property (@(posedge lclk) disable iff (!rst_n || !lnk_rst_n)
+                   cfg_train && !link_clk_en && !link_disable_rise |=> cfg_train);
+  a_train_edge :
+  assert property (@(posedge lclk) disable iff (!rst_n || !lnk_rst_n)
+                   cfg_train && link_clk_en |-> !core_train_q);
+  a_train_dropped :
+  assert property (@(posedge lclk) disable iff (!rst_n || !lnk_rst_n)
+                   cfg_train && link_clk_en |=> !cfg_train);
+  a_train_after_disable :
+  assert property (@(posedge lclk) disable iff (!rst_n || !lnk_rst_n)
+                   cfg_train |-> !link_disable_want);
+
+  // The same for a DISABLE not yet taken
+  a_disable_held :
+  assert property (@(posedge lclk) disable iff (!rst_n || !lnk_rst_n)
+                   link_disable_want && cfg_disable && !link_clk_en |=> cfg_disable);
+  a_disable_edge :
+  assert property (@(posedge lclk) disable iff (!rst_n || !lnk_rst_n)
+                   link_disable_want && cfg_disable && link_clk_en |-> !core_disable_q);
+
+  c_train_held :
+  cover property (@(posedge lclk) disable iff (!rst_n || !lnk_rst_n)
+                  cfg_train && !link_clk_en);
+  c_disable_held :
+  cover property (@(posedge lclk) disable iff (!rst_n || !lnk_rst_n)
+                  link_disable_want && cfg_disable && !link_clk_en);
+  c_train_behind_disable :
+  cover property (@(posedge lclk) disable iff (!rst_n || !lnk_rst_n)
+                  link_train_want && link_disable_want);
 
 endmodule
 

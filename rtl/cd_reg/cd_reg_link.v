@@ -1,10 +1,11 @@
 // Link-domain half of the register block on the free-running lclk. It turns
-// the TRAIN and RETRAIN toggles into pulses, collects link status and error
-// pulses for the status crossing, and keeps the event counters, which it
-// returns one at a time on request. It is reset only with the auxiliary
-// domain, so the counters survive a reset of the link domain alone. Because
-// that reset clears the link units between lclk edges, everything taken from
-// them passes a cd_sync first.
+// the TRAIN and RETRAIN toggles and the DISABLE level into pulses for cd_trn,
+// collects link status and error pulses for the status crossing, and keeps
+// the event counters, which it returns one at a time on request. It is reset
+// only with the auxiliary domain, so the counters survive a reset of the link
+// domain alone. Because that reset clears the link units between lclk edges,
+// everything taken from them passes a cd_sync first. TRAIN and DISABLE are
+// held while the core clock gate is closed, in flops reset with cd_trn.
 
 module cd_reg_link #(
     parameter integer LANES   = 18,
@@ -15,10 +16,13 @@ module cd_reg_link #(
     input  wire               lclk,
     input  wire               rst_n,
     input  wire               lnk_rst_n,
+    input  wire               link_clk_en,
     input  wire               link_train_tog,
     input  wire               link_retrain_tog,
+    input  wire               link_disable,
     output wire               cfg_train,
     output wire               cfg_retrain,
+    output wire               cfg_disable,
     input  wire [        2:0] trn_reg_lstate,
     input  wire [        1:0] trn_reg_tx_width,
     input  wire [        1:0] trn_reg_rx_width,
@@ -98,8 +102,22 @@ module cd_reg_link #(
 
   reg                    link_train_prev;
   reg                    link_retrain_prev;
-  reg                    link_train_q;
+  reg                    link_disable_prev;
   reg                    link_retrain_q;
+  wire                   link_train_new;
+  wire                   link_disable_rise;
+  wire                   link_train_taken;
+  wire                   link_disable_taken;
+  wire                   link_train_want_next;
+  wire                   link_disable_want_next;
+  wire                   link_train_seen_next;
+  wire                   link_disable_seen_next;
+  reg                    link_train_want;
+  reg                    link_train_seen;
+  reg                    link_train_q;
+  reg                    link_disable_want;
+  reg                    link_disable_seen;
+  reg                    link_disable_q;
   reg     [         2:0] link_lstate_prev;
   wire                   link_down_evt;
   wire    [CD_ERR_W-1:0] link_err_now;
@@ -171,18 +189,58 @@ module cd_reg_link #(
     if (!rst_n) begin
       link_train_prev   <= 1'b0;
       link_retrain_prev <= 1'b0;
-      link_train_q      <= 1'b0;
+      link_disable_prev <= 1'b0;
       link_retrain_q    <= 1'b0;
     end else begin
       link_train_prev   <= link_train_tog;
       link_retrain_prev <= link_retrain_tog;
-      link_train_q      <= link_train_tog ^ link_train_prev;
+      link_disable_prev <= link_disable;
       link_retrain_q    <= link_retrain_tog ^ link_retrain_prev;
+    end
+  end
+
+  assign link_train_new = link_train_tog ^ link_train_prev;
+  assign link_disable_rise = link_disable & ~link_disable_prev;
+
+  // TRAIN and DISABLE into the gated core clock. The latch of the gate passes
+  // an edge exactly when link_clk_en is high at that edge, so a pulse seen
+  // with the enable high has been taken. The seen flags copy the last value
+  // cd_trn sampled, because cd_trn acts on a rising edge only: a new pulse
+  // waits until cd_trn has sampled a low after the previous one. A DISABLE
+  // drops a TRAIN that has not been taken (as a later DISABLE would undo
+  // it), and a TRAIN written after a DISABLE waits until the DISABLE is
+  // taken. Once taken, cfg_disable follows the DISABLE bit again. These flops
+  // share cd_trn's reset, so a write that meets a link reset is lost with the
+  // state it would have changed.
+  assign link_train_taken = link_clk_en & link_train_q;
+  assign link_disable_taken = link_clk_en & link_disable_q & link_disable_want;
+  assign link_train_want_next = ~link_disable_rise &
+      (link_train_new | (link_train_want & ~link_train_taken));
+  assign link_disable_want_next = link_disable_rise | (link_disable_want & ~link_disable_taken);
+  assign link_train_seen_next = link_clk_en ? link_train_q : link_train_seen;
+  assign link_disable_seen_next = link_clk_en ? link_disable_q : link_disable_seen;
+
+  always @(posedge lclk or negedge lnk_rst_n) begin
+    if (!lnk_rst_n) begin
+      link_train_want   <= 1'b0;
+      link_train_seen   <= 1'b0;
+      link_train_q      <= 1'b0;
+      link_disable_want <= 1'b0;
+      link_disable_seen <= 1'b0;
+      link_disable_q    <= 1'b0;
+    end else begin
+      link_train_want   <= link_train_want_next;
+      link_train_seen   <= link_train_seen_next;
+      link_train_q      <= link_train_want_next & ~link_train_seen_next & ~link_disable_want_next;
+      link_disable_want <= link_disable_want_next;
+      link_disable_seen <= link_disable_seen_next;
+      link_disable_q    <= link_disable_want_next ? ~link_disable_seen_next : link_disable;
     end
   end
 
   assign cfg_train = link_train_q;
   assign cfg_retrain = link_retrain_q;
+  assign cfg_disable = link_disable_q;
 
   // Error pulses, held until the status crossing takes them
   assign link_down_evt = link_run & (link_lstate_prev == CD_LST_ACTIVE) &

@@ -1305,6 +1305,7 @@ module cd_top (
       .pwr_reg_pstate    (pwr_reg_pstate),
       .pwr_reg_wake_valid(pwr_reg_wake_valid),
       .pwr_reg_wake_lat  (pwr_reg_wake_lat),
+      .pwr_reg_clk_en    (pwr_core_clk_en | cg_test_en),
       .sbd_up            (sbd_up),
       .sbd_reg_err       (sbd_reg_err),
       .sbd_reg_lost      (sbd_reg_lost),

@@ -114,6 +114,19 @@ module tb_cd_reg;
   bit fec_direct = 1'b0;
   logic [7:0] err_seen = '0;
 
+  // Core clock gate with cd_trn's edge detectors behind it. The testbench
+  // drives the enable between lclk edges, as cd_pwr does from a flop.
+  logic core_en = 1'b1;
+  logic core_clk;
+  logic core_train_q;
+  logic core_disable_q;
+  int core_edges = 0;
+  int core_trains = 0;
+  int core_disables = 0;
+  int core_last_train = 0;
+  int core_last_disable = 0;
+  bit core_flicker = 1'b0;
+
   always #5000 aclk = ~aclk;
   always #1042 lclk = ~lclk;
 
@@ -213,11 +226,38 @@ module tb_cd_reg;
       .pwr_reg_pstate(pwr_reg_pstate),
       .pwr_reg_wake_valid(pwr_reg_wake_valid),
       .pwr_reg_wake_lat(pwr_reg_wake_lat),
+      .pwr_reg_clk_en(core_en),
       .sbd_up(sbd_up),
       .sbd_reg_err(sbd_reg_err),
       .sbd_reg_lost(sbd_reg_lost),
       .sbd_reg_flush(sbd_reg_flush)
   );
+
+  cd_clk_gate u_core_gate (
+      .clk_in (lclk),
+      .en     (core_en),
+      .test_en(1'b0),
+      .clk_out(core_clk)
+  );
+
+  always @(posedge core_clk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      core_train_q   <= 1'b0;
+      core_disable_q <= 1'b0;
+    end else begin
+      core_edges++;
+      if (cfg_train && !core_train_q) begin
+        core_trains++;
+        core_last_train = core_edges;
+      end
+      if (cfg_disable && !core_disable_q) begin
+        core_disables++;
+        core_last_disable = core_edges;
+      end
+      core_train_q   <= cfg_train;
+      core_disable_q <= cfg_disable;
+    end
+  end
 
   // Register table
   function automatic void add(string name, logic [11:0] addr, kind_e kind, logic [31:0] reset,
@@ -1090,6 +1130,136 @@ module tb_cd_reg;
     apb_write(12'h044, 32'h0);
   endtask
 
+  // TRAIN and DISABLE into a core clock that is gated
+  task automatic expect_core(int trains, int disables, string what);
+    checks++;
+    if (core_trains != trains || core_disables != disables) begin
+      $display("ERROR %s: the core clock took %0d TRAIN and %0d DISABLE, expected %0d and %0d",
+               what, core_trains, core_disables, trains, disables);
+      errors++;
+    end
+  endtask
+
+  task automatic set_core_en(logic value);
+    @(posedge lclk);
+    #100;
+    core_en = value;
+  endtask
+
+  task automatic sleep_writes(logic [31:0] first, logic [31:0] second, bit two);
+    set_core_en(1'b0);
+    repeat ($urandom_range(20, 2)) @(posedge aclk);
+    apb_write(12'h008, first);
+    if (two) begin
+      repeat ($urandom_range(40, 0)) @(posedge aclk);
+      apb_write(12'h008, second);
+    end
+    repeat ($urandom_range(500, 50)) @(posedge aclk);
+  endtask
+
+  task automatic wake_core();
+    set_core_en(1'b1);
+    repeat (20) @(posedge aclk);
+  endtask
+
+  task automatic check_gated_ctrl();
+    int trains;
+    int disables;
+    int waited;
+
+    // TRAIN written while the gate is closed
+    sleep_writes(32'h1, 32'h0, 1'b0);
+    expect_core(0, 0, "TRAIN written with the core clock stopped");
+    checks++;
+    if (cfg_train !== 1'b1) begin
+      $display("ERROR cfg_train not held while the core clock is stopped");
+      errors++;
+    end
+    wake_core();
+    expect_core(1, 0, "TRAIN after the core clock returns");
+
+    // The gate closes at the edge after the core took a TRAIN, so the core's
+    // detector keeps the 1 through the stop, and a TRAIN follows in the stop
+    fork
+      apb_write(12'h008, 32'h1);
+    join_none
+    @(posedge lclk iff (cfg_train === 1'b1 && core_en));
+    #100;
+    core_en = 1'b0;
+    wait fork;
+    sleep_writes(32'h1, 32'h0, 1'b0);
+    expect_core(2, 0, "TRAIN taken as the gate closed");
+    wake_core();
+    expect_core(3, 0, "second TRAIN after the core clock returns");
+
+    // DISABLE then TRAIN in one stop: both, DISABLE first
+    sleep_writes(32'h4, 32'h1, 1'b1);
+    expect_core(3, 0, "DISABLE and TRAIN with the core clock stopped");
+    wake_core();
+    expect_core(4, 1, "DISABLE then TRAIN after the core clock returns");
+    checks++;
+    if (core_last_train <= core_last_disable) begin
+      $display("ERROR TRAIN at core edge %0d, not after DISABLE at %0d", core_last_train,
+               core_last_disable);
+      errors++;
+    end
+
+    // TRAIN then DISABLE in one stop: the DISABLE undoes the TRAIN
+    sleep_writes(32'h1, 32'h4, 1'b1);
+    wake_core();
+    expect_core(4, 2, "TRAIN then DISABLE after the core clock returns");
+
+    // With DISABLE set and taken, TRAIN clears it and DISABLE sets it again
+    sleep_writes(32'h1, 32'h4, 1'b1);
+    wake_core();
+    expect_core(4, 3, "DISABLE written again in one stop");
+    apb_write(12'h008, 32'h0);
+    repeat (20) @(posedge aclk);
+    expect_core(4, 3, "DISABLE cleared");
+
+    // TRAIN writes while the gate opens and closes at random
+    trains = core_trains;
+    disables = core_disables;
+    core_flicker = 1'b1;
+    fork
+      while (core_flicker) begin
+        set_core_en(1'($urandom_range(2) == 0));
+        if ($urandom_range(15) == 0) repeat ($urandom_range(200, 20)) @(posedge lclk);
+      end
+    join_none
+    for (int write = 0; write < 30; write++) begin
+      apb_write(12'h008, 32'h1);
+      waited = 0;
+      while (core_trains == trains && waited < 2000) begin
+        @(posedge lclk);
+        waited++;
+      end
+      trains++;
+      repeat ($urandom_range(30)) @(posedge aclk);
+    end
+    core_flicker = 1'b0;
+    wait fork;
+    wake_core();
+    expect_core(trains, disables, "TRAIN writes with the gate opening at random");
+
+    // A link reset drops a TRAIN still waiting for the core clock, as cd_trn
+    // drops one it has taken
+    sleep_writes(32'h1, 32'h0, 1'b0);
+    @(negedge aclk);
+    lrst_in_n = 1'b0;
+    #100;
+    core_en = 1'b1;
+    @(posedge lnk_in_reset);
+    repeat (5) @(posedge aclk);
+    lrst_in_n = 1'b1;
+    @(negedge lnk_in_reset);
+    repeat (20) @(posedge aclk);
+    expect_core(trains, disables, "TRAIN written before a link reset");
+    apb_write(12'h008, 32'h1);
+    repeat (20) @(posedge aclk);
+    expect_core(trains + 1, disables, "TRAIN after a link reset");
+  endtask
+
   // Watchdog
   initial begin
     repeat (400000) @(posedge aclk);
@@ -1170,6 +1340,14 @@ module tb_cd_reg;
 
     if (test_name == "partner_flush") begin
       check_partner_flush();
+      $display("checks %0d, errors %0d", checks, errors);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
+
+    if (test_name == "gated_ctrl") begin
+      check_gated_ctrl();
       $display("checks %0d, errors %0d", checks, errors);
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED");
