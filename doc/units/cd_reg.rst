@@ -27,7 +27,18 @@ bits outside the fields of a register        read zero, writes ignored
 Configuration crossing
 ----------------------
 
-The link-domain fields (CD_LINK_CFG, CD_CRD_ALLOC0/1, CD_WRR, CD_RTX_CFG, CD_CRD_CFG, CD_PWR_CFG.IDLE, CD_WPOL_CFG, CD_WPOL_THR, DISABLE and toggles for TRAIN and RETRAIN) form one 202-bit bundle. Any write to one of these registers marks the bundle dirty, and when no transfer is in flight the whole bundle is captured in a holding register and a request toggle flips. The link side sees the toggle through ``cd_sync``, copies the holding register and answers with its own toggle. A transfer takes about two ``aclk`` and three ``lclk`` cycles, and writes that arrive meanwhile go in the next one. Because TRAIN and RETRAIN travel in the same bundle, a TRAIN pulse always finds the configuration written before it. ``cfg_train`` and ``cfg_retrain`` are single ``lclk`` pulses made from the toggles.
+The link-domain fields (CD_LINK_CFG, CD_CRD_ALLOC0/1, CD_WRR, CD_RTX_CFG, CD_CRD_CFG, CD_PWR_CFG.IDLE, CD_WPOL_CFG, CD_WPOL_THR, DISABLE and toggles for TRAIN and RETRAIN) form one 202-bit bundle. Any write to one of these registers marks the bundle dirty, and when no transfer is in flight the whole bundle is captured in a holding register and a request toggle flips. The link side sees the toggle through ``cd_sync``, copies the holding register and answers with its own toggle. A transfer takes about two ``aclk`` and three ``lclk`` cycles, and writes that arrive meanwhile go in the next one. Because TRAIN and RETRAIN travel in the same bundle, a TRAIN pulse always finds the configuration written before it. ``cfg_retrain`` is a single ``lclk`` pulse made from its toggle. ``cfg_train`` and ``cfg_disable`` are made as described next.
+
+Control pulses into the core clock
+----------------------------------
+
+cd_trn runs on ``lclk_core``, which cd_pwr gates in SLEEP, and acts on the rising edge of ``cfg_train`` and ``cfg_disable``. A one-cycle pulse on ``lclk`` would be missed while the gate is closed, so ``cd_reg_link`` holds TRAIN and DISABLE until cd_trn has sampled them. It gets the gate's enable as ``pwr_reg_clk_en`` (``pwr_core_clk_en`` or the scan enable in cd_top). The gate's latch passes an ``lclk`` edge exactly when the enable is high at that edge, so a pulse that is high at such an edge has been taken and drops after it.
+
+cd_trn sees an edge only if it sampled a low before, and it keeps its last sample while the gate is closed. Suppose the gate closes right after cd_trn took a TRAIN and another TRAIN is written in SLEEP. cd_trn still holds the 1 from the first, so the second must stay low for one open edge before it rises. We keep a copy of cd_trn's last sample (updated only at open edges) for each signal and present a new pulse only while that copy is low. Every TRAIN or DISABLE written is therefore seen by cd_trn exactly once, and TRAINs written within one SLEEP count as one.
+
+The writes also keep their order. A DISABLE drops a TRAIN that cd_trn has not yet taken, as it would undo that TRAIN anyway, and this includes a TRAIN written together with it. A TRAIN written after a DISABLE waits until the DISABLE has been taken, so DISABLE then TRAIN in one SLEEP reaches cd_trn as a link loss followed by a new training. Once its edge is taken, ``cfg_disable`` follows the DISABLE bit again. After a reset of the link domain alone it therefore gives cd_trn the edge again while the bit is set.
+
+The hold flops and the copies are reset with the link domain, as cd_trn is, so they always agree with cd_trn's detectors. A TRAIN or DISABLE that meets a reset of the link domain is lost with the training state it would have changed. RETRAIN is not held, because a RETRAIN written in SLEEP is served by the retrain that ends every SLEEP (interface specification, Power states). cd_pwr takes ``cfg_retrain`` on the ungated ``lclk``.
 
 CD_LINK_CFG.FEC_EN leaves the block as ``reg_trn_fec_en`` for cd_trn and LT_THRESH as ``cfg_lt_thresh`` for cd_lan, both on ``lclk`` like the other link fields. They sit at the bottom of the bundle, below CD_WPOL_THR.
 
@@ -85,7 +96,7 @@ Every event input is a one-cycle pulse on ``lclk``, and ``pwr_reg_wake_*`` and `
 Link-domain reset
 -----------------
 
-The units that drive the event and status inputs are reset by the link domain reset, and that reset is asserted as soon as ``lrst_n`` falls, between ``lclk`` edges, because their ports must close at once. The link half of cd_reg is not in that reset, so it would otherwise sample inputs that can change at any moment. A counter taking its enable in that moment could end up at neither its old value nor its old value plus one, and the status crossing could capture half old and half new fields. We therefore treat every input from the link units as an asynchronous signal. All of them (169 bits with the 18 lanes of cd_top) pass one two-flop ``cd_sync`` on ``lclk`` before anything uses them, so each bit reaches the counters and the status crossing as a settled 0 or 1.
+The units that drive the event and status inputs are reset by the link domain reset, and that reset is asserted as soon as ``lrst_n`` falls, between ``lclk`` edges, because their ports must close at once. The link half of cd_reg (apart from the hold of TRAIN and DISABLE) is not in that reset, so it would otherwise sample inputs that can change at any moment. A counter taking its enable in that moment could end up at neither its old value nor its old value plus one, and the status crossing could capture half old and half new fields. We therefore treat every input from the link units as an asynchronous signal. All of them (169 bits with the 18 lanes of cd_top) pass one two-flop ``cd_sync`` on ``lclk`` before anything uses them, so each bit reaches the counters and the status crossing as a settled 0 or 1.
 
 A bit that is settled can still belong to a multi-bit value that is only half cleared. ``cd_reg_link`` therefore also synchronizes the link reset itself (``lrst_n`` of cd_reg) into a link-running flag, which falls with the same two-flop delay as the inputs. While it is low, the wake figures and FEC counts are not taken, and the last link state is held at DOWN so that LINK_DOWN is not raised on the ``lclk`` side. The ``aclk`` side already raises LINK_DOWN when the link domain enters reset from ACTIVE. Single-bit events need no mask: an event in the cycle the reset arrives is counted once or not at all.
 
@@ -112,5 +123,7 @@ A second case, ``link_down``, keeps the link domain out of reset and moves the l
 The ``partner_reset`` case ends a remote read and a remote write with ``sbd_reg_lost`` after the testbench has taken each request, and requires CD_RMT_CTRL to read 0x40000123 and 0x40010044, CD_RMT_RDATA to stay at zero, and the next access to complete with its data and ERR clear. It then pulses ``sbd_reg_lost`` while a request still waits in cd_reg, which must be sent and complete normally, and once with no access in flight, which must change nothing.
 
 The ``partner_flush`` case pulses ``sbd_reg_flush`` while the answer to a partner's read waits for cd_sbd, while it waits behind our own request, and while our own request waits behind it, and each time no answer may leave in the next 100 cycles while our request must go out exactly once. It does the same four times for a remote counter read caught 0 to 12 cycles after it was taken, after which a read of CD_ID must be answered with its own value and an APB read of CD_WAKES must complete. A REG_WR to CD_IRQ_EN taken in the cycle of the flush must not be executed or answered, and the next one must be. The case then flushes 0 to 3 cycles after a REG_RD of CD_ID is taken, which catches the request in the slot, the answer as it is built and the answer in the message register, and no answer may leave. Last, a REG_WR to CD_IRQ_EN that executes in the cycle of the flush must be written and not answered. The bound checker counts the answers owed to the partner since its last RESET and asserts that no REG_RESP is handed to cd_sbd without one, and ``dv/formal/cd_reg.sby`` proves the same for any sequence of inputs (doc/formal.rst).
+
+The ``gated_ctrl`` case puts a ``cd_clk_gate`` and a model of cd_trn's edge detectors behind ``pwr_reg_clk_en`` and counts the TRAIN and DISABLE edges the model takes. A TRAIN written with the enable low must not be taken while it stays low, ``cfg_train`` must stay high, and it must be taken exactly once after the enable returns. The case then closes the gate at the edge after a TRAIN was taken and writes another, which must also be taken once. DISABLE then TRAIN in one stop must give both, with the TRAIN at a later core edge, while TRAIN then DISABLE must give the DISABLE alone, also when DISABLE was already set and seen. Thirty TRAIN writes with the enable switched at random must give thirty edges, and a TRAIN held when the link domain is reset must give none. The bound checker asserts that a TRAIN is held while the enable is low, is taken as a rising edge and drops after it, that no TRAIN is offered while a DISABLE waits, and the same hold and edge for DISABLE.
 
 The ``fec`` case covers the FEC fields. FEC_EN and LT_THRESH must reach ``reg_trn_fec_en`` and ``cfg_lt_thresh`` with their reset values 0 and 2, and after writes through single byte strobes, and bit 7 between them must stay zero. CD_LINK_STS.FEC must follow ``trn_fec_on`` both ways. Both FEC counters are then driven by windows with known counts, including windows with ``fec_reg_end`` low that must not count. They are loaded a few counts short of the wrap through the hierarchy, because 2^32 windows do not fit in a unit test, and must read 7 and 1 after it. 200 random windows follow, and a write must leave both counters unchanged. The counters must keep their values through a link-domain reset and return to zero after an auxiliary reset. The ``regs`` case also drives random FEC windows among its other event pulses.
