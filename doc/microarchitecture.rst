@@ -6,7 +6,7 @@ The adapter is thirteen units under ``cd_top``. Local traffic enters at cd_axs (
 Clocking
 --------
 
-``lclk_core`` is ``lclk`` behind the domain clock gate, which closes in SLEEP and OFF. ``lclk_tx`` is ``lclk_core`` behind the transmit gate, which closes in STANDBY and clocks only the transmit half of cd_lan. cd_pwr and the link-domain half of cd_reg run on the ungated ``lclk``. The link domain reset is ``lrst_n`` and ``arst_n`` combined with the OFF hold from cd_pwr. It is asserted at once and released through a reset synchronizer, which also waits until the ``aclk`` side has seen the reset as ``lnk_in_reset``. A short pulse on ``lrst_n`` therefore still reaches cd_sbd, cd_pwr and cd_reg, and the ``aclk`` half of every crossing is in reset before the ``lclk`` half leaves it. Flops outside the link reset (the ``aclk`` side of cd_sbd and the link half of cd_reg) never sample a link-domain flop directly, because the reset clears those between their clock edges. They take such signals through a ``cd_sync`` or through a ``cd_async_fifo`` whose cross resets are clocked.
+``lclk_core`` is ``lclk`` behind the domain clock gate, which closes in SLEEP and OFF. ``lclk_tx`` is ``lclk_core`` behind the transmit gate, which closes in STANDBY and clocks only the transmit half of cd_lan. cd_pwr and the link-domain half of cd_reg run on the ungated ``lclk``. The link domain reset is ``lrst_n`` and ``arst_n`` combined with the OFF hold from cd_pwr. It is asserted at once and released through a reset synchronizer, which also waits until the ``aclk`` side has seen the reset as ``lnk_in_reset``. A short pulse on ``lrst_n`` therefore still reaches cd_sbd, cd_pwr and cd_reg, and the ``aclk`` half of every crossing is in reset before the ``lclk`` half leaves it. Flops outside the link reset (the ``aclk`` side of cd_sbd and the link half of cd_reg, except its TRAIN and DISABLE hold flops, which share cd_trn's reset) never sample a link-domain flop directly, because the reset clears those between their clock edges. They take such signals through a ``cd_sync`` or through a ``cd_async_fifo`` whose cross resets are clocked.
 
 Message interfaces
 ------------------

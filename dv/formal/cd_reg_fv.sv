@@ -90,6 +90,7 @@ module cd_reg_fv (
       .pwr_reg_pstate     (pwr_reg_pstate),
       .pwr_reg_wake_valid (pwr_reg_wake_valid),
       .pwr_reg_wake_lat   (pwr_reg_wake_lat),
+      .pwr_reg_clk_en     (1'b1),
       .sbd_up             (sbd_up),
       .sbd_reg_err        (sbd_reg_err),
       .sbd_reg_lost       (sbd_reg_lost),
