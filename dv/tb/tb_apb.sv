@@ -31,6 +31,27 @@ module tb_apb (
     pprot = '0;
   end
 
+  // Bus values for the next falling edge
+  logic [11:0] next_paddr = '0;
+  logic next_psel = 1'b0;
+  logic next_penable = 1'b0;
+  logic next_pwrite = 1'b0;
+  logic [31:0] next_pwdata = '0;
+  logic [3:0] next_pstrb = '0;
+
+  // The tasks are inlined at every call, where each nonblocking assignment to the bus
+  // would get a flag of its own that is tested at every evaluation. The tasks set
+  // the copies above with blocking assignments instead, and this process puts them on
+  // the bus half a cycle later, still ahead of the rising edge that samples them.
+  always @(negedge aclk) begin
+    paddr <= next_paddr;
+    psel <= next_psel;
+    penable <= next_penable;
+    pwrite <= next_pwrite;
+    pwdata <= next_pwdata;
+    pstrb <= next_pstrb;
+  end
+
   task automatic transfer(input logic [11:0] address, input bit write, input logic [31:0] data,
                           input logic [3:0] strobe, output logic [31:0] read_data,
                           output bit error);
@@ -38,14 +59,14 @@ module tb_apb (
     while (busy) @(posedge aclk);
     busy = 1;
     @(posedge aclk);
-    paddr <= address;
-    pwrite <= write;
-    pwdata <= write ? data : 32'h0;
-    pstrb <= write ? strobe : 4'h0;
-    psel <= 1'b1;
-    penable <= 1'b0;
+    next_paddr = address;
+    next_pwrite = write;
+    next_pwdata = write ? data : 32'h0;
+    next_pstrb = write ? strobe : 4'h0;
+    next_psel = 1'b1;
+    next_penable = 1'b0;
     @(posedge aclk);
-    penable <= 1'b1;
+    next_penable = 1'b1;
     @(posedge aclk);
     while (pready !== 1'b1 && waited < READY_LIMIT) begin
       waited++;
@@ -54,8 +75,8 @@ module tb_apb (
     if (waited >= READY_LIMIT) tb_error($sformatf("%s no PREADY at 0x%03h", name, address));
     read_data = prdata;
     error = pslverr === 1'b1;
-    psel <= 1'b0;
-    penable <= 1'b0;
+    next_psel = 1'b0;
+    next_penable = 1'b0;
     busy = 0;
   endtask
 
