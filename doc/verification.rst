@@ -387,6 +387,13 @@ In ``stale_train_loss`` every frame of one die, chosen by the seed, is lost from
 
 ``train_ack_race`` trains the same way and then places four link resets of B against a TRAIN written on A, one after another on the same link. In three of them A reads B's CD_ID remotely, and once B's REG_RESP is known by its opcode the test writes TRAIN on A 0 to 100 ``aclk`` cycles later and drops B's ``lrst_n`` at a random point before the last bit of that REG_RESP, for 20 to 2,000 cycles. A's TRAIN_REQ then ends at B after the reset, while B's transmitter is still busy and cannot send LINK_DOWN yet. B's first frame other than ACK after the reset must be LINK_DOWN, and no ACK of A's TRAIN_REQ may start before it when the TRAIN_REQ ended 50 ns (5 ``aclk`` cycles) or more after the reset, because the sideband sees the reset that late at most. A's TRAIN has met the loss, so A must send a TRAIN_REQ with the link-layer-reset flag after the LINK_DOWN, and both dies must be ACTIVE within 60,000 cycles of the write without another TRAIN. The fourth placement, at a position the seed picks, is the control case. B resets 0 to 600 cycles after its ACK of A's TRAIN_REQ, before either die has sent LANE_RESULT, and both dies must then read DOWN for 8,000 cycles after the release (A from 1 µs after the end of B's LINK_DOWN) and be ACTIVE within 20,000 cycles of TRAIN written on a die the seed picks. Traffic both ways must arrive after every placement.
 
+Sideband outage and TRAIN in SLEEP
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``train_sb_outage`` trains as above and then loses every frame of one die (B in three seeds of four, A otherwise) from 2,000 to 12,000 cycles after TRAIN, for 5,000 to 40,000 cycles. Once the sideband works again the dies must train in step, so both must read ACTIVE in CD_LINK_STS within one training timeout (32,767 cycles) plus 20,000 cycles of the end of the loss, and traffic both ways must then arrive. With ``+RETRAIN`` the link is first brought up and given some traffic, RETRAIN is written on a die the seed picks, and the frames of one die are lost from 0 to 3,000 cycles after the write for 8,000 to 30,000 cycles. The same bound applies, and neither die may then show CD_ERR_STS.LINK_DOWN, because a retrain is no link loss, while CD_RETRAINS must have moved on both. A failing run prints the training and LINK_DOWN frames of both directions.
+
+``sleep_train_linkdown`` brings the link up with AUTO_TRAIN on both dies and puts it in SLEEP from a die chosen by ``+INITIATOR`` or the seed. TRAIN is written in SLEEP on a die chosen by ``+TRAIN_ON`` or the seed, 500 to 3,000 cycles after both read SLEEP, and 200 to 2,000 cycles later the other die's ``lrst_n`` falls for 100 to 1,000 cycles, so its LINK_DOWN meets a kept TRAIN. The test waits up to 4,000 cycles for the initiator's QACTIVE and then raises QREQn. The kept TRAIN must restart training with the link-layer-reset flag, so both dies must read ACTIVE within 20,000 cycles of QREQn rising, and traffic both ways must arrive after the loss window closes.
+
 Random power events
 ~~~~~~~~~~~~~~~~~~~
 

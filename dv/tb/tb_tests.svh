@@ -1848,6 +1848,7 @@ task automatic run_test(input string name);
       bit found;
       run_power_test(name, found);
       if (!found) run_regs_test(name, found);
+      if (!found) run_sbout_test(name, found);
       if (!found) tb_error($sformatf("unknown test %s", name));
     end
   endcase
