@@ -390,7 +390,7 @@ In ``stale_train_loss`` every frame of one die, chosen by the seed, is lost from
 Sideband outage and TRAIN in SLEEP
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``train_sb_outage`` trains as above and then loses every frame of one die (B in three seeds of four, A otherwise) from 2,000 to 12,000 cycles after TRAIN, for 5,000 to 40,000 cycles. Once the sideband works again the dies must train in step, so both must read ACTIVE in CD_LINK_STS within one training timeout (32,767 cycles) plus 20,000 cycles of the end of the loss, and traffic both ways must then arrive. With ``+RETRAIN`` the link is first brought up and given some traffic, RETRAIN is written on a die the seed picks, and the frames of one die are lost from 0 to 3,000 cycles after the write for 8,000 to 30,000 cycles. The same bound applies, and neither die may then show CD_ERR_STS.LINK_DOWN, because a retrain is no link loss, while CD_RETRAINS must have moved on both. A failing run prints the training and LINK_DOWN frames of both directions.
+``train_sb_outage`` configures both dies as above but writes TRAIN on A at once, before the sideband is up, which leaves B's first TRAIN_REQ late enough for the loss to meet it. It then loses every frame of one die (B in three seeds of four, A otherwise) from 2,000 to 12,000 cycles after TRAIN, for 5,000 to 40,000 cycles. Once the sideband works again the dies must train in step, so both must read ACTIVE in CD_LINK_STS within one training timeout (32,767 cycles) plus 20,000 cycles of the end of the loss, and traffic both ways must then arrive. With ``+RETRAIN`` the link is first brought up as in the stale tests and given some traffic, RETRAIN is written on a die the seed picks, and the frames of one die are lost from 0 to 3,000 cycles after the write for 8,000 to 30,000 cycles. The same bound applies, and neither die may then show CD_ERR_STS.LINK_DOWN, because a retrain is no link loss, while CD_RETRAINS must have moved on both. A failing run prints the training and LINK_DOWN frames of both directions.
 
 ``sleep_train_linkdown`` brings the link up with AUTO_TRAIN on both dies and puts it in SLEEP from a die chosen by ``+INITIATOR`` or the seed. TRAIN is written in SLEEP on a die chosen by ``+TRAIN_ON`` or the seed, 500 to 3,000 cycles after both read SLEEP, and 200 to 2,000 cycles later the other die's ``lrst_n`` falls for 100 to 1,000 cycles, so its LINK_DOWN meets a kept TRAIN. The test waits up to 4,000 cycles for the initiator's QACTIVE and then raises QREQn. The kept TRAIN must restart training with the link-layer-reset flag, so both dies must read ACTIVE within 20,000 cycles of QREQn rising, and traffic both ways must arrive after the loss window closes.
 

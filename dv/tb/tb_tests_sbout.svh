@@ -111,7 +111,18 @@ task automatic test_train_sb_outage();
     outage_cycles = OUTAGE_MIN + int'($urandom % OUTAGE_SPREAD);
   end
 
-  stale_start(written, written_time);
+  // TRAIN goes in at once, before the sideband is up. A retrain starts from a link that was
+  // trained once the sideband was up.
+  if (retrain) begin
+    stale_start(written, written_time);
+  end else begin
+    reset_both();
+    write_reg(0, CD_LINK_CFG, WIDTH_X16 | SPARE_EN | AUTO_TRAIN | fec_config(0));
+    write_reg(1, CD_LINK_CFG, WIDTH_X16 | SPARE_EN | AUTO_TRAIN | fec_config(1));
+    write_reg(0, CD_LINK_CTRL, TRAIN);
+    written = longint'(lclk_cycle);
+    written_time = $realtime;
+  end
 
   // Retrain from ACTIVE
   if (retrain) begin
