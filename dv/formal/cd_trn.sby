@@ -9,7 +9,7 @@ prove: depth 6
 wake: mode bmc
 wake: depth 20
 cover: mode cover
-cover: depth 16
+cover: depth 22
 
 [engines]
 smtbmc yices

@@ -141,6 +141,7 @@ module cd_trn_fv (
   logic [7:0] epoch_q;
   logic       training_q;
   logic       sleep_q;
+  logic       resume_q;
   logic       write_q;
   logic       down_evt_q;
   logic       notice_current_q;
@@ -155,6 +156,7 @@ module cd_trn_fv (
       epoch_q          <= '0;
       training_q       <= 1'b0;
       sleep_q          <= 1'b0;
+      resume_q         <= 1'b0;
       write_q          <= 1'b0;
       down_evt_q       <= 1'b0;
       notice_current_q <= 1'b0;
@@ -167,6 +169,7 @@ module cd_trn_fv (
       epoch_q          <= epoch;
       training_q       <= training;
       sleep_q          <= state == ST_SLEEP;
+      resume_q         <= u_dut.trn_resume;
       write_q          <= train_write && !down_evt;
       down_evt_q       <= down_evt;
       notice_current_q <= notice_current && !train_write;
@@ -195,13 +198,12 @@ module cd_trn_fv (
   always_ff @(posedge lclk) fv_started <= 1'b1;
   always_comb if (!fv_started) assume (!lrst_n);
 
-  // TRAIN is not written in SLEEP, during a wake or as ACTIVE enters SLEEP.
-  // The RTL takes a loss there to DOWN even with the TRAIN kept, which the
-  // wake task shows.
-`ifndef CD_FV_WAKE_TRAIN
+  // The wake task looks deeper at a TRAIN written only in SLEEP, during a
+  // wake or as ACTIVE enters SLEEP
+`ifdef CD_FV_WAKE_TRAIN
   always_comb
     if (train_write)
-      assume (state != ST_SLEEP && !u_dut.trn_resume && !(state == ST_ACTIVE && pwr_trn_sleep));
+      assume (state == ST_SLEEP || u_dut.trn_resume || (state == ST_ACTIVE && pwr_trn_sleep));
 `endif
 `endif
 
@@ -224,18 +226,41 @@ module cd_trn_fv (
   `CD_FV_ASSERT(a_loss_down, lclk, lrst_n, !(seen && loss_down_q) || (state == ST_DOWN && !keep))
 
   // The restart keeps the epoch of a training under way and takes the next
-  // one from DOWN or ACTIVE
+  // one from DOWN, ACTIVE or SLEEP
   `CD_FV_ASSERT(a_loss_epoch, lclk, lrst_n,
-                !(seen && loss_kept_q && !sleep_q) ||
-                epoch == epoch_q + (training_q ? 8'd0 : 8'd1))
+                !(seen && loss_kept_q) || epoch == epoch_q + (training_q ? 8'd0 : 8'd1))
+
+  // REQ completes only with our TRAIN_REQ of the current epoch queued in
+  // this step
+  logic       step_req_sent;
+  logic [7:0] step_req_epoch;
+  logic [5:0] push_op;
+
+  assign push_op = u_dut.q_msg[53:48];
+
+  always_ff @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      step_req_sent  <= 1'b0;
+      step_req_epoch <= '0;
+    end else if (u_dut.q_push && (push_op == CD_SB_TRAIN_DONE || push_op == CD_SB_LINK_DOWN)) begin
+      step_req_sent <= 1'b0;
+    end else if (u_dut.q_push && push_op == CD_SB_TRAIN_REQ) begin
+      step_req_sent  <= 1'b1;
+      step_req_epoch <= u_dut.q_msg[15:8];
+    end
+  end
+
+  `CD_FV_ASSERT(a_req_epoch, lclk, lrst_n,
+                !req_answered || (step_req_sent && step_req_epoch == epoch))
 
 `ifdef FORMAL
-  // Induction helpers: the state code is a legal one, and a kept TRAIN
-  // exists only while training, and not during a wake
+  // Induction helpers: the state code is a legal one, a kept TRAIN exists
+  // only while training or in SLEEP, and REQ and a step's request go together
   `CD_FV_ASSERT(h_state, lclk, lrst_n, state <= ST_SLEEP)
-`ifndef CD_FV_WAKE_TRAIN
-  `CD_FV_ASSERT(h_keep, lclk, lrst_n, !keep || (training && !u_dut.trn_resume))
-`endif
+  `CD_FV_ASSERT(h_keep, lclk, lrst_n, !keep || (state != ST_DOWN && state != ST_ACTIVE))
+  `CD_FV_ASSERT(h_req_sent, lclk, lrst_n,
+                state != ST_REQ || (step_req_sent && step_req_epoch == epoch) ||
+                (u_dut.q_push && push_op == CD_SB_TRAIN_REQ && u_dut.q_msg[15:8] == epoch))
 `endif
 
   // Reachability
@@ -244,5 +269,8 @@ module cd_trn_fv (
   `CD_FV_COVER(c_loss_after_ack, lclk, lrst_n, rx_loss && training && acked)
   `CD_FV_COVER(c_req_answered, lclk, lrst_n, req_answered && keep_q)
   `CD_FV_COVER(c_active, lclk, lrst_n, link_up && seen && state_q != ST_ACTIVE)
+  `CD_FV_COVER(c_loss_sleep, lclk, lrst_n, seen && loss_kept_q && state_q == ST_SLEEP)
+  `CD_FV_COVER(c_loss_wake, lclk, lrst_n, seen && loss_kept_q && resume_q)
+  `CD_FV_COVER(c_req_adopt, lclk, lrst_n, state == ST_PLL && state_q == ST_REQ)
 
 endmodule

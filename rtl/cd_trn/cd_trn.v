@@ -202,6 +202,9 @@ module cd_trn #(
   reg  [         EPOCH_W-1:0] prt_epoch;
   reg                         prt_res_have;
   reg  [           LANES-1:0] prt_good;
+  wire [         EPOCH_W-1:0] prt_epoch_ahead = prt_epoch - trn_epoch;
+  wire                        prt_req_newer = (prt_epoch_ahead != {EPOCH_W{1'b0}}) &
+      ~prt_epoch_ahead[EPOCH_W-1];
 
   // Own side of the negotiation
   reg                         own_llr;
@@ -507,15 +510,16 @@ module cd_trn #(
         // A loss reported while a written TRAIN is still kept is the partner's
         // sideband restarting (both dies do so after power-up) or its LINK_DOWN
         // overtaking the TRAIN, so we send our request again rather than drop
-        // the TRAIN. This includes a TRAIN written in the same cycle. Once the
-        // partner took the request, a loss ends that training and we go DOWN,
-        // as a retrain does.
-        if (!trn_down_evt && (trn_keep || trn_train_write) && !trn_resume &&
-            (trn_state != ST_SLEEP)) begin
-          if ((trn_state == ST_DOWN) || (trn_state == ST_ACTIVE)) begin
+        // the TRAIN. This includes a TRAIN written in the same cycle, and a
+        // loss in SLEEP or during a wake, which then becomes a full training.
+        // Once the partner took the request, a loss ends that training and we
+        // go DOWN, as a retrain does.
+        if (!trn_down_evt && (trn_keep || trn_train_write)) begin
+          if (!trn_training) begin
             trn_epoch <= trn_epoch + 1'b1;
           end
           trn_keep  <= 1'b1;
+          trn_timer <= {TIMEOUT_W{1'b0}};
           trn_state <= ST_PLL;
         end else begin
           trn_state <= ST_DOWN;
@@ -550,13 +554,20 @@ module cd_trn #(
             trn_epoch <= rx_epoch;
             trn_state <= ST_PLL;
           end
-        end else if ((trn_state != ST_PLL) && (trn_state != ST_REQ)) begin
+        end else if (trn_state == ST_PLL) begin
+          // No request of ours has gone out in this step yet, so the one we
+          // send can carry the newer epoch at once
+          if (rx_req_newer) begin
+            trn_epoch <= rx_epoch;
+          end
+        end else if (trn_state != ST_REQ) begin
           if (trn_state == ST_ACTIVE) begin
             trn_retraining    <= 1'b1;
           end
           trn_epoch    <= rx_epoch;
           prt_res_have <= 1'b0;
           trn_resume   <= 1'b0;
+          trn_timer    <= {TIMEOUT_W{1'b0}};
           q_push       <= 1'b1;
           q_msg        <= step_end_msg;
           trn_state    <= ST_PLL;
@@ -568,6 +579,7 @@ module cd_trn #(
         trn_retrain_pulse <= trn_resume;
         trn_resume   <= 1'b0;
         trn_epoch    <= trn_epoch + 1'b1;
+        trn_timer    <= {TIMEOUT_W{1'b0}};
         prt_res_have <= 1'b0;
         q_push       <= 1'b1;
         q_msg        <= step_end_msg;
@@ -598,8 +610,19 @@ module cd_trn #(
             end
           end
 
+          // A request of a newer epoch than ours comes from a partner that
+          // may have restarted after it took our request, and it then waits
+          // for one of the new attempt. We join that attempt from PLL, so our
+          // request of its epoch follows a step end, and the partner's request
+          // stays recorded for the next pass through REQ.
           ST_REQ: begin
-            if (prt_req_have) begin
+            if (prt_req_have && prt_req_newer) begin
+              trn_epoch <= prt_epoch;
+              trn_timer <= {TIMEOUT_W{1'b0}};
+              q_push    <= 1'b1;
+              q_msg     <= step_end_msg;
+              trn_state <= ST_PLL;
+            end else if (prt_req_have) begin
               prt_req_have   <= 1'b0;
               trn_keep       <= 1'b0;
               trn_init_pulse <= own_llr | prt_llr;
@@ -610,7 +633,6 @@ module cd_trn #(
               if (own_llr || prt_llr) begin
                 neg_fec <= own_fec | prt_fec;
               end
-              trn_epoch <= (prt_epoch - trn_epoch < 8'd128) ? prt_epoch : trn_epoch;
               trn_wait  <= {WAIT_W{1'b0}};
               trn_state <= ST_ALIGN;
             end
@@ -669,6 +691,7 @@ module cd_trn #(
           ST_WIDTH: begin
             if (trn_map_fail) begin
               trn_epoch <= trn_epoch + 1'b1;
+              trn_timer <= {TIMEOUT_W{1'b0}};
               q_push    <= 1'b1;
               q_msg     <= step_end_msg;
               trn_state <= ST_PLL;

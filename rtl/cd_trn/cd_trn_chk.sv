@@ -15,6 +15,7 @@ module cd_trn_chk (
     input logic [ 2:0] trn_reg_lstate,
     input logic        trn_reg_retrain,
     input logic        q_push,
+    input logic [53:0] q_msg,
     input logic        q_room,
     input logic [ 1:0] trn_lan_rx_width,
     input logic [ 1:0] map_tx_width,
@@ -30,6 +31,7 @@ module cd_trn_chk (
     input logic [ 3:0] trn_state,
     input logic        trn_keep,
     input logic [ 7:0] trn_epoch,
+    input logic [14:0] trn_timer,
     input logic        trn_llr
 );
 
@@ -207,12 +209,37 @@ module cd_trn_chk (
       trn_state == ST_DOWN && !trn_keep);
 
   // The restart keeps the epoch of a training under way, so the request sent
-  // again is no newer than the one the partner may have adopted. From DOWN or
-  // ACTIVE it takes the next epoch, as TRAIN there would.
+  // again is no newer than the one the partner may have adopted. From DOWN,
+  // ACTIVE or SLEEP it takes the next epoch, as TRAIN there would.
   a_loss_epoch :
   assert property (@(posedge lclk) disable iff (!lrst_n)
-    rx_loss && (trn_keep || trn_train_write) && !trn_down_evt && trn_state != ST_SLEEP |=>
+    rx_loss && (trn_keep || trn_train_write) && !trn_down_evt |=>
       trn_epoch == $past(trn_epoch) + ($past(training) ? 8'd0 : 8'd1));
+
+  // Our TRAIN_REQ of the step, if any, carries the epoch that REQ leaves with,
+  // so a partner waiting in REQ for our request of that epoch gets it
+  logic       step_req_sent;
+  logic [7:0] step_req_epoch;
+
+  always_ff @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      step_req_sent <= 1'b0;
+    end else if (q_push && q_msg[53:48] inside {6'h06, 6'h07}) begin
+      step_req_sent <= 1'b0;
+    end else if (q_push && q_msg[53:48] == 6'h03) begin
+      step_req_sent  <= 1'b1;
+      step_req_epoch <= q_msg[15:8];
+    end
+  end
+
+  a_req_epoch :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+    req_answered |-> step_req_sent && step_req_epoch == trn_epoch);
+
+  // Every start of an attempt at PLL gets the whole training time-out
+  a_timer_start :
+  assert property (@(posedge lclk) disable iff (!lrst_n)
+    trn_state == ST_PLL && state_q != ST_PLL |-> trn_timer == '0);
 
   c_keep_notice :
   cover property (@(posedge lclk) disable iff (!lrst_n) $fell(trn_keep) && $past(rx_notice));
@@ -220,6 +247,10 @@ module cd_trn_chk (
   cover property (@(posedge lclk) disable iff (!lrst_n) rx_loss && trn_keep && training);
   c_loss_taken :
   cover property (@(posedge lclk) disable iff (!lrst_n) rx_loss && !trn_keep && training);
+  c_loss_sleep :
+  cover property (@(posedge lclk) disable iff (!lrst_n) rx_loss && trn_keep && trn_state == ST_SLEEP);
+  c_req_adopt :
+  cover property (@(posedge lclk) disable iff (!lrst_n) trn_state == ST_PLL && state_q == ST_REQ);
 
 endmodule
 
@@ -238,6 +269,7 @@ bind cd_trn cd_trn_chk u_chk (
     .trn_reg_lstate   (trn_reg_lstate),
     .trn_reg_retrain  (trn_reg_retrain),
     .q_push           (q_push),
+    .q_msg            (q_msg),
     .q_room           (q_room),
     .trn_lan_rx_width (trn_lan_rx_width),
     .map_tx_width     (map_tx_width),
@@ -253,5 +285,6 @@ bind cd_trn cd_trn_chk u_chk (
     .trn_state        (trn_state),
     .trn_keep         (trn_keep),
     .trn_epoch        (trn_epoch),
+    .trn_timer        (trn_timer),
     .trn_llr          (trn_llr)
 );

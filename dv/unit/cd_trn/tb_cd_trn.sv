@@ -12,7 +12,9 @@ module tb_cd_trn;
   localparam logic [2:0] M_DATA = 3'd4;
   localparam logic [2:0] LST_DOWN = 3'd0;
   localparam logic [2:0] LST_WAIT_PLL = 3'd1;
+  localparam logic [2:0] LST_TRAIN = 3'd2;
   localparam logic [2:0] LST_ACTIVE = 3'd3;
+  localparam logic [2:0] LST_RETRAIN = 3'd4;
   localparam int LANES = 18;
   localparam logic [2:0] LST_SLEEP = 3'd5;
   localparam int STEP_CYCLES = 200000;
@@ -489,6 +491,162 @@ module tb_cd_trn;
       fail("die A did not send its request again after the partner's reset");
   endtask
 
+  // Both dies ACTIVE within limit cycles
+  task automatic active_within(input int limit, input string what);
+    int waited = 0;
+    while (!(link_up[0] && link_up[1]) && waited < limit) begin
+      @(posedge lclk);
+      waited++;
+    end
+    checks++;
+    if (!(link_up[0] && link_up[1]))
+      fail($sformatf("link not ACTIVE %0d cycles %s (states %0d %0d)", limit, what, lstate[0],
+                     lstate[1]));
+    else $display("%0t link ACTIVE %0d cycles %s", $time, waited, what);
+    wait_active(what);
+  endtask
+
+  task automatic lose_frames(input int d, input bit on);
+    if (d == 0) g_die[0].u_sb.lost = on;
+    else g_die[1].u_sb.lost = on;
+  endtask
+
+  // TRAIN on die A while every frame of die B is lost. B follows A's request
+  // of epoch 1, A times out in REQ and B follows its request of epoch 2 too,
+  // a few hundred cycles before B's own time-out. B's frames come back a
+  // while after that.
+  task automatic test_restart_outage();
+    for (int round = 0; round < 2; round++) begin
+      int outage = $urandom_range(38000, 34000);
+      g_die[0].u_sb.fixed_delay = 300;
+      g_die[1].u_sb.fixed_delay = 300;
+      if (round > 0) disable_link();
+      @(posedge lclk);
+      lose_frames(1, 1'b1);
+      pulse(0, P_TRAIN);
+      repeat (outage) @(posedge lclk);
+      lose_frames(1, 1'b0);
+      $display("%0t frames of die B arrive again, states %0d %0d", $time, lstate[0], lstate[1]);
+      active_within(32767 + 20000, $sformatf("after an outage of %0d cycles", outage));
+      g_die[0].u_sb.fixed_delay = 0;
+      g_die[1].u_sb.fixed_delay = 0;
+    end
+  endtask
+
+  // Die A's TRAIN is kept, because the outage takes die B's ACK. B's
+  // sideband then restarts, and its RESET restarts A's training on the same
+  // epoch. B times out on its own while A waits in REQ, and A must answer B's
+  // newer request, because B took A's request before its time-out.
+  task automatic test_restart_adopt();
+    for (int round = 0; round < 2; round++) begin
+      int requests_a;
+      int requests_b;
+      int waited = 0;
+      if (round > 0) disable_link();
+      train($sformatf("before round %0d", round));
+      repeat ($urandom_range(2000, 500)) @(posedge lclk);
+      lose_frames(1, 1'b1);
+      pulse(0, P_TRAIN);
+      wait_state(1, LST_RETRAIN, "after die A's TRAIN");
+      repeat ($urandom_range(8000, 1000)) @(posedge lclk);
+      @(posedge lclk);
+      g_die[1].u_sb.msg_q.delete();
+      g_die[1].u_sb.due_q.delete();
+      lose_frames(1, 1'b0);
+      g_die[1].u_sb.notice({6'h01, 48'h0}, 300);
+      requests_a = requests[0];
+      requests_b = requests[1];
+      while (requests[1] == requests_b && waited++ < 40000) @(posedge lclk);
+      $display("%0t die B restarts on its own, states %0d %0d", $time, lstate[0], lstate[1]);
+      active_within(20000, "after die B's time-out");
+      checks++;
+      if (requests[0] < requests_a + 2)
+        fail("die A did not answer die B's newer request with its own");
+    end
+  endtask
+
+  // TRAIN written on die X in SLEEP, or in the cycle in which ACTIVE enters
+  // SLEEP, stays kept. A LINK_DOWN or RESET from the other die's link reset,
+  // in SLEEP or during the wake, then restarts X's training with the
+  // link-layer-reset flag, and the other die follows under AUTO_TRAIN.
+  task automatic test_sleep_loss();
+    cfg_auto_train[0] = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      int x = round % 2;
+      int other = 1 - x;
+      bit in_wake = round[1];
+      bit at_entry = (round >= 4) && !in_wake;
+      logic [5:0] loss_op = round[2] ? 6'h01 : 6'h07;
+      int requests_before;
+      int inits_before;
+      string what = $sformatf(
+          "round %0d: TRAIN on die %s %s, %s from die %s %s", round, die_name[x],
+          at_entry ? "as SLEEP is entered" : "in SLEEP", loss_op == 6'h01 ? "RESET" : "LINK_DOWN",
+          die_name[other], in_wake ? "during the wake" : "in SLEEP");
+      $display("%0t sleep_loss %s", $time, what);
+      if (round > 0) disable_link();
+      train(what);
+      repeat ($urandom_range(2000, 500)) @(posedge lclk);
+
+      // Into SLEEP, with TRAIN written there or in the cycle of entry
+      @(posedge lclk);
+      sleep[0] <= 1'b1;
+      sleep[1] <= 1'b1;
+      if (at_entry) cfg_train[x] <= 1'b1;
+      @(posedge lclk);
+      cfg_train[x] <= 1'b0;
+      wait_state(0, LST_SLEEP, what);
+      wait_state(1, LST_SLEEP, what);
+      @(posedge lclk);
+      power_off[0] <= 1'b1;
+      power_off[1] <= 1'b1;
+      repeat ($urandom_range(3000, 500)) @(posedge lclk);
+      if (!at_entry) pulse(x, P_TRAIN);
+      requests_before = requests[x];
+      inits_before = inits[x];
+
+      // The other die's link reset, reported in SLEEP or during the wake
+      if (in_wake) begin
+        @(posedge lclk);
+        power_off[0] <= 1'b0;
+        power_off[1] <= 1'b0;
+        sleep[0] <= 1'b0;
+        sleep[1] <= 1'b0;
+        repeat ($urandom_range(150)) @(posedge lclk);
+      end else begin
+        repeat ($urandom_range(2000, 200)) @(posedge lclk);
+      end
+      @(posedge lclk);
+      lrst_n[other] <= 1'b0;
+      g_die[0].u_sb.msg_q.delete();
+      g_die[0].u_sb.due_q.delete();
+      g_die[1].u_sb.msg_q.delete();
+      g_die[1].u_sb.due_q.delete();
+      if (other == 0) g_die[0].u_sb.notice({loss_op, 48'h0}, 300);
+      else g_die[1].u_sb.notice({loss_op, 48'h0}, 300);
+      // The reset ends before our request can reach the die, because cd_sbd
+      // drops a training frame that arrives while the link domain is reset
+      repeat ($urandom_range(250, 100)) @(posedge lclk);
+      lrst_n[other] <= 1'b1;
+      if (!in_wake) begin
+        wait (lstate[x] != LST_SLEEP);
+        repeat ($urandom_range(3000, 200)) @(posedge lclk);
+        @(posedge lclk);
+        power_off[0] <= 1'b0;
+        power_off[1] <= 1'b0;
+        sleep[0] <= 1'b0;
+        sleep[1] <= 1'b0;
+      end
+      active_within(20000, {"after the wake, ", what});
+      checks++;
+      if (requests[x] == requests_before || !last_req_pay[x][REQ_LLR_BIT] ||
+          last_req_pay[x][4] || inits[x] == inits_before)
+        fail($sformatf("die %s sent %0d TRAIN_REQ, last LLR %0b retrain %0b, %0d initialisations",
+                       die_name[x], requests[x] - requests_before, last_req_pay[x][REQ_LLR_BIT],
+                       last_req_pay[x][4], inits[x] - inits_before));
+    end
+  endtask
+
   task automatic set_fec(input logic a, input logic b);
     @(posedge lclk);
     fec_en[0] <= a;
@@ -718,6 +876,9 @@ module tb_cd_trn;
       "random": test_random();
       "lanes": test_lanes();
       "keep_ack": test_keep_ack();
+      "restart_outage": test_restart_outage();
+      "restart_adopt": test_restart_adopt();
+      "sleep_loss": test_sleep_loss();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

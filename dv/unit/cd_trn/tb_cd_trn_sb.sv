@@ -18,15 +18,29 @@ module tb_cd_trn_sb #(
   logic [53:0] msg_q[$];
   longint due_q[$];
 
+  // Outage: while lost is set no frame arrives, and cd_sbd keeps retrying
+  // them. A step end voids the training frames still waiting, as cd_sbd does.
+  bit lost = 1'b0;
+  int fixed_delay = 0;
+
   assign in_ready  = 1'b1;
-  assign out_valid = (due_q.size() > 0) && (due_q[0] <= cycle);
+  assign out_valid = !lost && (due_q.size() > 0) && (due_q[0] <= cycle);
   assign out_msg   = (msg_q.size() > 0) ? msg_q[0] : '0;
 
   always @(posedge lclk) begin
     longint due;
     cycle <= cycle + 1;
     if (in_valid && in_ready) begin
-      due = cycle + longint'($urandom_range(DELIVER_MAX, DELIVER_MIN));
+      if (lost && (in_msg[53:48] == 6'h06 || in_msg[53:48] == 6'h07)) begin
+        for (int i = msg_q.size() - 1; i >= 0; i--) begin
+          if (msg_q[i][53:48] == 6'h03 || msg_q[i][53:48] == 6'h05) begin
+            msg_q.delete(i);
+            due_q.delete(i);
+          end
+        end
+      end
+      due = cycle + longint'(fixed_delay > 0 ? fixed_delay :
+                             $urandom_range(DELIVER_MAX, DELIVER_MIN));
       if (due <= last_due) due = last_due + 1;
       last_due = due;
       msg_q.push_back(in_msg);
