@@ -183,7 +183,7 @@ Together ``a_replay_payload`` and ``a_seq_open`` show that the flit sent with se
 cd_trn
 ------
 
-We prove the rules of the kept TRAIN (``trn_keep``) and the ACK notice that cd_sbd passes on. Every input of cd_trn is free, the messages from cd_sbd included, so a notice can carry any epoch and arrive in any cycle, even before any TRAIN_REQ went out. The counters that only pace training (the step timer, ``trn_wait``, the wake limit, ``map_lane`` and the lane settle count behind ``trn_lanes_ready``) are cut, so a time-out, the end of ALIGN, MAP or MARKER and the lanes being ready can come in any cycle. A cut only adds behaviour, so what is proved here holds for the unit as it is. The expected behaviour is that of the specification (Training) and the cd_trn unit notes (Link-layer reset and link loss).
+We prove the rules of the kept TRAIN (``trn_keep``), the ACK notice that cd_sbd passes on, and that a die leaves REQ only with its own request of the current epoch sent. Every input of cd_trn is free, the messages from cd_sbd included, so a notice can carry any epoch and arrive in any cycle, even before any TRAIN_REQ went out. The counters that only pace training (the step timer, ``trn_wait``, the wake limit, ``map_lane`` and the lane settle count behind ``trn_lanes_ready``) are cut, so a time-out, the end of ALIGN, MAP or MARKER and the lanes being ready can come in any cycle. A cut only adds behaviour, so what is proved here holds for the unit as it is. The expected behaviour is that of the specification (Training) and the cd_trn unit notes (Link-layer reset and link loss).
 
 ========================  ==================================================================
 Property                  Meaning
@@ -202,14 +202,16 @@ Property                  Meaning
                           link-layer-reset flag set and LSTATE WAIT_PLL, not RETRAIN
 ``a_loss_down``           every other loss, and DISABLE, goes DOWN with the flag clear
 ``a_loss_epoch``          that restart keeps the epoch of a training under way and takes
-                          the next epoch from DOWN or ACTIVE
+                          the next epoch from DOWN, ACTIVE or SLEEP
+``a_req_epoch``           REQ completes only once a TRAIN_REQ of the current epoch has been
+                          queued since the last step end
 ========================  ==================================================================
 
-The ``prove`` task assumes that TRAIN is not written in SLEEP, during a wake or in the cycle in which ACTIVE enters SLEEP. With the helpers ``h_state`` (a legal state code) and ``h_keep`` (the flag is set only while training, and not during a wake) k-induction closes. We run it at depth 6 rather than 3 so that the base case reports each planted fault below with a trace from reset instead of a failed induction.
+The ``prove`` task leaves TRAIN free in every state, SLEEP, the wake and the cycle in which ACTIVE enters SLEEP included. With the helpers ``h_state`` (a legal state code), ``h_keep`` (the flag is clear in DOWN and ACTIVE) and ``h_req_sent`` (in REQ a TRAIN_REQ of the current epoch has been queued in the step) k-induction closes. We run it at depth 6 rather than 3 so that the base case reports a planted fault in the first steps of training with a trace from reset instead of a failed induction.
 
-The ``wake`` task drops that assumption and checks the same properties by bounded model checking to depth 20, and it fails at step 16 (``a_keep_fall``, ``a_loss_kept``). The RTL takes a LINK_DOWN or RESET in SLEEP or during a wake to DOWN whatever the flag, where the specification restarts training. In the trace TRAIN is written in the cycle in which ACTIVE enters SLEEP, so the die goes to SLEEP with the TRAIN kept rather than retraining, and a RESET in SLEEP then leaves it DOWN with the flag clear. With TRAIN also kept out of SLEEP, the same task fails in PLL at the start of a wake (LSTATE RETRAIN), for a TRAIN written in the cycle in which a RESET arrives. The task is listed in ``dv/formal/known_fail.txt``, so ``make formal`` prints it as ``KNOWN-FAIL`` and does not fail. A listed task that passes, times out or stops with an error fails the run, so the list must follow the RTL.
+ACTIVE is first reached at step 14, so SLEEP lies deeper than that base case. The ``wake`` task therefore lets TRAIN be written only in SLEEP, during a wake or as ACTIVE enters SLEEP, and checks the same properties by bounded model checking to depth 20.
 
-The planted faults m146, m148 and m153 to m156 each fail the ``prove`` task by a trace from reset (checked on copies), through ``a_keep_fall``, ``a_keep_notice`` or ``a_loss_down``. ``cd_trn_chk`` holds the same properties as concurrent assertions in the cd_trn unit testbench and every top-level test. The cover task reaches a notice that clears the flag, a restart from a loss with the flag set, the flag cleared by the partner's request, a loss after the notice, and ACTIVE.
+The planted faults m146, m148 and m153 to m156 each fail the ``prove`` task by a trace from reset (checked on copies), through ``a_keep_fall``, ``a_keep_notice`` or ``a_loss_down``. m160, which leaves REQ on a newer epoch without our request of it, fails ``a_req_epoch`` at step 5. m162 (a loss in SLEEP goes DOWN) and m163 (that loss keeps the epoch) pass the base case of ``prove`` and fail its induction, and the ``wake`` task fails them at step 16 through ``a_keep_write`` and ``a_loss_epoch``. The step timer is cut, so its restart at PLL (m161) is checked only by ``a_timer_start`` in ``cd_trn_chk``. ``cd_trn_chk`` holds the same properties as concurrent assertions in the cd_trn unit testbench and every top-level test. The cover task, at depth 22, reaches a notice that clears the flag, a restart from a loss with the flag set, the flag cleared by the partner's request, a loss after the notice, REQ going back to PLL on a newer epoch, ACTIVE, and a restart from a loss with the flag set in SLEEP (step 16) and during a wake (step 17).
 
 Simulation of the harnesses
 ---------------------------
@@ -245,9 +247,9 @@ cd_reg cover                     smtbmc yices            all covers reached     
 cd_pwr_qch prove                 abc pdr                 proved                    4
 cd_pwr_qch cover                 smtbmc yices            all covers reached        7
 cd_upk_prs prove                 smtbmc yices, k = 3     proved                    4
-cd_trn prove                     smtbmc yices, k = 6     proved (timers cut)       6
-cd_trn wake                      smtbmc yices            fails at step 16          11
-cd_trn cover                     smtbmc yices            all covers reached        12
+cd_trn prove                     smtbmc yices, k = 6     proved (timers cut)       7
+cd_trn wake                      smtbmc yices            bounded, depth 20         12
+cd_trn cover                     smtbmc yices            all covers reached        14
 Harnesses in Verilator           200,000 cycles, seed 1  passed                    89
 ===============================  ======================  ========================  =========
 

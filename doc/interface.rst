@@ -310,7 +310,7 @@ Training runs on both dies in step, coordinated by sideband messages, and is sta
 6. MARKER words on the mapped lanes let the receiver learn the logical lane of each receive lane and deskew up to four words.
 7. SYNC on every active lane starts the scramblers and the flit stream, and the die reports ACTIVE.
 
-Training must reach ACTIVE within 20,000 ``lclk`` cycles of TRAIN with skew up to four words, reversal and a dead lane. A retrain starts at step 2 with the link-layer-reset flag clear and keeps link-layer state. A step that does not complete within its timeout restarts training.
+Training must reach ACTIVE within 20,000 ``lclk`` cycles of TRAIN with skew up to four words, reversal and a dead lane. A retrain starts at step 2 with the link-layer-reset flag clear and keeps link-layer state. A training attempt that has not reached ACTIVE 32,767 ``lclk`` cycles after it entered step 1 restarts with the next epoch. Every restart, whether on the die's own time-out, on the partner's newer TRAIN_REQ or after a link loss, enters step 1 again and starts a new count.
 
 The link-layer-reset flag is set only by a reset of the link domain (which includes leaving OFF) and by link loss (LINK_DOWN or RESET from the partner, DISABLE, or a fatal protocol error), and it is cleared when the die reaches ACTIVE. A step timeout or a map with fewer than four lanes restarts training with the flag as it was, so a failed retrain is retried as a retrain.
 

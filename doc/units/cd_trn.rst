@@ -6,12 +6,12 @@ cd_trn runs the link state machine and drives the lane modes and maps of cd_lan.
 States
 ------
 
-=========  =============  ============  ========================================================================
+=========  =============  ============  ================================================================================
 State      Lane mode      LSTATE        Leaves when
-=========  =============  ============  ========================================================================
+=========  =============  ============  ================================================================================
 DOWN       QUIET          DOWN          TRAIN is written, or a TRAIN_REQ arrives with AUTO_TRAIN set
 PLL        QUIET          WAIT_PLL      ``pwr_trn_lanes_up``; TRAIN_REQ is then queued
-REQ        QUIET          TRAIN         the partner's TRAIN_REQ has arrived
+REQ        QUIET          TRAIN         the partner's TRAIN_REQ has arrived (to PLL first if its epoch is newer)
 ALIGN      ALIGN          TRAIN         64 cycles after the first receive lane locks (to MARKER on a wake)
 LTEST      LTEST          TRAIN         ``lan_trn_ltest_done``; LANE_RESULT is then queued
 RESULT     LTEST          TRAIN         the partner's LANE_RESULT has arrived
@@ -20,8 +20,8 @@ WIDTH      LTEST          TRAIN         one cycle; fewer than four usable lanes 
 MARKER     MARKER         TRAIN         128 cycles after ``lan_trn_deskew_ok``
 SYNC       DATA           TRAIN         ``lan_trn_sync_ok``
 ACTIVE     DATA           ACTIVE        retrain, link loss, a newer TRAIN_REQ or ``pwr_trn_sleep``
-SLEEP      QUIET          SLEEP         ``pwr_trn_sleep`` falls; the wake goes to PLL with the saved maps
-=========  =============  ============  ========================================================================
+SLEEP      QUIET          SLEEP         ``pwr_trn_sleep`` falls (the wake goes to PLL with the saved maps), or link loss
+=========  =============  ============  ================================================================================
 
 LSTATE reads RETRAIN instead of WAIT_PLL or TRAIN during a retrain, and ``trn_link_up`` is high in ACTIVE only.
 
@@ -83,7 +83,11 @@ cd_sbd drops the TRAIN_REQ and LANE_RESULT it still holds when the step that for
 Epochs
 ~~~~~~
 
-Every training has an 8-bit epoch. A die that starts training by itself (TRAIN, RETRAIN, a time-out, a failed width or a failed wake) uses its last epoch plus one, and a die that answers a request adopts the epoch of the request. In REQ any TRAIN_REQ is taken, and the higher of the two epochs (modulo 256) becomes the epoch of the training. After REQ a TRAIN_REQ restarts training only if its epoch is newer than ours, and otherwise it is an answer to a request we have already matched and is ignored. Without this rule two dies that restart at slightly different times could keep restarting each other, because every restart sends a new request.
+Every training has an 8-bit epoch. A die that starts training by itself (TRAIN, RETRAIN, a time-out, a failed width or a failed wake) uses its last epoch plus one, and a die that answers a request adopts the epoch of the request. In PLL and REQ any TRAIN_REQ is taken, and the higher of the two epochs (modulo 256) becomes the epoch of the training. After REQ a TRAIN_REQ restarts training only if its epoch is newer than ours, and otherwise it is an answer to a request we have already matched and is ignored. Without this rule two dies that restart at slightly different times could keep restarting each other, because every restart sends a new request.
+
+A die leaves REQ only after it has sent a TRAIN_REQ of the epoch it trains with. In PLL our request has not gone out yet, so a newer epoch is simply adopted. In REQ it has, with the older epoch, and the partner may still need one of its own epoch. That is the case when the partner took our request and then restarted on its own time-out or a failed map, because the restart clears the request it had. Adopting the newer epoch and going on to ALIGN would leave the partner waiting in REQ for a request that nobody sends. So REQ goes back to PLL with the newer epoch, ends the step and sends a TRAIN_REQ of that epoch, and the partner's request stays recorded for the next pass through REQ a few cycles later. That request carries the partner's own epoch, so it restarts nothing there. A partner that had not yet taken our older request takes it in REQ, keeps its higher epoch and ignores the second one.
+
+For example, B's sideband frames are lost for a while after TRAIN on A. B follows A's request of epoch 1 and waits in ALIGN, where it times out and restarts with epoch 2, and its request of epoch 1 is dropped as stale. When the frames come through again, A is still in REQ of epoch 1 and takes B's request of epoch 2. A sends its own request of epoch 2 before ALIGN, B takes it in REQ, and both dies train on epoch 2.
 
 Waking from SLEEP
 -----------------
@@ -104,7 +108,7 @@ The link-layer-reset flag is set only by reset (which includes the exit from OFF
 
 TRAIN is taken as a retrain in ACTIVE because of a race with the partner's reset. When the partner's link domain is reset, its LINK_DOWN frame can still be on the sideband when software writes TRAIN on our side. Were TRAIN ignored in ACTIVE, the frame would then take us to DOWN and neither die would train. As a retrain, TRAIN takes us to PLL and REQ first, and a LINK_DOWN or RESET that arrives while we wait for the partner's request only makes us send the request again.
 
-We keep a written TRAIN (``trn_keep``) until cd_sbd reports the partner's ACK of our TRAIN_REQ (a notice with opcode 3F and the request's payload, cleared only for our current epoch while training), until the partner's TRAIN_REQ answers it in REQ, or until the link is ACTIVE, and a LINK_DOWN or RESET that arrives meanwhile restarts training at PLL with the link-layer-reset flag instead of going to DOWN. The TRAIN_REQ sent then has the retrain flag clear, so a partner in DOWN takes it. This covers every order and offset of the race:
+We keep a written TRAIN (``trn_keep``) until cd_sbd reports the partner's ACK of our TRAIN_REQ (a notice with opcode 3F and the request's payload, cleared only for our current epoch while training), until the partner's TRAIN_REQ answers it in REQ, or until the link is ACTIVE, and a LINK_DOWN or RESET that arrives meanwhile restarts training at PLL with the link-layer-reset flag instead of going to DOWN. This holds in every state, SLEEP and a wake included. The TRAIN_REQ sent then has the retrain flag clear, so a partner in DOWN takes it. This covers every order and offset of the race:
 
 * the LINK_DOWN arrives in DOWN before TRAIN is written, and TRAIN starts a normal training;
 * TRAIN is written in ACTIVE and the LINK_DOWN arrives in PLL or REQ, and we send the request again;
@@ -114,7 +118,9 @@ We keep a written TRAIN (``trn_keep``) until cd_sbd reports the partner's ACK of
 
 Our first TRAIN_REQ carries the retrain flag when TRAIN was written in ACTIVE, and a partner in DOWN ignores it as stale. A partner that has already left DOWN takes it, and the request we send after the LINK_DOWN is then no newer than the epoch it adopted and is ignored. A TRAIN written in the cycle in which the partner's request completes REQ counts as answered. These cases were worked through by hand. The cd_lan bench has no case for the race, and the top-level test ``train_linkdown_race`` covers it.
 
-A training from PLL to SYNC must finish within 32,767 cycles (``TIMEOUT_W`` of 15 bits). A time-out, like a map with fewer than four lanes in WIDTH, restarts training at PLL with a new epoch and the link-layer-reset flag as it was. A retrain that times out is therefore retried as a retrain, and the link layers keep their state.
+A TRAIN written in SLEEP, or in the cycle in which ACTIVE enters SLEEP, is kept and served by the wake, which is a retrain and clears the flag on reaching ACTIVE. A loss that arrives in SLEEP with the flag set restarts training with the next epoch, as from ACTIVE, and one that arrives during the wake keeps the epoch of the wake. Either way the wake's saved maps are dropped and the die runs a full training with the link-layer-reset flag. In ``cd_top`` the core clock is stopped in SLEEP, so a loss that arrived there reaches us in the first clocked cycle of the wake, when ``pwr_trn_sleep`` is already low. cd_pwr has seen the same loss, so it raises no ``pwr_trn_wake`` and reopens its ports at once, and the training we start is the only one. Without the flag such a loss goes to DOWN as everywhere else, and cd_pwr leaves the link there until TRAIN is written. For example, with the link in SLEEP, TRAIN written on A and B's link domain reset, B's LINK_DOWN restarts A's training, B takes A's request in DOWN under AUTO_TRAIN, and both dies are ACTIVE about 2,000 cycles after the wake in the cd_trn bench.
+
+A training from PLL to SYNC must finish within 32,767 cycles (``TIMEOUT_W`` of 15 bits). The step timer starts again at every entry to PLL, so a die that joins the partner's newer attempt, restarts after a loss or times out has the whole time for the new attempt. A count carried over from the old attempt would make a die that has just joined time out a few hundred cycles later and restart its partner once more. A time-out, like a map with fewer than four lanes in WIDTH, restarts training at PLL with a new epoch and the link-layer-reset flag as it was. A retrain that times out is therefore retried as a retrain, and the link layers keep their state.
 
 ``cfg_train``, ``cfg_retrain``, ``cfg_disable`` and ``rtx_trn_retrain`` act on their rising edge, so either a pulse or a level works. ``upk_trn_fatal_err`` is a one-cycle pulse and is handled as DISABLE, so LINK_DOWN goes to the partner and the die returns to DOWN.
 
@@ -185,7 +191,7 @@ The cd_lan case ``width`` drives the receive half through cd_trn. Die B's cd_trn
 Unit testbench
 --------------
 
-The bench in ``dv/unit/cd_trn`` trains two cd_trn instances against each other. Each die has a model of its lanes instead of cd_lan. Each transmit lane reaches P0 with its PLL locked 60 cycles after it is enabled, and ``pwr_trn_lanes_up`` follows through two registers, as in cd_pwr. A receive lane aligns once the far transmit lane feeding it is live (enabled, locked and not dead) and both ends have left QUIET, and it reports that far lane, counted downwards when the direction is reversed. A lane that aligns stays good through the lane test unless its far lane goes off. Deskew and SYNC finish after a fixed number of cycles with both dies in the right modes. The sideband delivers messages in order after 150 to 600 cycles, and a die reset flushes it and sends LINK_DOWN to the partner, as cd_sbd does.
+The bench in ``dv/unit/cd_trn`` trains two cd_trn instances against each other. Each die has a model of its lanes instead of cd_lan. Each transmit lane reaches P0 with its PLL locked 60 cycles after it is enabled, and ``pwr_trn_lanes_up`` follows through two registers, as in cd_pwr. A receive lane aligns once the far transmit lane feeding it is live (enabled, locked and not dead) and both ends have left QUIET, and it reports that far lane, counted downwards when the direction is reversed. A lane that aligns stays good through the lane test unless its far lane goes off. Deskew and SYNC finish after a fixed number of cycles with both dies in the right modes. The sideband delivers messages in order after 150 to 600 cycles, and a die reset flushes it and sends LINK_DOWN to the partner, as cd_sbd does. A case can also lose every frame of one die for a while, ACKs included. The frames then wait, as cd_sbd would keep retrying them, and a step end drops the TRAIN_REQ and LANE_RESULT still waiting, as cd_sbd voids them.
 
 Throughout every case the bench also checks the step ends towards cd_sbd. Every LINK_DOWN or RESET a die is given must be answered by exactly one TRAIN_DONE or LINK_DOWN with bit 0 set, a step must hold at most one TRAIN_REQ and one LANE_RESULT, and a die that has been ACTIVE for four cycles must have ended the step of its last training message and answered every LINK_DOWN. Every case must see step ends from both dies.
 
@@ -193,27 +199,42 @@ In every case the bench works out the map of each direction from the case (good 
 
 The expected mode comes from the case itself (the FEC_EN values set before a training from DOWN), never from the design. Throughout every case the bench also checks that each TRAIN_REQ carries its sender's FEC_EN in bit 5, and that ``trn_fec_on`` changes only in a cycle with ``trn_link_init`` and outside data mode.
 
-==========  ============================================================================================
-Case        Sequence
-==========  ============================================================================================
-negotiate   FEC_EN pairs 00, 10, 11, 00, 01, 00, 11, 01, 10 on dies A and B, each trained from DOWN and
-            then disabled. The mode must be the OR on both dies, and kept in DOWN.
-hold        trained with FEC_EN on A only, then FEC_EN cleared: RETRAIN on A, a retrain from B's cd_rtx,
-            SLEEP with the lanes powered down and a wake, and one more retrain keep FEC on. Then the
-            other way round with FEC_EN set later on both dies. DISABLE and TRAIN finally switch it.
-relink      the mode is sampled again after DISABLE, after a reset of die B and after two resets of
-            die A, and a reset die reads zero until it trains again
-random      16 steps from ACTIVE (retrain from either die, a wake, DISABLE and TRAIN, or a reset of
-            either die and TRAIN), with both FEC_EN bits drawn again before each step
-lanes       eight trainings from DOWN, each followed by a retrain and a wake: x8 on A with spares on
-            both dies, x4 on B, x16 with spares on both dies and no lane dead, then random limits,
-            SPARE_EN bits and up to two dead transmit lanes per die, with reversal drawn per
-            direction every time
-==========  ============================================================================================
+==============  ============================================================================================
+Case            Sequence
+==============  ============================================================================================
+negotiate       FEC_EN pairs 00, 10, 11, 00, 01, 00, 11, 01, 10 on dies A and B, each trained from DOWN and
+                then disabled. The mode must be the OR on both dies, and kept in DOWN.
+hold            trained with FEC_EN on A only, then FEC_EN cleared: RETRAIN on A, a retrain from B's cd_rtx,
+                SLEEP with the lanes powered down and a wake, and one more retrain keep FEC on. Then the
+                other way round with FEC_EN set later on both dies. DISABLE and TRAIN finally switch it.
+relink          the mode is sampled again after DISABLE, after a reset of die B and after two resets of
+                die A, and a reset die reads zero until it trains again
+random          16 steps from ACTIVE (retrain from either die, a wake, DISABLE and TRAIN, or a reset of
+                either die and TRAIN), with both FEC_EN bits drawn again before each step
+lanes           eight trainings from DOWN, each followed by a retrain and a wake: x8 on A with spares on
+                both dies, x4 on B, x16 with spares on both dies and no lane dead, then random limits,
+                SPARE_EN bits and up to two dead transmit lanes per die, with reversal drawn per
+                direction every time
+keep_ack        TRAIN on A kept until B's ACK, then B's reset with the request taken (both stay DOWN),
+                and a notice of an earlier epoch that leaves the TRAIN kept through B's reset
+restart_outage  TRAIN on A with every frame of B lost for 34,000 to 38,000 cycles and a fixed sideband
+                delay of 300 cycles, so that B follows A's time-out request a few hundred cycles before
+                its own time-out would come. Both dies must be ACTIVE within 52,767 cycles (one time-out
+                and one training) of B's frames coming back. Two rounds.
+restart_adopt   TRAIN on A in ACTIVE with B's frames lost, then B's sideband restarts and its RESET
+                restarts A's kept TRAIN on the same epoch. B times out on its own while A waits in REQ,
+                and A must send a request of B's newer epoch. ACTIVE within 20,000 cycles of B's time-out.
+                Two rounds.
+sleep_loss      eight rounds with AUTO_TRAIN on both dies: TRAIN on A or B in SLEEP or as SLEEP is
+                entered, then a link reset of the other die whose LINK_DOWN or RESET arrives in SLEEP or
+                during the wake. The die with the TRAIN must send a TRAIN_REQ with the link-layer-reset
+                flag and the retrain flag clear, and both dies must be ACTIVE within 20,000 cycles of
+                the wake, with the link layers initialised.
+==============  ============================================================================================
 
-Each case runs with seeds 1 and 2 (``random`` and ``lanes`` also with 3), in under a second. A retrain in the bench must not pulse ``trn_link_init``, and a training from DOWN must.
+Each case runs with seeds 1 and 2 (``random``, ``lanes`` and ``sleep_loss`` also with 3), in under a second. A retrain in the bench must not pulse ``trn_link_init``, and a training from DOWN must.
 
 Verification
 ------------
 
-``cd_trn_chk`` asserts the rules of the kept TRAIN in the unit bench and in every top-level test. The flag may fall only on a notice of the current epoch while training, when the partner's request completes REQ, on reaching ACTIVE, or when DISABLE or a fatal error takes the die DOWN. A LINK_DOWN or RESET that arrives with the flag set, or with TRAIN written in the same cycle, must restart at PLL with the flag still set and the link-layer-reset flag set, keeping the epoch of a training under way, and any other loss must go DOWN. The same rules are proved on cd_trn with every input free (Formal proofs, cd_trn), which also shows where the RTL departs from them: a loss in SLEEP or during a wake goes DOWN even with a TRAIN kept, so that TRAIN is lost.
+``cd_trn_chk`` asserts the rules of the kept TRAIN in the unit bench and in every top-level test. The flag may fall only on a notice of the current epoch while training, when the partner's request completes REQ, on reaching ACTIVE, or when DISABLE or a fatal error takes the die DOWN. A LINK_DOWN or RESET that arrives with the flag set, or with TRAIN written in the same cycle, must restart at PLL with the flag still set and the link-layer-reset flag set, keeping the epoch of a training under way and taking the next one from DOWN, ACTIVE or SLEEP, and any other loss must go DOWN. ``a_req_epoch`` checks that REQ completes only after our TRAIN_REQ of the current epoch was queued in the step, and ``a_timer_start`` that the step timer reads zero on every entry to PLL. The same rules, except the timer, are proved on cd_trn with every input free (Formal proofs, cd_trn).

@@ -151,7 +151,6 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - When a retrain cuts a damaged flit, the lane model still applies the flips meant for its missing beats to the zero words that follow, and one left two bits off zero keeps the far receiver in data mode for a beat of descrambled zeros. The monitor follows the receiver's rule there and counts such a beat as unknown. Of `fec_exit_count` seeds 1 to 7 only seed 2 has such a beat (B to A, one), and with the rule A's CD_CRC_ERRS and CD_FEC_UNCORR match the model (645 and 580). The model takes the unknown type byte of such a beat as a window start, which a real receiver misses with a probability of about 1/256 with FEC off.
 - A window that cd_fec drains after the receiver left data mode, while the link is still ACTIVE, can draw a NAK while the partner retrains, as windows before the zero words do with FEC off. The cd_fec bench no longer insists that the windows after a data-mode gap of under 32 beats take the fast path when the segment before had errors.
 - A written TRAIN is kept until the partner's ACK of our TRAIN_REQ, which cd_sbd passes to cd_trn as a notice in the order of the wire. A die whose link domain is held for OFF leaves training frames unacknowledged, so a partner that trains against it, for example after its own auxiliary reset and a TRAIN write, holds its power and register frames behind the retried TRAIN_REQ until that link domain runs, with a short gap at each end of its training step. No test covers that case, and no top-level test delays a release from OFF long enough for the refusal to act (see the cd_sbd unit notes). The epoch check of the notice relies on cd_sbd voiding the outstanding TRAIN_REQ at a loss, because a loss restart keeps the epoch. Holding the ACK of a dropped training frame until the partner has taken our LINK_DOWN adds about one frame exchange after a link reset, and a lost ACK of that LINK_DOWN adds a retry of 1,536 cycles. The serial-order check of `cd_sbd.stale_trn` allows gaps for a while after each step end, which makes its order check looser. The proof of cd_trn's kept TRAIN leaves the notice free, so that a notice belongs to the current attempt rests on cd_sbd alone. `train_ack_race` creates the race only with a REG_RESP keeping B's sideband busy, never brings A's TRAIN_REQ closer than about 1,100 ns to B's reset, and never writes TRAIN from DOWN.
-- cd_trn takes a LINK_DOWN or RESET in SLEEP or during a wake to DOWN even while a written TRAIN is kept, where the specification (Training) restarts training. The TRAIN is then lost, and if the loss came from a reset of the partner's link domain neither die trains. The `wake` task of the cd_trn proof finds it and is listed as known-fail in `dv/formal/known_fail.txt`, so `make formal` reports it without failing (doc/formal.rst, cd_trn). `cd_trn_chk` asserts the specification's rule, and no unit or top-level test reaches the case.
 - `.ci/run` on two cores has not met its 100 minutes in a run. Pinned to two cores (`taskset -c 6,7`) on a clean clone of an earlier tree, beside a layout and six top-level builds, it spent 66.3 minutes in `make lint`, `make mutants` and `make formal` and was stopped in `make test`. Most of the CPU of a top-level row went into the APB driver of the testbench. Under `perf record`, `random_mixed` seed 1, `retry_fer` seed 2 (`+FER=1e-2`) and `pm_residency` seed 2 (`+LOAD=5`) spent 76 to 79 percent of their samples in NBA commits of the APB signals, about 30,000 per die, which the 3,379 inlined calls of the APB task left behind, 12 to 13 percent in the rest of the dies, about 2 percent in the monitors and reference models and 5 to 6 percent in the Verilator runtime. A driver that made the APB assignments from one process on an event made Verilator run for more than 48 minutes of CPU on the top level without finishing, against 479 s with the present task, so it is not in the tree and the cost stays. Unit benches now compile at `-O1`, and `make mutants` holds the later rows of a bench until its first row is done. The 10 cd_pck rows and the 12 cd_lan rows of `make mutants` took 139 and 526 s of CPU against 210 and 683 s, with the same outcomes. Scaled from these figures and the row times of the last eight-core run, the top-level rows alone need about 180 minutes of CPU, so the two-core run still misses its target. About 90 minutes would need the APB cost removed, which is a projection.
 - `.ci/run` leaves out `make coverage`. The coverage figures come from the 1.1 run, and `make coverage` has not been run on the whole list since it started running the list itself.
 
