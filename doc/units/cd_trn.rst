@@ -219,15 +219,16 @@ keep_ack        TRAIN on A kept until B's ACK, then B's reset with the request t
                 and a notice of an earlier epoch that leaves the TRAIN kept through B's reset
 restart_outage  TRAIN on A with every frame of B lost for 34,000 to 38,000 cycles and a fixed sideband
                 delay of 300 cycles, so that B follows A's time-out request a few hundred cycles before
-                its own time-out would come. Both dies must be ACTIVE within 52,767 cycles (one time-out
-                and one training) of B's frames coming back. Two rounds.
+                its own time-out would come. Three more rounds draw the delays, an outage start of up to
+                900 cycles after TRAIN and a length of 5,000 to 40,000 cycles. Both dies must be ACTIVE
+                within 52,767 cycles (one time-out and one training) of B's frames coming back.
 restart_adopt   TRAIN on A in ACTIVE with B's frames lost, then B's sideband restarts and its RESET
                 restarts A's kept TRAIN on the same epoch. B times out on its own while A waits in REQ,
                 and A must send a request of B's newer epoch. ACTIVE within 20,000 cycles of B's time-out.
                 Two rounds.
 sleep_loss      eight rounds with AUTO_TRAIN on both dies: TRAIN on A or B in SLEEP or as SLEEP is
-                entered, then a link reset of the other die whose LINK_DOWN or RESET arrives in SLEEP or
-                during the wake. The die with the TRAIN must send a TRAIN_REQ with the link-layer-reset
+                entered, then a link reset of the other die whose LINK_DOWN or RESET (drawn per round)
+                arrives in SLEEP or during the wake. The die with the TRAIN must send a TRAIN_REQ with the link-layer-reset
                 flag and the retrain flag clear, and both dies must be ACTIVE within 20,000 cycles of
                 the wake, with the link layers initialised.
 ==============  ============================================================================================

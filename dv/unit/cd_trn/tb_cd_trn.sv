@@ -506,31 +506,40 @@ module tb_cd_trn;
     wait_active(what);
   endtask
 
+  // Sideband changes are made between clock edges, so that the dies and
+  // cd_trn_chk see the same frames
   task automatic lose_frames(input int d, input bit on);
+    @(negedge lclk);
     if (d == 0) g_die[0].u_sb.lost = on;
     else g_die[1].u_sb.lost = on;
   endtask
 
-  // TRAIN on die A while every frame of die B is lost. B follows A's request
-  // of epoch 1, A times out in REQ and B follows its request of epoch 2 too,
-  // a few hundred cycles before B's own time-out. B's frames come back a
-  // while after that.
+  // TRAIN on die A while every frame of die B is lost. In the first round B
+  // follows A's request of epoch 1, A times out in REQ and B follows its
+  // request of epoch 2 too, a few hundred cycles before B's own time-out
+  // would come, and B's frames come back a while after that. Later rounds
+  // draw the delays, the start (before or after B's first request) and the
+  // length of the outage.
   task automatic test_restart_outage();
-    for (int round = 0; round < 2; round++) begin
-      int outage = $urandom_range(38000, 34000);
-      g_die[0].u_sb.fixed_delay = 300;
-      g_die[1].u_sb.fixed_delay = 300;
+    for (int round = 0; round < 4; round++) begin
+      int lead = (round == 0) ? 0 : $urandom_range(900);
+      int outage = (round == 0) ? $urandom_range(38000, 34000) : $urandom_range(40000, 5000);
+      g_die[0].u_sb.fixed_delay = (round == 0) ? 300 : 0;
+      g_die[1].u_sb.fixed_delay = (round == 0) ? 300 : 0;
       if (round > 0) disable_link();
       @(posedge lclk);
-      lose_frames(1, 1'b1);
+      if (round == 0) lose_frames(1, 1'b1);
       pulse(0, P_TRAIN);
+      repeat (lead) @(posedge lclk);
+      lose_frames(1, 1'b1);
       repeat (outage) @(posedge lclk);
       lose_frames(1, 1'b0);
       $display("%0t frames of die B arrive again, states %0d %0d", $time, lstate[0], lstate[1]);
-      active_within(32767 + 20000, $sformatf("after an outage of %0d cycles", outage));
-      g_die[0].u_sb.fixed_delay = 0;
-      g_die[1].u_sb.fixed_delay = 0;
+      active_within(32767 + 20000, $sformatf("after an outage of %0d cycles from %0d cycles after TRAIN",
+                                              outage, lead));
     end
+    g_die[0].u_sb.fixed_delay = 0;
+    g_die[1].u_sb.fixed_delay = 0;
   endtask
 
   // Die A's TRAIN is kept, because the outage takes die B's ACK. B's
@@ -549,10 +558,10 @@ module tb_cd_trn;
       pulse(0, P_TRAIN);
       wait_state(1, LST_RETRAIN, "after die A's TRAIN");
       repeat ($urandom_range(8000, 1000)) @(posedge lclk);
-      @(posedge lclk);
+      @(negedge lclk);
       g_die[1].u_sb.msg_q.delete();
       g_die[1].u_sb.due_q.delete();
-      lose_frames(1, 1'b0);
+      g_die[1].u_sb.lost = 1'b0;
       g_die[1].u_sb.notice({6'h01, 48'h0}, 300);
       requests_a = requests[0];
       requests_b = requests[1];
@@ -575,14 +584,19 @@ module tb_cd_trn;
       int x = round % 2;
       int other = 1 - x;
       bit in_wake = round[1];
-      bit at_entry = (round >= 4) && !in_wake;
-      logic [5:0] loss_op = round[2] ? 6'h01 : 6'h07;
+      bit at_entry = round[2];
+      logic [5:0] loss_op = $urandom_range(1) ? 6'h01 : 6'h07;
       int requests_before;
       int inits_before;
-      string what = $sformatf(
-          "round %0d: TRAIN on die %s %s, %s from die %s %s", round, die_name[x],
-          at_entry ? "as SLEEP is entered" : "in SLEEP", loss_op == 6'h01 ? "RESET" : "LINK_DOWN",
-          die_name[other], in_wake ? "during the wake" : "in SLEEP");
+      string written = "in SLEEP";
+      string loss = "LINK_DOWN";
+      string arrival = "in SLEEP";
+      string what;
+      if (at_entry) written = "as SLEEP is entered";
+      if (loss_op == 6'h01) loss = "RESET";
+      if (in_wake) arrival = "during the wake";
+      what = $sformatf("round %0d: TRAIN on die %s %s, %s from die %s %s", round, die_name[x],
+                       written, loss, die_name[other], arrival);
       $display("%0t sleep_loss %s", $time, what);
       if (round > 0) disable_link();
       train(what);
@@ -616,7 +630,7 @@ module tb_cd_trn;
       end else begin
         repeat ($urandom_range(2000, 200)) @(posedge lclk);
       end
-      @(posedge lclk);
+      @(negedge lclk);
       lrst_n[other] <= 1'b0;
       g_die[0].u_sb.msg_q.delete();
       g_die[0].u_sb.due_q.delete();
