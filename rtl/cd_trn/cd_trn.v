@@ -476,6 +476,8 @@ module cd_trn #(
       trn_init_pulse    <= 1'b0;
       trn_retrain_pulse <= 1'b0;
       q_push            <= 1'b0;
+      // Step timer. Every entry to PLL below clears it, so each attempt gets
+      // the whole time-out however it started.
       trn_timer         <= trn_training ? trn_timer + 1'b1 : {TIMEOUT_W{1'b0}};
 
       // A wake from SLEEP reuses the lane maps, and any other start does not
