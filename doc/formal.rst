@@ -211,7 +211,7 @@ The ``prove`` task leaves TRAIN free in every state, SLEEP, the wake and the cyc
 
 ACTIVE is first reached at step 14, so SLEEP lies deeper than that base case. The ``wake`` task therefore lets TRAIN be written only in SLEEP, during a wake or as ACTIVE enters SLEEP, and checks the same properties by bounded model checking to depth 20.
 
-The planted faults m146, m148 and m153 to m156 each fail the ``prove`` task by a trace from reset (checked on copies), through ``a_keep_fall``, ``a_keep_notice`` or ``a_loss_down``. m160, which leaves REQ on a newer epoch without our request of it, fails ``a_req_epoch`` at step 5. m162 (a loss in SLEEP goes DOWN) and m163 (that loss keeps the epoch) pass the base case of ``prove`` and fail its induction, and the ``wake`` task fails them at step 16 through ``a_keep_write`` and ``a_loss_epoch``. The step timer is cut, so its restart at PLL (m161) is checked only by ``a_timer_start`` in ``cd_trn_chk``. ``cd_trn_chk`` holds the same properties as concurrent assertions in the cd_trn unit testbench and every top-level test. The cover task, at depth 22, reaches a notice that clears the flag, a restart from a loss with the flag set, the flag cleared by the partner's request, a loss after the notice, REQ going back to PLL on a newer epoch, ACTIVE, and a restart from a loss with the flag set in SLEEP (step 16) and during a wake (step 17).
+The planted faults m146, m148 and m156 to m159 each fail the ``prove`` task by a trace from reset at step 3 (checked on copies), through ``a_keep_fall``, ``a_keep_notice``, ``a_loss_down`` or ``a_loss_kept``. m160, which leaves REQ on a newer epoch without our request of it, fails ``a_req_epoch`` at step 5. m162 (a loss in SLEEP goes DOWN) and m163 (that loss keeps the epoch) pass the base case of ``prove`` and fail its induction, and the ``wake`` task fails them at step 16 through ``a_keep_write`` and ``a_loss_epoch``. The step timer is cut, so its restart at PLL (m161) is checked only by ``a_timer_start`` in ``cd_trn_chk``. ``cd_trn_chk`` holds the same properties as concurrent assertions in the cd_trn unit testbench and every top-level test. The cover task, at depth 22, reaches a notice that clears the flag, a restart from a loss with the flag set, the flag cleared by the partner's request, a loss after the notice, REQ going back to PLL on a newer epoch, ACTIVE, and a restart from a loss with the flag set in SLEEP (step 16) and during a wake (step 17).
 
 Simulation of the harnesses
 ---------------------------
