@@ -318,7 +318,7 @@ FEC_EN is read when the die sends TRAIN_REQ, and every TRAIN_REQ carries it, but
 
 Leaving SLEEP repeats steps 1, 3, 6 and 7 with the saved lane maps and without TRAIN_REQ. When ALIGN has settled, each receiver checks that every receive lane that passed the last lane test has locked again. If one has not, or if MARKER and SYNC have not finished within 2,047 cycles, the die starts a retrain with the next epoch, and the partner follows its TRAIN_REQ. The retrain runs the lane test, so a lane that died during the SLEEP handshake, in SLEEP or during the wake is replaced by a repair lane or the width narrows, and sequence numbers, replay buffers and credits are kept. For example, when transmit lane 0 of die A dies in SLEEP, die B finds that the receive lane of far lane 0 has not locked after the wake and sends TRAIN_REQ with the retrain bit set. Both dies then reach ACTIVE on a repair lane within the 20,000 cycles allowed for training.
 
-A receive lane locks after eight equal ALIGN words. A lane-test block is the LTEST header and 127 pattern words, repeated, and a lane passes after one whole block without error; the lane test ends 264 words after the first header seen on any lane. The repair lanes are used only when both dies set SPARE_EN. A die that starts training itself sends its last epoch plus one in TRAIN_REQ, and a die that answers adopts the request's epoch; while waiting for its partner's request a die takes any TRAIN_REQ and the higher epoch wins, and later only a newer epoch restarts training, so two dies never restart each other for ever. LANE_RESULT is taken only after the die's own lane test has begun. CD_LINK_STS.REVERSED is set when the lowest aligned receive lane carries a higher far lane number than the highest one, and a logical lane without a receive lane reads 31 in CD_RX_MAP, so CD_RX_MAP0 to CD_RX_MAP2 reset to 0x3FFFFFFF, 0x3FFFFFFF and 0x000FFFFF. A receiver leaves data mode on ``phy_rx_eidle`` or when every active lane carries zero or ALIGN words, and resynchronises on the next SYNC. Lane errors are counted for an ALIGN word with a different lane number after lock, a lane-test mismatch, and a word other than MARKER after deskew and before SYNC. DISABLE sends LINK_DOWN to the partner.
+A receive lane locks after eight equal ALIGN words. A lane-test block is the LTEST header and 127 pattern words, repeated, and a lane passes after one whole block without error; the lane test ends 264 words after the first header seen on any lane. The repair lanes are used only when both dies set SPARE_EN. A die that starts training itself sends its last epoch plus one in TRAIN_REQ, and a die that answers adopts the request's epoch; while waiting for its partner's request a die takes any TRAIN_REQ and the higher epoch wins, and later only a newer epoch restarts training, so two dies never restart each other for ever. A die that takes a newer epoch while it waits sends its own TRAIN_REQ of that epoch before it goes on, because the partner may have restarted after it took our earlier request and then waits for one of the new attempt. LANE_RESULT is taken only after the die's own lane test has begun. CD_LINK_STS.REVERSED is set when the lowest aligned receive lane carries a higher far lane number than the highest one, and a logical lane without a receive lane reads 31 in CD_RX_MAP, so CD_RX_MAP0 to CD_RX_MAP2 reset to 0x3FFFFFFF, 0x3FFFFFFF and 0x000FFFFF. A receiver leaves data mode on ``phy_rx_eidle`` or when every active lane carries zero or ALIGN words, and resynchronises on the next SYNC. Lane errors are counted for an ALIGN word with a different lane number after lock, a lane-test mismatch, and a word other than MARKER after deskew and before SYNC. DISABLE sends LINK_DOWN to the partner.
 
 Training words with FEC on
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -122,7 +122,7 @@ A TRAIN written in SLEEP, or in the cycle in which ACTIVE enters SLEEP, is kept 
 
 A training from PLL to SYNC must finish within 32,767 cycles (``TIMEOUT_W`` of 15 bits). The step timer starts again at every entry to PLL, so a die that joins the partner's newer attempt, restarts after a loss or times out has the whole time for the new attempt. A count carried over from the old attempt would make a die that has just joined time out a few hundred cycles later and restart its partner once more. A time-out, like a map with fewer than four lanes in WIDTH, restarts training at PLL with a new epoch and the link-layer-reset flag as it was. A retrain that times out is therefore retried as a retrain, and the link layers keep their state.
 
-``cfg_train``, ``cfg_retrain``, ``cfg_disable`` and ``rtx_trn_retrain`` act on their rising edge, so either a pulse or a level works. ``upk_trn_fatal_err`` is a one-cycle pulse and is handled as DISABLE, so LINK_DOWN goes to the partner and the die returns to DOWN.
+``cfg_train``, ``cfg_retrain``, ``cfg_disable`` and ``rtx_trn_retrain`` act on their rising edge. cd_trn runs on the gated core clock, so cd_reg holds ``cfg_train`` and ``cfg_disable`` until the gate passes an edge, and a RETRAIN written in SLEEP is served by the retrain of the wake. ``upk_trn_fatal_err`` is a one-cycle pulse and is handled as DISABLE, so LINK_DOWN goes to the partner and the die returns to DOWN.
 
 FEC mode
 --------

@@ -110,7 +110,7 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | top-level and unit tests | | 413 rows in the eight-core `.ci/run` of the tree before the last change of the list: 412 pass, among them `reg_resp_stale` seed 4 (16 rounds), which passes although listed known-fail, and the known-fail `rd_throughput` seed 1; `width_switch_idle` seed 1 `+FEC` failed there and is now known-fail (see known issues), and that row alone was run again under the new list. New rows that pass: `cd_sbd.off_hold` and `cd_sbd.link_down_once` (seeds 1 and 2), `fec_exit_count` seed 2, `width_switch_idle` seed 1, and `fec_width_flip` and `starved_answer` with their new checks | `make test` |
 | line and branch coverage per unit | 90 % | 95.6 % (cd_stm lines) at worst, cd_fec 100 %, all cover points of the test plan reached, from the 1.1 run; not run on the whole list since `make coverage` became a target of its own, and cd_fec reaches 238 of 238 lines and 86 of 86 branches from its unit rows alone | `make coverage` |
 | Murphi models | | on the 1.1 tree 4 of 7 runs pass at a load average of up to 26 and 3 pass the 300-second limit (see known issues); on the 1.0.1 tree all 7 passed on a quiet machine, up to 5.6 million states (`retry_width`, 186 s) | `make model` |
-| formal proofs | | 44 passed, 0 failed, and the `wake` task of the new cd_trn proof known-fail (see known issues), with the cd_trn proof of the kept TRAIN and the ACK notice by k-induction and the cd_sbd property that no training frame is taken while OFF holds the link domain (`make formal` in the eight-core `.ci/run` of the final tree) | `make formal` |
+| formal proofs | | 45 passed, 0 failed, 0 known-fail, with the cd_trn proof of the kept TRAIN and the ACK notice by k-induction and the cd_sbd property that no training frame is taken while OFF holds the link domain (`make formal` in the eight-core `.ci/run` of the final tree) | `make formal` |
 | planted faults (deliberate test bugs) | | 138 killed, 6 proved equivalent by committed Yosys scripts, 2 waived, no survivor (146 rows), in the eight-core `.ci/run` of the final tree | `make mutants` |
 | `.ci/run` on two cores (`taskset -c 6,7`) | 100 minutes | missed: `make lint`, `make mutants` and `make formal` alone took 66.3 minutes on the tree before this round's mends, beside a layout and six top-level builds, and the run was stopped in `make test` (see known issues) | `.ci/run` |
 | `.ci/run` on eight cores | | 55.2 minutes on a clean clone of the tree before the last change of the list, with an empty HOME, beside a layout on four threads throughout (lint 0.3, mutants 13.1, formal 1.4, test 40.0 with a top-level build of 895 s, elab 0.2). It failed on the one row `width_switch_idle` seed 1 `+FEC`, which the list now expects to fail; the later commits change only that row and documents | `.ci/run` |
