@@ -3,6 +3,18 @@
 localparam int SWITCH_IDLE_BEFORE = 16;
 localparam int SWITCH_IDLE_AFTER = 6;
 
+// Width policy settings: WINDOW, then X8 30, X4 12 and BACKLOG 80 slots
+localparam int SWITCH_WINDOW = 512;
+localparam logic [31:0] SWITCH_THRESHOLDS = 32'h0050_0C1E;
+localparam int SWITCH_BACKLOG = int'(SWITCH_THRESHOLDS[23:16]);
+
+// A backlog return can wait for a switch still under way (up to 128 cycles after the queue fell
+// below BACKLOG right after a narrowing to x4), so we look that far back with room to spare. A
+// narrowing after a backlog needs a whole window that the backlog restarted, and we allow the
+// switch and the register read some more.
+localparam int SWITCH_BACKLOG_LEAD = 320;
+localparam int SWITCH_NARROW_LAG = SWITCH_WINDOW + 128;
+
 // One width switch of one direction. Cycles are the lane monitors' own.
 typedef struct {
   longint unsigned lm_start;
@@ -20,6 +32,9 @@ typedef struct {
   bit left_data;
   logic [7:0] next_type;
   logic [7:0] next_seq;
+  longint queued_before;
+  real load_before;
+  bit light_load;
 } switch_record_t;
 
 bit switch_watch = 0;
@@ -43,6 +58,44 @@ int switch_last_beat[2] = '{-1, -1};
 longint switch_join[2] = '{-1, -1};
 int switch_trace_left[2] = '{0, 0};
 
+// Slots queued at each transmitting die as far as the ports show it: a 16-beat segment (65 slots,
+// every packet here is whole KiB with all bytes kept) counts from its first beat at s_axis, and
+// leaves as the lane monitor sees its slots go out in new data flits. That is never less than
+// the backlog cd_pck counts, so a return to x16 without it above BACKLOG has no cause.
+longint switch_queued[2] = '{0, 0};
+longint switch_queued_ring[2][512];
+longint unsigned switch_backlog_last[2] = '{0, 0};
+int switch_segment_beat[2] = '{0, 0};
+longint unsigned switch_slots_in[2] = '{0, 0};
+longint unsigned switch_slots_base[2] = '{0, 0};
+
+// Load flits (data flits without a width LM) per direction by cycle, for the window in front of
+// each switch. The load is known to stay under 1.5 times X8 only while a phase of this test
+// sends packets at a gap.
+int unsigned switch_load_ring[2][1024];
+bit switch_light_load = 0;
+
+function automatic longint unsigned switch_stream_slots_out(bit from_b);
+  if (from_b)
+    return lane_ba.mon.slots_used - longint'(lane_ba.mon.lm_flits) -
+        longint'(lane_ba.mon.release_lms);
+  return lane_ab.mon.slots_used - longint'(lane_ab.mon.lm_flits) -
+      longint'(lane_ab.mon.release_lms);
+endfunction
+
+function automatic int unsigned switch_load_flits(bit from_b);
+  if (from_b) return lane_ba.mon.data_flits - lane_ba.mon.lm_flits - lane_ba.mon.lm_replayed;
+  return lane_ab.mon.data_flits - lane_ab.mon.lm_flits - lane_ab.mon.lm_replayed;
+endfunction
+
+function automatic longint switch_queued_peak(bit from_b, longint unsigned first,
+                                              longint unsigned last);
+  longint peak = 0;
+  for (longint unsigned c = first; c <= last; c++)
+    if (switch_queued_ring[from_b][c%512] > peak) peak = switch_queued_ring[from_b][c%512];
+  return peak;
+endfunction
+
 function automatic void switch_watch_start();
   for (int d = 0; d < 2; d++) begin
     switch_log[d].delete();
@@ -52,7 +105,15 @@ function automatic void switch_watch_start();
     switch_last_beat[d] = -1;
     switch_join[d] = -1;
     switch_trace_left[d] = 0;
+    switch_queued[d] = 0;
+    switch_backlog_last[d] = 0;
+    switch_segment_beat[d] = 0;
+    switch_slots_in[d] = 0;
+    switch_slots_base[d] = switch_stream_slots_out(d[0]);
+    for (int c = 0; c < 512; c++) switch_queued_ring[d][c] = 0;
+    for (int c = 0; c < 1024; c++) switch_load_ring[d][c] = switch_load_flits(d[0]);
   end
+  switch_light_load = 0;
   switch_trace = $test$plusargs("SWITCH_TRACE");
   switch_watch = 1;
 endfunction
@@ -165,6 +226,16 @@ function automatic void switch_cycle(bit from_b, longint unsigned stamp);
     entry.join_sync = switch_join[from_b];
     entry.idle_before = int'(stamp - switch_flit_end[from_b]) - 1;
     entry.idle_after = 0;
+    entry.queued_before = switch_queued_peak(from_b, entry.lm_start - SWITCH_BACKLOG_LEAD,
+                                             entry.lm_start);
+    begin
+      int unsigned flits_ab = switch_load_ring[0][entry.lm_start%1024] -
+          switch_load_ring[0][(entry.lm_start-SWITCH_WINDOW)%1024];
+      int unsigned flits_ba = switch_load_ring[1][entry.lm_start%1024] -
+          switch_load_ring[1][(entry.lm_start-SWITCH_WINDOW)%1024];
+      entry.load_before = policy_load(flits_ab, flits_ba, SWITCH_WINDOW);
+    end
+    entry.light_load = switch_light_load;
     switch_now[from_b] = entry;
     switch_open[from_b] = 1;
     switch_width[from_b] = sync_lanes >= 16 ? 16 : sync_lanes >= 8 ? 8 : 4;
@@ -195,6 +266,31 @@ function automatic void switch_cycle(bit from_b, longint unsigned stamp);
   switch_last_beat[from_b] = beat;
 endfunction
 
+// Queued slots and load flits of this cycle, before the monitors' own cycle counts move on
+always @(posedge lclk) begin
+  if (switch_watch) begin
+    bit taken[2];
+    bit last[2];
+    longint unsigned stamp;
+    taken[0] = die_a.s_axis_tvalid && die_a.s_axis_tready === 1'b1;
+    taken[1] = die_b.s_axis_tvalid && die_b.s_axis_tready === 1'b1;
+    last[0] = die_a.s_axis_tlast;
+    last[1] = die_b.s_axis_tlast;
+    for (int d = 0; d < 2; d++) begin
+      stamp = d == 0 ? lane_ab.mon.cycle : lane_ba.mon.cycle;
+      if (taken[d]) begin
+        if (switch_segment_beat[d] == 0) switch_slots_in[d] += 65;
+        switch_segment_beat[d] = last[d] ? 0 : (switch_segment_beat[d] + 1) % 16;
+      end
+      switch_queued[d] = longint'(switch_slots_in[d]) -
+          longint'(switch_stream_slots_out(d[0]) - switch_slots_base[d]);
+      switch_queued_ring[d][stamp%512] = switch_queued[d];
+      if (switch_queued[d] > SWITCH_BACKLOG) switch_backlog_last[d] = lclk_cycle;
+      switch_load_ring[d][stamp%1024] = switch_load_flits(d[0]);
+    end
+  end
+end
+
 always @(posedge lclk) begin
   if (switch_watch) begin
     longint unsigned now_ab;
@@ -220,7 +316,8 @@ end
 // 16 of them at the old width from the width LM flit to the switch SYNC, SYNC on every lane of
 // the new width with zero words on the lanes that leave it, joining lanes woken and synced
 // before the LM flit, and at least six idle beats at the new width from the SYNC to the next
-// flit. Returns the switches judged to x8 and x4.
+// flit. Where the load stays under 1.5 times X8, a return to x16 from x8 or x4 must follow a
+// queue above BACKLOG at its die. Returns the switches judged to x8 and x4.
 function automatic void switch_judge(string test, output int narrow_switches[2]);
   int failures = 0;
   for (int d = 0; d < 2; d++) begin
@@ -231,12 +328,13 @@ function automatic void switch_judge(string test, output int narrow_switches[2])
       int before_beats = entry.idle_before / (16 / entry.old_width);
       int after_beats = entry.idle_after / (16 / entry.new_width);
       string problem = "";
-      $display("RESULT %s switch %s x%0d to x%0d: LM flit %0d at %0d to %0d, SYNC at %0d on %0d lanes (%0d zero), joining lanes synced at %0d, idle before SYNC %0d cycles (%0d beats), idle after SYNC %0d cycles (%0d beats), then %s type %h seq %0d",
+      $display("RESULT %s switch %s x%0d to x%0d: LM flit %0d at %0d to %0d, SYNC at %0d on %0d lanes (%0d zero), joining lanes synced at %0d, idle before SYNC %0d cycles (%0d beats), idle after SYNC %0d cycles (%0d beats), then %s type %h seq %0d; load %0.1f%% in the window before the LM flit, at most %0d slots queued in the %0d cycles before it%s",
                test, direction, entry.old_width, entry.new_width, entry.lm_seq, entry.lm_start,
                entry.lm_end, entry.sync, entry.sync_lanes, entry.zero_lanes, entry.join_sync,
                entry.idle_before, before_beats, entry.idle_after, after_beats,
                entry.left_data ? "lane 0 left data mode," : "flit", entry.next_type,
-               entry.next_seq);
+               entry.next_seq, entry.load_before, entry.queued_before, SWITCH_BACKLOG_LEAD,
+               entry.light_load ? "" : " (no load limit)");
       if (entry.new_width != 16 && entry.new_width != 8 && entry.new_width != 4)
         problem = $sformatf("SYNC on %0d lanes, expected 16, 8 or 4", entry.new_width);
       else if (!entry.after_lm)
@@ -256,6 +354,10 @@ function automatic void switch_judge(string test, output int narrow_switches[2])
         problem = $sformatf("%0d idle beats at x%0d from the SYNC to the next flit (type %h seq %0d), expected at least %0d",
                             after_beats, entry.new_width, entry.next_type, entry.next_seq,
                             SWITCH_IDLE_AFTER);
+      else if (entry.new_width == 16 && entry.old_width < 16 && entry.light_load &&
+               entry.queued_before <= SWITCH_BACKLOG)
+        problem = $sformatf("back to x16 under a light or medium load with at most %0d slots queued in the %0d cycles before the LM flit, BACKLOG is %0d",
+                            entry.queued_before, SWITCH_BACKLOG_LEAD, SWITCH_BACKLOG);
       if (entry.new_width != 16 && entry.new_width != entry.old_width) narrow_switches[d]++;
       if (problem != "") begin
         failures++;
@@ -267,12 +369,28 @@ function automatic void switch_judge(string test, output int narrow_switches[2])
   end
 endfunction
 
+// Whether a direction that ends a phase wider than its target is still on its way down from a
+// backlog. The backlog restarts the window, so x16 holds for a whole window after it, and
+// towards x4 the first window may stop at x8 and the next one goes on to x4.
+function automatic bit switch_still_narrowing(bit from_b, int width, int target,
+                                              longint unsigned now, output longint since);
+  since = longint'(now) - longint'(switch_backlog_last[from_b]);
+  if (switch_backlog_last[from_b] == 0 || width <= target) return 0;
+  if (width == 16) return since < SWITCH_NARROW_LAG;
+  return target == 4 && since < 2 * SWITCH_NARROW_LAG;
+endfunction
+
 // Width steps both ways at once under the width policy, FEC as the plusargs ask: x16 to x8,
 // x8 to x4, x4 to x8, x8 to x16, x16 to x4 and x4 to x16. Both dies send the same load, so
-// both directions switch within a few hundred cycles of each other.
+// both directions switch within a few hundred cycles of each other. A phase ends at its target
+// width, or wider while a backlog at that die (the packet fed at each LM flit on top of a
+// waiting one is one) has not yet been followed by the windows that narrow it.
 task automatic switch_phase(input string label, input int gap, input int packets, input int target);
   int tx_a;
   int tx_b;
+  int widths[2];
+  longint unsigned sampled;
+  switch_light_load = gap != 0;
   if (gap == 0) begin
     for (int n = 0; n < 6; n++) begin
       die_a.stream_src.stream_send(8'd2, 8'd1, 8'd0, 4096);
@@ -286,10 +404,20 @@ task automatic switch_phase(input string label, input int gap, input int packets
       wait_lclk(gap);
     end
   end
+  sampled = lclk_cycle;
   width_sample(label, tx_a, tx_b);
-  if (tx_a != target || tx_b != target)
-    tb_error($sformatf("width_switch_idle seed %0d: %s phase ends at x%0d (A) and x%0d (B), expected x%0d",
-                       seed, label, tx_a, tx_b, target));
+  widths = '{tx_a, tx_b};
+  for (int d = 0; d < 2; d++) begin
+    string direction = d ? "B->A" : "A->B";
+    longint since;
+    if (widths[d] == target) continue;
+    if (switch_still_narrowing(d[0], widths[d], target, sampled, since))
+      $display("RESULT width_switch_idle %s phase: %s at x%0d, %0d cycles after more than %0d slots were queued at die %s",
+               label, direction, widths[d], since, SWITCH_BACKLOG, d ? "B" : "A");
+    else
+      tb_error($sformatf("width_switch_idle seed %0d: %s phase ends %s at x%0d, expected x%0d (last queue above BACKLOG %0d cycles before)",
+                         seed, label, direction, widths[d], target, since));
+  end
 endtask
 
 // A 1 KiB packet queued as each width LM flit leaves, so that data waits at most switches and
@@ -318,10 +446,10 @@ task automatic test_width_switch_idle();
   int narrow[2];
   reset_both();
   keep_narrow_width();
-  die_a.apb.apb_write(CD_WPOL_CFG, 32'd512);
-  die_b.apb.apb_write(CD_WPOL_CFG, 32'd512);
-  die_a.apb.apb_write(CD_WPOL_THR, 32'h0050_0C1E);
-  die_b.apb.apb_write(CD_WPOL_THR, 32'h0050_0C1E);
+  die_a.apb.apb_write(CD_WPOL_CFG, 32'(SWITCH_WINDOW));
+  die_b.apb.apb_write(CD_WPOL_CFG, 32'(SWITCH_WINDOW));
+  die_a.apb.apb_write(CD_WPOL_THR, SWITCH_THRESHOLDS);
+  die_b.apb.apb_write(CD_WPOL_THR, SWITCH_THRESHOLDS);
   bring_up(WIDTH_X16 | SPARE_EN | WPOL_EN, ok);
   if (!ok) return;
   switch_watch_start();
