@@ -64,6 +64,9 @@ Setting                     Value                         Reason
 ``CTS_ARGS``                the flow's two options, and   a tile clock pin of cd_axs_wr lies so deep among the tile
                             ``-dont_use_dummy_load`` for  halos that its dummy load found no site (see Layout)
                             cd_axs_wr
+``HOLD_SLACK_MARGIN``       0, 20 ps for ``cd_axs_wr``    hold repair runs on estimated wires, and the routed wires
+                            and ``cd_stm_raw``            speed the register clocks and write data more than the
+                                                          clock of a RAM tile (see Layout)
 ``MACRO_PLACEMENT_TCL``     ``cd_upk_buf_macros.tcl``     the macro placer's two columns of tiles on the west edge of
                             for cd_upk_buf                cd_upk_buf stood in the way of the ports there, and global
                                                           routing overflowed (see Layout)
@@ -766,7 +769,7 @@ cd_lan_rx       17,348  19,866  276.8  43.3   877    47.3   848.8  14.9   1,174 
 cd_lan_rx_map   27,010  29,082  487.5  40.0   868    44.0   666.6  29.8   1,163  48.5   3,338   42     45 min    9.1 GB   PASS
 cd_upk_prs      37,734  39,644  -45.9  27.6   1,112  41.8   65.1   34.9   1,269  44.1   5,905   44     88 min    14.8 GB  FAIL
 cd_axs_wr       27,590  41,269  65.0   77.6   524    183.7  582.1  -17.6  937    131.4  12,288  43     78 min    14.9 GB  FAIL
-cd_stm_raw      2,333   14,573  517.2  46.6   1,165  78.3   708.4  -11.9  1,300  75.8   6,210   40     27 min    7.2 GB   FAIL
+cd_stm_raw      2,333   16,637  533.0  65.1   1,138  55.3   707.0  18.0   1,291  55.0   6,359   41     39 min    7.6 GB   PASS
 cd_stm_tx       16,654  26,398  74.5   66.8   656    49.0   443.3  5.1    1,057  47.2   8,649   38     52 min    11.3 GB  PASS
 ==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  ======  =====  ========  =======  ======
 
@@ -786,9 +789,13 @@ The second layout of ``cd_axs_wr``, with the clock tree built without dummy load
 
 ``cd_stm_raw`` with the tile columns of ``syn/tile_columns.tcl`` routed in full with no DRC violation in 27 minutes and 7.2 GB, against a first detailed-routing iteration killed at 14.8 GB with the tiles placed by the macro placer. It fails BC hold by 11.9 ps at the write data of one RAM tile of its receive queue, reached from the block's inputs, with five endpoints between -6.2 and -11.9 ps, and meets everything else with 517.2 ps of WC setup slack. Like ``cd_axs_wr``, it misses hold only at the fast corner and only at RAM tile pins.
 
+The flow repairs hold at both corners, at the clock tree and after global routing, but only up to zero slack on estimated wires, and nothing repairs after detailed routing. In a small block of two ``fakeregfile_32x46`` tiles, written from its ports and from flops, run through the same flow and the checks of ``syn/signoff.tcl``, the extracted wires sped up the register clock from 100.5 to 82.8 ps and the write data from 13.6 to 8.4 ps, but the clock of a tile only from 115.8 to 101.0 ps, because its 25 fF clock pins dominate that net. The BC hold slack at the tile pins fell from 0.3 ps after global routing to -8.4 ps at sign-off. With a hold margin of 10 and 15 ps it still ended at -2.8 and -0.7 ps, and with 20 ps it passed with 10.6 ps, with no change of WC setup. ``syn/config.mk`` therefore repairs hold in ``cd_axs_wr`` and ``cd_stm_raw`` to 20 ps. ``cd_stm_raw`` laid out again with it passes, with 18.0 ps of BC hold slack at the write data of a transmit RAM tile and 533.0 ps of WC setup slack, in 39 min with a peak of 7.6 GB. ``cd_axs_wr`` has not been laid out with it.
+
 ``cd_stm_tx`` with the same tile columns passed in 52 minutes and 11.3 GB, against a second detailed-routing iteration killed at 20.1 GB before, with 74.5 ps of WC setup slack at ``s_axis_tready`` and 5.1 ps of BC hold slack at the write data of a side RAM tile.
 
 The write queue class is the tightest path of cd_upk. It leaves the parser through the read select, runs through the buffer's take to ``buf_in_cnt`` and on into the reader's count in the same cycle, so it crosses two block boundaries and pays for port buffers and clock skew at both. The buffer keeps 7.4 ps of it after synthesis, and the layouts of the parser and the readers lost 21 to 101 ps of their synthesis slack on their worst paths, so the buffer's own layout is not expected to close this path.
+
+The layout of ``cd_upk_buf`` at 30 percent with its tiles in rows did not close. Timing repair after global routing left -83.5 ps of WC setup slack at 2,560 endpoints, all ``buf_in_data`` outputs to the readers (worst ``buf_in_data[268]``). Detailed routing began with 11,143 violations and the kernel killed it for memory in its first optimization pass, at 13.6 GB, while top-level builds shared the machine (1 h 49 min in all). That is the second attempt for this block, after the overflow at 40 percent, and the miss is listed in the README.
 
 ``cd_upk_buf`` (22,570 cells at 40 percent, a die of 146 um) ended global routing with a total overflow of 16,121 after 30 extra iterations, 9,265 of it on M6 and 3,256 on M4, at 46.8 percent use of the routing resources (``GRT-0116``). The overflow was mostly horizontal, and 99 percent of it lay within 45 um of the west edge. Macro placement had stood eight of the 24 RAM tiles there in two columns of four, both mirrored so that their pins face east, and the pins of the outer column faced the back of the inner one 4 um away. The I/O placer then put 1,802 of the block's 5,727 ports on the west edge, on M4. A tile blocks M1 to M4 over its whole area, so the wires of those ports and of the outer column had to climb over the inner column, and M6 took most of the overflow. Along the south and north edges the ports are on M5, which passes over the tiles.
 

@@ -567,7 +567,7 @@ Tests
      - each phase ends at the width given, which covers x16 to x8 and x4, x8 to x16 and x4, and x4 to x16 and x8 in both directions, nothing lost
    * - width_switch_idle (1, and 1 with +FEC)
      - Both dies run the same stream load at once under the width policy (the width_pairs settings), so both directions go from x16 to x8, x4, x8, x16, x4 and x16 within a few hundred cycles of each other. A 1 KiB packet is also queued at a die whenever its width LM flit leaves, so that data waits at most switches. A watcher reads every transmit lane at the PHY ports beside the lane monitor's clear words and logs each switch: the width LM flit before it, the idle cycles from that flit to the switch SYNC, the lanes carrying SYNC and zero words, when the joining lanes of a widening first carried SYNC, and the idle cycles from the SYNC to the next flit. It also counts the slots queued at each die from the ports, 65 for every 16-beat segment from its first beat at ``s_axis`` less the stream slots that die's new data flits carry on the lanes. That count is never below the backlog cd_pck counts. Each switch is printed with the load of the window before its LM flit, counted as the policy counts it, and the largest queue in the 320 cycles before it. The packet fed at an LM flit often meets a waiting one, so both directions return to x16 by backlog a few times in the medium phases and narrow again a window later. ``+SWITCH_TRACE`` prints every lane of every cycle around each switch as a letter (S SYNC, F flit word, i idle word, z zero word, e electrical idle)
-     - at every switch only idle beats and at least 16 of them at the old width from the LM flit to the SYNC, SYNC on 16, 8 or 4 lanes and zero words on those that leave, the joining lanes of a widening synced before the LM flit, and at least six idle beats at the new width after the SYNC before any flit, with at least two switches to x8 or x4 in each direction. Outside the backlog phases every return to x16 needs more than BACKLOG slots queued at its die in the 320 cycles before its LM flit. Each phase ends at the width of ``width_pairs``, or wider only while the policy may still be narrowing after a backlog at that die: x16 up to 640 cycles (a window and 128 cycles) after the queue last exceeded BACKLOG, and x8 up to 1,280 cycles on the way to x4. This version has not been built or run yet, so the ``+FEC`` row stays known-fail (see README)
+     - at every switch only idle beats and at least 16 of them at the old width from the LM flit to the SYNC, SYNC on 16, 8 or 4 lanes and zero words on those that leave, the joining lanes of a widening synced before the LM flit, and at least six idle beats at the new width after the SYNC before any flit, with at least two switches to x8 or x4 in each direction. Outside the backlog phases every return to x16 needs more than BACKLOG slots queued at its die in the 320 cycles before its LM flit. Each phase ends at the width of ``width_pairs``, or wider only while the policy may still be narrowing after a backlog at that die: x16 up to 640 cycles (a window and 128 cycles) after the queue last exceeded BACKLOG, and x8 up to 1,280 cycles on the way to x4. The seed does not change this test's timing (seeds 1 to 3 give the same switches), so each mode has one row
    * - width_policy (1)
      - 1 KiB packets from A at fixed gaps, twice: every 100 cycles (about 20 percent), every 60 (about 32), every 400 (5), every 150 (13) and every 1,500 (1), then a backlog of 4 KiB packets. STANDBY is off, WINDOW is 512, IDLE is 2,048 so the gaps never reach it, and BACKLOG is 80 slots so that one 1 KiB segment (65 slots) is not a backlog by itself. Both widths are printed from CD_LINK_STS every 100 cycles, with the load of each phase counted from the lane monitor as the policy counts it
      - x8 reached from x16 and kept at 20 percent, x8 kept at 32 percent (under 1.5 times X8), x4 reached at 5 percent and kept at 13 and 1 percent (under 1.5 times X4), no narrowing within a window of the last backlog, x16 within a window of a new backlog

@@ -33,7 +33,7 @@ ALWAYS_CHECKED = ("phy_tx_data",)
 
 # Inputs held at their idle level
 # Active-low requests idle high, so qreqn does not ask for OFF during reset.
-IDLE_HIGH = re.compile(r"(_n|reqn)$")
+IDLE_HIGH = re.compile(r"(_n|reqn|_clk_en)$")
 
 MACROS = re.compile(r"^\s*(fake\w+)\s+\S+\s*\(", re.M)
 
@@ -109,7 +109,8 @@ def write_include(path, unit, ports):
             if name in DERIVED_CLOCKS:
                 lines.append(f"  wire {name} = {DERIVED_CLOCKS[name]};")
                 continue
-            if "clk" in name and name != "sb_rx_clk":
+            # A clock enable is tied open, as the gates are in normal operation
+            if "clk" in name and name != "sb_rx_clk" and not name.endswith("_clk_en"):
                 fail(f"input {name} looks like a clock the testbench does not drive")
             level = "1'b1" if IDLE_HIGH.search(name) else "1'b0"
             lines.append(f"  wire {vector}{name} = {{{width}{{{level}}}}};")

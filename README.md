@@ -128,7 +128,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
 - `rd_throughput`: 83.4 % against 85 %, missed after two more attempts and four earlier ones. Starved answers now ride data flits, and the test prints the control flits from B to A by cause: 24 credit updates and one starved answer among 25. Holding control flits 16 cycles longer after the last data flit cut them to 19 and left the figure at 83.4 %, so they are not the limit. The figure is set by the B-to-A lanes: 612 flits take 2,448 of the 2,456 cycles of R beats, the x8 row gives exactly half (42.8 %), and with a 4-cycle far memory the figure is 88.0 %, the bound for full flits of four reads per R message. 85 % needs the reads in at most 602 flits, so the loss is the 25 gaps in which B has no data flit ready. The test now prints the split. B's data flits go back to back after the first 155 cycles of the read phase, and its 8 gaps (111 cycles holding 23 of the 25 control flits) all fall in that fill: 47 cycles with R data held at B for RSP credits from die A, 44 waiting on the far memory and 20 in B's own pipeline. The rest of the shortfall is in the packing of R messages (3.83 reads per message, 14.87 slots per data flit).
 - Unit size: cd_upk has 115,690 cells (`make synth UNIT=cd_upk`, 43.6 ps of slack), above the roughly 60,000 that one layout run can take on a 24 GB machine, so it is synthesized and laid out by sub-blocks (`make synth UNIT=cd_upk SUB=<block>`, each netlist under its own module name): the parser 37,734 cells, the buffer 22,570, the three readers 10,729, 7,594 and 11,965, and the B queue 1,960. The parser's fill count reaches the buffer from a copy of its register, which a Yosys equivalence check run by hand proved equal to the 1.1 parser at all 23,780 output points (not committed as a target) and the checker asserts every cycle. `syn/cd_upk_budget.sdc` splits every path between two blocks into an output and an input budget that add up to the period, and every block meets 480 MHz under them, with 25.1 to 35.2 ps of slack for the readers, 27.3 ps for the parser, 32.3 ps for the buffer and 474.4 ps for the B queue. These margins hold for the synthesized blocks with ideal clocks. Timed as a whole from the same block netlists without the splits (`make routed UNIT=cd_upk SPEF=0`), the unit has 152.3 ps of WC setup slack and 15.1 ps of BC hold slack across its block boundaries, with no clock trees. The readers were laid out before the budget file existed (see Layout).
-- Layout: the layout check read recovery and removal slack as setup and hold until this release, and only the blocks of the layout row above are signed off with the corrected one, so `make pnr` as a whole has not passed. cd_pck and cd_axm have no layout under the corrected check (their earlier layouts took 3 h 15 min and 2 h 21 min, with 14.6 and 16.4 GB). `cd_axs_wr` (27,590 cells) missed after two attempts. The first failed detailed placement after clock tree synthesis, because the dummy load of one RAM tile's clock leaf found no free site among the tile halos, and the second, built without dummy loads, routed with no DRC violation and 65.0 ps of WC setup slack but fails BC hold by 17.6 ps at the write data of one side RAM tile, whose clock leaf buffer was legalized far from it (five worst endpoints -14.3 to -17.6 ps, all on that tile, 78 min, 14.9 GB). A tile arrangement that leaves rows beside each tile's clock pin was not tried. The cd_upk parser (37,734 cells) routed with no DRC violation and failed WC setup by 45.9 ps at its outputs to the buffer (2,136 endpoints). Its output budgets now come from that layout, and the routed parser timed again under them fails WC setup by 2.7 ps at five endpoints reached from `prs_fec_on`, which keeps the unit's 625 ps input budget. The parser has not been laid out again, and the buffer keeps only 7.4 ps of synthesis slack on the write queue class path under the new split. `cd_upk_buf` (22,570 cells) ended global routing with congestion at 40 percent. Its tiles are now placed in a row along each of the south and north edges at 30 percent, where a run up to global routing had no overflow, but its clock tree synthesis leaves -15.7 ps at the `buf_in_data` outputs, and it has not been laid out in full. `cd_stm_tx` and `cd_stm_raw` missed in two attempts before the tile columns: at 25 percent their slot RAM tiles with 6 um halos did not fit in macro placement, and at 18 and 15 percent detailed routing was killed for memory (20.1 GB and 14.8 GB). `syn/tile_columns.tcl` now stands their tiles in columns facing the logic at 35 percent, which brought the die of `cd_stm_raw` from 192.5 to 126.7 um and its global-route wire length from 561,894 to 247,609 um. With it `cd_stm_raw` routed in full with no DRC violation in 27 min and 7.2 GB, with 517.2 ps of WC setup slack, but it fails BC hold by 11.9 ps, at the write data of one RAM tile of its receive queue from the block's inputs (five endpoints from -6.2 to -11.9 ps). `cd_axs_wr` and `cd_stm_raw` both miss hold only at the BC corner and only at RAM tile inputs, which suggests that the flow's hold repair does not see the fast corner at the macro pins; that was not looked into. `cd_stm_tx` passes with the tile columns (WC setup 74.5 ps, BC hold 5.1 ps, 52 min, 11.3 GB). The readers of cd_upk close with 1.4, 7.5 and 4.3 ps at WC, and cd_reg with 20.7 ps. cd_pwr, cd_reg and cd_sbd are laid out under the bound on the lclk-aclk crossings. cd_rtx is the only unit timed from its routed blocks. cd_axs, cd_stm, cd_lan and cd_upk pass the same step from their synthesized blocks without parasitics (`make routed UNIT=<unit> SPEF=0`).
+- Layout: the layout check read recovery and removal slack as setup and hold until this release, and only the blocks of the layout row above are signed off with the corrected one, so `make pnr` as a whole has not passed. cd_pck and cd_axm have no layout under the corrected check (their earlier layouts took 3 h 15 min and 2 h 21 min, with 14.6 and 16.4 GB). `cd_axs_wr` (27,590 cells) missed after two attempts. The first failed detailed placement after clock tree synthesis, because the dummy load of one RAM tile's clock leaf found no free site among the tile halos, and the second, built without dummy loads, routed with no DRC violation and 65.0 ps of WC setup slack but fails BC hold by 17.6 ps at the write data of one side RAM tile, whose clock leaf buffer was legalized far from it (five worst endpoints -14.3 to -17.6 ps, all on that tile, 78 min, 14.9 GB). A tile arrangement that leaves rows beside each tile's clock pin was not tried. The cd_upk parser (37,734 cells) routed with no DRC violation and failed WC setup by 45.9 ps at its outputs to the buffer (2,136 endpoints). Its output budgets now come from that layout, and the routed parser timed again under them fails WC setup by 2.7 ps at five endpoints reached from `prs_fec_on`, which keeps the unit's 625 ps input budget. The parser has not been laid out again, and the buffer keeps only 7.4 ps of synthesis slack on the write queue class path under the new split. `cd_upk_buf` (22,570 cells) missed after two attempts. The first ended global routing with congestion at 40 percent. The second, with its tiles in a row along each of the south and north edges at 30 percent, had -83.5 ps of WC setup slack at 2,560 `buf_in_data` outputs after the repair that follows global routing, and the kernel killed its detailed routing for memory at 13.6 GB in the first optimization pass, with 11,143 violations. `cd_stm_tx` and `cd_stm_raw` missed in two attempts before the tile columns: at 25 percent their slot RAM tiles with 6 um halos did not fit in macro placement, and at 18 and 15 percent detailed routing was killed for memory (20.1 GB and 14.8 GB). `syn/tile_columns.tcl` now stands their tiles in columns facing the logic at 35 percent, which brought the die of `cd_stm_raw` from 192.5 to 126.7 um and its global-route wire length from 561,894 to 247,609 um. With them and a hold repair to 20 ps (the flow repairs hold on estimated wires only, and the routed wires speed the register clocks more than a tile's clock) `cd_stm_raw` passes (WC setup 533.0 ps, BC hold 18.0 ps, 39 min, 7.6 GB). `cd_axs_wr` misses BC hold only at RAM tile inputs in the same way and has the same hold setting, but it has not been laid out with it. `cd_stm_tx` passes with the tile columns (WC setup 74.5 ps, BC hold 5.1 ps, 52 min, 11.3 GB). The readers of cd_upk close with 1.4, 7.5 and 4.3 ps at WC, and cd_reg with 20.7 ps. cd_pwr, cd_reg and cd_sbd are laid out under the bound on the lclk-aclk crossings. cd_rtx is the only unit timed from its routed blocks. cd_axs, cd_stm, cd_lan and cd_upk pass the same step from their synthesized blocks without parasitics (`make routed UNIT=<unit> SPEF=0`).
 - A starved flag is answered in the next data flit, and a control flit goes only when no data flit starts within a 32-cycle hold. The specification bounds the answer at 64 cycles at x16, 80 at x8 and 96 at x4. `starved_answer` checks it at x16, x8 and x4 in both directions (45, 31 and 37 cycles at worst), and counts any flit from the partner as the answer, because every header carries the ACK and credits. A check of the credit values in that header has been added and not yet run. In that header each flagged class's counter must cover the dedicated rows and every row freed at the answering die's consumer ports by the cycle the flagged flit left its sender. Rows freed later and loans from the pool are not judged, because the specification bounds neither the receiver's delay from a read to its counter nor the size of a loan. Each width runs one seed.
 - A receiver that missed a width LM discards every flit until the replay goes back to the old width, and a receiver whose ACK of the LM was lost takes one CRC error and a NAK when the LM is replayed at the old width.
 - With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE.
@@ -142,7 +142,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - A wake that finds a dead lane retrains with the lane test, which takes about 9,000 cycles (two sideband exchanges), and a spare or unused lane that dies also forces that retrain. A retrain that keeps timing out now repeats as a retrain, and a partner in DOWN ignores it, so only its LINK_DOWN ends that loop.
 - The outstanding counts of cd_axs are not reset on link loss. They rely on every drained read ending with RLAST and every drained write with one B. The checker now asserts that no transaction is open at `s_axi` when error mode ends (`a_err_end_clean`), and `cd_axs.loss_limits` takes the full 128 reads and 64 writes again after a loss with both tables full. That case passes on the 1.0.1 RTL too, so it guards against a leak rather than showing one.
 - FEC option: the proof of single-symbol correction takes the linearity of the syndromes from per-step proofs joined by a written argument, because whole-chain proofs did not finish in ten minutes, and the 16-entry hold buffer bound of cd_fec is asserted in simulation only. Four of ten random one-line changes to an earlier version of `cd_fec_rx` survived its bench and were not looked at again. Ten new ones to `cd_fec_rx` and `cd_fec_tx` were all killed by the bench, which now also resets the link domain and drops `trn_link_up` in mid-traffic (`cd_fec.reset`), and five of them, with a fault that keeps the correction-path flag through a reset (m110, killed only by `cd_fec.reset`), are rows of the planted-fault table. Two more hand-planted reset faults (the hold buffer read pointer and the idle flag kept through reset) passed the rows they were run against and were not analysed further.
-- FEC option: after a width change the receiver takes the gearbox phase only from SYNC (doc/interface.rst, Beats and lanes and Width change). The earlier hunt for a non-zero type byte kept a wrong phase only when the LM was taken after the SYNC of a widening to x8, and the cd_lan unit case `width_flip`, which forces that order, fails on the RTL of release 1.1 and passes now. At the top level `fec_width_flip` flips a bit in the type byte of an idle lane-0 word in the changes to each width in turn before the switch SYNC and after it, after it at x8 and x4 at a beat phase other than 0, where the receiver must not open a window. `width_switch_idle` checks at the transmit lanes that every switch has at least 16 idle beats at the old width between the width LM flit and its SYNC and six at the new width after it, with FEC off and on. The lanes of `width_pairs` and of the earlier `fec_width_flip` show 17 idle beats with FEC off and 16 with FEC on between the LM flit and the SYNC, and 7 and 8 after the SYNC ahead of a waiting flit at x8 and x16, so the six idle beats that the specification asks for are there. `fec_width_flip` seed 1 and `width_switch_idle` seed 1 with FEC off pass, and no switch to x4 with a flit waiting has been seen on the lanes. `width_switch_idle` seed 1 with `+FEC` is known-fail: every switch passes its idle-beat checks, but in the phase of 1 KiB packets every 90 cycles after x4 the direction from B to A switched between x8 and x16 about every 600 to 700 cycles and ended at x16 where the test expects x8 (error at cycle 24,110), while A's direction ended at x8. Whether the test's expectation or the width policy under FEC is wrong has not been looked into. The late LM order is not reached at the top level. A bit error in the count field of the MARKER words that deskew takes makes deskew start over (25 to 37 cycles against 21 clean in `make test TEST=cd_lan.marker_count`), which is accepted, and a deskew delay beyond four words, which such an error could load before, is never loaded. At x16 the idle run after a width LM leaves about 3 cycles over the worst receive path with FEC on, which was worked out and not measured.
+- FEC option: after a width change the receiver takes the gearbox phase only from SYNC (doc/interface.rst, Beats and lanes and Width change). The earlier hunt for a non-zero type byte kept a wrong phase only when the LM was taken after the SYNC of a widening to x8, and the cd_lan unit case `width_flip`, which forces that order, fails on the RTL of release 1.1 and passes now. At the top level `fec_width_flip` flips a bit in the type byte of an idle lane-0 word in the changes to each width in turn before the switch SYNC and after it, after it at x8 and x4 at a beat phase other than 0, where the receiver must not open a window. `width_switch_idle` checks at the transmit lanes that every switch has at least 16 idle beats at the old width between the width LM flit and its SYNC and six at the new width after it, with FEC off and on. The lanes of `width_pairs` and of the earlier `fec_width_flip` show 17 idle beats with FEC off and 16 with FEC on between the LM flit and the SYNC, and 7 and 8 after the SYNC ahead of a waiting flit at x8 and x16, so the six idle beats that the specification asks for are there. `fec_width_flip` seed 1 and `width_switch_idle` seed 1 with FEC off and on pass, and no switch to x4 with a flit waiting has been seen on the lanes. In the medium phases of `width_switch_idle` the 1 KiB packet that the test queues at each width LM flit often meets a waiting packet, so more than BACKLOG slots wait at the die and the direction returns to x16 at once, narrowing again a window later. The test therefore accepts a phase that ends wider than its target only within a window and 128 cycles of such a backlog, and counts the queued slots from the ports, an upper bound of the backlog that cd_pck counts. The late LM order is not reached at the top level. A bit error in the count field of the MARKER words that deskew takes makes deskew start over (25 to 37 cycles against 21 clean in `make test TEST=cd_lan.marker_count`), which is accepted, and a deskew delay beyond four words, which such an error could load before, is never loaded. At x16 the idle run after a width LM leaves about 3 cycles over the worst receive path with FEC on, which was worked out and not measured.
 - FEC option, test limits: `fec_ber` runs at 1e-5 with seeds 1, 2 and 3 and at 1e-4 with seeds 1 and 3. The monitor's model of the far receiver treats a window with unknown lane words (at a width change) as uncorrectable and tracks the discard from the raw beats. The cd_rtx unit loop has no FEC mode, so FEC-on cd_rtx behaviour is checked by the directed `cd_rtx.rx_fec` and the top-level rows. The cd_lan `noisy` case stops its noise at each lane's first SYNC, because that bench has no decoder. If FEC_EN is written while a link-layer training is under way the two dies could settle on different modes; the specification allows configuration changes only while the link is DOWN. Leaving OFF resets the link domain, so FEC_EN is sampled again at the next training. cd_fec takes `trn_link_up` beside the mode, to empty its transmit register while the link is down.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
 - The netlist top-level test (`make gate_top`) passes for every unit, in groups each built with its netlists in both dies. cd_pwr, cd_trn, cd_sbd and cd_fec were run together, also with `fec_ber` at 1e-4, which uses the correction path of the cd_fec netlist, on RTL before the ACK notice of cd_sbd and cd_trn; on their latest RTL `make gate` passes for cd_sbd (6,714 cells, 560.5 ps on lclk) and cd_trn, and `make gate_top` was not run again. cd_rtx and cd_crd passed together on their latest RTL (build 5,041 s, 5.64 GB, `make gate_top UNIT=cd_rtx+cd_crd MAX_MEMORY=7`). cd_reg, cd_axm, cd_stm and cd_axs were run on the RTL of this release, and cd_pck, cd_upk and cd_lan on the 1.1 RTL, which this release leaves unchanged. cd_upk and cd_lan were run again together on their latest RTL. Each group runs `bringup_x16`, `axi_basic` and `axi_basic +FEC`, and the cd_stm and cd_axs group also `pair_stream_x16`. Every test runs seed 1, except the seed 3 `+FEC` run and the seed 11 stream run of that group. The `+FEC` runs have no lane errors. The script checks build memory once a second, so a shorter spike can pass `MAX_MEMORY`, and it takes a netlist newer than every RTL file whatever RTL it came from. A group's build takes 18 to 42 minutes and up to 6.94 GB. The whole `cd_top` netlist in both dies has never built, and `make gate UNIT=cd_top` checks only that the outputs leave reset known.
@@ -151,7 +151,9 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - When a retrain cuts a damaged flit, the lane model still applies the flips meant for its missing beats to the zero words that follow, and one left two bits off zero keeps the far receiver in data mode for a beat of descrambled zeros. The monitor follows the receiver's rule there and counts such a beat as unknown. Of `fec_exit_count` seeds 1 to 7 only seed 2 has such a beat (B to A, one), and with the rule A's CD_CRC_ERRS and CD_FEC_UNCORR match the model (645 and 580). The model takes the unknown type byte of such a beat as a window start, which a real receiver misses with a probability of about 1/256 with FEC off.
 - A window that cd_fec drains after the receiver left data mode, while the link is still ACTIVE, can draw a NAK while the partner retrains, as windows before the zero words do with FEC off. The cd_fec bench no longer insists that the windows after a data-mode gap of under 32 beats take the fast path when the segment before had errors.
 - A written TRAIN is kept until the partner's ACK of our TRAIN_REQ, which cd_sbd passes to cd_trn as a notice in the order of the wire. A die whose link domain is held for OFF leaves training frames unacknowledged, so a partner that trains against it, for example after its own auxiliary reset and a TRAIN write, holds its power and register frames behind the retried TRAIN_REQ until that link domain runs, with a short gap at each end of its training step. No test covers that case, and no top-level test delays a release from OFF long enough for the refusal to act (see the cd_sbd unit notes). The epoch check of the notice relies on cd_sbd voiding the outstanding TRAIN_REQ at a loss, because a loss restart keeps the epoch. Holding the ACK of a dropped training frame until the partner has taken our LINK_DOWN adds about one frame exchange after a link reset, and a lost ACK of that LINK_DOWN adds a retry of 1,536 cycles. The serial-order check of `cd_sbd.stale_trn` allows gaps for a while after each step end, which makes its order check looser. The proof of cd_trn's kept TRAIN leaves the notice free, so that a notice belongs to the current attempt rests on cd_sbd alone. `train_ack_race` creates the race only with a REG_RESP keeping B's sideband busy, never brings A's TRAIN_REQ closer than about 1,100 ns to B's reset, and never writes TRAIN from DOWN.
-- `.ci/run` on two cores has not met its 100 minutes in a run. Pinned to two cores (`taskset -c 6,7`) on a clean clone of an earlier tree, beside a layout and six top-level builds, it spent 66.3 minutes in `make lint`, `make mutants` and `make formal` and was stopped in `make test`. Most of the CPU of a top-level row went into the APB driver of the testbench. Under `perf record`, `random_mixed` seed 1, `retry_fer` seed 2 (`+FER=1e-2`) and `pm_residency` seed 2 (`+LOAD=5`) spent 76 to 79 percent of their samples in NBA commits of the APB signals, about 30,000 per die, which the 3,379 inlined calls of the APB task left behind, 12 to 13 percent in the rest of the dies, about 2 percent in the monitors and reference models and 5 to 6 percent in the Verilator runtime. A driver that made the APB assignments from one process on an event made Verilator run for more than 48 minutes of CPU on the top level without finishing, against 479 s with the present task, so it is not in the tree and the cost stays. Unit benches now compile at `-O1`, and `make mutants` holds the later rows of a bench until its first row is done. The 10 cd_pck rows and the 12 cd_lan rows of `make mutants` took 139 and 526 s of CPU against 210 and 683 s, with the same outcomes. Scaled from these figures and the row times of the last eight-core run, the top-level rows alone need about 180 minutes of CPU, so the two-core run still misses its target. About 90 minutes would need the APB cost removed, which is a projection.
+- TRAIN and DISABLE written while the core clock is gated are held in cd_reg until the gate passes an edge (`cd_reg.gated_ctrl`), so several TRAIN writes in one SLEEP reach cd_trn as one, and a TRAIN or DISABLE still held when the link domain is reset is lost with the state it would have changed. A RETRAIN written in SLEEP stays a pulse and is served by the retrain of the wake. A one-cycle strobe from a core-clock unit into the free-running `lclk` (the event counters of cd_reg, the flit counts of cd_pwr) would repeat while the gate is closed if it were high as the gate closed. The drain before SLEEP makes that unlikely, and nothing asserts it. A TRAIN written while a SLEEP handshake is committed retrains at once, where a RETRAIN waits, and no test covers that case.
+- `train_sb_outage` shows the restart loop after a sideband outage only at some draws of its ranges (seeds 33 and 43 of 54 with `+RETRAIN` on the RTL before the mend), and its case without `+RETRAIN`, which writes TRAIN before the sideband is up, was not run on that RTL. The unit case `cd_trn.restart_outage` fails on it at every seed run (1 to 3). The step timer of cd_trn is cut in the proof, so its restart at every entry to step 1 is checked by the checker and in simulation only. `sleep_train_linkdown` raises QREQn 4,000 cycles after the wake request whether or not QACTIVE rose, because the specification does not say that a received LINK_DOWN raises QACTIVE. It rose in every run.
+- `.ci/run` on two cores has not been timed. Pinned to two cores (`taskset -c 6,7`) on a clean clone of an earlier tree, beside a layout and six top-level builds, it spent 66.3 minutes in `make lint`, `make mutants` and `make formal` and was stopped in `make test`, when most of the CPU of a top-level row went into the APB driver of the testbench (76 to 79 percent of `perf record` samples in the nonblocking-assignment commits that its 3,379 inlined calls left behind). The driver now sets copies of the bus with blocking assignments and drives them from one process at the falling edge of `aclk`, so the bus changes at the same edges as before. On the same loaded machine `bringup_x16` seed 1, `random_mixed` seed 1, `retry_fer` seed 2 (`+FER=1e-2`) and `pm_residency` seed 2 (`+LOAD=5`) took 27.4 s of CPU together against 180.5 s, with identical logs, and the top-level build took 1,378 s and 2,021 s of CPU against 1,365 s and 2,030 s. Unit benches compile at `-O1`, and `make mutants` holds the later rows of a bench until its first row is done.
 - `.ci/run` leaves out `make coverage`. The coverage figures come from the 1.1 run, and `make coverage` has not been run on the whole list since it started running the list itself.
 
 - cd_pwr reads cd_trn as DOWN when `trn_pwr_lane_en` asks for no lane, which cd_trn does only in DOWN. A port of its own between the two units would be cleaner. The logic that must keep working in OFF outside the always-on aclk side (the OFF override synchronizer of cd_pwr on lclk and the OR of the port valids in cd_top) is named in the cd_pwr unit notes, and the repository has no power-intent file that records it.
