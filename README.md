@@ -145,7 +145,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - FEC option: after a width change the receiver takes the gearbox phase only from SYNC (doc/interface.rst, Beats and lanes and Width change). The earlier hunt for a non-zero type byte kept a wrong phase only when the LM was taken after the SYNC of a widening to x8, and the cd_lan unit case `width_flip`, which forces that order, fails on the RTL of release 1.1 and passes now. At the top level `fec_width_flip` flips a bit in the type byte of an idle lane-0 word in the changes to each width in turn before the switch SYNC and after it, after it at x8 and x4 at a beat phase other than 0, where the receiver must not open a window. `width_switch_idle` checks at the transmit lanes that every switch has at least 16 idle beats at the old width between the width LM flit and its SYNC and six at the new width after it, with FEC off and on. The lanes of `width_pairs` and of the earlier `fec_width_flip` show 17 idle beats with FEC off and 16 with FEC on between the LM flit and the SYNC, and 7 and 8 after the SYNC ahead of a waiting flit at x8 and x16, so the six idle beats that the specification asks for are there. `fec_width_flip` seed 1 and `width_switch_idle` seed 1 with FEC off and on pass, and no switch to x4 with a flit waiting has been seen on the lanes. In the medium phases of `width_switch_idle` the 1 KiB packet that the test queues at each width LM flit often meets a waiting packet, so more than BACKLOG slots wait at the die and the direction returns to x16 at once, narrowing again a window later. The test therefore accepts a phase that ends wider than its target only within a window and 128 cycles of such a backlog, and counts the queued slots from the ports, an upper bound of the backlog that cd_pck counts. The late LM order is not reached at the top level. A bit error in the count field of the MARKER words that deskew takes makes deskew start over (25 to 37 cycles against 21 clean in `make test TEST=cd_lan.marker_count`), which is accepted, and a deskew delay beyond four words, which such an error could load before, is never loaded. At x16 the idle run after a width LM leaves about 3 cycles over the worst receive path with FEC on, which was worked out and not measured.
 - FEC option, test limits: `fec_ber` runs at 1e-5 with seeds 1, 2 and 3 and at 1e-4 with seeds 1 and 3. The monitor's model of the far receiver treats a window with unknown lane words (at a width change) as uncorrectable and tracks the discard from the raw beats. The cd_rtx unit loop has no FEC mode, so FEC-on cd_rtx behaviour is checked by the directed `cd_rtx.rx_fec` and the top-level rows. The cd_lan `noisy` case stops its noise at each lane's first SYNC, because that bench has no decoder. If FEC_EN is written while a link-layer training is under way the two dies could settle on different modes; the specification allows configuration changes only while the link is DOWN. Leaving OFF resets the link domain, so FEC_EN is sampled again at the next training. cd_fec takes `trn_link_up` beside the mode, to empty its transmit register while the link is down.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
-- The netlist top-level test (`make gate_top`) passes for every unit, in groups each built with its netlists in both dies. cd_pwr, cd_trn, cd_sbd and cd_fec were run together, also with `fec_ber` at 1e-4, which uses the correction path of the cd_fec netlist, on RTL before the ACK notice of cd_sbd and cd_trn; on their latest RTL `make gate` passes for cd_sbd (6,714 cells, 560.5 ps on lclk) and cd_trn, and `make gate_top` was not run again. cd_rtx and cd_crd passed together on their latest RTL (build 5,041 s, 5.64 GB, `make gate_top UNIT=cd_rtx+cd_crd MAX_MEMORY=7`). cd_reg, cd_axm, cd_stm and cd_axs were run on the RTL of this release, and cd_pck, cd_upk and cd_lan on the 1.1 RTL, which this release leaves unchanged. cd_upk and cd_lan were run again together on their latest RTL. Each group runs `bringup_x16`, `axi_basic` and `axi_basic +FEC`, and the cd_stm and cd_axs group also `pair_stream_x16`. Every test runs seed 1, except the seed 3 `+FEC` run and the seed 11 stream run of that group. The `+FEC` runs have no lane errors. The script checks build memory once a second, so a shorter spike can pass `MAX_MEMORY`, and it takes a netlist newer than every RTL file whatever RTL it came from. A group's build takes 18 to 42 minutes and up to 6.94 GB. The whole `cd_top` netlist in both dies has never built, and `make gate UNIT=cd_top` checks only that the outputs leave reset known.
+- The netlist top-level test (`make gate_top`) passes for every unit, in groups each built with its netlists in both dies. cd_pwr, cd_trn, cd_sbd and cd_fec were run together, also with `fec_ber` at 1e-4, which uses the correction path of the cd_fec netlist, on RTL before the ACK notice of cd_sbd and cd_trn; on their latest RTL `make gate` passes for cd_sbd (6,714 cells, 560.5 ps on lclk), cd_trn and cd_reg, and `make gate_top` was not run again. cd_rtx and cd_crd passed together on their latest RTL (build 5,041 s, 5.64 GB, `make gate_top UNIT=cd_rtx+cd_crd MAX_MEMORY=7`). cd_axm, cd_stm and cd_axs were run on the RTL of this release, cd_reg on its RTL before the hold of TRAIN and DISABLE for the gated core clock, and cd_pck, cd_upk and cd_lan on the 1.1 RTL, which this release leaves unchanged. cd_upk and cd_lan were run again together on their latest RTL. Each group runs `bringup_x16`, `axi_basic` and `axi_basic +FEC`, and the cd_stm and cd_axs group also `pair_stream_x16`. Every test runs seed 1, except the seed 3 `+FEC` run and the seed 11 stream run of that group. The `+FEC` runs have no lane errors. The script checks build memory once a second, so a shorter spike can pass `MAX_MEMORY`, and it takes a netlist newer than every RTL file whatever RTL it came from. A group's build takes 18 to 42 minutes and up to 6.94 GB. The whole `cd_top` netlist in both dies has never built, and `make gate UNIT=cd_top` checks only that the outputs leave reset known.
 - `make model` is not run by `.ci/run`. On the 1.1 tree it passed 4 of its 7 runs at a load average of up to 26, and `retry_width`, `retry_width_one_nak` and `rtx_pipe` passed the 300-second limit, which counts as a fail. Run again alone from the same build, `rtx_pipe` and `retry_width` passed in 248 s and 293 s and `retry_width_one_nak` found its expected violation in 146 s (doc/retry_model.rst). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
 - `reg_resp_stale` seed 4 runs 16 rounds and passed the 600 s limit of `make test` after 13 rounds without an error on a loaded machine. It passed in 426 and 398 s in the two eight-core runs of the final trees and stays known-fail, because a two-core run is slower.
 - When a retrain cuts a damaged flit, the lane model still applies the flips meant for its missing beats to the zero words that follow, and one left two bits off zero keeps the far receiver in data mode for a beat of descrambled zeros. The monitor follows the receiver's rule there and counts such a beat as unknown. Of `fec_exit_count` seeds 1 to 7 only seed 2 has such a beat (B to A, one), and with the rule A's CD_CRC_ERRS and CD_FEC_UNCORR match the model (645 and 580). The model takes the unknown type byte of such a beat as a window start, which a real receiver misses with a probability of about 1/256 with FEC off.
