@@ -107,13 +107,13 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | one bit error in the type byte of a lone flit, FEC on | corrected, no replay | corrected in all four rounds: CD_FEC_CORR up by one, CD_REPLAYS, CD_NAKS and CD_CRC_ERRS unchanged | `make test TEST=fec_type_err SEED=1` |
 | CD_FEC_CORR and CD_FEC_UNCORR against the lane monitor | equal | 216 and 216 symbols, 4 and 2 windows, equal on both dies | `make test TEST=reg_counters_fec SEED=1` |
 | training to ACTIVE | 20,000 cycles | 12,699 cycles | `make test TEST=bringup_x16 SEED=1` |
-| top-level and unit tests | | 413 rows in the eight-core `.ci/run` of the tree before the last change of the list: 412 pass, among them `reg_resp_stale` seed 4 (16 rounds), which passes although listed known-fail, and the known-fail `rd_throughput` seed 1; `width_switch_idle` seed 1 `+FEC` failed there and is now known-fail (see known issues), and that row alone was run again under the new list. New rows that pass: `cd_sbd.off_hold` and `cd_sbd.link_down_once` (seeds 1 and 2), `fec_exit_count` seed 2, `width_switch_idle` seed 1, and `fec_width_flip` and `starved_answer` with their new checks | `make test` |
+| top-level and unit tests | | 433 rows in the eight-core `.ci/run` of the tree before its last list changes, none failed: the known-fail rows `rd_throughput` seed 1 and `width_switch_idle` seed 1 `+FEC` failed as listed, and `reg_resp_stale` seed 4 passed in 65.9 s although listed known-fail. Both of the last two are pass rows now, `width_switch_idle` with its corrected check after a run of seeds 1 to 3 with and without `+FEC`, `width_pairs` and `fec_width_flip` (8 rows, all pass). New rows: `train_sb_outage` (with and without `+RETRAIN`), `sleep_train_linkdown`, `cd_trn.restart_outage`, `cd_trn.restart_adopt`, `cd_trn.sleep_loss` and `cd_reg.gated_ctrl` | `make test` |
 | line and branch coverage per unit | 90 % | 95.6 % (cd_stm lines) at worst, cd_fec 100 %, all cover points of the test plan reached, from the 1.1 run; not run on the whole list since `make coverage` became a target of its own, and cd_fec reaches 238 of 238 lines and 86 of 86 branches from its unit rows alone | `make coverage` |
 | Murphi models | | on the 1.1 tree 4 of 7 runs pass at a load average of up to 26 and 3 pass the 300-second limit (see known issues); on the 1.0.1 tree all 7 passed on a quiet machine, up to 5.6 million states (`retry_width`, 186 s) | `make model` |
-| formal proofs | | 45 passed, 0 failed, 0 known-fail, with the cd_trn proof of the kept TRAIN and the ACK notice by k-induction and the cd_sbd property that no training frame is taken while OFF holds the link domain (`make formal` in the eight-core `.ci/run` of the final tree) | `make formal` |
-| planted faults (deliberate test bugs) | | 138 killed, 6 proved equivalent by committed Yosys scripts, 2 waived, no survivor (146 rows), in the eight-core `.ci/run` of the final tree | `make mutants` |
-| `.ci/run` on two cores (`taskset -c 6,7`) | 100 minutes | missed: `make lint`, `make mutants` and `make formal` alone took 66.3 minutes on the tree before this round's mends, beside a layout and six top-level builds, and the run was stopped in `make test` (see known issues) | `.ci/run` |
-| `.ci/run` on eight cores | | 55.2 minutes on a clean clone of the tree before the last change of the list, with an empty HOME, beside a layout on four threads throughout (lint 0.3, mutants 13.1, formal 1.4, test 40.0 with a top-level build of 895 s, elab 0.2). It failed on the one row `width_switch_idle` seed 1 `+FEC`, which the list now expects to fail; the later commits change only that row and documents | `.ci/run` |
+| formal proofs | | 45 passed, 0 failed, 0 known-fail, with the cd_trn proof of the kept TRAIN and the ACK notice by k-induction, its wake task (a loss in SLEEP or during a wake with a kept TRAIN), and the cd_sbd property that no training frame is taken while OFF holds the link domain (`make formal` in the eight-core `.ci/run` of the final RTL) | `make formal` |
+| planted faults (deliberate test bugs) | | 146 killed, 6 proved equivalent by committed Yosys scripts, 2 waived, no survivor (154 rows), in the eight-core `.ci/run` of the final RTL | `make mutants` |
+| `.ci/run` on two cores (`taskset -c 6,7`) | 100 minutes | not timed. The eight-core run below used 137 minutes of CPU (7,512 s user, 724 s system), so a two-core run needs at least 69 minutes, which is a projection (see known issues) | `.ci/run` |
+| `.ci/run` on eight cores | | 32.3 minutes on a clean clone of the final RTL, with an empty HOME, beside a layout on four threads and a second top-level build (lint 0.2, mutants 15.1, formal 1.6, test 14.7 with a top-level build of 615 s, elab 0.2), exit status 0. The later commits change two list rows from known-fail to pass, the `width_switch_idle` check, a netlist-check script and documents | `.ci/run` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the 1.0 RTL and not run again on 1.0.1 | `make synth` |
 | worst setup slack per unit | 0 ps | every unit and every sub-block positive; on the latest RTL cd_pwr 654.5, cd_sbd 685.5, cd_trn 774.1 and cd_fec 417.6 ps (synthesized by `make gate`), cd_axs 204.0 and cd_stm 339.9 ps (`make synth`), and on the 1.1 RTL with the changes since, cd_upk 43.6 ps (its sub-blocks 25.1 to 474.4 ps under port budgets that add up to the period), cd_reg 200.2, cd_rtx 334.0, cd_pck 360.4 and cd_lan 454.8 ps (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>`, `make gate UNIT=<unit>` |
 | cells per block, for a layout of its own | about 60,000 | cd_upk 115,690 above it, laid out by sub-blocks of 1,960 to 37,734; cd_lan 60,915, cd_axs 45,314, cd_rtx 43,145 and cd_stm 42,943, each past the 40,000 at which the requirements allow a layout by sub-blocks, split into blocks of 2,333 to 27,010 (cd_rtx_tx 17,772, cd_rtx_rx 25,529, cd_axs_rd 17,901, cd_axs_wr 26,745, cd_stm_tx 16,205, cd_stm_rx 25,034, cd_stm_raw 2,333, cd_lan_tx 20,079, cd_lan_rx_map 27,010, cd_lan_rx 17,348), every block with positive slack and a floorplan; cd_pck 37,087, cd_fec 35,338, cd_axm 23,068 and the small units laid out whole (doc/synthesis.rst) | `make synth UNIT=<unit> SUB=<block>`, `make pnr UNIT=<unit> SUB=<block> STOP=floorplan` |
@@ -147,13 +147,12 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
 - The netlist top-level test (`make gate_top`) passes for every unit, in groups each built with its netlists in both dies. cd_pwr, cd_trn, cd_sbd and cd_fec were run together, also with `fec_ber` at 1e-4, which uses the correction path of the cd_fec netlist, on RTL before the ACK notice of cd_sbd and cd_trn; on their latest RTL `make gate` passes for cd_sbd (6,714 cells, 560.5 ps on lclk), cd_trn and cd_reg, and `make gate_top` was not run again. cd_rtx and cd_crd passed together on their latest RTL (build 5,041 s, 5.64 GB, `make gate_top UNIT=cd_rtx+cd_crd MAX_MEMORY=7`). cd_axm, cd_stm and cd_axs were run on the RTL of this release, cd_reg on its RTL before the hold of TRAIN and DISABLE for the gated core clock, and cd_pck, cd_upk and cd_lan on the 1.1 RTL, which this release leaves unchanged. cd_upk and cd_lan were run again together on their latest RTL. Each group runs `bringup_x16`, `axi_basic` and `axi_basic +FEC`, and the cd_stm and cd_axs group also `pair_stream_x16`. Every test runs seed 1, except the seed 3 `+FEC` run and the seed 11 stream run of that group. The `+FEC` runs have no lane errors. The script checks build memory once a second, so a shorter spike can pass `MAX_MEMORY`, and it takes a netlist newer than every RTL file whatever RTL it came from. A group's build takes 18 to 42 minutes and up to 6.94 GB. The whole `cd_top` netlist in both dies has never built, and `make gate UNIT=cd_top` checks only that the outputs leave reset known.
 - `make model` is not run by `.ci/run`. On the 1.1 tree it passed 4 of its 7 runs at a load average of up to 26, and `retry_width`, `retry_width_one_nak` and `rtx_pipe` passed the 300-second limit, which counts as a fail. Run again alone from the same build, `rtx_pipe` and `retry_width` passed in 248 s and 293 s and `retry_width_one_nak` found its expected violation in 146 s (doc/retry_model.rst). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
-- `reg_resp_stale` seed 4 runs 16 rounds and passed the 600 s limit of `make test` after 13 rounds without an error on a loaded machine. It passed in 426 and 398 s in the two eight-core runs of the final trees and stays known-fail, because a two-core run is slower.
 - When a retrain cuts a damaged flit, the lane model still applies the flips meant for its missing beats to the zero words that follow, and one left two bits off zero keeps the far receiver in data mode for a beat of descrambled zeros. The monitor follows the receiver's rule there and counts such a beat as unknown. Of `fec_exit_count` seeds 1 to 7 only seed 2 has such a beat (B to A, one), and with the rule A's CD_CRC_ERRS and CD_FEC_UNCORR match the model (645 and 580). The model takes the unknown type byte of such a beat as a window start, which a real receiver misses with a probability of about 1/256 with FEC off.
 - A window that cd_fec drains after the receiver left data mode, while the link is still ACTIVE, can draw a NAK while the partner retrains, as windows before the zero words do with FEC off. The cd_fec bench no longer insists that the windows after a data-mode gap of under 32 beats take the fast path when the segment before had errors.
 - A written TRAIN is kept until the partner's ACK of our TRAIN_REQ, which cd_sbd passes to cd_trn as a notice in the order of the wire. A die whose link domain is held for OFF leaves training frames unacknowledged, so a partner that trains against it, for example after its own auxiliary reset and a TRAIN write, holds its power and register frames behind the retried TRAIN_REQ until that link domain runs, with a short gap at each end of its training step. No test covers that case, and no top-level test delays a release from OFF long enough for the refusal to act (see the cd_sbd unit notes). The epoch check of the notice relies on cd_sbd voiding the outstanding TRAIN_REQ at a loss, because a loss restart keeps the epoch. Holding the ACK of a dropped training frame until the partner has taken our LINK_DOWN adds about one frame exchange after a link reset, and a lost ACK of that LINK_DOWN adds a retry of 1,536 cycles. The serial-order check of `cd_sbd.stale_trn` allows gaps for a while after each step end, which makes its order check looser. The proof of cd_trn's kept TRAIN leaves the notice free, so that a notice belongs to the current attempt rests on cd_sbd alone. `train_ack_race` creates the race only with a REG_RESP keeping B's sideband busy, never brings A's TRAIN_REQ closer than about 1,100 ns to B's reset, and never writes TRAIN from DOWN.
 - TRAIN and DISABLE written while the core clock is gated are held in cd_reg until the gate passes an edge (`cd_reg.gated_ctrl`), so several TRAIN writes in one SLEEP reach cd_trn as one, and a TRAIN or DISABLE still held when the link domain is reset is lost with the state it would have changed. A RETRAIN written in SLEEP stays a pulse and is served by the retrain of the wake. A one-cycle strobe from a core-clock unit into the free-running `lclk` (the event counters of cd_reg, the flit counts of cd_pwr) would repeat while the gate is closed if it were high as the gate closed. The drain before SLEEP makes that unlikely, and nothing asserts it. A TRAIN written while a SLEEP handshake is committed retrains at once, where a RETRAIN waits, and no test covers that case.
 - `train_sb_outage` shows the restart loop after a sideband outage only at some draws of its ranges (seeds 33 and 43 of 54 with `+RETRAIN` on the RTL before the mend), and its case without `+RETRAIN`, which writes TRAIN before the sideband is up, was not run on that RTL. The unit case `cd_trn.restart_outage` fails on it at every seed run (1 to 3). The step timer of cd_trn is cut in the proof, so its restart at every entry to step 1 is checked by the checker and in simulation only. `sleep_train_linkdown` raises QREQn 4,000 cycles after the wake request whether or not QACTIVE rose, because the specification does not say that a received LINK_DOWN raises QACTIVE. It rose in every run.
-- `.ci/run` on two cores has not been timed. Pinned to two cores (`taskset -c 6,7`) on a clean clone of an earlier tree, beside a layout and six top-level builds, it spent 66.3 minutes in `make lint`, `make mutants` and `make formal` and was stopped in `make test`, when most of the CPU of a top-level row went into the APB driver of the testbench (76 to 79 percent of `perf record` samples in the nonblocking-assignment commits that its 3,379 inlined calls left behind). The driver now sets copies of the bus with blocking assignments and drives them from one process at the falling edge of `aclk`, so the bus changes at the same edges as before. On the same loaded machine `bringup_x16` seed 1, `random_mixed` seed 1, `retry_fer` seed 2 (`+FER=1e-2`) and `pm_residency` seed 2 (`+LOAD=5`) took 27.4 s of CPU together against 180.5 s, with identical logs, and the top-level build took 1,378 s and 2,021 s of CPU against 1,365 s and 2,030 s. Unit benches compile at `-O1`, and `make mutants` holds the later rows of a bench until its first row is done.
+- `.ci/run` on two cores has not been timed. The last eight-core run used 137 minutes of CPU, so a two-core run needs at least 69 minutes, which is a projection. Pinned to two cores (`taskset -c 6,7`) on a clean clone of an earlier tree, beside a layout and six top-level builds, it spent 66.3 minutes in `make lint`, `make mutants` and `make formal` and was stopped in `make test`, when most of the CPU of a top-level row went into the APB driver of the testbench (76 to 79 percent of `perf record` samples in the nonblocking-assignment commits that its 3,379 inlined calls left behind). The driver now sets copies of the bus with blocking assignments and drives them from one process at the falling edge of `aclk`, so the bus changes at the same edges as before. On the same loaded machine `bringup_x16` seed 1, `random_mixed` seed 1, `retry_fer` seed 2 (`+FER=1e-2`) and `pm_residency` seed 2 (`+LOAD=5`) took 27.4 s of CPU together against 180.5 s, with identical logs, and the top-level build took 1,378 s and 2,021 s of CPU against 1,365 s and 2,030 s. Unit benches compile at `-O1`, and `make mutants` holds the later rows of a bench until its first row is done.
 - `.ci/run` leaves out `make coverage`. The coverage figures come from the 1.1 run, and `make coverage` has not been run on the whole list since it started running the list itself.
 
 - cd_pwr reads cd_trn as DOWN when `trn_pwr_lane_en` asks for no lane, which cd_trn does only in DOWN. A port of its own between the two units would be cleaner. The logic that must keep working in OFF outside the always-on aclk side (the OFF override synchronizer of cd_pwr on lclk and the OR of the port valids in cd_top) is named in the cd_pwr unit notes, and the repository has no power-intent file that records it.
