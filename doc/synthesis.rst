@@ -749,7 +749,7 @@ The worst WC setup path of cd_crd ends at ``crd_rtx_reclaim``, with 84.1 ps agai
 
 ``cd_upk_rdr_single`` is the first reader laid out under ``syn/cd_upk_budget.sdc``. It passes with 1.4 ps of WC setup slack at ``rdr_free``, the path of two gates from the consumer's ready, which arrives at the unit's 625 ps, to the output that the buffer takes at its split of 730 ps. Synthesis left 28.2 ps on that path, so the layout has almost no room there. ``cd_upk_rdr`` passes with 7.5 ps at WC, at its output beat register ``rdr_out_last``, against 35.2 ps after synthesis, in 52 min and 4.6 GB, far below the 12.6 GB of its earlier layout. ``cd_upk_rdr_hdr`` passes with 4.3 ps at WC, again at ``rdr_free``, in 52 min with a peak of 9.5 GB. ``cd_lan_rx``, the parser and the buffer have no layout under the corrected check.
 
-The units whose RTL changed for this release, and the blocks that had no layout under the corrected check, are being laid out again with it, one block at a time with ``NUM_CORES=4`` on four cores of their own while testbench builds, netlist checks and unit tests shared the other four (load average 10 to 33 on eight cores). Slack is in ps, and every run below routed with no unrouted net and no router DRC violation. cd_pwr, cd_trn and cd_fec are of their latest RTL, cd_fec with the drain of held windows at a data-mode exit, cd_pwr with the port valids crossing to ``aclk`` without an ``lclk`` flop, and cd_trn with the end of every training step marked for the sideband and the kept TRAIN cleared by the ACK notice. cd_sbd is of its latest RTL, with the ACK notice of a TRAIN_REQ and the ACK hold of dropped training frames. cd_reg, cd_stm_rx and ``cd_axs_rd`` are of RTL that has not changed since their runs. The BC hold slack of ``cd_axs_rd``, 11.9 ps at the read enable of a RAM tile of its ID table, is the smallest of these runs.
+The units whose RTL changed for this release, and the blocks that had no layout under the corrected check, are being laid out again with it, one block at a time with ``NUM_CORES=4`` on four cores of their own while testbench builds, netlist checks and unit tests shared the other four (load average 10 to 33 on eight cores). Slack is in ps, and every run below routed with no unrouted net and no router DRC violation. cd_pwr, cd_trn and cd_fec are of their latest RTL, cd_fec with the drain of held windows at a data-mode exit, cd_pwr with the port valids crossing to ``aclk`` without an ``lclk`` flop, and cd_trn with the request it sends when it adopts a newer epoch in REQ, the step timer restarted at every entry to step 1 and the restart of a kept TRAIN at a loss in SLEEP or during a wake. cd_sbd is of its latest RTL, with the ACK notice of a TRAIN_REQ and the ACK hold of dropped training frames. cd_reg, cd_stm_rx and ``cd_axs_rd`` are of RTL that has not changed since their runs. The BC hold slack of ``cd_axs_rd``, 11.9 ps at the read enable of a RAM tile of its ID table, is the smallest of these runs.
 
 ==============  ======  ======  =====  =====  =====  =====  =====  =====  =====  =====  ======  =====  ========  =======  ======
 Block           Cells   Nets    Setup  Hold   Rec.   Rem.   Setup  Hold   Rec.   Rem.   Area    Util.  Run time  Peak     Result
@@ -763,7 +763,7 @@ cd_rtx_rx       25,628  27,195  276.2  55.2   1,246  30.6   482.1  31.3   1,346 
 cd_stm_rx       25,034  24,964  552.5  80.6   990    51.2   1,015  47.5   1,231  49.4   3,660   42     74 min    8.9 GB   PASS
 cd_axs_rd       17,901  20,640  282.1  38.9   795    117.3  662.6  11.9   1,122  91.6   5,024   42     55 min    8.5 GB   PASS
 cd_fec          34,944  38,101  207.0  53.8   978    40.5   492.7  17.9   1,226  41.5   5,899   42     87 min    12.9 GB  PASS
-cd_trn          7,987   8,647   473.6  44.4   967    61.8   966.9  38.3   1,221  60.2   971     42     16 min    3.5 GB   PASS
+cd_trn          8,026   8,666   515.8  46.0   963    60.3   1,027  35.8   1,222  53.7   968     42     16 min    3.7 GB   PASS
 cd_lan_tx       20,079  22,694  321.9  74.4   869    44.8   570.6  38.4   1,166  48.1   2,679   43     45 min    8.4 GB   PASS
 cd_lan_rx       17,348  19,866  276.8  43.3   877    47.3   848.8  14.9   1,174  52.7   2,992   44     25 min    7.2 GB   PASS
 cd_lan_rx_map   27,010  29,082  487.5  40.0   868    44.0   666.6  29.8   1,163  48.5   3,338   42     45 min    9.1 GB   PASS
