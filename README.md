@@ -117,7 +117,7 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the 1.0 RTL and not run again on 1.0.1 | `make synth` |
 | worst setup slack per unit | 0 ps | every unit and every sub-block positive; on the latest RTL cd_pwr 654.5, cd_sbd 685.5, cd_trn 774.1 and cd_fec 417.6 ps (synthesized by `make gate`), cd_axs 204.0 and cd_stm 339.9 ps (`make synth`), and on the 1.1 RTL with the changes since, cd_upk 43.6 ps (its sub-blocks 25.1 to 474.4 ps under port budgets that add up to the period), cd_reg 200.2, cd_rtx 334.0, cd_pck 360.4 and cd_lan 454.8 ps (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>`, `make gate UNIT=<unit>` |
 | cells per block, for a layout of its own | about 60,000 | cd_upk 115,690 above it, laid out by sub-blocks of 1,960 to 37,734; cd_lan 60,915, cd_axs 45,314, cd_rtx 43,145 and cd_stm 42,943, each past the 40,000 at which the requirements allow a layout by sub-blocks, split into blocks of 2,333 to 27,010 (cd_rtx_tx 17,772, cd_rtx_rx 25,529, cd_axs_rd 17,901, cd_axs_wr 26,745, cd_stm_tx 16,205, cd_stm_rx 25,034, cd_stm_raw 2,333, cd_lan_tx 20,079, cd_lan_rx_map 27,010, cd_lan_rx 17,348), every block with positive slack and a floorplan; cd_pck 37,087, cd_fec 35,338, cd_axm 23,068 and the small units laid out whole (doc/synthesis.rst) | `make synth UNIT=<unit> SUB=<block>`, `make pnr UNIT=<unit> SUB=<block> STOP=floorplan` |
-| layout, routed with no DRC and positive setup and hold at WC and BC | | signed off with the corrected check (worst data setup and hold per corner, recovery and removal apart): on their latest RTL cd_pwr (the first two-clock unit under the crossing bound), cd_sbd, cd_trn, cd_fec (the first unit of over 30,000 cells whole under the corrected check, 87 min, 12.9 GB), `cd_rtx_tx` and `cd_rtx_rx`, WC setup 409.5, 593.2, 515.8, 207.0, 171.7 and 276.2 ps, BC hold 29.3, 27.6, 35.8, 17.9, 14.4 and 31.3 ps; on the RTL of this release cd_reg, cd_stm_rx, cd_axs_rd, `cd_stm_tx` (with its tiles in columns, 52 min, 11.3 GB) and `cd_stm_raw` (tiles in columns and hold repaired to 20 ps, 39 min, 7.6 GB), WC setup 20.7, 552.5, 282.1, 74.5 and 533.0 ps, BC hold 22.2, 47.5, 11.9, 5.1 and 18.0 ps; and cd_crd, cd_upk_bq, cd_upk_rdr_single, cd_upk_rdr and cd_upk_rdr_hdr on RTL this release leaves unchanged, WC setup 84.1, 228.1, 1.4, 7.5 and 4.3 ps, BC hold 18.8 ps or more; and the three blocks of cd_lan on RTL this release leaves unchanged, `cd_lan_tx`, `cd_lan_rx` and `cd_lan_rx_map`, WC setup 321.9, 276.8 and 487.5 ps, BC hold 38.4, 14.9 and 29.8 ps. Each took 11 to 93 min and up to 12.9 GB on four threads. cd_rtx timed from its two routed blocks of the latest RTL with their parasitics: 784.4 ps setup and 127.0 ps hold at WC, 54.0 ps hold at BC (`make routed UNIT=cd_rtx PNR=<layout build>/pnr`). The other blocks fail or have no layout under the corrected check (see known issues) | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> SUB=<block>`, `make routed UNIT=<unit>` |
+| layout, routed with no DRC and positive setup and hold at WC and BC | | signed off with the corrected check (worst data setup and hold per corner, recovery and removal apart): on their latest RTL cd_pwr (the first two-clock unit under the crossing bound), cd_sbd, cd_trn, cd_reg, cd_fec (the first unit of over 30,000 cells whole under the corrected check, 87 min, 12.9 GB), `cd_rtx_tx` and `cd_rtx_rx`, WC setup 409.5, 593.2, 515.8, 15.7, 207.0, 171.7 and 276.2 ps, BC hold 29.3, 27.6, 35.8, 16.6, 17.9, 14.4 and 31.3 ps; on the RTL of this release cd_stm_rx, cd_axs_rd, `cd_stm_tx` (with its tiles in columns, 52 min, 11.3 GB) and `cd_stm_raw` (tiles in columns and hold repaired to 20 ps, 39 min, 7.6 GB), WC setup 552.5, 282.1, 74.5 and 533.0 ps, BC hold 47.5, 11.9, 5.1 and 18.0 ps; and cd_crd, cd_upk_bq, cd_upk_rdr_single, cd_upk_rdr and cd_upk_rdr_hdr on RTL this release leaves unchanged, WC setup 84.1, 228.1, 1.4, 7.5 and 4.3 ps, BC hold 18.8 ps or more; and the three blocks of cd_lan on RTL this release leaves unchanged, `cd_lan_tx`, `cd_lan_rx` and `cd_lan_rx_map`, WC setup 321.9, 276.8 and 487.5 ps, BC hold 38.4, 14.9 and 29.8 ps. Each took 11 to 93 min and up to 12.9 GB on four threads. cd_rtx timed from its two routed blocks of the latest RTL with their parasitics: 784.4 ps setup and 127.0 ps hold at WC, 54.0 ps hold at BC (`make routed UNIT=cd_rtx PNR=<layout build>/pnr`). The other blocks fail or have no layout under the corrected check (see known issues) | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> SUB=<block>`, `make routed UNIT=<unit>` |
 | netlist from X, control outputs known after reset | | pass on the RTL of this release for every unit and `cd_top` (63 outputs). cd_stm, cd_axs, cd_axm, cd_lan, cd_upk, cd_pck, cd_crd and cd_fec were synthesized again from this RTL and checked in one pass, 9 to 43 outputs a unit, each `make gate` run of one to three units taking under 8 minutes and 1.3 GB (doc/synthesis.rst) | `make gate UNIT=<unit>`, `make gate UNIT=cd_top` |
 | top-level test on a netlist | one test | on the latest RTL, `bringup_x16`, `axi_basic`, `axi_basic` seed 3 `+FEC` and `fec_ber` seed 1 at 1e-4 (so the correction path of cd_fec is used) pass with the netlists of cd_pwr, cd_trn, cd_sbd and cd_fec together in both dies (build 2,041 s, 4.19 GB); on the RTL of this release before those units' last changes, `bringup_x16`, `axi_basic` and `axi_basic +FEC` pass with the netlists in both dies of cd_pwr, cd_trn, cd_reg and cd_sbd together (build 2,152 s, 4.45 GB) and of cd_rtx and cd_axm together (2,354 s, 5.85 GB), and `bringup_x16`, `axi_basic`, `axi_basic` seed 3 `+FEC` and `pair_stream_x16` seed 11 pass with those of cd_stm and cd_axs together (1,508 s, 4.78 GB). `bringup_x16`, `axi_basic` and `axi_basic +FEC` pass with the netlists of cd_rtx and cd_crd on their latest RTL (build 5,041 s, 5.64 GB). The netlists of cd_fec and cd_pck, of cd_upk and of cd_lan passed on the 1.1 RTL, which this release leaves unchanged. cd_sbd changed after its group ran | `make gate_top UNIT=<units joined by +> MAX_MEMORY=7`, `make gate_top UNIT=cd_stm+cd_axs TEST="bringup_x16 axi_basic axi_basic:3:+FEC pair_stream_x16:11" MAX_MEMORY=9`, `make gate_top UNIT=cd_pwr+cd_trn+cd_sbd+cd_fec TEST="bringup_x16 axi_basic axi_basic:3:+FEC fec_ber:1:+BER=1e-4" MAX_MEMORY=9` |
 
@@ -128,7 +128,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
 - `rd_throughput`: 83.4 % against 85 %, missed after two more attempts and four earlier ones. Starved answers now ride data flits, and the test prints the control flits from B to A by cause: 24 credit updates and one starved answer among 25. Holding control flits 16 cycles longer after the last data flit cut them to 19 and left the figure at 83.4 %, so they are not the limit. The figure is set by the B-to-A lanes: 612 flits take 2,448 of the 2,456 cycles of R beats, the x8 row gives exactly half (42.8 %), and with a 4-cycle far memory the figure is 88.0 %, the bound for full flits of four reads per R message. 85 % needs the reads in at most 602 flits, so the loss is the 25 gaps in which B has no data flit ready. The test now prints the split. B's data flits go back to back after the first 155 cycles of the read phase, and its 8 gaps (111 cycles holding 23 of the 25 control flits) all fall in that fill: 47 cycles with R data held at B for RSP credits from die A, 44 waiting on the far memory and 20 in B's own pipeline. The rest of the shortfall is in the packing of R messages (3.83 reads per message, 14.87 slots per data flit).
 - Unit size: cd_upk has 115,690 cells (`make synth UNIT=cd_upk`, 43.6 ps of slack), above the roughly 60,000 that one layout run can take on a 24 GB machine, so it is synthesized and laid out by sub-blocks (`make synth UNIT=cd_upk SUB=<block>`, each netlist under its own module name): the parser 37,734 cells, the buffer 22,570, the three readers 10,729, 7,594 and 11,965, and the B queue 1,960. The parser's fill count reaches the buffer from a copy of its register, which a Yosys equivalence check run by hand proved equal to the 1.1 parser at all 23,780 output points (not committed as a target) and the checker asserts every cycle. `syn/cd_upk_budget.sdc` splits every path between two blocks into an output and an input budget that add up to the period, and every block meets 480 MHz under them, with 25.1 to 35.2 ps of slack for the readers, 27.3 ps for the parser, 32.3 ps for the buffer and 474.4 ps for the B queue. These margins hold for the synthesized blocks with ideal clocks. Timed as a whole from the same block netlists without the splits (`make routed UNIT=cd_upk SPEF=0`), the unit has 152.3 ps of WC setup slack and 15.1 ps of BC hold slack across its block boundaries, with no clock trees. The readers were laid out before the budget file existed (see Layout).
-- Layout: the layout check read recovery and removal slack as setup and hold until this release, and only the blocks of the layout row above are signed off with the corrected one, so `make pnr` as a whole has not passed. cd_pck and cd_axm have no layout under the corrected check (their earlier layouts took 3 h 15 min and 2 h 21 min, with 14.6 and 16.4 GB). `cd_axs_wr` (27,590 cells) missed after two attempts. The first failed detailed placement after clock tree synthesis, because the dummy load of one RAM tile's clock leaf found no free site among the tile halos, and the second, built without dummy loads, routed with no DRC violation and 65.0 ps of WC setup slack but fails BC hold by 17.6 ps at the write data of one side RAM tile, whose clock leaf buffer was legalized far from it (five worst endpoints -14.3 to -17.6 ps, all on that tile, 78 min, 14.9 GB). A tile arrangement that leaves rows beside each tile's clock pin was not tried. The cd_upk parser (37,734 cells) routed with no DRC violation and failed WC setup by 45.9 ps at its outputs to the buffer (2,136 endpoints). Its output budgets now come from that layout, and the routed parser timed again under them fails WC setup by 2.7 ps at five endpoints reached from `prs_fec_on`, which keeps the unit's 625 ps input budget. The parser has not been laid out again, and the buffer keeps only 7.4 ps of synthesis slack on the write queue class path under the new split. `cd_upk_buf` (22,570 cells) missed after two attempts. The first ended global routing with congestion at 40 percent. The second, with its tiles in a row along each of the south and north edges at 30 percent, had -83.5 ps of WC setup slack at 2,560 `buf_in_data` outputs after the repair that follows global routing, and the kernel killed its detailed routing for memory at 13.6 GB in the first optimization pass, with 11,143 violations. `cd_stm_tx` and `cd_stm_raw` missed in two attempts before the tile columns: at 25 percent their slot RAM tiles with 6 um halos did not fit in macro placement, and at 18 and 15 percent detailed routing was killed for memory (20.1 GB and 14.8 GB). `syn/tile_columns.tcl` now stands their tiles in columns facing the logic at 35 percent, which brought the die of `cd_stm_raw` from 192.5 to 126.7 um and its global-route wire length from 561,894 to 247,609 um. With them and a hold repair to 20 ps (the flow repairs hold on estimated wires only, and the routed wires speed the register clocks more than a tile's clock) `cd_stm_raw` passes (WC setup 533.0 ps, BC hold 18.0 ps, 39 min, 7.6 GB). `cd_axs_wr` misses BC hold only at RAM tile inputs in the same way and has the same hold setting, but it has not been laid out with it. `cd_stm_tx` passes with the tile columns (WC setup 74.5 ps, BC hold 5.1 ps, 52 min, 11.3 GB). The readers of cd_upk close with 1.4, 7.5 and 4.3 ps at WC, and cd_reg with 20.7 ps. cd_pwr, cd_reg and cd_sbd are laid out under the bound on the lclk-aclk crossings. cd_rtx is the only unit timed from its routed blocks. cd_axs, cd_stm, cd_lan and cd_upk pass the same step from their synthesized blocks without parasitics (`make routed UNIT=<unit> SPEF=0`).
+- Layout: the layout check read recovery and removal slack as setup and hold until this release, and only the blocks of the layout row above are signed off with the corrected one, so `make pnr` as a whole has not passed. cd_pck and cd_axm have no layout under the corrected check (their earlier layouts took 3 h 15 min and 2 h 21 min, with 14.6 and 16.4 GB). `cd_axs_wr` (27,590 cells) missed after two attempts. The first failed detailed placement after clock tree synthesis, because the dummy load of one RAM tile's clock leaf found no free site among the tile halos, and the second, built without dummy loads, routed with no DRC violation and 65.0 ps of WC setup slack but fails BC hold by 17.6 ps at the write data of one side RAM tile, whose clock leaf buffer was legalized far from it (five worst endpoints -14.3 to -17.6 ps, all on that tile, 78 min, 14.9 GB). A tile arrangement that leaves rows beside each tile's clock pin was not tried. The cd_upk parser (37,734 cells) routed with no DRC violation and failed WC setup by 45.9 ps at its outputs to the buffer (2,136 endpoints). Its output budgets now come from that layout, and the routed parser timed again under them fails WC setup by 2.7 ps at five endpoints reached from `prs_fec_on`, which keeps the unit's 625 ps input budget. The parser has not been laid out again, and the buffer keeps only 7.4 ps of synthesis slack on the write queue class path under the new split. `cd_upk_buf` (22,570 cells) missed after two attempts. The first ended global routing with congestion at 40 percent. The second, with its tiles in a row along each of the south and north edges at 30 percent, had -83.5 ps of WC setup slack at 2,560 `buf_in_data` outputs after the repair that follows global routing, and the kernel killed its detailed routing for memory at 13.6 GB in the first optimization pass, with 11,143 violations. `cd_stm_tx` and `cd_stm_raw` missed in two attempts before the tile columns: at 25 percent their slot RAM tiles with 6 um halos did not fit in macro placement, and at 18 and 15 percent detailed routing was killed for memory (20.1 GB and 14.8 GB). `syn/tile_columns.tcl` now stands their tiles in columns facing the logic at 35 percent, which brought the die of `cd_stm_raw` from 192.5 to 126.7 um and its global-route wire length from 561,894 to 247,609 um. With them and a hold repair to 20 ps (the flow repairs hold on estimated wires only, and the routed wires speed the register clocks more than a tile's clock) `cd_stm_raw` passes (WC setup 533.0 ps, BC hold 18.0 ps, 39 min, 7.6 GB). `cd_axs_wr` misses BC hold only at RAM tile inputs in the same way and has the same hold setting, but it has not been laid out with it. `cd_stm_tx` passes with the tile columns (WC setup 74.5 ps, BC hold 5.1 ps, 52 min, 11.3 GB). The readers of cd_upk close with 1.4, 7.5 and 4.3 ps at WC, and cd_reg with 15.7 ps. cd_pwr, cd_reg and cd_sbd are laid out under the bound on the lclk-aclk crossings. cd_rtx is the only unit timed from its routed blocks. cd_axs, cd_stm, cd_lan and cd_upk pass the same step from their synthesized blocks without parasitics (`make routed UNIT=<unit> SPEF=0`).
 - A starved flag is answered in the next data flit, and a control flit goes only when no data flit starts within a 32-cycle hold. The specification bounds the answer at 64 cycles at x16, 80 at x8 and 96 at x4. `starved_answer` checks it at x16, x8 and x4 in both directions (45, 31 and 37 cycles at worst), and counts any flit from the partner as the answer, because every header carries the ACK and credits. A check of the credit values in that header has been added and not yet run. In that header each flagged class's counter must cover the dedicated rows and every row freed at the answering die's consumer ports by the cycle the flagged flit left its sender. Rows freed later and loans from the pool are not judged, because the specification bounds neither the receiver's delay from a read to its counter nor the size of a loan. Each width runs one seed.
 - A receiver that missed a width LM discards every flit until the replay goes back to the old width, and a receiver whose ACK of the LM was lost takes one CRC error and a NAK when the LM is replayed at the old width.
 - With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE.
