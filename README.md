@@ -112,7 +112,7 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | Murphi models | | on the 1.1 tree 4 of 7 runs pass at a load average of up to 26 and 3 pass the 300-second limit (see known issues); on the 1.0.1 tree all 7 passed on a quiet machine, up to 5.6 million states (`retry_width`, 186 s) | `make model` |
 | formal proofs | | 45 passed, 0 failed, 0 known-fail, with the cd_trn proof of the kept TRAIN and the ACK notice by k-induction, its wake task (a loss in SLEEP or during a wake with a kept TRAIN), and the cd_sbd property that no training frame is taken while OFF holds the link domain (`make formal` in the eight-core `.ci/run` of the final RTL) | `make formal` |
 | planted faults (deliberate test bugs) | | 146 killed, 6 proved equivalent by committed Yosys scripts, 2 waived, no survivor (154 rows), in the eight-core `.ci/run` of the final RTL | `make mutants` |
-| `.ci/run` on two cores (`taskset -c 6,7`) | 100 minutes | not timed. The eight-core run below used 137 minutes of CPU (7,512 s user, 724 s system), so a two-core run needs at least 69 minutes, which is a projection (see known issues) | `.ci/run` |
+| `.ci/run` on two cores (`taskset -c 6,7`) | 100 minutes | 69.5 minutes on a clean clone of the final RTL with an empty HOME, pinned to two cores beside a layout on four others until its last 45 minutes (lint 0.2, mutants 35.1, formal 2.7, test 31.1 with a top-level build of 1,078 s, elab 0.2), 434 rows and none failed, exit status 0 | `.ci/run` |
 | `.ci/run` on eight cores | | 32.3 minutes on a clean clone of the final RTL, with an empty HOME, beside a layout on four threads and a second top-level build (lint 0.2, mutants 15.1, formal 1.6, test 14.7 with a top-level build of 615 s, elab 0.2), exit status 0. The later commits change two list rows from known-fail to pass, the `width_switch_idle` check, a netlist-check script and documents | `.ci/run` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the 1.0 RTL and not run again on 1.0.1 | `make synth` |
 | worst setup slack per unit | 0 ps | every unit and every sub-block positive; on the latest RTL cd_pwr 654.5, cd_sbd 685.5, cd_trn 774.1 and cd_fec 417.6 ps (synthesized by `make gate`), cd_axs 204.0 and cd_stm 339.9 ps (`make synth`), and on the 1.1 RTL with the changes since, cd_upk 43.6 ps (its sub-blocks 25.1 to 474.4 ps under port budgets that add up to the period), cd_reg 200.2, cd_rtx 334.0, cd_pck 360.4 and cd_lan 454.8 ps (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>`, `make gate UNIT=<unit>` |
@@ -152,7 +152,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - A written TRAIN is kept until the partner's ACK of our TRAIN_REQ, which cd_sbd passes to cd_trn as a notice in the order of the wire. A die whose link domain is held for OFF leaves training frames unacknowledged, so a partner that trains against it, for example after its own auxiliary reset and a TRAIN write, holds its power and register frames behind the retried TRAIN_REQ until that link domain runs, with a short gap at each end of its training step. No test covers that case, and no top-level test delays a release from OFF long enough for the refusal to act (see the cd_sbd unit notes). The epoch check of the notice relies on cd_sbd voiding the outstanding TRAIN_REQ at a loss, because a loss restart keeps the epoch. Holding the ACK of a dropped training frame until the partner has taken our LINK_DOWN adds about one frame exchange after a link reset, and a lost ACK of that LINK_DOWN adds a retry of 1,536 cycles. The serial-order check of `cd_sbd.stale_trn` allows gaps for a while after each step end, which makes its order check looser. The proof of cd_trn's kept TRAIN leaves the notice free, so that a notice belongs to the current attempt rests on cd_sbd alone. `train_ack_race` creates the race only with a REG_RESP keeping B's sideband busy, never brings A's TRAIN_REQ closer than about 1,100 ns to B's reset, and never writes TRAIN from DOWN.
 - TRAIN and DISABLE written while the core clock is gated are held in cd_reg until the gate passes an edge (`cd_reg.gated_ctrl`), so several TRAIN writes in one SLEEP reach cd_trn as one, and a TRAIN or DISABLE still held when the link domain is reset is lost with the state it would have changed. A RETRAIN written in SLEEP stays a pulse and is served by the retrain of the wake. A one-cycle strobe from a core-clock unit into the free-running `lclk` (the event counters of cd_reg, the flit counts of cd_pwr) would repeat while the gate is closed if it were high as the gate closed. The drain before SLEEP makes that unlikely, and nothing asserts it. A TRAIN written while a SLEEP handshake is committed retrains at once, where a RETRAIN waits, and no test covers that case.
 - `train_sb_outage` shows the restart loop after a sideband outage only at some draws of its ranges (seeds 33 and 43 of 54 with `+RETRAIN` on the RTL before the mend), and its case without `+RETRAIN`, which writes TRAIN before the sideband is up, was not run on that RTL. The unit case `cd_trn.restart_outage` fails on it at every seed run (1 to 3). The step timer of cd_trn is cut in the proof, so its restart at every entry to step 1 is checked by the checker and in simulation only. `sleep_train_linkdown` raises QREQn 4,000 cycles after the wake request whether or not QACTIVE rose, because the specification does not say that a received LINK_DOWN raises QACTIVE. It rose in every run.
-- `.ci/run` on two cores has not been timed. The last eight-core run used 137 minutes of CPU, so a two-core run needs at least 69 minutes, which is a projection. Pinned to two cores (`taskset -c 6,7`) on a clean clone of an earlier tree, beside a layout and six top-level builds, it spent 66.3 minutes in `make lint`, `make mutants` and `make formal` and was stopped in `make test`, when most of the CPU of a top-level row went into the APB driver of the testbench (76 to 79 percent of `perf record` samples in the nonblocking-assignment commits that its 3,379 inlined calls left behind). The driver now sets copies of the bus with blocking assignments and drives them from one process at the falling edge of `aclk`, so the bus changes at the same edges as before. On the same loaded machine `bringup_x16` seed 1, `random_mixed` seed 1, `retry_fer` seed 2 (`+FER=1e-2`) and `pm_residency` seed 2 (`+LOAD=5`) took 27.4 s of CPU together against 180.5 s, with identical logs, and the top-level build took 1,378 s and 2,021 s of CPU against 1,365 s and 2,030 s. Unit benches compile at `-O1`, and `make mutants` holds the later rows of a bench until its first row is done.
+- `.ci/run` meets its 100 minutes on two cores (69.5 minutes, see the results table) since the APB driver of the testbench stopped using nonblocking assignments. Before, 76 to 79 percent of `perf record` samples of a top-level row went into the nonblocking-assignment commits that the 3,379 inlined calls of its task left behind. The driver now sets copies of the bus with blocking assignments and drives them from one process at the falling edge of `aclk`, so the bus changes at the same edges as before. On the same loaded machine `bringup_x16` seed 1, `random_mixed` seed 1, `retry_fer` seed 2 (`+FER=1e-2`) and `pm_residency` seed 2 (`+LOAD=5`) took 27.4 s of CPU together against 180.5 s, with identical logs, and the top-level build took 1,378 s against 1,365 s. The two-core run was measured once, and `make mutants` is now its longest step.
 - `.ci/run` leaves out `make coverage`. The coverage figures come from the 1.1 run, and `make coverage` has not been run on the whole list since it started running the list itself.
 
 - cd_pwr reads cd_trn as DOWN when `trn_pwr_lane_en` asks for no lane, which cd_trn does only in DOWN. A port of its own between the two units would be cleaner. The logic that must keep working in OFF outside the always-on aclk side (the OFF override synchronizer of cd_pwr on lclk and the OR of the port valids in cd_top) is named in the cd_pwr unit notes, and the repository has no power-intent file that records it.
