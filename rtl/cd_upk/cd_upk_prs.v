@@ -76,6 +76,7 @@ module cd_upk_prs (
   // Input register with the decode
   reg                   in_valid_q;
   reg [            1:0] in_beat_q;
+  reg [            2:0] in_usable_q;
   reg [      ROW_W-1:0] in_data_q;
   reg [      SLOTS-1:0] in_known_q;
   reg [      SLOTS-1:0] in_zero_q;
@@ -92,12 +93,14 @@ module cd_upk_prs (
 
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
-      in_valid_q <= 1'b0;
-      in_beat_q  <= 2'd0;
+      in_valid_q  <= 1'b0;
+      in_beat_q   <= 2'd0;
+      in_usable_q <= 3'd4;
     end else begin
       in_valid_q <= prs_in_valid && !prs_init;
       if (prs_in_valid) begin
-        in_beat_q <= prs_in_beat;
+        in_beat_q   <= prs_in_beat;
+        in_usable_q <= (prs_in_beat != 2'd3) ? 3'd4 : prs_fec_on ? 3'd2 : 3'd3;
       end
     end
   end
@@ -124,7 +127,9 @@ module cd_upk_prs (
   // before it, so the header positions follow from the carried count and the
   // lengths decoded in the input register, without a count per slot. With
   // FEC on the packer leaves slot 14 empty, so beat 3 carries two slots.
-  wire [        2:0] usable = (in_beat_q != 2'd3) ? 3'd4 : prs_fec_on ? 3'd2 : 3'd3;
+  // The count is taken with the beat, which keeps the FEC mode input off the
+  // slot walk. That mode changes only while no lane is in data mode.
+  wire [        2:0] usable = in_usable_q;
   wire               end_in = (in_beat_q == 2'd0) ? 1'b0 : prs_end_q;
   wire               rem_big = (prs_rem_q >= {{(LEN_W - 3) {1'b0}}, usable});
 
