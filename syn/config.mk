@@ -93,6 +93,14 @@ ifneq ($(filter cd_axs_wr cd_stm_raw,$(CD_SYN_BLOCK)),)
 export HOLD_SLACK_MARGIN = 20
 endif
 
+# With that margin cd_axs_wr takes about 5,200 hold buffers at clock tree
+# synthesis, and global routing ends with an overflow of 73 spread thinly over
+# the die at 25 percent use. Global routing may end with it here, and detailed
+# routing must clear it, because sign-off still takes no DRC violation.
+ifeq ($(CD_SYN_BLOCK),cd_axs_wr)
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
+endif
+
 # Macro placement stood the RAM tiles of cd_upk_buf in two columns along the
 # west edge, where 1,802 of its ports sit on M4 behind them, and global routing
 # overflowed over both columns. The tiles go in rows along the south and north
