@@ -12,7 +12,7 @@ In the input stage we take one source beat per cycle, plus the first beat of the
 
 When the last beat of a WR, RSP, ST or RAW message is taken and the source offers the first beat of its next message beside it (the ``next`` signals), we take both in one cycle and charge the new message then. We do this only where the round robin would pick the same class at the boundary anyway, that is when the class has weight left or no other source offers a header, and only when its room flag is set, no LM, B slot or width LM waits and the buffer has room for eight slots. The round robin counts the joined message as a win of its owner. Once the owner's weight is spent, a header of another class counts even when that class is not eligible yet. A header offered for the first time has no length fit in its first cycle, and if the join went ahead the round robin would reload the owner's weight, so the other class would wait a whole weight of messages. Otherwise the last beat goes alone and the next message starts in the following cycle as before. A stream of 17-slot R messages (beats of 4, 4, 4, 4 and 1) then enters at 17 slots in four cycles, faster than the 3.75 slots a cycle the link takes.
 
-The slot buffer holds 32 slots in a circular array. Up to eight slots are written per cycle at the write pointer, rotated by the pointer's low bits, and the input stage takes a beat only while at most 24 slots are buffered. For reading we treat the array as four banks of eight rows (bank = address modulo four). The four slots of a beat always sit in four different banks, so each bank does one 8-way read at the row of its slot and a 4-way rotation by the read pointer's low bits puts the slots in order. This replaces four 32-way reads. A flit starts when 15 slots are buffered (14 while ``trn_fec_on`` is high, because slot 14 then carries the parity), or earlier when the input stage is at a message boundary and has nothing to take but ARs (no eligible class other than RD, no LM, no B). ARs do not hold a flit back, because a steady stream of them would otherwise wait for a gap or a full flit, and the R data of the far side would then come back in bunches. A short flit may wait a few cycles for a stream's next message, as described below. In the second case the flit carries exactly the buffered slots and the rest of the payload is zero, so the slot after the last message has opcode zero. A message that does not fit continues in the next flit.
+The slot buffer holds 32 slots in a circular array. Up to eight slots are written per cycle at the write pointer, rotated by the pointer's low bits, and the input stage takes a beat only while at most 24 slots are buffered. For reading we treat the array as four banks of eight rows (bank = address modulo four). The four slots of a beat always sit in four different banks, so each bank does one 8-way read at the row of its slot and a 4-way rotation by the read pointer's low bits puts the slots in order. This replaces four 32-way reads. A flit starts when 15 slots are buffered (14 while ``trn_fec_on`` is high, because slot 14 then carries the parity), or earlier when the input stage is at a message boundary and has nothing to take but ARs (no eligible class other than RD, no LM, no B). ARs do not hold a flit back, because a steady stream of them would otherwise wait for a gap or a full flit, and the R data of the far side would then come back in bunches. A short flit may wait a few cycles for a stream's next message, as described below. A message that does not fit continues in the next flit.
 
 The fit of each class is worked out a cycle ahead and registered, so the round robin starts from flops and no length compare sits between a source's ``valid`` and its ``ready``. In each cycle we compare against ``crd_pck_avail_next``, cd_crd's credit for the next cycle before the charge it sees in this cycle, less that charge (committed in the cycle before) and the charge committed in this cycle, and register two flags per class:
 
@@ -21,7 +21,7 @@ The fit of each class is worked out a cycle ahead and registered, so the round r
 
 A class is eligible when either flag is set. Both are exact, never optimistic, so ``len <= crd_pck_avail`` holds for every charge. A new header of a class that has no room but fits waits one cycle for its length fit, which only happens when the class is short of credit anyway.
 
-The output register holds one beat. Once beat 0 of a flit is presented, beats 1 to 3 follow on consecutive cycles whenever cd_rtx is ready, because the whole content of a flit is in the buffer before it starts.
+The output register holds one beat. Once beat 0 of a flit is presented, beats 1 to 3 follow on consecutive cycles whenever cd_rtx is ready. Each beat takes the slots that are buffered in the cycle it is loaded, up to four (two for beat 3 with FEC on, three otherwise), so a flit never waits for a slot. A flit that started short therefore still takes the slots written while its first beats go out. For example, a flit that closes with five slots of a one-read R message sends the header and three data slots in beat 0, and if the next R message has been taken in the meantime, beat 1 carries the last data slot of the first message and the first three slots of the second. Once a beat leaves with fewer slots than it can hold, the payload has ended, and the rest of the flit is zero, so the slot after the last message has opcode zero.
 
 When the packer is idle (empty buffer, no flit in progress, output free) and the slots taken in a cycle end a message with no other class eligible and number at most four, those slots go straight into the output register as beat 0 of a flit of their own. They are also written to the buffer and read back at once, so the pointers stay as they are for a normal flit. This saves a cycle for a lone AR or B on an idle link. A burst that starts on an idle packer therefore opens with a short flit, and the slots that follow fill the next one. Beat ``b`` carries slots ``4b`` to ``4b+3`` and the fourth slot of beat 3 is always zero.
 
@@ -50,6 +50,7 @@ Rules we decided
 * A joined first beat is taken only with the last beat of its own class (``next_ready`` implies ``ready``), and it is charged in that cycle.
 * ``pck_rtx_valid`` never drops inside a flit. cd_rtx may rely on the four beats of a flit arriving on consecutive cycles when it holds ``rtx_pck_ready`` high.
 * ``pck_crd_starved`` is asserted for a class whose source offers a header that does not fit ``crd_pck_avail`` less a charge on its way, and it is registered. It uses an exact compare of its own, so the one-cycle wait of a length fit never raises it.
+* ``pck_crd_starved`` is also asserted for a class between messages whose source is busy and which has no room for a largest message. The loan that answers the flag takes a whole credit loop (about 45 cycles at x16), and we want it to arrive while the class still sends on the credit it has rather than after the class has stopped.
 * ``pck_reg_tx_msg`` pulses once per class message, in the cycle after its first beat is taken.
 * ``pck_rtx_pending`` is high while a message is in progress, any slot is buffered or on its way out, a source offers a header that fits or a class is under way, so cd_rtx holds back control flits for ACKs and credits that the next data flit will carry.
 * ``pck_pwr_idle`` is high when no message is in progress, the buffer is empty and no flit is in progress or waiting at the output. It does not look at the sources, which report their own idle state.

@@ -243,6 +243,7 @@ module cd_pck (
   reg     [              NC-1:0] pck_charge_q;
   reg     [              NC-1:0] pck_stream_q;
   wire    [              NC-1:0] pck_under_way_s1;
+  wire    [              NC-1:0] pck_short_s1;
   wire                           pck_close_hold_s1;
   reg     [   CD_CRD_SLOT_W-1:0] pck_pend_ext;
   reg     [   CD_CRD_SLOT_W-1:0] pck_pend_now_ext;
@@ -656,6 +657,12 @@ module cd_pck (
     end
   end
 
+  // A busy class between messages that has lost its room for a largest
+  // message is flagged starved at once rather than when a header no longer
+  // fits. The loan takes a whole credit loop, and asking early lets it arrive
+  // while the class still sends on what it has.
+  assign pck_short_s1 = pck_src_busy & ~pck_room_q;
+
   // Message in progress
   always @(posedge lclk or negedge lrst_n) begin
     if (!lrst_n) begin
@@ -683,7 +690,8 @@ module cd_pck (
       pck_pwr_backlog <= {BACKLOG_W{1'b0}};
     end else begin
       pck_pwr_backlog <= pck_backlog_next;
-      pck_crd_starved <= pck_src_valid & ~pck_fits_now_s1 & ~pck_cur_onehot_s1 & {NC{trn_link_up}};
+      pck_crd_starved <= ((pck_src_valid & ~pck_fits_now_s1) | pck_short_s1) & ~pck_cur_onehot_s1 &
+          {NC{trn_link_up}};
       pck_reg_tx_msg  <= pck_charge_s1;
       pck_pwr_idle    <= pck_flit_idle && !pck_cur_active_s1 && (pck_wr_cnt_s1 == {WR_CNT_W{1'b0}});
     end

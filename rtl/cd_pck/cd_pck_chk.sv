@@ -43,7 +43,13 @@ module cd_pck_chk #(
     input logic              wlm_ready,
     input logic [     127:0] wlm_data,
     input logic              rtx_wlm,
-    input logic              close_held
+    input logic              close_held,
+    input logic              emit,
+    input logic              emit_short_start,
+    input logic              flit_active,
+    input logic              flit_cut,
+    input logic [       1:0] beat_idx,
+    input logic [       3:0] beat_cnt
 );
 
   default clocking cb @(posedge lclk);
@@ -149,6 +155,21 @@ module cd_pck_chk #(
   c_hold :
   cover property (close_held ##1 !close_held && wr_cnt != '0);
 
+  // Late fill: every beat takes what is buffered, and once one goes out short
+  // the rest of the flit carries nothing
+  logic short_start;
+
+  always_ff @(posedge lclk or negedge lrst_n)
+    if (!lrst_n) short_start <= 1'b0;
+    else if (emit && beat_idx == 2'd0) short_start <= emit_short_start;
+
+  a_beat_zero_above :
+  assert property (emit && beat_cnt < 4'd4 |=> rtx_data >> (128 * $past(beat_cnt)) == '0);
+  a_cut_empty :
+  assert property (emit && flit_active && flit_cut |-> beat_cnt == 4'd0);
+  c_late_fill :
+  cover property (emit && flit_active && !flit_cut && short_start && beat_cnt != 4'd0);
+
   // Width LM: taken only into an empty packer, flagged on beat 0 of its own
   // flit, where it sits in slot 0
   a_wlm_empty :
@@ -207,5 +228,11 @@ bind cd_pck cd_pck_chk u_cd_pck_chk (
     .wlm_data     (trn_pck_wlm_data),
     .rtx_wlm      (pck_rtx_wlm),
     .close_held   (u_flit.pck_close_wait && !u_flit.pck_flit_active_s3 && u_flit.pck_out_load &&
-                   trn_link_up)
+                   trn_link_up),
+    .emit            (u_flit.pck_emit),
+    .emit_short_start(!u_flit.pck_start_full),
+    .flit_active     (u_flit.pck_flit_active_s3),
+    .flit_cut        (u_flit.pck_flit_cut_s3),
+    .beat_idx        (u_flit.pck_beat_idx),
+    .beat_cnt        (u_flit.pck_beat_cnt)
 );

@@ -3,7 +3,9 @@
 // them by the pointer's low bits. A flit starts when fifteen slots are buffered
 // (fourteen with FEC on, which keeps slot 14 for the parity), or earlier when
 // the input side says nothing more is coming, and then leaves as four
-// registered beats on consecutive cycles while cd_rtx is ready.
+// registered beats on consecutive cycles while cd_rtx is ready. Each beat takes
+// whatever is buffered when it leaves, so slots written after a short flit has
+// started still join it until one of its beats goes out short.
 
 module cd_pck_flit (
     lclk,
@@ -75,7 +77,7 @@ module cd_pck_flit (
   // Flit in progress
   reg                         pck_flit_active_s3;
   reg     [CD_BEAT_IDX_W-1:0] pck_flit_beat_s3;
-  reg     [       LEFT_W-1:0] pck_flit_left_s3;
+  reg                         pck_flit_cut_s3;
   reg     [       HOLD_W-1:0] pck_hold_cnt_s3;
 
   reg                         pck_out_load;
@@ -101,6 +103,7 @@ module cd_pck_flit (
   reg     [        PTR_W-1:0] pck_rd_ptr_next;
   reg     [        PTR_W-1:0] pck_wr_ptr_next;
   reg     [       LEFT_W-1:0] pck_flit_full;
+  reg     [       LEFT_W-1:0] pck_fill_cap;
   reg     [       LEFT_W-1:0] pck_last_cap;
   integer                     slot;
   integer                     pos;
@@ -151,14 +154,17 @@ module cd_pck_flit (
         (pck_start_full || (pck_close && !pck_close_wait) || pck_bypass);
     pck_emit = pck_out_load && !pck_flit_flush && (pck_flit_active_s3 || pck_start);
     pck_beat_idx = pck_flit_active_s3 ? pck_flit_beat_s3 : {CD_BEAT_IDX_W{1'b0}};
-    if (pck_flit_active_s3) begin
-      pck_beat_left = pck_flit_left_s3;
-    end else if (pck_start_full) begin
-      pck_beat_left = pck_flit_full;
+
+    // Slots for this beat. A flit whose earlier beat went out short has ended
+    // its payload, and the rest of it stays zero.
+    pck_fill_cap = (pck_buf_fill_s2 >= {{(FILL_W - LEFT_W) {1'b0}}, BEAT_SLOTS}) ? BEAT_SLOTS :
+        pck_buf_fill_s2[LEFT_W-1:0];
+    if (pck_flit_active_s3 && pck_flit_cut_s3) begin
+      pck_beat_left = {LEFT_W{1'b0}};
     end else if (pck_bypass) begin
       pck_beat_left = pck_wr_cnt_s1;
     end else begin
-      pck_beat_left = pck_buf_fill_s2[LEFT_W-1:0];
+      pck_beat_left = pck_fill_cap;
     end
     pck_beat_cap  = (pck_beat_idx == BEAT_LAST) ? pck_last_cap : BEAT_SLOTS;
     pck_beat_cnt  = (pck_beat_left < pck_beat_cap) ? pck_beat_left : pck_beat_cap;
@@ -236,15 +242,15 @@ module cd_pck_flit (
     if (!lrst_n) begin
       pck_flit_active_s3 <= 1'b0;
       pck_flit_beat_s3   <= {CD_BEAT_IDX_W{1'b0}};
-      pck_flit_left_s3   <= {LEFT_W{1'b0}};
+      pck_flit_cut_s3    <= 1'b0;
     end else if (pck_flit_flush) begin
       pck_flit_active_s3 <= 1'b0;
       pck_flit_beat_s3   <= {CD_BEAT_IDX_W{1'b0}};
-      pck_flit_left_s3   <= {LEFT_W{1'b0}};
+      pck_flit_cut_s3    <= 1'b0;
     end else if (pck_emit) begin
       pck_flit_active_s3 <= (pck_beat_idx != BEAT_LAST);
       pck_flit_beat_s3   <= pck_beat_idx + 1'b1;
-      pck_flit_left_s3   <= pck_beat_left - pck_beat_cnt;
+      pck_flit_cut_s3    <= (pck_beat_cnt != pck_beat_cap);
     end
   end
 
