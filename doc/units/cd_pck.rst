@@ -69,7 +69,7 @@ The checker asserts that the LM is taken only into an empty packer, that ``pck_r
 Verification
 ------------
 
-The unit testbench ``dv/unit/cd_pck/tb_cd_pck.sv`` runs cd_pck with cd_crd on the sending die and a second cd_crd as the far receiver's credit keeper. It has five cases, ``all``, ``join_fair``, ``wrr_order``, ``crd_first_update`` and ``crd_poll``. A far receiver model parses every flit from the header formats of the specification, checks each class's messages against the queue of messages its source was given (whole, once and in order), checks the B slots in order, checks that slot 15 is zero (and slot 14 too with ``+FEC``, where the model parses 14 slots) and that nothing follows an opcode of zero, and checks that every slot arrives within the cumulative grant that the sender had seen. It also counts the rows each class starts at the far side, as cd_upk's parser does, and reports a slot that starts a row when that count has reached the far cd_crd's ``crd_upk_limit``, which cd_upk would drop as an arrival beyond the grant. It also checks that rows owed by the far cd_crd go out in a header within ``cfg_ack_coalesce`` cycles plus the model's flit gap. Consumers free rows at random rates, and headers cross between the dies with a fixed delay of 16 cycles. The source models pack every message densely, and behind a last beat of WR, RSP, ST or RAW they offer the first beat of the next queued message 80 percent of the time. They drive ``busy`` as a builder-fed source does: high from the first staged beat until the last beat is taken and through the staging gap between two messages, and low in the idle gaps that a third of the pauses between messages are. The ``all`` case counts the first beats that joined a last beat and the cycles in which a short flit waited for a class under way, and fails if either is zero. The checker asserts that no flit waits more than three cycles. The case runs a stream phase, random traffic with backpressure, a phase with slow consumers that forces lending and reclaim, a link initialisation in mid-traffic and a reset in mid-traffic, in both cases with sources offering beats in the first cycle afterwards.
+The unit testbench ``dv/unit/cd_pck/tb_cd_pck.sv`` runs cd_pck with cd_crd on the sending die and a second cd_crd as the far receiver's credit keeper. It has five cases, ``all``, ``join_fair``, ``wrr_order``, ``crd_first_update`` and ``crd_poll``. A far receiver model parses every flit from the header formats of the specification, checks each class's messages against the queue of messages its source was given (whole, once and in order), checks the B slots in order, checks that slot 15 is zero (and slot 14 too with ``+FEC``, where the model parses 14 slots) and that nothing follows an opcode of zero, and checks that every slot arrives within the cumulative grant that the sender had seen. It also counts the rows each class starts at the far side, as cd_upk's parser does, and reports a slot that starts a row when that count has reached the far cd_crd's ``crd_upk_limit``, which cd_upk would drop as an arrival beyond the grant. It also checks that rows owed by the far cd_crd go out in a header within ``cfg_ack_coalesce`` cycles plus the model's flit gap. Consumers free rows at random rates, and headers cross between the dies with a fixed delay of 16 cycles. The source models pack every message densely, and behind a last beat of WR, RSP, ST or RAW they offer the first beat of the next queued message 80 percent of the time. They drive ``busy`` as a builder-fed source does: high from the first staged beat until the last beat is taken and through the staging gap between two messages, and low in the idle gaps that a third of the pauses between messages are. The ``all`` case counts the first beats that joined a last beat and the cycles in which a short flit waited for a class under way, and fails if either is zero. The checker asserts that no flit waits more than three cycles, that a beat carries nothing above its slot count and that nothing follows a short beat in its flit, and it covers a beat that took slots written after its flit had started (more than 150 such beats in seed 1 of ``all``). The case runs a stream phase, random traffic with backpressure, a phase with slow consumers that forces lending and reclaim, a link initialisation in mid-traffic and a reset in mid-traffic, in both cases with sources offering beats in the first cycle afterwards.
 
 The ``all`` case was run with seeds 1 to 12 (the binary of the command below with ``+SEED=n``), and each printed ``TEST PASSED``. Seed 1 gave these figures.
 
@@ -79,9 +79,9 @@ Measurement                                                    Seed 1
 Stream of 200 ST messages of 65 slots, output idle cycles      0 in 3,054 busy cycles
 Stream slot efficiency (message slots per 15 flit slots)       100.0 percent
 Peak rows held by ST at the far receiver                       115 (19 dedicated)
-Random traffic, 70 percent ready at cd_rtx, slot efficiency    99.9 percent
-First beats joined to a last beat, whole run                   378
-Cycles in which a short flit waited for a class under way      16
+Random traffic, 70 percent ready at cd_rtx, slot efficiency    99.8 percent
+First beats joined to a last beat, whole run                   377
+Cycles in which a short flit waited for a class under way      20
 =============================================================  ==========================
 
 ::
@@ -100,4 +100,4 @@ The case ``crd_first_update`` checks the first credit update after a link initia
 
 The case ``crd_poll`` checks the poll timer of a starved sender. ST has two dedicated rows and the far die sends nothing of its own, so once the first grants have crossed, neither cd_crd owes anything. The bench then offers one ST message of 65 slots, which starves, and only the near die's poll timer can carry the starved flag to the far die. A control flit must become owed within four cycles of ``cfg_crd_poll`` (64 in the bench) after the starved flag rises, and the message must arrive within 4,000 cycles on the rows the far die lends. This is done after each of three link initialisations. Seed 1 sees the flit owed 65 cycles after the flag in every round.
 
-``make synth UNIT=cd_pck`` gives 39,012 cells and a worst setup slack of 334.0 ps at 480 MHz at the slow corner. The worst path runs from ``trn_link_init`` to ``pck_axs_rd_ready`` (10 cells), between the input and output port delays. The charge register keeps the round robin off ``pck_crd_use_slots``, where the path had failed by 85 ps once the round robin also selected a 512-bit first beat.
+``make synth UNIT=cd_pck`` gives 38,703 cells and a worst setup slack of 375.5 ps at 480 MHz at the slow corner. The worst path runs from ``trn_link_up`` to ``pck_axs_rd_ready``, between the input and output port delays. The charge register keeps the round robin off ``pck_crd_use_slots``, where the path had failed by 85 ps once the round robin also selected a 512-bit first beat.
