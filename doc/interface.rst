@@ -225,7 +225,7 @@ B and LM messages have no class and use no credits, and both go ahead of every c
 
 The receive buffer holds 192 rows of 64 bytes (48 flits). Credits are counted in rows, and each header carries a cumulative row counter per class modulo 256, so a lost update is healed by the next one. Both counters start at zero when the link layer is initialised, and the receiver's first flit grants at least the dedicated allocation of every class. The sender charges exact slots: it keeps a cumulative slot count per class (modulo 1024) and starts a message only when the message's slots fit inside four times the granted rows. The receiver packs the slots of each class densely into rows, so slot ``k`` of a class lands in row ``floor(k/4)`` of that class's stream. A row is freed and granted again when its last slot has been read.
 
-The receiver keeps one row per class for a partly read head row and lends the rest of the buffer, beyond the dedicated allocations, to busy classes, up to ``CD_CRD_ALLOC1.POOL_CAP`` rows per class. A sender sets the starved flag of a class that waits for credits. Lent credits stay with the sender, through STANDBY too. When the pool is empty and a class is starved, the receiver sets the reclaim request, and the sender answers with a credit-release LM that returns the unused surplus of its idle classes; both sides then advance their counters by the released amount. An arrival beyond a class's grant, or a B beyond 64 outstanding, is a fatal protocol error: it is logged in CD_ERR_STS.PROTO and the link is taken down.
+The receiver keeps one row per class for a partly read head row and lends the rest of the buffer, beyond the dedicated allocations, to busy classes, up to ``CD_CRD_ALLOC1.POOL_CAP`` rows per class. A sender sets the starved flag of a class that waits for credits, and of a class with a message waiting or under way whose credits no longer cover a largest message, so a loan can arrive while the class still sends on the credits it has. Lent credits stay with the sender, through STANDBY too. When the pool is empty and a class is starved, the receiver sets the reclaim request, and the sender answers with a credit-release LM that returns the unused surplus of its idle classes; both sides then advance their counters by the released amount. An arrival beyond a class's grant, or a B beyond 64 outstanding, is a fatal protocol error: it is logged in CD_ERR_STS.PROTO and the link is taken down.
 
 A receiver sends a credit update at once when a class is owed a largest message's worth of rows. A receiver that gets a starved flag answers with its current ACK and credits in the next flit it sends, as the Retry section describes, and a sender that is starved with an empty replay buffer repeats its starved flag in a control flit every ``CD_CRD_CFG.POLL`` cycles. The poll is answered like any other starved flag, so a lost credit update is healed even when nothing else is sent.
 
