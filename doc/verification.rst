@@ -595,9 +595,9 @@ Tests
    * - source_stall (1, 2)
      - A's W beats pause for 1,500 cycles after beat 20 of a 64-beat write, then A's stream packet pauses after beat 20, while B streams 4 KiB packets and raw flits to a slow raw sink at A, with STANDBY off. A owes ACKs and ST credits all along, and B's ST and RAW classes starve. Every transfer is checked by the reference models, and no timeout, replay, retrain or NAK may occur
      - ACK at most 56 cycles after its flit reached A's pins, ST credit 56, loan 48 after the first starved flag, B never without ACK progress for the replay timeout. Measured 44, 33 and 13 cycles, 75 cycles without progress. Every starved flag from either die must be answered by a flit of the partner that starts at most 64 cycles after the flagged flit has arrived whole at x16 (80 at x8, 96 at x4), plus the idle beats in front of a replay or after a width LM. On the release RTL the answers took 13 cycles at most from B and 6 from A
-   * - starved_answer (1, 1 with +WIDTH=8, 1 with +WIDTH=4)
-     - STANDBY off, POOL_CAP 4 and ST_FLUSH 255, trained at the given width. Every class is kept busy both ways behind slow consumers (stream and flit sinks, RREADY, and the far memory's WREADY and ARREADY), then each die's stream pauses inside a packet for 2,000 cycles while both dies' raw flits starve. Each answer is taken from the last word of a flit with a starved flag at the receiver's pins (lane monitor plus the PHY delay) to the first word of that die's next flit at its transmit pins. Any flit counts as the answer, because every header carries the ACK and credits. The credits in that header are judged too (see below)
-     - at most 64, 80 or 96 cycles at x16, x8 or x4, answers seen at both dies, no replay, retrain or width change, every transfer delivered, and every flagged class's credits in the answer covering the rows the answering die had freed when the flagged flit left its partner. Measured 45, 31 and 37 at worst (die A) and 26, 31 and 37 (die B) before the credit check was added, which has not been run yet
+   * - starved_answer (1 to 4, each also with +WIDTH=8 and +WIDTH=4, and 1 with +POOL_CAP=0)
+     - STANDBY off, POOL_CAP 4 (or the value of ``+POOL_CAP``) and ST_FLUSH 255, trained at the given width. Every class is kept busy both ways behind slow consumers (stream and flit sinks, RREADY, and the far memory's WREADY and ARREADY), then each die's stream pauses inside a packet for 2,000 cycles while both dies' raw flits starve. Each answer is taken from the last word of a flit with a starved flag at the receiver's pins (lane monitor plus the PHY delay) to the first word of that die's next flit at its transmit pins. Any flit counts as the answer for its timing, because every header carries the ACK and credits. The credits are judged in the last flit of that die within the bound (see below)
+     - at most 64, 80 or 96 cycles at x16, x8 or x4, answers seen at both dies, no replay, retrain or width change, every transfer delivered, and every flagged class's credits in the answer covering the dedicated rows and the rows the answering die had freed when the flagged flit arrived whole. All 13 rows pass. The worst answers over seeds 1 to 4 are 45, 49 and 37 cycles at x16, x8 and x4 (44, 49 and 37 at seed 1 at both dies), with 795 to 839, 550 to 576 and 386 to 409 answers per die. The least credit margin is 4 rows in every row with POOL_CAP 4, the rows lent to the class, and 0 with POOL_CAP 0, so the check meets the bound exactly there. No row has a reclaim, so no credit release is judged
    * - credit_loop (1)
      - 4 KiB packets one at a time on an idle x16 link (STANDBY off, 14-cycle lane delay, sink always ready). A 4 KiB packet is 260 slots, exactly 65 rows, so its last beat at B's m_axis frees its last row. The loop is taken from that beat to the end of the last flit with a new ST credit arriving at A's lanes. The peak rows held by the stream class under load are printed
      - at most 64 cycles; passes with 27.9 cycles mean and 28 worst, 11 rows held at most
@@ -622,7 +622,7 @@ Tests
 
 The ST rows outstanding in reclaim_streaming are the rows B granted to ST, taken from B's headers, less the rows A released and the rows B has freed. B frees a row when its last slot has been read, and we count the slots read at B's ``m_axis`` from the ST messages decoded on A's lanes: a message's header and side slots go with its first beat and four data slots with each beat. Beats that B has read from its buffer but not yet offered at ``m_axis`` still count as held, so the peak (120 rows at seed 1) can stand a few rows above the dedicated rows plus ``POOL_CAP``. The gap bound follows from the reset weights. A weight counts messages, so with equal weights of 4 WR may send four largest messages (73 slots each) between two ST messages. With the ST message itself and a B and an LM slot that makes 367 slots, which fill 25 flits, or 100 cycles at x16. We add one credit loop of 64 cycles, the credits requirement, for an ST message that waits for rows of its own, which gives 164 cycles.
 
-starved_answer judges the credits of an answer from the flit logs, the message headers the monitor decodes on the flagged die's lanes, and the handshakes at the answering die's consumer ports: AR and W at ``m_axi`` for RD and WR, R at ``s_axi`` for RSP, ``m_axis`` for ST and ``m_flit`` for RAW. A receiver keeps one partly read head row per class, so it reads each class's rows in order, and a beat handed over at a port has had its slots read. Each class's slot stream is laid out from the decoded headers (header and side slots, then four data slots a beat, and one slot for an AR), so the beats handed over by a cycle give the rows freed by then, the slots up to the end of the last such beat divided by four. The cumulative counters of the answering die's headers are unwrapped from their eight bits, and must never go back. For every flag the answer's counter of the flagged class must reach the dedicated rows of ``CD_CRD_ALLOC0`` and ``CD_CRD_ALLOC1`` plus the rows freed by the cycle the flagged flit started at its sender's pins, less any rows the flagged die released in credit-release LMs before the answer. The answer is built at least one flit time, the lane delay and the receive path later, which covers the receiver's own latency from a read to its counter. Loans are not bounded, because the pool lends at the receiver's discretion.
+starved_answer judges the credits of an answer from the flit logs, the message headers the monitor decodes on the flagged die's lanes, and the handshakes at the answering die's consumer ports: AR and W at ``m_axi`` for RD and WR, R at ``s_axi`` for RSP, ``m_axis`` for ST and ``m_flit`` for RAW. A receiver keeps one partly read head row per class, so it reads each class's rows in order, and a beat handed over at a port has had its slots read. Each class's slot stream is laid out from the decoded headers (header and side slots, then four data slots a beat, and one slot for an AR), so the beats handed over by a cycle give the rows freed by then, the slots up to the end of the last such beat divided by four. The cumulative counters of the answering die's headers are unwrapped from their eight bits, and must never go back. A flit that starts just after the flagged flit has arrived may have been built before the flag was taken, so any flit that starts within the answer bound may carry the answer, and we judge the last of them. Its counter of the flagged class must reach the dedicated rows of ``CD_CRD_ALLOC0`` and ``CD_CRD_ALLOC1`` plus the rows freed by the cycle the flagged flit arrived whole at the answering die's pins. For example, at x16 with the 14-cycle lane delay an ST flag in a flit that starts at cycle 1,000 arrives whole at cycle 1,017, and the last flit of the answering die that starts by cycle 1,081 must grant at least 19 ST rows plus every row up to the last slot of the last beat handed over at ``m_axis`` by cycle 1,017. Freed rows are granted again at once, and a credit release moves the sender's slot count and the receiver's rows on together without taking back a grant, so loans and releases can only raise the counter. Neither enters the bound, and no loan is required, because the pool lends at the receiver's discretion.
 
 The width tests run with ``CD_PWR_CFG.IDLE`` at 2,048 cycles, because an idle time returns a narrowed transmitter to x16. In width_lm_ack_lost the case is reached when B switches to x8, A replays the LM at x16 on two timeouts, and B's NAK carries an ACK covering the LM.
 

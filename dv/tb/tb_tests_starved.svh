@@ -190,13 +190,15 @@ endfunction
 
 // The credits in the answer to a starved flag. The receiver reads each class's rows in order
 // and grants a row again once its last slot has been read, so every beat handed over at the
-// answering die's ports by the time the flagged flit started at the partner's pins has freed
-// its rows. The answer must carry them in the flagged class's cumulative counter on top of the
-// dedicated rows. Rows the partner released are taken off the bound, so a release cannot
-// fail it.
-function automatic void judge_starved_credits(input bit answer_b, input logic [7:0] base[5],
-                                              input int dedicated[5], output int judged,
-                                              output int short_answers, output longint margin);
+// answering die's ports by the time the flagged flit arrived whole has freed its rows, and the
+// answer must carry them on top of the dedicated rows. A flit that starts just after the arrival
+// may have been built before the flag was taken, so the answer can be any flit within the bound.
+// The counters never go back, so we judge the last flit that starts within the bound, or the
+// first one after it when none does (the timing judge fails that flag already).
+function automatic void judge_starved_credits(input bit answer_b, input int width,
+                                              input logic [7:0] base[5], input int dedicated[5],
+                                              output int judged, output int short_answers,
+                                              output longint margin);
   flit_entry_t flagged[$];
   flit_entry_t sent[$];
   longint unsigned positions[5][$];
@@ -205,7 +207,10 @@ function automatic void judge_starved_credits(input bit answer_b, input logic [7
   int beat_next[5] = '{0, 0, 0, 0, 0};
   string die = answer_b ? "B" : "A";
   string partner = answer_b ? "A" : "B";
+  longint unsigned log_end = answer_b ? lane_ba.mon.cycle : lane_ab.mon.cycle;
+  int bound = starved_answer_limit(width);
   int next = 0;
+  int open = 0;
   if (answer_b) begin
     flagged = lane_ab.mon.flit_log;
     sent = lane_ba.mon.flit_log;
@@ -240,44 +245,49 @@ function automatic void judge_starved_credits(input bit answer_b, input logic [7
 
   foreach (flagged[i]) begin
     longint unsigned arrival;
-    longint unsigned released[5] = '{0, 0, 0, 0, 0};
+    int answer;
     if (flagged[i].type_byte[7:3] == 5'b0) continue;
     arrival = arrival_of(flagged[i]);
+    if (log_end <= arrival + longint'(bound)) begin
+      open++;
+      continue;
+    end
     while (next < sent.size() && sent[next].start <= arrival) next++;
     if (next == sent.size()) break;
-    for (int r = 0; r < (answer_b ? lane_ab.mon.release_cycle.size() : lane_ba.mon.release_cycle.size()); r++) begin
-      longint unsigned when = answer_b ? lane_ab.mon.release_cycle[r] : lane_ba.mon.release_cycle[r];
-      logic [39:0] rows = answer_b ? lane_ab.mon.release_rows[r] : lane_ba.mon.release_rows[r];
-      if (when <= sent[next].start) for (int c = 0; c < 5; c++) released[c] += longint'(rows[8*c+:8]);
-    end
+    answer = next;
+    while (answer + 1 < sent.size() && sent[answer + 1].start <= arrival + longint'(bound))
+      answer++;
+
     for (int c = 0; c < 5; c++) begin
       longint freed;
       longint required;
       longint seen;
       while (beat_next[c] < starved_port_beats[answer_b][c].size() &&
-             starved_port_beats[answer_b][c][beat_next[c]] <= flagged[i].start)
+             starved_port_beats[answer_b][c][beat_next[c]] <= arrival)
         beat_next[c]++;
       if (!flagged[i].type_byte[3+c]) continue;
       freed = beat_next[c] == 0 || beat_next[c] > positions[c].size() ? 0 :
           longint'(positions[c][beat_next[c] - 1] / 4);
-      required = longint'(dedicated[c]) + freed - longint'(released[c]);
-      seen = grants[5*next+c];
+      required = longint'(dedicated[c]) + freed;
+      seen = grants[5*answer+c];
       judged++;
       if (seen - required < margin) margin = seen - required;
       if (seen < required) begin
         short_answers++;
         if (short_answers <= 4)
-          tb_error($sformatf("starved_answer seed %0d: %s flag of the flit that left die %s at cycle %0d answered by die %s at cycle %0d with %s credits %0d (counter %0d), expected at least %0d (counter %0d): %0d dedicated rows plus %0d freed by %0d beats at its ports, less %0d released",
-                             seed, CLASS_NAMES[c], partner, flagged[i].start, die, sent[next].start,
-                             CLASS_NAMES[c], seen, 8'(seen), required, 8'(required), dedicated[c],
-                             freed, beat_next[c], released[c]));
+          tb_error($sformatf("starved_answer seed %0d: %s flag of the flit from die %s that arrived whole at cycle %0d, answered by die %s with %s credits %0d (counter %0d) in its last flit within the bound, started at cycle %0d, expected at least %0d (counter %0d): %0d dedicated rows plus %0d freed by %0d beats at its ports",
+                             seed, CLASS_NAMES[c], partner, arrival, die, CLASS_NAMES[c], seen,
+                             8'(seen), sent[answer].start, required, 8'(required), dedicated[c],
+                             freed, beat_next[c]));
       end
     end
   end
-  $display("RESULT starved_answer credits die=%s judged=%0d short=%0d least_margin_rows=%0d beats_rd=%0d beats_wr=%0d beats_rsp=%0d beats_st=%0d beats_raw=%0d",
-           die, judged, short_answers, margin, starved_port_beats[answer_b][0].size(),
-           starved_port_beats[answer_b][1].size(), starved_port_beats[answer_b][2].size(),
-           starved_port_beats[answer_b][3].size(), starved_port_beats[answer_b][4].size());
+  $display("RESULT starved_answer credits die=%s judged=%0d short=%0d least_margin_rows=%0d not_judged=%0d releases_from_%s=%0d beats_rd=%0d beats_wr=%0d beats_rsp=%0d beats_st=%0d beats_raw=%0d",
+           die, judged, short_answers, margin, open, partner,
+           answer_b ? lane_ab.mon.release_cycle.size() : lane_ba.mon.release_cycle.size(),
+           starved_port_beats[answer_b][0].size(), starved_port_beats[answer_b][1].size(),
+           starved_port_beats[answer_b][2].size(), starved_port_beats[answer_b][3].size(),
+           starved_port_beats[answer_b][4].size());
 endfunction
 
 task automatic test_starved_answer();
@@ -337,7 +347,19 @@ task automatic test_starved_answer();
                        lane_ba.mon.link_width, width));
     return;
   end
+
+  // Logs, counters and slot streams start together, with no message sent since the link
+  // layer was initialised
   flit_logs_on();
+  for (int c = 0; c < 5; c++) begin
+    credit_base[0][c] = lane_ab.mon.credit[c];
+    credit_base[1][c] = lane_ba.mon.credit[c];
+    lane_ab.mon.class_headers[c].delete();
+    lane_ba.mon.class_headers[c].delete();
+    if (lane_ab.mon.slots_sent[c] != 0 || lane_ba.mon.slots_sent[c] != 0)
+      tb_error($sformatf("%s slots sent before the logs start, %0d from A and %0d from B",
+                         CLASS_NAMES[c], lane_ab.mon.slots_sent[c], lane_ba.mon.slots_sent[c]));
+  end
   for (int d = 0; d < 2; d++) begin
     logic [31:0] rows[2];
     if (d == 0) begin
@@ -349,11 +371,6 @@ task automatic test_starved_answer();
     end
     for (int c = 0; c < 4; c++) dedicated[d][c] = int'(rows[0][8*c+:8]);
     dedicated[d][4] = int'(rows[1][7:0]);
-    for (int c = 0; c < 5; c++) begin
-      credit_base[d][c] = d == 0 ? lane_ab.mon.credit[c] : lane_ba.mon.credit[c];
-      if (d == 0) lane_ab.mon.class_headers[c].delete();
-      else lane_ba.mon.class_headers[c].delete();
-    end
   end
   starved_watch_ports();
   trainings_ab = lane_ab.mon.trainings;
@@ -412,8 +429,10 @@ task automatic test_starved_answer();
   judge_starved_answers(1, width, answers[1], worst[1]);
   if (answers[0] == 0) tb_error("case not reached: die A answered no starved flag");
   if (answers[1] == 0) tb_error("case not reached: die B answered no starved flag");
-  judge_starved_credits(0, credit_base[0], dedicated[0], judged[0], short_answers[0], margin[0]);
-  judge_starved_credits(1, credit_base[1], dedicated[1], judged[1], short_answers[1], margin[1]);
+  judge_starved_credits(0, width, credit_base[0], dedicated[0], judged[0], short_answers[0],
+                        margin[0]);
+  judge_starved_credits(1, width, credit_base[1], dedicated[1], judged[1], short_answers[1],
+                        margin[1]);
   if (judged[0] == 0 || judged[1] == 0)
     tb_error($sformatf("case not reached: %0d and %0d flagged classes judged for credits at A and B",
                        judged[0], judged[1]));
