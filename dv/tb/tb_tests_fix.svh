@@ -525,8 +525,10 @@ endfunction
 
 task automatic test_tx_flits_retrain();
   int retrains = 2 + $urandom % 3;
+  int cut_expected = -1;
   bit ok;
   logic [31:0] value;
+  void'($value$plusargs("CUT=%d", cut_expected));
   reset_both();
   bring_up(link_config(), ok);
   if (!ok) return;
@@ -570,6 +572,15 @@ task automatic test_tx_flits_retrain();
   $display("RESULT tx_flits_retrain retrains=%0d flits_cut=%0d/%0d replays=%0d/%0d naks=%0d/%0d",
            retrains, lane_ab.mon.flits_cut, lane_ba.mon.flits_cut, lane_ab.mon.replays,
            lane_ba.mon.replays, lane_ab.mon.naks, lane_ba.mon.naks);
+
+  // +CUT=1 asks for cut flits at both dies, +CUT=0 for none at either
+  if (cut_expected == 1 && (lane_ab.mon.flits_cut == 0 || lane_ba.mon.flits_cut == 0))
+    tb_error($sformatf("case not reached: %0d and %0d flits cut at A and B, expected some at both",
+                       lane_ab.mon.flits_cut, lane_ba.mon.flits_cut));
+  if (cut_expected == 0 && (lane_ab.mon.flits_cut != 0 || lane_ba.mon.flits_cut != 0))
+    tb_error($sformatf("case not reached: %0d and %0d flits cut at A and B, expected none",
+                       lane_ab.mon.flits_cut, lane_ba.mon.flits_cut));
+
   for (int d = 0; d < 2; d++) begin
     string die = d ? "B" : "A";
     read_reg(d, CD_TX_FLITS, value);
