@@ -622,7 +622,7 @@ Tests
 
 The ST rows outstanding in reclaim_streaming are the rows B granted to ST, taken from B's headers, less the rows A released and the rows B has freed. B frees a row when its last slot has been read, and we count the slots read at B's ``m_axis`` from the ST messages decoded on A's lanes: a message's header and side slots go with its first beat and four data slots with each beat. Beats that B has read from its buffer but not yet offered at ``m_axis`` still count as held, so the peak (120 rows at seed 1) can stand a few rows above the dedicated rows plus ``POOL_CAP``. The gap bound follows from the reset weights. A weight counts messages, so with equal weights of 4 WR may send four largest messages (73 slots each) between two ST messages. With the ST message itself and a B and an LM slot that makes 367 slots, which fill 25 flits, or 100 cycles at x16. We add one credit loop of 64 cycles, the credits requirement, for an ST message that waits for rows of its own, which gives 164 cycles.
 
-starved_answer judges the credits of an answer from the flit logs, the message headers the monitor decodes on the flagged die's lanes, and the handshakes at the answering die's consumer ports: AR and W at ``m_axi`` for RD and WR, R at ``s_axi`` for RSP, ``m_axis`` for ST and ``m_flit`` for RAW. A receiver keeps one partly read head row per class, so it reads each class's rows in order, and a beat handed over at a port has had its slots read. Each class's slot stream is laid out from the decoded headers (header and side slots, then four data slots a beat, and one slot for an AR), so the beats handed over by a cycle give the rows freed by then, the slots up to the end of the last such beat divided by four. The cumulative counters of the answering die's headers are unwrapped from their eight bits, and must never go back. A flit that starts just after the flagged flit has arrived may have been built before the flag was taken, so any flit that starts within the answer bound may carry the answer, and we judge the last of them. Its counter of the flagged class must reach the dedicated rows of ``CD_CRD_ALLOC0`` and ``CD_CRD_ALLOC1`` plus the rows freed by the cycle the flagged flit arrived whole at the answering die's pins. For example, at x16 with the 14-cycle lane delay an ST flag in a flit that starts at cycle 1,000 arrives whole at cycle 1,017, and the last flit of the answering die that starts by cycle 1,081 must grant at least 19 ST rows plus every row up to the last slot of the last beat handed over at ``m_axis`` by cycle 1,017. Freed rows are granted again at once, and a credit release moves the sender's slot count and the receiver's rows on together without taking back a grant, so loans and releases can only raise the counter. Neither enters the bound, and no loan is required, because the pool lends at the receiver's discretion.
+starved_answer judges the credits of an answer from the flit logs, the message headers the monitor decodes on the flagged die's lanes, and the handshakes at the answering die's consumer ports: AR and W at ``m_axi`` for RD and WR, R at ``s_axi`` for RSP, ``m_axis`` for ST and ``m_flit`` for RAW. A receiver keeps one partly read head row per class, so it reads each class's rows in order, and a beat handed over at a port has had its slots read. Each class's slot stream is laid out from the decoded headers (header and side slots, then four data slots a beat, and one slot for an AR), so the beats handed over by a cycle give the rows freed by then, the slots up to the end of the last such beat divided by four. The cumulative counters of the answering die's headers are unwrapped from their eight bits, and must never go back. A flit that starts just after the flagged flit has arrived may have been built before the flag was taken, so any flit that starts within the answer bound may carry the answer, and we judge the last of them. Its counter of the flagged class must reach the dedicated rows of ``CD_CRD_ALLOC0`` and ``CD_CRD_ALLOC1`` plus the rows freed by the cycle the flagged flit arrived whole at the answering die's pins. For example, at x16 with the 14-cycle lane delay an ST flag in a flit that starts at cycle 1,000 arrives whole at cycle 1,017, and the last flit of the answering die that starts by cycle 1,081 must grant at least 19 ST rows plus every whole row up to the end of the last beat handed over at ``m_axis`` by cycle 1,017. Freed rows are granted again at once, and a credit release moves the sender's slot count and the receiver's rows on together without taking back a grant, so loans and releases can only raise the counter. Neither enters the bound, and no loan is required, because the pool lends at the receiver's discretion.
 
 The width tests run with ``CD_PWR_CFG.IDLE`` at 2,048 cycles, because an idle time returns a narrowed transmitter to x16. In width_lm_ack_lost the case is reached when B switches to x8, A replays the LM at x16 on two timeouts, and B's NAK carries an ACK covering the LM.
 
