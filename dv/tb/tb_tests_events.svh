@@ -284,28 +284,81 @@ task automatic test_event_sleep_lane();
   lane_ba.mon.keep_log = 0;
 endtask
 
-// RETRAIN is written on the initiator or the partner at three points of a SLEEP handshake:
-// as QREQn falls, after PWR_REQ has gone out and before PWR_ACCEPT, and after PWR_ACCEPT has
-// begun. A die is committed once it has sent PWR_ACCEPT (partner) or received it (initiator).
-// A retrain on a die that is not committed ends the request with QDENY, and one on a committed
-// die is held until the dies have entered SLEEP. The point is judged from the sideband frame
-// times, and a write within SB_COMMIT_MARGIN of the commitment may go either way.
+// RETRAIN is written on the initiator or the partner of a SLEEP request at one point of the
+// handshake per round, and each write is judged afterwards from the frame times in the sideband
+// log. The partner is committed from the start of its PWR_ACCEPT on the wire, and the initiator
+// once it has received that frame, which can be no earlier than its last bit on the wire and no
+// later than its own QACCEPTn. A write within SB_COMMIT_MARGIN of either moment may go either
+// way, because the specification gives no time for taking a frame or a register write.
 localparam realtime SB_COMMIT_MARGIN = 160.0;
 localparam realtime LCLK_NS = 2.083;
 
-task automatic wait_sideband_opcode(input bit from_b, input logic [5:0] opcode, input int max_cycles,
-                                    output bit seen, input int bits = 6);
+// Points of a round
+localparam int QRET_INITIATOR_EARLY = 0;
+localparam int QRET_INITIATOR_ASKED = 1;
+localparam int QRET_INITIATOR_LATE = 2;
+localparam int QRET_PARTNER_EARLY = 3;
+localparam int QRET_PARTNER_DURING = 4;
+localparam int QRET_PARTNER_ASKED = 5;
+localparam int QRET_PARTNER_LATE = 6;
+localparam int QRET_POINTS = 7;
+localparam int QRET_ROUNDS = 8;
+localparam int QRET_EITHER = -1;
+
+typedef struct {
+  realtime request_start;
+  realtime request_end;
+  realtime accept_start;
+  realtime accept_end;
+} qret_frames_t;
+
+function automatic string qret_point_name(int point);
+  case (point)
+    QRET_INITIATOR_EARLY: return "initiator_before_pwr_req";
+    QRET_INITIATOR_ASKED: return "initiator_before_pwr_accept";
+    QRET_INITIATOR_LATE: return "initiator_committed";
+    QRET_PARTNER_EARLY: return "partner_before_pwr_req";
+    QRET_PARTNER_DURING: return "partner_during_pwr_req";
+    QRET_PARTNER_ASKED: return "partner_before_pwr_accept";
+    QRET_PARTNER_LATE: return "partner_committed";
+    default: return "none";
+  endcase
+endfunction
+
+// lclk cycles from the last bit of PWR_ACCEPT on the wire to a late write on the initiator.
+// Every seed takes two of them, so seeds 1 to 16 take each one twice.
+function automatic int qret_late_offset(int index);
+  int offsets[16] = '{0, 16, 40, 64, 96, 128, 200, 300, 450, 600, 800, 1000, 1250, 1500, 1750, 2000};
+  return offsets[index % 16];
+endfunction
+
+function automatic bit request_denied(bit on_b);
+  return on_b ? die_b.qch.qdeny === 1'b1 : die_a.qch.qdeny === 1'b1;
+endfunction
+
+// Start (or with `whole` the end) of the next frame of an opcode on the wire, or -1 when the
+// request is denied first or nothing comes within 40,000 cycles
+task automatic wait_request_frame(input bit from_b, input logic [5:0] opcode, input bit whole,
+                                  input bit initiator_b, output realtime at);
   int waited = 0;
-  seen = 0;
-  while (waited < max_cycles) begin
-    if (from_b ? sb_ba.sending(opcode, bits) : sb_ab.sending(opcode, bits)) begin
-      seen = 1;
-      return;
-    end
+  at = -1.0;
+  while (!(from_b ? sb_ba.sending(opcode) : sb_ab.sending(opcode))) begin
+    if (request_denied(initiator_b) || waited >= 40000) return;
     wait_lclk(1);
     waited++;
   end
+  at = from_b ? sb_ba.frame_start : sb_ab.frame_start;
+  if (!whole) return;
+  while (from_b ? sb_ba.sending(opcode) : sb_ab.sending(opcode)) wait_lclk(1);
+  at = from_b ? sb_ba.frames[sb_ba.frames.size() - 1].end_time
+              : sb_ab.frames[sb_ab.frames.size() - 1].end_time;
 endtask
+
+function automatic realtime frame_end_after(bit from_b, logic [5:0] opcode, realtime after);
+  int index = from_b ? sb_ba.find(opcode, after) : sb_ab.find(opcode, after);
+  if (index < 0) return -1.0;
+  return from_b ? sb_ba.frames[index].end_time : sb_ab.frames[index].end_time;
+endfunction
 
 // Both dies in a power state within a time in ns after `since`
 task automatic expect_state_by(input logic [1:0] state, input realtime since, input realtime limit,
@@ -325,157 +378,276 @@ task automatic expect_state_by(input logic [1:0] state, input realtime since, in
                        when, status_a, status_b, state, limit));
 endtask
 
+// Where a write fell among the frames of the handshake
+function automatic int qret_landed(bit writer_is_partner, realtime written, qret_frames_t frames);
+  if (frames.request_start < 0.0 || written < frames.request_start)
+    return writer_is_partner ? QRET_PARTNER_EARLY : QRET_INITIATOR_EARLY;
+  if (!writer_is_partner)
+    return frames.accept_end < 0.0 || written < frames.accept_end ? QRET_INITIATOR_ASKED
+                                                                  : QRET_INITIATOR_LATE;
+  if (frames.request_end < 0.0 || written < frames.request_end) return QRET_PARTNER_DURING;
+  if (frames.accept_start < 0.0 || written < frames.accept_start) return QRET_PARTNER_ASKED;
+  return QRET_PARTNER_LATE;
+endfunction
+
+// Outcome of the request for a RETRAIN written at `written`: 0 deny, 1 accept or QRET_EITHER.
+// A partner that retrains before PWR_REQ has begun is in no handshake yet, and whether the
+// initiator then still asks is not specified.
+function automatic int qret_expected(bit writer_is_partner, realtime written, qret_frames_t frames,
+                                     realtime entered);
+  if (writer_is_partner) begin
+    if (frames.request_start < 0.0 || written < frames.request_start) return QRET_EITHER;
+    if (frames.accept_start < 0.0 || written < frames.accept_start - SB_COMMIT_MARGIN) return 0;
+    if (written <= frames.accept_start + SB_COMMIT_MARGIN) return QRET_EITHER;
+    return 1;
+  end
+  if (frames.accept_end < 0.0 || written < frames.accept_end - SB_COMMIT_MARGIN) return 0;
+  if (written > frames.accept_end + SB_COMMIT_MARGIN || (entered >= 0.0 && written > entered))
+    return 1;
+  return QRET_EITHER;
+endfunction
+
+function automatic int train_requests(bit from_b, realtime from_time, realtime to_time);
+  return from_b ? sb_ba.count_frames(SB_TRAIN_REQ, '0, from_time, to_time)
+                : sb_ab.count_frames(SB_TRAIN_REQ, '0, from_time, to_time);
+endfunction
+
+// After a deny both dies retrain and are ACTIVE within TRAIN_CYCLES of QDENY
+task automatic expect_retrain_after_deny(input realtime written_at, input realtime deny_time,
+                                         input string when, output bit ok);
+  longint unsigned deny_cycle = lclk_cycle - longint'(($realtime - deny_time) / LCLK_NS);
+  logic [31:0] status_a;
+  logic [31:0] status_b;
+  int from_a;
+  int from_b;
+  ok = 0;
+  do begin
+    from_a = train_requests(0, written_at, $realtime + 1.0);
+    from_b = train_requests(1, written_at, $realtime + 1.0);
+    if (from_a > 0 && from_b > 0) break;
+    wait_lclk(16);
+  end while (lclk_cycle - deny_cycle <= longint'(TRAIN_CYCLES));
+  if (from_a == 0 || from_b == 0) begin
+    tb_error($sformatf("%s: no retrain after the deny (TRAIN_REQ from A %0d, from B %0d)", when,
+                       from_a, from_b));
+    return;
+  end
+
+  // The die that receives TRAIN_REQ leaves ACTIVE a few cycles after its last bit
+  wait_lclk(200);
+  do begin
+    read_reg(0, CD_LINK_STS, status_a);
+    read_reg(1, CD_LINK_STS, status_b);
+    ok = status_a[0] && status_b[0];
+  end while (!ok && lclk_cycle - deny_cycle <= longint'(TRAIN_CYCLES));
+  $display("RESULT %s retrained, both ACTIVE %0d cycles after QDENY (bound %0d)", when,
+           lclk_cycle - deny_cycle, TRAIN_CYCLES);
+  if (!ok)
+    tb_error($sformatf("%s: link not ACTIVE on both dies %0d cycles after QDENY (A %h, B %h)", when,
+                       TRAIN_CYCLES, status_a, status_b));
+endtask
+
+// One SLEEP request from `initiator_b` with RETRAIN written at `point`
+task automatic qchan_retrain_round(input int round, input int point, input bit initiator_b,
+                                   input int late_offset, input int qaccept, output int landed,
+                                   output int outcome, output bit ok);
+  bit writer_is_partner = point >= QRET_PARTNER_EARLY;
+  bit writer_b = initiator_b ^ writer_is_partner;
+  bit accepted;
+  realtime written_at = -1.0;
+  realtime requested;
+  realtime entered;
+  longint unsigned exit_cycle;
+  qret_frames_t frames;
+  int expected = QRET_EITHER;
+  int late_train;
+  string when = $sformatf("event_qchan_retrain round %0d", round);
+  landed = -1;
+  outcome = -1;
+  round_traffic(ok);
+  if (!ok) return;
+  wait_lclk(200 + $urandom % 300);
+
+  // Two slow far reads of the initiator hold its PWR_REQ back, so an early write comes first
+  if (point == QRET_INITIATOR_EARLY || point == QRET_PARTNER_EARLY) begin
+    if (initiator_b) begin
+      die_a.mem.read_latency = 2000;
+      die_b.axi.axi_read(8'd3, REGION_BASIC + 48'h8000, 0, 6, BURST_INCR);
+      die_b.axi.axi_read(8'd4, REGION_BASIC + 48'h8040, 3, 6, BURST_INCR);
+    end else begin
+      die_b.mem.read_latency = 2000;
+      die_a.axi.axi_read(8'd3, REGION_BASIC + 48'h8000, 0, 6, BURST_INCR);
+      die_a.axi.axi_read(8'd4, REGION_BASIC + 48'h8040, 3, 6, BURST_INCR);
+    end
+    wait_lclk(100);
+  end
+
+  fork
+    qchan(initiator_b, SLEEP, accepted);
+    begin
+      realtime mark = 0.0;
+      wait_request_low(initiator_b);
+      case (point)
+        QRET_INITIATOR_EARLY, QRET_PARTNER_EARLY: wait_aclk(writer_b, $urandom % 100);
+        QRET_INITIATOR_ASKED: begin
+          wait_request_frame(initiator_b, SB_PWR_REQ, 0, initiator_b, mark);
+          if (mark >= 0.0) wait_aclk(writer_b, 240 + $urandom % 120);
+        end
+        QRET_PARTNER_DURING: begin
+          wait_request_frame(initiator_b, SB_PWR_REQ, 0, initiator_b, mark);
+          if (mark >= 0.0) wait_aclk(writer_b, 24 + $urandom % 180);
+        end
+        QRET_PARTNER_ASKED: begin
+          wait_request_frame(initiator_b, SB_PWR_REQ, 1, initiator_b, mark);
+          if (mark >= 0.0) wait_aclk(writer_b, $urandom % 40);
+        end
+        QRET_PARTNER_LATE: begin
+          wait_request_frame(!initiator_b, SB_PWR_ACCEPT, 0, initiator_b, mark);
+          if (mark >= 0.0) wait_aclk(writer_b, 24 + $urandom % 300);
+        end
+        default: begin
+          wait_request_frame(!initiator_b, SB_PWR_ACCEPT, 1, initiator_b, mark);
+          if (mark >= 0.0) wait_lclk(late_offset);
+        end
+      endcase
+
+      // A deny that came first leaves nothing to race
+      if (mark >= 0.0 && !request_denied(initiator_b)) begin
+        write_reg(writer_b, CD_LINK_CTRL, RETRAIN);
+        written_at = $realtime;
+      end
+    end
+  join
+  die_a.mem.read_latency = 4;
+  die_b.mem.read_latency = 4;
+
+  // A frame enters the log only when whole, so let the one under way finish
+  #(FRAME_NS + 100.0);
+
+  // Frame times of this request
+  requested = initiator_b ? die_b.qch.request_time : die_a.qch.request_time;
+  frames.request_start = initiator_b ? sb_ba.first_frame(SB_PWR_REQ, requested)
+                                     : sb_ab.first_frame(SB_PWR_REQ, requested);
+  frames.request_end = frame_end_after(initiator_b, SB_PWR_REQ, requested);
+  frames.accept_start = initiator_b ? sb_ab.first_frame(SB_PWR_ACCEPT, requested)
+                                    : sb_ba.first_frame(SB_PWR_ACCEPT, requested);
+  frames.accept_end = frame_end_after(!initiator_b, SB_PWR_ACCEPT, requested);
+  entered = -1.0;
+  if (accepted) entered = initiator_b ? die_b.qch.accept_time : die_a.qch.accept_time;
+  outcome = accepted;
+  if (written_at >= 0.0) begin
+    landed = qret_landed(writer_is_partner, written_at, frames);
+    expected = qret_expected(writer_is_partner, written_at, frames, entered);
+  end
+  $display("RESULT event_qchan_retrain round=%0d initiator=%s point=%0s landed=%0s late_offset=%0d written_ns=%0.0f pwr_req_ns=%0.0f/%0.0f pwr_accept_ns=%0.0f/%0.0f qacceptn_ns=%0.0f expected=%0s outcome=%0s",
+           round, initiator_b ? "B" : "A", qret_point_name(point), qret_point_name(landed),
+           point == QRET_INITIATOR_LATE ? late_offset : 0, written_at, frames.request_start,
+           frames.request_end, frames.accept_start, frames.accept_end, entered,
+           expected == QRET_EITHER ? "either" : expected ? "accept" : "deny",
+           accepted ? "accept" : "deny");
+  if (written_at < 0.0) tb_error($sformatf("%s: no RETRAIN written", when));
+  else if (landed != point)
+    tb_note($sformatf("%s: RETRAIN meant for %0s landed at %0s", when, qret_point_name(point),
+                      qret_point_name(landed)));
+  if (expected != QRET_EITHER && accepted != expected)
+    tb_error($sformatf("%s: RETRAIN at %0s, expected %0s, got %0s", when, qret_point_name(landed),
+                       expected ? "accept" : "deny", accepted ? "accept" : "deny"));
+
+  // Both dies agree: both in SLEEP with quiet lanes, or both retrained and ACTIVE
+  if (accepted) begin
+    bit in_handshake = written_at >= 0.0 && frames.request_start >= 0.0 &&
+        written_at >= frames.request_start;
+    expect_state_by(SLEEP, in_handshake ? written_at : $realtime, ACLK_NS * real'(qaccept), when);
+    check_low_power(SLEEP, when);
+    check_quiet_link(1000, when);
+    if (written_at >= 0.0 && !in_handshake &&
+        (train_requests(0, written_at, frames.accept_start) == 0 ||
+         train_requests(1, written_at, frames.accept_start) == 0))
+      tb_error($sformatf("%s: RETRAIN before PWR_REQ, SLEEP accepted without a retrain before it",
+                         when));
+  end else begin
+    realtime deny_time = initiator_b ? die_b.qch.deny_time : die_a.qch.deny_time;
+    expect_retrain_after_deny(written_at, deny_time, when, ok);
+    if (!ok) return;
+  end
+
+  // Exit. A retrain that waited for SLEEP is served by the wake, which sends no TRAIN_REQ.
+  exit_cycle = lclk_cycle;
+  qchan_withdraw(initiator_b);
+  expect_active_since(exit_cycle, TRAIN_CYCLES, {when, " after the exit"}, ok);
+  if (!ok) return;
+  if (accepted) begin
+    wait_lclk(3000);
+    late_train = train_requests(0, frames.accept_start, $realtime) +
+        train_requests(1, frames.accept_start, $realtime);
+    if (late_train != 0)
+      tb_error($sformatf("%s: %0d TRAIN_REQ frames after PWR_ACCEPT began, expected the wake alone",
+                         when, late_train));
+  end
+endtask
+
 task automatic test_event_qchan_retrain();
   bit ok;
-  bit accepted;
   bit standby = seed % 2;
   bit on_initiator = 1;
   bit on_partner = 1;
   string writer_arg;
-  int landed[2][3];
+  int points[QRET_ROUNDS] = '{QRET_INITIATOR_EARLY, QRET_INITIATOR_ASKED, QRET_INITIATOR_LATE,
+                               QRET_INITIATOR_LATE, QRET_PARTNER_EARLY, QRET_PARTNER_DURING,
+                               QRET_PARTNER_ASKED, QRET_PARTNER_LATE};
+  int reached[QRET_POINTS];
+  int either_seen[2];
   int accepts = 0;
+  realtime trained_at;
   logic [31:0] timers;
   logic [31:0] retrains_a;
   logic [31:0] retrains_b;
   link_counters_t a;
   link_counters_t b;
+  watchdog_cycles = 1000000;
   if ($value$plusargs("WRITER=%s", writer_arg)) begin
     on_initiator = writer_arg == "initiator";
     on_partner = writer_arg == "partner";
   end
-  for (int w = 0; w < 2; w++) for (int p = 0; p < 3; p++) landed[w][p] = 0;
+  foreach (reached[p]) reached[p] = 0;
+  either_seen = '{0, 0};
   reset_both();
   if (!standby) clear_standby_enable();
   bring_up(WIDTH_X16 | SPARE_EN, ok);
   if (!ok) return;
+  trained_at = $realtime;
   die_a.apb.apb_read(CD_PWR_TMR, timers);
 
-  for (int round = 0; round < 6; round++) begin
-    bit writer_is_partner = round / 3;
-    int point = round % 3;
-    bit initiator_b = (round + seed) % 2;
-    bit writer_b = initiator_b ^ writer_is_partner;
-    string when = $sformatf("event_qchan_retrain round %0d", round);
-    bit seen;
-    bit landed_now = 0;
-    realtime written_at = 0.0;
-    realtime request_start;
-    realtime accept_start;
-    realtime committed_at;
-    int actual = -1;
-    int expected = -1;
+  for (int round = 0; round < QRET_ROUNDS; round++) begin
+    int point = points[round];
+    bit writer_is_partner = point >= QRET_PARTNER_EARLY;
+    int late_offset = qret_late_offset(round == 2 ? seed - 1 : seed + 7);
+    int landed;
+    int outcome;
     if (writer_is_partner ? !on_partner : !on_initiator) continue;
-    round_traffic(ok);
+    qchan_retrain_round(round, point, (round + seed) % 2, late_offset, timers[15:0], landed,
+                        outcome, ok);
     if (!ok) return;
-    wait_lclk(200 + $urandom % 300);
-
-    // Two slow far reads hold the initiator's PWR_REQ back, so a write as QREQn falls comes
-    // before it
-    if (point == 0) begin
-      if (initiator_b) begin
-        die_a.mem.read_latency = 2000;
-        die_b.axi.axi_read(8'd3, REGION_BASIC + 48'h8000, 0, 6, BURST_INCR);
-        die_b.axi.axi_read(8'd4, REGION_BASIC + 48'h8040, 3, 6, BURST_INCR);
-      end else begin
-        die_b.mem.read_latency = 2000;
-        die_a.axi.axi_read(8'd3, REGION_BASIC + 48'h8000, 0, 6, BURST_INCR);
-        die_a.axi.axi_read(8'd4, REGION_BASIC + 48'h8040, 3, 6, BURST_INCR);
-      end
-      wait_lclk(100);
-    end
-
-    fork
-      qchan(initiator_b, SLEEP, accepted);
-      begin
-        wait_request_low(initiator_b);
-        seen = 1;
-        if (point >= 1) wait_sideband_opcode(initiator_b, SB_PWR_REQ, 40000, seen);
-        if (point == 1) wait_aclk(writer_b, 240 + $urandom % 120);
-        // The initiator commits only once the last bit of PWR_ACCEPT is in, and enters SLEEP
-        // soon after, so its write follows that bit closely
-        if (point == 2) begin
-          if (seen && writer_is_partner) begin
-            wait_sideband_opcode(!initiator_b, SB_PWR_ACCEPT, 40000, seen);
-            wait_aclk(writer_b, $urandom % 300);
-          end else if (seen) begin
-            wait_sideband_opcode(!initiator_b, SB_PWR_ACCEPT, 40000, seen, 63);
-            wait_aclk(writer_b, $urandom % 24);
-          end
-        end
-        if (seen && handshake_open(initiator_b)) begin
-          write_reg(writer_b, CD_LINK_CTRL, RETRAIN);
-          written_at = $realtime;
-          landed_now = handshake_open(initiator_b);
-        end
-      end
-    join
-    die_a.mem.read_latency = 4;
-    die_b.mem.read_latency = 4;
-
-    // A frame enters the log only when whole, so let the one under way finish
-    #(FRAME_NS + 100.0);
-
-    // Where the write fell, from the frame times
-    request_start = initiator_b ? sb_ba.first_frame(SB_PWR_REQ, die_b.qch.request_time)
-                                : sb_ab.first_frame(SB_PWR_REQ, die_a.qch.request_time);
-    accept_start = initiator_b ? sb_ab.first_frame(SB_PWR_ACCEPT, die_b.qch.request_time)
-                               : sb_ba.first_frame(SB_PWR_ACCEPT, die_a.qch.request_time);
-    if (landed_now) begin
-      actual = request_start < 0.0 || written_at < request_start ? 0 :
-               accept_start < 0.0 || written_at < accept_start ? 1 : 2;
-      landed[writer_is_partner][actual]++;
-      // A partner that retrains before the request reaches it is in no handshake yet
-      if (writer_is_partner && actual == 0) expected = -1;
-      else if (accept_start < 0.0) expected = 0;
-      else begin
-        committed_at = writer_is_partner ? accept_start : accept_start + FRAME_NS;
-        if (written_at < committed_at - SB_COMMIT_MARGIN) expected = 0;
-        else if (written_at > committed_at + SB_COMMIT_MARGIN) expected = 1;
-      end
-    end
-    $display("RESULT event_qchan_retrain round=%0d initiator=%s writer=%0s point=%0d landed_at=%0d written_ns=%0.0f pwr_req_ns=%0.0f pwr_accept_ns=%0.0f expected=%0s accepted=%0d",
-             round, initiator_b ? "B" : "A", writer_is_partner ? "partner" : "initiator", point,
-             actual, written_at, request_start, accept_start,
-             expected < 0 ? "either" : expected ? "accept" : "deny", accepted);
-    if (expected >= 0 && accepted != expected)
-      tb_error($sformatf("%s: RETRAIN on the %0s %0s commitment, expected %0s, got %0s", when,
-                         writer_is_partner ? "partner" : "initiator", expected ? "after" : "before",
-                         expected ? "accept" : "deny", accepted ? "accept" : "deny"));
-
-    // Both dies agree within the bound
-    if (accepted) begin
-      accepts++;
-      expect_state_by(SLEEP, landed_now ? written_at : $realtime, ACLK_NS * real'(timers[15:0]), when);
-      check_low_power(SLEEP, when);
-      check_quiet_link(1000, when);
-    end else begin
-      realtime deny_time = initiator_b ? die_b.qch.deny_time : die_a.qch.deny_time;
-      expect_active_since(lclk_cycle - longint'(($realtime - deny_time) / LCLK_NS), TRAIN_CYCLES,
-                          when, ok);
-      if (!ok) return;
-    end
-
-    begin
-      longint unsigned exit_cycle = lclk_cycle;
-      qchan_withdraw(initiator_b);
-      expect_active_since(exit_cycle, TRAIN_CYCLES, {when, " after the exit"}, ok);
-      if (!ok) return;
-    end
+    if (landed >= 0) reached[landed]++;
+    if (landed == QRET_PARTNER_EARLY && outcome >= 0) either_seen[outcome]++;
+    if (outcome == 1) accepts++;
   end
+
+  // Traffic after the last exit, then the counters and the flags
   round_traffic(ok);
   if (!ok) return;
   drain_and_check_counters(a, b);
   expect_no_link_down("event_qchan_retrain");
+  if (link_layer_resets(trained_at) != 0)
+    tb_error("TRAIN_REQ with the link-layer-reset flag after bring-up, with no link loss");
   die_a.apb.apb_read(CD_RETRAINS, retrains_a);
   die_b.apb.apb_read(CD_RETRAINS, retrains_b);
-  $display("RESULT event_qchan_retrain standby=%0d landed initiator=%0d/%0d/%0d partner=%0d/%0d/%0d accepts=%0d retrains=%0d/%0d",
-           standby, landed[0][0], landed[0][1], landed[0][2], landed[1][0], landed[1][1],
-           landed[1][2], accepts, retrains_a, retrains_b);
-  for (int w = 0; w < 2; w++)
-    for (int p = 0; p < 3; p++)
-      if ((w ? on_partner : on_initiator) && landed[w][p] == 0)
-        tb_error($sformatf("case not reached: no RETRAIN on the %s landed at point %0d",
-                           w ? "partner" : "initiator", p));
+  $display("RESULT event_qchan_retrain standby=%0d reached=%0d/%0d/%0d/%0d/%0d/%0d/%0d partner_before_pwr_req deny=%0d accept=%0d accepts=%0d retrains=%0d/%0d",
+           standby, reached[0], reached[1], reached[2], reached[3], reached[4], reached[5],
+           reached[6], either_seen[0], either_seen[1], accepts, retrains_a, retrains_b);
+  for (int p = 0; p < QRET_POINTS; p++)
+    if ((p >= QRET_PARTNER_EARLY ? on_partner : on_initiator) && reached[p] == 0)
+      tb_error($sformatf("case not reached: no RETRAIN landed at %0s", qret_point_name(p)));
 endtask
 
 // Both directions narrow under light traffic, then a SLEEP request comes while they are narrow.
