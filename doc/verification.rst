@@ -222,9 +222,9 @@ Targets come from the requirements. A test that measures a target prints a ``RES
      - both dies ACTIVE within 20,000 cycles of the start of each wake, the first data flit after it either the next sequence number or a replay, no TRAIN_REQ with the link-layer-reset flag after bring-up, no error response at ``s_axi`` and no SLVERR in CD_ERR_STS, the first two failures repaired onto the spares at x16 and the third at x8 from A to B, dead lanes out of B's CD_LANE_STS, CD_TX_FLITS and CD_RX_FLITS exact, LINK_DOWN never set, nothing lost. CRC and NAK counts are only printed, because the monitor cannot tell whether the far receiver found SYNC on a dead lane
      - pass at seeds 1 to 5 with the wake that falls back to a retrain, the wake ACTIVE again 9,034 to 9,472 cycles after it began at seeds 4 and 5. The rows' ``+WATCHDOG`` is 200,000 cycles, because a passing run needs more than 70,000. On the release RTL every row fails in its first round, where the link is still training 20,000 cycles after the wake (CD_LINK_STS 0x808 on both dies) and later reinitialises its link layers (see README)
    * - event_qchan_retrain
-     - Eight SLEEP requests with one RETRAIN write each, the initiator alternating between A and B. On the initiator the write comes as QREQn falls (two slow far reads hold PWR_REQ back), between PWR_REQ and PWR_ACCEPT, and twice after its commitment, a number of cycles after the last bit of PWR_ACCEPT on the wire that the seed takes from 16 values between 0 and 2,000 (seeds 1 to 16 take each value twice). On the partner it comes before PWR_REQ begins (held back the same way), while PWR_REQ is on the sideband, between PWR_REQ and PWR_ACCEPT, and after PWR_ACCEPT has begun. ``+WRITER=initiator`` or ``+WRITER=partner`` runs one half, and STANDBY is on for odd seeds and off for even ones. Each write is placed afterwards from the frame times in the sideband log. The partner is committed from the start of its PWR_ACCEPT, and the initiator once it has received the frame, which is no earlier than its last bit on the wire and no later than the initiator's own QACCEPTn. A write within 160 ns of either moment may go either way, because the specification gives no time for taking a frame or a register write, and so may a write on the partner before PWR_REQ, which finds it in no handshake. The log says which outcome such a round saw
+     - Nine SLEEP requests with one RETRAIN write each, the initiator alternating between A and B. On the initiator the write comes as QREQn falls (two slow far reads hold PWR_REQ back), between PWR_REQ and PWR_ACCEPT, and twice after its commitment, a number of cycles after the last bit of PWR_ACCEPT on the wire that the seed takes from 16 values between 0 and 2,000 (seeds 1 to 16 take each value twice). On the partner it comes twice before PWR_REQ begins, once held back the same way and once about 10 to 310 ``aclk`` cycles before the initiator's QREQn falls, so that PWR_REQ can meet the partner's TRAIN_REQ on the sideband, then while PWR_REQ is on the sideband, between PWR_REQ and PWR_ACCEPT, and after PWR_ACCEPT has begun. ``+WRITER=initiator`` or ``+WRITER=partner`` runs one half, and STANDBY is on for odd seeds and off for even ones. Each write is placed afterwards from the frame times in the sideband log. The partner is committed from the start of its PWR_ACCEPT, and the initiator once it has received the frame, which is no earlier than its last bit on the wire and no later than the initiator's own QACCEPTn. A write within 160 ns of either moment may go either way, because the specification gives no time for taking a frame or a register write, and so may a write on the partner before PWR_REQ, which finds it in no handshake. The log says which outcome such a round saw
      - a deny when the writer was not yet committed and an accept when it was. After an accept both dies in SLEEP within ``CD_PWR_TMR.QACCEPT`` ``aclk`` cycles of a write that fell inside the handshake, every lane at P2 and no word on the lanes, a retrain of both dies before PWR_ACCEPT when the partner's write came before PWR_REQ, and no TRAIN_REQ from the start of PWR_ACCEPT until 3,000 cycles after the wake, which serves the retrain that waited. After a deny a TRAIN_REQ from each die after the write and both ACTIVE within 20,000 cycles of QDENY. Both ACTIVE within 20,000 cycles of every exit, every point reached, no TRAIN_REQ with the link-layer-reset flag, traffic through the reference models after every round, counters exact, LINK_DOWN never set
-     - pass at seeds 1, 2, 11 and 16 (about 16 s each), which put the committed initiator's writes 0, 16, 40, 300, 800, 1,250, 1,500 and 2,000 cycles after PWR_ACCEPT. Seeds 1 to 16 pass. The initiator's QACCEPTn falls 9,080 ns after the last bit of PWR_ACCEPT in every round, so every late write lands while the handshake is still open, and the eight within 160 ns ended in an accept. The slow reads hold PWR_REQ back until about 19,500 ns after the partner's early write, so its retrain has ended by then and every such round ended in an accept
+     - pass at seeds 1, 2, 11, 12 and 16 (23 to 30 s each beside three other runs), whose late writes on the initiator come 0, 16, 40, 64, 300, 800, 1,000, 1,250, 1,500 and 2,000 cycles after PWR_ACCEPT. Seeds 1 to 16 pass. The initiator's QACCEPTn falls 9,080 ns after the last bit of PWR_ACCEPT in every round, so every late write lands while the handshake is still open, and the eight within 160 ns ended in an accept. The held PWR_REQ starts about 19,500 ns after the partner's early write, when its retrain has ended, and every such round ended in an accept. The partner's write just before the request ended in a deny in 15 seeds (at seed 10 without a PWR_REQ) and in an accept at seed 12, where PWR_REQ waited for the end of the retrain
    * - event_sleep_width
      - STANDBY off, IDLE 2,048 and WINDOW 256. Light traffic narrows both directions, then SLEEP is requested 0 to 1,900 cycles after the traffic stops, so the idle return to x16 falls before or during the handshake. Seed 1 narrows to x8 and asks from A after 0 cycles, then from B after 600. Seed 2 narrows to x4 and asks from A after 1,300, then from B after 1,900. After each wake IDLE, WINDOW and the thresholds go back to their reset values and the link is left idle for four windows
      - a SLEEP accepted while a direction is narrow, no width LM either way from the first PWR_REQ to the answer, no data flit from the partner between its PWR_ACCEPT and the next WAKE or PWR_ABORT, no width LM on the idle link after the first 200 cycles and x16 in CD_LINK_STS and on the lanes, CD_TIMEOUTS zero on both dies, no failed window and no retrain request on the undamaged link, counters exact, nothing lost

@@ -302,7 +302,7 @@ localparam int QRET_PARTNER_DURING = 4;
 localparam int QRET_PARTNER_ASKED = 5;
 localparam int QRET_PARTNER_LATE = 6;
 localparam int QRET_POINTS = 7;
-localparam int QRET_ROUNDS = 8;
+localparam int QRET_ROUNDS = 9;
 localparam int QRET_EITHER = -1;
 
 typedef struct {
@@ -447,10 +447,13 @@ task automatic expect_retrain_after_deny(input realtime written_at, input realti
                        TRAIN_CYCLES, status_a, status_b));
 endtask
 
-// One SLEEP request from `initiator_b` with RETRAIN written at `point`
-task automatic qchan_retrain_round(input int round, input int point, input bit initiator_b,
-                                   input int late_offset, input int qaccept, output int landed,
-                                   output int outcome, output bit ok);
+// One SLEEP request from `initiator_b` with RETRAIN written at `point`. With `crossing` the
+// partner writes first and QREQn falls `delay` aclk cycles later, so PWR_REQ can meet the
+// partner's TRAIN_REQ on the sideband. For a late write on the initiator `delay` is in lclk
+// cycles after the last bit of PWR_ACCEPT.
+task automatic qchan_retrain_round(input int round, input int point, input bit crossing,
+                                   input bit initiator_b, input int delay, input int qaccept,
+                                   output int landed, output int outcome, output bit ok);
   bit writer_is_partner = point >= QRET_PARTNER_EARLY;
   bit writer_b = initiator_b ^ writer_is_partner;
   bit accepted;
@@ -469,7 +472,7 @@ task automatic qchan_retrain_round(input int round, input int point, input bit i
   wait_lclk(200 + $urandom % 300);
 
   // Two slow far reads of the initiator hold its PWR_REQ back, so an early write comes first
-  if (point == QRET_INITIATOR_EARLY || point == QRET_PARTNER_EARLY) begin
+  if (point == QRET_INITIATOR_EARLY || (point == QRET_PARTNER_EARLY && !crossing)) begin
     if (initiator_b) begin
       die_a.mem.read_latency = 2000;
       die_b.axi.axi_read(8'd3, REGION_BASIC + 48'h8000, 0, 6, BURST_INCR);
@@ -483,12 +486,16 @@ task automatic qchan_retrain_round(input int round, input int point, input bit i
   end
 
   fork
-    qchan(initiator_b, SLEEP, accepted);
+    begin
+      // The APB write takes four cycles
+      if (crossing) wait_aclk(initiator_b, 4 + delay);
+      qchan(initiator_b, SLEEP, accepted);
+    end
     begin
       realtime mark = 0.0;
-      wait_request_low(initiator_b);
+      if (!crossing) wait_request_low(initiator_b);
       case (point)
-        QRET_INITIATOR_EARLY, QRET_PARTNER_EARLY: wait_aclk(writer_b, $urandom % 100);
+        QRET_INITIATOR_EARLY, QRET_PARTNER_EARLY: if (!crossing) wait_aclk(writer_b, $urandom % 100);
         QRET_INITIATOR_ASKED: begin
           wait_request_frame(initiator_b, SB_PWR_REQ, 0, initiator_b, mark);
           if (mark >= 0.0) wait_aclk(writer_b, 240 + $urandom % 120);
@@ -507,7 +514,7 @@ task automatic qchan_retrain_round(input int round, input int point, input bit i
         end
         default: begin
           wait_request_frame(!initiator_b, SB_PWR_ACCEPT, 1, initiator_b, mark);
-          if (mark >= 0.0) wait_lclk(late_offset);
+          if (mark >= 0.0) wait_lclk(delay);
         end
       endcase
 
@@ -539,9 +546,9 @@ task automatic qchan_retrain_round(input int round, input int point, input bit i
     landed = qret_landed(writer_is_partner, written_at, frames);
     expected = qret_expected(writer_is_partner, written_at, frames, entered);
   end
-  $display("RESULT event_qchan_retrain round=%0d initiator=%s point=%0s landed=%0s late_offset=%0d written_ns=%0.0f pwr_req_ns=%0.0f/%0.0f pwr_accept_ns=%0.0f/%0.0f qacceptn_ns=%0.0f expected=%0s outcome=%0s",
-           round, initiator_b ? "B" : "A", qret_point_name(point), qret_point_name(landed),
-           point == QRET_INITIATOR_LATE ? late_offset : 0, written_at, frames.request_start,
+  $display("RESULT event_qchan_retrain round=%0d initiator=%s point=%0s%0s landed=%0s delay=%0d written_ns=%0.0f pwr_req_ns=%0.0f/%0.0f pwr_accept_ns=%0.0f/%0.0f qacceptn_ns=%0.0f expected=%0s outcome=%0s",
+           round, initiator_b ? "B" : "A", qret_point_name(point), crossing ? "_crossing" : "",
+           qret_point_name(landed), delay, written_at, frames.request_start,
            frames.request_end, frames.accept_start, frames.accept_end, entered,
            expected == QRET_EITHER ? "either" : expected ? "accept" : "deny",
            accepted ? "accept" : "deny");
@@ -593,10 +600,10 @@ task automatic test_event_qchan_retrain();
   bit on_partner = 1;
   string writer_arg;
   int points[QRET_ROUNDS] = '{QRET_INITIATOR_EARLY, QRET_INITIATOR_ASKED, QRET_INITIATOR_LATE,
-                               QRET_INITIATOR_LATE, QRET_PARTNER_EARLY, QRET_PARTNER_DURING,
-                               QRET_PARTNER_ASKED, QRET_PARTNER_LATE};
+                               QRET_INITIATOR_LATE, QRET_PARTNER_EARLY, QRET_PARTNER_EARLY,
+                               QRET_PARTNER_DURING, QRET_PARTNER_ASKED, QRET_PARTNER_LATE};
   int reached[QRET_POINTS];
-  int either_seen[2];
+  int either_seen[2][2];
   int accepts = 0;
   realtime trained_at;
   logic [31:0] timers;
@@ -610,7 +617,7 @@ task automatic test_event_qchan_retrain();
     on_partner = writer_arg == "partner";
   end
   foreach (reached[p]) reached[p] = 0;
-  either_seen = '{0, 0};
+  either_seen = '{'{0, 0}, '{0, 0}};
   reset_both();
   if (!standby) clear_standby_enable();
   bring_up(WIDTH_X16 | SPARE_EN, ok);
@@ -621,15 +628,17 @@ task automatic test_event_qchan_retrain();
   for (int round = 0; round < QRET_ROUNDS; round++) begin
     int point = points[round];
     bit writer_is_partner = point >= QRET_PARTNER_EARLY;
-    int late_offset = qret_late_offset(round == 2 ? seed - 1 : seed + 7);
+    bit crossing = round == 5;
+    int delay = point == QRET_INITIATOR_LATE ? qret_late_offset(round == 2 ? seed - 1 : seed + 7) :
+        crossing ? $urandom % 300 : 0;
     int landed;
     int outcome;
     if (writer_is_partner ? !on_partner : !on_initiator) continue;
-    qchan_retrain_round(round, point, (round + seed) % 2, late_offset, timers[15:0], landed,
+    qchan_retrain_round(round, point, crossing, (round + seed) % 2, delay, timers[15:0], landed,
                         outcome, ok);
     if (!ok) return;
     if (landed >= 0) reached[landed]++;
-    if (landed == QRET_PARTNER_EARLY && outcome >= 0) either_seen[outcome]++;
+    if (landed == QRET_PARTNER_EARLY && outcome >= 0) either_seen[crossing][outcome]++;
     if (outcome == 1) accepts++;
   end
 
@@ -642,9 +651,10 @@ task automatic test_event_qchan_retrain();
     tb_error("TRAIN_REQ with the link-layer-reset flag after bring-up, with no link loss");
   die_a.apb.apb_read(CD_RETRAINS, retrains_a);
   die_b.apb.apb_read(CD_RETRAINS, retrains_b);
-  $display("RESULT event_qchan_retrain standby=%0d reached=%0d/%0d/%0d/%0d/%0d/%0d/%0d partner_before_pwr_req deny=%0d accept=%0d accepts=%0d retrains=%0d/%0d",
+  $display("RESULT event_qchan_retrain standby=%0d reached=%0d/%0d/%0d/%0d/%0d/%0d/%0d partner_before_pwr_req held deny=%0d accept=%0d crossing deny=%0d accept=%0d accepts=%0d retrains=%0d/%0d",
            standby, reached[0], reached[1], reached[2], reached[3], reached[4], reached[5],
-           reached[6], either_seen[0], either_seen[1], accepts, retrains_a, retrains_b);
+           reached[6], either_seen[0][0], either_seen[0][1], either_seen[1][0], either_seen[1][1],
+           accepts, retrains_a, retrains_b);
   for (int p = 0; p < QRET_POINTS; p++)
     if ((p >= QRET_PARTNER_EARLY ? on_partner : on_initiator) && reached[p] == 0)
       tb_error($sformatf("case not reached: no RETRAIN landed at %0s", qret_point_name(p)));
