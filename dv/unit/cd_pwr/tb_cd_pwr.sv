@@ -60,6 +60,7 @@ module tb_cd_pwr;
   logic [15:0] cfg_qaccept_to[2];
   logic [15:0] cfg_qactive_idle[2];
   int phy_wake = 20;
+  int phy_park_skew = 0;
   logic [1:0] work_in = 2'b00;
   logic [1:0] work_kick = 2'b00;
   logic [1:0] sink_stall = 2'b00;
@@ -117,6 +118,7 @@ module tb_cd_pwr;
       .cfg_qaccept_to   (cfg_qaccept_to[0]),
       .cfg_qactive_idle (cfg_qactive_idle[0]),
       .phy_wake         (phy_wake),
+      .phy_park_skew    (phy_park_skew),
       .work_in          (work_in[0]),
       .sink_stall       (sink_stall[0]),
       .train_go         (train_go[0]),
@@ -168,6 +170,7 @@ module tb_cd_pwr;
       .cfg_qaccept_to   (cfg_qaccept_to[1]),
       .cfg_qactive_idle (cfg_qactive_idle[1]),
       .phy_wake         (phy_wake),
+      .phy_park_skew    (phy_park_skew),
       .work_in          (work_in[1]),
       .sink_stall       (sink_stall[1]),
       .train_go         (train_go[1]),
@@ -1395,6 +1398,15 @@ module tb_cd_pwr;
       "wpol_same_cycle": begin
         u_wpol.run_same_cycle();
         errors += u_wpol.errors;
+      end
+      "wpol_idle_edge": begin
+        u_wpol.run_idle_edge();
+        errors += u_wpol.errors;
+      end
+      "sleep_skew": begin
+        phy_park_skew = 4;
+        test_sleep(1'b0);
+        test_sleep(1'b1);
       end
       default: begin
         $display("ERROR unknown test %s", test_name);

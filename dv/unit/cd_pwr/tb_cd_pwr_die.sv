@@ -31,6 +31,7 @@ module tb_cd_pwr_die #(
     input  logic [     15:0] cfg_qaccept_to,
     input  logic [     15:0] cfg_qactive_idle,
     input  int               phy_wake,
+    input  int               phy_park_skew,
     input  logic             work_in,
     input  logic             sink_stall,
     input  logic             train_go,
@@ -227,7 +228,9 @@ module tb_cd_pwr_die #(
   );
 
   // PHY power model: P1 to P0 takes phy_wake cycles plus up to two of lane
-  // skew, a relock from P2 or P3 much longer, and the PLL is off in P2 and P3
+  // skew, a relock from P2 or P3 much longer, and the PLL is off in P2 and P3.
+  // Entry into P2 or P3 takes 8 cycles plus phy_park_skew times the lane
+  // number modulo 4.
   logic [1:0] phy_target[LANES];
   int phy_count[LANES];
 
@@ -236,7 +239,7 @@ module tb_cd_pwr_die #(
     if (to <= 2'd1 && from == 2'd2) return 120;
     if (to <= 2'd1 && from == 2'd3) return 240;
     if (to == 2'd1) return 4;
-    return 8;
+    return 8 + phy_park_skew * (lane % 4);
   endfunction
 
   always @(posedge lclk or negedge tb_rst_n) begin

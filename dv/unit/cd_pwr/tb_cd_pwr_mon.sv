@@ -167,6 +167,22 @@ module tb_cd_pwr_mon #(
     end
   end
 
+  // SLEEP and OFF stop the link clock only once every lane acknowledges P2 or P3
+  bit core_en_d = 1'b1;
+  always @(posedge lclk) begin
+    if (lrst_n && core_en_d && !pwr_core_clk_en) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (!phy_pwr_req[2*l+1] || phy_pwr_ack[2*l+:2] != phy_pwr_req[2*l+:2]) begin
+          $display("ERROR %0t %s link clock stopped with lane %0d at P%0d, requested P%0d", $time,
+                   NAME, l, phy_pwr_ack[2*l+:2], phy_pwr_req[2*l+:2]);
+          errors++;
+          break;
+        end
+      end
+    end
+    core_en_d = pwr_core_clk_en;
+  end
+
   // Residency: once the link domain has held a state for a few aclk cycles
   // the reported state must match
   logic [1:0] seen_state;

@@ -624,4 +624,55 @@ module tb_cd_pwr_wpol (
     end
   endtask
 
+  // Idle gaps at the edge of the idle time while narrowed. A gap one cycle
+  // short of CD_PWR_CFG.IDLE keeps the width, and a gap of exactly IDLE cycles
+  // returns to x16 at once. The first rounds use the reset idle time and the
+  // floor of 8, the rest random ones.
+  task automatic run_idle_edge();
+    cycles(5);
+    @(negedge lclk);
+    rst_n = 1'b1;
+    cycles(20);
+    @(negedge lclk);
+    wpol_en = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      @(negedge lclk);
+      idle_limit = (round == 0) ? IDLE_LIMIT : (round == 1) ? 8 : int'($urandom_range(9, 60));
+      steady(20, 0, 3 * int'(window));
+      expect_width(X8, "narrowed");
+      wait (!changing && applied == X8);
+
+      // Bursts at 40 percent between gaps just short of the idle time stay at x8
+      @(negedge lclk);
+      tx_period = 10;
+      for (int gap = 0; gap < 4; gap++) begin
+        cycles(60);
+        @(negedge lclk);
+        queued = 1'b0;
+        cycles(idle_limit - 1);
+        @(negedge lclk);
+        queued = 1'b1;
+      end
+      cycles(2 * EVAL_LATENCY);
+      expect_width(X8, $sformatf("gaps of %0d cycles, idle time %0d", idle_limit - 1, idle_limit));
+
+      cycles(60);
+      @(negedge lclk);
+      queued = 1'b0;
+      cycles(idle_limit);
+      @(negedge lclk);
+      queued = 1'b1;
+      cycles(2 * EVAL_LATENCY);
+      expect_width(X16, $sformatf("gap of %0d cycles, idle time %0d", idle_limit, idle_limit));
+      @(negedge lclk);
+      tx_period = 0;
+      queued = 1'b0;
+      cycles(idle_limit + CHANGE_CYCLES + 10);
+    end
+    @(negedge lclk);
+    idle_limit = IDLE_LIMIT;
+    cycles(20);
+    $display("wpol_idle_edge: %0d windows judged, %0d narrowings", windows, narrowed);
+  endtask
+
 endmodule

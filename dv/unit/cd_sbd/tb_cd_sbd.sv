@@ -253,7 +253,9 @@ module tb_cd_sbd;
     // PWR_REQ frame, and at no other time
     localparam logic [5:0] OP_PWR_REQ = 6'h08;
     localparam int START_LEAD = 3;
+    localparam int QUIET_ACLK = 32 * 4;
     logic prev_clk = 1'b0;
+    int last_fall = -1;
     logic [63:0] wire_bits;
     int wire_count = 0;
     int pulse_cycle = -1;
@@ -264,6 +266,7 @@ module tb_cd_sbd;
         if (pulse_cycle >= 0) req_pulses[side]--;
         wire_count  = 0;
         pulse_cycle = -1;
+        last_fall   = -1;
       end else begin
         if (req_start[side]) begin
           if (pulse_cycle >= 0) begin
@@ -273,6 +276,14 @@ module tb_cd_sbd;
           end
           pulse_cycle = cycle;
           req_pulses[side]++;
+        end
+        // Every frame follows the last one after 32 bit times of quiet
+        if (!tx_clk[side] && prev_clk) last_fall = cycle;
+        if (tx_clk[side] && !prev_clk && wire_count == 0 && last_fall >= 0 &&
+            cycle - last_fall < QUIET_ACLK) begin
+          $display("ERROR side %0d: frame at cycle %0d only %0d aclk cycles after the last one",
+                   side, cycle, cycle - last_fall);
+          errors++;
         end
         if (tx_clk[side] && !prev_clk) begin
           if (wire_count == 0) first_edge = cycle;
