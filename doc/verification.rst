@@ -908,7 +908,7 @@ m173   ``cd_pwr.wpol_idle_edge``     an idle time that ends one cycle late, with
 
 m72 is killed by ``cd_pck.join_fair`` and m93 (a receiver that counts rows as owed exactly when none are) by ``cd_pck.crd_first_update``, both cases older than the rows, and m77 is proved equivalent, because its narrower constant is widened to the same value by its context.
 
-Rows m171 to m182 put two faults by hand into each file that had none: ``cd_pwr_lane``, ``cd_pwr_wpol``, ``cd_stm_rawq``, ``cd_sbd_tx``, ``cd_axs_wstage`` and ``cd_upk_hdr``. The cd_stm_rawq rows run on ``cd_axs.stream``, because the cd_stm bench holds only the transmit side of cd_stm. Three rows survived their first test, and a fourth was caught only by chance. For m171 the cd_pwr monitor now checks that the link clock stops only once every lane acknowledges P2 or P3, and ``sleep_skew`` runs the SLEEP and OFF rounds with a PHY that takes 8 cycles plus four times the lane number modulo 4 to enter them. ``wpol_idle_edge`` narrows the link and then leaves gaps of one cycle less than the idle time, which must keep the width, and one gap of exactly the idle time, which must return to x16 at once, at the reset idle time, at the floor of 8 and at random ones. m175 lets the raw receive queue take a beat while it holds 16 words counting the head. It is equivalent, because the two-entry status FIFO behind the queue admits at most two flits (eight beats). Its proof shows that bound by induction over cd_stm_raw and then that both versions of cd_stm_rawq give the same outputs and next state from every state below 16 words. m178 drops the quiet time between sideband frames. It was first killed only by seed 3 of ``cd_sbd.random``, through the room assertion of the cd_trn queue, so the wire monitor of the cd_sbd bench now also checks that every frame starts at least 32 bit times (128 ``aclk`` cycles) after the last falling clock edge of the frame before.
+Rows m171 to m182 put two faults by hand into each file that had none: ``cd_pwr_lane``, ``cd_pwr_wpol``, ``cd_stm_rawq``, ``cd_sbd_tx``, ``cd_axs_wstage`` and ``cd_upk_hdr``. The cd_stm_rawq rows run on ``cd_axs.stream``, because the cd_stm bench holds only the transmit side of cd_stm. Three rows survived their first test, and a fourth was caught only by chance. For m171 the cd_pwr monitor now checks that the link clock stops only once every lane acknowledges P2 or P3, and ``sleep_skew`` runs the SLEEP and OFF rounds with a PHY that takes 8 cycles plus four times the lane number modulo 4 to enter them. ``wpol_idle_edge`` narrows the link and then leaves gaps of one cycle less than the idle time, which must keep the width, and one gap of exactly the idle time, which must return to x16 at once, at the reset idle time, at the floor of 8 and at random ones. m175 lets the raw receive queue take a beat while it holds 16 words counting the head. It is equivalent, because the two-entry status FIFO behind the queue admits at most two flits (eight beats). Its proof shows that bound by induction over cd_stm_raw, then that both versions of cd_stm_rawq compute the same ready from every state below 16 words, and last that they are the same circuit once the ready is cut. It takes about 20 s. m178 drops the quiet time between sideband frames. It was first killed only by seed 3 of ``cd_sbd.random``, through the room assertion of the cd_trn queue, so the wire monitor of the cd_sbd bench now also checks that every frame starts at least 32 bit times (128 ``aclk`` cycles) after the last falling clock edge of the frame before.
 
 Continuous integration
 ----------------------

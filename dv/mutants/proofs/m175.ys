@@ -3,10 +3,11 @@
 # only with 15 words stored behind a held head. Part one proves by induction
 # from reset that cd_stm_raw never has 16 words in the queue, because the
 # two-entry status FIFO lets at most two flits (eight beats) in.
-# Part two proves that both versions of cd_stm_rawq give the same outputs and
-# next state from every state with fewer than 16 words, so the mutant follows
-# the product cycle for cycle. The RAM models are read without their
-# simulation-only scrambling.
+# Part two proves that both versions of cd_stm_rawq compute the same
+# rawq_in_ready from every state with fewer than 16 words, and part three that
+# they are the same circuit once rawq_in_ready is cut and made an input. So the
+# mutant follows the product cycle for cycle. The RAM models are read without
+# their simulation-only scrambling.
 read_slang -F {gold}/rtl/cd_stm/cd_stm.f -F {gold}/rtl/common/cd_common.f -D SYNTHESIS --top cd_stm_raw
 hierarchy -top cd_stm_raw
 proc; flatten; opt_clean; memory_map; opt -full; clean
@@ -22,17 +23,22 @@ async2sync
 opt -fast
 sat -tempinduct -prove-asserts -set-init-zero -set-at 1 u_raw.lrst_n 0 -seq 1 -maxsteps 12 -verify
 
+# Part two
 design -reset
 read_slang -F {gold}/rtl/cd_stm/cd_stm.f -F {gold}/rtl/common/cd_common.f -D SYNTHESIS --top cd_stm_rawq
 hierarchy -top cd_stm_rawq
 proc; flatten; opt_clean; memory_map; opt_dff; opt_clean
 dffunmap; expose -evert-dff
+delete -port o:* o:rawq_in_ready %d
+opt_clean
 rename -top gold
 design -stash gold
 read_slang -F {gate}/rtl/cd_stm/cd_stm.f -F {gate}/rtl/common/cd_common.f -D SYNTHESIS --top cd_stm_rawq
 hierarchy -top cd_stm_rawq
 proc; flatten; opt_clean; memory_map; opt_dff; opt_clean
 dffunmap; expose -evert-dff
+delete -port o:* o:rawq_in_ready %d
+opt_clean
 rename -top gate
 design -stash gate
 design -copy-from gold -as gold gold
@@ -46,3 +52,28 @@ chformal -lower
 setundef -undriven -anyseq
 opt -fast
 sat -prove-asserts -set-assumes -verify
+
+# Part three
+design -reset
+read_slang -F {gold}/rtl/cd_stm/cd_stm.f -F {gold}/rtl/common/cd_common.f -D SYNTHESIS --top cd_stm_rawq
+hierarchy -top cd_stm_rawq
+proc; flatten; opt_clean; memory_map; opt_dff; opt_clean
+dffunmap; expose -evert-dff
+expose -cut w:rawq_in_ready
+delete -port o:rawq_in_ready
+rename -top gold
+design -stash gold
+read_slang -F {gate}/rtl/cd_stm/cd_stm.f -F {gate}/rtl/common/cd_common.f -D SYNTHESIS --top cd_stm_rawq
+hierarchy -top cd_stm_rawq
+proc; flatten; opt_clean; memory_map; opt_dff; opt_clean
+dffunmap; expose -evert-dff
+expose -cut w:rawq_in_ready
+delete -port o:rawq_in_ready
+rename -top gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten -make_assert gold gate miter
+hierarchy -top miter
+opt -full
+sat -prove-asserts -verify

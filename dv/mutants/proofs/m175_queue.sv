@@ -1,6 +1,6 @@
-// Both versions of cd_stm_rawq with their flops cut open, from any state
-// with fewer than 16 words in all. The head flop is also named after
-// rawq_out_valid, so both of its ports take the same value.
+// rawq_in_ready of both versions of cd_stm_rawq with their flops cut open,
+// from any state with fewer than 16 words in all. The head flop is also named
+// after rawq_out_valid, so both of its ports take the same value.
 module m175_queue;
   wire [4:0] stored;
   wire       head;
