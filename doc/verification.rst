@@ -75,6 +75,10 @@ Reference models
 
 With ``xmon`` set the model applies the rules of ``CD_LINK_CFG.XMON_EN`` (AXI ports in the specification) to the far cd_axm. An exclusive request must reach the far port with AxLOCK clear, and an exclusive read must return EXOKAY where the far port gave OKAY. The model keeps the reservations: eight, one per ID, the oldest replaced, taken when the exclusive read is issued at the far port and cleared by every write issued there. An exclusive write issued at the far port must hold a reservation and returns EXOKAY. One that is not issued must return OKAY with BUSER zero, must not hold a reservation, and leaves the reference memory alone. A retrain leaves the reservations, and the test clears them at a link loss. The outcome is not judged while another write or exclusive read to the same lines is in flight, because the order in which cd_axm sees them is free. With ``far_exclusive`` set and XMON_EN clear the responses pass through unchanged, and an exclusive write that comes back OKAY leaves the reference memory alone.
 
+With ``xmon_orders`` also set, the model judges every exclusive outcome, also while other writes to the same lines are in flight. It keeps a set of histories of the far cd_axm's reservations, each an order of events that the specification allows and that agrees with every outcome seen so far. A far AW or exclusive AR may take effect at any cycle from its valid to its handshake, so an AR and an AW whose spans meet act in either order, while the AWs keep their order on the channel. A failed exclusive write is decided where we cannot see it, at some cycle between its AW and its B at ``s_axi``. In every cycle with a far access pending, each history splits into one that takes the access now and one that waits, and identical histories are merged. An exclusive write issued at the far port keeps only the histories in which its ID held a covering reservation at that point, and a failed one keeps only those in which its reservation was missing at some cycle of its window. An outcome that leaves no history is an error. The reference memory takes every issued write in its far AW order, which is the order in which the memory applies them, so overlapping writes no longer make a line unknown and a failed exclusive write never reaches it. A read with no write to its lines in flight is compared exactly. The model also checks that an exclusive read is issued at the far port only when no other read is outstanding there, and that no read follows it before its RLAST.
+
+``axi_exclusive_random`` uses this mode with XMON_EN set on both dies. On each die six IDs take 30 steps each on four lines. A step is mostly an exclusive read of one or two lines, a wait for its data and up to 80 cycles, and an exclusive write inside the reservation (one in ten goes outside it), and otherwise a lone exclusive write or read. Two more IDs write and read the same lines with several transactions outstanding, every ready is throttled at both ends, and the far memory reorders write responses and interleaves reads. Every line is read back at the end. Each direction must show at least five EXOKAY and five failed exclusive writes, and at least five exclusive writes judged with another write to their lines in flight.
+
 ``tb_axis_ref`` expects every stream beat once, in order per TID, identical in TDATA, TKEEP, TLAST, TID, TDEST and TUSER. ``tb_flit_ref`` expects raw flits whole, once and in order, with ``m_flit_last`` on the fourth beat. In the reset tests the models accept link loss as the specification describes: SLVERR for outstanding AXI transactions, with every remaining beat of a read SLVERR once one beat is, a TKEEP-zero TLAST beat with TDATA and TUSER zero and the packet's TDEST closing a packet that is open at ``m_axis``, and whole packets and raw flits lost with the link. After the loss window every beat sent later must arrive again.
 
 The bus-functional models of a die share its link domain's reset, as the blocks around the adapter would on a real die. When a test resets one domain of a die, that die's AXI manager, memory, stream source and raw flit source drop their queued and outstanding work, and the reference models forget the transactions that die held: writes and reads open at its ``s_axi`` are cancelled, and the far side of the other direction forgets what its ``m_axi`` had issued. A packet that the reset die had begun at its ``s_axis`` ends, for the model, at its last accepted beat. The partner may deliver a prefix of it, and must then close it with one TKEEP-zero TLAST beat before any other beat of that TID. A raw flit begun at the reset die's ``s_flit`` is dropped whole. Packets open at the reset die's ``m_axis`` are abandoned without a closing beat, and the partner's cd_stm discards their remaining beats, including those its source has yet to offer. Within a loss window a whole packet may go missing, and the next packet of its TID is then matched from its first beat. Work queued after the reset is checked as usual.

@@ -131,6 +131,36 @@ module tb_axi_ref (
   line_list_t reserve_lines[int];
   int exclusive_reads_open = 0;
 
+  // Exclusives judged in every allowed order (xmon_orders). A far access takes effect at some
+  // cycle from its valid to its handshake, and a failed exclusive write is decided unseen between
+  // its AW and its B at s_axi. Each world is one history that the outcomes so far allow.
+  bit xmon_orders = 0;
+  typedef struct {
+    int held[$];
+    bit aw_applied;
+    bit ar_applied;
+    bit fail_seen[int];
+  } xmon_world_t;
+  xmon_world_t worlds[$];
+  bit exclusive_open[int];
+  bit exclusive_contended[int];
+  int aw_pending = -1;
+  int ar_pending = -1;
+  bit aw_looked = 0;
+  bit ar_looked = 0;
+  bit xmon_lenient = 0;
+  int far_reads_open = 0;
+  bit far_exclusive_read_open = 0;
+  int memory_order[$];
+  int unsigned worlds_max = 1;
+  int unsigned contended_okay = 0;
+  int unsigned contended_failed = 0;
+
+  initial begin
+    xmon_world_t start;
+    worlds.push_back(start);
+  end
+
   function automatic logic [7:0] ref_byte(logic [47:0] address);
     return ref_memory.exists(address) ? ref_memory[address] : mem_init_byte(address);
   endfunction
@@ -220,10 +250,12 @@ module tb_axi_ref (
     foreach (lines[i]) begin
       if (!line_pending.exists(lines[i])) line_pending[lines[i]] = 0;
       if (!line_writes.exists(lines[i])) line_writes[lines[i]] = 0;
-      if (line_pending[lines[i]] > 0) line_unknown[lines[i]] = 1;
+      if (line_pending[lines[i]] > 0 && !xmon_orders) line_unknown[lines[i]] = 1;
+      if (line_pending[lines[i]] > 0 && xmon_orders && loc_aw.lock) exclusive_contended[k] = 1;
       line_pending[lines[i]]++;
       line_writes[lines[i]]++;
     end
+    if (xmon_orders) exclusive_write_arrived(k);
   endfunction
 
   function automatic void local_w_event();
@@ -231,6 +263,7 @@ module tb_axi_ref (
     if (loc_w.last) begin
       local_bursts++;
       local_beat = 0;
+      if (xmon_orders) memory_drain();
     end else local_beat++;
   endfunction
 
@@ -328,6 +361,228 @@ module tb_axi_ref (
     reserve_order.delete();
     reserve_lines.delete();
     exclusive_reads_open = 0;
+    if (xmon_orders) begin
+      xmon_world_t start;
+      worlds.delete();
+      worlds.push_back(start);
+      exclusive_open.delete();
+    end
+  endfunction
+
+  // Reservations of one world, with each entry named by its exclusive read
+  function automatic bit world_holds(xmon_world_t world, int k);
+    longint lines[$];
+    longint reserved[$];
+    burst_lines(write_request[k], lines);
+    foreach (world.held[i])
+      if (read_request[world.held[i]].id == write_request[k].id) begin
+        burst_lines(read_request[world.held[i]], reserved);
+        return lines_cover(reserved, lines);
+      end
+    return 0;
+  endfunction
+
+  function automatic void world_reserve(inout xmon_world_t world, input int j);
+    foreach (world.held[i])
+      if (read_request[world.held[i]].id == read_request[j].id) begin
+        world.held.delete(i);
+        break;
+      end
+    if (world.held.size() >= RESERVATIONS) void'(world.held.pop_front());
+    world.held.push_back(j);
+  endfunction
+
+  function automatic void world_clear(inout xmon_world_t world, input int k);
+    longint lines[$];
+    longint reserved[$];
+    int kept[$];
+    burst_lines(write_request[k], lines);
+    foreach (world.held[i]) begin
+      burst_lines(read_request[world.held[i]], reserved);
+      if (!lines_overlap(reserved, lines)) kept.push_back(world.held[i]);
+    end
+    world.held = kept;
+  endfunction
+
+  // An exclusive write still to be decided may fail in this world from now on
+  function automatic void world_note_fails(inout xmon_world_t world);
+    foreach (exclusive_open[k])
+      if (!(world.aw_applied && k == aw_pending) && !world_holds(world, k))
+        world.fail_seen[k] = 1;
+  endfunction
+
+  function automatic string world_key(xmon_world_t world);
+    string key = $sformatf("%0d%0d:", world.aw_applied, world.ar_applied);
+    foreach (world.held[i]) key = {key, $sformatf("%0d,", world.held[i])};
+    key = {key, ":"};
+    foreach (world.fail_seen[k]) key = {key, $sformatf("%0d,", k)};
+    return key;
+  endfunction
+
+  // The pending far AW and exclusive AR taken now, in the order given. An exclusive write
+  // issued without its reservation rules the world out.
+  function automatic bit world_take(inout xmon_world_t world, input bit take_aw, input bit take_ar,
+                                    input bit ar_first);
+    for (int step = 0; step < 2; step++) begin
+      if (take_aw && step == (ar_first ? 1 : 0)) begin
+        if (write_request[aw_pending].lock && !world_holds(world, aw_pending) && !xmon_lenient)
+          return 0;
+        world_clear(world, aw_pending);
+        world.aw_applied = 1;
+        world_note_fails(world);
+      end
+      if (take_ar && step == (ar_first ? 0 : 1)) begin
+        world_reserve(world, ar_pending);
+        world.ar_applied = 1;
+        world_note_fails(world);
+      end
+    end
+    return 1;
+  endfunction
+
+  // The index take_expected will return at the handshake, found without taking it
+  function automatic int peek_expected(input axi_req_t seen, input bit is_write);
+    int count = is_write ? far_aw_expect[seen.id].size() : far_ar_expect[seen.id].size();
+    for (int i = 0; i < count; i++) begin
+      int index = is_write ? far_aw_expect[seen.id][i] : far_ar_expect[seen.id][i];
+      axi_req_t expected = far_form(is_write ? write_request[index] : read_request[index]);
+      bit cancelled = is_write ? write_cancelled[index] : read_cancelled[index];
+      bit optional = is_write && xmon && write_request[index].lock;
+      if (expected == seen) return index;
+      if (!cancelled && !optional) return -1;
+    end
+    return -1;
+  endfunction
+
+  // Far valids at the start of a cycle: the access may take effect from now on
+  function automatic void xmon_look();
+    if (far_aw_valid === 1'b1 && !aw_looked) begin
+      aw_looked  = 1;
+      aw_pending = peek_expected(far_aw, 1);
+    end
+    if (far_ar_valid === 1'b1 && !ar_looked) begin
+      int j = peek_expected(far_ar, 0);
+      ar_looked = 1;
+      if (j >= 0 && read_request[j].lock) ar_pending = j;
+    end
+  endfunction
+
+  // Every world branches on taking each pending far access now or later, and a handshake
+  // leaves no later
+  function automatic void xmon_step(bit aw_fire, bit ar_fire);
+    xmon_world_t next[$];
+    bit listed[string];
+    if (aw_pending >= 0 || ar_pending >= 0) begin
+      for (int attempt = 0; attempt < 2 && next.size() == 0; attempt++) begin
+        xmon_lenient = attempt == 1;
+        foreach (worlds[w]) begin
+          bit aw_free = aw_pending >= 0 && !worlds[w].aw_applied;
+          bit ar_free = ar_pending >= 0 && !worlds[w].ar_applied;
+          // 0 neither, 1 AW, 2 AR, 3 AW then AR, 4 AR then AW
+          for (int choice = 0; choice < 5; choice++) begin
+            bit take_aw = choice == 1 || choice >= 3;
+            bit take_ar = choice >= 2;
+            xmon_world_t world;
+            string key;
+            if ((take_aw && !aw_free) || (take_ar && !ar_free)) continue;
+            if ((aw_free && !take_aw && aw_fire) || (ar_free && !take_ar && ar_fire)) continue;
+            world = worlds[w];
+            if (!world_take(world, take_aw, take_ar, choice == 4)) continue;
+            if (aw_fire) begin
+              world.aw_applied = 0;
+              world.fail_seen.delete(aw_pending);
+            end
+            if (ar_fire) world.ar_applied = 0;
+            key = world_key(world);
+            if (!listed.exists(key)) begin
+              listed[key] = 1;
+              next.push_back(world);
+            end
+          end
+        end
+        if (next.size() == 0)
+          tb_error($sformatf(
+                   "%s exclusive write %0d issued at the far port without its reservation in every order the specification allows: %s",
+                   name, aw_pending, describe(write_request[aw_pending])));
+      end
+      xmon_lenient = 0;
+      worlds = next;
+      if (worlds.size() > worlds_max) worlds_max = worlds.size();
+      if (worlds.size() > 4096)
+        tb_error($sformatf("%s %0d exclusive monitor histories open", name, worlds.size()));
+    end
+    if (aw_fire) begin
+      if (aw_pending >= 0) exclusive_open.delete(aw_pending);
+      aw_pending = -1;
+      aw_looked  = 0;
+    end
+    if (ar_fire) begin
+      ar_pending = -1;
+      ar_looked  = 0;
+    end
+  endfunction
+
+  // A write accepted at s_axi: exclusives it overlaps are contended, and an exclusive write
+  // opens its decision window
+  function automatic void exclusive_write_arrived(int k);
+    longint lines[$];
+    longint others[$];
+    burst_lines(write_request[k], lines);
+    foreach (exclusive_open[e]) begin
+      burst_lines(write_request[e], others);
+      if (lines_overlap(lines, others)) exclusive_contended[e] = 1;
+    end
+    if (!write_request[k].lock) return;
+    exclusive_open[k] = 1;
+    foreach (worlds[w]) if (!world_holds(worlds[w], k)) worlds[w].fail_seen[k] = 1;
+  endfunction
+
+  // An exclusive write answered OKAY without being issued: some allowed order must have had its
+  // reservation missing within its window, and the worlds that did not are dropped
+  function automatic void judge_failed(int k);
+    xmon_world_t kept[$];
+    foreach (worlds[w]) if (worlds[w].fail_seen.exists(k)) kept.push_back(worlds[w]);
+    if (kept.size() == 0)
+      tb_error($sformatf(
+               "%s exclusive write %0d failed although its reservation held from its AW to its B in every order the specification allows: %s",
+               name, k, describe(write_request[k])));
+    else worlds = kept;
+    foreach (worlds[w]) worlds[w].fail_seen.delete(k);
+    exclusive_open.delete(k);
+    if (exclusive_contended.exists(k)) contended_failed++;
+    exclusive_contended.delete(k);
+  endfunction
+
+  // Issued writes reach the reference memory in their far AW order, once their data is in
+  function automatic void memory_drain();
+    while (memory_order.size() > 0) begin
+      int k = memory_order[0];
+      for (int n = 0; n <= write_request[k].len; n++)
+        if (!write_beat.exists(longint'(k) * 256 + n)) return;
+      for (int n = 0; n <= write_request[k].len; n++) begin
+        logic [47:0] address = beat_addr(write_request[k], n);
+        logic [47:0] base = {address[47:6], 6'b0};
+        axi_w_t beat = write_beat[longint'(k)*256+n];
+        for (int b = 0; b < 64; b++) if (beat.strb[b]) ref_memory[base+48'(b)] = beat.data[8*b+:8];
+        write_bytes += $countones(beat.strb);
+      end
+      void'(memory_order.pop_front());
+    end
+  endfunction
+
+  // An exclusive read waits for every other read at the far port and holds later ones back
+  // until its RLAST. A last beat in the same cycle counts as done.
+  function automatic void far_read_order(int j);
+    bit last_now = far_r_valid === 1'b1 && far_r_ready === 1'b1 && far_r.last;
+    int open = far_reads_open - (last_now ? 1 : 0);
+    if (far_exclusive_read_open && !last_now)
+      tb_error($sformatf("%s far AR of read %0d while an exclusive read is outstanding there: %s",
+                         name, j, describe(read_request[j])));
+    if (read_request[j].lock && open > 0)
+      tb_error($sformatf("%s exclusive read %0d issued at the far port with %0d reads outstanding",
+                         name, j, open));
+    far_reads_open++;
+    if (read_request[j].lock) far_exclusive_read_open = 1;
   endfunction
 
   // Distinct values of each side field, as "name=count" pairs
@@ -366,9 +621,13 @@ module tb_axi_ref (
     if (k >= 0) begin
       far_b_expect[far_aw.id].push_back(k);
       write_issued[k] = 1;
+      if (xmon_orders) begin
+        memory_order.push_back(k);
+        memory_drain();
+      end
       if (xmon) begin
         if (write_request[k].lock && !reservation_holds(write_request[k]) &&
-            !exclusive_unsettled(write_request[k]))
+            !exclusive_unsettled(write_request[k]) && !xmon_orders)
           tb_error($sformatf("%s exclusive write %0d issued without a reservation: %s", name, k,
                              describe(write_request[k])));
         clear_overlapping(write_request[k]);
@@ -487,7 +746,8 @@ module tb_axi_ref (
       if (loc_b_resp != RESP_OKAY || loc_b_user != 8'h00)
         tb_error($sformatf("%s exclusive write %0d not issued, B resp %0d user %h, expected OKAY 00",
                            name, k, loc_b_resp, loc_b_user));
-      if (reservation_holds(request) && !exclusive_unsettled(request))
+      if (xmon_orders) judge_failed(k);
+      else if (reservation_holds(request) && !exclusive_unsettled(request))
         tb_error($sformatf("%s exclusive write %0d failed with its reservation held: %s", name, k,
                            describe(request)));
       foreach (lines[i]) line_pending[lines[i]]--;
@@ -526,8 +786,17 @@ module tb_axi_ref (
     end
     if (request.lock && loc_b_resp == RESP_EXOKAY) exclusive_write_okay++;
     if (request.lock && loc_b_resp == RESP_OKAY) exclusive_write_failed++;
+    if (request.lock && loc_b_resp == RESP_EXOKAY && exclusive_contended.exists(k))
+      contended_okay++;
+    exclusive_contended.delete(k);
 
-    // Completed writes update the reference memory, except an exclusive the far memory failed
+    // Completed writes update the reference memory, except an exclusive the far memory failed.
+    // In far order the memory has taken this write already.
+    if (xmon_orders) begin
+      writes_checked++;
+      for (int n = 0; n <= request.len; n++) write_beat.delete(longint'(k) * 256 + n);
+      return;
+    end
     if (!xmon && far_exclusive && request.lock && loc_b_resp != RESP_EXOKAY) begin
       writes_checked++;
       write_beat.delete(longint'(k) * 256);
@@ -563,6 +832,7 @@ module tb_axi_ref (
     int j = take_expected(far_ar, 0);
     if (j < 0) return;
     far_r_expect[far_ar.id].push_back(j);
+    if (xmon_orders) far_read_order(j);
     if (xmon && read_request[j].lock) begin
       reserve(read_request[j]);
       if (exclusive_reads_open > 0) exclusive_reads_open--;
@@ -594,6 +864,10 @@ module tb_axi_ref (
                ));
     far_read_count[j]++;
     if (far_r.last) void'(far_r_expect[far_r.id].pop_front());
+    if (far_r.last && xmon_orders) begin
+      far_reads_open--;
+      if (read_request[j].lock) far_exclusive_read_open = 0;
+    end
   endfunction
 
   function automatic void check_read_data(int j);
@@ -731,6 +1005,12 @@ module tb_axi_ref (
     end
     far_w_order.delete();
     far_beat = 0;
+    far_reads_open = 0;
+    far_exclusive_read_open = 0;
+    aw_pending = -1;
+    ar_pending = -1;
+    aw_looked = 0;
+    ar_looked = 0;
   endfunction
 
   // Everything sent has been answered, and nothing is left to arrive at the far side
@@ -782,6 +1062,7 @@ module tb_axi_ref (
     if (far_ar_valid === 1'b1 && !far_ar_waiting) far_ar_since = cycle;
     far_ar_waiting <= far_ar_valid === 1'b1 && far_ar_ready !== 1'b1;
 
+    if (xmon_orders) xmon_look();
     if (loc_aw_valid === 1'b1 && loc_aw_ready === 1'b1) local_aw_event();
     if (loc_w_valid === 1'b1 && loc_w_ready === 1'b1) local_w_event();
     if (loc_ar_valid === 1'b1 && loc_ar_ready === 1'b1) local_ar_event();
@@ -792,6 +1073,9 @@ module tb_axi_ref (
     if (far_r_valid === 1'b1 && far_r_ready === 1'b1) far_r_event();
     if (loc_b_valid === 1'b1 && loc_b_ready === 1'b1) local_b_event();
     if (loc_r_valid === 1'b1 && loc_r_ready === 1'b1) local_r_event();
+    if (xmon_orders)
+      xmon_step(far_aw_valid === 1'b1 && far_aw_ready === 1'b1,
+                far_ar_valid === 1'b1 && far_ar_ready === 1'b1);
   end
 
 endmodule

@@ -1849,6 +1849,7 @@ task automatic run_test(input string name);
       run_power_test(name, found);
       if (!found) run_regs_test(name, found);
       if (!found) run_sbout_test(name, found);
+      if (!found) run_xrand_test(name, found);
       if (!found) tb_error($sformatf("unknown test %s", name));
     end
   endcase
