@@ -77,7 +77,7 @@ With ``xmon`` set the model applies the rules of ``CD_LINK_CFG.XMON_EN`` (AXI po
 
 With ``xmon_orders`` also set, the model judges every exclusive outcome, also while other writes to the same lines are in flight. It keeps a set of histories of the far cd_axm's reservations, each an order of events that the specification allows and that agrees with every outcome seen so far. A far AW or exclusive AR may take effect at any cycle from its valid to its handshake, so an AR and an AW whose spans meet act in either order, while the AWs keep their order on the channel. A failed exclusive write is decided where we cannot see it, at some cycle between its AW and its B at ``s_axi``. In every cycle with a far access pending, each history splits into one that takes the access now and one that waits, and identical histories are merged. An exclusive write issued at the far port keeps only the histories in which its ID held a covering reservation at that point, and a failed one keeps only those in which its reservation was missing at some cycle of its window. An outcome that leaves no history is an error. The reference memory takes every issued write in its far AW order, which is the order in which the memory applies them, so overlapping writes no longer make a line unknown and a failed exclusive write never reaches it. A read with no write to its lines in flight is compared exactly. The model also checks that an exclusive read is issued at the far port only when no other read is outstanding there, and that no read follows it before its RLAST.
 
-``axi_exclusive_random`` uses this mode with XMON_EN set on both dies. On each die six IDs take 30 steps each on four lines. A step is mostly an exclusive read of one or two lines, a wait for its data and up to 80 cycles, and an exclusive write inside the reservation (one in ten goes outside it), and otherwise a lone exclusive write or read. Two more IDs write and read the same lines with several transactions outstanding, every ready is throttled at both ends, and the far memory reorders write responses and interleaves reads. Every line is read back at the end. Each direction must show at least five EXOKAY and five failed exclusive writes, and at least five exclusive writes judged with another write to their lines in flight.
+``axi_exclusive_random`` uses this mode with XMON_EN set on both dies. On each die six IDs take 30 steps each on four lines, or ten IDs with ``+EXCLUSIVE_IDS=10``, so that more IDs than reservations compete. A step is mostly an exclusive read of one or two lines, a wait for its data and up to 80 cycles, and an exclusive write inside the reservation (one in ten goes outside it), and otherwise a lone exclusive write or read. Two more IDs write and read the same lines with several transactions outstanding, every ready is throttled at both ends, and the far memory reorders write responses and interleaves reads. Every line is read back at the end. Each direction must show at least five EXOKAY and five failed exclusive writes, and at least five exclusive writes judged with another write to their lines in flight.
 
 ``tb_axis_ref`` expects every stream beat once, in order per TID, identical in TDATA, TKEEP, TLAST, TID, TDEST and TUSER. ``tb_flit_ref`` expects raw flits whole, once and in order, with ``m_flit_last`` on the fourth beat. In the reset tests the models accept link loss as the specification describes: SLVERR for outstanding AXI transactions, with every remaining beat of a read SLVERR once one beat is, a TKEEP-zero TLAST beat with TDATA and TUSER zero and the packet's TDEST closing a packet that is open at ``m_axis``, and whole packets and raw flits lost with the link. After the loss window every beat sent later must arrive again.
 
