@@ -167,8 +167,8 @@ The plan was reviewed independently before design work, with concrete cases work
      - A RETRAIN is written on the partner after PWR_REQ began. The initiator enters SLEEP while the partner trains, and the two stay apart until the initiator exits.
      - medium
      - A die is committed once it has sent PWR_ACCEPT (the partner) or received it (the initiator). A retrain on a die that is not committed ends the handshake with PWR_ABORT or PWR_DENY and QDENY, and a retrain on a committed die is held and served by the retrain of the exit from SLEEP.
-     - top-level ``event_qchan_retrain`` seeds 1 and 2 (RETRAIN on either die before PWR_REQ, between PWR_REQ and PWR_ACCEPT, and after PWR_ACCEPT, both dies in the same state within the stated bound); cd_pwr unit case ``retrain`` (seeds 1 and 2)
-     - Pass in ``make test`` of the 1.0.1 ``.ci/run``. Before the fix both seeds failed. A RETRAIN on the initiator after its commitment always landed within 160 ns of that point, so that case is not judged strictly.
+     - top-level ``event_qchan_retrain`` seeds 1, 2, 11, 12 and 16 (nine SLEEP requests each, RETRAIN on the initiator before PWR_REQ, between PWR_REQ and PWR_ACCEPT and 0 to 2,000 cycles after its commitment, and on the partner before, just before, during and after PWR_REQ, both dies in the same state within the stated bound); cd_pwr unit case ``retrain`` (seeds 1 and 2)
+     - Pass (the rows of ``make test``). Before the fix seeds 1 and 2 of the earlier three-point test failed. Every RETRAIN on the committed initiator lands before its QACCEPTn, and a write within 160 ns of a commitment may end either way.
    * - VR-5
      - RREADY or BREADY is held low at ``s_axi``. A tag is freed when its response enters the two-entry R or B queue, so the port accepts 130 reads or 66 writes against 128 and 64.
      - medium

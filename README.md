@@ -16,7 +16,7 @@ Cordierite-D2D is a die-to-die adapter for a 16-lane chiplet link with two repai
 These work in the top-level tests named after them (two dies through lane models, with every unit's bound checker active):
 
 - training over the sideband at x16, x8 and x4, with lane reversal, four words of skew and a dead lane (`bringup_x16`, `bringup_x8`, `bringup_x4`, `bringup_rev_skew_dead`), and every transmit lane outside the lane map in electrical idle while ACTIVE (`lane_idle_power`);
-- AXI4 reads and writes end to end with AXI4-Stream packets and raw flits in the same run (`axi_basic`, `random_mixed` seeds 1 to 8, with and without the width policy, every side field compared), exclusive accesses passed through to the far memory or answered by cd_axm, across a retrain and a link loss (`axi_exclusive_pass`, `axi_exclusive_xmon`), 1 KiB write bursts at line rate (`wr_throughput`), RREADY or BREADY held low without blocking the other response (`rready_block`, `bready_block`), narrow, FIXED, WRAP and 256-beat bursts, bursts that end a 4 KiB page, far SLVERR and DECERR and responses out of order across IDs, with every channel throttled at both ends (`axi_corners`, `axi_stress`), and exactly 64 writes and 128 reads outstanding with BREADY or RREADY held low (`axi_limits`);
+- AXI4 reads and writes end to end with AXI4-Stream packets and raw flits in the same run (`axi_basic`, `random_mixed` seeds 1 to 8, with and without the width policy, every side field compared), exclusive accesses passed through to the far memory or answered by cd_axm, across a retrain and a link loss (`axi_exclusive_pass`, `axi_exclusive_xmon`, and at random with several IDs and other writes to the same lines in flight, `axi_exclusive_random`), 1 KiB write bursts at line rate (`wr_throughput`), RREADY or BREADY held low without blocking the other response (`rready_block`, `bready_block`), narrow, FIXED, WRAP and 256-beat bursts, bursts that end a 4 KiB page, far SLVERR and DECERR and responses out of order across IDs, with every channel throttled at both ends (`axi_corners`, `axi_stress`), and exactly 64 writes and 128 reads outstanding with BREADY or RREADY held low (`axi_limits`);
 - 4 KiB stream packets both ways (`pair_stream_x16`), stream segments that close on an idle timeout counted at the port, also behind a full descriptor queue and a replay (`stream_pause`, `stream_flush`), 256-byte raw flits both ways (`raw_throughput`), every TKEEP pattern, TID and TDEST at their limits and all 256 TIDs open at once (`stream_corners`), raw flits beside streams through width changes and a retrain (`stream_raw_link`), lent stream credits kept through a reclaim for another class while the stream runs (`reclaim_streaming`), every class starved on an empty pool and served after a reclaim (`reclaim_classes`), ACKs, credits and loans on time while a source stalls inside a message (`source_stall`), and the answer to a starved flag within its bound at x16, x8 and x4 in both directions with every class starved behind slow consumers (`starved_answer`);
 - CRC-32 on both flit halves checked against zlib on every transmitted flit, go-back-N replay with NAK, replay timer and sequence wrap (`retry_fer` at 1e-3 and 1e-2, `seq_wrap_replay`, `retry_sparse`, `nak_standby`), framing after a zeroed type byte or a false flit start, and crossing NAKs (`frame_slip`, `frame_false_start`, `nak_cross`), a retrain after eight judged CRC errors in a row or eight timeouts without progress, with nothing lost (`retry_burst`, `retry_ack_loss`), ACK-only control flits (`ack_only`), recovery from a lost credit update (`credit_update_lost`);
 - lane repair under traffic: a lane that dies is found by the retrain and replaced by a spare at x16 (`lane_repair` with lanes 6, 0 and 15), a second failure takes the second spare and a third falls back to x8 (`lane_repair_multi`);
@@ -129,16 +129,16 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - `rd_throughput`: 83.4 % against 85 %, missed after two more attempts and four earlier ones. Starved answers now ride data flits, and the test prints the control flits from B to A by cause: 24 credit updates and one starved answer among 25. Holding control flits 16 cycles longer after the last data flit cut them to 19 and left the figure at 83.4 %, so they are not the limit. The figure is set by the B-to-A lanes: 612 flits take 2,448 of the 2,456 cycles of R beats, the x8 row gives exactly half (42.8 %), and with a 4-cycle far memory the figure is 88.0 %, the bound for full flits of four reads per R message. 85 % needs the reads in at most 602 flits, so the loss is the 25 gaps in which B has no data flit ready. The test now prints the split. B's data flits go back to back after the first 155 cycles of the read phase, and its 8 gaps (111 cycles holding 23 of the 25 control flits) all fall in that fill: 47 cycles with R data held at B for RSP credits from die A, 44 waiting on the far memory and 20 in B's own pipeline. The rest of the shortfall is in the packing of R messages (3.83 reads per message, 14.87 slots per data flit).
 - Unit size: cd_upk has 115,690 cells (`make synth UNIT=cd_upk`, 43.6 ps of slack), above the roughly 60,000 that one layout run can take on a 24 GB machine, so it is synthesized and laid out by sub-blocks (`make synth UNIT=cd_upk SUB=<block>`, each netlist under its own module name): the parser 37,734 cells, the buffer 22,570, the three readers 10,729, 7,594 and 11,965, and the B queue 1,960. The parser's fill count reaches the buffer from a copy of its register, which a Yosys equivalence check run by hand proved equal to the 1.1 parser at all 23,780 output points (not committed as a target) and the checker asserts every cycle. `syn/cd_upk_budget.sdc` splits every path between two blocks into an output and an input budget that add up to the period, and every block meets 480 MHz under them, with 25.1 to 35.2 ps of slack for the readers, 27.3 ps for the parser, 32.3 ps for the buffer and 474.4 ps for the B queue. These margins hold for the synthesized blocks with ideal clocks. Timed as a whole from the same block netlists without the splits (`make routed UNIT=cd_upk SPEF=0`), the unit has 152.3 ps of WC setup slack and 15.1 ps of BC hold slack across its block boundaries, with no clock trees. The readers were laid out before the budget file existed (see Layout).
 - Layout: the layout check read recovery and removal slack as setup and hold until this release, and only the blocks of the layout row above are signed off with the corrected one, so `make pnr` as a whole has not passed. cd_pck and cd_axm have no layout under the corrected check (their earlier layouts took 3 h 15 min and 2 h 21 min, with 14.6 and 16.4 GB). `cd_axs_wr` (27,590 cells) missed after two attempts. The first failed detailed placement after clock tree synthesis, because the dummy load of one RAM tile's clock leaf found no free site among the tile halos, and the second, built without dummy loads, routed with no DRC violation and 65.0 ps of WC setup slack but fails BC hold by 17.6 ps at the write data of one side RAM tile, whose clock leaf buffer was legalized far from it (five worst endpoints -14.3 to -17.6 ps, all on that tile, 78 min, 14.9 GB). A tile arrangement that leaves rows beside each tile's clock pin was not tried. The cd_upk parser (37,734 cells) routed with no DRC violation and failed WC setup by 45.9 ps at its outputs to the buffer (2,136 endpoints). Its output budgets now come from that layout, and the routed parser timed again under them fails WC setup by 2.7 ps at five endpoints reached from `prs_fec_on`, which keeps the unit's 625 ps input budget. The parser has not been laid out again, and the buffer keeps only 7.4 ps of synthesis slack on the write queue class path under the new split. `cd_upk_buf` (22,570 cells) missed after two attempts. The first ended global routing with congestion at 40 percent. The second, with its tiles in a row along each of the south and north edges at 30 percent, had -83.5 ps of WC setup slack at 2,560 `buf_in_data` outputs after the repair that follows global routing, and the kernel killed its detailed routing for memory at 13.6 GB in the first optimization pass, with 11,143 violations. `cd_stm_tx` and `cd_stm_raw` missed in two attempts before the tile columns: at 25 percent their slot RAM tiles with 6 um halos did not fit in macro placement, and at 18 and 15 percent detailed routing was killed for memory (20.1 GB and 14.8 GB). `syn/tile_columns.tcl` now stands their tiles in columns facing the logic at 35 percent, which brought the die of `cd_stm_raw` from 192.5 to 126.7 um and its global-route wire length from 561,894 to 247,609 um. With them and a hold repair to 20 ps (the flow repairs hold on estimated wires only, and the routed wires speed the register clocks more than a tile's clock) `cd_stm_raw` passes (WC setup 533.0 ps, BC hold 18.0 ps, 39 min, 7.6 GB). `cd_axs_wr` misses BC hold only at RAM tile inputs in the same way and has the same hold setting, but it has not been laid out with it. `cd_stm_tx` passes with the tile columns (WC setup 74.5 ps, BC hold 5.1 ps, 52 min, 11.3 GB). The readers of cd_upk close with 1.4, 7.5 and 4.3 ps at WC, and cd_reg with 15.7 ps. cd_pwr, cd_reg and cd_sbd are laid out under the bound on the lclk-aclk crossings. cd_rtx is the only unit timed from its routed blocks. cd_axs, cd_stm, cd_lan and cd_upk pass the same step from their synthesized blocks without parasitics (`make routed UNIT=<unit> SPEF=0`).
-- A starved flag is answered in the next data flit, and a control flit goes only when no data flit starts within a 32-cycle hold. The specification bounds the answer at 64 cycles at x16, 80 at x8 and 96 at x4. `starved_answer` checks it at x16, x8 and x4 in both directions (45, 31 and 37 cycles at worst), and counts any flit from the partner as the answer, because every header carries the ACK and credits. A check of the credit values in that header has been added and not yet run. In that header each flagged class's counter must cover the dedicated rows and every row freed at the answering die's consumer ports by the cycle the flagged flit left its sender. Rows freed later and loans from the pool are not judged, because the specification bounds neither the receiver's delay from a read to its counter nor the size of a loan. Each width runs one seed.
+- A starved flag is answered in the next data flit, and a control flit goes only when no data flit starts within a 32-cycle hold. The specification bounds the answer at 64 cycles at x16, 80 at x8 and 96 at x4. `starved_answer` checks it at x16, x8 and x4 in both directions (45, 31 and 37 cycles at worst), and counts any flit from the partner as the answer, because every header carries the ACK and credits. In the last flit that starts within the bound, each flagged class's counter must cover the dedicated rows and every row freed at the answering die's consumer ports by the time the flagged flit arrived. Loans from the pool are not judged, because the specification does not bound their size, so with the pool's 4 rows per class an answer up to 4 rows out of date would pass. The `+POOL_CAP=0` row has no loans and no slack. Freed rows are counted at the port handshakes, so the count is a lower bound. No row empties the pool, so no credit release has been judged. Each width runs seeds 1 to 4.
 - A receiver that missed a width LM discards every flit until the replay goes back to the old width, and a receiver whose ACK of the LM was lost takes one CRC error and a NAK when the LM is replayed at the old width.
 - With `CD_PWR_CFG.IDLE` at its reset value (16), bursty light load never narrows the link, because an idle time returns it to x16 and restarts the window (Width policy). `width_policy` raises IDLE.
 - `cd_ram_1r1w` gives read data for the cycle after the read only, as the ASAP7 register files do. `+RAM_SCRAMBLE` makes the RAM models load noise in every cycle without a read, and the list has unit and top-level rows with it. Only those rows run with it.
 - cd_trn has its own unit bench (two dies, modelled lanes and sideband) since 1.1, but the TRAIN and LINK_DOWN race is tested at the top level only (`train_linkdown_race`).
-- The exclusive tests with XMON_EN set are directed. The reference model does not judge an exclusive outcome while other writes to the same lines are in flight, so there is no random test with XMON_EN set.
+- `axi_exclusive_random` judges exclusive outcomes with other writes to the same lines in flight. Its model takes a far access as issued anywhere from its valid to its handshake at `m_axi`, and a failed exclusive write as decided anywhere between its AW and its B at `s_axi`, so a monitor that clears reservations when a write arrives rather than when it is issued is not always caught. A read with a write to its lines in flight is checked only for its ID and length, and the rows do not count whether a reservation was evicted.
 - Coverage counts Verilator's statement blocks and branch arms rather than every source line, and `cd_top.v` is excluded whole.
 - The width policy tells a flit with a width LM from the `pck_rtx_wlm` and `upk_trn_wlm_valid` signals and, since 1.1, a replay of the width LM flit from `rtx_pwr_lm_replay` (`cd_pwr.wpol_replay`). A credit-release LM flit still counts as load and a width LM flit that also carries data counts as none. An exact count needs an LM-only flag from cd_pck and cd_upk.
 - The initiator of a SLEEP or OFF request sends PWR_REQ only once its receive direction is back at the trained width, so a partner whose idle time is longer than `CD_PWR_TMR.QACCEPT` makes the request end in a deny. The partner commits exactly as its PWR_ACCEPT starts on the wire only when nothing else waits in its sideband queue.
-- `event_qchan_retrain` never landed a RETRAIN on the initiator more than 160 ns after its commitment, so that case is not judged strictly, and a RETRAIN on the partner before PWR_REQ may end either way. The tests write `CD_PWR_CFG.IDLE` while the link is ACTIVE, which the specification does not list among the fields that may change then.
+- `event_qchan_retrain` places RETRAIN on the committed initiator up to 2,000 cycles after PWR_ACCEPT, every one of them before its QACCEPTn, so a RETRAIN written after QACCEPTn is not placed by it. A write within 160 ns of a commitment, and one on the partner just before PWR_REQ, may end either way, and the test then takes either outcome on which both dies agree. The 160 ns is the test's own margin, because the specification gives no time for taking a frame or a register write. `wake_causes` writes `CD_PWR_CFG.IDLE` = 1, below the least value that Width policy names.
 - A wake that finds a dead lane retrains with the lane test, which takes about 9,000 cycles (two sideband exchanges), and a spare or unused lane that dies also forces that retrain. A retrain that keeps timing out now repeats as a retrain, and a partner in DOWN ignores it, so only its LINK_DOWN ends that loop.
 - The outstanding counts of cd_axs are not reset on link loss. They rely on every drained read ending with RLAST and every drained write with one B. The checker now asserts that no transaction is open at `s_axi` when error mode ends (`a_err_end_clean`), and `cd_axs.loss_limits` takes the full 128 reads and 64 writes again after a loss with both tables full. That case passes on the 1.0.1 RTL too, so it guards against a leak rather than showing one.
 - FEC option: the proof of single-symbol correction takes the linearity of the syndromes from per-step proofs joined by a written argument, because whole-chain proofs did not finish in ten minutes, and the 16-entry hold buffer bound of cd_fec is asserted in simulation only. Four of ten random one-line changes to an earlier version of `cd_fec_rx` survived its bench and were not looked at again. Ten new ones to `cd_fec_rx` and `cd_fec_tx` were all killed by the bench, which now also resets the link domain and drops `trn_link_up` in mid-traffic (`cd_fec.reset`), and five of them, with a fault that keeps the correction-path flag through a reset (m110, killed only by `cd_fec.reset`), are rows of the planted-fault table. Two more hand-planted reset faults (the hold buffer read pointer and the idle flag kept through reset) passed the rows they were run against and were not analysed further.
@@ -156,5 +156,5 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - `.ci/run` leaves out `make coverage`. The coverage figures come from the 1.1 run, and `make coverage` has not been run on the whole list since it started running the list itself.
 
 - cd_pwr reads cd_trn as DOWN when `trn_pwr_lane_en` asks for no lane, which cd_trn does only in DOWN. A port of its own between the two units would be cleaner. The logic that must keep working in OFF outside the always-on aclk side (the OFF override synchronizer of cd_pwr on lclk and the OR of the port valids in cd_top) is named in the cd_pwr unit notes, and the repository has no power-intent file that records it.
-- A sent flit now counts once its last beat has left cd_lan, two slots after the last pipeline stage with FEC on. At x4 with FEC on the transmitter's minimum idle time before STANDBY (8 cycles) only just covers that, because `tx_busy` does not include those two slots. `tx_flits_retrain` runs one seed, which cut flits in its run, and a seed in which no retrain cuts a flit would not show the counter fault.
+- A sent flit now counts once its last beat has left cd_lan, two slots after the last pipeline stage with FEC on. At x4 with FEC on the transmitter's minimum idle time before STANDBY (8 cycles) only just covers that, because `tx_busy` does not include those two slots. `tx_flits_retrain` runs seeds 1, 6 and 8 with `+CUT=1`, which require flits cut at both dies, and seed 193 with `+CUT=0`, the only one of seeds 1 to 250 in which no retrain cuts a flit.
 - The link reset is released only once the `aclk` side has seen it, and with clocked cross resets each side of a `cd_async_fifo` must stay in reset for at least three cycles of the other side's clock. That holds for the lclk side in `cd_top` and is assumed in the bounded proof, not proved. The unit case `common.rst_sync_hold` checks the hold at random clock ratios in simulation.
