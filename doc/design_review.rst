@@ -66,7 +66,7 @@ The plan was reviewed independently before design work, with concrete cases work
      - medium
      - An R message packs up to four segments of different reads under one header, 17 slots for four 64-byte reads.
      - ``rd_throughput``
-     - Known-fail: ``rd_throughput`` seed 1, 83.4 % against 85 % with 3.83 reads per R message (``make test TEST=rd_throughput SEED=1``).
+     - Pass: ``rd_throughput`` seed 1, 85.4 % against 85 % with 3.79 reads per R message (``make test TEST=rd_throughput SEED=1``).
    * - R2-1
      - Die A is asked for OFF while idle and asks die B. While B's acceptance crosses the sideband (about 1,200 cycles), A's stream port takes a 4 KiB packet, which is acknowledged but waits in B's receive buffer behind a stalled m_axis. Both link domains then lose power with the packet.
      - high
@@ -114,7 +114,7 @@ The plan was reviewed independently before design work, with concrete cases work
      - medium
      - The R stager starts the next message with four beats of the current one left, and the builder offers a first beat without side slots a cycle earlier. cd_pck holds a short flit for at most three cycles while a class is between two messages of a stream. cd_rtx starts no control flit while cd_pck reports a message under way, except for an answer or with a full replay buffer, and large credit updates wait like small ones for at most 32 cycles.
      - ``rd_throughput`` seed 1 (reads per R message, slots per flit, control flits and the loaded round trip); cd_rtx unit case ``loop_clean``
-     - Known-fail: ``rd_throughput`` seed 1, 83.4 % against 85 % (``make test TEST=rd_throughput SEED=1``). ``make test TEST=cd_rtx.loop_clean`` passes (seeds 1 and 7). A later change lets starved answers ride data flits, and the test now prints the control flits by cause: 24 credit updates and one starved answer among the 25 from B to A, with 121.8 reads outstanding at die A's ``s_axi`` on average. The figure did not move.
+     - ``rd_throughput`` seed 1 passes with 85.4 % against 85 % (``make test TEST=rd_throughput SEED=1``) since cd_pck fills every beat of a flit with what is buffered when the beat leaves and flags a busy class without credit for a largest message as starved, which cut the B to A control flits from 25 to 15. ``make test TEST=cd_rtx.loop_clean`` passes (seeds 1 and 7). Starved answers ride data flits, and the test prints the control flits by cause: 14 credit updates and one starved answer among the 15 from B to A.
    * - PI-2
      - The owner's round-robin weight is spent, and it offers a last beat with its next first beat. Another class offers its header for the first time in the same cycle, but its fit flag comes from the cycle before, so the join goes ahead and the owner's weight reloads. The other class then waits a full weight of messages.
      - low

@@ -583,10 +583,10 @@ Tests
      - at most 24 cycles; both pass with 21 at every gap
    * - rd_throughput (1)
      - The far memory latency is set so that an idle read takes 130 cycles from AR handshake to first R beat at A, then 2,048 reads of 64 bytes with 128 outstanding, and 1,024 with a 4-cycle memory for comparison. For the 2,048 reads the test also prints what the B to A lanes carried, decoded from the flit and message formats: reads per R message, slots in use per new data flit and control flits. It prints the loaded round trip too, from each AR handshake at A to the R beat of that read (matched by ID, in order), leaving out the first and last 128 reads while the link fills and drains, and the mean number of reads outstanding at A's ``s_axi`` from the first R beat to the last. The B to A control flits of the 2,048 reads are counted by cause from the flit logs, taking the first cause that fits: a NAK of B's own, the answer to a NAK or to a starved flag from A that has arrived since B's previous flit, an update of credits (held past the bound when a message of B continues into its next data flit), an ACK that has moved (after the coalescing time or sooner), a poll (B's own starved flag with ACK and credits unchanged) and ``other``. The causes must add up to the monitor's count. Every starved flag either way must be answered, as in source_stall. The decoded reads must add up to the 2,048 returned
-     - at least 85 percent of 64 bytes per cycle; known-fail with 83.4 percent (88.0 percent with the short latency). The lanes carried 3.83 reads per R message and 14.87 of 15 slots per data flit in 587 data flits, beside 25 control flits, of which 24 were credit updates with no message under way and one answered a starved flag. 121.8 reads were outstanding at A on average, the round trip under load was 143.9 cycles on average and 215 at worst, and every starved flag was answered within 13 cycles
+     - at least 85 percent of 64 bytes per cycle; passes with 85.4 percent (88.1 percent with the short latency). The lanes carried 3.79 reads per R message and 14.95 of 15 slots per data flit in 584 data flits, beside 15 control flits, of which 14 were credit updates with no message under way and one answered a starved flag. 121.7 reads were outstanding at A on average, the round trip under load was 143.4 cycles on average and 154 at worst, and every starved flag was answered within 13 cycles
    * - rd_throughput (2 with +WPOL, 1 with +WIDTH=8)
      - The same with the width policy on, and with the link trained at x8 (``+WIDTH=8`` sets the width limit). Every read must match the reference memory
-     - no target; 83.4 percent with the policy (88.0 with the short latency) and the same lane figures, and 42.8 percent of 64 bytes per cycle at x8 (43.9), with 3.96 reads per R message, 14.91 slots per data flit, 14 control flits and a loaded round trip of 288.7 cycles (360 at worst)
+     - no target; 85.4 percent with the policy (88.1 with the short latency) and the same lane figures, and 42.9 percent of 64 bytes per cycle at x8 (43.9), with 3.96 reads per R message, 14.91 slots per data flit, 13 control flits and a loaded round trip of 288.5 cycles (346 at worst)
    * - raw_throughput (1)
      - 1,024 raw flits from each die at once at x16, both sinks always ready. The rate is taken at the far ``m_flit`` port between the 512th beat and the 512th beat before the end, so start-up and tail are left out. Every flit is checked by the raw flit reference model for content and order, the count of flits checked and of RAW messages decoded on the lanes must equal the flits sent, and the drain finds nothing missing
      - at least 85 percent of 64 bytes per cycle each way, against a ceiling of 88.2 percent (256 payload bytes in a 17-slot message, 15 slots per 256-byte flit); passes with 88.2 percent each way (80.0 before the raw source went through the message builder and cd_upk sent the RAW header beside the first data beat)
@@ -643,7 +643,7 @@ x16 stream payload, both ways           90 %      91.0 % each way             ``
 1 KiB write payload                     88 %      90.1 % (policy off and on)  the ``wr_throughput`` rows of ``make test``
 AR latency beyond the lane delay        24        21 (policy off and on)      the ``ar_latency`` rows of ``make test``
 goodput at FER 1e-3                     90 %      98.5 %                      ``make test TEST=retry_fer SEED=4 FER=1e-3``
-64-byte reads, 130-cycle round trip     85 %      83.4 %                      ``make test TEST=rd_throughput SEED=1``
+64-byte reads, 130-cycle round trip     85 %      85.4 %                      ``make test TEST=rd_throughput SEED=1``
 x16 raw flit payload, both ways         85 %      88.2 % each way             ``make test TEST=raw_throughput SEED=1``
 credit loop, idle x16                   64        28 cycles worst             ``make test TEST=credit_loop SEED=1``
 ======================================  ========  ==========================  ==============================================
