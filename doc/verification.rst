@@ -394,6 +394,22 @@ Sideband outage and TRAIN in SLEEP
 
 ``sleep_train_linkdown`` brings the link up with AUTO_TRAIN on both dies and puts it in SLEEP from a die chosen by ``+INITIATOR`` or the seed. TRAIN is written in SLEEP on a die chosen by ``+TRAIN_ON`` or the seed, 500 to 3,000 cycles after both read SLEEP, and 200 to 2,000 cycles later the other die's ``lrst_n`` falls for 100 to 1,000 cycles, so its LINK_DOWN meets a kept TRAIN. The test waits up to 4,000 cycles for the initiator's QACTIVE and then raises QREQn. The kept TRAIN must restart training with the link-layer-reset flag, so both dies must read ACTIVE within 20,000 cycles of QREQn rising, and traffic both ways must arrive after the loss window closes.
 
+Training and register access in OFF
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``off_partner_train`` (``tb_tests_off.svh``) trains at x16 with SPARE_EN and AUTO_TRAIN on both dies, runs some traffic and then puts the pair in OFF from die I (A for seeds 0 to 2 modulo 6, B for the rest). Its partner P acts 500 to 2,000 cycles after both dies read OFF, in one of three ways picked by the seed modulo 3 or by ``+OFF_CASE``:
+
+==========  ===  ===========================================================================
+Seed mod 3  Arg  Action on die P
+==========  ===  ===========================================================================
+0           a    ``arst_n`` pulse of 16 to 31 ``aclk`` cycles, then TRAIN once the sideband is up
+1           b    TRAIN
+2           c    remote read (CD_RMT_CTRL GO) of CD_ID, CD_LINK_CFG, CD_PWR_CFG, CD_WPOL_CFG or
+                 CD_LINK_STS of die I
+==========  ===  ===========================================================================
+
+The pair is held in OFF for 5,000 to 60,000 cycles, long enough for a TRAIN_REQ to be sent again several times. Until QREQn rises, die I must keep ``link_pwr_en`` low, every lane at P3, its transmit lanes quiet and QACCEPTn low, and in cases b and c die P must do the same. Neither die may read ACTIVE in that time, and both must read PSTATE OFF except P after its reset. Die I may not acknowledge a training frame while OFF holds its link domain, because the partner reads that ACK as the request taken. The remote read must end within 40,000 cycles while the pair is still in OFF, without ERR and with the value the register map and the test's own writes give (for CD_LINK_STS only ACTIVE clear, PSTATE OFF and SB_UP). In half of the seeds of cases b and c a read is then offered at P's closed port, and I's QACTIVE must rise within 20,000 cycles before the SoC raises QREQn. Both dies must read ACTIVE within 62,140 cycles of QREQn rising. That bound is a training time-out (32,767 cycles) that P's own attempt may reach just as the wake training starts, a whole training (20,000), one sideband retry of 1,536 ``aclk`` cycles for a TRAIN_REQ that waited unacknowledged and 2,000 cycles for the WAKE frame and the PHY's way out of P3. CD_LINK_STS must then show x16 both ways with the sideband up, the lane monitors must see a fresh training, and traffic both ways must arrive with no error response.
+
 Random power events
 ~~~~~~~~~~~~~~~~~~~
 

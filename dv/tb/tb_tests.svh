@@ -1844,6 +1844,7 @@ task automatic run_test(input string name);
     "train_ack_race": fork test_train_ack_race(); join
     "fec_count_leave": fork test_fec_count_leave(); join
     "width_switch_idle": fork test_width_switch_idle(); join
+    "off_partner_train": fork test_off_partner_train(); join
     default: begin
       bit found;
       run_power_test(name, found);

@@ -362,6 +362,7 @@ module tb_top;
   `include "tb_tests_fecleave.svh"
   `include "tb_tests_widthidle.svh"
   `include "tb_tests_sbout.svh"
+  `include "tb_tests_off.svh"
   `include "tb_cover.svh"
 
   initial begin
