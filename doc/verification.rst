@@ -408,7 +408,7 @@ Seed mod 3  Arg  Action on die P
                  CD_LINK_STS of die I
 ==========  ===  ===========================================================================
 
-The pair is held in OFF for 5,000 to 60,000 cycles, long enough for a TRAIN_REQ to be sent again several times. Until QREQn rises, die I must keep ``link_pwr_en`` low, every lane at P3, its transmit lanes quiet and QACCEPTn low, and in cases b and c die P must do the same. Neither die may read ACTIVE in that time, and both must read PSTATE OFF except P after its reset. Die I may not acknowledge a training frame while OFF holds its link domain, because the partner reads that ACK as the request taken. The remote read must end within 40,000 cycles while the pair is still in OFF, without ERR and with the value the register map and the test's own writes give (for CD_LINK_STS only ACTIVE clear, PSTATE OFF and SB_UP). In half of the seeds of cases b and c a read is then offered at P's closed port, and I's QACTIVE must rise within 20,000 cycles before the SoC raises QREQn. Both dies must read ACTIVE within 62,140 cycles of QREQn rising. That bound is a training time-out (32,767 cycles) that P's own attempt may reach just as the wake training starts, a whole training (20,000), one sideband retry of 1,536 ``aclk`` cycles for a TRAIN_REQ that waited unacknowledged and 2,000 cycles for the WAKE frame and the PHY's way out of P3. CD_LINK_STS must then show x16 both ways with the sideband up, the lane monitors must see a fresh training, and traffic both ways must arrive with no error response.
+The pair is held in OFF for 5,000 to 60,000 cycles, long enough for a TRAIN_REQ to be sent again several times. Until QREQn rises, die I must keep ``link_pwr_en`` low, every lane at P3, its transmit lanes quiet and QACCEPTn low, and in cases b and c die P must do the same. Neither die may read ACTIVE in that time, and both must read PSTATE OFF except P after its reset. Die I may not acknowledge a training frame while OFF holds its link domain, because the partner reads that ACK as the request taken, and in case a the first frame other than ACK that P sends after its reset must be RESET. The remote read must end within 40,000 cycles while the pair is still in OFF, without ERR and with the value the register map and the test's own writes give (for CD_LINK_STS only ACTIVE clear, PSTATE OFF and SB_UP). In half of the seeds of cases b and c a read is then offered at P's closed port, and I's QACTIVE must rise within 20,000 cycles before the SoC raises QREQn. Both dies must read ACTIVE within 62,140 cycles of QREQn rising. That bound is a training time-out (32,767 cycles) that P's own attempt may reach just as the wake training starts, a whole training (20,000), one sideband retry of 1,536 ``aclk`` cycles for a TRAIN_REQ that waited unacknowledged and 2,000 cycles for the WAKE frame and the PHY's way out of P3. CD_LINK_STS must then show x16 both ways with the sideband up, the lane monitors must see a fresh training, and traffic both ways must arrive with no error response. A wake slower than 20,000 cycles prints the training frames of both directions from the partner's action on.
 
 Random power events
 ~~~~~~~~~~~~~~~~~~~

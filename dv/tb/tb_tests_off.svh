@@ -156,12 +156,16 @@ task automatic test_off_partner_train();
   longint off_cycle;
   realtime off_time;
   realtime act_time;
+  realtime reset_time = 0.0;
   longint raised;
   realtime raised_time;
   longint active_cycles[2];
   int qactive_after = -1;
   int acks;
   int requests;
+  int first;
+  string wake_cause;
+  string remote_name;
   bit accepted;
   bit ok;
   watchdog_cycles = 450000;
@@ -258,6 +262,7 @@ task automatic test_off_partner_train();
       else repeat (16 + $urandom % 16) @(posedge aclk_a);
       #0.3;
       release_reset(partner_b, 1);
+      reset_time = $realtime;
       if (partner_b) die_b.apb.apb_poll(CD_LINK_STS, 32'h1 << CD_STS_SB_UP_BIT, TRAIN_CYCLES, ok);
       else die_a.apb.apb_poll(CD_LINK_STS, 32'h1 << CD_STS_SB_UP_BIT, TRAIN_CYCLES, ok);
       read_reg(partner_b, CD_LINK_CFG, value);
@@ -304,6 +309,15 @@ task automatic test_off_partner_train();
   raised_time = $realtime;
   qchan_withdraw(initiator_b);
 
+  // P's sideband opens with RESET after its auxiliary reset
+  if (variant == OFF_CASE_RESET) begin
+    first = partner_b ? sb_ba.first_from(reset_time, 1) : sb_ab.first_from(reset_time, 1);
+    if (first < 0 || (partner_b ? sb_ba.frames[first].opcode : sb_ab.frames[first].opcode) != 6'h01)
+      off_fail($sformatf("first frame other than ACK from die %s after its auxiliary reset",
+                         die_name(partner_b)), "RESET", first < 0 ? "none" :
+               partner_b ? sb_ba.describe(first) : sb_ab.describe(first));
+  end
+
   // No training frame of P is acknowledged while OFF holds I's link domain
   acks = off_training_acks(initiator_b, off_time, raised_time);
   requests = off_train_requests(partner_b, act_time, raised_time);
@@ -340,16 +354,20 @@ task automatic test_off_partner_train();
                $sformatf("%h", value));
   end
 
+  wake_cause = wake_from_partner ? "partner_read" : "qreqn";
+  remote_name = variant == OFF_CASE_REMOTE ? $sformatf("0x%03h", address) : "-";
   $display("RESULT off_partner_train seed=%0d case=%s initiator=%s hold=%0d act_at=%0d wake=%s qactive_after=%0d qactive_in_off=%0d train_req_from_partner=%0d training_acks_in_off=%0d remote=%s remote_cycles=%0d active_a=%0d active_b=%0d limit=%0d",
-           seed, off_case_name(variant), die_name(initiator_b), hold, act_at,
-           wake_from_partner ? "partner_read" : "qreqn", qactive_after, off_qactive_seen, requests,
-           acks, variant == OFF_CASE_REMOTE ? $sformatf("0x%03h", address) : "-", remote_cycles,
+           seed, off_case_name(variant), die_name(initiator_b), hold, act_at, wake_cause,
+           qactive_after, off_qactive_seen, requests, acks, remote_name, remote_cycles,
            active_cycles[0], active_cycles[1], OFF_ACTIVE_LIMIT);
-  if (active_cycles[0] < 0 || active_cycles[1] < 0) begin
-    sb_ab.print_training(off_time);
-    sb_ba.print_training(off_time);
-    return;
+
+  // Training frames of both directions for a wake slower than a plain training
+  if (active_cycles[0] < 0 || active_cycles[1] < 0 || active_cycles[0] > longint'(TRAIN_CYCLES) ||
+      active_cycles[1] > longint'(TRAIN_CYCLES)) begin
+    sb_ab.print_training(act_time);
+    sb_ba.print_training(act_time);
   end
+  if (active_cycles[0] < 0 || active_cycles[1] < 0) return;
 
   // Fresh training on the lanes and the status software sees
   for (int d = 0; d < 2; d++) begin
