@@ -148,7 +148,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - `make model` is not run by `.ci/run`. On the 1.1 tree it passed 4 of its 7 runs at a load average of up to 26, and `retry_width`, `retry_width_one_nak` and `rtx_pipe` passed the 300-second limit, which counts as a fail. Run again alone from the same build, `rtx_pipe` and `retry_width` passed in 248 s and 293 s and `retry_width_one_nak` found its expected violation in 146 s (doc/retry_model.rst). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
 - When a retrain cuts a damaged flit, the lane model still applies the flips meant for its missing beats to the zero words that follow, and one left two bits off zero keeps the far receiver in data mode for a beat of descrambled zeros. The monitor follows the receiver's rule there and counts such a beat as unknown. Of `fec_exit_count` seeds 1 to 7 only seed 2 has such a beat (B to A, one), and with the rule A's CD_CRC_ERRS and CD_FEC_UNCORR match the model (645 and 580). The model takes the unknown type byte of such a beat as a window start, which a real receiver misses with a probability of about 1/256 with FEC off.
 - A window that cd_fec drains after the receiver left data mode, while the link is still ACTIVE, can draw a NAK while the partner retrains, as windows before the zero words do with FEC off. The cd_fec bench no longer insists that the windows after a data-mode gap of under 32 beats take the fast path when the segment before had errors.
-- A written TRAIN is kept until the partner's ACK of our TRAIN_REQ, which cd_sbd passes to cd_trn as a notice in the order of the wire. A die whose link domain is held for OFF leaves training frames unacknowledged, so a partner that trains against it, for example after its own auxiliary reset and a TRAIN write, holds its power and register frames behind the retried TRAIN_REQ until that link domain runs, with a short gap at each end of its training step. No test covers that case, and no top-level test delays a release from OFF long enough for the refusal to act (see the cd_sbd unit notes). The epoch check of the notice relies on cd_sbd voiding the outstanding TRAIN_REQ at a loss, because a loss restart keeps the epoch. Holding the ACK of a dropped training frame until the partner has taken our LINK_DOWN adds about one frame exchange after a link reset, and a lost ACK of that LINK_DOWN adds a retry of 1,536 cycles. The serial-order check of `cd_sbd.stale_trn` allows gaps for a while after each step end, which makes its order check looser. The proof of cd_trn's kept TRAIN leaves the notice free, so that a notice belongs to the current attempt rests on cd_sbd alone. `train_ack_race` creates the race only with a REG_RESP keeping B's sideband busy, never brings A's TRAIN_REQ closer than about 1,100 ns to B's reset, and never writes TRAIN from DOWN.
+- A written TRAIN is kept until the partner's ACK of our TRAIN_REQ, which cd_sbd passes to cd_trn as a notice in the order of the wire. A die whose link domain is held for OFF leaves training frames unacknowledged, so a partner that trains against it, for example after its own auxiliary reset and a TRAIN write, holds its power and register frames behind the retried TRAIN_REQ until that link domain runs, with a short gap at each end of its training step. `off_partner_train` holds a pair in OFF for 5,000 to 60,000 cycles while the partner is reset and then writes TRAIN, writes TRAIN only, or reads a register of the die in OFF, and then wakes it. When the partner's training timeout falls just after the wake, the partner takes the waking die's request of the older epoch as the answer to its new attempt, the waking die restarts on the newer request, and the partner's lane test ends with no good lane. Its LANE_RESULT carries no epoch, and the other die drops it because its own lane test has not begun, so both wait for the next timeout. The wake then takes 44,877 to 48,950 cycles instead of about 8,300 to 13,200 (seed 9, and seeds 47, 53, 56, 92, 95, 99 and 100 with `+OFF_CASE=a`). The training rules allow this, and the test allows it. An epoch in LANE_RESULT, or a die in REQ that ignores a request older than its own attempt, would remove it. The epoch check of the notice relies on cd_sbd voiding the outstanding TRAIN_REQ at a loss, because a loss restart keeps the epoch. Holding the ACK of a dropped training frame until the partner has taken our LINK_DOWN adds about one frame exchange after a link reset, and a lost ACK of that LINK_DOWN adds a retry of 1,536 cycles. The serial-order check of `cd_sbd.stale_trn` allows gaps for a while after each step end, which makes its order check looser. The proof of cd_trn's kept TRAIN leaves the notice free, so that a notice belongs to the current attempt rests on cd_sbd alone. `train_ack_race` creates the race only with a REG_RESP keeping B's sideband busy, never brings A's TRAIN_REQ closer than about 1,100 ns to B's reset, and never writes TRAIN from DOWN.
 - TRAIN and DISABLE written while the core clock is gated are held in cd_reg until the gate passes an edge (`cd_reg.gated_ctrl`), so several TRAIN writes in one SLEEP reach cd_trn as one, and a TRAIN or DISABLE still held when the link domain is reset is lost with the state it would have changed. A RETRAIN written in SLEEP stays a pulse and is served by the retrain of the wake. A one-cycle strobe from a core-clock unit into the free-running `lclk` (the event counters of cd_reg, the flit counts of cd_pwr) would repeat while the gate is closed if it were high as the gate closed. The drain before SLEEP makes that unlikely, and nothing asserts it. A TRAIN written while a SLEEP handshake is committed retrains at once, where a RETRAIN waits, and no test covers that case.
 - `train_sb_outage` shows the restart loop after a sideband outage only at some draws of its ranges (seeds 33 and 43 of 54 with `+RETRAIN` on the RTL before the mend), and its case without `+RETRAIN`, which writes TRAIN before the sideband is up, was not run on that RTL. The unit case `cd_trn.restart_outage` fails on it at every seed run (1 to 3). The step timer of cd_trn is cut in the proof, so its restart at every entry to step 1 is checked by the checker and in simulation only. `sleep_train_linkdown` raises QREQn 4,000 cycles after the wake request whether or not QACTIVE rose, because the specification does not say that a received LINK_DOWN raises QACTIVE. It rose in every run.
 - `.ci/run` meets its 100 minutes on two cores (69.5 minutes, see the results table) since the APB driver of the testbench stopped using nonblocking assignments. Before, 76 to 79 percent of `perf record` samples of a top-level row went into the nonblocking-assignment commits that the 3,379 inlined calls of its task left behind. The driver now sets copies of the bus with blocking assignments and drives them from one process at the falling edge of `aclk`, so the bus changes at the same edges as before. On the same loaded machine `bringup_x16` seed 1, `random_mixed` seed 1, `retry_fer` seed 2 (`+FER=1e-2`) and `pm_residency` seed 2 (`+LOAD=5`) took 27.4 s of CPU together against 180.5 s, with identical logs, and the top-level build took 1,378 s against 1,365 s. The two-core run was measured once, and `make mutants` is now its longest step.
