@@ -888,7 +888,7 @@ As soon as a row has its verdict, its copy and its build folder are deleted and 
 
 A row marked equivalent is proved again on every run by its Yosys script in ``dv/mutants/proofs``, in which ``{gold}`` stands for the product and ``{gate}`` for the mutated copy, so a change to the product that breaks the argument fails the target. m21 is proved on the AW queue alone, at the width and depth that each version of ``cd_axm_wr`` declares, which the Tcl half of its proof reads from the RTL. m51 resets the partner's spare flag to 1. The flag is read only while a partner request is held, so its proof checks by temporal induction that both versions agree on every other signal and on the flag whenever a request is held. A waived row carries its reason in the table and is not run, and at most two rows may be waived. m45, for example, adds a write of staging RAM row 3 in the first cycle after reset, which the next flit writes again before the row is read.
 
-The table holds 88 rows over every unit but ``common``, at least four per unit, with six rows marked equivalent (m04, m05, m21, m31, m51 and m77) and two waived (m25 and m45). A row whose line has moved is applied at the nearest line with the same text, and a row whose line is gone counts as neither killed nor proved, so it must leave the table.
+The table holds 167 rows over every unit but ``common``, at least four per unit, with seven rows marked equivalent (m04, m05, m21, m31, m51, m77 and m175) and two waived (m25 and m45). A row whose line has moved is applied at the nearest line with the same text, and a row whose line is gone counts as neither killed nor proved, so it must leave the table.
 
 ``scripts/mutants.py draw`` adds rows with new ids after the highest in the table. It draws lines with ``shuf``, half of them from control logic (conditions, states, valids and readies inside ``always`` blocks), and changes each with the first operator that alters it, starting from one that rotates with the row: an inverted condition, ``==`` and ``!=`` swapped, a constant off by one, ``&&`` and ``||`` swapped, a term dropped, or an assignment stuck at zero or at all ones. ``--files GLOB`` limits the draw to the files that match and ``--lines`` to line spans such as ``465-494``, so a unit or one block of a file with too few rows can be topped up. Rows m84 to m95, four each in cd_sbd, cd_reg and cd_crd, were placed by hand on lines that carry the retry timer, receive framing, queue room, CRC, register write masks, the error log, counter limits, the link-down rule and the credit owed, poll and reclaim logic. Each uses one of the operators, except m87, which changes the sideband CRC polynomial at both ends. A new row names the unit's own test, or a closer unit case for a few files (``cd_rtx.crc`` for the CRC engine, ``cd_axs.idlist``, ``cd_axs.xmon`` and ``cd_lan.width`` for the width-change block of cd_trn). The cd_trn rows run on the cd_lan testbench, which contains cd_trn.
 

@@ -180,55 +180,62 @@ Verification
 
 The unit testbench (``dv/unit/cd_pwr``) connects two cd_pwr back to back through a sideband model that carries one message at a time each way with a random delay of 100 to 300 ``aclk`` cycles after its first bit. The model can also hold a message back, first with its ready low as if other clients' frames were ahead of it, then after taking it as if an ACK and the quiet time were ahead, and it pulses ``sbd_pwr_req_start`` when a PWR_REQ goes on the wire. Each die has the reset and clock-gate structure of ``cd_top``, including the link reset that is released only once ``lnk_in_reset`` has come back to ``lclk``, a PHY model (P1 to P0 in a configurable wake time plus up to two cycles of lane skew, 120 and 240 cycles to relock from P2 and P3, PLL lock lost in P2 and P3), a link-state model in place of cd_trn (which also takes the link DOWN on DISABLE and sends the partner a LINK_DOWN that reaches its link-state model and its ``sbd_pwr_lost`` after the sideband delay) and a traffic model in which each request is staged, sent while the transmitter is on, received by the partner and held until the partner's ACK has been sent. The testbench checks that no die's link domain sleeps with work in flight either way, that every request completes, the Q-Channel sequence from the SoC side, STANDBY entry against the idle time, lane requests in STANDBY, the reported wake latency against its own count and against the 16-cycle target, and the reported power state against the state of the link domain. The STANDBY checks use STANDBY_EN delayed by two ``lclk`` cycles, as the synchronizer delivers it.
 
-=============  ===================================================================================
-Case           What it does
-=============  ===================================================================================
-standby        bursts of traffic with random idle times and PHY wake times, STANDBY_EN cleared
-               for a while, a link-domain reset of one die under traffic
-sleep, off     four round trips each, initiated by either die, with traffic before each
-deny           partner with a stalled output port denies; own stalled port times out with no
-               PWR_REQ sent; both dies ask at once; then a clean round trip
-timeout        sideband slower than CD_PWR_TMR.QACCEPT, so the initiator aborts and the committed
-               partner must reopen; then a clean round trip
-work           traffic on both dies around random SLEEP and OFF requests
-wake_remote    work arriving at the partner while asleep wakes the link through QACTIVE
-wake_both      QREQn rising at the initiator within two ``aclk`` cycles of work at the partner
-random         all of the above at random, with a link-domain reset of one die
-qaccept_time   eight requests with QACCEPT at 1,100, each PWR_REQ held 300 to 1,500 cycles
-               behind other frames and 200 to 384 cycles behind an ACK and the quiet time. The
-               answer arrives about 970 cycles after the first bit (must be accepted) or after
-               1,400 cycles (QDENY must rise QACCEPT to QACCEPT + 3 cycles after the first bit).
-               The testbench predicts each outcome from the arrival time and requires both kinds
-retrain        24 requests with RETRAIN written on either die 0 to 1,000 cycles after QREQn
-               falls. A write on a committed die must end with both dies reporting SLEEP
-               (``pwr_reg_pstate``) within QACCEPT cycles of the write, with the retrain left
-               to the wake. A write on a die in the handshake that is still uncommitted four
-               cycles later must end in a deny, after which the writer retrains once and both
-               dies are up again. A write on a die still in ST_RUN, such as a partner that
-               PWR_REQ has not reached, retrains at once. Either answer may follow, and an
-               accept must come after exactly that one retrain. QACCEPT does not bound this
-               accept, because a whole handshake runs after the retrain (1,050 cycles from the
-               write on seed 4). The link-state model holds its own retrain while
-               ``pwr_trn_hold`` is high and follows a partner that retrains, as cd_trn does
-               with TRAIN_REQ
-off_exit       four OFF round trips with a request held at a port through OFF, at the initiator
-               or at the partner, presented before QREQn rises or within eight cycles after it.
-               Neither die may open its ports while its link is down from the moment its link
-               domain is unpowered until the link is ACTIVE. Then a reset of one link domain
-               alone, after which that die's ports must be open in the first cycle, and five
-               link resets of one ``lclk`` cycle at different phases of ``aclk``. Each must
-               reach ``lnk_in_reset``, and the ports must again be open in the first cycle
-sleep_disable  six SLEEP round trips with DISABLE written on the initiator or the partner,
-               four while both sleep and two as the writer wakes. Both dies must reopen their
-               ports within 4,000 ``aclk`` cycles of QACCEPTn rising, with the writer DOWN
-lclk_stop      two SLEEP and two OFF round trips, initiated by either die. 3,000 cycles into
-               the sleep the initiator's ``lclk`` is stopped, QACTIVE must still be low 400
-               ``aclk`` cycles later, and one request is then presented at its port from the
-               SoC's own clock. QACTIVE must rise within eight ``aclk`` cycles with ``lclk``
-               stopped, after which the clock runs again, QREQn rises and the request completes
-wpol           a separate cd_pwr with a load model, a width model in place of cd_trn and a
-               reference model of the policy in percent (see below)
-=============  ===================================================================================
+==============  ===================================================================================
+Case            What it does
+==============  ===================================================================================
+standby         bursts of traffic with random idle times and PHY wake times, STANDBY_EN cleared
+                for a while, a link-domain reset of one die under traffic
+sleep, off      four round trips each, initiated by either die, with traffic before each
+deny            partner with a stalled output port denies; own stalled port times out with no
+                PWR_REQ sent; both dies ask at once; then a clean round trip
+timeout         sideband slower than CD_PWR_TMR.QACCEPT, so the initiator aborts and the committed
+                partner must reopen; then a clean round trip
+work            traffic on both dies around random SLEEP and OFF requests
+wake_remote     work arriving at the partner while asleep wakes the link through QACTIVE
+wake_both       QREQn rising at the initiator within two ``aclk`` cycles of work at the partner
+random          all of the above at random, with a link-domain reset of one die
+qaccept_time    eight requests with QACCEPT at 1,100, each PWR_REQ held 300 to 1,500 cycles
+                behind other frames and 200 to 384 cycles behind an ACK and the quiet time. The
+                answer arrives about 970 cycles after the first bit (must be accepted) or after
+                1,400 cycles (QDENY must rise QACCEPT to QACCEPT + 3 cycles after the first bit).
+                The testbench predicts each outcome from the arrival time and requires both kinds
+retrain         24 requests with RETRAIN written on either die 0 to 1,000 cycles after QREQn
+                falls. A write on a committed die must end with both dies reporting SLEEP
+                (``pwr_reg_pstate``) within QACCEPT cycles of the write, with the retrain left
+                to the wake. A write on a die in the handshake that is still uncommitted four
+                cycles later must end in a deny, after which the writer retrains once and both
+                dies are up again. A write on a die still in ST_RUN, such as a partner that
+                PWR_REQ has not reached, retrains at once. Either answer may follow, and an
+                accept must come after exactly that one retrain. QACCEPT does not bound this
+                accept, because a whole handshake runs after the retrain (1,050 cycles from the
+                write on seed 4). The link-state model holds its own retrain while
+                ``pwr_trn_hold`` is high and follows a partner that retrains, as cd_trn does
+                with TRAIN_REQ
+off_exit        four OFF round trips with a request held at a port through OFF, at the initiator
+                or at the partner, presented before QREQn rises or within eight cycles after it.
+                Neither die may open its ports while its link is down from the moment its link
+                domain is unpowered until the link is ACTIVE. Then a reset of one link domain
+                alone, after which that die's ports must be open in the first cycle, and five
+                link resets of one ``lclk`` cycle at different phases of ``aclk``. Each must
+                reach ``lnk_in_reset``, and the ports must again be open in the first cycle
+sleep_disable   six SLEEP round trips with DISABLE written on the initiator or the partner,
+                four while both sleep and two as the writer wakes. Both dies must reopen their
+                ports within 4,000 ``aclk`` cycles of QACCEPTn rising, with the writer DOWN
+lclk_stop       two SLEEP and two OFF round trips, initiated by either die. 3,000 cycles into
+                the sleep the initiator's ``lclk`` is stopped, QACTIVE must still be low 400
+                ``aclk`` cycles later, and one request is then presented at its port from the
+                SoC's own clock. QACTIVE must rise within eight ``aclk`` cycles with ``lclk``
+                stopped, after which the clock runs again, QREQn rises and the request completes
+sleep_skew      SLEEP round trips with the PHY model entering P2 and P3 after 8 + 4 x (lane
+                mod 4) cycles, so the lanes settle at different times. The monitor checks in
+                every case that the link clock stops only once every lane has acknowledged P2
+                or P3
+wpol            a separate cd_pwr with a load model, a width model in place of cd_trn and a
+                reference model of the policy in percent (see below)
+wpol_idle_edge  the policy bench with idle gaps one cycle shorter than the idle time, which
+                must keep x8, and one gap of exactly the idle time, which must return to x16,
+                at idle times of 40, 8 and a random value
+==============  ===================================================================================
 
 The ``wpol`` case (``tb_cd_pwr_wpol.sv``) drives flit events at fixed rates and checks, in order: no change while WPOL_EN is clear, x8 at 20 percent, x4 at 8 percent carried by the receive side, no change at 15 percent while at x4 (hysteresis), x16 at 66 percent, no narrowing in busy windows without data or in idle time, x16 on backlog, no narrowing by short bursts between idle times, x4 for light bursts whose gaps are shorter than the idle time, a return to x16 after an idle time with STANDBY off, an idle link that stays at x16 for four windows after its return when the idle time is longer than the window, and a narrowed idle transmitter that returns to x16 before it enters STANDBY. Thirty rounds with random windows, thresholds and loads follow. Every width change the model starts also sends a width LM flit and receives one from the partner, with cd_pck's and cd_upk's timing, and the reference model never counts them (it counts received flits three cycles late, as cd_pwr does). A policy that counted the LM flits narrows the idle link after the return, against the model, on every seed. In every cycle the policy output must equal the reference model within the evaluation latency. Seeds 1 and 2 pass in ``make test TEST=cd_pwr.wpol``.
 
