@@ -546,16 +546,21 @@ module tb_cd_pwr_wpol (
     end
   endtask
 
-  // The idle return of VR-3 with its LM flit replayed twice by the timer
-  // while the window that the return started runs. Replays of the LM flit
-  // are no load either, so the idle link stays at x16.
-  task automatic run_replay();
+  // Out of reset with the policy on
+  task automatic release_with_policy();
     cycles(5);
     @(negedge lclk);
     rst_n = 1'b1;
     cycles(20);
     @(negedge lclk);
     wpol_en = 1'b1;
+  endtask
+
+  // The idle return of VR-3 with its LM flit replayed twice by the timer
+  // while the window that the return started runs. Replays of the LM flit
+  // are no load either, so the idle link stays at x16.
+  task automatic run_replay();
+    release_with_policy();
     idle_limit = 2 * int'(window);
     lm_replays = 2;
     replay_gap = 40;
@@ -585,12 +590,7 @@ module tb_cd_pwr_wpol (
   // with width changes both ways, then random rounds. The flit counts as load
   // and the LM still skips its own flit.
   task automatic run_same_cycle();
-    cycles(5);
-    @(negedge lclk);
-    rst_n = 1'b1;
-    cycles(20);
-    @(negedge lclk);
-    wpol_en = 1'b1;
+    release_with_policy();
     same_cycle = 1'b1;
     for (int round = 0; round < 4; round++) begin
       steady(20, 50, 3 * int'(window));
@@ -629,12 +629,7 @@ module tb_cd_pwr_wpol (
   // returns to x16 at once. The first rounds use the reset idle time and the
   // floor of 8, the rest random ones.
   task automatic run_idle_edge();
-    cycles(5);
-    @(negedge lclk);
-    rst_n = 1'b1;
-    cycles(20);
-    @(negedge lclk);
-    wpol_en = 1'b1;
+    release_with_policy();
     for (int round = 0; round < 6; round++) begin
       @(negedge lclk);
       idle_limit = (round == 0) ? IDLE_LIMIT : (round == 1) ? 8 : int'($urandom_range(9, 60));
