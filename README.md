@@ -119,7 +119,7 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | cells per block, for a layout of its own | about 60,000 | cd_upk 115,690 above it, laid out by sub-blocks of 1,960 to 37,734; cd_lan 60,915, cd_axs 45,314, cd_rtx 43,145 and cd_stm 42,943, each past the 40,000 at which the requirements allow a layout by sub-blocks, split into blocks of 2,333 to 27,010 (cd_rtx_tx 17,772, cd_rtx_rx 25,529, cd_axs_rd 17,901, cd_axs_wr 26,745, cd_stm_tx 16,205, cd_stm_rx 25,034, cd_stm_raw 2,333, cd_lan_tx 20,079, cd_lan_rx_map 27,010, cd_lan_rx 17,348), every block with positive slack and a floorplan; cd_pck 37,087, cd_fec 35,338, cd_axm 23,068 and the small units laid out whole (doc/synthesis.rst) | `make synth UNIT=<unit> SUB=<block>`, `make pnr UNIT=<unit> SUB=<block> STOP=floorplan` |
 | layout, routed with no DRC and positive setup and hold at WC and BC | | signed off with the corrected check (worst data setup and hold per corner, recovery and removal apart): on their latest RTL cd_pwr (the first two-clock unit under the crossing bound), cd_sbd, cd_trn, cd_reg, cd_fec (the first unit of over 30,000 cells whole under the corrected check, 87 min, 12.9 GB), `cd_rtx_tx` and `cd_rtx_rx`, WC setup 409.5, 593.2, 515.8, 15.7, 207.0, 171.7 and 276.2 ps, BC hold 29.3, 27.6, 35.8, 16.6, 17.9, 14.4 and 31.3 ps; on the RTL of this release cd_stm_rx, cd_axs_rd, `cd_stm_tx` (with its tiles in columns, 52 min, 11.3 GB) and `cd_stm_raw` (tiles in columns and hold repaired to 20 ps, 39 min, 7.6 GB), WC setup 552.5, 282.1, 74.5 and 533.0 ps, BC hold 47.5, 11.9, 5.1 and 18.0 ps; and cd_crd, cd_upk_bq, cd_upk_rdr_single, cd_upk_rdr and cd_upk_rdr_hdr on RTL this release leaves unchanged, WC setup 84.1, 228.1, 1.4, 7.5 and 4.3 ps, BC hold 18.8 ps or more; and the three blocks of cd_lan on RTL this release leaves unchanged, `cd_lan_tx`, `cd_lan_rx` and `cd_lan_rx_map`, WC setup 321.9, 276.8 and 487.5 ps, BC hold 38.4, 14.9 and 29.8 ps. Each took 11 to 93 min and up to 12.9 GB on four threads. cd_rtx timed from its two routed blocks of the latest RTL with their parasitics: 784.4 ps setup and 127.0 ps hold at WC, 54.0 ps hold at BC (`make routed UNIT=cd_rtx PNR=<layout build>/pnr`). The other blocks fail or have no layout under the corrected check (see known issues) | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> SUB=<block>`, `make routed UNIT=<unit>` |
 | netlist from X, control outputs known after reset | | pass on the RTL of this release for every unit and `cd_top` (63 outputs). cd_stm, cd_axs, cd_axm, cd_lan, cd_upk, cd_pck, cd_crd and cd_fec were synthesized again from this RTL and checked in one pass, 9 to 43 outputs a unit, each `make gate` run of one to three units taking under 8 minutes and 1.3 GB (doc/synthesis.rst) | `make gate UNIT=<unit>`, `make gate UNIT=cd_top` |
-| top-level test on a netlist | one test | on the latest RTL, `bringup_x16`, `axi_basic`, `axi_basic` seed 3 `+FEC` and `fec_ber` seed 1 at 1e-4 (so the correction path of cd_fec is used) pass with the netlists of cd_pwr, cd_trn, cd_sbd and cd_fec together in both dies (build 2,041 s, 4.19 GB); on the RTL of this release before those units' last changes, `bringup_x16`, `axi_basic` and `axi_basic +FEC` pass with the netlists in both dies of cd_pwr, cd_trn, cd_reg and cd_sbd together (build 2,152 s, 4.45 GB) and of cd_rtx and cd_axm together (2,354 s, 5.85 GB), and `bringup_x16`, `axi_basic`, `axi_basic` seed 3 `+FEC` and `pair_stream_x16` seed 11 pass with those of cd_stm and cd_axs together (1,508 s, 4.78 GB). `bringup_x16`, `axi_basic` and `axi_basic +FEC` pass with the netlists of cd_rtx and cd_crd on their latest RTL (build 5,041 s, 5.64 GB). The netlists of cd_fec and cd_pck, of cd_upk and of cd_lan passed on the 1.1 RTL, which this release leaves unchanged. cd_sbd changed after its group ran | `make gate_top UNIT=<units joined by +> MAX_MEMORY=7`, `make gate_top UNIT=cd_stm+cd_axs TEST="bringup_x16 axi_basic axi_basic:3:+FEC pair_stream_x16:11" MAX_MEMORY=9`, `make gate_top UNIT=cd_pwr+cd_trn+cd_sbd+cd_fec TEST="bringup_x16 axi_basic axi_basic:3:+FEC fec_ber:1:+BER=1e-4" MAX_MEMORY=9` |
+| top-level test on a netlist | one test | on the latest RTL, `bringup_x16`, `axi_basic`, `axi_basic` seed 3 `+FEC` and `fec_ber` seed 1 at 1e-4 (so the correction path of cd_fec is used) pass with the netlists of cd_pwr, cd_trn, cd_sbd, cd_reg and cd_fec together in both dies (build 1,205 s, 6.36 GB), and `bringup_x16`, `axi_basic`, `axi_basic` seed 3 `+FEC` and `rd_throughput` seed 1 with the netlist of cd_pck (1,010 s, 6.33 GB). `bringup_x16`, `axi_basic` and `axi_basic +FEC` pass with the netlists of cd_rtx and cd_crd on their latest RTL (build 5,041 s, 5.64 GB), of cd_rtx and cd_axm together (2,354 s, 5.85 GB), and `bringup_x16`, `axi_basic`, `axi_basic` seed 3 `+FEC` and `pair_stream_x16` seed 11 with those of cd_stm and cd_axs together (1,508 s, 4.78 GB), on the RTL of this release. The netlist of cd_lan passed on the 1.1 RTL, which this release leaves unchanged, and that of cd_upk before the last parser change | `make gate_top UNIT=<units joined by +> MAX_MEMORY=7`, `make gate_top UNIT=cd_stm+cd_axs TEST="bringup_x16 axi_basic axi_basic:3:+FEC pair_stream_x16:11" MAX_MEMORY=9`, `make gate_top UNIT=cd_pwr+cd_trn+cd_sbd+cd_reg+cd_fec TEST="bringup_x16 axi_basic axi_basic:3:+FEC fec_ber:1:+BER=1e-4" MAX_MEMORY=7` |
 
 
 ## Known issues
@@ -144,7 +144,7 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - FEC option: after a width change the receiver takes the gearbox phase only from SYNC (doc/interface.rst, Beats and lanes and Width change). The earlier hunt for a non-zero type byte kept a wrong phase only when the LM was taken after the SYNC of a widening to x8, and the cd_lan unit case `width_flip`, which forces that order, fails on the RTL of release 1.1 and passes now. At the top level `fec_width_flip` flips a bit in the type byte of an idle lane-0 word in the changes to each width in turn before the switch SYNC and after it, after it at x8 and x4 at a beat phase other than 0, where the receiver must not open a window. `width_switch_idle` checks at the transmit lanes that every switch has at least 16 idle beats at the old width between the width LM flit and its SYNC and six at the new width after it, with FEC off and on. The lanes of `width_pairs` and of the earlier `fec_width_flip` show 17 idle beats with FEC off and 16 with FEC on between the LM flit and the SYNC, and 7 and 8 after the SYNC ahead of a waiting flit at x8 and x16, so the six idle beats that the specification asks for are there. `fec_width_flip` seed 1 and `width_switch_idle` seed 1 with FEC off and on pass, and no switch to x4 with a flit waiting has been seen on the lanes. In the medium phases of `width_switch_idle` the 1 KiB packet that the test queues at each width LM flit often meets a waiting packet, so more than BACKLOG slots wait at the die and the direction returns to x16 at once, narrowing again a window later. The test therefore accepts a phase that ends wider than its target only within a window and 128 cycles of such a backlog, and counts the queued slots from the ports, an upper bound of the backlog that cd_pck counts. The late LM order is not reached at the top level. A bit error in the count field of the MARKER words that deskew takes makes deskew start over (25 to 37 cycles against 21 clean in `make test TEST=cd_lan.marker_count`), which is accepted, and a deskew delay beyond four words, which such an error could load before, is never loaded. At x16 the idle run after a width LM leaves about 3 cycles over the worst receive path with FEC on, which was worked out and not measured.
 - FEC option, test limits: `fec_ber` runs at 1e-5 with seeds 1, 2 and 3 and at 1e-4 with seeds 1 and 3. The monitor's model of the far receiver treats a window with unknown lane words (at a width change) as uncorrectable and tracks the discard from the raw beats. The cd_rtx unit loop has no FEC mode, so FEC-on cd_rtx behaviour is checked by the directed `cd_rtx.rx_fec` and the top-level rows. The cd_lan `noisy` case stops its noise at each lane's first SYNC, because that bench has no decoder. If FEC_EN is written while a link-layer training is under way the two dies could settle on different modes; the specification allows configuration changes only while the link is DOWN. Leaving OFF resets the link domain, so FEC_EN is sampled again at the next training. cd_fec takes `trn_link_up` beside the mode, to empty its transmit register while the link is down.
 - Two planted faults are waived with a written argument rather than a proof (m25 and m45, both in cd_rtx_rx).
-- The netlist top-level test (`make gate_top`) passes for every unit, in groups each built with its netlists in both dies. cd_pwr, cd_trn, cd_sbd and cd_fec were run together, also with `fec_ber` at 1e-4, which uses the correction path of the cd_fec netlist, on RTL before the ACK notice of cd_sbd and cd_trn; on their latest RTL `make gate` passes for cd_sbd (6,714 cells, 560.5 ps on lclk), cd_trn and cd_reg, and `make gate_top` was not run again. cd_rtx and cd_crd passed together on their latest RTL (build 5,041 s, 5.64 GB, `make gate_top UNIT=cd_rtx+cd_crd MAX_MEMORY=7`). cd_axm, cd_stm and cd_axs were run on the RTL of this release, cd_reg on its RTL before the hold of TRAIN and DISABLE for the gated core clock, and cd_pck, cd_upk and cd_lan on the 1.1 RTL, which this release leaves unchanged. cd_upk and cd_lan were run again together on their latest RTL. Each group runs `bringup_x16`, `axi_basic` and `axi_basic +FEC`, and the cd_stm and cd_axs group also `pair_stream_x16`. Every test runs seed 1, except the seed 3 `+FEC` run and the seed 11 stream run of that group. The `+FEC` runs have no lane errors. The script checks build memory once a second, so a shorter spike can pass `MAX_MEMORY`, and it takes a netlist newer than every RTL file whatever RTL it came from. A group's build takes 18 to 42 minutes and up to 6.94 GB. The whole `cd_top` netlist in both dies has never built, and `make gate UNIT=cd_top` checks only that the outputs leave reset known.
+- The netlist top-level test (`make gate_top`) passes for every unit, in groups each built with its netlists in both dies. cd_pwr, cd_trn, cd_sbd, cd_reg and cd_fec were run together on their latest RTL, also with `fec_ber` at 1e-4, which uses the correction path of the cd_fec netlist, and cd_pck alone on its latest RTL, also with `rd_throughput`. cd_rtx and cd_crd passed together on their latest RTL (build 5,041 s, 5.64 GB, `make gate_top UNIT=cd_rtx+cd_crd MAX_MEMORY=7`). cd_axm, cd_stm and cd_axs were run on the RTL of this release and cd_lan on the 1.1 RTL, which this release leaves unchanged. cd_upk was run on its RTL before the parser took the usable slot count of a beat into a register. Its run on the latest RTL stopped at the 7 GB build limit (7.12 GB) and was not repeated with a higher limit. Each group runs `bringup_x16`, `axi_basic` and `axi_basic +FEC`, and the cd_stm and cd_axs group also `pair_stream_x16`. Every test runs seed 1, except the seed 3 `+FEC` run and the seed 11 stream run of that group. The `+FEC` runs have no lane errors. The script checks build memory once a second, so a shorter spike can pass `MAX_MEMORY`, and it takes a netlist newer than every RTL file whatever RTL it came from. A group's build takes 17 to 42 minutes and up to 6.94 GB. The whole `cd_top` netlist in both dies has never built, and `make gate UNIT=cd_top` checks only that the outputs leave reset known.
 - `make model` is not run by `.ci/run`. On the 1.1 tree it passed 4 of its 7 runs at a load average of up to 26, and `retry_width`, `retry_width_one_nak` and `rtx_pipe` passed the 300-second limit, which counts as a fail. Run again alone from the same build, `rtx_pipe` and `retry_width` passed in 248 s and 293 s and `retry_width_one_nak` found its expected violation in 146 s (doc/retry_model.rst). The Murphi model of the link is run in smaller configurations because the full one exceeds five minutes, and doc/retry_model.rst says what each leaves out. On a loaded machine the larger runs can pass their 300-second limit, which counts as a fail (`MODEL_TIMEOUT` raises it). The models do not describe the CRC. On the 1.0.1 tree `retry_width_one_nak` and `rtx_pipe` passed their limit at a load average of 29 and passed alone in 179 s and 257 s, close to it. The hold of a control flit behind a message is modelled without cycles, so the case of a hold and a starved sender ran past 10 million states without finishing and is not in the run.
 - When a retrain cuts a damaged flit, the lane model still applies the flips meant for its missing beats to the zero words that follow, and one left two bits off zero keeps the far receiver in data mode for a beat of descrambled zeros. The monitor follows the receiver's rule there and counts such a beat as unknown. Of `fec_exit_count` seeds 1 to 7 only seed 2 has such a beat (B to A, one), and with the rule A's CD_CRC_ERRS and CD_FEC_UNCORR match the model (645 and 580). The model takes the unknown type byte of such a beat as a window start, which a real receiver misses with a probability of about 1/256 with FEC off.
 - A window that cd_fec drains after the receiver left data mode, while the link is still ACTIVE, can draw a NAK while the partner retrains, as windows before the zero words do with FEC off. The cd_fec bench no longer insists that the windows after a data-mode gap of under 32 beats take the fast path when the segment before had errors.
