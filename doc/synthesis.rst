@@ -645,6 +645,20 @@ Test                           Result  Simulated  Run (s)
 
 ``pair_stream_x16`` delivered all 4,096 of its stream beats, with no NAK or replay in either direction. As in the runs below, the ``+FEC`` run has a bit error rate of 0. The groups of cd_pwr, cd_trn, cd_reg and cd_sbd and of cd_rtx and cd_axm were built on this RTL in earlier runs, and their figures are in the results table of the README.
 
+The latest runs took the netlists of the units that changed last. Each was run with ``make gate_top`` on four cores beside a layout, from the netlists that the target synthesized itself.
+
+====================================  =========  ================  ===================================================  =======
+Group                                 Build (s)  Whole build (GB)  Tests                                                Result
+====================================  =========  ================  ===================================================  =======
+cd_pwr, cd_trn, cd_sbd, cd_reg,       1,205      6.36              ``bringup_x16``, ``axi_basic``, ``axi_basic`` seed   pass
+cd_fec                                                             3 ``+FEC``, ``fec_ber`` seed 1 ``+BER=1e-4``
+cd_pck                                1,010      6.33              ``bringup_x16``, ``axi_basic``, ``axi_basic`` seed   pass
+                                                                   3 ``+FEC``, ``rd_throughput`` seed 1
+cd_upk                                672        7.12              none, the build stopped at ``MAX_MEMORY=7``          fail
+====================================  =========  ================  ===================================================  =======
+
+The netlists came to 4,292 cells for cd_pwr, 8,026 for cd_trn, 6,714 for cd_sbd, 14,213 for cd_reg, 34,932 for cd_fec, 38,703 for cd_pck and 120,774 for cd_upk.
+
 Results on release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~
 
