@@ -803,7 +803,7 @@ The second layout of ``cd_axs_wr``, with the clock tree built without dummy load
 
 ``cd_stm_raw`` with the tile columns of ``syn/tile_columns.tcl`` routed in full with no DRC violation in 27 minutes and 7.2 GB, against a first detailed-routing iteration killed at 14.8 GB with the tiles placed by the macro placer. It fails BC hold by 11.9 ps at the write data of one RAM tile of its receive queue, reached from the block's inputs, with five endpoints between -6.2 and -11.9 ps, and meets everything else with 517.2 ps of WC setup slack. Like ``cd_axs_wr``, it misses hold only at the fast corner and only at RAM tile pins.
 
-The flow repairs hold at both corners, at the clock tree and after global routing, but only up to zero slack on estimated wires, and nothing repairs after detailed routing. In a small block of two ``fakeregfile_32x46`` tiles, written from its ports and from flops, run through the same flow and the checks of ``syn/signoff.tcl``, the extracted wires sped up the register clock from 100.5 to 82.8 ps and the write data from 13.6 to 8.4 ps, but the clock of a tile only from 115.8 to 101.0 ps, because its 25 fF clock pins dominate that net. The BC hold slack at the tile pins fell from 0.3 ps after global routing to -8.4 ps at sign-off. With a hold margin of 10 and 15 ps it still ended at -2.8 and -0.7 ps, and with 20 ps it passed with 10.6 ps, with no change of WC setup. ``syn/config.mk`` therefore repairs hold in ``cd_axs_wr`` and ``cd_stm_raw`` to 20 ps. ``cd_stm_raw`` laid out again with it passes, with 18.0 ps of BC hold slack at the write data of a transmit RAM tile and 533.0 ps of WC setup slack, in 39 min with a peak of 7.6 GB. ``cd_axs_wr`` has not been laid out with it.
+The flow repairs hold at both corners, at the clock tree and after global routing, but only up to zero slack on estimated wires, and nothing repairs after detailed routing. In a small block of two ``fakeregfile_32x46`` tiles, written from its ports and from flops, run through the same flow and the checks of ``syn/signoff.tcl``, the extracted wires sped up the register clock from 100.5 to 82.8 ps and the write data from 13.6 to 8.4 ps, but the clock of a tile only from 115.8 to 101.0 ps, because its 25 fF clock pins dominate that net. The BC hold slack at the tile pins fell from 0.3 ps after global routing to -8.4 ps at sign-off. With a hold margin of 10 and 15 ps it still ended at -2.8 and -0.7 ps, and with 20 ps it passed with 10.6 ps, with no change of WC setup. ``syn/config.mk`` therefore repairs hold in ``cd_axs_wr`` and ``cd_stm_raw`` to 20 ps. ``cd_stm_raw`` laid out again with it passes, with 18.0 ps of BC hold slack at the write data of a transmit RAM tile and 533.0 ps of WC setup slack, in 39 min with a peak of 7.6 GB. ``cd_axs_wr`` laid out with it took 5,192 hold buffers for 877 endpoints at clock tree synthesis, and global routing ended with a total overflow of 73 after its 30 extra iterations, at 25.2 percent use of the routing resources, in single tracks spread over the die (``GRT-0116``, 33 min in all). The margin applies to every hold path of the block, not only those at the tiles, and the earlier layout without it had routed with no overflow. ``syn/config.mk`` now passes ``-allow_congestion`` to global routing for this block, so that detailed routing gets the chance to clear the overflow, while sign-off still takes no router DRC violation. That layout has not been run.
 
 ``cd_stm_tx`` with the same tile columns passed in 52 minutes and 11.3 GB, against a second detailed-routing iteration killed at 20.1 GB before, with 74.5 ps of WC setup slack at ``s_axis_tready`` and 5.1 ps of BC hold slack at the write data of a side RAM tile.
 
