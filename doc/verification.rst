@@ -264,7 +264,7 @@ Targets come from the requirements. A test that measures a target prints a ``RES
    * - tx_flits_retrain
      - Streams, AXI and raw flits both ways at random rates, RETRAIN written 2 to 4 times on either die at random moments. With ``+CUT=1`` the retrains must cut flits at both dies and with ``+CUT=0`` at neither, or the case is not reached
      - CD_TX_FLITS equal to the data flits each die sent whole on its lanes, replays included, and CD_NAKS_TX, CD_TX_MSG0 to 4 and CD_RETRAINS equal to the monitors
-     - pass at seeds 1, 6 and 8 with ``+CUT=1`` and 193 with ``+CUT=0``. The test prints the flits cut by the retrains at each die. Seeds 1, 6 and 8 cut flits at both dies (1 and 3, 3 and 2, 2 and 2 at A and B), so a cut flit must not be counted, and seed 193 cuts none, so a retrain between flits must leave the count alone. Of seeds 1 to 250, all of which pass, only seed 193 cuts no flit. On the 1.1 RTL CD_TX_FLITS is above the lane count (2,793 against 2,792 at A, 2,392 against 2,389 at B)
+     - pass at seeds 1, 6 and 8 with ``+CUT=1`` and 43 with ``+CUT=0``. The test prints the flits cut by the retrains at each die. Seeds 1, 6 and 8 cut flits at both dies (3 and 2, 3 and 1, 2 and 3 at A and B), so a cut flit must not be counted, and seed 43 cuts none, so a retrain between flits must leave the count alone. Of seeds 1 to 400, all of which pass, seeds 43, 85, 215 and 351 cut no flit. A row fails with "case not reached" when a later change moves its seed to the other case. On the 1.1 RTL CD_TX_FLITS is above the lane count (2,793 against 2,792 at A, 2,392 against 2,389 at B)
 
 Cover points
 ~~~~~~~~~~~~

@@ -155,5 +155,5 @@ A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 - `.ci/run` leaves out `make coverage`. The coverage figures come from the 1.1 run, and `make coverage` has not been run on the whole list since it started running the list itself.
 
 - cd_pwr reads cd_trn as DOWN when `trn_pwr_lane_en` asks for no lane, which cd_trn does only in DOWN. A port of its own between the two units would be cleaner. The logic that must keep working in OFF outside the always-on aclk side (the OFF override synchronizer of cd_pwr on lclk and the OR of the port valids in cd_top) is named in the cd_pwr unit notes, and the repository has no power-intent file that records it.
-- A sent flit now counts once its last beat has left cd_lan, two slots after the last pipeline stage with FEC on. At x4 with FEC on the transmitter's minimum idle time before STANDBY (8 cycles) only just covers that, because `tx_busy` does not include those two slots. `tx_flits_retrain` runs seeds 1, 6 and 8 with `+CUT=1`, which require flits cut at both dies, and seed 193 with `+CUT=0`, the only one of seeds 1 to 250 in which no retrain cuts a flit.
+- A sent flit now counts once its last beat has left cd_lan, two slots after the last pipeline stage with FEC on. At x4 with FEC on the transmitter's minimum idle time before STANDBY (8 cycles) only just covers that, because `tx_busy` does not include those two slots. `tx_flits_retrain` runs seeds 1, 6 and 8 with `+CUT=1`, which require flits cut at both dies, and seed 43 with `+CUT=0`, one of the four of seeds 1 to 400 (43, 85, 215 and 351) in which no retrain cuts a flit. Which seeds cut flits moves with the timing of the design, so `+CUT` makes a row fail when its seed no longer reaches its case.
 - The link reset is released only once the `aclk` side has seen it, and with clocked cross resets each side of a `cd_async_fifo` must stay in reset for at least three cycles of the other side's clock. That holds for the lclk side in `cd_top` and is assumed in the bounded proof, not proved. The unit case `common.rst_sync_hold` checks the hold at random clock ratios in simulation.
