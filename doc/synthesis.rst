@@ -811,6 +811,8 @@ The write queue class is the tightest path of cd_upk. It leaves the parser throu
 
 The layout of ``cd_upk_buf`` at 30 percent with its tiles in rows did not close. Timing repair after global routing left -83.5 ps of WC setup slack at 2,560 endpoints, all ``buf_in_data`` outputs to the readers (worst ``buf_in_data[268]``). Detailed routing began with 11,143 violations and the kernel killed it for memory in its first optimization pass, at 13.6 GB, while top-level builds shared the machine (1 h 49 min in all). That is the second attempt for this block, after the overflow at 40 percent, and the miss is listed in the README.
 
+The second layout of ``cd_upk_prs`` ran after the parser took the usable slot count of a beat into its input register, which leaves the FEC mode input only a flop to reach (37,156 cells, 54.0 ps of synthesis slack). It routed all 37,715 nets with no DRC violation at 42 percent (5,610 um2) in 2 h 9 min with a peak of 14.9 GB, the detailed router needing five iterations (27,464 violations in the first, 300 in the fourth). It meets WC hold (20.8 ps), BC setup (109.0 ps) and BC hold (29.9 ps), and fails WC setup by 16.4 ps at ``prs_wq_data[223]``. The five worst endpoints, -9.4 to -16.4 ps, all start at the write queue's read pointer ``wq_rd_ptr_q[1]`` and end at the data outputs that ``syn/cd_upk_budget.sdc`` splits at 570 ps. That is the second attempt under the corrected check, and the miss is listed in the README.
+
 ``cd_upk_buf`` (22,570 cells at 40 percent, a die of 146 um) ended global routing with a total overflow of 16,121 after 30 extra iterations, 9,265 of it on M6 and 3,256 on M4, at 46.8 percent use of the routing resources (``GRT-0116``). The overflow was mostly horizontal, and 99 percent of it lay within 45 um of the west edge. Macro placement had stood eight of the 24 RAM tiles there in two columns of four, both mirrored so that their pins face east, and the pins of the outer column faced the back of the inner one 4 um away. The I/O placer then put 1,802 of the block's 5,727 ports on the west edge, on M4. A tile blocks M1 to M4 over its whole area, so the wires of those ports and of the outer column had to climb over the inner column, and M6 took most of the overflow. Along the south and north edges the ports are on M5, which passes over the tiles.
 
 ``syn/cd_upk_buf_macros.tcl`` now places the tiles itself, through ``MACRO_PLACEMENT_TCL``. Twelve stand in a row along the south edge and twelve along the north edge, the three tiles of each column of the RAM side by side, with the gap between tiles on the pin side of each. Every pin of a tile is on its west edge, and the clock pins are near its north end, 25.7 um from its south end. The north row is mirrored top to bottom so that those pins face the core. A first try with both rows unmirrored stopped in the legalization after clock tree synthesis, because the leaf buffer of a north tile (``clkbuf_leaf_0_lclk``), placed at its clock pin, lay about 30 um from the nearest row (``DPL-0036``).
