@@ -126,7 +126,7 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 
 A known-fail test stays in `dv/tests/list.txt` and does not fail `make test`.
 
-- Unit size: cd_upk has 115,690 cells (`make synth UNIT=cd_upk`, 43.6 ps of slack), above the roughly 60,000 that one layout run can take on a 24 GB machine, so it is synthesized and laid out by sub-blocks (`make synth UNIT=cd_upk SUB=<block>`, each netlist under its own module name): the parser 37,734 cells, the buffer 22,570, the three readers 10,729, 7,594 and 11,965, and the B queue 1,960. The parser's fill count reaches the buffer from a copy of its register, which a Yosys equivalence check run by hand proved equal to the 1.1 parser at all 23,780 output points (not committed as a target) and the checker asserts every cycle. `syn/cd_upk_budget.sdc` splits every path between two blocks into an output and an input budget that add up to the period, and every block meets 480 MHz under them, with 25.1 to 35.2 ps of slack for the readers, 27.3 ps for the parser, 32.3 ps for the buffer and 474.4 ps for the B queue. These margins hold for the synthesized blocks with ideal clocks. Timed as a whole from the same block netlists without the splits (`make routed UNIT=cd_upk SPEF=0`), the unit has 152.3 ps of WC setup slack and 15.1 ps of BC hold slack across its block boundaries, with no clock trees. The readers were laid out before the budget file existed (see Layout).
+- Unit size: cd_upk has 115,690 cells (`make synth UNIT=cd_upk`, 43.6 ps of slack), above the roughly 60,000 that one layout run can take on a 24 GB machine, so it is synthesized and laid out by sub-blocks (`make synth UNIT=cd_upk SUB=<block>`, each netlist under its own module name): the parser 37,156 cells, the buffer 22,570, the three readers 10,729, 7,594 and 11,965, and the B queue 1,960. The parser's fill count reaches the buffer from a copy of its register, which a Yosys equivalence check run by hand proved equal to the 1.1 parser at all 23,780 output points (not committed as a target) and the checker asserts every cycle. `syn/cd_upk_budget.sdc` splits every path between two blocks into an output and an input budget that add up to the period, and every block meets 480 MHz under them, with 25.1 to 35.2 ps of slack for the readers, 27.3 ps for the parser, 32.3 ps for the buffer and 474.4 ps for the B queue. These margins hold for the synthesized blocks with ideal clocks. Timed as a whole from the same block netlists without the splits (`make routed UNIT=cd_upk SPEF=0`), the unit has 152.3 ps of WC setup slack and 15.1 ps of BC hold slack across its block boundaries, with no clock trees. The readers were laid out before the budget file existed (see Layout).
 - Layout: the layout check read recovery and removal slack as setup and hold until this release, and only the blocks of the layout row above are signed off with the corrected one, so `make pnr` as a whole has not passed. cd_pck and cd_axm have no layout under the corrected check (their earlier layouts took 3 h 15 min and 2 h 21 min, with 14.6 and 16.4 GB). `cd_axs_wr` (27,590 cells) missed after two attempts. The first failed detailed placement after clock tree synthesis, because the dummy load of one RAM tile's clock leaf found no free site among the tile halos, and the second, built without dummy loads, routed with no DRC violation and 65.0 ps of WC setup slack but fails BC hold by 17.6 ps at the write data of one side RAM tile, whose clock leaf buffer was legalized far from it (five worst endpoints -14.3 to -17.6 ps, all on that tile, 78 min, 14.9 GB). A tile arrangement that leaves rows beside each tile's clock pin was not tried. The cd_upk parser missed after two attempts. The first (37,734 cells) routed with no DRC violation and failed WC setup by 45.9 ps at its outputs to the buffer (2,136 endpoints). Its output budgets then came from that layout, and the parser now registers the usable slot count of a beat, which took the FEC mode input off its slot walk. The second (37,156 cells, 42 percent, 2 h 9 min, 14.9 GB) routed all 37,715 nets with no DRC violation and meets hold with 20.8 ps at WC and 29.9 ps at BC and BC setup with 109.0 ps, but fails WC setup by 16.4 ps at `prs_wq_data[223]`, on the write queue's read pointer to the data outputs that the buffer takes at its split of 570 ps (five worst endpoints -9.4 to -16.4 ps). A later split for those outputs would take about 20 ps from the buffer's input of the same data, and the buffer was not timed under such a split, so it was not tried. `cd_upk_buf` (22,570 cells) missed after two attempts. The first ended global routing with congestion at 40 percent. The second, with its tiles in a row along each of the south and north edges at 30 percent, had -83.5 ps of WC setup slack at 2,560 `buf_in_data` outputs after the repair that follows global routing, and the kernel killed its detailed routing for memory at 13.6 GB in the first optimization pass, with 11,143 violations. `cd_stm_tx` and `cd_stm_raw` missed in two attempts before the tile columns: at 25 percent their slot RAM tiles with 6 um halos did not fit in macro placement, and at 18 and 15 percent detailed routing was killed for memory (20.1 GB and 14.8 GB). `syn/tile_columns.tcl` now stands their tiles in columns facing the logic at 35 percent, which brought the die of `cd_stm_raw` from 192.5 to 126.7 um and its global-route wire length from 561,894 to 247,609 um. With them and a hold repair to 20 ps (the flow repairs hold on estimated wires only, and the routed wires speed the register clocks more than a tile's clock) `cd_stm_raw` passes (WC setup 533.0 ps, BC hold 18.0 ps, 39 min, 7.6 GB). `cd_axs_wr` missed BC hold only at RAM tile inputs in the same way. Its third layout, with the same hold setting, took 5,192 hold buffers at clock tree synthesis and ended global routing with a total overflow of 73 at 25 percent use of the routing resources (`GRT-0116`, after 33 min). `syn/config.mk` now lets its global routing end with that overflow for detailed routing to clear, and that layout has not been run. `cd_stm_tx` passes with the tile columns (WC setup 74.5 ps, BC hold 5.1 ps, 52 min, 11.3 GB). The readers of cd_upk close with 1.4, 7.5 and 4.3 ps at WC, and cd_reg with 15.7 ps. cd_pwr, cd_reg and cd_sbd are laid out under the bound on the lclk-aclk crossings. cd_rtx is the only unit timed from its routed blocks. cd_axs, cd_stm, cd_lan and cd_upk pass the same step from their synthesized blocks without parasitics (`make routed UNIT=<unit> SPEF=0`).
 - A starved flag is answered in the next data flit, and a control flit goes only when no data flit starts within a 32-cycle hold. The specification bounds the answer at 64 cycles at x16, 80 at x8 and 96 at x4. `starved_answer` checks it at x16, x8 and x4 in both directions (45, 31 and 37 cycles at worst), and counts any flit from the partner as the answer, because every header carries the ACK and credits. In the last flit that starts within the bound, each flagged class's counter must cover the dedicated rows and every row freed at the answering die's consumer ports by the time the flagged flit arrived. Loans from the pool are not judged, because the specification does not bound their size, so with the pool's 4 rows per class an answer up to 4 rows out of date would pass. The `+POOL_CAP=0` row has no loans and no slack. Freed rows are counted at the port handshakes, so the count is a lower bound. No row empties the pool, so no credit release has been judged. Each width runs seeds 1 to 4.
 - A receiver that missed a width LM discards every flit until the replay goes back to the old width, and a receiver whose ACK of the LM was lost takes one CRC error and a NAK when the LM is replayed at the old width.
