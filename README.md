@@ -116,7 +116,7 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | `.ci/run` on eight cores | | 32.3 minutes on a clean clone of the final RTL, with an empty HOME, beside a layout on four threads and a second top-level build (lint 0.2, mutants 15.1, formal 1.6, test 14.7 with a top-level build of 615 s, elab 0.2), exit status 0. The later commits change two list rows from known-fail to pass, the `width_switch_idle` check, a netlist-check script and documents | `.ci/run` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the 1.0 RTL and not run again on 1.0.1 | `make synth` |
 | worst setup slack per unit | 0 ps | every unit and every sub-block positive; on the latest RTL cd_pwr 654.5, cd_sbd 685.5, cd_trn 774.1 and cd_fec 417.6 ps (synthesized by `make gate`), cd_axs 204.0 and cd_stm 339.9 ps (`make synth`), and on the 1.1 RTL with the changes since, cd_upk 43.6 ps (its sub-blocks 25.1 to 474.4 ps under port budgets that add up to the period), cd_reg 200.2, cd_rtx 334.0, cd_pck 360.4 and cd_lan 454.8 ps (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>`, `make gate UNIT=<unit>` |
-| cells per block, for a layout of its own | about 60,000 | cd_upk 115,690 above it, laid out by sub-blocks of 1,960 to 37,734; cd_lan 60,915, cd_axs 45,314, cd_rtx 43,145 and cd_stm 42,943, each past the 40,000 at which the requirements allow a layout by sub-blocks, split into blocks of 2,333 to 27,010 (cd_rtx_tx 17,772, cd_rtx_rx 25,529, cd_axs_rd 17,901, cd_axs_wr 26,745, cd_stm_tx 16,205, cd_stm_rx 25,034, cd_stm_raw 2,333, cd_lan_tx 20,079, cd_lan_rx_map 27,010, cd_lan_rx 17,348), every block with positive slack and a floorplan; cd_pck 37,087, cd_fec 35,338, cd_axm 23,068 and the small units laid out whole (doc/synthesis.rst) | `make synth UNIT=<unit> SUB=<block>`, `make pnr UNIT=<unit> SUB=<block> STOP=floorplan` |
+| cells per block, for a layout of its own | about 60,000 | cd_upk 115,690 above it, laid out by sub-blocks of 1,960 to 37,156; cd_lan 60,915, cd_axs 45,314, cd_rtx 43,145 and cd_stm 42,943, each past the 40,000 at which the requirements allow a layout by sub-blocks, split into blocks of 2,333 to 27,010 (cd_rtx_tx 17,772, cd_rtx_rx 25,529, cd_axs_rd 17,901, cd_axs_wr 26,745, cd_stm_tx 16,205, cd_stm_rx 25,034, cd_stm_raw 2,333, cd_lan_tx 20,079, cd_lan_rx_map 27,010, cd_lan_rx 17,348), every block with positive slack and a floorplan; cd_pck 37,087, cd_fec 35,338, cd_axm 23,068 and the small units laid out whole (doc/synthesis.rst) | `make synth UNIT=<unit> SUB=<block>`, `make pnr UNIT=<unit> SUB=<block> STOP=floorplan` |
 | layout, routed with no DRC and positive setup and hold at WC and BC | | signed off with the corrected check (worst data setup and hold per corner, recovery and removal apart): on their latest RTL cd_pwr (the first two-clock unit under the crossing bound), cd_sbd, cd_trn, cd_reg, cd_fec (the first unit of over 30,000 cells whole under the corrected check, 87 min, 12.9 GB), `cd_rtx_tx` and `cd_rtx_rx`, WC setup 409.5, 593.2, 515.8, 15.7, 207.0, 171.7 and 276.2 ps, BC hold 29.3, 27.6, 35.8, 16.6, 17.9, 14.4 and 31.3 ps; on the RTL of this release cd_stm_rx, cd_axs_rd, `cd_stm_tx` (with its tiles in columns, 52 min, 11.3 GB) and `cd_stm_raw` (tiles in columns and hold repaired to 20 ps, 39 min, 7.6 GB), WC setup 552.5, 282.1, 74.5 and 533.0 ps, BC hold 47.5, 11.9, 5.1 and 18.0 ps; and cd_crd, cd_upk_bq, cd_upk_rdr_single, cd_upk_rdr and cd_upk_rdr_hdr on RTL this release leaves unchanged, WC setup 84.1, 228.1, 1.4, 7.5 and 4.3 ps, BC hold 18.8 ps or more; and the three blocks of cd_lan on RTL this release leaves unchanged, `cd_lan_tx`, `cd_lan_rx` and `cd_lan_rx_map`, WC setup 321.9, 276.8 and 487.5 ps, BC hold 38.4, 14.9 and 29.8 ps. Each took 11 to 93 min and up to 12.9 GB on four threads. cd_rtx timed from its two routed blocks of the latest RTL with their parasitics: 784.4 ps setup and 127.0 ps hold at WC, 54.0 ps hold at BC (`make routed UNIT=cd_rtx PNR=<layout build>/pnr`). The other blocks fail or have no layout under the corrected check (see known issues) | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> SUB=<block>`, `make routed UNIT=<unit>` |
 | netlist from X, control outputs known after reset | | pass on the RTL of this release for every unit and `cd_top` (63 outputs). cd_stm, cd_axs, cd_axm, cd_lan, cd_upk, cd_pck, cd_crd and cd_fec were synthesized again from this RTL and checked in one pass, 9 to 43 outputs a unit, each `make gate` run of one to three units taking under 8 minutes and 1.3 GB (doc/synthesis.rst) | `make gate UNIT=<unit>`, `make gate UNIT=cd_top` |
 | top-level test on a netlist | one test | on the latest RTL, `bringup_x16`, `axi_basic`, `axi_basic` seed 3 `+FEC` and `fec_ber` seed 1 at 1e-4 (so the correction path of cd_fec is used) pass with the netlists of cd_pwr, cd_trn, cd_sbd, cd_reg and cd_fec together in both dies (build 1,205 s, 6.36 GB), and `bringup_x16`, `axi_basic`, `axi_basic` seed 3 `+FEC` and `rd_throughput` seed 1 with the netlist of cd_pck (1,010 s, 6.33 GB). `bringup_x16`, `axi_basic` and `axi_basic +FEC` pass with the netlists of cd_rtx and cd_crd on their latest RTL (build 5,041 s, 5.64 GB), of cd_rtx and cd_axm together (2,354 s, 5.85 GB), and `bringup_x16`, `axi_basic`, `axi_basic` seed 3 `+FEC` and `pair_stream_x16` seed 11 with those of cd_stm and cd_axs together (1,508 s, 4.78 GB), on the RTL of this release. The netlist of cd_lan passed on the 1.1 RTL, which this release leaves unchanged, and that of cd_upk before the last parser change | `make gate_top UNIT=<units joined by +> MAX_MEMORY=7`, `make gate_top UNIT=cd_stm+cd_axs TEST="bringup_x16 axi_basic axi_basic:3:+FEC pair_stream_x16:11" MAX_MEMORY=9`, `make gate_top UNIT=cd_pwr+cd_trn+cd_sbd+cd_reg+cd_fec TEST="bringup_x16 axi_basic axi_basic:3:+FEC fec_ber:1:+BER=1e-4" MAX_MEMORY=7` |
