@@ -89,7 +89,7 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | credit loop on an idle reverse link at x16 | 64 cycles | 27.9 mean, 28 worst, peak 11 rows held (ST) | `make test TEST=credit_loop SEED=1` |
 | lent ST rows released while ST streams and the partner reclaims for WR | 0 | 0 in seeds 1, 2 and 7, largest ST gap 52, 43 and 52 cycles against a bound of 164 | the `reclaim_streaming` rows of `make test` |
 | ACK, credit and starved-flag answer delays while a source stalls inside a message | none | ACK 44 cycles, ST credit 37, starved answer 36 against the specification's 64, loan 13 cycles after the first starved flag, no timeout or replay (seeds 1 and 2) | the `source_stall` rows of `make test` |
-| starved-flag answer with every class starved, both directions | 64, 80 and 96 cycles at x16, x8 and x4 | 45, 31 and 37 cycles at worst at die A and 26, 31 and 37 at die B, over 828/829, 568/565 and 390/402 answers | the `starved_answer` rows of `make test` (seed 1, `+WIDTH=8`, `+WIDTH=4`) |
+| starved-flag answer with every class starved, both directions | 64, 80 and 96 cycles at x16, x8 and x4 | 44, 43 and 25 cycles at worst at die A and 44, 31 and 37 at die B, over 846/849, 587/592 and 418/426 answers, and every answering header's credits cover the rows freed by the flag's arrival (least margin 4 rows, the pool's loan) | the `starved_answer` rows of `make test` (seed 1, `+WIDTH=8`, `+WIDTH=4`) |
 | goodput at a flit error rate of 1e-3 | 90 % of error-free | 97.7 %, 11 replays from A and 7 from B | `make test TEST=retry_fer SEED=4 FER=1e-3` |
 | goodput at a flit error rate of 1e-2 | none | 80.1 to 82.3 % over seeds 1 to 6, no retrain | the `retry_fer` rows with `+FER=1e-2` |
 | cycles in STANDBY or deeper at 5 % load | 80 % | 86.8 % (A), 90.6 % (B) | the `pm_residency` row of `make test` with `+LOAD=5` |
@@ -107,13 +107,13 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | one bit error in the type byte of a lone flit, FEC on | corrected, no replay | corrected in all four rounds: CD_FEC_CORR up by one, CD_REPLAYS, CD_NAKS and CD_CRC_ERRS unchanged | `make test TEST=fec_type_err SEED=1` |
 | CD_FEC_CORR and CD_FEC_UNCORR against the lane monitor | equal | 216 and 216 symbols, 4 and 2 windows, equal on both dies | `make test TEST=reg_counters_fec SEED=1` |
 | training to ACTIVE | 20,000 cycles | 12,699 cycles | `make test TEST=bringup_x16 SEED=1` |
-| top-level and unit tests | | 433 rows in the eight-core `.ci/run` of the tree before its last list changes, none failed: the known-fail rows `rd_throughput` seed 1 and `width_switch_idle` seed 1 `+FEC` failed as listed, and `reg_resp_stale` seed 4 passed in 65.9 s although listed known-fail. Both of the last two are pass rows now, `width_switch_idle` with its corrected check after a run of seeds 1 to 3 with and without `+FEC`, `width_pairs` and `fec_width_flip` (8 rows, all pass). New rows: `train_sb_outage` (with and without `+RETRAIN`), `sleep_train_linkdown`, `cd_trn.restart_outage`, `cd_trn.restart_adopt`, `cd_trn.sleep_loss` and `cd_reg.gated_ctrl` | `make test` |
+| top-level and unit tests | | 466 rows in the eight-core `.ci/run` of the final RTL, none failed and none known-fail. New rows: `off_partner_train`, `axi_exclusive_random`, `starved_answer` seeds 2 to 4 at each width and `+POOL_CAP=0`, `tx_flits_retrain` with `+CUT`, `event_qchan_retrain` seeds 11, 12 and 16, `cd_pwr.sleep_skew` and `cd_pwr.wpol_idle_edge` | `make test` |
 | line and branch coverage per unit | 90 % | 95.6 % (cd_stm lines) at worst, cd_fec 100 %, all cover points of the test plan reached, from the 1.1 run; not run on the whole list since `make coverage` became a target of its own, and cd_fec reaches 238 of 238 lines and 86 of 86 branches from its unit rows alone | `make coverage` |
 | Murphi models | | on the 1.1 tree 4 of 7 runs pass at a load average of up to 26 and 3 pass the 300-second limit (see known issues); on the 1.0.1 tree all 7 passed on a quiet machine, up to 5.6 million states (`retry_width`, 186 s) | `make model` |
 | formal proofs | | 45 passed, 0 failed, 0 known-fail, with the cd_trn proof of the kept TRAIN and the ACK notice by k-induction, its wake task (a loss in SLEEP or during a wake with a kept TRAIN), and the cd_sbd property that no training frame is taken while OFF holds the link domain (`make formal` in the eight-core `.ci/run` of the final RTL) | `make formal` |
 | planted faults (deliberate test bugs) | | 146 killed, 6 proved equivalent by committed Yosys scripts, 2 waived, no survivor (154 rows), in the eight-core `.ci/run` of the final RTL | `make mutants` |
 | `.ci/run` on two cores (`taskset -c 6,7`) | 100 minutes | 69.5 minutes on a clean clone of the final RTL with an empty HOME, pinned to two cores beside a layout on four others until its last 45 minutes (lint 0.2, mutants 35.1, formal 2.7, test 31.1 with a top-level build of 1,078 s, elab 0.2), 434 rows and none failed, exit status 0 | `.ci/run` |
-| `.ci/run` on eight cores | | 32.3 minutes on a clean clone of the final RTL, with an empty HOME, beside a layout on four threads and a second top-level build (lint 0.2, mutants 15.1, formal 1.6, test 14.7 with a top-level build of 615 s, elab 0.2), exit status 0. The later commits change two list rows from known-fail to pass, the `width_switch_idle` check, a netlist-check script and documents | `.ci/run` |
+| `.ci/run` on eight cores | | 26.1 minutes on a clean clone of the final RTL, with an empty HOME, alone on the machine (lint 0.1, mutants 11.0 with 158 killed, 7 proved and 2 waived of 167, formal 1.2 with 45 passed, test 13.4 with a top-level build of 580 s, elab 0.1), exit status 0. The later commits change only documents | `.ci/run` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the 1.0 RTL and not run again on 1.0.1 | `make synth` |
 | worst setup slack per unit | 0 ps | every unit and every sub-block positive; on the latest RTL cd_pwr 654.5, cd_sbd 685.5, cd_trn 774.1 and cd_fec 417.6 ps (synthesized by `make gate`), cd_axs 204.0 and cd_stm 339.9 ps (`make synth`), and on the 1.1 RTL with the changes since, cd_upk 43.6 ps (its sub-blocks 25.1 to 474.4 ps under port budgets that add up to the period), cd_reg 200.2, cd_rtx 334.0, cd_pck 360.4 and cd_lan 454.8 ps (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>`, `make gate UNIT=<unit>` |
 | cells per block, for a layout of its own | about 60,000 | cd_upk 115,690 above it, laid out by sub-blocks of 1,960 to 37,156; cd_lan 60,915, cd_axs 45,314, cd_rtx 43,145 and cd_stm 42,943, each past the 40,000 at which the requirements allow a layout by sub-blocks, split into blocks of 2,333 to 27,010 (cd_rtx_tx 17,772, cd_rtx_rx 25,529, cd_axs_rd 17,901, cd_axs_wr 26,745, cd_stm_tx 16,205, cd_stm_rx 25,034, cd_stm_raw 2,333, cd_lan_tx 20,079, cd_lan_rx_map 27,010, cd_lan_rx 17,348), every block with positive slack and a floorplan; cd_pck 37,087, cd_fec 35,338, cd_axm 23,068 and the small units laid out whole (doc/synthesis.rst) | `make synth UNIT=<unit> SUB=<block>`, `make pnr UNIT=<unit> SUB=<block> STOP=floorplan` |
