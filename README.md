@@ -112,7 +112,7 @@ Unless a row says otherwise, the figures come from one `.ci/run` on a clean clon
 | Murphi models | | on the 1.1 tree 4 of 7 runs pass at a load average of up to 26 and 3 pass the 300-second limit (see known issues); on the 1.0.1 tree all 7 passed on a quiet machine, up to 5.6 million states (`retry_width`, 186 s) | `make model` |
 | formal proofs | | 45 passed, 0 failed, 0 known-fail, with the cd_trn proof of the kept TRAIN and the ACK notice by k-induction, its wake task (a loss in SLEEP or during a wake with a kept TRAIN), and the cd_sbd property that no training frame is taken while OFF holds the link domain (`make formal` in the eight-core `.ci/run` of the final RTL) | `make formal` |
 | planted faults (deliberate test bugs) | | 146 killed, 6 proved equivalent by committed Yosys scripts, 2 waived, no survivor (154 rows), in the eight-core `.ci/run` of the final RTL | `make mutants` |
-| `.ci/run` on two cores (`taskset -c 6,7`) | 100 minutes | 69.5 minutes on a clean clone of the final RTL with an empty HOME, pinned to two cores beside a layout on four others until its last 45 minutes (lint 0.2, mutants 35.1, formal 2.7, test 31.1 with a top-level build of 1,078 s, elab 0.2), 434 rows and none failed, exit status 0 | `.ci/run` |
+| `.ci/run` on two cores (`taskset -c 6,7`) | 100 minutes | 69.5 minutes on a clean clone of an earlier tree with 434 rows and 154 planted faults, with an empty HOME, pinned to two cores beside a layout on four others until its last 45 minutes (lint 0.2, mutants 35.1, formal 2.7, test 31.1 with a top-level build of 1,078 s, elab 0.2), none failed, exit status 0. The present tree, with 466 rows and 167 planted faults, was not run on two cores | `.ci/run` |
 | `.ci/run` on eight cores | | 26.1 minutes on a clean clone of the final RTL, with an empty HOME, alone on the machine (lint 0.1, mutants 11.0 with 158 killed, 7 proved and 2 waived of 167, formal 1.2 with 45 passed, test 13.4 with a top-level build of 580 s, elab 0.1), exit status 0. The later commits change only documents | `.ci/run` |
 | worst setup slack of cd_top at 480 MHz, WC | 0 ps | 82.0 ps on `lclk`, 3,403.6 ps on `aclk`, no failing endpoint, 413,794 cells (cd_upk 117,519, cd_lan 62,112, cd_axs 46,426, cd_stm 44,732, cd_rtx 42,561, cd_pck 39,792, cd_axm 23,204, cd_reg 13,879, cd_trn 7,875, cd_crd 5,335, cd_sbd 5,305, cd_pwr 4,106, 948 at the top level), on the 1.0 RTL and not run again on 1.0.1 | `make synth` |
 | worst setup slack per unit | 0 ps | every unit and every sub-block positive; on the latest RTL cd_pwr 654.5, cd_sbd 685.5, cd_trn 774.1 and cd_fec 417.6 ps (synthesized by `make gate`), cd_axs 204.0 and cd_stm 339.9 ps (`make synth`), and on the 1.1 RTL with the changes since, cd_upk 43.6 ps (its sub-blocks 25.1 to 474.4 ps under port budgets that add up to the period), cd_reg 200.2, cd_rtx 334.0, cd_pck 360.4 and cd_lan 454.8 ps (doc/synthesis.rst) | `make synth UNIT=<unit>`, `make synth UNIT=cd_upk SUB=<block>`, `make gate UNIT=<unit>` |
