@@ -553,19 +553,24 @@ module tb_axi_ref (
     exclusive_contended.delete(k);
   endfunction
 
+  // Write k's strobed bytes into the reference memory
+  function automatic void apply_write(int k);
+    for (int n = 0; n <= write_request[k].len; n++) begin
+      logic [47:0] address = beat_addr(write_request[k], n);
+      logic [47:0] base = {address[47:6], 6'b0};
+      axi_w_t beat = write_beat[longint'(k)*256+n];
+      for (int b = 0; b < 64; b++) if (beat.strb[b]) ref_memory[base+48'(b)] = beat.data[8*b+:8];
+      write_bytes += $countones(beat.strb);
+    end
+  endfunction
+
   // Issued writes reach the reference memory in their far AW order, once their data is in
   function automatic void memory_drain();
     while (memory_order.size() > 0) begin
       int k = memory_order[0];
       for (int n = 0; n <= write_request[k].len; n++)
         if (!write_beat.exists(longint'(k) * 256 + n)) return;
-      for (int n = 0; n <= write_request[k].len; n++) begin
-        logic [47:0] address = beat_addr(write_request[k], n);
-        logic [47:0] base = {address[47:6], 6'b0};
-        axi_w_t beat = write_beat[longint'(k)*256+n];
-        for (int b = 0; b < 64; b++) if (beat.strb[b]) ref_memory[base+48'(b)] = beat.data[8*b+:8];
-        write_bytes += $countones(beat.strb);
-      end
+      apply_write(k);
       void'(memory_order.pop_front());
     end
   endfunction
@@ -802,13 +807,7 @@ module tb_axi_ref (
       write_beat.delete(longint'(k) * 256);
       return;
     end
-    for (int n = 0; n <= request.len; n++) begin
-      logic [47:0] address = beat_addr(request, n);
-      logic [47:0] base = {address[47:6], 6'b0};
-      axi_w_t beat = write_beat[longint'(k)*256+n];
-      for (int b = 0; b < 64; b++) if (beat.strb[b]) ref_memory[base+48'(b)] = beat.data[8*b+:8];
-      write_bytes += $countones(beat.strb);
-    end
+    apply_write(k);
     writes_checked++;
     write_beat.delete(longint'(k) * 256);
   endfunction
